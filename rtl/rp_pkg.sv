@@ -1,0 +1,542 @@
+// =============================================================================
+// rp_pkg.sv : shared configuration, types and micro-operations
+// =============================================================================
+
+package rp_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned word_bits;    // coefficient word, 64 or 32
+    int unsigned lanes;        // Montgomery lanes
+    int unsigned banks;        // scratchpad banks of 128 data bits
+    int unsigned rows;         // scratchpad rows (bank depth)
+    int unsigned log_n_max;    // largest ring dimension, log2
+    int unsigned limbs_max;    // primes per parameter set, Q and P together
+    int unsigned sets;         // resident parameter sets
+    bit          has_rescale;  // rescale command built
+  } rp_cfg_t;
+
+  localparam rp_cfg_t RP_CFG_W64_FULL = '{
+    word_bits:   64,
+    lanes:       64,
+    banks:       64,
+    rows:        8192,
+    log_n_max:   16,
+    limbs_max:   64,
+    sets:        8,
+    has_rescale: 1'b1
+  };
+
+  localparam rp_cfg_t RP_CFG_W32_FULL = '{
+    word_bits:   32,
+    lanes:       128,
+    banks:       64,
+    rows:        8192,
+    log_n_max:   16,
+    limbs_max:   64,
+    sets:        8,
+    has_rescale: 1'b0
+  };
+
+  localparam rp_cfg_t RP_CFG_W64_LAYOUT = '{
+    word_bits:   64,
+    lanes:       8,
+    banks:       8,
+    rows:        2048,
+    log_n_max:   12,
+    limbs_max:   16,
+    sets:        8,
+    has_rescale: 1'b1
+  };
+
+  localparam rp_cfg_t RP_CFG_W32_LAYOUT = '{
+    word_bits:   32,
+    lanes:       8,
+    banks:       4,
+    rows:        4096,
+    log_n_max:   12,
+    limbs_max:   16,
+    sets:        8,
+    has_rescale: 1'b0
+  };
+
+  // ---------------------------------------------------------------------------
+  // Fixed sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RP_LOG_N_MIN    = 10;
+  localparam int unsigned RP_BANK_BITS    = 128;   // data bits per bank word
+  localparam int unsigned RP_ECC_BITS     = 144;   // two (72,64) codewords
+  localparam int unsigned RP_ROW_W        = 16;    // row fields in micro-operations
+  localparam int unsigned RP_CTX          = 8;     // contexts in flight
+  localparam int unsigned RP_CTX_W        = 3;
+  localparam int unsigned RP_HANDLES      = 64;
+  localparam int unsigned RP_HANDLE_W     = 6;
+  localparam int unsigned RP_SET_W        = 3;
+  localparam int unsigned RP_PRIME_W      = 6;
+  localparam int unsigned RP_LOG_N_W      = 5;
+  localparam int unsigned RP_ADDR_W       = 64;    // AXI address
+  localparam int unsigned RP_AXI_DATA_W   = 512;
+  localparam int unsigned RP_AXI_STRB_W   = RP_AXI_DATA_W / 8;
+  localparam int unsigned RP_AXI_ID_W     = 4;
+  localparam int unsigned RP_AXI_BURST    = 16;    // beats in a full burst
+  localparam int unsigned RP_AXI_OUTSTAND = 32;    // reads and write bursts per port
+  localparam int unsigned RP_LITE_ADDR_W  = 12;
+  localparam int unsigned RP_LITE_DATA_W  = 32;
+  localparam int unsigned RP_DESC_BYTES   = 64;
+  localparam int unsigned RP_CPL_BYTES    = 16;
+  localparam int unsigned RP_EVT_W        = 12;    // event counter width
+  localparam int unsigned RP_LANE_LAT     = 16;    // rp_lane input to output, cycles
+  localparam int unsigned RP_SPAD_LAT     = 4;     // grant to read data, cycles
+  localparam int unsigned RP_TBL_WORDS    = 4096;  // parameter-set table, 64-bit words
+
+  // ---------------------------------------------------------------------------
+  // Derived sizes
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned rp_clog2(int unsigned value);
+    int unsigned result = 0;
+    while ((32'd1 << result) < value) result++;
+    return result;
+  endfunction
+
+  // coefficients in one 128-bit bank word
+  function automatic int unsigned rp_coef_per_word(rp_cfg_t cfg);
+    return RP_BANK_BITS / cfg.word_bits;
+  endfunction
+
+  // coefficients in one scratchpad row
+  function automatic int unsigned rp_row_coefs(rp_cfg_t cfg);
+    return 2 * cfg.lanes;
+  endfunction
+
+  function automatic int unsigned rp_row_bytes(rp_cfg_t cfg);
+    return cfg.banks * RP_BANK_BITS / 8;
+  endfunction
+
+  function automatic int unsigned rp_bank_aw(rp_cfg_t cfg);
+    return rp_clog2(cfg.rows);
+  endfunction
+
+  function automatic int unsigned rp_log_banks(rp_cfg_t cfg);
+    return rp_clog2(cfg.banks);
+  endfunction
+
+  // rows that one limb occupies at ring dimension 2^log_n
+  function automatic int unsigned rp_rows_per_limb(rp_cfg_t cfg, int unsigned log_n);
+    return (32'd1 << log_n) / rp_row_coefs(cfg);
+  endfunction
+
+  // log2 of N2, the length of a matrix row in the two-pass view
+  function automatic int unsigned rp_log_n2(rp_cfg_t cfg, int unsigned log_n);
+    int unsigned half = (log_n + 1) / 2;
+    int unsigned floor_row = rp_clog2(rp_row_coefs(cfg));
+    return (half > floor_row) ? half : floor_row;
+  endfunction
+
+  // log2 of the bank words in one matrix row
+  function automatic int unsigned rp_log_w2(rp_cfg_t cfg, int unsigned log_n);
+    return rp_log_n2(cfg, log_n) - rp_clog2(rp_coef_per_word(cfg));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad layout
+  // ---------------------------------------------------------------------------
+  // Word p of a limb holds coefficients p*E to p*E+E-1. It sits in bank
+  // (p mod B) xor (r mod B), with r = p >> log_w2 its matrix row, at row
+  // limb_row + p / B.
+
+  function automatic int unsigned rp_bank_of(rp_cfg_t cfg, int unsigned log_n, int unsigned word);
+    int unsigned banks = cfg.banks;
+    int unsigned matrix_row = word >> rp_log_w2(cfg, log_n);
+    return (word % banks) ^ (matrix_row % banks);
+  endfunction
+
+  function automatic int unsigned rp_row_of(rp_cfg_t cfg, int unsigned word);
+    return word / cfg.banks;
+  endfunction
+
+  // xor mask of the banks for sweep row a of a limb (every word of the row shares it)
+  function automatic int unsigned rp_sweep_mask(rp_cfg_t cfg, int unsigned log_n, int unsigned row);
+    int unsigned first_word = row * cfg.banks;
+    return (first_word >> rp_log_w2(cfg, log_n)) % cfg.banks;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command set
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [7:0] {
+    OP_BASIS   = 8'h01,
+    OP_LOAD    = 8'h02,
+    OP_STORE   = 8'h03,
+    OP_NTT     = 8'h04,
+    OP_INTT    = 8'h05,
+    OP_ADD     = 8'h06,
+    OP_SUB     = 8'h07,
+    OP_MUL     = 8'h08,
+    OP_MAC     = 8'h09,
+    OP_KSW     = 8'h0a,
+    OP_AUTO    = 8'h0b,
+    OP_RESCALE = 8'h0c,
+    OP_TQSCALE = 8'h0d,
+    OP_MODUP   = 8'h0e,
+    OP_MODDOWN = 8'h0f,
+    OP_FENCE   = 8'h10
+  } rp_opcode_e;
+
+  typedef enum logic [7:0] {
+    ST_OK          = 8'h00,
+    ST_INVALID     = 8'h01,
+    ST_MEM_ERROR   = 8'h02,
+    ST_ECC_ERROR   = 8'h03,
+    ST_POISONED    = 8'h04,
+    ST_UNSUPPORTED = 8'h05
+  } rp_status_e;
+
+  // detail byte of an invalid command
+  typedef enum logic [7:0] {
+    INV_NONE       = 8'h00,
+    INV_OPCODE     = 8'h01,
+    INV_HANDLE     = 8'h02,
+    INV_SET        = 8'h03,
+    INV_LEVEL      = 8'h04,
+    INV_REGION     = 8'h05,
+    INV_DOMAIN     = 8'h06,
+    INV_SHAPE      = 8'h07,
+    INV_DNUM       = 8'h08,
+    INV_T          = 8'h09,
+    INV_BUILD      = 8'h0a,
+    INV_ALIGN      = 8'h0b,
+    INV_WINDOW     = 8'h0c,
+    INV_AUTO_K     = 8'h0d
+  } rp_invalid_e;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor (64 bytes, eight little-endian 64-bit words)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [63:0] word7;
+    logic [63:0] word6;
+    logic [63:0] word5;
+    logic [63:0] t;            // tqscale plaintext modulus
+    logic [31:0] auto_k;       // auto: exponent k
+    logic [15:0] reserved3;
+    logic [7:0]  window;       // ksw, auto: key window w in limb-digits
+    logic [7:0]  group;        // ksw, auto: digit-group size g
+    logic [63:0] addr;         // load, store: handle image; basis: table; ksw, auto: key record
+    logic [7:0]  reserved1;
+    logic [7:0]  dnum;         // ksw, auto
+    logic [9:0]  reserved0;
+    logic [1:0]  sel_b;        // 0 all polynomials, k+1 polynomial k
+    logic [1:0]  sel_a;
+    logic [1:0]  sel_d;
+    logic [15:0] scratch_row;  // base row of the scratch handle
+    logic [15:0] dst_row;      // base row of a created destination
+    logic [2:0]  reserved_f;
+    logic        create;       // element-wise, ntt, intt: destination created at dst_row
+    logic [1:0]  polys;        // load: polynomial count 1 to 3
+    logic        p_present;    // load: P limbs follow the Q limbs
+    logic        eval;         // load: evaluation domain
+    logic [7:0]  level;        // load: Q limbs
+    logic [4:0]  reserved_s;
+    logic [2:0]  set;          // basis, load
+    logic [7:0]  scratch;      // scratch handle
+    logic [7:0]  src_b;
+    logic [7:0]  src_a;
+    logic [7:0]  dst;
+    logic [7:0]  opcode;
+  } rp_desc_t;
+
+  // completion record (16 bytes, the first 16 of a 64-byte beat)
+  typedef struct packed {
+    logic [31:0] retire_cycle;
+    logic [31:0] start_cycle;
+    logic [7:0]  dst;
+    logic [7:0]  detail;
+    logic [7:0]  status;
+    logic [7:0]  opcode;
+    logic [31:0] seq;
+  } rp_cpl_t;
+
+  // ---------------------------------------------------------------------------
+  // Parameter-set table (64-bit word offsets)
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned TBL_HEADER   = 0;     // log_n, q count, p count
+  localparam int unsigned TBL_T        = 1;     // plaintext modulus
+  localparam int unsigned TBL_PRIME    = 64;    // q_0 .. q_{Q-1}, p_0 .. p_{P-1}
+  localparam int unsigned TBL_QINV     = 128;   // -q^-1 mod R
+  localparam int unsigned TBL_R2       = 192;   // R^2 mod q
+  localparam int unsigned TBL_HALF     = 256;   // 2^-1 R mod q
+  localparam int unsigned TBL_SEED     = 512;   // 32 per prime: psi^(2^k) R, then psi^-(2^k) R
+  localparam int unsigned TBL_SEED_INV = 16;    // offset of the inverse seeds in a prime's 32
+  localparam int unsigned TBL_CONV     = 2560;  // basis conversion and scaling constants
+
+  typedef struct packed {
+    logic        valid;
+    logic [4:0]  log_n;
+    logic [7:0]  q_count;
+    logic [7:0]  p_count;
+    logic [63:0] t;
+  } rp_set_info_t;
+
+  // one table word, broadcast to every constant store while a basis runs
+  typedef struct packed {
+    logic        valid;
+    logic [RP_SET_W-1:0] set;
+    logic [11:0] index;
+    logic [63:0] data;
+  } rp_const_wr_t;
+
+  // ---------------------------------------------------------------------------
+  // Micro-operations
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    UNIT_DMA_CT  = 3'd0,
+    UNIT_DMA_KEY = 3'd1,
+    UNIT_LANE    = 3'd2,
+    UNIT_CSR     = 3'd3,
+    UNIT_BCONV   = 3'd4,
+    UNIT_AUTO    = 3'd5,
+    UNIT_PRNG    = 3'd6,
+    UNIT_NONE    = 3'd7
+  } rp_unit_e;
+
+  localparam int unsigned RP_UNITS = 8;
+
+  // scratchpad requesters, in order of priority
+  localparam int unsigned SPAD_NTT     = 0;
+  localparam int unsigned SPAD_EW      = 1;
+  localparam int unsigned SPAD_DMA_CT  = 2;
+  localparam int unsigned SPAD_DMA_KEY = 3;
+  localparam int unsigned SPAD_BCONV   = 4;
+  localparam int unsigned SPAD_AUTO    = 5;
+  localparam int unsigned SPAD_PRNG    = 6;
+  localparam int unsigned RP_SPAD_PORTS = 7;
+
+  typedef struct packed {
+    logic [RP_CTX_W-1:0] ctx;
+    logic                skip;        // context poisoned: signal done, do nothing
+    rp_unit_e            wait_unit;   // start once this unit's event count
+    logic [RP_EVT_W-1:0] wait_count;  // for ctx reaches wait_count
+  } rp_uop_hdr_t;
+
+  typedef enum logic [3:0] {
+    LOP_ADD  = 4'd0,   // a + b
+    LOP_SUB  = 4'd1,   // a - b
+    LOP_MUL  = 4'd2,   // a * b
+    LOP_MAC  = 4'd3,   // a * b + c
+    LOP_FMS  = 4'd4,   // (a - b) * cR + d, c a constant in Montgomery form
+    LOP_NTT  = 4'd8,   // forward transform of one limb
+    LOP_INTT = 4'd9,   // inverse transform of one limb
+    LOP_CT   = 4'd12,  // butterfly: x = a + bc, y = a - bc, c a twiddle in Montgomery form
+    LOP_GS   = 4'd13   // butterfly: x = (a + b) / 2, y = (a - b)c, c a halved twiddle in Montgomery form
+  } rp_lane_op_e;
+
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    rp_lane_op_e                 op;
+    logic [RP_SET_W-1:0]         set;
+    logic [RP_PRIME_W-1:0]       prime;
+    logic [RP_LOG_N_W-1:0]       log_n;
+    logic [RP_ROW_W-1:0]         src_a;
+    logic [RP_ROW_W-1:0]         src_b;
+    logic [RP_ROW_W-1:0]         src_c;
+    logic [RP_ROW_W-1:0]         dst;
+    logic [63:0]                 constant;   // LOP_FMS multiplier, Montgomery form
+  } rp_lane_uop_t;
+
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    logic                        write;      // scratchpad to memory
+    logic [RP_ADDR_W-1:0]        addr;       // memory image of the limb
+    logic [RP_ROW_W-1:0]         row;        // first scratchpad row of the limb
+    logic [RP_LOG_N_W-1:0]       log_n;
+  } rp_dma_uop_t;
+
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    logic [RP_SET_W-1:0]         set;
+    logic [RP_ADDR_W-1:0]        addr;       // parameter-set table
+  } rp_csr_uop_t;
+
+  // completion event of one micro-operation
+  typedef struct packed {
+    logic                valid;
+    logic [RP_CTX_W-1:0] ctx;
+  } rp_done_t;
+
+  typedef enum logic [1:0] {
+    ERR_NONE = 2'd0,
+    ERR_MEM  = 2'd1,   // AXI SLVERR or DECERR
+    ERR_ECC  = 2'd2,   // uncorrectable scratchpad word
+    ERR_INV  = 2'd3    // malformed table or record
+  } rp_err_code_e;
+
+  typedef struct packed {
+    logic                valid;
+    logic [RP_CTX_W-1:0] ctx;
+    rp_err_code_e        code;
+  } rp_err_t;
+
+  // ---------------------------------------------------------------------------
+  // Memory client channels inside rp_dma
+  // ---------------------------------------------------------------------------
+
+  // read of 1 to 16 beats; data returns in order
+  typedef struct packed {
+    logic                 valid;
+    logic [RP_ADDR_W-1:0] addr;
+    logic [4:0]           beats;
+    logic                 data_ready;
+  } rp_mrd_req_t;
+
+  typedef struct packed {
+    logic                     ready;
+    logic                     data_valid;
+    logic [RP_AXI_DATA_W-1:0] data;
+    logic                     last;
+    logic                     err;
+  } rp_mrd_rsp_t;
+
+  // single-beat write with byte strobes; responses return in order
+  typedef struct packed {
+    logic                     valid;
+    logic [RP_ADDR_W-1:0]     addr;
+    logic [RP_AXI_DATA_W-1:0] data;
+    logic [RP_AXI_STRB_W-1:0] strb;
+  } rp_mwr_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic done;
+    logic err;
+  } rp_mwr_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // rp_csr and rp_cmd
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                 enable;
+    logic                 halt;
+    logic                 resume;       // one-cycle pulse
+    logic [RP_ADDR_W-1:0] cmd_base;
+    logic [4:0]           cmd_log_size;
+    logic [31:0]          cmd_prod;
+    logic [RP_ADDR_W-1:0] cpl_base;
+  } rp_ring_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] retired;         // commands retired since reset
+    logic        retire_pulse;    // one command retired this cycle
+    logic        retire_error;    // and its status was not OK
+    logic        fetch_error;     // issue stopped on a descriptor read error
+    logic [31:0] fetch_err_index;
+    logic        idle;            // halted, drained, nothing outstanding
+    logic        drained;         // ring empty and no context in flight
+    logic [3:0]  in_flight;
+  } rp_cmd_status_t;
+
+  typedef struct packed {
+    logic              arm_single;
+    logic              arm_double;
+    logic [7:0]        bank;
+  } rp_ecc_inject_t;
+
+  typedef struct packed {
+    logic lane_busy;     // lanes issued an operation
+    logic lane_bfly;     // lanes issued butterflies on every lane
+    logic ntt_busy;
+    logic ew_busy;
+    logic dma_ct_busy;
+    logic dma_key_busy;
+    logic ecc_corr;
+    logic ecc_uncorr;
+  } rp_perf_t;
+
+  // ---------------------------------------------------------------------------
+  // Default bus types of rp_top
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [RP_AXI_ID_W-1:0] id;
+    logic [RP_ADDR_W-1:0]   addr;
+    logic [7:0]             len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+  } rp_axi_ax_t;
+
+  typedef struct packed {
+    logic [RP_AXI_DATA_W-1:0] data;
+    logic [RP_AXI_STRB_W-1:0] strb;
+    logic                     last;
+  } rp_axi_w_t;
+
+  typedef struct packed {
+    logic [RP_AXI_ID_W-1:0] id;
+    logic [1:0]             resp;
+  } rp_axi_b_t;
+
+  typedef struct packed {
+    logic [RP_AXI_ID_W-1:0]   id;
+    logic [RP_AXI_DATA_W-1:0] data;
+    logic [1:0]               resp;
+    logic                     last;
+  } rp_axi_r_t;
+
+  typedef struct packed {
+    rp_axi_ax_t aw;
+    logic       aw_valid;
+    rp_axi_w_t  w;
+    logic       w_valid;
+    logic       b_ready;
+    rp_axi_ax_t ar;
+    logic       ar_valid;
+    logic       r_ready;
+  } rp_axi_req_t;
+
+  typedef struct packed {
+    logic      aw_ready;
+    logic      w_ready;
+    rp_axi_b_t b;
+    logic      b_valid;
+    logic      ar_ready;
+    rp_axi_r_t r;
+    logic      r_valid;
+  } rp_axi_rsp_t;
+
+  typedef struct packed {
+    logic [RP_LITE_ADDR_W-1:0] aw_addr;
+    logic [2:0]                aw_prot;
+    logic                      aw_valid;
+    logic [RP_LITE_DATA_W-1:0] w_data;
+    logic [3:0]                w_strb;
+    logic                      w_valid;
+    logic                      b_ready;
+    logic [RP_LITE_ADDR_W-1:0] ar_addr;
+    logic [2:0]                ar_prot;
+    logic                      ar_valid;
+    logic                      r_ready;
+  } rp_axil_req_t;
+
+  typedef struct packed {
+    logic                      aw_ready;
+    logic                      w_ready;
+    logic [1:0]                b_resp;
+    logic                      b_valid;
+    logic                      ar_ready;
+    logic [RP_LITE_DATA_W-1:0] r_data;
+    logic [1:0]                r_resp;
+    logic                      r_valid;
+  } rp_axil_rsp_t;
+
+endpackage
