@@ -1,0 +1,541 @@
+==========================================
+Redpoll-FHE interface specification
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+Redpoll-FHE executes RNS polynomial commands on ciphertexts held in an on-chip scratchpad. The host writes
+64-byte descriptors into a command ring in memory and advances a producer count. The engine fetches the
+descriptors over the ``ct`` port, checks them, orders them against the commands already running, and runs
+them on its units. Each command retires in ring order with a 16-byte completion record.
+
+Every result of a command equals the result of running the ring's commands one at a time, in ring order,
+with the arithmetic of section `Arithmetic`_. Commands overlap only where that cannot be observed. The one
+stated exception is the guard band of the quotient estimate (section `Basis conversion and scaling`_).
+
+Ports
+=====
+
+The block has one clock and one active-low asynchronous reset. The bus ports use request and response structs
+given as type parameters of ``rp_top``. The defaults are ``rp_pkg::rp_axi_req_t``, ``rp_axi_rsp_t``,
+``rp_axil_req_t`` and ``rp_axil_rsp_t``, whose fields carry the AXI signal of the same name.
+
+The ports are listed in the table below.
+
+================ ============================= ==============================================================
+Port             Kind                          Use
+================ ============================= ==============================================================
+``clk_i``        clock                         360 MHz
+``rst_ni``       reset, active low             asynchronous assertion, deasserted synchronously by the system
+``csr_req_i``    AXI4-Lite subordinate, 32 bit registers (12-bit address)
+``csr_rsp_o``
+``ct_req_o``     AXI4 manager, 512 bit         descriptors, completion records, ciphertext images
+``ct_rsp_i``
+``key_req_o``    AXI4 manager, 512 bit         parameter-set tables, key records, digit tables, key images
+``key_rsp_i``
+``irq_o``        level, active high            interrupt
+================ ============================= ==============================================================
+
+Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
+16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 32 write bursts
+outstanding and holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
+ciphertext and key images, 1 for descriptors and completion records, and 2 for parameter-set tables, key
+records and digit tables. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
+(section `Errors and poison`_).
+
+The AXI4-Lite port takes one read and one write at a time, answers every access with OKAY, and returns 0 for
+an address that holds no register. Byte strobes select the bytes written.
+
+Builds and configurations
+=========================
+
+Two builds share the RTL through the configuration struct ``rp_cfg_t``. Each build has a full-size and a
+layout-size configuration, listed in the following table.
+
+=================== ================ ================ ================ ================
+Field               W64 full         W32 full         W64 layout       W32 layout
+=================== ================ ================ ================ ================
+Coefficient word    64 bit           32 bit           64 bit           32 bit
+Primes              20 to 60 bit     20 to 31 bit     20 to 60 bit     20 to 31 bit
+Lanes               64               128              8                8
+Banks               64               64               8                4
+Scratchpad rows     8,192            8,192            2,048            4,096
+Scratchpad size     8 MiB            8 MiB            256 KiB          256 KiB
+Largest N           2^16             2^16             2^12             2^12
+Primes per set      64               64               16               16
+Resident sets       8                8                8                8
+rescale             built            not built        built            not built
+=================== ================ ================ ================ ================
+
+A scratchpad row holds 2 x lanes coefficients. R denotes 2^64 in the W64 build and 2^32 in the W32 build.
+The ring dimension N ranges over 2^10 to the largest N of the configuration.
+
+Registers
+=========
+
+All registers are 32 bits wide. Reset values are 0 unless the table says otherwise. RW registers read back
+what was written, W1C bits clear where a 1 is written, and W1S bits act where a 1 is written and read as 0.
+A 64-bit counter is read as LO then HI; reading LO latches the HI half that the next read of HI returns.
+
+The register map is given in the following table.
+
+======== =================== ====== ================================================================================
+Offset   Name                Access Fields
+======== =================== ====== ================================================================================
+0x000    ID                  RO     0x52504648
+0x004    VERSION             RO     0x00010000
+0x008    BUILD               RO     [7:0] word bits, [15:8] lanes, [23:16] banks, [28:24] log2 largest N,
+                                    [31] rescale built
+0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
+0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S)
+0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY, [3] DRAINED, [11:8] contexts in flight
+0x018    CMD_BASE_LO         RW     command ring base [31:6]; [5:0] read 0
+0x01C    CMD_BASE_HI         RW     command ring base [63:32]
+0x020    CMD_SIZE            RW     [4:0] log2 of the ring entries; values below 4 act as 4, above 16 as 16
+0x024    CMD_PROD            RW     descriptors produced (free-running count)
+0x028    RETIRED             RO     commands retired (free-running count)
+0x02C    FETCH_ERR_INDEX     RO     count of the descriptor whose fetch failed
+0x030    CPL_BASE_LO         RW     completion ring base [31:4]; [3:0] read 0
+0x034    CPL_BASE_HI         RW     completion ring base [63:32]
+0x040    IRQ_STATUS          W1C    [0] THRESHOLD, [1] ERROR, [2] DRAINED
+0x044    IRQ_ENABLE          RW     [2:0] one enable per IRQ_STATUS bit
+0x048    IRQ_THRESH          RW     [15:0] retirements per THRESHOLD event; 0 disables the source
+0x050    ECC_CORR            RO     corrected scratchpad accesses (saturating); a write clears it
+0x054    ECC_UNCORR          RO     uncorrectable scratchpad accesses (saturating); a write clears it
+0x058    ECC_INJECT          RW     [0] ARM_SINGLE, [1] ARM_DOUBLE, [13:8] BANK; the arm bits clear when used
+0x060    TIME_LO             RO     cycles since reset, low half
+0x064    TIME_HI             RO     cycles since reset, high half
+0x068    PERF_CTRL           W1S    [0] CLEAR: every PERF counter below returns to 0
+0x070    PERF_CYCLES_LO/HI   RO     cycles (0x070, 0x074)
+0x078    PERF_LANE_BUSY      RO     cycles in which the lanes took an operation (0x078, 0x07C)
+0x080    PERF_BFLY           RO     cycles in which every lane took a butterfly (0x080, 0x084)
+0x088    PERF_NTT_BUSY       RO     cycles with a transform in progress (0x088, 0x08C)
+0x090    PERF_EW_BUSY        RO     cycles with an element-wise operation in progress (0x090, 0x094)
+0x098    PERF_DMA_CT_BUSY    RO     cycles with traffic on ``ct`` (0x098, 0x09C)
+0x0A0    PERF_DMA_KEY_BUSY   RO     cycles with traffic on ``key`` (0x0A0, 0x0A4)
+0x0C0    SET_VALID           RO     [7:0] one bit per resident parameter set
+0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes
+======== =================== ====== ================================================================================
+
+CMD_BASE, CMD_SIZE and CPL_BASE take writes only while ENABLE is 0; a write while ENABLE is 1 is ignored.
+A write of RESUME while FETCH_ERROR is 0 has no effect. IRQ_STATUS bits that are set and cleared in the same
+cycle stay set. The C header ``sw/rp_regs.h`` carries the same map.
+
+Command ring
+============
+
+Descriptor n (n counts from 0 after reset) is read from CMD_BASE + 64 (n mod 2^CMD_SIZE). The engine fetches
+descriptors n < CMD_PROD while ENABLE is 1 and HALT is 0, up to 16 ahead of the oldest command that has not
+retired. The host may rewrite entry n once RETIRED > n.
+
+When command n retires, its completion record is written to CPL_BASE + 16 (n mod 2^CMD_SIZE) with a 16-byte
+write (byte strobes on one beat), and RETIRED becomes n + 1 after that write has been acknowledged. A record
+that is visible to the host therefore always matches RETIRED.
+
+The completion record is given in the following table (little-endian words).
+
+=========== ========== ============================================================================
+Word        Bits       Field
+=========== ========== ============================================================================
+0           [31:0]     sequence number n
+0           [39:32]    opcode
+0           [47:40]    status
+0           [55:48]    detail: invalid reason, or 0
+0           [63:56]    destination handle from the descriptor
+1           [31:0]     start cycle (TIME[31:0] when the command issued)
+1           [63:32]    retire cycle (TIME[31:0] when the command retired)
+=========== ========== ============================================================================
+
+The status codes are given in the following table.
+
+====== =============== ======================================================================================
+Code   Name            Meaning
+====== =============== ======================================================================================
+0x00   OK              the command ran and its results are valid
+0x01   INVALID         a check of section `Commands`_ failed; no operation ran; the detail byte gives the reason
+0x02   MEM_ERROR       an AXI read or write of the command returned an error
+0x03   ECC_ERROR       the command read an uncorrectable scratchpad word
+0x04   POISONED        a polynomial that the command reads is poisoned; no operation ran
+0x05   UNSUPPORTED     the command is valid but its units are not part of this release
+====== =============== ======================================================================================
+
+The invalid reasons are given in the following table.
+
+====== ============ ===============================================================================================
+Code   Name         Cause
+====== ============ ===============================================================================================
+0x01   OPCODE       opcode not defined
+0x02   HANDLE       a source or mutated destination handle is not resident
+0x03   SET          parameter set not resident, or a table header out of range
+0x04   LEVEL        level 0 or above the set's Q primes, polynomial count 0, or more primes than the build holds
+0x05   REGION       a created region does not fit in the scratchpad
+0x06   DOMAIN       an operand is in the wrong domain
+0x07   SHAPE        operands differ in set, level, P flag or polynomial count, or a selected polynomial is absent
+0x08   DNUM         dnum differs from the key's, or a key record is malformed
+0x09   T            t differs from the set's plaintext modulus
+0x0A   BUILD        the command is not part of this build (rescale in W32)
+0x0B   ALIGN        a memory address is not a multiple of 64
+0x0C   WINDOW       g or w out of range (section `Key switching`_)
+0x0D   AUTO_K       k even or not below 2N
+====== ============ ===============================================================================================
+
+Commands
+========
+
+Descriptor fields
+-----------------
+
+Every descriptor is 64 bytes, read as eight little-endian 64-bit words. Fields that a command does not use
+are ignored. The fields are given in the following table.
+
+====== ========= ================ ==============================================================================
+Word   Bits      Field            Use
+====== ========= ================ ==============================================================================
+0      [7:0]     opcode           section `Opcodes`_
+0      [15:8]    dst              destination handle (0 to 63)
+0      [23:16]   src_a            first source handle
+0      [31:24]   src_b            second source handle
+0      [39:32]   scratch          scratch handle (ksw, auto, rescale, tqscale, modup, moddown)
+0      [42:40]   set              parameter set (basis, load)
+0      [55:48]   level            Q primes of a loaded handle
+0      [56]      eval             load: the image is in the evaluation domain
+0      [57]      p_present        load: the P primes follow the Q primes
+0      [59:58]   polys            load: polynomials, 1 to 3
+0      [60]      create           create the destination at dst_row (element-wise, ntt, intt)
+1      [15:0]    dst_row          first scratchpad row of a created destination
+1      [31:16]   scratch_row      first scratchpad row of the scratch handle
+1      [33:32]   sel_d            destination polynomial: 0 all, k + 1 polynomial k
+1      [35:34]   sel_a            polynomial of src_a: 0 all, k + 1 polynomial k
+1      [37:36]   sel_b            polynomial of src_b: 0 all, k + 1 polynomial k
+1      [55:48]   dnum             ksw, auto: digits of the key
+2      [63:0]    addr             load, store: image; basis: table; ksw, auto: key record
+3      [7:0]     group            ksw, auto: digit-group size g
+3      [15:8]    window           ksw, auto: key window w in limb-digits
+3      [63:32]   k                auto: exponent
+4      [63:0]    t                tqscale: plaintext modulus
+====== ========= ================ ==============================================================================
+
+Handle and dst fields use bits [5:0]; bits [7:6] are ignored.
+
+Opcodes
+-------
+
+The opcodes are given in the following table.
+
+====== =========== ===========================================================================================
+Code   Command     Action
+====== =========== ===========================================================================================
+0x01   basis       load parameter set ``set`` from the table at ``addr``
+0x02   load        read handle ``dst`` from memory at ``addr``
+0x03   store       write handle ``src_a`` to memory at ``addr``
+0x04   ntt         forward transform of every limb of ``src_a`` into ``dst``
+0x05   intt        inverse transform of every limb of ``src_a`` into ``dst``
+0x06   add         dst = a + b
+0x07   sub         dst = a - b
+0x08   mul         dst = a b (evaluation domain)
+0x09   mac         dst = dst + a b (evaluation domain)
+0x0A   ksw         hybrid key switching of ``src_a`` into ``dst``
+0x0B   auto        X to X^k on ``src_a``, then key switching, into ``dst``
+0x0C   rescale     CKKS rescaling of ``src_a`` by its last Q prime into ``dst`` (W64 only)
+0x0D   tqscale     BFV scaling by t/q of ``src_a`` (Q and P) into ``dst`` (Q)
+0x0E   modup       basis extension of ``src_a`` from Q to Q and P into ``dst``
+0x0F   moddown     round(x / P) of ``src_a`` from Q and P to Q into ``dst``
+0x10   fence       no later command issues until every earlier command has retired
+====== =========== ===========================================================================================
+
+In this release basis, load, store, ntt, intt, add, sub, mul, mac and fence run. ksw, auto, rescale, tqscale,
+modup and moddown are checked as far as their handles and build go (sections below), then retire UNSUPPORTED.
+
+Handles
+-------
+
+A handle (0 to 63) names a polynomial vector in the scratchpad. It has a parameter set, a level l (Q primes
+q_0 to q_{l-1}), a P flag (the set's P primes p_0 to p_{k-1} follow), a domain (coefficient or evaluation), a
+polynomial count of 1 to 3, a base row, and one poison bit per polynomial. After reset no handle is resident.
+
+The handle's limbs are its Q primes in order, followed by its P primes when the P flag is set, so a handle has
+L = l + k or L = l limbs. Limb j of polynomial i occupies rp_rows_per_limb = N / (2 x lanes) rows from
+base + (i L + j) N / (2 x lanes). The region of a handle is polys x L x N / (2 x lanes) rows, and a created
+region must end at or below the scratchpad's last row (INVALID, REGION). Overlapping regions are allowed and are
+ordered (section `Ordering`_), so the host may reuse rows freely.
+
+The memory image of a handle is polynomial-major, then limb, then coefficient. A coefficient takes 8 bytes
+(W64) or 4 bytes (W32), little-endian, canonical in [0, q). Limb j of polynomial i starts at
+addr + (i L + j) N w, with w the coefficient bytes. Coefficient-domain images are in natural order.
+Evaluation-domain images hold element n of the in-place transform of section `Arithmetic`_ at position n.
+
+Command checks and effects
+--------------------------
+
+The checks below run in the order written; the first that fails sets the detail byte. "Resident" means the
+handle is valid, "mutated" means a destination that is read or kept.
+
+basis
+  addr must be a multiple of 64 (ALIGN). The set becomes not resident at once. The table is read (section
+  `Parameter-set table`_). A header with log2 N outside 10 to the largest N, no Q prime, or more than the
+  build's primes per set retires INVALID (SET) and leaves the set not resident; a read error retires MEM_ERROR
+  and leaves it not resident. Handles keep their set number and are not changed.
+
+load
+  The set must be resident (SET); 1 <= level <= Q primes and 1 <= polys <= 3 (LEVEL); addr a multiple of 64
+  (ALIGN); the region from dst_row must fit (REGION). The handle dst is created with these fields and its image
+  is read. On OK every polynomial's poison bit clears. On MEM_ERROR or ECC_ERROR every polynomial of dst is
+  poisoned.
+
+store
+  src_a resident (HANDLE); addr a multiple of 64 (ALIGN). If any polynomial of src_a is poisoned the command
+  retires POISONED and writes nothing. Otherwise the whole image is written. A write-response error retires
+  MEM_ERROR and the handle stays as it was.
+
+ntt, intt
+  src_a resident (HANDLE); ntt needs the coefficient domain and intt the evaluation domain (DOMAIN). If
+  dst = src_a the transform is in place. Otherwise create must be 1 and dst is created with the shape of src_a at
+  dst_row (REGION), or create is 0 and dst must be resident with the same set, level, P flag and polynomial count
+  (SHAPE), keeping its rows. Every limb of every polynomial is transformed with its own prime.
+
+add, sub, mul, mac
+  src_a and src_b resident (HANDLE). They must agree in set, level and P flag (SHAPE) and in domain (DOMAIN);
+  mul and mac need the evaluation domain (DOMAIN). The polynomial count c is the count of the operands whose
+  selector is 0; those operands must agree (SHAPE); if both selectors are nonzero, c = 1. A selector k + 1
+  needs polynomial k to exist (SHAPE); an operand with selector 0 and c = 1 uses its polynomial 0.
+  For the destination: with create = 1 (not allowed for mac, SHAPE), dst is created with the operands' set, level,
+  P flag and domain, c polynomials (sel_d must be 0, SHAPE), at dst_row (REGION). With create = 0, dst must be
+  resident with the same set, level, P flag and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
+  polynomials, sel_d = k + 1 needs c = 1 and polynomial k to exist (SHAPE). mac reads the destination
+  polynomials it writes.
+
+fence
+  Always valid. Retires OK when every earlier command has retired.
+
+ksw, auto, modup, moddown, rescale, tqscale
+  src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). auto needs k odd and below 2N (AUTO_K).
+  tqscale needs t equal to the set's t (T) and src_a with the P flag. The further checks of section
+  `Key switching`_ follow once these commands are built. They then retire UNSUPPORTED.
+
+Poison
+  After its checks pass, a command that reads a poisoned polynomial (a selected operand polynomial, or for mac a
+  destination polynomial it reads) retires POISONED without running, and every polynomial that it would write is
+  poisoned. A command that retires INVALID or UNSUPPORTED poisons every polynomial of dst if dst is resident and
+  is a destination of that opcode. A polynomial's poison bit clears only when a command rewrites that whole
+  polynomial and retires OK.
+
+Ordering
+--------
+
+Commands issue in ring order and retire in ring order. A command issues when a context is free (8 in flight)
+and it conflicts with no command in flight. Two commands conflict when:
+
+* they name a common handle (source, destination or scratch) and at least one of them writes it;
+* the scratchpad rows that one writes overlap rows that the other reads or writes, whatever the handles;
+* one is a load and the other a store (or both are stores) with overlapping memory ranges;
+* one is a basis and the other uses the same parameter set;
+* either is a fence (a fence waits for all earlier commands, and all later ones wait for it).
+
+A command that retires INVALID, POISONED or UNSUPPORTED still takes its place in this order. Consequently every
+result equals in-order execution. The order between a command's memory traffic and descriptor fetches or
+completion records is free; the host must not place images over the rings.
+
+A command on a resident parameter set never waits for another set. When two commands on different resident
+sets follow each other and use different units, the second starts within 64 cycles of the first. When they
+share a unit, the second begins on that unit within 64 cycles of the first finishing there, which the tests
+measure as retire(B) - retire(A) - d(B) <= 64, where d(B) is B's start-to-retire time when run alone.
+
+Parameter-set table
+===================
+
+The table of a parameter set is 4,096 little-endian 64-bit words (32 KiB), 64-byte aligned. The host computes
+every word. Prime index i counts the Q primes from 0 and then the P primes, so P prime j has index Q + j. The
+word offsets are given in the following table; words not listed are reserved and read as don't-care.
+
+=========================== ========================================================================================
+Word offset                 Content
+=========================== ========================================================================================
+0                           [4:0] log2 N, [15:8] Q primes, [23:16] P primes
+1                           t, the plaintext modulus (0 if unused)
+64 + i                      prime q_i (NTT-friendly: q_i = 1 mod 2N)
+128 + i                     -q_i^-1 mod R
+192 + i                     R^2 mod q_i
+256 + i                     2^-1 R mod q_i
+512 + 32 i + m              psi_i^(2^m) R mod q_i, for m < log2 N (psi_i a primitive 2N-th root of unity mod q_i)
+512 + 32 i + 16 + m         psi_i^(-2^m) R mod q_i, for m < log2 N
+2560 + ...                  basis conversion and scaling constants (section `Basis conversion and scaling`_)
+=========================== ========================================================================================
+
+In the W32 build every value fits in the low 32 bits of its word. The engine checks only the header; tables
+with wrong constants give wrong results, not errors.
+
+Scratchpad layout
+=================
+
+The layout is internal, but it fixes which rows a handle occupies and is stated here for completeness. A bank
+word holds E = 128 / word bits coefficients. Word p = floor(n / E) of a limb holds coefficients pE to pE + E - 1,
+coefficient e at bits [e x word bits +: word bits]. With B banks, N2 = max(2^ceil(log2 N / 2), 2 x lanes) and
+W2 = N2 / E, word p sits in bank (p mod B) xor (floor(p / W2) mod B) at row limb_row + floor(p / B).
+
+For every N and configuration, each sweep row, each pass-1 column group and each pass-2 row group of the
+two-pass transform touches every bank exactly once, so no access pattern of the engine conflicts.
+
+Arithmetic
+==========
+
+All coefficients are canonical residues. Element-wise commands apply, limb by limb with the limb's prime q,
+a + b, a - b, a b and d + a b, all mod q.
+
+The forward transform of a limb of length N with prime q is the in-place negacyclic Cooley-Tukey transform with
+the twist merged into bit-reversed powers of psi:
+
+.. code-block:: text
+
+   t = N
+   for (m = 1; m < N; m = 2m):
+       t = t / 2
+       for i in 0 .. m-1:
+           S = psi^brv(m + i)                       (brv over log2 N bits)
+           for j in 2it .. 2it + t - 1:
+               U = a[j]; V = a[j + t] S
+               a[j] = U + V; a[j + t] = U - V       (mod q)
+
+The inverse transform is the Gentleman-Sande mirror with N^-1 folded in as 1/2 per stage:
+
+.. code-block:: text
+
+   t = 1
+   for (m = N; m > 1; m = m / 2):
+       h = m / 2; j1 = 0
+       for i in 0 .. h-1:
+           S = psi^-brv(h + i)
+           for j in j1 .. j1 + t - 1:
+               U = a[j]; V = a[j + t]
+               a[j] = (U + V) / 2; a[j + t] = (U - V) S / 2     (mod q)
+           j1 = j1 + 2t
+       t = 2t
+
+The inverse undoes the forward transform exactly, and the product of two polynomials in Z_q[X]/(X^N + 1) is the
+inverse of the element-wise product of their forward transforms. psi is fixed by the table seeds.
+
+Basis conversion and scaling
+============================
+
+This section fixes the arithmetic of modup, moddown, rescale, tqscale and ksw, which the next release builds.
+It follows the HPS fast basis extension and complex scaling of the survey "Efficient Large-Integer Arithmetic
+for FHE" (sections 5.3.2 and 5.5).
+
+Extension of x from a base {q_i} (product q) to a target prime p: y_i = [x_i [(q/q_i)^-1]_{q_i}]_{q_i},
+v = round(sum y_i / q_i), and the result [sum y_i [q/q_i]_p - v [q]_p]_p. The sum of products is accumulated
+without reduction (134 bits in W64, 70 bits in W32) and reduced once.
+
+The quotient is estimated from 128-bit reciprocals rho_i = floor(2^128 / q_i): T_i = floor(y_i rho_i / 2^64),
+S = sum T_i, v* = floor((S + 2^63) / 2^64). Each term is low by less than 2^-68 + 2^-64 in units of one, so
+over at most 64 terms S / 2^64 is below sum y_i / q_i by less than 2^-57. Hence v* = v whenever the fractional
+part of sum y_i / q_i is more than 2^-57 from one half, which is inside the stated bound (2^-41). The guard
+band of the specification is: the fractional part of sum y_i / q_i lies within 2^-40 of one half. Inside it
+the result may be off by one multiple of q.
+
+For t/q scaling out of Q and P (survey section 5.5), the host supplies omega'_i in Z_{p_j} per target and theta'_i
+as a 128-bit two's-complement fixed-point value with 127 fraction bits, rounded to nearest, and lambda_j. The
+sum sum theta'_i x_i is formed from 64 x 128-bit products truncated to 64 fraction bits; the error is below
+64 (2^-127 2^60 + 2^-64) < 2^-57, so the rounding is exact outside the same 2^-40 guard band.
+
+The words from 2560 of the table hold, for the set's full Q and P: per prime the reciprocal (two words), and the
+P-to-Q constants [(P/p_j)^-1]_{p_j}, [P/p_j]_{q_i}, [P]_{q_i} and [P^-1]_{q_i} (Montgomery form), and per level
+the rescale constants [q_{l-1}^-1]_{q_i}; their exact offsets are fixed with the commands that use them.
+
+Key switching
+=============
+
+ksw and auto take a 64-byte key record at addr, given in the following table.
+
+====== ============ ==========================================================================================
+Word   Bits         Field
+====== ============ ==========================================================================================
+0      [63:0]       address of the streamed half (64-byte aligned)
+1..4   [255:0]      seed of the regenerated half
+5      [7:0]        dnum, [15:8] alpha (Q primes per digit), [23:16] L (the key's level)
+6      [63:0]       address of the digit-constant table (64-byte aligned)
+====== ============ ==========================================================================================
+
+Digit j holds the Q primes j alpha to (j + 1) alpha - 1. At level l <= L the command uses the digits that start
+below l, the last cut at l. The digit-constant table has one 32 KiB entry per level l from 1 to L, holding the
+digit count, the digit boundaries and the ModUp constants of each (possibly cut) digit. A descriptor dnum that
+differs from the record's retires INVALID (DNUM). g must be at least 1 and w at least min(g, active digit count),
+or the command retires INVALID (WINDOW) before any traffic, because the inner product needs all g digits of a
+limb before it frees window space.
+
+The streamed half is digit-major: digit j, then limb (Q primes 0 to L - 1, then P primes), then N coefficients
+in evaluation-domain order. The regenerated half of digit j, limb i is the output of SHAKE128 over the 32-byte
+seed, one byte j, one byte i and a 4-byte little-endian chunk index c, one stream per chunk of 128 coefficients.
+Each stream is read as little-endian words of 8 bytes (W64) or 4 bytes (W32), masked to the bit length of q_i,
+and a word is accepted if it is below q_i. The accepted words give coefficients 128c to 128c + 127 of that limb in
+evaluation-domain order.
+
+Scratch needs: with l Q primes, k P primes, d active digits and group size g, ksw uses
+l + g (l + k) + 2 (l + k) + 2w + 2k limbs of N coefficients in its scratch handle. A command whose scratch region
+does not fit retires INVALID (REGION).
+
+The largest limb counts that fit in the scratchpad are given in the following table.
+
+=========== ============ ============ ============ ============
+N           W64 full     W32 full     W64 layout   W32 layout
+=========== ============ ============ ============ ============
+2^10        1,024        2,048        32           64
+2^11        512          1,024        16           32
+2^12        256          512          8            16
+2^13        128          256          --           --
+2^14        64           128          --           --
+2^15        32           64           --           --
+2^16        16           32           --           --
+=========== ============ ============ ============ ============
+
+Errors and poison
+=================
+
+Errors are contained to the command that meets them and to the commands that later read its results. The events
+are given in the following table.
+
+====================================== ===========================================================================
+Event                                  Effect
+====================================== ===========================================================================
+Check fails                            INVALID, no traffic, destination poisoned (section `Commands`_)
+Read error on a command's data         MEM_ERROR; the rest of the command is skipped, reads already issued drain;
+                                       destination polynomials poisoned
+Write-response error of a store        MEM_ERROR; the handle is unchanged
+Single-bit scratchpad error            corrected, ECC_CORR counts the access
+Double-bit scratchpad error            ECC_ERROR in the command that read it; ECC_UNCORR counts the access;
+                                       destination polynomials poisoned
+Read error on a descriptor             issue stops at that descriptor (below)
+Write-response error of a record       the command retires with its status; IRQ_STATUS.ERROR is set
+====================================== ===========================================================================
+
+When both a memory and a scratchpad error hit one command, which status it reports is free. Other commands and
+handles keep running.
+
+When a descriptor fetch returns an error, the engine stops issuing at that descriptor, discards descriptors
+fetched after it, lets every command in flight retire, and sets STATUS.FETCH_ERROR, FETCH_ERR_INDEX and
+IRQ_STATUS.ERROR. No completion record is written for it. Writing CTRL.RESUME clears FETCH_ERROR and fetches
+that descriptor again.
+
+Reset, halt and idle
+====================
+
+Reset returns every state machine, queue, context, handle (not resident), parameter set (not resident),
+register and counter to its reset value. Scratchpad and table contents are not cleared. While ``rst_ni`` is low
+no AXI valid or ready is driven high on any port, so no transfer is accepted or started. The first cycle after
+``rst_ni`` rises is a normal cycle on every port.
+
+An AXI manager cannot abandon a burst, so a reset while transfers are outstanding must also reset the attached
+interconnect and memory. To reset the block alone, software sets CTRL.HALT and waits for STATUS.IDLE. With HALT
+set no descriptor is fetched and no command issues, and the commands in flight run to retirement. STATUS.IDLE
+is 1 when HALT is set, no descriptor read is outstanding, no context is in flight, every completion record has
+been acknowledged, and no AXI transfer is outstanding on either port. Once IDLE is 1 no transfer can start
+until HALT is cleared, and IDLE stays 1 until then, so a reset after IDLE is safe.
+
+Interrupts
+==========
+
+``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. THRESHOLD is set each time
+IRQ_THRESH further commands have retired. ERROR is set when a command retires with a status other than OK or a
+descriptor fetch fails. DRAINED is set when the engine becomes drained: ENABLE is 1, every descriptor up to
+CMD_PROD has retired, and no completion record is outstanding (STATUS.DRAINED shows the condition).
