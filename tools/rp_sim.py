@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rp_sim.py : cocotb runs on Poppy or Verilator, with result checking
+# =============================================================================
+"""Build and run one cocotb testbench, then fail unless every test passed.
+
+A failed cocotb test still leaves the simulator with exit status 0, so the
+results file is read here and the exit status reflects it.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+
+def read_filelist(path: Path, seen=None):
+    """Expand a .f list into (sources, include dirs, defines)."""
+    seen = seen or set()
+    sources, incdirs, defines = [], [], []
+    base = path.parent
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            incdirs.append(str((base / line[len("+incdir+"):]).resolve()))
+        elif line.startswith("+define+"):
+            defines.append(line[len("+define+"):])
+        elif line.startswith("-F") or line.startswith("-f"):
+            sub = (base / line[2:].strip()).resolve()
+            if sub not in seen:
+                seen.add(sub)
+                s, i, d = read_filelist(sub, seen)
+                sources += s
+                incdirs += i
+                defines += d
+        else:
+            sources.append(str((base / line).resolve()))
+    return sources, incdirs, defines
+
+
+def read_known(path):
+    """Known failures: one 'module.test  reason' per line."""
+    known = {}
+    if path and Path(path).exists():
+        for raw in Path(path).read_text().splitlines():
+            line = raw.split("#")[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def count_results(xml_path: Path, known):
+    if not xml_path.exists():
+        return None
+    root = ET.parse(xml_path).getroot()
+    passed = failed = 0
+    for case in root.iter("testcase"):
+        name = f"{case.get('classname', '')}.{case.get('name', '')}"
+        bad = case.find("failure") is not None or case.find("error") is not None
+        if case.find("skipped") is not None:
+            bad = True
+        if bad and name in known:
+            print(f"rp_sim: known failure {name}: {known[name]}")
+        elif bad:
+            print(f"rp_sim: FAILED {name}")
+            failed += 1
+        else:
+            if name in known:
+                print(f"rp_sim: {name} is listed as a known failure but passed")
+            passed += 1
+    return passed, failed
+
+
+def run_poppy(args, sources, incdirs, defines, env):
+    vpi = subprocess.check_output(["cocotb-config", "--lib-name-path", "vpi", "icarus"], text=True).strip()
+    cmd = ["poppy", "sim", "--timescale", "1ns/1ps", "-vpi", vpi, "--top", args.top]
+    cmd += [f"-I{d}" for d in incdirs]
+    cmd += [f"-D{d}" for d in defines + args.define]
+    cmd += [f"-G{p}" for p in args.param]
+    cmd += sources
+    return subprocess.call(cmd, cwd=args.build, env=env)
+
+
+def run_verilator(args, sources, incdirs, defines, env):
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    build_args = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-Wno-MULTIDRIVEN"]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-toggle" if False else "--coverage-user"]
+    params = {}
+    for p in args.param:
+        k, v = p.split("=", 1)
+        params[k] = v
+    runner.build(
+        sources=sources,
+        includes=incdirs,
+        defines={d.split("=")[0]: (d.split("=", 1)[1] if "=" in d else 1) for d in defines + args.define},
+        parameters=params,
+        hdl_toplevel=args.top,
+        build_args=build_args,
+        build_dir=args.build,
+        always=True,
+        waves=False,
+        timescale=("1ns", "1ps"),
+    )
+    os.environ.update({k: v for k, v in env.items() if k.startswith("RP_")})
+    runner.test(
+        hdl_toplevel=args.top,
+        test_module=args.module,
+        test_dir=args.build,
+        build_dir=args.build,
+        results_xml="results.xml",
+        extra_env={k: v for k, v in env.items() if k.startswith("RP_") or k == "PYTHONPATH"},
+        testcase=args.testcase or None,
+        seed=args.seed,
+    )
+    return 0
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--sim", choices=["poppy", "verilator"], default="poppy")
+    ap.add_argument("--top", required=True)
+    ap.add_argument("--module", required=True, help="cocotb test module(s), comma separated")
+    ap.add_argument("-f", dest="filelists", action="append", default=[])
+    ap.add_argument("--source", action="append", default=[])
+    ap.add_argument("--define", action="append", default=[])
+    ap.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
+    ap.add_argument("--build", required=True)
+    ap.add_argument("--pythonpath", action="append", default=[])
+    ap.add_argument("--testcase", default="")
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--coverage", action="store_true")
+    ap.add_argument("--known", default="", help="file of known failures")
+    args = ap.parse_args()
+
+    sources, incdirs, defines = [], [], []
+    for fl in args.filelists:
+        s, i, d = read_filelist(Path(fl).resolve())
+        sources += s
+        incdirs += i
+        defines += d
+    sources += [str(Path(s).resolve()) for s in args.source]
+    seen = set()
+    sources = [s for s in sources if not (s in seen or seen.add(s))]
+
+    build = Path(args.build).resolve()
+    if build.exists() and args.sim == "poppy":
+        shutil.rmtree(build)
+    build.mkdir(parents=True, exist_ok=True)
+    args.build = str(build)
+    results = build / "results.xml"
+    if results.exists():
+        results.unlink()
+
+    env = dict(os.environ)
+    pypath = [str(Path(p).resolve()) for p in args.pythonpath]
+    env["PYTHONPATH"] = os.pathsep.join(pypath + [env.get("PYTHONPATH", "")]).strip(os.pathsep)
+    env["COCOTB_TEST_MODULES"] = args.module
+    env["COCOTB_TOPLEVEL"] = args.top
+    env["COCOTB_RANDOM_SEED"] = str(args.seed)
+    env["COCOTB_RESULTS_FILE"] = str(results)
+    if args.testcase:
+        env["COCOTB_TEST_FILTER"] = args.testcase
+    env["PYGPI_PYTHON_BIN"] = sys.executable
+    libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
+    entry = subprocess.check_output([sys.executable, "-m", "cocotb_tools.config", "--pygpi-entry-point"], text=True).strip()
+    env["GPI_USERS"] = f"{libpython};{entry}"
+
+    if args.sim == "poppy":
+        rc = run_poppy(args, sources, incdirs, defines, env)
+    else:
+        sys.path[:0] = pypath
+        os.environ["PYTHONPATH"] = env["PYTHONPATH"]
+        rc = run_verilator(args, sources, incdirs, defines, env)
+
+    counts = count_results(results, read_known(args.known))
+    if counts is None:
+        print(f"rp_sim: no results file from {args.top} ({args.sim}), simulator status {rc}")
+        print("0 passed, 1 failed")
+        return 1
+    passed, failed = counts
+    if rc != 0:
+        print(f"rp_sim: the simulator exited with status {rc} (assertion or $error)")
+        failed += 1
+    if passed + failed == 0:
+        print(f"rp_sim: {args.top} ran no test")
+        print("0 passed, 1 failed")
+        return 1
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

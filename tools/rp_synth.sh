@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# =============================================================================
+# rp_synth.sh : synthesis of one module at the slow corner
+# =============================================================================
+# usage: tools/rp_synth.sh TOP OUTDIR -f FILELIST [-f ...] [-G NAME=VALUE ...] [SOURCE ...]
+set -euo pipefail
+top=$1; out=$2; shift 2
+root=$(cd "$(dirname "$0")/.." && pwd)
+lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+[ -d "$lib_dir" ] || { echo "rp_synth: no cell library at $lib_dir"; exit 2; }
+mkdir -p "$out"
+files=(); params=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    -f) files+=(-f "$2"); shift 2 ;;
+    -G) params+=(-G "$2"); shift 2 ;;
+    *) files+=("$1"); shift ;;
+  esac
+done
+libs=()
+for lib in "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do libs+=(--lib "$lib"); done
+export TMPDIR=/tmp
+gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "$(nproc)" \
+  -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
+  > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; exit 1; }
+gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
+  "read_sdc $root/syn/rp_clock.sdc" "report_checks -path_count 3 -format end" "report_checks" \
+  > "$out/$top.timing" 2>&1 || { tail -20 "$out/$top.timing"; exit 1; }
+grep -iE "slack|area|cells" "$out/$top.timing" "$out/$top.stat" | head -20
