@@ -1,0 +1,265 @@
+// =============================================================================
+// tb_csr.sv : rp_csr testbench wrapper with flattened ports
+// =============================================================================
+
+module tb_csr #(
+    parameter int unsigned CFG_SEL       = 0,
+    parameter int unsigned TBL_BUF_BEATS = 64
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    output logic [1:0] cfg_sel,
+
+    // AXI4-Lite
+    input  logic [11:0] csr_awaddr,
+    input  logic [ 2:0] csr_awprot,
+    input  logic        csr_awvalid,
+    output logic        csr_awready,
+    input  logic [31:0] csr_wdata,
+    input  logic [ 3:0] csr_wstrb,
+    input  logic        csr_wvalid,
+    output logic        csr_wready,
+    output logic [ 1:0] csr_bresp,
+    output logic        csr_bvalid,
+    input  logic        csr_bready,
+    input  logic [11:0] csr_araddr,
+    input  logic [ 2:0] csr_arprot,
+    input  logic        csr_arvalid,
+    output logic        csr_arready,
+    output logic [31:0] csr_rdata,
+    output logic [ 1:0] csr_rresp,
+    output logic        csr_rvalid,
+    input  logic        csr_rready,
+    output logic        irq,
+
+    // ring configuration
+    output logic        ring_enable,
+    output logic        ring_halt,
+    output logic        ring_resume,
+    output logic [63:0] ring_cmd_base,
+    output logic [ 4:0] ring_cmd_log_size,
+    output logic [31:0] ring_cmd_prod,
+    output logic [63:0] ring_cpl_base,
+
+    // command status
+    input logic [31:0] st_retired,
+    input logic        st_retire_pulse,
+    input logic        st_retire_error,
+    input logic        st_fetch_error,
+    input logic [31:0] st_fetch_err_index,
+    input logic        st_idle,
+    input logic        st_drained,
+    input logic [ 3:0] st_in_flight,
+
+    // parameter sets, 86 bits each: valid, log_n, q_count, p_count, t
+    output logic [8*86-1:0] set_info_flat,
+
+    // basis micro-operation
+    input  logic        uop_valid,
+    input  logic [ 2:0] uop_ctx,
+    input  logic        uop_skip,
+    input  logic [ 2:0] uop_set,
+    input  logic [63:0] uop_addr,
+    output logic        uop_ready,
+    output logic        done_valid,
+    output logic [ 2:0] done_ctx,
+    output logic        err_valid,
+    output logic [ 2:0] err_ctx,
+    output logic [ 1:0] err_code,
+
+    // table read channel
+    output logic         tbl_req_valid,
+    output logic [ 63:0] tbl_req_addr,
+    output logic [  4:0] tbl_req_beats,
+    output logic         tbl_req_data_ready,
+    input  logic         tbl_rsp_ready,
+    input  logic         tbl_rsp_data_valid,
+    input  logic [511:0] tbl_rsp_data,
+    input  logic         tbl_rsp_last,
+    input  logic         tbl_rsp_err,
+
+    // constant broadcast
+    output logic        cw_valid,
+    output logic [ 2:0] cw_set,
+    output logic [11:0] cw_index,
+    output logic [63:0] cw_data,
+
+    // ECC injection and events
+    output logic        inj_arm_single,
+    output logic        inj_arm_double,
+    output logic [ 7:0] inj_bank,
+    input  logic        inj_done,
+    input  logic        perf_lane_busy,
+    input  logic        perf_lane_bfly,
+    input  logic        perf_ntt_busy,
+    input  logic        perf_ew_busy,
+    input  logic        perf_dma_ct_busy,
+    input  logic        perf_dma_key_busy,
+    input  logic        perf_ecc_corr,
+    input  logic        perf_ecc_uncorr,
+    output logic [63:0] cycle
+);
+
+  import rp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  localparam rp_cfg_t CFG = (CFG_SEL == 1) ? RP_CFG_W32_FULL
+                          : (CFG_SEL == 2) ? RP_CFG_W64_LAYOUT
+                          : (CFG_SEL == 3) ? RP_CFG_W32_LAYOUT
+                          : RP_CFG_W64_FULL;
+
+  assign cfg_sel = 2'(CFG_SEL);
+
+  // ---------------------------------------------------------------------------
+  // Port mapping
+  // ---------------------------------------------------------------------------
+
+  rp_axil_req_t                  csr_req;
+  rp_axil_rsp_t                  csr_rsp;
+  rp_ring_cfg_t                  ring;
+  rp_cmd_status_t                cmd_status;
+  rp_set_info_t   [CFG.sets-1:0] set_info;
+  rp_csr_uop_t                   uop;
+  rp_done_t                      done;
+  rp_err_t                       err;
+  rp_mrd_req_t                   tbl_req;
+  rp_mrd_rsp_t                   tbl_rsp;
+  rp_const_wr_t                  const_wr;
+  rp_ecc_inject_t                inject;
+  rp_perf_t                      perf;
+
+  always_comb begin
+    csr_req          = '0;
+    csr_req.aw_addr  = csr_awaddr;
+    csr_req.aw_prot  = csr_awprot;
+    csr_req.aw_valid = csr_awvalid;
+    csr_req.w_data   = csr_wdata;
+    csr_req.w_strb   = csr_wstrb;
+    csr_req.w_valid  = csr_wvalid;
+    csr_req.b_ready  = csr_bready;
+    csr_req.ar_addr  = csr_araddr;
+    csr_req.ar_prot  = csr_arprot;
+    csr_req.ar_valid = csr_arvalid;
+    csr_req.r_ready  = csr_rready;
+  end
+
+  assign csr_awready       = csr_rsp.aw_ready;
+  assign csr_wready        = csr_rsp.w_ready;
+  assign csr_bresp         = csr_rsp.b_resp;
+  assign csr_bvalid        = csr_rsp.b_valid;
+  assign csr_arready       = csr_rsp.ar_ready;
+  assign csr_rdata         = csr_rsp.r_data;
+  assign csr_rresp         = csr_rsp.r_resp;
+  assign csr_rvalid        = csr_rsp.r_valid;
+
+  assign ring_enable       = ring.enable;
+  assign ring_halt         = ring.halt;
+  assign ring_resume       = ring.resume;
+  assign ring_cmd_base     = ring.cmd_base;
+  assign ring_cmd_log_size = ring.cmd_log_size;
+  assign ring_cmd_prod     = ring.cmd_prod;
+  assign ring_cpl_base     = ring.cpl_base;
+
+  always_comb begin
+    cmd_status                 = '0;
+    cmd_status.retired         = st_retired;
+    cmd_status.retire_pulse    = st_retire_pulse;
+    cmd_status.retire_error    = st_retire_error;
+    cmd_status.fetch_error     = st_fetch_error;
+    cmd_status.fetch_err_index = st_fetch_err_index;
+    cmd_status.idle            = st_idle;
+    cmd_status.drained         = st_drained;
+    cmd_status.in_flight       = st_in_flight;
+  end
+
+  always_comb begin
+    set_info_flat = '0;
+    for (int set = 0; set < CFG.sets; set++) begin
+      set_info_flat[set*86+:86] = set_info[set];
+    end
+  end
+
+  always_comb begin
+    uop               = '0;
+    uop.hdr.ctx       = uop_ctx;
+    uop.hdr.skip      = uop_skip;
+    uop.hdr.wait_unit = UNIT_NONE;
+    uop.set           = uop_set;
+    uop.addr          = uop_addr;
+  end
+
+  assign done_valid         = done.valid;
+  assign done_ctx           = done.ctx;
+  assign err_valid          = err.valid;
+  assign err_ctx            = err.ctx;
+  assign err_code           = err.code;
+
+  assign tbl_req_valid      = tbl_req.valid;
+  assign tbl_req_addr       = tbl_req.addr;
+  assign tbl_req_beats      = tbl_req.beats;
+  assign tbl_req_data_ready = tbl_req.data_ready;
+
+  always_comb begin
+    tbl_rsp            = '0;
+    tbl_rsp.ready      = tbl_rsp_ready;
+    tbl_rsp.data_valid = tbl_rsp_data_valid;
+    tbl_rsp.data       = tbl_rsp_data;
+    tbl_rsp.last       = tbl_rsp_last;
+    tbl_rsp.err        = tbl_rsp_err;
+  end
+
+  assign cw_valid       = const_wr.valid;
+  assign cw_set         = const_wr.set;
+  assign cw_index       = const_wr.index;
+  assign cw_data        = const_wr.data;
+
+  assign inj_arm_single = inject.arm_single;
+  assign inj_arm_double = inject.arm_double;
+  assign inj_bank       = inject.bank;
+
+  always_comb begin
+    perf              = '0;
+    perf.lane_busy    = perf_lane_busy;
+    perf.lane_bfly    = perf_lane_bfly;
+    perf.ntt_busy     = perf_ntt_busy;
+    perf.ew_busy      = perf_ew_busy;
+    perf.dma_ct_busy  = perf_dma_ct_busy;
+    perf.dma_key_busy = perf_dma_key_busy;
+    perf.ecc_corr     = perf_ecc_corr;
+    perf.ecc_uncorr   = perf_ecc_uncorr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+
+  rp_csr #(
+      .CFG          (CFG),
+      .TBL_BUF_BEATS(TBL_BUF_BEATS)
+  ) u_csr (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .csr_req_i        (csr_req),
+      .csr_rsp_o        (csr_rsp),
+      .irq_o            (irq),
+      .ring_o           (ring),
+      .cmd_status_i     (cmd_status),
+      .set_info_o       (set_info),
+      .uop_valid_i      (uop_valid),
+      .uop_i            (uop),
+      .uop_ready_o      (uop_ready),
+      .done_o           (done),
+      .err_o            (err),
+      .tbl_rd_req_o     (tbl_req),
+      .tbl_rd_rsp_i     (tbl_rsp),
+      .const_wr_o       (const_wr),
+      .ecc_inject_o     (inject),
+      .ecc_inject_done_i(inj_done),
+      .perf_i           (perf),
+      .cycle_o          (cycle)
+  );
+
+endmodule
