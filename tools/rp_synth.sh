@@ -2,7 +2,8 @@
 # =============================================================================
 # rp_synth.sh : synthesis of one module at the slow corner
 # =============================================================================
-# usage: tools/rp_synth.sh TOP OUTDIR -f FILELIST [-f ...] [-G NAME=VALUE ...] [SOURCE ...]
+# usage: tools/rp_synth.sh TOP OUTDIR -F FILELIST [-F ...] [-G NAME=VALUE ...] [SOURCE ...]
+# File lists are read relative to their own folder.
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -12,7 +13,7 @@ mkdir -p "$out"
 files=(); params=()
 while [ $# -gt 0 ]; do
   case $1 in
-    -f) files+=(-f "$2"); shift 2 ;;
+    -f|-F) files+=(-F "$2"); shift 2 ;;
     -G) params+=(-G "$2"); shift 2 ;;
     *) files+=("$1"); shift ;;
   esac

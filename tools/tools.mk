@@ -9,5 +9,5 @@ SYNTH_RUN := tools/rp_synth.sh
 
 # elab: the synthesizer's lint refuses latches, loops, undriven and multiply driven nets
 define ELAB_BUILD
-	gatesyn lint --top rp_top_$(1) --rules chip --no-latches -I rtl -f rtl/rp_top.f rtl/builds/rp_top_$(1).sv
+	gatesyn lint --top rp_top_$(1) --rules chip --no-latches -I rtl -F rtl/rp_top.f rtl/builds/rp_top_$(1).sv
 endef
