@@ -3,25 +3,27 @@
 // =============================================================================
 
 module rp_ram_1r1w #(
-  parameter int unsigned DEPTH  = 32,
-  parameter int unsigned WIDTH  = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] waddr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  input  logic              re_i,
-  input  logic [ADDR_W-1:0] raddr_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              clk_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] waddr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
+
+`ifndef SYNTHESIS
 
   // ---------------------------------------------------------------------------
   // Behavioural model
   // ---------------------------------------------------------------------------
 
   // A read of the address written in the same cycle returns the old word.
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
@@ -32,9 +34,198 @@ module rp_ram_1r1w #(
     end
   end
 
+`else
+
+  // ---------------------------------------------------------------------------
+  // Macro choice
+  // ---------------------------------------------------------------------------
+  // Kinds: 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46.
+  // The kind with the least total macro area is used, and of equal areas the
+  // one with fewer macros.
+
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam int unsigned KINDS = 3;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0:       return 128;
+      1:       return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0:       return 64;
+      1:       return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  // macro area, um^2
+  function automatic int unsigned kind_area(int unsigned kind);
+    case (kind)
+      0:       return 275;
+      1:       return 229;
+      default: return 82;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(int unsigned total, int unsigned size);
+    return (total + size - 1) / size;
+  endfunction
+
+  function automatic int unsigned best_kind(int unsigned depth, int unsigned width);
+    int unsigned best = 0;
+    int unsigned best_count = tiles(depth, kind_depth(0)) * tiles(width, kind_width(0));
+    int unsigned best_area = best_count * kind_area(0);
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      int unsigned count = tiles(depth, kind_depth(kind)) * tiles(width, kind_width(kind));
+      int unsigned area = count * kind_area(kind);
+      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+        best       = kind;
+        best_count = count;
+        best_area  = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+
+    // -------------------------------------------------------------------------
+    // Small array in flip-flops
+    // -------------------------------------------------------------------------
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+
+  end else begin : g_macros
+
+    // -------------------------------------------------------------------------
+    // Macro tiles
+    // -------------------------------------------------------------------------
+
+    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
+    localparam int unsigned M_DEPTH = kind_depth(KIND);
+    localparam int unsigned M_WIDTH = kind_width(KIND);
+    localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
+    localparam int unsigned ROWS = tiles(DEPTH, M_DEPTH);
+    localparam int unsigned COLS = tiles(WIDTH, M_WIDTH);
+    localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [    M_ADDR_W-1:0] macro_waddr;
+    logic [    M_ADDR_W-1:0] macro_raddr;
+    logic [       SEL_W-1:0] write_sel;
+    logic [       SEL_W-1:0] read_sel;
+    logic [       SEL_W-1:0] read_row_q;
+    logic [COLS*M_WIDTH-1:0] macro_wdata;
+    logic [COLS*M_WIDTH-1:0] row_rdata   [ROWS];
+    logic [COLS*M_WIDTH-1:0] rdata;
+
+    if (ROWS > 1) begin : g_split
+      assign macro_waddr = waddr_i[M_ADDR_W-1:0];
+      assign macro_raddr = raddr_i[M_ADDR_W-1:0];
+      assign write_sel   = waddr_i[ADDR_W-1:M_ADDR_W];
+      assign read_sel    = raddr_i[ADDR_W-1:M_ADDR_W];
+    end else begin : g_single
+      assign macro_waddr = M_ADDR_W'(waddr_i);
+      assign macro_raddr = M_ADDR_W'(raddr_i);
+      assign write_sel   = '0;
+      assign read_sel    = '0;
+    end
+
+    assign macro_wdata = (COLS * M_WIDTH)'(wdata_i);
+
+    // the macro row that answers the read of the last cycle
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_sel;
+      end
+    end
+
+    always_comb begin
+      rdata = '0;
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        if (read_row_q == SEL_W'(row)) begin
+          rdata = row_rdata[row];
+        end
+      end
+    end
+
+    assign rdata_o = rdata[WIDTH-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic write_enable;
+      logic read_enable;
+
+      assign write_enable = we_i && (write_sel == SEL_W'(row));
+      assign read_enable  = re_i && (read_sel == SEL_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        logic [M_WIDTH-1:0] col_wdata;
+        logic [M_WIDTH-1:0] col_rdata;
+
+        assign col_wdata                            = macro_wdata[col*M_WIDTH+:M_WIDTH];
+        assign row_rdata[row][col*M_WIDTH+:M_WIDTH] = col_rdata;
+
+        if (KIND == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (col_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(col_rdata)
+          );
+        end else if (KIND == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (col_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(col_rdata)
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (col_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(col_rdata)
+          );
+        end
+      end
+    end
+
+  end
+
+`endif
+
 `ifndef SYNTHESIS
-  write_in_range : assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < DEPTH));
-  read_in_range : assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < DEPTH));
+  write_in_range :
+  assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < DEPTH));
+  read_in_range :
+  assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < DEPTH));
 `endif
 
 endmodule

@@ -3,23 +3,25 @@
 // =============================================================================
 
 module rp_ram_sp #(
-  parameter int unsigned DEPTH  = 256,
-  parameter int unsigned WIDTH  = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              req_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              clk_i,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
+
+`ifndef SYNTHESIS
 
   // ---------------------------------------------------------------------------
   // Behavioural model
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
     if (req_i) begin
@@ -31,8 +33,202 @@ module rp_ram_sp #(
     end
   end
 
+`else
+
+  // ---------------------------------------------------------------------------
+  // Macro choice
+  // ---------------------------------------------------------------------------
+  // Kinds: 0 fakeram7_2048x39, 1 fakeram7_256x256, 2 fakeram_256x128,
+  // 3 fakeram_256x64, 4 fakeram7_64x256. The kind with the least total macro
+  // area is used, and of equal areas the one with fewer macros.
+
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam int unsigned KINDS = 5;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0:       return 2048;
+      4:       return 64;
+      default: return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0:       return 39;
+      1:       return 256;
+      2:       return 128;
+      3:       return 64;
+      default: return 256;
+    endcase
+  endfunction
+
+  // macro area, um^2
+  function automatic int unsigned kind_area(int unsigned kind);
+    case (kind)
+      0:       return 3354;
+      1:       return 2752;
+      2:       return 1376;
+      3:       return 688;
+      default: return 1517;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(int unsigned total, int unsigned size);
+    return (total + size - 1) / size;
+  endfunction
+
+  function automatic int unsigned best_kind(int unsigned depth, int unsigned width);
+    int unsigned best = 0;
+    int unsigned best_count = tiles(depth, kind_depth(0)) * tiles(width, kind_width(0));
+    int unsigned best_area = best_count * kind_area(0);
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      int unsigned count = tiles(depth, kind_depth(kind)) * tiles(width, kind_width(kind));
+      int unsigned area = count * kind_area(kind);
+      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+        best       = kind;
+        best_count = count;
+        best_area  = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+
+    // -------------------------------------------------------------------------
+    // Small array in flip-flops
+    // -------------------------------------------------------------------------
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem_q[addr_i];
+        end
+      end
+    end
+
+  end else begin : g_macros
+
+    // -------------------------------------------------------------------------
+    // Macro tiles
+    // -------------------------------------------------------------------------
+
+    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
+    localparam int unsigned M_DEPTH = kind_depth(KIND);
+    localparam int unsigned M_WIDTH = kind_width(KIND);
+    localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
+    localparam int unsigned ROWS = tiles(DEPTH, M_DEPTH);
+    localparam int unsigned COLS = tiles(WIDTH, M_WIDTH);
+    localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [    M_ADDR_W-1:0] macro_addr;
+    logic [       SEL_W-1:0] row_sel;
+    logic [       SEL_W-1:0] read_row_q;
+    logic [COLS*M_WIDTH-1:0] macro_wdata;
+    logic [COLS*M_WIDTH-1:0] row_rdata   [ROWS];
+    logic [COLS*M_WIDTH-1:0] rdata;
+
+    if (ROWS > 1) begin : g_split
+      assign macro_addr = addr_i[M_ADDR_W-1:0];
+      assign row_sel    = addr_i[ADDR_W-1:M_ADDR_W];
+    end else begin : g_single
+      assign macro_addr = M_ADDR_W'(addr_i);
+      assign row_sel    = '0;
+    end
+
+    assign macro_wdata = (COLS * M_WIDTH)'(wdata_i);
+
+    // the macro row that answers the read of the last cycle
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_row_q <= row_sel;
+      end
+    end
+
+    always_comb begin
+      rdata = '0;
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        if (read_row_q == SEL_W'(row)) begin
+          rdata = row_rdata[row];
+        end
+      end
+    end
+
+    assign rdata_o = rdata[WIDTH-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic enable;
+
+      assign enable = req_i && (row_sel == SEL_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        logic [M_WIDTH-1:0] col_wdata;
+        logic [M_WIDTH-1:0] col_rdata;
+
+        assign col_wdata                            = macro_wdata[col*M_WIDTH+:M_WIDTH];
+        assign row_rdata[row][col*M_WIDTH+:M_WIDTH] = col_rdata;
+
+        if (KIND == 0) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 1) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 2) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 3) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end
+      end
+    end
+
+  end
+
+`endif
+
 `ifndef SYNTHESIS
-  addr_in_range : assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < DEPTH));
+  addr_in_range :
+  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < DEPTH));
 `endif
 
 endmodule
