@@ -20,6 +20,10 @@ while [ $# -gt 0 ]; do
 done
 libs=()
 for lib in "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do libs+=(--lib "$lib"); done
+# RAM macros last: the first library sets the time unit
+for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
+  [ -e "$lib" ] && libs+=(--lib "$lib")
+done
 export TMPDIR=/tmp
 gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "$(nproc)" \
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
