@@ -1,0 +1,667 @@
+# =============================================================================
+# test_dma.py : rp_dma loads, stores, clients, errors and rate
+# =============================================================================
+"""Tests of rp_dma on tb_dma. Every test uses a fixed seed."""
+
+import logging
+import os
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dma_model import (CLOCK_NS, CONFIGS, DECERR, SLVERR, LatencyAxiRam, coefs_of_image,
+                       join_row, limb_bytes, memory_image, row_bytes, rows_per_limb,
+                       spad_layout, split_row)
+
+ERR_MEM = 1
+ERR_ECC = 2
+TIMEOUT = 400_000
+
+# ----------------------------------------------------------------------------
+# Drivers
+# ----------------------------------------------------------------------------
+
+
+class HandshakeDriver:
+    """Presents queued items on a valid/ready input, one per accepted cycle."""
+
+    def __init__(self, dut, valid, ready, fields):
+        self.dut = dut
+        self.valid = getattr(dut, valid)
+        self.ready = getattr(dut, ready)
+        self.fields = {name: getattr(dut, sig) for name, sig in fields.items()}
+        self.queue = deque()
+        self.sent = []
+        self.driving = False
+        self.valid.value = 0
+        for sig in self.fields.values():
+            sig.value = 0
+
+    def clear(self):
+        self.queue.clear()
+        self.driving = False
+        self.valid.value = 0
+
+    def step(self):
+        if self.driving and int(self.ready.value):
+            self.sent.append(self.queue.popleft())
+            self.driving = False
+        if self.queue:
+            item = self.queue[0]
+            for name, sig in self.fields.items():
+                sig.value = item[name]
+            self.valid.value = 1
+            self.driving = True
+        else:
+            self.valid.value = 0
+
+
+class PortEvents:
+    def __init__(self):
+        self.done = []
+        self.errs = []
+
+
+# ----------------------------------------------------------------------------
+# Environment
+# ----------------------------------------------------------------------------
+
+
+class DmaEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cfg_sel = cfg_select(dut)
+        self.cfg = CONFIGS[self.cfg_sel]
+        self.clock = dut.clk
+        for prefix in ("ct", "key"):
+            logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(logging.WARNING)
+        self.mem = {
+            "ct": LatencyAxiRam(dut, "ct", dut.clk, dut.rst_n, seed=seed * 7 + 1),
+            "key": LatencyAxiRam(dut, "key", dut.clk, dut.rst_n, seed=seed * 7 + 2),
+        }
+        uop_fields = {name: None for name in ("write", "skip", "ctx", "addr", "row", "log_n")}
+        self.uop = {
+            port: HandshakeDriver(dut, f"{port}_uop_valid", f"{port}_uop_ready",
+                                  {name: f"{port}_uop_{name}" for name in uop_fields})
+            for port in ("ct", "key")
+        }
+        self.reads = {
+            client: HandshakeDriver(dut, f"{client}_valid", f"{client}_ready",
+                                    {"addr": f"{client}_addr", "beats": f"{client}_beats"})
+            for client in ("desc", "tbl")
+        }
+        self.cpl = HandshakeDriver(dut, "cpl_valid", "cpl_ready",
+                                   {"addr": "cpl_addr", "data": "cpl_data", "strb": "cpl_strb"})
+        self.events = {"ct": PortEvents(), "key": PortEvents()}
+        self.read_data = {"desc": [], "tbl": []}
+        self.cpl_done = []
+        self.outstanding = {p: {"ar": 0, "aw": 0, "max_ar": 0, "max_aw": 0} for p in ("ct", "key")}
+        self.rate_beats = {"r": [], "w": []}
+        self.record_rate = False
+        self.cycle = 0
+        self.in_reset = True
+        self.faults = []
+        dut.spad_stall.value = 0
+        dut.spad_seed.value = seed
+        dut.ecc_en.value = 0
+        dut.ecc_row.value = 0
+        dut.rst_n.value = 0
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(self._monitor())
+
+    async def reset(self, cycles=5):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for driver in list(self.uop.values()) + list(self.reads.values()) + [self.cpl]:
+            driver.clear()
+        await ClockCycles(self.clock, cycles)
+        for mem in self.mem.values():
+            mem.reset()
+        for port in self.outstanding.values():
+            port["ar"] = port["aw"] = 0
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        await RisingEdge(self.clock)
+
+    def configure(self, latency, backpressure, stall):
+        for mem in self.mem.values():
+            mem.set_latency(*latency)
+            mem.set_backpressure(backpressure)
+        self.dut.spad_stall.value = stall
+
+    async def _monitor(self):
+        dut = self.dut
+        sig = {}
+        for port in ("ct", "key"):
+            for name in ("arvalid", "arready", "rvalid", "rready", "rlast", "awvalid", "awready",
+                         "wvalid", "wready", "bvalid", "bready", "done_valid", "done_ctx",
+                         "err_valid", "err_ctx", "err_code"):
+                sig[port, name] = getattr(dut, f"{port}_{name}")
+        for client in ("desc", "tbl"):
+            for name in ("data_valid", "data", "last", "err"):
+                sig[client, name] = getattr(dut, f"{client}_{name}")
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            for driver in list(self.uop.values()) + list(self.reads.values()) + [self.cpl]:
+                if not self.in_reset:
+                    driver.step()
+            if self.in_reset:
+                continue
+            for port in ("ct", "key"):
+                count = self.outstanding[port]
+                if int(sig[port, "arvalid"].value) and int(sig[port, "arready"].value):
+                    count["ar"] += 1
+                if int(sig[port, "rvalid"].value) and int(sig[port, "rready"].value):
+                    if port == "ct" and self.record_rate:
+                        self.rate_beats["r"].append(self.cycle)
+                    if int(sig[port, "rlast"].value):
+                        count["ar"] -= 1
+                if int(sig[port, "awvalid"].value) and int(sig[port, "awready"].value):
+                    count["aw"] += 1
+                if (port == "ct" and self.record_rate and int(sig[port, "wvalid"].value)
+                        and int(sig[port, "wready"].value)):
+                    self.rate_beats["w"].append(self.cycle)
+                if int(sig[port, "bvalid"].value) and int(sig[port, "bready"].value):
+                    count["aw"] -= 1
+                count["max_ar"] = max(count["max_ar"], count["ar"])
+                count["max_aw"] = max(count["max_aw"], count["aw"])
+                if count["ar"] > 32 or count["aw"] > 32:
+                    self.faults.append(f"{port} outstanding {count} at cycle {self.cycle}")
+                if int(sig[port, "done_valid"].value):
+                    self.events[port].done.append(int(sig[port, "done_ctx"].value))
+                if int(sig[port, "err_valid"].value):
+                    self.events[port].errs.append((int(sig[port, "err_ctx"].value),
+                                                   int(sig[port, "err_code"].value)))
+            for client in ("desc", "tbl"):
+                if int(sig[client, "data_valid"].value):
+                    self.read_data[client].append((sig[client, "data"].value.to_unsigned(),
+                                                   int(sig[client, "last"].value),
+                                                   int(sig[client, "err"].value)))
+            if int(dut.cpl_done.value):
+                self.cpl_done.append(int(dut.cpl_err.value))
+
+    # scratchpad model access
+    def spad_read(self, row):
+        return split_row(self.cfg, self.dut.spad_mem[row].value.to_unsigned())
+
+    def spad_write(self, row, words):
+        self.dut.spad_mem[row].value = join_row(words)
+
+    def random_coefs(self, log_n):
+        return [self.rng.getrandbits(self.cfg["word_bits"]) for _ in range(1 << log_n)]
+
+    def random_row(self):
+        return [self.rng.getrandbits(128) for _ in range(self.cfg["banks"])]
+
+    def load(self, port, ctx, addr, row, log_n, skip=0):
+        self.uop[port].queue.append(dict(write=0, skip=skip, ctx=ctx, addr=addr, row=row,
+                                         log_n=log_n))
+
+    def store(self, port, ctx, addr, row, log_n, skip=0):
+        self.uop[port].queue.append(dict(write=1, skip=skip, ctx=ctx, addr=addr, row=row,
+                                         log_n=log_n))
+
+    async def wait_done(self, counts, limit=TIMEOUT):
+        """Wait until each port has at least counts[port] done events."""
+        for _ in range(limit):
+            if all(len(self.events[p].done) >= n for p, n in counts.items()):
+                return
+            await RisingEdge(self.clock)
+        raise AssertionError(f"timeout waiting for done {counts}, have "
+                             f"{ {p: len(e.done) for p, e in self.events.items()} }")
+
+    async def wait_idle(self, limit=TIMEOUT):
+        for _ in range(limit):
+            busy = any(d.queue for d in list(self.uop.values()) + list(self.reads.values())
+                       + [self.cpl])
+            if not busy and int(self.dut.idle.value):
+                await ClockCycles(self.clock, 4)
+                if int(self.dut.idle.value):
+                    return
+            await RisingEdge(self.clock)
+        raise AssertionError("timeout waiting for idle")
+
+    def check_spad(self, log_n, coefs, limb_row, label):
+        expected = spad_layout(self.cfg, log_n, coefs, limb_row)
+        bad = 0
+        for row, words in sorted(expected.items()):
+            got = self.spad_read(row)
+            for bank in range(self.cfg["banks"]):
+                if got[bank] != words[bank]:
+                    if bad < 4:
+                        self.dut._log.error("%s: row %d bank %d got %#x expected %#x", label, row,
+                                            bank, got[bank], words[bank])
+                    bad += 1
+        assert bad == 0, f"{label}: {bad} scratchpad words wrong"
+
+    def check_clean(self):
+        faults = list(self.faults)
+        for mem in self.mem.values():
+            faults += mem.faults
+        assert not faults, "protocol faults: " + "; ".join(faults[:5])
+
+
+def cfg_select(dut):
+    if "RP_CFG_SEL" in os.environ:
+        return int(os.environ["RP_CFG_SEL"])
+    return int(dut.CFG_SEL.value)
+
+
+async def make_env(dut, seed):
+    env = DmaEnv(dut, seed)
+    await env.reset()
+    return env
+
+
+def log_ns_for(cfg):
+    if cfg["log_n_max"] == 16:
+        return [10, 12, 14]
+    return [10, 11, 12]
+
+
+# ----------------------------------------------------------------------------
+# Round trips
+# ----------------------------------------------------------------------------
+
+
+async def round_trip(env, limbs, src_base, dst_base, first_row, first_ctx):
+    """Load limbs on both ports, check the scratchpad, store them back, compare."""
+    cfg = env.cfg
+    jobs = []
+    row = first_row
+    offset = {"ct": 0, "key": 0}
+    counts = {"ct": len(env.events["ct"].done), "key": len(env.events["key"].done)}
+    for index, (port, log_n, skew) in enumerate(limbs):
+        coefs = env.random_coefs(log_n)
+        size = limb_bytes(cfg, log_n)
+        src = src_base + offset[port] + skew
+        dst = dst_base + offset[port] + skew
+        offset[port] += size + 8192
+        env.mem[port].write(src, memory_image(cfg, coefs))
+        env.mem[port].write(dst, bytes(size))
+        ctx = (first_ctx + index) % 8
+        jobs.append((port, log_n, coefs, src, dst, row, ctx))
+        env.load(port, ctx, src, row, log_n)
+        counts[port] += 1
+        row += rows_per_limb(cfg, log_n)
+    await env.wait_done(counts)
+    for port, log_n, coefs, src, dst, row, ctx in jobs:
+        env.check_spad(log_n, coefs, row, f"{port} load log_n {log_n} at {src:#x}")
+    for port, log_n, coefs, src, dst, row, ctx in jobs:
+        env.store(port, ctx, dst, row, log_n)
+        counts[port] += 1
+    await env.wait_done(counts)
+    for port, log_n, coefs, src, dst, row, ctx in jobs:
+        size = limb_bytes(cfg, log_n)
+        got = env.mem[port].read(dst, size)
+        want = env.mem[port].read(src, size)
+        if got != want:
+            wrong = [i for i, c in enumerate(coefs_of_image(cfg, got)) if c != coefs[i]]
+            raise AssertionError(f"{port} store log_n {log_n} to {dst:#x}: {len(wrong)} "
+                                 f"coefficients wrong, first {wrong[:4]}")
+    return jobs
+
+
+@cocotb.test()
+async def test_load_store_roundtrip(dut):
+    """Limbs at several log_n on both ports, memory to scratchpad to memory."""
+    env = await make_env(dut, seed=11)
+    env.configure(latency=(0, 500), backpressure=0.25, stall=80)
+    limbs = []
+    for log_n in log_ns_for(env.cfg):
+        limbs.append(("ct", log_n, 0))
+        limbs.append(("key", log_n, 0))
+    env.load("ct", 7, 0, 0, 10, skip=1)
+    env.store("key", 6, 0, 0, 10, skip=1)
+    ar_before = len(env.mem["ct"].ar_log) + len(env.mem["key"].ar_log)
+    await env.wait_done({"ct": 1, "key": 1})
+    assert len(env.mem["ct"].ar_log) + len(env.mem["key"].ar_log) == ar_before
+    assert env.events["ct"].done == [7] and env.events["key"].done == [6]
+    jobs = await round_trip(env, limbs, 0x100000, 0x800000, 16, 0)
+    await env.wait_idle()
+    for port in ("ct", "key"):
+        expected = Counter([7 if port == "ct" else 6]
+                           + [ctx for p, *_, ctx in jobs if p == port] * 2)
+        assert Counter(env.events[port].done) == expected, f"{port} done {env.events[port].done}"
+        assert env.events[port].errs == [], f"{port} errors {env.events[port].errs}"
+        ids = {entry[1] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
+        assert ids == {0}, f"{port} row traffic used IDs {ids}"
+    env.check_clean()
+    dut._log.info("max outstanding %s", env.outstanding)
+
+
+@cocotb.test()
+async def test_unaligned(dut):
+    """64-byte aligned limbs that start off 1 KiB and cross 4 KiB pages."""
+    env = await make_env(dut, seed=12)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    log_n = 11 if env.cfg["log_n_max"] == 12 else 12
+    limbs = [("ct", log_n, 4096 - 64), ("key", log_n, 4096 - 3 * 64), ("ct", 10, 960),
+             ("key", 10, 2048 + 64 * 7), ("ct", log_n, 64 * 13)]
+    await round_trip(env, limbs, 0x200000, 0xa00000, 40, 1)
+    await env.wait_idle()
+    for port in ("ct", "key"):
+        lens = {entry[3] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
+        assert lens - {15}, f"{port}: no burst was split ({lens})"
+        assert env.events[port].errs == []
+    env.check_clean()
+
+
+# ----------------------------------------------------------------------------
+# Rate
+# ----------------------------------------------------------------------------
+
+
+def steady_rate(cycles):
+    if len(cycles) < 2:
+        return 0.0
+    return len(cycles) / (cycles[-1] - cycles[0] + 1)
+
+
+@cocotb.test()
+async def test_rate(dut):
+    """One beat per cycle on the ct port with 200 and 500 cycles of latency."""
+    env = await make_env(dut, seed=13)
+    cfg = env.cfg
+    log_n = cfg["log_n_max"]
+    beats_per_limb = limb_bytes(cfg, log_n) // 64
+    limbs = max(1, 8192 // beats_per_limb)
+    rows = rows_per_limb(cfg, log_n)
+    results = {}
+    for latency in (200, 500):
+        env.configure(latency=(latency, latency), backpressure=0.0, stall=0)
+        for index in range(limbs):
+            env.mem["ct"].write(0x100000 + index * limb_bytes(cfg, log_n),
+                                bytes(env.rng.getrandbits(8) for _ in range(64)) * beats_per_limb)
+        env.rate_beats = {"r": [], "w": []}
+        env.record_rate = True
+        base = len(env.events["ct"].done)
+        for index in range(limbs):
+            env.load("ct", index % 8, 0x100000 + index * limb_bytes(cfg, log_n),
+                     (index * rows) % cfg["rows"], log_n)
+        await env.wait_done({"ct": base + limbs})
+        load_rate = steady_rate(env.rate_beats["r"])
+        for index in range(limbs):
+            env.store("ct", index % 8, 0x900000 + index * limb_bytes(cfg, log_n),
+                      (index * rows) % cfg["rows"], log_n)
+        await env.wait_done({"ct": base + 2 * limbs})
+        env.record_rate = False
+        store_rate = steady_rate(env.rate_beats["w"])
+        results[latency] = (load_rate, store_rate)
+        dut._log.info("%s latency %d: load %.3f beats/cycle over %d beats, store %.3f beats/cycle",
+                      cfg["name"], latency, load_rate, len(env.rate_beats["r"]), store_rate)
+        resident = cfg["rows"] // rows
+        for index in range(max(0, limbs - resident), limbs):
+            size = limb_bytes(cfg, log_n)
+            assert (env.mem["ct"].read(0x900000 + index * size, size)
+                    == env.mem["ct"].read(0x100000 + index * size, size))
+    await env.wait_idle()
+    env.check_clean()
+    for latency, (load_rate, _) in results.items():
+        assert load_rate >= 0.95, f"load rate {load_rate:.3f} at latency {latency}"
+
+
+# ----------------------------------------------------------------------------
+# Errors
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_read_error(dut):
+    """SLVERR and DECERR mid-limb: one error, rest discarded, others unaffected."""
+    env = await make_env(dut, seed=14)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    log_n = 14 if cfg["log_n_max"] == 16 else 11
+    size = limb_bytes(cfg, log_n)
+    rows = rows_per_limb(cfg, log_n)
+    chunks = size // 1024
+    plan = [("ct", 1, SLVERR, 0x100000), ("ct", 2, None, 0x180000),
+            ("key", 3, None, 0x100000), ("key", 4, DECERR, 0x180000)]
+    limbs = []
+    row = 8
+    for port, ctx, resp, addr in plan:
+        coefs = env.random_coefs(log_n)
+        env.mem[port].write(addr, memory_image(cfg, coefs))
+        old = {}
+        for r in range(rows):
+            old[row + r] = env.random_row()
+            env.spad_write(row + r, old[row + r])
+        bad_row = None
+        if resp is not None:
+            bad_chunk = 1 if port == "ct" else chunks // 2
+            offset = bad_chunk * 1024 + env.rng.randrange(16) * 64
+            env.mem[port].read_errors.append((addr + offset, addr + offset + 64, resp))
+            bad_row = offset // row_bytes(cfg)
+        limbs.append((port, ctx, resp, addr, coefs, old, row, bad_row))
+        env.load(port, ctx, addr, row, log_n)
+        row += rows
+    await env.wait_done({"ct": 2, "key": 2})
+    await env.wait_idle()
+    assert env.events["ct"].errs == [(1, ERR_MEM)], f"ct errors {env.events['ct'].errs}"
+    assert env.events["key"].errs == [(4, ERR_MEM)], f"key errors {env.events['key'].errs}"
+    assert sorted(env.events["ct"].done) == [1, 2] and sorted(env.events["key"].done) == [3, 4]
+    for port, ctx, resp, addr, coefs, old, row, bad_row in limbs:
+        if resp is None:
+            env.check_spad(log_n, coefs, row, f"{port} ctx {ctx} beside an error")
+            continue
+        expected = spad_layout(cfg, log_n, coefs, row)
+        written = 0
+        for r in range(rows):
+            got = env.spad_read(row + r)
+            if r >= bad_row:
+                assert got == old[row + r], f"{port} ctx {ctx}: row {r} written after the error"
+            else:
+                assert got in (old[row + r], expected[row + r]), f"{port} ctx {ctx}: row {r} corrupt"
+                written += got == expected[row + r]
+        issued = {e[2] for e in env.mem[port].ar_log if addr <= e[2] < addr + size}
+        dut._log.info("%s ctx %d: %d rows before the error written, %d of %d chunks read",
+                      port, ctx, written, len({(a - addr) // 1024 for a in issued}), chunks)
+    # the port keeps working after an error
+    env.mem["ct"].read_errors.clear()
+    env.mem["key"].read_errors.clear()
+    log_n = 12 if cfg["log_n_max"] == 16 else 11
+    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 0)], 0x300000, 0xb00000, 1200, 5)
+    env.check_clean()
+
+
+@cocotb.test()
+async def test_write_error(dut):
+    """A write response error fails its store once; the next store is unaffected."""
+    env = await make_env(dut, seed=15)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    log_n = 11
+    size = limb_bytes(cfg, log_n)
+    rows = rows_per_limb(cfg, log_n)
+    data = {}
+    for index, port in enumerate(("ct", "key")):
+        coefs = env.random_coefs(log_n)
+        row = 100 + index * 2 * rows
+        for r, words in spad_layout(cfg, log_n, coefs, row).items():
+            env.spad_write(r, words)
+        data[port] = (coefs, row)
+    env.mem["ct"].write_errors.append((0x400000 + size // 2, 0x400000 + size // 2 + 64, SLVERR))
+    env.mem["key"].write_errors.append((0x400000 + 1024, 0x400000 + 1088, DECERR))
+    for port in ("ct", "key"):
+        coefs, row = data[port]
+        env.store(port, 3, 0x400000, row, log_n)
+        env.store(port, 4, 0x500000, row, log_n)
+    await env.wait_done({"ct": 2, "key": 2})
+    await env.wait_idle()
+    for port in ("ct", "key"):
+        coefs, row = data[port]
+        assert env.events[port].errs == [(3, ERR_MEM)], f"{port} errors {env.events[port].errs}"
+        assert env.events[port].done == [3, 4], f"{port} done {env.events[port].done}"
+        assert env.mem[port].read(0x500000, size) == memory_image(cfg, coefs)
+    env.check_clean()
+
+
+@cocotb.test()
+async def test_ecc_store(dut):
+    """An uncorrectable scratchpad word stops the data of the rest of its store."""
+    env = await make_env(dut, seed=16)
+    env.configure(latency=(0, 200), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    log_n = 11
+    size = limb_bytes(cfg, log_n)
+    rows = rows_per_limb(cfg, log_n)
+    per_row = row_bytes(cfg)
+    bad = rows // 2 + 1
+    limbs = {}
+    for index, port in enumerate(("ct", "key")):
+        coefs = env.random_coefs(log_n)
+        row = 200 + index * 2 * rows
+        for r, words in spad_layout(cfg, log_n, coefs, row).items():
+            env.spad_write(r, words)
+        old = bytes(env.rng.getrandbits(8) for _ in range(size))
+        env.mem[port].write(0x600000, old)
+        limbs[port] = (coefs, row, old)
+    dut.ecc_row.value = limbs["ct"][1] + bad
+    dut.ecc_en.value = 1
+    for port in ("ct", "key"):
+        coefs, row, old = limbs[port]
+        env.store(port, 2 if port == "ct" else 5, 0x600000, row, log_n)
+    await env.wait_done({"ct": 1, "key": 1})
+    await env.wait_idle()
+    dut.ecc_en.value = 0
+    assert env.events["ct"].errs == [(2, ERR_ECC)], f"ct errors {env.events['ct'].errs}"
+    assert env.events["key"].errs == [], f"key errors {env.events['key'].errs}"
+    assert env.events["ct"].done == [2] and env.events["key"].done == [5]
+    coefs, row, old = limbs["ct"]
+    image = memory_image(cfg, coefs)
+    got = env.mem["ct"].read(0x600000, size)
+    sent = 0
+    for beat in range(size // 64):
+        span = slice(beat * 64, beat * 64 + 64)
+        if beat * 64 >= bad * per_row:
+            assert got[span] == old[span], f"beat {beat} at or after the bad row was written"
+        else:
+            assert got[span] in (old[span], image[span]), f"beat {beat} corrupt"
+            sent += got[span] == image[span]
+    dut._log.info("ct: %d beats before the bad row written", sent)
+    assert env.mem["key"].read(0x600000, size) == memory_image(cfg, limbs["key"][0])
+    env.check_clean()
+
+
+# ----------------------------------------------------------------------------
+# Clients
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_clients(dut):
+    """Descriptor, table and completion traffic interleaved with limbs."""
+    env = await make_env(dut, seed=17)
+    env.configure(latency=(0, 400), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    for port in ("ct", "key"):
+        env.mem[port].write(0xc00000, bytes(env.rng.getrandbits(8) for _ in range(65536)))
+    desc = []
+    tbl = []
+    for index in range(40):
+        beats = env.rng.choice([1, 1, 1, 4, 16, env.rng.randint(1, 16)])
+        addr = 0xc00000 + 64 * env.rng.randrange(1000)
+        if index % 7 == 3:
+            addr = 0xc00000 + 4096 * env.rng.randint(1, 10) - 64 * env.rng.randint(1, beats)
+        desc.append((addr, beats))
+        tbl_addr = 0xc00000 + 1024 * index
+        tbl.append((tbl_addr, 16))
+    error_addr = 0xc00000 + 4096 * 12
+    env.mem["ct"].read_errors.append((error_addr + 64, error_addr + 128, SLVERR))
+    desc.append((error_addr, 4))
+    writes = []
+    for index in range(24):
+        addr = 0xd00000 + 64 * index
+        strb = env.rng.getrandbits(64)
+        data = env.rng.getrandbits(512)
+        writes.append((addr, data, strb))
+    env.mem["ct"].write(0xd00000, bytes(64 * 24))
+    env.mem["ct"].write_errors.append((0xd00000 + 64 * 20, 0xd00000 + 64 * 21, SLVERR))
+    for addr, beats in desc:
+        env.reads["desc"].queue.append(dict(addr=addr, beats=beats))
+    for addr, beats in tbl:
+        env.reads["tbl"].queue.append(dict(addr=addr, beats=beats))
+    for addr, data, strb in writes:
+        env.cpl.queue.append(dict(addr=addr, data=data, strb=strb))
+    log_n = 11
+    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 0), ("ct", log_n, 64 * 5),
+                           ("key", 10, 0)], 0x100000, 0x700000, 50, 0)
+    await env.wait_idle()
+    for client, requests, port in (("desc", desc, "ct"), ("tbl", tbl, "key")):
+        beats = env.read_data[client]
+        assert len(beats) == sum(b for _, b in requests), f"{client}: {len(beats)} beats"
+        position = 0
+        for addr, count in requests:
+            for k in range(count):
+                data, last, err = beats[position]
+                position += 1
+                where = addr + 64 * k
+                in_error = client == "desc" and error_addr + 64 <= where < error_addr + 128
+                assert last == (k == count - 1), f"{client} {addr:#x}: last on beat {k}"
+                assert err == int(in_error), f"{client} {addr:#x}: err {err} on beat {k}"
+                if not in_error:
+                    want = int.from_bytes(env.mem[port].read(where, 64), "little")
+                    assert data == want, f"{client} {addr:#x} beat {k} data"
+        ids = {e[1] for e in env.mem[port].ar_log} - {0}
+        assert ids == {1 if client == "desc" else 2}, f"{client} IDs {ids}"
+    assert len(env.cpl_done) == len(writes)
+    assert env.cpl_done == [int(i == 20) for i in range(len(writes))], env.cpl_done
+    for index, (addr, data, strb) in enumerate(writes):
+        if index == 20:
+            continue
+        got = env.mem["ct"].read(addr, 64)
+        raw = data.to_bytes(64, "little")
+        want = bytes(raw[b] if (strb >> b) & 1 else 0 for b in range(64))
+        assert got == want, f"completion write {index}"
+    assert {e[1] for e in env.mem["ct"].aw_log} == {0, 1}
+    assert {e[1] for e in env.mem["key"].aw_log} == {0}
+    env.check_clean()
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_reset(dut):
+    """Reset in the middle of traffic, then traffic again."""
+    env = await make_env(dut, seed=18)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    log_n = 12 if cfg["log_n_max"] == 16 else 11
+    for delay in (150, 900, 2500):
+        for index in range(6):
+            port = ("ct", "key")[index % 2]
+            env.mem[port].write(0x100000 + index * 0x10000, bytes(limb_bytes(cfg, log_n)))
+            if index < 4:
+                env.load(port, index, 0x100000 + index * 0x10000, 10 + index * 300, log_n)
+            else:
+                env.store(port, index, 0x400000 + index * 0x10000, 10 + index * 300, log_n)
+        for index in range(8):
+            env.reads["desc"].queue.append(dict(addr=0x200000 + 64 * index, beats=16))
+            env.reads["tbl"].queue.append(dict(addr=0x200000 + 1024 * index, beats=16))
+            env.cpl.queue.append(dict(addr=0x300000 + 64 * index, data=index, strb=(1 << 64) - 1))
+        await ClockCycles(dut.clk, delay)
+        await env.reset(cycles=7)
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        assert int(dut.idle.value) == 1, "not idle after reset"
+        assert int(dut.ct_arvalid.value) == 0 and int(dut.key_awvalid.value) == 0
+        for port in ("ct", "key"):
+            env.events[port].done.clear()
+            env.events[port].errs.clear()
+        env.read_data = {"desc": [], "tbl": []}
+        env.cpl_done.clear()
+    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 64 * 3), ("ct", 10, 0)],
+                     0x600000, 0xe00000, 20, 2)
+    await env.wait_idle()
+    for port in ("ct", "key"):
+        assert env.events[port].errs == []
+    env.check_clean()

@@ -1,0 +1,13 @@
+rp_pkg.sv
+rp_dma_pkg.sv
+rp_ram_1r1w.sv
+rp_fifo.sv
+rp_dma_split.sv
+rp_dma_xor.sv
+rp_dma_rowbuf.sv
+rp_dma_load.sv
+rp_dma_store.sv
+rp_dma_client.sv
+rp_dma_port.sv
+rp_dma.sv
++incdir+.

@@ -1,0 +1,462 @@
+// =============================================================================
+// rp_dma_load.sv : limb loads from memory into the scratchpad
+// =============================================================================
+
+module rp_dma_load
+  import rp_pkg::*;
+  import rp_dma_pkg::*;
+#(
+    parameter  rp_cfg_t     CFG     = RP_CFG_W64_FULL,
+    parameter  int unsigned UOPS    = 16,
+    localparam int unsigned BANK_AW = rp_bank_aw(CFG),
+    localparam int unsigned BANKS   = CFG.banks
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            uop_valid_i,
+    input  dma_limb_t                                       uop_i,
+    output logic                                            uop_ready_o,
+    output logic                                            ar_valid_o,
+    output logic      [    RP_ADDR_W-1:0]                   ar_addr_o,
+    output logic      [              7:0]                   ar_len_o,
+    input  logic                                            ar_ready_i,
+    input  logic                                            r_valid_i,
+    input  logic      [RP_AXI_DATA_W-1:0]                   r_data_i,
+    input  logic                                            r_err_i,
+    output logic                                            spad_valid_o,
+    output logic      [     RP_CTX_W-1:0]                   spad_ctx_o,
+    output logic      [      BANK_AW-1:0]                   spad_row_o,
+    output logic      [        BANKS-1:0][RP_BANK_BITS-1:0] spad_wdata_o,
+    input  logic                                            spad_gnt_i,
+    output logic                                            cpl_valid_o,
+    output logic                                            cpl_err_o,
+    output logic                                            busy_o
+);
+
+  localparam int unsigned ROW_BEATS = dma_row_beats(CFG);
+  localparam int unsigned CHUNK_ROWS = dma_chunk_rows(CFG);
+  localparam int unsigned CROW_W = (CHUNK_ROWS > 1) ? $clog2(CHUNK_ROWS) : 1;
+  localparam int unsigned LOG_CROWS = rp_clog2(CHUNK_ROWS);
+  localparam int unsigned CHUNK_W = dma_chunk_w(CFG);
+  localparam int unsigned LROW_W = dma_limb_row_w(CFG);
+  localparam int unsigned UOP_W = $clog2(UOPS);
+  localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
+  localparam int unsigned BEAT_W = DMA_SLOT_W + DMA_COL_W;
+  localparam int unsigned FILL_W = BEAT_W + 1;
+
+  typedef enum logic [1:0] {
+    ISS_IDLE,
+    ISS_FIRST,
+    ISS_SECOND
+  } iss_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Micro-operation table
+  // ---------------------------------------------------------------------------
+
+  dma_limb_t               uop_q        [UOPS];
+  logic      [CHUNK_W-1:0] issued_q     [UOPS];
+  logic      [   UOPS-1:0] issued_all_q;
+  logic      [   UOPS-1:0] err_q;
+  logic      [    UOP_W:0] wr_ptr_q;
+  logic      [    UOP_W:0] iss_ptr_q;
+  logic      [    UOP_W:0] head_q;
+  logic                    intake;
+
+  assign uop_ready_o = ((wr_ptr_q - head_q) != (UOP_W + 1)'(UOPS));
+  assign intake      = uop_valid_i && uop_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (intake) begin
+      uop_q[wr_ptr_q[UOP_W-1:0]] <= uop_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+  // One buffer slot is reserved per chunk with its first burst, so every read
+  // in flight already owns its buffer space and RREADY can stay high.
+
+  iss_state_e                  iss_state_q;
+  logic       [ RP_ADDR_W-1:0] iss_addr_q;
+  logic       [   CHUNK_W-1:0] iss_chunk_q;
+  logic       [   CHUNK_W-1:0] iss_last_q;
+  logic       [ RP_ADDR_W-1:0] iss_second_addr_q;
+  logic       [           4:0] iss_second_beats_q;
+  logic       [ DMA_OUT_W-1:0] free_q;
+  logic       [DMA_SLOT_W-1:0] res_slot_q;
+  logic       [     UOP_W-1:0] slot_uop_q         [DMA_SLOTS];
+  logic       [     UOP_W-1:0] iss_uop;
+  logic                        iss_stop;
+  logic                        split;
+  logic       [           4:0] first_beats;
+  logic       [           4:0] second_beats;
+  logic       [ RP_ADDR_W-1:0] second_addr;
+  logic                        ar_fire;
+  logic                        reserve;
+  logic                        chunk_issued;
+  logic                        uop_issued;
+
+  assign iss_uop = iss_ptr_q[UOP_W-1:0];
+
+  rp_dma_split u_split (
+      .addr_i        (iss_addr_q),
+      .beats_i       (5'(DMA_CHUNK_BEATS)),
+      .split_o       (split),
+      .first_beats_o (first_beats),
+      .second_beats_o(second_beats),
+      .second_addr_o (second_addr)
+  );
+
+  // a read error stops the walk at the next chunk boundary
+  assign iss_stop = (iss_state_q == ISS_FIRST) && err_q[iss_uop];
+  assign ar_valid_o   = ((iss_state_q == ISS_FIRST) && !err_q[iss_uop] && (free_q != '0))
+                      || (iss_state_q == ISS_SECOND);
+  assign ar_addr_o = (iss_state_q == ISS_SECOND) ? iss_second_addr_q : iss_addr_q;
+  assign ar_len_o     = (iss_state_q == ISS_SECOND) ? 8'(iss_second_beats_q - 1'b1)
+                                                    : 8'(first_beats - 1'b1);
+  assign ar_fire = ar_valid_o && ar_ready_i;
+  assign reserve = ar_fire && (iss_state_q == ISS_FIRST);
+  assign chunk_issued = ar_fire && ((iss_state_q == ISS_SECOND) || !split);
+  assign uop_issued = (chunk_issued && (iss_chunk_q == iss_last_q)) || iss_stop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_state_q        <= ISS_IDLE;
+      iss_ptr_q          <= '0;
+      iss_addr_q         <= '0;
+      iss_chunk_q        <= '0;
+      iss_last_q         <= '0;
+      iss_second_addr_q  <= '0;
+      iss_second_beats_q <= '0;
+      res_slot_q         <= '0;
+    end else begin
+      if (reserve) begin
+        res_slot_q <= res_slot_q + 1'b1;
+      end
+
+      unique case (iss_state_q)
+        ISS_IDLE: begin
+          if (iss_ptr_q != wr_ptr_q) begin
+            iss_addr_q  <= uop_q[iss_uop].addr;
+            iss_chunk_q <= '0;
+            iss_last_q  <= CHUNK_W'(dma_last_chunk(CFG, uop_q[iss_uop].log_n));
+            iss_state_q <= ISS_FIRST;
+          end
+        end
+        ISS_FIRST: begin
+          if (reserve && split) begin
+            iss_second_addr_q  <= second_addr;
+            iss_second_beats_q <= second_beats;
+            iss_state_q        <= ISS_SECOND;
+          end
+        end
+        ISS_SECOND: begin
+          if (ar_fire) begin
+            iss_state_q <= ISS_FIRST;
+          end
+        end
+        default: begin
+          iss_state_q <= ISS_IDLE;
+        end
+      endcase
+
+      if (chunk_issued) begin
+        iss_chunk_q <= iss_chunk_q + 1'b1;
+        iss_addr_q <= {
+          iss_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B] + 1'b1, iss_addr_q[DMA_CHUNK_LOG_B-1:0]
+        };
+      end
+      if (uop_issued) begin
+        iss_ptr_q   <= iss_ptr_q + 1'b1;
+        iss_state_q <= ISS_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reserve) begin
+      slot_uop_q[res_slot_q] <= iss_uop;
+    end
+    if (uop_issued) begin
+      issued_q[iss_uop] <= iss_stop ? iss_chunk_q : iss_chunk_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data into the buffer
+  // ---------------------------------------------------------------------------
+
+  logic [         BEAT_W-1:0]                    fill_beat_q;
+  logic [         FILL_W-1:0]                    filled_q;
+  logic [     DMA_SLOT_W-1:0]                    fill_slot;
+  logic [      DMA_COL_W-1:0]                    fill_col;
+  logic                                          row_filled;
+  logic [DMA_CHUNK_BEATS-1:0]                    buf_we;
+  logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_wdata;
+  logic [DMA_CHUNK_BEATS-1:0]                    buf_re;
+  logic [     DMA_SLOT_W-1:0]                    buf_raddr;
+  logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
+
+  assign fill_slot  = fill_beat_q[BEAT_W-1:DMA_COL_W];
+  assign fill_col   = fill_beat_q[DMA_COL_W-1:0];
+  // a row can drain as soon as its last beat is in
+  assign row_filled = r_valid_i && (32'(fill_col) % ROW_BEATS == ROW_BEATS - 1);
+  assign buf_we     = r_valid_i ? (DMA_CHUNK_BEATS'(1) << fill_col) : '0;
+  assign buf_wdata  = {DMA_CHUNK_BEATS{r_data_i}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_beat_q <= '0;
+    end else if (r_valid_i) begin
+      fill_beat_q <= fill_beat_q + 1'b1;
+    end
+  end
+
+  rp_dma_rowbuf #(
+      .SLOTS  (DMA_SLOTS),
+      .COLUMNS(DMA_CHUNK_BEATS),
+      .WIDTH  (RP_AXI_DATA_W)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (buf_we),
+      .waddr_i(fill_slot),
+      .wdata_i(buf_wdata),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Table flags
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      err_q        <= '0;
+      issued_all_q <= '0;
+    end else begin
+      if (intake) begin
+        wr_ptr_q                          <= wr_ptr_q + 1'b1;
+        err_q[wr_ptr_q[UOP_W-1:0]]        <= 1'b0;
+        issued_all_q[wr_ptr_q[UOP_W-1:0]] <= 1'b0;
+      end
+      if (r_valid_i && r_err_i) begin
+        err_q[slot_uop_q[fill_slot]] <= 1'b1;
+      end
+      if (uop_issued) begin
+        issued_all_q[iss_uop] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain to the scratchpad
+  // ---------------------------------------------------------------------------
+  // S0 reads the beats of one row from the buffer, S1 holds them in the RAM
+  // output, S2 holds the permuted row until the scratchpad grants it.
+
+  logic [DMA_SLOT_W-1:0]                   rd_slot_q;
+  logic [    CROW_W-1:0]                   dr_crow_q;
+  logic [   CHUNK_W-1:0]                   dr_chunk_q;
+  logic [     UOP_W-1:0]                   head_uop;
+  logic [  RP_CTX_W-1:0]                   head_ctx;
+  logic [  RP_ROW_W-1:0]                   head_row;
+  logic [RP_LOG_N_W-1:0]                   head_log_n;
+  logic                                    head_valid;
+  logic                                    head_drained;
+  logic                                    take_row;
+  logic                                    take_token;
+  logic                                    row_last;
+  logic                                    uop_last_row;
+  logic                                    advance;
+  logic [    LROW_W-1:0]                   limb_row;
+  logic [RP_LOG_N_W-1:0]                   mask_shift;
+
+  logic                                    s1_valid_q;
+  logic                                    s1_write_q;
+  logic                                    s1_last_q;
+  logic                                    s1_err_q;
+  logic [  RP_CTX_W-1:0]                   s1_ctx_q;
+  logic [   BANK_AW-1:0]                   s1_row_q;
+  logic [ LOG_BANKS-1:0]                   s1_mask_q;
+  // a full-size chunk is one row, so the row number is not read there
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    CROW_W-1:0]                   s1_crow_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                    s2_valid_q;
+  logic                                    s2_write_q;
+  logic                                    s2_last_q;
+  logic                                    s2_err_q;
+  logic [  RP_CTX_W-1:0]                   s2_ctx_q;
+  logic [   BANK_AW-1:0]                   s2_row_q;
+  logic [     BANKS-1:0][RP_BANK_BITS-1:0] s2_wdata_q;
+  logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_words;
+  logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_banks;
+
+  assign head_uop = head_q[UOP_W-1:0];
+  assign head_ctx = uop_q[head_uop].ctx;
+  assign head_row = uop_q[head_uop].row;
+  assign head_log_n = uop_q[head_uop].log_n;
+  assign head_valid = (head_q != wr_ptr_q);
+  assign head_drained = issued_all_q[head_uop] && (dr_chunk_q == issued_q[head_uop]);
+  assign take_token = head_valid && head_drained;
+  assign take_row = head_valid && !head_drained && (filled_q != '0);
+  assign row_last = (32'(dr_crow_q) == CHUNK_ROWS - 1);
+  assign uop_last_row = row_last && issued_all_q[head_uop]
+                      && (dr_chunk_q + 1'b1 == issued_q[head_uop]);
+  assign advance = !(s2_valid_q && s2_write_q) || spad_gnt_i;
+  assign limb_row = LROW_W'({dr_chunk_q, dr_crow_q} >> (CROW_W - LOG_CROWS));
+  assign mask_shift = dma_mask_shift(CFG, head_log_n);
+
+  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_read
+    assign buf_re[column] = advance && take_row && (32'(dr_crow_q) == column / ROW_BEATS);
+  end
+  assign buf_raddr = rd_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q     <= '0;
+      rd_slot_q  <= '0;
+      dr_crow_q  <= '0;
+      dr_chunk_q <= '0;
+      s1_valid_q <= 1'b0;
+      s1_write_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+      s1_err_q   <= 1'b0;
+      s1_ctx_q   <= '0;
+      s1_row_q   <= '0;
+      s1_mask_q  <= '0;
+      s1_crow_q  <= '0;
+      s2_valid_q <= 1'b0;
+      s2_write_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+      s2_err_q   <= 1'b0;
+      s2_ctx_q   <= '0;
+      s2_row_q   <= '0;
+    end else if (advance) begin
+      s1_valid_q <= take_row || take_token;
+      s1_write_q <= take_row && !err_q[head_uop];
+      s1_last_q  <= take_token || (take_row && uop_last_row);
+      s1_err_q   <= err_q[head_uop];
+      s1_ctx_q   <= head_ctx;
+      s1_row_q   <= BANK_AW'(head_row + RP_ROW_W'(limb_row));
+      s1_mask_q  <= LOG_BANKS'(limb_row >> mask_shift);
+      s1_crow_q  <= dr_crow_q;
+
+      s2_valid_q <= s1_valid_q;
+      s2_write_q <= s1_write_q;
+      s2_last_q  <= s1_last_q;
+      s2_err_q   <= s1_err_q;
+      s2_ctx_q   <= s1_ctx_q;
+      s2_row_q   <= s1_row_q;
+
+      if (take_row) begin
+        dr_crow_q <= row_last ? '0 : dr_crow_q + 1'b1;
+        if (row_last) begin
+          rd_slot_q  <= rd_slot_q + 1'b1;
+          dr_chunk_q <= dr_chunk_q + 1'b1;
+        end
+      end
+      if ((take_row && uop_last_row) || take_token) begin
+        head_q     <= head_q + 1'b1;
+        dr_chunk_q <= '0;
+        dr_crow_q  <= '0;
+      end
+    end
+  end
+
+  if (CHUNK_ROWS == 1) begin : g_whole
+    assign row_words = buf_rdata;
+  end else begin : g_part
+    assign row_words = buf_rdata[32'(s1_crow_q)*ROW_BEATS+:ROW_BEATS];
+  end
+
+  rp_dma_xor #(
+      .WORDS(BANKS),
+      .WIDTH(RP_BANK_BITS)
+  ) u_xor (
+      .data_i(row_words),
+      .mask_i(s1_mask_q),
+      .data_o(row_banks)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (advance && s1_write_q) begin
+      s2_wdata_q <= row_banks;
+    end
+  end
+
+  assign spad_valid_o = s2_valid_q && s2_write_q;
+  assign spad_ctx_o   = s2_ctx_q;
+  assign spad_row_o   = s2_row_q;
+  assign spad_wdata_o = s2_wdata_q;
+  assign cpl_valid_o  = s2_valid_q && s2_last_q && (!s2_write_q || spad_gnt_i);
+  assign cpl_err_o    = s2_err_q;
+
+  // ---------------------------------------------------------------------------
+  // Slot accounting
+  // ---------------------------------------------------------------------------
+
+  logic chunk_drained;
+  logic row_drained;
+
+  assign row_drained   = advance && take_row;
+  assign chunk_drained = row_drained && row_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q   <= DMA_OUT_W'(DMA_SLOTS);
+      filled_q <= '0;
+    end else begin
+      if (reserve != chunk_drained) begin
+        free_q <= reserve ? free_q - 1'b1 : free_q + 1'b1;
+      end
+      if (row_filled != row_drained) begin
+        filled_q <= row_filled ? filled_q + 1'b1 : filled_q - 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = head_valid || s1_valid_q || s2_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  free_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= DMA_SLOTS);
+  reserve_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
+  data_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < DMA_SLOTS);
+  drain_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_row |-> slot_uop_q[rd_slot_q] == head_uop);
+  head_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));
+  spad_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_valid_o && !spad_gnt_i |=> spad_valid_o && $stable(
+      spad_row_o
+  ) && $stable(
+      spad_wdata_o
+  ) && $stable(
+      spad_ctx_o
+  ));
+  no_page_cross :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> {1'b0, ar_addr_o[11:6]} + ar_len_o[6:0] < 7'(DMA_PAGE_BEATS));
+  limb_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake |-> uop_i.log_n >= RP_LOG_N_W'(RP_LOG_N_MIN)
+               && uop_i.log_n <= RP_LOG_N_W'(CFG.log_n_max));
+`endif
+
+endmodule

@@ -1,0 +1,104 @@
+// =============================================================================
+// rp_dma_pkg.sv : DMA bus encodings, chunk sizes and layout helpers
+// =============================================================================
+
+package rp_dma_pkg;
+
+  import rp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // AXI encodings
+  // ---------------------------------------------------------------------------
+
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'd6;  // 64-byte beats
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_DATA = 4'b0011;  // normal, bufferable
+  localparam logic [2:0] AXI_PROT_DATA = 3'b000;
+
+  localparam logic [RP_AXI_ID_W-1:0] DMA_ID_ROW = 4'd0;  // limb loads and stores
+  localparam logic [RP_AXI_ID_W-1:0] DMA_ID_CMD = 4'd1;  // descriptors, completions
+  localparam logic [RP_AXI_ID_W-1:0] DMA_ID_TBL = 4'd2;  // parameter-set tables
+
+  // ---------------------------------------------------------------------------
+  // Chunks and row buffers
+  // ---------------------------------------------------------------------------
+  // A chunk is 1 KiB of a limb image: one full burst and one buffer slot.
+
+  localparam int unsigned DMA_BEAT_WORDS = RP_AXI_DATA_W / RP_BANK_BITS;
+  localparam int unsigned DMA_CHUNK_BEATS = RP_AXI_BURST;
+  localparam int unsigned DMA_COL_W = 4;
+  localparam int unsigned DMA_CHUNK_LOG_B = 10;
+  localparam int unsigned DMA_PAGE_BEATS = 64;
+  localparam int unsigned DMA_SLOTS = RP_AXI_OUTSTAND;
+  localparam int unsigned DMA_SLOT_W = 5;
+  localparam int unsigned DMA_OUT_W = 6;  // counts 0 .. 32
+
+  typedef enum logic [1:0] {
+    KIND_LOAD  = 2'd0,
+    KIND_STORE = 2'd1,
+    KIND_SKIP  = 2'd2
+  } dma_kind_e;
+
+  // a limb transfer as the engines keep it
+  typedef struct packed {
+    logic [RP_CTX_W-1:0]   ctx;
+    logic [RP_ADDR_W-1:0]  addr;
+    logic [RP_ROW_W-1:0]   row;
+    logic [RP_LOG_N_W-1:0] log_n;
+  } dma_limb_t;
+
+  // Each helper reads a few fields of the configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // beats of one scratchpad row
+  function automatic int unsigned dma_row_beats(rp_cfg_t cfg);
+    return cfg.banks / DMA_BEAT_WORDS;
+  endfunction
+
+  // scratchpad rows in one chunk
+  function automatic int unsigned dma_chunk_rows(rp_cfg_t cfg);
+    return DMA_CHUNK_BEATS / dma_row_beats(cfg);
+  endfunction
+
+  // log2 of the chunks of a limb is log_n less this
+  function automatic int unsigned dma_chunk_shift(rp_cfg_t cfg);
+    return rp_clog2(rp_row_coefs(cfg)) + rp_clog2(dma_chunk_rows(cfg));
+  endfunction
+
+  // counter width for the chunks of the largest limb, the count itself included
+  function automatic int unsigned dma_chunk_w(rp_cfg_t cfg);
+    return cfg.log_n_max - dma_chunk_shift(cfg) + 1;
+  endfunction
+
+  // width of a row index inside the largest limb
+  function automatic int unsigned dma_limb_row_w(rp_cfg_t cfg);
+    return cfg.log_n_max - rp_clog2(rp_row_coefs(cfg));
+  endfunction
+
+  // index of the last chunk of a limb
+  function automatic logic [15:0] dma_last_chunk(rp_cfg_t cfg, logic [RP_LOG_N_W-1:0] log_n);
+    logic [RP_LOG_N_W-1:0] log_chunks;
+    log_chunks = log_n - RP_LOG_N_W'(dma_chunk_shift(cfg));
+    return (16'd1 << log_chunks) - 16'd1;
+  endfunction
+
+  // Right shift of a limb row index that leaves its sweep mask in the low
+  // log2(banks) bits: log_w2 - log2(banks), never negative because W2 >= B.
+  function automatic logic [RP_LOG_N_W-1:0] dma_mask_shift(rp_cfg_t cfg,
+                                                           logic [RP_LOG_N_W-1:0] log_n);
+    logic [RP_LOG_N_W:0] half;
+    logic [RP_LOG_N_W:0] log_n2;
+    logic [RP_LOG_N_W:0] floor_row;
+    floor_row = (RP_LOG_N_W + 1)'(rp_clog2(rp_row_coefs(cfg)));
+    half      = ({1'b0, log_n} + 1'b1) >> 1;
+    log_n2    = (half > floor_row) ? half : floor_row;
+    return RP_LOG_N_W'(log_n2 - (RP_LOG_N_W + 1)'(rp_clog2(
+        rp_coef_per_word(cfg)
+    ) + rp_log_banks(
+        cfg
+    )));
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,29 @@
+// =============================================================================
+// rp_dma_split.sv : burst split at a 4 KiB page boundary
+// =============================================================================
+
+module rp_dma_split
+  import rp_pkg::*;
+  import rp_dma_pkg::*;
+(
+    // bits below the beat are zero by construction
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [RP_ADDR_W-1:0] addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [          4:0] beats_i,
+    output logic                 split_o,
+    output logic [          4:0] first_beats_o,
+    output logic [          4:0] second_beats_o,
+    output logic [RP_ADDR_W-1:0] second_addr_o
+);
+
+  logic [6:0] page_beats;
+
+  // beats left in the page of a 64-byte aligned address
+  assign page_beats     = 7'(DMA_PAGE_BEATS) - {1'b0, addr_i[11:6]};
+  assign split_o        = {2'b00, beats_i} > page_beats;
+  assign first_beats_o  = split_o ? page_beats[4:0] : beats_i;
+  assign second_beats_o = beats_i - first_beats_o;
+  assign second_addr_o  = {addr_i[RP_ADDR_W-1:12] + 1'b1, 12'h000};
+
+endmodule

@@ -1,0 +1,598 @@
+// =============================================================================
+// rp_dma_store.sv : limb stores from the scratchpad into memory
+// =============================================================================
+
+// FIFO status outputs that nothing here needs are left open
+/* verilator lint_off PINCONNECTEMPTY */
+
+module rp_dma_store
+  import rp_pkg::*;
+  import rp_dma_pkg::*;
+#(
+    parameter  rp_cfg_t     CFG     = RP_CFG_W64_FULL,
+    parameter  int unsigned UOPS    = 16,
+    localparam int unsigned BANK_AW = rp_bank_aw(CFG),
+    localparam int unsigned BANKS   = CFG.banks
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               uop_valid_i,
+    input  dma_limb_t                                          uop_i,
+    output logic                                               uop_ready_o,
+    output logic                                               spad_valid_o,
+    output logic         [     RP_CTX_W-1:0]                   spad_ctx_o,
+    output logic         [      BANK_AW-1:0]                   spad_row_o,
+    input  logic                                               spad_gnt_i,
+    input  logic                                               spad_rvalid_i,
+    input  logic         [        BANKS-1:0][RP_BANK_BITS-1:0] spad_rdata_i,
+    input  logic                                               spad_err_i,
+    output logic                                               aw_valid_o,
+    output logic         [    RP_ADDR_W-1:0]                   aw_addr_o,
+    output logic         [              7:0]                   aw_len_o,
+    input  logic                                               aw_ready_i,
+    output logic                                               w_valid_o,
+    output logic         [RP_AXI_DATA_W-1:0]                   w_data_o,
+    output logic         [RP_AXI_STRB_W-1:0]                   w_strb_o,
+    output logic                                               w_last_o,
+    input  logic                                               w_ready_i,
+    input  logic                                               b_valid_i,
+    input  logic                                               b_err_i,
+    output logic                                               cpl_valid_o,
+    output rp_err_code_e                                       cpl_code_o,
+    output logic                                               busy_o
+);
+
+  localparam int unsigned ROW_BEATS = dma_row_beats(CFG);
+  localparam int unsigned CHUNK_ROWS = dma_chunk_rows(CFG);
+  localparam int unsigned CROW_W = (CHUNK_ROWS > 1) ? $clog2(CHUNK_ROWS) : 1;
+  localparam int unsigned LOG_CROWS = rp_clog2(CHUNK_ROWS);
+  localparam int unsigned CHUNK_W = dma_chunk_w(CFG);
+  localparam int unsigned LROW_W = dma_limb_row_w(CFG);
+  localparam int unsigned UOP_W = $clog2(UOPS);
+  localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
+  localparam int unsigned W_DEPTH = 4;
+  localparam int unsigned TAG_DEPTH = 8;
+
+  typedef enum logic [1:0] {
+    AW_IDLE,
+    AW_FIRST,
+    AW_SECOND
+  } aw_state_e;
+
+  // scratchpad read in flight
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0] slot;
+    logic [CROW_W-1:0]     crow;
+    logic [LOG_BANKS-1:0]  mask;
+    logic [UOP_W-1:0]      uop;
+    logic                  chunk_end;
+  } read_tag_t;
+
+  // burst waiting for its write data
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0] slot;
+    logic [DMA_COL_W-1:0]  start;
+    logic [4:0]            beats;
+    logic [UOP_W-1:0]      uop;
+    logic                  chunk_end;
+  } burst_t;
+
+  // burst waiting for its response
+  typedef struct packed {
+    logic [UOP_W-1:0] uop;
+    logic             uop_end;
+  } resp_t;
+
+  typedef struct packed {
+    logic [RP_AXI_DATA_W-1:0] data;
+    logic [RP_AXI_STRB_W-1:0] strb;
+    logic                     last;
+  } beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Micro-operation table
+  // ---------------------------------------------------------------------------
+
+  dma_limb_t               uop_q    [UOPS];
+  rp_err_code_e            code_q   [UOPS];
+  logic         [UOPS-1:0] ecc_q;
+  logic         [ UOP_W:0] wr_ptr_q;
+  logic         [ UOP_W:0] rd_ptr_q;
+  logic         [ UOP_W:0] aw_ptr_q;
+  logic         [ UOP_W:0] head_q;
+  logic                    intake;
+
+  assign uop_ready_o = ((wr_ptr_q - head_q) != (UOP_W + 1)'(UOPS));
+  assign intake      = uop_valid_i && uop_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (intake) begin
+      uop_q[wr_ptr_q[UOP_W-1:0]] <= uop_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad reads
+  // ---------------------------------------------------------------------------
+  // A chunk reserves its buffer slot with the read of its first row.
+
+  logic      [     UOP_W-1:0] rd_uop;
+  logic      [  RP_CTX_W-1:0] rd_ctx;
+  logic      [  RP_ROW_W-1:0] rd_row;
+  logic      [RP_LOG_N_W-1:0] rd_log_n;
+  logic      [   CHUNK_W-1:0] sr_chunk_q;
+  logic      [    CROW_W-1:0] sr_crow_q;
+  logic      [DMA_SLOT_W-1:0] sr_slot_q;
+  logic      [ DMA_OUT_W-1:0] free_q;
+  logic                       sr_row_last;
+  logic                       sr_uop_last;
+  logic                       sr_next;
+  logic                       sr_load;
+  logic                       reserve;
+  logic      [    LROW_W-1:0] sr_limb_row;
+  logic                       sreq_valid_q;
+  logic      [   BANK_AW-1:0] sreq_row_q;
+  logic      [  RP_CTX_W-1:0] sreq_ctx_q;
+  read_tag_t                  sreq_tag_q;
+  read_tag_t                  rtag;
+  logic                       rtag_valid;
+  logic                       rtag_ready;
+  logic                       slot_freed;
+
+  assign rd_uop      = rd_ptr_q[UOP_W-1:0];
+  assign rd_ctx      = uop_q[rd_uop].ctx;
+  assign rd_row      = uop_q[rd_uop].row;
+  assign rd_log_n    = uop_q[rd_uop].log_n;
+  assign sr_row_last = (32'(sr_crow_q) == CHUNK_ROWS - 1);
+  assign sr_uop_last = sr_row_last && (sr_chunk_q == CHUNK_W'(dma_last_chunk(CFG, rd_log_n)));
+  assign sr_next     = (rd_ptr_q != wr_ptr_q) && ((sr_crow_q != '0) || (free_q != '0));
+  assign sr_load     = !sreq_valid_q || spad_gnt_i;
+  assign reserve     = sr_load && sr_next && (sr_crow_q == '0);
+  assign sr_limb_row = LROW_W'({sr_chunk_q, sr_crow_q} >> (CROW_W - LOG_CROWS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q     <= '0;
+      sr_chunk_q   <= '0;
+      sr_crow_q    <= '0;
+      sr_slot_q    <= '0;
+      sreq_valid_q <= 1'b0;
+      sreq_row_q   <= '0;
+      sreq_ctx_q   <= '0;
+      sreq_tag_q   <= '0;
+    end else if (sr_load) begin
+      sreq_valid_q <= sr_next;
+      if (sr_next) begin
+        sreq_row_q           <= BANK_AW'(rd_row + RP_ROW_W'(sr_limb_row));
+        sreq_ctx_q           <= rd_ctx;
+        sreq_tag_q.slot      <= sr_slot_q;
+        sreq_tag_q.crow      <= sr_crow_q;
+        sreq_tag_q.mask      <= LOG_BANKS'(sr_limb_row >> dma_mask_shift(CFG, rd_log_n));
+        sreq_tag_q.uop       <= rd_uop;
+        sreq_tag_q.chunk_end <= sr_row_last;
+        sr_crow_q            <= sr_row_last ? '0 : sr_crow_q + 1'b1;
+        if (sr_row_last) begin
+          sr_slot_q  <= sr_slot_q + 1'b1;
+          sr_chunk_q <= sr_chunk_q + 1'b1;
+        end
+        if (sr_uop_last) begin
+          rd_ptr_q   <= rd_ptr_q + 1'b1;
+          sr_chunk_q <= '0;
+        end
+      end
+    end
+  end
+
+  assign spad_valid_o = sreq_valid_q;
+  assign spad_ctx_o   = sreq_ctx_q;
+  assign spad_row_o   = sreq_row_q;
+
+  // tags of the reads in flight, RP_SPAD_LAT deep at most
+  rp_fifo #(
+      .DEPTH (TAG_DEPTH),
+      .data_t(read_tag_t)
+  ) u_read_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sreq_valid_q && spad_gnt_i),
+      .in_ready_o (rtag_ready),
+      .in_data_i  (sreq_tag_q),
+      .out_valid_o(rtag_valid),
+      .out_ready_i(spad_rvalid_i),
+      .out_data_o (rtag),
+      .count_o    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read data into the buffer
+  // ---------------------------------------------------------------------------
+
+  logic                                          p_valid_q;
+  logic                                          p_err_q;
+  logic [     DMA_SLOT_W-1:0]                    p_slot_q;
+  logic [         CROW_W-1:0]                    p_crow_q;
+  logic [          UOP_W-1:0]                    p_uop_q;
+  logic                                          p_chunk_end_q;
+  logic [          BANKS-1:0][ RP_BANK_BITS-1:0] p_words_q;
+  logic [          BANKS-1:0][ RP_BANK_BITS-1:0] mem_words;
+  logic [      DMA_OUT_W-1:0]                    ready_q;
+  logic                                          chunk_ready;
+  logic                                          chunk_sent;
+  logic [DMA_CHUNK_BEATS-1:0]                    buf_we;
+  logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_wdata;
+  logic [DMA_CHUNK_BEATS-1:0]                    buf_re;
+  logic [     DMA_SLOT_W-1:0]                    buf_raddr;
+  logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
+
+  rp_dma_xor #(
+      .WORDS(BANKS),
+      .WIDTH(RP_BANK_BITS)
+  ) u_xor (
+      .data_i(spad_rdata_i),
+      .mask_i(rtag.mask),
+      .data_o(mem_words)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q     <= 1'b0;
+      p_err_q       <= 1'b0;
+      p_slot_q      <= '0;
+      p_crow_q      <= '0;
+      p_uop_q       <= '0;
+      p_chunk_end_q <= 1'b0;
+    end else begin
+      p_valid_q <= spad_rvalid_i;
+      if (spad_rvalid_i) begin
+        p_err_q       <= spad_err_i;
+        p_slot_q      <= rtag.slot;
+        p_crow_q      <= rtag.crow;
+        p_uop_q       <= rtag.uop;
+        p_chunk_end_q <= rtag.chunk_end;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spad_rvalid_i) begin
+      p_words_q <= mem_words;
+    end
+  end
+
+  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_write
+    assign buf_we[column] = p_valid_q && (32'(p_crow_q) == column / ROW_BEATS);
+  end
+  assign buf_wdata   = {CHUNK_ROWS{p_words_q}};
+  assign chunk_ready = p_valid_q && p_chunk_end_q;
+
+  rp_dma_rowbuf #(
+      .SLOTS  (DMA_SLOTS),
+      .COLUMNS(DMA_CHUNK_BEATS),
+      .WIDTH  (RP_AXI_DATA_W)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (buf_we),
+      .waddr_i(p_slot_q),
+      .wdata_i(buf_wdata),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write addresses
+  // ---------------------------------------------------------------------------
+
+  aw_state_e                  aw_state_q;
+  logic      [     UOP_W-1:0] aw_uop;
+  logic      [ RP_ADDR_W-1:0] aw_addr_q;
+  logic      [   CHUNK_W-1:0] aw_chunk_q;
+  logic      [   CHUNK_W-1:0] aw_last_q;
+  logic      [DMA_SLOT_W-1:0] aw_slot_q;
+  logic      [ RP_ADDR_W-1:0] aw_second_addr_q;
+  logic      [ DMA_COL_W-1:0] aw_first_beats_q;
+  logic      [           4:0] aw_second_beats_q;
+  logic                       split;
+  logic      [           4:0] first_beats;
+  logic      [           4:0] second_beats;
+  logic      [ RP_ADDR_W-1:0] second_addr;
+  logic                       aw_fire;
+  logic                       aw_chunk_end;
+  logic                       aw_uop_end;
+  logic                       burst_ready;
+  logic                       resp_ready;
+  burst_t                     burst_in;
+  resp_t                      resp_in;
+
+  assign aw_uop = aw_ptr_q[UOP_W-1:0];
+
+  rp_dma_split u_split (
+      .addr_i        (aw_addr_q),
+      .beats_i       (5'(DMA_CHUNK_BEATS)),
+      .split_o       (split),
+      .first_beats_o (first_beats),
+      .second_beats_o(second_beats),
+      .second_addr_o (second_addr)
+  );
+
+  assign aw_valid_o   = burst_ready && resp_ready
+                      && (((aw_state_q == AW_FIRST) && (ready_q != '0))
+                          || (aw_state_q == AW_SECOND));
+  assign aw_addr_o = (aw_state_q == AW_SECOND) ? aw_second_addr_q : aw_addr_q;
+  assign aw_len_o     = (aw_state_q == AW_SECOND) ? 8'(aw_second_beats_q - 1'b1)
+                                                  : 8'(first_beats - 1'b1);
+  assign aw_fire = aw_valid_o && aw_ready_i;
+  assign aw_chunk_end = aw_fire && ((aw_state_q == AW_SECOND) || !split);
+  assign aw_uop_end = aw_chunk_end && (aw_chunk_q == aw_last_q);
+  assign chunk_sent = aw_chunk_end;
+
+  always_comb begin
+    burst_in           = '0;
+    burst_in.slot      = aw_slot_q;
+    burst_in.uop       = aw_uop;
+    burst_in.chunk_end = (aw_state_q == AW_SECOND) || !split;
+    if (aw_state_q == AW_SECOND) begin
+      burst_in.start = aw_first_beats_q;
+      burst_in.beats = aw_second_beats_q;
+    end else begin
+      burst_in.start = '0;
+      burst_in.beats = first_beats;
+    end
+    resp_in.uop     = aw_uop;
+    resp_in.uop_end = burst_in.chunk_end && (aw_chunk_q == aw_last_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_state_q        <= AW_IDLE;
+      aw_ptr_q          <= '0;
+      aw_addr_q         <= '0;
+      aw_chunk_q        <= '0;
+      aw_last_q         <= '0;
+      aw_slot_q         <= '0;
+      aw_second_addr_q  <= '0;
+      aw_first_beats_q  <= '0;
+      aw_second_beats_q <= '0;
+    end else begin
+      unique case (aw_state_q)
+        AW_IDLE: begin
+          if (aw_ptr_q != wr_ptr_q) begin
+            aw_addr_q  <= uop_q[aw_uop].addr;
+            aw_chunk_q <= '0;
+            aw_last_q  <= CHUNK_W'(dma_last_chunk(CFG, uop_q[aw_uop].log_n));
+            aw_state_q <= AW_FIRST;
+          end
+        end
+        AW_FIRST: begin
+          if (aw_fire && split) begin
+            aw_second_addr_q  <= second_addr;
+            aw_first_beats_q  <= DMA_COL_W'(first_beats);
+            aw_second_beats_q <= second_beats;
+            aw_state_q        <= AW_SECOND;
+          end
+        end
+        AW_SECOND: begin
+          if (aw_fire) begin
+            aw_state_q <= AW_FIRST;
+          end
+        end
+        default: begin
+          aw_state_q <= AW_IDLE;
+        end
+      endcase
+
+      if (aw_chunk_end) begin
+        aw_slot_q <= aw_slot_q + 1'b1;
+        aw_chunk_q <= aw_chunk_q + 1'b1;
+        aw_addr_q <= {
+          aw_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B] + 1'b1, aw_addr_q[DMA_CHUNK_LOG_B-1:0]
+        };
+      end
+      if (aw_uop_end) begin
+        aw_ptr_q   <= aw_ptr_q + 1'b1;
+        aw_state_q <= AW_IDLE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+
+  burst_t                           burst;
+  logic                             burst_valid;
+  logic                             burst_done;
+  logic   [                    4:0] ws_beat_q;
+  logic                             ws_room;
+  logic                             ws_read;
+  logic                             ws_read_q;
+  logic   [          DMA_COL_W-1:0] ws_col;
+  logic   [          DMA_COL_W-1:0] ws_col_q;
+  logic                             ws_zero_q;
+  logic                             ws_last_q;
+  logic   [$clog2(W_DEPTH + 1)-1:0] w_count;
+  beat_t                            beat_in;
+  beat_t                            beat_out;
+
+  rp_fifo #(
+      .DEPTH (DMA_SLOTS),
+      .data_t(burst_t)
+  ) u_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_fire),
+      .in_ready_o (burst_ready),
+      .in_data_i  (burst_in),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_done),
+      .out_data_o (burst),
+      .count_o    ()
+  );
+
+  // reads run ahead of W only as far as the beat FIFO has room for their data
+  assign ws_room    = (32'(w_count) + 32'(ws_read_q)) < W_DEPTH;
+  assign ws_read    = burst_valid && ws_room;
+  assign ws_col     = burst.start + DMA_COL_W'(ws_beat_q);
+  assign burst_done = ws_read && (ws_beat_q == burst.beats - 1'b1);
+  assign slot_freed = burst_done && burst.chunk_end;
+  assign buf_re     = ws_read ? (DMA_CHUNK_BEATS'(1) << ws_col) : '0;
+  assign buf_raddr  = burst.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ws_beat_q <= '0;
+      ws_read_q <= 1'b0;
+      ws_col_q  <= '0;
+      ws_zero_q <= 1'b0;
+      ws_last_q <= 1'b0;
+    end else begin
+      ws_read_q <= ws_read;
+      if (ws_read) begin
+        ws_beat_q <= burst_done ? '0 : ws_beat_q + 1'b1;
+        ws_col_q  <= ws_col;
+        ws_zero_q <= ecc_q[burst.uop];
+        ws_last_q <= burst_done;
+      end
+    end
+  end
+
+  assign beat_in.data = buf_rdata[ws_col_q];
+  assign beat_in.strb = ws_zero_q ? '0 : '1;
+  assign beat_in.last = ws_last_q;
+
+  rp_fifo #(
+      .DEPTH (W_DEPTH),
+      .data_t(beat_t)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ws_read_q),
+      .in_ready_o (),
+      .in_data_i  (beat_in),
+      .out_valid_o(w_valid_o),
+      .out_ready_i(w_ready_i),
+      .out_data_o (beat_out),
+      .count_o    (w_count)
+  );
+
+  assign w_data_o = beat_out.data;
+  assign w_strb_o = beat_out.strb;
+  assign w_last_o = beat_out.last;
+
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+
+  resp_t resp;
+  logic  resp_valid;
+
+  rp_fifo #(
+      .DEPTH (DMA_SLOTS),
+      .data_t(resp_t)
+  ) u_resps (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_fire),
+      .in_ready_o (resp_ready),
+      .in_data_i  (resp_in),
+      .out_valid_o(resp_valid),
+      .out_ready_i(b_valid_i),
+      .out_data_o (resp),
+      .count_o    ()
+  );
+
+  assign cpl_valid_o = b_valid_i && resp.uop_end;
+  assign cpl_code_o  = (code_q[resp.uop] != ERR_NONE) ? code_q[resp.uop]
+                     : b_err_i ? ERR_MEM : ERR_NONE;
+
+  // ---------------------------------------------------------------------------
+  // Table flags and slot accounting
+  // ---------------------------------------------------------------------------
+  // code_q keeps the first error of a store; a double-bit error also zeroes
+  // the strobes of every beat not yet read out of the buffer.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      head_q   <= '0;
+      ecc_q    <= '0;
+      free_q   <= DMA_OUT_W'(DMA_SLOTS);
+      ready_q  <= '0;
+      for (int entry = 0; entry < UOPS; entry++) begin
+        code_q[entry] <= ERR_NONE;
+      end
+    end else begin
+      if (intake) begin
+        wr_ptr_q                    <= wr_ptr_q + 1'b1;
+        ecc_q[wr_ptr_q[UOP_W-1:0]]  <= 1'b0;
+        code_q[wr_ptr_q[UOP_W-1:0]] <= ERR_NONE;
+      end
+      if (p_valid_q && p_err_q) begin
+        ecc_q[p_uop_q] <= 1'b1;
+        if (code_q[p_uop_q] == ERR_NONE) begin
+          code_q[p_uop_q] <= ERR_ECC;
+        end
+      end
+      if (b_valid_i && b_err_i && (code_q[resp.uop] == ERR_NONE)
+          && !(p_valid_q && p_err_q && (p_uop_q == resp.uop))) begin
+        code_q[resp.uop] <= ERR_MEM;
+      end
+      if (cpl_valid_o) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (reserve != slot_freed) begin
+        free_q <= reserve ? free_q - 1'b1 : free_q + 1'b1;
+      end
+      if (chunk_ready != chunk_sent) begin
+        ready_q <= chunk_ready ? ready_q + 1'b1 : ready_q - 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = (head_q != wr_ptr_q);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  free_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q) + 32'(ready_q) <= DMA_SLOTS);
+  reserve_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
+  send_has_chunk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (aw_fire && aw_state_q == AW_FIRST) |-> ready_q != '0);
+  tags_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sreq_valid_q && spad_gnt_i |-> rtag_ready);
+  read_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rvalid_i |-> rtag_valid);
+  beats_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ws_read_q |-> 32'(w_count) < W_DEPTH);
+  resp_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> resp_valid);
+  spad_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_valid_o && !spad_gnt_i |=> spad_valid_o && $stable(
+      spad_row_o
+  ) && $stable(
+      spad_ctx_o
+  ));
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_addr_o
+  ) && $stable(
+      aw_len_o
+  ));
+  no_page_cross :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o |-> {1'b0, aw_addr_o[11:6]} + aw_len_o[6:0] < 7'(DMA_PAGE_BEATS));
+  limb_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake |-> uop_i.log_n >= RP_LOG_N_W'(RP_LOG_N_MIN)
+               && uop_i.log_n <= RP_LOG_N_W'(CFG.log_n_max));
+`endif
+
+endmodule
