@@ -1,0 +1,80 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, mutants and synthesis
+# =============================================================================
+
+PY      ?= python3
+BUILDS  := w64 w32 w64_layout w32_layout
+STEP    := dv/scripts/ci_step.sh
+RTL_F   := rtl/rp_top.f
+KNOWN   := dv/known_failures.txt
+
+include tools/tools.mk
+
+# cfg_sel of each build in the testbenches
+CFG_SEL_w64        := 0
+CFG_SEL_w32        := 1
+CFG_SEL_w64_layout := 2
+CFG_SEL_w32_layout := 3
+
+.PHONY: all ci lint test elab mutants synth summary clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	@$(STEP) lint_verilator_$* verilator --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_F) \
+	  rtl/builds/rp_top_$*.sv --top-module rp_top_$*
+
+lint-slang-%:
+	@$(STEP) lint_slang_$* slang -Irtl -F $(RTL_F) rtl/builds/rp_top_$*.sv --top rp_top_$*
+
+# -----------------------------------------------------------------------------
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@$(STEP) elab_$* $(call ELAB_BUILD,$*)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+include dv/tests.mk
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line test bugs, each applied to a copy
+# -----------------------------------------------------------------------------
+
+mutants:
+	@$(STEP) mutants $(PY) dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs 4
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full-size builds (outside CI)
+# -----------------------------------------------------------------------------
+
+synth: $(addprefix synth-,w64 w32)
+
+synth-%:
+	$(SYNTH_RUN) rp_top_$* build/synth/$* -F $(RTL_F) rtl/builds/rp_top_$*.sv
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+
+ci:
+	@rm -f build/ci_counts.txt
+	-@$(MAKE) --no-print-directory -k lint test elab mutants
+	@dv/scripts/ci_summary.sh
+
+summary:
+	@dv/scripts/ci_summary.sh
+
+clean:
+	rm -rf build

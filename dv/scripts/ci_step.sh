@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# =============================================================================
+# ci_step.sh : run one check, log it, record its counts
+# =============================================================================
+# usage: dv/scripts/ci_step.sh NAME COMMAND...
+# A command that prints "N passed, N failed" is counted by those numbers;
+# any other command counts as one check, passed on exit status 0.
+set -u
+name=$1; shift
+root=$(cd "$(dirname "$0")/../.." && pwd)
+logs=$root/build/logs
+mkdir -p "$logs"
+log=$logs/$name.log
+start=$(date +%s)
+"$@" > "$log" 2>&1
+status=$?
+secs=$(( $(date +%s) - start ))
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+if [ -n "$line" ]; then
+  passed=$(echo "$line" | awk '{print $1}')
+  failed=$(echo "$line" | awk '{print $3}')
+  if [ "$status" -ne 0 ] && [ "$failed" -eq 0 ]; then failed=1; fi
+else
+  if [ "$status" -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi
+fi
+echo "$name $passed $failed ${secs}s" >> "$root/build/ci_counts.txt"
+if [ "$failed" -eq 0 ]; then
+  echo "PASS $name ($passed, ${secs}s)"
+else
+  echo "FAIL $name ($passed passed, $failed failed, ${secs}s): see build/logs/$name.log"
+  tail -15 "$log" | sed 's/^/    /'
+fi
+[ "$failed" -eq 0 ]

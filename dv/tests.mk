@@ -1,0 +1,72 @@
+# =============================================================================
+# tests.mk : unit and top-level test targets
+# =============================================================================
+# RTL_DIR and BUILD_DIR let the mutant runner point a test at a mutated copy.
+
+RTL_DIR   ?= rtl
+BUILD_DIR ?= build/test
+SEED      ?= 1
+UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
+
+UNIT_TESTS := test-lane test-ew test-ntt test-spad test-dma test-cmd test-csr
+TOP_TESTS  := $(addprefix test-top-,w64_layout w32_layout) test-top-full
+MODEL_TESTS := test-model
+
+.PHONY: test $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
+
+test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+# -----------------------------------------------------------------------------
+# Reference model, without a simulator
+# -----------------------------------------------------------------------------
+
+test-model:
+	@$(STEP) test_model $(PY) dv/scripts/pytest_count.py dv/model
+
+# -----------------------------------------------------------------------------
+# Unit testbenches
+# -----------------------------------------------------------------------------
+
+test-lane:
+	@$(STEP) test_lane $(SIM_RUN) --top tb_lane --module test_lane -f $(RTL_DIR)/rp_lane.f \
+	  --source dv/unit/lane/tb_lane.sv --pythonpath dv/unit/lane --pythonpath dv/model \
+	  --build $(BUILD_DIR)/lane $(UNIT_ARGS)
+
+test-ew:
+	@$(STEP) test_ew $(SIM_RUN) --top tb_ew --module test_ew -f $(RTL_DIR)/rp_lane.f \
+	  --source dv/unit/ew/tb_ew.sv --pythonpath dv/unit/ew --pythonpath dv/model \
+	  --build $(BUILD_DIR)/ew $(UNIT_ARGS)
+
+test-ntt:
+	@$(STEP) test_ntt $(SIM_RUN) --top tb_ntt --module test_ntt -f $(RTL_DIR)/rp_ntt_tb.f \
+	  --source dv/unit/ntt/tb_ntt.sv --pythonpath dv/unit/ntt --pythonpath dv/model \
+	  --build $(BUILD_DIR)/ntt $(UNIT_ARGS)
+
+test-spad:
+	@$(STEP) test_spad $(SIM_RUN) --top tb_spad --module test_spad -f $(RTL_DIR)/rp_spad.f \
+	  --source dv/unit/spad/tb_spad.sv --pythonpath dv/unit/spad --pythonpath dv/model \
+	  --build $(BUILD_DIR)/spad $(UNIT_ARGS)
+
+test-dma:
+	@$(STEP) test_dma $(SIM_RUN) --top tb_dma --module test_dma -f $(RTL_DIR)/rp_dma.f \
+	  --source dv/unit/dma/tb_dma.sv --pythonpath dv/unit/dma --pythonpath dv/model \
+	  --build $(BUILD_DIR)/dma $(UNIT_ARGS)
+
+test-cmd:
+	@$(STEP) test_cmd $(SIM_RUN) --top tb_cmd --module test_cmd -f $(RTL_DIR)/rp_cmd.f \
+	  --source dv/unit/cmd/tb_cmd.sv --pythonpath dv/unit/cmd --pythonpath dv/model \
+	  --build $(BUILD_DIR)/cmd $(UNIT_ARGS)
+
+test-csr:
+	@$(STEP) test_csr $(SIM_RUN) --top tb_csr --module test_csr,test_regs_header -f $(RTL_DIR)/rp_csr.f \
+	  --source dv/unit/csr/tb_csr.sv --pythonpath dv/unit/csr --pythonpath dv/model \
+	  --build $(BUILD_DIR)/csr $(UNIT_ARGS)
+
+# -----------------------------------------------------------------------------
+# Top level
+# -----------------------------------------------------------------------------
+
+test-top-%:
+	@RP_CFG_SEL=$(CFG_SEL_$*) $(STEP) test_top_$* $(SIM_RUN) --top rp_tb_top --module test_top \
+	  -f dv/tb/rp_tb.f --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $(BUILD_DIR)/top_$* $(UNIT_ARGS)
