@@ -1,0 +1,586 @@
+# =============================================================================
+# cmd_bench.py : channel and unit models around rp_cmd
+# =============================================================================
+"""Cycle models of the descriptor and completion channels, the four units and
+the host, with the checks that run as traffic passes.
+
+Every model samples the outputs of the cycle at the falling clock edge and
+then drives its inputs for the same cycle, so a transfer is complete when the
+sampled valid and the driven ready are both 1.
+"""
+
+import random
+import struct
+
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from cmd_model import (CFGS, ST_OK, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE,
+                       UNIT_NONE, Model, conflict)
+
+AHEAD = 16
+RETIRE_LAG = 2                # cycles from a write response to RETIRED
+
+
+class BenchError(AssertionError):
+    pass
+
+
+def check(cond, msg):
+    if not cond:
+        raise BenchError(msg)
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+
+class Unit:
+    """A unit that takes micro-operations in order and completes them in order."""
+
+    FIELDS = {
+        UNIT_DMA_CT: ("ct", ("write", "addr", "row", "log_n")),
+        UNIT_DMA_KEY: ("key", ()),
+        UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "constant")),
+        UNIT_CSR: ("csr", ("set", "addr")),
+    }
+
+    def __init__(self, bench, unit):
+        self.bench = bench
+        self.unit = unit
+        self.prefix, self.fields = self.FIELDS[unit]
+        self.expected = []           # (result, uop index, uop)
+        self.ready_prob = 1.0
+        self.delay = (1, 6)
+        self.outstanding = []        # done cycles, in order
+        self.last_done = -1
+        self.dones = {}              # cycle -> ctx
+        self.errors = {}             # cycle -> (ctx, code)
+        self.offer = None
+        self.accepted = 0
+
+    def sample(self, t):
+        dut = self.bench.dut
+        valid = int(getattr(dut, f"{self.prefix}_valid").value)
+        if not valid:
+            check(self.offer is None, f"{self.prefix}: valid dropped before ready at cycle {t}")
+            return None
+        if self.unit == UNIT_DMA_KEY:
+            raise BenchError(f"key port got a micro-operation at cycle {t}")
+        uop = {name: int(getattr(dut, f"{self.prefix}_{name}").value) for name in self.fields}
+        for name in ("ctx", "skip", "wait_unit", "wait_count"):
+            uop[name] = int(getattr(dut, f"{self.prefix}_{name}").value)
+        if self.offer is None:
+            self.offer = (t, uop)
+        else:
+            check(uop == self.offer[1], f"{self.prefix}: payload changed while waiting at cycle {t}")
+        return uop
+
+    def drive_ready(self, rng):
+        ready = rng.random() < self.ready_prob
+        return ready
+
+    def accept(self, t, uop):
+        first_offer = self.offer[0]
+        self.offer = None
+        self.accepted += 1
+        check(self.expected, f"{self.prefix}: unexpected micro-operation {uop} at cycle {t}")
+        result, index, want = self.expected.pop(0)
+        name = f"{self.prefix} uop {index} of command {result.index} (opcode {result.cmd.opcode:#x})"
+        for key, value in want.items():
+            check(uop[key] == value, f"{name}: {key} = {uop[key]:#x}, expected {value:#x}; got {uop}")
+
+        # context of the command
+        if result.ctx is None:
+            result.ctx = uop["ctx"]
+            self.bench.claim_ctx(result, t)
+        check(uop["ctx"] == result.ctx, f"{name}: context {uop['ctx']} != {result.ctx}")
+
+        # wait: the done events of the same command and unit before the offer
+        if uop["wait_unit"] != UNIT_NONE:
+            seen = sum(1 for c in result.done_cycles.get(uop["wait_unit"], []) if c < first_offer)
+            check(seen >= uop["wait_count"], f"{name}: offered at {first_offer} with {seen} done events, "
+                                             f"wait_count {uop['wait_count']}")
+
+        # skip: set when the context error came before the offer
+        want_skip = result.error_cycle is not None and first_offer > result.error_cycle
+        check(uop["skip"] == int(want_skip), f"{name}: skip {uop['skip']}, error cycle "
+                                             f"{result.error_cycle}, offered {first_offer}")
+
+        result.offers.append(first_offer)
+        if result.first_offer is None:
+            result.first_offer = first_offer
+
+        # completion
+        low, high = (1, 2) if uop["skip"] else self.delay
+        done = max(self.last_done + 1, t + self.bench.rng.randint(low, high))
+        self.last_done = done
+        self.dones[done] = uop["ctx"]
+        result.done_cycles.setdefault(self.unit, []).append(done)
+        result.last_done = max(result.last_done, done)
+        self.outstanding.append(done)
+
+        if (self.unit != UNIT_CSR and result.error is not None and result.error[0] == index
+                and not uop["skip"]):
+            when = self.bench.rng.randint(t + 1, done)
+            while when in self.errors:
+                when += 1
+            if when > done:
+                when = done
+                check(when not in self.errors, "error slots exhausted")
+            self.errors[when] = (uop["ctx"], result.error[1])
+            result.error_cycle = when
+
+        if self.unit == UNIT_CSR:
+            self.bench.basis_accept(t, result, uop, done)
+
+    def events(self, t):
+        done = self.dones.pop(t, None)
+        err = self.errors.pop(t, None)
+        while self.outstanding and self.outstanding[0] <= t:
+            self.outstanding.pop(0)
+        return done, err
+
+    def busy(self):
+        return bool(self.outstanding)
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+
+class Bench:
+    def __init__(self, dut, cfg_sel, wait_sel, seed, log=None):
+        self.dut = dut
+        self.cfg_sel = cfg_sel
+        self.cfg = CFGS[cfg_sel]
+        self.wait_sel = wait_sel
+        self.rng = random.Random(seed)
+        self.log = log
+        self.force_wait = 0
+        self.t = 0
+        self.written = {}
+
+        # ring
+        self.cmd_base = 0x10000
+        self.log_size = 4
+        self.cpl_base = 0x80000
+        self.enable = 1
+        self.halt = 0
+        self.resume = 0
+        self.prod = 0
+        self.desc_mem = {}
+        self.cpl_mem = {}
+
+        # commands
+        self.model = None
+        self.results = []
+        self.submitted = 0
+        self.batch = None             # submit at most this many ahead of RETIRED
+
+        # descriptor channel
+        self.drd_ready_prob = 1.0
+        self.drd_latency = (2, 12)
+        self.drd_requests = []        # [first index, beats, addr]
+        self.drd_beats = {}           # cycle -> (addr, index)
+        self.drd_last_beat = -1
+        self.drd_fail = set()         # addresses that fail on their next read
+        self.drd_outstanding = 0
+        self.fetch_next = 0
+        self.fetch_error_seen = False
+        self.fetch_errors = []
+        self.beat_arrival = {}        # descriptor index -> cycle of its beat
+
+        # completion channel
+        self.cwr_ready_prob = 1.0
+        self.cwr_latency = (1, 8)
+        self.cwr_done = {}            # cycle -> err
+        self.cwr_last_done = -1
+        self.cwr_fail = set()         # record numbers whose write fails
+        self.records = 0
+        self.records_done = 0
+        self.retire_errors = 0
+        self.expect_pulse = {}        # cycle -> (pulse, error)
+        self.retired_at = {}          # cycle -> RETIRED from then on
+        self.retired_seen = 0
+        self.cpl_pending_error = []
+
+        # units
+        self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR)}
+        self.set_info = [dict(valid=0, log_n=0, q_count=0, p_count=0, t=0) for _ in range(8)]
+        self.set_updates = {}         # cycle -> [(set, info)]
+
+        # bookkeeping
+        self.issues = []              # cycle of each issue, in order
+        self.ctx_owner = {}
+        self.max_in_flight = 0
+        self.idle_history = []
+        self.watch = []               # callables run each cycle
+        self.halt_by_cycle = {}
+        self.dma_hold_until = 0       # DMA reports traffic until this cycle
+        self.leftover_ok = False
+
+    # -------------------------------------------------------------------------
+    # Set-up
+    # -------------------------------------------------------------------------
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.cfg_sel.value = self.cfg_sel
+        dut.wait_sel.value = self.wait_sel
+        self.drive_idle()
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.force_wait = int(dut.force_wait.value)
+        self.model = Model(self.cfg, self.force_wait)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def drive_idle(self):
+        self.written = {}
+        values = dict(ring_enable=0, ring_halt=0, ring_resume=0, ring_cmd_base=0, ring_cmd_log_size=0,
+                      ring_cmd_prod=0, ring_cpl_base=0, set_valid=0, set_log_n=0, set_q_count=0,
+                      set_p_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
+                      drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
+                      lane_ready=0, csr_ready=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
+                      err_code=0, dma_idle=1)
+        for name, value in values.items():
+            getattr(self.dut, name).value = value
+
+    def drive(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    # -------------------------------------------------------------------------
+    # Commands
+    # -------------------------------------------------------------------------
+
+    def add(self, cmd, error=None, basis=("ok", 10, 1, 0, 0)):
+        result = self.model.run(cmd, error=error, basis=basis)
+        result.ctx = None
+        result.first_offer = None
+        result.last_done = -1
+        result.offers = []
+        result.done_cycles = {}
+        result.error_cycle = None
+        result.issue = None
+        result.record_cycle = None
+        result.descriptor = cmd.encode(self.rng)
+        self.results.append(result)
+        for index, (unit, uop) in enumerate(result.uops):
+            self.units[unit].expected.append((result, index, uop))
+        return result
+
+    def ring_entries(self):
+        return 1 << max(4, min(16, self.log_size))
+
+    def host_step(self):
+        retired = self.records_done
+        while (self.submitted < len(self.results) and
+               self.submitted < retired + self.ring_entries() and
+               (self.batch is None or self.submitted < retired + self.batch)):
+            n = self.submitted
+            slot = n % self.ring_entries()
+            self.desc_mem[self.cmd_base + 64 * slot] = self.results[n].descriptor
+            self.submitted += 1
+        self.prod = self.submitted
+
+    # -------------------------------------------------------------------------
+    # Basis unit
+    # -------------------------------------------------------------------------
+
+    def basis_accept(self, t, result, uop, done):
+        set_ = uop["set"]
+        self.set_updates.setdefault(t + 1, []).append((set_, dict(valid=0, log_n=0, q_count=0,
+                                                                   p_count=0, t=0)))
+        outcome = result.basis
+        unit = self.units[UNIT_CSR]
+        if outcome[0] == "ok" and result.error is None:
+            _, log_n, q_count, p_count, t_value = outcome
+            self.set_updates.setdefault(done, []).append(
+                (set_, dict(valid=1, log_n=log_n, q_count=q_count, p_count=p_count, t=t_value)))
+        else:
+            unit.errors[done] = (uop["ctx"], result.error[1])
+            result.error_cycle = done
+
+    # -------------------------------------------------------------------------
+    # Context ownership
+    # -------------------------------------------------------------------------
+
+    def claim_ctx(self, result, t):
+        owner = self.ctx_owner.get(result.ctx)
+        if owner is not None and owner is not result:
+            check(owner.record_cycle is not None and owner.record_cycle < t,
+                  f"context {result.ctx} of command {result.index} still held by command {owner.index}")
+        self.ctx_owner[result.ctx] = result
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+
+    def sample_and_drive(self):
+        dut = self.dut
+        t = int(dut.cycle.value)
+        self.t = t
+        rng = self.rng
+
+        # status
+        retired = int(dut.st_retired.value)
+        self.retired_seen = self.retired_at.pop(t, self.retired_seen)
+        check(retired == self.retired_seen, f"RETIRED {retired} at cycle {t}, expected {self.retired_seen} "
+                                            f"from the acknowledged records")
+        pulse = int(dut.st_retire_pulse.value)
+        error = int(dut.st_retire_error.value)
+        want = self.expect_pulse.pop(t, (0, 0))
+        check((pulse, error) == want, f"retire pulse/error {(pulse, error)} at cycle {t}, expected {want}")
+        in_flight = int(dut.st_in_flight.value)
+        check(in_flight <= 8, f"{in_flight} contexts in flight")
+        self.max_in_flight = max(self.max_in_flight, in_flight)
+        idle = int(dut.st_idle.value)
+        self.idle_history.append(idle)
+        fetch_error = int(dut.st_fetch_error.value)
+        if fetch_error and not self.fetch_error_seen:
+            index = int(dut.st_fetch_err_index.value)
+            self.fetch_errors.append((t, index))
+            self.fetch_next = index
+            self.leftover_ok = True
+        self.fetch_error_seen = bool(fetch_error)
+
+        if int(dut.issued.value):
+            self.issues.append(t - 1)
+            n = len(self.issues) - 1
+            check(n < len(self.results), f"issue of command {n} that was never produced")
+            self.results[n].issue = t - 1
+            check(n < self.prod, f"command {n} issued beyond CMD_PROD")
+            check(not self.halt_since(t - 1), f"command {n} issued while halted")
+
+        for fn in self.watch:
+            fn(t)
+
+        self.descriptor_channel(t, rng)
+        self.completion_channel(t, rng)
+
+        # units
+        done_valid = done_ctx = err_valid = err_ctx = err_code = 0
+        for unit_id, unit in self.units.items():
+            uop = unit.sample(t)
+            ready = unit.drive_ready(rng)
+            self.drive(f"{unit.prefix}_ready", int(ready))
+            if uop is not None and ready:
+                unit.accept(t, uop)
+            done, err = unit.events(t)
+            if done is not None:
+                done_valid |= 1 << unit_id
+                done_ctx |= done << (3 * unit_id)
+            if err is not None:
+                err_valid |= 1 << unit_id
+                err_ctx |= err[0] << (3 * unit_id)
+                err_code |= err[1] << (2 * unit_id)
+        self.drive("done_valid", done_valid)
+        self.drive("done_ctx", done_ctx)
+        self.drive("err_valid", err_valid)
+        self.drive("err_ctx", err_ctx)
+        self.drive("err_code", err_code)
+        self.drive("dma_idle", int(not (self.units[UNIT_DMA_CT].busy() or self.units[UNIT_DMA_KEY].busy()
+                                        or t < self.dma_hold_until)))
+
+        # parameter sets
+        for set_, info in self.set_updates.pop(t, []):
+            self.set_info[set_] = info
+        self.drive("set_valid", sum(s["valid"] << i for i, s in enumerate(self.set_info)))
+        self.drive("set_log_n", sum(s["log_n"] << (5 * i) for i, s in enumerate(self.set_info)))
+        self.drive("set_q_count", sum(s["q_count"] << (8 * i) for i, s in enumerate(self.set_info)))
+        self.drive("set_p_count", sum(s["p_count"] << (8 * i) for i, s in enumerate(self.set_info)))
+        self.drive("set_t", sum(s["t"] << (64 * i) for i, s in enumerate(self.set_info)))
+
+        # host and ring
+        self.host_step()
+        self.drive("ring_enable", self.enable)
+        self.drive("ring_halt", self.halt)
+        self.drive("ring_resume", self.resume)
+        self.resume = 0
+        self.drive("ring_cmd_base", self.cmd_base)
+        self.drive("ring_cmd_log_size", self.log_size)
+        self.drive("ring_cmd_prod", self.prod)
+        self.drive("ring_cpl_base", self.cpl_base)
+        self.halt_by_cycle[t] = self.halt
+
+    def halt_since(self, cycle):
+        # halt driven in cycle c is seen by the issue decision of cycle c
+        return self.halt_by_cycle.get(cycle, 0) == 1
+
+    # -------------------------------------------------------------------------
+    # Descriptor reads
+    # -------------------------------------------------------------------------
+
+    def descriptor_channel(self, t, rng):
+        dut = self.dut
+        valid = int(dut.drd_valid.value)
+        check(int(dut.drd_data_ready.value) == 1, "descriptor data_ready low")
+        ready = rng.random() < self.drd_ready_prob
+        self.drive("drd_ready", int(ready))
+        if valid and ready:
+            addr = int(dut.drd_addr.value)
+            beats = int(dut.drd_beats.value)
+            entries = self.ring_entries()
+            first = self.fetch_next
+            leftover = self.leftover_ok and addr != self.cmd_base + 64 * (first % entries)
+            self.leftover_ok = False
+            if leftover:
+                first = None
+            check(1 <= beats <= 16, f"descriptor read of {beats} beats")
+        if valid and ready and first is not None:
+            check(addr == self.cmd_base + 64 * (first % entries),
+                  f"descriptor read at {addr:#x}, expected index {first} at "
+                  f"{self.cmd_base + 64 * (first % entries):#x}")
+            check((addr % 4096) + 64 * beats <= 4096, f"descriptor read crosses 4 KiB at {addr:#x}")
+            check((first % entries) + beats <= entries, "descriptor read passes the ring end")
+            check(first + beats <= self.prod, f"descriptor read past CMD_PROD {self.prod}")
+            check(first + beats <= self.records_done + AHEAD,
+                  f"descriptors {first}..{first + beats - 1} more than {AHEAD} ahead of RETIRED "
+                  f"{self.records_done}")
+            self.fetch_next += beats
+        if valid and ready:
+            when = max(self.drd_last_beat + 1, t + rng.randint(*self.drd_latency))
+            for beat in range(beats):
+                index = None if first is None else first + beat
+                self.drd_beats[when + beat] = (addr + 64 * beat, index, beat == beats - 1)
+            self.drd_last_beat = when + beats - 1
+            self.drd_outstanding += beats
+        beat = self.drd_beats.pop(t, None)
+        if beat is not None:
+            addr, index, last = beat
+            data = self.desc_mem.get(addr, bytes(64))
+            err = addr in self.drd_fail
+            if err:
+                self.drd_fail.discard(addr)
+                data = bytes(rng.getrandbits(8) for _ in range(64))
+            self.drive("drd_data_valid", 1)
+            self.drive("drd_data", int.from_bytes(data, "little"))
+            self.drive("drd_last", int(last))
+            self.drive("drd_err", int(err))
+            if index is not None:
+                self.beat_arrival.setdefault(index, t)
+            self.drd_outstanding -= 1
+        else:
+            self.drive("drd_data_valid", 0)
+            self.drive("drd_err", 0)
+            self.drive("drd_last", 0)
+
+    # -------------------------------------------------------------------------
+    # Completion writes
+    # -------------------------------------------------------------------------
+
+    def completion_channel(self, t, rng):
+        dut = self.dut
+        valid = int(dut.cwr_valid.value)
+        ready = rng.random() < self.cwr_ready_prob
+        self.drive("cwr_ready", int(ready))
+        if valid and ready:
+            self.check_record(t)
+        err = self.cwr_done.pop(t, None)
+        if err is not None:
+            self.drive("cwr_done", 1)
+            self.drive("cwr_err", int(err))
+            status_error = self.cpl_pending_error.pop(0)
+            self.records_done += 1
+            self.retired_at[t + RETIRE_LAG] = self.records_done
+            self.expect_pulse[t + RETIRE_LAG] = (1, int(status_error or err))
+        else:
+            self.drive("cwr_done", 0)
+            self.drive("cwr_err", 0)
+
+    def check_record(self, t):
+        dut = self.dut
+        n = self.records
+        check(n < len(self.results), f"completion record {n} for a command never produced")
+        result = self.results[n]
+        addr = int(dut.cwr_addr.value)
+        strb = int(dut.cwr_strb.value)
+        data = int(dut.cwr_data.value).to_bytes(64, "little")
+        want = self.cpl_base + 16 * (n % self.ring_entries())
+        check(addr == want & ~63, f"record {n} at {addr:#x}, expected beat of {want:#x}")
+        offset = want % 64
+        check(strb == 0xFFFF << offset, f"record {n} strobes {strb:#x}, offset {offset}")
+        seq, opcode, status, detail, dst, start, retire = struct.unpack_from("<IBBBBII", data, offset)
+        check(seq == n, f"record sequence {seq}, expected {n}")
+        check(opcode == result.cmd.opcode & 0xFF, f"record {n} opcode {opcode:#x}")
+        check(status == result.status, f"record {n} (opcode {opcode:#x}) status {status}, expected "
+                                       f"{result.status}, detail {detail}")
+        check(detail == result.detail, f"record {n} (opcode {opcode:#x}) detail {detail}, expected "
+                                       f"{result.detail}")
+        check(dst == result.record_dst, f"record {n} dst {dst}, expected {result.record_dst}")
+        check(result.issue is not None and start == result.issue & 0xFFFFFFFF,
+              f"record {n} start cycle {start}, issue seen at {result.issue}")
+        check(start <= retire <= t, f"record {n} retire cycle {retire}, start {start}, written {t}")
+        check(result.last_done < retire, f"record {n} retired at {retire} before its last done "
+                                         f"{result.last_done}")
+        check(all(r.record_cycle is not None for r in self.results[:n]), "records out of order")
+        result.record_cycle = t
+        self.cpl_mem[want] = data[offset:offset + 16]
+        self.records += 1
+        err = n in self.cwr_fail
+        done = max(self.cwr_last_done + 1, t + self.rng.randint(*self.cwr_latency))
+        self.cwr_last_done = done
+        self.cwr_done[done] = err
+        self.cpl_pending_error.append(result.status != ST_OK)
+
+    # -------------------------------------------------------------------------
+    # Running
+    # -------------------------------------------------------------------------
+
+    async def cycle(self):
+        await FallingEdge(self.dut.clk)
+        self.sample_and_drive()
+
+    async def run(self, until=None, timeout=20000):
+        """Run until every command produced has retired (or until() holds)."""
+        start = self.t
+        while True:
+            await self.cycle()
+            if until is not None:
+                if until():
+                    return
+            elif self.records_done == len(self.results) and self.submitted == len(self.results):
+                return
+            check(self.t - start < timeout, f"timeout after {timeout} cycles: retired "
+                                            f"{self.records_done} of {len(self.results)}, "
+                                            f"in flight {int(self.dut.st_in_flight.value)}")
+
+    async def idle_cycles(self, count):
+        for _ in range(count):
+            await self.cycle()
+
+    # -------------------------------------------------------------------------
+    # Final checks
+    # -------------------------------------------------------------------------
+
+    def finish(self):
+        for unit in self.units.values():
+            check(not unit.expected, f"{unit.prefix}: {len(unit.expected)} micro-operations never "
+                                     f"dispatched, first of command {unit.expected[0][0].index}"
+                  if unit.expected else "")
+        ran = [r for r in self.results if r.uops]
+        for b in ran:
+            check(b.issue is not None, f"command {b.index} never issued")
+        # ordering between commands that both ran
+        for i, a in enumerate(ran):
+            for b in ran[i + 1:]:
+                if conflict(a, b):
+                    check(b.first_offer > a.last_done,
+                          f"command {b.index} (opcode {b.cmd.opcode:#x}) started at {b.first_offer} before "
+                          f"conflicting command {a.index} (opcode {a.cmd.opcode:#x}) finished at "
+                          f"{a.last_done}")
+        # fences
+        for fence in (r for r in self.results if r.is_fence and r.status == ST_OK):
+            before = [r for r in ran if r.index < fence.index]
+            after = [r for r in self.results if r.index > fence.index and r.issue is not None]
+            for a in before:
+                check(fence.issue > a.last_done, f"fence {fence.index} issued before command {a.index} ended")
+            for b in after:
+                check(b.issue > fence.record_cycle,
+                      f"command {b.index} issued before fence {fence.index} retired")
+        # issue order and record match
+        check(self.issues == sorted(self.issues), "issues out of order")

@@ -1,0 +1,516 @@
+# =============================================================================
+# cmd_model.py : command semantics, expected micro-operations and hazards
+# =============================================================================
+"""Sequential reference of the command set.
+
+Commands run one at a time in ring order. The result of each is its status,
+detail byte and the micro-operations that the engine must emit, together with
+the rows, handles, memory and sets it touches, for the ordering checks.
+"""
+
+import random
+import struct
+from dataclasses import dataclass, field
+
+# -----------------------------------------------------------------------------
+# Codes
+# -----------------------------------------------------------------------------
+
+OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT = 0x01, 0x02, 0x03, 0x04, 0x05
+OP_ADD, OP_SUB, OP_MUL, OP_MAC = 0x06, 0x07, 0x08, 0x09
+OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN = 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F
+OP_FENCE = 0x10
+KEYSWITCH_OPS = (OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN)
+ELEMENTWISE_OPS = (OP_ADD, OP_SUB, OP_MUL, OP_MAC)
+
+ST_OK, ST_INVALID, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_UNSUPPORTED = range(6)
+
+INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN = range(7)
+INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K = range(7, 14)
+
+UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_NONE = 0, 1, 2, 3, 7
+ERR_NONE, ERR_MEM, ERR_ECC, ERR_INV = 0, 1, 2, 3
+
+LOP = {OP_ADD: 0, OP_SUB: 1, OP_MUL: 2, OP_MAC: 3, OP_NTT: 8, OP_INTT: 9}
+
+# -----------------------------------------------------------------------------
+# Configurations
+# -----------------------------------------------------------------------------
+
+
+@dataclass(frozen=True)
+class Cfg:
+    name: str
+    word_bits: int
+    lanes: int
+    banks: int
+    rows: int
+    log_n_max: int
+    limbs_max: int
+    has_rescale: bool
+    sets: int = 8
+
+    @property
+    def row_coefs(self):
+        return 2 * self.lanes
+
+    @property
+    def word_bytes(self):
+        return self.word_bits // 8
+
+    def rows_per_limb(self, log_n):
+        return (1 << log_n) // self.row_coefs
+
+
+CFGS = [
+    Cfg("w64_full", 64, 64, 64, 8192, 16, 64, True),
+    Cfg("w32_full", 32, 128, 64, 8192, 16, 64, False),
+    Cfg("w64_layout", 64, 8, 8, 2048, 12, 16, True),
+    Cfg("w32_layout", 32, 8, 4, 4096, 12, 16, False),
+]
+
+# -----------------------------------------------------------------------------
+# Descriptors
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Cmd:
+    opcode: int
+    dst: int = 0
+    src_a: int = 0
+    src_b: int = 0
+    scratch: int = 0
+    set: int = 0
+    level: int = 0
+    eval: int = 0
+    p_present: int = 0
+    polys: int = 0
+    create: int = 0
+    dst_row: int = 0
+    scratch_row: int = 0
+    sel_d: int = 0
+    sel_a: int = 0
+    sel_b: int = 0
+    dnum: int = 0
+    addr: int = 0
+    group: int = 0
+    window: int = 0
+    k: int = 0
+    t: int = 0
+    junk: bool = True       # random bits in ignored fields
+
+    def encode(self, rng=None):
+        rng = rng or random.Random(0)
+        hi = (lambda: rng.getrandbits(2)) if self.junk else (lambda: 0)
+        w0 = (self.opcode & 0xFF)
+        w0 |= ((self.dst & 0x3F) | hi() << 6) << 8
+        w0 |= ((self.src_a & 0x3F) | hi() << 6) << 16
+        w0 |= ((self.src_b & 0x3F) | hi() << 6) << 24
+        w0 |= ((self.scratch & 0x3F) | hi() << 6) << 32
+        w0 |= (self.set & 7) << 40
+        w0 |= (self.level & 0xFF) << 48
+        w0 |= (self.eval & 1) << 56
+        w0 |= (self.p_present & 1) << 57
+        w0 |= (self.polys & 3) << 58
+        w0 |= (self.create & 1) << 60
+        w1 = (self.dst_row & 0xFFFF) | (self.scratch_row & 0xFFFF) << 16
+        w1 |= (self.sel_d & 3) << 32 | (self.sel_a & 3) << 34 | (self.sel_b & 3) << 36
+        w1 |= (self.dnum & 0xFF) << 48
+        w2 = self.addr & (2**64 - 1)
+        w3 = (self.group & 0xFF) | (self.window & 0xFF) << 8 | (self.k & 0xFFFFFFFF) << 32
+        w4 = self.t & (2**64 - 1)
+        if self.junk:
+            w5, w6, w7 = rng.getrandbits(64), rng.getrandbits(64), rng.getrandbits(64)
+        else:
+            w5 = w6 = w7 = 0
+        return struct.pack("<8Q", w0, w1, w2, w3, w4, w5, w6, w7)
+
+# -----------------------------------------------------------------------------
+# State
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Handle:
+    set: int
+    level: int
+    p_present: int
+    eval: int
+    polys: int
+    base: int
+    poison: list = field(default_factory=lambda: [False, False, False])
+
+
+@dataclass
+class SetInfo:
+    valid: bool = False
+    log_n: int = 0
+    q_count: int = 0
+    p_count: int = 0
+    t: int = 0
+
+
+@dataclass
+class Result:
+    index: int
+    cmd: Cmd
+    status: int = ST_OK
+    detail: int = INV_NONE
+    uops: list = field(default_factory=list)     # (unit, dict)
+    error: tuple = None                          # (uop index, err code) raised by the unit
+    basis: tuple = None                          # outcome given to the basis unit
+    # footprint of a command that runs
+    reads: list = field(default_factory=list)    # row ranges [a, b)
+    writes: list = field(default_factory=list)
+    handles_read: set = field(default_factory=set)
+    handles_written: set = field(default_factory=set)
+    mem_read: list = field(default_factory=list)
+    mem_write: list = field(default_factory=list)
+    sets: set = field(default_factory=set)
+    is_basis: bool = False
+    is_fence: bool = False
+
+    @property
+    def record_dst(self):
+        return self.cmd.dst & 0x3F
+
+
+def overlap(a, b):
+    return a[0] < b[1] and b[0] < a[1]
+
+
+def any_overlap(left, right):
+    return any(overlap(a, b) for a in left for b in right)
+
+
+def conflict(a: Result, b: Result):
+    """Ordering rule between two commands that both run."""
+    if a.is_fence or b.is_fence:
+        return True
+    if (a.is_basis or b.is_basis) and (a.sets & b.sets):
+        return True
+    if a.handles_written & (b.handles_read | b.handles_written):
+        return True
+    if b.handles_written & a.handles_read:
+        return True
+    if any_overlap(a.writes, b.writes + b.reads) or any_overlap(b.writes, a.reads):
+        return True
+    if any_overlap(a.mem_write, b.mem_write + b.mem_read) or any_overlap(b.mem_write, a.mem_read):
+        return True
+    return False
+
+# -----------------------------------------------------------------------------
+# Model
+# -----------------------------------------------------------------------------
+
+
+class Model:
+    def __init__(self, cfg: Cfg, force_wait=0):
+        self.cfg = cfg
+        self.force_wait = force_wait
+        self.handles = {}
+        self.sets = [SetInfo() for _ in range(8)]
+        self.results = []
+
+    # geometry of a handle
+    def limbs(self, handle: Handle):
+        info = self.sets[handle.set]
+        return handle.level + (info.p_count if handle.p_present else 0)
+
+    def span(self, handle: Handle):
+        return self.limbs(handle) * self.cfg.rows_per_limb(self.sets[handle.set].log_n)
+
+    def prime(self, handle: Handle, limb):
+        info = self.sets[handle.set]
+        return limb if limb < handle.level else info.q_count + (limb - handle.level)
+
+    def header(self, unit, index):
+        fw = self.force_wait
+        if fw and index >= fw:
+            return dict(wait_unit=unit, wait_count=index - fw + 1)
+        return dict(wait_unit=UNIT_NONE, wait_count=0)
+
+    def poison_all(self, handle_id, mask=(True, True, True)):
+        handle = self.handles.get(handle_id)
+        if handle is None:
+            return
+        for poly in range(handle.polys):
+            if mask[poly]:
+                handle.poison[poly] = True
+
+    # one command; error: (uop index, code) planned for a unit; basis: outcome
+    def run(self, cmd: Cmd, error=None, basis=("ok", 10, 1, 0, 0)):
+        result = Result(len(self.results), cmd)
+        self.results.append(result)
+        op = cmd.opcode
+        dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
+        has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS
+
+        reason = self.check(cmd)
+        if reason != INV_NONE or op in KEYSWITCH_OPS:
+            result.status = ST_INVALID if reason != INV_NONE else ST_UNSUPPORTED
+            result.detail = reason
+            if has_dst and dst in self.handles:
+                self.poison_all(dst)
+            return result
+
+        if op == OP_FENCE:
+            result.is_fence = True
+            return result
+
+        if op == OP_BASIS:
+            result.is_basis = True
+            result.sets = {cmd.set}
+            result.basis = basis
+            result.uops.append((UNIT_CSR, dict(set=cmd.set, addr=cmd.addr, **self.header(UNIT_CSR, 0))))
+            self.sets[cmd.set] = SetInfo()
+            if error is not None or basis[0] == "mem":
+                result.status = ST_MEM_ERROR
+                result.error = (0, ERR_MEM)
+            elif basis[0] == "bad":
+                result.status = ST_INVALID
+                result.detail = INV_SET
+                result.error = (0, ERR_INV)
+            else:
+                _, log_n, q_count, p_count, t = basis
+                self.sets[cmd.set] = SetInfo(True, log_n, q_count, p_count, t)
+            return result
+
+        written = None          # (handle id, polynomial mask)
+        if op == OP_LOAD:
+            handle = Handle(cmd.set, cmd.level, cmd.p_present, cmd.eval, cmd.polys, cmd.dst_row,
+                            list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
+            self.handles[dst] = handle
+            self.expand_dma(result, handle, cmd.addr, write=False)
+            result.handles_written = {dst}
+            result.sets = {cmd.set}
+            written = (dst, [p < cmd.polys for p in range(3)])
+        elif op == OP_STORE:
+            handle = self.handles[src_a]
+            result.handles_read = {src_a}
+            result.sets = {handle.set}
+            if any(handle.poison[p] for p in range(handle.polys)):
+                result.status = ST_POISONED
+                return result
+            self.expand_dma(result, handle, cmd.addr, write=True)
+        elif op in (OP_NTT, OP_INTT):
+            source = self.handles[src_a]
+            result.handles_read = {src_a}
+            result.handles_written = {dst}
+            result.sets = {source.set}
+            poisoned = any(source.poison[p] for p in range(source.polys))
+            if dst == src_a:
+                target = source
+            elif cmd.create:
+                target = Handle(source.set, source.level, source.p_present, source.eval, source.polys,
+                                cmd.dst_row, list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
+            else:
+                target = self.handles[dst]
+            source_base = source.base
+            target.eval = 1 if op == OP_NTT else 0
+            self.handles[dst] = target
+            written = (dst, [p < source.polys for p in range(3)])
+            if poisoned:
+                result.status = ST_POISONED
+                self.poison_all(dst, written[1])
+                return result
+            self.expand_transform(result, source, source_base, target, op)
+        else:
+            a, b = self.handles[src_a], self.handles[src_b]
+            count = a.polys if cmd.sel_a == 0 else (b.polys if cmd.sel_b == 0 else 1)
+            result.handles_read = {src_a, src_b}
+            result.handles_written = {dst}
+            result.sets = {a.set, b.set}
+            if cmd.create:
+                target = Handle(a.set, a.level, a.p_present, a.eval, count, cmd.dst_row,
+                                list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
+            else:
+                target = self.handles[dst]
+                result.sets.add(target.set)
+            dst_polys = [cmd.sel_d - 1] if cmd.sel_d else list(range(count))
+            a_polys = [cmd.sel_a - 1] if cmd.sel_a else list(range(a.polys))
+            b_polys = [cmd.sel_b - 1] if cmd.sel_b else list(range(b.polys))
+            poisoned = any(a.poison[p] for p in a_polys) or any(b.poison[p] for p in b_polys)
+            if op == OP_MAC:
+                result.handles_read.add(dst)
+                poisoned = poisoned or any(target.poison[p] for p in dst_polys)
+            old = dict(a=(a, a.base), b=(b, b.base))
+            self.handles[dst] = target
+            written = (dst, [p in dst_polys for p in range(3)])
+            if poisoned:
+                result.status = ST_POISONED
+                self.poison_all(dst, written[1])
+                return result
+            self.expand_elementwise(result, cmd, old, target, count)
+
+        # outcome of a command that ran
+        if error is not None:
+            error = (error[0] % len(result.uops), error[1])
+            result.error = error
+            result.status = ST_MEM_ERROR if error[1] == ERR_MEM else ST_ECC_ERROR
+            if written:
+                self.poison_all(written[0], written[1])
+        elif written:
+            handle = self.handles[written[0]]
+            for poly in range(3):
+                if written[1][poly]:
+                    handle.poison[poly] = False
+        return result
+
+    # -------------------------------------------------------------------------
+    # Checks, in the order of the command descriptions
+    # -------------------------------------------------------------------------
+
+    def check(self, cmd: Cmd):
+        cfg, op = self.cfg, cmd.opcode
+        dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
+        res = lambda h: h in self.handles
+        if op < OP_BASIS or op > OP_FENCE:
+            return INV_OPCODE
+
+        def region_fits(first, count_rows):
+            return first + count_rows <= cfg.rows
+
+        def same_shape(x, y):
+            return x.set == y.set and x.level == y.level and x.p_present == y.p_present
+
+        if op == OP_BASIS:
+            return INV_ALIGN if cmd.addr % 64 else INV_NONE
+        if op == OP_LOAD:
+            info = self.sets[cmd.set]
+            if not info.valid:
+                return INV_SET
+            limbs = cmd.level + (info.p_count if cmd.p_present else 0)
+            if cmd.level == 0 or cmd.level > info.q_count or cmd.polys == 0 or limbs > cfg.limbs_max:
+                return INV_LEVEL
+            if cmd.addr % 64:
+                return INV_ALIGN
+            if not region_fits(cmd.dst_row, cmd.polys * limbs * cfg.rows_per_limb(info.log_n)):
+                return INV_REGION
+            return INV_NONE
+        if op == OP_STORE:
+            if not res(src_a):
+                return INV_HANDLE
+            return INV_ALIGN if cmd.addr % 64 else INV_NONE
+        if op in (OP_NTT, OP_INTT):
+            if not res(src_a):
+                return INV_HANDLE
+            a = self.handles[src_a]
+            if a.eval != (0 if op == OP_NTT else 1):
+                return INV_DOMAIN
+            if dst != src_a:
+                if cmd.create:
+                    if not region_fits(cmd.dst_row, a.polys * self.span(a)):
+                        return INV_REGION
+                else:
+                    if not res(dst):
+                        return INV_HANDLE
+                    d = self.handles[dst]
+                    if not same_shape(a, d) or a.polys != d.polys:
+                        return INV_SHAPE
+            return INV_NONE
+        if op in ELEMENTWISE_OPS:
+            if not res(src_a) or not res(src_b):
+                return INV_HANDLE
+            a, b = self.handles[src_a], self.handles[src_b]
+            if not same_shape(a, b):
+                return INV_SHAPE
+            if a.eval != b.eval or (op in (OP_MUL, OP_MAC) and not a.eval):
+                return INV_DOMAIN
+            if cmd.sel_a == 0 and cmd.sel_b == 0 and a.polys != b.polys:
+                return INV_SHAPE
+            if cmd.sel_a and cmd.sel_a > a.polys:
+                return INV_SHAPE
+            if cmd.sel_b and cmd.sel_b > b.polys:
+                return INV_SHAPE
+            count = a.polys if cmd.sel_a == 0 else (b.polys if cmd.sel_b == 0 else 1)
+            if cmd.create:
+                if op == OP_MAC or cmd.sel_d:
+                    return INV_SHAPE
+                if not region_fits(cmd.dst_row, count * self.span(a)):
+                    return INV_REGION
+            else:
+                if not res(dst):
+                    return INV_HANDLE
+                d = self.handles[dst]
+                if not same_shape(a, d):
+                    return INV_SHAPE
+                if d.eval != a.eval:
+                    return INV_DOMAIN
+                if cmd.sel_d == 0 and d.polys != count:
+                    return INV_SHAPE
+                if cmd.sel_d and (count != 1 or cmd.sel_d > d.polys):
+                    return INV_SHAPE
+            return INV_NONE
+        if op in KEYSWITCH_OPS:
+            if not res(src_a):
+                return INV_HANDLE
+            a = self.handles[src_a]
+            if op == OP_RESCALE and not cfg.has_rescale:
+                return INV_BUILD
+            if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << self.sets[a.set].log_n):
+                return INV_AUTO_K
+            if op == OP_TQSCALE and cmd.t != self.sets[a.set].t:
+                return INV_T
+            if op == OP_TQSCALE and not a.p_present:
+                return INV_SHAPE
+            return INV_NONE
+        return INV_NONE
+
+    # -------------------------------------------------------------------------
+    # Expansion
+    # -------------------------------------------------------------------------
+
+    def expand_dma(self, result, handle, addr, write):
+        info = self.sets[handle.set]
+        limbs = self.limbs(handle)
+        rpl = self.cfg.rows_per_limb(info.log_n)
+        limb_bytes = (1 << info.log_n) * self.cfg.word_bytes
+        for poly in range(handle.polys):
+            for limb in range(limbs):
+                k = poly * limbs + limb
+                uop = dict(write=int(write), addr=addr + k * limb_bytes, row=handle.base + k * rpl,
+                           log_n=info.log_n, **self.header(UNIT_DMA_CT, len(result.uops)))
+                result.uops.append((UNIT_DMA_CT, uop))
+                rows = (handle.base + k * rpl, handle.base + (k + 1) * rpl)
+                mem = (addr + k * limb_bytes, addr + (k + 1) * limb_bytes)
+                (result.reads if write else result.writes).append(rows)
+                (result.mem_write if write else result.mem_read).append(mem)
+
+    def expand_transform(self, result, source, source_base, target, op):
+        info = self.sets[source.set]
+        limbs = self.limbs(source)
+        rpl = self.cfg.rows_per_limb(info.log_n)
+        for poly in range(source.polys):
+            for limb in range(limbs):
+                k = poly * limbs + limb
+                uop = dict(op=LOP[op], set=source.set, prime=self.prime(source, limb), log_n=info.log_n,
+                           src_a=source_base + k * rpl, src_b=0, src_c=0, dst=target.base + k * rpl,
+                           constant=0, **self.header(UNIT_LANE, len(result.uops)))
+                result.uops.append((UNIT_LANE, uop))
+                result.reads.append((uop["src_a"], uop["src_a"] + rpl))
+                result.writes.append((uop["dst"], uop["dst"] + rpl))
+
+    def expand_elementwise(self, result, cmd, old, target, count):
+        a, a_base = old["a"]
+        b_base = old["b"][1]
+        info = self.sets[a.set]
+        limbs = self.limbs(a)
+        rpl = self.cfg.rows_per_limb(info.log_n)
+        for poly in range(count):
+            pa = cmd.sel_a - 1 if cmd.sel_a else poly
+            pb = cmd.sel_b - 1 if cmd.sel_b else poly
+            pd = cmd.sel_d - 1 if cmd.sel_d else poly
+            for limb in range(limbs):
+                row_a = a_base + (pa * limbs + limb) * rpl
+                row_b = b_base + (pb * limbs + limb) * rpl
+                row_d = target.base + (pd * limbs + limb) * rpl
+                uop = dict(op=LOP[cmd.opcode], set=a.set, prime=self.prime(a, limb), log_n=info.log_n,
+                           src_a=row_a, src_b=row_b, src_c=row_d if cmd.opcode == OP_MAC else 0,
+                           dst=row_d, constant=0, **self.header(UNIT_LANE, len(result.uops)))
+                result.uops.append((UNIT_LANE, uop))
+                result.reads += [(row_a, row_a + rpl), (row_b, row_b + rpl)]
+                if cmd.opcode == OP_MAC:
+                    result.reads.append((row_d, row_d + rpl))
+                result.writes.append((row_d, row_d + rpl))

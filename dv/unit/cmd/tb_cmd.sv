@@ -1,0 +1,316 @@
+// =============================================================================
+// tb_cmd.sv : rp_cmd testbench over every configuration
+// =============================================================================
+
+// One rp_cmd per configuration and wait mode. The test picks one with cfg_sel
+// and wait_sel during reset, and the others are held in reset.
+module tb_cmd (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic [1:0] cfg_sel,
+    input  logic       wait_sel,
+    output logic [7:0] force_wait,
+
+    // ring configuration
+    input logic        ring_enable,
+    input logic        ring_halt,
+    input logic        ring_resume,
+    input logic [63:0] ring_cmd_base,
+    input logic [ 4:0] ring_cmd_log_size,
+    input logic [31:0] ring_cmd_prod,
+    input logic [63:0] ring_cpl_base,
+
+    // parameter sets
+    input logic [  7:0] set_valid,
+    input logic [ 39:0] set_log_n,
+    input logic [ 63:0] set_q_count,
+    input logic [ 63:0] set_p_count,
+    input logic [511:0] set_t,
+
+    // status
+    output logic [31:0] st_retired,
+    output logic        st_retire_pulse,
+    output logic        st_retire_error,
+    output logic        st_fetch_error,
+    output logic [31:0] st_fetch_err_index,
+    output logic        st_idle,
+    output logic        st_drained,
+    output logic [ 3:0] st_in_flight,
+
+    // descriptor reads
+    output logic         drd_valid,
+    output logic [ 63:0] drd_addr,
+    output logic [  4:0] drd_beats,
+    output logic         drd_data_ready,
+    input  logic         drd_ready,
+    input  logic         drd_data_valid,
+    input  logic [511:0] drd_data,
+    input  logic         drd_last,
+    input  logic         drd_err,
+
+    // completion writes
+    output logic         cwr_valid,
+    output logic [ 63:0] cwr_addr,
+    output logic [511:0] cwr_data,
+    output logic [ 63:0] cwr_strb,
+    input  logic         cwr_ready,
+    input  logic         cwr_done,
+    input  logic         cwr_err,
+
+    // DMA ct micro-operations
+    output logic        ct_valid,
+    input  logic        ct_ready,
+    output logic [ 2:0] ct_ctx,
+    output logic        ct_skip,
+    output logic [ 2:0] ct_wait_unit,
+    output logic [11:0] ct_wait_count,
+    output logic        ct_write,
+    output logic [63:0] ct_addr,
+    output logic [15:0] ct_row,
+    output logic [ 4:0] ct_log_n,
+
+    // DMA key micro-operations
+    output logic key_valid,
+    input  logic key_ready,
+
+    // lane micro-operations
+    output logic        lane_valid,
+    input  logic        lane_ready,
+    output logic [ 2:0] lane_ctx,
+    output logic        lane_skip,
+    output logic [ 2:0] lane_wait_unit,
+    output logic [11:0] lane_wait_count,
+    output logic [ 3:0] lane_op,
+    output logic [ 2:0] lane_set,
+    output logic [ 5:0] lane_prime,
+    output logic [ 4:0] lane_log_n,
+    output logic [15:0] lane_src_a,
+    output logic [15:0] lane_src_b,
+    output logic [15:0] lane_src_c,
+    output logic [15:0] lane_dst,
+    output logic [63:0] lane_constant,
+
+    // basis micro-operations
+    output logic        csr_valid,
+    input  logic        csr_ready,
+    output logic [ 2:0] csr_ctx,
+    output logic        csr_skip,
+    output logic [ 2:0] csr_wait_unit,
+    output logic [11:0] csr_wait_count,
+    output logic [ 2:0] csr_set,
+    output logic [63:0] csr_addr,
+
+    // unit events, one per unit
+    input logic [ 7:0] done_valid,
+    input logic [23:0] done_ctx,
+    input logic [ 7:0] err_valid,
+    input logic [23:0] err_ctx,
+    input logic [15:0] err_code,
+    input logic        dma_idle,
+
+    // time and an internal probe
+    output logic [63:0] cycle,
+    output logic        issued
+);
+
+  import rp_pkg::*;
+
+  localparam int unsigned INSTANCES = 8;
+  localparam int unsigned WAIT_ON = 2;
+
+  function automatic rp_cfg_t cfg_of(int unsigned sel);
+    case (sel)
+      0:       return RP_CFG_W64_FULL;
+      1:       return RP_CFG_W32_FULL;
+      2:       return RP_CFG_W64_LAYOUT;
+      default: return RP_CFG_W32_LAYOUT;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shared inputs
+  // ---------------------------------------------------------------------------
+
+  rp_ring_cfg_t                ring;
+  rp_set_info_t [         7:0] set_info;
+  rp_mrd_rsp_t                 drd_rsp;
+  rp_mwr_rsp_t                 cwr_rsp;
+  rp_done_t     [RP_UNITS-1:0] done;
+  rp_err_t      [RP_UNITS-1:0] err;
+
+  always_comb begin
+    ring              = '0;
+    ring.enable       = ring_enable;
+    ring.halt         = ring_halt;
+    ring.resume       = ring_resume;
+    ring.cmd_base     = ring_cmd_base;
+    ring.cmd_log_size = ring_cmd_log_size;
+    ring.cmd_prod     = ring_cmd_prod;
+    ring.cpl_base     = ring_cpl_base;
+
+    for (int set = 0; set < 8; set++) begin
+      set_info[set].valid   = set_valid[set];
+      set_info[set].log_n   = set_log_n[set*5+:5];
+      set_info[set].q_count = set_q_count[set*8+:8];
+      set_info[set].p_count = set_p_count[set*8+:8];
+      set_info[set].t       = set_t[set*64+:64];
+    end
+
+    drd_rsp            = '0;
+    drd_rsp.ready      = drd_ready;
+    drd_rsp.data_valid = drd_data_valid;
+    drd_rsp.data       = drd_data;
+    drd_rsp.last       = drd_last;
+    drd_rsp.err        = drd_err;
+
+    cwr_rsp            = '0;
+    cwr_rsp.ready      = cwr_ready;
+    cwr_rsp.done       = cwr_done;
+    cwr_rsp.err        = cwr_err;
+
+    for (int unit = 0; unit < RP_UNITS; unit++) begin
+      done[unit].valid = done_valid[unit];
+      done[unit].ctx   = done_ctx[unit*3 +: 3];
+      err[unit].valid  = err_valid[unit];
+      err[unit].ctx    = err_ctx[unit*3 +: 3];
+      err[unit].code   = rp_err_code_e'(err_code[unit*2 +: 2]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Instances
+  // ---------------------------------------------------------------------------
+
+  rp_cmd_status_t [INSTANCES-1:0] status;
+  rp_mrd_req_t    [INSTANCES-1:0] drd_req;
+  rp_mwr_req_t    [INSTANCES-1:0] cwr_req;
+  logic           [INSTANCES-1:0] ct_v;
+  rp_dma_uop_t    [INSTANCES-1:0] ct_uop;
+  logic           [INSTANCES-1:0] key_v;
+  rp_dma_uop_t    [INSTANCES-1:0] key_uop;
+  logic           [INSTANCES-1:0] lane_v;
+  rp_lane_uop_t   [INSTANCES-1:0] lane_uop;
+  logic           [INSTANCES-1:0] csr_v;
+  rp_csr_uop_t    [INSTANCES-1:0] csr_uop;
+  logic           [INSTANCES-1:0] issue;
+
+  logic           [          2:0] sel;
+  assign sel = {cfg_sel, wait_sel};
+
+  for (genvar inst = 0; inst < INSTANCES; inst++) begin : g_dut
+    localparam rp_cfg_t CFG = cfg_of(inst / 2);
+
+    logic rst_inst_n;
+    assign rst_inst_n = rst_n && (sel == 3'(inst));
+
+    rp_cmd #(
+        .CFG       (CFG),
+        .FORCE_WAIT((inst % 2 != 0) ? WAIT_ON : 0)
+    ) u_cmd (
+        .clk_i           (clk),
+        .rst_ni          (rst_inst_n),
+        .ring_i          (ring),
+        .status_o        (status[inst]),
+        .set_info_i      (set_info[CFG.sets-1:0]),
+        .cycle_i         (cycle),
+        .desc_rd_req_o   (drd_req[inst]),
+        .desc_rd_rsp_i   (drd_rsp),
+        .cpl_wr_req_o    (cwr_req[inst]),
+        .cpl_wr_rsp_i    (cwr_rsp),
+        .ct_uop_valid_o  (ct_v[inst]),
+        .ct_uop_o        (ct_uop[inst]),
+        .ct_uop_ready_i  (ct_ready),
+        .key_uop_valid_o (key_v[inst]),
+        .key_uop_o       (key_uop[inst]),
+        .key_uop_ready_i (key_ready),
+        .lane_uop_valid_o(lane_v[inst]),
+        .lane_uop_o      (lane_uop[inst]),
+        .lane_uop_ready_i(lane_ready),
+        .csr_uop_valid_o (csr_v[inst]),
+        .csr_uop_o       (csr_uop[inst]),
+        .csr_uop_ready_i (csr_ready),
+        .done_i          (done),
+        .err_i           (err),
+        .dma_idle_i      (dma_idle)
+    );
+
+    assign issue[inst] = u_cmd.issue;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selected outputs
+  // ---------------------------------------------------------------------------
+
+  assign force_wait = wait_sel ? 8'(WAIT_ON) : 8'd0;
+
+  always_comb begin
+    st_retired         = status[sel].retired;
+    st_retire_pulse    = status[sel].retire_pulse;
+    st_retire_error    = status[sel].retire_error;
+    st_fetch_error     = status[sel].fetch_error;
+    st_fetch_err_index = status[sel].fetch_err_index;
+    st_idle            = status[sel].idle;
+    st_drained         = status[sel].drained;
+    st_in_flight       = status[sel].in_flight;
+
+    drd_valid          = drd_req[sel].valid;
+    drd_addr           = drd_req[sel].addr;
+    drd_beats          = drd_req[sel].beats;
+    drd_data_ready     = drd_req[sel].data_ready;
+
+    cwr_valid          = cwr_req[sel].valid;
+    cwr_addr           = cwr_req[sel].addr;
+    cwr_data           = cwr_req[sel].data;
+    cwr_strb           = cwr_req[sel].strb;
+
+    ct_valid           = ct_v[sel];
+    ct_ctx             = ct_uop[sel].hdr.ctx;
+    ct_skip            = ct_uop[sel].hdr.skip;
+    ct_wait_unit       = ct_uop[sel].hdr.wait_unit;
+    ct_wait_count      = ct_uop[sel].hdr.wait_count;
+    ct_write           = ct_uop[sel].write;
+    ct_addr            = ct_uop[sel].addr;
+    ct_row             = ct_uop[sel].row;
+    ct_log_n           = ct_uop[sel].log_n;
+
+    key_valid          = key_v[sel];
+
+    lane_valid         = lane_v[sel];
+    lane_ctx           = lane_uop[sel].hdr.ctx;
+    lane_skip          = lane_uop[sel].hdr.skip;
+    lane_wait_unit     = lane_uop[sel].hdr.wait_unit;
+    lane_wait_count    = lane_uop[sel].hdr.wait_count;
+    lane_op            = lane_uop[sel].op;
+    lane_set           = lane_uop[sel].set;
+    lane_prime         = lane_uop[sel].prime;
+    lane_log_n         = lane_uop[sel].log_n;
+    lane_src_a         = lane_uop[sel].src_a;
+    lane_src_b         = lane_uop[sel].src_b;
+    lane_src_c         = lane_uop[sel].src_c;
+    lane_dst           = lane_uop[sel].dst;
+    lane_constant      = lane_uop[sel].constant;
+
+    csr_valid          = csr_v[sel];
+    csr_ctx            = csr_uop[sel].hdr.ctx;
+    csr_skip           = csr_uop[sel].hdr.skip;
+    csr_wait_unit      = csr_uop[sel].hdr.wait_unit;
+    csr_wait_count     = csr_uop[sel].hdr.wait_count;
+    csr_set            = csr_uop[sel].set;
+    csr_addr           = csr_uop[sel].addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time and issue probe
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle  <= '0;
+      issued <= 1'b0;
+    end else begin
+      cycle  <= cycle + 64'd1;
+      issued <= issue[sel];
+    end
+  end
+
+endmodule

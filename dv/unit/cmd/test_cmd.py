@@ -1,0 +1,696 @@
+# =============================================================================
+# test_cmd.py : rp_cmd unit tests
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+
+from cmd_bench import Bench, check
+from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DOMAIN,
+                       INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_REGION, INV_SET, INV_SHAPE,
+                       INV_T, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
+                       OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
+                       ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd)
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+ALL = [(cfg, wait) for cfg in range(4) for wait in (0, 1)]
+
+
+def clock(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+
+
+async def start(dut, cfg_sel, wait_sel, seed):
+    bench = Bench(dut, cfg_sel, wait_sel, seed)
+    await bench.reset()
+    return bench
+
+
+def basis(set_, log_n, q, p, t=0, addr=None):
+    return Cmd(OP_BASIS, set=set_, addr=0x40000 + 0x8000 * set_ if addr is None else addr), \
+        ("ok", log_n, q, p, t)
+
+
+def add_basis(bench, set_, log_n, q, p, t=0, outcome=None):
+    cmd, ok = basis(set_, log_n, q, p, t)
+    return bench.add(cmd, basis=outcome or ok)
+
+
+def rows_of(bench, set_, level, p, polys):
+    cfg = bench.cfg
+    info = bench.model.sets[set_]
+    return polys * (level + (info.p_count if p else 0)) * cfg.rows_per_limb(info.log_n)
+
+# -----------------------------------------------------------------------------
+# Directed: expansion of every command
+# -----------------------------------------------------------------------------
+
+
+def expansion_program(bench):
+    cfg = bench.cfg
+    small = 10
+    large = cfg.log_n_max
+    q0 = min(3, cfg.limbs_max - 1)
+    add_basis(bench, 0, small, q0, 1, t=65537)
+    add_basis(bench, 1, large, 2, 1, t=17)
+
+    span0 = rows_of(bench, 0, q0, 1, 1)
+    base = lambda k: (k * span0) % (cfg.rows - 3 * span0)
+
+    bench.add(Cmd(OP_LOAD, dst=0, set=0, level=q0, p_present=1, polys=2, dst_row=base(0), addr=0x100000))
+    bench.add(Cmd(OP_LOAD, dst=1, set=0, level=q0, p_present=1, polys=2, dst_row=base(2), addr=0x140000))
+    bench.add(Cmd(OP_LOAD, dst=2, set=0, level=2, p_present=0, polys=1, eval=1, dst_row=base(4),
+                  addr=0x180040))
+    bench.add(Cmd(OP_ADD, dst=3, src_a=0, src_b=1, create=1, dst_row=base(5)))
+    bench.add(Cmd(OP_SUB, dst=3, src_a=3, src_b=1))
+    bench.add(Cmd(OP_NTT, dst=0, src_a=0))
+    bench.add(Cmd(OP_NTT, dst=4, src_a=1, create=1, dst_row=base(7)))
+    bench.add(Cmd(OP_MUL, dst=5, src_a=0, src_b=4, create=1, dst_row=base(9)))
+    bench.add(Cmd(OP_MAC, dst=5, src_a=0, src_b=4))
+    bench.add(Cmd(OP_MUL, dst=6, src_a=0, src_b=4, sel_a=1, sel_b=2, create=1, dst_row=base(11)))
+    bench.add(Cmd(OP_MUL, dst=5, src_a=0, src_b=4, sel_d=2, sel_a=1, sel_b=2))
+    bench.add(Cmd(OP_MAC, dst=5, src_a=0, src_b=6, sel_b=1))
+    bench.add(Cmd(OP_SUB, dst=6, src_a=6, src_b=0, sel_b=2, sel_d=1))
+    bench.add(Cmd(OP_INTT, dst=5, src_a=5))
+    bench.add(Cmd(OP_INTT, dst=3, src_a=4))
+    bench.add(Cmd(OP_STORE, src_a=5, addr=0x200000))
+    bench.add(Cmd(OP_LOAD, dst=7, set=0, level=q0, p_present=1, polys=2, dst_row=base(1), addr=0x200000))
+    bench.add(Cmd(OP_FENCE))
+    big = rows_of(bench, 1, 2, 1, 1)
+    bench.add(Cmd(OP_LOAD, dst=8, set=1, level=2, p_present=1, polys=1, dst_row=cfg.rows - big,
+                  addr=0x400000))
+    bench.add(Cmd(OP_NTT, dst=8, src_a=8))
+    bench.add(Cmd(OP_ADD, dst=8, src_a=8, src_b=8))
+    bench.add(Cmd(OP_STORE, src_a=8, addr=0x400000))
+
+
+@cocotb.test()
+async def test_expansion(dut):
+    """Every built command expands into exactly the expected micro-operations."""
+    clock(dut)
+    for cfg_sel, wait_sel in ALL:
+        bench = await start(dut, cfg_sel, wait_sel, SEED + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+        expansion_program(bench)
+        check(all(r.status == ST_OK for r in bench.results), "program expected to run clean")
+        await bench.run(timeout=40000)
+        bench.finish()
+        dut._log.info("%s wait %d: %d commands, %d lane and %d dma micro-operations",
+                      bench.cfg.name, bench.force_wait, len(bench.results),
+                      bench.units[UNIT_LANE].accepted, bench.units[UNIT_DMA_CT].accepted)
+
+# -----------------------------------------------------------------------------
+# Directed: invalid reasons and their poison
+# -----------------------------------------------------------------------------
+
+
+def invalid_program(bench):
+    cfg = bench.cfg
+    q = min(3, cfg.limbs_max - 2)
+    add_basis(bench, 0, 10, q, 1, t=257)
+    add_basis(bench, 1, 11, q, 1, t=65537)
+    span = rows_of(bench, 0, q, 0, 1)
+    expect = []
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE):
+        result = bench.add(c)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} gives {result.status}/{result.detail}, "
+              f"wanted {status}/{detail}")
+        expect.append(result)
+
+    # handles: 0 coeff 2 polys, 1 coeff 2 polys, 2 eval 1 poly, 3 on set 1
+    cmd(Cmd(OP_LOAD, dst=0, set=0, level=q, polys=2, dst_row=0, addr=0x1000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=1, set=0, level=q, polys=2, dst_row=2 * span, addr=0x2000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=2, set=0, level=q, polys=1, eval=1, dst_row=4 * span, addr=0x3000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=3, set=1, level=q, polys=1, p_present=1, dst_row=5 * span, addr=0x4000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=4, set=0, level=q, polys=2, dst_row=7 * span, addr=0x8000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=5, set=0, level=q, polys=1, eval=1, dst_row=9 * span, addr=0x9000), ST_OK)
+
+    cmd(Cmd(0x00), detail=INV_OPCODE)
+    cmd(Cmd(0x11), detail=INV_OPCODE)
+    cmd(Cmd(0xFF, dst=0), detail=INV_OPCODE)
+    cmd(Cmd(OP_BASIS, set=2, addr=0x40010), detail=INV_ALIGN)
+    cmd(Cmd(OP_LOAD, dst=9, set=5, level=1, polys=1, addr=0x5000), detail=INV_SET)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=0, polys=1, addr=0x5000), detail=INV_LEVEL)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=q + 1, polys=1, addr=0x5000), detail=INV_LEVEL)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=1, polys=0, addr=0x5000), detail=INV_LEVEL)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=1, polys=1, addr=0x5008), detail=INV_ALIGN)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=1, polys=1, addr=0x5000,
+            dst_row=cfg.rows - cfg.rows_per_limb(10) + 1), detail=INV_REGION)
+    cmd(Cmd(OP_LOAD, dst=9, set=0, level=1, polys=1, addr=0x5000,
+            dst_row=cfg.rows - cfg.rows_per_limb(10)), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=20, addr=0x6000), detail=INV_HANDLE)
+    cmd(Cmd(OP_STORE, src_a=0, addr=0x6020), detail=INV_ALIGN)
+    cmd(Cmd(OP_NTT, dst=4, src_a=21), detail=INV_HANDLE)
+    cmd(Cmd(OP_NTT, dst=5, src_a=5), detail=INV_DOMAIN)
+    cmd(Cmd(OP_INTT, dst=4, src_a=4), detail=INV_DOMAIN)
+    cmd(Cmd(OP_NTT, dst=10, src_a=0, create=1, dst_row=cfg.rows - span), detail=INV_REGION)
+    cmd(Cmd(OP_NTT, dst=22, src_a=0), detail=INV_HANDLE)
+    cmd(Cmd(OP_NTT, dst=5, src_a=0), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=23, create=1), detail=INV_HANDLE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=3, create=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=2, create=1), detail=INV_DOMAIN)
+    cmd(Cmd(OP_MUL, dst=11, src_a=0, src_b=1, create=1), detail=INV_DOMAIN)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=9, create=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=1, sel_a=3, create=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=1, sel_d=1, create=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=0, src_b=1, create=1, dst_row=cfg.rows - span), detail=INV_REGION)
+    cmd(Cmd(OP_MAC, dst=5, src_a=2, src_b=2, create=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=24, src_a=0, src_b=1), detail=INV_HANDLE)
+    cmd(Cmd(OP_ADD, dst=3, src_a=0, src_b=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=5, src_a=0, src_b=1, sel_a=1, sel_b=1), detail=INV_DOMAIN)
+    cmd(Cmd(OP_ADD, dst=9, src_a=0, src_b=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=4, src_a=0, src_b=1, sel_d=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=9, src_a=0, src_b=1, sel_a=1, sel_b=2, sel_d=2), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=1, src_a=0, src_b=1, sel_a=1, sel_b=2, sel_d=2), ST_OK)
+    cmd(Cmd(OP_KSW, dst=12, src_a=25), detail=INV_HANDLE)
+    cmd(Cmd(OP_KSW, dst=12, src_a=0, scratch=13), ST_UNSUPPORTED)
+    cmd(Cmd(OP_RESCALE, dst=12, src_a=0),
+        ST_UNSUPPORTED if cfg.has_rescale else ST_INVALID, INV_NONE if cfg.has_rescale else INV_BUILD)
+    cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=4), detail=INV_AUTO_K)
+    cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2049), detail=INV_AUTO_K)
+    cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2047), ST_UNSUPPORTED)
+    cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65536), detail=INV_T)
+    cmd(Cmd(OP_TQSCALE, dst=12, src_a=0, t=257), detail=INV_SHAPE)
+    cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65537), ST_UNSUPPORTED)
+    cmd(Cmd(OP_MODUP, dst=12, src_a=0), ST_UNSUPPORTED)
+    cmd(Cmd(OP_MODDOWN, dst=12, src_a=0), ST_UNSUPPORTED)
+    cmd(Cmd(OP_FENCE), ST_OK)
+
+    # an invalid command poisons a resident destination
+    cmd(Cmd(OP_NTT, dst=1, src_a=0, create=1, dst_row=cfg.rows), detail=INV_REGION)
+    cmd(Cmd(OP_STORE, src_a=1, addr=0x7000), ST_POISONED)
+    cmd(Cmd(OP_ADD, dst=0, src_a=0, src_b=1), ST_POISONED)
+    cmd(Cmd(OP_STORE, src_a=0, addr=0x7000), ST_POISONED)
+    # unsupported also poisons its destination
+    cmd(Cmd(OP_MODUP, dst=2, src_a=3), ST_UNSUPPORTED)
+    cmd(Cmd(OP_NTT, dst=2, src_a=2), detail=INV_DOMAIN)
+    cmd(Cmd(OP_INTT, dst=2, src_a=2), ST_POISONED)
+    # a full rewrite clears it
+    cmd(Cmd(OP_LOAD, dst=1, set=0, level=q, polys=2, dst_row=2 * span, addr=0x2000), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=1, addr=0x7000), ST_OK)
+    return expect
+
+
+@cocotb.test()
+async def test_invalid(dut):
+    """Every invalid reason of this release, UNSUPPORTED, and their poison."""
+    clock(dut)
+    for cfg_sel in range(4):
+        bench = await start(dut, cfg_sel, 0, SEED + 10 + cfg_sel)
+        invalid_program(bench)
+        await bench.run(timeout=40000)
+        bench.finish()
+
+# -----------------------------------------------------------------------------
+# Directed: unit errors and poison
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_poison(dut):
+    """Unit errors make MEM_ERROR / ECC_ERROR, skip later work and poison the writes."""
+    clock(dut)
+    skipped_total = 0
+    for cfg_sel, wait_sel in ALL:
+        bench = await start(dut, cfg_sel, wait_sel, SEED + 20 + cfg_sel)
+        for unit in (UNIT_DMA_CT, UNIT_LANE):
+            bench.units[unit].delay = (4, 20)
+            bench.units[unit].ready_prob = 0.2
+        cfg = bench.cfg
+        q = 2
+        add_basis(bench, 0, 10, q, 1)
+        span = rows_of(bench, 0, q, 1, 1)
+        r = lambda k: (k * span) % (cfg.rows - 4 * span)
+        bench.add(Cmd(OP_LOAD, dst=0, set=0, level=q, p_present=1, polys=2, dst_row=r(0), addr=0x1000),
+                  error=(5, ERR_MEM))
+        bench.add(Cmd(OP_LOAD, dst=1, set=0, level=q, p_present=1, polys=2, dst_row=r(2), addr=0x9000))
+        bench.add(Cmd(OP_STORE, src_a=0, addr=0x20000))
+        bench.add(Cmd(OP_ADD, dst=2, src_a=1, src_b=0, create=1, dst_row=r(4)))
+        bench.add(Cmd(OP_STORE, src_a=2, addr=0x20000))
+        bench.add(Cmd(OP_NTT, dst=1, src_a=1), error=(1, ERR_ECC))
+        bench.add(Cmd(OP_LOAD, dst=0, set=0, level=q, p_present=1, polys=2, dst_row=r(0), addr=0x1000))
+        bench.add(Cmd(OP_NTT, dst=0, src_a=0))
+        bench.add(Cmd(OP_MUL, dst=3, src_a=0, src_b=1, create=1, dst_row=r(6)))
+        bench.add(Cmd(OP_LOAD, dst=1, set=0, level=q, p_present=1, polys=2, eval=1, dst_row=r(2), addr=0x9000))
+        # selected polynomials: poison only polynomial 1 of handle 3
+        bench.add(Cmd(OP_MUL, dst=3, src_a=0, src_b=1))
+        bench.add(Cmd(OP_MUL, dst=3, src_a=0, src_b=1, sel_a=2, sel_b=2, sel_d=2), error=(0, ERR_MEM))
+        bench.add(Cmd(OP_ADD, dst=4, src_a=3, src_b=0, sel_a=1, sel_b=1, create=1, dst_row=r(8)))
+        bench.add(Cmd(OP_ADD, dst=5, src_a=3, src_b=0, sel_a=2, sel_b=1, create=1, dst_row=r(9)))
+        bench.add(Cmd(OP_MAC, dst=3, src_a=0, src_b=1, sel_a=1, sel_b=1, sel_d=2))
+        bench.add(Cmd(OP_MUL, dst=3, src_a=0, src_b=1))
+        bench.add(Cmd(OP_STORE, src_a=3, addr=0x30000), error=(3, ERR_MEM))
+        bench.add(Cmd(OP_STORE, src_a=3, addr=0x30000))
+        add_basis(bench, 2, 10, 1, 0, outcome=("bad",))
+        bench.add(Cmd(OP_LOAD, dst=6, set=2, level=1, polys=1, addr=0x5000))
+        add_basis(bench, 2, 10, 1, 0, outcome=("mem",))
+        add_basis(bench, 2, 11, 1, 0)
+        bench.add(Cmd(OP_LOAD, dst=6, set=2, level=1, polys=1, dst_row=r(10), addr=0x5000))
+        statuses = [r.status for r in bench.results]
+        for want in (ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_INVALID):
+            check(want in statuses, f"program lacks status {want}: {statuses}")
+        await bench.run(timeout=60000)
+        bench.finish()
+        skipped = sum(1 for r in bench.results for c in [r.error_cycle] if c is not None
+                      for t in r.offers if t > c)
+        dut._log.info("%s wait %d: statuses %s, %d skipped micro-operations", cfg.name,
+                      bench.force_wait, statuses, skipped)
+        skipped_total += skipped
+    check(skipped_total > 0, "no micro-operation was skipped after an error")
+
+# -----------------------------------------------------------------------------
+# Directed: hazards
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_hazards(dut):
+    """Each conflict kind orders the pair; independent commands overlap."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, 0, SEED + 30 + cfg_sel)
+        bench.units[UNIT_DMA_CT].delay = (30, 60)
+        bench.units[UNIT_LANE].delay = (30, 60)
+        bench.cwr_ready_prob = 0.3
+        add_basis(bench, 0, 10, 2, 0)
+        add_basis(bench, 1, 10, 2, 0)
+        span = rows_of(bench, 0, 1, 0, 1)
+        pairs = []
+
+        def load(dst, set_, row, addr):
+            return Cmd(OP_LOAD, dst=dst, set=set_, level=1, polys=1, dst_row=row, addr=addr)
+
+        def pair(first, second, ordered, outcome=None):
+            if not ordered:
+                bench.add(Cmd(OP_FENCE))
+            a = bench.add(first)
+            b = bench.add(second, basis=outcome) if outcome else bench.add(second)
+            check(a.status == ST_OK and b.status in (ST_OK, ST_UNSUPPORTED),
+                  f"hazard program: commands {a.index}, {b.index} give {a.status}, {b.status}")
+            if a.uops and b.uops:
+                check(conflict(a, b) == ordered, f"hazard program: pair {a.index}, {b.index}")
+            pairs.append((a, b, ordered))
+
+        # independent loads; memory store-load, load-store, store-store
+        pair(load(0, 0, 0, 0x10000), load(1, 1, span, 0x20000), False)
+        pair(Cmd(OP_STORE, src_a=0, addr=0x30000), load(2, 1, 2 * span, 0x30000 + 64), True)
+        pair(load(3, 0, 3 * span, 0x40000), Cmd(OP_STORE, src_a=1, addr=0x40000 + 4096 - 64), True)
+        pair(Cmd(OP_STORE, src_a=1, addr=0x50000), Cmd(OP_STORE, src_a=2, addr=0x50000), True)
+        pair(Cmd(OP_STORE, src_a=1, addr=0x60000), Cmd(OP_STORE, src_a=2, addr=0x70000), False)
+        # handles: RAW, WAR, WAW
+        pair(Cmd(OP_NTT, dst=0, src_a=0), Cmd(OP_STORE, src_a=0, addr=0x80000), True)
+        pair(Cmd(OP_STORE, src_a=3, addr=0x90000), load(3, 0, 10 * span, 0xA0000), True)
+        pair(load(4, 0, 11 * span, 0xB0000), load(4, 0, 12 * span, 0xC0000), True)
+        # rows of different handles
+        pair(load(5, 0, 13 * span, 0xD0000), load(6, 1, 13 * span + span // 2, 0xE0000), True)
+        pair(Cmd(OP_NTT, dst=7, src_a=5, create=1, dst_row=15 * span),
+             Cmd(OP_STORE, src_a=6, addr=0xF0000), False)
+        pair(Cmd(OP_NTT, dst=8, src_a=1, create=1, dst_row=16 * span),
+             load(9, 1, 17 * span - 1, 0x110000), True)
+        pair(Cmd(OP_STORE, src_a=9, addr=0x120000), load(10, 0, 18 * span - 2, 0x130000), True)
+        pair(Cmd(OP_ADD, dst=11, src_a=5, src_b=5, create=1, dst_row=19 * span),
+             Cmd(OP_SUB, dst=12, src_a=5, src_b=5, create=1, dst_row=20 * span), False)
+        # rows read through a second operand, written through another handle
+        pair(Cmd(OP_ADD, dst=20, src_a=0, src_b=7, create=1, dst_row=25 * span),
+             load(21, 1, 15 * span + span // 2, 0x190000), True)
+        bench.add(Cmd(OP_LOAD, dst=24, set=0, level=1, polys=1, eval=1, dst_row=27 * span, addr=0x1A0000))
+        bench.add(Cmd(OP_FENCE))
+        pair(load(22, 0, 26 * span + span // 2, 0x1B0000),
+             Cmd(OP_ADD, dst=23, src_a=0, src_b=24, create=1, dst_row=28 * span), True)
+        # basis against a user of its set, both ways
+        pair(Cmd(OP_NTT, dst=2, src_a=2), basis(1, 10, 2, 0)[0], True, outcome=("ok", 10, 2, 0, 0))
+        a = bench.results[-1]
+        b = bench.add(load(13, 1, 21 * span, 0x140000))
+        pairs.append((a, b, True))
+        # a user of another set does not wait for the basis
+        bench.add(Cmd(OP_FENCE))
+        a = bench.add(basis(1, 10, 2, 0)[0], basis=("ok", 10, 2, 0, 0))
+        b = bench.add(load(14, 0, 22 * span, 0x150000))
+        bench.units[3].delay = (200, 200)
+        pairs.append((a, b, False))
+        # fence
+        pair(load(15, 0, 23 * span, 0x160000), Cmd(OP_FENCE), True)
+        # scratch handle of a key switch against a writer of it
+        pair(load(16, 0, 24 * span, 0x170000), Cmd(OP_MODUP, dst=17, src_a=13, scratch=16), True)
+        await bench.run(timeout=60000)
+        bench.finish()
+        for a, b, ordered in pairs:
+            start_b = b.first_offer if b.uops else b.issue
+            if ordered:
+                check(start_b > a.last_done, f"{a.index}->{b.index} not ordered")
+            else:
+                check(start_b < a.last_done, f"independent commands {a.index} and {b.index} did not "
+                                             f"overlap ({start_b} vs {a.last_done})")
+
+
+# -----------------------------------------------------------------------------
+# Random streams
+# -----------------------------------------------------------------------------
+
+
+class Generator:
+    HANDLES = 12
+
+    def __init__(self, bench, rng):
+        self.bench = bench
+        self.rng = rng
+        cfg = bench.cfg
+        self.rows = cfg.rows
+        self.mem = [0x100000 + 0x800 * i for i in range(8)]
+        self.params = {}
+
+    def row(self, region):
+        rng = self.rng
+        if rng.random() < 0.05:
+            return rng.randrange(self.rows)
+        top = max(1, self.rows - region)
+        grid = max(1, top // 12)
+        return min(top - 1, rng.randrange(12) * grid + (rng.randrange(grid) if rng.random() < 0.3 else 0))
+
+    def addr(self):
+        rng = self.rng
+        base = rng.choice(self.mem)
+        if rng.random() < 0.04:
+            return base + rng.randrange(1, 64)
+        return base + 64 * rng.randrange(4)
+
+    def live(self, predicate=lambda h: True):
+        m = self.bench.model
+        return [i for i, h in m.handles.items() if m.sets[h.set].valid and predicate(h)]
+
+    def handle_id(self):
+        return self.rng.randrange(self.HANDLES)
+
+    def next(self):
+        rng, m, cfg = self.rng, self.bench.model, self.bench.cfg
+        resident = [s for s in range(3) if m.sets[s].valid]
+        live = self.live()
+        error = (rng.randrange(64), rng.choice([ERR_MEM, ERR_ECC])) if rng.random() < 0.05 else None
+        choice = rng.random()
+
+        if not resident or choice < 0.03:
+            s = rng.randrange(3)
+            log_n, q, p = self.params[s]
+            outcome = rng.choice([("ok", log_n, q, p, rng.choice([0, 257, 65537]))] * 6 + [("bad",), ("mem",)])
+            cmd = Cmd(OP_BASIS, set=s, addr=0x40000 + 0x8000 * s + (8 if rng.random() < 0.05 else 0))
+            return self.bench.add(cmd, basis=outcome)
+        if choice < 0.05:
+            return self.bench.add(Cmd(OP_FENCE))
+        if choice < 0.07:
+            return self.bench.add(Cmd(rng.choice([0x00, 0x11, 0x7F, 0xFF]), dst=self.handle_id()))
+        if choice < 0.30 or not live:
+            s = rng.choice(resident) if rng.random() < 0.95 else rng.randrange(8)
+            info = m.sets[s]
+            level = rng.randint(1, max(1, info.q_count)) if rng.random() < 0.95 else rng.choice([0, info.q_count + 1])
+            p = rng.randrange(2)
+            polys = rng.randint(1, 3) if rng.random() < 0.97 else 0
+            region = polys * (level + (info.p_count if p else 0)) * cfg.rows_per_limb(max(info.log_n, 10))
+            cmd = Cmd(OP_LOAD, dst=self.handle_id(), set=s, level=level, p_present=p, polys=polys,
+                      eval=rng.randrange(2), dst_row=self.row(region), addr=self.addr())
+            return self.bench.add(cmd, error=error)
+        if choice < 0.35:
+            src = rng.choice(live) if rng.random() < 0.95 else self.handle_id()
+            return self.bench.add(Cmd(OP_STORE, src_a=src, addr=self.addr()), error=error)
+        if choice < 0.50:
+            src = rng.choice(live)
+            h = m.handles[src]
+            op = (OP_INTT if h.eval else OP_NTT) if rng.random() < 0.85 else rng.choice([OP_NTT, OP_INTT])
+            kind = rng.random()
+            if kind < 0.4:
+                cmd = Cmd(op, dst=src, src_a=src)
+            elif kind < 0.7:
+                region = h.polys * m.span(h)
+                cmd = Cmd(op, dst=self.handle_id(), src_a=src, create=1, dst_row=self.row(region))
+            else:
+                same = self.live(lambda d: d.set == h.set and d.level == h.level and
+                                 d.p_present == h.p_present and d.polys == h.polys)
+                cmd = Cmd(op, dst=rng.choice(same) if same and rng.random() < 0.9 else self.handle_id(),
+                          src_a=src)
+            return self.bench.add(cmd, error=error)
+        if choice < 0.88:
+            src_a = rng.choice(live)
+            a = m.handles[src_a]
+            shaped = self.live(lambda d: d.set == a.set and d.level == a.level and
+                               d.p_present == a.p_present and d.eval == a.eval)
+            src_b = rng.choice(shaped) if shaped and rng.random() < 0.9 else self.handle_id()
+            b = m.handles.get(src_b, a)
+            op = rng.choice([OP_ADD, OP_SUB, OP_MUL, OP_MAC] if a.eval else [OP_ADD, OP_SUB] * 4 + [OP_MUL])
+            sel_a = rng.randint(1, a.polys) if rng.random() < 0.25 else 0
+            sel_b = rng.randint(1, b.polys) if rng.random() < 0.25 else 0
+            if sel_a == 0 and sel_b == 0 and a.polys != b.polys and rng.random() < 0.8:
+                sel_b = rng.randint(1, b.polys)
+            count = a.polys if sel_a == 0 else (b.polys if sel_b == 0 else 1)
+            create = int(op != OP_MAC and rng.random() < 0.5)
+            if create:
+                cmd = Cmd(op, dst=self.handle_id(), src_a=src_a, src_b=src_b, sel_a=sel_a, sel_b=sel_b,
+                          create=1, dst_row=self.row(count * m.span(a)))
+            else:
+                dsts = self.live(lambda d: d.set == a.set and d.level == a.level and
+                                 d.p_present == a.p_present and d.eval == a.eval)
+                dst = rng.choice(dsts) if dsts else self.handle_id()
+                d = m.handles.get(dst)
+                sel_d = 0
+                if d is not None and count == 1 and d.polys > 1:
+                    sel_d = rng.randint(1, d.polys)
+                cmd = Cmd(op, dst=dst, src_a=src_a, src_b=src_b, sel_a=sel_a, sel_b=sel_b, sel_d=sel_d)
+            return self.bench.add(cmd, error=error)
+        op = rng.choice([OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN])
+        src = rng.choice(live) if rng.random() < 0.9 else self.handle_id()
+        h = m.handles.get(src)
+        t = m.sets[h.set].t if h is not None and rng.random() < 0.7 else rng.getrandbits(17)
+        return self.bench.add(Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(),
+                                  k=rng.randrange(1 << 12), t=t))
+
+
+async def random_run(dut, cfg_sel, wait_sel, seed, count):
+    bench = await start(dut, cfg_sel, wait_sel, seed)
+    rng = random.Random(seed * 7919)
+    cfg = bench.cfg
+    gen = Generator(bench, rng)
+    bench.log_size = 4 if seed % 2 else 6
+    if seed % 2:
+        bench.cmd_base = 0x10000 - 64 * 5
+        bench.cpl_base = 0x8000 - 16 * 3
+    else:
+        # rings that straddle the 4 MiB and 1 MiB lines, high in the address space
+        bench.cmd_base = (1 << 40) + (1 << 22) - 64 * 5
+        bench.cpl_base = (3 << 36) + (1 << 20) - 16 * 3
+    bench.drd_ready_prob = 0.6
+    bench.cwr_ready_prob = 0.6
+    bench.cwr_latency = (1, 30)
+    bench.cwr_fail = {n for n in range(count + 3) if rng.random() < 0.03}
+    for unit in bench.units.values():
+        unit.ready_prob = rng.choice([0.3, 0.7, 1.0])
+        unit.delay = (1, rng.choice([4, 16, 40]))
+    for s in range(3):
+        log_n = rng.randint(10, min(cfg.log_n_max, 11 + s))
+        q = rng.randint(1, min(4, cfg.limbs_max - 2))
+        p = rng.randint(0, 2)
+        gen.params[s] = (log_n, q, p)
+        add_basis(bench, s, log_n, q, p, t=rng.choice([257, 65537]))
+    while len(bench.results) < count:
+        gen.next()
+    await bench.run(timeout=400 * count)
+    bench.finish()
+    statuses = {}
+    for r in bench.results:
+        statuses[r.status] = statuses.get(r.status, 0) + 1
+    dut._log.info("%s wait %d seed %d: %d commands, statuses %s, max in flight %d, %d uops",
+                  cfg.name, bench.force_wait, seed, len(bench.results), statuses, bench.max_in_flight,
+                  sum(u.accepted for u in bench.units.values()))
+    return bench
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random command streams on every configuration and wait mode."""
+    clock(dut)
+    for index, (cfg_sel, wait_sel) in enumerate(ALL):
+        await random_run(dut, cfg_sel, wait_sel, SEED * 100 + index, 150)
+
+# -----------------------------------------------------------------------------
+# Contexts, latency, throughput
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_contexts(dut):
+    """Eight commands in flight at most; the ninth waits for the first to retire."""
+    clock(dut)
+    bench = await start(dut, 2, 0, SEED + 40)
+    bench.units[UNIT_DMA_CT].delay = (200, 200)
+    add_basis(bench, 0, 10, 1, 0)
+    span = rows_of(bench, 0, 1, 0, 1)
+    for k in range(12):
+        bench.add(Cmd(OP_LOAD, dst=k, set=0, level=1, polys=1, dst_row=k * span, addr=0x10000 * (k + 1)))
+    await bench.run(timeout=20000)
+    bench.finish()
+    check(bench.max_in_flight == 8, f"at most {bench.max_in_flight} contexts in flight")
+    loads = bench.results[1:]
+    ninth = loads[8]
+    check(ninth.issue > loads[0].record_cycle, "ninth command issued before the first retired")
+    check(ninth.issue <= loads[0].record_cycle + 4, f"ninth command issued {ninth.issue - loads[0].record_cycle} "
+                                                    f"cycles after the first retired")
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Descriptor to issue under 16 cycles, one micro-operation per cycle, 64-cycle set switch."""
+    clock(dut)
+    for cfg_sel in range(4):
+        bench = await start(dut, cfg_sel, 0, SEED + 50 + cfg_sel)
+        cfg = bench.cfg
+        add_basis(bench, 0, 10, 2, 1)
+        add_basis(bench, 1, cfg.log_n_max, 2, 0)
+        bench.batch = 1
+        span0 = rows_of(bench, 0, 2, 1, 1)
+        bench.add(Cmd(OP_LOAD, dst=0, set=0, level=2, p_present=1, polys=3, dst_row=0, addr=0x10000))
+        bench.add(Cmd(OP_ADD, dst=1, src_a=0, src_b=0, create=1, dst_row=3 * span0))
+        await bench.run(timeout=20000)
+        for r in bench.results:
+            latency = r.issue - bench.beat_arrival[r.index]
+            check(latency < 16, f"command {r.index}: descriptor to issue {latency} cycles")
+        # one micro-operation per cycle into the lane queue
+        lane = bench.results[-1]
+        gaps = [b - a for a, b in zip(lane.offers, lane.offers[1:])]
+        check(all(g == 1 for g in gaps), f"lane micro-operations not back to back: {gaps}")
+        dut._log.info("%s: descriptor to issue %s cycles", cfg.name,
+                      [r.issue - bench.beat_arrival[r.index] for r in bench.results])
+
+        # A long transform on set 1, then a load on set 0: the load starts within 64 cycles
+        bench.batch = None
+        bench.units[UNIT_LANE].delay = (400, 400)
+        span1 = rows_of(bench, 1, 2, 0, 1)
+        bench.add(Cmd(OP_LOAD, dst=2, set=1, level=2, polys=1, dst_row=cfg.rows - span1, addr=0x100000))
+        await bench.run(timeout=20000)
+        a = bench.add(Cmd(OP_NTT, dst=2, src_a=2))
+        b = bench.add(Cmd(OP_LOAD, dst=3, set=0, level=2, polys=1, dst_row=0, addr=0x200000))
+        await bench.run(timeout=40000)
+        bench.finish()
+        gap = b.first_offer - a.first_offer
+        check(0 < gap <= 64, f"load on another set started {gap} cycles after the transform")
+
+        # the same unit: a sum on set 0 follows the transform on set 1 within 64 cycles
+        bench.units[UNIT_LANE].delay = (40, 40)
+        a = bench.add(Cmd(OP_INTT, dst=2, src_a=2))
+        c = bench.add(Cmd(OP_ADD, dst=4, src_a=3, src_b=3, create=1, dst_row=span1))
+        await bench.run(timeout=40000)
+        bench.finish()
+        shared = c.first_offer - a.offers[-1]
+        check(0 < shared <= 64, f"sum on another set began {shared} cycles after the transform's last "
+                                f"micro-operation")
+        dut._log.info("%s: set switch across units %d cycles, on one unit %d cycles", cfg.name, gap, shared)
+
+# -----------------------------------------------------------------------------
+# Fetch errors, halt, idle, reset
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_fetch_error(dut):
+    """A failed descriptor read stops issue there; RESUME fetches it again."""
+    clock(dut)
+    for cfg_sel, wait_sel in ((2, 0), (1, 1)):
+        bench = await start(dut, cfg_sel, wait_sel, SEED + 60 + cfg_sel)
+        bench.drd_latency = (10, 40)
+        bench.units[UNIT_DMA_CT].delay = (20, 40)
+        add_basis(bench, 0, 10, 1, 0)
+        span = rows_of(bench, 0, 1, 0, 1)
+        for k in range(14):
+            bench.add(Cmd(OP_LOAD, dst=k % 6, set=0, level=1, polys=1, dst_row=k * span, addr=0x10000 * k))
+        bad = 6
+        bench.drd_fail.add(bench.cmd_base + 64 * bad)
+        await bench.run(until=lambda: bench.fetch_errors and bench.records_done >= bad, timeout=20000)
+        await bench.idle_cycles(200)
+        check(bench.fetch_errors and bench.fetch_errors[0][1] == bad,
+              f"fetch errors {bench.fetch_errors}, expected index {bad}")
+        check(bench.records_done == bad, f"{bench.records_done} retired while stopped at {bad}")
+        check(len(bench.issues) == bad, f"{len(bench.issues)} issued while stopped at {bad}")
+        check(int(dut.st_fetch_error.value) == 1, "FETCH_ERROR cleared by itself")
+        bench.resume = 1
+        await bench.run(timeout=20000)
+        check(int(dut.st_fetch_error.value) == 0, "FETCH_ERROR still set after RESUME")
+        # a second error, on the first descriptor of a read burst
+        bench.drd_fail.add(bench.cmd_base + 64 * (len(bench.results) % bench.ring_entries()))
+        first = len(bench.results)
+        for k in range(6):
+            bench.add(Cmd(OP_STORE, src_a=k % 6, addr=0x200000 + 0x10000 * k))
+        await bench.run(until=lambda: len(bench.fetch_errors) == 2 and bench.records_done >= first,
+                        timeout=20000)
+        check(bench.fetch_errors[1][1] == first, f"second error index {bench.fetch_errors[1]}")
+        await bench.idle_cycles(50)
+        bench.resume = 1
+        await bench.run(timeout=20000)
+        bench.finish()
+
+
+@cocotb.test()
+async def test_halt_idle(dut):
+    """HALT stops issue, in-flight commands retire, IDLE rises and holds until HALT clears."""
+    clock(dut)
+    bench = await start(dut, 0, 0, SEED + 70)
+    bench.units[UNIT_DMA_CT].delay = (30, 60)
+    add_basis(bench, 0, 10, 1, 0)
+    span = rows_of(bench, 0, 1, 0, 1)
+    for k in range(20):
+        bench.add(Cmd(OP_LOAD, dst=k % 8, set=0, level=1, polys=1, dst_row=k * span, addr=0x10000 * k))
+    await bench.run(until=lambda: len(bench.issues) >= 6, timeout=20000)
+    bench.halt = 1
+    halted_at = bench.t
+    bench.dma_hold_until = bench.t + 800
+    drained = []
+    bench.watch.append(lambda t: drained.append(t) if not drained and int(dut.st_in_flight.value) == 0 else None)
+    await bench.run(until=lambda: int(dut.st_idle.value) == 1, timeout=20000)
+    check(int(dut.st_in_flight.value) == 0, "IDLE with contexts in flight")
+    check(drained and drained[0] < bench.dma_hold_until, "contexts outlasted the DMA traffic")
+    check(bench.t > bench.dma_hold_until, f"IDLE at {bench.t} while the DMA had traffic until "
+                                          f"{bench.dma_hold_until}")
+    issued = len(bench.issues)
+    idle_from = len(bench.idle_history)
+    await bench.idle_cycles(300)
+    check(all(bench.idle_history[idle_from - 1:]), "IDLE dropped while halted")
+    check(len(bench.issues) == issued, "issue while halted")
+    check(bench.records_done == issued, "records outstanding while idle")
+    dut._log.info("halted at %d, idle after %d commands", halted_at, issued)
+    bench.halt = 0
+    await bench.idle_cycles(3)
+    check(int(dut.st_idle.value) == 0, "IDLE held after HALT cleared")
+    await bench.run(timeout=20000)
+    bench.finish()
+    await bench.idle_cycles(3)
+    check(int(dut.st_drained.value) == 1, "DRAINED not set with the ring empty")
+    bench.enable = 0
+    await bench.idle_cycles(3)
+    check(int(dut.st_drained.value) == 0, "DRAINED set with ENABLE low")
+
+
+@cocotb.test()
+async def test_reset_under_traffic(dut):
+    """Reset in the middle of traffic, then a clean run from sequence 0."""
+    clock(dut)
+    bench = await random_run_partial(dut)
+    again = await start(dut, 2, 1, SEED + 81)
+    expansion_program(again)
+    await again.run(timeout=40000)
+    again.finish()
+    check(again.records == len(again.results), "records after reset")
+
+
+async def random_run_partial(dut):
+    bench = await start(dut, 2, 1, SEED + 80)
+    rng = random.Random(SEED + 80)
+    gen = Generator(bench, rng)
+    for s in range(3):
+        gen.params[s] = (10, 2, 1)
+        add_basis(bench, s, 10, 2, 1)
+    while len(bench.results) < 60:
+        gen.next()
+    await bench.run(until=lambda: bench.records_done >= 20, timeout=20000)
+    return bench

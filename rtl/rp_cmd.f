@@ -1,0 +1,14 @@
+rp_pkg.sv
+rp_cmd_pkg.sv
+rp_ram_1r1w.sv
+rp_cmd_fifo.sv
+rp_cmd_inc.sv
+rp_cmd_fetch.sv
+rp_cmd_handles.sv
+rp_cmd_decode.sv
+rp_cmd_sb.sv
+rp_cmd_ctx.sv
+rp_cmd_expand.sv
+rp_cmd_queue.sv
+rp_cmd_retire.sv
+rp_cmd.sv

@@ -1,0 +1,391 @@
+// =============================================================================
+// rp_cmd.sv : command unit
+// =============================================================================
+
+module rp_cmd
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    parameter rp_pkg::rp_cfg_t CFG        = rp_pkg::RP_CFG_W64_FULL,
+    // test hook of the micro-operation waits, see rp_cmd_expand
+    parameter int unsigned     FORCE_WAIT = 0
+) (
+    input  logic                                          clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as a disable
+    input  logic                                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  rp_pkg::rp_ring_cfg_t                          ring_i,
+    output rp_pkg::rp_cmd_status_t                        status_o,
+    input  rp_pkg::rp_set_info_t   [        CFG.sets-1:0] set_info_i,
+    input  logic                   [                63:0] cycle_i,
+    output rp_pkg::rp_mrd_req_t                           desc_rd_req_o,
+    input  rp_pkg::rp_mrd_rsp_t                           desc_rd_rsp_i,
+    output rp_pkg::rp_mwr_req_t                           cpl_wr_req_o,
+    input  rp_pkg::rp_mwr_rsp_t                           cpl_wr_rsp_i,
+    output logic                                          ct_uop_valid_o,
+    output rp_pkg::rp_dma_uop_t                           ct_uop_o,
+    input  logic                                          ct_uop_ready_i,
+    output logic                                          key_uop_valid_o,
+    output rp_pkg::rp_dma_uop_t                           key_uop_o,
+    input  logic                                          key_uop_ready_i,
+    output logic                                          lane_uop_valid_o,
+    output rp_pkg::rp_lane_uop_t                          lane_uop_o,
+    input  logic                                          lane_uop_ready_i,
+    output logic                                          csr_uop_valid_o,
+    output rp_pkg::rp_csr_uop_t                           csr_uop_o,
+    input  logic                                          csr_uop_ready_i,
+    input  rp_pkg::rp_done_t       [rp_pkg::RP_UNITS-1:0] done_i,
+    input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
+    input  logic                                          dma_idle_i
+);
+
+  localparam int unsigned EVT_UNITS = RP_UNITS - 1;
+  localparam int unsigned HDR_W = $bits(rp_uop_hdr_t);
+  localparam int unsigned DMA_W = $bits(rp_dma_uop_t) - HDR_W;
+  localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
+  localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
+
+  // a whole command of the largest shape fits in a queue
+  localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
+  localparam int unsigned KEY_DEPTH = 16;
+
+  // ---------------------------------------------------------------------------
+  // Fetch
+  // ---------------------------------------------------------------------------
+
+  logic                     desc_valid;
+  logic [RP_CMD_DESC_W-1:0] desc;
+  logic                     desc_ready;
+  logic                     fetch_error;
+  logic [             31:0] fetch_err_index;
+  logic                     fetch_busy;
+  logic [             31:0] retired;
+
+  rp_cmd_fetch u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_i           (ring_i),
+      .retired_i        (retired),
+      .desc_rd_req_o    (desc_rd_req_o),
+      .desc_rd_rsp_i    (desc_rd_rsp_i),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .desc_ready_i     (desc_ready),
+      .fetch_error_o    (fetch_error),
+      .fetch_err_index_o(fetch_err_index),
+      .busy_o           (fetch_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decode, handles and scoreboard
+  // ---------------------------------------------------------------------------
+
+  logic                                             handle_read;
+  logic           [           2:0][RP_HANDLE_W-1:0] handle_read_id;
+  rp_cmd_meta_t   [           2:0]                  handle_meta;
+  logic           [RP_HANDLES-1:0]                  handle_valid;
+  logic           [RP_HANDLES-1:0][            2:0] handle_poison;
+  rp_cmd_poison_t                                   issue_poison;
+  rp_cmd_poison_t                                   retire_poison;
+
+  logic                                             cand_valid;
+  rp_cmd_issue_t                                    cand;
+  logic                                             issue;
+  logic           [  RP_CTX_W-1:0]                  issue_ctx;
+  logic                                             job_ready;
+  logic                                             free;
+  logic           [  RP_CTX_W-1:0]                  free_ctx;
+  logic           [           3:0]                  in_flight;
+
+  rp_cmd_decode #(
+      .CFG(CFG)
+  ) u_decode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .desc_valid_i (desc_valid),
+      .desc_i       (desc),
+      .desc_ready_o (desc_ready),
+      .set_info_i   (set_info_i),
+      .read_o       (handle_read),
+      .read_handle_o(handle_read_id),
+      .read_meta_i  (handle_meta),
+      .valid_i      (handle_valid),
+      .poison_i     (handle_poison),
+      .cand_valid_o (cand_valid),
+      .cand_o       (cand),
+      .issue_i      (issue)
+  );
+
+  always_comb begin
+    issue_poison       = cand.poison;
+    issue_poison.valid = issue && cand.poison.valid;
+  end
+
+  rp_cmd_handles u_handles (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (handle_read),
+      .read_handle_i  (handle_read_id),
+      .read_meta_o    (handle_meta),
+      .write_i        (issue && cand.meta_write),
+      .write_handle_i (cand.meta_handle),
+      .write_meta_i   (cand.meta),
+      .issue_poison_i (issue_poison),
+      .retire_poison_i(retire_poison),
+      .valid_o        (handle_valid),
+      .poison_o       (handle_poison)
+  );
+
+  rp_cmd_sb u_sb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_valid_i(cand_valid),
+      .cand_fp_i   (cand.fp),
+      .halt_i      (ring_i.halt),
+      .job_ready_i (job_ready),
+      .issue_o     (issue),
+      .issue_ctx_o (issue_ctx),
+      .free_i      (free),
+      .free_ctx_i  (free_ctx),
+      .in_flight_o (in_flight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expansion
+  // ---------------------------------------------------------------------------
+
+  rp_cmd_job_t issue_job;
+  logic        job_valid;
+  rp_cmd_job_t job;
+  logic        job_take;
+
+  always_comb begin
+    issue_job     = cand.job;
+    issue_job.ctx = issue_ctx;
+  end
+
+  rp_cmd_fifo #(
+      .DEPTH (RP_CTX),
+      .data_t(rp_cmd_job_t)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (issue && cand.has_job),
+      .push_data_i (issue_job),
+      .push_ready_o(job_ready),
+      .pop_valid_o (job_valid),
+      .pop_data_o  (job),
+      .pop_i       (job_take)
+  );
+
+  logic        [RP_UNITS-1:0] push;
+  rp_uop_hdr_t                push_hdr;
+  logic        [   DMA_W-1:0] push_dma;
+  logic        [  LANE_W-1:0] push_lane;
+  logic        [   CSR_W-1:0] push_csr;
+  logic        [RP_UNITS-1:0] push_ready;
+  logic                       emit;
+  logic        [RP_CTX_W-1:0] emit_ctx;
+  rp_unit_e                   emit_unit;
+  logic                       emit_last;
+
+  rp_cmd_expand #(
+      .FORCE_WAIT(FORCE_WAIT)
+  ) u_expand (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_valid_i (job_valid),
+      .job_i       (job),
+      .job_ready_o (job_take),
+      .push_o      (push),
+      .push_hdr_o  (push_hdr),
+      .push_dma_o  (push_dma),
+      .push_lane_o (push_lane),
+      .push_csr_o  (push_csr),
+      .push_ready_i(push_ready),
+      .emit_o      (emit),
+      .emit_ctx_o  (emit_ctx),
+      .emit_unit_o (emit_unit),
+      .emit_last_o (emit_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------
+
+  logic         [RP_CTX-1:0]                              complete;
+  logic         [RP_CTX-1:0]                              poisoned;
+  rp_err_code_e [RP_CTX-1:0]                              ctx_error;
+  logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count;
+
+  rp_cmd_ctx u_ctx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (issue),
+      .alloc_ctx_i     (issue_ctx),
+      .alloc_expanded_i(!cand.has_job),
+      .emit_i          (emit),
+      .emit_ctx_i      (emit_ctx),
+      .emit_unit_i     (emit_unit),
+      .emit_last_i     (emit_last),
+      .done_i          (done_i),
+      .err_i           (err_i),
+      .free_i          (free),
+      .free_ctx_i      (free_ctx),
+      .complete_o      (complete),
+      .poisoned_o      (poisoned),
+      .error_o         (ctx_error),
+      .done_count_o    (done_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Unit queues
+  // ---------------------------------------------------------------------------
+
+  rp_uop_hdr_t              ct_hdr;
+  rp_uop_hdr_t              key_hdr;
+  rp_uop_hdr_t              lane_hdr;
+  rp_uop_hdr_t              csr_hdr;
+  logic        [ DMA_W-1:0] ct_body;
+  logic        [ DMA_W-1:0] key_body;
+  logic        [LANE_W-1:0] lane_body;
+  logic        [ CSR_W-1:0] csr_body;
+
+  // units of the next release
+  assign push_ready[UNIT_BCONV] = 1'b0;
+  assign push_ready[UNIT_AUTO]  = 1'b0;
+  assign push_ready[UNIT_PRNG]  = 1'b0;
+  assign push_ready[UNIT_NONE]  = 1'b0;
+
+  rp_cmd_queue #(
+      .DEPTH (ROW_DEPTH),
+      .BODY_W(DMA_W)
+  ) u_queue_ct (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_DMA_CT]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_dma),
+      .push_ready_o(push_ready[UNIT_DMA_CT]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (ct_uop_valid_o),
+      .uop_hdr_o   (ct_hdr),
+      .uop_body_o  (ct_body),
+      .uop_ready_i (ct_uop_ready_i)
+  );
+
+  rp_cmd_queue #(
+      .DEPTH (KEY_DEPTH),
+      .BODY_W(DMA_W)
+  ) u_queue_key (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_DMA_KEY]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_dma),
+      .push_ready_o(push_ready[UNIT_DMA_KEY]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (key_uop_valid_o),
+      .uop_hdr_o   (key_hdr),
+      .uop_body_o  (key_body),
+      .uop_ready_i (key_uop_ready_i)
+  );
+
+  rp_cmd_queue #(
+      .DEPTH (ROW_DEPTH),
+      .BODY_W(LANE_W)
+  ) u_queue_lane (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_LANE]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_lane),
+      .push_ready_o(push_ready[UNIT_LANE]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (lane_uop_valid_o),
+      .uop_hdr_o   (lane_hdr),
+      .uop_body_o  (lane_body),
+      .uop_ready_i (lane_uop_ready_i)
+  );
+
+  rp_cmd_queue #(
+      .DEPTH (RP_CTX),
+      .BODY_W(CSR_W)
+  ) u_queue_csr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_CSR]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_csr),
+      .push_ready_o(push_ready[UNIT_CSR]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (csr_uop_valid_o),
+      .uop_hdr_o   (csr_hdr),
+      .uop_body_o  (csr_body),
+      .uop_ready_i (csr_uop_ready_i)
+  );
+
+  assign ct_uop_o   = rp_dma_uop_t'({ct_hdr, ct_body});
+  assign key_uop_o  = rp_dma_uop_t'({key_hdr, key_body});
+  assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
+  assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
+
+  // ---------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------
+
+  rp_cmd_rec_t issue_rec;
+
+  always_comb begin
+    issue_rec             = cand.rec;
+    issue_rec.start_cycle = cycle_i[31:0];
+  end
+
+  rp_cmd_retire u_retire (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_i           (ring_i),
+      .cycle_i          (cycle_i),
+      .rec_write_i      (issue),
+      .rec_ctx_i        (issue_ctx),
+      .rec_i            (issue_rec),
+      .complete_i       (complete),
+      .error_i          (ctx_error),
+      .cpl_wr_req_o     (cpl_wr_req_o),
+      .cpl_wr_rsp_i     (cpl_wr_rsp_i),
+      .free_o           (free),
+      .free_ctx_o       (free_ctx),
+      .poison_o         (retire_poison),
+      .retired_o        (retired),
+      .fetch_busy_i     (fetch_busy),
+      .fetch_error_i    (fetch_error),
+      .fetch_err_index_i(fetch_err_index),
+      .in_flight_i      (in_flight),
+      .dma_idle_i       (dma_idle_i),
+      .status_o         (status_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  no_issue_in_halt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
+  key_queue_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_DMA_KEY]);
+  later_units_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !push[UNIT_BCONV] && !push[UNIT_AUTO] && !push[UNIT_PRNG] && !push[UNIT_NONE]);
+  idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
+                       !lane_uop_valid_o && !csr_uop_valid_o && !issue));
+`endif
+
+endmodule

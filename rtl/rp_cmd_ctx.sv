@@ -1,0 +1,140 @@
+// =============================================================================
+// rp_cmd_ctx.sv : per-context event counters and errors
+// =============================================================================
+
+module rp_cmd_ctx
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    localparam int unsigned EVT_UNITS = RP_UNITS - 1
+) (
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     alloc_i,
+    input  logic         [RP_CTX_W-1:0]                              alloc_ctx_i,
+    input  logic                                                     alloc_expanded_i,
+    input  logic                                                     emit_i,
+    input  logic         [RP_CTX_W-1:0]                              emit_ctx_i,
+    input  rp_unit_e                                                 emit_unit_i,
+    input  logic                                                     emit_last_i,
+    input  rp_done_t     [RP_UNITS-1:0]                              done_i,
+    input  rp_err_t      [RP_UNITS-1:0]                              err_i,
+    input  logic                                                     free_i,
+    input  logic         [RP_CTX_W-1:0]                              free_ctx_i,
+    output logic         [  RP_CTX-1:0]                              complete_o,
+    output logic         [  RP_CTX-1:0]                              poisoned_o,
+    output rp_err_code_e [  RP_CTX-1:0]                              error_o,
+    output logic         [  RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count_o
+);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  logic         [RP_CTX-1:0]                              busy_q;
+  logic         [RP_CTX-1:0]                              expanded_q;
+  rp_err_code_e [RP_CTX-1:0]                              error_q;
+  logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] emitted_q;
+  logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= '0;
+      expanded_q <= '0;
+      error_q    <= {RP_CTX{ERR_NONE}};
+      emitted_q  <= '0;
+      done_q     <= '0;
+    end else begin
+      for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+        rp_err_code_e first;
+
+        // counters
+        for (int unit = 0; unit < EVT_UNITS; unit++) begin
+          if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
+            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
+          end
+          if (done_i[unit].valid && 32'(done_i[unit].ctx) == ctx) begin
+            done_q[ctx][unit] <= done_q[ctx][unit] + 1'b1;
+          end
+        end
+        if (emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) begin
+          expanded_q[ctx] <= 1'b1;
+        end
+
+        // first error of the context
+        first = ERR_NONE;
+        for (int unit = EVT_UNITS - 1; unit >= 0; unit--) begin
+          if (err_i[unit].valid && 32'(err_i[unit].ctx) == ctx && err_i[unit].code != ERR_NONE) begin
+            first = err_i[unit].code;
+          end
+        end
+        if (error_q[ctx] == ERR_NONE && busy_q[ctx]) begin
+          error_q[ctx] <= first;
+        end
+
+        // free, then allocate
+        if (free_i && 32'(free_ctx_i) == ctx) begin
+          busy_q[ctx] <= 1'b0;
+        end
+        if (alloc_i && 32'(alloc_ctx_i) == ctx) begin
+          busy_q[ctx]     <= 1'b1;
+          expanded_q[ctx] <= alloc_expanded_i;
+          error_q[ctx]    <= ERR_NONE;
+          emitted_q[ctx]  <= '0;
+          done_q[ctx]     <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      complete_o[ctx] = busy_q[ctx] && expanded_q[ctx] && (emitted_q[ctx] == done_q[ctx]);
+      poisoned_o[ctx] = (error_q[ctx] != ERR_NONE);
+    end
+  end
+
+  assign error_o      = error_q;
+  assign done_count_o = done_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar unit = 0; unit < EVT_UNITS; unit++) begin : g_check
+    done_after_emit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i[unit].valid |->
+        (busy_q[done_i[unit].ctx] &&
+         done_q[done_i[unit].ctx][unit] < emitted_q[done_i[unit].ctx][unit]));
+    error_on_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_i[unit].valid |-> busy_q[err_i[unit].ctx]);
+  end
+  for (genvar ctx = 0; ctx < RP_CTX; ctx++) begin : g_ctx
+    for (genvar unit = 0; unit < EVT_UNITS; unit++) begin : g_unit
+      never_underflow :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_q[ctx][unit] <= emitted_q[ctx][unit]);
+    end
+    emit_on_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_i && 32'(emit_ctx_i) == ctx) |-> (busy_q[ctx] && !expanded_q[ctx]));
+    free_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_i && 32'(free_ctx_i) == ctx) |-> complete_o[ctx]);
+    alloc_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (alloc_i && 32'(alloc_ctx_i) == ctx) |-> !busy_q[ctx]);
+  end
+  no_done_on_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !done_i[UNIT_NONE].valid && !err_i[UNIT_NONE].valid);
+`endif
+
+endmodule

@@ -1,0 +1,720 @@
+// =============================================================================
+// rp_cmd_decode.sv : descriptor decode and validity checks
+// =============================================================================
+
+module rp_cmd_decode
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL
+) (
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      desc_valid_i,
+    input  logic                 [RP_CMD_DESC_W-1:0]                  desc_i,
+    output logic                                                      desc_ready_o,
+    input  rp_pkg::rp_set_info_t [     CFG.sets-1:0]                  set_info_i,
+    output logic                                                      read_o,
+    output logic                 [              2:0][RP_HANDLE_W-1:0] read_handle_o,
+    input  rp_cmd_meta_t         [              2:0]                  read_meta_i,
+    input  logic                 [   RP_HANDLES-1:0]                  valid_i,
+    input  logic                 [   RP_HANDLES-1:0][            2:0] poison_i,
+    output logic                                                      cand_valid_o,
+    output rp_cmd_issue_t                                             cand_o,
+    input  logic                                                      issue_i
+);
+
+  localparam int unsigned SW = RP_CMD_SPAN_W;
+  localparam int unsigned LOG_ROW = rp_clog2(rp_row_coefs(CFG));
+  localparam int unsigned LOG_WORD = rp_clog2(CFG.word_bits / 8);
+  localparam int unsigned BYTES_W = RP_CMD_COUNT_W + CFG.log_n_max + LOG_WORD;
+  localparam int unsigned MAX_SHIFT = SW - RP_CMD_LIMB_W;
+
+  // operand slots of the handle reads
+  localparam int unsigned SLOT_A = 0;
+  localparam int unsigned SLOT_B = 1;
+  localparam int unsigned SLOT_D = 2;
+
+  // ---------------------------------------------------------------------------
+  // Geometry of one operand
+  // ---------------------------------------------------------------------------
+
+  // Descriptor words, set information and geometries are used in part, and a
+  // job row field holds the low bits of a range that the checks proved to fit.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  typedef struct packed {
+    logic                      resident;
+    rp_cmd_meta_t              meta;
+    logic [7:0]                q_count;
+    logic [RP_LOG_N_W-1:0]     log_n;
+    logic [RP_CMD_LIMB_W-1:0]  limbs;
+    logic [3:0]                log_rows;
+    logic [SW-1:0]             span;      // rows of one polynomial
+    logic [3:0][SW-1:0]        offset;    // base + k polynomials
+    logic [RP_CMD_COUNT_W-1:0] count;     // polynomials times limbs
+    logic [BYTES_W-1:0]        bytes;     // memory image
+  } geom_t;
+
+  function automatic logic [3:0] rows_shift(logic [RP_LOG_N_W-1:0] log_n);
+    if (32'(log_n) <= LOG_ROW) return '0;
+    if (32'(log_n) - LOG_ROW >= MAX_SHIFT) return 4'(MAX_SHIFT);
+    return 4'(32'(log_n) - LOG_ROW);
+  endfunction
+
+  // first step: limbs and the rows of one polynomial
+  function automatic geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                     rp_set_info_t info);
+    geom_t geom;
+    geom.resident = resident;
+    geom.meta = meta;
+    geom.q_count = info.q_count;
+    geom.log_n = info.log_n;
+    geom.limbs = RP_CMD_LIMB_W'(meta.level) + (meta.p_present ? RP_CMD_LIMB_W'(info.p_count) : '0);
+    geom.log_rows = rows_shift(info.log_n);
+    geom.span = SW'(geom.limbs) << geom.log_rows;
+    geom.offset = '0;
+    geom.offset[0] = base;
+    geom.count = RP_CMD_COUNT_W'(geom.limbs) * RP_CMD_COUNT_W'(meta.polys);
+    geom.bytes = '0;
+    return geom;
+  endfunction
+
+  // second step: the first row of each polynomial
+  function automatic geom_t offsets(geom_t geom);
+    geom_t result;
+    result = geom;
+    result.offset[1] = geom.offset[0] + geom.span;
+    result.offset[2] = geom.offset[0] + (geom.span << 1);
+    result.offset[3] = geom.offset[0] + geom.span + (geom.span << 1);
+    // a log_n above the build's largest comes only with a failed check
+    result.bytes = BYTES_W'(geom.count) << (((32'(geom.log_n) > CFG.log_n_max) ?
+                                             CFG.log_n_max : 32'(geom.log_n)) + LOG_WORD);
+    return result;
+  endfunction
+
+  function automatic logic [2:0] poly_mask(logic [1:0] polys);
+    return 3'((4'd1 << polys) - 4'd1);
+  endfunction
+
+  function automatic logic [2:0] poly_bit(logic [1:0] select);
+    return (select == 2'd0) ? 3'b000 : 3'(3'b001 << (select - 2'd1));
+  endfunction
+
+  function automatic rp_cmd_rows_t rows(logic valid, logic [SW-1:0] first, logic [SW-1:0] last);
+    rp_cmd_rows_t range;
+    range.valid = valid;
+    range.first = first;
+    range.last  = last;
+    return range;
+  endfunction
+
+  function automatic rp_cmd_href_t href(logic valid, logic [7:0] field);
+    rp_cmd_href_t ref_;
+    ref_.valid  = valid;
+    ref_.handle = field[RP_HANDLE_W-1:0];
+    return ref_;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Candidate and handle reads
+  // ---------------------------------------------------------------------------
+
+  rp_desc_t       desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           held_q;
+  logic     [2:0] age_q;
+
+  assign desc_ready_o = !held_q || issue_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      age_q  <= '0;
+      read_o <= 1'b0;
+    end else begin
+      read_o <= desc_ready_o && desc_valid_i;
+      if (desc_ready_o) begin
+        held_q <= desc_valid_i;
+        age_q  <= '0;
+      end else if (age_q != 3'd4) begin
+        age_q <= age_q + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_ready_o && desc_valid_i) begin
+      desc_q <= rp_desc_t'({{(512 - RP_CMD_DESC_W) {1'b0}}, desc_i});
+    end
+  end
+
+  // Reads start the cycle after the load, so they see the table written by the
+  // command that issued as this one was taken.
+  assign read_handle_o[SLOT_A] = desc_q.src_a[RP_HANDLE_W-1:0];
+  assign read_handle_o[SLOT_B] = desc_q.src_b[RP_HANDLE_W-1:0];
+  assign read_handle_o[SLOT_D] = desc_q.dst[RP_HANDLE_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Opcode classes
+  // ---------------------------------------------------------------------------
+
+  logic       op_basis;
+  logic       op_load;
+  logic       op_store;
+  logic       op_transform;
+  logic       op_forward;
+  logic       op_elementwise;
+  logic       op_multiply;
+  logic       op_mac;
+  logic       op_keyswitch;
+  logic       op_fence;
+  logic       op_defined;
+  logic       has_destination;
+  logic       in_place;
+  logic [1:0] count;
+  logic       select_a;
+  logic       select_b;
+  logic       select_d;
+
+  // Opcode classes are registered from the held descriptor, a cycle before
+  // stage B first reads them.
+  always_ff @(posedge clk_i) begin
+    op_basis <= desc_q.opcode == OP_BASIS;
+    op_load <= desc_q.opcode == OP_LOAD;
+    op_store <= desc_q.opcode == OP_STORE;
+    op_transform <= desc_q.opcode inside {OP_NTT, OP_INTT};
+    op_forward <= desc_q.opcode == OP_NTT;
+    op_elementwise <= desc_q.opcode inside {OP_ADD, OP_SUB, OP_MUL, OP_MAC};
+    op_multiply <= desc_q.opcode inside {OP_MUL, OP_MAC};
+    op_mac <= desc_q.opcode == OP_MAC;
+    op_keyswitch    <= desc_q.opcode inside {OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP,
+                                             OP_MODDOWN};
+    op_fence <= desc_q.opcode == OP_FENCE;
+    op_defined <= (desc_q.opcode >= OP_BASIS) && (desc_q.opcode <= OP_FENCE);
+    has_destination <= desc_q.opcode inside {OP_LOAD, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL,
+                                             OP_MAC, OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE,
+                                             OP_MODUP, OP_MODDOWN};
+    in_place <= desc_q.dst[RP_HANDLE_W-1:0] == desc_q.src_a[RP_HANDLE_W-1:0];
+    select_a <= desc_q.sel_a != 2'd0;
+    select_b <= desc_q.sel_b != 2'd0;
+    select_d <= desc_q.sel_d != 2'd0;
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Stage A: geometry
+  // ---------------------------------------------------------------------------
+
+  // Recomputed every cycle while the command waits, so a basis that retires in
+  // the meantime is seen. Spans are registered before the row offsets to keep
+  // each step to one adder.
+  geom_t                       span_a_q;
+  geom_t                       span_b_q;
+  geom_t                       span_d_q;
+  geom_t                       span_load_q;
+  geom_t                       span_create_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  geom_t                       geom_a_q;
+  geom_t                       geom_b_q;
+  geom_t                       geom_d_q;
+  geom_t                       geom_load_q;
+  geom_t                       geom_create_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        set_valid_a_q;
+  logic                        set_valid_q;
+  logic  [RP_ADDR_W-BYTES_W:0] addr_high_q;  // upper address bits, and plus one
+  logic  [        BYTES_W-1:0] mem_bytes_q;
+  logic  [               63:0] t_a_a_q;
+  logic  [               63:0] t_a_q;
+
+  always_ff @(posedge clk_i) begin
+    rp_cmd_meta_t load_meta;
+    rp_cmd_meta_t create_meta;
+    rp_set_info_t info_a;
+    rp_set_info_t info_load;
+
+    info_a              = set_info_i[read_meta_i[SLOT_A].set];
+    info_load           = set_info_i[desc_q.set];
+
+    load_meta.set       = desc_q.set;
+    load_meta.level     = desc_q.level;
+    load_meta.p_present = desc_q.p_present;
+    load_meta.eval      = desc_q.eval;
+    load_meta.polys     = desc_q.polys;
+    load_meta.base      = desc_q.dst_row;
+
+    create_meta         = read_meta_i[SLOT_A];
+    create_meta.base    = desc_q.dst_row;
+
+    span_a_q <= geometry(
+        valid_i[read_handle_o[SLOT_A]], read_meta_i[SLOT_A], SW'(read_meta_i[SLOT_A].base), info_a
+    );
+    span_b_q <= geometry(
+        valid_i[read_handle_o[SLOT_B]],
+        read_meta_i[SLOT_B],
+        SW'(read_meta_i[SLOT_B].base),
+        set_info_i[read_meta_i[SLOT_B].set]
+    );
+    span_d_q <= geometry(
+        valid_i[read_handle_o[SLOT_D]],
+        read_meta_i[SLOT_D],
+        SW'(read_meta_i[SLOT_D].base),
+        set_info_i[read_meta_i[SLOT_D].set]
+    );
+    span_create_q <= geometry(1'b1, create_meta, SW'(desc_q.dst_row), info_a);
+
+    span_load_q <= geometry(1'b1, load_meta, SW'(desc_q.dst_row), info_load);
+    set_valid_a_q <= info_load.valid;
+    t_a_a_q <= info_a.t;
+  end
+
+  always_ff @(posedge clk_i) begin
+    geom_t load;
+    geom_t source;
+    load   = offsets(span_load_q);
+    source = offsets(span_a_q);
+    geom_a_q      <= source;
+    geom_b_q      <= offsets(span_b_q);
+    geom_d_q      <= offsets(span_d_q);
+    geom_create_q <= offsets(span_create_q);
+    geom_load_q   <= load;
+    mem_bytes_q   <= op_load ? load.bytes : source.bytes;
+    set_valid_q   <= set_valid_a_q;
+    addr_high_q   <= (RP_ADDR_W - BYTES_W + 1)'(desc_q.addr[RP_ADDR_W-1:BYTES_W]) + 1'b1;
+    t_a_q         <= t_a_a_q;
+  end
+
+  assign count = !select_a ? geom_a_q.meta.polys : (!select_b ? geom_b_q.meta.polys : 2'd1);
+
+  // ---------------------------------------------------------------------------
+  // Stage B: checks, footprint, job
+  // ---------------------------------------------------------------------------
+
+
+  // Checks, in the order of the command descriptions
+  logic        failed;
+  rp_invalid_e reason;
+
+  `define RP_CHECK(COND, CODE) \
+    if (!failed && (COND)) begin \
+      failed = 1'b1; \
+      reason = CODE; \
+    end
+
+  always_comb begin
+    logic          same_ab;
+    logic          same_ad;
+    logic [SW-1:0] rows_max;
+    logic [  32:0] two_n;
+
+    failed = 1'b0;
+    reason = INV_NONE;
+    rows_max = SW'(CFG.rows);
+    two_n = 33'd2 << geom_a_q.log_n;
+    same_ab  = (geom_a_q.meta.set == geom_b_q.meta.set) &&
+               (geom_a_q.meta.level == geom_b_q.meta.level) &&
+               (geom_a_q.meta.p_present == geom_b_q.meta.p_present);
+    same_ad  = (geom_a_q.meta.set == geom_d_q.meta.set) &&
+               (geom_a_q.meta.level == geom_d_q.meta.level) &&
+               (geom_a_q.meta.p_present == geom_d_q.meta.p_present);
+
+    `RP_CHECK(!op_defined, INV_OPCODE)
+
+    if (op_basis) begin
+      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
+    end
+
+    if (op_load) begin
+      `RP_CHECK(!set_valid_q, INV_SET)
+      `RP_CHECK(
+          (desc_q.level == '0) || (desc_q.level > geom_load_q.q_count) || (desc_q.polys == '0) || (32'(geom_load_q.limbs) > CFG.limbs_max),
+          INV_LEVEL)
+      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
+      `RP_CHECK(geom_load_q.offset[desc_q.polys] > rows_max, INV_REGION)
+    end
+
+    if (op_store) begin
+      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
+      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
+    end
+
+    if (op_transform) begin
+      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
+      `RP_CHECK(geom_a_q.meta.eval == op_forward, INV_DOMAIN)
+      if (!in_place && desc_q.create) begin
+        `RP_CHECK(geom_create_q.offset[geom_a_q.meta.polys] > rows_max, INV_REGION)
+      end
+      if (!in_place && !desc_q.create) begin
+        `RP_CHECK(!geom_d_q.resident, INV_HANDLE)
+        `RP_CHECK(!same_ad || (geom_d_q.meta.polys != geom_a_q.meta.polys), INV_SHAPE)
+      end
+    end
+
+    if (op_elementwise) begin
+      `RP_CHECK(!geom_a_q.resident || !geom_b_q.resident, INV_HANDLE)
+      `RP_CHECK(!same_ab, INV_SHAPE)
+      `RP_CHECK((geom_a_q.meta.eval != geom_b_q.meta.eval) || (op_multiply && !geom_a_q.meta.eval),
+                INV_DOMAIN)
+      `RP_CHECK(
+          (!select_a && !select_b && (geom_a_q.meta.polys != geom_b_q.meta.polys)) || (select_a && (desc_q.sel_a > geom_a_q.meta.polys)) || (select_b && (desc_q.sel_b > geom_b_q.meta.polys)),
+          INV_SHAPE)
+      if (desc_q.create) begin
+        `RP_CHECK(op_mac || select_d, INV_SHAPE)
+        `RP_CHECK(geom_create_q.offset[count] > rows_max, INV_REGION)
+      end else begin
+        `RP_CHECK(!geom_d_q.resident, INV_HANDLE)
+        `RP_CHECK(!same_ad, INV_SHAPE)
+        `RP_CHECK(geom_d_q.meta.eval != geom_a_q.meta.eval, INV_DOMAIN)
+        `RP_CHECK(
+            select_d ? ((count != 2'd1) || (desc_q.sel_d > geom_d_q.meta.polys)) :
+                             (geom_d_q.meta.polys != count),
+            INV_SHAPE)
+      end
+    end
+
+    if (op_keyswitch) begin
+      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
+      `RP_CHECK((desc_q.opcode == OP_RESCALE) && !CFG.has_rescale, INV_BUILD)
+      `RP_CHECK((desc_q.opcode == OP_AUTO) && (!desc_q.auto_k[0] || (33'(desc_q.auto_k) >= two_n)),
+                INV_AUTO_K)
+      `RP_CHECK((desc_q.opcode == OP_TQSCALE) && (desc_q.t != t_a_q), INV_T)
+      `RP_CHECK((desc_q.opcode == OP_TQSCALE) && !geom_a_q.meta.p_present, INV_SHAPE)
+    end
+  end
+
+  `undef RP_CHECK
+
+  // Footprint, job, record and table update
+  rp_status_e           status;
+  rp_cmd_fp_t           fp;
+  rp_cmd_job_t          job;
+  logic                 has_job;
+  rp_cmd_rec_t          rec;
+  logic                 meta_write;
+  rp_cmd_meta_t         meta;
+  logic           [2:0] check_a;
+  logic           [2:0] check_b;
+  logic           [2:0] check_d;
+  rp_cmd_poison_t       invalid_poison;
+  logic           [4:0] bytes_shift;
+
+  always_comb begin
+    logic                  ok;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic         [SW-1:0] span;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic         [   1:0] index_a;
+    logic         [   1:0] index_b;
+    logic         [   1:0] index_d;
+    rp_cmd_rows_t          rows_a;
+    rp_cmd_rows_t          rows_b;
+    rp_cmd_rows_t          rows_d;
+
+    ok = !failed;
+    status = failed ? ST_INVALID : (op_keyswitch ? ST_UNSUPPORTED : ST_OK);
+    span = geom_a_q.span;
+    index_a = desc_q.sel_a - 2'd1;
+    index_b = desc_q.sel_b - 2'd1;
+    index_d = desc_q.sel_d - 2'd1;
+
+    // rows of each operand
+    rows_a = select_a ? rows(ok, geom_a_q.offset[index_a], geom_a_q.offset[desc_q.sel_a]) :
+        rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+    rows_b = select_b ? rows(ok, geom_b_q.offset[index_b], geom_b_q.offset[desc_q.sel_b]) :
+        rows(ok, geom_b_q.offset[0], geom_b_q.offset[geom_b_q.meta.polys]);
+    if (desc_q.create) begin
+      rows_d = rows(ok, geom_create_q.offset[0], geom_create_q.offset[count]);
+    end else if (select_d) begin
+      rows_d = rows(ok, geom_d_q.offset[index_d], geom_d_q.offset[desc_q.sel_d]);
+    end else begin
+      rows_d = rows(ok, geom_d_q.offset[0], geom_d_q.offset[count]);
+    end
+
+    fp                      = '0;
+    job                     = '0;
+    rec                     = '0;
+    meta                    = '0;
+    meta_write              = 1'b0;
+    check_a                 = '0;
+    check_b                 = '0;
+    check_d                 = '0;
+    invalid_poison          = '0;
+    bytes_shift             = '0;
+
+    rec.opcode              = desc_q.opcode;
+    rec.dst                 = {2'b00, desc_q.dst[RP_HANDLE_W-1:0]};
+    rec.status              = status;
+    rec.detail              = reason;
+    rec.runs                = (status == ST_OK);
+    rec.poison_handle       = desc_q.dst[RP_HANDLE_W-1:0];
+
+    job.unit                = UNIT_NONE;
+    job.op                  = LOP_ADD;
+    job.set                 = geom_a_q.meta.set;
+    job.log_n               = geom_a_q.log_n;
+    job.addr                = desc_q.addr;
+    job.polys               = geom_a_q.meta.polys;
+    job.limbs               = RP_CMD_LEVEL_W'(geom_a_q.limbs);
+    job.level               = geom_a_q.meta.level;
+    job.q_count             = RP_CMD_LEVEL_W'(geom_a_q.q_count);
+    job.row_step            = RP_ROW_W'(1) << geom_a_q.log_rows;
+
+    invalid_poison.valid    = has_destination && geom_d_q.resident;
+    invalid_poison.handle   = desc_q.dst[RP_HANDLE_W-1:0];
+    invalid_poison.set_mask = poly_mask(geom_d_q.meta.polys);
+
+    if (op_fence) begin
+      fp.fence = 1'b1;
+    end
+
+    if (op_basis) begin
+      fp.basis            = 1'b1;
+      fp.sets[desc_q.set] = 1'b1;
+      job.unit            = UNIT_CSR;
+      job.set             = desc_q.set;
+      job.polys           = 2'd1;
+      job.limbs           = RP_CMD_LEVEL_W'(1);
+    end
+
+    if (op_load) begin
+      fp.sets[desc_q.set] = 1'b1;
+      fp.write_d          = href(1'b1, desc_q.dst);
+      fp.rows_write       = rows(ok, geom_load_q.offset[0], geom_load_q.offset[desc_q.polys]);
+      fp.mem_read         = ok;
+      bytes_shift         = 5'(geom_load_q.log_n) + 5'(LOG_WORD);
+
+      job.unit            = UNIT_DMA_CT;
+      job.write           = 1'b0;
+      job.set             = desc_q.set;
+      job.log_n           = geom_load_q.log_n;
+      job.polys           = desc_q.polys;
+      job.limbs           = RP_CMD_LEVEL_W'(geom_load_q.limbs);
+      job.row_step        = RP_ROW_W'(1) << geom_load_q.log_rows;
+      job.origin[OPD_A]   = desc_q.dst_row;
+      job.stride[OPD_A]   = RP_ROW_W'(geom_load_q.span);
+
+      rec.poison_mask     = poly_mask(desc_q.polys);
+      rec.clear_on_ok     = 1'b1;
+      rec.poison_on_error = 1'b1;
+
+      meta_write          = 1'b1;
+      meta.set            = desc_q.set;
+      meta.level          = desc_q.level;
+      meta.p_present      = desc_q.p_present;
+      meta.eval           = desc_q.eval;
+      meta.polys          = desc_q.polys;
+      meta.base           = desc_q.dst_row;
+    end
+
+    if (op_store) begin
+      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.read_a = href(1'b1, desc_q.src_a);
+      fp.rows_a = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+      fp.mem_write = ok;
+      bytes_shift = 5'(geom_a_q.log_n) + 5'(LOG_WORD);
+
+      job.unit = UNIT_DMA_CT;
+      job.write = 1'b1;
+      job.origin[OPD_A] = geom_a_q.meta.base;
+      job.stride[OPD_A] = RP_ROW_W'(span);
+
+      check_a = poly_mask(geom_a_q.meta.polys);
+    end
+
+    if (op_transform) begin
+      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      if (!in_place && !desc_q.create) begin
+        fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
+      end
+      fp.read_a  = href(1'b1, desc_q.src_a);
+      fp.write_d = href(1'b1, desc_q.dst);
+      fp.rows_a  = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+      if (in_place) begin
+        fp.rows_write = fp.rows_a;
+      end else if (desc_q.create) begin
+        fp.rows_write =
+            rows(ok, geom_create_q.offset[0], geom_create_q.offset[geom_a_q.meta.polys]);
+      end else begin
+        fp.rows_write = rows(ok, geom_d_q.offset[0], geom_d_q.offset[geom_d_q.meta.polys]);
+      end
+
+      job.unit = UNIT_LANE;
+      job.op = op_forward ? LOP_NTT : LOP_INTT;
+      job.origin[OPD_A] = geom_a_q.meta.base;
+      job.stride[OPD_A] = RP_ROW_W'(span);
+      job.origin[OPD_D] = in_place ? geom_a_q.meta.base :
+                          (desc_q.create ? desc_q.dst_row : geom_d_q.meta.base);
+      job.stride[OPD_D] = RP_ROW_W'(span);
+
+      rec.poison_mask = poly_mask(geom_a_q.meta.polys);
+      rec.clear_on_ok = 1'b1;
+      rec.poison_on_error = 1'b1;
+
+      meta_write = 1'b1;
+      if (in_place) begin
+        meta = geom_a_q.meta;
+      end else if (desc_q.create) begin
+        meta      = geom_a_q.meta;
+        meta.base = desc_q.dst_row;
+      end else begin
+        meta = geom_d_q.meta;
+      end
+      meta.eval = op_forward;
+
+      check_a   = poly_mask(geom_a_q.meta.polys);
+    end
+
+    if (op_elementwise) begin
+      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.sets[geom_b_q.meta.set] = fp.sets[geom_b_q.meta.set] | geom_b_q.resident;
+      if (!desc_q.create) begin
+        fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
+      end
+      fp.read_a           = href(1'b1, desc_q.src_a);
+      fp.read_b           = href(1'b1, desc_q.src_b);
+      fp.write_d          = href(1'b1, desc_q.dst);
+      fp.rows_a           = rows_a;
+      fp.rows_b           = rows_b;
+      fp.rows_write       = rows_d;
+
+      job.unit            = UNIT_LANE;
+      job.op              = rp_lane_op_e'(4'(desc_q.opcode - OP_ADD));
+      job.polys           = count;
+      job.origin[OPD_A]   = RP_ROW_W'(rows_a.first);
+      job.stride[OPD_A]   = select_a ? '0 : RP_ROW_W'(span);
+      job.origin[OPD_B]   = RP_ROW_W'(rows_b.first);
+      job.stride[OPD_B]   = select_b ? '0 : RP_ROW_W'(span);
+      job.origin[OPD_D]   = RP_ROW_W'(rows_d.first);
+      job.stride[OPD_D]   = select_d ? '0 : RP_ROW_W'(span);
+      job.origin[OPD_C]   = RP_ROW_W'(rows_d.first);
+      job.stride[OPD_C]   = select_d ? '0 : RP_ROW_W'(span);
+      job.use_b           = 1'b1;
+      job.use_c           = op_mac;
+
+      rec.poison_mask     = select_d ? poly_bit(desc_q.sel_d) : poly_mask(count);
+      rec.clear_on_ok     = 1'b1;
+      rec.poison_on_error = 1'b1;
+
+      meta_write          = desc_q.create;
+      meta                = geom_a_q.meta;
+      meta.polys          = count;
+      meta.base           = desc_q.dst_row;
+
+      check_a             = select_a ? poly_bit(desc_q.sel_a) : poly_mask(geom_a_q.meta.polys);
+      check_b             = select_b ? poly_bit(desc_q.sel_b) : poly_mask(geom_b_q.meta.polys);
+      check_d             = op_mac ? rec.poison_mask : '0;
+    end
+
+    if (op_keyswitch) begin
+      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.read_a = href(1'b1, desc_q.src_a);
+      fp.write_d = href(1'b1, desc_q.dst);
+      fp.write_s = href(1'b1, desc_q.scratch);
+    end
+
+    has_job = ok && (job.unit != UNIT_NONE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B registers
+  // ---------------------------------------------------------------------------
+
+  rp_status_e                   status_q;
+  rp_cmd_fp_t                   fp_q;
+  rp_cmd_job_t                  job_q;
+  logic                         has_job_q;
+  rp_cmd_rec_t                  rec_q;
+  logic                         meta_write_q;
+  rp_cmd_meta_t                 meta_q;
+  logic           [        2:0] check_a_q;
+  logic           [        2:0] check_b_q;
+  logic           [        2:0] check_d_q;
+  rp_cmd_poison_t               invalid_poison_q;
+
+  // End of the memory range. Images are below 2^BYTES_W bytes, so the low bits
+  // take one adder and the high bits pick a precomputed increment.
+  logic           [RP_ADDR_W:0] mem_last;
+
+  always_comb begin
+    logic [BYTES_W:0] low;
+    low = {1'b0, desc_q.addr[BYTES_W-1:0]} + {1'b0, mem_bytes_q};
+    mem_last = {
+      low[BYTES_W] ? addr_high_q : {1'b0, desc_q.addr[RP_ADDR_W-1:BYTES_W]}, low[BYTES_W-1:0]
+    };
+  end
+
+  always_ff @(posedge clk_i) begin
+    status_q         <= status;
+    job_q            <= job;
+    has_job_q        <= has_job;
+    rec_q            <= rec;
+    meta_write_q     <= meta_write;
+    meta_q           <= meta;
+    check_a_q        <= check_a;
+    check_b_q        <= check_b;
+    check_d_q        <= check_d;
+    invalid_poison_q <= invalid_poison;
+    job_q.addr_shift <= bytes_shift;
+
+    fp_q             <= fp;
+    fp_q.mem_first   <= desc_q.addr;
+    fp_q.mem_last    <= mem_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_o <= 1'b0;
+    end else begin
+      cand_valid_o <= held_q && !issue_i && (age_q >= 3'd3);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue: poison check and final status
+  // ---------------------------------------------------------------------------
+
+  logic poisoned;
+
+  assign poisoned = (status_q == ST_OK) &&
+                    (((poison_i[desc_q.src_a[RP_HANDLE_W-1:0]] & check_a_q) != '0) ||
+                     ((poison_i[desc_q.src_b[RP_HANDLE_W-1:0]] & check_b_q) != '0) ||
+                     ((poison_i[desc_q.dst[RP_HANDLE_W-1:0]] & check_d_q) != '0));
+
+  always_comb begin
+    cand_o             = '0;
+    cand_o.fp          = fp_q;
+    cand_o.job         = job_q;
+    cand_o.has_job     = has_job_q && !poisoned;
+    cand_o.rec         = rec_q;
+    cand_o.meta_handle = desc_q.dst[RP_HANDLE_W-1:0];
+    cand_o.meta        = meta_q;
+    cand_o.meta_write  = meta_write_q && (status_q == ST_OK);
+
+    if (poisoned) begin
+      cand_o.rec.status      = ST_POISONED;
+      cand_o.rec.runs        = 1'b0;
+      cand_o.poison.valid    = rec_q.poison_on_error;
+      cand_o.poison.handle   = rec_q.poison_handle;
+      cand_o.poison.set_mask = rec_q.poison_mask;
+    end else if (status_q != ST_OK) begin
+      cand_o.poison = invalid_poison_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  issue_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> cand_valid_o);
+  job_only_when_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cand_valid_o && cand_o.has_job) |-> (cand_o.rec.status == ST_OK));
+  valid_load_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cand_valid_o && op_load && status_q == ST_OK) |-> (32'(fp_q.rows_write.last) <= CFG.rows));
+`endif
+
+endmodule

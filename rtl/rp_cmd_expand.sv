@@ -1,0 +1,190 @@
+// =============================================================================
+// rp_cmd_expand.sv : command to micro-operation expansion
+// =============================================================================
+
+module rp_cmd_expand
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    // Test hook: micro-operation k of a command waits for done event k - FORCE_WAIT + 1
+    // of its own unit and context. 0 leaves every wait at UNIT_NONE.
+    parameter  int unsigned FORCE_WAIT = 0,
+    localparam int unsigned HDR_W      = $bits(rp_uop_hdr_t),
+    localparam int unsigned DMA_W      = $bits(rp_dma_uop_t) - HDR_W,
+    localparam int unsigned LANE_W     = $bits(rp_lane_uop_t) - HDR_W,
+    localparam int unsigned CSR_W      = $bits(rp_csr_uop_t) - HDR_W
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       job_valid_i,
+    input  rp_cmd_job_t                job_i,
+    output logic                       job_ready_o,
+    output logic        [RP_UNITS-1:0] push_o,
+    output rp_uop_hdr_t                push_hdr_o,
+    output logic        [   DMA_W-1:0] push_dma_o,
+    output logic        [  LANE_W-1:0] push_lane_o,
+    output logic        [   CSR_W-1:0] push_csr_o,
+    input  logic        [RP_UNITS-1:0] push_ready_i,
+    output logic                       emit_o,
+    output logic        [RP_CTX_W-1:0] emit_ctx_o,
+    output rp_unit_e                   emit_unit_o,
+    output logic                       emit_last_o
+);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  logic                                           active_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // origins are copied to the row pointers
+  rp_cmd_job_t                                    job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [               1:0]               poly_q;
+  logic        [RP_CMD_LEVEL_W-1:0]               limb_q;
+  logic        [RP_CMD_LEVEL_W-1:0]               prime_q;
+  logic        [               3:0][RP_ROW_W-1:0] row_q;
+  logic        [               3:0][RP_ROW_W-1:0] poly_row_q;
+  logic        [     RP_ADDR_W-1:0]               addr_q;
+  logic        [     RP_ADDR_W-1:0]               addr_step_q;
+  logic        [      RP_EVT_W-1:0]               index_q;
+
+  logic                                           fire;
+  logic                                           last_limb;
+  logic                                           last;
+  logic                                           take;
+
+  assign fire        = active_q && push_ready_i[job_q.unit];
+  assign last_limb   = (limb_q + 1'b1) == job_q.limbs;
+  assign last        = last_limb && ((poly_q + 2'd1) == job_q.polys);
+  assign take        = job_valid_i && (!active_q || (fire && last));
+
+  assign job_ready_o = take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (take) begin
+      active_q <= 1'b1;
+    end else if (fire && last) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk over polynomials and limbs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      job_q       <= job_i;
+      poly_q      <= '0;
+      limb_q      <= '0;
+      prime_q     <= (job_i.level == '0) ? job_i.q_count : '0;
+      row_q       <= job_i.origin;
+      poly_row_q  <= job_i.origin;
+      addr_q      <= job_i.addr;
+      addr_step_q <= RP_ADDR_W'(1) << job_i.addr_shift;
+      index_q     <= '0;
+    end else if (fire) begin
+      index_q <= index_q + 1'b1;
+      addr_q  <= addr_q + addr_step_q;
+      if (last_limb) begin
+        poly_q  <= poly_q + 2'd1;
+        limb_q  <= '0;
+        prime_q <= (job_q.level == '0) ? job_q.q_count : '0;
+        for (int operand = 0; operand < 4; operand++) begin
+          poly_row_q[operand] <= poly_row_q[operand] + job_q.stride[operand];
+          row_q[operand]      <= poly_row_q[operand] + job_q.stride[operand];
+        end
+      end else begin
+        limb_q  <= limb_q + 1'b1;
+        prime_q <= ((limb_q + 1'b1) == job_q.level) ? job_q.q_count : prime_q + 1'b1;
+        for (int operand = 0; operand < 4; operand++) begin
+          row_q[operand] <= row_q[operand] + job_q.row_step;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Micro-operation
+  // ---------------------------------------------------------------------------
+
+  // the queues keep the header apart from the body
+  rp_uop_hdr_t  hdr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rp_dma_uop_t  dma;
+  rp_lane_uop_t lane;
+  rp_csr_uop_t  csr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    hdr            = '0;
+    hdr.ctx        = job_q.ctx;
+    hdr.skip       = 1'b0;
+    hdr.wait_unit  = UNIT_NONE;
+    hdr.wait_count = '0;
+    if (FORCE_WAIT != 0 && 32'(index_q) >= FORCE_WAIT) begin
+      hdr.wait_unit  = job_q.unit;
+      hdr.wait_count = RP_EVT_W'(32'(index_q) - FORCE_WAIT + 1);
+    end
+
+    dma           = '0;
+    dma.hdr       = hdr;
+    dma.write     = job_q.write;
+    dma.addr      = addr_q;
+    dma.row       = row_q[OPD_A];
+    dma.log_n     = job_q.log_n;
+
+    lane          = '0;
+    lane.hdr      = hdr;
+    lane.op       = job_q.op;
+    lane.set      = job_q.set;
+    lane.prime    = RP_PRIME_W'(prime_q);
+    lane.log_n    = job_q.log_n;
+    lane.src_a    = row_q[OPD_A];
+    lane.src_b    = job_q.use_b ? row_q[OPD_B] : '0;
+    lane.src_c    = job_q.use_c ? row_q[OPD_C] : '0;
+    lane.dst      = row_q[OPD_D];
+    lane.constant = '0;
+
+    csr           = '0;
+    csr.hdr       = hdr;
+    csr.set       = job_q.set;
+    csr.addr      = job_q.addr;
+  end
+
+  always_comb begin
+    push_o             = '0;
+    push_o[job_q.unit] = fire;
+  end
+
+  assign push_hdr_o  = hdr;
+  assign push_dma_o  = dma[DMA_W-1:0];
+  assign push_lane_o = lane[LANE_W-1:0];
+  assign push_csr_o  = csr[CSR_W-1:0];
+
+  assign emit_o      = fire;
+  assign emit_ctx_o  = job_q.ctx;
+  assign emit_unit_o = job_q.unit;
+  assign emit_last_o = last;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  job_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q |-> (job_q.polys != '0 && job_q.limbs != '0 && job_q.unit != UNIT_NONE));
+  one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push_o));
+  csr_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && job_q.unit == UNIT_CSR) |-> last);
+  wait_points_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && hdr.wait_unit != UNIT_NONE) |-> (hdr.wait_count <= index_q));
+`endif
+
+endmodule

@@ -1,0 +1,95 @@
+// =============================================================================
+// rp_cmd_handles.sv : handle table with per-polynomial poison
+// =============================================================================
+
+module rp_cmd_handles
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+(
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              read_i,
+    input  logic           [            2:0][RP_HANDLE_W-1:0] read_handle_i,
+    output rp_cmd_meta_t   [            2:0]                  read_meta_o,
+    input  logic                                              write_i,
+    input  logic           [RP_HANDLE_W-1:0]                  write_handle_i,
+    input  rp_cmd_meta_t                                      write_meta_i,
+    input  rp_cmd_poison_t                                    issue_poison_i,
+    input  rp_cmd_poison_t                                    retire_poison_i,
+    output logic           [ RP_HANDLES-1:0]                  valid_o,
+    output logic           [ RP_HANDLES-1:0][            2:0] poison_o
+);
+
+  localparam int unsigned META_W = $bits(rp_cmd_meta_t);
+
+  // ---------------------------------------------------------------------------
+  // Metadata, one copy per read port
+  // ---------------------------------------------------------------------------
+
+  for (genvar port = 0; port < 3; port++) begin : g_copy
+    logic [META_W-1:0] rdata;
+
+    rp_ram_1r1w #(
+        .DEPTH(RP_HANDLES),
+        .WIDTH(META_W)
+    ) u_meta (
+        .clk_i  (clk_i),
+        .we_i   (write_i),
+        .waddr_i(write_handle_i),
+        .wdata_i(write_meta_i),
+        .re_i   (read_i),
+        .raddr_i(read_handle_i[port]),
+        .rdata_o(rdata)
+    );
+
+    assign read_meta_o[port] = rp_cmd_meta_t'(rdata);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Residency and poison
+  // ---------------------------------------------------------------------------
+
+  logic [RP_HANDLES-1:0]      valid_q;
+  logic [RP_HANDLES-1:0][2:0] poison_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      poison_q <= '0;
+    end else begin
+      if (write_i) begin
+        valid_q[write_handle_i] <= 1'b1;
+      end
+      for (int handle = 0; handle < RP_HANDLES; handle++) begin
+        logic [2:0] bits;
+        bits = poison_q[handle];
+        if (retire_poison_i.valid && 32'(retire_poison_i.handle) == handle) begin
+          bits = (bits & ~retire_poison_i.clear_mask) | retire_poison_i.set_mask;
+        end
+        if (issue_poison_i.valid && 32'(issue_poison_i.handle) == handle) begin
+          bits = (bits & ~issue_poison_i.clear_mask) | issue_poison_i.set_mask;
+        end
+        poison_q[handle] <= bits;
+      end
+    end
+  end
+
+  assign valid_o  = valid_q;
+  assign poison_o = poison_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // the scoreboard keeps issue and retirement off the same handle
+  poison_ports_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_poison_i.valid && retire_poison_i.valid) |->
+      (issue_poison_i.handle != retire_poison_i.handle));
+  masks_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_poison_i.valid |-> ((retire_poison_i.set_mask & retire_poison_i.clear_mask) == '0));
+`endif
+
+endmodule

@@ -1,0 +1,137 @@
+// =============================================================================
+// rp_cmd_pkg.sv : command unit internal types
+// =============================================================================
+
+package rp_cmd_pkg;
+
+  import rp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RP_CMD_AHEAD = 16;  // descriptors fetched ahead of RETIRED
+  localparam int unsigned RP_CMD_DESC_W = 320;  // descriptor words 0 to 4 are kept
+  localparam int unsigned RP_CMD_SPAN_W = 22;  // row ranges, wide enough for any table value
+  localparam int unsigned RP_CMD_LIMB_W = 9;  // level plus P primes before the checks
+  localparam int unsigned RP_CMD_LEVEL_W = 8;  // level field
+  localparam int unsigned RP_CMD_COUNT_W = 11;  // polynomials times limbs
+  localparam int unsigned RP_CMD_SETS = 1 << RP_SET_W;
+  localparam int unsigned RP_CMD_CPL_MAX = 16;  // completion writes awaiting their response
+
+  // ---------------------------------------------------------------------------
+  // Handle table entry
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [RP_SET_W-1:0]       set;
+    logic [RP_CMD_LEVEL_W-1:0] level;
+    logic                      p_present;
+    logic                      eval;
+    logic [1:0]                polys;
+    logic [RP_ROW_W-1:0]       base;
+  } rp_cmd_meta_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [RP_HANDLE_W-1:0] handle;
+    logic [2:0]             set_mask;
+    logic [2:0]             clear_mask;
+  } rp_cmd_poison_t;
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard footprint
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                   valid;
+    logic [RP_HANDLE_W-1:0] handle;
+  } rp_cmd_href_t;
+
+  // rows [first, last) of the scratchpad
+  typedef struct packed {
+    logic                     valid;
+    logic [RP_CMD_SPAN_W-1:0] first;
+    logic [RP_CMD_SPAN_W-1:0] last;
+  } rp_cmd_rows_t;
+
+  typedef struct packed {
+    logic                   fence;
+    logic                   basis;
+    logic [RP_CMD_SETS-1:0] sets;
+    rp_cmd_href_t           read_a;
+    rp_cmd_href_t           read_b;
+    rp_cmd_href_t           write_d;
+    rp_cmd_href_t           write_s;
+    rp_cmd_rows_t           rows_write;
+    rp_cmd_rows_t           rows_a;
+    rp_cmd_rows_t           rows_b;
+    logic                   mem_read;
+    logic                   mem_write;
+    logic [RP_ADDR_W-1:0]   mem_first;
+    logic [RP_ADDR_W:0]     mem_last;
+  } rp_cmd_fp_t;
+
+  // ---------------------------------------------------------------------------
+  // Expansion job
+  // ---------------------------------------------------------------------------
+
+  // Operand order of the row origins and strides
+  localparam int unsigned OPD_A = 0;
+  localparam int unsigned OPD_B = 1;
+  localparam int unsigned OPD_C = 2;
+  localparam int unsigned OPD_D = 3;
+
+  typedef struct packed {
+    logic [RP_CTX_W-1:0]       ctx;
+    rp_unit_e                  unit;
+    rp_lane_op_e               op;
+    logic                      write;
+    logic [RP_SET_W-1:0]       set;
+    logic [RP_LOG_N_W-1:0]     log_n;
+    logic [RP_ADDR_W-1:0]      addr;
+    logic [4:0]                addr_shift;
+    logic [1:0]                polys;
+    logic [RP_CMD_LEVEL_W-1:0] limbs;
+    logic [RP_CMD_LEVEL_W-1:0] level;
+    logic [RP_CMD_LEVEL_W-1:0] q_count;
+    logic [RP_ROW_W-1:0]       row_step;
+    logic [3:0][RP_ROW_W-1:0]  origin;
+    logic [3:0][RP_ROW_W-1:0]  stride;
+    logic                      use_b;
+    logic                      use_c;
+  } rp_cmd_job_t;
+
+  // ---------------------------------------------------------------------------
+  // Retirement record of a context
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [7:0]             opcode;
+    logic [7:0]             dst;
+    rp_status_e             status;
+    rp_invalid_e            detail;
+    logic [31:0]            start_cycle;
+    logic                   runs;             // errors of the units decide the status
+    logic [RP_HANDLE_W-1:0] poison_handle;
+    logic [2:0]             poison_mask;
+    logic                   clear_on_ok;
+    logic                   poison_on_error;
+  } rp_cmd_rec_t;
+
+  // ---------------------------------------------------------------------------
+  // Issue of one command
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    rp_cmd_fp_t             fp;
+    logic                   has_job;
+    rp_cmd_job_t            job;
+    rp_cmd_rec_t            rec;
+    logic                   meta_write;
+    logic [RP_HANDLE_W-1:0] meta_handle;
+    rp_cmd_meta_t           meta;
+    rp_cmd_poison_t         poison;
+  } rp_cmd_issue_t;
+
+endpackage

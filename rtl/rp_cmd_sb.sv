@@ -1,0 +1,158 @@
+// =============================================================================
+// rp_cmd_sb.sv : scoreboard of the commands in flight
+// =============================================================================
+
+module rp_cmd_sb
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      cand_valid_i,
+    input  rp_cmd_fp_t                cand_fp_i,
+    input  logic                      halt_i,
+    input  logic                      job_ready_i,
+    output logic                      issue_o,
+    output logic       [RP_CTX_W-1:0] issue_ctx_o,
+    input  logic                      free_i,
+    input  logic       [RP_CTX_W-1:0] free_ctx_i,
+    output logic       [         3:0] in_flight_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Conflict rules
+  // ---------------------------------------------------------------------------
+
+  // each rule looks at part of the footprints
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same(rp_cmd_href_t left, rp_cmd_href_t right);
+    return left.valid && right.valid && (left.handle == right.handle);
+  endfunction
+
+  function automatic logic overlap(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return left.valid && right.valid && (left.first < right.last) && (right.first < left.last);
+  endfunction
+
+  function automatic logic handles_conflict(rp_cmd_fp_t writer, rp_cmd_fp_t other);
+    logic hit;
+    hit = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      rp_cmd_href_t target;
+      target = (slot == 0) ? writer.write_d : writer.write_s;
+      hit |= same(
+          target, other.read_a
+      ) || same(
+          target, other.read_b
+      ) || same(
+          target, other.write_d
+      ) || same(
+          target, other.write_s
+      );
+    end
+    return hit;
+  endfunction
+
+  function automatic logic rows_conflict(rp_cmd_fp_t writer, rp_cmd_fp_t other);
+    return overlap(writer.rows_write, other.rows_write) ||
+        overlap(writer.rows_write, other.rows_a) || overlap(writer.rows_write, other.rows_b);
+  endfunction
+
+  function automatic logic conflict(rp_cmd_fp_t cand, rp_cmd_fp_t held);
+    logic memory;
+    logic sets;
+    memory = ((cand.mem_write && (held.mem_read || held.mem_write)) ||
+              (cand.mem_read && held.mem_write)) &&
+             ({1'b0, cand.mem_first} < held.mem_last) && ({1'b0, held.mem_first} < cand.mem_last);
+    sets = (cand.basis || held.basis) && ((cand.sets & held.sets) != '0);
+    return cand.fence || held.fence || sets || memory || handles_conflict(
+        cand, held
+    ) || handles_conflict(
+        held, cand
+    ) || rows_conflict(
+        cand, held
+    ) || rows_conflict(
+        held, cand
+    );
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------
+
+  logic       [  RP_CTX-1:0] busy_q;
+  rp_cmd_fp_t [  RP_CTX-1:0] fp_q;
+  logic       [  RP_CTX-1:0] conflict_q;
+  logic                      compared_q;
+  logic       [RP_CTX_W-1:0] alloc_q;
+  logic       [RP_CTX_W-1:0] oldest_q;
+  logic       [         3:0] count_q;
+
+  // The comparison against all contexts is registered. A context that frees in
+  // the meantime is masked by busy_q, and none is allocated but by this issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conflict_q <= '0;
+      compared_q <= 1'b0;
+    end else begin
+      for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+        conflict_q[ctx] <= conflict(cand_fp_i, fp_q[ctx]);
+      end
+      compared_q <= cand_valid_i && !issue_o;
+    end
+  end
+
+  assign issue_o     = compared_q && cand_valid_i && ((conflict_q & busy_q) == '0) &&
+                       !busy_q[alloc_q] && !halt_i && job_ready_i;
+  assign issue_ctx_o = alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q   <= '0;
+      alloc_q  <= '0;
+      oldest_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (issue_o) begin
+        busy_q[alloc_q] <= 1'b1;
+        alloc_q         <= alloc_q + 1'b1;
+      end
+      if (free_i) begin
+        busy_q[free_ctx_i] <= 1'b0;
+        oldest_q           <= oldest_q + 1'b1;
+      end
+      count_q <= count_q + 4'(issue_o) - 4'(free_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_o) begin
+      fp_q[alloc_q] <= cand_fp_i;
+    end
+  end
+
+  assign in_flight_o = count_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  free_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_i |-> (free_ctx_i == oldest_q && busy_q[free_ctx_i]));
+  alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !busy_q[alloc_q]);
+  count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == 4'($countones(busy_q)));
+  slots_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (alloc_q - oldest_q) == RP_CTX_W'(count_q));
+  count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= RP_CTX);
+  issued_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_o |-> ((conflict_q & busy_q) == '0));
+`endif
+
+endmodule
