@@ -312,8 +312,10 @@ fence
 
 ksw, auto, modup, moddown, rescale, tqscale
   src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). auto needs k odd and below 2N (AUTO_K).
-  tqscale needs t equal to the set's t (T) and src_a with the P flag. The further checks of section
-  `Key switching`_ follow once these commands are built. They then retire UNSUPPORTED.
+  tqscale needs t equal to the set's t (T) and src_a with the P flag (SHAPE). The further checks of section
+  `Key switching`_ follow once these commands are built. In this release they then retire UNSUPPORTED,
+  whatever the poison bits of their inputs, because the status of a command that the build cannot run does not
+  depend on its data.
 
 Poison
   After its checks pass, a command that reads a poisoned polynomial (a selected operand polynomial, or for mac a
