@@ -58,6 +58,10 @@ def candidates(path: Path):
             continue
         if not stripped or SKIP.match(text):
             continue
+        # reset conditions and parameter connections make mutants that fail to build
+        # or break every test at once, so they are not drawn
+        if "rst_ni" in text or re.match(r"^\s*\.\w+\s*\(", text):
+            continue
         body = text.split("//")[0]
         for name, pattern, repl in OPERATORS:
             if re.search(pattern, body):
