@@ -9,12 +9,11 @@ SEED      ?= 1
 UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
 
 UNIT_TESTS := test-lane test-ew test-ntt test-spad test-dma test-cmd test-csr
-TOP_TESTS  := $(addprefix test-top-,w64_layout w32_layout) test-top-full
+TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
+             $(foreach build,$(FULL_BUILDS),$(addprefix test-top-$(build)-,$(FULL_CASES)))
 MODEL_TESTS := test-model
 
 .PHONY: test $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
-
-test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 
 # -----------------------------------------------------------------------------
 # Reference model, without a simulator
@@ -66,7 +65,25 @@ test-csr:
 # Top level
 # -----------------------------------------------------------------------------
 
-test-top-%:
-	@RP_CFG_SEL=$(CFG_SEL_$*) $(STEP) test_top_$* $(SIM_RUN) --top rp_tb_top --module test_top \
-	  -f dv/tb/rp_tb.f --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/tests --pythonpath dv/model \
-	  --build $(BUILD_DIR)/top_$* $(UNIT_ARGS)
+# Each top-level test runs as its own simulation, so make -j spreads them over the cores.
+TOP_CASES  := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_top.py)
+TOP_BUILDS := w64_layout w32_layout
+
+define TOP_CASE_RULE
+test-top-$(1)-$(2):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) top_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_top \
+	  --testcase $(2) -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/top_$(1)_$(2) $$(UNIT_ARGS)
+endef
+
+# full-size builds: the targets that need 64 and 128 lanes
+FULL_CASES := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate
+FULL_BUILDS := w64 w32
+
+$(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
+$(foreach build,$(FULL_BUILDS),$(foreach case,$(FULL_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
+
+test-top-%: $(addprefix test-top-%-,$(TOP_CASES))
+	@true
+
+test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)

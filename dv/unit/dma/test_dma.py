@@ -18,7 +18,7 @@ from dma_model import (CLOCK_NS, CONFIGS, DECERR, SLVERR, LatencyAxiRam, coefs_o
 
 ERR_MEM = 1
 ERR_ECC = 2
-TIMEOUT = 400_000
+TIMEOUT = 100_000
 
 # ----------------------------------------------------------------------------
 # Drivers
@@ -118,7 +118,16 @@ class DmaEnv:
         self.in_reset = True
         for driver in list(self.uop.values()) + list(self.reads.values()) + [self.cpl]:
             driver.clear()
-        await ClockCycles(self.clock, cycles)
+        # no manager valid or ready may be high while the block is in reset
+        for cycle in range(cycles):
+            await RisingEdge(self.clock)
+            if cycle == 0:
+                # before the first edge in reset the flops of a fresh simulation are unknown
+                continue
+            for port in ("ct", "key"):
+                for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
+                    value = getattr(self.dut, f"{port}_{name}").value
+                    assert value.is_resolvable and int(value) == 0, f"{port}_{name} high in reset"
         for mem in self.mem.values():
             mem.reset()
         for port in self.outstanding.values():
@@ -307,7 +316,7 @@ async def round_trip(env, limbs, src_base, dst_base, first_row, first_ctx):
     return jobs
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_load_store_roundtrip(dut):
     """Limbs at several log_n on both ports, memory to scratchpad to memory."""
     env = await make_env(dut, seed=11)
@@ -335,7 +344,7 @@ async def test_load_store_roundtrip(dut):
     dut._log.info("max outstanding %s", env.outstanding)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_unaligned(dut):
     """64-byte aligned limbs that start off 1 KiB and cross 4 KiB pages."""
     env = await make_env(dut, seed=12)
@@ -363,7 +372,7 @@ def steady_rate(cycles):
     return len(cycles) / (cycles[-1] - cycles[0] + 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_rate(dut):
     """One beat per cycle on the ct port with 200 and 500 cycles of latency."""
     env = await make_env(dut, seed=13)
@@ -411,7 +420,7 @@ async def test_rate(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_read_error(dut):
     """SLVERR and DECERR mid-limb: one error, rest discarded, others unaffected."""
     env = await make_env(dut, seed=14)
@@ -470,7 +479,7 @@ async def test_read_error(dut):
     env.check_clean()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_write_error(dut):
     """A write response error fails its store once; the next store is unaffected."""
     env = await make_env(dut, seed=15)
@@ -502,7 +511,7 @@ async def test_write_error(dut):
     env.check_clean()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_ecc_store(dut):
     """An uncorrectable scratchpad word stops the data of the rest of its store."""
     env = await make_env(dut, seed=16)
@@ -554,7 +563,7 @@ async def test_ecc_store(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_clients(dut):
     """Descriptor, table and completion traffic interleaved with limbs."""
     env = await make_env(dut, seed=17)
@@ -629,7 +638,7 @@ async def test_clients(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_reset(dut):
     """Reset in the middle of traffic, then traffic again."""
     env = await make_env(dut, seed=18)

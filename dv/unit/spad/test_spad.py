@@ -160,7 +160,7 @@ class SpadEnv:
 
     # --- setup ---------------------------------------------------------------
 
-    async def start(self):
+    async def start(self, arm=None):
         dut = self.dut
         Clock(dut.clk_i, PERIOD_NS, unit="ns").start(start_high=False)
         dut.rst_ni.value = 0
@@ -175,6 +175,8 @@ class SpadEnv:
         dut.inject_bank.value = 0
         dut.ecc_data.value = 0
         dut.ecc_codeword.value = 0
+        if arm is not None:
+            self.arm_inject(*arm)
         for _ in range(3):
             await FallingEdge(dut.clk_i)
             await ReadOnly()
@@ -582,6 +584,24 @@ async def test_ecc_inject(dut):
                   env.injections, env.corrected_reads, env.uncorrectable_reads)
     assert env.injections >= 5
     assert env.corrected_reads > 0 and env.uncorrectable_reads > 0
+
+
+@cocotb.test()
+async def test_inject_armed_through_reset(dut):
+    """An injection armed while reset ends applies to the first granted write after it."""
+    env = SpadEnv(dut, seed=9, hot_rows=2)
+    await env.start(arm=("single", 1))
+    rng = random.Random(10)
+    rates = [0.0, 0.0, 0.9, 0.0, 0.0, 0.0, 0.0]
+
+    def release(env):
+        if env.arm is not None and env.inject_hold:
+            env.disarm()
+
+    await env.run(60, issue_with(rates, rng), write_share=1.0, each_cycle=release)
+    await env.drain()
+    env.finish(dut._log)
+    assert env.injections == 1, f"{env.injections} injections, expected 1"
 
 
 @cocotb.test()
