@@ -160,7 +160,7 @@ class RawLite:
 # Reset values and register behaviour
 # -----------------------------------------------------------------------------
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_reset_values(dut):
     env = CsrEnv(dut, seed=11)
     await env.start()
@@ -180,7 +180,7 @@ async def test_reset_values(dut):
     assert val(dut.tbl_req_data_ready) == 1
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_register_random(dut):
     """Random writes and reads with byte strobes and channel backpressure."""
     env = CsrEnv(dut, seed=12)
@@ -231,7 +231,7 @@ async def test_register_random(dut):
         assert await env.rd(REG[name]) == model.values[name]
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_lite_handshakes(dut):
     """AW and W in either order, strobe patterns, held responses, reset mid-write."""
     env = CsrEnv(dut, seed=13)
@@ -292,7 +292,7 @@ async def test_lite_handshakes(dut):
 # Ring configuration and status
 # -----------------------------------------------------------------------------
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ring_config(dut):
     env = CsrEnv(dut, seed=14)
     await env.start()
@@ -351,7 +351,7 @@ async def test_ring_config(dut):
     assert val(dut.ring_enable) == 1
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_status_inputs(dut):
     env = CsrEnv(dut, seed=15)
     await env.start()
@@ -386,7 +386,7 @@ async def pulse(env, names, cycles=1):
         getattr(env.dut, name).value = 0
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_irq_threshold(dut):
     env = CsrEnv(dut, seed=16)
     await env.start()
@@ -434,7 +434,7 @@ async def test_irq_threshold(dut):
     assert await env.rd(REG["IRQ_STATUS"]) == 1
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_irq_sources(dut):
     env = CsrEnv(dut, seed=17)
     await env.start()
@@ -510,7 +510,7 @@ async def test_irq_sources(dut):
     assert await env.rd(REG["IRQ_STATUS"]) == 3
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_irq_set_wins(dut):
     """An event in the cycle of a W1C clear leaves the bit set."""
     env = CsrEnv(dut, seed=18)
@@ -555,7 +555,7 @@ async def test_irq_set_wins(dut):
 # ECC counters and injection
 # -----------------------------------------------------------------------------
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ecc_counters(dut):
     env = CsrEnv(dut, seed=19)
     await env.start()
@@ -599,7 +599,7 @@ async def test_ecc_counters(dut):
     assert await env.rd(REG["ECC_CORR"]) == 0 and await env.rd(REG["ECC_UNCORR"]) == 0
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ecc_inject(dut):
     env = CsrEnv(dut, seed=20)
     await env.start()
@@ -631,7 +631,7 @@ async def test_ecc_inject(dut):
 # Time and performance counters
 # -----------------------------------------------------------------------------
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_perf_counters(dut):
     env = CsrEnv(dut, seed=21)
     await env.start()
@@ -676,7 +676,7 @@ def deposit_count(counter, value):
     counter.ones_q.value = sum(int((value >> (16 * seg)) & 0xFFFF == 0xFFFF) << seg for seg in range(4))
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_counter_latch(dut):
     """A LO read latches HI, per counter, across a carry out of LO."""
     env = CsrEnv(dut, seed=22)
@@ -704,7 +704,7 @@ async def test_counter_latch(dut):
     assert await env.rd(REG["PERF_CYCLES_HI"]) == 0
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_time(dut):
     env = CsrEnv(dut, seed=23)
     await env.start(reset=False)
@@ -796,7 +796,7 @@ async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=Non
     return done_cycle - accept
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_random(dut):
     env = CsrEnv(dut, seed=31)
     await env.start()
@@ -821,7 +821,7 @@ async def test_basis_random(dut):
         assert await env.rd(REG[f"SET_INFO{s}"]) == expect
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_throughput(dut):
     """The broadcast, not the latency, sets the length of a basis."""
     env = CsrEnv(dut, seed=32)
@@ -840,7 +840,7 @@ async def test_basis_throughput(dut):
         await env.cycles(2)
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_bad_header(dut):
     env = CsrEnv(dut, seed=33)
     await env.start()
@@ -873,7 +873,7 @@ async def test_basis_bad_header(dut):
     await run_basis(env, mem, 3, 0x900000, 1, words, "ok")
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_read_error(dut):
     env = CsrEnv(dut, seed=34)
     await env.start()
@@ -895,7 +895,7 @@ async def test_basis_read_error(dut):
     await run_basis(env, mem, 0, 0x300000, 0, words, "mem", err_index=0)
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_skip(dut):
     env = CsrEnv(dut, seed=35)
     await env.start()
@@ -929,7 +929,7 @@ async def test_basis_skip(dut):
     assert env.set_info() == info and not env.errs
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_basis_reset_under_traffic(dut):
     env = CsrEnv(dut, seed=36)
     await env.start()
