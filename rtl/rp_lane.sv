@@ -1,0 +1,266 @@
+// =============================================================================
+// rp_lane.sv : Montgomery lane array and its prime constants
+// =============================================================================
+
+module rp_lane #(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
+    parameter type lane_req_t = logic,
+    parameter type lane_rsp_t = logic
+) (
+    input  logic                 clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
+    input  logic                 rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  rp_pkg::rp_const_wr_t const_wr_i,
+    input  lane_req_t            req_i,
+    output lane_rsp_t            rsp_o
+);
+
+  import rp_pkg::*;
+
+  localparam int unsigned WIDTH = CFG.word_bits;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LIMBS = CFG.limbs_max;
+  localparam int unsigned ENTRIES = CFG.sets * CFG.limbs_max;
+  localparam int unsigned ADDR_W = rp_clog2(ENTRIES);
+  localparam int unsigned STAGES = RP_LANE_LAT;
+
+  // ---------------------------------------------------------------------------
+  // Constant store
+  // ---------------------------------------------------------------------------
+
+  // The broadcast is registered once before the write ports, so a request
+  // that reads a constant written in the previous two cycles sees the old one.
+  rp_const_wr_t              const_wr_q;
+  logic         [      11:0] prime_offset;
+  logic         [      11:0] qinv_offset;
+  logic         [      11:0] r2_offset;
+  logic                      prime_we;
+  logic                      qinv_we;
+  logic                      r2_we;
+  logic         [ADDR_W-1:0] write_addr;
+  logic         [ADDR_W-1:0] read_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      const_wr_q <= '0;
+    end else begin
+      const_wr_q <= const_wr_i;
+    end
+  end
+
+  always_comb begin
+    prime_offset = const_wr_q.index - 12'(TBL_PRIME);
+    qinv_offset = const_wr_q.index - 12'(TBL_QINV);
+    r2_offset = const_wr_q.index - 12'(TBL_R2);
+    prime_we     = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_PRIME)) && (prime_offset < 12'(LIMBS));
+    qinv_we = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_QINV)) && (qinv_offset < 12'(LIMBS));
+    r2_we = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_R2)) && (r2_offset < 12'(LIMBS));
+    unique case (1'b1)
+      qinv_we: write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(qinv_offset);
+      r2_we:   write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(r2_offset);
+      default: write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(prime_offset);
+    endcase
+    read_addr = ADDR_W'(req_i.set) * ADDR_W'(LIMBS) + ADDR_W'(req_i.prime);
+  end
+
+  logic [WIDTH-1:0] q_read;
+  logic [WIDTH-1:0] qinv_read;
+  logic [WIDTH-1:0] r2_read;
+
+  rp_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_prime_ram (
+      .clk_i  (clk_i),
+      .we_i   (prime_we),
+      .waddr_i(write_addr),
+      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .re_i   (req_i.valid),
+      .raddr_i(read_addr),
+      .rdata_o(q_read)
+  );
+
+  rp_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_qinv_ram (
+      .clk_i  (clk_i),
+      .we_i   (qinv_we),
+      .waddr_i(write_addr),
+      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .re_i   (req_i.valid),
+      .raddr_i(read_addr),
+      .rdata_o(qinv_read)
+  );
+
+  rp_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_r2_ram (
+      .clk_i  (clk_i),
+      .we_i   (r2_we),
+      .waddr_i(write_addr),
+      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .re_i   (req_i.valid),
+      .raddr_i(read_addr),
+      .rdata_o(r2_read)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Constant pipeline shared by the lanes
+  // ---------------------------------------------------------------------------
+
+  // Stage N holds the constants of the request in stage N of the lanes. Each
+  // lane registers what it needs one stage ahead of use, so the broadcast to
+  // every lane crosses no logic.
+  logic [WIDTH-1:0] q_k   [2:12];
+  logic [WIDTH-1:0] qinv_k[2:8];
+  logic [WIDTH-1:0] r2_k  [2:6];
+
+  always_ff @(posedge clk_i) begin
+    q_k[2]    <= q_read;
+    qinv_k[2] <= qinv_read;
+    r2_k[2]   <= r2_read;
+    for (int unsigned stage = 3; stage <= 12; stage++) begin
+      q_k[stage] <= q_k[stage-1];
+    end
+    for (int unsigned stage = 3; stage <= 8; stage++) begin
+      qinv_k[stage] <= qinv_k[stage-1];
+    end
+    for (int unsigned stage = 3; stage <= 6; stage++) begin
+      r2_k[stage] <= r2_k[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid and tag
+  // ---------------------------------------------------------------------------
+
+  logic        valid_q[1:STAGES];
+  logic [15:0] tag_q  [1:STAGES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 1; stage <= STAGES; stage++) begin
+        valid_q[stage] <= 1'b0;
+      end
+    end else begin
+      valid_q[1] <= req_i.valid;
+      for (int unsigned stage = 2; stage <= STAGES; stage++) begin
+        valid_q[stage] <= valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[1] <= req_i.tag;
+    for (int unsigned stage = 2; stage <= STAGES; stage++) begin
+      tag_q[stage] <= tag_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    rp_lane_slice #(
+        .CFG(CFG)
+    ) u_slice (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .op_i     (req_i.op),
+        .a_i      (req_i.a[lane]),
+        .b_i      (req_i.b[lane]),
+        .c_i      (req_i.c[lane]),
+        .d_i      (req_i.d[lane]),
+        .q_s2_i   (q_k[2]),
+        .qinv_s2_i(qinv_k[2]),
+        .q_s4_i   (q_k[4]),
+        .r2_s6_i  (r2_k[6]),
+        .qinv_s8_i(qinv_k[8]),
+        .q_s10_i  (q_k[10]),
+        .q_s12_i  (q_k[12]),
+        .x_o      (rsp_o.x[lane]),
+        .y_o      (rsp_o.y[lane])
+    );
+  end
+
+  assign rsp_o.valid = valid_q[STAGES];
+  assign rsp_o.tag   = tag_q[STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off TICKCOUNT */  // a check of the full latency
+  response_follows_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> ##(STAGES) rsp_o.valid);
+
+  response_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.valid |-> $past(
+      req_i.valid, STAGES
+  ));
+
+  tag_passes_through :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_i.valid |-> ##(STAGES) (rsp_o.tag == $past(
+      req_i.tag, STAGES
+  )));
+
+  prime_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_i.valid |-> (32'(req_i.prime) < LIMBS));
+
+  known_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_i.valid |-> (req_i.op inside {LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_FMS, LOP_CT, LOP_GS}));
+
+  // canonical inputs give canonical results, checked against the prime of
+  // each request; operands an operation does not use are left out
+  /* verilator lint_off UNUSEDSIGNAL */  // only the operation and the operands are checked
+  lane_req_t             request_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  canonical_q       [ 2:STAGES];
+  logic      [WIDTH-1:0] q_check_q         [13:STAGES];
+  logic                  inputs_canonical;
+  logic                  results_canonical;
+
+  always_comb begin
+    logic uses_c;
+    logic uses_d;
+    uses_c = request_q.op inside {LOP_MAC, LOP_FMS, LOP_CT, LOP_GS};
+    uses_d = (request_q.op == LOP_FMS);
+    inputs_canonical = 1'b1;
+    results_canonical = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      inputs_canonical &= (request_q.a[lane] < q_read) && (request_q.b[lane] < q_read)
+          && (!uses_c || request_q.c[lane] < q_read) && (!uses_d || request_q.d[lane] < q_read);
+      results_canonical &= (rsp_o.x[lane] < q_check_q[STAGES]) && (rsp_o.y[lane] < q_check_q[STAGES]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    request_q      <= req_i;
+    canonical_q[2] <= inputs_canonical;
+    for (int unsigned stage = 3; stage <= STAGES; stage++) begin
+      canonical_q[stage] <= canonical_q[stage-1];
+    end
+    q_check_q[13] <= q_k[12];
+    for (int unsigned stage = 14; stage <= STAGES; stage++) begin
+      q_check_q[stage] <= q_check_q[stage-1];
+    end
+  end
+
+  canonical_results :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rsp_o.valid && canonical_q[STAGES] === 1'b1) |-> results_canonical);
+
+  one_constant_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({prime_we, qinv_we, r2_we}));
+  /* verilator lint_on TICKCOUNT */
+`endif
+
+endmodule

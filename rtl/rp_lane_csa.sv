@@ -1,0 +1,93 @@
+// =============================================================================
+// rp_lane_csa.sv : carry-save tree of whole rows
+// =============================================================================
+
+module rp_lane_csa #(
+    parameter int unsigned ROWS  = 8,
+    parameter int unsigned WIDTH = 128
+) (
+    input  logic [ ROWS-1:0][WIDTH-1:0] rows_i,
+    output logic [WIDTH-1:0]            sum_o,
+    output logic [WIDTH-1:0]            carry_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Tree shape
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned rows_after(int unsigned rows, int unsigned levels);
+    int unsigned count = rows;
+    for (int unsigned level = 0; level < levels; level++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned level_count(int unsigned rows);
+    int unsigned count = rows;
+    int unsigned levels = 0;
+    for (int unsigned step = 0; step < 64; step++) begin
+      if (count > 2) begin
+        count = 2 * (count / 3) + count % 3;
+        levels++;
+      end
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = level_count(ROWS);
+
+  // ---------------------------------------------------------------------------
+  // Levels of 3:2 compressors
+  // ---------------------------------------------------------------------------
+
+  // Carries that leave the top bit are dropped, so the two outputs add up to
+  // the sum of the rows modulo 2^WIDTH.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    /* verilator lint_off UNUSEDSIGNAL */  // rows past the count of a level stay zero
+    logic [ROWS-1:0][WIDTH-1:0] rows;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (level == 0) begin : g_input
+      assign rows = rows_i;
+    end else begin : g_compress
+      localparam int unsigned COUNT = rows_after(ROWS, level - 1);
+      localparam int unsigned GROUPS = COUNT / 3;
+      localparam int unsigned LEFT = COUNT % 3;
+
+      always_comb begin
+        logic [WIDTH-1:0] first;
+        logic [WIDTH-1:0] second;
+        logic [WIDTH-1:0] third;
+        /* verilator lint_off UNUSEDSIGNAL */  // the top carry leaves the word
+        logic [WIDTH-1:0] majority;
+        /* verilator lint_on UNUSEDSIGNAL */
+        rows = '0;
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          first           = g_level[level-1].rows[3*group];
+          second          = g_level[level-1].rows[3*group+1];
+          third           = g_level[level-1].rows[3*group+2];
+          majority        = (first & second) | (first & third) | (second & third);
+          rows[2*group]   = first ^ second ^ third;
+          rows[2*group+1] = {majority[WIDTH-2:0], 1'b0};
+        end
+        for (int row = 0; row < int'(LEFT); row++) begin
+          rows[2*GROUPS+row] = g_level[level-1].rows[3*GROUPS+row];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign sum_o = g_level[LEVELS].rows[0];
+
+  if (ROWS > 1) begin : g_carry
+    assign carry_o = g_level[LEVELS].rows[1];
+  end else begin : g_no_carry
+    assign carry_o = '0;
+  end
+
+endmodule
