@@ -1,0 +1,942 @@
+# =============================================================================
+# rp_model.py : transaction-level reference model of the engine
+# =============================================================================
+
+import struct
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import rp_asm
+from rp_tables import TBL_HEADER, TBL_PRIME, TBL_SEED, TBL_T, TBL_WORDS, bit_reverse
+
+# -----------------------------------------------------------------------------
+# Configurations
+# -----------------------------------------------------------------------------
+
+
+@dataclass(frozen=True)
+class Config:
+    name: str
+    word_bits: int
+    lanes: int
+    banks: int
+    rows: int
+    log_n_max: int
+    limbs_max: int
+    sets: int
+    has_rescale: bool
+
+    @property
+    def coef_per_word(self):
+        return 128 // self.word_bits
+
+    @property
+    def word_bytes(self):
+        return self.word_bits // 8
+
+    @property
+    def row_coefs(self):
+        return 2 * self.lanes
+
+    def rows_per_limb(self, log_n):
+        return (1 << log_n) // self.row_coefs
+
+    def build_word(self):
+        return (self.word_bits | (self.lanes << 8) | (self.banks << 16) | (self.log_n_max << 24)
+                | (int(self.has_rescale) << 31))
+
+    def geometry_word(self):
+        return self.rows | (self.limbs_max << 16) | (self.sets << 24)
+
+    def max_limbs(self, log_n):
+        return self.rows // self.rows_per_limb(log_n)
+
+
+CONFIGS = {
+    0: Config("W64 full",   64, 64,  64, 8192, 16, 64, 8, True),
+    1: Config("W32 full",   32, 128, 64, 8192, 16, 64, 8, False),
+    2: Config("W64 layout", 64, 8,   8,  2048, 12, 16, 8, True),
+    3: Config("W32 layout", 32, 8,   4,  4096, 12, 16, 8, False),
+}
+
+# -----------------------------------------------------------------------------
+# Codes and registers
+# -----------------------------------------------------------------------------
+
+OK, INVALID, MEM_ERROR, ECC_ERROR, POISONED, UNSUPPORTED = range(6)
+STATUS_NAMES = ["OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED", "UNSUPPORTED"]
+
+(INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN, INV_SHAPE, INV_DNUM,
+ INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K) = range(14)
+DETAIL_NAMES = ["", "OPCODE", "HANDLE", "SET", "LEVEL", "REGION", "DOMAIN", "SHAPE", "DNUM", "T",
+                "BUILD", "ALIGN", "WINDOW", "AUTO_K"]
+
+REG = {
+    "ID":                 0x000,
+    "VERSION":            0x004,
+    "BUILD":              0x008,
+    "GEOMETRY":           0x00C,
+    "CTRL":               0x010,
+    "STATUS":             0x014,
+    "CMD_BASE_LO":        0x018,
+    "CMD_BASE_HI":        0x01C,
+    "CMD_SIZE":           0x020,
+    "CMD_PROD":           0x024,
+    "RETIRED":            0x028,
+    "FETCH_ERR_INDEX":    0x02C,
+    "CPL_BASE_LO":        0x030,
+    "CPL_BASE_HI":        0x034,
+    "IRQ_STATUS":         0x040,
+    "IRQ_ENABLE":         0x044,
+    "IRQ_THRESH":         0x048,
+    "ECC_CORR":           0x050,
+    "ECC_UNCORR":         0x054,
+    "ECC_INJECT":         0x058,
+    "TIME_LO":            0x060,
+    "TIME_HI":            0x064,
+    "PERF_CTRL":          0x068,
+    "PERF_CYCLES":        0x070,
+    "PERF_LANE_BUSY":     0x078,
+    "PERF_BFLY":          0x080,
+    "PERF_NTT_BUSY":      0x088,
+    "PERF_EW_BUSY":       0x090,
+    "PERF_DMA_CT_BUSY":   0x098,
+    "PERF_DMA_KEY_BUSY":  0x0A0,
+    "SET_VALID":          0x0C0,
+    "SET_INFO":           0x0E0,
+}
+
+ID_VALUE = 0x52504648
+VERSION_VALUE = 0x00010000
+
+CTRL_ENABLE, CTRL_HALT, CTRL_RESUME = 1, 2, 4
+STATUS_IDLE, STATUS_FETCH_ERROR, STATUS_BUSY, STATUS_DRAINED = 1, 2, 4, 8
+IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED = 1, 2, 4
+
+DEST_OPCODES = {0x02, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
+KEYED_OPCODES = {0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
+
+# -----------------------------------------------------------------------------
+# Sparse memory with unknown bytes and error ranges
+# -----------------------------------------------------------------------------
+
+PAGE = 4096
+
+
+class SparseMemory:
+    """Byte memory; unwritten bytes read 0. Bytes can be marked unknown."""
+
+    def __init__(self):
+        self.pages = {}
+        self.unknown = {}
+        self.read_errors = []
+        self.write_errors = []
+
+    def _page(self, number):
+        page = self.pages.get(number)
+        if page is None:
+            page = self.pages[number] = bytearray(PAGE)
+        return page
+
+    def write(self, addr, data, known=True):
+        data = bytes(data)
+        offset = 0
+        while offset < len(data):
+            number, start = divmod(addr + offset, PAGE)
+            chunk = min(PAGE - start, len(data) - offset)
+            self._page(number)[start:start + chunk] = data[offset:offset + chunk]
+            mask = self.unknown.get(number)
+            if known:
+                if mask is not None:
+                    mask[start:start + chunk] = bytes(chunk)
+            else:
+                if mask is None:
+                    mask = self.unknown[number] = bytearray(PAGE)
+                mask[start:start + chunk] = b"\x01" * chunk
+            offset += chunk
+
+    def mark_unknown(self, addr, length):
+        self.write(addr, self.read(addr, length), known=False)
+
+    def read(self, addr, length):
+        out = bytearray()
+        offset = 0
+        while offset < length:
+            number, start = divmod(addr + offset, PAGE)
+            chunk = min(PAGE - start, length - offset)
+            page = self.pages.get(number)
+            out += page[start:start + chunk] if page is not None else bytes(chunk)
+            offset += chunk
+        return bytes(out)
+
+    def known_mask(self, addr, length):
+        """Bytes: 1 where the content is known."""
+        out = bytearray()
+        offset = 0
+        while offset < length:
+            number, start = divmod(addr + offset, PAGE)
+            chunk = min(PAGE - start, length - offset)
+            mask = self.unknown.get(number)
+            if mask is None:
+                out += b"\x01" * chunk
+            else:
+                out += bytes(1 - value for value in mask[start:start + chunk])
+            offset += chunk
+        return bytes(out)
+
+    def all_known(self, addr, length):
+        first, last = addr // PAGE, (addr + length - 1) // PAGE
+        if not any(first <= number <= last for number in self.unknown):
+            return True
+        return all(self.known_mask(addr, length))
+
+    @staticmethod
+    def _overlaps(ranges, addr, length):
+        return any(start < addr + length and addr < end for start, end in ranges)
+
+    def read_error(self, addr, length):
+        return self._overlaps(self.read_errors, addr, length)
+
+    def write_error(self, addr, length):
+        return self._overlaps(self.write_errors, addr, length)
+
+
+# -----------------------------------------------------------------------------
+# Transforms, exactly the loops of the specification (vectorized per stage)
+# -----------------------------------------------------------------------------
+
+_TWIDDLES = {}
+
+
+def _twiddles(q, psi, log_n):
+    key = (q, psi, log_n)
+    if key not in _TWIDDLES:
+        n = 1 << log_n
+        psi_inv = pow(psi, -1, q)
+        half = pow(2, -1, q)
+        powers = [1] * n
+        powers_inv = [1] * n
+        for k in range(1, n):
+            powers[k] = powers[k - 1] * psi % q
+            powers_inv[k] = powers_inv[k - 1] * psi_inv % q
+        forward = [powers[bit_reverse(k, log_n)] for k in range(n)]
+        inverse_half = [powers_inv[bit_reverse(k, log_n)] * half % q for k in range(n)]
+        _TWIDDLES[key] = (forward, inverse_half, half)
+    return _TWIDDLES[key]
+
+
+def _array(values, q):
+    return np.array(values, dtype=np.uint64 if q < (1 << 32) else object)
+
+
+def ntt_forward(values, q, psi):
+    n = len(values)
+    log_n = n.bit_length() - 1
+    forward, _, _ = _twiddles(q, psi, log_n)
+    a = _array(values, q)
+    small = a.dtype == np.uint64
+    m, t = 1, n
+    while m < n:
+        t //= 2
+        blocks = a.reshape(m, 2, t)
+        s = _array(forward[m:2 * m], q).reshape(m, 1)
+        u = blocks[:, 0, :].copy()
+        v = blocks[:, 1, :] * s % q
+        blocks[:, 0, :] = (u + v) % q
+        blocks[:, 1, :] = (u + (q - v)) % q if small else (u - v) % q
+        m *= 2
+    return [int(x) for x in a]
+
+
+def ntt_inverse(values, q, psi):
+    n = len(values)
+    log_n = n.bit_length() - 1
+    _, inverse_half, half = _twiddles(q, psi, log_n)
+    a = _array(values, q)
+    small = a.dtype == np.uint64
+    t, m = 1, n
+    while m > 1:
+        h = m // 2
+        blocks = a.reshape(h, 2, t)
+        s = _array(inverse_half[h:2 * h], q).reshape(h, 1)
+        u = blocks[:, 0, :].copy()
+        v = blocks[:, 1, :].copy()
+        blocks[:, 0, :] = (u + v) % q * half % q
+        difference = (u + (q - v)) % q if small else (u - v) % q
+        blocks[:, 1, :] = difference * s % q
+        t *= 2
+        m = h
+    return [int(x) for x in a]
+
+
+def ntt_forward_literal(values, q, psi):
+    """The forward loop as written, one butterfly at a time."""
+    a = list(values)
+    n = len(a)
+    log_n = n.bit_length() - 1
+    t, m = n, 1
+    while m < n:
+        t //= 2
+        for i in range(m):
+            s = pow(psi, bit_reverse(m + i, log_n), q)
+            for j in range(2 * i * t, 2 * i * t + t):
+                u, v = a[j], a[j + t] * s % q
+                a[j], a[j + t] = (u + v) % q, (u - v) % q
+        m *= 2
+    return a
+
+
+def ntt_inverse_literal(values, q, psi):
+    a = list(values)
+    n = len(a)
+    log_n = n.bit_length() - 1
+    half = pow(2, -1, q)
+    psi_inv = pow(psi, -1, q)
+    t, m = 1, n
+    while m > 1:
+        h, j1 = m // 2, 0
+        for i in range(h):
+            s = pow(psi_inv, bit_reverse(h + i, log_n), q)
+            for j in range(j1, j1 + t):
+                u, v = a[j], a[j + t]
+                a[j], a[j + t] = (u + v) * half % q, (u - v) * s % q * half % q
+            j1 += 2 * t
+        t *= 2
+        m //= 2
+    return a
+
+
+def negacyclic_product(a, b, q):
+    n = len(a)
+    out = [0] * n
+    for i, x in enumerate(a):
+        if not x:
+            continue
+        for j, y in enumerate(b):
+            k = i + j
+            if k < n:
+                out[k] = (out[k] + x * y) % q
+            else:
+                out[k - n] = (out[k - n] - x * y) % q
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Scratchpad with the physical layout
+# -----------------------------------------------------------------------------
+
+class Scratchpad:
+    """Coefficients at their physical bank positions, so overlapping regions of
+    handles with other offsets or ring dimensions alias as in the design."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.row_size = cfg.banks * cfg.coef_per_word
+        self.data = np.zeros(cfg.rows * self.row_size, dtype=np.uint64)
+        self.known = np.zeros(cfg.rows * self.row_size, dtype=bool)
+        self._index = {}
+
+    def limb_index(self, log_n):
+        if log_n not in self._index:
+            cfg = self.cfg
+            per_word = cfg.coef_per_word
+            log_per_word = per_word.bit_length() - 1
+            log_n2 = max((log_n + 1) // 2, (cfg.row_coefs - 1).bit_length())
+            log_w2 = log_n2 - log_per_word
+            n = np.arange(1 << log_n)
+            word = n // per_word
+            bank = (word % cfg.banks) ^ ((word >> log_w2) % cfg.banks)
+            row = word // cfg.banks
+            self._index[log_n] = (row * cfg.banks + bank) * per_word + n % per_word
+        return self._index[log_n]
+
+    def read_limb(self, row, log_n):
+        index = self.limb_index(log_n) + row * self.row_size
+        return [int(x) for x in self.data[index]], self.known[index].copy()
+
+    def write_limb(self, row, log_n, values, known):
+        index = self.limb_index(log_n) + row * self.row_size
+        self.data[index] = np.array(values, dtype=np.uint64)
+        self.known[index] = known
+
+    def forget(self):
+        self.known[:] = False
+
+
+# -----------------------------------------------------------------------------
+# Parameter sets and handles
+# -----------------------------------------------------------------------------
+
+@dataclass
+class SetState:
+    log_n: int
+    q_count: int
+    p_count: int
+    t: int
+    primes: list
+    psi: list
+
+    @property
+    def n(self):
+        return 1 << self.log_n
+
+
+@dataclass
+class Handle:
+    set: int
+    level: int
+    p_flag: bool
+    eval: bool
+    polys: int
+    base: int
+    log_n: int
+    primes: list
+    poison: list = field(default_factory=lambda: [False] * 3)
+
+    @property
+    def limbs(self):
+        return len(self.primes)
+
+    def shape(self):
+        return (self.set, self.level, self.p_flag)
+
+
+def _word(table, index):
+    return struct.unpack_from("<Q", table, 8 * index)[0]
+
+
+# -----------------------------------------------------------------------------
+# Engine model
+# -----------------------------------------------------------------------------
+
+class CheckFailed(Exception):
+    def __init__(self, detail):
+        super().__init__(DETAIL_NAMES[detail])
+        self.detail = detail
+
+
+class Model:
+    """Commands in ring order, one at a time, as the specification defines."""
+
+    def __init__(self, cfg_sel, ct_mem=None, key_mem=None):
+        self.cfg = CONFIGS[cfg_sel]
+        self.ct = ct_mem if ct_mem is not None else SparseMemory()
+        self.key = key_mem if key_mem is not None else SparseMemory()
+        self.spad = Scratchpad(self.cfg)
+        self.reset()
+
+    # reset: contents of the scratchpad survive, but are unknown after traffic
+    def reset(self, forget_scratchpad=True):
+        if forget_scratchpad:
+            self.spad.forget()
+        self.sets = [None] * self.cfg.sets
+        self.handles = [None] * 64
+        self.ctrl = 0
+        self.cmd_base = 0
+        self.cmd_size = 0
+        self.cmd_prod = 0
+        self.cpl_base = 0
+        self.retired = 0
+        self.fetch_error = False
+        self.fetch_err_index = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.irq_thresh = 0
+        self.thresh_count = 0
+        self.drained = False
+        self.records = []
+        self.history = []
+        self.store_ranges = []
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+
+    @property
+    def enabled(self):
+        return bool(self.ctrl & CTRL_ENABLE)
+
+    @property
+    def halted(self):
+        return bool(self.ctrl & CTRL_HALT)
+
+    @property
+    def ring_entries(self):
+        return 1 << min(max(self.cmd_size, 4), 16)
+
+    def write_reg(self, offset, value):
+        value &= 0xFFFFFFFF
+        locked = self.enabled
+        if offset == REG["CTRL"]:
+            self.ctrl = value & (CTRL_ENABLE | CTRL_HALT)
+            if value & CTRL_RESUME and self.fetch_error:
+                self.fetch_error = False
+        elif offset == REG["CMD_BASE_LO"] and not locked:
+            self.cmd_base = (self.cmd_base & ~0xFFFFFFFF) | (value & ~0x3F)
+        elif offset == REG["CMD_BASE_HI"] and not locked:
+            self.cmd_base = (self.cmd_base & 0xFFFFFFFF) | (value << 32)
+        elif offset == REG["CMD_SIZE"] and not locked:
+            self.cmd_size = value & 0x1F
+        elif offset == REG["CMD_PROD"]:
+            self.cmd_prod = value
+        elif offset == REG["CPL_BASE_LO"] and not locked:
+            self.cpl_base = (self.cpl_base & ~0xFFFFFFFF) | (value & ~0xF)
+        elif offset == REG["CPL_BASE_HI"] and not locked:
+            self.cpl_base = (self.cpl_base & 0xFFFFFFFF) | (value << 32)
+        elif offset == REG["IRQ_STATUS"]:
+            self.irq_status &= ~value
+        elif offset == REG["IRQ_ENABLE"]:
+            self.irq_enable = value & 7
+        elif offset == REG["IRQ_THRESH"]:
+            self.irq_thresh = value & 0xFFFF
+            self.thresh_count = 0
+        self.advance()
+
+    def read_reg(self, offset):
+        if offset == REG["ID"]:
+            return ID_VALUE
+        if offset == REG["VERSION"]:
+            return VERSION_VALUE
+        if offset == REG["BUILD"]:
+            return self.cfg.build_word()
+        if offset == REG["GEOMETRY"]:
+            return self.cfg.geometry_word()
+        if offset == REG["CTRL"]:
+            return self.ctrl
+        if offset == REG["CMD_BASE_LO"]:
+            return self.cmd_base & 0xFFFFFFFF
+        if offset == REG["CMD_BASE_HI"]:
+            return self.cmd_base >> 32
+        if offset == REG["CMD_SIZE"]:
+            return self.cmd_size
+        if offset == REG["CMD_PROD"]:
+            return self.cmd_prod
+        if offset == REG["RETIRED"]:
+            return self.retired
+        if offset == REG["FETCH_ERR_INDEX"]:
+            return self.fetch_err_index
+        if offset == REG["CPL_BASE_LO"]:
+            return self.cpl_base & 0xFFFFFFFF
+        if offset == REG["CPL_BASE_HI"]:
+            return self.cpl_base >> 32
+        if offset == REG["IRQ_STATUS"]:
+            return self.irq_status
+        if offset == REG["IRQ_ENABLE"]:
+            return self.irq_enable
+        if offset == REG["IRQ_THRESH"]:
+            return self.irq_thresh
+        if offset == REG["SET_VALID"]:
+            return sum(1 << s for s, state in enumerate(self.sets) if state is not None)
+        if REG["SET_INFO"] <= offset < REG["SET_INFO"] + 4 * self.cfg.sets:
+            state = self.sets[(offset - REG["SET_INFO"]) // 4]
+            if state is None:
+                return None
+            return state.log_n | (state.q_count << 8) | (state.p_count << 16)
+        return None
+
+    def status_word(self):
+        """The STATUS bits the model can know at a quiescent point."""
+        drained = self.enabled and self.retired == self.cmd_prod
+        return (STATUS_FETCH_ERROR if self.fetch_error else 0) | (STATUS_DRAINED if drained else 0)
+
+    @property
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    # -------------------------------------------------------------------------
+    # Ring
+    # -------------------------------------------------------------------------
+
+    def descriptor_addr(self, index):
+        return self.cmd_base + 64 * (index % self.ring_entries)
+
+    def record_addr(self, index):
+        return self.cpl_base + 16 * (index % self.ring_entries)
+
+    def advance(self):
+        while (self.enabled and not self.halted and not self.fetch_error
+               and self.retired != self.cmd_prod):
+            index = self.retired
+            addr = self.descriptor_addr(index)
+            if self.ct.read_error(addr, 64):
+                self.fetch_error = True
+                self.fetch_err_index = index
+                self.irq_status |= IRQ_ERROR
+                self.drained = False
+                return
+            descriptor = self.ct.read(addr, 64)
+            status, detail = self.execute(descriptor)
+            fields = rp_asm.decode(descriptor)
+            record = {
+                "seq": index,
+                "opcode": fields["opcode"],
+                "status": status,
+                "detail": detail,
+                "dst": fields["dst"] & 0x3F,
+                "text": rp_asm.disassemble(descriptor),
+            }
+            self.records.append(record)
+            self.history.append(record)
+            record_addr = self.record_addr(index)
+            if self.ct.write_error(record_addr, 16):
+                self.irq_status |= IRQ_ERROR
+            else:
+                word0 = (index | (fields["opcode"] << 32) | (status << 40) | (detail << 48)
+                         | ((fields["dst"] & 0x3F) << 56))
+                self.ct.write(record_addr, struct.pack("<Q", word0))
+                self.ct.mark_unknown(record_addr + 8, 8)
+            self.retired = (self.retired + 1) & 0xFFFFFFFF
+            if status != OK:
+                self.irq_status |= IRQ_ERROR
+            if self.irq_thresh:
+                self.thresh_count += 1
+                if self.thresh_count >= self.irq_thresh:
+                    self.thresh_count = 0
+                    self.irq_status |= IRQ_THRESHOLD
+            self.drained = False
+        drained = self.enabled and not self.fetch_error and self.retired == self.cmd_prod
+        if drained and not self.drained:
+            self.irq_status |= IRQ_DRAINED
+        self.drained = drained
+
+    # -------------------------------------------------------------------------
+    # Commands
+    # -------------------------------------------------------------------------
+
+    def execute(self, descriptor):
+        fields = rp_asm.decode(descriptor)
+        opcode = fields["opcode"]
+        dst = fields["dst"] & 0x3F
+        try:
+            status = self._run(fields)
+            detail = INV_NONE
+        except CheckFailed as failure:
+            status, detail = INVALID, failure.detail
+        if status in (INVALID, UNSUPPORTED) and opcode in DEST_OPCODES:
+            handle = self.handles[dst]
+            if handle is not None:
+                handle.poison = [True] * 3
+        return status, detail
+
+    def _resident(self, number):
+        handle = self.handles[number & 0x3F]
+        if handle is None:
+            raise CheckFailed(INV_HANDLE)
+        return handle
+
+    def _fits(self, row, limbs, log_n):
+        if row + limbs * self.cfg.rows_per_limb(log_n) > self.cfg.rows:
+            raise CheckFailed(INV_REGION)
+
+    def _run(self, f):
+        opcode = f["opcode"]
+        name = rp_asm.NAMES.get(opcode)
+        if name is None:
+            raise CheckFailed(INV_OPCODE)
+        return getattr(self, "_op_" + name, self._op_keyed)(f)
+
+    # basis
+    def _op_basis(self, f):
+        addr = f["addr"]
+        if addr % 64:
+            raise CheckFailed(INV_ALIGN)
+        number = f["set"]
+        self.sets[number] = None
+        size = 8 * TBL_WORDS
+        if self.key.read_error(addr, size):
+            return MEM_ERROR
+        table = self.key.read(addr, size)
+        header = _word(table, TBL_HEADER)
+        log_n, q_count, p_count = header & 0x1F, (header >> 8) & 0xFF, (header >> 16) & 0xFF
+        if (not 10 <= log_n <= self.cfg.log_n_max or q_count == 0
+                or q_count + p_count > self.cfg.limbs_max):
+            raise CheckFailed(INV_SET)
+        radix = 1 << self.cfg.word_bits
+        primes, roots = [], []
+        for index in range(q_count + p_count):
+            prime = _word(table, TBL_PRIME + index)
+            seed = _word(table, TBL_SEED + 32 * index)
+            primes.append(prime)
+            roots.append(seed * pow(radix, -1, prime) % prime if prime > 1 else 0)
+        self.sets[number] = SetState(log_n, q_count, p_count, _word(table, TBL_T), primes, roots)
+        return OK
+
+    def _handle_primes(self, state, level, p_flag):
+        primes = state.primes[:level]
+        if p_flag:
+            primes += state.primes[state.q_count:state.q_count + state.p_count]
+        return primes
+
+    def _limb_row(self, handle, poly, limb):
+        return handle.base + (poly * handle.limbs + limb) * self.cfg.rows_per_limb(handle.log_n)
+
+    def _psi(self, handle, limb):
+        state = self.sets[handle.set]
+        prime = handle.primes[limb]
+        index = state.primes.index(prime)
+        return state.psi[index]
+
+    # load
+    def _op_load(self, f):
+        number = f["set"]
+        state = self.sets[number]
+        if state is None:
+            raise CheckFailed(INV_SET)
+        level, polys = f["level"], f["polys"]
+        if not 1 <= level <= state.q_count or polys == 0:
+            raise CheckFailed(INV_LEVEL)
+        if f["addr"] % 64:
+            raise CheckFailed(INV_ALIGN)
+        p_flag = bool(f["p_present"])
+        primes = self._handle_primes(state, level, p_flag)
+        self._fits(f["dst_row"], polys * len(primes), state.log_n)
+        handle = Handle(number, level, p_flag, bool(f["eval"]), polys, f["dst_row"], state.log_n,
+                        primes)
+        self.handles[f["dst"] & 0x3F] = handle
+        n = state.n
+        width = self.cfg.word_bytes
+        size = polys * len(primes) * n * width
+        failed = self.ct.read_error(f["addr"], size)
+        dtype = "<u8" if width == 8 else "<u4"
+        for poly in range(polys):
+            for limb in range(len(primes)):
+                addr = f["addr"] + (poly * len(primes) + limb) * n * width
+                values = np.frombuffer(self.ct.read(addr, n * width), dtype=dtype).astype(np.uint64)
+                known = np.frombuffer(self.ct.known_mask(addr, n * width), dtype=np.uint8)
+                known = known.reshape(n, width).all(axis=1) & (not failed)
+                self.spad.write_limb(self._limb_row(handle, poly, limb), state.log_n, values, known)
+        if failed:
+            handle.poison = [True] * 3
+            return MEM_ERROR
+        handle.poison = [False] * 3
+        return OK
+
+    # store
+    def _op_store(self, f):
+        handle = self._resident(f["src_a"])
+        addr = f["addr"]
+        if addr % 64:
+            raise CheckFailed(INV_ALIGN)
+        if any(handle.poison[:handle.polys]):
+            return POISONED
+        n = 1 << handle.log_n
+        width = self.cfg.word_bytes
+        size = handle.polys * handle.limbs * n * width
+        self.store_ranges.append((addr, size))
+        if self.ct.write_error(addr, size):
+            self.ct.mark_unknown(addr, size)
+            return MEM_ERROR
+        dtype = "<u8" if width == 8 else "<u4"
+        for poly in range(handle.polys):
+            for limb in range(handle.limbs):
+                values, known = self.spad.read_limb(self._limb_row(handle, poly, limb), handle.log_n)
+                image = np.array(values, dtype=np.uint64).astype(dtype).tobytes()
+                limb_addr = addr + (poly * handle.limbs + limb) * n * width
+                self.ct.write(limb_addr, image)
+                if not known.all():
+                    for position in np.nonzero(~known)[0]:
+                        self.ct.mark_unknown(limb_addr + int(position) * width, width)
+        return OK
+
+    # ntt, intt
+    def _transform(self, f, forward):
+        source = self._resident(f["src_a"])
+        if source.eval == forward:
+            raise CheckFailed(INV_DOMAIN)
+        dst_number = f["dst"] & 0x3F
+        if dst_number == (f["src_a"] & 0x3F):
+            base = source.base
+        elif f["create"]:
+            self._fits(f["dst_row"], source.polys * source.limbs, source.log_n)
+            base = f["dst_row"]
+        else:
+            target = self._resident(dst_number)
+            if target.shape() != source.shape() or target.polys != source.polys:
+                raise CheckFailed(INV_SHAPE)
+            base = target.base
+
+        inputs = []
+        for poly in range(source.polys):
+            for limb in range(source.limbs):
+                inputs.append(self.spad.read_limb(self._limb_row(source, poly, limb), source.log_n))
+        poisoned = any(source.poison[:source.polys])
+        result = Handle(source.set, source.level, source.p_flag, forward, source.polys, base,
+                        source.log_n, list(source.primes), [poisoned] * 3)
+        self.handles[dst_number] = result
+        if poisoned:
+            return POISONED
+
+        transform = ntt_forward if forward else ntt_inverse
+        position = 0
+        for poly in range(source.polys):
+            for limb in range(source.limbs):
+                values, known = inputs[position]
+                position += 1
+                prime = source.primes[limb]
+                if known.all():
+                    values = transform(values, prime, self._psi(source, limb))
+                    known_out = known
+                else:
+                    known_out = np.zeros_like(known)
+                self.spad.write_limb(self._limb_row(result, poly, limb), source.log_n, values,
+                                     known_out)
+        return OK
+
+    def _op_ntt(self, f):
+        return self._transform(f, True)
+
+    def _op_intt(self, f):
+        return self._transform(f, False)
+
+    # add, sub, mul, mac
+    def _elementwise(self, f, kind):
+        a = self._resident(f["src_a"])
+        b = self._resident(f["src_b"])
+        if a.shape() != b.shape():
+            raise CheckFailed(INV_SHAPE)
+        if a.eval != b.eval:
+            raise CheckFailed(INV_DOMAIN)
+        if kind in ("mul", "mac") and not a.eval:
+            raise CheckFailed(INV_DOMAIN)
+        sel_a, sel_b, sel_d = f["sel_a"], f["sel_b"], f["sel_d"]
+        if sel_a == 0 and sel_b == 0:
+            if a.polys != b.polys:
+                raise CheckFailed(INV_SHAPE)
+            count = a.polys
+        elif sel_a == 0:
+            count = a.polys
+        elif sel_b == 0:
+            count = b.polys
+        else:
+            count = 1
+        if (sel_a and sel_a - 1 >= a.polys) or (sel_b and sel_b - 1 >= b.polys):
+            raise CheckFailed(INV_SHAPE)
+
+        dst_number = f["dst"] & 0x3F
+        if f["create"]:
+            if kind == "mac" or sel_d:
+                raise CheckFailed(INV_SHAPE)
+            self._fits(f["dst_row"], count * a.limbs, a.log_n)
+            target = None
+        else:
+            target = self._resident(dst_number)
+            if target.shape() != a.shape():
+                raise CheckFailed(INV_SHAPE)
+            if target.eval != a.eval:
+                raise CheckFailed(INV_DOMAIN)
+            if sel_d == 0 and target.polys != count:
+                raise CheckFailed(INV_SHAPE)
+            if sel_d and (count != 1 or sel_d - 1 >= target.polys):
+                raise CheckFailed(INV_SHAPE)
+
+        # polynomial pairs: (destination, a, b)
+        jobs = []
+        for index in range(count):
+            jobs.append((index if sel_d == 0 else sel_d - 1,
+                         index if sel_a == 0 else sel_a - 1,
+                         index if sel_b == 0 else sel_b - 1))
+        reads = [a.poison[j[1]] for j in jobs] + [b.poison[j[2]] for j in jobs]
+        if kind == "mac":
+            reads += [target.poison[j[0]] for j in jobs]
+        poisoned = any(reads)
+
+        snapshot = {}
+        for out_poly, a_poly, b_poly in jobs:
+            for limb in range(a.limbs):
+                snapshot[(out_poly, limb)] = (
+                    self.spad.read_limb(self._limb_row(a, a_poly, limb), a.log_n),
+                    self.spad.read_limb(self._limb_row(b, b_poly, limb), b.log_n),
+                    self.spad.read_limb(self._limb_row(target, out_poly, limb), a.log_n)
+                    if kind == "mac" else None)
+
+        if target is None:
+            target = Handle(a.set, a.level, a.p_flag, a.eval, count, f["dst_row"], a.log_n,
+                            list(a.primes), [False] * 3)
+            self.handles[dst_number] = target
+        written = [j[0] for j in jobs]
+        if poisoned:
+            for poly in written:
+                target.poison[poly] = True
+            return POISONED
+
+        for (out_poly, limb), (op_a, op_b, op_d) in snapshot.items():
+            q = a.primes[limb]
+            x = np.array(op_a[0], dtype=object)
+            y = np.array(op_b[0], dtype=object)
+            known = op_a[1] & op_b[1]
+            if kind == "add":
+                z = (x + y) % q
+            elif kind == "sub":
+                z = (x - y) % q
+            elif kind == "mul":
+                z = x * y % q
+            else:
+                z = (np.array(op_d[0], dtype=object) + x * y) % q
+                known = known & op_d[1]
+            self.spad.write_limb(self._limb_row(target, out_poly, limb), a.log_n,
+                                 [int(v) for v in z], known)
+        for poly in written:
+            target.poison[poly] = False
+        return OK
+
+    def _op_add(self, f):
+        return self._elementwise(f, "add")
+
+    def _op_sub(self, f):
+        return self._elementwise(f, "sub")
+
+    def _op_mul(self, f):
+        return self._elementwise(f, "mul")
+
+    def _op_mac(self, f):
+        return self._elementwise(f, "mac")
+
+    def _op_fence(self, f):
+        return OK
+
+    # ksw, auto, rescale, tqscale, modup, moddown: checks of this release only
+    def _op_keyed(self, f):
+        opcode = f["opcode"]
+        source = self._resident(f["src_a"])
+        if opcode == 0x0C and not self.cfg.has_rescale:
+            raise CheckFailed(INV_BUILD)
+        if opcode == 0x0B:
+            k = f["k"]
+            if k % 2 == 0 or k >= 2 << source.log_n:
+                raise CheckFailed(INV_AUTO_K)
+        if opcode == 0x0D:
+            state = self.sets[source.set]
+            if state is None or f["t"] != state.t:
+                raise CheckFailed(INV_T)
+            if not source.p_flag:
+                raise CheckFailed(INV_SHAPE)
+        if any(source.poison[:source.polys]):
+            target = self.handles[f["dst"] & 0x3F]
+            if target is not None:
+                target.poison = [True] * 3
+            return POISONED
+        return UNSUPPORTED
+
+    # -------------------------------------------------------------------------
+    # Direct access for tests
+    # -------------------------------------------------------------------------
+
+    def handle_values(self, number):
+        """Per polynomial, per limb: (values, known mask) of a resident handle."""
+        handle = self.handles[number]
+        return [[self.spad.read_limb(self._limb_row(handle, poly, limb), handle.log_n)
+                 for limb in range(handle.limbs)] for poly in range(handle.polys)]
+
+    def image_size(self, number):
+        handle = self.handles[number]
+        return handle.polys * handle.limbs * (1 << handle.log_n) * self.cfg.word_bytes
+
+
+def record_text(record):
+    status = STATUS_NAMES[record["status"]] if record["status"] < 6 else f"0x{record['status']:02x}"
+    detail = ""
+    if record["detail"]:
+        detail = "/" + (DETAIL_NAMES[record["detail"]] if record["detail"] < 14
+                        else f"0x{record['detail']:02x}")
+    return f"#{record['seq']} {status}{detail} dst=h{record['dst']}"

@@ -1,0 +1,193 @@
+# =============================================================================
+# rp_tables.py : NTT-friendly primes and parameter-set tables
+# =============================================================================
+
+import random
+import struct
+
+# -----------------------------------------------------------------------------
+# Table layout (64-bit word offsets)
+# -----------------------------------------------------------------------------
+
+TBL_WORDS    = 4096
+TBL_HEADER   = 0
+TBL_T        = 1
+TBL_PRIME    = 64
+TBL_QINV     = 128
+TBL_R2       = 192
+TBL_HALF     = 256
+TBL_SEED     = 512
+TBL_SEED_INV = 16
+TBL_CONV     = 2560
+
+# -----------------------------------------------------------------------------
+# Number theory
+# -----------------------------------------------------------------------------
+
+_WITNESSES = (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37)
+
+
+def is_prime(value):
+    """Miller-Rabin, deterministic below 3.3e24 with the first twelve primes."""
+    if value < 2:
+        return False
+    for small in _WITNESSES:
+        if value % small == 0:
+            return value == small
+    odd = value - 1
+    shift = 0
+    while odd % 2 == 0:
+        odd //= 2
+        shift += 1
+    for base in _WITNESSES:
+        x = pow(base, odd, value)
+        if x in (1, value - 1):
+            continue
+        for _ in range(shift - 1):
+            x = x * x % value
+            if x == value - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def ntt_primes(bits, log_n, count, rng=None, exclude=()):
+    """Random primes of exactly `bits` bits with q = 1 mod 2N.
+
+    Candidates are drawn uniformly from the whole range, so the power of two
+    in q - 1 is usually just log2(2N) and not the large k of c * 2^k + 1.
+    """
+    rng = rng or random.Random(1)
+    step = 2 << log_n
+    low = (1 << (bits - 1)) // step + 1
+    high = ((1 << bits) - 1) // step
+    if high < low:
+        raise ValueError(f"no {bits}-bit prime with q = 1 mod 2^{log_n + 1}")
+    found = []
+    taken = set(exclude)
+
+    # small ranges are shuffled whole so that exhaustion is detected
+    if high - low < 4096:
+        multipliers = list(range(low, high + 1))
+        rng.shuffle(multipliers)
+        for multiplier in multipliers:
+            candidate = multiplier * step + 1
+            if candidate not in taken and is_prime(candidate):
+                taken.add(candidate)
+                found.append(candidate)
+                if len(found) == count:
+                    return found
+        raise ValueError(f"too few {bits}-bit primes for N = 2^{log_n}")
+
+    while len(found) < count:
+        candidate = rng.randint(low, high) * step + 1
+        if candidate in taken or not is_prime(candidate):
+            continue
+        taken.add(candidate)
+        found.append(candidate)
+    return found
+
+
+def primitive_root_2n(q, log_n, rng=None):
+    """A primitive 2N-th root of unity mod q (psi^N = -1)."""
+    rng = rng or random.Random(q)
+    order = 2 << log_n
+    if (q - 1) % order:
+        raise ValueError(f"{q} is not 1 mod {order}")
+    while True:
+        x = rng.randrange(2, q - 1)
+        psi = pow(x, (q - 1) // order, q)
+        if pow(psi, order // 2, q) == q - 1:
+            return psi
+
+
+def bit_reverse(value, bits):
+    result = 0
+    for _ in range(bits):
+        result = (result << 1) | (value & 1)
+        value >>= 1
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Parameter set
+# -----------------------------------------------------------------------------
+
+class ParamSet:
+    """Primes, roots and the 4,096-word table of one parameter set."""
+
+    def __init__(self, log_n, q_primes, p_primes=(), t=0, word_bits=64, psi=None, rng=None):
+        self.log_n = log_n
+        self.n = 1 << log_n
+        self.q = list(q_primes)
+        self.p = list(p_primes)
+        self.t = t
+        self.word_bits = word_bits
+        rng = rng or random.Random(log_n * 7919 + len(self.q))
+        primes = self.q + self.p
+        if psi is None:
+            psi = [primitive_root_2n(prime, log_n, rng) for prime in primes]
+        self.psi = list(psi)
+        longest = 60 if word_bits == 64 else 31
+        for prime, root in zip(primes, self.psi):
+            if not 20 <= prime.bit_length() <= longest or (prime - 1) % (2 * self.n):
+                raise ValueError(f"prime {prime} unusable at N = 2^{log_n}, {word_bits}-bit words")
+            if pow(root, self.n, prime) != prime - 1:
+                raise ValueError(f"{root} is not a primitive 2N-th root mod {prime}")
+
+    @classmethod
+    def random(cls, log_n, q_count, p_count=0, bits=None, t=0, word_bits=64, seed=1):
+        """Distinct random primes; bits is one length or a list, one per prime."""
+        rng = random.Random(seed)
+        total = q_count + p_count
+        if bits is None:
+            top = 60 if word_bits == 64 else 31
+            bits = [rng.randint(max(20, log_n + 8), top) for _ in range(total)]
+        elif isinstance(bits, int):
+            bits = [bits] * total
+        primes = []
+        for length in bits:
+            primes += ntt_primes(length, log_n, 1, rng, exclude=primes)
+        return cls(log_n, primes[:q_count], primes[q_count:], t, word_bits, rng=rng)
+
+    @property
+    def primes(self):
+        return self.q + self.p
+
+    @property
+    def radix(self):
+        return 1 << self.word_bits
+
+    def header(self):
+        return self.log_n | (len(self.q) << 8) | (len(self.p) << 16)
+
+    def words(self):
+        radix = self.radix
+        table = [0] * TBL_WORDS
+        table[TBL_HEADER] = self.header()
+        table[TBL_T] = self.t
+        for index, (prime, root) in enumerate(zip(self.primes, self.psi)):
+            table[TBL_PRIME + index] = prime
+            table[TBL_QINV + index] = (-pow(prime, -1, radix)) % radix
+            table[TBL_R2 + index] = radix * radix % prime
+            table[TBL_HALF + index] = pow(2, -1, prime) * radix % prime
+            root_inv = pow(root, -1, prime)
+            for stage in range(self.log_n):
+                table[TBL_SEED + 32 * index + stage] = pow(root, 1 << stage, prime) * radix % prime
+                table[TBL_SEED + 32 * index + TBL_SEED_INV + stage] = (
+                    pow(root_inv, 1 << stage, prime) * radix % prime)
+        return table
+
+    def to_bytes(self):
+        return b"".join(struct.pack("<Q", word & (2**64 - 1)) for word in self.words())
+
+
+def header_word(log_n, q_count, p_count):
+    return log_n | (q_count << 8) | (p_count << 16)
+
+
+def table_bytes(words):
+    """Bytes of an arbitrary word list (bad headers, short tables)."""
+    words = list(words) + [0] * (TBL_WORDS - len(words))
+    return b"".join(struct.pack("<Q", word & (2**64 - 1)) for word in words)

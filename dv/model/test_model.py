@@ -1,0 +1,407 @@
+# =============================================================================
+# test_model.py : checks of the tables, assembler and reference model
+# =============================================================================
+
+import random
+import struct
+
+import pytest
+
+import rp_asm
+import rp_model as rm
+import rp_tables as rt
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+RING = 0x1000
+CPL = 0x8000
+TABLE = 0x100000
+
+
+class Bench:
+    """The model with its memories and a ring, as a test drives it."""
+
+    def __init__(self, cfg_sel=2, size=6):
+        self.model = rm.Model(cfg_sel)
+        self.cfg = self.model.cfg
+        self.index = 0
+        for name, value in (("CMD_BASE_LO", RING), ("CMD_SIZE", size), ("CPL_BASE_LO", CPL)):
+            self.model.write_reg(rm.REG[name], value)
+        self.model.write_reg(rm.REG["CTRL"], rm.CTRL_ENABLE)
+
+    def basis(self, number, params, addr=None):
+        addr = TABLE + number * 0x10000 if addr is None else addr
+        self.model.key.write(addr, params.to_bytes())
+        return self.run(f"basis {number} tbl=0x{addr:x}")
+
+    def run(self, *lines):
+        for line in lines:
+            data = rp_asm.assemble_bytes(line) if isinstance(line, str) else rp_asm.encode(line)
+            self.model.ct.write(self.model.descriptor_addr(self.index), data)
+            self.index += 1
+        self.model.write_reg(rm.REG["CMD_PROD"], self.index)
+        records = self.model.records[-len(lines):]
+        return [(r["status"], r["detail"]) for r in records] if len(lines) > 1 else (
+            (records[-1]["status"], records[-1]["detail"]) if records else None)
+
+    def put(self, addr, polys):
+        width = self.cfg.word_bytes
+        fmt = "<%d%s" % (len(polys[0][0]), "Q" if width == 8 else "I")
+        for poly in polys:
+            for limb in poly:
+                self.model.ct.write(addr, struct.pack(fmt, *limb))
+                addr += len(limb) * width
+
+    def get(self, addr, polys, limbs, n):
+        width = self.cfg.word_bytes
+        data = self.model.ct.read(addr, polys * limbs * n * width)
+        values = list(struct.unpack("<%d%s" % (len(data) // width, "Q" if width == 8 else "I"), data))
+        return [[values[(p * limbs + j) * n:(p * limbs + j + 1) * n] for j in range(limbs)]
+                for p in range(polys)]
+
+
+def random_poly(params, limbs, rng):
+    return [[rng.randrange(q) for _ in range(params.n)] for q in limbs]
+
+
+# -----------------------------------------------------------------------------
+# Primes and tables
+# -----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("bits,log_n", [(20, 10), (20, 12), (31, 16), (45, 13), (60, 16), (23, 16)])
+def test_primes(bits, log_n):
+    primes = rt.ntt_primes(bits, log_n, 4, random.Random(bits))
+    assert len(set(primes)) == 4
+    for q in primes:
+        assert q.bit_length() == bits
+        assert q % (2 << log_n) == 1
+        assert all(pow(w, q - 1, q) == 1 for w in (2, 3, 5))
+    # random draws rarely have a large power of two in q - 1
+    if bits >= 40:
+        twos = [((q - 1) & -(q - 1)).bit_length() - 1 for q in primes]
+        assert min(twos) < log_n + 8
+
+
+def test_primality_cross_check():
+    rng = random.Random(5)
+    for _ in range(300):
+        value = rng.randrange(2, 1 << 20)
+        naive = value > 1 and all(value % d for d in range(2, int(value ** 0.5) + 1))
+        assert rt.is_prime(value) == naive
+
+
+def test_roots_and_table():
+    params = rt.ParamSet.random(11, 3, 2, bits=[40, 50, 60, 35, 59], t=65537, seed=3)
+    words = params.words()
+    assert len(words) == rt.TBL_WORDS
+    assert words[0] == 11 | (3 << 8) | (2 << 16)
+    assert words[1] == 65537
+    radix = 1 << 64
+    for i, (q, psi) in enumerate(zip(params.primes, params.psi)):
+        assert pow(psi, params.n, q) == q - 1
+        assert words[64 + i] == q
+        assert (words[128 + i] * q) % radix == radix - 1
+        assert words[192 + i] == radix * radix % q
+        assert words[256 + i] * 2 % q == radix % q
+        for m in range(11):
+            assert words[512 + 32 * i + m] == pow(psi, 2 ** m, q) * radix % q
+            assert words[512 + 32 * i + 16 + m] * words[512 + 32 * i + m] % q == radix * radix % q
+    assert len(params.to_bytes()) == 32768
+
+
+def test_table_w32():
+    params = rt.ParamSet.random(12, 2, 1, word_bits=32, seed=9)
+    words = params.words()
+    assert all(word < (1 << 32) for word in words)
+    radix = 1 << 32
+    for i, q in enumerate(params.primes):
+        assert q.bit_length() <= 31
+        assert (words[128 + i] * q) % radix == radix - 1
+
+
+# -----------------------------------------------------------------------------
+# Transforms
+# -----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("bits,log_n", [(30, 4), (60, 5), (22, 10), (59, 10)])
+def test_transform_matches_loops(bits, log_n):
+    rng = random.Random(log_n)
+    q = rt.ntt_primes(bits, log_n, 1, rng)[0]
+    psi = rt.primitive_root_2n(q, log_n, rng)
+    a = [rng.randrange(q) for _ in range(1 << log_n)]
+    forward = rm.ntt_forward(a, q, psi)
+    assert forward == rm.ntt_forward_literal(a, q, psi)
+    assert rm.ntt_inverse(forward, q, psi) == a
+    assert rm.ntt_inverse_literal(forward, q, psi) == a
+
+
+@pytest.mark.parametrize("bits,log_n", [(28, 3), (60, 5), (31, 6), (50, 7)])
+def test_transform_is_evaluation(bits, log_n):
+    rng = random.Random(bits)
+    q = rt.ntt_primes(bits, log_n, 1, rng)[0]
+    psi = rt.primitive_root_2n(q, log_n, rng)
+    n = 1 << log_n
+    a = [rng.randrange(q) for _ in range(n)]
+    forward = rm.ntt_forward_literal(a, q, psi)
+    for index in range(n):
+        point = pow(psi, 2 * rt.bit_reverse(index, log_n) + 1, q)
+        assert forward[index] == sum(c * pow(point, k, q) for k, c in enumerate(a)) % q
+
+
+@pytest.mark.parametrize("bits,log_n", [(30, 3), (60, 4), (31, 6), (45, 8)])
+def test_negacyclic_product(bits, log_n):
+    rng = random.Random(bits + log_n)
+    q = rt.ntt_primes(bits, log_n, 1, rng)[0]
+    psi = rt.primitive_root_2n(q, log_n, rng)
+    n = 1 << log_n
+    a = [rng.randrange(q) for _ in range(n)]
+    b = [rng.randrange(q) for _ in range(n)]
+    product = rm.ntt_inverse(
+        [x * y % q for x, y in zip(rm.ntt_forward(a, q, psi), rm.ntt_forward(b, q, psi))], q, psi)
+    assert product == rm.negacyclic_product(a, b, q)
+
+
+# -----------------------------------------------------------------------------
+# Assembler
+# -----------------------------------------------------------------------------
+
+EXAMPLES = [
+    "basis 2 n=4096 q=6 p=2 tbl=0x100000",
+    "load h3 0x200000 set=2 level=6 eval polys=2 p row=0",
+    "store h3 0x300000",
+    "ntt h3",
+    "ntt h4 h3 row=512",
+    "intt h3",
+    "add h5 h3 h4 row=100",
+    "sub h5 h3 h4",
+    "mul h5 h3.0 h4.1 row=7",
+    "mac h5.1 h3 h4",
+    "ksw h5 h3 key=0x4000 dnum=3 g=3 w=9 scratch=h9@200",
+    "auto h7 h3 k=5 key=0x4000",
+    "rescale h6 h5",
+    "tqscale h8 h4 t=65537",
+    "modup h8 h4",
+    "moddown h8 h4",
+    "fence",
+]
+
+
+@pytest.mark.parametrize("line", EXAMPLES)
+def test_assembler_round_trip(line):
+    fields = rp_asm.assemble(line)
+    data = rp_asm.encode(fields)
+    assert len(data) == 64
+    again = rp_asm.encode(rp_asm.assemble(rp_asm.disassemble(data)))
+    assert again == data
+
+
+def test_assembler_fields():
+    f = rp_asm.decode(rp_asm.assemble_bytes("load h3 0x200000 set=2 level=6 eval polys=2 p row=40"))
+    assert (f["opcode"], f["dst"], f["set"], f["level"], f["eval"], f["polys"], f["p_present"],
+            f["dst_row"], f["addr"]) == (2, 3, 2, 6, 1, 2, 1, 40, 0x200000)
+    f = rp_asm.decode(rp_asm.assemble_bytes("mul h5.1 h3.0 h4.2"))
+    assert (f["sel_d"], f["sel_a"], f["sel_b"], f["create"]) == (2, 1, 3, 0)
+    f = rp_asm.decode(rp_asm.assemble_bytes("ksw h5 h3 key=0x4000 dnum=3 g=3 w=9 scratch=h9@200"))
+    assert (f["scratch"], f["scratch_row"], f["dnum"], f["group"], f["window"]) == (9, 200, 3, 3, 9)
+    words = struct.unpack("<8Q", rp_asm.assemble_bytes("auto h7 h3 k=5 key=0x4000"))
+    assert words[3] >> 32 == 5 and words[2] == 0x4000 and words[0] & 0xFF == 0x0B
+    words = struct.unpack("<8Q", rp_asm.assemble_bytes("tqscale h8 h4 t=65537"))
+    assert words[4] == 65537
+    assert rp_asm.decode(rp_asm.assemble_bytes("raw op=0x3f dst=4"))["opcode"] == 0x3F
+
+
+# -----------------------------------------------------------------------------
+# Model
+# -----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("cfg_sel", [0, 1, 2, 3])
+def test_layout_is_a_permutation(cfg_sel):
+    cfg = rm.CONFIGS[cfg_sel]
+    spad = rm.Scratchpad(cfg)
+    for log_n in range(10, cfg.log_n_max + 1):
+        index = spad.limb_index(log_n)
+        assert sorted(index.tolist()) == list(range(1 << log_n))
+
+
+@pytest.mark.parametrize("cfg_sel", [2, 3])
+def test_model_product(cfg_sel):
+    bench = Bench(cfg_sel)
+    word_bits = bench.cfg.word_bits
+    params = rt.ParamSet.random(10, 3, 1, word_bits=word_bits, seed=cfg_sel)
+    assert bench.basis(1, params) == (rm.OK, 0)
+    rng = random.Random(1)
+    a = random_poly(params, params.q[:2], rng)
+    b = random_poly(params, params.q[:2], rng)
+    bench.put(0x200000, [a])
+    bench.put(0x210000, [b])
+    results = bench.run(
+        "load h1 0x200000 set=1 level=2 polys=1 row=0",
+        "load h2 0x210000 set=1 level=2 polys=1 row=128",
+        "ntt h1", "ntt h2",
+        "mul h3 h1 h2 row=256",
+        "intt h3",
+        "store h3 0x220000",
+        "intt h1", "store h1 0x230000")
+    assert results == [(rm.OK, 0)] * 9
+    out = bench.get(0x220000, 1, 2, params.n)[0]
+    for limb, q in enumerate(params.q[:2]):
+        assert out[limb] == rm.negacyclic_product(a[limb], b[limb], q)
+    assert bench.get(0x230000, 1, 2, params.n)[0] == a
+
+
+def test_model_tensor_with_selects():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 2, 0, seed=4)
+    bench.basis(0, params)
+    rng = random.Random(2)
+    c = [random_poly(params, params.q, rng) for _ in range(2)]
+    d = [random_poly(params, params.q, rng) for _ in range(2)]
+    bench.put(0x200000, c)
+    bench.put(0x240000, d)
+    bench.put(0x280000, [random_poly(params, params.q, rng) for _ in range(3)])
+    results = bench.run(
+        "load h1 0x200000 set=0 level=2 polys=2 eval row=0",
+        "load h2 0x240000 set=0 level=2 polys=2 eval row=256",
+        "load h3 0x280000 set=0 level=2 polys=3 eval row=512",
+        "mul h3.0 h1.0 h2.0", "mul h3.1 h1.0 h2.1", "mac h3.1 h1.1 h2.0", "mul h3.2 h1.1 h2.1",
+        "mul h4 h1 h2.1 row=1000",
+        "store h3 0x300000", "store h4 0x340000")
+    assert results == [(rm.OK, 0)] * 10
+    out = bench.get(0x300000, 3, 2, params.n)
+    for j, q in enumerate(params.q):
+        c0, c1, d0, d1 = c[0][j], c[1][j], d[0][j], d[1][j]
+        assert out[0][j] == [x * y % q for x, y in zip(c0, d0)]
+        assert out[1][j] == [(x * y + u * v) % q for x, y, u, v in zip(c0, d1, c1, d0)]
+        assert out[2][j] == [x * y % q for x, y in zip(c1, d1)]
+    broadcast = bench.get(0x340000, 2, 2, params.n)
+    for j, q in enumerate(params.q):
+        assert broadcast[1][j] == [x * y % q for x, y in zip(c[1][j], d[1][j])]
+
+
+def test_model_invalid_reasons():
+    bench = Bench(3)
+    cfg = bench.cfg
+    params = rt.ParamSet.random(11, 2, 1, word_bits=32, t=65537, seed=6)
+    assert bench.basis(0, params) == (rm.OK, 0)
+    bench.model.key.write(0x180000, rt.table_bytes([rt.header_word(13, 1, 0)]))
+    bench.model.key.write(0x190000, rt.table_bytes([rt.header_word(10, 0, 0)]))
+    bench.model.key.write(0x1A0000, rt.table_bytes([rt.header_word(10, 10, 7)]))
+    bench.put(0x200000, [random_poly(params, params.q, random.Random(3))])
+    full = cfg.rows - 3 * cfg.rows_per_limb(11)
+    expect = [
+        ("raw op=0x00", rm.INV_OPCODE),
+        ("raw op=0x11", rm.INV_OPCODE),
+        ("ntt h9", rm.INV_HANDLE),
+        ("basis 1 tbl=0x180000", rm.INV_SET),
+        ("basis 1 tbl=0x190000", rm.INV_SET),
+        ("basis 1 tbl=0x1A0000", rm.INV_SET),
+        ("basis 1 tbl=0x180020", rm.INV_ALIGN),
+        ("load h1 0x200000 set=5 level=1", rm.INV_SET),
+        ("load h1 0x200000 set=0 level=3", rm.INV_LEVEL),
+        ("load h1 0x200000 set=0 level=0", rm.INV_LEVEL),
+        ("load h1 0x200000 set=0 level=1 polys=0", rm.INV_LEVEL),
+        ("load h1 0x200008 set=0 level=1", rm.INV_ALIGN),
+        (f"load h1 0x200000 set=0 level=2 p row={full + 1}", rm.INV_REGION),
+        (f"load h1 0x200000 set=0 level=2 p row={full}", "OK"),
+        ("load h2 0x200000 set=0 level=2 row=0", "OK"),
+        ("intt h2", rm.INV_DOMAIN),
+        ("mul h3 h2 h2 row=100", rm.INV_DOMAIN),
+        ("add h3 h1 h2 row=100", rm.INV_SHAPE),
+        ("ntt h3 h2", rm.INV_HANDLE),
+        ("store h2 0x300010", rm.INV_ALIGN),
+        ("tqscale h4 h2 t=3", rm.INV_T),
+        ("tqscale h4 h2 t=65537", rm.INV_SHAPE),
+        ("tqscale h4 h1 t=65537", "UNSUPPORTED"),
+        ("load h2 0x200000 set=0 level=2 row=0", "OK"),
+        ("auto h4 h2 k=4", rm.INV_AUTO_K),
+        ("auto h4 h2 k=4097", rm.INV_AUTO_K),
+        ("auto h4 h2 k=4095", "UNSUPPORTED"),
+        ("rescale h4 h2", rm.INV_BUILD),
+        ("ksw h4 h2 dnum=9 g=0 w=0", "UNSUPPORTED"),
+        ("fence", "OK"),
+    ]
+    for line, wanted in expect:
+        if wanted == "OK":
+            wanted = (rm.OK, 0)
+        elif wanted == "UNSUPPORTED":
+            wanted = (rm.UNSUPPORTED, 0)
+        else:
+            wanted = (rm.INVALID, wanted)
+        assert bench.run(line) == wanted, line
+    assert bench.model.read_reg(rm.REG["SET_VALID"]) == 1
+
+
+def test_model_poison():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 2, 0, seed=8)
+    bench.basis(0, params)
+    rng = random.Random(4)
+    bench.put(0x200000, [random_poly(params, params.q, rng) for _ in range(2)])
+    bench.model.ct.read_errors.append((0x280000, 0x280040))
+    results = bench.run(
+        "load h1 0x200000 set=0 level=2 polys=2 eval row=0",
+        "load h2 0x280000 set=0 level=2 polys=2 eval row=256",
+        "mul h3 h1 h2 row=512",
+        "store h3 0x300000",
+        "add h1.1 h1.1 h2.0",
+        "add h1.0 h1.0 h1.0",
+        "store h1 0x300000",
+        "ksw h4 h1",
+        "load h2 0x200000 set=0 level=2 polys=2 eval row=256",
+        "add h1.1 h2.1 h2.0",
+        "store h1 0x300000")
+    assert [status for status, _ in results] == [
+        rm.OK, rm.MEM_ERROR, rm.POISONED, rm.POISONED, rm.POISONED, rm.OK, rm.POISONED,
+        rm.POISONED, rm.OK, rm.OK, rm.OK]
+    assert bench.model.read_reg(rm.REG["IRQ_STATUS"]) & rm.IRQ_ERROR
+
+
+def test_model_ring_and_fetch_error():
+    bench = Bench(2, size=4)
+    bench.model.write_reg(rm.REG["IRQ_THRESH"], 5)
+    for _ in range(20):
+        bench.run("fence")
+    assert bench.model.retired == 20
+    assert bench.model.irq_status & rm.IRQ_THRESHOLD
+    assert bench.model.descriptor_addr(17) == RING + 64
+    record = bench.model.ct.read(bench.model.record_addr(19), 8)
+    assert struct.unpack("<Q", record)[0] == 19 | (0x10 << 32)
+    bench.model.ct.read_errors.append((bench.model.descriptor_addr(22), bench.model.descriptor_addr(22) + 64))
+    for _ in range(4):
+        data = rp_asm.assemble_bytes("fence")
+        bench.model.ct.write(bench.model.descriptor_addr(bench.index), data)
+        bench.index += 1
+    bench.model.write_reg(rm.REG["CMD_PROD"], bench.index)
+    assert bench.model.retired == 22 and bench.model.fetch_error
+    assert bench.model.fetch_err_index == 22
+    bench.model.ct.read_errors.clear()
+    bench.model.write_reg(rm.REG["CTRL"], rm.CTRL_ENABLE | rm.CTRL_RESUME)
+    assert bench.model.retired == 24 and not bench.model.fetch_error
+    assert bench.model.irq_status & rm.IRQ_DRAINED
+
+
+def test_model_overlap_and_size_change():
+    bench = Bench(2)
+    small = rt.ParamSet.random(10, 2, 0, seed=10)
+    large = rt.ParamSet.random(12, 1, 0, seed=11)
+    bench.basis(0, small)
+    bench.basis(1, large)
+    rng = random.Random(6)
+    a = random_poly(small, small.q, rng)
+    big = random_poly(large, large.q, rng)
+    bench.put(0x200000, [a])
+    bench.put(0x240000, [big])
+    results = bench.run(
+        "load h1 0x200000 set=0 level=2 row=0",
+        "load h2 0x240000 set=1 level=1 row=600",
+        "ntt h3 h1 row=400",
+        "load h1 0x240000 set=1 level=1 row=0",
+        "intt h4 h3 row=900",
+        "ntt h2",
+        "store h4 0x300000",
+        "store h1 0x320000")
+    assert all(status == rm.OK for status, _ in results)
+    assert bench.get(0x300000, 1, 2, small.n)[0] == a
+    assert bench.get(0x320000, 1, 1, large.n)[0] == big

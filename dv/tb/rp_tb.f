@@ -1,0 +1,2 @@
+-F ../../rtl/rp_top.f
+rp_tb_top.sv
