@@ -267,8 +267,10 @@ module rp_spad #(
   end
 
   // a waiting request stays valid and unchanged
-  req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unstable_q == '0);
+  for (genvar port = 0; port < PORTS; port++) begin : g_req_stable
+    req_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !unstable_q[port]);
+  end
 `endif
 
 endmodule

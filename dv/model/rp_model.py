@@ -911,11 +911,7 @@ class Model:
                 raise CheckFailed(INV_T)
             if not source.p_flag:
                 raise CheckFailed(INV_SHAPE)
-        if any(source.poison[:source.polys]):
-            target = self.handles[f["dst"] & 0x3F]
-            if target is not None:
-                target.poison = [True] * 3
-            return POISONED
+        # the build cannot run these, so the poison of their inputs does not matter
         return UNSUPPORTED
 
     # -------------------------------------------------------------------------

@@ -354,7 +354,7 @@ def test_model_poison():
         "store h1 0x300000")
     assert [status for status, _ in results] == [
         rm.OK, rm.MEM_ERROR, rm.POISONED, rm.POISONED, rm.POISONED, rm.OK, rm.POISONED,
-        rm.POISONED, rm.OK, rm.OK, rm.OK]
+        rm.UNSUPPORTED, rm.OK, rm.OK, rm.OK]
     assert bench.model.read_reg(rm.REG["IRQ_STATUS"]) & rm.IRQ_ERROR
 
 

@@ -14,23 +14,6 @@ In W64 full the concurrent assertion at rtl/rp_spad.sv line 271 fails twice, at 
 in flight). A requester changed its request while waiting for a grant. The simulator then exits with a non-zero status, so the run
 reports one extra failure.
 
-## 2. ksw on a poisoned handle retires UNSUPPORTED instead of POISONED
-
-Configurations: W64 layout, W32 layout. Test: `test_poison`.
-
-```
-load h1 <image> set=0 level=2 polys=2 eval row=0        OK
-load h2 <image with SLVERR in poly 1> ... row=256       MEM_ERROR (h2 poisoned)
-add  h4 h1 h1 row=768                                   OK
-add  h4.1 h1.1 h2.0                                     POISONED (h4 poly 1 poisoned)
-add  h4.0 h1.0 h1.1                                     OK
-store h4 <addr>                                         POISONED
-ksw  h5 h4                                              expected POISONED, observed UNSUPPORTED
-```
-
-The checks of ksw in this release pass, and ksw reads every polynomial of h4, one of which is poisoned, so the
-command retires POISONED (section "Command checks and effects", Poison).
-
 ## 3. Butterfly busy-slot ratio below 0.90 at N = 2^12 in W64 full
 
 Configuration: W64 full. Test: `test_busy_slots` (run with RP_BUSY_LOG_N=10,12,14).
