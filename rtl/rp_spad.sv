@@ -246,7 +246,12 @@ module rp_spad #(
         end else if (wait_count_q[port] != '1) begin
           wait_count_q[port] <= wait_count_q[port] + 1'b1;
         end
-        unstable_q[port]   <= waiting_q[port] && (!req_i[port].valid || (req_i[port] != held_req_q[port]));
+        // write data of a read request is don't-care, and unknown bits compare as equal
+        unstable_q[port]   <= waiting_q[port] && (!req_i[port].valid
+            || (req_i[port].write !== held_req_q[port].write)
+            || (req_i[port].ctx !== held_req_q[port].ctx)
+            || (req_i[port].addr !== held_req_q[port].addr)
+            || (req_i[port].write && (req_i[port].wdata !== held_req_q[port].wdata)));
       end
     end
   end
