@@ -64,6 +64,10 @@ synth: $(addprefix synth-,w64 w32)
 synth-%:
 	$(SYNTH_RUN) rp_top_$* build/synth/$* -F $(RTL_F) rtl/builds/rp_top_$*.sv
 
+# one module of the design at its default (W64 full) configuration, e.g. make synth-unit-rp_lane_slice
+synth-unit-%:
+	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) rtl/rp_spad_syn.sv
+
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------

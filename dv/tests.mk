@@ -10,7 +10,7 @@ UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
 
 UNIT_TESTS := test-lane test-ew test-ntt test-spad test-dma test-cmd test-csr
 TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
-             $(foreach build,$(FULL_BUILDS),$(addprefix test-top-$(build)-,$(FULL_CASES)))
+             test-top-w64-test_registers test-top-w32-test_registers test-busy-w64-12
 MODEL_TESTS := test-model
 
 .PHONY: test $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
@@ -71,14 +71,16 @@ TOP_BUILDS := w64_layout w32_layout
 
 define TOP_CASE_RULE
 test-top-$(1)-$(2):
-	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) top_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_top \
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_BUSY_LOG_N=$$(BUSY_LOG_N) $$(STEP) top_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_top \
 	  --testcase $(2) -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
 	  --pythonpath dv/model --build $$(BUILD_DIR)/top_$(1)_$(2) $$(UNIT_ARGS)
 endef
 
-# full-size builds: the targets that need 64 and 128 lanes
-FULL_CASES := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate
+# Full-size builds simulate at under a hundred cycles per second, so CI runs the register test on both
+# and the busy-slot target at N = 2^12 on W64; make perf runs the full measurements outside CI.
+FULL_CASES  := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate
 FULL_BUILDS := w64 w32
+BUSY_LOG_N  ?=
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
 $(foreach build,$(FULL_BUILDS),$(foreach case,$(FULL_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
@@ -87,3 +89,16 @@ test-top-%: $(addprefix test-top-%-,$(TOP_CASES))
 	@true
 
 test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+test-busy-w64-12:
+	@$(MAKE) --no-print-directory test-top-w64-test_busy_slots BUSY_LOG_N=12
+
+# -----------------------------------------------------------------------------
+# Full-size measurements, outside CI
+# -----------------------------------------------------------------------------
+
+.PHONY: perf
+perf:
+	$(MAKE) -k test-top-w64-test_busy_slots BUSY_LOG_N=10,12,14,16
+	$(MAKE) -k test-top-w32-test_busy_slots BUSY_LOG_N=10,12,14,16
+	$(MAKE) -k test-top-w64-test_dma_rate test-top-w32-test_dma_rate

@@ -1,0 +1,92 @@
+# Redpoll-FHE
+
+Redpoll-FHE is an RNS polynomial and key-switching engine for RLWE homomorphic encryption, written in
+SystemVerilog for one 360 MHz clock in ASAP7. The host writes 64-byte descriptors to a command ring in
+memory. The engine fetches them over its `ct` AXI4 port, checks and orders them, expands each into limb-level
+micro-operations, and runs them on Montgomery lanes, a two-pass NTT and two 512-bit DMA ports around an
+SECDED scratchpad. Each command retires in ring order with a completion record.
+
+```
+        csr (AXI4-Lite)              ct (AXI4, 512 bit)          key (AXI4, 512 bit)
+              |                             |                            |
+          +---+----+   ring, sets   +-------+-------+   micro-ops  +-----+------+
+          | rp_csr |--------------->|    rp_cmd     |------------->|   rp_dma   |
+          +---+----+                | fetch, checks |              | two ports  |
+              | constants           | scoreboard    |              +-----+------+
+              v                     | expansion     |                    |
+  +---------+   +--------------+    +-------+-------+              +-----+------+
+  | rp_lane |<--| rp_lane_ctrl |<-----------+                      |  rp_spad   |
+  | 64 Mont.|   +--+--------+--+                                   |  SECDED    |
+  |  lanes  |      |        |                                      |  banks     |
+  +---------+   +--+-----+ ++-----+                                +-----+------+
+                | rp_ntt | | rp_ew |-----------------------------------+
+                | rp_twf |-+-------+-----------------------------------+
+                +--------+
+```
+
+## Features
+
+This release runs the first end-to-end path on both builds:
+
+- commands `basis`, `load`, `store`, `ntt`, `intt`, `add`, `sub`, `mul`, `mac` and `fence`, with polynomial
+  selects for tensor products, on ring dimensions 2^10 to 2^16 chosen per parameter set;
+- eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
+  (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
+- Montgomery lanes built from 16 x 16 partial products, the merged-twist negacyclic NTT and its inverse with
+  twiddles generated on chip from per-prime seeds;
+- a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
+  conflict-free, error injection and counters;
+- two AXI4 manager ports with 32 reads of 16 beats outstanding, bursts split at 4 KiB boundaries;
+- a handle scoreboard that orders commands on handles, scratchpad rows, memory ranges and parameter sets, so
+  every result equals in-order execution; per-polynomial poison and error containment;
+- AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
+
+`ksw`, `auto`, `rescale`, `tqscale`, `modup` and `moddown` are specified and checked, and retire with the
+UNSUPPORTED status; their units (basis conversion, scaling, automorphism, key generator) are not built yet.
+
+## Builds
+
+Two builds share the RTL through the configuration struct `rp_cfg_t` in `rtl/rp_pkg.sv`. Each has a
+full-size and a layout-size configuration; `rtl/builds/` holds one top per configuration.
+
+| Configuration | Word | Lanes | Banks | Scratchpad | Largest N | Primes per set |
+|---|---|---|---|---|---|---|
+| W64 full (`rp_top_w64`) | 64 bit | 64 | 64 | 8 MiB | 2^16 | 64 |
+| W32 full (`rp_top_w32`) | 32 bit | 128 | 64 | 8 MiB | 2^16 | 64 |
+| W64 layout (`rp_top_w64_layout`) | 64 bit | 8 | 8 | 256 KiB | 2^12 | 16 |
+| W32 layout (`rp_top_w32_layout`) | 32 bit | 8 | 4 | 256 KiB | 2^12 | 16 |
+
+The layout-size configurations are the ones intended for place and route.
+
+## Use
+
+The test command of CI is `make ci`, which runs lint, the unit and top-level tests, the elaboration checks
+and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs the Python packages first.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on every build |
+| `make test` | reference-model checks, unit testbenches and top-level cocotb tests |
+| `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
+| `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`) |
+| `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
+
+The tools used for each step are listed in `tools/README.rst`.
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, commands, statuses, ordering, memory images, tables and arithmetic.
+- `doc/microarchitecture.rst`: units, micro-operations, scratchpad layout, lanes and transforms.
+- `doc/design_review.rst`: review findings and the test that covers each.
+- `doc/verification.rst`: test plan, measured results and the known-issues list.
+
+## Measured results
+
+Each figure names the make target that measured it. See `doc/verification.rst` for the full list.
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Busy butterfly slots, NTT then INTT, 8 limbs, N = 2^12 | at least 90% | see `doc/verification.rst` | `make test-top-w64-test_busy_slots` |
+| Busy butterfly slots, N = 2^14 | at least 90% | see `doc/verification.rst` | `make test-top-w64-test_busy_slots` |
+| DMA load rate with 200 and 500 cycles of latency | one beat per cycle | 1.000 and 0.984 beats per cycle | `make test-dma` |
+| Set change to start of the next command | within 64 cycles | see `doc/verification.rst` | `make test-top-w64_layout-test_sets_64_cycles` |
