@@ -1,0 +1,386 @@
+# =============================================================================
+# test_ntt.py : transform engine tests against the reference loops
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import ntt_ref as ref
+
+# the largest N of the throughput runs; 2^16 at full size is long
+BIG = int(os.environ.get("RP_NTT_BIG", "0"))
+# issue-stall profile of the throughput runs
+PROFILE = int(os.environ.get("RP_NTT_PROFILE", "0"))
+
+
+class Env:
+    """Drives the testbench and records completions."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.sel = int(dut.cfg_sel.value)
+        self.cfg = ref.CONFIGS[self.sel]
+        self.cycle = 0
+        self.dones = []
+        self.errs = []
+        self.accepts = []
+        self.bfly = 0
+        self.sets = {}
+        self.profile = {}
+
+    # -- clock, reset, monitor ------------------------------------------------
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for name in ("const_valid", "uop_valid", "uop_skip", "err_en", "load_req", "dump_req"):
+            getattr(dut, name).value = 0
+        for name in ("const_set", "const_index", "const_data", "uop_op", "uop_set", "uop_prime",
+                     "uop_log_n", "uop_src", "uop_dst", "uop_ctx", "err_bank", "err_row",
+                     "dump_lo", "dump_hi"):
+            getattr(dut, name).value = 0
+        dut.stall_pct.value = 0
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst_n.value) == 0:
+                continue
+            if int(dut.done_valid.value):
+                self.dones.append((self.cycle, int(dut.done_ctx.value)))
+            if int(dut.err_valid.value):
+                self.errs.append((self.cycle, int(dut.err_ctx.value), int(dut.err_code.value)))
+            if int(dut.uop_valid.value) and int(dut.uop_ready.value):
+                self.accepts.append(self.cycle)
+            if int(dut.bfly.value):
+                self.bfly += 1
+            if PROFILE and int(dut.busy.value):
+                core = dut.u_ntt.u_core
+                if int(core.fire.value):
+                    reason = "issue"
+                elif not int(core.op_valid_q.value):
+                    reason = "no_tile" if not int(core.gen_active_q.value) else "gen"
+                elif not int(core.operands_free.value):
+                    reason = "operands"
+                else:
+                    reason = "twiddle"
+                self.profile[reason] = self.profile.get(reason, 0) + 1
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # -- parameter sets -------------------------------------------------------
+
+    async def load_set(self, set_index, log_n, count, rng):
+        primes = ref.random_primes(count, log_n, self.cfg["word_bits"], rng)
+        dut = self.dut
+        for index, prime in enumerate(primes):
+            for offset, value in prime.table_words(index):
+                dut.const_valid.value = 1
+                dut.const_set.value = set_index
+                dut.const_index.value = offset
+                dut.const_data.value = value
+                await RisingEdge(dut.clk)
+        dut.const_valid.value = 0
+        await RisingEdge(dut.clk)
+        self.sets[set_index] = (log_n, primes)
+        return primes
+
+    # -- scratchpad contents --------------------------------------------------
+
+    async def write_rows(self, rows):
+        digits = self.cfg["banks"] * 32
+        with open("spad_load.hex", "w") as handle:
+            for row in sorted(rows):
+                handle.write(f"@{row:x}\n{rows[row]:0{digits}x}\n")
+        self.dut.load_req.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.load_req.value = 0
+        await RisingEdge(self.dut.clk)
+
+    async def read_rows(self, first, count):
+        dut = self.dut
+        dut.dump_lo.value = first
+        dut.dump_hi.value = first + count - 1
+        dut.dump_req.value = 1
+        await RisingEdge(dut.clk)
+        dut.dump_req.value = 0
+        await RisingEdge(dut.clk)
+        values = []
+        with open("spad_dump.hex") as handle:
+            for line in handle:
+                line = line.split("//")[0].strip()
+                if not line or line.startswith("@"):
+                    continue
+                values.append(int(line, 16))
+        assert len(values) == count, f"dump gave {len(values)} rows, expected {count}"
+        return values
+
+    async def write_limb(self, row, log_n, coeffs):
+        rows = ref.limb_to_rows(self.cfg, log_n, coeffs)
+        await self.write_rows({row + index: value for index, value in enumerate(rows)})
+
+    async def write_limbs(self, limbs):
+        """limbs: list of (row, log_n, coeffs), written with one file."""
+        rows = {}
+        for row, log_n, coeffs in limbs:
+            for index, value in enumerate(ref.limb_to_rows(self.cfg, log_n, coeffs)):
+                rows[row + index] = value
+        await self.write_rows(rows)
+
+    async def read_limb(self, row, log_n):
+        rows = await self.read_rows(row, ref.rows_per_limb(self.cfg, log_n))
+        return ref.rows_to_limb(self.cfg, log_n, rows)
+
+    # -- micro-operations -----------------------------------------------------
+
+    async def issue(self, uops):
+        dut = self.dut
+        for uop in uops:
+            dut.uop_valid.value = 1
+            dut.uop_op.value = uop["op"]
+            dut.uop_set.value = uop["set"]
+            dut.uop_prime.value = uop["prime"]
+            dut.uop_log_n.value = uop["log_n"]
+            dut.uop_src.value = uop["src"]
+            dut.uop_dst.value = uop["dst"]
+            dut.uop_ctx.value = uop.get("ctx", 0)
+            dut.uop_skip.value = uop.get("skip", 0)
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.uop_ready.value):
+                    break
+        dut.uop_valid.value = 0
+        dut.uop_skip.value = 0
+
+    async def run(self, uops, timeout=None):
+        """Issue uops back to back and wait for all their done events."""
+        start = len(self.dones)
+        first_accept = len(self.accepts)
+        await self.issue(uops)
+        limit = timeout or 200000
+        waited = 0
+        while len(self.dones) < start + len(uops):
+            await RisingEdge(self.dut.clk)
+            waited += 1
+            assert waited < limit, f"{len(self.dones) - start} of {len(uops)} done after {limit} cycles"
+        await self.cycles(2)
+        assert len(self.dones) == start + len(uops), "extra done events"
+        assert int(self.dut.busy.value) == 0, "busy after the last done"
+        return self.accepts[first_accept], self.dones[-1][0]
+
+
+def uop(op, set_index, prime, log_n, src, dst, ctx=0, skip=0):
+    return dict(op=op, set=set_index, prime=prime, log_n=log_n, src=src, dst=dst, ctx=ctx, skip=skip)
+
+
+def sizes(env):
+    return list(range(10, env.cfg["log_n_max"] + 1))
+
+
+async def setup(dut, seed):
+    env = Env(dut)
+    await env.start()
+    return env, random.Random(seed)
+
+
+def random_limb(rng, q, n):
+    return [rng.randrange(q) for _ in range(n)]
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_forward_exact(dut):
+    """NTT bit-exact against the forward loop, then INTT back, src != dst and in place."""
+    env, rng = await setup(dut, 11)
+    for set_index, log_n in enumerate(sizes(env)):
+        primes = await env.load_set(set_index, log_n, 2, rng)
+        rows = ref.rows_per_limb(env.cfg, log_n)
+        for index, prime in enumerate(primes):
+            data = random_limb(rng, prime.q, 1 << log_n)
+            src, dst = 0, rows + 8 * index
+            await env.write_limb(src, log_n, data)
+            await env.run([uop(ref.LOP_NTT, set_index, index, log_n, src, dst, ctx=index)])
+            got = await env.read_limb(dst, log_n)
+            want = ref.ntt_forward(data, prime.q, prime.psi, log_n)
+            assert got == want, f"N=2^{log_n} q={prime.q}: forward differs at {first_diff(got, want)}"
+            await env.run([uop(ref.LOP_INTT, set_index, index, log_n, dst, dst, ctx=index)])
+            back = await env.read_limb(dst, log_n)
+            assert back == data, f"N=2^{log_n} q={prime.q}: INTT(NTT(x)) differs at {first_diff(back, data)}"
+            dut._log.info(f"N=2^{log_n} q={prime.q} ({prime.q.bit_length()} bits): exact")
+
+
+def first_diff(got, want):
+    for index, (a, b) in enumerate(zip(got, want)):
+        if a != b:
+            return f"element {index}: {a} != {b}"
+    return "length"
+
+
+@cocotb.test()
+async def test_negacyclic_product(dut):
+    """a * b = INTT(NTT(a) .* NTT(b)) against the schoolbook product."""
+    env, rng = await setup(dut, 12)
+    log_n = 10
+    primes = await env.load_set(0, log_n, 2, rng)
+    rows = ref.rows_per_limb(env.cfg, log_n)
+    for index, prime in enumerate(primes):
+        q = prime.q
+        a = random_limb(rng, q, 1 << log_n)
+        b = random_limb(rng, q, 1 << log_n)
+        await env.write_limbs([(0, log_n, a), (rows, log_n, b)])
+        await env.run([uop(ref.LOP_NTT, 0, index, log_n, 0, 0),
+                       uop(ref.LOP_NTT, 0, index, log_n, rows, rows)])
+        fa = await env.read_limb(0, log_n)
+        fb = await env.read_limb(rows, log_n)
+        await env.write_limb(2 * rows, log_n, [x * y % q for x, y in zip(fa, fb)])
+        await env.run([uop(ref.LOP_INTT, 0, index, log_n, 2 * rows, 3 * rows)])
+        got = await env.read_limb(3 * rows, log_n)
+        assert got == ref.negacyclic_mul(a, b, q), f"q={q}: product differs"
+
+
+@cocotb.test()
+async def test_mixed_stream(dut):
+    """Several sets resident, log_n changing between consecutive uops, grant stalls."""
+    env, rng = await setup(dut, 13)
+    dut.stall_pct.value = 40
+    plan = []
+    for set_index, log_n in enumerate(sizes(env)):
+        primes = await env.load_set(set_index, log_n, 3, rng)
+        plan.append((set_index, log_n, primes))
+    row = 0
+    limbs = []
+    for turn in range(2):
+        for set_index, log_n, primes in plan:
+            index = rng.randrange(len(primes))
+            data = random_limb(rng, primes[index].q, 1 << log_n)
+            rows = ref.rows_per_limb(env.cfg, log_n)
+            in_place = (turn == 0)
+            dst = row if in_place else row + rows
+            limbs.append((set_index, index, log_n, row, dst, data))
+            row += rows if in_place else 2 * rows
+    assert row <= env.cfg["rows"]
+    await env.write_limbs([(src, log_n, data) for _, _, log_n, src, _, data in limbs])
+    forward = [uop(ref.LOP_NTT, s, p, n, src, dst, ctx=k % 8) for k, (s, p, n, src, dst, _) in enumerate(limbs)]
+    rng.shuffle(forward)
+    await env.run(forward)
+    for set_index, index, log_n, src, dst, data in limbs:
+        prime = env.sets[set_index][1][index]
+        got = await env.read_limb(dst, log_n)
+        assert got == ref.ntt_forward(data, prime.q, prime.psi, log_n), f"N=2^{log_n} set {set_index}: forward"
+    inverse = [uop(ref.LOP_INTT, s, p, n, dst, dst) for s, p, n, _, dst, _ in limbs]
+    rng.shuffle(inverse)
+    await env.run(inverse)
+    for set_index, index, log_n, src, dst, data in limbs:
+        got = await env.read_limb(dst, log_n)
+        assert got == data, f"N=2^{log_n} set {set_index}: round trip"
+    dut.stall_pct.value = 0
+
+
+@cocotb.test()
+async def test_skip_and_error(dut):
+    """Skip completes with no access; an uncorrectable read reports once and completes."""
+    env, rng = await setup(dut, 14)
+    log_n = 10
+    primes = await env.load_set(0, log_n, 1, rng)
+    rows = ref.rows_per_limb(env.cfg, log_n)
+    data = random_limb(rng, primes[0].q, 1 << log_n)
+    await env.write_limb(0, log_n, data)
+    grants = int(dut.grants.value)
+    await env.run([uop(ref.LOP_NTT, 0, 0, log_n, 0, 0, ctx=5, skip=1)])
+    assert int(dut.grants.value) == grants, "skipped uop touched the scratchpad"
+    assert env.dones[-1][1] == 5
+    # skip between real work keeps order and data
+    await env.run([uop(ref.LOP_NTT, 0, 0, log_n, 0, rows, ctx=1),
+                   uop(ref.LOP_NTT, 0, 0, log_n, 0, 0, ctx=2, skip=1),
+                   uop(ref.LOP_INTT, 0, 0, log_n, rows, rows, ctx=3)])
+    assert [ctx for _, ctx in env.dones[-3:]] == [1, 2, 3]
+    assert await env.read_limb(rows, log_n) == data
+    # uncorrectable word inside the source limb
+    dut.err_en.value = 1
+    dut.err_bank.value = 1
+    dut.err_row.value = 2
+    errs = len(env.errs)
+    await env.run([uop(ref.LOP_NTT, 0, 0, log_n, 0, 2 * rows, ctx=6),
+                   uop(ref.LOP_NTT, 0, 0, log_n, rows, 3 * rows, ctx=7)])
+    dut.err_en.value = 0
+    reported = env.errs[errs:]
+    assert [(ctx, code) for _, ctx, code in reported] == [(6, 2)], f"errors {reported}"
+    got = await env.read_limb(3 * rows, log_n)
+    assert got == ref.ntt_forward(data, primes[0].q, primes[0].psi, log_n), "limb after the error"
+
+
+@cocotb.test()
+async def test_reset_under_traffic(dut):
+    """Reset in the middle of a stream, then a clean transform."""
+    env, rng = await setup(dut, 15)
+    log_n = env.cfg["log_n_max"] if env.cfg["lanes"] <= 8 else 12
+    primes = await env.load_set(1, log_n, 2, rng)
+    rows = ref.rows_per_limb(env.cfg, log_n)
+    data = random_limb(rng, primes[1].q, 1 << log_n)
+    await env.write_limb(0, log_n, data)
+    cocotb.start_soon(env.issue([uop(ref.LOP_NTT, 1, 1, log_n, 0, rows * (k + 1)) for k in range(4)]))
+    await env.cycles(300)
+    await env.reset()
+    dut.uop_valid.value = 0
+    await env.cycles(5)
+    assert int(dut.busy.value) == 0
+    await env.run([uop(ref.LOP_NTT, 1, 1, log_n, 0, rows)])
+    got = await env.read_limb(rows, log_n)
+    assert got == ref.ntt_forward(data, primes[1].q, primes[1].psi, log_n)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Back-to-back NTT then INTT over 8 limbs: busy butterfly slots."""
+    env, rng = await setup(dut, 16)
+    full = env.cfg["lanes"] >= 64
+    points = [n for n in (10, 12, 14, 16) if n <= env.cfg["log_n_max"]]
+    if full and not BIG:
+        points = [n for n in points if n < 16]
+    for set_index, log_n in enumerate(points):
+        primes = await env.load_set(set_index, log_n, 8, rng)
+        rows = ref.rows_per_limb(env.cfg, log_n)
+        limbs = min(8, env.cfg["rows"] // rows)
+        datas = [random_limb(rng, primes[k].q, 1 << log_n) for k in range(limbs)]
+        await env.write_limbs([(k * rows, log_n, datas[k]) for k in range(limbs)])
+        stream = [uop(ref.LOP_NTT, set_index, k, log_n, k * rows, k * rows) for k in range(limbs)]
+        stream += [uop(ref.LOP_INTT, set_index, k, log_n, k * rows, k * rows) for k in range(limbs)]
+        bfly = env.bfly
+        env.profile = {}
+        first, last = await env.run(stream)
+        if PROFILE:
+            dut._log.info(f"N=2^{log_n} issue profile {env.profile}")
+        busy = env.bfly - bfly
+        span = last - first + 1
+        ideal = 2 * limbs * (1 << log_n) // 2 * log_n // env.cfg["lanes"]
+        fraction = busy / span
+        dut._log.info(f"N=2^{log_n}: {limbs} limbs NTT+INTT, {span} cycles, {busy} butterfly cycles "
+                      f"(ideal {ideal}), busy fraction {fraction:.3f}")
+        assert busy == ideal, "butterfly cycle count differs from the ideal"
+        for k in range(limbs):
+            got = await env.read_limb(k * rows, log_n)
+            assert got == datas[k], f"N=2^{log_n} limb {k}: round trip"
+        if full and log_n in (12, 14):
+            assert fraction >= 0.90, f"N=2^{log_n}: busy fraction {fraction:.3f} below 0.90"
