@@ -1,0 +1,58 @@
++incdir+.
+rp_pkg.sv
+rp_ecc_pkg.sv
+rp_dma_pkg.sv
+rp_cmd_pkg.sv
+rp_ntt_pkg.sv
+rp_ram_sp.sv
+rp_ram_1r1w.sv
+rp_fifo.sv
+rp_ecc_enc.sv
+rp_ecc_dec.sv
+rp_spad_arb.sv
+rp_spad_bank.sv
+rp_spad.sv
+rp_dma_split.sv
+rp_dma_xor.sv
+rp_dma_rowbuf.sv
+rp_dma_load.sv
+rp_dma_store.sv
+rp_dma_client.sv
+rp_dma_port.sv
+rp_dma.sv
+rp_lane_csa.sv
+rp_lane_add.sv
+rp_lane_add3.sv
+rp_lane_mul16.sv
+rp_mont.sv
+rp_lane_slice.sv
+rp_lane.sv
+rp_lane_ctrl.sv
+rp_ew.sv
+rp_twf_mul.sv
+rp_twf_const.sv
+rp_twf_spread.sv
+rp_twf.sv
+rp_ntt_perm.sv
+rp_ntt_buf.sv
+rp_ntt_core.sv
+rp_ntt_move.sv
+rp_ntt_sched.sv
+rp_ntt.sv
+rp_cmd_fifo.sv
+rp_cmd_inc.sv
+rp_cmd_fetch.sv
+rp_cmd_handles.sv
+rp_cmd_decode.sv
+rp_cmd_sb.sv
+rp_cmd_ctx.sv
+rp_cmd_expand.sv
+rp_cmd_queue.sv
+rp_cmd_retire.sv
+rp_cmd.sv
+rp_csr_count.sv
+rp_csr_perf.sv
+rp_csr_regs.sv
+rp_csr_basis.sv
+rp_csr.sv
+rp_top.sv

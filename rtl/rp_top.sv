@@ -1,0 +1,357 @@
+// =============================================================================
+// rp_top.sv : Redpoll-FHE engine top level
+// =============================================================================
+
+`include "rp_typedef.svh"
+
+module rp_top
+  import rp_pkg::*;
+#(
+  parameter rp_cfg_t CFG        = RP_CFG_W64_FULL,
+  parameter type     axi_req_t  = rp_axi_req_t,
+  parameter type     axi_rsp_t  = rp_axi_rsp_t,
+  parameter type     axil_req_t = rp_axil_req_t,
+  parameter type     axil_rsp_t = rp_axil_rsp_t
+) (
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  axil_req_t csr_req_i,
+  output axil_rsp_t csr_rsp_o,
+  output axi_req_t  ct_req_o,
+  input  axi_rsp_t  ct_rsp_i,
+  output axi_req_t  key_req_o,
+  input  axi_rsp_t  key_rsp_i,
+  output logic      irq_o
+);
+
+  `RP_SPAD_TYPEDEFS(CFG)
+  `RP_LANE_TYPEDEFS(CFG)
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+
+  rp_ring_cfg_t                ring_cfg;
+  rp_cmd_status_t              cmd_status;
+  rp_set_info_t [CFG.sets-1:0] set_info;
+  logic [63:0]                 cycle;
+  rp_const_wr_t                const_wr;
+  rp_ecc_inject_t              ecc_inject;
+  logic                        ecc_inject_done;
+  logic                        ecc_corr;
+  logic                        ecc_uncorr;
+  rp_perf_t                    perf;
+
+  rp_mrd_req_t                 desc_rd_req;
+  rp_mrd_rsp_t                 desc_rd_rsp;
+  rp_mwr_req_t                 cpl_wr_req;
+  rp_mwr_rsp_t                 cpl_wr_rsp;
+  rp_mrd_req_t                 tbl_rd_req;
+  rp_mrd_rsp_t                 tbl_rd_rsp;
+
+  logic                        ct_uop_valid;
+  rp_dma_uop_t                 ct_uop;
+  logic                        ct_uop_ready;
+  logic                        key_uop_valid;
+  rp_dma_uop_t                 key_uop;
+  logic                        key_uop_ready;
+  logic                        lane_uop_valid;
+  rp_lane_uop_t                lane_uop;
+  logic                        lane_uop_ready;
+  logic                        csr_uop_valid;
+  rp_csr_uop_t                 csr_uop;
+  logic                        csr_uop_ready;
+
+  logic                        ntt_uop_valid;
+  rp_lane_uop_t                ntt_uop;
+  logic                        ntt_uop_ready;
+  logic                        ew_uop_valid;
+  rp_lane_uop_t                ew_uop;
+  logic                        ew_uop_ready;
+  logic                        ntt_busy;
+  logic                        ntt_bfly;
+  logic                        ew_busy;
+  rp_done_t                    ntt_done;
+  rp_done_t                    ew_done;
+  rp_err_t                     ntt_err;
+  rp_err_t                     ew_err;
+
+  rp_done_t [RP_UNITS-1:0]     unit_done;
+  rp_err_t  [RP_UNITS-1:0]     unit_err;
+
+  lane_req_t                   ntt_lane_req;
+  lane_req_t                   ew_lane_req;
+  lane_req_t                   lane_req;
+  lane_rsp_t                   lane_rsp;
+
+  spad_req_t [RP_SPAD_PORTS-1:0] spad_req;
+  spad_rsp_t [RP_SPAD_PORTS-1:0] spad_rsp;
+
+  logic                        dma_ct_busy;
+  logic                        dma_key_busy;
+  logic                        dma_idle;
+
+  // ---------------------------------------------------------------------------
+  // Registers and parameter sets
+  // ---------------------------------------------------------------------------
+
+  rp_csr #(
+    .CFG       (CFG),
+    .axil_req_t(axil_req_t),
+    .axil_rsp_t(axil_rsp_t)
+  ) u_csr (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .csr_req_i        (csr_req_i),
+    .csr_rsp_o        (csr_rsp_o),
+    .irq_o            (irq_o),
+    .ring_o           (ring_cfg),
+    .cmd_status_i     (cmd_status),
+    .set_info_o       (set_info),
+    .uop_valid_i      (csr_uop_valid),
+    .uop_i            (csr_uop),
+    .uop_ready_o      (csr_uop_ready),
+    .done_o           (unit_done[UNIT_CSR]),
+    .err_o            (unit_err[UNIT_CSR]),
+    .tbl_rd_req_o     (tbl_rd_req),
+    .tbl_rd_rsp_i     (tbl_rd_rsp),
+    .const_wr_o       (const_wr),
+    .ecc_inject_o     (ecc_inject),
+    .ecc_inject_done_i(ecc_inject_done),
+    .perf_i           (perf),
+    .cycle_o          (cycle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Command unit
+  // ---------------------------------------------------------------------------
+
+  rp_cmd #(
+    .CFG(CFG)
+  ) u_cmd (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ring_i          (ring_cfg),
+    .status_o        (cmd_status),
+    .set_info_i      (set_info),
+    .cycle_i         (cycle),
+    .desc_rd_req_o   (desc_rd_req),
+    .desc_rd_rsp_i   (desc_rd_rsp),
+    .cpl_wr_req_o    (cpl_wr_req),
+    .cpl_wr_rsp_i    (cpl_wr_rsp),
+    .ct_uop_valid_o  (ct_uop_valid),
+    .ct_uop_o        (ct_uop),
+    .ct_uop_ready_i  (ct_uop_ready),
+    .key_uop_valid_o (key_uop_valid),
+    .key_uop_o       (key_uop),
+    .key_uop_ready_i (key_uop_ready),
+    .lane_uop_valid_o(lane_uop_valid),
+    .lane_uop_o      (lane_uop),
+    .lane_uop_ready_i(lane_uop_ready),
+    .csr_uop_valid_o (csr_uop_valid),
+    .csr_uop_o       (csr_uop),
+    .csr_uop_ready_i (csr_uop_ready),
+    .done_i          (unit_done),
+    .err_i           (unit_err),
+    .dma_idle_i      (dma_idle)
+  );
+
+  // units of later releases
+  assign unit_done[UNIT_BCONV] = '0;
+  assign unit_done[UNIT_AUTO]  = '0;
+  assign unit_done[UNIT_PRNG]  = '0;
+  assign unit_done[UNIT_NONE]  = '0;
+  assign unit_err[UNIT_BCONV]  = '0;
+  assign unit_err[UNIT_AUTO]   = '0;
+  assign unit_err[UNIT_PRNG]   = '0;
+  assign unit_err[UNIT_NONE]   = '0;
+
+  // ---------------------------------------------------------------------------
+  // DMA
+  // ---------------------------------------------------------------------------
+
+  rp_dma #(
+    .CFG       (CFG),
+    .axi_req_t (axi_req_t),
+    .axi_rsp_t (axi_rsp_t),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_dma (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ct_req_o       (ct_req_o),
+    .ct_rsp_i       (ct_rsp_i),
+    .key_req_o      (key_req_o),
+    .key_rsp_i      (key_rsp_i),
+    .ct_uop_valid_i (ct_uop_valid),
+    .ct_uop_i       (ct_uop),
+    .ct_uop_ready_o (ct_uop_ready),
+    .ct_done_o      (unit_done[UNIT_DMA_CT]),
+    .ct_err_o       (unit_err[UNIT_DMA_CT]),
+    .key_uop_valid_i(key_uop_valid),
+    .key_uop_i      (key_uop),
+    .key_uop_ready_o(key_uop_ready),
+    .key_done_o     (unit_done[UNIT_DMA_KEY]),
+    .key_err_o      (unit_err[UNIT_DMA_KEY]),
+    .ct_spad_req_o  (spad_req[SPAD_DMA_CT]),
+    .ct_spad_rsp_i  (spad_rsp[SPAD_DMA_CT]),
+    .key_spad_req_o (spad_req[SPAD_DMA_KEY]),
+    .key_spad_rsp_i (spad_rsp[SPAD_DMA_KEY]),
+    .desc_rd_req_i  (desc_rd_req),
+    .desc_rd_rsp_o  (desc_rd_rsp),
+    .cpl_wr_req_i   (cpl_wr_req),
+    .cpl_wr_rsp_o   (cpl_wr_rsp),
+    .tbl_rd_req_i   (tbl_rd_req),
+    .tbl_rd_rsp_o   (tbl_rd_rsp),
+    .ct_busy_o      (dma_ct_busy),
+    .key_busy_o     (dma_key_busy),
+    .idle_o         (dma_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad
+  // ---------------------------------------------------------------------------
+
+  // requesters of later releases
+  assign spad_req[SPAD_BCONV] = '0;
+  assign spad_req[SPAD_AUTO]  = '0;
+  assign spad_req[SPAD_PRNG]  = '0;
+
+  rp_spad #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_spad (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (spad_req),
+    .rsp_o        (spad_rsp),
+    .inject_i     (ecc_inject),
+    .inject_done_o(ecc_inject_done),
+    .ecc_corr_o   (ecc_corr),
+    .ecc_uncorr_o (ecc_uncorr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lane queue, transforms, element-wise sequencer and lanes
+  // ---------------------------------------------------------------------------
+
+  rp_lane_ctrl #(
+    .CFG       (CFG),
+    .lane_req_t(lane_req_t)
+  ) u_lane_ctrl (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .uop_valid_i    (lane_uop_valid),
+    .uop_i          (lane_uop),
+    .uop_ready_o    (lane_uop_ready),
+    .ntt_uop_valid_o(ntt_uop_valid),
+    .ntt_uop_o      (ntt_uop),
+    .ntt_uop_ready_i(ntt_uop_ready),
+    .ntt_busy_i     (ntt_busy),
+    .ew_uop_valid_o (ew_uop_valid),
+    .ew_uop_o       (ew_uop),
+    .ew_uop_ready_i (ew_uop_ready),
+    .ew_busy_i      (ew_busy),
+    .ntt_lane_req_i (ntt_lane_req),
+    .ew_lane_req_i  (ew_lane_req),
+    .lane_req_o     (lane_req),
+    .ntt_done_i     (ntt_done),
+    .ew_done_i      (ew_done),
+    .done_o         (unit_done[UNIT_LANE]),
+    .ntt_err_i      (ntt_err),
+    .ew_err_i       (ew_err),
+    .err_o          (unit_err[UNIT_LANE])
+  );
+
+  rp_ntt #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t),
+    .lane_req_t(lane_req_t),
+    .lane_rsp_t(lane_rsp_t)
+  ) u_ntt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .const_wr_i (const_wr),
+    .uop_valid_i(ntt_uop_valid),
+    .uop_i      (ntt_uop),
+    .uop_ready_o(ntt_uop_ready),
+    .done_o     (ntt_done),
+    .err_o      (ntt_err),
+    .spad_req_o (spad_req[SPAD_NTT]),
+    .spad_rsp_i (spad_rsp[SPAD_NTT]),
+    .lane_req_o (ntt_lane_req),
+    .lane_rsp_i (lane_rsp),
+    .busy_o     (ntt_busy),
+    .bfly_o     (ntt_bfly)
+  );
+
+  rp_ew #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t),
+    .lane_req_t(lane_req_t),
+    .lane_rsp_t(lane_rsp_t)
+  ) u_ew (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .uop_valid_i(ew_uop_valid),
+    .uop_i      (ew_uop),
+    .uop_ready_o(ew_uop_ready),
+    .done_o     (ew_done),
+    .err_o      (ew_err),
+    .spad_req_o (spad_req[SPAD_EW]),
+    .spad_rsp_i (spad_rsp[SPAD_EW]),
+    .lane_req_o (ew_lane_req),
+    .lane_rsp_i (lane_rsp),
+    .busy_o     (ew_busy)
+  );
+
+  rp_lane #(
+    .CFG       (CFG),
+    .lane_req_t(lane_req_t),
+    .lane_rsp_t(lane_rsp_t)
+  ) u_lane (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .const_wr_i(const_wr),
+    .req_i     (lane_req),
+    .rsp_o     (lane_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    perf              = '0;
+    perf.lane_busy    = lane_req.valid;
+    perf.lane_bfly    = ntt_bfly;
+    perf.ntt_busy     = ntt_busy;
+    perf.ew_busy      = ew_busy;
+    perf.dma_ct_busy  = dma_ct_busy;
+    perf.dma_key_busy = dma_key_busy;
+    perf.ecc_corr     = ecc_corr;
+    perf.ecc_uncorr   = ecc_uncorr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  lane_clients_exclusive : assert property (
+    @(posedge clk_i) disable iff (!rst_ni) !(ntt_lane_req.valid && ew_lane_req.valid)
+  );
+  for (genvar unit = 0; unit < RP_UNITS; unit++) begin : g_unit_check
+    done_known : assert property (
+      @(posedge clk_i) disable iff (!rst_ni) !$isunknown(unit_done[unit].valid)
+    );
+    err_known : assert property (
+      @(posedge clk_i) disable iff (!rst_ni) !$isunknown(unit_err[unit].valid)
+    );
+  end
+`endif
+
+endmodule
