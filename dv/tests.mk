@@ -8,7 +8,7 @@ BUILD_DIR ?= build/test
 SEED      ?= 1
 UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
 
-UNIT_TESTS := test-lane test-ew test-ntt test-spad test-dma test-cmd test-csr
+UNIT_TESTS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
              test-top-w64-test_registers test-top-w32-test_registers test-busy-w64-12
 MODEL_TESTS := test-model
@@ -33,12 +33,12 @@ test-lane:
 
 test-ew:
 	@$(STEP) test_ew $(SIM_RUN) --top tb_ew --module test_ew -f $(RTL_DIR)/rp_lane.f \
-	  --source dv/unit/ew/tb_ew.sv --pythonpath dv/unit/ew --pythonpath dv/model \
+	  --source dv/unit/ew/tb_ew.sv --pythonpath dv/unit/ew --pythonpath dv/unit/lane --pythonpath dv/model \
 	  --build $(BUILD_DIR)/ew $(UNIT_ARGS)
 
 test-ntt:
-	@$(STEP) test_ntt $(SIM_RUN) --top tb_ntt --module test_ntt -f $(RTL_DIR)/rp_ntt_tb.f \
-	  --source dv/unit/ntt/tb_ntt.sv --pythonpath dv/unit/ntt --pythonpath dv/model \
+	@$(STEP) test_ntt $(SIM_RUN) --top tb_ntt --module test_ntt -f $(RTL_DIR)/rp_lane.f \
+	  -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_ntt.sv --pythonpath dv/unit/ntt --pythonpath dv/model \
 	  --build $(BUILD_DIR)/ntt $(UNIT_ARGS)
 
 test-spad:
@@ -50,6 +50,15 @@ test-dma:
 	@$(STEP) test_dma $(SIM_RUN) --top tb_dma --module test_dma -f $(RTL_DIR)/rp_dma.f \
 	  --source dv/unit/dma/tb_dma.sv --pythonpath dv/unit/dma --pythonpath dv/model \
 	  --build $(BUILD_DIR)/dma $(UNIT_ARGS)
+
+test-ram-map:
+	@$(STEP) test_ram_map $(SIM_RUN) --top tb_ram_map --module test_ram_map -f $(RTL_DIR)/rp_spad.f \
+	  --source $(RTL_DIR)/rp_ram_1r1w.sv --source dv/unit/spad/tb_ram_map.sv --pythonpath dv/unit/spad \
+	  --build $(BUILD_DIR)/ram_map $(UNIT_ARGS)
+
+test-fifo:
+	@$(STEP) test_fifo $(SIM_RUN) --top tb_fifo --module test_fifo -f $(RTL_DIR)/rp_dma.f \
+	  --source dv/unit/dma/tb_fifo.sv --pythonpath dv/unit/dma --build $(BUILD_DIR)/fifo $(UNIT_ARGS)
 
 test-cmd:
 	@$(STEP) test_cmd $(SIM_RUN) --top tb_cmd --module test_cmd -f $(RTL_DIR)/rp_cmd.f \
