@@ -14,9 +14,13 @@ their rows are reported and not run.
 
 import argparse
 import csv
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -40,11 +44,30 @@ def run_one(row, timeout):
     log = work / "test.log"
     cmd = ["make", "--no-print-directory", row["test"], f"RTL_DIR={work / 'rtl'}",
            f"BUILD_DIR={work / 'build'}", "STEP=dv/scripts/plain_step.sh"]
-    try:
-        with log.open("w") as handle:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-    except subprocess.TimeoutExpired:
+    # the first failed test (a check or the cycle watchdog) is enough to kill the mutant
+    failed_test = re.compile(r"cocotb\.regression\s+\S+ failed|rp_sim: FAILED|ProcAssertFail")
+    expired = threading.Event()
+    with log.open("w") as handle:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", start_new_session=True)
+
+        def expire():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            for line in proc.stdout:
+                handle.write(line)
+                if failed_test.search(line) and not expired.is_set():
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    proc.wait()
+                    return row["id"], "killed", "at the first failed test"
+            proc.wait()
+        finally:
+            timer.cancel()
+    if expired.is_set():
         return row["id"], "timeout", "wall-clock limit, not a kill"
     text = log.read_text(errors="replace")
     if "no results file" in text or "ran no test" in text:
