@@ -244,6 +244,7 @@ module rp_csr_basis #(
   // ---------------------------------------------------------------------------
 
   logic                     buf_read;
+  logic                     ram_read_q;
   logic [RP_AXI_DATA_W-1:0] buf_rdata;
   logic                     hold_free;
   logic                     last_word;
@@ -257,15 +258,29 @@ module rp_csr_basis #(
   assign last_word = running && hold_valid_q && (word_q == WORD_SEL_W'(BEAT_WORDS - 1))
                   && (hold_beat_q == BEAT_IDX_W'(TBL_BEATS - 1));
 
+  // The enable pins of the buffer macros load their nets heavily, so no
+  // gate of the counter logic drives them. Every returned beat is written,
+  // including error and flush beats, because its slot is reserved and never
+  // read. The read enable comes from a flop that is set whenever the buffer
+  // can hold a beat in the next cycle, which covers every buf_read, and
+  // hold_q only takes the data after a buf_read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_read_q <= 1'b0;
+    end else begin
+      ram_read_q <= running && ((buffered_q != '0) || beat_store);
+    end
+  end
+
   rp_ram_1r1w #(
       .DEPTH(BUF_BEATS),
       .WIDTH(RP_AXI_DATA_W)
   ) u_buffer (
       .clk_i  (clk_i),
-      .we_i   (beat_store),
+      .we_i   (beat_in),
       .waddr_i(received_q[BUF_IDX_W-1:0]),
       .wdata_i(tbl_rd_rsp_i.data),
-      .re_i   (buf_read),
+      .re_i   (ram_read_q),
       .raddr_i(read_q[BUF_IDX_W-1:0]),
       .rdata_o(buf_rdata)
   );
@@ -517,6 +532,9 @@ module rp_csr_basis #(
 
   page_step_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) page_step_q |-> !req_raise);
+
+  ram_read_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_read |-> ram_read_q);
 
   hold_loads_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q |-> hold_free);

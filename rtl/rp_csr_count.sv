@@ -3,8 +3,9 @@
 // =============================================================================
 
 module rp_csr_count #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned SEG_W = 16
+    parameter int unsigned WIDTH    = 64,
+    parameter int unsigned SEG_W    = 16,
+    parameter bit          SATURATE = 1'b0
 ) (
     input  logic             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
@@ -31,10 +32,14 @@ module rp_csr_count #(
   logic [  SEGS-1:0]            ones_q;
   logic [  SEGS-1:0]            carry;
   logic [PADDED-1:0]            load_padded;
+  logic                         full;
 
   assign load_padded = PADDED'(load_value_i);
 
-  assign carry[0] = inc_i;
+  // A saturating counter stops at all ones, read from the registered flags
+  // so the check adds no chain through the value.
+  assign full = SATURATE && (&ones_q);
+  assign carry[0] = inc_i && !full;
 
   for (genvar seg = 0; seg < SEGS; seg++) begin : g_seg
     logic [SEG_W-1:0] load_seg;
@@ -72,6 +77,12 @@ module rp_csr_count #(
   for (genvar seg = 0; seg < SEGS; seg++) begin : g_check
     ones_flag_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ones_q[seg] == (&value_q[seg]));
+  end
+
+  if (SATURATE) begin : g_check_saturate
+    saturated_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (&value_o) && !clear_i && !load_i |=> (&value_o));
   end
 `endif
 

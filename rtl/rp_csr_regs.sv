@@ -353,31 +353,40 @@ module rp_csr_regs #(
   // ECC counters and injection
   // ---------------------------------------------------------------------------
 
-  logic [31:0] ecc_corr_q;
-  logic [31:0] ecc_uncorr_q;
+  logic [31:0] ecc_corr_count;
+  logic [31:0] ecc_uncorr_count;
   logic        arm_single_q;
   logic        arm_double_q;
   logic [ 5:0] inject_bank_q;
 
-  // A write restarts the count, and an event in that cycle is counted.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_corr_q   <= '0;
-      ecc_uncorr_q <= '0;
-    end else begin
-      if (wr_ecc_corr) begin
-        ecc_corr_q <= 32'(ecc_corr_i);
-      end else if (ecc_corr_i && (ecc_corr_q != '1)) begin
-        ecc_corr_q <= ecc_corr_q + 32'd1;
-      end
+  // A write restarts the count, and an event in that cycle is counted. The
+  // counters are segmented because a flat 32-bit saturating increment misses
+  // the clock period.
+  rp_csr_count #(
+      .WIDTH   (32),
+      .SATURATE(1'b1)
+  ) u_ecc_corr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .load_i      (wr_ecc_corr),
+      .load_value_i(32'(ecc_corr_i)),
+      .inc_i       (ecc_corr_i),
+      .value_o     (ecc_corr_count)
+  );
 
-      if (wr_ecc_uncorr) begin
-        ecc_uncorr_q <= 32'(ecc_uncorr_i);
-      end else if (ecc_uncorr_i && (ecc_uncorr_q != '1)) begin
-        ecc_uncorr_q <= ecc_uncorr_q + 32'd1;
-      end
-    end
-  end
+  rp_csr_count #(
+      .WIDTH   (32),
+      .SATURATE(1'b1)
+  ) u_ecc_uncorr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .load_i      (wr_ecc_uncorr),
+      .load_value_i(32'(ecc_uncorr_i)),
+      .inc_i       (ecc_uncorr_i),
+      .value_o     (ecc_uncorr_count)
+  );
 
   // The scratchpad consumes both arm bits with one done pulse. A write in
   // that cycle is a new request and is kept.
@@ -504,8 +513,8 @@ module rp_csr_regs #(
       REG_IRQ_STATUS:      rd_value = {29'b0, irq_status_q};
       REG_IRQ_ENABLE:      rd_value = {29'b0, irq_enable_q};
       REG_IRQ_THRESH:      rd_value = {16'b0, irq_thresh_q};
-      REG_ECC_CORR:        rd_value = ecc_corr_q;
-      REG_ECC_UNCORR:      rd_value = ecc_uncorr_q;
+      REG_ECC_CORR:        rd_value = ecc_corr_count;
+      REG_ECC_UNCORR:      rd_value = ecc_uncorr_count;
       REG_ECC_INJECT:      rd_value = {18'b0, inject_bank_q, 6'b0, arm_double_q, arm_single_q};
       REG_SET_VALID:       rd_value = 32'(set_valid);
       default: begin

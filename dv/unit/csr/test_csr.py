@@ -555,6 +555,14 @@ async def test_irq_set_wins(dut):
 # ECC counters and injection
 # -----------------------------------------------------------------------------
 
+def preset_count(counter, value, width=32, seg_w=16):
+    """Deposit a value into a segmented counter together with its all-ones flags."""
+    mask = (1 << seg_w) - 1
+    segs = -(-width // seg_w)
+    counter.value_q.value = value
+    counter.ones_q.value = sum(1 << seg for seg in range(segs) if (value >> (seg * seg_w)) & mask == mask)
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ecc_counters(dut):
     env = CsrEnv(dut, seed=19)
@@ -583,8 +591,8 @@ async def test_ecc_counters(dut):
     assert await env.rd(REG["ECC_UNCORR"]) == 0
 
     # saturation
-    dut.u_csr.u_regs.ecc_corr_q.value = MASK32 - 3
-    dut.u_csr.u_regs.ecc_uncorr_q.value = MASK32 - 1
+    preset_count(dut.u_csr.u_regs.u_ecc_corr, MASK32 - 3)
+    preset_count(dut.u_csr.u_regs.u_ecc_uncorr, MASK32 - 1)
     await FallingEdge(dut.clk)
     dut.perf_ecc_corr.value = 1
     dut.perf_ecc_uncorr.value = 1
