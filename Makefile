@@ -72,9 +72,12 @@ synth-unit-%:
 # CI
 # -----------------------------------------------------------------------------
 
+JOBS ?= $(shell nproc)
+
 ci:
-	@rm -f build/ci_counts.txt
-	-@$(MAKE) --no-print-directory -k lint test elab mutants
+	@rm -rf build/ci_counts.txt build/logs
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab
+	-@$(MAKE) --no-print-directory mutants
 	@dv/scripts/ci_summary.sh
 
 summary:
