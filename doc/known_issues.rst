@@ -2,45 +2,45 @@
 
 The known issues are listed in the following table.
 
-===== ============================================================ =============================================================
-No.   Issue                                                        Reason or state
-===== ============================================================ =============================================================
-K1    Busy butterfly slots at N = 2^12 (W64 full) are 0.887,       The run takes 783 cycles beyond its 6,144 butterfly cycles.
-      below the 0.90 target. ``test_busy_slots`` on W64 full is    The intt depends on the ntt of the same handle, so it issues
-      a known failure.                                             only after the ntt retires, and the transform pipeline
-                                                                   drains and refills between them (reasoned, not traced). At
-                                                                   2^14 the figure is 0.936.
-K2    ksw, auto, rescale, tqscale, modup and moddown retire        rp_bconv, rp_scale, rp_auto and rp_prng are not built. The
-      UNSUPPORTED.                                                 ksw time target and the exactness target over 10^5
-                                                                   coefficients are therefore not measured, and the invalid
-                                                                   reasons DNUM and WINDOW are never raised.
-K3    Coverage, formal proofs, place and route, equivalence and    These steps join once every unit runs at the top level; none
-      the gate-level test are not run.                             of them was run for this release.
-K4    Only part of the top-level suite runs on the full-size       The full-size builds simulate at 40 to 85 cycles per second.
-      builds (registers on both, busy slots at 2^12 on W64).       The full measurements are ``make perf``, outside CI; busy
-                                                                   slots at 2^16 and on W32 full were not measured.
-K5    The top-level load rate is about 0.90 beats per cycle at     The DMA alone sustains 0.98 or more (``make test-dma``); the
-      200 cycles of latency and 0.79 at 500 (layout builds).       top-level figure includes the per-limb issue of load
-                                                                   micro-operations and was not analysed further.
-K6    The RAM macros hold read data for one cycle only; the        rp_csr, rp_ew and rp_ew's test with the macro models account
-      behavioural RAM model holds it until the next read.          for it. The transform engine, the DMA and rp_cmd were not run
-                                                                   with the macro models, so a dependence on held data there
-                                                                   is not excluded.
-K7    A created destination that overlaps its own source at a      The scoreboard orders different commands only. Within one
-      row offset gives undefined results in rp_ew.                 element-wise command the overlap is neither rejected nor
-                                                                   specified.
-K8    The synthesized netlists of rp_spad and rp_dma fail static   Synthesis leaves the nets to the RAM macro pins unbuffered
-      timing on the macro control pins (-3,975 ps on rp_spad at    for layout to buffer; their estimate with layout buffering
-      W64 layout), and rp_cmd_handles misses by 65 ps on an        meets the clock. Not confirmed by place and route.
-      input that a flop drives inside rp_cmd.
-K9    Verilator does not finish compiling the lane array of the   The generated C++ is about 1 GB. The same RTL runs in
-      full-size builds.                                            Verilator at the layout sizes.
-K10   Mutant M07 survives.                                         Equivalent: the mutated comparison only differs when the two
-                                                                   values are equal, where the assignment changes nothing. Not
-                                                                   yet proved by an equivalence tool.
-K11   rp_cmd issues one command per 6 cycles, and its lane and     Commands with few micro-operations cannot keep the expander
-      DMA queues hold 256 entries at full size.                    busy; the queues were sized to hold a whole command.
-K12   Random command streams produce few errors (about 5%          The generator draws from all opcodes; error-heavy streams
-      INVALID and up to 10% POISONED) and memory errors come only  with interleaved bursts are not written yet.
-      from address ranges.
-===== ============================================================ =============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - No.
+     - Issue
+     - Reason or state
+   * - K1
+     - Busy butterfly slots at N = 2^12 (W64 full) are 0.887, below the 0.90 target. ``test_busy_slots`` on W64 full is a known failure.
+     - The run takes 783 cycles beyond its 6,144 butterfly cycles. The intt depends on the ntt of the same handle, so it issues only after the ntt retires, and the transform pipeline drains and refills between them (reasoned, not traced). At 2^14 the figure is 0.936.
+   * - K2
+     - ksw, auto, rescale, tqscale, modup and moddown retire UNSUPPORTED.
+     - rp_bconv, rp_scale, rp_auto and rp_prng are not built. The ksw time target and the exactness target over 10^5 coefficients are therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+   * - K3
+     - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
+     - These steps join once every unit runs at the top level; none of them was run for this release.
+   * - K4
+     - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 on W64).
+     - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 and on W32 full were not measured.
+   * - K5
+     - The top-level load rate is about 0.90 beats per cycle at 200 cycles of latency and 0.79 at 500 (layout builds).
+     - The DMA alone sustains 0.98 or more (``make test-dma``); the top-level figure includes the per-limb issue of load micro-operations and was not analysed further.
+   * - K6
+     - The RAM macros hold read data for one cycle only; the behavioural RAM model holds it until the next read.
+     - rp_csr, rp_ew and rp_ew's test with the macro models account for it. The transform engine, the DMA and rp_cmd were not run with the macro models, so a dependence on held data there is not excluded.
+   * - K7
+     - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
+     - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
+   * - K8
+     - The synthesized netlists of rp_spad and rp_dma fail static timing on the macro control pins (-3,975 ps on rp_spad at W64 layout), and rp_cmd_handles misses by 65 ps on an input that a flop drives inside rp_cmd.
+     - Synthesis leaves the nets to the RAM macro pins unbuffered for layout to buffer; their estimate with layout buffering meets the clock. Not confirmed by place and route.
+   * - K9
+     - Verilator does not finish compiling the lane array of the   T full-size builds.
+     - he generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
+   * - K10
+     - Mutant M07 survives.
+     - Equivalent: the mutated comparison only differs when the two values are equal, where the assignment changes nothing. Not yet proved by an equivalence tool.
+   * - K11
+     - rp_cmd issues one command per 6 cycles, and its lane and DMA queues hold 256 entries at full size.
+     - Commands with few micro-operations cannot keep the expander busy; the queues were sized to hold a whole command.
+   * - K12
+     - Random command streams produce few errors (about 5% INVALID and up to 10% POISONED) and memory errors come only from address ranges.
+     - The generator draws from all opcodes; error-heavy streams with interleaved bursts are not written yet.
