@@ -51,8 +51,12 @@ class LaneBench:
         for name in ("req_a_i", "req_b_i", "req_c_i", "req_d_i"):
             getattr(dut, name).value = 0
 
-    async def load_primes(self, count_per_set, sets):
-        """Broadcast q, qinv and R^2 of random primes, one word per cycle."""
+    async def load_primes(self, count_per_set, sets, whole_table=False):
+        """Broadcast q, qinv and R^2 of random primes, one word per cycle.
+
+        With whole_table, every word of the 4,096-word parameter-set table is sent in index
+        order, as a basis does, with random values in the words the lanes do not keep.
+        """
         dut = self.dut
         for set_index in sets:
             primes = ref.prime_mix(self.rng, self.word_bits, count_per_set)
@@ -63,6 +67,9 @@ class LaneBench:
                 k = ref.constants(q, self.word_bits)
                 words += [(ref.TBL_PRIME + index, k["q"]), (ref.TBL_QINV + index, k["qinv"]),
                           (ref.TBL_R2 + index, k["r2"])]
+            if whole_table:
+                kept = dict(words)
+                words = [(index, kept.get(index, self.rng.getrandbits(64))) for index in range(4096)]
             # W32 ignores the high half of every table word
             for index, value in words:
                 if self.word_bits == 32:
@@ -214,6 +221,22 @@ async def test_constant_reload(dut):
             a, b, c, d = bench.random_operands(q)
             await bench.issue(bench.rng.choice(ref.LANE_OPS), set_index, prime, round_index, a, b, c, d)
         await bench.drain()
+    bench.report()
+
+
+@cocotb.test()
+async def test_whole_table_broadcast(dut):
+    """A whole table sent to one set leaves the constants of the next set intact."""
+    bench = LaneBench(dut, seed=41)
+    await bench.start()
+    limbs = bench.cfg["limbs_max"]
+    await bench.load_primes(limbs, (1,), whole_table=True)
+    await bench.load_primes(limbs, (0,), whole_table=True)
+    for (set_index, prime), q in sorted(bench.primes.items()):
+        for _ in range(2):
+            a, b, c, d = bench.random_operands(q)
+            await bench.issue(ref.LOP_MUL, set_index, prime, prime, a, b, c, d)
+    await bench.drain()
     bench.report()
 
 
