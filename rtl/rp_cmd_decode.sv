@@ -28,6 +28,8 @@ module rp_cmd_decode
   localparam int unsigned LOG_ROW = rp_clog2(rp_row_coefs(CFG));
   localparam int unsigned LOG_WORD = rp_clog2(CFG.word_bits / 8);
   localparam int unsigned BYTES_W = RP_CMD_COUNT_W + CFG.log_n_max + LOG_WORD;
+  localparam int unsigned HIGH_W = RP_ADDR_W - RP_CMD_IMAGE_W;
+  localparam int unsigned HIGH_LOW_W = HIGH_W / 2;
   localparam int unsigned MAX_SHIFT = SW - RP_CMD_LIMB_W;
 
   // operand slots of the handle reads
@@ -223,7 +225,9 @@ module rp_cmd_decode
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        set_valid_a_q;
   logic                        set_valid_q;
-  logic  [RP_ADDR_W-BYTES_W:0] addr_high_q;  // upper address bits, and plus one
+  logic  [       HIGH_LOW_W:0] high_low_inc_q;  // upper address bits plus one, in halves
+  logic  [HIGH_W-HIGH_LOW_W:0] high_high_inc_q;
+  logic  [           HIGH_W:0] addr_high;
   logic  [        BYTES_W-1:0] mem_bytes_q;
   logic  [               63:0] t_a_a_q;
   logic  [               63:0] t_a_q;
@@ -274,16 +278,23 @@ module rp_cmd_decode
     geom_t source;
     load   = offsets(span_load_q);
     source = offsets(span_a_q);
-    geom_a_q      <= source;
-    geom_b_q      <= offsets(span_b_q);
-    geom_d_q      <= offsets(span_d_q);
-    geom_create_q <= offsets(span_create_q);
-    geom_load_q   <= load;
-    mem_bytes_q   <= op_load ? load.bytes : source.bytes;
-    set_valid_q   <= set_valid_a_q;
-    addr_high_q   <= (RP_ADDR_W - BYTES_W + 1)'(desc_q.addr[RP_ADDR_W-1:BYTES_W]) + 1'b1;
-    t_a_q         <= t_a_a_q;
+    geom_a_q        <= source;
+    geom_b_q        <= offsets(span_b_q);
+    geom_d_q        <= offsets(span_d_q);
+    geom_create_q   <= offsets(span_create_q);
+    geom_load_q     <= load;
+    mem_bytes_q     <= op_load ? load.bytes : source.bytes;
+    set_valid_q     <= set_valid_a_q;
+    high_low_inc_q  <= {1'b0, desc_q.addr[RP_CMD_IMAGE_W+:HIGH_LOW_W]} + 1'b1;
+    high_high_inc_q <= {1'b0, desc_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W+HIGH_LOW_W]} + 1'b1;
+    t_a_q           <= t_a_a_q;
   end
+
+  assign addr_high = {
+    high_low_inc_q[HIGH_LOW_W] ?
+        high_high_inc_q : {1'b0, desc_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W+HIGH_LOW_W]},
+    high_low_inc_q[HIGH_LOW_W-1:0]
+  };
 
   assign count = !select_a ? geom_a_q.meta.polys : (!select_b ? geom_b_q.meta.polys : 2'd1);
 
@@ -454,6 +465,7 @@ module rp_cmd_decode
     job.set                 = geom_a_q.meta.set;
     job.log_n               = geom_a_q.log_n;
     job.addr                = desc_q.addr;
+    job.addr_high_inc       = addr_high[HIGH_W-1:0];
     job.polys               = geom_a_q.meta.polys;
     job.limbs               = RP_CMD_LEVEL_W'(geom_a_q.limbs);
     job.level               = geom_a_q.meta.level;
@@ -632,15 +644,16 @@ module rp_cmd_decode
   logic           [        2:0] check_d_q;
   rp_cmd_poison_t               invalid_poison_q;
 
-  // End of the memory range. Images are below 2^BYTES_W bytes, so the low bits
+  // End of the memory range. Images are below 2^RP_CMD_IMAGE_W bytes, so the low bits
   // take one adder and the high bits pick a precomputed increment.
   logic           [RP_ADDR_W:0] mem_last;
 
   always_comb begin
-    logic [BYTES_W:0] low;
-    low = {1'b0, desc_q.addr[BYTES_W-1:0]} + {1'b0, mem_bytes_q};
+    logic [RP_CMD_IMAGE_W:0] low;
+    low = {1'b0, desc_q.addr[RP_CMD_IMAGE_W-1:0]} + (RP_CMD_IMAGE_W + 1)'(mem_bytes_q);
     mem_last = {
-      low[BYTES_W] ? addr_high_q : {1'b0, desc_q.addr[RP_ADDR_W-1:BYTES_W]}, low[BYTES_W-1:0]
+      low[RP_CMD_IMAGE_W] ? addr_high : {1'b0, desc_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W]},
+      low[RP_CMD_IMAGE_W-1:0]
     };
   end
 

@@ -44,8 +44,9 @@ module rp_cmd_expand
   logic        [RP_CMD_LEVEL_W-1:0]               prime_q;
   logic        [               3:0][RP_ROW_W-1:0] row_q;
   logic        [               3:0][RP_ROW_W-1:0] poly_row_q;
-  logic        [     RP_ADDR_W-1:0]               addr_q;
-  logic        [     RP_ADDR_W-1:0]               addr_step_q;
+  logic        [  RP_CMD_IMAGE_W:0]               addr_low_q;
+  logic        [RP_CMD_IMAGE_W-1:0]               addr_step_q;
+  logic        [     RP_ADDR_W-1:0]               addr;
   logic        [      RP_EVT_W-1:0]               index_q;
 
   logic                                           fire;
@@ -82,12 +83,12 @@ module rp_cmd_expand
       prime_q     <= (job_i.level == '0) ? job_i.q_count : '0;
       row_q       <= job_i.origin;
       poly_row_q  <= job_i.origin;
-      addr_q      <= job_i.addr;
-      addr_step_q <= RP_ADDR_W'(1) << job_i.addr_shift;
+      addr_low_q  <= {1'b0, job_i.addr[RP_CMD_IMAGE_W-1:0]};
+      addr_step_q <= RP_CMD_IMAGE_W'(1) << job_i.addr_shift;
       index_q     <= '0;
     end else if (fire) begin
       index_q <= index_q + 1'b1;
-      addr_q  <= addr_q + addr_step_q;
+      addr_low_q <= addr_low_q + {1'b0, addr_step_q};
       if (last_limb) begin
         poly_q  <= poly_q + 2'd1;
         limb_q  <= '0;
@@ -105,6 +106,13 @@ module rp_cmd_expand
       end
     end
   end
+
+  // A job stays inside one memory image, so the address adds to its low bits
+  // and carries at most once, into the upper bits plus one from decode.
+  assign addr = {
+    addr_low_q[RP_CMD_IMAGE_W] ? job_q.addr_high_inc : job_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W],
+    addr_low_q[RP_CMD_IMAGE_W-1:0]
+  };
 
   // ---------------------------------------------------------------------------
   // Micro-operation
@@ -132,7 +140,7 @@ module rp_cmd_expand
     dma           = '0;
     dma.hdr       = hdr;
     dma.write     = job_q.write;
-    dma.addr      = addr_q;
+    dma.addr      = addr;
     dma.row       = row_q[OPD_A];
     dma.log_n     = job_q.log_n;
 
@@ -182,6 +190,9 @@ module rp_cmd_expand
   csr_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (fire && job_q.unit == UNIT_CSR) |-> last);
+  one_carry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> !(addr_low_q[RP_CMD_IMAGE_W] && (addr_low_q + {1'b0, addr_step_q}) < addr_low_q));
   wait_points_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (fire && hdr.wait_unit != UNIT_NONE) |-> (hdr.wait_count <= index_q));

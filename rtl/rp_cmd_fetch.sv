@@ -38,6 +38,7 @@ module rp_cmd_fetch
 
   localparam int unsigned BEATS_W = 5;
   localparam int unsigned LOW_W = 22;  // bits of the largest ring offset
+  localparam int unsigned HALF_W = 16;  // low half of a split index counter
 
   // ---------------------------------------------------------------------------
   // State
@@ -47,7 +48,6 @@ module rp_cmd_fetch
   logic         [         31:0] fetch_index_q;  // next descriptor to request
   logic         [         31:0] head_index_q;  // descriptor at the buffer head, a pop late
   logic                         popped_q;
-  logic         [         31:0] head_index;
   logic         [  BEATS_W-1:0] pending_q;  // beats requested, not yet returned
   logic                         discard_q;  // drop returning beats after an error
   logic                         error_q;
@@ -79,8 +79,6 @@ module rp_cmd_fetch
   // ---------------------------------------------------------------------------
 
   logic         [          4:0] log_size;
-  logic         [         31:0] ahead;
-  logic         [         31:0] produced;
   logic         [         16:0] ring_index;
   logic         [  BEATS_W-1:0] beats;
 
@@ -109,23 +107,56 @@ module rp_cmd_fetch
     end
   end
 
-  assign ahead      = fetch_index_q - retired_q;
-  assign produced   = prod_q - fetch_index_q;
   assign ring_index = 17'(fetch_index_q & ((32'd1 << log_size) - 32'd1));
 
-  // The first cycle registers each bound, the second takes their minimum.
+  // The distances to RETIRED and to the producer index are split in halves.
+  // Each high half is registered as is and less one, and the borrow of the
+  // low half picks one in the next cycle.
+  logic [   HALF_W:0] ahead_low_q;
+  logic [31-HALF_W:0] ahead_high_q;
+  logic [31-HALF_W:0] ahead_high_less_q;
+  logic [   HALF_W:0] produced_low_q;
+  logic [31-HALF_W:0] produced_high_q;
+  logic [31-HALF_W:0] produced_high_less_q;
+  logic [       31:0] ahead;
+  logic [       31:0] produced;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q     <= '0;
-      produced_q   <= '0;
-      ring_left_q  <= '0;
-      ring_index_q <= '0;
+      ahead_low_q          <= '0;
+      ahead_high_q         <= '0;
+      ahead_high_less_q    <= '0;
+      produced_low_q       <= '0;
+      produced_high_q      <= '0;
+      produced_high_less_q <= '0;
+      ring_left_q          <= '0;
+      ring_index_q         <= '0;
     end else if (state_q == FETCH_PLAN) begin
+      ahead_low_q <= {1'b0, fetch_index_q[HALF_W-1:0]} - {1'b0, retired_q[HALF_W-1:0]};
+      ahead_high_q <= fetch_index_q[31:HALF_W] - retired_q[31:HALF_W];
+      ahead_high_less_q <= fetch_index_q[31:HALF_W] + ~retired_q[31:HALF_W];
+      produced_low_q <= {1'b0, prod_q[HALF_W-1:0]} - {1'b0, fetch_index_q[HALF_W-1:0]};
+      produced_high_q <= prod_q[31:HALF_W] - fetch_index_q[31:HALF_W];
+      produced_high_less_q <= prod_q[31:HALF_W] + ~fetch_index_q[31:HALF_W];
       ring_index_q <= ring_index[15:0];
-      window_q <= (ahead >= 32'(RP_CMD_AHEAD)) ? '0 : BEATS_W'(32'(RP_CMD_AHEAD) - ahead);
-      produced_q  <= (produced[31] || produced == 32'd0) ? '0 :
-                     (produced >= 32'(RP_AXI_BURST)) ? BEATS_W'(RP_AXI_BURST) : BEATS_W'(produced);
       ring_left_q <= (17'd1 << log_size) - ring_index;
+    end
+  end
+
+  assign ahead = {ahead_low_q[HALF_W] ? ahead_high_less_q : ahead_high_q, ahead_low_q[HALF_W-1:0]};
+  assign produced = {
+    produced_low_q[HALF_W] ? produced_high_less_q : produced_high_q, produced_low_q[HALF_W-1:0]
+  };
+
+  // The first two cycles register each bound, the third takes their minimum.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q   <= '0;
+      produced_q <= '0;
+    end else if (state_q == FETCH_ADDRESS) begin
+      window_q <= (ahead >= 32'(RP_CMD_AHEAD)) ? '0 : BEATS_W'(32'(RP_CMD_AHEAD) - ahead);
+      produced_q <= (produced[31] || produced == 32'd0) ? '0 :
+                    (produced >= 32'(RP_AXI_BURST)) ? BEATS_W'(RP_AXI_BURST) : BEATS_W'(produced);
     end
   end
 
@@ -255,7 +286,39 @@ module rp_cmd_fetch
   assign flush        = head_valid && head_entry.err && !error_q;
   assign desc_valid_o = head_valid && !head_entry.err && !error_q;
   assign desc_o       = head_entry.desc;
-  assign head_index   = head_index_q + 32'(popped_q);
+
+  // ---------------------------------------------------------------------------
+  // Index counters
+  // ---------------------------------------------------------------------------
+
+  // Both counters add to their low half only. A carry out takes the high half
+  // plus one, registered the cycle before, which is safe because the low half
+  // needs many more cycles than one to carry again.
+  logic [31-HALF_W:0] head_high_inc_q;
+  logic [31-HALF_W:0] fetch_high_inc_q;
+  logic [   HALF_W:0] head_low_sum;
+  logic [   HALF_W:0] fetch_low_sum;
+  logic [       31:0] head_index;
+  logic [       31:0] fetch_index_next;
+
+  assign head_low_sum = {1'b0, head_index_q[HALF_W-1:0]} + (HALF_W + 1)'(popped_q);
+  assign fetch_low_sum = {1'b0, fetch_index_q[HALF_W-1:0]} + (HALF_W + 1)'(beats_q);
+  assign head_index = {
+    head_low_sum[HALF_W] ? head_high_inc_q : head_index_q[31:HALF_W], head_low_sum[HALF_W-1:0]
+  };
+  assign fetch_index_next = {
+    fetch_low_sum[HALF_W] ? fetch_high_inc_q : fetch_index_q[31:HALF_W], fetch_low_sum[HALF_W-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_high_inc_q  <= (32 - HALF_W)'(1);
+      fetch_high_inc_q <= (32 - HALF_W)'(1);
+    end else begin
+      head_high_inc_q  <= head_index_q[31:HALF_W] + 1'b1;
+      fetch_high_inc_q <= fetch_index_q[31:HALF_W] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,15 +338,20 @@ module rp_cmd_fetch
       popped_q     <= desc_valid_o && desc_ready_i;
       head_index_q <= head_index;
 
+      // The index of a failed descriptor is taken a cycle after the flush,
+      // from head_index_q, and put on the error index output at once.
+      if (flush_q) begin
+        fetch_index_q <= head_index_q;
+        error_index_q <= head_index_q;
+      end
+
       if (flush) begin
-        fetch_index_q <= head_index;
-        error_q       <= 1'b1;
-        error_index_q <= head_index;
-        discard_q     <= 1'b1;
+        error_q   <= 1'b1;
+        discard_q <= 1'b1;
       end else begin
         // a request still offered when the error was found is read and dropped
         if (accept && !discard_q) begin
-          fetch_index_q <= fetch_index_q + 32'(beats_q);
+          fetch_index_q <= fetch_index_next;
         end
         if (ring_i.resume && error_q) begin
           error_q <= 1'b0;
@@ -296,7 +364,7 @@ module rp_cmd_fetch
   end
 
   assign fetch_error_o     = error_q;
-  assign fetch_err_index_o = error_index_q;
+  assign fetch_err_index_o = flush_q ? head_index_q : error_index_q;
   assign busy_o            = request_valid || (pending_q != '0);
 
   // ---------------------------------------------------------------------------
@@ -323,6 +391,14 @@ module rp_cmd_fetch
     desc_rd_rsp_i.data_valid |-> (pending_q != '0));
   buffer_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep_beat |-> buffer_ready);
+  head_carry_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_low_sum[HALF_W] |-> (head_high_inc_q == head_index_q[31:HALF_W] + 1'b1));
+  fetch_carry_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (accept && !discard_q) |-> (fetch_high_inc_q == fetch_index_q[31:HALF_W] + 1'b1));
+  no_advance_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q |-> !(accept && !discard_q));
   window_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (fetch_index_q - retired_q) <= 32'(RP_CMD_AHEAD));

@@ -16,6 +16,7 @@ package rp_cmd_pkg;
   localparam int unsigned RP_CMD_LIMB_W = 9;  // level plus P primes before the checks
   localparam int unsigned RP_CMD_LEVEL_W = 8;  // level field
   localparam int unsigned RP_CMD_COUNT_W = 11;  // polynomials times limbs
+  localparam int unsigned RP_CMD_IMAGE_W = RP_CMD_COUNT_W + 16 + 3;  // image size bits, N = 2^16, 8-byte words
   localparam int unsigned RP_CMD_SETS = 1 << RP_SET_W;
   localparam int unsigned RP_CMD_CPL_MAX = 16;  // completion writes awaiting their response
 
@@ -83,23 +84,24 @@ package rp_cmd_pkg;
   localparam int unsigned OPD_D = 3;
 
   typedef struct packed {
-    logic [RP_CTX_W-1:0]       ctx;
-    rp_unit_e                  unit;
-    rp_lane_op_e               op;
-    logic                      write;
-    logic [RP_SET_W-1:0]       set;
-    logic [RP_LOG_N_W-1:0]     log_n;
-    logic [RP_ADDR_W-1:0]      addr;
-    logic [4:0]                addr_shift;
-    logic [1:0]                polys;
-    logic [RP_CMD_LEVEL_W-1:0] limbs;
-    logic [RP_CMD_LEVEL_W-1:0] level;
-    logic [RP_CMD_LEVEL_W-1:0] q_count;
-    logic [RP_ROW_W-1:0]       row_step;
-    logic [3:0][RP_ROW_W-1:0]  origin;
-    logic [3:0][RP_ROW_W-1:0]  stride;
-    logic                      use_b;
-    logic                      use_c;
+    logic [RP_CTX_W-1:0]                 ctx;
+    rp_unit_e                            unit;
+    rp_lane_op_e                         op;
+    logic                                write;
+    logic [RP_SET_W-1:0]                 set;
+    logic [RP_LOG_N_W-1:0]               log_n;
+    logic [RP_ADDR_W-1:0]                addr;
+    logic [RP_ADDR_W-RP_CMD_IMAGE_W-1:0] addr_high_inc;  // upper address bits plus one
+    logic [4:0]                          addr_shift;
+    logic [1:0]                          polys;
+    logic [RP_CMD_LEVEL_W-1:0]           limbs;
+    logic [RP_CMD_LEVEL_W-1:0]           level;
+    logic [RP_CMD_LEVEL_W-1:0]           q_count;
+    logic [RP_ROW_W-1:0]                 row_step;
+    logic [3:0][RP_ROW_W-1:0]            origin;
+    logic [3:0][RP_ROW_W-1:0]            stride;
+    logic                                use_b;
+    logic                                use_c;
   } rp_cmd_job_t;
 
   // ---------------------------------------------------------------------------

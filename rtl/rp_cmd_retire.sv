@@ -39,6 +39,7 @@ module rp_cmd_retire
 
   localparam int unsigned REC_W = $bits(rp_cmd_rec_t);
   localparam int unsigned PENDING_W = $clog2(RP_CMD_CPL_MAX);
+  localparam int unsigned HALF_W = 16;  // low half of a split counter
 
   // ---------------------------------------------------------------------------
   // Records of the contexts
@@ -145,6 +146,41 @@ module rp_cmd_retire
   end
 
   // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+
+  // Both counters step by one into the low half. A carry out takes the high
+  // half plus one, registered the cycle before, which the next carry is far
+  // behind.
+  logic [       31:0] retired_q;
+  logic [31-HALF_W:0] sequence_high_inc_q;
+  logic [31-HALF_W:0] retired_high_inc_q;
+  logic [   HALF_W:0] sequence_low_inc;
+  logic [   HALF_W:0] retired_low_inc;
+  logic [       31:0] sequence_next;
+  logic [       31:0] retired_next;
+
+  assign sequence_low_inc = {1'b0, sequence_q[HALF_W-1:0]} + 1'b1;
+  assign retired_low_inc = {1'b0, retired_q[HALF_W-1:0]} + 1'b1;
+  assign sequence_next = {
+    sequence_low_inc[HALF_W] ? sequence_high_inc_q : sequence_q[31:HALF_W],
+    sequence_low_inc[HALF_W-1:0]
+  };
+  assign retired_next = {
+    retired_low_inc[HALF_W] ? retired_high_inc_q : retired_q[31:HALF_W], retired_low_inc[HALF_W-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sequence_high_inc_q <= (32 - HALF_W)'(1);
+      retired_high_inc_q  <= (32 - HALF_W)'(1);
+    end else begin
+      sequence_high_inc_q <= sequence_q[31:HALF_W] + 1'b1;
+      retired_high_inc_q  <= retired_q[31:HALF_W] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Retirement state machine
   // ---------------------------------------------------------------------------
 
@@ -167,7 +203,7 @@ module rp_cmd_retire
       // The next record is composed two cycles later at the earliest.
       advance_q <= accept;
       if (advance_q) begin
-        sequence_q <= sequence_q + 32'd1;
+        sequence_q <= sequence_next;
       end
 
       unique case (state_q)
@@ -228,7 +264,6 @@ module rp_cmd_retire
   logic [RP_CMD_CPL_MAX-1:0] pending_error_q;
   logic [     PENDING_W-1:0] push_ptr_q;
   logic [     PENDING_W-1:0] pop_ptr_q;
-  logic [              31:0] retired_q;
   logic                      retire_pulse_q;
   logic                      response_done_q;  // write responses, registered
   logic                      response_err_q;
@@ -254,7 +289,7 @@ module rp_cmd_retire
       response_err_q  <= cpl_wr_rsp_i.err;
       if (response_done_q) begin
         pop_ptr_q <= pop_ptr_q + 1'b1;
-        retired_q <= retired_q + 32'd1;
+        retired_q <= retired_next;
       end
       pending_q      <= pending_q + (PENDING_W + 1)'(accept) - (PENDING_W + 1)'(response_done_q);
       retire_pulse_q <= response_done_q;
@@ -314,6 +349,14 @@ module rp_cmd_retire
     cpl_wr_rsp_i.done |-> (pending_q != (PENDING_W + 1)'(response_done_q)));
   pending_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pending_q) <= RP_CMD_CPL_MAX);
+  sequence_carry_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (advance_q && sequence_low_inc[HALF_W]) |->
+      (sequence_high_inc_q == sequence_q[31:HALF_W] + 1'b1));
+  retired_carry_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (response_done_q && retired_low_inc[HALF_W]) |->
+      (retired_high_inc_q == retired_q[31:HALF_W] + 1'b1));
   retired_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (sequence_q + 32'(advance_q) - retired_q) == 32'(pending_q));
