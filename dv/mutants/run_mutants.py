@@ -37,7 +37,11 @@ def run_one(row, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "gone", "line no longer matches the table"
+        # the line may have moved: take its one exact match in the file
+        matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "gone", "line no longer in the file"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
