@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - The synthesized netlists of rp_spad and rp_dma fail static timing on the macro control pins (-3,975 ps on rp_spad at W64 layout), and rp_cmd_handles misses by 65 ps on an input that a flop drives inside rp_cmd.
-     - Synthesis leaves the nets to the RAM macro pins unbuffered for layout to buffer; their estimate with layout buffering meets the clock. Not confirmed by place and route.
+     - The synthesized netlists of rp_spad and rp_dma fail static timing on the RAM macro control pins (-3,975 ps on rp_spad at W64 layout). The transform engine was synthesized only in parts (rp_twf_mul, rp_ntt_perm), and the whole design was not synthesized.
+     - Synthesis leaves the nets to the macro pins unbuffered for layout to buffer, and its own estimate with layout buffering meets the clock. Not confirmed by place and route. The address adders of rp_ntt may still be ripple adders.
    * - K9
      - Verilator does not finish compiling the lane array of the   T full-size builds.
      - he generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.

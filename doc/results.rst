@@ -96,7 +96,7 @@ The whole design was not synthesized for this release. The module results are gi
      - -3,975 ps
      - unbuffered nets to the RAM macro pins (K8)
      - ``make synth-unit-rp_spad_syn``
-   * - rp_lane_slice W32, rp_lane, rp_ew, rp_dma_port
-     - +375, +157, +183, +36 ps (estimate)
+   * - rp_lane_slice W32, rp_lane, rp_ew, rp_dma_port, rp_twf_mul (W64, W32), rp_ntt_perm
+     - +375, +157, +183, +36 (estimate), +320, +220, +78 ps
      - synthesized with wrappers outside the tree; not reproducible from make yet
      - none
