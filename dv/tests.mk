@@ -38,7 +38,8 @@ test-ew:
 
 test-ntt:
 	@$(STEP) test_ntt $(SIM_RUN) --top tb_ntt --module test_ntt -f $(RTL_DIR)/rp_lane.f \
-	  -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_ntt.sv --pythonpath dv/unit/ntt --pythonpath dv/model \
+	  -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv --source dv/unit/ntt/tb_ntt.sv \
+	  --pythonpath dv/unit/ntt --pythonpath dv/model \
 	  --build $(BUILD_DIR)/ntt $(UNIT_ARGS)
 
 test-spad:
@@ -111,3 +112,11 @@ perf:
 	$(MAKE) -k test-top-w64-test_busy_slots BUSY_LOG_N=10,12,14,16
 	$(MAKE) -k test-top-w32-test_busy_slots BUSY_LOG_N=10,12,14,16
 	$(MAKE) -k test-top-w64-test_dma_rate test-top-w32-test_dma_rate
+	$(MAKE) -k perf-ntt-0 perf-ntt-1
+
+# transform throughput at full size with the behavioural lane model of the unit testbench
+perf-ntt-%:
+	RP_NTT_BIG=1 $(SIM_RUN) --top tb_ntt --module test_ntt --testcase test_throughput \
+	  -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
+	  --source dv/unit/ntt/tb_ntt.sv --pythonpath dv/unit/ntt --param CFG_SEL=$* --param LANE_MODEL=1 \
+	  --build $(BUILD_DIR)/perf_ntt_$*
