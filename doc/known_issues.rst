@@ -36,11 +36,8 @@ The known issues are listed in the following table.
      - Verilator does not finish compiling the lane array of the   T full-size builds.
      - he generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
    * - K10
-     - Mutant M07 survives.
-     - Equivalent: the mutated comparison only differs when the two values are equal, where the assignment changes nothing. Not yet proved by an equivalence tool.
-   * - K11
      - rp_cmd issues one command per 6 cycles, and its lane and DMA queues hold 256 entries at full size.
      - Commands with few micro-operations cannot keep the expander busy; the queues were sized to hold a whole command.
-   * - K12
+   * - K11
      - Random command streams produce few errors (about 5% INVALID and up to 10% POISONED) and memory errors come only from address ranges.
      - The generator draws from all opcodes; error-heavy streams with interleaved bursts are not written yet.

@@ -25,6 +25,10 @@ The measured figures are given in the following table, each with the make target
      - reported
      - not measured (K4)
      - ``make perf``
+   * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
+     - at least 0.90 at 2^12 and 2^14
+     - W64 full: 0.620, 0.950, 0.975, 0.987; W32 full: 0.409, 0.923, 0.973, 0.985
+     - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported
      - W64: 0.872, 0.906, 0.927; W32: 0.919, 0.944, 0.956

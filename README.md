@@ -86,7 +86,12 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Busy butterfly slots, NTT then INTT, 8 limbs, N = 2^12 | at least 90% | see `doc/verification.rst` | `make test-top-w64-test_busy_slots` |
-| Busy butterfly slots, N = 2^14 | at least 90% | see `doc/verification.rst` | `make test-top-w64-test_busy_slots` |
-| DMA load rate with 200 and 500 cycles of latency | one beat per cycle | 1.000 and 0.984 beats per cycle | `make test-dma` |
-| Set change to start of the next command | within 64 cycles | see `doc/verification.rst` | `make test-top-w64_layout-test_sets_64_cycles` |
+| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 88.7% (missed) | `make test-top-w64-test_busy_slots BUSY_LOG_N=12` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 93.6% | `make perf` |
+| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.7% | `make perf-ntt-0` |
+| DMA rate with 200 and 500 cycles of latency | one beat per cycle | 1.000 and 0.984 beats per cycle | `make test-dma` |
+| Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
+| ksw at N = 2^12 within 1.3x its NTT-bound time; exactness over 10^5 coefficients | as stated | not built | none |
+
+The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
+use every unit. The known issues, with reasons, are listed in `doc/verification.rst`.
