@@ -41,3 +41,6 @@ The known issues are listed in the following table.
    * - K11
      - Random command streams produce few errors (about 5% INVALID and up to 10% POISONED) and memory errors come only from address ranges.
      - The generator draws from all opcodes; error-heavy streams with interleaved bursts are not written yet.
+   * - K12
+     - No test starts from a random initial state, and the top-level testbench runs under Verilator only by hand (``python3 tools/rp_sim.py --sim verilator``), not in CI.
+     - Both were left for the landing that adds coverage; the layout-size top level was seen to pass ``test_registers`` and ``test_arithmetic`` under Verilator.

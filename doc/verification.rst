@@ -144,6 +144,15 @@ target (section `Known issues`_), so this table states which test exercises each
    * - reset in mid-traffic, halt-drain-reset
      - ``test_reset_mid_traffic``, ``test_halt_drain_reset``
 
+Mutants
+=======
+
+``dv/mutants/mutants.csv`` holds 30 deliberate one-line test bugs drawn across the units, 17 in control logic
+and 13 in data paths, each with the make target of the test that must catch it. ``make mutants`` applies each
+to a copy of the RTL and runs that test (``dv/mutants/README.rst``). Survivors found so far were answered with
+new tests (DMA ports held low in reset, an injection armed across reset, a whole-table broadcast to the lanes),
+except M07, which was proved equivalent to the original and is listed in ``dv/mutants/waived.txt``.
+
 Results
 =======
 
