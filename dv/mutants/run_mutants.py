@@ -85,7 +85,7 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("--table", default="dv/mutants/mutants.csv")
     ap.add_argument("--jobs", type=int, default=4)
-    ap.add_argument("--timeout", type=int, default=1800)
+    ap.add_argument("--timeout", type=int, default=3600)
     ap.add_argument("--only", action="append", default=[])
     args = ap.parse_args()
 

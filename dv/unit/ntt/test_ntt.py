@@ -11,6 +11,13 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import ntt_ref as ref
 
+
+def watchdog_us(layout_us):
+    """Cycle watchdog of a test: its layout-size length with margin; none for the full-size runs."""
+    if os.environ.get("RP_NTT_BIG"):
+        return None
+    return layout_us * int(os.environ.get("RP_NTT_WATCHDOG_SCALE", "1"))
+
 # the largest N of the throughput runs; 2^16 at full size is long
 BIG = int(os.environ.get("RP_NTT_BIG", "0"))
 # issue-stall profile of the throughput runs
@@ -210,7 +217,7 @@ def random_limb(rng, q, n):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(500), timeout_unit="us")
 async def test_forward_exact(dut):
     """NTT bit-exact against the forward loop, then INTT back, src != dst and in place."""
     env, rng = await setup(dut, 11)
@@ -238,7 +245,7 @@ def first_diff(got, want):
     return "length"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(200), timeout_unit="us")
 async def test_negacyclic_product(dut):
     """a * b = INTT(NTT(a) .* NTT(b)) against the schoolbook product."""
     env, rng = await setup(dut, 12)
@@ -260,7 +267,7 @@ async def test_negacyclic_product(dut):
         assert got == ref.negacyclic_mul(a, b, q), f"q={q}: product differs"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(500), timeout_unit="us")
 async def test_mixed_stream(dut):
     """Several sets resident, log_n changing between consecutive uops, grant stalls."""
     env, rng = await setup(dut, 13)
@@ -298,7 +305,7 @@ async def test_mixed_stream(dut):
     dut.stall_pct.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(100), timeout_unit="us")
 async def test_skip_and_error(dut):
     """Skip completes with no access; an uncorrectable read reports once and completes."""
     env, rng = await setup(dut, 14)
@@ -331,7 +338,7 @@ async def test_skip_and_error(dut):
     assert got == ref.ntt_forward(data, primes[0].q, primes[0].psi, log_n), "limb after the error"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(100), timeout_unit="us")
 async def test_reset_under_traffic(dut):
     """Reset in the middle of a stream, then a clean transform."""
     env, rng = await setup(dut, 15)
@@ -351,7 +358,7 @@ async def test_reset_under_traffic(dut):
     assert got == ref.ntt_forward(data, primes[1].q, primes[1].psi, log_n)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=watchdog_us(1200), timeout_unit="us")
 async def test_throughput(dut):
     """Back-to-back NTT then INTT over 8 limbs: busy butterfly slots."""
     env, rng = await setup(dut, 16)
