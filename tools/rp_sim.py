@@ -59,7 +59,7 @@ def count_results(xml_path: Path, known):
     if not xml_path.exists():
         return None
     root = ET.parse(xml_path).getroot()
-    passed = failed = 0
+    passed = failed = known_failed = 0
     for case in root.iter("testcase"):
         name = f"{case.get('classname', '')}.{case.get('name', '')}"
         bad = case.find("failure") is not None or case.find("error") is not None
@@ -67,6 +67,7 @@ def count_results(xml_path: Path, known):
             bad = True
         if bad and name in known:
             print(f"rp_sim: known failure {name}: {known[name]}")
+            known_failed += 1
         elif bad:
             print(f"rp_sim: FAILED {name}")
             failed += 1
@@ -74,7 +75,7 @@ def count_results(xml_path: Path, known):
             if name in known:
                 print(f"rp_sim: {name} is listed as a known failure but passed")
             passed += 1
-    return passed, failed
+    return passed, failed, known_failed
 
 
 def run_poppy(args, sources, incdirs, defines, env):
@@ -186,14 +187,16 @@ def main():
         print(f"rp_sim: no results file from {args.top} ({args.sim}), simulator status {rc}")
         print("0 passed, 1 failed")
         return 1
-    passed, failed = counts
+    passed, failed, known_failed = counts
     if rc != 0:
         print(f"rp_sim: the simulator exited with status {rc} (assertion or $error)")
         failed += 1
-    if passed + failed == 0:
+    if passed + failed + known_failed == 0:
         print(f"rp_sim: {args.top} ran no test")
         print("0 passed, 1 failed")
         return 1
+    if known_failed:
+        print(f"rp_sim: {known_failed} known failure(s) not counted, listed in {args.known}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
