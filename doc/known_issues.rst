@@ -33,8 +33,8 @@ The known issues are listed in the following table.
      - The synthesized netlists of rp_spad and rp_dma fail static timing on the RAM macro control pins (-3,975 ps on rp_spad at W64 layout). The transform engine was synthesized only in parts (rp_twf_mul, rp_ntt_perm), and the whole design was not synthesized.
      - Synthesis leaves the nets to the macro pins unbuffered for layout to buffer, and its own estimate with layout buffering meets the clock. Not confirmed by place and route. The address adders of rp_ntt may still be ripple adders.
    * - K9
-     - Verilator does not finish compiling the lane array of the   T full-size builds.
-     - he generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
+     - Verilator does not finish compiling the lane array of the full-size builds.
+     - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
    * - K10
      - rp_cmd issues one command per 6 cycles, and its lane and DMA queues hold 256 entries at full size.
      - Commands with few micro-operations cannot keep the expander busy; the queues were sized to hold a whole command.
