@@ -32,3 +32,5 @@ gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_de
   "read_sdc $root/syn/rp_clock.sdc" "report_checks -path_count 3 -format end" "report_checks" \
   > "$out/$top.timing" 2>&1 || { tail -20 "$out/$top.timing"; exit 1; }
 grep -iE "slack|area|cells" "$out/$top.timing" "$out/$top.stat" | head -20
+# the netlist leaves high-fanout nets to layout; FLOW-040 times the design with that buffering estimated
+grep -E "FLOW-04[06]" "$out/$top.log" | tee "$out/$top.estimate"
