@@ -16,7 +16,7 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint test elab mutants synth summary clean
+.PHONY: all ci lint test elab mutants synth synth-units summary clean
 
 all: lint test elab
 
@@ -64,9 +64,25 @@ synth: $(addprefix synth-,w64 w32)
 synth-%:
 	$(SYNTH_RUN) rp_top_$* build/synth/$* -F $(RTL_F) rtl/builds/rp_top_$*.sv
 
+SYN_F := syn/wrappers/rp_syn.f
+
 # one module of the design at its default (W64 full) configuration, e.g. make synth-unit-rp_lane_slice
 synth-unit-%:
-	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) rtl/rp_spad_syn.sv
+	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
+
+# a module with type parameters through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port
+
+define SYNTH_WRAP_RULE
+synth-$(1)-%:
+	$$(SYNTH_RUN) rp_$(1)_syn build/synth/$(1)_$$* -F $$(RTL_F) -F $$(SYN_F) -G CFG_SEL=$$(CFG_SEL_$$*)
+endef
+
+$(foreach unit,$(SYNTH_WRAPPED),$(eval $(call SYNTH_WRAP_RULE,$(unit))))
+
+# the units of the results table, one after another
+synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf-w64 synth-twf-w32 \
+             synth-ew-w64 synth-ew-w32 synth-lane_ctrl-w64 synth-lane_ctrl-w32
 
 # -----------------------------------------------------------------------------
 # CI

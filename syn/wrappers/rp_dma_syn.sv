@@ -1,10 +1,10 @@
 // =============================================================================
-// syn_dma.sv : rp_dma with scratchpad types, for lint and synthesis
+// rp_dma_syn.sv : rp_dma with scratchpad types, for lint and synthesis
 // =============================================================================
 
 `include "rp_typedef.svh"
 
-module syn_dma #(
+module rp_dma_syn #(
   parameter  int unsigned     CFG_SEL = 2,
   localparam rp_pkg::rp_cfg_t CFG   = (CFG_SEL == 0) ? rp_pkg::RP_CFG_W64_FULL
                                     : (CFG_SEL == 1) ? rp_pkg::RP_CFG_W32_FULL

@@ -1,10 +1,10 @@
 // =============================================================================
-// syn_dma_port.sv : rp_dma_port with scratchpad types, for synthesis
+// rp_dma_port_syn.sv : rp_dma_port with scratchpad types, for synthesis
 // =============================================================================
 
 `include "rp_typedef.svh"
 
-module syn_dma_port #(
+module rp_dma_port_syn #(
   parameter  int unsigned     CFG_SEL = 2,
   localparam rp_pkg::rp_cfg_t CFG   = (CFG_SEL == 0) ? rp_pkg::RP_CFG_W64_FULL
                                     : (CFG_SEL == 1) ? rp_pkg::RP_CFG_W32_FULL

@@ -1,0 +1,9 @@
++incdir+../../rtl
+rp_spad_syn.sv
+rp_dma_syn.sv
+rp_dma_port_syn.sv
+rp_lane_syn.sv
+rp_lane_ctrl_syn.sv
+rp_ew_syn.sv
+rp_twf_syn.sv
+rp_ntt_syn.sv
