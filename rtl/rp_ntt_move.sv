@@ -239,7 +239,7 @@ module rp_ntt_move #(
   access_t                     stage_access_q;
   logic    [BANKS-1:0][AW-1:0] stage_addr_q;
   row_t                        stage_data;
-  queue_t                      queue_q        [2];
+  queue_t  [      1:0]         queue_q;
   logic                        queue_head_q;
   logic    [      1:0]         queue_count_q;
   logic                        push;
