@@ -4,6 +4,8 @@
 
 module rp_twf #(
     parameter  rp_pkg::rp_cfg_t CFG    = rp_pkg::RP_CFG_W64_FULL,
+    // The lanes are a power-of-two multiple of the pool. W32 keeps half the lanes because a quarter lets the
+    // transform wait for twiddles at N = 2^12 (0.871 of the butterfly slots busy, not 0.923).
     parameter  int unsigned     MULS   = (CFG.word_bits == 32) ? CFG.lanes / 2 : CFG.lanes / 4,
     localparam int unsigned     LANES  = CFG.lanes,
     localparam int unsigned     WIDTH  = CFG.word_bits,
