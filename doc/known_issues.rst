@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - The synthesized netlists of rp_spad and rp_dma fail static timing on the RAM macro control pins (-3,975 ps on rp_spad at W64 layout). The transform engine was synthesized only in parts (rp_twf_mul, rp_ntt_perm), and the whole design was not synthesized.
-     - Synthesis leaves the nets to the macro pins unbuffered for layout to buffer, and its own estimate with layout buffering meets the clock. Not confirmed by place and route. The address adders of rp_ntt may still be ripple adders.
+     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
+     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results, by as little as +2 ps on rp_ntt at W64 full. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).
    * - K9
      - Verilator does not finish compiling the lane array of the   T full-size builds.
      - he generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.

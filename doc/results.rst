@@ -71,7 +71,13 @@ The measured figures are given in the following table, each with the make target
      - none
 
 Synthesis was run per module at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``.
-The whole design was not synthesized for this release. The module results are given in the following table.
+The whole design was not synthesized for this release. A module with type parameters is synthesized through
+its wrapper in ``syn/wrappers``, and ``make synth-units`` runs the full-size rows below. The synthesized
+netlist leaves high-fanout nets, the RAM macro pins among them, for layout to buffer. The worst slack given
+is therefore the synthesis estimate of the layout, with those buffers, wires and the clock tree. Static
+timing of the bare netlist misses the clock on these nets only (K8). Synthesis trades spare time for area,
+so slacks of a few picoseconds are normal and do not mark a critical design. The area includes the RAM
+macros. The module results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -80,6 +86,46 @@ The whole design was not synthesized for this release. The module results are gi
      - Worst slack
      - Note
      - Make target
+   * - rp_lane, W64 full, all 64 lanes
+     - +37 ps
+     - 4,895,867 cells, 359,010 flops, 575,931 um^2 (12 RAM macros 3,302 um^2); bare netlist +87 ps
+     - ``make synth-lane-w64``
+   * - rp_lane, W32 full, all 128 lanes
+     - +11 ps
+     - 2,844,470 cells, 337,252 flops, 352,917 um^2; bare netlist -559 ps on the stage 3 result select, a net of fanout 32 (K8)
+     - ``make synth-lane-w32``
+   * - rp_ntt with rp_twf, movers and permutation, W64 full
+     - +2 ps
+     - 1,164,086 cells, 111,212 flops, 486,844 um^2 (1,544 RAM macros 355,491 um^2)
+     - ``make synth-ntt-w64``
+   * - rp_ntt with rp_twf, movers and permutation, W32 full
+     - +13 ps
+     - 1,174,411 cells, 132,721 flops, 347,093 um^2 (1,024 RAM macros 212,394 um^2)
+     - ``make synth-ntt-w32``
+   * - rp_twf, W64 full, 16 pool multipliers
+     - +8 ps
+     - 705,899 cells, 45,477 flops, 406,943 um^2 (1,184 RAM macros 325,823 um^2)
+     - ``make synth-twf-w64``
+   * - rp_twf, W32 full, 64 pool multipliers
+     - +26 ps
+     - 706,115 cells, 66,986 flops, 266,354 um^2 (664 RAM macros 182,725 um^2)
+     - ``make synth-twf-w32``
+   * - rp_ew, W64 full
+     - +110 ps
+     - 34,857 cells, 1,225 flops, 62,645 um^2 (720 RAM macros 59,337 um^2)
+     - ``make synth-ew-w64``
+   * - rp_ew, W32 full
+     - +145 ps
+     - 34,456 cells, 1,065 flops, 62,574 um^2
+     - ``make synth-ew-w32``
+   * - rp_lane_ctrl, W64 full and W32 full
+     - +56 ps
+     - 17,798 cells, 337 flops, 2,093 um^2; the worst path is the lane request passing through
+     - ``make synth-lane_ctrl-w64``, ``make synth-lane_ctrl-w32``
+   * - rp_dma_port, W64 full
+     - +23 ps
+     - 271,564 cells, 25,480 flops, 57,517 um^2
+     - ``make synth-dma_port-w64``
    * - rp_lane_slice, W64
      - +355 ps
      - one lane, about 5,580 flops
@@ -89,18 +135,14 @@ The whole design was not synthesized for this release. The module results are gi
      - with the RAM macro libraries
      - ``make synth-unit-rp_csr``
    * - rp_cmd, W64 full
-     - see K8
-     -  
+     - +11 ps
+     - 64,815 cells, 18,832 flops, 12,921 um^2; bare netlist +53 ps
      - ``make synth-unit-rp_cmd``
    * - rp_ecc_dec
      - +83 ps
      -  
      - ``make synth-unit-rp_ecc_dec``
    * - rp_spad at W64 layout (rp_spad_syn)
-     - -3,975 ps
-     - unbuffered nets to the RAM macro pins (K8)
+     - +24 ps
+     - 28,419 cells, 110,331 um^2; bare netlist -3,975 ps on the RAM macro pins (K8)
      - ``make synth-unit-rp_spad_syn``
-   * - rp_lane_slice W32, rp_lane, rp_ew, rp_dma_port, rp_twf_mul (W64, W32), rp_ntt_perm
-     - +375, +157, +183, +36 (estimate), +320, +220, +78 ps
-     - synthesized with wrappers outside the tree; not reproducible from make yet
-     - none
