@@ -70,6 +70,7 @@ and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs t
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
+| `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
