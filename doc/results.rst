@@ -72,7 +72,8 @@ The measured figures are given in the following table, each with the make target
 
 Synthesis was run per module at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``.
 The whole design was not synthesized for this release. A module with type parameters is synthesized through
-its wrapper in ``syn/wrappers``, and ``make synth-units`` runs the full-size rows below. The synthesized
+its wrapper in ``syn/wrappers``, and ``make synth-units`` runs the rows of rp_lane, rp_ntt, rp_twf, rp_ew
+and rp_lane_ctrl. The synthesized
 netlist leaves high-fanout nets, the RAM macro pins among them, for layout to buffer. The worst slack given
 is therefore the synthesis estimate of the layout, with those buffers, wires and the clock tree. Static
 timing of the bare netlist misses the clock on these nets only (K8). Synthesis trades spare time for area,
