@@ -47,6 +47,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 include dv/tests.mk
+include dv/tests_errors.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy
