@@ -698,6 +698,10 @@ class ErrorRun:
     async def halt_and_reset(self, generator):
         """Reset with commands queued and every memory kept, after HALT and IDLE or in mid-traffic."""
         env, model = self.env, self.env.model
+        # let the backlog shrink to a few commands, so that the reset drops few of the drawn errors
+        backlog = self.rng.randint(2, 6)
+        while env.produced - await env.read("RETIRED") > backlog:
+            await env.cycles(16)
         if self.abrupt:
             # the memories drop their queued bursts in reset, as the interconnect would
             retired = await env.read("RETIRED")
@@ -774,7 +778,7 @@ class ErrorRun:
         generator.put_bad_tables()
         await self.start_epoch()
         halt_at = rng.randrange(self.count // 5, self.count // 2)
-        reset_at = rng.randrange(self.count // 2, 4 * self.count // 5)
+        reset_at = rng.randrange(max(halt_at + 5, self.count // 2), 4 * self.count // 5)
         next_check = rng.randint(5, 30)
         units = 0
         while units < self.count or generator.owed:
@@ -873,7 +877,7 @@ async def test_errors_seed2_backpressure(dut):
 
 @cocotb.test(**LONG)
 async def test_errors_seed3_latency(dut):
-    await error_stream(dut, 3, 65, abrupt=True, read_latency=150, write_latency=100)
+    await error_stream(dut, 3, 75, abrupt=True, read_latency=150, write_latency=100)
 
 
 @cocotb.test(**LONG)
