@@ -702,6 +702,8 @@ class ErrorRun:
         backlog = self.rng.randint(2, 6)
         while env.produced - await env.read("RETIRED") > backlog:
             await env.cycles(16)
+        for _ in range(self.rng.randint(2, 4)):
+            await env.submit([generator.next()])
         if self.abrupt:
             # the memories drop their queued bursts in reset, as the interconnect would
             retired = await env.read("RETIRED")
