@@ -39,8 +39,8 @@ The known issues are listed in the following table.
      - rp_cmd issues one command per 6 cycles, and its lane and DMA queues hold 256 entries at full size.
      - Commands with few micro-operations cannot keep the expander busy; the queues were sized to hold a whole command.
    * - K11
-     - Random command streams produce few errors (about 5% INVALID and up to 10% POISONED) and memory errors come only from address ranges.
-     - The generator draws from all opcodes; error-heavy streams with interleaved bursts are not written yet.
+     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. DNUM and WINDOW are never drawn.
+     - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
      - No test starts from a random initial state, and the top-level testbench runs under Verilator only by hand (``python3 tools/rp_sim.py --sim verilator``), not in CI.
      - Both were left for the landing that adds coverage; the layout-size top level was seen to pass ``test_registers`` and ``test_arithmetic`` under Verilator.

@@ -110,6 +110,23 @@ The top-level tests are listed in the following table. Each runs on both layout-
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
 
+The error streams of ``dv/tests/test_errors.py`` run as ``make test-err-<build>-<test>`` on both layout-size
+configurations, one target per seed (``test_errors_seed1``, ``test_errors_seed2_backpressure``,
+``test_errors_seed3_latency`` and ``test_errors_seed4_decerr``). Each seed draws every invalid reason that its
+build can raise at least four times. A failing command is often followed by commands that read the poisoned
+handle, so poison travels through chains of transforms, sums, products, a mac and a final store. Single-beat
+SLVERR and DECERR responses are placed in load and store bursts, parameter-set table reads, descriptor fetches
+and completion-record writes while commands on other handles run. A descriptor error stops the ring in the middle
+of a batch and is answered with RESUME, with and without HALT. Each seed halts the engine with commands queued,
+checks that nothing moves, and releases it. Later it resets the block with every memory kept, after HALT and IDLE
+in three seeds and in mid-traffic in ``test_errors_seed3_latency``. At random quiescent points the records, the
+stored images, the targets of failed stores (which must stay untouched), STATUS, RETIRED, SET_VALID, SET_INFO,
+IRQ_STATUS and ``irq_o`` are compared against the model, and some IRQ_STATUS bits are cleared. A seed fails if
+fewer than 20% of its commands retire INVALID, 12% POISONED or 6% MEM_ERROR, if any reachable reason is drawn
+fewer than three times, if it meets fewer than two memory errors of any kind (three for loads), or if any
+interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cannot be raised in this release
+(K2), and BUILD is raised only in the W32 build.
+
 Cover points
 ============
 
@@ -138,11 +155,11 @@ target (section `Known issues`_), so this table states which test exercises each
    * - 4 KiB burst split
      - ``test-dma``
    * - SLVERR and DECERR on read, error on write response
-     - ``test-dma``, ``test_load_error_concurrent``
+     - ``test-dma``, ``test_load_error_concurrent``, ``test_errors_seed1..4``
    * - single and double scratchpad errors
      - ``test-spad``, ``test_ecc_inject``
    * - reset in mid-traffic, halt-drain-reset
-     - ``test_reset_mid_traffic``, ``test_halt_drain_reset``
+     - ``test_reset_mid_traffic``, ``test_halt_drain_reset``, ``test_errors_seed1..4``
 
 Mutants
 =======
