@@ -425,6 +425,9 @@ module rp_dma_port
   // ---------------------------------------------------------------------------
   // Read addresses
   // ---------------------------------------------------------------------------
+  // A credit comes back with the last beat or the response on the bus, not
+  // with its registered copy, because at 500 cycles of latency 32 bursts
+  // cover the loop with only a few cycles to spare.
 
   logic                       ar_valid_q;
   rp_axi_ax_t                 ar_q;
@@ -440,7 +443,7 @@ module rp_dma_port
   assign ld_ar_ready = ar_open && !ar_pick_client;
   assign cl_ar_ready = ar_open && ar_pick_client;
   assign ar_load = ar_open && (ld_ar_valid || cl_ar_valid);
-  assign r_done = r_valid_q && r_last_q;
+  assign r_done = r_take && axi_rsp_i.r.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,8 +496,9 @@ module rp_dma_port
   logic                       w_fire;
   logic                       w_last;
 
+  // A response on the bus frees its credit for a burst loaded in the same cycle.
   assign aw_open        = (!aw_valid_q || axi_rsp_i.aw_ready) && wq_ready
-                        && (32'(aw_count_q) < RP_AXI_OUTSTAND);
+                        && ((32'(aw_count_q) < RP_AXI_OUTSTAND) || b_take);
   assign aw_pick_client = cl_aw_valid && (!st_aw_valid || aw_rr_q);
   assign st_aw_ready = aw_open && !aw_pick_client;
   assign cl_aw_ready = aw_open && aw_pick_client;
@@ -522,7 +526,7 @@ module rp_dma_port
       end else if (axi_rsp_i.aw_ready) begin
         aw_valid_q <= 1'b0;
       end
-      if (aw_load != b_valid_q) begin
+      if (aw_load != b_take) begin
         aw_count_q <= aw_load ? aw_count_q + 1'b1 : aw_count_q - 1'b1;
       end
     end
@@ -627,10 +631,10 @@ module rp_dma_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= RP_AXI_OUTSTAND);
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_q |-> (r_row || r_client) && ar_count_q != '0);
+    r_take |-> (ar_count_q != '0) ##1 (r_row || r_client));
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_valid_q |-> (b_row || b_client) && aw_count_q != '0);
+    b_take |-> (aw_count_q != '0) ##1 (b_row || b_client));
   ld_cpl_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ld_cpl_valid |-> ld_cpl_room && ld_pend_q != '0);
