@@ -52,6 +52,8 @@ module rp_dma_store
   localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
   localparam int unsigned W_DEPTH = 4;
   localparam int unsigned TAG_DEPTH = 8;
+  localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned RESP_DEPTH = DMA_SLOTS + 2;
 
   typedef enum logic [1:0] {
     AW_IDLE,
@@ -82,6 +84,13 @@ module rp_dma_store
     logic [UOP_W-1:0] uop;
     logic             uop_end;
   } resp_t;
+
+  // planned burst waiting for its write address
+  typedef struct packed {
+    logic [RP_ADDR_W-1:0] addr;
+    logic [7:0]           len;
+    resp_t                resp;
+  } addr_t;
 
   typedef struct packed {
     logic [RP_AXI_DATA_W-1:0] data;
@@ -280,8 +289,12 @@ module rp_dma_store
   );
 
   // ---------------------------------------------------------------------------
-  // Write addresses
+  // Burst planning
   // ---------------------------------------------------------------------------
+  // A ready chunk is cut into bursts before its write address may go out, so
+  // the first beats of a burst already wait in the beat FIFO when the port
+  // returns a write credit. W would otherwise trail its AW by two cycles,
+  // which the 32 credits cannot hide at 500 cycles of latency.
 
   aw_state_e                  aw_state_q;
   logic      [     UOP_W-1:0] aw_uop;
@@ -296,13 +309,13 @@ module rp_dma_store
   logic      [           4:0] first_beats;
   logic      [           4:0] second_beats;
   logic      [ RP_ADDR_W-1:0] second_addr;
-  logic                       aw_fire;
-  logic                       aw_chunk_end;
-  logic                       aw_uop_end;
+  logic                       plan;
+  logic                       plan_chunk_end;
+  logic                       plan_uop_end;
   logic                       burst_ready;
-  logic                       resp_ready;
+  logic                       addr_ready;
   burst_t                     burst_in;
-  resp_t                      resp_in;
+  addr_t                      addr_in;
 
   assign aw_uop = aw_ptr_q[UOP_W-1:0];
 
@@ -315,31 +328,32 @@ module rp_dma_store
       .second_addr_o (second_addr)
   );
 
-  assign aw_valid_o   = burst_ready && resp_ready
-                      && (((aw_state_q == AW_FIRST) && (ready_q != '0))
-                          || (aw_state_q == AW_SECOND));
-  assign aw_addr_o = (aw_state_q == AW_SECOND) ? aw_second_addr_q : aw_addr_q;
-  assign aw_len_o     = (aw_state_q == AW_SECOND) ? 8'(aw_second_beats_q - 1'b1)
-                                                  : 8'(first_beats - 1'b1);
-  assign aw_fire = aw_valid_o && aw_ready_i;
-  assign aw_chunk_end = aw_fire && ((aw_state_q == AW_SECOND) || !split);
-  assign aw_uop_end = aw_chunk_end && (aw_chunk_q == aw_last_q);
-  assign chunk_sent = aw_chunk_end;
+  assign plan           = burst_ready && addr_ready
+                        && (((aw_state_q == AW_FIRST) && (ready_q != '0))
+                            || (aw_state_q == AW_SECOND));
+  assign plan_chunk_end = plan && ((aw_state_q == AW_SECOND) || !split);
+  assign plan_uop_end = plan_chunk_end && (aw_chunk_q == aw_last_q);
+  assign chunk_sent = plan_chunk_end;
 
   always_comb begin
     burst_in           = '0;
     burst_in.slot      = aw_slot_q;
     burst_in.uop       = aw_uop;
     burst_in.chunk_end = (aw_state_q == AW_SECOND) || !split;
+    addr_in            = '0;
     if (aw_state_q == AW_SECOND) begin
       burst_in.start = aw_first_beats_q;
       burst_in.beats = aw_second_beats_q;
+      addr_in.addr   = aw_second_addr_q;
+      addr_in.len    = 8'(aw_second_beats_q - 1'b1);
     end else begin
       burst_in.start = '0;
       burst_in.beats = first_beats;
+      addr_in.addr   = aw_addr_q;
+      addr_in.len    = 8'(first_beats - 1'b1);
     end
-    resp_in.uop     = aw_uop;
-    resp_in.uop_end = burst_in.chunk_end && (aw_chunk_q == aw_last_q);
+    addr_in.resp.uop     = aw_uop;
+    addr_in.resp.uop_end = burst_in.chunk_end && (aw_chunk_q == aw_last_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,7 +378,7 @@ module rp_dma_store
           end
         end
         AW_FIRST: begin
-          if (aw_fire && split) begin
+          if (plan && split) begin
             aw_second_addr_q  <= second_addr;
             aw_first_beats_q  <= DMA_COL_W'(first_beats);
             aw_second_beats_q <= second_beats;
@@ -372,7 +386,7 @@ module rp_dma_store
           end
         end
         AW_SECOND: begin
-          if (aw_fire) begin
+          if (plan) begin
             aw_state_q <= AW_FIRST;
           end
         end
@@ -381,19 +395,48 @@ module rp_dma_store
         end
       endcase
 
-      if (aw_chunk_end) begin
+      if (plan_chunk_end) begin
         aw_slot_q <= aw_slot_q + 1'b1;
         aw_chunk_q <= aw_chunk_q + 1'b1;
         aw_addr_q <= {
           aw_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B] + 1'b1, aw_addr_q[DMA_CHUNK_LOG_B-1:0]
         };
       end
-      if (aw_uop_end) begin
+      if (plan_uop_end) begin
         aw_ptr_q   <= aw_ptr_q + 1'b1;
         aw_state_q <= AW_IDLE;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Write addresses
+  // ---------------------------------------------------------------------------
+
+  addr_t aw_head;
+  logic  aw_head_valid;
+  logic  aw_fire;
+  logic  resp_ready;
+
+  rp_fifo #(
+      .DEPTH (AW_DEPTH),
+      .data_t(addr_t)
+  ) u_addrs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (plan),
+      .in_ready_o (addr_ready),
+      .in_data_i  (addr_in),
+      .out_valid_o(aw_head_valid),
+      .out_ready_i(aw_fire),
+      .out_data_o (aw_head),
+      .count_o    ()
+  );
+
+  assign aw_valid_o = aw_head_valid && resp_ready;
+  assign aw_addr_o  = aw_head.addr;
+  assign aw_len_o   = aw_head.len;
+  assign aw_fire    = aw_valid_o && aw_ready_i;
 
   // ---------------------------------------------------------------------------
   // Write data
@@ -420,7 +463,7 @@ module rp_dma_store
   ) u_bursts (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (aw_fire),
+      .in_valid_i (plan),
       .in_ready_o (burst_ready),
       .in_data_i  (burst_in),
       .out_valid_o(burst_valid),
@@ -486,15 +529,18 @@ module rp_dma_store
   resp_t resp;
   logic  resp_valid;
 
+  // The port reuses a write credit in the cycle its response is on the bus,
+  // and b_valid_i pops the entry a cycle later, so the FIFO holds two more
+  // entries than there are credits.
   rp_fifo #(
-      .DEPTH (DMA_SLOTS),
+      .DEPTH (RESP_DEPTH),
       .data_t(resp_t)
   ) u_resps (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (aw_fire),
       .in_ready_o (resp_ready),
-      .in_data_i  (resp_in),
+      .in_data_i  (aw_head.resp),
       .out_valid_o(resp_valid),
       .out_ready_i(b_valid_i),
       .out_data_o (resp),
@@ -560,9 +606,11 @@ module rp_dma_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q) + 32'(ready_q) <= DMA_SLOTS);
   reserve_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
-  send_has_chunk :
+  plan_has_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (aw_fire && aw_state_q == AW_FIRST) |-> ready_q != '0);
+    (plan && aw_state_q == AW_FIRST) |-> ready_q != '0);
+  credit_binds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready_i |-> resp_ready);
   tags_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sreq_valid_q && spad_gnt_i |-> rtag_ready);
