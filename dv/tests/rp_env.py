@@ -83,6 +83,7 @@ class AxiMemory:
         self.max_reads = 0
         self.max_writes = 0
         self.ar_log = []
+        self.beat_log = None
         self.clear()
         for name in ("awready", "wready", "bvalid", "arready", "rvalid", "bid", "bresp", "rid",
                      "rresp", "rlast", "rdata"):
@@ -169,7 +170,7 @@ class AxiMemory:
                 if self.driven["wready"]:
                     data = _bytes(s["wdata"].value, 64)
                     strobe = s["wstrb"].value.to_unsigned()
-                    self.write_data.append((data, strobe, bool(s["wlast"].value)))
+                    self.write_data.append((data, strobe, bool(s["wlast"].value), self.cycle))
                     self.write_beats += 1
             self._apply_writes()
 
@@ -182,6 +183,8 @@ class AxiMemory:
                     request = self.current_read
                     request[4] += 1
                     self.read_beats += 1
+                    if self.beat_log is not None:
+                        self.beat_log.append(("r", request[1], self.cycle))
                     if request[4] == request[3]:
                         self.reads.remove(request)
                         self.current_read = None
@@ -207,8 +210,10 @@ class AxiMemory:
     def _apply_writes(self):
         while self.write_data and self.writes:
             burst = self.writes[0]
-            data, strobe, last = self.write_data.popleft()
+            data, strobe, last, cycle = self.write_data.popleft()
             ident, addr, beats, taken, failed = burst
+            if self.beat_log is not None:
+                self.beat_log.append(("w", ident, cycle))
             beat_addr = addr + 64 * taken
             if self.memory.write_error(beat_addr, 64):
                 burst[4] = True
