@@ -1211,40 +1211,99 @@ async def test_busy_slots(dut):
         raise TestFailure("\n".join(problems))
 
 
-async def dma_rate(env, latency):
+# The ports must carry at least this many beats per cycle between the first and the last data beat of a
+# stream of back-to-back transfers.
+DMA_RATE_TARGET = 0.98
+DMA_STREAM_BEATS = 4096
+ID_ROW, ID_TABLE = 0, 2
+
+
+def port_rate(log, kind, ident):
+    """Beats of one kind and ID, the cycles from the first to the last of them, and their ratio."""
+    cycles = [cycle for beat_kind, beat_id, cycle in log if beat_kind == kind and beat_id == ident]
+    window = cycles[-1] - cycles[0] + 1 if cycles else 0
+    return len(cycles), window, len(cycles) / window if window else 0.0
+
+
+async def dma_stream(env, lines, kind):
+    """Run one stream with the counters cleared; return its image beats, window and PERF_DMA_CT_BUSY."""
+    env.ct.beat_log = []
+    await env.write("PERF_CTRL", 1)
+    await env.run(lines, max_cycles=2_000_000)
+    busy = await env.read64("PERF_DMA_CT_BUSY")
+    log, env.ct.beat_log = env.ct.beat_log, None
+    beats, window, _ = port_rate(log, kind, ID_ROW)
+    return beats, window, busy
+
+
+async def dma_rate(env, latency, rows):
+    """Loads of several handles back to back, then their stores, once with half of the handles.
+
+    The port figure counts image beats from the first to the last. The counter figure is the difference
+    in beats over the difference in PERF_DMA_CT_BUSY between the full and the half stream, so the
+    latency and the fixed cost of fetching descriptors and writing records cancel out.
+    """
     cfg = env.cfg
     for port in (env.ct, env.key):
         port.read_latency = latency
         port.write_latency = latency
     log_n = min(12, cfg.log_n_max)
-    limbs = min(8, cfg.max_limbs(log_n) // 2)
+    handles = 4
+    limb_beats = (1 << log_n) * cfg.word_bytes // 64
+    limbs = min(cfg.limbs_max, cfg.max_limbs(log_n) // handles, DMA_STREAM_BEATS // limb_beats // handles)
     params = env.make_params(log_n, limbs, 0)
-    await env.run([await basis(env, 0, params)], max_cycles=2_000_000)
-    line, _, _ = await load_image(env, 1, 0, params, limbs, 0)
+
+    # parameter-set table on the key port
+    env.key.beat_log = []
     await env.write("PERF_CTRL", 1)
-    first = env.produced
-    await env.run([line], max_cycles=2_000_000)
-    busy = await env.read64("PERF_DMA_CT_BUSY")
-    target = env.allocate(limbs * params.n * cfg.word_bytes)
-    await env.run([f"store h1 0x{target:x}"], max_cycles=2_000_000)
-    by_seq = {r["seq"]: r for r in env.captured}
-    beats = limbs * params.n * cfg.word_bytes // 64
-    results = []
-    for kind, record in (("load", by_seq[first]), ("store", by_seq[first + 1])):
-        elapsed = record["retire"] - record["start"]
-        results.append(beats / elapsed)
-        env.log.info("%s at %d cycles latency: %d beats in %d cycles, %.3f beats per cycle", kind,
-                     latency, beats, elapsed, beats / elapsed)
-    env.log.info("PERF_DMA_CT_BUSY during the load: %d cycles; most reads outstanding %d", busy,
-                 env.ct.max_reads)
-    return results
+    await env.run([await basis(env, 0, params)], max_cycles=2_000_000)
+    key_busy = await env.read64("PERF_DMA_KEY_BUSY")
+    key_log, env.key.beat_log = env.key.beat_log, None
+    table_beats, _, table_rate = port_rate(key_log, "r", ID_TABLE)
+    env.log.info("latency %d: basis table %d beats on key at %.3f beats per cycle, PERF_DMA_KEY_BUSY %d",
+                 latency, table_beats, table_rate, key_busy)
+
+    # image streams on the ct port
+    bases = [rows.take(limbs, log_n) for _ in range(handles)]
+    streams = {}
+    for count in (handles // 2, handles):
+        loads = []
+        for handle in range(1, count + 1):
+            line, _, _ = await load_image(env, handle, 0, params, limbs, bases[handle - 1])
+            loads.append(line)
+        streams["load", count] = await dma_stream(env, loads, "r")
+        streams["store", count] = await dma_stream(env, stores_of(env, range(1, count + 1)), "w")
+
+    problems = []
+    for kind in ("load", "store"):
+        beats, window, busy = streams[kind, handles]
+        half_beats, _, half_busy = streams[kind, handles // 2]
+        rate = beats / window
+        counter = (beats - half_beats) / (busy - half_busy) if busy > half_busy else 0.0
+        env.log.info("latency %d: %s stream of %d beats in %d cycles, %.3f beats per cycle at the port; "
+                     "PERF_DMA_CT_BUSY %d (%d for %d beats), %.3f beats per busy cycle by difference",
+                     latency, kind, beats, window, rate, busy, half_busy, half_beats, counter)
+        if beats != limbs * handles * limb_beats:
+            problems.append(f"latency {latency}: {kind} stream moved {beats} image beats, "
+                            f"expected {limbs * handles * limb_beats}")
+        if busy < window:
+            problems.append(f"latency {latency}: PERF_DMA_CT_BUSY {busy} is shorter than the {window} "
+                            f"cycles of {kind} beats on the port")
+        for source, value in (("port", rate), ("PERF_DMA_CT_BUSY", counter)):
+            if value < DMA_RATE_TARGET:
+                problems.append(f"latency {latency}: {kind} rate {value:.3f} by {source} "
+                                f"< {DMA_RATE_TARGET}")
+    return problems
 
 
 @cocotb.test(**LONG)
 async def test_dma_rate(dut):
     env = await setup(dut)
+    problems = []
     for latency in (200, 500):
-        await dma_rate(env, latency)
+        problems += await dma_rate(env, latency, Rows(env.cfg))
+    if problems:
+        raise TestFailure("\n".join(problems))
 
 
 # -----------------------------------------------------------------------------
