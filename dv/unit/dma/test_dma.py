@@ -102,6 +102,7 @@ class DmaEnv:
         self.outstanding = {p: {"ar": 0, "aw": 0, "max_ar": 0, "max_aw": 0} for p in ("ct", "key")}
         self.rate_beats = {"r": [], "w": []}
         self.record_rate = False
+        self.rate_port = "ct"
         self.cycle = 0
         self.in_reset = True
         self.faults = []
@@ -166,13 +167,13 @@ class DmaEnv:
                 if int(sig[port, "arvalid"].value) and int(sig[port, "arready"].value):
                     count["ar"] += 1
                 if int(sig[port, "rvalid"].value) and int(sig[port, "rready"].value):
-                    if port == "ct" and self.record_rate:
+                    if port == self.rate_port and self.record_rate:
                         self.rate_beats["r"].append(self.cycle)
                     if int(sig[port, "rlast"].value):
                         count["ar"] -= 1
                 if int(sig[port, "awvalid"].value) and int(sig[port, "awready"].value):
                     count["aw"] += 1
-                if (port == "ct" and self.record_rate and int(sig[port, "wvalid"].value)
+                if (port == self.rate_port and self.record_rate and int(sig[port, "wvalid"].value)
                         and int(sig[port, "wready"].value)):
                     self.rate_beats["w"].append(self.cycle)
                 if int(sig[port, "bvalid"].value) and int(sig[port, "bready"].value):
@@ -372,9 +373,9 @@ def steady_rate(cycles):
     return len(cycles) / (cycles[-1] - cycles[0] + 1)
 
 
-@cocotb.test(timeout_time=10000, timeout_unit="us")
+@cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_rate(dut):
-    """One beat per cycle on the ct port with 200 and 500 cycles of latency."""
+    """One beat per cycle on either port with 200 and 500 cycles of latency."""
     env = await make_env(dut, seed=13)
     cfg = env.cfg
     log_n = cfg["log_n_max"]
@@ -382,37 +383,40 @@ async def test_rate(dut):
     limbs = max(1, 8192 // beats_per_limb)
     rows = rows_per_limb(cfg, log_n)
     results = {}
-    for latency in (200, 500):
-        env.configure(latency=(latency, latency), backpressure=0.0, stall=0)
-        for index in range(limbs):
-            env.mem["ct"].write(0x100000 + index * limb_bytes(cfg, log_n),
-                                bytes(env.rng.getrandbits(8) for _ in range(64)) * beats_per_limb)
-        env.rate_beats = {"r": [], "w": []}
-        env.record_rate = True
-        base = len(env.events["ct"].done)
-        for index in range(limbs):
-            env.load("ct", index % 8, 0x100000 + index * limb_bytes(cfg, log_n),
-                     (index * rows) % cfg["rows"], log_n)
-        await env.wait_done({"ct": base + limbs})
-        load_rate = steady_rate(env.rate_beats["r"])
-        for index in range(limbs):
-            env.store("ct", index % 8, 0x900000 + index * limb_bytes(cfg, log_n),
-                      (index * rows) % cfg["rows"], log_n)
-        await env.wait_done({"ct": base + 2 * limbs})
-        env.record_rate = False
-        store_rate = steady_rate(env.rate_beats["w"])
-        results[latency] = (load_rate, store_rate)
-        dut._log.info("%s latency %d: load %.3f beats/cycle over %d beats, store %.3f beats/cycle",
-                      cfg["name"], latency, load_rate, len(env.rate_beats["r"]), store_rate)
-        resident = cfg["rows"] // rows
-        for index in range(max(0, limbs - resident), limbs):
-            size = limb_bytes(cfg, log_n)
-            assert (env.mem["ct"].read(0x900000 + index * size, size)
-                    == env.mem["ct"].read(0x100000 + index * size, size))
+    for port in ("ct", "key"):
+        env.rate_port = port
+        for latency in (200, 500):
+            env.configure(latency=(latency, latency), backpressure=0.0, stall=0)
+            for index in range(limbs):
+                env.mem[port].write(0x100000 + index * limb_bytes(cfg, log_n),
+                                    bytes(env.rng.getrandbits(8) for _ in range(64)) * beats_per_limb)
+            env.rate_beats = {"r": [], "w": []}
+            env.record_rate = True
+            base = len(env.events[port].done)
+            for index in range(limbs):
+                env.load(port, index % 8, 0x100000 + index * limb_bytes(cfg, log_n),
+                         (index * rows) % cfg["rows"], log_n)
+            await env.wait_done({port: base + limbs})
+            load_rate = steady_rate(env.rate_beats["r"])
+            for index in range(limbs):
+                env.store(port, index % 8, 0x900000 + index * limb_bytes(cfg, log_n),
+                          (index * rows) % cfg["rows"], log_n)
+            await env.wait_done({port: base + 2 * limbs})
+            env.record_rate = False
+            store_rate = steady_rate(env.rate_beats["w"])
+            results[port, latency] = (load_rate, store_rate)
+            dut._log.info("%s %s latency %d: load %.3f beats/cycle over %d beats, store %.3f beats/cycle",
+                          cfg["name"], port, latency, load_rate, len(env.rate_beats["r"]), store_rate)
+            resident = cfg["rows"] // rows
+            for index in range(max(0, limbs - resident), limbs):
+                size = limb_bytes(cfg, log_n)
+                assert (env.mem[port].read(0x900000 + index * size, size)
+                        == env.mem[port].read(0x100000 + index * size, size))
     await env.wait_idle()
     env.check_clean()
-    for latency, (load_rate, _) in results.items():
-        assert load_rate >= 0.95, f"load rate {load_rate:.3f} at latency {latency}"
+    for (port, latency), (load_rate, store_rate) in results.items():
+        assert load_rate >= 0.98, f"{port} load rate {load_rate:.3f} at latency {latency}"
+        assert store_rate >= 0.98, f"{port} store rate {store_rate:.3f} at latency {latency}"
 
 
 # ----------------------------------------------------------------------------
