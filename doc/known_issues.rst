@@ -18,11 +18,11 @@ The known issues are listed in the following table.
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
    * - K4
-     - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 on W64).
+     - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 and the DMA rate on W64).
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 and on W32 full were not measured.
    * - K5
-     - The top-level load rate is about 0.90 beats per cycle at 200 cycles of latency and 0.79 at 500 (layout builds).
-     - The DMA alone sustains 0.98 or more (``make test-dma``); the top-level figure includes the per-limb issue of load micro-operations and was not analysed further.
+     - Back-to-back stores at 500 cycles of latency sustain 0.974 beats per cycle on ``ct`` by PERF_DMA_CT_BUSY, below the 0.98 target. ``test_dma_rate`` is a known failure.
+     - A port keeps at most 32 write bursts outstanding, which carry 512 beats around a credit loop of 517 cycles at 500 cycles of latency. The completion record of each store is a burst of its own and holds one of the credits for a whole loop, so every store of 1,024 beats gives up about 16 beat cycles. With the write limit raised to 34 bursts the same stream reached 0.998 in simulation (not shipped, because the limit of 32 is part of the interface). Measured from the first to the last beat the rate is 0.980, because the first 32 bursts need no returned credit. Loads reach 0.984. The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
    * - K6
      - The RAM macros hold read data for one cycle only; the behavioural RAM model holds it until the next read.
      - rp_csr, rp_ew and rp_ew's test with the macro models account for it. The transform engine, the DMA and rp_cmd were not run with the macro models, so a dependence on held data there is not excluded.

@@ -37,13 +37,29 @@ The measured figures are given in the following table, each with the make target
      - equal
      - equal in every run
      - the busy-slot targets above
-   * - DMA rate, 200 and 500 cycles of latency
-     - one beat per cycle
-     - loads 1.000 and 0.984, stores 1.000 and 0.982
+   * - DMA rate alone, ct and key ports, 8,192 beats, 200 and 500 cycles of latency
+     - at least 0.98
+     - loads 1.000 and 0.984, stores 1.000 and 0.989, equal on both ports
      - ``make test-dma``
-   * - Top-level load rate, 200 and 500 cycles of latency
+   * - Top-level ct rate, four loads back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
+     - at least 0.98
+     - 1.000 and 0.987 on both layout builds
+     - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
+   * - Top-level ct rate, four stores back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
+     - at least 0.98
+     - 0.999 and 0.980 on both layout builds
+     - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
+   * - Top-level ct rate by PERF_DMA_CT_BUSY, four against two handles, 200 and 500 cycles of latency
+     - at least 0.98
+     - loads 0.999 and 0.984, stores 0.998 and 0.974 (missed, K5), on both layout builds
+     - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
+   * - Top-level ct rates as above, W64 full
+     - at least 0.98
+     - loads 1.000 and 0.987, stores 0.999 and 0.980 at the port; by PERF_DMA_CT_BUSY loads 0.999 and 0.984, stores 0.998 and 0.974 (missed, K5)
+     - ``make test-top-w64-test_dma_rate``
+   * - Top-level key rate, parameter-set table of basis (512 beats), 200 and 500 cycles of latency
      - reported
-     - about 0.90 and 0.79 (K5)
+     - 0.135 and 0.107
      - ``make test-top-w64_layout-test_dma_rate``
    * - Start of a command on another resident set, different units
      - within 64 cycles

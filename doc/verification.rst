@@ -106,7 +106,7 @@ The top-level tests are listed in the following table. Each runs on both layout-
    * - ``test_busy_slots``
      - busy butterfly slots of NTT then INTT over 8 limbs (also full size)
    * - ``test_dma_rate``
-     - sustained load and store rate with 200 and 500 cycles of latency (also full size)
+     - four loads and then four stores back to back at 200 and 500 cycles of latency, rate at the port and by PERF_DMA_CT_BUSY (also full size)
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
 
