@@ -10,7 +10,8 @@ UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
 
 UNIT_TESTS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
-             test-top-w64-test_registers test-top-w32-test_registers test-busy-w64-12
+             test-top-w64-test_registers test-top-w32-test_registers test-busy-w64-12 \
+             test-top-w64-test_dma_rate
 MODEL_TESTS := test-model
 
 .PHONY: test $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
@@ -86,8 +87,9 @@ test-top-$(1)-$(2):
 	  --pythonpath dv/model --build $$(BUILD_DIR)/top_$(1)_$(2) $$(UNIT_ARGS)
 endef
 
-# Full-size builds simulate at under a hundred cycles per second, so CI runs the register test on both
-# and the busy-slot target at N = 2^12 on W64; make perf runs the full measurements outside CI.
+# Full-size builds simulate at under a hundred cycles per second while the lanes work, so CI runs the
+# register test on both, the busy-slot target at N = 2^12 on W64 and the DMA rate on W64, which keeps the
+# lanes idle and takes about two minutes; make perf runs the full measurements outside CI.
 FULL_CASES  := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate
 FULL_BUILDS := w64 w32
 BUSY_LOG_N  ?=
