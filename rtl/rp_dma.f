@@ -1,5 +1,6 @@
 rp_pkg.sv
 rp_dma_pkg.sv
+rp_ram_pkg.sv
 rp_ram_1r1w.sv
 rp_fifo.sv
 rp_dma_split.sv

@@ -1,4 +1,5 @@
 rp_pkg.sv
+rp_ram_pkg.sv
 rp_ram_1r1w.sv
 rp_ntt_pkg.sv
 rp_twf_mul.sv

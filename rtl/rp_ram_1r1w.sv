@@ -37,61 +37,20 @@ module rp_ram_1r1w #(
 `else
 
   // ---------------------------------------------------------------------------
-  // Macro choice
+  // Macro table
   // ---------------------------------------------------------------------------
-  // Kinds: 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46.
-  // The kind with the least total macro area is used, and of equal areas the
-  // one with fewer macros.
+  // The kind numbers select the macro instances below.
 
-  localparam int unsigned FLOP_BITS = 4096;
   localparam int unsigned KINDS = 3;
 
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
+  localparam rp_ram_pkg::ram_table_t MACROS = '{
+      0: '{depth: 128, width: 64, area: 275},  // fakeregfile_128x64
+      1: '{depth: 64, width: 64, area: 229},  // fakeregfile_64x64
+      2: '{depth: 32, width: 46, area: 82},  // fakeregfile_32x46
+      default: '0
+  };
 
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // macro area, um^2
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0:       return 275;
-      1:       return 229;
-      default: return 82;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned total, int unsigned size);
-    return (total + size - 1) / size;
-  endfunction
-
-  function automatic int unsigned best_kind(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    int unsigned best_count = tiles(depth, kind_depth(0)) * tiles(width, kind_width(0));
-    int unsigned best_area = best_count * kind_area(0);
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      int unsigned count = tiles(depth, kind_depth(kind)) * tiles(width, kind_width(kind));
-      int unsigned area = count * kind_area(kind);
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = kind;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+  if (rp_ram_pkg::ram_in_flops(DEPTH, WIDTH)) begin : g_flops
 
     // -------------------------------------------------------------------------
     // Small array in flip-flops
@@ -114,12 +73,12 @@ module rp_ram_1r1w #(
     // Macro tiles
     // -------------------------------------------------------------------------
 
-    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
-    localparam int unsigned M_DEPTH = kind_depth(KIND);
-    localparam int unsigned M_WIDTH = kind_width(KIND);
+    localparam int unsigned KIND = rp_ram_pkg::ram_best_kind(MACROS, KINDS, DEPTH, WIDTH);
+    localparam int unsigned M_DEPTH = MACROS[KIND].depth;
+    localparam int unsigned M_WIDTH = MACROS[KIND].width;
     localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
-    localparam int unsigned ROWS = tiles(DEPTH, M_DEPTH);
-    localparam int unsigned COLS = tiles(WIDTH, M_WIDTH);
+    localparam int unsigned ROWS = rp_ram_pkg::ram_tiles(DEPTH, M_DEPTH);
+    localparam int unsigned COLS = rp_ram_pkg::ram_tiles(WIDTH, M_WIDTH);
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [    M_ADDR_W-1:0] macro_waddr;

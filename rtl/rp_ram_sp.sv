@@ -36,65 +36,22 @@ module rp_ram_sp #(
 `else
 
   // ---------------------------------------------------------------------------
-  // Macro choice
+  // Macro table
   // ---------------------------------------------------------------------------
-  // Kinds: 0 fakeram7_2048x39, 1 fakeram7_256x256, 2 fakeram_256x128,
-  // 3 fakeram_256x64, 4 fakeram7_64x256. The kind with the least total macro
-  // area is used, and of equal areas the one with fewer macros.
+  // The kind numbers select the macro instances below.
 
-  localparam int unsigned FLOP_BITS = 4096;
   localparam int unsigned KINDS = 5;
 
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 2048;
-      4:       return 64;
-      default: return 256;
-    endcase
-  endfunction
+  localparam rp_ram_pkg::ram_table_t MACROS = '{
+      0: '{depth: 2048, width: 39, area: 3354},  // fakeram7_2048x39
+      1: '{depth: 256, width: 256, area: 2752},  // fakeram7_256x256
+      2: '{depth: 256, width: 128, area: 1376},  // fakeram_256x128
+      3: '{depth: 256, width: 64, area: 688},  // fakeram_256x64
+      4: '{depth: 64, width: 256, area: 1517},  // fakeram7_64x256
+      default: '0
+  };
 
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0:       return 39;
-      1:       return 256;
-      2:       return 128;
-      3:       return 64;
-      default: return 256;
-    endcase
-  endfunction
-
-  // macro area, um^2
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0:       return 3354;
-      1:       return 2752;
-      2:       return 1376;
-      3:       return 688;
-      default: return 1517;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned total, int unsigned size);
-    return (total + size - 1) / size;
-  endfunction
-
-  function automatic int unsigned best_kind(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    int unsigned best_count = tiles(depth, kind_depth(0)) * tiles(width, kind_width(0));
-    int unsigned best_area = best_count * kind_area(0);
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      int unsigned count = tiles(depth, kind_depth(kind)) * tiles(width, kind_width(kind));
-      int unsigned area = count * kind_area(kind);
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = kind;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+  if (rp_ram_pkg::ram_in_flops(DEPTH, WIDTH)) begin : g_flops
 
     // -------------------------------------------------------------------------
     // Small array in flip-flops
@@ -118,12 +75,12 @@ module rp_ram_sp #(
     // Macro tiles
     // -------------------------------------------------------------------------
 
-    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
-    localparam int unsigned M_DEPTH = kind_depth(KIND);
-    localparam int unsigned M_WIDTH = kind_width(KIND);
+    localparam int unsigned KIND = rp_ram_pkg::ram_best_kind(MACROS, KINDS, DEPTH, WIDTH);
+    localparam int unsigned M_DEPTH = MACROS[KIND].depth;
+    localparam int unsigned M_WIDTH = MACROS[KIND].width;
     localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
-    localparam int unsigned ROWS = tiles(DEPTH, M_DEPTH);
-    localparam int unsigned COLS = tiles(WIDTH, M_WIDTH);
+    localparam int unsigned ROWS = rp_ram_pkg::ram_tiles(DEPTH, M_DEPTH);
+    localparam int unsigned COLS = rp_ram_pkg::ram_tiles(WIDTH, M_WIDTH);
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [    M_ADDR_W-1:0] macro_addr;

@@ -1,5 +1,6 @@
 rp_pkg.sv
 rp_ecc_pkg.sv
+rp_ram_pkg.sv
 rp_ram_sp.sv
 rp_ecc_enc.sv
 rp_ecc_dec.sv
