@@ -133,9 +133,7 @@ module rp_cmd_decode
     if (!rst_ni) begin
       held_q <= 1'b0;
       age_q  <= '0;
-      read_o <= 1'b0;
     end else begin
-      read_o <= desc_ready_o && desc_valid_i;
       if (desc_ready_o) begin
         held_q <= desc_valid_i;
         age_q  <= '0;
@@ -152,7 +150,11 @@ module rp_cmd_decode
   end
 
   // Reads start the cycle after the load, so they see the table written by the
-  // command that issued as this one was taken.
+  // command that issued as this one was taken. They repeat every cycle the
+  // descriptor is held, because stage A recomputes from the metadata and RAM
+  // read data lasts one cycle only.
+  assign read_o = held_q;
+
   assign read_handle_o[SLOT_A] = desc_q.src_a[RP_HANDLE_W-1:0];
   assign read_handle_o[SLOT_B] = desc_q.src_b[RP_HANDLE_W-1:0];
   assign read_handle_o[SLOT_D] = desc_q.dst[RP_HANDLE_W-1:0];

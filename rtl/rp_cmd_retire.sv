@@ -53,7 +53,9 @@ module rp_cmd_retire
   rp_cmd_rec_t                  rec;
 
   // A record is written as its command issues. The context completes one cycle
-  // later at the earliest, and the read below is issued from then on.
+  // later at the earliest, and the read below is issued from then on. It is
+  // repeated while the record waits in COMPOSE, because RAM read data lasts one
+  // cycle only.
   rp_ram_1r1w #(
       .DEPTH(RP_CTX),
       .WIDTH(REC_W)
@@ -62,7 +64,7 @@ module rp_cmd_retire
       .we_i   (rec_write_i),
       .waddr_i(rec_ctx_i),
       .wdata_i(rec_i),
-      .re_i   (state_q == RETIRE_WAIT),
+      .re_i   ((state_q == RETIRE_WAIT) || (state_q == RETIRE_COMPOSE)),
       .raddr_i(oldest_q),
       .rdata_o(rec_rdata)
   );
