@@ -294,6 +294,9 @@ module rp_dma_load
   logic [  RP_CTX_W-1:0]                   s2_ctx_q;
   logic [   BANK_AW-1:0]                   s2_row_q;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] s2_wdata_q;
+  logic                                    s1_fresh_q;  // s1 data is on the buffer output
+  logic [     BANKS-1:0][RP_BANK_BITS-1:0] s1_hold_q;
+  logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_read;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_words;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_banks;
 
@@ -370,10 +373,28 @@ module rp_dma_load
   end
 
   if (CHUNK_ROWS == 1) begin : g_whole
-    assign row_words = buf_rdata;
+    assign row_read = buf_rdata;
   end else begin : g_part
-    assign row_words = buf_rdata[32'(s1_crow_q)*ROW_BEATS+:ROW_BEATS];
+    assign row_read = buf_rdata[32'(s1_crow_q)*ROW_BEATS+:ROW_BEATS];
   end
+
+  // Buffer read data lasts one cycle, so a row that stalls in s1 is kept here
+  // until s2 takes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_fresh_q <= 1'b0;
+    end else begin
+      s1_fresh_q <= advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_fresh_q && !advance && s1_write_q) begin
+      s1_hold_q <= row_read;
+    end
+  end
+
+  assign row_words = s1_fresh_q ? row_read : s1_hold_q;
 
   rp_dma_xor #(
       .WORDS(BANKS),
