@@ -21,9 +21,26 @@ module rp_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Behavioural model
   // ---------------------------------------------------------------------------
-
   // A read of the address written in the same cycle returns the old word.
+  // Read data is lost one cycle after the read, as in the macros, so a user
+  // that expects it to hold fails in every simulation. Two-state simulation
+  // gets a random word instead of X.
+
   logic [WIDTH-1:0] mem_q[DEPTH];
+
+`ifdef VERILATOR
+  function automatic logic [WIDTH-1:0] lost_word();
+    logic [WIDTH-1:0] word = '0;
+    for (int unsigned part = 0; part < (WIDTH + 31) / 32; part++) begin
+      word = (word << 32) ^ WIDTH'($urandom);
+    end
+    return word;
+  endfunction
+`else
+  function automatic logic [WIDTH-1:0] lost_word();
+    return 'x;
+  endfunction
+`endif
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
@@ -31,6 +48,8 @@ module rp_ram_1r1w #(
     end
     if (re_i) begin
       rdata_o <= mem_q[raddr_i];
+    end else begin
+      rdata_o <= lost_word();
     end
   end
 

@@ -54,11 +54,22 @@ class RamModel:
         self.mem = {}
         self.expect = None
         self.checked = 0
+        self.last_read = None
+        self.read_before = False
+        self.lost_checked = 0
 
     def address(self):
         if self.mem and self.rng.random() < 0.6:
             return self.rng.choice(list(self.mem))
         return self.rng.randrange(self.depth)
+
+
+def read_lost(signal, last, two_state):
+    """Read data after a cycle without a read: X, or in two-state simulation a new word."""
+    value = signal.value
+    if not value.is_resolvable:
+        return True
+    return two_state and int(value) != last
 
 
 async def check_choice(dut, log):
@@ -92,10 +103,16 @@ async def test_ram_shapes(dut):
     """Random reads and writes on every wrapper against a Python memory."""
     rng = random.Random(21)
     Clock(dut.clk_i, 10, unit="ns").start(start_high=False)
-    await check_choice(dut, dut._log)
+    mapped = await check_choice(dut, dut._log)
+    two_state = "verilator" in cocotb.SIM_NAME.lower()
 
     singles = [RamModel(d, w, rng) for d, w in SINGLE_PORT]
     dual = [RamModel(d, w, rng) for d, w in ONE_READ_ONE_WRITE]
+
+    # Flip-flop arrays of the mapped wrappers keep their read data, as they
+    # will in the netlist. Every other wrapper must lose it.
+    for ram in singles + dual:
+        ram.loses = not (mapped and ram.depth * ram.width <= FLOP_BITS)
     for i in range(len(singles)):
         getattr(dut, f"sp{i}_req").value = 0
     for i in range(len(dual)):
@@ -108,10 +125,16 @@ async def test_ram_shapes(dut):
         # read data of the operation at the last rising edge
         for prefix, rams in (("sp", singles), ("rf", dual)):
             for i, ram in enumerate(rams):
+                rdata = getattr(dut, f"{prefix}{i}_rdata")
                 if ram.expect is not None:
-                    got = int(getattr(dut, f"{prefix}{i}_rdata").value)
+                    got = int(rdata.value)
                     assert got == ram.expect, f"{prefix}{i} read {got:#x}, expected {ram.expect:#x}"
                     ram.checked += 1
+                    ram.last_read = got
+                elif ram.loses and not ram.read_before and ram.last_read is not None:
+                    assert read_lost(rdata, ram.last_read, two_state), \
+                        f"{prefix}{i} still shows {ram.last_read:#x} after a cycle without a read"
+                    ram.lost_checked += 1
                 ram.expect = None
 
         # next operation, or an idle cycle
@@ -129,6 +152,7 @@ async def test_ram_shapes(dut):
                 ram.mem[addr] = data
             elif req and addr in ram.mem:
                 ram.expect = ram.mem[addr]
+            ram.read_before = req and not write
         for i, ram in enumerate(dual):
             we = busy and rng.random() < 0.5
             re = busy and rng.random() < 0.6
@@ -142,9 +166,13 @@ async def test_ram_shapes(dut):
             getattr(dut, f"rf{i}_raddr").value = raddr
             # a read of the word written in the same cycle returns the old word
             ram.expect = ram.mem.get(raddr) if re else None
+            ram.read_before = re
             if we:
                 ram.mem[waddr] = data
 
     counts = [r.checked for r in singles + dual]
     dut._log.info("reads checked per wrapper: %s", counts)
     assert all(c > 100 for c in counts)
+    lost = [r.lost_checked for r in singles + dual if r.loses]
+    dut._log.info("lost read data checked per wrapper: %s", lost)
+    assert all(c > 100 for c in lost)
