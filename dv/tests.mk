@@ -98,10 +98,29 @@ $(foreach build,$(FULL_BUILDS),$(foreach case,$(FULL_CASES),$(eval $(call TOP_CA
 test-top-%: $(addprefix test-top-%-,$(TOP_CASES))
 	@true
 
-test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
-
 test-busy-w64-12:
 	@$(MAKE) --no-print-directory test-top-w64-test_busy_slots BUSY_LOG_N=12
+
+# -----------------------------------------------------------------------------
+# RAM macro models
+# -----------------------------------------------------------------------------
+# The units that hold RAMs, and two top-level cases per layout build, again with the wrappers
+# mapped to macros and simulated on the macro models. Logs and builds get their own names.
+
+MACRO_ARGS  := -f $(RTL_DIR)/sim/rp_macros.f --define RP_RAM_MACROS
+MACRO_UNITS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
+MACRO_CASES := test_arithmetic test_load_store_roundtrip
+MACRO_TESTS := $(addsuffix -macros,$(MACRO_UNITS) \
+               $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(MACRO_CASES))))
+
+.PHONY: $(MACRO_TESTS)
+
+$(MACRO_TESTS): %-macros:
+	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
+	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
+
+# after every list it names, because prerequisites are expanded as the rule is read
+test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MACRO_TESTS)
 
 # -----------------------------------------------------------------------------
 # Full-size measurements, outside CI

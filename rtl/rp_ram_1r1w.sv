@@ -2,6 +2,14 @@
 // rp_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
+// Synthesis maps the array to macros. Simulation does the same, with the
+// macro models, when RP_RAM_MACROS is defined.
+`ifdef SYNTHESIS
+`define RP_RAM_MAPPED
+`elsif RP_RAM_MACROS
+`define RP_RAM_MAPPED
+`endif
+
 module rp_ram_1r1w #(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 64,
@@ -16,7 +24,7 @@ module rp_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-`ifndef SYNTHESIS
+`ifndef RP_RAM_MAPPED
 
   // ---------------------------------------------------------------------------
   // Behavioural model
@@ -207,3 +215,5 @@ module rp_ram_1r1w #(
 `endif
 
 endmodule
+
+`undef RP_RAM_MAPPED

@@ -2,6 +2,14 @@
 // rp_ram_sp.sv : single-port RAM wrapper
 // =============================================================================
 
+// Synthesis maps the array to macros. Simulation does the same, with the
+// macro models, when RP_RAM_MACROS is defined.
+`ifdef SYNTHESIS
+`define RP_RAM_MAPPED
+`elsif RP_RAM_MACROS
+`define RP_RAM_MAPPED
+`endif
+
 module rp_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 64,
@@ -15,7 +23,7 @@ module rp_ram_sp #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-`ifndef SYNTHESIS
+`ifndef RP_RAM_MAPPED
 
   // ---------------------------------------------------------------------------
   // Behavioural model
@@ -207,3 +215,5 @@ module rp_ram_sp #(
 `endif
 
 endmodule
+
+`undef RP_RAM_MAPPED

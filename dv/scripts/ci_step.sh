@@ -5,8 +5,9 @@
 # usage: dv/scripts/ci_step.sh NAME COMMAND...
 # A command that prints "N passed, N failed" is counted by those numbers;
 # any other command counts as one check, passed on exit status 0.
+# RP_STEP_TAG, when set, is appended to NAME to keep variants apart.
 set -u
-name=$1; shift
+name=$1${RP_STEP_TAG:+_$RP_STEP_TAG}; shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 logs=$root/build/logs
 mkdir -p "$logs"
