@@ -24,8 +24,8 @@ The known issues are listed in the following table.
      - The top-level load rate is about 0.90 beats per cycle at 200 cycles of latency and 0.79 at 500 (layout builds).
      - The DMA alone sustains 0.98 or more (``make test-dma``); the top-level figure includes the per-limb issue of load micro-operations and was not analysed further.
    * - K6
-     - The RAM macros hold read data for one cycle only; the behavioural RAM model holds it until the next read.
-     - rp_csr, rp_ew and rp_ew's test with the macro models account for it. The transform engine, the DMA and rp_cmd were not run with the macro models, so a dependence on held data there is not excluded.
+     - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
+     - The behavioural RAM model now does the same. After the cycle of valid read data it drives X (a random word under Verilator) until the next read, so every test checks for the dependence. Three were found and fixed. rp_dma_load lost a row that stalled before its scratchpad write, which failed ``test_arithmetic`` on W32 layout with the macro models, and now keeps the row in a hold register. rp_cmd_decode used the handle metadata of a waiting command after its only read, which the new model caught in ``test-cmd`` and at the top level. rp_cmd_retire used a record in COMPOSE after its read cycle, which was found by reading the code. Both now read again while the data is in use. That table and those records are flip-flops in the netlist, so only the DMA fault affected the netlist. Every unit test, and ``test_arithmetic`` and ``test_load_store_roundtrip`` on both layout builds, pass with the new model and with the macro models (the make targets ending in ``-macros``). ``test_busy_slots`` on both layout builds passes with the new model, with the busy-slot figures unchanged.
    * - K7
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
