@@ -24,8 +24,8 @@ The known issues are listed in the following table.
      - Back-to-back stores at 500 cycles of latency sustain 0.974 beats per cycle on ``ct`` by PERF_DMA_CT_BUSY, below the 0.98 target. ``test_dma_rate`` is a known failure.
      - A port keeps at most 32 write bursts outstanding, which carry 512 beats around a credit loop of 517 cycles at 500 cycles of latency. The completion record of each store is a burst of its own and holds one of the credits for a whole loop, so every store of 1,024 beats gives up about 16 beat cycles. With the write limit raised to 34 bursts the same stream reached 0.998 in simulation (not shipped, because the limit of 32 is part of the interface). Measured from the first to the last beat the rate is 0.980, because the first 32 bursts need no returned credit. Loads reach 0.984. The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
    * - K6
-     - The RAM macros hold read data for one cycle only; the behavioural RAM model holds it until the next read.
-     - rp_csr, rp_ew and rp_ew's test with the macro models account for it. The transform engine, the DMA and rp_cmd were not run with the macro models, so a dependence on held data there is not excluded.
+     - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
+     - The behavioural RAM model now does the same. After the cycle of valid read data it drives X (a random word under Verilator) until the next read, so every test checks for the dependence. Three were found and fixed. rp_dma_load lost a row that stalled before its scratchpad write, which failed ``test_arithmetic`` on W32 layout with the macro models, and now keeps the row in a hold register. rp_cmd_decode used the handle metadata of a waiting command after its only read, which the new model caught in ``test-cmd`` and at the top level. rp_cmd_retire used a record in COMPOSE after its read cycle, which was found by reading the code. Both now read again while the data is in use. That table and those records are flip-flops in the netlist, so only the DMA fault affected the netlist. Every unit test, and ``test_arithmetic`` and ``test_load_store_roundtrip`` on both layout builds, pass with the new model and with the macro models (the make targets ending in ``-macros``). ``test_busy_slots`` on both layout builds passes with the new model, with the busy-slot figures unchanged.
    * - K7
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.

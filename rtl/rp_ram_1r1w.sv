@@ -2,6 +2,14 @@
 // rp_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
+// Synthesis maps the array to macros. Simulation does the same, with the
+// macro models, when RP_RAM_MACROS is defined.
+`ifdef SYNTHESIS
+`define RP_RAM_MAPPED
+`elsif RP_RAM_MACROS
+`define RP_RAM_MAPPED
+`endif
+
 module rp_ram_1r1w #(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 64,
@@ -16,14 +24,31 @@ module rp_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-`ifndef SYNTHESIS
+`ifndef RP_RAM_MAPPED
 
   // ---------------------------------------------------------------------------
   // Behavioural model
   // ---------------------------------------------------------------------------
-
   // A read of the address written in the same cycle returns the old word.
+  // Read data is lost one cycle after the read, as in the macros, so a user
+  // that expects it to hold fails in every simulation. Two-state simulation
+  // gets a random word instead of X.
+
   logic [WIDTH-1:0] mem_q[DEPTH];
+
+`ifdef VERILATOR
+  function automatic logic [WIDTH-1:0] lost_word();
+    logic [WIDTH-1:0] word = '0;
+    for (int unsigned part = 0; part < (WIDTH + 31) / 32; part++) begin
+      word = (word << 32) ^ WIDTH'($urandom);
+    end
+    return word;
+  endfunction
+`else
+  function automatic logic [WIDTH-1:0] lost_word();
+    return 'x;
+  endfunction
+`endif
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
@@ -31,67 +56,28 @@ module rp_ram_1r1w #(
     end
     if (re_i) begin
       rdata_o <= mem_q[raddr_i];
+    end else begin
+      rdata_o <= lost_word();
     end
   end
 
 `else
 
   // ---------------------------------------------------------------------------
-  // Macro choice
+  // Macro table
   // ---------------------------------------------------------------------------
-  // Kinds: 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46.
-  // The kind with the least total macro area is used, and of equal areas the
-  // one with fewer macros.
+  // The kind numbers select the macro instances below.
 
-  localparam int unsigned FLOP_BITS = 4096;
   localparam int unsigned KINDS = 3;
 
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
+  localparam rp_ram_pkg::ram_table_t MACROS = '{
+      0: '{depth: 128, width: 64, area: 275},  // fakeregfile_128x64
+      1: '{depth: 64, width: 64, area: 229},  // fakeregfile_64x64
+      2: '{depth: 32, width: 46, area: 82},  // fakeregfile_32x46
+      default: '0
+  };
 
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // macro area, um^2
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0:       return 275;
-      1:       return 229;
-      default: return 82;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned total, int unsigned size);
-    return (total + size - 1) / size;
-  endfunction
-
-  function automatic int unsigned best_kind(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    int unsigned best_count = tiles(depth, kind_depth(0)) * tiles(width, kind_width(0));
-    int unsigned best_area = best_count * kind_area(0);
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      int unsigned count = tiles(depth, kind_depth(kind)) * tiles(width, kind_width(kind));
-      int unsigned area = count * kind_area(kind);
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = kind;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+  if (rp_ram_pkg::ram_in_flops(DEPTH, WIDTH)) begin : g_flops
 
     // -------------------------------------------------------------------------
     // Small array in flip-flops
@@ -114,12 +100,12 @@ module rp_ram_1r1w #(
     // Macro tiles
     // -------------------------------------------------------------------------
 
-    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
-    localparam int unsigned M_DEPTH = kind_depth(KIND);
-    localparam int unsigned M_WIDTH = kind_width(KIND);
+    localparam int unsigned KIND = rp_ram_pkg::ram_best_kind(MACROS, KINDS, DEPTH, WIDTH);
+    localparam int unsigned M_DEPTH = MACROS[KIND].depth;
+    localparam int unsigned M_WIDTH = MACROS[KIND].width;
     localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
-    localparam int unsigned ROWS = tiles(DEPTH, M_DEPTH);
-    localparam int unsigned COLS = tiles(WIDTH, M_WIDTH);
+    localparam int unsigned ROWS = rp_ram_pkg::ram_tiles(DEPTH, M_DEPTH);
+    localparam int unsigned COLS = rp_ram_pkg::ram_tiles(WIDTH, M_WIDTH);
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [    M_ADDR_W-1:0] macro_waddr;
@@ -229,3 +215,5 @@ module rp_ram_1r1w #(
 `endif
 
 endmodule
+
+`undef RP_RAM_MAPPED
