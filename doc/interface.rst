@@ -120,6 +120,9 @@ Offset   Name                Access Fields
 0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes
 ======== =================== ====== ================================================================================
 
+SET_INFO[s] is defined only while SET_VALID[s] is 1. While the set is not resident it keeps an earlier value
+(after a failed basis, the header of that basis or of an earlier one), so software reads SET_VALID first.
+
 CMD_BASE, CMD_SIZE and CPL_BASE take writes only while ENABLE is 0; a write while ENABLE is 1 is ignored.
 A write of RESUME while FETCH_ERROR is 0 has no effect. IRQ_STATUS bits that are set and cleared in the same
 cycle stay set. The C header ``sw/rp_regs.h`` carries the same map.
@@ -277,7 +280,10 @@ basis
   addr must be a multiple of 64 (ALIGN). The set becomes not resident at once. The table is read (section
   `Parameter-set table`_). A header with log2 N outside 10 to the largest N, no Q prime, or more than the
   build's primes per set retires INVALID (SET) and leaves the set not resident; a read error retires MEM_ERROR
-  and leaves it not resident. Handles keep their set number and are not changed.
+  and leaves it not resident. The whole table is read, so a read error in any of its words, the unused ones
+  included, retires MEM_ERROR, and MEM_ERROR is reported when the table has both a read error and a bad header.
+  Handles keep their set number and are not changed. The host must not run a basis on a set that live handles
+  use; their data is then interpreted with the new table.
 
 load
   The set must be resident (SET); 1 <= level <= Q primes and 1 <= polys <= 3 (LEVEL); addr a multiple of 64
@@ -294,7 +300,8 @@ ntt, intt
   src_a resident (HANDLE); ntt needs the coefficient domain and intt the evaluation domain (DOMAIN). If
   dst = src_a the transform is in place. Otherwise create must be 1 and dst is created with the shape of src_a at
   dst_row (REGION), or create is 0 and dst must be resident with the same set, level, P flag and polynomial count
-  (SHAPE), keeping its rows. Every limb of every polynomial is transformed with its own prime.
+  (SHAPE), keeping its rows. Every limb of every polynomial is transformed with its own prime. The destination
+  takes the result's domain also when the command retires POISONED.
 
 add, sub, mul, mac
   src_a and src_b resident (HANDLE). They must agree in set, level and P flag (SHAPE) and in domain (DOMAIN);

@@ -30,7 +30,7 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The synthesis estimate of rp_dma at W64 layout misses the clock by 109 ps on the wide write address increment of rp_dma_store. The whole design was not synthesized.
+     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
      - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results, by as little as +2 ps on rp_ntt at W64 full. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.

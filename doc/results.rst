@@ -144,8 +144,8 @@ macros. The module results are given in the following table.
      - 271,564 cells, 25,480 flops, 57,517 um^2
      - ``make synth-dma_port-w64``
    * - rp_dma at W64 layout
-     - -109 ps (missed)
-     - 109,603 cells, 21,198 flops, 76,699 um^2; the write address increment of rp_dma_store (K8)
+     - +50 ps
+     - 119,875 cells, 23,580 flops, 78,070 um^2; the address increments are built as 16-bit carry-select groups
      - ``make synth-dma-w64_layout``
    * - rp_lane_slice, W64
      - +355 ps

@@ -164,9 +164,7 @@ module rp_dma_load
 
       if (chunk_issued) begin
         iss_chunk_q <= iss_chunk_q + 1'b1;
-        iss_addr_q <= {
-          iss_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B] + 1'b1, iss_addr_q[DMA_CHUNK_LOG_B-1:0]
-        };
+        iss_addr_q <= dma_addr_step(iss_addr_q, DMA_CHUNK_LOG_B);
       end
       if (uop_issued) begin
         iss_ptr_q   <= iss_ptr_q + 1'b1;

@@ -99,6 +99,23 @@ package rp_dma_pkg;
     )));
   endfunction
 
+  // Address plus 2^lsb, lsb of 10 (chunk) or 12 (page). The sum is built as
+  // 16-bit groups that each select their own increment by the and of the bits
+  // below, because a 54-bit ripple increment misses the clock.
+  function automatic logic [RP_ADDR_W-1:0] dma_addr_step(logic [RP_ADDR_W-1:0] addr,
+                                                         int unsigned lsb);
+    logic [RP_ADDR_W-1:0] value;
+    logic [RP_ADDR_W-1:0] step;
+    logic                 carry;
+    value = addr >> lsb;
+    carry = 1'b1;
+    for (int group = 0; group < RP_ADDR_W / 16; group++) begin
+      step[group*16+:16] = carry ? value[group*16+:16] + 16'd1 : value[group*16+:16];
+      carry              = carry && (&value[group*16+:16]);
+    end
+    return (step << lsb) | (addr & ((RP_ADDR_W'(1) << lsb) - 1'b1));
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

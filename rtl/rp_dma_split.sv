@@ -24,6 +24,6 @@ module rp_dma_split
   assign split_o        = {2'b00, beats_i} > page_beats;
   assign first_beats_o  = split_o ? page_beats[4:0] : beats_i;
   assign second_beats_o = beats_i - first_beats_o;
-  assign second_addr_o  = {addr_i[RP_ADDR_W-1:12] + 1'b1, 12'h000};
+  assign second_addr_o  = dma_addr_step(addr_i, 12) & ~RP_ADDR_W'(12'hFFF);
 
 endmodule

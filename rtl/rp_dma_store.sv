@@ -398,9 +398,7 @@ module rp_dma_store
       if (plan_chunk_end) begin
         aw_slot_q <= aw_slot_q + 1'b1;
         aw_chunk_q <= aw_chunk_q + 1'b1;
-        aw_addr_q <= {
-          aw_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B] + 1'b1, aw_addr_q[DMA_CHUNK_LOG_B-1:0]
-        };
+        aw_addr_q <= dma_addr_step(aw_addr_q, DMA_CHUNK_LOG_B);
       end
       if (plan_uop_end) begin
         aw_ptr_q   <= aw_ptr_q + 1'b1;
