@@ -43,14 +43,22 @@ def read_filelist(path: Path, seen=None):
     return sources, incdirs, defines
 
 
-def read_known(path):
-    """Known failures: one 'module.test  reason' per line."""
+def read_known(path, tags):
+    """Known failures: one 'module.test[tag,...]  reason' per line.
+
+    A name without tags applies to every run; one with tags only to runs that
+    carry all of them (the simulator's name and each --tag).
+    """
     known = {}
     if path and Path(path).exists():
         for raw in Path(path).read_text().splitlines():
             line = raw.split("#")[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
+            if not line:
+                continue
+            name, _, reason = line.partition(" ")
+            name, _, wanted = name.partition("[")
+            wanted = {tag.strip() for tag in wanted.rstrip("]").split(",") if tag.strip()}
+            if wanted <= set(tags):
                 known[name] = reason.strip()
     return known
 
@@ -81,6 +89,8 @@ def count_results(xml_path: Path, known):
 def run_poppy(args, sources, incdirs, defines, env):
     vpi = subprocess.check_output(["cocotb-config", "--lib-name-path", "vpi", "icarus"], text=True).strip()
     cmd = ["poppy", "sim", "--timescale", "1ns/1ps", "-vpi", vpi, "--top", args.top]
+    if args.random_start:
+        cmd += [f"--two-state=random:{args.random_start}", "--two-state-module", args.random_module]
     cmd += [f"-I{d}" for d in incdirs]
     cmd += [f"-D{d}" for d in defines + args.define]
     cmd += [f"-G{p}" for p in args.param]
@@ -88,40 +98,67 @@ def run_poppy(args, sources, incdirs, defines, env):
     return subprocess.call(cmd, cwd=args.build, env=env)
 
 
-def run_verilator(args, sources, incdirs, defines, env):
-    from cocotb_tools.runner import get_runner
+def verilator_runner(args):
+    import cocotb_tools.runner as cocotb_runner
 
-    runner = get_runner("verilator")
-    build_args = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-Wno-MULTIDRIVEN"]
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
+    return cocotb_runner.get_runner("verilator")
+
+
+def build_verilator(args, runner, sources, incdirs, defines):
+    # Every variable starts from the value that +verilator+rand+reset picks at run time
+    # (zero without it), so one model serves plain and random-start runs.
+    build_args = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-Wno-MULTIDRIVEN",
+                  "--x-assign", "unique", "--x-initial", "unique"]
     if args.coverage:
-        build_args += ["--coverage-line", "--coverage-toggle" if False else "--coverage-user"]
+        build_args += ["--coverage-line", "--coverage-user"]
     params = {}
     for p in args.param:
         k, v = p.split("=", 1)
         params[k] = v
-    runner.build(
-        sources=sources,
-        includes=incdirs,
-        defines={d.split("=")[0]: (d.split("=", 1)[1] if "=" in d else 1) for d in defines + args.define},
-        parameters=params,
-        hdl_toplevel=args.top,
-        build_args=build_args,
-        build_dir=args.build,
-        always=True,
-        waves=False,
-        timescale=("1ns", "1ps"),
-    )
+    try:
+        runner.build(
+            sources=sources,
+            includes=incdirs,
+            defines={d.split("=")[0]: (d.split("=", 1)[1] if "=" in d else 1) for d in defines + args.define},
+            parameters=params,
+            hdl_toplevel=args.top,
+            build_args=build_args,
+            build_dir=args.model,
+            always=True,
+            waves=False,
+            timescale=("1ns", "1ps"),
+        )
+    except RuntimeError as error:
+        print(f"rp_sim: Verilator build failed: {error}")
+        return 1
+    return 0
+
+
+def run_verilator(args, runner, env):
+    plusargs = []
+    if args.random_start:
+        plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{args.random_start}"]
     os.environ.update({k: v for k, v in env.items() if k.startswith("RP_")})
-    runner.test(
-        hdl_toplevel=args.top,
-        test_module=args.module,
-        test_dir=args.build,
-        build_dir=args.build,
-        results_xml="results.xml",
-        extra_env={k: v for k, v in env.items() if k.startswith("RP_") or k == "PYTHONPATH"},
-        testcase=args.testcase or None,
-        seed=args.seed,
-    )
+    try:
+        runner.test(
+            hdl_toplevel=args.top,
+            hdl_toplevel_lang="verilog",
+            test_module=args.module,
+            build_dir=args.model,
+            test_dir=args.build,
+            results_xml="results.xml",
+            extra_env={k: v for k, v in env.items() if k.startswith("RP_") or k == "PYTHONPATH"},
+            testcase=args.testcase or None,
+            seed=args.seed,
+            plusargs=plusargs,
+        )
+    except RuntimeError as error:
+        # the runner raises on a non-zero simulator status; the results file may still exist
+        print(f"rp_sim: {error}")
+        return 1
+    except SystemExit as error:
+        return error.code if isinstance(error.code, int) and error.code else 1
     return 0
 
 
@@ -140,7 +177,19 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--coverage", action="store_true")
     ap.add_argument("--known", default="", help="file of known failures")
+    ap.add_argument("--tag", action="append", default=[], help="selects tagged known failures")
+    ap.add_argument("--model", default="", help="Verilator: folder of the compiled model (default --build)")
+    ap.add_argument("--build-only", action="store_true", help="Verilator: compile the model and stop")
+    ap.add_argument("--prebuilt", action="store_true", help="Verilator: run the model in --model as it is")
+    ap.add_argument("--jobs", type=int, default=4, help="Verilator: parallel C++ compile jobs")
+    ap.add_argument("--random-start", type=int, default=0, metavar="SEED",
+                    help="every flop and memory starts from a random value drawn from SEED (non-zero)")
+    ap.add_argument("--random-module", default="", help="Poppy: module whose instances start at random")
     args = ap.parse_args()
+    if args.random_start and args.sim == "poppy" and not args.random_module:
+        ap.error("--random-start on Poppy needs --random-module")
+    if (args.build_only or args.prebuilt) and args.sim != "verilator":
+        ap.error("--build-only and --prebuilt are for Verilator")
 
     sources, incdirs, defines = [], [], []
     for fl in args.filelists:
@@ -153,10 +202,11 @@ def main():
     sources = [s for s in sources if not (s in seen or seen.add(s))]
 
     build = Path(args.build).resolve()
-    if build.exists() and args.sim == "poppy":
+    if build.exists() and (args.sim == "poppy" or args.model):
         shutil.rmtree(build)
     build.mkdir(parents=True, exist_ok=True)
     args.build = str(build)
+    args.model = str(Path(args.model).resolve()) if args.model else args.build
     results = build / "results.xml"
     if results.exists():
         results.unlink()
@@ -180,9 +230,20 @@ def main():
     else:
         sys.path[:0] = pypath
         os.environ["PYTHONPATH"] = env["PYTHONPATH"]
-        rc = run_verilator(args, sources, incdirs, defines, env)
+        runner = verilator_runner(args)
+        if not args.prebuilt:
+            rc = build_verilator(args, runner, sources, incdirs, defines)
+            if rc or args.build_only:
+                print("rp_sim: model of {} in {} {}".format(args.top, args.model, "failed" if rc else "built"))
+                return rc
+        elif not (Path(args.model) / args.top).exists():
+            print(f"rp_sim: no model of {args.top} in {args.model}")
+            print("0 passed, 1 failed")
+            return 1
+        rc = run_verilator(args, runner, env)
 
-    counts = count_results(results, read_known(args.known))
+    tags = [args.sim] + args.tag + (["random"] if args.random_start else [])
+    counts = count_results(results, read_known(args.known, tags))
     if counts is None:
         print(f"rp_sim: no results file from {args.top} ({args.sim}), simulator status {rc}")
         print("0 passed, 1 failed")
