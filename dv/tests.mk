@@ -49,7 +49,7 @@ test-spad:
 
 test-dma:
 	@$(STEP) test_dma $(SIM_RUN) --top tb_dma --module test_dma -f $(RTL_DIR)/rp_dma.f \
-	  --source dv/unit/dma/tb_dma.sv --pythonpath dv/unit/dma --pythonpath dv/model \
+	  -f dv/tb/rp_tb_axi.f --source dv/unit/dma/tb_dma.sv --pythonpath dv/unit/dma --pythonpath dv/model \
 	  --build $(BUILD_DIR)/dma $(UNIT_ARGS)
 
 test-ram-map:

@@ -2,6 +2,8 @@
 // rp_tb_top.sv : top-level harness with flattened bus signals
 // =============================================================================
 
+`include "rp_tb_axi.svh"
+
 module rp_tb_top #(
   parameter int unsigned CFG_SEL = 2
 ) (
@@ -33,78 +35,10 @@ module rp_tb_top #(
   input  logic         csr_rready,
 
   // ---------------------------------------------------------------------------
-  // Ciphertext port (AXI4 manager)
+  // Ciphertext and key ports (AXI4 managers)
   // ---------------------------------------------------------------------------
-  output logic [3:0]   ct_awid,
-  output logic [63:0]  ct_awaddr,
-  output logic [7:0]   ct_awlen,
-  output logic [2:0]   ct_awsize,
-  output logic [1:0]   ct_awburst,
-  output logic [3:0]   ct_awcache,
-  output logic [2:0]   ct_awprot,
-  output logic         ct_awvalid,
-  input  logic         ct_awready,
-  output logic [511:0] ct_wdata,
-  output logic [63:0]  ct_wstrb,
-  output logic         ct_wlast,
-  output logic         ct_wvalid,
-  input  logic         ct_wready,
-  input  logic [3:0]   ct_bid,
-  input  logic [1:0]   ct_bresp,
-  input  logic         ct_bvalid,
-  output logic         ct_bready,
-  output logic [3:0]   ct_arid,
-  output logic [63:0]  ct_araddr,
-  output logic [7:0]   ct_arlen,
-  output logic [2:0]   ct_arsize,
-  output logic [1:0]   ct_arburst,
-  output logic [3:0]   ct_arcache,
-  output logic [2:0]   ct_arprot,
-  output logic         ct_arvalid,
-  input  logic         ct_arready,
-  input  logic [3:0]   ct_rid,
-  input  logic [511:0] ct_rdata,
-  input  logic [1:0]   ct_rresp,
-  input  logic         ct_rlast,
-  input  logic         ct_rvalid,
-  output logic         ct_rready,
-
-  // ---------------------------------------------------------------------------
-  // Key port (AXI4 manager)
-  // ---------------------------------------------------------------------------
-  output logic [3:0]   key_awid,
-  output logic [63:0]  key_awaddr,
-  output logic [7:0]   key_awlen,
-  output logic [2:0]   key_awsize,
-  output logic [1:0]   key_awburst,
-  output logic [3:0]   key_awcache,
-  output logic [2:0]   key_awprot,
-  output logic         key_awvalid,
-  input  logic         key_awready,
-  output logic [511:0] key_wdata,
-  output logic [63:0]  key_wstrb,
-  output logic         key_wlast,
-  output logic         key_wvalid,
-  input  logic         key_wready,
-  input  logic [3:0]   key_bid,
-  input  logic [1:0]   key_bresp,
-  input  logic         key_bvalid,
-  output logic         key_bready,
-  output logic [3:0]   key_arid,
-  output logic [63:0]  key_araddr,
-  output logic [7:0]   key_arlen,
-  output logic [2:0]   key_arsize,
-  output logic [1:0]   key_arburst,
-  output logic [3:0]   key_arcache,
-  output logic [2:0]   key_arprot,
-  output logic         key_arvalid,
-  input  logic         key_arready,
-  input  logic [3:0]   key_rid,
-  input  logic [511:0] key_rdata,
-  input  logic [1:0]   key_rresp,
-  input  logic         key_rlast,
-  input  logic         key_rvalid,
-  output logic         key_rready
+  `RP_TB_AXI_PORTS(ct),
+  `RP_TB_AXI_PORTS(key)
 );
 
   import rp_pkg::*;
@@ -173,81 +107,10 @@ module rp_tb_top #(
   assign csr_rvalid  = csr_rsp.r_valid;
 
   // ---------------------------------------------------------------------------
-  // Ciphertext port
+  // Memory ports
   // ---------------------------------------------------------------------------
 
-  assign ct_awid    = ct_req.aw.id;
-  assign ct_awaddr  = ct_req.aw.addr;
-  assign ct_awlen   = ct_req.aw.len;
-  assign ct_awsize  = ct_req.aw.size;
-  assign ct_awburst = ct_req.aw.burst;
-  assign ct_awcache = ct_req.aw.cache;
-  assign ct_awprot  = ct_req.aw.prot;
-  assign ct_awvalid = ct_req.aw_valid;
-  assign ct_wdata   = ct_req.w.data;
-  assign ct_wstrb   = ct_req.w.strb;
-  assign ct_wlast   = ct_req.w.last;
-  assign ct_wvalid  = ct_req.w_valid;
-  assign ct_bready  = ct_req.b_ready;
-  assign ct_arid    = ct_req.ar.id;
-  assign ct_araddr  = ct_req.ar.addr;
-  assign ct_arlen   = ct_req.ar.len;
-  assign ct_arsize  = ct_req.ar.size;
-  assign ct_arburst = ct_req.ar.burst;
-  assign ct_arcache = ct_req.ar.cache;
-  assign ct_arprot  = ct_req.ar.prot;
-  assign ct_arvalid = ct_req.ar_valid;
-  assign ct_rready  = ct_req.r_ready;
-
-  assign ct_rsp.aw_ready = ct_awready;
-  assign ct_rsp.w_ready  = ct_wready;
-  assign ct_rsp.b.id     = ct_bid;
-  assign ct_rsp.b.resp   = ct_bresp;
-  assign ct_rsp.b_valid  = ct_bvalid;
-  assign ct_rsp.ar_ready = ct_arready;
-  assign ct_rsp.r.id     = ct_rid;
-  assign ct_rsp.r.data   = ct_rdata;
-  assign ct_rsp.r.resp   = ct_rresp;
-  assign ct_rsp.r.last   = ct_rlast;
-  assign ct_rsp.r_valid  = ct_rvalid;
-
-  // ---------------------------------------------------------------------------
-  // Key port
-  // ---------------------------------------------------------------------------
-
-  assign key_awid    = key_req.aw.id;
-  assign key_awaddr  = key_req.aw.addr;
-  assign key_awlen   = key_req.aw.len;
-  assign key_awsize  = key_req.aw.size;
-  assign key_awburst = key_req.aw.burst;
-  assign key_awcache = key_req.aw.cache;
-  assign key_awprot  = key_req.aw.prot;
-  assign key_awvalid = key_req.aw_valid;
-  assign key_wdata   = key_req.w.data;
-  assign key_wstrb   = key_req.w.strb;
-  assign key_wlast   = key_req.w.last;
-  assign key_wvalid  = key_req.w_valid;
-  assign key_bready  = key_req.b_ready;
-  assign key_arid    = key_req.ar.id;
-  assign key_araddr  = key_req.ar.addr;
-  assign key_arlen   = key_req.ar.len;
-  assign key_arsize  = key_req.ar.size;
-  assign key_arburst = key_req.ar.burst;
-  assign key_arcache = key_req.ar.cache;
-  assign key_arprot  = key_req.ar.prot;
-  assign key_arvalid = key_req.ar_valid;
-  assign key_rready  = key_req.r_ready;
-
-  assign key_rsp.aw_ready = key_awready;
-  assign key_rsp.w_ready  = key_wready;
-  assign key_rsp.b.id     = key_bid;
-  assign key_rsp.b.resp   = key_bresp;
-  assign key_rsp.b_valid  = key_bvalid;
-  assign key_rsp.ar_ready = key_arready;
-  assign key_rsp.r.id     = key_rid;
-  assign key_rsp.r.data   = key_rdata;
-  assign key_rsp.r.resp   = key_rresp;
-  assign key_rsp.r.last   = key_rlast;
-  assign key_rsp.r_valid  = key_rvalid;
+  `RP_TB_AXI_FLAT(ct, ct_req, ct_rsp);
+  `RP_TB_AXI_FLAT(key, key_req, key_rsp);
 
 endmodule

@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "rp_typedef.svh"
+`include "rp_tb_axi.svh"
 
 module tb_dma #(
   parameter int CFG_SEL = 0
@@ -10,39 +11,7 @@ module tb_dma #(
   input  logic         clk,
   input  logic         rst_n,
   // ct port, cocotbext-axi names
-  output logic [3:0]   ct_awid,
-  output logic [63:0]  ct_awaddr,
-  output logic [7:0]   ct_awlen,
-  output logic [2:0]   ct_awsize,
-  output logic [1:0]   ct_awburst,
-  output logic [3:0]   ct_awcache,
-  output logic [2:0]   ct_awprot,
-  output logic         ct_awvalid,
-  input  logic         ct_awready,
-  output logic [511:0] ct_wdata,
-  output logic [63:0]  ct_wstrb,
-  output logic         ct_wlast,
-  output logic         ct_wvalid,
-  input  logic         ct_wready,
-  input  logic [3:0]   ct_bid,
-  input  logic [1:0]   ct_bresp,
-  input  logic         ct_bvalid,
-  output logic         ct_bready,
-  output logic [3:0]   ct_arid,
-  output logic [63:0]  ct_araddr,
-  output logic [7:0]   ct_arlen,
-  output logic [2:0]   ct_arsize,
-  output logic [1:0]   ct_arburst,
-  output logic [3:0]   ct_arcache,
-  output logic [2:0]   ct_arprot,
-  output logic         ct_arvalid,
-  input  logic         ct_arready,
-  input  logic [3:0]   ct_rid,
-  input  logic [511:0] ct_rdata,
-  input  logic [1:0]   ct_rresp,
-  input  logic         ct_rlast,
-  input  logic         ct_rvalid,
-  output logic         ct_rready,
+  `RP_TB_AXI_PORTS(ct),
   // ct micro-operations and events
   input  logic         ct_uop_valid,
   output logic         ct_uop_ready,
@@ -59,39 +28,7 @@ module tb_dma #(
   output logic [1:0]   ct_err_code,
   output logic         ct_busy,
   // key port, cocotbext-axi names
-  output logic [3:0]   key_awid,
-  output logic [63:0]  key_awaddr,
-  output logic [7:0]   key_awlen,
-  output logic [2:0]   key_awsize,
-  output logic [1:0]   key_awburst,
-  output logic [3:0]   key_awcache,
-  output logic [2:0]   key_awprot,
-  output logic         key_awvalid,
-  input  logic         key_awready,
-  output logic [511:0] key_wdata,
-  output logic [63:0]  key_wstrb,
-  output logic         key_wlast,
-  output logic         key_wvalid,
-  input  logic         key_wready,
-  input  logic [3:0]   key_bid,
-  input  logic [1:0]   key_bresp,
-  input  logic         key_bvalid,
-  output logic         key_bready,
-  output logic [3:0]   key_arid,
-  output logic [63:0]  key_araddr,
-  output logic [7:0]   key_arlen,
-  output logic [2:0]   key_arsize,
-  output logic [1:0]   key_arburst,
-  output logic [3:0]   key_arcache,
-  output logic [2:0]   key_arprot,
-  output logic         key_arvalid,
-  input  logic         key_arready,
-  input  logic [3:0]   key_rid,
-  input  logic [511:0] key_rdata,
-  input  logic [1:0]   key_rresp,
-  input  logic         key_rlast,
-  input  logic         key_rvalid,
-  output logic         key_rready,
+  `RP_TB_AXI_PORTS(key),
   // key micro-operations and events
   input  logic         key_uop_valid,
   output logic         key_uop_ready,
@@ -219,43 +156,8 @@ module tb_dma #(
   // Flattened ports
   // ---------------------------------------------------------------------------
 
-  assign ct_awid    = ct_req.aw.id;
-  assign ct_awaddr  = ct_req.aw.addr;
-  assign ct_awlen   = ct_req.aw.len;
-  assign ct_awsize  = ct_req.aw.size;
-  assign ct_awburst = ct_req.aw.burst;
-  assign ct_awcache = ct_req.aw.cache;
-  assign ct_awprot  = ct_req.aw.prot;
-  assign ct_awvalid = ct_req.aw_valid;
-  assign ct_wdata   = ct_req.w.data;
-  assign ct_wstrb   = ct_req.w.strb;
-  assign ct_wlast   = ct_req.w.last;
-  assign ct_wvalid  = ct_req.w_valid;
-  assign ct_bready  = ct_req.b_ready;
-  assign ct_arid    = ct_req.ar.id;
-  assign ct_araddr  = ct_req.ar.addr;
-  assign ct_arlen   = ct_req.ar.len;
-  assign ct_arsize  = ct_req.ar.size;
-  assign ct_arburst = ct_req.ar.burst;
-  assign ct_arcache = ct_req.ar.cache;
-  assign ct_arprot  = ct_req.ar.prot;
-  assign ct_arvalid = ct_req.ar_valid;
-  assign ct_rready  = ct_req.r_ready;
-
-  always_comb begin
-    ct_rsp          = '0;
-    ct_rsp.aw_ready = ct_awready;
-    ct_rsp.w_ready  = ct_wready;
-    ct_rsp.b.id     = ct_bid;
-    ct_rsp.b.resp   = ct_bresp;
-    ct_rsp.b_valid  = ct_bvalid;
-    ct_rsp.ar_ready = ct_arready;
-    ct_rsp.r.id     = ct_rid;
-    ct_rsp.r.data   = ct_rdata;
-    ct_rsp.r.resp   = ct_rresp;
-    ct_rsp.r.last   = ct_rlast;
-    ct_rsp.r_valid  = ct_rvalid;
-  end
+  `RP_TB_AXI_FLAT(ct, ct_req, ct_rsp);
+  `RP_TB_AXI_FLAT(key, key_req, key_rsp);
 
   always_comb begin
     ct_uop                = '0;
@@ -273,44 +175,6 @@ module tb_dma #(
   assign ct_err_valid  = ct_err.valid;
   assign ct_err_ctx    = ct_err.ctx;
   assign ct_err_code   = ct_err.code;
-
-  assign key_awid    = key_req.aw.id;
-  assign key_awaddr  = key_req.aw.addr;
-  assign key_awlen   = key_req.aw.len;
-  assign key_awsize  = key_req.aw.size;
-  assign key_awburst = key_req.aw.burst;
-  assign key_awcache = key_req.aw.cache;
-  assign key_awprot  = key_req.aw.prot;
-  assign key_awvalid = key_req.aw_valid;
-  assign key_wdata   = key_req.w.data;
-  assign key_wstrb   = key_req.w.strb;
-  assign key_wlast   = key_req.w.last;
-  assign key_wvalid  = key_req.w_valid;
-  assign key_bready  = key_req.b_ready;
-  assign key_arid    = key_req.ar.id;
-  assign key_araddr  = key_req.ar.addr;
-  assign key_arlen   = key_req.ar.len;
-  assign key_arsize  = key_req.ar.size;
-  assign key_arburst = key_req.ar.burst;
-  assign key_arcache = key_req.ar.cache;
-  assign key_arprot  = key_req.ar.prot;
-  assign key_arvalid = key_req.ar_valid;
-  assign key_rready  = key_req.r_ready;
-
-  always_comb begin
-    key_rsp          = '0;
-    key_rsp.aw_ready = key_awready;
-    key_rsp.w_ready  = key_wready;
-    key_rsp.b.id     = key_bid;
-    key_rsp.b.resp   = key_bresp;
-    key_rsp.b_valid  = key_bvalid;
-    key_rsp.ar_ready = key_arready;
-    key_rsp.r.id     = key_rid;
-    key_rsp.r.data   = key_rdata;
-    key_rsp.r.resp   = key_rresp;
-    key_rsp.r.last   = key_rlast;
-    key_rsp.r_valid  = key_rvalid;
-  end
 
   always_comb begin
     key_uop                = '0;

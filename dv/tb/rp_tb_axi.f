@@ -1,0 +1,2 @@
++incdir+.
+rp_tb_axi_flat.sv
