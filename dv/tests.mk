@@ -98,10 +98,86 @@ $(foreach build,$(FULL_BUILDS),$(foreach case,$(FULL_CASES),$(eval $(call TOP_CA
 test-top-%: $(addprefix test-top-%-,$(TOP_CASES))
 	@true
 
-test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
-
 test-busy-w64-12:
 	@$(MAKE) --no-print-directory test-top-w64-test_busy_slots BUSY_LOG_N=12
+
+# -----------------------------------------------------------------------------
+# Top level under Verilator, one compiled model per build
+# -----------------------------------------------------------------------------
+# Every test of a build runs the model that vtop-model-BUILD compiles; Verilator
+# skips the compile when no source changed. The full-size builds do not compile.
+
+VTOP_BUILDS := w64_layout w32_layout
+VTOP_JOBS   ?= 4
+VTOP_TESTS   = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(TOP_CASES)))
+VTOP_MODELS := $(addprefix vtop-model-,$(VTOP_BUILDS))
+
+.PHONY: $(VTOP_MODELS) $(VTOP_TESTS)
+
+define VTOP_MODEL_RULE
+vtop-model-$(1):
+	@$$(STEP) vtop_model_$(1) $$(VSIM_RUN) --build-only --top rp_tb_top --module test_top -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$$(CFG_SEL_$(1)) --build $$(BUILD_DIR)/vtop_$(1)/model --jobs $$(VTOP_JOBS)
+endef
+
+# build, test, run name (vtop or vrand), extra options
+define VTOP_CASE_RULE
+test-$(3)-$(1)-$(2): vtop-model-$(1)
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) $(3)_$(1)_$(2) $$(VSIM_RUN) --prebuilt \
+	  --model $$(BUILD_DIR)/vtop_$(1)/model --top rp_tb_top --module test_top --testcase $(2) \
+	  --pythonpath dv/tests --pythonpath dv/model --build $$(BUILD_DIR)/$(3)_$(1)_$(2) --tag $(1) \
+	  $(4) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(VTOP_BUILDS),$(eval $(call VTOP_MODEL_RULE,$(build))))
+$(foreach build,$(VTOP_BUILDS),$(foreach case,$(TOP_CASES),\
+  $(eval $(call VTOP_CASE_RULE,$(build),$(case),vtop))))
+
+test-vtop-%: $(addprefix test-vtop-%-,$(TOP_CASES))
+	@true
+
+# -----------------------------------------------------------------------------
+# Random start state
+# -----------------------------------------------------------------------------
+# Every flop and memory of rp_top starts from a random value: on the simulator by
+# two seeds per test, under Verilator by one. Scratchpad rows are not cleared by
+# reset, and every test writes a row before it reads it.
+
+RAND_CASES  := test_registers test_load_store_roundtrip test_arithmetic test_reset_mid_traffic \
+               test_halt_drain_reset
+RAND_SEEDS  := 1 2
+VRAND_SEED  := 3
+RAND_TESTS   = $(foreach build,$(TOP_BUILDS),$(foreach seed,$(RAND_SEEDS),\
+                 $(addprefix test-rand-$(build)-,$(addsuffix -s$(seed),$(RAND_CASES)))))
+VRAND_TESTS  = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vrand-$(build)-,$(RAND_CASES)))
+
+.PHONY: $(RAND_TESTS) $(VRAND_TESTS) test-rand test-vrand
+
+# build, test, seed
+define RAND_CASE_RULE
+test-rand-$(1)-$(2)-s$(3):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) rand_$(1)_$(2)_s$(3) $$(SIM_RUN) --random-start $(3) \
+	  --random-module rp_top --top rp_tb_top --module test_top --testcase $(2) -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/rand_$(1)_$(2)_s$(3) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(TOP_BUILDS),$(foreach case,$(RAND_CASES),$(foreach seed,$(RAND_SEEDS),\
+  $(eval $(call RAND_CASE_RULE,$(build),$(case),$(seed))))))
+$(foreach build,$(VTOP_BUILDS),$(foreach case,$(RAND_CASES),\
+  $(eval $(call VTOP_CASE_RULE,$(build),$(case),vrand,--random-start $(VRAND_SEED)))))
+
+test-rand: $(RAND_TESTS)
+	@true
+
+test-vrand: $(VRAND_TESTS)
+	@true
+
+# -----------------------------------------------------------------------------
+# Everything CI runs
+# -----------------------------------------------------------------------------
+
+test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(VTOP_TESTS) $(RAND_TESTS) $(VRAND_TESTS)
 
 # -----------------------------------------------------------------------------
 # Full-size measurements, outside CI
