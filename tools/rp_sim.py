@@ -136,7 +136,9 @@ def build_verilator(args, runner, sources, incdirs, defines):
 
 
 def run_verilator(args, runner, env):
-    plusargs = []
+    # Keep running past a failed assertion, as Poppy does, so the test's own result is still reported;
+    # the run still fails on the simulator's exit status.
+    plusargs = ["+verilator+error+limit+1000000000"]
     if args.random_start:
         plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{args.random_start}"]
     os.environ.update({k: v for k, v in env.items() if k.startswith("RP_")})
