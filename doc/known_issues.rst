@@ -42,5 +42,5 @@ The known issues are listed in the following table.
      - Random command streams produce few errors (about 5% INVALID and up to 10% POISONED) and memory errors come only from address ranges.
      - The generator draws from all opcodes; error-heavy streams with interleaved bursts are not written yet.
    * - K12
-     - No test starts from a random initial state, and the top-level testbench runs under Verilator only by hand (``python3 tools/rp_sim.py --sim verilator``), not in CI.
-     - Both were left for the landing that adds coverage; the layout-size top level was seen to pass ``test_registers`` and ``test_arithmetic`` under Verilator.
+     - Every random-start run (``make test-rand``, ``make test-vrand``) fails on the assertion ``low_half_cancels`` of rp_mont, in every lane slice and in the twiddle multipliers of the transform engine, from the first clock edge to the end of the run. The tests' own checks pass in these runs.
+     - ``test_registers`` started from all zeros in two states shows no failure, and the number of failures is the same for seeds 1 and 2, so the assertion sees a value that reset leaves at random. The cause was not traced. These targets fail CI until it is resolved.

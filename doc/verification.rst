@@ -110,6 +110,18 @@ The top-level tests are listed in the following table. Each runs on both layout-
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
 
+The whole top-level suite also runs under Verilator on both layout-size builds, as
+``make test-vtop-<build>-<test>``. Verilator compiles one model per build (``vtop-model-<build>``), which every
+test of that build runs in a folder of its own, and skips the compile when no source has changed. The
+full-size builds are left out because they do not compile in Verilator (K9). A test that fails only under
+Verilator stays in the suite and is listed in ``dv/known_failures.txt`` with the tag ``verilator``.
+
+Five tests that depend on reset (``test_registers``, ``test_load_store_roundtrip``, ``test_arithmetic``,
+``test_reset_mid_traffic`` and ``test_halt_drain_reset``) also run with every flop and memory of ``rp_top``
+starting from a random value, on both layout-size builds. The simulator runs each with seeds 1 and 2
+(``make test-rand-<build>-<test>-s<seed>``) and Verilator with seed 3 (``make test-vrand-<build>-<test>``). The
+scratchpad is not cleared by reset, so these runs pass only if every row is written before it is read.
+
 Cover points
 ============
 

@@ -66,7 +66,9 @@ and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs t
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build |
-| `make test` | reference-model checks, unit testbenches and top-level cocotb tests |
+| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, and the Verilator and random-start runs below |
+| `make test-vtop-<build>` | every top-level test under Verilator on a layout-size build, from one compiled model |
+| `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
