@@ -42,5 +42,5 @@ The known issues are listed in the following table.
      - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. DNUM and WINDOW are never drawn.
      - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
-     - No test starts from a random initial state, and the top-level testbench runs under Verilator only by hand (``python3 tools/rp_sim.py --sim verilator``), not in CI.
-     - Both were left for the landing that adds coverage; the layout-size top level was seen to pass ``test_registers`` and ``test_arithmetic`` under Verilator.
+     - Every random-start run (``make test-rand``, ``make test-vrand``) fails on the assertion ``low_half_cancels`` of rp_mont, in every lane slice and in the twiddle multipliers of the transform engine, from the first clock edge to the end of the run. The tests' own checks pass in these runs.
+     - ``test_registers`` started from all zeros in two states shows no failure, and the number of failures is the same for seeds 1 and 2, so the assertion sees a value that reset leaves at random. The cause was not traced. These targets fail CI until it is resolved.
