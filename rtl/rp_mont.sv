@@ -289,9 +289,22 @@ module rp_mont #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The check holds only for a matching pair of constants. The constants of a
+  // set that was never loaded are unrelated values from the start state.
+  logic [WIDTH-1:0] qinv_s3_q;
+  logic [WIDTH-1:0] qinv_s4_q;
+  logic             pair_matches;
+
+  always_ff @(posedge clk_i) begin
+    qinv_s3_q <= qinv_q;
+    qinv_s4_q <= qinv_s3_q;
+  end
+
+  assign pair_matches = ((q_q * qinv_s4_q) + 1'b1) == '0;
+
   // m is chosen so that T + m q has a zero low half
   low_half_cancels :
-  assert property (@(posedge clk_i) !$isunknown(
+  assert property (@(posedge clk_i) pair_matches && !$isunknown(
       {total_sum[WIDTH-1:0], total_carry[WIDTH-1:0]}
   ) |-> ((total_sum[WIDTH-1:0] + total_carry[WIDTH-1:0]) == '0));
 `endif
