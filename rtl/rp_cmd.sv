@@ -96,6 +96,8 @@ module rp_cmd
   logic                                             free;
   logic           [  RP_CTX_W-1:0]                  free_ctx;
   logic           [           3:0]                  in_flight;
+  logic                                             src_pending;
+  logic           [    RP_CTX-1:0]                  issue_parents;
 
   rp_cmd_decode #(
       .CFG(CFG)
@@ -113,6 +115,7 @@ module rp_cmd
       .poison_i     (handle_poison),
       .cand_valid_o (cand_valid),
       .cand_o       (cand),
+      .src_pending_i(src_pending),
       .issue_i      (issue)
   );
 
@@ -137,17 +140,19 @@ module rp_cmd
   );
 
   rp_cmd_sb u_sb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(cand_valid),
-      .cand_fp_i   (cand.fp),
-      .halt_i      (ring_i.halt),
-      .job_ready_i (job_ready),
-      .issue_o     (issue),
-      .issue_ctx_o (issue_ctx),
-      .free_i      (free),
-      .free_ctx_i  (free_ctx),
-      .in_flight_o (in_flight)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cand_valid_i   (cand_valid),
+      .cand_fp_i      (cand.fp),
+      .halt_i         (ring_i.halt),
+      .job_ready_i    (job_ready),
+      .issue_o        (issue),
+      .issue_ctx_o    (issue_ctx),
+      .free_i         (free),
+      .free_ctx_i     (free_ctx),
+      .src_pending_o  (src_pending),
+      .issue_parents_o(issue_parents),
+      .in_flight_o    (in_flight)
   );
 
   // ---------------------------------------------------------------------------
@@ -216,6 +221,7 @@ module rp_cmd
 
   logic         [RP_CTX-1:0]                              complete;
   logic         [RP_CTX-1:0]                              poisoned;
+  logic         [RP_CTX-1:0]                              tainted;
   rp_err_code_e [RP_CTX-1:0]                              ctx_error;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count;
 
@@ -225,6 +231,7 @@ module rp_cmd
       .alloc_i         (issue),
       .alloc_ctx_i     (issue_ctx),
       .alloc_expanded_i(!cand.has_job),
+      .alloc_parents_i (issue_parents),
       .emit_i          (emit),
       .emit_ctx_i      (emit_ctx),
       .emit_unit_i     (emit_unit),
@@ -235,6 +242,7 @@ module rp_cmd
       .free_ctx_i      (free_ctx),
       .complete_o      (complete),
       .poisoned_o      (poisoned),
+      .tainted_o       (tainted),
       .error_o         (ctx_error),
       .done_count_o    (done_count)
   );
@@ -356,6 +364,7 @@ module rp_cmd
       .rec_i            (issue_rec),
       .complete_i       (complete),
       .error_i          (ctx_error),
+      .tainted_i        (tainted),
       .cpl_wr_req_o     (cpl_wr_req_o),
       .cpl_wr_rsp_i     (cpl_wr_rsp_i),
       .free_o           (free),

@@ -13,6 +13,7 @@ module rp_cmd_ctx
     input  logic                                                     alloc_i,
     input  logic         [RP_CTX_W-1:0]                              alloc_ctx_i,
     input  logic                                                     alloc_expanded_i,
+    input  logic         [  RP_CTX-1:0]                              alloc_parents_i,
     input  logic                                                     emit_i,
     input  logic         [RP_CTX_W-1:0]                              emit_ctx_i,
     input  rp_unit_e                                                 emit_unit_i,
@@ -23,6 +24,7 @@ module rp_cmd_ctx
     input  logic         [RP_CTX_W-1:0]                              free_ctx_i,
     output logic         [  RP_CTX-1:0]                              complete_o,
     output logic         [  RP_CTX-1:0]                              poisoned_o,
+    output logic         [  RP_CTX-1:0]                              tainted_o,
     output rp_err_code_e [  RP_CTX-1:0]                              error_o,
     output logic         [  RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count_o
 );
@@ -36,6 +38,49 @@ module rp_cmd_ctx
   rp_err_code_e [RP_CTX-1:0]                              error_q;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] emitted_q;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_q;
+
+  // ---------------------------------------------------------------------------
+  // Outcome of the writer of the source
+  // ---------------------------------------------------------------------------
+
+  // A transform that issued while the writer of its source was in flight is
+  // poisoned by that writer's failure, as it would have been had it waited.
+  // The writer is watched until it frees, and a failure of its own writer
+  // passes on the same way.
+  logic         [RP_CTX-1:0][   RP_CTX-1:0]               parents_q;
+  logic         [RP_CTX-1:0]                              tainted_q;
+  logic         [RP_CTX-1:0]                              failing;
+  logic         [RP_CTX-1:0]                              freeing;
+
+  always_comb begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      failing[ctx] = busy_q[ctx] && ((error_q[ctx] != ERR_NONE) || tainted_q[ctx]);
+    end
+    freeing = free_i ? (RP_CTX'(1) << free_ctx_i) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parents_q <= '0;
+      tainted_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+        if (alloc_i && 32'(alloc_ctx_i) == ctx) begin
+          parents_q[ctx] <= alloc_parents_i & ~freeing;
+          tainted_q[ctx] <= (alloc_parents_i & failing) != '0;
+        end else begin
+          parents_q[ctx] <= parents_q[ctx] & ~freeing;
+          if ((parents_q[ctx] & failing) != '0) begin
+            tainted_q[ctx] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and errors
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,10 +139,11 @@ module rp_cmd_ctx
   always_comb begin
     for (int ctx = 0; ctx < RP_CTX; ctx++) begin
       complete_o[ctx] = busy_q[ctx] && expanded_q[ctx] && (emitted_q[ctx] == done_q[ctx]);
-      poisoned_o[ctx] = (error_q[ctx] != ERR_NONE);
+      poisoned_o[ctx] = (error_q[ctx] != ERR_NONE) || tainted_q[ctx];
     end
   end
 
+  assign tainted_o    = tainted_q;
   assign error_o      = error_q;
   assign done_count_o = done_q;
 
@@ -131,7 +177,14 @@ module rp_cmd_ctx
     alloc_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_i && 32'(alloc_ctx_i) == ctx) |-> !busy_q[ctx]);
+    parents_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (parents_q[ctx] & ~busy_q) == '0);
+    parents_of_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q[ctx] |-> (parents_q[ctx] == '0));
   end
+  parents_at_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> ((alloc_parents_i & ~busy_q) == '0) && !alloc_parents_i[alloc_ctx_i]);
   no_done_on_none :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !done_i[UNIT_NONE].valid && !err_i[UNIT_NONE].valid);

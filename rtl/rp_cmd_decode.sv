@@ -21,6 +21,7 @@ module rp_cmd_decode
     input  logic                 [   RP_HANDLES-1:0][            2:0] poison_i,
     output logic                                                      cand_valid_o,
     output rp_cmd_issue_t                                             cand_o,
+    input  logic                                                      src_pending_i,
     input  logic                                                      issue_i
 );
 
@@ -535,6 +536,7 @@ module rp_cmd_decode
     end
 
     if (op_transform) begin
+      fp.transform = ok;
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
       if (!in_place && !desc_q.create) begin
         fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
@@ -687,22 +689,28 @@ module rp_cmd_decode
   // Issue: poison check and final status
   // ---------------------------------------------------------------------------
 
+  // When a transform in flight writes src_a of a transform, that writer sets
+  // or clears the poison bits as it retires. They are not read here, and the
+  // context takes over the writer's outcome instead (rp_cmd_ctx).
+  logic src_settled;
   logic poisoned;
 
+  assign src_settled = !(src_pending_i && fp_q.transform);
   assign poisoned = (status_q == ST_OK) &&
-                    (((poison_i[desc_q.src_a[RP_HANDLE_W-1:0]] & check_a_q) != '0) ||
+                    ((src_settled && ((poison_i[desc_q.src_a[RP_HANDLE_W-1:0]] & check_a_q) != '0)) ||
                      ((poison_i[desc_q.src_b[RP_HANDLE_W-1:0]] & check_b_q) != '0) ||
                      ((poison_i[desc_q.dst[RP_HANDLE_W-1:0]] & check_d_q) != '0));
 
   always_comb begin
-    cand_o             = '0;
-    cand_o.fp          = fp_q;
-    cand_o.job         = job_q;
-    cand_o.has_job     = has_job_q && !poisoned;
-    cand_o.rec         = rec_q;
-    cand_o.meta_handle = desc_q.dst[RP_HANDLE_W-1:0];
-    cand_o.meta        = meta_q;
-    cand_o.meta_write  = meta_write_q && (status_q == ST_OK);
+    cand_o              = '0;
+    cand_o.fp           = fp_q;
+    cand_o.fp.transform = fp_q.transform && (status_q == ST_OK) && !poisoned;
+    cand_o.job          = job_q;
+    cand_o.has_job      = has_job_q && !poisoned;
+    cand_o.rec          = rec_q;
+    cand_o.meta_handle  = desc_q.dst[RP_HANDLE_W-1:0];
+    cand_o.meta         = meta_q;
+    cand_o.meta_write   = meta_write_q && (status_q == ST_OK);
 
     if (poisoned) begin
       cand_o.rec.status      = ST_POISONED;

@@ -56,9 +56,11 @@ package rp_cmd_pkg;
     logic [RP_CMD_SPAN_W-1:0] last;
   } rp_cmd_rows_t;
 
+  // transform: checked, source not poisoned, runs on the transform engine
   typedef struct packed {
     logic                   fence;
     logic                   basis;
+    logic                   transform;
     logic [RP_CMD_SETS-1:0] sets;
     rp_cmd_href_t           read_a;
     rp_cmd_href_t           read_b;

@@ -17,6 +17,7 @@ module rp_cmd_retire
     input  rp_cmd_rec_t                   rec_i,
     input  logic           [  RP_CTX-1:0] complete_i,
     input  rp_err_code_e   [  RP_CTX-1:0] error_i,
+    input  logic           [  RP_CTX-1:0] tainted_i,
     output rp_mwr_req_t                   cpl_wr_req_o,
     input  rp_mwr_rsp_t                   cpl_wr_rsp_i,
     output logic                          free_o,
@@ -89,7 +90,9 @@ module rp_cmd_retire
   always_comb begin
     status = rec.status;
     detail = rec.detail;
-    if (rec.runs) begin
+    if (rec.runs && tainted_i[oldest_q]) begin
+      status = ST_POISONED;
+    end else if (rec.runs) begin
       unique case (error_i[oldest_q])
         ERR_MEM: status = ST_MEM_ERROR;
         ERR_ECC: status = ST_ECC_ERROR;

@@ -16,6 +16,8 @@ module rp_cmd_sb
     output logic       [RP_CTX_W-1:0] issue_ctx_o,
     input  logic                      free_i,
     input  logic       [RP_CTX_W-1:0] free_ctx_i,
+    output logic                      src_pending_o,
+    output logic       [  RP_CTX-1:0] issue_parents_o,
     output logic       [         3:0] in_flight_o
 );
 
@@ -83,6 +85,7 @@ module rp_cmd_sb
   logic       [  RP_CTX-1:0] busy_q;
   rp_cmd_fp_t [  RP_CTX-1:0] fp_q;
   logic       [  RP_CTX-1:0] conflict_q;
+  logic       [  RP_CTX-1:0] writes_src_q;
   logic                      compared_q;
   logic       [RP_CTX_W-1:0] alloc_q;
   logic       [RP_CTX_W-1:0] oldest_q;
@@ -96,15 +99,45 @@ module rp_cmd_sb
       compared_q <= 1'b0;
     end else begin
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
-        conflict_q[ctx] <= conflict(cand_fp_i, fp_q[ctx]);
+        conflict_q[ctx]   <= conflict(cand_fp_i, fp_q[ctx]);
+        writes_src_q[ctx] <= fp_q[ctx].transform && same(fp_q[ctx].write_d, cand_fp_i.read_a);
       end
       compared_q <= cand_valid_i && !issue_o;
     end
   end
 
-  assign issue_o     = compared_q && cand_valid_i && ((conflict_q & busy_q) == '0) &&
-                       !busy_q[alloc_q] && !halt_i && job_ready_i;
+  // ---------------------------------------------------------------------------
+  // Transforms behind transforms
+  // ---------------------------------------------------------------------------
+
+  // The transform engine keeps its scratchpad accesses in queue order and holds
+  // back a load of rows that an earlier tile has not stored, so a transform
+  // need not wait for the transforms it conflicts with. When one of them writes
+  // its source, that writer's outcome becomes its poison. It then passes only
+  // in place, so that a poisoned result lands on rows the writer also wrote,
+  // and only behind a single such writer, whose outcome is final.
+  logic [RP_CTX-1:0] held_transform;
+  logic [RP_CTX-1:0] parents;
+  logic [RP_CTX-1:0] passed;
+  logic              in_place;
+  logic              may_pass;
+
+  always_comb begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      held_transform[ctx] = fp_q[ctx].transform;
+    end
+  end
+
+  assign parents = writes_src_q & busy_q;
+  assign in_place = same(cand_fp_i.write_d, cand_fp_i.read_a);
+  assign may_pass = cand_fp_i.transform && ((parents == '0) || (in_place && $onehot(parents)));
+  assign passed = may_pass ? held_transform : '0;
+
+  assign issue_o         = compared_q && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
+                           !busy_q[alloc_q] && !halt_i && job_ready_i;
   assign issue_ctx_o = alloc_q;
+  assign src_pending_o = (parents != '0);
+  assign issue_parents_o = parents;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +185,12 @@ module rp_cmd_sb
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= RP_CTX);
   issued_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_o |-> ((conflict_q & busy_q) == '0));
+    issue_o |-> ((conflict_q & busy_q & ~held_transform) == '0));
+  passed_transforms_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_o && ((conflict_q & busy_q) != '0)) |-> cand_fp_i.transform);
+  one_parent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> $onehot0(parents));
 `endif
 
 endmodule

@@ -14,8 +14,8 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (CFGS, ST_OK, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE,
-                       UNIT_NONE, Model, conflict)
+from cmd_model import (CFGS, OP_INTT, OP_NTT, ST_OK, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY,
+                       UNIT_LANE, UNIT_NONE, Model, conflict)
 
 AHEAD = 16
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
@@ -83,8 +83,11 @@ class Unit:
         first_offer = self.offer[0]
         self.offer = None
         self.accepted += 1
+        # micro-operations of a transform that may run behind its source's writer
+        while self.expected and self.expected[0][3] and not self.bench.shadow_runs(self.expected[0][0]):
+            self.expected.pop(0)
         check(self.expected, f"{self.prefix}: unexpected micro-operation {uop} at cycle {t}")
-        result, index, want = self.expected.pop(0)
+        result, index, want, _ = self.expected.pop(0)
         name = f"{self.prefix} uop {index} of command {result.index} (opcode {result.cmd.opcode:#x})"
         for key, value in want.items():
             check(uop[key] == value, f"{name}: {key} = {uop[key]:#x}, expected {value:#x}; got {uop}")
@@ -101,8 +104,9 @@ class Unit:
             check(seen >= uop["wait_count"], f"{name}: offered at {first_offer} with {seen} done events, "
                                              f"wait_count {uop['wait_count']}")
 
-        # skip: set when the context error came before the offer
-        want_skip = result.error_cycle is not None and first_offer > result.error_cycle
+        # skip: set when the context error, or the failure of the writer of its
+        # source that it passed, came before the offer
+        want_skip = first_offer >= self.bench.poisoned_from(result)
         check(uop["skip"] == int(want_skip), f"{name}: skip {uop['skip']}, error cycle "
                                              f"{result.error_cycle}, offered {first_offer}")
 
@@ -267,11 +271,63 @@ class Bench:
         result.error_cycle = None
         result.issue = None
         result.record_cycle = None
+        result.shadow_ran = None
+        result.parent = None
         result.descriptor = cmd.encode(self.rng)
         self.results.append(result)
         for index, (unit, uop) in enumerate(result.uops):
-            self.units[unit].expected.append((result, index, uop))
+            self.units[unit].expected.append((result, index, uop, False))
+        for index, (unit, uop) in enumerate(result.shadow or []):
+            self.units[unit].expected.append((result, index, uop, True))
         return result
+
+    # -------------------------------------------------------------------------
+    # Transforms behind transforms
+    # -------------------------------------------------------------------------
+
+    def held_transform(self, result):
+        """A transform that issued to run, so a later transform may pass it."""
+        if result.cmd.opcode not in (OP_NTT, OP_INTT):
+            return False
+        return bool(result.uops) or (result.shadow is not None and self.shadow_runs(result))
+
+    def shadow_runs(self, result):
+        """A poisoned in-place transform runs when it issued while exactly one
+        transform that writes its source was in flight."""
+        if result.shadow is None:
+            return False
+        if result.shadow_ran is None:
+            check(result.issue is not None, f"command {result.index}: micro-operations of later "
+                                            f"commands before it issued")
+            src = result.cmd.src_a & 0x3F
+            writers = [r for r in self.results[:result.index]
+                       if src in r.handles_written and self.held_transform(r)
+                       and (r.record_cycle is None or r.record_cycle >= result.issue)]
+            result.shadow_ran = len(writers) == 1
+            if result.shadow_ran:
+                result.parent = writers[0]
+                result.uops = result.shadow
+                result.reads = result.shadow_reads
+                result.writes = result.shadow_writes
+        return result.shadow_ran
+
+    def passes(self):
+        """Conflicting transform pairs that overlapped, and poisoned transforms that ran."""
+        ran = [r for r in self.results if r.uops and self.held_transform(r)]
+        overlaps = sum(1 for i, a in enumerate(ran) for b in ran[i + 1:]
+                       if conflict(a, b) and b.first_offer <= a.last_done)
+        return overlaps, sum(1 for r in ran if r.shadow_ran)
+
+    def poisoned_from(self, result):
+        """First cycle at which the context's micro-operations are offered skipped."""
+        never = float("inf")
+        own = result.error_cycle + 1 if result.error_cycle is not None else never
+        if not result.shadow_ran:
+            return own
+        parent = self.poisoned_from(result.parent)
+        if parent == never:
+            return own
+        return min(own, max(parent + 1, result.issue + 1))
 
     def ring_entries(self):
         return 1 << max(4, min(16, self.log_size))
@@ -559,20 +615,29 @@ class Bench:
 
     def finish(self):
         for unit in self.units.values():
+            unit.expected = [e for e in unit.expected if not (e[3] and not self.shadow_runs(e[0]))]
             check(not unit.expected, f"{unit.prefix}: {len(unit.expected)} micro-operations never "
                                      f"dispatched, first of command {unit.expected[0][0].index}"
                   if unit.expected else "")
         ran = [r for r in self.results if r.uops]
         for b in ran:
             check(b.issue is not None, f"command {b.index} never issued")
-        # ordering between commands that both ran
+        # Ordering between commands that both ran. A transform may follow a
+        # conflicting transform in queue order; behind the writer of its source
+        # only in place.
         for i, a in enumerate(ran):
             for b in ran[i + 1:]:
-                if conflict(a, b):
-                    check(b.first_offer > a.last_done,
-                          f"command {b.index} (opcode {b.cmd.opcode:#x}) started at {b.first_offer} before "
-                          f"conflicting command {a.index} (opcode {a.cmd.opcode:#x}) finished at "
-                          f"{a.last_done}")
+                if not conflict(a, b):
+                    continue
+                name = (f"command {b.index} (opcode {b.cmd.opcode:#x}) started at {b.first_offer} before "
+                        f"conflicting command {a.index} (opcode {a.cmd.opcode:#x})")
+                if self.held_transform(a) and self.held_transform(b):
+                    check(b.first_offer > max(a.offers), f"{name} was offered")
+                    if b.first_offer <= a.last_done and (a.handles_written & b.handles_read):
+                        check(b.cmd.dst & 0x3F == b.cmd.src_a & 0x3F,
+                              f"{name} finished, reading its result out of place")
+                else:
+                    check(b.first_offer > a.last_done, f"{name} finished at {a.last_done}")
         # fences
         for fence in (r for r in self.results if r.is_fence and r.status == ST_OK):
             before = [r for r in ran if r.index < fence.index]

@@ -170,6 +170,11 @@ class Result:
     sets: set = field(default_factory=set)
     is_basis: bool = False
     is_fence: bool = False
+    # an in-place transform poisoned through its source may run behind the
+    # transform that writes that source: its micro-operations and rows then
+    shadow: list = None
+    shadow_reads: list = field(default_factory=list)
+    shadow_writes: list = field(default_factory=list)
 
     @property
     def record_dst(self):
@@ -314,6 +319,12 @@ class Model:
             if poisoned:
                 result.status = ST_POISONED
                 self.poison_all(dst, written[1])
+                if dst == src_a:
+                    shadow = Result(-1, cmd)
+                    self.expand_transform(shadow, source, source_base, target, op)
+                    result.shadow = shadow.uops
+                    result.shadow_reads = shadow.reads
+                    result.shadow_writes = shadow.writes
                 return result
             self.expand_transform(result, source, source_base, target, op)
         else:
