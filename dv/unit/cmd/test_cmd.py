@@ -365,6 +365,7 @@ class Generator:
         self.rows = cfg.rows
         self.mem = [0x100000 + 0x800 * i for i in range(8)]
         self.params = {}
+        self.transforms = 0.0         # extra share of transforms
 
     def row(self, region):
         rng = self.rng
@@ -394,6 +395,8 @@ class Generator:
         live = self.live()
         error = (rng.randrange(64), rng.choice([ERR_MEM, ERR_ECC])) if rng.random() < 0.05 else None
         choice = rng.random()
+        if live and rng.random() < self.transforms:
+            choice = 0.4
 
         if not resident or choice < 0.03:
             s = rng.randrange(3)
@@ -469,11 +472,12 @@ class Generator:
                                   k=rng.randrange(1 << 12), t=t))
 
 
-async def random_run(dut, cfg_sel, wait_sel, seed, count):
+async def random_run(dut, cfg_sel, wait_sel, seed, count, transforms=0.0):
     bench = await start(dut, cfg_sel, wait_sel, seed)
     rng = random.Random(seed * 7919)
     cfg = bench.cfg
     gen = Generator(bench, rng)
+    gen.transforms = transforms
     bench.log_size = 4 if seed % 2 else 6
     if seed % 2:
         bench.cmd_base = 0x10000 - 64 * 5
@@ -502,9 +506,10 @@ async def random_run(dut, cfg_sel, wait_sel, seed, count):
     statuses = {}
     for r in bench.results:
         statuses[r.status] = statuses.get(r.status, 0) + 1
-    dut._log.info("%s wait %d seed %d: %d commands, statuses %s, max in flight %d, %d uops",
+    dut._log.info("%s wait %d seed %d: %d commands, statuses %s, max in flight %d, %d uops, "
+                  "%d transform pairs overlapped, %d poisoned transforms ran",
                   cfg.name, bench.force_wait, seed, len(bench.results), statuses, bench.max_in_flight,
-                  sum(u.accepted for u in bench.units.values()))
+                  sum(u.accepted for u in bench.units.values()), *bench.passes())
     return bench
 
 
@@ -514,6 +519,18 @@ async def test_random(dut):
     clock(dut)
     for index, (cfg_sel, wait_sel) in enumerate(ALL):
         await random_run(dut, cfg_sel, wait_sel, SEED * 100 + index, 150)
+
+@cocotb.test()
+async def test_random_transforms(dut):
+    """Random streams with most commands transforms, so that they queue behind each other."""
+    clock(dut)
+    overlaps = ran = 0
+    for index, (cfg_sel, wait_sel) in enumerate(ALL):
+        bench = await random_run(dut, cfg_sel, wait_sel, SEED * 100 + 50 + index, 120, transforms=0.6)
+        more, shadows = bench.passes()
+        overlaps += more
+        ran += shadows
+    check(overlaps > 0 and ran > 0, f"{overlaps} overlapped transform pairs, {ran} poisoned transforms ran")
 
 # -----------------------------------------------------------------------------
 # Contexts, latency, throughput
@@ -694,3 +711,84 @@ async def random_run_partial(dut):
         gen.next()
     await bench.run(until=lambda: bench.records_done >= 20, timeout=20000)
     return bench
+
+# -----------------------------------------------------------------------------
+# Directed: transforms behind transforms
+# -----------------------------------------------------------------------------
+
+
+def overlapped(a, b):
+    return b.first_offer is not None and b.first_offer <= a.last_done
+
+
+@cocotb.test()
+async def test_transform_chains(dut):
+    """A transform starts behind the transforms it conflicts with; other pairs still wait."""
+    clock(dut)
+    for cfg_sel, wait_sel in ((0, 0), (3, 1)):
+        bench = await start(dut, cfg_sel, wait_sel, SEED + 90 + cfg_sel)
+        bench.units[UNIT_LANE].delay = (30, 60)
+        cfg = bench.cfg
+        add_basis(bench, 0, 10, 2, 0)
+        add_basis(bench, 1, 11, 1, 0)
+        span = rows_of(bench, 0, 2, 0, 1)
+        r = lambda k: k * span
+
+        def load(dst, row, level=2, set_=0, eval_=0, polys=1):
+            return bench.add(Cmd(OP_LOAD, dst=dst, set=set_, level=level, polys=polys, eval=eval_,
+                                 dst_row=row, addr=0x10000 * (dst + 1)))
+
+        for k in range(8):
+            load(k, r(2 * k), polys=2 if k == 0 else 1, level=1 if k == 1 else 2)
+        load(8, r(16), set_=1, level=1)
+        load(14, r(28), eval_=1)
+        bench.add(Cmd(OP_FENCE))
+        pairs = []   # (first, second, overlap wanted)
+
+        # in place, two limbs and two polynomials; then one limb
+        a = bench.add(Cmd(OP_NTT, dst=0, src_a=0))
+        pairs.append((a, bench.add(Cmd(OP_INTT, dst=0, src_a=0)), True))
+        a = bench.add(Cmd(OP_NTT, dst=1, src_a=1))
+        pairs.append((a, bench.add(Cmd(OP_INTT, dst=1, src_a=1)), True))
+        # created destination, then in place on it; another N on overlapping rows
+        a = bench.add(Cmd(OP_NTT, dst=9, src_a=2, create=1, dst_row=r(20)))
+        pairs.append((a, bench.add(Cmd(OP_INTT, dst=9, src_a=9)), True))
+        a = bench.add(Cmd(OP_NTT, dst=8, src_a=8))
+        pairs.append((a, bench.add(Cmd(OP_NTT, dst=10, src_a=3, create=1, dst_row=r(16) + 1)), True))
+        # out of place behind the writer of the source waits
+        a = bench.add(Cmd(OP_NTT, dst=3, src_a=3))
+        pairs.append((a, bench.add(Cmd(OP_INTT, dst=11, src_a=3, create=1, dst_row=r(22))), False))
+        # element-wise after a transform and a transform after element-wise wait
+        a = bench.add(Cmd(OP_NTT, dst=4, src_a=4))
+        pairs.append((a, bench.add(Cmd(OP_ADD, dst=12, src_a=4, src_b=4, create=1, dst_row=r(24))), False))
+        a = bench.add(Cmd(OP_ADD, dst=5, src_a=5, src_b=5))
+        pairs.append((a, bench.add(Cmd(OP_NTT, dst=5, src_a=5)), False))
+        bench.add(Cmd(OP_FENCE))
+
+        # A failed writer poisons the transform behind it. The next one has two
+        # writers of its source in flight, so it waits for the first.
+        a = bench.add(Cmd(OP_NTT, dst=6, src_a=6), error=(1, ERR_ECC))
+        b = bench.add(Cmd(OP_INTT, dst=6, src_a=6))
+        c = bench.add(Cmd(OP_NTT, dst=6, src_a=6))
+        store = bench.add(Cmd(OP_STORE, src_a=6, addr=0x200000))
+        check((b.status, c.status, store.status) == (ST_POISONED,) * 3, "failure program")
+        pairs += [(a, b, True), (a, c, False)]
+        tainted = (b,)
+        # two writers of the source in flight, the first failing: wait for both, then run clean
+        bench.add(Cmd(OP_FENCE))
+        a = bench.add(Cmd(OP_NTT, dst=13, src_a=7, create=1, dst_row=r(26)), error=(0, ERR_ECC))
+        b = bench.add(Cmd(OP_INTT, dst=13, src_a=14))
+        c = bench.add(Cmd(OP_NTT, dst=13, src_a=13))
+        check(c.status == ST_OK, "rewritten source")
+        pairs += [(a, b, True), (b, c, False)]
+
+        await bench.run(timeout=60000)
+        bench.finish()
+        for a, b, wanted in pairs:
+            got = overlapped(a, b)
+            check(got == wanted, f"{cfg.name}: commands {a.index} and {b.index} "
+                                 f"{'overlapped' if got else 'did not overlap'}")
+        for result in tainted:
+            check(result.shadow_ran, f"command {result.index} did not start behind its failed writer")
+        dut._log.info("%s: %d pairs as wanted, %d poisoned transforms started behind their writer",
+                      cfg.name, len(pairs), len(tainted))
