@@ -1285,3 +1285,119 @@ async def test_ecc_inject(dut):
         problems.append(f"double-bit: store status {record['status']}, ECC_UNCORR {uncorrected}")
     if problems:
         raise TestFailure("\n".join(problems))
+
+
+# -----------------------------------------------------------------------------
+# Dependent commands on the transform engine
+# -----------------------------------------------------------------------------
+
+def spans(env, first):
+    """Start and retire cycles of the records from sequence number first on."""
+    by_seq = {r["seq"]: r for r in env.captured}
+    return [(by_seq[seq]["start"], by_seq[seq]["retire"]) for seq in sorted(by_seq) if seq >= first]
+
+
+@cocotb.test(**LONG)
+async def test_one_limb_ntt_intt(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    rows = Rows(cfg)
+    sizes = small_log_n(cfg)
+    lines = []
+    sets = []
+    for number, log_n in enumerate(sizes):
+        sets.append(env.make_params(log_n, 1, 0))
+        lines.append(await basis(env, number, sets[number]))
+    for number, log_n in enumerate(sizes):
+        line, _, _ = await load_image(env, 1 + number, number, sets[number], 1, rows.take(1, log_n))
+        lines.append(line)
+    await env.run(lines)
+
+    # each intt reads the rows its ntt has just written
+    first = env.produced
+    lines = []
+    for number in range(len(sizes)):
+        lines += [f"ntt h{1 + number}", f"intt h{1 + number}"]
+    lines += ["ntt h1", "intt h1", "ntt h1"]
+    await env.run(lines)
+    timing = spans(env, first)
+    chain = 2 * len(sizes)
+    pairs = [(2 * k, 2 * k + 1) for k in range(len(sizes))] + [(chain, chain + 1), (chain + 1, chain + 2)]
+    early = sum(1 for a, b in pairs if timing[b][0] < timing[a][1])
+    env.log.info("one-limb transforms: %d of %d started before the transform they read retired", early,
+                 len(pairs))
+    await env.run(stores_of(env, range(1, 1 + len(sizes))))
+    if early == 0:
+        raise TestFailure("no transform started before the one it depends on retired")
+
+
+@cocotb.test(**LONG)
+async def test_ntt_then_add(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    log_n = small_log_n(cfg)[1]
+    params = env.make_params(log_n, 2, 0)
+    rows = Rows(cfg)
+    lines = [await basis(env, 0, params)]
+    line, _, _ = await load_image(env, 1, 0, params, 2, rows.take(2, log_n))
+    lines.append(line)
+    line, _, _ = await load_image(env, 2, 0, params, 2, rows.take(2, log_n), eval_domain=True)
+    lines.append(line)
+    await env.run(lines)
+
+    first = env.produced
+    await env.run(["ntt h1", "add h3 h1 h2 row=%d" % rows.take(2, log_n),
+                   "mul h4 h2 h1 row=%d" % rows.take(2, log_n), "intt h3"])
+    timing = spans(env, first)
+    await env.run(stores_of(env, [1, 3, 4]))
+    if timing[1][0] <= timing[0][1] or timing[2][0] <= timing[0][1]:
+        raise TestFailure(f"an element-wise command started before the ntt it reads retired: {timing}")
+
+
+@cocotb.test(**LONG)
+async def test_add_then_ntt(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    log_n = small_log_n(cfg)[1]
+    params = env.make_params(log_n, 2, 0)
+    rows = Rows(cfg)
+    lines = [await basis(env, 0, params)]
+    for handle in (1, 2):
+        line, _, _ = await load_image(env, handle, 0, params, 2, rows.take(2, log_n))
+        lines.append(line)
+    await env.run(lines)
+
+    first = env.produced
+    await env.run(["add h3 h1 h2 row=%d" % rows.take(2, log_n), "ntt h3", "sub h1 h1 h2", "ntt h1",
+                   "mul h4 h3 h1 row=%d" % rows.take(2, log_n)])
+    timing = spans(env, first)
+    await env.run(stores_of(env, [1, 3, 4]))
+    if timing[1][0] <= timing[0][1] or timing[3][0] <= timing[2][1]:
+        raise TestFailure(f"an ntt started before the element-wise command it reads retired: {timing}")
+
+
+@cocotb.test(**SHORT)
+async def test_failed_ntt_poisons_intt(dut):
+    env = await setup(dut)
+    params = env.make_params(10, 2, 0)
+    await env.run([await basis(env, 0, params)])
+
+    # an uncorrectable word in the loaded limbs fails the ntt that reads them
+    await env.write("ECC_INJECT", 2 | (0 << 8))
+    line, _, _ = await load_image(env, 1, 0, params, 2, 0)
+    first = env.produced
+    await env.submit([line, "ntt h1", "intt h1", store_line(env, 1)])
+    await env.wait_retired()
+    by_seq = {r["seq"]: r for r in env.captured}
+    records = [by_seq[first + k] for k in range(4)]
+    statuses = [record["status"] for record in records]
+    want = [rm.OK, rm.ECC_ERROR, rm.POISONED, rm.POISONED]
+    env.log.info("load, ntt, intt, store: statuses %s, intt started %d cycles before the ntt retired",
+                 statuses, records[1]["retire"] - records[2]["start"])
+    problems = []
+    if statuses != want:
+        problems.append(f"statuses {statuses}, expected {want}")
+    if records[2]["start"] >= records[1]["retire"]:
+        problems.append("the intt waited for the failed ntt to retire")
+    if problems:
+        raise TestFailure("\n".join(problems))
