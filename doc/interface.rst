@@ -322,13 +322,17 @@ Poison
   destination polynomial it reads) retires POISONED without running, and every polynomial that it would write is
   poisoned. A command that retires INVALID or UNSUPPORTED poisons every polynomial of dst if dst is resident and
   is a destination of that opcode. A polynomial's poison bit clears only when a command rewrites that whole
-  polynomial and retires OK.
+  polynomial and retires OK. An in-place transform that issued while the transform writing its source was in
+  flight can have written part of its rows before that transform failed. It retires POISONED all the same, and
+  its rows, which are poisoned, hold undefined values.
 
 Ordering
 --------
 
 Commands issue in ring order and retire in ring order. A command issues when a context is free (8 in flight)
-and it conflicts with no command in flight. Two commands conflict when:
+and it conflicts with no command in flight. A transform may also issue while conflicting transforms are in
+flight, because the transform engine runs them in ring order. Its start cycle can then precede the retirement
+of the transform whose result it reads. Two commands conflict when:
 
 * they name a common handle (source, destination or scratch) and at least one of them writes it;
 * the scratchpad rows that one writes overlap rows that the other reads or writes, whatever the handles;

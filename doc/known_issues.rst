@@ -9,8 +9,8 @@ The known issues are listed in the following table.
      - Issue
      - Reason or state
    * - K1
-     - Busy butterfly slots at N = 2^12 (W64 full) are 0.887, below the 0.90 target. ``test_busy_slots`` on W64 full is a known failure.
-     - The run takes 783 cycles beyond its 6,144 butterfly cycles. The intt depends on the ntt of the same handle, so it issues only after the ntt retires, and the transform pipeline drains and refills between them (reasoned, not traced). At 2^14 the figure is 0.936.
+     - A transform still waits for the retirement of a transform that writes its source when it is not in place, or when two writers of its source are in flight. The transform pipeline then drains and refills between them, about 320 cycles at N = 2^12 (W64 full).
+     - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
      - ksw, auto, rescale, tqscale, modup and moddown retire UNSUPPORTED.
      - rp_bconv, rp_scale, rp_auto and rp_prng are not built. The ksw time target and the exactness target over 10^5 coefficients are therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.

@@ -11,11 +11,11 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.887 (missed, K1)
+     - 0.950
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=12``
    * - Busy butterfly slots, N = 2^14, W64 full
      - at least 0.90
-     - 0.936
+     - 0.936 before the intt was issued behind the ntt, not measured since
      - ``make perf``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported

@@ -37,7 +37,7 @@ The unit testbenches are listed in the following table.
      - add, sub, mul, mac and the fused step over whole limbs, aliasing, grant stalls, skip, uncorrectable reads
    * - rp_ntt
      - ``test-ntt``
-     - transforms against the specification's loops and a schoolbook product, INTT(NTT(x)) = x at every N, N changes, skip, errors
+     - transforms against the specification's loops and a schoolbook product, INTT(NTT(x)) = x at every N, N changes, skip, errors, back-to-back transforms reading rows the previous ones write
    * - rp_spad
      - ``test-spad``
      - layout conflict-freedom for every N and build, SECDED code, random traffic with a full scoreboard, arbitration and starvation bound, injection, reset under traffic
@@ -46,7 +46,7 @@ The unit testbenches are listed in the following table.
      - limb round trips against the layout model, 4 KiB splitting, rate, read and write errors, uncorrectable store data, client channels, reset under traffic with the ports low in reset
    * - rp_cmd
      - ``test-cmd``
-     - expansion of every command, every hazard kind, contexts, retirement, records, statuses, poison, invalid reasons, fetch error, halt and idle, forced waits
+     - expansion of every command, every hazard kind, contexts, retirement, records, statuses, poison, invalid reasons, fetch error, halt and idle, forced waits, transforms issued behind conflicting transforms and the poison of a failed writer
    * - rp_csr
      - ``test-csr``
      - registers, strobes, interrupts, counters, basis sequencing, header against the specification and the RTL
@@ -109,6 +109,12 @@ The top-level tests are listed in the following table. Each runs on both layout-
      - sustained load and store rate with 200 and 500 cycles of latency (also full size)
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
+   * - ``test_one_limb_ntt_intt``
+     - ntt then intt of one-limb handles back to back at every N, the intt starting before the ntt retires
+   * - ``test_ntt_then_add``, ``test_add_then_ntt``
+     - element-wise commands reading an ntt's result and ntts reading an element-wise result wait for it
+   * - ``test_failed_ntt_poisons_intt``
+     - an intt issued behind an ntt that fails on an uncorrectable word retires POISONED
 
 Cover points
 ============
