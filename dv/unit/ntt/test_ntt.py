@@ -95,8 +95,8 @@ class Env:
 
     # -- parameter sets -------------------------------------------------------
 
-    async def load_set(self, set_index, log_n, count, rng):
-        primes = ref.random_primes(count, log_n, self.cfg["word_bits"], rng)
+    async def load_set(self, set_index, log_n, count, rng, primes=None):
+        primes = primes or ref.random_primes(count, log_n, self.cfg["word_bits"], rng)
         dut = self.dut
         for index, prime in enumerate(primes):
             for offset, value in prime.table_words(index):
@@ -391,3 +391,95 @@ async def test_throughput(dut):
             assert got == datas[k], f"N=2^{log_n} limb {k}: round trip"
         if full and log_n in (12, 14):
             assert fraction >= 0.90, f"N=2^{log_n}: busy fraction {fraction:.3f} below 0.90"
+
+
+# -----------------------------------------------------------------------------
+# Dependent micro-operations
+# -----------------------------------------------------------------------------
+
+
+class RowImage:
+    """Scratchpad rows as the reference sees them, with transforms applied in order."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.rows = {}
+
+    def put(self, row, log_n, coeffs):
+        for index, value in enumerate(ref.limb_to_rows(self.cfg, log_n, coeffs)):
+            self.rows[row + index] = value
+
+    def get(self, row, log_n):
+        count = ref.rows_per_limb(self.cfg, log_n)
+        return ref.rows_to_limb(self.cfg, log_n, [self.rows.get(row + k, 0) for k in range(count)])
+
+    def apply(self, op, prime, log_n, src, dst):
+        data = self.get(src, log_n)
+        if op == ref.LOP_NTT:
+            data = ref.ntt_forward(data, prime.q, prime.psi, log_n)
+        else:
+            data = ref.ntt_inverse(data, prime.q, prime.psi, log_n)
+        self.put(dst, log_n, data)
+
+
+@cocotb.test(timeout_time=watchdog_us(1500), timeout_unit="us")
+async def test_dependent_chains(dut):
+    """Back-to-back transforms that read rows the previous ones write, over several N."""
+    env, rng = await setup(dut, 17)
+    cfg = env.cfg
+    word_bits = cfg["word_bits"]
+    large = min(12, cfg["log_n_max"])
+    small = large - 2
+    middle = large - 1
+    # one modulus for every N, so any limb's result is a canonical input of another N
+    primes = ref.random_primes(2, large, word_bits, rng)
+    await env.load_set(0, large, 2, rng, primes)
+    await env.load_set(1, small, 2, rng, [ref.Prime(p.q, small, word_bits, rng) for p in primes])
+    await env.load_set(2, middle, 2, rng, [ref.Prime(p.q, middle, word_bits, rng) for p in primes])
+    by_set = {0: (large, env.sets[0][1]), 1: (small, env.sets[1][1]), 2: (middle, env.sets[2][1])}
+    limb = ref.rows_per_limb(cfg, large)
+    assert 4 * limb <= cfg["rows"]
+    part = ref.rows_per_limb(cfg, small)
+
+    def step(op, set_index, prime, src, dst):
+        log_n, set_primes = by_set[set_index]
+        image.apply(op, set_primes[prime], log_n, src, dst)
+        return uop(op, set_index, prime, log_n, src, dst)
+
+    for stall in (0, 40):
+        dut.stall_pct.value = stall
+        image = RowImage(cfg)
+        start = []
+        for k in range(4):
+            data = random_limb(rng, primes[0].q if k < 3 else primes[1].q, 1 << large)
+            image.put(k * limb, large, data)
+            start.append((k * limb, large, data))
+        await env.write_limbs(start)
+        a, b, c, d = (k * limb for k in range(4))
+        stream = [
+            # in place, one limb, each reading the one before
+            step(ref.LOP_NTT, 0, 0, a, a),
+            step(ref.LOP_INTT, 0, 0, a, a),
+            # smaller N on rows inside the limb just written, then the limb again
+            step(ref.LOP_NTT, 1, 0, a, a),
+            step(ref.LOP_NTT, 2, 0, a + part, a + part),
+            step(ref.LOP_INTT, 1, 0, a + 3 * part, a + 3 * part),
+            step(ref.LOP_NTT, 0, 0, a, c),
+            # out of place onto a destination still being read, then in place on it
+            step(ref.LOP_INTT, 0, 0, c, b),
+            step(ref.LOP_NTT, 0, 0, b, b),
+            step(ref.LOP_NTT, 2, 0, b + 2 * part, a + 2 * part),
+            step(ref.LOP_INTT, 0, 0, a, a),
+            # an independent chain on another prime
+            step(ref.LOP_NTT, 0, 1, d, d),
+            step(ref.LOP_INTT, 0, 1, d, d),
+            step(ref.LOP_NTT, 0, 1, d, d),
+        ]
+        await env.run(stream)
+        for row in (a, b, c, d):
+            got = await env.read_limb(row, large)
+            want = image.get(row, large)
+            assert got == want, f"stall {stall}%: limb at row {row}: {first_diff(got, want)}"
+        dut._log.info("stall %d%%: %d dependent transforms over N = 2^%d to 2^%d match", stall,
+                      len(stream), small, large)
+    dut.stall_pct.value = 0
