@@ -19,7 +19,7 @@ The measured figures are given in the following table, each with the make target
      - ``make perf``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
-     - 0.534
+     - 0.534 before the intt was issued behind the ntt, not measured since
      - ``make perf``
    * - Busy butterfly slots, N = 2^16, W64 full, and W32 full
      - reported
