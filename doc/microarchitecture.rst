@@ -84,14 +84,14 @@ runs the remaining stages. The twiddle factory keeps log2 N seeds per prime and 
 set and generates each pass's twiddles with its own multipliers while the previous limb runs.
 
 The transform engine moves its tiles through one in-order stream of scratchpad requests, and it holds back the
-load of a tile that reads rows an earlier tile has not yet stored. The scoreboard relies on this to issue a transform while the transforms that it
-conflicts with are still in flight, so that its limbs queue behind theirs and the pipeline does not drain
-between them. Every other conflicting pair still waits for the earlier command to retire. A transform whose
-source is written by a transform in flight may pass only when it is in place and that transform is the only
-such writer. Its source's poison bits are then not checked, and its context takes over the writer's outcome
-instead. A failure of the writer marks the context, which skips its remaining micro-operations and retires
-POISONED, as it would have done after waiting. Rows it wrote before the failure belong to its own destination,
-which is poisoned.
+load of a tile that reads rows an earlier tile has not yet stored. The scoreboard relies on this to issue a
+transform while the transforms that it conflicts with are still in flight, so that its limbs queue behind
+theirs and the pipeline does not drain between them. Every other conflicting pair still waits for the earlier
+command to retire. A transform whose source is written by a transform in flight may pass only when it is in
+place and that transform is the only such writer. Its source's poison bits are then not checked, and its
+context takes over the writer's outcome instead. A failure of the writer marks the context, which skips its
+remaining micro-operations and retires POISONED, as it would have done after waiting. Rows it wrote before the
+failure belong to its own destination, which is poisoned.
 
 DMA
 ===
