@@ -15,8 +15,8 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=12``
    * - Busy butterfly slots, N = 2^14, W64 full
      - at least 0.90
-     - 0.936 before the intt was issued behind the ntt, not measured since
-     - ``make perf``
+     - 0.975
+     - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
      - 0.534 before the intt was issued behind the ntt, not measured since

@@ -87,7 +87,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 95.0% | `make test-top-w64-test_busy_slots BUSY_LOG_N=12` |
-| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 93.6% before the intt was issued behind the ntt, not measured since | `make perf` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 97.5% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
 | Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.7% | `make perf-ntt-0` |
 | DMA rate with 200 and 500 cycles of latency | one beat per cycle | 1.000 and 0.984 beats per cycle | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
