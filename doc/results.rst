@@ -11,15 +11,15 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.887 (missed, K1)
+     - 0.950
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=12``
    * - Busy butterfly slots, N = 2^14, W64 full
      - at least 0.90
-     - 0.936
-     - ``make perf``
+     - 0.975
+     - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
-     - 0.534
+     - 0.534 before the intt was issued behind the ntt, not measured since
      - ``make perf``
    * - Busy butterfly slots, N = 2^16, W64 full, and W32 full
      - reported
@@ -31,7 +31,7 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported
-     - W64: 0.872, 0.906, 0.927; W32: 0.919, 0.944, 0.956
+     - W64: 0.944, 0.958, 0.970; W32: 0.962, 0.974, 0.981
      - ``make test-top-w64_layout-test_busy_slots``, ``make test-top-w32_layout-test_busy_slots``
    * - PERF_BFLY against the butterfly cycles the transforms need
      - equal
