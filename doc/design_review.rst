@@ -45,7 +45,7 @@ The findings are listed in the following table.
      - Reset with a store burst half written and loads outstanding decodes stale beats.
      - Data corruption, hang
      - Reset of the block resets interconnect and memory with it; otherwise halt, wait for idle, then reset.
-     - ``test_reset_mid_traffic``, ``test_halt_drain_reset``, and an access in the first cycle after each reset.
+     - ``test_reset_mid_traffic``, ``test_halt_drain_reset``, and an access in the first cycle after each reset; the same tests also from a random start state (``make test-rand``, ``make test-vrand``).
    * - R6
      - An automorphism written as a scatter computes the inverse map; k = 2N - 1 hides it.
      - Data corruption
@@ -64,8 +64,8 @@ The findings are listed in the following table.
    * - R9
      - Four Keccak-f rounds in one cycle do not close at 360 MHz.
      - Cannot be built
-     - Two stages of two rounds per core, alternating two  N chunk streams.
-     - ot built yet.
+     - Two stages of two rounds per core, alternating two chunk streams.
+     - Not built yet.
    * - R10
      - A standalone INTT spends an extra multiply per coefficient on N^-1.
      - Minor
@@ -79,8 +79,8 @@ The findings are listed in the following table.
    * - R12
      - At layout size a 16-beat burst is 8 or 16 rows; reserving one row per read under-reserves.
      - Minor
-     - Buffers reserved per burst in rows. conf
-     - Load and store round trips on both layout igurations (``test_load_store_roundtrip``).
+     - Buffers reserved per burst in rows.
+     - Load and store round trips on both layout configurations (``test_load_store_roundtrip``).
    * - S1
      - A new load reuses the rows of a handle that a running command still reads; handle numbers differ.
      - Data corruption

@@ -21,7 +21,7 @@ The known issues are listed in the following table.
      - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 and the DMA rate on W64).
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 and on W32 full were not measured.
    * - K5
-     - Back-to-back stores at 500 cycles of latency sustain 0.974 beats per cycle on ``ct`` by PERF_DMA_CT_BUSY, below the 0.98 target. ``test_dma_rate`` is a known failure.
+     - The target is one beat per cycle. At 500 cycles of latency, back-to-back loads on ``ct`` reach 0.984 to 0.987 beats per cycle and stores 0.974 (by PERF_DMA_CT_BUSY) to 0.980 (at the port). ``test_dma_rate`` checks each figure against 0.98, so the store figure fails and the test is a known failure. At 200 cycles both are 0.998 or more.
      - A port keeps at most 32 write bursts outstanding, which carry 512 beats around a credit loop of 517 cycles at 500 cycles of latency. The completion record of each store is a burst of its own and holds one of the credits for a whole loop, so every store of 1,024 beats gives up about 16 beat cycles. With the write limit raised to 34 bursts the same stream reached 0.998 in simulation (not shipped, because the limit of 32 is part of the interface). Measured from the first to the last beat the rate is 0.980, because the first 32 bursts need no returned credit. Loads reach 0.984. The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
    * - K6
      - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
@@ -42,5 +42,5 @@ The known issues are listed in the following table.
      - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. DNUM and WINDOW are never drawn.
      - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
-     - Every random-start run (``make test-rand``, ``make test-vrand``) fails on the assertion ``low_half_cancels`` of rp_mont, in every lane slice and in the twiddle multipliers of the transform engine, from the first clock edge to the end of the run. The tests' own checks pass in these runs.
-     - ``test_registers`` started from all zeros in two states shows no failure, and the number of failures is the same for seeds 1 and 2, so the assertion sees a value that reset leaves at random. The cause was not traced. These targets fail CI until it is resolved.
+     - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
+     - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test``.

@@ -134,7 +134,9 @@ interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cann
 (K2), and BUILD is raised only in the W32 build.
 
 The whole top-level suite also runs under Verilator on both layout-size builds, as
-``make test-vtop-<build>-<test>``. Verilator compiles one model per build (``vtop-model-<build>``), which every
+``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest
+(``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so they run there
+only through ``make test-vtop-<build>``, and in ``make test`` on the simulator. Verilator compiles one model per build (``vtop-model-<build>``), which every
 test of that build runs in a folder of its own, and skips the compile when no source has changed. The
 full-size builds are left out because they do not compile in Verilator (K9). A test that fails only under
 Verilator stays in the suite and is listed in ``dv/known_failures.txt`` with the tag ``verilator``.

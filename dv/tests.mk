@@ -130,6 +130,11 @@ $(MACRO_TESTS): %-macros:
 VTOP_BUILDS := w64_layout w32_layout
 VTOP_JOBS   ?= 4
 VTOP_TESTS   = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(TOP_CASES)))
+# The four longest tests run under Verilator only through test-vtop-BUILD, not in make test: they take
+# 10 to 15 minutes each there and also run on the simulator in make test.
+VTOP_LONG    := test_busy_slots test_random_stream_seed1 test_random_stream_seed2_backpressure \
+                test_random_stream_seed3_latency
+VTOP_CI      = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(filter-out $(VTOP_LONG),$(TOP_CASES))))
 VTOP_MODELS := $(addprefix vtop-model-,$(VTOP_BUILDS))
 
 .PHONY: $(VTOP_MODELS) $(VTOP_TESTS)
@@ -198,7 +203,7 @@ test-vrand: $(VRAND_TESTS)
 # -----------------------------------------------------------------------------
 
 # after every list it names, because prerequisites are expanded as the rule is read
-test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MACRO_TESTS) $(VTOP_TESTS) $(RAND_TESTS) $(VRAND_TESTS)
+test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MACRO_TESTS) $(VTOP_CI) $(RAND_TESTS) $(VRAND_TESTS)
 
 # -----------------------------------------------------------------------------
 # Full-size measurements, outside CI
