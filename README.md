@@ -38,7 +38,8 @@ This release runs the first end-to-end path on both builds:
   conflict-free, error injection and counters;
 - two AXI4 manager ports with 32 reads of 16 beats outstanding, bursts split at 4 KiB boundaries;
 - a handle scoreboard that orders commands on handles, scratchpad rows, memory ranges and parameter sets, so
-  every result equals in-order execution; per-polynomial poison and error containment;
+  every result equals in-order execution, while a transform that reads another's result issues behind it in
+  the transform engine; per-polynomial poison and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
 `ksw`, `auto`, `rescale`, `tqscale`, `modup` and `moddown` are specified and checked, and retire with the
@@ -66,7 +67,7 @@ and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs t
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build |
-| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, and the Verilator and random-start runs below |
+| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, the error-heavy command streams, the RAM macro-model runs, 23 of the 27 top-level tests under Verilator, and the random-start runs |
 | `make test-vtop-<build>` | every top-level test under Verilator on a layout-size build, from one compiled model |
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
