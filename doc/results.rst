@@ -156,8 +156,8 @@ macros. The module results are given in the following table.
      - with the RAM macro libraries
      - ``make synth-unit-rp_csr``
    * - rp_cmd, W64 full
-     - +11 ps
-     - 64,815 cells, 18,832 flops, 12,921 um^2; bare netlist +53 ps
+     - +3 ps
+     - 65,337 cells, 18,913 flops, 12,990 um^2, with transforms issued behind transforms; the worst path is the lane queue output
      - ``make synth-unit-rp_cmd``
    * - rp_ecc_dec
      - +83 ps
