@@ -19,7 +19,7 @@ The known issues are listed in the following table.
      - These steps join once every unit runs at the top level; none of them was run for this release.
    * - K4
      - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 and the DMA rate on W64).
-     - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 and on W32 full were not measured.
+     - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.
    * - K5
      - The target is one beat per cycle. At 500 cycles of latency, back-to-back loads on ``ct`` reach 0.984 to 0.987 beats per cycle and stores 0.974 (by PERF_DMA_CT_BUSY) to 0.980 (at the port). ``test_dma_rate`` checks each figure against 0.98, so the store figure fails and the test is a known failure. At 200 cycles both are 0.998 or more.
      - A port keeps at most 32 write bursts outstanding, which carry 512 beats around a credit loop of 517 cycles at 500 cycles of latency. The completion record of each store is a burst of its own and holds one of the credits for a whole loop, so every store of 1,024 beats gives up about 16 beat cycles. With the write limit raised to 34 bursts the same stream reached 0.998 in simulation (not shipped, because the limit of 32 is part of the interface). Measured from the first to the last beat the rate is 0.980, because the first 32 bursts need no returned credit. Loads reach 0.984. The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.

@@ -21,7 +21,11 @@ The measured figures are given in the following table, each with the make target
      - reported
      - 0.534 before the intt was issued behind the ntt, not measured since
      - ``make perf``
-   * - Busy butterfly slots, N = 2^16, W64 full, and W32 full
+   * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
+     - at least 0.90
+     - 0.921 and 0.973
+     - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
+   * - Busy butterfly slots, N = 2^16, W64 full
      - reported
      - not measured (K4)
      - ``make perf``
