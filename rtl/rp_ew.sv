@@ -618,11 +618,14 @@ module rp_ew #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // write data of a read request is not used, and the result buffer is not read for it
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
-      spad_req_o
-  )));
+      {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
+  ) && (!spad_req_o.write || $stable(
+      spad_req_o.wdata
+  ))));
 
   read_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == returning.valid);
