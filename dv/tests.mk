@@ -43,6 +43,18 @@ test-ntt:
 	  --pythonpath dv/unit/ntt --pythonpath dv/model \
 	  --build $(BUILD_DIR)/ntt $(UNIT_ARGS)
 
+# CI runs the transform tests one per simulation, because together they take over half an hour
+NTT_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/unit/ntt/test_ntt.py)
+NTT_TESTS := $(addprefix test-ntt-,$(NTT_CASES))
+
+.PHONY: $(NTT_TESTS)
+
+$(NTT_TESTS): test-ntt-%:
+	@$(STEP) test_ntt_$* $(SIM_RUN) --top tb_ntt --module test_ntt --testcase $* -f $(RTL_DIR)/rp_lane.f \
+	  -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv --source dv/unit/ntt/tb_ntt.sv \
+	  --pythonpath dv/unit/ntt --pythonpath dv/model \
+	  --build $(BUILD_DIR)/ntt_$* $(UNIT_ARGS)
+
 test-spad:
 	@$(STEP) test_spad $(SIM_RUN) --top tb_spad --module test_spad -f $(RTL_DIR)/rp_spad.f \
 	  --source dv/unit/spad/tb_spad.sv --pythonpath dv/unit/spad --pythonpath dv/model \
@@ -110,7 +122,7 @@ test-busy-w64-12:
 # mapped to macros and simulated on the macro models. Logs and builds get their own names.
 
 MACRO_ARGS  := -f $(RTL_DIR)/sim/rp_macros.f --define RP_RAM_MACROS
-MACRO_UNITS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
+MACRO_UNITS := test-lane test-ew $(NTT_TESTS) test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 MACRO_CASES := test_arithmetic test_load_store_roundtrip
 MACRO_TESTS := $(addsuffix -macros,$(MACRO_UNITS) \
                $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(MACRO_CASES))))
@@ -203,7 +215,7 @@ test-vrand: $(VRAND_TESTS)
 # -----------------------------------------------------------------------------
 
 # after every list it names, because prerequisites are expanded as the rule is read
-test: $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MACRO_TESTS) $(VTOP_CI) $(RAND_TESTS) $(VRAND_TESTS)
+test: $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS)) $(NTT_TESTS) $(TOP_TESTS) $(MACRO_TESTS) $(VTOP_CI) $(RAND_TESTS) $(VRAND_TESTS)
 
 # -----------------------------------------------------------------------------
 # Full-size measurements, outside CI
