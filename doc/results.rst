@@ -19,8 +19,8 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
-     - 0.534 before the intt was issued behind the ntt, not measured since
-     - ``make perf``
+     - 0.618
+     - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
      - 0.921 and 0.973
