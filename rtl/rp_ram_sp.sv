@@ -34,19 +34,7 @@ module rp_ram_sp #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-`ifdef VERILATOR
-  function automatic logic [WIDTH-1:0] lost_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int unsigned part = 0; part < (WIDTH + 31) / 32; part++) begin
-      word = (word << 32) ^ WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-`else
-  function automatic logic [WIDTH-1:0] lost_word();
-    return 'x;
-  endfunction
-`endif
+`include "rp_ram_lost.svh"
 
   always_ff @(posedge clk_i) begin
     if (req_i && we_i) begin
