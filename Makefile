@@ -48,6 +48,7 @@ elab-%:
 
 include dv/tests.mk
 include dv/tests_errors.mk
+include dv/tests_scale.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy

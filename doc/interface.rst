@@ -116,6 +116,7 @@ Offset   Name                Access Fields
 0x090    PERF_EW_BUSY        RO     cycles with an element-wise operation in progress (0x090, 0x094)
 0x098    PERF_DMA_CT_BUSY    RO     cycles with traffic on ``ct`` (0x098, 0x09C)
 0x0A0    PERF_DMA_KEY_BUSY   RO     cycles with traffic on ``key`` (0x0A0, 0x0A4)
+0x0A8    PERF_BCONV_BUSY     RO     cycles with a basis conversion in progress (0x0A8, 0x0AC)
 0x0C0    SET_VALID           RO     [7:0] one bit per resident parameter set
 0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes
 ======== =================== ====== ================================================================================
@@ -183,6 +184,7 @@ Code   Name         Cause
 0x0B   ALIGN        a memory address is not a multiple of 64
 0x0C   WINDOW       g or w out of range (section `Key switching`_)
 0x0D   AUTO_K       k even or not below 2N
+0x0E   OVERLAP      a destination or scratch region overlaps a source region in a way the command does not allow
 ====== ============ ===============================================================================================
 
 Commands
@@ -201,7 +203,7 @@ Word   Bits      Field            Use
 0      [15:8]    dst              destination handle (0 to 63)
 0      [23:16]   src_a            first source handle
 0      [31:24]   src_b            second source handle
-0      [39:32]   scratch          scratch handle (ksw, auto, rescale, tqscale, modup, moddown)
+0      [39:32]   scratch          scratch handle (ksw, auto, modup, moddown, rescale, tqscale)
 0      [42:40]   set              parameter set (basis, load)
 0      [55:48]   level            Q primes of a loaded handle
 0      [56]      eval             load: the image is in the evaluation domain
@@ -214,7 +216,8 @@ Word   Bits      Field            Use
 1      [35:34]   sel_a            polynomial of src_a: 0 all, k + 1 polynomial k
 1      [37:36]   sel_b            polynomial of src_b: 0 all, k + 1 polynomial k
 1      [55:48]   dnum             ksw, auto: digits of the key
-2      [63:0]    addr             load, store: image; basis: table; ksw, auto: key record
+2      [63:0]    addr             load, store: image; basis: table; ksw, auto: key record;
+                                  modup: conversion table
 3      [7:0]     group            ksw, auto: digit-group size g
 3      [15:8]    window           ksw, auto: key window w in limb-digits
 3      [63:32]   k                auto: exponent
@@ -249,8 +252,8 @@ Code   Command     Action
 0x10   fence       no later command issues until every earlier command has retired
 ====== =========== ===========================================================================================
 
-In this release basis, load, store, ntt, intt, add, sub, mul, mac and fence run. ksw, auto, rescale, tqscale,
-modup and moddown are checked as far as their handles and build go (sections below), then retire UNSUPPORTED.
+In this release every command runs except ksw and auto, which are checked as far as their handles and build
+go (sections below) and then retire UNSUPPORTED.
 
 Handles
 -------
@@ -300,8 +303,9 @@ ntt, intt
   src_a resident (HANDLE); ntt needs the coefficient domain and intt the evaluation domain (DOMAIN). If
   dst = src_a the transform is in place. Otherwise create must be 1 and dst is created with the shape of src_a at
   dst_row (REGION), or create is 0 and dst must be resident with the same set, level, P flag and polynomial count
-  (SHAPE), keeping its rows. Every limb of every polynomial is transformed with its own prime. The destination
-  takes the result's domain also when the command retires POISONED.
+  (SHAPE), keeping its rows. Last, the destination rows must either equal the rows of src_a or not overlap them
+  (OVERLAP). Every limb of every polynomial is transformed with its own prime. The destination takes the
+  result's domain also when the command retires POISONED.
 
 add, sub, mul, mac
   src_a and src_b resident (HANDLE). They must agree in set, level and P flag (SHAPE) and in domain (DOMAIN);
@@ -312,14 +316,32 @@ add, sub, mul, mac
   P flag and domain, c polynomials (sel_d must be 0, SHAPE), at dst_row (REGION). With create = 0, dst must be
   resident with the same set, level, P flag and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
   polynomials, sel_d = k + 1 needs c = 1 and polynomial k to exist (SHAPE). mac reads the destination
-  polynomials it writes.
+  polynomials it writes. Last, the rows written must either equal the rows of each operand or not overlap
+  them (OVERLAP), so an exact in-place operation is legal and a shifted one is not.
 
 fence
   Always valid. Retires OK when every earlier command has retired.
 
-ksw, auto, modup, moddown, rescale, tqscale
-  src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). auto needs k odd and below 2N (AUTO_K).
-  tqscale needs t equal to the set's t (T) and src_a with the P flag (SHAPE). The further checks of section
+modup, moddown, rescale, tqscale
+  src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). Then, by command:
+
+  * modup: src_a without the P flag on a set with at least one P prime (SHAPE); addr a multiple of 64 (ALIGN).
+  * moddown: src_a with the P flag (SHAPE).
+  * rescale: src_a without the P flag (SHAPE) and level at least 2 (LEVEL).
+  * tqscale: t equal to the set's t (T); src_a with the P flag (SHAPE) and level equal to the set's Q primes
+    (LEVEL).
+
+  dst is always created at dst_row (the create bit is ignored) with the set, domain and polynomial count of
+  src_a and the level and P flag of the result: modup l and P, moddown l, rescale l - 1 and tqscale Q, the
+  last three without P. Its region must fit (REGION), and so must the scratch region of section
+  `Basis conversion and scaling`_ at scratch_row (REGION). The dst region must not overlap the src_a region,
+  and a scratch region must overlap neither of them, and its handle must differ from src_a and dst (OVERLAP).
+  When the command needs no scratch rows, scratch and scratch_row are ignored. Otherwise the scratch handle is
+  not resident after the command, whatever its status other than INVALID. The output keeps the domain of the
+  input; an evaluation-domain input is transformed inside the command.
+
+ksw, auto
+  src_a resident (HANDLE). auto needs k odd and below 2N (AUTO_K). The further checks of section
   `Key switching`_ follow once these commands are built. In this release they then retire UNSUPPORTED,
   whatever the poison bits of their inputs, because the status of a command that the build cannot run does not
   depend on its data.
@@ -359,7 +381,7 @@ measure as retire(B) - retire(A) - d(B) <= 64, where d(B) is B's start-to-retire
 Parameter-set table
 ===================
 
-The table of a parameter set is 4,096 little-endian 64-bit words (32 KiB), 64-byte aligned. The host computes
+The table of a parameter set is 8,192 little-endian 64-bit words (64 KiB), 64-byte aligned. The host computes
 every word. Prime index i counts the Q primes from 0 and then the P primes, so P prime j has index Q + j. The
 word offsets are given in the following table; words not listed are reserved and read as don't-care.
 
@@ -374,11 +396,21 @@ Word offset                 Content
 256 + i                     2^-1 R mod q_i
 512 + 32 i + m              psi_i^(2^m) R mod q_i, for m < log2 N (psi_i a primitive 2N-th root of unity mod q_i)
 512 + 32 i + 16 + m         psi_i^(-2^m) R mod q_i, for m < log2 N
-2560 + ...                  basis conversion and scaling constants (section `Basis conversion and scaling`_)
+2560 + 2 i, 2561 + 2 i       rho_i = floor(2^128 / q_i), low word first (every prime, P included)
+2688 + j                    [(P/p_j)^-1 R]_{p_j}
+2752 + i                    [-P R^2]_{q_i}
+2816 + i                    [P^-1 R]_{q_i}
+2880 + j                    [lambda_j R^2]_{p_j}
+2944 + 2 i, 2945 + 2 i      theta'_i, 128-bit two's complement with 127 fraction bits, low word first (Q primes)
+3072 + i k + j              [(P/p_j) R^2]_{q_i}
+4096 + j Q + i              [omega'_i R^2]_{p_j}
+5120 + m (m - 1) / 2 + i    [q_m^-1 R]_{q_i}, for 1 <= m < Q and i < m
 =========================== ========================================================================================
 
-In the W32 build every value fits in the low 32 bits of its word. The engine checks only the header; tables
-with wrong constants give wrong results, not errors.
+Here i indexes the Q primes, j the P primes, Q and k are the set's prime counts, and P is the product of the P
+primes. The constants from word 2560 on are defined in section `Basis conversion and scaling`_. In the W32 build
+every value fits in the low 32 bits of its word, except the two-word values rho_i and theta'_i. The engine
+checks only the header; tables with wrong constants give wrong results, not errors.
 
 Scratchpad layout
 =================
@@ -432,29 +464,123 @@ inverse of the element-wise product of their forward transforms. psi is fixed by
 Basis conversion and scaling
 ============================
 
-This section fixes the arithmetic of modup, moddown, rescale, tqscale and ksw, which the next release builds.
-It follows the HPS fast basis extension and complex scaling of the survey "Efficient Large-Integer Arithmetic
-for FHE" (sections 5.3.2 and 5.5).
+The commands modup, moddown, rescale and tqscale change the RNS base of a handle with exact rounding. They follow
+the HPS fast basis extension and complex scaling of the survey "Efficient Large-Integer Arithmetic for FHE"
+(sections 5.3.2 and 5.5). Each acts coefficient by coefficient on the coefficient-domain polynomial. For an
+evaluation-domain handle the result is the forward transform of the result for its inverse transform, limb by
+limb, so the output is again in the evaluation domain.
 
-Extension of x from a base {q_i} (product q) to a target prime p: y_i = [x_i [(q/q_i)^-1]_{q_i}]_{q_i},
-v = round(sum y_i / q_i), and the result [sum y_i [q/q_i]_p - v [q]_p]_p. The sum of products is accumulated
-without reduction (134 bits in W64, 70 bits in W32) and reduced once.
+Notation
+--------
 
-The quotient is estimated from 128-bit reciprocals rho_i = floor(2^128 / q_i): T_i = floor(y_i rho_i / 2^64),
-S = sum T_i, v* = floor((S + 2^63) / 2^64). Each term is low by less than 2^-68 + 2^-64 in units of one, so
-over at most 64 terms S / 2^64 is below sum y_i / q_i by less than 2^-57. Hence v* = v whenever the fractional
-part of sum y_i / q_i is more than 2^-57 from one half, which is inside the stated bound (2^-41). The guard
-band of the specification is: the fractional part of sum y_i / q_i lies within 2^-40 of one half. Inside it
-the result may be off by one multiple of q.
+x_i denotes a coefficient's residue modulo q_i, and x'_j its residue modulo p_j. Q_l is the product of
+q_0 to q_{l-1}, P the product of the set's k P primes, and Q the product of all its Q primes. For a modulus M,
+the centered representative of a residue class is the one in [-M/2, M/2). A constant written [c R^2]_p is
+stored multiplied by R^2 mod p: the engine accumulates products with such constants without reduction and
+reduces the sum once, removing the factor R^2. A constant written [c R]_p is a Montgomery-form multiplier.
 
-For t/q scaling out of Q and P (survey section 5.5), the host supplies omega'_i in Z_{p_j} per target and theta'_i
-as a 128-bit two's-complement fixed-point value with 127 fraction bits, rounded to nearest, and lambda_j. The
-sum sum theta'_i x_i is formed from 64 x 128-bit products truncated to 64 fraction bits; the error is below
-64 (2^-127 2^60 + 2^-64) < 2^-57, so the rounding is exact outside the same 2^-40 guard band.
+Fast basis extension
+--------------------
 
-The words from 2560 of the table hold, for the set's full Q and P: per prime the reciprocal (two words), and the
-P-to-Q constants [(P/p_j)^-1]_{p_j}, [P/p_j]_{q_i}, [P]_{q_i} and [P^-1]_{q_i} (Montgomery form), and per level
-the rescale constants [q_{l-1}^-1]_{q_i}; their exact offsets are fixed with the commands that use them.
+The extension of x from a base of primes s_0 to s_{n-1} (product S) to a prime p computes
+y_a = [x_a [(S/s_a)^-1]_{s_a}]_{s_a}, the quotient estimate v* defined below, and the residue
+[sum_a y_a [S/s_a]_p - v* [S]_p]_p. With v* equal to v = round(sum_a y_a / s_a), the result is the residue of
+the centered representative of x modulo S.
+
+The quotient is estimated from 128-bit reciprocals rho_a = floor(2^128 / s_a): T_a = floor(y_a rho_a / 2^64),
+U = sum_a T_a and v* = floor((U + 2^63) / 2^64). Each term is low by less than 2^-68 + 2^-64 in units of one,
+so over at most 64 terms U / 2^64 is below sum_a y_a / s_a by less than 2^-57, and v* = v whenever the
+fractional part of sum_a y_a / s_a lies more than 2^-57 from one half. The guard band of this specification
+is wider: a fractional part within 2^-40 of one half. Inside it the extended value may be off by one multiple
+of S.
+
+Commands
+--------
+
+The results of the four commands are given in the following table, for each coefficient with the residues of
+the source handle.
+
+=========== ============================================================================================
+Command     Result
+=========== ============================================================================================
+modup       limbs q_0 .. q_{l-1} copied; limb p_j holds [x_c]_{p_j}, x_c the centered representative of x
+            modulo Q_l, by fast basis extension from q_0 .. q_{l-1}
+moddown     limb q_i (i < l) holds [round(x / P)]_{q_i}, x the value modulo Q_l P
+rescale     limb q_i (i < l - 1) holds [round(x / q_{l-1})]_{q_i}, x the value modulo Q_l
+tqscale     limb q_i holds [y]_{q_i}, y the centered representative modulo P of round(t x / Q), x the value
+            modulo Q P
+=========== ============================================================================================
+
+Each rounding is of a value that is never an integer plus one half, because the moduli are odd, and its
+residues do not depend on which representative of x is taken. For tqscale, y = round(t x_c / Q) whenever the
+centered representative x_c of x modulo Q P satisfies |x_c| < Q P / (2 t).
+
+The commands compute these values as follows. Every step is exact except the estimates of fast basis
+extension and of the t/q scaling.
+
+* modup extends x from q_0 .. q_{l-1} to each p_j, with the constants of its conversion table (below).
+* moddown extends x' = [x]_P from p_0 .. p_{k-1} to each q_i, giving z_i = [z_c]_{q_i} for the centered
+  representative z_c of x modulo P, and returns [(x_i - z_i) P^-1]_{q_i}.
+* rescale takes y = x_{l-1}, sets v = 1 if 2 y > q_{l-1} and v = 0 otherwise, and returns
+  [(x_i - y + v q_{l-1}) q_{l-1}^-1]_{q_i}. This lift of one residue is exact and has no guard band.
+* tqscale first computes, in each p_j, y'_j = [sum_i x_i [omega'_i]_{p_j} + lambda_j x'_j + v]_{p_j} with
+  v = floor((V + 2^63) / 2^64), V = sum_i floor(Theta_i x_i / 2^63) and Theta_i = theta'_i 2^127 the stored
+  two's-complement value. The floors round toward minus infinity. It then extends y' from P to each q_i as
+  moddown does.
+
+The t/q constants follow the survey's complex scaling with its composite modulus taken as Q P:
+t [(Q P / q_i)^-1]_{q_i} P / q_i = omega'_i + theta'_i with omega'_i an integer and theta'_i in [-1/2, 1/2),
+and lambda_j = [t [(Q P / p_j)^-1]_{p_j} (P / p_j)]_{p_j}. The host rounds theta'_i 2^127 to the nearest
+integer. Each term of V is then low or high by less than 2^-68 + 2^-64, so v equals round(sum_i theta'_i x_i)
+whenever the fractional part of t x / Q lies more than 2^-57 from one half.
+
+The guard band of each command is given in the following table. Outside it the result is exact; inside it,
+the result value may be off by one (moddown, and tqscale's first step) or its extension off by one multiple of
+the extended base (modup, and tqscale's second step).
+
+=========== ========================================================================================
+Command     Coefficients inside the guard band
+=========== ========================================================================================
+modup       fractional part of x / Q_l, x in [0, Q_l), within 2^-40 of one half
+moddown     fractional part of x / P, x in [0, P) the value modulo P, within 2^-40 of one half
+rescale     none
+tqscale     fractional part of t x / Q within 2^-40 of one half, or y within 2^-40 P of -P/2 or P/2
+=========== ========================================================================================
+
+Conversion table
+----------------
+
+modup reads the constants of its base Q_l from a conversion table at addr, because they depend on the level.
+The command reads the first 256 + l k words, rounded up to whole 64-byte beats, before its conversions start.
+A read error retires it MEM_ERROR. The words are given in the following table; the others are reserved.
+
+=========================== ================================================================================
+Word offset                 Content
+=========================== ================================================================================
+64 + s                      [(Q_l/q_s)^-1 R]_{q_s}, for s < l
+128 + j                     [-Q_l R^2]_{p_j}, for j < k
+256 + j l + s               [(Q_l/q_s) R^2]_{p_j}
+=========================== ================================================================================
+
+The other commands take their constants from the parameter-set table (section `Parameter-set table`_): the
+reciprocals, the P-to-Q extension constants (the Q_l of moddown uses the first l rows of [(P/p_j) R^2]_{q_i}
+and [-P R^2]_{q_i}), [P^-1 R]_{q_i}, [q_m^-1 R]_{q_i} with m = l - 1 for rescale, and the t/q constants.
+The extension of a single residue in rescale uses R^2 mod q_i from word 192 + i.
+
+Scratch
+-------
+
+The scratch rows that a command needs are given in the following table, in limbs of N / (2 x lanes) rows, for
+c polynomials, level l, k P primes and Q primes in the set. The region starts at scratch_row.
+
+=========== ======================== ========================
+Command     Coefficient domain       Evaluation domain
+=========== ======================== ========================
+modup       0                        c l
+moddown     c l                      c (k + l)
+rescale     c (l - 1)                c l
+tqscale     c k                      c (Q + 2 k)
+=========== ======================== ========================
 
 Key switching
 =============

@@ -32,9 +32,9 @@ module rp_lane #(
   // The broadcast is registered once before the write ports, so a request
   // that reads a constant written in the previous two cycles sees the old one.
   rp_const_wr_t              const_wr_q;
-  logic         [      11:0] prime_offset;
-  logic         [      11:0] qinv_offset;
-  logic         [      11:0] r2_offset;
+  logic         [RP_TBL_IDX_W-1:0] prime_offset;
+  logic         [RP_TBL_IDX_W-1:0] qinv_offset;
+  logic         [RP_TBL_IDX_W-1:0] r2_offset;
   logic                      prime_we;
   logic                      qinv_we;
   logic                      r2_we;
@@ -50,12 +50,12 @@ module rp_lane #(
   end
 
   always_comb begin
-    prime_offset = const_wr_q.index - 12'(TBL_PRIME);
-    qinv_offset = const_wr_q.index - 12'(TBL_QINV);
-    r2_offset = const_wr_q.index - 12'(TBL_R2);
-    prime_we     = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_PRIME)) && (prime_offset < 12'(LIMBS));
-    qinv_we = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_QINV)) && (qinv_offset < 12'(LIMBS));
-    r2_we = const_wr_q.valid && (const_wr_q.index >= 12'(TBL_R2)) && (r2_offset < 12'(LIMBS));
+    prime_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_PRIME);
+    qinv_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_QINV);
+    r2_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_R2);
+    prime_we     = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_PRIME)) && (prime_offset < RP_TBL_IDX_W'(LIMBS));
+    qinv_we = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_QINV)) && (qinv_offset < RP_TBL_IDX_W'(LIMBS));
+    r2_we = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_R2)) && (r2_offset < RP_TBL_IDX_W'(LIMBS));
     unique case (1'b1)
       qinv_we: write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(qinv_offset);
       r2_we:   write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(r2_offset);

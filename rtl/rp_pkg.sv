@@ -91,7 +91,9 @@ package rp_pkg;
   localparam int unsigned RP_EVT_W        = 12;    // event counter width
   localparam int unsigned RP_LANE_LAT     = 16;    // rp_lane input to output, cycles
   localparam int unsigned RP_SPAD_LAT     = 4;     // grant to read data, cycles
-  localparam int unsigned RP_TBL_WORDS    = 4096;  // parameter-set table, 64-bit words
+  localparam int unsigned RP_TBL_WORDS    = 8192;  // parameter-set table, 64-bit words
+  localparam int unsigned RP_TBL_IDX_W    = 13;    // word index of a table
+  localparam int unsigned RP_CONV_WORDS   = 1280;  // conversion table of modup, largest
 
   // ---------------------------------------------------------------------------
   // Derived sizes
@@ -212,7 +214,8 @@ package rp_pkg;
     INV_BUILD      = 8'h0a,
     INV_ALIGN      = 8'h0b,
     INV_WINDOW     = 8'h0c,
-    INV_AUTO_K     = 8'h0d
+    INV_AUTO_K     = 8'h0d,
+    INV_OVERLAP    = 8'h0e
   } rp_invalid_e;
 
   // ---------------------------------------------------------------------------
@@ -277,6 +280,22 @@ package rp_pkg;
   localparam int unsigned TBL_SEED_INV = 16;    // offset of the inverse seeds in a prime's 32
   localparam int unsigned TBL_CONV     = 2560;  // basis conversion and scaling constants
 
+  // conversion and scaling constants, i a Q prime, j a P prime, m a Q prime above i
+  localparam int unsigned TBL_RECIP    = 2560;  // 2 per prime: floor(2^128 / q), low word first
+  localparam int unsigned TBL_MD_YINV  = 2688;  // [(P/p_j)^-1 R]_{p_j}
+  localparam int unsigned TBL_MD_CORR  = 2752;  // [-P R^2]_{q_i}
+  localparam int unsigned TBL_MD_PINV  = 2816;  // [P^-1 R]_{q_i}
+  localparam int unsigned TBL_TQ_LAMBDA = 2880; // [lambda_j R^2]_{p_j}
+  localparam int unsigned TBL_TQ_THETA = 2944;  // 2 per Q prime: theta'_i, 127 fraction bits, low word first
+  localparam int unsigned TBL_MD_MAC   = 3072;  // at i k + j: [(P/p_j) R^2]_{q_i}
+  localparam int unsigned TBL_TQ_OMEGA = 4096;  // at j Q + i: [omega'_i R^2]_{p_j}
+  localparam int unsigned TBL_RS_QINV  = 5120;  // at m (m - 1) / 2 + i: [q_m^-1 R]_{q_i}
+
+  // conversion table of modup (64-bit word offsets from its address), l sources and k targets
+  localparam int unsigned CONV_YINV    = 64;    // [(Q_l/q_s)^-1 R]_{q_s}
+  localparam int unsigned CONV_CORR    = 128;   // [-Q_l R^2]_{p_j}
+  localparam int unsigned CONV_MAC     = 256;   // at j l + s: [(Q_l/q_s) R^2]_{p_j}
+
   typedef struct packed {
     logic        valid;
     logic [4:0]  log_n;
@@ -285,12 +304,16 @@ package rp_pkg;
     logic [63:0] t;
   } rp_set_info_t;
 
-  // one table word, broadcast to every constant store while a basis runs
+  // One table word, broadcast to every constant store. valid marks a word of
+  // the parameter-set table of a basis; conv_valid a word of the conversion
+  // table that a modup fetches for context ctx.
   typedef struct packed {
-    logic        valid;
-    logic [RP_SET_W-1:0] set;
-    logic [11:0] index;
-    logic [63:0] data;
+    logic                    valid;
+    logic                    conv_valid;
+    logic [RP_SET_W-1:0]     set;
+    logic [RP_CTX_W-1:0]     ctx;
+    logic [RP_TBL_IDX_W-1:0] index;
+    logic [63:0]             data;
   } rp_const_wr_t;
 
   // ---------------------------------------------------------------------------
@@ -333,6 +356,8 @@ package rp_pkg;
     LOP_MUL  = 4'd2,   // a * b
     LOP_MAC  = 4'd3,   // a * b + c
     LOP_FMS  = 4'd4,   // (a - b) * cR + d, c a constant in Montgomery form
+    LOP_COPY = 4'd5,   // a
+    LOP_SMUL = 4'd6,   // (a - b) * cR, c a constant in Montgomery form
     LOP_NTT  = 4'd8,   // forward transform of one limb
     LOP_INTT = 4'd9,   // inverse transform of one limb
     LOP_CT   = 4'd12,  // butterfly: x = a + bc, y = a - bc, c a twiddle in Montgomery form
@@ -349,7 +374,8 @@ package rp_pkg;
     logic [RP_ROW_W-1:0]         src_b;
     logic [RP_ROW_W-1:0]         src_c;
     logic [RP_ROW_W-1:0]         dst;
-    logic [63:0]                 constant;   // LOP_FMS multiplier, Montgomery form
+    logic                        lookup;     // constant holds a table word index of set
+    logic [63:0]                 constant;   // LOP_FMS and LOP_SMUL multiplier, Montgomery form
   } rp_lane_uop_t;
 
   typedef struct packed {
@@ -360,11 +386,41 @@ package rp_pkg;
     logic [RP_LOG_N_W-1:0]       log_n;
   } rp_dma_uop_t;
 
+  typedef enum logic {
+    CSR_BASIS = 1'b0,   // read a parameter-set table into the constant stores
+    CSR_CONV  = 1'b1    // read a conversion table into the context's constant slot
+  } rp_csr_op_e;
+
   typedef struct packed {
     rp_uop_hdr_t                 hdr;
+    rp_csr_op_e                  op;
     logic [RP_SET_W-1:0]         set;
-    logic [RP_ADDR_W-1:0]        addr;       // parameter-set table
+    logic [RP_ADDR_W-1:0]        addr;       // parameter-set or conversion table
+    logic [RP_TBL_IDX_W-1:0]     words;      // CSR_CONV: words read from addr
   } rp_csr_uop_t;
+
+  // Basis conversion. Sources and targets are consecutive limbs, one limb of
+  // rows apart; prime indices count Q primes from 0, then P primes.
+  typedef enum logic [2:0] {
+    BOP_NOP    = 3'd0,   // no work; carries a wait for the micro-operations behind it
+    BOP_EXT_QP = 3'd1,   // q_0 .. q_{l-1} to p_0 .. p_{k-1}, constants of the context's slot
+    BOP_EXT_PQ = 3'd2,   // p_0 .. p_{k-1} to q_0 .. q_{l-1}, set constants
+    BOP_LIFT   = 3'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}
+    BOP_TQ     = 3'd4    // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
+  } rp_bconv_op_e;
+
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    rp_bconv_op_e                op;
+    logic [RP_SET_W-1:0]         set;
+    logic [RP_LOG_N_W-1:0]       log_n;
+    logic [RP_PRIME_W:0]         level;      // l, Q primes taking part
+    logic [RP_PRIME_W:0]         p_count;    // k, the set's P primes
+    logic [RP_PRIME_W:0]         q_count;    // the set's Q primes (prime index of p_0)
+    logic [RP_ROW_W-1:0]         src_row;    // first source limb
+    logic [RP_ROW_W-1:0]         aux_row;    // BOP_TQ: first P limb of the input
+    logic [RP_ROW_W-1:0]         dst_row;    // first target limb
+  } rp_bconv_uop_t;
 
   // completion event of one micro-operation
   typedef struct packed {
@@ -457,6 +513,7 @@ package rp_pkg;
     logic ew_busy;
     logic dma_ct_busy;
     logic dma_key_busy;
+    logic bconv_busy;
     logic ecc_corr;
     logic ecc_uncorr;
   } rp_perf_t;

@@ -4,6 +4,7 @@ rp_ecc_pkg.sv
 rp_dma_pkg.sv
 rp_cmd_pkg.sv
 rp_ntt_pkg.sv
+rp_bconv_pkg.sv
 rp_ram_pkg.sv
 rp_ram_sp.sv
 rp_ram_1r1w.sv

@@ -32,11 +32,11 @@ module rp_twf_const #(
   // ---------------------------------------------------------------------------
 
   rp_const_wr_t                const_q;
-  logic         [        11:0] seed_offset;
-  logic         [        11:0] prime_offset;
-  logic         [        11:0] qinv_offset;
-  logic         [        11:0] r2_offset;
-  logic         [        11:0] half_offset;
+  logic         [RP_TBL_IDX_W-1:0] seed_offset;
+  logic         [RP_TBL_IDX_W-1:0] prime_offset;
+  logic         [RP_TBL_IDX_W-1:0] qinv_offset;
+  logic         [RP_TBL_IDX_W-1:0] r2_offset;
+  logic         [RP_TBL_IDX_W-1:0] half_offset;
   logic                        seed_we;
   logic                        prime_we;
   logic                        qinv_we;
@@ -54,20 +54,20 @@ module rp_twf_const #(
   end
 
   always_comb begin
-    seed_offset = const_q.index - 12'(TBL_SEED);
-    prime_offset = const_q.index - 12'(TBL_PRIME);
-    qinv_offset = const_q.index - 12'(TBL_QINV);
-    r2_offset = const_q.index - 12'(TBL_R2);
-    half_offset = const_q.index - 12'(TBL_HALF);
-    seed_we      = const_q.valid && (const_q.index >= 12'(TBL_SEED))
-                 && (seed_offset < 12'(32 * CFG.limbs_max));
-    prime_we     = const_q.valid && (const_q.index >= 12'(TBL_PRIME))
-                 && (prime_offset < 12'(CFG.limbs_max));
-    qinv_we      = const_q.valid && (const_q.index >= 12'(TBL_QINV))
-                 && (qinv_offset < 12'(CFG.limbs_max));
-    r2_we = const_q.valid && (const_q.index >= 12'(TBL_R2)) && (r2_offset < 12'(CFG.limbs_max));
-    half_we      = const_q.valid && (const_q.index >= 12'(TBL_HALF))
-                 && (half_offset < 12'(CFG.limbs_max));
+    seed_offset = const_q.index - RP_TBL_IDX_W'(TBL_SEED);
+    prime_offset = const_q.index - RP_TBL_IDX_W'(TBL_PRIME);
+    qinv_offset = const_q.index - RP_TBL_IDX_W'(TBL_QINV);
+    r2_offset = const_q.index - RP_TBL_IDX_W'(TBL_R2);
+    half_offset = const_q.index - RP_TBL_IDX_W'(TBL_HALF);
+    seed_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_SEED))
+                 && (seed_offset < RP_TBL_IDX_W'(32 * CFG.limbs_max));
+    prime_we     = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_PRIME))
+                 && (prime_offset < RP_TBL_IDX_W'(CFG.limbs_max));
+    qinv_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_QINV))
+                 && (qinv_offset < RP_TBL_IDX_W'(CFG.limbs_max));
+    r2_we = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_R2)) && (r2_offset < RP_TBL_IDX_W'(CFG.limbs_max));
+    half_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_HALF))
+                 && (half_offset < RP_TBL_IDX_W'(CFG.limbs_max));
     const_waddr = {const_q.set, const_q.index[LOG_LIMBS-1:0]};
     seed_waddr = {const_q.set, seed_offset[LOG_LIMBS+4:0]};
   end
