@@ -61,6 +61,9 @@ module rp_top
   logic                        csr_uop_valid;
   rp_csr_uop_t                 csr_uop;
   logic                        csr_uop_ready;
+  logic                        bconv_uop_valid;
+  rp_bconv_uop_t               bconv_uop;
+  logic                        bconv_uop_ready;
 
   logic                        ntt_uop_valid;
   rp_lane_uop_t                ntt_uop;
@@ -86,6 +89,24 @@ module rp_top
 
   spad_req_t [RP_SPAD_PORTS-1:0] spad_req;
   spad_rsp_t [RP_SPAD_PORTS-1:0] spad_rsp;
+
+  logic                        lookup_valid;
+  logic [RP_SET_W-1:0]         lookup_set;
+  logic [RP_TBL_IDX_W-1:0]     lookup_index;
+  logic [63:0]                 lookup_data;
+
+  logic                                pass_valid;
+  rp_bconv_pkg::rp_bconv_pass_t        pass;
+  logic                                pass_ready;
+  rp_bconv_pkg::rp_bconv_const_req_t   src_const_req;
+  rp_bconv_pkg::rp_bconv_src_const_t   src_const;
+  rp_bconv_pkg::rp_bconv_const_req_t   dst_const_req;
+  rp_bconv_pkg::rp_bconv_dst_const_t   dst_const;
+  rp_bconv_pkg::rp_bconv_const_req_t   mac_const_req;
+  logic [63:0]                         mac_const;
+  rp_done_t                            bconv_done;
+  rp_err_t                             bconv_err;
+  logic                                bconv_busy;
 
   logic                        dma_ct_busy;
   logic                        dma_key_busy;
@@ -151,17 +172,18 @@ module rp_top
     .csr_uop_valid_o (csr_uop_valid),
     .csr_uop_o       (csr_uop),
     .csr_uop_ready_i (csr_uop_ready),
+    .bconv_uop_valid_o(bconv_uop_valid),
+    .bconv_uop_o     (bconv_uop),
+    .bconv_uop_ready_i(bconv_uop_ready),
     .done_i          (unit_done),
     .err_i           (unit_err),
     .dma_idle_i      (dma_idle)
   );
 
   // units of later releases
-  assign unit_done[UNIT_BCONV] = '0;
   assign unit_done[UNIT_AUTO]  = '0;
   assign unit_done[UNIT_PRNG]  = '0;
   assign unit_done[UNIT_NONE]  = '0;
-  assign unit_err[UNIT_BCONV]  = '0;
   assign unit_err[UNIT_AUTO]   = '0;
   assign unit_err[UNIT_PRNG]   = '0;
   assign unit_err[UNIT_NONE]   = '0;
@@ -213,7 +235,6 @@ module rp_top
   // ---------------------------------------------------------------------------
 
   // requesters of later releases
-  assign spad_req[SPAD_BCONV] = '0;
   assign spad_req[SPAD_AUTO]  = '0;
   assign spad_req[SPAD_PRNG]  = '0;
 
@@ -256,6 +277,10 @@ module rp_top
     .ntt_lane_req_i (ntt_lane_req),
     .ew_lane_req_i  (ew_lane_req),
     .lane_req_o     (lane_req),
+    .lookup_valid_o (lookup_valid),
+    .lookup_set_o   (lookup_set),
+    .lookup_index_o (lookup_index),
+    .lookup_data_i  (lookup_data),
     .ntt_done_i     (ntt_done),
     .ew_done_i      (ew_done),
     .done_o         (unit_done[UNIT_LANE]),
@@ -321,6 +346,61 @@ module rp_top
   );
 
   // ---------------------------------------------------------------------------
+  // Basis conversion
+  // ---------------------------------------------------------------------------
+
+  rp_scale #(
+    .CFG(CFG)
+  ) u_scale (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .const_wr_i     (const_wr),
+    .uop_valid_i    (bconv_uop_valid),
+    .uop_i          (bconv_uop),
+    .uop_ready_o    (bconv_uop_ready),
+    .done_o         (unit_done[UNIT_BCONV]),
+    .err_o          (unit_err[UNIT_BCONV]),
+    .pass_valid_o   (pass_valid),
+    .pass_o         (pass),
+    .pass_ready_i   (pass_ready),
+    .src_const_req_i(src_const_req),
+    .src_const_o    (src_const),
+    .dst_const_req_i(dst_const_req),
+    .dst_const_o    (dst_const),
+    .mac_const_req_i(mac_const_req),
+    .mac_const_o    (mac_const),
+    .bconv_done_i   (bconv_done),
+    .bconv_err_i    (bconv_err),
+    .lookup_valid_i (lookup_valid),
+    .lookup_set_i   (lookup_set),
+    .lookup_index_i (lookup_index),
+    .lookup_data_o  (lookup_data)
+  );
+
+  rp_bconv #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_bconv (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .pass_valid_i   (pass_valid),
+    .pass_i         (pass),
+    .pass_ready_o   (pass_ready),
+    .src_const_req_o(src_const_req),
+    .src_const_i    (src_const),
+    .dst_const_req_o(dst_const_req),
+    .dst_const_i    (dst_const),
+    .mac_const_req_o(mac_const_req),
+    .mac_const_i    (mac_const),
+    .spad_req_o     (spad_req[SPAD_BCONV]),
+    .spad_rsp_i     (spad_rsp[SPAD_BCONV]),
+    .done_o         (bconv_done),
+    .err_o          (bconv_err),
+    .busy_o         (bconv_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------
 
@@ -332,6 +412,7 @@ module rp_top
     perf.ew_busy      = ew_busy;
     perf.dma_ct_busy  = dma_ct_busy;
     perf.dma_key_busy = dma_key_busy;
+    perf.bconv_busy   = bconv_busy;
     perf.ecc_corr     = ecc_corr;
     perf.ecc_uncorr   = ecc_uncorr;
   end
