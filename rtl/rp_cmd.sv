@@ -6,9 +6,7 @@ module rp_cmd
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 #(
-    parameter rp_pkg::rp_cfg_t CFG        = rp_pkg::RP_CFG_W64_FULL,
-    // test hook of the micro-operation waits, see rp_cmd_expand
-    parameter int unsigned     FORCE_WAIT = 0
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL
 ) (
     input  logic                                          clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as a disable
@@ -34,6 +32,9 @@ module rp_cmd
     output logic                                          csr_uop_valid_o,
     output rp_pkg::rp_csr_uop_t                           csr_uop_o,
     input  logic                                          csr_uop_ready_i,
+    output logic                                          bconv_uop_valid_o,
+    output rp_pkg::rp_bconv_uop_t                         bconv_uop_o,
+    input  logic                                          bconv_uop_ready_i,
     input  rp_pkg::rp_done_t       [rp_pkg::RP_UNITS-1:0] done_i,
     input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
     input  logic                                          dma_idle_i
@@ -44,10 +45,15 @@ module rp_cmd
   localparam int unsigned DMA_W = $bits(rp_dma_uop_t) - HDR_W;
   localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
   localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
+  localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
 
-  // a whole command of the largest shape fits in a queue
+  // A limb-wise command of the largest shape fits in a row queue. A
+  // conversion pushes at most 2 c + 1 = 7 basis conversion micro-operations
+  // and may fill the lane queue, which only stalls the expansion, because
+  // every wait points at a micro-operation pushed before it.
   localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
   localparam int unsigned KEY_DEPTH = 16;
+  localparam int unsigned BCONV_DEPTH = 8;
 
   // ---------------------------------------------------------------------------
   // Fetch
@@ -133,6 +139,8 @@ module rp_cmd
       .write_i        (issue && cand.meta_write),
       .write_handle_i (cand.meta_handle),
       .write_meta_i   (cand.meta),
+      .drop_i         (issue && cand.drop),
+      .drop_handle_i  (cand.drop_handle),
       .issue_poison_i (issue_poison),
       .retire_poison_i(retire_poison),
       .valid_o        (handle_valid),
@@ -189,15 +197,14 @@ module rp_cmd
   logic        [   DMA_W-1:0] push_dma;
   logic        [  LANE_W-1:0] push_lane;
   logic        [   CSR_W-1:0] push_csr;
+  logic        [ BCONV_W-1:0] push_bconv;
   logic        [RP_UNITS-1:0] push_ready;
   logic                       emit;
   logic        [RP_CTX_W-1:0] emit_ctx;
   rp_unit_e                   emit_unit;
   logic                       emit_last;
 
-  rp_cmd_expand #(
-      .FORCE_WAIT(FORCE_WAIT)
-  ) u_expand (
+  rp_cmd_expand u_expand (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .job_valid_i (job_valid),
@@ -208,6 +215,7 @@ module rp_cmd
       .push_dma_o  (push_dma),
       .push_lane_o (push_lane),
       .push_csr_o  (push_csr),
+      .push_bconv_o(push_bconv),
       .push_ready_i(push_ready),
       .emit_o      (emit),
       .emit_ctx_o  (emit_ctx),
@@ -259,9 +267,10 @@ module rp_cmd
   logic        [ DMA_W-1:0] key_body;
   logic        [LANE_W-1:0] lane_body;
   logic        [ CSR_W-1:0] csr_body;
+  rp_uop_hdr_t              bconv_hdr;
+  logic        [BCONV_W-1:0] bconv_body;
 
   // units of the next release
-  assign push_ready[UNIT_BCONV] = 1'b0;
   assign push_ready[UNIT_AUTO]  = 1'b0;
   assign push_ready[UNIT_PRNG]  = 1'b0;
   assign push_ready[UNIT_NONE]  = 1'b0;
@@ -338,7 +347,26 @@ module rp_cmd
       .uop_ready_i (csr_uop_ready_i)
   );
 
-  assign ct_uop_o   = rp_dma_uop_t'({ct_hdr, ct_body});
+  rp_cmd_queue #(
+      .DEPTH (BCONV_DEPTH),
+      .BODY_W(BCONV_W)
+  ) u_queue_bconv (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_BCONV]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_bconv),
+      .push_ready_o(push_ready[UNIT_BCONV]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (bconv_uop_valid_o),
+      .uop_hdr_o   (bconv_hdr),
+      .uop_body_o  (bconv_body),
+      .uop_ready_i (bconv_uop_ready_i)
+  );
+
+  assign ct_uop_o    = rp_dma_uop_t'({ct_hdr, ct_body});
+  assign bconv_uop_o = rp_bconv_uop_t'({bconv_hdr, bconv_body});
   assign key_uop_o  = rp_dma_uop_t'({key_hdr, key_body});
   assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
   assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
@@ -390,11 +418,19 @@ module rp_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_DMA_KEY]);
   later_units_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !push[UNIT_BCONV] && !push[UNIT_AUTO] && !push[UNIT_PRNG] && !push[UNIT_NONE]);
+    !push[UNIT_AUTO] && !push[UNIT_PRNG] && !push[UNIT_NONE]);
+  one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
+  bconv_for_conversions :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.has_job && cand.job.unit == UNIT_BCONV) |-> (cand.job.prog != PROG_NONE));
+  drop_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.drop) |-> (cand.meta_write && cand.drop_handle != cand.meta_handle));
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
-                       !lane_uop_valid_o && !csr_uop_valid_o && !issue));
+                       !lane_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue));
 `endif
 
 endmodule

@@ -50,6 +50,7 @@ module rp_cmd_decode
     logic                      resident;
     rp_cmd_meta_t              meta;
     logic [7:0]                q_count;
+    logic [7:0]                p_count;
     logic [RP_LOG_N_W-1:0]     log_n;
     logic [RP_CMD_LIMB_W-1:0]  limbs;
     logic [3:0]                log_rows;
@@ -72,6 +73,7 @@ module rp_cmd_decode
     geom.resident = resident;
     geom.meta = meta;
     geom.q_count = info.q_count;
+    geom.p_count = info.p_count;
     geom.log_n = info.log_n;
     geom.limbs = RP_CMD_LIMB_W'(meta.level) + (meta.p_present ? RP_CMD_LIMB_W'(info.p_count) : '0);
     geom.log_rows = rows_shift(info.log_n);
@@ -81,6 +83,38 @@ module rp_cmd_decode
     geom.count = RP_CMD_COUNT_W'(geom.limbs) * RP_CMD_COUNT_W'(meta.polys);
     geom.bytes = '0;
     return geom;
+  endfunction
+
+  // first step of a region of the given limbs per polynomial
+  function automatic geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base, rp_set_info_t info,
+                                  logic [RP_CMD_LIMB_W-1:0] limbs);
+    geom_t geom;
+    geom = geometry(1'b1, meta, base, info);
+    geom.limbs = limbs;
+    geom.span = SW'(limbs) << geom.log_rows;
+    geom.count = RP_CMD_COUNT_W'(limbs) * RP_CMD_COUNT_W'(meta.polys);
+    return geom;
+  endfunction
+
+  // Limbs per polynomial of the result (scratch = 0) or of the scratch region
+  // of a basis conversion. Only rescale takes level - 1, and never with P limbs.
+  function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(logic [7:0] opcode, logic scratch,
+                                                             logic eval, logic [7:0] level,
+                                                             logic [7:0] p_count);
+    logic                     decrement;
+    logic                     use_level;
+    logic [RP_CMD_LIMB_W-1:0] p_term;
+    logic [RP_CMD_LIMB_W-1:0] p_one;
+    p_one     = RP_CMD_LIMB_W'(p_count);
+    decrement = (opcode == OP_RESCALE) && (!scratch || !eval);
+    use_level = !((opcode == OP_TQSCALE) && scratch && !eval) &&
+                !((opcode == OP_MODUP) && scratch && !eval);
+    p_term    = '0;
+    if (opcode == OP_MODUP && !scratch) p_term = p_one;
+    if (opcode == OP_MODDOWN && scratch && eval) p_term = p_one;
+    if (opcode == OP_TQSCALE && scratch) p_term = eval ? (p_one << 1) : p_one;
+    if (decrement) return RP_CMD_LIMB_W'(level) - 1'b1;
+    return (use_level ? RP_CMD_LIMB_W'(level) : '0) + p_term;
   endfunction
 
   // second step: the first row of each polynomial
@@ -110,6 +144,15 @@ module rp_cmd_decode
     range.first = first;
     range.last  = last;
     return range;
+  endfunction
+
+  function automatic logic overlap(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return (left.first < right.last) && (right.first < left.last);
+  endfunction
+
+  // overlapping and not the same rows
+  function automatic logic clash(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return overlap(left, right) && !((left.first == right.first) && (left.last == right.last));
   endfunction
 
   function automatic rp_cmd_href_t href(logic valid, logic [7:0] field);
@@ -173,6 +216,11 @@ module rp_cmd_decode
   logic       op_multiply;
   logic       op_mac;
   logic       op_keyswitch;
+  logic       op_convert;
+  logic       op_modup;
+  logic       op_moddown;
+  logic       op_rescale;
+  logic       op_tqscale;
   logic       op_fence;
   logic       op_defined;
   logic       has_destination;
@@ -193,8 +241,12 @@ module rp_cmd_decode
     op_elementwise <= desc_q.opcode inside {OP_ADD, OP_SUB, OP_MUL, OP_MAC};
     op_multiply <= desc_q.opcode inside {OP_MUL, OP_MAC};
     op_mac <= desc_q.opcode == OP_MAC;
-    op_keyswitch    <= desc_q.opcode inside {OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP,
-                                             OP_MODDOWN};
+    op_keyswitch <= desc_q.opcode inside {OP_KSW, OP_AUTO};
+    op_convert <= desc_q.opcode inside {OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN};
+    op_modup <= desc_q.opcode == OP_MODUP;
+    op_moddown <= desc_q.opcode == OP_MODDOWN;
+    op_rescale <= desc_q.opcode == OP_RESCALE;
+    op_tqscale <= desc_q.opcode == OP_TQSCALE;
     op_fence <= desc_q.opcode == OP_FENCE;
     op_defined <= (desc_q.opcode >= OP_BASIS) && (desc_q.opcode <= OP_FENCE);
     has_destination <= desc_q.opcode inside {OP_LOAD, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL,
@@ -219,12 +271,16 @@ module rp_cmd_decode
   geom_t                       span_d_q;
   geom_t                       span_load_q;
   geom_t                       span_create_q;
+  geom_t                       span_convert_q;
+  geom_t                       span_scratch_q;
   /* verilator lint_off UNUSEDSIGNAL */
   geom_t                       geom_a_q;
   geom_t                       geom_b_q;
   geom_t                       geom_d_q;
   geom_t                       geom_load_q;
   geom_t                       geom_create_q;
+  geom_t                       geom_convert_q;
+  geom_t                       geom_scratch_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        set_valid_a_q;
   logic                        set_valid_q;
@@ -238,6 +294,7 @@ module rp_cmd_decode
   always_ff @(posedge clk_i) begin
     rp_cmd_meta_t load_meta;
     rp_cmd_meta_t create_meta;
+    rp_cmd_meta_t scratch_meta;
     rp_set_info_t info_a;
     rp_set_info_t info_load;
 
@@ -253,6 +310,8 @@ module rp_cmd_decode
 
     create_meta         = read_meta_i[SLOT_A];
     create_meta.base    = desc_q.dst_row;
+    scratch_meta        = read_meta_i[SLOT_A];
+    scratch_meta.base   = desc_q.scratch_row;
 
     span_a_q <= geometry(
         valid_i[read_handle_o[SLOT_A]], read_meta_i[SLOT_A], SW'(read_meta_i[SLOT_A].base), info_a
@@ -270,6 +329,22 @@ module rp_cmd_decode
         set_info_i[read_meta_i[SLOT_D].set]
     );
     span_create_q <= geometry(1'b1, create_meta, SW'(desc_q.dst_row), info_a);
+    span_convert_q <= sized(
+        create_meta,
+        SW'(desc_q.dst_row),
+        info_a,
+        convert_limbs(
+            desc_q.opcode, 1'b0, read_meta_i[SLOT_A].eval, read_meta_i[SLOT_A].level, info_a.p_count
+        )
+    );
+    span_scratch_q <= sized(
+        scratch_meta,
+        SW'(desc_q.scratch_row),
+        info_a,
+        convert_limbs(
+            desc_q.opcode, 1'b1, read_meta_i[SLOT_A].eval, read_meta_i[SLOT_A].level, info_a.p_count
+        )
+    );
 
     span_load_q <= geometry(1'b1, load_meta, SW'(desc_q.dst_row), info_load);
     set_valid_a_q <= info_load.valid;
@@ -285,6 +360,8 @@ module rp_cmd_decode
     geom_b_q        <= offsets(span_b_q);
     geom_d_q        <= offsets(span_d_q);
     geom_create_q   <= offsets(span_create_q);
+    geom_convert_q  <= offsets(span_convert_q);
+    geom_scratch_q  <= offsets(span_scratch_q);
     geom_load_q     <= load;
     mem_bytes_q     <= op_load ? load.bytes : source.bytes;
     set_valid_q     <= set_valid_a_q;
@@ -300,6 +377,71 @@ module rp_cmd_decode
   };
 
   assign count = !select_a ? geom_a_q.meta.polys : (!select_b ? geom_b_q.meta.polys : 2'd1);
+
+  // modup in the coefficient domain is the one conversion without scratch rows
+  logic scratch_used;
+
+  assign scratch_used = !(op_modup && !geom_a_q.meta.eval);
+
+  // ---------------------------------------------------------------------------
+  // Overlap stage
+  // ---------------------------------------------------------------------------
+
+  // The row comparisons of the OVERLAP checks take a stage of their own after
+  // the offsets, so that stage B keeps its depth. A candidate is therefore
+  // offered a cycle later (age 4).
+  logic clash_elementwise_q;
+  logic clash_transform_q;
+  logic clash_convert_q;
+
+  always_ff @(posedge clk_i) begin
+    logic         [1:0] index_a;
+    logic         [1:0] index_b;
+    logic         [1:0] index_d;
+    rp_cmd_rows_t       rows_a;
+    rp_cmd_rows_t       rows_b;
+    rp_cmd_rows_t       rows_d;
+    rp_cmd_rows_t       rows_source;
+    rp_cmd_rows_t       rows_target;
+    rp_cmd_rows_t       rows_convert;
+    rp_cmd_rows_t       rows_scratch;
+    logic               same_scratch;
+
+    index_a = desc_q.sel_a - 2'd1;
+    index_b = desc_q.sel_b - 2'd1;
+    index_d = desc_q.sel_d - 2'd1;
+
+    // operand rows of an element-wise command
+    rows_a = select_a ? rows(1'b1, geom_a_q.offset[index_a], geom_a_q.offset[desc_q.sel_a]) :
+        rows(1'b1, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+    rows_b = select_b ? rows(1'b1, geom_b_q.offset[index_b], geom_b_q.offset[desc_q.sel_b]) :
+        rows(1'b1, geom_b_q.offset[0], geom_b_q.offset[geom_b_q.meta.polys]);
+    if (desc_q.create) begin
+      rows_d = rows(1'b1, geom_create_q.offset[0], geom_create_q.offset[count]);
+    end else if (select_d) begin
+      rows_d = rows(1'b1, geom_d_q.offset[index_d], geom_d_q.offset[desc_q.sel_d]);
+    end else begin
+      rows_d = rows(1'b1, geom_d_q.offset[0], geom_d_q.offset[count]);
+    end
+
+    // whole handles of a transform or a conversion
+    rows_source = rows(1'b1, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+    rows_target = desc_q.create ?
+        rows(1'b1, geom_create_q.offset[0], geom_create_q.offset[geom_a_q.meta.polys]) :
+        rows(1'b1, geom_d_q.offset[0], geom_d_q.offset[geom_d_q.meta.polys]);
+    rows_convert = rows(1'b1, geom_convert_q.offset[0],
+                        geom_convert_q.offset[geom_a_q.meta.polys]);
+    rows_scratch = rows(1'b1, geom_scratch_q.offset[0],
+                        geom_scratch_q.offset[geom_a_q.meta.polys]);
+    same_scratch = (desc_q.scratch[RP_HANDLE_W-1:0] == desc_q.src_a[RP_HANDLE_W-1:0]) ||
+                   (desc_q.scratch[RP_HANDLE_W-1:0] == desc_q.dst[RP_HANDLE_W-1:0]);
+
+    clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
+    clash_transform_q <= !in_place && clash(rows_target, rows_source);
+    clash_convert_q <= overlap(rows_convert, rows_source) ||
+        (scratch_used && (overlap(rows_scratch, rows_source) ||
+                          overlap(rows_scratch, rows_convert) || same_scratch));
+  end
 
   // ---------------------------------------------------------------------------
   // Stage B: checks, footprint, job
@@ -363,6 +505,7 @@ module rp_cmd_decode
         `RP_CHECK(!geom_d_q.resident, INV_HANDLE)
         `RP_CHECK(!same_ad || (geom_d_q.meta.polys != geom_a_q.meta.polys), INV_SHAPE)
       end
+      `RP_CHECK(clash_transform_q, INV_OVERLAP)
     end
 
     if (op_elementwise) begin
@@ -385,15 +528,37 @@ module rp_cmd_decode
                              (geom_d_q.meta.polys != count),
             INV_SHAPE)
       end
+      `RP_CHECK(clash_elementwise_q, INV_OVERLAP)
     end
 
     if (op_keyswitch) begin
       `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
-      `RP_CHECK((desc_q.opcode == OP_RESCALE) && !CFG.has_rescale, INV_BUILD)
       `RP_CHECK((desc_q.opcode == OP_AUTO) && (!desc_q.auto_k[0] || (33'(desc_q.auto_k) >= two_n)),
                 INV_AUTO_K)
-      `RP_CHECK((desc_q.opcode == OP_TQSCALE) && (desc_q.t != t_a_q), INV_T)
-      `RP_CHECK((desc_q.opcode == OP_TQSCALE) && !geom_a_q.meta.p_present, INV_SHAPE)
+    end
+
+    if (op_convert) begin
+      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
+      `RP_CHECK(op_rescale && !CFG.has_rescale, INV_BUILD)
+      if (op_modup) begin
+        `RP_CHECK(geom_a_q.meta.p_present || (geom_a_q.p_count == '0), INV_SHAPE)
+        `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
+      end
+      if (op_moddown) begin
+        `RP_CHECK(!geom_a_q.meta.p_present, INV_SHAPE)
+      end
+      if (op_rescale) begin
+        `RP_CHECK(geom_a_q.meta.p_present, INV_SHAPE)
+        `RP_CHECK(geom_a_q.meta.level < 8'd2, INV_LEVEL)
+      end
+      if (op_tqscale) begin
+        `RP_CHECK(desc_q.t != t_a_q, INV_T)
+        `RP_CHECK(!geom_a_q.meta.p_present, INV_SHAPE)
+        `RP_CHECK(geom_a_q.meta.level != geom_a_q.q_count, INV_LEVEL)
+      end
+      `RP_CHECK(geom_convert_q.offset[geom_a_q.meta.polys] > rows_max, INV_REGION)
+      `RP_CHECK(scratch_used && (geom_scratch_q.offset[geom_a_q.meta.polys] > rows_max), INV_REGION)
+      `RP_CHECK(clash_convert_q, INV_OVERLAP)
     end
   end
 
@@ -410,6 +575,7 @@ module rp_cmd_decode
   logic           [2:0] check_a;
   logic           [2:0] check_b;
   logic           [2:0] check_d;
+  logic                 drop;
   rp_cmd_poison_t       invalid_poison;
   logic           [4:0] bytes_shift;
 
@@ -453,6 +619,7 @@ module rp_cmd_decode
     check_a                 = '0;
     check_b                 = '0;
     check_d                 = '0;
+    drop                    = 1'b0;
     invalid_poison          = '0;
     bytes_shift             = '0;
 
@@ -629,6 +796,44 @@ module rp_cmd_decode
       fp.write_s = href(1'b1, desc_q.scratch);
     end
 
+    if (op_convert) begin
+      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.read_a = href(1'b1, desc_q.src_a);
+      fp.write_d = href(1'b1, desc_q.dst);
+      fp.write_s = href(scratch_used, desc_q.scratch);
+      fp.rows_a = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+      fp.rows_write =
+          rows(ok, geom_convert_q.offset[0], geom_convert_q.offset[geom_a_q.meta.polys]);
+      fp.rows_scratch = rows(ok && scratch_used, geom_scratch_q.offset[0],
+                             geom_scratch_q.offset[geom_a_q.meta.polys]);
+
+      job.unit = UNIT_BCONV;
+      job.prog = op_modup ? PROG_MODUP :
+          (op_moddown ? PROG_MODDOWN : (op_rescale ? PROG_RESCALE : PROG_TQSCALE));
+      job.eval = geom_a_q.meta.eval;
+      job.p_count = geom_a_q.p_count;
+      job.log_rows = geom_a_q.log_rows;
+      job.origin[OPD_A] = geom_a_q.meta.base;
+      job.stride[OPD_A] = RP_ROW_W'(span);
+      job.origin[OPD_B] = desc_q.scratch_row;
+      job.stride[OPD_B] = RP_ROW_W'(geom_scratch_q.span);
+      job.origin[OPD_D] = desc_q.dst_row;
+      job.stride[OPD_D] = RP_ROW_W'(geom_convert_q.span);
+
+      rec.poison_mask = poly_mask(geom_a_q.meta.polys);
+      rec.clear_on_ok = 1'b1;
+      rec.poison_on_error = 1'b1;
+
+      meta_write = 1'b1;
+      meta = geom_a_q.meta;
+      meta.level = op_rescale ? geom_a_q.meta.level - 8'd1 : geom_a_q.meta.level;
+      meta.p_present = op_modup;
+      meta.base = desc_q.dst_row;
+
+      check_a = poly_mask(geom_a_q.meta.polys);
+      drop = scratch_used;
+    end
+
     has_job = ok && (job.unit != UNIT_NONE);
   end
 
@@ -646,6 +851,7 @@ module rp_cmd_decode
   logic           [        2:0] check_a_q;
   logic           [        2:0] check_b_q;
   logic           [        2:0] check_d_q;
+  logic                         drop_q;
   rp_cmd_poison_t               invalid_poison_q;
 
   // End of the memory range. Images are below 2^RP_CMD_IMAGE_W bytes, so the low bits
@@ -671,6 +877,7 @@ module rp_cmd_decode
     check_a_q        <= check_a;
     check_b_q        <= check_b;
     check_d_q        <= check_d;
+    drop_q           <= drop;
     invalid_poison_q <= invalid_poison;
     job_q.addr_shift <= bytes_shift;
 
@@ -683,7 +890,7 @@ module rp_cmd_decode
     if (!rst_ni) begin
       cand_valid_o <= 1'b0;
     end else begin
-      cand_valid_o <= held_q && !issue_i && (age_q >= 3'd3);
+      cand_valid_o <= held_q && !issue_i && (age_q >= 3'd4);
     end
   end
 
@@ -713,6 +920,8 @@ module rp_cmd_decode
     cand_o.meta_handle  = desc_q.dst[RP_HANDLE_W-1:0];
     cand_o.meta         = meta_q;
     cand_o.meta_write   = meta_write_q && (status_q == ST_OK);
+    cand_o.drop         = drop_q && (status_q == ST_OK);
+    cand_o.drop_handle  = desc_q.scratch[RP_HANDLE_W-1:0];
 
     if (poisoned) begin
       cand_o.rec.status      = ST_POISONED;

@@ -6,13 +6,11 @@ module rp_cmd_expand
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 #(
-    // Test hook: micro-operation k of a command waits for done event k - FORCE_WAIT + 1
-    // of its own unit and context. 0 leaves every wait at UNIT_NONE.
-    parameter  int unsigned FORCE_WAIT = 0,
-    localparam int unsigned HDR_W      = $bits(rp_uop_hdr_t),
-    localparam int unsigned DMA_W      = $bits(rp_dma_uop_t) - HDR_W,
-    localparam int unsigned LANE_W     = $bits(rp_lane_uop_t) - HDR_W,
-    localparam int unsigned CSR_W      = $bits(rp_csr_uop_t) - HDR_W
+    localparam int unsigned HDR_W   = $bits(rp_uop_hdr_t),
+    localparam int unsigned DMA_W   = $bits(rp_dma_uop_t) - HDR_W,
+    localparam int unsigned LANE_W  = $bits(rp_lane_uop_t) - HDR_W,
+    localparam int unsigned CSR_W   = $bits(rp_csr_uop_t) - HDR_W,
+    localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -24,6 +22,7 @@ module rp_cmd_expand
     output logic        [   DMA_W-1:0] push_dma_o,
     output logic        [  LANE_W-1:0] push_lane_o,
     output logic        [   CSR_W-1:0] push_csr_o,
+    output logic        [ BCONV_W-1:0] push_bconv_o,
     input  logic        [RP_UNITS-1:0] push_ready_i,
     output logic                       emit_o,
     output logic        [RP_CTX_W-1:0] emit_ctx_o,
@@ -47,29 +46,61 @@ module rp_cmd_expand
   logic        [  RP_CMD_IMAGE_W:0]               addr_low_q;
   logic        [RP_CMD_IMAGE_W-1:0]               addr_step_q;
   logic        [     RP_ADDR_W-1:0]               addr;
-  logic        [      RP_EVT_W-1:0]               index_q;
 
   logic                                           fire;
   logic                                           last_limb;
   logic                                           last;
   logic                                           take;
+  logic                                           take_program;
 
-  assign fire        = active_q && push_ready_i[job_q.unit];
-  assign last_limb   = (limb_q + 1'b1) == job_q.limbs;
-  assign last        = last_limb && ((poly_q + 2'd1) == job_q.polys);
-  assign take        = job_valid_i && (!active_q || (fire && last));
+  // conversion programs
+  logic                                           program_busy;
+  logic                                           program_fire;
+  logic                                           program_last;
+  rp_unit_e                                       program_unit;
+  rp_uop_hdr_t                                    program_hdr;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queues take the header apart
+  rp_lane_uop_t                                   program_lane;
+  rp_bconv_uop_t                                  program_bconv;
+  rp_csr_uop_t                                    program_csr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign job_ready_o = take;
+  // One command expands at a time, in job order, so the walker and the
+  // program sequencer never push in the same cycle.
+  assign fire         = active_q && push_ready_i[job_q.unit];
+  assign last_limb    = (limb_q + 1'b1) == job_q.limbs;
+  assign last         = last_limb && ((poly_q + 2'd1) == job_q.polys);
+  assign take         = job_valid_i && (!active_q || (fire && last)) &&
+                        (!program_busy || program_last);
+  assign take_program = take && (job_i.prog != PROG_NONE);
+
+  assign job_ready_o  = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
     end else if (take) begin
-      active_q <= 1'b1;
+      active_q <= !take_program;
     end else if (fire && last) begin
       active_q <= 1'b0;
     end
   end
+
+  rp_cmd_program u_program (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (take_program),
+      .job_i       (job_i),
+      .busy_o      (program_busy),
+      .push_ready_i(push_ready_i),
+      .fire_o      (program_fire),
+      .last_o      (program_last),
+      .unit_o      (program_unit),
+      .hdr_o       (program_hdr),
+      .lane_o      (program_lane),
+      .bconv_o     (program_bconv),
+      .csr_o       (program_csr)
+  );
 
   // ---------------------------------------------------------------------------
   // Walk over polynomials and limbs
@@ -85,9 +116,7 @@ module rp_cmd_expand
       poly_row_q  <= job_i.origin;
       addr_low_q  <= {1'b0, job_i.addr[RP_CMD_IMAGE_W-1:0]};
       addr_step_q <= RP_CMD_IMAGE_W'(1) << job_i.addr_shift;
-      index_q     <= '0;
     end else if (fire) begin
-      index_q <= index_q + 1'b1;
       addr_low_q <= addr_low_q + {1'b0, addr_step_q};
       if (last_limb) begin
         poly_q  <= poly_q + 2'd1;
@@ -132,10 +161,6 @@ module rp_cmd_expand
     hdr.skip       = 1'b0;
     hdr.wait_unit  = UNIT_NONE;
     hdr.wait_count = '0;
-    if (FORCE_WAIT != 0 && 32'(index_q) >= FORCE_WAIT) begin
-      hdr.wait_unit  = job_q.unit;
-      hdr.wait_count = RP_EVT_W'(32'(index_q) - FORCE_WAIT + 1);
-    end
 
     dma           = '0;
     dma.hdr       = hdr;
@@ -158,24 +183,27 @@ module rp_cmd_expand
 
     csr           = '0;
     csr.hdr       = hdr;
+    csr.op        = CSR_BASIS;
     csr.set       = job_q.set;
     csr.addr      = job_q.addr;
   end
 
   always_comb begin
-    push_o             = '0;
-    push_o[job_q.unit] = fire;
+    push_o               = '0;
+    push_o[job_q.unit]   = fire;
+    push_o[program_unit] = push_o[program_unit] | program_fire;
   end
 
-  assign push_hdr_o  = hdr;
-  assign push_dma_o  = dma[DMA_W-1:0];
-  assign push_lane_o = lane[LANE_W-1:0];
-  assign push_csr_o  = csr[CSR_W-1:0];
+  assign push_hdr_o   = active_q ? hdr : program_hdr;
+  assign push_dma_o   = dma[DMA_W-1:0];
+  assign push_lane_o  = active_q ? lane[LANE_W-1:0] : program_lane[LANE_W-1:0];
+  assign push_csr_o   = active_q ? csr[CSR_W-1:0] : program_csr[CSR_W-1:0];
+  assign push_bconv_o = program_bconv[BCONV_W-1:0];
 
-  assign emit_o      = fire;
-  assign emit_ctx_o  = job_q.ctx;
-  assign emit_unit_o = job_q.unit;
-  assign emit_last_o = last;
+  assign emit_o       = fire || program_fire;
+  assign emit_ctx_o   = active_q ? job_q.ctx : program_hdr.ctx;
+  assign emit_unit_o  = active_q ? job_q.unit : program_unit;
+  assign emit_last_o  = active_q ? last : program_last;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -193,9 +221,40 @@ module rp_cmd_expand
   one_carry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire |-> !(addr_low_q[RP_CMD_IMAGE_W] && (addr_low_q + {1'b0, addr_step_q}) < addr_low_q));
+  one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(active_q && program_busy));
+  bconv_in_programs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_o[UNIT_BCONV] |-> program_fire);
+  walker_without_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> (hdr.wait_unit == UNIT_NONE));
+
+  // Micro-operations of the command so far, per unit. A wait must count
+  // events of micro-operations already pushed, of its own context.
+  logic [RP_UNITS-1:0][RP_EVT_W:0] pushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+    end else if (take) begin
+      pushed_q <= '0;
+    end else begin
+      for (int unit = 0; unit < RP_UNITS; unit++) begin
+        pushed_q[unit] <= pushed_q[unit] + (RP_EVT_W + 1)'(push_o[unit]);
+      end
+    end
+  end
+
   wait_points_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fire && hdr.wait_unit != UNIT_NONE) |-> (hdr.wait_count <= index_q));
+    (emit_o && push_hdr_o.wait_unit != UNIT_NONE) |->
+      ((RP_EVT_W + 1)'(push_hdr_o.wait_count) <= pushed_q[push_hdr_o.wait_unit] &&
+       push_hdr_o.wait_count != '0));
+  wait_own_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_o |-> (push_hdr_o.ctx == emit_ctx_o));
+  counts_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit_o |-> (pushed_q[emit_unit_o] < (RP_EVT_W + 1)'((1 << RP_EVT_W) - 1)));
 `endif
 
 endmodule

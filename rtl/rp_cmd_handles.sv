@@ -14,6 +14,8 @@ module rp_cmd_handles
     input  logic                                              write_i,
     input  logic           [RP_HANDLE_W-1:0]                  write_handle_i,
     input  rp_cmd_meta_t                                      write_meta_i,
+    input  logic                                              drop_i,
+    input  logic           [RP_HANDLE_W-1:0]                  drop_handle_i,
     input  rp_cmd_poison_t                                    issue_poison_i,
     input  rp_cmd_poison_t                                    retire_poison_i,
     output logic           [ RP_HANDLES-1:0]                  valid_o,
@@ -57,6 +59,9 @@ module rp_cmd_handles
       valid_q  <= '0;
       poison_q <= '0;
     end else begin
+      if (drop_i) begin
+        valid_q[drop_handle_i] <= 1'b0;
+      end
       if (write_i) begin
         valid_q[write_handle_i] <= 1'b1;
       end
@@ -87,6 +92,9 @@ module rp_cmd_handles
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue_poison_i.valid && retire_poison_i.valid) |->
       (issue_poison_i.handle != retire_poison_i.handle));
+  drop_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drop_i && write_i) |-> (drop_handle_i != write_handle_i));
   masks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retire_poison_i.valid |-> ((retire_poison_i.set_mask & retire_poison_i.clear_mask) == '0));

@@ -67,6 +67,7 @@ package rp_cmd_pkg;
     rp_cmd_href_t           write_d;
     rp_cmd_href_t           write_s;
     rp_cmd_rows_t           rows_write;
+    rp_cmd_rows_t           rows_scratch;
     rp_cmd_rows_t           rows_a;
     rp_cmd_rows_t           rows_b;
     logic                   mem_read;
@@ -85,9 +86,22 @@ package rp_cmd_pkg;
   localparam int unsigned OPD_C = 2;
   localparam int unsigned OPD_D = 3;
 
+  // basis conversion programs
+  typedef enum logic [2:0] {
+    PROG_NONE    = 3'd0,
+    PROG_MODUP   = 3'd1,
+    PROG_MODDOWN = 3'd2,
+    PROG_RESCALE = 3'd3,
+    PROG_TQSCALE = 3'd4
+  } rp_cmd_prog_e;
+
+  // A conversion job keeps src_a at OPD_A, the scratch region at OPD_B and
+  // dst at OPD_D, each with its polynomial span as stride.
   typedef struct packed {
     logic [RP_CTX_W-1:0]                 ctx;
     rp_unit_e                            unit;
+    rp_cmd_prog_e                        prog;
+    logic                                eval;
     rp_lane_op_e                         op;
     logic                                write;
     logic [RP_SET_W-1:0]                 set;
@@ -99,6 +113,8 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0]           limbs;
     logic [RP_CMD_LEVEL_W-1:0]           level;
     logic [RP_CMD_LEVEL_W-1:0]           q_count;
+    logic [RP_CMD_LEVEL_W-1:0]           p_count;
+    logic [3:0]                          log_rows;
     logic [RP_ROW_W-1:0]                 row_step;
     logic [3:0][RP_ROW_W-1:0]            origin;
     logic [3:0][RP_ROW_W-1:0]            stride;
@@ -135,6 +151,8 @@ package rp_cmd_pkg;
     logic                   meta_write;
     logic [RP_HANDLE_W-1:0] meta_handle;
     rp_cmd_meta_t           meta;
+    logic                   drop;             // the scratch handle becomes not resident
+    logic [RP_HANDLE_W-1:0] drop_handle;
     rp_cmd_poison_t         poison;
   } rp_cmd_issue_t;
 

@@ -55,8 +55,15 @@ module rp_cmd_sb
   endfunction
 
   function automatic logic rows_conflict(rp_cmd_fp_t writer, rp_cmd_fp_t other);
-    return overlap(writer.rows_write, other.rows_write) ||
-        overlap(writer.rows_write, other.rows_a) || overlap(writer.rows_write, other.rows_b);
+    logic hit;
+    hit = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      rp_cmd_rows_t target;
+      target = (slot == 0) ? writer.rows_write : writer.rows_scratch;
+      hit |= overlap(target, other.rows_write) || overlap(target, other.rows_scratch) ||
+          overlap(target, other.rows_a) || overlap(target, other.rows_b);
+    end
+    return hit;
   endfunction
 
   function automatic logic conflict(rp_cmd_fp_t cand, rp_cmd_fp_t held);
@@ -99,10 +106,16 @@ module rp_cmd_sb
       compared_q <= 1'b0;
     end else begin
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
-        conflict_q[ctx]   <= conflict(cand_fp_i, fp_q[ctx]);
-        writes_src_q[ctx] <= fp_q[ctx].transform && same(fp_q[ctx].write_d, cand_fp_i.read_a);
+        conflict_q[ctx] <= conflict(cand_fp_i, fp_q[ctx]);
       end
       compared_q <= cand_valid_i && !issue_o;
+    end
+  end
+
+  // read only through busy_q, which is reset
+  always_ff @(posedge clk_i) begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      writes_src_q[ctx] <= fp_q[ctx].transform && same(fp_q[ctx].write_d, cand_fp_i.read_a);
     end
   end
 

@@ -48,6 +48,7 @@ rp_cmd_handles.sv
 rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
+rp_cmd_program.sv
 rp_cmd_expand.sv
 rp_cmd_queue.sv
 rp_cmd_retire.sv

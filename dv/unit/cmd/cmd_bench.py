@@ -14,8 +14,8 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (CFGS, OP_INTT, OP_NTT, ST_OK, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY,
-                       UNIT_LANE, UNIT_NONE, Model, conflict)
+from cmd_model import (CFGS, CSR_BASIS, OP_INTT, OP_NTT, ST_OK, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
+                       UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, Model, conflict)
 
 AHEAD = 16
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
@@ -40,8 +40,11 @@ class Unit:
     FIELDS = {
         UNIT_DMA_CT: ("ct", ("write", "addr", "row", "log_n")),
         UNIT_DMA_KEY: ("key", ()),
-        UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "constant")),
-        UNIT_CSR: ("csr", ("set", "addr")),
+        UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
+                             "constant")),
+        UNIT_CSR: ("csr", ("op", "set", "addr", "words")),
+        UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row",
+                               "dst_row")),
     }
 
     def __init__(self, bench, unit):
@@ -123,7 +126,10 @@ class Unit:
         result.last_done = max(result.last_done, done)
         self.outstanding.append(done)
 
-        if (self.unit != UNIT_CSR and result.error is not None and result.error[0] == index
+        basis = self.unit == UNIT_CSR and uop["op"] == CSR_BASIS
+        self.bench.waits_checked += uop["wait_unit"] != UNIT_NONE
+        self.bench.skipped += uop["skip"]
+        if (not basis and result.error is not None and result.error[0] == index
                 and not uop["skip"]):
             when = self.bench.rng.randint(t + 1, done)
             while when in self.errors:
@@ -134,7 +140,7 @@ class Unit:
             self.errors[when] = (uop["ctx"], result.error[1])
             result.error_cycle = when
 
-        if self.unit == UNIT_CSR:
+        if basis:
             self.bench.basis_accept(t, result, uop, done)
 
     def events(self, t):
@@ -153,15 +159,15 @@ class Unit:
 
 
 class Bench:
-    def __init__(self, dut, cfg_sel, wait_sel, seed, log=None):
+    def __init__(self, dut, cfg_sel, seed, log=None):
         self.dut = dut
         self.cfg_sel = cfg_sel
         self.cfg = CFGS[cfg_sel]
-        self.wait_sel = wait_sel
         self.rng = random.Random(seed)
         self.log = log
-        self.force_wait = 0
         self.t = 0
+        self.waits_checked = 0        # micro-operations offered with a wait
+        self.skipped = 0              # micro-operations offered skipped
         self.written = {}
 
         # ring
@@ -209,7 +215,7 @@ class Bench:
         self.cpl_pending_error = []
 
         # units
-        self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR)}
+        self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV)}
         self.set_info = [dict(valid=0, log_n=0, q_count=0, p_count=0, t=0) for _ in range(8)]
         self.set_updates = {}         # cycle -> [(set, info)]
 
@@ -231,13 +237,11 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.cfg_sel.value = self.cfg_sel
-        dut.wait_sel.value = self.wait_sel
         self.drive_idle()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
-        self.force_wait = int(dut.force_wait.value)
-        self.model = Model(self.cfg, self.force_wait)
+        self.model = Model(self.cfg)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
 
@@ -247,7 +251,7 @@ class Bench:
                       ring_cmd_prod=0, ring_cpl_base=0, set_valid=0, set_log_n=0, set_q_count=0,
                       set_p_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
                       drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
-                      lane_ready=0, csr_ready=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
+                      lane_ready=0, csr_ready=0, bconv_ready=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
                       err_code=0, dma_idle=1)
         for name, value in values.items():
             getattr(self.dut, name).value = value

@@ -20,18 +20,27 @@ OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT = 0x01, 0x02, 0x03, 0x04, 0x05
 OP_ADD, OP_SUB, OP_MUL, OP_MAC = 0x06, 0x07, 0x08, 0x09
 OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN = 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F
 OP_FENCE = 0x10
-KEYSWITCH_OPS = (OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN)
+KEYSWITCH_OPS = (OP_KSW, OP_AUTO)
+CONVERT_OPS = (OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN)
 ELEMENTWISE_OPS = (OP_ADD, OP_SUB, OP_MUL, OP_MAC)
 
 ST_OK, ST_INVALID, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_UNSUPPORTED = range(6)
 
 INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN = range(7)
-INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K = range(7, 14)
+INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP = range(7, 15)
 
-UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_NONE = 0, 1, 2, 3, 7
+UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV, UNIT_NONE = 0, 1, 2, 3, 4, 7
 ERR_NONE, ERR_MEM, ERR_ECC, ERR_INV = 0, 1, 2, 3
 
 LOP = {OP_ADD: 0, OP_SUB: 1, OP_MUL: 2, OP_MAC: 3, OP_NTT: 8, OP_INTT: 9}
+LOP_COPY, LOP_SMUL, LOP_NTT, LOP_INTT = 5, 6, 8, 9
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ = range(5)
+CSR_BASIS, CSR_CONV = 0, 1
+
+# parameter-set and conversion table words
+TBL_MD_PINV = 2816
+TBL_RS_QINV = 5120
+CONV_MAC = 256
 
 # -----------------------------------------------------------------------------
 # Configurations
@@ -60,6 +69,11 @@ class Cfg:
 
     def rows_per_limb(self, log_n):
         return (1 << log_n) // self.row_coefs
+
+    def limb_rows(self, log_n):
+        """Rows per limb, one at least, as the engine sizes a handle whose set
+        is not resident."""
+        return max(1, self.rows_per_limb(log_n))
 
 
 CFGS = [
@@ -210,10 +224,14 @@ def conflict(a: Result, b: Result):
 # -----------------------------------------------------------------------------
 
 
+def clash(a, b):
+    """Row ranges that overlap without being the same rows."""
+    return overlap(a, b) and a != b
+
+
 class Model:
-    def __init__(self, cfg: Cfg, force_wait=0):
+    def __init__(self, cfg: Cfg):
         self.cfg = cfg
-        self.force_wait = force_wait
         self.handles = {}
         self.sets = [SetInfo() for _ in range(8)]
         self.results = []
@@ -224,17 +242,16 @@ class Model:
         return handle.level + (info.p_count if handle.p_present else 0)
 
     def span(self, handle: Handle):
-        return self.limbs(handle) * self.cfg.rows_per_limb(self.sets[handle.set].log_n)
+        return self.limbs(handle) * self.cfg.limb_rows(self.sets[handle.set].log_n)
 
     def prime(self, handle: Handle, limb):
         info = self.sets[handle.set]
         return limb if limb < handle.level else info.q_count + (limb - handle.level)
 
-    def header(self, unit, index):
-        fw = self.force_wait
-        if fw and index >= fw:
-            return dict(wait_unit=unit, wait_count=index - fw + 1)
-        return dict(wait_unit=UNIT_NONE, wait_count=0)
+    def header(self, unit=None, index=None, wait=None):
+        if wait is None:
+            return dict(wait_unit=UNIT_NONE, wait_count=0)
+        return dict(wait_unit=wait[0], wait_count=wait[1])
 
     def poison_all(self, handle_id, mask=(True, True, True)):
         handle = self.handles.get(handle_id)
@@ -250,7 +267,7 @@ class Model:
         self.results.append(result)
         op = cmd.opcode
         dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
-        has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS
+        has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS + CONVERT_OPS
 
         reason = self.check(cmd)
         if reason != INV_NONE or op in KEYSWITCH_OPS:
@@ -268,7 +285,7 @@ class Model:
             result.is_basis = True
             result.sets = {cmd.set}
             result.basis = basis
-            result.uops.append((UNIT_CSR, dict(set=cmd.set, addr=cmd.addr, **self.header(UNIT_CSR, 0))))
+            result.uops.append((UNIT_CSR, dict(op=CSR_BASIS, set=cmd.set, addr=cmd.addr, **self.header())))
             self.sets[cmd.set] = SetInfo()
             if error is not None or basis[0] == "mem":
                 result.status = ST_MEM_ERROR
@@ -299,6 +316,28 @@ class Model:
                 result.status = ST_POISONED
                 return result
             self.expand_dma(result, handle, cmd.addr, write=True)
+        elif op in CONVERT_OPS:
+            a = self.handles[src_a]
+            info = self.sets[a.set]
+            scratch = cmd.scratch & 0x3F
+            used = self.scratch_limbs(cmd, a) > 0
+            result.handles_read = {src_a}
+            result.handles_written = {dst} | ({scratch} if used else set())
+            result.sets = {a.set}
+            level, p_flag = self.result_shape(op, a, info)
+            target = Handle(a.set, level, p_flag, a.eval, a.polys, cmd.dst_row,
+                            list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
+            source = Handle(a.set, a.level, a.p_present, a.eval, a.polys, a.base, list(a.poison))
+            poisoned = any(a.poison[p] for p in range(a.polys))
+            self.handles[dst] = target
+            if used:
+                self.handles.pop(scratch, None)
+            written = (dst, [p < a.polys for p in range(3)])
+            if poisoned:
+                result.status = ST_POISONED
+                self.poison_all(dst, written[1])
+                return result
+            self.expand_convert(result, cmd, source, target)
         elif op in (OP_NTT, OP_INTT):
             source = self.handles[src_a]
             result.handles_read = {src_a}
@@ -414,12 +453,16 @@ class Model:
                 if cmd.create:
                     if not region_fits(cmd.dst_row, a.polys * self.span(a)):
                         return INV_REGION
+                    target = (cmd.dst_row, cmd.dst_row + a.polys * self.span(a))
                 else:
                     if not res(dst):
                         return INV_HANDLE
                     d = self.handles[dst]
                     if not same_shape(a, d) or a.polys != d.polys:
                         return INV_SHAPE
+                    target = (d.base, d.base + d.polys * self.span(d))
+                if clash(target, (a.base, a.base + a.polys * self.span(a))):
+                    return INV_OVERLAP
             return INV_NONE
         if op in ELEMENTWISE_OPS:
             if not res(src_a) or not res(src_b):
@@ -453,21 +496,100 @@ class Model:
                     return INV_SHAPE
                 if cmd.sel_d and (count != 1 or cmd.sel_d > d.polys):
                     return INV_SHAPE
+            # rows written against the rows of each operand
+            def poly_rows(h, base, sel, polys):
+                span = self.span(h)
+                if sel:
+                    return (base + (sel - 1) * span, base + sel * span)
+                return (base, base + polys * span)
+            rows_a = poly_rows(a, a.base, cmd.sel_a, a.polys)
+            rows_b = poly_rows(b, b.base, cmd.sel_b, b.polys)
+            if cmd.create:
+                rows_d = poly_rows(a, cmd.dst_row, 0, count)
+            else:
+                rows_d = poly_rows(d, d.base, cmd.sel_d, count)
+            if clash(rows_d, rows_a) or clash(rows_d, rows_b):
+                return INV_OVERLAP
             return INV_NONE
         if op in KEYSWITCH_OPS:
             if not res(src_a):
                 return INV_HANDLE
             a = self.handles[src_a]
-            if op == OP_RESCALE and not cfg.has_rescale:
-                return INV_BUILD
             if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << self.sets[a.set].log_n):
                 return INV_AUTO_K
-            if op == OP_TQSCALE and cmd.t != self.sets[a.set].t:
-                return INV_T
-            if op == OP_TQSCALE and not a.p_present:
+            return INV_NONE
+        if op in CONVERT_OPS:
+            if not res(src_a):
+                return INV_HANDLE
+            a = self.handles[src_a]
+            info = self.sets[a.set]
+            if op == OP_RESCALE and not cfg.has_rescale:
+                return INV_BUILD
+            if op == OP_MODUP:
+                if a.p_present or info.p_count == 0:
+                    return INV_SHAPE
+                if cmd.addr % 64:
+                    return INV_ALIGN
+            if op == OP_MODDOWN and not a.p_present:
                 return INV_SHAPE
+            if op == OP_RESCALE:
+                if a.p_present:
+                    return INV_SHAPE
+                if a.level < 2:
+                    return INV_LEVEL
+            if op == OP_TQSCALE:
+                if cmd.t != info.t:
+                    return INV_T
+                if not a.p_present:
+                    return INV_SHAPE
+                if a.level != info.q_count:
+                    return INV_LEVEL
+            r = cfg.limb_rows(info.log_n)
+            level, p_flag = self.result_shape(op, a, info)
+            dst_rows = (cmd.dst_row, cmd.dst_row + a.polys * (level + (info.p_count if p_flag else 0)) * r)
+            if dst_rows[1] > cfg.rows:
+                return INV_REGION
+            limbs = self.scratch_limbs(cmd, a)
+            scr_rows = (cmd.scratch_row, cmd.scratch_row + a.polys * limbs * r)
+            if limbs and scr_rows[1] > cfg.rows:
+                return INV_REGION
+            src_rows = (a.base, a.base + a.polys * self.limbs(a) * r)
+            if overlap(dst_rows, src_rows):
+                return INV_OVERLAP
+            scratch = cmd.scratch & 0x3F
+            if limbs and (overlap(scr_rows, src_rows) or overlap(scr_rows, dst_rows)
+                          or scratch in (src_a, dst)):
+                return INV_OVERLAP
             return INV_NONE
         return INV_NONE
+
+    # -------------------------------------------------------------------------
+    # Basis conversion shapes
+    # -------------------------------------------------------------------------
+
+    @staticmethod
+    def result_shape(op, a, info):
+        """Level and P flag of the result."""
+        if op == OP_MODUP:
+            return a.level, 1
+        if op == OP_RESCALE:
+            return a.level - 1, 0
+        if op == OP_TQSCALE:
+            return info.q_count, 0
+        return a.level, 0
+
+    def scratch_limbs(self, cmd, a):
+        """Scratch limbs per polynomial."""
+        info = self.sets[a.set]
+        l, k, q = a.level, info.p_count, info.q_count
+        op = cmd.opcode
+        if op == OP_MODUP:
+            return l if a.eval else 0
+        if op == OP_MODDOWN:
+            return k + l if a.eval else l
+        if op == OP_RESCALE:
+            return l if a.eval else l - 1
+        return q + 2 * k if a.eval else k
 
     # -------------------------------------------------------------------------
     # Expansion
@@ -482,7 +604,7 @@ class Model:
             for limb in range(limbs):
                 k = poly * limbs + limb
                 uop = dict(write=int(write), addr=addr + k * limb_bytes, row=handle.base + k * rpl,
-                           log_n=info.log_n, **self.header(UNIT_DMA_CT, len(result.uops)))
+                           log_n=info.log_n, **self.header())
                 result.uops.append((UNIT_DMA_CT, uop))
                 rows = (handle.base + k * rpl, handle.base + (k + 1) * rpl)
                 mem = (addr + k * limb_bytes, addr + (k + 1) * limb_bytes)
@@ -498,7 +620,7 @@ class Model:
                 k = poly * limbs + limb
                 uop = dict(op=LOP[op], set=source.set, prime=self.prime(source, limb), log_n=info.log_n,
                            src_a=source_base + k * rpl, src_b=0, src_c=0, dst=target.base + k * rpl,
-                           constant=0, **self.header(UNIT_LANE, len(result.uops)))
+                           lookup=0, constant=0, **self.header())
                 result.uops.append((UNIT_LANE, uop))
                 result.reads.append((uop["src_a"], uop["src_a"] + rpl))
                 result.writes.append((uop["dst"], uop["dst"] + rpl))
@@ -519,9 +641,123 @@ class Model:
                 row_d = target.base + (pd * limbs + limb) * rpl
                 uop = dict(op=LOP[cmd.opcode], set=a.set, prime=self.prime(a, limb), log_n=info.log_n,
                            src_a=row_a, src_b=row_b, src_c=row_d if cmd.opcode == OP_MAC else 0,
-                           dst=row_d, constant=0, **self.header(UNIT_LANE, len(result.uops)))
+                           dst=row_d, lookup=0, constant=0, **self.header())
                 result.uops.append((UNIT_LANE, uop))
                 result.reads += [(row_a, row_a + rpl), (row_b, row_b + rpl)]
                 if cmd.opcode == OP_MAC:
                     result.reads.append((row_d, row_d + rpl))
                 result.writes.append((row_d, row_d + rpl))
+
+    def expand_convert(self, result, cmd, a, target):
+        """Micro-operations of modup, moddown, rescale and tqscale, in their one
+        global order, with the waits that follow from it."""
+        info = self.sets[a.set]
+        op, c, l, k, q = cmd.opcode, a.polys, a.level, info.p_count, info.q_count
+        r = self.cfg.rows_per_limb(info.log_n)
+        ls = self.limbs(a)
+        ld = target.level + (k if target.p_present else 0)
+
+        def src(p, i):
+            return a.base + (p * ls + i) * r
+
+        def dst(p, i):
+            return target.base + (p * ld + i) * r
+
+        def scr(s_):
+            return cmd.scratch_row + s_ * r
+
+        def lane(lop, row_a, row_d, prime, wait=None, row_b=0, constant=None):
+            result.uops.append((UNIT_LANE, dict(
+                op=lop, set=a.set, prime=prime, log_n=info.log_n, src_a=row_a, src_b=row_b, src_c=0,
+                dst=row_d, lookup=int(constant is not None), constant=constant or 0, **self.header(wait=wait))))
+
+        def bconv(bop, row_src, row_dst, wait=None, row_aux=0):
+            result.uops.append((UNIT_BCONV, dict(
+                op=bop, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=row_src,
+                aux_row=row_aux, dst_row=row_dst, **self.header(wait=wait))))
+
+        if op == OP_MODUP:
+            result.uops.append((UNIT_CSR, dict(op=CSR_CONV, set=a.set, addr=cmd.addr, words=CONV_MAC + l * k,
+                                               **self.header())))
+            bconv(BOP_NOP, 0, 0, wait=(UNIT_CSR, 1))
+            if a.eval:
+                for p in range(c):
+                    for i in range(l):
+                        lane(LOP_INTT, src(p, i), scr(p * l + i), i)
+            for p in range(c):
+                for i in range(l):
+                    lane(LOP_COPY, src(p, i), dst(p, i), i)
+            for p in range(c):
+                if a.eval:
+                    bconv(BOP_EXT_QP, scr(p * l), dst(p, l), wait=(UNIT_LANE, (p + 1) * l))
+                else:
+                    bconv(BOP_EXT_QP, src(p, 0), dst(p, l))
+            if a.eval:
+                for p in range(c):
+                    for j in range(k):
+                        lane(LOP_NTT, dst(p, l + j), dst(p, l + j), q + j, wait=(UNIT_BCONV, p + 2))
+        elif op == OP_MODDOWN:
+            if a.eval:
+                for p in range(c):
+                    for j in range(k):
+                        lane(LOP_INTT, src(p, l + j), scr(p * (k + l) + j), q + j)
+                for p in range(c):
+                    bconv(BOP_EXT_PQ, scr(p * (k + l)), scr(p * (k + l) + k), wait=(UNIT_LANE, (p + 1) * k))
+                for p in range(c):
+                    for i in range(l):
+                        row = scr(p * (k + l) + k + i)
+                        lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, p + 1) if i == 0 else None)
+                    for i in range(l):
+                        lane(LOP_SMUL, src(p, i), dst(p, i), i, row_b=scr(p * (k + l) + k + i),
+                             constant=TBL_MD_PINV + i)
+            else:
+                for p in range(c):
+                    bconv(BOP_EXT_PQ, src(p, l), scr(p * l))
+                for p in range(c):
+                    for i in range(l):
+                        lane(LOP_SMUL, src(p, i), dst(p, i), i, row_b=scr(p * l + i), constant=TBL_MD_PINV + i,
+                             wait=(UNIT_BCONV, p + 1) if i == 0 else None)
+        elif op == OP_RESCALE:
+            m = l - 1
+            table = TBL_RS_QINV + m * (m - 1) // 2
+            if a.eval:
+                for p in range(c):
+                    lane(LOP_INTT, src(p, m), scr(p * l), m)
+                for p in range(c):
+                    bconv(BOP_LIFT, scr(p * l), scr(p * l + 1), wait=(UNIT_LANE, p + 1))
+                for p in range(c):
+                    for i in range(m):
+                        row = scr(p * l + 1 + i)
+                        lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, p + 1) if i == 0 else None)
+                    for i in range(m):
+                        lane(LOP_SMUL, src(p, i), dst(p, i), i, row_b=scr(p * l + 1 + i), constant=table + i)
+            else:
+                for p in range(c):
+                    bconv(BOP_LIFT, src(p, m), scr(p * m))
+                    for i in range(m):
+                        lane(LOP_SMUL, src(p, i), dst(p, i), i, row_b=scr(p * m + i), constant=table + i,
+                             wait=(UNIT_BCONV, p + 1) if i == 0 else None)
+        else:
+            w = q + 2 * k
+            if a.eval:
+                for p in range(c):
+                    for i in range(q + k):
+                        lane(LOP_INTT, src(p, i), scr(p * w + i), i)
+                for p in range(c):
+                    bconv(BOP_TQ, scr(p * w), scr(p * w + q + k), wait=(UNIT_LANE, (p + 1) * (q + k)),
+                          row_aux=scr(p * w + q))
+                    bconv(BOP_EXT_PQ, scr(p * w + q + k), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 1))
+                for p in range(c):
+                    for i in range(q):
+                        lane(LOP_NTT, dst(p, i), dst(p, i), i, wait=(UNIT_BCONV, 2 * p + 2) if i == 0 else None)
+            else:
+                for p in range(c):
+                    bconv(BOP_TQ, src(p, 0), scr(p * k), row_aux=src(p, q))
+                    bconv(BOP_EXT_PQ, scr(p * k), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 1))
+
+        # whole regions, as the scoreboard sees them
+        result.reads.append((a.base, a.base + c * ls * r))
+        result.writes.append((target.base, target.base + c * ld * r))
+        limbs = self.scratch_limbs(cmd, a)
+        if limbs:
+            result.writes.append((cmd.scratch_row, cmd.scratch_row + c * limbs * r))

@@ -2,14 +2,12 @@
 // tb_cmd.sv : rp_cmd testbench over every configuration
 // =============================================================================
 
-// One rp_cmd per configuration and wait mode. The test picks one with cfg_sel
-// and wait_sel during reset, and the others are held in reset.
+// One rp_cmd per configuration. The test picks one with cfg_sel during
+// reset, and the others are held in reset.
 module tb_cmd (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic [1:0] cfg_sel,
-    input  logic       wait_sel,
-    output logic [7:0] force_wait,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] cfg_sel,
 
     // ring configuration
     input logic        ring_enable,
@@ -88,6 +86,7 @@ module tb_cmd (
     output logic [15:0] lane_src_b,
     output logic [15:0] lane_src_c,
     output logic [15:0] lane_dst,
+    output logic        lane_lookup,
     output logic [63:0] lane_constant,
 
     // basis micro-operations
@@ -97,8 +96,27 @@ module tb_cmd (
     output logic        csr_skip,
     output logic [ 2:0] csr_wait_unit,
     output logic [11:0] csr_wait_count,
+    output logic        csr_op,
     output logic [ 2:0] csr_set,
     output logic [63:0] csr_addr,
+    output logic [12:0] csr_words,
+
+    // basis conversion micro-operations
+    output logic        bconv_valid,
+    input  logic        bconv_ready,
+    output logic [ 2:0] bconv_ctx,
+    output logic        bconv_skip,
+    output logic [ 2:0] bconv_wait_unit,
+    output logic [11:0] bconv_wait_count,
+    output logic [ 2:0] bconv_op,
+    output logic [ 2:0] bconv_set,
+    output logic [ 4:0] bconv_log_n,
+    output logic [ 6:0] bconv_level,
+    output logic [ 6:0] bconv_p_count,
+    output logic [ 6:0] bconv_q_count,
+    output logic [15:0] bconv_src_row,
+    output logic [15:0] bconv_aux_row,
+    output logic [15:0] bconv_dst_row,
 
     // unit events, one per unit
     input logic [ 7:0] done_valid,
@@ -115,8 +133,7 @@ module tb_cmd (
 
   import rp_pkg::*;
 
-  localparam int unsigned INSTANCES = 8;
-  localparam int unsigned WAIT_ON = 2;
+  localparam int unsigned INSTANCES = 4;
 
   function automatic rp_cfg_t cfg_of(int unsigned sel);
     case (sel)
@@ -192,20 +209,21 @@ module tb_cmd (
   rp_lane_uop_t   [INSTANCES-1:0] lane_uop;
   logic           [INSTANCES-1:0] csr_v;
   rp_csr_uop_t    [INSTANCES-1:0] csr_uop;
+  logic           [INSTANCES-1:0] bconv_v;
+  rp_bconv_uop_t  [INSTANCES-1:0] bconv_uop;
   logic           [INSTANCES-1:0] issue;
 
-  logic           [          2:0] sel;
-  assign sel = {cfg_sel, wait_sel};
+  logic           [          1:0] sel;
+  assign sel = cfg_sel;
 
   for (genvar inst = 0; inst < INSTANCES; inst++) begin : g_dut
-    localparam rp_cfg_t CFG = cfg_of(inst / 2);
+    localparam rp_cfg_t CFG = cfg_of(inst);
 
     logic rst_inst_n;
-    assign rst_inst_n = rst_n && (sel == 3'(inst));
+    assign rst_inst_n = rst_n && (sel == 2'(inst));
 
     rp_cmd #(
-        .CFG       (CFG),
-        .FORCE_WAIT((inst % 2 != 0) ? WAIT_ON : 0)
+        .CFG(CFG)
     ) u_cmd (
         .clk_i           (clk),
         .rst_ni          (rst_inst_n),
@@ -229,6 +247,9 @@ module tb_cmd (
         .csr_uop_valid_o (csr_v[inst]),
         .csr_uop_o       (csr_uop[inst]),
         .csr_uop_ready_i (csr_ready),
+        .bconv_uop_valid_o(bconv_v[inst]),
+        .bconv_uop_o      (bconv_uop[inst]),
+        .bconv_uop_ready_i(bconv_ready),
         .done_i          (done),
         .err_i           (err),
         .dma_idle_i      (dma_idle)
@@ -240,8 +261,6 @@ module tb_cmd (
   // ---------------------------------------------------------------------------
   // Selected outputs
   // ---------------------------------------------------------------------------
-
-  assign force_wait = wait_sel ? 8'(WAIT_ON) : 8'd0;
 
   always_comb begin
     st_retired         = status[sel].retired;
@@ -288,6 +307,7 @@ module tb_cmd (
     lane_src_b         = lane_uop[sel].src_b;
     lane_src_c         = lane_uop[sel].src_c;
     lane_dst           = lane_uop[sel].dst;
+    lane_lookup        = lane_uop[sel].lookup;
     lane_constant      = lane_uop[sel].constant;
 
     csr_valid          = csr_v[sel];
@@ -295,8 +315,25 @@ module tb_cmd (
     csr_skip           = csr_uop[sel].hdr.skip;
     csr_wait_unit      = csr_uop[sel].hdr.wait_unit;
     csr_wait_count     = csr_uop[sel].hdr.wait_count;
+    csr_op             = csr_uop[sel].op;
     csr_set            = csr_uop[sel].set;
     csr_addr           = csr_uop[sel].addr;
+    csr_words          = csr_uop[sel].words;
+
+    bconv_valid        = bconv_v[sel];
+    bconv_ctx          = bconv_uop[sel].hdr.ctx;
+    bconv_skip         = bconv_uop[sel].hdr.skip;
+    bconv_wait_unit    = bconv_uop[sel].hdr.wait_unit;
+    bconv_wait_count   = bconv_uop[sel].hdr.wait_count;
+    bconv_op           = bconv_uop[sel].op;
+    bconv_set          = bconv_uop[sel].set;
+    bconv_log_n        = bconv_uop[sel].log_n;
+    bconv_level        = bconv_uop[sel].level;
+    bconv_p_count      = bconv_uop[sel].p_count;
+    bconv_q_count      = bconv_uop[sel].q_count;
+    bconv_src_row      = bconv_uop[sel].src_row;
+    bconv_aux_row      = bconv_uop[sel].aux_row;
+    bconv_dst_row      = bconv_uop[sel].dst_row;
   end
 
   // ---------------------------------------------------------------------------

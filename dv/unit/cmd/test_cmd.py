@@ -10,22 +10,22 @@ from cocotb.clock import Clock
 
 from cmd_bench import Bench, check
 from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DOMAIN,
-                       INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_REGION, INV_SET, INV_SHAPE,
-                       INV_T, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
+                       INV_SHAPE, INV_T, UNIT_BCONV, UNIT_CSR, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
                        ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-ALL = [(cfg, wait) for cfg in range(4) for wait in (0, 1)]
+ALL = range(4)
 
 
 def clock(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
 
-async def start(dut, cfg_sel, wait_sel, seed):
-    bench = Bench(dut, cfg_sel, wait_sel, seed)
+async def start(dut, cfg_sel, seed):
+    bench = Bench(dut, cfg_sel, seed)
     await bench.reset()
     return bench
 
@@ -92,16 +92,16 @@ def expansion_program(bench):
 async def test_expansion(dut):
     """Every built command expands into exactly the expected micro-operations."""
     clock(dut)
-    for cfg_sel, wait_sel in ALL:
-        bench = await start(dut, cfg_sel, wait_sel, SEED + cfg_sel)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + cfg_sel)
         for unit in bench.units.values():
             unit.ready_prob = 0.7
         expansion_program(bench)
         check(all(r.status == ST_OK for r in bench.results), "program expected to run clean")
         await bench.run(timeout=40000)
         bench.finish()
-        dut._log.info("%s wait %d: %d commands, %d lane and %d dma micro-operations",
-                      bench.cfg.name, bench.force_wait, len(bench.results),
+        dut._log.info("%s: %d commands, %d lane and %d dma micro-operations",
+                      bench.cfg.name, len(bench.results),
                       bench.units[UNIT_LANE].accepted, bench.units[UNIT_DMA_CT].accepted)
 
 # -----------------------------------------------------------------------------
@@ -171,16 +171,15 @@ def invalid_program(bench):
     cmd(Cmd(OP_ADD, dst=1, src_a=0, src_b=1, sel_a=1, sel_b=2, sel_d=2), ST_OK)
     cmd(Cmd(OP_KSW, dst=12, src_a=25), detail=INV_HANDLE)
     cmd(Cmd(OP_KSW, dst=12, src_a=0, scratch=13), ST_UNSUPPORTED)
-    cmd(Cmd(OP_RESCALE, dst=12, src_a=0),
-        ST_UNSUPPORTED if cfg.has_rescale else ST_INVALID, INV_NONE if cfg.has_rescale else INV_BUILD)
+    cmd(Cmd(OP_RESCALE, dst=12, src_a=3), detail=INV_SHAPE if cfg.has_rescale else INV_BUILD)
     cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=4), detail=INV_AUTO_K)
     cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2049), detail=INV_AUTO_K)
     cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2047), ST_UNSUPPORTED)
     cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65536), detail=INV_T)
     cmd(Cmd(OP_TQSCALE, dst=12, src_a=0, t=257), detail=INV_SHAPE)
-    cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65537), ST_UNSUPPORTED)
-    cmd(Cmd(OP_MODUP, dst=12, src_a=0), ST_UNSUPPORTED)
-    cmd(Cmd(OP_MODDOWN, dst=12, src_a=0), ST_UNSUPPORTED)
+    cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65537, scratch=13), detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODUP, dst=12, src_a=0), detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=12, src_a=0), detail=INV_SHAPE)
     cmd(Cmd(OP_FENCE), ST_OK)
 
     # an invalid command poisons a resident destination
@@ -189,7 +188,7 @@ def invalid_program(bench):
     cmd(Cmd(OP_ADD, dst=0, src_a=0, src_b=1), ST_POISONED)
     cmd(Cmd(OP_STORE, src_a=0, addr=0x7000), ST_POISONED)
     # unsupported also poisons its destination
-    cmd(Cmd(OP_MODUP, dst=2, src_a=3), ST_UNSUPPORTED)
+    cmd(Cmd(OP_KSW, dst=2, src_a=3, scratch=13), ST_UNSUPPORTED)
     cmd(Cmd(OP_NTT, dst=2, src_a=2), detail=INV_DOMAIN)
     cmd(Cmd(OP_INTT, dst=2, src_a=2), ST_POISONED)
     # a full rewrite clears it
@@ -203,7 +202,7 @@ async def test_invalid(dut):
     """Every invalid reason of this release, UNSUPPORTED, and their poison."""
     clock(dut)
     for cfg_sel in range(4):
-        bench = await start(dut, cfg_sel, 0, SEED + 10 + cfg_sel)
+        bench = await start(dut, cfg_sel, SEED + 10 + cfg_sel)
         invalid_program(bench)
         await bench.run(timeout=40000)
         bench.finish()
@@ -218,8 +217,8 @@ async def test_poison(dut):
     """Unit errors make MEM_ERROR / ECC_ERROR, skip later work and poison the writes."""
     clock(dut)
     skipped_total = 0
-    for cfg_sel, wait_sel in ALL:
-        bench = await start(dut, cfg_sel, wait_sel, SEED + 20 + cfg_sel)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 20 + cfg_sel)
         for unit in (UNIT_DMA_CT, UNIT_LANE):
             bench.units[unit].delay = (4, 20)
             bench.units[unit].ready_prob = 0.2
@@ -260,8 +259,7 @@ async def test_poison(dut):
         bench.finish()
         skipped = sum(1 for r in bench.results for c in [r.error_cycle] if c is not None
                       for t in r.offers if t > c)
-        dut._log.info("%s wait %d: statuses %s, %d skipped micro-operations", cfg.name,
-                      bench.force_wait, statuses, skipped)
+        dut._log.info("%s: statuses %s, %d skipped micro-operations", cfg.name, statuses, skipped)
         skipped_total += skipped
     check(skipped_total > 0, "no micro-operation was skipped after an error")
 
@@ -275,7 +273,7 @@ async def test_hazards(dut):
     """Each conflict kind orders the pair; independent commands overlap."""
     clock(dut)
     for cfg_sel in (0, 2):
-        bench = await start(dut, cfg_sel, 0, SEED + 30 + cfg_sel)
+        bench = await start(dut, cfg_sel, SEED + 30 + cfg_sel)
         bench.units[UNIT_DMA_CT].delay = (30, 60)
         bench.units[UNIT_LANE].delay = (30, 60)
         bench.cwr_ready_prob = 0.3
@@ -338,7 +336,7 @@ async def test_hazards(dut):
         # fence
         pair(load(15, 0, 23 * span, 0x160000), Cmd(OP_FENCE), True)
         # scratch handle of a key switch against a writer of it
-        pair(load(16, 0, 24 * span, 0x170000), Cmd(OP_MODUP, dst=17, src_a=13, scratch=16), True)
+        pair(load(16, 0, 24 * span, 0x170000), Cmd(OP_KSW, dst=17, src_a=13, scratch=16), True)
         await bench.run(timeout=60000)
         bench.finish()
         for a, b, ordered in pairs:
@@ -472,8 +470,8 @@ class Generator:
                                   k=rng.randrange(1 << 12), t=t))
 
 
-async def random_run(dut, cfg_sel, wait_sel, seed, count, transforms=0.0):
-    bench = await start(dut, cfg_sel, wait_sel, seed)
+async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0):
+    bench = await start(dut, cfg_sel, seed)
     rng = random.Random(seed * 7919)
     cfg = bench.cfg
     gen = Generator(bench, rng)
@@ -506,9 +504,9 @@ async def random_run(dut, cfg_sel, wait_sel, seed, count, transforms=0.0):
     statuses = {}
     for r in bench.results:
         statuses[r.status] = statuses.get(r.status, 0) + 1
-    dut._log.info("%s wait %d seed %d: %d commands, statuses %s, max in flight %d, %d uops, "
+    dut._log.info("%s seed %d: %d commands, statuses %s, max in flight %d, %d uops, "
                   "%d transform pairs overlapped, %d poisoned transforms ran",
-                  cfg.name, bench.force_wait, seed, len(bench.results), statuses, bench.max_in_flight,
+                  cfg.name, seed, len(bench.results), statuses, bench.max_in_flight,
                   sum(u.accepted for u in bench.units.values()), *bench.passes())
     return bench
 
@@ -517,16 +515,16 @@ async def random_run(dut, cfg_sel, wait_sel, seed, count, transforms=0.0):
 async def test_random(dut):
     """Random command streams on every configuration and wait mode."""
     clock(dut)
-    for index, (cfg_sel, wait_sel) in enumerate(ALL):
-        await random_run(dut, cfg_sel, wait_sel, SEED * 100 + index, 150)
+    for index, cfg_sel in enumerate(ALL):
+        await random_run(dut, cfg_sel, SEED * 100 + index, 150)
 
 @cocotb.test()
 async def test_random_transforms(dut):
     """Random streams with most commands transforms, so that they queue behind each other."""
     clock(dut)
     overlaps = ran = 0
-    for index, (cfg_sel, wait_sel) in enumerate(ALL):
-        bench = await random_run(dut, cfg_sel, wait_sel, SEED * 100 + 50 + index, 120, transforms=0.6)
+    for index, cfg_sel in enumerate(ALL):
+        bench = await random_run(dut, cfg_sel, SEED * 100 + 50 + index, 120, transforms=0.6)
         more, shadows = bench.passes()
         overlaps += more
         ran += shadows
@@ -541,7 +539,7 @@ async def test_random_transforms(dut):
 async def test_contexts(dut):
     """Eight commands in flight at most; the ninth waits for the first to retire."""
     clock(dut)
-    bench = await start(dut, 2, 0, SEED + 40)
+    bench = await start(dut, 2, SEED + 40)
     bench.units[UNIT_DMA_CT].delay = (200, 200)
     add_basis(bench, 0, 10, 1, 0)
     span = rows_of(bench, 0, 1, 0, 1)
@@ -562,7 +560,7 @@ async def test_latency(dut):
     """Descriptor to issue under 16 cycles, one micro-operation per cycle, 64-cycle set switch."""
     clock(dut)
     for cfg_sel in range(4):
-        bench = await start(dut, cfg_sel, 0, SEED + 50 + cfg_sel)
+        bench = await start(dut, cfg_sel, SEED + 50 + cfg_sel)
         cfg = bench.cfg
         add_basis(bench, 0, 10, 2, 1)
         add_basis(bench, 1, cfg.log_n_max, 2, 0)
@@ -614,8 +612,8 @@ async def test_latency(dut):
 async def test_fetch_error(dut):
     """A failed descriptor read stops issue there; RESUME fetches it again."""
     clock(dut)
-    for cfg_sel, wait_sel in ((2, 0), (1, 1)):
-        bench = await start(dut, cfg_sel, wait_sel, SEED + 60 + cfg_sel)
+    for cfg_sel in (2, 1):
+        bench = await start(dut, cfg_sel, SEED + 60 + cfg_sel)
         bench.drd_latency = (10, 40)
         bench.units[UNIT_DMA_CT].delay = (20, 40)
         add_basis(bench, 0, 10, 1, 0)
@@ -652,7 +650,7 @@ async def test_fetch_error(dut):
 async def test_halt_idle(dut):
     """HALT stops issue, in-flight commands retire, IDLE rises and holds until HALT clears."""
     clock(dut)
-    bench = await start(dut, 0, 0, SEED + 70)
+    bench = await start(dut, 0, SEED + 70)
     bench.units[UNIT_DMA_CT].delay = (30, 60)
     add_basis(bench, 0, 10, 1, 0)
     span = rows_of(bench, 0, 1, 0, 1)
@@ -693,7 +691,7 @@ async def test_reset_under_traffic(dut):
     """Reset in the middle of traffic, then a clean run from sequence 0."""
     clock(dut)
     bench = await random_run_partial(dut)
-    again = await start(dut, 2, 1, SEED + 81)
+    again = await start(dut, 2, SEED + 81)
     expansion_program(again)
     await again.run(timeout=40000)
     again.finish()
@@ -701,7 +699,7 @@ async def test_reset_under_traffic(dut):
 
 
 async def random_run_partial(dut):
-    bench = await start(dut, 2, 1, SEED + 80)
+    bench = await start(dut, 2, SEED + 80)
     rng = random.Random(SEED + 80)
     gen = Generator(bench, rng)
     for s in range(3):
@@ -725,8 +723,8 @@ def overlapped(a, b):
 async def test_transform_chains(dut):
     """A transform starts behind the transforms it conflicts with; other pairs still wait."""
     clock(dut)
-    for cfg_sel, wait_sel in ((0, 0), (3, 1)):
-        bench = await start(dut, cfg_sel, wait_sel, SEED + 90 + cfg_sel)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 90 + cfg_sel)
         bench.units[UNIT_LANE].delay = (30, 60)
         cfg = bench.cfg
         add_basis(bench, 0, 10, 2, 0)
@@ -792,3 +790,347 @@ async def test_transform_chains(dut):
             check(result.shadow_ran, f"command {result.index} did not start behind its failed writer")
         dut._log.info("%s: %d pairs as wanted, %d poisoned transforms started behind their writer",
                       cfg.name, len(pairs), len(tainted))
+
+# -----------------------------------------------------------------------------
+# Directed: basis conversions
+# -----------------------------------------------------------------------------
+
+
+def conversion_program(bench, polys, eval_, tag):
+    """Load, modup, moddown, rescale and tqscale on one shape, in limbs of rows.
+
+    Regions in limbs: A 0, B 2c, scratch 5c, C 0, D 9c, E 0. Each source is
+    apart from its destination and from the scratch rows.
+    """
+    cfg = bench.cfg
+    c = polys
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    scratch = 40 + tag % 8
+    out = []
+    out.append(bench.add(Cmd(OP_LOAD, dst=1, set=0, level=2, polys=c, eval=eval_, dst_row=at(0),
+                             addr=0x100000 + 0x40000 * tag)))
+    out.append(bench.add(Cmd(OP_MODUP, dst=2, src_a=1, dst_row=at(2 * c), scratch=scratch,
+                             scratch_row=at(5 * c), addr=0x300000 + 0x1000 * tag)))
+    out.append(bench.add(Cmd(OP_MODDOWN, dst=3, src_a=2, dst_row=at(0), scratch=scratch,
+                             scratch_row=at(5 * c))))
+    if cfg.has_rescale:
+        out.append(bench.add(Cmd(OP_RESCALE, dst=4, src_a=3, dst_row=at(9 * c), scratch=scratch,
+                                 scratch_row=at(5 * c))))
+    out.append(bench.add(Cmd(OP_TQSCALE, dst=5, src_a=2, dst_row=at(0), scratch=scratch,
+                             scratch_row=at(5 * c), t=257)))
+    # results keep their shapes: a store of each reads them back
+    for handle in (2, 3, 4, 5) if cfg.has_rescale else (2, 3, 5):
+        out.append(bench.add(Cmd(OP_STORE, src_a=handle, addr=0x800000 + 0x40000 * handle)))
+    return out
+
+
+@cocotb.test()
+async def test_convert_expansion(dut):
+    """modup, moddown, rescale and tqscale expand into their programs, both domains, 1 to 3 polynomials."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 100 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.6
+            unit.delay = (1, 12)
+        bench.units[UNIT_BCONV].delay = (5, 40)
+        add_basis(bench, 0, 10, 2, 1, t=257)
+        tag = 0
+        for polys in (1, 2, 3):
+            for eval_ in (0, 1):
+                results = conversion_program(bench, polys, eval_, tag)
+                tag += 1
+                bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+                check(not bad, f"conversion program: {bad}")
+        await bench.run(timeout=100000)
+        bench.finish()
+        check(bench.waits_checked > 0, "no micro-operation carried a wait")
+        dut._log.info("%s: %d commands, %d lane, %d bconv, %d csr micro-operations, %d with waits",
+                      bench.cfg.name, len(bench.results), bench.units[UNIT_LANE].accepted,
+                      bench.units[UNIT_BCONV].accepted, bench.units[UNIT_CSR].accepted,
+                      bench.waits_checked)
+
+
+def convert_checks_program(bench):
+    cfg = bench.cfg
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    add_basis(bench, 0, 10, 3, 2, t=257)
+    add_basis(bench, 1, 10, 2, 0, t=0)
+    expect = []
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE):
+        result = bench.add(c)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
+              f"{result.detail}, wanted {status}/{detail}")
+        expect.append(result)
+        return result
+
+    def load(dst, row, level=3, p=0, polys=1, set_=0, eval_=0):
+        return cmd(Cmd(OP_LOAD, dst=dst, set=set_, level=level, p_present=p, polys=polys, eval=eval_,
+                       dst_row=row, addr=0x10000 * (dst + 1)), ST_OK)
+
+    # 0: level 3, 2 polys; 1: with P; 2: level 1; 3: set without P; 4: level 2 with P
+    load(0, at(0), polys=2)
+    load(1, at(6), p=1)
+    load(2, at(11), level=1, eval_=1)
+    load(3, at(12), level=2, set_=1)
+    load(4, at(14), level=2, p=1)
+    free = at(18)
+    top = cfg.rows
+
+    # HANDLE, BUILD
+    cmd(Cmd(OP_MODUP, dst=10, src_a=30, dst_row=free), detail=INV_HANDLE)
+    cmd(Cmd(OP_MODDOWN, dst=10, src_a=31, dst_row=free), detail=INV_HANDLE)
+    cmd(Cmd(OP_RESCALE, dst=10, src_a=32, dst_row=free), detail=INV_HANDLE)
+    cmd(Cmd(OP_TQSCALE, dst=10, src_a=33, dst_row=free, t=257), detail=INV_HANDLE)
+    if not cfg.has_rescale:
+        cmd(Cmd(OP_RESCALE, dst=10, src_a=0, dst_row=free, scratch=11, scratch_row=at(24)),
+            detail=INV_BUILD)
+        cmd(Cmd(OP_RESCALE, dst=10, src_a=1, dst_row=free), detail=INV_BUILD)
+    # SHAPE, ALIGN, LEVEL, T
+    cmd(Cmd(OP_MODUP, dst=10, src_a=1, dst_row=free), detail=INV_SHAPE)
+    cmd(Cmd(OP_MODUP, dst=10, src_a=3, dst_row=free), detail=INV_SHAPE)
+    cmd(Cmd(OP_MODUP, dst=10, src_a=0, dst_row=free, addr=0x1008), detail=INV_ALIGN)
+    cmd(Cmd(OP_MODDOWN, dst=10, src_a=0, dst_row=free), detail=INV_SHAPE)
+    if cfg.has_rescale:
+        cmd(Cmd(OP_RESCALE, dst=10, src_a=1, dst_row=free), detail=INV_SHAPE)
+        cmd(Cmd(OP_RESCALE, dst=10, src_a=2, dst_row=free), detail=INV_LEVEL)
+    cmd(Cmd(OP_TQSCALE, dst=10, src_a=1, dst_row=free, t=256), detail=INV_T)
+    cmd(Cmd(OP_TQSCALE, dst=10, src_a=0, dst_row=free, t=257), detail=INV_SHAPE)
+    cmd(Cmd(OP_TQSCALE, dst=10, src_a=4, dst_row=free, t=257), detail=INV_LEVEL)
+    # REGION of dst, then of the scratch rows
+    cmd(Cmd(OP_MODUP, dst=10, src_a=0, dst_row=top - at(10) + 1), detail=INV_REGION)
+    cmd(Cmd(OP_MODUP, dst=10, src_a=0, dst_row=top - at(10), scratch=0, scratch_row=top), ST_OK)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=free, scratch=12, scratch_row=top - at(3) + 1),
+        detail=INV_REGION)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=free, scratch=12, scratch_row=top - at(3)), ST_OK)
+    cmd(Cmd(OP_TQSCALE, dst=11, src_a=1, dst_row=free, scratch=12, scratch_row=top - at(2) + 1, t=257),
+        detail=INV_REGION)
+    if cfg.has_rescale:
+        cmd(Cmd(OP_RESCALE, dst=13, src_a=2, dst_row=free), detail=INV_LEVEL)
+        load(5, at(20), level=2, eval_=1)
+        cmd(Cmd(OP_RESCALE, dst=13, src_a=5, dst_row=free, scratch=14, scratch_row=top - at(2) + 1),
+            detail=INV_REGION)
+    # OVERLAP: dst against src_a, scratch against both, the scratch handle
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(10), scratch=12, scratch_row=at(24)),
+        detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(11), scratch=12, scratch_row=at(10)),
+        detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(11), scratch=12, scratch_row=at(13)),
+        detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(11), scratch=1, scratch_row=at(24)),
+        detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(11), scratch=11, scratch_row=at(24)),
+        detail=INV_OVERLAP)
+    cmd(Cmd(OP_MODDOWN, dst=11, src_a=1, dst_row=at(11), scratch=12, scratch_row=at(14)), ST_OK)
+    # the result is created with the shape of the result, the scratch handle is gone
+    cmd(Cmd(OP_STORE, src_a=11, addr=0x200000), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=12, addr=0x200000), detail=INV_HANDLE)
+    cmd(Cmd(OP_MODDOWN, dst=14, src_a=11, dst_row=free), detail=INV_SHAPE)
+    cmd(Cmd(OP_MODUP, dst=14, src_a=11, dst_row=at(24), addr=0x300000), ST_OK)
+    cmd(Cmd(OP_MODDOWN, dst=15, src_a=14, dst_row=at(11), scratch=16, scratch_row=at(20)), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=16, addr=0x200000), detail=INV_HANDLE)
+    # modup in the coefficient domain ignores its scratch fields
+    cmd(Cmd(OP_MODUP, dst=17, src_a=15, dst_row=at(0), scratch=15, scratch_row=at(11)), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=15, addr=0x200000), ST_OK)
+    # an invalid conversion poisons a resident destination
+    cmd(Cmd(OP_MODDOWN, dst=17, src_a=0, dst_row=free), detail=INV_SHAPE)
+    cmd(Cmd(OP_STORE, src_a=17, addr=0x200000), ST_POISONED)
+    return expect
+
+
+@cocotb.test()
+async def test_convert_checks(dut):
+    """Every check of the four conversions in order, with its detail byte, metadata and scratch handle."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 110 + cfg_sel)
+        convert_checks_program(bench)
+        await bench.run(timeout=60000)
+        bench.finish()
+
+
+def convert_errors_program(bench):
+    for unit in bench.units.values():
+        unit.delay = (4, 20)
+        unit.ready_prob = 0.3
+    cfg = bench.cfg
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    add_basis(bench, 0, 10, 2, 1, t=257)
+
+    def load(dst, row, p=0, eval_=0, error=None):
+        return bench.add(Cmd(OP_LOAD, dst=dst, set=0, level=2, p_present=p, polys=2, eval=eval_,
+                             dst_row=row, addr=0x10000 * (dst + 1)), error=error)
+
+    results = []
+    # csr fetch error of modup
+    load(0, at(0), eval_=1)
+    results.append(bench.add(Cmd(OP_MODUP, dst=1, src_a=0, dst_row=at(4), scratch=20,
+                                 scratch_row=at(10), addr=0x40000), error=(0, ERR_MEM)))
+    results.append(bench.add(Cmd(OP_STORE, src_a=1, addr=0x50000)))
+    # basis conversion error of moddown, coefficient and evaluation domain
+    load(2, at(14), p=1)
+    results.append(bench.add(Cmd(OP_MODDOWN, dst=3, src_a=2, dst_row=at(20), scratch=21,
+                                 scratch_row=at(24)), error=(1, ERR_MEM)))
+    load(4, at(14), p=1, eval_=1)
+    results.append(bench.add(Cmd(OP_MODDOWN, dst=5, src_a=4, dst_row=at(20), scratch=22,
+                                 scratch_row=at(24)), error=(2, ERR_ECC)))
+    results.append(bench.add(Cmd(OP_STORE, src_a=5, addr=0x50000)))
+    # lane error of tqscale
+    results.append(bench.add(Cmd(OP_TQSCALE, dst=6, src_a=4, dst_row=at(0), scratch=23,
+                                 scratch_row=at(4), t=257), error=(1, ERR_ECC)))
+    # a poisoned source: no micro-operation, dst poisoned, scratch handle gone
+    load(7, at(24), p=1, error=(1, ERR_MEM))
+    load(8, at(20))
+    results.append(bench.add(Cmd(OP_TQSCALE, dst=9, src_a=7, dst_row=at(0), scratch=8,
+                                 scratch_row=at(4), t=257)))
+    results.append(bench.add(Cmd(OP_STORE, src_a=9, addr=0x50000)))
+    results.append(bench.add(Cmd(OP_STORE, src_a=8, addr=0x50000)))
+    # rewritten by a conversion that runs clean
+    results.append(bench.add(Cmd(OP_MODUP, dst=9, src_a=0, dst_row=at(4), scratch=24,
+                                 scratch_row=at(10), addr=0x40000)))
+    results.append(bench.add(Cmd(OP_STORE, src_a=9, addr=0x50000)))
+    want = [ST_MEM_ERROR, ST_POISONED, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_ECC_ERROR,
+            ST_POISONED, ST_POISONED, ST_INVALID, ST_OK, ST_OK]
+    got = [r.status for r in results]
+    check(got == want, f"error program statuses {got}, wanted {want}")
+    check(not results[6].uops, "poisoned conversion expanded")
+    units = [results[k].uops[results[k].error[0]][0] for k in (0, 2, 3, 5)]
+    check(units == [UNIT_CSR, UNIT_BCONV, UNIT_BCONV, UNIT_LANE], f"errors planned on units {units}")
+
+
+@cocotb.test()
+async def test_convert_errors(dut):
+    """Poisoned sources, csr fetch, bconv and lane errors of conversions, and skipped work."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 120 + cfg_sel)
+        convert_errors_program(bench)
+        await bench.run(timeout=100000)
+        bench.finish()
+        check(bench.skipped > 0, "no micro-operation was offered skipped")
+        dut._log.info("%s: %d micro-operations offered skipped", bench.cfg.name, bench.skipped)
+
+
+@cocotb.test()
+async def test_convert_hazards(dut):
+    """Scratch rows and the scratch handle order conversions against other commands."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 130 + cfg_sel)
+        bench.units[UNIT_DMA_CT].delay = (30, 60)
+        bench.units[UNIT_LANE].delay = (20, 40)
+        bench.units[UNIT_BCONV].delay = (30, 60)
+        cfg = bench.cfg
+        limb = cfg.rows_per_limb(10)
+        at = lambda limbs: limbs * limb
+        add_basis(bench, 0, 10, 2, 1, t=257)
+        load = lambda dst, row, eval_=0, p=0: bench.add(
+            Cmd(OP_LOAD, dst=dst, set=0, level=2, p_present=p, polys=1, eval=eval_, dst_row=row,
+                addr=0x10000 * (dst + 1)))
+        load(0, at(0), eval_=1)
+        load(1, at(2), p=1)
+        bench.add(Cmd(OP_FENCE))
+        pairs = []
+        # a load into the scratch rows of a modup waits for it, and the modup for an earlier one
+        a = bench.add(Cmd(OP_MODUP, dst=2, src_a=0, dst_row=at(6), scratch=20, scratch_row=at(10)))
+        pairs.append((a, load(3, at(11)), True))
+        a = load(4, at(13))
+        pairs.append((a, bench.add(Cmd(OP_MODUP, dst=5, src_a=0, dst_row=at(16), scratch=21,
+                                       scratch_row=at(12))), True))
+        # a writer of the scratch handle orders the conversion
+        a = load(22, at(20))
+        pairs.append((a, bench.add(Cmd(OP_MODDOWN, dst=6, src_a=1, dst_row=at(24), scratch=22,
+                                       scratch_row=at(26))), True))
+        # rows apart: no order
+        bench.add(Cmd(OP_FENCE))
+        a = bench.add(Cmd(OP_MODDOWN, dst=7, src_a=1, dst_row=at(30), scratch=23, scratch_row=at(32)))
+        pairs.append((a, load(8, at(36)), False))
+        # modup in the coefficient domain claims no scratch rows
+        bench.add(Cmd(OP_FENCE))
+        load(9, at(40))
+        bench.add(Cmd(OP_FENCE))
+        a = bench.add(Cmd(OP_MODUP, dst=10, src_a=9, dst_row=at(42), scratch=11, scratch_row=at(46)))
+        pairs.append((a, load(11, at(46)), False))
+        for x, y, _ in pairs:
+            check(x.status == ST_OK and y.status == ST_OK, f"hazard program {x.index} {y.index}")
+        await bench.run(timeout=60000)
+        bench.finish()
+        for a, b, ordered in pairs:
+            if ordered:
+                check(b.first_offer > a.last_done, f"{a.index}->{b.index} not ordered")
+            else:
+                check(b.first_offer < a.last_done, f"independent commands {a.index} and {b.index} did "
+                                                   f"not overlap ({b.first_offer} vs {a.last_done})")
+
+
+def overlap_program(bench):
+    cfg = bench.cfg
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    add_basis(bench, 0, 10, 2, 0)
+
+    def cmd(c, status=ST_INVALID, detail=INV_OVERLAP):
+        result = bench.add(c)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
+              f"{result.detail}, wanted {status}/{detail}")
+
+    def load(dst, row, eval_=1, polys=2):
+        cmd(Cmd(OP_LOAD, dst=dst, set=0, level=2, polys=polys, eval=eval_, dst_row=row,
+                addr=0x10000 * (dst + 1)), ST_OK, INV_NONE)
+
+    # 0 at 0..4, 1 at 4..8, 2 at 8..12 (limbs), two polynomials each
+    load(0, at(0))
+    load(1, at(4))
+    load(2, at(8))
+    for op in (OP_ADD, OP_SUB, OP_MUL):
+        # created over a shifted operand a, then b
+        cmd(Cmd(op, dst=10, src_a=0, src_b=1, create=1, dst_row=at(1)))
+        cmd(Cmd(op, dst=10, src_a=0, src_b=1, create=1, dst_row=at(5)))
+        # exact in place on either operand, and rows apart
+        cmd(Cmd(op, dst=0, src_a=0, src_b=1), ST_OK, INV_NONE)
+        cmd(Cmd(op, dst=1, src_a=0, src_b=1), ST_OK, INV_NONE)
+        cmd(Cmd(op, dst=10, src_a=0, src_b=1, create=1, dst_row=at(12)), ST_OK, INV_NONE)
+        # selected polynomials: one polynomial of a written over another of it
+        cmd(Cmd(op, dst=0, src_a=0, src_b=1, sel_a=1, sel_b=1, sel_d=2), ST_OK, INV_NONE)
+        cmd(Cmd(op, dst=0, src_a=0, src_b=1, sel_a=2, sel_b=1, sel_d=2), ST_OK, INV_NONE)
+        # a resident destination whose rows straddle an operand
+        load(11, at(2))
+        cmd(Cmd(op, dst=11, src_a=0, src_b=2))
+        load(11, at(6))
+        cmd(Cmd(op, dst=11, src_a=2, src_b=1))
+    # mac: the destination is read as well, each operand still checked
+    cmd(Cmd(OP_MAC, dst=2, src_a=0, src_b=1), ST_OK, INV_NONE)
+    cmd(Cmd(OP_MAC, dst=2, src_a=2, src_b=1), ST_OK, INV_NONE)
+    load(12, at(1))
+    cmd(Cmd(OP_MAC, dst=12, src_a=0, src_b=2))
+    load(12, at(5))
+    cmd(Cmd(OP_MAC, dst=12, src_a=2, src_b=1))
+    # transforms with a separate destination
+    load(3, at(16), eval_=0)
+    cmd(Cmd(OP_NTT, dst=13, src_a=3, create=1, dst_row=at(17)))
+    cmd(Cmd(OP_NTT, dst=13, src_a=3, create=1, dst_row=at(14)))
+    cmd(Cmd(OP_NTT, dst=13, src_a=3, create=1, dst_row=at(20)), ST_OK, INV_NONE)
+    load(14, at(18), eval_=1)
+    cmd(Cmd(OP_INTT, dst=3, src_a=14))
+    # a separate handle on the same rows, and in place
+    load(3, at(16), eval_=0)
+    load(15, at(16), eval_=0)
+    cmd(Cmd(OP_NTT, dst=15, src_a=3), ST_OK, INV_NONE)
+    cmd(Cmd(OP_NTT, dst=3, src_a=3), ST_OK, INV_NONE)
+
+
+@cocotb.test()
+async def test_overlap(dut):
+    """OVERLAP of each operand of add, sub, mul and mac and of transforms; exact in place stays legal."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 140 + cfg_sel)
+        overlap_program(bench)
+        await bench.run(timeout=60000)
+        bench.finish()

@@ -1,0 +1,613 @@
+// =============================================================================
+// rp_cmd_program.sv : micro-operation programs of the basis conversions
+// =============================================================================
+
+module rp_cmd_program
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         start_i,
+    input  rp_cmd_job_t                  job_i,
+    output logic                         busy_o,
+    input  logic          [RP_UNITS-1:0] push_ready_i,
+    output logic                         fire_o,
+    output logic                         last_o,
+    output rp_unit_e                     unit_o,
+    output rp_uop_hdr_t                  hdr_o,
+    output rp_lane_uop_t                 lane_o,
+    output rp_bconv_uop_t                bconv_o,
+    output rp_csr_uop_t                  csr_o
+);
+
+  localparam int unsigned LW = RP_CMD_LEVEL_W;
+  localparam int unsigned PRODUCT_W = 2 * LW;
+
+  // ---------------------------------------------------------------------------
+  // Step table
+  // ---------------------------------------------------------------------------
+
+  // row regions, in the job's operand slots
+  typedef enum logic [1:0] {
+    REG_SRC  = 2'd0,
+    REG_SCR  = 2'd1,
+    REG_DST  = 2'd2,
+    REG_NONE = 2'd3
+  } region_e;
+
+  // small values: limb offsets, limb counts, wait bases and increments
+  typedef enum logic [2:0] {
+    VAL_ZERO = 3'd0,
+    VAL_ONE  = 3'd1,
+    VAL_TWO  = 3'd2,
+    VAL_L    = 3'd3,   // level
+    VAL_K    = 3'd4,   // P primes of the set
+    VAL_M    = 3'd5,   // level - 1
+    VAL_LK   = 3'd6    // level + P primes
+  } value_e;
+
+  typedef enum logic [1:0] {
+    PRIME_ZERO = 2'd0,
+    PRIME_Q    = 2'd1,
+    PRIME_M    = 2'd2
+  } prime_e;
+
+  typedef struct packed {
+    region_e region;
+    value_e  offset;   // limbs from the region's polynomial
+    logic    walk;     // one limb further per micro-operation
+  } operand_t;
+
+  typedef struct packed {
+    rp_unit_e     unit;
+    rp_lane_op_e  lane_op;
+    rp_bconv_op_e bconv_op;
+    value_e       count;      // micro-operations per polynomial
+    operand_t     a;
+    operand_t     b;
+    operand_t     d;
+    prime_e       prime;
+    rp_unit_e     wait_unit;
+    value_e       wait_base;  // wait of polynomial p: base + p * step
+    value_e       wait_step;
+    logic         wait_each;  // every micro-operation of the polynomial waits, not the first
+    logic         lookup;
+    logic         group_end;  // the polynomial loop closes after this step
+    logic         once;       // the group runs once, not per polynomial
+    logic         last;
+  } step_t;
+
+  localparam operand_t NO_OPERAND = '{region: REG_NONE, offset: VAL_ZERO, walk: 1'b0};
+
+  function automatic operand_t opd(region_e region, value_e offset, logic walk);
+    operand_t operand;
+    operand.region = region;
+    operand.offset = offset;
+    operand.walk   = walk;
+    return operand;
+  endfunction
+
+  function automatic step_t lane(rp_lane_op_e op, value_e count, operand_t a, operand_t d,
+                                 prime_e prime);
+    step_t step;
+    step           = '0;
+    step.unit      = UNIT_LANE;
+    step.lane_op   = op;
+    step.count     = count;
+    step.a         = a;
+    step.b         = NO_OPERAND;
+    step.d         = d;
+    step.prime     = prime;
+    step.wait_unit = UNIT_NONE;
+    step.group_end = 1'b1;
+    return step;
+  endfunction
+
+  function automatic step_t bconv(rp_bconv_op_e op, operand_t a, operand_t b, operand_t d);
+    step_t step;
+    step           = '0;
+    step.unit      = UNIT_BCONV;
+    step.bconv_op  = op;
+    step.count     = VAL_ONE;
+    step.a         = a;
+    step.b         = b;
+    step.d         = d;
+    step.wait_unit = UNIT_NONE;
+    step.group_end = 1'b1;
+    return step;
+  endfunction
+
+  function automatic step_t waits(step_t step, rp_unit_e unit, value_e base, value_e increment,
+                                  logic each);
+    step_t result;
+    result           = step;
+    result.wait_unit = unit;
+    result.wait_base = base;
+    result.wait_step = increment;
+    result.wait_each = each;
+    return result;
+  endfunction
+
+  function automatic step_t smul(value_e count, value_e scratch_offset);
+    step_t step;
+    step        = lane(LOP_SMUL, count, opd(REG_SRC, VAL_ZERO, 1'b1), opd(REG_DST, VAL_ZERO, 1'b1),
+                       PRIME_ZERO);
+    step.b      = opd(REG_SCR, scratch_offset, 1'b1);
+    step.lookup = 1'b1;
+    return step;
+  endfunction
+
+  function automatic step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
+    step_t step;
+    step = '0;
+    step.unit = UNIT_NONE;
+    step.wait_unit = UNIT_NONE;
+    step.last = 1'b1;
+
+    unique case (prog)
+      PROG_MODUP: begin
+        unique case (index)
+          3'd0: begin
+            step      = bconv(BOP_NOP, NO_OPERAND, NO_OPERAND, NO_OPERAND);
+            step.unit = UNIT_CSR;
+            step.once = 1'b1;
+          end
+          3'd1: begin
+            step = waits(bconv(BOP_NOP, NO_OPERAND, NO_OPERAND, NO_OPERAND), UNIT_CSR, VAL_ONE,
+                         VAL_ZERO, 1'b0);
+            step.once = 1'b1;
+          end
+          3'd2: begin
+            if (eval) begin
+              step = lane(LOP_INTT, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
+                          opd(REG_SCR, VAL_ZERO, 1'b1), PRIME_ZERO);
+            end else begin
+              step = lane(LOP_COPY, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
+                          opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO);
+            end
+          end
+          3'd3: begin
+            if (eval) begin
+              step = lane(LOP_COPY, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
+                          opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO);
+            end else begin
+              step = bconv(BOP_EXT_QP, opd(REG_SRC, VAL_ZERO, 1'b0), NO_OPERAND,
+                           opd(REG_DST, VAL_L, 1'b0));
+              step.last = 1'b1;
+            end
+          end
+          3'd4: begin
+            step = waits(bconv(BOP_EXT_QP, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
+                               opd(REG_DST, VAL_L, 1'b0)), UNIT_LANE, VAL_L, VAL_L, 1'b0);
+          end
+          default: begin
+            step = waits(lane(LOP_NTT, VAL_K, opd(REG_DST, VAL_L, 1'b1), opd(REG_DST, VAL_L, 1'b1),
+                              PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+            step.last = 1'b1;
+          end
+        endcase
+      end
+
+      PROG_MODDOWN: begin
+        if (eval) begin
+          unique case (index)
+            3'd0: begin
+              step = lane(LOP_INTT, VAL_K, opd(REG_SRC, VAL_L, 1'b1), opd(REG_SCR, VAL_ZERO, 1'b1),
+                          PRIME_Q);
+            end
+            3'd1: begin
+              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
+                                 opd(REG_SCR, VAL_K, 1'b0)), UNIT_LANE, VAL_K, VAL_K, 1'b0);
+            end
+            3'd2: begin
+              step = waits(lane(LOP_NTT, VAL_L, opd(REG_SCR, VAL_K, 1'b1),
+                                opd(REG_SCR, VAL_K, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_ONE,
+                           VAL_ONE, 1'b0);
+              step.group_end = 1'b0;
+            end
+            default: begin
+              step = smul(VAL_L, VAL_K);
+              step.last = 1'b1;
+            end
+          endcase
+        end else begin
+          unique case (index)
+            3'd0: begin
+              step = bconv(BOP_EXT_PQ, opd(REG_SRC, VAL_L, 1'b0), NO_OPERAND,
+                           opd(REG_SCR, VAL_ZERO, 1'b0));
+            end
+            default: begin
+              step = waits(smul(VAL_L, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+              step.last = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      PROG_RESCALE: begin
+        if (eval) begin
+          unique case (index)
+            3'd0: begin
+              step = lane(LOP_INTT, VAL_ONE, opd(REG_SRC, VAL_M, 1'b0),
+                          opd(REG_SCR, VAL_ZERO, 1'b0), PRIME_M);
+            end
+            3'd1: begin
+              step = waits(bconv(BOP_LIFT, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
+                                 opd(REG_SCR, VAL_ONE, 1'b0)), UNIT_LANE, VAL_ONE, VAL_ONE, 1'b0);
+            end
+            3'd2: begin
+              step = waits(lane(LOP_NTT, VAL_M, opd(REG_SCR, VAL_ONE, 1'b1),
+                                opd(REG_SCR, VAL_ONE, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_ONE,
+                           VAL_ONE, 1'b0);
+              step.group_end = 1'b0;
+            end
+            default: begin
+              step = smul(VAL_M, VAL_ONE);
+              step.last = 1'b1;
+            end
+          endcase
+        end else begin
+          unique case (index)
+            3'd0: begin
+              step = bconv(BOP_LIFT, opd(REG_SRC, VAL_M, 1'b0), NO_OPERAND,
+                           opd(REG_SCR, VAL_ZERO, 1'b0));
+            end
+            default: begin
+              step = waits(smul(VAL_M, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+              step.last = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      PROG_TQSCALE: begin
+        if (eval) begin
+          unique case (index)
+            3'd0: begin
+              step = lane(LOP_INTT, VAL_LK, opd(REG_SRC, VAL_ZERO, 1'b1),
+                          opd(REG_SCR, VAL_ZERO, 1'b1), PRIME_ZERO);
+            end
+            3'd1: begin
+              step = waits(bconv(BOP_TQ, opd(REG_SCR, VAL_ZERO, 1'b0), opd(REG_SCR, VAL_L, 1'b0),
+                                 opd(REG_SCR, VAL_LK, 1'b0)), UNIT_LANE, VAL_LK, VAL_LK, 1'b0);
+              step.group_end = 1'b0;
+            end
+            3'd2: begin
+              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_LK, 1'b0), NO_OPERAND,
+                                 opd(REG_DST, VAL_ZERO, 1'b0)), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+            end
+            default: begin
+              step = waits(lane(LOP_NTT, VAL_L, opd(REG_DST, VAL_ZERO, 1'b1),
+                                opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_TWO,
+                           VAL_TWO, 1'b0);
+              step.last = 1'b1;
+            end
+          endcase
+        end else begin
+          unique case (index)
+            3'd0: begin
+              step = bconv(BOP_TQ, opd(REG_SRC, VAL_ZERO, 1'b0), opd(REG_SRC, VAL_L, 1'b0),
+                           opd(REG_SCR, VAL_ZERO, 1'b0));
+              step.group_end = 1'b0;
+            end
+            default: begin
+              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
+                                 opd(REG_DST, VAL_ZERO, 1'b0)), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+              step.last = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      default: ;
+    endcase
+    return step;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Set-up: parameters, row offsets and the table products
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    PROG_IDLE,
+    PROG_MULTIPLY,
+    PROG_SETTLE,
+    PROG_LOAD,
+    PROG_RUN
+  } state_e;
+
+  state_e                                 state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // walker fields of the job
+  rp_cmd_job_t                            job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [      LW-1:0]           m_q;
+  logic          [      LW-1:0]           lk_q;
+  logic          [PRODUCT_W-1:0]          factor_q;
+  logic          [      LW-1:0]           multiplier_q;
+  logic          [PRODUCT_W-1:0]          product_q;
+  logic          [      6:0][RP_ROW_W-1:0] offset_rows_q;
+  logic          [RP_TBL_IDX_W-1:0]       words_q;
+  logic          [RP_TBL_IDX_W-1:0]       constant_base_q;
+
+  // modup multiplies l k for its table words, rescale m (m - 1) for its
+  // constant row; each runs one bit of the multiplier per cycle
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      job_q        <= job_i;
+      m_q          <= job_i.level - 1'b1;
+      lk_q         <= job_i.level + job_i.p_count;
+      factor_q     <= (job_i.prog == PROG_MODUP) ? PRODUCT_W'(job_i.level) :
+                      PRODUCT_W'(LW'(job_i.level - LW'(1)));
+      multiplier_q <= (job_i.prog == PROG_MODUP) ? job_i.p_count :
+                      ((job_i.prog == PROG_RESCALE) ? job_i.level - LW'(2) : '0);
+      product_q    <= '0;
+    end else if (state_q == PROG_MULTIPLY) begin
+      if (multiplier_q[0]) begin
+        product_q <= product_q + factor_q;
+      end
+      factor_q     <= factor_q << 1;
+      multiplier_q <= multiplier_q >> 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == PROG_SETTLE) begin
+      for (int value = 0; value < 7; value++) begin
+        logic [LW-1:0] limbs;
+        unique case (value_e'(value))
+          VAL_ONE: limbs = LW'(1);
+          VAL_TWO: limbs = LW'(2);
+          VAL_L:   limbs = job_q.level;
+          VAL_K:   limbs = job_q.p_count;
+          VAL_M:   limbs = m_q;
+          VAL_LK:  limbs = lk_q;
+          default: limbs = '0;
+        endcase
+        offset_rows_q[value] <= RP_ROW_W'(limbs) << job_q.log_rows;
+      end
+      words_q         <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q);
+      constant_base_q <= (job_q.prog == PROG_RESCALE) ?
+          RP_TBL_IDX_W'(TBL_RS_QINV) + RP_TBL_IDX_W'(product_q >> 1) : RP_TBL_IDX_W'(TBL_MD_PINV);
+    end
+  end
+
+  function automatic logic [LW-1:0] value_of(value_e value, logic [LW-1:0] level,
+                                             logic [LW-1:0] p_count, logic [LW-1:0] m,
+                                             logic [LW-1:0] lk);
+    unique case (value)
+      VAL_ONE: return LW'(1);
+      VAL_TWO: return LW'(2);
+      VAL_L:   return level;
+      VAL_K:   return p_count;
+      VAL_M:   return m;
+      VAL_LK:  return lk;
+      default: return '0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk over steps, polynomials and limbs
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the lane or bconv operation, as the unit needs
+  step_t                                step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [        2:0]            index_q;
+  logic        [        2:0]            group_q;      // first step of the group
+  logic        [        1:0]            poly_q;
+  logic        [     LW-1:0]            limb_q;
+  logic        [     LW-1:0]            count_q;
+  logic        [        2:0][RP_ROW_W-1:0] base_q;    // regions of polynomial poly_q
+  logic        [        2:0][RP_ROW_W-1:0] next_q;    // and of poly_q + 1
+  logic        [        2:0][RP_ROW_W-1:0] row_q;     // operands a, b, d
+  logic        [RP_PRIME_W-1:0]         prime_q;
+  logic        [RP_TBL_IDX_W-1:0]       constant_q;
+  logic        [RP_EVT_W-1:0]           wait_q;
+
+  logic                                 fire;
+  logic                                 last_limb;
+  logic                                 group_done;
+  logic                                 done;
+  logic                                 enter;
+  logic                                 next_poly;
+  logic        [        2:0]            index_next;
+  step_t                                step_next;
+  logic        [        1:0]            poly_next;
+  logic        [        2:0][RP_ROW_W-1:0] region_next;
+
+  assign fire       = (state_q == PROG_RUN) && push_ready_i[step_q.unit];
+  assign last_limb  = (limb_q + 1'b1) == count_q;
+  assign group_done = step_q.once || ((poly_q + 2'd1) == job_q.polys);
+  assign next_poly  = step_q.group_end && !group_done;
+  assign done       = fire && last_limb && step_q.group_end && group_done && step_q.last;
+  assign enter      = (state_q == PROG_LOAD) || (fire && last_limb && !done);
+
+  // the step entered next, its polynomial and the region rows of that polynomial
+  always_comb begin
+    if (state_q == PROG_LOAD) begin
+      index_next  = '0;
+      poly_next   = '0;
+      region_next = {job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
+    end else if (!step_q.group_end) begin
+      index_next  = index_q + 3'd1;
+      poly_next   = poly_q;
+      region_next = base_q;
+    end else if (next_poly) begin
+      index_next  = group_q;
+      poly_next   = poly_q + 2'd1;
+      region_next = next_q;
+    end else begin
+      index_next  = index_q + 3'd1;
+      poly_next   = '0;
+      region_next = {job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
+    end
+    step_next = step_of(job_q.prog, job_q.eval, index_next);
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
+  function automatic logic [RP_ROW_W-1:0] first_row(
+      operand_t operand, logic [2:0][RP_ROW_W-1:0] region,
+      logic [6:0][RP_ROW_W-1:0] offset_rows);
+    if (operand.region == REG_NONE) return '0;
+    return region[operand.region] + offset_rows[operand.offset];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PROG_IDLE;
+    end else begin
+      unique case (state_q)
+        PROG_IDLE: begin
+          if (start_i) begin
+            state_q <= PROG_MULTIPLY;
+          end
+        end
+        PROG_MULTIPLY: begin
+          if (multiplier_q == '0) begin
+            state_q <= PROG_SETTLE;
+          end
+        end
+        PROG_SETTLE: begin
+          state_q <= PROG_LOAD;
+        end
+        PROG_LOAD: begin
+          state_q <= PROG_RUN;
+        end
+        PROG_RUN: begin
+          if (done) begin
+            state_q <= start_i ? PROG_MULTIPLY : PROG_IDLE;
+          end
+        end
+        default: state_q <= PROG_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enter) begin
+      logic [LW-1:0] wait_base;
+      logic [LW-1:0] wait_step;
+      wait_base  = value_of(step_next.wait_base, job_q.level, job_q.p_count, m_q, lk_q);
+      wait_step  = value_of(step_next.wait_step, job_q.level, job_q.p_count, m_q, lk_q);
+
+      step_q     <= step_next;
+      index_q    <= index_next;
+      poly_q     <= poly_next;
+      limb_q     <= '0;
+      count_q    <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
+      row_q[0]   <= first_row(step_next.a, region_next, offset_rows_q);
+      row_q[1]   <= first_row(step_next.b, region_next, offset_rows_q);
+      row_q[2]   <= first_row(step_next.d, region_next, offset_rows_q);
+      constant_q <= constant_base_q;
+      wait_q     <= RP_EVT_W'(wait_base) +
+                    ((poly_next == 2'd0) ? '0 :
+                     (RP_EVT_W'(wait_step) << (poly_next == 2'd2)));
+      unique case (step_next.prime)
+        PRIME_Q: prime_q <= RP_PRIME_W'(job_q.q_count);
+        PRIME_M: prime_q <= RP_PRIME_W'(m_q);
+        default: prime_q <= '0;
+      endcase
+
+      // region rows advance with the polynomial
+      if (state_q == PROG_LOAD || (step_q.group_end && !next_poly)) begin
+        group_q <= index_next;
+        base_q  <= region_next;
+        for (int region = 0; region < 3; region++) begin
+          next_q[region] <= region_next[region] + job_q.stride[(region == 0) ? OPD_A :
+                                                               ((region == 1) ? OPD_B : OPD_D)];
+        end
+      end else if (next_poly) begin
+        base_q <= next_q;
+        for (int region = 0; region < 3; region++) begin
+          next_q[region] <= next_q[region] + job_q.stride[(region == 0) ? OPD_A :
+                                                         ((region == 1) ? OPD_B : OPD_D)];
+        end
+      end
+    end else if (fire) begin
+      limb_q     <= limb_q + 1'b1;
+      prime_q    <= prime_q + 1'b1;
+      constant_q <= constant_q + 1'b1;
+      if (step_q.a.walk) row_q[0] <= row_q[0] + job_q.row_step;
+      if (step_q.b.walk) row_q[1] <= row_q[1] + job_q.row_step;
+      if (step_q.d.walk) row_q[2] <= row_q[2] + job_q.row_step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Micro-operation
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    hdr_o            = '0;
+    hdr_o.ctx        = job_q.ctx;
+    hdr_o.skip       = 1'b0;
+    hdr_o.wait_unit  = UNIT_NONE;
+    hdr_o.wait_count = '0;
+    if (step_q.wait_unit != UNIT_NONE && (step_q.wait_each || limb_q == '0)) begin
+      hdr_o.wait_unit  = step_q.wait_unit;
+      hdr_o.wait_count = wait_q;
+    end
+
+    lane_o          = '0;
+    lane_o.hdr      = hdr_o;
+    lane_o.op       = step_q.lane_op;
+    lane_o.set      = job_q.set;
+    lane_o.prime    = prime_q;
+    lane_o.log_n    = job_q.log_n;
+    lane_o.src_a    = row_q[0];
+    lane_o.src_b    = row_q[1];
+    lane_o.src_c    = '0;
+    lane_o.dst      = row_q[2];
+    lane_o.lookup   = step_q.lookup;
+    lane_o.constant = step_q.lookup ? 64'(constant_q) : '0;
+
+    bconv_o         = '0;
+    bconv_o.hdr     = hdr_o;
+    bconv_o.op      = step_q.bconv_op;
+    bconv_o.set     = job_q.set;
+    bconv_o.log_n   = job_q.log_n;
+    bconv_o.level   = (RP_PRIME_W + 1)'(job_q.level);
+    bconv_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
+    bconv_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
+    bconv_o.src_row = row_q[0];
+    bconv_o.aux_row = row_q[1];
+    bconv_o.dst_row = row_q[2];
+
+    csr_o           = '0;
+    csr_o.hdr       = hdr_o;
+    csr_o.op        = CSR_CONV;
+    csr_o.set       = job_q.set;
+    csr_o.addr      = job_q.addr;
+    csr_o.words     = words_q;
+  end
+
+  assign busy_o = (state_q != PROG_IDLE);
+  assign fire_o = fire;
+  assign last_o = done;
+  assign unit_o = step_q.unit;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  start_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> (state_q == PROG_IDLE || done));
+  program_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> (job_i.prog != PROG_NONE && job_i.polys != '0 && job_i.level != '0));
+  run_units :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PROG_RUN) |-> (step_q.unit inside {UNIT_LANE, UNIT_BCONV, UNIT_CSR}));
+  limbs_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PROG_RUN) |-> (count_q != '0 && limb_q < count_q));
+  short_multiply :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PROG_MULTIPLY) |-> ##[0:LW] (state_q != PROG_MULTIPLY));
+`endif
+
+endmodule
