@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cmd_bench import Bench, check
 from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
-                       INV_SHAPE, INV_T, UNIT_BCONV, UNIT_CSR, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       INV_SHAPE, INV_T, UNIT_BCONV, UNIT_CSR, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
                        ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd)
@@ -364,6 +364,7 @@ class Generator:
         self.mem = [0x100000 + 0x800 * i for i in range(8)]
         self.params = {}
         self.transforms = 0.0         # extra share of transforms
+        self.converts = 0.0           # extra share of basis conversions
 
     def row(self, region):
         rng = self.rng
@@ -395,6 +396,8 @@ class Generator:
         choice = rng.random()
         if live and rng.random() < self.transforms:
             choice = 0.4
+        if self.converts and live and rng.random() < self.converts:
+            return self.convert(live, error)
 
         if not resident or choice < 0.03:
             s = rng.randrange(3)
@@ -462,6 +465,8 @@ class Generator:
                     sel_d = rng.randint(1, d.polys)
                 cmd = Cmd(op, dst=dst, src_a=src_a, src_b=src_b, sel_a=sel_a, sel_b=sel_b, sel_d=sel_d)
             return self.bench.add(cmd, error=error)
+        if self.converts and rng.random() < 0.6:
+            return self.convert(live, error)
         op = rng.choice([OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN])
         src = rng.choice(live) if rng.random() < 0.9 else self.handle_id()
         h = m.handles.get(src)
@@ -470,12 +475,41 @@ class Generator:
                                   k=rng.randrange(1 << 12), t=t))
 
 
+    def convert(self, live, error):
+        """A conversion that fits its source most of the time."""
+        rng, m, cfg = self.rng, self.bench.model, self.bench.cfg
+        src = rng.choice(live)
+        h = m.handles[src]
+        info = m.sets[h.set]
+        fitting = []
+        if h.p_present:
+            fitting.append(OP_MODDOWN)
+            if h.level == info.q_count:
+                fitting.append(OP_TQSCALE)
+        else:
+            if info.p_count:
+                fitting.append(OP_MODUP)
+            if h.level >= 2:
+                fitting.append(OP_RESCALE)
+        if not fitting or rng.random() < 0.1:
+            fitting = [OP_MODUP, OP_MODDOWN, OP_RESCALE, OP_TQSCALE]
+        op = rng.choice(fitting)
+        limb = cfg.limb_rows(info.log_n)
+        cmd = Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(),
+                  t=info.t if rng.random() < 0.95 else rng.getrandbits(17), addr=self.addr())
+        level, p_flag = m.result_shape(op, h, info)
+        cmd.dst_row = self.row(h.polys * (level + (info.p_count if p_flag else 0)) * limb)
+        cmd.scratch_row = self.row(h.polys * max(1, m.scratch_limbs(cmd, h)) * limb)
+        return self.bench.add(cmd, error=error)
+
+
 async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0):
     bench = await start(dut, cfg_sel, seed)
     rng = random.Random(seed * 7919)
     cfg = bench.cfg
     gen = Generator(bench, rng)
     gen.transforms = transforms
+    gen.converts = converts
     bench.log_size = 4 if seed % 2 else 6
     if seed % 2:
         bench.cmd_base = 0x10000 - 64 * 5
@@ -517,6 +551,20 @@ async def test_random(dut):
     clock(dut)
     for index, cfg_sel in enumerate(ALL):
         await random_run(dut, cfg_sel, SEED * 100 + index, 150)
+
+@cocotb.test()
+async def test_random_converts(dut):
+    """Random streams with many basis conversions mixed into the other commands."""
+    clock(dut)
+    ran = waits = skipped = 0
+    for index, cfg_sel in enumerate(ALL):
+        bench = await random_run(dut, cfg_sel, SEED * 100 + 70 + index, 150, converts=0.35)
+        ran += sum(1 for r in bench.results if r.cmd.opcode in CONVERT_OPS and r.status == ST_OK)
+        waits += bench.waits_checked
+        skipped += bench.skipped
+    dut._log.info("%d conversions ran clean, %d micro-operations with waits, %d skipped", ran, waits, skipped)
+    check(ran > 0 and waits > 0 and skipped > 0, "conversions, waits or skipped micro-operations missing")
+
 
 @cocotb.test()
 async def test_random_transforms(dut):
