@@ -259,21 +259,21 @@ module rp_cmd
   // Unit queues
   // ---------------------------------------------------------------------------
 
-  rp_uop_hdr_t              ct_hdr;
-  rp_uop_hdr_t              key_hdr;
-  rp_uop_hdr_t              lane_hdr;
-  rp_uop_hdr_t              csr_hdr;
-  logic        [ DMA_W-1:0] ct_body;
-  logic        [ DMA_W-1:0] key_body;
-  logic        [LANE_W-1:0] lane_body;
-  logic        [ CSR_W-1:0] csr_body;
-  rp_uop_hdr_t              bconv_hdr;
+  rp_uop_hdr_t               ct_hdr;
+  rp_uop_hdr_t               key_hdr;
+  rp_uop_hdr_t               lane_hdr;
+  rp_uop_hdr_t               csr_hdr;
+  logic        [  DMA_W-1:0] ct_body;
+  logic        [  DMA_W-1:0] key_body;
+  logic        [ LANE_W-1:0] lane_body;
+  logic        [  CSR_W-1:0] csr_body;
+  rp_uop_hdr_t               bconv_hdr;
   logic        [BCONV_W-1:0] bconv_body;
 
   // units of the next release
-  assign push_ready[UNIT_AUTO]  = 1'b0;
-  assign push_ready[UNIT_PRNG]  = 1'b0;
-  assign push_ready[UNIT_NONE]  = 1'b0;
+  assign push_ready[UNIT_AUTO] = 1'b0;
+  assign push_ready[UNIT_PRNG] = 1'b0;
+  assign push_ready[UNIT_NONE] = 1'b0;
 
   rp_cmd_queue #(
       .DEPTH (ROW_DEPTH),

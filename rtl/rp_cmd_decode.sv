@@ -46,19 +46,6 @@ module rp_cmd_decode
   // job row field holds the low bits of a range that the checks proved to fit.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  typedef struct packed {
-    logic                      resident;
-    rp_cmd_meta_t              meta;
-    logic [7:0]                q_count;
-    logic [7:0]                p_count;
-    logic [RP_LOG_N_W-1:0]     log_n;
-    logic [RP_CMD_LIMB_W-1:0]  limbs;
-    logic [3:0]                log_rows;
-    logic [SW-1:0]             span;      // rows of one polynomial
-    logic [3:0][SW-1:0]        offset;    // base + k polynomials
-    logic [RP_CMD_COUNT_W-1:0] count;     // polynomials times limbs
-    logic [BYTES_W-1:0]        bytes;     // memory image
-  } geom_t;
 
   function automatic logic [3:0] rows_shift(logic [RP_LOG_N_W-1:0] log_n);
     if (32'(log_n) <= LOG_ROW) return '0;
@@ -67,9 +54,9 @@ module rp_cmd_decode
   endfunction
 
   // first step: limbs and the rows of one polynomial
-  function automatic geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
-                                     rp_set_info_t info);
-    geom_t geom;
+  function automatic rp_cmd_geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                            rp_set_info_t info);
+    rp_cmd_geom_t geom;
     geom.resident = resident;
     geom.meta = meta;
     geom.q_count = info.q_count;
@@ -86,9 +73,9 @@ module rp_cmd_decode
   endfunction
 
   // first step of a region of the given limbs per polynomial
-  function automatic geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base, rp_set_info_t info,
-                                  logic [RP_CMD_LIMB_W-1:0] limbs);
-    geom_t geom;
+  function automatic rp_cmd_geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                         rp_set_info_t info, logic [RP_CMD_LIMB_W-1:0] limbs);
+    rp_cmd_geom_t geom;
     geom = geometry(1'b1, meta, base, info);
     geom.limbs = limbs;
     geom.span = SW'(limbs) << geom.log_rows;
@@ -98,18 +85,17 @@ module rp_cmd_decode
 
   // Limbs per polynomial of the result (scratch = 0) or of the scratch region
   // of a basis conversion. Only rescale takes level - 1, and never with P limbs.
-  function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(logic [7:0] opcode, logic scratch,
-                                                             logic eval, logic [7:0] level,
-                                                             logic [7:0] p_count);
+  function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(
+      logic [7:0] opcode, logic scratch, logic eval, logic [7:0] level, logic [7:0] p_count);
     logic                     decrement;
     logic                     use_level;
     logic [RP_CMD_LIMB_W-1:0] p_term;
     logic [RP_CMD_LIMB_W-1:0] p_one;
-    p_one     = RP_CMD_LIMB_W'(p_count);
+    p_one = RP_CMD_LIMB_W'(p_count);
     decrement = (opcode == OP_RESCALE) && (!scratch || !eval);
     use_level = !((opcode == OP_TQSCALE) && scratch && !eval) &&
                 !((opcode == OP_MODUP) && scratch && !eval);
-    p_term    = '0;
+    p_term = '0;
     if (opcode == OP_MODUP && !scratch) p_term = p_one;
     if (opcode == OP_MODDOWN && scratch && eval) p_term = p_one;
     if (opcode == OP_TQSCALE && scratch) p_term = eval ? (p_one << 1) : p_one;
@@ -118,15 +104,15 @@ module rp_cmd_decode
   endfunction
 
   // second step: the first row of each polynomial
-  function automatic geom_t offsets(geom_t geom);
-    geom_t result;
+  function automatic rp_cmd_geom_t offsets(rp_cmd_geom_t geom);
+    rp_cmd_geom_t result;
     result = geom;
     result.offset[1] = geom.offset[0] + geom.span;
     result.offset[2] = geom.offset[0] + (geom.span << 1);
     result.offset[3] = geom.offset[0] + geom.span + (geom.span << 1);
     // a log_n above the build's largest comes only with a failed check
-    result.bytes = BYTES_W'(geom.count) << (((32'(geom.log_n) > CFG.log_n_max) ?
-                                             CFG.log_n_max : 32'(geom.log_n)) + LOG_WORD);
+    result.bytes = RP_CMD_IMAGE_W'(BYTES_W'(geom.count) << (((32'(geom.log_n) > CFG.log_n_max) ?
+                                             CFG.log_n_max : 32'(geom.log_n)) + LOG_WORD));
     return result;
   endfunction
 
@@ -144,15 +130,6 @@ module rp_cmd_decode
     range.first = first;
     range.last  = last;
     return range;
-  endfunction
-
-  function automatic logic overlap(rp_cmd_rows_t left, rp_cmd_rows_t right);
-    return (left.first < right.last) && (right.first < left.last);
-  endfunction
-
-  // overlapping and not the same rows
-  function automatic logic clash(rp_cmd_rows_t left, rp_cmd_rows_t right);
-    return overlap(left, right) && !((left.first == right.first) && (left.last == right.last));
   endfunction
 
   function automatic rp_cmd_href_t href(logic valid, logic [7:0] field);
@@ -207,55 +184,35 @@ module rp_cmd_decode
   // Opcode classes
   // ---------------------------------------------------------------------------
 
-  logic       op_basis;
-  logic       op_load;
-  logic       op_store;
-  logic       op_transform;
-  logic       op_forward;
-  logic       op_elementwise;
-  logic       op_multiply;
-  logic       op_mac;
-  logic       op_keyswitch;
-  logic       op_convert;
-  logic       op_modup;
-  logic       op_moddown;
-  logic       op_rescale;
-  logic       op_tqscale;
-  logic       op_fence;
-  logic       op_defined;
-  logic       has_destination;
-  logic       in_place;
-  logic [1:0] count;
-  logic       select_a;
-  logic       select_b;
-  logic       select_d;
+  rp_cmd_class_t       kind;
+  logic          [1:0] count;
 
   // Opcode classes are registered from the held descriptor, a cycle before
   // stage B first reads them.
   always_ff @(posedge clk_i) begin
-    op_basis <= desc_q.opcode == OP_BASIS;
-    op_load <= desc_q.opcode == OP_LOAD;
-    op_store <= desc_q.opcode == OP_STORE;
-    op_transform <= desc_q.opcode inside {OP_NTT, OP_INTT};
-    op_forward <= desc_q.opcode == OP_NTT;
-    op_elementwise <= desc_q.opcode inside {OP_ADD, OP_SUB, OP_MUL, OP_MAC};
-    op_multiply <= desc_q.opcode inside {OP_MUL, OP_MAC};
-    op_mac <= desc_q.opcode == OP_MAC;
-    op_keyswitch <= desc_q.opcode inside {OP_KSW, OP_AUTO};
-    op_convert <= desc_q.opcode inside {OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN};
-    op_modup <= desc_q.opcode == OP_MODUP;
-    op_moddown <= desc_q.opcode == OP_MODDOWN;
-    op_rescale <= desc_q.opcode == OP_RESCALE;
-    op_tqscale <= desc_q.opcode == OP_TQSCALE;
-    op_fence <= desc_q.opcode == OP_FENCE;
-    op_defined <= (desc_q.opcode >= OP_BASIS) && (desc_q.opcode <= OP_FENCE);
-    has_destination <= desc_q.opcode inside {OP_LOAD, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL,
+    kind.basis <= desc_q.opcode == OP_BASIS;
+    kind.load <= desc_q.opcode == OP_LOAD;
+    kind.store <= desc_q.opcode == OP_STORE;
+    kind.transform <= desc_q.opcode inside {OP_NTT, OP_INTT};
+    kind.forward <= desc_q.opcode == OP_NTT;
+    kind.elementwise <= desc_q.opcode inside {OP_ADD, OP_SUB, OP_MUL, OP_MAC};
+    kind.multiply <= desc_q.opcode inside {OP_MUL, OP_MAC};
+    kind.mac <= desc_q.opcode == OP_MAC;
+    kind.keyswitch <= desc_q.opcode inside {OP_KSW, OP_AUTO};
+    kind.convert <= desc_q.opcode inside {OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN};
+    kind.modup <= desc_q.opcode == OP_MODUP;
+    kind.moddown <= desc_q.opcode == OP_MODDOWN;
+    kind.rescale <= desc_q.opcode == OP_RESCALE;
+    kind.tqscale <= desc_q.opcode == OP_TQSCALE;
+    kind.fence <= desc_q.opcode == OP_FENCE;
+    kind.defined <= (desc_q.opcode >= OP_BASIS) && (desc_q.opcode <= OP_FENCE);
+    kind.has_destination <= desc_q.opcode inside {OP_LOAD, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL,
                                              OP_MAC, OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE,
                                              OP_MODUP, OP_MODDOWN};
-    in_place <= desc_q.dst[RP_HANDLE_W-1:0] == desc_q.src_a[RP_HANDLE_W-1:0];
-    select_a <= desc_q.sel_a != 2'd0;
-    select_b <= desc_q.sel_b != 2'd0;
-    select_d <= desc_q.sel_d != 2'd0;
+    kind.in_place <= desc_q.dst[RP_HANDLE_W-1:0] == desc_q.src_a[RP_HANDLE_W-1:0];
+    kind.select_a <= desc_q.sel_a != 2'd0;
+    kind.select_b <= desc_q.sel_b != 2'd0;
+    kind.select_d <= desc_q.sel_d != 2'd0;
   end
 
 
@@ -266,30 +223,30 @@ module rp_cmd_decode
   // Recomputed every cycle while the command waits, so a basis that retires in
   // the meantime is seen. Spans are registered before the row offsets to keep
   // each step to one adder.
-  geom_t                       span_a_q;
-  geom_t                       span_b_q;
-  geom_t                       span_d_q;
-  geom_t                       span_load_q;
-  geom_t                       span_create_q;
-  geom_t                       span_convert_q;
-  geom_t                       span_scratch_q;
+  rp_cmd_geom_t                       span_a_q;
+  rp_cmd_geom_t                       span_b_q;
+  rp_cmd_geom_t                       span_d_q;
+  rp_cmd_geom_t                       span_load_q;
+  rp_cmd_geom_t                       span_create_q;
+  rp_cmd_geom_t                       span_convert_q;
+  rp_cmd_geom_t                       span_scratch_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  geom_t                       geom_a_q;
-  geom_t                       geom_b_q;
-  geom_t                       geom_d_q;
-  geom_t                       geom_load_q;
-  geom_t                       geom_create_q;
-  geom_t                       geom_convert_q;
-  geom_t                       geom_scratch_q;
+  rp_cmd_geom_t                       geom_a_q;
+  rp_cmd_geom_t                       geom_b_q;
+  rp_cmd_geom_t                       geom_d_q;
+  rp_cmd_geom_t                       geom_load_q;
+  rp_cmd_geom_t                       geom_create_q;
+  rp_cmd_geom_t                       geom_convert_q;
+  rp_cmd_geom_t                       geom_scratch_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        set_valid_a_q;
-  logic                        set_valid_q;
-  logic  [       HIGH_LOW_W:0] high_low_inc_q;  // upper address bits plus one, in halves
-  logic  [HIGH_W-HIGH_LOW_W:0] high_high_inc_q;
-  logic  [           HIGH_W:0] addr_high;
-  logic  [        BYTES_W-1:0] mem_bytes_q;
-  logic  [               63:0] t_a_a_q;
-  logic  [               63:0] t_a_q;
+  logic                               set_valid_a_q;
+  logic                               set_valid_q;
+  logic         [       HIGH_LOW_W:0] high_low_inc_q;  // upper address bits plus one, in halves
+  logic         [HIGH_W-HIGH_LOW_W:0] high_high_inc_q;
+  logic         [           HIGH_W:0] addr_high;
+  logic         [        BYTES_W-1:0] mem_bytes_q;
+  logic         [               63:0] t_a_a_q;
+  logic         [               63:0] t_a_q;
 
   always_ff @(posedge clk_i) begin
     rp_cmd_meta_t load_meta;
@@ -334,16 +291,22 @@ module rp_cmd_decode
         SW'(desc_q.dst_row),
         info_a,
         convert_limbs(
-            desc_q.opcode, 1'b0, read_meta_i[SLOT_A].eval, read_meta_i[SLOT_A].level, info_a.p_count
-        )
+            desc_q.opcode,
+            1'b0,
+            read_meta_i[SLOT_A].eval,
+            read_meta_i[SLOT_A].level,
+            info_a.p_count)
     );
     span_scratch_q <= sized(
         scratch_meta,
         SW'(desc_q.scratch_row),
         info_a,
         convert_limbs(
-            desc_q.opcode, 1'b1, read_meta_i[SLOT_A].eval, read_meta_i[SLOT_A].level, info_a.p_count
-        )
+            desc_q.opcode,
+            1'b1,
+            read_meta_i[SLOT_A].eval,
+            read_meta_i[SLOT_A].level,
+            info_a.p_count)
     );
 
     span_load_q <= geometry(1'b1, load_meta, SW'(desc_q.dst_row), info_load);
@@ -352,8 +315,8 @@ module rp_cmd_decode
   end
 
   always_ff @(posedge clk_i) begin
-    geom_t load;
-    geom_t source;
+    rp_cmd_geom_t load;
+    rp_cmd_geom_t source;
     load   = offsets(span_load_q);
     source = offsets(span_a_q);
     geom_a_q        <= source;
@@ -363,7 +326,7 @@ module rp_cmd_decode
     geom_convert_q  <= offsets(span_convert_q);
     geom_scratch_q  <= offsets(span_scratch_q);
     geom_load_q     <= load;
-    mem_bytes_q     <= op_load ? load.bytes : source.bytes;
+    mem_bytes_q     <= BYTES_W'(kind.load ? load.bytes : source.bytes);
     set_valid_q     <= set_valid_a_q;
     high_low_inc_q  <= {1'b0, desc_q.addr[RP_CMD_IMAGE_W+:HIGH_LOW_W]} + 1'b1;
     high_high_inc_q <= {1'b0, desc_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W+HIGH_LOW_W]} + 1'b1;
@@ -376,193 +339,42 @@ module rp_cmd_decode
     high_low_inc_q[HIGH_LOW_W-1:0]
   };
 
-  assign count = !select_a ? geom_a_q.meta.polys : (!select_b ? geom_b_q.meta.polys : 2'd1);
+  assign count = !kind.select_a ? geom_a_q.meta.polys : (!kind.select_b ? geom_b_q.meta.polys : 2'd1);
 
   // modup in the coefficient domain is the one conversion without scratch rows
   logic scratch_used;
 
-  assign scratch_used = !(op_modup && !geom_a_q.meta.eval);
+  assign scratch_used = !(kind.modup && !geom_a_q.meta.eval);
 
   // ---------------------------------------------------------------------------
-  // Overlap stage
+  // Overlap stage and checks
   // ---------------------------------------------------------------------------
 
-  // The row comparisons of the OVERLAP checks take a stage of their own after
-  // the offsets, so that stage B keeps its depth. A candidate is therefore
-  // offered a cycle later (age 4).
-  logic clash_elementwise_q;
-  logic clash_transform_q;
-  logic clash_convert_q;
-
-  always_ff @(posedge clk_i) begin
-    logic         [1:0] index_a;
-    logic         [1:0] index_b;
-    logic         [1:0] index_d;
-    rp_cmd_rows_t       rows_a;
-    rp_cmd_rows_t       rows_b;
-    rp_cmd_rows_t       rows_d;
-    rp_cmd_rows_t       rows_source;
-    rp_cmd_rows_t       rows_target;
-    rp_cmd_rows_t       rows_convert;
-    rp_cmd_rows_t       rows_scratch;
-    logic               same_scratch;
-
-    index_a = desc_q.sel_a - 2'd1;
-    index_b = desc_q.sel_b - 2'd1;
-    index_d = desc_q.sel_d - 2'd1;
-
-    // operand rows of an element-wise command
-    rows_a = select_a ? rows(1'b1, geom_a_q.offset[index_a], geom_a_q.offset[desc_q.sel_a]) :
-        rows(1'b1, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
-    rows_b = select_b ? rows(1'b1, geom_b_q.offset[index_b], geom_b_q.offset[desc_q.sel_b]) :
-        rows(1'b1, geom_b_q.offset[0], geom_b_q.offset[geom_b_q.meta.polys]);
-    if (desc_q.create) begin
-      rows_d = rows(1'b1, geom_create_q.offset[0], geom_create_q.offset[count]);
-    end else if (select_d) begin
-      rows_d = rows(1'b1, geom_d_q.offset[index_d], geom_d_q.offset[desc_q.sel_d]);
-    end else begin
-      rows_d = rows(1'b1, geom_d_q.offset[0], geom_d_q.offset[count]);
-    end
-
-    // whole handles of a transform or a conversion
-    rows_source = rows(1'b1, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
-    rows_target = desc_q.create ?
-        rows(1'b1, geom_create_q.offset[0], geom_create_q.offset[geom_a_q.meta.polys]) :
-        rows(1'b1, geom_d_q.offset[0], geom_d_q.offset[geom_d_q.meta.polys]);
-    rows_convert = rows(1'b1, geom_convert_q.offset[0],
-                        geom_convert_q.offset[geom_a_q.meta.polys]);
-    rows_scratch = rows(1'b1, geom_scratch_q.offset[0],
-                        geom_scratch_q.offset[geom_a_q.meta.polys]);
-    same_scratch = (desc_q.scratch[RP_HANDLE_W-1:0] == desc_q.src_a[RP_HANDLE_W-1:0]) ||
-                   (desc_q.scratch[RP_HANDLE_W-1:0] == desc_q.dst[RP_HANDLE_W-1:0]);
-
-    clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
-    clash_transform_q <= !in_place && clash(rows_target, rows_source);
-    clash_convert_q <= overlap(rows_convert, rows_source) ||
-        (scratch_used && (overlap(rows_scratch, rows_source) ||
-                          overlap(rows_scratch, rows_convert) || same_scratch));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage B: checks, footprint, job
-  // ---------------------------------------------------------------------------
-
-
-  // Checks, in the order of the command descriptions
   logic        failed;
   rp_invalid_e reason;
 
-  `define RP_CHECK(COND, CODE) \
-    if (!failed && (COND)) begin \
-      failed = 1'b1; \
-      reason = CODE; \
-    end
+  rp_cmd_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_i        (desc_q),
+      .kind_i        (kind),
+      .count_i       (count),
+      .scratch_used_i(scratch_used),
+      .set_valid_i   (set_valid_q),
+      .t_i           (t_a_q),
+      .geom_a_i      (geom_a_q),
+      .geom_b_i      (geom_b_q),
+      .geom_d_i      (geom_d_q),
+      .geom_load_i   (geom_load_q),
+      .geom_create_i (geom_create_q),
+      .geom_convert_i(geom_convert_q),
+      .geom_scratch_i(geom_scratch_q),
+      .failed_o      (failed),
+      .reason_o      (reason)
+  );
 
-  always_comb begin
-    logic          same_ab;
-    logic          same_ad;
-    logic [SW-1:0] rows_max;
-    logic [  32:0] two_n;
-
-    failed = 1'b0;
-    reason = INV_NONE;
-    rows_max = SW'(CFG.rows);
-    two_n = 33'd2 << geom_a_q.log_n;
-    same_ab  = (geom_a_q.meta.set == geom_b_q.meta.set) &&
-               (geom_a_q.meta.level == geom_b_q.meta.level) &&
-               (geom_a_q.meta.p_present == geom_b_q.meta.p_present);
-    same_ad  = (geom_a_q.meta.set == geom_d_q.meta.set) &&
-               (geom_a_q.meta.level == geom_d_q.meta.level) &&
-               (geom_a_q.meta.p_present == geom_d_q.meta.p_present);
-
-    `RP_CHECK(!op_defined, INV_OPCODE)
-
-    if (op_basis) begin
-      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
-    end
-
-    if (op_load) begin
-      `RP_CHECK(!set_valid_q, INV_SET)
-      `RP_CHECK(
-          (desc_q.level == '0) || (desc_q.level > geom_load_q.q_count) || (desc_q.polys == '0) || (32'(geom_load_q.limbs) > CFG.limbs_max),
-          INV_LEVEL)
-      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
-      `RP_CHECK(geom_load_q.offset[desc_q.polys] > rows_max, INV_REGION)
-    end
-
-    if (op_store) begin
-      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
-      `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
-    end
-
-    if (op_transform) begin
-      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
-      `RP_CHECK(geom_a_q.meta.eval == op_forward, INV_DOMAIN)
-      if (!in_place && desc_q.create) begin
-        `RP_CHECK(geom_create_q.offset[geom_a_q.meta.polys] > rows_max, INV_REGION)
-      end
-      if (!in_place && !desc_q.create) begin
-        `RP_CHECK(!geom_d_q.resident, INV_HANDLE)
-        `RP_CHECK(!same_ad || (geom_d_q.meta.polys != geom_a_q.meta.polys), INV_SHAPE)
-      end
-      `RP_CHECK(clash_transform_q, INV_OVERLAP)
-    end
-
-    if (op_elementwise) begin
-      `RP_CHECK(!geom_a_q.resident || !geom_b_q.resident, INV_HANDLE)
-      `RP_CHECK(!same_ab, INV_SHAPE)
-      `RP_CHECK((geom_a_q.meta.eval != geom_b_q.meta.eval) || (op_multiply && !geom_a_q.meta.eval),
-                INV_DOMAIN)
-      `RP_CHECK(
-          (!select_a && !select_b && (geom_a_q.meta.polys != geom_b_q.meta.polys)) || (select_a && (desc_q.sel_a > geom_a_q.meta.polys)) || (select_b && (desc_q.sel_b > geom_b_q.meta.polys)),
-          INV_SHAPE)
-      if (desc_q.create) begin
-        `RP_CHECK(op_mac || select_d, INV_SHAPE)
-        `RP_CHECK(geom_create_q.offset[count] > rows_max, INV_REGION)
-      end else begin
-        `RP_CHECK(!geom_d_q.resident, INV_HANDLE)
-        `RP_CHECK(!same_ad, INV_SHAPE)
-        `RP_CHECK(geom_d_q.meta.eval != geom_a_q.meta.eval, INV_DOMAIN)
-        `RP_CHECK(
-            select_d ? ((count != 2'd1) || (desc_q.sel_d > geom_d_q.meta.polys)) :
-                             (geom_d_q.meta.polys != count),
-            INV_SHAPE)
-      end
-      `RP_CHECK(clash_elementwise_q, INV_OVERLAP)
-    end
-
-    if (op_keyswitch) begin
-      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
-      `RP_CHECK((desc_q.opcode == OP_AUTO) && (!desc_q.auto_k[0] || (33'(desc_q.auto_k) >= two_n)),
-                INV_AUTO_K)
-    end
-
-    if (op_convert) begin
-      `RP_CHECK(!geom_a_q.resident, INV_HANDLE)
-      `RP_CHECK(op_rescale && !CFG.has_rescale, INV_BUILD)
-      if (op_modup) begin
-        `RP_CHECK(geom_a_q.meta.p_present || (geom_a_q.p_count == '0), INV_SHAPE)
-        `RP_CHECK(desc_q.addr[5:0] != '0, INV_ALIGN)
-      end
-      if (op_moddown) begin
-        `RP_CHECK(!geom_a_q.meta.p_present, INV_SHAPE)
-      end
-      if (op_rescale) begin
-        `RP_CHECK(geom_a_q.meta.p_present, INV_SHAPE)
-        `RP_CHECK(geom_a_q.meta.level < 8'd2, INV_LEVEL)
-      end
-      if (op_tqscale) begin
-        `RP_CHECK(desc_q.t != t_a_q, INV_T)
-        `RP_CHECK(!geom_a_q.meta.p_present, INV_SHAPE)
-        `RP_CHECK(geom_a_q.meta.level != geom_a_q.q_count, INV_LEVEL)
-      end
-      `RP_CHECK(geom_convert_q.offset[geom_a_q.meta.polys] > rows_max, INV_REGION)
-      `RP_CHECK(scratch_used && (geom_scratch_q.offset[geom_a_q.meta.polys] > rows_max), INV_REGION)
-      `RP_CHECK(clash_convert_q, INV_OVERLAP)
-    end
-  end
-
-  `undef RP_CHECK
 
   // Footprint, job, record and table update
   rp_status_e           status;
@@ -592,20 +404,20 @@ module rp_cmd_decode
     rp_cmd_rows_t          rows_d;
 
     ok = !failed;
-    status = failed ? ST_INVALID : (op_keyswitch ? ST_UNSUPPORTED : ST_OK);
+    status = failed ? ST_INVALID : (kind.keyswitch ? ST_UNSUPPORTED : ST_OK);
     span = geom_a_q.span;
     index_a = desc_q.sel_a - 2'd1;
     index_b = desc_q.sel_b - 2'd1;
     index_d = desc_q.sel_d - 2'd1;
 
     // rows of each operand
-    rows_a = select_a ? rows(ok, geom_a_q.offset[index_a], geom_a_q.offset[desc_q.sel_a]) :
+    rows_a = kind.select_a ? rows(ok, geom_a_q.offset[index_a], geom_a_q.offset[desc_q.sel_a]) :
         rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
-    rows_b = select_b ? rows(ok, geom_b_q.offset[index_b], geom_b_q.offset[desc_q.sel_b]) :
+    rows_b = kind.select_b ? rows(ok, geom_b_q.offset[index_b], geom_b_q.offset[desc_q.sel_b]) :
         rows(ok, geom_b_q.offset[0], geom_b_q.offset[geom_b_q.meta.polys]);
     if (desc_q.create) begin
       rows_d = rows(ok, geom_create_q.offset[0], geom_create_q.offset[count]);
-    end else if (select_d) begin
+    end else if (kind.select_d) begin
       rows_d = rows(ok, geom_d_q.offset[index_d], geom_d_q.offset[desc_q.sel_d]);
     end else begin
       rows_d = rows(ok, geom_d_q.offset[0], geom_d_q.offset[count]);
@@ -642,15 +454,15 @@ module rp_cmd_decode
     job.q_count             = RP_CMD_LEVEL_W'(geom_a_q.q_count);
     job.row_step            = RP_ROW_W'(1) << geom_a_q.log_rows;
 
-    invalid_poison.valid    = has_destination && geom_d_q.resident;
+    invalid_poison.valid    = kind.has_destination && geom_d_q.resident;
     invalid_poison.handle   = desc_q.dst[RP_HANDLE_W-1:0];
     invalid_poison.set_mask = poly_mask(geom_d_q.meta.polys);
 
-    if (op_fence) begin
+    if (kind.fence) begin
       fp.fence = 1'b1;
     end
 
-    if (op_basis) begin
+    if (kind.basis) begin
       fp.basis            = 1'b1;
       fp.sets[desc_q.set] = 1'b1;
       job.unit            = UNIT_CSR;
@@ -659,7 +471,7 @@ module rp_cmd_decode
       job.limbs           = RP_CMD_LEVEL_W'(1);
     end
 
-    if (op_load) begin
+    if (kind.load) begin
       fp.sets[desc_q.set] = 1'b1;
       fp.write_d          = href(1'b1, desc_q.dst);
       fp.rows_write       = rows(ok, geom_load_q.offset[0], geom_load_q.offset[desc_q.polys]);
@@ -689,7 +501,7 @@ module rp_cmd_decode
       meta.base           = desc_q.dst_row;
     end
 
-    if (op_store) begin
+    if (kind.store) begin
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.rows_a = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
@@ -704,16 +516,16 @@ module rp_cmd_decode
       check_a = poly_mask(geom_a_q.meta.polys);
     end
 
-    if (op_transform) begin
+    if (kind.transform) begin
       fp.transform = ok;
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
-      if (!in_place && !desc_q.create) begin
+      if (!kind.in_place && !desc_q.create) begin
         fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
       end
       fp.read_a  = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
       fp.rows_a  = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
-      if (in_place) begin
+      if (kind.in_place) begin
         fp.rows_write = fp.rows_a;
       end else if (desc_q.create) begin
         fp.rows_write =
@@ -723,10 +535,10 @@ module rp_cmd_decode
       end
 
       job.unit = UNIT_LANE;
-      job.op = op_forward ? LOP_NTT : LOP_INTT;
+      job.op = kind.forward ? LOP_NTT : LOP_INTT;
       job.origin[OPD_A] = geom_a_q.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
-      job.origin[OPD_D] = in_place ? geom_a_q.meta.base :
+      job.origin[OPD_D] = kind.in_place ? geom_a_q.meta.base :
                           (desc_q.create ? desc_q.dst_row : geom_d_q.meta.base);
       job.stride[OPD_D] = RP_ROW_W'(span);
 
@@ -735,7 +547,7 @@ module rp_cmd_decode
       rec.poison_on_error = 1'b1;
 
       meta_write = 1'b1;
-      if (in_place) begin
+      if (kind.in_place) begin
         meta = geom_a_q.meta;
       end else if (desc_q.create) begin
         meta      = geom_a_q.meta;
@@ -743,12 +555,12 @@ module rp_cmd_decode
       end else begin
         meta = geom_d_q.meta;
       end
-      meta.eval = op_forward;
+      meta.eval = kind.forward;
 
       check_a   = poly_mask(geom_a_q.meta.polys);
     end
 
-    if (op_elementwise) begin
+    if (kind.elementwise) begin
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
       fp.sets[geom_b_q.meta.set] = fp.sets[geom_b_q.meta.set] | geom_b_q.resident;
       if (!desc_q.create) begin
@@ -765,17 +577,17 @@ module rp_cmd_decode
       job.op              = rp_lane_op_e'(4'(desc_q.opcode - OP_ADD));
       job.polys           = count;
       job.origin[OPD_A]   = RP_ROW_W'(rows_a.first);
-      job.stride[OPD_A]   = select_a ? '0 : RP_ROW_W'(span);
+      job.stride[OPD_A]   = kind.select_a ? '0 : RP_ROW_W'(span);
       job.origin[OPD_B]   = RP_ROW_W'(rows_b.first);
-      job.stride[OPD_B]   = select_b ? '0 : RP_ROW_W'(span);
+      job.stride[OPD_B]   = kind.select_b ? '0 : RP_ROW_W'(span);
       job.origin[OPD_D]   = RP_ROW_W'(rows_d.first);
-      job.stride[OPD_D]   = select_d ? '0 : RP_ROW_W'(span);
+      job.stride[OPD_D]   = kind.select_d ? '0 : RP_ROW_W'(span);
       job.origin[OPD_C]   = RP_ROW_W'(rows_d.first);
-      job.stride[OPD_C]   = select_d ? '0 : RP_ROW_W'(span);
+      job.stride[OPD_C]   = kind.select_d ? '0 : RP_ROW_W'(span);
       job.use_b           = 1'b1;
-      job.use_c           = op_mac;
+      job.use_c           = kind.mac;
 
-      rec.poison_mask     = select_d ? poly_bit(desc_q.sel_d) : poly_mask(count);
+      rec.poison_mask     = kind.select_d ? poly_bit(desc_q.sel_d) : poly_mask(count);
       rec.clear_on_ok     = 1'b1;
       rec.poison_on_error = 1'b1;
 
@@ -784,19 +596,19 @@ module rp_cmd_decode
       meta.polys          = count;
       meta.base           = desc_q.dst_row;
 
-      check_a             = select_a ? poly_bit(desc_q.sel_a) : poly_mask(geom_a_q.meta.polys);
-      check_b             = select_b ? poly_bit(desc_q.sel_b) : poly_mask(geom_b_q.meta.polys);
-      check_d             = op_mac ? rec.poison_mask : '0;
+      check_a             = kind.select_a ? poly_bit(desc_q.sel_a) : poly_mask(geom_a_q.meta.polys);
+      check_b             = kind.select_b ? poly_bit(desc_q.sel_b) : poly_mask(geom_b_q.meta.polys);
+      check_d             = kind.mac ? rec.poison_mask : '0;
     end
 
-    if (op_keyswitch) begin
+    if (kind.keyswitch) begin
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
       fp.write_s = href(1'b1, desc_q.scratch);
     end
 
-    if (op_convert) begin
+    if (kind.convert) begin
       fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
@@ -808,8 +620,8 @@ module rp_cmd_decode
                              geom_scratch_q.offset[geom_a_q.meta.polys]);
 
       job.unit = UNIT_BCONV;
-      job.prog = op_modup ? PROG_MODUP :
-          (op_moddown ? PROG_MODDOWN : (op_rescale ? PROG_RESCALE : PROG_TQSCALE));
+      job.prog = kind.modup ? PROG_MODUP :
+          (kind.moddown ? PROG_MODDOWN : (kind.rescale ? PROG_RESCALE : PROG_TQSCALE));
       job.eval = geom_a_q.meta.eval;
       job.p_count = geom_a_q.p_count;
       job.log_rows = geom_a_q.log_rows;
@@ -826,8 +638,8 @@ module rp_cmd_decode
 
       meta_write = 1'b1;
       meta = geom_a_q.meta;
-      meta.level = op_rescale ? geom_a_q.meta.level - 8'd1 : geom_a_q.meta.level;
-      meta.p_present = op_modup;
+      meta.level = kind.rescale ? geom_a_q.meta.level - 8'd1 : geom_a_q.meta.level;
+      meta.p_present = kind.modup;
       meta.base = desc_q.dst_row;
 
       check_a = poly_mask(geom_a_q.meta.polys);
@@ -946,7 +758,7 @@ module rp_cmd_decode
     (cand_valid_o && cand_o.has_job) |-> (cand_o.rec.status == ST_OK));
   valid_load_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cand_valid_o && op_load && status_q == ST_OK) |-> (32'(fp_q.rows_write.last) <= CFG.rows));
+    (cand_valid_o && kind.load && status_q == ST_OK) |-> (32'(fp_q.rows_write.last) <= CFG.rows));
 `endif
 
 endmodule

@@ -34,47 +34,46 @@ module rp_cmd_expand
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                           active_q;
+  logic                                             active_q;
   /* verilator lint_off UNUSEDSIGNAL */  // origins are copied to the row pointers
-  rp_cmd_job_t                                    job_q;
+  rp_cmd_job_t                                      job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [               1:0]               poly_q;
-  logic        [RP_CMD_LEVEL_W-1:0]               limb_q;
-  logic        [RP_CMD_LEVEL_W-1:0]               prime_q;
-  logic        [               3:0][RP_ROW_W-1:0] row_q;
-  logic        [               3:0][RP_ROW_W-1:0] poly_row_q;
-  logic        [  RP_CMD_IMAGE_W:0]               addr_low_q;
-  logic        [RP_CMD_IMAGE_W-1:0]               addr_step_q;
-  logic        [     RP_ADDR_W-1:0]               addr;
+  logic          [               1:0]               poly_q;
+  logic          [RP_CMD_LEVEL_W-1:0]               limb_q;
+  logic          [RP_CMD_LEVEL_W-1:0]               prime_q;
+  logic          [               3:0][RP_ROW_W-1:0] row_q;
+  logic          [               3:0][RP_ROW_W-1:0] poly_row_q;
+  logic          [  RP_CMD_IMAGE_W:0]               addr_low_q;
+  logic          [RP_CMD_IMAGE_W-1:0]               addr_step_q;
+  logic          [     RP_ADDR_W-1:0]               addr;
 
-  logic                                           fire;
-  logic                                           last_limb;
-  logic                                           last;
-  logic                                           take;
-  logic                                           take_program;
+  logic                                             fire;
+  logic                                             last_limb;
+  logic                                             last;
+  logic                                             take;
+  logic                                             take_program;
 
   // conversion programs
-  logic                                           program_busy;
-  logic                                           program_fire;
-  logic                                           program_last;
-  rp_unit_e                                       program_unit;
-  rp_uop_hdr_t                                    program_hdr;
+  logic                                             program_busy;
+  logic                                             program_fire;
+  logic                                             program_last;
+  rp_unit_e                                         program_unit;
+  rp_uop_hdr_t                                      program_hdr;
   /* verilator lint_off UNUSEDSIGNAL */  // the queues take the header apart
-  rp_lane_uop_t                                   program_lane;
-  rp_bconv_uop_t                                  program_bconv;
-  rp_csr_uop_t                                    program_csr;
+  rp_lane_uop_t                                     program_lane;
+  rp_bconv_uop_t                                    program_bconv;
+  rp_csr_uop_t                                      program_csr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // One command expands at a time, in job order, so the walker and the
   // program sequencer never push in the same cycle.
-  assign fire         = active_q && push_ready_i[job_q.unit];
-  assign last_limb    = (limb_q + 1'b1) == job_q.limbs;
-  assign last         = last_limb && ((poly_q + 2'd1) == job_q.polys);
-  assign take         = job_valid_i && (!active_q || (fire && last)) &&
-                        (!program_busy || program_last);
+  assign fire = active_q && push_ready_i[job_q.unit];
+  assign last_limb = (limb_q + 1'b1) == job_q.limbs;
+  assign last = last_limb && ((poly_q + 2'd1) == job_q.polys);
+  assign take = job_valid_i && (!active_q || (fire && last)) && (!program_busy || program_last);
   assign take_program = take && (job_i.prog != PROG_NONE);
 
-  assign job_ready_o  = take;
+  assign job_ready_o = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,30 +161,30 @@ module rp_cmd_expand
     hdr.wait_unit  = UNIT_NONE;
     hdr.wait_count = '0;
 
-    dma           = '0;
-    dma.hdr       = hdr;
-    dma.write     = job_q.write;
-    dma.addr      = addr;
-    dma.row       = row_q[OPD_A];
-    dma.log_n     = job_q.log_n;
+    dma            = '0;
+    dma.hdr        = hdr;
+    dma.write      = job_q.write;
+    dma.addr       = addr;
+    dma.row        = row_q[OPD_A];
+    dma.log_n      = job_q.log_n;
 
-    lane          = '0;
-    lane.hdr      = hdr;
-    lane.op       = job_q.op;
-    lane.set      = job_q.set;
-    lane.prime    = RP_PRIME_W'(prime_q);
-    lane.log_n    = job_q.log_n;
-    lane.src_a    = row_q[OPD_A];
-    lane.src_b    = job_q.use_b ? row_q[OPD_B] : '0;
-    lane.src_c    = job_q.use_c ? row_q[OPD_C] : '0;
-    lane.dst      = row_q[OPD_D];
-    lane.constant = '0;
+    lane           = '0;
+    lane.hdr       = hdr;
+    lane.op        = job_q.op;
+    lane.set       = job_q.set;
+    lane.prime     = RP_PRIME_W'(prime_q);
+    lane.log_n     = job_q.log_n;
+    lane.src_a     = row_q[OPD_A];
+    lane.src_b     = job_q.use_b ? row_q[OPD_B] : '0;
+    lane.src_c     = job_q.use_c ? row_q[OPD_C] : '0;
+    lane.dst       = row_q[OPD_D];
+    lane.constant  = '0;
 
-    csr           = '0;
-    csr.hdr       = hdr;
-    csr.op        = CSR_BASIS;
-    csr.set       = job_q.set;
-    csr.addr      = job_q.addr;
+    csr            = '0;
+    csr.hdr        = hdr;
+    csr.op         = CSR_BASIS;
+    csr.set        = job_q.set;
+    csr.addr       = job_q.addr;
   end
 
   always_comb begin
@@ -226,8 +225,7 @@ module rp_cmd_expand
   bconv_in_programs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_o[UNIT_BCONV] |-> program_fire);
   walker_without_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire |-> (hdr.wait_unit == UNIT_NONE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (hdr.wait_unit == UNIT_NONE));
 
   // Micro-operations of the command so far, per unit. A wait must count
   // events of micro-operations already pushed, of its own context.

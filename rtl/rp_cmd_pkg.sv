@@ -41,6 +41,50 @@ package rp_cmd_pkg;
   } rp_cmd_poison_t;
 
   // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+
+  // Geometry of an operand or of a region a command creates
+  typedef struct packed {
+    logic                          resident;
+    rp_cmd_meta_t                  meta;
+    logic [7:0]                    q_count;
+    logic [7:0]                    p_count;
+    logic [RP_LOG_N_W-1:0]         log_n;
+    logic [RP_CMD_LIMB_W-1:0]      limbs;
+    logic [3:0]                    log_rows;
+    logic [RP_CMD_SPAN_W-1:0]      span;      // rows of one polynomial
+    logic [3:0][RP_CMD_SPAN_W-1:0] offset;    // base + k polynomials
+    logic [RP_CMD_COUNT_W-1:0]     count;     // polynomials times limbs
+    logic [RP_CMD_IMAGE_W-1:0]     bytes;     // memory image
+  } rp_cmd_geom_t;
+
+  // opcode classes and descriptor flags of the held command
+  typedef struct packed {
+    logic basis;
+    logic load;
+    logic store;
+    logic transform;
+    logic forward;
+    logic elementwise;
+    logic multiply;
+    logic mac;
+    logic keyswitch;
+    logic convert;
+    logic modup;
+    logic moddown;
+    logic rescale;
+    logic tqscale;
+    logic fence;
+    logic defined;
+    logic has_destination;
+    logic in_place;
+    logic select_a;
+    logic select_b;
+    logic select_d;
+  } rp_cmd_class_t;
+
+  // ---------------------------------------------------------------------------
   // Scoreboard footprint
   // ---------------------------------------------------------------------------
 
@@ -151,7 +195,7 @@ package rp_cmd_pkg;
     logic                   meta_write;
     logic [RP_HANDLE_W-1:0] meta_handle;
     rp_cmd_meta_t           meta;
-    logic                   drop;             // the scratch handle becomes not resident
+    logic                   drop;         // the scratch handle becomes not resident
     logic [RP_HANDLE_W-1:0] drop_handle;
     rp_cmd_poison_t         poison;
   } rp_cmd_issue_t;

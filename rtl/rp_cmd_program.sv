@@ -80,39 +80,47 @@ module rp_cmd_program
 
   localparam operand_t NO_OPERAND = '{region: REG_NONE, offset: VAL_ZERO, walk: 1'b0};
 
-  function automatic operand_t opd(region_e region, value_e offset, logic walk);
+  // an operand one limb further per micro-operation
+  function automatic operand_t walk(region_e region, value_e offset);
     operand_t operand;
     operand.region = region;
     operand.offset = offset;
-    operand.walk   = walk;
+    operand.walk   = 1'b1;
     return operand;
   endfunction
 
-  function automatic step_t lane(rp_lane_op_e op, value_e count, operand_t a, operand_t d,
-                                 prime_e prime);
+  // an operand fixed for the polynomial
+  function automatic operand_t at(region_e region, value_e offset);
+    operand_t operand;
+    operand      = walk(region, offset);
+    operand.walk = 1'b0;
+    return operand;
+  endfunction
+
+  function automatic step_t lane(rp_lane_op_e op, value_e count, prime_e prime);
     step_t step;
     step           = '0;
     step.unit      = UNIT_LANE;
     step.lane_op   = op;
     step.count     = count;
-    step.a         = a;
+    step.a         = NO_OPERAND;
     step.b         = NO_OPERAND;
-    step.d         = d;
+    step.d         = NO_OPERAND;
     step.prime     = prime;
     step.wait_unit = UNIT_NONE;
     step.group_end = 1'b1;
     return step;
   endfunction
 
-  function automatic step_t bconv(rp_bconv_op_e op, operand_t a, operand_t b, operand_t d);
+  function automatic step_t bconv(rp_bconv_op_e op);
     step_t step;
     step           = '0;
     step.unit      = UNIT_BCONV;
     step.bconv_op  = op;
     step.count     = VAL_ONE;
-    step.a         = a;
-    step.b         = b;
-    step.d         = d;
+    step.a         = NO_OPERAND;
+    step.b         = NO_OPERAND;
+    step.d         = NO_OPERAND;
     step.wait_unit = UNIT_NONE;
     step.group_end = 1'b1;
     return step;
@@ -129,180 +137,209 @@ module rp_cmd_program
     return result;
   endfunction
 
+  // (src - scratch) times a table constant, into dst
   function automatic step_t smul(value_e count, value_e scratch_offset);
     step_t step;
-    step        = lane(LOP_SMUL, count, opd(REG_SRC, VAL_ZERO, 1'b1), opd(REG_DST, VAL_ZERO, 1'b1),
-                       PRIME_ZERO);
-    step.b      = opd(REG_SCR, scratch_offset, 1'b1);
+    step        = lane(LOP_SMUL, count, PRIME_ZERO);
+    step.a      = walk(REG_SRC, VAL_ZERO);
+    step.b      = walk(REG_SCR, scratch_offset);
+    step.d      = walk(REG_DST, VAL_ZERO);
     step.lookup = 1'b1;
     return step;
   endfunction
 
-  function automatic step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
+  function automatic step_t copy();
     step_t step;
-    step = '0;
-    step.unit = UNIT_NONE;
-    step.wait_unit = UNIT_NONE;
-    step.last = 1'b1;
+    step   = lane(LOP_COPY, VAL_L, PRIME_ZERO);
+    step.a = walk(REG_SRC, VAL_ZERO);
+    step.d = walk(REG_DST, VAL_ZERO);
+    return step;
+  endfunction
 
-    unique case (prog)
-      PROG_MODUP: begin
-        unique case (index)
-          3'd0: begin
-            step      = bconv(BOP_NOP, NO_OPERAND, NO_OPERAND, NO_OPERAND);
-            step.unit = UNIT_CSR;
-            step.once = 1'b1;
-          end
-          3'd1: begin
-            step = waits(bconv(BOP_NOP, NO_OPERAND, NO_OPERAND, NO_OPERAND), UNIT_CSR, VAL_ONE,
-                         VAL_ZERO, 1'b0);
-            step.once = 1'b1;
-          end
-          3'd2: begin
-            if (eval) begin
-              step = lane(LOP_INTT, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
-                          opd(REG_SCR, VAL_ZERO, 1'b1), PRIME_ZERO);
-            end else begin
-              step = lane(LOP_COPY, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
-                          opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO);
-            end
-          end
-          3'd3: begin
-            if (eval) begin
-              step = lane(LOP_COPY, VAL_L, opd(REG_SRC, VAL_ZERO, 1'b1),
-                          opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO);
-            end else begin
-              step = bconv(BOP_EXT_QP, opd(REG_SRC, VAL_ZERO, 1'b0), NO_OPERAND,
-                           opd(REG_DST, VAL_L, 1'b0));
-              step.last = 1'b1;
-            end
-          end
-          3'd4: begin
-            step = waits(bconv(BOP_EXT_QP, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
-                               opd(REG_DST, VAL_L, 1'b0)), UNIT_LANE, VAL_L, VAL_L, 1'b0);
-          end
-          default: begin
-            step = waits(lane(LOP_NTT, VAL_K, opd(REG_DST, VAL_L, 1'b1), opd(REG_DST, VAL_L, 1'b1),
-                              PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
-            step.last = 1'b1;
-          end
-        endcase
+  function automatic step_t modup_step(logic eval, logic [2:0] index);
+    step_t step;
+    unique case (index)
+      3'd0: begin
+        step      = bconv(BOP_NOP);
+        step.unit = UNIT_CSR;
+        step.once = 1'b1;
       end
-
-      PROG_MODDOWN: begin
+      3'd1: begin
+        step      = waits(bconv(BOP_NOP), UNIT_CSR, VAL_ONE, VAL_ZERO, 1'b0);
+        step.once = 1'b1;
+      end
+      3'd2: begin
         if (eval) begin
-          unique case (index)
-            3'd0: begin
-              step = lane(LOP_INTT, VAL_K, opd(REG_SRC, VAL_L, 1'b1), opd(REG_SCR, VAL_ZERO, 1'b1),
-                          PRIME_Q);
-            end
-            3'd1: begin
-              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
-                                 opd(REG_SCR, VAL_K, 1'b0)), UNIT_LANE, VAL_K, VAL_K, 1'b0);
-            end
-            3'd2: begin
-              step = waits(lane(LOP_NTT, VAL_L, opd(REG_SCR, VAL_K, 1'b1),
-                                opd(REG_SCR, VAL_K, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_ONE,
-                           VAL_ONE, 1'b0);
-              step.group_end = 1'b0;
-            end
-            default: begin
-              step = smul(VAL_L, VAL_K);
-              step.last = 1'b1;
-            end
-          endcase
+          step   = lane(LOP_INTT, VAL_L, PRIME_ZERO);
+          step.a = walk(REG_SRC, VAL_ZERO);
+          step.d = walk(REG_SCR, VAL_ZERO);
         end else begin
-          unique case (index)
-            3'd0: begin
-              step = bconv(BOP_EXT_PQ, opd(REG_SRC, VAL_L, 1'b0), NO_OPERAND,
-                           opd(REG_SCR, VAL_ZERO, 1'b0));
-            end
-            default: begin
-              step = waits(smul(VAL_L, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
-              step.last = 1'b1;
-            end
-          endcase
+          step = copy();
         end
       end
-
-      PROG_RESCALE: begin
+      3'd3: begin
         if (eval) begin
-          unique case (index)
-            3'd0: begin
-              step = lane(LOP_INTT, VAL_ONE, opd(REG_SRC, VAL_M, 1'b0),
-                          opd(REG_SCR, VAL_ZERO, 1'b0), PRIME_M);
-            end
-            3'd1: begin
-              step = waits(bconv(BOP_LIFT, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
-                                 opd(REG_SCR, VAL_ONE, 1'b0)), UNIT_LANE, VAL_ONE, VAL_ONE, 1'b0);
-            end
-            3'd2: begin
-              step = waits(lane(LOP_NTT, VAL_M, opd(REG_SCR, VAL_ONE, 1'b1),
-                                opd(REG_SCR, VAL_ONE, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_ONE,
-                           VAL_ONE, 1'b0);
-              step.group_end = 1'b0;
-            end
-            default: begin
-              step = smul(VAL_M, VAL_ONE);
-              step.last = 1'b1;
-            end
-          endcase
+          step = copy();
         end else begin
-          unique case (index)
-            3'd0: begin
-              step = bconv(BOP_LIFT, opd(REG_SRC, VAL_M, 1'b0), NO_OPERAND,
-                           opd(REG_SCR, VAL_ZERO, 1'b0));
-            end
-            default: begin
-              step = waits(smul(VAL_M, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
-              step.last = 1'b1;
-            end
-          endcase
+          step      = bconv(BOP_EXT_QP);
+          step.a    = at(REG_SRC, VAL_ZERO);
+          step.d    = at(REG_DST, VAL_L);
+          step.last = 1'b1;
         end
       end
-
-      PROG_TQSCALE: begin
-        if (eval) begin
-          unique case (index)
-            3'd0: begin
-              step = lane(LOP_INTT, VAL_LK, opd(REG_SRC, VAL_ZERO, 1'b1),
-                          opd(REG_SCR, VAL_ZERO, 1'b1), PRIME_ZERO);
-            end
-            3'd1: begin
-              step = waits(bconv(BOP_TQ, opd(REG_SCR, VAL_ZERO, 1'b0), opd(REG_SCR, VAL_L, 1'b0),
-                                 opd(REG_SCR, VAL_LK, 1'b0)), UNIT_LANE, VAL_LK, VAL_LK, 1'b0);
-              step.group_end = 1'b0;
-            end
-            3'd2: begin
-              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_LK, 1'b0), NO_OPERAND,
-                                 opd(REG_DST, VAL_ZERO, 1'b0)), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
-            end
-            default: begin
-              step = waits(lane(LOP_NTT, VAL_L, opd(REG_DST, VAL_ZERO, 1'b1),
-                                opd(REG_DST, VAL_ZERO, 1'b1), PRIME_ZERO), UNIT_BCONV, VAL_TWO,
-                           VAL_TWO, 1'b0);
-              step.last = 1'b1;
-            end
-          endcase
-        end else begin
-          unique case (index)
-            3'd0: begin
-              step = bconv(BOP_TQ, opd(REG_SRC, VAL_ZERO, 1'b0), opd(REG_SRC, VAL_L, 1'b0),
-                           opd(REG_SCR, VAL_ZERO, 1'b0));
-              step.group_end = 1'b0;
-            end
-            default: begin
-              step = waits(bconv(BOP_EXT_PQ, opd(REG_SCR, VAL_ZERO, 1'b0), NO_OPERAND,
-                                 opd(REG_DST, VAL_ZERO, 1'b0)), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
-              step.last = 1'b1;
-            end
-          endcase
-        end
+      3'd4: begin
+        step   = waits(bconv(BOP_EXT_QP), UNIT_LANE, VAL_L, VAL_L, 1'b0);
+        step.a = at(REG_SCR, VAL_ZERO);
+        step.d = at(REG_DST, VAL_L);
       end
-
-      default: ;
+      default: begin
+        step      = waits(lane(LOP_NTT, VAL_K, PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+        step.a    = walk(REG_DST, VAL_L);
+        step.d    = walk(REG_DST, VAL_L);
+        step.last = 1'b1;
+      end
     endcase
     return step;
+  endfunction
+
+  function automatic step_t moddown_step(logic eval, logic [2:0] index);
+    step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_K, PRIME_Q);
+          step.a = walk(REG_SRC, VAL_L);
+          step.d = walk(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step   = waits(bconv(BOP_EXT_PQ), UNIT_LANE, VAL_K, VAL_K, 1'b0);
+          step.a = at(REG_SCR, VAL_ZERO);
+          step.d = at(REG_SCR, VAL_K);
+        end
+        3'd2: begin
+          step = waits(lane(LOP_NTT, VAL_L, PRIME_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = walk(REG_SCR, VAL_K);
+          step.d = walk(REG_SCR, VAL_K);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = smul(VAL_L, VAL_K);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step   = bconv(BOP_EXT_PQ);
+          step.a = at(REG_SRC, VAL_L);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(smul(VAL_L, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  function automatic step_t rescale_step(logic eval, logic [2:0] index);
+    step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_ONE, PRIME_M);
+          step.a = at(REG_SRC, VAL_M);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step   = waits(bconv(BOP_LIFT), UNIT_LANE, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = at(REG_SCR, VAL_ZERO);
+          step.d = at(REG_SCR, VAL_ONE);
+        end
+        3'd2: begin
+          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = walk(REG_SCR, VAL_ONE);
+          step.d = walk(REG_SCR, VAL_ONE);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = smul(VAL_M, VAL_ONE);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step   = bconv(BOP_LIFT);
+          step.a = at(REG_SRC, VAL_M);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(smul(VAL_M, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  // tqscale has l = Q
+  function automatic step_t tqscale_step(logic eval, logic [2:0] index);
+    step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_LK, PRIME_ZERO);
+          step.a = walk(REG_SRC, VAL_ZERO);
+          step.d = walk(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step           = waits(bconv(BOP_TQ), UNIT_LANE, VAL_LK, VAL_LK, 1'b0);
+          step.a         = at(REG_SCR, VAL_ZERO);
+          step.b         = at(REG_SCR, VAL_L);
+          step.d         = at(REG_SCR, VAL_LK);
+          step.group_end = 1'b0;
+        end
+        3'd2: begin
+          step   = waits(bconv(BOP_EXT_PQ), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+          step.a = at(REG_SCR, VAL_LK);
+          step.d = at(REG_DST, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(lane(LOP_NTT, VAL_L, PRIME_ZERO), UNIT_BCONV, VAL_TWO, VAL_TWO, 1'b0);
+          step.a    = walk(REG_DST, VAL_ZERO);
+          step.d    = walk(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step           = bconv(BOP_TQ);
+          step.a         = at(REG_SRC, VAL_ZERO);
+          step.b         = at(REG_SRC, VAL_L);
+          step.d         = at(REG_SCR, VAL_ZERO);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = waits(bconv(BOP_EXT_PQ), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+          step.a    = at(REG_SCR, VAL_ZERO);
+          step.d    = at(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  function automatic step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
+    unique case (prog)
+      PROG_MODUP:   return modup_step(eval, index);
+      PROG_MODDOWN: return moddown_step(eval, index);
+      PROG_RESCALE: return rescale_step(eval, index);
+      default:      return tqscale_step(eval, index);
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -317,31 +354,31 @@ module rp_cmd_program
     PROG_RUN
   } state_e;
 
-  state_e                                 state_q;
+  state_e                                       state_q;
   /* verilator lint_off UNUSEDSIGNAL */  // walker fields of the job
-  rp_cmd_job_t                            job_q;
+  rp_cmd_job_t                                  job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [      LW-1:0]           m_q;
-  logic          [      LW-1:0]           lk_q;
-  logic          [PRODUCT_W-1:0]          factor_q;
-  logic          [      LW-1:0]           multiplier_q;
-  logic          [PRODUCT_W-1:0]          product_q;
-  logic          [      6:0][RP_ROW_W-1:0] offset_rows_q;
-  logic          [RP_TBL_IDX_W-1:0]       words_q;
-  logic          [RP_TBL_IDX_W-1:0]       constant_base_q;
+  logic        [          LW-1:0]               m_q;
+  logic        [          LW-1:0]               lk_q;
+  logic        [   PRODUCT_W-1:0]               factor_q;
+  logic        [          LW-1:0]               multiplier_q;
+  logic        [   PRODUCT_W-1:0]               product_q;
+  logic        [             6:0][RP_ROW_W-1:0] offset_rows_q;
+  logic        [RP_TBL_IDX_W-1:0]               words_q;
+  logic        [RP_TBL_IDX_W-1:0]               constant_base_q;
 
   // modup multiplies l k for its table words, rescale m (m - 1) for its
   // constant row; each runs one bit of the multiplier per cycle
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      job_q        <= job_i;
-      m_q          <= job_i.level - 1'b1;
-      lk_q         <= job_i.level + job_i.p_count;
+      job_q <= job_i;
+      m_q <= job_i.level - 1'b1;
+      lk_q <= job_i.level + job_i.p_count;
       factor_q     <= (job_i.prog == PROG_MODUP) ? PRODUCT_W'(job_i.level) :
                       PRODUCT_W'(LW'(job_i.level - LW'(1)));
       multiplier_q <= (job_i.prog == PROG_MODUP) ? job_i.p_count :
                       ((job_i.prog == PROG_RESCALE) ? job_i.level - LW'(2) : '0);
-      product_q    <= '0;
+      product_q <= '0;
     end else if (state_q == PROG_MULTIPLY) begin
       if (multiplier_q[0]) begin
         product_q <= product_q + factor_q;
@@ -366,7 +403,7 @@ module rp_cmd_program
         endcase
         offset_rows_q[value] <= RP_ROW_W'(limbs) << job_q.log_rows;
       end
-      words_q         <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q);
+      words_q <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q);
       constant_base_q <= (job_q.prog == PROG_RESCALE) ?
           RP_TBL_IDX_W'(TBL_RS_QINV) + RP_TBL_IDX_W'(product_q >> 1) : RP_TBL_IDX_W'(TBL_MD_PINV);
     end
@@ -391,30 +428,30 @@ module rp_cmd_program
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */  // the lane or bconv operation, as the unit needs
-  step_t                                step_q;
+  step_t                                  step_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [        2:0]            index_q;
-  logic        [        2:0]            group_q;      // first step of the group
-  logic        [        1:0]            poly_q;
-  logic        [     LW-1:0]            limb_q;
-  logic        [     LW-1:0]            count_q;
-  logic        [        2:0][RP_ROW_W-1:0] base_q;    // regions of polynomial poly_q
-  logic        [        2:0][RP_ROW_W-1:0] next_q;    // and of poly_q + 1
-  logic        [        2:0][RP_ROW_W-1:0] row_q;     // operands a, b, d
-  logic        [RP_PRIME_W-1:0]         prime_q;
-  logic        [RP_TBL_IDX_W-1:0]       constant_q;
-  logic        [RP_EVT_W-1:0]           wait_q;
+  logic  [             2:0]               index_q;
+  logic  [             2:0]               group_q;  // first step of the group
+  logic  [             1:0]               poly_q;
+  logic  [          LW-1:0]               limb_q;
+  logic  [          LW-1:0]               count_q;
+  logic  [             2:0][RP_ROW_W-1:0] base_q;  // regions of polynomial poly_q
+  logic  [             2:0][RP_ROW_W-1:0] next_q;  // and of poly_q + 1
+  logic  [             2:0][RP_ROW_W-1:0] row_q;  // operands a, b, d
+  logic  [  RP_PRIME_W-1:0]               prime_q;
+  logic  [RP_TBL_IDX_W-1:0]               constant_q;
+  logic  [    RP_EVT_W-1:0]               wait_q;
 
-  logic                                 fire;
-  logic                                 last_limb;
-  logic                                 group_done;
-  logic                                 done;
-  logic                                 enter;
-  logic                                 next_poly;
-  logic        [        2:0]            index_next;
-  step_t                                step_next;
-  logic        [        1:0]            poly_next;
-  logic        [        2:0][RP_ROW_W-1:0] region_next;
+  logic                                   fire;
+  logic                                   last_limb;
+  logic                                   group_done;
+  logic                                   done;
+  logic                                   enter;
+  logic                                   next_poly;
+  logic  [             2:0]               index_next;
+  step_t                                  step_next;
+  logic  [             1:0]               poly_next;
+  logic  [             2:0][RP_ROW_W-1:0] region_next;
 
   assign fire       = (state_q == PROG_RUN) && push_ready_i[step_q.unit];
   assign last_limb  = (limb_q + 1'b1) == count_q;
@@ -447,8 +484,7 @@ module rp_cmd_program
 
   /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
   function automatic logic [RP_ROW_W-1:0] first_row(
-      operand_t operand, logic [2:0][RP_ROW_W-1:0] region,
-      logic [6:0][RP_ROW_W-1:0] offset_rows);
+      operand_t operand, logic [2:0][RP_ROW_W-1:0] region, logic [6:0][RP_ROW_W-1:0] offset_rows);
     if (operand.region == REG_NONE) return '0;
     return region[operand.region] + offset_rows[operand.offset];
   endfunction
@@ -489,17 +525,17 @@ module rp_cmd_program
     if (enter) begin
       logic [LW-1:0] wait_base;
       logic [LW-1:0] wait_step;
-      wait_base  = value_of(step_next.wait_base, job_q.level, job_q.p_count, m_q, lk_q);
-      wait_step  = value_of(step_next.wait_step, job_q.level, job_q.p_count, m_q, lk_q);
+      wait_base = value_of(step_next.wait_base, job_q.level, job_q.p_count, m_q, lk_q);
+      wait_step = value_of(step_next.wait_step, job_q.level, job_q.p_count, m_q, lk_q);
 
-      step_q     <= step_next;
-      index_q    <= index_next;
-      poly_q     <= poly_next;
-      limb_q     <= '0;
-      count_q    <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
-      row_q[0]   <= first_row(step_next.a, region_next, offset_rows_q);
-      row_q[1]   <= first_row(step_next.b, region_next, offset_rows_q);
-      row_q[2]   <= first_row(step_next.d, region_next, offset_rows_q);
+      step_q <= step_next;
+      index_q <= index_next;
+      poly_q <= poly_next;
+      limb_q <= '0;
+      count_q <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
+      row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
+      row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
+      row_q[2] <= first_row(step_next.d, region_next, offset_rows_q);
       constant_q <= constant_base_q;
       wait_q     <= RP_EVT_W'(wait_base) +
                     ((poly_next == 2'd0) ? '0 :

@@ -60,8 +60,15 @@ module rp_cmd_sb
     for (int slot = 0; slot < 2; slot++) begin
       rp_cmd_rows_t target;
       target = (slot == 0) ? writer.rows_write : writer.rows_scratch;
-      hit |= overlap(target, other.rows_write) || overlap(target, other.rows_scratch) ||
-          overlap(target, other.rows_a) || overlap(target, other.rows_b);
+      hit |= overlap(
+          target, other.rows_write
+      ) || overlap(
+          target, other.rows_scratch
+      ) || overlap(
+          target, other.rows_a
+      ) || overlap(
+          target, other.rows_b
+      );
     end
     return hit;
   endfunction

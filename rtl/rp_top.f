@@ -45,6 +45,7 @@ rp_cmd_fifo.sv
 rp_cmd_inc.sv
 rp_cmd_fetch.sv
 rp_cmd_handles.sv
+rp_cmd_check.sv
 rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv

@@ -1,0 +1,250 @@
+// =============================================================================
+// rp_cmd_check.sv : validity checks of the held descriptor
+// =============================================================================
+
+module rp_cmd_check
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // descriptor, classes and geometries in part
+    input  rp_pkg::rp_desc_t        desc_i,
+    input  rp_cmd_class_t           kind_i,
+    input  logic             [ 1:0] count_i,
+    input  logic                    scratch_used_i,
+    input  logic                    set_valid_i,
+    input  logic             [63:0] t_i,
+    input  rp_cmd_geom_t            geom_a_i,
+    input  rp_cmd_geom_t            geom_b_i,
+    input  rp_cmd_geom_t            geom_d_i,
+    input  rp_cmd_geom_t            geom_load_i,
+    input  rp_cmd_geom_t            geom_create_i,
+    input  rp_cmd_geom_t            geom_convert_i,
+    input  rp_cmd_geom_t            geom_scratch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    failed_o,
+    output rp_invalid_e             reason_o
+);
+
+  localparam int unsigned SW = RP_CMD_SPAN_W;
+
+  function automatic rp_cmd_rows_t rows(logic [SW-1:0] first, logic [SW-1:0] last);
+    rp_cmd_rows_t range;
+    range.valid = 1'b1;
+    range.first = first;
+    range.last  = last;
+    return range;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the valid bits are set
+  function automatic logic overlap(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return (left.first < right.last) && (right.first < left.last);
+  endfunction
+
+  // overlapping and not the same rows
+  function automatic logic clash(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return overlap(left, right) && !((left.first == right.first) && (left.last == right.last));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Overlap stage
+  // ---------------------------------------------------------------------------
+
+  // The row comparisons of the OVERLAP checks take a stage of their own after
+  // the offsets, so that stage B keeps its depth. A candidate is therefore
+  // offered a cycle later (age 4).
+  logic clash_elementwise_q;
+  logic clash_transform_q;
+  logic clash_convert_q;
+
+  always_ff @(posedge clk_i) begin
+    logic         [1:0] index_a;
+    logic         [1:0] index_b;
+    logic         [1:0] index_d;
+    rp_cmd_rows_t       rows_a;
+    rp_cmd_rows_t       rows_b;
+    rp_cmd_rows_t       rows_d;
+    rp_cmd_rows_t       rows_source;
+    rp_cmd_rows_t       rows_target;
+    rp_cmd_rows_t       rows_convert;
+    rp_cmd_rows_t       rows_scratch;
+    logic               same_scratch;
+
+    index_a = desc_i.sel_a - 2'd1;
+    index_b = desc_i.sel_b - 2'd1;
+    index_d = desc_i.sel_d - 2'd1;
+
+    // operand rows of an element-wise command
+    rows_a = kind_i.select_a ? rows(geom_a_i.offset[index_a], geom_a_i.offset[desc_i.sel_a]) :
+        rows(geom_a_i.offset[0], geom_a_i.offset[geom_a_i.meta.polys]);
+    rows_b = kind_i.select_b ? rows(geom_b_i.offset[index_b], geom_b_i.offset[desc_i.sel_b]) :
+        rows(geom_b_i.offset[0], geom_b_i.offset[geom_b_i.meta.polys]);
+    if (desc_i.create) begin
+      rows_d = rows(geom_create_i.offset[0], geom_create_i.offset[count_i]);
+    end else if (kind_i.select_d) begin
+      rows_d = rows(geom_d_i.offset[index_d], geom_d_i.offset[desc_i.sel_d]);
+    end else begin
+      rows_d = rows(geom_d_i.offset[0], geom_d_i.offset[count_i]);
+    end
+
+    // whole handles of a transform or a conversion
+    rows_source = rows(geom_a_i.offset[0], geom_a_i.offset[geom_a_i.meta.polys]);
+    rows_target = desc_i.create ?
+        rows(geom_create_i.offset[0], geom_create_i.offset[geom_a_i.meta.polys]) :
+        rows(geom_d_i.offset[0], geom_d_i.offset[geom_d_i.meta.polys]);
+    rows_convert = rows(geom_convert_i.offset[0], geom_convert_i.offset[geom_a_i.meta.polys]);
+    rows_scratch = rows(geom_scratch_i.offset[0], geom_scratch_i.offset[geom_a_i.meta.polys]);
+    same_scratch = (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.src_a[RP_HANDLE_W-1:0]) ||
+                   (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.dst[RP_HANDLE_W-1:0]);
+
+    clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
+    clash_transform_q <= !kind_i.in_place && clash(rows_target, rows_source);
+    clash_convert_q <= overlap(
+        rows_convert, rows_source
+    ) || (scratch_used_i && (overlap(
+        rows_scratch, rows_source
+    ) || overlap(
+        rows_scratch, rows_convert
+    ) || same_scratch));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: checks, footprint, job
+  // ---------------------------------------------------------------------------
+
+
+  // Checks, in the order of the command descriptions
+  logic        failed;
+  rp_invalid_e reason;
+
+  `define RP_CHECK(COND, CODE) \
+    if (!failed && (COND)) begin \
+      failed = 1'b1; \
+      reason = CODE; \
+    end
+
+  always_comb begin
+    logic          same_ab;
+    logic          same_ad;
+    logic [SW-1:0] rows_max;
+    logic [  32:0] two_n;
+
+    failed = 1'b0;
+    reason = INV_NONE;
+    rows_max = SW'(CFG.rows);
+    two_n = 33'd2 << geom_a_i.log_n;
+    same_ab  = (geom_a_i.meta.set == geom_b_i.meta.set) &&
+               (geom_a_i.meta.level == geom_b_i.meta.level) &&
+               (geom_a_i.meta.p_present == geom_b_i.meta.p_present);
+    same_ad  = (geom_a_i.meta.set == geom_d_i.meta.set) &&
+               (geom_a_i.meta.level == geom_d_i.meta.level) &&
+               (geom_a_i.meta.p_present == geom_d_i.meta.p_present);
+
+    `RP_CHECK(!kind_i.defined, INV_OPCODE)
+
+    if (kind_i.basis) begin
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    end
+
+    if (kind_i.load) begin
+      `RP_CHECK(!set_valid_i, INV_SET)
+      `RP_CHECK(
+          (desc_i.level == '0) || (desc_i.level > geom_load_i.q_count) || (desc_i.polys == '0) || (32'(geom_load_i.limbs) > CFG.limbs_max),
+          INV_LEVEL)
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+      `RP_CHECK(geom_load_i.offset[desc_i.polys] > rows_max, INV_REGION)
+    end
+
+    if (kind_i.store) begin
+      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    end
+
+    if (kind_i.transform) begin
+      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+      `RP_CHECK(geom_a_i.meta.eval == kind_i.forward, INV_DOMAIN)
+      if (!kind_i.in_place && desc_i.create) begin
+        `RP_CHECK(geom_create_i.offset[geom_a_i.meta.polys] > rows_max, INV_REGION)
+      end
+      if (!kind_i.in_place && !desc_i.create) begin
+        `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+        `RP_CHECK(!same_ad || (geom_d_i.meta.polys != geom_a_i.meta.polys), INV_SHAPE)
+      end
+      `RP_CHECK(clash_transform_q, INV_OVERLAP)
+    end
+
+    if (kind_i.elementwise) begin
+      `RP_CHECK(!geom_a_i.resident || !geom_b_i.resident, INV_HANDLE)
+      `RP_CHECK(!same_ab, INV_SHAPE)
+      `RP_CHECK(
+          (geom_a_i.meta.eval != geom_b_i.meta.eval) || (kind_i.multiply && !geom_a_i.meta.eval),
+          INV_DOMAIN)
+      `RP_CHECK(
+          (!kind_i.select_a && !kind_i.select_b && (geom_a_i.meta.polys != geom_b_i.meta.polys)) || (kind_i.select_a && (desc_i.sel_a > geom_a_i.meta.polys)) || (kind_i.select_b && (desc_i.sel_b > geom_b_i.meta.polys)),
+          INV_SHAPE)
+      if (desc_i.create) begin
+        `RP_CHECK(kind_i.mac || kind_i.select_d, INV_SHAPE)
+        `RP_CHECK(geom_create_i.offset[count_i] > rows_max, INV_REGION)
+      end else begin
+        `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+        `RP_CHECK(!same_ad, INV_SHAPE)
+        `RP_CHECK(geom_d_i.meta.eval != geom_a_i.meta.eval, INV_DOMAIN)
+        `RP_CHECK(
+            kind_i.select_d ? ((count_i != 2'd1) || (desc_i.sel_d > geom_d_i.meta.polys)) :
+                             (geom_d_i.meta.polys != count_i),
+            INV_SHAPE)
+      end
+      `RP_CHECK(clash_elementwise_q, INV_OVERLAP)
+    end
+
+    if (kind_i.keyswitch) begin
+      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+      `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
+                INV_AUTO_K)
+    end
+
+    if (kind_i.convert) begin
+      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+      `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
+      if (kind_i.modup) begin
+        `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+        `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+      end
+      if (kind_i.moddown) begin
+        `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+      end
+      if (kind_i.rescale) begin
+        `RP_CHECK(geom_a_i.meta.p_present, INV_SHAPE)
+        `RP_CHECK(geom_a_i.meta.level < 8'd2, INV_LEVEL)
+      end
+      if (kind_i.tqscale) begin
+        `RP_CHECK(desc_i.t != t_i, INV_T)
+        `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+        `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
+      end
+      `RP_CHECK(geom_convert_i.offset[geom_a_i.meta.polys] > rows_max, INV_REGION)
+      `RP_CHECK(scratch_used_i && (geom_scratch_i.offset[geom_a_i.meta.polys] > rows_max),
+                INV_REGION)
+      `RP_CHECK(clash_convert_q, INV_OVERLAP)
+    end
+  end
+
+  `undef RP_CHECK
+
+  assign failed_o = failed;
+  assign reason_o = reason;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  reason_when_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_o == (reason_o != INV_NONE));
+`endif
+
+endmodule
