@@ -31,7 +31,8 @@ The units of this release are listed in the following table.
 Unit           Role
 ============== ===================================================================================
 rp_csr         AXI4-Lite registers, interrupts, counters, parameter-set directory, basis sequencing
-rp_cmd         prefetch, checks, handle table, scoreboard, expansion, contexts, retirement
+rp_cmd         prefetch, checks, handle table, scoreboard, expansion and conversion programs, contexts,
+               retirement
 rp_dma         two AXI4 manager engines: limb loads and stores, descriptor and table reads, records
 rp_spad        banks with SECDED, one row access per cycle, priority arbitration
 rp_lane        Montgomery lanes and the per-set prime constants
@@ -53,6 +54,92 @@ and the queues are in order, so no cycle of waits can form.
 
 Every unit reports errors as ``rp_err_t`` (context, code). ``rp_cmd`` marks the context and sets ``skip`` on its
 later micro-operations, and the command retires once every emitted micro-operation has reported completion.
+
+Command unit
+============
+
+Decode
+------
+
+``rp_cmd_decode`` holds one descriptor and reads the handle table for src_a, src_b and dst. Stage A sizes every
+operand and the regions a command would create, stage A2 adds the polynomial offsets, an overlap stage compares
+the row ranges of the OVERLAP checks, and stage B runs the checks in the order of the specification and builds the
+footprint, the job and the retirement record. The stages recompute every cycle while the command waits, so a basis
+that retires in the meantime is seen. A descriptor is offered to the scoreboard once it has been held for four
+cycles, one more than before the overlap stage was added.
+
+Expansion
+---------
+
+``rp_cmd_expand`` takes one job at a time, in issue order, so that every micro-operation of a command is pushed
+before any of the next. Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked
+over polynomials and limbs, one micro-operation per cycle. The four basis conversions run in ``rp_cmd_program``,
+which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one multiplier bit per cycle
+and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
+A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
+
+The steps of each program are listed in the following table, in emission order. c is the polynomial count, l the
+level, k the set's P primes, Q its Q primes and m = l - 1. A step in brackets with the next one forms a group,
+which runs for polynomial 0, then polynomial 1, and so on.
+
+=========================== =======================================================================================
+Command and domain          Steps (unit, operation, micro-operations per polynomial)
+=========================== =======================================================================================
+modup, evaluation           csr CSR_CONV (once), bconv NOP (once), lane INTT (l), lane COPY (l), bconv EXT_QP (1),
+                            lane NTT (k)
+modup, coefficient          csr CSR_CONV (once), bconv NOP (once), lane COPY (l), bconv EXT_QP (1)
+moddown, evaluation         lane INTT (k), bconv EXT_PQ (1), [lane NTT (l), lane SMUL (l)]
+moddown, coefficient        bconv EXT_PQ (1), lane SMUL (l)
+rescale, evaluation         lane INTT (1), bconv LIFT (1), [lane NTT (m), lane SMUL (m)]
+rescale, coefficient        bconv LIFT (1), lane SMUL (m)
+tqscale, evaluation         lane INTT (Q + k), [bconv TQ (1), bconv EXT_PQ (1)], lane NTT (Q)
+tqscale, coefficient        [bconv TQ (1), bconv EXT_PQ (1)]
+=========================== =======================================================================================
+
+Each SMUL reads its multiplier from the parameter-set table (``lookup`` set, ``constant`` holding the word index
+TBL_MD_PINV + i for moddown and TBL_RS_QINV + m (m - 1) / 2 + i for rescale). The csr micro-operation of modup
+reads 256 + l k words of the conversion table.
+
+Waits
+-----
+
+Each context counts the completion events of its micro-operations per unit, and a micro-operation carries at most
+one wait on those counts. The waits of the programs are given in the following table for polynomial p. Every wait
+names micro-operations pushed earlier by the same command. The NOP of modup holds the first conversion until the
+conversion table has been read, because a basis conversion micro-operation has only one wait field.
+
+=========================== ========================= ====================== =============================
+Program                     Micro-operation           Waits for              Which of the polynomial's
+=========================== ========================= ====================== =============================
+modup                       bconv NOP                 csr >= 1               the one
+modup, evaluation           bconv EXT_QP              lane >= (p + 1) l      the one
+modup, evaluation           lane NTT                  bconv >= p + 2         every one
+moddown, evaluation         bconv EXT_PQ              lane >= (p + 1) k      the one
+moddown, evaluation         lane NTT                  bconv >= p + 1         the first
+moddown, coefficient        lane SMUL                 bconv >= p + 1         the first
+rescale, evaluation         bconv LIFT                lane >= p + 1          the one
+rescale, evaluation         lane NTT                  bconv >= p + 1         the first
+rescale, coefficient        lane SMUL                 bconv >= p + 1         the first
+tqscale, evaluation         bconv TQ                  lane >= (p + 1)(Q + k) the one
+tqscale                     bconv EXT_PQ              bconv >= 2 p + 1       the one
+tqscale, evaluation         lane NTT                  bconv >= 2 p + 2       the first
+=========================== ========================= ====================== =============================
+
+Queues
+------
+
+A full queue stalls the expansion and never deadlocks, because the head of every queue waits only for
+micro-operations pushed before it. The queue depths are given in the following table.
+
+============ ======================================= ===============================================
+Queue        Depth                                   Reason
+============ ======================================= ===============================================
+DMA ct       2^ceil(log2(3 x primes per set)), 256   a load or store of the largest handle
+DMA key      16                                      not used in this release
+lane         2^ceil(log2(3 x primes per set)), 256   a limb-wise command of the largest handle
+csr          8                                       one per context
+bconv        8                                       at most 2 c + 1 = 7 per conversion
+============ ======================================= ===============================================
 
 Scratchpad
 ==========

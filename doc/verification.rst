@@ -46,7 +46,7 @@ The unit testbenches are listed in the following table.
      - limb round trips against the layout model, 4 KiB splitting, rate, read and write errors, uncorrectable store data, client channels, reset under traffic with the ports low in reset
    * - rp_cmd
      - ``test-cmd``
-     - expansion of every command, every hazard kind, contexts, retirement, records, statuses, poison, invalid reasons, fetch error, halt and idle, forced waits, transforms issued behind conflicting transforms and the poison of a failed writer
+     - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer
    * - rp_csr
      - ``test-csr``
      - registers, strobes, interrupts, counters, basis sequencing, header against the specification and the RTL
