@@ -62,11 +62,11 @@ Decode
 ------
 
 ``rp_cmd_decode`` holds one descriptor and reads the handle table for src_a, src_b and dst. Stage A sizes every
-operand and the regions a command would create, stage A2 adds the polynomial offsets, an overlap stage compares
-the row ranges of the OVERLAP checks, and stage B runs the checks in the order of the specification and builds the
-footprint, the job and the retirement record. The stages recompute every cycle while the command waits, so a basis
-that retires in the meantime is seen. A descriptor is offered to the scoreboard once it has been held for four
-cycles, one more than before the overlap stage was added.
+operand and the regions a command would create, stage A2 adds the polynomial offsets, a row stage compares the
+row ranges of the REGION and OVERLAP checks, and stage B runs the checks in the order of the specification and
+builds the footprint, the job and the retirement record. The stages recompute every cycle while the command waits,
+so a basis that retires in the meantime is seen. A descriptor is offered to the scoreboard in the sixth cycle
+after it is taken.
 
 Expansion
 ---------

@@ -51,15 +51,22 @@ module rp_cmd_check
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Overlap stage
+  // Row stage
   // ---------------------------------------------------------------------------
 
-  // The row comparisons of the OVERLAP checks take a stage of their own after
-  // the offsets, so that stage B keeps its depth. A candidate is therefore
-  // offered a cycle later (age 4).
+  // The row comparisons of the REGION and OVERLAP checks take a stage of their
+  // own after the offsets, so that stage B keeps its depth. A candidate is
+  // therefore offered a cycle later (age 4).
+  localparam logic [SW-1:0] ROWS_MAX = SW'(CFG.rows);
+
   logic clash_elementwise_q;
   logic clash_transform_q;
   logic clash_convert_q;
+  logic beyond_load_q;
+  logic beyond_transform_q;
+  logic beyond_elementwise_q;
+  logic beyond_convert_q;
+  logic beyond_scratch_q;
 
   always_ff @(posedge clk_i) begin
     logic         [1:0] index_a;
@@ -101,6 +108,12 @@ module rp_cmd_check
     same_scratch = (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.src_a[RP_HANDLE_W-1:0]) ||
                    (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.dst[RP_HANDLE_W-1:0]);
 
+    beyond_load_q <= geom_load_i.offset[desc_i.polys] > ROWS_MAX;
+    beyond_transform_q <= geom_create_i.offset[geom_a_i.meta.polys] > ROWS_MAX;
+    beyond_elementwise_q <= geom_create_i.offset[count_i] > ROWS_MAX;
+    beyond_convert_q <= geom_convert_i.offset[geom_a_i.meta.polys] > ROWS_MAX;
+    beyond_scratch_q <= scratch_used_i && (geom_scratch_i.offset[geom_a_i.meta.polys] > ROWS_MAX);
+
     clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
     clash_transform_q <= !kind_i.in_place && clash(rows_target, rows_source);
     clash_convert_q <= overlap(
@@ -113,13 +126,35 @@ module rp_cmd_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage B: checks, footprint, job
+  // Stage B: checks, in the order of the command descriptions
   // ---------------------------------------------------------------------------
 
-
-  // Checks, in the order of the command descriptions
   logic        failed;
   rp_invalid_e reason;
+
+  // opcode classes with checks of their own
+  localparam int unsigned CLASS_BASIS = 0;
+  localparam int unsigned CLASS_LOAD = 1;
+  localparam int unsigned CLASS_STORE = 2;
+  localparam int unsigned CLASS_TRANSFORM = 3;
+  localparam int unsigned CLASS_ELEMENTWISE = 4;
+  localparam int unsigned CLASS_KEYSWITCH = 5;
+  localparam int unsigned CLASS_CONVERT = 6;
+  localparam int unsigned CLASSES = 7;
+
+  logic        [CLASSES-1:0] class_of;
+  logic        [CLASSES-1:0] class_failed;
+  rp_invalid_e [CLASSES-1:0] class_reason;
+
+  assign class_of = {
+    kind_i.convert,
+    kind_i.keyswitch,
+    kind_i.elementwise,
+    kind_i.transform,
+    kind_i.store,
+    kind_i.load,
+    kind_i.basis
+  };
 
   `define RP_CHECK(COND, CODE) \
     if (!failed && (COND)) begin \
@@ -128,14 +163,10 @@ module rp_cmd_check
     end
 
   always_comb begin
-    logic          same_ab;
-    logic          same_ad;
-    logic [SW-1:0] rows_max;
-    logic [  32:0] two_n;
+    logic        same_ab;
+    logic        same_ad;
+    logic [32:0] two_n;
 
-    failed = 1'b0;
-    reason = INV_NONE;
-    rows_max = SW'(CFG.rows);
     two_n = 33'd2 << geom_a_i.log_n;
     same_ab  = (geom_a_i.meta.set == geom_b_i.meta.set) &&
                (geom_a_i.meta.level == geom_b_i.meta.level) &&
@@ -144,92 +175,121 @@ module rp_cmd_check
                (geom_a_i.meta.level == geom_d_i.meta.level) &&
                (geom_a_i.meta.p_present == geom_d_i.meta.p_present);
 
-    `RP_CHECK(!kind_i.defined, INV_OPCODE)
+    // basis
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    class_failed[CLASS_BASIS] = failed;
+    class_reason[CLASS_BASIS] = reason;
 
-    if (kind_i.basis) begin
-      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    // load
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!set_valid_i, INV_SET)
+    `RP_CHECK(
+        (desc_i.level == '0) || (desc_i.level > geom_load_i.q_count) || (desc_i.polys == '0) || (32'(geom_load_i.limbs) > CFG.limbs_max),
+        INV_LEVEL)
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    `RP_CHECK(beyond_load_q, INV_REGION)
+    class_failed[CLASS_LOAD] = failed;
+    class_reason[CLASS_LOAD] = reason;
+
+    // store
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    class_failed[CLASS_STORE] = failed;
+    class_reason[CLASS_STORE] = reason;
+
+    // transforms
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.eval == kind_i.forward, INV_DOMAIN)
+    if (!kind_i.in_place && desc_i.create) begin
+      `RP_CHECK(beyond_transform_q, INV_REGION)
     end
+    if (!kind_i.in_place && !desc_i.create) begin
+      `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+      `RP_CHECK(!same_ad || (geom_d_i.meta.polys != geom_a_i.meta.polys), INV_SHAPE)
+    end
+    `RP_CHECK(clash_transform_q, INV_OVERLAP)
+    class_failed[CLASS_TRANSFORM] = failed;
+    class_reason[CLASS_TRANSFORM] = reason;
 
-    if (kind_i.load) begin
-      `RP_CHECK(!set_valid_i, INV_SET)
+    // element-wise commands
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident || !geom_b_i.resident, INV_HANDLE)
+    `RP_CHECK(!same_ab, INV_SHAPE)
+    `RP_CHECK(
+        (geom_a_i.meta.eval != geom_b_i.meta.eval) || (kind_i.multiply && !geom_a_i.meta.eval),
+        INV_DOMAIN)
+    `RP_CHECK(
+        (!kind_i.select_a && !kind_i.select_b && (geom_a_i.meta.polys != geom_b_i.meta.polys)) || (kind_i.select_a && (desc_i.sel_a > geom_a_i.meta.polys)) || (kind_i.select_b && (desc_i.sel_b > geom_b_i.meta.polys)),
+        INV_SHAPE)
+    if (desc_i.create) begin
+      `RP_CHECK(kind_i.mac || kind_i.select_d, INV_SHAPE)
+      `RP_CHECK(beyond_elementwise_q, INV_REGION)
+    end else begin
+      `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+      `RP_CHECK(!same_ad, INV_SHAPE)
+      `RP_CHECK(geom_d_i.meta.eval != geom_a_i.meta.eval, INV_DOMAIN)
       `RP_CHECK(
-          (desc_i.level == '0) || (desc_i.level > geom_load_i.q_count) || (desc_i.polys == '0) || (32'(geom_load_i.limbs) > CFG.limbs_max),
-          INV_LEVEL)
-      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
-      `RP_CHECK(geom_load_i.offset[desc_i.polys] > rows_max, INV_REGION)
-    end
-
-    if (kind_i.store) begin
-      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
-      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
-    end
-
-    if (kind_i.transform) begin
-      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
-      `RP_CHECK(geom_a_i.meta.eval == kind_i.forward, INV_DOMAIN)
-      if (!kind_i.in_place && desc_i.create) begin
-        `RP_CHECK(geom_create_i.offset[geom_a_i.meta.polys] > rows_max, INV_REGION)
-      end
-      if (!kind_i.in_place && !desc_i.create) begin
-        `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
-        `RP_CHECK(!same_ad || (geom_d_i.meta.polys != geom_a_i.meta.polys), INV_SHAPE)
-      end
-      `RP_CHECK(clash_transform_q, INV_OVERLAP)
-    end
-
-    if (kind_i.elementwise) begin
-      `RP_CHECK(!geom_a_i.resident || !geom_b_i.resident, INV_HANDLE)
-      `RP_CHECK(!same_ab, INV_SHAPE)
-      `RP_CHECK(
-          (geom_a_i.meta.eval != geom_b_i.meta.eval) || (kind_i.multiply && !geom_a_i.meta.eval),
-          INV_DOMAIN)
-      `RP_CHECK(
-          (!kind_i.select_a && !kind_i.select_b && (geom_a_i.meta.polys != geom_b_i.meta.polys)) || (kind_i.select_a && (desc_i.sel_a > geom_a_i.meta.polys)) || (kind_i.select_b && (desc_i.sel_b > geom_b_i.meta.polys)),
+          kind_i.select_d ? ((count_i != 2'd1) || (desc_i.sel_d > geom_d_i.meta.polys)) :
+                           (geom_d_i.meta.polys != count_i),
           INV_SHAPE)
-      if (desc_i.create) begin
-        `RP_CHECK(kind_i.mac || kind_i.select_d, INV_SHAPE)
-        `RP_CHECK(geom_create_i.offset[count_i] > rows_max, INV_REGION)
-      end else begin
-        `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
-        `RP_CHECK(!same_ad, INV_SHAPE)
-        `RP_CHECK(geom_d_i.meta.eval != geom_a_i.meta.eval, INV_DOMAIN)
-        `RP_CHECK(
-            kind_i.select_d ? ((count_i != 2'd1) || (desc_i.sel_d > geom_d_i.meta.polys)) :
-                             (geom_d_i.meta.polys != count_i),
-            INV_SHAPE)
-      end
-      `RP_CHECK(clash_elementwise_q, INV_OVERLAP)
     end
+    `RP_CHECK(clash_elementwise_q, INV_OVERLAP)
+    class_failed[CLASS_ELEMENTWISE] = failed;
+    class_reason[CLASS_ELEMENTWISE] = reason;
 
-    if (kind_i.keyswitch) begin
-      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
-      `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
-                INV_AUTO_K)
+    // key switching
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
+              INV_AUTO_K)
+    class_failed[CLASS_KEYSWITCH] = failed;
+    class_reason[CLASS_KEYSWITCH] = reason;
+
+    // basis conversions
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
+    if (kind_i.modup) begin
+      `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
+    if (kind_i.moddown) begin
+      `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+    end
+    if (kind_i.rescale) begin
+      `RP_CHECK(geom_a_i.meta.p_present, INV_SHAPE)
+      `RP_CHECK(geom_a_i.meta.level < 8'd2, INV_LEVEL)
+    end
+    if (kind_i.tqscale) begin
+      `RP_CHECK(desc_i.t != t_i, INV_T)
+      `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+      `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
+    end
+    `RP_CHECK(beyond_convert_q, INV_REGION)
+    `RP_CHECK(beyond_scratch_q, INV_REGION)
+    `RP_CHECK(clash_convert_q, INV_OVERLAP)
+    class_failed[CLASS_CONVERT] = failed;
+    class_reason[CLASS_CONVERT] = reason;
 
-    if (kind_i.convert) begin
-      `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
-      `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
-      if (kind_i.modup) begin
-        `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
-        `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    // The opcode classes are exclusive, so each runs its own chain of
+    // checks and only the chain of the command's class is taken.
+    failed = !kind_i.defined;
+    reason = failed ? INV_OPCODE : INV_NONE;
+    for (int index = 0; index < CLASSES; index++) begin
+      if (kind_i.defined && class_of[index]) begin
+        failed = failed | class_failed[index];
+        reason = rp_invalid_e'(reason | class_reason[index]);
       end
-      if (kind_i.moddown) begin
-        `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
-      end
-      if (kind_i.rescale) begin
-        `RP_CHECK(geom_a_i.meta.p_present, INV_SHAPE)
-        `RP_CHECK(geom_a_i.meta.level < 8'd2, INV_LEVEL)
-      end
-      if (kind_i.tqscale) begin
-        `RP_CHECK(desc_i.t != t_i, INV_T)
-        `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
-        `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
-      end
-      `RP_CHECK(geom_convert_i.offset[geom_a_i.meta.polys] > rows_max, INV_REGION)
-      `RP_CHECK(scratch_used_i && (geom_scratch_i.offset[geom_a_i.meta.polys] > rows_max),
-                INV_REGION)
-      `RP_CHECK(clash_convert_q, INV_OVERLAP)
     end
   end
 
@@ -243,8 +303,17 @@ module rp_cmd_check
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // the held descriptor is unknown until the first one is taken
+  classes_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      class_of
+  ) |-> $onehot0(
+      class_of
+  ));
   reason_when_failed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_o == (reason_o != INV_NONE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      kind_i
+  ) |-> (failed_o == (reason_o != INV_NONE)));
 `endif
 
 endmodule

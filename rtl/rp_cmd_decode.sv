@@ -347,7 +347,7 @@ module rp_cmd_decode
   assign scratch_used = !(kind.modup && !geom_a_q.meta.eval);
 
   // ---------------------------------------------------------------------------
-  // Overlap stage and checks
+  // Row stage and checks
   // ---------------------------------------------------------------------------
 
   logic        failed;

@@ -626,6 +626,10 @@ class Bench:
         ran = [r for r in self.results if r.uops]
         for b in ran:
             check(b.issue is not None, f"command {b.index} never issued")
+            # skipped micro-operations complete too
+            done = sum(len(cycles) for cycles in b.done_cycles.values())
+            check(done == len(b.uops), f"command {b.index}: {done} of {len(b.uops)} micro-operations "
+                                       f"completed")
         # Ordering between commands that both ran. A transform may follow a
         # conflicting transform in queue order; behind the writer of its source
         # only in place.
