@@ -485,8 +485,12 @@ module rp_cmd_program
   /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
   function automatic logic [RP_ROW_W-1:0] first_row(
       operand_t operand, logic [2:0][RP_ROW_W-1:0] region, logic [6:0][RP_ROW_W-1:0] offset_rows);
+    logic [3:0][RP_ROW_W-1:0] regions;
+    logic [7:0][RP_ROW_W-1:0] offsets;
+    regions = {RP_ROW_W'(0), region};
+    offsets = {RP_ROW_W'(0), offset_rows};
     if (operand.region == REG_NONE) return '0;
-    return region[operand.region] + offset_rows[operand.offset];
+    return regions[operand.region] + offsets[operand.offset];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
