@@ -160,8 +160,8 @@ macros. The module results are given in the following table.
      - with the RAM macro libraries
      - ``make synth-unit-rp_csr``
    * - rp_cmd, W64 full
-     - +17 ps
-     - 82,800 cells, 22,637 flops, 15,309 um^2, with the conversion programs and the row stage; the worst path is the ct queue output; bare netlist -188 ps on the context event counters, from the select between the walker and the conversion programs (K8)
+     - +22 ps
+     - 82,754 cells, 22,637 flops, 15,290 um^2, with the conversion programs and the row stage; the worst path is the ct queue output; bare netlist -22 ps on the row pointers of the conversion programs (K8)
      - ``make synth-unit-rp_cmd``
    * - rp_ecc_dec
      - +83 ps

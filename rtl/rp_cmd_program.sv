@@ -433,6 +433,7 @@ module rp_cmd_program
   logic  [             2:0]               index_q;
   logic  [             2:0]               group_q;  // first step of the group
   logic  [             1:0]               poly_q;
+  logic                                   last_poly_q;
   logic  [          LW-1:0]               limb_q;
   logic  [          LW-1:0]               count_q;
   logic  [             2:0][RP_ROW_W-1:0] base_q;  // regions of polynomial poly_q
@@ -455,7 +456,7 @@ module rp_cmd_program
 
   assign fire       = (state_q == PROG_RUN) && push_ready_i[step_q.unit];
   assign last_limb  = (limb_q + 1'b1) == count_q;
-  assign group_done = step_q.once || ((poly_q + 2'd1) == job_q.polys);
+  assign group_done = step_q.once || last_poly_q;
   assign next_poly  = step_q.group_end && !group_done;
   assign done       = fire && last_limb && step_q.group_end && group_done && step_q.last;
   assign enter      = (state_q == PROG_LOAD) || (fire && last_limb && !done);
@@ -535,6 +536,7 @@ module rp_cmd_program
       step_q <= step_next;
       index_q <= index_next;
       poly_q <= poly_next;
+      last_poly_q <= (poly_next + 2'd1) == job_q.polys;
       limb_q <= '0;
       count_q <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);

@@ -547,7 +547,7 @@ async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0):
 
 @cocotb.test()
 async def test_random(dut):
-    """Random command streams on every configuration and wait mode."""
+    """Random command streams on every configuration."""
     clock(dut)
     for index, cfg_sel in enumerate(ALL):
         await random_run(dut, cfg_sel, SEED * 100 + index, 150)
