@@ -41,6 +41,50 @@ package rp_cmd_pkg;
   } rp_cmd_poison_t;
 
   // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+
+  // Geometry of an operand or of a region a command creates
+  typedef struct packed {
+    logic                          resident;
+    rp_cmd_meta_t                  meta;
+    logic [7:0]                    q_count;
+    logic [7:0]                    p_count;
+    logic [RP_LOG_N_W-1:0]         log_n;
+    logic [RP_CMD_LIMB_W-1:0]      limbs;
+    logic [3:0]                    log_rows;
+    logic [RP_CMD_SPAN_W-1:0]      span;      // rows of one polynomial
+    logic [3:0][RP_CMD_SPAN_W-1:0] offset;    // base + k polynomials
+    logic [RP_CMD_COUNT_W-1:0]     count;     // polynomials times limbs
+    logic [RP_CMD_IMAGE_W-1:0]     bytes;     // memory image
+  } rp_cmd_geom_t;
+
+  // opcode classes and descriptor flags of the held command
+  typedef struct packed {
+    logic basis;
+    logic load;
+    logic store;
+    logic transform;
+    logic forward;
+    logic elementwise;
+    logic multiply;
+    logic mac;
+    logic keyswitch;
+    logic convert;
+    logic modup;
+    logic moddown;
+    logic rescale;
+    logic tqscale;
+    logic fence;
+    logic defined;
+    logic has_destination;
+    logic in_place;
+    logic select_a;
+    logic select_b;
+    logic select_d;
+  } rp_cmd_class_t;
+
+  // ---------------------------------------------------------------------------
   // Scoreboard footprint
   // ---------------------------------------------------------------------------
 
@@ -67,6 +111,7 @@ package rp_cmd_pkg;
     rp_cmd_href_t           write_d;
     rp_cmd_href_t           write_s;
     rp_cmd_rows_t           rows_write;
+    rp_cmd_rows_t           rows_scratch;
     rp_cmd_rows_t           rows_a;
     rp_cmd_rows_t           rows_b;
     logic                   mem_read;
@@ -85,9 +130,22 @@ package rp_cmd_pkg;
   localparam int unsigned OPD_C = 2;
   localparam int unsigned OPD_D = 3;
 
+  // basis conversion programs
+  typedef enum logic [2:0] {
+    PROG_NONE    = 3'd0,
+    PROG_MODUP   = 3'd1,
+    PROG_MODDOWN = 3'd2,
+    PROG_RESCALE = 3'd3,
+    PROG_TQSCALE = 3'd4
+  } rp_cmd_prog_e;
+
+  // A conversion job keeps src_a at OPD_A, the scratch region at OPD_B and
+  // dst at OPD_D, each with its polynomial span as stride.
   typedef struct packed {
     logic [RP_CTX_W-1:0]                 ctx;
     rp_unit_e                            unit;
+    rp_cmd_prog_e                        prog;
+    logic                                eval;
     rp_lane_op_e                         op;
     logic                                write;
     logic [RP_SET_W-1:0]                 set;
@@ -99,6 +157,8 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0]           limbs;
     logic [RP_CMD_LEVEL_W-1:0]           level;
     logic [RP_CMD_LEVEL_W-1:0]           q_count;
+    logic [RP_CMD_LEVEL_W-1:0]           p_count;
+    logic [3:0]                          log_rows;
     logic [RP_ROW_W-1:0]                 row_step;
     logic [3:0][RP_ROW_W-1:0]            origin;
     logic [3:0][RP_ROW_W-1:0]            stride;
@@ -135,6 +195,8 @@ package rp_cmd_pkg;
     logic                   meta_write;
     logic [RP_HANDLE_W-1:0] meta_handle;
     rp_cmd_meta_t           meta;
+    logic                   drop;         // the scratch handle becomes not resident
+    logic [RP_HANDLE_W-1:0] drop_handle;
     rp_cmd_poison_t         poison;
   } rp_cmd_issue_t;
 
