@@ -71,6 +71,7 @@ ALIASES = {
 BINARY = ("add", "sub", "mul", "mac")
 UNARY_TRANSFORM = ("ntt", "intt")
 KEYED = ("ksw", "auto", "rescale", "tqscale", "modup", "moddown")
+SCALE = ("rescale", "tqscale", "modup", "moddown")
 
 
 class AsmError(ValueError):
@@ -241,8 +242,10 @@ def disassemble(data):
                 f"{_h(fields['src_b'], fields['sel_b'])}")
     else:
         text = f"{name} {_h(fields['dst'], fields['sel_d'])} {_h(fields['src_a'], fields['sel_a'])}"
-    if fields["create"]:
+    if fields["create"] or name in SCALE:
         text += f" row={fields['dst_row']}"
+    if name == "modup":
+        text += f" tbl=0x{fields['addr']:x}"
     if name in ("ksw", "auto"):
         text += (f" key=0x{fields['addr']:x} dnum={fields['dnum']} g={fields['group']} "
                  f"w={fields['window']}")

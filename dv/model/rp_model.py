@@ -8,7 +8,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import rp_asm
-from rp_tables import TBL_HEADER, TBL_PRIME, TBL_SEED, TBL_T, TBL_WORDS, bit_reverse
+from rp_tables import (CONV_CORR, CONV_MAC, CONV_YINV, TBL_HEADER, TBL_MD_CORR, TBL_MD_MAC, TBL_MD_PINV,
+                       TBL_MD_YINV, TBL_PRIME, TBL_R2, TBL_RECIP, TBL_RS_QINV, TBL_SEED, TBL_T,
+                       TBL_TQ_LAMBDA, TBL_TQ_OMEGA, TBL_TQ_THETA, TBL_WORDS, bit_reverse, product)
 
 # -----------------------------------------------------------------------------
 # Configurations
@@ -58,6 +60,8 @@ CONFIGS = {
     1: Config("W32 full",   32, 128, 64, 8192, 16, 64, 8, False),
     2: Config("W64 layout", 64, 8,   8,  2048, 12, 16, 8, True),
     3: Config("W32 layout", 32, 8,   4,  4096, 12, 16, 8, False),
+    4: Config("W64 exact",  64, 8,   8,  32768, 12, 64, 8, True),
+    5: Config("W32 exact",  32, 8,   4,  32768, 12, 64, 8, False),
 }
 
 # -----------------------------------------------------------------------------
@@ -68,9 +72,9 @@ OK, INVALID, MEM_ERROR, ECC_ERROR, POISONED, UNSUPPORTED = range(6)
 STATUS_NAMES = ["OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED", "UNSUPPORTED"]
 
 (INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN, INV_SHAPE, INV_DNUM,
- INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K) = range(14)
+ INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP) = range(15)
 DETAIL_NAMES = ["", "OPCODE", "HANDLE", "SET", "LEVEL", "REGION", "DOMAIN", "SHAPE", "DNUM", "T",
-                "BUILD", "ALIGN", "WINDOW", "AUTO_K"]
+                "BUILD", "ALIGN", "WINDOW", "AUTO_K", "OVERLAP"]
 
 REG = {
     "ID":                 0x000,
@@ -103,6 +107,7 @@ REG = {
     "PERF_EW_BUSY":       0x090,
     "PERF_DMA_CT_BUSY":   0x098,
     "PERF_DMA_KEY_BUSY":  0x0A0,
+    "PERF_BCONV_BUSY":    0x0A8,
     "SET_VALID":          0x0C0,
     "SET_INFO":           0x0E0,
 }
@@ -116,6 +121,7 @@ IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED = 1, 2, 4
 
 DEST_OPCODES = {0x02, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
 KEYED_OPCODES = {0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
+SCALE_OPCODES = {0x0C, 0x0D, 0x0E, 0x0F}
 
 # -----------------------------------------------------------------------------
 # Sparse memory with unknown bytes and error ranges
@@ -323,6 +329,235 @@ def negacyclic_product(a, b, q):
 
 
 # -----------------------------------------------------------------------------
+# Basis conversion and scaling in big integers
+# -----------------------------------------------------------------------------
+# The results follow the Commands table of the specification: CRT reconstruction,
+# centered representatives and round(), never the RNS formulas.
+
+GUARD_SHIFT = 39
+
+_CRT = {}
+
+
+class Crt:
+    """CRT reconstruction over a fixed list of primes."""
+
+    def __init__(self, primes):
+        self.primes = list(primes)
+        self.modulus = product(self.primes)
+        self.parts = []
+        for prime in self.primes:
+            part = self.modulus // prime
+            self.parts.append((part, pow(part, -1, prime), prime))
+
+    @classmethod
+    def of(cls, primes):
+        key = tuple(primes)
+        if key not in _CRT:
+            _CRT[key] = cls(key)
+        return _CRT[key]
+
+    def value(self, residues):
+        total = 0
+        for residue, (part, inverse, prime) in zip(residues, self.parts):
+            total += residue * inverse % prime * part
+        return total % self.modulus
+
+    def values(self, limbs):
+        return [self.value(column) for column in zip(*limbs)]
+
+
+def centered(value, modulus):
+    value %= modulus
+    return value - modulus if 2 * value >= modulus else value
+
+
+def round_div(value, divisor):
+    """round(value / divisor) for an odd divisor, where no half occurs."""
+    return (2 * value + divisor) // (2 * divisor)
+
+
+def near_half(numerator, denominator):
+    """numerator / denominator within 2^-40 of one half."""
+    return abs((2 * numerator - denominator) << GUARD_SHIFT) <= denominator
+
+
+def near_edge(value, modulus):
+    """A centered value within 2^-40 modulus of -modulus/2 or modulus/2."""
+    return abs(value) << (GUARD_SHIFT + 1) >= modulus * ((1 << GUARD_SHIFT) - 1)
+
+
+class ScaleResult:
+    """Exact coefficient-domain outputs of one polynomial, with the guard band.
+
+    values[c] is the integer whose residues the output limbs hold, inside[c] is
+    set inside the guard band, and allowed(c) lists the integers that the
+    specification accepts there.
+    """
+
+    def __init__(self, kind, values, inside, steps):
+        self.kind = kind
+        self.values = values
+        self.inside = inside
+        self.steps = steps
+
+    def allowed(self, index):
+        value = self.values[index]
+        if not self.inside[index]:
+            return [value]
+        if self.kind == "tqscale":
+            small, big = self.steps
+            return [centered(value + first, big) + second * big
+                    for first in (-1, 0, 1) for second in (-1, 0, 1)]
+        return [value + offset * self.steps for offset in (-1, 0, 1)]
+
+    @property
+    def inside_count(self):
+        return sum(self.inside)
+
+
+def modup_exact(limbs, q_primes):
+    crt = Crt.of(q_primes)
+    modulus = crt.modulus
+    values, inside = [], []
+    for x in crt.values(limbs):
+        values.append(centered(x, modulus))
+        inside.append(near_half(x, modulus))
+    return ScaleResult("modup", values, inside, modulus)
+
+
+def moddown_exact(limbs, q_primes, p_primes):
+    crt = Crt.of(list(q_primes) + list(p_primes))
+    big_p = product(p_primes)
+    values, inside = [], []
+    for x in crt.values(limbs):
+        values.append(round_div(x, big_p))
+        inside.append(near_half(x % big_p, big_p))
+    return ScaleResult("moddown", values, inside, 1)
+
+
+def rescale_exact(limbs, q_primes):
+    crt = Crt.of(q_primes)
+    last = q_primes[-1]
+    values = [round_div(x, last) for x in crt.values(limbs)]
+    return ScaleResult("rescale", values, [False] * len(values), 1)
+
+
+def tqscale_exact(limbs, q_primes, p_primes, t):
+    crt = Crt.of(list(q_primes) + list(p_primes))
+    big_q = product(q_primes)
+    big_p = product(p_primes)
+    values, inside = [], []
+    for x in crt.values(limbs):
+        y = centered(round_div(t * x, big_q), big_p)
+        values.append(y)
+        inside.append(near_half(t * x % big_q, big_q) or near_edge(y, big_p))
+    return ScaleResult("tqscale", values, inside, (1, big_p))
+
+
+def residues(values, primes):
+    return [[value % prime for value in values] for prime in primes]
+
+
+# -----------------------------------------------------------------------------
+# Basis conversion and scaling by the RNS formulas
+# -----------------------------------------------------------------------------
+# A second path through the specification's formulas and the table words. It
+# checks the formulas and the tables against the big-integer path and shows which
+# coefficients inside the guard band an estimate actually moves.
+
+def _signed128(low, high):
+    value = low | (high << 64)
+    return value - (1 << 128) if value >> 127 else value
+
+
+class RnsPath:
+    def __init__(self, table, primes, q_count, p_count, word_bits):
+        self.table = table
+        self.primes = primes
+        self.q_count = q_count
+        self.p_count = p_count
+        self.radix = 1 << word_bits
+
+    def montgomery(self, value, word, prime):
+        return value * word * pow(self.radix, -1, prime) % prime
+
+    def reduce_square(self, total, prime):
+        return total * pow(self.radix, -2, prime) % prime
+
+    def rho(self, index):
+        return self.table[TBL_RECIP + 2 * index] | (self.table[TBL_RECIP + 2 * index + 1] << 64)
+
+    @staticmethod
+    def estimate(terms):
+        """v* from (y_a, rho_a) pairs."""
+        total = sum(y * rho >> 64 for y, rho in terms)
+        return (total + (1 << 63)) >> 64
+
+    def extend(self, ys, rhos, targets, macs, corrections):
+        """Fast basis extension of the y_a to each target prime."""
+        v = self.estimate(zip(ys, rhos))
+        out = []
+        for prime, mac, correction in zip(targets, macs, corrections):
+            total = sum(y * word for y, word in zip(ys, mac)) + v * correction
+            out.append(self.reduce_square(total, prime))
+        return out
+
+    def p_to_q(self, x_p, q_targets):
+        """z_i of moddown for the first q_targets Q primes."""
+        q_count, k = self.q_count, self.p_count
+        p_primes = self.primes[q_count:q_count + k]
+        ys = [self.montgomery(x, self.table[TBL_MD_YINV + j], p) for j, (x, p) in enumerate(zip(x_p, p_primes))]
+        rhos = [self.rho(q_count + j) for j in range(k)]
+        macs = [[self.table[TBL_MD_MAC + i * k + j] for j in range(k)] for i in range(q_targets)]
+        corrections = [self.table[TBL_MD_CORR + i] for i in range(q_targets)]
+        return self.extend(ys, rhos, self.primes[:q_targets], macs, corrections)
+
+    def modup(self, column, level, conversion):
+        q_primes = self.primes[:level]
+        p_primes = self.primes[self.q_count:self.q_count + self.p_count]
+        ys = [self.montgomery(x, conversion[CONV_YINV + s], q) for s, (x, q) in enumerate(zip(column, q_primes))]
+        rhos = [self.rho(s) for s in range(level)]
+        macs = [[conversion[CONV_MAC + j * level + s] for s in range(level)] for j in range(len(p_primes))]
+        corrections = [conversion[CONV_CORR + j] for j in range(len(p_primes))]
+        return list(column) + self.extend(ys, rhos, p_primes, macs, corrections)
+
+    def moddown(self, column, level):
+        x_q, x_p = column[:level], column[level:]
+        z = self.p_to_q(x_p, level)
+        return [self.montgomery((x - zi) % q, self.table[TBL_MD_PINV + i], q)
+                for i, (x, zi, q) in enumerate(zip(x_q, z, self.primes))]
+
+    def rescale(self, column, level):
+        m = level - 1
+        last = self.primes[m]
+        y = column[m]
+        v = 1 if 2 * y > last else 0
+        out = []
+        for i in range(m):
+            q = self.primes[i]
+            lifted = self.reduce_square(y * self.table[TBL_R2 + i], q)
+            out.append(self.montgomery((column[i] - lifted + v * last) % q,
+                                       self.table[TBL_RS_QINV + m * (m - 1) // 2 + i], q))
+        return out
+
+    def tqscale(self, column):
+        q_count, k = self.q_count, self.p_count
+        x_q, x_p = column[:q_count], column[q_count:]
+        thetas = [_signed128(self.table[TBL_TQ_THETA + 2 * i], self.table[TBL_TQ_THETA + 2 * i + 1])
+                  for i in range(q_count)]
+        big_v = sum(theta * x >> 63 for theta, x in zip(thetas, x_q))
+        v = (big_v + (1 << 63)) >> 64
+        y_p = []
+        for j in range(k):
+            p = self.primes[q_count + j]
+            total = sum(x * self.table[TBL_TQ_OMEGA + j * q_count + i] for i, x in enumerate(x_q))
+            total += self.table[TBL_TQ_LAMBDA + j] * x_p[j]
+            y_p.append((self.reduce_square(total, p) + v) % p)
+        return self.p_to_q(y_p, q_count)
+
+
+# -----------------------------------------------------------------------------
 # Scratchpad with the physical layout
 # -----------------------------------------------------------------------------
 
@@ -363,6 +598,9 @@ class Scratchpad:
     def forget(self):
         self.known[:] = False
 
+    def forget_rows(self, row, count):
+        self.known[row * self.row_size:(row + count) * self.row_size] = False
+
 
 # -----------------------------------------------------------------------------
 # Parameter sets and handles
@@ -376,6 +614,7 @@ class SetState:
     t: int
     primes: list
     psi: list
+    table: tuple = ()
 
     @property
     def n(self):
@@ -406,6 +645,35 @@ def _word(table, index):
     return struct.unpack_from("<Q", table, 8 * index)[0]
 
 
+def _overlap(first, second):
+    return first[0] < second[1] and second[0] < first[1]
+
+
+def _rows_of(base, span, polys):
+    """Merged row intervals of the given polynomials of a region."""
+    merged = []
+    for poly in sorted(set(polys)):
+        start = base + poly * span
+        if merged and merged[-1][1] == start:
+            merged[-1] = (merged[-1][0], start + span)
+        else:
+            merged.append((start, start + span))
+    return merged
+
+
+def _overlaps_any(first, second):
+    return any(_overlap(x, y) for x in first for y in second)
+
+
+# scratch limbs per polynomial: (coefficient domain, evaluation domain), from level l, k and Q
+SCRATCH_LIMBS = {
+    "modup":   (lambda l, k, q: 0,         lambda l, k, q: l),
+    "moddown": (lambda l, k, q: l,         lambda l, k, q: k + l),
+    "rescale": (lambda l, k, q: l - 1,     lambda l, k, q: l),
+    "tqscale": (lambda l, k, q: k,         lambda l, k, q: q + 2 * k),
+}
+
+
 # -----------------------------------------------------------------------------
 # Engine model
 # -----------------------------------------------------------------------------
@@ -417,10 +685,17 @@ class CheckFailed(Exception):
 
 
 class Model:
-    """Commands in ring order, one at a time, as the specification defines."""
+    """Commands in ring order, one at a time, as the specification defines.
 
-    def __init__(self, cfg_sel, ct_mem=None, key_mem=None):
+    With scale_units False the model answers as the release without the basis
+    conversion and scaling units: rescale, tqscale, modup and moddown retire
+    UNSUPPORTED after their first checks, and no command checks OVERLAP.
+    """
+
+    def __init__(self, cfg_sel, ct_mem=None, key_mem=None, scale_units=True, rns_check=False):
         self.cfg = CONFIGS[cfg_sel]
+        self.scale_units = scale_units
+        self.rns_check = rns_check
         self.ct = ct_mem if ct_mem is not None else SparseMemory()
         self.key = key_mem if key_mem is not None else SparseMemory()
         self.spad = Scratchpad(self.cfg)
@@ -448,6 +723,7 @@ class Model:
         self.records = []
         self.history = []
         self.store_ranges = []
+        self.scale_log = []
 
     # -------------------------------------------------------------------------
     # Registers
@@ -659,7 +935,8 @@ class Model:
             seed = _word(table, TBL_SEED + 32 * index)
             primes.append(prime)
             roots.append(seed * pow(radix, -1, prime) % prime if prime > 1 else 0)
-        self.sets[number] = SetState(log_n, q_count, p_count, _word(table, TBL_T), primes, roots)
+        words = struct.unpack(f"<{TBL_WORDS}Q", table)
+        self.sets[number] = SetState(log_n, q_count, p_count, _word(table, TBL_T), primes, roots, words)
         return OK
 
     def _handle_primes(self, state, level, p_flag):
@@ -755,6 +1032,10 @@ class Model:
             if target.shape() != source.shape() or target.polys != source.polys:
                 raise CheckFailed(INV_SHAPE)
             base = target.base
+        if self.scale_units:
+            rows = source.polys * source.limbs * self.cfg.rows_per_limb(source.log_n)
+            if base != source.base and _overlap((base, base + rows), (source.base, source.base + rows)):
+                raise CheckFailed(INV_OVERLAP)
 
         inputs = []
         for poly in range(source.polys):
@@ -836,6 +1117,14 @@ class Model:
             jobs.append((index if sel_d == 0 else sel_d - 1,
                          index if sel_a == 0 else sel_a - 1,
                          index if sel_b == 0 else sel_b - 1))
+        if self.scale_units:
+            base = f["dst_row"] if target is None else target.base
+            span = a.limbs * self.cfg.rows_per_limb(a.log_n)
+            rows_written = _rows_of(base, span, [job[0] for job in jobs])
+            for operand, position in ((a, 1), (b, 2)):
+                read = _rows_of(operand.base, span, [job[position] for job in jobs])
+                if rows_written != read and _overlaps_any(rows_written, read):
+                    raise CheckFailed(INV_OVERLAP)
         reads = [a.poison[j[1]] for j in jobs] + [b.poison[j[2]] for j in jobs]
         if kind == "mac":
             reads += [target.poison[j[0]] for j in jobs]
@@ -895,7 +1184,168 @@ class Model:
     def _op_fence(self, f):
         return OK
 
-    # ksw, auto, rescale, tqscale, modup, moddown: checks of this release only
+    # rescale, tqscale, modup, moddown
+    def _op_modup(self, f):
+        return self._scale(f, "modup")
+
+    def _op_moddown(self, f):
+        return self._scale(f, "moddown")
+
+    def _op_rescale(self, f):
+        return self._scale(f, "rescale")
+
+    def _op_tqscale(self, f):
+        return self._scale(f, "tqscale")
+
+    def _scale(self, f, kind):
+        if not self.scale_units:
+            return self._op_keyed(f)
+        source = self._resident(f["src_a"])
+        if kind == "rescale" and not self.cfg.has_rescale:
+            raise CheckFailed(INV_BUILD)
+        state = self.sets[source.set]
+        if state is None:
+            raise CheckFailed(INV_SET)
+        level, k = source.level, state.p_count
+
+        # checks by command
+        if kind == "modup":
+            if source.p_flag or k == 0:
+                raise CheckFailed(INV_SHAPE)
+            if f["addr"] % 64:
+                raise CheckFailed(INV_ALIGN)
+            out_level, out_p = level, True
+        elif kind == "moddown":
+            if not source.p_flag:
+                raise CheckFailed(INV_SHAPE)
+            out_level, out_p = level, False
+        elif kind == "rescale":
+            if source.p_flag:
+                raise CheckFailed(INV_SHAPE)
+            if level < 2:
+                raise CheckFailed(INV_LEVEL)
+            out_level, out_p = level - 1, False
+        else:
+            if f["t"] != state.t:
+                raise CheckFailed(INV_T)
+            if not source.p_flag:
+                raise CheckFailed(INV_SHAPE)
+            if level != state.q_count:
+                raise CheckFailed(INV_LEVEL)
+            out_level, out_p = state.q_count, False
+
+        # regions
+        polys = source.polys
+        rows_limb = self.cfg.rows_per_limb(source.log_n)
+        out_primes = self._handle_primes(state, out_level, out_p)
+        dst_row = f["dst_row"]
+        self._fits(dst_row, polys * len(out_primes), source.log_n)
+        scratch_limbs = polys * SCRATCH_LIMBS[kind][int(source.eval)](level, k, state.q_count)
+        if scratch_limbs:
+            self._fits(f["scratch_row"], scratch_limbs, source.log_n)
+        src_rows = (source.base, source.base + polys * source.limbs * rows_limb)
+        dst_rows = (dst_row, dst_row + polys * len(out_primes) * rows_limb)
+        if _overlap(dst_rows, src_rows):
+            raise CheckFailed(INV_OVERLAP)
+        dst_number, scratch = f["dst"] & 0x3F, f["scratch"] & 0x3F
+        if scratch_limbs:
+            scratch_rows = (f["scratch_row"], f["scratch_row"] + scratch_limbs * rows_limb)
+            if (_overlap(scratch_rows, src_rows) or _overlap(scratch_rows, dst_rows)
+                    or scratch in (f["src_a"] & 0x3F, dst_number)):
+                raise CheckFailed(INV_OVERLAP)
+
+        # the checks passed: read the source, create the destination, drop the scratch handle
+        inputs = [[self.spad.read_limb(self._limb_row(source, poly, limb), source.log_n)
+                   for limb in range(source.limbs)] for poly in range(polys)]
+        poisoned = any(source.poison[:polys])
+        result = Handle(source.set, out_level, out_p, source.eval, polys, dst_row, source.log_n,
+                        out_primes, [poisoned] * 3)
+        self.handles[dst_number] = result
+        if scratch_limbs:
+            self.handles[scratch] = None
+        if poisoned:
+            return POISONED
+        if scratch_limbs:
+            self.spad.forget_rows(f["scratch_row"], scratch_limbs * rows_limb)
+
+        conversion = None
+        if kind == "modup":
+            words = CONV_MAC + level * k
+            size = 64 * -(-words // 8)
+            if self.key.read_error(f["addr"], size):
+                result.poison = [True] * 3
+                self.spad.forget_rows(dst_row, polys * len(out_primes) * rows_limb)
+                return MEM_ERROR
+            if self.rns_check:
+                conversion = struct.unpack(f"<{size // 8}Q", self.key.read(f["addr"], size))
+
+        entry = {"kind": kind, "dst": dst_number, "eval": source.eval, "primes": out_primes,
+                 "results": [], "rns": []}
+        for poly in range(polys):
+            values, known, exact, rns = self._scale_poly(kind, source, state, inputs[poly],
+                                                         out_primes, f["t"], conversion)
+            entry["results"].append(exact)
+            entry["rns"].append(rns)
+            for limb, prime in enumerate(out_primes):
+                self.spad.write_limb(self._limb_row(result, poly, limb), source.log_n, values[limb],
+                                     known[limb])
+        self.scale_log.append(entry)
+        return OK
+
+    def _scale_poly(self, kind, source, state, limbs, out_primes, t, conversion):
+        """One polynomial: the output limbs, their known masks, the exact result, the RNS result."""
+        n = 1 << source.log_n
+        psi = [self._psi(source, limb) for limb in range(source.limbs)]
+        if not all(known.all() for _, known in limbs):
+            return ([[0] * n for _ in out_primes], [np.zeros(n, dtype=bool) for _ in out_primes],
+                    None, None)
+        coefficients = [values for values, _ in limbs]
+        if source.eval:
+            coefficients = [ntt_inverse(values, prime, root)
+                            for values, prime, root in zip(coefficients, source.primes, psi)]
+        level = source.level
+        q_primes = state.primes[:level]
+        p_primes = state.primes[state.q_count:state.q_count + state.p_count]
+
+        if kind == "modup":
+            exact = modup_exact(coefficients, q_primes)
+            outputs = list(coefficients) + residues(exact.values, p_primes)
+        elif kind == "moddown":
+            exact = moddown_exact(coefficients, q_primes, p_primes)
+            outputs = residues(exact.values, q_primes)
+        elif kind == "rescale":
+            exact = rescale_exact(coefficients, q_primes)
+            outputs = residues(exact.values, q_primes[:-1])
+        else:
+            exact = tqscale_exact(coefficients, q_primes, p_primes, t)
+            outputs = residues(exact.values, q_primes)
+
+        rns = None
+        if self.rns_check:
+            path = RnsPath(state.table, state.primes, state.q_count, state.p_count, self.cfg.word_bits)
+            columns = list(zip(*coefficients))
+            if kind == "modup":
+                rows = [path.modup(column, level, conversion) for column in columns]
+            elif kind == "moddown":
+                rows = [path.moddown(column, level) for column in columns]
+            elif kind == "rescale":
+                rows = [path.rescale(column, level) for column in columns]
+            else:
+                rows = [path.tqscale(column) for column in columns]
+            rns = [list(limb) for limb in zip(*rows)]
+
+        # inside the guard band the design may differ: unknown to every later check but the band's own
+        inside = np.array(exact.inside, dtype=bool)
+        known = [~inside if not source.eval else np.full(n, not inside.any()) for _ in out_primes]
+        if source.eval:
+            outputs = [ntt_forward(values, prime, self._psi_of(state, prime))
+                       for values, prime in zip(outputs, out_primes)]
+        return outputs, known, exact, rns
+
+    def _psi_of(self, state, prime):
+        return state.psi[state.primes.index(prime)]
+
+    # ksw, auto, and the four above without their units: checks of that release only
     def _op_keyed(self, f):
         opcode = f["opcode"]
         source = self._resident(f["src_a"])
@@ -933,6 +1383,6 @@ def record_text(record):
     status = STATUS_NAMES[record["status"]] if record["status"] < 6 else f"0x{record['status']:02x}"
     detail = ""
     if record["detail"]:
-        detail = "/" + (DETAIL_NAMES[record["detail"]] if record["detail"] < 14
+        detail = "/" + (DETAIL_NAMES[record["detail"]] if record["detail"] < len(DETAIL_NAMES)
                         else f"0x{record['detail']:02x}")
     return f"#{record['seq']} {status}{detail} dst=h{record['dst']}"

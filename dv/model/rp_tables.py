@@ -9,16 +9,35 @@ import struct
 # Table layout (64-bit word offsets)
 # -----------------------------------------------------------------------------
 
-TBL_WORDS    = 4096
-TBL_HEADER   = 0
-TBL_T        = 1
-TBL_PRIME    = 64
-TBL_QINV     = 128
-TBL_R2       = 192
-TBL_HALF     = 256
-TBL_SEED     = 512
-TBL_SEED_INV = 16
-TBL_CONV     = 2560
+TBL_WORDS     = 8192
+TBL_HEADER    = 0
+TBL_T         = 1
+TBL_PRIME     = 64
+TBL_QINV      = 128
+TBL_R2        = 192
+TBL_HALF      = 256
+TBL_SEED      = 512
+TBL_SEED_INV  = 16
+TBL_CONV      = 2560
+TBL_RECIP     = 2560
+TBL_MD_YINV   = 2688
+TBL_MD_CORR   = 2752
+TBL_MD_PINV   = 2816
+TBL_TQ_LAMBDA = 2880
+TBL_TQ_THETA  = 2944
+TBL_MD_MAC    = 3072
+TBL_TQ_OMEGA  = 4096
+TBL_RS_QINV   = 5120
+
+# conversion table of modup
+CONV_YINV     = 64
+CONV_CORR     = 128
+CONV_MAC      = 256
+
+MASK64        = (1 << 64) - 1
+
+# Table 1 of the survey: ring dimension and largest log2 Q
+TABLE1_LOG_Q = {12: 106, 13: 214, 14: 430, 15: 868, 16: 1747}
 
 # -----------------------------------------------------------------------------
 # Number theory
@@ -102,6 +121,13 @@ def primitive_root_2n(q, log_n, rng=None):
             return psi
 
 
+def product(values):
+    result = 1
+    for value in values:
+        result *= value
+    return result
+
+
 def bit_reverse(value, bits):
     result = 0
     for _ in range(bits):
@@ -115,7 +141,7 @@ def bit_reverse(value, bits):
 # -----------------------------------------------------------------------------
 
 class ParamSet:
-    """Primes, roots and the 4,096-word table of one parameter set."""
+    """Primes, roots and the 8,192-word table of one parameter set."""
 
     def __init__(self, log_n, q_primes, p_primes=(), t=0, word_bits=64, psi=None, rng=None):
         self.log_n = log_n
@@ -177,10 +203,92 @@ class ParamSet:
                 table[TBL_SEED + 32 * index + stage] = pow(root, 1 << stage, prime) * radix % prime
                 table[TBL_SEED + 32 * index + TBL_SEED_INV + stage] = (
                     pow(root_inv, 1 << stage, prime) * radix % prime)
+        self._conversion_words(table)
         return table
 
+    # -------------------------------------------------------------------------
+    # Basis conversion and scaling constants
+    # -------------------------------------------------------------------------
+
+    @property
+    def q_product(self):
+        return product(self.q)
+
+    @property
+    def p_product(self):
+        return product(self.p)
+
+    def level_product(self, level):
+        return product(self.q[:level])
+
+    def tq_fractions(self):
+        """omega'_i and theta'_i 2^127 rounded to nearest, per Q prime."""
+        modulus = self.q_product * self.p_product
+        big_p = self.p_product
+        omegas, thetas = [], []
+        for prime in self.q:
+            numerator = self.t * pow(modulus // prime, -1, prime) * big_p
+            omega = (2 * numerator + prime) // (2 * prime)
+            remainder = numerator - omega * prime
+            omegas.append(omega)
+            thetas.append((remainder * (1 << 128) + prime) // (2 * prime))
+        return omegas, thetas
+
+    def tq_lambdas(self):
+        modulus = self.q_product * self.p_product
+        big_p = self.p_product
+        return [self.t * pow(modulus // prime, -1, prime) * (big_p // prime) % prime for prime in self.p]
+
+    def _conversion_words(self, table):
+        radix = self.radix
+        square = radix * radix
+        q_count, p_count = len(self.q), len(self.p)
+        big_p = self.p_product
+        for index, prime in enumerate(self.primes):
+            rho = (1 << 128) // prime
+            table[TBL_RECIP + 2 * index] = rho & MASK64
+            table[TBL_RECIP + 2 * index + 1] = rho >> 64
+        for j, prime in enumerate(self.p):
+            table[TBL_MD_YINV + j] = pow(big_p // prime, -1, prime) * radix % prime
+        for j, (prime, value) in enumerate(zip(self.p, self.tq_lambdas())):
+            table[TBL_TQ_LAMBDA + j] = value * square % prime
+        omegas, thetas = self.tq_fractions()
+        for i, prime in enumerate(self.q):
+            table[TBL_MD_CORR + i] = -big_p * square % prime
+            table[TBL_MD_PINV + i] = pow(big_p, -1, prime) * radix % prime
+            table[TBL_TQ_THETA + 2 * i] = thetas[i] & MASK64
+            table[TBL_TQ_THETA + 2 * i + 1] = (thetas[i] >> 64) & MASK64
+            for j, p_prime in enumerate(self.p):
+                table[TBL_MD_MAC + i * p_count + j] = (big_p // p_prime) * square % prime
+                table[TBL_TQ_OMEGA + j * q_count + i] = omegas[i] * square % p_prime
+        for m in range(1, q_count):
+            for i in range(m):
+                table[TBL_RS_QINV + m * (m - 1) // 2 + i] = (
+                    pow(self.q[m], -1, self.q[i]) * radix % self.q[i])
+
+    def conversion_words(self, level):
+        """The modup conversion table of Q_l: 256 + l k words."""
+        radix = self.radix
+        square = radix * radix
+        base = self.q[:level]
+        modulus = product(base)
+        table = [0] * (CONV_MAC + level * len(self.p))
+        for s, prime in enumerate(base):
+            table[CONV_YINV + s] = pow(modulus // prime, -1, prime) * radix % prime
+        for j, p_prime in enumerate(self.p):
+            table[CONV_CORR + j] = -modulus * square % p_prime
+            for s, prime in enumerate(base):
+                table[CONV_MAC + j * level + s] = (modulus // prime) * square % p_prime
+        return table
+
+    def conversion_bytes(self, level):
+        """The conversion table, padded to whole 64-byte beats."""
+        words = self.conversion_words(level)
+        words += [0] * (-len(words) % 8)
+        return b"".join(struct.pack("<Q", word) for word in words)
+
     def to_bytes(self):
-        return b"".join(struct.pack("<Q", word & (2**64 - 1)) for word in self.words())
+        return b"".join(struct.pack("<Q", word & MASK64) for word in self.words())
 
 
 def header_word(log_n, q_count, p_count):
@@ -191,3 +299,27 @@ def table_bytes(words):
     """Bytes of an arbitrary word list (bad headers, short tables)."""
     words = list(words) + [0] * (TBL_WORDS - len(words))
     return b"".join(struct.pack("<Q", word & (2**64 - 1)) for word in words)
+
+
+# -----------------------------------------------------------------------------
+# Parameter sets of Table 1 of the survey
+# -----------------------------------------------------------------------------
+
+def table1_set(table_log_n, word_bits=64, log_n=10, p_count=4, t=65537, seed=1):
+    """The full prime list of one Table 1 row, NTT-friendly for its own N.
+
+    The Q primes share the row's log2 Q as evenly as the word allows. A b-bit
+    prime holds about b - 1/2 bits, which the lengths allow for. The set itself may be
+    run at a smaller N, because every prime is also NTT-friendly there.
+    """
+    log_q = TABLE1_LOG_Q[table_log_n]
+    top = 60 if word_bits == 64 else 31
+    count = -(-2 * log_q // (2 * top - 1))
+    bits = log_q + count // 2
+    lengths = [bits // count + (1 if k < bits % count else 0) for k in range(count)]
+    rng = random.Random(seed * 1009 + table_log_n * 31 + word_bits)
+    primes = []
+    for length in lengths:
+        primes += ntt_primes(length, table_log_n, 1, rng, exclude=primes)
+    p_primes = ntt_primes(top, table_log_n, p_count, rng, exclude=primes)
+    return ParamSet(log_n, primes, p_primes, t, word_bits, rng=rng)

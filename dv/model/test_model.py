@@ -23,8 +23,8 @@ TABLE = 0x100000
 class Bench:
     """The model with its memories and a ring, as a test drives it."""
 
-    def __init__(self, cfg_sel=2, size=6):
-        self.model = rm.Model(cfg_sel)
+    def __init__(self, cfg_sel=2, size=6, scale_units=True, rns_check=False):
+        self.model = rm.Model(cfg_sel, scale_units=scale_units, rns_check=rns_check)
         self.cfg = self.model.cfg
         self.index = 0
         for name, value in (("CMD_BASE_LO", RING), ("CMD_SIZE", size), ("CPL_BASE_LO", CPL)):
@@ -108,13 +108,15 @@ def test_roots_and_table():
         for m in range(11):
             assert words[512 + 32 * i + m] == pow(psi, 2 ** m, q) * radix % q
             assert words[512 + 32 * i + 16 + m] * words[512 + 32 * i + m] % q == radix * radix % q
-    assert len(params.to_bytes()) == 32768
+    assert len(params.to_bytes()) == 65536
 
 
 def test_table_w32():
     params = rt.ParamSet.random(12, 2, 1, word_bits=32, seed=9)
     words = params.words()
-    assert all(word < (1 << 32) for word in words)
+    wide = {rt.TBL_RECIP + index for index in range(2 * len(params.primes))}
+    wide |= {rt.TBL_TQ_THETA + index for index in range(2 * len(params.q))}
+    assert all(word < (1 << 32) for index, word in enumerate(words) if index not in wide)
     radix = 1 << 32
     for i, q in enumerate(params.primes):
         assert q.bit_length() <= 31
@@ -281,7 +283,7 @@ def test_model_tensor_with_selects():
 
 
 def test_model_invalid_reasons():
-    bench = Bench(3)
+    bench = Bench(3, scale_units=False)
     cfg = bench.cfg
     params = rt.ParamSet.random(11, 2, 1, word_bits=32, t=65537, seed=6)
     assert bench.basis(0, params) == (rm.OK, 0)
@@ -334,7 +336,7 @@ def test_model_invalid_reasons():
 
 
 def test_model_poison():
-    bench = Bench(2)
+    bench = Bench(2, scale_units=False)
     params = rt.ParamSet.random(10, 2, 0, seed=8)
     bench.basis(0, params)
     rng = random.Random(4)
