@@ -4,6 +4,7 @@
 
 import struct
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 
@@ -457,6 +458,61 @@ def tqscale_exact(limbs, q_primes, p_primes, t):
 
 def residues(values, primes):
     return [[value % prime for value in values] for prime in primes]
+
+
+# -----------------------------------------------------------------------------
+# Directed inputs of the scaling commands
+# -----------------------------------------------------------------------------
+
+FRACTION_OFFSETS = [
+    ("outside, 2^-40 + 2^-50", Fraction(1, 1 << 40) + Fraction(1, 1 << 50)),
+    ("outside, 2^-39",         Fraction(1, 1 << 39)),
+    ("inside, 2^-60",          Fraction(1, 1 << 60)),
+]
+
+
+def _near_half(modulus):
+    """(label, value) pairs whose value / modulus lies near one half."""
+    out = [("closest below half", (modulus - 1) // 2), ("closest above half", (modulus + 1) // 2)]
+    for label, offset in FRACTION_OFFSETS:
+        for sign, name in ((1, "+"), (-1, "-")):
+            out.append((f"half {name} {label.split(', ')[1]}",
+                        round(modulus * (Fraction(1, 2) + sign * offset)) % modulus))
+    return out
+
+
+def directed_values(kind, params, level, rng):
+    """(label, x) pairs of source values for one command, x modulo the source's modulus."""
+    q_primes = params.q[:level]
+    big_q = product(q_primes)
+    big_p = product(params.p)
+    if kind in ("modup", "rescale"):
+        modulus, base = big_q, q_primes
+    else:
+        modulus, base = big_q * big_p, q_primes + params.p
+    crt = Crt.of(base)
+    cases = [("zero", 0), ("minus one", modulus - 1), ("plus half", (modulus - 1) // 2),
+             ("minus half", (modulus + 1) // 2)]
+    for name, residue in (("q - 1", lambda q: q - 1), ("(q - 1) / 2", lambda q: (q - 1) // 2),
+                          ("(q + 1) / 2", lambda q: (q + 1) // 2)):
+        cases.append((f"every residue {name}", crt.value([residue(q) for q in base])))
+    if kind == "modup":
+        cases += _near_half(big_q)
+    elif kind == "moddown":
+        cases += [(label, rng.randrange(big_q) * big_p + value) for label, value in _near_half(big_p)]
+    elif kind == "rescale":
+        last = q_primes[-1]
+        cases += [(f"last residue {label}", rng.randrange(big_q // last) * last + value)
+                  for label, value in _near_half(last)]
+    else:
+        t = params.t
+        inverse = pow(t, -1, big_q)
+        cases += [(f"t x / Q {label}", value * inverse % big_q + big_q * rng.randrange(big_p))
+                  for label, value in _near_half(big_q)]
+        for label, target in (("y at P/2", (big_p - 1) // 2), ("y at -P/2", (big_p + 1) // 2)):
+            rounded = target + big_p * rng.randrange(max(1, t - 1))
+            cases.append((label, round_div(rounded * big_q, t) % modulus))
+    return cases
 
 
 # -----------------------------------------------------------------------------

@@ -407,3 +407,395 @@ def test_model_overlap_and_size_change():
     assert all(status == rm.OK for status, _ in results)
     assert bench.get(0x300000, 1, 2, small.n)[0] == a
     assert bench.get(0x320000, 1, 1, large.n)[0] == big
+
+
+# -----------------------------------------------------------------------------
+# Conversion and scaling constants
+# -----------------------------------------------------------------------------
+
+def _signed(low, high):
+    value = low | (high << 64)
+    return value - (1 << 128) if value >> 127 else value
+
+
+@pytest.mark.parametrize("word_bits", [64, 32])
+def test_scaling_constants(word_bits):
+    params = rt.ParamSet.random(10, 5, 3, t=65537, word_bits=word_bits, seed=21)
+    words = params.words()
+    radix = params.radix
+    big_q, big_p = params.q_product, params.p_product
+    q_count, k = len(params.q), len(params.p)
+    for index, prime in enumerate(params.primes):
+        rho = words[rt.TBL_RECIP + 2 * index] | (words[rt.TBL_RECIP + 2 * index + 1] << 64)
+        assert rho * prime <= 1 << 128 < (rho + 1) * prime
+    for j, p in enumerate(params.p):
+        assert words[rt.TBL_MD_YINV + j] * (big_p // p) % p == radix % p
+        for i, q in enumerate(params.q):
+            assert words[rt.TBL_MD_MAC + i * k + j] == (big_p // p) * radix * radix % q
+    for i, q in enumerate(params.q):
+        assert (words[rt.TBL_MD_CORR + i] + big_p * radix * radix) % q == 0
+        assert words[rt.TBL_MD_PINV + i] * big_p % q == radix % q
+        for m in range(i + 1, q_count):
+            assert words[rt.TBL_RS_QINV + m * (m - 1) // 2 + i] * params.q[m] % q == radix % q
+    assert max(rt.TBL_RS_QINV + m * (m - 1) // 2 + i for m in range(1, 64) for i in range(m)) < rt.TBL_WORDS
+
+    # t/q: omega' + theta' equals t [(QP/q_i)^-1] P / q_i, theta' in [-1/2, 1/2) to 2^-127
+    modulus = big_q * big_p
+    for i, q in enumerate(params.q):
+        theta = _signed(words[rt.TBL_TQ_THETA + 2 * i], words[rt.TBL_TQ_THETA + 2 * i + 1])
+        exact = rm.Fraction(params.t * pow(modulus // q, -1, q) * big_p, q)
+        omega = exact - rm.Fraction(theta, 1 << 127)
+        assert abs(omega - round(omega)) <= rm.Fraction(1, 1 << 128)
+        assert -(1 << 126) <= theta <= 1 << 126
+        for j, p in enumerate(params.p):
+            assert words[rt.TBL_TQ_OMEGA + j * q_count + i] == round(omega) * radix * radix % p
+    for j, p in enumerate(params.p):
+        value = params.t * pow(modulus // p, -1, p) * (big_p // p) % p
+        assert words[rt.TBL_TQ_LAMBDA + j] == value * radix * radix % p
+
+
+def test_conversion_table():
+    params = rt.ParamSet.random(10, 6, 2, seed=22)
+    radix = params.radix
+    for level in (1, 4, 6):
+        words = params.conversion_words(level)
+        assert len(words) == 256 + level * 2
+        assert len(params.conversion_bytes(level)) % 64 == 0
+        base = params.q[:level]
+        modulus = rt.product(base)
+        for s, q in enumerate(base):
+            assert words[64 + s] * (modulus // q) % q == radix % q
+        for j, p in enumerate(params.p):
+            assert (words[128 + j] + modulus * radix * radix) % p == 0
+            for s, q in enumerate(base):
+                assert words[256 + j * level + s] == (modulus // q) * radix * radix % p
+
+
+@pytest.mark.parametrize("word_bits", [64, 32])
+def test_table1_sets(word_bits):
+    for log_n, log_q in rt.TABLE1_LOG_Q.items():
+        params = rt.table1_set(log_n, word_bits)
+        assert len(params.q) + len(params.p) <= 64
+        assert abs(params.q_product.bit_length() - log_q) <= 2
+        assert all(prime % (2 << log_n) == 1 for prime in params.primes)
+        assert max(prime.bit_length() for prime in params.primes) == (60 if word_bits == 64 else 31)
+        assert params.t and params.log_n == 10
+
+
+# -----------------------------------------------------------------------------
+# Basis conversion and scaling
+# -----------------------------------------------------------------------------
+
+CONV_ADDR = 0x700000
+
+
+class ScaleBench(Bench):
+    """A set, loads of a Q handle and a Q + P handle, and the four commands."""
+
+    def __init__(self, cfg_sel, params, polys=1, eval_domain=False, level=None, rng=None):
+        super().__init__(cfg_sel, rns_check=True)
+        self.params = params
+        self.polys = polys
+        self.level = level or len(params.q)
+        self.rng = rng or random.Random(7)
+        self.eval_domain = eval_domain
+        self.rows_limb = self.cfg.rows_per_limb(params.log_n)
+        self.next_row = 0
+        self.basis(0, params)
+        self.model.key.write(CONV_ADDR, params.conversion_bytes(self.level))
+
+    def take(self, limbs):
+        base = self.next_row
+        self.next_row += limbs * self.rows_limb
+        return base
+
+    def load(self, handle, primes, coefficients, p_flag):
+        """coefficients[poly][limb]: coefficient-domain values, transformed for an eval load."""
+        polys = coefficients
+        if self.eval_domain:
+            polys = [[rm.ntt_forward(limb, prime, self.params.psi[self.params.primes.index(prime)])
+                      for limb, prime in zip(poly, primes)] for poly in coefficients]
+        addr = 0x200000 + handle * 0x200000
+        self.put(addr, polys)
+        flags = ("eval" if self.eval_domain else "coef") + (" p" if p_flag else "")
+        row = self.take(self.polys * len(primes))
+        return self.run(f"load h{handle} 0x{addr:x} set=0 level={self.level} polys={self.polys} "
+                        f"{flags} row={row}")
+
+    def command(self, kind, dst, src):
+        limbs = self.level + len(self.params.p)
+        row = self.take(self.polys * limbs)
+        scratch = self.take(self.polys * (len(self.params.q) + 2 * len(self.params.p)))
+        extra = {"modup": f" tbl=0x{CONV_ADDR:x}", "tqscale": f" t={self.params.t}"}.get(kind, "")
+        return self.run(f"{kind} h{dst} h{src} row={row} scratch=h40@{scratch}{extra}")
+
+
+def _source(params, level, kind, values, n, rng):
+    primes = params.q[:level] + ([] if kind in ("modup", "rescale") else params.p)
+    crt = rm.Crt.of(primes)
+    column = list(values) + [rng.randrange(crt.modulus) for _ in range(n - len(values))]
+    return primes, [[x % prime for x in column] for prime in primes]
+
+
+def _check_paths(entry):
+    """Both paths agree outside the band; inside, the RNS result is one the specification allows."""
+    inside = moved = 0
+    for exact, rns in zip(entry["results"], entry["rns"]):
+        for index, value in enumerate(exact.values):
+            got = [limb[index] for limb in rns]
+            allowed = [[v % prime for prime in entry["primes"]] for v in exact.allowed(index)]
+            if exact.inside[index]:
+                inside += 1
+                assert got in allowed, (entry["kind"], index)
+                moved += got != allowed[len(allowed) // 2]
+            else:
+                assert got == [value % prime for prime in entry["primes"]], (entry["kind"], index)
+    return inside, moved
+
+
+SCALE_SETS = [
+    (2, lambda: rt.ParamSet.random(10, 3, 2, t=65537, seed=31)),
+    (3, lambda: rt.ParamSet.random(10, 4, 2, t=257, word_bits=32, seed=32)),
+    (4, lambda: rt.table1_set(16, 64)),
+    (5, lambda: rt.table1_set(16, 32)),
+    (4, lambda: rt.table1_set(12, 64)),
+    (5, lambda: rt.table1_set(13, 32)),
+]
+
+
+# rescale is not built in W32
+SCALE_CASES = [(case, kind) for case, (cfg_sel, _) in enumerate(SCALE_SETS)
+               for kind in ("modup", "moddown", "rescale", "tqscale")
+               if kind != "rescale" or rm.CONFIGS[cfg_sel].has_rescale]
+
+
+@pytest.mark.parametrize("case,kind", SCALE_CASES)
+def test_scale_paths_agree(case, kind):
+    cfg_sel, make = SCALE_SETS[case]
+    params = make()
+    rng = random.Random(case)
+    bench = ScaleBench(cfg_sel, params, rng=rng)
+    directed = [x for _, x in rm.directed_values(kind, params, bench.level, rng)]
+    primes, limbs = _source(params, bench.level, kind, directed, params.n, rng)
+    assert bench.load(1, primes, [limbs], kind in ("moddown", "tqscale")) == (rm.OK, 0)
+    assert bench.command(kind, 2, 1) == (rm.OK, 0)
+    inside, _ = _check_paths(bench.model.scale_log[-1])
+    if kind != "rescale" and params.q_product.bit_length() > 100:
+        assert inside >= 4
+
+
+def test_scale_band_is_needed():
+    # as close to one half as the moduli allow, the quotient estimate does move
+    moved = 0
+    for word_bits, cfg_sel in ((64, 4), (32, 5)):
+        params = rt.table1_set(16, word_bits)
+        rng = random.Random(3)
+        bench = ScaleBench(cfg_sel, params, rng=rng)
+        values = [x for label, x in rm.directed_values("modup", params, bench.level, rng)
+                  if "closest" in label]
+        primes, limbs = _source(params, bench.level, "modup", values, params.n, rng)
+        bench.load(1, primes, [limbs], False)
+        assert bench.command("modup", 2, 1) == (rm.OK, 0)
+        moved += _check_paths(bench.model.scale_log[-1])[1]
+    assert moved >= 1
+
+
+def test_scale_paths_catch_a_wrong_constant():
+    params = rt.ParamSet.random(10, 3, 2, t=65537, seed=33)
+    words = params.words()
+    words[rt.TBL_MD_MAC + 1] ^= 1
+    bench = ScaleBench(2, params)
+    bench.model.key.write(TABLE, rt.table_bytes(words))
+    assert bench.run(f"basis 0 tbl=0x{TABLE:x}") == (rm.OK, 0)
+    rng = random.Random(1)
+    primes, limbs = _source(params, 3, "moddown", [], params.n, rng)
+    bench.load(1, primes, [limbs], True)
+    assert bench.command("moddown", 2, 1) == (rm.OK, 0)
+    with pytest.raises(AssertionError):
+        _check_paths(bench.model.scale_log[-1])
+
+
+@pytest.mark.parametrize("kind", ["modup", "moddown", "rescale", "tqscale"])
+def test_scale_evaluation_domain(kind):
+    params = rt.ParamSet.random(10, 3, 2, t=65537, seed=34)
+    rng = random.Random(2)
+    outputs = []
+    for eval_domain in (False, True):
+        bench = ScaleBench(4, params, polys=2, eval_domain=eval_domain, rng=random.Random(5))
+        columns = [_source(params, 3, kind, [], params.n, random.Random(poly))[1] for poly in range(2)]
+        primes = _source(params, 3, kind, [], params.n, rng)[0]
+        assert bench.load(1, primes, columns, kind in ("moddown", "tqscale")) == (rm.OK, 0)
+        assert bench.command(kind, 2, 1) == (rm.OK, 0)
+        handle = bench.model.handles[2]
+        assert handle.eval == eval_domain and handle.polys == 2
+        values = bench.model.handle_values(2)
+        if eval_domain:
+            values = [[rm.ntt_inverse(limb, prime, params.psi[params.primes.index(prime)])
+                       for (limb, _), prime in zip(poly, handle.primes)] for poly in values]
+        else:
+            values = [[limb for limb, _ in poly] for poly in values]
+        outputs.append(values)
+    assert outputs[0] == outputs[1]
+
+
+def test_scale_results_by_definition():
+    # small moduli, every value checked against the Commands table by hand-written arithmetic
+    params = rt.ParamSet.random(10, 2, 1, t=17, bits=[20, 21, 22], seed=35)
+    q0, q1, p0 = params.q + params.p
+    rng = random.Random(9)
+    xs = [rng.randrange(q0 * q1 * p0) for _ in range(params.n)]
+    for kind in ("modup", "moddown", "rescale", "tqscale"):
+        bench = ScaleBench(2, params, rng=rng)
+        p_flag = kind in ("moddown", "tqscale")
+        primes = [q0, q1] + ([p0] if p_flag else [])
+        bench.load(1, primes, [[[x % prime for x in xs] for prime in primes]], p_flag)
+        assert bench.command(kind, 2, 1) == (rm.OK, 0)
+        got = [limb for limb, _ in bench.model.handle_values(2)[0]]
+        for index, x in enumerate(xs):
+            if kind == "modup":
+                value = x % (q0 * q1)
+                value -= q0 * q1 if value > q0 * q1 // 2 else 0
+                want = [value % q0, value % q1, value % p0]
+            elif kind == "moddown":
+                value = int(rm.Fraction(x, p0) + rm.Fraction(1, 2))
+                want = [value % q0, value % q1]
+            elif kind == "rescale":
+                value = int(rm.Fraction(x % (q0 * q1), q1) + rm.Fraction(1, 2))
+                want = [value % q0]
+            else:
+                value = int(rm.Fraction(17 * x, q0 * q1) + rm.Fraction(1, 2)) % p0
+                value -= p0 if value > p0 // 2 else 0
+                want = [value % q0, value % q1]
+            assert [limb[index] for limb in got] == want, (kind, index)
+
+
+def test_scale_checks():
+    cases = []
+    for cfg_sel in (2, 3):
+        bench = Bench(cfg_sel)
+        cfg = bench.cfg
+        word_bits = cfg.word_bits
+        params = rt.ParamSet.random(10, 3, 2, t=65537, word_bits=word_bits, seed=36)
+        bare = rt.ParamSet.random(10, 2, 0, word_bits=word_bits, seed=37)
+        bench.basis(0, params)
+        bench.basis(1, bare)
+        rng = random.Random(4)
+        bench.put(0x200000, [random_poly(params, params.q + params.p, rng)])
+        rows = cfg.rows_per_limb(10)
+        r = lambda limbs: limbs * rows
+        last = cfg.rows
+        conv = 0x700000
+        bench.model.key.write(conv, params.conversion_bytes(3))
+        bench.model.key.read_errors.append((0x7A0000 + 64 * 10, 0x7A0000 + 64 * 11))
+        setup = [
+            "load h1 0x200000 set=0 level=3 p row=0",
+            f"load h2 0x200000 set=0 level=3 row={r(5)}",
+            f"load h3 0x200000 set=0 level=1 row={r(8)}",
+            f"load h4 0x200000 set=1 level=2 row={r(9)}",
+            f"load h5 0x200000 set=0 level=2 row={r(11)}",
+        ]
+        assert all(s == (rm.OK, 0) for s, _ in [(x, None) for x in bench.run(*setup)])
+        free = r(13)
+        expect = [
+            ("modup h10 h9", rm.INV_HANDLE),
+            ("moddown h10 h2", rm.INV_SHAPE),
+            (f"modup h10 h1 tbl=0x{conv:x} row={free}", rm.INV_SHAPE),
+            (f"modup h10 h4 tbl=0x{conv:x} row={free}", rm.INV_SHAPE),
+            (f"modup h10 h2 tbl=0x{conv + 8:x} row={free}", rm.INV_ALIGN),
+            (f"rescale h10 h1 row={free}", rm.INV_BUILD if not cfg.has_rescale else rm.INV_SHAPE),
+            (f"rescale h10 h3 row={free}", rm.INV_BUILD if not cfg.has_rescale else rm.INV_LEVEL),
+            ("tqscale h10 h1 t=3", rm.INV_T),
+            ("tqscale h10 h2 t=65537", rm.INV_SHAPE),
+            (f"modup h10 h2 tbl=0x{conv:x} row={last - r(5) + 1}", rm.INV_REGION),
+            (f"modup h10 h2 tbl=0x{conv:x} eval row={free}", "OK"),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h12@{last - r(3) + 1}", rm.INV_REGION),
+            (f"moddown h11 h1 row={r(2)}", rm.INV_OVERLAP),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h12@{r(4)}", rm.INV_OVERLAP),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h12@{free + r(6)}", rm.INV_OVERLAP),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h1@{free + r(8)}", rm.INV_OVERLAP),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h11@{free + r(8)}", rm.INV_OVERLAP),
+            (f"moddown h11 h1 row={free + r(5)} scratch=h10@{free + r(8)}", "OK"),
+        ]
+        if cfg.has_rescale:
+            expect.append((f"rescale h13 h2 row={free + r(11)} scratch=h14@{free + r(13)}", "OK"))
+        expect.append((f"modup h15 h5 row={free + r(11)} tbl=0x7A0000", "MEM_ERROR"))
+        for line, wanted in expect:
+            wanted = {"OK": (rm.OK, 0), "MEM_ERROR": (rm.MEM_ERROR, 0)}.get(wanted, (rm.INVALID, wanted))
+            assert bench.run(line) == wanted, (cfg.name, line)
+        model = bench.model
+        assert model.handles[10] is None                 # scratch of the moddown
+        assert model.handles[11].level == 3 and not model.handles[11].p_flag
+        assert model.handles[15].poison[0]
+        if cfg.has_rescale:
+            assert model.handles[13].level == 2 and model.handles[14] is None
+        assert bench.run("add h16 h15 h15 row=0") == (rm.POISONED, 0)
+        cases.append(cfg.name)
+    assert len(cases) == 2
+
+
+def test_scale_tqscale_below_full_level():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 3, 1, t=65537, seed=38)
+    bench.basis(0, params)
+    bench.put(0x200000, [random_poly(params, params.q + params.p, random.Random(1))])
+    bench.run("load h1 0x200000 set=0 level=2 p row=0")
+    assert bench.run("tqscale h2 h1 t=65537 row=512") == (rm.INVALID, rm.INV_LEVEL)
+
+
+def test_scale_poison_and_scratch():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 2, 1, t=65537, seed=39)
+    bench.basis(0, params)
+    bench.put(0x200000, [random_poly(params, params.q + params.p, random.Random(1))])
+    bench.model.ct.read_errors.append((0x200040, 0x200080))
+    results = bench.run(
+        "load h1 0x200000 set=0 level=2 p row=0",
+        "load h9 0x200000 set=0 level=1 row=192",
+        "moddown h2 h1 row=256 scratch=h9@384",
+        "store h2 0x300000",
+        "ntt h9")
+    assert results == [(rm.MEM_ERROR, 0), (rm.MEM_ERROR, 0), (rm.POISONED, 0), (rm.POISONED, 0),
+                       (rm.INVALID, rm.INV_HANDLE)]
+    assert bench.model.handles[2].poison[:1] == [True]
+
+
+def test_overlap_elementwise_and_transforms():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 1, 0, seed=40)
+    bench.basis(0, params)
+    bench.put(0x200000, [random_poly(params, params.q, random.Random(1)) for _ in range(2)])
+    rows = bench.cfg.rows_per_limb(10)
+    bench.run("load h1 0x200000 set=0 level=1 polys=2 eval row=0",
+              f"load h2 0x200000 set=0 level=1 polys=2 eval row={4 * rows}")
+    expect = [
+        (f"add h3 h1 h2 row={rows}", rm.INV_OVERLAP),
+        (f"sub h3 h2 h1 row={rows}", rm.INV_OVERLAP),
+        (f"mul h3 h2 h1 row={5 * rows}", rm.INV_OVERLAP),
+        (f"add h3 h1 h2 row={2 * rows}", rm.OK),
+        (f"mac h3 h3 h2", rm.OK),
+        ("add h1 h1 h2", rm.OK),
+        ("mul h2 h1 h2", rm.OK),
+        ("add h1.1 h1.0 h2.0", rm.OK),
+        ("mac h1.1 h1.1 h1.0", rm.OK),
+        (f"intt h4 h1 row={rows}", rm.INV_OVERLAP),
+        (f"intt h4 h1 row={2 * rows}", rm.OK),
+        (f"ntt h4 h4", rm.OK),
+        (f"ntt h5 h4 row={3 * rows}", rm.INV_DOMAIN),
+        (f"intt h5 h4 row={3 * rows}", rm.INV_OVERLAP),
+        (f"intt h5 h4 row={8 * rows}", rm.OK),
+        (f"ntt h3 h5 create=0", rm.OK),
+    ]
+    for line, wanted in expect:
+        want = (rm.OK, 0) if wanted == rm.OK else (rm.INVALID, wanted)
+        assert bench.run(line) == want, line
+
+
+def test_overlap_off_without_the_units():
+    bench = Bench(2, scale_units=False)
+    params = rt.ParamSet.random(10, 1, 0, seed=40)
+    bench.basis(0, params)
+    bench.put(0x200000, [random_poly(params, params.q, random.Random(1))])
+    rows = bench.cfg.rows_per_limb(10)
+    bench.run("load h1 0x200000 set=0 level=1 eval row=0")
+    assert bench.run(f"add h3 h1 h1 row={rows // 2}") == (rm.OK, 0)
+    assert bench.run("modup h4 h1") == (rm.UNSUPPORTED, 0)
