@@ -47,10 +47,36 @@ module rp_tb_top #(
   // Configuration
   // ---------------------------------------------------------------------------
 
+  // The exactness configurations 4 and 5 keep the few lanes of the layout builds and hold full prime
+  // lists at N = 2^10, so a conversion over 64 primes simulates in seconds rather than hours.
+  localparam rp_cfg_t CFG_W64_EXACT = '{
+    word_bits:   64,
+    lanes:       8,
+    banks:       8,
+    rows:        32768,
+    log_n_max:   12,
+    limbs_max:   64,
+    sets:        8,
+    has_rescale: 1'b1
+  };
+
+  localparam rp_cfg_t CFG_W32_EXACT = '{
+    word_bits:   32,
+    lanes:       8,
+    banks:       4,
+    rows:        32768,
+    log_n_max:   12,
+    limbs_max:   64,
+    sets:        8,
+    has_rescale: 1'b0
+  };
+
   localparam rp_cfg_t CFG = (CFG_SEL == 0) ? RP_CFG_W64_FULL   :
                             (CFG_SEL == 1) ? RP_CFG_W32_FULL   :
                             (CFG_SEL == 2) ? RP_CFG_W64_LAYOUT :
-                                             RP_CFG_W32_LAYOUT;
+                            (CFG_SEL == 3) ? RP_CFG_W32_LAYOUT :
+                            (CFG_SEL == 4) ? CFG_W64_EXACT     :
+                                             CFG_W32_EXACT;
 
   rp_axil_req_t csr_req;
   rp_axil_rsp_t csr_rsp;

@@ -1,0 +1,225 @@
+# =============================================================================
+# rp_scale.py : scaling command cases and their band-aware checks
+# =============================================================================
+
+import random
+
+import rp_model as rm
+import rp_tables as rt
+from rp_env import Env, TestFailure
+
+CONV_BASE = 0x0090_0000
+MAX_REPORT = 6
+
+
+def describe_set(params):
+    return (f"log2 N {params.log_n}, Q {len(params.q)} primes ({params.q_product.bit_length()} bits), "
+            f"P {len(params.p)} primes, t {params.t}")
+
+
+class Tally:
+    """Coefficients seen, inside the guard band and wrong outside it, per command."""
+
+    def __init__(self):
+        self.counts = {}
+
+    def add(self, kind, coefficients, inside, wrong):
+        seen, band, bad = self.counts.get(kind, (0, 0, 0))
+        self.counts[kind] = (seen + coefficients, band + inside, bad + wrong)
+
+    def lines(self, title=""):
+        out = [f"{title:<24} {'command':<8} {'coefficients':>12} {'inside band':>11} {'wrong outside':>13}"]
+        for kind, (seen, band, bad) in self.counts.items():
+            out.append(f"{'':<24} {kind:<8} {seen:>12} {band:>11} {bad:>13}")
+        return out
+
+
+class ScaleRunner:
+    """Loads a source, runs one scaling command, stores and checks its destination.
+
+    Every check failure raises with the command sequence, the expected values and
+    the observed values, so that it can be replayed on its own.
+    """
+
+    def __init__(self, env: Env, params, number=0, table_addr=None):
+        self.env = env
+        self.params = params
+        self.number = number
+        self.table_addr = env.table_addr(number) if table_addr is None else table_addr
+        self.rows_limb = env.cfg.rows_per_limb(params.log_n)
+        self.rng = random.Random(params.q[0] ^ number)
+        self.tally = Tally()
+        self.basis_line = None
+        self.conversion = {}
+        self.conv_next = CONV_BASE + number * 0x10000
+
+    # -------------------------------------------------------------------------
+    # Set-up
+    # -------------------------------------------------------------------------
+
+    def basis(self):
+        self.env.put_table(self.number, self.params, self.table_addr)
+        self.basis_line = f"basis {self.number} tbl=0x{self.table_addr:x}"
+        return self.basis_line
+
+    def conversion_table(self, level):
+        """The modup table of level l, in both memories so that either port finds it."""
+        if level not in self.conversion:
+            data = self.params.conversion_bytes(level)
+            addr = self.conv_next
+            self.conv_next += (len(data) + 0xFFF) & ~0xFFF
+            self.env.poke("ct", addr, data)
+            self.env.poke("key", addr, data)
+            self.conversion[level] = (addr, len(data))
+        return self.conversion[level]
+
+    def source_primes(self, kind, level):
+        return self.params.q[:level] + ([] if kind in ("modup", "rescale") else self.params.p)
+
+    def source(self, kind, level, polys, directed=True):
+        """Coefficient-domain columns per polynomial and the labels of the directed ones."""
+        primes = self.source_primes(kind, level)
+        modulus = rt.product(primes)
+        n = self.params.n
+        cases = rm.directed_values(kind, self.params, level, self.rng) if directed else []
+        values = []
+        for poly in range(polys):
+            column = [x for _, x in cases] if poly == 0 else []
+            column += [self.rng.randrange(modulus) for _ in range(n - len(column))]
+            values.append(column)
+        labels = {index: label for index, (label, _) in enumerate(cases)}
+        return primes, values, labels
+
+    def image(self, primes, values, eval_domain):
+        out = []
+        for column in values:
+            limbs = [[x % prime for x in column] for prime in primes]
+            if eval_domain:
+                limbs = [rm.ntt_forward(limb, prime, self.psi(prime)) for limb, prime in zip(limbs, primes)]
+            out.append(limbs)
+        return out
+
+    def psi(self, prime):
+        return self.params.psi[self.params.primes.index(prime)]
+
+    # -------------------------------------------------------------------------
+    # Descriptors
+    # -------------------------------------------------------------------------
+
+    def scratch_limbs(self, kind, level, polys, eval_domain):
+        q_count, k = len(self.params.q), len(self.params.p)
+        return polys * rm.SCRATCH_LIMBS[kind][int(eval_domain)](level, k, q_count)
+
+    def out_limbs(self, kind, level):
+        return {"modup": level + len(self.params.p), "moddown": level, "rescale": level - 1,
+                "tqscale": len(self.params.q)}[kind]
+
+    def command_line(self, kind, dst, src, level, row, scratch, scratch_row):
+        line = f"{kind} h{dst} h{src} row={row} scratch=h{scratch}@{scratch_row}"
+        if kind == "modup":
+            addr, _ = self.conversion_table(level)
+            line += f" tbl=0x{addr:x}"
+        if kind == "tqscale":
+            line += f" t={self.params.t}"
+        return line
+
+    def load_line(self, handle, kind, level, polys, eval_domain, row, image):
+        env = self.env
+        addr = env.allocate(sum(len(limb) for poly in image for limb in poly) * env.cfg.word_bytes)
+        env.put_image(addr, image)
+        flags = ("eval" if eval_domain else "coef") + (" p" if kind in ("moddown", "tqscale") else "")
+        return (f"load h{handle} 0x{addr:x} set={self.number} level={level} polys={polys} {flags} "
+                f"row={row}")
+
+    # -------------------------------------------------------------------------
+    # One case
+    # -------------------------------------------------------------------------
+
+    async def case(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0,
+                   directed=True, max_cycles=2_000_000, title=""):
+        """Load, command and store; returns (coefficients, inside band) once every check passed."""
+        env = self.env
+        src, dst, scratch = handles
+        primes, values, labels = self.source(kind, level, polys, directed)
+        image = self.image(primes, values, eval_domain)
+        rows = self.rows_limb
+        src_row = base_row
+        dst_row = src_row + polys * len(primes) * rows
+        scratch_row = dst_row + polys * self.out_limbs(kind, level) * rows
+        lines = [self.load_line(src, kind, level, polys, eval_domain, src_row, image),
+                 self.command_line(kind, dst, src, level, dst_row, scratch, scratch_row)]
+        await env.submit(lines[:1])
+        before = len(env.model.scale_log)
+        await env.submit(lines[1:])
+        entry = env.model.scale_log[-1] if len(env.model.scale_log) > before else None
+        store = None
+        if entry is not None:
+            store_addr = env.allocate(env.model.image_size(dst))
+            store = f"store h{dst} 0x{store_addr:x}"
+            await env.submit([store])
+        await env.wait_retired(max_cycles=max_cycles)
+        sequence = [self.basis_line] + lines + ([store] if store else [])
+        header = self.header(kind, level, polys, eval_domain, sequence, title)
+
+        problems = env.check_records()
+        if problems:
+            raise TestFailure(header + "\n" + "\n".join(problems))
+        if entry is None:
+            await env.check()
+            return 0, 0
+        observed = env.get_image(store_addr, polys, len(entry["primes"]), self.params.n)
+        inside, wrong, report = self.compare(entry, observed, values, labels)
+        self.tally.add(kind, polys * self.params.n, inside, wrong)
+        if report:
+            raise TestFailure(header + "\n" + "\n".join(report))
+        await env.check()
+        return polys * self.params.n, inside
+
+    def header(self, kind, level, polys, eval_domain, sequence, title):
+        domain = "evaluation" if eval_domain else "coefficient"
+        text = [f"{title or kind}: {self.env.cfg.name}, set {self.number} ({describe_set(self.params)}), "
+                f"level {level}, {polys} polynomial(s), {domain} domain", "commands:"]
+        text += [f"  {line}" for line in sequence]
+        return "\n".join(text)
+
+    def compare(self, entry, observed, values, labels):
+        """Band-aware comparison in the coefficient domain."""
+        primes = entry["primes"]
+        inside = wrong = 0
+        report = []
+        for poly, exact in enumerate(entry["results"]):
+            limbs = observed[poly]
+            if entry["eval"]:
+                limbs = [rm.ntt_inverse(limb, prime, self.psi(prime)) for limb, prime in zip(limbs, primes)]
+            for index in range(len(exact.values)):
+                got = [limb[index] for limb in limbs]
+                allowed = [[value % prime for prime in primes] for value in exact.allowed(index)]
+                if exact.inside[index]:
+                    inside += 1
+                    if got in allowed:
+                        continue
+                    where = "inside the guard band, beyond the allowed off-by-one"
+                elif got == allowed[0]:
+                    continue
+                else:
+                    where = "outside the guard band"
+                wrong += 1
+                if len(report) < MAX_REPORT:
+                    label = labels.get(index) if poly == 0 else None
+                    report.append(
+                        f"polynomial {poly} coefficient {index} ({where}"
+                        + (f", directed input '{label}'" if label else "") + f"): input x = {values[poly][index]}\n"
+                        + f"    expected {allowed[0]}\n    observed {got}")
+        if wrong > len(report):
+            report.append(f"... {wrong} wrong coefficients in all")
+        return inside, wrong, report
+
+
+def patch_status(env, seq, status):
+    """An outcome the model cannot predict (an injected scratchpad error): the record and its effects."""
+    model = env.model
+    for record in model.records:
+        if record["seq"] == seq:
+            record["status"] = status
+    if status != rm.OK:
+        model.irq_status |= rm.IRQ_ERROR

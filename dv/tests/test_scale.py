@@ -1,0 +1,429 @@
+# =============================================================================
+# test_scale.py : modup, moddown, rescale and tqscale at the top level
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import rp_model as rm
+import rp_tables as rt
+from rp_env import Env, TestFailure
+from rp_scale import ScaleRunner, patch_status
+from test_top import LONG, Rows, basis, load_image, store_line, stores_of
+
+SCALE_T = 65537
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+async def setup(dut, seed=1, **memory):
+    env = Env(dut, seed, scale_units=True)
+    await env.start()
+    for port in (env.ct, env.key):
+        for key, value in memory.items():
+            setattr(port, key, value)
+    await env.setup_ring(8)
+    return env
+
+
+def scale_params(env, log_n=10, seed=1):
+    """Two Q primes and enough P primes that Q and P exceed 2^40, so the band can be reached."""
+    if env.cfg.word_bits == 64:
+        return rt.ParamSet.random(log_n, 2, 1, bits=[55, 58, 60], t=SCALE_T, seed=seed)
+    return rt.ParamSet.random(log_n, 2, 2, bits=31, t=SCALE_T, word_bits=32, seed=seed)
+
+
+async def command_sweep(dut, kind):
+    env = await setup(dut)
+    params = scale_params(env)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+    level = len(params.q)
+    if kind == "rescale" and not env.cfg.has_rescale:
+        await env.run([runner.load_line(1, kind, level, 1, False, 0, runner.image(
+            *runner.source(kind, level, 1)[:2], False)), "rescale h2 h1 row=512 scratch=h3@1024"])
+        env.log.info("rescale retires INVALID (BUILD) in %s", env.cfg.name)
+        return
+    for eval_domain in (False, True):
+        for polys in (1, 2, 3):
+            await runner.case(kind, level, polys, eval_domain)
+    for line in runner.tally.lines(f"{kind} {env.cfg.name}"):
+        env.log.info(line)
+
+
+def record_of(env, seq):
+    by_seq = {r["seq"]: r for r in env.captured}
+    return by_seq.get(seq)
+
+
+# -----------------------------------------------------------------------------
+# The four commands in both domains, 1 to 3 polynomials, random and directed inputs
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_modup(dut):
+    await command_sweep(dut, "modup")
+
+
+@cocotb.test(**LONG)
+async def test_moddown(dut):
+    await command_sweep(dut, "moddown")
+
+
+@cocotb.test(**LONG)
+async def test_rescale(dut):
+    await command_sweep(dut, "rescale")
+
+
+@cocotb.test(**LONG)
+async def test_tqscale(dut):
+    await command_sweep(dut, "tqscale")
+
+
+# -----------------------------------------------------------------------------
+# Guard band: directed inputs on a wider Q
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_scale_guard_band(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    if cfg.word_bits == 64:
+        params = rt.ParamSet.random(10, 6, 2, bits=[60, 59, 58, 60, 57, 60, 60, 59], t=SCALE_T, seed=5)
+    else:
+        params = rt.ParamSet.random(10, 8, 4, bits=31, t=SCALE_T, word_bits=32, seed=5)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+    level = len(params.q)
+    kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
+    for kind in kinds:
+        await runner.case(kind, level, 1, False, title=f"guard band, {kind}")
+    for line in runner.tally.lines(f"guard band {cfg.name}"):
+        env.log.info(line)
+    inside = sum(band for kind, (_, band, _) in runner.tally.counts.items() if kind != "rescale")
+    if inside < 3:
+        raise TestFailure(f"only {inside} directed coefficients fell inside the guard band")
+
+
+# -----------------------------------------------------------------------------
+# Checks and their detail bytes
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_scale_checks(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = scale_params(env)
+    bare = rt.ParamSet.random(10, 2, 0, word_bits=cfg.word_bits, seed=7)
+    runner = ScaleRunner(env, params)
+    lines = [runner.basis(), await basis(env, 1, bare)]
+    rows = cfg.rows_per_limb(10)
+    k = len(params.p)
+    limbs = lambda count: count * rows
+    image = env.allocate(8 * params.n * 8)
+    env.put_image(image, env.random_image(params, 2, 1, True))
+    other = env.allocate(8 * params.n * 8)
+    env.put_image(other, env.random_image(bare, 2, 1, False))
+    conv, _ = runner.conversion_table(2)
+    conv1, _ = runner.conversion_table(1)
+    lines += [
+        f"load h1 0x{image:x} set=0 level=2 p row=0",
+        f"load h2 0x{image:x} set=0 level=2 row={limbs(4)}",
+        f"load h3 0x{image:x} set=0 level=1 row={limbs(6)}",
+        f"load h4 0x{other:x} set=1 level=2 row={limbs(7)}",
+        f"load h5 0x{image:x} set=0 level=1 p row={limbs(9)}",
+        f"load h6 0x{image:x} set=0 level=2 eval row={limbs(12)}",
+    ]
+    free = limbs(14)
+    last = cfg.rows
+    lines += [
+        # HANDLE, BUILD, SHAPE, LEVEL, T, ALIGN
+        f"modup h10 h9 tbl=0x{conv:x} row={free}",
+        f"moddown h10 h20 row={free}",
+        f"rescale h10 h1 row={free}",
+        f"rescale h10 h3 row={free}",
+        f"modup h10 h1 tbl=0x{conv:x} row={free}",
+        f"modup h10 h4 tbl=0x{conv:x} row={free}",
+        f"moddown h10 h2 row={free} scratch=h11@{free + limbs(4)}",
+        f"tqscale h10 h1 t={SCALE_T + 2} row={free}",
+        f"tqscale h10 h2 t={SCALE_T} row={free}",
+        f"tqscale h10 h5 t={SCALE_T} row={free}",
+        f"modup h10 h2 tbl=0x{conv + 8:x} row={free}",
+        f"modup h10 h2 tbl=0x{conv + 32:x} row={free}",
+        # REGION of dst and of scratch
+        f"modup h10 h2 tbl=0x{conv:x} row={last - limbs(2 + k) + 1}",
+        f"moddown h10 h1 row={last - limbs(2) + 1} scratch=h11@{free}",
+        f"moddown h10 h1 row={free} scratch=h11@{last - limbs(2) + 1}",
+        f"modup h10 h6 tbl=0x{conv:x} row={free} scratch=h11@{last - limbs(2) + 1}",
+        f"tqscale h10 h1 t={SCALE_T} row={free} scratch=h11@{last - limbs(k) + 1}",
+        # OVERLAP of dst, scratch and handles
+        f"moddown h10 h1 row={limbs(1)} scratch=h11@{free}",
+        f"modup h10 h2 tbl=0x{conv:x} row={limbs(5)}",
+        f"moddown h10 h1 row={free} scratch=h11@{limbs(2)}",
+        f"moddown h10 h1 row={free} scratch=h11@{free + limbs(1)}",
+        f"moddown h10 h1 row={free} scratch=h1@{free + limbs(4)}",
+        f"moddown h10 h1 row={free} scratch=h10@{free + limbs(4)}",
+        f"modup h10 h6 tbl=0x{conv:x} row={free} scratch=h6@{free + limbs(6)}",
+        f"tqscale h10 h1 t={SCALE_T} row={free} scratch=h1@{free + limbs(4)}",
+        # modup in the coefficient domain needs no scratch: its fields are ignored
+        f"modup h12 h3 tbl=0x{conv1:x} row={free} scratch=h3@0",
+        f"moddown h13 h1 row={free + limbs(4)} scratch=h12@{free + limbs(6)}",
+        # a failed check poisons a resident destination
+        f"moddown h2 h2 row={free}",
+    ]
+    await env.run(lines)
+    await env.run(stores_of(env, [13]))
+    seen = sorted({r["detail"] for r in env.model.records if r["status"] == rm.INVALID})
+    env.log.info("invalid reasons seen: %s", ", ".join(rm.DETAIL_NAMES[d] for d in seen))
+    wanted = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_T, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}
+    if not cfg.has_rescale:
+        wanted.add(rm.INV_BUILD)
+    missing = wanted - set(seen)
+    if missing:
+        raise TestFailure("the model raised none of " + ", ".join(rm.DETAIL_NAMES[d] for d in missing))
+
+
+# -----------------------------------------------------------------------------
+# OVERLAP of element-wise commands and transforms
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_overlap_elementwise(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = env.make_params(10, 1, 0)
+    rows = cfg.rows_per_limb(10)
+    lines = [await basis(env, 0, params)]
+    line, _, _ = await load_image(env, 1, 0, params, 1, 0, polys=2, eval_domain=True)
+    lines.append(line)
+    line, _, _ = await load_image(env, 2, 0, params, 1, 4 * rows, polys=2, eval_domain=True)
+    lines.append(line)
+    line, _, _ = await load_image(env, 7, 0, params, 1, rows, polys=2, eval_domain=True)
+    lines.append(line)
+    lines += [
+        # shifted onto the first operand, onto the second, by a polynomial
+        f"add h3 h1 h2 row={rows}",
+        f"sub h3 h2 h1 row={rows}",
+        f"mul h3 h2 h1 row={5 * rows}",
+        f"mul h3 h1 h2 row={3 * rows}",
+        f"mac h7 h1 h2",
+        f"add h3 h1.1 h2.0 row={rows // 2}",
+        f"add h3 h1.0 h2.0 row={4 * rows + rows // 2}",
+        # exact in place is legal
+        f"add h3 h1 h2 row={6 * rows}",
+        "mac h3 h3 h2",
+        "add h1 h1 h2",
+        "sub h2 h1 h2",
+        "mul h1 h1 h1",
+        "add h1.1 h1.0 h2.0",
+        "mac h1.1 h1.1 h1.0",
+        # transforms into a separate destination
+        f"intt h4 h1 row={rows}",
+        f"intt h4 h1 row={8 * rows}",
+        "ntt h4 h4",
+        f"intt h5 h4 row={9 * rows}",
+        f"intt h5 h4 row={12 * rows}",
+        "ntt h3 h5 create=0",
+        f"ntt h6 h5 row={13 * rows}",
+    ]
+    await env.run(lines)
+    await env.run(stores_of(env, [1, 2, 3, 4, 5, 7]))
+    overlaps = sum(1 for r in env.model.records if r["detail"] == rm.INV_OVERLAP)
+    env.log.info("OVERLAP expected for %d commands", overlaps)
+
+
+# -----------------------------------------------------------------------------
+# N changes, different sets back to back
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_scale_n_changes(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    small = scale_params(env, 10, seed=11)
+    large = scale_params(env, 11, seed=12)
+    runners = [ScaleRunner(env, small, 0), ScaleRunner(env, large, 1)]
+    await env.run([runner.basis() for runner in runners])
+    kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
+    rows = Rows(cfg)
+    # alternate the sets on every command, with the sources of both loaded ahead
+    for index, kind in enumerate(kinds * 2):
+        runner = runners[index % 2]
+        base = rows.take(0, runner.params.log_n) if index % 2 else 0
+        await runner.case(kind, len(runner.params.q), 1, bool(index // len(kinds)),
+                          handles=(1 + 3 * (index % 2), 2 + 3 * (index % 2), 3 + 3 * (index % 2)),
+                          base_row=base, title=f"N change, {kind}")
+    for runner in runners:
+        for line in runner.tally.lines(f"N = 2^{runner.params.log_n}"):
+            env.log.info(line)
+
+
+@cocotb.test(**LONG)
+async def test_scale_sets_64_cycles(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    first = scale_params(env, 10, seed=13)
+    second = scale_params(env, 11, seed=14)
+    runner_a, runner_b = ScaleRunner(env, first, 0), ScaleRunner(env, second, 1)
+    lines = [runner_a.basis(), runner_b.basis()]
+    rows = Rows(cfg)
+    line_a, _, _ = await load_image(env, 1, 0, first, 2, rows.take(2, 10))
+    line_b, _, _ = await load_image(env, 2, 1, second, 2, rows.take(2, 11))
+    line_c, _, _ = await load_image(env, 3, 1, second, 2, rows.take(2, 11))
+    lines += [line_a, line_b, line_c]
+    await env.run(lines)
+    conv_a, _ = runner_a.conversion_table(2)
+    conv_b, _ = runner_b.conversion_table(2)
+    out_a = rows.take(3, 10)
+    out_b = rows.take(3, 11)
+
+    async def timed(commands):
+        start = env.produced
+        await env.run(commands)
+        return [record_of(env, start + k) for k in range(len(commands))]
+
+    modup_a = f"modup h4 h1 row={out_a} tbl=0x{conv_a:x}"
+    modup_b = f"modup h5 h2 row={out_b} tbl=0x{conv_b:x}"
+    alone = (await timed([modup_b]))[0]
+    if alone is None or alone["status"] != rm.OK:
+        raise TestFailure(f"modup alone on set 1: record {alone}\n{env.context(env.produced - 1)}")
+    duration = alone["retire"] - alone["start"]
+    shared = await timed([modup_a, modup_b])
+    different = await timed([modup_a, "ntt h3"])
+    slack = shared[1]["retire"] - shared[0]["retire"] - duration
+    gap = different[1]["start"] - different[0]["start"]
+    env.log.info("modup on two sets: retire(B) - retire(A) - d(B) = %d cycles (d(B) = %d)", slack, duration)
+    env.log.info("modup and ntt on two sets: start(B) - start(A) = %d cycles", gap)
+    problems = []
+    if slack > 64:
+        problems.append(f"shared unit: retire(B) - retire(A) - d(B) = {slack} > 64")
+    if gap > 64:
+        problems.append(f"different units: start gap {gap} > 64")
+    if problems:
+        raise TestFailure("\n".join(problems))
+
+
+# -----------------------------------------------------------------------------
+# Errors: table read, load feeding a moddown, scratchpad
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_modup_table_error(dut):
+    env = await setup(dut, read_latency=30)
+    cfg = env.cfg
+    params = scale_params(env)
+    runner = ScaleRunner(env, params)
+    rows = Rows(cfg)
+    lines = [runner.basis()]
+    line, _, _ = await load_image(env, 1, 0, params, 2, rows.take(2, 10))
+    lines.append(line)
+    line, _, _ = await load_image(env, 2, 0, params, 2, rows.take(2, 10))
+    lines.append(line)
+    await env.run(lines)
+    conv, size = runner.conversion_table(2)
+    for port in ("ct", "key"):
+        env.read_error(port, conv + 64 * 5, 64)
+    dst = rows.take(3, 10)
+    await env.run([f"modup h3 h1 row={dst} tbl=0x{conv:x}", "ntt h2",
+                   f"add h4 h3 h3 row={rows.take(3, 10)}", store_line(env, 3), "intt h2"])
+    env.clear_errors()
+    await env.run(stores_of(env, [2]))
+    statuses = [rm.STATUS_NAMES[r["status"]] for r in env.model.records[-6:]]
+    env.log.info("modup with a table read error, ntt alongside, readers: %s", ", ".join(statuses))
+
+
+@cocotb.test(**LONG)
+async def test_moddown_load_error(dut):
+    env = await setup(dut, read_latency=40)
+    cfg = env.cfg
+    params = scale_params(env)
+    runner = ScaleRunner(env, params)
+    rows = Rows(cfg)
+    await env.run([runner.basis()])
+    bad_line, _, bad_addr = await load_image(env, 1, 0, params, 2, rows.take(3 * 2, 10), polys=2,
+                                             p_flag=True)
+    good_line, _, _ = await load_image(env, 2, 0, params, 2, rows.take(2, 10))
+    image_limbs = 2 * (2 + len(params.p))
+    env.read_error("ct", bad_addr + (image_limbs // 2) * params.n * cfg.word_bytes + 64 * 3, 64)
+    dst = rows.take(4, 10)
+    lines = [bad_line, good_line, f"moddown h3 h1 row={dst} scratch=h8@{rows.take(6, 10)}", "ntt h2",
+             f"add h4 h3 h3 row={rows.take(4, 10)}", store_line(env, 3)]
+    await env.run(lines)
+    env.clear_errors()
+    await env.run(stores_of(env, [2]))
+
+
+@cocotb.test(**LONG)
+async def test_moddown_ecc_error(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = scale_params(env)
+    runner = ScaleRunner(env, params)
+    rows = Rows(cfg)
+    lines = [runner.basis()]
+    line, _, _ = await load_image(env, 1, 0, params, 2, rows.take(2 + len(params.p), 10), eval_domain=True,
+                                  p_flag=True)
+    lines.append(line)
+    line, _, _ = await load_image(env, 2, 0, params, 2, rows.take(2, 10))
+    lines.append(line)
+    await env.run(lines)
+
+    # the store alongside only reads the scratchpad, so the armed error lands in the moddown's writes
+    await env.write("ECC_INJECT", 2 | (1 << 8))
+    dst = rows.take(2, 10)
+    seq = env.produced
+    await env.run([f"moddown h3 h1 row={dst} scratch=h8@{rows.take(2 + len(params.p), 10)}",
+                   store_line(env, 2)], check=False)
+    record = record_of(env, seq)
+    uncorrected = await env.read("ECC_UNCORR")
+    env.log.info("moddown with an injected double error: %s, ECC_UNCORR %d",
+                 rm.STATUS_NAMES[record["status"]] if record and record["status"] < 6 else record, uncorrected)
+    patch_status(env, seq, rm.ECC_ERROR)
+    handle = env.model.handles[3]
+    if handle is not None:
+        handle.poison = [True] * 3
+        env.model.spad.forget_rows(handle.base, handle.limbs * cfg.rows_per_limb(10))
+    await env.check()
+    await env.run([f"add h4 h3 h3 row={rows.take(2, 10)}", store_line(env, 3)])
+    if uncorrected < 1:
+        raise TestFailure(f"ECC_UNCORR {uncorrected} after the injected double error")
+
+
+# -----------------------------------------------------------------------------
+# Performance counter
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_perf_bconv_busy(dut):
+    env = await setup(dut)
+    params = scale_params(env)
+    runner = ScaleRunner(env, params)
+    rows = Rows(env.cfg)
+    lines = [runner.basis()]
+    line, _, _ = await load_image(env, 1, 0, params, 2, rows.take(2, 10), eval_domain=True)
+    lines.append(line)
+    await env.run(lines)
+    conv, _ = runner.conversion_table(2)
+    await env.write("PERF_CTRL", 1)
+    idle = await env.read64("PERF_BCONV_BUSY")
+    seq = env.produced
+    await env.run([f"modup h2 h1 row={rows.take(3, 10)} tbl=0x{conv:x} scratch=h3@{rows.take(2, 10)}"])
+    busy = await env.read64("PERF_BCONV_BUSY")
+    cycles = await env.read64("PERF_CYCLES")
+    record = record_of(env, seq)
+    elapsed = record["retire"] - record["start"]
+    await ClockCycles(dut.clk_i, 200)
+    after = await env.read64("PERF_BCONV_BUSY")
+    env.log.info("PERF_BCONV_BUSY: %d before, %d after the modup (%d cycles start to retire), %d after 200 "
+                 "idle cycles, PERF_CYCLES %d", idle, busy, elapsed, after, cycles)
+    problems = []
+    if idle != 0:
+        problems.append(f"PERF_BCONV_BUSY {idle} right after PERF_CTRL.CLEAR with no conversion")
+    if not 0 < busy <= elapsed:
+        problems.append(f"PERF_BCONV_BUSY {busy} for a modup of {elapsed} cycles")
+    if after != busy:
+        problems.append(f"PERF_BCONV_BUSY moved from {busy} to {after} while idle")
+    if problems:
+        raise TestFailure("\n".join(problems))
