@@ -1,3 +1,69 @@
 # =============================================================================
 # tests_scale.mk : basis conversion and scaling test targets
 # =============================================================================
+
+SCALE_CASES  := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_scale.py)
+SCALE_TESTS  := $(foreach build,$(TOP_BUILDS),$(addprefix test-scale-$(build)-,$(SCALE_CASES)))
+
+# exactness configurations of the testbench, full prime lists at N = 2^10
+CFG_SEL_w64_exact := 4
+CFG_SEL_w32_exact := 5
+EXACT_BUILDS      := w64_exact w32_exact
+EXACT_SETS        := 12 13 14 15 16
+EXACT_COEFS       ?= 100000
+EXACT_CI_COEFS    := 3072
+EXACT_DIR          = $(BUILD_DIR)/exact
+
+.PHONY: $(SCALE_TESTS) test-exact test-exact-ci
+
+define SCALE_CASE_RULE
+test-scale-$(1)-$(2):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) scale_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_scale \
+	  --testcase $(2) -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/scale_$(1)_$(2) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(TOP_BUILDS),$(foreach case,$(SCALE_CASES),$(eval $(call SCALE_CASE_RULE,$(build),$(case)))))
+
+test-scale-%: $(addprefix test-scale-%-,$(SCALE_CASES))
+	@true
+
+# -----------------------------------------------------------------------------
+# Exactness over the Table 1 parameter sets
+# -----------------------------------------------------------------------------
+# One simulation per build and set; each writes its counts, and the summary reads them all.
+
+# build, table log2 N, coefficients per command, name
+define EXACT_RULE
+test-exact-$(4)-$(1)-$(2):
+	@mkdir -p $$(EXACT_DIR)
+	@rm -f $$(EXACT_DIR)/$(4)_$(1)_$(2).json
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2).json \
+	  $$(STEP) $(4)_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_exact --testcase test_exactness \
+	  -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/$(4)_$(1)_$(2) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call EXACT_RULE,$(build),$(set),$$(EXACT_COEFS),exact))))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call EXACT_RULE,$(build),12,$(EXACT_CI_COEFS),exact_ci)))
+
+EXACT_RUNS    := $(foreach build,$(EXACT_BUILDS),$(addprefix test-exact-exact-$(build)-,$(EXACT_SETS)))
+EXACT_CI_RUNS := $(addsuffix -12,$(addprefix test-exact-exact_ci-,$(EXACT_BUILDS)))
+
+.PHONY: $(EXACT_RUNS) $(EXACT_CI_RUNS)
+
+test-exact:
+	-@$(MAKE) --no-print-directory -k $(EXACT_RUNS)
+	@$(STEP) exact_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/exact_$(build)_$(set).json)); \
+	  status=$$?; cat build/logs/exact_summary.log; exit $$status
+
+test-exact-ci:
+	-@$(MAKE) --no-print-directory -k $(EXACT_CI_RUNS)
+	@$(STEP) exact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) \
+	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/exact_ci_$(build)_12.json); \
+	  status=$$?; cat build/logs/exact_ci_summary.log; exit $$status
+
+test: $(SCALE_TESTS) test-exact-ci

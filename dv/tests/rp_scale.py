@@ -49,6 +49,7 @@ class ScaleRunner:
         self.rows_limb = env.cfg.rows_per_limb(params.log_n)
         self.rng = random.Random(params.q[0] ^ number)
         self.tally = Tally()
+        self.reports = []
         self.basis_line = None
         self.conversion = {}
         self.conv_next = CONV_BASE + number * 0x10000
@@ -136,8 +137,12 @@ class ScaleRunner:
     # -------------------------------------------------------------------------
 
     async def case(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0,
-                   directed=True, max_cycles=2_000_000, title=""):
-        """Load, command and store; returns (coefficients, inside band) once every check passed."""
+                   directed=True, max_cycles=2_000_000, title="", stop=True):
+        """Load, command and store; returns (coefficients, inside band) once every check passed.
+
+        With stop False, wrong coefficients are counted and reported in self.reports, and the
+        run goes on; a wrong status still raises.
+        """
         env = self.env
         src, dst, scratch = handles
         primes, values, labels = self.source(kind, level, polys, directed)
@@ -170,8 +175,11 @@ class ScaleRunner:
         observed = env.get_image(store_addr, polys, len(entry["primes"]), self.params.n)
         inside, wrong, report = self.compare(entry, observed, values, labels)
         self.tally.add(kind, polys * self.params.n, inside, wrong)
-        if report:
+        if report and stop:
             raise TestFailure(header + "\n" + "\n".join(report))
+        if report:
+            self.reports.append(header + "\n" + "\n".join(report))
+            return polys * self.params.n, inside
         await env.check()
         return polys * self.params.n, inside
 

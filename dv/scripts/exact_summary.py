@@ -1,0 +1,33 @@
+#!/usr/bin/env python3
+# =============================================================================
+# exact_summary.py : summary table of the exactness runs
+# =============================================================================
+import argparse
+import json
+from pathlib import Path
+
+parser = argparse.ArgumentParser()
+parser.add_argument("--coefficients", type=int, required=True)
+parser.add_argument("results", nargs="+")
+args = parser.parse_args()
+
+passed = failed = 0
+print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
+      f"{'inside band':>11} {'wrong outside':>13}  result")
+for name in args.results:
+    path = Path(name)
+    if not path.exists():
+        print(f"{path.stem:<36} no result file: the run did not finish")
+        failed += 1
+        continue
+    data = json.loads(path.read_text())
+    for row in data["rows"]:
+        good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
+        passed += good
+        failed += not good
+        print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
+              f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {row['wrong']:>13}  "
+              f"{'pass' if good else 'FAIL'}")
+    if data.get("failure"):
+        print(f"  {path.stem}: " + data["failure"].splitlines()[0])
+print(f"{passed} passed, {failed} failed")

@@ -1,0 +1,74 @@
+# =============================================================================
+# test_exact.py : exactness of the scaling commands over Table 1 sets
+# =============================================================================
+
+import json
+import os
+import time
+
+import cocotb
+
+import rp_tables as rt
+from rp_env import Env, TestFailure
+from rp_scale import ScaleRunner, describe_set
+
+# simulated time is no bound here; the environment's cycle limits are
+HUGE = dict(timeout_time=100, timeout_unit="sec")
+
+
+def polys_that_fit(runner, kind, level, eval_domain=False):
+    """Up to 3 polynomials whose source, destination and scratch fit the scratchpad."""
+    cfg = runner.env.cfg
+    per_poly = (len(runner.source_primes(kind, level)) + runner.out_limbs(kind, level)
+                + runner.scratch_limbs(kind, level, 1, eval_domain))
+    return max(1, min(3, cfg.max_limbs(runner.params.log_n) // per_poly))
+
+
+@cocotb.test(**HUGE)
+async def test_exactness(dut):
+    table_log_n = int(os.environ.get("RP_EXACT_SET", "12"))
+    target = int(os.environ.get("RP_EXACT_COEFS", "3072"))
+    out = os.environ.get("RP_EXACT_OUT")
+    env = Env(dut, 1, scale_units=True)
+    await env.start()
+    await env.setup_ring(8)
+    cfg = env.cfg
+    params = rt.table1_set(table_log_n, cfg.word_bits, log_n=10)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+    level = len(params.q)
+    kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
+    env.log.info("Table 1 set N = 2^%d, %s, run at N = 2^10 on %s", table_log_n, describe_set(params),
+                 cfg.name)
+    rows = []
+    failure = None
+    started = time.time()
+    try:
+        for kind in kinds:
+            polys = polys_that_fit(runner, kind, level)
+            done = 0
+            first = True
+            while done < target:
+                count, _ = await runner.case(kind, level, polys, False, directed=first,
+                                             max_cycles=20_000_000, title=f"exactness, {kind}", stop=False)
+                done += count
+                first = False
+    except TestFailure as error:
+        failure = error
+    finally:
+        for kind in kinds:
+            seen, band, bad = runner.tally.counts.get(kind, (0, 0, 0))
+            rows.append({"build": cfg.name, "set": f"N=2^{table_log_n}", "log_q": params.q_product.bit_length(),
+                         "q": len(params.q), "p": len(params.p), "command": kind, "coefficients": seen,
+                         "inside": band, "wrong": bad})
+        for line in runner.tally.lines(f"N = 2^{table_log_n} {cfg.name}"):
+            env.log.info(line)
+        env.log.info("exactness run took %.0f s", time.time() - started)
+        if out:
+            with open(out, "w") as handle:
+                json.dump({"rows": rows, "target": target, "failure": str(failure) if failure else ""},
+                          handle, indent=1)
+    if failure:
+        raise failure
+    if runner.reports:
+        raise TestFailure(f"{len(runner.reports)} runs with wrong coefficients, the first:\n" + runner.reports[0])
