@@ -13,6 +13,14 @@ big-integer arithmetic: a schoolbook negacyclic product for the transforms, big-
 and a Python layout model for the DMA and the scratchpad. The model itself is checked without a simulator by
 ``make test-model``.
 
+The scaling commands are modelled with Python big integers: each coefficient is reconstructed by CRT, and the
+centered representatives and roundings of the specification's Commands table are computed directly. A second
+path evaluates the specification's RNS formulas (fast basis extension with the v* estimate, the exact lift of
+rescale and the first step of tqscale) from the words of the parameter-set and conversion tables. It is used
+only by ``make test-model``, which checks that both paths agree outside the guard band on random and directed
+inputs for every Table 1 set, that the RNS result inside the band is one the specification allows, that it
+does move for inputs closest to one half, and that one wrong table word is caught.
+
 The top-level tests drive ``rp_top`` through ``dv/tb/rp_tb_top.sv`` with cocotb and cocotbext-axi: an AXI4-Lite
 manager on ``csr`` and two AXI4 memories on ``ct`` and ``key`` with configurable latency, backpressure and error
 responses. The hardest units have their own testbenches. Every test has a cycle watchdog, runs on a fixed seed,
@@ -133,6 +141,47 @@ fewer than three times, if it meets fewer than two memory errors of any kind (th
 interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cannot be raised in this release
 (K2), and BUILD is raised only in the W32 build.
 
+The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
+``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
+them all. Each command's destination is stored and compared with the model's big-integer result, coefficient
+by coefficient in the coefficient domain (an evaluation-domain image is first inverse-transformed). Outside the
+guard band every coefficient must be exact. Inside it the result may differ by exactly the off-by-one that the
+specification allows, and the count of such coefficients is logged. A failure prints the command sequence, the
+expected and the observed residues of the first wrong coefficients, and the directed input that produced them.
+The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_modup``, ``test_moddown``, ``test_rescale``, ``test_tqscale``
+     - each command in both domains with 1, 2 and 3 polynomials, random inputs with directed ones in the first polynomial (0, Q - 1, Q/2 from both sides, every residue at q - 1 and q/2, fractions 2^-40 + 2^-50 and 2^-39 from one half, one half plus and minus 2^-60, and the closest values the moduli allow); rescale retires INVALID (BUILD) on W32
+   * - ``test_scale_guard_band``
+     - the directed inputs on six to eight Q primes, with the count inside the guard band reported and at least three required
+   * - ``test_scale_checks``
+     - HANDLE, BUILD, SHAPE, LEVEL (rescale at level 1, tqscale below the full level), T, ALIGN, REGION of the destination and of the scratch region, OVERLAP of destination, scratch region and scratch handle, an ignored scratch field, the poison of a resident destination
+   * - ``test_overlap_elementwise``
+     - OVERLAP of add, sub, mul and mac for each operand and of ntt and intt into a separate destination, exact in-place operations still legal
+   * - ``test_scale_n_changes``
+     - the four commands alternating between sets of N = 2^10 and 2^11
+   * - ``test_scale_sets_64_cycles``
+     - modup on two resident sets back to back, retire(B) - retire(A) - d(B) at most 64 cycles, and a modup beside an ntt on another set, start gap at most 64 cycles
+   * - ``test_modup_table_error``
+     - SLVERR in the conversion table, an ntt alongside that retires OK, readers of the destination retire POISONED
+   * - ``test_moddown_load_error``
+     - SLVERR in the middle of the load that feeds a moddown, a load and an ntt alongside, readers POISONED
+   * - ``test_moddown_ecc_error``
+     - a double error armed by ECC_INJECT and written by an evaluation-domain moddown, a store alongside that retires OK, readers POISONED
+   * - ``test_perf_bconv_busy``
+     - PERF_BCONV_BUSY is 0 after a clear, counts during a modup, at most its start-to-retire time, and holds while idle
+
+The model answers as the release under test. ``RP_SCALE_UNITS=1`` in the environment gives the specification's
+four commands and OVERLAP to ``test_top.py`` and ``test_errors.py``, while ``test_scale.py`` and
+``test_exact.py`` always use them. Until the units are part of the RTL, the new tests fail on the record of
+their first scaling command (UNSUPPORTED where OK or INVALID is expected), and ``test_overlap_elementwise``
+fails on its first shifted destination.
+
 The whole top-level suite also runs under Verilator on both layout-size builds, as
 ``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest
 (``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so they run there
@@ -147,6 +196,41 @@ starting from a random value, on both layout-size builds. The simulator runs eac
 (``make test-rand-<build>-<test>-s<seed>``) and Verilator with seed 3 (``make test-vrand-<build>-<test>``). The
 scratchpad is not cleared by reset, so these runs pass only if every row is written before it is read.
 
+Exactness
+=========
+
+The target is that over 10^5 random coefficients per parameter set, every output of modup, moddown, rescale
+and tqscale equals the big-integer result outside the guard band. The parameter sets are the rows of Table 1
+of the survey "Efficient Large-Integer Arithmetic for FHE" up to N = 2^16, with full prime lists
+(``rt.table1_set``). Their Q primes share the row's log2 Q evenly, at most 60 bits each in W64 and 31 in W32,
+and four P primes of the largest size follow. Every prime is NTT-friendly for the row's N. The sets are given
+in the following table.
+
+======== =========== ========================== ==========================
+N        log2 Q      W64 primes (Q + P)         W32 primes (Q + P)
+======== =========== ========================== ==========================
+2^12     106         2 + 4                      4 + 4
+2^13     214         4 + 4                      8 + 4
+2^14     430         8 + 4                      15 + 4
+2^15     868         15 + 4                     29 + 4
+2^16     1747        30 + 4                     58 + 4
+======== =========== ========================== ==========================
+
+The layout-size builds hold 16 primes per set, so the measurement runs on two testbench configurations of
+the same RTL in ``dv/tb/rp_tb_top.sv``: ``CFG_SEL`` 4 (W64, 8 lanes, 8 banks, 32,768 rows, 64 primes per set,
+largest N 2^12) and 5 (the W32 equivalent with 4 banks and rescale not built). Exactness is a property of each
+coefficient, so every set runs at N = 2^10, the largest N at which its handles fit with room for three
+polynomials. Each run loads random coefficient-domain sources (the first with the directed inputs), runs one
+command, stores the destination and counts coefficients, those inside the guard band and those wrong outside
+it.
+
+``make test-exact`` runs every set on both configurations with 10^5 coefficients per set and command
+(``EXACT_COEFS`` changes the count) and prints a summary table of build, set, command, coefficients, inside
+band and wrong outside the band. A row passes with no wrong coefficient and at least the target count; a
+missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
+3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
+that implements the commands.
+
 Cover points
 ============
 
@@ -159,7 +243,7 @@ target (section `Known issues`_), so this table states which test exercises each
    * - Cover point
      - Exercised by
    * - every opcode, valid and invalid
-     - ``test_invalid_reasons``, ``test_unbuilt_commands``
+     - ``test_invalid_reasons``, ``test_unbuilt_commands``, ``test_scale_checks``
    * - every status code
      - ``test_poison``, ``test_load_error_concurrent``, ``test_ecc_inject``, ``test_invalid_reasons``
    * - every N from 2^10 to the build's largest
