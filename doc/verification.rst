@@ -155,7 +155,7 @@ The tests are listed in the following table.
 
    * - Test
      - Cases
-   * - ``test_modup``, ``test_moddown``, ``test_rescale``, ``test_tqscale``
+   * - ``test_modup_sweep``, ``test_moddown_sweep``, ``test_rescale_sweep``, ``test_tqscale_sweep``
      - each command in both domains with 1, 2 and 3 polynomials, random inputs with directed ones in the first polynomial (0, Q - 1, Q/2 from both sides, every residue at q - 1 and q/2, fractions 2^-40 + 2^-50 and 2^-39 from one half, one half plus and minus 2^-60, and the closest values the moduli allow); rescale retires INVALID (BUILD) on W32
    * - ``test_scale_guard_band``
      - the directed inputs on six to eight Q primes, with the count inside the guard band reported and at least three required

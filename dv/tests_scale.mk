@@ -20,7 +20,7 @@ define SCALE_CASE_RULE
 test-scale-$(1)-$(2):
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) scale_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_scale \
 	  --testcase $(2) -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
-	  --pythonpath dv/model --build $$(BUILD_DIR)/scale_$(1)_$(2) $$(UNIT_ARGS)
+	  --pythonpath dv/model --build $$(BUILD_DIR)/scale_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
 endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(SCALE_CASES),$(eval $(call SCALE_CASE_RULE,$(build),$(case)))))
@@ -42,7 +42,7 @@ test-exact-$(4)-$(1)-$(2):
 	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2).json \
 	  $$(STEP) $(4)_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_exact --testcase test_exactness \
 	  -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests --pythonpath dv/model \
-	  --build $$(BUILD_DIR)/$(4)_$(1)_$(2) $$(UNIT_ARGS)
+	  --build $$(BUILD_DIR)/$(4)_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
 endef
 
 $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\

@@ -24,9 +24,10 @@ MIN_EVENTS  = {"load error": 3, "store error": 2, "table error": 2, "lost record
                "fetch error": 2, "resume under halt": 1, "halt": 1, "reset": 1}
 MIN_IRQ     = 2
 
-# DNUM and WINDOW need the key-switching units, which this release does not build. OVERLAP is not
-# drawn, so that every seed keeps its stream.
+# DNUM and WINDOW need the key-switching units, which this release does not build. OVERLAP is drawn
+# only with the scaling units, so that every seed keeps its stream without them.
 UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW, rm.INV_OVERLAP}
+SCALE_REASONS = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}
 
 RING_LOG    = 8
 DATA_T      = 257
@@ -36,8 +37,9 @@ TABLE_SPARE = 0x0080_0000
 RING_AREA   = (0x0001_0000, 0x0003_0000)
 
 
-def reachable_reasons(cfg):
-    reasons = [code for code in range(1, len(rm.DETAIL_NAMES)) if code not in UNREACHABLE]
+def reachable_reasons(cfg, scale_units=False):
+    reasons = [code for code in range(1, len(rm.DETAIL_NAMES))
+               if code not in UNREACHABLE or scale_units and code == rm.INV_OVERLAP]
     if cfg.has_rescale:
         reasons.remove(rm.INV_BUILD)
     return reasons
@@ -152,7 +154,7 @@ class ErrorStream(StreamGenerator):
 
     def __init__(self, env, seed, sizes):
         super().__init__(env, seed, sizes)
-        self.reasons = reachable_reasons(env.cfg)
+        self.reasons = reachable_reasons(env.cfg, env.scale_units)
         self.drawn = Counter()
         self.bad_tables = []
         self.next_table = TABLE_SPARE
@@ -272,6 +274,12 @@ class ErrorStream(StreamGenerator):
         handles = self.resident()
         any_handle = rng.choice(handles) if handles else None
         dst = self.destination()
+
+        # the scaling commands are drawn only with their units, so that the seeds keep their streams
+        if env.scale_units and reason in SCALE_REASONS and (reason == rm.INV_OVERLAP or rng.random() < 0.35):
+            line = self.scale_invalid_line(reason, handles, dst)
+            if line is not None:
+                return line, dst
 
         if reason == rm.INV_OPCODE:
             opcode = rng.choice([0x00, 0x11, 0x1F, 0x80, 0xFF])
@@ -401,6 +409,45 @@ class ErrorStream(StreamGenerator):
             return f"auto h{dst} h{any_handle} k={k}", dst
 
         return None, None
+
+    def scale_invalid_line(self, reason, handles, dst):
+        """modup, moddown, rescale or tqscale failing with reason, or None."""
+        rng, cfg, model = self.rng, self.cfg, self.env.model
+        with_p = [n for n in handles if self.handle(n).p_flag]
+        without_p = [n for n in handles if not self.handle(n).p_flag
+                     and model.sets[self.handle(n).set] is not None and model.sets[self.handle(n).set].p_count]
+        table = self.env.allocate(1 << 14)
+        if reason == rm.INV_HANDLE:
+            return f"{rng.choice(['modup', 'moddown', 'tqscale'])} h{dst} h{self.spare()}"
+        if reason == rm.INV_SHAPE:
+            if with_p and (not without_p or rng.random() < 0.5):
+                return f"modup h{dst} h{rng.choice(with_p)} tbl=0x{table:x} row=0"
+            if without_p:
+                return f"moddown h{dst} h{rng.choice(without_p)} row=0"
+            return None
+        if reason == rm.INV_LEVEL:
+            low = [n for n in with_p if self.handle(n).level < model.sets[self.handle(n).set].q_count]
+            if low:
+                number = rng.choice(low)
+                return f"tqscale h{dst} h{number} t={model.sets[self.handle(number).set].t} row=0"
+            single = [n for n in without_p if self.handle(n).level == 1]
+            if cfg.has_rescale and single:
+                return f"rescale h{dst} h{rng.choice(single)} row=0"
+            return None
+        if reason == rm.INV_ALIGN and without_p:
+            return f"modup h{dst} h{rng.choice(without_p)} tbl=0x{table + 8 * rng.randrange(1, 8):x} row=0"
+        if reason == rm.INV_REGION and without_p:
+            return f"modup h{dst} h{rng.choice(without_p)} tbl=0x{table:x} row={cfg.rows - 1}"
+        if reason == rm.INV_OVERLAP and with_p:
+            number = rng.choice(with_p)
+            return f"moddown h{dst} h{number} row={self.handle(number).base}"
+        if reason == rm.INV_OVERLAP:
+            for number in handles:
+                source = self.handle(number)
+                size = source.polys * source.limbs * cfg.rows_per_limb(source.log_n)
+                if source.base + size + 1 <= cfg.rows:
+                    return f"add h{dst} h{number} h{number} row={source.base + 1}"
+        return None
 
     def chain(self, start=None, length=None):
         """Dependents of a poisoned handle: transforms, products, sums, a mac and a store."""

@@ -63,22 +63,22 @@ def record_of(env, seq):
 # -----------------------------------------------------------------------------
 
 @cocotb.test(**LONG)
-async def test_modup(dut):
+async def test_modup_sweep(dut):
     await command_sweep(dut, "modup")
 
 
 @cocotb.test(**LONG)
-async def test_moddown(dut):
+async def test_moddown_sweep(dut):
     await command_sweep(dut, "moddown")
 
 
 @cocotb.test(**LONG)
-async def test_rescale(dut):
+async def test_rescale_sweep(dut):
     await command_sweep(dut, "rescale")
 
 
 @cocotb.test(**LONG)
-async def test_tqscale(dut):
+async def test_tqscale_sweep(dut):
     await command_sweep(dut, "tqscale")
 
 
