@@ -332,8 +332,7 @@ def negacyclic_product(a, b, q):
 # -----------------------------------------------------------------------------
 # Basis conversion and scaling in big integers
 # -----------------------------------------------------------------------------
-# The results follow the Commands table of the specification: CRT reconstruction,
-# centered representatives and round(), never the RNS formulas.
+# CRT reconstruction, centered representatives and round(), never the RNS formulas
 
 GUARD_SHIFT = 39
 
@@ -392,8 +391,7 @@ class ScaleResult:
     """Exact coefficient-domain outputs of one polynomial, with the guard band.
 
     values[c] is the integer whose residues the output limbs hold, inside[c] is
-    set inside the guard band, and allowed(c) lists the integers that the
-    specification accepts there.
+    set inside the guard band, and allowed(c) lists the integers accepted there.
     """
 
     def __init__(self, kind, values, inside, steps):
@@ -518,9 +516,8 @@ def directed_values(kind, params, level, rng):
 # -----------------------------------------------------------------------------
 # Basis conversion and scaling by the RNS formulas
 # -----------------------------------------------------------------------------
-# A second path through the specification's formulas and the table words. It
-# checks the formulas and the tables against the big-integer path and shows which
-# coefficients inside the guard band an estimate actually moves.
+# A second path through the formulas and the table words. It checks both against the
+# big-integer path and shows which coefficients inside the guard band an estimate moves.
 
 def _signed128(low, high):
     value = low | (high << 64)

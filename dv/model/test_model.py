@@ -538,7 +538,7 @@ def _source(params, level, kind, values, n, rng):
 
 
 def _check_paths(entry):
-    """Both paths agree outside the band; inside, the RNS result is one the specification allows."""
+    """Both paths agree outside the band; inside, the RNS result is an allowed one."""
     inside = moved = 0
     for exact, rns in zip(entry["results"], entry["rns"]):
         for index, value in enumerate(exact.values):
