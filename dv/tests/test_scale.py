@@ -276,8 +276,8 @@ async def test_scale_sets_64_cycles(dut):
     await env.run(lines)
     conv_a, _ = runner_a.conversion_table(2)
     conv_b, _ = runner_b.conversion_table(2)
-    out_a = rows.take(3, 10)
-    out_b = rows.take(3, 11)
+    out_a = rows.take(2 + len(first.p), 10)
+    out_b = rows.take(2 + len(second.p), 11)
 
     async def timed(commands):
         start = env.produced
@@ -325,9 +325,10 @@ async def test_modup_table_error(dut):
     conv, size = runner.conversion_table(2)
     for port in ("ct", "key"):
         env.read_error(port, conv + 64 * 5, 64)
-    dst = rows.take(3, 10)
+    limbs = 2 + len(params.p)
+    dst = rows.take(limbs, 10)
     await env.run([f"modup h3 h1 row={dst} tbl=0x{conv:x}", "ntt h2",
-                   f"add h4 h3 h3 row={rows.take(3, 10)}", store_line(env, 3), "intt h2"])
+                   f"add h4 h3 h3 row={rows.take(limbs, 10)}", store_line(env, 3), "intt h2"])
     env.clear_errors()
     await env.run(stores_of(env, [2]))
     statuses = [rm.STATUS_NAMES[r["status"]] for r in env.model.records[-6:]]
@@ -342,8 +343,8 @@ async def test_moddown_load_error(dut):
     runner = ScaleRunner(env, params)
     rows = Rows(cfg)
     await env.run([runner.basis()])
-    bad_line, _, bad_addr = await load_image(env, 1, 0, params, 2, rows.take(3 * 2, 10), polys=2,
-                                             p_flag=True)
+    bad_line, _, bad_addr = await load_image(env, 1, 0, params, 2, rows.take(2 * (2 + len(params.p)), 10),
+                                             polys=2, p_flag=True)
     good_line, _, _ = await load_image(env, 2, 0, params, 2, rows.take(2, 10))
     image_limbs = 2 * (2 + len(params.p))
     env.read_error("ct", bad_addr + (image_limbs // 2) * params.n * cfg.word_bytes + 64 * 3, 64)
@@ -409,7 +410,8 @@ async def test_perf_bconv_busy(dut):
     await env.write("PERF_CTRL", 1)
     idle = await env.read64("PERF_BCONV_BUSY")
     seq = env.produced
-    await env.run([f"modup h2 h1 row={rows.take(3, 10)} tbl=0x{conv:x} scratch=h3@{rows.take(2, 10)}"])
+    dst = rows.take(2 + len(params.p), 10)
+    await env.run([f"modup h2 h1 row={dst} tbl=0x{conv:x} scratch=h3@{rows.take(2, 10)}"])
     busy = await env.read64("PERF_BCONV_BUSY")
     cycles = await env.read64("PERF_CYCLES")
     record = record_of(env, seq)

@@ -70,6 +70,8 @@ and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs t
 | `make test` | reference-model checks, unit testbenches, top-level cocotb tests, the error-heavy command streams, the RAM macro-model runs, 23 of the 27 top-level tests under Verilator, and the random-start runs |
 | `make test-vtop-<build>` | every top-level test under Verilator on a layout-size build, from one compiled model |
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
+| `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
+| `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
