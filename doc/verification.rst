@@ -180,7 +180,8 @@ The model answers as the release under test. ``RP_SCALE_UNITS=1`` in the environ
 four commands and OVERLAP to ``test_top.py`` and ``test_errors.py``, while ``test_scale.py`` and
 ``test_exact.py`` always use them. Until the units are part of the RTL, the new tests fail on the record of
 their first scaling command (UNSUPPORTED where OK or INVALID is expected), and ``test_overlap_elementwise``
-fails on its first shifted destination.
+fails on its first shifted destination. They are listed in ``dv/known_failures.txt`` until then, with
+``test_rescale_sweep`` only on W64 layout, because rescale already retires INVALID (BUILD) on W32.
 
 The whole top-level suite also runs under Verilator on both layout-size builds, as
 ``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest

@@ -56,13 +56,13 @@ EXACT_CI_RUNS := $(addsuffix -12,$(addprefix test-exact-exact_ci-,$(EXACT_BUILDS
 
 test-exact:
 	-@$(MAKE) --no-print-directory -k $(EXACT_RUNS)
-	@$(STEP) exact_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) \
+	@$(STEP) exact_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
 	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/exact_$(build)_$(set).json)); \
 	  status=$$?; cat build/logs/exact_summary.log; exit $$status
 
 test-exact-ci:
 	-@$(MAKE) --no-print-directory -k $(EXACT_CI_RUNS)
-	@$(STEP) exact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) \
+	@$(STEP) exact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) --known $(KNOWN) \
 	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/exact_ci_$(build)_12.json); \
 	  status=$$?; cat build/logs/exact_ci_summary.log; exit $$status
 

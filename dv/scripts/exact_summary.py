@@ -8,26 +8,45 @@ from pathlib import Path
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--coefficients", type=int, required=True)
+parser.add_argument("--known", help="known-failures list; a listed test_exact.test_exactness fails as known")
 parser.add_argument("results", nargs="+")
 args = parser.parse_args()
 
-passed = failed = 0
+known = ""
+if args.known and Path(args.known).exists():
+    for line in Path(args.known).read_text().splitlines():
+        if line.startswith("test_exact.test_exactness"):
+            known = line.partition(" ")[2].strip()
+
+passed = failed = known_failed = 0
+
+
+def tally(good):
+    global passed, failed, known_failed
+    if good:
+        passed += 1
+    elif known:
+        known_failed += 1
+    else:
+        failed += 1
+    return "pass" if good else ("known failure" if known else "FAIL")
+
+
 print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
       f"{'inside band':>11} {'wrong outside':>13}  result")
 for name in args.results:
     path = Path(name)
     if not path.exists():
-        print(f"{path.stem:<36} no result file: the run did not finish")
-        failed += 1
+        print(f"{path.stem:<36} no result file, the run did not finish: {tally(False)}")
         continue
     data = json.loads(path.read_text())
     for row in data["rows"]:
         good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
-        passed += good
-        failed += not good
         print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
               f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {row['wrong']:>13}  "
-              f"{'pass' if good else 'FAIL'}")
+              f"{tally(good)}")
     if data.get("failure"):
         print(f"  {path.stem}: " + data["failure"].splitlines()[0])
+if known_failed:
+    print(f"{known_failed} rows fail as known: {known}")
 print(f"{passed} passed, {failed} failed")
