@@ -41,8 +41,10 @@ class ScaleRunner:
     the observed values, so that it can be replayed on its own.
     """
 
-    def __init__(self, env: Env, params, number=0, table_addr=None):
+    def __init__(self, env: Env, params, number=0, table_addr=None, reuse=False):
         self.env = env
+        self.reuse = reuse
+        self.areas = {}
         self.params = params
         self.number = number
         self.table_addr = env.table_addr(number) if table_addr is None else table_addr
@@ -100,6 +102,14 @@ class ScaleRunner:
             out.append(limbs)
         return out
 
+    def address(self, role, size):
+        """A fresh image area, or with reuse the same one for each role and size, to bound memory."""
+        if not self.reuse:
+            return self.env.allocate(size)
+        if (role, size) not in self.areas:
+            self.areas[(role, size)] = self.env.allocate(size)
+        return self.areas[(role, size)]
+
     def psi(self, prime):
         return self.params.psi[self.params.primes.index(prime)]
 
@@ -126,7 +136,7 @@ class ScaleRunner:
 
     def load_line(self, handle, kind, level, polys, eval_domain, row, image):
         env = self.env
-        addr = env.allocate(sum(len(limb) for poly in image for limb in poly) * env.cfg.word_bytes)
+        addr = self.address("load", sum(len(limb) for poly in image for limb in poly) * env.cfg.word_bytes)
         env.put_image(addr, image)
         flags = ("eval" if eval_domain else "coef") + (" p" if kind in ("moddown", "tqscale") else "")
         return (f"load h{handle} 0x{addr:x} set={self.number} level={level} polys={polys} {flags} "
@@ -159,7 +169,7 @@ class ScaleRunner:
         entry = env.model.scale_log[-1] if len(env.model.scale_log) > before else None
         store = None
         if entry is not None:
-            store_addr = env.allocate(env.model.image_size(dst))
+            store_addr = self.address("store", env.model.image_size(dst))
             store = f"store h{dst} 0x{store_addr:x}"
             await env.submit([store])
         await env.wait_retired(max_cycles=max_cycles)

@@ -34,7 +34,7 @@ async def test_exactness(dut):
     await env.setup_ring(8)
     cfg = env.cfg
     params = rt.table1_set(table_log_n, cfg.word_bits, log_n=10)
-    runner = ScaleRunner(env, params)
+    runner = ScaleRunner(env, params, reuse=True)
     await env.run([runner.basis()])
     level = len(params.q)
     kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
