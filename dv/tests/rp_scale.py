@@ -146,6 +146,36 @@ class ScaleRunner:
     # One case
     # -------------------------------------------------------------------------
 
+    def prepare(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0, directed=True,
+                title=""):
+        """The load and command of one case, placed from base_row on, and what its check needs."""
+        src, dst, scratch = handles
+        primes, values, labels = self.source(kind, level, polys, directed)
+        image = self.image(primes, values, eval_domain)
+        rows = self.rows_limb
+        dst_row = base_row + polys * len(primes) * rows
+        scratch_row = dst_row + polys * self.out_limbs(kind, level) * rows
+        end_row = scratch_row + self.scratch_limbs(kind, level, polys, eval_domain) * rows
+        return {
+            "kind": kind, "level": level, "polys": polys, "eval": eval_domain, "dst": dst, "title": title,
+            "values": values, "labels": labels, "end_row": end_row, "entry": None, "store": None,
+            "load": self.load_line(src, kind, level, polys, eval_domain, base_row, image),
+            "command": self.command_line(kind, dst, src, level, dst_row, scratch, scratch_row),
+        }
+
+    async def submit_command(self, case):
+        model = self.env.model
+        before = len(model.scale_log)
+        await self.env.submit([case["command"]])
+        if len(model.scale_log) > before:
+            case["entry"] = model.scale_log[-1]
+
+    async def submit_store(self, case):
+        if case["entry"] is not None:
+            case["store_addr"] = self.address("store", self.env.model.image_size(case["dst"]))
+            case["store"] = f"store h{case['dst']} 0x{case['store_addr']:x}"
+            await self.env.submit([case["store"]])
+
     async def case(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0,
                    directed=True, max_cycles=2_000_000, title="", stop=True):
         """Load, command and store; returns (coefficients, inside band) once every check passed.
@@ -153,38 +183,30 @@ class ScaleRunner:
         With stop False, wrong coefficients are counted and reported in self.reports, and the
         run goes on; a wrong status still raises.
         """
-        env = self.env
-        src, dst, scratch = handles
-        primes, values, labels = self.source(kind, level, polys, directed)
-        image = self.image(primes, values, eval_domain)
-        rows = self.rows_limb
-        src_row = base_row
-        dst_row = src_row + polys * len(primes) * rows
-        scratch_row = dst_row + polys * self.out_limbs(kind, level) * rows
-        lines = [self.load_line(src, kind, level, polys, eval_domain, src_row, image),
-                 self.command_line(kind, dst, src, level, dst_row, scratch, scratch_row)]
-        await env.submit(lines[:1])
-        before = len(env.model.scale_log)
-        await env.submit(lines[1:])
-        entry = env.model.scale_log[-1] if len(env.model.scale_log) > before else None
-        store = None
-        if entry is not None:
-            store_addr = self.address("store", env.model.image_size(dst))
-            store = f"store h{dst} 0x{store_addr:x}"
-            await env.submit([store])
-        await env.wait_retired(max_cycles=max_cycles)
-        sequence = [self.basis_line] + lines + ([store] if store else [])
-        header = self.header(kind, level, polys, eval_domain, sequence, title)
+        case = self.prepare(kind, level, polys, eval_domain, handles, base_row, directed, title)
+        await self.env.submit([case["load"]])
+        await self.submit_command(case)
+        await self.submit_store(case)
+        await self.env.wait_retired(max_cycles=max_cycles)
+        return await self.verify(case, stop)
 
+    async def verify(self, case, stop=True, sequence=None):
+        """Records, then the stored destination coefficient by coefficient, then the whole model check."""
+        env = self.env
+        sequence = sequence or [self.basis_line, case["load"], case["command"]] + (
+            [case["store"]] if case["store"] else [])
+        header = self.header(case["kind"], case["level"], case["polys"], case["eval"], sequence, case["title"])
         problems = env.check_records()
         if problems:
             raise TestFailure(header + "\n" + "\n".join(problems))
+        entry = case["entry"]
         if entry is None:
             await env.check()
             return 0, 0
-        observed = env.get_image(store_addr, polys, len(entry["primes"]), self.params.n)
-        inside, wrong, report = self.compare(entry, observed, values, labels)
-        self.tally.add(kind, polys * self.params.n, inside, wrong)
+        polys = case["polys"]
+        observed = env.get_image(case["store_addr"], polys, len(entry["primes"]), self.params.n)
+        inside, wrong, report = self.compare(entry, observed, case["values"], case["labels"])
+        self.tally.add(case["kind"], polys * self.params.n, inside, wrong)
         if report and stop:
             raise TestFailure(header + "\n" + "\n".join(report))
         if report:

@@ -247,14 +247,25 @@ async def test_scale_n_changes(dut):
     runners = [ScaleRunner(env, small, 0), ScaleRunner(env, large, 1)]
     await env.run([runner.basis() for runner in runners])
     kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
-    rows = Rows(cfg)
-    # alternate the sets on every command, with the sources of both loaded ahead
-    for index, kind in enumerate(kinds * 2):
-        runner = runners[index % 2]
-        base = rows.take(0, runner.params.log_n) if index % 2 else 0
-        await runner.case(kind, len(runner.params.q), 1, bool(index // len(kinds)),
-                          handles=(1 + 3 * (index % 2), 2 + 3 * (index % 2), 3 + 3 * (index % 2)),
-                          base_row=base, title=f"N change, {kind}")
+
+    # each pair puts two scaling commands of different N next to each other in the ring
+    for eval_domain in (False, True):
+        for index, kind in enumerate(kinds):
+            other = kinds[(index + 1) % len(kinds)]
+            first = runners[0].prepare(kind, 2, 1, eval_domain, handles=(1, 2, 3),
+                                       title=f"N change, {kind} then {other}")
+            second = runners[1].prepare(other, 2, 1, eval_domain, handles=(4, 5, 6), base_row=first["end_row"],
+                                        title=f"N change, {kind} then {other}")
+            await env.submit([first["load"], second["load"]])
+            await runners[0].submit_command(first)
+            await runners[1].submit_command(second)
+            await runners[0].submit_store(first)
+            await runners[1].submit_store(second)
+            await env.wait_retired()
+            sequence = [runner.basis_line for runner in runners] + [first["load"], second["load"],
+                                                                     first["command"], second["command"]]
+            for runner, case in ((runners[0], first), (runners[1], second)):
+                await runner.verify(case, sequence=sequence + ([case["store"]] if case["store"] else []))
     for runner in runners:
         for line in runner.tally.lines(f"N = 2^{runner.params.log_n}"):
             env.log.info(line)
