@@ -67,7 +67,7 @@ and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs t
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build |
-| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, the error-heavy command streams, the RAM macro-model runs, 23 of the 27 top-level tests under Verilator, and the random-start runs |
+| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, the error-heavy command streams, the RAM macro-model runs, 23 of the 27 top-level tests under Verilator, the random-start runs, the scaling tests and the exactness subset |
 | `make test-vtop-<build>` | every top-level test under Verilator on a layout-size build, from one compiled model |
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
