@@ -1,0 +1,166 @@
+# =============================================================================
+# bconv_ref.py : basis conversion passes in Python integers
+# =============================================================================
+"""Constants and expected outputs of one conversion pass, from the formulas of the specification."""
+
+import random
+
+from rp_tables import is_prime, ntt_primes
+
+BMODE_EXT = 0
+BMODE_LIFT = 1
+BMODE_TQ = 2
+MODE_NAMES = {BMODE_EXT: "EXT", BMODE_LIFT: "LIFT", BMODE_TQ: "TQ"}
+
+
+def top_bits(word_bits):
+    return 60 if word_bits == 64 else 31
+
+
+# -----------------------------------------------------------------------------
+# Primes
+# -----------------------------------------------------------------------------
+
+def prime_above_power(bits, log_n, skip=0):
+    """The smallest primes q = 1 mod 2N of exactly `bits` bits."""
+    step = 2 << log_n
+    q = (1 << (bits - 1)) // step * step + 1
+    while True:
+        if q > 1 << (bits - 1) and is_prime(q):
+            if skip == 0:
+                return q
+            skip -= 1
+        q += step
+
+
+def prime_below_top(bits, log_n, skip=0):
+    """The largest primes q = 1 mod 2N below 2^bits."""
+    step = 2 << log_n
+    q = ((1 << bits) - 1) // step * step + 1
+    while True:
+        if is_prime(q):
+            if skip == 0:
+                return q
+            skip -= 1
+        q -= step
+
+
+def prime_pool(word_bits, log_n, count, rng):
+    """Distinct primes: both ends of the range, just above powers of two, then random sizes."""
+    top = top_bits(word_bits)
+    pool = [prime_below_top(top, log_n), prime_above_power(20, log_n), prime_above_power(top, log_n),
+            prime_below_top(20, log_n), prime_above_power(top - 8, log_n), prime_below_top(top, log_n, 1)]
+    pool = list(dict.fromkeys(pool))
+    while len(pool) < count:
+        bits = rng.randint(20, top)
+        q = ntt_primes(bits, log_n, 1, rng, exclude=pool)[0]
+        pool.append(q)
+    rng.shuffle(pool)
+    return pool[:count]
+
+
+# -----------------------------------------------------------------------------
+# Constants
+# -----------------------------------------------------------------------------
+
+def qinv(q, word_bits):
+    r = 1 << word_bits
+    return (-pow(q, -1, r)) % r
+
+
+def product(values):
+    total = 1
+    for value in values:
+        total *= value
+    return total
+
+
+class Pass:
+    """One pass: mode, primes and the constants each channel serves."""
+
+    def __init__(self, mode, src_primes, dst_primes, word_bits, rng, theta=None, tq_mac=None):
+        self.mode = mode
+        self.src = list(src_primes)
+        self.dst = list(dst_primes)
+        self.word_bits = word_bits
+        r = 1 << word_bits
+        self.r = r
+        self.src_qinv = [qinv(s, word_bits) for s in self.src]
+        self.dst_qinv = [qinv(p, word_bits) for p in self.dst]
+        # constants a mode does not use are noise, so a use of them shows
+        self.ymul = [rng.getrandbits(word_bits) for _ in self.src]
+        self.est = [rng.getrandbits(128) for _ in self.src]
+        self.corr = [rng.getrandbits(word_bits) for _ in self.dst]
+        self.aux = [rng.getrandbits(word_bits) for _ in self.dst]
+        self.mac = [[rng.getrandbits(word_bits) for _ in self.dst] for _ in self.src]
+        if mode == BMODE_EXT:
+            big = product(self.src)
+            self.big = big
+            for a, s in enumerate(self.src):
+                self.ymul[a] = pow(big // s, -1, s) * r % s
+                self.est[a] = (1 << 128) // s
+                for b, p in enumerate(self.dst):
+                    self.mac[a][b] = (big // s) * r * r % p
+            for b, p in enumerate(self.dst):
+                self.corr[b] = (-big) * r * r % p
+        elif mode == BMODE_LIFT:
+            assert len(self.src) == 1
+            for b, p in enumerate(self.dst):
+                self.mac[0][b] = r * r % p
+        else:
+            self.est = [(t % (1 << 128)) for t in theta]
+            for b, p in enumerate(self.dst):
+                self.corr[b] = r * r % p
+                self.aux[b] = rng.randrange(p)
+                for a in range(len(self.src)):
+                    self.mac[a][b] = tq_mac[a][b] if tq_mac else rng.randrange(p)
+
+    # -------------------------------------------------------------- outputs
+
+    def theta(self, a):
+        value = self.est[a]
+        return value - (1 << 128) if value >> 127 else value
+
+    def estimate_v(self, xs):
+        """v of one coefficient, as the specification computes it."""
+        if self.mode == BMODE_EXT:
+            ys = self.ys(xs)
+            total = sum((y * self.est[a]) >> 64 for a, y in enumerate(ys))
+            return (total + (1 << 63)) >> 64
+        total = sum((self.theta(a) * x) >> 63 for a, x in enumerate(xs))
+        return (total + (1 << 63)) >> 64
+
+    def ys(self, xs):
+        r_inv = [pow(self.r, -1, s) for s in self.src]
+        return [x * self.ymul[a] * r_inv[a] % s for a, (x, s) in enumerate(zip(xs, self.src))]
+
+    def outputs(self, xs, aux_xs=None):
+        """Target residues of one coefficient from its source residues (and aux residues for TQ)."""
+        out = []
+        if self.mode == BMODE_LIFT:
+            y = xs[0]
+            s = self.src[0]
+            v = 1 if 2 * y > s else 0
+            for p in self.dst:
+                out.append((y - v * s) % p)
+            return out
+        v = self.estimate_v(xs)
+        if self.mode == BMODE_EXT:
+            ys = self.ys(xs)
+            for b, p in enumerate(self.dst):
+                total = sum(y * self.mac[a][b] for a, y in enumerate(ys)) + v * self.corr[b]
+                out.append(total * pow(self.r * self.r, -1, p) % p)
+            return out
+        for b, p in enumerate(self.dst):
+            total = sum(x * self.mac[a][b] for a, x in enumerate(xs)) + aux_xs[b] * self.aux[b] + v * self.corr[b]
+            out.append(total * pow(self.r * self.r, -1, p) % p)
+        return out
+
+
+def centered(value, modulus):
+    value %= modulus
+    return value - modulus if 2 * value >= modulus else value
+
+
+def new_rng(seed):
+    return random.Random(seed)

@@ -1,0 +1,455 @@
+# =============================================================================
+# test_bconv.py : conversion passes against Python integers
+# =============================================================================
+
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import bconv_ref as ref
+
+ERR_ECC = 2
+SLOTS = 4
+LIMBS = 64
+FIRST_ROW = 8
+
+
+class BconvBench:
+    """Scratchpad image, constant tables, pass driver and event monitor around tb_bconv."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = ref.new_rng(seed)
+        self.word_bits = int(dut.word_bits_o.value)
+        self.lanes = int(dut.lanes_o.value)
+        self.banks = int(dut.banks_o.value)
+        self.limbs = int(dut.limbs_o.value)
+        self.rows = int(dut.rows_o.value)
+        self.row_coefs = 2 * self.lanes
+        self.image = {}
+        self.expected = {}
+        self.queue = []
+        self.sent = []
+        self.accepted_at = []
+        self.dones = []
+        self.done_at = []
+        self.errors = []
+        self.cycle = 0
+        self.pass_count = 0
+
+    # ------------------------------------------------------------------ setup
+
+    async def start(self, stall=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        self.idle()
+        dut.stall_percent_i.value = stall
+        dut.poison_valid_i.value = 0
+        dut.poison_row_i.value = 0
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+        cocotb.start_soon(self.monitor())
+
+    def idle(self):
+        dut = self.dut
+        dut.pass_valid_i.value = 0
+        for name in ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx"):
+            getattr(dut, f"pass_{name}_i").value = 0
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            if int(dut.done_valid_o.value):
+                self.dones.append(int(dut.done_ctx_o.value))
+                self.done_at.append(self.cycle)
+            if int(dut.err_valid_o.value):
+                self.errors.append((int(dut.err_ctx_o.value), int(dut.err_code_o.value)))
+
+    # ---------------------------------------------------------------- memory
+
+    def rows_per_limb(self, log_n):
+        return (1 << log_n) // self.row_coefs
+
+    def poke_row(self, row, coefs):
+        self.image[row] = list(coefs)
+        word = 0
+        for index, value in enumerate(coefs):
+            word |= value << (index * self.word_bits)
+        mask = (1 << 128) - 1
+        for bank in range(self.banks):
+            self.dut.mem[row * self.banks + bank].value = (word >> (128 * bank)) & mask
+
+    def peek_row(self, row):
+        word = 0
+        for bank in range(self.banks):
+            word |= int(self.dut.mem[row * self.banks + bank].value) << (128 * bank)
+        mask = (1 << self.word_bits) - 1
+        return [(word >> (index * self.word_bits)) & mask for index in range(self.row_coefs)]
+
+    def fill_limb(self, first_row, log_n, q, special=None):
+        """Random residues of q, with the directed values spread over each row."""
+        directed = [0, q - 1, q // 2, q // 2 + 1] if special is None else special
+        for k in range(self.rows_per_limb(log_n)):
+            coefs = [self.rng.randrange(q) for _ in range(self.row_coefs)]
+            for index, value in enumerate(directed):
+                if (k + index) % 3 == 0:
+                    coefs[(k * 5 + index) % self.row_coefs] = value
+            self.poke_row(first_row + k, coefs)
+
+    def check(self, label, rows=None):
+        bad = []
+        for row in sorted(rows if rows is not None else self.expected):
+            want = self.expected[row]
+            got = self.peek_row(row)
+            for index in range(self.row_coefs):
+                if got[index] != want[index]:
+                    bad.append(f"{label} row {row} coefficient {index}: {got[index]:#x}, expected {want[index]:#x}")
+        for line in bad[:12]:
+            self.dut._log.error(line)
+        assert not bad, f"{label}: {len(bad)} coefficients differ"
+
+    # ---------------------------------------------------------------- passes
+
+    def load_constants(self, slot, conv):
+        dut = self.dut
+        for a, s in enumerate(conv.src):
+            index = slot * LIMBS + a
+            dut.src_prime_m[index].value = s
+            dut.src_qinv_m[index].value = conv.src_qinv[a]
+            dut.src_ymul_m[index].value = conv.ymul[a]
+            dut.src_est_m[index].value = conv.est[a]
+        for b, p in enumerate(conv.dst):
+            index = slot * LIMBS + b
+            dut.dst_prime_m[index].value = p
+            dut.dst_qinv_m[index].value = conv.dst_qinv[b]
+            dut.dst_corr_m[index].value = conv.corr[b]
+            dut.dst_aux_m[index].value = conv.aux[b]
+            for a in range(len(conv.src)):
+                dut.mac_m[(slot * LIMBS + a) * LIMBS + b].value = conv.mac[a][b]
+
+    def submit(self, conv, log_n, src_row, dst_row, aux_row=0, ctx=None):
+        """Queue a pass and apply it to the expected image."""
+        assert len(self.sent) + len(self.queue) - len(self.dones) < SLOTS
+        rows = self.rows_per_limb(log_n)
+        slot = self.pass_count % SLOTS
+        self.pass_count += 1
+        self.load_constants(slot, conv)
+        for k in range(rows):
+            sources = [self.image[src_row + a * rows + k] for a in range(len(conv.src))]
+            auxes = [self.image[aux_row + b * rows + k] for b in range(len(conv.dst))] \
+                if conv.mode == ref.BMODE_TQ else None
+            outs = [[0] * self.row_coefs for _ in conv.dst]
+            for index in range(self.row_coefs):
+                xs = [row[index] for row in sources]
+                aux_xs = [row[index] for row in auxes] if auxes else None
+                for b, value in enumerate(conv.outputs(xs, aux_xs)):
+                    outs[b][index] = value
+            for b in range(len(conv.dst)):
+                self.expected[dst_row + b * rows + k] = outs[b]
+                self.image[dst_row + b * rows + k] = outs[b]
+        item = dict(mode=conv.mode, log_n=log_n, src_count=len(conv.src), dst_count=len(conv.dst),
+                    src_row=src_row, aux_row=aux_row, dst_row=dst_row,
+                    ctx=self.rng.randrange(8) if ctx is None else ctx)
+        self.queue.append(item)
+        return item
+
+    async def send_all(self, gap=0.0):
+        dut = self.dut
+        while self.queue:
+            if self.rng.random() < gap:
+                self.idle()
+                await FallingEdge(dut.clk_i)
+                continue
+            item = self.queue[0]
+            dut.pass_valid_i.value = 1
+            for name, value in item.items():
+                getattr(dut, f"pass_{name}_i").value = value
+            accepted = int(dut.pass_ready_o.value)
+            await FallingEdge(dut.clk_i)
+            if accepted:
+                self.sent.append(item["ctx"])
+                self.accepted_at.append(self.cycle)
+                self.queue.pop(0)
+        self.idle()
+
+    async def wait_done(self, limit=400000):
+        dut = self.dut
+        for _ in range(limit):
+            if len(self.dones) >= len(self.sent) and not int(dut.busy_o.value):
+                break
+            await FallingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"{len(self.dones)} of {len(self.sent)} passes done")
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+        assert self.dones == self.sent, f"completions {self.dones}, expected {self.sent}"
+
+    async def run(self, label, gap=0.0):
+        await self.send_all(gap)
+        await self.wait_done()
+        self.check(label)
+        self.expected.clear()
+
+
+async def setup(dut, seed, stall=0):
+    bench = BconvBench(dut, seed)
+    await bench.start(stall)
+    return bench
+
+
+def log_n_small(bench):
+    return 10
+
+
+def shapes(bench):
+    """(l, k) pairs from 1 to the largest the configuration holds."""
+    top = bench.limbs - 1
+    pairs = [(1, 1), (2, 6), (6, 2), (1, top), (top, 1), (bench.limbs // 2, bench.limbs // 2)]
+    return [pair for pair in pairs if sum(pair) <= bench.limbs]
+
+
+def ext_pass(bench, l, k, log_n):
+    primes = ref.prime_pool(bench.word_bits, log_n, l + k, bench.rng)
+    return ref.Pass(ref.BMODE_EXT, primes[:l], primes[l:], bench.word_bits, bench.rng)
+
+
+def fill_sources(bench, conv, log_n, src_row):
+    rows = bench.rows_per_limb(log_n)
+    for a, s in enumerate(conv.src):
+        bench.fill_limb(src_row + a * rows, log_n, s)
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_ext_shapes(dut):
+    """Fast basis extension from l to k primes, l and k from 1 to the configuration's largest."""
+    bench = await setup(dut, seed=11)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    for l, k in shapes(bench):
+        conv = ext_pass(bench, l, k, log_n)
+        src_row = FIRST_ROW
+        dst_row = src_row + l * rows
+        fill_sources(bench, conv, log_n, src_row)
+        bench.submit(conv, log_n, src_row, dst_row)
+        await bench.run(f"EXT l={l} k={k}")
+    assert not bench.errors, f"unexpected errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_ext_guard_band(dut):
+    """Coefficients whose fraction sum lies just outside and inside the guard band around one half."""
+    bench = await setup(dut, seed=22)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    inside_total = inside_off = 0
+    for l, k in ((3, 2), (bench.limbs // 2, bench.limbs - bench.limbs // 2)):
+        conv = ext_pass(bench, l, k, log_n)
+        big = conv.big
+        offsets = []
+        for step in (-1, 1):
+            for delta in (2.0 ** -40 + 2.0 ** -50, 2.0 ** -39, 2.0 ** -30, 0.25):
+                offsets.append(("outside", step * delta))
+            for delta in (2.0 ** -60, 2.0 ** -45):
+                offsets.append(("inside", step * delta))
+        values = []
+        for kind, delta in offsets:
+            values.append((kind, big // 2 + int(delta * big)))
+        values += [("inside", (big - 1) // 2), ("inside", (big + 1) // 2), ("outside", 0), ("outside", big - 1)]
+        src_row = FIRST_ROW
+        dst_row = src_row + l * rows
+        fill_sources(bench, conv, log_n, src_row)
+        placed = []
+        for k_row in range(rows):
+            base = [bench.image[src_row + a * rows + k_row] for a in range(l)]
+            for index in range(bench.row_coefs):
+                kind, x = values[(k_row * bench.row_coefs + index) % len(values)]
+                if (k_row + index) % 2:
+                    continue
+                for a, s in enumerate(conv.src):
+                    base[a][index] = x % s
+                placed.append((k_row, index, kind, x))
+            for a in range(l):
+                bench.poke_row(src_row + a * rows + k_row, base[a])
+        bench.submit(conv, log_n, src_row, dst_row)
+        await bench.run(f"guard band l={l} k={k}")
+        for k_row, index, kind, x in placed:
+            exact = [ref.centered(x, big) % p for p in conv.dst]
+            got = [bench.peek_row(dst_row + b * rows + k_row)[index] for b in range(k)]
+            if kind == "outside":
+                assert got == exact, f"x={x:#x} outside the guard band: {got}, exact lift {exact}"
+            else:
+                inside_total += 1
+                alternatives = [[(ref.centered(x, big) + m * big) % p for p in conv.dst] for m in (-1, 1)]
+                if got != exact:
+                    inside_off += 1
+                    assert got in alternatives, f"x={x:#x} inside the guard band: more than one multiple off"
+    dut._log.info(f"guard band: {inside_off} of {inside_total} coefficients inside it were one multiple off")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_lift(dut):
+    """Exact lift of one residue to 1 to the largest number of targets, directed inputs around s/2."""
+    bench = await setup(dut, seed=33, stall=10)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    for k in (1, 3, bench.limbs - 1):
+        primes = ref.prime_pool(bench.word_bits, log_n, k + 1, bench.rng)
+        for src_first in (True, False):
+            order = sorted(primes, reverse=src_first)
+            conv = ref.Pass(ref.BMODE_LIFT, order[:1], order[1:], bench.word_bits, bench.rng)
+            s = conv.src[0]
+            src_row = FIRST_ROW
+            dst_row = src_row + rows
+            bench.fill_limb(src_row, log_n, s, special=[0, s - 1, s // 2, s // 2 + 1, 1, (s + 1) // 2])
+            bench.submit(conv, log_n, src_row, dst_row)
+            await bench.run(f"LIFT k={k}")
+    assert not bench.errors
+
+
+def tq_pass(bench, l, k, log_n, extreme=None):
+    primes = ref.prime_pool(bench.word_bits, log_n, l + k, bench.rng)
+    if extreme == "negative":
+        theta = [-(1 << 126)] * l
+    elif extreme == "positive":
+        theta = [(1 << 126) - 1] * l
+    else:
+        theta = [bench.rng.randrange(-(1 << 126), 1 << 126) for _ in range(l)]
+    return ref.Pass(ref.BMODE_TQ, primes[:l], primes[l:], bench.word_bits, bench.rng, theta=theta)
+
+
+@cocotb.test()
+async def test_tq(dut):
+    """t/q scaling with random theta, and with theta and x at the ends of their ranges so v nears its bounds."""
+    bench = await setup(dut, seed=44)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    cases = [(2, 1, None), (3, 3, None), (bench.limbs - 2, 2, "negative"), (bench.limbs - 2, 2, "positive"),
+             (1, bench.limbs // 2, None)]
+    extremes = []
+    for l, k, extreme in cases:
+        conv = tq_pass(bench, l, k, log_n, extreme)
+        src_row = FIRST_ROW
+        aux_row = src_row + l * rows
+        dst_row = aux_row + k * rows
+        for a, s in enumerate(conv.src):
+            special = [s - 1] * 6 if extreme else None
+            bench.fill_limb(src_row + a * rows, log_n, s, special=special)
+        for b, p in enumerate(conv.dst):
+            bench.fill_limb(aux_row + b * rows, log_n, p)
+        vs = [conv.estimate_v([bench.image[src_row + a * rows][i] for a in range(l)]) for i in range(bench.row_coefs)]
+        extremes.append((l, k, extreme, min(vs), max(vs)))
+        bench.submit(conv, log_n, src_row, dst_row, aux_row)
+        await bench.run(f"TQ l={l} k={k} {extreme}")
+    for l, k, extreme, low, high in extremes:
+        dut._log.info(f"TQ l={l} k={k} {extreme}: v from {low} to {high} in the first row")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Passes of every mode handed over without waiting, with scratchpad stalls."""
+    bench = await setup(dut, seed=55, stall=30)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    budget = bench.rows // rows
+    for repeat in range(2):
+        row = FIRST_ROW
+        plans = [("EXT", 2, 3), ("LIFT", 1, 2), ("TQ", 2, 2), ("EXT", 1, 1)]
+        for name, l, k in plans:
+            if name == "EXT":
+                conv = ext_pass(bench, l, k, log_n)
+            elif name == "LIFT":
+                primes = ref.prime_pool(bench.word_bits, log_n, k + 1, bench.rng)
+                conv = ref.Pass(ref.BMODE_LIFT, primes[:1], primes[1:], bench.word_bits, bench.rng)
+            else:
+                conv = tq_pass(bench, l, k, log_n)
+            src_row = row
+            aux_row = src_row + l * rows
+            dst_row = aux_row + (k * rows if name == "TQ" else 0)
+            row = dst_row + k * rows
+            assert row <= budget * rows
+            fill_sources(bench, conv, log_n, src_row)
+            if name == "TQ":
+                for b, p in enumerate(conv.dst):
+                    bench.fill_limb(aux_row + b * rows, log_n, p)
+            bench.submit(conv, log_n, src_row, dst_row, aux_row)
+        await bench.run(f"back to back {repeat}", gap=0.3 * repeat)
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_heavy_stalls(dut):
+    """Two thirds of the scratchpad requests are stalled."""
+    bench = await setup(dut, seed=66, stall=67)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    conv = ext_pass(bench, 3, 2, log_n)
+    fill_sources(bench, conv, log_n, FIRST_ROW)
+    bench.submit(conv, log_n, FIRST_ROW, FIRST_ROW + 3 * rows)
+    await bench.run("stalls")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ecc_error(dut):
+    """An uncorrectable read gives one ERR_ECC with the pass ctx, and the pass still completes."""
+    bench = await setup(dut, seed=77, stall=20)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    conv = ext_pass(bench, 2, 2, log_n)
+    fill_sources(bench, conv, log_n, FIRST_ROW)
+    dut.poison_row_i.value = FIRST_ROW + rows + 5
+    dut.poison_valid_i.value = 1
+    bench.submit(conv, log_n, FIRST_ROW, FIRST_ROW + 2 * rows, ctx=5)
+    second = ext_pass(bench, 1, 2, log_n)
+    src_row = FIRST_ROW + 4 * rows
+    fill_sources(bench, second, log_n, src_row)
+    bench.submit(second, log_n, src_row, src_row + rows, ctx=3)
+    await bench.run("ecc")
+    assert int(dut.poisoned_reads_o.value) == 1, "the poisoned row was not read exactly once"
+    assert bench.errors == [(5, ERR_ECC)], f"errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_cycles_per_pass(dut):
+    """Cycles from hand-over to done for l=2, k=6 and l=6, k=2 at the largest N, no stalls."""
+    bench = await setup(dut, seed=88)
+    log_n = min(12, int(os.environ.get("RP_BCONV_LOG_N", "12")))
+    rows = bench.rows_per_limb(log_n)
+    for mode, l, k in (("EXT", 2, 6), ("EXT", 6, 2), ("LIFT", 1, 7), ("TQ", 4, 2)):
+        if (l + 2 * k) * rows + FIRST_ROW > bench.rows or l + k > bench.limbs:
+            dut._log.info(f"{mode} l={l} k={k} at N=2^{log_n} does not fit the scratchpad model")
+            continue
+        if mode == "EXT":
+            conv = ext_pass(bench, l, k, log_n)
+        elif mode == "LIFT":
+            primes = ref.prime_pool(bench.word_bits, log_n, k + 1, bench.rng)
+            conv = ref.Pass(ref.BMODE_LIFT, primes[:1], primes[1:], bench.word_bits, bench.rng)
+        else:
+            conv = tq_pass(bench, l, k, log_n)
+        src_row = FIRST_ROW
+        aux_row = src_row + l * rows
+        dst_row = aux_row + (k * rows if mode == "TQ" else 0)
+        fill_sources(bench, conv, log_n, src_row)
+        if mode == "TQ":
+            for b, p in enumerate(conv.dst):
+                bench.fill_limb(aux_row + b * rows, log_n, p)
+        bench.submit(conv, log_n, src_row, dst_row, aux_row)
+        await bench.run(f"cycles {mode} l={l} k={k}")
+        cycles = bench.done_at[-1] - bench.accepted_at[-1]
+        terms = {"EXT": l + 1, "LIFT": 1, "TQ": l + 3}[mode]
+        dut._log.info(f"cycles per pass: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: {cycles} "
+                      f"({rows} blocks, {2 * k * terms} term cycles each, {rows * 2 * k * terms} in all)")
+    assert not bench.errors

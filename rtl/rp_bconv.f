@@ -1,0 +1,16 @@
+rp_pkg.sv
+rp_bconv_pkg.sv
+rp_bconv_ctl_pkg.sv
+rp_ram_pkg.sv
+rp_ram_1r1w.sv
+rp_lane_csa.sv
+rp_lane_add.sv
+rp_lane_mul16.sv
+rp_mont.sv
+rp_bconv_mul.sv
+rp_bconv_padd.sv
+rp_bconv_redc.sv
+rp_bconv_red.sv
+rp_bconv_col.sv
+rp_bconv.sv
++incdir+.

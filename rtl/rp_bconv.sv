@@ -1,0 +1,789 @@
+// =============================================================================
+// rp_bconv.sv : basis conversion array
+// =============================================================================
+
+module rp_bconv #(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
+    parameter type spad_req_t = logic,
+    parameter type spad_rsp_t = logic
+) (
+    input  logic                              clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
+    input  logic                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                              pass_valid_i,
+    input  rp_bconv_pkg::rp_bconv_pass_t      pass_i,
+    output logic                              pass_ready_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t src_const_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // W32 uses the low half of each word
+    input  rp_bconv_pkg::rp_bconv_src_const_t src_const_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rp_bconv_pkg::rp_bconv_const_req_t dst_const_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rp_bconv_pkg::rp_bconv_dst_const_t dst_const_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rp_bconv_pkg::rp_bconv_const_req_t mac_const_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       [63:0] mac_const_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output spad_req_t                         spad_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // rctx is implied by the order of reads
+    input  spad_rsp_t                         spad_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rp_pkg::rp_done_t                  done_o,
+    output rp_pkg::rp_err_t                   err_o,
+    output logic                              busy_o
+);
+
+  import rp_pkg::*;
+  import rp_bconv_pkg::*;
+  import rp_bconv_ctl_pkg::*;
+
+  localparam int unsigned WIDTH = CFG.word_bits;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned BANKS = CFG.banks;
+  localparam int unsigned AW = rp_bank_aw(CFG);
+  localparam int unsigned HALF = LANES * WIDTH;
+  localparam int unsigned LOG_ROW_COEFS = rp_clog2(rp_row_coefs(CFG));
+  localparam int unsigned LAT = RP_SPAD_LAT;
+  localparam int unsigned LIMBS = CFG.limbs_max;
+  localparam int unsigned LOG_LIMBS = rp_clog2(LIMBS);
+  localparam int unsigned Y_ROWS = 4 * LIMBS;
+  localparam int unsigned F_LAST = f_v_write(WIDTH);
+  localparam int unsigned S_LAST = s_out(WIDTH);
+
+  // result rows cover the back-end latency at one target every two cycles
+  localparam int unsigned RESULT_ROWS = 16;
+  localparam int unsigned RESULT_W = 4;
+
+  typedef logic [RP_ROW_W-1:0] row_t;
+  typedef logic [RP_BCONV_IDX_W-1:0] index_t;
+
+  // block held in one of the two y buffers
+  typedef struct packed {
+    rp_bconv_mode_e      mode;
+    index_t              src_count;
+    index_t              dst_count;
+    row_t                dst_row;
+    logic [3:0]          limb_shift;
+    row_t                row;
+    logic                last;
+    logic [RP_CTX_W-1:0] ctx;
+  } block_t;
+
+  // a granted read, until its data returns
+  typedef struct packed {
+    logic                valid;
+    logic                aux;
+    rp_bconv_mode_e      mode;
+    logic                buffer;
+    index_t              entry;
+    logic                first;
+    logic                last_src;
+    logic                block_last;
+    logic                tag;
+    logic [RP_CTX_W-1:0] ctx;
+  } read_info_t;
+
+  typedef struct packed {
+    row_t                row;
+    logic [RP_CTX_W-1:0] ctx;
+    logic                last;
+  } slot_meta_t;
+
+  if (RP_BCONV_CONST_LAT != S_OPERAND) begin : g_const_lat_check
+    $error("rp_bconv: the operand stage expects constants %0d cycles after the request", S_OPERAND);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass intake
+  // ---------------------------------------------------------------------------
+
+  rp_bconv_pass_t pass_q;
+  logic           front_valid_q;
+  row_t           front_row_q;
+  index_t         front_read_q;
+  logic           front_buffer_q;
+  logic           tag_q;
+  logic [1:0]     buffer_busy_q;
+  logic [1:0]     buffer_full_q;
+  block_t         block_q         [2];
+  logic           accept;
+  logic [3:0]     limb_shift;
+  index_t         read_count;
+  row_t           last_row;
+
+  assign pass_ready_o = !front_valid_q;
+  assign accept       = pass_valid_i && pass_ready_o;
+  assign limb_shift   = 4'(pass_q.log_n - RP_LOG_N_W'(LOG_ROW_COEFS));
+  assign read_count   = pass_q.src_count + ((pass_q.mode == BMODE_TQ) ? pass_q.dst_count : '0);
+  assign last_row     = ~(row_t'('1) << limb_shift);
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      pass_q <= pass_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+
+  logic       read_candidate;
+  logic       choose_read;
+  logic       read_last;
+  logic       read_aux;
+  /* verilator lint_off UNUSEDSIGNAL */  // rows past the bank depth do not exist
+  row_t       read_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  read_info_t read_info;
+
+  assign read_candidate = front_valid_q && ((front_read_q != '0) || !buffer_busy_q[front_buffer_q]);
+  assign read_last      = (front_read_q == read_count - 1'b1);
+  assign read_aux       = (front_read_q >= pass_q.src_count);
+
+  always_comb begin
+    if (read_aux) begin
+      read_row = pass_q.aux_row + (row_t'(index_t'(front_read_q - pass_q.src_count)) << limb_shift) + front_row_q;
+    end else begin
+      read_row = pass_q.src_row + (row_t'(front_read_q) << limb_shift) + front_row_q;
+    end
+    read_info = '{
+        valid: 1'b1,
+        aux: read_aux,
+        mode: pass_q.mode,
+        buffer: front_buffer_q,
+        entry: front_read_q,
+        first: (front_read_q == '0),
+        last_src: (front_read_q == pass_q.src_count - 1'b1),
+        block_last: read_last,
+        tag: tag_q,
+        ctx: pass_q.ctx
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_valid_q  <= 1'b0;
+      front_row_q    <= '0;
+      front_read_q   <= '0;
+      front_buffer_q <= 1'b0;
+      tag_q          <= 1'b0;
+    end else if (accept) begin
+      front_valid_q <= 1'b1;
+      front_row_q   <= '0;
+      front_read_q  <= '0;
+      tag_q         <= !tag_q;
+    end else if (choose_read) begin
+      if (read_last) begin
+        front_read_q   <= '0;
+        front_row_q    <= front_row_q + 1'b1;
+        front_buffer_q <= !front_buffer_q;
+        if (front_row_q == last_row) begin
+          front_valid_q <= 1'b0;
+        end
+      end else begin
+        front_read_q <= front_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (choose_read && front_read_q == '0) begin
+      block_q[front_buffer_q] <= '{
+          mode: pass_q.mode,
+          src_count: pass_q.src_count,
+          dst_count: pass_q.dst_count,
+          dst_row: pass_q.dst_row,
+          limb_shift: limb_shift,
+          row: front_row_q,
+          last: (front_row_q == last_row),
+          ctx: pass_q.ctx
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad request
+  // ---------------------------------------------------------------------------
+
+  // Result writes go first. A read is never chosen in the cycle another read
+  // is granted, so read data returns at most every other cycle and each
+  // column takes both of its coefficients through one multiplier.
+  logic                                req_valid_q;
+  logic                                req_write_q;
+  logic       [        RP_CTX_W-1:0]   req_ctx_q;
+  logic       [              AW-1:0]   req_addr_q;
+  logic                                req_last_q;
+  read_info_t                          req_info_q;
+  logic                                load;
+  logic                                granted;
+  logic                                read_granted;
+  logic                                write_candidate;
+  logic                                choose_write;
+  logic       [          RESULT_W:0]   result_used_q;
+  logic       [          RESULT_W:0]   result_ready_q;
+  logic       [        RESULT_W-1:0]   result_read_q;
+  logic       [        RESULT_W-1:0]   write_entry_q;
+  slot_meta_t                          slot_meta_q     [RESULT_ROWS];
+  logic       [BANKS*RP_BANK_BITS/2-1:0] result_low;
+  logic       [BANKS*RP_BANK_BITS/2-1:0] result_high;
+  logic                                result_re;
+  logic       [        RESULT_W-1:0]   result_raddr;
+
+  assign granted         = req_valid_q && spad_rsp_i.gnt;
+  assign read_granted    = granted && !req_write_q;
+  assign load            = !req_valid_q || spad_rsp_i.gnt;
+  assign write_candidate = (result_ready_q != '0);
+  assign choose_write    = load && write_candidate;
+  assign choose_read     = load && !write_candidate && read_candidate && !read_granted;
+
+  // A RAM read is only guaranteed for one cycle, so the result row is read
+  // again in every cycle its write waits for a grant.
+  assign result_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
+  assign result_raddr = choose_write ? result_read_q : write_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_write_q <= 1'b0;
+    end else if (load) begin
+      req_valid_q <= choose_write || choose_read;
+      req_write_q <= choose_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (choose_write) begin
+      write_entry_q <= result_read_q;
+      req_ctx_q     <= slot_meta_q[result_read_q].ctx;
+      req_addr_q    <= AW'(slot_meta_q[result_read_q].row);
+      req_last_q    <= slot_meta_q[result_read_q].last;
+      req_info_q    <= '0;
+    end else if (choose_read) begin
+      req_ctx_q  <= pass_q.ctx;
+      req_addr_q <= AW'(read_row);
+      req_last_q <= 1'b0;
+      req_info_q <= read_info;
+    end
+  end
+
+  always_comb begin
+    spad_req_o       = '0;
+    spad_req_o.valid = req_valid_q;
+    spad_req_o.write = req_write_q;
+    spad_req_o.ctx   = req_ctx_q;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      spad_req_o.addr[bank] = req_addr_q;
+    end
+    spad_req_o.wdata = {result_high, result_low};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data and source constants
+  // ---------------------------------------------------------------------------
+
+  // Read data returns exactly LAT cycles after the grant. The source constants
+  // are asked for one cycle after the grant and arrive a cycle before the data.
+  read_info_t                          read_pipe_q [LAT];
+  read_info_t                          returning;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag and ctx are not used past the error check
+  read_info_t                          arrive_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rp_bconv_src_const_t                 src_const_q;
+  logic       [BANKS*RP_BANK_BITS-1:0] row_data_q;
+  logic       [                   1:0] err_seen_q;
+  rp_err_t                             err_q;
+
+  assign returning = read_pipe_q[LAT-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage < LAT; stage++) begin
+        read_pipe_q[stage] <= '0;
+      end
+      arrive_q   <= '0;
+      err_q      <= '0;
+      err_seen_q <= '0;
+    end else begin
+      read_pipe_q[0] <= read_granted ? req_info_q : '0;
+      for (int unsigned stage = 1; stage < LAT; stage++) begin
+        read_pipe_q[stage] <= read_pipe_q[stage-1];
+      end
+      arrive_q <= returning;
+      err_q    <= '0;
+      if (accept) begin
+        err_seen_q[!tag_q] <= 1'b0;
+      end
+      if (returning.valid && spad_rsp_i.err_double && !err_seen_q[returning.tag]) begin
+        err_q.valid                  <= 1'b1;
+        err_q.ctx                    <= returning.ctx;
+        err_q.code                   <= ERR_ECC;
+        err_seen_q[returning.tag]    <= 1'b1;
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  always_comb begin
+    src_const_req_o       = '0;
+    src_const_req_o.valid = read_pipe_q[0].valid && !read_pipe_q[0].aux;
+    src_const_req_o.src   = read_pipe_q[0].entry;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pipe_q[RP_BCONV_CONST_LAT].valid) begin
+      src_const_q <= src_const_i;
+    end
+    if (returning.valid) begin
+      row_data_q <= spad_rsp_i.rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Front pipeline control
+  // ---------------------------------------------------------------------------
+
+  // The first coefficient of every column enters one cycle after the data,
+  // the second one cycle later with the constants of the first.
+  rp_bconv_front_t                  front_in;
+  rp_bconv_front_t                  front_q  [1:F_LAST];
+  rp_bconv_front_t [F_LAST:0]       front;
+
+  always_comb begin
+    front_in = '0;
+    if (arrive_q.valid) begin
+      front_in.valid      = 1'b1;
+      front_in.aux        = arrive_q.aux;
+      front_in.mode       = arrive_q.mode;
+      front_in.buffer     = arrive_q.buffer;
+      front_in.entry      = ENTRY_W'(arrive_q.entry);
+      front_in.first      = arrive_q.first;
+      front_in.last_src   = arrive_q.last_src;
+      front_in.block_last = arrive_q.block_last;
+      front_in.prime      = src_const_q.prime;
+      front_in.qinv       = src_const_q.qinv;
+      front_in.ymul       = src_const_q.ymul;
+      front_in.est        = src_const_q.est;
+    end else if (front_q[1].valid && !front_q[1].high) begin
+      front_in      = front_q[1];
+      front_in.high = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 1; stage <= F_LAST; stage++) begin
+        front_q[stage] <= '0;
+      end
+    end else begin
+      front_q[1] <= front_in;
+      for (int unsigned stage = 2; stage <= F_LAST; stage++) begin
+        front_q[stage] <= front_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    front[0] = front_in;
+    for (int unsigned stage = 1; stage <= F_LAST; stage++) begin
+      front[stage] = front_q[stage];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Back-end term sequencer
+  // ---------------------------------------------------------------------------
+
+  // Terms run target by target, and within a target source by source with the
+  // two coefficients of each column on consecutive cycles. The sequencer only
+  // waits before the first term of a target, for a free result row.
+  block_t                  issue_block;
+  logic                    back_buffer_q;
+  index_t                  target_q;
+  index_t                  term_q;
+  logic                    high_q;
+  logic [RESULT_W-1:0]     slot_q;
+  logic [RESULT_W-1:0]     result_alloc_q;
+  index_t                  term_count;
+  rp_bconv_term_e          term_kind;
+  logic                    target_start;
+  logic                    issue;
+  logic                    term_last;
+  logic                    target_last;
+  rp_bconv_back_t          back_in;
+
+  assign issue_block  = block_q[back_buffer_q];
+  assign target_start = (term_q == '0) && !high_q;
+  assign issue = buffer_full_q[back_buffer_q]
+      && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
+  assign term_last = (term_q == term_count - 1'b1);
+  assign target_last = (target_q == issue_block.dst_count - 1'b1);
+
+  always_comb begin
+    unique case (issue_block.mode)
+      BMODE_EXT: term_count = issue_block.src_count + 1'b1;
+      BMODE_TQ:  term_count = issue_block.src_count + index_t'(3);
+      default:   term_count = index_t'(1);
+    endcase
+    if (term_q < issue_block.src_count) begin
+      term_kind = TERM_SRC;
+    end else if (issue_block.mode == BMODE_EXT) begin
+      term_kind = TERM_VLO;
+    end else if (term_q == issue_block.src_count) begin
+      term_kind = TERM_AUX;
+    end else if (term_q == issue_block.src_count + 1'b1) begin
+      term_kind = TERM_VLO;
+    end else begin
+      term_kind = TERM_VHI;
+    end
+    back_in        = '0;
+    back_in.valid  = issue;
+    back_in.high   = high_q;
+    back_in.term   = term_kind;
+    back_in.mode   = issue_block.mode;
+    back_in.buffer = back_buffer_q;
+    back_in.first  = (term_q == '0);
+    back_in.last   = term_last;
+    back_in.slot   = SLOT_W'(target_start ? result_alloc_q : slot_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_buffer_q  <= 1'b0;
+      target_q       <= '0;
+      term_q         <= '0;
+      high_q         <= 1'b0;
+      slot_q         <= '0;
+      result_alloc_q <= '0;
+    end else if (issue) begin
+      high_q <= !high_q;
+      if (target_start) begin
+        slot_q         <= result_alloc_q;
+        result_alloc_q <= result_alloc_q + 1'b1;
+      end
+      if (high_q) begin
+        if (term_last) begin
+          term_q <= '0;
+          if (target_last) begin
+            target_q      <= '0;
+            back_buffer_q <= !back_buffer_q;
+          end else begin
+            target_q <= target_q + 1'b1;
+          end
+        end else begin
+          term_q <= term_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && target_start) begin
+      slot_meta_q[result_alloc_q] <= '{
+          row: issue_block.dst_row + (row_t'(target_q) << issue_block.limb_shift) + issue_block.row,
+          ctx: issue_block.ctx,
+          last: issue_block.last && target_last
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer ownership
+  // ---------------------------------------------------------------------------
+
+  logic block_filled;
+  logic block_released;
+
+  assign block_filled = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high;
+  assign block_released = issue && high_q && term_last && target_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_busy_q <= '0;
+      buffer_full_q <= '0;
+    end else begin
+      if (choose_read && front_read_q == '0) begin
+        buffer_busy_q[front_buffer_q] <= 1'b1;
+      end
+      if (block_filled) begin
+        buffer_full_q[front[F_LAST].buffer] <= 1'b1;
+      end
+      if (block_released) begin
+        buffer_busy_q[back_buffer_q] <= 1'b0;
+        buffer_full_q[back_buffer_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Constant requests of the terms
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    mac_const_req_o       = '0;
+    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC);
+    mac_const_req_o.src   = term_q;
+    mac_const_req_o.dst   = target_q;
+    dst_const_req_o       = '0;
+    dst_const_req_o.valid = issue && target_start;
+    dst_const_req_o.dst   = target_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Back pipeline control and shared operands
+  // ---------------------------------------------------------------------------
+
+  rp_bconv_back_t                  back_q   [1:S_LAST];
+  rp_bconv_back_t [S_LAST:0]       back;
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
+  rp_bconv_back_t                  at_operand;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rp_bconv_dst_const_t             target_q_const;
+  logic           [WIDTH-1:0]      mac_hold_q;
+  logic           [WIDTH-1:0]      operand_const;
+  logic           [WIDTH-1:0]      operand_const_neg;
+
+  assign at_operand = back[S_OPERAND];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 1; stage <= S_LAST; stage++) begin
+        back_q[stage] <= '0;
+      end
+    end else begin
+      back_q[1] <= back_in;
+      for (int unsigned stage = 2; stage <= S_LAST; stage++) begin
+        back_q[stage] <= back_q[stage-1];
+      end
+      back_q[S_ACC].prime <= target_q_const.prime;
+      back_q[S_ACC].qinv  <= target_q_const.qinv;
+    end
+  end
+
+  always_comb begin
+    back[0] = back_in;
+    for (int unsigned stage = 1; stage <= S_LAST; stage++) begin
+      back[stage] = back_q[stage];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (at_operand.valid && at_operand.first && !at_operand.high) begin
+      target_q_const <= dst_const_i;
+    end
+    if (at_operand.valid && !at_operand.high && at_operand.term == TERM_SRC) begin
+      mac_hold_q <= mac_const_i[WIDTH-1:0];
+    end
+  end
+
+  always_comb begin
+    unique case (at_operand.term)
+      TERM_SRC: operand_const = at_operand.high ? mac_hold_q : mac_const_i[WIDTH-1:0];
+      TERM_AUX: operand_const = target_q_const.aux[WIDTH-1:0];
+      default:  operand_const = target_q_const.corr[WIDTH-1:0];
+    endcase
+  end
+
+  rp_lane_add #(
+      .WIDTH(WIDTH)
+  ) u_corr_neg (
+      .a_i    (target_q_const.prime[WIDTH-1:0]),
+      .b_i    (~target_q_const.corr[WIDTH-1:0]),
+      .carry_i(1'b1),
+      .sum_o  (operand_const_neg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // y buffer
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned Y_AW = rp_clog2(Y_ROWS);
+
+  logic [  Y_AW-1:0] y_waddr;
+  logic [  Y_AW-1:0] y_raddr;
+  logic              y_re;
+  logic [  HALF-1:0] y_wdata;
+  logic [  HALF-1:0] y_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // entries past the configuration's primes are not used
+  index_t            y_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign y_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
+  assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target_q) : term_q;
+  assign y_raddr = {back_buffer_q, y_entry[LOG_LIMBS-1:0], high_q};
+  assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
+
+  rp_ram_1r1w #(
+      .DEPTH(Y_ROWS),
+      .WIDTH(HALF)
+  ) u_y_ram (
+      .clk_i  (clk_i),
+      .we_i   (front[F_Z].valid),
+      .waddr_i(y_waddr),
+      .wdata_i(y_wdata),
+      .re_i   (y_re),
+      .raddr_i(y_raddr),
+      .rdata_o(y_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Columns
+  // ---------------------------------------------------------------------------
+
+  logic [HALF-1:0] results;
+
+  for (genvar column = 0; column < LANES; column++) begin : g_column
+    rp_bconv_col #(
+        .WIDTH(WIDTH)
+    ) u_column (
+        .clk_i      (clk_i),
+        .front_i    (front),
+        .back_i     (back),
+        .x_low_i    (row_data_q[column*WIDTH+:WIDTH]),
+        .x_high_i   (row_data_q[HALF+column*WIDTH+:WIDTH]),
+        .y_o        (y_wdata[column*WIDTH+:WIDTH]),
+        .y_i        (y_rdata[column*WIDTH+:WIDTH]),
+        .const_i    (operand_const),
+        .const_neg_i(operand_const_neg),
+        .result_o   (results[column*WIDTH+:WIDTH])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result rows
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  rp_bconv_back_t at_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           result_we;
+  logic           result_filled;
+
+  assign at_out        = back[S_LAST];
+  assign result_we     = at_out.valid && at_out.last;
+  assign result_filled = result_we && at_out.high;
+
+  rp_ram_1r1w #(
+      .DEPTH(RESULT_ROWS),
+      .WIDTH(HALF)
+  ) u_result_low (
+      .clk_i  (clk_i),
+      .we_i   (result_we && !at_out.high),
+      .waddr_i(RESULT_W'(at_out.slot)),
+      .wdata_i(results),
+      .re_i   (result_re),
+      .raddr_i(result_raddr),
+      .rdata_o(result_low)
+  );
+
+  rp_ram_1r1w #(
+      .DEPTH(RESULT_ROWS),
+      .WIDTH(HALF)
+  ) u_result_high (
+      .clk_i  (clk_i),
+      .we_i   (result_filled),
+      .waddr_i(RESULT_W'(at_out.slot)),
+      .wdata_i(results),
+      .re_i   (result_re),
+      .raddr_i(result_raddr),
+      .rdata_o(result_high)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_used_q  <= '0;
+      result_ready_q <= '0;
+      result_read_q  <= '0;
+    end else begin
+      result_used_q  <= result_used_q + (RESULT_W + 1)'(issue && target_start)
+                        - (RESULT_W + 1)'(granted && req_write_q);
+      result_ready_q <= result_ready_q + (RESULT_W + 1)'(result_filled) - (RESULT_W + 1)'(choose_write);
+      if (choose_write) begin
+        result_read_q <= result_read_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+
+  rp_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q.valid <= granted && req_write_q && req_last_q;
+      done_q.ctx   <= req_ctx_q;
+    end
+  end
+
+  assign done_o = done_q;
+  assign busy_o = front_valid_q || (buffer_busy_q != '0) || (result_used_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
+      {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
+  ) && (!spad_req_o.write || $stable(
+      spad_req_o.wdata
+  ))));
+
+  read_data_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == returning.valid);
+
+  reads_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_granted |=> !read_granted);
+
+  pass_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
+    (pass_i.src_count != '0) && (pass_i.dst_count != '0)
+    && (32'(pass_i.src_count) + ((pass_i.mode == BMODE_TQ) ? 32'(pass_i.dst_count) : 0) <= LIMBS)
+    && (32'(pass_i.dst_count) <= LIMBS)
+    && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
+    && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
+
+  front_into_claimed_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front_in.valid |-> buffer_busy_q[front_in.buffer] && !buffer_full_q[front_in.buffer]);
+
+  back_from_full_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> buffer_busy_q[back_buffer_q] && buffer_full_q[back_buffer_q]);
+
+  // the estimate of a block is written before the block is handed to the terms
+  estimate_before_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front[F_LAST].valid |-> !buffer_full_q[front[F_LAST].buffer]);
+
+  source_constant_once_per_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    src_const_req_o.valid |=> !src_const_req_o.valid);
+
+  mac_constant_of_issued_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mac_const_req_o.valid |-> (mac_const_req_o.src < issue_block.src_count)
+    && (mac_const_req_o.dst < issue_block.dst_count));
+
+  // one request per target, at least two cycles apart
+  target_constant_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dst_const_req_o.valid |=> !dst_const_req_o.valid);
+
+  result_rows_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (result_used_q <= (RESULT_W + 1)'(RESULT_ROWS)) && (result_ready_q <= result_used_q));
+
+  busy_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_o);
+`endif
+
+endmodule

@@ -1,0 +1,452 @@
+// =============================================================================
+// rp_bconv_col.sv : one multiply-accumulate column of the conversion array
+// =============================================================================
+
+module rp_bconv_col #(
+    parameter  int unsigned WIDTH   = 64,
+    localparam int unsigned F_LAST  = rp_bconv_ctl_pkg::f_v_write(WIDTH),
+    localparam int unsigned S_LAST  = rp_bconv_ctl_pkg::s_out(WIDTH)
+) (
+    input  logic                                                clk_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
+    input  rp_bconv_ctl_pkg::rp_bconv_front_t [F_LAST:0]        front_i,
+    input  rp_bconv_ctl_pkg::rp_bconv_back_t  [S_LAST:0]        back_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              [ WIDTH-1:0]      x_low_i,
+    input  logic                              [ WIDTH-1:0]      x_high_i,
+    output logic                              [ WIDTH-1:0]      y_o,
+    input  logic                              [ WIDTH-1:0]      y_i,
+    input  logic                              [ WIDTH-1:0]      const_i,
+    input  logic                              [ WIDTH-1:0]      const_neg_i,
+    output logic                              [ WIDTH-1:0]      result_o
+);
+
+  import rp_bconv_pkg::*;
+  import rp_bconv_ctl_pkg::*;
+
+  localparam int unsigned ACC_W = acc_w(WIDTH);
+  localparam int unsigned PROD_W = est_prod_w(WIDTH);
+  localparam int unsigned EST_W = est_w(WIDTH);
+  localparam int unsigned V_W = v_w(WIDTH);
+  localparam int unsigned F_ACC = f_acc(WIDTH);
+  localparam int unsigned F_BIAS = f_bias(WIDTH);
+  localparam int unsigned F_SUM = f_sum(WIDTH);
+  localparam int unsigned F_V = f_v(WIDTH);
+  localparam int unsigned RED_LAT = red_lat(WIDTH);
+
+  // ---------------------------------------------------------------------------
+  // y = x ymul R^-1 mod s
+  // ---------------------------------------------------------------------------
+
+  logic [WIDTH-1:0] x_in;
+  logic [WIDTH-1:0] product;
+  logic [WIDTH-1:0] x_delay_q[F_CANON];
+
+  assign x_in = front_i[0].high ? x_high_i : x_low_i;
+
+  rp_mont #(
+      .WIDTH(WIDTH)
+  ) u_y_mul (
+      .clk_i (clk_i),
+      .x_i   (x_in),
+      .y_i   (front_i[0].ymul[WIDTH-1:0]),
+      .qinv_i(front_i[F_QINV].qinv[WIDTH-1:0]),
+      .q_i   (front_i[F_PRIME].prime[WIDTH-1:0]),
+      .u_o   (product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    x_delay_q[0] <= x_in;
+    for (int unsigned stage = 1; stage < F_CANON; stage++) begin
+      x_delay_q[stage] <= x_delay_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Canonical y, lift compare
+  // ---------------------------------------------------------------------------
+
+  logic             multiplied;
+  logic [WIDTH-1:0] y_raw;
+  logic [  WIDTH:0] y_minus_s;
+  logic [WIDTH-1:0] y_q;
+  logic [WIDTH+1:0] s_minus_twice;
+  logic [WIDTH-1:0] s_minus_y;
+  logic [WIDTH-1:0] y_z_q;
+  logic [WIDTH-1:0] s_minus_y_q;
+  logic             lift_v_q;
+
+  assign multiplied = (front_i[F_CANON].mode == BMODE_EXT);
+  assign y_raw = multiplied ? product : x_delay_q[F_CANON-1];
+
+  rp_lane_add #(
+      .WIDTH(WIDTH + 1)
+  ) u_canon_sub (
+      .a_i    ({1'b0, y_raw}),
+      .b_i    (~{1'b0, front_i[F_CANON].prime[WIDTH-1:0]}),
+      .carry_i(1'b1),
+      .sum_o  (y_minus_s)
+  );
+
+  always_ff @(posedge clk_i) begin
+    y_q <= (multiplied && !y_minus_s[WIDTH]) ? y_minus_s[WIDTH-1:0] : y_raw;
+  end
+
+  rp_lane_add #(
+      .WIDTH(WIDTH + 2)
+  ) u_lift_cmp (
+      .a_i    ({2'b00, front_i[F_Y].prime[WIDTH-1:0]}),
+      .b_i    (~{1'b0, y_q, 1'b0}),
+      .carry_i(1'b1),
+      .sum_o  (s_minus_twice)
+  );
+
+  rp_lane_add #(
+      .WIDTH(WIDTH)
+  ) u_lift_sub (
+      .a_i    (front_i[F_Y].prime[WIDTH-1:0]),
+      .b_i    (~y_q),
+      .carry_i(1'b1),
+      .sum_o  (s_minus_y)
+  );
+
+  always_ff @(posedge clk_i) begin
+    y_z_q       <= y_q;
+    s_minus_y_q <= s_minus_y;
+    lift_v_q    <= s_minus_twice[WIDTH+1];
+  end
+
+  logic lift_write;
+
+  assign lift_write = front_i[F_Z].valid && (front_i[F_Z].mode == BMODE_LIFT);
+  assign y_o = (lift_write && lift_v_q) ? s_minus_y_q : y_z_q;
+
+  // ---------------------------------------------------------------------------
+  // Estimate term
+  // ---------------------------------------------------------------------------
+
+  // theta' is signed: its sign row subtracts y 2^128 and the resolve adder
+  // takes the missing 1 as its carry.
+  logic              est_negative;
+  logic              est_negative_q;
+  logic [PROD_W-1:0] est_sum;
+  logic [PROD_W-1:0] est_carry;
+  logic [PROD_W-1:0] est_sum_q;
+  logic [PROD_W-1:0] est_carry_q;
+  logic [PROD_W-1:0] est_product;
+
+  assign est_negative = (front_i[F_Y].mode == BMODE_TQ) && front_i[F_Y].est[EST_C_W-1];
+
+  rp_bconv_mul #(
+      .A_W  (WIDTH),
+      .B_W  (EST_C_W),
+      .OUT_W(PROD_W),
+      .EXTRA(1)
+  ) u_est_mul (
+      .a_i    (y_q),
+      .b_i    (front_i[F_Y].est),
+      .extra_i(est_negative ? ~(PROD_W'({y_q, {EST_C_W{1'b0}}})) : '0),
+      .sum_o  (est_sum),
+      .carry_o(est_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    est_sum_q      <= est_sum;
+    est_carry_q    <= est_carry;
+    est_negative_q <= est_negative;
+  end
+
+  rp_bconv_padd #(
+      .WIDTH(PROD_W),
+      .CHUNK(CHUNK)
+  ) u_est_add (
+      .clk_i  (clk_i),
+      .a_i    (est_sum_q),
+      .b_i    (est_carry_q),
+      .carry_i(est_negative_q),
+      .sum_o  (est_product)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Estimate sum, one per coefficient of the column
+  // ---------------------------------------------------------------------------
+
+  rp_bconv_front_t   at_acc;
+  rp_bconv_front_t   at_bias;
+  logic              estimated;
+  logic [ EST_W-1:0] term;
+  logic [ EST_W-1:0] est_acc_sum_q  [2];
+  logic [ EST_W-1:0] est_acc_carry_q[2];
+  logic [ EST_W-1:0] est_next_sum;
+  logic [ EST_W-1:0] est_next_carry;
+  logic [ EST_W-1:0] bias_sum;
+  logic [ EST_W-1:0] bias_carry;
+  logic [ EST_W-1:0] bias_sum_q;
+  logic [ EST_W-1:0] bias_carry_q;
+
+  assign at_acc    = front_i[F_ACC];
+  assign at_bias   = front_i[F_BIAS];
+  assign estimated = at_acc.valid && !at_acc.aux && (at_acc.mode != BMODE_LIFT);
+
+  // floor(y rho / 2^64), or floor(x theta / 2^63) toward minus infinity
+  always_comb begin
+    if (at_acc.mode == BMODE_TQ) begin
+      term = EST_W'($signed(est_product[PROD_W-1:63]));
+    end else begin
+      term = EST_W'($signed(est_product[PROD_W-1:64]));
+    end
+  end
+
+  rp_lane_csa #(
+      .ROWS (3),
+      .WIDTH(EST_W)
+  ) u_est_acc (
+      .rows_i ({est_acc_sum_q[at_acc.high], est_acc_carry_q[at_acc.high], term}),
+      .sum_o  (est_next_sum),
+      .carry_o(est_next_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (estimated) begin
+      est_acc_sum_q[at_acc.high]   <= at_acc.first ? term : est_next_sum;
+      est_acc_carry_q[at_acc.high] <= at_acc.first ? '0 : est_next_carry;
+    end
+  end
+
+  rp_lane_csa #(
+      .ROWS (3),
+      .WIDTH(EST_W)
+  ) u_bias (
+      .rows_i ({est_acc_sum_q[at_bias.high], est_acc_carry_q[at_bias.high], EST_W'(64'h8000_0000_0000_0000)}),
+      .sum_o  (bias_sum),
+      .carry_o(bias_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    bias_sum_q   <= bias_sum;
+    bias_carry_q <= bias_carry;
+  end
+
+  logic [EST_W-1:0] rounded;
+
+  rp_bconv_padd #(
+      .WIDTH(EST_W),
+      .CHUNK(CHUNK)
+  ) u_round_add (
+      .clk_i  (clk_i),
+      .a_i    (bias_sum_q),
+      .b_i    (bias_carry_q),
+      .carry_i(1'b0),
+      .sum_o  (rounded)
+  );
+
+  // ---------------------------------------------------------------------------
+  // v and its magnitude
+  // ---------------------------------------------------------------------------
+
+  logic [V_W-1:0] v_signed;
+  logic           v_negative;
+  logic [V_W-1:0] v_magnitude;
+  logic [V_W-1:0] v_magnitude_q;
+  logic           v_negative_q;
+
+  assign v_signed   = rounded[EST_W-1:64];
+  assign v_negative = (front_i[F_V].mode == BMODE_TQ) && v_signed[V_W-1];
+
+  rp_lane_add #(
+      .WIDTH(V_W)
+  ) u_v_abs (
+      .a_i    (v_negative ? ~v_signed : v_signed),
+      .b_i    ('0),
+      .carry_i(v_negative),
+      .sum_o  (v_magnitude)
+  );
+
+  always_ff @(posedge clk_i) begin
+    v_magnitude_q <= v_magnitude;
+    v_negative_q  <= v_negative;
+  end
+
+  // ---------------------------------------------------------------------------
+  // v buffer, one entry per block buffer and coefficient
+  // ---------------------------------------------------------------------------
+
+  rp_bconv_front_t at_v_write;
+  logic            v_write;
+  logic [V_W-1:0]  v_mag_q [2][2];
+  logic            v_neg_q [2][2];
+
+  assign at_v_write = front_i[F_LAST];
+  assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux
+      && (at_v_write.mode != BMODE_LIFT);
+
+  always_ff @(posedge clk_i) begin
+    if (v_write) begin
+      v_mag_q[at_v_write.buffer][at_v_write.high] <= v_magnitude_q;
+      v_neg_q[at_v_write.buffer][at_v_write.high] <= v_negative_q;
+    end
+    if (lift_write) begin
+      v_mag_q[front_i[F_Z].buffer][front_i[F_Z].high] <= V_W'(lift_v_q);
+      v_neg_q[front_i[F_Z].buffer][front_i[F_Z].high] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operands
+  // ---------------------------------------------------------------------------
+
+  rp_bconv_back_t   at_operand;
+  logic [WIDTH-1:0] y_ram_q;
+  logic [  V_W-1:0] operand_v;
+  logic             operand_neg;
+  logic [WIDTH-1:0] data_q;
+  logic [WIDTH-1:0] constant_q;
+  logic             lift_negate_q;
+
+  assign at_operand  = back_i[S_OPERAND];
+  assign operand_v   = v_mag_q[at_operand.buffer][at_operand.high];
+  assign operand_neg = v_neg_q[at_operand.buffer][at_operand.high];
+
+  always_ff @(posedge clk_i) begin
+    y_ram_q <= y_i;
+    unique case (at_operand.term)
+      TERM_VLO: data_q <= operand_v[WIDTH-1:0];
+      TERM_VHI: data_q <= WIDTH'(operand_v[V_W-1:WIDTH]);
+      default:  data_q <= y_ram_q;
+    endcase
+    constant_q    <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg) ? const_neg_i : const_i;
+    lift_negate_q <= (at_operand.mode == BMODE_LIFT) && operand_v[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Product and lazy accumulation
+  // ---------------------------------------------------------------------------
+
+  logic [ACC_W-1:0] mac_sum;
+  logic [ACC_W-1:0] mac_carry;
+  logic [ACC_W-1:0] mac_sum_q;
+  logic [ACC_W-1:0] mac_carry_q;
+  logic             lift_negate_acc_q;
+
+  rp_bconv_mul #(
+      .A_W  (WIDTH),
+      .B_W  (WIDTH),
+      .OUT_W(ACC_W)
+  ) u_mac_mul (
+      .a_i    (data_q),
+      .b_i    (constant_q),
+      .extra_i('0),
+      .sum_o  (mac_sum),
+      .carry_o(mac_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    mac_sum_q         <= mac_sum;
+    mac_carry_q       <= mac_carry;
+    lift_negate_acc_q <= lift_negate_q;
+  end
+
+  rp_bconv_back_t   at_acc_back;
+  logic             shifted;
+  logic [ACC_W-1:0] acc_sum_q   [2];
+  logic [ACC_W-1:0] acc_carry_q [2];
+  logic [ACC_W-1:0] acc_base_sum;
+  logic [ACC_W-1:0] acc_base_carry;
+  logic [ACC_W-1:0] acc_next_sum;
+  logic [ACC_W-1:0] acc_next_carry;
+  logic             lift_negate_red_q;
+
+  assign at_acc_back    = back_i[S_ACC];
+  assign shifted        = (at_acc_back.term == TERM_VHI);
+  assign acc_base_sum   = at_acc_back.first ? '0 : acc_sum_q[at_acc_back.high];
+  assign acc_base_carry = at_acc_back.first ? '0 : acc_carry_q[at_acc_back.high];
+
+  rp_lane_csa #(
+      .ROWS (4),
+      .WIDTH(ACC_W)
+  ) u_acc (
+      .rows_i ({acc_base_sum, acc_base_carry,
+                shifted ? (mac_sum_q << WIDTH) : mac_sum_q,
+                shifted ? (mac_carry_q << WIDTH) : mac_carry_q}),
+      .sum_o  (acc_next_sum),
+      .carry_o(acc_next_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (at_acc_back.valid) begin
+      acc_sum_q[at_acc_back.high]   <= acc_next_sum;
+      acc_carry_q[at_acc_back.high] <= acc_next_carry;
+    end
+    lift_negate_red_q <= lift_negate_acc_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reduction
+  // ---------------------------------------------------------------------------
+
+  logic [RED_LAT:0][WIDTH-1:0] red_prime;
+  logic [RED_LAT:0][WIDTH-1:0] red_qinv;
+
+  always_comb begin
+    for (int unsigned stage = 0; stage <= RED_LAT; stage++) begin
+      red_prime[stage] = back_i[S_RED+stage].prime[WIDTH-1:0];
+      red_qinv[stage]  = back_i[S_RED+stage].qinv[WIDTH-1:0];
+    end
+  end
+
+  rp_bconv_red #(
+      .WIDTH(WIDTH)
+  ) u_red (
+      .clk_i    (clk_i),
+      .t_sum_i  (acc_sum_q[back_i[S_RED].high]),
+      .t_carry_i(acc_carry_q[back_i[S_RED].high]),
+      .negate_i (lift_negate_red_q),
+      .prime_i  (red_prime),
+      .qinv_i   (red_qinv),
+      .result_o (result_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Exact shadows of both sums, in wider plain arithmetic, check that neither
+  // carry-save register pair loses a carry for the terms it is given.
+  localparam int unsigned SHADOW_W = ACC_W + 16;
+
+  logic        [SHADOW_W-1:0] shadow_acc_q   [2];
+  logic        [SHADOW_W-1:0] shadow_term_q;
+  logic        [SHADOW_W-1:0] shadow_next;
+  logic signed [ EST_W+7:0]   shadow_est_q   [2];
+  logic signed [ EST_W+7:0]   shadow_est_next;
+  logic signed [ EST_W+7:0]   shadow_est_top;
+
+  always_ff @(posedge clk_i) begin
+    shadow_term_q <= SHADOW_W'(data_q) * SHADOW_W'(constant_q);
+    if (at_acc_back.valid) begin
+      shadow_acc_q[at_acc_back.high] <= shadow_next;
+    end
+    if (estimated) begin
+      shadow_est_q[at_acc.high] <= shadow_est_next;
+    end
+  end
+
+  assign shadow_next = (at_acc_back.first ? '0 : shadow_acc_q[at_acc_back.high])
+      + (shifted ? (shadow_term_q << WIDTH) : shadow_term_q);
+  assign shadow_est_next = (at_acc.first ? '0 : shadow_est_q[at_acc.high]) + (EST_W + 8)'($signed(term));
+  assign shadow_est_top = shadow_est_next >>> (EST_W - 2);
+
+  lazy_sum_fits :
+  assert property (@(posedge clk_i) at_acc_back.valid |-> (shadow_next >> ACC_W) == '0);
+
+  lazy_sum_matches :
+  assert property (@(posedge clk_i) at_acc_back.valid |->
+    ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
+
+  // one bit of room is left for the rounding half
+  estimate_fits :
+  assert property (@(posedge clk_i) estimated |-> (shadow_est_top == '0) || (shadow_est_top == '1));
+`endif
+
+endmodule

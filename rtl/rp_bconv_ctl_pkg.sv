@@ -1,0 +1,150 @@
+// =============================================================================
+// rp_bconv_ctl_pkg.sv : basis conversion pipeline stages and control words
+// =============================================================================
+
+package rp_bconv_ctl_pkg;
+
+  import rp_bconv_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CHUNK   = 64;   // adder chunk per pipeline stage
+  localparam int unsigned EST_C_W = 128;  // rho or theta'
+  localparam int unsigned ENTRY_W = 6;    // y buffer entries of one block
+  localparam int unsigned SLOT_W  = 5;    // result rows
+
+  function automatic int unsigned chunks(int unsigned width);
+    return (width + CHUNK - 1) / CHUNK;
+  endfunction
+
+  // lazy target sum: 64 products of two words, the aux product and v times corr
+  function automatic int unsigned acc_w(int unsigned word);
+    return 2 * word + 6;
+  endfunction
+
+  // signed product of a word and the 128-bit estimate constant
+  function automatic int unsigned est_prod_w(int unsigned word);
+    return word + EST_C_W + 1;
+  endfunction
+
+  // signed sum of 64 estimate terms of up to 63 + word bits, plus the rounding half
+  function automatic int unsigned est_w(int unsigned word);
+    return word + 72;
+  endfunction
+
+  // v as a signed value, and its magnitude split into a low word and high bits
+  function automatic int unsigned v_w(int unsigned word);
+    return est_w(word) - 64;
+  endfunction
+
+  function automatic int unsigned v_high_w(int unsigned word);
+    return v_w(word) - word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Front stages, counted from the first use of a read coefficient
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned F_QINV  = 1;  // Montgomery multiplier constants
+  localparam int unsigned F_PRIME = 3;
+  localparam int unsigned F_CANON = 6;  // y brought below s
+  localparam int unsigned F_Y     = 7;  // y registered, lift compare, estimate product
+  localparam int unsigned F_Z     = 8;  // y buffer write, lift v write, estimate resolve
+
+  function automatic int unsigned f_acc(int unsigned word);
+    return F_Z + chunks(est_prod_w(word));
+  endfunction
+
+  function automatic int unsigned f_bias(int unsigned word);
+    return f_acc(word) + 1;
+  endfunction
+
+  function automatic int unsigned f_sum(int unsigned word);
+    return f_acc(word) + 2;
+  endfunction
+
+  function automatic int unsigned f_v(int unsigned word);
+    return f_sum(word) + chunks(est_w(word));
+  endfunction
+
+  function automatic int unsigned f_v_write(int unsigned word);
+    return f_v(word) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reducer stages, counted from the accumulator output
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned r_first(int unsigned word);
+    return chunks(acc_w(word));
+  endfunction
+
+  function automatic int unsigned r_second(int unsigned word);
+    return r_first(word) + 3 + chunks(acc_w(word) + 1 - word);
+  endfunction
+
+  function automatic int unsigned r_final(int unsigned word);
+    return r_second(word) + 3 + chunks(word + 1);
+  endfunction
+
+  function automatic int unsigned red_lat(int unsigned word);
+    return r_final(word) + 2;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Back stages, counted from the term issue
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned S_RAM     = 1;  // y buffer read data
+  localparam int unsigned S_OPERAND = 2;  // constants arrive, operands chosen
+  localparam int unsigned S_MUL     = 3;
+  localparam int unsigned S_ACC     = 4;
+  localparam int unsigned S_RED     = 5;
+
+  function automatic int unsigned s_out(int unsigned word);
+    return S_RED + red_lat(word);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Control words, shared by every column
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    TERM_SRC = 2'd0,  // y_a times mac(a, b)
+    TERM_AUX = 2'd1,  // x'_b times aux_b
+    TERM_VLO = 2'd2,  // low word of |v| times corr_b, or p_b - corr_b when v < 0
+    TERM_VHI = 2'd3   // high bits of |v|, one word up
+  } rp_bconv_term_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   high;        // second coefficient of the column
+    logic                   aux;         // aux limb of BMODE_TQ, stored only
+    rp_bconv_mode_e         mode;
+    logic                   buffer;
+    logic [ENTRY_W-1:0]     entry;
+    logic                   first;       // first source of the block
+    logic                   last_src;
+    logic                   block_last;  // last read of the block
+    logic [63:0]            prime;
+    logic [63:0]            qinv;
+    logic [63:0]            ymul;
+    logic [EST_C_W-1:0]     est;
+  } rp_bconv_front_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   high;
+    rp_bconv_term_e         term;
+    rp_bconv_mode_e         mode;
+    logic                   buffer;
+    logic                   first;       // first term of the target
+    logic                   last;
+    logic [SLOT_W-1:0]      slot;
+    logic [63:0]            prime;       // target, from S_ACC on
+    logic [63:0]            qinv;
+  } rp_bconv_back_t;
+
+endpackage
