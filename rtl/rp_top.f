@@ -5,6 +5,7 @@ rp_dma_pkg.sv
 rp_cmd_pkg.sv
 rp_ntt_pkg.sv
 rp_bconv_pkg.sv
+rp_scale_pkg.sv
 rp_ram_pkg.sv
 rp_ram_sp.sv
 rp_ram_1r1w.sv
@@ -57,4 +58,6 @@ rp_csr_perf.sv
 rp_csr_regs.sv
 rp_csr_basis.sv
 rp_csr.sv
+rp_scale_store.sv
+rp_scale.sv
 rp_top.sv

@@ -1,0 +1,511 @@
+# =============================================================================
+# test_scale.py : conversion front end against the table layout
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ = range(5)
+BMODE_EXT, BMODE_LIFT, BMODE_TQ = range(3)
+ERR_ECC = 2
+OP_NAMES = {BOP_NOP: "NOP", BOP_EXT_QP: "EXT_QP", BOP_EXT_PQ: "EXT_PQ", BOP_LIFT: "LIFT", BOP_TQ: "TQ"}
+
+# parameter-set table
+TBL_WORDS = 8192
+TBL_PRIME = 64
+TBL_QINV = 128
+TBL_R2 = 192
+TBL_RECIP = 2560
+TBL_MD_YINV = 2688
+TBL_MD_CORR = 2752
+TBL_MD_PINV = 2816
+TBL_TQ_LAMBDA = 2880
+TBL_TQ_THETA = 2944
+TBL_MD_MAC = 3072
+TBL_TQ_OMEGA = 4096
+TBL_RS_QINV = 5120
+
+# conversion table of modup
+CONV_YINV = 64
+CONV_CORR = 128
+CONV_MAC = 256
+
+TWO_WORD = [(TBL_RECIP, 128), (TBL_TQ_THETA, 128)]
+
+
+def val(signal):
+    return int(signal.value)
+
+
+class Pass:
+    """Expected pass of one micro-operation and the constants its requests return."""
+
+    def __init__(self, bench, uop):
+        self.uop = uop
+        op, level, k, q = uop["op"], uop["level"], uop["p_count"], uop["q_count"]
+        self.mode, self.src_count, self.dst_count = {
+            BOP_EXT_QP: (BMODE_EXT, level, k),
+            BOP_EXT_PQ: (BMODE_EXT, k, level),
+            BOP_LIFT: (BMODE_LIFT, 1, level - 1),
+            BOP_TQ: (BMODE_TQ, level, k),
+        }[op]
+        self.table = bench.tables[uop["set"]]
+        self.conv = bench.conv.get(uop["ctx"], {})
+        self.mask = (1 << bench.word_bits) - 1
+
+    def word(self, index):
+        return self.table[index] & self.mask
+
+    def slot(self, index):
+        return self.conv[index] & self.mask
+
+    def wide(self, base, index):
+        return self.table[base + 2 * index] | self.table[base + 2 * index + 1] << 64
+
+    def src(self, a):
+        """(prime, qinv, ymul, est) with None where the field is unused."""
+        op, q = self.uop["op"], self.uop["q_count"]
+        if op == BOP_EXT_QP:
+            return (self.word(TBL_PRIME + a), self.word(TBL_QINV + a), self.slot(CONV_YINV + a),
+                    self.wide(TBL_RECIP, a))
+        if op == BOP_EXT_PQ:
+            return (self.word(TBL_PRIME + q + a), self.word(TBL_QINV + q + a), self.word(TBL_MD_YINV + a),
+                    self.wide(TBL_RECIP, q + a))
+        if op == BOP_LIFT:
+            top = self.uop["level"] - 1
+            return (self.word(TBL_PRIME + top), self.word(TBL_QINV + top), None, None)
+        return (self.word(TBL_PRIME + a), self.word(TBL_QINV + a), None, self.wide(TBL_TQ_THETA, a))
+
+    def dst(self, b):
+        """(prime, qinv, corr, aux) with None where the field is unused."""
+        op, q = self.uop["op"], self.uop["q_count"]
+        if op == BOP_EXT_QP:
+            return (self.word(TBL_PRIME + q + b), self.word(TBL_QINV + q + b), self.slot(CONV_CORR + b), 0)
+        if op == BOP_EXT_PQ:
+            return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), self.word(TBL_MD_CORR + b), 0)
+        if op == BOP_LIFT:
+            return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), None, None)
+        return (self.word(TBL_PRIME + q + b), self.word(TBL_QINV + q + b), self.word(TBL_R2 + q + b),
+                self.word(TBL_TQ_LAMBDA + b))
+
+    def mac(self, a, b):
+        op, level, k, q = self.uop["op"], self.uop["level"], self.uop["p_count"], self.uop["q_count"]
+        if op == BOP_EXT_QP:
+            return self.slot(CONV_MAC + b * level + a)
+        if op == BOP_EXT_PQ:
+            return self.word(TBL_MD_MAC + b * k + a)
+        if op == BOP_LIFT:
+            return self.word(TBL_R2 + b)
+        return self.word(TBL_TQ_OMEGA + b * q + a)
+
+
+class ScaleBench:
+    """Constant broadcast, micro-operation driver and rp_bconv stand-in around tb_scale."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.word_bits = val(dut.word_bits_o)
+        self.limbs = val(dut.limbs_max_o)
+        self.has_rescale = val(dut.has_rescale_o)
+        self.tables = {}
+        self.conv = {}
+        self.expected_done = []
+        self.expected_err = []
+        self.dones = []
+        self.errors = []
+        self.passes = []
+        self.checked = {"src": 0, "dst": 0, "mac": 0, "lookup": 0}
+        self.ready_probability = 0.6
+        self.request_probability = 0.7
+        self.err_probability = 0.0
+
+    # ------------------------------------------------------------------ setup
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        for name in ("wr_valid", "wr_conv_valid", "wr_set", "wr_ctx", "wr_index", "wr_data", "uop_valid",
+                     "uop_op", "uop_ctx", "uop_skip", "uop_set", "uop_log_n", "uop_level", "uop_p_count",
+                     "uop_q_count", "uop_src_row", "uop_aux_row", "uop_dst_row", "pass_ready",
+                     "src_req_valid", "src_req_src", "dst_req_valid", "dst_req_dst", "mac_req_valid",
+                     "mac_req_src", "mac_req_dst", "bconv_done_valid", "bconv_done_ctx", "bconv_err_valid",
+                     "bconv_err_ctx", "lookup_valid", "lookup_set", "lookup_index"):
+            getattr(dut, f"{name}_i").value = 0
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.stand_in())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            if val(dut.done_valid_o):
+                self.dones.append(val(dut.done_ctx_o))
+            if val(dut.err_valid_o):
+                self.errors.append((val(dut.err_ctx_o), val(dut.err_code_o)))
+
+    # --------------------------------------------------------------- tables
+
+    def random_word(self, index, two_word):
+        if two_word:
+            return self.rng.getrandbits(64)
+        return self.rng.getrandbits(self.word_bits)
+
+    def table_words(self, full):
+        """Word indices of a table broadcast: all of them, or the ones this unit stores."""
+        if full:
+            return list(range(TBL_WORDS))
+        limbs = self.limbs
+        matrix = limbs * limbs // 4
+        pairs = limbs * (limbs - 1) // 2
+        words = []
+        for base in (TBL_PRIME, TBL_QINV, TBL_R2, TBL_MD_YINV, TBL_MD_CORR, TBL_MD_PINV, TBL_TQ_LAMBDA):
+            words += range(base, base + limbs)
+        for base in (TBL_RECIP, TBL_TQ_THETA):
+            words += range(base, base + 2 * limbs)
+        for base in (TBL_MD_MAC, TBL_TQ_OMEGA):
+            words += range(base, base + matrix)
+        words += range(TBL_RS_QINV, TBL_RS_QINV + pairs)
+        return sorted(words)
+
+    async def write_table(self, set_index, full=False):
+        """Broadcast a table of random words, in index order as the basis sequencer sends it."""
+        dut = self.dut
+        table = {}
+        for index in self.table_words(full):
+            two_word = any(base <= index < base + size for base, size in TWO_WORD)
+            table[index] = self.random_word(index, two_word or full)
+            dut.wr_valid_i.value = 1
+            dut.wr_set_i.value = set_index
+            dut.wr_ctx_i.value = self.rng.randrange(8)
+            dut.wr_index_i.value = index
+            dut.wr_data_i.value = table[index]
+            await FallingEdge(dut.clk_i)
+        dut.wr_valid_i.value = 0
+        self.tables[set_index] = table
+        await self.settle()
+
+    async def write_conv(self, ctx, level, p_count):
+        """Broadcast the conversion table of one modup, whole beats of eight words."""
+        dut = self.dut
+        used = 256 + level * p_count
+        words = (used + 7) // 8 * 8
+        conv = {}
+        for index in range(words):
+            conv[index] = self.rng.getrandbits(self.word_bits)
+            dut.wr_conv_valid_i.value = 1
+            dut.wr_ctx_i.value = ctx
+            dut.wr_set_i.value = self.rng.randrange(8)
+            dut.wr_index_i.value = index
+            dut.wr_data_i.value = conv[index]
+            await FallingEdge(dut.clk_i)
+        dut.wr_conv_valid_i.value = 0
+        self.conv[ctx] = conv
+        await self.settle()
+
+    async def settle(self):
+        for _ in range(4):
+            await FallingEdge(self.dut.clk_i)
+
+    # ----------------------------------------------------- micro-operations
+
+    def random_uop(self, op, set_index, ctx, skip=0, shape=None):
+        limbs = self.limbs
+        if shape is None:
+            q_count = self.rng.randrange(2, limbs)
+            p_count = self.rng.randrange(1, limbs - q_count + 1)
+            level = self.rng.randrange(2 if op == BOP_LIFT else 1, q_count + 1)
+        else:
+            q_count, p_count, level = shape
+        if op == BOP_TQ:
+            level = q_count
+        return dict(op=op, set=set_index, ctx=ctx, skip=skip, log_n=self.rng.randrange(10, 13),
+                    level=level, p_count=p_count, q_count=q_count, src_row=self.rng.getrandbits(16),
+                    aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16))
+
+    async def send(self, uops, gap=0.2):
+        """Offer the micro-operations in order, with idle cycles between them."""
+        dut = self.dut
+        for uop in uops:
+            while self.rng.random() < gap:
+                dut.uop_valid_i.value = 0
+                await FallingEdge(dut.clk_i)
+            dut.uop_valid_i.value = 1
+            for name in ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "src_row",
+                         "aux_row", "dst_row"):
+                getattr(dut, f"uop_{name}_i").value = uop[name]
+            while True:
+                accepted = val(dut.uop_ready_o)
+                await FallingEdge(dut.clk_i)
+                if accepted:
+                    break
+            self.expected_done.append(uop["ctx"])
+            if uop["op"] != BOP_NOP and not uop["skip"]:
+                self.passes.append(Pass(self, uop))
+        dut.uop_valid_i.value = 0
+
+    async def wait_done(self, limit=100000):
+        for _ in range(limit):
+            if len(self.dones) >= len(self.expected_done) and not self.passes:
+                break
+            await FallingEdge(self.dut.clk_i)
+        else:
+            raise AssertionError(f"{len(self.dones)} of {len(self.expected_done)} micro-operations done")
+        await self.settle()
+        assert self.dones == self.expected_done, f"completions {self.dones}, expected {self.expected_done}"
+        assert self.errors == self.expected_err, f"errors {self.errors}, expected {self.expected_err}"
+
+    # ----------------------------------------------------- rp_bconv stand-in
+
+    def check_pass(self, expected):
+        dut = self.dut
+        uop = expected.uop
+        got = dict(ctx=val(dut.pass_ctx_o), mode=val(dut.pass_mode_o), log_n=val(dut.pass_log_n_o),
+                   src_count=val(dut.pass_src_count_o), dst_count=val(dut.pass_dst_count_o),
+                   src_row=val(dut.pass_src_row_o), dst_row=val(dut.pass_dst_row_o))
+        want = dict(ctx=uop["ctx"], mode=expected.mode, log_n=uop["log_n"], src_count=expected.src_count,
+                    dst_count=expected.dst_count, src_row=uop["src_row"], dst_row=uop["dst_row"])
+        assert got == want, f"{OP_NAMES[uop['op']]} pass {got}, expected {want}"
+        if uop["op"] == BOP_TQ:
+            assert val(dut.pass_aux_row_o) == uop["aux_row"], "aux_row of a TQ pass"
+
+    def check_answer(self, channel, expected, index):
+        dut = self.dut
+        if channel == "src":
+            got = (val(dut.src_prime_o), val(dut.src_qinv_o), val(dut.src_ymul_o), val(dut.src_est_o))
+            want = expected.src(index)
+        elif channel == "dst":
+            got = (val(dut.dst_prime_o), val(dut.dst_qinv_o), val(dut.dst_corr_o), val(dut.dst_aux_o))
+            want = expected.dst(index)
+        else:
+            got = (val(dut.mac_o),)
+            want = (expected.mac(*index),)
+        for field, (g, w) in enumerate(zip(got, want)):
+            if w is not None:
+                assert g == w, (f"{OP_NAMES[expected.uop['op']]} {channel} {index} field {field}: "
+                                f"{g:#x}, expected {w:#x}")
+        self.checked[channel] += 1
+
+    async def stand_in(self):
+        """Takes passes, asks for every constant of each, checks the answers and reports done."""
+        dut = self.dut
+        while True:
+            ready = self.rng.random() < self.ready_probability
+            dut.pass_ready_i.value = int(ready)
+            offered = val(dut.pass_valid_o)
+            await FallingEdge(dut.clk_i)
+            if not (offered and ready):
+                continue
+            dut.pass_ready_i.value = 0
+            assert self.passes, "a pass without a micro-operation"
+            expected = self.passes[0]
+            self.check_pass(expected)
+            await self.run_pass(expected)
+            self.passes.pop(0)
+
+    async def run_pass(self, expected):
+        dut = self.dut
+        queues = {
+            "src": [a for a in range(expected.src_count)],
+            "dst": [b for b in range(expected.dst_count)],
+            "mac": [(a, b) for a in range(expected.src_count) for b in range(expected.dst_count)],
+        }
+        for queue in queues.values():
+            self.rng.shuffle(queue)
+        in_flight = []
+        while any(queues.values()) or in_flight:
+            issued = {}
+            for channel, queue in queues.items():
+                if queue and self.rng.random() < self.request_probability:
+                    issued[channel] = queue.pop()
+            dut.src_req_valid_i.value = int("src" in issued)
+            dut.src_req_src_i.value = issued.get("src", self.rng.randrange(64))
+            dut.dst_req_valid_i.value = int("dst" in issued)
+            dut.dst_req_dst_i.value = issued.get("dst", self.rng.randrange(64))
+            mac = issued.get("mac", (self.rng.randrange(64), self.rng.randrange(64)))
+            dut.mac_req_valid_i.value = int("mac" in issued)
+            dut.mac_req_src_i.value = mac[0]
+            dut.mac_req_dst_i.value = mac[1]
+            in_flight.append(issued)
+            await FallingEdge(dut.clk_i)
+            if len(in_flight) == 2:
+                for channel, index in in_flight.pop(0).items():
+                    self.check_answer(channel, expected, index)
+            if not any(queues.values()) and not any(in_flight):
+                in_flight.clear()
+        dut.src_req_valid_i.value = 0
+        dut.dst_req_valid_i.value = 0
+        dut.mac_req_valid_i.value = 0
+        for _ in range(self.rng.randrange(0, 6)):
+            await FallingEdge(dut.clk_i)
+        ctx = expected.uop["ctx"]
+        if self.rng.random() < self.err_probability:
+            self.expected_err.append((ctx, ERR_ECC))
+            dut.bconv_err_valid_i.value = 1
+            dut.bconv_err_ctx_i.value = ctx
+            await FallingEdge(dut.clk_i)
+            dut.bconv_err_valid_i.value = 0
+        dut.bconv_done_valid_i.value = 1
+        dut.bconv_done_ctx_i.value = ctx
+        await FallingEdge(dut.clk_i)
+        dut.bconv_done_valid_i.value = 0
+
+
+async def setup(dut, seed, sets=(0, 5), full_sets=()):
+    bench = ScaleBench(dut, seed)
+    await bench.start()
+    for set_index in sets:
+        await bench.write_table(set_index, full=set_index in full_sets)
+    return bench
+
+
+def ops_of(bench):
+    return [BOP_EXT_QP, BOP_EXT_PQ, BOP_TQ] + ([BOP_LIFT] if bench.has_rescale else [])
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_each_op(dut):
+    """Every operation on two sets, one loaded from a whole table, with the constants of each request checked."""
+    bench = await setup(dut, seed=11, sets=(2, 6), full_sets=(6,))
+    for _ in range(3):
+        for op in ops_of(bench):
+            for set_index in (2, 6):
+                ctx = bench.rng.randrange(8)
+                uop = bench.random_uop(op, set_index, ctx)
+                if op == BOP_EXT_QP:
+                    await bench.write_conv(ctx, uop["level"], uop["p_count"])
+                await bench.send([uop])
+                await bench.wait_done()
+    assert bench.checked["mac"] > 0 and bench.checked["src"] > 0 and bench.checked["dst"] > 0
+    dut._log.info(f"answers checked: {bench.checked}")
+
+
+@cocotb.test()
+async def test_largest_shapes(dut):
+    """Matrices at the largest shapes of the build: Q + k equal to the primes per set."""
+    bench = await setup(dut, seed=22, sets=(1,))
+    limbs = bench.limbs
+    shapes = [(limbs // 2, limbs // 2, limbs // 2), (limbs - 1, 1, limbs - 1), (1, limbs - 1, 1),
+              (limbs // 2 + 1, limbs // 2 - 1, limbs // 2)]
+    for shape in shapes:
+        for op in ops_of(bench):
+            if op == BOP_LIFT and shape[2] < 2:
+                continue
+            uop = bench.random_uop(op, 1, 4, shape=shape)
+            if op == BOP_EXT_QP:
+                await bench.write_conv(4, uop["level"], uop["p_count"])
+            await bench.send([uop])
+            await bench.wait_done()
+
+
+@cocotb.test()
+async def test_conv_slots(dut):
+    """Each context reads its own slot; a later fetch replaces it; a basis load leaves slots alone."""
+    bench = await setup(dut, seed=33, sets=(3,))
+    shapes = {}
+    for ctx in range(8):
+        q_count = bench.rng.randrange(2, bench.limbs)
+        p_count = bench.rng.randrange(1, bench.limbs - q_count + 1)
+        shapes[ctx] = (q_count, p_count, bench.rng.randrange(1, q_count + 1))
+        await bench.write_conv(ctx, shapes[ctx][2], p_count)
+    # table words with the same indices as the slot words must not reach the slots
+    await bench.write_table(3, full=True)
+    uops = [bench.random_uop(BOP_EXT_QP, 3, ctx, shape=shapes[ctx]) for ctx in bench.rng.sample(range(8), 8)]
+    await bench.send(uops, gap=0.0)
+    await bench.wait_done()
+    shapes[5] = (bench.limbs - 2, 2, bench.limbs - 3)
+    await bench.write_conv(5, shapes[5][2], 2)
+    await bench.send([bench.random_uop(BOP_EXT_QP, 3, 5, shape=shapes[5])])
+    await bench.wait_done()
+
+
+@cocotb.test()
+async def test_resident_sets(dut):
+    """All eight sets stay resident; passes alternate between them without a reload."""
+    bench = await setup(dut, seed=44, sets=range(8))
+    uops = []
+    for _ in range(16):
+        op = bench.rng.choice([BOP_EXT_PQ, BOP_TQ] + ([BOP_LIFT] if bench.has_rescale else []))
+        uops.append(bench.random_uop(op, bench.rng.randrange(8), bench.rng.randrange(8)))
+    bench.ready_probability = 1.0
+    bench.request_probability = 1.0
+    await bench.send(uops, gap=0.0)
+    await bench.wait_done()
+
+
+@cocotb.test()
+async def test_nop_skip_order(dut):
+    """NOP and skipped micro-operations complete in order with the passes around them, and errors pass through."""
+    bench = await setup(dut, seed=55, sets=(0,))
+    bench.err_probability = 0.4
+    uops = []
+    for _ in range(40):
+        choice = bench.rng.random()
+        ctx = bench.rng.randrange(8)
+        if choice < 0.3:
+            uops.append(bench.random_uop(BOP_NOP, 0, ctx))
+        elif choice < 0.6:
+            op = bench.rng.choice(ops_of(bench))
+            uops.append(bench.random_uop(op, 0, ctx, skip=1))
+        else:
+            op = bench.rng.choice([BOP_EXT_PQ, BOP_TQ])
+            uop = bench.random_uop(op, 0, ctx)
+            uop["q_count"] = min(uop["q_count"], 4)
+            uop["level"] = uop["q_count"] if op == BOP_TQ else min(uop["level"], uop["q_count"])
+            uop["p_count"] = min(uop["p_count"], 3)
+            uops.append(uop)
+    await bench.send(uops, gap=0.1)
+    await bench.wait_done()
+    assert bench.errors, "no error was forwarded"
+    # NOPs back to back complete one per cycle
+    start = len(bench.dones)
+    await bench.send([bench.random_uop(BOP_NOP, 0, ctx) for ctx in range(8)], gap=0.0)
+    await bench.wait_done()
+    assert bench.dones[start:] == list(range(8))
+
+
+@cocotb.test()
+async def test_lookup(dut):
+    """Lane-step lookups of [P^-1 R]_{q_i} and [q_m^-1 R]_{q_i} return two cycles later, back to back."""
+    bench = await setup(dut, seed=66, sets=(0, 4, 7))
+    limbs = bench.limbs
+    mask = (1 << bench.word_bits) - 1
+    indices = [TBL_MD_PINV + i for i in range(limbs)]
+    if bench.has_rescale:
+        indices += [TBL_RS_QINV + m * (m - 1) // 2 + i for m in range(1, limbs) for i in range(m)]
+    requests = [(s, index) for s in (0, 4, 7) for index in indices]
+    bench.rng.shuffle(requests)
+    dut = bench.dut
+    pipe = []
+    while requests or pipe:
+        issued = None
+        if requests and bench.rng.random() < 0.8:
+            issued = requests.pop()
+        dut.lookup_valid_i.value = int(issued is not None)
+        dut.lookup_set_i.value = issued[0] if issued else bench.rng.randrange(8)
+        dut.lookup_index_i.value = issued[1] if issued else bench.rng.randrange(TBL_WORDS)
+        pipe.append(issued)
+        await FallingEdge(dut.clk_i)
+        if len(pipe) == 2:
+            done = pipe.pop(0)
+            if done is not None:
+                want = bench.tables[done[0]][done[1]] & mask
+                got = val(dut.lookup_data_o)
+                assert got == want, f"lookup set {done[0]} index {done[1]}: {got:#x}, expected {want:#x}"
+                bench.checked["lookup"] += 1
+        if not requests and not any(pipe):
+            pipe.clear()
+    dut.lookup_valid_i.value = 0
+    dut._log.info(f"{bench.checked['lookup']} lookups checked")
