@@ -43,8 +43,12 @@ module rp_ew #(
   localparam int unsigned UOP_W = 2;
   localparam int unsigned OPERAND_ROWS = 4;
   localparam int unsigned OPERAND_W = 2;
-  localparam int unsigned RESULT_ROWS = 8;
-  localparam int unsigned RESULT_W = 3;
+
+  // COPY issues a row every two cycles, and a row stays in the result buffer
+  // for about 21 cycles from lane issue to its write grant, so 8 rows held
+  // COPY to 2.7 cycles per row. 16 rows keep it at the lane rate.
+  localparam int unsigned RESULT_ROWS = 16;
+  localparam int unsigned RESULT_W = 4;
 
   typedef logic [RP_ROW_W-1:0] row_t;
 
@@ -54,6 +58,7 @@ module rp_ew #(
     logic [RP_PRIME_W-1:0] prime;
     logic [RP_CTX_W-1:0]   ctx;
     logic                  skip;
+    logic                  reads_b;     // all but COPY
     logic                  reads_c;     // MAC and FMS
     row_t                  rows;
     row_t                  last_index;  // rows - 1
@@ -120,6 +125,7 @@ module rp_ew #(
     incoming.prime      = uop_i.prime;
     incoming.ctx        = uop_i.hdr.ctx;
     incoming.skip       = uop_i.hdr.skip;
+    incoming.reads_b    = (uop_i.op != LOP_COPY);
     incoming.reads_c    = (uop_i.op == LOP_MAC) || (uop_i.op == LOP_FMS);
     incoming.rows       = row_t'(1) << (uop_i.log_n - RP_LOG_N_W'(LOG_ROW_COEFS));
     incoming.last_index = ~(row_t'('1) << (uop_i.log_n - RP_LOG_N_W'(LOG_ROW_COEFS)));
@@ -135,7 +141,8 @@ module rp_ew #(
       incoming_depends[slot] = live[slot] && !(retire && UOP_W'(slot) == head_q)
           && !table_q[slot].skip && !incoming.skip
           && (overlaps(incoming.src_a, incoming.rows, table_q[slot].dst, table_q[slot].rows) ||
-          overlaps(incoming.src_b, incoming.rows, table_q[slot].dst, table_q[slot].rows) ||
+          (incoming.reads_b &&
+           overlaps(incoming.src_b, incoming.rows, table_q[slot].dst, table_q[slot].rows)) ||
           (incoming.reads_c &&
            overlaps(incoming.src_c, incoming.rows, table_q[slot].dst, table_q[slot].rows)));
     end
@@ -223,7 +230,7 @@ module rp_ew #(
   assign issue_valid = (unissued_q != '0) && !fresh_q;
   assign issue_done = issue_valid && (current_q.skip || issue_finished_q);
   assign issue_next = issue_q + UOP_W'(issue_done);
-  assign last_operand = (operand_q == (current_q.reads_c ? 2'd2 : 2'd1));
+  assign last_operand = (operand_q == (current_q.reads_c ? 2'd2 : {1'b0, current_q.reads_b}));
   assign last_row = (row_q == current_q.last_index);
 
   assign read_candidate = issue_valid && !current_q.skip && !issue_finished_q
@@ -513,11 +520,22 @@ module rp_ew #(
     lane_req_o.tag   = 16'({lane_result_q, lane_half_q});
     lane_req_o.a     = operand_data[0][lane_half_q];
     lane_req_o.b     = operand_data[1][lane_half_q];
+
+    // COPY and SMUL run as ADD and FMS with a zero operand, because the
+    // operand rows they do not read hold stale data
     unique case (lane_op_q)
       LOP_MAC: lane_req_o.c = operand_data[2][lane_half_q];
       LOP_FMS: begin
         lane_req_o.c = {LANES{lane_constant_q}};
         lane_req_o.d = operand_data[2][lane_half_q];
+      end
+      LOP_COPY: begin
+        lane_req_o.op = LOP_ADD;
+        lane_req_o.b  = '0;
+      end
+      LOP_SMUL: begin
+        lane_req_o.op = LOP_FMS;
+        lane_req_o.c  = {LANES{lane_constant_q}};
       end
       default: ;
     endcase
@@ -659,6 +677,22 @@ module rp_ew #(
 
   busy_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |=> busy_o);
+
+  element_wise_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> uop_i.op inside {LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_FMS, LOP_COPY, LOP_SMUL});
+
+  // rp_lane_ctrl replaces a looked-up constant before dispatch
+  constant_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !uop_i.lookup);
+
+  lanes_see_base_ops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_req_o.valid |-> lane_req_o.op inside {LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_FMS});
+
+  copy_reads_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (choose_read && !current_q.reads_b) |-> (operand_q == '0));
 `endif
 
 endmodule

@@ -29,12 +29,17 @@ module rp_lane_ctrl #(
     output rp_pkg::rp_done_t     done_o,
     input  rp_pkg::rp_err_t      ntt_err_i,
     input  rp_pkg::rp_err_t      ew_err_i,
-    output rp_pkg::rp_err_t      err_o
+    output rp_pkg::rp_err_t      err_o,
+    output logic                 lookup_valid_o,
+    output logic [rp_pkg::RP_SET_W-1:0] lookup_set_o,
+    output logic [rp_pkg::RP_TBL_IDX_W-1:0] lookup_index_o,
+    input  logic [63:0]          lookup_data_i
 );
 
   import rp_pkg::*;
 
   localparam int unsigned DEPTH = 2;
+  localparam int unsigned LOOKUP_LAT = 2;
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -77,11 +82,50 @@ module rp_lane_ctrl #(
     end
   end
 
+  // The looked-up word lands in the head slot, which is never the slot of
+  // a push: a head with lookup set is not popped, so the queue is not empty.
+  logic lookup_back;
+
   always_ff @(posedge clk_i) begin
     if (push) begin
       slot_q[tail_q] <= uop_i;
     end
+    if (lookup_back) begin
+      slot_q[head_q].constant <= lookup_data_i;
+      slot_q[head_q].lookup   <= 1'b0;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Constant lookup
+  // ---------------------------------------------------------------------------
+
+  // A head that carries a table index asks the constant store once and waits
+  // until the word is back; every other head goes on without delay.
+  logic                  lookup_ask;
+  logic                  lookup_wait_q;
+  logic [LOOKUP_LAT-1:0] lookup_pipe_q;
+
+  assign lookup_ask  = head_valid && head.lookup && !lookup_wait_q;
+  assign lookup_back = lookup_pipe_q[LOOKUP_LAT-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_wait_q <= 1'b0;
+      lookup_pipe_q <= '0;
+    end else begin
+      lookup_pipe_q <= {lookup_pipe_q[LOOKUP_LAT-2:0], lookup_ask};
+      if (lookup_ask) begin
+        lookup_wait_q <= 1'b1;
+      end else if (lookup_back) begin
+        lookup_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lookup_valid_o = lookup_ask;
+  assign lookup_set_o   = head.set;
+  assign lookup_index_o = head.constant[RP_TBL_IDX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -101,7 +145,7 @@ module rp_lane_ctrl #(
   assign head_is_ntt = head.op inside {LOP_NTT, LOP_INTT};
   assign head_owner = head_is_ntt ? OWNER_NTT : OWNER_EW;
   assign both_idle = !ntt_busy_i && !ew_busy_i && !sent_q;
-  assign may_send = head_valid && ((owner_q == head_owner) || both_idle);
+  assign may_send = head_valid && !head.lookup && ((owner_q == head_owner) || both_idle);
   assign ntt_uop_valid_o = may_send && head_is_ntt;
   assign ew_uop_valid_o = may_send && !head_is_ntt;
   assign ntt_uop_o = head;
@@ -161,6 +205,18 @@ module rp_lane_ctrl #(
   switch_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pop && owner_q != head_owner) |-> (!ntt_busy_i && !ew_busy_i));
+
+  sent_with_constant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ntt_uop_valid_o || ew_uop_valid_o) |-> !head.lookup);
+
+  lookup_for_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_back |-> (head_valid && head.lookup && lookup_wait_q));
+
+  one_lookup_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_ask |-> !lookup_wait_q && (lookup_pipe_q == '0));
 
   held_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

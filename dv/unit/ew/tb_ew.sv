@@ -28,14 +28,21 @@ module tb_ew #(
   input  logic [15:0] uop_src_c_i,
   input  logic [15:0] uop_dst_i,
   input  logic [63:0] uop_constant_i,
+  input  logic        uop_lookup_i,
   input  logic [ 2:0] uop_ctx_i,
   input  logic        uop_skip_i,
   output logic        uop_ready_o,
   // constants
   input  logic        const_valid_i,
   input  logic [ 2:0] const_set_i,
-  input  logic [11:0] const_index_i,
+  input  logic [12:0] const_index_i,
   input  logic [63:0] const_data_i,
+  // constant store stand-in
+  input  logic        store_valid_i,
+  input  logic [ 2:0] store_set_i,
+  input  logic [12:0] store_index_i,
+  input  logic [63:0] store_data_i,
+  output logic [31:0] lookups_o,
   // events
   output logic        done_valid_o,
   output logic [ 2:0] done_ctx_o,
@@ -86,6 +93,10 @@ module tb_ew #(
   rp_err_t      ntt_err;
   rp_err_t      ew_err;
   rp_err_t      err;
+  logic         lookup_valid;
+  logic [ 2:0]  lookup_set;
+  logic [12:0]  lookup_index;
+  logic [63:0]  lookup_data;
   spad_req_t    spad_req;
   spad_rsp_t    spad_rsp;
 
@@ -103,6 +114,8 @@ module tb_ew #(
     uop.src_c           = uop_src_c_i;
     uop.dst             = uop_dst_i;
     uop.constant        = uop_constant_i;
+    uop.lookup          = uop_lookup_i;
+    const_wr            = '0;
     const_wr.valid      = const_valid_i;
     const_wr.set        = const_set_i;
     const_wr.index      = const_index_i;
@@ -134,7 +147,11 @@ module tb_ew #(
     .done_o         (done),
     .ntt_err_i      (ntt_err),
     .ew_err_i       (ew_err),
-    .err_o          (err)
+    .err_o          (err),
+    .lookup_valid_o (lookup_valid),
+    .lookup_set_o   (lookup_set),
+    .lookup_index_o (lookup_index),
+    .lookup_data_i  (lookup_data)
   );
 
   rp_ew #(
@@ -179,6 +196,41 @@ module tb_ew #(
   assign word_bits_o  = 8'(CFG.word_bits);
   assign lanes_o      = 8'(CFG.lanes);
   assign banks_o      = 8'(CFG.banks);
+
+  // ---------------------------------------------------------------------------
+  // Constant store stand-in
+  // ---------------------------------------------------------------------------
+
+  // 64 words per set, each kept with the table index it was written for. A
+  // lookup returns the word two cycles later, or a marker if the index differs.
+  localparam logic [63:0] LOOKUP_MISS = 64'hdead_0000_0000_beef;
+
+  logic [63:0] store_data_q [8][64];
+  logic [12:0] store_index_q[8][64];
+  logic [63:0] lookup_pipe_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (store_valid_i) begin
+      store_data_q[store_set_i][store_index_i[5:0]]  <= store_data_i;
+      store_index_q[store_set_i][store_index_i[5:0]] <= store_index_i;
+    end
+    lookup_pipe_q[0] <= 'x;
+    if (lookup_valid) begin
+      lookup_pipe_q[0] <= (store_index_q[lookup_set][lookup_index[5:0]] == lookup_index)
+                          ? store_data_q[lookup_set][lookup_index[5:0]] : LOOKUP_MISS;
+    end
+    lookup_pipe_q[1] <= lookup_pipe_q[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookups_o <= '0;
+    end else if (lookup_valid) begin
+      lookups_o <= lookups_o + 1'b1;
+    end
+  end
+
+  assign lookup_data = lookup_pipe_q[1];
 
   // ---------------------------------------------------------------------------
   // Transform stand-in

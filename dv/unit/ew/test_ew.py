@@ -10,6 +10,15 @@ import lane_ref as ref
 
 ERR_ECC = 2
 MODEL_ROWS = 1024
+LOP_COPY = 5
+LOP_SMUL = 6
+ALL_EW = ref.ELEMENTWISE + (LOP_COPY, LOP_SMUL)
+UOP_FIELDS = ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "constant", "lookup", "ctx",
+              "skip")
+
+# table regions of the lane-step multipliers
+TBL_MD_PINV = 2816
+TBL_RS_QINV = 5120
 
 
 class EwBench:
@@ -25,6 +34,7 @@ class EwBench:
                         if c["word_bits"] == self.word_bits and c["lanes"] == self.lanes)
         self.row_coefs = 2 * self.lanes
         self.primes = {}
+        self.store = {}          # words of the constant store stand-in
         self.image = {}          # expected scratchpad rows
         self.queue = []          # micro-operations not yet sent
         self.sent = []           # ctx of every micro-operation handed over, in order
@@ -40,6 +50,7 @@ class EwBench:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         self.idle()
         dut.const_valid_i.value = 0
+        dut.store_valid_i.value = 0
         dut.stall_percent_i.value = stall
         dut.poison_valid_i.value = 0
         dut.poison_row_i.value = 0
@@ -56,7 +67,7 @@ class EwBench:
     def idle(self):
         dut = self.dut
         dut.uop_valid_i.value = 0
-        for name in ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "constant", "ctx", "skip"):
+        for name in UOP_FIELDS:
             getattr(dut, f"uop_{name}_i").value = 0
 
     async def monitor(self):
@@ -84,6 +95,19 @@ class EwBench:
         dut.const_valid_i.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk_i)
+
+    async def load_store(self, set_index, index, value):
+        """One word of the constant store stand-in, which keeps 64 words per set."""
+        dut = self.dut
+        self.store = {key: word for key, word in self.store.items()
+                      if key[0] != set_index or key[1] % 64 != index % 64}
+        self.store[(set_index, index)] = value
+        dut.store_valid_i.value = 1
+        dut.store_set_i.value = set_index
+        dut.store_index_i.value = index
+        dut.store_data_i.value = value
+        await FallingEdge(dut.clk_i)
+        dut.store_valid_i.value = 0
 
     # ---------------------------------------------------------------- memory
 
@@ -124,27 +148,36 @@ class EwBench:
 
     def expect(self, uop):
         """Apply one micro-operation to the expected image."""
-        if uop["skip"] or uop["op"] not in ref.ELEMENTWISE:
+        if uop["skip"] or uop["op"] not in ALL_EW:
             return
         q = self.primes[(uop["set"], uop["prime"])]
+        constant = self.store[(uop["set"], uop["constant"])] if uop["lookup"] else uop["constant"]
         for k in range(self.rows_per_limb(uop["log_n"])):
             a = self.image[uop["src_a"] + k]
-            b = self.image[uop["src_b"] + k]
+            b = self.image[uop["src_b"] + k] if uop["op"] != LOP_COPY else None
             c_row = self.image[uop["src_c"] + k] if uop["op"] in (ref.LOP_MAC, ref.LOP_FMS) else None
             out = []
             for i in range(self.row_coefs):
-                if uop["op"] == ref.LOP_MAC:
+                if uop["op"] == LOP_COPY:
+                    out.append(a[i])
+                    continue
+                op = uop["op"]
+                if op == ref.LOP_MAC:
                     c, d = c_row[i], 0
-                elif uop["op"] == ref.LOP_FMS:
-                    c, d = uop["constant"], c_row[i]
+                elif op == ref.LOP_FMS:
+                    c, d = constant, c_row[i]
+                elif op == LOP_SMUL:
+                    op, c, d = ref.LOP_FMS, constant, 0
                 else:
                     c, d = 0, 0
-                out.append(ref.lane_result(uop["op"], a[i], b[i], c, d, q, self.word_bits)[0])
+                out.append(ref.lane_result(op, a[i], b[i], c, d, q, self.word_bits)[0])
             self.image[uop["dst"] + k] = out
 
-    def submit(self, op, set_index, prime, log_n, src_a, src_b, src_c, dst, constant=0, ctx=None, skip=0):
+    def submit(self, op, set_index, prime, log_n, src_a, src_b, src_c, dst, constant=0, ctx=None, skip=0,
+               lookup=0):
         uop = dict(op=op, set=set_index, prime=prime, log_n=log_n, src_a=src_a, src_b=src_b, src_c=src_c,
-                   dst=dst, constant=constant, ctx=self.rng.randrange(8) if ctx is None else ctx, skip=skip)
+                   dst=dst, constant=constant, ctx=self.rng.randrange(8) if ctx is None else ctx, skip=skip,
+                   lookup=lookup)
         self.expect(uop)
         self.queue.append(uop)
         return uop
@@ -159,7 +192,7 @@ class EwBench:
                 continue
             uop = self.queue[0]
             dut.uop_valid_i.value = 1
-            for name in ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "constant", "ctx", "skip"):
+            for name in UOP_FIELDS:
                 getattr(dut, f"uop_{name}_i").value = uop[name]
             accepted = int(dut.uop_ready_o.value)
             await FallingEdge(dut.clk_i)
@@ -445,3 +478,110 @@ async def test_reset_under_traffic(dut):
     await bench.wait_done()
     bench.check_image("after reset")
     assert not bench.errors
+
+
+@cocotb.test()
+async def test_copy_and_smul(dut):
+    """COPY reads only src_a and SMUL gives (a - b) cR; both at every size, aliased and chained."""
+    bench = await setup(dut, seed=1010, stall=20)
+    for log_n in range(10, bench.log_n_top + 1):
+        rows = bench.rows_per_limb(log_n)
+        a, b, c, d = limb_rows(bench, 4, log_n)
+        if d + rows > MODEL_ROWS:
+            continue
+        set_index, prime = bench.pick_prime()
+        q = bench.primes[(set_index, prime)]
+        bench.image.clear()
+        for base in (a, b, c, d):
+            bench.fill(base, rows, q)
+        # src_b of COPY points at rows still being written, which must not hold it back or be read
+        bench.submit(LOP_SMUL, set_index, prime, log_n, a, b, c, d, bench.rng.randrange(q))
+        bench.submit(LOP_COPY, set_index, prime, log_n, c, d, d, b)
+        bench.submit(LOP_SMUL, set_index, prime, log_n, d, d, c, c, bench.rng.randrange(q))
+        bench.submit(LOP_COPY, set_index, prime, log_n, d, 0, 0, d)
+        bench.submit(LOP_SMUL, set_index, prime, log_n, b, a, a, a, bench.rng.randrange(q))
+        await bench.send_all(gap=0.1)
+        await bench.wait_done()
+        bench.check_image(f"COPY and SMUL log_n={log_n}")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_copy_throughput(dut):
+    """COPY takes one read and one write per row."""
+    bench = await setup(dut, seed=1111)
+    log_n = bench.log_n_top
+    rows = bench.rows_per_limb(log_n)
+    while 8 + 2 * rows > MODEL_ROWS:
+        log_n -= 1
+        rows = bench.rows_per_limb(log_n)
+    a, d = limb_rows(bench, 2, log_n)
+    set_index, prime = bench.pick_prime()
+    bench.fill(a, rows, bench.primes[(set_index, prime)])
+    before = int(dut.ew_accesses_o.value)
+    start = bench.cycle
+    bench.submit(LOP_COPY, set_index, prime, log_n, a, d, d, d)
+    await bench.send_all()
+    await bench.wait_done()
+    cycles = bench.cycle - start
+    assert int(dut.ew_accesses_o.value) - before == 2 * rows
+    assert cycles <= 2 * rows + 48, f"{cycles} cycles, expected about {2 * rows}"
+    bench.check_image("COPY throughput")
+
+
+@cocotb.test()
+async def test_lookup_constant(dut):
+    """Lane-step multipliers looked up by table index replace the constant before dispatch."""
+    bench = await setup(dut, seed=1212, stall=10)
+    log_n = 10
+    rows = bench.rows_per_limb(log_n)
+    bases = limb_rows(bench, 4, log_n)
+    set_index, prime = bench.pick_prime()
+    q = bench.primes[(set_index, prime)]
+    for base in bases:
+        bench.fill(base, rows, q)
+    # the stand-in keeps one word per index modulo 64
+    indices = [TBL_MD_PINV + i for i in range(1, 4)] + [TBL_RS_QINV + m * (m - 1) // 2 + i
+                                                        for m, i in ((1, 0), (4, 2), (15, 14))]
+    assert len({index % 64 for index in indices}) == len(indices)
+    for index in indices:
+        await bench.load_store(set_index, index, bench.rng.randrange(q))
+    lookups = 0
+    transforms = 0
+    for _ in range(20):
+        choice = bench.rng.random()
+        src_a, src_b, src_c, dst = (bench.rng.choice(bases) for _ in range(4))
+        if choice < 0.5:
+            op = bench.rng.choice((LOP_SMUL, ref.LOP_FMS))
+            bench.submit(op, set_index, prime, log_n, src_a, src_b, src_c, dst, bench.rng.choice(indices),
+                         lookup=1)
+            lookups += 1
+        elif choice < 0.7:
+            bench.submit(bench.rng.choice((ref.LOP_NTT, ref.LOP_INTT)), set_index, prime, log_n, bases[0], 0, 0,
+                         bases[0], constant=bench.rng.randrange(32))
+            transforms += 1
+        else:
+            bench.submit(bench.rng.choice(ALL_EW), set_index, prime, log_n, src_a, src_b, src_c, dst,
+                         bench.rng.randrange(q))
+    await bench.send_all(gap=0.1)
+    await bench.wait_done()
+    bench.check_image("lookup")
+    assert int(dut.lookups_o.value) == lookups, f"{int(dut.lookups_o.value)} lookups, expected {lookups}"
+    assert int(dut.ntt_lane_responses_o.value) == 3 * transforms
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_transforms_stream(dut):
+    """Transforms behind transforms still go back to back, with no cycle lost to the lookup logic."""
+    bench = await setup(dut, seed=1313)
+    set_index, prime = bench.pick_prime()
+    count = 6
+    for _ in range(count):
+        bench.submit(ref.LOP_NTT, set_index, prime, 10, 8, 0, 0, 8, constant=0)
+    start = bench.cycle
+    await bench.send_all()
+    await bench.wait_done()
+    # the stand-in is busy 24 cycles per transform and takes the next in the cycle after
+    cycles = bench.cycle - start
+    assert cycles <= count * 25 + 12, f"{cycles} cycles for {count} transforms"
