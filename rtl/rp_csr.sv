@@ -40,7 +40,7 @@ module rp_csr #(
   logic        ecc_uncorr;
   logic        perf_clear;
   logic        counter_rd;
-  logic [ 2:0] counter_sel;
+  logic [ 3:0] counter_sel;
   logic        counter_hi;
   logic [31:0] counter_data;
 

@@ -57,6 +57,9 @@ module rp_csr_basis #(
   basis_state_e                            state_q;
   logic         [            RP_CTX_W-1:0] ctx_q;
   logic         [            RP_SET_W-1:0] set_q;
+  logic                                    conv_q;
+  logic         [          BEAT_CNT_W-1:0] job_beats_q;
+  logic         [          BEAT_IDX_W-1:0] last_beat_q;
   logic         [RP_ADDR_W-1:PAGE_BYTES_W] next_page;
   logic         [          PAGE_IDX_W-1:0] next_beat_q;
   logic                                    page_step_q;
@@ -87,12 +90,28 @@ module rp_csr_basis #(
 
   logic                                    uop_take;
   logic                                    uop_start;
+  logic                                    uop_conv;
+  logic                                    no_read;
   logic                                    running;
+  logic         [          BEAT_CNT_W-1:0] uop_beats;
 
+  // A conversion table is read in whole beats, from its word count rounded up.
+  assign uop_conv    = (uop_i.op == CSR_CONV);
+  assign uop_beats   = uop_conv ? BEAT_CNT_W'((RP_TBL_IDX_W + 1)'(uop_i.words) + (RP_TBL_IDX_W + 1)'(BEAT_WORDS - 1)
+                                              >> WORD_SEL_W)
+                                : BEAT_CNT_W'(TBL_BEATS);
+  assign no_read     = uop_i.hdr.skip || (uop_conv && (uop_i.words == '0));
   assign uop_ready_o = (state_q == BASIS_IDLE);
   assign uop_take    = uop_valid_i && uop_ready_o;
-  assign uop_start   = uop_take && !uop_i.hdr.skip;
+  assign uop_start   = uop_take && !no_read;
   assign running     = (state_q == BASIS_RUN);
+
+  always_ff @(posedge clk_i) begin
+    if (uop_start) begin
+      job_beats_q <= uop_beats;
+      last_beat_q <= BEAT_IDX_W'(uop_beats - BEAT_CNT_W'(1));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read requests
@@ -110,7 +129,7 @@ module rp_csr_basis #(
   logic                   req_raise;
   logic                   req_take;
 
-  assign beats_left = BEAT_CNT_W'(TBL_BEATS) - issued_q;
+  assign beats_left = job_beats_q - issued_q;
   assign page_left  = (PAGE_IDX_W + 1)'(PAGE_BEATS) - {1'b0, next_beat_q};
   assign beat_sum   = {1'b0, next_beat_q} + (PAGE_IDX_W + 1)'(plan_beats_q);
 
@@ -211,7 +230,7 @@ module rp_csr_basis #(
   logic                  fail_header;
 
   assign beat_in = tbl_rd_rsp_i.data_valid;
-  assign header_beat = running && beat_in && (received_q == '0);
+  assign header_beat = running && !conv_q && beat_in && (received_q == '0);
   assign header_log_n = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+:RP_LOG_N_W];
   assign header_q_count = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+8+:8];
   assign header_p_count = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+16+:8];
@@ -256,7 +275,7 @@ module rp_csr_basis #(
   assign buf_read  = running && (buffered_q != '0) && !fetch_q
                   && (!hold_valid_q || (word_q >= WORD_SEL_W'(BEAT_WORDS - 2)));
   assign last_word = running && hold_valid_q && (word_q == WORD_SEL_W'(BEAT_WORDS - 1))
-                  && (hold_beat_q == BEAT_IDX_W'(TBL_BEATS - 1));
+                  && (hold_beat_q == last_beat_q);
 
   // The enable pins of the buffer macros load their nets heavily, so no
   // gate of the counter logic drives them. Every returned beat is written,
@@ -364,9 +383,11 @@ module rp_csr_basis #(
     if (!rst_ni) begin
       const_wr_q <= '0;
     end else begin
-      const_wr_q.valid <= running && hold_valid_q;
+      const_wr_q.valid      <= running && hold_valid_q && !conv_q;
+      const_wr_q.conv_valid <= running && hold_valid_q && conv_q;
       if (running && hold_valid_q) begin
         const_wr_q.set   <= set_q;
+        const_wr_q.ctx   <= ctx_q;
         const_wr_q.index <= {hold_beat_q, word_q};
         const_wr_q.data  <= hold_q[word_q*WORD_BITS+:WORD_BITS];
       end
@@ -384,6 +405,7 @@ module rp_csr_basis #(
       state_q <= BASIS_IDLE;
       ctx_q   <= '0;
       set_q   <= '0;
+      conv_q  <= 1'b0;
       done_q  <= '0;
       err_q   <= '0;
     end else begin
@@ -393,9 +415,10 @@ module rp_csr_basis #(
       unique case (state_q)
         BASIS_IDLE: begin
           if (uop_take) begin
-            ctx_q <= uop_i.hdr.ctx;
-            set_q <= uop_i.set;
-            if (uop_i.hdr.skip) begin
+            ctx_q  <= uop_i.hdr.ctx;
+            set_q  <= uop_i.set;
+            conv_q <= uop_conv;
+            if (no_read) begin
               done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
             end else begin
               state_q <= BASIS_RUN;
@@ -435,9 +458,9 @@ module rp_csr_basis #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_info_q[set] <= '0;
-      end else if (uop_start && (uop_i.set == RP_SET_W'(set))) begin
+      end else if (uop_start && !uop_conv && (uop_i.set == RP_SET_W'(set))) begin
         set_info_q[set].valid <= 1'b0;
-      end else if ((state_q == BASIS_LAST) && (set_q == RP_SET_W'(set))) begin
+      end else if ((state_q == BASIS_LAST) && !conv_q && (set_q == RP_SET_W'(set))) begin
         set_info_q[set] <= '{
             valid: 1'b1,
             log_n: log_n_q,
@@ -476,7 +499,7 @@ module rp_csr_basis #(
       if (uop_take) begin
         expect_index_q <= '0;
         err_seen_q     <= 1'b0;
-      end else if (const_wr_o.valid) begin
+      end else if (const_wr_o.valid || const_wr_o.conv_valid) begin
         expect_index_q <= expect_index_q + 1'b1;
       end
       if (err_o.valid) begin
@@ -488,8 +511,13 @@ module rp_csr_basis #(
 
   const_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    const_wr_o.valid |-> 32'(const_wr_o.index) == 32'(expect_index_q)
-                      && const_wr_o.set == set_q);
+    (const_wr_o.valid || const_wr_o.conv_valid) |-> 32'(const_wr_o.index) == 32'(expect_index_q)
+                                                 && const_wr_o.set == set_q && const_wr_o.ctx == ctx_q);
+
+  one_kind_of_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(const_wr_o.valid && const_wr_o.conv_valid)
+    && (!const_wr_o.valid || !conv_q) && (!const_wr_o.conv_valid || conv_q));
 
   one_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -541,7 +569,10 @@ module rp_csr_basis #(
 
   broadcast_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == BASIS_LAST |-> 32'(expect_index_q) == RP_TBL_WORDS - 1);
+    state_q == BASIS_LAST |-> 32'(expect_index_q) == 32'(job_beats_q) * BEAT_WORDS - 1);
+
+  no_header_check_of_conv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (err_o.valid && conv_q) |-> err_o.code == ERR_MEM);
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module rp_csr_perf (
     input  rp_pkg::rp_perf_t        perf_i,
     input  logic                    clear_i,
     input  logic                    rd_i,
-    input  logic             [ 2:0] rd_counter_i,
+    input  logic             [ 3:0] rd_counter_i,
     input  logic                    rd_hi_i,
     output logic             [31:0] rd_data_o,
     output logic                    ecc_corr_o,
@@ -22,7 +22,7 @@ module rp_csr_perf (
   // Counter numbering
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTERS = 9;
 
   localparam int unsigned CNT_TIME = 0;
   localparam int unsigned CNT_CYCLES = 1;
@@ -32,6 +32,7 @@ module rp_csr_perf (
   localparam int unsigned CNT_EW_BUSY = 5;
   localparam int unsigned CNT_DMA_CT_BUSY = 6;
   localparam int unsigned CNT_DMA_KEY_BUSY = 7;
+  localparam int unsigned CNT_BCONV_BUSY = 8;
 
   // ---------------------------------------------------------------------------
   // Event inputs
@@ -63,6 +64,7 @@ module rp_csr_perf (
     count_en[CNT_EW_BUSY]      = perf_q.ew_busy;
     count_en[CNT_DMA_CT_BUSY]  = perf_q.dma_ct_busy;
     count_en[CNT_DMA_KEY_BUSY] = perf_q.dma_key_busy;
+    count_en[CNT_BCONV_BUSY]   = perf_q.bconv_busy;
   end
 
   // ---------------------------------------------------------------------------

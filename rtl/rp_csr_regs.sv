@@ -25,7 +25,7 @@ module rp_csr_regs #(
     input  logic                                  ecc_uncorr_i,
     output logic                                  perf_clear_o,
     output logic                                  counter_rd_o,
-    output logic                   [         2:0] counter_sel_o,
+    output logic                   [         3:0] counter_sel_o,
     output logic                                  counter_hi_o,
     input  logic                   [        31:0] counter_data_i
 );
@@ -63,7 +63,7 @@ module rp_csr_regs #(
   localparam logic [AW-1:0] REG_TIME_HI = 12'h064;
   localparam logic [AW-1:0] REG_PERF_CTRL = 12'h068;
   localparam logic [AW-1:0] REG_PERF_FIRST = 12'h070;
-  localparam logic [AW-1:0] REG_PERF_LAST = 12'h0A4;
+  localparam logic [AW-1:0] REG_PERF_LAST = 12'h0AC;
   localparam logic [AW-1:0] REG_SET_VALID = 12'h0C0;
   localparam logic [AW-1:0] REG_SET_INFO = 12'h0E0;
 
@@ -87,8 +87,8 @@ module rp_csr_regs #(
   localparam int unsigned LOG_SIZE_MAX = 16;
 
   // counter numbers of rp_csr_perf
-  localparam logic [2:0] COUNTER_TIME = 3'd0;
-  localparam logic [2:0] COUNTER_PERF_FIRST = 3'd1;
+  localparam logic [3:0] COUNTER_TIME = 4'd0;
+  localparam logic [3:0] COUNTER_PERF_FIRST = 4'd1;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -464,13 +464,13 @@ module rp_csr_regs #(
   // TIME is counter 0 and PERF counter k is counter k + 1. The counter is
   // decoded when the address is taken, so the HI latch enable in the next
   // cycle comes straight from flops.
-  function automatic logic [3:0] counter_decode(logic [AW-1:2] addr);
+  function automatic logic [4:0] counter_decode(logic [AW-1:2] addr);
     logic [AW-1:0] word;
     word = {addr, 2'b00};
     if ((word == REG_TIME_LO) || (word == REG_TIME_HI)) begin
       return {1'b1, COUNTER_TIME};
     end else if ((word >= REG_PERF_FIRST) && (word <= REG_PERF_LAST)) begin
-      return {1'b1, 3'(word[AW-1:3] - REG_PERF_FIRST[AW-1:3]) + COUNTER_PERF_FIRST};
+      return {1'b1, 4'(word[AW-1:3] - REG_PERF_FIRST[AW-1:3]) + COUNTER_PERF_FIRST};
     end
     return '0;
   endfunction

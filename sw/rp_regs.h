@@ -46,6 +46,8 @@
 #define RP_REG_PERF_DMA_CT_BUSY_HI      0x09Cu
 #define RP_REG_PERF_DMA_KEY_BUSY_LO     0x0A0u
 #define RP_REG_PERF_DMA_KEY_BUSY_HI     0x0A4u
+#define RP_REG_PERF_BCONV_BUSY_LO       0x0A8u
+#define RP_REG_PERF_BCONV_BUSY_HI       0x0ACu
 #define RP_REG_SET_VALID                0x0C0u
 #define RP_REG_SET_INFO_BASE            0x0E0u
 #define RP_REG_SET_INFO(set)            (RP_REG_SET_INFO_BASE + 4u * (unsigned)(set))
@@ -187,6 +189,7 @@
 #define RP_INV_ALIGN                    0x0Bu
 #define RP_INV_WINDOW                   0x0Cu
 #define RP_INV_AUTO_K                   0x0Du
+#define RP_INV_OVERLAP                  0x0Eu
 
 // -----------------------------------------------------------------------------
 // Descriptor (64 bytes, eight little-endian 64-bit words)
@@ -302,7 +305,7 @@
 // Parameter-set table (64-bit word offsets)
 // -----------------------------------------------------------------------------
 
-#define RP_TBL_WORDS                    4096u
+#define RP_TBL_WORDS                    8192u
 #define RP_TBL_HEADER                   0u
 #define RP_TBL_T                        1u
 #define RP_TBL_PRIME                    64u
@@ -313,6 +316,15 @@
 #define RP_TBL_SEED_STRIDE              32u
 #define RP_TBL_SEED_INV                 16u
 #define RP_TBL_CONV                     2560u
+#define RP_TBL_RECIP                    2560u
+#define RP_TBL_MD_YINV                  2688u
+#define RP_TBL_MD_CORR                  2752u
+#define RP_TBL_MD_PINV                  2816u
+#define RP_TBL_TQ_LAMBDA                2880u
+#define RP_TBL_TQ_THETA                 2944u
+#define RP_TBL_MD_MAC                   3072u
+#define RP_TBL_TQ_OMEGA                 4096u
+#define RP_TBL_RS_QINV                  5120u
 
 #define RP_TBL_HEADER_LOG_N_SHIFT       0u
 #define RP_TBL_HEADER_LOG_N_MASK        0x000000000000001Full
@@ -320,5 +332,13 @@
 #define RP_TBL_HEADER_Q_COUNT_MASK      0x000000000000FF00ull
 #define RP_TBL_HEADER_P_COUNT_SHIFT     16u
 #define RP_TBL_HEADER_P_COUNT_MASK      0x0000000000FF0000ull
+
+// -----------------------------------------------------------------------------
+// Conversion table of modup (64-bit word offsets)
+// -----------------------------------------------------------------------------
+
+#define RP_CONV_YINV                    64u
+#define RP_CONV_CORR                    128u
+#define RP_CONV_MAC                     256u
 
 #endif  // RP_REGS_H

@@ -52,6 +52,8 @@ REG = {
     "PERF_DMA_CT_BUSY_HI": 0x09C,
     "PERF_DMA_KEY_BUSY_LO": 0x0A0,
     "PERF_DMA_KEY_BUSY_HI": 0x0A4,
+    "PERF_BCONV_BUSY_LO": 0x0A8,
+    "PERF_BCONV_BUSY_HI": 0x0AC,
     "SET_VALID": 0x0C0,
 }
 for _s in range(8):
@@ -70,8 +72,11 @@ CONFIGS = {
 ERR_MEM = 1
 ERR_INV = 3
 
-TBL_WORDS = 4096
-TBL_BEATS = 512
+CSR_BASIS = 0
+CSR_CONV = 1
+
+TBL_WORDS = 8192
+TBL_BEATS = 1024
 SET_INFO_BITS = 86
 PERIOD_NS = 10
 
@@ -80,17 +85,17 @@ INPUTS = [
     "csr_araddr", "csr_arprot", "csr_arvalid", "csr_rready",
     "st_retired", "st_retire_pulse", "st_retire_error", "st_fetch_error", "st_fetch_err_index", "st_idle",
     "st_drained", "st_in_flight",
-    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr",
+    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr", "uop_op", "uop_words",
     "tbl_rsp_ready", "tbl_rsp_data_valid", "tbl_rsp_data", "tbl_rsp_last", "tbl_rsp_err",
     "inj_done",
     "perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-    "perf_dma_key_busy", "perf_ecc_corr", "perf_ecc_uncorr",
+    "perf_dma_key_busy", "perf_bconv_busy", "perf_ecc_corr", "perf_ecc_uncorr",
 ]
 
 PERF_INPUTS = ["perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-               "perf_dma_key_busy"]
+               "perf_dma_key_busy", "perf_bconv_busy"]
 PERF_REGS = ["PERF_LANE_BUSY", "PERF_BFLY", "PERF_NTT_BUSY", "PERF_EW_BUSY", "PERF_DMA_CT_BUSY",
-             "PERF_DMA_KEY_BUSY"]
+             "PERF_DMA_KEY_BUSY", "PERF_BCONV_BUSY"]
 
 
 def val(signal):
@@ -159,7 +164,7 @@ class TableMemory:
 
     def word_at(self, byte_addr):
         for base, words in self.tables.items():
-            if base <= byte_addr < base + 8 * TBL_WORDS:
+            if base <= byte_addr < base + 8 * len(words):
                 return words[(byte_addr - base) // 8]
         return (byte_addr * 0x9E3779B97F4A7C15) & (2**64 - 1)
 
@@ -228,6 +233,7 @@ class CsrEnv:
         self.cfg = CONFIGS[val(dut.cfg_sel)] if dut.cfg_sel.value.is_resolvable else CONFIGS[0]
         self.cycle = 0
         self.const_words = []
+        self.conv_words = []
         self.dones = []
         self.errs = []
         self.axil = None
@@ -256,7 +262,7 @@ class CsrEnv:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             for name in ("csr_awready", "csr_wready", "csr_arready", "csr_bvalid", "csr_rvalid",
-                         "tbl_req_valid", "tbl_req_data_ready", "cw_valid", "done_valid", "err_valid",
+                         "tbl_req_valid", "tbl_req_data_ready", "cw_valid", "cw_conv_valid", "done_valid", "err_valid",
                          "irq"):
                 assert val(getattr(dut, name)) == 0, f"{name} high during reset"
         dut.rst_n.value = 1
@@ -275,6 +281,8 @@ class CsrEnv:
                 continue
             if val(dut.cw_valid):
                 self.const_words.append((self.cycle, val(dut.cw_set), val(dut.cw_index), val(dut.cw_data)))
+            if val(dut.cw_conv_valid):
+                self.conv_words.append((self.cycle, val(dut.cw_ctx), val(dut.cw_index), val(dut.cw_data)))
             if val(dut.done_valid):
                 self.dones.append((self.cycle, val(dut.done_ctx)))
             if val(dut.err_valid):
@@ -314,11 +322,13 @@ class CsrEnv:
         return out
 
     # basis micro-operation
-    async def issue_basis(self, set_index, addr, ctx, skip=False):
+    async def issue_basis(self, set_index, addr, ctx, skip=False, op=CSR_BASIS, words=0):
         """Drive one micro-operation; returns the cycle of the transfer edge."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.uop_valid.value = 1
+        dut.uop_op.value = op
+        dut.uop_words.value = words
         dut.uop_set.value = set_index
         dut.uop_addr.value = addr
         dut.uop_ctx.value = ctx

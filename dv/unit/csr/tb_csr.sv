@@ -60,6 +60,8 @@ module tb_csr #(
     input  logic        uop_skip,
     input  logic [ 2:0] uop_set,
     input  logic [63:0] uop_addr,
+    input  logic        uop_op,
+    input  logic [12:0] uop_words,
     output logic        uop_ready,
     output logic        done_valid,
     output logic [ 2:0] done_ctx,
@@ -81,7 +83,9 @@ module tb_csr #(
     // constant broadcast
     output logic        cw_valid,
     output logic [ 2:0] cw_set,
-    output logic [11:0] cw_index,
+    output logic [12:0] cw_index,
+    output logic        cw_conv_valid,
+    output logic [ 2:0] cw_ctx,
     output logic [63:0] cw_data,
 
     // ECC injection and events
@@ -95,6 +99,7 @@ module tb_csr #(
     input  logic        perf_ew_busy,
     input  logic        perf_dma_ct_busy,
     input  logic        perf_dma_key_busy,
+    input  logic        perf_bconv_busy,
     input  logic        perf_ecc_corr,
     input  logic        perf_ecc_uncorr,
     output logic [63:0] cycle
@@ -189,6 +194,8 @@ module tb_csr #(
     uop.hdr.wait_unit = UNIT_NONE;
     uop.set           = uop_set;
     uop.addr          = uop_addr;
+    uop.op            = rp_csr_op_e'(uop_op);
+    uop.words         = uop_words;
   end
 
   assign done_valid         = done.valid;
@@ -215,6 +222,8 @@ module tb_csr #(
   assign cw_set         = const_wr.set;
   assign cw_index       = const_wr.index;
   assign cw_data        = const_wr.data;
+  assign cw_conv_valid  = const_wr.conv_valid;
+  assign cw_ctx         = const_wr.ctx;
 
   assign inj_arm_single = inject.arm_single;
   assign inj_arm_double = inject.arm_double;
@@ -228,6 +237,7 @@ module tb_csr #(
     perf.ew_busy      = perf_ew_busy;
     perf.dma_ct_busy  = perf_dma_ct_busy;
     perf.dma_key_busy = perf_dma_key_busy;
+    perf.bconv_busy   = perf_bconv_busy;
     perf.ecc_corr     = perf_ecc_corr;
     perf.ecc_uncorr   = perf_ecc_uncorr;
   end

@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from csr_env import (CONFIGS, ERR_INV, ERR_MEM, ID_VALUE, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS,
+from csr_env import (CONFIGS, CSR_CONV, ERR_INV, ERR_MEM, ID_VALUE, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS,
                      VERSION_VALUE, CsrEnv, TableMemory, build_value, geometry_value, good_header,
                      make_table, val)
 
@@ -804,7 +804,7 @@ async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=Non
     return done_cycle - accept
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_random(dut):
     env = CsrEnv(dut, seed=31)
     await env.start()
@@ -829,7 +829,7 @@ async def test_basis_random(dut):
         assert await env.rd(REG[f"SET_INFO{s}"]) == expect
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_throughput(dut):
     """The broadcast, not the latency, sets the length of a basis."""
     env = CsrEnv(dut, seed=32)
@@ -848,7 +848,7 @@ async def test_basis_throughput(dut):
         await env.cycles(2)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_bad_header(dut):
     env = CsrEnv(dut, seed=33)
     await env.start()
@@ -881,13 +881,13 @@ async def test_basis_bad_header(dut):
     await run_basis(env, mem, 3, 0x900000, 1, words, "ok")
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_read_error(dut):
     env = CsrEnv(dut, seed=34)
     await env.start()
     rng = env.rng
     mem = TableMemory(env, rng, latency=(2, 50), ready_prob=0.7, gap_prob=0.2)
-    for k, beat in enumerate([0, 1, 37, 200, 511]):
+    for k, beat in enumerate([0, 1, 37, 200, 511, 1023]):
         words = make_table(rng, *good_header(rng, env.cfg))
         addr = 0x200000 + 0x10000 * k
         mem.place(addr, words)
@@ -903,7 +903,7 @@ async def test_basis_read_error(dut):
     await run_basis(env, mem, 0, 0x300000, 0, words, "mem", err_index=0)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_skip(dut):
     env = CsrEnv(dut, seed=35)
     await env.start()
@@ -937,7 +937,7 @@ async def test_basis_skip(dut):
     assert env.set_info() == info and not env.errs
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_reset_under_traffic(dut):
     env = CsrEnv(dut, seed=36)
     await env.start()
@@ -946,7 +946,7 @@ async def test_basis_reset_under_traffic(dut):
     words = make_table(rng, *good_header(rng, env.cfg))
     mem.place(0x8000, words)
     await run_basis(env, mem, 6, 0x8000, 1, words, "ok")
-    for wait in (3, 150, 2500, 4000):
+    for wait in (3, 150, 2500, 8000):
         await env.issue_basis(2, 0x8000, 2)
         await env.cycles(wait)
         await env.wr(REG["IRQ_ENABLE"], 7)
@@ -959,3 +959,114 @@ async def test_basis_reset_under_traffic(dut):
         assert await env.rd(REG["IRQ_ENABLE"]) == 0
         mem.flush()
         await run_basis(env, mem, 2, 0x8000, 4, words, "ok")
+
+
+# -----------------------------------------------------------------------------
+# Conversion table fetch
+# -----------------------------------------------------------------------------
+
+def conv_table(rng, words):
+    """Random words of a conversion table, padded to whole beats."""
+    return [rng.getrandbits(64) for _ in range((words + 7) // 8 * 8)]
+
+
+async def run_conv(env, mem, addr, ctx, words, table, expect="ok", err_index=None):
+    """Run one conversion fetch and check its broadcast, events and requests."""
+    set_mark = env.set_info()
+    word_mark, conv_mark = len(env.const_words), len(env.conv_words)
+    done_mark, err_mark, request_mark = len(env.dones), len(env.errs), len(mem.requests)
+    set_index = env.rng.randrange(env.cfg["sets"])
+    await env.issue_basis(set_index, addr, ctx, op=CSR_CONV, words=words)
+    await env.wait_done(done_mark + 1)
+    done_cycle = env.dones[done_mark][0]
+    await env.cycles(20)
+    assert len(env.dones) == done_mark + 1, "more than one done"
+    assert env.dones[done_mark][1] == ctx
+    assert len(env.const_words) == word_mark, "conversion words broadcast as table words"
+    assert env.set_info() == set_mark, "a conversion fetch changed the set information"
+
+    beats = (words + 7) // 8
+    broadcast = env.conv_words[conv_mark:]
+    for position, (cycle, got_ctx, index, data) in enumerate(broadcast):
+        assert got_ctx == ctx, f"word {index} for context {got_ctx}"
+        assert index == position, f"word {position} broadcast as index {index}"
+        assert data == table[index], f"word {index}: {data:#x}, expected {table[index]:#x}"
+        assert cycle < done_cycle, "word after done"
+    errs = env.errs[err_mark:]
+    if expect == "ok":
+        assert not errs, f"unexpected error {errs}"
+        assert len(broadcast) == 8 * beats, f"{len(broadcast)} words broadcast, expected {8 * beats}"
+    else:
+        assert errs and errs[0][1:] == (ctx, ERR_MEM) and len(errs) == 1, f"errors {errs}"
+        assert len(broadcast) <= 8 * err_index, "words broadcast from or past the failed beat"
+    assert not mem.violations, mem.violations
+
+    position = addr
+    for _, req_addr, req_beats in mem.requests[request_mark:]:
+        assert req_addr == position, f"request at {req_addr:#x}, expected {position:#x}"
+        position += 64 * req_beats
+    assert position <= addr + 64 * beats
+    if expect == "ok":
+        assert position == addr + 64 * beats
+    return done_cycle
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_conv_fetch(dut):
+    """Conversion tables of several sizes reach the context's slot word by word, in order with bases."""
+    env = CsrEnv(dut, seed=51)
+    await env.start()
+    rng = env.rng
+    mem = TableMemory(env, rng, latency=(2, 60), ready_prob=0.6, gap_prob=0.2)
+    sizes = [1, 8, 9, 256 + 3 * 5, 256 + 16 * 16 // 4, 256 + 64 * 64 // 4, 8191]
+    for k, words in enumerate(sizes):
+        table = conv_table(rng, words)
+        addr = 0x400000 + 0x10000 * k + 64 * rng.randrange(64)
+        mem.place(addr, table)
+        await run_conv(env, mem, addr, k % 8, words, table)
+
+    # a basis, a fetch and a basis again, queued back to back
+    first = make_table(rng, *good_header(rng, env.cfg))
+    second = make_table(rng, *good_header(rng, env.cfg))
+    table = conv_table(rng, 300)
+    mem.place(0x800000, first)
+    mem.place(0x820000, table)
+    mem.place(0x840000, second)
+    await run_basis(env, mem, 2, 0x800000, 1, first, "ok")
+    await run_conv(env, mem, 0x820000, 6, 300, table)
+    await run_basis(env, mem, 3, 0x840000, 4, second, "ok")
+    assert await env.rd(REG["SET_VALID"]) & 0xC == 0xC
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_conv_read_error(dut):
+    """A read error of a conversion table gives MEM for its context and one done after the drain."""
+    env = CsrEnv(dut, seed=52)
+    await env.start()
+    rng = env.rng
+    mem = TableMemory(env, rng, latency=(2, 50), ready_prob=0.7, gap_prob=0.2)
+    words = 256 + 12 * 4
+    for k, beat in enumerate([0, 5, (words + 7) // 8 - 1]):
+        table = conv_table(rng, words)
+        addr = 0x600000 + 0x10000 * k
+        mem.place(addr, table)
+        mem.err_beats = {addr + 64 * beat}
+        await run_conv(env, mem, addr, 3 + k, words, table, "mem", err_index=beat)
+        mem.err_beats = set()
+        await run_conv(env, mem, addr, 3 + k, words, table)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_conv_skip(dut):
+    """A skipped fetch reads nothing and completes at once."""
+    env = CsrEnv(dut, seed=53)
+    await env.start()
+    mem = TableMemory(env, env.rng)
+    for k in range(4):
+        done_mark = len(env.dones)
+        accept = await env.issue_basis(0, 0x1000, k, skip=True, op=CSR_CONV, words=300)
+        await env.wait_done(done_mark + 1, limit=4)
+        assert env.dones[done_mark] == (env.dones[done_mark][0], k)
+        assert env.dones[done_mark][0] - accept <= 1, "skip did not complete at once"
+    await env.cycles(10)
+    assert not mem.requests and not env.conv_words and not env.const_words and not env.errs

@@ -59,7 +59,21 @@ TABLE_PHRASES = {
     "2^-1 r": "RP_TBL_HALF",
     "psi_i^(2^m)": "RP_TBL_SEED",
     "psi_i^(-2^m)": "RP_TBL_SEED_INV",
-    "basis conversion": "RP_TBL_CONV",
+    "rho_i = floor": "RP_TBL_RECIP",
+    "[(p/p_j)^-1 r]": "RP_TBL_MD_YINV",
+    "[-p r^2]": "RP_TBL_MD_CORR",
+    "[p^-1 r]": "RP_TBL_MD_PINV",
+    "[lambda_j r^2]": "RP_TBL_TQ_LAMBDA",
+    "theta'_i": "RP_TBL_TQ_THETA",
+    "[(p/p_j) r^2]": "RP_TBL_MD_MAC",
+    "[omega'_i r^2]": "RP_TBL_TQ_OMEGA",
+    "[q_m^-1 r]": "RP_TBL_RS_QINV",
+}
+
+CONV_PHRASES = {
+    "[(q_l/q_s)^-1 r]": "RP_CONV_YINV",
+    "[-q_l r^2]": "RP_CONV_CORR",
+    "[(q_l/q_s) r^2]": "RP_CONV_MAC",
 }
 
 # package struct field of each header layout field, where the names differ
@@ -347,6 +361,11 @@ async def test_header_matches_spec(dut):
             for high, low, field in field_parts(content):
                 assert values[f"RP_TBL_HEADER_{field}_MASK"] == mask_of(high, low), field
                 assert values[f"RP_TBL_HEADER_{field}_SHIFT"] == low, field
+    # conversion table of modup
+    for offset, content in spec_table(sections, "Conversion table", ["Word offset", "Content"]):
+        key = next((k for k in CONV_PHRASES if content.lower().startswith(k)), None)
+        assert key, f"conversion table row '{content}' has no header name in the test's table"
+        assert values[CONV_PHRASES[key]] == int(re.match(r"(\d+)", offset).group(1)), CONV_PHRASES[key]
     words = re.search(r"table of a parameter set is ([\d,]+) little-endian 64-bit words",
                       " ".join(sections["Parameter-set table"]))
     assert values["RP_TBL_WORDS"] == int(words.group(1).replace(",", ""))
@@ -383,6 +402,8 @@ async def test_header_matches_package(dut):
             assert values[f"RP_{prefix}_{name}"] == int(code, 16), f"{prefix}_{name}"
     for name, number in re.findall(r"localparam int unsigned TBL_([A-Z0-9_]+)\s*=\s*(\d+);", text):
         assert values[f"RP_TBL_{name}"] == int(number), name
+    for name, number in re.findall(r"localparam int unsigned CONV_([A-Z0-9_]+)\s*=\s*(\d+);", text):
+        assert values[f"RP_CONV_{name}"] == int(number), name
     for macro, package_name in (("RP_TBL_WORDS", "RP_TBL_WORDS"), ("RP_DESC_BYTES", "RP_DESC_BYTES"),
                                 ("RP_CPL_BYTES", "RP_CPL_BYTES")):
         number = re.search(rf"localparam int unsigned {package_name}\s*=\s*(\d+);", text).group(1)
