@@ -101,3 +101,91 @@ issues a read, so read data is never stalled. A limb is moved as whole scratchpa
 permutation applied on the way in and out. Bursts are split at 4 KiB boundaries. After an error response the
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
+
+Conversion front end and constant stores
+========================================
+
+``rp_scale`` sits between the in-order queue of ``UNIT_BCONV`` and the conversion datapath ``rp_bconv``. It turns
+each conversion micro-operation into one pass, answers the three constant channels of that pass from its own
+RAMs, and reports the pass's completion as its own. It also answers the constant lookups of the lane step.
+
+Passes
+------
+
+A micro-operation with ``skip`` set, or ``BOP_NOP``, starts no pass and completes in the cycle after it is taken.
+Any other micro-operation is held as a pass until ``rp_bconv`` takes it, and completes one cycle after the done
+of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context. Constant requests carry
+no pass tag, so only one pass is in flight: the next micro-operation is taken after the done of the last pass.
+Completions therefore leave in micro-operation order.
+
+The pass and the constants of source a and target b are chosen as given in the following table, with level l,
+k P primes and Q primes in the set. Prime indices count the Q primes first.
+
+=========== ======= ======= ====================================== ======================================= ==============================
+Operation   Sources Targets Source a: prime, ymul, est             Target b: prime, corr, aux              Matrix (a, b)
+=========== ======= ======= ====================================== ======================================= ==============================
+BOP_EXT_QP  l       k       q_a, slot 64 + a, rho_a                p_b, slot 128 + b, 0                    slot 256 + b l + a
+BOP_EXT_PQ  k       l       p_a, TBL_MD_YINV + a, rho of p_a       q_b, TBL_MD_CORR + b, 0                 TBL_MD_MAC + b k + a
+BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, unused                     R^2 mod q_b
+BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
+=========== ======= ======= ====================================== ======================================= ==============================
+
+Every source and target constant also carries the prime's -q^-1 mod R. The slot is the conversion table that
+the context's own ``CSR_CONV`` fetch wrote. The command unit holds a ``BOP_EXT_QP`` until that fetch is done,
+so the slot is complete when the pass starts.
+
+Constant stores
+---------------
+
+Every RAM is written only from the constant broadcast of ``rp_csr``: parameter-set words (``valid``) into the
+set's region and conversion words (``conv_valid``) into the context's slot. All eight sets stay resident, so a
+command on another set costs no reload. Only the words that a set of the build can use are kept, sized from the
+primes per set L. Values of one word keep the build's coefficient width; rho and theta' keep 128 bits.
+
+The RAMs are listed in the following table.
+
+================= ================================================= =================== ========= ==============
+RAM               Contents                                          Words               Width     Channel
+================= ================================================= =================== ========= ==============
+src prime, qinv   primes, -q^-1 mod R                               8 L each            word      source
+ymul              TBL_MD_YINV of each set, slot words 64 + s        16 L                word      source
+est               rho of each set, theta' of each set               16 L                128 bit   source
+dst prime, qinv   copies of the source RAMs                         8 L each            word      target
+corr              TBL_MD_CORR, slot words 128 + j, R^2 mod q        24 L                word      target
+aux               TBL_TQ_LAMBDA                                     8 L                 word      target
+matrix            slot words 256 on, TBL_MD_MAC, TBL_TQ_OMEGA       24 L^2 / 4          word      matrix
+matrix R^2        R^2 mod q (rescale builds)                        8 L                 word      matrix
+P^-1              TBL_MD_PINV                                       8 L                 word      lookup
+q_m^-1            TBL_RS_QINV (rescale builds)                      8 x 2^ceil(log2 L(L-1)/2) word   lookup
+================= ================================================= =================== ========= ==============
+
+A matrix of Q x k with Q + k at most L has at most L^2 / 4 words, and the rescale pairs at most L(L - 1) / 2.
+Each RAM has one reader, so the source and target channels each hold their own copy of the primes.
+
+A ``CSR_CONV`` micro-operation makes ``rp_csr`` read the first ``words`` words of a conversion table, rounded up
+to whole 64-byte beats, over the path of the parameter-set tables, and broadcast them with ``conv_valid`` and
+the micro-operation's context. It is queued in order with the basis micro-operations and checks no header. A
+read error ends it with ERR_MEM after the beats in flight have been drained, as for a basis.
+
+A broadcast word is registered, decoded in the next cycle and written in the one after. The low word of rho and
+theta' is held in a register until its high word follows, and both are written as one RAM word, so one answer
+reads one RAM word per field. The three-cycle write delay is shorter than the path from the done of a fetch to
+the first constant request of its pass.
+
+Each channel registers its request, forms the RAM addresses in the next cycle and reads the RAMs, and the RAM
+outputs are the answer, exactly two cycles after the request. A matrix address b x stride + a is the sum of
+the shifted copies of b selected by the bits of the stride (l, k or Q, fixed for the pass) and a.
+
+Lane-step lookup
+----------------
+
+The lane step of moddown and rescale multiplies by [P^-1 R]_{q_i} or [q_m^-1 R]_{q_i}, which the command unit
+does not hold. It sends the lane micro-operation with ``lookup`` set and the table word index in
+``constant[12:0]``. When such a micro-operation is at the head of the ``rp_lane_ctrl`` queue, the queue asks
+``rp_scale`` once for that word of the micro-operation's set, writes the answer into the constant two cycles
+later, clears ``lookup`` and dispatches in the next cycle. Micro-operations without ``lookup`` are dispatched
+as before, and transforms still stream back to back. ``rp_scale`` serves indices in TBL_MD_PINV and, in builds
+with rescale, in TBL_RS_QINV; any other index returns 0.
+
+``rp_ew`` runs ``LOP_COPY`` as ``LOP_ADD`` with b = 0, reading only src_a, and ``LOP_SMUL`` as ``LOP_FMS`` with
+d = 0, reading src_a and src_b. The lanes see only their five element-wise operations.

@@ -34,7 +34,7 @@ The unit testbenches are listed in the following table.
      - every operation against big integers, primes of 20 to 60 bits (20 to 31 in W32), operands 0, 1, q - 1 and near q/2, latency, back-to-back set and prime changes
    * - rp_ew
      - ``test-ew``
-     - add, sub, mul, mac and the fused step over whole limbs, aliasing, grant stalls, skip, uncorrectable reads
+     - add, sub, mul, mac, the fused step, copy and the scaled difference over whole limbs, aliasing, grant stalls, skip, uncorrectable reads, copy at one row per two cycles, lane-step constants looked up by the lane queue from a store stand-in, transforms back to back
    * - rp_ntt
      - ``test-ntt``
      - transforms against the specification's loops and a schoolbook product, INTT(NTT(x)) = x at every N, N changes, skip, errors, back-to-back transforms reading rows the previous ones write
@@ -49,7 +49,10 @@ The unit testbenches are listed in the following table.
      - expansion of every command, every hazard kind, contexts, retirement, records, statuses, poison, invalid reasons, fetch error, halt and idle, forced waits, transforms issued behind conflicting transforms and the poison of a failed writer
    * - rp_csr
      - ``test-csr``
-     - registers, strobes, interrupts, counters, basis sequencing, header against the specification and the RTL
+     - registers, strobes, interrupts, counters, basis sequencing of the 8,192-word table, conversion table fetches (broadcast, context, read error, skip), header against the specification and the RTL
+   * - rp_scale
+     - ``test-scale``
+     - every conversion micro-operation on W64 layout, W32 layout and W64 full: pass fields, each constant of each request against the table layout, two-cycle answers, conversion slots per context, all sets resident, NOP and skip order, forwarded errors, lane-step lookups
 
 The top-level tests are listed in the following table. Each runs on both layout-size configurations as
 ``make test-top-<build>-<test>``; the tests marked "full" also run on the full-size builds.

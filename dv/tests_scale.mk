@@ -5,7 +5,7 @@
 SCALE_BUILDS := w64_layout w32_layout w64
 SCALE_TESTS  := $(addprefix test-scale-,$(SCALE_BUILDS))
 
-.PHONY: test-scale $(SCALE_TESTS) test-lane-ctrl
+.PHONY: test-scale $(SCALE_TESTS)
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores
@@ -18,3 +18,25 @@ $(SCALE_TESTS): test-scale-%:
 	@$(STEP) test_scale_$* $(SIM_RUN) --top tb_scale --module test_scale -f $(RTL_DIR)/rp_scale.f \
 	  --param CFG_SEL=$(CFG_SEL_$*) --source dv/unit/scale/tb_scale.sv --pythonpath dv/unit/scale \
 	  --build $(BUILD_DIR)/scale_$* $(UNIT_ARGS)
+
+# -----------------------------------------------------------------------------
+# Lint of rp_scale before it is part of rp_top
+# -----------------------------------------------------------------------------
+
+SCALE_LINTS := $(addprefix lint-scale-,w64_layout w32_layout)
+
+.PHONY: lint-scale $(SCALE_LINTS)
+
+lint-scale: $(SCALE_LINTS)
+	@true
+
+$(SCALE_LINTS): lint-scale-%:
+	@$(STEP) lint_scale_$* verilator --lint-only -Wall -Irtl rtl/lint.vlt -F rtl/rp_scale.f \
+	  dv/unit/scale/lint_scale.sv --top-module lint_scale -GCFG_SEL=$(CFG_SEL_$*)
+
+# -----------------------------------------------------------------------------
+# Synthesis of rp_scale through its wrapper (outside CI)
+# -----------------------------------------------------------------------------
+
+synth-scale-%:
+	$(SYNTH_RUN) rp_scale_syn build/synth/scale_$* -F $(RTL_F) -F $(SYN_F) -G CFG_SEL=$(CFG_SEL_$*)

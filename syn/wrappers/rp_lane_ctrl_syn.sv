@@ -35,7 +35,11 @@ module rp_lane_ctrl_syn #(
     output rp_pkg::rp_done_t                 done_o,
     input  rp_pkg::rp_err_t                  ntt_err_i,
     input  rp_pkg::rp_err_t                  ew_err_i,
-    output rp_pkg::rp_err_t                  err_o
+    output rp_pkg::rp_err_t                  err_o,
+    output logic                             lookup_valid_o,
+    output logic [rp_pkg::RP_SET_W-1:0]      lookup_set_o,
+    output logic [rp_pkg::RP_TBL_IDX_W-1:0]  lookup_index_o,
+    input  logic [63:0]                      lookup_data_i
 );
 
   `RP_LANE_TYPEDEFS(CFG)
@@ -67,7 +71,11 @@ module rp_lane_ctrl_syn #(
       .done_o         (done_o),
       .ntt_err_i      (ntt_err_i),
       .ew_err_i       (ew_err_i),
-      .err_o          (err_o)
+      .err_o          (err_o),
+      .lookup_valid_o (lookup_valid_o),
+      .lookup_set_o   (lookup_set_o),
+      .lookup_index_o (lookup_index_o),
+      .lookup_data_i  (lookup_data_i)
   );
 
   assign lane_req_o = lane_req;

@@ -524,6 +524,7 @@ async def test_copy_throughput(dut):
     await bench.send_all()
     await bench.wait_done()
     cycles = bench.cycle - start
+    dut._log.info(f"COPY log_n={log_n}: {cycles} cycles for {rows} rows, {2 * rows} accesses")
     assert int(dut.ew_accesses_o.value) - before == 2 * rows
     assert cycles <= 2 * rows + 48, f"{cycles} cycles, expected about {2 * rows}"
     bench.check_image("COPY throughput")
