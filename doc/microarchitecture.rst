@@ -114,8 +114,7 @@ Passes
 
 A micro-operation with ``skip`` set, or ``BOP_NOP``, starts no pass and completes in the cycle after it is taken.
 Any other micro-operation is held as a pass until ``rp_bconv`` takes it, and completes one cycle after the done
-of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context. Constant requests carry
-no pass tag, so only one pass is in flight: the next micro-operation is taken after the done of the last pass.
+of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context. X
 Completions therefore leave in micro-operation order.
 
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
@@ -140,24 +139,24 @@ Constant stores
 Every RAM is written only from the constant broadcast of ``rp_csr``: parameter-set words (``valid``) into the
 set's region and conversion words (``conv_valid``) into the context's slot. All eight sets stay resident, so a
 command on another set costs no reload. Only the words that a set of the build can use are kept, sized from the
-primes per set L. Values of one word keep the build's coefficient width; rho and theta' keep 128 bits.
+primes per set L. Values of one word keep the build's coefficient width, and rho and theta' keep 128 bits.
 
 The RAMs are listed in the following table.
 
-================= ================================================= =================== ========= ==============
-RAM               Contents                                          Words               Width     Channel
-================= ================================================= =================== ========= ==============
-src prime, qinv   primes, -q^-1 mod R                               8 L each            word      source
-ymul              TBL_MD_YINV of each set, slot words 64 + s        16 L                word      source
-est               rho of each set, theta' of each set               16 L                128 bit   source
-dst prime, qinv   copies of the source RAMs                         8 L each            word      target
-corr              TBL_MD_CORR, slot words 128 + j, R^2 mod q        24 L                word      target
-aux               TBL_TQ_LAMBDA                                     8 L                 word      target
-matrix            slot words 256 on, TBL_MD_MAC, TBL_TQ_OMEGA       24 L^2 / 4          word      matrix
-matrix R^2        R^2 mod q (rescale builds)                        8 L                 word      matrix
-P^-1              TBL_MD_PINV                                       8 L                 word      lookup
-q_m^-1            TBL_RS_QINV (rescale builds)                      8 x 2^ceil(log2 L(L-1)/2) word   lookup
-================= ================================================= =================== ========= ==============
+=============== ============================================= ========================= ======= =======
+RAM             Contents                                      Words                     Width   Channel
+=============== ============================================= ========================= ======= =======
+src prime, qinv primes, -q^-1 mod R                           8 L each                  word    source
+ymul            TBL_MD_YINV of each set, slot words 64 + s    16 L                      word    source
+est             rho of each set, theta' of each set           16 L                      128 bit source
+dst prime, qinv copies of the source RAMs                     8 L each                  word    target
+corr            TBL_MD_CORR, slot words 128 + j, R^2 mod q    24 L                      word    target
+aux             TBL_TQ_LAMBDA                                 8 L                       word    target
+matrix          slot words from 256, TBL_MD_MAC, TBL_TQ_OMEGA 24 L^2 / 4                word    matrix
+matrix R^2      R^2 mod q (rescale builds)                    8 L                       word    matrix
+P^-1            TBL_MD_PINV                                   8 L                       word    lookup
+q_m^-1          TBL_RS_QINV (rescale builds)                  8 x 2^ceil(log2 L(L-1)/2) word    lookup
+=============== ============================================= ========================= ======= =======
 
 A matrix of Q x k with Q + k at most L has at most L^2 / 4 words, and the rescale pairs at most L(L - 1) / 2.
 Each RAM has one reader, so the source and target channels each hold their own copy of the primes.

@@ -105,7 +105,23 @@ module rp_csr_perf (
     end
   end
 
-  assign rd_data_o = rd_hi_i ? hi_latch_q[rd_counter_i] : count[rd_counter_i][31:0];
+  // nine counters behind a four-bit select, so the mux is written out to
+  // keep unused selects at 0
+  logic [31:0] rd_low;
+  logic [31:0] rd_high;
+
+  always_comb begin
+    rd_low  = '0;
+    rd_high = '0;
+    for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
+      if (32'(rd_counter_i) == counter) begin
+        rd_low  = count[counter][31:0];
+        rd_high = hi_latch_q[counter];
+      end
+    end
+  end
+
+  assign rd_data_o = rd_hi_i ? rd_high : rd_low;
   assign cycle_o   = count[CNT_TIME];
 
   // ---------------------------------------------------------------------------
