@@ -82,3 +82,26 @@ $(BCONV_TESTS): test-bconv-%:
 	@$(STEP) test_bconv_$* $(SIM_RUN) --top tb_bconv --module test_bconv -f $(RTL_DIR)/rp_bconv.f \
 	  --source dv/unit/bconv/tb_bconv.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/bconv \
 	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* $(BCONV_ARGS) $(UNIT_ARGS)
+SCALE_UNIT_BUILDS := w64_layout w32_layout w64
+SCALE_UNIT_TESTS  := $(addprefix test-scale-unit-,$(SCALE_UNIT_BUILDS))
+
+.PHONY: test-scale-unit $(SCALE_UNIT_TESTS)
+
+# -----------------------------------------------------------------------------
+# Conversion front end and constant stores
+# -----------------------------------------------------------------------------
+
+test-scale-unit: $(SCALE_UNIT_TESTS)
+	@true
+
+$(SCALE_UNIT_TESTS): test-scale-unit-%:
+	@$(STEP) test_scale_unit_$* $(SIM_RUN) --top tb_scale --module test_scale_unit -f $(RTL_DIR)/rp_scale.f \
+	  --param CFG_SEL=$(CFG_SEL_$*) --source dv/unit/scale/tb_scale.sv --pythonpath dv/unit/scale \
+	  --build $(BUILD_DIR)/scale_unit_$* $(UNIT_ARGS)
+
+# -----------------------------------------------------------------------------
+# Synthesis of rp_scale through its wrapper (outside CI)
+# -----------------------------------------------------------------------------
+
+synth-scale-%:
+	$(SYNTH_RUN) rp_scale_syn build/synth/scale_$* -F $(RTL_F) -F $(SYN_F) -G CFG_SEL=$(CFG_SEL_$*)
