@@ -43,7 +43,7 @@ Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxS
 16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 32 write bursts
 outstanding and holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
 ciphertext and key images, 1 for descriptors and completion records, and 2 for parameter-set tables, key
-records and digit tables. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
+records, digit tables and conversion tables. Tables and records are read over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
 (section `Errors and poison`_).
 
 The AXI4-Lite port takes one read and one write at a time, answers every access with OKAY, and returns 0 for
@@ -326,10 +326,10 @@ modup, moddown, rescale, tqscale
   src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). Then, by command:
 
   * modup: src_a without the P flag on a set with at least one P prime (SHAPE); addr a multiple of 64 (ALIGN).
-  * moddown: src_a with the P flag (SHAPE).
+  * moddown: src_a with the P flag on a set with at least one P prime (SHAPE).
   * rescale: src_a without the P flag (SHAPE) and level at least 2 (LEVEL).
-  * tqscale: t equal to the set's t (T); src_a with the P flag (SHAPE) and level equal to the set's Q primes
-    (LEVEL).
+  * tqscale: t equal to the set's t (T); src_a with the P flag on a set with at least one P prime (SHAPE), and
+    level equal to the set's Q primes (LEVEL).
 
   dst is always created at dst_row (the create bit is ignored) with the set, domain and polynomial count of
   src_a and the level and P flag of the result: modup l and P, moddown l, rescale l - 1 and tqscale Q, the
@@ -371,9 +371,13 @@ of the transform whose result it reads. Two commands conflict when:
 
 A command that retires INVALID, POISONED or UNSUPPORTED still takes its place in this order. Consequently every
 result equals in-order execution. The order between a command's memory traffic and descriptor fetches or
-completion records is free; the host must not place images over the rings.
+completion records is free; the host must not place images over the rings. The order between a store and the
+read of a parameter-set or conversion table in the same memory is also free, so the host must separate such a
+pair with a fence.
 
-A command on a resident parameter set never waits for another set. When two commands on different resident
+A command on a resident parameter set never waits for another set to be loaded or used, except where the two
+commands share a unit (the table reader of basis and modup, the conversion array, the lanes, a DMA port). When
+two commands on different resident
 sets follow each other and use different units, the second starts within 64 cycles of the first. When they
 share a unit, the second begins on that unit within 64 cycles of the first finishing there, which the tests
 measure as retire(B) - retire(A) - d(B) <= 64, where d(B) is B's start-to-retire time when run alone.

@@ -14,7 +14,7 @@ package rp_bconv_pkg;
   localparam int unsigned RP_BCONV_IDX_W     = RP_PRIME_W + 1;
 
   typedef enum logic [1:0] {
-    BMODE_EXT  = 2'd0,   // y = [x c]_s, estimate from rho, target sum minus v* times corr
+    BMODE_EXT  = 2'd0,   // y = [x c]_s, estimate from rho, target sum plus v* times corr (corr holds -S R^2)
     BMODE_LIFT = 2'd1,   // one source, y = x, exact v = (2y > s), centered lift
     BMODE_TQ   = 2'd2    // y = x, signed estimate from theta, plus aux times lambda, plus v times corr
   } rp_bconv_mode_e;

@@ -52,6 +52,7 @@ module rp_cmd
   // and may fill the lane queue, which only stalls the expansion, because
   // every wait points at a micro-operation pushed before it.
   localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
+  localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
   localparam int unsigned KEY_DEPTH = 16;
   localparam int unsigned BCONV_DEPTH = 8;
 
@@ -312,7 +313,7 @@ module rp_cmd
   );
 
   rp_cmd_queue #(
-      .DEPTH (ROW_DEPTH),
+      .DEPTH (LANE_DEPTH),
       .BODY_W(LANE_W)
   ) u_queue_lane (
       .clk_i       (clk_i),

@@ -264,7 +264,7 @@ module rp_cmd_check
       `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
     if (kind_i.moddown) begin
-      `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+      `RP_CHECK(!geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
     end
     if (kind_i.rescale) begin
       `RP_CHECK(geom_a_i.meta.p_present, INV_SHAPE)
@@ -272,7 +272,7 @@ module rp_cmd_check
     end
     if (kind_i.tqscale) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)
-      `RP_CHECK(!geom_a_i.meta.p_present, INV_SHAPE)
+      `RP_CHECK(!geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
       `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
     end
     `RP_CHECK(beyond_convert_q, INV_REGION)

@@ -5,6 +5,7 @@ rp_dma_pkg.sv
 rp_cmd_pkg.sv
 rp_ntt_pkg.sv
 rp_bconv_pkg.sv
+rp_bconv_ctl_pkg.sv
 rp_scale_pkg.sv
 rp_ram_pkg.sv
 rp_ram_sp.sv
@@ -60,6 +61,12 @@ rp_csr_perf.sv
 rp_csr_regs.sv
 rp_csr_basis.sv
 rp_csr.sv
+rp_bconv_mul.sv
+rp_bconv_padd.sv
+rp_bconv_redc.sv
+rp_bconv_red.sv
+rp_bconv_col.sv
+rp_bconv.sv
 rp_scale_store.sv
 rp_scale.sv
 rp_top.sv

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_scale.py : conversion front end against the table layout
+# test_scale_unit.py : conversion front end against the table layout
 # =============================================================================
 
 import random
