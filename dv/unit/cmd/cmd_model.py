@@ -530,7 +530,7 @@ class Model:
                     return INV_SHAPE
                 if cmd.addr % 64:
                     return INV_ALIGN
-            if op == OP_MODDOWN and not a.p_present:
+            if op == OP_MODDOWN and (not a.p_present or info.p_count == 0):
                 return INV_SHAPE
             if op == OP_RESCALE:
                 if a.p_present:
@@ -540,7 +540,7 @@ class Model:
             if op == OP_TQSCALE:
                 if cmd.t != info.t:
                     return INV_T
-                if not a.p_present:
+                if not a.p_present or info.p_count == 0:
                     return INV_SHAPE
                 if a.level != info.q_count:
                     return INV_LEVEL
