@@ -79,7 +79,11 @@ The measured figures are given in the following table, each with the make target
      - ``make test-cmd``
    * - Element-wise add over 128 rows, W64 layout
      - scratchpad bound
-     - 412 cycles for 384 scratchpad accesses
+     - 409 cycles for 384 scratchpad accesses
+     - ``make test-ew``
+   * - Element-wise copy over 256 rows, W64 layout
+     - scratchpad bound
+     - 545 cycles for 512 scratchpad accesses
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, 200 cycles of latency
      - 1.3 x NTT bound
@@ -132,17 +136,25 @@ macros. The module results are given in the following table.
      - 706,115 cells, 66,986 flops, 266,354 um^2 (664 RAM macros 182,725 um^2)
      - ``make synth-twf-w32``
    * - rp_ew, W64 full
-     - +110 ps
-     - 34,857 cells, 1,225 flops, 62,645 um^2 (720 RAM macros 59,337 um^2)
+     - +31 ps
+     - 35,271 cells, 1,364 flops, 62,711 um^2 (720 RAM macros 59,337 um^2), 16 result rows; the worst path is the source overlap check of an incoming micro-operation
      - ``make synth-ew-w64``
    * - rp_ew, W32 full
-     - +145 ps
-     - 34,456 cells, 1,065 flops, 62,574 um^2
+     - +78 ps
+     - 34,858 cells, 1,204 flops, 62,641 um^2
      - ``make synth-ew-w32``
    * - rp_lane_ctrl, W64 full and W32 full
-     - +56 ps
-     - 17,798 cells, 337 flops, 2,093 um^2; the worst path is the lane request passing through
+     - +52 ps
+     - 17,913 cells, 342 flops, 2,106 um^2, with the constant lookup; the worst path is the lane request passing through
      - ``make synth-lane_ctrl-w64``, ``make synth-lane_ctrl-w32``
+   * - rp_scale, W64 full
+     - +16 ps
+     - 19,573 cells, 512 flops, 107,438 um^2 (384 RAM macros 105,672 um^2); the worst path is the matrix RAM row select to the constant output
+     - ``make synth-scale-w64``
+   * - rp_scale, W64 layout
+     - +677 ps
+     - 2,791 cells, 478 flops, 10,249 um^2 (36 RAM macros 9,907 um^2)
+     - ``make synth-scale-w64_layout``
    * - rp_dma_port, W64 full
      - +23 ps
      - 271,564 cells, 25,480 flops, 57,517 um^2

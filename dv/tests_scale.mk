@@ -5,7 +5,7 @@
 SCALE_BUILDS := w64_layout w32_layout w64
 SCALE_TESTS  := $(addprefix test-scale-,$(SCALE_BUILDS))
 
-.PHONY: test-scale $(SCALE_TESTS)
+.PHONY: test-scale test-scale-macros $(SCALE_TESTS)
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores
@@ -13,6 +13,11 @@ SCALE_TESTS  := $(addprefix test-scale-,$(SCALE_BUILDS))
 
 test-scale: $(SCALE_TESTS)
 	@true
+
+# the same runs with the RAM wrappers mapped to the macro models
+test-scale-macros:
+	@RP_STEP_TAG=macros $(MAKE) --no-print-directory test-scale BUILD_DIR=$(BUILD_DIR)/macros \
+	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 $(SCALE_TESTS): test-scale-%:
 	@$(STEP) test_scale_$* $(SIM_RUN) --top tb_scale --module test_scale -f $(RTL_DIR)/rp_scale.f \
