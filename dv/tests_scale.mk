@@ -85,7 +85,7 @@ $(BCONV_TESTS): test-bconv-%:
 SCALE_UNIT_BUILDS := w64_layout w32_layout w64
 SCALE_UNIT_TESTS  := $(addprefix test-scale-unit-,$(SCALE_UNIT_BUILDS))
 
-.PHONY: test-scale-unit $(SCALE_UNIT_TESTS)
+.PHONY: test-scale-unit test-scale-unit-macros $(SCALE_UNIT_TESTS)
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores
@@ -93,6 +93,10 @@ SCALE_UNIT_TESTS  := $(addprefix test-scale-unit-,$(SCALE_UNIT_BUILDS))
 
 test-scale-unit: $(SCALE_UNIT_TESTS)
 	@true
+
+test-scale-unit-macros:
+	@RP_STEP_TAG=macros $(MAKE) --no-print-directory test-scale-unit BUILD_DIR=$(BUILD_DIR)/macros \
+	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 $(SCALE_UNIT_TESTS): test-scale-unit-%:
 	@$(STEP) test_scale_unit_$* $(SIM_RUN) --top tb_scale --module test_scale_unit -f $(RTL_DIR)/rp_scale.f \
