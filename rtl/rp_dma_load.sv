@@ -254,7 +254,9 @@ module rp_dma_load
   // Drain to the scratchpad
   // ---------------------------------------------------------------------------
   // S0 reads the beats of one row from the buffer, S1 holds them in the RAM
-  // output, S2 holds the permuted row until the scratchpad grants it.
+  // output, S2 holds the permuted row until the scratchpad grants it. RAM read
+  // data lasts one cycle, so a row that waits in S1 is read again in every
+  // cycle it waits, and its slot is freed only when the row moves on to S2.
 
   logic [DMA_SLOT_W-1:0]                   rd_slot_q;
   logic [    CROW_W-1:0]                   dr_crow_q;
@@ -277,13 +279,13 @@ module rp_dma_load
   logic                                    s1_write_q;
   logic                                    s1_last_q;
   logic                                    s1_err_q;
+  logic                                    s1_free_q;
   logic [  RP_CTX_W-1:0]                   s1_ctx_q;
   logic [   BANK_AW-1:0]                   s1_row_q;
   logic [ LOG_BANKS-1:0]                   s1_mask_q;
-  // a full-size chunk is one row, so the row number is not read there
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DMA_SLOT_W-1:0]                   s1_slot_q;
   logic [    CROW_W-1:0]                   s1_crow_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    s1_reread;
 
   logic                                    s2_valid_q;
   logic                                    s2_write_q;
@@ -292,10 +294,7 @@ module rp_dma_load
   logic [  RP_CTX_W-1:0]                   s2_ctx_q;
   logic [   BANK_AW-1:0]                   s2_row_q;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] s2_wdata_q;
-  logic                                    s1_fresh_q;  // s1 data is on the buffer output
-  logic [     BANKS-1:0][RP_BANK_BITS-1:0] s1_hold_q;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_read;
-  logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_words;
   logic [     BANKS-1:0][RP_BANK_BITS-1:0] row_banks;
 
   assign head_uop = head_q[UOP_W-1:0];
@@ -312,11 +311,13 @@ module rp_dma_load
   assign advance = !(s2_valid_q && s2_write_q) || spad_gnt_i;
   assign limb_row = LROW_W'({dr_chunk_q, dr_crow_q} >> (CROW_W - LOG_CROWS));
   assign mask_shift = dma_mask_shift(CFG, head_log_n);
+  assign s1_reread = !advance && s1_valid_q && s1_write_q;
 
   for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_read
-    assign buf_re[column] = advance && take_row && (32'(dr_crow_q) == column / ROW_BEATS);
+    assign buf_re[column] = (advance && take_row && (32'(dr_crow_q) == column / ROW_BEATS))
+                          || (s1_reread && (32'(s1_crow_q) == column / ROW_BEATS));
   end
-  assign buf_raddr = rd_slot_q;
+  assign buf_raddr = advance ? rd_slot_q : s1_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,9 +329,11 @@ module rp_dma_load
       s1_write_q <= 1'b0;
       s1_last_q  <= 1'b0;
       s1_err_q   <= 1'b0;
+      s1_free_q  <= 1'b0;
       s1_ctx_q   <= '0;
       s1_row_q   <= '0;
       s1_mask_q  <= '0;
+      s1_slot_q  <= '0;
       s1_crow_q  <= '0;
       s2_valid_q <= 1'b0;
       s2_write_q <= 1'b0;
@@ -343,9 +346,11 @@ module rp_dma_load
       s1_write_q <= take_row && !err_q[head_uop];
       s1_last_q  <= take_token || (take_row && uop_last_row);
       s1_err_q   <= err_q[head_uop];
+      s1_free_q  <= take_row && row_last;
       s1_ctx_q   <= head_ctx;
       s1_row_q   <= BANK_AW'(head_row + RP_ROW_W'(limb_row));
       s1_mask_q  <= LOG_BANKS'(limb_row >> mask_shift);
+      s1_slot_q  <= rd_slot_q;
       s1_crow_q  <= dr_crow_q;
 
       s2_valid_q <= s1_valid_q;
@@ -376,29 +381,11 @@ module rp_dma_load
     assign row_read = buf_rdata[32'(s1_crow_q)*ROW_BEATS+:ROW_BEATS];
   end
 
-  // Buffer read data lasts one cycle, so a row that stalls in s1 is kept here
-  // until s2 takes it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_fresh_q <= 1'b0;
-    end else begin
-      s1_fresh_q <= advance;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_fresh_q && !advance && s1_write_q) begin
-      s1_hold_q <= row_read;
-    end
-  end
-
-  assign row_words = s1_fresh_q ? row_read : s1_hold_q;
-
   rp_dma_xor #(
       .WORDS(BANKS),
       .WIDTH(RP_BANK_BITS)
   ) u_xor (
-      .data_i(row_words),
+      .data_i(row_read),
       .mask_i(s1_mask_q),
       .data_o(row_banks)
   );
@@ -424,7 +411,7 @@ module rp_dma_load
   logic row_drained;
 
   assign row_drained   = advance && take_row;
-  assign chunk_drained = row_drained && row_last;
+  assign chunk_drained = advance && s1_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,6 +444,13 @@ module rp_dma_load
   drain_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_row |-> slot_uop_q[rd_slot_q] == head_uop);
+  row_on_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_write_q |-> $past(
+      buf_re != '0
+  ) && ($past(
+      buf_raddr
+  ) == s1_slot_q));
   head_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));

@@ -72,11 +72,13 @@ module tb_dma #(
   output logic         tbl_err,
   // scratchpad model controls
   input  logic [7:0]   spad_stall,
+  input  logic [7:0]   spad_hold,
   input  logic [31:0]  spad_seed,
   input  logic         ecc_en,
   input  logic [15:0]  ecc_row,
   output logic [31:0]  spad_writes,
   output logic [31:0]  spad_reads,
+  output logic [31:0]  held_rows,
   output logic         idle
 );
 
@@ -239,11 +241,22 @@ module tb_dma #(
   // One access per cycle over both ports, round robin, with grants withheld
   // at random (spad_stall out of 256). Reads return RP_SPAD_LAT cycles after
   // the grant; a read of row ecc_row reports an uncorrectable word.
+  //
+  // With spad_hold set, every ct write is also refused for its first
+  // spad_hold cycles. held_rows counts held writes that another ct write
+  // follows in the cycle after the grant: the row behind waited in the load
+  // engine from the cycle its buffer data arrived.
 
   logic [BANKS-1:0][RP_BANK_BITS-1:0] spad_mem [ROWS];
   logic [31:0]                        lfsr_q;
   logic                               rr_q;
   logic                               stall;
+  logic                               ct_waiting_q;
+  logic                               ct_first;
+  logic [7:0]                         hold_q;
+  logic                               hold_now;
+  logic                               ct_held_q;
+  logic                               held_grant_q;
   logic                               gnt_ct;
   logic                               gnt_key;
   spad_req_t                          granted;
@@ -265,7 +278,9 @@ module tb_dma #(
     end
   end
 
-  assign stall   = (lfsr_q[7:0] < spad_stall);
+  assign ct_first = ct_spad_req.valid && ct_spad_req.write && !ct_waiting_q;
+  assign hold_now = (hold_q != '0) || (ct_first && (spad_hold != '0));
+  assign stall    = (lfsr_q[7:0] < spad_stall) || hold_now;
   assign gnt_ct  = !stall && ct_spad_req.valid && (!key_spad_req.valid || !rr_q);
   assign gnt_key = !stall && key_spad_req.valid && !gnt_ct;
   assign granted = gnt_key ? key_spad_req : ct_spad_req;
@@ -287,11 +302,34 @@ module tb_dma #(
       rr_q        <= 1'b0;
       spad_writes <= '0;
       spad_reads  <= '0;
+      ct_waiting_q <= 1'b0;
+      hold_q       <= '0;
+      ct_held_q    <= 1'b0;
+      held_grant_q <= 1'b0;
+      held_rows    <= '0;
       for (int stage = 0; stage < RP_SPAD_LAT; stage++) begin
         read_pipe_q[stage] <= '0;
       end
     end else begin
       lfsr_q <= {lfsr_q[30:0], lfsr_q[31] ^ lfsr_q[21] ^ lfsr_q[1] ^ lfsr_q[0]};
+
+      // held ct writes
+      ct_waiting_q <= ct_spad_req.valid && !gnt_ct;
+      if (hold_q != '0) begin
+        hold_q <= hold_q - 8'd1;
+      end else if (ct_first && (spad_hold != '0)) begin
+        hold_q <= spad_hold - 8'd1;
+      end
+      if (gnt_ct) begin
+        ct_held_q <= 1'b0;
+      end else if (hold_now && ct_spad_req.valid) begin
+        ct_held_q <= 1'b1;
+      end
+      held_grant_q <= gnt_ct && ct_spad_req.write && ct_held_q;
+      if (held_grant_q && ct_spad_req.valid && ct_spad_req.write) begin
+        held_rows <= held_rows + 1;
+      end
+
       if (gnt_ct || gnt_key) begin
         rr_q <= gnt_ct;
       end

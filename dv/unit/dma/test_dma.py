@@ -107,6 +107,7 @@ class DmaEnv:
         self.in_reset = True
         self.faults = []
         dut.spad_stall.value = 0
+        dut.spad_hold.value = 0
         dut.spad_seed.value = seed
         dut.ecc_en.value = 0
         dut.ecc_row.value = 0
@@ -197,7 +198,10 @@ class DmaEnv:
 
     # scratchpad model access
     def spad_read(self, row):
-        return split_row(self.cfg, self.dut.spad_mem[row].value.to_unsigned())
+        value = self.dut.spad_mem[row].value
+        if not value.is_resolvable:
+            return [None] * self.cfg["banks"]
+        return split_row(self.cfg, value.to_unsigned())
 
     def spad_write(self, row, words):
         self.dut.spad_mem[row].value = join_row(words)
@@ -244,8 +248,9 @@ class DmaEnv:
             for bank in range(self.cfg["banks"]):
                 if got[bank] != words[bank]:
                     if bad < 4:
-                        self.dut._log.error("%s: row %d bank %d got %#x expected %#x", label, row,
-                                            bank, got[bank], words[bank])
+                        shown = "unknown" if got[bank] is None else hex(got[bank])
+                        self.dut._log.error("%s: row %d bank %d got %s expected %#x", label, row,
+                                            bank, shown, words[bank])
                     bad += 1
         assert bad == 0, f"{label}: {bad} scratchpad words wrong"
 
@@ -359,6 +364,38 @@ async def test_unaligned(dut):
         lens = {entry[3] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
         assert lens - {15}, f"{port}: no burst was split ({lens})"
         assert env.events[port].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_row_stall(dut):
+    """Every ct row write refused for its first cycles while the next row waits behind it."""
+    env = await make_env(dut, seed=19)
+    env.configure(latency=(0, 4), backpressure=0.0, stall=0)
+    cfg = env.cfg
+    log_n = 14 if cfg["log_n_max"] == 16 else 12
+    rows = rows_per_limb(cfg, log_n)
+    row_beats = row_bytes(cfg) // 64
+    held = {}
+    for index, hold in enumerate((1, 2, 3, 5, 9, 17, 24)):
+        coefs = env.random_coefs(log_n)
+        addr = 0x100000 + index * limb_bytes(cfg, log_n)
+        row = 8 + index * rows
+        env.mem["ct"].write(addr, memory_image(cfg, coefs))
+        dut.spad_hold.value = hold
+        before = int(dut.held_rows.value)
+        env.load("ct", index, addr, row, log_n)
+        await env.wait_done({"ct": index + 1})
+        await env.wait_idle()
+        held[hold] = int(dut.held_rows.value) - before
+        env.check_spad(log_n, coefs, row, f"load held {hold} cycles")
+    dut.spad_hold.value = 0
+    dut._log.info("%s, %d rows a limb: rows held with a row behind, by hold %s", cfg["name"], rows, held)
+    assert env.events["ct"].errs == []
+    for hold, count in held.items():
+        # the buffer fills while each row waits longer than the next one takes to arrive
+        if hold + 1 > row_beats:
+            assert count >= rows // 2, f"hold {hold}: only {count} of {rows} rows waited behind a held row"
     env.check_clean()
 
 
