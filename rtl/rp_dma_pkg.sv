@@ -31,7 +31,12 @@ package rp_dma_pkg;
   localparam int unsigned DMA_PAGE_BEATS = 64;
   localparam int unsigned DMA_SLOTS = RP_AXI_OUTSTAND;
   localparam int unsigned DMA_SLOT_W = 5;
-  localparam int unsigned DMA_OUT_W = 6;  // counts 0 .. 32
+  localparam int unsigned DMA_OUT_W = 6;  // counts 0 .. 63
+
+  // A write burst keeps its credit until its response, about 520 cycles at
+  // 500 cycles of latency, which 32 bursts of 16 beats do not cover once a
+  // completion record holds one of them.
+  localparam int unsigned DMA_WRITES = 40;
 
   typedef enum logic [1:0] {
     KIND_LOAD  = 2'd0,

@@ -498,7 +498,7 @@ module rp_dma_port
 
   // A response on the bus frees its credit for a burst loaded in the same cycle.
   assign aw_open        = (!aw_valid_q || axi_rsp_i.aw_ready) && wq_ready
-                        && ((32'(aw_count_q) < RP_AXI_OUTSTAND) || b_take);
+                        && ((32'(aw_count_q) < DMA_WRITES) || b_take);
   assign aw_pick_client = cl_aw_valid && (!st_aw_valid || aw_rr_q);
   assign st_aw_ready = aw_open && !aw_pick_client;
   assign cl_aw_ready = aw_open && aw_pick_client;
@@ -533,7 +533,7 @@ module rp_dma_port
   end
 
   rp_fifo #(
-      .DEPTH (RP_AXI_OUTSTAND),
+      .DEPTH (DMA_WRITES),
       .data_t(wburst_t)
   ) u_wq (
       .clk_i      (clk_i),
@@ -628,7 +628,7 @@ module rp_dma_port
   ar_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ar_count_q) <= RP_AXI_OUTSTAND);
   aw_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= RP_AXI_OUTSTAND);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= DMA_WRITES);
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_take |-> (ar_count_q != '0) ##1 (r_row || r_client));

@@ -53,7 +53,7 @@ module rp_dma_store
   localparam int unsigned W_DEPTH = 4;
   localparam int unsigned TAG_DEPTH = 8;
   localparam int unsigned AW_DEPTH = 2;
-  localparam int unsigned RESP_DEPTH = DMA_SLOTS + 2;
+  localparam int unsigned RESP_DEPTH = DMA_WRITES + 2;
 
   typedef enum logic [1:0] {
     AW_IDLE,
@@ -293,8 +293,8 @@ module rp_dma_store
   // ---------------------------------------------------------------------------
   // A ready chunk is cut into bursts before its write address may go out, so
   // the first beats of a burst already wait in the beat FIFO when the port
-  // returns a write credit. W would otherwise trail its AW by two cycles,
-  // which the 32 credits cannot hide at 500 cycles of latency.
+  // returns a write credit. W would otherwise trail its AW by two cycles
+  // and lengthen every credit loop.
 
   aw_state_e                  aw_state_q;
   logic      [     UOP_W-1:0] aw_uop;

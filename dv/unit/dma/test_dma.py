@@ -20,6 +20,10 @@ ERR_MEM = 1
 ERR_ECC = 2
 TIMEOUT = 100_000
 
+# outstanding limits of each manager port
+READS_MAX = 32
+WRITES_MAX = 40
+
 # ----------------------------------------------------------------------------
 # Drivers
 # ----------------------------------------------------------------------------
@@ -181,7 +185,7 @@ class DmaEnv:
                     count["aw"] -= 1
                 count["max_ar"] = max(count["max_ar"], count["ar"])
                 count["max_aw"] = max(count["max_aw"], count["aw"])
-                if count["ar"] > 32 or count["aw"] > 32:
+                if count["ar"] > READS_MAX or count["aw"] > WRITES_MAX:
                     self.faults.append(f"{port} outstanding {count} at cycle {self.cycle}")
                 if int(sig[port, "done_valid"].value):
                     self.events[port].done.append(int(sig[port, "done_ctx"].value))
