@@ -40,7 +40,7 @@ Port             Kind                          Use
 ================ ============================= ==============================================================
 
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
-16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 32 write bursts
+16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 40 write bursts
 outstanding and holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
 ciphertext and key images, 1 for descriptors and completion records, and 2 for parameter-set tables, key
 records and digit tables. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error

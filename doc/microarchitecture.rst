@@ -101,3 +101,14 @@ issues a read, so read data is never stalled. A limb is moved as whole scratchpa
 permutation applied on the way in and out. Bursts are split at 4 KiB boundaries. After an error response the
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
+
+Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
+about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
+completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
+records and the bursts split at a page boundary, and back-to-back stores keep the bus busy.
+
+The load engine drains a chunk buffer row by row in three stages: a buffer read, the buffer output and a
+register that holds the permuted row until the scratchpad grants it. RAM read data is valid for one cycle
+only, so a row that waits at the buffer output is read again in every cycle it waits. Its buffer slot is
+released when the row moves on to the last stage, because a slot released earlier could be refilled by a
+new read while the row still needs it.

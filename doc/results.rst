@@ -43,27 +43,27 @@ The measured figures are given in the following table, each with the make target
      - the busy-slot targets above
    * - DMA rate alone, ct and key ports, 8,192 beats, 200 and 500 cycles of latency
      - at least 0.98
-     - loads 1.000 and 0.984, stores 1.000 and 0.989, equal on both ports
+     - loads 1.000 and 0.982, stores 1.000 and 1.000, equal on both ports
      - ``make test-dma``
    * - Top-level ct rate, four loads back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
      - at least 0.98
-     - 1.000 and 0.987 on both layout builds
+     - 1.000 and 0.985 on both layout builds
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rate, four stores back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
      - at least 0.98
-     - 0.999 and 0.980 on both layout builds
+     - 0.999 and 0.999 on both layout builds
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rate by PERF_DMA_CT_BUSY, four against two handles, 200 and 500 cycles of latency
      - at least 0.98
-     - loads 0.999 and 0.984, stores 0.998 and 0.974 (missed, K5), on both layout builds
+     - loads 0.999 and 0.982, stores 0.998 and 0.998, on both layout builds
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rates as above, W64 full
      - at least 0.98
-     - loads 1.000 and 0.987, stores 0.999 and 0.980 at the port; by PERF_DMA_CT_BUSY loads 0.999 and 0.984, stores 0.998 and 0.974 (missed, K5)
+     - loads 1.000 and 0.985, stores 0.999 and 0.999 at the port; by PERF_DMA_CT_BUSY loads 0.999 and 0.982, stores 0.998 and 0.998
      - ``make test-top-w64-test_dma_rate``
-   * - Top-level key rate, parameter-set table of basis (512 beats), 200 and 500 cycles of latency
+   * - Top-level key rate, parameter-set table of basis (1,024 beats), 200 and 500 cycles of latency
      - reported
-     - 0.135 and 0.107
+     - 0.130 and 0.104
      - ``make test-top-w64_layout-test_dma_rate``
    * - Start of a command on another resident set, different units
      - within 64 cycles
@@ -144,13 +144,17 @@ macros. The module results are given in the following table.
      - 17,798 cells, 337 flops, 2,093 um^2; the worst path is the lane request passing through
      - ``make synth-lane_ctrl-w64``, ``make synth-lane_ctrl-w32``
    * - rp_dma_port, W64 full
-     - +23 ps
-     - 271,564 cells, 25,480 flops, 57,517 um^2
+     - +62 ps
+     - 268,355 cells, 25,699 flops, 57,464 um^2; the worst path is the write data select of the bus output
      - ``make synth-dma_port-w64``
    * - rp_dma at W64 layout
-     - +50 ps
-     - 119,875 cells, 23,580 flops, 78,070 um^2; the address increments are built as 16-bit carry-select groups
+     - +58 ps
+     - 110,052 cells, 21,130 flops, 76,775 um^2; the address increments are built as 16-bit carry-select groups
      - ``make synth-dma-w64_layout``
+   * - rp_dma, W64 full
+     - +27 ps
+     - 411,321 cells, 50,118 flops, 108,295 um^2; the worst path is the address step of the store engine
+     - ``make synth-dma-w64``
    * - rp_lane_slice, W64
      - +355 ps
      - one lane, about 5,580 flops
