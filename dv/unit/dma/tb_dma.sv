@@ -244,8 +244,8 @@ module tb_dma #(
   //
   // With spad_hold set, every ct write is also refused for its first
   // spad_hold cycles. held_rows counts held writes that another ct write
-  // follows in the cycle after the grant: the row behind waited in the load
-  // engine from the cycle its buffer data arrived.
+  // follows in the cycle after the grant. The row behind such a write waited
+  // in the load engine from the cycle its buffer data arrived.
 
   logic [BANKS-1:0][RP_BANK_BITS-1:0] spad_mem [ROWS];
   logic [31:0]                        lfsr_q;
