@@ -190,7 +190,7 @@ rest of that micro-operation's read data is discarded, and a store whose scratch
 writes its remaining beats with all strobes low.
 
 Conversion front end and constant stores
-========================================
+=================================
 
 ``rp_scale`` sits between the in-order queue of ``UNIT_BCONV`` and the conversion datapath ``rp_bconv``. It turns
 each conversion micro-operation into one pass, answers the three constant channels of that pass from its own
@@ -201,7 +201,7 @@ Passes
 
 A micro-operation with ``skip`` set, or ``BOP_NOP``, starts no pass and completes in the cycle after it is taken.
 Any other micro-operation is held as a pass until ``rp_bconv`` takes it, and completes one cycle after the done
-of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context. X
+of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context.
 Completions therefore leave in micro-operation order.
 
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
@@ -275,3 +275,14 @@ with rescale, in TBL_RS_QINV; any other index returns 0.
 
 ``rp_ew`` runs ``LOP_COPY`` as ``LOP_ADD`` with b = 0, reading only src_a, and ``LOP_SMUL`` as ``LOP_FMS`` with
 d = 0, reading src_a and src_b. The lanes see only their five element-wise operations.
+=======
+Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
+about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
+completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
+records and the bursts split at a page boundary, and back-to-back stores keep the bus busy.
+
+The load engine drains a chunk buffer row by row in three stages: a buffer read, the buffer output and a
+register that holds the permuted row until the scratchpad grants it. RAM read data is valid for one cycle
+only, so a row that waits at the buffer output is read again in every cycle it waits. Its buffer slot is
+released when the row moves on to the last stage, because a slot released earlier could be refilled by a
+new read while the row still needs it.
