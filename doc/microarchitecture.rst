@@ -136,7 +136,7 @@ Queue        Depth                                   Reason
 ============ ======================================= ===============================================
 DMA ct       2^ceil(log2(3 x primes per set)), 256   a load or store of the largest handle
 DMA key      16                                      not used in this release
-lane         2^ceil(log2(3 x primes per set)), 256   a limb-wise command of the largest handle
+lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
 csr          8                                       one per context
 bconv        8                                       at most 2 c + 1 = 7 per conversion
 ============ ======================================= ===============================================
