@@ -114,21 +114,21 @@ module rp_lane #(
   // Stage N holds the constants of the request in stage N of the lanes. Each
   // lane registers what it needs one stage ahead of use, so the broadcast to
   // every lane crosses no logic.
-  logic [WIDTH-1:0] q_k   [2:12];
-  logic [WIDTH-1:0] qinv_k[2:8];
-  logic [WIDTH-1:0] r2_k  [2:6];
+  logic [WIDTH-1:0] q_k   [2:9];
+  logic [WIDTH-1:0] qinv_k[2:7];
+  logic [WIDTH-1:0] r2_k  [2:5];
 
   always_ff @(posedge clk_i) begin
     q_k[2]    <= q_read;
     qinv_k[2] <= qinv_read;
     r2_k[2]   <= r2_read;
-    for (int unsigned stage = 3; stage <= 12; stage++) begin
+    for (int unsigned stage = 3; stage <= 9; stage++) begin
       q_k[stage] <= q_k[stage-1];
     end
-    for (int unsigned stage = 3; stage <= 8; stage++) begin
+    for (int unsigned stage = 3; stage <= 7; stage++) begin
       qinv_k[stage] <= qinv_k[stage-1];
     end
-    for (int unsigned stage = 3; stage <= 6; stage++) begin
+    for (int unsigned stage = 3; stage <= 5; stage++) begin
       r2_k[stage] <= r2_k[stage-1];
     end
   end
@@ -178,10 +178,9 @@ module rp_lane #(
         .q_s2_i   (q_k[2]),
         .qinv_s2_i(qinv_k[2]),
         .q_s4_i   (q_k[4]),
-        .r2_s6_i  (r2_k[6]),
-        .qinv_s8_i(qinv_k[8]),
-        .q_s10_i  (q_k[10]),
-        .q_s12_i  (q_k[12]),
+        .r2_s5_i  (r2_k[5]),
+        .qinv_s7_i(qinv_k[7]),
+        .q_s9_i   (q_k[9]),
         .x_o      (rsp_o.x[lane]),
         .y_o      (rsp_o.y[lane])
     );
@@ -224,7 +223,7 @@ module rp_lane #(
   lane_req_t             request_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  canonical_q       [ 2:STAGES];
-  logic      [WIDTH-1:0] q_check_q         [13:STAGES];
+  logic      [WIDTH-1:0] q_check_q         [10:STAGES];
   logic                  inputs_canonical;
   logic                  results_canonical;
 
@@ -248,8 +247,8 @@ module rp_lane #(
     for (int unsigned stage = 3; stage <= STAGES; stage++) begin
       canonical_q[stage] <= canonical_q[stage-1];
     end
-    q_check_q[13] <= q_k[12];
-    for (int unsigned stage = 14; stage <= STAGES; stage++) begin
+    q_check_q[10] <= q_k[9];
+    for (int unsigned stage = 11; stage <= STAGES; stage++) begin
       q_check_q[stage] <= q_check_q[stage-1];
     end
   end

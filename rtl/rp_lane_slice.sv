@@ -17,10 +17,9 @@ module rp_lane_slice #(
     input  logic                [WIDTH-1:0] q_s2_i,
     input  logic                [WIDTH-1:0] qinv_s2_i,
     input  logic                [WIDTH-1:0] q_s4_i,
-    input  logic                [WIDTH-1:0] r2_s6_i,
-    input  logic                [WIDTH-1:0] qinv_s8_i,
-    input  logic                [WIDTH-1:0] q_s10_i,
-    input  logic                [WIDTH-1:0] q_s12_i,
+    input  logic                [WIDTH-1:0] r2_s5_i,
+    input  logic                [WIDTH-1:0] qinv_s7_i,
+    input  logic                [WIDTH-1:0] q_s9_i,
     output logic                [WIDTH-1:0] x_o,
     output logic                [WIDTH-1:0] y_o
 );
@@ -30,14 +29,14 @@ module rp_lane_slice #(
   // one model shared by every lane, or the simulator build grows with the lane count
   /* verilator no_inline_module */
 
-  // Stage numbers count the registers a request has passed. The two products
-  // take six stages each, and the results wait in the last stages, where the
-  // word is narrowest, to make up RP_LANE_LAT.
+  // Stage numbers count the registers a request has passed. Both products
+  // run without their output register: the first feeds the second in stage
+  // 6, and the second feeds the final adds in stage 11.
   localparam int unsigned FIRST_STAGE = 1;
   localparam int unsigned PRE_STAGE = 3;
-  localparam int unsigned SECOND_STAGE = 7;
-  localparam int unsigned POST_STAGE = 13;
-  localparam int unsigned SELECT_STAGE = 14;
+  localparam int unsigned SECOND_STAGE = 6;
+  localparam int unsigned OFFSET_STAGE = 10;
+  localparam int unsigned POST_STAGE = 11;
   localparam int unsigned STAGES = RP_LANE_LAT;
 
   // two extra bits hold sums below 3q and differences above -2q
@@ -57,16 +56,16 @@ module rp_lane_slice #(
   // Operation pipeline
   // ---------------------------------------------------------------------------
 
-  rp_lane_op_e op_q[1:POST_STAGE];
+  rp_lane_op_e op_q[1:OFFSET_STAGE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned stage = 1; stage <= POST_STAGE; stage++) begin
+      for (int unsigned stage = 1; stage <= OFFSET_STAGE; stage++) begin
         op_q[stage] <= LOP_ADD;
       end
     end else begin
       op_q[1] <= op_i;
-      for (int unsigned stage = 2; stage <= POST_STAGE; stage++) begin
+      for (int unsigned stage = 2; stage <= OFFSET_STAGE; stage++) begin
         op_q[stage] <= op_q[stage-1];
       end
     end
@@ -102,8 +101,6 @@ module rp_lane_slice #(
 
   logic [WIDTH-1:0] first_product;
 
-  // The result is taken before its last register, which the select of the
-  // second product's operand replaces (stage 6).
   rp_mont #(
       .WIDTH     (WIDTH),
       .OUTPUT_REG(1'b0)
@@ -196,13 +193,13 @@ module rp_lane_slice #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 4 to 13: addend line, stages 4 to 7: second-product operands
+  // Stages 4 to 11: addend line, stages 4 to 6: second-product operands
   // ---------------------------------------------------------------------------
 
-  // The addend line carries what the post stage combines with the second
+  // The addend line carries what the final adds combine with the second
   // product: c (MAC), d (FMS), a (CT), or the finished result (ADD, SUB, GS).
-  logic [WIDTH-1:0] addend_q[PRE_STAGE+1:POST_STAGE];
-  logic [WIDTH-1:0] factor_q[PRE_STAGE+1:SECOND_STAGE-1];
+  logic [WIDTH-1:0] addend_q [PRE_STAGE+1:POST_STAGE];
+  logic [WIDTH-1:0] factor_q [PRE_STAGE+1:SECOND_STAGE];
   logic [WIDTH-1:0] twiddle_q[PRE_STAGE+1:SECOND_STAGE];
   logic [WIDTH-1:0] addend_pre;
 
@@ -225,20 +222,22 @@ module rp_lane_slice #(
     for (int unsigned stage = PRE_STAGE + 2; stage <= POST_STAGE; stage++) begin
       addend_q[stage] <= addend_q[stage-1];
     end
+    for (int unsigned stage = PRE_STAGE + 2; stage <= SECOND_STAGE; stage++) begin
+      factor_q[stage] <= factor_q[stage-1];
+    end
     for (int unsigned stage = PRE_STAGE + 2; stage < SECOND_STAGE; stage++) begin
-      factor_q[stage]  <= factor_q[stage-1];
       twiddle_q[stage] <= twiddle_q[stage-1];
     end
-    twiddle_q[SECOND_STAGE] <= uses_r2(op_q[SECOND_STAGE-1]) ? r2_s6_i : twiddle_q[SECOND_STAGE-1];
+    twiddle_q[SECOND_STAGE] <= uses_r2(op_q[SECOND_STAGE-1]) ? r2_s5_i : twiddle_q[SECOND_STAGE-1];
   end
 
   // ---------------------------------------------------------------------------
-  // Second product (stages 7 to 12)
+  // Second product (stages 6 to 11)
   // ---------------------------------------------------------------------------
 
   // MUL and MAC take the first product times R^2 mod q, which removes both
   // R^-1 factors. The other products take their own operands.
-  logic [WIDTH-1:0] second_x_q;
+  logic [WIDTH-1:0] second_x;
   logic [WIDTH-1:0] second_product;
   logic             second_from_first_q;
 
@@ -247,132 +246,142 @@ module rp_lane_slice #(
     if (!rst_ni) begin
       second_from_first_q <= 1'b0;
     end else begin
-      second_from_first_q <= uses_r2(op_q[SECOND_STAGE-2]);
+      second_from_first_q <= uses_r2(op_q[SECOND_STAGE-1]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    second_x_q <= second_from_first_q ? first_product : factor_q[SECOND_STAGE-1];
-  end
+  // The first product enters the partial products in the stage of its own
+  // final add. The operand select between them is the only gate added there.
+  assign second_x = second_from_first_q ? first_product : factor_q[SECOND_STAGE];
 
   rp_mont #(
-      .WIDTH(WIDTH)
+      .WIDTH     (WIDTH),
+      .OUTPUT_REG(1'b0)
   ) u_second (
       .clk_i (clk_i),
-      .x_i   (second_x_q),
+      .x_i   (second_x),
       .y_i   (twiddle_q[SECOND_STAGE]),
-      .qinv_i(qinv_s8_i),
-      .q_i   (q_s10_i),
+      .qinv_i(qinv_s7_i),
+      .q_i   (q_s9_i),
       .u_o   (second_product)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 13: final adds
+  // Stage 10: offsets of the final adds
   // ---------------------------------------------------------------------------
 
-  // The addend of the sum is registered a second time with MUL and GS
-  // masked out, so no select stands in front of the adders.
+  // The product is below 2q and the addend below q, so the sum takes up to
+  // two subtractions of q and the difference up to two additions. Both are
+  // folded into the addend here, a stage before the product arrives, so each
+  // final add has two inputs.
+  // offsets: base, base - q, base - 2q, e, e + q, e + 2q
+  localparam int unsigned OFFSETS = 6;
+
   logic [WIDTH-1:0] q_post_q;
-  logic [WIDTH-1:0] base_q;
-  logic             x_from_addend_q;
+  logic             base_used_q;
+  ext_t             base;
+  ext_t             offset_first [OFFSETS];
+  ext_t             offset_second[OFFSETS];
+  logic             offset_carry [OFFSETS];
+  ext_t             offset       [OFFSETS];
+  ext_t             offset_q     [OFFSETS];
 
   always_ff @(posedge clk_i) begin
-    q_post_q <= q_s12_i;
-    base_q   <= (op_q[POST_STAGE-1] inside {LOP_MUL, LOP_GS}) ? '0 : addend_q[POST_STAGE-1];
+    q_post_q <= q_s9_i;
   end
+
+  // MUL and GS add the product to nothing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_used_q <= 1'b0;
+    end else begin
+      base_used_q <= !(op_q[OFFSET_STAGE-1] inside {LOP_MUL, LOP_GS});
+    end
+  end
+
+  always_comb begin
+    base = base_used_q ? extend(addend_q[OFFSET_STAGE]) : '0;
+    for (int unsigned index = 0; index < 3; index++) begin
+      offset_first[index]   = base;
+      offset_first[index+3] = extend(addend_q[OFFSET_STAGE]);
+    end
+    offset_second[0] = '0;
+    offset_carry[0]  = 1'b0;
+    offset_second[1] = ~extend(q_post_q);
+    offset_carry[1]  = 1'b1;
+    offset_second[2] = ~(extend(q_post_q) << 1);
+    offset_carry[2]  = 1'b1;
+    offset_second[3] = '0;
+    offset_carry[3]  = 1'b0;
+    offset_second[4] = extend(q_post_q);
+    offset_carry[4]  = 1'b0;
+    offset_second[5] = extend(q_post_q) << 1;
+    offset_carry[5]  = 1'b0;
+  end
+
+  for (genvar index = 0; index < OFFSETS; index++) begin : g_offset
+    rp_lane_add #(
+        .WIDTH(EXT)
+    ) u_add (
+        .a_i    (offset_first[index]),
+        .b_i    (offset_second[index]),
+        .carry_i(offset_carry[index]),
+        .sum_o  (offset[index])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < OFFSETS; index++) begin
+      offset_q[index] <= offset[index];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 11: final adds and selection
+  // ---------------------------------------------------------------------------
+
+  // candidates: base + p, base + p - q, base + p - 2q, e - p, e - p + q, e - p + 2q
+  localparam int unsigned POST_SUMS = 6;
+
+  logic x_from_addend_q;
+  logic y_from_sum_q;
+  logic y_from_diff_q;
+  ext_t post_first [POST_SUMS];
+  logic post_carry [POST_SUMS];
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign and the residue bits are used
+  ext_t post_result[POST_SUMS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_from_addend_q <= 1'b0;
+      y_from_sum_q    <= 1'b0;
+      y_from_diff_q   <= 1'b0;
     end else begin
-      x_from_addend_q <= op_q[POST_STAGE-1] inside {LOP_ADD, LOP_SUB, LOP_GS};
+      x_from_addend_q <= op_q[OFFSET_STAGE] inside {LOP_ADD, LOP_SUB, LOP_GS};
+      y_from_sum_q    <= (op_q[OFFSET_STAGE] == LOP_GS);
+      y_from_diff_q   <= (op_q[OFFSET_STAGE] == LOP_CT);
     end
   end
-
-  // The product is below 2q and the addend below q, so the sum takes up to
-  // two subtractions of q and the difference up to two additions.
-  // candidates: base + p, base + p - q, base + p - 2q, e - p, e - p + q, e - p + 2q
-  localparam int unsigned POST_SUMS = 6;
-
-  rp_lane_op_e             op_post;
-  logic        [WIDTH-1:0] addend_post;
-  ext_t                    post_first  [POST_SUMS];
-  ext_t                    post_second [POST_SUMS];
-  ext_t                    post_third  [POST_SUMS];
-  logic                    post_borrow [POST_SUMS];
-  /* verilator lint_off UNUSEDSIGNAL */  // only the sign and the residue bits are used
-  ext_t                    post_result [POST_SUMS];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign op_post     = op_q[POST_STAGE];
-  assign addend_post = addend_q[POST_STAGE];
 
   always_comb begin
     for (int unsigned index = 0; index < 3; index++) begin
-      post_first[index]    = extend(base_q);
-      post_second[index]   = extend(second_product);
-      post_first[index+3]  = extend(addend_post);
-      post_second[index+3] = ~extend(second_product);
-      post_borrow[index+3] = 1'b1;
+      post_first[index]   = extend(second_product);
+      post_carry[index]   = 1'b0;
+      post_first[index+3] = ~extend(second_product);
+      post_carry[index+3] = 1'b1;
     end
-    post_third[0]  = '0;
-    post_borrow[0] = 1'b0;
-    post_third[1]  = ~extend(q_post_q);
-    post_borrow[1] = 1'b1;
-    post_third[2]  = ~(extend(q_post_q) << 1);
-    post_borrow[2] = 1'b1;
-    post_third[3]  = '0;
-    post_third[4]  = extend(q_post_q);
-    post_third[5]  = extend(q_post_q) << 1;
   end
 
   for (genvar index = 0; index < POST_SUMS; index++) begin : g_post
-    rp_lane_add3 #(
+    rp_lane_add #(
         .WIDTH(EXT)
     ) u_add (
         .a_i    (post_first[index]),
-        .b_i    (post_second[index]),
-        .c_i    (post_third[index]),
-        .carry_i(post_borrow[index]),
+        .b_i    (offset_q[index]),
+        .carry_i(post_carry[index]),
         .sum_o  (post_result[index])
     );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 14: selection
-  // ---------------------------------------------------------------------------
-
-  // The candidates and their signs are registered first, because each sign
-  // selects a whole word and the fan-out would not fit behind the adders.
-  logic [WIDTH-1:0] sum_q                  [3];
-  logic [WIDTH-1:0] diff_q                 [3];
-  logic [      2:1] sum_negative_q;
-  logic [      1:0] diff_negative_q;
-  logic [WIDTH-1:0] addend_select_q;
-  logic             x_from_addend_select_q;
-  logic             y_from_sum_q;
-  logic             y_from_diff_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned index = 0; index < 3; index++) begin
-      sum_q[index]  <= post_result[index][WIDTH-1:0];
-      diff_q[index] <= post_result[index+3][WIDTH-1:0];
-    end
-    sum_negative_q  <= {post_result[2][EXT-1], post_result[1][EXT-1]};
-    diff_negative_q <= {post_result[4][EXT-1], post_result[3][EXT-1]};
-    addend_select_q <= addend_post;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_from_addend_select_q <= 1'b0;
-      y_from_sum_q           <= 1'b0;
-      y_from_diff_q          <= 1'b0;
-    end else begin
-      x_from_addend_select_q <= x_from_addend_q;
-      y_from_sum_q           <= (op_post == LOP_GS);
-      y_from_diff_q          <= (op_post == LOP_CT);
-    end
   end
 
   logic [WIDTH-1:0] sum_final;
@@ -381,23 +390,23 @@ module rp_lane_slice #(
   logic [WIDTH-1:0] y_next;
 
   always_comb begin
-    if (!sum_negative_q[2]) begin
-      sum_final = sum_q[2];
-    end else if (!sum_negative_q[1]) begin
-      sum_final = sum_q[1];
+    if (!post_result[2][EXT-1]) begin
+      sum_final = post_result[2][WIDTH-1:0];
+    end else if (!post_result[1][EXT-1]) begin
+      sum_final = post_result[1][WIDTH-1:0];
     end else begin
-      sum_final = sum_q[0];
+      sum_final = post_result[0][WIDTH-1:0];
     end
 
-    if (!diff_negative_q[0]) begin
-      diff_final = diff_q[0];
-    end else if (!diff_negative_q[1]) begin
-      diff_final = diff_q[1];
+    if (!post_result[3][EXT-1]) begin
+      diff_final = post_result[3][WIDTH-1:0];
+    end else if (!post_result[4][EXT-1]) begin
+      diff_final = post_result[4][WIDTH-1:0];
     end else begin
-      diff_final = diff_q[2];
+      diff_final = post_result[5][WIDTH-1:0];
     end
 
-    x_next = x_from_addend_select_q ? addend_select_q : sum_final;
+    x_next = x_from_addend_q ? addend_q[POST_STAGE] : sum_final;
     if (y_from_sum_q) begin
       y_next = sum_final;
     end else if (y_from_diff_q) begin
@@ -408,22 +417,22 @@ module rp_lane_slice #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 15 and 16: results wait
+  // Results
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] x_q[SELECT_STAGE+1:STAGES];
-  logic [WIDTH-1:0] y_q[SELECT_STAGE+1:STAGES];
+  logic [WIDTH-1:0] x_q;
+  logic [WIDTH-1:0] y_q;
 
   always_ff @(posedge clk_i) begin
-    x_q[SELECT_STAGE+1] <= x_next;
-    y_q[SELECT_STAGE+1] <= y_next;
-    for (int unsigned stage = SELECT_STAGE + 2; stage <= STAGES; stage++) begin
-      x_q[stage] <= x_q[stage-1];
-      y_q[stage] <= y_q[stage-1];
-    end
+    x_q <= x_next;
+    y_q <= y_next;
   end
 
-  assign x_o = x_q[STAGES];
-  assign y_o = y_q[STAGES];
+  assign x_o = x_q;
+  assign y_o = y_q;
+
+  if (STAGES != POST_STAGE + 1) begin : g_stage_check
+    $error("rp_lane_slice: RP_LANE_LAT differs from the stages of the lane");
+  end
 
 endmodule

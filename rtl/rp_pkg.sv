@@ -89,7 +89,7 @@ package rp_pkg;
   localparam int unsigned RP_DESC_BYTES   = 64;
   localparam int unsigned RP_CPL_BYTES    = 16;
   localparam int unsigned RP_EVT_W        = 12;    // event counter width
-  localparam int unsigned RP_LANE_LAT     = 16;    // rp_lane input to output, cycles
+  localparam int unsigned RP_LANE_LAT     = 12;    // rp_lane input to output, cycles
   localparam int unsigned RP_SPAD_LAT     = 4;     // grant to read data, cycles
   localparam int unsigned RP_TBL_WORDS    = 8192;  // parameter-set table, 64-bit words
   localparam int unsigned RP_TBL_IDX_W    = 13;    // word index of a table

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 
 import lane_ref as ref
 
-LATENCY = 16
+LATENCY = 12
 SETS = (0, 3, 7)
 
 
