@@ -274,7 +274,7 @@ module rp_lane_slice #(
   // two subtractions of q and the difference up to two additions. Both are
   // folded into the addend here, a stage before the product arrives, so each
   // final add has two inputs.
-  // offsets: base, base - q, base - 2q, e, e + q, e + 2q
+  // offsets: base, base - q, base - 2q, e, e + q, e + 2q, for the addend e and a base of e or 0
   localparam int unsigned OFFSETS = 6;
 
   logic [WIDTH-1:0] q_post_q;
