@@ -73,10 +73,27 @@ Lanes and transforms
 ====================
 
 Each lane computes one Montgomery operation per cycle for any odd prime of the build's range, built from
-16 x 16 partial products with carry-save sums, and returns canonical results a fixed 16 cycles later. A product
-of two data operands is corrected by R^2 mod q inside the pipeline. The butterfly modes are the Cooley-Tukey
-butterfly with a twiddle in Montgomery form and the Gentleman-Sande butterfly with the factor 1/2 folded into
-the sum and into the twiddle.
+16 x 16 partial products with carry-save sums, and returns canonical results a fixed 12 cycles later
+(``RP_LANE_LAT``). A product of two data operands is corrected by R^2 mod q inside the pipeline. The butterfly
+modes are the Cooley-Tukey butterfly with a twiddle in Montgomery form and the Gentleman-Sande butterfly with
+the factor 1/2 folded into the sum and into the twiddle.
+
+The stages of a lane are given in the following table. Stage N is the logic behind the N-th register of a
+request, and the results leave from the twelfth register. Each Montgomery product spans six stages and
+leaves its result unregistered after its final add, so the next step starts in the same stage.
+
+===== =====================================================================================================
+Stage Work
+===== =====================================================================================================
+1     partial products of the first product a b R^-1
+3     sums and differences of a and b, reduced mod q
+6     final add of the first product, operand select and partial products of the second product
+10    offsets of the final adds: the addend minus 0, q and 2q, and plus 0, q and 2q
+11    final add of the second product, the two-input final adds and the select of the canonical result
+===== =====================================================================================================
+
+The per-set constants are read from RAM in stage 0 and pass along a shared pipeline beside the lanes. A lane
+registers each constant one stage before its use.
 
 The transform of a limb runs in two passes over the scratchpad. Pass 1 reads column groups, runs the first
 log2 N1 stages from local buffers and writes the destination. Pass 2 reads row groups of the destination and

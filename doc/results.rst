@@ -73,6 +73,10 @@ The measured figures are given in the following table, each with the make target
      - at most 64 cycles
      - below 0
      - ``make test-top-w64_layout-test_sets_64_cycles``
+   * - Lane depth, request to result
+     - about 12 stages
+     - 12 cycles, down from 16
+     - ``make test-lane``
    * - Descriptor to issue, scoreboard clear
      - under 16 cycles
      - 7 cycles
@@ -107,13 +111,21 @@ macros. The module results are given in the following table.
      - Worst slack
      - Note
      - Make target
-   * - rp_lane, W64 full, all 64 lanes
-     - +37 ps
-     - 4,895,867 cells, 359,010 flops, 575,931 um^2 (12 RAM macros 3,302 um^2); bare netlist +87 ps
+   * - rp_lane, W64 full, all 64 lanes, 12 stages
+     - +7 ps
+     - 5,003,322 cells, 316,959 flops, 573,838 um^2 (12 RAM macros 3,302 um^2); bare netlist -270 ps on the stage 6 operand select of the second product, nets of fanout 43 and 22 (K8)
      - ``make synth-lane-w64``
-   * - rp_lane, W32 full, all 128 lanes
-     - +11 ps
-     - 2,844,470 cells, 337,252 flops, 352,917 um^2; bare netlist -559 ps on the stage 3 result select, a net of fanout 32 (K8)
+   * - rp_lane, W32 full, all 128 lanes, 12 stages
+     - +4 ps
+     - 2,899,441 cells, 289,533 flops, 345,453 um^2; bare netlist -539 ps on the same stage 6 path, a net of fanout 30 (K8)
+     - ``make synth-lane-w32``
+   * - rp_lane, W64 full, at RP_LANE_LAT = 16
+     - +45 ps
+     - 4,895,985 cells, 359,011 flops, 575,945 um^2; bare netlist +87 ps
+     - ``make synth-lane-w64``
+   * - rp_lane, W32 full, at RP_LANE_LAT = 16
+     - +15 ps
+     - 2,884,150 cells, 337,253 flops, 354,888 um^2; bare netlist -336 ps on the stage 3 result select, nets of fanout 34 and 31 (K8)
      - ``make synth-lane-w32``
    * - rp_ntt with rp_twf, movers and permutation, W64 full
      - +2 ps
