@@ -163,9 +163,9 @@ macros. The module results are given in the following table.
      - +50 ps
      - 119,875 cells, 23,580 flops, 78,070 um^2; the address increments are built as 16-bit carry-select groups
      - ``make synth-dma-w64_layout``
-   * - rp_lane_slice, W64
-     - +355 ps
-     - one lane, about 5,580 flops
+   * - rp_lane_slice, W64, 12 stages
+     - +26 ps
+     - one lane, 78,181 cells, 4,930 flops, 8,905 um^2; at RP_LANE_LAT = 16 +345 ps and 5,581 flops
      - ``make synth-unit-rp_lane_slice``
    * - rp_csr, W64 full
      - +380 ps
