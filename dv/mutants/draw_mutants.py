@@ -123,7 +123,7 @@ def main():
 
     fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
     with table.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(rows)} rows in {args.table}")
