@@ -31,7 +31,9 @@ module rp_lane #(
 
   // The broadcast is registered once before the write ports, so a request
   // that reads a constant written in the previous two cycles sees the old one.
+  /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
   rp_const_wr_t              const_wr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [RP_TBL_IDX_W-1:0] prime_offset;
   logic         [RP_TBL_IDX_W-1:0] qinv_offset;
   logic         [RP_TBL_IDX_W-1:0] r2_offset;
