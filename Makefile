@@ -73,7 +73,7 @@ synth-unit-%:
 	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
 
 # a module with type parameters through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
-SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port bconv
 
 define SYNTH_WRAP_RULE
 synth-$(1)-%:

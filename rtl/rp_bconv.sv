@@ -59,7 +59,7 @@ module rp_bconv #(
   typedef logic [RP_ROW_W-1:0] row_t;
   typedef logic [RP_BCONV_IDX_W-1:0] index_t;
 
-  // block held in one of the two y buffers
+  // block held in one of the two y buffers, up to four in flight
   typedef struct packed {
     rp_bconv_mode_e      mode;
     index_t              src_count;
@@ -76,7 +76,7 @@ module rp_bconv #(
     logic                valid;
     logic                aux;
     rp_bconv_mode_e      mode;
-    logic                buffer;
+    logic [1:0]          block;
     index_t              entry;
     logic                first;
     logic                last_src;
@@ -91,8 +91,14 @@ module rp_bconv #(
     logic                last;
   } slot_meta_t;
 
-  if (RP_BCONV_CONST_LAT != S_OPERAND) begin : g_const_lat_check
-    $error("rp_bconv: the operand stage expects constants %0d cycles after the request", S_OPERAND);
+  // The front may claim a buffer while the terms of its previous block have
+  // at most this many cycles left: its first write comes later than the
+  // last read of the terms.
+  localparam int unsigned CLAIM_AHEAD = 10;
+
+  // y buffer read data is registered once on its way to the operand stage
+  if (S_OPERAND != 2) begin : g_const_lat_check
+    $error("rp_bconv: the y buffer read expects constants two cycles after the request");
   end
 
   // ---------------------------------------------------------------------------
@@ -103,11 +109,12 @@ module rp_bconv #(
   logic           front_valid_q;
   row_t           front_row_q;
   index_t         front_read_q;
-  logic           front_buffer_q;
+  logic [1:0]     front_block_q;
   logic           tag_q;
-  logic [1:0]     buffer_busy_q;
-  logic [1:0]     buffer_full_q;
-  block_t         block_q         [2];
+  logic [3:0]     full_q;
+  block_t         block_q         [4];
+  logic [1:0]     in_flight;
+  logic           claim_window;
   logic           accept;
   logic [3:0]     limb_shift;
   index_t         read_count;
@@ -138,7 +145,10 @@ module rp_bconv #(
   /* verilator lint_on UNUSEDSIGNAL */
   read_info_t read_info;
 
-  assign read_candidate = front_valid_q && ((front_read_q != '0) || !buffer_busy_q[front_buffer_q]);
+  // A block takes its buffer once the block two ahead of it is released or in
+  // its last CLAIM_AHEAD term cycles.
+  assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 2'd2)
+      || ((in_flight == 2'd2) && claim_window));
   assign read_last      = (front_read_q == read_count - 1'b1);
   assign read_aux       = (front_read_q >= pass_q.src_count);
 
@@ -152,7 +162,7 @@ module rp_bconv #(
         valid: 1'b1,
         aux: read_aux,
         mode: pass_q.mode,
-        buffer: front_buffer_q,
+        block: front_block_q,
         entry: front_read_q,
         first: (front_read_q == '0),
         last_src: (front_read_q == pass_q.src_count - 1'b1),
@@ -167,7 +177,7 @@ module rp_bconv #(
       front_valid_q  <= 1'b0;
       front_row_q    <= '0;
       front_read_q   <= '0;
-      front_buffer_q <= 1'b0;
+      front_block_q  <= '0;
       tag_q          <= 1'b0;
     end else if (accept) begin
       front_valid_q <= 1'b1;
@@ -178,7 +188,7 @@ module rp_bconv #(
       if (read_last) begin
         front_read_q   <= '0;
         front_row_q    <= front_row_q + 1'b1;
-        front_buffer_q <= !front_buffer_q;
+        front_block_q  <= front_block_q + 1'b1;
         if (front_row_q == last_row) begin
           front_valid_q <= 1'b0;
         end
@@ -190,7 +200,7 @@ module rp_bconv #(
 
   always_ff @(posedge clk_i) begin
     if (choose_read && front_read_q == '0) begin
-      block_q[front_buffer_q] <= '{
+      block_q[front_block_q] <= '{
           mode: pass_q.mode,
           src_count: pass_q.src_count,
           dst_count: pass_q.dst_count,
@@ -357,7 +367,7 @@ module rp_bconv #(
       front_in.valid      = 1'b1;
       front_in.aux        = arrive_q.aux;
       front_in.mode       = arrive_q.mode;
-      front_in.buffer     = arrive_q.buffer;
+      front_in.block      = arrive_q.block;
       front_in.entry      = ENTRY_W'(arrive_q.entry);
       front_in.first      = arrive_q.first;
       front_in.last_src   = arrive_q.last_src;
@@ -400,7 +410,8 @@ module rp_bconv #(
   // two coefficients of each column on consecutive cycles. The sequencer only
   // waits before the first term of a target, for a free result row.
   block_t                  issue_block;
-  logic                    back_buffer_q;
+  logic [1:0]              back_block_q;
+  index_t                  term_left;
   index_t                  target_q;
   index_t                  term_q;
   logic                    high_q;
@@ -414,23 +425,21 @@ module rp_bconv #(
   logic                    target_last;
   rp_bconv_back_t          back_in;
 
-  assign issue_block  = block_q[back_buffer_q];
+  assign issue_block  = block_q[back_block_q];
   assign target_start = (term_q == '0) && !high_q;
-  assign issue = buffer_full_q[back_buffer_q]
+  assign issue = full_q[back_block_q]
       && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
   assign term_last = (term_q == term_count - 1'b1);
   assign target_last = (target_q == issue_block.dst_count - 1'b1);
 
   always_comb begin
     unique case (issue_block.mode)
-      BMODE_EXT: term_count = issue_block.src_count + 1'b1;
+      BMODE_EXT: term_count = issue_block.src_count;
       BMODE_TQ:  term_count = issue_block.src_count + index_t'(3);
       default:   term_count = index_t'(1);
     endcase
     if (term_q < issue_block.src_count) begin
       term_kind = TERM_SRC;
-    end else if (issue_block.mode == BMODE_EXT) begin
-      term_kind = TERM_VLO;
     end else if (term_q == issue_block.src_count) begin
       term_kind = TERM_AUX;
     end else if (term_q == issue_block.src_count + 1'b1) begin
@@ -443,7 +452,7 @@ module rp_bconv #(
     back_in.high   = high_q;
     back_in.term   = term_kind;
     back_in.mode   = issue_block.mode;
-    back_in.buffer = back_buffer_q;
+    back_in.block  = back_block_q;
     back_in.first  = (term_q == '0);
     back_in.last   = term_last;
     back_in.slot   = SLOT_W'(target_start ? result_alloc_q : slot_q);
@@ -451,7 +460,7 @@ module rp_bconv #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_buffer_q  <= 1'b0;
+      back_block_q   <= '0;
       target_q       <= '0;
       term_q         <= '0;
       high_q         <= 1'b0;
@@ -468,7 +477,7 @@ module rp_bconv #(
           term_q <= '0;
           if (target_last) begin
             target_q      <= '0;
-            back_buffer_q <= !back_buffer_q;
+            back_block_q <= back_block_q + 1'b1;
           end else begin
             target_q <= target_q + 1'b1;
           end
@@ -494,25 +503,34 @@ module rp_bconv #(
   // ---------------------------------------------------------------------------
 
   logic block_filled;
+  logic lift_filled;
   logic block_released;
 
-  assign block_filled = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high;
+  // A lift block has no estimate, so it is complete once its y is written.
+  assign block_filled   = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high
+      && (front[F_LAST].mode != BMODE_LIFT);
+  assign lift_filled    = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high
+      && (front[F_Z].mode == BMODE_LIFT);
   assign block_released = issue && high_q && term_last && target_last;
+  assign in_flight      = front_block_q - back_block_q;
+  assign term_left      = term_count - term_q;
+
+  // Within a target the terms issue every cycle, so the cycles left are known.
+  assign claim_window = full_q[back_block_q] && target_last && (!target_start || issue)
+      && ({term_left, 1'b0} - (RP_BCONV_IDX_W + 1)'(high_q) <= (RP_BCONV_IDX_W + 1)'(CLAIM_AHEAD));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_busy_q <= '0;
-      buffer_full_q <= '0;
+      full_q <= '0;
     end else begin
-      if (choose_read && front_read_q == '0) begin
-        buffer_busy_q[front_buffer_q] <= 1'b1;
-      end
       if (block_filled) begin
-        buffer_full_q[front[F_LAST].buffer] <= 1'b1;
+        full_q[front[F_LAST].block] <= 1'b1;
+      end
+      if (lift_filled) begin
+        full_q[front[F_Z].block] <= 1'b1;
       end
       if (block_released) begin
-        buffer_busy_q[back_buffer_q] <= 1'b0;
-        buffer_full_q[back_buffer_q] <= 1'b0;
+        full_q[back_block_q] <= 1'b0;
       end
     end
   end
@@ -544,6 +562,7 @@ module rp_bconv #(
   logic           [WIDTH-1:0]      mac_hold_q;
   logic           [WIDTH-1:0]      operand_const;
   logic           [WIDTH-1:0]      operand_const_neg;
+  logic           [WIDTH-1:0]      operand_const_side;
 
   assign at_operand = back[S_OPERAND];
 
@@ -586,6 +605,9 @@ module rp_bconv #(
     endcase
   end
 
+  // corr_b of the first term, which arrives with it
+  assign operand_const_side = at_operand.high ? target_q_const.corr[WIDTH-1:0] : dst_const_i.corr[WIDTH-1:0];
+
   rp_lane_add #(
       .WIDTH(WIDTH)
   ) u_corr_neg (
@@ -610,9 +632,9 @@ module rp_bconv #(
   index_t            y_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign y_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
+  assign y_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
   assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target_q) : term_q;
-  assign y_raddr = {back_buffer_q, y_entry[LOG_LIMBS-1:0], high_q};
+  assign y_raddr = {back_block_q[0], y_entry[LOG_LIMBS-1:0], high_q};
   assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
 
   rp_ram_1r1w #(
@@ -638,16 +660,17 @@ module rp_bconv #(
     rp_bconv_col #(
         .WIDTH(WIDTH)
     ) u_column (
-        .clk_i      (clk_i),
-        .front_i    (front),
-        .back_i     (back),
-        .x_low_i    (row_data_q[column*WIDTH+:WIDTH]),
-        .x_high_i   (row_data_q[HALF+column*WIDTH+:WIDTH]),
-        .y_o        (y_wdata[column*WIDTH+:WIDTH]),
-        .y_i        (y_rdata[column*WIDTH+:WIDTH]),
-        .const_i    (operand_const),
-        .const_neg_i(operand_const_neg),
-        .result_o   (results[column*WIDTH+:WIDTH])
+        .clk_i       (clk_i),
+        .front_i     (front),
+        .back_i      (back),
+        .x_low_i     (row_data_q[column*WIDTH+:WIDTH]),
+        .x_high_i    (row_data_q[HALF+column*WIDTH+:WIDTH]),
+        .y_o         (y_wdata[column*WIDTH+:WIDTH]),
+        .y_i         (y_rdata[column*WIDTH+:WIDTH]),
+        .const_i     (operand_const),
+        .const_neg_i (operand_const_neg),
+        .const_side_i(operand_const_side),
+        .result_o    (results[column*WIDTH+:WIDTH])
     );
   end
 
@@ -722,7 +745,7 @@ module rp_bconv #(
   end
 
   assign done_o = done_q;
-  assign busy_o = front_valid_q || (buffer_busy_q != '0) || (result_used_q != '0);
+  assign busy_o = front_valid_q || (in_flight != '0) || (result_used_q != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -751,18 +774,37 @@ module rp_bconv #(
     && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
     && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
 
-  front_into_claimed_buffer :
+  front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_in.valid |-> buffer_busy_q[front_in.buffer] && !buffer_full_q[front_in.buffer]);
+    front_in.valid |-> !full_q[front_in.block] && (2'(front_in.block - back_block_q) <= 2'd2));
 
-  back_from_full_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue |-> buffer_busy_q[back_buffer_q] && buffer_full_q[back_buffer_q]);
+  back_from_full_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> full_q[back_block_q]);
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front[F_LAST].valid |-> !buffer_full_q[front[F_LAST].buffer]);
+    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT) |-> !full_q[front[F_LAST].block]);
+
+  lift_before_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front[F_Z].valid |-> !full_q[front[F_Z].block]);
+
+  // no y or v write reaches a buffer whose earlier block the terms still read
+  buffer_write_after_last_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front[F_Z].valid |-> !(full_q[back_block_q] && back_block_q != front[F_Z].block
+                           && back_block_q[0] == front[F_Z].block[0]));
+
+  buffer_read_before_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_Z].valid && back[S_OPERAND].valid && back[S_OPERAND].block[0] == front[F_Z].block[0])
+    |-> back[S_OPERAND].block == front[F_Z].block);
+
+  v_write_after_last_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT && back[S_OPERAND].valid
+     && back[S_OPERAND].block[0] == front[F_LAST].block[0]) |-> back[S_OPERAND].block == front[F_LAST].block);
 
   source_constant_once_per_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,21 +18,26 @@ module rp_bconv_col #(
     input  logic                              [ WIDTH-1:0]      y_i,
     input  logic                              [ WIDTH-1:0]      const_i,
     input  logic                              [ WIDTH-1:0]      const_neg_i,
+    input  logic                              [ WIDTH-1:0]      const_side_i,
     output logic                              [ WIDTH-1:0]      result_o
 );
 
   import rp_bconv_pkg::*;
   import rp_bconv_ctl_pkg::*;
 
+  localparam int unsigned F_QINV = 1;
+  localparam int unsigned F_PRIME = 3;
+  localparam int unsigned F_CANON = 6;
+  localparam int unsigned F_Y = 7;
   localparam int unsigned ACC_W = acc_w(WIDTH);
   localparam int unsigned PROD_W = est_prod_w(WIDTH);
   localparam int unsigned EST_W = est_w(WIDTH);
   localparam int unsigned V_W = v_w(WIDTH);
   localparam int unsigned F_ACC = f_acc(WIDTH);
   localparam int unsigned F_BIAS = f_bias(WIDTH);
-  localparam int unsigned F_SUM = f_sum(WIDTH);
   localparam int unsigned F_V = f_v(WIDTH);
   localparam int unsigned RED_LAT = red_lat(WIDTH);
+  localparam int unsigned SIDE_W = 16;
 
   // ---------------------------------------------------------------------------
   // y = x ymul R^-1 mod s
@@ -133,7 +138,9 @@ module rp_bconv_col #(
   logic [PROD_W-1:0] est_carry;
   logic [PROD_W-1:0] est_sum_q;
   logic [PROD_W-1:0] est_carry_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction bits below the floor
   logic [PROD_W-1:0] est_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign est_negative = (front_i[F_Y].mode == BMODE_TQ) && front_i[F_Y].est[EST_C_W-1];
 
@@ -171,8 +178,10 @@ module rp_bconv_col #(
   // Estimate sum, one per coefficient of the column
   // ---------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
   rp_bconv_front_t   at_acc;
   rp_bconv_front_t   at_bias;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              estimated;
   logic [ EST_W-1:0] term;
   logic [ EST_W-1:0] est_acc_sum_q  [2];
@@ -227,7 +236,9 @@ module rp_bconv_col #(
     bias_carry_q <= bias_carry;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction bits of U
   logic [EST_W-1:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rp_bconv_padd #(
       .WIDTH(EST_W),
@@ -271,7 +282,9 @@ module rp_bconv_col #(
   // v buffer, one entry per block buffer and coefficient
   // ---------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */
   rp_bconv_front_t at_v_write;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            v_write;
   logic [V_W-1:0]  v_mag_q [2][2];
   logic            v_neg_q [2][2];
@@ -282,12 +295,12 @@ module rp_bconv_col #(
 
   always_ff @(posedge clk_i) begin
     if (v_write) begin
-      v_mag_q[at_v_write.buffer][at_v_write.high] <= v_magnitude_q;
-      v_neg_q[at_v_write.buffer][at_v_write.high] <= v_negative_q;
+      v_mag_q[at_v_write.block[0]][at_v_write.high] <= v_magnitude_q;
+      v_neg_q[at_v_write.block[0]][at_v_write.high] <= v_negative_q;
     end
     if (lift_write) begin
-      v_mag_q[front_i[F_Z].buffer][front_i[F_Z].high] <= V_W'(lift_v_q);
-      v_neg_q[front_i[F_Z].buffer][front_i[F_Z].high] <= 1'b0;
+      v_mag_q[front_i[F_Z].block[0]][front_i[F_Z].high] <= V_W'(lift_v_q);
+      v_neg_q[front_i[F_Z].block[0]][front_i[F_Z].high] <= 1'b0;
     end
   end
 
@@ -295,17 +308,21 @@ module rp_bconv_col #(
   // Operands
   // ---------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */
   rp_bconv_back_t   at_operand;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDTH-1:0] y_ram_q;
   logic [  V_W-1:0] operand_v;
   logic             operand_neg;
   logic [WIDTH-1:0] data_q;
   logic [WIDTH-1:0] constant_q;
+  logic [SIDE_W-1:0] side_data_q;
+  logic [WIDTH-1:0] side_constant_q;
   logic             lift_negate_q;
 
   assign at_operand  = back_i[S_OPERAND];
-  assign operand_v   = v_mag_q[at_operand.buffer][at_operand.high];
-  assign operand_neg = v_neg_q[at_operand.buffer][at_operand.high];
+  assign operand_v   = v_mag_q[at_operand.block[0]][at_operand.high];
+  assign operand_neg = v_neg_q[at_operand.block[0]][at_operand.high];
 
   always_ff @(posedge clk_i) begin
     y_ram_q <= y_i;
@@ -316,6 +333,8 @@ module rp_bconv_col #(
     endcase
     constant_q    <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg) ? const_neg_i : const_i;
     lift_negate_q <= (at_operand.mode == BMODE_LIFT) && operand_v[0];
+    side_data_q   <= (at_operand.mode == BMODE_EXT) ? operand_v[SIDE_W-1:0] : '0;
+    side_constant_q <= const_side_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -340,13 +359,36 @@ module rp_bconv_col #(
       .carry_o(mac_carry)
   );
 
+  // BMODE_EXT has v of at most 64, so v corr_b comes from a narrow multiplier
+  // of its own and starts each target sum, and takes no term cycle.
+  logic [ACC_W-1:0] side_sum;
+  logic [ACC_W-1:0] side_carry;
+  logic [ACC_W-1:0] side_sum_q;
+  logic [ACC_W-1:0] side_carry_q;
+
+  rp_bconv_mul #(
+      .A_W  (SIDE_W),
+      .B_W  (WIDTH),
+      .OUT_W(ACC_W)
+  ) u_side_mul (
+      .a_i    (side_data_q),
+      .b_i    (side_constant_q),
+      .extra_i('0),
+      .sum_o  (side_sum),
+      .carry_o(side_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     mac_sum_q         <= mac_sum;
     mac_carry_q       <= mac_carry;
+    side_sum_q        <= side_sum;
+    side_carry_q      <= side_carry;
     lift_negate_acc_q <= lift_negate_q;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
   rp_bconv_back_t   at_acc_back;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             shifted;
   logic [ACC_W-1:0] acc_sum_q   [2];
   logic [ACC_W-1:0] acc_carry_q [2];
@@ -358,8 +400,8 @@ module rp_bconv_col #(
 
   assign at_acc_back    = back_i[S_ACC];
   assign shifted        = (at_acc_back.term == TERM_VHI);
-  assign acc_base_sum   = at_acc_back.first ? '0 : acc_sum_q[at_acc_back.high];
-  assign acc_base_carry = at_acc_back.first ? '0 : acc_carry_q[at_acc_back.high];
+  assign acc_base_sum   = at_acc_back.first ? side_sum_q : acc_sum_q[at_acc_back.high];
+  assign acc_base_carry = at_acc_back.first ? side_carry_q : acc_carry_q[at_acc_back.high];
 
   rp_lane_csa #(
       .ROWS (4),
@@ -417,6 +459,7 @@ module rp_bconv_col #(
 
   logic        [SHADOW_W-1:0] shadow_acc_q   [2];
   logic        [SHADOW_W-1:0] shadow_term_q;
+  logic        [SHADOW_W-1:0] shadow_side_q;
   logic        [SHADOW_W-1:0] shadow_next;
   logic signed [ EST_W+7:0]   shadow_est_q   [2];
   logic signed [ EST_W+7:0]   shadow_est_next;
@@ -424,6 +467,7 @@ module rp_bconv_col #(
 
   always_ff @(posedge clk_i) begin
     shadow_term_q <= SHADOW_W'(data_q) * SHADOW_W'(constant_q);
+    shadow_side_q <= SHADOW_W'(side_data_q) * SHADOW_W'(side_constant_q);
     if (at_acc_back.valid) begin
       shadow_acc_q[at_acc_back.high] <= shadow_next;
     end
@@ -432,7 +476,7 @@ module rp_bconv_col #(
     end
   end
 
-  assign shadow_next = (at_acc_back.first ? '0 : shadow_acc_q[at_acc_back.high])
+  assign shadow_next = (at_acc_back.first ? shadow_side_q : shadow_acc_q[at_acc_back.high])
       + (shifted ? (shadow_term_q << WIDTH) : shadow_term_q);
   assign shadow_est_next = (at_acc.first ? '0 : shadow_est_q[at_acc.high]) + (EST_W + 8)'($signed(term));
   assign shadow_est_top = shadow_est_next >>> (EST_W - 2);

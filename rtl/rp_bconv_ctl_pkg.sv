@@ -4,8 +4,6 @@
 
 package rp_bconv_ctl_pkg;
 
-  import rp_bconv_pkg::*;
-
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
@@ -47,11 +45,8 @@ package rp_bconv_ctl_pkg;
   // Front stages, counted from the first use of a read coefficient
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned F_QINV  = 1;  // Montgomery multiplier constants
-  localparam int unsigned F_PRIME = 3;
-  localparam int unsigned F_CANON = 6;  // y brought below s
-  localparam int unsigned F_Y     = 7;  // y registered, lift compare, estimate product
-  localparam int unsigned F_Z     = 8;  // y buffer write, lift v write, estimate resolve
+  // y from the Montgomery multiplier in stage 6, canonical in 7
+  localparam int unsigned F_Z = 8;  // y buffer write, lift v write, estimate resolve
 
   function automatic int unsigned f_acc(int unsigned word);
     return F_Z + chunks(est_prod_w(word));
@@ -97,11 +92,10 @@ package rp_bconv_ctl_pkg;
   // Back stages, counted from the term issue
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned S_RAM     = 1;  // y buffer read data
-  localparam int unsigned S_OPERAND = 2;  // constants arrive, operands chosen
-  localparam int unsigned S_MUL     = 3;
-  localparam int unsigned S_ACC     = 4;
-  localparam int unsigned S_RED     = 5;
+  // y buffer read data in stage 1, products in stage 3
+  localparam int unsigned S_OPERAND = rp_bconv_pkg::RP_BCONV_CONST_LAT;  // constants arrive
+  localparam int unsigned S_ACC     = S_OPERAND + 2;
+  localparam int unsigned S_RED     = S_ACC + 1;
 
   function automatic int unsigned s_out(int unsigned word);
     return S_RED + red_lat(word);
@@ -122,8 +116,8 @@ package rp_bconv_ctl_pkg;
     logic                   valid;
     logic                   high;        // second coefficient of the column
     logic                   aux;         // aux limb of BMODE_TQ, stored only
-    rp_bconv_mode_e         mode;
-    logic                   buffer;
+    rp_bconv_pkg::rp_bconv_mode_e mode;
+    logic [1:0]             block;       // of four in flight, the low bit picks the buffer
     logic [ENTRY_W-1:0]     entry;
     logic                   first;       // first source of the block
     logic                   last_src;
@@ -138,8 +132,8 @@ package rp_bconv_ctl_pkg;
     logic                   valid;
     logic                   high;
     rp_bconv_term_e         term;
-    rp_bconv_mode_e         mode;
-    logic                   buffer;
+    rp_bconv_pkg::rp_bconv_mode_e mode;
+    logic [1:0]             block;
     logic                   first;       // first term of the target
     logic                   last;
     logic [SLOT_W-1:0]      slot;

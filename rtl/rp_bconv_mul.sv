@@ -57,24 +57,30 @@ module rp_bconv_mul #(
 
   // Blocks (i, j) and (i, j + 2) touch without overlap, so one row holds
   // every block of one a digit and one parity of j.
-  logic [ROWS-1:0][OUT_W-1:0] rows;
+  logic [BLOCK_ROWS-1:0][OUT_W-1:0] block_rows;
+  logic [      ROWS-1:0][OUT_W-1:0] rows;
 
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // bits above OUT_W are dropped
     logic [SPAN-1:0] wide;
-    rows = '0;
+    /* verilator lint_on UNUSEDSIGNAL */
+    block_rows = '0;
     for (int unsigned i = 0; i < A_DIGITS; i++) begin
       for (int unsigned j = 0; j < B_DIGITS; j++) begin
         if (DIGIT * (i + j) < OUT_W) begin
           wide = SPAN'(block_sums[i][j]) << (DIGIT * (i + j));
-          rows[4*i+2*(j%2)] = rows[4*i+2*(j%2)] | wide[OUT_W-1:0];
+          block_rows[4*i+2*(j%2)] = block_rows[4*i+2*(j%2)] | wide[OUT_W-1:0];
           wide = SPAN'(block_carries[i][j]) << (DIGIT * (i + j));
-          rows[4*i+2*(j%2)+1] = rows[4*i+2*(j%2)+1] | wide[OUT_W-1:0];
+          block_rows[4*i+2*(j%2)+1] = block_rows[4*i+2*(j%2)+1] | wide[OUT_W-1:0];
         end
       end
     end
-    for (int unsigned row = 0; row < EXTRA; row++) begin
-      rows[BLOCK_ROWS+row] = extra_i[row];
-    end
+  end
+
+  if (EXTRA > 0) begin : g_extra
+    assign rows = {extra_i, block_rows};
+  end else begin : g_blocks
+    assign rows = block_rows;
   end
 
   rp_lane_csa #(

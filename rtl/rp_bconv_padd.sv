@@ -25,11 +25,11 @@ module rp_bconv_padd #(
     logic [PAD-1:0] b_in;
     logic [PAD-1:0] a_q;
     logic [PAD-1:0] b_q;
+    logic [PAD-1:0] sum_q;
+    logic           carry_q;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [PAD-1:0] sum_in;
     logic           carry_in;
-    logic [PAD-1:0] sum_q;
-    logic           carry_q;
     logic [  CHUNK:0] chunk_sum;
 
     if (stage == 0) begin : g_first

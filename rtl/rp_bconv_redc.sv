@@ -63,7 +63,9 @@ module rp_bconv_redc #(
   // ---------------------------------------------------------------------------
 
   logic [SUM_W-1:0] total_sum;
+  /* verilator lint_off UNUSEDSIGNAL */  // its low half is implied by the sum row
   logic [SUM_W-1:0] total_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_W-1:0] high_sum_q;
   logic [OUT_W-1:0] high_carry_q;
   logic             low_carry_q;

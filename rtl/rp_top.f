@@ -5,6 +5,7 @@ rp_dma_pkg.sv
 rp_cmd_pkg.sv
 rp_ntt_pkg.sv
 rp_bconv_pkg.sv
+rp_bconv_ctl_pkg.sv
 rp_ram_pkg.sv
 rp_ram_sp.sv
 rp_ram_1r1w.sv
@@ -31,6 +32,12 @@ rp_lane_slice.sv
 rp_lane.sv
 rp_lane_ctrl.sv
 rp_ew.sv
+rp_bconv_mul.sv
+rp_bconv_padd.sv
+rp_bconv_redc.sv
+rp_bconv_red.sv
+rp_bconv_col.sv
+rp_bconv.sv
 rp_twf_mul.sv
 rp_twf_const.sv
 rp_twf_spread.sv

@@ -7,3 +7,4 @@ rp_lane_ctrl_syn.sv
 rp_ew_syn.sv
 rp_twf_syn.sv
 rp_ntt_syn.sv
+rp_bconv_syn.sv

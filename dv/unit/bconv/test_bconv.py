@@ -429,9 +429,8 @@ async def test_cycles_per_pass(dut):
     log_n = min(12, int(os.environ.get("RP_BCONV_LOG_N", "12")))
     rows = bench.rows_per_limb(log_n)
     for mode, l, k in (("EXT", 2, 6), ("EXT", 6, 2), ("LIFT", 1, 7), ("TQ", 4, 2)):
-        if (l + 2 * k) * rows + FIRST_ROW > bench.rows or l + k > bench.limbs:
-            dut._log.info(f"{mode} l={l} k={k} at N=2^{log_n} does not fit the scratchpad model")
-            continue
+        limbs = l + (2 * k if mode == "TQ" else k)
+        assert limbs * rows <= bench.rows, f"{mode} l={l} k={k} at N=2^{log_n} does not fit the scratchpad model"
         if mode == "EXT":
             conv = ext_pass(bench, l, k, log_n)
         elif mode == "LIFT":
@@ -439,7 +438,7 @@ async def test_cycles_per_pass(dut):
             conv = ref.Pass(ref.BMODE_LIFT, primes[:1], primes[1:], bench.word_bits, bench.rng)
         else:
             conv = tq_pass(bench, l, k, log_n)
-        src_row = FIRST_ROW
+        src_row = 0
         aux_row = src_row + l * rows
         dst_row = aux_row + (k * rows if mode == "TQ" else 0)
         fill_sources(bench, conv, log_n, src_row)
@@ -449,7 +448,7 @@ async def test_cycles_per_pass(dut):
         bench.submit(conv, log_n, src_row, dst_row, aux_row)
         await bench.run(f"cycles {mode} l={l} k={k}")
         cycles = bench.done_at[-1] - bench.accepted_at[-1]
-        terms = {"EXT": l + 1, "LIFT": 1, "TQ": l + 3}[mode]
+        terms = {"EXT": l, "LIFT": 1, "TQ": l + 3}[mode]
         dut._log.info(f"cycles per pass: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: {cycles} "
                       f"({rows} blocks, {2 * k * terms} term cycles each, {rows * 2 * k * terms} in all)")
     assert not bench.errors
