@@ -101,3 +101,113 @@ issues a read, so read data is never stalled. A limb is moved as whole scratchpa
 permutation applied on the way in and out. Bursts are split at 4 KiB boundaries. After an error response the
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
+
+Basis conversion array
+======================
+
+Organisation
+------------
+
+The basis conversion array ``rp_bconv`` takes one pass at a time from ``rp_scale`` and converts every
+coefficient of one polynomial from src_count source limbs to dst_count target limbs. It works on one
+scratchpad row at a time, called a block, and it never permutes coefficients, because row r of every limb at
+one N holds the same coefficient indices in the same bank positions. The array has one column per lane.
+Column c takes coefficients c and c + lanes of every row, one after the other through the same multipliers.
+
+The parts of one column are listed in the following table. Every multiplier is built from 16 x 16 partial
+products and carry-save trees, and every carry-propagate add longer than 64 bits is split over stages.
+
+==================== ======================================== ===================================================
+Part                 Size                                     Use
+==================== ======================================== ===================================================
+y multiplier         W x W Montgomery (``rp_mont``)           y_a = [x_a ymul_a R^-1] mod s_a, made canonical
+estimate multiplier  W x 128, signed for BMODE_TQ             the terms of U or V, summed per coefficient
+MAC multiplier       W x W into a carry-save sum              the target sum, one term per cycle
+side multiplier      16 x W                                   v corr_b of BMODE_EXT, the start of each target sum
+reducer              two Montgomery reductions                canonical out_b, negated for BMODE_LIFT when v = 1
+==================== ======================================== ===================================================
+
+Shared control words move through two stage pipelines beside the columns, one for the read side (front) and
+one for the terms (back), and carry the constants that the columns use at each stage. y values are kept in a
+y buffer RAM of four entries per limb (two buffers, two coefficients per column). The v of each coefficient
+is kept in registers of the column, also per buffer. Up to four blocks are in flight, each with its own
+descriptor, and the low bit of the block number selects the buffer.
+
+Pipeline
+--------
+
+The front reads the src_count source rows of a block, and for BMODE_TQ then the dst_count aux rows. A read is
+never chosen in the cycle in which another read is granted, so read data arrives at most every other cycle
+and both coefficients of a column pass through one multiplier. The source constants are requested one cycle
+after the grant. Row data and constants are registered when they arrive, and the two coefficients of a column
+enter the front pipeline on the next two cycles. The y value is written to the y buffer 8 cycles later. The
+estimate terms are summed per coefficient in carry-save form, and after the last source the sum is rounded
+and v is written. A block becomes available to the terms when its last v is written (its last y for
+BMODE_LIFT).
+
+The term sequencer runs a block target by target. Within a target it issues the terms in order, each term
+for the two coefficients of every column on two consecutive cycles. It requests the target constants at the
+first term and one MAC constant per source and target. Terms never wait inside a target. Before the first
+term of a target the sequencer waits for a free row of the 16-row result buffer, which is written by the
+reducers and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
+once the block that used the buffer before has been released, or has at most 10 term cycles left, because
+the first write of the new block cannot come earlier than 13 cycles after its claim.
+
+The terms of each mode are given in the following table.
+
+=========== =============================================================== ===============================
+Mode        Terms of one target, each on two cycles                         Term cycles per block
+=========== =============================================================== ===============================
+BMODE_EXT   y_a mac(a, b) for every source; v corr_b enters by the side     2 src_count dst_count
+            multiplier
+BMODE_LIFT  z mac(0, b); the reducer negates the result when v = 1          2 dst_count
+BMODE_TQ    x_a mac(a, b) for every source, x'_b aux_b, then |v| times      2 (src_count + 3) dst_count
+            corr_b (or p_b - corr_b when v < 0) as a low word and a high
+            part one word up
+=========== =============================================================== ===============================
+
+Each constant channel serves its requests of a pass in the order of passes: the source channel src_count
+requests per block, the target channel dst_count and the MAC channel src_count dst_count. ``rp_scale`` can
+count them to follow passes that overlap. A pass completes when its last row write has been granted, and one
+ERR_ECC is reported per pass at its first uncorrectable read.
+
+Widths and latencies
+--------------------
+
+The widths and latencies are given in the following table. The target sum holds every sum of the three
+modes for primes of the specification's range, and the estimate sum holds 64 terms of up to 63 + W bits. The
+testbench checks both against exact shadow sums in its assertions.
+
+=========================================== ================ ================
+Quantity                                    W64              W32
+=========================================== ================ ================
+Target sum, carry-save                      134 bit          70 bit
+Estimate product                            193 bit          161 bit
+Estimate sum U or V, carry-save             136 bit          104 bit
+v, signed                                   72 bit           40 bit
+Row data to v written                       19 cycles        17 cycles
+Term issue to result row                    20 cycles        17 cycles
+Result buffer                               16 rows          16 rows
+=========================================== ================ ================
+
+Cycles per pass
+---------------
+
+The cycles from the hand-over of a pass to its done pulse, with every scratchpad request granted at once, are
+given in the following table for N = 2^12, each beside the term cycles of the pass. A row of 2 x lanes
+coefficients is one block, so a pass has 32 blocks in W64 full and 256 in the layout builds. The figures are
+measured by ``test_cycles_per_pass``, through ``make perf-bconv-w64`` for W64 full and through
+``make test-bconv-w64_layout`` and ``make test-bconv-w32_layout`` for the layout builds.
+
+=================== ======================= ======================= =======================
+Pass                W64 full                W64 layout              W32 layout
+=================== ======================= ======================= =======================
+EXT l = 2, k = 6    829 (768)               6,280 (6,144)           6,190 (6,144)
+EXT l = 6, k = 2    867 (768)               6,542 (6,144)           6,198 (6,144)
+LIFT k = 7          497 (448)               3,708 (3,584)           3,620 (3,584)
+TQ l = 4, k = 2     955 (896)               7,227 (7,168)           7,222 (7,168)
+=================== ======================= ======================= =======================
+
+About 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
+from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
+cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.

@@ -167,6 +167,14 @@ macros. The module results are given in the following table.
      - +83 ps
      -  
      - ``make synth-unit-rp_ecc_dec``
+   * - rp_bconv at W64 layout (8 columns)
+     - +5 ps
+     - 1,000,162 cells, 67,236 flops, 122,595 um^2 (32 RAM macros 3,813 um^2); bare netlist -2,208 ps on the scratchpad grant net of fanout 25 (K8)
+     - ``make synth-bconv-w64_layout``
+   * - rp_bconv_col, W64, one column
+     - +1 ps
+     - 122,962 cells, 7,673 flops, 14,478 um^2; bare netlist -382 ps from a control input port, which is a register inside rp_bconv
+     - ``make synth-unit-rp_bconv_col``
    * - rp_spad at W64 layout (rp_spad_syn)
      - +24 ps
      - 28,419 cells, 110,331 um^2; bare netlist -3,975 ps on the RAM macro pins (K8)

@@ -17,3 +17,9 @@ $(BCONV_TESTS): test-bconv-%:
 	@$(STEP) test_bconv_$* $(SIM_RUN) --top tb_bconv --module test_bconv -f $(RTL_DIR)/rp_bconv.f \
 	  --source dv/unit/bconv/tb_bconv.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/bconv \
 	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* $(BCONV_ARGS) $(UNIT_ARGS)
+
+# cycles per pass alone, for the full-size builds, outside CI
+.PHONY: perf-bconv-w64 perf-bconv-w32
+
+perf-bconv-w64 perf-bconv-w32: perf-bconv-%:
+	@$(MAKE) --no-print-directory test-bconv-$* BCONV_ARGS="--testcase test_cycles_per_pass"
