@@ -195,19 +195,20 @@ Cycles per pass
 
 The cycles from the hand-over of a pass to its done pulse, with every scratchpad request granted at once, are
 given in the following table for N = 2^12, each beside the term cycles of the pass. A row of 2 x lanes
-coefficients is one block, so a pass has 32 blocks in W64 full and 256 in the layout builds. The figures are
-measured by ``test_cycles_per_pass``, through ``make perf-bconv-w64`` for W64 full and through
-``make test-bconv-w64_layout`` and ``make test-bconv-w32_layout`` for the layout builds.
+coefficients is one block, so a pass has 32 blocks in W64 full, 16 in W32 full and 256 in the layout builds.
+The figures are measured by ``test_cycles_per_pass``, through ``make perf-bconv-w64`` and
+``make perf-bconv-w32`` for the full-size builds and through ``make test-bconv-w64_layout`` and
+``make test-bconv-w32_layout`` for the layout builds.
 
-=================== ======================= ======================= =======================
-Pass                W64 full                W64 layout              W32 layout
-=================== ======================= ======================= =======================
-EXT l = 2, k = 6    829 (768)               6,280 (6,144)           6,190 (6,144)
-EXT l = 6, k = 2    867 (768)               6,542 (6,144)           6,198 (6,144)
-LIFT k = 7          497 (448)               3,708 (3,584)           3,620 (3,584)
-TQ l = 4, k = 2     955 (896)               7,227 (7,168)           7,222 (7,168)
-=================== ======================= ======================= =======================
+=================== ================ ================ ================ ================
+Pass                W64 full         W32 full         W64 layout       W32 layout
+=================== ================ ================ ================ ================
+EXT l = 2, k = 6    829 (768)        430 (384)        6,280 (6,144)    6,190 (6,144)
+EXT l = 6, k = 2    867 (768)        438 (384)        6,542 (6,144)    6,198 (6,144)
+LIFT k = 7          497 (448)        260 (224)        3,708 (3,584)    3,620 (3,584)
+TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
+=================== ================ ================ ================ ================
 
-About 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
+About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
 cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.

@@ -7,32 +7,32 @@ module rp_bconv #(
     parameter type spad_req_t = logic,
     parameter type spad_rsp_t = logic
 ) (
-    input  logic                              clk_i,
+    input  logic                                     clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
-    input  logic                              rst_ni,
+    input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              pass_valid_i,
-    input  rp_bconv_pkg::rp_bconv_pass_t      pass_i,
-    output logic                              pass_ready_o,
-    output rp_bconv_pkg::rp_bconv_const_req_t src_const_req_o,
+    input  logic                                     pass_valid_i,
+    input  rp_bconv_pkg::rp_bconv_pass_t             pass_i,
+    output logic                                     pass_ready_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        src_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // W32 uses the low half of each word
-    input  rp_bconv_pkg::rp_bconv_src_const_t src_const_i,
+    input  rp_bconv_pkg::rp_bconv_src_const_t        src_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_bconv_pkg::rp_bconv_const_req_t dst_const_req_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        dst_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rp_bconv_pkg::rp_bconv_dst_const_t dst_const_i,
+    input  rp_bconv_pkg::rp_bconv_dst_const_t        dst_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_bconv_pkg::rp_bconv_const_req_t mac_const_req_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        mac_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       [63:0] mac_const_i,
+    input  logic                              [63:0] mac_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output spad_req_t                         spad_req_o,
+    output spad_req_t                                spad_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // rctx is implied by the order of reads
-    input  spad_rsp_t                         spad_rsp_i,
+    input  spad_rsp_t                                spad_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_pkg::rp_done_t                  done_o,
-    output rp_pkg::rp_err_t                   err_o,
-    output logic                              busy_o
+    output rp_pkg::rp_done_t                         done_o,
+    output rp_pkg::rp_err_t                          err_o,
+    output logic                                     busy_o
 );
 
   import rp_pkg::*;
@@ -105,20 +105,20 @@ module rp_bconv #(
   // Pass intake
   // ---------------------------------------------------------------------------
 
-  rp_bconv_pass_t pass_q;
-  logic           front_valid_q;
-  row_t           front_row_q;
-  index_t         front_read_q;
-  logic [1:0]     front_block_q;
-  logic           tag_q;
-  logic [3:0]     full_q;
-  block_t         block_q         [4];
-  logic [1:0]     in_flight;
-  logic           claim_window;
-  logic           accept;
-  logic [3:0]     limb_shift;
-  index_t         read_count;
-  row_t           last_row;
+  rp_bconv_pass_t       pass_q;
+  logic                 front_valid_q;
+  row_t                 front_row_q;
+  index_t               front_read_q;
+  logic           [1:0] front_block_q;
+  logic                 tag_q;
+  logic           [3:0] full_q;
+  block_t               block_q       [4];
+  logic           [1:0] in_flight;
+  logic                 claim_window;
+  logic                 accept;
+  logic           [3:0] limb_shift;
+  index_t               read_count;
+  row_t                 last_row;
 
   assign pass_ready_o = !front_valid_q;
   assign accept       = pass_valid_i && pass_ready_o;
@@ -149,8 +149,8 @@ module rp_bconv #(
   // its last CLAIM_AHEAD term cycles.
   assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 2'd2)
       || ((in_flight == 2'd2) && claim_window));
-  assign read_last      = (front_read_q == read_count - 1'b1);
-  assign read_aux       = (front_read_q >= pass_q.src_count);
+  assign read_last = (front_read_q == read_count - 1'b1);
+  assign read_aux = (front_read_q >= pass_q.src_count);
 
   always_comb begin
     if (read_aux) begin
@@ -174,11 +174,11 @@ module rp_bconv #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      front_valid_q  <= 1'b0;
-      front_row_q    <= '0;
-      front_read_q   <= '0;
-      front_block_q  <= '0;
-      tag_q          <= 1'b0;
+      front_valid_q <= 1'b0;
+      front_row_q   <= '0;
+      front_read_q  <= '0;
+      front_block_q <= '0;
+      tag_q         <= 1'b0;
     end else if (accept) begin
       front_valid_q <= 1'b1;
       front_row_q   <= '0;
@@ -186,9 +186,9 @@ module rp_bconv #(
       tag_q         <= !tag_q;
     end else if (choose_read) begin
       if (read_last) begin
-        front_read_q   <= '0;
-        front_row_q    <= front_row_q + 1'b1;
-        front_block_q  <= front_block_q + 1'b1;
+        front_read_q  <= '0;
+        front_row_q   <= front_row_q + 1'b1;
+        front_block_q <= front_block_q + 1'b1;
         if (front_row_q == last_row) begin
           front_valid_q <= 1'b0;
         end
@@ -220,26 +220,26 @@ module rp_bconv #(
   // Result writes go first. A read is never chosen in the cycle another read
   // is granted, so read data returns at most every other cycle and each
   // column takes both of its coefficients through one multiplier.
-  logic                                req_valid_q;
-  logic                                req_write_q;
-  logic       [        RP_CTX_W-1:0]   req_ctx_q;
-  logic       [              AW-1:0]   req_addr_q;
-  logic                                req_last_q;
-  read_info_t                          req_info_q;
-  logic                                load;
-  logic                                granted;
-  logic                                read_granted;
-  logic                                write_candidate;
-  logic                                choose_write;
-  logic       [          RESULT_W:0]   result_used_q;
-  logic       [          RESULT_W:0]   result_ready_q;
-  logic       [        RESULT_W-1:0]   result_read_q;
-  logic       [        RESULT_W-1:0]   write_entry_q;
-  slot_meta_t                          slot_meta_q     [RESULT_ROWS];
+  logic                                  req_valid_q;
+  logic                                  req_write_q;
+  logic       [            RP_CTX_W-1:0] req_ctx_q;
+  logic       [                  AW-1:0] req_addr_q;
+  logic                                  req_last_q;
+  read_info_t                            req_info_q;
+  logic                                  load;
+  logic                                  granted;
+  logic                                  read_granted;
+  logic                                  write_candidate;
+  logic                                  choose_write;
+  logic       [              RESULT_W:0] result_used_q;
+  logic       [              RESULT_W:0] result_ready_q;
+  logic       [            RESULT_W-1:0] result_read_q;
+  logic       [            RESULT_W-1:0] write_entry_q;
+  slot_meta_t                            slot_meta_q     [RESULT_ROWS];
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_low;
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_high;
-  logic                                result_re;
-  logic       [        RESULT_W-1:0]   result_raddr;
+  logic                                  result_re;
+  logic       [            RESULT_W-1:0] result_raddr;
 
   assign granted         = req_valid_q && spad_rsp_i.gnt;
   assign read_granted    = granted && !req_write_q;
@@ -250,8 +250,8 @@ module rp_bconv #(
 
   // A RAM read is only guaranteed for one cycle, so the result row is read
   // again in every cycle its write waits for a grant.
-  assign result_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
-  assign result_raddr = choose_write ? result_read_q : write_entry_q;
+  assign result_re       = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
+  assign result_raddr    = choose_write ? result_read_q : write_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,15 +295,15 @@ module rp_bconv #(
 
   // Read data returns exactly LAT cycles after the grant. The source constants
   // are asked for one cycle after the grant and arrive a cycle before the data.
-  read_info_t                          read_pipe_q [LAT];
-  read_info_t                          returning;
+  read_info_t                                   read_pipe_q [LAT];
+  read_info_t                                   returning;
   /* verilator lint_off UNUSEDSIGNAL */  // tag and ctx are not used past the error check
-  read_info_t                          arrive_q;
+  read_info_t                                   arrive_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  rp_bconv_src_const_t                 src_const_q;
-  logic       [BANKS*RP_BANK_BITS-1:0] row_data_q;
-  logic       [                   1:0] err_seen_q;
-  rp_err_t                             err_q;
+  rp_bconv_src_const_t                          src_const_q;
+  logic                [BANKS*RP_BANK_BITS-1:0] row_data_q;
+  logic                [                   1:0] err_seen_q;
+  rp_err_t                                      err_q;
 
   assign returning = read_pipe_q[LAT-1];
 
@@ -326,10 +326,10 @@ module rp_bconv #(
         err_seen_q[!tag_q] <= 1'b0;
       end
       if (returning.valid && spad_rsp_i.err_double && !err_seen_q[returning.tag]) begin
-        err_q.valid                  <= 1'b1;
-        err_q.ctx                    <= returning.ctx;
-        err_q.code                   <= ERR_ECC;
-        err_seen_q[returning.tag]    <= 1'b1;
+        err_q.valid               <= 1'b1;
+        err_q.ctx                 <= returning.ctx;
+        err_q.code                <= ERR_ECC;
+        err_seen_q[returning.tag] <= 1'b1;
       end
     end
   end
@@ -357,9 +357,9 @@ module rp_bconv #(
 
   // The first coefficient of every column enters one cycle after the data,
   // the second one cycle later with the constants of the first.
-  rp_bconv_front_t                  front_in;
-  rp_bconv_front_t                  front_q  [1:F_LAST];
-  rp_bconv_front_t [F_LAST:0]       front;
+  rp_bconv_front_t            front_in;
+  rp_bconv_front_t            front_q  [1:F_LAST];
+  rp_bconv_front_t [F_LAST:0] front;
 
   always_comb begin
     front_in = '0;
@@ -409,26 +409,25 @@ module rp_bconv #(
   // Terms run target by target, and within a target source by source with the
   // two coefficients of each column on consecutive cycles. The sequencer only
   // waits before the first term of a target, for a free result row.
-  block_t                  issue_block;
-  logic [1:0]              back_block_q;
-  index_t                  term_left;
-  index_t                  target_q;
-  index_t                  term_q;
-  logic                    high_q;
-  logic [RESULT_W-1:0]     slot_q;
-  logic [RESULT_W-1:0]     result_alloc_q;
-  index_t                  term_count;
-  rp_bconv_term_e          term_kind;
-  logic                    target_start;
-  logic                    issue;
-  logic                    term_last;
-  logic                    target_last;
-  rp_bconv_back_t          back_in;
+  block_t                        issue_block;
+  logic           [         1:0] back_block_q;
+  index_t                        term_left;
+  index_t                        target_q;
+  index_t                        term_q;
+  logic                          high_q;
+  logic           [RESULT_W-1:0] slot_q;
+  logic           [RESULT_W-1:0] result_alloc_q;
+  index_t                        term_count;
+  rp_bconv_term_e                term_kind;
+  logic                          target_start;
+  logic                          issue;
+  logic                          term_last;
+  logic                          target_last;
+  rp_bconv_back_t                back_in;
 
-  assign issue_block  = block_q[back_block_q];
+  assign issue_block = block_q[back_block_q];
   assign target_start = (term_q == '0) && !high_q;
-  assign issue = full_q[back_block_q]
-      && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
+  assign issue = full_q[back_block_q] && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
   assign term_last = (term_q == term_count - 1'b1);
   assign target_last = (target_q == issue_block.dst_count - 1'b1);
 
@@ -447,15 +446,15 @@ module rp_bconv #(
     end else begin
       term_kind = TERM_VHI;
     end
-    back_in        = '0;
-    back_in.valid  = issue;
-    back_in.high   = high_q;
-    back_in.term   = term_kind;
-    back_in.mode   = issue_block.mode;
-    back_in.block  = back_block_q;
-    back_in.first  = (term_q == '0);
-    back_in.last   = term_last;
-    back_in.slot   = SLOT_W'(target_start ? result_alloc_q : slot_q);
+    back_in       = '0;
+    back_in.valid = issue;
+    back_in.high  = high_q;
+    back_in.term  = term_kind;
+    back_in.mode  = issue_block.mode;
+    back_in.block = back_block_q;
+    back_in.first = (term_q == '0);
+    back_in.last  = term_last;
+    back_in.slot  = SLOT_W'(target_start ? result_alloc_q : slot_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,7 +475,7 @@ module rp_bconv #(
         if (term_last) begin
           term_q <= '0;
           if (target_last) begin
-            target_q      <= '0;
+            target_q     <= '0;
             back_block_q <= back_block_q + 1'b1;
           end else begin
             target_q <= target_q + 1'b1;
@@ -509,11 +508,10 @@ module rp_bconv #(
   // A lift block has no estimate, so it is complete once its y is written.
   assign block_filled   = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high
       && (front[F_LAST].mode != BMODE_LIFT);
-  assign lift_filled    = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high
-      && (front[F_Z].mode == BMODE_LIFT);
+  assign lift_filled = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high && (front[F_Z].mode == BMODE_LIFT);
   assign block_released = issue && high_q && term_last && target_last;
-  assign in_flight      = front_block_q - back_block_q;
-  assign term_left      = term_count - term_q;
+  assign in_flight = front_block_q - back_block_q;
+  assign term_left = term_count - term_q;
 
   // Within a target the terms issue every cycle, so the cycles left are known.
   assign claim_window = full_q[back_block_q] && target_last && (!target_start || issue)
@@ -553,16 +551,16 @@ module rp_bconv #(
   // Back pipeline control and shared operands
   // ---------------------------------------------------------------------------
 
-  rp_bconv_back_t                  back_q   [1:S_LAST];
-  rp_bconv_back_t [S_LAST:0]       back;
+  rp_bconv_back_t                  back_q             [1:S_LAST];
+  rp_bconv_back_t      [ S_LAST:0] back;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
   rp_bconv_back_t                  at_operand;
   /* verilator lint_on UNUSEDSIGNAL */
   rp_bconv_dst_const_t             target_q_const;
-  logic           [WIDTH-1:0]      mac_hold_q;
-  logic           [WIDTH-1:0]      operand_const;
-  logic           [WIDTH-1:0]      operand_const_neg;
-  logic           [WIDTH-1:0]      operand_const_side;
+  logic                [WIDTH-1:0] mac_hold_q;
+  logic                [WIDTH-1:0] operand_const;
+  logic                [WIDTH-1:0] operand_const_neg;
+  logic                [WIDTH-1:0] operand_const_side;
 
   assign at_operand = back[S_OPERAND];
 
@@ -623,11 +621,11 @@ module rp_bconv #(
 
   localparam int unsigned Y_AW = rp_clog2(Y_ROWS);
 
-  logic [  Y_AW-1:0] y_waddr;
-  logic [  Y_AW-1:0] y_raddr;
+  logic   [Y_AW-1:0] y_waddr;
+  logic   [Y_AW-1:0] y_raddr;
   logic              y_re;
-  logic [  HALF-1:0] y_wdata;
-  logic [  HALF-1:0] y_rdata;
+  logic   [HALF-1:0] y_wdata;
+  logic   [HALF-1:0] y_rdata;
   /* verilator lint_off UNUSEDSIGNAL */  // entries past the configuration's primes are not used
   index_t            y_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -720,8 +718,7 @@ module rp_bconv #(
       result_ready_q <= '0;
       result_read_q  <= '0;
     end else begin
-      result_used_q  <= result_used_q + (RESULT_W + 1)'(issue && target_start)
-                        - (RESULT_W + 1)'(granted && req_write_q);
+      result_used_q <= result_used_q + (RESULT_W + 1)'(issue && target_start) - (RESULT_W + 1)'(granted && req_write_q);
       result_ready_q <= result_ready_q + (RESULT_W + 1)'(result_filled) - (RESULT_W + 1)'(choose_write);
       if (choose_write) begin
         result_read_q <= result_read_q + 1'b1;
@@ -753,8 +750,7 @@ module rp_bconv #(
 
 `ifndef SYNTHESIS
   request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
       {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
   ) && (!spad_req_o.write || $stable(
       spad_req_o.wdata
@@ -787,8 +783,7 @@ module rp_bconv #(
     (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT) |-> !full_q[front[F_LAST].block]);
 
   lift_before_terms :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front[F_Z].valid |-> !full_q[front[F_Z].block]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full_q[front[F_Z].block]);
 
   // no y or v write reaches a buffer whose earlier block the terms still read
   buffer_write_after_last_read :
@@ -807,8 +802,7 @@ module rp_bconv #(
      && back[S_OPERAND].block[0] == front[F_LAST].block[0]) |-> back[S_OPERAND].block == front[F_LAST].block);
 
   source_constant_once_per_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    src_const_req_o.valid |=> !src_const_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);
 
   mac_constant_of_issued_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -817,8 +811,7 @@ module rp_bconv #(
 
   // one request per target, at least two cycles apart
   target_constant_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dst_const_req_o.valid |=> !dst_const_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dst_const_req_o.valid |=> !dst_const_req_o.valid);
 
   result_rows_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

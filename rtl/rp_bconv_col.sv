@@ -3,23 +3,23 @@
 // =============================================================================
 
 module rp_bconv_col #(
-    parameter  int unsigned WIDTH   = 64,
-    localparam int unsigned F_LAST  = rp_bconv_ctl_pkg::f_v_write(WIDTH),
-    localparam int unsigned S_LAST  = rp_bconv_ctl_pkg::s_out(WIDTH)
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned F_LAST = rp_bconv_ctl_pkg::f_v_write(WIDTH),
+    localparam int unsigned S_LAST = rp_bconv_ctl_pkg::s_out(WIDTH)
 ) (
-    input  logic                                                clk_i,
+    input  logic                                          clk_i,
     /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
-    input  rp_bconv_ctl_pkg::rp_bconv_front_t [F_LAST:0]        front_i,
-    input  rp_bconv_ctl_pkg::rp_bconv_back_t  [S_LAST:0]        back_i,
+    input  rp_bconv_ctl_pkg::rp_bconv_front_t [ F_LAST:0] front_i,
+    input  rp_bconv_ctl_pkg::rp_bconv_back_t  [ S_LAST:0] back_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                              [ WIDTH-1:0]      x_low_i,
-    input  logic                              [ WIDTH-1:0]      x_high_i,
-    output logic                              [ WIDTH-1:0]      y_o,
-    input  logic                              [ WIDTH-1:0]      y_i,
-    input  logic                              [ WIDTH-1:0]      const_i,
-    input  logic                              [ WIDTH-1:0]      const_neg_i,
-    input  logic                              [ WIDTH-1:0]      const_side_i,
-    output logic                              [ WIDTH-1:0]      result_o
+    input  logic                              [WIDTH-1:0] x_low_i,
+    input  logic                              [WIDTH-1:0] x_high_i,
+    output logic                              [WIDTH-1:0] y_o,
+    input  logic                              [WIDTH-1:0] y_i,
+    input  logic                              [WIDTH-1:0] const_i,
+    input  logic                              [WIDTH-1:0] const_neg_i,
+    input  logic                              [WIDTH-1:0] const_side_i,
+    output logic                              [WIDTH-1:0] result_o
 );
 
   import rp_bconv_pkg::*;
@@ -179,19 +179,19 @@ module rp_bconv_col #(
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
-  rp_bconv_front_t   at_acc;
-  rp_bconv_front_t   at_bias;
+  rp_bconv_front_t             at_acc;
+  rp_bconv_front_t             at_bias;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              estimated;
-  logic [ EST_W-1:0] term;
-  logic [ EST_W-1:0] est_acc_sum_q  [2];
-  logic [ EST_W-1:0] est_acc_carry_q[2];
-  logic [ EST_W-1:0] est_next_sum;
-  logic [ EST_W-1:0] est_next_carry;
-  logic [ EST_W-1:0] bias_sum;
-  logic [ EST_W-1:0] bias_carry;
-  logic [ EST_W-1:0] bias_sum_q;
-  logic [ EST_W-1:0] bias_carry_q;
+  logic                        estimated;
+  logic            [EST_W-1:0] term;
+  logic            [EST_W-1:0] est_acc_sum_q  [2];
+  logic            [EST_W-1:0] est_acc_carry_q[2];
+  logic            [EST_W-1:0] est_next_sum;
+  logic            [EST_W-1:0] est_next_carry;
+  logic            [EST_W-1:0] bias_sum;
+  logic            [EST_W-1:0] bias_carry;
+  logic            [EST_W-1:0] bias_sum_q;
+  logic            [EST_W-1:0] bias_carry_q;
 
   assign at_acc    = front_i[F_ACC];
   assign at_bias   = front_i[F_BIAS];
@@ -283,15 +283,14 @@ module rp_bconv_col #(
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  rp_bconv_front_t at_v_write;
+  rp_bconv_front_t           at_v_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            v_write;
-  logic [V_W-1:0]  v_mag_q [2][2];
-  logic            v_neg_q [2][2];
+  logic                      v_write;
+  logic            [V_W-1:0] v_mag_q    [2][2];
+  logic                      v_neg_q    [2][2];
 
   assign at_v_write = front_i[F_LAST];
-  assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux
-      && (at_v_write.mode != BMODE_LIFT);
+  assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux && (at_v_write.mode != BMODE_LIFT);
 
   always_ff @(posedge clk_i) begin
     if (v_write) begin
@@ -309,16 +308,16 @@ module rp_bconv_col #(
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  rp_bconv_back_t   at_operand;
+  rp_bconv_back_t              at_operand;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WIDTH-1:0] y_ram_q;
-  logic [  V_W-1:0] operand_v;
-  logic             operand_neg;
-  logic [WIDTH-1:0] data_q;
-  logic [WIDTH-1:0] constant_q;
-  logic [SIDE_W-1:0] side_data_q;
-  logic [WIDTH-1:0] side_constant_q;
-  logic             lift_negate_q;
+  logic           [ WIDTH-1:0] y_ram_q;
+  logic           [   V_W-1:0] operand_v;
+  logic                        operand_neg;
+  logic           [ WIDTH-1:0] data_q;
+  logic           [ WIDTH-1:0] constant_q;
+  logic           [SIDE_W-1:0] side_data_q;
+  logic           [ WIDTH-1:0] side_constant_q;
+  logic                        lift_negate_q;
 
   assign at_operand  = back_i[S_OPERAND];
   assign operand_v   = v_mag_q[at_operand.block[0]][at_operand.high];
@@ -387,16 +386,16 @@ module rp_bconv_col #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  rp_bconv_back_t   at_acc_back;
+  rp_bconv_back_t             at_acc_back;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             shifted;
-  logic [ACC_W-1:0] acc_sum_q   [2];
-  logic [ACC_W-1:0] acc_carry_q [2];
-  logic [ACC_W-1:0] acc_base_sum;
-  logic [ACC_W-1:0] acc_base_carry;
-  logic [ACC_W-1:0] acc_next_sum;
-  logic [ACC_W-1:0] acc_next_carry;
-  logic             lift_negate_red_q;
+  logic                       shifted;
+  logic           [ACC_W-1:0] acc_sum_q         [2];
+  logic           [ACC_W-1:0] acc_carry_q       [2];
+  logic           [ACC_W-1:0] acc_base_sum;
+  logic           [ACC_W-1:0] acc_base_carry;
+  logic           [ACC_W-1:0] acc_next_sum;
+  logic           [ACC_W-1:0] acc_next_carry;
+  logic                       lift_negate_red_q;
 
   assign at_acc_back    = back_i[S_ACC];
   assign shifted        = (at_acc_back.term == TERM_VHI);
@@ -407,10 +406,13 @@ module rp_bconv_col #(
       .ROWS (4),
       .WIDTH(ACC_W)
   ) u_acc (
-      .rows_i ({acc_base_sum, acc_base_carry,
-                shifted ? (mac_sum_q << WIDTH) : mac_sum_q,
-                shifted ? (mac_carry_q << WIDTH) : mac_carry_q}),
-      .sum_o  (acc_next_sum),
+      .rows_i({
+        acc_base_sum,
+        acc_base_carry,
+        shifted ? (mac_sum_q << WIDTH) : mac_sum_q,
+        shifted ? (mac_carry_q << WIDTH) : mac_carry_q
+      }),
+      .sum_o(acc_next_sum),
       .carry_o(acc_next_carry)
   );
 
@@ -457,13 +459,13 @@ module rp_bconv_col #(
   // carry-save register pair loses a carry for the terms it is given.
   localparam int unsigned SHADOW_W = ACC_W + 16;
 
-  logic        [SHADOW_W-1:0] shadow_acc_q   [2];
+  logic        [SHADOW_W-1:0] shadow_acc_q    [2];
   logic        [SHADOW_W-1:0] shadow_term_q;
   logic        [SHADOW_W-1:0] shadow_side_q;
   logic        [SHADOW_W-1:0] shadow_next;
-  logic signed [ EST_W+7:0]   shadow_est_q   [2];
-  logic signed [ EST_W+7:0]   shadow_est_next;
-  logic signed [ EST_W+7:0]   shadow_est_top;
+  logic signed [   EST_W+7:0] shadow_est_q    [2];
+  logic signed [   EST_W+7:0] shadow_est_next;
+  logic signed [   EST_W+7:0] shadow_est_top;
 
   always_ff @(posedge clk_i) begin
     shadow_term_q <= SHADOW_W'(data_q) * SHADOW_W'(constant_q);
@@ -485,8 +487,7 @@ module rp_bconv_col #(
   assert property (@(posedge clk_i) at_acc_back.valid |-> (shadow_next >> ACC_W) == '0);
 
   lazy_sum_matches :
-  assert property (@(posedge clk_i) at_acc_back.valid |->
-    ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
+  assert property (@(posedge clk_i) at_acc_back.valid |-> ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
 
   // one bit of room is left for the rounding half
   estimate_fits :

@@ -113,32 +113,32 @@ package rp_bconv_ctl_pkg;
   } rp_bconv_term_e;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   high;        // second coefficient of the column
-    logic                   aux;         // aux limb of BMODE_TQ, stored only
+    logic                         valid;
+    logic                         high;         // second coefficient of the column
+    logic                         aux;          // aux limb of BMODE_TQ, stored only
     rp_bconv_pkg::rp_bconv_mode_e mode;
-    logic [1:0]             block;       // of four in flight, the low bit picks the buffer
-    logic [ENTRY_W-1:0]     entry;
-    logic                   first;       // first source of the block
-    logic                   last_src;
-    logic                   block_last;  // last read of the block
-    logic [63:0]            prime;
-    logic [63:0]            qinv;
-    logic [63:0]            ymul;
-    logic [EST_C_W-1:0]     est;
+    logic [1:0]                   block;        // of four in flight, the low bit picks the buffer
+    logic [ENTRY_W-1:0]           entry;
+    logic                         first;        // first source of the block
+    logic                         last_src;
+    logic                         block_last;   // last read of the block
+    logic [63:0]                  prime;
+    logic [63:0]                  qinv;
+    logic [63:0]                  ymul;
+    logic [EST_C_W-1:0]           est;
   } rp_bconv_front_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   high;
-    rp_bconv_term_e         term;
+    logic                         valid;
+    logic                         high;
+    rp_bconv_term_e               term;
     rp_bconv_pkg::rp_bconv_mode_e mode;
-    logic [1:0]             block;
-    logic                   first;       // first term of the target
-    logic                   last;
-    logic [SLOT_W-1:0]      slot;
-    logic [63:0]            prime;       // target, from S_ACC on
-    logic [63:0]            qinv;
+    logic [1:0]                   block;
+    logic                         first;        // first term of the target
+    logic                         last;
+    logic [SLOT_W-1:0]            slot;
+    logic [63:0]                  prime;        // target, from S_ACC on
+    logic [63:0]                  qinv;
   } rp_bconv_back_t;
 
 endpackage

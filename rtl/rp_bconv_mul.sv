@@ -9,13 +9,13 @@ module rp_bconv_mul #(
     parameter  int unsigned EXTRA  = 0,
     localparam int unsigned EXTRA_ROWS = (EXTRA > 0) ? EXTRA : 1
 ) (
-    input  logic [           A_W-1:0]            a_i,
-    input  logic [           B_W-1:0]            b_i,
+    input  logic [       A_W-1:0]            a_i,
+    input  logic [       B_W-1:0]            b_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the placeholder row when EXTRA is 0
-    input  logic [EXTRA_ROWS-1:0][OUT_W-1:0]     extra_i,
+    input  logic [EXTRA_ROWS-1:0][OUT_W-1:0] extra_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [         OUT_W-1:0]            sum_o,
-    output logic [         OUT_W-1:0]            carry_o
+    output logic [     OUT_W-1:0]            sum_o,
+    output logic [     OUT_W-1:0]            carry_o
 );
 
   // sum_o + carry_o equals a_i b_i plus the extra rows modulo 2^OUT_W. Blocks

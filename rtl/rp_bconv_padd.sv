@@ -30,7 +30,7 @@ module rp_bconv_padd #(
     /* verilator lint_on UNUSEDSIGNAL */
     logic [PAD-1:0] sum_in;
     logic           carry_in;
-    logic [  CHUNK:0] chunk_sum;
+    logic [CHUNK:0] chunk_sum;
 
     if (stage == 0) begin : g_first
       assign a_in     = PAD'(a_i);
@@ -54,11 +54,11 @@ module rp_bconv_padd #(
     );
 
     always_ff @(posedge clk_i) begin
-      a_q                         <= a_in;
-      b_q                         <= b_in;
-      sum_q                       <= sum_in;
-      sum_q[stage*CHUNK+:CHUNK]   <= chunk_sum[CHUNK-1:0];
-      carry_q                     <= chunk_sum[CHUNK];
+      a_q                       <= a_in;
+      b_q                       <= b_in;
+      sum_q                     <= sum_in;
+      sum_q[stage*CHUNK+:CHUNK] <= chunk_sum[CHUNK-1:0];
+      carry_q                   <= chunk_sum[CHUNK];
     end
   end
 

@@ -7,15 +7,15 @@ module rp_bconv_red #(
     localparam int unsigned ACC_W = rp_bconv_ctl_pkg::acc_w(WIDTH),
     localparam int unsigned LAT   = rp_bconv_ctl_pkg::red_lat(WIDTH)
 ) (
-    input  logic                      clk_i,
-    input  logic [ACC_W-1:0]          t_sum_i,
-    input  logic [ACC_W-1:0]          t_carry_i,
-    input  logic                      negate_i,
+    input  logic                        clk_i,
+    input  logic [ACC_W-1:0]            t_sum_i,
+    input  logic [ACC_W-1:0]            t_carry_i,
+    input  logic                        negate_i,
     /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the constants it needs
-    input  logic [  LAT:0][WIDTH-1:0] prime_i,   // entry k: the constant k cycles after t
-    input  logic [  LAT:0][WIDTH-1:0] qinv_i,
+    input  logic [    LAT:0][WIDTH-1:0] prime_i,    // entry k: the constant k cycles after t
+    input  logic [    LAT:0][WIDTH-1:0] qinv_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [WIDTH-1:0]          result_o   // [t R^-2] mod p, or p minus it, LAT cycles after t
+    output logic [WIDTH-1:0]            result_o    // [t R^-2] mod p, or p minus it, LAT cycles after t
 );
 
   import rp_bconv_ctl_pkg::*;
@@ -84,10 +84,10 @@ module rp_bconv_red #(
   // Canonical result and lift negation
   // ---------------------------------------------------------------------------
 
-  logic [ WIDTH+1:0] difference;
-  logic [WIDTH-1:0]  reduced_q;
-  logic [WIDTH-1:0]  negated;
-  logic [  FINAL:0]  negate_q;
+  logic [WIDTH+1:0] difference;
+  logic [WIDTH-1:0] reduced_q;
+  logic [WIDTH-1:0] negated;
+  logic [  FINAL:0] negate_q;
 
   rp_lane_add #(
       .WIDTH(WIDTH + 2)

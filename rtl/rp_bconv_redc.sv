@@ -3,16 +3,16 @@
 // =============================================================================
 
 module rp_bconv_redc #(
-    parameter  int unsigned WIDTH = 64,
-    parameter  int unsigned T_W   = 134,
-    parameter  int unsigned SUM_W = 135,   // holds t + m p without loss
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned T_W = 134,
+    parameter int unsigned SUM_W = 135,  // holds t + m p without loss
     localparam int unsigned OUT_W = SUM_W - WIDTH
 ) (
     input  logic             clk_i,
     input  logic [  T_W-1:0] t_i,
-    input  logic [WIDTH-1:0] qinv_i,     // with t_i
-    input  logic [WIDTH-1:0] prime_i,    // two cycles after t_i
-    output logic [OUT_W-1:0] result_o    // (t + m p) / R, 3 + chunks(OUT_W) cycles after t_i
+    input  logic [WIDTH-1:0] qinv_i,   // with t_i
+    input  logic [WIDTH-1:0] prime_i,  // two cycles after t_i
+    output logic [OUT_W-1:0] result_o  // (t + m p) / R, 3 + chunks(OUT_W) cycles after t_i
 );
 
   import rp_bconv_ctl_pkg::*;
@@ -27,7 +27,7 @@ module rp_bconv_redc #(
   logic [WIDTH-1:0] m_carry_q;
   logic [WIDTH-1:0] m_value;
   logic [WIDTH-1:0] m_q;
-  logic [  T_W-1:0] t_q     [2];
+  logic [  T_W-1:0] t_q       [2];
 
   rp_bconv_mul #(
       .A_W  (WIDTH),

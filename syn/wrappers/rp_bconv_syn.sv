@@ -15,22 +15,22 @@ module rp_bconv_syn #(
     ) + rp_pkg::RP_BANK_BITS),
     localparam int unsigned SPAD_RSP_W = 3 + rp_pkg::RP_CTX_W + CFG.banks * rp_pkg::RP_BANK_BITS
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 pass_valid_i,
-    input  rp_bconv_pkg::rp_bconv_pass_t                         pass_i,
-    output logic                                                 pass_ready_o,
-    output rp_bconv_pkg::rp_bconv_const_req_t                    src_const_req_o,
-    input  rp_bconv_pkg::rp_bconv_src_const_t                    src_const_i,
-    output rp_bconv_pkg::rp_bconv_const_req_t                    dst_const_req_o,
-    input  rp_bconv_pkg::rp_bconv_dst_const_t                    dst_const_i,
-    output rp_bconv_pkg::rp_bconv_const_req_t                    mac_const_req_o,
-    input  logic                              [            63:0] mac_const_i,
-    output logic                              [SPAD_REQ_W-1:0]   spad_req_o,
-    input  logic                              [SPAD_RSP_W-1:0]   spad_rsp_i,
-    output rp_pkg::rp_done_t                                     done_o,
-    output rp_pkg::rp_err_t                                      err_o,
-    output logic                                                 busy_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               pass_valid_i,
+    input  rp_bconv_pkg::rp_bconv_pass_t                       pass_i,
+    output logic                                               pass_ready_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t                  src_const_req_o,
+    input  rp_bconv_pkg::rp_bconv_src_const_t                  src_const_i,
+    output rp_bconv_pkg::rp_bconv_const_req_t                  dst_const_req_o,
+    input  rp_bconv_pkg::rp_bconv_dst_const_t                  dst_const_i,
+    output rp_bconv_pkg::rp_bconv_const_req_t                  mac_const_req_o,
+    input  logic                              [          63:0] mac_const_i,
+    output logic                              [SPAD_REQ_W-1:0] spad_req_o,
+    input  logic                              [SPAD_RSP_W-1:0] spad_rsp_i,
+    output rp_pkg::rp_done_t                                   done_o,
+    output rp_pkg::rp_err_t                                    err_o,
+    output logic                                               busy_o
 );
 
   `RP_SPAD_TYPEDEFS(CFG)

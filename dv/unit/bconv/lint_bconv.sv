@@ -11,27 +11,27 @@ module lint_bconv #(
                                       (CFG_SEL == 2) ? rp_pkg::RP_CFG_W64_LAYOUT :
                                                        rp_pkg::RP_CFG_W32_LAYOUT
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              pass_valid_i,
-    input  rp_bconv_pkg::rp_bconv_pass_t      pass_i,
-    output logic                              pass_ready_o,
-    output rp_bconv_pkg::rp_bconv_const_req_t src_const_req_o,
-    input  rp_bconv_pkg::rp_bconv_src_const_t src_const_i,
-    output rp_bconv_pkg::rp_bconv_const_req_t dst_const_req_o,
-    input  rp_bconv_pkg::rp_bconv_dst_const_t dst_const_i,
-    output rp_bconv_pkg::rp_bconv_const_req_t mac_const_req_o,
-    input  logic                       [63:0] mac_const_i,
-    output logic                              spad_valid_o,
-    output logic                              spad_write_o,
-    output logic                              spad_parity_o,
-    input  logic                              spad_gnt_i,
-    input  logic                              spad_rvalid_i,
-    input  logic                       [63:0] spad_rdata_i,
-    input  logic                              spad_err_i,
-    output rp_pkg::rp_done_t                  done_o,
-    output rp_pkg::rp_err_t                   err_o,
-    output logic                              busy_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     pass_valid_i,
+    input  rp_bconv_pkg::rp_bconv_pass_t             pass_i,
+    output logic                                     pass_ready_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        src_const_req_o,
+    input  rp_bconv_pkg::rp_bconv_src_const_t        src_const_i,
+    output rp_bconv_pkg::rp_bconv_const_req_t        dst_const_req_o,
+    input  rp_bconv_pkg::rp_bconv_dst_const_t        dst_const_i,
+    output rp_bconv_pkg::rp_bconv_const_req_t        mac_const_req_o,
+    input  logic                              [63:0] mac_const_i,
+    output logic                                     spad_valid_o,
+    output logic                                     spad_write_o,
+    output logic                                     spad_parity_o,
+    input  logic                                     spad_gnt_i,
+    input  logic                                     spad_rvalid_i,
+    input  logic                              [63:0] spad_rdata_i,
+    input  logic                                     spad_err_i,
+    output rp_pkg::rp_done_t                         done_o,
+    output rp_pkg::rp_err_t                          err_o,
+    output logic                                     busy_o
 );
 
   `RP_SPAD_TYPEDEFS(CFG)
