@@ -7,32 +7,32 @@ module rp_bconv #(
     parameter type spad_req_t = logic,
     parameter type spad_rsp_t = logic
 ) (
-    input  logic                              clk_i,
+    input  logic                                     clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
-    input  logic                              rst_ni,
+    input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              pass_valid_i,
-    input  rp_bconv_pkg::rp_bconv_pass_t      pass_i,
-    output logic                              pass_ready_o,
-    output rp_bconv_pkg::rp_bconv_const_req_t src_const_req_o,
+    input  logic                                     pass_valid_i,
+    input  rp_bconv_pkg::rp_bconv_pass_t             pass_i,
+    output logic                                     pass_ready_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        src_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // W32 uses the low half of each word
-    input  rp_bconv_pkg::rp_bconv_src_const_t src_const_i,
+    input  rp_bconv_pkg::rp_bconv_src_const_t        src_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_bconv_pkg::rp_bconv_const_req_t dst_const_req_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        dst_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rp_bconv_pkg::rp_bconv_dst_const_t dst_const_i,
+    input  rp_bconv_pkg::rp_bconv_dst_const_t        dst_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_bconv_pkg::rp_bconv_const_req_t mac_const_req_o,
+    output rp_bconv_pkg::rp_bconv_const_req_t        mac_const_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       [63:0] mac_const_i,
+    input  logic                              [63:0] mac_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output spad_req_t                         spad_req_o,
+    output spad_req_t                                spad_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // rctx is implied by the order of reads
-    input  spad_rsp_t                         spad_rsp_i,
+    input  spad_rsp_t                                spad_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output rp_pkg::rp_done_t                  done_o,
-    output rp_pkg::rp_err_t                   err_o,
-    output logic                              busy_o
+    output rp_pkg::rp_done_t                         done_o,
+    output rp_pkg::rp_err_t                          err_o,
+    output logic                                     busy_o
 );
 
   import rp_pkg::*;
@@ -59,7 +59,7 @@ module rp_bconv #(
   typedef logic [RP_ROW_W-1:0] row_t;
   typedef logic [RP_BCONV_IDX_W-1:0] index_t;
 
-  // block held in one of the two y buffers
+  // block held in one of the two y buffers, up to four in flight
   typedef struct packed {
     rp_bconv_mode_e      mode;
     index_t              src_count;
@@ -76,7 +76,7 @@ module rp_bconv #(
     logic                valid;
     logic                aux;
     rp_bconv_mode_e      mode;
-    logic                buffer;
+    logic [1:0]          block;
     index_t              entry;
     logic                first;
     logic                last_src;
@@ -91,27 +91,34 @@ module rp_bconv #(
     logic                last;
   } slot_meta_t;
 
-  if (RP_BCONV_CONST_LAT != S_OPERAND) begin : g_const_lat_check
-    $error("rp_bconv: the operand stage expects constants %0d cycles after the request", S_OPERAND);
+  // The front may claim a buffer while the terms of its previous block have
+  // at most this many cycles left: its first write comes later than the
+  // last read of the terms.
+  localparam int unsigned CLAIM_AHEAD = 10;
+
+  // y buffer read data is registered once on its way to the operand stage
+  if (S_OPERAND != 2) begin : g_const_lat_check
+    $error("rp_bconv: the y buffer read expects constants two cycles after the request");
   end
 
   // ---------------------------------------------------------------------------
   // Pass intake
   // ---------------------------------------------------------------------------
 
-  rp_bconv_pass_t pass_q;
-  logic           front_valid_q;
-  row_t           front_row_q;
-  index_t         front_read_q;
-  logic           front_buffer_q;
-  logic           tag_q;
-  logic [1:0]     buffer_busy_q;
-  logic [1:0]     buffer_full_q;
-  block_t         block_q         [2];
-  logic           accept;
-  logic [3:0]     limb_shift;
-  index_t         read_count;
-  row_t           last_row;
+  rp_bconv_pass_t       pass_q;
+  logic                 front_valid_q;
+  row_t                 front_row_q;
+  index_t               front_read_q;
+  logic           [1:0] front_block_q;
+  logic                 tag_q;
+  logic           [3:0] full_q;
+  block_t               block_q       [4];
+  logic           [1:0] in_flight;
+  logic                 claim_window;
+  logic                 accept;
+  logic           [3:0] limb_shift;
+  index_t               read_count;
+  row_t                 last_row;
 
   assign pass_ready_o = !front_valid_q;
   assign accept       = pass_valid_i && pass_ready_o;
@@ -138,9 +145,12 @@ module rp_bconv #(
   /* verilator lint_on UNUSEDSIGNAL */
   read_info_t read_info;
 
-  assign read_candidate = front_valid_q && ((front_read_q != '0) || !buffer_busy_q[front_buffer_q]);
-  assign read_last      = (front_read_q == read_count - 1'b1);
-  assign read_aux       = (front_read_q >= pass_q.src_count);
+  // A block takes its buffer once the block two ahead of it is released or in
+  // its last CLAIM_AHEAD term cycles.
+  assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 2'd2)
+      || ((in_flight == 2'd2) && claim_window));
+  assign read_last = (front_read_q == read_count - 1'b1);
+  assign read_aux = (front_read_q >= pass_q.src_count);
 
   always_comb begin
     if (read_aux) begin
@@ -152,7 +162,7 @@ module rp_bconv #(
         valid: 1'b1,
         aux: read_aux,
         mode: pass_q.mode,
-        buffer: front_buffer_q,
+        block: front_block_q,
         entry: front_read_q,
         first: (front_read_q == '0),
         last_src: (front_read_q == pass_q.src_count - 1'b1),
@@ -164,11 +174,11 @@ module rp_bconv #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      front_valid_q  <= 1'b0;
-      front_row_q    <= '0;
-      front_read_q   <= '0;
-      front_buffer_q <= 1'b0;
-      tag_q          <= 1'b0;
+      front_valid_q <= 1'b0;
+      front_row_q   <= '0;
+      front_read_q  <= '0;
+      front_block_q <= '0;
+      tag_q         <= 1'b0;
     end else if (accept) begin
       front_valid_q <= 1'b1;
       front_row_q   <= '0;
@@ -176,9 +186,9 @@ module rp_bconv #(
       tag_q         <= !tag_q;
     end else if (choose_read) begin
       if (read_last) begin
-        front_read_q   <= '0;
-        front_row_q    <= front_row_q + 1'b1;
-        front_buffer_q <= !front_buffer_q;
+        front_read_q  <= '0;
+        front_row_q   <= front_row_q + 1'b1;
+        front_block_q <= front_block_q + 1'b1;
         if (front_row_q == last_row) begin
           front_valid_q <= 1'b0;
         end
@@ -190,7 +200,7 @@ module rp_bconv #(
 
   always_ff @(posedge clk_i) begin
     if (choose_read && front_read_q == '0) begin
-      block_q[front_buffer_q] <= '{
+      block_q[front_block_q] <= '{
           mode: pass_q.mode,
           src_count: pass_q.src_count,
           dst_count: pass_q.dst_count,
@@ -210,26 +220,26 @@ module rp_bconv #(
   // Result writes go first. A read is never chosen in the cycle another read
   // is granted, so read data returns at most every other cycle and each
   // column takes both of its coefficients through one multiplier.
-  logic                                req_valid_q;
-  logic                                req_write_q;
-  logic       [        RP_CTX_W-1:0]   req_ctx_q;
-  logic       [              AW-1:0]   req_addr_q;
-  logic                                req_last_q;
-  read_info_t                          req_info_q;
-  logic                                load;
-  logic                                granted;
-  logic                                read_granted;
-  logic                                write_candidate;
-  logic                                choose_write;
-  logic       [          RESULT_W:0]   result_used_q;
-  logic       [          RESULT_W:0]   result_ready_q;
-  logic       [        RESULT_W-1:0]   result_read_q;
-  logic       [        RESULT_W-1:0]   write_entry_q;
-  slot_meta_t                          slot_meta_q     [RESULT_ROWS];
+  logic                                  req_valid_q;
+  logic                                  req_write_q;
+  logic       [            RP_CTX_W-1:0] req_ctx_q;
+  logic       [                  AW-1:0] req_addr_q;
+  logic                                  req_last_q;
+  read_info_t                            req_info_q;
+  logic                                  load;
+  logic                                  granted;
+  logic                                  read_granted;
+  logic                                  write_candidate;
+  logic                                  choose_write;
+  logic       [              RESULT_W:0] result_used_q;
+  logic       [              RESULT_W:0] result_ready_q;
+  logic       [            RESULT_W-1:0] result_read_q;
+  logic       [            RESULT_W-1:0] write_entry_q;
+  slot_meta_t                            slot_meta_q     [RESULT_ROWS];
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_low;
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_high;
-  logic                                result_re;
-  logic       [        RESULT_W-1:0]   result_raddr;
+  logic                                  result_re;
+  logic       [            RESULT_W-1:0] result_raddr;
 
   assign granted         = req_valid_q && spad_rsp_i.gnt;
   assign read_granted    = granted && !req_write_q;
@@ -240,8 +250,8 @@ module rp_bconv #(
 
   // A RAM read is only guaranteed for one cycle, so the result row is read
   // again in every cycle its write waits for a grant.
-  assign result_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
-  assign result_raddr = choose_write ? result_read_q : write_entry_q;
+  assign result_re       = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
+  assign result_raddr    = choose_write ? result_read_q : write_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,15 +295,15 @@ module rp_bconv #(
 
   // Read data returns exactly LAT cycles after the grant. The source constants
   // are asked for one cycle after the grant and arrive a cycle before the data.
-  read_info_t                          read_pipe_q [LAT];
-  read_info_t                          returning;
+  read_info_t                                   read_pipe_q [LAT];
+  read_info_t                                   returning;
   /* verilator lint_off UNUSEDSIGNAL */  // tag and ctx are not used past the error check
-  read_info_t                          arrive_q;
+  read_info_t                                   arrive_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  rp_bconv_src_const_t                 src_const_q;
-  logic       [BANKS*RP_BANK_BITS-1:0] row_data_q;
-  logic       [                   1:0] err_seen_q;
-  rp_err_t                             err_q;
+  rp_bconv_src_const_t                          src_const_q;
+  logic                [BANKS*RP_BANK_BITS-1:0] row_data_q;
+  logic                [                   1:0] err_seen_q;
+  rp_err_t                                      err_q;
 
   assign returning = read_pipe_q[LAT-1];
 
@@ -316,10 +326,10 @@ module rp_bconv #(
         err_seen_q[!tag_q] <= 1'b0;
       end
       if (returning.valid && spad_rsp_i.err_double && !err_seen_q[returning.tag]) begin
-        err_q.valid                  <= 1'b1;
-        err_q.ctx                    <= returning.ctx;
-        err_q.code                   <= ERR_ECC;
-        err_seen_q[returning.tag]    <= 1'b1;
+        err_q.valid               <= 1'b1;
+        err_q.ctx                 <= returning.ctx;
+        err_q.code                <= ERR_ECC;
+        err_seen_q[returning.tag] <= 1'b1;
       end
     end
   end
@@ -347,9 +357,9 @@ module rp_bconv #(
 
   // The first coefficient of every column enters one cycle after the data,
   // the second one cycle later with the constants of the first.
-  rp_bconv_front_t                  front_in;
-  rp_bconv_front_t                  front_q  [1:F_LAST];
-  rp_bconv_front_t [F_LAST:0]       front;
+  rp_bconv_front_t            front_in;
+  rp_bconv_front_t            front_q  [1:F_LAST];
+  rp_bconv_front_t [F_LAST:0] front;
 
   always_comb begin
     front_in = '0;
@@ -357,7 +367,7 @@ module rp_bconv #(
       front_in.valid      = 1'b1;
       front_in.aux        = arrive_q.aux;
       front_in.mode       = arrive_q.mode;
-      front_in.buffer     = arrive_q.buffer;
+      front_in.block      = arrive_q.block;
       front_in.entry      = ENTRY_W'(arrive_q.entry);
       front_in.first      = arrive_q.first;
       front_in.last_src   = arrive_q.last_src;
@@ -399,38 +409,36 @@ module rp_bconv #(
   // Terms run target by target, and within a target source by source with the
   // two coefficients of each column on consecutive cycles. The sequencer only
   // waits before the first term of a target, for a free result row.
-  block_t                  issue_block;
-  logic                    back_buffer_q;
-  index_t                  target_q;
-  index_t                  term_q;
-  logic                    high_q;
-  logic [RESULT_W-1:0]     slot_q;
-  logic [RESULT_W-1:0]     result_alloc_q;
-  index_t                  term_count;
-  rp_bconv_term_e          term_kind;
-  logic                    target_start;
-  logic                    issue;
-  logic                    term_last;
-  logic                    target_last;
-  rp_bconv_back_t          back_in;
+  block_t                        issue_block;
+  logic           [         1:0] back_block_q;
+  index_t                        term_left;
+  index_t                        target_q;
+  index_t                        term_q;
+  logic                          high_q;
+  logic           [RESULT_W-1:0] slot_q;
+  logic           [RESULT_W-1:0] result_alloc_q;
+  index_t                        term_count;
+  rp_bconv_term_e                term_kind;
+  logic                          target_start;
+  logic                          issue;
+  logic                          term_last;
+  logic                          target_last;
+  rp_bconv_back_t                back_in;
 
-  assign issue_block  = block_q[back_buffer_q];
+  assign issue_block = block_q[back_block_q];
   assign target_start = (term_q == '0) && !high_q;
-  assign issue = buffer_full_q[back_buffer_q]
-      && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
+  assign issue = full_q[back_block_q] && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
   assign term_last = (term_q == term_count - 1'b1);
   assign target_last = (target_q == issue_block.dst_count - 1'b1);
 
   always_comb begin
     unique case (issue_block.mode)
-      BMODE_EXT: term_count = issue_block.src_count + 1'b1;
+      BMODE_EXT: term_count = issue_block.src_count;
       BMODE_TQ:  term_count = issue_block.src_count + index_t'(3);
       default:   term_count = index_t'(1);
     endcase
     if (term_q < issue_block.src_count) begin
       term_kind = TERM_SRC;
-    end else if (issue_block.mode == BMODE_EXT) begin
-      term_kind = TERM_VLO;
     end else if (term_q == issue_block.src_count) begin
       term_kind = TERM_AUX;
     end else if (term_q == issue_block.src_count + 1'b1) begin
@@ -438,20 +446,20 @@ module rp_bconv #(
     end else begin
       term_kind = TERM_VHI;
     end
-    back_in        = '0;
-    back_in.valid  = issue;
-    back_in.high   = high_q;
-    back_in.term   = term_kind;
-    back_in.mode   = issue_block.mode;
-    back_in.buffer = back_buffer_q;
-    back_in.first  = (term_q == '0);
-    back_in.last   = term_last;
-    back_in.slot   = SLOT_W'(target_start ? result_alloc_q : slot_q);
+    back_in       = '0;
+    back_in.valid = issue;
+    back_in.high  = high_q;
+    back_in.term  = term_kind;
+    back_in.mode  = issue_block.mode;
+    back_in.block = back_block_q;
+    back_in.first = (term_q == '0);
+    back_in.last  = term_last;
+    back_in.slot  = SLOT_W'(target_start ? result_alloc_q : slot_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_buffer_q  <= 1'b0;
+      back_block_q   <= '0;
       target_q       <= '0;
       term_q         <= '0;
       high_q         <= 1'b0;
@@ -467,8 +475,8 @@ module rp_bconv #(
         if (term_last) begin
           term_q <= '0;
           if (target_last) begin
-            target_q      <= '0;
-            back_buffer_q <= !back_buffer_q;
+            target_q     <= '0;
+            back_block_q <= back_block_q + 1'b1;
           end else begin
             target_q <= target_q + 1'b1;
           end
@@ -494,25 +502,33 @@ module rp_bconv #(
   // ---------------------------------------------------------------------------
 
   logic block_filled;
+  logic lift_filled;
   logic block_released;
 
-  assign block_filled = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high;
+  // A lift block has no estimate, so it is complete once its y is written.
+  assign block_filled   = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high
+      && (front[F_LAST].mode != BMODE_LIFT);
+  assign lift_filled = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high && (front[F_Z].mode == BMODE_LIFT);
   assign block_released = issue && high_q && term_last && target_last;
+  assign in_flight = front_block_q - back_block_q;
+  assign term_left = term_count - term_q;
+
+  // Within a target the terms issue every cycle, so the cycles left are known.
+  assign claim_window = full_q[back_block_q] && target_last && (!target_start || issue)
+      && ({term_left, 1'b0} - (RP_BCONV_IDX_W + 1)'(high_q) <= (RP_BCONV_IDX_W + 1)'(CLAIM_AHEAD));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_busy_q <= '0;
-      buffer_full_q <= '0;
+      full_q <= '0;
     end else begin
-      if (choose_read && front_read_q == '0) begin
-        buffer_busy_q[front_buffer_q] <= 1'b1;
-      end
       if (block_filled) begin
-        buffer_full_q[front[F_LAST].buffer] <= 1'b1;
+        full_q[front[F_LAST].block] <= 1'b1;
+      end
+      if (lift_filled) begin
+        full_q[front[F_Z].block] <= 1'b1;
       end
       if (block_released) begin
-        buffer_busy_q[back_buffer_q] <= 1'b0;
-        buffer_full_q[back_buffer_q] <= 1'b0;
+        full_q[back_block_q] <= 1'b0;
       end
     end
   end
@@ -535,15 +551,16 @@ module rp_bconv #(
   // Back pipeline control and shared operands
   // ---------------------------------------------------------------------------
 
-  rp_bconv_back_t                  back_q   [1:S_LAST];
-  rp_bconv_back_t [S_LAST:0]       back;
+  rp_bconv_back_t                  back_q             [1:S_LAST];
+  rp_bconv_back_t      [ S_LAST:0] back;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
   rp_bconv_back_t                  at_operand;
   /* verilator lint_on UNUSEDSIGNAL */
   rp_bconv_dst_const_t             target_q_const;
-  logic           [WIDTH-1:0]      mac_hold_q;
-  logic           [WIDTH-1:0]      operand_const;
-  logic           [WIDTH-1:0]      operand_const_neg;
+  logic                [WIDTH-1:0] mac_hold_q;
+  logic                [WIDTH-1:0] operand_const;
+  logic                [WIDTH-1:0] operand_const_neg;
+  logic                [WIDTH-1:0] operand_const_side;
 
   assign at_operand = back[S_OPERAND];
 
@@ -586,6 +603,9 @@ module rp_bconv #(
     endcase
   end
 
+  // corr_b of the first term, which arrives with it
+  assign operand_const_side = at_operand.high ? target_q_const.corr[WIDTH-1:0] : dst_const_i.corr[WIDTH-1:0];
+
   rp_lane_add #(
       .WIDTH(WIDTH)
   ) u_corr_neg (
@@ -601,18 +621,18 @@ module rp_bconv #(
 
   localparam int unsigned Y_AW = rp_clog2(Y_ROWS);
 
-  logic [  Y_AW-1:0] y_waddr;
-  logic [  Y_AW-1:0] y_raddr;
+  logic   [Y_AW-1:0] y_waddr;
+  logic   [Y_AW-1:0] y_raddr;
   logic              y_re;
-  logic [  HALF-1:0] y_wdata;
-  logic [  HALF-1:0] y_rdata;
+  logic   [HALF-1:0] y_wdata;
+  logic   [HALF-1:0] y_rdata;
   /* verilator lint_off UNUSEDSIGNAL */  // entries past the configuration's primes are not used
   index_t            y_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign y_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
+  assign y_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
   assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target_q) : term_q;
-  assign y_raddr = {back_buffer_q, y_entry[LOG_LIMBS-1:0], high_q};
+  assign y_raddr = {back_block_q[0], y_entry[LOG_LIMBS-1:0], high_q};
   assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
 
   rp_ram_1r1w #(
@@ -638,16 +658,17 @@ module rp_bconv #(
     rp_bconv_col #(
         .WIDTH(WIDTH)
     ) u_column (
-        .clk_i      (clk_i),
-        .front_i    (front),
-        .back_i     (back),
-        .x_low_i    (row_data_q[column*WIDTH+:WIDTH]),
-        .x_high_i   (row_data_q[HALF+column*WIDTH+:WIDTH]),
-        .y_o        (y_wdata[column*WIDTH+:WIDTH]),
-        .y_i        (y_rdata[column*WIDTH+:WIDTH]),
-        .const_i    (operand_const),
-        .const_neg_i(operand_const_neg),
-        .result_o   (results[column*WIDTH+:WIDTH])
+        .clk_i       (clk_i),
+        .front_i     (front),
+        .back_i      (back),
+        .x_low_i     (row_data_q[column*WIDTH+:WIDTH]),
+        .x_high_i    (row_data_q[HALF+column*WIDTH+:WIDTH]),
+        .y_o         (y_wdata[column*WIDTH+:WIDTH]),
+        .y_i         (y_rdata[column*WIDTH+:WIDTH]),
+        .const_i     (operand_const),
+        .const_neg_i (operand_const_neg),
+        .const_side_i(operand_const_side),
+        .result_o    (results[column*WIDTH+:WIDTH])
     );
   end
 
@@ -697,8 +718,7 @@ module rp_bconv #(
       result_ready_q <= '0;
       result_read_q  <= '0;
     end else begin
-      result_used_q  <= result_used_q + (RESULT_W + 1)'(issue && target_start)
-                        - (RESULT_W + 1)'(granted && req_write_q);
+      result_used_q <= result_used_q + (RESULT_W + 1)'(issue && target_start) - (RESULT_W + 1)'(granted && req_write_q);
       result_ready_q <= result_ready_q + (RESULT_W + 1)'(result_filled) - (RESULT_W + 1)'(choose_write);
       if (choose_write) begin
         result_read_q <= result_read_q + 1'b1;
@@ -722,7 +742,7 @@ module rp_bconv #(
   end
 
   assign done_o = done_q;
-  assign busy_o = front_valid_q || (buffer_busy_q != '0) || (result_used_q != '0);
+  assign busy_o = front_valid_q || (in_flight != '0) || (result_used_q != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -730,8 +750,7 @@ module rp_bconv #(
 
 `ifndef SYNTHESIS
   request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
       {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
   ) && (!spad_req_o.write || $stable(
       spad_req_o.wdata
@@ -751,22 +770,39 @@ module rp_bconv #(
     && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
     && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
 
-  front_into_claimed_buffer :
+  front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_in.valid |-> buffer_busy_q[front_in.buffer] && !buffer_full_q[front_in.buffer]);
+    front_in.valid |-> !full_q[front_in.block] && (2'(front_in.block - back_block_q) <= 2'd2));
 
-  back_from_full_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue |-> buffer_busy_q[back_buffer_q] && buffer_full_q[back_buffer_q]);
+  back_from_full_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> full_q[back_block_q]);
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front[F_LAST].valid |-> !buffer_full_q[front[F_LAST].buffer]);
+    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT) |-> !full_q[front[F_LAST].block]);
+
+  lift_before_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full_q[front[F_Z].block]);
+
+  // no y or v write reaches a buffer whose earlier block the terms still read
+  buffer_write_after_last_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front[F_Z].valid |-> !(full_q[back_block_q] && back_block_q != front[F_Z].block
+                           && back_block_q[0] == front[F_Z].block[0]));
+
+  buffer_read_before_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_Z].valid && back[S_OPERAND].valid && back[S_OPERAND].block[0] == front[F_Z].block[0])
+    |-> back[S_OPERAND].block == front[F_Z].block);
+
+  v_write_after_last_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT && back[S_OPERAND].valid
+     && back[S_OPERAND].block[0] == front[F_LAST].block[0]) |-> back[S_OPERAND].block == front[F_LAST].block);
 
   source_constant_once_per_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    src_const_req_o.valid |=> !src_const_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);
 
   mac_constant_of_issued_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -775,8 +811,7 @@ module rp_bconv #(
 
   // one request per target, at least two cycles apart
   target_constant_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dst_const_req_o.valid |=> !dst_const_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dst_const_req_o.valid |=> !dst_const_req_o.valid);
 
   result_rows_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,6 +33,12 @@ rp_lane_slice.sv
 rp_lane.sv
 rp_lane_ctrl.sv
 rp_ew.sv
+rp_bconv_mul.sv
+rp_bconv_padd.sv
+rp_bconv_redc.sv
+rp_bconv_red.sv
+rp_bconv_col.sv
+rp_bconv.sv
 rp_twf_mul.sv
 rp_twf_const.sv
 rp_twf_spread.sv
@@ -61,12 +67,6 @@ rp_csr_perf.sv
 rp_csr_regs.sv
 rp_csr_basis.sv
 rp_csr.sv
-rp_bconv_mul.sv
-rp_bconv_padd.sv
-rp_bconv_redc.sv
-rp_bconv_red.sv
-rp_bconv_col.sv
-rp_bconv.sv
 rp_scale_store.sv
 rp_scale.sv
 rp_top.sv

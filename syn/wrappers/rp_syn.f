@@ -8,3 +8,4 @@ rp_ew_syn.sv
 rp_twf_syn.sv
 rp_ntt_syn.sv
 rp_scale_syn.sv
+rp_bconv_syn.sv
