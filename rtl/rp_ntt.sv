@@ -35,7 +35,7 @@ module rp_ntt #(
   localparam int unsigned LOG_L = $clog2(CFG.lanes);
   localparam int unsigned HALF_W = CFG.lanes * CFG.word_bits;
   localparam int unsigned ADDR_W = NTT_LOG_TILE;
-  localparam int unsigned RING = 2 * (32'd1 << CFG.log_n_max) / CFG.lanes;
+  localparam int unsigned RING = twf_ring(CFG);
   localparam int unsigned RING_W = $clog2(RING);
 
   typedef logic [NTT_TILE_W:0] tptr_t;
@@ -157,6 +157,11 @@ module rp_ntt #(
   logic      [    LOG_L-1:0]             tw_mask;
   logic      [          2:0]             tw_shift;
   logic      [    LANES-1:0][ WIDTH-1:0] tw;
+  logic                                  row_tile;
+  /* verilator lint_off UNUSEDSIGNAL */  // entry pointers index the queue without their wrap bit
+  ntt_qptr_t                             group_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [          3:0]             group_count;
 
   rp_twf #(
       .CFG(CFG)
@@ -167,6 +172,9 @@ module rp_ntt #(
       .entry_i      (entry_q),
       .tail_i       (tail_q),
       .released_i   (released_q),
+      .row_tile_i   (row_tile),
+      .row_first_i  (group_first),
+      .row_count_i  (group_count),
       .build_ptr_o  (build_ptr),
       .build_words_o(build_words),
       .base_o       (table_base),
@@ -220,17 +228,12 @@ module rp_ntt #(
   );
 
   // compute
-  logic            release_limbs;
-  /* verilator lint_off UNUSEDSIGNAL */  // entry pointers index the queue without their wrap bit
-  ntt_qptr_t       release_first;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [3:0] release_count;
+  logic release_limbs;
 
   rp_ntt_core #(
       .CFG       (CFG),
       .lane_req_t(lane_req_t),
-      .lane_rsp_t(lane_rsp_t),
-      .RING_W    (RING_W)
+      .lane_rsp_t(lane_rsp_t)
   ) u_core (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -260,8 +263,9 @@ module rp_ntt #(
       .lane_rsp_i     (lane_rsp_i),
       .slot_busy_o    (slot_busy),
       .release_o      (release_limbs),
-      .release_first_o(release_first),
-      .release_count_o(release_count)
+      .row_tile_o     (row_tile),
+      .group_first_o  (group_first),
+      .group_count_o  (group_count)
   );
 
   // scratchpad traffic
@@ -353,7 +357,7 @@ module rp_ntt #(
           written_q[entry] <= 1'b1;
         end
         if (release_limbs && in_group(
-                NTT_QUEUE_W'(entry), release_first[NTT_QUEUE_W-1:0], release_count
+                NTT_QUEUE_W'(entry), group_first[NTT_QUEUE_W-1:0], group_count
             )) begin
           released_q[entry] <= 1'b1;
         end

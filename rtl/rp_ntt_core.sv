@@ -6,7 +6,8 @@ module rp_ntt_core #(
     parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
     parameter type lane_req_t = logic,
     parameter type lane_rsp_t = logic,
-    parameter int unsigned RING_W = 11,
+    localparam int unsigned RING = rp_ntt_pkg::twf_ring(CFG),
+    localparam int unsigned RING_W = $clog2(RING),
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned WIDTH = CFG.word_bits,
     localparam int unsigned LOG_L = $clog2(CFG.lanes),
@@ -25,7 +26,7 @@ module rp_ntt_core #(
     input rp_ntt_pkg::ntt_qptr_t build_ptr_i,
     input logic [RING_W-1:0] build_words_i,
     input logic [rp_ntt_pkg::NTT_QUEUE-1:0][RING_W-1:0] base_i,
-    output logic tw_re_o,
+    output logic tw_re_o,  // read in the next cycle
     output logic [RING_W-1:0] tw_addr_o,
     output logic [LOG_L-1:0] tw_offset_o,
     output logic [LOG_L-1:0] tw_mask_o,
@@ -46,8 +47,9 @@ module rp_ntt_core #(
     // status
     output logic [1:0] slot_busy_o,
     output logic release_o,
-    output rp_ntt_pkg::ntt_qptr_t release_first_o,
-    output logic [3:0] release_count_o
+    output logic row_tile_o,
+    output rp_ntt_pkg::ntt_qptr_t group_first_o,  // limbs of the release or row tile
+    output logic [3:0] group_count_o
 );
 
   import rp_pkg::*;
@@ -56,6 +58,7 @@ module rp_ntt_core #(
   localparam int unsigned LOG_E = $clog2(RP_BANK_BITS / CFG.word_bits);
   localparam int unsigned LOG_RC = $clog2(2 * CFG.lanes);
   localparam int unsigned POS_W = 18;
+  localparam twf_layouts_t LAYOUTS = twf_layouts(CFG);
 
   // ---------------------------------------------------------------------------
   // Operation sequence of a tile: stages outer, half-row pairs inner
@@ -68,7 +71,8 @@ module rp_ntt_core #(
     logic [2:0]            shift;          // lane pair distance, log2, capped at LOG_L
     logic [2:0]            span;           // half-row distance, log2, when shift = LOG_L
     ntt_qptr_t             limb;
-    logic [RING_W-1:0]     word;           // table word within the limb table
+    logic [RING_W-1:0]     word;           // word of the limb table
+    logic                  row_pass;
     logic [LOG_L-1:0]      offset;
     logic [LOG_L-1:0]      mask;
     logic                  inv;
@@ -86,6 +90,10 @@ module rp_ntt_core #(
   logic                        gen_slot_q;
   logic       [           4:0] gen_stage_q;
   logic       [NTT_HALF_W-1:0] gen_op_q;
+  twf_layout_t                 gen_layout_q;
+  logic       [    RING_W-1:0] gen_row_word_q;  // first table word of the row stage
+  logic       [           4:0] gen_level;
+  logic       [    RING_W-1:0] gen_level_words;
   logic       [           4:0] gen_stages;
   logic       [NTT_HALF_W-1:0] gen_ops;
   logic                        gen_last;
@@ -107,6 +115,7 @@ module rp_ntt_core #(
     logic [POS_W-1:0] index;
     logic [      4:0] log_mask;
     logic [      4:0] limb_half_w;
+    logic [NTT_HALF_W-1:0] local_half;
 
     gen_stages = gen_tile_q.row_pass ? gen_shape_q.log_n2 : gen_shape_q.log_n1;
     gen_ops    = NTT_HALF_W'(gen_tile_q.count) << gen_shape_q.log_tile_rows;
@@ -155,8 +164,29 @@ module rp_ntt_core #(
     log_mask   = (5'(LOG_L) - 5'(gen_op.shift) < log_groups) ? 5'(LOG_L) - 5'(gen_op.shift)
                                                                : log_groups;
     gen_op.mask = LOG_L'((POS_W'(1) << log_mask) - 1'b1);
-    gen_op.word = RING_W'(index >> LOG_L);
     gen_op.offset = index[LOG_L-1:0];
+
+    // word of the limb table: a row tile has a slice of each level, the column
+    // pass reads the column words
+    local_half = gen_op.half_a & ((NTT_HALF_W'(1) << limb_half_w) - 1'b1);
+    gen_level = log_groups;
+    gen_op.row_pass = gen_tile_q.row_pass;
+    if (gen_tile_q.row_pass) begin
+      gen_op.word = gen_row_word_q + RING_W'(POS_W'(local_half) >> (log_d + 5'd1));
+    end else begin
+      gen_op.word = (gen_tile_q.inv ? RING_W'(gen_layout_q.row_words) : '0)
+                  + RING_W'(index >> LOG_L);
+    end
+
+    // words of this stage in the row tile, below low only the copy of word 0
+    if (gen_tile_q.inv) begin
+      gen_level_words = (gen_level >= 5'(LOG_L)) ? RING_W'(twf_level_words(gen_layout_q, gen_level))
+                                                 : '0;
+    end else if (gen_level >= 5'(LOG_L)) begin
+      gen_level_words = RING_W'(twf_level_words(gen_layout_q, gen_level));
+    end else begin
+      gen_level_words = RING_W'(gen_level == 5'(LOG_L - 1));
+    end
 
     gen_op.tile_end = gen_last;
     gen_op.release_limbs = gen_last && gen_tile_q.last;
@@ -198,9 +228,14 @@ module rp_ntt_core #(
 
   always_ff @(posedge clk_i) begin
     if (!gen_active_q && tile_ready_i) begin
-      gen_tile_q  <= tile_i;
-      gen_slot_q  <= tile_slot_i;
-      gen_shape_q <= ntt_shape(tile_i.log_n, 5'(LOG_RC), 5'(LOG_E));
+      gen_tile_q     <= tile_i;
+      gen_slot_q     <= tile_slot_i;
+      gen_shape_q    <= ntt_shape(tile_i.log_n, 5'(LOG_RC), 5'(LOG_E));
+      gen_layout_q   <= LAYOUTS[tile_i.log_n];
+      gen_row_word_q <= (tile_i.inv ? '0 : RING_W'(LAYOUTS[tile_i.log_n].col_words))
+                      + RING_W'(32'(tile_i.index) * 32'(LAYOUTS[tile_i.log_n].tile_words));
+    end else if (gen_step && !gen_last && (gen_op_q == gen_ops - 1'b1)) begin
+      gen_row_word_q <= gen_row_word_q + gen_level_words;
     end
     if (gen_step) begin
       op_q <= gen_op;
@@ -233,15 +268,28 @@ module rp_ntt_core #(
     buf_raddr_o[^op_q.half_b] = op_q.half_b[NTT_HALF_W-1:1];
   end
 
-  assign tw_re_o         = fire;
-  assign tw_addr_o       = base_i[op_q.limb[NTT_QUEUE_W-1:0]] + op_q.word;
-  assign tw_offset_o     = op_q.offset;
-  assign tw_mask_o       = op_q.mask;
-  assign tw_shift_o      = op_q.shift;
+  // The table is read in every cycle that holds an operation, from address
+  // registers that load with op_q, so that the read needs no cycle after
+  // fire. A held operation reloads its address, because its limb base may be
+  // set only after the operation was generated.
+  function automatic logic [RING_W-1:0] ring_address(logic [RING_W-1:0] base,
+                                                     logic [RING_W-1:0] word);
+    logic [RING_W:0] sum;
+    sum = (RING_W + 1)'(base) + (RING_W + 1)'(word);
+    return (32'(sum) >= RING) ? RING_W'(32'(sum) - RING) : RING_W'(sum);
+  endfunction
 
-  assign release_o       = fire && op_q.release_limbs;
-  assign release_first_o = op_q.first;
-  assign release_count_o = op_q.count;
+  assign tw_re_o       = gen_step || (op_valid_q && !fire);
+  assign tw_addr_o     = gen_step ? ring_address(base_i[gen_op.limb[NTT_QUEUE_W-1:0]], gen_op.word)
+                                  : ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], op_q.word);
+  assign tw_offset_o   = op_q.offset;
+  assign tw_mask_o     = op_q.mask;
+  assign tw_shift_o    = op_q.shift;
+
+  assign release_o     = fire && op_q.release_limbs;
+  assign row_tile_o    = fire && op_q.tile_end && op_q.row_pass;
+  assign group_first_o = op_q.first;
+  assign group_count_o = op_q.count;
 
   // ---------------------------------------------------------------------------
   // Operand pipeline to the lanes
@@ -413,6 +461,12 @@ module rp_ntt_core #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  logic [RING_W-1:0] read_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    read_addr_q <= tw_addr_o;
+  end
+
   twiddle_never_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> twiddle_ready);
   no_double_issue :
@@ -435,6 +489,9 @@ module rp_ntt_core #(
         op_q.count,
         gen_shape_q.log_tile_rows
     );
+  twiddle_read_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> (read_addr_q == ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], op_q.word)));
   outstanding_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_valid_q |-> (outstanding_q[wb_slot] != '0));

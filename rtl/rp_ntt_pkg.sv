@@ -93,6 +93,96 @@ package rp_ntt_pkg;
   // twiddle multiplier: input registers, the Montgomery product, the final subtract
   localparam int unsigned TWF_MUL_LAT = 8;
 
+  // ---------------------------------------------------------------------------
+  // Limb tables in the twiddle ring
+  // ---------------------------------------------------------------------------
+  // A limb table holds the column words, then one table per row tile, each
+  // with the levels of the row pass in the order the row pass uses them. The
+  // inverse puts the column words last. A row tile takes 2^(level - knee)
+  // words of a level above the knee and one word of every other level, and
+  // the levels below low share one copy of word 0.
+
+  localparam int unsigned TWF_COUNT_W = 12;
+  localparam int unsigned TWF_RING_ALIGN = 128;  // words of a table macro
+
+  typedef struct packed {
+    logic [4:0]             knee;
+    logic [4:0]             low;
+    logic                   copy;
+    logic [4:0]             log_tiles;
+    logic [TWF_COUNT_W-1:0] tile_words;
+    logic [TWF_COUNT_W-1:0] col_words;
+    logic [TWF_COUNT_W-1:0] row_words;
+    logic [TWF_COUNT_W-1:0] limb_words;
+  } twf_layout_t;
+
+  typedef twf_layout_t [31:0] twf_layouts_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // each function reads a few fields of its structs
+
+  function automatic logic [TWF_COUNT_W-1:0] twf_level_words(twf_layout_t layout,
+                                                             logic [4:0] level);
+    return (level > layout.knee) ? TWF_COUNT_W'(1) << (level - layout.knee) : TWF_COUNT_W'(1);
+  endfunction
+
+  function automatic twf_layout_t twf_layout(logic [4:0] log_n, logic [4:0] log_l,
+                                             logic [4:0] log_row, logic [4:0] log_e);
+    twf_layout_t layout;
+    ntt_shape_t  shape;
+    shape                = ntt_shape(log_n, log_row, log_e);
+    layout.knee          = log_n + log_l - shape.log_tile_rows - log_row;
+    layout.copy          = shape.log_n1 < log_l;
+    layout.low           = layout.copy ? log_l : shape.log_n1;
+    layout.log_tiles     = shape.log_tiles;
+    layout.tile_words    = TWF_COUNT_W'(layout.copy);
+    for (int unsigned level = 0; level < 32; level++) begin
+      if ((5'(level) >= layout.low) && (5'(level) < log_n)) begin
+        layout.tile_words += twf_level_words(layout, 5'(level));
+      end
+    end
+    layout.col_words     = (shape.log_n1 > log_l) ? TWF_COUNT_W'(1) << (shape.log_n1 - log_l)
+                                                  : TWF_COUNT_W'(1);
+    layout.row_words     = layout.tile_words << shape.log_tiles;
+    layout.limb_words    = layout.col_words + layout.row_words;
+    return layout;
+  endfunction
+
+  function automatic twf_layouts_t twf_layouts(rp_cfg_t cfg);
+    twf_layouts_t layouts = '0;
+    for (int unsigned log_n = RP_LOG_N_MIN; log_n <= cfg.log_n_max; log_n++) begin
+      layouts[log_n] = twf_layout(5'(log_n), 5'($clog2(cfg.lanes)), 5'($clog2(2 * cfg.lanes)),
+                                  5'($clog2(RP_BANK_BITS / cfg.word_bits)));
+    end
+    return layouts;
+  endfunction
+
+  // The ring holds the largest limb table and the tables that the first tile
+  // of the next group needs. That tile runs before the second pass that frees
+  // the larger table, so a smaller ring could deadlock.
+  function automatic int unsigned twf_ring(rp_cfg_t cfg);
+    twf_layouts_t layouts;
+    ntt_shape_t   shape;
+    int unsigned  largest = 0;
+    int unsigned  lead = 0;
+    int unsigned  first;
+    layouts = twf_layouts(cfg);
+    for (int unsigned log_n = RP_LOG_N_MIN; log_n <= cfg.log_n_max; log_n++) begin
+      shape = ntt_shape(5'(log_n), 5'($clog2(2 * cfg.lanes)),
+                        5'($clog2(RP_BANK_BITS / cfg.word_bits)));
+      if (shape.log_tiles == '0) begin
+        first = (32'd1 << shape.log_limbs) * 32'(layouts[log_n].limb_words);
+      end else if (layouts[log_n].tile_words > layouts[log_n].col_words) begin
+        first = 32'(layouts[log_n].tile_words);
+      end else begin
+        first = 32'(layouts[log_n].col_words);
+      end
+      if (32'(layouts[log_n].limb_words) > largest) largest = 32'(layouts[log_n].limb_words);
+      if (first > lead) lead = first;
+    end
+    return (largest + lead + TWF_RING_ALIGN - 1) / TWF_RING_ALIGN * TWF_RING_ALIGN;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // queue entry a comes before b (both in flight)
   function automatic logic ntt_before(ntt_qptr_t a, ntt_qptr_t b);
     ntt_qptr_t diff;

@@ -10,7 +10,7 @@ module rp_twf #(
     localparam int unsigned     LANES  = CFG.lanes,
     localparam int unsigned     WIDTH  = CFG.word_bits,
     localparam int unsigned     LOG_L  = $clog2(CFG.lanes),
-    localparam int unsigned     RING   = 2 * (32'd1 << CFG.log_n_max) / CFG.lanes,
+    localparam int unsigned     RING   = rp_ntt_pkg::twf_ring(CFG),
     localparam int unsigned     RING_W = $clog2(RING)
 ) (
     input  logic                                                           clk_i,
@@ -19,13 +19,18 @@ module rp_twf #(
     input  rp_ntt_pkg::ntt_entry_t [rp_ntt_pkg::NTT_QUEUE-1:0]             entry_i,
     input  rp_ntt_pkg::ntt_qptr_t                                          tail_i,
     input  logic                   [rp_ntt_pkg::NTT_QUEUE-1:0]             released_i,
+    input  logic                                                           row_tile_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // entry pointers index the queue without their wrap bit
+    input  rp_ntt_pkg::ntt_qptr_t                                          row_first_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   [                      3:0]             row_count_i,
     output rp_ntt_pkg::ntt_qptr_t                                          build_ptr_o,
     output logic                   [               RING_W-1:0]             build_words_o,
     output logic                   [rp_ntt_pkg::NTT_QUEUE-1:0][RING_W-1:0] base_o,
     output rp_ntt_pkg::ntt_qptr_t                                          free_ptr_o,
-    input  logic                                                           tw_re_i,
+    input  logic                                                           tw_re_i,      // read in the next cycle
     input  logic                   [               RING_W-1:0]             tw_addr_i,
-    input  logic                   [                LOG_L-1:0]             tw_offset_i,
+    input  logic                   [                LOG_L-1:0]             tw_offset_i,  // in the cycle of the read
     input  logic                   [                LOG_L-1:0]             tw_mask_i,
     input  logic                   [                      2:0]             tw_shift_i,
     output logic                   [                LANES-1:0][ WIDTH-1:0] tw_o
@@ -37,8 +42,11 @@ module rp_twf #(
   localparam int unsigned GROUPS = LANES / MULS;
   localparam int unsigned LOG_K = $clog2(MULS);
   localparam int unsigned LOG_G = $clog2(GROUPS);
-  localparam int unsigned A_DEPTH = RING / 2;
+  localparam int unsigned A_DEPTH = (32'd1 << CFG.log_n_max) / CFG.lanes;
   localparam int unsigned A_W = $clog2(A_DEPTH);
+  localparam int unsigned CHAIN_W = A_W + 1;
+  localparam int unsigned TILE_W = 8;
+  localparam twf_layouts_t LAYOUTS = twf_layouts(CFG);
   localparam int unsigned LOG_LIMBS = $clog2(CFG.limbs_max);
   localparam int unsigned ENTRIES = CFG.sets * CFG.limbs_max;
   localparam int unsigned CONST_AW = $clog2(ENTRIES);
@@ -117,21 +125,21 @@ module rp_twf #(
   logic       [ WIDTH-1:0] chain_qinv_q;
   logic       [ WIDTH-1:0] chain_r2_q;
   logic       [ WIDTH-1:0] seed_q                                  [SEEDS];
-  logic       [RING_W-1:0] chain_words;  // A entries = table words
+  logic       [CHAIN_W-1:0] chain_words;  // A entries
   logic                    handoff;
 
   assign chain_entry = entry_i[chain_ptr_q[NTT_QUEUE_W-1:0]];
-  assign chain_words = RING_W'(32'd1 << (chain_log_n_q - 5'(LOG_L)));
+  assign chain_words = CHAIN_W'(32'd1 << (chain_log_n_q - 5'(LOG_L)));
 
   // A chain
   logic              a_par_q;  // A RAM of the chain job
-  logic [RING_W-1:0] a_issue_q;
-  logic [RING_W-1:0] a_written_q;
+  logic [CHAIN_W-1:0] a_issue_q;
+  logic [CHAIN_W-1:0] a_written_q;
   logic              a_read_valid_q;
   logic              a_read_first_q;
   logic [       3:0] a_read_seed_q;
-  logic [RING_W-1:0] a_top;
-  logic [RING_W-1:0] a_source;
+  logic [CHAIN_W-1:0] a_top;
+  logic [CHAIN_W-1:0] a_source;
   logic              a_fire;
   logic [       3:0] a_seed_index;
   logic              a_mul_valid;
@@ -143,14 +151,14 @@ module rp_twf #(
 
   always_comb begin
     a_top = '0;
-    for (int unsigned bit_index = 0; bit_index < RING_W; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < CHAIN_W; bit_index++) begin
       if (a_issue_q[bit_index]) begin
-        a_top = RING_W'(32'd1 << bit_index);
+        a_top = CHAIN_W'(32'd1 << bit_index);
       end
     end
     a_source     = a_issue_q - a_top;
     a_seed_index = '0;
-    for (int unsigned bit_index = 0; bit_index < RING_W; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < CHAIN_W; bit_index++) begin
       if (a_issue_q[bit_index]) begin
         a_seed_index = 4'(chain_log_n_q - 5'(LOG_L) - 5'd1 - 5'(bit_index));
       end
@@ -352,7 +360,6 @@ module rp_twf #(
   logic        [ WIDTH-1:0]            bulk_q_q;
   logic        [ WIDTH-1:0]            bulk_qinv_q;
   logic        [RING_W-1:0]            bulk_words_q;  // table words of the limb
-  logic        [RING_W-1:0]            bulk_base_q;
   logic                                bulk_par_q;
   logic        [RING_W-1:0]            bulk_word_q;  // word being issued
   logic        [ LOG_G-1:0]            bulk_chunk_q;
@@ -363,8 +370,10 @@ module rp_twf #(
   logic                                a_next_load_q;
   logic                                bulk_fire;
   logic                                bulk_a_re;
+  logic                                bulk_a_next;
   logic        [   A_W-1:0]            bulk_a_raddr;
   logic        [ WIDTH-1:0]            a_bulk_rdata;
+  logic                                ring_room;
 
   logic                                pool_valid;
   logic        [ WIDTH-1:0]            pool_q;
@@ -376,7 +385,9 @@ module rp_twf #(
   logic                                pool_res_valid;
   logic        [  MULS-1:0][WIDTH-1:0] pool_res;
 
-  assign bulk_fire = (bulk_state_q == BULK_RUN) && !b_fire && !a_cur_load_q;
+  // the first chunk of a word takes its ring word
+  assign bulk_fire = (bulk_state_q == BULK_RUN) && !b_fire && !a_cur_load_q
+                   && ((bulk_chunk_q != '0) || ring_room);
 
   always_comb begin
     pool_valid = b_fire || bulk_fire;
@@ -492,40 +503,91 @@ module rp_twf #(
   // ---------------------------------------------------------------------------
   // Table ring
   // ---------------------------------------------------------------------------
+  // Words are taken one at a time as the bulk issues them, and freed a row
+  // tile at a time as the transform leaves them. Forward tables free their
+  // column words with the first row tile, inverse tables with the release.
 
-  logic       [     RING_W:0]             alloc_q;
-  logic       [     RING_W:0]             freed_q;
-  logic       [     RING_W:0]             ring_used;
-  ntt_qptr_t                              free_ptr_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads size and skip only
-  ntt_entry_t                             free_entry;
+  logic        [     RING_W:0]              alloc_q;
+  logic        [     RING_W:0]              freed_q;
+  logic        [     RING_W:0]              ring_used;
+  logic        [   RING_W-1:0]              write_ptr_q;
+  logic        [NTT_QUEUE-1:0][RING_W-1:0]  base_q;
+  logic        [NTT_QUEUE-1:0][TILE_W-1:0]  rows_done_q;
+  ntt_qptr_t                                free_ptr_q;
+  logic        [   TILE_W-1:0]              freed_tiles_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads log_n, inv and skip only
+  ntt_entry_t                               free_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   free_step;
-  logic       [   RING_W-1:0]             free_words;
-  logic       [NTT_QUEUE-1:0][RING_W-1:0] base_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads the word counts and tiles only
+  twf_layout_t                              free_layout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  twf_layout_t                              chain_layout;
+  logic                                     free_valid;
+  logic                                     tile_free;
+  logic                                     limb_free;
+  logic        [TWF_COUNT_W-1:0]            free_words;
 
-  assign ring_used = alloc_q - freed_q;
-  assign handoff    = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE)
-                    && ((RING_W + 1)'(RING) - ring_used >= (RING_W + 1)'(chain_words));
-  assign free_entry = entry_i[free_ptr_q[NTT_QUEUE_W-1:0]];
-  assign free_words = free_entry.skip ? '0 : RING_W'(32'd1 << (free_entry.log_n - 5'(LOG_L)));
-  assign free_step  = (free_ptr_q != chain_ptr_q)
-                    && (free_entry.skip || released_i[free_ptr_q[NTT_QUEUE_W-1:0]]);
+  assign handoff      = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
+  assign ring_used    = alloc_q - freed_q;
+  assign ring_room    = ring_used != (RING_W + 1)'(RING);
+  assign chain_layout = LAYOUTS[chain_log_n_q];
+
+  assign free_entry  = entry_i[free_ptr_q[NTT_QUEUE_W-1:0]];
+  assign free_layout = LAYOUTS[free_entry.log_n];
+  assign free_valid  = (free_ptr_q != chain_ptr_q);
+  assign tile_free   = free_valid && !free_entry.skip
+                     && (rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]] != freed_tiles_q);
+  assign limb_free   = free_valid && (free_entry.skip
+                     || ((32'(freed_tiles_q) == (32'd1 << free_layout.log_tiles))
+                         && released_i[free_ptr_q[NTT_QUEUE_W-1:0]]));
+
+  always_comb begin
+    free_words = '0;
+    if (tile_free) begin
+      free_words = free_layout.tile_words;
+      if (!free_entry.inv && (freed_tiles_q == '0)) begin
+        free_words = free_words + free_layout.col_words;
+      end
+    end else if (limb_free && !free_entry.skip && free_entry.inv) begin
+      free_words = free_layout.col_words;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_q    <= '0;
-      freed_q    <= '0;
-      free_ptr_q <= '0;
-      base_q     <= '0;
+      alloc_q       <= '0;
+      freed_q       <= '0;
+      write_ptr_q   <= '0;
+      base_q        <= '0;
+      rows_done_q   <= '0;
+      free_ptr_q    <= '0;
+      freed_tiles_q <= '0;
     end else begin
-      if (handoff) begin
-        alloc_q                              <= alloc_q + (RING_W + 1)'(chain_words);
-        base_q[chain_ptr_q[NTT_QUEUE_W-1:0]] <= alloc_q[RING_W-1:0];
+      if (bulk_fire && (bulk_chunk_q == '0)) begin
+        alloc_q <= alloc_q + 1'b1;
       end
-      if (free_step) begin
-        free_ptr_q <= free_ptr_q + 1'b1;
-        freed_q    <= freed_q + (RING_W + 1)'(free_words);
+      if (word_we) begin
+        write_ptr_q <= (32'(write_ptr_q) == RING - 1) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (handoff) begin
+        base_q[chain_ptr_q[NTT_QUEUE_W-1:0]] <= write_ptr_q;
+      end
+
+      for (int unsigned entry = 0; entry < NTT_QUEUE; entry++) begin
+        logic [NTT_QUEUE_W-1:0] distance;
+        distance = NTT_QUEUE_W'(entry) - row_first_i[NTT_QUEUE_W-1:0];
+        if (row_tile_i && (5'(distance) < 5'(row_count_i))) begin
+          rows_done_q[entry] <= rows_done_q[entry] + 1'b1;
+        end
+      end
+
+      freed_q <= freed_q + (RING_W + 1)'(free_words);
+      if (tile_free) begin
+        freed_tiles_q <= freed_tiles_q + 1'b1;
+      end else if (limb_free) begin
+        free_ptr_q                                <= free_ptr_q + 1'b1;
+        freed_tiles_q                             <= '0;
+        rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]]  <= '0;
       end
     end
   end
@@ -534,19 +596,150 @@ module rp_twf #(
   assign free_ptr_o = free_ptr_q;
 
   // ---------------------------------------------------------------------------
+  // Walk of the limb table: the A word of each table word in ring order
+  // ---------------------------------------------------------------------------
+  // The walk starts at the handoff, where the bulk reads the first A word, and
+  // steps once for each later read, a cycle ahead of it.
+
+  typedef enum logic [1:0] {
+    WALK_COL,
+    WALK_COPY,
+    WALK_LEVEL
+  } walk_kind_e;
+
+  typedef struct packed {
+    walk_kind_e             kind;
+    logic [TILE_W-1:0]      tile;
+    logic [4:0]             level;
+    logic [TWF_COUNT_W-1:0] index;
+  } walk_t;
+
+  walk_t                 walk_q;
+  walk_t                 walk_first;
+  walk_t                 walk_current;
+  walk_t                 walk_next;
+  logic       [     4:0] walk_log_n_q;
+  logic                  walk_inv_q;
+  twf_layout_t           walk_layout_q;
+  logic       [     4:0] walk_log_n;
+  logic                  walk_inv;
+  twf_layout_t           walk_layout;
+  logic       [A_W-1:0]  walk_word_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the knee of the layout only
+  function automatic logic [A_W-1:0] a_word(walk_t walk, twf_layout_t layout);
+    logic [A_W-1:0] tile_part;
+    if (walk.kind != WALK_LEVEL) begin
+      return (walk.kind == WALK_COL) ? A_W'(walk.index) : '0;
+    end
+    tile_part = (walk.level > layout.knee) ? A_W'(walk.tile) << (walk.level - layout.knee)
+                                           : A_W'(walk.tile) >> (layout.knee - walk.level);
+    return (A_W'(1) << (walk.level - 5'(LOG_L))) + tile_part + A_W'(walk.index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_log_n   = handoff ? chain_log_n_q : walk_log_n_q;
+  assign walk_inv     = handoff ? chain_inv_q : walk_inv_q;
+  assign walk_layout  = handoff ? chain_layout : walk_layout_q;
+  assign walk_current = handoff ? walk_first : walk_q;
+
+  always_comb begin
+    walk_first       = '0;
+    walk_first.kind  = chain_inv_q ? WALK_LEVEL : WALK_COL;
+    walk_first.level = chain_log_n_q - 5'd1;
+  end
+
+  always_comb begin
+    logic [TWF_COUNT_W-1:0] length;
+    logic                   tile_end;
+    unique case (walk_current.kind)
+      WALK_COL:  length = walk_layout.col_words;
+      WALK_COPY: length = TWF_COUNT_W'(1);
+      default:   length = twf_level_words(walk_layout, walk_current.level);
+    endcase
+
+    walk_next = walk_current;
+    tile_end  = 1'b0;
+    if (walk_current.index != length - 1'b1) begin
+      walk_next.index = walk_current.index + 1'b1;
+    end else begin
+      walk_next.index = '0;
+      if (!walk_inv) begin
+        // column words, then each tile from the copy up through the levels
+        if ((walk_current.kind == WALK_LEVEL) && (walk_current.level != walk_log_n - 5'd1)) begin
+          walk_next.level = walk_current.level + 5'd1;
+        end else begin
+          if (walk_current.kind == WALK_LEVEL) begin
+            walk_next.tile = walk_current.tile + 1'b1;
+          end
+          if ((walk_current.kind != WALK_COPY) && walk_layout.copy) begin
+            walk_next.kind = WALK_COPY;
+          end else begin
+            walk_next.kind  = WALK_LEVEL;
+            walk_next.level = walk_layout.low;
+          end
+        end
+      end else begin
+        // each tile down through the levels to the copy, then the column words
+        if (walk_current.kind == WALK_LEVEL) begin
+          if (walk_current.level != walk_layout.low) begin
+            walk_next.level = walk_current.level - 5'd1;
+          end else if (walk_layout.copy) begin
+            walk_next.kind = WALK_COPY;
+          end else begin
+            tile_end = 1'b1;
+          end
+        end else if (walk_current.kind == WALK_COPY) begin
+          tile_end = 1'b1;
+        end
+        if (tile_end) begin
+          if (32'(walk_current.tile) != (32'd1 << walk_layout.log_tiles) - 1) begin
+            walk_next.tile  = walk_current.tile + 1'b1;
+            walk_next.kind  = WALK_LEVEL;
+            walk_next.level = walk_log_n - 5'd1;
+          end else begin
+            walk_next.kind = WALK_COL;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= '0;
+    end else if (handoff || bulk_a_next) begin
+      walk_q <= walk_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff) begin
+      walk_log_n_q  <= chain_log_n_q;
+      walk_inv_q    <= chain_inv_q;
+      walk_layout_q <= chain_layout;
+    end
+    if (handoff || bulk_a_next) begin
+      walk_word_q <= a_word(walk_next, walk_layout);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Table words: word w = A[w] * B
   // ---------------------------------------------------------------------------
 
   logic [ LANES-1:0][WIDTH-1:0] word_q;
   logic [ LANES-1:0][WIDTH-1:0] word_full;
   logic                         word_we;
-  logic [RING_W-1:0]            word_waddr;
   logic                         last_chunk;
+  ntt_qptr_t                    build_ptr_q;
+  logic [RING_W-1:0]            build_words_q;
 
-  assign last_chunk = (bulk_chunk_q == LOG_G'(GROUPS - 1));
-  assign bulk_a_re    = ((bulk_state_q == BULK_IDLE) && handoff)
-                      || (bulk_fire && (bulk_chunk_q == '0) && (bulk_word_q + 1'b1 < bulk_words_q));
-  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? '0 : A_W'(bulk_word_q + 1'b1);
+  assign last_chunk   = (bulk_chunk_q == LOG_G'(GROUPS - 1));
+  assign bulk_a_next  = bulk_fire && (bulk_chunk_q == '0) && (bulk_word_q + 1'b1 < bulk_words_q);
+  assign bulk_a_re    = ((bulk_state_q == BULK_IDLE) && handoff) || bulk_a_next;
+  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? a_word(walk_first, chain_layout)
+                                                                  : walk_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,6 +751,8 @@ module rp_twf #(
       bulk_par_q    <= 1'b0;
       a_cur_load_q  <= 1'b0;
       a_next_load_q <= 1'b0;
+      build_ptr_q   <= '0;
+      build_words_q <= '0;
     end else begin
       a_cur_load_q  <= 1'b0;
       a_next_load_q <= bulk_a_re && (bulk_state_q != BULK_IDLE);
@@ -596,6 +791,10 @@ module rp_twf #(
       if (word_we) begin
         bulk_done_q <= bulk_done_q + 1'b1;
       end
+
+      // a cycle behind the count, so that a word is never read in its write cycle
+      build_ptr_q   <= bulk_ptr_q;
+      build_words_q <= (bulk_state_q == BULK_IDLE) ? '0 : bulk_done_q;
     end
   end
 
@@ -603,8 +802,7 @@ module rp_twf #(
     if (handoff) begin
       bulk_q_q     <= chain_q_q;
       bulk_qinv_q  <= chain_qinv_q;
-      bulk_words_q <= chain_words;
-      bulk_base_q  <= alloc_q[RING_W-1:0];
+      bulk_words_q <= RING_W'(chain_layout.limb_words);
     end
     if (a_cur_load_q) begin
       a_cur_q <= a_bulk_rdata;
@@ -624,9 +822,8 @@ module rp_twf #(
     word_full[pool_res_tag.chunk[LOG_G-1:0]*MULS+:MULS] = pool_res;
   end
 
-  assign word_we    = pool_res_valid && !pool_res_tag.chain
-                    && (pool_res_tag.chunk[LOG_G-1:0] == LOG_G'(GROUPS - 1));
-  assign word_waddr = bulk_base_q + bulk_done_q;
+  assign word_we = pool_res_valid && !pool_res_tag.chain
+                 && (pool_res_tag.chunk[LOG_G-1:0] == LOG_G'(GROUPS - 1));
 
   always_ff @(posedge clk_i) begin
     if (pool_res_valid && !pool_res_tag.chain) begin
@@ -634,20 +831,22 @@ module rp_twf #(
     end
   end
 
-  assign build_ptr_o   = bulk_ptr_q;
-  assign build_words_o = (bulk_state_q == BULK_IDLE) ? '0 : bulk_done_q;
+  assign build_ptr_o   = build_ptr_q;
+  assign build_words_o = build_words_q;
 
   // ---------------------------------------------------------------------------
   // Table RAM and lane distribution
   // ---------------------------------------------------------------------------
+  // A word is written from word_q in the cycle after word_we.
 
   rp_twf_spread #(
       .CFG(CFG)
   ) u_spread (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .we_i     (word_we),
-      .waddr_i  (word_waddr),
-      .wdata_i  (word_full),
+      .waddr_i  (write_ptr_q),
+      .wdata_i  (word_q),
       .re_i     (tw_re_i),
       .raddr_i  (tw_addr_i),
       .offset_i (tw_offset_i),
@@ -677,9 +876,21 @@ module rp_twf #(
     word_we |-> (bulk_state_q != BULK_IDLE) && (bulk_done_q < bulk_words_q));
   free_after_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_step && !free_entry.skip |-> ntt_before(
+    limb_free && !free_entry.skip |-> ntt_before(
       free_ptr_q, bulk_ptr_q
   ));
+  tiles_freed_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_free |-> (32'(freed_tiles_q) < (32'd1 << free_layout.log_tiles)));
+  walk_one_word_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (handoff || bulk_a_next) |=> !bulk_a_next);
+  walk_word_in_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bulk_a_next |-> (32'(walk_word_q) < (32'd1 << (walk_log_n_q - 5'(LOG_L)))));
+  ring_words_written_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_we |-> (32'(write_ptr_q) == (32'(base_q[bulk_ptr_q[NTT_QUEUE_W-1:0]]) + 32'(bulk_done_q))
+                                     % RING));
 `endif
 
 endmodule

@@ -11,7 +11,7 @@ module rp_twf_syn #(
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned WIDTH = CFG.word_bits,
     localparam int unsigned LOG_L = $clog2(CFG.lanes),
-    localparam int unsigned RING = 2 * (32'd1 << CFG.log_n_max) / CFG.lanes,
+    localparam int unsigned RING = rp_ntt_pkg::twf_ring(CFG),
     localparam int unsigned RING_W = $clog2(RING)
 ) (
     input  logic                                                           clk_i,
@@ -22,6 +22,9 @@ module rp_twf_syn #(
     input  rp_ntt_pkg::ntt_entry_t [rp_ntt_pkg::NTT_QUEUE-1:0]             entry_i,
     input  rp_ntt_pkg::ntt_qptr_t                                          tail_i,
     input  logic                   [rp_ntt_pkg::NTT_QUEUE-1:0]             released_i,
+    input  logic                                                           row_tile_i,
+    input  rp_ntt_pkg::ntt_qptr_t                                          row_first_i,
+    input  logic                   [                      3:0]             row_count_i,
     output rp_ntt_pkg::ntt_qptr_t                                          build_ptr_o,
     output logic                   [               RING_W-1:0]             build_words_o,
     output logic                   [rp_ntt_pkg::NTT_QUEUE-1:0][RING_W-1:0] base_o,
@@ -43,6 +46,9 @@ module rp_twf_syn #(
       .entry_i      (entry_i),
       .tail_i       (tail_i),
       .released_i   (released_i),
+      .row_tile_i   (row_tile_i),
+      .row_first_i  (row_first_i),
+      .row_count_i  (row_count_i),
       .build_ptr_o  (build_ptr_o),
       .build_words_o(build_words_o),
       .base_o       (base_o),
