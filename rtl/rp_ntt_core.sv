@@ -71,7 +71,8 @@ module rp_ntt_core #(
     logic [2:0]            shift;          // lane pair distance, log2, capped at LOG_L
     logic [2:0]            span;           // half-row distance, log2, when shift = LOG_L
     ntt_qptr_t             limb;
-    logic [RING_W-1:0]     word;           // word of the limb table
+    logic [RING_W-1:0]     word;           // word of the limb table, after next_q
+    logic [RING_W-1:0]     word_base;      // first word of the pass or row stage
     logic                  row_pass;
     logic [LOG_L-1:0]      offset;
     logic [LOG_L-1:0]      mask;
@@ -101,9 +102,12 @@ module rp_ntt_core #(
   logic                        gen_step;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the span field travels in the tag from meta1 on
+  op_t                         next_q;
   op_t                         op_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                        next_valid_q;
   logic                        op_valid_q;
+  logic                        op_load;
   logic                        fire;
 
   always_comb begin
@@ -156,11 +160,12 @@ module rp_ntt_core #(
                 + ((POS_W'(gen_op.half_a) & ((POS_W'(1) << limb_half_w) - 1'b1)) << LOG_L);
 
     // twiddle index = groups + (position within the block >> log2(2d)), then a
-    // lane-dependent part (i >> shift) & mask
+    // lane-dependent part (i >> shift) & mask; the sum has no carries, so it
+    // is written as an OR to keep an adder off the table word path
     log_block = gen_tile_q.row_pass ? gen_shape_q.log_n : gen_shape_q.log_n1 + 5'(LOG_E);
     log_groups = log_block - log_d - 5'd1;
     index      = (POS_W'(1) << log_groups)
-               + ((pos & ((POS_W'(1) << log_block) - 1'b1)) >> (log_d + 5'd1));
+               | ((pos & ((POS_W'(1) << log_block) - 1'b1)) >> (log_d + 5'd1));
     log_mask   = (5'(LOG_L) - 5'(gen_op.shift) < log_groups) ? 5'(LOG_L) - 5'(gen_op.shift)
                                                                : log_groups;
     gen_op.mask = LOG_L'((POS_W'(1) << log_mask) - 1'b1);
@@ -172,10 +177,11 @@ module rp_ntt_core #(
     gen_level = log_groups;
     gen_op.row_pass = gen_tile_q.row_pass;
     if (gen_tile_q.row_pass) begin
-      gen_op.word = gen_row_word_q + RING_W'(POS_W'(local_half) >> (log_d + 5'd1));
+      gen_op.word_base = gen_row_word_q;
+      gen_op.word      = RING_W'(POS_W'(local_half) >> (log_d + 5'd1));
     end else begin
-      gen_op.word = (gen_tile_q.inv ? RING_W'(gen_layout_q.row_words) : '0)
-                  + RING_W'(index >> LOG_L);
+      gen_op.word_base = gen_tile_q.inv ? RING_W'(gen_layout_q.row_words) : '0;
+      gen_op.word      = RING_W'(index >> LOG_L);
     end
 
     // words of this stage in the row tile, below low only the copy of word 0
@@ -192,7 +198,10 @@ module rp_ntt_core #(
     gen_op.release_limbs = gen_last && gen_tile_q.last;
   end
 
-  assign gen_step    = gen_active_q && (!op_valid_q || fire);
+  // next_q holds the operation after op_q, so that its table address can be
+  // summed a cycle before it moves into op_q
+  assign op_load     = next_valid_q && (!op_valid_q || fire);
+  assign gen_step    = gen_active_q && (!next_valid_q || op_load);
   assign tile_next_o = gen_step && gen_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,6 +209,7 @@ module rp_ntt_core #(
       gen_active_q <= 1'b0;
       gen_stage_q  <= '0;
       gen_op_q     <= '0;
+      next_valid_q <= 1'b0;
       op_valid_q   <= 1'b0;
     end else begin
       if (!gen_active_q) begin
@@ -219,6 +229,11 @@ module rp_ntt_core #(
         end
       end
       if (gen_step) begin
+        next_valid_q <= 1'b1;
+      end else if (op_load) begin
+        next_valid_q <= 1'b0;
+      end
+      if (op_load) begin
         op_valid_q <= 1'b1;
       end else if (fire) begin
         op_valid_q <= 1'b0;
@@ -238,7 +253,11 @@ module rp_ntt_core #(
       gen_row_word_q <= gen_row_word_q + gen_level_words;
     end
     if (gen_step) begin
-      op_q <= gen_op;
+      next_q <= gen_op;
+    end
+    if (op_load) begin
+      op_q      <= next_q;
+      op_q.word <= next_q.word_base + next_q.word;
     end
   end
 
@@ -273,15 +292,17 @@ module rp_ntt_core #(
   // fire. A held operation reloads its address, because its limb base may be
   // set only after the operation was generated.
   function automatic logic [RING_W-1:0] ring_address(logic [RING_W-1:0] base,
+                                                     logic [RING_W-1:0] word_base,
                                                      logic [RING_W-1:0] word);
-    logic [RING_W:0] sum;
-    sum = (RING_W + 1)'(base) + (RING_W + 1)'(word);
+    logic [RING_W+1:0] sum;
+    sum = (RING_W + 2)'(base) + (RING_W + 2)'(word_base) + (RING_W + 2)'(word);
     return (32'(sum) >= RING) ? RING_W'(32'(sum) - RING) : RING_W'(sum);
   endfunction
 
-  assign tw_re_o       = gen_step || (op_valid_q && !fire);
-  assign tw_addr_o     = gen_step ? ring_address(base_i[gen_op.limb[NTT_QUEUE_W-1:0]], gen_op.word)
-                                  : ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], op_q.word);
+  assign tw_re_o       = op_load || (op_valid_q && !fire);
+  assign tw_addr_o     = op_load ? ring_address(base_i[next_q.limb[NTT_QUEUE_W-1:0]], next_q.word_base,
+                                                next_q.word)
+                                 : ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], '0, op_q.word);
   assign tw_offset_o   = op_q.offset;
   assign tw_mask_o     = op_q.mask;
   assign tw_shift_o    = op_q.shift;
@@ -453,6 +474,7 @@ module rp_ntt_core #(
   for (genvar slot = 0; slot < 2; slot++) begin : g_busy
     assign slot_busy_o[slot] = (outstanding_q[slot] != '0)
                              || (op_valid_q && (op_q.slot == 1'(slot)))
+                             || (next_valid_q && (next_q.slot == 1'(slot)))
                              || (gen_active_q && (gen_slot_q == 1'(slot)));
   end
 
@@ -480,18 +502,18 @@ module rp_ntt_core #(
     op_valid_q |-> (^op_q.half_a) != (^op_q.half_b));
   pair_in_tile :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    op_valid_q |-> (32'(op_q.half_b) < (32'(op_q.count) << (gen_shape_q.log_tile_rows + 5'd1))))
+    gen_step |-> (32'(gen_op.half_b) < (32'(gen_op.count) << (gen_shape_q.log_tile_rows + 5'd1))))
   else
     $error(
         "pair %0d %0d count %0d rows 2^%0d",
-        op_q.half_a,
-        op_q.half_b,
-        op_q.count,
+        gen_op.half_a,
+        gen_op.half_b,
+        gen_op.count,
         gen_shape_q.log_tile_rows
     );
   twiddle_read_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire |-> (read_addr_q == ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], op_q.word)));
+    fire |-> (read_addr_q == ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], '0, op_q.word)));
   outstanding_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_valid_q |-> (outstanding_q[wb_slot] != '0));

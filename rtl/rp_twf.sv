@@ -69,6 +69,7 @@ module rp_twf #(
   logic         [RP_PRIME_W-1:0] chain_prime_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [           4:0] chain_log_n_q;
+  twf_layout_t                   chain_layout;
   logic                          chain_inv_q;
   logic         [           4:0] fetch_count_q;
 
@@ -297,6 +298,7 @@ module rp_twf #(
       chain_set_q   <= chain_entry.set;
       chain_prime_q <= chain_entry.prime;
       chain_log_n_q <= chain_entry.log_n;
+      chain_layout  <= LAYOUTS[chain_entry.log_n];
       chain_inv_q   <= chain_entry.inv;
     end
     if ((chain_state_q == CHAIN_FETCH) && (fetch_count_q == 5'd1)) begin
@@ -521,7 +523,6 @@ module rp_twf #(
   /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads the word counts and tiles only
   twf_layout_t                              free_layout;
   /* verilator lint_on UNUSEDSIGNAL */
-  twf_layout_t                              chain_layout;
   logic                                     free_valid;
   logic                                     tile_free;
   logic                                     limb_free;
@@ -530,7 +531,6 @@ module rp_twf #(
   assign handoff      = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
   assign ring_used    = alloc_q - freed_q;
   assign ring_room    = ring_used != (RING_W + 1)'(RING);
-  assign chain_layout = LAYOUTS[chain_log_n_q];
 
   assign free_entry  = entry_i[free_ptr_q[NTT_QUEUE_W-1:0]];
   assign free_layout = LAYOUTS[free_entry.log_n];
@@ -598,8 +598,9 @@ module rp_twf #(
   // ---------------------------------------------------------------------------
   // Walk of the limb table: the A word of each table word in ring order
   // ---------------------------------------------------------------------------
-  // The walk starts at the handoff, where the bulk reads the first A word, and
-  // steps once for each later read, a cycle ahead of it.
+  // The walk steps past the first word at the handoff, where the bulk reads
+  // that word, and past each later word as it is read. The A word of the new
+  // position is registered a cycle later, two cycles before the next read.
 
   typedef enum logic [1:0] {
     WALK_COL,
@@ -625,6 +626,7 @@ module rp_twf #(
   logic                  walk_inv;
   twf_layout_t           walk_layout;
   logic       [A_W-1:0]  walk_word_q;
+  logic       [A_W-1:0]  walk_first_word;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the knee of the layout only
   function automatic logic [A_W-1:0] a_word(walk_t walk, twf_layout_t layout);
@@ -648,6 +650,8 @@ module rp_twf #(
     walk_first.kind  = chain_inv_q ? WALK_LEVEL : WALK_COL;
     walk_first.level = chain_log_n_q - 5'd1;
   end
+
+  assign walk_first_word = chain_inv_q ? A_W'(1) << (chain_log_n_q - 5'(LOG_L) - 5'd1) : '0;
 
   always_comb begin
     logic [TWF_COUNT_W-1:0] length;
@@ -719,9 +723,7 @@ module rp_twf #(
       walk_inv_q    <= chain_inv_q;
       walk_layout_q <= chain_layout;
     end
-    if (handoff || bulk_a_next) begin
-      walk_word_q <= a_word(walk_next, walk_layout);
-    end
+    walk_word_q <= a_word(walk_q, walk_layout_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -738,8 +740,7 @@ module rp_twf #(
   assign last_chunk   = (bulk_chunk_q == LOG_G'(GROUPS - 1));
   assign bulk_a_next  = bulk_fire && (bulk_chunk_q == '0) && (bulk_word_q + 1'b1 < bulk_words_q);
   assign bulk_a_re    = ((bulk_state_q == BULK_IDLE) && handoff) || bulk_a_next;
-  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? a_word(walk_first, chain_layout)
-                                                                  : walk_word_q;
+  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? walk_first_word : walk_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
