@@ -483,3 +483,76 @@ async def test_dependent_chains(dut):
         dut._log.info("stall %d%%: %d dependent transforms over N = 2^%d to 2^%d match", stall,
                       len(stream), small, large)
     dut.stall_pct.value = 0
+
+
+# -----------------------------------------------------------------------------
+# Twiddle ring
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=watchdog_us(1500), timeout_unit="us")
+async def test_ring_wrap_and_stall(dut):
+    """Limbs of different N back to back, then a limb right behind a long scratchpad stall."""
+    env, rng = await setup(dut, 18)
+    cfg = env.cfg
+    large = min(12, cfg["log_n_max"])
+    plan = {}
+    for set_index, log_n in enumerate((large, large - 1, large - 2)):
+        plan[log_n] = (set_index, await env.load_set(set_index, log_n, 3, rng))
+    twf = dut.u_ntt.u_twf
+
+    # one direction at a time, so that the order of sizes alternates inside the stream
+    order = [large, large - 2, large, large - 1, large - 2, large - 1, large, large - 2, large]
+    row = 0
+    limbs = []
+    for log_n in order:
+        set_index, primes = plan[log_n]
+        index = rng.randrange(len(primes))
+        data = random_limb(rng, primes[index].q, 1 << log_n)
+        limbs.append((set_index, index, log_n, row, data))
+        row += ref.rows_per_limb(cfg, log_n)
+    assert row <= cfg["rows"]
+    await env.write_limbs([(src, log_n, data) for _, _, log_n, src, data in limbs])
+    await env.run([uop(ref.LOP_NTT, s, p, n, r, r, ctx=k % 8) for k, (s, p, n, r, _) in enumerate(limbs)])
+    for set_index, index, log_n, src, data in limbs:
+        prime = plan[log_n][1][index]
+        got = await env.read_limb(src, log_n)
+        want = ref.ntt_forward(data, prime.q, prime.psi, log_n)
+        assert got == want, f"N=2^{log_n} at row {src}: forward {first_diff(got, want)}"
+    await env.run([uop(ref.LOP_INTT, s, p, n, r, r) for s, p, n, r, _ in reversed(limbs)])
+    for set_index, index, log_n, src, data in limbs:
+        got = await env.read_limb(src, log_n)
+        assert got == data, f"N=2^{log_n} at row {src}: round trip {first_diff(got, data)}"
+
+    # The scratchpad grants nothing for a while, so the tables queue up in the ring
+    # until it is full, and the transform restarts behind them.
+    for direction in (ref.LOP_NTT, ref.LOP_INTT):
+        image = RowImage(cfg)
+        for _, _, log_n, src, data in limbs:
+            image.put(src, log_n, data)
+        await env.write_limbs([(src, log_n, data) for _, _, log_n, src, data in limbs])
+        stream = []
+        for set_index, index, log_n, src, _ in limbs:
+            image.apply(direction, plan[log_n][1][index], log_n, src, src)
+            stream.append(uop(direction, set_index, index, log_n, src, src))
+        start = len(env.dones)
+        dut.stall_pct.value = 0
+        runner = cocotb.start_soon(env.run(stream))
+        while len(env.dones) == start:
+            await RisingEdge(dut.clk)
+        dut.stall_pct.value = 100
+        full = 0
+        for _ in range(3000):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(twf.ring_room.value):
+                full += 1
+        await RisingEdge(dut.clk)
+        dut.stall_pct.value = 0
+        await runner
+        assert full > 0, "the ring never filled during the stall"
+        for _, _, log_n, src, _ in limbs:
+            got = await env.read_limb(src, log_n)
+            want = image.get(src, log_n)
+            assert got == want, f"after the stall: N=2^{log_n} at row {src}: {first_diff(got, want)}"
+        dut._log.info(f"op {direction}: ring full for {full} of 3000 stalled cycles")
