@@ -517,10 +517,8 @@ module rp_twf #(
   logic        [NTT_QUEUE-1:0][TILE_W-1:0]  rows_done_q;
   ntt_qptr_t                                free_ptr_q;
   logic        [   TILE_W-1:0]              freed_tiles_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads log_n, inv and skip only
+  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads a few fields of each
   ntt_entry_t                               free_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads the word counts and tiles only
   twf_layout_t                              free_layout;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                     free_valid;
@@ -585,9 +583,9 @@ module rp_twf #(
       if (tile_free) begin
         freed_tiles_q <= freed_tiles_q + 1'b1;
       end else if (limb_free) begin
-        free_ptr_q                                <= free_ptr_q + 1'b1;
-        freed_tiles_q                             <= '0;
-        rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]]  <= '0;
+        free_ptr_q                               <= free_ptr_q + 1'b1;
+        freed_tiles_q                            <= '0;
+        rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]] <= '0;
       end
     end
   end
