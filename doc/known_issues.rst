@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
-     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results, by as little as +2 ps on rp_ntt at W64 full. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).
+     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, -24,782 ps on rp_ntt at W64 full). The twiddle table address of rp_ntt reaches 36 macro pins per net at W64 full, and the worst nets of rp_ntt are now the enables of its local transform buffers (180 macro pins each) and the address of the constant and seed tables in rp_twf_const (144). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
+     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results. Not confirmed by place and route. The twiddle table is split into slices of 256 bits with their own address and enable registers, which removed the miss of about -167 ns that its shared address had at W64 full (1,024 macro pins). The buffer enables and the constant tables have not been split yet.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
      - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.

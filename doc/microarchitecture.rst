@@ -81,7 +81,36 @@ the sum and into the twiddle.
 The transform of a limb runs in two passes over the scratchpad. Pass 1 reads column groups, runs the first
 log2 N1 stages from local buffers and writes the destination. Pass 2 reads row groups of the destination and
 runs the remaining stages. The twiddle factory keeps log2 N seeds per prime and direction for every resident
-set and generates each pass's twiddles with its own multipliers while the previous limb runs.
+set and generates each limb's twiddle table with its own multipliers while earlier limbs run.
+
+A table word holds the twiddles of one lane row, and the tables of successive limbs follow each other in a
+ring of table words. A limb's table holds the column words of the column pass, then one part per row tile
+with that tile's slice of every level of the row pass, in the order in which the row pass reads them. The
+inverse transform, whose row pass comes first, puts its column words last. A level whose slice is shorter
+than a word takes a whole word in every tile, so a table is slightly longer than the N / lanes words it
+holds (1,044 words at N = 2^16 in the W64 full build). The factory takes a ring word as it issues each table
+word and frees the words of a row tile once the last butterfly of that tile has been issued. A forward table
+frees its column words with its first row tile, an inverse one when the transform releases the limb. The
+first tile of the next group runs before the second pass that frees the largest table, so the ring holds
+the largest table and the words that such a first tile needs, rounded up to whole 128-word macros. The ring
+sizes are given in the following table.
+
+============== ============ =============== ================
+Build          Ring words   Largest table   Previous ring
+============== ============ =============== ================
+W64 full       1,152        1,044           2,048
+W32 full       640          522             1,024
+W64 layout     640          512             1,024
+W32 layout     640          512             1,024
+============== ============ =============== ================
+
+The table is split into slices of 256 bits, four 64-bit macros across. Each slice has its own registers for
+the read and write address and enable, so no address or enable net of the table drives more than one slice
+of macro pins (36 in the W64 full build). The transform core holds the next operation in a second register
+and sums its table address there, so the read registers load as that operation moves up to issue and the
+read costs no cycle of its own. An operation that waits for its operands or twiddles is read again in every
+cycle until it issues, and its address is loaded again each time, because the base of its limb table may be
+set only after the operation was generated. A table word becomes readable one cycle after its write.
 
 The transform engine moves its tiles through one in-order stream of scratchpad requests, and it holds back the
 load of a tile that reads rows an earlier tile has not yet stored. The scoreboard relies on this to issue a

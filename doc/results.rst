@@ -11,19 +11,19 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.950
-     - ``make test-top-w64-test_busy_slots BUSY_LOG_N=12``
+     - 0.949 (0.950 before the twiddle ring change)
+     - ``make test-busy-w64-12``
    * - Busy butterfly slots, N = 2^14, W64 full
      - at least 0.90
-     - 0.975
+     - 0.975, measured before the twiddle ring change
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
-     - 0.618
+     - 0.618, measured before the twiddle ring change
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.921 and 0.973
+     - 0.921 and 0.973, measured before the twiddle ring change
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
    * - Busy butterfly slots, N = 2^16, W64 full
      - reported
@@ -31,7 +31,7 @@ The measured figures are given in the following table, each with the make target
      - ``make perf``
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
-     - W64 full: 0.620, 0.950, 0.975, 0.987; W32 full: 0.409, 0.923, 0.973, 0.985
+     - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
      - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported
@@ -116,20 +116,20 @@ macros. The module results are given in the following table.
      - 2,844,470 cells, 337,252 flops, 352,917 um^2; bare netlist -559 ps on the stage 3 result select, a net of fanout 32 (K8)
      - ``make synth-lane-w32``
    * - rp_ntt with rp_twf, movers and permutation, W64 full
-     - +2 ps
-     - 1,164,086 cells, 111,212 flops, 486,844 um^2 (1,544 RAM macros 355,491 um^2)
+     - +16 ps
+     - 1,170,071 cells, 111,997 flops, 362,591 um^2 (1,096 RAM macros 232,207 um^2)
      - ``make synth-ntt-w64``
    * - rp_ntt with rp_twf, movers and permutation, W32 full
-     - +13 ps
-     - 1,174,411 cells, 132,721 flops, 347,093 um^2 (1,024 RAM macros 212,394 um^2)
+     - +25 ps
+     - 1,152,688 cells, 133,461 flops, 292,917 um^2 (832 RAM macros 159,557 um^2)
      - ``make synth-ntt-w32``
    * - rp_twf, W64 full, 16 pool multipliers
-     - +8 ps
-     - 705,899 cells, 45,477 flops, 406,943 um^2 (1,184 RAM macros 325,823 um^2)
+     - +20 ps
+     - 674,785 cells, 45,653 flops, 281,351 um^2 (736 RAM macros 202,538 um^2)
      - ``make synth-twf-w64``
    * - rp_twf, W32 full, 64 pool multipliers
-     - +26 ps
-     - 706,115 cells, 66,986 flops, 266,354 um^2 (664 RAM macros 182,725 um^2)
+     - +8 ps
+     - 698,155 cells, 67,632 flops, 212,958 um^2 (472 RAM macros 129,889 um^2)
      - ``make synth-twf-w32``
    * - rp_ew, W64 full
      - +110 ps
@@ -171,3 +171,43 @@ macros. The module results are given in the following table.
      - +24 ps
      - 28,419 cells, 110,331 um^2; bare netlist -3,975 ps on the RAM macro pins (K8)
      - ``make synth-unit-rp_spad_syn``
+
+The twiddle ring was reduced from two limb tables of N = 2^16 to the largest table and the lead of the next
+group, and its table was split into slices with their own address and enable registers. The synthesis of
+the units before and after that change is compared in the following table. The slack is given as the
+synthesis estimate of the layout and for the bare netlist, and the fanout is the number of macro pins on
+the worst twiddle table address net. Both runs were made on the same source apart from the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and make target
+     - RAM macros
+     - Area (um^2)
+     - Slack, estimate and bare
+     - Macro pins per table address net
+   * - rp_ntt, W64 full, ``make synth-ntt-w64``
+     - 1,544 before, 1,096 after
+     - 486,923 before, 362,591 after
+     - +7 and -166,984 ps before, +16 and -24,782 ps after
+     - 1,024 before, 36 after
+   * - rp_ntt, W32 full, ``make synth-ntt-w32``
+     - 1,024 before, 832 after
+     - 347,275 before, 292,917 after
+     - -83 and -82,881 ps before, +25 and -16,323 ps after
+     - 512 before, 20 after
+   * - rp_twf, W64 full, ``make synth-twf-w64``
+     - 1,184 before, 736 after
+     - 406,927 before, 281,351 after
+     - +77 and -166,065 ps before, +20 and -18,838 ps after
+     - 1,024 before, 36 after
+   * - rp_twf, W32 full, ``make synth-twf-w32``
+     - 664 before, 472 after
+     - 266,311 before, 212,958 after
+     - +38 and -81,941 ps before, +8 and -19,077 ps after
+     - 512 before, 20 after
+
+After the change the bare netlist of rp_ntt at W64 full misses the clock first on the enables of the local
+transform buffers, which reach 180 macro pins each, and the address of the constant and seed tables of
+rp_twf_const reaches 144 (K8).
+
