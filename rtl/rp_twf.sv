@@ -525,6 +525,7 @@ module rp_twf #(
   logic                                     tile_free;
   logic                                     limb_free;
   logic        [TWF_COUNT_W-1:0]            free_words;
+  logic                                     word_we;
 
   assign handoff      = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
   assign ring_used    = alloc_q - freed_q;
@@ -730,7 +731,6 @@ module rp_twf #(
 
   logic [ LANES-1:0][WIDTH-1:0] word_q;
   logic [ LANES-1:0][WIDTH-1:0] word_full;
-  logic                         word_we;
   logic                         last_chunk;
   ntt_qptr_t                    build_ptr_q;
   logic [RING_W-1:0]            build_words_q;
