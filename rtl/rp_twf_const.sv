@@ -31,7 +31,9 @@ module rp_twf_const #(
   // Prime constants and seeds
   // ---------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
   rp_const_wr_t                const_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [RP_TBL_IDX_W-1:0] seed_offset;
   logic         [RP_TBL_IDX_W-1:0] prime_offset;
   logic         [RP_TBL_IDX_W-1:0] qinv_offset;
