@@ -25,7 +25,7 @@ for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
   [ -e "$lib" ] && libs+=(--lib "$lib")
 done
 export TMPDIR=/tmp
-gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "$(nproc)" \
+gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
   > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; exit 1; }
 gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
