@@ -7,3 +7,5 @@ rp_lane_ctrl_syn.sv
 rp_ew_syn.sv
 rp_twf_syn.sv
 rp_ntt_syn.sv
+rp_cmd_syn.sv
+rp_csr_syn.sv
