@@ -114,11 +114,11 @@ module rp_ram_sp #(
 
     assign macro_wdata = (COLS * M_WIDTH)'(wdata_i);
 
-    // the macro row that answers the read of the last cycle
+    // The row of the last cycle's address loads on every edge. Read data is
+    // valid only after a read, so the row of any other cycle selects a lost
+    // word, and the register stays off the macros' enable nets.
     always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_row_q <= row_sel;
-      end
+      read_row_q <= row_sel;
     end
 
     always_comb begin

@@ -25,6 +25,7 @@ module rp_spad_bank #(
 
   logic                                    access_q;
   logic                                    write_q;
+  logic                                    read_q;
   logic [             1:0]                 flip_q;
   logic                                    read_raw_q;
   logic                                    read_data_q;
@@ -43,20 +44,24 @@ module rp_spad_bank #(
   // ---------------------------------------------------------------------------
 
   // Every bank keeps its own copy of the access control, so the RAM enables
-  // and data register enables stay local to the bank.
+  // and data register enables stay local to the bank. The read flag is taken
+  // from the request, not from write_q: synthesis merges the banks' equal
+  // write_q flops into one, whose net reaches every RAM macro.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q    <= 1'b0;
       write_q     <= 1'b0;
+      read_q      <= 1'b0;
       flip_q      <= '0;
       read_raw_q  <= 1'b0;
       read_data_q <= 1'b0;
     end else begin
       access_q    <= load_i;
       write_q     <= load_i && write_i;
+      read_q      <= load_i && !write_i;
       flip_q      <= flip_i;
-      read_raw_q  <= access_q && !write_q;
+      read_raw_q  <= read_q;
       read_data_q <= read_raw_q;
     end
   end
@@ -138,6 +143,9 @@ module rp_spad_bank #(
 `ifndef SYNTHESIS
   write_is_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_q |-> access_q);
+
+  read_is_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q == (access_q && !write_q));
 
   flip_on_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (flip_q != '0) |-> write_q);
