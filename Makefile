@@ -16,7 +16,7 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint test elab mutants synth synth-units summary clean
+.PHONY: all ci lint test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
 
 all: lint test elab
 
@@ -46,23 +46,47 @@ elab-%:
 # Tests
 # -----------------------------------------------------------------------------
 
+# Each .mk file appends its targets to one of the sets (dv/tests.mk tells how).
+CI_TESTS       :=
+EXTENDED_TESTS :=
+
 include dv/tests.mk
 include dv/tests_errors.mk
 include dv/tests_scale.mk
+
+.PHONY: test-full
+
+# read after every include, because prerequisites are expanded as the rule is read
+test: $(CI_TESTS)
+
+test-full: test $(EXTENDED_TESTS)
+	@true
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy
 # -----------------------------------------------------------------------------
 
-mutants:
-	@$(STEP) mutants $(PY) dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs 4
+# One target per row, so make -j schedules the rows with the tests. A row
+# whose test runs past the runner's limit fails; the step limit lies beyond it.
+MUTANT_IDS := $(shell sed -n 's/^\(M[0-9][0-9]*\),.*/\1/p' dv/mutants/mutants.csv)
+
+.PHONY: $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+
+mutant-%:
+	@RP_STEP_LIMIT=3700 $(STEP) mutant_$* $(PY) dv/mutants/run_mutants.py --table dv/mutants/mutants.csv \
+	  --only $* --jobs 1 --timeout 3600
 
 # -----------------------------------------------------------------------------
-# Synthesis of the full-size builds (outside CI)
+# Synthesis (outside CI)
 # -----------------------------------------------------------------------------
 
 synth: $(addprefix synth-,w64 w32)
 
+synth-layout: $(addprefix synth-,w64_layout w32_layout)
+
+# a whole build, e.g. make synth-w64_layout
 synth-%:
 	$(SYNTH_RUN) rp_top_$* build/synth/$* -F $(RTL_F) rtl/builds/rp_top_$*.sv
 
@@ -72,8 +96,8 @@ SYN_F := syn/wrappers/rp_syn.f
 synth-unit-%:
 	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
 
-# a module with type parameters through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
-SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port
+# a module of one build through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr
 
 define SYNTH_WRAP_RULE
 synth-$(1)-%:
@@ -86,16 +110,22 @@ $(foreach unit,$(SYNTH_WRAPPED),$(eval $(call SYNTH_WRAP_RULE,$(unit))))
 synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf-w64 synth-twf-w32 \
              synth-ew-w64 synth-ew-w32 synth-lane_ctrl-w64 synth-lane_ctrl-w32
 
+# every unit at full size on both builds
+SYNTH_MORE := spad dma dma_port cmd csr
+
+synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
 
 JOBS ?= $(shell nproc)
 
+# The mutants follow the other checks in one make -j, so their rows fill the
+# cores that the longest tests leave free.
 ci:
 	@rm -rf build/ci_counts.txt build/logs
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab
-	-@$(MAKE) --no-print-directory mutants
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab mutants
 	@dv/scripts/ci_summary.sh
 
 summary:

@@ -2,6 +2,17 @@
 # tests.mk : unit and top-level test targets
 # =============================================================================
 # RTL_DIR and BUILD_DIR let the mutant runner point a test at a mutated copy.
+#
+# Every test target belongs to one of two sets, which the Makefile declares
+# before it includes the .mk files and reads after them:
+#   CI_TESTS        make test, and so make ci: short, high-yield runs
+#   EXTENDED_TESTS  make test-full only: further seeds, builds and long runs
+# A .mk file appends its own targets after defining them, for example
+#   CI_TESTS       += test-foo-w64_layout-test_bar_seed1
+#   EXTENDED_TESTS += test-foo-w32_layout-test_bar_seed1 test-foo-w64_layout-test_bar_seed2
+# A target made a prerequisite of test directly runs in CI and in make
+# test-full. Longer targets should come first in a list, because make -j
+# starts them in that order.
 
 RTL_DIR   ?= rtl
 BUILD_DIR ?= build/test
@@ -112,8 +123,20 @@ $(foreach build,$(FULL_BUILDS),$(foreach case,$(FULL_CASES),$(eval $(call TOP_CA
 test-top-%: $(addprefix test-top-%-,$(TOP_CASES))
 	@true
 
-test-busy-w64-12:
-	@$(MAKE) --no-print-directory test-top-w64-test_busy_slots BUSY_LOG_N=12
+# busy slots at one N per simulation, with a build and log of its own, so the sizes run in parallel
+define BUSY_RULE
+test-busy-$(1)-$(2):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_BUSY_LOG_N=$(2) $$(STEP) busy_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top \
+	  --module test_top --testcase test_busy_slots -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) \
+	  --pythonpath dv/tests --pythonpath dv/model --build $$(BUILD_DIR)/busy_$(1)_$(2) $$(UNIT_ARGS)
+endef
+
+BUSY_TESTS := test-busy-w64-12 $(foreach build,$(TOP_BUILDS),$(addprefix test-busy-$(build)-,10 11 12))
+
+.PHONY: $(BUSY_TESTS)
+
+$(eval $(call BUSY_RULE,w64,12))
+$(foreach build,$(TOP_BUILDS),$(foreach log_n,10 11 12,$(eval $(call BUSY_RULE,$(build),$(log_n)))))
 
 # -----------------------------------------------------------------------------
 # RAM macro models
@@ -146,7 +169,7 @@ VTOP_TESTS   = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(
 # 10 to 15 minutes each there and also run on the simulator in make test.
 VTOP_LONG    := test_busy_slots test_random_stream_seed1 test_random_stream_seed2_backpressure \
                 test_random_stream_seed3_latency
-VTOP_CI      = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(filter-out $(VTOP_LONG),$(TOP_CASES))))
+VTOP_SHORT   = $(foreach build,$(VTOP_BUILDS),$(addprefix test-vtop-$(build)-,$(filter-out $(VTOP_LONG),$(TOP_CASES))))
 VTOP_MODELS := $(addprefix vtop-model-,$(VTOP_BUILDS))
 
 .PHONY: $(VTOP_MODELS) $(VTOP_TESTS)
@@ -211,11 +234,66 @@ test-vrand: $(VRAND_TESTS)
 	@true
 
 # -----------------------------------------------------------------------------
-# Everything CI runs
+# Test sets
 # -----------------------------------------------------------------------------
+# CI runs every unit test and every top-level case once, one seed of each
+# random family, the macro models on every unit and two top-level cases, and
+# the Verilator and random-start runs on a smaller set. make test-full also
+# runs the rest, so every target above stays in one of the two sets.
 
-# after every list it names, because prerequisites are expanded as the rule is read
-test: $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS)) $(NTT_TESTS) $(TOP_TESTS) $(MACRO_TESTS) $(VTOP_CI) $(RAND_TESTS) $(VRAND_TESTS)
+# Top-level cases of CI on W32 layout; every other case runs on W64 layout. The
+# busy slots of W32 layout run as one simulation per N.
+TOP_CI_W32 := test_registers test_invalid_reasons test_tensor_with_selects test_ring_wrap test_poison \
+              test_store_error test_ecc_inject test_halt_drain_reset test_ntt_then_add \
+              test_failed_ntt_poisons_intt test_memory_and_row_reuse
+TOP_SEEDS  := test_random_stream_seed2_backpressure test_random_stream_seed3_latency
+TOP_LONG   := test_random_stream_seed1 test_dma_rate
+TOP_CI_W64 := $(TOP_LONG) $(filter-out $(TOP_LONG) $(TOP_SEEDS) test_busy_slots \
+              $(filter-out test_registers,$(TOP_CI_W32)),$(TOP_CASES))
+TOP_CI     := $(addprefix test-top-w64_layout-,$(TOP_CI_W64)) $(addprefix test-top-w32_layout-,$(TOP_CI_W32))
+BUSY_CI    := $(addprefix test-busy-w32_layout-,12 11 10)
+FULL_CI    := test-top-w64-test_registers test-top-w32-test_registers
+
+# two transform cases run in CI with the macro models only, the others plain only
+NTT_MACRO_CI := test_mixed_stream test_skip_and_error
+NTT_LONG     := test_throughput test_dependent_chains
+NTT_CI       := $(addprefix test-ntt-,$(NTT_LONG)) $(addsuffix -macros,$(addprefix test-ntt-,$(NTT_MACRO_CI))) \
+                $(addprefix test-ntt-,$(filter-out $(NTT_LONG) $(NTT_MACRO_CI),$(NTT_CASES)))
+MACRO_CI     := $(addsuffix -macros,$(filter-out test-ntt,$(UNIT_TESTS)) \
+                test-top-w64_layout-test_load_store_roundtrip test-top-w32_layout-test_arithmetic)
+
+# Verilator on W32 layout, from one compiled model
+VTOP_CI_CASES := test_registers test_arithmetic test_load_store_roundtrip test_reset_mid_traffic \
+                 test_invalid_reasons
+VTOP_CI       := $(addprefix test-vtop-w32_layout-,$(VTOP_CI_CASES))
+VRAND_CI      := $(addprefix test-vrand-w32_layout-,test_registers test_halt_drain_reset)
+
+# random start, seed 1, each case on one build
+RAND_CI := $(addsuffix -s1,$(addprefix test-rand-w64_layout-,test_registers test_arithmetic \
+             test_halt_drain_reset) $(addprefix test-rand-w32_layout-,test_load_store_roundtrip \
+             test_reset_mid_traffic))
+
+# the Verilator runs first, because they wait for the model
+CI_TESTS += $(VTOP_CI) $(VRAND_CI) $(BUSY_CI) $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
+            $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS))
+
+# the rest of the suite
+ALL_TESTS := $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS)) $(NTT_TESTS) $(TOP_TESTS) \
+             $(MACRO_TESTS) $(VTOP_SHORT) $(RAND_TESTS) $(VRAND_TESTS)
+EXTENDED_TESTS += $(filter-out $(CI_TESTS),$(ALL_TESTS))
+
+# named groups of the extended set
+.PHONY: test-seeds test-macros test-vtop
+STREAM_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(filter test_random_stream_%,$(TOP_CASES))))
+
+test-seeds: $(filter-out $(CI_TESTS),$(STREAM_TESTS) $(RAND_TESTS) $(VRAND_TESTS))
+	@true
+
+test-macros: $(MACRO_TESTS)
+	@true
+
+test-vtop: $(VTOP_TESTS)
+	@true
 
 # -----------------------------------------------------------------------------
 # Full-size measurements, outside CI

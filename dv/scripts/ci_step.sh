@@ -6,6 +6,8 @@
 # A command that prints "N passed, N failed" is counted by those numbers;
 # any other command counts as one check, passed on exit status 0.
 # RP_STEP_TAG, when set, is appended to NAME to keep variants apart.
+# A check still running after RP_STEP_LIMIT seconds (default 2400) is stopped
+# and counted as failed.
 set -u
 name=$1${RP_STEP_TAG:+_$RP_STEP_TAG}; shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -13,8 +15,12 @@ logs=$root/build/logs
 mkdir -p "$logs"
 log=$logs/$name.log
 start=$(date +%s)
-"$@" > "$log" 2>&1
+limit=${RP_STEP_LIMIT:-2400}
+timeout --kill-after=30 "$limit" "$@" > "$log" 2>&1
 status=$?
+if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  echo "ci_step: stopped after ${limit} s" >> "$log"
+fi
 secs=$(( $(date +%s) - start ))
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
 if [ -n "$line" ]; then
