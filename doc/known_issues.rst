@@ -18,7 +18,7 @@ The known issues are listed in the following table.
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
    * - K4
-     - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 and the DMA rate on W64).
+     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots at 2^12 and the DMA rate on W64 full run in ``make test-full`` and ``make perf``.
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.
    * - K5
      - The target is one beat per cycle. At 500 cycles of latency, back-to-back loads on ``ct`` reach 0.984 to 0.987 beats per cycle and stores 0.974 (by PERF_DMA_CT_BUSY) to 0.980 (at the port). ``test_dma_rate`` checks each figure against 0.98, so the store figure fails and the test is a known failure. At 200 cycles both are 0.998 or more.
@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
-     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results, by as little as +2 ps on rp_ntt at W64 full. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).
+     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-694 ps on the write enable of the macros of rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. In the layout-size builds a net of fan-out 195 in the DMA load path (``fill_beat_q`` to ``err_q``) misses by up to 36,869 ps. The full-size builds were not synthesized as whole tops.
+     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as +2 ps on rp_ntt at W64 full and on rp_spad at W64 layout. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
      - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
@@ -43,4 +43,4 @@ The known issues are listed in the following table.
      - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
-     - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test``.
+     - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.

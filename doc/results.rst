@@ -90,15 +90,131 @@ The measured figures are given in the following table, each with the make target
      - not built (K2)
      - none
 
-Synthesis was run per module at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``.
-The whole design was not synthesized for this release. A module with type parameters is synthesized through
-its wrapper in ``syn/wrappers``, and ``make synth-units`` runs the rows of rp_lane, rp_ntt, rp_twf, rp_ew
-and rp_lane_ctrl. The synthesized
-netlist leaves high-fanout nets, the RAM macro pins among them, for layout to buffer. The worst slack given
-is therefore the synthesis estimate of the layout, with those buffers, wires and the clock tree. Static
-timing of the bare netlist misses the clock on these nets only (K8). Synthesis trades spare time for area,
-so slacks of a few picoseconds are normal and do not mark a critical design. The area includes the RAM
-macros. The module results are given in the following table.
+Synthesis was run at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``, on both
+layout-size builds as whole tops and on the units one at a time. A module with type parameters or a choice of
+build is synthesized through its wrapper in ``syn/wrappers``. ``make synth-layout`` runs the two layout-size
+builds, ``make synth-units`` the rows of rp_lane, rp_ntt, rp_twf, rp_ew and rp_lane_ctrl, and
+``make synth-units-all`` every unit on both full-size builds. The full-size builds were not synthesized as whole
+tops for this release. The synthesized netlist leaves high-fanout nets, the RAM macro pins among them, for layout
+to buffer. The slack given first is therefore the synthesis estimate of the layout, with those buffers, wires and
+the clock tree, and the slack of the bare netlist follows it. Static timing of the bare netlist misses the clock
+on these nets only (K8). Synthesis trades spare time for area, so slacks of a few picoseconds are normal and do
+not mark a critical design. The area includes the RAM macros.
+
+The whole layout-size builds and the units synthesized on the current RTL are given in the following table. The
+scratchpad has the same configuration in both full-size builds, and both runs gave the same netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Slack, estimate / bare
+     - Cells
+     - Flip-flops
+     - RAM macros (area)
+     - Area
+     - Make target
+   * - rp_top_w64_layout
+     - +10 ps / -36,869 ps
+     - 1,065,875
+     - 143,501
+     - 984 (208,648 um^2)
+     - 341,928 um^2
+     - ``make synth-w64_layout``
+   * - rp_top_w32_layout
+     - +12 ps / -32,298 ps
+     - 540,469
+     - 119,037
+     - 921 (195,937 um^2)
+     - 270,610 um^2
+     - ``make synth-w32_layout``
+   * - rp_spad, W64 full and W32 full
+     - +9 ps / -281 ps
+     - 244,537
+     - 27,093
+     - 1,024 (3,434,350 um^2)
+     - 3,460,498 um^2
+     - ``make synth-spad-w64``, ``make synth-spad-w32``
+   * - rp_spad, W64 layout
+     - +2 ps / -694 ps
+     - 27,349
+     - 3,408
+     - 32 (107,323 um^2)
+     - 110,332 um^2
+     - ``make synth-spad-w64_layout``
+   * - rp_cmd, W64 full
+     - +17 ps / -71 ps
+     - 65,472
+     - 18,916
+     - 17 (3,329 um^2)
+     - 13,014 um^2
+     - ``make synth-cmd-w64``
+   * - rp_cmd, W32 full
+     - +11 ps / +34 ps
+     - 65,690
+     - 18,925
+     - 17 (3,329 um^2)
+     - 13,018 um^2
+     - ``make synth-cmd-w32``
+   * - rp_csr, W64 full
+     - +531 ps / +434 ps
+     - 10,221
+     - 2,767
+     - 8 (1,835 um^2)
+     - 3,384 um^2
+     - ``make synth-csr-w64``
+   * - rp_csr, W32 full
+     - +297 ps / -48 ps
+     - 10,232
+     - 2,767
+     - 8 (1,835 um^2)
+     - 3,385 um^2
+     - ``make synth-csr-w32``
+
+The latest path of the estimate runs in the lane slice of W64 layout (``a_q`` to ``addend_q``) and in the
+element-wise sequencer of W32 layout (``req_valid_q`` to the read data of its result RAM). The worst bare paths
+are listed in the following table, with the fan-out of the unbuffered net that makes them miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or unit
+     - Start point
+     - End point
+     - Bare slack
+     - Unbuffered net
+   * - rp_top_w64_layout
+     - ``u_dma.u_key.u_load.fill_beat_q[5]``
+     - ``u_dma.u_key.u_load.err_q[7]``
+     - -36,869 ps
+     - fan-out 195
+   * - rp_top_w32_layout
+     - ``u_dma.u_key.u_load.fill_beat_q[5]``
+     - ``u_dma.u_key.u_load.err_q[1]``
+     - -32,298 ps
+     - fan-out 195
+   * - rp_spad, full size
+     - ``req_i``
+     - ``rsp_o`` (grant)
+     - -281 ps
+     - port to port through the arbiter, a third of the period
+   * - rp_spad, W64 layout
+     - ``g_bank[0].u_bank.write_q``
+     - RAM macro ``we_in``
+     - -694 ps
+     - the write enable of the bank's macros
+   * - rp_cmd, W64 full
+     - ``u_fetch.u_buffer.read_pending_q``
+     - ``u_fetch.u_buffer.ram_count_q[4]``
+     - -71 ps
+     - fan-out 232
+   * - rp_csr, W32 full
+     - ``u_basis.fetch_q``
+     - ``u_basis.read_q[9]``
+     - -48 ps
+     - fan-out 170 and 256
+
+The earlier module results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -155,19 +271,7 @@ macros. The module results are given in the following table.
      - +355 ps
      - one lane, about 5,580 flops
      - ``make synth-unit-rp_lane_slice``
-   * - rp_csr, W64 full
-     - +380 ps
-     - with the RAM macro libraries
-     - ``make synth-unit-rp_csr``
-   * - rp_cmd, W64 full
-     - +3 ps
-     - 65,337 cells, 18,913 flops, 12,990 um^2, with transforms issued behind transforms; the worst path is the lane queue output
-     - ``make synth-unit-rp_cmd``
    * - rp_ecc_dec
      - +83 ps
      -  
      - ``make synth-unit-rp_ecc_dec``
-   * - rp_spad at W64 layout (rp_spad_syn)
-     - +24 ps
-     - 28,419 cells, 110,331 um^2; bare netlist -3,975 ps on the RAM macro pins (K8)
-     - ``make synth-unit-rp_spad_syn``
