@@ -61,19 +61,28 @@ The layout-size configurations are the ones intended for place and route.
 
 ## Use
 
-The test command of CI is `make ci`, which runs lint, the unit and top-level tests, the elaboration checks
-and the mutants, and ends with a `N passed, N failed` line. `.ci/run` installs the Python packages first.
+The test command of CI is `make ci`, which runs lint, the CI set of tests, the elaboration checks and the
+mutants in one `make -j` over every core (`nproc`), and ends with a `N passed, N failed` line. `.ci/run`
+installs the Python packages first. The CI set holds every unit test and every top-level case once, one seed
+of each random family and a smaller set of macro-model, Verilator and random-start runs. The further seeds,
+builds and long measurements run from the targets below, and `make test-full` runs all of them.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build |
-| `make test` | reference-model checks, unit testbenches, top-level cocotb tests, the error-heavy command streams, the RAM macro-model runs, 23 of the 27 top-level tests under Verilator, and the random-start runs |
-| `make test-vtop-<build>` | every top-level test under Verilator on a layout-size build, from one compiled model |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, five top-level cases and two random-start cases under Verilator on W32 layout, and five random-start cases on the simulator with seed 1 |
+| `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds and the full-size busy-slot and DMA-rate runs |
+| `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
+| `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
+| `make test-vtop`, `make test-vtop-<build>` | every top-level test under Verilator on the layout-size builds, from one compiled model per build |
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
+| `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
-| `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`) |
+| `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`), one target per row (`make mutant-M01`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
+| `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
+| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command and register units on both full-size builds |
 
 The tools used for each step are listed in `tools/README.rst`.
 
