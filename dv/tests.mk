@@ -273,20 +273,27 @@ RAND_CI := $(addsuffix -s1,$(addprefix test-rand-w64_layout-,test_registers test
              test_halt_drain_reset) $(addprefix test-rand-w32_layout-,test_load_store_roundtrip \
              test_reset_mid_traffic))
 
-# the Verilator runs first, because they wait for the model
-CI_TESTS += $(VTOP_CI) $(VRAND_CI) $(BUSY_CI) $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
+# The Verilator runs of CI go through a make of their own. make -j comes back to
+# a target that waits for its model only after it has started every other one,
+# and the sub-make starts them as soon as the model is built.
+.PHONY: test-vtop-ci
+test-vtop-ci:
+	@$(MAKE) --no-print-directory $(VTOP_CI) $(VRAND_CI)
+
+CI_TESTS += test-vtop-ci $(BUSY_CI) $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
             $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS))
+CI_ALL   := $(CI_TESTS) $(VTOP_CI) $(VRAND_CI)
 
 # the rest of the suite
 ALL_TESTS := $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS)) $(NTT_TESTS) $(TOP_TESTS) \
              $(MACRO_TESTS) $(VTOP_SHORT) $(RAND_TESTS) $(VRAND_TESTS)
-EXTENDED_TESTS += $(filter-out $(CI_TESTS),$(ALL_TESTS))
+EXTENDED_TESTS += $(filter-out $(CI_ALL),$(ALL_TESTS))
 
 # named groups of the extended set
 .PHONY: test-seeds test-macros test-vtop
 STREAM_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(filter test_random_stream_%,$(TOP_CASES))))
 
-test-seeds: $(filter-out $(CI_TESTS),$(STREAM_TESTS) $(RAND_TESTS) $(VRAND_TESTS))
+test-seeds: $(filter-out $(CI_ALL),$(STREAM_TESTS) $(RAND_TESTS) $(VRAND_TESTS))
 	@true
 
 test-macros: $(MACRO_TESTS)
