@@ -134,18 +134,150 @@ interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cann
 (K2), and BUILD is raised only in the W32 build.
 
 The whole top-level suite also runs under Verilator on both layout-size builds, as
-``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest
-(``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so they run there
-only through ``make test-vtop-<build>``, and in ``make test`` on the simulator. Verilator compiles one model per build (``vtop-model-<build>``), which every
-test of that build runs in a folder of its own, and skips the compile when no source has changed. The
-full-size builds are left out because they do not compile in Verilator (K9). A test that fails only under
-Verilator stays in the suite and is listed in ``dv/known_failures.txt`` with the tag ``verilator``.
+``make test-vtop-<build>-<test>``. Verilator compiles one model per build (``vtop-model-<build>``), which every
+test of that build runs in a folder of its own, and skips the compile when no source has changed. The four
+longest tests (``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so
+they run there only through ``make test-vtop-<build>`` and ``make test-vtop``. The full-size builds are left
+out because they do not compile in Verilator (K9). A test that fails only under Verilator stays in the suite and
+is listed in ``dv/known_failures.txt`` with the tag ``verilator``.
 
 Five tests that depend on reset (``test_registers``, ``test_load_store_roundtrip``, ``test_arithmetic``,
 ``test_reset_mid_traffic`` and ``test_halt_drain_reset``) also run with every flop and memory of ``rp_top``
 starting from a random value, on both layout-size builds. The simulator runs each with seeds 1 and 2
 (``make test-rand-<build>-<test>-s<seed>``) and Verilator with seed 3 (``make test-vrand-<build>-<test>``). The
 scratchpad is not cleared by reset, so these runs pass only if every row is written before it is read.
+
+CI and extended runs
+====================
+
+``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks and the mutants in one
+``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
+the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
+(``make test-vtop-ci``), which starts them as soon as their model is built. A check that runs for more than
+2,400 s (3,700 s for a mutant) is stopped and counted as failed.
+
+The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
+
+- every unit testbench, and each transform case as its own simulation; ``test_mixed_stream`` and
+  ``test_skip_and_error`` run there with the RAM macro models, the other transform cases on the behavioural
+  RAM model;
+- every other unit testbench a second time with the macro models, and ``test_load_store_roundtrip`` on W64 layout
+  and ``test_arithmetic`` on W32 layout with them;
+- every top-level case on one layout-size build, eleven of them on W32 layout and the rest on W64 layout, with
+  ``test_registers`` on both and on both full-size builds;
+- ``test_busy_slots`` of W32 layout as three simulations, one per N (``make test-busy-w32_layout-<log N>``),
+  which check the same figures as the single run;
+- the first seed of the random streams (``test_random_stream_seed1``, W64 layout) and of the error streams
+  (``test_errors_seed1``, W64 layout);
+- five top-level cases and two random-start cases under Verilator on W32 layout, from one compiled model;
+- each of the five random-start cases once on the simulator with seed 1, three on W64 layout and two on W32
+  layout.
+
+``make test-full`` runs the CI set and every other test target, which gives the former ``make test``. The
+groups of the extended set are ``make test-seeds`` (the other seeds and builds of the random families),
+``make test-macros``, ``make test-vtop`` and ``make perf``. The full-size busy-slot run at N = 2^12 and the
+full-size DMA rate left CI and run in ``make test-full`` and ``make perf``. The results table names their
+targets.
+
+The wall times of single targets are given in the following table. They come from two runs on a machine of 8
+cores that other work shared: single targets, two or three at a time, at a load average of 12 to 16 (first
+column), and a run of ``make ci`` with three jobs from a fresh clone at a load average of 20 to 22 (second
+column). A job had about half a core in the first run and a third of one in the second, so the times are upper
+bounds for a machine used by CI alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Single
+     - In make ci
+     - Set
+   * - ``vtop-model-w64_layout``, ``vtop-model-w32_layout`` (one compile job)
+     - 1,147 s (W64)
+     - 598 s (W32)
+     - CI builds the W32 layout model
+   * - ``test-top-w64_layout-test_busy_slots``
+     - 606 s
+     -
+     - extended
+   * - ``test-busy-w32_layout-12``, ``-11``, ``-10``
+     -
+     - 257 s, 148 s, 72 s
+     - CI
+   * - ``test-ntt-test_throughput``
+     - 457 s
+     - 705 s
+     - CI
+   * - ``test-ntt-test_dependent_chains``
+     - 413 s
+     - 832 s
+     - CI
+   * - ``test-top-w64_layout-test_random_stream_seed1``
+     - 297 s
+     - 475 s
+     - CI
+   * - ``test-err-w64_layout-test_errors_seed1``
+     - 308 s
+     -
+     - CI
+   * - ``test-ntt-test_mixed_stream``, the same with ``-macros``
+     - 273 s
+     - 306 s
+     - CI runs the macro-model run
+   * - ``test-busy-w64-12``
+     - 268 s
+     -
+     - extended
+   * - ``test-ntt-test_forward_exact``
+     - 189 s
+     - 242 s
+     - CI
+   * - ``test-top-w64_layout-test_load_error_concurrent``, ``test_n_changes``, ``test_sets_64_cycles``
+     -
+     - 356 s, 290 s, 240 s
+     - CI
+   * - ``test-top-w64_layout-test_arithmetic``
+     - 157 s
+     - 240 s
+     - CI
+   * - ``test-top-w32_layout-test_tensor_with_selects``, ``test-top-w64_layout-test_one_limb_ntt_intt``
+     -
+     - 195 s, 197 s
+     - CI
+   * - ``test-ew-macros``, ``test-rand-w64_layout-test_arithmetic-s1``
+     - 144 s, 141 s
+     -
+     - CI
+   * - ``test-top-w64-test_dma_rate``
+     - 121 s
+     -
+     - extended
+   * - other top-level cases of CI
+     -
+     - 7 to 117 s
+     - CI
+   * - ``test-dma-macros``, ``test-ew``, ``test-dma``, ``test-cmd``
+     - 96 s, 85 s, 65 s, 55 s
+     -
+     - CI
+   * - other unit and macro-model targets of CI
+     - 2 to 43 s
+     - 27 to 58 s
+     - CI
+   * - ``lint-verilator-w64``, ``lint-verilator-w32``
+     -
+     - 336 s, 222 s
+     - CI
+
+The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
+and 30 mutant targets. The 51 steps that the run of ``make ci`` finished first took 7,061 s together. Adding the
+single-target times of the other tests and about 400 s for the elaboration checks, 900 s for the Verilator runs
+and 1,400 s for the mutants, which were not measured, gives about 11,000 s of work. On 8 cores that is about
+23 minutes at the load of these runs and about 10 to 12 minutes for a machine used by CI alone, against a
+critical path of one transform case (``test_dependent_chains``). This is an estimate from the figures above, not
+a timed run of the whole of ``make ci``.
+
+
 
 Cover points
 ============
