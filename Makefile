@@ -68,13 +68,15 @@ test-full: test $(EXTENDED_TESTS)
 
 # One target per row, so make -j schedules the rows with the tests. A row
 # whose test runs past the runner's limit fails; the step limit lies beyond it.
-MUTANT_IDS := $(shell sed -n 's/^\(M[0-9][0-9]*\),.*/\1/p' dv/mutants/mutants.csv)
+MUTANT_IDS  := $(shell sed -n 's/^\(M[0-9][0-9]*\),.*/\1/p' dv/mutants/mutants.csv)
+MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
 
-.PHONY: $(addprefix mutant-,$(MUTANT_IDS))
+.PHONY: $(MUTANT_RUNS)
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+mutants: $(MUTANT_RUNS)
 
-mutant-%:
+# a static pattern rule, because make looks for no pattern rule for a phony target
+$(MUTANT_RUNS): mutant-%:
 	@RP_STEP_LIMIT=3700 $(STEP) mutant_$* $(PY) dv/mutants/run_mutants.py --table dv/mutants/mutants.csv \
 	  --only $* --jobs 1 --timeout 3600
 
