@@ -124,10 +124,13 @@ synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synt
 JOBS ?= $(shell nproc)
 
 # The mutants follow the other checks in one make -j, so their rows fill the
-# cores that the longest tests leave free.
+# cores that the longest tests leave free. A row that left no record fails.
 ci:
 	@rm -rf build/ci_counts.txt build/logs
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab mutants
+	@ran=$$(grep -c '^mutant_' build/ci_counts.txt); [ "$$ran" -eq $(words $(MUTANT_IDS)) ] || { \
+	  echo "FAIL mutants: $$ran of $(words $(MUTANT_IDS)) rows recorded"; \
+	  echo "mutants_recorded 0 1 0s" >> build/ci_counts.txt; }
 	@dv/scripts/ci_summary.sh
 
 summary:
