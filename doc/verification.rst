@@ -154,7 +154,8 @@ CI and extended runs
 ``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
 the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
 (``make test-vtop-ci``), which starts them as soon as their model is built. A check that runs for more than
-2,400 s (3,700 s for a mutant) is stopped and counted as failed.
+2,400 s (3,700 s for a mutant) is stopped and counted as failed, and CI fails when fewer mutant rows are
+recorded than the table holds.
 
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
 
@@ -218,7 +219,11 @@ bounds for a machine used by CI alone.
      - CI
    * - ``test-err-w64_layout-test_errors_seed1``
      - 308 s
+     - 288 s
+     - CI
+   * - Verilator runs of CI on W32 layout, five cases and two random-start cases
      -
+     - 10 to 108 s, 472 s together
      - CI
    * - ``test-ntt-test_mixed_stream``, the same with ``-macros``
      - 273 s
@@ -270,14 +275,17 @@ bounds for a machine used by CI alone.
      - CI
 
 The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
-and 30 mutant targets. The 51 steps that the run of ``make ci`` finished first took 7,061 s together. Adding the
-single-target times of the other tests and about 400 s for the elaboration checks, 900 s for the Verilator runs
-and 1,400 s for the mutants, which were not measured, gives about 11,000 s of work. On 8 cores that is about
-23 minutes at the load of these runs and about 10 to 12 minutes for a machine used by CI alone, against a
-critical path of one transform case (``test_dependent_chains``). This is an estimate from the figures above, not
-a timed run of the whole of ``make ci``.
-
-
+and 30 mutant targets. ``.ci/run`` from a fresh clone with an empty home folder and three jobs took 3,204 s and
+ended with ``232 passed, 20 failed``. The failures are the Verilator lint of every build and 8 cases of
+``test-csr`` and ``test-csr-macros`` (parameter-set table index of the new table size), which fail on the same
+RTL outside CI. Its 86 steps took 9,544 s together. That run used an earlier state of the Makefile, in which the
+mutant targets ran nothing and the Verilator runs waited for every other test to start. Both were corrected
+after it. The 30 mutant targets, run alone with ``make -j3 mutants`` after M22 to M24 were pointed at their new lines,
+killed every row and took 355 s together. The rows of rp_csr are killed while ``test-csr`` fails on the
+unmutated RTL as well, so they prove nothing until it passes. About 9,900 s of work on 8 cores gives about 21 minutes at the load of these runs. Scaled
+by the share of a core that a job had (about 0.4), the estimate for 8 cores used by CI alone is 8 to 11
+minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
+such a machine.
 
 Cover points
 ============
