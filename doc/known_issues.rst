@@ -18,7 +18,7 @@ The known issues are listed in the following table.
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
    * - K4
-     - Only part of the top-level suite runs on the full-size builds (registers on both, busy slots at 2^12 and the DMA rate on W64).
+     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots at 2^12 and the DMA rate on W64 full run in ``make test-full`` and ``make perf``.
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.
    * - K5
      - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
      - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, -24,782 ps on rp_ntt at W64 full). The twiddle table address of rp_ntt reaches 36 macro pins per net at W64 full, and the worst nets of rp_ntt are now the enables of its local transform buffers (180 macro pins each) and the address of the constant and seed tables in rp_twf_const (144). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
-     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results. Not confirmed by place and route. The twiddle table is split into slices of 256 bits with their own address and enable registers, which removed the miss of about -167 ns that its shared address had at W64 full (1,024 macro pins). The buffer enables and the constant tables have not been split yet.
+     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins. The worst are a net of fan-out 195 in the DMA load path (``fill_beat_q`` to ``err_q``, -36,869 ps in the W64 layout-size build), the store buffer address of rp_dma_store (-19,782 ps), the enables of the local transform buffers of rp_ntt (180 macro pins each, -24,782 ps on rp_ntt at W64 full), the address of the constant and seed tables in rp_twf_const (144 pins), the write enable of the scratchpad macros (-694 ps at W64 layout) and, in the lane arrays, the stage 6 operand select of the second product (-270 ps W64, -539 ps W32) and the stage 11 final select (-113 ps, -508 ps), on nets of fan-out 22 to 43. The full-size builds were not synthesized as whole tops.
+     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as +2 ps on rp_spad at W64 layout and +4 ps on the W32 lane array. Not confirmed by place and route. The twiddle table is split into slices of 256 bits with their own address and enable registers (36 macro pins per address net), which removed the miss of about -167 ns that its shared address had at W64 full. The transform buffer enables and the constant tables have not been split yet.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
      - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
@@ -43,4 +43,4 @@ The known issues are listed in the following table.
      - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
-     - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test``.
+     - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.

@@ -187,12 +187,12 @@ fails on its first shifted destination. They are listed in ``dv/known_failures.t
 ``test_rescale_sweep`` only on W64 layout, because rescale already retires INVALID (BUILD) on W32.
 
 The whole top-level suite also runs under Verilator on both layout-size builds, as
-``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest
-(``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so they run there
-only through ``make test-vtop-<build>``, and in ``make test`` on the simulator. Verilator compiles one model per build (``vtop-model-<build>``), which every
-test of that build runs in a folder of its own, and skips the compile when no source has changed. The
-full-size builds are left out because they do not compile in Verilator (K9). A test that fails only under
-Verilator stays in the suite and is listed in ``dv/known_failures.txt`` with the tag ``verilator``.
+``make test-vtop-<build>-<test>``. Verilator compiles one model per build (``vtop-model-<build>``), which every
+test of that build runs in a folder of its own, and skips the compile when no source has changed. The four
+longest tests (``test_busy_slots`` and the three random streams) take 10 to 15 minutes each under Verilator, so
+they run there only through ``make test-vtop-<build>`` and ``make test-vtop``. The full-size builds are left
+out because they do not compile in Verilator (K9). A test that fails only under Verilator stays in the suite and
+is listed in ``dv/known_failures.txt`` with the tag ``verilator``.
 
 Five tests that depend on reset (``test_registers``, ``test_load_store_roundtrip``, ``test_arithmetic``,
 ``test_reset_mid_traffic`` and ``test_halt_drain_reset``) also run with every flop and memory of ``rp_top``
@@ -201,8 +201,7 @@ starting from a random value, on both layout-size builds. The simulator runs eac
 scratchpad is not cleared by reset, so these runs pass only if every row is written before it is read.
 
 Exactness
-=========
-
+==
 The target is that over 10^5 random coefficients per parameter set, every output of modup, moddown, rescale
 and tqscale equals the big-integer result outside the guard band. The parameter sets are the rows of Table 1
 of the survey "Efficient Large-Integer Arithmetic for FHE" up to N = 2^16, with full prime lists
@@ -234,6 +233,146 @@ band and wrong outside the band. A row passes with no wrong coefficient and at l
 missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
 3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
 that implements the commands.
+=======
+CI and extended runs
+====================
+
+``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks and the mutants in one
+``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
+the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
+(``make test-vtop-ci``), which starts them as soon as their model is built. A check that runs for more than
+2,400 s (3,700 s for a mutant) is stopped and counted as failed, and CI fails when fewer mutant rows are
+recorded than the table holds.
+
+The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
+
+- every unit testbench, and each transform case as its own simulation; ``test_mixed_stream`` and
+  ``test_skip_and_error`` run there with the RAM macro models, the other transform cases on the behavioural
+  RAM model;
+- every other unit testbench a second time with the macro models, and ``test_load_store_roundtrip`` on W64 layout
+  and ``test_arithmetic`` on W32 layout with them;
+- every top-level case on one layout-size build, eleven of them on W32 layout and the rest on W64 layout, with
+  ``test_registers`` on both and on both full-size builds;
+- ``test_busy_slots`` of W32 layout as three simulations, one per N (``make test-busy-w32_layout-<log N>``),
+  which check the same figures as the single run;
+- the first seed of the random streams (``test_random_stream_seed1``, W64 layout) and of the error streams
+  (``test_errors_seed1``, W64 layout);
+- five top-level cases and two random-start cases under Verilator on W32 layout, from one compiled model;
+- each of the five random-start cases once on the simulator with seed 1, three on W64 layout and two on W32
+  layout.
+
+``make test-full`` runs the CI set and every other test target, which gives the former ``make test``. The
+groups of the extended set are ``make test-seeds`` (the other seeds and builds of the random families),
+``make test-macros``, ``make test-vtop`` and ``make perf``. The full-size busy-slot run at N = 2^12 and the
+full-size DMA rate left CI and run in ``make test-full`` and ``make perf``. The results table names their
+targets.
+
+The wall times of single targets are given in the following table. They come from two runs on a machine of 8
+cores that other work shared: single targets, two or three at a time, at a load average of 12 to 16 (first
+column), and a run of ``make ci`` with three jobs from a fresh clone at a load average of 20 to 22 (second
+column). A job had about half a core in the first run and a third of one in the second, so the times are upper
+bounds for a machine used by CI alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Single
+     - In make ci
+     - Set
+   * - ``vtop-model-w64_layout``, ``vtop-model-w32_layout`` (one compile job)
+     - 1,147 s (W64)
+     - 598 s (W32)
+     - CI builds the W32 layout model
+   * - ``test-top-w64_layout-test_busy_slots``
+     - 606 s
+     -
+     - extended
+   * - ``test-busy-w32_layout-12``, ``-11``, ``-10``
+     -
+     - 257 s, 148 s, 72 s
+     - CI
+   * - ``test-ntt-test_throughput``
+     - 457 s
+     - 705 s
+     - CI
+   * - ``test-ntt-test_dependent_chains``
+     - 413 s
+     - 832 s
+     - CI
+   * - ``test-top-w64_layout-test_random_stream_seed1``
+     - 297 s
+     - 475 s
+     - CI
+   * - ``test-err-w64_layout-test_errors_seed1``
+     - 308 s
+     - 288 s
+     - CI
+   * - Verilator runs of CI on W32 layout, five cases and two random-start cases
+     -
+     - 10 to 108 s, 472 s together
+     - CI
+   * - ``test-ntt-test_mixed_stream``, the same with ``-macros``
+     - 273 s
+     - 306 s
+     - CI runs the macro-model run
+   * - ``test-busy-w64-12``
+     - 268 s
+     -
+     - extended
+   * - ``test-ntt-test_forward_exact``
+     - 189 s
+     - 242 s
+     - CI
+   * - ``test-top-w64_layout-test_load_error_concurrent``, ``test_n_changes``, ``test_sets_64_cycles``
+     -
+     - 356 s, 290 s, 240 s
+     - CI
+   * - ``test-top-w64_layout-test_arithmetic``
+     - 157 s
+     - 240 s
+     - CI
+   * - ``test-top-w32_layout-test_tensor_with_selects``, ``test-top-w64_layout-test_one_limb_ntt_intt``
+     -
+     - 195 s, 197 s
+     - CI
+   * - ``test-ew-macros``, ``test-rand-w64_layout-test_arithmetic-s1``
+     - 144 s, 141 s
+     -
+     - CI
+   * - ``test-top-w64-test_dma_rate``
+     - 121 s
+     -
+     - extended
+   * - other top-level cases of CI
+     -
+     - 7 to 117 s
+     - CI
+   * - ``test-dma-macros``, ``test-ew``, ``test-dma``, ``test-cmd``
+     - 96 s, 85 s, 65 s, 55 s
+     -
+     - CI
+   * - other unit and macro-model targets of CI
+     - 2 to 43 s
+     - 27 to 58 s
+     - CI
+   * - ``lint-verilator-w64``, ``lint-verilator-w32``
+     -
+     - 336 s, 222 s
+     - CI
+
+The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
+and 30 mutant targets. ``.ci/run`` from a fresh clone with an empty home folder and three jobs took 3,204 s and
+ended with ``232 passed, 20 failed``. The failures are the Verilator lint of every build and 8 cases of
+``test-csr`` and ``test-csr-macros`` (parameter-set table index of the new table size), which fail on the same
+RTL outside CI. Its 86 steps took 9,544 s together. That run used an earlier state of the Makefile, in which the
+mutant targets ran nothing and the Verilator runs waited for every other test to start. Both were corrected
+after it. The 30 mutant targets, run alone with ``make -j3 mutants`` after M22 to M24 were pointed at their new lines,
+killed every row and took 355 s together. The rows of rp_csr are killed while ``test-csr`` fails on the
+unmutated RTL as well, so they prove nothing until it passes. About 9,900 s of work on 8 cores gives about 21 minutes at the load of these runs. Scaled
+by the share of a core that a job had (about 0.4), the estimate for 8 cores used by CI alone is 8 to 11
+minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
+such a machine.
 
 Cover points
 ============

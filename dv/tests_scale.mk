@@ -89,11 +89,7 @@ $(SCALE_UNIT_TESTS): test-scale-unit-%:
 	  --build $(BUILD_DIR)/scale_unit_$* $(UNIT_ARGS)
 
 # -----------------------------------------------------------------------------
-# Synthesis of rp_scale through its wrapper (outside CI)
-# -----------------------------------------------------------------------------
 
-synth-scale-%:
-	$(SYNTH_RUN) rp_scale_syn build/synth/scale_$* -F $(RTL_F) -F $(SYN_F) -G CFG_SEL=$(CFG_SEL_$*)
 
 # -----------------------------------------------------------------------------
 # Basis conversion array, one simulation per configuration
