@@ -66,15 +66,70 @@ test-exact-ci:
 	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/exact_ci_$(build)_12.json); \
 	  status=$$?; cat build/logs/exact_ci_summary.log; exit $$status
 
-test: $(SCALE_TESTS) test-exact-ci
-SCALE_UNIT_BUILDS := w64_layout w32_layout w64
-SCALE_UNIT_TESTS  := $(addprefix test-scale-unit-,$(SCALE_UNIT_BUILDS))
+# -----------------------------------------------------------------------------
+# Exactness under Verilator, one compiled model per exactness configuration
+# -----------------------------------------------------------------------------
+# The same test module, sets and environment as test-exact, on the model that
+# vexact-model-BUILD compiles. The simulator runs a layout-size top at a few hundred
+# cycles per second, too slow for 10^5 coefficients per set and command; these
+# targets are the ones that measure the full figure.
 
-.PHONY: test-scale-unit test-scale-unit-macros $(SCALE_UNIT_TESTS)
+VEXACT_JOBS   ?= 4
+VEXACT_MODELS := $(addprefix vexact-model-,$(EXACT_BUILDS))
+
+.PHONY: $(VEXACT_MODELS) test-vexact test-vexact-ci
+
+define VEXACT_MODEL_RULE
+vexact-model-$(1):
+	@$$(STEP) vexact_model_$(1) $$(VSIM_RUN) --build-only --top rp_tb_top --module test_exact -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$$(CFG_SEL_$(1)) --build $$(BUILD_DIR)/vexact_$(1)/model --jobs $$(VEXACT_JOBS)
+endef
+
+# build, table log2 N, coefficients per command, name
+define VEXACT_RULE
+test-vexact-$(4)-$(1)-$(2): vexact-model-$(1)
+	@mkdir -p $$(EXACT_DIR)
+	@rm -f $$(EXACT_DIR)/v$(4)_$(1)_$(2).json
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/v$(4)_$(1)_$(2).json \
+	  $$(STEP) v$(4)_$(1)_$(2) $$(VSIM_RUN) --prebuilt --model $$(BUILD_DIR)/vexact_$(1)/model \
+	  --top rp_tb_top --module test_exact --testcase test_exactness --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/v$(4)_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_MODEL_RULE,$(build))))
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call VEXACT_RULE,$(build),$(set),$$(EXACT_COEFS),exact))))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_RULE,$(build),12,$(EXACT_CI_COEFS),exact_ci)))
+
+VEXACT_RUNS    := $(foreach build,$(EXACT_BUILDS),$(addprefix test-vexact-exact-$(build)-,$(EXACT_SETS)))
+VEXACT_CI_RUNS := $(addsuffix -12,$(addprefix test-vexact-exact_ci-,$(EXACT_BUILDS)))
+
+.PHONY: $(VEXACT_RUNS) $(VEXACT_CI_RUNS)
+
+# Each model is compiled once before the runs start, so parallel runs (make -j4) share it.
+test-vexact:
+	@$(MAKE) --no-print-directory $(VEXACT_MODELS)
+	-@$(MAKE) --no-print-directory -k $(VEXACT_RUNS)
+	@$(STEP) vexact_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/vexact_$(build)_$(set).json)); \
+	  status=$$?; cat build/logs/vexact_summary.log; exit $$status
+
+test-vexact-ci:
+	@$(MAKE) --no-print-directory $(VEXACT_MODELS)
+	-@$(MAKE) --no-print-directory -k $(VEXACT_CI_RUNS)
+	@$(STEP) vexact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) --known $(KNOWN) \
+	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/vexact_ci_$(build)_12.json); \
+	  status=$$?; cat build/logs/vexact_ci_summary.log; exit $$status
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores
 # -----------------------------------------------------------------------------
+
+SCALE_UNIT_BUILDS := w64_layout w32_layout w64
+SCALE_UNIT_TESTS  := $(addprefix test-scale-unit-,$(SCALE_UNIT_BUILDS))
+
+.PHONY: test-scale-unit test-scale-unit-macros $(SCALE_UNIT_TESTS)
 
 test-scale-unit: $(SCALE_UNIT_TESTS)
 	@true
@@ -89,9 +144,6 @@ $(SCALE_UNIT_TESTS): test-scale-unit-%:
 	  --build $(BUILD_DIR)/scale_unit_$* $(UNIT_ARGS)
 
 # -----------------------------------------------------------------------------
-
-
-# -----------------------------------------------------------------------------
 # Basis conversion array, one simulation per configuration
 # -----------------------------------------------------------------------------
 
@@ -103,7 +155,6 @@ BCONV_TESTS := $(addprefix test-bconv-,$(BCONV_CFGS))
 # CI runs the layout builds; the full-size builds give their cycles per pass through perf-bconv
 test-bconv: test-bconv-w64_layout test-bconv-w32_layout
 
-test: test-bconv
 
 $(BCONV_TESTS): test-bconv-%:
 	@$(STEP) test_bconv_$* $(SIM_RUN) --top tb_bconv --module test_bconv -f $(RTL_DIR)/rp_bconv.f \
@@ -112,3 +163,33 @@ $(BCONV_TESTS): test-bconv-%:
 
 perf-bconv-w64 perf-bconv-w32: perf-bconv-%:
 	@$(MAKE) --no-print-directory test-bconv-$* BCONV_ARGS="--testcase test_cycles_per_pass"
+
+# -----------------------------------------------------------------------------
+# RAM macro models of the conversion units
+# -----------------------------------------------------------------------------
+
+SCALE_MACRO_TESTS := test-scale-unit-w64_layout-macros test-scale-unit-w32_layout-macros \
+                     test-bconv-w64_layout-macros test-bconv-w32_layout-macros
+
+.PHONY: $(SCALE_MACRO_TESTS)
+
+$(SCALE_MACRO_TESTS): %-macros:
+	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
+	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
+
+# -----------------------------------------------------------------------------
+# CI and extended sets
+# -----------------------------------------------------------------------------
+# Every scaling case runs on W64 layout in CI; W32 layout adds the four sweeps and the
+# checks, which differ by word size and by rescale, and the rest of its cases run in
+# make test-full with the full-size unit runs. The full exactness measurement (make test-exact,
+# make test-vexact) is a measurement of its own and runs in neither set.
+
+SCALE_W32_CI := test_modup_sweep test_moddown_sweep test_rescale_sweep test_tqscale_sweep test_scale_checks
+SCALE_CI     := $(addprefix test-scale-w64_layout-,$(SCALE_CASES)) \
+                $(addprefix test-scale-w32_layout-,$(SCALE_W32_CI))
+
+CI_TESTS       += $(SCALE_CI) test-exact-ci test-bconv-w64_layout test-bconv-w32_layout \
+                  test-scale-unit-w64_layout test-scale-unit-w32_layout $(SCALE_MACRO_TESTS)
+EXTENDED_TESTS += $(filter-out $(SCALE_CI),$(SCALE_TESTS)) test-scale-unit-w64 test-bconv-w64 \
+                  test-bconv-w32
