@@ -8,7 +8,10 @@ Findings
 ========
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the plan. A
-second round of cases came from a later reading of the plan. Each row gives the failing case, its severity, the
+second round of cases (S) came from a later reading of the plan. The basis conversion and scaling commands
+changed the architecture (per-command conversion tables, the lane-step constant lookup, the conversion
+programs), so their plan was reviewed the same way before its tests were run, which gave the rows C1 to C6.
+Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
 The findings are listed in the following table.
@@ -111,3 +114,33 @@ The findings are listed in the following table.
      - Hang of the interconnect
      - IDLE needs halt, no descriptor read, no context in flight, no completion write and no AXI transfer.
      - ``test_halt_drain_reset`` and the rp_cmd unit test.
+   * - C1
+     - The lane step of moddown and rescale in the evaluation domain reads the transformed conversion result with no wait on the transform (rescale, l = 2, one polynomial).
+     - Data corruption
+     - None needed in the RTL: the lane queue hands an element-wise micro-operation to the element-wise sequencer only when the transform engine is idle, which is after its last row is stored, so lane events also complete in queue order. The microarchitecture states the rule.
+     - ``test_scale_smallest_eval`` on both layout builds; the moddown and rescale sweeps in the evaluation domain.
+   * - C2
+     - The sign of the quotient term: the pass definition said the sum minus v times corr while corr already holds the negated constant, and the exact lift of rescale had no constant for v.
+     - Data corruption
+     - The pass definition adds v times corr; the lift of one residue negates its reduction of q - y when v = 1, with no further constant.
+     - ``make test-bconv`` (every mode against a big-integer reference); ``test_modup_sweep`` and ``test_rescale_sweep``.
+   * - C3
+     - A conversion program of the largest handle (3 polynomials, l = 60, k = 4 in the evaluation domain) emits about 380 lane micro-operations, more than the lane queue of 256 holds, which stalls the expander and every later command.
+     - Missed requirement
+     - The lane queue holds 2^ceil(log2(6 x primes per set + 3)) micro-operations (512 at full size), a whole conversion program.
+     - rp_cmd unit test (``test_random_converts``) on the layout configuration; the full-size depth is a parameter, not run.
+   * - C4
+     - A modup waits behind a basis of another set for the shared table reader, and a conversion on a third set waits behind the modup's barrier in the conversion queue.
+     - Minor
+     - The rule is stated for shared units: a command on another set starts within 64 cycles on a unit it does not share, and within 64 cycles of the previous user finishing on a unit it shares.
+     - ``test_scale_sets_64_cycles`` and ``test_basis_between_conversions``.
+   * - C5
+     - A P-flagged handle on a set with no P prime gives moddown and tqscale conversions with no source or no target.
+     - Minor
+     - moddown and tqscale need a set with at least one P prime (INVALID, SHAPE).
+     - ``test_scale_checks`` and the rp_cmd unit test.
+   * - C6
+     - A table read and a store to the same memory are not ordered, so a modup after a store over its conversion table can read stale constants.
+     - Minor
+     - The specification leaves the order free and requires a fence between such a pair.
+     - Rule in the specification; the tests fence such pairs.
