@@ -3,8 +3,8 @@
 Redpoll-FHE is an RNS polynomial and key-switching engine for RLWE homomorphic encryption, written in
 SystemVerilog for one 360 MHz clock in ASAP7. The host writes 64-byte descriptors to a command ring in
 memory. The engine fetches them over its `ct` AXI4 port, checks and orders them, expands each into limb-level
-micro-operations, and runs them on Montgomery lanes, a two-pass NTT and two 512-bit DMA ports around an
-SECDED scratchpad. Each command retires in ring order with a completion record.
+micro-operations, and runs them on Montgomery lanes, a two-pass NTT, a basis-conversion array and two 512-bit
+DMA ports around an SECDED scratchpad. Each command retires in ring order with a completion record.
 
 ```
         csr (AXI4-Lite)              ct (AXI4, 512 bit)          key (AXI4, 512 bit)
@@ -14,36 +14,41 @@ SECDED scratchpad. Each command retires in ring order with a completion record.
           +---+----+                | fetch, checks |              | two ports  |
               | constants           | scoreboard    |              +-----+------+
               v                     | expansion     |                    |
-  +---------+   +--------------+    +-------+-------+              +-----+------+
-  | rp_lane |<--| rp_lane_ctrl |<-----------+                      |  rp_spad   |
-  | 64 Mont.|   +--+--------+--+                                   |  SECDED    |
-  |  lanes  |      |        |                                      |  banks     |
-  +---------+   +--+-----+ ++-----+                                +-----+------+
-                | rp_ntt | | rp_ew |-----------------------------------+
+  +---------+   +--------------+    +---+-------+---+              +-----+------+
+  | rp_lane |<--| rp_lane_ctrl |<-------+       |                  |  rp_spad   |
+  | 64 Mont.|   +--+--------+--+    +-----------+----+             |  SECDED    |
+  |  lanes  |      |        |       | rp_scale       |             |  banks     |
+  +---------+   +--+-----+ ++-----+ | rp_bconv array |-------------+-----+------+
+                | rp_ntt | | rp_ew | +----------------+                  |
                 | rp_twf |-+-------+-----------------------------------+
                 +--------+
 ```
 
 ## Features
 
-This release runs the first end-to-end path on both builds:
+This release runs every command except key switching and automorphisms, on both builds:
 
 - commands `basis`, `load`, `store`, `ntt`, `intt`, `add`, `sub`, `mul`, `mac` and `fence`, with polynomial
   selects for tensor products, on ring dimensions 2^10 to 2^16 chosen per parameter set;
+- `modup`, `moddown`, `rescale` (64-bit build) and `tqscale`: HPS basis extension and scaling, exact against
+  big-integer arithmetic outside one stated guard band (rescale is exact everywhere), in either domain;
 - eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
   (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
-- Montgomery lanes built from 16 x 16 partial products, the merged-twist negacyclic NTT and its inverse with
-  twiddles generated on chip from per-prime seeds;
+- Montgomery lanes built from 16 x 16 partial products, 12 stages deep, the merged-twist negacyclic NTT and its
+  inverse with twiddles generated on chip from per-prime seeds;
+- a basis-conversion array with one multiply-accumulate column per lane, lazy 134-bit (W64) or 70-bit (W32)
+  accumulators and a 128-bit fixed-point quotient estimate, fed by constant stores that keep all eight sets;
 - a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
   conflict-free, error injection and counters;
-- two AXI4 manager ports with 32 reads of 16 beats outstanding, bursts split at 4 KiB boundaries;
-- a handle scoreboard that orders commands on handles, scratchpad rows, memory ranges and parameter sets, so
-  every result equals in-order execution, while a transform that reads another's result issues behind it in
-  the transform engine; per-polynomial poison and error containment;
+- two AXI4 manager ports with 32 reads of 16 beats and 40 write bursts outstanding, bursts split at 4 KiB
+  boundaries;
+- a handle scoreboard that orders commands on handles, scratch handles, scratchpad rows, memory ranges and
+  parameter sets, so every result equals in-order execution, while a transform that reads another's result
+  issues behind it in the transform engine; per-polynomial poison and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
-`ksw`, `auto`, `rescale`, `tqscale`, `modup` and `moddown` are specified and checked, and retire with the
-UNSUPPORTED status; their units (basis conversion, scaling, automorphism, key generator) are not built yet.
+`ksw` and `auto` are specified and checked, and retire with the UNSUPPORTED status: the key generator, the
+key streams and the automorphism unit are not built yet.
 
 ## Builds
 
