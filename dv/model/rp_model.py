@@ -737,17 +737,15 @@ class CheckFailed(Exception):
         self.detail = detail
 
 
+class UndefinedCase(Exception):
+    """A command sequence whose outcome the specification leaves open."""
+
+
 class Model:
-    """Commands in ring order, one at a time, as the specification defines.
+    """Commands in ring order, one at a time, as the specification defines."""
 
-    With scale_units False the model answers as the release without the basis
-    conversion and scaling units: rescale, tqscale, modup and moddown retire
-    UNSUPPORTED after their first checks, and no command checks OVERLAP.
-    """
-
-    def __init__(self, cfg_sel, ct_mem=None, key_mem=None, scale_units=True, rns_check=False):
+    def __init__(self, cfg_sel, ct_mem=None, key_mem=None, rns_check=False):
         self.cfg = CONFIGS[cfg_sel]
-        self.scale_units = scale_units
         self.rns_check = rns_check
         self.ct = ct_mem if ct_mem is not None else SparseMemory()
         self.key = key_mem if key_mem is not None else SparseMemory()
@@ -1085,10 +1083,9 @@ class Model:
             if target.shape() != source.shape() or target.polys != source.polys:
                 raise CheckFailed(INV_SHAPE)
             base = target.base
-        if self.scale_units:
-            rows = source.polys * source.limbs * self.cfg.rows_per_limb(source.log_n)
-            if base != source.base and _overlap((base, base + rows), (source.base, source.base + rows)):
-                raise CheckFailed(INV_OVERLAP)
+        rows = source.polys * source.limbs * self.cfg.rows_per_limb(source.log_n)
+        if base != source.base and _overlap((base, base + rows), (source.base, source.base + rows)):
+            raise CheckFailed(INV_OVERLAP)
 
         inputs = []
         for poly in range(source.polys):
@@ -1170,14 +1167,13 @@ class Model:
             jobs.append((index if sel_d == 0 else sel_d - 1,
                          index if sel_a == 0 else sel_a - 1,
                          index if sel_b == 0 else sel_b - 1))
-        if self.scale_units:
-            base = f["dst_row"] if target is None else target.base
-            span = a.limbs * self.cfg.rows_per_limb(a.log_n)
-            rows_written = _rows_of(base, span, [job[0] for job in jobs])
-            for operand, position in ((a, 1), (b, 2)):
-                read = _rows_of(operand.base, span, [job[position] for job in jobs])
-                if rows_written != read and _overlaps_any(rows_written, read):
-                    raise CheckFailed(INV_OVERLAP)
+        base = f["dst_row"] if target is None else target.base
+        span = a.limbs * self.cfg.rows_per_limb(a.log_n)
+        rows_written = _rows_of(base, span, [job[0] for job in jobs])
+        for operand, position in ((a, 1), (b, 2)):
+            read = _rows_of(operand.base, span, [job[position] for job in jobs])
+            if rows_written != read and _overlaps_any(rows_written, read):
+                raise CheckFailed(INV_OVERLAP)
         reads = [a.poison[j[1]] for j in jobs] + [b.poison[j[2]] for j in jobs]
         if kind == "mac":
             reads += [target.poison[j[0]] for j in jobs]
@@ -1251,14 +1247,14 @@ class Model:
         return self._scale(f, "tqscale")
 
     def _scale(self, f, kind):
-        if not self.scale_units:
-            return self._op_keyed(f)
         source = self._resident(f["src_a"])
         if kind == "rescale" and not self.cfg.has_rescale:
             raise CheckFailed(INV_BUILD)
+
+        # no command on an existing handle checks its set; the host keeps the set resident
         state = self.sets[source.set]
         if state is None:
-            raise CheckFailed(INV_SET)
+            raise UndefinedCase(f"{kind} of a handle on set {source.set}, which is not resident")
         level, k = source.level, state.p_count
 
         # checks by command
@@ -1269,7 +1265,7 @@ class Model:
                 raise CheckFailed(INV_ALIGN)
             out_level, out_p = level, True
         elif kind == "moddown":
-            if not source.p_flag:
+            if not source.p_flag or k == 0:
                 raise CheckFailed(INV_SHAPE)
             out_level, out_p = level, False
         elif kind == "rescale":
@@ -1281,7 +1277,7 @@ class Model:
         else:
             if f["t"] != state.t:
                 raise CheckFailed(INV_T)
-            if not source.p_flag:
+            if not source.p_flag or k == 0:
                 raise CheckFailed(INV_SHAPE)
             if level != state.q_count:
                 raise CheckFailed(INV_LEVEL)
@@ -1398,22 +1394,13 @@ class Model:
     def _psi_of(self, state, prime):
         return state.psi[state.primes.index(prime)]
 
-    # ksw, auto, and the four above without their units: checks of that release only
+    # ksw, auto: their first checks, then UNSUPPORTED
     def _op_keyed(self, f):
-        opcode = f["opcode"]
         source = self._resident(f["src_a"])
-        if opcode == 0x0C and not self.cfg.has_rescale:
-            raise CheckFailed(INV_BUILD)
-        if opcode == 0x0B:
+        if f["opcode"] == 0x0B:
             k = f["k"]
             if k % 2 == 0 or k >= 2 << source.log_n:
                 raise CheckFailed(INV_AUTO_K)
-        if opcode == 0x0D:
-            state = self.sets[source.set]
-            if state is None or f["t"] != state.t:
-                raise CheckFailed(INV_T)
-            if not source.p_flag:
-                raise CheckFailed(INV_SHAPE)
         # the build cannot run these, so the poison of their inputs does not matter
         return UNSUPPORTED
 

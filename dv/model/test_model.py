@@ -23,8 +23,8 @@ TABLE = 0x100000
 class Bench:
     """The model with its memories and a ring, as a test drives it."""
 
-    def __init__(self, cfg_sel=2, size=6, scale_units=True, rns_check=False):
-        self.model = rm.Model(cfg_sel, scale_units=scale_units, rns_check=rns_check)
+    def __init__(self, cfg_sel=2, size=6, rns_check=False):
+        self.model = rm.Model(cfg_sel, rns_check=rns_check)
         self.cfg = self.model.cfg
         self.index = 0
         for name, value in (("CMD_BASE_LO", RING), ("CMD_SIZE", size), ("CPL_BASE_LO", CPL)):
@@ -283,7 +283,7 @@ def test_model_tensor_with_selects():
 
 
 def test_model_invalid_reasons():
-    bench = Bench(3, scale_units=False)
+    bench = Bench(3)
     cfg = bench.cfg
     params = rt.ParamSet.random(11, 2, 1, word_bits=32, t=65537, seed=6)
     assert bench.basis(0, params) == (rm.OK, 0)
@@ -315,12 +315,16 @@ def test_model_invalid_reasons():
         ("store h2 0x300010", rm.INV_ALIGN),
         ("tqscale h4 h2 t=3", rm.INV_T),
         ("tqscale h4 h2 t=65537", rm.INV_SHAPE),
-        ("tqscale h4 h1 t=65537", "UNSUPPORTED"),
+        ("tqscale h4 h1 t=65537", rm.INV_OVERLAP),
         ("load h2 0x200000 set=0 level=2 row=0", "OK"),
         ("auto h4 h2 k=4", rm.INV_AUTO_K),
         ("auto h4 h2 k=4097", rm.INV_AUTO_K),
         ("auto h4 h2 k=4095", "UNSUPPORTED"),
         ("rescale h4 h2", rm.INV_BUILD),
+        ("modup h4 h2 tbl=0x8", rm.INV_ALIGN),
+        ("modup h4 h1", rm.INV_SHAPE),
+        ("moddown h4 h2", rm.INV_SHAPE),
+        ("modup h4 h2", rm.INV_OVERLAP),
         ("ksw h4 h2 dnum=9 g=0 w=0", "UNSUPPORTED"),
         ("fence", "OK"),
     ]
@@ -336,7 +340,7 @@ def test_model_invalid_reasons():
 
 
 def test_model_poison():
-    bench = Bench(2, scale_units=False)
+    bench = Bench(2)
     params = rt.ParamSet.random(10, 2, 0, seed=8)
     bench.basis(0, params)
     rng = random.Random(4)
@@ -790,12 +794,35 @@ def test_overlap_elementwise_and_transforms():
         assert bench.run(line) == want, line
 
 
-def test_overlap_off_without_the_units():
-    bench = Bench(2, scale_units=False)
-    params = rt.ParamSet.random(10, 1, 0, seed=40)
+def test_scale_on_a_set_without_p():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 2, 0, seed=41)
     bench.basis(0, params)
-    bench.put(0x200000, [random_poly(params, params.q, random.Random(1))])
+    rng = random.Random(2)
+    bench.put(0x200000, [random_poly(params, params.q, rng)])
     rows = bench.cfg.rows_per_limb(10)
-    bench.run("load h1 0x200000 set=0 level=1 eval row=0")
-    assert bench.run(f"add h3 h1 h1 row={rows // 2}") == (rm.OK, 0)
-    assert bench.run("modup h4 h1") == (rm.UNSUPPORTED, 0)
+    assert bench.run(f"load h1 0x200000 set=0 level=2 p row=0") == (rm.OK, 0)
+    assert bench.model.handles[1].limbs == 2
+    expect = [
+        (f"moddown h2 h1 row={2 * rows} scratch=h3@{4 * rows}", rm.INV_SHAPE),
+        (f"tqscale h2 h1 t=0 row={2 * rows} scratch=h3@{4 * rows}", rm.INV_SHAPE),
+        (f"tqscale h2 h1 t=5 row={2 * rows} scratch=h3@{4 * rows}", rm.INV_T),
+        (f"modup h2 h1 row={2 * rows}", rm.INV_SHAPE),
+        ("store h1 0x300000", rm.OK),
+    ]
+    for line, wanted in expect:
+        want = (rm.OK, 0) if wanted == rm.OK else (rm.INVALID, wanted)
+        assert bench.run(line) == want, line
+    assert bench.get(0x300000, 1, 2, params.n) == bench.get(0x200000, 1, 2, params.n)
+
+
+def test_scale_on_a_set_not_resident():
+    bench = Bench(2)
+    params = rt.ParamSet.random(10, 2, 1, seed=42)
+    bench.basis(0, params)
+    bench.put(0x200000, [random_poly(params, params.q, random.Random(5))])
+    assert bench.run("load h1 0x200000 set=0 level=2 row=0") == (rm.OK, 0)
+    bench.model.key.write(0x180000, rt.table_bytes([rt.header_word(10, 0, 0)]))
+    assert bench.run("basis 0 tbl=0x180000") == (rm.INVALID, rm.INV_SET)
+    with pytest.raises(rm.UndefinedCase):
+        bench.run("rescale h2 h1 row=1000")

@@ -35,11 +35,6 @@ def cfg_sel_from_env():
     return int(os.environ.get("RP_CFG_SEL", "2"))
 
 
-def scale_units_from_env():
-    """1 once the basis conversion and scaling units are part of the RTL under test."""
-    return os.environ.get("RP_SCALE_UNITS", "0") == "1"
-
-
 class TestFailure(AssertionError):
     pass
 
@@ -285,15 +280,14 @@ class AxiMemory:
 # -----------------------------------------------------------------------------
 
 class Env:
-    def __init__(self, dut, seed=1, scale_units=None):
+    def __init__(self, dut, seed=1):
         self.dut = dut
         self.cfg_sel = cfg_sel_from_env()
         self.cfg = rm.CONFIGS[self.cfg_sel]
         self.rng = random.Random(seed)
         self.ct_mem = rm.SparseMemory()
         self.key_mem = rm.SparseMemory()
-        self.scale_units = scale_units_from_env() if scale_units is None else scale_units
-        self.model = rm.Model(self.cfg_sel, scale_units=self.scale_units)
+        self.model = rm.Model(self.cfg_sel)
         self.produced = 0
         self.captured = []
         self.checked = 0

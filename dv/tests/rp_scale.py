@@ -66,12 +66,11 @@ class ScaleRunner:
         return self.basis_line
 
     def conversion_table(self, level):
-        """The modup table of level l, in both memories so that either port finds it."""
+        """The modup table of level l, in the memory of the key port only."""
         if level not in self.conversion:
             data = self.params.conversion_bytes(level)
             addr = self.conv_next
             self.conv_next += (len(data) + 0xFFF) & ~0xFFF
-            self.env.poke("ct", addr, data)
             self.env.poke("key", addr, data)
             self.conversion[level] = (addr, len(data))
         return self.conversion[level]

@@ -24,9 +24,8 @@ MIN_EVENTS  = {"load error": 3, "store error": 2, "table error": 2, "lost record
                "fetch error": 2, "resume under halt": 1, "halt": 1, "reset": 1}
 MIN_IRQ     = 2
 
-# DNUM and WINDOW need the key-switching units, which this release does not build. OVERLAP is drawn
-# only with the scaling units, so that every seed keeps its stream without them.
-UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW, rm.INV_OVERLAP}
+# DNUM and WINDOW need the key-switching units, which this release does not build
+UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW}
 SCALE_REASONS = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}
 
 RING_LOG    = 8
@@ -37,9 +36,8 @@ TABLE_SPARE = 0x0080_0000
 RING_AREA   = (0x0001_0000, 0x0003_0000)
 
 
-def reachable_reasons(cfg, scale_units=False):
-    reasons = [code for code in range(1, len(rm.DETAIL_NAMES))
-               if code not in UNREACHABLE or scale_units and code == rm.INV_OVERLAP]
+def reachable_reasons(cfg):
+    reasons = [code for code in range(1, len(rm.DETAIL_NAMES)) if code not in UNREACHABLE]
     if cfg.has_rescale:
         reasons.remove(rm.INV_BUILD)
     return reasons
@@ -80,7 +78,7 @@ class TrackingModel(rm.Model):
 class ErrorEnv(Env):
     def __init__(self, dut, seed):
         super().__init__(dut, seed)
-        self.model = TrackingModel(self.cfg_sel, scale_units=self.scale_units)
+        self.model = TrackingModel(self.cfg_sel)
         self.kept_ranges = []
         self.earlier_records = []
 
@@ -154,7 +152,7 @@ class ErrorStream(StreamGenerator):
 
     def __init__(self, env, seed, sizes):
         super().__init__(env, seed, sizes)
-        self.reasons = reachable_reasons(env.cfg, env.scale_units)
+        self.reasons = reachable_reasons(env.cfg)
         self.drawn = Counter()
         self.bad_tables = []
         self.next_table = TABLE_SPARE
@@ -192,6 +190,11 @@ class ErrorStream(StreamGenerator):
 
     def resident(self, predicate=lambda h: True):
         return self._handles(predicate)
+
+    def on_resident_set(self, numbers):
+        """Handles whose set is still resident: a failed basis on a victim set leaves stale ones."""
+        sets = self.env.model.sets
+        return [n for n in numbers if sets[self.handle(n).set] is not None]
 
     def destination(self):
         """A fresh handle number, or now and then a live one that the failure poisons."""
@@ -249,8 +252,8 @@ class ErrorStream(StreamGenerator):
         rng = self.rng
         if reason is None and rng.random() < 0.1:
             number = rng.choice(self.resident())
-            name = rng.choice(["ksw", "modup", "moddown"] + (["rescale"] if self.cfg.has_rescale else []))
-            yield cmd(f"{name} h{self.destination()} h{number}")
+            name = rng.choice(["ksw", "auto"])
+            yield cmd(f"{name} h{self.destination()} h{number} k=3")
             return
         if reason is None:
             reason = rng.choice(self.reasons)
@@ -275,8 +278,7 @@ class ErrorStream(StreamGenerator):
         any_handle = rng.choice(handles) if handles else None
         dst = self.destination()
 
-        # the scaling commands are drawn only with their units, so that the seeds keep their streams
-        if env.scale_units and reason in SCALE_REASONS and (reason == rm.INV_OVERLAP or rng.random() < 0.35):
+        if reason in SCALE_REASONS and (reason == rm.INV_OVERLAP or rng.random() < 0.35):
             line = self.scale_invalid_line(reason, handles, dst)
             if line is not None:
                 return line, dst
@@ -362,7 +364,7 @@ class ErrorStream(StreamGenerator):
             if choice == 1 and evaluation:
                 number = rng.choice(evaluation)
                 return f"mac h{dst} h{number} h{number} row=0", dst
-            no_p = self.resident(lambda h: not h.p_flag)
+            no_p = self.on_resident_set(self.resident(lambda h: not h.p_flag))
             if choice == 2 and no_p:
                 number = rng.choice(no_p)
                 return f"tqscale h{dst} h{number} t={model.sets[self.handle(number).set].t}", dst
@@ -380,10 +382,12 @@ class ErrorStream(StreamGenerator):
             return None, None
 
         if reason == rm.INV_T:
-            if not handles:
+            usable = self.on_resident_set(handles)
+            if not usable:
                 return None, None
-            state = model.sets[self.handle(any_handle).set]
-            return f"tqscale h{dst} h{any_handle} t={state.t + rng.randint(1, 1 << 20)}", dst
+            number = rng.choice(usable)
+            state = model.sets[self.handle(number).set]
+            return f"tqscale h{dst} h{number} t={state.t + rng.randint(1, 1 << 20)}", dst
 
         if reason == rm.INV_BUILD:
             if not handles:
@@ -413,9 +417,9 @@ class ErrorStream(StreamGenerator):
     def scale_invalid_line(self, reason, handles, dst):
         """modup, moddown, rescale or tqscale failing with reason, or None."""
         rng, cfg, model = self.rng, self.cfg, self.env.model
-        with_p = [n for n in handles if self.handle(n).p_flag]
-        without_p = [n for n in handles if not self.handle(n).p_flag
-                     and model.sets[self.handle(n).set] is not None and model.sets[self.handle(n).set].p_count]
+        usable = self.on_resident_set(handles)
+        with_p = [n for n in usable if self.handle(n).p_flag]
+        without_p = [n for n in usable if not self.handle(n).p_flag and model.sets[self.handle(n).set].p_count]
         table = self.env.allocate(1 << 14)
         if reason == rm.INV_HANDLE:
             return f"{rng.choice(['modup', 'moddown', 'tqscale'])} h{dst} h{self.spare()}"

@@ -29,7 +29,7 @@ async def test_exactness(dut):
     table_log_n = int(os.environ.get("RP_EXACT_SET", "12"))
     target = int(os.environ.get("RP_EXACT_COEFS", "3072"))
     out = os.environ.get("RP_EXACT_OUT")
-    env = Env(dut, 1, scale_units=True)
+    env = Env(dut, 1)
     await env.start()
     await env.setup_ring(8)
     cfg = env.cfg

@@ -19,7 +19,7 @@ SCALE_T = 65537
 # -----------------------------------------------------------------------------
 
 async def setup(dut, seed=1, **memory):
-    env = Env(dut, seed, scale_units=True)
+    env = Env(dut, seed)
     await env.start()
     for port in (env.ct, env.key):
         for key, value in memory.items():
@@ -108,6 +108,109 @@ async def test_scale_guard_band(dut):
 
 
 # -----------------------------------------------------------------------------
+# Smallest shapes in the evaluation domain at the largest N
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_scale_smallest_eval(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = scale_params(env, cfg.log_n_max, seed=21)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+
+    # one limb to convert, so the lane step follows the transform of its own operand
+    await runner.case("rescale", 2, 1, True, title="rescale at l = 2, evaluation domain")
+    await runner.case("moddown", 1, 1, True, title="moddown at l = 1, evaluation domain")
+    for line in runner.tally.lines(f"N = 2^{params.log_n} {cfg.name}"):
+        env.log.info(line)
+
+
+# -----------------------------------------------------------------------------
+# Conversion tables of two contexts, and a basis between two conversions
+# -----------------------------------------------------------------------------
+
+def timing_text(env, seqs):
+    out = []
+    for seq in seqs:
+        record = record_of(env, seq)
+        if record is None:
+            out.append(f"#{seq} no record")
+            continue
+        out.append(f"#{seq} {rm.STATUS_NAMES[record['status']]} start {record['start']} retire "
+                   f"{record['retire']} ({(record['retire'] - record['start']) & 0xFFFFFFFF} cycles)")
+    return out
+
+
+async def loaded_pair(env, first, second, eval_domain, title):
+    """Two modup cases whose loads have retired, so that the two commands can issue back to back."""
+    runner_a, level_a = first
+    runner_b, level_b = second
+    case_a = runner_a.prepare("modup", level_a, 1, eval_domain, handles=(1, 2, 3), title=title)
+    case_b = runner_b.prepare("modup", level_b, 1, eval_domain, handles=(4, 5, 6), base_row=case_a["end_row"],
+                              title=title)
+    await env.submit([case_a["load"], case_b["load"]])
+    await env.wait_retired()
+    return case_a, case_b
+
+
+async def verify_pair(env, runners, pairs, between=()):
+    (runner_a, case_a), (runner_b, case_b) = pairs
+    sequence = [runner.basis_line for runner in runners] + [case_a["load"], case_b["load"], case_a["command"],
+                                                            *between, case_b["command"]]
+    for runner, case in pairs:
+        await runner.verify(case, sequence=sequence + ([case["store"]] if case["store"] else []))
+
+
+@cocotb.test(**LONG)
+async def test_modup_two_tables(dut):
+    env = await setup(dut)
+    runners = [ScaleRunner(env, scale_params(env, 10, seed=15), 0),
+               ScaleRunner(env, scale_params(env, 10, seed=16), 1)]
+    await env.run([runner.basis() for runner in runners])
+    choices = [((runners[0], 2), (runners[0], 1)), ((runners[0], 2), (runners[1], 2))]
+    for eval_domain in (False, True):
+        for first, second in choices:
+            title = (f"modup on set {first[0].number} at level {first[1]}, then on set {second[0].number} "
+                     f"at level {second[1]}")
+            case_a, case_b = await loaded_pair(env, first, second, eval_domain, title)
+            seq = env.produced
+            await first[0].submit_command(case_a)
+            await second[0].submit_command(case_b)
+            await first[0].submit_store(case_a)
+            await second[0].submit_store(case_b)
+            await env.wait_retired()
+            await verify_pair(env, runners, [(first[0], case_a), (second[0], case_b)])
+            env.log.info("%s, %s domain: %s", title, "evaluation" if eval_domain else "coefficient",
+                         "; ".join(timing_text(env, [seq, seq + 1])))
+            a, b = record_of(env, seq), record_of(env, seq + 1)
+            overlap = (b["start"] - a["retire"]) & 0x80000000
+            env.log.info("second modup %s before the first retired", "issued" if overlap else "did not issue")
+
+
+@cocotb.test(**LONG)
+async def test_basis_between_conversions(dut):
+    env = await setup(dut)
+    runners = [ScaleRunner(env, scale_params(env, 10, seed=17), 0),
+               ScaleRunner(env, scale_params(env, 10, seed=18), 1)]
+    third = ScaleRunner(env, scale_params(env, 11, seed=19), 2)
+    await env.run([runner.basis() for runner in runners])
+    for eval_domain in (False, True):
+        title = "modup on set 0, basis of set 2, modup on set 1"
+        case_a, case_b = await loaded_pair(env, (runners[0], 2), (runners[1], 2), eval_domain, title)
+        seq = env.produced
+        await runners[0].submit_command(case_a)
+        await env.submit([third.basis()])
+        await runners[1].submit_command(case_b)
+        await runners[0].submit_store(case_a)
+        await runners[1].submit_store(case_b)
+        await env.wait_retired()
+        await verify_pair(env, runners, [(runners[0], case_a), (runners[1], case_b)], between=[third.basis_line])
+        env.log.info("%s, %s domain: %s", title, "evaluation" if eval_domain else "coefficient",
+                     "; ".join(timing_text(env, [seq, seq + 1, seq + 2])))
+
+
+# -----------------------------------------------------------------------------
 # Checks and their detail bytes
 # -----------------------------------------------------------------------------
 
@@ -135,6 +238,7 @@ async def test_scale_checks(dut):
         f"load h4 0x{other:x} set=1 level=2 row={limbs(7)}",
         f"load h5 0x{image:x} set=0 level=1 p row={limbs(9)}",
         f"load h6 0x{image:x} set=0 level=2 eval row={limbs(12)}",
+        f"load h7 0x{other:x} set=1 level=2 p row={limbs(24)}",
     ]
     free = limbs(14)
     last = cfg.rows
@@ -150,6 +254,9 @@ async def test_scale_checks(dut):
         f"tqscale h10 h1 t={SCALE_T + 2} row={free}",
         f"tqscale h10 h2 t={SCALE_T} row={free}",
         f"tqscale h10 h5 t={SCALE_T} row={free}",
+        # the P flag on a set without P primes: the handle holds the Q limbs only
+        f"moddown h10 h7 row={free} scratch=h11@{free + limbs(4)}",
+        f"tqscale h10 h7 t={bare.t} row={free} scratch=h11@{free + limbs(4)}",
         f"modup h10 h2 tbl=0x{conv + 8:x} row={free}",
         f"modup h10 h2 tbl=0x{conv + 32:x} row={free}",
         # REGION of dst and of scratch
@@ -174,7 +281,7 @@ async def test_scale_checks(dut):
         f"moddown h2 h2 row={free}",
     ]
     await env.run(lines)
-    await env.run(stores_of(env, [13]))
+    await env.run(stores_of(env, [13, 7]))
     seen = sorted({r["detail"] for r in env.model.records if r["status"] == rm.INVALID})
     env.log.info("invalid reasons seen: %s", ", ".join(rm.DETAIL_NAMES[d] for d in seen))
     wanted = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_T, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}

@@ -538,10 +538,15 @@ async def test_invalid_reasons(dut):
         "intt h3",
         f"load h3 {load} row={2 * rows_limb}",
         f"store h2 0x{image + 0x10:x}",
-        "tqscale h7 h2 t=3", "tqscale h7 h2 t=65537", "tqscale h7 h1 t=65537",
         "auto h7 h2 k=4", f"auto h7 h2 k={2 * params.n + 1}", f"auto h7 h2 k={2 * params.n - 1}",
-        "rescale h7 h2", "ksw h7 h2 dnum=9 g=0 w=0", "modup h7 h2", "moddown h7 h2",
-        "rescale h7 h63", "ksw h7 h50", "fence",
+        "ksw h7 h2 dnum=9 g=0 w=0", "ksw h7 h50",
+
+        # scaling: T, SHAPE, BUILD or the rows of dst, scratch and source
+        "tqscale h7 h2 t=3", "tqscale h7 h2 t=65537", "tqscale h7 h1 t=65537",
+        f"tqscale h7 h1 t=65537 row={r6} scratch=h8@{r4}",
+        "rescale h7 h2", "rescale h7 h63", "moddown h7 h2", "modup h7 h1",
+        "modup h7 h2 tbl=0x8", f"modup h7 h2 row={cfg.rows - 1}", "modup h7 h2",
+        "fence",
     ]
     await env.run(lines)
     lines = stores_of(env, [2, 3]) + [f"store h4 0x{env.allocate(1 << 16):x}",
@@ -565,13 +570,17 @@ async def test_unbuilt_commands(dut):
     lines += [
         "ksw h3 h2 key=0x4000 dnum=2 g=2 w=2 scratch=h9@0",
         "auto h3 h2 k=5 key=0x4000",
-        "auto h3 h2 k=6", "auto h3 h2 k=2049",
-        "rescale h3 h2", "tqscale h3 h1 t=257", "tqscale h3 h1 t=65537", "tqscale h3 h2 t=257",
-        "modup h3 h2", "moddown h3 h1", "ksw h3 h8",
-        "add h2 h2 h2", "ksw h2 h1", "store h2 0x%x" % env.allocate(4 * params.n * 8),
+        "auto h3 h2 k=6", "auto h3 h2 k=2049", "auto h3 h1 k=2047",
+        "ksw h3 h8", "auto h3 h8 k=5",
+        "add h2 h2 h2", "add h4 h2 h2 row=%d" % rows.take(2, 10), "ksw h2 h1", "auto h4 h2 k=7",
+        "store h2 0x%x" % env.allocate(4 * params.n * 8), "store h4 0x%x" % env.allocate(4 * params.n * 8),
         "store h1 0x%x" % env.allocate(6 * params.n * 8),
     ]
     await env.run(lines)
+    unsupported = [r for r in env.model.records if r["status"] == rm.UNSUPPORTED]
+    if {r["opcode"] for r in unsupported} != {0x0A, 0x0B}:
+        raise TestFailure("the model expects UNSUPPORTED for opcodes "
+                          + ", ".join(f"0x{op:02x}" for op in sorted({r["opcode"] for r in unsupported})))
 
 
 # -----------------------------------------------------------------------------
