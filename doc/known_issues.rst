@@ -12,8 +12,8 @@ The known issues are listed in the following table.
      - A transform still waits for the retirement of a transform that writes its source when it is not in place, or when two writers of its source are in flight. The transform pipeline then drains and refills between them, about 320 cycles at N = 2^12 (W64 full).
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
-     - ksw, auto, rescale, tqscale, modup and moddown retire UNSUPPORTED.
-     - rp_bconv, rp_scale, rp_auto and rp_prng are not built. The ksw time target and the exactness target over 10^5 coefficients are therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+     - ksw and auto retire UNSUPPORTED.
+     - rp_auto and rp_prng are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
@@ -27,8 +27,8 @@ The known issues are listed in the following table.
      - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
      - The behavioural RAM model now does the same. After the cycle of valid read data it drives X (a random word under Verilator) until the next read, so every test checks for the dependence. Three were found and fixed. rp_dma_load lost a row that stalled before its scratchpad write, which failed ``test_arithmetic`` on W32 layout with the macro models, and now keeps the row in a hold register. rp_cmd_decode used the handle metadata of a waiting command after its only read, which the new model caught in ``test-cmd`` and at the top level. rp_cmd_retire used a record in COMPOSE after its read cycle, which was found by reading the code. Both now read again while the data is in use. That table and those records are flip-flops in the netlist, so only the DMA fault affected the netlist. Every unit test, and ``test_arithmetic`` and ``test_load_store_roundtrip`` on both layout builds, pass with the new model and with the macro models (the make targets ending in ``-macros``). ``test_busy_slots`` on both layout builds passes with the new model, with the busy-slot figures unchanged.
    * - K7
-     - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
-     - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
+     - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
+     - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
      - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins (-3,975 ps on rp_spad at W64 layout, about -167 ns on the twiddle table read address of rp_ntt at W64 full, which reaches more than a thousand macros). In the W32 lane array the stage 3 modular sum select, which drives 32 result bits, misses by 559 ps. The whole design was not synthesized.
      - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every full-size unit of the results, by as little as +2 ps on rp_ntt at W64 full. Not confirmed by place and route. The address adders of rp_ntt were synthesized at full size and meet the clock; the worst paths of rp_ntt lie in the twiddle multiplier pool (W64) and the mover's queue output (W32).

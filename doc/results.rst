@@ -73,6 +73,22 @@ The measured figures are given in the following table, each with the make target
      - at most 64 cycles
      - below 0
      - ``make test-top-w64_layout-test_sets_64_cycles``
+   * - modup on two resident sets, gap on the shared conversion unit, retire(B) - retire(A) - d(B)
+     - at most 64 cycles
+     - -291 cycles on both layout builds
+     - ``make test-scale-w64_layout-test_scale_sets_64_cycles``, ``make test-scale-w32_layout-test_scale_sets_64_cycles``
+   * - modup beside an ntt on another set, start gap
+     - within 64 cycles
+     - 7 cycles on both layout builds
+     - ``make test-scale-w64_layout-test_scale_sets_64_cycles``, ``make test-scale-w32_layout-test_scale_sets_64_cycles``
+   * - Two modups back to back on different contexts with their own conversion tables, N = 2^10, level 2 then level 1 or a second set
+     - reported
+     - the second issues 7 cycles after the first and before it retires, in both domains on both layout builds
+     - ``make test-scale-w64_layout-test_modup_two_tables``, ``make test-scale-w32_layout-test_modup_two_tables``
+   * - modup, basis of another set, modup on a third set, N = 2^10, level 2, retire(second modup) - retire(basis)
+     - reported
+     - W64 layout 1,400 cycles (coefficient domain) and 2,378 (evaluation domain); W32 layout 1,531 and 3,151. The basis took 8,485 to 8,489 cycles from start to retire, and the first modup 1,411 to 1,542 (coefficient domain) and 4,731 to 4,909 (evaluation domain)
+     - ``make test-scale-w64_layout-test_basis_between_conversions``, ``make test-scale-w32_layout-test_basis_between_conversions``
    * - Descriptor to issue, scoreboard clear
      - under 16 cycles
      - 7 cycles
@@ -91,8 +107,12 @@ The measured figures are given in the following table, each with the make target
      - none
    * - Exactness over 10^5 coefficients per parameter set
      - exact outside the guard band
-     - not built (K2)
-     - none
+     - not measured
+     - ``make test-exact``
+   * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
+     - exact outside the guard band
+     - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
+     - ``make test-exact-ci``
 
 Synthesis was run per module at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``.
 The whole design was not synthesized for this release. A module with type parameters is synthesized through

@@ -93,7 +93,7 @@ The top-level tests are listed in the following table. Each runs on both layout-
    * - ``test_invalid_reasons``
      - every invalid reason and its poison
    * - ``test_unbuilt_commands``
-     - UNSUPPORTED and INVALID statuses of the commands of later releases
+     - ksw and auto retire UNSUPPORTED after their HANDLE and AUTO_K checks, whatever their poison, and poison a resident destination
    * - ``test_poison``
      - poison per polynomial (design review R7)
    * - ``test_load_error_concurrent``
@@ -142,7 +142,9 @@ IRQ_STATUS and ``irq_o`` are compared against the model, and some IRQ_STATUS bit
 fewer than 20% of its commands retire INVALID, 12% POISONED or 6% MEM_ERROR, if any reachable reason is drawn
 fewer than three times, if it meets fewer than two memory errors of any kind (three for loads), or if any
 interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cannot be raised in this release
-(K2), and BUILD is raised only in the W32 build.
+(K2), and BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
+drawn partly from modup, moddown, rescale and tqscale, always on handles whose parameter set is resident,
+because the specification leaves a scaling command on a handle of a set that is not resident open.
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
@@ -162,8 +164,14 @@ The tests are listed in the following table.
      - each command in both domains with 1, 2 and 3 polynomials, random inputs with directed ones in the first polynomial (0, Q - 1, Q/2 from both sides, every residue at q - 1 and q/2, fractions 2^-40 + 2^-50 and 2^-39 from one half, one half plus and minus 2^-60, and the closest values the moduli allow); rescale retires INVALID (BUILD) on W32
    * - ``test_scale_guard_band``
      - the directed inputs on six to eight Q primes, with the count inside the guard band reported and at least three required
+   * - ``test_scale_smallest_eval``
+     - rescale at level 2 and moddown at level 1, one polynomial each, evaluation domain, at the largest N of the build, so the lane step directly follows the transform of its operand (rescale retires INVALID (BUILD) on W32)
+   * - ``test_modup_two_tables``
+     - two modups back to back on different contexts, each with its own conversion table (same set at levels 2 and 1, then two sets), in both domains, with their start and retire cycles logged
+   * - ``test_basis_between_conversions``
+     - a basis of a third set queued between modups on two other sets, in both domains, exact results and the start and retire cycles of all three logged
    * - ``test_scale_checks``
-     - HANDLE, BUILD, SHAPE, LEVEL (rescale at level 1, tqscale below the full level), T, ALIGN, REGION of the destination and of the scratch region, OVERLAP of destination, scratch region and scratch handle, an ignored scratch field, the poison of a resident destination
+     - HANDLE, BUILD, SHAPE (also moddown and tqscale on a P-flagged handle of a set without P primes, whose load is legal and holds the Q limbs only), LEVEL (rescale at level 1, tqscale below the full level), T, ALIGN, REGION of the destination and of the scratch region, OVERLAP of destination, scratch region and scratch handle, an ignored scratch field, the poison of a resident destination
    * - ``test_overlap_elementwise``
      - OVERLAP of add, sub, mul and mac for each operand and of ntt and intt into a separate destination, exact in-place operations still legal
    * - ``test_scale_n_changes``
@@ -179,12 +187,38 @@ The tests are listed in the following table.
    * - ``test_perf_bconv_busy``
      - PERF_BCONV_BUSY is 0 after a clear, counts during a modup, at most its start-to-retire time, and holds while idle
 
-The model answers as the release under test. ``RP_SCALE_UNITS=1`` in the environment gives the specification's
-four commands and OVERLAP to ``test_top.py`` and ``test_errors.py``, while ``test_scale.py`` and
-``test_exact.py`` always use them. Until the units are part of the RTL, the new tests fail on the record of
-their first scaling command (UNSUPPORTED where OK or INVALID is expected), and ``test_overlap_elementwise``
-fails on its first shifted destination. They are listed in ``dv/known_failures.txt`` until then, with
-``test_rescale_sweep`` only on W64 layout, because rescale already retires INVALID (BUILD) on W32.
+The model and every test follow the specification with the four commands built, and only ksw and auto
+retire UNSUPPORTED. ``test_modup_sweep`` also covers modup in the evaluation domain with three polynomials.
+Conversion tables are placed only in the memory behind ``key``, which the engine reads with ID 2. The
+testbench keeps separate memories behind ``ct`` and ``key``, so no store can overwrite a table that a later
+command reads, and no pair of a store and a table read needs a fence. A scaling command on a handle whose set
+is not resident is left open by the specification, so the model stops the test with ``UndefinedCase`` there,
+and no test or stream produces it.
+
+The run times of the scaling tests on the integrated RTL are given in the following table, in seconds of wall
+time for one ``make test-scale-<build>-<test>`` target, with up to three simulations sharing a loaded machine
+of 8 cores. Every test listed passed.
+
+================================== ============== ==============
+Test                               W64 layout (s) W32 layout (s)
+================================== ============== ==============
+``test_modup_sweep``               360            209
+``test_moddown_sweep``             439            220
+``test_rescale_sweep``             177            13
+``test_tqscale_sweep``             643            429
+``test_scale_guard_band``          163            195
+``test_scale_smallest_eval``       277            112
+``test_modup_two_tables``          239            165
+``test_basis_between_conversions`` 148            108
+``test_scale_checks``              39             43
+``test_overlap_elementwise``       139            81
+``test_scale_n_changes``           554            379
+``test_scale_sets_64_cycles``      132            99
+``test_modup_table_error``         47             41
+``test_moddown_load_error``        29             25
+``test_moddown_ecc_error``         26             21
+``test_perf_bconv_busy``           50             39
+================================== ============== ==============
 
 The whole top-level suite also runs under Verilator on both layout-size builds, as
 ``make test-vtop-<build>-<test>``. ``make test`` runs 23 of the 27 tests this way. The four longest
@@ -232,8 +266,10 @@ it.
 (``EXACT_COEFS`` changes the count) and prints a summary table of build, set, command, coefficients, inside
 band and wrong outside the band. A row passes with no wrong coefficient and at least the target count; a
 missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
-3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
-that implements the commands.
+3,072 coefficients per command and is part of ``make test``. On the integrated RTL it passed on both
+configurations, with no coefficient wrong outside the guard band and 8 to 10 of the 3,072 inside it for
+modup, moddown and tqscale (none for rescale, which has no band). The full measurement of ``make test-exact``
+was not run on this RTL.
 
 Cover points
 ============
