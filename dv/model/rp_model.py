@@ -1251,7 +1251,7 @@ class Model:
         if kind == "rescale" and not self.cfg.has_rescale:
             raise CheckFailed(INV_BUILD)
 
-        # no command on an existing handle checks its set; the host keeps the set resident
+        # the specification leaves a handle of a set that is not resident open
         state = self.sets[source.set]
         if state is None:
             raise UndefinedCase(f"{kind} of a handle on set {source.set}, which is not resident")

@@ -192,7 +192,7 @@ class ErrorStream(StreamGenerator):
         return self._handles(predicate)
 
     def on_resident_set(self, numbers):
-        """Handles whose set is still resident: a failed basis on a victim set leaves stale ones."""
+        """Handles whose set is still resident, because a failed basis on a victim set leaves stale ones."""
         sets = self.env.model.sets
         return [n for n in numbers if sets[self.handle(n).set] is not None]
 

@@ -254,7 +254,7 @@ async def test_scale_checks(dut):
         f"tqscale h10 h1 t={SCALE_T + 2} row={free}",
         f"tqscale h10 h2 t={SCALE_T} row={free}",
         f"tqscale h10 h5 t={SCALE_T} row={free}",
-        # the P flag on a set without P primes: the handle holds the Q limbs only
+        # P flag on a set without P primes, a handle of Q limbs only
         f"moddown h10 h7 row={free} scratch=h11@{free + limbs(4)}",
         f"tqscale h10 h7 t={bare.t} row={free} scratch=h11@{free + limbs(4)}",
         f"modup h10 h2 tbl=0x{conv + 8:x} row={free}",

@@ -541,7 +541,7 @@ async def test_invalid_reasons(dut):
         "auto h7 h2 k=4", f"auto h7 h2 k={2 * params.n + 1}", f"auto h7 h2 k={2 * params.n - 1}",
         "ksw h7 h2 dnum=9 g=0 w=0", "ksw h7 h50",
 
-        # scaling: T, SHAPE, BUILD or the rows of dst, scratch and source
+        # scaling commands
         "tqscale h7 h2 t=3", "tqscale h7 h2 t=65537", "tqscale h7 h1 t=65537",
         f"tqscale h7 h1 t=65537 row={r6} scratch=h8@{r4}",
         "rescale h7 h2", "rescale h7 h63", "moddown h7 h2", "modup h7 h1",
