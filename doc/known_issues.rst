@@ -12,8 +12,8 @@ The known issues are listed in the following table.
      - A transform still waits for the retirement of a transform that writes its source when it is not in place, or when two writers of its source are in flight. The transform pipeline then drains and refills between them, about 320 cycles at N = 2^12 (W64 full).
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
-     - ksw, auto, rescale, tqscale, modup and moddown retire UNSUPPORTED.
-     - rp_bconv, rp_scale, rp_auto and rp_prng are not built. The ksw time target and the exactness target over 10^5 coefficients are therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+     - ksw and auto retire UNSUPPORTED.
+     - rp_auto and rp_prng are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
@@ -27,8 +27,8 @@ The known issues are listed in the following table.
      - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
      - The behavioural RAM model now does the same. After the cycle of valid read data it drives X (a random word under Verilator) until the next read, so every test checks for the dependence. Three were found and fixed. rp_dma_load lost a row that stalled before its scratchpad write, which failed ``test_arithmetic`` on W32 layout with the macro models. rp_cmd_decode used the handle metadata of a waiting command after its only read, which the new model caught in ``test-cmd`` and at the top level. rp_cmd_retire used a record in COMPOSE after its read cycle, which was found by reading the code. All three now read again while the data is in use. rp_dma_load also releases the buffer slot of a waiting row only when the row moves on, because a new read could otherwise refill the slot first. The table and the records of rp_cmd are flip-flops in the netlist, so only the DMA fault affected the netlist. ``test_row_stall`` of ``make test-dma`` refuses every row write for its first 1 to 24 cycles. The random grant stalls of the other DMA unit tests do not reach the case at W64 full, the configuration that ``make test-dma`` runs: with the row left unread only ``test_row_stall`` failed, and it also failed with the slot released at the buffer read. Every unit test passed with the new model and with the macro models when the model was introduced. With the present rp_dma_load, ``test-dma`` and ``test-fifo``, the unit tests that contain the DMA, and ``test_arithmetic`` and ``test_load_store_roundtrip`` on both layout builds pass with both models (the make targets ending in ``-macros``). ``test_busy_slots`` on both layout builds passes with the new model, with the busy-slot figures unchanged.
    * - K7
-     - A created destination that overlaps its own source at a row offset gives undefined results in rp_ew.
-     - The scoreboard orders different commands only. Within one element-wise command the overlap is neither rejected nor specified.
+     - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
+     - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
      - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins. The worst are a net of fan-out 195 in the DMA load path (``fill_beat_q`` to ``err_q``, -36,869 ps in the W64 layout-size build), the store buffer address of rp_dma_store (-19,782 ps), the enables of the local transform buffers of rp_ntt (180 macro pins each, -24,782 ps on rp_ntt at W64 full), the address of the constant and seed tables in rp_twf_const (144 pins), the write enable of the scratchpad macros (-694 ps at W64 layout) and, in the lane arrays, the stage 6 operand select of the second product (-270 ps W64, -539 ps W32) and the stage 11 final select (-113 ps, -508 ps), on nets of fan-out 22 to 43. The full-size builds were not synthesized as whole tops.
      - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as +2 ps on rp_spad at W64 layout and +4 ps on the W32 lane array. Not confirmed by place and route. The twiddle table is split into slices of 256 bits with their own address and enable registers (36 macro pins per address net), which removed the miss of about -167 ns that its shared address had at W64 full. The transform buffer enables and the constant tables have not been split yet.
