@@ -410,7 +410,7 @@ async def test_ecc_error(dut):
     rows = bench.rows_per_limb(log_n)
     conv = ext_pass(bench, 2, 2, log_n)
     fill_sources(bench, conv, log_n, FIRST_ROW)
-    dut.poison_row_i.value = FIRST_ROW + rows + 5
+    dut.poison_row_i.value = FIRST_ROW + rows + min(5, rows - 1)
     dut.poison_valid_i.value = 1
     bench.submit(conv, log_n, FIRST_ROW, FIRST_ROW + 2 * rows, ctx=5)
     second = ext_pass(bench, 1, 2, log_n)
