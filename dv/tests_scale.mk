@@ -66,6 +66,62 @@ test-exact-ci:
 	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/exact_ci_$(build)_12.json); \
 	  status=$$?; cat build/logs/exact_ci_summary.log; exit $$status
 
+# -----------------------------------------------------------------------------
+# Exactness under Verilator, one compiled model per exactness configuration
+# -----------------------------------------------------------------------------
+# The same test module, sets and environment as test-exact, on the model that
+# vexact-model-BUILD compiles. The simulator runs a layout-size top at a few hundred
+# cycles per second, too slow for 10^5 coefficients per set and command; these
+# targets are the ones that measure the full figure.
+
+VEXACT_JOBS   ?= 4
+VEXACT_MODELS := $(addprefix vexact-model-,$(EXACT_BUILDS))
+
+.PHONY: $(VEXACT_MODELS) test-vexact test-vexact-ci
+
+define VEXACT_MODEL_RULE
+vexact-model-$(1):
+	@$$(STEP) vexact_model_$(1) $$(VSIM_RUN) --build-only --top rp_tb_top --module test_exact -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$$(CFG_SEL_$(1)) --build $$(BUILD_DIR)/vexact_$(1)/model --jobs $$(VEXACT_JOBS)
+endef
+
+# build, table log2 N, coefficients per command, name
+define VEXACT_RULE
+test-vexact-$(4)-$(1)-$(2): vexact-model-$(1)
+	@mkdir -p $$(EXACT_DIR)
+	@rm -f $$(EXACT_DIR)/v$(4)_$(1)_$(2).json
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/v$(4)_$(1)_$(2).json \
+	  $$(STEP) v$(4)_$(1)_$(2) $$(VSIM_RUN) --prebuilt --model $$(BUILD_DIR)/vexact_$(1)/model \
+	  --top rp_tb_top --module test_exact --testcase test_exactness --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/v$(4)_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_MODEL_RULE,$(build))))
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call VEXACT_RULE,$(build),$(set),$$(EXACT_COEFS),exact))))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_RULE,$(build),12,$(EXACT_CI_COEFS),exact_ci)))
+
+VEXACT_RUNS    := $(foreach build,$(EXACT_BUILDS),$(addprefix test-vexact-exact-$(build)-,$(EXACT_SETS)))
+VEXACT_CI_RUNS := $(addsuffix -12,$(addprefix test-vexact-exact_ci-,$(EXACT_BUILDS)))
+
+.PHONY: $(VEXACT_RUNS) $(VEXACT_CI_RUNS)
+
+# Each model is compiled once before the runs start, so parallel runs (make -j4) share it.
+test-vexact:
+	@$(MAKE) --no-print-directory $(VEXACT_MODELS)
+	-@$(MAKE) --no-print-directory -k $(VEXACT_RUNS)
+	@$(STEP) vexact_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/vexact_$(build)_$(set).json)); \
+	  status=$$?; cat build/logs/vexact_summary.log; exit $$status
+
+test-vexact-ci:
+	@$(MAKE) --no-print-directory $(VEXACT_MODELS)
+	-@$(MAKE) --no-print-directory -k $(VEXACT_CI_RUNS)
+	@$(STEP) vexact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) --known $(KNOWN) \
+	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/vexact_ci_$(build)_12.json); \
+	  status=$$?; cat build/logs/vexact_ci_summary.log; exit $$status
+
 test: $(SCALE_TESTS) test-exact-ci
 BCONV_CFGS := w64_layout w32_layout w64 w32
 BCONV_TESTS := $(addprefix test-bconv-,$(BCONV_CFGS))
