@@ -21,7 +21,7 @@ if args.known and Path(args.known).exists():
 passed = failed = known_failed = 0
 
 
-def tally(good):
+def tally(good, why=""):
     global passed, failed, known_failed
     if good:
         passed += 1
@@ -29,7 +29,7 @@ def tally(good):
         known_failed += 1
     else:
         failed += 1
-    return "pass" if good else ("known failure" if known else "FAIL")
+    return "pass" if good else ("known failure" if known else "FAIL") + (f" ({why})" if why else "")
 
 
 print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
@@ -42,11 +42,16 @@ for name in args.results:
     data = json.loads(path.read_text())
     for row in data["rows"]:
         good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
+        why = "wrong coefficients" if row["wrong"] else (
+            "" if good else f"fewer than {args.coefficients} coefficients")
         print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
               f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {row['wrong']:>13}  "
-              f"{tally(good)}")
+              f"{tally(good, why)}")
     if data.get("failure"):
-        print(f"  {path.stem}: " + data["failure"].splitlines()[0])
+        # a run that stopped early or failed on a status counts as failed, whatever its rows
+        print(f"  {path.stem}: " + data["failure"].splitlines()[0] + f": {tally(False)}")
+    if "seconds" in data:
+        print(f"  {path.stem}: {data['cycles']} cycles in all, {data['seconds']} s from the first command")
 if known_failed:
     print(f"{known_failed} rows fail as known: {known}")
 print(f"{passed} passed, {failed} failed")

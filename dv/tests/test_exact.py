@@ -14,6 +14,7 @@ from rp_scale import ScaleRunner, describe_set
 
 # simulated time is no bound here; the environment's cycle limits are
 HUGE = dict(timeout_time=100, timeout_unit="sec")
+UNFINISHED = "the run stopped before its end; the counts are those checked until then"
 
 
 def polys_that_fit(runner, kind, level, eval_domain=False):
@@ -40,9 +41,22 @@ async def test_exactness(dut):
     kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
     env.log.info("Table 1 set N = 2^%d, %s, run at N = 2^10 on %s", table_log_n, describe_set(params),
                  cfg.name)
-    rows = []
     failure = None
     started = time.time()
+
+    def write(failure_text):
+        rows = []
+        for kind in kinds:
+            seen, band, bad = runner.tally.counts.get(kind, (0, 0, 0))
+            rows.append({"build": cfg.name, "set": f"N=2^{table_log_n}", "log_q": params.q_product.bit_length(),
+                         "q": len(params.q), "p": len(params.p), "command": kind, "coefficients": seen,
+                         "inside": band, "wrong": bad})
+        if out:
+            with open(out, "w") as handle:
+                json.dump({"rows": rows, "target": target, "failure": failure_text,
+                           "seconds": round(time.time() - started), "cycles": env.ct.cycle,
+                           "wrong_runs": runner.reports[:3]}, handle, indent=1)
+
     try:
         for kind in kinds:
             polys = polys_that_fit(runner, kind, level)
@@ -53,21 +67,16 @@ async def test_exactness(dut):
                                              max_cycles=20_000_000, title=f"exactness, {kind}", stop=False)
                 done += count
                 first = False
+                # the counts so far, marked unfinished, so that a run stopped from outside still
+                # leaves what it checked; the final write below replaces them
+                write(UNFINISHED)
     except TestFailure as error:
         failure = error
     finally:
-        for kind in kinds:
-            seen, band, bad = runner.tally.counts.get(kind, (0, 0, 0))
-            rows.append({"build": cfg.name, "set": f"N=2^{table_log_n}", "log_q": params.q_product.bit_length(),
-                         "q": len(params.q), "p": len(params.p), "command": kind, "coefficients": seen,
-                         "inside": band, "wrong": bad})
         for line in runner.tally.lines(f"N = 2^{table_log_n} {cfg.name}"):
             env.log.info(line)
         env.log.info("exactness run took %.0f s", time.time() - started)
-        if out:
-            with open(out, "w") as handle:
-                json.dump({"rows": rows, "target": target, "failure": str(failure) if failure else ""},
-                          handle, indent=1)
+        write(str(failure) if failure else "")
     if failure:
         raise failure
     if runner.reports:
