@@ -13,7 +13,7 @@ The known issues are listed in the following table.
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
      - ksw and auto retire UNSUPPORTED.
-     - rp_auto and rp_prng are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
@@ -36,11 +36,20 @@ The known issues are listed in the following table.
      - Verilator does not finish compiling the lane array of the full-size builds.
      - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
    * - K10
-     - rp_cmd issues one command per 6 cycles, and its lane and DMA queues hold 256 entries at full size.
-     - Commands with few micro-operations cannot keep the expander busy; the queues were sized to hold a whole command.
+     - rp_cmd takes 8 cycles from descriptor to issue (``test_latency`` of ``make test-cmd``), and a conversion command spends up to 11 cycles in set-up before its first micro-operation. Its ct queue holds 256 entries and its lane queue 512 at full size.
+     - Commands with few micro-operations cannot keep the expander busy. The row comparisons of the OVERLAP check take a stage of their own, and the products l k and m (m - 1) / 2 of a conversion are built one multiplier bit per cycle. The queues are sized to hold a whole command, a conversion program included.
    * - K11
      - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. DNUM and WINDOW are never drawn.
      - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
+   * - K13
+     - rp_scale keeps one conversion pass in flight, so consecutive passes are separated by the drain time of rp_bconv, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k.
+     - The constant answers carry no pass tag, so the front end offers the next pass only after the done of the previous one. The aux term and the two parts of the signed quotient each take a term cycle. The cycles per pass are listed in the results (``make perf-bconv-w64``).
+   * - K14
+     - rp_bconv was not synthesized as a whole at W64 full.
+     - The run was stopped at 13 GB of memory on the shared machine. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
+   * - K15
+     - rp_bconv.sv (824 lines), rp_twf.sv (766 lines) and rp_cmd_decode.sv (about 620 lines of logic) exceed the split at about 600 lines of logic.
+     - The term sequencer of rp_bconv and the table walk of rp_twf can move to files of their own; not done in this release.

@@ -84,6 +84,7 @@ builds and long measurements run from the targets below, and `make test-full` ru
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
+| `make test-vexact`, `make test-vexact-ci` | the same exactness runs and summary under Verilator, from one compiled model per exactness configuration |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`), one target per row (`make mutant-M01`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
