@@ -16,7 +16,7 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
+.PHONY: all ci lint lint-full test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
 
 all: lint test elab
 
@@ -24,7 +24,14 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on every shipped build
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# Verilator needs over 6 GB and over 25 minutes for each full-size build since the conversion array
+# joined (known issue K16), so CI lints the full-size builds with slang and elaborates them by
+# synthesis, and make lint-full adds Verilator on them.
+LINT_VERILATOR := w64_layout w32_layout
+
+lint: $(addprefix lint-verilator-,$(LINT_VERILATOR)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-full: lint $(addprefix lint-verilator-,w64 w32)
 
 lint-verilator-%:
 	@$(STEP) lint_verilator_$* verilator --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_F) \

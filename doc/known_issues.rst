@@ -53,3 +53,6 @@ The known issues are listed in the following table.
    * - K15
      - rp_bconv.sv (824 lines), rp_twf.sv (766 lines) and rp_cmd_decode.sv (about 620 lines of logic) exceed the split at about 600 lines of logic.
      - The term sequencer of rp_bconv and the table walk of rp_twf can move to files of their own; not done in this release.
+   * - K16
+     - CI runs Verilator lint on the layout-size builds only. On the full-size builds Verilator lint needs over 6 GB and over 25 minutes each since the conversion array joined: in one CI run on the shared machine the W64 full lint was stopped by the out-of-memory killer after 1,126 s, and the W32 full lint had reached 6.3 GB after 1,500 s. The conversion array alone at W64 full (``rp_bconv_syn``) reached 5.2 GB in Verilator lint within 5 minutes.
+     - Slang lints all four builds and synthesis elaborates all four in CI, and the layout-size builds run the same RTL through Verilator with 8 columns. ``make lint-full`` runs Verilator on the full-size builds outside CI. The likely cause is the size of the conversion column as Verilator elaborates it; the column has not been restructured yet.

@@ -95,7 +95,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-scale-w64_layout-test_basis_between_conversions``, ``make test-scale-w32_layout-test_basis_between_conversions``
    * - Descriptor to issue, scoreboard clear
      - under 16 cycles
-     - 7 cycles
+     - 8 cycles
      - ``make test-cmd``
    * - Element-wise add over 128 rows, W64 layout
      - scratchpad bound
