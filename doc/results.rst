@@ -89,10 +89,10 @@ The measured figures are given in the following table, each with the make target
      - 1.3 x NTT bound
      - not built (K2)
      - none
-   * - Exactness over 10^5 coefficients per parameter set
+   * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
-     - not built (K2)
-     - none
+     - not measured in full (K13); no wrong coefficient among those checked, at most 3,072 per command (section `Exactness results`_)
+     - ``make test-vexact``, ``make test-exact``
 
 Synthesis was run per module at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``.
 The whole design was not synthesized for this release. A module with type parameters is synthesized through
@@ -183,3 +183,104 @@ macros. The module results are given in the following table.
      - +24 ps
      - 28,419 cells, 110,331 um^2; bare netlist -3,975 ps on the RAM macro pins (K8)
      - ``make synth-unit-rp_spad_syn``
+
+Exactness results
+-----------------
+
+The exactness runs on the integrated design are given in the following table. They ran on the exactness
+configurations of the testbench (8 lanes, full prime lists, N = 2^10), ``CFG_SEL`` 4 for W64 and 5 for W32, on
+a shared machine. Each run checks one command of three polynomials (3,072 coefficients) per scaling command,
+with the directed inputs in the first polynomial; moddown on the W32 N = 2^16 set fits two (2,048). ``make test-exact-ci`` ran both N = 2^12 sets on the simulator
+and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own targets with
+``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time limit were
+stopped at 00:46 UTC, and their counts are those of the commands that retired before. No set reached the 10^5 coefficients
+per command of the target, so the target is not measured (K13). No coefficient was wrong outside the guard band,
+and none inside it beyond the allowed off-by-one. The columns list the commands in the order modup, moddown,
+tqscale, rescale. rescale is not built in W32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, Table 1 set, Q + P primes
+     - Coefficients checked per command
+     - Inside the guard band
+     - Wrong
+     - Simulator, state, cycles, time
+     - Make target
+   * - W64, 2^12, 2 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072, rescale 3,072
+     - 8, 8, 10, 0
+     - 0, 0, 0, 0
+     - the simulator, finished, 46,208 cycles, 736 s
+     - ``make test-exact-ci``
+   * - W64, 2^13, 4 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072, rescale 3,072
+     - 8, 8, 10, 0
+     - 0, 0, 0, 0
+     - the simulator, finished, 64,657 cycles, 1236 s
+     - ``make test-exact-exact-w64_exact-13 EXACT_COEFS=1024``
+   * - W64, 2^14, 8 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072, rescale 3,072
+     - 8, 8, 10, 0
+     - 0, 0, 0, 0
+     - the simulator, finished, 108,037 cycles, 493 s
+     - ``make test-exact-exact-w64_exact-14 EXACT_COEFS=1024``
+   * - W64, 2^15, 15 + 4
+     - modup 3,072, moddown 3,072, tqscale not reached, rescale not reached
+     - 8, 8, none, none
+     - 0, 0, none, none
+     - the simulator, stopped at the time limit, 91,685 cycles, 1254 s
+     - ``make test-exact-exact-w64_exact-15 EXACT_COEFS=1024``
+   * - W64, 2^16, 30 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072, rescale not reached
+     - 8, 8, 10, none
+     - 0, 0, 0, none
+     - the simulator, stopped at the time limit, 303,101 cycles, 3737 s
+     - ``make test-exact-exact-w64_exact-16 EXACT_COEFS=1024``
+   * - W32, 2^12, 4 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072
+     - 8, 8, 10
+     - 0, 0, 0
+     - the simulator, finished, 51,108 cycles, 382 s
+     - ``make test-exact-ci``
+   * - W32, 2^12, 4 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072
+     - 8, 8, 10
+     - 0, 0, 0
+     - Verilator, finished, 51,101 cycles, 762 s
+     - ``make test-vexact-ci``
+   * - W32, 2^13, 8 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072
+     - 8, 8, 10
+     - 0, 0, 0
+     - Verilator, finished, 84,181 cycles, 1806 s
+     - ``make test-vexact-exact-w32_exact-13 EXACT_COEFS=1024``
+   * - W32, 2^14, 15 + 4
+     - modup 3,072, moddown 3,072, tqscale 3,072
+     - 8, 8, 10
+     - 0, 0, 0
+     - Verilator, finished, 142,121 cycles, 482 s
+     - ``make test-vexact-exact-w32_exact-14 EXACT_COEFS=1024``
+   * - W32, 2^15, 29 + 4
+     - modup 3,072, moddown 3,072, tqscale not reached
+     - 8, 8, none
+     - 0, 0, none
+     - Verilator, stopped at the time limit, 140,565 cycles, 1330 s
+     - ``make test-vexact-exact-w32_exact-15 EXACT_COEFS=1024``
+   * - W32, 2^16, 58 + 4
+     - modup 3,072, moddown 2,048, tqscale not reached
+     - 8, 8, none
+     - 0, 0, none
+     - Verilator, stopped at the time limit, 224,065 cycles, 2351 s
+     - ``make test-vexact-exact-w32_exact-16 EXACT_COEFS=1024``
+
+The cycles include the 8,300 cycles of reset, ring set-up and the basis command. The time runs from the first
+scaling command. A command of 3,072 coefficients took 9,500 to 25,000 cycles on the N = 2^12 and 2^13 sets, and
+a modup took 22,000 to 115,000 cycles on the N = 2^14 and 2^16 sets. 10^5 coefficients need 33 commands per
+scaling command, so by these figures the full measurement takes about 1.3 million cycles for the W64 N = 2^12
+set, about 11 million for the W64 N = 2^16 set, 16 million for the W32 one and about 55 million over all ten
+runs. On the shared machine both simulators ran these configurations at 60 to 290 cycles per second, which
+puts the full measurement at about 40 hours with four runs at a time. Under Verilator the model spends most of
+its time in the combinational logic of the conversion array, evaluated again on every input change, so it ran
+no faster than the simulator (the W32 N = 2^12 subset at 59 cycles per second against 126 on the simulator).
+The W64 model took 54 minutes to compile and the W32 model 14 minutes.

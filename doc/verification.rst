@@ -232,8 +232,29 @@ it.
 (``EXACT_COEFS`` changes the count) and prints a summary table of build, set, command, coefficients, inside
 band and wrong outside the band. A row passes with no wrong coefficient and at least the target count; a
 missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
-3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
-that implements the commands.
+3,072 coefficients per command and is part of ``make test``.
+
+``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
+Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
+``vexact-model-w32_exact``), which every run of that configuration uses in a folder of its own, and
+``make test-vexact-<name>-<build>-<set>`` runs one set. Each run writes its counts after every command, so a run
+stopped from outside keeps what it checked and is reported as stopped. The summary fails a row with a wrong
+coefficient or fewer coefficients than the target, and a run that stopped or failed on a status.
+
+The measurement on the integrated design is given in section `Exactness results`_, and its state in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by
+     - Configuration
+     - Simulator and time
+     - Result
+   * - ``make test-exact-ci``, ``make test-vexact-ci`` and the per-set targets with ``EXACT_COEFS=1024``
+     - 8 lanes, full prime lists, N = 2^10 (``CFG_SEL`` 4 and 5)
+     - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
+     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong; the 10^5 target not measured (K13)
 
 Cover points
 ============

@@ -101,7 +101,8 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.980 at the port, 0.998 / 0.974 by PERF_DMA_CT_BUSY (missed at 500, K5) | `make test-top-w64-test_dma_rate` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.984, stores 1.000 / 0.989 | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
-| ksw at N = 2^12 within 1.3x its NTT-bound time; exactness over 10^5 coefficients | as stated | not built | none |
+| ksw at N = 2^12 within 1.3x its NTT-bound time | as stated | not built | none |
+| Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K13); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. The known issues, with reasons, are listed in `doc/verification.rst`.
