@@ -268,8 +268,7 @@ missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set
 3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
 that implements the commands.
 CI and extended runs
-====================
-
+=============
 ``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks and the mutants in one
 ``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
 the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
@@ -305,6 +304,18 @@ cores that other work shared: single targets, two or three at a time, at a load 
 column), and a run of ``make ci`` with three jobs from a fresh clone at a load average of 20 to 22 (second
 column). A job had about half a core in the first run and a third of one in the second, so the times are upper
 bounds for a machine used by CI alone.
+=======
+3,072 coefficients per command and is part of ``make test``.
+
+``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
+Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
+``vexact-model-w32_exact``), which every run of that configuration uses in a folder of its own, and
+``make test-vexact-<name>-<build>-<set>`` runs one set. Each run writes its counts after every command, so a run
+stopped from outside keeps what it checked and is reported as stopped. The summary fails a row with a wrong
+coefficient or fewer coefficients than the target, and a run that stopped or failed on a status.
+
+The measurement on the integrated design is given in section `Exactness results`_, and its state in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -406,11 +417,19 @@ unmutated RTL as well, so they prove nothing until it passes. About 9,900 s of w
 by the share of a core that a job had (about 0.4), the estimate for 8 cores used by CI alone is 8 to 11
 minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
 such a machine.
-=======
 3,072 coefficients per command and is part of ``make test``. On the integrated RTL it passed on both
 configurations, with no coefficient wrong outside the guard band and 8 to 10 of the 3,072 inside it for
 modup, moddown and tqscale (none for rescale, which has no band). The full measurement of ``make test-exact``
 was not run on this RTL.
+=======
+   * - Measured by
+     - Configuration
+     - Simulator and time
+     - Result
+   * - ``make test-exact-ci``, ``make test-vexact-ci`` and the per-set targets with ``EXACT_COEFS=1024``
+     - 8 lanes, full prime lists, N = 2^10 (``CFG_SEL`` 4 and 5)
+     - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
+     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong; the 10^5 target not measured (K17)
 
 Cover points
 ============
