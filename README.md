@@ -107,14 +107,16 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 95.0% | `make test-top-w64-test_busy_slots BUSY_LOG_N=12` |
-| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 97.5% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
-| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.1% / 97.3% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
-| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.7% | `make perf-ntt-0` |
+| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 95.0% | `make test-busy-w64-12` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 97.5% (with the 12-stage lanes, before the twiddle ring change) | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
+| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.1% / 97.3% (before the lane and twiddle ring changes) | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
+| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.6% | `make perf-ntt-0` |
 | Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY (K5) | `make test-top-w64-test_dma_rate` |
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.982, stores 1.000 / 1.000 | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
+| Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -294 cycles; 7 cycles | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
+| One conversion pass, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 829 / 867 / 955 cycles, against 768 / 768 / 896 at 64 products per cycle | `make perf-bconv-w64` |
 | ksw at N = 2^12 within 1.3x its NTT-bound time | as stated | not built | none |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
