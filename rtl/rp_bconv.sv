@@ -659,6 +659,7 @@ module rp_bconv #(
         .WIDTH(WIDTH)
     ) u_column (
         .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
         .front_i     (front),
         .back_i      (back),
         .x_low_i     (row_data_q[column*WIDTH+:WIDTH]),

@@ -8,6 +8,7 @@ module rp_bconv_col #(
     localparam int unsigned S_LAST = rp_bconv_ctl_pkg::s_out(WIDTH)
 ) (
     input  logic                                          clk_i,
+    input  logic                                          rst_ni,  // sampled by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
     input  rp_bconv_ctl_pkg::rp_bconv_front_t [ F_LAST:0] front_i,
     input  rp_bconv_ctl_pkg::rp_bconv_back_t  [ S_LAST:0] back_i,
@@ -484,14 +485,16 @@ module rp_bconv_col #(
   assign shadow_est_top = shadow_est_next >>> (EST_W - 2);
 
   lazy_sum_fits :
-  assert property (@(posedge clk_i) at_acc_back.valid |-> (shadow_next >> ACC_W) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_acc_back.valid |-> (shadow_next >> ACC_W) == '0);
 
   lazy_sum_matches :
-  assert property (@(posedge clk_i) at_acc_back.valid |-> ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    at_acc_back.valid |-> ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
 
   // one bit of room is left for the rounding half
   estimate_fits :
-  assert property (@(posedge clk_i) estimated |-> (shadow_est_top == '0) || (shadow_est_top == '1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    estimated |-> (shadow_est_top == '0) || (shadow_est_top == '1));
 `endif
 
 endmodule
