@@ -130,7 +130,8 @@ on these nets only (K8). Synthesis trades spare time for area, so slacks of a fe
 not mark a critical design. The area includes the RAM macros.
 
 The whole layout-size builds and the units synthesized on the current RTL are given in the following table. The
-scratchpad has the same configuration in both full-size builds, and both runs gave the same netlist.
+rows of the whole builds marked "without conversion" were run before rp_bconv and rp_scale joined the top level.
+The scratchpad has the same configuration in both full-size builds, and both runs gave the same netlist.
 
 .. list-table::
    :header-rows: 1
@@ -142,14 +143,21 @@ scratchpad has the same configuration in both full-size builds, and both runs ga
      - RAM macros (area)
      - Area
      - Make target
-   * - rp_top_w64_layout
+   * - rp_top_w64_layout, with the conversion units
+     - +66 ps / -36,286 ps
+     - 2,079,314
+     - 198,144
+     - 1,047 (217,906 um^2)
+     - 467,863 um^2
+     - ``make synth-w64_layout``
+   * - rp_top_w64_layout, without conversion
      - +10 ps / -36,869 ps
      - 1,065,875
      - 143,501
      - 984 (208,648 um^2)
      - 341,928 um^2
      - ``make synth-w64_layout``
-   * - rp_top_w32_layout
+   * - rp_top_w32_layout, without conversion
      - +12 ps / -32,298 ps
      - 540,469
      - 119,037
