@@ -108,6 +108,12 @@ one wait on those counts. The waits of the programs are given in the following t
 names micro-operations pushed earlier by the same command. The NOP of modup holds the first conversion until the
 conversion table has been read, because a basis conversion micro-operation has only one wait field.
 
+Lane events complete in queue order. The lane queue hands a micro-operation to the element-wise sequencer only
+when the transform engine is idle, which is after the last row of every transform ahead of it has been stored,
+and the reverse holds for a transform behind element-wise work. A lane step that reads the result of a
+transform ahead of it in the lane queue therefore needs no wait of its own, and a wait on a lane count covers
+every lane micro-operation up to that count.
+
 =========================== ========================= ====================== =============================
 Program                     Micro-operation           Waits for              Which of the polynomial's
 =========================== ========================= ====================== =============================
