@@ -157,6 +157,13 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - 984 (208,648 um^2)
      - 341,928 um^2
      - ``make synth-w64_layout``
+   * - rp_top_w32_layout, with the conversion units
+     - +1 ps / -36,909 ps
+     - 1,002,060
+     - 184,901
+     - 929 (199,498 um^2)
+     - 333,310 um^2
+     - ``make synth-w32_layout``
    * - rp_top_w32_layout, without conversion
      - +12 ps / -32,298 ps
      - 540,469
