@@ -235,7 +235,8 @@ starting from a random value, on both layout-size builds. The simulator runs eac
 scratchpad is not cleared by reset, so these runs pass only if every row is written before it is read.
 
 Exactness
-==
+=========
+
 The target is that over 10^5 random coefficients per parameter set, every output of modup, moddown, rescale
 and tqscale equals the big-integer result outside the guard band. The parameter sets are the rows of Table 1
 of the survey "Efficient Large-Integer Arithmetic for FHE" up to N = 2^16, with full prime lists
@@ -265,10 +266,33 @@ it.
 (``EXACT_COEFS`` changes the count) and prints a summary table of build, set, command, coefficients, inside
 band and wrong outside the band. A row passes with no wrong coefficient and at least the target count; a
 missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
-3,072 coefficients per command and is part of ``make test``. The measurement has not yet been run against RTL
-that implements the commands.
+3,072 coefficients per command and is part of ``make test``.
+
+``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
+Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
+``vexact-model-w32_exact``), which every run of that configuration uses in a folder of its own, and
+``make test-vexact-<name>-<build>-<set>`` runs one set. Each run writes its counts after every command, so a run
+stopped from outside keeps what it checked and is reported as stopped. The summary fails a row with a wrong
+coefficient or fewer coefficients than the target, and a run that stopped or failed on a status.
+
+The measurement on the integrated design is given in section `Exactness results`_, and its state in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by
+     - Configuration
+     - Simulator and time
+     - Result
+   * - ``make test-exact-ci``, ``make test-vexact-ci`` and the per-set targets with ``EXACT_COEFS=1024``
+     - 8 lanes, full prime lists, N = 2^10 (``CFG_SEL`` 4 and 5)
+     - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
+     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong; the 10^5 target not measured (K17)
+
 CI and extended runs
-=============
+====================
+
 ``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks and the mutants in one
 ``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
 the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
@@ -304,18 +328,6 @@ cores that other work shared: single targets, two or three at a time, at a load 
 column), and a run of ``make ci`` with three jobs from a fresh clone at a load average of 20 to 22 (second
 column). A job had about half a core in the first run and a third of one in the second, so the times are upper
 bounds for a machine used by CI alone.
-=======
-3,072 coefficients per command and is part of ``make test``.
-
-``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
-Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
-``vexact-model-w32_exact``), which every run of that configuration uses in a folder of its own, and
-``make test-vexact-<name>-<build>-<set>`` runs one set. Each run writes its counts after every command, so a run
-stopped from outside keeps what it checked and is reported as stopped. The summary fails a row with a wrong
-coefficient or fewer coefficients than the target, and a run that stopped or failed on a status.
-
-The measurement on the integrated design is given in section `Exactness results`_, and its state in the
-following table.
 
 .. list-table::
    :header-rows: 1
@@ -402,8 +414,8 @@ following table.
      - CI
    * - ``lint-verilator-w64``, ``lint-verilator-w32``
      -
-     - 336 s, 222 s
-     - CI
+     - 336 s, 222 s before the conversion units; over 1,100 s and 6 GB each after them (K16)
+     - ``make lint-full``
 
 The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
 and 30 mutant targets. ``.ci/run`` from a fresh clone with an empty home folder and three jobs took 3,204 s and
@@ -417,19 +429,15 @@ unmutated RTL as well, so they prove nothing until it passes. About 9,900 s of w
 by the share of a core that a job had (about 0.4), the estimate for 8 cores used by CI alone is 8 to 11
 minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
 such a machine.
-3,072 coefficients per command and is part of ``make test``. On the integrated RTL it passed on both
-configurations, with no coefficient wrong outside the guard band and 8 to 10 of the 3,072 inside it for
-modup, moddown and tqscale (none for rescale, which has no band). The full measurement of ``make test-exact``
-was not run on this RTL.
-=======
-   * - Measured by
-     - Configuration
-     - Simulator and time
-     - Result
-   * - ``make test-exact-ci``, ``make test-vexact-ci`` and the per-set targets with ``EXACT_COEFS=1024``
-     - 8 lanes, full prime lists, N = 2^10 (``CFG_SEL`` 4 and 5)
-     - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
-     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong; the 10^5 target not measured (K17)
+
+With the conversion units, the scaling tests and the conversion unit tests joined the CI set, and the Verilator
+lint of the full-size builds left it (K16). ``.ci/run`` from a fresh clone with an empty home folder and
+``nproc`` jobs then took 24 minutes 17 seconds on the same shared machine and ended with ``442 passed, 2 failed``;
+all 37 mutant rows were killed. The two failures were the random-start Verilator runs
+``test-vrand-w32_layout-test_registers`` and ``test-vrand-w32_layout-test_halt_drain_reset``: the shadow-sum
+assertions of the conversion column fired on the random state before reset. They now have ``disable iff`` on
+the reset, and both runs, ``make lint-verilator-w64_layout lint-verilator-w32_layout`` and
+``make test-bconv-w64_layout`` passed after the change; ``.ci/run`` was not repeated.
 
 Cover points
 ============
