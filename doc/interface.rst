@@ -498,8 +498,8 @@ fractional part of sum_a y_a / s_a lies more than 2^-57 from one half. The guard
 is wider: a fractional part within 2^-40 of one half. Inside it the extended value may be off by one multiple
 of S.
 
-Commands
---------
+Results
+-------
 
 The results of the four commands are given in the following table, for each coefficient with the residues of
 the source handle.
@@ -517,7 +517,7 @@ tqscale     limb q_i holds [y]_{q_i}, y the centered representative modulo P of 
 
 Each rounding is of a value that is never an integer plus one half, because the moduli are odd, and its
 residues do not depend on which representative of x is taken. For tqscale, y = round(t x_c / Q) whenever the
-centered representative x_c of x modulo Q P satisfies |x_c| < Q P / (2 t).
+centered representative x_c of x modulo Q P lies strictly between -Q P / (2 t) and Q P / (2 t).
 
 The commands compute these values as follows. Every step is exact except the estimates of fast basis
 extension and of the t/q scaling.

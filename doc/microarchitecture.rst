@@ -137,15 +137,15 @@ Queues
 A full queue stalls the expansion and never deadlocks, because the head of every queue waits only for
 micro-operations pushed before it. The queue depths are given in the following table.
 
-============ ======================================= ===============================================
-Queue        Depth                                   Reason
-============ ======================================= ===============================================
-DMA ct       2^ceil(log2(3 x primes per set)), 256   a load or store of the largest handle
-DMA key      16                                      not used in this release
+============ ========================================= ===============================================
+Queue        Depth                                     Reason
+============ ========================================= ===============================================
+DMA ct       2^ceil(log2(3 x primes per set)), 256     a load or store of the largest handle
+DMA key      16                                        not used in this release
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
-csr          8                                       one per context
-bconv        8                                       at most 2 c + 1 = 7 per conversion
-============ ======================================= ===============================================
+csr          8                                         one per context
+bconv        8                                         at most 2 c + 1 = 7 per conversion
+============ ========================================= ===============================================
 
 Scratchpad
 ==========
@@ -241,8 +241,19 @@ permutation applied on the way in and out. Bursts are split at 4 KiB boundaries.
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
 
+Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
+about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
+completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
+records and the bursts split at a page boundary, and back-to-back stores keep the bus busy.
+
+The load engine drains a chunk buffer row by row in three stages: a buffer read, the buffer output and a
+register that holds the permuted row until the scratchpad grants it. RAM read data is valid for one cycle
+only, so a row that waits at the buffer output is read again in every cycle it waits. Its buffer slot is
+released when the row moves on to the last stage, because a slot released earlier could be refilled by a
+new read while the row still needs it.
+
 Conversion front end and constant stores
-==========================
+========================================
 
 ``rp_scale`` sits between the in-order queue of ``UNIT_BCONV`` and the conversion datapath ``rp_bconv``. It turns
 each conversion micro-operation into one pass, answers the three constant channels of that pass from its own
@@ -327,18 +338,7 @@ with rescale, in TBL_RS_QINV; any other index returns 0.
 
 ``rp_ew`` runs ``LOP_COPY`` as ``LOP_ADD`` with b = 0, reading only src_a, and ``LOP_SMUL`` as ``LOP_FMS`` with
 d = 0, reading src_a and src_b. The lanes see only their five element-wise operations.
-=======
-Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
-about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
-completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
-records and the bursts split at a page boundary, and back-to-back stores keep the bus busy.
 
-The load engine drains a chunk buffer row by row in three stages: a buffer read, the buffer output and a
-register that holds the permuted row until the scratchpad grants it. RAM read data is valid for one cycle
-only, so a row that waits at the buffer output is read again in every cycle it waits. Its buffer slot is
-released when the row moves on to the last stage, because a slot released earlier could be refilled by a
-new read while the row still needs it.
-=======
 Basis conversion array
 ======================
 
@@ -398,9 +398,9 @@ Mode        Terms of one target, each on two cycles                         Term
 BMODE_EXT   y_a mac(a, b) for every source; v corr_b enters by the side     2 src_count dst_count
             multiplier
 BMODE_LIFT  z mac(0, b); the reducer negates the result when v = 1          2 dst_count
-BMODE_TQ    x_a mac(a, b) for every source, x'_b aux_b, then |v| times      2 (src_count + 3) dst_count
-            corr_b (or p_b - corr_b when v < 0) as a low word and a high
-            part one word up
+BMODE_TQ    x_a mac(a, b) for every source, x'_b aux_b, then the magnitude  2 (src_count + 3) dst_count
+            of v times corr_b (or p_b - corr_b when v < 0) as a low word
+            and a high part one word up
 =========== =============================================================== ===============================
 
 Each constant channel serves its requests of a pass in the order of passes: the source channel src_count

@@ -364,19 +364,6 @@ group, and its table was split into slices with their own address and enable reg
 the units before and after that change is compared in the following table. The slack is given as the
 synthesis estimate of the layout and for the bare netlist, and the fanout is the number of macro pins on
 the worst twiddle table address net. Both runs were made on the same source apart from the change.
-Exactness results
------------------
-
-The exactness runs on the integrated design are given in the following table. They ran on the exactness
-configurations of the testbench (8 lanes, full prime lists, N = 2^10), ``CFG_SEL`` 4 for W64 and 5 for W32, on
-a shared machine. Each run checks one command of three polynomials (3,072 coefficients) per scaling command,
-with the directed inputs in the first polynomial; moddown on the W32 N = 2^16 set fits two (2,048). ``make test-exact-ci`` ran both N = 2^12 sets on the simulator
-and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own targets with
-``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time limit were
-stopped at 00:46 UTC, and their counts are those of the commands that retired before. No set reached the 10^5 coefficients
-per command of the target, so the target is not measured (K17). No coefficient was wrong outside the guard band,
-and none inside it beyond the allowed off-by-one. The columns list the commands in the order modup, moddown,
-tqscale, rescale. rescale is not built in W32.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +397,23 @@ tqscale, rescale. rescale is not built in W32.
 After the change the bare netlist of rp_ntt at W64 full misses the clock first on the enables of the local
 transform buffers, which reach 180 macro pins each, and the address of the constant and seed tables of
 rp_twf_const reaches 144 (K8).
+
+Exactness results
+-----------------
+
+The exactness runs on the integrated design are given in the following table. They ran on the exactness
+configurations of the testbench (8 lanes, full prime lists, N = 2^10), ``CFG_SEL`` 4 for W64 and 5 for W32, on
+a shared machine. Each run checks one command of three polynomials (3,072 coefficients) per scaling command,
+with the directed inputs in the first polynomial; moddown on the W32 N = 2^16 set fits two (2,048). ``make test-exact-ci`` ran both N = 2^12 sets on the simulator
+and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own targets with
+``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time limit were
+stopped, and their counts are those of the commands that retired before. No set reached the 10^5 coefficients
+per command of the target, so the target is not measured (K17). No coefficient was wrong outside the guard band,
+and none inside it beyond the allowed off-by-one. The columns list the commands in the order modup, moddown,
+tqscale, rescale. rescale is not built in W32.
+
+.. list-table::
+   :header-rows: 1
 
    * - Build, Table 1 set, Q + P primes
      - Coefficients checked per command
