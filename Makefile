@@ -21,7 +21,7 @@ CFG_SEL_w32_layout := 3
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every shipped build
+# Lint: slang on every build, Verilator -Wall on the layout-size builds
 # -----------------------------------------------------------------------------
 
 # Verilator needs over 6 GB and over 25 minutes for each full-size build since the conversion array
