@@ -16,25 +16,22 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint lint-full test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
+.PHONY: all ci lint test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
 
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Lint: slang on every build, Verilator -Wall on the layout-size builds
+# Lint: Verilator -Wall and slang on every shipped build
 # -----------------------------------------------------------------------------
 
-# Verilator needs over 6 GB and over 25 minutes for each full-size build since the conversion array
-# joined (known issue K16), so CI lints the full-size builds with slang and elaborates them by
-# synthesis, and make lint-full adds Verilator on them.
-LINT_VERILATOR := w64_layout w32_layout
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
-lint: $(addprefix lint-verilator-,$(LINT_VERILATOR)) $(addprefix lint-slang-,$(BUILDS))
-
-lint-full: lint $(addprefix lint-verilator-,w64 w32)
+# Verilator takes 6.4 GB (W32) and 8.8 GB (W64) for a full-size build since the conversion array
+# joined, so the two full-size runs take turns on a lock to keep make -j within memory (known issue K16).
+LINT_LOCK = $(if $(filter w64 w32,$*),flock build/lint_full.lock)
 
 lint-verilator-%:
-	@$(STEP) lint_verilator_$* verilator --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_F) \
+	@$(STEP) lint_verilator_$* $(LINT_LOCK) verilator --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_F) \
 	  rtl/builds/rp_top_$*.sv --top-module rp_top_$*
 
 lint-slang-%:

@@ -54,8 +54,8 @@ The known issues are listed in the following table.
      - rp_bconv.sv (824 lines), rp_twf.sv (766 lines) and rp_cmd_decode.sv (about 620 lines of logic) exceed the split at about 600 lines of logic.
      - The term sequencer of rp_bconv and the table walk of rp_twf can move to files of their own; not done in this release.
    * - K16
-     - CI runs Verilator lint on the layout-size builds only. On the full-size builds Verilator lint needs over 6 GB and over 25 minutes each since the conversion array joined: in one CI run on the shared machine the W64 full lint was stopped by the out-of-memory killer after 1,126 s, and the W32 full lint had reached 6.3 GB after 1,500 s. The conversion array alone at W64 full (``rp_bconv_syn``) reached 5.2 GB in Verilator lint within 5 minutes.
-     - Slang lints all four builds and synthesis elaborates all four in CI, and the layout-size builds run the same RTL through Verilator with 8 columns. ``make lint-full`` runs Verilator on the full-size builds outside CI. The likely cause is the size of the conversion column as Verilator elaborates it; the column has not been restructured yet.
+     - Verilator lint of a full-size build needs 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) since the conversion array joined, measured alone on an idle machine. In a CI run on the shared machine, with other runs beside it, the W64 full lint was stopped by the out-of-memory killer.
+     - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``), so ``make -j`` keeps at most one of them in memory. The likely cause is the size of the conversion column as Verilator elaborates it; the column has not been restructured.
    * - K17
      - The exactness target over 10^5 coefficients per Table 1 set and command was not measured. The runs checked 3,072 coefficients per command, all commands on the N = 2^12, 2^13 and 2^14 sets of both builds, modup and moddown on N = 2^15 of both builds, modup, moddown and tqscale on the W64 N = 2^16 set, and modup and moddown (2,048) on the W32 one. tqscale on N = 2^15 and on the W32 N = 2^16 set, and rescale on the W64 N = 2^15 and 2^16 sets, did not run. None of these coefficients was wrong. The runs and their targets are listed in section `Exactness results`_.
      - The full measurement needs about 55 million cycles, and the simulator and Verilator both ran the exactness configurations at 60 to 290 cycles per second on a shared machine, about 40 hours with four runs at a time. ``make test-vexact`` runs it in full.

@@ -414,8 +414,8 @@ bounds for a machine used by CI alone.
      - CI
    * - ``lint-verilator-w64``, ``lint-verilator-w32``
      -
-     - 336 s, 222 s before the conversion units; over 1,100 s and 6 GB each after them (K16)
-     - ``make lint-full``
+     - 336 s, 222 s before the conversion units; 555 s (8.8 GB) and 430 s (6.4 GB) alone after them, one at a time on a lock (K16)
+     - CI
 
 The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
 and 30 mutant targets. ``.ci/run`` from a fresh clone with an empty home folder and three jobs took 3,204 s and
@@ -430,14 +430,15 @@ by the share of a core that a job had (about 0.4), the estimate for 8 cores used
 minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
 such a machine.
 
-With the conversion units, the scaling tests and the conversion unit tests joined the CI set, and the Verilator
-lint of the full-size builds left it (K16). ``.ci/run`` from a fresh clone with an empty home folder and
+With the conversion units, the scaling tests and the conversion unit tests joined the CI set. ``.ci/run`` from a fresh clone with an empty home folder and
 ``nproc`` jobs then took 24 minutes 17 seconds on the same shared machine and ended with ``442 passed, 2 failed``;
 all 37 mutant rows were killed. The two failures were the random-start Verilator runs
 ``test-vrand-w32_layout-test_registers`` and ``test-vrand-w32_layout-test_halt_drain_reset``: the shadow-sum
 assertions of the conversion column fired on the random state before reset. They now have ``disable iff`` on
 the reset, and both runs, ``make lint-verilator-w64_layout lint-verilator-w32_layout`` and
-``make test-bconv-w64_layout`` passed after the change; ``.ci/run`` was not repeated.
+``make test-bconv-w64_layout`` passed after the change. That run also lost the Verilator lint of W64 full to the
+out-of-memory killer while other runs shared the machine, so the two full-size lints now take turns on a lock
+(K16); alone, W32 full took 430 s and W64 full 555 s. ``.ci/run`` was not repeated.
 
 Cover points
 ============

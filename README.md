@@ -74,7 +74,7 @@ builds and long measurements run from the targets below, and `make test-full` ru
 
 | Target | What it does |
 |---|---|
-| `make lint` | slang on every build and Verilator -Wall on the layout-size builds (`make lint-full` adds Verilator on the full-size builds, K16) |
+| `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
 | `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, five top-level cases and two random-start cases under Verilator on W32 layout, and five random-start cases on the simulator with seed 1 |
 | `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds and the full-size busy-slot and DMA-rate runs |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
