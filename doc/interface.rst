@@ -117,6 +117,8 @@ Offset   Name                Access Fields
 0x098    PERF_DMA_CT_BUSY    RO     cycles with traffic on ``ct`` (0x098, 0x09C)
 0x0A0    PERF_DMA_KEY_BUSY   RO     cycles with traffic on ``key`` (0x0A0, 0x0A4)
 0x0A8    PERF_BCONV_BUSY     RO     cycles with a basis conversion in progress (0x0A8, 0x0AC)
+0x0B0    PERF_AUTO_BUSY      RO     cycles with an automorphism in progress (0x0B0, 0x0B4)
+0x0B8    PERF_PRNG_BUSY      RO     cycles with a key stream being regenerated (0x0B8, 0x0BC)
 0x0C0    SET_VALID           RO     [7:0] one bit per resident parameter set
 0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes
 ======== =================== ====== ================================================================================
@@ -252,9 +254,6 @@ Code   Command     Action
 0x10   fence       no later command issues until every earlier command has retired
 ====== =========== ===========================================================================================
 
-In this release every command runs except ksw and auto, which are checked as far as their handles and build
-go (sections below) and then retire UNSUPPORTED.
-
 Handles
 -------
 
@@ -341,10 +340,7 @@ modup, moddown, rescale, tqscale
   input; an evaluation-domain input is transformed inside the command.
 
 ksw, auto
-  src_a resident (HANDLE). auto needs k odd and below 2N (AUTO_K). The further checks of section
-  `Key switching`_ follow once these commands are built. In this release they then retire UNSUPPORTED,
-  whatever the poison bits of their inputs, because the status of a command that the build cannot run does not
-  depend on its data.
+  The checks of section `Checks`_ under `Key switching`_.
 
 Poison
   After its checks pass, a command that reads a poisoned polynomial (a selected operand polynomial, or for mac a
@@ -589,36 +585,90 @@ tqscale     c k                      c (Q + 2 k)
 Key switching
 =============
 
+ksw switches the last polynomial of src_a from the key's source secret to its target secret by hybrid key
+switching, and auto applies an automorphism first (section `Automorphism`_). Both follow the hybrid key
+switching of the survey "Efficient Large-Integer Arithmetic for FHE" (section 5.4), with ModUp by fast basis
+extension and ModDown by round(x / P).
+
+Key record
+----------
+
 ksw and auto take a 64-byte key record at addr, given in the following table.
 
 ====== ============ ==========================================================================================
 Word   Bits         Field
 ====== ============ ==========================================================================================
 0      [63:0]       address of the streamed half (64-byte aligned)
-1..4   [255:0]      seed of the regenerated half
+1..4   [255:0]      seed of the regenerated half, word 1 holding bytes 0 to 7
 5      [7:0]        dnum, [15:8] alpha (Q primes per digit), [23:16] L (the key's level)
 6      [63:0]       address of the digit-constant table (64-byte aligned)
 ====== ============ ==========================================================================================
 
-Digit j holds the Q primes j alpha to (j + 1) alpha - 1. At level l <= L the command uses the digits that start
-below l, the last cut at l. The digit-constant table has one 32 KiB entry per level l from 1 to L, holding the
-digit count, the digit boundaries and the ModUp constants of each (possibly cut) digit. A descriptor dnum that
-differs from the record's retires INVALID (DNUM). g must be at least 1 and w at least min(g, active digit count),
-or the command retires INVALID (WINDOW) before any traffic, because the inner product needs all g digits of a
-limb before it frees window space.
+Digit j holds the Q primes j alpha to min((j + 1) alpha, L) - 1. A record is well formed when alpha >= 1,
+1 <= L <= the set's Q primes and dnum = ceil(L / alpha). At level l <= L the command uses the d = ceil(l / alpha)
+digits that start below l, and the last of them is cut at l. Digit j of level l has size_j primes starting at
+first_j = j alpha and T_j = l + k - size_j target primes: the Q primes below l outside the digit in ascending
+order, then the P primes.
 
-The streamed half is digit-major: digit j, then limb (Q primes 0 to L - 1, then P primes), then N coefficients
-in evaluation-domain order. The regenerated half of digit j, limb i is the output of SHAKE128 over the 32-byte
-seed, one byte j, one byte i and a 4-byte little-endian chunk index c, one stream per chunk of 128 coefficients.
-Each stream is read as little-endian words of 8 bytes (W64) or 4 bytes (W32), masked to the bit length of q_i,
-and a word is accepted if it is below q_i. The accepted words give coefficients 128c to 128c + 127 of that limb in
-evaluation-domain order.
+Key material
+------------
 
-Scratch needs: with l Q primes, k P primes, d active digits and group size g, ksw uses
-l + g (l + k) + 2 (l + k) + 2w + 2k limbs of N coefficients in its scratch handle. A command whose scratch region
-does not fit retires INVALID (REGION).
+A key has two halves, each dnum digits of L + k limbs. Key limb m is Q prime m for m < L and P prime m - L
+above. Both halves hold R^2-scaled words: the word u of digit j and key limb m stands for the key value
+[u R^-2] modulo the limb's prime. Half 0 (b) is streamed from memory and half 1 (a) is regenerated on chip.
 
-The largest limb counts that fit in the scratchpad are given in the following table.
+The streamed half is digit-major: digit j, then key limb m, then N words in evaluation-domain order. Limb m of
+digit j starts at its address + (j (L + k) + m) N w, with w the coefficient bytes, and every word is canonical.
+
+The regenerated half of digit j and key limb m is the output of SHAKE128 over 38 bytes: the 32-byte seed, one
+byte j, one byte m and a 4-byte little-endian chunk index c. One stream gives coefficients 128c to 128c + 127
+of that limb in evaluation-domain order. It is read as little-endian words of 8 bytes (W64) or 4 bytes (W32),
+each masked to the bit length of the limb's prime q, and a word is kept if it is below q. The kept words give
+the coefficients in order, and the rest of the stream is not used.
+
+Digit-constant table
+--------------------
+
+The table holds one 64 KiB entry per level, level l at the table's address + (l - 1) x 65,536. Inside the
+entry, digit j has a packed block of size_j + T_j + size_j T_j little-endian 64-bit words starting at word
+j x S, where S = 8 x ceil((alpha + T + alpha T) / 8) with T = L + k - alpha. The words of digit j are given in
+the following table, for s < size_j and targets t < T_j in the order of section `Key record`_.
+
+=========================== ================================================================================
+Word of the block           Content
+=========================== ================================================================================
+s                           [(D_j / q_{first_j + s})^-1 R] modulo q_{first_j + s}
+size_j + t                  [-D_j R^2] modulo target t
+size_j + T_j + t size_j + s [(D_j / q_{first_j + s}) R^2] modulo target t
+=========================== ================================================================================
+
+D_j is the product of the primes of digit j at level l. The reciprocals of fast basis extension come from the
+parameter-set table. The command reads each digit's block before that digit's ModUp, so the reads of one
+command come after its key record and overlap its key stream.
+
+Result
+------
+
+Let x be the last polynomial of src_a at level l, in the coefficient domain, and c the polynomial count.
+For every digit j, r_j is x modulo D_j extended to every Q prime below l and every P prime by fast basis
+extension (the centered representative of x modulo D_j, with the guard band of modup for base D_j). For each
+half h and limb prime p the inner product is s_h = sum_j r_j u_{h,j} R^-2 mod p, over Q_l P. The key-switched
+pair is o_h = round(s_h / P) modulo each q_i (i < l), with the guard band of moddown.
+
+dst is created at dst_row with two polynomials, level l, no P primes, and the set and domain of src_a. For
+c = 1 it holds (o_0, o_1), for c = 2 (src_0 + o_0, o_1) and for c = 3 (src_0 + o_0, src_1 + o_1), where src_i is
+polynomial i of src_a. For an evaluation-domain src_a every value above is taken of the inverse transform and
+dst holds the forward transforms.
+
+With the key's gadget factor (1 modulo the primes of its own digit, 0 modulo the others), a key half 0 of
+value -a s' + e + P g_j s, with a the value of half 1, switches a ciphertext under s to one under s'.
+
+Scratch and window
+------------------
+
+ksw needs l + g (l + k) + 2 (l + k) + 2w + 2k limbs of N coefficients in its scratch handle, and auto needs
+c l limbs more. The window holds w limb-digits of each key half. g and w are chosen by the host to fit its
+scratch. The largest limb counts that fit in the scratchpad are given in the following table.
 
 =========== ============ ============ ============ ============
 N           W64 full     W32 full     W64 layout   W32 layout
@@ -631,6 +681,39 @@ N           W64 full     W32 full     W64 layout   W32 layout
 2^15        32           64           --           --
 2^16        16           32           --           --
 =========== ============ ============ ============ ============
+
+Checks
+------
+
+ksw and auto run these checks before any traffic, in this order: src_a resident (HANDLE); auto: k odd and
+below 2N (AUTO_K); src_a without the P flag on a set with at least one P prime (SHAPE); 1 <= g <= the build's
+largest group (16 in the full-size builds, 4 in the layout builds) and w >= 1 (WINDOW); addr a multiple of 64
+(ALIGN); the dst and scratch regions fit (REGION); the dst region overlaps neither src_a nor scratch, scratch
+overlaps neither, and the scratch handle differs from src_a and dst (OVERLAP).
+
+The command then reads the key record and checks it: a record that is not well formed or a descriptor dnum
+that differs from the record's (DNUM), l > L (LEVEL), and w < min(g, d) (WINDOW), because the inner product needs
+all digits of a group for one limb before it frees window space. A failed record check retires INVALID with no
+traffic after the record read, and poisons dst. A read error on the record retires MEM_ERROR.
+
+Poison applies as for the other commands: a poisoned polynomial of src_a retires the command POISONED without
+traffic. A read error on the key record, a digit block or the streamed half retires MEM_ERROR, and an
+uncorrectable scratchpad word read by the command retires ECC_ERROR. Both poison dst, the scratch handle is
+not resident after the command (except after INVALID), and other commands keep running.
+
+Automorphism
+============
+
+auto maps every polynomial a(X) of src_a to a(X^k) in Z_q[X]/(X^N + 1), limb by limb, and then key-switches
+the result as ksw does, with the key's source secret s(X^k). k must be odd and below 2N.
+
+In the evaluation domain, storage position p of a limb holds the value at psi^(2 brv(p) + 1), with brv over
+log2 N bits (section `Arithmetic`_). Position p of the result takes position brv((k brv(p) + (k - 1) / 2) mod N)
+of the source, a permutation of each limb that needs no arithmetic. k = 2N - 1 maps slot i to slot N - 1 - i.
+
+The command permutes the evaluation-domain form of every polynomial into its scratch (the c l limbs that auto
+needs beyond ksw) and key-switches that copy. A coefficient-domain src_a is transformed first, and dst is
+returned in the coefficient domain.
 
 Errors and poison
 =================

@@ -88,12 +88,14 @@ package rp_pkg;
   localparam int unsigned RP_LITE_DATA_W  = 32;
   localparam int unsigned RP_DESC_BYTES   = 64;
   localparam int unsigned RP_CPL_BYTES    = 16;
-  localparam int unsigned RP_EVT_W        = 12;    // event counter width
+  localparam int unsigned RP_EVT_W        = 14;    // event counter width
   localparam int unsigned RP_LANE_LAT     = 12;    // rp_lane input to output, cycles
   localparam int unsigned RP_SPAD_LAT     = 4;     // grant to read data, cycles
   localparam int unsigned RP_TBL_WORDS    = 8192;  // parameter-set table, 64-bit words
   localparam int unsigned RP_TBL_IDX_W    = 13;    // word index of a table
   localparam int unsigned RP_CONV_WORDS   = 1280;  // conversion table of modup, largest
+  localparam int unsigned RP_KEY_LEVEL_SHIFT = 16;  // digit-constant entry of a level, 64 KiB
+  localparam int unsigned RP_PRNG_CHUNK   = 128;   // coefficients per SHAKE128 stream
 
   // ---------------------------------------------------------------------------
   // Derived sizes
@@ -117,6 +119,11 @@ package rp_pkg;
 
   function automatic int unsigned rp_row_bytes(rp_cfg_t cfg);
     return cfg.banks * RP_BANK_BITS / 8;
+  endfunction
+
+  // largest digit-group size g of key switching
+  function automatic int unsigned rp_group_max(rp_cfg_t cfg);
+    return cfg.limbs_max / 4;
   endfunction
 
   function automatic int unsigned rp_bank_aw(rp_cfg_t cfg);
@@ -386,17 +393,23 @@ package rp_pkg;
     logic [RP_LOG_N_W-1:0]       log_n;
   } rp_dma_uop_t;
 
-  typedef enum logic {
-    CSR_BASIS = 1'b0,   // read a parameter-set table into the constant stores
-    CSR_CONV  = 1'b1    // read a conversion table into the context's constant slot
+  typedef enum logic [1:0] {
+    CSR_BASIS = 2'd0,   // read a parameter-set table into the constant stores
+    CSR_CONV  = 2'd1,   // read a conversion table into the context's constant slot
+    CSR_DIGIT = 2'd2    // read a digit's ModUp constants into the context's constant slot
   } rp_csr_op_e;
 
+  // CSR_DIGIT reads a packed table of size + targets + size x targets words and
+  // writes word w to slot index 64 + w (w < size), 128 + w - size (then
+  // targets words) or 256 + w - size - targets, the layout of CSR_CONV.
   typedef struct packed {
     rp_uop_hdr_t                 hdr;
     rp_csr_op_e                  op;
     logic [RP_SET_W-1:0]         set;
-    logic [RP_ADDR_W-1:0]        addr;       // parameter-set or conversion table
-    logic [RP_TBL_IDX_W-1:0]     words;      // CSR_CONV: words read from addr
+    logic [RP_ADDR_W-1:0]        addr;       // parameter-set, conversion or digit table
+    logic [RP_TBL_IDX_W-1:0]     words;      // CSR_CONV, CSR_DIGIT: words read from addr
+    logic [RP_PRIME_W:0]         size;       // CSR_DIGIT: primes of the digit
+    logic [RP_PRIME_W:0]         targets;    // CSR_DIGIT: primes it is extended to
   } rp_csr_uop_t;
 
   // Basis conversion. Sources and targets are consecutive limbs, one limb of
@@ -406,9 +419,20 @@ package rp_pkg;
     BOP_EXT_QP = 3'd1,   // q_0 .. q_{l-1} to p_0 .. p_{k-1}, constants of the context's slot
     BOP_EXT_PQ = 3'd2,   // p_0 .. p_{k-1} to q_0 .. q_{l-1}, set constants
     BOP_LIFT   = 3'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}
-    BOP_TQ     = 3'd4    // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
+    BOP_TQ     = 3'd4,   // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
+    BOP_DIGIT  = 3'd5,   // ModUp of one key-switching digit, constants of the context's slot
+    BOP_IP     = 3'd6    // inner product of one limb with both key halves
   } rp_bconv_op_e;
 
+  // BOP_DIGIT: sources q_first .. q_{first+count-1} at src_row; targets are the
+  // other Q primes below l, then the P primes, written at dst_row + t limbs for
+  // a target t below first and at dst_row + (t + count) limbs above it, so
+  // dst_row is limb 0 of a raised digit held in natural limb order.
+  // BOP_IP: one limb of prime index first; digit a of the group is read at
+  // src_row + a src_step, its key words at slot (slot + a) mod window of the
+  // windows at aux_row (half 0) and aux2_row (half 1); the sums go to dst_row
+  // (half 0) and dst2_row (half 1), which also hold the partial sums of the
+  // groups before when partial is set. count is the group's digit count.
   typedef struct packed {
     rp_uop_hdr_t                 hdr;
     rp_bconv_op_e                op;
@@ -417,10 +441,56 @@ package rp_pkg;
     logic [RP_PRIME_W:0]         level;      // l, Q primes taking part
     logic [RP_PRIME_W:0]         p_count;    // k, the set's P primes
     logic [RP_PRIME_W:0]         q_count;    // the set's Q primes (prime index of p_0)
+    logic [RP_PRIME_W:0]         first;      // BOP_DIGIT: first prime; BOP_IP: prime of the limb
+    logic [RP_PRIME_W:0]         count;      // BOP_DIGIT: primes of the digit; BOP_IP: digits
+    logic                        partial;    // BOP_IP: add the sums at dst_row and dst2_row
+    logic [7:0]                  window;     // BOP_IP: key window, limb-digits
+    logic [7:0]                  slot;       // BOP_IP: window slot of the group's first digit
     logic [RP_ROW_W-1:0]         src_row;    // first source limb
-    logic [RP_ROW_W-1:0]         aux_row;    // BOP_TQ: first P limb of the input
+    logic [RP_ROW_W-1:0]         src_step;   // BOP_IP: rows from one digit's limb to the next
+    logic [RP_ROW_W-1:0]         aux_row;    // BOP_TQ: first P limb of the input; BOP_IP: window 0
+    logic [RP_ROW_W-1:0]         aux2_row;   // BOP_IP: window 1
     logic [RP_ROW_W-1:0]         dst_row;    // first target limb
+    logic [RP_ROW_W-1:0]         dst2_row;   // BOP_IP: sums of half 1
   } rp_bconv_uop_t;
+
+  // Key stream of one key half into its window. Limb-digits are taken group by
+  // group; inside a group limb by limb (P primes, then Q primes 0 to l - 1) and
+  // digit by digit, and the n-th goes to slot n mod window at window_row. Key
+  // limb m counts the key's Q primes 0 to L - 1 and then its P primes.
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    logic [RP_SET_W-1:0]         set;
+    logic [RP_LOG_N_W-1:0]       log_n;
+    logic [RP_ADDR_W-1:0]        addr;        // streamed half: digit 0, key limb 0
+    logic [31:0]                 digit_bytes; // streamed half: bytes of one digit, (L + k) N word bytes
+    logic [255:0]                seed;        // regenerated half
+    logic [RP_PRIME_W:0]         level;       // l, Q limbs taken
+    logic [RP_PRIME_W:0]         key_level;   // L, Q limbs of each key digit
+    logic [RP_PRIME_W:0]         q_count;     // the set's Q primes (prime index of p_0)
+    logic [RP_PRIME_W:0]         p_count;     // k
+    logic [RP_PRIME_W:0]         digits;      // d, digits that start below l
+    logic [RP_PRIME_W:0]         group;       // digits per group, the last group may have fewer
+    logic [7:0]                  window;      // slots of one limb each
+    logic [RP_ROW_W-1:0]         window_row;  // first row of slot 0
+  } rp_stream_uop_t;
+
+  // Window space freed by an inner product: count limb-digits of each half
+  typedef struct packed {
+    logic                valid;
+    logic [RP_CTX_W-1:0] ctx;
+    logic [RP_PRIME_W:0] count;
+  } rp_credit_t;
+
+  // Automorphism of one evaluation-domain limb: destination position p takes
+  // source position brv(k brv(p) + (k - 1) / 2 mod N)
+  typedef struct packed {
+    rp_uop_hdr_t                 hdr;
+    logic [RP_LOG_N_W-1:0]       log_n;
+    logic [16:0]                 k;          // odd, below 2N
+    logic [RP_ROW_W-1:0]         src_row;
+    logic [RP_ROW_W-1:0]         dst_row;
+  } rp_auto_uop_t;
 
   // completion event of one micro-operation
   typedef struct packed {
@@ -514,6 +584,8 @@ package rp_pkg;
     logic dma_ct_busy;
     logic dma_key_busy;
     logic bconv_busy;
+    logic auto_busy;
+    logic prng_busy;
     logic ecc_corr;
     logic ecc_uncorr;
   } rp_perf_t;
