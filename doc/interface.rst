@@ -368,8 +368,8 @@ of the transform whose result it reads. Two commands conflict when:
 A command that retires INVALID, POISONED or UNSUPPORTED still takes its place in this order. Consequently every
 result equals in-order execution. The order between a command's memory traffic and descriptor fetches or
 completion records is free; the host must not place images over the rings. The order between a store and the
-read of a parameter-set or conversion table in the same memory is also free, so the host must separate such a
-pair with a fence.
+read of a parameter-set table, a conversion table, a key record, a streamed key half or a digit-constant table
+in the same memory is also free, so the host must separate such a pair with a fence.
 
 A command on a resident parameter set never waits for another set to be loaded or used, except where the two
 commands share a unit (the table reader of basis and modup, the conversion array, the lanes, a DMA port). When
@@ -598,10 +598,10 @@ ksw and auto take a 64-byte key record at addr, given in the following table.
 ====== ============ ==========================================================================================
 Word   Bits         Field
 ====== ============ ==========================================================================================
-0      [63:0]       address of the streamed half (64-byte aligned)
+0      [63:0]       address of the streamed half; bits [5:0] are ignored
 1..4   [255:0]      seed of the regenerated half, word 1 holding bytes 0 to 7
 5      [7:0]        dnum, [15:8] alpha (Q primes per digit), [23:16] L (the key's level)
-6      [63:0]       address of the digit-constant table (64-byte aligned)
+6      [63:0]       address of the digit-constant table; bits [5:0] are ignored
 ====== ============ ==========================================================================================
 
 Digit j holds the Q primes j alpha to min((j + 1) alpha, L) - 1. A record is well formed when alpha >= 1,
