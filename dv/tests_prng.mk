@@ -12,7 +12,7 @@ test-prng: test-prng-w64_layout test-prng-w32_layout
 $(PRNG_TESTS): test-prng-%:
 	@$(STEP) test_prng_$* $(SIM_RUN) --top tb_prng --module test_prng -f $(RTL_DIR)/rp_prng.f \
 	  --source dv/unit/prng/tb_prng.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/prng \
-	  --build $(BUILD_DIR)/prng_$* $(PRNG_ARGS) $(UNIT_ARGS)
+	  --build $(BUILD_DIR)/prng_$* --tag $* $(PRNG_ARGS) $(UNIT_ARGS)
 
 # accepted-byte rate at the worst primes of the full-size builds
 perf-prng: perf-prng-w64 perf-prng-w32

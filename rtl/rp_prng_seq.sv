@@ -10,7 +10,9 @@ module rp_prng_seq #(
   /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
   input  logic                                    rst_ni,
   /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_off UNUSEDSIGNAL */  // the conversion fields and the context are for other stores
   input  rp_pkg::rp_const_wr_t                    const_wr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                    uop_valid_i,
   input  rp_pkg::rp_stream_uop_t                  uop_i,
   output logic                                    uop_ready_o,
@@ -109,7 +111,9 @@ module rp_prng_seq #(
   } state_e;
 
   state_e         state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the address fields belong to the streamed half
   rp_stream_uop_t uop_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           aborted;
 
   assign uop_ready_o = (state_q == ST_IDLE);
@@ -141,7 +145,9 @@ module rp_prng_seq #(
   logic                 flush_pulse;
   logic [  PRIME_W-1:0] next_base;
   logic [  PRIME_W+1:0] next_end;
+  /* verilator lint_off UNUSEDSIGNAL */  // a set holds limbs_max primes
   logic [  PRIME_W-1:0] prime_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 in_p;
   logic                 positions_empty;
 

@@ -24,7 +24,9 @@ module rp_prng_writer #(
   input  logic [SLOTS-1:0][rp_pkg::RP_PRNG_CHUNK-1:0][CFG.word_bits-1:0] chunk_i,
   output logic [                                                 SLOTS-1:0] release_o,
   output spad_req_t                                                        spad_req_o,
+  /* verilator lint_off UNUSEDSIGNAL */  // a write port reads only the grant
   input  spad_rsp_t                                                        spad_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                                                             done_o,
   output logic                                                             pending_o
 );
@@ -116,7 +118,7 @@ module rp_prng_writer #(
   row_data_t row_data_q;
   logic      row_last_q;
   logic [ROW_W-1:0] row_index_q;
-  logic [ROW_W-1:0] row_addr_q;
+  logic [BANK_AW-1:0] row_addr_q;
   logic      row_take;
 
   assign part_last = (part_q == PART_W'(ROWS_PER_CHUNK - 1));
@@ -197,7 +199,7 @@ module rp_prng_writer #(
       row_valid_q <= 1'b1;
       row_last_q  <= limb_last;
       row_index_q <= limb_row_q;
-      row_addr_q  <= slot_base_q + limb_row_q;
+      row_addr_q  <= BANK_AW'(slot_base_q + limb_row_q);
     end else if (row_take) begin
       row_valid_q <= 1'b0;
     end
@@ -252,7 +254,7 @@ module rp_prng_writer #(
     end else if (row_take && !clear_i) begin
       out_valid_q <= 1'b1;
       out_last_q  <= row_last_q;
-      out_addr_q  <= BANK_AW'(row_addr_q);
+      out_addr_q  <= row_addr_q;
     end else if (granted) begin
       out_valid_q <= 1'b0;
     end

@@ -73,7 +73,9 @@ module tb_prng #(
   rp_stream_uop_t uop;
   rp_credit_t     credit;
   rp_done_t       done;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the valid bit is watched
   rp_err_t        err;
+  /* verilator lint_on UNUSEDSIGNAL */
   spad_req_t      spad_req;
   spad_rsp_t      spad_rsp;
 

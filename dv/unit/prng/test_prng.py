@@ -171,7 +171,7 @@ def seed_bytes(rng):
 def mixed_primes(bench):
     top = 60 if bench.word_bits == 64 else 31
     bits = [20, top, 21, top - 1, 30, 40, 50, 25, 31, 59, 27, 45, 33, 55, 23, 36]
-    return [ref.random_prime(bench.rng, min(b, top)) for b in bits[:bench.limbs]]
+    return [ref.random_prime(bench.rng, min(bits[i % len(bits)], top)) for i in range(bench.limbs)]
 
 
 async def run_stream(bench, stream, label, stall=(0, 0), credit_delay=4):
