@@ -69,4 +69,10 @@ rp_csr_basis.sv
 rp_csr.sv
 rp_scale_store.sv
 rp_scale.sv
+rp_prng_round.sv
+rp_prng_core.sv
+rp_prng_sampler.sv
+rp_prng_writer.sv
+rp_prng_seq.sv
+rp_prng.sv
 rp_top.sv

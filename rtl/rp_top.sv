@@ -107,6 +107,10 @@ module rp_top
   rp_done_t                            bconv_done;
   rp_err_t                             bconv_err;
   logic                                bconv_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // no stream micro-operation is issued yet
+  logic                                prng_uop_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                prng_busy;
 
   logic                        dma_ct_busy;
   logic                        dma_key_busy;
@@ -182,10 +186,8 @@ module rp_top
 
   // units of later releases
   assign unit_done[UNIT_AUTO]  = '0;
-  assign unit_done[UNIT_PRNG]  = '0;
   assign unit_done[UNIT_NONE]  = '0;
   assign unit_err[UNIT_AUTO]   = '0;
-  assign unit_err[UNIT_PRNG]   = '0;
   assign unit_err[UNIT_NONE]   = '0;
 
   // ---------------------------------------------------------------------------
@@ -236,7 +238,27 @@ module rp_top
 
   // requesters of later releases
   assign spad_req[SPAD_AUTO]  = '0;
-  assign spad_req[SPAD_PRNG]  = '0;
+
+  // key generator; the command unit drives no stream micro-operation yet
+  rp_prng #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_prng (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .const_wr_i (const_wr),
+    .uop_valid_i(1'b0),
+    .uop_i      ('0),
+    .uop_ready_o(prng_uop_ready),
+    .credit_i   ('0),
+    .abort_i    ('0),
+    .done_o     (unit_done[UNIT_PRNG]),
+    .err_o      (unit_err[UNIT_PRNG]),
+    .spad_req_o (spad_req[SPAD_PRNG]),
+    .spad_rsp_i (spad_rsp[SPAD_PRNG]),
+    .busy_o     (prng_busy)
+  );
 
   rp_spad #(
     .CFG       (CFG),
@@ -413,6 +435,7 @@ module rp_top
     perf.dma_ct_busy  = dma_ct_busy;
     perf.dma_key_busy = dma_key_busy;
     perf.bconv_busy   = bconv_busy;
+    perf.prng_busy    = prng_busy;
     perf.ecc_corr     = ecc_corr;
     perf.ecc_uncorr   = ecc_uncorr;
   end
