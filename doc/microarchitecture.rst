@@ -449,3 +449,75 @@ TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,
 About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
 cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
+
+Key generator
+=============
+
+``rp_prng`` regenerates half 1 of a key into its window in the scratchpad. It takes one stream micro-operation at
+a time, in order, and walks its limb-digits in the order of ``rp_stream_uop_t``. Each limb-digit of N
+coefficients is split into chunks of 128 coefficients, and every chunk is one SHAKE128 stream of its own over the
+seed, the digit, the key limb and the chunk index. The chunks are generated in parallel by six cores and written
+back in order. The unit contains the modules listed in the following table.
+
+================== ==============================================================================================
+Module             Role
+================== ==============================================================================================
+rp_prng_seq        micro-operation, walk over groups, positions, digits and chunks, credits, prime store, events
+rp_prng_core       one SHAKE128 core: two stages of two Keccak-f[1600] rounds that alternate two chunk streams
+rp_prng_round      two rounds of Keccak-f[1600], combinational
+rp_prng_sampler    rejection sampling of one stream into its 128-word chunk buffer
+rp_prng_writer     in-order pick-up of complete chunks, bank placement and row writes into the window
+================== ==============================================================================================
+
+Chunk generation
+----------------
+
+The sequencer reads the prime of each limb-digit from its store (``rp_ram_1r1w``, every set, filled from the
+parameter-set words at TBL_PRIME + i), spends one credit and then offers the chunks of that limb-digit one by one,
+each tagged with a sequence number. A core stream takes a chunk only at the end of a permutation. The absorbed
+state is the 38-byte message with the SHAKE padding (0x1F after the message and 0x80 in byte 167), and every
+later permutation gives one squeeze block of 168 bytes.
+
+A core holds two states. Each cycle the first stage applies two rounds to one of them and the second stage two
+rounds to the other, and the states then change places, so a permutation of 24 rounds takes 12 cycles and each
+core gives two blocks every 12 cycles. Each stage holds two rounds of logic, because four rounds in one cycle do
+not fit the clock. The six cores start two phases apart after reset, so exactly one of the twelve streams ends
+a permutation in every cycle. A single job register is therefore enough to feed all of them.
+
+The sampler of a stream copies its block into a shift register and tests 128 bits per cycle (two W64 or four
+W32 words), so a block is read in 11 cycles, before the next one arrives. Each word is masked to the bit length of
+the prime and kept if it is below the prime, and kept words are appended to the chunk buffer. Once 128 words are
+kept, the rest of the stream is dropped and the chunk waits for the writer.
+
+Reorder and writer
+------------------
+
+The chunk buffers of the twelve streams form the reorder buffer. The writer looks for the complete chunk whose
+sequence number is next, takes one row of it per cycle (two chunks per row in W32 full), places word w of sweep
+row r in bank w xor ``rp_sweep_mask(r)`` and writes the row at window_row + slot x rows per limb + r, where slot
+counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the
+grant of its last row, and the stream ends when every limb-digit has given its pulse.
+
+A skipped micro-operation, or a stream whose context is set in ``abort_i``, clears every stream and the row
+stage, lets a row already offered to the scratchpad finish, and then gives the remaining pulses, one per cycle.
+``err_o`` is never raised.
+
+Throughput
+----------
+
+At a prime just above a power of two about half of the words are kept. The twelve streams then give about 84
+kept bytes per cycle. The rates of the following table were measured by ``test_rate_worst_primes`` over a stream
+of eight limb-digits at N = 2^12 with every grant given, from the first to the last row write. The targets are
+at least 64 bytes per cycle.
+
+=========== ================== ============ ============ ==============================================
+Build       Primes             Rate         Target met   Measured by
+=========== ================== ============ ============ ==============================================
+W64 layout  20 bit, 60 bit     68.8, 68.8   yes          ``make test-prng-w64_layout``
+W32 layout  20 bit, 31 bit     57.3, 56.7   no (K18)     ``make test-prng-w32_layout``
+W64 full    20 bit, 60 bit     73.6, 73.3   yes          ``make test-prng-w64``
+W32 full    20 bit, 31 bit     64.6, 64.1   yes          ``make test-prng-w32``
+=========== ================== ============ ============ ==============================================
+
+A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself. The writer takes
+chunks strictly in order, and a stream with a complete chunk stays idle until its chunk reaches the head.
