@@ -92,6 +92,13 @@ class PrngBench:
             dut.const_index_i.value = 64 + index
             dut.const_data_i.value = q
             await FallingEdge(self.dut.clk_i)
+        # the table words around the primes, which the prime store must not take
+        for index in list(range(0, 64)) + list(range(64 + len(primes), 64 + len(primes) + 4)) + list(range(128, 132)):
+            dut.const_valid_i.value = 1
+            dut.const_set_i.value = set_index
+            dut.const_index_i.value = index
+            dut.const_data_i.value = self.rng.getrandbits(64)
+            await FallingEdge(self.dut.clk_i)
         dut.const_valid_i.value = 0
         await FallingEdge(self.dut.clk_i)
 
