@@ -173,6 +173,9 @@ module tb_prng #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     spad_req.valid |-> (spad_req.addr == {BANKS{spad_req.addr[0]}}));
 
+  one_stream_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> !uop_ready_o);
+
   writes_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_req.valid |-> spad_req.write);
 

@@ -313,6 +313,7 @@ async def test_credits(dut):
     assert len(bench.dones) == stream.window, f"{len(bench.dones)} events without credits, window {stream.window}"
     assert len(bench.writes) == stream.window * rows, f"{len(bench.writes)} rows written without credits"
     assert int(dut.busy_o.value) == 1
+    assert int(dut.uop_ready_o.value) == 0, "ready for another stream while one waits for credits"
 
     # credits of other contexts
     for ctx in range(8):
