@@ -60,5 +60,5 @@ The known issues are listed in the following table.
      - The exactness target over 10^5 coefficients per Table 1 set and command was not measured. The runs checked 3,072 coefficients per command, all commands on the N = 2^12, 2^13 and 2^14 sets of both builds, modup and moddown on N = 2^15 of both builds, modup, moddown and tqscale on the W64 N = 2^16 set, and modup and moddown (2,048) on the W32 one. tqscale on N = 2^15 and on the W32 N = 2^16 set, and rescale on the W64 N = 2^15 and 2^16 sets, did not run. None of these coefficients was wrong. The runs and their targets are listed in section `Exactness results`_.
      - The full measurement needs about 55 million cycles, and the simulator and Verilator both ran the exactness configurations at 60 to 290 cycles per second on a shared machine, about 40 hours with four runs at a time. ``make test-vexact`` runs it in full.
    * - K18
-     - The key generator reaches 57.3 and 56.7 accepted bytes per cycle at the 20-bit and 31-bit worst primes of the W32 layout-size build, below the target of 64 (``make test-prng-w32_layout``, ``test_rate_worst_primes``).
+     - The key generator reaches 56.8 and 57.1 accepted bytes per cycle at the 20-bit and 31-bit worst primes of the W32 layout-size build, below the target of 64 (``make test-prng-w32_layout``, ``test_rate_worst_primes``).
      - A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so the target needs every cycle to carry a row. The writer takes chunks in order, and a sampler that has finished its chunk keeps it until the chunk reaches the head, so its core stream stays idle meanwhile. A second chunk buffer per stream, or a writer that starts on the head chunk before it is complete, would shorten that wait; neither is built.

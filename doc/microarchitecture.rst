@@ -507,16 +507,17 @@ Throughput
 
 At a prime just above a power of two about half of the words are kept. The twelve streams then give about 84
 kept bytes per cycle. The rates of the following table were measured by ``test_rate_worst_primes`` over a stream
-of eight limb-digits at N = 2^12 with every grant given, from the first to the last row write. The targets are
-at least 64 bytes per cycle.
+of eight limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
+and primes drawn by the test. The targets are at least 64 bytes per cycle. From the micro-operation to the last
+done pulse the rates are 2 to 3 bytes per cycle lower, because the first chunks take about 90 cycles.
 
 =========== ================== ============ ============ ==============================================
 Build       Primes             Rate         Target met   Measured by
 =========== ================== ============ ============ ==============================================
-W64 layout  20 bit, 60 bit     68.8, 68.8   yes          ``make test-prng-w64_layout``
-W32 layout  20 bit, 31 bit     57.3, 56.7   no (K18)     ``make test-prng-w32_layout``
-W64 full    20 bit, 60 bit     73.6, 73.3   yes          ``make test-prng-w64``
-W32 full    20 bit, 31 bit     64.6, 64.1   yes          ``make test-prng-w32``
+W64 layout  20 bit, 60 bit     68.6, 68.5   yes          ``make test-prng-w64_layout``
+W32 layout  20 bit, 31 bit     56.8, 57.1   no (K18)     ``make test-prng-w32_layout``
+W64 full    20 bit, 60 bit     73.1, 72.8   yes          ``make test-prng-w64``
+W32 full    20 bit, 31 bit     64.4, 64.5   yes          ``make test-prng-w32``
 =========== ================== ============ ============ ==============================================
 
 A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself. The writer takes
