@@ -509,7 +509,8 @@ At a prime just above a power of two about half of the words are kept. The twelv
 kept bytes per cycle. The rates of the following table were measured by ``test_rate_worst_primes`` over a stream
 of eight limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
 and primes drawn by the test. The targets are at least 64 bytes per cycle. From the micro-operation to the last
-done pulse the rates are 2 to 3 bytes per cycle lower, because the first chunks take about 90 cycles.
+done pulse the rates are 2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them
+before the first complete chunk.
 
 =========== ================== ============ ============ ==============================================
 Build       Primes             Rate         Target met   Measured by
