@@ -15,6 +15,7 @@ module rp_dma_load
     input  logic                                            rst_ni,
     input  logic                                            uop_valid_i,
     input  dma_limb_t                                       uop_i,
+    input  logic      [     RP_CTX-1:0]                     abort_i,
     output logic                                            uop_ready_o,
     output logic                                            ar_valid_o,
     output logic      [    RP_ADDR_W-1:0]                   ar_addr_o,
@@ -58,6 +59,8 @@ module rp_dma_load
   logic      [CHUNK_W-1:0] issued_q     [UOPS];
   logic      [   UOPS-1:0] issued_all_q;
   logic      [   UOPS-1:0] err_q;
+  logic      [   UOPS-1:0] kill_q;
+  logic      [   UOPS-1:0] stop;
   logic      [    UOP_W:0] wr_ptr_q;
   logic      [    UOP_W:0] iss_ptr_q;
   logic      [    UOP_W:0] head_q;
@@ -65,6 +68,7 @@ module rp_dma_load
 
   assign uop_ready_o = ((wr_ptr_q - head_q) != (UOP_W + 1)'(UOPS));
   assign intake      = uop_valid_i && uop_ready_o;
+  assign stop        = err_q | kill_q;
 
   always_ff @(posedge clk_i) begin
     if (intake) begin
@@ -109,9 +113,9 @@ module rp_dma_load
       .second_addr_o (second_addr)
   );
 
-  // a read error stops the walk at the next chunk boundary
-  assign iss_stop = (iss_state_q == ISS_FIRST) && err_q[iss_uop];
-  assign ar_valid_o   = ((iss_state_q == ISS_FIRST) && !err_q[iss_uop] && (free_q != '0))
+  // a read error or an abort stops the walk at the next chunk boundary
+  assign iss_stop = (iss_state_q == ISS_FIRST) && stop[iss_uop];
+  assign ar_valid_o   = ((iss_state_q == ISS_FIRST) && !stop[iss_uop] && (free_q != '0))
                       || (iss_state_q == ISS_SECOND);
   assign ar_addr_o = (iss_state_q == ISS_SECOND) ? iss_second_addr_q : iss_addr_q;
   assign ar_len_o     = (iss_state_q == ISS_SECOND) ? 8'(iss_second_beats_q - 1'b1)
@@ -229,19 +233,29 @@ module rp_dma_load
   // ---------------------------------------------------------------------------
   // Table flags
   // ---------------------------------------------------------------------------
+  // An aborted entry reads no further chunks and writes no rows. A read error
+  // that arrives after the abort is not reported, because the context has
+  // already failed.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q     <= '0;
       err_q        <= '0;
+      kill_q       <= '0;
       issued_all_q <= '0;
     end else begin
+      for (int entry = 0; entry < UOPS; entry++) begin
+        if (abort_i[uop_q[entry].ctx]) begin
+          kill_q[entry] <= 1'b1;
+        end
+      end
       if (intake) begin
         wr_ptr_q                          <= wr_ptr_q + 1'b1;
         err_q[wr_ptr_q[UOP_W-1:0]]        <= 1'b0;
+        kill_q[wr_ptr_q[UOP_W-1:0]]       <= 1'b0;
         issued_all_q[wr_ptr_q[UOP_W-1:0]] <= 1'b0;
       end
-      if (r_valid_i && r_err_i) begin
+      if (r_valid_i && r_err_i && !kill_q[slot_uop_q[fill_slot]]) begin
         err_q[slot_uop_q[fill_slot]] <= 1'b1;
       end
       if (uop_issued) begin
@@ -343,7 +357,7 @@ module rp_dma_load
       s2_row_q   <= '0;
     end else if (advance) begin
       s1_valid_q <= take_row || take_token;
-      s1_write_q <= take_row && !err_q[head_uop];
+      s1_write_q <= take_row && !stop[head_uop];
       s1_last_q  <= take_token || (take_row && uop_last_row);
       s1_err_q   <= err_q[head_uop];
       s1_free_q  <= take_row && row_last;

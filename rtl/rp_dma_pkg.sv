@@ -18,6 +18,7 @@ package rp_dma_pkg;
   localparam logic [RP_AXI_ID_W-1:0] DMA_ID_ROW = 4'd0;  // limb loads and stores
   localparam logic [RP_AXI_ID_W-1:0] DMA_ID_CMD = 4'd1;  // descriptors, completions
   localparam logic [RP_AXI_ID_W-1:0] DMA_ID_TBL = 4'd2;  // parameter-set tables
+  localparam logic [RP_AXI_ID_W-1:0] DMA_ID_REC = 4'd3;  // key records
 
   // ---------------------------------------------------------------------------
   // Chunks and row buffers

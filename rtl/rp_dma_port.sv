@@ -15,6 +15,7 @@ module rp_dma_port
     parameter type                           spad_req_t = logic,
     parameter type                           spad_rsp_t = logic,
     parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID  = DMA_ID_CMD,
+    parameter logic        [RP_AXI_ID_W-1:0] READER_ID  = DMA_ID_REC,
     parameter int unsigned                   UOPS       = 16
 ) (
     input  logic        clk_i,
@@ -31,10 +32,13 @@ module rp_dma_port
     /* verilator lint_off UNUSEDSIGNAL */
     input  spad_rsp_t   spad_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [RP_CTX-1:0] abort_i,
     input  rp_mrd_req_t rd_req_i,
     output rp_mrd_rsp_t rd_rsp_o,
     input  rp_mwr_req_t wr_req_i,
     output rp_mwr_rsp_t wr_rsp_o,
+    input  rp_mrd_req_t reader_req_i,
+    output rp_mrd_rsp_t reader_rsp_o,
     output logic        busy_o,
     output logic        idle_o
 );
@@ -65,6 +69,7 @@ module rp_dma_port
   logic                     b_err_q;
   logic                     r_row;
   logic                     r_client;
+  logic                     r_reader;
   logic                     b_row;
   logic                     b_client;
   logic                     r_take;
@@ -107,6 +112,7 @@ module rp_dma_port
 
   assign r_row    = r_valid_q && (r_id_q == DMA_ID_ROW);
   assign r_client = r_valid_q && (r_id_q == CLIENT_ID);
+  assign r_reader = r_valid_q && (r_id_q == READER_ID);
   assign b_row    = b_valid_q && (b_id_q == DMA_ID_ROW);
   assign b_client = b_valid_q && (b_id_q == CLIENT_ID);
 
@@ -306,6 +312,12 @@ module rp_dma_port
   logic                                       cl_w_ready;
   logic                                       cl_busy;
 
+  logic                                       rd_ar_valid;
+  logic [    RP_ADDR_W-1:0]                   rd_ar_addr;
+  logic [              7:0]                   rd_ar_len;
+  logic                                       rd_ar_ready;
+  logic                                       rd_busy;
+
   rp_dma_load #(
       .CFG (CFG),
       .UOPS(UOPS)
@@ -314,6 +326,7 @@ module rp_dma_port
       .rst_ni      (rst_ni),
       .uop_valid_i (accept && (kind == KIND_LOAD)),
       .uop_i       (limb),
+      .abort_i     (abort_i),
       .uop_ready_o (ld_ready),
       .ar_valid_o  (ld_ar_valid),
       .ar_addr_o   (ld_ar_addr),
@@ -391,6 +404,34 @@ module rp_dma_port
       .busy_o    (cl_busy)
   );
 
+  // second read client on its own ID; its write side is left unused
+  rp_dma_client u_reader (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_req_i  (reader_req_i),
+      .rd_rsp_o  (reader_rsp_o),
+      .wr_req_i  ('0),
+      .wr_rsp_o  (),
+      .ar_valid_o(rd_ar_valid),
+      .ar_addr_o (rd_ar_addr),
+      .ar_len_o  (rd_ar_len),
+      .ar_ready_i(rd_ar_ready),
+      .r_valid_i (r_reader),
+      .r_data_i  (r_data_q),
+      .r_err_i   (r_err_q),
+      .r_last_i  (r_last_q),
+      .aw_valid_o(),
+      .aw_addr_o (),
+      .aw_ready_i(1'b0),
+      .w_valid_o (),
+      .w_data_o  (),
+      .w_strb_o  (),
+      .w_ready_i (1'b0),
+      .b_valid_i (1'b0),
+      .b_err_i   (1'b0),
+      .busy_o    (rd_busy)
+  );
+
   // ---------------------------------------------------------------------------
   // Scratchpad requests
   // ---------------------------------------------------------------------------
@@ -427,22 +468,50 @@ module rp_dma_port
   // ---------------------------------------------------------------------------
   // A credit comes back with the last beat or the response on the bus, not
   // with its registered copy, because at 500 cycles of latency 32 bursts
-  // cover the loop with only a few cycles to spare.
+  // cover the loop with only a few cycles to spare. The load engine and the
+  // two clients take turns, starting after the last one served.
 
-  logic                       ar_valid_q;
-  rp_axi_ax_t                 ar_q;
-  logic       [DMA_OUT_W-1:0] ar_count_q;
-  logic                       ar_open;
-  logic                       ar_pick_client;
-  logic                       ar_rr_q;
-  logic                       ar_load;
-  logic                       r_done;
+  typedef enum logic [1:0] {
+    AR_LOAD   = 2'd0,
+    AR_CLIENT = 2'd1,
+    AR_READER = 2'd2
+  } ar_source_e;
+
+  localparam int unsigned AR_SOURCES = 3;
+
+  logic                         ar_valid_q;
+  rp_axi_ax_t                   ar_q;
+  logic       [  DMA_OUT_W-1:0] ar_count_q;
+  logic                         ar_open;
+  logic       [AR_SOURCES-1:0]  ar_want;
+  logic       [AR_SOURCES-1:0]  ar_grant;
+  ar_source_e                   ar_last_q;
+  logic                         ar_load;
+  logic                         r_done;
 
   assign ar_open = (!ar_valid_q || axi_rsp_i.ar_ready) && (32'(ar_count_q) < RP_AXI_OUTSTAND);
-  assign ar_pick_client = cl_ar_valid && (!ld_ar_valid || ar_rr_q);
-  assign ld_ar_ready = ar_open && !ar_pick_client;
-  assign cl_ar_ready = ar_open && ar_pick_client;
-  assign ar_load = ar_open && (ld_ar_valid || cl_ar_valid);
+  assign ar_want = {rd_ar_valid, cl_ar_valid, ld_ar_valid};
+
+  // first wanted source in turn after ar_last_q
+  always_comb begin
+    ar_source_e turn_order[AR_SOURCES];
+    unique case (ar_last_q)
+      AR_CLIENT: turn_order = '{AR_READER, AR_LOAD, AR_CLIENT};
+      AR_READER: turn_order = '{AR_LOAD, AR_CLIENT, AR_READER};
+      default:   turn_order = '{AR_CLIENT, AR_READER, AR_LOAD};
+    endcase
+    ar_grant = '0;
+    for (int turn = AR_SOURCES - 1; turn >= 0; turn--) begin
+      if (ar_want[turn_order[turn]]) begin
+        ar_grant = AR_SOURCES'(ar_open) << turn_order[turn];
+      end
+    end
+  end
+
+  assign ld_ar_ready = ar_grant[AR_LOAD];
+  assign cl_ar_ready = ar_grant[AR_CLIENT];
+  assign rd_ar_ready = ar_grant[AR_READER];
+  assign ar_load = ar_grant != '0;
   assign r_done = r_take && axi_rsp_i.r.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,18 +519,30 @@ module rp_dma_port
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
       ar_count_q <= '0;
-      ar_rr_q    <= 1'b0;
+      ar_last_q  <= AR_LOAD;
     end else begin
       if (ar_load) begin
         ar_valid_q <= 1'b1;
-        ar_q.id    <= ar_pick_client ? CLIENT_ID : DMA_ID_ROW;
-        ar_q.addr  <= ar_pick_client ? cl_ar_addr : ld_ar_addr;
-        ar_q.len   <= ar_pick_client ? cl_ar_len : ld_ar_len;
         ar_q.size  <= AXI_SIZE_BEAT;
         ar_q.burst <= AXI_BURST_INCR;
         ar_q.cache <= AXI_CACHE_DATA;
         ar_q.prot  <= AXI_PROT_DATA;
-        ar_rr_q    <= !ar_pick_client;
+        if (ar_grant[AR_CLIENT]) begin
+          ar_q.id   <= CLIENT_ID;
+          ar_q.addr <= cl_ar_addr;
+          ar_q.len  <= cl_ar_len;
+          ar_last_q <= AR_CLIENT;
+        end else if (ar_grant[AR_READER]) begin
+          ar_q.id   <= READER_ID;
+          ar_q.addr <= rd_ar_addr;
+          ar_q.len  <= rd_ar_len;
+          ar_last_q <= AR_READER;
+        end else begin
+          ar_q.id   <= DMA_ID_ROW;
+          ar_q.addr <= ld_ar_addr;
+          ar_q.len  <= ld_ar_len;
+          ar_last_q <= AR_LOAD;
+        end
       end else if (axi_rsp_i.ar_ready) begin
         ar_valid_q <= 1'b0;
       end
@@ -571,7 +652,7 @@ module rp_dma_port
     axi_req_o.b_ready  = ready_q;
   end
 
-  assign idle_o = !order_valid && !ld_busy && !st_busy && !cl_busy
+  assign idle_o = !order_valid && !ld_busy && !st_busy && !cl_busy && !rd_busy
                && (ar_count_q == '0) && (aw_count_q == '0)
                && !r_valid_q && !b_valid_q && !wq_valid;
   assign busy_o = !idle_o;
@@ -631,7 +712,7 @@ module rp_dma_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= DMA_WRITES);
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> (ar_count_q != '0) ##1 (r_row || r_client));
+    r_take |-> (ar_count_q != '0) ##1 (r_row || r_client || r_reader));
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_take |-> (aw_count_q != '0) ##1 (b_row || b_client));
@@ -650,6 +731,10 @@ module rp_dma_port
   ) && $stable(
       spad_req_o.addr
   ));
+  ar_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_grant));
+  ar_grant_wanted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ar_grant & ~ar_want) == '0);
   err_before_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_o.valid |=> done_o.valid && done_o.ctx == $past(

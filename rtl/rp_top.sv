@@ -52,9 +52,15 @@ module rp_top
   logic                        ct_uop_valid;
   rp_dma_uop_t                 ct_uop;
   logic                        ct_uop_ready;
+  // the command unit's key-port micro-operations are not connected until it issues key streams
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                        key_uop_valid;
   rp_dma_uop_t                 key_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        key_uop_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rp_mrd_rsp_t                 rec_rd_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        lane_uop_valid;
   rp_lane_uop_t                lane_uop;
   logic                        lane_uop_ready;
@@ -210,11 +216,13 @@ module rp_top
     .ct_uop_ready_o (ct_uop_ready),
     .ct_done_o      (unit_done[UNIT_DMA_CT]),
     .ct_err_o       (unit_err[UNIT_DMA_CT]),
-    .key_uop_valid_i(key_uop_valid),
-    .key_uop_i      (key_uop),
+    .key_uop_valid_i(1'b0),
+    .key_uop_i      ('0),
     .key_uop_ready_o(key_uop_ready),
     .key_done_o     (unit_done[UNIT_DMA_KEY]),
     .key_err_o      (unit_err[UNIT_DMA_KEY]),
+    .credit_i       ('0),
+    .abort_i        ('0),
     .ct_spad_req_o  (spad_req[SPAD_DMA_CT]),
     .ct_spad_rsp_i  (spad_rsp[SPAD_DMA_CT]),
     .key_spad_req_o (spad_req[SPAD_DMA_KEY]),
@@ -225,6 +233,8 @@ module rp_top
     .cpl_wr_rsp_o   (cpl_wr_rsp),
     .tbl_rd_req_i   (tbl_rd_req),
     .tbl_rd_rsp_o   (tbl_rd_rsp),
+    .rec_rd_req_i   ('0),
+    .rec_rd_rsp_o   (rec_rd_rsp),
     .ct_busy_o      (dma_ct_busy),
     .key_busy_o     (dma_key_busy),
     .idle_o         (dma_idle)

@@ -32,6 +32,9 @@ module rp_dma_port_syn #(
   output rp_pkg::rp_mrd_rsp_t rd_rsp_o,
   input  rp_pkg::rp_mwr_req_t wr_req_i,
   output rp_pkg::rp_mwr_rsp_t wr_rsp_o,
+  input  logic [rp_pkg::RP_CTX-1:0] abort_i,
+  input  rp_pkg::rp_mrd_req_t reader_req_i,
+  output rp_pkg::rp_mrd_rsp_t reader_rsp_o,
   output logic                busy_o,
   output logic                idle_o
 );
@@ -60,6 +63,9 @@ module rp_dma_port_syn #(
     .rd_rsp_o   (rd_rsp_o),
     .wr_req_i   (wr_req_i),
     .wr_rsp_o   (wr_rsp_o),
+    .abort_i    (abort_i),
+    .reader_req_i(reader_req_i),
+    .reader_rsp_o(reader_rsp_o),
     .busy_o     (busy_o),
     .idle_o     (idle_o)
   );
