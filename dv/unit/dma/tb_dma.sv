@@ -29,15 +29,25 @@ module tb_dma #(
   output logic         ct_busy,
   // key port, cocotbext-axi names
   `RP_TB_AXI_PORTS(key),
-  // key micro-operations and events
+  // key streams, credits, aborts and events
   input  logic         key_uop_valid,
   output logic         key_uop_ready,
-  input  logic         key_uop_write,
   input  logic         key_uop_skip,
   input  logic [2:0]   key_uop_ctx,
-  input  logic [63:0]  key_uop_addr,
-  input  logic [15:0]  key_uop_row,
   input  logic [4:0]   key_uop_log_n,
+  input  logic [63:0]  key_uop_addr,
+  input  logic [31:0]  key_uop_digit_bytes,
+  input  logic [6:0]   key_uop_level,
+  input  logic [6:0]   key_uop_key_level,
+  input  logic [6:0]   key_uop_p_count,
+  input  logic [6:0]   key_uop_digits,
+  input  logic [6:0]   key_uop_group,
+  input  logic [7:0]   key_uop_window,
+  input  logic [15:0]  key_uop_window_row,
+  input  logic         credit_valid,
+  input  logic [2:0]   credit_ctx,
+  input  logic [6:0]   credit_count,
+  input  logic [7:0]   abort,
   output logic         key_done_valid,
   output logic [2:0]   key_done_ctx,
   output logic         key_err_valid,
@@ -70,6 +80,15 @@ module tb_dma #(
   output logic [511:0] tbl_data,
   output logic         tbl_last,
   output logic         tbl_err,
+  // rec client reads
+  input  logic         rec_valid,
+  output logic         rec_ready,
+  input  logic [63:0]  rec_addr,
+  input  logic [4:0]   rec_beats,
+  output logic         rec_data_valid,
+  output logic [511:0] rec_data,
+  output logic         rec_last,
+  output logic         rec_err,
   // scratchpad model controls
   input  logic [7:0]   spad_stall,
   input  logic [7:0]   spad_hold,
@@ -98,7 +117,8 @@ module tb_dma #(
   rp_axi_req_t key_req;
   rp_axi_rsp_t key_rsp;
   rp_dma_uop_t ct_uop;
-  rp_dma_uop_t key_uop;
+  rp_stream_uop_t key_uop;
+  rp_credit_t  credit;
   rp_done_t    ct_done;
   rp_done_t    key_done;
   rp_err_t     ct_err;
@@ -113,6 +133,8 @@ module tb_dma #(
   rp_mwr_rsp_t cpl_rsp;
   rp_mrd_req_t tbl_req;
   rp_mrd_rsp_t tbl_rsp;
+  rp_mrd_req_t rec_req;
+  rp_mrd_rsp_t rec_rsp;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -139,6 +161,8 @@ module tb_dma #(
     .key_uop_ready_o(key_uop_ready),
     .key_done_o     (key_done),
     .key_err_o      (key_err),
+    .credit_i       (credit),
+    .abort_i        (abort),
     .ct_spad_req_o  (ct_spad_req),
     .ct_spad_rsp_i  (ct_spad_rsp),
     .key_spad_req_o (key_spad_req),
@@ -149,6 +173,8 @@ module tb_dma #(
     .cpl_wr_rsp_o   (cpl_rsp),
     .tbl_rd_req_i   (tbl_req),
     .tbl_rd_rsp_o   (tbl_rsp),
+    .rec_rd_req_i   (rec_req),
+    .rec_rd_rsp_o   (rec_rsp),
     .ct_busy_o      (ct_busy),
     .key_busy_o     (key_busy),
     .idle_o         (idle)
@@ -183,11 +209,22 @@ module tb_dma #(
     key_uop.hdr.ctx        = key_uop_ctx;
     key_uop.hdr.skip       = key_uop_skip;
     key_uop.hdr.wait_unit  = rp_pkg::UNIT_NONE;
-    key_uop.write          = key_uop_write;
-    key_uop.addr           = key_uop_addr;
-    key_uop.row            = key_uop_row;
     key_uop.log_n          = key_uop_log_n;
+    key_uop.addr           = key_uop_addr;
+    key_uop.digit_bytes    = key_uop_digit_bytes;
+    key_uop.level          = key_uop_level;
+    key_uop.key_level      = key_uop_key_level;
+    key_uop.q_count        = key_uop_key_level;
+    key_uop.p_count        = key_uop_p_count;
+    key_uop.digits         = key_uop_digits;
+    key_uop.group          = key_uop_group;
+    key_uop.window         = key_uop_window;
+    key_uop.window_row     = key_uop_window_row;
   end
+
+  assign credit.valid = credit_valid;
+  assign credit.ctx   = credit_ctx;
+  assign credit.count = credit_count;
 
   assign key_done_valid = key_done.valid;
   assign key_done_ctx   = key_done.ctx;
@@ -222,6 +259,20 @@ module tb_dma #(
   assign tbl_data       = tbl_rsp.data;
   assign tbl_last       = tbl_rsp.last;
   assign tbl_err        = tbl_rsp.err;
+
+  always_comb begin
+    rec_req            = '0;
+    rec_req.valid      = rec_valid;
+    rec_req.addr       = rec_addr;
+    rec_req.beats      = rec_beats;
+    rec_req.data_ready = 1'b1;
+  end
+
+  assign rec_ready      = rec_rsp.ready;
+  assign rec_data_valid = rec_rsp.data_valid;
+  assign rec_data       = rec_rsp.data;
+  assign rec_last       = rec_rsp.last;
+  assign rec_err        = rec_rsp.err;
 
   always_comb begin
     cpl_req       = '0;

@@ -12,13 +12,18 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dma_model import (CLOCK_NS, CONFIGS, DECERR, SLVERR, LatencyAxiRam, coefs_of_image,
+from dma_model import (CLOCK_NS, CONFIGS, DECERR, PAGE, SLVERR, LatencyAxiRam, coefs_of_image,
                        join_row, limb_bytes, memory_image, row_bytes, rows_per_limb,
                        spad_layout, split_row)
 
 ERR_MEM = 1
 ERR_ECC = 2
 TIMEOUT = 100_000
+
+LIMB_FIELDS = ("write", "skip", "ctx", "addr", "row", "log_n")
+STREAM_FIELDS = ("skip", "ctx", "log_n", "addr", "digit_bytes", "level", "key_level", "p_count",
+                 "digits", "group", "window", "window_row")
+READ_CLIENTS = ("desc", "tbl", "rec")
 
 # outstanding limits of each manager port
 READS_MAX = 32
@@ -39,6 +44,8 @@ class HandshakeDriver:
         self.fields = {name: getattr(dut, sig) for name, sig in fields.items()}
         self.queue = deque()
         self.sent = []
+        self.waits = []
+        self.waited = 0
         self.driving = False
         self.valid.value = 0
         for sig in self.fields.values():
@@ -52,7 +59,11 @@ class HandshakeDriver:
     def step(self):
         if self.driving and int(self.ready.value):
             self.sent.append(self.queue.popleft())
+            self.waits.append(self.waited)
+            self.waited = 0
             self.driving = False
+        elif self.driving:
+            self.waited += 1
         if self.queue:
             item = self.queue[0]
             for name, sig in self.fields.items():
@@ -87,21 +98,22 @@ class DmaEnv:
             "ct": LatencyAxiRam(dut, "ct", dut.clk, dut.rst_n, seed=seed * 7 + 1),
             "key": LatencyAxiRam(dut, "key", dut.clk, dut.rst_n, seed=seed * 7 + 2),
         }
-        uop_fields = {name: None for name in ("write", "skip", "ctx", "addr", "row", "log_n")}
         self.uop = {
-            port: HandshakeDriver(dut, f"{port}_uop_valid", f"{port}_uop_ready",
-                                  {name: f"{port}_uop_{name}" for name in uop_fields})
-            for port in ("ct", "key")
+            "ct": HandshakeDriver(dut, "ct_uop_valid", "ct_uop_ready",
+                                  {name: f"ct_uop_{name}" for name in LIMB_FIELDS}),
+            "key": HandshakeDriver(dut, "key_uop_valid", "key_uop_ready",
+                                   {name: f"key_uop_{name}" for name in STREAM_FIELDS}),
         }
         self.reads = {
             client: HandshakeDriver(dut, f"{client}_valid", f"{client}_ready",
                                     {"addr": f"{client}_addr", "beats": f"{client}_beats"})
-            for client in ("desc", "tbl")
+            for client in READ_CLIENTS
         }
+        self.credits = deque()
         self.cpl = HandshakeDriver(dut, "cpl_valid", "cpl_ready",
                                    {"addr": "cpl_addr", "data": "cpl_data", "strb": "cpl_strb"})
         self.events = {"ct": PortEvents(), "key": PortEvents()}
-        self.read_data = {"desc": [], "tbl": []}
+        self.read_data = {client: [] for client in READ_CLIENTS}
         self.cpl_done = []
         self.outstanding = {p: {"ar": 0, "aw": 0, "max_ar": 0, "max_aw": 0} for p in ("ct", "key")}
         self.rate_beats = {"r": [], "w": []}
@@ -115,6 +127,10 @@ class DmaEnv:
         dut.spad_seed.value = seed
         dut.ecc_en.value = 0
         dut.ecc_row.value = 0
+        dut.credit_valid.value = 0
+        dut.credit_ctx.value = 0
+        dut.credit_count.value = 0
+        dut.abort.value = 0
         dut.rst_n.value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(self._monitor())
@@ -124,6 +140,8 @@ class DmaEnv:
         self.in_reset = True
         for driver in list(self.uop.values()) + list(self.reads.values()) + [self.cpl]:
             driver.clear()
+        self.credits.clear()
+        self.dut.abort.value = 0
         # no manager valid or ready may be high while the block is in reset
         for cycle in range(cycles):
             await RisingEdge(self.clock)
@@ -156,7 +174,7 @@ class DmaEnv:
                          "wvalid", "wready", "bvalid", "bready", "done_valid", "done_ctx",
                          "err_valid", "err_ctx", "err_code"):
                 sig[port, name] = getattr(dut, f"{port}_{name}")
-        for client in ("desc", "tbl"):
+        for client in READ_CLIENTS:
             for name in ("data_valid", "data", "last", "err"):
                 sig[client, name] = getattr(dut, f"{client}_{name}")
         while True:
@@ -165,6 +183,13 @@ class DmaEnv:
             for driver in list(self.uop.values()) + list(self.reads.values()) + [self.cpl]:
                 if not self.in_reset:
                     driver.step()
+            if self.credits and not self.in_reset:
+                ctx, count = self.credits.popleft()
+                dut.credit_valid.value = 1
+                dut.credit_ctx.value = ctx
+                dut.credit_count.value = count
+            else:
+                dut.credit_valid.value = 0
             if self.in_reset:
                 continue
             for port in ("ct", "key"):
@@ -192,7 +217,7 @@ class DmaEnv:
                 if int(sig[port, "err_valid"].value):
                     self.events[port].errs.append((int(sig[port, "err_ctx"].value),
                                                    int(sig[port, "err_code"].value)))
-            for client in ("desc", "tbl"):
+            for client in READ_CLIENTS:
                 if int(sig[client, "data_valid"].value):
                     self.read_data[client].append((sig[client, "data"].value.to_unsigned(),
                                                    int(sig[client, "last"].value),
@@ -223,6 +248,12 @@ class DmaEnv:
     def store(self, port, ctx, addr, row, log_n, skip=0):
         self.uop[port].queue.append(dict(write=1, skip=skip, ctx=ctx, addr=addr, row=row,
                                          log_n=log_n))
+
+    def stream(self, shape):
+        self.uop["key"].queue.append({name: getattr(shape, name) for name in STREAM_FIELDS})
+
+    def give_credit(self, ctx, count):
+        self.credits.append((ctx, count))
 
     async def wait_done(self, counts, limit=TIMEOUT):
         """Wait until each port has at least counts[port] done events."""
@@ -284,6 +315,161 @@ def log_ns_for(cfg):
 
 
 # ----------------------------------------------------------------------------
+# Key streams
+# ----------------------------------------------------------------------------
+
+
+class StreamShape:
+    """One key stream micro-operation; digit_bytes defaults to (L + k) N word bytes."""
+
+    def __init__(self, ctx, log_n, addr, level, key_level, p_count, digits, group, window,
+                 window_row, skip=0, digit_bytes=None):
+        self.ctx = ctx
+        self.log_n = log_n
+        self.addr = addr
+        self.level = level
+        self.key_level = key_level
+        self.p_count = p_count
+        self.digits = digits
+        self.group = group
+        self.window = window
+        self.window_row = window_row
+        self.skip = skip
+        self.digit_bytes = digit_bytes
+
+    def fill(self, cfg):
+        if self.digit_bytes is None:
+            self.digit_bytes = (self.key_level + self.p_count) * limb_bytes(cfg, self.log_n)
+
+    @property
+    def size(self):
+        return self.digits * (self.level + self.p_count)
+
+    def order(self, cfg):
+        """(digit, key limb, address, first row) of each limb-digit in stream order."""
+        self.fill(cfg)
+        result = []
+        for first in range(0, self.digits, self.group):
+            for position in range(self.p_count + self.level):
+                if position < self.p_count:
+                    key_limb = self.key_level + position
+                else:
+                    key_limb = position - self.p_count
+                for digit in range(first, min(self.digits, first + self.group)):
+                    slot = len(result) % self.window
+                    addr = (self.addr + digit * self.digit_bytes
+                            + key_limb * limb_bytes(cfg, self.log_n))
+                    row = self.window_row + slot * rows_per_limb(cfg, self.log_n)
+                    result.append((digit, key_limb, addr, row))
+        return result
+
+
+def chunk_reads(addr, size):
+    """Addresses of the bursts that load a limb image of size bytes at addr."""
+    reads = []
+    for chunk in range(0, size, 1024):
+        start = addr + chunk
+        reads.append(start)
+        if start % PAGE + 1024 > PAGE:
+            reads.append((start // PAGE + 1) * PAGE)
+    return reads
+
+
+class StreamRun:
+    """Runs one stream: key data in memory, a check of each slot at its done
+    pulse, and credits back for the checked limb-digits."""
+
+    def __init__(self, env, shape, credit_batch=1, auto_credit=True, check=True):
+        self.env = env
+        self.shape = shape
+        self.cfg = env.cfg
+        self.order = shape.order(env.cfg)
+        self.credit_batch = credit_batch
+        self.auto_credit = auto_credit
+        self.check = check
+        self.checked = 0
+        self.returned = 0
+        self.bad = []
+        self.base = 0
+        self.err_base = 0
+        self.task = None
+        self.coefs = {}
+        size = limb_bytes(self.cfg, shape.log_n)
+        for digit, key_limb, addr, row in self.order:
+            if (digit, key_limb) not in self.coefs:
+                coefs = env.random_coefs(shape.log_n)
+                self.coefs[digit, key_limb] = coefs
+                env.mem["key"].write(addr, memory_image(self.cfg, coefs))
+        self.reads = []
+        for digit, key_limb, addr, row in self.order:
+            self.reads += chunk_reads(addr, size)
+
+    def events(self):
+        return self.env.events["key"].done[self.base:]
+
+    def failed(self):
+        errs = self.env.events["key"].errs[self.err_base:]
+        aborted = (int(self.env.dut.abort.value) >> self.shape.ctx) & 1
+        return aborted or any(ctx == self.shape.ctx for ctx, _ in errs)
+
+    def give(self, count):
+        self.env.give_credit(self.shape.ctx, count)
+        self.returned += count
+
+    def start(self):
+        self.base = len(self.env.events["key"].done)
+        self.err_base = len(self.env.events["key"].errs)
+        self.env.stream(self.shape)
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        env = self.env
+        while True:
+            await RisingEdge(env.clock)
+            done = self.events()
+            while self.checked < min(len(done), self.shape.size):
+                index = self.checked
+                if self.check and not self.failed():
+                    self.check_slot(index)
+                self.checked += 1
+            owed = self.checked - self.returned
+            left = self.shape.size - self.returned
+            if self.auto_credit and owed > 0 and owed >= min(self.credit_batch, left):
+                self.give(owed)
+
+    def check_slot(self, index):
+        digit, key_limb, addr, row = self.order[index]
+        expected = spad_layout(self.cfg, self.shape.log_n, self.coefs[digit, key_limb], row)
+        for spad_row, words in expected.items():
+            if self.env.spad_read(spad_row) != words:
+                self.bad.append((index, digit, key_limb, spad_row))
+                return
+
+    async def wait(self, limit=TIMEOUT):
+        for _ in range(limit):
+            if len(self.events()) >= self.shape.size:
+                await ClockCycles(self.env.clock, 2)
+                break
+            await RisingEdge(self.env.clock)
+        else:
+            raise AssertionError(f"stream ctx {self.shape.ctx}: {len(self.events())} of "
+                                 f"{self.shape.size} done pulses")
+        self.task.cancel()
+        assert not self.bad, f"stream ctx {self.shape.ctx}: slots wrong {self.bad[:4]}"
+        done = self.events()
+        assert done[:self.shape.size] == [self.shape.ctx] * self.shape.size, f"done {done}"
+
+    async def run(self):
+        self.start()
+        await self.wait()
+
+
+def row_reads(env, since=0):
+    """Addresses of the row reads on the key port, in issue order."""
+    return [addr for _, ident, addr, _ in env.mem["key"].ar_log[since:] if ident == 0]
+
+
+# ----------------------------------------------------------------------------
 # Round trips
 # ----------------------------------------------------------------------------
 
@@ -328,28 +514,27 @@ async def round_trip(env, limbs, src_base, dst_base, first_row, first_ctx):
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_load_store_roundtrip(dut):
-    """Limbs at several log_n on both ports, memory to scratchpad to memory."""
+    """Limbs at several log_n on the ct port, memory to scratchpad to memory."""
     env = await make_env(dut, seed=11)
     env.configure(latency=(0, 500), backpressure=0.25, stall=80)
     limbs = []
     for log_n in log_ns_for(env.cfg):
         limbs.append(("ct", log_n, 0))
-        limbs.append(("key", log_n, 0))
+        limbs.append(("ct", log_n, 64 * 3))
     env.load("ct", 7, 0, 0, 10, skip=1)
-    env.store("key", 6, 0, 0, 10, skip=1)
-    ar_before = len(env.mem["ct"].ar_log) + len(env.mem["key"].ar_log)
-    await env.wait_done({"ct": 1, "key": 1})
-    assert len(env.mem["ct"].ar_log) + len(env.mem["key"].ar_log) == ar_before
-    assert env.events["ct"].done == [7] and env.events["key"].done == [6]
+    env.store("ct", 6, 0, 0, 10, skip=1)
+    ar_before = len(env.mem["ct"].ar_log)
+    await env.wait_done({"ct": 2})
+    assert len(env.mem["ct"].ar_log) == ar_before
+    assert env.events["ct"].done == [7, 6]
     jobs = await round_trip(env, limbs, 0x100000, 0x800000, 16, 0)
     await env.wait_idle()
-    for port in ("ct", "key"):
-        expected = Counter([7 if port == "ct" else 6]
-                           + [ctx for p, *_, ctx in jobs if p == port] * 2)
-        assert Counter(env.events[port].done) == expected, f"{port} done {env.events[port].done}"
-        assert env.events[port].errs == [], f"{port} errors {env.events[port].errs}"
-        ids = {entry[1] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
-        assert ids == {0}, f"{port} row traffic used IDs {ids}"
+    expected = Counter([7, 6] + [ctx for *_, ctx in jobs] * 2)
+    assert Counter(env.events["ct"].done) == expected, f"ct done {env.events['ct'].done}"
+    assert env.events["ct"].errs == [], f"ct errors {env.events['ct'].errs}"
+    ids = {entry[1] for entry in env.mem["ct"].ar_log + env.mem["ct"].aw_log}
+    assert ids == {0}, f"ct row traffic used IDs {ids}"
+    assert env.events["key"].done == [] and env.mem["key"].ar_log == []
     env.check_clean()
     dut._log.info("max outstanding %s", env.outstanding)
 
@@ -360,11 +545,11 @@ async def test_unaligned(dut):
     env = await make_env(dut, seed=12)
     env.configure(latency=(0, 300), backpressure=0.2, stall=60)
     log_n = 11 if env.cfg["log_n_max"] == 12 else 12
-    limbs = [("ct", log_n, 4096 - 64), ("key", log_n, 4096 - 3 * 64), ("ct", 10, 960),
-             ("key", 10, 2048 + 64 * 7), ("ct", log_n, 64 * 13)]
+    limbs = [("ct", log_n, 4096 - 64), ("ct", log_n, 4096 - 3 * 64), ("ct", 10, 960),
+             ("ct", 10, 2048 + 64 * 7), ("ct", log_n, 64 * 13)]
     await round_trip(env, limbs, 0x200000, 0xa00000, 40, 1)
     await env.wait_idle()
-    for port in ("ct", "key"):
+    for port in ("ct",):
         lens = {entry[3] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
         assert lens - {15}, f"{port}: no burst was split ({lens})"
         assert env.events[port].errs == []
@@ -416,7 +601,7 @@ def steady_rate(cycles):
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_rate(dut):
-    """One beat per cycle on either port with 200 and 500 cycles of latency."""
+    """One beat per cycle on the ct port with 200 and 500 cycles of latency."""
     env = await make_env(dut, seed=13)
     cfg = env.cfg
     log_n = cfg["log_n_max"]
@@ -424,7 +609,7 @@ async def test_rate(dut):
     limbs = max(1, 8192 // beats_per_limb)
     rows = rows_per_limb(cfg, log_n)
     results = {}
-    for port in ("ct", "key"):
+    for port in ("ct",):
         env.rate_port = port
         for latency in (200, 500):
             env.configure(latency=(latency, latency), backpressure=0.0, stall=0)
@@ -476,7 +661,7 @@ async def test_read_error(dut):
     rows = rows_per_limb(cfg, log_n)
     chunks = size // 1024
     plan = [("ct", 1, SLVERR, 0x100000), ("ct", 2, None, 0x180000),
-            ("key", 3, None, 0x100000), ("key", 4, DECERR, 0x180000)]
+            ("ct", 3, None, 0x200000), ("ct", 4, DECERR, 0x280000)]
     limbs = []
     row = 8
     for port, ctx, resp, addr in plan:
@@ -488,18 +673,17 @@ async def test_read_error(dut):
             env.spad_write(row + r, old[row + r])
         bad_row = None
         if resp is not None:
-            bad_chunk = 1 if port == "ct" else chunks // 2
+            bad_chunk = 1 if ctx == 1 else chunks // 2
             offset = bad_chunk * 1024 + env.rng.randrange(16) * 64
             env.mem[port].read_errors.append((addr + offset, addr + offset + 64, resp))
             bad_row = offset // row_bytes(cfg)
         limbs.append((port, ctx, resp, addr, coefs, old, row, bad_row))
         env.load(port, ctx, addr, row, log_n)
         row += rows
-    await env.wait_done({"ct": 2, "key": 2})
+    await env.wait_done({"ct": 4})
     await env.wait_idle()
-    assert env.events["ct"].errs == [(1, ERR_MEM)], f"ct errors {env.events['ct'].errs}"
-    assert env.events["key"].errs == [(4, ERR_MEM)], f"key errors {env.events['key'].errs}"
-    assert sorted(env.events["ct"].done) == [1, 2] and sorted(env.events["key"].done) == [3, 4]
+    assert env.events["ct"].errs == [(1, ERR_MEM), (4, ERR_MEM)], f"ct errors {env.events['ct'].errs}"
+    assert env.events["ct"].done == [1, 2, 3, 4], f"ct done {env.events['ct'].done}"
     for port, ctx, resp, addr, coefs, old, row, bad_row in limbs:
         if resp is None:
             env.check_spad(log_n, coefs, row, f"{port} ctx {ctx} beside an error")
@@ -518,9 +702,8 @@ async def test_read_error(dut):
                       port, ctx, written, len({(a - addr) // 1024 for a in issued}), chunks)
     # the port keeps working after an error
     env.mem["ct"].read_errors.clear()
-    env.mem["key"].read_errors.clear()
     log_n = 12 if cfg["log_n_max"] == 16 else 11
-    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 0)], 0x300000, 0xb00000, 1200, 5)
+    await round_trip(env, [("ct", log_n, 0), ("ct", log_n, 0)], 0x300000, 0xb00000, 1200, 5)
     env.check_clean()
 
 
@@ -534,25 +717,25 @@ async def test_write_error(dut):
     size = limb_bytes(cfg, log_n)
     rows = rows_per_limb(cfg, log_n)
     data = {}
-    for index, port in enumerate(("ct", "key")):
+    for index, port in enumerate(("ct",)):
         coefs = env.random_coefs(log_n)
         row = 100 + index * 2 * rows
         for r, words in spad_layout(cfg, log_n, coefs, row).items():
             env.spad_write(r, words)
         data[port] = (coefs, row)
     env.mem["ct"].write_errors.append((0x400000 + size // 2, 0x400000 + size // 2 + 64, SLVERR))
-    env.mem["key"].write_errors.append((0x400000 + 1024, 0x400000 + 1088, DECERR))
-    for port in ("ct", "key"):
-        coefs, row = data[port]
-        env.store(port, 3, 0x400000, row, log_n)
-        env.store(port, 4, 0x500000, row, log_n)
-    await env.wait_done({"ct": 2, "key": 2})
+    env.mem["ct"].write_errors.append((0x480000 + 1024, 0x480000 + 1088, DECERR))
+    coefs, row = data["ct"]
+    env.store("ct", 3, 0x400000, row, log_n)
+    env.store("ct", 4, 0x500000, row, log_n)
+    env.store("ct", 5, 0x480000, row, log_n)
+    env.store("ct", 6, 0x580000, row, log_n)
+    await env.wait_done({"ct": 4})
     await env.wait_idle()
-    for port in ("ct", "key"):
-        coefs, row = data[port]
-        assert env.events[port].errs == [(3, ERR_MEM)], f"{port} errors {env.events[port].errs}"
-        assert env.events[port].done == [3, 4], f"{port} done {env.events[port].done}"
-        assert env.mem[port].read(0x500000, size) == memory_image(cfg, coefs)
+    assert env.events["ct"].errs == [(3, ERR_MEM), (5, ERR_MEM)], f"ct errors {env.events['ct'].errs}"
+    assert env.events["ct"].done == [3, 4, 5, 6], f"ct done {env.events['ct'].done}"
+    assert env.mem["ct"].read(0x580000, size) == memory_image(cfg, coefs)
+    assert env.mem["ct"].read(0x500000, size) == memory_image(cfg, coefs)
     env.check_clean()
 
 
@@ -568,7 +751,7 @@ async def test_ecc_store(dut):
     per_row = row_bytes(cfg)
     bad = rows // 2 + 1
     limbs = {}
-    for index, port in enumerate(("ct", "key")):
+    for index, port in enumerate(("ct",)):
         coefs = env.random_coefs(log_n)
         row = 200 + index * 2 * rows
         for r, words in spad_layout(cfg, log_n, coefs, row).items():
@@ -578,15 +761,13 @@ async def test_ecc_store(dut):
         limbs[port] = (coefs, row, old)
     dut.ecc_row.value = limbs["ct"][1] + bad
     dut.ecc_en.value = 1
-    for port in ("ct", "key"):
-        coefs, row, old = limbs[port]
-        env.store(port, 2 if port == "ct" else 5, 0x600000, row, log_n)
-    await env.wait_done({"ct": 1, "key": 1})
+    coefs, row, old = limbs["ct"]
+    env.store("ct", 2, 0x600000, row, log_n)
+    await env.wait_done({"ct": 1})
     await env.wait_idle()
     dut.ecc_en.value = 0
     assert env.events["ct"].errs == [(2, ERR_ECC)], f"ct errors {env.events['ct'].errs}"
-    assert env.events["key"].errs == [], f"key errors {env.events['key'].errs}"
-    assert env.events["ct"].done == [2] and env.events["key"].done == [5]
+    assert env.events["ct"].done == [2]
     coefs, row, old = limbs["ct"]
     image = memory_image(cfg, coefs)
     got = env.mem["ct"].read(0x600000, size)
@@ -599,7 +780,13 @@ async def test_ecc_store(dut):
             assert got[span] in (old[span], image[span]), f"beat {beat} corrupt"
             sent += got[span] == image[span]
     dut._log.info("ct: %d beats before the bad row written", sent)
-    assert env.mem["key"].read(0x600000, size) == memory_image(cfg, limbs["key"][0])
+    # the next store reads clean rows again
+    env.store("ct", 3, 0x680000, row + rows, log_n)
+    for r, words in spad_layout(cfg, log_n, coefs, row + rows).items():
+        env.spad_write(r, words)
+    await env.wait_done({"ct": 2})
+    assert env.events["ct"].errs == [(2, ERR_ECC)]
+    assert env.mem["ct"].read(0x680000, size) == image
     env.check_clean()
 
 
@@ -644,8 +831,8 @@ async def test_clients(dut):
     for addr, data, strb in writes:
         env.cpl.queue.append(dict(addr=addr, data=data, strb=strb))
     log_n = 11
-    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 0), ("ct", log_n, 64 * 5),
-                           ("key", 10, 0)], 0x100000, 0x700000, 50, 0)
+    await round_trip(env, [("ct", log_n, 0), ("ct", log_n, 64 * 9), ("ct", log_n, 64 * 5),
+                           ("ct", 10, 0)], 0x100000, 0x700000, 50, 0)
     await env.wait_idle()
     for client, requests, port in (("desc", desc, "ct"), ("tbl", tbl, "key")):
         beats = env.read_data[client]
@@ -664,6 +851,7 @@ async def test_clients(dut):
                     assert data == want, f"{client} {addr:#x} beat {k} data"
         ids = {e[1] for e in env.mem[port].ar_log} - {0}
         assert ids == {1 if client == "desc" else 2}, f"{client} IDs {ids}"
+    assert {e[1] for e in env.mem["key"].ar_log} == {2}
     assert len(env.cpl_done) == len(writes)
     assert env.cpl_done == [int(i == 20) for i in range(len(writes))], env.cpl_done
     for index, (addr, data, strb) in enumerate(writes):
@@ -674,7 +862,7 @@ async def test_clients(dut):
         want = bytes(raw[b] if (strb >> b) & 1 else 0 for b in range(64))
         assert got == want, f"completion write {index}"
     assert {e[1] for e in env.mem["ct"].aw_log} == {0, 1}
-    assert {e[1] for e in env.mem["key"].aw_log} == {0}
+    assert env.mem["key"].aw_log == []
     env.check_clean()
 
 
@@ -692,15 +880,17 @@ async def test_reset(dut):
     log_n = 12 if cfg["log_n_max"] == 16 else 11
     for delay in (150, 900, 2500):
         for index in range(6):
-            port = ("ct", "key")[index % 2]
-            env.mem[port].write(0x100000 + index * 0x10000, bytes(limb_bytes(cfg, log_n)))
+            env.mem["ct"].write(0x100000 + index * 0x10000, bytes(limb_bytes(cfg, log_n)))
             if index < 4:
-                env.load(port, index, 0x100000 + index * 0x10000, 10 + index * 300, log_n)
+                env.load("ct", index, 0x100000 + index * 0x10000, 10 + index * 300, log_n)
             else:
-                env.store(port, index, 0x400000 + index * 0x10000, 10 + index * 300, log_n)
+                env.store("ct", index, 0x400000 + index * 0x10000, 10 + index * 300, log_n)
+        env.stream(StreamShape(ctx=6, log_n=10, addr=0x100000, level=3, key_level=4, p_count=2,
+                               digits=3, group=2, window=40, window_row=2000))
         for index in range(8):
             env.reads["desc"].queue.append(dict(addr=0x200000 + 64 * index, beats=16))
             env.reads["tbl"].queue.append(dict(addr=0x200000 + 1024 * index, beats=16))
+            env.reads["rec"].queue.append(dict(addr=0x240000 + 64 * index, beats=1))
             env.cpl.queue.append(dict(addr=0x300000 + 64 * index, data=index, strb=(1 << 64) - 1))
         await ClockCycles(dut.clk, delay)
         await env.reset(cycles=7)
@@ -711,11 +901,253 @@ async def test_reset(dut):
         for port in ("ct", "key"):
             env.events[port].done.clear()
             env.events[port].errs.clear()
-        env.read_data = {"desc": [], "tbl": []}
+        env.read_data = {client: [] for client in READ_CLIENTS}
         env.cpl_done.clear()
-    await round_trip(env, [("ct", log_n, 0), ("key", log_n, 64 * 3), ("ct", 10, 0)],
+    await round_trip(env, [("ct", log_n, 0), ("ct", log_n, 64 * 3), ("ct", 10, 0)],
                      0x600000, 0xe00000, 20, 2)
+    shape = StreamShape(ctx=1, log_n=10, addr=0x300000, level=2, key_level=3, p_count=1,
+                        digits=3, group=2, window=2, window_row=3000)
+    await StreamRun(env, shape).run()
     await env.wait_idle()
     for port in ("ct", "key"):
         assert env.events[port].errs == []
     env.check_clean()
+
+
+# ----------------------------------------------------------------------------
+# Key streams
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_order(dut):
+    """Read order and slot of every limb-digit for groups that do and do not divide the digits."""
+    env = await make_env(dut, seed=21)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    shapes = [
+        (StreamShape(ctx=1, log_n=10, addr=0x100000, level=3, key_level=4, p_count=2, digits=3,
+                     group=2, window=4, window_row=100), 1),
+        (StreamShape(ctx=2, log_n=10, addr=0x200000, level=2, key_level=3, p_count=1, digits=4,
+                     group=2, window=1, window_row=300), 1),
+        (StreamShape(ctx=3, log_n=11, addr=0x300000, level=2, key_level=2, p_count=2, digits=2,
+                     group=1, window=2, window_row=500), 2),
+        (StreamShape(ctx=4, log_n=10, addr=0x400000, level=4, key_level=5, p_count=1, digits=3,
+                     group=3, window=40, window_row=700), 1),
+        (StreamShape(ctx=5, log_n=10, addr=0x500000 + 64 * 5, level=1, key_level=2, p_count=3,
+                     digits=5, group=4, window=3, window_row=1100,
+                     digit_bytes=5 * limb_bytes(env.cfg, 10) + 64 * 7), 3),
+    ]
+    expected = []
+    for shape, batch in shapes:
+        run = StreamRun(env, shape, credit_batch=batch)
+        expected += run.reads
+        await run.run()
+        dut._log.info("stream ctx %d: %d limb-digits, window %d, group %d of %d digits",
+                      shape.ctx, shape.size, shape.window, shape.group, shape.digits)
+    await env.wait_idle()
+    got = row_reads(env)
+    if got != expected:
+        first = next((i for i, (a, b) in enumerate(zip(got, expected)) if a != b),
+                     min(len(got), len(expected)))
+        raise AssertionError(f"row reads differ from read {first}: {len(got)} against "
+                             f"{len(expected)}")
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_credits(dut):
+    """A stream stops after window limb-digits and goes on when its own credits come."""
+    env = await make_env(dut, seed=22)
+    env.configure(latency=(0, 200), backpressure=0.1, stall=30)
+    cfg = env.cfg
+    shape = StreamShape(ctx=5, log_n=10, addr=0x100000, level=3, key_level=3, p_count=1,
+                        digits=2, group=2, window=3, window_row=64)
+    per_limb = len(chunk_reads(0, limb_bytes(cfg, 10)))
+    run = StreamRun(env, shape, auto_credit=False)
+    run.start()
+    await env.wait_done({"key": 3})
+    await ClockCycles(dut.clk, 2000)
+    assert len(env.events["key"].done) == 3, f"{len(env.events['key'].done)} done without credits"
+    assert len(row_reads(env)) == 3 * per_limb, f"{len(row_reads(env))} row reads on 3 credits"
+    env.give_credit(2, 3)
+    env.give_credit(7, 1)
+    await ClockCycles(dut.clk, 1500)
+    assert len(env.events["key"].done) == 3, "credits of other contexts moved the stream"
+    run.give(2)
+    await env.wait_done({"key": 5})
+    await ClockCycles(dut.clk, 1500)
+    assert len(env.events["key"].done) == 5, f"{len(env.events['key'].done)} done on 5 credits"
+    assert len(row_reads(env)) == 5 * per_limb
+    run.auto_credit = True
+    await run.wait()
+    await env.wait_idle()
+    assert row_reads(env) == run.reads
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_skip(dut):
+    """A skipped stream and a stream of an aborted context read nothing and give every pulse."""
+    env = await make_env(dut, seed=23)
+    env.configure(latency=(0, 200), backpressure=0.1, stall=30)
+    skipped = StreamShape(ctx=2, log_n=10, addr=0x100000, level=4, key_level=4, p_count=2,
+                          digits=2, group=1, window=1, window_row=64, skip=1)
+    aborted = StreamShape(ctx=6, log_n=10, addr=0x100000, level=3, key_level=4, p_count=1,
+                          digits=3, group=2, window=2, window_row=64)
+    start = env.cycle
+    env.stream(skipped)
+    await env.wait_done({"key": skipped.size})
+    took = env.cycle - start
+    dut.abort.value = 1 << 6
+    env.stream(aborted)
+    await env.wait_done({"key": skipped.size + aborted.size})
+    await ClockCycles(dut.clk, 20)
+    dut.abort.value = 0
+    dut._log.info("skipped stream of %d limb-digits done in %d cycles", skipped.size, took)
+    assert took <= skipped.size + 20, f"skipped stream took {took} cycles"
+    assert env.events["key"].done == [2] * skipped.size + [6] * aborted.size
+    assert env.mem["key"].ar_log == [], "a skipped stream read memory"
+    assert int(dut.spad_writes.value) == 0
+    # a normal stream of the same context after the abort is lifted
+    await StreamRun(env, StreamShape(ctx=6, log_n=10, addr=0x200000, level=2, key_level=2,
+                                     p_count=1, digits=2, group=2, window=2, window_row=64)).run()
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_abort(dut):
+    """An abort in mid-stream stops the reads, drops their rows and still gives every pulse."""
+    env = await make_env(dut, seed=24)
+    env.configure(latency=(100, 300), backpressure=0.1, stall=30)
+    shape = StreamShape(ctx=4, log_n=10, addr=0x100000, level=4, key_level=4, p_count=2,
+                        digits=4, group=2, window=6, window_row=64)
+    run = StreamRun(env, shape)
+    run.start()
+    await env.wait_done({"key": 5})
+    dut.abort.value = (1 << 4) | (1 << 1)
+    abort_time = env.mem["key"].now()
+    await ClockCycles(dut.clk, 8)
+    writes = int(dut.spad_writes.value)
+    await run.wait()
+    late = [t for t, ident, _, _ in env.mem["key"].ar_log if ident == 0 and t > abort_time + 4]
+    dut._log.info("abort after 5 of %d limb-digits: %d row reads issued, %d after the abort",
+                  shape.size, len(row_reads(env)), len(late))
+    assert late == [], f"row reads issued after the abort at {late[:4]}"
+    assert int(dut.spad_writes.value) == writes, "rows written after the abort"
+    assert len(row_reads(env)) < len(run.reads)
+    assert env.events["key"].errs == []
+    await env.wait_idle()
+    dut.abort.value = 0
+    await ClockCycles(dut.clk, 4)
+    await StreamRun(env, StreamShape(ctx=4, log_n=10, addr=0x300000, level=2, key_level=2,
+                                     p_count=1, digits=2, group=1, window=2, window_row=64)).run()
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_read_error(dut):
+    """SLVERR in mid-stream: ERR_MEM once, the reads drain, every pulse comes."""
+    env = await make_env(dut, seed=25)
+    env.configure(latency=(50, 250), backpressure=0.1, stall=30)
+    shape = StreamShape(ctx=3, log_n=10, addr=0x100000, level=4, key_level=4, p_count=2,
+                        digits=4, group=2, window=6, window_row=64)
+    run = StreamRun(env, shape)
+    for index in (7, 9):
+        addr = run.order[index][2] + 1024 + 64 * 3
+        env.mem["key"].read_errors.append((addr, addr + 64, SLVERR))
+
+    async def command_unit():
+        # raises the abort a few cycles after the error, as the command unit does
+        while not env.events["key"].errs:
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 12)
+        dut.abort.value = 1 << shape.ctx
+
+    watcher = cocotb.start_soon(command_unit())
+    run.start()
+    await run.wait()
+    watcher.cancel()
+    await env.wait_idle()
+    assert env.events["key"].errs == [(3, ERR_MEM)], f"key errors {env.events['key'].errs}"
+    assert run.checked == shape.size
+    dut._log.info("read error at limb-digit 7 of %d: %d row reads of %d issued", shape.size,
+                  len(row_reads(env)), len(run.reads))
+    assert len(row_reads(env)) < len(run.reads)
+    dut.abort.value = 0
+    env.mem["key"].read_errors.clear()
+    await ClockCycles(dut.clk, 4)
+    await StreamRun(env, StreamShape(ctx=3, log_n=10, addr=0x300000, level=2, key_level=2,
+                                     p_count=1, digits=2, group=2, window=3, window_row=64)).run()
+    assert env.events["key"].errs == [(3, ERR_MEM)]
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_stream_clients(dut):
+    """Key-record reads beside table reads, then beside a stream, each on its own ID."""
+    env = await make_env(dut, seed=26)
+    env.configure(latency=(50, 300), backpressure=0.2, stall=30)
+    env.mem["key"].write(0xc00000, bytes(env.rng.getrandbits(8) for _ in range(65536)))
+    requests = {"tbl": [], "rec": []}
+    for phase in range(2):
+        for index in range(24):
+            requests["tbl"].append((0xc00000 + 1024 * env.rng.randrange(60), 16))
+            requests["rec"].append((0xc00000 + 64 * env.rng.randrange(1000), 1))
+        for client in ("tbl", "rec"):
+            for addr, beats in requests[client][phase * 24:]:
+                env.reads[client].queue.append(dict(addr=addr, beats=beats))
+        if phase == 0:
+            await env.wait_idle()
+            continue
+        shape = StreamShape(ctx=2, log_n=11, addr=0x100000, level=4, key_level=4, p_count=2,
+                            digits=2, group=2, window=4, window_row=64)
+        await StreamRun(env, shape).run()
+    await env.wait_idle()
+    for client in ("tbl", "rec"):
+        beats = env.read_data[client]
+        assert len(beats) == sum(b for _, b in requests[client]), f"{client}: {len(beats)} beats"
+        position = 0
+        for addr, count in requests[client]:
+            for k in range(count):
+                data, last, err = beats[position]
+                position += 1
+                assert last == (k == count - 1) and err == 0, f"{client} {addr:#x} beat {k}"
+                want = int.from_bytes(env.mem["key"].read(addr + 64 * k, 64), "little")
+                assert data == want, f"{client} {addr:#x} beat {k} data"
+    ids = Counter(e[1] for e in env.mem["key"].ar_log)
+    assert set(ids) == {0, 2, 3}, f"key IDs {ids}"
+    assert ids[3] == len(requests["rec"])
+    wait = max(env.reads["rec"].waits)
+    dut._log.info("record reads waited at most %d cycles for the port, table reads %d", wait,
+                  max(env.reads["tbl"].waits))
+    assert wait <= 64, f"a record read waited {wait} cycles"
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_stream_rate(dut):
+    """Beats per cycle on the key port for a stream with enough credits at 200 cycles of latency."""
+    env = await make_env(dut, seed=27)
+    env.configure(latency=(200, 200), backpressure=0.0, stall=0)
+    env.rate_port = "key"
+    results = {}
+    for window, batch in ((32, 1), (8, 1)):
+        shape = StreamShape(ctx=window % 8, log_n=10, addr=0x100000, level=6, key_level=6,
+                            p_count=2, digits=4, group=2, window=window, window_row=64)
+        run = StreamRun(env, shape, credit_batch=batch, check=False)
+        env.rate_beats = {"r": [], "w": []}
+        env.record_rate = True
+        await run.run()
+        env.record_rate = False
+        results[window] = steady_rate(env.rate_beats["r"])
+        dut._log.info("%s stream of %d limb-digits, window %d: %.3f beats per cycle over %d beats",
+                      env.cfg["name"], shape.size, window, results[window], len(env.rate_beats["r"]))
+    await env.wait_idle()
+    env.check_clean()
+    for window, rate in results.items():
+        assert rate >= 0.98, f"stream rate {rate:.3f} with window {window}"
