@@ -252,6 +252,47 @@ only, so a row that waits at the buffer output is read again in every cycle it w
 released when the row moves on to the last stage, because a slot released earlier could be refilled by a
 new read while the row still needs it.
 
+Key stream
+==========
+
+The key port takes one stream micro-operation (``rp_stream_uop_t``) per key switch. The front ``rp_dma_stream``
+turns the stream into limb loads for the port's load engine, one per limb-digit, so the reads of successive
+limb-digits follow each other at one beat per cycle. Limb-digits are taken group by group, position by position
+inside a group (the P primes first, key limbs L to L + k - 1, then the Q primes, key limbs 0 to l - 1) and digit
+by digit inside a position. The n-th limb-digit is read from addr + digit x digit_bytes + key limb x N x word
+bytes and written to slot n mod window, at window_row + (n mod window) x rows per limb, with the layout of a limb
+load. The walk keeps running addresses and rows, so it needs no multiplier. An address is formed as a 32-bit
+add whose carry selects an incremented upper half.
+
+The front starts a stream with ``window`` credits and spends one before it starts each limb-digit. A credit
+pulse (``credit_i``) of the stream's context adds its count, and credits of other contexts are ignored.
+Assertions check that the count stays between 0 and window. One stream runs at a time. The next micro-operation
+is taken once every limb-digit of the current one has been handed to the port, so its reads can start while the
+last reads of the one before drain. Each limb-digit gives one done pulse after its last row is written, in order,
+which makes digits x (l + k) pulses per stream.
+
+A skipped stream, or a stream whose context is set in ``abort_i``, hands every remaining limb-digit to the port
+as a skip, one per cycle and without credits. The abort mask is registered once in ``rp_dma``. The load engine
+marks its entries of an aborted context, issues no further chunk for them and drops their rows, while reads
+already on the bus drain. A read error is reported as ERR_MEM once per stream, and from then on the stream is
+treated as aborted without waiting for the mask.
+
+The command unit's key-record reads (``rec_rd_*``) have a read client of their own on AXI ID 3, beside the
+table client on ID 2. The load engine and the two clients take turns for the read address, starting after
+the last one served. The measured figures are listed in the following table.
+
+=============================================================== ==================== ===========================
+Figure                                                          Result               Measured by
+=============================================================== ==================== ===========================
+Key port, stream of 32 limb-digits at N = 2^10, 200 cycles      1.000 beats/cycle    ``make test-dma``
+of latency, window 32 and window 8 (W64 full)                                        (``test_stream_rate``)
+Longest wait of a key-record read for the port beside a         182 cycles           ``make test-dma``
+stream and table reads (W64 full)                                                    (``test_stream_clients``)
+=============================================================== ==================== ===========================
+
+The record read waits for a free read credit of the port, which the stream can hold in full, and this is listed
+as known issue K18.
+
 Conversion front end and constant stores
 ========================================
 

@@ -250,6 +250,7 @@ class DmaEnv:
                                          log_n=log_n))
 
     def stream(self, shape):
+        shape.fill(self.cfg)
         self.uop["key"].queue.append({name: getattr(shape, name) for name in STREAM_FIELDS})
 
     def give_credit(self, ctx, count):
