@@ -113,7 +113,8 @@ module rp_dma_stream
   assign last_position = (position_q + 1'b1 == positions_q);
   assign last_group    = (rest_q == '0);
   assign next_size     = smaller(rest_q, group_q);
-  assign credit_add    = (active_q && credit_i.valid && (credit_i.ctx == ctx_q))
+  // skipped inner products return credits while the stream skips; they are dropped to keep the bound
+  assign credit_add    = (active_q && !skipping && credit_i.valid && (credit_i.ctx == ctx_q))
                        ? CREDIT_W'(credit_i.count) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -165,7 +165,8 @@ module rp_prng_seq #(
   assign prime_index = in_p ? uop_q.q_count + position_q : position_q - uop_q.p_count;
 
   assign spend       = (state_q == ST_READ) && (credits_q != '0) && !aborted;
-  assign credit_hit  = credit_i.valid && (credit_i.ctx == uop_q.hdr.ctx) && (state_q != ST_IDLE);
+  assign credit_hit  = credit_i.valid && (credit_i.ctx == uop_q.hdr.ctx) && (state_q != ST_IDLE) &&
+                       (state_q != ST_FLUSH) && !aborted;
   assign flush_pulse = (state_q == ST_FLUSH) && !pending_i && (pulses_q != total_q);
 
   assign prime_re    = spend;
