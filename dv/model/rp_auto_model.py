@@ -66,3 +66,44 @@ def automorphism_known(known, log_n, k, eval_domain):
     power = np.arange(n, dtype=np.int64) * (k % (2 * n)) % (2 * n)
     out[power % n] = known
     return out
+
+
+def substitute_signed(coefficients, k):
+    """s(X^k) over the integers, for secrets and messages given as signed coefficients."""
+    n = len(coefficients)
+    out = [0] * n
+    for index, value in enumerate(coefficients):
+        power = index * k % (2 * n)
+        if power < n:
+            out[power] = value
+        else:
+            out[power - n] = -value
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Engine model hook
+# -----------------------------------------------------------------------------
+
+def model_hook(model, f):
+    """auto: the AUTO_K check after HANDLE, X -> X^k on every polynomial, then the ksw core.
+
+    The core hands over coefficient-domain limbs, so the substitution stands in for the
+    permutation of the evaluation-domain form, which test_auto_model.py shows to be equal.
+    """
+    import rp_ksw
+    import rp_model as rm
+
+    k = f["k"]
+
+    def check(source):
+        if not k_valid(k, source.log_n):
+            raise rm.CheckFailed(rm.INV_AUTO_K)
+
+    def prepare(source, polys):
+        return [[substitute(limb, k, prime) for limb, prime in zip(poly, source.primes)]
+                for poly in polys]
+
+    if not hasattr(model, "ksw_log"):
+        model.ksw_log = []
+    return rp_ksw.keyswitch_command(model, f, prepare=prepare, extra_check=check, extra_limbs=True)
