@@ -750,6 +750,8 @@ class Model:
         self.ct = ct_mem if ct_mem is not None else SparseMemory()
         self.key = key_mem if key_mem is not None else SparseMemory()
         self.spad = Scratchpad(self.cfg)
+        # ksw follows the specification once the key-switching units are built; until then UNSUPPORTED
+        self.keyswitch_built = False
         self.reset()
 
     # reset: contents of the scratchpad survive, but are unknown after traffic
@@ -1396,6 +1398,9 @@ class Model:
 
     # ksw, auto: their first checks, then UNSUPPORTED
     def _op_keyed(self, f):
+        if f["opcode"] == 0x0A and self.keyswitch_built:
+            import rp_ksw
+            return rp_ksw.model_hook(self, f)
         source = self._resident(f["src_a"])
         if f["opcode"] == 0x0B:
             k = f["k"]
