@@ -1401,6 +1401,9 @@ class Model:
         if f["opcode"] == 0x0A and self.keyswitch_built:
             import rp_ksw
             return rp_ksw.model_hook(self, f)
+        if f["opcode"] == 0x0B and self.keyswitch_built:
+            import rp_auto_model
+            return rp_auto_model.model_hook(self, f)
         source = self._resident(f["src_a"])
         if f["opcode"] == 0x0B:
             k = f["k"]

@@ -8,8 +8,11 @@ import numpy as np
 import pytest
 
 import rp_auto_model as ra
+import rp_ksw as ks
 import rp_model as rm
 import rp_tables as rt
+from test_ksw_model import IMAGE, OUT, ksw_bench, place, put_key, toy_set
+from test_model import Bench
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -149,3 +152,131 @@ def test_known_mask_follows_values():
 def test_k_checks():
     assert ra.k_valid(1, 10) and ra.k_valid(2047, 10)
     assert not ra.k_valid(2049, 10) and not ra.k_valid(2, 10) and not ra.k_valid(0, 10)
+
+
+# -----------------------------------------------------------------------------
+# The command in the engine model
+# -----------------------------------------------------------------------------
+
+def limbwise(function, polys, params):
+    return [[function(limb, q, params.psi[i]) for i, (limb, q) in enumerate(zip(poly, params.q))]
+            for poly in polys]
+
+
+@pytest.mark.parametrize("cfg_sel,word_bits", [(2, 64), (3, 32)])
+@pytest.mark.parametrize("eval_domain", [False, True])
+def test_model_auto_command(cfg_sel, word_bits, eval_domain):
+    """The model's auto against the slot permutation of the evaluation-domain form, then ksw_expected."""
+    bench, params = ksw_bench(cfg_sel, word_bits)
+    rng = random.Random(cfg_sel * 2 + eval_domain)
+    level, n, k = 2, params.n, 2 * rng.randrange(params.n) + 1
+    s = ks.ternary_secret(n, rng)
+    key = put_key(bench, place(ks.make_key(params, ra.substitute_signed(s, k), s, 3, rng)))
+    polys = [[[rng.randrange(q) for _ in range(n)] for q in params.q[:level]] for _ in range(2)]
+    bench.put(IMAGE, polys)
+    domain = "eval" if eval_domain else "coef"
+    results = bench.run(f"load h1 0x{IMAGE:x} set=0 level={level} polys=2 {domain} row=0",
+                        f"auto h2 h1 key=0x{key.record_addr:x} dnum=3 g=2 w=2 k={k} row=256 scratch=h3@512",
+                        f"store h2 0x{OUT:x}")
+    assert results == [(rm.OK, 0)] * 3
+    evaluation = polys if eval_domain else limbwise(rm.ntt_forward, polys, params)
+    moved = [[ra.permute_eval(limb, params.log_n, k) for limb in poly] for poly in evaluation]
+    coefficients = limbwise(rm.ntt_inverse, moved, params)
+    o0, o1 = ks.ksw_expected(params, key, coefficients[1], level).outputs
+    want = [[[(a + b) % q for a, b in zip(x, y)] for x, y, q in zip(coefficients[0], o0, params.q)], o1]
+    if eval_domain:
+        want = limbwise(rm.ntt_forward, want, params)
+    assert bench.get(OUT, 2, level, n) == want
+    assert bench.model.handles[3] is None
+    assert bench.model.handles[2].eval == eval_domain
+
+
+@pytest.mark.parametrize("word_bits", [64, 32])
+def test_model_auto_decrypts(word_bits):
+    """With the key from s(X^k) to s, the result decrypts under s to m(X^k)."""
+    cfg_sel = 2 if word_bits == 64 else 3
+    bench = Bench(cfg_sel)
+    bench.model.keyswitch_built = True
+    params = toy_set(word_bits, q_count=2, p_count=1 if word_bits == 64 else 2, seed=21)
+    assert bench.basis(0, params) == (rm.OK, 0)
+    rng = random.Random(word_bits)
+    n, level = params.n, 2
+    s = ks.ternary_secret(n, rng)
+    modulus = rt.product(params.q[:level])
+    message = [rng.randrange(-modulus // 4, modulus // 4) for _ in range(n)]
+    ciphertext, _ = ks.encrypt(params, s, message, level, rng)
+    bench.put(IMAGE, ciphertext)
+    scratch = bench.cfg.rows_per_limb(params.log_n) * 8
+    for k in (5, 25, 2 * n - 1):
+        key = put_key(bench, place(ks.make_key(params, ra.substitute_signed(s, k), s, 2, rng)))
+        results = bench.run(f"load h1 0x{IMAGE:x} set=0 level={level} polys=2 coef row=0",
+                            f"auto h2 h1 key=0x{key.record_addr:x} dnum=2 g=2 w=2 k={k} row=256 "
+                            f"scratch=h3@{scratch}",
+                            f"store h2 0x{OUT:x}")
+        assert results == [(rm.OK, 0)] * 3, k
+        got = ks.decrypt(params, bench.get(OUT, 2, level, n), [s], level)
+        want = ra.substitute_signed(message, k)
+        bound = 4 + ks.noise_bound(params, level, key.alpha)
+        assert max(abs(a - b) for a, b in zip(got, want)) <= bound, k
+
+
+def test_model_auto_checks():
+    bench, params = ksw_bench()
+    rng = random.Random(4)
+    key = put_key(bench, place(ks.make_key(params, [0] * params.n, [0] * params.n, 2, rng, key_level=2)))
+    bench.put(IMAGE, [[[0] * params.n for _ in range(3)] for _ in range(2)])
+    addr = key.record_addr
+    # level 2, two polynomials: ksw needs 2 + 3 + 6 + 2 + 2 = 15 limbs, auto 4 more (64 rows each)
+    fields = f"key=0x{addr:x} dnum=2 g=1 w=1 row=256"
+    expect = [
+        ("auto h2 h1 k=3 " + fields, rm.INV_HANDLE),
+        (f"load h1 0x{IMAGE:x} set=0 level=2 polys=2 p row=0", "OK"),
+        ("auto h2 h1 k=4 " + fields + " scratch=h3@512", rm.INV_AUTO_K),
+        ("auto h2 h1 k=3 " + fields + " scratch=h3@512", rm.INV_SHAPE),
+        (f"load h1 0x{IMAGE:x} set=0 level=2 polys=2 row=0", "OK"),
+        ("auto h2 h1 k=0 " + fields + " scratch=h3@512", rm.INV_AUTO_K),
+        ("auto h2 h1 k=2048 " + fields + " scratch=h3@512", rm.INV_AUTO_K),
+        ("auto h2 h1 k=2049 " + fields + " scratch=h3@512", rm.INV_AUTO_K),
+        ("auto h2 h1 k=3 " + fields.replace("g=1", "g=0") + " scratch=h3@512", rm.INV_WINDOW),
+        ("auto h2 h1 k=3 " + fields + f" scratch=h3@{2048 - 15 * 64}", rm.INV_REGION),
+        ("auto h2 h1 k=3 " + fields + f" scratch=h3@{2048 - 19 * 64}", "OK"),
+        ("auto h2 h1 k=3 " + fields.replace("row=256", "row=128") + " scratch=h3@512", rm.INV_OVERLAP),
+        ("auto h2 h1 k=3 " + fields + " scratch=h3@384", rm.INV_OVERLAP),
+        ("auto h2 h1 k=3 " + fields + " scratch=h1@512", rm.INV_OVERLAP),
+        ("auto h2 h1 k=3 " + fields.replace("dnum=2", "dnum=1") + " scratch=h3@512", rm.INV_DNUM),
+        ("auto h2 h1 k=3 " + fields.replace("w=1", "w=1 g=2") + " scratch=h3@512", rm.INV_WINDOW),
+        ("auto h2 h1 k=2047 " + fields + " scratch=h3@512", "OK"),
+    ]
+    for line, wanted in expect:
+        wanted = (rm.OK, 0) if wanted == "OK" else (rm.INVALID, wanted)
+        assert bench.run(line) == wanted, line
+
+
+def test_model_auto_errors_and_poison():
+    bench, params = ksw_bench()
+    rng = random.Random(6)
+    key = put_key(bench, place(ks.make_key(params, [0] * params.n, [0] * params.n, 3, rng)))
+    bench.put(IMAGE, [[[1] * params.n for _ in range(2)] for _ in range(2)])
+    line = f"auto h2 h1 key=0x{key.record_addr:x} dnum=3 g=2 w=2 k=5 row=256 scratch=h3@512"
+    load = f"load h1 0x{IMAGE:x} set=0 level=2 polys=2 row=0"
+    assert bench.run(load, line) == [(rm.OK, 0)] * 2
+
+    # a read error in the streamed half: MEM_ERROR, dst poisoned, scratch dropped, other work runs
+    start = key.stream_limb_addr(1, 0) + 128
+    bench.model.key.read_errors.append((start, start + 64))
+    assert bench.run(f"load h4 0x{IMAGE:x} set=0 level=1 row=1984", line, "ntt h4", f"store h2 0x{OUT:x}",
+                     f"store h4 0x{OUT:x}") == [(rm.OK, 0), (rm.MEM_ERROR, 0), (rm.OK, 0), (rm.POISONED, 0),
+                                               (rm.OK, 0)]
+    assert bench.model.handles[3] is None
+    bench.model.key.read_errors.clear()
+
+    # a poisoned source: POISONED and dst poisoned
+    bench.model.ct.read_errors.append((IMAGE, IMAGE + 64))
+    assert bench.run(load, line, f"store h2 0x{OUT:x}") == [(rm.MEM_ERROR, 0), (rm.POISONED, 0),
+                                                            (rm.POISONED, 0)]
+    bench.model.ct.read_errors.clear()
+
+    # as built: UNSUPPORTED after the AUTO_K check
+    bench.model.keyswitch_built = False
+    assert bench.run(load, line, line.replace("k=5", "k=6")) == [(rm.OK, 0), (rm.UNSUPPORTED, 0),
+                                                                 (rm.INVALID, rm.INV_AUTO_K)]
