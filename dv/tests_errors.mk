@@ -2,7 +2,8 @@
 # tests_errors.mk : error-heavy random stream targets
 # =============================================================================
 # One target per seed and layout build, test-err-<build>-<test>. CI runs the
-# first seed on W64 layout; make test-seeds and make test-full run the others.
+# first seed and the first keyed seed on W64 layout; make test-seeds and make
+# test-full run the others.
 
 ERR_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_errors.py)
 ERR_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-err-$(build)-,$(ERR_CASES)))
@@ -21,7 +22,8 @@ $(foreach build,$(TOP_BUILDS),$(foreach case,$(ERR_CASES),$(eval $(call ERR_CASE
 test-err-%: $(addprefix test-err-%-,$(ERR_CASES))
 	@true
 
-ERR_CI := test-err-w64_layout-$(firstword $(ERR_CASES))
+ERR_KEYED := $(foreach case,$(ERR_CASES),$(if $(findstring _keyed,$(case)),$(case)))
+ERR_CI    := test-err-w64_layout-$(firstword $(ERR_CASES)) test-err-w64_layout-$(firstword $(ERR_KEYED))
 
 CI_TESTS       += $(ERR_CI)
 EXTENDED_TESTS += $(filter-out $(ERR_CI),$(ERR_TESTS))

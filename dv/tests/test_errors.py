@@ -2,6 +2,7 @@
 # test_errors.py : error-heavy random command streams against the model
 # =============================================================================
 
+import copy
 import random
 from collections import Counter
 
@@ -9,6 +10,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import rp_asm
+import rp_auto_model as ra
+import rp_ksw
 import rp_model as rm
 import rp_tables as rt
 from rp_env import DECERR, SLVERR, Env, TestFailure
@@ -24,8 +27,11 @@ MIN_EVENTS  = {"load error": 3, "store error": 2, "table error": 2, "lost record
                "fetch error": 2, "resume under halt": 1, "halt": 1, "reset": 1}
 MIN_IRQ     = 2
 
-# DNUM and WINDOW need the key-switching units, which this release does not build
+# DNUM and WINDOW need the key-switching units; only the keyed seeds draw them
 UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW}
+KEYED_EVENTS = {"key error": 3, "keyed ok": 4}
+KEY_AREA    = 0x4000_0000
+KEY_ALIGN   = 0x10000
 SCALE_REASONS = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}
 
 RING_LOG    = 8
@@ -36,8 +42,8 @@ TABLE_SPARE = 0x0080_0000
 RING_AREA   = (0x0001_0000, 0x0003_0000)
 
 
-def reachable_reasons(cfg):
-    reasons = [code for code in range(1, len(rm.DETAIL_NAMES)) if code not in UNREACHABLE]
+def reachable_reasons(cfg, keyed=False):
+    reasons = [code for code in range(1, len(rm.DETAIL_NAMES)) if keyed or code not in UNREACHABLE]
     if cfg.has_rescale:
         reasons.remove(rm.INV_BUILD)
     return reasons
@@ -76,9 +82,11 @@ class TrackingModel(rm.Model):
 
 
 class ErrorEnv(Env):
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, keyed=False):
         super().__init__(dut, seed)
         self.model = TrackingModel(self.cfg_sel)
+        # the keyed seeds expect ksw and auto as specified, the others UNSUPPORTED as built
+        self.model.keyswitch_built = keyed
         self.kept_ranges = []
         self.earlier_records = []
 
@@ -150,9 +158,10 @@ def cmd(line, arms=()):
 class ErrorStream(StreamGenerator):
     """Units of commands that fail on purpose, with their poisoned dependents."""
 
-    def __init__(self, env, seed, sizes):
+    def __init__(self, env, seed, sizes, keyed=False):
         super().__init__(env, seed, sizes)
-        self.reasons = reachable_reasons(env.cfg)
+        self.keyed = keyed
+        self.reasons = reachable_reasons(env.cfg, keyed)
         self.drawn = Counter()
         self.bad_tables = []
         self.next_table = TABLE_SPARE
@@ -161,6 +170,9 @@ class ErrorStream(StreamGenerator):
         self.owed = [("reason", reason) for reason in self.reasons for _ in range(MIN_REASON + 1)]
         self.owed += [("memory", kind) for kind, times in (("load", 4), ("store", 4), ("table", 3),
                                                             ("records", 3), ("fetch", 3)) for _ in range(times)]
+        if keyed:
+            self.owed += [("keyed", "ok")] * 8 + [("memory", "key")] * 4
+            self.keys = KeyRing(env, seed)
         self.rng.shuffle(self.owed)
 
     # -------------------------------------------------------------------------
@@ -233,8 +245,13 @@ class ErrorStream(StreamGenerator):
             kind, what = self.owed.pop()
             if kind == "reason":
                 yield from self.invalid_unit(what)
+            elif kind == "keyed":
+                yield from self.keyed_unit()
             else:
                 yield from self.memory_error(what)
+            return
+        if self.keyed and self.rng.random() < 0.15:
+            yield from self.keyed_unit()
             return
         roll = self.rng.random()
         if roll < 0.2 or len(self.resident()) < 2:
@@ -257,6 +274,10 @@ class ErrorStream(StreamGenerator):
             return
         if reason is None:
             reason = rng.choice(self.reasons)
+        if self.keyed and (reason in UNREACHABLE or reason in (rm.INV_LEVEL, rm.INV_AUTO_K)
+                           and rng.random() < 0.5):
+            yield from self.keyed_invalid(reason)
+            return
         line, target = self.invalid_line(reason)
         if line is None:
             reason = rm.INV_OPCODE
@@ -507,7 +528,10 @@ class ErrorStream(StreamGenerator):
     def memory_error(self, kind=None):
         owed = kind is not None
         if kind is None:
-            kind = self.rng.choices(["load", "store", "table", "records", "fetch"], [4, 3, 2.5, 1.5, 1.5])[0]
+            kinds, weights = ["load", "store", "table", "records", "fetch"], [4, 3, 2.5, 1.5, 1.5]
+            if self.keyed:
+                kinds, weights = kinds + ["key"], weights + [2]
+            kind = self.rng.choices(kinds, weights)[0]
         if kind == "load":
             yield from self.load_error(follow=self.rng.random() < 0.7)
         elif kind == "store":
@@ -527,6 +551,8 @@ class ErrorStream(StreamGenerator):
                 yield cmd(store_line(self.env, number))
         elif kind == "table":
             yield from self.table_error(always=owed)
+        elif kind == "key":
+            yield from self.keyed_unit(key_error=True)
         elif kind == "records":
             yield ("lose",)
             for _ in range(self.rng.randint(2, 5)):
@@ -585,6 +611,170 @@ class ErrorStream(StreamGenerator):
             image, _ = self.fresh_image(self.data_set(), 1, 1, False)
             yield cmd(f"load h{self.destination()} 0x{image:x} set={number} level=1 row=0")
 
+    # -------------------------------------------------------------------------
+    # ksw and auto (keyed seeds)
+    # -------------------------------------------------------------------------
+
+    def _room(self, rows, keep):
+        """A free region of rows, dropping live handles other than keep until one opens."""
+        base = self._free_region(rows)
+        while base is None:
+            others = [n for n in self.live if n not in keep]
+            if not others:
+                return None
+            del self.live[self.rng.choice(others)]
+            base = self._free_region(rows)
+        return base
+
+    def _keyed_source(self, min_level, regions, clean_only=False):
+        """A handle without P at the smallest N beside which regions(handle) fit, or a load that
+        makes one at row 0: (number, load line or None)."""
+        rng, model = self.rng, self.env.model
+        log_n = self.sizes[0]
+        usable = [n for n in self.on_resident_set(self.resident(
+            lambda h: not h.p_flag and h.log_n == log_n and h.level >= min_level and h.polys < 3))
+            if self._apart(self.handle(n), regions(self.handle(n))) is not None]
+        clean = [n for n in usable if not self.poisoned(n)]
+        if clean and rng.random() < 0.85:
+            return rng.choice(clean), None
+        if usable and not clean_only and rng.random() < 0.5:
+            return rng.choice(usable), None
+        level = rng.randint(min_level, min(2, model.sets[0].q_count))
+        eval_domain = rng.random() < 0.5
+        rows = level * self.cfg.rows_per_limb(log_n)
+        number = self._new_handle()
+        for other, (base, size) in list(self.live.items()):
+            if base < rows:
+                del self.live[other]
+        self.live[number] = (0, rows)
+        addr, _ = self.fresh_image(0, level, 1, False)
+        flags = "eval" if eval_domain else "coef"
+        return number, f"load h{number} 0x{addr:x} set=0 level={level} polys=1 {flags} row=0"
+
+    def _apart(self, source, sizes):
+        """Row starts for regions of the given sizes, apart from the source and each other."""
+        rows_limb = self.cfg.rows_per_limb(source.log_n)
+        taken = [(source.base, source.base + source.polys * source.limbs * rows_limb)]
+        out = []
+        for size in sizes:
+            gaps, start = [], 0
+            for low, high in sorted(taken) + [(self.cfg.rows, self.cfg.rows)]:
+                if low - start >= size:
+                    gaps.append((start, low - start))
+                start = max(start, high)
+            if not gaps:
+                return None
+            # best fit, so that a later call with the same or smaller sizes finds room again
+            out.append(min(gaps, key=lambda gap: (gap[1], gap[0]))[0])
+            taken.append((out[-1], out[-1] + size))
+        return out
+
+    def _keyed_text(self, name, dst, number, row, addr, dnum, group, window, scratch, scratch_row, k=None):
+        text = (f"{name} h{dst} h{number} row={row} key=0x{addr:x} dnum={dnum} g={group} w={window} "
+                f"scratch=h{scratch}@{scratch_row}")
+        return text + (f" k={k}" if name == "auto" else "")
+
+    def keyed_unit(self, key_error=False):
+        """A ksw or auto that should run, or with key_error a read error in its key."""
+        rng, cfg = self.rng, self.cfg
+        name = rng.choice(["ksw", "auto"])
+        dnum = rng.choice([3, 2])
+        group = rng.randint(1, 2)
+        extra = rng.randrange(2)
+        p_count = len(self.env.params[0].p)
+
+        def shape(source):
+            digits = -(-source.level // -(-3 // dnum))
+            window = min(group, digits) + extra
+            limbs = rp_ksw.scratch_limbs(source.level, p_count, group, window,
+                                         source.polys if name == "auto" else 0)
+            rows_limb = cfg.rows_per_limb(source.log_n)
+            return window, [limbs * rows_limb, 2 * source.level * rows_limb]
+
+        number, line = self._keyed_source(1, lambda h: shape(h)[1])
+        if line:
+            yield cmd(line)
+        source = self.handle(number)
+        window, (scratch_rows, dst_rows) = shape(source)
+        scratch = rng.choice(range(40, 48))
+        dst = self._new_handle()
+        # the scratch first, because it is the larger region; it leaves the live set after the command
+        scratch_row = self._room(scratch_rows, keep=(number,))
+        row = None
+        if scratch_row is not None:
+            self.live[scratch] = (scratch_row, scratch_rows)
+            row = self._room(dst_rows, keep=(number, scratch))
+            del self.live[scratch]
+        if row is None:
+            yield cmd(self.next())
+            return
+        self.live[dst] = (row, dst_rows)
+        arms = []
+        if key_error:
+            key = self.keys.copy(source.set, dnum, 3)
+            arms.append(("key", "read", self.keys.error_beat(key, source.level, rng), 64))
+        else:
+            key = self.keys.key(source.set, dnum, 3)
+        k = 2 * rng.randrange(1 << source.log_n) + 1
+        yield cmd(self._keyed_text(name, dst, number, row, key.record_addr, dnum, group, window, scratch,
+                                   scratch_row, k), arms)
+        if rng.random() < 0.7:
+            yield cmd(store_line(self.env, dst))
+
+    def keyed_invalid(self, reason):
+        """ksw or auto failing with DNUM, WINDOW, LEVEL or AUTO_K."""
+        rng, cfg = self.rng, self.cfg
+        min_level = 2 if reason in (rm.INV_LEVEL, rm.INV_WINDOW) else 1
+        p_count = len(self.env.params[0].p)
+
+        def regions(source):
+            limbs = rp_ksw.scratch_limbs(source.level, p_count, 2, 1, source.polys)
+            rows_limb = cfg.rows_per_limb(source.log_n)
+            return [limbs * rows_limb, 2 * source.level * rows_limb]
+
+        # a poisoned source retires POISONED before the key record is read
+        number, line = self._keyed_source(min_level, regions, clean_only=True)
+        if line:
+            yield cmd(line)
+        source = self.handle(number)
+        level, polys, log_n = source.level, source.polys, source.log_n
+        p_count = self.env.model.sets[source.set].p_count
+        name = "auto" if reason == rm.INV_AUTO_K else rng.choice(["ksw", "auto"])
+        dnum, key_level, group, window = 3, 3, 1, 1
+        k = 2 * rng.randrange(1 << log_n) + 1
+        addr = None
+        if reason == rm.INV_DNUM:
+            choice = rng.randrange(3)
+            if choice == 0:
+                dnum = 2
+                addr = self.keys.key(source.set, 3, 3).record_addr
+            else:
+                addr, dnum = self.keys.malformed(source.set, choice)
+        elif reason == rm.INV_LEVEL:
+            dnum, key_level = 1, 1
+        elif reason == rm.INV_WINDOW:
+            group, window = rng.choice([(2, 1), (0, 1), (self.keys.group_max + 1, 1), (1, 0)])
+        else:
+            k = rng.choice([2 * rng.randrange(1 << log_n), (2 << log_n) + 2 * rng.randrange(64) + 1])
+        if addr is None:
+            addr = self.keys.key(source.set, dnum, key_level).record_addr
+        # the region checks come after the WINDOW check of g and w, so out-of-range values size nothing
+        limbs = rp_ksw.scratch_limbs(level, p_count, min(max(group, 1), 2), max(window, 1),
+                                     polys if name == "auto" else 0)
+        rows_limb = self.cfg.rows_per_limb(log_n)
+        scratch_row, row = self._apart(source, [limbs * rows_limb, 2 * level * rows_limb]) or (0, 0)
+        dst = self.destination()
+        while dst == number:
+            dst = self._new_handle()
+        text = self._keyed_text(name, dst, number, row, addr, dnum, group, window, rng.choice(range(40, 48)),
+                                scratch_row, k)
+        self.drawn[reason] += 1
+        yield cmd(text)
+        record = self.env.model.records[-1] if self.env.model.records else None
+        if record is not None and record["text"] == rp_asm.disassemble(rp_asm.assemble_bytes(text)) and (
+                record["status"], record["detail"]) != (rm.INVALID, reason):
+            self.misses[f"{rm.DETAIL_NAMES[reason]} gave {rm.record_text(record)}"] += 1
+
     def heal(self):
         """Rewrite a poisoned handle: a fresh load, or one polynomial by a sum."""
         rng = self.rng
@@ -607,6 +797,72 @@ class ErrorStream(StreamGenerator):
             yield cmd(f"load h{number} 0x{addr:x} set={handle.set} level={handle.level} "
                       f"polys={handle.polys} {flags} row={handle.base}")
         yield cmd(store_line(self.env, number))
+
+
+# -----------------------------------------------------------------------------
+# Keys of the keyed seeds
+# -----------------------------------------------------------------------------
+
+class KeyRing:
+    """Keys of the data sets on the key port, with copies for armed read errors."""
+
+    def __init__(self, env, seed):
+        self.env = env
+        self.rng = random.Random(seed * 104729 + 7)
+        self.next = KEY_AREA
+        self.keys = {}
+        self.group_max = rp_ksw.group_max(env.cfg)
+
+    def space(self, size):
+        addr = self.next
+        self.next += -(-size // KEY_ALIGN) * KEY_ALIGN
+        return addr
+
+    def place(self, key):
+        sizes = key.sizes()
+        key.place(self.space(sizes["record"]), self.space(sizes["stream"]), self.space(sizes["table"]))
+        key.write(lambda addr, data: self.env.poke("key", addr, data))
+        return key
+
+    def key(self, number, dnum, level):
+        """The key of set number with dnum digits of level primes, written once."""
+        entry = (number, dnum, level)
+        if entry not in self.keys:
+            params = self.env.params[number]
+            secret = rp_ksw.ternary_secret(params.n, self.rng)
+            target = rp_ksw.ternary_secret(params.n, self.rng)
+            self.keys[entry] = self.place(rp_ksw.make_key(params, secret, target, dnum, self.rng,
+                                                         key_level=level))
+        return self.keys[entry]
+
+    def copy(self, number, dnum, level):
+        """The same key at new addresses, so that an armed error strikes one command only."""
+        return self.place(copy.copy(self.key(number, dnum, level)))
+
+    def error_beat(self, key, level, rng):
+        """A beat that a command at level l reads: the record, a digit block or a streamed limb."""
+        roll = rng.random()
+        if roll < 0.15:
+            return key.record_addr
+        alpha = key.alpha
+        digit = rng.randrange(-(-level // alpha))
+        if roll < 0.3:
+            entry = key.table_addr + (level - 1) * rp_ksw.LEVEL_ENTRY_BYTES
+            return entry + 8 * digit * rp_ksw.block_stride(key.level, key.k, alpha) // 64 * 64
+        limbs = list(range(level)) + [key.level + j for j in range(key.k)]
+        start = key.stream_limb_addr(digit, rng.choice(limbs))
+        size = key.params.n * key.params.word_bits // 8
+        return start + 64 * rng.randrange(size // 64)
+
+    def malformed(self, number, choice):
+        """A record that is not well formed, and the dnum it holds: (address, dnum)."""
+        key = self.key(number, 3, 3)
+        q_count = len(self.env.params[number].q)
+        dnum, alpha, level = (3, 0, 3) if choice == 1 else (2, 1, q_count + 1)
+        addr = self.space(rp_ksw.RECORD_BYTES)
+        self.env.poke("key", addr, rp_ksw.record_bytes(key.stream_addr, key.seed, dnum, alpha, level,
+                                                       key.table_addr))
+        return addr, dnum
 
 
 # -----------------------------------------------------------------------------
@@ -860,8 +1116,10 @@ class ErrorRun:
         events = Counter(self.events)
         for record in records:
             if record["status"] == rm.MEM_ERROR:
-                events[{0x01: "table error", 0x02: "load error", 0x03: "store error"}.get(
-                    record["opcode"], "other memory error")] += 1
+                events[{0x01: "table error", 0x02: "load error", 0x03: "store error", 0x0A: "key error",
+                        0x0B: "key error"}.get(record["opcode"], "other memory error")] += 1
+            if record["status"] == rm.OK and record["opcode"] in (0x0A, 0x0B):
+                events["keyed ok"] += 1
             if record["lost"]:
                 events["lost record"] += 1
         total = len(records)
@@ -879,7 +1137,8 @@ class ErrorRun:
             name = rm.DETAIL_NAMES[reason]
             if reasons[name] < MIN_REASON:
                 problems.append(f"invalid reason {name} drawn {reasons[name]} times, below {MIN_REASON}")
-        for name, least in MIN_EVENTS.items():
+        wanted = dict(MIN_EVENTS, **(KEYED_EVENTS if generator.keyed else {}))
+        for name, least in wanted.items():
             if events[name] < least:
                 problems.append(f"{name}: {events[name]}, below {least}")
         for bit in (rm.IRQ_THRESHOLD, rm.IRQ_ERROR, rm.IRQ_DRAINED, "irq_o high", "irq_o low"):
@@ -894,15 +1153,15 @@ def rm_irq_name(key):
     return {rm.IRQ_THRESHOLD: "THRESHOLD", rm.IRQ_ERROR: "ERROR", rm.IRQ_DRAINED: "DRAINED"}.get(key, key)
 
 
-async def error_stream(dut, seed, count, abrupt=False, **memory):
-    env = ErrorEnv(dut, seed)
+async def error_stream(dut, seed, count, abrupt=False, keyed=False, **memory):
+    env = ErrorEnv(dut, seed, keyed)
     await env.start()
     for port in (env.ct, env.key):
         for key, value in memory.items():
             setattr(port, key, value)
     sizes = small_log_n(env.cfg)[:2] if env.cfg.rows < 4096 else small_log_n(env.cfg)
     env.params = [env.make_params(log_n, 3, 1, t=DATA_T) for log_n in sizes]
-    generator = ErrorStream(env, seed, sizes)
+    generator = ErrorStream(env, seed, sizes, keyed)
     run = ErrorRun(env, seed, count, abrupt)
     try:
         await run.run(generator)
@@ -937,3 +1196,22 @@ async def test_errors_seed3_latency(dut):
 @cocotb.test(**LONG)
 async def test_errors_seed4_decerr(dut):
     await error_stream(dut, 4, 70, error_code=DECERR, ready_probability=0.8, read_latency=10)
+
+
+# The keyed seeds add valid ksw and auto, their DNUM, WINDOW, LEVEL and AUTO_K failures and read
+# errors in their keys; the four seeds above draw as before and expect UNSUPPORTED as built.
+
+@cocotb.test(**LONG)
+async def test_errors_seed5_keyed(dut):
+    await error_stream(dut, 5, 70, keyed=True)
+
+
+@cocotb.test(**LONG)
+async def test_errors_seed6_keyed_backpressure(dut):
+    await error_stream(dut, 6, 70, keyed=True, ready_probability=0.6, data_probability=0.7, read_latency=25,
+                       write_latency=15, reorder=True)
+
+
+@cocotb.test(**LONG)
+async def test_errors_seed7_keyed_latency(dut):
+    await error_stream(dut, 7, 75, abrupt=True, keyed=True, read_latency=150, write_latency=100)
