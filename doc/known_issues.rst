@@ -13,7 +13,7 @@ The known issues are listed in the following table.
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
      - ksw and auto retire UNSUPPORTED.
-     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised. The automorphism tests of ``test_auto.py`` other than ``test_auto_k_invalid`` expect auto as specified, so they fail at the first completion record of an auto until the units join (listed in ``dv/known_failures.txt``).
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
@@ -39,8 +39,8 @@ The known issues are listed in the following table.
      - rp_cmd takes 8 cycles from descriptor to issue (``test_latency`` of ``make test-cmd``), and a conversion command spends up to 11 cycles in set-up before its first micro-operation. Its ct queue holds 256 entries and its lane queue 512 at full size.
      - Commands with few micro-operations cannot keep the expander busy. The row comparisons of the OVERLAP check take a stage of their own, and the products l k and m (m - 1) / 2 of a conversion are built one multiplier bit per cycle. The queues are sized to hold a whole command, a conversion program included.
    * - K11
-     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. DNUM and WINDOW are never drawn.
-     - ``test_errors.py`` runs four seeds on each layout build. Of about 130 commands per seed, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``, and DNUM and WINDOW wait for the key-switching units (K2). The streams were not run under Verilator.
+     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. Only the keyed seeds (``test_errors_seed5_keyed`` to ``test_errors_seed7_keyed_latency``) draw ksw and auto as specified, with DNUM, WINDOW, LEVEL and AUTO_K failures and read errors in the key record, digit blocks and streamed half, and they fail until the key-switching units are built (K2).
+     - ``test_errors.py`` runs four seeds and three keyed seeds on each layout build. Of about 130 commands in each of the first four seeds, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``. The first four seeds draw as before and expect ksw and auto to retire UNSUPPORTED as built. The streams were not run under Verilator.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
