@@ -129,8 +129,9 @@ The top-level tests are listed in the following table. Each runs on both layout-
 
 The error streams of ``dv/tests/test_errors.py`` run as ``make test-err-<build>-<test>`` on both layout-size
 configurations, one target per seed (``test_errors_seed1``, ``test_errors_seed2_backpressure``,
-``test_errors_seed3_latency`` and ``test_errors_seed4_decerr``). Each seed draws every invalid reason that its
-build can raise at least four times. A failing command is often followed by commands that read the poisoned
+``test_errors_seed3_latency`` and ``test_errors_seed4_decerr``, and the keyed seeds ``test_errors_seed5_keyed``,
+``test_errors_seed6_keyed_backpressure`` and ``test_errors_seed7_keyed_latency``). Each seed draws every invalid
+reason that its build can raise at least four times. A failing command is often followed by commands that read the poisoned
 handle, so poison travels through chains of transforms, sums, products, a mac and a final store. Single-beat
 SLVERR and DECERR responses are placed in load and store bursts, parameter-set table reads, descriptor fetches
 and completion-record writes while commands on other handles run. A descriptor error stops the ring in the middle
@@ -141,10 +142,46 @@ stored images, the targets of failed stores (which must stay untouched), STATUS,
 IRQ_STATUS and ``irq_o`` are compared against the model, and some IRQ_STATUS bits are cleared. A seed fails if
 fewer than 20% of its commands retire INVALID, 12% POISONED or 6% MEM_ERROR, if any reachable reason is drawn
 fewer than three times, if it meets fewer than two memory errors of any kind (three for loads), or if any
-interrupt source is seen set at fewer than two checkpoints. DNUM and WINDOW cannot be raised in this release
-(K2), and BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
+interrupt source is seen set at fewer than two checkpoints. The first four seeds draw as they did before ksw and
+auto were modelled, and their model expects both to retire UNSUPPORTED as built. The keyed seeds model both as
+specified. They add valid ksw and auto commands on the smallest ring dimension, with their scratch and
+destination placed apart from the live handles, failures with DNUM (descriptor dnum or a malformed record),
+WINDOW (g of 0 or above the largest group, w of 0, and w < min(g, d)), LEVEL (a key of level 1) and AUTO_K, and
+single-beat read errors in the record, a digit block or a streamed limb of a copy of a key. A keyed seed also
+fails if fewer than four ksw or auto commands retire OK or fewer than three retire MEM_ERROR. The keyed seeds fail
+until the key-switching units are built (K2, K11). BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
 drawn partly from modup, moddown, rescale and tqscale, always on handles whose parameter set is resident,
 because the specification leaves a scaling command on a handle of a set that is not resident open.
+
+The automorphism tests of ``dv/tests/test_auto.py`` run as ``make test-auto-<build>-<test>`` on both
+layout-size configurations, and ``make test-auto-<build>`` runs them all. The model follows the specification
+of auto in these tests. Every destination is stored and compared with the model bit for bit. The model applies
+X to X^k to the coefficient-domain limbs and hands them to the key-switching core, and
+``dv/model/test_auto_model.py`` shows this equal to the permutation of evaluation-domain positions of the
+specification, under the specification's transform and by direct evaluation at the odd powers of psi. The tests
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_auto_exponents``
+     - k = 1, 3, 5, 25, 125, 5^(log N - 2), 5^(log N), 2N - 1 and a random odd k at every N from 2^10 to the largest N of the build where source, destination and scratch fit (every N on W32 layout, not 2^12 on W64 layout)
+   * - ``test_auto_n_changes``
+     - auto commands alternating between sets of N = 2^10 and 2^11
+   * - ``test_auto_decrypts``
+     - a toy RLWE ciphertext under s, the key from s(X^k) to s, decryption of the result under s within the noise bound of m(X^k), in both domains
+   * - ``test_auto_coefficient_domain``
+     - coefficient-domain sources of 1, 2 and 3 polynomials where they fit, k = 3 and 2047
+   * - ``test_auto_k_invalid``
+     - even k and k >= 2N retire INVALID (AUTO_K) with no data traffic on either port, and the destination is poisoned
+   * - ``test_auto_key_stream_error``
+     - SLVERR in the middle of the streamed key half, an ntt and intt alongside that retire OK, the destination poisoned and the scratch handle dropped
+   * - ``test_auto_full_n16``
+     - two autos at N = 2^16 on the full-size builds (``make test-auto-w64-test_auto_full_n16``, outside CI)
+
+Only ``test_auto_k_invalid`` passes on this release (K2).
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
@@ -312,7 +349,8 @@ The CI set holds the runs that find faults fastest, with every test present once
 - ``test_busy_slots`` of W32 layout as three simulations, one per N (``make test-busy-w32_layout-<log N>``),
   which check the same figures as the single run;
 - the first seed of the random streams (``test_random_stream_seed1``, W64 layout) and of the error streams
-  (``test_errors_seed1``, W64 layout);
+  (``test_errors_seed1`` and ``test_errors_seed5_keyed``, W64 layout);
+- every automorphism test on both layout-size builds;
 - five top-level cases and two random-start cases under Verilator on W32 layout, from one compiled model;
 - each of the five random-start cases once on the simulator with seed 1, three on W64 layout and two on W32
   layout.
