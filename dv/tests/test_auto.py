@@ -304,7 +304,7 @@ async def test_auto_key_stream_error(dut):
     rows = Rows(cfg)
     case = AutoCase(env, 0, 10, SHAPES[-1])
     lines = await case.prepare(rows)
-    other, _, _ = await load_image(env, 5, 0, case.params, 1, rows.take(1, 10), 1, True)
+    other, _, _ = await load_image(env, 5, 0, case.params, 1, rows.take(1, 10))
     await env.run(lines + [other])
     source = ra.substitute_signed(case.secret, 5)
     key_addr, key = put_key(env, case.params, source, case.secret, case.dnum)
@@ -318,7 +318,7 @@ async def test_auto_key_stream_error(dut):
         raise TestFailure(f"the model expects {statuses}")
     env.clear_errors()
     # the scratch handle is gone after the failure
-    await env.run([f"ntt h9"])
+    await env.run(["ntt h9"])
     if env.model.records[-1]["detail"] != rm.INV_HANDLE:
         raise TestFailure("the scratch handle of the failed auto is still resident in the model")
 

@@ -10,7 +10,6 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import rp_asm
-import rp_auto_model as ra
 import rp_ksw
 import rp_model as rm
 import rp_tables as rt
