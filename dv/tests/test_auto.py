@@ -14,7 +14,7 @@ from test_top import LONG, Rows, basis, load_image, store_line
 
 KEY_BASE   = 0x0100_0000
 KEY_ALIGN  = 0x10000
-# the full-size builds run a single automorphism for hours
+# the full-size builds simulate at under a hundred cycles per second
 HUGE       = dict(timeout_time=100, timeout_unit="sec")
 
 
