@@ -58,6 +58,7 @@ include dv/tests.mk
 include dv/tests_errors.mk
 include dv/tests_scale.mk
 include dv/tests_prng.mk
+include dv/tests_auto.mk
 
 .PHONY: test-full
 
