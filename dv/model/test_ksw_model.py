@@ -2,9 +2,12 @@
 # test_ksw_model.py : checks of the key-switching model and the toy RLWE
 # =============================================================================
 
+import asyncio
 import hashlib
+import pathlib
 import random
 import struct
+import sys
 
 import pytest
 
@@ -335,3 +338,83 @@ def test_model_ksw_errors_and_poison():
     bench.model.ct.read_errors.append((IMAGE, IMAGE + 64))
     assert bench.run(load, line, f"store h2 0x{OUT:x}") == [(rm.MEM_ERROR, 0), (rm.POISONED, 0),
                                                             (rm.POISONED, 0)]
+
+
+# -----------------------------------------------------------------------------
+# The top-level cases, run on the model alone
+# -----------------------------------------------------------------------------
+# The cases of test_ksw.py cannot run on the design before the key-switching units are
+# built; here they run against the model, which checks their regions, statuses and decryption.
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "tests"))
+import rp_ksw_cases as kc  # noqa: E402
+
+
+def run_case(cfg_sel, case, *args):
+    env = kc.ModelEnv(cfg_sel)
+    return asyncio.run(case(env, *args)), env
+
+
+LAYOUT = [2, 3]
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+@pytest.mark.parametrize("polys,eval_domain", [(1, False), (2, False), (3, False), (1, True), (2, True),
+                                               (3, True)])
+def test_case_switch(cfg_sel, polys, eval_domain):
+    _, env = run_case(cfg_sel, kc.case_switch, polys, eval_domain)
+    assert [r["status"] for r in env.model.records] == [rm.OK] * 4
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+@pytest.mark.parametrize("case", [kc.case_relinearization, kc.case_two_secrets, kc.case_partial_groups,
+                                  kc.case_scratch_sharing])
+def test_case_runs_ok(cfg_sel, case):
+    _, env = run_case(cfg_sel, case)
+    assert all(r["status"] == rm.OK for r in env.model.records)
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+@pytest.mark.parametrize("dnum", [1, 2, 3])
+def test_case_every_level(cfg_sel, dnum):
+    _, env = run_case(cfg_sel, kc.case_every_level, dnum)
+    assert all(r["status"] == rm.OK for r in env.model.records)
+    assert len(env.model.ksw_log) == 3
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+@pytest.mark.parametrize("window", [1, 2])
+def test_case_small_window(cfg_sel, window):
+    _, env = run_case(cfg_sel, kc.case_small_window, window)
+    assert all(r["status"] == rm.OK for r in env.model.records)
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+def test_case_checks(cfg_sel):
+    _, env = run_case(cfg_sel, kc.case_checks)
+    got = [(r["status"], r["detail"]) for r in env.model.records[3:]]
+    assert got == [(rm.INVALID, rm.INV_WINDOW)] * 3 + [(rm.INVALID, rm.INV_ALIGN), (rm.INVALID, rm.INV_WINDOW)] + [
+        (rm.INVALID, rm.INV_DNUM)] * 3 + [(rm.INVALID, rm.INV_LEVEL)]
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+def test_case_errors(cfg_sel):
+    _, env = run_case(cfg_sel, kc.case_key_error)
+    assert [r["status"] for r in env.model.records[-4:]] == [rm.MEM_ERROR, rm.OK, rm.OK, rm.POISONED]
+    _, env = run_case(cfg_sel, kc.case_ecc_error)
+    assert [r["status"] for r in env.model.records[-3:]] == [rm.ECC_ERROR, rm.OK, rm.POISONED]
+
+
+@pytest.mark.parametrize("cfg_sel", LAYOUT)
+def test_case_timed_layout(cfg_sel):
+    _, env = run_case(cfg_sel, kc.case_timed, 10, 3, None, 3, 1, 1)
+    assert all(r["status"] == rm.OK for r in env.model.records)
+
+
+def test_case_timed_shapes_fit():
+    """The shapes of the full-size runs fit their scratchpads (the runs themselves are too slow here)."""
+    for cfg_sel in (0, 1):
+        cfg = rm.CONFIGS[cfg_sel]
+        for window in (24, 9):
+            kc.plan(cfg, 12, 6, 2, 2, 3, window)
+        kc.plan(cfg, 14, 6, 2, 2, 1, 2)
