@@ -13,7 +13,7 @@ The known issues are listed in the following table.
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
      - ksw and auto retire UNSUPPORTED.
-     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised.
+     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised. Every test of ``dv/tests/test_ksw.py`` fails on its first ksw record and is listed in ``dv/known_failures.txt``; the same cases pass on the model alone (``make test-model``).
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
