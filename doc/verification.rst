@@ -214,7 +214,7 @@ noise must stay within the bound of ``rp_ksw.noise_bound`` plus the fresh error 
 (sum_j r_j e_j + d_0 + d_1 s') / P, with |d_h| <= P / 2 from the two roundings and |r_j| <= 3 D_j / 2 (the
 centered digit, off by one multiple of D_j at most inside the guard band), so the bound is
 d N (3 D_max / 2) 4 / P + (1 + N) / 2 + 1. The tests use 20-bit Q primes (30-bit at N = 2^14) under one 60-bit P
-prime (W64) or two 31-bit P primes (W32), so D_max / P stays small and the bound (518 to 2,257 at N = 2^10)
+prime (W64) or two 31-bit P primes (W32), so D_max / P stays small and the bound (514 to 2,257 at N = 2^10)
 lies far below Delta / 2. The observed noise on the model is 22 to 39.
 
 The tests of ``dv/tests/test_ksw.py`` run as ``make test-ksw-<build>-<test>`` on both layout-size
@@ -255,8 +255,8 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
 
 CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI. Every
 test fails in this release on its first ksw record, which retires UNSUPPORTED (K2), after running up to that
-record on both layout builds and, for ``test_ksw_target_w24`` and ``test_ksw_n14``, on W64 full. Their
-decryption, traffic and timing checks have therefore run on the model only.
+record on both layout builds, on W64 full (``test_ksw_target_w24``, ``test_ksw_n14``) and on W32 full
+(``test_ksw_target_w24``). Their decryption, traffic and timing checks have therefore run on the model only.
 
 The run times of the scaling tests on the integrated RTL are given in the following table, in seconds of wall
 time for one ``make test-scale-<build>-<test>`` target, with up to three simulations sharing a loaded machine
