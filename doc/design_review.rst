@@ -28,22 +28,22 @@ The findings are listed in the following table.
      - Key streams emitted first and flow-controlled by later inner-product events deadlock when the key is larger than the window (24 Q + 8 P, dnum 4).
      - Hang
      - Each key half is one stream micro-operation driven by window credits from the inner product; the key record and digit constants are fetched first.
-     - Not built yet. Planned: ksw with w = 1 and 2 and a key larger than the window; credit-counter assertions.
+     - ``test_ksw_window_1`` and ``test_ksw_window_2`` (fail until the units are built, K2); credit-counter assertions not written yet.
    * - R2
      - At N = 2^16 the scratchpad holds 16 limbs, so the largest parameter sets of the survey's Table 1 do not fit, and ksw with all digits resident does not fit at 2^14.
      - Missed requirement
      - Capacity table and scratch formula in the specification; ksw takes g and w; larger sets are partitioned across tiles later.
-     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: not built yet.
+     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14`` (fails until the units are built, K2).
    * - R3
      - Two ksw sharing a scratch handle overwrite each other's raised digits.
      - Data corruption
      - Temporaries live in a named scratch handle that the command writes, so the scoreboard orders them.
-     - Scoreboard unit test (scratch-handle WAW); ksw runs not built yet.
+     - Scoreboard unit test (scratch-handle WAW); ``test_ksw_scratch_sharing`` (fails until the units are built, K2).
    * - R4
      - After a rescale a ksw uses the constants of an uncut digit.
      - Data corruption
      - alpha in the key record and per-level digit constants in the host's digit table.
-     - Not built yet. Planned: toy-RLWE decryption at every level with dnum = 1, dnum = L and L not divisible by dnum.
+     - ``test_ksw_every_level_dnum1``, ``test_ksw_every_level_dnum_l`` and ``test_ksw_every_level_dnum2``, toy-RLWE decryption at levels 3, 2 and 1 (fail until the units are built, K2).
    * - R5
      - Reset with a store burst half written and loads outstanding decodes stale beats.
      - Data corruption, hang
@@ -78,7 +78,7 @@ The findings are listed in the following table.
      - The fused ModDown step is scratchpad-bound, not lane-bound.
      - Minor
      - Budget corrected; NTT streams first at the bank arbiter.
-     - Not built yet (ksw target run).
+     - ``make perf-ksw-w64`` (not measured until the units are built, K2).
    * - R12
      - At layout size a 16-beat burst is 8 or 16 rows; reserving one row per read under-reserves.
      - Minor
@@ -98,7 +98,7 @@ The findings are listed in the following table.
      - ksw with w smaller than g hangs the credit loop.
      - Hang
      - w >= min(g, active digits) and g >= 1, else INVALID (WINDOW) before any traffic.
-     - Rule in the specification; test not built yet (ksw).
+     - Rule in the specification; ``test_ksw_checks`` (fails until the units are built, K2).
    * - S4
      - A descriptor read error lets later commands use stale handles.
      - Data corruption

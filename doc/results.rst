@@ -106,9 +106,9 @@ The measured figures are given in the following table, each with the make target
      - 545 cycles for 512 scratchpad accesses
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, 200 cycles of latency
-     - 1.3 x NTT bound
-     - not built (K2)
-     - none
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - not measured, ksw retires UNSUPPORTED (K2)
+     - ``make perf-ksw-w64``
    * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
      - not measured in full (K17); no wrong coefficient among those checked, at most 3,072 per command (section `Exactness results`_)

@@ -117,7 +117,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -294 cycles; 7 cycles | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | One conversion pass, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 829 / 867 / 955 cycles, against 768 / 768 / 896 at 64 products per cycle | `make perf-bconv-w64` |
-| ksw at N = 2^12 within 1.3x its NTT-bound time | as stated | not built | none |
+| ksw at N = 2^12 within 1.3x its NTT-bound time | at most 19,968 cycles | not measured, ksw retires UNSUPPORTED (K2) | `make perf-ksw-w64` |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
