@@ -256,7 +256,8 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
 CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI. Every
 test fails in this release on its first ksw record, which retires UNSUPPORTED (K2), after running up to that
 record on both layout builds, on W64 full (``test_ksw_target_w24``, ``test_ksw_n14``) and on W32 full
-(``test_ksw_target_w24``). Their decryption checks have therefore run on the model only, and their traffic and timing checks not at all.
+(``test_ksw_target_w24``). Their decryption checks have therefore run on the model only, and their traffic and
+timing checks not at all.
 
 The run times of the scaling tests on the integrated RTL are given in the following table, in seconds of wall
 time for one ``make test-scale-<build>-<test>`` target, with up to three simulations sharing a loaded machine

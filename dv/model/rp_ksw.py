@@ -4,13 +4,12 @@
 
 import hashlib
 import math
-import os
 import struct
 
 import numpy as np
 
 import rp_model as rm
-from rp_tables import TBL_MD_CORR, TBL_MD_MAC, TBL_MD_PINV, TBL_MD_YINV, TBL_RECIP, product
+from rp_tables import TBL_RECIP, product
 
 # -----------------------------------------------------------------------------
 # Key record and table layout
@@ -19,7 +18,6 @@ from rp_tables import TBL_MD_CORR, TBL_MD_MAC, TBL_MD_PINV, TBL_MD_YINV, TBL_REC
 RECORD_BYTES      = 64
 LEVEL_ENTRY_BYTES = 1 << 16
 PRNG_CHUNK        = 128
-KSW_OPCODE        = 0x0A
 
 
 def group_max(cfg):
@@ -706,7 +704,3 @@ class MemoryKey:
 def model_hook(model, f):
     """Entry point of the engine model for opcode 0x0A."""
     return keyswitch_command(model, f)
-
-
-def seed_from_env(default=1):
-    return int(os.environ.get("RP_KSW_SEED", default))

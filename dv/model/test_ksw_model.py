@@ -44,10 +44,6 @@ def place(key, base=KEY_BASE):
     return key.place(base, stream, table)
 
 
-def lift(params, level, values):
-    return [[v % q for v in values] for q in params.q[:level]]
-
-
 # -----------------------------------------------------------------------------
 # Layout of the key record, digits and tables
 # -----------------------------------------------------------------------------

@@ -10,7 +10,6 @@ import rp_model as rm
 import rp_tables as rt
 
 KEY_AREA      = 0x0400_0000   # key memory, above the set tables and conversion tables
-KEY_SPAN      = 0x0040_0000
 TABLE_SIZE    = 0x10000
 MESSAGE_T     = 16
 TARGET_CYCLES = 19_968        # 1.3 x 15,360
