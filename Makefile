@@ -59,6 +59,7 @@ include dv/tests_errors.mk
 include dv/tests_scale.mk
 include dv/tests_prng.mk
 include dv/tests_auto.mk
+include dv/tests_ksw.mk
 
 .PHONY: test-full
 
