@@ -57,6 +57,7 @@ EXTENDED_TESTS :=
 include dv/tests.mk
 include dv/tests_errors.mk
 include dv/tests_scale.mk
+include dv/tests_auto_unit.mk
 
 .PHONY: test-full
 

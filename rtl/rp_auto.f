@@ -1,0 +1,7 @@
++incdir+.
+rp_pkg.sv
+rp_ram_pkg.sv
+rp_ram_1r1w.sv
+rp_auto_ctl.sv
+rp_auto_net.sv
+rp_auto.sv
