@@ -320,6 +320,8 @@ module rp_auto
   logic                   write_candidate;
   logic                   choose_write;
   logic                   head_skip;
+  logic                   next_head_skip;
+  logic                   last_write_granted;
   logic [        BUF_W:0] used_q;
   logic [        BUF_W:0] ready_q;
   logic [      BUF_W-1:0] read_q;
@@ -331,7 +333,12 @@ module rp_auto
   assign granted         = req_valid_q && spad_rsp_i.gnt;
   assign load            = !req_valid_q || spad_rsp_i.gnt;
   assign head_skip       = (count_q != '0) && table_q[head_q].skip;
-  assign write_candidate = (ready_q != '0) && !head_skip;
+  assign next_head_skip  = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
+
+  // A skipped micro-operation that becomes the head as the last write of the
+  // one before is granted holds back the next write, which belongs to a later
+  // micro-operation and must follow the skipped one's completion.
+  assign write_candidate = (ready_q != '0) && !head_skip && !(last_write_granted && next_head_skip);
   assign choose_write    = load && write_candidate;
   assign choose_read     = load && !write_candidate && row_valid_q
                            && (used_q < (BUF_W + 1)'(BUF_ROWS));
@@ -510,7 +517,6 @@ module rp_auto
   // A micro-operation is done when its last write is granted. A skipped one
   // is done once it is at the head and the sequencer has passed it, so
   // completions keep their order.
-  logic     last_write_granted;
   logic     skip_done;
   rp_done_t done_q;
 

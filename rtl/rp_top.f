@@ -39,6 +39,9 @@ rp_bconv_redc.sv
 rp_bconv_red.sv
 rp_bconv_col.sv
 rp_bconv.sv
+rp_auto_ctl.sv
+rp_auto_net.sv
+rp_auto.sv
 rp_twf_mul.sv
 rp_twf_const.sv
 rp_twf_spread.sv

@@ -112,6 +112,11 @@ module rp_top
   logic                        dma_key_busy;
   logic                        dma_idle;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // no automorphism queue in the command unit yet
+  logic                        auto_uop_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        auto_busy;
+
   // ---------------------------------------------------------------------------
   // Registers and parameter sets
   // ---------------------------------------------------------------------------
@@ -181,10 +186,8 @@ module rp_top
   );
 
   // units of later releases
-  assign unit_done[UNIT_AUTO]  = '0;
   assign unit_done[UNIT_PRNG]  = '0;
   assign unit_done[UNIT_NONE]  = '0;
-  assign unit_err[UNIT_AUTO]   = '0;
   assign unit_err[UNIT_PRNG]   = '0;
   assign unit_err[UNIT_NONE]   = '0;
 
@@ -235,7 +238,6 @@ module rp_top
   // ---------------------------------------------------------------------------
 
   // requesters of later releases
-  assign spad_req[SPAD_AUTO]  = '0;
   assign spad_req[SPAD_PRNG]  = '0;
 
   rp_spad #(
@@ -401,6 +403,28 @@ module rp_top
   );
 
   // ---------------------------------------------------------------------------
+  // Automorphism
+  // ---------------------------------------------------------------------------
+
+  // The command unit has no automorphism queue yet, so no micro-operation arrives.
+  rp_auto #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_auto (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .uop_valid_i(1'b0),
+    .uop_i      ('0),
+    .uop_ready_o(auto_uop_ready),
+    .done_o     (unit_done[UNIT_AUTO]),
+    .err_o      (unit_err[UNIT_AUTO]),
+    .spad_req_o (spad_req[SPAD_AUTO]),
+    .spad_rsp_i (spad_rsp[SPAD_AUTO]),
+    .busy_o     (auto_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------
 
@@ -413,6 +437,7 @@ module rp_top
     perf.dma_ct_busy  = dma_ct_busy;
     perf.dma_key_busy = dma_key_busy;
     perf.bconv_busy   = bconv_busy;
+    perf.auto_busy    = auto_busy;
     perf.ecc_corr     = ecc_corr;
     perf.ecc_uncorr   = ecc_uncorr;
   end
