@@ -449,3 +449,90 @@ TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,
 About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
 cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
+
+Automorphism unit
+=================
+
+``rp_auto`` takes the micro-operations of ``UNIT_AUTO`` in order. Each one permutes one evaluation-domain limb
+of 2^log_n coefficients from src_row to dst_row, where position p of the destination takes position
+brv((k brv(p) + (k - 1) / 2) mod N) of the source. The data is only moved, so the unit serves any prime and
+both word sizes. It reads each source row once and writes each destination row once, always as a whole row.
+
+Row decomposition
+-----------------
+
+A limb has R = N / (2 x lanes) rows, and a row holds 2^m = 2 x lanes positions. The low m bits of p are the
+high bits of brv(p), and the low bits of k brv(p) + (k - 1) / 2 depend only on the low bits of brv(p). The
+row of a source position therefore depends only on the row of its destination, and each destination row takes
+all its coefficients from one source row. For step s = 0 to R - 1 the unit computes
+w = ((k - 1) / 2 + s k) mod N with one add per row, and the rows and the in-row permutation of that step are
+given in the following table, with brv over the bits of R or of 2^m.
+
+=========================== ======================================================================
+Quantity                    Value for step s
+=========================== ======================================================================
+Destination row             brv(s)
+Source row                  brv(w mod R)
+Carry c                     floor(w / R) mod 2^m
+In-row source of position x brv((k brv(x) + c) mod 2^m)
+=========================== ======================================================================
+
+Because k is odd, bit j of k y + c is bit j of y xor a function of the lower bits of y. In position terms,
+bit j of the in-row source is bit j of x xor a function of the bits of x above j, and such a map routes
+through one butterfly network of m stages without conflicts. Stage t swaps the coefficients whose positions
+differ in bit m - 1 - t, and it has one switch for each value of the position bits above that bit. The switch
+is bit t of k y + c for y below 2^t, taken from a table of k y mod 2^m that is loaded once per limb, so each
+row costs 2^m - 1 short adds. Both rows keep their banks in the order of their own sweep mask. The source mask
+flips whole stages and the destination mask reorders the switches of each stage, so the network needs no
+separate bank rotation.
+
+Pipeline
+--------
+
+The stages of one row are given in the following table.
+
+=================== ==================================================================================
+Stage               Work
+=================== ==================================================================================
+Sequencer           step s, w and the switch settings of the row; one row per cycle
+Row register        source and destination addresses, switch settings
+Request             one registered request, held until its grant
+Scratchpad          read data 4 cycles after the grant (RP_SPAD_LAT)
+Read register       the source row and its switch settings
+Network             the m stages in one cycle, written into the row buffer
+Row buffer          8 rows in a RAM, read again in every cycle its write waits for a grant
+=================== ==================================================================================
+
+Buffer writes go ahead of reads, and a row is read only while the buffer has room for it, so read data is
+never lost. A row spends about 8 cycles from its read grant to its write grant, and with one read every other
+cycle the 8-row buffer leaves room for grant stalls. The sequencer holds a limb back while an older
+micro-operation in the unit still writes rows of its source.
+
+A micro-operation completes one cycle after the grant of its last row write, and a skipped one completes when
+it reaches the head of the unit's table, so completions keep their order. A write that belongs behind a
+skipped micro-operation waits until the skipped one has completed. The first uncorrectable read of a
+micro-operation reports ERR_ECC once, and the remaining rows are still written.
+
+Cycles per limb
+---------------
+
+A limb needs 2 R scratchpad accesses. The cycles from the acceptance of a micro-operation to its completion
+without grant stalls, for one limb alone and per limb in a stream of eight, are given in the following table.
+They are measured by ``test_cycles_per_limb`` through ``make perf-auto-w64``, ``make perf-auto-w32``,
+``make perf-auto-w64_layout`` and ``make perf-auto-w32_layout``.
+
+====== ====================== ====================== ====================== ======================
+N      W64 full               W32 full               W64 layout             W32 layout
+====== ====================== ====================== ====================== ======================
+2^10   26 / 17.2 (R = 8)      15 / 9.1 (R = 4)       138 / 129.2 (R = 64)   138 / 129.2 (R = 64)
+2^11   41 / 33.1              26 / 17.2              265 / 257.1            265 / 257.1
+2^12   71 / 65.1              41 / 33.1              519 / 513.1            519 / 513.1
+2^13   138 / 129.2            71 / 65.1              --                     --
+2^14   265 / 257.1            138 / 129.2            --                     --
+2^15   519 / 513.1            265 / 257.1            --                     --
+2^16   1,034 / 1,025.2        519 / 513.1            --                     --
+====== ====================== ====================== ====================== ======================
+
+In a stream a limb takes 2 R cycles and about one more for the sequencer to load the next micro-operation.
+A limb alone adds about 10 cycles of pipeline fill. The unit has not been through synthesis, so the timing of
+the one-cycle network at full size is not measured.

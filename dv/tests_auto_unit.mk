@@ -39,3 +39,13 @@ AUTO_MACRO_TESTS := test-auto-unit-w64_layout-macros test-auto-unit-w32_layout-m
 $(AUTO_MACRO_TESTS): %-macros:
 	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
 	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
+
+# -----------------------------------------------------------------------------
+# CI and extended sets
+# -----------------------------------------------------------------------------
+# A full-size run up to N = 2^16 takes about a minute and a half, so CI runs those instead of the
+# runs that stop at 2^12, which stay available as test-auto-unit-w64 and test-auto-unit-w32.
+
+CI_TESTS       += test-auto-unit-w64-16 test-auto-unit-w32-16 test-auto-unit-w64_layout \
+                  test-auto-unit-w32_layout $(AUTO_MACRO_TESTS)
+EXTENDED_TESTS += $(AUTO_PERF)
