@@ -64,25 +64,25 @@ module rp_auto
 
   // a row on its way from the read grant to the buffer
   typedef struct packed {
-    logic [CTL_W-1:0]    ctl;
-    logic [AW-1:0]       dst_addr;
-    logic                last;
-    logic [UOP_W-1:0]    uop;
+    logic [CTL_W-1:0] ctl;
+    logic [AW-1:0]    dst_addr;
+    logic             last;
+    logic [UOP_W-1:0] uop;
   } row_info_t;
 
   // a row in the buffer
   typedef struct packed {
-    logic [AW-1:0]       dst_addr;
-    logic                last;
-    logic [UOP_W-1:0]    uop;
+    logic [AW-1:0]    dst_addr;
+    logic             last;
+    logic [UOP_W-1:0] uop;
   } row_meta_t;
 
   // ---------------------------------------------------------------------------
   // Micro-operation table
   // ---------------------------------------------------------------------------
 
-  entry_t             table_q    [UOPS];
-  logic   [ UOPS-1:0] depends_q  [UOPS];
+  entry_t             table_q          [UOPS];
+  logic   [ UOPS-1:0] depends_q        [UOPS];
   logic   [ UOPS-1:0] err_seen_q;
   logic   [UOP_W-1:0] head_q;
   logic   [UOP_W-1:0] tail_q;
@@ -177,28 +177,28 @@ module rp_auto
   // permutation. brv over the row bits of the limb is taken over INDEX_W
   // bits and shifted down.
 
-  entry_t                        next_entry;
-  logic                          seq_active_q;
-  logic                          seq_start;
-  logic                          seq_emit;
-  logic                          row_valid_q;
-  logic                          choose_read;
-  logic   [         UOP_W-1:0]   seq_uop_q;
-  logic   [      RP_CTX_W-1:0]   seq_ctx_q;
-  index_t                        seq_step_q;
-  index_t                        seq_last_q;
-  logic   [     LOG_N_MAX-1:0]   seq_w_q;
-  logic   [     LOG_N_MAX-1:0]   seq_k_q;
-  logic   [    RP_LOG_N_W-1:0]   seq_row_bits_q;
-  logic   [    RP_LOG_N_W-1:0]   seq_rev_shift_q;
-  logic   [    RP_LOG_N_W-1:0]   seq_mask_shift_q;
-  row_t                          seq_src_row_q;
-  row_t                          seq_dst_row_q;
-  logic   [MULTS-1:0][LOG_C-1:0] multiples_q;
-  logic   [    RP_LOG_N_W-1:0]   next_half;
+  entry_t                             next_entry;
+  logic                               seq_active_q;
+  logic                               seq_start;
+  logic                               seq_emit;
+  logic                               row_valid_q;
+  logic                               choose_read;
+  logic   [     UOP_W-1:0]            seq_uop_q;
+  logic   [  RP_CTX_W-1:0]            seq_ctx_q;
+  index_t                             seq_step_q;
+  index_t                             seq_last_q;
+  logic   [ LOG_N_MAX-1:0]            seq_w_q;
+  logic   [ LOG_N_MAX-1:0]            seq_k_q;
+  logic   [RP_LOG_N_W-1:0]            seq_row_bits_q;
+  logic   [RP_LOG_N_W-1:0]            seq_rev_shift_q;
+  logic   [RP_LOG_N_W-1:0]            seq_mask_shift_q;
+  row_t                               seq_src_row_q;
+  row_t                               seq_dst_row_q;
+  logic   [     MULTS-1:0][LOG_C-1:0] multiples_q;
+  logic   [RP_LOG_N_W-1:0]            next_half;
 
   assign next_entry = table_q[issue_q];
-  assign next_half  = (next_entry.log_n + 1'b1) >> 1;
+  assign next_half = (next_entry.log_n + 1'b1) >> 1;
 
   assign seq_start  = (unissued_q != '0) && !seq_active_q && !next_entry.skip
                       && (depends_q[issue_q] == '0);
@@ -228,15 +228,15 @@ module rp_auto
   end
 
   // one row of the current limb
-  logic                    seq_last;
-  index_t                  step_rev;
-  index_t                  w_rev;
-  index_t                  dst_index;
-  index_t                  src_index;
-  logic   [     LOG_C-1:0] carry;
-  logic   [     LOG_B-1:0] dst_mask;
-  logic   [     LOG_B-1:0] src_mask;
-  logic   [     CTL_W-1:0] ctl;
+  logic               seq_last;
+  index_t             step_rev;
+  index_t             w_rev;
+  index_t             dst_index;
+  index_t             src_index;
+  logic   [LOG_C-1:0] carry;
+  logic   [LOG_B-1:0] dst_mask;
+  logic   [LOG_B-1:0] src_mask;
+  logic   [CTL_W-1:0] ctl;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < INDEX_W; bit_index++) begin
@@ -276,9 +276,9 @@ module rp_auto
   // Row register
   // ---------------------------------------------------------------------------
 
-  logic [    AW-1:0]     row_src_addr_q;
-  logic [RP_CTX_W-1:0]   row_ctx_q;
-  row_info_t             row_info_q;
+  logic      [      AW-1:0] row_src_addr_q;
+  logic      [RP_CTX_W-1:0] row_ctx_q;
+  row_info_t                row_info_q;
 
   assign seq_emit = seq_active_q && (!row_valid_q || choose_read);
 
@@ -309,40 +309,39 @@ module rp_auto
 
   // The request is registered and held until its grant. Buffer writes go
   // first, so finished rows free the buffer before more rows are read.
-  logic                   req_valid_q;
-  logic                   req_write_q;
-  logic [   RP_CTX_W-1:0] req_ctx_q;
-  logic [         AW-1:0] req_addr_q;
-  logic                   req_last_q;
-  row_info_t              req_info_q;
-  logic                   load;
-  logic                   granted;
-  logic                   write_candidate;
-  logic                   choose_write;
-  logic                   head_skip;
-  logic                   next_head_skip;
-  logic                   last_write_granted;
-  logic [        BUF_W:0] used_q;
-  logic [        BUF_W:0] ready_q;
-  logic [      BUF_W-1:0] read_q;
-  logic [      BUF_W-1:0] write_entry_q;
-  row_meta_t              buf_meta_q    [BUF_ROWS];
-  row_meta_t              write_meta;
-  logic [     DATA_W-1:0] buf_rdata;
+  logic                     req_valid_q;
+  logic                     req_write_q;
+  logic      [RP_CTX_W-1:0] req_ctx_q;
+  logic      [      AW-1:0] req_addr_q;
+  logic                     req_last_q;
+  row_info_t                req_info_q;
+  logic                     load;
+  logic                     granted;
+  logic                     write_candidate;
+  logic                     choose_write;
+  logic                     head_skip;
+  logic                     next_head_skip;
+  logic                     last_write_granted;
+  logic      [     BUF_W:0] used_q;
+  logic      [     BUF_W:0] ready_q;
+  logic      [   BUF_W-1:0] read_q;
+  logic      [   BUF_W-1:0] write_entry_q;
+  row_meta_t                buf_meta_q         [BUF_ROWS];
+  row_meta_t                write_meta;
+  logic      [  DATA_W-1:0] buf_rdata;
 
-  assign granted         = req_valid_q && spad_rsp_i.gnt;
-  assign load            = !req_valid_q || spad_rsp_i.gnt;
-  assign head_skip       = (count_q != '0) && table_q[head_q].skip;
-  assign next_head_skip  = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
+  assign granted = req_valid_q && spad_rsp_i.gnt;
+  assign load = !req_valid_q || spad_rsp_i.gnt;
+  assign head_skip = (count_q != '0) && table_q[head_q].skip;
+  assign next_head_skip = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
 
   // A skipped micro-operation that becomes the head as the last write of the
   // one before is granted holds back the next write, which belongs to a later
   // micro-operation and must follow the skipped one's completion.
   assign write_candidate = (ready_q != '0) && !head_skip && !(last_write_granted && next_head_skip);
-  assign choose_write    = load && write_candidate;
-  assign choose_read     = load && !write_candidate && row_valid_q
-                           && (used_q < (BUF_W + 1)'(BUF_ROWS));
-  assign write_meta      = buf_meta_q[read_q];
+  assign choose_write = load && write_candidate;
+  assign choose_read = load && !write_candidate && row_valid_q && (used_q < (BUF_W + 1)'(BUF_ROWS));
+  assign write_meta = buf_meta_q[read_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,7 +384,7 @@ module rp_auto
 
   // Read data returns exactly LAT cycles after the grant, in grant order.
   logic      [LAT-1:0] pipe_valid_q;
-  row_info_t           pipe_info_q   [LAT];
+  row_info_t           pipe_info_q  [LAT];
   rp_err_t             err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,9 +413,9 @@ module rp_auto
         err_seen_q[tail_q] <= 1'b0;
       end
       if (pipe_valid_q[LAT-1] && spad_rsp_i.err_double && !err_seen_q[pipe_info_q[LAT-1].uop]) begin
-        err_q.valid                          <= 1'b1;
-        err_q.ctx                            <= table_q[pipe_info_q[LAT-1].uop].ctx;
-        err_q.code                           <= ERR_ECC;
+        err_q.valid                        <= 1'b1;
+        err_q.ctx                          <= table_q[pipe_info_q[LAT-1].uop].ctx;
+        err_q.code                         <= ERR_ECC;
         err_seen_q[pipe_info_q[LAT-1].uop] <= 1'b1;
       end
     end
@@ -428,11 +427,11 @@ module rp_auto
   // Permutation
   // ---------------------------------------------------------------------------
 
-  logic              net_valid_q;
-  logic [DATA_W-1:0] net_data_q;
-  row_info_t         net_info_q;
-  logic [DATA_W-1:0] net_out;
-  logic [ BUF_W-1:0] fill_q;
+  logic                   net_valid_q;
+  logic      [DATA_W-1:0] net_data_q;
+  row_info_t              net_info_q;
+  logic      [DATA_W-1:0] net_out;
+  logic      [ BUF_W-1:0] fill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -572,8 +571,7 @@ module rp_auto
     (granted && req_write_q) |-> (buf_meta_q[write_entry_q].uop == head_q));
 
   read_waits_for_writer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_start |-> (depends_q[issue_q] == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_start |-> (depends_q[issue_q] == '0));
 
   busy_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |=> busy_o);
@@ -585,9 +583,9 @@ module rp_auto
 
   // a limb is not permuted onto itself
   uop_not_in_place :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (push && !uop_i.hdr.skip) |-> !overlaps(incoming.src_row, incoming.rows, incoming.dst_row,
-                                            incoming.rows));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push && !uop_i.hdr.skip) |-> !overlaps(
+      incoming.src_row, incoming.rows, incoming.dst_row, incoming.rows
+  ));
 
   // every source index is below N, so its row is inside the limb
   source_in_limb :

@@ -3,13 +3,13 @@
 // =============================================================================
 
 module rp_auto_ctl #(
-    parameter  rp_pkg::rp_cfg_t CFG    = rp_pkg::RP_CFG_W64_FULL,
-    localparam int unsigned     LOG_C  = rp_pkg::rp_clog2(rp_pkg::rp_row_coefs(CFG)),
-    localparam int unsigned     LOG_E  = rp_pkg::rp_clog2(rp_pkg::rp_coef_per_word(CFG)),
-    localparam int unsigned     LOG_B  = rp_pkg::rp_log_banks(CFG),
-    localparam int unsigned     COEFS  = 1 << LOG_C,
-    localparam int unsigned     CTL_W  = COEFS - 1,
-    localparam int unsigned     MULTS  = COEFS / 2
+    parameter  rp_pkg::rp_cfg_t CFG   = rp_pkg::RP_CFG_W64_FULL,
+    localparam int unsigned     LOG_C = rp_pkg::rp_clog2(rp_pkg::rp_row_coefs(CFG)),
+    localparam int unsigned     LOG_E = rp_pkg::rp_clog2(rp_pkg::rp_coef_per_word(CFG)),
+    localparam int unsigned     LOG_B = rp_pkg::rp_log_banks(CFG),
+    localparam int unsigned     COEFS = 1 << LOG_C,
+    localparam int unsigned     CTL_W = COEFS - 1,
+    localparam int unsigned     MULTS = COEFS / 2
 ) (
     input  logic [MULTS-1:0][LOG_C-1:0] multiples_i,  // k y mod 2^LOG_C for y < COEFS / 2
     input  logic [LOG_C-1:0]            carry_i,

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module rp_auto_net #(
-    parameter  rp_pkg::rp_cfg_t CFG    = rp_pkg::RP_CFG_W64_FULL,
-    localparam int unsigned     WIDTH  = CFG.word_bits,
-    localparam int unsigned     LOG_C  = rp_pkg::rp_clog2(rp_pkg::rp_row_coefs(CFG)),
-    localparam int unsigned     COEFS  = 1 << LOG_C,
-    localparam int unsigned     CTL_W  = COEFS - 1
+    parameter  rp_pkg::rp_cfg_t CFG   = rp_pkg::RP_CFG_W64_FULL,
+    localparam int unsigned     WIDTH = CFG.word_bits,
+    localparam int unsigned     LOG_C = rp_pkg::rp_clog2(rp_pkg::rp_row_coefs(CFG)),
+    localparam int unsigned     COEFS = 1 << LOG_C,
+    localparam int unsigned     CTL_W = COEFS - 1
 ) (
     input  logic [COEFS-1:0][WIDTH-1:0] data_i,
     input  logic [CTL_W-1:0]            ctl_i,
