@@ -198,7 +198,7 @@ module rp_auto
   logic   [RP_LOG_N_W-1:0]            next_half;
 
   assign next_entry = table_q[issue_q];
-  assign next_half = (next_entry.log_n + 1'b1) >> 1;
+  assign next_half  = (next_entry.log_n + 1'b1) >> 1;
 
   assign seq_start  = (unissued_q != '0) && !seq_active_q && !next_entry.skip
                       && (depends_q[issue_q] == '0);
@@ -330,18 +330,19 @@ module rp_auto
   row_meta_t                write_meta;
   logic      [  DATA_W-1:0] buf_rdata;
 
-  assign granted = req_valid_q && spad_rsp_i.gnt;
-  assign load = !req_valid_q || spad_rsp_i.gnt;
-  assign head_skip = (count_q != '0) && table_q[head_q].skip;
-  assign next_head_skip = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
+  assign granted         = req_valid_q && spad_rsp_i.gnt;
+  assign load            = !req_valid_q || spad_rsp_i.gnt;
+  assign head_skip       = (count_q != '0) && table_q[head_q].skip;
+  assign next_head_skip  = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
 
   // A skipped micro-operation that becomes the head as the last write of the
   // one before is granted holds back the next write, which belongs to a later
   // micro-operation and must follow the skipped one's completion.
   assign write_candidate = (ready_q != '0) && !head_skip && !(last_write_granted && next_head_skip);
-  assign choose_write = load && write_candidate;
-  assign choose_read = load && !write_candidate && row_valid_q && (used_q < (BUF_W + 1)'(BUF_ROWS));
-  assign write_meta = buf_meta_q[read_q];
+  assign choose_write    = load && write_candidate;
+  assign choose_read     = load && !write_candidate && row_valid_q
+                           && (used_q < (BUF_W + 1)'(BUF_ROWS));
+  assign write_meta      = buf_meta_q[read_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
