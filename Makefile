@@ -60,6 +60,7 @@ include dv/tests_scale.mk
 include dv/tests_prng.mk
 include dv/tests_auto.mk
 include dv/tests_ksw.mk
+include dv/tests_auto_unit.mk
 
 .PHONY: test-full
 
