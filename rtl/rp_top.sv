@@ -249,9 +249,6 @@ module rp_top
   // Scratchpad
   // ---------------------------------------------------------------------------
 
-  // requesters of later releases
-  assign spad_req[SPAD_AUTO]  = '0;
-
   // key generator; the command unit drives no stream micro-operation yet
   rp_prng #(
     .CFG       (CFG),
