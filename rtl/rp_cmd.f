@@ -11,6 +11,8 @@ rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
 rp_cmd_program.sv
+rp_cmd_ksw_setup.sv
+rp_cmd_ksw.sv
 rp_cmd_expand.sv
 rp_cmd_queue.sv
 rp_cmd_retire.sv

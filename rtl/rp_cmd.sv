@@ -24,8 +24,17 @@ module rp_cmd
     output rp_pkg::rp_dma_uop_t                           ct_uop_o,
     input  logic                                          ct_uop_ready_i,
     output logic                                          key_uop_valid_o,
-    output rp_pkg::rp_dma_uop_t                           key_uop_o,
+    output rp_pkg::rp_stream_uop_t                        key_uop_o,
     input  logic                                          key_uop_ready_i,
+    output logic                                          prng_uop_valid_o,
+    output rp_pkg::rp_stream_uop_t                        prng_uop_o,
+    input  logic                                          prng_uop_ready_i,
+    output logic                                          auto_uop_valid_o,
+    output rp_pkg::rp_auto_uop_t                          auto_uop_o,
+    input  logic                                          auto_uop_ready_i,
+    output rp_pkg::rp_mrd_req_t                           rec_rd_req_o,
+    input  rp_pkg::rp_mrd_rsp_t                           rec_rd_rsp_i,
+    output logic                   [   rp_pkg::RP_CTX-1:0] ctx_abort_o,
     output logic                                          lane_uop_valid_o,
     output rp_pkg::rp_lane_uop_t                          lane_uop_o,
     input  logic                                          lane_uop_ready_i,
@@ -46,14 +55,18 @@ module rp_cmd
   localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
   localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
   localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
+  localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W;
+  localparam int unsigned AUTO_W = $bits(rp_auto_uop_t) - HDR_W;
 
   // A limb-wise command of the largest shape fits in a row queue. A
   // conversion pushes at most 2 c + 1 = 7 basis conversion micro-operations
   // and may fill the lane queue, which only stalls the expansion, because
-  // every wait points at a micro-operation pushed before it.
+  // every wait points at a micro-operation pushed before it. Key switching
+  // fills the lane, bconv and auto queues the same way.
   localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
   localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
-  localparam int unsigned KEY_DEPTH = 16;
+  localparam int unsigned KEY_DEPTH = 4;
+  localparam int unsigned AUTO_DEPTH = 16;
   localparam int unsigned BCONV_DEPTH = 8;
 
   // ---------------------------------------------------------------------------
@@ -199,13 +212,22 @@ module rp_cmd
   logic        [  LANE_W-1:0] push_lane;
   logic        [   CSR_W-1:0] push_csr;
   logic        [ BCONV_W-1:0] push_bconv;
+  logic        [STREAM_W-1:0] push_stream;
+  logic        [  AUTO_W-1:0] push_auto;
   logic        [RP_UNITS-1:0] push_ready;
   logic                       emit;
   logic        [RP_CTX_W-1:0] emit_ctx;
   rp_unit_e                   emit_unit;
+  logic        [RP_EVT_W-1:0] emit_events;
   logic                       emit_last;
+  logic                       close;
+  logic        [RP_CTX_W-1:0] close_ctx;
+  rp_err_t                    fail;
+  rp_invalid_e                fail_detail;
 
-  rp_cmd_expand u_expand (
+  rp_cmd_expand #(
+      .CFG(CFG)
+  ) u_expand (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .job_valid_i (job_valid),
@@ -217,11 +239,20 @@ module rp_cmd
       .push_lane_o (push_lane),
       .push_csr_o  (push_csr),
       .push_bconv_o(push_bconv),
+      .push_stream_o(push_stream),
+      .push_auto_o (push_auto),
       .push_ready_i(push_ready),
       .emit_o      (emit),
       .emit_ctx_o  (emit_ctx),
       .emit_unit_o (emit_unit),
-      .emit_last_o (emit_last)
+      .emit_events_o(emit_events),
+      .emit_last_o (emit_last),
+      .rec_rd_req_o(rec_rd_req_o),
+      .rec_rd_rsp_i(rec_rd_rsp_i),
+      .close_o     (close),
+      .close_ctx_o (close_ctx),
+      .fail_o      (fail),
+      .fail_detail_o(fail_detail)
   );
 
   // ---------------------------------------------------------------------------
@@ -232,6 +263,7 @@ module rp_cmd
   logic         [RP_CTX-1:0]                              poisoned;
   logic         [RP_CTX-1:0]                              tainted;
   rp_err_code_e [RP_CTX-1:0]                              ctx_error;
+  rp_invalid_e  [RP_CTX-1:0]                              ctx_detail;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count;
 
   rp_cmd_ctx u_ctx (
@@ -244,7 +276,12 @@ module rp_cmd
       .emit_i          (emit),
       .emit_ctx_i      (emit_ctx),
       .emit_unit_i     (emit_unit),
+      .emit_events_i   (emit_events),
       .emit_last_i     (emit_last),
+      .close_i         (close),
+      .close_ctx_i     (close_ctx),
+      .fail_i          (fail),
+      .fail_detail_i   (fail_detail),
       .done_i          (done_i),
       .err_i           (err_i),
       .free_i          (free),
@@ -253,6 +290,7 @@ module rp_cmd
       .poisoned_o      (poisoned),
       .tainted_o       (tainted),
       .error_o         (ctx_error),
+      .detail_o        (ctx_detail),
       .done_count_o    (done_count)
   );
 
@@ -262,19 +300,21 @@ module rp_cmd
 
   rp_uop_hdr_t               ct_hdr;
   rp_uop_hdr_t               key_hdr;
+  rp_uop_hdr_t               prng_hdr;
+  rp_uop_hdr_t               auto_hdr;
+  logic        [STREAM_W-1:0] key_body;
+  logic        [STREAM_W-1:0] prng_body;
+  logic        [ AUTO_W-1:0] auto_body;
   rp_uop_hdr_t               lane_hdr;
   rp_uop_hdr_t               csr_hdr;
   logic        [  DMA_W-1:0] ct_body;
-  logic        [  DMA_W-1:0] key_body;
   logic        [ LANE_W-1:0] lane_body;
   logic        [  CSR_W-1:0] csr_body;
   rp_uop_hdr_t               bconv_hdr;
   logic        [BCONV_W-1:0] bconv_body;
 
-  // units of the next release
-  assign push_ready[UNIT_AUTO] = 1'b0;
-  assign push_ready[UNIT_PRNG] = 1'b0;
   assign push_ready[UNIT_NONE] = 1'b0;
+  assign ctx_abort_o = poisoned;
 
   rp_cmd_queue #(
       .DEPTH (ROW_DEPTH),
@@ -296,13 +336,13 @@ module rp_cmd
 
   rp_cmd_queue #(
       .DEPTH (KEY_DEPTH),
-      .BODY_W(DMA_W)
+      .BODY_W(STREAM_W)
   ) u_queue_key (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (push[UNIT_DMA_KEY]),
       .push_hdr_i  (push_hdr),
-      .push_body_i (push_dma),
+      .push_body_i (push_stream),
       .push_ready_o(push_ready[UNIT_DMA_KEY]),
       .poisoned_i  (poisoned),
       .done_count_i(done_count),
@@ -310,6 +350,42 @@ module rp_cmd
       .uop_hdr_o   (key_hdr),
       .uop_body_o  (key_body),
       .uop_ready_i (key_uop_ready_i)
+  );
+
+  rp_cmd_queue #(
+      .DEPTH (KEY_DEPTH),
+      .BODY_W(STREAM_W)
+  ) u_queue_prng (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_PRNG]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_stream),
+      .push_ready_o(push_ready[UNIT_PRNG]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (prng_uop_valid_o),
+      .uop_hdr_o   (prng_hdr),
+      .uop_body_o  (prng_body),
+      .uop_ready_i (prng_uop_ready_i)
+  );
+
+  rp_cmd_queue #(
+      .DEPTH (AUTO_DEPTH),
+      .BODY_W(AUTO_W)
+  ) u_queue_auto (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_AUTO]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_auto),
+      .push_ready_o(push_ready[UNIT_AUTO]),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (auto_uop_valid_o),
+      .uop_hdr_o   (auto_hdr),
+      .uop_body_o  (auto_body),
+      .uop_ready_i (auto_uop_ready_i)
   );
 
   rp_cmd_queue #(
@@ -368,7 +444,9 @@ module rp_cmd
 
   assign ct_uop_o    = rp_dma_uop_t'({ct_hdr, ct_body});
   assign bconv_uop_o = rp_bconv_uop_t'({bconv_hdr, bconv_body});
-  assign key_uop_o  = rp_dma_uop_t'({key_hdr, key_body});
+  assign key_uop_o  = rp_stream_uop_t'({key_hdr, key_body});
+  assign prng_uop_o = rp_stream_uop_t'({prng_hdr, prng_body});
+  assign auto_uop_o = rp_auto_uop_t'({auto_hdr, auto_body});
   assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
   assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
 
@@ -393,6 +471,7 @@ module rp_cmd
       .rec_i            (issue_rec),
       .complete_i       (complete),
       .error_i          (ctx_error),
+      .detail_i         (ctx_detail),
       .tainted_i        (tainted),
       .cpl_wr_req_o     (cpl_wr_req_o),
       .cpl_wr_rsp_i     (cpl_wr_rsp_i),
@@ -415,23 +494,27 @@ module rp_cmd
 `ifndef SYNTHESIS
   no_issue_in_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
-  key_queue_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_DMA_KEY]);
-  later_units_unused :
+  no_unit_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_NONE]);
+  streams_for_keyswitch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !push[UNIT_AUTO] && !push[UNIT_PRNG] && !push[UNIT_NONE]);
+    (push[UNIT_DMA_KEY] || push[UNIT_PRNG] || push[UNIT_AUTO]) |-> u_expand.ksw_fire);
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
   bconv_for_conversions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.has_job && cand.job.unit == UNIT_BCONV) |-> (cand.job.prog != PROG_NONE));
+  abort_is_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_abort_o == poisoned);
   drop_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.drop) |-> (cand.meta_write && cand.drop_handle != cand.meta_handle));
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
-                       !lane_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue));
+                       !lane_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue &&
+                       !key_uop_valid_o && !prng_uop_valid_o && !auto_uop_valid_o &&
+                       !rec_rd_req_o.valid));
 `endif
 
 endmodule

@@ -24,6 +24,8 @@ module rp_cmd_check
     input  rp_cmd_geom_t            geom_create_i,
     input  rp_cmd_geom_t            geom_convert_i,
     input  rp_cmd_geom_t            geom_scratch_i,
+    input  rp_cmd_geom_t            geom_ksw_dst_i,
+    input  rp_cmd_geom_t            geom_ksw_scratch_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                    failed_o,
     output rp_invalid_e             reason_o
@@ -67,6 +69,8 @@ module rp_cmd_check
   logic beyond_elementwise_q;
   logic beyond_convert_q;
   logic beyond_scratch_q;
+  logic beyond_ksw_q;
+  logic clash_ksw_q;
 
   always_ff @(posedge clk_i) begin
     logic         [1:0] index_a;
@@ -79,6 +83,8 @@ module rp_cmd_check
     rp_cmd_rows_t       rows_target;
     rp_cmd_rows_t       rows_convert;
     rp_cmd_rows_t       rows_scratch;
+    rp_cmd_rows_t       rows_ksw_dst;
+    rp_cmd_rows_t       rows_ksw_scratch;
     logic               same_scratch;
 
     index_a = desc_i.sel_a - 2'd1;
@@ -105,6 +111,8 @@ module rp_cmd_check
         rows(geom_d_i.offset[0], geom_d_i.offset[geom_d_i.meta.polys]);
     rows_convert = rows(geom_convert_i.offset[0], geom_convert_i.offset[geom_a_i.meta.polys]);
     rows_scratch = rows(geom_scratch_i.offset[0], geom_scratch_i.offset[geom_a_i.meta.polys]);
+    rows_ksw_dst = rows(geom_ksw_dst_i.offset[0], geom_ksw_dst_i.offset[2]);
+    rows_ksw_scratch = rows(geom_ksw_scratch_i.offset[0], geom_ksw_scratch_i.offset[1]);
     same_scratch = (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.src_a[RP_HANDLE_W-1:0]) ||
                    (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.dst[RP_HANDLE_W-1:0]);
 
@@ -113,6 +121,10 @@ module rp_cmd_check
     beyond_elementwise_q <= geom_create_i.offset[count_i] > ROWS_MAX;
     beyond_convert_q <= geom_convert_i.offset[geom_a_i.meta.polys] > ROWS_MAX;
     beyond_scratch_q <= scratch_used_i && (geom_scratch_i.offset[geom_a_i.meta.polys] > ROWS_MAX);
+
+    beyond_ksw_q <= (geom_ksw_dst_i.offset[2] > ROWS_MAX) || (geom_ksw_scratch_i.offset[1] > ROWS_MAX);
+    clash_ksw_q <= overlap(rows_ksw_dst, rows_source) || overlap(rows_ksw_scratch, rows_source) ||
+                   overlap(rows_ksw_scratch, rows_ksw_dst) || same_scratch;
 
     clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
     clash_transform_q <= !kind_i.in_place && clash(rows_target, rows_source);
@@ -251,6 +263,12 @@ module rp_cmd_check
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
+    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
+              INV_WINDOW)
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    `RP_CHECK(beyond_ksw_q, INV_REGION)
+    `RP_CHECK(clash_ksw_q, INV_OVERLAP)
     class_failed[CLASS_KEYSWITCH] = failed;
     class_reason[CLASS_KEYSWITCH] = reason;
 

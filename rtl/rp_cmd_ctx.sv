@@ -17,7 +17,12 @@ module rp_cmd_ctx
     input  logic                                                     emit_i,
     input  logic         [RP_CTX_W-1:0]                              emit_ctx_i,
     input  rp_unit_e                                                 emit_unit_i,
+    input  logic         [RP_EVT_W-1:0]                              emit_events_i,
     input  logic                                                     emit_last_i,
+    input  logic                                                     close_i,
+    input  logic         [RP_CTX_W-1:0]                              close_ctx_i,
+    input  rp_err_t                                                  fail_i,
+    input  rp_invalid_e                                              fail_detail_i,
     input  rp_done_t     [RP_UNITS-1:0]                              done_i,
     input  rp_err_t      [RP_UNITS-1:0]                              err_i,
     input  logic                                                     free_i,
@@ -26,6 +31,7 @@ module rp_cmd_ctx
     output logic         [  RP_CTX-1:0]                              poisoned_o,
     output logic         [  RP_CTX-1:0]                              tainted_o,
     output rp_err_code_e [  RP_CTX-1:0]                              error_o,
+    output rp_invalid_e  [  RP_CTX-1:0]                              detail_o,
     output logic         [  RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count_o
 );
 
@@ -36,6 +42,7 @@ module rp_cmd_ctx
   logic         [RP_CTX-1:0]                              busy_q;
   logic         [RP_CTX-1:0]                              expanded_q;
   rp_err_code_e [RP_CTX-1:0]                              error_q;
+  rp_invalid_e  [RP_CTX-1:0]                              detail_q;  // key record checks
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] emitted_q;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_q;
 
@@ -87,6 +94,7 @@ module rp_cmd_ctx
       busy_q     <= '0;
       expanded_q <= '0;
       error_q    <= {RP_CTX{ERR_NONE}};
+      detail_q   <= {RP_CTX{INV_NONE}};
       emitted_q  <= '0;
       done_q     <= '0;
     end else begin
@@ -96,25 +104,32 @@ module rp_cmd_ctx
         // counters
         for (int unit = 0; unit < EVT_UNITS; unit++) begin
           if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
-            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
+            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + emit_events_i;
           end
           if (done_i[unit].valid && 32'(done_i[unit].ctx) == ctx) begin
             done_q[ctx][unit] <= done_q[ctx][unit] + 1'b1;
           end
         end
-        if (emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) begin
+        if ((emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) ||
+            (close_i && 32'(close_ctx_i) == ctx)) begin
           expanded_q[ctx] <= 1'b1;
         end
 
-        // first error of the context
+        // first error of the context; the key record comes before any unit
         first = ERR_NONE;
         for (int unit = EVT_UNITS - 1; unit >= 0; unit--) begin
           if (err_i[unit].valid && 32'(err_i[unit].ctx) == ctx && err_i[unit].code != ERR_NONE) begin
             first = err_i[unit].code;
           end
         end
+        if (fail_i.valid && 32'(fail_i.ctx) == ctx) begin
+          first = fail_i.code;
+        end
         if (error_q[ctx] == ERR_NONE && busy_q[ctx]) begin
           error_q[ctx] <= first;
+          if (fail_i.valid && 32'(fail_i.ctx) == ctx) begin
+            detail_q[ctx] <= fail_detail_i;
+          end
         end
 
         // free, then allocate
@@ -125,6 +140,7 @@ module rp_cmd_ctx
           busy_q[ctx]     <= 1'b1;
           expanded_q[ctx] <= alloc_expanded_i;
           error_q[ctx]    <= ERR_NONE;
+          detail_q[ctx]   <= INV_NONE;
           emitted_q[ctx]  <= '0;
           done_q[ctx]     <= '0;
         end
@@ -145,6 +161,7 @@ module rp_cmd_ctx
 
   assign tainted_o    = tainted_q;
   assign error_o      = error_q;
+  assign detail_o     = detail_q;
   assign done_count_o = done_q;
 
   // ---------------------------------------------------------------------------
@@ -171,6 +188,10 @@ module rp_cmd_ctx
     emit_on_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_i && 32'(emit_ctx_i) == ctx) |-> (busy_q[ctx] && !expanded_q[ctx]));
+    close_on_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (close_i && 32'(close_ctx_i) == ctx) |->
+        (busy_q[ctx] && !expanded_q[ctx] && emitted_q[ctx] == '0));
     free_complete :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (free_i && 32'(free_ctx_i) == ctx) |-> complete_o[ctx]);
@@ -185,6 +206,9 @@ module rp_cmd_ctx
   parents_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> ((alloc_parents_i & ~busy_q) == '0) && !alloc_parents_i[alloc_ctx_i]);
+  close_with_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_i |-> (fail_i.valid && fail_i.ctx == close_ctx_i && fail_i.code != ERR_NONE));
   no_done_on_none :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !done_i[UNIT_NONE].valid && !err_i[UNIT_NONE].valid);

@@ -230,6 +230,9 @@ module rp_cmd_decode
   rp_cmd_geom_t                       span_create_q;
   rp_cmd_geom_t                       span_convert_q;
   rp_cmd_geom_t                       span_scratch_q;
+  rp_cmd_geom_t                       span_ksw_dst_q;
+  rp_cmd_geom_t                       span_ksw_scratch_q;
+  logic         [               15:0] ksw_limbs_q;
   /* verilator lint_off UNUSEDSIGNAL */
   rp_cmd_geom_t                       geom_a_q;
   rp_cmd_geom_t                       geom_b_q;
@@ -238,6 +241,8 @@ module rp_cmd_decode
   rp_cmd_geom_t                       geom_create_q;
   rp_cmd_geom_t                       geom_convert_q;
   rp_cmd_geom_t                       geom_scratch_q;
+  rp_cmd_geom_t                       geom_ksw_dst_q;
+  rp_cmd_geom_t                       geom_ksw_scratch_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               set_valid_a_q;
   logic                               set_valid_q;
@@ -309,6 +314,31 @@ module rp_cmd_decode
             info_a.p_count)
     );
 
+    // key switching: dst of two polynomials at level l, and one scratch
+    // region of l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs, c l more for auto
+    begin
+      rp_cmd_meta_t  ksw_meta;
+      logic [4:0]    group;
+      logic [15:0]   level;
+      logic [15:0]   raised;
+      logic [15:0]   product;
+      ksw_meta       = create_meta;
+      ksw_meta.polys = 2'd2;
+      group          = (desc_q.group > 8'd31) ? 5'd31 : desc_q.group[4:0];
+      level          = 16'(read_meta_i[SLOT_A].level);
+      raised         = level + 16'(info_a.p_count);
+      product        = '0;
+      for (int bit_ = 0; bit_ < 5; bit_++) begin
+        if (group[bit_]) product = product + (raised << bit_);
+      end
+      span_ksw_dst_q <= sized(ksw_meta, SW'(desc_q.dst_row), info_a, RP_CMD_LIMB_W'(level));
+      span_ksw_scratch_q <= geometry(1'b1, scratch_meta, SW'(desc_q.scratch_row), info_a);
+      ksw_limbs_q <= level + product + (raised << 1) + (16'(desc_q.window) << 1) +
+                     (16'(info_a.p_count) << 1) +
+                     ((desc_q.opcode == OP_AUTO) ? level + ((read_meta_i[SLOT_A].polys >= 2'd2) ? level : '0) +
+                                                   ((read_meta_i[SLOT_A].polys == 2'd3) ? level : '0) : '0);
+    end
+
     span_load_q <= geometry(1'b1, load_meta, SW'(desc_q.dst_row), info_load);
     set_valid_a_q <= info_load.valid;
     t_a_a_q <= info_a.t;
@@ -325,6 +355,13 @@ module rp_cmd_decode
     geom_create_q   <= offsets(span_create_q);
     geom_convert_q  <= offsets(span_convert_q);
     geom_scratch_q  <= offsets(span_scratch_q);
+    geom_ksw_dst_q  <= offsets(span_ksw_dst_q);
+    begin
+      rp_cmd_geom_t ksw_scratch;
+      ksw_scratch      = span_ksw_scratch_q;
+      ksw_scratch.span = SW'(ksw_limbs_q) << span_ksw_scratch_q.log_rows;
+      geom_ksw_scratch_q <= offsets(ksw_scratch);
+    end
     geom_load_q     <= load;
     mem_bytes_q     <= BYTES_W'(kind.load ? load.bytes : source.bytes);
     set_valid_q     <= set_valid_a_q;
@@ -371,6 +408,8 @@ module rp_cmd_decode
       .geom_create_i (geom_create_q),
       .geom_convert_i(geom_convert_q),
       .geom_scratch_i(geom_scratch_q),
+      .geom_ksw_dst_i(geom_ksw_dst_q),
+      .geom_ksw_scratch_i(geom_ksw_scratch_q),
       .failed_o      (failed),
       .reason_o      (reason)
   );
@@ -404,7 +443,7 @@ module rp_cmd_decode
     rp_cmd_rows_t          rows_d;
 
     ok = !failed;
-    status = failed ? ST_INVALID : (kind.keyswitch ? ST_UNSUPPORTED : ST_OK);
+    status = failed ? ST_INVALID : ST_OK;
     span = geom_a_q.span;
     index_a = desc_q.sel_a - 2'd1;
     index_b = desc_q.sel_b - 2'd1;
@@ -606,6 +645,38 @@ module rp_cmd_decode
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
       fp.write_s = href(1'b1, desc_q.scratch);
+      fp.rows_a = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
+      fp.rows_write = rows(ok, geom_ksw_dst_q.offset[0], geom_ksw_dst_q.offset[2]);
+      fp.rows_scratch = rows(ok, geom_ksw_scratch_q.offset[0], geom_ksw_scratch_q.offset[1]);
+
+      job.unit = UNIT_BCONV;
+      job.prog = PROG_KSW;
+      job.eval = geom_a_q.meta.eval;
+      job.p_count = geom_a_q.p_count;
+      job.log_rows = geom_a_q.log_rows;
+      job.origin[OPD_A] = geom_a_q.meta.base;
+      job.stride[OPD_A] = RP_ROW_W'(span);
+      job.origin[OPD_B] = desc_q.scratch_row;
+      job.origin[OPD_D] = desc_q.dst_row;
+      job.stride[OPD_D] = RP_ROW_W'(geom_ksw_dst_q.span);
+      job.automorphism = desc_q.opcode == OP_AUTO;
+      job.auto_k = desc_q.auto_k[16:0];
+      job.dnum = desc_q.dnum;
+      job.group = desc_q.group;
+      job.window = desc_q.window;
+
+      rec.poison_mask = 3'b011;
+      rec.clear_on_ok = 1'b1;
+      rec.poison_on_error = 1'b1;
+
+      meta_write = 1'b1;
+      meta = geom_a_q.meta;
+      meta.polys = 2'd2;
+      meta.p_present = 1'b0;
+      meta.base = desc_q.dst_row;
+
+      check_a = poly_mask(geom_a_q.meta.polys);
+      drop = 1'b1;
     end
 
     if (kind.convert) begin

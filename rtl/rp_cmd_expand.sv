@@ -6,11 +6,14 @@ module rp_cmd_expand
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 #(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
     localparam int unsigned HDR_W   = $bits(rp_uop_hdr_t),
     localparam int unsigned DMA_W   = $bits(rp_dma_uop_t) - HDR_W,
     localparam int unsigned LANE_W  = $bits(rp_lane_uop_t) - HDR_W,
     localparam int unsigned CSR_W   = $bits(rp_csr_uop_t) - HDR_W,
-    localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W
+    localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W,
+    localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W,
+    localparam int unsigned AUTO_W  = $bits(rp_auto_uop_t) - HDR_W
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -23,11 +26,20 @@ module rp_cmd_expand
     output logic        [  LANE_W-1:0] push_lane_o,
     output logic        [   CSR_W-1:0] push_csr_o,
     output logic        [ BCONV_W-1:0] push_bconv_o,
+    output logic        [STREAM_W-1:0] push_stream_o,
+    output logic        [  AUTO_W-1:0] push_auto_o,
     input  logic        [RP_UNITS-1:0] push_ready_i,
     output logic                       emit_o,
     output logic        [RP_CTX_W-1:0] emit_ctx_o,
     output rp_unit_e                   emit_unit_o,
-    output logic                       emit_last_o
+    output logic        [RP_EVT_W-1:0] emit_events_o,
+    output logic                       emit_last_o,
+    output rp_mrd_req_t                rec_rd_req_o,
+    input  rp_mrd_rsp_t                rec_rd_rsp_i,
+    output logic                       close_o,
+    output logic        [RP_CTX_W-1:0] close_ctx_o,
+    output rp_err_t                    fail_o,
+    output rp_invalid_e                fail_detail_o
 );
 
   // ---------------------------------------------------------------------------
@@ -52,6 +64,7 @@ module rp_cmd_expand
   logic                                             last;
   logic                                             take;
   logic                                             take_program;
+  logic                                             take_ksw;
 
   // conversion programs
   logic                                             program_busy;
@@ -65,13 +78,31 @@ module rp_cmd_expand
   rp_csr_uop_t                                      program_csr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // key switching
+  logic                                             ksw_busy;
+  logic                                             ksw_fire;
+  logic                                             ksw_last;
+  rp_unit_e                                         ksw_unit;
+  rp_uop_hdr_t                                      ksw_hdr;
+  logic          [          RP_EVT_W-1:0]           ksw_events;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rp_lane_uop_t                                     ksw_lane;
+  rp_bconv_uop_t                                    ksw_bconv;
+  rp_csr_uop_t                                      ksw_csr;
+  rp_stream_uop_t                                   ksw_stream;
+  rp_auto_uop_t                                     ksw_auto;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // One command expands at a time, in job order, so the walker and the
-  // program sequencer never push in the same cycle.
+  // two program sequencers never push in the same cycle. The key-switching
+  // sequencer holds the expansion while it waits for its key record.
   assign fire = active_q && push_ready_i[job_q.unit];
   assign last_limb = (limb_q + 1'b1) == job_q.limbs;
   assign last = last_limb && ((poly_q + 2'd1) == job_q.polys);
-  assign take = job_valid_i && (!active_q || (fire && last)) && (!program_busy || program_last);
-  assign take_program = take && (job_i.prog != PROG_NONE);
+  assign take = job_valid_i && (!active_q || (fire && last)) && (!program_busy || program_last) &&
+                (!ksw_busy || ksw_last);
+  assign take_program = take && (job_i.prog != PROG_NONE) && (job_i.prog != PROG_KSW);
+  assign take_ksw = take && (job_i.prog == PROG_KSW);
 
   assign job_ready_o = take;
 
@@ -79,7 +110,7 @@ module rp_cmd_expand
     if (!rst_ni) begin
       active_q <= 1'b0;
     end else if (take) begin
-      active_q <= !take_program;
+      active_q <= !take_program && !take_ksw;
     end else if (fire && last) begin
       active_q <= 1'b0;
     end
@@ -100,6 +131,34 @@ module rp_cmd_expand
       .bconv_o     (program_bconv),
       .csr_o       (program_csr)
   );
+
+  rp_cmd_ksw #(
+      .CFG(CFG)
+  ) u_ksw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (take_ksw),
+      .job_i        (job_i),
+      .busy_o       (ksw_busy),
+      .rec_rd_req_o (rec_rd_req_o),
+      .rec_rd_rsp_i (rec_rd_rsp_i),
+      .push_ready_i (push_ready_i),
+      .fire_o       (ksw_fire),
+      .last_o       (ksw_last),
+      .unit_o       (ksw_unit),
+      .hdr_o        (ksw_hdr),
+      .events_o     (ksw_events),
+      .lane_o       (ksw_lane),
+      .bconv_o      (ksw_bconv),
+      .csr_o        (ksw_csr),
+      .stream_o     (ksw_stream),
+      .auto_o       (ksw_auto),
+      .close_o      (close_o),
+      .fail_o       (fail_o),
+      .fail_detail_o(fail_detail_o)
+  );
+
+  assign close_ctx_o = fail_o.ctx;
 
   // ---------------------------------------------------------------------------
   // Walk over polynomials and limbs
@@ -191,18 +250,44 @@ module rp_cmd_expand
     push_o               = '0;
     push_o[job_q.unit]   = fire;
     push_o[program_unit] = push_o[program_unit] | program_fire;
+    push_o[ksw_unit]     = push_o[ksw_unit] | ksw_fire;
   end
 
-  assign push_hdr_o   = active_q ? hdr : program_hdr;
-  assign push_dma_o   = dma[DMA_W-1:0];
-  assign push_lane_o  = active_q ? lane[LANE_W-1:0] : program_lane[LANE_W-1:0];
-  assign push_csr_o   = active_q ? csr[CSR_W-1:0] : program_csr[CSR_W-1:0];
-  assign push_bconv_o = program_bconv[BCONV_W-1:0];
+  always_comb begin
+    if (active_q) begin
+      push_hdr_o    = hdr;
+      push_lane_o   = lane[LANE_W-1:0];
+      push_csr_o    = csr[CSR_W-1:0];
+      push_bconv_o  = program_bconv[BCONV_W-1:0];
+      emit_ctx_o    = job_q.ctx;
+      emit_unit_o   = job_q.unit;
+      emit_events_o = RP_EVT_W'(1);
+      emit_last_o   = last;
+    end else if (ksw_busy) begin
+      push_hdr_o    = ksw_hdr;
+      push_lane_o   = ksw_lane[LANE_W-1:0];
+      push_csr_o    = ksw_csr[CSR_W-1:0];
+      push_bconv_o  = ksw_bconv[BCONV_W-1:0];
+      emit_ctx_o    = ksw_hdr.ctx;
+      emit_unit_o   = ksw_unit;
+      emit_events_o = ksw_events;
+      emit_last_o   = ksw_last;
+    end else begin
+      push_hdr_o    = program_hdr;
+      push_lane_o   = program_lane[LANE_W-1:0];
+      push_csr_o    = program_csr[CSR_W-1:0];
+      push_bconv_o  = program_bconv[BCONV_W-1:0];
+      emit_ctx_o    = program_hdr.ctx;
+      emit_unit_o   = program_unit;
+      emit_events_o = RP_EVT_W'(1);
+      emit_last_o   = program_last;
+    end
+  end
 
-  assign emit_o       = fire || program_fire;
-  assign emit_ctx_o   = active_q ? job_q.ctx : program_hdr.ctx;
-  assign emit_unit_o  = active_q ? job_q.unit : program_unit;
-  assign emit_last_o  = active_q ? last : program_last;
+  assign push_dma_o    = dma[DMA_W-1:0];
+  assign push_stream_o = ksw_stream[STREAM_W-1:0];
+  assign push_auto_o   = ksw_auto[AUTO_W-1:0];
+  assign emit_o        = fire || program_fire || ksw_fire;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -221,9 +306,11 @@ module rp_cmd_expand
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire |-> !(addr_low_q[RP_CMD_IMAGE_W] && (addr_low_q + {1'b0, addr_step_q}) < addr_low_q));
   one_engine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(active_q && program_busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(active_q && program_busy) && !(active_q && ksw_busy) && !(program_fire && ksw_busy));
   bconv_in_programs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_o[UNIT_BCONV] |-> program_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_o[UNIT_BCONV] |-> (program_fire || ksw_fire));
   walker_without_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (hdr.wait_unit == UNIT_NONE));
 
@@ -238,7 +325,7 @@ module rp_cmd_expand
       pushed_q <= '0;
     end else begin
       for (int unit = 0; unit < RP_UNITS; unit++) begin
-        pushed_q[unit] <= pushed_q[unit] + (RP_EVT_W + 1)'(push_o[unit]);
+        pushed_q[unit] <= pushed_q[unit] + (push_o[unit] ? (RP_EVT_W + 1)'(emit_events_o) : '0);
       end
     end
   end

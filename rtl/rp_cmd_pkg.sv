@@ -136,11 +136,12 @@ package rp_cmd_pkg;
     PROG_MODUP   = 3'd1,
     PROG_MODDOWN = 3'd2,
     PROG_RESCALE = 3'd3,
-    PROG_TQSCALE = 3'd4
+    PROG_TQSCALE = 3'd4,
+    PROG_KSW     = 3'd5   // ksw and auto, rp_cmd_ksw
   } rp_cmd_prog_e;
 
-  // A conversion job keeps src_a at OPD_A, the scratch region at OPD_B and
-  // dst at OPD_D, each with its polynomial span as stride.
+  // A conversion or key-switching job keeps src_a at OPD_A, the scratch
+  // region at OPD_B and dst at OPD_D, each with its polynomial span as stride.
   typedef struct packed {
     logic [RP_CTX_W-1:0]                 ctx;
     rp_unit_e                            unit;
@@ -164,7 +165,48 @@ package rp_cmd_pkg;
     logic [3:0][RP_ROW_W-1:0]            stride;
     logic                                use_b;
     logic                                use_c;
+    logic                                automorphism;  // auto: permute before key switching
+    logic [16:0]                         auto_k;
+    logic [7:0]                          dnum;
+    logic [7:0]                          group;
+    logic [7:0]                          window;
   } rp_cmd_job_t;
+
+  // ---------------------------------------------------------------------------
+  // Key switching: key record and the values of its program
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [RP_ADDR_W-1:0]      stream_addr;   // streamed half, digit 0
+    logic [255:0]              seed;          // regenerated half
+    logic [RP_CMD_LEVEL_W-1:0] key_level;     // L
+    logic [RP_CMD_LEVEL_W-1:0] digits;        // d, digits that start below l
+    logic [RP_CMD_LEVEL_W-1:0] group;         // g' = min(g, d)
+    logic [RP_CMD_LEVEL_W-1:0] limbs;         // l + k
+    logic                      moddown_late;  // the moddown pass follows position k + 1, not k
+    logic [RP_EVT_W-1:0]       events;        // d (l + k), events of each key stream
+    logic [31:0]               digit_bytes;   // (L + k) N word bytes
+    logic [RP_ADDR_W-1:0]      table_addr;    // digit-constant entry of level l
+    logic [31:0]               table_stride;  // bytes of one digit block
+    logic [RP_TBL_IDX_W-1:0]   words_full;    // words of a digit of alpha primes
+    logic [RP_TBL_IDX_W-1:0]   words_last;    // words of the last digit
+    logic [RP_CMD_LEVEL_W-1:0] alpha;
+    logic [RP_EVT_W-1:0]       intt_base;     // lane events before the inverse transforms of x
+    logic [RP_ROW_W-1:0]       limb_rows;     // rows per limb
+    logic [RP_ROW_W-1:0]       level_rows;    // l limbs
+    logic [RP_ROW_W-1:0]       p_rows;        // k limbs
+    logic [RP_ROW_W-1:0]       raised_rows;   // l + k limbs
+    logic [RP_ROW_W-1:0]       alpha_rows;    // alpha limbs
+    logic [RP_ROW_W-1:0]       row_x;         // scratch regions
+    logic [RP_ROW_W-1:0]       row_r;
+    logic [RP_ROW_W-1:0]       row_a;
+    logic [RP_ROW_W-1:0]       row_w;
+    logic [RP_ROW_W-1:0]       row_w2;
+    logic [RP_ROW_W-1:0]       row_z;
+    logic [RP_ROW_W-1:0]       row_y;
+    logic [RP_ROW_W-1:0]       row_s;         // input polynomial 0
+    logic [RP_ROW_W-1:0]       row_last;      // input polynomial c - 1
+  } rp_cmd_ksw_par_t;
 
   // ---------------------------------------------------------------------------
   // Retirement record of a context

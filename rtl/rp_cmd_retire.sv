@@ -17,6 +17,7 @@ module rp_cmd_retire
     input  rp_cmd_rec_t                   rec_i,
     input  logic           [  RP_CTX-1:0] complete_i,
     input  rp_err_code_e   [  RP_CTX-1:0] error_i,
+    input  rp_invalid_e    [  RP_CTX-1:0] detail_i,
     input  logic           [  RP_CTX-1:0] tainted_i,
     output rp_mwr_req_t                   cpl_wr_req_o,
     input  rp_mwr_rsp_t                   cpl_wr_rsp_i,
@@ -99,8 +100,9 @@ module rp_cmd_retire
         ERR_MEM: status = ST_MEM_ERROR;
         ERR_ECC: status = ST_ECC_ERROR;
         ERR_INV: begin
+          // a basis table header, or a key record check with its own reason
           status = ST_INVALID;
-          detail = INV_SET;
+          detail = (detail_i[oldest_q] != INV_NONE) ? detail_i[oldest_q] : INV_SET;
         end
         default: status = ST_OK;
       endcase

@@ -54,7 +54,17 @@ module rp_top
   logic                        ct_uop_ready;
   logic                        key_uop_valid;
   rp_dma_uop_t                 key_uop;
+  /* verilator lint_off UNUSEDSIGNAL */  // key streams, permutations and records are not wired yet
   logic                        key_uop_ready;
+  logic                        key_stream_valid;
+  rp_stream_uop_t              key_stream;
+  logic                        prng_uop_valid;
+  rp_stream_uop_t              prng_uop;
+  logic                        auto_uop_valid;
+  rp_auto_uop_t                auto_uop;
+  rp_mrd_req_t                 rec_rd_req;
+  logic         [RP_CTX-1:0]   ctx_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        lane_uop_valid;
   rp_lane_uop_t                lane_uop;
   logic                        lane_uop_ready;
@@ -163,9 +173,18 @@ module rp_top
     .ct_uop_valid_o  (ct_uop_valid),
     .ct_uop_o        (ct_uop),
     .ct_uop_ready_i  (ct_uop_ready),
-    .key_uop_valid_o (key_uop_valid),
-    .key_uop_o       (key_uop),
-    .key_uop_ready_i (key_uop_ready),
+    .key_uop_valid_o (key_stream_valid),
+    .key_uop_o       (key_stream),
+    .key_uop_ready_i (1'b0),
+    .prng_uop_valid_o(prng_uop_valid),
+    .prng_uop_o      (prng_uop),
+    .prng_uop_ready_i(1'b0),
+    .auto_uop_valid_o(auto_uop_valid),
+    .auto_uop_o      (auto_uop),
+    .auto_uop_ready_i(1'b0),
+    .rec_rd_req_o    (rec_rd_req),
+    .rec_rd_rsp_i    ('0),
+    .ctx_abort_o     (ctx_abort),
     .lane_uop_valid_o(lane_uop_valid),
     .lane_uop_o      (lane_uop),
     .lane_uop_ready_i(lane_uop_ready),
@@ -181,6 +200,8 @@ module rp_top
   );
 
   // units of later releases
+  assign key_uop_valid         = 1'b0;
+  assign key_uop               = '0;
   assign unit_done[UNIT_AUTO]  = '0;
   assign unit_done[UNIT_PRNG]  = '0;
   assign unit_done[UNIT_NONE]  = '0;

@@ -14,8 +14,8 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (CFGS, CSR_BASIS, OP_INTT, OP_NTT, ST_OK, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
-                       UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, Model, conflict)
+from cmd_model import (BOP_IP, CFGS, CSR_BASIS, OP_INTT, OP_NTT, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR,
+                       UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
 
 AHEAD = 16
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
@@ -37,14 +37,19 @@ def check(cond, msg):
 class Unit:
     """A unit that takes micro-operations in order and completes them in order."""
 
+    STREAM = ("set", "log_n", "addr", "digit_bytes", "seed", "level", "key_level", "q_count", "p_count",
+              "digits", "group", "window", "window_row")
     FIELDS = {
         UNIT_DMA_CT: ("ct", ("write", "addr", "row", "log_n")),
-        UNIT_DMA_KEY: ("key", ()),
+        UNIT_DMA_KEY: ("key", STREAM),
+        UNIT_PRNG: ("prng", STREAM),
+        UNIT_AUTO: ("auto", ("log_n", "k", "src_row", "dst_row")),
         UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
                              "constant")),
-        UNIT_CSR: ("csr", ("op", "set", "addr", "words")),
+        UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets")),
         UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row",
-                               "dst_row")),
+                               "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row",
+                               "dst2_row")),
     }
 
     def __init__(self, bench, unit):
@@ -60,6 +65,8 @@ class Unit:
         self.errors = {}             # cycle -> (ctx, code)
         self.offer = None
         self.accepted = 0
+        self.done_uops = {}          # cycle -> (result, uop) of a completion
+        self.stream = None           # key stream in progress: [result, ctx, left, produced, fast]
 
     def sample(self, t):
         dut = self.bench.dut
@@ -67,8 +74,6 @@ class Unit:
         if not valid:
             check(self.offer is None, f"{self.prefix}: valid dropped before ready at cycle {t}")
             return None
-        if self.unit == UNIT_DMA_KEY:
-            raise BenchError(f"key port got a micro-operation at cycle {t}")
         uop = {name: int(getattr(dut, f"{self.prefix}_{name}").value) for name in self.fields}
         for name in ("ctx", "skip", "wait_unit", "wait_count"):
             uop[name] = int(getattr(dut, f"{self.prefix}_{name}").value)
@@ -79,6 +84,13 @@ class Unit:
         return uop
 
     def drive_ready(self, rng):
+        # a key stream unit takes its next stream once the last one has ended
+        if self.stream is not None:
+            return False
+        # the units of key switching draw only when they stall, so the other
+        # tests keep their random streams
+        if self.unit in (UNIT_AUTO, UNIT_PRNG) and self.ready_prob >= 1.0:
+            return True
         ready = rng.random() < self.ready_prob
         return ready
 
@@ -93,6 +105,8 @@ class Unit:
         result, index, want, _ = self.expected.pop(0)
         name = f"{self.prefix} uop {index} of command {result.index} (opcode {result.cmd.opcode:#x})"
         for key, value in want.items():
+            if key.startswith("_"):
+                continue
             check(uop[key] == value, f"{name}: {key} = {uop[key]:#x}, expected {value:#x}; got {uop}")
 
         # context of the command
@@ -117,11 +131,25 @@ class Unit:
         if result.first_offer is None:
             result.first_offer = first_offer
 
+        # A key stream produces one event per limb-digit. Limb-digit n waits
+        # for window space, n < window + credits, unless the stream runs
+        # skipped or its context aborts.
+        if "_events" in want:
+            self.stream = [result, uop["ctx"], want["_events"], 0, bool(uop["skip"])]
+            self.bench.waits_checked += uop["wait_unit"] != UNIT_NONE
+            self.bench.skipped += uop["skip"]
+            if result.error is not None and result.error[0] == index and not uop["skip"]:
+                when = t + self.bench.rng.randint(1, 6)
+                self.errors[when] = (uop["ctx"], result.error[1])
+                result.error_cycle = when
+            return
+
         # completion
         low, high = (1, 2) if uop["skip"] else self.delay
         done = max(self.last_done + 1, t + self.bench.rng.randint(low, high))
         self.last_done = done
         self.dones[done] = uop["ctx"]
+        self.done_uops[done] = (result, uop)
         result.done_cycles.setdefault(self.unit, []).append(done)
         result.last_done = max(result.last_done, done)
         self.outstanding.append(done)
@@ -143,15 +171,35 @@ class Unit:
         if basis:
             self.bench.basis_accept(t, result, uop, done)
 
+    def stream_event(self, t):
+        result, ctx, left, produced, fast = self.stream
+        aborted = self.bench.abort_seen(ctx)
+        space = produced < result.cmd.window + result.credits
+        if not (fast or aborted or space) or self.bench.rng.random() > 0.7:
+            return None
+        self.stream[2] -= 1
+        self.stream[3] += 1
+        result.done_cycles.setdefault(self.unit, []).append(t)
+        result.last_done = max(result.last_done, t)
+        if self.stream[2] == 0:
+            self.stream = None
+        return ctx
+
     def events(self, t):
+        if self.stream is not None:
+            err = self.errors.pop(t, None)
+            return self.stream_event(t), err
         done = self.dones.pop(t, None)
+        finished = self.done_uops.pop(t, None)
+        if finished is not None and self.unit == UNIT_BCONV and finished[1]["op"] == BOP_IP:
+            finished[0].credits += finished[1]["count"]
         err = self.errors.pop(t, None)
         while self.outstanding and self.outstanding[0] <= t:
             self.outstanding.pop(0)
         return done, err
 
     def busy(self):
-        return bool(self.outstanding)
+        return bool(self.outstanding) or self.stream is not None
 
 # -----------------------------------------------------------------------------
 # Bench
@@ -215,7 +263,17 @@ class Bench:
         self.cpl_pending_error = []
 
         # units
-        self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV)}
+        self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV,
+                                                 UNIT_AUTO, UNIT_PRNG)}
+
+        # key records
+        self.rrd_ready_prob = 1.0
+        self.rrd_latency = (2, 20)
+        self.rrd_expected = []        # results whose record is read next
+        self.rrd_beats = {}           # cycle -> result
+        self.rrd_last_beat = -1
+        self.abort = 0
+        self.abort_checks = 0
         self.set_info = [dict(valid=0, log_n=0, q_count=0, p_count=0, t=0) for _ in range(8)]
         self.set_updates = {}         # cycle -> [(set, info)]
 
@@ -251,7 +309,8 @@ class Bench:
                       ring_cmd_prod=0, ring_cpl_base=0, set_valid=0, set_log_n=0, set_q_count=0,
                       set_p_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
                       drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
-                      lane_ready=0, csr_ready=0, bconv_ready=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
+                      lane_ready=0, csr_ready=0, bconv_ready=0, prng_ready=0, auto_ready=0, rrd_ready=0,
+                      rrd_data_valid=0, rrd_data=0, rrd_last=0, rrd_err=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
                       err_code=0, dma_idle=1)
         for name, value in values.items():
             getattr(self.dut, name).value = value
@@ -265,8 +324,12 @@ class Bench:
     # Commands
     # -------------------------------------------------------------------------
 
-    def add(self, cmd, error=None, basis=("ok", 10, 1, 0, 0)):
-        result = self.model.run(cmd, error=error, basis=basis)
+    def add(self, cmd, error=None, basis=("ok", 10, 1, 0, 0), key=None):
+        result = self.model.run(cmd, error=error, basis=basis, key=key)
+        result.credits = 0
+        result.record_read = None
+        if result.key is not None:
+            self.rrd_expected.append(result)
         result.ctx = None
         result.first_offer = None
         result.last_done = -1
@@ -421,6 +484,8 @@ class Bench:
 
         self.descriptor_channel(t, rng)
         self.completion_channel(t, rng)
+        self.record_channel(t, rng)
+        self.check_abort(t)
 
         # units
         done_valid = done_ctx = err_valid = err_ctx = err_code = 0
@@ -444,7 +509,7 @@ class Bench:
         self.drive("err_ctx", err_ctx)
         self.drive("err_code", err_code)
         self.drive("dma_idle", int(not (self.units[UNIT_DMA_CT].busy() or self.units[UNIT_DMA_KEY].busy()
-                                        or t < self.dma_hold_until)))
+                                        or t < self.dma_hold_until or self.rrd_beats)))
 
         # parameter sets
         for set_, info in self.set_updates.pop(t, []):
@@ -528,6 +593,60 @@ class Bench:
             self.drive("drd_data_valid", 0)
             self.drive("drd_err", 0)
             self.drive("drd_last", 0)
+
+    # -------------------------------------------------------------------------
+    # Key records and aborts
+    # -------------------------------------------------------------------------
+
+    def record_channel(self, t, rng):
+        dut = self.dut
+        valid = int(dut.rrd_valid.value)
+        ready = self.rrd_ready_prob >= 1.0 or rng.random() < self.rrd_ready_prob
+        self.drive("rrd_ready", int(ready))
+        if valid:
+            check(int(dut.rrd_data_ready.value) == 1, "record data_ready low")
+        if valid and ready:
+            addr = int(dut.rrd_addr.value)
+            check(self.rrd_expected, f"key record read at {addr:#x} at cycle {t}, none expected")
+            result = self.rrd_expected.pop(0)
+            check(addr == result.cmd.addr, f"command {result.index}: record read at {addr:#x}, "
+                                           f"expected {result.cmd.addr:#x}")
+            check(int(dut.rrd_beats.value) == 1, f"record read of {int(dut.rrd_beats.value)} beats")
+            check(result.issue is not None, f"command {result.index}: record read before issue")
+            result.record_read = t
+            when = max(self.rrd_last_beat + 1, t + self.rng.randint(*self.rrd_latency))
+            self.rrd_last_beat = when
+            self.rrd_beats[when] = result
+        result = self.rrd_beats.pop(t, None)
+        if result is not None:
+            self.drive("rrd_data_valid", 1)
+            self.drive("rrd_data", int.from_bytes(result.key.encode(), "little"))
+            self.drive("rrd_last", 1)
+            self.drive("rrd_err", int(result.key.err))
+            result.record_cycle_in = t
+        else:
+            self.drive("rrd_data_valid", 0)
+            self.drive("rrd_last", 0)
+            self.drive("rrd_err", 0)
+
+    def abort_seen(self, ctx):
+        return bool((self.abort >> ctx) & 1)
+
+    def check_abort(self, t):
+        """ctx_abort: set from the cycle after a unit error of the context
+        until it frees, never for a context whose command retires OK."""
+        self.abort = int(self.dut.ctx_abort.value)
+        for ctx in range(8):
+            owner = self.ctx_owner.get(ctx)
+            if owner is None or owner.record_cycle is not None:
+                continue
+            bit = self.abort_seen(ctx)
+            if owner.status == ST_OK:
+                check(not bit, f"ctx_abort of context {ctx} (command {owner.index}, OK) at cycle {t}")
+            elif owner.error_cycle is not None and t > owner.error_cycle:
+                check(bit, f"ctx_abort of context {ctx} low after the error of command {owner.index} "
+                           f"at {owner.error_cycle}, cycle {t}")
+                self.abort_checks += 1
 
     # -------------------------------------------------------------------------
     # Completion writes
@@ -626,10 +745,11 @@ class Bench:
         ran = [r for r in self.results if r.uops]
         for b in ran:
             check(b.issue is not None, f"command {b.index} never issued")
-            # skipped micro-operations complete too
+            # skipped micro-operations complete too, a key stream with all its events
             done = sum(len(cycles) for cycles in b.done_cycles.values())
-            check(done == len(b.uops), f"command {b.index}: {done} of {len(b.uops)} micro-operations "
-                                       f"completed")
+            events = sum(uop.get("_events", 1) for _, uop in b.uops)
+            check(done == events, f"command {b.index}: {done} of {events} events completed")
+        check(not self.rrd_expected, f"{len(self.rrd_expected)} key records never read")
         # Ordering between commands that both ran. A transform may follow a
         # conflicting transform in queue order; behind the writer of its source
         # only in place.

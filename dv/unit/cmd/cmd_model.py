@@ -29,13 +29,14 @@ ST_OK, ST_INVALID, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_UNSUPPORTED = ran
 INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN = range(7)
 INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP = range(7, 15)
 
-UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV, UNIT_NONE = 0, 1, 2, 3, 4, 7
+UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV, UNIT_AUTO, UNIT_PRNG, UNIT_NONE = range(8)
 ERR_NONE, ERR_MEM, ERR_ECC, ERR_INV = 0, 1, 2, 3
 
 LOP = {OP_ADD: 0, OP_SUB: 1, OP_MUL: 2, OP_MAC: 3, OP_NTT: 8, OP_INTT: 9}
-LOP_COPY, LOP_SMUL, LOP_NTT, LOP_INTT = 5, 6, 8, 9
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ = range(5)
-CSR_BASIS, CSR_CONV = 0, 1
+LOP_FMS, LOP_COPY, LOP_SMUL, LOP_NTT, LOP_INTT = 4, 5, 6, 8, 9
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP = range(7)
+CSR_BASIS, CSR_CONV, CSR_DIGIT = 0, 1, 2
+GROUP_MAX_LAYOUT, GROUP_MAX_FULL = 4, 16
 
 # parameter-set and conversion table words
 TBL_MD_PINV = 2816
@@ -66,6 +67,10 @@ class Cfg:
     @property
     def word_bytes(self):
         return self.word_bits // 8
+
+    @property
+    def group_max(self):
+        return self.limbs_max // 4
 
     def rows_per_limb(self, log_n):
         return (1 << log_n) // self.row_coefs
@@ -140,6 +145,22 @@ class Cmd:
             w5 = w6 = w7 = 0
         return struct.pack("<8Q", w0, w1, w2, w3, w4, w5, w6, w7)
 
+@dataclass
+class Key:
+    """Key record of ksw and auto, and how its read answers."""
+    stream: int = 0x100000
+    seed: int = 0
+    dnum: int = 1
+    alpha: int = 1
+    level: int = 1
+    table: int = 0x200000
+    err: bool = False
+
+    def encode(self):
+        word5 = (self.dnum & 0xFF) | (self.alpha & 0xFF) << 8 | (self.level & 0xFF) << 16
+        seed = [(self.seed >> (64 * i)) & (2**64 - 1) for i in range(4)]
+        return struct.pack("<8Q", self.stream, *seed, word5, self.table, 0)
+
 # -----------------------------------------------------------------------------
 # State
 # -----------------------------------------------------------------------------
@@ -189,6 +210,7 @@ class Result:
     shadow: list = None
     shadow_reads: list = field(default_factory=list)
     shadow_writes: list = field(default_factory=list)
+    key: Key = None                              # key record read by a ksw or auto that passed
 
     @property
     def record_dst(self):
@@ -262,7 +284,7 @@ class Model:
                 handle.poison[poly] = True
 
     # one command; error: (uop index, code) planned for a unit; basis: outcome
-    def run(self, cmd: Cmd, error=None, basis=("ok", 10, 1, 0, 0)):
+    def run(self, cmd: Cmd, error=None, basis=("ok", 10, 1, 0, 0), key=None):
         result = Result(len(self.results), cmd)
         self.results.append(result)
         op = cmd.opcode
@@ -270,8 +292,8 @@ class Model:
         has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS + CONVERT_OPS
 
         reason = self.check(cmd)
-        if reason != INV_NONE or op in KEYSWITCH_OPS:
-            result.status = ST_INVALID if reason != INV_NONE else ST_UNSUPPORTED
+        if reason != INV_NONE:
+            result.status = ST_INVALID
             result.detail = reason
             if has_dst and dst in self.handles:
                 self.poison_all(dst)
@@ -338,6 +360,34 @@ class Model:
                 self.poison_all(dst, written[1])
                 return result
             self.expand_convert(result, cmd, source, target)
+        elif op in KEYSWITCH_OPS:
+            a = self.handles[src_a]
+            scratch = cmd.scratch & 0x3F
+            result.handles_read = {src_a}
+            result.handles_written = {dst, scratch}
+            result.sets = {a.set}
+            source = Handle(a.set, a.level, a.p_present, a.eval, a.polys, a.base, list(a.poison))
+            self.handles[dst] = Handle(a.set, a.level, 0, a.eval, 2, cmd.dst_row,
+                                       list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
+            self.handles.pop(scratch, None)
+            written = (dst, [True, True, False])
+            r = self.cfg.rows_per_limb(self.sets[a.set].log_n)
+            result.reads.append((a.base, a.base + a.polys * a.level * r))
+            result.writes.append((cmd.dst_row, cmd.dst_row + 2 * a.level * r))
+            result.writes.append((cmd.scratch_row, cmd.scratch_row + self.ksw_scratch_limbs(cmd, a) * r))
+            if any(a.poison[p] for p in range(a.polys)):
+                result.status = ST_POISONED
+                self.poison_all(dst, written[1])
+                return result
+            key = key or Key()
+            result.key = key
+            reason = self.key_check(cmd, a, key)
+            if key.err or reason != INV_NONE:
+                result.status = ST_MEM_ERROR if key.err else ST_INVALID
+                result.detail = INV_NONE if key.err else reason
+                self.poison_all(dst, written[1])
+                return result
+            self.expand_ksw(result, cmd, source, key)
         elif op in (OP_NTT, OP_INTT):
             source = self.handles[src_a]
             result.handles_read = {src_a}
@@ -515,8 +565,25 @@ class Model:
             if not res(src_a):
                 return INV_HANDLE
             a = self.handles[src_a]
-            if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << self.sets[a.set].log_n):
+            info = self.sets[a.set]
+            if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n):
                 return INV_AUTO_K
+            if a.p_present or info.p_count == 0:
+                return INV_SHAPE
+            if cmd.group == 0 or cmd.group > cfg.group_max or cmd.window == 0:
+                return INV_WINDOW
+            if cmd.addr % 64:
+                return INV_ALIGN
+            r = cfg.limb_rows(info.log_n)
+            dst_rows = (cmd.dst_row, cmd.dst_row + 2 * a.level * r)
+            scr_rows = (cmd.scratch_row, cmd.scratch_row + self.ksw_scratch_limbs(cmd, a) * r)
+            if dst_rows[1] > cfg.rows or scr_rows[1] > cfg.rows:
+                return INV_REGION
+            src_rows = (a.base, a.base + a.polys * self.limbs(a) * r)
+            scratch = cmd.scratch & 0x3F
+            if (overlap(dst_rows, src_rows) or overlap(scr_rows, src_rows) or overlap(scr_rows, dst_rows)
+                    or scratch in (src_a, dst)):
+                return INV_OVERLAP
             return INV_NONE
         if op in CONVERT_OPS:
             if not res(src_a):
@@ -562,6 +629,176 @@ class Model:
                 return INV_OVERLAP
             return INV_NONE
         return INV_NONE
+
+    # -------------------------------------------------------------------------
+    # Key switching
+    # -------------------------------------------------------------------------
+
+    def ksw_scratch_limbs(self, cmd, a):
+        l, k = a.level, self.sets[a.set].p_count
+        limbs = l + cmd.group * (l + k) + 2 * (l + k) + 2 * cmd.window + 2 * k
+        return limbs + (a.polys * l if cmd.opcode == OP_AUTO else 0)
+
+    def key_check(self, cmd, a, key):
+        """Checks of the key record, after its read."""
+        info = self.sets[a.set]
+        l = a.level
+        well_formed = key.alpha >= 1 and 1 <= key.level <= info.q_count and \
+            key.dnum == -(-key.level // key.alpha)
+        if not well_formed or key.dnum != cmd.dnum:
+            return INV_DNUM
+        if l > key.level:
+            return INV_LEVEL
+        if cmd.window < min(cmd.group, -(-l // key.alpha)):
+            return INV_WINDOW
+        return INV_NONE
+
+    def expand_ksw(self, result, cmd, a, key):
+        """The key-switching program in emission order, with its waits."""
+        cfg, info = self.cfg, self.sets[a.set]
+        auto = cmd.opcode == OP_AUTO
+        l, k, c, q, g, w = a.level, info.p_count, a.polys, info.q_count, cmd.group, cmd.window
+        big = l + k
+        alpha = key.alpha
+        d = -(-l // alpha)
+        gp = min(g, d)
+        r = cfg.rows_per_limb(info.log_n)
+        eval_in = auto or a.eval
+        X = cmd.scratch_row
+        R = X + l * r
+        A = R + g * big * r
+        W = A + 2 * big * r
+        Z = W + 2 * w * r
+        Y = Z + 2 * k * r
+        S = Y if auto else a.base
+        x = S + (c - 1) * l * r
+        D = cmd.dst_row
+        M = d * big
+        count = {unit: 0 for unit in range(8)}
+
+        def emit(unit, uop, wait=None, events=1):
+            uop.update(self.header(wait=wait))
+            if events != 1:
+                uop["_events"] = events
+            result.uops.append((unit, uop))
+            count[unit] += events
+            return count[unit]
+
+        def lane(op, src, dst, prime, wait=None, src_b=0, src_c=0, constant=None):
+            return emit(UNIT_LANE, dict(op=op, set=a.set, prime=prime, log_n=info.log_n, src_a=src, src_b=src_b,
+                                        src_c=src_c, dst=dst, lookup=int(constant is not None),
+                                        constant=constant or 0), wait)
+
+        def bconv(op, wait=None, **fields):
+            uop = dict(op=op, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=0, aux_row=0,
+                       dst_row=0, first=0, count=0, partial=0, window=0, slot=0, src_step=0, aux2_row=0,
+                       dst2_row=0)
+            uop.update(fields)
+            return emit(UNIT_BCONV, uop, wait)
+
+        def auto_uop(src, dst, wait=None):
+            return emit(UNIT_AUTO, dict(log_n=info.log_n, k=cmd.k & 0x1FFFF, src_row=src, dst_row=dst), wait)
+
+        # key streams
+        for unit, row in ((UNIT_DMA_KEY, W), (UNIT_PRNG, W + w * r)):
+            emit(unit, dict(set=a.set, log_n=info.log_n, addr=key.stream,
+                            digit_bytes=(key.level + k) * (1 << info.log_n) * cfg.word_bytes, seed=key.seed,
+                            level=l, key_level=key.level, q_count=q, p_count=k, digits=d, group=gp, window=w,
+                            window_row=row), events=M)
+
+        # permutation
+        if auto:
+            for p in range(c):
+                for i in range(l):
+                    if a.eval:
+                        auto_uop(a.base + (p * l + i) * r, Y + (p * l + i) * r)
+                    else:
+                        ntt = lane(LOP_NTT, a.base + (p * l + i) * r, X + i * r, i,
+                                   wait=(UNIT_AUTO, (p - 1) * l + i + 1) if p > 0 else None)
+                        auto_uop(X + i * r, Y + (p * l + i) * r, wait=(UNIT_LANE, ntt))
+        intt_base = count[UNIT_LANE]
+        if eval_in:
+            for i in range(l):
+                lane(LOP_INTT, x + i * r, X + i * r, i, wait=(UNIT_AUTO, (c - 1) * l + i + 1) if auto else None)
+
+        # groups
+        last_digit = None
+        ip = {}
+        ext = {}
+        groups = -(-d // gp)
+        n = 0
+        slot = 0
+        for G in range(groups):
+            digits = list(range(G * gp, min(d, (G + 1) * gp)))
+            last_group = G == groups - 1
+            digit_count = {}
+            S_words = 8 * (-(-(min(alpha, key.level) + (key.level + k - min(alpha, key.level)) +
+                              min(alpha, key.level) * (key.level + k - min(alpha, key.level))) // 8))
+            for j in digits:
+                a_ = j - G * gp
+                first = j * alpha
+                size = min(alpha, l - first)
+                targets = big - size
+                emit(UNIT_CSR, dict(op=CSR_DIGIT, set=a.set, addr=key.table + ((l - 1) << 16) + j * S_words * 8,
+                                    words=size + targets + size * targets, size=size, targets=targets),
+                     wait=(UNIT_BCONV, last_digit) if last_digit else None)
+                bconv(BOP_NOP, wait=(UNIT_CSR, count[UNIT_CSR]))
+                last_digit = bconv(BOP_DIGIT, first=first, count=size,
+                                   src_row=(X if eval_in else x) + first * r, dst_row=R + a_ * big * r,
+                                   wait=(UNIT_LANE, intt_base + first + size) if eval_in else None)
+                digit_count[j] = last_digit
+            for b in range(big):
+                limb, prime = (l + b, q + b) if b < k else (b - k, b - k)
+                for j in digits:
+                    a_ = j - G * gp
+                    row = R + (a_ * big + limb) * r
+                    if limb < l and j * alpha <= limb < j * alpha + alpha:
+                        lane(LOP_COPY if eval_in else LOP_NTT, x + limb * r, row, prime,
+                             wait=(UNIT_BCONV, digit_count[j]) if G > 0 else None)
+                    else:
+                        lane(LOP_NTT, row, row, prime, wait=(UNIT_BCONV, digit_count[j]))
+                n += len(digits)
+                bconv(BOP_NOP, wait=(UNIT_DMA_KEY, n))
+                bconv(BOP_NOP, wait=(UNIT_PRNG, n))
+                ip[(G, b)] = bconv(BOP_IP, wait=(UNIT_LANE, count[UNIT_LANE]), first=prime, count=len(digits),
+                                   partial=int(G > 0), window=w, slot=slot, src_row=R + limb * r,
+                                   src_step=big * r, aux_row=W, aux2_row=W + w * r, dst_row=A + limb * r,
+                                   dst2_row=A + (big + limb) * r)
+                slot = (slot + len(digits)) % w
+                if last_group and b == min(k + 1, big - 1):
+                    ends = []
+                    for h in range(2):
+                        for i in range(k):
+                            end = lane(LOP_INTT, A + (h * big + l + i) * r, Z + (h * k + i) * r, q + i,
+                                       wait=(UNIT_BCONV, ip[(G, k - 1)]))
+                        ends.append(end)
+                    for h in range(2):
+                        ext[h] = bconv(BOP_EXT_PQ, wait=(UNIT_LANE, ends[h]), src_row=Z + h * k * r,
+                                       dst_row=D + h * l * r)
+        G = groups - 1
+
+        # back to the domain of the fused step
+        for h in range(2):
+            for i in range(l):
+                if eval_in:
+                    row = D + (h * l + i) * r
+                    lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, ext[h]) if i == 0 else None)
+                else:
+                    row = A + (h * big + i) * r
+                    lane(LOP_INTT, row, row, i, wait=(UNIT_BCONV, ip[(G, k + i)]))
+        for h in range(2):
+            for i in range(l):
+                fms = (h == 0 and c >= 2) or (h == 1 and c == 3)
+                wait = ext[1] if (not eval_in and h == 0 and i == 0) else ip[(G, k + i)]
+                lane(LOP_FMS if fms else LOP_SMUL, A + (h * big + i) * r, D + (h * l + i) * r, i,
+                     wait=(UNIT_BCONV, wait), src_b=D + (h * l + i) * r,
+                     src_c=S + (h * l + i) * r if fms else 0, constant=TBL_MD_PINV + i)
+        if auto and not a.eval:
+            for h in range(2):
+                for i in range(l):
+                    row = D + (h * l + i) * r
+                    lane(LOP_INTT, row, row, i)
+        result.events = count
 
     # -------------------------------------------------------------------------
     # Basis conversion shapes

@@ -61,15 +61,75 @@ module tb_cmd (
     output logic [ 2:0] ct_ctx,
     output logic        ct_skip,
     output logic [ 2:0] ct_wait_unit,
-    output logic [11:0] ct_wait_count,
+    output logic [13:0] ct_wait_count,
     output logic        ct_write,
     output logic [63:0] ct_addr,
     output logic [15:0] ct_row,
     output logic [ 4:0] ct_log_n,
 
-    // DMA key micro-operations
-    output logic key_valid,
-    input  logic key_ready,
+    // key streams: DMA key and PRNG
+    output logic         key_valid,
+    input  logic         key_ready,
+    output logic [  2:0] key_ctx,
+    output logic         key_skip,
+    output logic [  2:0] key_wait_unit,
+    output logic [ 13:0] key_wait_count,
+    output logic [  2:0] key_set,
+    output logic [  4:0] key_log_n,
+    output logic [ 63:0] key_addr,
+    output logic [ 31:0] key_digit_bytes,
+    output logic [255:0] key_seed,
+    output logic [  6:0] key_level,
+    output logic [  6:0] key_key_level,
+    output logic [  6:0] key_q_count,
+    output logic [  6:0] key_p_count,
+    output logic [  6:0] key_digits,
+    output logic [  6:0] key_group,
+    output logic [  7:0] key_window,
+    output logic [ 15:0] key_window_row,
+    output logic         prng_valid,
+    input  logic         prng_ready,
+    output logic [  2:0] prng_ctx,
+    output logic         prng_skip,
+    output logic [  2:0] prng_wait_unit,
+    output logic [ 13:0] prng_wait_count,
+    output logic [  2:0] prng_set,
+    output logic [  4:0] prng_log_n,
+    output logic [ 63:0] prng_addr,
+    output logic [ 31:0] prng_digit_bytes,
+    output logic [255:0] prng_seed,
+    output logic [  6:0] prng_level,
+    output logic [  6:0] prng_key_level,
+    output logic [  6:0] prng_q_count,
+    output logic [  6:0] prng_p_count,
+    output logic [  6:0] prng_digits,
+    output logic [  6:0] prng_group,
+    output logic [  7:0] prng_window,
+    output logic [ 15:0] prng_window_row,
+
+    // automorphism micro-operations
+    output logic        auto_valid,
+    input  logic        auto_ready,
+    output logic [ 2:0] auto_ctx,
+    output logic        auto_skip,
+    output logic [ 2:0] auto_wait_unit,
+    output logic [13:0] auto_wait_count,
+    output logic [ 4:0] auto_log_n,
+    output logic [16:0] auto_k,
+    output logic [15:0] auto_src_row,
+    output logic [15:0] auto_dst_row,
+
+    // key record reads
+    output logic         rrd_valid,
+    output logic [ 63:0] rrd_addr,
+    output logic [  4:0] rrd_beats,
+    output logic         rrd_data_ready,
+    input  logic         rrd_ready,
+    input  logic         rrd_data_valid,
+    input  logic [511:0] rrd_data,
+    input  logic         rrd_last,
+    input  logic         rrd_err,
+    output logic [  7:0] ctx_abort,
 
     // lane micro-operations
     output logic        lane_valid,
@@ -77,7 +137,7 @@ module tb_cmd (
     output logic [ 2:0] lane_ctx,
     output logic        lane_skip,
     output logic [ 2:0] lane_wait_unit,
-    output logic [11:0] lane_wait_count,
+    output logic [13:0] lane_wait_count,
     output logic [ 3:0] lane_op,
     output logic [ 2:0] lane_set,
     output logic [ 5:0] lane_prime,
@@ -95,11 +155,13 @@ module tb_cmd (
     output logic [ 2:0] csr_ctx,
     output logic        csr_skip,
     output logic [ 2:0] csr_wait_unit,
-    output logic [11:0] csr_wait_count,
-    output logic        csr_op,
+    output logic [13:0] csr_wait_count,
+    output logic [ 1:0] csr_op,
     output logic [ 2:0] csr_set,
     output logic [63:0] csr_addr,
     output logic [12:0] csr_words,
+    output logic [ 6:0] csr_size,
+    output logic [ 6:0] csr_targets,
 
     // basis conversion micro-operations
     output logic        bconv_valid,
@@ -107,7 +169,7 @@ module tb_cmd (
     output logic [ 2:0] bconv_ctx,
     output logic        bconv_skip,
     output logic [ 2:0] bconv_wait_unit,
-    output logic [11:0] bconv_wait_count,
+    output logic [13:0] bconv_wait_count,
     output logic [ 2:0] bconv_op,
     output logic [ 2:0] bconv_set,
     output logic [ 4:0] bconv_log_n,
@@ -117,6 +179,14 @@ module tb_cmd (
     output logic [15:0] bconv_src_row,
     output logic [15:0] bconv_aux_row,
     output logic [15:0] bconv_dst_row,
+    output logic [ 6:0] bconv_first,
+    output logic [ 6:0] bconv_count,
+    output logic        bconv_partial,
+    output logic [ 7:0] bconv_window,
+    output logic [ 7:0] bconv_slot,
+    output logic [15:0] bconv_src_step,
+    output logic [15:0] bconv_aux2_row,
+    output logic [15:0] bconv_dst2_row,
 
     // unit events, one per unit
     input logic [ 7:0] done_valid,
@@ -152,6 +222,7 @@ module tb_cmd (
   rp_set_info_t [         7:0] set_info;
   rp_mrd_rsp_t                 drd_rsp;
   rp_mwr_rsp_t                 cwr_rsp;
+  rp_mrd_rsp_t                 rrd_rsp;
   rp_done_t     [RP_UNITS-1:0] done;
   rp_err_t      [RP_UNITS-1:0] err;
 
@@ -180,6 +251,13 @@ module tb_cmd (
     drd_rsp.last       = drd_last;
     drd_rsp.err        = drd_err;
 
+    rrd_rsp            = '0;
+    rrd_rsp.ready      = rrd_ready;
+    rrd_rsp.data_valid = rrd_data_valid;
+    rrd_rsp.data       = rrd_data;
+    rrd_rsp.last       = rrd_last;
+    rrd_rsp.err        = rrd_err;
+
     cwr_rsp            = '0;
     cwr_rsp.ready      = cwr_ready;
     cwr_rsp.done       = cwr_done;
@@ -204,7 +282,13 @@ module tb_cmd (
   logic           [INSTANCES-1:0] ct_v;
   rp_dma_uop_t    [INSTANCES-1:0] ct_uop;
   logic           [INSTANCES-1:0] key_v;
-  rp_dma_uop_t    [INSTANCES-1:0] key_uop;
+  rp_stream_uop_t [INSTANCES-1:0] key_uop;
+  logic           [INSTANCES-1:0] prng_v;
+  rp_stream_uop_t [INSTANCES-1:0] prng_uop;
+  logic           [INSTANCES-1:0] auto_v;
+  rp_auto_uop_t   [INSTANCES-1:0] auto_uop;
+  rp_mrd_req_t    [INSTANCES-1:0] rrd_req;
+  logic           [INSTANCES-1:0][7:0] abort;
   logic           [INSTANCES-1:0] lane_v;
   rp_lane_uop_t   [INSTANCES-1:0] lane_uop;
   logic           [INSTANCES-1:0] csr_v;
@@ -241,6 +325,15 @@ module tb_cmd (
         .key_uop_valid_o  (key_v[inst]),
         .key_uop_o        (key_uop[inst]),
         .key_uop_ready_i  (key_ready),
+        .prng_uop_valid_o (prng_v[inst]),
+        .prng_uop_o       (prng_uop[inst]),
+        .prng_uop_ready_i (prng_ready),
+        .auto_uop_valid_o (auto_v[inst]),
+        .auto_uop_o       (auto_uop[inst]),
+        .auto_uop_ready_i (auto_ready),
+        .rec_rd_req_o     (rrd_req[inst]),
+        .rec_rd_rsp_i     (rrd_rsp),
+        .ctx_abort_o      (abort[inst]),
         .lane_uop_valid_o (lane_v[inst]),
         .lane_uop_o       (lane_uop[inst]),
         .lane_uop_ready_i (lane_ready),
@@ -293,6 +386,58 @@ module tb_cmd (
     ct_log_n           = ct_uop[sel].log_n;
 
     key_valid          = key_v[sel];
+    key_ctx            = key_uop[sel].hdr.ctx;
+    key_skip           = key_uop[sel].hdr.skip;
+    key_wait_unit      = key_uop[sel].hdr.wait_unit;
+    key_wait_count     = key_uop[sel].hdr.wait_count;
+    key_set            = key_uop[sel].set;
+    key_log_n          = key_uop[sel].log_n;
+    key_addr           = key_uop[sel].addr;
+    key_digit_bytes    = key_uop[sel].digit_bytes;
+    key_seed           = key_uop[sel].seed;
+    key_level          = key_uop[sel].level;
+    key_key_level      = key_uop[sel].key_level;
+    key_q_count        = key_uop[sel].q_count;
+    key_p_count        = key_uop[sel].p_count;
+    key_digits         = key_uop[sel].digits;
+    key_group          = key_uop[sel].group;
+    key_window         = key_uop[sel].window;
+    key_window_row     = key_uop[sel].window_row;
+
+    prng_valid         = prng_v[sel];
+    prng_ctx           = prng_uop[sel].hdr.ctx;
+    prng_skip          = prng_uop[sel].hdr.skip;
+    prng_wait_unit     = prng_uop[sel].hdr.wait_unit;
+    prng_wait_count    = prng_uop[sel].hdr.wait_count;
+    prng_set           = prng_uop[sel].set;
+    prng_log_n         = prng_uop[sel].log_n;
+    prng_addr          = prng_uop[sel].addr;
+    prng_digit_bytes   = prng_uop[sel].digit_bytes;
+    prng_seed          = prng_uop[sel].seed;
+    prng_level         = prng_uop[sel].level;
+    prng_key_level     = prng_uop[sel].key_level;
+    prng_q_count       = prng_uop[sel].q_count;
+    prng_p_count       = prng_uop[sel].p_count;
+    prng_digits        = prng_uop[sel].digits;
+    prng_group         = prng_uop[sel].group;
+    prng_window        = prng_uop[sel].window;
+    prng_window_row    = prng_uop[sel].window_row;
+
+    auto_valid         = auto_v[sel];
+    auto_ctx           = auto_uop[sel].hdr.ctx;
+    auto_skip          = auto_uop[sel].hdr.skip;
+    auto_wait_unit     = auto_uop[sel].hdr.wait_unit;
+    auto_wait_count    = auto_uop[sel].hdr.wait_count;
+    auto_log_n         = auto_uop[sel].log_n;
+    auto_k             = auto_uop[sel].k;
+    auto_src_row       = auto_uop[sel].src_row;
+    auto_dst_row       = auto_uop[sel].dst_row;
+
+    rrd_valid          = rrd_req[sel].valid;
+    rrd_addr           = rrd_req[sel].addr;
+    rrd_beats          = rrd_req[sel].beats;
+    rrd_data_ready     = rrd_req[sel].data_ready;
+    ctx_abort          = abort[sel];
 
     lane_valid         = lane_v[sel];
     lane_ctx           = lane_uop[sel].hdr.ctx;
@@ -319,6 +464,8 @@ module tb_cmd (
     csr_set            = csr_uop[sel].set;
     csr_addr           = csr_uop[sel].addr;
     csr_words          = csr_uop[sel].words;
+    csr_size           = csr_uop[sel].size;
+    csr_targets        = csr_uop[sel].targets;
 
     bconv_valid        = bconv_v[sel];
     bconv_ctx          = bconv_uop[sel].hdr.ctx;
@@ -334,6 +481,14 @@ module tb_cmd (
     bconv_src_row      = bconv_uop[sel].src_row;
     bconv_aux_row      = bconv_uop[sel].aux_row;
     bconv_dst_row      = bconv_uop[sel].dst_row;
+    bconv_first        = bconv_uop[sel].first;
+    bconv_count        = bconv_uop[sel].count;
+    bconv_partial      = bconv_uop[sel].partial;
+    bconv_window       = bconv_uop[sel].window;
+    bconv_slot         = bconv_uop[sel].slot;
+    bconv_src_step     = bconv_uop[sel].src_step;
+    bconv_aux2_row     = bconv_uop[sel].aux2_row;
+    bconv_dst2_row     = bconv_uop[sel].dst2_row;
   end
 
   // ---------------------------------------------------------------------------

@@ -9,9 +9,9 @@ import cocotb
 from cocotb.clock import Clock
 
 from cmd_bench import Bench, check
-from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DOMAIN,
+from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
-                       INV_SHAPE, INV_T, UNIT_BCONV, UNIT_CSR, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       INV_SHAPE, INV_T, INV_WINDOW, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
                        ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd)
@@ -170,11 +170,11 @@ def invalid_program(bench):
     cmd(Cmd(OP_ADD, dst=9, src_a=0, src_b=1, sel_a=1, sel_b=2, sel_d=2), detail=INV_SHAPE)
     cmd(Cmd(OP_ADD, dst=1, src_a=0, src_b=1, sel_a=1, sel_b=2, sel_d=2), ST_OK)
     cmd(Cmd(OP_KSW, dst=12, src_a=25), detail=INV_HANDLE)
-    cmd(Cmd(OP_KSW, dst=12, src_a=0, scratch=13), ST_UNSUPPORTED)
+    cmd(Cmd(OP_KSW, dst=12, src_a=0, scratch=13), detail=INV_WINDOW)
     cmd(Cmd(OP_RESCALE, dst=12, src_a=3), detail=INV_SHAPE if cfg.has_rescale else INV_BUILD)
     cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=4), detail=INV_AUTO_K)
     cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2049), detail=INV_AUTO_K)
-    cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2047), ST_UNSUPPORTED)
+    cmd(Cmd(OP_AUTO, dst=12, src_a=0, k=2047), detail=INV_WINDOW)
     cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65536), detail=INV_T)
     cmd(Cmd(OP_TQSCALE, dst=12, src_a=0, t=257), detail=INV_SHAPE)
     cmd(Cmd(OP_TQSCALE, dst=12, src_a=3, t=65537, scratch=13), detail=INV_OVERLAP)
@@ -187,8 +187,8 @@ def invalid_program(bench):
     cmd(Cmd(OP_STORE, src_a=1, addr=0x7000), ST_POISONED)
     cmd(Cmd(OP_ADD, dst=0, src_a=0, src_b=1), ST_POISONED)
     cmd(Cmd(OP_STORE, src_a=0, addr=0x7000), ST_POISONED)
-    # unsupported also poisons its destination
-    cmd(Cmd(OP_KSW, dst=2, src_a=3, scratch=13), ST_UNSUPPORTED)
+    # an invalid key switch also poisons its destination
+    cmd(Cmd(OP_KSW, dst=2, src_a=3, scratch=13), detail=INV_SHAPE)
     cmd(Cmd(OP_NTT, dst=2, src_a=2), detail=INV_DOMAIN)
     cmd(Cmd(OP_INTT, dst=2, src_a=2), ST_POISONED)
     # a full rewrite clears it
@@ -199,7 +199,7 @@ def invalid_program(bench):
 
 @cocotb.test()
 async def test_invalid(dut):
-    """Every invalid reason of this release, UNSUPPORTED, and their poison."""
+    """Every invalid reason of the first checks, and their poison."""
     clock(dut)
     for cfg_sel in range(4):
         bench = await start(dut, cfg_sel, SEED + 10 + cfg_sel)
@@ -290,7 +290,7 @@ async def test_hazards(dut):
                 bench.add(Cmd(OP_FENCE))
             a = bench.add(first)
             b = bench.add(second, basis=outcome) if outcome else bench.add(second)
-            check(a.status == ST_OK and b.status in (ST_OK, ST_UNSUPPORTED),
+            check(a.status == ST_OK and b.status in (ST_OK, ST_INVALID),
                   f"hazard program: commands {a.index}, {b.index} give {a.status}, {b.status}")
             if a.uops and b.uops:
                 check(conflict(a, b) == ordered, f"hazard program: pair {a.index}, {b.index}")
@@ -335,7 +335,8 @@ async def test_hazards(dut):
         pairs.append((a, b, False))
         # fence
         pair(load(15, 0, 23 * span, 0x160000), Cmd(OP_FENCE), True)
-        # scratch handle of a key switch against a writer of it
+        # scratch handle of a key switch against a writer of it; the key
+        # switch fails its SHAPE check (set 1 has no P prime) and still waits
         pair(load(16, 0, 24 * span, 0x170000), Cmd(OP_KSW, dst=17, src_a=13, scratch=16), True)
         await bench.run(timeout=60000)
         bench.finish()
@@ -1182,3 +1183,241 @@ async def test_overlap(dut):
         overlap_program(bench)
         await bench.run(timeout=60000)
         bench.finish()
+
+# -----------------------------------------------------------------------------
+# Directed: key switching and automorphisms
+# -----------------------------------------------------------------------------
+
+
+def ksw_key(l_key, alpha, tag, **fields):
+    """A well-formed key record of level l_key and digits of alpha primes."""
+    key = Key(stream=0x4000000 + 0x100000 * tag, seed=random.Random(tag).getrandbits(256),
+              dnum=-(-l_key // alpha), alpha=alpha, level=l_key, table=0x8000000 + 0x1000000 * tag)
+    for name, value in fields.items():
+        setattr(key, name, value)
+    return key
+
+
+class KswPlan:
+    """Rows of a source, its dst and scratch, one after the other."""
+
+    def __init__(self, bench, set_=0):
+        self.bench = bench
+        self.set = set_
+        self.row = 0
+        self.tag = 0
+
+    def limbs(self, count):
+        info = self.bench.model.sets[self.set]
+        first = self.row
+        self.row += count * self.bench.cfg.rows_per_limb(info.log_n)
+        return first
+
+    def run(self, op, level, polys, eval_, alpha, key_level, group, window, dnum=None, error=None,
+            key=None, k=5, src=None):
+        """Load a source, then switch it; returns the key-switching result."""
+        bench, m = self.bench, self.bench.model
+        info = m.sets[self.set]
+        self.tag += 1
+        tag = self.tag
+        if src is None:
+            src = 1 + tag % 20
+            bench.add(Cmd(OP_LOAD, dst=src, set=self.set, level=level, polys=polys, eval=eval_,
+                          dst_row=self.limbs(polys * level), addr=0x100000 * tag))
+        a = m.handles[src]
+        dst = 30 + tag % 10
+        scratch = 50 + tag % 10
+        key = key or ksw_key(key_level, alpha, tag)
+        cmd = Cmd(op, dst=dst, src_a=src, scratch=scratch, dst_row=self.limbs(2 * level), group=group,
+                  window=window, dnum=key.dnum if dnum is None else dnum, addr=0x10000 + 64 * tag, k=k)
+        probe = Cmd(op, group=group, window=window)
+        cmd.scratch_row = self.limbs(m.ksw_scratch_limbs(probe, a))
+        return bench.add(cmd, error=error, key=key)
+
+
+def ksw_shapes(bench):
+    """Several shapes of ksw and auto; (op, l, c, eval, alpha, L, g, w)."""
+    add_basis(bench, 0, 10, 8, 2, t=257)
+    plan = KswPlan(bench)
+    shapes = [
+        (OP_KSW, 4, 1, 0, 4, 4, 1, 1),     # dnum 1
+        (OP_KSW, 5, 2, 1, 1, 5, 2, 2),     # dnum = L, g < d with partial sums
+        (OP_KSW, 7, 3, 0, 3, 8, 4, 3),     # L not divisible by alpha, g > d
+        (OP_KSW, 1, 1, 1, 1, 3, 1, 1),     # l = 1: moddown right after the first Q limb
+        (OP_KSW, 6, 2, 1, 2, 6, 2, 5),     # w > g
+        (OP_AUTO, 3, 2, 1, 2, 4, 1, 1),    # auto, evaluation domain
+        (OP_AUTO, 2, 3, 0, 1, 2, 2, 2),    # auto, coefficient domain
+        (OP_AUTO, 4, 1, 0, 2, 8, 3, 2),    # auto, c = 1, g > d
+    ]
+    results = []
+    for op, level, polys, eval_, alpha, key_level, group, window in shapes:
+        results.append(plan.run(op, level, polys, eval_, alpha, key_level, group, window,
+                                k=2 * level + 1 if op == OP_AUTO else 0))
+    return results
+
+
+@cocotb.test()
+async def test_ksw_expansion(dut):
+    """ksw and auto expand into the key-switching program, its waits and its stream events."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 200 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+            unit.delay = (1, 10)
+        bench.units[UNIT_BCONV].delay = (3, 20)
+        bench.rrd_ready_prob = 0.5
+        results = ksw_shapes(bench)
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"key-switching program: {bad}")
+        await bench.run(timeout=400000)
+        bench.finish()
+        for result in results:
+            streams = [u for unit, u in result.uops if unit in (UNIT_DMA_KEY, UNIT_PRNG)]
+            check(len(streams) == 2 and all(s["_events"] == len(result.done_cycles[UNIT_DMA_KEY])
+                                            for s in streams[:1]),
+                  f"command {result.index}: stream events {[s['_events'] for s in streams]}")
+        dut._log.info("%s: %d lane, %d bconv, %d auto, %d csr micro-operations, %d with waits",
+                      bench.cfg.name, bench.units[UNIT_LANE].accepted, bench.units[UNIT_BCONV].accepted,
+                      bench.units[UNIT_AUTO].accepted, bench.units[UNIT_CSR].accepted, bench.waits_checked)
+
+
+@cocotb.test()
+async def test_ksw_small(dut):
+    """One key switch of each domain on the layout builds."""
+    clock(dut)
+    for cfg_sel in (2, 3):
+        bench = await start(dut, cfg_sel, SEED + 210 + cfg_sel)
+        add_basis(bench, 0, 10, 3, 1, t=257)
+        plan = KswPlan(bench)
+        results = [plan.run(OP_KSW, 2, 1, 1, 1, 3, 1, 1)]
+        plan.row = 0
+        results.append(plan.run(OP_AUTO, 1, 1, 0, 1, 1, 1, 1, k=3))
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"key-switching program: {bad}")
+        await bench.run(timeout=100000)
+        bench.finish()
+
+
+def ksw_checks_program(bench):
+    cfg = bench.cfg
+    add_basis(bench, 0, 10, 4, 1, t=257)
+    add_basis(bench, 1, 10, 2, 0, t=0)
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    expect = []
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE, key=None):
+        result = bench.add(c, key=key)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} gives {result.status}/{result.detail}, "
+              f"wanted {status}/{detail}")
+        expect.append(result)
+        return result
+
+    # 0: coefficient 2 polynomials at level 2; 1: with P; 2: set without P primes
+    cmd(Cmd(OP_LOAD, dst=0, set=0, level=2, polys=2, dst_row=at(0), addr=0x1000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=1, set=0, level=2, polys=1, p_present=1, dst_row=at(4), addr=0x2000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=2, set=1, level=1, polys=1, dst_row=at(7), addr=0x3000), ST_OK)
+    good = dict(dst=10, src_a=0, scratch=11, dst_row=at(8), scratch_row=at(12), group=1, window=1, dnum=2,
+                addr=0x40000)
+    fits = lambda **kw: Cmd(OP_KSW, **{**good, **kw})
+
+    # first checks, in order
+    cmd(fits(src_a=20), detail=INV_HANDLE)
+    cmd(fits(src_a=20, group=0), detail=INV_HANDLE)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 6}), detail=INV_AUTO_K)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 2049, "group": 0}), detail=INV_AUTO_K)
+    cmd(fits(src_a=1), detail=INV_SHAPE)
+    cmd(fits(src_a=2, group=0), detail=INV_SHAPE)
+    cmd(fits(group=0), detail=INV_WINDOW)
+    cmd(fits(group=cfg.group_max + 1), detail=INV_WINDOW)
+    cmd(fits(window=0, addr=0x40010), detail=INV_WINDOW)
+    cmd(fits(addr=0x40010, dst_row=cfg.rows), detail=INV_ALIGN)
+    cmd(fits(dst_row=cfg.rows - at(3)), detail=INV_REGION)
+    cmd(fits(scratch_row=cfg.rows - at(14)), detail=INV_REGION)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 5, "scratch_row": cfg.rows - at(17)}), detail=INV_REGION)
+    cmd(fits(dst_row=at(3)), detail=INV_OVERLAP)
+    cmd(fits(scratch_row=at(2)), detail=INV_OVERLAP)
+    cmd(fits(scratch_row=at(11)), detail=INV_OVERLAP)
+    cmd(fits(scratch=0), detail=INV_OVERLAP)
+    cmd(fits(scratch=10), detail=INV_OVERLAP)
+
+    # record checks: no traffic after the record, dst poisoned
+    key = lambda **kw: Key(**{**dict(dnum=2, alpha=1, level=2), **kw})
+    cmd(fits(), detail=INV_DNUM, key=key(alpha=0))
+    cmd(fits(), detail=INV_DNUM, key=key(level=0, dnum=0))
+    cmd(fits(), detail=INV_DNUM, key=key(level=5, dnum=5))
+    cmd(fits(), detail=INV_DNUM, key=key(dnum=3))
+    cmd(fits(dnum=1), detail=INV_DNUM, key=key())
+    cmd(fits(dnum=1), detail=INV_LEVEL, key=key(level=1, dnum=1))
+    cmd(fits(group=2, window=1), detail=INV_WINDOW, key=key())
+    cmd(fits(), ST_MEM_ERROR, key=key(err=True))
+    cmd(Cmd(OP_STORE, src_a=10, addr=0x9000), ST_POISONED)
+    # the record passes and the command runs
+    cmd(fits(group=2, window=2), ST_OK, key=key())
+    cmd(Cmd(OP_STORE, src_a=10, addr=0x9000), ST_OK)
+    return expect
+
+
+@cocotb.test()
+async def test_ksw_checks(dut):
+    """The checks of ksw and auto in order, the record checks with late INVALID, the record read error."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 220 + cfg_sel)
+        bench.rrd_ready_prob = 0.5
+        ksw_checks_program(bench)
+        await bench.run(timeout=200000)
+        bench.finish()
+
+
+@cocotb.test()
+async def test_ksw_errors(dut):
+    """Unit errors inside a key switch: remaining work skipped, events returned, ctx_abort, dst poisoned."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 230 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+        add_basis(bench, 0, 10, 6, 2, t=257)
+        plan = KswPlan(bench)
+        results = [
+            plan.run(OP_KSW, 4, 2, 1, 2, 4, 1, 1, error=(0, ERR_MEM)),        # streamed half
+            plan.run(OP_KSW, 3, 1, 0, 1, 3, 2, 2, error=(1, ERR_ECC)),        # regenerated half
+            plan.run(OP_AUTO, 3, 2, 1, 1, 3, 3, 3, error=(9, ERR_ECC), k=7),  # a permutation
+            plan.run(OP_KSW, 5, 3, 0, 2, 6, 2, 2, error=(40, ERR_MEM)),       # deep in the groups
+        ]
+        stores = [bench.add(Cmd(OP_STORE, src_a=r.cmd.dst, addr=0x900000 + 0x10000 * i))
+                  for i, r in enumerate(results)]
+        for result in results:
+            check(result.status in (ST_MEM_ERROR, ST_ECC_ERROR), f"command {result.index}: {result.status}")
+        for store in stores:
+            check(store.status == ST_POISONED, f"store {store.index}: {store.status}")
+        # a poisoned source retires POISONED without a record read
+        poisoned = plan.run(OP_KSW, 4, 2, 0, 1, 4, 1, 1, src=results[0].cmd.dst)
+        check(poisoned.status == ST_POISONED and poisoned.key is None, "poisoned source")
+        await bench.run(timeout=400000)
+        bench.finish()
+        check(bench.skipped > 0 and bench.abort_checks > 0,
+              f"{bench.skipped} skipped, {bench.abort_checks} abort checks")
+        dut._log.info("%s: %d skipped micro-operations, %d cycles with ctx_abort checked", bench.cfg.name,
+                      bench.skipped, bench.abort_checks)
+
+
+@cocotb.test()
+async def test_ksw_beside(dut):
+    """An unrelated command issues while a key switch waits for its record and streams, and retires after it."""
+    clock(dut)
+    for cfg_sel in (0,):
+        bench = await start(dut, cfg_sel, SEED + 240)
+        add_basis(bench, 0, 10, 4, 1, t=257)
+        bench.rrd_latency = (200, 300)
+        plan = KswPlan(bench)
+        ksw = plan.run(OP_KSW, 3, 2, 1, 1, 3, 2, 2)
+        other = bench.add(Cmd(OP_LOAD, dst=60, set=0, level=1, polys=1, dst_row=plan.limbs(1), addr=0x7000000))
+        check(ksw.status == ST_OK and other.status == ST_OK, "program")
+        await bench.run(timeout=200000)
+        bench.finish()
+        check(other.issue < ksw.record_read, f"load issued at {other.issue}, record read at {ksw.record_read}")
+        check(other.record_cycle > ksw.record_cycle, "records out of order")
