@@ -63,6 +63,7 @@ module rp_cmd_ksw_setup
   logic        [               LW-1:0] count_q;
   logic        [               LW-1:0] digits_q;
   logic                              digits_found_q;
+  logic                              dnum_done_q;
   logic        [               LW-1:0] dnum_found_q;
   logic        [               LW-1:0] last_first_q;
   logic        [               LW-1:0] limbs_q;
@@ -104,7 +105,8 @@ module rp_cmd_ksw_setup
 
   assign reach_level = sum_q >= 9'(job_q.level);
   assign reach_key   = sum_q >= 9'(key_level_q);
-  assign count_done  = (state_q == SETUP_COUNT) && reach_key && (digits_found_q || reach_level);
+  assign count_done  = (state_q == SETUP_COUNT) && (dnum_done_q || reach_key) &&
+                       (digits_found_q || reach_level);
   assign digits_now  = digits_found_q ? digits_q : count_q;
   assign malformed   = (alpha_q == '0) || (key_level_q == '0) || (key_level_q > job_q.q_count);
 
@@ -196,6 +198,7 @@ module rp_cmd_ksw_setup
       sum_q          <= {1'b0, rec_rd_rsp_i.data[335:328]};
       count_q        <= LW'(1);
       digits_found_q <= 1'b0;
+      dnum_done_q    <= 1'b0;
       dnum_found_q   <= '0;
     end else if (state_q == SETUP_COUNT && !malformed) begin
       if (!digits_found_q && reach_level) begin
@@ -203,9 +206,11 @@ module rp_cmd_ksw_setup
         digits_found_q <= 1'b1;
         last_first_q   <= LW'(sum_q - 9'(alpha_q));
       end
-      if (count_done) begin
+      if (!dnum_done_q && reach_key) begin
         dnum_found_q <= count_q;
-      end else begin
+        dnum_done_q  <= 1'b1;
+      end
+      if (!count_done) begin
         sum_q   <= sum_q + 9'(alpha_q);
         count_q <= count_q + LW'(1);
       end

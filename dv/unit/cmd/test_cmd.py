@@ -1419,5 +1419,7 @@ async def test_ksw_beside(dut):
         check(ksw.status == ST_OK and other.status == ST_OK, "program")
         await bench.run(timeout=200000)
         bench.finish()
-        check(other.issue < ksw.record_read, f"load issued at {other.issue}, record read at {ksw.record_read}")
+        check(other.issue < ksw.record_cycle_in,
+              f"load issued at {other.issue}, record returned at {ksw.record_cycle_in}")
+        check(other.last_done < ksw.last_done, "the load did not run beside the key switch")
         check(other.record_cycle > ksw.record_cycle, "records out of order")
