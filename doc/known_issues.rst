@@ -59,3 +59,6 @@ The known issues are listed in the following table.
    * - K17
      - The exactness target over 10^5 coefficients per Table 1 set and command was not measured. The runs checked 3,072 coefficients per command, all commands on the N = 2^12, 2^13 and 2^14 sets of both builds, modup and moddown on N = 2^15 of both builds, modup, moddown and tqscale on the W64 N = 2^16 set, and modup and moddown (2,048) on the W32 one. tqscale on N = 2^15 and on the W32 N = 2^16 set, and rescale on the W64 N = 2^15 and 2^16 sets, did not run. None of these coefficients was wrong. The runs and their targets are listed in section `Exactness results`_.
      - The full measurement needs about 55 million cycles, and the simulator and Verilator both ran the exactness configurations at 60 to 290 cycles per second on a shared machine, about 40 hours with four runs at a time. ``make test-vexact`` runs it in full.
+   * - K18
+     - A ksw or auto that fails a key-record check (late INVALID) leaves its scratch handle not resident, where the specification keeps it resident after INVALID. ``test_ksw_scratch_after_invalid`` of ``make test-cmd`` fails on it.
+     - rp_cmd drops the scratch handle in the handle table as the command issues, as it does for the conversions. A drop at retirement would be seen by the checks of a waiting command only about five cycles later, so the drop was not moved.

@@ -73,7 +73,8 @@ Expansion
 
 ``rp_cmd_expand`` takes one job at a time, in issue order, so that every micro-operation of a command is pushed
 before any of the next. Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked
-over polynomials and limbs, one micro-operation per cycle. The four basis conversions run in ``rp_cmd_program``,
+over polynomials and limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section
+`Key switching program`_). The four basis conversions run in ``rp_cmd_program``,
 which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one multiplier bit per cycle
 and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
@@ -141,11 +142,103 @@ micro-operations pushed before it. The queue depths are given in the following t
 Queue        Depth                                     Reason
 ============ ========================================= ===============================================
 DMA ct       2^ceil(log2(3 x primes per set)), 256     a load or store of the largest handle
-DMA key      16                                        not used in this release
+DMA key      4                                         one key stream per key switch
+PRNG         4                                         one key stream per key switch
+auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
 csr          8                                         one per context
 bconv        8                                         at most 2 c + 1 = 7 per conversion
 ============ ========================================= ===============================================
+
+A key-switching program is longer than any queue, so it stalls the expansion while the units drain it.
+
+Key switching program
+---------------------
+
+ksw and auto run in ``rp_cmd_ksw``. Its set-up part ``rp_cmd_ksw_setup`` reads the 64-byte key record in one beat
+over the key port and checks it. It counts d = ceil(l / alpha) and ceil(L / alpha) by adding alpha once per cycle,
+forms the digit-block stride, the words of the digit blocks, g (l + k) and d (l + k) one multiplier bit per cycle,
+and then adds up the scratch region bases, one adder per register, in ten cycles. A record check that fails raises
+an internal error of the context with its own invalid reason, so the command retires INVALID with that reason,
+DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
+the context is marked expanded without a micro-operation. The sequencer holds the expander from the record read
+to the last micro-operation of the program, so later commands can issue in the meantime but emit nothing until
+then.
+
+The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
+l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its
+half size further.
+
+====== ==================== ==========================================================================
+Region Offset               Content
+====== ==================== ==========================================================================
+X      0                    coefficient-domain copy of the last input polynomial (l limbs)
+R      l                    raised digits of one group, digit a at R + a l_k, natural limb order
+A      l + g l_k             accumulators of both halves (2 l_k)
+W      A + 2 l_k             key windows of both halves (2 w)
+Z      W + 2 w              coefficient-domain P accumulators of both halves (2 k)
+Y      Z + 2 k              auto only: the permuted input polynomials (c l)
+====== ==================== ==========================================================================
+
+Input polynomial p is S_p, the polynomial p of src_a for ksw and Y + p l for auto, and x = S_(c-1). The input
+counts as evaluation-domain for every auto. With g' = min(g, d), group G holds the digits G g' up to
+min(d, (G + 1) g') - 1, g_G of them. Digit j starts at first_j = j alpha and has size_j = min(alpha, l - first_j)
+primes. The limb positions b of a group run in stream order: P prime b for b < k (limb l + b), then Q prime
+b - k. n counts the limb-digits of both key streams, g_G per position. The steps are listed in the following table
+in emission order.
+
+=========================== ======================================================= ===============================
+Step                        Micro-operations                                        Waits for
+=========================== ======================================================= ===============================
+1 streams                   DMA_KEY stream into W, PRNG stream into W + w           nothing
+2 auto, evaluation input    AUTO src_a[p][i] to Y[p][i], p < c, i < l               nothing
+2 auto, coefficient input   lane NTT src_a[p][i] to X[i], then AUTO X[i] to Y[p][i] NTT: auto >= (p - 1) l + i + 1
+                                                                                    for p > 0; AUTO: lane >= its
+                                                                                    NTT
+3 evaluation input          lane INTT x[i] to X[i], i < l                           auto: auto >= (c - 1) l + i + 1
+4a each digit of the group  csr CSR_DIGIT, bconv NOP, bconv BOP_DIGIT               CSR_DIGIT: bconv >= the
+                                                                                    previous BOP_DIGIT; NOP: csr >=
+                                                                                    this CSR_DIGIT; BOP_DIGIT,
+                                                                                    evaluation input: lane >= the
+                                                                                    INTT of its last prime
+4b each position b          per digit a: lane COPY x[limb] (NTT for coefficient     outside the digit: bconv >= its
+                            input) or NTT in place into R[a][limb]; bconv NOP,      BOP_DIGIT, and the copy too in
+                            bconv NOP, bconv BOP_IP                                 groups after the first; NOPs:
+                                                                                    DMA_KEY >= n, PRNG >= n; BOP_IP:
+                                                                                    lane >= the position's lane work
+4c last group, after        lane INTT A[h][l + i] to Z[h][i], h < 2, i < k, then    INTT: bconv >= BOP_IP of
+position min(k+1, l_k-1)    bconv BOP_EXT_PQ of Z[h] into dst[h], h < 2             position k - 1; EXT_PQ h: lane
+                                                                                    >= the INTTs of half h
+5 evaluation input          lane NTT dst[h][i] in place, h < 2, i < l               i = 0: bconv >= EXT_PQ of h
+5 coefficient input         lane INTT A[h][i] in place, h < 2, i < l                bconv >= BOP_IP of Q limb i
+6 fused step                lane FMS or SMUL, h < 2, i < l                          bconv >= BOP_IP of Q limb i of
+                                                                                    the last group; the first of a
+                                                                                    coefficient input: bconv >=
+                                                                                    EXT_PQ of h = 1
+7 auto, coefficient input   lane INTT dst[h][i] in place, h < 2, i < l              nothing
+=========================== ======================================================= ===============================
+
+CSR_DIGIT of digit j reads size_j + T_j + size_j T_j words, T_j = l_k - size_j, at the table address plus
+(l - 1) x 65,536 plus j S x 8 bytes, where S = 8 ceil((alpha' + T + alpha' T) / 8), T = L + k - alpha' and
+alpha' = min(alpha, L). BOP_DIGIT takes first_j and size_j, reads from X + first_j (x + first_j for a
+coefficient input) and writes R + a l_k. BOP_IP of position b takes the prime of the limb, count g_G, partial in
+every group after the first, window w, slot n mod w at the position's first limb-digit, src_row R + limb,
+src_step l_k, aux_row W, aux2_row W + w, dst_row A + limb and dst2_row A + l_k + limb. The fused step is FMS,
+dst[h][i] = (A[h][i] - dst[h][i]) [P^-1 R]_(q_i) + S_h[i], for h = 0 with c >= 2 and for h = 1 with c = 3, and
+SMUL otherwise, with the constant looked up at TBL_MD_PINV + i.
+
+Each key stream counts d l_k completion events for its unit, one per limb-digit, and the expander adds that count
+to the context's emitted count of the unit when it pushes the stream. The streams wait on nothing but window
+space. Window space comes back as credits from the BOP_IP completions, g_G per BOP_IP, skipped ones included.
+The program never deadlocks on the windows for the following reason. A BOP_IP of position b needs the g_G
+limb-digits of b, which are the latest n - g_G to n - 1 of the stream, and it waits for exactly those. The
+stream may write limb-digit n - 1 once limb-digit n - 1 - w has been consumed. Because w >= g' >= g_G,
+n - 1 - w < n - g_G, so every limb-digit that must be consumed first belongs to an earlier position, whose BOP_IP
+is ahead in the in-order bconv queue and needs nothing later. A full queue only stalls the expansion, because
+every wait names a micro-operation emitted before it by the same command.
+
+``ctx_abort_o`` is high for a context with an error or a failed writer of its source (the skip condition of the
+queues), so a stream unit can stop a running stream and return its remaining events.
 
 Scratchpad
 ==========

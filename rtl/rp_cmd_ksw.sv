@@ -98,51 +98,51 @@ module rp_cmd_ksw
   // Loop state
   // ---------------------------------------------------------------------------
 
-  logic                                    eval_input;  // x in the evaluation domain
-  logic       [          1:0]              outer_q;  // polynomial p or half h
-  logic       [       LW-1:0]              inner_q;  // limb
-  logic       [       RW-1:0]              inner_rows_q;
-  logic       [       EW-1:0]              lane_count_q;  // events emitted by this command
-  logic       [       EW-1:0]              bconv_count_q;
-  logic       [       EW-1:0]              auto_count_q;
-  logic       [       EW-1:0]              csr_count_q;
-  logic       [       EW-1:0]              key_count_q;  // limb-digits before this position
-  logic       [          8:0]              slot_q;
+  logic                         eval_input;  // x in the evaluation domain
+  logic [          1:0]         outer_q;  // polynomial p or half h
+  logic [       LW-1:0]         inner_q;  // limb
+  logic [       RW-1:0]         inner_rows_q;
+  logic [       EW-1:0]         lane_count_q;  // events emitted by this command
+  logic [       EW-1:0]         bconv_count_q;
+  logic [       EW-1:0]         auto_count_q;
+  logic [       EW-1:0]         csr_count_q;
+  logic [       EW-1:0]         key_count_q;  // limb-digits before this position
+  logic [          8:0]         slot_q;
 
   // digits in command order
-  logic       [       LW-1:0]              digit_index_q;
-  logic       [       LW-1:0]              digit_first_q;
-  logic       [       LW-1:0]              digit_left_q;  // l - first
-  logic       [       RW-1:0]              digit_src_q;
-  logic       [RP_ADDR_W-1:0]              table_addr_q;
-  logic       [       EW-1:0]              digit_done_q;  // bconv count of the last BOP_DIGIT
-  logic                                    digit_any_q;
+  logic [       LW-1:0]         digit_index_q;
+  logic [       LW-1:0]         digit_first_q;
+  logic [       LW-1:0]         digit_left_q;  // l - first
+  logic [       RW-1:0]         digit_src_q;
+  logic [RP_ADDR_W-1:0]         table_addr_q;
+  logic [       EW-1:0]         digit_done_q;  // bconv count of the last BOP_DIGIT
+  logic                         digit_any_q;
 
   // the group and its digit a
-  logic       [       LW-1:0]              group_first_q;
-  logic       [       LW-1:0]              group_size_q;
-  logic       [       EW-1:0]              group_base_q;
-  logic                                    group_first_one_q;
-  logic                                    group_last_q;
-  logic       [       LW-1:0]              member_q;
-  logic       [       LW-1:0]              member_first_q;
-  logic       [       RW-1:0]              member_rows_q;  // R + a (l + k) limbs, plus the limb
-  logic       [       EW-1:0]              member_wait_q;
+  logic [       LW-1:0]         group_first_q;
+  logic [       LW-1:0]         group_size_q;
+  logic [       EW-1:0]         group_base_q;
+  logic                         group_first_one_q;
+  logic                         group_last_q;
+  logic [       LW-1:0]         member_q;
+  logic [       LW-1:0]         member_first_q;
+  logic [       RW-1:0]         member_rows_q;  // R + a (l + k) limbs, plus the limb
+  logic [       EW-1:0]         member_wait_q;
 
   // limb position in stream order
-  logic       [       LW-1:0]              position_q;
-  logic       [       LW-1:0]              limb_q;
-  logic       [       LW-1:0]              prime_q;
-  logic       [       RW-1:0]              limb_rows_q;
-  logic                                    p_limb_q;
-  logic                                    positions_done_q;
+  logic [       LW-1:0]         position_q;
+  logic [       LW-1:0]         limb_q;
+  logic [       LW-1:0]         prime_q;
+  logic [       RW-1:0]         limb_rows_q;
+  logic                         p_limb_q;
+  logic                         positions_done_q;
 
   // counts that later waits name
-  logic       [       EW-1:0]              ip_p_last_q;  // BOP_IP of position k - 1, last group
-  logic       [       EW-1:0]              ip_q_first_q;  // BOP_IP of position k, last group
-  logic       [       EW-1:0]              ip_wait_q;  // BOP_IP of Q limb i, last group
-  logic       [          1:0][EW-1:0]      zintt_done_q;
-  logic       [          1:0][EW-1:0]      ext_done_q;
+  logic [       EW-1:0]         ip_p_last_q;  // BOP_IP of position k - 1, last group
+  logic [       EW-1:0]         ip_q_first_q;  // BOP_IP of position k, last group
+  logic [       EW-1:0]         ip_wait_q;  // BOP_IP of Q limb i, last group
+  logic [          1:0][EW-1:0] zintt_done_q;
+  logic [          1:0][EW-1:0] ext_done_q;
 
   assign eval_input = job_q.automorphism || job_q.eval;
 
@@ -150,14 +150,14 @@ module rp_cmd_ksw
   // Loop bounds and the next state
   // ---------------------------------------------------------------------------
 
-  logic [LW-1:0] inner_count;
-  logic [   1:0] outer_count;
-  logic          inner_last;
-  logic          loop_last;
-  rp_unit_e      unit;
-  logic          emitting;
-  logic          fire;
-  logic          done;
+  logic     [LW-1:0] inner_count;
+  logic     [   1:0] outer_count;
+  logic              inner_last;
+  logic              loop_last;
+  rp_unit_e          unit;
+  logic              emitting;
+  logic              fire;
+  logic              done;
 
   always_comb begin
     inner_count = job_q.level;
@@ -218,12 +218,12 @@ module rp_cmd_ksw
   logic          digit_final;
   logic [   8:0] slot_sum;
 
-  assign digits_left     = par.digits - digit_index_q;
-  assign digit_size      = (digit_left_q < par.alpha) ? digit_left_q : par.alpha;
-  assign digit_final     = (digit_index_q + LW'(1)) == par.digits;
+  assign digits_left = par.digits - digit_index_q;
+  assign digit_size = (digit_left_q < par.alpha) ? digit_left_q : par.alpha;
+  assign digit_final = (digit_index_q + LW'(1)) == par.digits;
   assign member_in_digit = !p_limb_q && (limb_q >= member_first_q) &&
                            ({1'b0, limb_q} < ({1'b0, member_first_q} + {1'b0, par.alpha}));
-  assign slot_sum        = slot_q + 9'(group_size_q);
+  assign slot_sum = slot_q + 9'(group_size_q);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -334,18 +334,18 @@ module rp_cmd_ksw
 
     // counts of the command
     if (state_q == KSW_SETUP) begin
-      lane_count_q  <= '0;
-      bconv_count_q <= '0;
-      auto_count_q  <= '0;
-      csr_count_q   <= '0;
-      key_count_q   <= '0;
-      slot_q        <= '0;
-      outer_q       <= '0;
-      inner_q       <= '0;
-      inner_rows_q  <= '0;
-      digit_index_q <= '0;
-      digit_first_q <= '0;
-      digit_any_q   <= 1'b0;
+      lane_count_q      <= '0;
+      bconv_count_q     <= '0;
+      auto_count_q      <= '0;
+      csr_count_q       <= '0;
+      key_count_q       <= '0;
+      slot_q            <= '0;
+      outer_q           <= '0;
+      inner_q           <= '0;
+      inner_rows_q      <= '0;
+      digit_index_q     <= '0;
+      digit_first_q     <= '0;
+      digit_any_q       <= 1'b0;
       group_first_one_q <= 1'b1;
     end else if (fire) begin
       if (unit == UNIT_LANE) lane_count_q <= lane_count_q + EW'(1);
@@ -483,19 +483,19 @@ module rp_cmd_ksw
     endcase
   endfunction
 
-  rp_uop_hdr_t   hdr;
-  rp_unit_e      wait_unit;
-  logic [EW-1:0] wait_count;
-  logic [RW-1:0] half_level;  // h l limbs
-  logic [RW-1:0] half_raised;  // h (l + k) limbs
-  logic [RW-1:0] half_p;  // h k limbs
-  logic [RW-1:0] poly_level;  // p l limbs
-  logic          fused_add;
+  rp_uop_hdr_t          hdr;
+  rp_unit_e             wait_unit;
+  logic        [EW-1:0] wait_count;
+  logic        [RW-1:0] half_level;  // h l limbs
+  logic        [RW-1:0] half_raised;  // h (l + k) limbs
+  logic        [RW-1:0] half_p;  // h k limbs
+  logic        [RW-1:0] poly_level;  // p l limbs
+  logic                 fused_add;
 
-  assign half_level  = poly_rows(outer_q, par.level_rows);
+  assign half_level = poly_rows(outer_q, par.level_rows);
   assign half_raised = poly_rows(outer_q, par.raised_rows);
-  assign half_p      = poly_rows(outer_q, par.p_rows);
-  assign poly_level  = half_level;
+  assign half_p = poly_rows(outer_q, par.p_rows);
+  assign poly_level = half_level;
   assign fused_add   = ((outer_q == 2'd0) && (job_q.polys >= 2'd2)) ||
                        ((outer_q == 2'd1) && (job_q.polys == 2'd3));
 
@@ -626,10 +626,10 @@ module rp_cmd_ksw
         lane_o.dst   = par.row_z + half_p + inner_rows_q;
       end
       KSW_FIX: begin
-        lane_o.op    = eval_input ? LOP_NTT : LOP_INTT;
+        lane_o.op = eval_input ? LOP_NTT : LOP_INTT;
         lane_o.src_a = eval_input ? job_q.origin[OPD_D] + half_level + inner_rows_q :
                                     par.row_a + half_raised + inner_rows_q;
-        lane_o.dst   = lane_o.src_a;
+        lane_o.dst = lane_o.src_a;
       end
       KSW_FUSED: begin
         lane_o.op       = fused_add ? LOP_FMS : LOP_SMUL;
@@ -678,35 +678,35 @@ module rp_cmd_ksw
       default: ;
     endcase
 
-    csr_o         = '0;
-    csr_o.hdr     = hdr;
-    csr_o.op      = CSR_DIGIT;
-    csr_o.set     = job_q.set;
-    csr_o.addr    = table_addr_q;
-    csr_o.words   = digit_final ? par.words_last : par.words_full;
-    csr_o.size    = (RP_PRIME_W + 1)'(digit_size);
+    csr_o = '0;
+    csr_o.hdr = hdr;
+    csr_o.op = CSR_DIGIT;
+    csr_o.set = job_q.set;
+    csr_o.addr = table_addr_q;
+    csr_o.words = digit_final ? par.words_last : par.words_full;
+    csr_o.size = (RP_PRIME_W + 1)'(digit_size);
     csr_o.targets = (RP_PRIME_W + 1)'(par.limbs - digit_size);
 
-    stream_o             = '0;
-    stream_o.hdr         = hdr;
-    stream_o.set         = job_q.set;
-    stream_o.log_n       = job_q.log_n;
-    stream_o.addr        = par.stream_addr;
+    stream_o = '0;
+    stream_o.hdr = hdr;
+    stream_o.set = job_q.set;
+    stream_o.log_n = job_q.log_n;
+    stream_o.addr = par.stream_addr;
     stream_o.digit_bytes = par.digit_bytes;
-    stream_o.seed        = par.seed;
-    stream_o.level       = (RP_PRIME_W + 1)'(job_q.level);
-    stream_o.key_level   = (RP_PRIME_W + 1)'(par.key_level);
-    stream_o.q_count     = (RP_PRIME_W + 1)'(job_q.q_count);
-    stream_o.p_count     = (RP_PRIME_W + 1)'(job_q.p_count);
-    stream_o.digits      = (RP_PRIME_W + 1)'(par.digits);
-    stream_o.group       = (RP_PRIME_W + 1)'(par.group);
-    stream_o.window      = job_q.window;
-    stream_o.window_row  = (state_q == KSW_PRNG) ? par.row_w2 : par.row_w;
+    stream_o.seed = par.seed;
+    stream_o.level = (RP_PRIME_W + 1)'(job_q.level);
+    stream_o.key_level = (RP_PRIME_W + 1)'(par.key_level);
+    stream_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
+    stream_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
+    stream_o.digits = (RP_PRIME_W + 1)'(par.digits);
+    stream_o.group = (RP_PRIME_W + 1)'(par.group);
+    stream_o.window = job_q.window;
+    stream_o.window_row = (state_q == KSW_PRNG) ? par.row_w2 : par.row_w;
 
-    auto_o         = '0;
-    auto_o.hdr     = hdr;
-    auto_o.log_n   = job_q.log_n;
-    auto_o.k       = job_q.auto_k;
+    auto_o = '0;
+    auto_o.hdr = hdr;
+    auto_o.log_n = job_q.log_n;
+    auto_o.k = job_q.auto_k;
     auto_o.src_row = job_q.eval ? job_q.origin[OPD_A] + poly_level + inner_rows_q :
                                   par.row_x + inner_rows_q;
     auto_o.dst_row = par.row_y + poly_level + inner_rows_q;
@@ -739,8 +739,7 @@ module rp_cmd_ksw
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == KSW_DIGIT) |-> (digit_index_q < par.digits && digit_size != '0));
   all_events_waited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done |-> (key_count_q == par.events));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> (key_count_q == par.events));
 `endif
 
 endmodule

@@ -49,37 +49,36 @@ module rp_cmd_ksw_setup
   localparam int unsigned PROD_RAISED = 3;  // g (l + k)
   localparam int unsigned PROD_EVENTS = 4;  // d (l + k)
 
-  setup_e                            state_q;
+  setup_e                                 state_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the fields of the set-up
-  rp_cmd_job_t                       job_q;
+  rp_cmd_job_t                            job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [               63:0] word0_q;
-  logic        [              255:0] seed_q;
-  logic        [               63:0] table_q;
-  logic        [               LW-1:0] dnum_q;
-  logic        [               LW-1:0] alpha_q;
-  logic        [               LW-1:0] key_level_q;
-  logic        [                 8:0] sum_q;  // alpha, 2 alpha, ...
-  logic        [               LW-1:0] count_q;
-  logic        [               LW-1:0] digits_q;
-  logic                              digits_found_q;
-  logic                              dnum_done_q;
-  logic        [               LW-1:0] dnum_found_q;
-  logic        [               LW-1:0] last_first_q;
-  logic        [               LW-1:0] limbs_q;
-  logic        [               LW-1:0] alpha_key_q;  // min(alpha, L)
-  logic        [PRODUCTS-1:0][   7:0] multiplier_q;
-  logic        [PRODUCTS-1:0][PW-1:0] factor_q;
-  logic        [PRODUCTS-1:0][PW-1:0] product_q;
-  logic        [                 3:0] cycle_q;
-  rp_cmd_ksw_par_t                   par_q;
+  logic            [        63:0]         word0_q;
+  logic            [       255:0]         seed_q;
+  logic            [        63:0]         table_q;
+  logic            [      LW-1:0]         dnum_q;
+  logic            [      LW-1:0]         alpha_q;
+  logic            [      LW-1:0]         key_level_q;
+  logic            [         8:0]         sum_q;  // alpha, 2 alpha, ...
+  logic            [      LW-1:0]         count_q;
+  logic            [      LW-1:0]         digits_q;
+  logic                                   digits_found_q;
+  logic                                   dnum_done_q;
+  logic            [      LW-1:0]         dnum_found_q;
+  logic            [      LW-1:0]         last_first_q;
+  logic            [      LW-1:0]         limbs_q;
+  logic            [PRODUCTS-1:0][   7:0] multiplier_q;
+  logic            [PRODUCTS-1:0][PW-1:0] factor_q;
+  logic            [PRODUCTS-1:0][PW-1:0] product_q;
+  logic            [         3:0]         cycle_q;
+  rp_cmd_ksw_par_t                        par_q;
 
   // ---------------------------------------------------------------------------
   // Record read
   // ---------------------------------------------------------------------------
 
-  logic record_beat;
-  logic record_error;
+  logic                                   record_beat;
+  logic                                   record_error;
 
   always_comb begin
     rec_rd_req_o            = '0;
@@ -97,18 +96,18 @@ module rp_cmd_ksw_setup
   // ---------------------------------------------------------------------------
 
   // d = ceil(l / alpha) and ceil(L / alpha), at most one step per Q prime
-  logic             reach_level;
-  logic             reach_key;
-  logic             count_done;
-  logic             malformed;
-  logic [LW-1:0]    digits_now;
+  logic          reach_level;
+  logic          reach_key;
+  logic          count_done;
+  logic          malformed;
+  logic [LW-1:0] digits_now;
 
   assign reach_level = sum_q >= 9'(job_q.level);
-  assign reach_key   = sum_q >= 9'(key_level_q);
+  assign reach_key = sum_q >= 9'(key_level_q);
   assign count_done  = (state_q == SETUP_COUNT) && (dnum_done_q || reach_key) &&
                        (digits_found_q || reach_level);
-  assign digits_now  = digits_found_q ? digits_q : count_q;
-  assign malformed   = (alpha_q == '0) || (key_level_q == '0) || (key_level_q > job_q.q_count);
+  assign digits_now = digits_found_q ? digits_q : count_q;
+  assign malformed = (alpha_q == '0) || (key_level_q == '0) || (key_level_q > job_q.q_count);
 
   // ---------------------------------------------------------------------------
   // State
@@ -223,18 +222,17 @@ module rp_cmd_ksw_setup
       alpha_key = (alpha_q < key_level_q) ? alpha_q : key_level_q;
       last_size = job_q.level - ((!digits_found_q && reach_level) ? LW'(sum_q - 9'(alpha_q)) :
                                                                    last_first_q);
-      alpha_key_q                     <= alpha_key;
-      multiplier_q[PROD_S]            <= alpha_key;
-      factor_q[PROD_S]                <= PW'(key_level_q) + PW'(job_q.p_count) - PW'(alpha_key);
-      multiplier_q[PROD_FULL]         <= alpha_q;
-      factor_q[PROD_FULL]             <= PW'(limbs_q - alpha_q);
-      multiplier_q[PROD_LAST]         <= last_size;
-      factor_q[PROD_LAST]             <= PW'(limbs_q - last_size);
-      multiplier_q[PROD_RAISED]       <= job_q.group;
-      factor_q[PROD_RAISED]           <= PW'(limbs_q);
-      multiplier_q[PROD_EVENTS]       <= digits_now;
-      factor_q[PROD_EVENTS]           <= PW'(limbs_q);
-      product_q                       <= '0;
+      multiplier_q[PROD_S]      <= alpha_key;
+      factor_q[PROD_S]          <= PW'(key_level_q) + PW'(job_q.p_count) - PW'(alpha_key);
+      multiplier_q[PROD_FULL]   <= alpha_q;
+      factor_q[PROD_FULL]       <= PW'(limbs_q - alpha_q);
+      multiplier_q[PROD_LAST]   <= last_size;
+      factor_q[PROD_LAST]       <= PW'(limbs_q - last_size);
+      multiplier_q[PROD_RAISED] <= job_q.group;
+      factor_q[PROD_RAISED]     <= PW'(limbs_q);
+      multiplier_q[PROD_EVENTS] <= digits_now;
+      factor_q[PROD_EVENTS]     <= PW'(limbs_q);
+      product_q                 <= '0;
     end else if (state_q == SETUP_MULTIPLY) begin
       for (int product = 0; product < PRODUCTS; product++) begin
         if (multiplier_q[product][0]) product_q[product] <= product_q[product] + factor_q[product];
@@ -259,38 +257,38 @@ module rp_cmd_ksw_setup
       shift = job_q.log_rows;
       block = PW'(key_level_q) + PW'(job_q.p_count) + product_q[PROD_S] + PW'(7);
 
-      par_q.stream_addr  <= word0_q;
-      par_q.seed         <= seed_q;
-      par_q.key_level    <= key_level_q;
-      par_q.digits       <= digits_q;
-      par_q.group        <= (job_q.group < digits_q) ? job_q.group : digits_q;
-      par_q.limbs        <= limbs_q;
+      par_q.stream_addr <= word0_q;
+      par_q.seed <= seed_q;
+      par_q.key_level <= key_level_q;
+      par_q.digits <= digits_q;
+      par_q.group <= (job_q.group < digits_q) ? job_q.group : digits_q;
+      par_q.limbs <= limbs_q;
       par_q.moddown_late <= job_q.level >= LW'(2);
-      par_q.events       <= RP_EVT_W'(product_q[PROD_EVENTS]);
-      par_q.digit_bytes  <= 32'(key_level_q + job_q.p_count) << (job_q.log_n + 5'(LOG_WORD));
-      par_q.table_addr   <= table_q + (RP_ADDR_W'(job_q.level - LW'(1)) << RP_KEY_LEVEL_SHIFT);
+      par_q.events <= RP_EVT_W'(product_q[PROD_EVENTS]);
+      par_q.digit_bytes <= 32'(key_level_q + job_q.p_count) << (job_q.log_n + 5'(LOG_WORD));
+      par_q.table_addr <= table_q + (RP_ADDR_W'(job_q.level - LW'(1)) << RP_KEY_LEVEL_SHIFT);
       par_q.table_stride <= 32'({block[PW-1:3], 3'b000}) << 3;
-      par_q.words_full   <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_FULL]);
-      par_q.words_last   <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_LAST]);
-      par_q.alpha        <= alpha_q;
+      par_q.words_full <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_FULL]);
+      par_q.words_last <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_LAST]);
+      par_q.alpha <= alpha_q;
       par_q.intt_base    <= (job_q.automorphism && !job_q.eval) ?
           RP_EVT_W'(job_q.level) + ((job_q.polys >= 2'd2) ? RP_EVT_W'(job_q.level) : '0) +
           ((job_q.polys == 2'd3) ? RP_EVT_W'(job_q.level) : '0) : '0;
 
-      par_q.limb_rows    <= RP_ROW_W'(1) << shift;
-      par_q.level_rows   <= RP_ROW_W'(job_q.level) << shift;
-      par_q.p_rows       <= RP_ROW_W'(job_q.p_count) << shift;
-      par_q.raised_rows  <= RP_ROW_W'(limbs_q) << shift;
-      par_q.alpha_rows   <= RP_ROW_W'(alpha_q) << shift;
+      par_q.limb_rows <= RP_ROW_W'(1) << shift;
+      par_q.level_rows <= RP_ROW_W'(job_q.level) << shift;
+      par_q.p_rows <= RP_ROW_W'(job_q.p_count) << shift;
+      par_q.raised_rows <= RP_ROW_W'(limbs_q) << shift;
+      par_q.alpha_rows <= RP_ROW_W'(alpha_q) << shift;
 
-      par_q.row_x        <= job_q.origin[OPD_B];
-      par_q.row_r        <= par_q.row_x + par_q.level_rows;
-      par_q.row_a        <= par_q.row_r + (RP_ROW_W'(product_q[PROD_RAISED]) << shift);
-      par_q.row_w        <= par_q.row_a + (par_q.raised_rows << 1);
-      par_q.row_w2       <= par_q.row_w + (RP_ROW_W'(job_q.window) << shift);
-      par_q.row_z        <= par_q.row_w2 + (RP_ROW_W'(job_q.window) << shift);
-      par_q.row_y        <= par_q.row_z + (par_q.p_rows << 1);
-      par_q.row_s        <= job_q.automorphism ? par_q.row_y : job_q.origin[OPD_A];
+      par_q.row_x <= job_q.origin[OPD_B];
+      par_q.row_r <= par_q.row_x + par_q.level_rows;
+      par_q.row_a <= par_q.row_r + (RP_ROW_W'(product_q[PROD_RAISED]) << shift);
+      par_q.row_w <= par_q.row_a + (par_q.raised_rows << 1);
+      par_q.row_w2 <= par_q.row_w + (RP_ROW_W'(job_q.window) << shift);
+      par_q.row_z <= par_q.row_w2 + (RP_ROW_W'(job_q.window) << shift);
+      par_q.row_y <= par_q.row_z + (par_q.p_rows << 1);
+      par_q.row_s <= job_q.automorphism ? par_q.row_y : job_q.origin[OPD_A];
       par_q.row_last     <= par_q.row_s + ((job_q.polys == 2'd3) ? (par_q.level_rows << 1) :
                                            ((job_q.polys == 2'd2) ? par_q.level_rows : '0));
     end
@@ -312,7 +310,9 @@ module rp_cmd_ksw_setup
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == SETUP_IDLE));
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rec_rd_req_o.valid && !rec_rd_rsp_i.ready) |=> (rec_rd_req_o.valid && $stable(rec_rd_req_o.addr)));
+    (rec_rd_req_o.valid && !rec_rd_rsp_i.ready) |=> (rec_rd_req_o.valid && $stable(
+      rec_rd_req_o.addr
+  )));
   no_stray_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_rd_rsp_i.data_valid |-> (state_q == SETUP_DATA));
@@ -321,7 +321,9 @@ module rp_cmd_ksw_setup
     (state_q == SETUP_COUNT && !malformed) |-> (32'(count_q) <= CFG.limbs_max));
   group_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ready_o |-> (par_q.group != '0 && 32'(job_q.group) <= rp_group_max(CFG)));
+    ready_o |-> (par_q.group != '0 && 32'(job_q.group) <= rp_group_max(
+      CFG
+  )));
 `endif
 
 endmodule

@@ -1423,3 +1423,20 @@ async def test_ksw_beside(dut):
               f"load issued at {other.issue}, record returned at {ksw.record_cycle_in}")
         check(other.last_done < ksw.last_done, "the load did not run beside the key switch")
         check(other.record_cycle > ksw.record_cycle, "records out of order")
+
+
+@cocotb.test()
+async def test_ksw_scratch_after_invalid(dut):
+    """The scratch handle of a key switch that fails a record check stays resident."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 250)
+    add_basis(bench, 0, 10, 4, 1, t=257)
+    limb = bench.cfg.rows_per_limb(10)
+    bench.add(Cmd(OP_LOAD, dst=0, set=0, level=2, polys=1, dst_row=0, addr=0x1000))
+    bench.add(Cmd(OP_LOAD, dst=11, set=0, level=1, polys=1, dst_row=40 * limb, addr=0x2000))
+    late = bench.add(Cmd(OP_KSW, dst=10, src_a=0, scratch=11, dst_row=4 * limb, scratch_row=8 * limb, group=1,
+                         window=1, dnum=1, addr=0x40000), key=Key(dnum=1, alpha=1, level=1))
+    store = bench.add(Cmd(OP_STORE, src_a=11, addr=0x9000))
+    check(late.status == ST_INVALID and late.detail == INV_LEVEL and store.status == ST_OK, "program")
+    await bench.run(timeout=20000)
+    bench.finish()
