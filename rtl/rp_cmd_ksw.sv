@@ -35,42 +35,20 @@ module rp_cmd_ksw
   localparam int unsigned EW = RP_EVT_W;
   localparam int unsigned RW = RP_ROW_W;
 
-  typedef enum logic [4:0] {
-    KSW_IDLE,
-    KSW_SETUP,
-    KSW_KEY,       // DMA_KEY stream
-    KSW_PRNG,      // PRNG stream
-    KSW_AUTO_NTT,  // auto, coefficient input: transform of one limb into X
-    KSW_AUTO,      // permutation of one limb into Y
-    KSW_INTT,      // inverse transform of x into X
-    KSW_GROUP,     // group set-up, no micro-operation
-    KSW_CSR,       // digit constants
-    KSW_DNOP,      // wait for the digit constants
-    KSW_DIGIT,     // ModUp of one digit
-    KSW_LIMB,      // copy or transform of one limb of one raised digit
-    KSW_KNOP,      // wait for the streamed key words
-    KSW_PNOP,      // wait for the regenerated key words
-    KSW_IP,        // inner product of one limb
-    KSW_ZINTT,     // P accumulators to the coefficient domain
-    KSW_EXT,       // moddown extension of one half
-    KSW_FIX,       // dst or accumulators into the domain of the fused step
-    KSW_FUSED,     // (A - dst) P^-1, plus the input polynomial
-    KSW_OUT        // auto, coefficient input: dst back to the coefficient domain
-  } ksw_state_e;
 
   // ---------------------------------------------------------------------------
   // Set-up: record and program values
   // ---------------------------------------------------------------------------
 
-  ksw_state_e      state_q;
+  rp_cmd_ksw_step_e state_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the walker fields
-  rp_cmd_job_t     job_q;
+  rp_cmd_job_t      job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  rp_cmd_ksw_par_t par;
-  logic            setup_busy;
-  logic            setup_ready;
-  logic            setup_fail;
-  rp_err_code_e    setup_code;
+  rp_cmd_ksw_par_t  par;
+  logic             setup_busy;
+  logic             setup_ready;
+  logic             setup_fail;
+  rp_err_code_e     setup_code;
 
   rp_cmd_ksw_setup #(
       .CFG(CFG)
@@ -475,248 +453,55 @@ module rp_cmd_ksw
   // Micro-operation
   // ---------------------------------------------------------------------------
 
-  function automatic logic [RW-1:0] poly_rows(logic [1:0] index, logic [RW-1:0] stride);
-    unique case (index)
-      2'd0:    return '0;
-      2'd1:    return stride;
-      default: return stride << 1;
-    endcase
-  endfunction
-
-  rp_uop_hdr_t          hdr;
-  rp_unit_e             wait_unit;
-  logic        [EW-1:0] wait_count;
-  logic        [RW-1:0] half_level;  // h l limbs
-  logic        [RW-1:0] half_raised;  // h (l + k) limbs
-  logic        [RW-1:0] half_p;  // h k limbs
-  logic        [RW-1:0] poly_level;  // p l limbs
-  logic                 fused_add;
-
-  assign half_level = poly_rows(outer_q, par.level_rows);
-  assign half_raised = poly_rows(outer_q, par.raised_rows);
-  assign half_p = poly_rows(outer_q, par.p_rows);
-  assign poly_level = half_level;
-  assign fused_add   = ((outer_q == 2'd0) && (job_q.polys >= 2'd2)) ||
-                       ((outer_q == 2'd1) && (job_q.polys == 2'd3));
+  rp_cmd_ksw_loop_t loop;
 
   always_comb begin
-    wait_unit  = UNIT_NONE;
-    wait_count = '0;
-    unique case (state_q)
-      KSW_AUTO_NTT: begin
-        if (outer_q != 2'd0) begin
-          wait_unit  = UNIT_AUTO;
-          wait_count = auto_count_q - EW'(job_q.level) + EW'(1);
-        end
-      end
-      KSW_AUTO: begin
-        if (!job_q.eval) begin
-          wait_unit  = UNIT_LANE;
-          wait_count = lane_count_q;
-        end
-      end
-      KSW_INTT: begin
-        if (job_q.automorphism) begin
-          wait_unit  = UNIT_AUTO;
-          wait_count = auto_count_q - EW'(job_q.level) + EW'(inner_q) + EW'(1);
-        end
-      end
-      KSW_CSR: begin
-        if (digit_any_q) begin
-          wait_unit  = UNIT_BCONV;
-          wait_count = digit_done_q;
-        end
-      end
-      KSW_DNOP: begin
-        wait_unit  = UNIT_CSR;
-        wait_count = csr_count_q;
-      end
-      KSW_DIGIT: begin
-        if (eval_input) begin
-          wait_unit  = UNIT_LANE;
-          wait_count = par.intt_base + EW'(digit_first_q) + EW'(digit_size);
-        end
-      end
-      KSW_LIMB: begin
-        if (!member_in_digit || !group_first_one_q) begin
-          wait_unit  = UNIT_BCONV;
-          wait_count = member_wait_q;
-        end
-      end
-      KSW_KNOP: begin
-        wait_unit  = UNIT_DMA_KEY;
-        wait_count = key_count_q + EW'(group_size_q);
-      end
-      KSW_PNOP: begin
-        wait_unit  = UNIT_PRNG;
-        wait_count = key_count_q + EW'(group_size_q);
-      end
-      KSW_IP: begin
-        wait_unit  = UNIT_LANE;
-        wait_count = lane_count_q;
-      end
-      KSW_ZINTT: begin
-        wait_unit  = UNIT_BCONV;
-        wait_count = ip_p_last_q;
-      end
-      KSW_EXT: begin
-        wait_unit  = UNIT_LANE;
-        wait_count = zintt_done_q[outer_q[0]];
-      end
-      KSW_FIX: begin
-        if (!eval_input) begin
-          wait_unit  = UNIT_BCONV;
-          wait_count = ip_wait_q;
-        end else if (inner_q == '0) begin
-          wait_unit  = UNIT_BCONV;
-          wait_count = ext_done_q[outer_q[0]];
-        end
-      end
-      KSW_FUSED: begin
-        wait_unit  = UNIT_BCONV;
-        wait_count = (!eval_input && outer_q == 2'd0 && inner_q == '0) ? ext_done_q[1] : ip_wait_q;
-      end
-      default: ;
-    endcase
-
-    hdr            = '0;
-    hdr.ctx        = job_q.ctx;
-    hdr.skip       = 1'b0;
-    hdr.wait_unit  = wait_unit;
-    hdr.wait_count = wait_count;
+    loop                 = '0;
+    loop.step            = state_q;
+    loop.outer           = outer_q;
+    loop.inner           = inner_q;
+    loop.inner_rows      = inner_rows_q;
+    loop.lane_count      = lane_count_q;
+    loop.auto_count      = auto_count_q;
+    loop.csr_count       = csr_count_q;
+    loop.key_count       = key_count_q;
+    loop.slot            = slot_q[7:0];
+    loop.digit_first     = digit_first_q;
+    loop.digit_size      = digit_size;
+    loop.digit_final     = digit_final;
+    loop.digit_src       = digit_src_q;
+    loop.table_addr      = table_addr_q;
+    loop.digit_done      = digit_done_q;
+    loop.digit_any       = digit_any_q;
+    loop.group_size      = group_size_q;
+    loop.group_first     = group_first_one_q;
+    loop.member_rows     = member_rows_q;
+    loop.member_wait     = member_wait_q;
+    loop.member_in_digit = member_in_digit;
+    loop.prime           = prime_q;
+    loop.limb_rows       = limb_rows_q;
+    loop.ip_p_last       = ip_p_last_q;
+    loop.ip_wait         = ip_wait_q;
+    loop.zintt_done      = zintt_done_q;
+    loop.ext_done        = ext_done_q;
   end
 
-  always_comb begin
-    lane_o          = '0;
-    lane_o.hdr      = hdr;
-    lane_o.op       = LOP_NTT;
-    lane_o.set      = job_q.set;
-    lane_o.log_n    = job_q.log_n;
-    lane_o.prime    = RP_PRIME_W'(inner_q);
-
-    bconv_o         = '0;
-    bconv_o.hdr     = hdr;
-    bconv_o.op      = BOP_NOP;
-    bconv_o.set     = job_q.set;
-    bconv_o.log_n   = job_q.log_n;
-    bconv_o.level   = (RP_PRIME_W + 1)'(job_q.level);
-    bconv_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
-    bconv_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
-
-    unique case (state_q)
-      KSW_AUTO_NTT: begin
-        lane_o.src_a = job_q.origin[OPD_A] + poly_level + inner_rows_q;
-        lane_o.dst   = par.row_x + inner_rows_q;
-      end
-      KSW_INTT: begin
-        lane_o.op    = LOP_INTT;
-        lane_o.src_a = par.row_last + inner_rows_q;
-        lane_o.dst   = par.row_x + inner_rows_q;
-      end
-      KSW_LIMB: begin
-        lane_o.prime = RP_PRIME_W'(prime_q);
-        lane_o.op    = (member_in_digit && eval_input) ? LOP_COPY : LOP_NTT;
-        lane_o.src_a = member_in_digit ? par.row_last + limb_rows_q : member_rows_q;
-        lane_o.dst   = member_rows_q;
-      end
-      KSW_ZINTT: begin
-        lane_o.op    = LOP_INTT;
-        lane_o.prime = RP_PRIME_W'(job_q.q_count + inner_q);
-        lane_o.src_a = par.row_a + half_raised + par.level_rows + inner_rows_q;
-        lane_o.dst   = par.row_z + half_p + inner_rows_q;
-      end
-      KSW_FIX: begin
-        lane_o.op = eval_input ? LOP_NTT : LOP_INTT;
-        lane_o.src_a = eval_input ? job_q.origin[OPD_D] + half_level + inner_rows_q :
-                                    par.row_a + half_raised + inner_rows_q;
-        lane_o.dst = lane_o.src_a;
-      end
-      KSW_FUSED: begin
-        lane_o.op       = fused_add ? LOP_FMS : LOP_SMUL;
-        lane_o.src_a    = par.row_a + half_raised + inner_rows_q;
-        lane_o.src_b    = job_q.origin[OPD_D] + half_level + inner_rows_q;
-        lane_o.src_c    = fused_add ? par.row_s + half_level + inner_rows_q : '0;
-        lane_o.dst      = lane_o.src_b;
-        lane_o.lookup   = 1'b1;
-        lane_o.constant = 64'(TBL_MD_PINV) + 64'(inner_q);
-      end
-      KSW_OUT: begin
-        lane_o.op    = LOP_INTT;
-        lane_o.src_a = job_q.origin[OPD_D] + half_level + inner_rows_q;
-        lane_o.dst   = lane_o.src_a;
-      end
-      default: ;
-    endcase
-
-    unique case (state_q)
-      KSW_DIGIT: begin
-        bconv_o.op      = BOP_DIGIT;
-        bconv_o.first   = (RP_PRIME_W + 1)'(digit_first_q);
-        bconv_o.count   = (RP_PRIME_W + 1)'(digit_size);
-        bconv_o.src_row = digit_src_q;
-        bconv_o.dst_row = member_rows_q;
-      end
-      KSW_IP: begin
-        bconv_o.op       = BOP_IP;
-        bconv_o.first    = (RP_PRIME_W + 1)'(prime_q);
-        bconv_o.count    = (RP_PRIME_W + 1)'(group_size_q);
-        bconv_o.partial  = !group_first_one_q;
-        bconv_o.window   = job_q.window;
-        bconv_o.slot     = slot_q[7:0];
-        bconv_o.src_row  = par.row_r + limb_rows_q;
-        bconv_o.src_step = par.raised_rows;
-        bconv_o.aux_row  = par.row_w;
-        bconv_o.aux2_row = par.row_w2;
-        bconv_o.dst_row  = par.row_a + limb_rows_q;
-        bconv_o.dst2_row = par.row_a + par.raised_rows + limb_rows_q;
-      end
-      KSW_EXT: begin
-        bconv_o.op      = BOP_EXT_PQ;
-        bconv_o.src_row = par.row_z + half_p;
-        bconv_o.dst_row = job_q.origin[OPD_D] + half_level;
-      end
-      default: ;
-    endcase
-
-    csr_o = '0;
-    csr_o.hdr = hdr;
-    csr_o.op = CSR_DIGIT;
-    csr_o.set = job_q.set;
-    csr_o.addr = table_addr_q;
-    csr_o.words = digit_final ? par.words_last : par.words_full;
-    csr_o.size = (RP_PRIME_W + 1)'(digit_size);
-    csr_o.targets = (RP_PRIME_W + 1)'(par.limbs - digit_size);
-
-    stream_o = '0;
-    stream_o.hdr = hdr;
-    stream_o.set = job_q.set;
-    stream_o.log_n = job_q.log_n;
-    stream_o.addr = par.stream_addr;
-    stream_o.digit_bytes = par.digit_bytes;
-    stream_o.seed = par.seed;
-    stream_o.level = (RP_PRIME_W + 1)'(job_q.level);
-    stream_o.key_level = (RP_PRIME_W + 1)'(par.key_level);
-    stream_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
-    stream_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
-    stream_o.digits = (RP_PRIME_W + 1)'(par.digits);
-    stream_o.group = (RP_PRIME_W + 1)'(par.group);
-    stream_o.window = job_q.window;
-    stream_o.window_row = (state_q == KSW_PRNG) ? par.row_w2 : par.row_w;
-
-    auto_o = '0;
-    auto_o.hdr = hdr;
-    auto_o.log_n = job_q.log_n;
-    auto_o.k = job_q.auto_k;
-    auto_o.src_row = job_q.eval ? job_q.origin[OPD_A] + poly_level + inner_rows_q :
-                                  par.row_x + inner_rows_q;
-    auto_o.dst_row = par.row_y + poly_level + inner_rows_q;
-  end
+  rp_cmd_ksw_uop u_uop (
+      .job_i   (job_q),
+      .par_i   (par),
+      .loop_i  (loop),
+      .hdr_o   (hdr_o),
+      .lane_o  (lane_o),
+      .bconv_o (bconv_o),
+      .csr_o   (csr_o),
+      .stream_o(stream_o),
+      .auto_o  (auto_o)
+  );
 
   assign busy_o   = (state_q != KSW_IDLE);
   assign fire_o   = fire;
   assign last_o   = done;
   assign unit_o   = unit;
-  assign hdr_o    = hdr;
   assign events_o = (unit == UNIT_DMA_KEY || unit == UNIT_PRNG) ? par.events : EW'(1);
 
   // ---------------------------------------------------------------------------

@@ -176,6 +176,61 @@ package rp_cmd_pkg;
   // Key switching: key record and the values of its program
   // ---------------------------------------------------------------------------
 
+  // steps of the key-switching sequencer
+  typedef enum logic [4:0] {
+    KSW_IDLE,
+    KSW_SETUP,
+    KSW_KEY,       // DMA_KEY stream
+    KSW_PRNG,      // PRNG stream
+    KSW_AUTO_NTT,  // auto, coefficient input: transform of one limb into X
+    KSW_AUTO,      // permutation of one limb into Y
+    KSW_INTT,      // inverse transform of x into X
+    KSW_GROUP,     // group set-up, no micro-operation
+    KSW_CSR,       // digit constants
+    KSW_DNOP,      // wait for the digit constants
+    KSW_DIGIT,     // ModUp of one digit
+    KSW_LIMB,      // copy or transform of one limb of one raised digit
+    KSW_KNOP,      // wait for the streamed key words
+    KSW_PNOP,      // wait for the regenerated key words
+    KSW_IP,        // inner product of one limb
+    KSW_ZINTT,     // P accumulators to the coefficient domain
+    KSW_EXT,       // moddown extension of one half
+    KSW_FIX,       // dst or accumulators into the domain of the fused step
+    KSW_FUSED,     // (A - dst) P^-1, plus the input polynomial
+    KSW_OUT        // auto, coefficient input: dst back to the coefficient domain
+  } rp_cmd_ksw_step_e;
+
+  // Loop registers of the key-switching sequencer that its micro-operations read
+  typedef struct packed {
+    rp_cmd_ksw_step_e          step;
+    logic [1:0]                outer;         // polynomial p or half h
+    logic [RP_CMD_LEVEL_W-1:0] inner;         // limb
+    logic [RP_ROW_W-1:0]       inner_rows;
+    logic [RP_EVT_W-1:0]       lane_count;    // events emitted by the command
+    logic [RP_EVT_W-1:0]       auto_count;
+    logic [RP_EVT_W-1:0]       csr_count;
+    logic [RP_EVT_W-1:0]       key_count;     // limb-digits before this position
+    logic [7:0]                slot;
+    logic [RP_CMD_LEVEL_W-1:0] digit_first;
+    logic [RP_CMD_LEVEL_W-1:0] digit_size;
+    logic                      digit_final;
+    logic [RP_ROW_W-1:0]       digit_src;
+    logic [RP_ADDR_W-1:0]      table_addr;
+    logic [RP_EVT_W-1:0]       digit_done;    // bconv count of the last BOP_DIGIT
+    logic                      digit_any;
+    logic [RP_CMD_LEVEL_W-1:0] group_size;
+    logic                      group_first;   // the first group of the command
+    logic [RP_ROW_W-1:0]       member_rows;
+    logic [RP_EVT_W-1:0]       member_wait;
+    logic                      member_in_digit;
+    logic [RP_CMD_LEVEL_W-1:0] prime;
+    logic [RP_ROW_W-1:0]       limb_rows;
+    logic [RP_EVT_W-1:0]       ip_p_last;     // BOP_IP of position k - 1, last group
+    logic [RP_EVT_W-1:0]       ip_wait;       // BOP_IP of Q limb i, last group
+    logic [1:0][RP_EVT_W-1:0]  zintt_done;
+    logic [1:0][RP_EVT_W-1:0]  ext_done;
+  } rp_cmd_ksw_loop_t;
+
   typedef struct packed {
     logic [RP_ADDR_W-1:0]      stream_addr;   // streamed half, digit 0
     logic [255:0]              seed;          // regenerated half

@@ -1,0 +1,268 @@
+// =============================================================================
+// rp_cmd_ksw_uop.sv : micro-operations of the key-switching sequencer
+// =============================================================================
+
+module rp_cmd_ksw_uop
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */  // fields of the job and the program values in part
+    input  rp_cmd_job_t      job_i,
+    input  rp_cmd_ksw_par_t  par_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  rp_cmd_ksw_loop_t loop_i,
+    output rp_uop_hdr_t      hdr_o,
+    output rp_lane_uop_t     lane_o,
+    output rp_bconv_uop_t    bconv_o,
+    output rp_csr_uop_t      csr_o,
+    output rp_stream_uop_t   stream_o,
+    output rp_auto_uop_t     auto_o
+);
+
+  localparam int unsigned EW = RP_EVT_W;
+  localparam int unsigned RW = RP_ROW_W;
+
+  logic eval_input;  // x in the evaluation domain
+
+  assign eval_input = job_i.automorphism || job_i.eval;
+
+  function automatic logic [RW-1:0] poly_rows(logic [1:0] index, logic [RW-1:0] stride);
+    unique case (index)
+      2'd0:    return '0;
+      2'd1:    return stride;
+      default: return stride << 1;
+    endcase
+  endfunction
+
+  rp_uop_hdr_t          hdr;
+  rp_unit_e             wait_unit;
+  logic        [EW-1:0] wait_count;
+  logic        [RW-1:0] half_level;  // h l limbs
+  logic        [RW-1:0] half_raised;  // h (l + k) limbs
+  logic        [RW-1:0] half_p;  // h k limbs
+  logic        [RW-1:0] poly_level;  // p l limbs
+  logic                 fused_add;
+
+  assign half_level = poly_rows(loop_i.outer, par_i.level_rows);
+  assign half_raised = poly_rows(loop_i.outer, par_i.raised_rows);
+  assign half_p = poly_rows(loop_i.outer, par_i.p_rows);
+  assign poly_level = half_level;
+  assign fused_add   = ((loop_i.outer == 2'd0) && (job_i.polys >= 2'd2)) ||
+                       ((loop_i.outer == 2'd1) && (job_i.polys == 2'd3));
+
+  always_comb begin
+    wait_unit  = UNIT_NONE;
+    wait_count = '0;
+    unique case (loop_i.step)
+      KSW_AUTO_NTT: begin
+        if (loop_i.outer != 2'd0) begin
+          wait_unit  = UNIT_AUTO;
+          wait_count = loop_i.auto_count - EW'(job_i.level) + EW'(1);
+        end
+      end
+      KSW_AUTO: begin
+        if (!job_i.eval) begin
+          wait_unit  = UNIT_LANE;
+          wait_count = loop_i.lane_count;
+        end
+      end
+      KSW_INTT: begin
+        if (job_i.automorphism) begin
+          wait_unit  = UNIT_AUTO;
+          wait_count = loop_i.auto_count - EW'(job_i.level) + EW'(loop_i.inner) + EW'(1);
+        end
+      end
+      KSW_CSR: begin
+        if (loop_i.digit_any) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.digit_done;
+        end
+      end
+      KSW_DNOP: begin
+        wait_unit  = UNIT_CSR;
+        wait_count = loop_i.csr_count;
+      end
+      KSW_DIGIT: begin
+        if (eval_input) begin
+          wait_unit  = UNIT_LANE;
+          wait_count = par_i.intt_base + EW'(loop_i.digit_first) + EW'(loop_i.digit_size);
+        end
+      end
+      KSW_LIMB: begin
+        if (!loop_i.member_in_digit || !loop_i.group_first) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.member_wait;
+        end
+      end
+      KSW_KNOP: begin
+        wait_unit  = UNIT_DMA_KEY;
+        wait_count = loop_i.key_count + EW'(loop_i.group_size);
+      end
+      KSW_PNOP: begin
+        wait_unit  = UNIT_PRNG;
+        wait_count = loop_i.key_count + EW'(loop_i.group_size);
+      end
+      KSW_IP: begin
+        wait_unit  = UNIT_LANE;
+        wait_count = loop_i.lane_count;
+      end
+      KSW_ZINTT: begin
+        wait_unit  = UNIT_BCONV;
+        wait_count = loop_i.ip_p_last;
+      end
+      KSW_EXT: begin
+        wait_unit  = UNIT_LANE;
+        wait_count = loop_i.zintt_done[loop_i.outer[0]];
+      end
+      KSW_FIX: begin
+        if (!eval_input) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.ip_wait;
+        end else if (loop_i.inner == '0) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.ext_done[loop_i.outer[0]];
+        end
+      end
+      KSW_FUSED: begin
+        wait_unit = UNIT_BCONV;
+        wait_count = (!eval_input && loop_i.outer == 2'd0 && loop_i.inner == '0) ? loop_i.ext_done[1] : loop_i.ip_wait;
+      end
+      default: ;
+    endcase
+
+    hdr            = '0;
+    hdr.ctx        = job_i.ctx;
+    hdr.skip       = 1'b0;
+    hdr.wait_unit  = wait_unit;
+    hdr.wait_count = wait_count;
+  end
+
+  always_comb begin
+    lane_o          = '0;
+    lane_o.hdr      = hdr;
+    lane_o.op       = LOP_NTT;
+    lane_o.set      = job_i.set;
+    lane_o.log_n    = job_i.log_n;
+    lane_o.prime    = RP_PRIME_W'(loop_i.inner);
+
+    bconv_o         = '0;
+    bconv_o.hdr     = hdr;
+    bconv_o.op      = BOP_NOP;
+    bconv_o.set     = job_i.set;
+    bconv_o.log_n   = job_i.log_n;
+    bconv_o.level   = (RP_PRIME_W + 1)'(job_i.level);
+    bconv_o.p_count = (RP_PRIME_W + 1)'(job_i.p_count);
+    bconv_o.q_count = (RP_PRIME_W + 1)'(job_i.q_count);
+
+    unique case (loop_i.step)
+      KSW_AUTO_NTT: begin
+        lane_o.src_a = job_i.origin[OPD_A] + poly_level + loop_i.inner_rows;
+        lane_o.dst   = par_i.row_x + loop_i.inner_rows;
+      end
+      KSW_INTT: begin
+        lane_o.op    = LOP_INTT;
+        lane_o.src_a = par_i.row_last + loop_i.inner_rows;
+        lane_o.dst   = par_i.row_x + loop_i.inner_rows;
+      end
+      KSW_LIMB: begin
+        lane_o.prime = RP_PRIME_W'(loop_i.prime);
+        lane_o.op = (loop_i.member_in_digit && eval_input) ? LOP_COPY : LOP_NTT;
+        lane_o.src_a = loop_i.member_in_digit ? par_i.row_last + loop_i.limb_rows : loop_i.member_rows;
+        lane_o.dst = loop_i.member_rows;
+      end
+      KSW_ZINTT: begin
+        lane_o.op    = LOP_INTT;
+        lane_o.prime = RP_PRIME_W'(job_i.q_count + loop_i.inner);
+        lane_o.src_a = par_i.row_a + half_raised + par_i.level_rows + loop_i.inner_rows;
+        lane_o.dst   = par_i.row_z + half_p + loop_i.inner_rows;
+      end
+      KSW_FIX: begin
+        lane_o.op = eval_input ? LOP_NTT : LOP_INTT;
+        lane_o.src_a = eval_input ? job_i.origin[OPD_D] + half_level + loop_i.inner_rows :
+                                    par_i.row_a + half_raised + loop_i.inner_rows;
+        lane_o.dst = lane_o.src_a;
+      end
+      KSW_FUSED: begin
+        lane_o.op       = fused_add ? LOP_FMS : LOP_SMUL;
+        lane_o.src_a    = par_i.row_a + half_raised + loop_i.inner_rows;
+        lane_o.src_b    = job_i.origin[OPD_D] + half_level + loop_i.inner_rows;
+        lane_o.src_c    = fused_add ? par_i.row_s + half_level + loop_i.inner_rows : '0;
+        lane_o.dst      = lane_o.src_b;
+        lane_o.lookup   = 1'b1;
+        lane_o.constant = 64'(TBL_MD_PINV) + 64'(loop_i.inner);
+      end
+      KSW_OUT: begin
+        lane_o.op    = LOP_INTT;
+        lane_o.src_a = job_i.origin[OPD_D] + half_level + loop_i.inner_rows;
+        lane_o.dst   = lane_o.src_a;
+      end
+      default: ;
+    endcase
+
+    unique case (loop_i.step)
+      KSW_DIGIT: begin
+        bconv_o.op      = BOP_DIGIT;
+        bconv_o.first   = (RP_PRIME_W + 1)'(loop_i.digit_first);
+        bconv_o.count   = (RP_PRIME_W + 1)'(loop_i.digit_size);
+        bconv_o.src_row = loop_i.digit_src;
+        bconv_o.dst_row = loop_i.member_rows;
+      end
+      KSW_IP: begin
+        bconv_o.op       = BOP_IP;
+        bconv_o.first    = (RP_PRIME_W + 1)'(loop_i.prime);
+        bconv_o.count    = (RP_PRIME_W + 1)'(loop_i.group_size);
+        bconv_o.partial  = !loop_i.group_first;
+        bconv_o.window   = job_i.window;
+        bconv_o.slot     = loop_i.slot;
+        bconv_o.src_row  = par_i.row_r + loop_i.limb_rows;
+        bconv_o.src_step = par_i.raised_rows;
+        bconv_o.aux_row  = par_i.row_w;
+        bconv_o.aux2_row = par_i.row_w2;
+        bconv_o.dst_row  = par_i.row_a + loop_i.limb_rows;
+        bconv_o.dst2_row = par_i.row_a + par_i.raised_rows + loop_i.limb_rows;
+      end
+      KSW_EXT: begin
+        bconv_o.op      = BOP_EXT_PQ;
+        bconv_o.src_row = par_i.row_z + half_p;
+        bconv_o.dst_row = job_i.origin[OPD_D] + half_level;
+      end
+      default: ;
+    endcase
+
+    csr_o = '0;
+    csr_o.hdr = hdr;
+    csr_o.op = CSR_DIGIT;
+    csr_o.set = job_i.set;
+    csr_o.addr = loop_i.table_addr;
+    csr_o.words = loop_i.digit_final ? par_i.words_last : par_i.words_full;
+    csr_o.size = (RP_PRIME_W + 1)'(loop_i.digit_size);
+    csr_o.targets = (RP_PRIME_W + 1)'(par_i.limbs - loop_i.digit_size);
+
+    stream_o = '0;
+    stream_o.hdr = hdr;
+    stream_o.set = job_i.set;
+    stream_o.log_n = job_i.log_n;
+    stream_o.addr = par_i.stream_addr;
+    stream_o.digit_bytes = par_i.digit_bytes;
+    stream_o.seed = par_i.seed;
+    stream_o.level = (RP_PRIME_W + 1)'(job_i.level);
+    stream_o.key_level = (RP_PRIME_W + 1)'(par_i.key_level);
+    stream_o.q_count = (RP_PRIME_W + 1)'(job_i.q_count);
+    stream_o.p_count = (RP_PRIME_W + 1)'(job_i.p_count);
+    stream_o.digits = (RP_PRIME_W + 1)'(par_i.digits);
+    stream_o.group = (RP_PRIME_W + 1)'(par_i.group);
+    stream_o.window = job_i.window;
+    stream_o.window_row = (loop_i.step == KSW_PRNG) ? par_i.row_w2 : par_i.row_w;
+
+    auto_o = '0;
+    auto_o.hdr = hdr;
+    auto_o.log_n = job_i.log_n;
+    auto_o.k = job_i.auto_k;
+    auto_o.src_row = job_i.eval ? job_i.origin[OPD_A] + poly_level + loop_i.inner_rows :
+                                  par_i.row_x + loop_i.inner_rows;
+    auto_o.dst_row = par_i.row_y + poly_level + loop_i.inner_rows;
+  end
+
+  assign hdr_o = hdr;
+
+endmodule
