@@ -827,9 +827,11 @@ module rp_cmd_decode
   job_only_when_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (cand_valid_o && cand_o.has_job) |-> (cand_o.rec.status == ST_OK));
+  // Checked at issue: a set that becomes resident reaches the rows of the
+  // footprint a cycle before the status, so a waiting candidate may differ.
   valid_load_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cand_valid_o && kind.load && status_q == ST_OK) |-> (32'(fp_q.rows_write.last) <= CFG.rows));
+    (issue_i && kind.load && status_q == ST_OK) |-> (32'(fp_q.rows_write.last) <= CFG.rows));
 `endif
 
 endmodule

@@ -287,10 +287,15 @@ module rp_cmd_ksw
           if (fire && loop_last) state_q <= KSW_FUSED;
         end
         KSW_FUSED: begin
-          if (fire && loop_last) state_q <= done ? KSW_IDLE : KSW_OUT;
+          // the next key switch may start with the last micro-operation
+          if (done) begin
+            state_q <= start_i ? KSW_SETUP : KSW_IDLE;
+          end else if (fire && loop_last) begin
+            state_q <= KSW_OUT;
+          end
         end
         KSW_OUT: begin
-          if (done) state_q <= KSW_IDLE;
+          if (done) state_q <= start_i ? KSW_SETUP : KSW_IDLE;
         end
         default: state_q <= KSW_IDLE;
       endcase

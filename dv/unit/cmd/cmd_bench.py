@@ -9,7 +9,10 @@ then drives its inputs for the same cycle, so a transfer is complete when the
 sampled valid and the driven ready are both 1.
 """
 
+import os
 import random
+
+import cocotb.utils
 import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -513,6 +516,8 @@ class Bench:
 
         # parameter sets
         for set_, info in self.set_updates.pop(t, []):
+            if os.environ.get("KSW_DEBUG"):
+                print("DEBUG set", t, cocotb.utils.get_sim_time("ns"), set_, info)
             self.set_info[set_] = info
         self.drive("set_valid", sum(s["valid"] << i for i, s in enumerate(self.set_info)))
         self.drive("set_log_n", sum(s["log_n"] << (5 * i) for i, s in enumerate(self.set_info)))

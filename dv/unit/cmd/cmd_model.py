@@ -256,6 +256,9 @@ class Model:
         self.cfg = cfg
         self.handles = {}
         self.sets = [SetInfo() for _ in range(8)]
+        # The specification keeps the scratch handle of a ksw or auto after a
+        # failed key-record check; rp_cmd drops it at issue (known issue K18).
+        self.keep_scratch_after_invalid = True
         self.results = []
 
     # geometry of a handle
@@ -387,7 +390,7 @@ class Model:
                 result.detail = INV_NONE if key.err else reason
                 self.poison_all(dst, written[1])
                 # the scratch handle stays resident after INVALID
-                if reason != INV_NONE and not key.err and kept is not None:
+                if reason != INV_NONE and not key.err and kept is not None and self.keep_scratch_after_invalid:
                     self.handles[scratch] = kept
                 return result
             self.expand_ksw(result, cmd, source, key)

@@ -366,6 +366,7 @@ class Generator:
         self.params = {}
         self.transforms = 0.0         # extra share of transforms
         self.converts = 0.0           # extra share of basis conversions
+        self.keyswitches = 0.0        # extra share of ksw and auto
 
     def row(self, region):
         rng = self.rng
@@ -399,6 +400,8 @@ class Generator:
             choice = 0.4
         if self.converts and live and rng.random() < self.converts:
             return self.convert(live, error)
+        if self.keyswitches and live and rng.random() < self.keyswitches:
+            return self.keyswitch(rng.choice([OP_KSW, OP_AUTO]), live, error)
 
         if not resident or choice < 0.03:
             s = rng.randrange(3)
@@ -469,12 +472,39 @@ class Generator:
         if self.converts and rng.random() < 0.6:
             return self.convert(live, error)
         op = rng.choice([OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN])
+        if op in (OP_KSW, OP_AUTO) and rng.random() < 0.7:
+            return self.keyswitch(op, live, error)
         src = rng.choice(live) if rng.random() < 0.9 else self.handle_id()
         h = m.handles.get(src)
         t = m.sets[h.set].t if h is not None and rng.random() < 0.7 else rng.getrandbits(17)
         return self.bench.add(Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(),
                                   k=rng.randrange(1 << 12), t=t))
 
+
+    def keyswitch(self, op, live, error):
+        """A ksw or auto that passes its first checks most of the time."""
+        rng, m, cfg = self.rng, self.bench.model, self.bench.cfg
+        fitting = self.live(lambda h: not h.p_present and m.sets[h.set].p_count > 0)
+        src = rng.choice(fitting or live)
+        h = m.handles[src]
+        info = m.sets[h.set]
+        l = h.level
+        alpha = rng.randint(1, l + 1)
+        key_level = min(info.q_count, l + rng.randrange(3)) if rng.random() < 0.9 else l - 1
+        key_level = max(key_level, 0)
+        dnum = -(-key_level // alpha) if key_level else 0
+        key = Key(stream=0x2000000 + 0x1000 * rng.randrange(8), seed=rng.getrandbits(256), dnum=dnum,
+                  alpha=alpha, level=key_level, table=0x3000000, err=rng.random() < 0.05)
+        if rng.random() < 0.05:
+            key.dnum += 1
+        group = rng.randint(1, min(3, cfg.group_max))
+        window = max(1, min(group, -(-l // alpha)) - (1 if rng.random() < 0.1 else 0)) + rng.randrange(2)
+        cmd = Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(), group=group, window=window,
+                  dnum=dnum, addr=0x50000 + 64 * rng.randrange(16), k=rng.randrange(1, 2 << info.log_n, 2))
+        r = cfg.rows_per_limb(max(info.log_n, 10))
+        cmd.dst_row = self.row(2 * l * r)
+        cmd.scratch_row = self.row(m.ksw_scratch_limbs(cmd, h) * r)
+        return self.bench.add(cmd, error=error, key=key)
 
     def convert(self, live, error):
         """A conversion that fits its source most of the time."""
@@ -504,13 +534,16 @@ class Generator:
         return self.bench.add(cmd, error=error)
 
 
-async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0):
+async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, keyswitches=0.0):
     bench = await start(dut, cfg_sel, seed)
     rng = random.Random(seed * 7919)
     cfg = bench.cfg
     gen = Generator(bench, rng)
     gen.transforms = transforms
     gen.converts = converts
+    gen.keyswitches = keyswitches
+    # the random streams follow rp_cmd on K18, which its own test covers
+    bench.model.keep_scratch_after_invalid = False
     bench.log_size = 4 if seed % 2 else 6
     if seed % 2:
         bench.cmd_base = 0x10000 - 64 * 5
@@ -745,6 +778,18 @@ async def test_reset_under_traffic(dut):
     await again.run(timeout=40000)
     again.finish()
     check(again.records == len(again.results), "records after reset")
+
+
+@cocotb.test()
+async def test_random_keyswitch(dut):
+    """Random streams with a third of ksw and auto commands, most of them running."""
+    clock(dut)
+    ran = 0
+    for cfg_sel in [int(c) for c in os.environ.get("KSW_CFGS", "0123")]:
+        bench = await random_run(dut, cfg_sel, SEED + 300 + cfg_sel, 100, keyswitches=0.35)
+        ran += sum(1 for r in bench.results if r.key is not None and r.uops)
+    check(ran > 0, "no key switch ran")
+    dut._log.info("%d key switches ran", ran)
 
 
 async def random_run_partial(dut):
@@ -1253,6 +1298,10 @@ def ksw_shapes(bench):
     for op, level, polys, eval_, alpha, key_level, group, window in shapes:
         results.append(plan.run(op, level, polys, eval_, alpha, key_level, group, window,
                                 k=2 * level + 1 if op == OP_AUTO else 0))
+    # back to back: each job waits for the last micro-operation of the one before
+    for first, (op, level, polys, eval_, alpha, key_level, group, window) in zip(results[:3], shapes[:3]):
+        results.append(plan.run(op, level, polys, eval_, alpha, key_level, group, window,
+                                src=first.cmd.src_a & 0x3F))
     return results
 
 
