@@ -528,6 +528,14 @@ module rp_cmd_ksw
   digits_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == KSW_DIGIT) |-> (digit_index_q < par.digits && digit_size != '0));
+  setup_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(setup_ready && setup_fail));
+  ready_in_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_ready |-> (state_q == KSW_SETUP));
+  stream_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && (unit == UNIT_DMA_KEY || unit == UNIT_PRNG)) |->
+      (par.events != '0 && hdr_o.wait_unit == UNIT_NONE));
   all_events_waited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> (key_count_q == par.events));
 `endif
