@@ -52,15 +52,19 @@ module rp_top
   logic                        ct_uop_valid;
   rp_dma_uop_t                 ct_uop;
   logic                        ct_uop_ready;
-  // the command unit's key-port micro-operations are not connected until it issues key streams
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                        key_uop_valid;
-  rp_dma_uop_t                 key_uop;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rp_stream_uop_t              key_uop;
   logic                        key_uop_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        prng_uop_valid;
+  rp_stream_uop_t              prng_uop;
+  logic                        prng_uop_ready;
+  logic                        auto_uop_valid;
+  rp_auto_uop_t                auto_uop;
+  logic                        auto_uop_ready;
+  rp_mrd_req_t                 rec_rd_req;
   rp_mrd_rsp_t                 rec_rd_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [RP_CTX-1:0]   ctx_abort;
+  rp_credit_t                  credit;
   logic                        lane_uop_valid;
   rp_lane_uop_t                lane_uop;
   logic                        lane_uop_ready;
@@ -113,18 +117,12 @@ module rp_top
   rp_done_t                            bconv_done;
   rp_err_t                             bconv_err;
   logic                                bconv_busy;
-  /* verilator lint_off UNUSEDSIGNAL */  // no stream micro-operation is issued yet
-  logic                                prng_uop_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                prng_busy;
 
   logic                        dma_ct_busy;
   logic                        dma_key_busy;
   logic                        dma_idle;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // no automorphism queue in the command unit yet
-  logic                        auto_uop_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                        auto_busy;
 
   // ---------------------------------------------------------------------------
@@ -181,6 +179,15 @@ module rp_top
     .key_uop_valid_o (key_uop_valid),
     .key_uop_o       (key_uop),
     .key_uop_ready_i (key_uop_ready),
+    .prng_uop_valid_o(prng_uop_valid),
+    .prng_uop_o      (prng_uop),
+    .prng_uop_ready_i(prng_uop_ready),
+    .auto_uop_valid_o(auto_uop_valid),
+    .auto_uop_o      (auto_uop),
+    .auto_uop_ready_i(auto_uop_ready),
+    .rec_rd_req_o    (rec_rd_req),
+    .rec_rd_rsp_i    (rec_rd_rsp),
+    .ctx_abort_o     (ctx_abort),
     .lane_uop_valid_o(lane_uop_valid),
     .lane_uop_o      (lane_uop),
     .lane_uop_ready_i(lane_uop_ready),
@@ -195,7 +202,9 @@ module rp_top
     .dma_idle_i      (dma_idle)
   );
 
-  // units of later releases
+  assign credit = '0;
+
+  // no unit behind the wait of a micro-operation without a wait
   assign unit_done[UNIT_NONE]  = '0;
   assign unit_err[UNIT_NONE]   = '0;
 
@@ -221,13 +230,13 @@ module rp_top
     .ct_uop_ready_o (ct_uop_ready),
     .ct_done_o      (unit_done[UNIT_DMA_CT]),
     .ct_err_o       (unit_err[UNIT_DMA_CT]),
-    .key_uop_valid_i(1'b0),
-    .key_uop_i      ('0),
+    .key_uop_valid_i(key_uop_valid),
+    .key_uop_i      (key_uop),
     .key_uop_ready_o(key_uop_ready),
     .key_done_o     (unit_done[UNIT_DMA_KEY]),
     .key_err_o      (unit_err[UNIT_DMA_KEY]),
-    .credit_i       ('0),
-    .abort_i        ('0),
+    .credit_i       (credit),
+    .abort_i        (ctx_abort),
     .ct_spad_req_o  (spad_req[SPAD_DMA_CT]),
     .ct_spad_rsp_i  (spad_rsp[SPAD_DMA_CT]),
     .key_spad_req_o (spad_req[SPAD_DMA_KEY]),
@@ -238,7 +247,7 @@ module rp_top
     .cpl_wr_rsp_o   (cpl_wr_rsp),
     .tbl_rd_req_i   (tbl_rd_req),
     .tbl_rd_rsp_o   (tbl_rd_rsp),
-    .rec_rd_req_i   ('0),
+    .rec_rd_req_i   (rec_rd_req),
     .rec_rd_rsp_o   (rec_rd_rsp),
     .ct_busy_o      (dma_ct_busy),
     .key_busy_o     (dma_key_busy),
@@ -249,7 +258,7 @@ module rp_top
   // Scratchpad
   // ---------------------------------------------------------------------------
 
-  // key generator; the command unit drives no stream micro-operation yet
+  // key generator
   rp_prng #(
     .CFG       (CFG),
     .spad_req_t(spad_req_t),
@@ -258,11 +267,11 @@ module rp_top
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .const_wr_i (const_wr),
-    .uop_valid_i(1'b0),
-    .uop_i      ('0),
+    .uop_valid_i(prng_uop_valid),
+    .uop_i      (prng_uop),
     .uop_ready_o(prng_uop_ready),
-    .credit_i   ('0),
-    .abort_i    ('0),
+    .credit_i   (credit),
+    .abort_i    (ctx_abort),
     .done_o     (unit_done[UNIT_PRNG]),
     .err_o      (unit_err[UNIT_PRNG]),
     .spad_req_o (spad_req[SPAD_PRNG]),
@@ -436,7 +445,6 @@ module rp_top
   // Automorphism
   // ---------------------------------------------------------------------------
 
-  // The command unit has no automorphism queue yet, so no micro-operation arrives.
   rp_auto #(
     .CFG       (CFG),
     .spad_req_t(spad_req_t),
@@ -444,8 +452,8 @@ module rp_top
   ) u_auto (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .uop_valid_i(1'b0),
-    .uop_i      ('0),
+    .uop_valid_i(auto_uop_valid),
+    .uop_i      (auto_uop),
     .uop_ready_o(auto_uop_ready),
     .done_o     (unit_done[UNIT_AUTO]),
     .err_o      (unit_err[UNIT_AUTO]),
