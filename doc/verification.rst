@@ -92,8 +92,8 @@ The top-level tests are listed in the following table. Each runs on both layout-
      - fence ordering
    * - ``test_invalid_reasons``
      - every invalid reason and its poison
-   * - ``test_unbuilt_commands``
-     - ksw and auto retire UNSUPPORTED after their HANDLE and AUTO_K checks, whatever their poison, and poison a resident destination
+   * - ``test_keyed_checks``
+     - the checks of ksw and auto before any traffic (HANDLE, AUTO_K, SHAPE, OVERLAP, poison) against the model
    * - ``test_poison``
      - poison per polynomial (design review R7)
    * - ``test_load_error_concurrent``
@@ -554,7 +554,7 @@ target (section `Known issues`_), so this table states which test exercises each
    * - Cover point
      - Exercised by
    * - every opcode, valid and invalid
-     - ``test_invalid_reasons``, ``test_unbuilt_commands``, ``test_scale_checks``
+     - ``test_invalid_reasons``, ``test_keyed_checks``, ``test_scale_checks``
    * - every status code
      - ``test_poison``, ``test_load_error_concurrent``, ``test_ecc_inject``, ``test_invalid_reasons``
    * - every N from 2^10 to the build's largest

@@ -750,8 +750,8 @@ class Model:
         self.ct = ct_mem if ct_mem is not None else SparseMemory()
         self.key = key_mem if key_mem is not None else SparseMemory()
         self.spad = Scratchpad(self.cfg)
-        # ksw follows the specification once the key-switching units are built; until then UNSUPPORTED
-        self.keyswitch_built = False
+        # model tests clear it to check the first checks of ksw and auto alone
+        self.keyswitch_built = True
         self.reset()
 
     # reset: contents of the scratchpad survive, but are unknown after traffic

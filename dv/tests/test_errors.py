@@ -84,8 +84,6 @@ class ErrorEnv(Env):
     def __init__(self, dut, seed, keyed=False):
         super().__init__(dut, seed)
         self.model = TrackingModel(self.cfg_sel)
-        # the keyed seeds expect ksw and auto as specified, the others UNSUPPORTED as built
-        self.model.keyswitch_built = keyed
         self.kept_ranges = []
         self.earlier_records = []
 

@@ -486,7 +486,7 @@ async def test_fence(dut):
 
 
 # -----------------------------------------------------------------------------
-# Invalid commands and unbuilt units
+# Invalid commands and key-switching checks
 # -----------------------------------------------------------------------------
 
 @cocotb.test(**LONG)
@@ -557,7 +557,7 @@ async def test_invalid_reasons(dut):
 
 
 @cocotb.test(**SHORT)
-async def test_unbuilt_commands(dut):
+async def test_keyed_checks(dut):
     env = await setup(dut)
     cfg = env.cfg
     params = env.make_params(10, 2, 1, t=257)
@@ -578,9 +578,9 @@ async def test_unbuilt_commands(dut):
     ]
     await env.run(lines)
     unsupported = [r for r in env.model.records if r["status"] == rm.UNSUPPORTED]
-    if {r["opcode"] for r in unsupported} != {0x0A, 0x0B}:
+    if unsupported:
         raise TestFailure("the model expects UNSUPPORTED for opcodes "
-                          + ", ".join(f"0x{op:02x}" for op in sorted({r["opcode"] for r in unsupported})))
+                          + ", ".join(f"0x{r['opcode']:02x}" for r in unsupported))
 
 
 # -----------------------------------------------------------------------------
