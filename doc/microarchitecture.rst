@@ -147,7 +147,8 @@ PRNG         4                                         one key stream per key sw
 auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
 csr          8                                         one per context
-bconv        8                                         at most 2 c + 1 = 7 per conversion
+bconv        32                                        the key-switching program of the ksw target
+                                                       (2 d + 3 (l + k) + 2 = 32)
 ============ ========================================= ===============================================
 
 A key-switching program is longer than any queue, so it stalls the expansion while the units drain it.

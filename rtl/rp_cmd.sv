@@ -67,7 +67,7 @@ module rp_cmd
   localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
   localparam int unsigned KEY_DEPTH = 4;
   localparam int unsigned AUTO_DEPTH = 16;
-  localparam int unsigned BCONV_DEPTH = 8;
+  localparam int unsigned BCONV_DEPTH = 32;
 
   // ---------------------------------------------------------------------------
   // Fetch
