@@ -631,7 +631,7 @@ Digit-constant table
 
 The table holds one 64 KiB entry per level, level l at the table's address + (l - 1) x 65,536. Inside the
 entry, digit j has a packed block of size_j + T_j + size_j T_j little-endian 64-bit words starting at word
-j x S, where S = 8 x ceil((alpha + T + alpha T) / 8) with T = L + k - alpha. The words of digit j are given in
+j x S, where S = 8 x ceil((a + T + a T) / 8) with a = min(alpha, L) and T = L + k - a. The words of digit j are given in
 the following table, for s < size_j and targets t < T_j in the order of section `Key record`_.
 
 =========================== ================================================================================
@@ -694,12 +694,14 @@ overlaps neither, and the scratch handle differs from src_a and dst (OVERLAP).
 The command then reads the key record and checks it: a record that is not well formed or a descriptor dnum
 that differs from the record's (DNUM), l > L (LEVEL), and w < min(g, d) (WINDOW), because the inner product needs
 all digits of a group for one limb before it frees window space. A failed record check retires INVALID with no
-traffic after the record read, and poisons dst. A read error on the record retires MEM_ERROR.
+traffic after the record read. dst is created when the command issues, so it is then resident and poisoned, and
+the scratch handle is not resident. A read error on the record retires MEM_ERROR.
 
 Poison applies as for the other commands: a poisoned polynomial of src_a retires the command POISONED without
 traffic. A read error on the key record, a digit block or the streamed half retires MEM_ERROR, and an
 uncorrectable scratchpad word read by the command retires ECC_ERROR. Both poison dst, the scratch handle is
-not resident after the command (except after INVALID), and other commands keep running.
+not resident after the command (except after INVALID from the checks before traffic), and other commands keep
+running.
 
 Automorphism
 ============
