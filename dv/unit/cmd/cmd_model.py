@@ -256,9 +256,6 @@ class Model:
         self.cfg = cfg
         self.handles = {}
         self.sets = [SetInfo() for _ in range(8)]
-        # The specification keeps the scratch handle of a ksw or auto after a
-        # failed key-record check; rp_cmd drops it at issue (known issue K18).
-        self.keep_scratch_after_invalid = True
         self.results = []
 
     # geometry of a handle
@@ -372,7 +369,7 @@ class Model:
             source = Handle(a.set, a.level, a.p_present, a.eval, a.polys, a.base, list(a.poison))
             self.handles[dst] = Handle(a.set, a.level, 0, a.eval, 2, cmd.dst_row,
                                        list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
-            kept = self.handles.pop(scratch, None)
+            self.handles.pop(scratch, None)
             written = (dst, [True, True, False])
             r = self.cfg.rows_per_limb(self.sets[a.set].log_n)
             result.reads.append((a.base, a.base + a.polys * a.level * r))
@@ -389,9 +386,6 @@ class Model:
                 result.status = ST_MEM_ERROR if key.err else ST_INVALID
                 result.detail = INV_NONE if key.err else reason
                 self.poison_all(dst, written[1])
-                # the scratch handle stays resident after INVALID
-                if reason != INV_NONE and not key.err and kept is not None and self.keep_scratch_after_invalid:
-                    self.handles[scratch] = kept
                 return result
             self.expand_ksw(result, cmd, source, key)
         elif op in (OP_NTT, OP_INTT):

@@ -542,8 +542,6 @@ async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, ke
     gen.transforms = transforms
     gen.converts = converts
     gen.keyswitches = keyswitches
-    # the random streams follow rp_cmd on K18, which its own test covers
-    bench.model.keep_scratch_after_invalid = False
     bench.log_size = 4 if seed % 2 else 6
     if seed % 2:
         bench.cmd_base = 0x10000 - 64 * 5
@@ -1476,7 +1474,7 @@ async def test_ksw_beside(dut):
 
 @cocotb.test()
 async def test_ksw_scratch_after_invalid(dut):
-    """The scratch handle of a key switch that fails a record check stays resident."""
+    """The scratch handle of a key switch that fails a record check is not resident afterwards."""
     clock(dut)
     bench = await start(dut, 0, SEED + 250)
     add_basis(bench, 0, 10, 4, 1, t=257)
@@ -1486,6 +1484,7 @@ async def test_ksw_scratch_after_invalid(dut):
     late = bench.add(Cmd(OP_KSW, dst=10, src_a=0, scratch=11, dst_row=4 * limb, scratch_row=8 * limb, group=1,
                          window=1, dnum=1, addr=0x40000), key=Key(dnum=1, alpha=1, level=1))
     store = bench.add(Cmd(OP_STORE, src_a=11, addr=0x9000))
-    check(late.status == ST_INVALID and late.detail == INV_LEVEL and store.status == ST_OK, "program")
+    check(late.status == ST_INVALID and late.detail == INV_LEVEL and store.status == ST_INVALID
+          and store.detail == INV_HANDLE, "program")
     await bench.run(timeout=20000)
     bench.finish()
