@@ -58,6 +58,9 @@ module rp_csr_basis #(
   logic         [            RP_CTX_W-1:0] ctx_q;
   logic         [            RP_SET_W-1:0] set_q;
   logic                                    conv_q;
+  logic                                    digit_q;
+  logic         [          RP_TBL_IDX_W-1:0] digit_size_q;
+  logic         [          RP_TBL_IDX_W-1:0] digit_mac_q;
   logic         [          BEAT_CNT_W-1:0] job_beats_q;
   logic         [          BEAT_IDX_W-1:0] last_beat_q;
   logic         [RP_ADDR_W-1:PAGE_BYTES_W] next_page;
@@ -95,8 +98,9 @@ module rp_csr_basis #(
   logic                                    running;
   logic         [          BEAT_CNT_W-1:0] uop_beats;
 
-  // A conversion table is read in whole beats, from its word count rounded up.
-  assign uop_conv    = (uop_i.op == CSR_CONV);
+  // A conversion or digit table is read in whole beats, from its word count
+  // rounded up.
+  assign uop_conv    = (uop_i.op inside {CSR_CONV, CSR_DIGIT});
   assign uop_beats   = uop_conv ? BEAT_CNT_W'((RP_TBL_IDX_W + 1)'(uop_i.words) + (RP_TBL_IDX_W + 1)'(BEAT_WORDS - 1)
                                               >> WORD_SEL_W)
                                 : BEAT_CNT_W'(TBL_BEATS);
@@ -108,8 +112,10 @@ module rp_csr_basis #(
 
   always_ff @(posedge clk_i) begin
     if (uop_start) begin
-      job_beats_q <= uop_beats;
-      last_beat_q <= BEAT_IDX_W'(uop_beats - BEAT_CNT_W'(1));
+      job_beats_q  <= uop_beats;
+      last_beat_q  <= BEAT_IDX_W'(uop_beats - BEAT_CNT_W'(1));
+      digit_size_q <= RP_TBL_IDX_W'(uop_i.size);
+      digit_mac_q  <= RP_TBL_IDX_W'(uop_i.size) + RP_TBL_IDX_W'(uop_i.targets);
     end
   end
 
@@ -379,6 +385,31 @@ module rp_csr_basis #(
   // Constant broadcast
   // ---------------------------------------------------------------------------
 
+  // A digit table packs ymul, corr and the matrix back to back, and word w
+  // moves to the slot index of the same word in a conversion table.
+  localparam logic [RP_TBL_IDX_W-1:0] SLOT_YMUL = RP_TBL_IDX_W'(CONV_YINV);
+  localparam logic [RP_TBL_IDX_W-1:0] SLOT_CORR = RP_TBL_IDX_W'(CONV_CORR);
+  localparam logic [RP_TBL_IDX_W-1:0] SLOT_MAC = RP_TBL_IDX_W'(CONV_MAC);
+
+  logic [RP_TBL_IDX_W-1:0] table_index;
+  logic [  RP_TBL_IDX_W:0] past_size;
+  logic [  RP_TBL_IDX_W:0] past_corr;
+  logic [RP_TBL_IDX_W-1:0] slot_index;
+
+  assign table_index = {hold_beat_q, word_q};
+  assign past_size   = {1'b0, table_index} - {1'b0, digit_size_q};
+  assign past_corr   = {1'b0, table_index} - {1'b0, digit_mac_q};
+
+  always_comb begin
+    if (past_size[RP_TBL_IDX_W]) begin
+      slot_index = SLOT_YMUL + table_index;
+    end else if (past_corr[RP_TBL_IDX_W]) begin
+      slot_index = SLOT_CORR + past_size[RP_TBL_IDX_W-1:0];
+    end else begin
+      slot_index = SLOT_MAC + past_corr[RP_TBL_IDX_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       const_wr_q <= '0;
@@ -388,7 +419,7 @@ module rp_csr_basis #(
       if (running && hold_valid_q) begin
         const_wr_q.set   <= set_q;
         const_wr_q.ctx   <= ctx_q;
-        const_wr_q.index <= {hold_beat_q, word_q};
+        const_wr_q.index <= digit_q ? slot_index : table_index;
         const_wr_q.data  <= hold_q[word_q*WORD_BITS+:WORD_BITS];
       end
     end
@@ -406,6 +437,7 @@ module rp_csr_basis #(
       ctx_q   <= '0;
       set_q   <= '0;
       conv_q  <= 1'b0;
+      digit_q <= 1'b0;
       done_q  <= '0;
       err_q   <= '0;
     end else begin
@@ -417,7 +449,8 @@ module rp_csr_basis #(
           if (uop_take) begin
             ctx_q  <= uop_i.hdr.ctx;
             set_q  <= uop_i.set;
-            conv_q <= uop_conv;
+            conv_q  <= uop_conv;
+            digit_q <= (uop_i.op == CSR_DIGIT);
             if (no_read) begin
               done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
             end else begin
@@ -509,10 +542,23 @@ module rp_csr_basis #(
     end
   end
 
+  int unsigned expect_slot;
+
+  always_comb begin
+    if (32'(expect_index_q) < 32'(digit_size_q)) begin
+      expect_slot = CONV_YINV + 32'(expect_index_q);
+    end else if (32'(expect_index_q) < 32'(digit_mac_q)) begin
+      expect_slot = CONV_CORR + 32'(expect_index_q) - 32'(digit_size_q);
+    end else begin
+      expect_slot = CONV_MAC + 32'(expect_index_q) - 32'(digit_mac_q);
+    end
+  end
+
   const_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (const_wr_o.valid || const_wr_o.conv_valid) |-> 32'(const_wr_o.index) == 32'(expect_index_q)
-                                                 && const_wr_o.set == set_q && const_wr_o.ctx == ctx_q);
+    (const_wr_o.valid || const_wr_o.conv_valid)
+    |-> 32'(const_wr_o.index) == (digit_q ? expect_slot : 32'(expect_index_q))
+        && const_wr_o.set == set_q && const_wr_o.ctx == ctx_q);
 
   one_kind_of_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,7 +22,7 @@ module rp_csr_perf (
   // Counter numbering
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned COUNTERS = 9;
+  localparam int unsigned COUNTERS = 11;
 
   localparam int unsigned CNT_TIME = 0;
   localparam int unsigned CNT_CYCLES = 1;
@@ -33,6 +33,8 @@ module rp_csr_perf (
   localparam int unsigned CNT_DMA_CT_BUSY = 6;
   localparam int unsigned CNT_DMA_KEY_BUSY = 7;
   localparam int unsigned CNT_BCONV_BUSY = 8;
+  localparam int unsigned CNT_AUTO_BUSY = 9;
+  localparam int unsigned CNT_PRNG_BUSY = 10;
 
   // ---------------------------------------------------------------------------
   // Event inputs
@@ -65,6 +67,8 @@ module rp_csr_perf (
     count_en[CNT_DMA_CT_BUSY]  = perf_q.dma_ct_busy;
     count_en[CNT_DMA_KEY_BUSY] = perf_q.dma_key_busy;
     count_en[CNT_BCONV_BUSY]   = perf_q.bconv_busy;
+    count_en[CNT_AUTO_BUSY]    = perf_q.auto_busy;
+    count_en[CNT_PRNG_BUSY]    = perf_q.prng_busy;
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +109,7 @@ module rp_csr_perf (
     end
   end
 
-  // nine counters behind a four-bit select, so the mux is written out to
+  // eleven counters behind a four-bit select, so the mux is written out to
   // keep unused selects at 0
   logic [31:0] rd_low;
   logic [31:0] rd_high;

@@ -63,7 +63,7 @@ module rp_csr_regs #(
   localparam logic [AW-1:0] REG_TIME_HI = 12'h064;
   localparam logic [AW-1:0] REG_PERF_CTRL = 12'h068;
   localparam logic [AW-1:0] REG_PERF_FIRST = 12'h070;
-  localparam logic [AW-1:0] REG_PERF_LAST = 12'h0AC;
+  localparam logic [AW-1:0] REG_PERF_LAST = 12'h0BC;
   localparam logic [AW-1:0] REG_SET_VALID = 12'h0C0;
   localparam logic [AW-1:0] REG_SET_INFO = 12'h0E0;
 

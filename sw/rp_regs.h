@@ -48,6 +48,10 @@
 #define RP_REG_PERF_DMA_KEY_BUSY_HI     0x0A4u
 #define RP_REG_PERF_BCONV_BUSY_LO       0x0A8u
 #define RP_REG_PERF_BCONV_BUSY_HI       0x0ACu
+#define RP_REG_PERF_AUTO_BUSY_LO        0x0B0u
+#define RP_REG_PERF_AUTO_BUSY_HI        0x0B4u
+#define RP_REG_PERF_PRNG_BUSY_LO        0x0B8u
+#define RP_REG_PERF_PRNG_BUSY_HI        0x0BCu
 #define RP_REG_SET_VALID                0x0C0u
 #define RP_REG_SET_INFO_BASE            0x0E0u
 #define RP_REG_SET_INFO(set)            (RP_REG_SET_INFO_BASE + 4u * (unsigned)(set))

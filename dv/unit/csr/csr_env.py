@@ -54,6 +54,10 @@ REG = {
     "PERF_DMA_KEY_BUSY_HI": 0x0A4,
     "PERF_BCONV_BUSY_LO": 0x0A8,
     "PERF_BCONV_BUSY_HI": 0x0AC,
+    "PERF_AUTO_BUSY_LO": 0x0B0,
+    "PERF_AUTO_BUSY_HI": 0x0B4,
+    "PERF_PRNG_BUSY_LO": 0x0B8,
+    "PERF_PRNG_BUSY_HI": 0x0BC,
     "SET_VALID": 0x0C0,
 }
 for _s in range(8):
@@ -74,6 +78,7 @@ ERR_INV = 3
 
 CSR_BASIS = 0
 CSR_CONV = 1
+CSR_DIGIT = 2
 
 TBL_WORDS = 8192
 TBL_BEATS = 1024
@@ -85,17 +90,17 @@ INPUTS = [
     "csr_araddr", "csr_arprot", "csr_arvalid", "csr_rready",
     "st_retired", "st_retire_pulse", "st_retire_error", "st_fetch_error", "st_fetch_err_index", "st_idle",
     "st_drained", "st_in_flight",
-    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr", "uop_op", "uop_words",
+    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr", "uop_op", "uop_words", "uop_size", "uop_targets",
     "tbl_rsp_ready", "tbl_rsp_data_valid", "tbl_rsp_data", "tbl_rsp_last", "tbl_rsp_err",
     "inj_done",
     "perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-    "perf_dma_key_busy", "perf_bconv_busy", "perf_ecc_corr", "perf_ecc_uncorr",
+    "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy", "perf_ecc_corr", "perf_ecc_uncorr",
 ]
 
 PERF_INPUTS = ["perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-               "perf_dma_key_busy", "perf_bconv_busy"]
+               "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy"]
 PERF_REGS = ["PERF_LANE_BUSY", "PERF_BFLY", "PERF_NTT_BUSY", "PERF_EW_BUSY", "PERF_DMA_CT_BUSY",
-             "PERF_DMA_KEY_BUSY", "PERF_BCONV_BUSY"]
+             "PERF_DMA_KEY_BUSY", "PERF_BCONV_BUSY", "PERF_AUTO_BUSY", "PERF_PRNG_BUSY"]
 
 
 def val(signal):
@@ -322,13 +327,15 @@ class CsrEnv:
         return out
 
     # basis micro-operation
-    async def issue_basis(self, set_index, addr, ctx, skip=False, op=CSR_BASIS, words=0):
+    async def issue_basis(self, set_index, addr, ctx, skip=False, op=CSR_BASIS, words=0, size=0, targets=0):
         """Drive one micro-operation; returns the cycle of the transfer edge."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.uop_valid.value = 1
         dut.uop_op.value = op
         dut.uop_words.value = words
+        dut.uop_size.value = size
+        dut.uop_targets.value = targets
         dut.uop_set.value = set_index
         dut.uop_addr.value = addr
         dut.uop_ctx.value = ctx

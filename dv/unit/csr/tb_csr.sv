@@ -60,8 +60,10 @@ module tb_csr #(
     input  logic        uop_skip,
     input  logic [ 2:0] uop_set,
     input  logic [63:0] uop_addr,
-    input  logic        uop_op,
+    input  logic [ 1:0] uop_op,
     input  logic [12:0] uop_words,
+    input  logic [ 6:0] uop_size,
+    input  logic [ 6:0] uop_targets,
     output logic        uop_ready,
     output logic        done_valid,
     output logic [ 2:0] done_ctx,
@@ -100,6 +102,8 @@ module tb_csr #(
     input  logic        perf_dma_ct_busy,
     input  logic        perf_dma_key_busy,
     input  logic        perf_bconv_busy,
+    input  logic        perf_auto_busy,
+    input  logic        perf_prng_busy,
     input  logic        perf_ecc_corr,
     input  logic        perf_ecc_uncorr,
     output logic [63:0] cycle
@@ -196,6 +200,8 @@ module tb_csr #(
     uop.addr          = uop_addr;
     uop.op            = rp_csr_op_e'(uop_op);
     uop.words         = uop_words;
+    uop.size          = uop_size;
+    uop.targets       = uop_targets;
   end
 
   assign done_valid         = done.valid;
@@ -238,6 +244,8 @@ module tb_csr #(
     perf.dma_ct_busy  = perf_dma_ct_busy;
     perf.dma_key_busy = perf_dma_key_busy;
     perf.bconv_busy   = perf_bconv_busy;
+    perf.auto_busy    = perf_auto_busy;
+    perf.prng_busy    = perf_prng_busy;
     perf.ecc_corr     = perf_ecc_corr;
     perf.ecc_uncorr   = perf_ecc_uncorr;
   end

@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from csr_env import (CONFIGS, CSR_CONV, ERR_INV, ERR_MEM, ID_VALUE, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS,
+from csr_env import (CONFIGS, CSR_CONV, CSR_DIGIT, ERR_INV, ERR_MEM, ID_VALUE, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS,
                      VERSION_VALUE, CsrEnv, TableMemory, build_value, geometry_value, good_header,
                      make_table, val)
 
@@ -170,7 +170,7 @@ async def test_reset_values(dut):
         expect = model.read(addr)
         if expect is not None:
             assert got == expect, f"reset value at {addr:#05x}: {got:#x}, expected {expect:#x}"
-    for addr in (0x100, 0x3FC, 0x800, 0xFFC, 0x03C, 0x0B0, 0x0C4):
+    for addr in (0x100, 0x3FC, 0x800, 0xFFC, 0x03C, 0x0C4, 0x0D0):
         assert await env.rd(addr) == 0, f"unmapped {addr:#x} not 0"
     assert ring_outputs(dut) == model.ring()
     assert val(dut.irq) == 0
@@ -1070,3 +1070,83 @@ async def test_conv_skip(dut):
         assert env.dones[done_mark][0] - accept <= 1, "skip did not complete at once"
     await env.cycles(10)
     assert not mem.requests and not env.conv_words and not env.const_words and not env.errs
+
+
+# -----------------------------------------------------------------------------
+# Digit constants fetch
+# -----------------------------------------------------------------------------
+
+def digit_slot(index, size, targets):
+    """Slot word of word `index` of a packed digit table."""
+    if index < size:
+        return 64 + index
+    if index < size + targets:
+        return 128 + index - size
+    return 256 + index - size - targets
+
+
+async def run_digit(env, mem, addr, ctx, size, targets, table, expect="ok", err_index=None):
+    """Run one digit fetch and check that every word reaches its slot index."""
+    words = size + targets + size * targets
+    word_mark, conv_mark = len(env.const_words), len(env.conv_words)
+    done_mark, err_mark = len(env.dones), len(env.errs)
+    await env.issue_basis(env.rng.randrange(env.cfg["sets"]), addr, ctx, op=CSR_DIGIT, words=words, size=size,
+                          targets=targets)
+    await env.wait_done(done_mark + 1)
+    done_cycle = env.dones[done_mark][0]
+    await env.cycles(20)
+    assert len(env.dones) == done_mark + 1 and env.dones[done_mark][1] == ctx
+    assert len(env.const_words) == word_mark, "digit words broadcast as table words"
+    beats = (words + 7) // 8
+    broadcast = env.conv_words[conv_mark:]
+    for position, (cycle, got_ctx, index, data) in enumerate(broadcast):
+        assert got_ctx == ctx, f"word {position} for context {got_ctx}"
+        want = digit_slot(position, size, targets)
+        assert index == want, f"size {size} targets {targets}: word {position} to slot {index}, expected {want}"
+        assert data == table[position], f"word {position}: {data:#x}, expected {table[position]:#x}"
+        assert cycle < done_cycle, "word after done"
+    errs = env.errs[err_mark:]
+    if expect == "ok":
+        assert not errs, f"unexpected error {errs}"
+        assert len(broadcast) == 8 * beats, f"{len(broadcast)} words broadcast, expected {8 * beats}"
+    else:
+        assert errs and errs[0][1:] == (ctx, ERR_MEM) and len(errs) == 1, f"errors {errs}"
+        assert len(broadcast) <= 8 * err_index, "words broadcast from or past the failed beat"
+    assert not mem.violations, mem.violations
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_digit_fetch(dut):
+    """Digit tables of several shapes reach the slot indices of ymul, corr and the matrix, a read error gives
+    MEM, a skip reads nothing."""
+    env = CsrEnv(dut, seed=54)
+    await env.start()
+    rng = env.rng
+    mem = TableMemory(env, rng, latency=(2, 60), ready_prob=0.6, gap_prob=0.2)
+    limbs = env.cfg["limbs"]
+    shapes = [(1, 1), (1, 7), (3, 5), (limbs // 4, limbs - limbs // 4), (limbs - 1, 1), (2, limbs - 2)]
+    for k, (size, targets) in enumerate(shapes):
+        words = size + targets + size * targets
+        table = conv_table(rng, words)
+        addr = 0x500000 + 0x10000 * k + 64 * rng.randrange(64)
+        mem.place(addr, table)
+        await run_digit(env, mem, addr, k % 8, size, targets, table)
+
+    size, targets = 3, 9
+    words = size + targets + size * targets
+    for k, beat in enumerate([0, (words + 7) // 8 - 1]):
+        table = conv_table(rng, words)
+        addr = 0x700000 + 0x10000 * k
+        mem.place(addr, table)
+        mem.err_beats = {addr + 64 * beat}
+        await run_digit(env, mem, addr, 2 + k, size, targets, table, "mem", err_index=beat)
+        mem.err_beats = set()
+        await run_digit(env, mem, addr, 2 + k, size, targets, table)
+
+    requests, conv_mark = len(mem.requests), len(env.conv_words)
+    done_mark = len(env.dones)
+    accept = await env.issue_basis(0, 0x1000, 5, skip=True, op=CSR_DIGIT, words=words, size=size, targets=targets)
+    await env.wait_done(done_mark + 1, limit=4)
+    assert env.dones[done_mark][0] - accept <= 1, "skip did not complete at once"
+    await env.cycles(10)
+    assert len(mem.requests) == requests and len(env.conv_words) == conv_mark
