@@ -49,6 +49,9 @@ module rp_bconv #(
   localparam int unsigned LIMBS = CFG.limbs_max;
   localparam int unsigned LOG_LIMBS = rp_clog2(LIMBS);
   localparam int unsigned Y_ROWS = 4 * LIMBS;
+  localparam int unsigned KEYS = 2 * rp_group_max(CFG);
+  localparam int unsigned LOG_KEYS = rp_clog2(KEYS);
+  localparam int unsigned KEY_ROWS = 4 * KEYS;
   localparam int unsigned F_LAST = f_v_write(WIDTH);
   localparam int unsigned S_LAST = s_out(WIDTH);
 
@@ -65,6 +68,10 @@ module rp_bconv #(
     index_t              src_count;
     index_t              dst_count;
     row_t                dst_row;
+    row_t                dst2_row;
+    index_t              gap_at;
+    index_t              gap;
+    logic                partial;
     logic [3:0]          limb_shift;
     row_t                row;
     logic                last;
@@ -75,6 +82,7 @@ module rp_bconv #(
   typedef struct packed {
     logic                valid;
     logic                aux;
+    logic                key;
     rp_bconv_mode_e      mode;
     logic [1:0]          block;
     index_t              entry;
@@ -119,11 +127,13 @@ module rp_bconv #(
   logic           [3:0] limb_shift;
   index_t               read_count;
   row_t                 last_row;
+  logic                 ip_mode;
 
   assign pass_ready_o = !front_valid_q;
   assign accept       = pass_valid_i && pass_ready_o;
   assign limb_shift   = 4'(pass_q.log_n - RP_LOG_N_W'(LOG_ROW_COEFS));
   assign read_count   = pass_q.src_count + ((pass_q.mode == BMODE_TQ) ? pass_q.dst_count : '0);
+  assign ip_mode      = (pass_q.mode == BMODE_IP);
   assign last_row     = ~(row_t'('1) << limb_shift);
 
   always_ff @(posedge clk_i) begin
@@ -136,10 +146,29 @@ module rp_bconv #(
   // Read issue
   // ---------------------------------------------------------------------------
 
-  logic       read_candidate;
-  logic       choose_read;
+  typedef enum logic [1:0] {
+    IP_DIGIT,
+    IP_KEY0,
+    IP_KEY1,
+    IP_SUM
+  } ip_phase_e;
+
+  ip_phase_e        ip_phase_q;
+  index_t           ip_index_q;
+  logic       [7:0] key_slot_q;
+  row_t             ip_base_q;
+  logic             ip_phase_last;
+  logic       [7:0] key_slot_wrap;
+  logic       [7:0] key_slot_next;
+  row_t             key_base_next;
+  ip_phase_e        ip_phase_next;
+  row_t             ip_base_next;
+  index_t           ip_entry;
+  logic             read_candidate;
+  logic             choose_read;
   logic       read_last;
   logic       read_aux;
+  logic       ip_read_last;
   /* verilator lint_off UNUSEDSIGNAL */  // rows past the bank depth do not exist
   row_t       read_row;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -149,21 +178,24 @@ module rp_bconv #(
   // its last CLAIM_AHEAD term cycles.
   assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 2'd2)
       || ((in_flight == 2'd2) && claim_window));
-  assign read_last = (front_read_q == read_count - 1'b1);
+  assign read_last = ip_mode ? ip_read_last : (front_read_q == read_count - 1'b1);
   assign read_aux = (front_read_q >= pass_q.src_count);
 
   always_comb begin
-    if (read_aux) begin
+    if (ip_mode) begin
+      read_row = ip_base_q + front_row_q;
+    end else if (read_aux) begin
       read_row = pass_q.aux_row + (row_t'(index_t'(front_read_q - pass_q.src_count)) << limb_shift) + front_row_q;
     end else begin
       read_row = pass_q.src_row + (row_t'(front_read_q) << limb_shift) + front_row_q;
     end
     read_info = '{
         valid: 1'b1,
-        aux: read_aux,
+        aux: read_aux || ip_mode,
+        key: ip_mode && (ip_phase_q inside {IP_KEY0, IP_KEY1}),
         mode: pass_q.mode,
         block: front_block_q,
-        entry: front_read_q,
+        entry: ip_mode ? ip_entry : front_read_q,
         first: (front_read_q == '0),
         last_src: (front_read_q == pass_q.src_count - 1'b1),
         block_last: read_last,
@@ -198,6 +230,81 @@ module rp_bconv #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Inner-product reads
+  // ---------------------------------------------------------------------------
+
+  // A block reads its digits, the keys of half 0, the keys of half 1 and then
+  // the partial sums. ip_base_q holds the limb of the next read, so the read
+  // address is one add, and key slots wrap by compare instead of a modulo.
+  assign ip_phase_last = (ip_phase_q == IP_SUM) ? ip_index_q[0] : (ip_index_q == pass_q.src_count - 1'b1);
+  assign ip_read_last = ip_phase_last && ((ip_phase_q == IP_SUM) || ((ip_phase_q == IP_KEY1) && !pass_q.partial));
+  assign ip_entry = (ip_phase_q inside {IP_KEY1, IP_SUM}) ? pass_q.src_count + ip_index_q : ip_index_q;
+  assign key_slot_wrap = (key_slot_q == pass_q.window - 1'b1) ? '0 : key_slot_q + 1'b1;
+
+  always_comb begin
+    key_slot_next = key_slot_wrap;
+    key_base_next = pass_q.aux2_row;
+    ip_phase_next = ip_phase_q;
+    unique case (ip_phase_q)
+      IP_DIGIT: begin
+        key_slot_next = pass_q.slot;
+        key_base_next = pass_q.aux_row;
+        if (ip_phase_last) begin
+          ip_phase_next = IP_KEY0;
+        end
+      end
+      IP_KEY0: begin
+        if (ip_phase_last) begin
+          key_slot_next = pass_q.slot;
+          ip_phase_next = IP_KEY1;
+        end else begin
+          key_base_next = pass_q.aux_row;
+        end
+      end
+      IP_KEY1: begin
+        if (ip_phase_last) begin
+          ip_phase_next = pass_q.partial ? IP_SUM : IP_DIGIT;
+        end
+      end
+      default: begin
+        if (ip_phase_last) begin
+          ip_phase_next = IP_DIGIT;
+        end
+      end
+    endcase
+
+    if (ip_read_last) begin
+      ip_base_next = pass_q.src_row;
+    end else if (ip_phase_next == IP_DIGIT) begin
+      ip_base_next = ip_base_q + pass_q.src_step;
+    end else if (ip_phase_next == IP_SUM) begin
+      ip_base_next = (ip_phase_q == IP_SUM) ? pass_q.dst2_row : pass_q.dst_row;
+    end else begin
+      ip_base_next = key_base_next + (row_t'(key_slot_next) << limb_shift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ip_phase_q <= IP_DIGIT;
+      ip_index_q <= '0;
+      key_slot_q <= '0;
+      ip_base_q  <= '0;
+    end else if (accept) begin
+      ip_phase_q <= IP_DIGIT;
+      ip_index_q <= '0;
+      ip_base_q  <= pass_i.src_row;
+    end else if (choose_read && ip_mode) begin
+      ip_phase_q <= ip_phase_next;
+      ip_index_q <= ip_phase_last ? '0 : ip_index_q + 1'b1;
+      ip_base_q  <= ip_base_next;
+      if (ip_phase_next inside {IP_KEY0, IP_KEY1}) begin
+        key_slot_q <= key_slot_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (choose_read && front_read_q == '0) begin
       block_q[front_block_q] <= '{
@@ -205,6 +312,10 @@ module rp_bconv #(
           src_count: pass_q.src_count,
           dst_count: pass_q.dst_count,
           dst_row: pass_q.dst_row,
+          dst2_row: pass_q.dst2_row,
+          gap_at: pass_q.gap_at,
+          gap: pass_q.gap,
+          partial: pass_q.partial,
           limb_shift: limb_shift,
           row: front_row_q,
           last: (front_row_q == last_row),
@@ -366,6 +477,7 @@ module rp_bconv #(
     if (arrive_q.valid) begin
       front_in.valid      = 1'b1;
       front_in.aux        = arrive_q.aux;
+      front_in.key        = arrive_q.key;
       front_in.mode       = arrive_q.mode;
       front_in.block      = arrive_q.block;
       front_in.entry      = ENTRY_W'(arrive_q.entry);
@@ -435,6 +547,7 @@ module rp_bconv #(
     unique case (issue_block.mode)
       BMODE_EXT: term_count = issue_block.src_count;
       BMODE_TQ:  term_count = issue_block.src_count + index_t'(3);
+      BMODE_IP:  term_count = issue_block.src_count + index_t'(issue_block.partial);
       default:   term_count = index_t'(1);
     endcase
     if (term_q < issue_block.src_count) begin
@@ -487,10 +600,26 @@ module rp_bconv #(
     end
   end
 
+  // Targets from gap_at on skip gap limbs. The two halves of BMODE_IP go to
+  // their own rows.
+  index_t target_limb;
+  row_t   target_base;
+
+  always_comb begin
+    target_limb = target_q + ((target_q >= issue_block.gap_at) ? issue_block.gap : '0);
+    target_base = issue_block.dst_row;
+    if (issue_block.mode == BMODE_IP) begin
+      target_limb = '0;
+      if (target_q[0]) begin
+        target_base = issue_block.dst2_row;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue && target_start) begin
       slot_meta_q[result_alloc_q] <= '{
-          row: issue_block.dst_row + (row_t'(target_q) << issue_block.limb_shift) + issue_block.row,
+          row: target_base + (row_t'(target_limb) << issue_block.limb_shift) + issue_block.row,
           ctx: issue_block.ctx,
           last: issue_block.last && target_last
       };
@@ -505,10 +634,12 @@ module rp_bconv #(
   logic lift_filled;
   logic block_released;
 
-  // A lift block has no estimate, so it is complete once its y is written.
+  // Lift and inner-product blocks have no estimate, so they are complete once
+  // their last row is written to its buffer.
   assign block_filled   = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high
-      && (front[F_LAST].mode != BMODE_LIFT);
-  assign lift_filled = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high && (front[F_Z].mode == BMODE_LIFT);
+      && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP});
+  assign lift_filled = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high
+      && (front[F_Z].mode inside {BMODE_LIFT, BMODE_IP});
   assign block_released = issue && high_q && term_last && target_last;
   assign in_flight = front_block_q - back_block_q;
   assign term_left = term_count - term_q;
@@ -539,7 +670,7 @@ module rp_bconv #(
 
   always_comb begin
     mac_const_req_o       = '0;
-    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC);
+    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC) && (issue_block.mode != BMODE_IP);
     mac_const_req_o.src   = term_q;
     mac_const_req_o.dst   = target_q;
     dst_const_req_o       = '0;
@@ -640,12 +771,46 @@ module rp_bconv #(
       .WIDTH(HALF)
   ) u_y_ram (
       .clk_i  (clk_i),
-      .we_i   (front[F_Z].valid),
+      .we_i   (front[F_Z].valid && !front[F_Z].key),
       .waddr_i(y_waddr),
       .wdata_i(y_wdata),
       .re_i   (y_re),
       .raddr_i(y_raddr),
       .rdata_o(y_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Key buffer
+  // ---------------------------------------------------------------------------
+
+  // Key rows of BMODE_IP take the place of the broadcast MAC constant, so
+  // they need a buffer of their own that is read beside the digit in y.
+  localparam int unsigned KEY_AW = rp_clog2(KEY_ROWS);
+
+  logic   [KEY_AW-1:0] key_waddr;
+  logic   [KEY_AW-1:0] key_raddr;
+  logic                key_re;
+  logic   [  HALF-1:0] key_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // entries past the largest group are not used
+  index_t              key_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign key_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_KEYS-1:0], front[F_Z].high};
+  assign key_entry = target_q[0] ? index_t'(issue_block.src_count + term_q) : term_q;
+  assign key_raddr = {back_block_q[0], key_entry[LOG_KEYS-1:0], high_q};
+  assign key_re    = issue && (term_kind == TERM_SRC) && (issue_block.mode == BMODE_IP);
+
+  rp_ram_1r1w #(
+      .DEPTH(KEY_ROWS),
+      .WIDTH(HALF)
+  ) u_key_ram (
+      .clk_i  (clk_i),
+      .we_i   (front[F_Z].valid && front[F_Z].key),
+      .waddr_i(key_waddr),
+      .wdata_i(y_wdata),
+      .re_i   (key_re),
+      .raddr_i(key_raddr),
+      .rdata_o(key_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -666,6 +831,7 @@ module rp_bconv #(
         .x_high_i    (row_data_q[HALF+column*WIDTH+:WIDTH]),
         .y_o         (y_wdata[column*WIDTH+:WIDTH]),
         .y_i         (y_rdata[column*WIDTH+:WIDTH]),
+        .key_i       (key_rdata[column*WIDTH+:WIDTH]),
         .const_i     (operand_const),
         .const_neg_i (operand_const_neg),
         .const_side_i(operand_const_side),
@@ -767,9 +933,14 @@ module rp_bconv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
     (pass_i.src_count != '0) && (pass_i.dst_count != '0)
     && (32'(pass_i.src_count) + ((pass_i.mode == BMODE_TQ) ? 32'(pass_i.dst_count) : 0) <= LIMBS)
-    && (32'(pass_i.dst_count) <= LIMBS)
+    && (32'(pass_i.dst_count) + 32'(pass_i.gap) <= LIMBS)
     && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
     && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
+
+  inner_product_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode == BMODE_IP) |->
+    (32'(pass_i.src_count) <= KEYS / 2) && (pass_i.dst_count == 2) && (pass_i.gap == '0)
+    && (pass_i.window != '0) && (pass_i.slot < pass_i.window));
 
   front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -781,7 +952,7 @@ module rp_bconv #(
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT) |-> !full_q[front[F_LAST].block]);
+    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP})) |-> !full_q[front[F_LAST].block]);
 
   lift_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full_q[front[F_Z].block]);
@@ -799,8 +970,36 @@ module rp_bconv #(
 
   v_write_after_last_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && front[F_LAST].mode != BMODE_LIFT && back[S_OPERAND].valid
+    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP}) && back[S_OPERAND].valid
      && back[S_OPERAND].block[0] == front[F_LAST].block[0]) |-> back[S_OPERAND].block == front[F_LAST].block);
+
+  // every row of an inner product is stored only, keys in the key buffer
+  inner_product_rows_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_Z].valid && front[F_Z].mode == BMODE_IP) |-> front[F_Z].aux
+    && (front[F_Z].key ? (32'(front[F_Z].entry) < KEYS) : (32'(front[F_Z].entry) < LIMBS)));
+
+  key_rows_of_inner_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front[F_Z].valid && front[F_Z].key |-> front[F_Z].mode == BMODE_IP);
+
+  key_read_of_issued_digit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_re |-> (term_q < issue_block.src_count) && (target_q < index_t'(2)));
+
+  // the inner product asks for target constants only
+  no_source_constant_in_inner_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (read_pipe_q[0].valid && read_pipe_q[0].mode == BMODE_IP) |-> !src_const_req_o.valid);
+
+  no_matrix_constant_in_inner_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && issue_block.mode == BMODE_IP) |-> !mac_const_req_o.valid);
+
+  ip_reads_per_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (choose_read && ip_mode && read_last) |->
+      32'(front_read_q) + 1 == 3 * 32'(pass_q.src_count) + (pass_q.partial ? 2 : 0));
 
   source_constant_once_per_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);

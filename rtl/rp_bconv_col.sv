@@ -17,6 +17,7 @@ module rp_bconv_col #(
     input  logic                              [WIDTH-1:0] x_high_i,
     output logic                              [WIDTH-1:0] y_o,
     input  logic                              [WIDTH-1:0] y_i,
+    input  logic                              [WIDTH-1:0] key_i,
     input  logic                              [WIDTH-1:0] const_i,
     input  logic                              [WIDTH-1:0] const_neg_i,
     input  logic                              [WIDTH-1:0] const_side_i,
@@ -312,6 +313,8 @@ module rp_bconv_col #(
   rp_bconv_back_t              at_operand;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [ WIDTH-1:0] y_ram_q;
+  logic           [ WIDTH-1:0] key_ram_q;
+  logic                        key_operand;
   logic           [   V_W-1:0] operand_v;
   logic                        operand_neg;
   logic           [ WIDTH-1:0] data_q;
@@ -323,15 +326,21 @@ module rp_bconv_col #(
   assign at_operand  = back_i[S_OPERAND];
   assign operand_v   = v_mag_q[at_operand.block[0]][at_operand.high];
   assign operand_neg = v_neg_q[at_operand.block[0]][at_operand.high];
+  assign key_operand = (at_operand.mode == BMODE_IP) && (at_operand.term == TERM_SRC);
 
   always_ff @(posedge clk_i) begin
-    y_ram_q <= y_i;
+    y_ram_q   <= y_i;
+    key_ram_q <= key_i;
     unique case (at_operand.term)
       TERM_VLO: data_q <= operand_v[WIDTH-1:0];
       TERM_VHI: data_q <= WIDTH'(operand_v[V_W-1:WIDTH]);
       default:  data_q <= y_ram_q;
     endcase
-    constant_q    <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg) ? const_neg_i : const_i;
+    if (key_operand) begin
+      constant_q <= key_ram_q;
+    end else begin
+      constant_q <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg) ? const_neg_i : const_i;
+    end
     lift_negate_q <= (at_operand.mode == BMODE_LIFT) && operand_v[0];
     side_data_q   <= (at_operand.mode == BMODE_EXT) ? operand_v[SIDE_W-1:0] : '0;
     side_constant_q <= const_side_i;

@@ -115,7 +115,8 @@ package rp_bconv_ctl_pkg;
   typedef struct packed {
     logic                         valid;
     logic                         high;         // second coefficient of the column
-    logic                         aux;          // aux limb of BMODE_TQ, stored only
+    logic                         aux;          // stored only: aux limb of BMODE_TQ, every row of BMODE_IP
+    logic                         key;          // BMODE_IP key row, stored in the key buffer
     rp_bconv_pkg::rp_bconv_mode_e mode;
     logic [1:0]                   block;        // of four in flight, the low bit picks the buffer
     logic [ENTRY_W-1:0]           entry;

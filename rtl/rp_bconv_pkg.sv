@@ -16,10 +16,15 @@ package rp_bconv_pkg;
   typedef enum logic [1:0] {
     BMODE_EXT  = 2'd0,   // y = [x c]_s, estimate from rho, target sum plus v* times corr (corr holds -S R^2)
     BMODE_LIFT = 2'd1,   // one source, y = x, exact v = (2y > s), centered lift
-    BMODE_TQ   = 2'd2    // y = x, signed estimate from theta, plus aux times lambda, plus v times corr
+    BMODE_TQ   = 2'd2,   // y = x, signed estimate from theta, plus aux times lambda, plus v times corr
+    BMODE_IP   = 2'd3    // digits times per-column key words, plus aux times the partial sums
   } rp_bconv_mode_e;
 
-  // Source a is limb src_row + a rows_per_limb, target b is limb dst_row + b rows_per_limb.
+  // Source a is limb src_row + a rows_per_limb, target b is limb dst_row + b rows_per_limb,
+  // or dst_row + (b + gap) rows_per_limb for b >= gap_at.
+  // BMODE_IP has src_count digits at src_row + a src_step and two targets: half 0 at
+  // dst_row with keys at aux_row, half 1 at dst2_row with keys at aux2_row. The key
+  // of digit a is limb (slot + a) mod window of its window.
   typedef struct packed {
     logic [RP_CTX_W-1:0]       ctx;
     rp_bconv_mode_e            mode;
@@ -29,6 +34,14 @@ package rp_bconv_pkg;
     logic [RP_ROW_W-1:0]       src_row;
     logic [RP_ROW_W-1:0]       aux_row;   // BMODE_TQ: limb aux_row + b rows_per_limb goes with target b
     logic [RP_ROW_W-1:0]       dst_row;
+    logic [RP_BCONV_IDX_W-1:0] gap_at;    // first target placed above the gap
+    logic [RP_BCONV_IDX_W-1:0] gap;       // limbs skipped, 0 for none
+    logic [RP_ROW_W-1:0]       src_step;  // BMODE_IP
+    logic [RP_ROW_W-1:0]       aux2_row;  // BMODE_IP
+    logic [RP_ROW_W-1:0]       dst2_row;  // BMODE_IP
+    logic [7:0]                window;    // BMODE_IP
+    logic [7:0]                slot;      // BMODE_IP
+    logic                      partial;   // BMODE_IP: add aux times the sums at dst_row and dst2_row
   } rp_bconv_pass_t;
 
   // ---------------------------------------------------------------------------
@@ -45,7 +58,7 @@ package rp_bconv_pkg;
   } rp_bconv_src_const_t;
 
   // per target b: its prime, -p^-1 mod R, the R^2-scaled coefficient of v
-  // (corr) and of the aux limb (lambda)
+  // (corr) and of the aux limb (lambda, or R^2 mod p for the partial sums of BMODE_IP)
   typedef struct packed {
     logic [63:0] prime;
     logic [63:0] qinv;

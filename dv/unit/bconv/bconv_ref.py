@@ -10,7 +10,8 @@ from rp_tables import is_prime, ntt_primes
 BMODE_EXT = 0
 BMODE_LIFT = 1
 BMODE_TQ = 2
-MODE_NAMES = {BMODE_EXT: "EXT", BMODE_LIFT: "LIFT", BMODE_TQ: "TQ"}
+BMODE_IP = 3
+MODE_NAMES = {BMODE_EXT: "EXT", BMODE_LIFT: "LIFT", BMODE_TQ: "TQ", BMODE_IP: "IP"}
 
 
 def top_bits(word_bits):
@@ -154,6 +155,38 @@ class Pass:
         for b, p in enumerate(self.dst):
             total = sum(x * self.mac[a][b] for a, x in enumerate(xs)) + aux_xs[b] * self.aux[b] + v * self.corr[b]
             out.append(total * pow(self.r * self.r, -1, p) % p)
+        return out
+
+
+class InnerProduct:
+    """One limb of prime p times both key halves, count digits, optional partial sums."""
+
+    def __init__(self, prime, count, partial, word_bits, rng):
+        self.mode = BMODE_IP
+        self.prime = prime
+        self.count = count
+        self.partial = partial
+        self.word_bits = word_bits
+        r = 1 << word_bits
+        self.r = r
+        self.src = []
+        self.dst = [prime, prime]
+        self.dst_qinv = [qinv(prime, word_bits)] * 2
+        # corr is unused, aux scales the partial sums: R^2 R^-2 = 1
+        self.corr = [rng.getrandbits(word_bits) for _ in range(2)]
+        self.aux = [r * r % prime] * 2
+        self.mac = []
+
+    def outputs(self, digits, keys, sums):
+        """Both halves of one coefficient: digits[a], keys[h][a], sums[h]."""
+        p = self.prime
+        r2_inv = pow(self.r * self.r, -1, p)
+        out = []
+        for half in range(2):
+            total = sum(d * k for d, k in zip(digits, keys[half])) * r2_inv
+            if self.partial:
+                total += sums[half]
+            out.append(total % p)
         return out
 
 

@@ -29,6 +29,14 @@ module tb_bconv #(
   input  logic [15:0] pass_aux_row_i,
   input  logic [15:0] pass_dst_row_i,
   input  logic [ 2:0] pass_ctx_i,
+  input  logic [ 6:0] pass_gap_at_i,
+  input  logic [ 6:0] pass_gap_i,
+  input  logic [15:0] pass_src_step_i,
+  input  logic [15:0] pass_aux2_row_i,
+  input  logic [15:0] pass_dst2_row_i,
+  input  logic [ 7:0] pass_window_i,
+  input  logic [ 7:0] pass_slot_i,
+  input  logic        pass_partial_i,
   output logic        pass_ready_o,
   // events
   output logic        done_valid_o,
@@ -81,6 +89,14 @@ module tb_bconv #(
     pass.src_row   = pass_src_row_i;
     pass.aux_row   = pass_aux_row_i;
     pass.dst_row   = pass_dst_row_i;
+    pass.gap_at    = pass_gap_at_i;
+    pass.gap       = pass_gap_i;
+    pass.src_step  = pass_src_step_i;
+    pass.aux2_row  = pass_aux2_row_i;
+    pass.dst2_row  = pass_dst2_row_i;
+    pass.window    = pass_window_i;
+    pass.slot      = pass_slot_i;
+    pass.partial   = pass_partial_i;
   end
 
   rp_bconv #(
@@ -124,7 +140,9 @@ module tb_bconv #(
   // The tables hold the constants of up to SLOTS passes, pass n in slot
   // n mod SLOTS. Each channel moves to the next pass once it has taken the
   // requests of the current one: src_count, dst_count and src_count times
-  // dst_count per block. Outside its one valid cycle a channel returns noise.
+  // dst_count per block; an inner product asks for target constants only, and a
+  // channel skips a pass that asks it for nothing. Outside its one valid cycle a
+  // channel returns noise.
   logic [ 63:0] src_prime_m[SLOTS*LIMBS];
   logic [ 63:0] src_qinv_m [SLOTS*LIMBS];
   logic [ 63:0] src_ymul_m [SLOTS*LIMBS];
@@ -167,10 +185,17 @@ module tb_bconv #(
     end else begin
       if (pass_valid_i && pass_ready_o) begin
         automatic int unsigned blocks = 32'd1 << (pass_log_n_i - LOG_ROW_COEFS);
-        src_need_q[pass_count_q%SLOTS] <= blocks * pass_src_count_i;
+        automatic bit inner = (pass_mode_i == 2'(BMODE_IP));
+        src_need_q[pass_count_q%SLOTS] <= inner ? 0 : blocks * pass_src_count_i;
         dst_need_q[pass_count_q%SLOTS] <= blocks * pass_dst_count_i;
-        mac_need_q[pass_count_q%SLOTS] <= blocks * pass_src_count_i * pass_dst_count_i;
+        mac_need_q[pass_count_q%SLOTS] <= inner ? 0 : blocks * pass_src_count_i * pass_dst_count_i;
         pass_count_q                   <= pass_count_q + 1;
+      end
+      if (src_pass_q < pass_count_q && src_need_q[src_slot] == 0) begin
+        src_pass_q <= src_pass_q + 1;
+      end
+      if (mac_pass_q < pass_count_q && mac_need_q[mac_slot] == 0) begin
+        mac_pass_q <= mac_pass_q + 1;
       end
       if (src_req.valid) begin
         if (src_taken_q + 1 == src_need_q[src_slot]) begin

@@ -14,6 +14,8 @@ ERR_ECC = 2
 SLOTS = 4
 LIMBS = 64
 FIRST_ROW = 8
+PASS_FIELDS = ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx", "gap_at", "gap",
+               "src_step", "aux2_row", "dst2_row", "window", "slot", "partial")
 
 
 class BconvBench:
@@ -58,7 +60,7 @@ class BconvBench:
     def idle(self):
         dut = self.dut
         dut.pass_valid_i.value = 0
-        for name in ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx"):
+        for name in PASS_FIELDS:
             getattr(dut, f"pass_{name}_i").value = 0
 
     async def monitor(self):
@@ -134,13 +136,16 @@ class BconvBench:
             for a in range(len(conv.src)):
                 dut.mac_m[(slot * LIMBS + a) * LIMBS + b].value = conv.mac[a][b]
 
-    def submit(self, conv, log_n, src_row, dst_row, aux_row=0, ctx=None):
-        """Queue a pass and apply it to the expected image."""
+    def take_slot(self, conv):
         assert len(self.sent) + len(self.queue) - len(self.dones) < SLOTS
-        rows = self.rows_per_limb(log_n)
         slot = self.pass_count % SLOTS
         self.pass_count += 1
         self.load_constants(slot, conv)
+
+    def submit(self, conv, log_n, src_row, dst_row, aux_row=0, ctx=None, gap_at=0, gap=0):
+        """Queue a pass and apply it to the expected image; targets from gap_at on skip gap limbs."""
+        rows = self.rows_per_limb(log_n)
+        self.take_slot(conv)
         for k in range(rows):
             sources = [self.image[src_row + a * rows + k] for a in range(len(conv.src))]
             auxes = [self.image[aux_row + b * rows + k] for b in range(len(conv.dst))] \
@@ -152,11 +157,38 @@ class BconvBench:
                 for b, value in enumerate(conv.outputs(xs, aux_xs)):
                     outs[b][index] = value
             for b in range(len(conv.dst)):
-                self.expected[dst_row + b * rows + k] = outs[b]
-                self.image[dst_row + b * rows + k] = outs[b]
+                limb = b + (gap if b >= gap_at else 0)
+                self.expected[dst_row + limb * rows + k] = outs[b]
+                self.image[dst_row + limb * rows + k] = outs[b]
         item = dict(mode=conv.mode, log_n=log_n, src_count=len(conv.src), dst_count=len(conv.dst),
                     src_row=src_row, aux_row=aux_row, dst_row=dst_row,
-                    ctx=self.rng.randrange(8) if ctx is None else ctx)
+                    ctx=self.rng.randrange(8) if ctx is None else ctx, gap_at=gap_at, gap=gap)
+        self.queue.append(item)
+        return item
+
+    def submit_ip(self, ip, log_n, src_row, src_step, windows, window, slot, dst_rows, ctx=None):
+        """Queue an inner product: digit a at src_row + a src_step, its key halves at slot
+        (slot + a) mod window of the two windows, sums to dst_rows (read first when partial)."""
+        rows = self.rows_per_limb(log_n)
+        self.take_slot(ip)
+        for k in range(rows):
+            digits = [self.image[src_row + a * src_step + k] for a in range(ip.count)]
+            keys = [[self.image[windows[h] + ((slot + a) % window) * rows + k] for a in range(ip.count)]
+                    for h in range(2)]
+            sums = [self.image[dst_rows[h] + k] for h in range(2)] if ip.partial else [None, None]
+            outs = [[0] * self.row_coefs for _ in range(2)]
+            for index in range(self.row_coefs):
+                values = ip.outputs([row[index] for row in digits], [[row[index] for row in keys[h]] for h in range(2)],
+                                    [row[index] if row else 0 for row in sums])
+                for h in range(2):
+                    outs[h][index] = values[h]
+            for h in range(2):
+                self.expected[dst_rows[h] + k] = outs[h]
+                self.image[dst_rows[h] + k] = outs[h]
+        item = dict(mode=ref.BMODE_IP, log_n=log_n, src_count=ip.count, dst_count=2, src_row=src_row,
+                    aux_row=windows[0], dst_row=dst_rows[0], ctx=self.rng.randrange(8) if ctx is None else ctx,
+                    gap_at=0, gap=0, src_step=src_step, aux2_row=windows[1], dst2_row=dst_rows[1], window=window,
+                    slot=slot, partial=int(ip.partial))
         self.queue.append(item)
         return item
 
@@ -169,8 +201,8 @@ class BconvBench:
                 continue
             item = self.queue[0]
             dut.pass_valid_i.value = 1
-            for name, value in item.items():
-                getattr(dut, f"pass_{name}_i").value = value
+            for name in PASS_FIELDS:
+                getattr(dut, f"pass_{name}_i").value = item.get(name, 0)
             accepted = int(dut.pass_ready_o.value)
             await FallingEdge(dut.clk_i)
             if accepted:
@@ -451,4 +483,195 @@ async def test_cycles_per_pass(dut):
         terms = {"EXT": l, "LIFT": 1, "TQ": l + 3}[mode]
         dut._log.info(f"cycles per pass: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: {cycles} "
                       f"({rows} blocks, {2 * k * terms} term cycles each, {rows * 2 * k * terms} in all)")
+    # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
+    # halves share one window here so that the pass fits the layout scratchpad model.
+    count = 3
+    for partial in (0, 1):
+        ip = ip_pass(bench, count, partial, log_n)
+        src_row = 0
+        window_row = count * rows
+        dst_rows = [window_row + count * rows, window_row + (count + 1) * rows]
+        assert dst_rows[1] + rows <= bench.rows
+        for a in range(count):
+            bench.fill_limb(src_row + a * rows, log_n, ip.prime)
+            bench.fill_limb(window_row + a * rows, log_n, ip.prime)
+        for row in dst_rows:
+            bench.fill_limb(row, log_n, ip.prime)
+        bench.submit_ip(ip, log_n, src_row, rows, (window_row, window_row), count, 1, dst_rows)
+        await bench.run(f"cycles IP count={count} partial={partial}")
+        cycles = bench.done_at[-1] - bench.accepted_at[-1]
+        reads = 3 * count + 2 * partial
+        dut._log.info(f"cycles per pass: IP count={count} partial={partial} N=2^{log_n} lanes={bench.lanes}: "
+                      f"{cycles} ({rows} blocks, {reads} reads each, {rows * 2 * reads} read cycles in all)")
     assert not bench.errors
+
+
+def ip_pass(bench, count, partial, log_n, prime=None):
+    if prime is None:
+        prime = ref.prime_pool(bench.word_bits, log_n, 1, bench.rng)[0]
+    return ref.InnerProduct(prime, count, partial, bench.word_bits, bench.rng)
+
+
+def fill_ip(bench, ip, log_n, src_row, src_step, windows, window, dst_rows, special=None):
+    rows = bench.rows_per_limb(log_n)
+    for a in range(ip.count):
+        bench.fill_limb(src_row + a * src_step, log_n, ip.prime, special)
+    for row in windows:
+        for slot in range(window):
+            bench.fill_limb(row + slot * rows, log_n, ip.prime, special)
+    for row in dst_rows:
+        bench.fill_limb(row, log_n, ip.prime, special)
+
+
+@cocotb.test()
+async def test_ip_counts(dut):
+    """Inner product with 1 to the largest group of digits, with and without partial sums, windows that wrap."""
+    bench = await setup(dut, seed=101, stall=15)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    group = bench.limbs // 4
+    top = ref.top_bits(bench.word_bits)
+    primes = [ref.prime_below_top(top, log_n), ref.prime_above_power(20, log_n)]
+    for count in range(1, group + 1):
+        for partial in (0, 1):
+            ip = ip_pass(bench, count, partial, log_n, prime=primes[(count + partial) % 2] if count < 3 else None)
+            window = count + bench.rng.randrange(0, 3)
+            slot = window - 1 if partial else bench.rng.randrange(window)
+            src_step = rows * bench.rng.choice((1, 2))
+            src_row = FIRST_ROW
+            windows = (src_row + count * src_step, src_row + count * src_step + window * rows)
+            dst_rows = (windows[1] + window * rows, windows[1] + (window + 1) * rows)
+            assert dst_rows[1] + rows <= bench.rows
+            fill_ip(bench, ip, log_n, src_row, src_step, windows, window, dst_rows)
+            bench.submit_ip(ip, log_n, src_row, src_step, windows, window, slot, dst_rows)
+            await bench.run(f"IP count={count} partial={partial} window={window} slot={slot}")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ip_extremes(dut):
+    """Every digit, key and partial sum at p - 1, and rows of zeros, at the largest group and the largest prime."""
+    bench = await setup(dut, seed=102)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    count = bench.limbs // 4
+    top = ref.top_bits(bench.word_bits)
+    for prime in (ref.prime_below_top(top, log_n), ref.prime_above_power(20, log_n)):
+        for special in ([prime - 1] * 6, [0] * 6):
+            ip = ip_pass(bench, count, 1, log_n, prime=prime)
+            window = count + 1
+            src_row = FIRST_ROW
+            windows = (src_row + count * rows, src_row + (count + window) * rows)
+            dst_rows = (windows[1] + window * rows, windows[1] + (window + 1) * rows)
+            fill_ip(bench, ip, log_n, src_row, rows, windows, window, dst_rows, special=special)
+            for row in range(src_row, dst_rows[1] + rows):
+                if special[0] == 0:
+                    bench.poke_row(row, [0 if (row + i) % 2 else prime - 1 for i in range(bench.row_coefs)])
+                else:
+                    bench.poke_row(row, [prime - 1] * bench.row_coefs)
+            bench.submit_ip(ip, log_n, src_row, rows, windows, window, window - 1, dst_rows)
+            await bench.run(f"IP extremes prime={prime:#x} {'max' if special[0] else 'mixed'}")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ip_mixed(dut):
+    """Inner products back to back with the other modes, random gaps and scratchpad stalls."""
+    bench = await setup(dut, seed=103, stall=30)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    group = bench.limbs // 4
+    for repeat in range(2):
+        row = FIRST_ROW
+        for name in ("IP", "EXT", "IP", "IP"):
+            if name == "EXT":
+                conv = ext_pass(bench, 2, 2, log_n)
+                fill_sources(bench, conv, log_n, row)
+                bench.submit(conv, log_n, row, row + 2 * rows)
+                row += 4 * rows
+                continue
+            count = bench.rng.randrange(1, min(group, 3) + 1)
+            ip = ip_pass(bench, count, bench.rng.randrange(2), log_n)
+            window = count
+            windows = (row + count * rows, row + count * rows)
+            dst_rows = (windows[1] + window * rows, windows[1] + (window + 1) * rows)
+            fill_ip(bench, ip, log_n, row, rows, windows, window, dst_rows)
+            bench.submit_ip(ip, log_n, row, rows, windows, window, bench.rng.randrange(window), dst_rows)
+            row = dst_rows[1] + rows
+        assert row <= bench.rows
+        await bench.run(f"IP mixed {repeat}", gap=0.3 * repeat)
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ip_ecc_error(dut):
+    """An uncorrectable key row during an inner product gives one ERR_ECC with its ctx, and the pass completes."""
+    bench = await setup(dut, seed=104, stall=20)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    count = 2
+    ip = ip_pass(bench, count, 1, log_n)
+    window = 3
+    windows = (FIRST_ROW + count * rows, FIRST_ROW + (count + window) * rows)
+    dst_rows = (windows[1] + window * rows, windows[1] + (window + 1) * rows)
+    fill_ip(bench, ip, log_n, FIRST_ROW, rows, windows, window, dst_rows)
+    dut.poison_row_i.value = windows[1] + 2 * rows + min(7, rows - 1)
+    dut.poison_valid_i.value = 1
+    bench.submit_ip(ip, log_n, FIRST_ROW, rows, windows, window, 2, dst_rows, ctx=6)
+    await bench.run("IP ecc")
+    assert int(dut.poisoned_reads_o.value) == 1, "the poisoned row was not read exactly once"
+    assert bench.errors == [(6, ERR_ECC)], f"errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_digit_gap(dut):
+    """ModUp of one digit: targets from gap_at on are placed count limbs up, the digit at the start, middle and
+    end of the level and cut short at the end, against the exact centered lift of the digit base."""
+    bench = await setup(dut, seed=105, stall=10)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    level = min(6, bench.limbs - 3)
+    p_count = 2
+    cases = [(0, 2), (2, 2), (level - 2, 2), (level - 1, 1), (0, level)]
+    for first, count in cases:
+        primes = ref.prime_pool(bench.word_bits, log_n, level + p_count, bench.rng)
+        digit = primes[first:first + count]
+        others = primes[:first] + primes[first + count:]
+        conv = ref.Pass(ref.BMODE_EXT, digit, others, bench.word_bits, bench.rng)
+        src_row = FIRST_ROW
+        dst_row = src_row + count * rows
+        fill_sources(bench, conv, log_n, src_row)
+        gap_rows = range(dst_row + first * rows, dst_row + (first + count) * rows)
+        for row in gap_rows:
+            bench.poke_row(row, [bench.rng.getrandbits(bench.word_bits) for _ in range(bench.row_coefs)])
+        untouched = {row: list(bench.image[row]) for row in gap_rows}
+        bench.submit(conv, log_n, src_row, dst_row, gap_at=first, gap=count)
+        await bench.run(f"DIGIT first={first} count={count}")
+        for row, before in untouched.items():
+            assert bench.peek_row(row) == before, f"first={first} count={count}: row {row} of the gap was written"
+        lifted = skipped = 0
+        for k in range(rows):
+            xs = [bench.image[src_row + a * rows + k] for a in range(count)]
+            for index in range(bench.row_coefs):
+                x = crt([row[index] for row in xs], digit)
+                exact = ref.centered(x, conv.big)
+                for t, p in enumerate(others):
+                    limb = t + (count if t >= first else 0)
+                    got = bench.peek_row(dst_row + limb * rows + k)[index]
+                    if abs(2 * exact) >= conv.big - (conv.big >> 40):
+                        skipped += 1
+                        continue
+                    assert got == exact % p, f"first={first} count={count} row {k} coefficient {index} target {t}"
+                    lifted += 1
+        dut._log.info(f"DIGIT first={first} count={count}: {lifted} residues equal the exact lift, "
+                      f"{skipped} inside the guard band not compared")
+    assert not bench.errors
+
+
+def crt(residues, primes):
+    big = ref.product(primes)
+    total = 0
+    for x, s in zip(residues, primes):
+        part = big // s
+        total += x * part * pow(part, -1, s)
+    return total % big
