@@ -15,6 +15,7 @@ module rp_scale #(
     output logic                                                         uop_ready_o,
     output rp_pkg::rp_done_t                                             done_o,
     output rp_pkg::rp_err_t                                              err_o,
+    output rp_pkg::rp_credit_t                                           credit_o,
     output logic                                                         pass_valid_o,
     output rp_bconv_pkg::rp_bconv_pass_t                                 pass_o,
     input  logic                                                         pass_ready_i,
@@ -55,6 +56,7 @@ module rp_scale #(
   rp_scale_sel_t  sel_next;
   rp_done_t       done_q;
   rp_err_t        err_q;
+  rp_credit_t     credit_q;
   logic           take;
   logic           no_pass;
 
@@ -73,6 +75,7 @@ module rp_scale #(
     sel_next          = '0;
     sel_next.set      = uop_i.set;
     sel_next.ctx      = uop_i.hdr.ctx;
+    sel_next.p_at     = '1;
 
     unique case (uop_i.op)
       BOP_EXT_QP: begin
@@ -102,6 +105,37 @@ module rp_scale #(
         sel_next.corr       = CORR_SET;
         sel_next.mac        = MAC_R2;
       end
+      BOP_DIGIT: begin
+        pass_next.mode      = BMODE_EXT;
+        pass_next.src_count = uop_i.count;
+        pass_next.dst_count = uop_i.level + uop_i.p_count - uop_i.count;
+        pass_next.gap_at    = uop_i.first;
+        pass_next.gap       = uop_i.count;
+        sel_next.src_base   = uop_i.first;
+        sel_next.stride     = uop_i.count;
+        sel_next.gap_at     = uop_i.first;
+        sel_next.gap        = uop_i.count;
+        sel_next.p_at       = uop_i.level - uop_i.count;
+        sel_next.p_shift    = uop_i.q_count - uop_i.level + uop_i.count;
+        sel_next.ymul_conv  = 1'b1;
+        sel_next.corr       = CORR_CONV;
+        sel_next.mac        = MAC_CONV;
+      end
+      BOP_IP: begin
+        pass_next.mode      = BMODE_IP;
+        pass_next.src_count = uop_i.count;
+        pass_next.dst_count = IDX_W'(2);
+        pass_next.src_step  = uop_i.src_step;
+        pass_next.aux2_row  = uop_i.aux2_row;
+        pass_next.dst2_row  = uop_i.dst2_row;
+        pass_next.window    = uop_i.window;
+        pass_next.slot      = uop_i.slot;
+        pass_next.partial   = uop_i.partial;
+        sel_next.dst_base   = uop_i.first;
+        sel_next.one_prime  = 1'b1;
+        sel_next.corr       = CORR_R2;
+        sel_next.aux_r2     = 1'b1;
+      end
       default: begin
         pass_next.mode      = BMODE_TQ;
         pass_next.src_count = uop_i.level;
@@ -121,16 +155,22 @@ module rp_scale #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SCALE_IDLE;
-      done_q  <= '0;
-      err_q   <= '0;
+      done_q   <= '0;
+      err_q    <= '0;
+      credit_q <= '0;
     end else begin
-      done_q <= '0;
-      err_q  <= bconv_err_i;
+      done_q   <= '0;
+      err_q    <= bconv_err_i;
+      credit_q <= '0;
 
+      // An inner product frees its window space also when it is skipped.
       unique case (state_q)
         SCALE_IDLE: begin
           if (take && no_pass) begin
             done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
+            if (uop_i.op == BOP_IP) begin
+              credit_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx, count: uop_i.count};
+            end
           end else if (take) begin
             state_q <= SCALE_OFFER;
           end
@@ -146,6 +186,9 @@ module rp_scale #(
           if (bconv_done_i.valid) begin
             done_q  <= '{valid: 1'b1, ctx: pass_q.ctx};
             state_q <= SCALE_IDLE;
+            if (pass_q.mode == BMODE_IP) begin
+              credit_q <= '{valid: 1'b1, ctx: pass_q.ctx, count: pass_q.src_count};
+            end
           end
         end
 
@@ -165,6 +208,7 @@ module rp_scale #(
   assign pass_o       = pass_q;
   assign done_o       = done_q;
   assign err_o        = err_q;
+  assign credit_o     = credit_q;
 
   // ---------------------------------------------------------------------------
   // Constant stores
@@ -252,7 +296,23 @@ module rp_scale #(
 
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (take && !no_pass) |-> uop_i.op inside {BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ});
+    (take && !no_pass) |-> uop_i.op inside {BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP});
+
+  credit_with_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_o.valid |-> done_o.valid && (done_o.ctx == credit_o.ctx));
+
+  digit_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_DIGIT) |->
+      (uop_i.count != '0) && (uop_i.first + uop_i.count <= uop_i.level) && (uop_i.level <= uop_i.q_count)
+      && (uop_i.level + uop_i.p_count > uop_i.count));
+
+  inner_product_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_IP) |->
+      (uop_i.count != '0) && (32'(uop_i.count) <= rp_group_max(CFG)) && (uop_i.window != '0)
+      && (uop_i.slot < uop_i.window));
 
   lift_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

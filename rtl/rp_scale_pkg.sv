@@ -23,17 +23,24 @@ package rp_scale_pkg;
   } rp_scale_mac_e;
 
   // Constant selection of the pass in flight. Prime indices of source a and
-  // target b are src_base + a and dst_base + b.
+  // target b are src_base + a and dst_base + b, plus gap for b >= gap_at and
+  // p_shift instead for b >= p_at (the P primes of a digit's targets).
   typedef struct packed {
     logic [RP_SET_W-1:0]       set;
     logic [RP_CTX_W-1:0]       ctx;
     logic [RP_BCONV_IDX_W-1:0] src_base;
     logic [RP_BCONV_IDX_W-1:0] dst_base;
     logic [RP_BCONV_IDX_W-1:0] stride;
+    logic [RP_BCONV_IDX_W-1:0] gap_at;
+    logic [RP_BCONV_IDX_W-1:0] gap;
+    logic [RP_BCONV_IDX_W-1:0] p_at;
+    logic [RP_BCONV_IDX_W-1:0] p_shift;
+    logic                      one_prime;  // every target is prime dst_base
     logic                      ymul_conv;
     logic                      est_theta;
     rp_scale_corr_e            corr;
     logic                      aux;
+    logic                      aux_r2;     // aux answers R^2 mod p, read through corr
     rp_scale_mac_e             mac;
   } rp_scale_sel_t;
 

@@ -301,9 +301,18 @@ module rp_scale_store #(
   logic                 lookup_rs;
   logic [ PRIME_AW-1:0] pinv_raddr;
 
+  // target prime: the gap of a digit and the step to its P primes
+  logic [REQ_W-1:0] dst_shift;
+
   always_comb begin
+    dst_shift = '0;
+    if (dst_index_q >= sel_i.p_at) begin
+      dst_shift = sel_i.p_shift;
+    end else if (dst_index_q >= sel_i.gap_at) begin
+      dst_shift = sel_i.gap;
+    end
     src_prime       = sel_i.src_base + src_index_q;
-    dst_prime       = sel_i.dst_base + dst_index_q;
+    dst_prime       = sel_i.one_prime ? sel_i.dst_base : sel_i.dst_base + dst_index_q + dst_shift;
     src_limb        = LIMB_W'(src_prime);
     src_index       = LIMB_W'(src_index_q);
     dst_limb        = LIMB_W'(dst_prime);
@@ -472,7 +481,7 @@ module rp_scale_store #(
     dst_const_o.prime = 64'(dst_prime_rdata);
     dst_const_o.qinv  = 64'(dst_qinv_rdata);
     dst_const_o.corr  = 64'(corr_rdata);
-    dst_const_o.aux   = sel_i.aux ? 64'(aux_rdata) : '0;
+    dst_const_o.aux   = sel_i.aux ? 64'(aux_rdata) : (sel_i.aux_r2 ? 64'(corr_rdata) : '0);
   end
 
   // ---------------------------------------------------------------------------

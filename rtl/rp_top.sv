@@ -107,6 +107,9 @@ module rp_top
   rp_done_t                            bconv_done;
   rp_err_t                             bconv_err;
   logic                                bconv_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // window credits have no consumer yet
+  rp_credit_t                          ip_credit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                        dma_ct_busy;
   logic                        dma_key_busy;
@@ -360,6 +363,7 @@ module rp_top
     .uop_ready_o    (bconv_uop_ready),
     .done_o         (unit_done[UNIT_BCONV]),
     .err_o          (unit_err[UNIT_BCONV]),
+    .credit_o       (ip_credit),
     .pass_valid_o   (pass_valid),
     .pass_o         (pass),
     .pass_ready_i   (pass_ready),

@@ -33,7 +33,18 @@ module tb_scale #(
   input  logic [ 15:0]  uop_src_row_i,
   input  logic [ 15:0]  uop_aux_row_i,
   input  logic [ 15:0]  uop_dst_row_i,
+  input  logic [  6:0]  uop_first_i,
+  input  logic [  6:0]  uop_count_i,
+  input  logic          uop_partial_i,
+  input  logic [  7:0]  uop_window_i,
+  input  logic [  7:0]  uop_slot_i,
+  input  logic [ 15:0]  uop_src_step_i,
+  input  logic [ 15:0]  uop_aux2_row_i,
+  input  logic [ 15:0]  uop_dst2_row_i,
   output logic          uop_ready_o,
+  output logic          credit_valid_o,
+  output logic [  2:0]  credit_ctx_o,
+  output logic [  6:0]  credit_count_o,
   output logic          done_valid_o,
   output logic [  2:0]  done_ctx_o,
   output logic          err_valid_o,
@@ -49,6 +60,14 @@ module tb_scale #(
   output logic [ 15:0]  pass_src_row_o,
   output logic [ 15:0]  pass_aux_row_o,
   output logic [ 15:0]  pass_dst_row_o,
+  output logic [  6:0]  pass_gap_at_o,
+  output logic [  6:0]  pass_gap_o,
+  output logic [ 15:0]  pass_src_step_o,
+  output logic [ 15:0]  pass_aux2_row_o,
+  output logic [ 15:0]  pass_dst2_row_o,
+  output logic [  7:0]  pass_window_o,
+  output logic [  7:0]  pass_slot_o,
+  output logic          pass_partial_o,
   input  logic          pass_ready_i,
   // constant channels
   input  logic          src_req_valid_i,
@@ -89,6 +108,7 @@ module tb_scale #(
   rp_bconv_uop_t       uop;
   rp_done_t            done;
   rp_err_t             err;
+  rp_credit_t          credit;
   rp_bconv_pass_t      pass;
   rp_bconv_const_req_t src_req;
   rp_bconv_const_req_t dst_req;
@@ -120,6 +140,14 @@ module tb_scale #(
     uop.src_row         = uop_src_row_i;
     uop.aux_row         = uop_aux_row_i;
     uop.dst_row         = uop_dst_row_i;
+    uop.first           = uop_first_i;
+    uop.count           = uop_count_i;
+    uop.partial         = uop_partial_i;
+    uop.window          = uop_window_i;
+    uop.slot            = uop_slot_i;
+    uop.src_step        = uop_src_step_i;
+    uop.aux2_row        = uop_aux2_row_i;
+    uop.dst2_row        = uop_dst2_row_i;
 
     src_req             = '{valid: src_req_valid_i, src: src_req_src_i, dst: '0};
     dst_req             = '{valid: dst_req_valid_i, src: '0, dst: dst_req_dst_i};
@@ -139,6 +167,7 @@ module tb_scale #(
     .uop_ready_o    (uop_ready_o),
     .done_o         (done),
     .err_o          (err),
+    .credit_o       (credit),
     .pass_valid_o   (pass_valid_o),
     .pass_o         (pass),
     .pass_ready_i   (pass_ready_i),
@@ -169,6 +198,17 @@ module tb_scale #(
   assign pass_src_row_o   = pass.src_row;
   assign pass_aux_row_o   = pass.aux_row;
   assign pass_dst_row_o   = pass.dst_row;
+  assign pass_gap_at_o    = pass.gap_at;
+  assign pass_gap_o       = pass.gap;
+  assign pass_src_step_o  = pass.src_step;
+  assign pass_aux2_row_o  = pass.aux2_row;
+  assign pass_dst2_row_o  = pass.dst2_row;
+  assign pass_window_o    = pass.window;
+  assign pass_slot_o      = pass.slot;
+  assign pass_partial_o   = pass.partial;
+  assign credit_valid_o   = credit.valid;
+  assign credit_ctx_o     = credit.ctx;
+  assign credit_count_o   = credit.count;
   assign src_prime_o      = src_const.prime;
   assign src_qinv_o       = src_const.qinv;
   assign src_ymul_o       = src_const.ymul;

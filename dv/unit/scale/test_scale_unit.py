@@ -8,10 +8,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ = range(5)
-BMODE_EXT, BMODE_LIFT, BMODE_TQ = range(3)
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP = range(7)
+BMODE_EXT, BMODE_LIFT, BMODE_TQ, BMODE_IP = range(4)
 ERR_ECC = 2
-OP_NAMES = {BOP_NOP: "NOP", BOP_EXT_QP: "EXT_QP", BOP_EXT_PQ: "EXT_PQ", BOP_LIFT: "LIFT", BOP_TQ: "TQ"}
+OP_NAMES = {BOP_NOP: "NOP", BOP_EXT_QP: "EXT_QP", BOP_EXT_PQ: "EXT_PQ", BOP_LIFT: "LIFT", BOP_TQ: "TQ",
+            BOP_DIGIT: "DIGIT", BOP_IP: "IP"}
+UOP_FIELDS = ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row", "dst_row",
+              "first", "count", "partial", "window", "slot", "src_step", "aux2_row", "dst2_row")
 
 # parameter-set table
 TBL_WORDS = 8192
@@ -46,11 +49,14 @@ class Pass:
     def __init__(self, bench, uop):
         self.uop = uop
         op, level, k, q = uop["op"], uop["level"], uop["p_count"], uop["q_count"]
+        count = uop["count"]
         self.mode, self.src_count, self.dst_count = {
             BOP_EXT_QP: (BMODE_EXT, level, k),
             BOP_EXT_PQ: (BMODE_EXT, k, level),
             BOP_LIFT: (BMODE_LIFT, 1, level - 1),
             BOP_TQ: (BMODE_TQ, level, k),
+            BOP_DIGIT: (BMODE_EXT, count, level + k - count),
+            BOP_IP: (BMODE_IP, count, 2),
         }[op]
         self.table = bench.tables[uop["set"]]
         self.conv = bench.conv.get(uop["ctx"], {})
@@ -77,7 +83,20 @@ class Pass:
         if op == BOP_LIFT:
             top = self.uop["level"] - 1
             return (self.word(TBL_PRIME + top), self.word(TBL_QINV + top), None, None)
+        if op == BOP_DIGIT:
+            prime = self.uop["first"] + a
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_YINV + a),
+                    self.wide(TBL_RECIP, prime))
         return (self.word(TBL_PRIME + a), self.word(TBL_QINV + a), None, self.wide(TBL_TQ_THETA, a))
+
+    def digit_target(self, t):
+        """Prime index of target t of a digit: the other Q primes below l, then the P primes."""
+        first, count, level, q = self.uop["first"], self.uop["count"], self.uop["level"], self.uop["q_count"]
+        if t < first:
+            return t
+        if t < level - count:
+            return t + count
+        return q + t - (level - count)
 
     def dst(self, b):
         """(prime, qinv, corr, aux) with None where the field is unused."""
@@ -88,6 +107,12 @@ class Pass:
             return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), self.word(TBL_MD_CORR + b), 0)
         if op == BOP_LIFT:
             return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), None, None)
+        if op == BOP_DIGIT:
+            prime = self.digit_target(b)
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_CORR + b), 0)
+        if op == BOP_IP:
+            prime = self.uop["first"]
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), None, self.word(TBL_R2 + prime))
         return (self.word(TBL_PRIME + q + b), self.word(TBL_QINV + q + b), self.word(TBL_R2 + q + b),
                 self.word(TBL_TQ_LAMBDA + b))
 
@@ -99,6 +124,8 @@ class Pass:
             return self.word(TBL_MD_MAC + b * k + a)
         if op == BOP_LIFT:
             return self.word(TBL_R2 + b)
+        if op == BOP_DIGIT:
+            return self.slot(CONV_MAC + b * self.uop["count"] + a)
         return self.word(TBL_TQ_OMEGA + b * q + a)
 
 
@@ -115,6 +142,8 @@ class ScaleBench:
         self.conv = {}
         self.expected_done = []
         self.expected_err = []
+        self.expected_credits = []
+        self.credits = []
         self.dones = []
         self.errors = []
         self.passes = []
@@ -129,8 +158,7 @@ class ScaleBench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("wr_valid", "wr_conv_valid", "wr_set", "wr_ctx", "wr_index", "wr_data", "uop_valid",
-                     "uop_op", "uop_ctx", "uop_skip", "uop_set", "uop_log_n", "uop_level", "uop_p_count",
-                     "uop_q_count", "uop_src_row", "uop_aux_row", "uop_dst_row", "pass_ready",
+                     *(f"uop_{field}" for field in UOP_FIELDS), "pass_ready",
                      "src_req_valid", "src_req_src", "dst_req_valid", "dst_req_dst", "mac_req_valid",
                      "mac_req_src", "mac_req_dst", "bconv_done_valid", "bconv_done_ctx", "bconv_err_valid",
                      "bconv_err_ctx", "lookup_valid", "lookup_set", "lookup_index"):
@@ -151,6 +179,10 @@ class ScaleBench:
                 self.dones.append(val(dut.done_ctx_o))
             if val(dut.err_valid_o):
                 self.errors.append((val(dut.err_ctx_o), val(dut.err_code_o)))
+            if val(dut.credit_valid_o):
+                assert val(dut.done_valid_o) and val(dut.done_ctx_o) == val(dut.credit_ctx_o), \
+                    "a credit without the done of its micro-operation"
+                self.credits.append((val(dut.credit_ctx_o), val(dut.credit_count_o)))
 
     # --------------------------------------------------------------- tables
 
@@ -194,7 +226,8 @@ class ScaleBench:
         await self.settle()
 
     async def write_conv(self, ctx, level, p_count):
-        """Broadcast the conversion table of one modup, whole beats of eight words."""
+        """Broadcast the conversion table of one modup, whole beats of eight words. A digit's slot has the
+        same layout, with count sources and T targets in place of l and k."""
         dut = self.dut
         used = 256 + level * p_count
         words = (used + 7) // 8 * 8
@@ -227,9 +260,19 @@ class ScaleBench:
             q_count, p_count, level = shape
         if op == BOP_TQ:
             level = q_count
+        count = self.rng.randrange(1, level + 1)
+        first = self.rng.randrange(0, level - count + 1)
+        window = self.rng.randrange(1, 9)
+        if op == BOP_IP:
+            count = self.rng.randrange(1, limbs // 4 + 1)
+            first = self.rng.randrange(q_count + p_count)
+            window = count + self.rng.randrange(0, 4)
         return dict(op=op, set=set_index, ctx=ctx, skip=skip, log_n=self.rng.randrange(10, 13),
                     level=level, p_count=p_count, q_count=q_count, src_row=self.rng.getrandbits(16),
-                    aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16))
+                    aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16), first=first, count=count,
+                    partial=self.rng.randrange(2), window=window, slot=self.rng.randrange(window),
+                    src_step=self.rng.getrandbits(16), aux2_row=self.rng.getrandbits(16),
+                    dst2_row=self.rng.getrandbits(16))
 
     async def send(self, uops, gap=0.2):
         """Offer the micro-operations in order, with idle cycles between them."""
@@ -239,8 +282,7 @@ class ScaleBench:
                 dut.uop_valid_i.value = 0
                 await FallingEdge(dut.clk_i)
             dut.uop_valid_i.value = 1
-            for name in ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "src_row",
-                         "aux_row", "dst_row"):
+            for name in UOP_FIELDS:
                 getattr(dut, f"uop_{name}_i").value = uop[name]
             while True:
                 accepted = val(dut.uop_ready_o)
@@ -248,6 +290,8 @@ class ScaleBench:
                 if accepted:
                     break
             self.expected_done.append(uop["ctx"])
+            if uop["op"] == BOP_IP:
+                self.expected_credits.append((uop["ctx"], uop["count"]))
             if uop["op"] != BOP_NOP and not uop["skip"]:
                 self.passes.append(Pass(self, uop))
         dut.uop_valid_i.value = 0
@@ -262,6 +306,7 @@ class ScaleBench:
         await self.settle()
         assert self.dones == self.expected_done, f"completions {self.dones}, expected {self.expected_done}"
         assert self.errors == self.expected_err, f"errors {self.errors}, expected {self.expected_err}"
+        assert self.credits == self.expected_credits, f"credits {self.credits}, expected {self.expected_credits}"
 
     # ----------------------------------------------------- rp_bconv stand-in
 
@@ -276,6 +321,14 @@ class ScaleBench:
         assert got == want, f"{OP_NAMES[uop['op']]} pass {got}, expected {want}"
         if uop["op"] == BOP_TQ:
             assert val(dut.pass_aux_row_o) == uop["aux_row"], "aux_row of a TQ pass"
+        gap = (uop["first"], uop["count"]) if uop["op"] == BOP_DIGIT else (0, 0)
+        assert (val(dut.pass_gap_at_o), val(dut.pass_gap_o)) == gap, "gap of the pass"
+        if uop["op"] == BOP_IP:
+            got = dict(aux_row=val(dut.pass_aux_row_o), src_step=val(dut.pass_src_step_o),
+                       aux2_row=val(dut.pass_aux2_row_o), dst2_row=val(dut.pass_dst2_row_o),
+                       window=val(dut.pass_window_o), slot=val(dut.pass_slot_o), partial=val(dut.pass_partial_o))
+            want = {name: uop[name] for name in got}
+            assert got == want, f"IP pass {got}, expected {want}"
 
     def check_answer(self, channel, expected, index):
         dut = self.dut
@@ -313,10 +366,11 @@ class ScaleBench:
 
     async def run_pass(self, expected):
         dut = self.dut
+        inner = expected.mode == BMODE_IP
         queues = {
-            "src": [a for a in range(expected.src_count)],
+            "src": [] if inner else [a for a in range(expected.src_count)],
             "dst": [b for b in range(expected.dst_count)],
-            "mac": [(a, b) for a in range(expected.src_count) for b in range(expected.dst_count)],
+            "mac": [] if inner else [(a, b) for a in range(expected.src_count) for b in range(expected.dst_count)],
         }
         for queue in queues.values():
             self.rng.shuffle(queue)
@@ -509,3 +563,65 @@ async def test_lookup(dut):
             pipe.clear()
     dut.lookup_valid_i.value = 0
     dut._log.info(f"{bench.checked['lookup']} lookups checked")
+
+
+@cocotb.test()
+async def test_digit(dut):
+    """ModUp of a digit at the start, middle and end of the level and cut short: constants from the slot, the
+    set's rho, and target primes that skip the digit and step to the P primes."""
+    bench = await setup(dut, seed=77, sets=(1, 6), full_sets=(6,))
+    limbs = bench.limbs
+    level, q_count, p_count = limbs // 2, limbs // 2 + 2, limbs // 2 - 2
+    cases = [(0, 3), (level // 2 - 1, 3), (level - 3, 3), (level - 1, 1), (0, level), (2, 1)]
+    for set_index in (1, 6):
+        for first, count in cases:
+            ctx = bench.rng.randrange(8)
+            uop = bench.random_uop(BOP_DIGIT, set_index, ctx, shape=(q_count, p_count, level))
+            uop["first"], uop["count"] = first, count
+            await bench.write_conv(ctx, count, level + p_count - count)
+            await bench.send([uop])
+            await bench.wait_done()
+    # random shapes, including a level below the set's Q primes
+    for _ in range(6):
+        ctx = bench.rng.randrange(8)
+        uop = bench.random_uop(BOP_DIGIT, 1, ctx)
+        await bench.write_conv(ctx, uop["count"], uop["level"] + uop["p_count"] - uop["count"])
+        await bench.send([uop])
+        await bench.wait_done()
+    dut._log.info(f"answers checked: {bench.checked}")
+
+
+@cocotb.test()
+async def test_inner_product_credits(dut):
+    """Inner products ask for target constants only (the prime of the limb and R^2 mod p); each one, run or
+    skipped, returns a credit of its digit count with its done, and no other operation does."""
+    bench = await setup(dut, seed=88, sets=(0, 3))
+    bench.err_probability = 0.2
+    uops = []
+    for _ in range(30):
+        choice = bench.rng.random()
+        ctx = bench.rng.randrange(8)
+        set_index = bench.rng.choice((0, 3))
+        if choice < 0.45:
+            uops.append(bench.random_uop(BOP_IP, set_index, ctx))
+        elif choice < 0.7:
+            uops.append(bench.random_uop(BOP_IP, set_index, ctx, skip=1))
+        elif choice < 0.8:
+            uops.append(bench.random_uop(BOP_NOP, set_index, ctx))
+        elif choice < 0.9:
+            uops.append(bench.random_uop(bench.rng.choice((BOP_EXT_PQ, BOP_DIGIT)), set_index, ctx, skip=1))
+        else:
+            uop = bench.random_uop(BOP_EXT_PQ, set_index, ctx)
+            uop["q_count"] = min(uop["q_count"], 4)
+            uop["level"] = min(uop["level"], uop["q_count"])
+            uop["p_count"] = min(uop["p_count"], 3)
+            uops.append(uop)
+    await bench.send(uops, gap=0.1)
+    await bench.wait_done()
+    assert bench.credits, "no credit"
+    assert bench.checked["dst"] > 0
+    # skipped inner products back to back give one credit per cycle
+    start = len(bench.credits)
+    await bench.send([bench.random_uop(BOP_IP, 0, ctx, skip=1) for ctx in range(8)], gap=0.0)
+    await bench.wait_done()
+    assert [ctx for ctx, _ in bench.credits[start:]] == list(range(8))
