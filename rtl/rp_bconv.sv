@@ -146,26 +146,11 @@ module rp_bconv #(
   // Read issue
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    IP_DIGIT,
-    IP_KEY0,
-    IP_KEY1,
-    IP_SUM
-  } ip_phase_e;
-
-  ip_phase_e        ip_phase_q;
-  index_t           ip_index_q;
-  logic       [7:0] key_slot_q;
-  row_t             ip_base_q;
-  logic             ip_phase_last;
-  logic       [7:0] key_slot_wrap;
-  logic       [7:0] key_slot_next;
-  row_t             key_base_next;
-  ip_phase_e        ip_phase_next;
-  row_t             ip_base_next;
-  index_t           ip_entry;
-  logic             read_candidate;
-  logic             choose_read;
+  row_t       ip_row;
+  index_t     ip_entry;
+  logic       ip_key;
+  logic       read_candidate;
+  logic       choose_read;
   logic       read_last;
   logic       read_aux;
   logic       ip_read_last;
@@ -183,7 +168,7 @@ module rp_bconv #(
 
   always_comb begin
     if (ip_mode) begin
-      read_row = ip_base_q + front_row_q;
+      read_row = ip_row + front_row_q;
     end else if (read_aux) begin
       read_row = pass_q.aux_row + (row_t'(index_t'(front_read_q - pass_q.src_count)) << limb_shift) + front_row_q;
     end else begin
@@ -192,7 +177,7 @@ module rp_bconv #(
     read_info = '{
         valid: 1'b1,
         aux: read_aux || ip_mode,
-        key: ip_mode && (ip_phase_q inside {IP_KEY0, IP_KEY1}),
+        key: ip_mode && ip_key,
         mode: pass_q.mode,
         block: front_block_q,
         entry: ip_mode ? ip_entry : front_read_q,
@@ -234,76 +219,19 @@ module rp_bconv #(
   // Inner-product reads
   // ---------------------------------------------------------------------------
 
-  // A block reads its digits, the keys of half 0, the keys of half 1 and then
-  // the partial sums. ip_base_q holds the limb of the next read, so the read
-  // address is one add, and key slots wrap by compare instead of a modulo.
-  assign ip_phase_last = (ip_phase_q == IP_SUM) ? ip_index_q[0] : (ip_index_q == pass_q.src_count - 1'b1);
-  assign ip_read_last = ip_phase_last && ((ip_phase_q == IP_SUM) || ((ip_phase_q == IP_KEY1) && !pass_q.partial));
-  assign ip_entry = (ip_phase_q inside {IP_KEY1, IP_SUM}) ? pass_q.src_count + ip_index_q : ip_index_q;
-  assign key_slot_wrap = (key_slot_q == pass_q.window - 1'b1) ? '0 : key_slot_q + 1'b1;
-
-  always_comb begin
-    key_slot_next = key_slot_wrap;
-    key_base_next = pass_q.aux2_row;
-    ip_phase_next = ip_phase_q;
-    unique case (ip_phase_q)
-      IP_DIGIT: begin
-        key_slot_next = pass_q.slot;
-        key_base_next = pass_q.aux_row;
-        if (ip_phase_last) begin
-          ip_phase_next = IP_KEY0;
-        end
-      end
-      IP_KEY0: begin
-        if (ip_phase_last) begin
-          key_slot_next = pass_q.slot;
-          ip_phase_next = IP_KEY1;
-        end else begin
-          key_base_next = pass_q.aux_row;
-        end
-      end
-      IP_KEY1: begin
-        if (ip_phase_last) begin
-          ip_phase_next = pass_q.partial ? IP_SUM : IP_DIGIT;
-        end
-      end
-      default: begin
-        if (ip_phase_last) begin
-          ip_phase_next = IP_DIGIT;
-        end
-      end
-    endcase
-
-    if (ip_read_last) begin
-      ip_base_next = pass_q.src_row;
-    end else if (ip_phase_next == IP_DIGIT) begin
-      ip_base_next = ip_base_q + pass_q.src_step;
-    end else if (ip_phase_next == IP_SUM) begin
-      ip_base_next = (ip_phase_q == IP_SUM) ? pass_q.dst2_row : pass_q.dst_row;
-    end else begin
-      ip_base_next = key_base_next + (row_t'(key_slot_next) << limb_shift);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ip_phase_q <= IP_DIGIT;
-      ip_index_q <= '0;
-      key_slot_q <= '0;
-      ip_base_q  <= '0;
-    end else if (accept) begin
-      ip_phase_q <= IP_DIGIT;
-      ip_index_q <= '0;
-      ip_base_q  <= pass_i.src_row;
-    end else if (choose_read && ip_mode) begin
-      ip_phase_q <= ip_phase_next;
-      ip_index_q <= ip_phase_last ? '0 : ip_index_q + 1'b1;
-      ip_base_q  <= ip_base_next;
-      if (ip_phase_next inside {IP_KEY0, IP_KEY1}) begin
-        key_slot_q <= key_slot_next;
-      end
-    end
-  end
+  rp_bconv_ip_read u_ip_read (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (accept),
+      .start_row_i (pass_i.src_row),
+      .step_i      (choose_read && ip_mode),
+      .pass_i      (pass_q),
+      .limb_shift_i(limb_shift),
+      .row_o       (ip_row),
+      .entry_o     (ip_entry),
+      .key_o       (ip_key),
+      .last_o      (ip_read_last)
+  );
 
   always_ff @(posedge clk_i) begin
     if (choose_read && front_read_q == '0) begin
@@ -670,12 +598,15 @@ module rp_bconv #(
 
   always_comb begin
     mac_const_req_o       = '0;
-    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC) && (issue_block.mode != BMODE_IP);
+    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC);
     mac_const_req_o.src   = term_q;
     mac_const_req_o.dst   = target_q;
     dst_const_req_o       = '0;
     dst_const_req_o.valid = issue && target_start;
     dst_const_req_o.dst   = target_q;
+    if (issue_block.mode == BMODE_IP) begin
+      mac_const_req_o.valid = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -59,8 +59,8 @@ module rp_csr_basis #(
   logic         [            RP_SET_W-1:0] set_q;
   logic                                    conv_q;
   logic                                    digit_q;
-  logic         [          RP_TBL_IDX_W-1:0] digit_size_q;
-  logic         [          RP_TBL_IDX_W-1:0] digit_mac_q;
+  logic         [        RP_TBL_IDX_W-1:0] digit_size_q;
+  logic         [        RP_TBL_IDX_W-1:0] digit_mac_q;
   logic         [          BEAT_CNT_W-1:0] job_beats_q;
   logic         [          BEAT_IDX_W-1:0] last_beat_q;
   logic         [RP_ADDR_W-1:PAGE_BYTES_W] next_page;
@@ -447,8 +447,8 @@ module rp_csr_basis #(
       unique case (state_q)
         BASIS_IDLE: begin
           if (uop_take) begin
-            ctx_q  <= uop_i.hdr.ctx;
-            set_q  <= uop_i.set;
+            ctx_q   <= uop_i.hdr.ctx;
+            set_q   <= uop_i.set;
             conv_q  <= uop_conv;
             digit_q <= (uop_i.op == CSR_DIGIT);
             if (no_read) begin

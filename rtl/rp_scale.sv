@@ -239,6 +239,7 @@ module rp_scale #(
 
 `ifndef SYNTHESIS
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned GROUP_MAX = rp_group_max(CFG);
 
   logic [RP_CTX-1:0][COUNT_W-1:0] taken_q;
   logic [RP_CTX-1:0][COUNT_W-1:0] done_count_q;
@@ -311,7 +312,7 @@ module rp_scale #(
   inner_product_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (take && !no_pass && uop_i.op == BOP_IP) |->
-      (uop_i.count != '0) && (32'(uop_i.count) <= rp_group_max(CFG)) && (uop_i.window != '0)
+      (uop_i.count != '0) && (32'(uop_i.count) <= GROUP_MAX) && (uop_i.window != '0)
       && (uop_i.slot < uop_i.window));
 
   lift_built :

@@ -302,7 +302,7 @@ module rp_scale_store #(
   logic [ PRIME_AW-1:0] pinv_raddr;
 
   // target prime: the gap of a digit and the step to its P primes
-  logic [REQ_W-1:0] dst_shift;
+  logic [    REQ_W-1:0] dst_shift;
 
   always_comb begin
     dst_shift = '0;

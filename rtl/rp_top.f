@@ -38,6 +38,7 @@ rp_bconv_padd.sv
 rp_bconv_redc.sv
 rp_bconv_red.sv
 rp_bconv_col.sv
+rp_bconv_ip_read.sv
 rp_bconv.sv
 rp_twf_mul.sv
 rp_twf_const.sv
