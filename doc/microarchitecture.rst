@@ -267,8 +267,15 @@ Any other micro-operation is held as a pass until ``rp_bconv`` takes it, and com
 of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context.
 Completions therefore leave in micro-operation order.
 
+A ``BOP_IP`` micro-operation also frees window space of the key streams. In the cycle of its completion,
+``rp_scale`` pulses ``credit_o`` with the context and the micro-operation's ``count``, the number of
+limb-digits that each key half may now overwrite. A skipped ``BOP_IP`` returns its credit in the same way,
+because the key streams have written its window slots whether or not the inner product runs. No other
+operation returns a credit.
+
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
-k P primes and Q primes in the set. Prime indices count the Q primes first.
+k P primes and Q primes in the set. Prime indices count the Q primes first. For ``BOP_DIGIT``, c is the digit's
+``count``, f its ``first`` prime and T = l + k - c the targets.
 
 =========== ======= ======= ====================================== ======================================= ==============================
 Operation   Sources Targets Source a: prime, ymul, est             Target b: prime, corr, aux              Matrix (a, b)
@@ -277,11 +284,22 @@ BOP_EXT_QP  l       k       q_a, slot 64 + a, rho_a                p_b, slot 128
 BOP_EXT_PQ  k       l       p_a, TBL_MD_YINV + a, rho of p_a       q_b, TBL_MD_CORR + b, 0                 TBL_MD_MAC + b k + a
 BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, unused                     R^2 mod q_b
 BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
+BOP_DIGIT   c       T       q_{f+a}, slot 64 + a, rho of q_{f+a}   see below, slot 128 + b, 0              slot 256 + b c + a
+BOP_IP      count   2       none                                   prime f for both, unused, R^2 mod f     none, the key word instead
 =========== ======= ======= ====================================== ======================================= ==============================
 
 Every source and target constant also carries the prime's -q^-1 mod R. The slot is the conversion table that
-the context's own ``CSR_CONV`` fetch wrote. The command unit holds a ``BOP_EXT_QP`` until that fetch is done,
-so the slot is complete when the pass starts.
+the context's own ``CSR_CONV`` or ``CSR_DIGIT`` fetch wrote. The command unit holds a ``BOP_EXT_QP`` until
+that fetch is done, so the slot is complete when the pass starts.
+
+Target b of ``BOP_DIGIT`` is the Q prime b below f, the Q prime b + c up to l - c, and the P prime
+b - (l - c) above that. The store adds 0, c or Q - l + c to the target index after two compares with f and
+l - c, which are fixed for the pass. The pass carries gap_at = f and gap = c, so ``rp_bconv`` writes targets
+from f on c limbs further up and the raised digit lands in natural limb order with its own limbs left as they
+are.
+
+``BOP_IP`` requests no source or matrix constant. Its two targets both ask for the prime of the limb, and the
+aux field answers R^2 mod p from the R^2 region of the corr RAM, the factor by which the partial sums enter.
 
 Constant stores
 ---------------
@@ -315,6 +333,12 @@ A ``CSR_CONV`` micro-operation makes ``rp_csr`` read the first ``words`` words o
 to whole 64-byte beats, over the path of the parameter-set tables, and broadcast them with ``conv_valid`` and
 the micro-operation's context. It is queued in order with the basis micro-operations and checks no header. A
 read error ends it with ERR_MEM after the beats in flight have been drained, as for a basis.
+
+``CSR_DIGIT`` reads a digit's packed table over the same path. Word w of the table is broadcast as slot
+index 64 + w below ``size``, as 128 + w - size for the next ``targets`` words, and as 256 + w - size - targets
+after them, so the slot has the layout of a conversion table with c sources and T targets. The index is
+formed from two subtractions whose borrows select the region. The padding words of the last beat land past the
+matrix of the digit and are never read.
 
 A broadcast word is registered, decoded in the next cycle and written in the one after. The low word of rho and
 theta' is held in a register until its high word follows, and both are written as one RAM word, so one answer
@@ -351,6 +375,17 @@ scratchpad row at a time, called a block, and it never permutes coefficients, be
 one N holds the same coefficient indices in the same bank positions. The array has one column per lane.
 Column c takes coefficients c and c + lanes of every row, one after the other through the same multipliers.
 
+Target b is written at limb dst_row + b, or at dst_row + b + gap for b at or above gap_at. Only ``BOP_DIGIT``
+sets a gap, which leaves the digit's own limbs of the raised digit untouched. The inner product (BMODE_IP)
+computes, for each block r of one limb with prime p and for each key half h,
+
+   out_h = (sum over a < count of D_a K_h,a R^-2 + S_h) mod p,
+
+with D_a row r of digit a at src_row + a src_step, K_h,a row r of window slot (slot + a) mod window of window h
+(aux_row or aux2_row), and S_h row r of the result limb of half h (dst_row or dst2_row) when partial is set, or
+0. The key words are stored R^2-scaled, so the lazy target sum and the two Montgomery reductions of the other
+modes give this result when the MAC operand is the key word, and S_h enters as a term with R^2 mod p.
+
 The parts of one column are listed in the following table. Every multiplier is built from 16 x 16 partial
 products and carry-save trees, and every carry-propagate add longer than 64 bits is split over stages.
 
@@ -359,16 +394,20 @@ Part                 Size                                     Use
 ==================== ======================================== ===================================================
 y multiplier         W x W Montgomery (``rp_mont``)           y_a = [x_a ymul_a R^-1] mod s_a, made canonical
 estimate multiplier  W x 128, signed for BMODE_TQ             the terms of U or V, summed per coefficient
-MAC multiplier       W x W into a carry-save sum              the target sum, one term per cycle
+MAC multiplier       W x W into a carry-save sum              the target sum, one term per cycle; the operand is
+                                                              the broadcast constant, or the column's own key
+                                                              word in BMODE_IP
 side multiplier      16 x W                                   v corr_b of BMODE_EXT, the start of each target sum
 reducer              two Montgomery reductions                canonical out_b, negated for BMODE_LIFT when v = 1
 ==================== ======================================== ===================================================
 
 Shared control words move through two stage pipelines beside the columns, one for the read side (front) and
 one for the terms (back), and carry the constants that the columns use at each stage. y values are kept in a
-y buffer RAM of four entries per limb (two buffers, two coefficients per column). The v of each coefficient
-is kept in registers of the column, also per buffer. Up to four blocks are in flight, each with its own
-descriptor, and the low bit of the block number selects the buffer.
+y buffer RAM of four entries per limb (two buffers, two coefficients per column). The key rows of BMODE_IP
+go to a key buffer RAM of the same width with 2 g entries per buffer (g the largest group, 16 full and 4
+layout), because the MAC multiplier needs a digit and a key word of the same column in the same cycle. The v
+of each coefficient is kept in registers of the column, also per buffer. Up to four blocks are in flight, each
+with its own descriptor, and the low bit of the block number selects the buffer.
 
 Pipeline
 --------
@@ -379,12 +418,20 @@ and both coefficients of a column pass through one multiplier. The source consta
 after the grant. Row data and constants are registered when they arrive, and the two coefficients of a column
 enter the front pipeline on the next two cycles. The y value is written to the y buffer 8 cycles later. The
 estimate terms are summed per coefficient in carry-save form, and after the last source the sum is rounded
-and v is written. A block becomes available to the terms when its last v is written (its last y for
-BMODE_LIFT).
+and v is written. A block becomes available to the terms when its last v is written (its last row for
+BMODE_LIFT and BMODE_IP).
+
+A BMODE_IP block reads its count digit rows, the count key rows of half 0, those of half 1, and, when partial
+is set, S_0 and S_1, which is 3 count + 2 rows at most and so fits the y buffer beside the key buffer. Every
+row is stored without a y multiplication or an estimate and asks for no source constant. Digits go to y entries
+0 to count - 1, the partial sums to entries count and count + 1, and the keys to key entries h count + a. A
+register holds the limb row of the next read, updated from the phase, the index inside the phase and a window
+slot that wraps by compare, so a read address costs one add. S_h is read before the block's own write of the
+same row, which follows its last term.
 
 The term sequencer runs a block target by target. Within a target it issues the terms in order, each term
 for the two coefficients of every column on two consecutive cycles. It requests the target constants at the
-first term and one MAC constant per source and target. Terms never wait inside a target. Before the first
+first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait inside a target. Before the first
 term of a target the sequencer waits for a free row of the 16-row result buffer, which is written by the
 reducers and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
 once the block that used the buffer before has been released, or has at most 10 term cycles left, because
@@ -401,17 +448,19 @@ BMODE_LIFT  z mac(0, b); the reducer negates the result when v = 1          2 ds
 BMODE_TQ    x_a mac(a, b) for every source, x'_b aux_b, then the magnitude  2 (src_count + 3) dst_count
             of v times corr_b (or p_b - corr_b when v < 0) as a low word
             and a high part one word up
+BMODE_IP    D_a K_h,a for every digit, from the y and key buffers, then     4 (count + partial)
+            S_h aux_h when partial is set
 =========== =============================================================== ===============================
 
 Each constant channel serves its requests of a pass in the order of passes: the source channel src_count
-requests per block, the target channel dst_count and the MAC channel src_count dst_count. ``rp_scale`` can
-count them to follow passes that overlap. A pass completes when its last row write has been granted, and one
+requests per block, the target channel dst_count and the MAC channel src_count dst_count, and BMODE_IP asks
+only the target channel, twice per block. ``rp_scale`` can count them to follow passes that overlap. A pass completes when its last row write has been granted, and one
 ERR_ECC is reported per pass at its first uncorrectable read.
 
 Widths and latencies
 --------------------
 
-The widths and latencies are given in the following table. The target sum holds every sum of the three
+The widths and latencies are given in the following table. The target sum holds every sum of the four
 modes for primes of the specification's range, and the estimate sum holds 64 terms of up to 63 + W bits. The
 testbench checks both against exact shadow sums in its assertions.
 
@@ -449,3 +498,18 @@ TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,
 About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
 cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
+
+The inner product is bound by its reads. A block of count = 3 reads 9 rows (11 with partial sums) at one read
+every other cycle, against 12 (16) term cycles, so its pass takes about 2 (3 count + 2 partial) cycles per
+block. The same test measures it with both key halves in one window, beside the read cycles of the pass, in
+the following table.
+
+======================== ================ ================ ================ ================
+Pass                     W64 full         W32 full         W64 layout       W32 layout
+======================== ================ ================ ================ ================
+IP count = 3             665 (576)        348 (288)        4,996 (4,608)    4,908 (4,608)
+IP count = 3, partial    772 (704)        402 (352)        5,812 (5,632)    5,682 (5,632)
+======================== ================ ================ ================ ================
+
+Beyond the fill and drain, about one cycle per block is lost because a result write takes the scratchpad in a
+cycle in which the next read could have been chosen, since writes go first.
