@@ -460,10 +460,12 @@ async def test_cycles_per_pass(dut):
     bench = await setup(dut, seed=88)
     log_n = min(12, int(os.environ.get("RP_BCONV_LOG_N", "12")))
     rows = bench.rows_per_limb(log_n)
-    for mode, l, k in (("EXT", 2, 6), ("EXT", 6, 2), ("LIFT", 1, 7), ("TQ", 4, 2)):
-        limbs = l + (2 * k if mode == "TQ" else k)
+    # DIGIT is a digit of 2 primes at prime 1 of a level of 4 with 2 P primes: 4 targets past a gap of 2
+    for mode, l, k in (("EXT", 2, 6), ("EXT", 6, 2), ("LIFT", 1, 7), ("TQ", 4, 2), ("DIGIT", 2, 4)):
+        gap = l if mode == "DIGIT" else 0
+        limbs = l + (2 * k if mode == "TQ" else k) + gap
         assert limbs * rows <= bench.rows, f"{mode} l={l} k={k} at N=2^{log_n} does not fit the scratchpad model"
-        if mode == "EXT":
+        if mode in ("EXT", "DIGIT"):
             conv = ext_pass(bench, l, k, log_n)
         elif mode == "LIFT":
             primes = ref.prime_pool(bench.word_bits, log_n, k + 1, bench.rng)
@@ -477,10 +479,10 @@ async def test_cycles_per_pass(dut):
         if mode == "TQ":
             for b, p in enumerate(conv.dst):
                 bench.fill_limb(aux_row + b * rows, log_n, p)
-        bench.submit(conv, log_n, src_row, dst_row, aux_row)
+        bench.submit(conv, log_n, src_row, dst_row, aux_row, gap_at=1 if gap else 0, gap=gap)
         await bench.run(f"cycles {mode} l={l} k={k}")
         cycles = bench.done_at[-1] - bench.accepted_at[-1]
-        terms = {"EXT": l, "LIFT": 1, "TQ": l + 3}[mode]
+        terms = {"EXT": l, "DIGIT": l, "LIFT": 1, "TQ": l + 3}[mode]
         dut._log.info(f"cycles per pass: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: {cycles} "
                       f"({rows} blocks, {2 * k * terms} term cycles each, {rows * 2 * k * terms} in all)")
     # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
