@@ -493,11 +493,15 @@ EXT l = 2, k = 6    829 (768)        430 (384)        6,280 (6,144)    6,190 (6,
 EXT l = 6, k = 2    867 (768)        438 (384)        6,542 (6,144)    6,198 (6,144)
 LIFT k = 7          497 (448)        260 (224)        3,708 (3,584)    3,620 (3,584)
 TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
+DIGIT c = 2, T = 4  693 (512)        344 (256)        5,248 (4,096)    4,904 (4,096)
 =================== ================ ================ ================ ================
 
 About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
 cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
+The digit pass (first prime 1, a gap of 2) has only 16 term cycles per block, less than the time from a
+block's claim to its last v, so it runs at about 20 cycles per block. A digit with more targets, as in key
+switching, has more term cycles per block than that and is bound by its terms.
 
 The inner product is bound by its reads. A block of count = 3 reads 9 rows (11 with partial sums) at one read
 every other cycle, against 12 (16) term cycles, so its pass takes about 2 (3 count + 2 partial) cycles per
