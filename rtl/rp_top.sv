@@ -202,8 +202,6 @@ module rp_top
     .dma_idle_i      (dma_idle)
   );
 
-  assign credit = '0;
-
   // no unit behind the wait of a micro-operation without a wait
   assign unit_done[UNIT_NONE]  = '0;
   assign unit_err[UNIT_NONE]   = '0;
@@ -401,6 +399,7 @@ module rp_top
     .uop_ready_o    (bconv_uop_ready),
     .done_o         (unit_done[UNIT_BCONV]),
     .err_o          (unit_err[UNIT_BCONV]),
+    .credit_o       (credit),
     .pass_valid_o   (pass_valid),
     .pass_o         (pass),
     .pass_ready_i   (pass_ready),
