@@ -42,8 +42,9 @@ Port             Kind                          Use
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
 16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 40 write bursts
 outstanding and holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
-ciphertext and key images, 1 for descriptors and completion records, and 2 for parameter-set tables, key
-records, digit tables and conversion tables. Tables and records are read over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
+ciphertext images and streamed key halves, 1 for descriptors and completion records, 2 for parameter-set
+tables, digit-constant tables and conversion tables, and 3 for key records. Tables and key records are read
+over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
 (section `Errors and poison`_).
 
 The AXI4-Lite port takes one read and one write at a time, answers every access with OKAY, and returns 0 for

@@ -121,7 +121,7 @@ class AxiMemory:
             self._violation(f"{kind} 0x{addr:x} + {length + 1} beats crosses 4 KiB")
         if cache != 0b0011 or prot != 0:
             self._violation(f"{kind} cache {cache:04b} prot {prot:03b}")
-        if ident not in (0, 1, 2):
+        if ident not in (0, 1, 2, 3):
             self._violation(f"{kind} id {ident}")
 
     async def _run(self):
