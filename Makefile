@@ -107,7 +107,7 @@ synth-unit-%:
 	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
 
 # a module of one build through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
-SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv auto prng
 
 define SYNTH_WRAP_RULE
 synth-$(1)-%:
@@ -121,7 +121,7 @@ synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf
              synth-ew-w64 synth-ew-w32 synth-lane_ctrl-w64 synth-lane_ctrl-w32
 
 # every unit at full size on both builds
-SYNTH_MORE := spad dma dma_port cmd csr
+SYNTH_MORE := spad dma dma_port cmd csr auto prng
 
 synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
 

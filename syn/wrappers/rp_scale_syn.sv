@@ -27,7 +27,8 @@ module rp_scale_syn #(
   input  logic                              lookup_valid_i,
   input  logic [rp_pkg::RP_SET_W-1:0]       lookup_set_i,
   input  logic [rp_pkg::RP_TBL_IDX_W-1:0]   lookup_index_i,
-  output logic [63:0]                       lookup_data_o
+  output logic [63:0]                       lookup_data_o,
+  output rp_pkg::rp_credit_t                credit_o
 );
 
   localparam rp_pkg::rp_cfg_t CFG = (CFG_SEL == 0) ? rp_pkg::RP_CFG_W64_FULL :
@@ -60,7 +61,8 @@ module rp_scale_syn #(
     .lookup_valid_i (lookup_valid_i),
     .lookup_set_i   (lookup_set_i),
     .lookup_index_i (lookup_index_i),
-    .lookup_data_o  (lookup_data_o)
+    .lookup_data_o  (lookup_data_o),
+    .credit_o       (credit_o)
   );
 
 endmodule

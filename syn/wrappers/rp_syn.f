@@ -11,3 +11,5 @@ rp_cmd_syn.sv
 rp_csr_syn.sv
 rp_scale_syn.sv
 rp_bconv_syn.sv
+rp_auto_syn.sv
+rp_prng_syn.sv
