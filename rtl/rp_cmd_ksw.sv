@@ -130,6 +130,8 @@ module rp_cmd_ksw
 
   logic     [LW-1:0] inner_count;
   logic     [   1:0] outer_count;
+  logic              own_copied;
+  logic              advance;
   logic              inner_last;
   logic              loop_last;
   rp_unit_e          unit;
@@ -156,13 +158,16 @@ module rp_cmd_ksw
       KSW_AUTO: unit = UNIT_AUTO;
       KSW_CSR: unit = UNIT_CSR;
       KSW_DNOP, KSW_DIGIT, KSW_KNOP, KSW_PNOP, KSW_IP, KSW_EXT: unit = UNIT_BCONV;
-      KSW_AUTO_NTT, KSW_INTT, KSW_LIMB, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT: unit = UNIT_LANE;
+      KSW_AUTO_NTT, KSW_INTT, KSW_COPY, KSW_LIMB, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT: unit = UNIT_LANE;
       default: unit = UNIT_NONE;
     endcase
+    // the copies of an evaluation input were emitted with the digits
+    if (own_copied) unit = UNIT_NONE;
     emitting = (unit != UNIT_NONE);
   end
 
-  assign fire = emitting && push_ready_i[unit];
+  assign fire    = emitting && push_ready_i[unit];
+  assign advance = fire || own_copied;
   assign done = fire && loop_last &&
                 (((state_q == KSW_FUSED) && !(job_q.automorphism && !job_q.eval)) ||
                  (state_q == KSW_OUT));
@@ -202,6 +207,25 @@ module rp_cmd_ksw
   assign member_in_digit = !p_limb_q && (limb_q >= member_first_q) &&
                            ({1'b0, limb_q} < ({1'b0, member_first_q} + {1'b0, par.alpha}));
   assign slot_sum = slot_q + 9'(group_size_q);
+  assign own_copied = (state_q == KSW_LIMB) && member_in_digit && eval_input;
+
+  // copies of the own limbs of the group's digits, evaluation input
+  logic [LW-1:0] copy_member_q;
+  logic [LW-1:0] copy_first_q;  // first prime of the member digit
+  logic [LW-1:0] copy_index_q;  // limb of x
+  logic [RW-1:0] copy_src_q;
+  logic [RW-1:0] copy_dst_q;
+  logic [RW-1:0] copy_base_q;  // R + a (l + k) limbs
+  logic [EW-1:0] copy_wait_q;
+  logic [LW-1:0] copy_left;
+  logic [LW-1:0] copy_size;
+  logic          copy_member_last;
+  logic          copy_last;
+
+  assign copy_left        = job_q.level - copy_first_q;
+  assign copy_size        = (copy_left < par.alpha) ? copy_left : par.alpha;
+  assign copy_member_last = (copy_index_q + LW'(1)) == (copy_first_q + copy_size);
+  assign copy_last        = copy_member_last && ((copy_member_q + LW'(1)) == group_size_q);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -253,10 +277,19 @@ module rp_cmd_ksw
           if (fire) state_q <= KSW_DIGIT;
         end
         KSW_DIGIT: begin
-          if (fire) state_q <= ((member_q + LW'(1)) == group_size_q) ? KSW_LIMB : KSW_CSR;
+          if (fire) begin
+            if ((member_q + LW'(1)) != group_size_q) begin
+              state_q <= KSW_CSR;
+            end else begin
+              state_q <= eval_input ? KSW_COPY : KSW_LIMB;
+            end
+          end
+        end
+        KSW_COPY: begin
+          if (fire && copy_last) state_q <= KSW_LIMB;
         end
         KSW_LIMB: begin
-          if (fire && (member_q + LW'(1)) == group_size_q) state_q <= KSW_KNOP;
+          if (advance && (member_q + LW'(1)) == group_size_q) state_q <= KSW_KNOP;
         end
         KSW_KNOP: begin
           if (fire) state_q <= KSW_PNOP;
@@ -357,6 +390,13 @@ module rp_cmd_ksw
       end
 
       KSW_GROUP: begin
+        copy_member_q <= '0;
+        copy_first_q  <= digit_first_q;
+        copy_index_q  <= digit_first_q;
+        copy_src_q    <= par.row_last + (digit_src_q - par.row_x);
+        copy_dst_q    <= par.row_r + (digit_src_q - par.row_x);
+        copy_base_q   <= par.row_r;
+        copy_wait_q   <= bconv_count_q + EW'(2);
         group_first_q <= digit_first_q;
         group_size_q  <= (digits_left < par.group) ? digits_left : par.group;
         group_last_q  <= digits_left <= par.group;
@@ -394,7 +434,7 @@ module rp_cmd_ksw
       end
 
       KSW_LIMB: begin
-        if (fire) begin
+        if (advance) begin
           member_q       <= member_q + LW'(1);
           member_first_q <= member_first_q + par.alpha;
           member_rows_q  <= member_rows_q + par.raised_rows;
@@ -424,6 +464,24 @@ module rp_cmd_ksw
           member_wait_q    <= group_base_q + EW'(2);
           if (position_last) begin
             group_first_one_q <= 1'b0;
+          end
+        end
+      end
+
+      KSW_COPY: begin
+        if (fire) begin
+          if (!copy_member_last) begin
+            copy_index_q <= copy_index_q + LW'(1);
+            copy_src_q   <= copy_src_q + par.limb_rows;
+            copy_dst_q   <= copy_dst_q + par.limb_rows;
+          end else begin
+            copy_member_q <= copy_member_q + LW'(1);
+            copy_first_q  <= copy_first_q + par.alpha;
+            copy_index_q  <= copy_first_q + par.alpha;
+            copy_src_q    <= copy_src_q + par.limb_rows;
+            copy_dst_q    <= copy_base_q + par.raised_rows + copy_src_q + par.limb_rows - par.row_last;
+            copy_base_q   <= copy_base_q + par.raised_rows;
+            copy_wait_q   <= copy_wait_q + EW'(2);
           end
         end
       end
@@ -483,6 +541,10 @@ module rp_cmd_ksw
     loop.member_rows     = member_rows_q;
     loop.member_wait     = member_wait_q;
     loop.member_in_digit = member_in_digit;
+    loop.copy_prime      = copy_index_q;
+    loop.copy_src        = copy_src_q;
+    loop.copy_dst        = copy_dst_q;
+    loop.copy_wait       = copy_wait_q;
     loop.prime           = prime_q;
     loop.limb_rows       = limb_rows_q;
     loop.ip_p_last       = ip_p_last_q;

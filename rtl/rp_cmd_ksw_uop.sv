@@ -88,6 +88,12 @@ module rp_cmd_ksw_uop
           wait_count = par_i.intt_base + EW'(loop_i.digit_first) + EW'(loop_i.digit_size);
         end
       end
+      KSW_COPY: begin
+        if (!loop_i.group_first) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.copy_wait;
+        end
+      end
       KSW_LIMB: begin
         if (!loop_i.member_in_digit || !loop_i.group_first) begin
           wait_unit  = UNIT_BCONV;
@@ -163,6 +169,12 @@ module rp_cmd_ksw_uop
         lane_o.op    = LOP_INTT;
         lane_o.src_a = par_i.row_last + loop_i.inner_rows;
         lane_o.dst   = par_i.row_x + loop_i.inner_rows;
+      end
+      KSW_COPY: begin
+        lane_o.op    = LOP_COPY;
+        lane_o.prime = RP_PRIME_W'(loop_i.copy_prime);
+        lane_o.src_a = loop_i.copy_src;
+        lane_o.dst   = loop_i.copy_dst;
       end
       KSW_LIMB: begin
         lane_o.prime = RP_PRIME_W'(loop_i.prime);

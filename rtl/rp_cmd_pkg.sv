@@ -189,7 +189,8 @@ package rp_cmd_pkg;
     KSW_CSR,       // digit constants
     KSW_DNOP,      // wait for the digit constants
     KSW_DIGIT,     // ModUp of one digit
-    KSW_LIMB,      // copy or transform of one limb of one raised digit
+    KSW_COPY,      // evaluation input: copy of one limb of x into its own raised digit
+    KSW_LIMB,      // transform of one limb of one raised digit (or its copy for a coefficient input)
     KSW_KNOP,      // wait for the streamed key words
     KSW_PNOP,      // wait for the regenerated key words
     KSW_IP,        // inner product of one limb
@@ -223,6 +224,10 @@ package rp_cmd_pkg;
     logic [RP_ROW_W-1:0]       member_rows;
     logic [RP_EVT_W-1:0]       member_wait;
     logic                      member_in_digit;
+    logic [RP_CMD_LEVEL_W-1:0] copy_prime;    // KSW_COPY: limb of x
+    logic [RP_ROW_W-1:0]       copy_src;
+    logic [RP_ROW_W-1:0]       copy_dst;
+    logic [RP_EVT_W-1:0]       copy_wait;     // bconv count of the digit's BOP_DIGIT
     logic [RP_CMD_LEVEL_W-1:0] prime;
     logic [RP_ROW_W-1:0]       limb_rows;
     logic [RP_EVT_W-1:0]       ip_p_last;     // BOP_IP of position k - 1, last group

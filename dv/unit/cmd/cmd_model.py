@@ -747,14 +747,22 @@ class Model:
                                    src_row=(X if eval_in else x) + first * r, dst_row=R + a_ * big * r,
                                    wait=(UNIT_LANE, intt_base + first + size) if eval_in else None)
                 digit_count[j] = last_digit
+            # an evaluation input copies the own limbs of the group's digits right after them
+            if eval_in:
+                for j in digits:
+                    a_ = j - G * gp
+                    for limb in range(j * alpha, min(j * alpha + alpha, l)):
+                        lane(LOP_COPY, x + limb * r, R + (a_ * big + limb) * r, limb,
+                             wait=(UNIT_BCONV, digit_count[j]) if G > 0 else None)
             for b in range(big):
                 limb, prime = (l + b, q + b) if b < k else (b - k, b - k)
                 for j in digits:
                     a_ = j - G * gp
                     row = R + (a_ * big + limb) * r
                     if limb < l and j * alpha <= limb < j * alpha + alpha:
-                        lane(LOP_COPY if eval_in else LOP_NTT, x + limb * r, row, prime,
-                             wait=(UNIT_BCONV, digit_count[j]) if G > 0 else None)
+                        if not eval_in:
+                            lane(LOP_NTT, x + limb * r, row, prime,
+                                 wait=(UNIT_BCONV, digit_count[j]) if G > 0 else None)
                     else:
                         lane(LOP_NTT, row, row, prime, wait=(UNIT_BCONV, digit_count[j]))
                 n += len(digits)
