@@ -202,10 +202,12 @@ Step                        Micro-operations                                    
                                                                                     this CSR_DIGIT; BOP_DIGIT,
                                                                                     evaluation input: lane >= the
                                                                                     INTT of its last prime
-4b each position b          per digit a: lane COPY x[limb] (NTT for coefficient     outside the digit: bconv >= its
-                            input) or NTT in place into R[a][limb]; bconv NOP,      BOP_DIGIT, and the copy too in
-                            bconv NOP, bconv BOP_IP                                 groups after the first; NOPs:
-                                                                                    DMA_KEY >= n, PRNG >= n; BOP_IP:
+4a' evaluation input        lane COPY x[i] into R[a][i] for the own limbs i of      groups after the first: bconv >=
+                            each digit a of the group                               the digit's BOP_DIGIT
+4b each position b          per digit a: lane NTT in place of R[a][limb] outside    outside the digit: bconv >= its
+                            the digit (for a coefficient input also NTT x[limb]     BOP_DIGIT, and the own NTT too in
+                            into R[a][limb] inside it); bconv NOP, bconv NOP,       groups after the first; NOPs:
+                            bconv BOP_IP                                            DMA_KEY >= n, PRNG >= n; BOP_IP:
                                                                                     lane >= the position's lane work
 4c last group, after        lane INTT A[h][l + i] to Z[h][i], h < 2, i < k, then    INTT: bconv >= BOP_IP of
 position min(k+1, l_k-1)    bconv BOP_EXT_PQ of Z[h] into dst[h], h < 2             position k - 1; EXT_PQ h: lane
@@ -231,6 +233,11 @@ SMUL otherwise, with the constant looked up at TBL_MD_PINV + i.
 Each key stream counts d l_k completion events for its unit, one per limb-digit, and the expander adds that count
 to the context's emitted count of the unit when it pushes the stream. The streams wait on nothing but window
 space. Window space comes back as credits from the BOP_IP completions, g_G per BOP_IP, skipped ones included.
+The copies of step 4a' are emitted together because the lane queue hands work from the transform engine to the
+element-wise sequencer only once the engine is idle, and the reverse. Copies interleaved with the transforms of
+each position cost two such hand-overs per Q limb, about 2,400 cycles at the ksw target, where the program now
+has three.
+
 The program never deadlocks on the windows for the following reason. A BOP_IP of position b needs the g_G
 limb-digits of b, which are the latest n - g_G to n - 1 of the stream, and it waits for exactly those. The
 stream may write limb-digit n - 1 once limb-digit n - 1 - w has been consumed. Because w >= g' >= g_G,
