@@ -188,12 +188,12 @@ module rp_cmd_ksw_setup
     end
 
     if (record_beat) begin
-      word0_q        <= rec_rd_rsp_i.data[63:0];
+      word0_q        <= {rec_rd_rsp_i.data[63:6], 6'b0};
       seed_q         <= rec_rd_rsp_i.data[319:64];
       dnum_q         <= rec_rd_rsp_i.data[327:320];
       alpha_q        <= rec_rd_rsp_i.data[335:328];
       key_level_q    <= rec_rd_rsp_i.data[343:336];
-      table_q        <= rec_rd_rsp_i.data[447:384];
+      table_q        <= {rec_rd_rsp_i.data[447:390], 6'b0};
       sum_q          <= {1'b0, rec_rd_rsp_i.data[335:328]};
       count_q        <= LW'(1);
       digits_found_q <= 1'b0;

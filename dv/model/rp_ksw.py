@@ -60,12 +60,12 @@ def record_bytes(stream_addr, seed, dnum, alpha, key_level, table_addr):
 def parse_record(data):
     words = struct.unpack("<8Q", data[:RECORD_BYTES])
     return {
-        "stream": words[0],
+        "stream": words[0] & ~0x3F,
         "seed": struct.pack("<4Q", *words[1:5]),
         "dnum": words[5] & 0xFF,
         "alpha": (words[5] >> 8) & 0xFF,
         "level": (words[5] >> 16) & 0xFF,
-        "table": words[6],
+        "table": words[6] & ~0x3F,
     }
 
 
