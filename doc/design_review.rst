@@ -10,7 +10,9 @@ Findings
 The architecture was reviewed before design work by reviewers who had only the requirements and the plan. A
 second round of cases (S) came from a later reading of the plan. The basis conversion and scaling commands
 changed the architecture (per-command conversion tables, the lane-step constant lookup, the conversion
-programs), so their plan was reviewed the same way before its tests were run, which gave the rows C1 to C6.
+programs), so their plan was reviewed the same way before its tests were run, which gave the rows C1 to C6. The plan of
+key switching and the automorphism (the key-switching program, the window credits, the digit-constant table and
+the permutation) was reviewed the same way while its units were built, which gave the rows KS1 to KS7.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -28,22 +30,22 @@ The findings are listed in the following table.
      - Key streams emitted first and flow-controlled by later inner-product events deadlock when the key is larger than the window (24 Q + 8 P, dnum 4).
      - Hang
      - Each key half is one stream micro-operation driven by window credits from the inner product; the key record and digit constants are fetched first.
-     - ``test_ksw_window_1`` and ``test_ksw_window_2`` (fail until the units are built, K2); credit-counter assertions not written yet.
+     - ``test_ksw_window_1`` and ``test_ksw_window_2`` on both layout builds (a key of 9 and 6 limb-digits per half through windows of 1 and 2); the credit assertions ``credit_bound`` (rp_dma_stream) and ``credits_within_window`` (rp_prng_seq), which every key-switching run checks.
    * - R2
      - At N = 2^16 the scratchpad holds 16 limbs, so the largest parameter sets of the survey's Table 1 do not fit, and ksw with all digits resident does not fit at 2^14.
      - Missed requirement
      - Capacity table and scratch formula in the specification; ksw takes g and w; larger sets are partitioned across tiles later.
-     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14`` (fails until the units are built, K2).
+     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14``, outside CI (see the verification document for whether it was run).
    * - R3
      - Two ksw sharing a scratch handle overwrite each other's raised digits.
      - Data corruption
      - Temporaries live in a named scratch handle that the command writes, so the scoreboard orders them.
-     - Scoreboard unit test (scratch-handle WAW); ``test_ksw_scratch_sharing`` (fails until the units are built, K2).
+     - Scoreboard unit test (scratch-handle WAW); ``test_ksw_scratch_sharing`` on both layout builds (two ksw sharing a scratch handle, then two with different ones).
    * - R4
      - After a rescale a ksw uses the constants of an uncut digit.
      - Data corruption
      - alpha in the key record and per-level digit constants in the host's digit table.
-     - ``test_ksw_every_level_dnum1``, ``test_ksw_every_level_dnum_l`` and ``test_ksw_every_level_dnum2``, toy-RLWE decryption at levels 3, 2 and 1 (fail until the units are built, K2).
+     - ``test_ksw_every_level_dnum1``, ``test_ksw_every_level_dnum_l`` and ``test_ksw_every_level_dnum2``, toy-RLWE decryption at levels 3, 2 and 1, on both layout builds.
    * - R5
      - Reset with a store burst half written and loads outstanding decodes stale beats.
      - Data corruption, hang
@@ -53,7 +55,7 @@ The findings are listed in the following table.
      - An automorphism written as a scatter computes the inverse map; k = 2N - 1 hides it.
      - Data corruption
      - Gather with the affine-XOR map on natural slot indices, bit reversal as wiring.
-     - Not built yet. Planned: k = 3, 5, 5^r and 2N - 1 against a naive X^k.
+     - ``test_auto_exponents`` and ``test_auto_decrypts`` on both layout builds (k = 1, 3, 5, 5^r, 2N - 1 and a random odd k against the model and toy-RLWE decryption to m(X^k)); the rp_auto unit test compares every permutation with a naive X^k through the transform of the specification; the model test compares the slot map with the naive substitution.
    * - R7
      - Per-handle poison is cleared by a write of another polynomial of the same handle.
      - Data corruption
@@ -97,8 +99,8 @@ The findings are listed in the following table.
    * - S3
      - ksw with w smaller than g hangs the credit loop.
      - Hang
-     - w >= min(g, active digits) and g >= 1, else INVALID (WINDOW) before any traffic.
-     - Rule in the specification; ``test_ksw_checks`` (fails until the units are built, K2).
+     - g >= 1 (checked before any traffic) and w >= min(g, active digits) (checked once the key record is read, before any other traffic), else INVALID (WINDOW).
+     - ``test_ksw_checks`` on both layout builds; the record checks of the rp_cmd unit test (``make test-cmd``).
    * - S4
      - A descriptor read error lets later commands use stale handles.
      - Data corruption
@@ -144,3 +146,38 @@ The findings are listed in the following table.
      - Minor
      - The specification leaves the order free and requires a fence between such a pair.
      - Rule in the specification; the tests fence such pairs.
+   * - KS1
+     - At the ksw target shape with w = g' = 3, each position's inner product frees its window only when it completes, so the stream of the next position starts late and the command takes about 21,900 cycles against 19,968.
+     - Missed target
+     - None in the RTL. The window of the target run holds the whole key (w = 24); a window of at least 2 g' keeps the stream one position ahead. The microarchitecture states it.
+     - ``make perf-ksw-w64`` (w = 24, checked against the target) and ``test_ksw_target_w9`` (w = 9, reported).
+   * - KS2
+     - With g < d the next group's ModUp waits behind the previous group's inner products, and three conversion micro-operations per position fill the conversion queue of 8, so the expander stalls and the target is missed (about 20,700 cycles at g = 1).
+     - Missed target
+     - The conversion queue holds 32 micro-operations, the whole program of the target shape. The target run uses g = d; smaller g trades time for scratch, which the host chooses.
+     - ``make perf-ksw-w64`` (g = 3 = d); ``test_ksw_partial_groups`` checks the results of g < d on both layout builds.
+   * - KS3
+     - A load on another set after a ksw waits for the ksw's key-record read and for its program to be emitted, about 210 cycles at 200 cycles of latency, so it does not start within 64 cycles.
+     - Missed requirement
+     - Not fixed: the sequencer holds the expander from the record read to its last micro-operation. A second emitter for commands that use none of the key-switching units would remove it (known issue).
+     - None; listed in the known issues.
+   * - KS4
+     - A store that overwrites a key record, a streamed key half or a digit table while a ksw reads it is not ordered, so the ksw can read new data and retire OK.
+     - Data corruption
+     - The specification leaves this order to the host, which must fence such a pair, as for table reads.
+     - Rule in the specification; the tests fence such pairs.
+   * - KS5
+     - A stream that is skipping after an error still adds the credits of skipped inner products, so its counter passes the window (w = 3, abort after two limb-digits).
+     - Minor
+     - Credits are dropped while a stream skips, in rp_dma_stream and rp_prng_seq.
+     - Credit assertions in both units, checked by ``test_ksw_key_error`` and ``test_ksw_ecc_error`` on both layout builds and by the abort tests of the rp_dma and rp_prng unit testbenches.
+   * - KS6
+     - After an error the remaining digit-constant reads of the ksw still go to memory.
+     - Minor
+     - A skipped CSR_DIGIT completes at once without a read.
+     - ``test_ksw_key_error`` (the error precedes later digits' reads) and the rp_csr skip path of the unit tests.
+   * - KS7
+     - A key record with a pointer that is not 64-byte aligned gives misaligned bursts that can cross 4 KiB.
+     - Minor (possible hang)
+     - Bits [5:0] of both pointers are ignored (specification and rp_cmd_ksw_setup).
+     - The AXI address checks of the top-level testbench; no test yet writes an unaligned pointer.
