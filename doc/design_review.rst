@@ -175,7 +175,7 @@ The findings are listed in the following table.
      - After an error the remaining digit-constant reads of the ksw still go to memory.
      - Minor
      - A skipped CSR_DIGIT completes at once without a read.
-     - ``test_ksw_key_error`` (the error precedes later digits' reads) and the rp_csr skip path of the unit tests.
+     - None yet: the skip path of rp_csr was read, and no test checks that no digit block is read after an error.
    * - KS7
      - A key record with a pointer that is not 64-byte aligned gives misaligned bursts that can cross 4 KiB.
      - Minor (possible hang)
