@@ -63,5 +63,5 @@ The known issues are listed in the following table.
      - The key generator reaches 56.8 and 57.1 accepted bytes per cycle at the 20-bit and 31-bit worst primes of the W32 layout-size build, below the target of 64 (``make test-prng-w32_layout``, ``test_rate_worst_primes``).
      - A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so the target needs every cycle to carry a row. The writer takes chunks in order, and a sampler that has finished its chunk keeps it until the chunk reaches the head, so its core stream stays idle meanwhile. A second chunk buffer per stream, or a writer that starts on the head chunk before it is complete, would shorten that wait; neither is built.
    * - K19
-     - A key-record read on the key port can wait up to 182 cycles for the port while a stream runs beside table reads (``test_stream_clients`` of ``make test-dma``, which expects at most 64 and fails).
-     - The load engine and the two read clients share the 32 read credits of the port. A stream can take all of them at once, and none comes back before the first burst has returned, so a record read waits up to one memory latency. Keeping one or two credits for the clients on the key port would bound the wait by the turn of the arbiter; not done in this release.
+     - A key-record read on the key port can wait up to 199 cycles for the port in ``test_stream_clients`` of ``make test-dma``, which expects at most 64 and fails. The test puts 24 table reads of 16 beats beside the record reads, at 50 to 300 cycles of latency, first alone and then beside a key stream.
+     - The load engine and the two read clients share the 32 reads of the port. The load engine leaves 2 of them to the clients, so a key stream alone no longer holds a record read for a memory latency, but table reads can still take every read the stream leaves, and a record read then waits for one to return. A per-client reserve was not built.

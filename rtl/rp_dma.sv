@@ -139,7 +139,8 @@ module rp_dma #(
       .spad_req_t(spad_req_t),
       .spad_rsp_t(spad_rsp_t),
       .CLIENT_ID (rp_dma_pkg::DMA_ID_TBL),
-      .READER_ID (rp_dma_pkg::DMA_ID_REC)
+      .READER_ID (rp_dma_pkg::DMA_ID_REC),
+      .RESERVE   (2)
   ) u_key (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

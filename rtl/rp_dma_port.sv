@@ -16,7 +16,8 @@ module rp_dma_port
     parameter type                           spad_rsp_t = logic,
     parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID  = DMA_ID_CMD,
     parameter logic        [RP_AXI_ID_W-1:0] READER_ID  = DMA_ID_REC,
-    parameter int unsigned                   UOPS       = 16
+    parameter int unsigned                   UOPS       = 16,
+    parameter int unsigned                   RESERVE    = 0   // reads kept for the two clients
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -490,7 +491,11 @@ module rp_dma_port
   logic                         r_done;
 
   assign ar_open = (!ar_valid_q || axi_rsp_i.ar_ready) && (32'(ar_count_q) < RP_AXI_OUTSTAND);
-  assign ar_want = {rd_ar_valid, cl_ar_valid, ld_ar_valid};
+
+  // The load engine leaves RESERVE reads to the clients, so a key record or
+  // table read does not wait a memory latency behind a key stream.
+  assign ar_want = {rd_ar_valid, cl_ar_valid,
+                    ld_ar_valid && (32'(ar_count_q) < RP_AXI_OUTSTAND - RESERVE)};
 
   // first wanted source in turn after ar_last_q
   always_comb begin
