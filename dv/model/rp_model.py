@@ -109,6 +109,8 @@ REG = {
     "PERF_DMA_CT_BUSY":   0x098,
     "PERF_DMA_KEY_BUSY":  0x0A0,
     "PERF_BCONV_BUSY":    0x0A8,
+    "PERF_AUTO_BUSY":     0x0B0,
+    "PERF_PRNG_BUSY":     0x0B8,
     "SET_VALID":          0x0C0,
     "SET_INFO":           0x0E0,
 }
