@@ -319,13 +319,13 @@ def test_model_invalid_reasons():
         ("load h2 0x200000 set=0 level=2 row=0", "OK"),
         ("auto h4 h2 k=4", rm.INV_AUTO_K),
         ("auto h4 h2 k=4097", rm.INV_AUTO_K),
-        ("auto h4 h2 k=4095", "UNSUPPORTED"),
+        ("auto h4 h2 k=4095", rm.INV_WINDOW),
         ("rescale h4 h2", rm.INV_BUILD),
         ("modup h4 h2 tbl=0x8", rm.INV_ALIGN),
         ("modup h4 h1", rm.INV_SHAPE),
         ("moddown h4 h2", rm.INV_SHAPE),
         ("modup h4 h2", rm.INV_OVERLAP),
-        ("ksw h4 h2 dnum=9 g=0 w=0", "UNSUPPORTED"),
+        ("ksw h4 h2 dnum=9 g=0 w=0", rm.INV_WINDOW),
         ("fence", "OK"),
     ]
     for line, wanted in expect:
@@ -360,7 +360,7 @@ def test_model_poison():
         "store h1 0x300000")
     assert [status for status, _ in results] == [
         rm.OK, rm.MEM_ERROR, rm.POISONED, rm.POISONED, rm.POISONED, rm.OK, rm.POISONED,
-        rm.UNSUPPORTED, rm.OK, rm.OK, rm.OK]
+        rm.INVALID, rm.OK, rm.OK, rm.OK]
     assert bench.model.read_reg(rm.REG["IRQ_STATUS"]) & rm.IRQ_ERROR
 
 
