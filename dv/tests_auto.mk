@@ -27,6 +27,24 @@ $(foreach build,w64 w32,$(eval $(call AUTO_CASE_RULE,$(build),$(AUTO_FULL),86400
 test-auto-%: $(addprefix test-auto-%-,$(AUTO_LAYOUT))
 	@true
 
-# Every layout case runs in CI on both layout builds, the full-size case in make test-full only.
-CI_TESTS       += $(AUTO_TESTS)
-EXTENDED_TESTS += $(AUTO_FULL_RUNS)
+# the exponent sweep at one ring dimension, e.g. test-auto-w64_layout-exponents-10
+AUTO_SIZES := $(foreach build,$(TOP_BUILDS),$(foreach n,10 11 12,test-auto-$(build)-exponents-$(n)))
+
+define AUTO_SIZE_RULE
+test-auto-$(1)-exponents-$(2):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_STEP_LIMIT=2400 RP_AUTO_LOG_N=$(2) $$(STEP) auto_$(1)_exponents_$(2) \
+	  $$(SIM_RUN) --top rp_tb_top --module test_auto --testcase test_auto_exponents -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/auto_$(1)_exponents_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(TOP_BUILDS),$(foreach n,10 11 12,$(eval $(call AUTO_SIZE_RULE,$(build),$(n)))))
+
+.PHONY: $(AUTO_SIZES)
+
+# Every layout case runs in CI on both layout builds except the exponent sweep, which CI runs at
+# N = 2^10 only because the whole sweep takes about half an hour; the rest is in make test-full.
+AUTO_CI        := $(filter-out %-test_auto_exponents,$(AUTO_TESTS)) \
+                  test-auto-w64_layout-exponents-10 test-auto-w32_layout-exponents-10
+CI_TESTS       += $(AUTO_CI)
+EXTENDED_TESTS += $(filter-out $(AUTO_CI),$(AUTO_TESTS)) $(AUTO_FULL_RUNS)

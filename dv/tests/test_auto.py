@@ -2,6 +2,7 @@
 # test_auto.py : automorphisms at the top level against the model
 # =============================================================================
 
+import os
 import random
 
 import cocotb
@@ -138,7 +139,10 @@ async def test_auto_exponents(dut):
     cfg = env.cfg
     rng = random.Random(11)
     skipped = []
-    for log_n in range(10, cfg.log_n_max + 1):
+    # RP_AUTO_LOG_N limits the run to some ring dimensions, e.g. "10" or "11,12"
+    chosen = os.environ.get("RP_AUTO_LOG_N", "")
+    sizes = [int(n) for n in chosen.split(",")] if chosen else range(10, cfg.log_n_max + 1)
+    for log_n in sizes:
         shape = shape_for(cfg, log_n)
         if shape is None:
             skipped.append(log_n)
@@ -154,7 +158,7 @@ async def test_auto_exponents(dut):
         await env.run(lines, max_cycles=2_000_000)
     if skipped:
         env.log.info("no shape fits %s at N = %s", cfg.name, ", ".join(f"2^{n}" for n in skipped))
-    if len(skipped) == cfg.log_n_max - 9:
+    if len(skipped) == len(sizes):
         raise TestFailure("no ring dimension ran")
 
 
