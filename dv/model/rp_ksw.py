@@ -576,13 +576,20 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
         model.spad.forget_rows(dst_row, 2 * level * rows_limb)
         return rm.MEM_ERROR
     record = parse_record(model.key.read(addr, RECORD_BYTES))
+    digits = digit_count(level, record["alpha"]) if record["alpha"] else 0
+    detail = None
     if not record_well_formed(record, state.q_count) or record["dnum"] != f["dnum"]:
-        raise rm.CheckFailed(rm.INV_DNUM)
-    if level > record["level"]:
-        raise rm.CheckFailed(rm.INV_LEVEL)
-    digits = digit_count(level, record["alpha"])
-    if window < min(group, digits):
-        raise rm.CheckFailed(rm.INV_WINDOW)
+        detail = rm.INV_DNUM
+    elif level > record["level"]:
+        detail = rm.INV_LEVEL
+    elif window < min(group, digits):
+        detail = rm.INV_WINDOW
+    if detail is not None:
+        # the command has issued: dst exists, poisoned, and the scratch handle is gone
+        model.handles[dst_number] = result
+        model.handles[scratch] = None
+        model.spad.forget_rows(dst_row, 2 * level * rows_limb)
+        raise rm.CheckFailed(detail)
 
     model.handles[dst_number] = result
     model.handles[scratch] = None
