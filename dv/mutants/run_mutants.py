@@ -48,8 +48,16 @@ def run_one(row, timeout):
     log = work / "test.log"
     cmd = ["make", "--no-print-directory", row["test"], f"RTL_DIR={work / 'rtl'}",
            f"BUILD_DIR={work / 'build'}", "STEP=dv/scripts/plain_step.sh"]
-    # the first failed test (a check or the cycle watchdog) is enough to kill the mutant
-    failed_test = re.compile(r"cocotb\.regression\s+\S+ failed|rp_sim: FAILED|ProcAssertFail")
+    # the first failed test (a check or the cycle watchdog) is enough to kill the mutant, but a
+    # test listed in dv/known_failures.txt fails on the product too and kills nothing
+    failed_test = re.compile(r"cocotb\.regression\s+(\S+) failed|rp_sim: FAILED|ProcAssertFail")
+    known = set()
+    known_file = ROOT / "dv" / "known_failures.txt"
+    if known_file.exists():
+        for entry in known_file.read_text().splitlines():
+            # an entry tagged with a build ([w32_layout]) fails on that build only
+            if entry.strip() and not entry.startswith("#") and "[" not in entry.split()[0]:
+                known.add(entry.split()[0])
     expired = threading.Event()
     with log.open("w") as handle:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -64,7 +72,10 @@ def run_one(row, timeout):
         try:
             for line in proc.stdout:
                 handle.write(line)
-                if failed_test.search(line) and not expired.is_set():
+                match = failed_test.search(line)
+                if match and match.group(1) in known:
+                    continue
+                if match and not expired.is_set():
                     os.killpg(proc.pid, signal.SIGKILL)
                     proc.wait()
                     return row["id"], "killed", "at the first failed test"
