@@ -12,8 +12,8 @@ The known issues are listed in the following table.
      - A transform still waits for the retirement of a transform that writes its source when it is not in place, or when two writers of its source are in flight. The transform pipeline then drains and refills between them, about 320 cycles at N = 2^12 (W64 full).
      - The writer's outcome stands for the poison of the transform behind it only when that transform is in place behind a single writer, so other dependent pairs keep the retirement order.
    * - K2
-     - ksw and auto retire UNSUPPORTED.
-     - The key generator rp_prng, the key streams of rp_dma, the inner-product mode of rp_bconv, the key-switching expansion of rp_cmd and the automorphism unit rp_auto are not built. The ksw time target is therefore not measured, and the invalid reasons DNUM and WINDOW are never raised. Every test of ``dv/tests/test_ksw.py`` fails on its first ksw record and is listed in ``dv/known_failures.txt``; the same cases pass on the model alone (``make test-model``).
+     - Closed. ksw and auto retired UNSUPPORTED.
+     - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
      - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
      - These steps join once every unit runs at the top level; none of them was run for this release.
@@ -51,7 +51,7 @@ The known issues are listed in the following table.
      - rp_bconv was not synthesized as a whole at W64 full.
      - The run was stopped at 13 GB of memory on the shared machine. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_bconv.sv (824 lines), rp_twf.sv (766 lines) and rp_cmd_decode.sv (about 620 lines of logic) exceed the split at about 600 lines of logic.
+     - rp_bconv.sv (about 675 lines of logic), rp_twf.sv (766 lines), rp_cmd_decode.sv (683 lines of logic) and rp_auto.sv (630 lines with its assertions) exceed the split at about 600 lines of logic.
      - The term sequencer of rp_bconv and the table walk of rp_twf can move to files of their own; not done in this release.
    * - K16
      - Verilator lint of a full-size build needs 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) since the conversion array joined, measured alone on an idle machine. In a CI run on the shared machine, with other runs beside it, the W64 full lint was stopped by the out-of-memory killer.
@@ -65,3 +65,12 @@ The known issues are listed in the following table.
    * - K19
      - A key-record read on the key port can wait up to 199 cycles for the port in ``test_stream_clients`` of ``make test-dma``, which expects at most 64 and fails. The test puts 24 table reads of 16 beats beside the record reads, at 50 to 300 cycles of latency, first alone and then beside a key stream.
      - The load engine and the two read clients share the 32 reads of the port. The load engine leaves 2 of them to the clients, so a key stream alone no longer holds a record read for a memory latency, but table reads can still take every read the stream leaves, and a record read then waits for one to return. A per-client reserve was not built.
+   * - K20
+     - A command that follows a ksw or auto on units of its own (a load on another set) starts only after the key switch has read its key record and emitted its program, about 210 cycles at 200 cycles of latency, so the 64-cycle rule for commands on different resident sets does not hold behind a key switch (design review KS3). Not measured at the top level.
+     - The key-switching sequencer holds the expander from the record read to its last micro-operation. A second emitter for commands that use none of the key-switching units (key port, key generator, lanes, conversion array, table reader, automorphism unit) would remove the wait; not built.
+   * - K21
+     - The ksw target is met by 29 cycles (19,939 against 19,968, ``make perf-ksw-w64``), and only with g = d and a window that holds the whole key. With w = g' or g < d the same shape takes longer (design review KS1, KS2).
+     - The lanes are busy for 16,512 of the 19,939 cycles. The rest is the key-record read and the first inverse transforms before the lanes have raised limbs to transform, the wait for the third digit's ModUp, the hand-overs between the transform engine and the element-wise sequencer, and the fused steps at the end. Two constant slots per context would start each digit's ModUp about 200 cycles earlier; not built.
+   * - K22
+     - The bare synthesized netlist of rp_prng at W64 full misses the clock by 739 ps on the abort input, which fans out to the state registers of every core (``make synth-prng-w64``); the estimate with layout buffering meets it by +68 ps.
+     - The same kind of unbuffered high-fanout net as K8. Registering the abort inside the key generator would cut the path; not done.
