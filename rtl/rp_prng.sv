@@ -61,6 +61,18 @@ module rp_prng
   logic                  written;
   logic                  pending;
 
+  // The abort of a context reaches the state of every core, so it is taken
+  // from a register; a stream may stop a cycle later.
+  logic [RP_CTX-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_i;
+    end
+  end
+
   rp_prng_seq #(
     .CFG  (CFG),
     .SEQ_W(SEQ_W)
@@ -72,7 +84,7 @@ module rp_prng
     .uop_i       (uop_i),
     .uop_ready_o (uop_ready_o),
     .credit_i    (credit_i),
-    .abort_i     (abort_i),
+    .abort_i     (abort_q),
     .job_valid_o (job_valid),
     .job_ready_i (job_ready),
     .job_seq_o   (job_seq),
