@@ -143,13 +143,12 @@ IRQ_STATUS and ``irq_o`` are compared against the model, and some IRQ_STATUS bit
 fewer than 20% of its commands retire INVALID, 12% POISONED or 6% MEM_ERROR, if any reachable reason is drawn
 fewer than three times, if it meets fewer than two memory errors of any kind (three for loads), or if any
 interrupt source is seen set at fewer than two checkpoints. The first four seeds draw as they did before ksw and
-auto were modelled, and their model expects both to retire UNSUPPORTED as built. The keyed seeds model both as
-specified. They add valid ksw and auto commands on the smallest ring dimension, with their scratch and
+auto were built, so their ksw and auto commands are mostly invalid ones; the model now runs both as specified in
+every seed. They add valid ksw and auto commands on the smallest ring dimension, with their scratch and
 destination placed apart from the live handles, failures with DNUM (descriptor dnum or a malformed record),
 WINDOW (g of 0 or above the largest group, w of 0, and w < min(g, d)), LEVEL (a key of level 1) and AUTO_K, and
 single-beat read errors in the record, a digit block or a streamed limb of a copy of a key. A keyed seed also
-fails if fewer than four ksw or auto commands retire OK or fewer than three retire MEM_ERROR. The keyed seeds fail
-until the key-switching units are built (K2, K11). BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
+fails if fewer than four ksw or auto commands retire OK or fewer than three retire MEM_ERROR. BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
 drawn partly from modup, moddown, rescale and tqscale, always on handles whose parameter set is resident,
 because the specification leaves a scaling command on a handle of a set that is not resident open.
 
@@ -181,7 +180,9 @@ are listed in the following table.
    * - ``test_auto_full_n16``
      - two autos at N = 2^16 on the full-size builds (``make test-auto-w64-test_auto_full_n16``, outside CI)
 
-Only ``test_auto_k_invalid`` passes on this release (K2).
+Every test above passes on both layout builds. CI runs the exponent sweep at N = 2^10 only
+(``make test-auto-<build>-exponents-10``), because the whole sweep takes about half an hour per build; the
+other ring dimensions run in ``make test-full``. ``test_auto_full_n16`` was not run for this release.
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
@@ -224,8 +225,7 @@ The tests are listed in the following table.
    * - ``test_perf_bconv_busy``
      - PERF_BCONV_BUSY is 0 after a clear, counts during a modup, at most its start-to-retire time, and holds while idle
 
-The model and every test follow the specification with the four commands built, and only ksw and auto
-retire UNSUPPORTED. ``test_modup_sweep`` also covers modup in the evaluation domain with three polynomials.
+The model and every test follow the specification with every command built. ``test_modup_sweep`` also covers modup in the evaluation domain with three polynomials.
 Conversion tables are placed only in the memory behind ``key``, which the engine reads with ID 2. The
 testbench keeps separate memories behind ``ct`` and ``key``, so no store can overwrite a table that a later
 command reads, and no pair of a store and a table read needs a fence. A scaling command on a handle whose set
@@ -241,8 +241,8 @@ by the P-to-Q extension of the set table. This path gives the model's expected v
 path reconstructs the centered digits and round(s / P) with big integers. ``make test-model`` checks that the
 two agree outside the guard band, that a value closest to D_j / 2 takes the estimate's branch, that one digit
 block equals the modup conversion table of its base, and the SHAKE128 stream of one chunk against a direct
-reading. The engine model runs ksw only when ``keyswitch_built`` is set, which ``dv/tests/test_ksw.py`` does;
-every other test keeps the UNSUPPORTED status of this release.
+reading. The engine model runs ksw and auto as
+specified; a model test clears ``keyswitch_built`` to check their first checks alone.
 
 Each ksw test also decrypts the stored result in a toy RLWE. The host side of the test encrypts under a
 ternary secret s with errors in [-4, 4] and a message of 16 levels, scaled by Delta = floor(Q_l / 16), and
@@ -290,11 +290,23 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
    * - ``test_ksw_n14``
      - W64 full: N = 2^14, 6 Q and 2 P primes, dnum 3, g = 1, w = 2 (R2, ``make test-ksw-n14``)
 
-CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI. Every
-test fails in this release on its first ksw record, which retires UNSUPPORTED (K2), after running up to that
-record on both layout builds, on W64 full (``test_ksw_target_w24``, ``test_ksw_n14``) and on W32 full
-(``test_ksw_target_w24``). Their decryption checks have therefore run on the model only, and their traffic and
-timing checks not at all.
+CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI.
+Every layout case passes on both layout builds, against the model and by decryption. The ksw target run is
+described in section `Key-switching target`_; ``test_ksw_n14`` was not run for this release.
+
+Key-switching target
+--------------------
+
+The first schedule took 22,318 cycles for the target shape (``make perf-ksw-w64``), against 19,968. Its busy
+counters showed no unit at its limit: the lanes took an operation in 16,512 cycles (15,360 of them butterflies),
+the key port was busy for 12,719, the conversion array for 12,685 and the key generator for 8,096, while the
+transform engine reported 18,415 busy cycles. The difference between the transform engine's busy cycles and its
+butterflies pointed at the hand-overs between the transform engine and the element-wise sequencer: the copies of
+each digit's own limbs sat between the transforms of every Q limb, and the lane queue drains the transform
+pipeline before each element-wise operation and after it. The second schedule emits the copies of a group
+together after its ModUp passes, which leaves three hand-overs per command. It took 19,939 cycles, within the
+target by 29 cycles, with the transform engine busy for 16,722 cycles and the lanes for the same 16,512. The
+remaining idle lane cycles are listed under K21.
 
 The run times of the scaling tests on the integrated RTL are given in the following table, in seconds of wall
 time for one ``make test-scale-<build>-<test>`` target, with up to three simulations sharing a loaded machine
