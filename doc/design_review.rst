@@ -70,7 +70,7 @@ The findings are listed in the following table.
      - Four Keccak-f rounds in one cycle do not close at 360 MHz.
      - Cannot be built
      - Two stages of two rounds per core, alternating two chunk streams.
-     - Not built yet.
+     - ``make synth-prng-w64``: rp_prng at W64 full meets the clock by +68 ps by the synthesis estimate (the bare netlist misses it on the abort fan-out, K22); the accepted-byte rate at the worst primes by ``test_rate_worst_primes`` (``make test-prng-<build>``), 64 or more on every build but W32 layout (K18).
    * - R10
      - A standalone INTT spends an extra multiply per coefficient on N^-1.
      - Minor
@@ -80,7 +80,7 @@ The findings are listed in the following table.
      - The fused ModDown step is scratchpad-bound, not lane-bound.
      - Minor
      - Budget corrected; NTT streams first at the bank arbiter.
-     - ``make perf-ksw-w64`` (not measured until the units are built, K2).
+     - ``make perf-ksw-w64``: 19,939 cycles against 19,968, with the fused steps at the end of the program (K21).
    * - R12
      - At layout size a 16-beat burst is 8 or 16 rows; reserving one row per read under-reserves.
      - Minor
