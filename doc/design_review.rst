@@ -180,4 +180,4 @@ The findings are listed in the following table.
      - A key record with a pointer that is not 64-byte aligned gives misaligned bursts that can cross 4 KiB.
      - Minor (possible hang)
      - Bits [5:0] of both pointers are ignored (specification and rp_cmd_ksw_setup).
-     - The AXI address checks of the top-level testbench; no test yet writes an unaligned pointer.
+     - ``test_ksw_unaligned_pointers`` on both layout builds (both pointers off by some bytes, the result checked against the model and by decryption, and every burst by the AXI address checks of the testbench).

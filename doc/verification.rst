@@ -265,6 +265,8 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
      - Cases
    * - ``test_ksw_c1_coef``, ``test_ksw_c2_coef``, ``test_ksw_c3_coef``, ``test_ksw_c1_eval``, ``test_ksw_c2_eval``, ``test_ksw_c3_eval``
      - c = 1, 2 and 3 in each domain, l = 2 (W64) or 3 (W32), key level 3, dnum 3, g = 2, w = 2; c = 1 checks o_0 + o_1 s' against x s, c = 3 switches s^2 to s
+   * - ``test_ksw_unaligned_pointers``
+     - c = 2 in the evaluation domain with bytes 0x28 and 0x18 added to the record's two pointers, which the engine ignores (design review KS7)
    * - ``test_ksw_relinearization``
      - the three polynomials of a tensor product formed on the engine by mul and mac, relinearized with a key from s^2 to s, decrypted against (m_a + e_a)(m_b + e_b)
    * - ``test_ksw_two_secrets``

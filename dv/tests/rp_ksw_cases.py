@@ -203,8 +203,11 @@ def record_of(env, seq):
 # Cases: each takes an environment, the top-level one or the model-only one
 # -----------------------------------------------------------------------------
 
-async def case_switch(env, polys, eval_domain, seed=1):
-    """ksw with c = polys against the model, then decryption under the target secret."""
+async def case_switch(env, polys, eval_domain, seed=1, unaligned=False):
+    """ksw with c = polys against the model, then decryption under the target secret.
+
+    unaligned sets low address bits in both pointers of the key record, which the engine ignores.
+    """
     cfg = env.cfg
     level, key_level, dnum, group, window = layout_shape(cfg)
     params = toy_params(cfg, 10, key_level, seed=seed)
@@ -215,6 +218,9 @@ async def case_switch(env, polys, eval_domain, seed=1):
     else:
         source, target = s, runner.secret()
     key = runner.key(source, target, dnum)
+    if unaligned:
+        env.poke("key", key.record_addr, ks.record_bytes(key.stream_addr + 0x28, key.seed, key.dnum, key.alpha,
+                                                         key.level, key.table_addr + 0x18))
     src, dst, scratch, _ = plan(cfg, 10, level, len(params.p), polys, group, window)
     message = runner.message()
     if polys == 1:

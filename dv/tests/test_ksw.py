@@ -92,6 +92,11 @@ async def test_ksw_c3_eval(dut):
 
 
 @cocotb.test(**LONG)
+async def test_ksw_unaligned_pointers(dut):
+    await run(dut, kc.case_switch, 2, True, 1, True)
+
+
+@cocotb.test(**LONG)
 async def test_ksw_relinearization(dut):
     await run(dut, kc.case_relinearization)
 
