@@ -72,5 +72,5 @@ The known issues are listed in the following table.
      - The ksw target is met by 29 cycles (19,939 against 19,968, ``make perf-ksw-w64``), and only with g = d and a window that holds the whole key. With w = g' or g < d the same shape takes longer (design review KS1, KS2).
      - The lanes are busy for 16,512 of the 19,939 cycles. The rest is the key-record read and the first inverse transforms before the lanes have raised limbs to transform, the wait for the third digit's ModUp, the hand-overs between the transform engine and the element-wise sequencer, and the fused steps at the end. Two constant slots per context would start each digit's ModUp about 200 cycles earlier; not built.
    * - K22
-     - The bare synthesized netlist of rp_prng at W64 full misses the clock by 739 ps on the abort input, which fans out to the state registers of every core (``make synth-prng-w64``); the estimate with layout buffering meets it by +68 ps.
-     - The same kind of unbuffered high-fanout net as K8. Registering the abort inside the key generator would cut the path; not done.
+     - The bare synthesized netlist of rp_auto misses the clock by about 34 ns at both full sizes, on the path from its buffer fill count (``fill_q``) to the buffer bookkeeping (``buf_meta_q``), which the bare netlist leaves unbuffered, and that of rp_prng at W64 full by 62 ps on the scratchpad grant input of its writer (``make synth-auto-w64``, ``make synth-auto-w32``, ``make synth-prng-w64``). The estimates with layout buffering meet the clock by +124, +138 and +143 ps.
+     - The same kind of unbuffered high-fanout and port nets as K8. The abort input of rp_prng, which first missed the clock by 739 ps in the same way, is now taken from a register.
