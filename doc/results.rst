@@ -105,10 +105,38 @@ The measured figures are given in the following table, each with the make target
      - scratchpad bound
      - 545 cycles for 512 scratchpad accesses
      - ``make test-ew``
-   * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, 200 cycles of latency
+   * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - not measured, ksw retires UNSUPPORTED (K2)
-     - ``make perf-ksw-w64``
+     - 19,939 cycles (second schedule; the first took 22,318). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,722, element-wise 1,879, key port 12,719, conversion 13,756, key generator 8,096
+     - ``make perf-ksw-w64`` (``test_ksw_target_w24``)
+   * - ksw as above, W64 full, w = 9
+     - reported
+     - 19,836 cycles; the key port is busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
+     - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
+   * - ksw as above, W32 full, w = 24
+     - reported
+     - 11,573 cycles, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
+     - ``make perf-ksw-w32``
+   * - ksw, layout builds, N = 2^10, l = 3, dnum 3, g = 1, w = 1
+     - reported
+     - W64 layout 29,745 cycles (l = 3, k = 1, butterfly cycles 12,800), W32 layout 32,726 (l = 3, k = 2, butterfly cycles 16,000); with one limb-digit of window each inner product waits for its stream, so both are bound by the key streams
+     - ``make perf-ksw-layout``
+   * - Key stream on the key port alone, W64 full, 200 cycles of latency, windows of 32 and 8 limb-digits
+     - one beat per cycle
+     - 1.000 and 1.000 beats per cycle
+     - ``make test-dma`` (``test_stream_rate``)
+   * - Key generator, accepted bytes per cycle at the worst primes (just above a power of two), first to last row write
+     - at least 64
+     - W64 full 73.1 (20 bit) and 72.8 (60 bit); W32 full 64.4 and 64.5 (20 and 31 bit); W64 layout 68.6 and 68.5; W32 layout 56.8 and 57.1 (K18)
+     - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
+   * - Inner-product pass of one limb, 3 digits, N = 2^12, without and with partial sums
+     - about 2 cycles per row read
+     - W64 full 665 and 772 cycles (576 and 704 read cycles), W32 full 348 and 402 (288 and 352)
+     - ``make perf-bconv-w64``, ``make perf-bconv-w32``
+   * - Automorphism of one limb, cycles per limb in a stream of limbs
+     - a few passes over the limb's rows
+     - 2 x rows + about 1 (one row read and one row write per row), for example 1,025.2 at N = 2^16 in W64 full (512 rows)
+     - ``make perf-auto-w64``, ``make perf-auto-w32``, ``make perf-auto-w64_layout``, ``make perf-auto-w32_layout``
    * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
      - not measured in full (K17); no wrong coefficient among those checked, at most 3,072 per command (section `Exactness results`_)
@@ -130,7 +158,9 @@ on these nets only (K8). Synthesis trades spare time for area, so slacks of a fe
 not mark a critical design. The area includes the RAM macros.
 
 The whole layout-size builds and the units synthesized on the current RTL are given in the following table. The
-rows of the whole builds marked "without conversion" were run before rp_bconv and rp_scale joined the top level.
+rows of the whole builds marked "without conversion" were run before rp_bconv and rp_scale joined the top level,
+and no whole build was synthesized again after the key generator, the key streams and rp_auto joined it; those
+units were synthesized on their own.
 The scratchpad has the same configuration in both full-size builds, and both runs gave the same netlist.
 
 .. list-table::
@@ -171,6 +201,27 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - 921 (195,937 um^2)
      - 270,610 um^2
      - ``make synth-w32_layout``
+   * - rp_prng, W64 full
+     - +143 ps / -62 ps
+     - 617,615
+     - 154,177
+     - 4 (1,101 um^2)
+     - 93,043 um^2
+     - ``make synth-prng-w64``
+   * - rp_auto, W64 full
+     - +124 ps / -34,027 ps
+     - 106,076
+     - 10,154
+     - 179 (14,752 um^2)
+     - 25,961 um^2
+     - ``make synth-auto-w64``
+   * - rp_auto, W32 full
+     - +138 ps / -35,060 ps
+     - 120,133
+     - 11,552
+     - 179 (14,752 um^2)
+     - 27,575 um^2
+     - ``make synth-auto-w32``
    * - rp_spad, W64 full and W32 full
      - +9 ps / -281 ps
      - 244,537

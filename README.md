@@ -11,27 +11,38 @@ DMA ports around an SECDED scratchpad. Each command retires in ring order with a
               |                             |                            |
           +---+----+   ring, sets   +-------+-------+   micro-ops  +-----+------+
           | rp_csr |--------------->|    rp_cmd     |------------->|   rp_dma   |
-          +---+----+                | fetch, checks |              | two ports  |
-              | constants           | scoreboard    |              +-----+------+
-              v                     | expansion     |                    |
-  +---------+   +--------------+    +---+-------+---+              +-----+------+
-  | rp_lane |<--| rp_lane_ctrl |<-------+       |                  |  rp_spad   |
-  | 64 Mont.|   +--+--------+--+    +-----------+----+             |  SECDED    |
-  |  lanes  |      |        |       | rp_scale       |             |  banks     |
-  +---------+   +--+-----+ ++-----+ | rp_bconv array |-------------+-----+------+
-                | rp_ntt | | rp_ew | +----------------+                  |
-                | rp_twf |-+-------+-----------------------------------+
-                +--------+
+          +---+----+                | fetch, checks |              | two ports, |
+              | constants           | scoreboard    |              | key stream |
+              v                     | expansion     |              +-----+------+
+  +---------+   +--------------+    +---+-------+---+                    |
+  | rp_lane |<--| rp_lane_ctrl |<-------+       |                  +-----+------+
+  | 64 Mont.|   +--+--------+--+    +-----------+----+             |  rp_spad   |
+  |  lanes  |      |        |       | rp_scale       |             |  SECDED    |
+  +---------+   +--+-----+ ++-----+ | rp_bconv array |-------------+  banks     |
+                | rp_ntt | | rp_ew | +----------------+             +--+--+--+--+
+                | rp_twf |-+-------+--------------------------------+  |  |
+                +--------+              +-----------+                  |  |
+                                        |  rp_prng  |------------------+  |
+                                        | SHAKE128  |                     |
+                                        +-----------+   +-----------+     |
+                                                        |  rp_auto  |-----+
+                                                        +-----------+
 ```
 
 ## Features
 
-This release runs every command except key switching and automorphisms, on both builds:
+This release runs every command on both builds:
 
 - commands `basis`, `load`, `store`, `ntt`, `intt`, `add`, `sub`, `mul`, `mac` and `fence`, with polynomial
   selects for tensor products, on ring dimensions 2^10 to 2^16 chosen per parameter set;
 - `modup`, `moddown`, `rescale` (64-bit build) and `tqscale`: HPS basis extension and scaling, exact against
   big-integer arithmetic outside one stated guard band (rescale is exact everywhere), in either domain;
+- `ksw`: hybrid key switching of the last polynomial with digit ModUp, the inner product with both key
+  halves and ModDown, for any dnum and level of the key, digit groups of g and a key window of w limb-digits
+  chosen by the host; the streamed key half arrives over `key` at one beat per cycle and the other half is
+  regenerated on chip by six SHAKE128 cores with rejection sampling per prime;
+- `auto`: X to X^k on every polynomial as a gather in the evaluation domain, one row read and one row write
+  per row through a butterfly network, followed by key switching;
 - eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
   (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
 - Montgomery lanes built from 16 x 16 partial products, 12 stages deep, the merged-twist negacyclic NTT and its
@@ -46,9 +57,6 @@ This release runs every command except key switching and automorphisms, on both 
   parameter sets, so every result equals in-order execution, while a transform that reads another's result
   issues behind it in the transform engine; per-polynomial poison and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
-
-`ksw` and `auto` are specified and checked, and retire with the UNSUPPORTED status: the key generator, the
-key streams and the automorphism unit are not built yet.
 
 ## Builds
 
@@ -83,6 +91,8 @@ builds and long measurements run from the targets below, and `make test-full` ru
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
+| `make test-ksw-<build>`, `make test-auto-<build>` | the key-switching and automorphism tests of a layout-size build, against the model and by toy-RLWE decryption |
+| `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
 | `make test-vexact`, `make test-vexact-ci` | the same exactness runs and summary under Verilator, from one compiled model per exactness configuration |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
@@ -90,7 +100,7 @@ builds and long measurements run from the targets below, and `make test-full` ru
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
-| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command and register units on both full-size builds |
+| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism and key-generator units on both full-size builds |
 
 The tools used for each step are listed in `tools/README.rst`.
 
@@ -117,7 +127,10 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -294 cycles; 7 cycles | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | One conversion pass, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 829 / 867 / 955 cycles, against 768 / 768 / 896 at 64 products per cycle | `make perf-bconv-w64` |
-| ksw at N = 2^12 within 1.3x its NTT-bound time | at most 19,968 cycles | not measured, ksw retires UNSUPPORTED (K2) | `make perf-ksw-w64` |
+| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 19,939 cycles (K21: met by 29 cycles); 19,836 with w = 9 | `make perf-ksw-w64` |
+| Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 72.8 (W64 full), 64.4 (W32 full), 56.8 (W32 layout, K18) | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
+| Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
+| Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
