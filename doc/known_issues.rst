@@ -69,7 +69,7 @@ The known issues are listed in the following table.
      - A command that follows a ksw or auto on units of its own (a load on another set) starts only after the key switch has read its key record and emitted its program, about 210 cycles at 200 cycles of latency, so the 64-cycle rule for commands on different resident sets does not hold behind a key switch (design review KS3). Not measured at the top level.
      - The key-switching sequencer holds the expander from the record read to its last micro-operation. A second emitter for commands that use none of the key-switching units (key port, key generator, lanes, conversion array, table reader, automorphism unit) would remove the wait; not built.
    * - K21
-     - The ksw target is met by 29 cycles (19,939 against 19,968, ``make perf-ksw-w64``), and only with g = d and a window that holds the whole key. With w = g' or g < d the same shape takes longer (design review KS1, KS2).
+     - The ksw target is met by 29 cycles with a window that holds the whole key (19,939 against 19,968) and by 132 cycles with w = 9 (19,836), both with g = d (``make perf-ksw-w64``). By the review's estimate w = g' or g < d take longer (design review KS1, KS2); those shapes were not timed.
      - The lanes are busy for 16,512 of the 19,939 cycles. The rest is the key-record read and the first inverse transforms before the lanes have raised limbs to transform, the wait for the third digit's ModUp, the hand-overs between the transform engine and the element-wise sequencer, and the fused steps at the end. Two constant slots per context would start each digit's ModUp about 200 cycles earlier; not built.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock by about 34 ns at both full sizes, on the path from its buffer fill count (``fill_q``) to the buffer bookkeeping (``buf_meta_q``), which the bare netlist leaves unbuffered, and that of rp_prng at W64 full by 62 ps on the scratchpad grant input of its writer (``make synth-auto-w64``, ``make synth-auto-w32``, ``make synth-prng-w64``). The estimates with layout buffering meet the clock by +124, +138 and +143 ps.
