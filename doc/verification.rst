@@ -556,6 +556,16 @@ the reset, and both runs, ``make lint-verilator-w64_layout lint-verilator-w32_la
 out-of-memory killer while other runs shared the machine, so the two full-size lints now take turns on a lock
 (K16); alone, W32 full took 430 s and W64 full 555 s. ``.ci/run`` was not repeated.
 
+With key switching and the automorphism, the ksw, auto, key-generator, key-stream and permutation tests and
+14 more mutant rows (51 in all) joined CI. ``.ci/run`` from a fresh clone with an empty home folder and ``nproc``
+jobs took 52 minutes 57 seconds on the same machine, which one full-size simulation shared, and ended with
+``702 passed, 1 failed``. That is above the half hour that CI aims at; the longest targets were the exponent
+sweep of the automorphism at N = 2^10 (950 s) and the mutants of the inner-product reads (487 and 562 s). The
+failure was the mutant target M05, reported as gone: its line now stands twice in ``rp_cmd_decode.sv``, so the
+runner could not place it. The row's line number was moved to the line (``dv/mutants/README.rst``), and
+``make mutant-M05`` then killed it. Every other row was killed, and M49, proved equivalent, survived as
+listed. ``.ci/run`` was not repeated after that change.
+
 Cover points
 ============
 
