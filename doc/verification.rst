@@ -563,8 +563,8 @@ jobs took 52 minutes 57 seconds on the same machine, which one full-size simulat
 sweep of the automorphism at N = 2^10 (950 s) and the mutants of the inner-product reads (487 and 562 s). The
 failure was the mutant target M05, reported as gone: its line now stands twice in ``rp_cmd_decode.sv``, so the
 runner could not place it. The row's line number was moved to the line (``dv/mutants/README.rst``), and
-``make mutant-M05`` then killed it. Every other row was killed, and M49, proved equivalent, survived as
-listed. ``.ci/run`` was not repeated after that change.
+``make mutant-M05`` then killed it. Every other row was killed, except M49 (proved equivalent) and M43
+(waived with its reason), which survived as listed in ``dv/mutants/waived.txt``. ``.ci/run`` was not repeated after that change.
 
 Cover points
 ============
