@@ -256,27 +256,6 @@ module rp_top
   // Scratchpad
   // ---------------------------------------------------------------------------
 
-  // key generator
-  rp_prng #(
-    .CFG       (CFG),
-    .spad_req_t(spad_req_t),
-    .spad_rsp_t(spad_rsp_t)
-  ) u_prng (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .const_wr_i (const_wr),
-    .uop_valid_i(prng_uop_valid),
-    .uop_i      (prng_uop),
-    .uop_ready_o(prng_uop_ready),
-    .credit_i   (credit),
-    .abort_i    (ctx_abort),
-    .done_o     (unit_done[UNIT_PRNG]),
-    .err_o      (unit_err[UNIT_PRNG]),
-    .spad_req_o (spad_req[SPAD_PRNG]),
-    .spad_rsp_i (spad_rsp[SPAD_PRNG]),
-    .busy_o     (prng_busy)
-  );
-
   rp_spad #(
     .CFG       (CFG),
     .spad_req_t(spad_req_t),
@@ -459,6 +438,30 @@ module rp_top
     .spad_req_o (spad_req[SPAD_AUTO]),
     .spad_rsp_i (spad_rsp[SPAD_AUTO]),
     .busy_o     (auto_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Key generator
+  // ---------------------------------------------------------------------------
+
+  rp_prng #(
+    .CFG       (CFG),
+    .spad_req_t(spad_req_t),
+    .spad_rsp_t(spad_rsp_t)
+  ) u_prng (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .const_wr_i (const_wr),
+    .uop_valid_i(prng_uop_valid),
+    .uop_i      (prng_uop),
+    .uop_ready_o(prng_uop_ready),
+    .credit_i   (credit),
+    .abort_i    (ctx_abort),
+    .done_o     (unit_done[UNIT_PRNG]),
+    .err_o      (unit_err[UNIT_PRNG]),
+    .spad_req_o (spad_req[SPAD_PRNG]),
+    .spad_rsp_i (spad_rsp[SPAD_PRNG]),
+    .busy_o     (prng_busy)
   );
 
   // ---------------------------------------------------------------------------
