@@ -35,7 +35,7 @@ The findings are listed in the following table.
      - At N = 2^16 the scratchpad holds 16 limbs, so the largest parameter sets of the survey's Table 1 do not fit, and ksw with all digits resident does not fit at 2^14.
      - Missed requirement
      - Capacity table and scratch formula in the specification; ksw takes g and w; larger sets are partitioned across tiles later.
-     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14``, outside CI (see the verification document for whether it was run).
+     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14`` on W64 full, outside CI, passes against the model and by decryption (105,637 cycles, about 97 minutes of simulation).
    * - R3
      - Two ksw sharing a scratch handle overwrite each other's raised digits.
      - Data corruption

@@ -294,7 +294,8 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
 
 CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI.
 Every layout case passes on both layout builds, against the model and by decryption. The ksw target run is
-described in section `Key-switching target`_; ``test_ksw_n14`` was not run for this release.
+described in section `Key-switching target`_; ``test_ksw_n14`` passed on W64 full (``make test-ksw-n14``, 105,637 cycles from start to retirement, 5,813 s
+of simulation).
 
 Key-switching target
 --------------------
