@@ -178,7 +178,7 @@ module rp_cmd_ksw_uop
       end
       KSW_LIMB: begin
         lane_o.prime = RP_PRIME_W'(loop_i.prime);
-        lane_o.op = (loop_i.member_in_digit && eval_input) ? LOP_COPY : LOP_NTT;
+        lane_o.op = LOP_NTT;
         lane_o.src_a = loop_i.member_in_digit ? par_i.row_last + loop_i.limb_rows : loop_i.member_rows;
         lane_o.dst = loop_i.member_rows;
       end

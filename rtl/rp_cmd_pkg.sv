@@ -190,7 +190,7 @@ package rp_cmd_pkg;
     KSW_DNOP,      // wait for the digit constants
     KSW_DIGIT,     // ModUp of one digit
     KSW_COPY,      // evaluation input: copy of one limb of x into its own raised digit
-    KSW_LIMB,      // transform of one limb of one raised digit (or its copy for a coefficient input)
+    KSW_LIMB,      // transform of one limb of one raised digit (from x for an own limb of a coefficient input)
     KSW_KNOP,      // wait for the streamed key words
     KSW_PNOP,      // wait for the regenerated key words
     KSW_IP,        // inner product of one limb
