@@ -524,7 +524,13 @@ async def case_ecc_error(env, seed=10):
     await env.submit([runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), store_side])
     if env.timing:
         beats = env.key.read_beats
+        stream_beats = key.sizes()["stream"] // 64
         await env.wait_key_beats(beats + 2 * params.n * cfg.word_bytes // 64)
+        # the error must be armed inside the key window: the ksw still running, its stream unfinished
+        if record_of(env, seq) is not None or env.key.read_beats - beats >= stream_beats:
+            raise CaseFailure(f"the ksw left its key window before the error was armed: "
+                              f"{env.key.read_beats - beats} of {stream_beats} stream beats read, "
+                              f"record {record_of(env, seq)}")
     await env.write("ECC_INJECT", 2 | (1 << 8))
     await env.wait_retired()
     record = record_of(env, seq)

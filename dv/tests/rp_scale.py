@@ -200,8 +200,9 @@ class ScaleRunner:
             raise TestFailure(header + "\n" + "\n".join(problems))
         entry = case["entry"]
         if entry is None:
-            await env.check()
-            return 0, 0
+            # every caller expects a result, so a command that the model refused checks nothing
+            raise TestFailure(header + "\nthe model produced no result for this command: "
+                              + rm.record_text(env.model.records[-1]))
         polys = case["polys"]
         observed = env.get_image(case["store_addr"], polys, len(entry["primes"]), self.params.n)
         inside, wrong, report = self.compare(entry, observed, case["values"], case["labels"])

@@ -6,12 +6,13 @@ import os
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 import rp_auto_model as ra
 import rp_ksw
 import rp_model as rm
-from rp_env import SLVERR, Env, TestFailure
-from test_top import LONG, Rows, basis, load_image, store_line
+from rp_env import RING_BASE, SLVERR, Env, TestFailure
+from test_top import LONG, Rows, basis, first_cycle_write, load_image, store_line
 
 KEY_BASE   = 0x0100_0000
 KEY_ALIGN  = 0x10000
@@ -254,16 +255,20 @@ async def test_auto_coefficient_domain(dut):
     rows = Rows(cfg)
     shape = list(shape_for(cfg, 10))
     lines = []
+    ran = 0
     for polys in (1, 2, 3):
         shape[2] = polys
         if footprint(*shape) > cfg.max_limbs(10):
             env.log.info("c = %d does not fit %s at N = 2^10", polys, cfg.name)
             continue
+        ran += 1
         rows = Rows(cfg)
         case = AutoCase(env, 0, 10, tuple(shape), eval_domain=False, seed=3)
         lines = await case.prepare(rows)
         lines += [case.line(3, 3), store_line(env, 3), case.line(3, 2047), store_line(env, 3)]
         await env.run(lines, max_cycles=2_000_000)
+    if ran == 0:
+        raise TestFailure(f"no polynomial count fits {cfg.name} at N = 2^10")
 
 
 # -----------------------------------------------------------------------------
@@ -328,6 +333,45 @@ async def test_auto_key_stream_error(dut):
 
 
 # -----------------------------------------------------------------------------
+# Reset in the permutation step
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_auto_reset_mid_permutation(dut):
+    """Reset while the automorphism unit permutes, a register write in the first cycle after reset,
+    then an auto again to completion against the model."""
+    env = await setup(dut)
+    cfg = env.cfg
+    case = AutoCase(env, 0, 10, shape_for(cfg, 10))
+    await env.run(await case.prepare(Rows(cfg)))
+    line = case.line(3, 5)
+    await env.write("PERF_CTRL", 1)
+    seq = env.produced
+    await env.submit([line])
+    waited = 0
+    while await env.read64("PERF_AUTO_BUSY") == 0:
+        await ClockCycles(dut.clk_i, 4)
+        waited += 1
+        if waited > 10_000:
+            raise TestFailure("the automorphism unit did not start")
+    busy = await env.read64("PERF_AUTO_BUSY")
+    retired = [r for r in env.captured if r.get("seq") == seq]
+    # one limb of N = 2^10 takes about 2 x rows cycles, so the whole step lasts far longer than this
+    if retired or busy >= case.level * case.polys * cfg.rows_per_limb(10):
+        raise TestFailure(f"the permutation step ended before the reset: PERF_AUTO_BUSY {busy}, "
+                          f"retired {retired}")
+    env.log.info("reset after %d busy cycles of the automorphism unit", busy)
+
+    await first_cycle_write(env, rm.REG["CMD_BASE_LO"], RING_BASE)
+    got = await env.read("CMD_BASE_LO")
+    if got != RING_BASE:
+        raise TestFailure(f"first-cycle write lost: CMD_BASE_LO 0x{got:x}")
+    await env.setup_ring(8)
+    await env.run(await case.prepare(Rows(cfg)))
+    await env.run([case.line(3, 5), store_line(env, 3)], max_cycles=2_000_000)
+
+
+# -----------------------------------------------------------------------------
 # Full-size build at N = 2^16 (outside CI)
 # -----------------------------------------------------------------------------
 
@@ -336,8 +380,7 @@ async def test_auto_full_n16(dut):
     env = await setup(dut)
     cfg = env.cfg
     if cfg.log_n_max < 16:
-        env.log.info("%s holds no N = 2^16; the case runs on the full-size builds", cfg.name)
-        return
+        raise TestFailure(f"{cfg.name} holds no N = 2^16; the case runs on the full-size builds only")
     rows = Rows(cfg)
     case = AutoCase(env, 0, 16, shape_for(cfg, 16))
     await env.run(await case.prepare(rows))

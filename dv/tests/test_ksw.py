@@ -6,9 +6,10 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import rp_ksw_cases as kc
-from rp_env import Env
+import rp_model as rm
+from rp_env import RING_BASE, Env, TestFailure
 from rp_scale import patch_status
-from test_top import LONG
+from test_top import LONG, first_cycle_write
 
 HUGE = dict(timeout_time=5000, timeout_unit="ms")
 
@@ -35,9 +36,12 @@ class KswEnv(Env):
         return low | (high << 32)
 
     async def wait_key_beats(self, beats, max_cycles=50_000):
-        """Wait until the key port has carried the given read beats; give up quietly after max_cycles."""
+        """Wait until the key port has carried the given read beats; fail after max_cycles."""
         start = self.key.cycle
-        while self.key.read_beats < beats and self.key.cycle - start < max_cycles:
+        while self.key.read_beats < beats:
+            if self.key.cycle - start >= max_cycles:
+                raise kc.CaseFailure(f"key port carried {self.key.read_beats} read beats after {max_cycles} "
+                                     f"cycles, waiting for {beats}")
             await ClockCycles(self.dut.clk_i, 8)
 
 
@@ -162,6 +166,62 @@ async def test_ksw_key_error(dut):
 @cocotb.test(**LONG)
 async def test_ksw_ecc_error(dut):
     await run(dut, kc.case_ecc_error)
+
+
+# -----------------------------------------------------------------------------
+# Reset in the middle of a key switch
+# -----------------------------------------------------------------------------
+
+async def wait_counter(env, name, max_cycles=50_000):
+    """Poll a 64-bit performance counter until it moves; fail after max_cycles."""
+    start = env.key.cycle
+    while await env.read64(name) == 0:
+        if env.key.cycle - start >= max_cycles:
+            raise TestFailure(f"{name} still 0 after {max_cycles} cycles")
+    return env.key.cycle - start
+
+
+@cocotb.test(**LONG)
+async def test_ksw_reset_mid_switch(dut):
+    """Reset while the key stream and the key generator both run, a register write in the first
+    cycle after reset, then the same ksw again to completion against the model and by decryption."""
+    env = await setup(dut, read_latency=60)
+    cfg = env.cfg
+    level, key_level, dnum, group, window = kc.layout_shape(cfg)
+    params = kc.toy_params(cfg, 10, key_level, seed=12)
+    runner = kc.KswRunner(env, params, seed=12)
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, dnum)
+    src, dst, scratch, _ = kc.plan(cfg, 10, level, len(params.p), 2, group, window)
+    message = runner.message()
+    ciphertext = runner.encrypt(s, message, level)
+    await env.run([runner.basis(), runner.load(1, ciphertext, level, src)])
+
+    await env.write("PERF_CTRL", 1)
+    beats = env.key.read_beats
+    seq = env.produced
+    await env.submit([runner.ksw(2, 1, key, group, window, dst, 3, scratch)])
+    await env.wait_key_beats(beats + 4)
+    await wait_counter(env, "PERF_PRNG_BUSY")
+    stream_beats = key.sizes()["stream"] // 64
+    streamed = env.key.read_beats - beats
+    if kc.record_of(env, seq) is not None or streamed >= stream_beats:
+        raise TestFailure(f"the ksw left its key window before the reset: {streamed} of {stream_beats} "
+                          f"stream beats read")
+    env.log.info("reset after %d of %d beats of the streamed half", streamed, stream_beats)
+
+    await first_cycle_write(env, rm.REG["CMD_BASE_LO"], RING_BASE)
+    got = await env.read("CMD_BASE_LO")
+    if got != RING_BASE:
+        raise TestFailure(f"first-cycle write lost: CMD_BASE_LO 0x{got:x}")
+    if env.ct.violations or env.key.violations:
+        raise TestFailure("\n".join(env.ct.violations + env.key.violations))
+    await env.setup_ring(8)
+    store, addr = runner.store(2, level)
+    await env.run([runner.basis(), runner.load(1, ciphertext, level, src),
+                   runner.ksw(2, 1, key, group, window, dst, 3, scratch), store])
+    env.log.info("%s", runner.check_decryption(runner.read_back(addr, level, False), target, level, message,
+                                               runner.bound(level, key), "ksw after a reset mid-switch"))
 
 
 # -----------------------------------------------------------------------------

@@ -44,6 +44,9 @@ async def command_sweep(dut, kind):
     if kind == "rescale" and not env.cfg.has_rescale:
         await env.run([runner.load_line(1, kind, level, 1, False, 0, runner.image(
             *runner.source(kind, level, 1)[:2], False)), "rescale h2 h1 row=512 scratch=h3@1024"])
+        record = env.model.records[-1]
+        if (record["status"], record["detail"]) != (rm.INVALID, rm.INV_BUILD):
+            raise TestFailure(f"rescale on {env.cfg.name}: the model expects {rm.record_text(record)}")
         env.log.info("rescale retires INVALID (BUILD) in %s", env.cfg.name)
         return
     for eval_domain in (False, True):
