@@ -177,6 +177,8 @@ are listed in the following table.
      - even k and k >= 2N retire INVALID (AUTO_K) with no data traffic on either port, and the destination is poisoned
    * - ``test_auto_key_stream_error``
      - SLVERR in the middle of the streamed key half, an ntt and intt alongside that retire OK, the destination poisoned and the scratch handle dropped
+   * - ``test_auto_reset_mid_permutation``
+     - a reset once PERF_AUTO_BUSY has moved and well before the permutation step can end, a write to CMD_BASE_LO in the first cycle after reset, then the source loaded again and an auto and store against the model
    * - ``test_auto_full_n16``
      - two autos at N = 2^16 on the full-size builds (``make test-auto-w64-test_auto_full_n16``, outside CI)
 
@@ -284,7 +286,9 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
    * - ``test_ksw_key_error``
      - SLVERR in the middle of a streamed limb, an ntt and a store alongside that retire OK, the store of dst POISONED
    * - ``test_ksw_ecc_error``
-     - a double error armed by ECC_INJECT once the key stream has carried two limbs, a store alongside that retires OK, ksw ECC_ERROR (patched into the model), the store of dst POISONED
+     - a double error armed by ECC_INJECT once the key stream has carried two limbs, a store alongside that retires OK, ksw ECC_ERROR (patched into the model), the store of dst POISONED; the test fails if the ksw has retired or its streamed half has ended before the error is armed
+   * - ``test_ksw_reset_mid_switch``
+     - a reset while the streamed half is on ``key`` and PERF_PRNG_BUSY has moved, a write to CMD_BASE_LO in the first cycle after reset, then the same ksw again, against the model and by decryption
    * - ``test_ksw_timed``
      - one ksw at N = 2^10, l = 3, dnum 3, g = 1, w = 1, 200 cycles of latency, start to retirement and the PERF counters logged (``make perf-ksw-layout``)
    * - ``test_ksw_target_w24``, ``test_ksw_target_w9``
@@ -296,6 +300,42 @@ CI runs every layout case on W64 layout and six of them on W32 layout. The full-
 Every layout case passes on both layout builds, against the model and by decryption. The ksw target run is
 described in section `Key-switching target`_; ``test_ksw_n14`` passed on W64 full (``make test-ksw-n14``, 105,637 cycles from start to retirement, 5,813 s
 of simulation).
+
+Checks that can fail
+--------------------
+
+The test lists of the key-switching, automorphism and conversion suites were read for checks that cannot fail:
+``dv/tests/test_ksw.py``, ``rp_ksw_cases.py``, ``test_auto.py``, ``test_scale.py`` and ``rp_scale.py`` in full,
+and the waits of the unit testbenches of rp_bconv, rp_scale, rp_auto and rp_prng. Every top-level test compares
+the completion records, the stored images, RETIRED and IRQ_STATUS with the model after each run, so its
+expected values come from the model. The following waits and checks could pass without checking anything and
+were changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before
+     - Now
+   * - ``test_ksw_ecc_error``
+     - ``wait_key_beats`` returned quietly after 50,000 cycles, so the error could be armed after the key stream
+     - the wait fails on its limit, and the test fails unless the ksw is still running with its streamed half unfinished when the error is armed
+   * - scaling cases (``rp_scale.py``)
+     - a command for which the model logged no result returned zero coefficients checked, and an exactness run could loop on it
+     - such a case fails with the model's record
+   * - ``test_rescale_sweep`` on W32
+     - logged INVALID (BUILD) without checking it
+     - fails unless the model expects INVALID (BUILD)
+   * - ``test_auto_coefficient_domain``
+     - passed when no polynomial count fitted the build
+     - fails when none ran
+   * - ``test_auto_full_n16``
+     - returned as passed on a build without N = 2^16
+     - fails there; it runs on the full-size builds only
+
+The unit testbenches' waits all fail on their limits. The informational figures of ``test_ksw_scratch_sharing``
+and ``test_modup_two_tables`` (start and retire cycles) are logged without a bound, because the specification
+sets none.
 
 Key-switching target
 --------------------
