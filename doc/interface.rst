@@ -50,6 +50,32 @@ over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than O
 The AXI4-Lite port takes one read and one write at a time, answers every access with OKAY, and returns 0 for
 an address that holds no register. Byte strobes select the bytes written.
 
+Key port reads
+--------------
+
+The 32 reads of the ``key`` port are shared by the key-stream loads, the table reads and the key-record reads.
+The table reads and the key-record reads each have a reserve of reads that the others never take. A requester
+may take a read whenever the reads left free after it still cover the unused reserves of the others. A read counts against its requester from
+its address handshake until its last beat. The reserves are given in the following table.
+
+=================== ==== ===========================================================================
+Requester           ID   Reserved reads
+=================== ==== ===========================================================================
+Key-stream loads    0    none
+Table reads         2    1
+Key-record reads    3    1, and 24 while a record read waits for its address or more than one is held
+=================== ==== ===========================================================================
+
+A key stream alone therefore holds at most 30 reads. While the record reserve is 24, the stream and the table
+reads take a read only when the free reads exceed the unused part of that reserve, so the reads that return go
+to the record reads first and a run of record reads finds the reads it needs free. The stream and the table
+reads are slowed for as long as a record read waits or more than one is held.
+
+The requesters that may take a read are served in turn, starting after the last one served. Read data of each
+requester returns in the order of its requests, and the data of different requesters are not ordered against
+each other, so a record read can finish before an earlier table read. The ``ct`` port has no reserves: its
+loads and descriptor reads share all 32 reads and are served in turn.
+
 Builds and configurations
 =========================
 

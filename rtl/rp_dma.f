@@ -9,6 +9,8 @@ rp_dma_rowbuf.sv
 rp_dma_load.sv
 rp_dma_store.sv
 rp_dma_client.sv
+rp_dma_read_issue.sv
+rp_dma_write_issue.sv
 rp_dma_port.sv
 rp_dma_stream.sv
 rp_dma.sv

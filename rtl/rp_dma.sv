@@ -44,6 +44,11 @@ module rp_dma #(
     output logic                idle_o
 );
 
+  // key port read reserves
+  localparam int unsigned KEY_TABLE_READS       = 1;
+  localparam int unsigned KEY_RECORD_READS      = 1;
+  localparam int unsigned KEY_RECORD_BUSY_READS = 24;
+
   logic ct_idle;
   logic key_idle;
 
@@ -133,14 +138,16 @@ module rp_dma #(
   );
 
   rp_dma_port #(
-      .CFG       (CFG),
-      .axi_req_t (axi_req_t),
-      .axi_rsp_t (axi_rsp_t),
-      .spad_req_t(spad_req_t),
-      .spad_rsp_t(spad_rsp_t),
-      .CLIENT_ID (rp_dma_pkg::DMA_ID_TBL),
-      .READER_ID (rp_dma_pkg::DMA_ID_REC),
-      .RESERVE   (2)
+      .CFG                (CFG),
+      .axi_req_t          (axi_req_t),
+      .axi_rsp_t          (axi_rsp_t),
+      .spad_req_t         (spad_req_t),
+      .spad_rsp_t         (spad_rsp_t),
+      .CLIENT_ID          (rp_dma_pkg::DMA_ID_TBL),
+      .READER_ID          (rp_dma_pkg::DMA_ID_REC),
+      .CLIENT_RESERVE     (KEY_TABLE_READS),
+      .READER_RESERVE     (KEY_RECORD_READS),
+      .READER_BUSY_RESERVE(KEY_RECORD_BUSY_READS)
   ) u_key (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

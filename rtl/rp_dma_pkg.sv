@@ -20,6 +20,15 @@ package rp_dma_pkg;
   localparam logic [RP_AXI_ID_W-1:0] DMA_ID_TBL = 4'd2;  // parameter-set tables
   localparam logic [RP_AXI_ID_W-1:0] DMA_ID_REC = 4'd3;  // key records
 
+  // read sources of one port, in the index order of their request vectors
+  typedef enum logic [1:0] {
+    DMA_SRC_LOAD   = 2'd0,
+    DMA_SRC_CLIENT = 2'd1,
+    DMA_SRC_READER = 2'd2
+  } dma_source_e;
+
+  localparam int unsigned DMA_SOURCES = 3;
+
   // ---------------------------------------------------------------------------
   // Chunks and row buffers
   // ---------------------------------------------------------------------------

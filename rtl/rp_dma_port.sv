@@ -9,15 +9,18 @@ module rp_dma_port
   import rp_pkg::*;
   import rp_dma_pkg::*;
 #(
-    parameter rp_cfg_t                       CFG        = RP_CFG_W64_FULL,
-    parameter type                           axi_req_t  = rp_axi_req_t,
-    parameter type                           axi_rsp_t  = rp_axi_rsp_t,
-    parameter type                           spad_req_t = logic,
-    parameter type                           spad_rsp_t = logic,
-    parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID  = DMA_ID_CMD,
-    parameter logic        [RP_AXI_ID_W-1:0] READER_ID  = DMA_ID_REC,
-    parameter int unsigned                   UOPS       = 16,
-    parameter int unsigned                   RESERVE    = 0   // reads kept for the two clients
+    parameter rp_cfg_t                       CFG                 = RP_CFG_W64_FULL,
+    parameter type                           axi_req_t           = rp_axi_req_t,
+    parameter type                           axi_rsp_t           = rp_axi_rsp_t,
+    parameter type                           spad_req_t          = logic,
+    parameter type                           spad_rsp_t          = logic,
+    parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID           = DMA_ID_CMD,
+    parameter logic        [RP_AXI_ID_W-1:0] READER_ID           = DMA_ID_REC,
+    parameter int unsigned                   UOPS                = 16,
+    parameter int unsigned                   LOAD_RESERVE        = 0,
+    parameter int unsigned                   CLIENT_RESERVE      = 0,
+    parameter int unsigned                   READER_RESERVE      = 0,
+    parameter int unsigned                   READER_BUSY_RESERVE = 0
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -467,177 +470,90 @@ module rp_dma_port
   // ---------------------------------------------------------------------------
   // Read addresses
   // ---------------------------------------------------------------------------
-  // A credit comes back with the last beat or the response on the bus, not
-  // with its registered copy, because at 500 cycles of latency 32 bursts
-  // cover the loop with only a few cycles to spare. The load engine and the
-  // two clients take turns, starting after the last one served.
 
-  typedef enum logic [1:0] {
-    AR_LOAD   = 2'd0,
-    AR_CLIENT = 2'd1,
-    AR_READER = 2'd2
-  } ar_source_e;
+  logic                                        ar_valid;
+  rp_axi_ax_t                                  ar;
+  logic       [DMA_SOURCES-1:0]                ar_want;
+  logic       [DMA_SOURCES-1:0][RP_ADDR_W-1:0] ar_addr;
+  logic       [DMA_SOURCES-1:0][          7:0] ar_len;
+  logic       [DMA_SOURCES-1:0]                ar_grant;
+  logic       [  DMA_OUT_W-1:0]                ar_count;
 
-  localparam int unsigned AR_SOURCES = 3;
+  assign ar_want[DMA_SRC_LOAD]   = ld_ar_valid;
+  assign ar_addr[DMA_SRC_LOAD]   = ld_ar_addr;
+  assign ar_len[DMA_SRC_LOAD]    = ld_ar_len;
+  assign ar_want[DMA_SRC_CLIENT] = cl_ar_valid;
+  assign ar_addr[DMA_SRC_CLIENT] = cl_ar_addr;
+  assign ar_len[DMA_SRC_CLIENT]  = cl_ar_len;
+  assign ar_want[DMA_SRC_READER] = rd_ar_valid;
+  assign ar_addr[DMA_SRC_READER] = rd_ar_addr;
+  assign ar_len[DMA_SRC_READER]  = rd_ar_len;
+  assign ld_ar_ready             = ar_grant[DMA_SRC_LOAD];
+  assign cl_ar_ready             = ar_grant[DMA_SRC_CLIENT];
+  assign rd_ar_ready             = ar_grant[DMA_SRC_READER];
 
-  logic                         ar_valid_q;
-  rp_axi_ax_t                   ar_q;
-  logic       [  DMA_OUT_W-1:0] ar_count_q;
-  logic                         ar_open;
-  logic       [AR_SOURCES-1:0]  ar_want;
-  logic       [AR_SOURCES-1:0]  ar_grant;
-  ar_source_e                   ar_last_q;
-  logic                         ar_load;
-  logic                         r_done;
-
-  assign ar_open = (!ar_valid_q || axi_rsp_i.ar_ready) && (32'(ar_count_q) < RP_AXI_OUTSTAND);
-
-  // The load engine leaves RESERVE reads to the clients, so a key record or
-  // table read does not wait a memory latency behind a key stream.
-  assign ar_want = {rd_ar_valid, cl_ar_valid,
-                    ld_ar_valid && (32'(ar_count_q) < RP_AXI_OUTSTAND - RESERVE)};
-
-  // first wanted source in turn after ar_last_q
-  always_comb begin
-    ar_source_e turn_order[AR_SOURCES];
-    unique case (ar_last_q)
-      AR_CLIENT: turn_order = '{AR_READER, AR_LOAD, AR_CLIENT};
-      AR_READER: turn_order = '{AR_LOAD, AR_CLIENT, AR_READER};
-      default:   turn_order = '{AR_CLIENT, AR_READER, AR_LOAD};
-    endcase
-    ar_grant = '0;
-    for (int turn = AR_SOURCES - 1; turn >= 0; turn--) begin
-      if (ar_want[turn_order[turn]]) begin
-        ar_grant = AR_SOURCES'(ar_open) << turn_order[turn];
-      end
-    end
-  end
-
-  assign ld_ar_ready = ar_grant[AR_LOAD];
-  assign cl_ar_ready = ar_grant[AR_CLIENT];
-  assign rd_ar_ready = ar_grant[AR_READER];
-  assign ar_load = ar_grant != '0;
-  assign r_done = r_take && axi_rsp_i.r.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q       <= '0;
-      ar_count_q <= '0;
-      ar_last_q  <= AR_LOAD;
-    end else begin
-      if (ar_load) begin
-        ar_valid_q <= 1'b1;
-        ar_q.size  <= AXI_SIZE_BEAT;
-        ar_q.burst <= AXI_BURST_INCR;
-        ar_q.cache <= AXI_CACHE_DATA;
-        ar_q.prot  <= AXI_PROT_DATA;
-        if (ar_grant[AR_CLIENT]) begin
-          ar_q.id   <= CLIENT_ID;
-          ar_q.addr <= cl_ar_addr;
-          ar_q.len  <= cl_ar_len;
-          ar_last_q <= AR_CLIENT;
-        end else if (ar_grant[AR_READER]) begin
-          ar_q.id   <= READER_ID;
-          ar_q.addr <= rd_ar_addr;
-          ar_q.len  <= rd_ar_len;
-          ar_last_q <= AR_READER;
-        end else begin
-          ar_q.id   <= DMA_ID_ROW;
-          ar_q.addr <= ld_ar_addr;
-          ar_q.len  <= ld_ar_len;
-          ar_last_q <= AR_LOAD;
-        end
-      end else if (axi_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
-      if (ar_load != r_done) begin
-        ar_count_q <= ar_load ? ar_count_q + 1'b1 : ar_count_q - 1'b1;
-      end
-    end
-  end
+  rp_dma_read_issue #(
+      .CLIENT_ID          (CLIENT_ID),
+      .READER_ID          (READER_ID),
+      .LOAD_RESERVE       (LOAD_RESERVE),
+      .CLIENT_RESERVE     (CLIENT_RESERVE),
+      .READER_RESERVE     (READER_RESERVE),
+      .READER_BUSY_RESERVE(READER_BUSY_RESERVE)
+  ) u_read_issue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (ar_want),
+      .addr_i    (ar_addr),
+      .len_i     (ar_len),
+      .ready_o   (ar_grant),
+      .ar_valid_o(ar_valid),
+      .ar_o      (ar),
+      .ar_ready_i(axi_rsp_i.ar_ready),
+      .r_done_i  (r_take && axi_rsp_i.r.last),
+      .r_id_i    (axi_rsp_i.r.id),
+      .count_o   (ar_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Write addresses and data
   // ---------------------------------------------------------------------------
-  // W follows the order in which bursts entered the AW register.
 
-  typedef struct packed {
-    logic       client;
-    logic [7:0] len;
-  } wburst_t;
+  logic       aw_valid;
+  rp_axi_ax_t aw;
+  logic       w_valid;
+  rp_axi_w_t  w;
+  logic       write_idle;
 
-  logic                       aw_valid_q;
-  rp_axi_ax_t                 aw_q;
-  logic       [DMA_OUT_W-1:0] aw_count_q;
-  logic                       aw_open;
-  logic                       aw_pick_client;
-  logic                       aw_rr_q;
-  logic                       aw_load;
-  logic                       wq_ready;
-  logic                       wq_valid;
-  wburst_t                    wq_in;
-  wburst_t                    wq;
-  logic                       w_valid;
-  logic                       w_fire;
-  logic                       w_last;
-
-  // A response on the bus frees its credit for a burst loaded in the same cycle.
-  assign aw_open        = (!aw_valid_q || axi_rsp_i.aw_ready) && wq_ready
-                        && ((32'(aw_count_q) < DMA_WRITES) || b_take);
-  assign aw_pick_client = cl_aw_valid && (!st_aw_valid || aw_rr_q);
-  assign st_aw_ready = aw_open && !aw_pick_client;
-  assign cl_aw_ready = aw_open && aw_pick_client;
-  assign aw_load = aw_open && (st_aw_valid || cl_aw_valid);
-  assign wq_in.client = aw_pick_client;
-  assign wq_in.len = aw_pick_client ? 8'd0 : st_aw_len;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
-      aw_count_q <= '0;
-      aw_rr_q    <= 1'b0;
-    end else begin
-      if (aw_load) begin
-        aw_valid_q <= 1'b1;
-        aw_q.id    <= aw_pick_client ? CLIENT_ID : DMA_ID_ROW;
-        aw_q.addr  <= aw_pick_client ? cl_aw_addr : st_aw_addr;
-        aw_q.len   <= wq_in.len;
-        aw_q.size  <= AXI_SIZE_BEAT;
-        aw_q.burst <= AXI_BURST_INCR;
-        aw_q.cache <= AXI_CACHE_DATA;
-        aw_q.prot  <= AXI_PROT_DATA;
-        aw_rr_q    <= !aw_pick_client;
-      end else if (axi_rsp_i.aw_ready) begin
-        aw_valid_q <= 1'b0;
-      end
-      if (aw_load != b_take) begin
-        aw_count_q <= aw_load ? aw_count_q + 1'b1 : aw_count_q - 1'b1;
-      end
-    end
-  end
-
-  rp_fifo #(
-      .DEPTH (DMA_WRITES),
-      .data_t(wburst_t)
-  ) u_wq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_load),
-      .in_ready_o (wq_ready),
-      .in_data_i  (wq_in),
-      .out_valid_o(wq_valid),
-      .out_ready_i(w_fire && w_last),
-      .out_data_o (wq),
-      .count_o    ()
+  rp_dma_write_issue #(
+      .CLIENT_ID(CLIENT_ID)
+  ) u_write_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .st_aw_valid_i(st_aw_valid),
+      .st_aw_addr_i (st_aw_addr),
+      .st_aw_len_i  (st_aw_len),
+      .st_aw_ready_o(st_aw_ready),
+      .st_w_valid_i (st_w_valid),
+      .st_w_data_i  (st_w_data),
+      .st_w_strb_i  (st_w_strb),
+      .st_w_last_i  (st_w_last),
+      .st_w_ready_o (st_w_ready),
+      .cl_aw_valid_i(cl_aw_valid),
+      .cl_aw_addr_i (cl_aw_addr),
+      .cl_aw_ready_o(cl_aw_ready),
+      .cl_w_valid_i (cl_w_valid),
+      .cl_w_data_i  (cl_w_data),
+      .cl_w_strb_i  (cl_w_strb),
+      .cl_w_ready_o (cl_w_ready),
+      .aw_valid_o   (aw_valid),
+      .aw_o         (aw),
+      .aw_ready_i   (axi_rsp_i.aw_ready),
+      .w_valid_o    (w_valid),
+      .w_o          (w),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .b_take_i     (b_take),
+      .idle_o       (write_idle)
   );
-
-  assign w_valid    = wq_valid && (wq.client ? cl_w_valid : st_w_valid);
-  assign w_last     = wq.client || st_w_last;
-  assign w_fire     = w_valid && axi_rsp_i.w_ready;
-  assign st_w_ready = wq_valid && !wq.client && axi_rsp_i.w_ready;
-  assign cl_w_ready = wq_valid && wq.client && axi_rsp_i.w_ready;
 
   // ---------------------------------------------------------------------------
   // Bus outputs
@@ -645,21 +561,18 @@ module rp_dma_port
 
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar       = ar_q;
-    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar       = ar;
+    axi_req_o.ar_valid = ar_valid;
     axi_req_o.r_ready  = ready_q;
-    axi_req_o.aw       = aw_q;
-    axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w.data   = wq.client ? cl_w_data : st_w_data;
-    axi_req_o.w.strb   = wq.client ? cl_w_strb : st_w_strb;
-    axi_req_o.w.last   = w_last;
+    axi_req_o.aw       = aw;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.w        = w;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.b_ready  = ready_q;
   end
 
   assign idle_o = !order_valid && !ld_busy && !st_busy && !cl_busy && !rd_busy
-               && (ar_count_q == '0) && (aw_count_q == '0)
-               && !r_valid_q && !b_valid_q && !wq_valid;
+               && (ar_count == '0) && write_idle && !r_valid_q && !b_valid_q;
   assign busy_o = !idle_o;
 
   // ---------------------------------------------------------------------------
@@ -667,7 +580,6 @@ module rp_dma_port
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [7:0] w_beat_q;
   logic [7:0] uops_open_q;
 
   // micro-operations accepted and not yet done
@@ -679,48 +591,11 @@ module rp_dma_port
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-    end
-  end
-
-  ar_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ));
-  aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
-      axi_req_o.aw
-  ));
-  w_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
-      axi_req_o.w
-  ));
-  w_last_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.w_valid |-> axi_req_o.w.last == (w_beat_q == wq.len));
-  ar_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.ar_valid |-> 32'(axi_req_o.ar.addr[11:0]) + (32'(axi_req_o.ar.len) + 1) * 64 <= 4096);
-  aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.aw_valid |-> 32'(axi_req_o.aw.addr[11:0]) + (32'(axi_req_o.aw.len) + 1) * 64 <= 4096);
-  ar_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ar_count_q) <= RP_AXI_OUTSTAND);
-  aw_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= DMA_WRITES);
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> (ar_count_q != '0) ##1 (r_row || r_client || r_reader));
+    r_take |-> (ar_count != '0) ##1 (r_row || r_client || r_reader));
   b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_take |-> (aw_count_q != '0) ##1 (b_row || b_client));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |=> (b_row || b_client));
   ld_cpl_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ld_cpl_valid |-> ld_cpl_room && ld_pend_q != '0);
@@ -736,10 +611,6 @@ module rp_dma_port
   ) && $stable(
       spad_req_o.addr
   ));
-  ar_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_grant));
-  ar_grant_wanted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ar_grant & ~ar_want) == '0);
   err_before_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_o.valid |=> done_o.valid && done_o.ctx == $past(

@@ -1130,6 +1130,47 @@ async def test_stream_clients(dut):
     env.check_clean()
 
 
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_records_mid_stream(dut):
+    """Key-record and table reads that arrive while a stream holds the key port's reads."""
+    env = await make_env(dut, seed=28)
+    env.configure(latency=(300, 300), backpressure=0.0, stall=0)
+    env.mem["key"].write(0xc00000, bytes(env.rng.getrandbits(8) for _ in range(65536)))
+    shape = StreamShape(ctx=2, log_n=11, addr=0x100000, level=6, key_level=6, p_count=2,
+                        digits=4, group=2, window=32, window_row=64)
+    run = StreamRun(env, shape)
+    run.start()
+    await ClockCycles(env.clock, 600)
+    rows_before = len(row_reads(env))
+    requests = {"tbl": [], "rec": []}
+    for index in range(24):
+        requests["tbl"].append((0xc00000 + 1024 * env.rng.randrange(60), 16))
+        requests["rec"].append((0xc00000 + 64 * env.rng.randrange(1000), 1))
+    for client in ("tbl", "rec"):
+        for addr, beats in requests[client]:
+            env.reads[client].queue.append(dict(addr=addr, beats=beats))
+    await run.wait()
+    await env.wait_idle()
+    assert rows_before >= 30, f"only {rows_before} row reads before the records"
+    for client in ("tbl", "rec"):
+        beats = env.read_data[client]
+        assert len(beats) == sum(b for _, b in requests[client]), f"{client}: {len(beats)} beats"
+        position = 0
+        for addr, count in requests[client]:
+            for k in range(count):
+                data, last, err = beats[position]
+                position += 1
+                assert last == (k == count - 1) and err == 0, f"{client} {addr:#x} beat {k}"
+                want = int.from_bytes(env.mem["key"].read(addr + 64 * k, 64), "little")
+                assert data == want, f"{client} {addr:#x} beat {k} data"
+    wait = max(env.reads["rec"].waits)
+    dut._log.info("record reads behind a stream waited at most %d cycles, table reads %d", wait,
+                  max(env.reads["tbl"].waits))
+    assert wait <= 64, f"a record read waited {wait} cycles"
+    assert env.events["key"].errs == []
+    env.check_clean()
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_stream_rate(dut):
     """Beats per cycle on the key port for a stream with enough credits at 200 cycles of latency."""
