@@ -216,6 +216,41 @@ module rp_dma_load
     end
   end
 
+  // The table entry of the slot being filled is looked up ahead of the slot's
+  // first beat and kept in fill_uop_q, so that a read error marks its entry
+  // without a slot lookup behind the data valid.
+  logic [     UOP_W-1:0] fill_uop_q;
+  logic [DMA_SLOT_W-1:0] next_slot;
+  logic                  slot_filled;
+
+  assign next_slot   = fill_slot + 1'b1;
+  assign slot_filled = r_valid_i && (fill_col == DMA_COL_W'(DMA_CHUNK_BEATS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_uop_q <= '0;
+    end else if (slot_filled) begin
+      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? iss_uop : slot_uop_q[next_slot];
+    end else if (reserve && (res_slot_q == fill_slot)) begin
+      fill_uop_q <= iss_uop;
+    end
+  end
+
+  // Each column keeps its own copy of the fill slot, advanced by its own
+  // write, because a single register cannot drive the address pins of every
+  // buffer macro within the clock.
+  logic [DMA_CHUNK_BEATS-1:0][DMA_SLOT_W-1:0] col_slot_q;
+
+  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_col_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        col_slot_q[column] <= '0;
+      end else if (buf_we[column]) begin
+        col_slot_q[column] <= col_slot_q[column] + 1'b1;
+      end
+    end
+  end
+
   rp_dma_rowbuf #(
       .SLOTS  (DMA_SLOTS),
       .COLUMNS(DMA_CHUNK_BEATS),
@@ -223,7 +258,7 @@ module rp_dma_load
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (buf_we),
-      .waddr_i(fill_slot),
+      .waddr_i(col_slot_q),
       .wdata_i(buf_wdata),
       .re_i   (buf_re),
       .raddr_i(buf_raddr),
@@ -255,8 +290,8 @@ module rp_dma_load
         kill_q[wr_ptr_q[UOP_W-1:0]]       <= 1'b0;
         issued_all_q[wr_ptr_q[UOP_W-1:0]] <= 1'b0;
       end
-      if (r_valid_i && r_err_i && !kill_q[slot_uop_q[fill_slot]]) begin
-        err_q[slot_uop_q[fill_slot]] <= 1'b1;
+      if (r_valid_i && r_err_i && !kill_q[fill_uop_q]) begin
+        err_q[fill_uop_q] <= 1'b1;
       end
       if (uop_issued) begin
         issued_all_q[iss_uop] <= 1'b1;
@@ -455,6 +490,12 @@ module rp_dma_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
   data_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < DMA_SLOTS);
+  column_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> col_slot_q[fill_col] == fill_slot);
+  fill_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> fill_uop_q == slot_uop_q[fill_slot]);
   drain_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_row |-> slot_uop_q[rd_slot_q] == head_uop);

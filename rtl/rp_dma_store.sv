@@ -281,7 +281,7 @@ module rp_dma_store
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (buf_we),
-      .waddr_i(p_slot_q),
+      .waddr_i({DMA_CHUNK_BEATS{p_slot_q}}),
       .wdata_i(buf_wdata),
       .re_i   (buf_re),
       .raddr_i(buf_raddr),
