@@ -175,4 +175,89 @@ module rp_dma #(
 
   assign idle_o = ct_idle && key_idle && !stream_busy;
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  localparam int unsigned COUNT_W = 12;
+
+  logic [COUNT_W-1:0] ct_uops_q;
+  logic [COUNT_W-1:0] key_loads_q;
+  logic [COUNT_W-1:0] desc_beats_q;
+  logic [COUNT_W-1:0] tbl_beats_q;
+  logic [COUNT_W-1:0] rec_beats_q;
+  logic [COUNT_W-1:0] cpl_writes_q;
+  logic               ct_take;
+  logic               load_take;
+  logic               desc_take;
+  logic               tbl_take;
+  logic               rec_take;
+  logic               cpl_take;
+
+  assign ct_take   = ct_uop_valid_i && ct_uop_ready_o;
+  assign load_take = load_valid && load_ready;
+  assign desc_take = desc_rd_req_i.valid && desc_rd_rsp_o.ready;
+  assign tbl_take  = tbl_rd_req_i.valid && tbl_rd_rsp_o.ready;
+  assign rec_take  = rec_rd_req_i.valid && rec_rd_rsp_o.ready;
+  assign cpl_take  = cpl_wr_req_i.valid && cpl_wr_rsp_o.ready;
+
+  // requests in flight per port and per client
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ct_uops_q    <= '0;
+      key_loads_q  <= '0;
+      desc_beats_q <= '0;
+      tbl_beats_q  <= '0;
+      rec_beats_q  <= '0;
+      cpl_writes_q <= '0;
+    end else begin
+      ct_uops_q    <= ct_uops_q + COUNT_W'(ct_take) - COUNT_W'(ct_done_o.valid);
+      key_loads_q  <= key_loads_q + COUNT_W'(load_take) - COUNT_W'(key_done_o.valid);
+      desc_beats_q <= desc_beats_q + (desc_take ? COUNT_W'(desc_rd_req_i.beats) : '0)
+                    - COUNT_W'(desc_rd_rsp_o.data_valid);
+      tbl_beats_q  <= tbl_beats_q + (tbl_take ? COUNT_W'(tbl_rd_req_i.beats) : '0)
+                    - COUNT_W'(tbl_rd_rsp_o.data_valid);
+      rec_beats_q  <= rec_beats_q + (rec_take ? COUNT_W'(rec_rd_req_i.beats) : '0)
+                    - COUNT_W'(rec_rd_rsp_o.data_valid);
+      cpl_writes_q <= cpl_writes_q + COUNT_W'(cpl_take) - COUNT_W'(cpl_wr_rsp_o.done);
+    end
+  end
+
+  // port routing
+  ct_done_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ct_done_o.valid |-> ct_uops_q != '0);
+  key_done_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_done_o.valid |-> key_loads_q != '0);
+  ct_rows_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ct_req_o.ar_valid && ct_req_o.ar.id == rp_dma_pkg::DMA_ID_ROW)
+        || (ct_req_o.aw_valid && ct_req_o.aw.id == rp_dma_pkg::DMA_ID_ROW) |-> ct_uops_q != '0);
+  key_rows_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_req_o.ar_valid && key_req_o.ar.id == rp_dma_pkg::DMA_ID_ROW |-> key_loads_q != '0);
+  ct_ids :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ct_req_o.ar_valid |-> ct_req_o.ar.id inside {rp_dma_pkg::DMA_ID_ROW, rp_dma_pkg::DMA_ID_CMD});
+  key_ids :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_req_o.ar_valid |-> key_req_o.ar.id inside {rp_dma_pkg::DMA_ID_ROW, rp_dma_pkg::DMA_ID_TBL,
+                                                   rp_dma_pkg::DMA_ID_REC});
+  key_reads_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_req_o.aw_valid && !key_req_o.w_valid);
+
+  // client responses
+  desc_data_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_rd_rsp_o.data_valid |-> desc_beats_q != '0);
+  tbl_data_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tbl_rd_rsp_o.data_valid |-> tbl_beats_q != '0);
+  rec_data_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_rd_rsp_o.data_valid |-> rec_beats_q != '0);
+  cpl_done_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_wr_rsp_o.done |-> cpl_writes_q != '0);
+`endif
+
 endmodule

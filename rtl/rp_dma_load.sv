@@ -257,6 +257,7 @@ module rp_dma_load
       .WIDTH  (RP_AXI_DATA_W)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (buf_we),
       .waddr_i(col_slot_q),
       .wdata_i(buf_wdata),

@@ -280,6 +280,7 @@ module rp_dma_store
       .WIDTH  (RP_AXI_DATA_W)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (buf_we),
       .waddr_i({DMA_CHUNK_BEATS{p_slot_q}}),
       .wdata_i(buf_wdata),
