@@ -145,6 +145,7 @@ module rp_dma #(
       .spad_rsp_t         (spad_rsp_t),
       .CLIENT_ID          (rp_dma_pkg::DMA_ID_TBL),
       .READER_ID          (rp_dma_pkg::DMA_ID_REC),
+      .STORES             (1'b0),
       .CLIENT_RESERVE     (KEY_TABLE_READS),
       .READER_RESERVE     (KEY_RECORD_READS),
       .READER_BUSY_RESERVE(KEY_RECORD_BUSY_READS)

@@ -198,7 +198,7 @@ module rp_dma_load
   logic [DMA_CHUNK_BEATS-1:0]                    buf_we;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_wdata;
   logic [DMA_CHUNK_BEATS-1:0]                    buf_re;
-  logic [     DMA_SLOT_W-1:0]                    buf_raddr;
+  logic [DMA_CHUNK_BEATS-1:0][     DMA_SLOT_W-1:0] buf_raddr;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
 
   assign fill_slot  = fill_beat_q[BEAT_W-1:DMA_COL_W];
@@ -308,7 +308,6 @@ module rp_dma_load
   // data lasts one cycle, so a row that waits in S1 is read again in every
   // cycle it waits, and its slot is freed only when the row moves on to S2.
 
-  logic [DMA_SLOT_W-1:0]                   rd_slot_q;
   logic [    CROW_W-1:0]                   dr_crow_q;
   logic [   CHUNK_W-1:0]                   dr_chunk_q;
   logic [     UOP_W-1:0]                   head_uop;
@@ -333,7 +332,6 @@ module rp_dma_load
   logic [  RP_CTX_W-1:0]                   s1_ctx_q;
   logic [   BANK_AW-1:0]                   s1_row_q;
   logic [ LOG_BANKS-1:0]                   s1_mask_q;
-  logic [DMA_SLOT_W-1:0]                   s1_slot_q;
   logic [    CROW_W-1:0]                   s1_crow_q;
   logic                                    s1_reread;
 
@@ -367,12 +365,32 @@ module rp_dma_load
     assign buf_re[column] = (advance && take_row && (32'(dr_crow_q) == column / ROW_BEATS))
                           || (s1_reread && (32'(s1_crow_q) == column / ROW_BEATS));
   end
-  assign buf_raddr = advance ? rd_slot_q : s1_slot_q;
+
+  // Each column keeps its own copies of the drain slot and of the slot held
+  // in S1, for the same reason as the write slots. The copies must not be
+  // merged by synthesis.
+  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_rd_slot
+    (* keep *) logic [DMA_SLOT_W-1:0] rd_slot_q;
+    (* keep *) logic [DMA_SLOT_W-1:0] s1_slot_q;
+
+    assign buf_raddr[column] = advance ? rd_slot_q : s1_slot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_slot_q <= '0;
+        s1_slot_q <= '0;
+      end else if (advance) begin
+        s1_slot_q <= rd_slot_q;
+        if (take_row && row_last) begin
+          rd_slot_q <= rd_slot_q + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q     <= '0;
-      rd_slot_q  <= '0;
       dr_crow_q  <= '0;
       dr_chunk_q <= '0;
       s1_valid_q <= 1'b0;
@@ -383,7 +401,6 @@ module rp_dma_load
       s1_ctx_q   <= '0;
       s1_row_q   <= '0;
       s1_mask_q  <= '0;
-      s1_slot_q  <= '0;
       s1_crow_q  <= '0;
       s2_valid_q <= 1'b0;
       s2_write_q <= 1'b0;
@@ -400,7 +417,6 @@ module rp_dma_load
       s1_ctx_q   <= head_ctx;
       s1_row_q   <= BANK_AW'(head_row + RP_ROW_W'(limb_row));
       s1_mask_q  <= LOG_BANKS'(limb_row >> mask_shift);
-      s1_slot_q  <= rd_slot_q;
       s1_crow_q  <= dr_crow_q;
 
       s2_valid_q <= s1_valid_q;
@@ -413,7 +429,6 @@ module rp_dma_load
       if (take_row) begin
         dr_crow_q <= row_last ? '0 : dr_crow_q + 1'b1;
         if (row_last) begin
-          rd_slot_q  <= rd_slot_q + 1'b1;
           dr_chunk_q <= dr_chunk_q + 1'b1;
         end
       end
@@ -499,14 +514,17 @@ module rp_dma_load
     r_valid_i |-> fill_uop_q == slot_uop_q[fill_slot]);
   drain_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_row |-> slot_uop_q[rd_slot_q] == head_uop);
+    take_row |-> slot_uop_q[g_rd_slot[0].rd_slot_q] == head_uop);
   row_on_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_write_q |-> $past(
       buf_re != '0
   ) && ($past(
-      buf_raddr
-  ) == s1_slot_q));
+      buf_raddr[0]
+  ) == g_rd_slot[0].s1_slot_q));
+  read_slots_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_raddr == {DMA_CHUNK_BEATS{buf_raddr[0]}});
   head_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));

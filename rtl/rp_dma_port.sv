@@ -17,6 +17,7 @@ module rp_dma_port
     parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID           = DMA_ID_CMD,
     parameter logic        [RP_AXI_ID_W-1:0] READER_ID           = DMA_ID_REC,
     parameter int unsigned                   UOPS                = 16,
+    parameter bit                            STORES              = 1'b1,
     parameter int unsigned                   LOAD_RESERVE        = 0,
     parameter int unsigned                   CLIENT_RESERVE      = 0,
     parameter int unsigned                   READER_RESERVE      = 0,
@@ -291,17 +292,21 @@ module rp_dma_port
   logic                                       st_spad_valid;
   logic [     RP_CTX_W-1:0]                   st_spad_ctx;
   logic [      BANK_AW-1:0]                   st_spad_row;
-  logic                                       st_spad_gnt;
   logic                                       st_aw_valid;
   logic [    RP_ADDR_W-1:0]                   st_aw_addr;
   logic [              7:0]                   st_aw_len;
-  logic                                       st_aw_ready;
   logic                                       st_w_valid;
   logic [RP_AXI_DATA_W-1:0]                   st_w_data;
   logic [RP_AXI_STRB_W-1:0]                   st_w_strb;
   logic                                       st_w_last;
-  logic                                       st_w_ready;
   logic                                       st_busy;
+
+  // store grants, left open on a port without stores
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       st_spad_gnt;
+  logic                                       st_aw_ready;
+  logic                                       st_w_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                       cl_ar_valid;
   logic [    RP_ADDR_W-1:0]                   cl_ar_addr;
@@ -349,37 +354,54 @@ module rp_dma_port
       .busy_o      (ld_busy)
   );
 
-  rp_dma_store #(
-      .CFG (CFG),
-      .UOPS(UOPS)
-  ) u_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .uop_valid_i  (accept && (kind == KIND_STORE)),
-      .uop_i        (limb),
-      .uop_ready_o  (st_ready),
-      .spad_valid_o (st_spad_valid),
-      .spad_ctx_o   (st_spad_ctx),
-      .spad_row_o   (st_spad_row),
-      .spad_gnt_i   (st_spad_gnt),
-      .spad_rvalid_i(spad_rsp_i.rvalid),
-      .spad_rdata_i (spad_rsp_i.rdata),
-      .spad_err_i   (spad_rsp_i.err_double),
-      .aw_valid_o   (st_aw_valid),
-      .aw_addr_o    (st_aw_addr),
-      .aw_len_o     (st_aw_len),
-      .aw_ready_i   (st_aw_ready),
-      .w_valid_o    (st_w_valid),
-      .w_data_o     (st_w_data),
-      .w_strb_o     (st_w_strb),
-      .w_last_o     (st_w_last),
-      .w_ready_i    (st_w_ready),
-      .b_valid_i    (b_row),
-      .b_err_i      (b_err_q),
-      .cpl_valid_o  (st_cpl_valid),
-      .cpl_code_o   (st_cpl_code),
-      .busy_o       (st_busy)
-  );
+  if (STORES) begin : g_store
+    rp_dma_store #(
+        .CFG (CFG),
+        .UOPS(UOPS)
+    ) u_store (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .uop_valid_i  (accept && (kind == KIND_STORE)),
+        .uop_i        (limb),
+        .uop_ready_o  (st_ready),
+        .spad_valid_o (st_spad_valid),
+        .spad_ctx_o   (st_spad_ctx),
+        .spad_row_o   (st_spad_row),
+        .spad_gnt_i   (st_spad_gnt),
+        .spad_rvalid_i(spad_rsp_i.rvalid),
+        .spad_rdata_i (spad_rsp_i.rdata),
+        .spad_err_i   (spad_rsp_i.err_double),
+        .aw_valid_o   (st_aw_valid),
+        .aw_addr_o    (st_aw_addr),
+        .aw_len_o     (st_aw_len),
+        .aw_ready_i   (st_aw_ready),
+        .w_valid_o    (st_w_valid),
+        .w_data_o     (st_w_data),
+        .w_strb_o     (st_w_strb),
+        .w_last_o     (st_w_last),
+        .w_ready_i    (st_w_ready),
+        .b_valid_i    (b_row),
+        .b_err_i      (b_err_q),
+        .cpl_valid_o  (st_cpl_valid),
+        .cpl_code_o   (st_cpl_code),
+        .busy_o       (st_busy)
+    );
+  end else begin : g_no_store
+    assign st_ready      = 1'b0;
+    assign st_spad_valid = 1'b0;
+    assign st_spad_ctx   = '0;
+    assign st_spad_row   = '0;
+    assign st_aw_valid   = 1'b0;
+    assign st_aw_addr    = '0;
+    assign st_aw_len     = '0;
+    assign st_w_valid    = 1'b0;
+    assign st_w_data     = '0;
+    assign st_w_strb     = '0;
+    assign st_w_last     = 1'b0;
+    assign st_cpl_valid  = 1'b0;
+    assign st_cpl_code   = ERR_NONE;
+    assign st_busy       = 1'b0;
+  end
 
   rp_dma_client u_client (
       .clk_i     (clk_i),
@@ -591,6 +613,9 @@ module rp_dma_port
     end
   end
 
+  stores_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uop_valid_i |-> STORES || (kind != KIND_STORE));
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_take |-> (ar_count != '0) ##1 (r_row || r_client || r_reader));

@@ -17,7 +17,7 @@ module rp_dma_rowbuf #(
     input  logic [COLUMNS-1:0][SLOT_W-1:0] waddr_i,
     input  logic [COLUMNS-1:0][ WIDTH-1:0] wdata_i,
     input  logic [COLUMNS-1:0]             re_i,
-    input  logic [ SLOT_W-1:0]             raddr_i,
+    input  logic [COLUMNS-1:0][SLOT_W-1:0] raddr_i,
     output logic [COLUMNS-1:0][ WIDTH-1:0] rdata_o
 );
 
@@ -33,7 +33,7 @@ module rp_dma_rowbuf #(
         .waddr_i(waddr_i[column]),
         .wdata_i(wdata_i[column]),
         .re_i   (re_i[column]),
-        .raddr_i(raddr_i),
+        .raddr_i(raddr_i[column]),
         .rdata_o(rdata_o[column])
     );
   end
@@ -56,7 +56,7 @@ module rp_dma_rowbuf #(
     end else begin
       for (int column = 0; column < COLUMNS; column++) begin
         if (re_i[column]) begin
-          unread_q[raddr_i][column] <= 1'b0;
+          unread_q[raddr_i[column]][column] <= 1'b0;
         end
         if (we_i[column]) begin
           written_q[waddr_i[column]][column] <= 1'b1;
@@ -72,14 +72,14 @@ module rp_dma_rowbuf #(
       we_i[column] |-> !unread_q[waddr_i[column]][column]);
     read_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      re_i[column] |-> written_q[raddr_i][column]);
+      re_i[column] |-> written_q[raddr_i[column]][column]);
     no_read_during_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      re_i[column] && we_i[column] |-> raddr_i != waddr_i[column]);
+      re_i[column] && we_i[column] |-> raddr_i[column] != waddr_i[column]);
     reread_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      re_i[column] ##1 re_i[column] && $stable(raddr_i)
-          && !($past(we_i[column]) && $past(waddr_i[column]) == raddr_i)
+      re_i[column] ##1 re_i[column] && $stable(raddr_i[column])
+          && !($past(we_i[column]) && $past(waddr_i[column]) == raddr_i[column])
       |=> $stable(rdata_o[column]));
   end
 `endif

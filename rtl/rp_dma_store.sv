@@ -218,7 +218,6 @@ module rp_dma_store
 
   logic                                          p_valid_q;
   logic                                          p_err_q;
-  logic [     DMA_SLOT_W-1:0]                    p_slot_q;
   logic [         CROW_W-1:0]                    p_crow_q;
   logic [          UOP_W-1:0]                    p_uop_q;
   logic                                          p_chunk_end_q;
@@ -230,7 +229,8 @@ module rp_dma_store
   logic [DMA_CHUNK_BEATS-1:0]                    buf_we;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_wdata;
   logic [DMA_CHUNK_BEATS-1:0]                    buf_re;
-  logic [     DMA_SLOT_W-1:0]                    buf_raddr;
+  logic [DMA_CHUNK_BEATS-1:0][     DMA_SLOT_W-1:0] buf_waddr;
+  logic [DMA_CHUNK_BEATS-1:0][     DMA_SLOT_W-1:0] buf_raddr;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
 
   rp_dma_xor #(
@@ -246,7 +246,6 @@ module rp_dma_store
     if (!rst_ni) begin
       p_valid_q     <= 1'b0;
       p_err_q       <= 1'b0;
-      p_slot_q      <= '0;
       p_crow_q      <= '0;
       p_uop_q       <= '0;
       p_chunk_end_q <= 1'b0;
@@ -254,7 +253,6 @@ module rp_dma_store
       p_valid_q <= spad_rvalid_i;
       if (spad_rvalid_i) begin
         p_err_q       <= spad_err_i;
-        p_slot_q      <= rtag.slot;
         p_crow_q      <= rtag.crow;
         p_uop_q       <= rtag.uop;
         p_chunk_end_q <= rtag.chunk_end;
@@ -266,6 +264,32 @@ module rp_dma_store
     if (spad_rvalid_i) begin
       p_words_q <= mem_words;
     end
+  end
+
+  // Each column keeps its own copies of the write and read slots, so that no
+  // net drives the address pins of more than one column of buffer macros.
+  // Chunks leave the buffer in the order they were written, so the read slot
+  // counts the chunks sent. The copies must not be merged by synthesis.
+  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_slot
+    (* keep *) logic [DMA_SLOT_W-1:0] write_slot_q;
+    (* keep *) logic [DMA_SLOT_W-1:0] read_slot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_slot_q <= '0;
+        read_slot_q  <= '0;
+      end else begin
+        if (spad_rvalid_i) begin
+          write_slot_q <= rtag.slot;
+        end
+        if (slot_freed) begin
+          read_slot_q <= read_slot_q + 1'b1;
+        end
+      end
+    end
+
+    assign buf_waddr[column] = write_slot_q;
+    assign buf_raddr[column] = read_slot_q;
   end
 
   for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_write
@@ -282,7 +306,7 @@ module rp_dma_store
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (buf_we),
-      .waddr_i({DMA_CHUNK_BEATS{p_slot_q}}),
+      .waddr_i(buf_waddr),
       .wdata_i(buf_wdata),
       .re_i   (buf_re),
       .raddr_i(buf_raddr),
@@ -478,7 +502,6 @@ module rp_dma_store
   assign burst_done = ws_read && (ws_beat_q == burst.beats - 1'b1);
   assign slot_freed = burst_done && burst.chunk_end;
   assign buf_re     = ws_read ? (DMA_CHUNK_BEATS'(1) << ws_col) : '0;
-  assign buf_raddr  = burst.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -603,6 +626,12 @@ module rp_dma_store
 `ifndef SYNTHESIS
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q) + 32'(ready_q) <= DMA_SLOTS);
+  read_slot_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid |-> buf_raddr == {DMA_CHUNK_BEATS{burst.slot}});
+  write_slots_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_waddr == {DMA_CHUNK_BEATS{buf_waddr[0]}});
   reserve_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
   plan_has_chunk :
