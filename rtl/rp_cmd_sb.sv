@@ -150,7 +150,8 @@ module rp_cmd_sb
 
   assign parents = writes_src_q & busy_q;
   assign in_place = same(cand_fp_i.write_d, cand_fp_i.read_a);
-  assign may_pass = cand_fp_i.transform && ((parents == '0) || (in_place && $onehot(parents)));
+  assign may_pass = cand_fp_i.transform &&
+                    ((parents == '0) || (in_place && ((parents & (parents - 1'b1)) == '0)));
   assign passed = may_pass ? held_transform : '0;
 
   assign issue_o         = compared_q && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
