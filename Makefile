@@ -16,7 +16,7 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
+.PHONY: all ci lint test test-full elab formal mutants synth synth-layout synth-units synth-units-all summary clean
 
 all: lint test elab
 
@@ -61,6 +61,7 @@ include dv/tests_prng.mk
 include dv/tests_auto.mk
 include dv/tests_ksw.mk
 include dv/tests_auto_unit.mk
+include dv/formal/formal.mk
 
 .PHONY: test-full
 
