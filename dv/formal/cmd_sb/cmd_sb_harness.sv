@@ -1,0 +1,270 @@
+// =============================================================================
+// cmd_sb_harness.sv : issue order checks of the command scoreboard
+// =============================================================================
+
+module cmd_sb_harness
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+(
+    input logic                      clk,
+    input logic                      cand_valid,
+    input rp_cmd_fp_t                cand_fp,
+    input logic                      halt,
+    input logic                      job_ready,
+    input logic                      free,
+    input logic       [RP_CTX_W-1:0] free_ctx,
+    input logic                      track
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  logic rst_n;
+  logic started_q = 1'b0;
+
+  assign rst_n = started_q;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+
+  logic                issue;
+  logic [RP_CTX_W-1:0] issue_ctx;
+  logic                src_pending;
+  logic [  RP_CTX-1:0] issue_parents;
+  logic [         3:0] in_flight;
+
+  rp_cmd_sb u_sb (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cand_valid_i   (cand_valid),
+      .cand_fp_i      (cand_fp),
+      .halt_i         (halt),
+      .job_ready_i    (job_ready),
+      .issue_o        (issue),
+      .issue_ctx_o    (issue_ctx),
+      .free_i         (free),
+      .free_ctx_i     (free_ctx),
+      .src_pending_o  (src_pending),
+      .issue_parents_o(issue_parents),
+      .in_flight_o    (in_flight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference rules
+  // ---------------------------------------------------------------------------
+
+  function automatic logic same_handle(rp_cmd_href_t left, rp_cmd_href_t right);
+    return left.valid && right.valid && (left.handle == right.handle);
+  endfunction
+
+  // two row ranges [first, last) that share a row
+  function automatic logic share_rows(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return left.valid && right.valid && (left.first < left.last) && (right.first < right.last) &&
+        (left.first < right.last) && (right.first < left.last);
+  endfunction
+
+  // handles and rows written by `writer` that `other` reads or writes
+  function automatic logic writes_into(rp_cmd_fp_t writer, rp_cmd_fp_t other);
+    rp_cmd_href_t [1:0] handle_writes;
+    rp_cmd_href_t [3:0] handle_uses;
+    rp_cmd_rows_t [1:0] row_writes;
+    rp_cmd_rows_t [3:0] row_uses;
+    logic               hit;
+    handle_writes = {writer.write_d, writer.write_s};
+    handle_uses   = {other.read_a, other.read_b, other.write_d, other.write_s};
+    row_writes    = {writer.rows_write, writer.rows_scratch};
+    row_uses      = {other.rows_a, other.rows_b, other.rows_write, other.rows_scratch};
+    hit           = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int other_slot = 0; other_slot < 4; other_slot++) begin
+        hit |= same_handle(handle_writes[slot], handle_uses[other_slot]);
+        hit |= share_rows(row_writes[slot], row_uses[other_slot]);
+      end
+    end
+    return hit;
+  endfunction
+
+  // memory ranges [first, last) that share a byte, one of them written
+  function automatic logic memory_hazard(rp_cmd_fp_t left, rp_cmd_fp_t right);
+    logic shared;
+    shared = ({1'b0, left.mem_first} < left.mem_last) && ({1'b0, right.mem_first} < right.mem_last) &&
+        ({1'b0, left.mem_first} < right.mem_last) && ({1'b0, right.mem_first} < left.mem_last);
+    return shared && ((left.mem_write && (right.mem_read || right.mem_write)) ||
+                      (right.mem_write && left.mem_read));
+  endfunction
+
+  function automatic logic must_wait(rp_cmd_fp_t later, rp_cmd_fp_t earlier);
+    return later.fence || earlier.fence ||
+        ((later.basis || earlier.basis) && ((later.sets & earlier.sets) != '0)) ||
+        memory_hazard(later, earlier) || writes_into(later, earlier) || writes_into(earlier, later);
+  endfunction
+
+  // an earlier transform that writes the source of a later transform
+  function automatic logic source_writer(rp_cmd_fp_t later, rp_cmd_fp_t earlier);
+    return earlier.transform && same_handle(earlier.write_d, later.read_a);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Contexts in flight
+  // ---------------------------------------------------------------------------
+
+  logic       [  RP_CTX-1:0] busy_q;
+  logic       [RP_CTX_W-1:0] alloc_q;
+  logic       [RP_CTX_W-1:0] oldest_q;
+  logic                      last_valid_q;
+  logic                      last_issue_q;
+  rp_cmd_fp_t                last_fp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q       <= '0;
+      alloc_q      <= '0;
+      oldest_q     <= '0;
+      last_valid_q <= 1'b0;
+      last_issue_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        busy_q[issue_ctx] <= 1'b1;
+        alloc_q           <= alloc_q + 1'b1;
+      end
+      if (free) begin
+        busy_q[free_ctx] <= 1'b0;
+        oldest_q         <= oldest_q + 1'b1;
+      end
+      last_valid_q <= cand_valid;
+      last_issue_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_fp_q <= cand_fp;
+  end
+
+  logic [3:0] busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      busy_count += 4'(busy_q[ctx]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbour rules
+  // ---------------------------------------------------------------------------
+
+  // Retirement frees the oldest context, once. The decoder holds a waiting
+  // candidate, but for the transform bit, which falls when a source is
+  // poisoned and rises when the poison clears.
+  rp_cmd_fp_t cand_held;
+  rp_cmd_fp_t last_held;
+
+  always_comb begin
+    cand_held           = cand_fp;
+    cand_held.transform = 1'b0;
+    last_held           = last_fp_q;
+    last_held.transform = 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (free) begin
+        assume (busy_q[free_ctx] && free_ctx == oldest_q);
+      end
+      if (cand_valid && last_valid_q && !last_issue_q) begin
+        assume (cand_held == last_held);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked earlier command
+  // ---------------------------------------------------------------------------
+
+  // One issued command, picked by the solver, is followed until it frees.
+  // Every command that issues meanwhile is later in program order.
+  logic                      tracked_q;
+  logic       [RP_CTX_W-1:0] tracked_ctx_q;
+  rp_cmd_fp_t                tracked_fp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q     <= 1'b0;
+      tracked_ctx_q <= '0;
+    end else if (!tracked_q) begin
+      if (issue && track) begin
+        tracked_q     <= 1'b1;
+        tracked_ctx_q <= issue_ctx;
+      end
+    end else if (free && free_ctx == tracked_ctx_q) begin
+      tracked_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!tracked_q && issue && track) begin
+      tracked_fp_q <= cand_fp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  logic may_pass;
+
+  // A transform may issue behind a conflicting transform. If that transform
+  // writes its source, only when it writes in place, and behind that one
+  // writer alone.
+  assign may_pass = cand_fp.transform && tracked_fp_q.transform && (!source_writer(
+      cand_fp, tracked_fp_q
+  ) || same_handle(
+      cand_fp.write_d, cand_fp.read_a
+  ));
+
+  always_comb begin
+    if (rst_n) begin
+      // bookkeeping agrees with the reference
+      assert (u_sb.busy_q == busy_q);
+      assert (u_sb.alloc_q == alloc_q);
+      assert (u_sb.oldest_q == oldest_q);
+      assert (in_flight == busy_count);
+      assert (u_sb.compared_q == (last_valid_q && !last_issue_q));
+
+      // each command issues once, into a free context
+      if (issue) begin
+        assert (cand_valid);
+        assert (!busy_q[issue_ctx]);
+        assert (issue_ctx == alloc_q);
+        assert (!last_issue_q);
+        assert (!halt && job_ready);
+        assert ((issue_parents & (issue_parents - 1'b1)) == '0);
+      end
+
+      if (tracked_q) begin
+        assert (busy_q[tracked_ctx_q]);
+        assert (u_sb.fp_q[tracked_ctx_q] == tracked_fp_q);
+
+        // the registered comparison sees every hazard with the tracked command
+        if (u_sb.compared_q && must_wait(last_fp_q, tracked_fp_q)) begin
+          assert (u_sb.conflict_q[tracked_ctx_q]);
+        end
+
+        // never ahead of a conflicting earlier command
+        if (issue && must_wait(cand_fp, tracked_fp_q)) begin
+          assert (may_pass);
+        end
+        if (issue) begin
+          assert (issue_parents[tracked_ctx_q] == source_writer(cand_fp, tracked_fp_q));
+        end
+      end
+    end
+  end
+
+endmodule
