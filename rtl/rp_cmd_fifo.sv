@@ -133,6 +133,68 @@ module rp_cmd_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ram_count_q) <= DEPTH);
   ring_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_count_q + 3'(read_pending_q)) <= 3'd4);
+
+  // reference queue over the RAM, the read in flight and the ring
+  localparam int unsigned REF_DEPTH = DEPTH + 4;
+  localparam int unsigned REF_W = $clog2(REF_DEPTH);
+  localparam int unsigned REF_COUNT_W = $clog2(REF_DEPTH + 1);
+
+  function automatic logic [REF_W-1:0] ref_next(logic [REF_W-1:0] index);
+    return (32'(index) == REF_DEPTH - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  logic                    ref_push;
+  data_t                   ref_q       [REF_DEPTH];
+  logic  [      REF_W-1:0] ref_head_q;
+  logic  [      REF_W-1:0] ref_tail_q;
+  logic  [REF_COUNT_W-1:0] ref_count_q;
+  logic                    ref_gap_q;
+
+  assign ref_push = push_i && push_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q  <= '0;
+      ref_tail_q  <= '0;
+      ref_count_q <= '0;
+      ref_gap_q   <= 1'b0;
+    end else if (flush_i) begin
+      ref_head_q  <= '0;
+      ref_tail_q  <= '0;
+      ref_count_q <= '0;
+      ref_gap_q   <= 1'b0;
+    end else begin
+      if (ref_push) begin
+        ref_tail_q <= ref_next(ref_tail_q);
+      end
+      if (pop) begin
+        ref_head_q <= ref_next(ref_head_q);
+      end
+      ref_count_q <= ref_count_q + REF_COUNT_W'(ref_push) - REF_COUNT_W'(pop);
+      ref_gap_q   <= !pop_valid_o && (ref_count_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ref_push) begin
+      ref_q[ref_tail_q] <= push_data_i;
+    end
+  end
+
+  // words leave in order, each once; unknown bits compare as equal
+  order_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid_o |-> (ref_count_q != '0) && (pop_data_o === ref_q[ref_head_q]));
+  full_at_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !push_ready_o |-> (32'(ref_count_q) >= DEPTH));
+  count_in_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ref_count_q) <= REF_DEPTH);
+
+  // A word pushed while a RAM read is in flight goes to the RAM, so the ring
+  // may run dry for one cycle while words are held.
+  empty_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) ref_gap_q |-> pop_valid_o);
 `endif
 
 endmodule

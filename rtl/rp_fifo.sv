@@ -183,6 +183,54 @@ module rp_fifo #(
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ));
+
+  // reference queue
+  data_t               ref_q       [DEPTH];
+  logic  [  PTR_W-1:0] ref_head_q;
+  logic  [  PTR_W-1:0] ref_tail_q;
+  logic  [COUNT_W-1:0] ref_count_q;
+  logic                ref_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q  <= '0;
+      ref_tail_q  <= '0;
+      ref_count_q <= '0;
+      ref_gap_q   <= 1'b0;
+    end else begin
+      if (push) begin
+        ref_tail_q <= next_ptr(ref_tail_q);
+      end
+      if (pop) begin
+        ref_head_q <= next_ptr(ref_head_q);
+      end
+      ref_count_q <= ref_count_q + COUNT_W'(push) - COUNT_W'(pop);
+      ref_gap_q   <= !out_valid_o && (ref_count_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      ref_q[ref_tail_q] <= in_data_i;
+    end
+  end
+
+  // words leave in order, each once; unknown bits compare as equal
+  order_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> (ref_count_q != '0) && (out_data_o === ref_q[ref_head_q]));
+  count_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == ref_count_q);
+  full_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_ready_o == (32'(ref_count_q) != DEPTH));
+
+  // The RAM body may leave the head empty for one cycle while a read is in flight.
+  empty_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    USE_RAM || (out_valid_o == (ref_count_q != '0)));
+  empty_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_gap_q |-> out_valid_o);
 `endif
 
 endmodule
