@@ -125,6 +125,39 @@ module rp_spad_arb #(
   starving_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (|starving) |-> ((gnt_o & starving) != '0) || !run_q);
+
+  // Cycles each request has waited, held until its grant as every requester
+  // keeps it. Under that rule a request is granted within WAIT_BOUND cycles
+  // of its first, the grant cycle counted.
+  localparam int unsigned WAIT_BOUND = STARVE_CYCLES + PORTS - 1;
+  localparam int unsigned BOUND_W = $clog2(WAIT_BOUND + 2);
+
+  logic [PORTS-1:0]              ref_waiting_q;
+  logic [PORTS-1:0][BOUND_W-1:0] ref_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_waiting_q <= '0;
+      ref_wait_q    <= '0;
+    end else begin
+      ref_waiting_q <= valid_i & ~gnt_o;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (!valid_i[port] || gnt_o[port]) begin
+          ref_wait_q[port] <= '0;
+        end else if (32'(ref_wait_q[port]) <= WAIT_BOUND) begin
+          ref_wait_q[port] <= ref_wait_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  held_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_waiting_q & ~valid_i) == '0);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_wait_bound
+    wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ref_wait_q[port]) < WAIT_BOUND);
+  end
 `endif
 
 endmodule

@@ -10,7 +10,8 @@ module spad_arb_harness #(
     input logic [PORTS-1:0] valid
 );
 
-  // cycles a request may wait before its grant, as the arbiter states it
+  // A request is granted within this many cycles of its first, the grant
+  // cycle counted, as the arbiter states it.
   localparam int unsigned WAIT_BOUND = STARVE_CYCLES + PORTS - 1;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
@@ -109,9 +110,9 @@ module spad_arb_harness #(
         assert (gnt != '0);
       end
 
-      // no request waits more than WAIT_BOUND cycles
+      // no request goes WAIT_BOUND cycles without a grant
       for (int unsigned port = 0; port < PORTS; port++) begin
-        assert (32'(wait_q[port]) <= WAIT_BOUND);
+        assert (32'(wait_q[port]) < WAIT_BOUND);
       end
     end
   end
