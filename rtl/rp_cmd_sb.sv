@@ -212,6 +212,78 @@ module rp_cmd_sb
     (issue_o && ((conflict_q & busy_q) != '0)) |-> cand_fp_i.transform);
   one_parent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> $onehot0(parents));
+
+  // Reference hazard rules, written apart from the comparison above: a command
+  // waits for an earlier one when either writes a handle, row or byte the
+  // other uses, when either is a fence, or when a basis shares a set.
+  // each rule looks at part of the footprints
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ref_same(rp_cmd_href_t left, rp_cmd_href_t right);
+    return left.valid && right.valid && (left.handle == right.handle);
+  endfunction
+
+  function automatic logic ref_share(rp_cmd_rows_t left, rp_cmd_rows_t right);
+    return left.valid && right.valid && (left.first < left.last) && (right.first < right.last) &&
+        (left.first < right.last) && (right.first < left.last);
+  endfunction
+
+  function automatic logic ref_writes_into(rp_cmd_fp_t writer, rp_cmd_fp_t other);
+    rp_cmd_href_t [1:0] handle_writes;
+    rp_cmd_href_t [3:0] handle_uses;
+    rp_cmd_rows_t [1:0] row_writes;
+    rp_cmd_rows_t [3:0] row_uses;
+    logic               hit;
+    handle_writes = {writer.write_d, writer.write_s};
+    handle_uses   = {other.read_a, other.read_b, other.write_d, other.write_s};
+    row_writes    = {writer.rows_write, writer.rows_scratch};
+    row_uses      = {other.rows_a, other.rows_b, other.rows_write, other.rows_scratch};
+    hit           = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int other_slot = 0; other_slot < 4; other_slot++) begin
+        hit |= ref_same(handle_writes[slot], handle_uses[other_slot]);
+        hit |= ref_share(row_writes[slot], row_uses[other_slot]);
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic ref_memory(rp_cmd_fp_t left, rp_cmd_fp_t right);
+    logic shared;
+    shared = ({1'b0, left.mem_first} < left.mem_last) && ({1'b0, right.mem_first} < right.mem_last) &&
+        ({1'b0, left.mem_first} < right.mem_last) && ({1'b0, right.mem_first} < left.mem_last);
+    return shared && ((left.mem_write && (right.mem_read || right.mem_write)) ||
+                      (right.mem_write && left.mem_read));
+  endfunction
+
+  function automatic logic ref_must_wait(rp_cmd_fp_t later, rp_cmd_fp_t earlier);
+    return later.fence || earlier.fence ||
+        ((later.basis || earlier.basis) && ((later.sets & earlier.sets) != '0)) ||
+        ref_memory(later, earlier) || ref_writes_into(later, earlier) ||
+        ref_writes_into(earlier, later);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A transform passes a conflicting transform, but for its source writer
+  // only in place.
+  logic [RP_CTX-1:0] ref_blocked;
+  logic [RP_CTX-1:0] ref_parents;
+
+  always_comb begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      ref_parents[ctx] = busy_q[ctx] && fp_q[ctx].transform &&
+          ref_same(fp_q[ctx].write_d, cand_fp_i.read_a);
+      ref_blocked[ctx] = busy_q[ctx] && ref_must_wait(cand_fp_i, fp_q[ctx]) &&
+          !(cand_fp_i.transform && fp_q[ctx].transform &&
+            (!ref_parents[ctx] || ref_same(cand_fp_i.write_d, cand_fp_i.read_a)));
+    end
+  end
+
+  issue_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> (ref_blocked == '0));
+  parents_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> (parents == ref_parents));
+  issue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |=> !issue_o);
 `endif
 
 endmodule
