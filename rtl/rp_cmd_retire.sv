@@ -367,6 +367,68 @@ module rp_cmd_retire
   retired_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (sequence_q + 32'(advance_q) - retired_q) == 32'(pending_q));
+
+  // reference contexts and their records
+  localparam int unsigned SLOTS = RP_AXI_DATA_W / 128;
+
+  logic        [  RP_CTX-1:0] ref_busy_q;
+  logic        [RP_CTX_W-1:0] ref_oldest_q;
+  logic        [        31:0] ref_freed_q;
+  rp_cmd_rec_t [  RP_CTX-1:0] ref_rec_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // fields the checks leave out
+  rp_cmd_rec_t                ref_rec;
+  rp_cpl_t                    ref_cpl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       ref_failed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_busy_q   <= '0;
+      ref_oldest_q <= '0;
+      ref_freed_q  <= '0;
+    end else begin
+      if (rec_write_i) begin
+        ref_busy_q[rec_ctx_i] <= 1'b1;
+      end
+      if (free_o) begin
+        ref_busy_q[free_ctx_o] <= 1'b0;
+        ref_oldest_q           <= ref_oldest_q + 1'b1;
+        ref_freed_q            <= ref_freed_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_write_i) begin
+      ref_rec_q[rec_ctx_i] <= rec_i;
+    end
+  end
+
+  // the record sits in the 16-byte slot its strobes select
+  always_comb begin
+    ref_cpl = rp_cpl_t'(cpl_wr_req_o.data[127:0]);
+    for (int slot = 1; slot < SLOTS; slot++) begin
+      if (cpl_wr_req_o.strb[slot*16]) begin
+        ref_cpl = rp_cpl_t'(cpl_wr_req_o.data[slot*128+:128]);
+      end
+    end
+    ref_rec    = ref_rec_q[ref_oldest_q];
+    ref_failed = ref_rec.runs ? tainted_i[ref_oldest_q] : (ref_rec.status != ST_OK);
+  end
+
+  issue_into_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_write_i |-> !ref_busy_q[rec_ctx_i]);
+  retire_oldest_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_o |-> (free_ctx_o == ref_oldest_q) && ref_busy_q[free_ctx_o] && complete_i[free_ctx_o]);
+  record_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_wr_req_o.valid |-> (ref_cpl.seq == ref_freed_q) && (ref_cpl.opcode == ref_rec.opcode) &&
+      (ref_cpl.dst == ref_rec.dst) && (ref_cpl.start_cycle == ref_rec.start_cycle));
+  poisoned_not_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cpl_wr_req_o.valid && ref_failed) |->
+      (ref_cpl.status != 8'(ST_OK)) && (poison_o.clear_mask == '0));
 `endif
 
 endmodule
