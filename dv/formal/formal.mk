@@ -4,7 +4,8 @@
 
 # A proof is a folder of dv/formal holding <proof>.sby, or any other .sby file
 # there. A folder without one is still a target, and fails. The common folder
-# holds models shared by the proofs.
+# holds models shared by the proofs. Each proof runs from its own folder, so
+# the [files] paths of a .sby are relative to it, and builds in build/formal.
 FORMAL_DIRS   := $(filter-out common,$(notdir $(patsubst %/,%,$(wildcard dv/formal/*/))))
 FORMAL_FILES  := $(notdir $(basename $(wildcard dv/formal/*/*.sby)))
 FORMAL_PROOFS := $(sort $(FORMAL_DIRS) $(FORMAL_FILES))
