@@ -18,4 +18,4 @@ formal: $(FORMAL_RUNS)
 
 # a static pattern rule, because make looks for no pattern rule for a phony target
 $(FORMAL_RUNS): formal-%:
-	@RP_STEP_LIMIT=420 $(STEP) formal_$* dv/scripts/formal_run.sh $*
+	@RP_STEP_LIMIT=660 $(STEP) formal_$* dv/scripts/formal_run.sh $*

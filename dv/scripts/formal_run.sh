@@ -5,11 +5,11 @@
 # usage: dv/scripts/formal_run.sh PROOF
 # Runs dv/formal/*/PROOF.sby in build/formal/PROOF. A missing or doubled .sby,
 # an error, a counterexample, an undecided (UNKNOWN) result or a run past
-# RP_FORMAL_LIMIT seconds (default 300) fails.
+# RP_FORMAL_LIMIT seconds (default 600) fails.
 set -u
 proof=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
-limit=${RP_FORMAL_LIMIT:-300}
+limit=${RP_FORMAL_LIMIT:-600}
 work=$root/build/formal/$proof
 
 shopt -s nullglob

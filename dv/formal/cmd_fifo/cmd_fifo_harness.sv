@@ -137,7 +137,7 @@ module cmd_fifo_harness #(
       assume (!push || push_ready || flush);
       assume (!pop || pop_valid);
       if (push && !flush) begin
-        assume (push_data != 2'd3);
+        assume (push_data == FILLER || push_data == FIRST || push_data == SECOND);
         if (push_data == FIRST) begin
           assume (!first_seen_q);
         end
@@ -179,7 +179,7 @@ module cmd_fifo_harness #(
         assert (pop_data == SECOND);
       end
       if (pop_valid) begin
-        assert (pop_data != 2'd3);
+        assert (pop_data == FILLER || pop_data == FIRST || pop_data == SECOND);
       end
     end
   end

@@ -125,7 +125,7 @@ module fifo_harness #(
 
   always_comb begin
     if (rst_n && push) begin
-      assume (in_data != 2'd3);
+      assume (in_data == FILLER || in_data == FIRST || in_data == SECOND);
       if (in_data == FIRST) begin
         assume (!first_seen_q);
       end
@@ -167,7 +167,7 @@ module fifo_harness #(
         assert (out_data == SECOND);
       end
       if (out_valid) begin
-        assert (out_data != 2'd3);
+        assert (out_data == FILLER || out_data == FIRST || out_data == SECOND);
       end
     end
   end
