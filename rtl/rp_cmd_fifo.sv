@@ -185,9 +185,9 @@ module rp_cmd_fifo #(
   order_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_valid_o |-> (ref_count_q != '0) && (pop_data_o === ref_q[ref_head_q]));
-  full_at_depth :
+  full_past_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !push_ready_o |-> (32'(ref_count_q) >= DEPTH));
+    !push_ready_o |-> (32'(ref_count_q) >= DEPTH + 2));
   count_in_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ref_count_q) <= REF_DEPTH);
 

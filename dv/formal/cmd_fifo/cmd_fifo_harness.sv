@@ -154,9 +154,10 @@ module cmd_fifo_harness #(
 
   always_comb begin
     if (rst_n) begin
-      // room and occupancy
+      // Room and occupancy. Push ready falls with the RAM full, which leaves
+      // two to four words in the ring and the read in flight.
       assert (32'(held_q) <= SPACE);
-      assert (push_ready || (32'(held_q) >= DEPTH));
+      assert (push_ready || (32'(held_q) >= DEPTH + 2));
 
       // Empty is not exact: a word pushed while a RAM read is in flight goes
       // to the RAM, and the ring may run dry for one cycle behind it.
