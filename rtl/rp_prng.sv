@@ -37,6 +37,11 @@ module rp_prng
   localparam int unsigned RATE_BITS = 1344;
   localparam int unsigned CHUNK = RP_PRNG_CHUNK;
 
+  // A W32 stream fills a chunk about 5 % faster than the 64-byte target
+  // empties it, so only those builds give every stream a second chunk buffer.
+  localparam bit HOLD = (WIDTH == 32);
+  localparam int unsigned CHUNKS_HELD = HOLD ? 2 * SLOTS : SLOTS;
+
   typedef logic [WIDTH-1:0] word_t;
 
   // ---------------------------------------------------------------------------
@@ -163,7 +168,8 @@ module rp_prng
     for (genvar stream = 0; stream < 2; stream++) begin : g_stream
       rp_prng_sampler #(
         .CFG  (CFG),
-        .SEQ_W(SEQ_W)
+        .SEQ_W(SEQ_W),
+        .HOLD (HOLD)
       ) u_sampler (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -219,19 +225,10 @@ module rp_prng
   one_load_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(load));
 
-  // chunks waiting in the reorder stage never exceed the slots
-  logic [SEQ_W-1:0] occupancy;
-
-  always_comb begin
-    occupancy = '0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      occupancy = occupancy + SEQ_W'(!free[slot]);
-    end
-  end
-
+  // chunks waiting in the reorder stage never exceed the slots and their second buffers
   reorder_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (occupancy <= SEQ_W'(SLOTS)) && ((job_seq - u_writer.head_seq_q) <= SEQ_W'(SLOTS)));
+    (job_seq - u_writer.head_seq_q) <= SEQ_W'(CHUNKS_HELD));
 
   no_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !err_o.valid);

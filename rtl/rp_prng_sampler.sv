@@ -4,7 +4,8 @@
 
 module rp_prng_sampler #(
   parameter rp_pkg::rp_cfg_t CFG   = rp_pkg::RP_CFG_W64_FULL,
-  parameter int unsigned     SEQ_W = 7
+  parameter int unsigned     SEQ_W = 7,
+  parameter bit              HOLD  = 1'b0
 ) (
   input  logic                                                  clk_i,
   /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
@@ -45,41 +46,99 @@ module rp_prng_sampler #(
   // ---------------------------------------------------------------------------
 
   logic              running_q;
-  logic              full_q;
   logic [ SEQ_W-1:0] seq_q;
   word_t             prime_q;
   word_t             mask_q;
   logic [FILL_W-1:0] fill_q;
+  logic              complete;
+  logic              finish;
+  logic [ SEQ_W-1:0] seq_out;
 
-  assign free_o = !running_q && !full_q;
-  assign full_o = full_q;
-  assign seq_o  = seq_q;
+  logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_q;
+
+  assign complete = running_q && (fill_q == FILL_W'(CHUNK));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
-      full_q    <= 1'b0;
       seq_q     <= '0;
       prime_q   <= '0;
       mask_q    <= '0;
     end else if (clear_i) begin
       running_q <= 1'b0;
-      full_q    <= 1'b0;
-    end else begin
-      if (load_i) begin
-        running_q <= 1'b1;
-        seq_q     <= seq_i;
-        prime_q   <= prime_i;
-        mask_q    <= mask_i;
-      end else if (running_q && fill_q == FILL_W'(CHUNK)) begin
-        running_q <= 1'b0;
-        full_q    <= 1'b1;
+    end else if (load_i) begin
+      running_q <= 1'b1;
+      seq_q     <= seq_i;
+      prime_q   <= prime_i;
+      mask_q    <= mask_i;
+    end else if (finish) begin
+      running_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Finished chunk
+  // ---------------------------------------------------------------------------
+  // With HOLD a finished chunk moves to a second buffer, so the stream takes
+  // its next job at its next boundary instead of waiting until the writer
+  // reaches the chunk. The move waits for an empty buffer and not for a release
+  // in the same cycle, to keep the grant out of the enable of the buffer.
+
+  if (HOLD) begin : g_hold
+    logic                        hold_full_q;
+    logic [ SEQ_W-1:0]           hold_seq_q;
+    logic [CHUNK-1:0][WIDTH-1:0] hold_q;
+
+    assign finish = complete && !hold_full_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_full_q <= 1'b0;
+        hold_seq_q  <= '0;
+      end else if (clear_i) begin
+        hold_full_q <= 1'b0;
+      end else if (finish) begin
+        hold_full_q <= 1'b1;
+        hold_seq_q  <= seq_q;
+      end else if (release_i) begin
+        hold_full_q <= 1'b0;
       end
-      if (release_i) begin
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (finish) begin
+        hold_q <= fill_chunk_q;
+      end
+    end
+
+    assign free_o  = !running_q;
+    assign full_o  = hold_full_q;
+    assign seq_out = hold_seq_q;
+    assign chunk_o = hold_q;
+  end else begin : g_direct
+    logic full_q;
+
+    assign finish = complete;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        full_q <= 1'b0;
+      end else if (clear_i) begin
+        full_q <= 1'b0;
+      end else if (finish) begin
+        full_q <= 1'b1;
+      end else if (release_i) begin
         full_q <= 1'b0;
       end
     end
+
+    assign free_o  = !running_q && !full_q;
+    assign full_o  = full_q;
+    assign seq_out = seq_q;
+    assign chunk_o = fill_chunk_q;
   end
+
+  assign seq_o = seq_out;
 
   // ---------------------------------------------------------------------------
   // Block buffer
@@ -170,7 +229,7 @@ module rp_prng_sampler #(
   always_ff @(posedge clk_i) begin
     for (int unsigned sample = 0; sample < SAMPLES; sample++) begin
       if (accept_q[sample] && place[sample] < FILL_W'(CHUNK)) begin
-        chunk_o[place[sample][FILL_W-2:0]] <= sample_q[sample];
+        fill_chunk_q[place[sample][FILL_W-2:0]] <= sample_q[sample];
       end
     end
   end
@@ -180,7 +239,10 @@ module rp_prng_sampler #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> (free_o && boundary_i));
 
   release_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> full_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> full_o);
+
+  no_release_at_finish :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> !release_i);
 
   block_read_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
