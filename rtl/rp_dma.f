@@ -10,6 +10,7 @@ rp_dma_load.sv
 rp_dma_store.sv
 rp_dma_client.sv
 rp_dma_port.sv
+rp_key_walk.sv
 rp_dma_stream.sv
 rp_dma.sv
 +incdir+.

@@ -30,7 +30,6 @@ module rp_dma_stream
   localparam int unsigned ROW_SHIFT = rp_clog2(rp_row_coefs(CFG));
   localparam int unsigned COUNT_W = RP_PRIME_W + 1;
   localparam int unsigned POS_W = COUNT_W + 1;
-  localparam int unsigned CREDIT_W = 9;
   localparam int unsigned OFFSET_W = 32;
 
   // Address plus a 32-bit offset. The upper half is incremented beside the
@@ -44,160 +43,139 @@ module rp_dma_stream
     return {high, low[OFFSET_W-1:0]};
   endfunction
 
-  function automatic logic [COUNT_W-1:0] smaller(logic [COUNT_W-1:0] left,
-                                                 logic [COUNT_W-1:0] right);
-    return (left < right) ? left : right;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Stream intake
   // ---------------------------------------------------------------------------
 
-  logic                  active_q;
+  logic                  active;
   logic [  RP_CTX_W-1:0] ctx_q;
   logic                  skip_q;
   logic [RP_LOG_N_W-1:0] log_n_q;
   logic [          31:0] digit_bytes_q;
   logic [   COUNT_W-1:0] p_count_q;
-  logic [     POS_W-1:0] positions_q;
-  logic [   COUNT_W-1:0] group_q;
   logic [           7:0] window_q;
   logic [  RP_ROW_W-1:0] window_row_q;
   logic [  OFFSET_W-1:0] p_offset_q;
   logic [  OFFSET_W-1:0] limb_bytes_q;
   logic [  RP_ROW_W-1:0] limb_rows_q;
   logic                  take;
-  logic [   COUNT_W-1:0] first_size;
+  logic [     POS_W-1:0] positions;
   logic [  OFFSET_W-1:0] first_p_offset;
   logic [  RP_CTX-1:0]   err_seen_q;
 
-  assign uop_ready_o    = !active_q;
+  assign uop_ready_o    = !active;
   assign take           = uop_valid_i && uop_ready_o;
-  assign first_size     = smaller(uop_i.digits, uop_i.group);
+  assign positions      = POS_W'(uop_i.level) + POS_W'(uop_i.p_count);
   assign first_p_offset = OFFSET_W'(uop_i.key_level) << (uop_i.log_n + RP_LOG_N_W'(WORD_SHIFT));
 
   // ---------------------------------------------------------------------------
   // Walk over the limb-digits
   // ---------------------------------------------------------------------------
-  // Digit by digit inside a position, position by position inside a group.
   // digit_addr_q points at the current digit of key limb 0, limb_offset_q
   // adds the key limb of the position.
 
-  logic [   COUNT_W-1:0] digit_q;
-  logic [   COUNT_W-1:0] size_q;
-  logic [   COUNT_W-1:0] rest_q;
-  logic [     POS_W-1:0] position_q;
+  logic                  skipping;
+  logic                  skip_rest;
+  logic                  credit;
+  logic [     POS_W-1:0] position;
+  logic                  last_digit;
+  logic                  last_position;
+  logic                  last_group;
   logic [ RP_ADDR_W-1:0] group_addr_q;
   logic [ RP_ADDR_W-1:0] digit_addr_q;
   logic [  OFFSET_W-1:0] limb_offset_q;
   logic [           7:0] slot_q;
   logic [  RP_ROW_W-1:0] slot_row_q;
-  logic [  CREDIT_W-1:0] credit_q;
-  logic                  skipping;
   logic                  out_free;
   logic                  issue;
   logic                  spend;
-  logic                  last_digit;
-  logic                  last_position;
-  logic                  last_group;
-  logic [   COUNT_W-1:0] next_size;
-  logic [  CREDIT_W-1:0] credit_add;
   logic                  load_valid_q;
   rp_dma_uop_t           load_q;
 
   assign skipping      = skip_q || abort_i[ctx_q] || err_seen_q[ctx_q];
   assign out_free      = !load_valid_q || load_ready_i;
-  assign issue         = active_q && out_free && (skipping || (credit_q != '0));
-  assign spend         = issue && !skipping;
-  assign last_digit    = (digit_q + 1'b1 == size_q);
-  assign last_position = (position_q + 1'b1 == positions_q);
-  assign last_group    = (rest_q == '0);
-  assign next_size     = smaller(rest_q, group_q);
-  // skipped inner products return credits while the stream skips; they are dropped to keep the bound
-  assign credit_add    = (active_q && !skipping && credit_i.valid && (credit_i.ctx == ctx_q))
-                       ? CREDIT_W'(credit_i.count) : '0;
+  assign issue         = active && out_free && (skip_rest || credit);
+  assign spend         = issue && !skip_rest;
+
+  rp_key_walk u_walk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (take),
+    .ctx_i          (uop_i.hdr.ctx),
+    .digits_i       (uop_i.digits),
+    .group_i        (uop_i.group),
+    .positions_i    (positions),
+    .window_i       (uop_i.window),
+    .skip_i         (skipping),
+    .spend_i        (spend),
+    .step_i         (issue),
+    .active_o       (active),
+    .skipping_o     (skip_rest),
+    .credit_o       (credit),
+    /* verilator lint_off PINCONNECTEMPTY */  // the addresses follow the digit
+    .digit_o        (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .position_o     (position),
+    .last_digit_o   (last_digit),
+    .last_position_o(last_position),
+    .last_group_o   (last_group),
+    .credit_valid_i (credit_i.valid),
+    .credit_ctx_i   (credit_i.ctx),
+    .credit_count_i (credit_i.count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
       ctx_q         <= '0;
       skip_q        <= 1'b0;
       log_n_q       <= '0;
       digit_bytes_q <= '0;
       p_count_q     <= '0;
-      positions_q   <= '0;
-      group_q       <= '0;
       window_q      <= '0;
       window_row_q  <= '0;
       p_offset_q    <= '0;
       limb_bytes_q  <= '0;
       limb_rows_q   <= '0;
-      digit_q       <= '0;
-      size_q        <= '0;
-      rest_q        <= '0;
-      position_q    <= '0;
       group_addr_q  <= '0;
       digit_addr_q  <= '0;
       limb_offset_q <= '0;
       slot_q        <= '0;
       slot_row_q    <= '0;
-      credit_q      <= '0;
     end else if (take) begin
-      active_q      <= (uop_i.digits != '0) && ((uop_i.level + uop_i.p_count) != '0);
       ctx_q         <= uop_i.hdr.ctx;
       skip_q        <= uop_i.hdr.skip;
       log_n_q       <= uop_i.log_n;
       digit_bytes_q <= uop_i.digit_bytes;
       p_count_q     <= uop_i.p_count;
-      positions_q   <= POS_W'(uop_i.level) + POS_W'(uop_i.p_count);
-      group_q       <= uop_i.group;
       window_q      <= uop_i.window;
       window_row_q  <= uop_i.window_row;
       p_offset_q    <= first_p_offset;
       limb_bytes_q  <= OFFSET_W'(1) << (uop_i.log_n + RP_LOG_N_W'(WORD_SHIFT));
       limb_rows_q   <= RP_ROW_W'(1) << (uop_i.log_n - RP_LOG_N_W'(ROW_SHIFT));
-      digit_q       <= '0;
-      size_q        <= first_size;
-      rest_q        <= uop_i.digits - first_size;
-      position_q    <= '0;
       group_addr_q  <= uop_i.addr;
       digit_addr_q  <= uop_i.addr;
       limb_offset_q <= (uop_i.p_count != '0) ? first_p_offset : '0;
       slot_q        <= '0;
       slot_row_q    <= uop_i.window_row;
-      credit_q      <= CREDIT_W'(uop_i.window);
-    end else begin
-      credit_q <= credit_q - CREDIT_W'(spend) + credit_add;
+    end else if (issue) begin
+      if (!last_digit) begin
+        digit_addr_q <= add_offset(digit_addr_q, digit_bytes_q);
+      end else if (!last_position) begin
+        digit_addr_q  <= group_addr_q;
+        limb_offset_q <= (position + 1'b1 == POS_W'(p_count_q)) ? '0 : limb_offset_q + limb_bytes_q;
+      end else begin
+        // the digit after the last one of a group starts the next group
+        group_addr_q  <= add_offset(digit_addr_q, digit_bytes_q);
+        digit_addr_q  <= add_offset(digit_addr_q, digit_bytes_q);
+        limb_offset_q <= (p_count_q != '0) ? p_offset_q : '0;
+      end
 
-      if (issue) begin
-        if (!last_digit) begin
-          digit_q      <= digit_q + 1'b1;
-          digit_addr_q <= add_offset(digit_addr_q, digit_bytes_q);
-        end else if (!last_position) begin
-          digit_q       <= '0;
-          position_q    <= position_q + 1'b1;
-          digit_addr_q  <= group_addr_q;
-          limb_offset_q <= (position_q + 1'b1 == POS_W'(p_count_q)) ? '0
-                         : limb_offset_q + limb_bytes_q;
-        end else begin
-          // the digit after the last one of a group starts the next group
-          digit_q       <= '0;
-          position_q    <= '0;
-          group_addr_q  <= add_offset(digit_addr_q, digit_bytes_q);
-          digit_addr_q  <= add_offset(digit_addr_q, digit_bytes_q);
-          limb_offset_q <= (p_count_q != '0) ? p_offset_q : '0;
-          size_q        <= next_size;
-          rest_q        <= rest_q - next_size;
-          active_q      <= !last_group;
-        end
-
-        if (slot_q + 1'b1 == window_q) begin
-          slot_q     <= '0;
-          slot_row_q <= window_row_q;
-        end else begin
-          slot_q     <= slot_q + 1'b1;
-          slot_row_q <= slot_row_q + limb_rows_q;
-        end
+      if (slot_q + 1'b1 == window_q) begin
+        slot_q     <= '0;
+        slot_row_q <= window_row_q;
+      end else begin
+        slot_q     <= slot_q + 1'b1;
+        slot_row_q <= slot_row_q + limb_rows_q;
       end
     end
   end
@@ -213,7 +191,7 @@ module rp_dma_stream
     end else if (issue) begin
       load_valid_q              <= 1'b1;
       load_q.hdr.ctx            <= ctx_q;
-      load_q.hdr.skip           <= skipping;
+      load_q.hdr.skip           <= skip_rest;
       load_q.hdr.wait_unit      <= UNIT_NONE;
       load_q.hdr.wait_count     <= '0;
       load_q.write              <= 1'b0;
@@ -259,7 +237,7 @@ module rp_dma_stream
   end
 
   assign kill_o = abort_i | err_seen_q;
-  assign busy_o = active_q || load_valid_q;
+  assign busy_o = active || load_valid_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -282,13 +260,8 @@ module rp_dma_stream
     end
   end
 
-  credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q |-> credit_q <= CREDIT_W'(window_q));
-  credit_spent_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spend |-> credit_q != '0);
   one_stream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !active_q && !issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !active && !issue);
   stream_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && last_digit && last_position && last_group |-> issued_q + 1'b1 == stream_size_q);

@@ -6,5 +6,6 @@ rp_prng_round.sv
 rp_prng_core.sv
 rp_prng_sampler.sv
 rp_prng_writer.sv
+rp_key_walk.sv
 rp_prng_seq.sv
 rp_prng.sv

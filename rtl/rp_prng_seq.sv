@@ -54,7 +54,6 @@ module rp_prng_seq #(
   localparam int unsigned LOG_CHUNK = rp_clog2(RP_PRNG_CHUNK);
   localparam int unsigned COUNT_W = 2 * (RP_PRIME_W + 1);  // limb-digits of a stream
   localparam int unsigned CHUNK_W = RP_LOG_N_W + 12;
-  localparam int unsigned CREDIT_W = 9;
   localparam int unsigned PRIME_W = RP_PRIME_W + 1;
 
   typedef logic [WIDTH-1:0] word_t;
@@ -120,31 +119,30 @@ module rp_prng_seq #(
   assign aborted     = abort_i[uop_q.hdr.ctx];
   assign busy_o      = (state_q != ST_IDLE);
 
-  // walk: group base, position, digit, chunk
-  logic [  PRIME_W-1:0] group_base_q;
-  logic [  PRIME_W-1:0] position_q;
-  logic [  PRIME_W-1:0] digit_q;
+  // chunks of a limb-digit and events
   logic [  CHUNK_W-1:0] chunk_q;
   logic [  CHUNK_W-1:0] chunks_q;
-  logic [  PRIME_W-1:0] positions_q;
-  logic [  PRIME_W-1:0] group_end_q;
   logic [  COUNT_W-1:0] total_q;
   logic [  COUNT_W-1:0] pulses_q;
   logic [    SEQ_W-1:0] seq_q;
-  logic [ CREDIT_W-1:0] credits_q;
   word_t                prime_q;
   word_t                mask_q;
   logic [          7:0] limb_q;
 
+  // limb-digits
+  logic                 walk_start;
+  logic                 walk_skip;
+  logic [    PRIME_W:0] positions;
+  logic [  PRIME_W-1:0] digit;
+  logic [    PRIME_W:0] position;
   logic                 chunk_last;
   logic                 digit_last;
   logic                 position_last;
   logic                 group_last;
+  logic                 credit;
   logic                 spend;
-  logic                 credit_hit;
+  logic                 step;
   logic                 flush_pulse;
-  logic [  PRIME_W-1:0] next_base;
-  logic [  PRIME_W+1:0] next_end;
   /* verilator lint_off UNUSEDSIGNAL */  // a set holds limbs_max primes
   logic [  PRIME_W-1:0] prime_index;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -153,24 +151,49 @@ module rp_prng_seq #(
 
   assign positions_empty = (uop_q.p_count == '0) && (uop_q.level == '0);
 
-  assign chunk_last    = (chunk_q == chunks_q - 1'b1);
-  assign digit_last    = (digit_q + 1'b1 == group_end_q);
-  assign position_last = (position_q + 1'b1 == positions_q);
-  assign group_last    = (group_end_q == uop_q.digits);
-  assign next_base     = group_end_q;
-  assign next_end      = (PRIME_W + 2)'(group_end_q) + (PRIME_W + 2)'(uop_q.group);
+  assign chunk_last = (chunk_q == chunks_q - 1'b1);
+  assign walk_start = (state_q == ST_SETUP);
+  assign walk_skip  = aborted || (state_q == ST_FLUSH);
+  assign positions  = (PRIME_W + 1)'(uop_q.p_count) + (PRIME_W + 1)'(uop_q.level);
 
   // position b below k is key limb L + b (P prime b), above it Q prime b - k
-  assign in_p        = (position_q < uop_q.p_count);
-  assign prime_index = in_p ? uop_q.q_count + position_q : position_q - uop_q.p_count;
+  assign in_p        = (position < (PRIME_W + 1)'(uop_q.p_count));
+  assign prime_index = PRIME_W'(in_p ? (PRIME_W + 1)'(uop_q.q_count) + position
+                                     : position - (PRIME_W + 1)'(uop_q.p_count));
 
-  assign spend       = (state_q == ST_READ) && (credits_q != '0) && !aborted;
-  assign credit_hit  = credit_i.valid && (credit_i.ctx == uop_q.hdr.ctx) && (state_q != ST_IDLE) &&
-                       (state_q != ST_FLUSH) && !aborted;
+  assign spend       = (state_q == ST_READ) && credit && !aborted;
+  assign step        = (state_q == ST_ISSUE) && !aborted && job_ready_i && chunk_last;
   assign flush_pulse = (state_q == ST_FLUSH) && !pending_i && (pulses_q != total_q);
 
   assign prime_re    = spend;
   assign prime_raddr = PRIME_AW'({uop_q.set, LIMB_W'(prime_index)});
+
+  rp_key_walk u_walk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (walk_start),
+    .ctx_i          (uop_q.hdr.ctx),
+    .digits_i       (uop_q.digits),
+    .group_i        (uop_q.group),
+    .positions_i    (positions),
+    .window_i       (uop_q.window),
+    .skip_i         (walk_skip),
+    .spend_i        (spend),
+    .step_i         (step),
+    /* verilator lint_off PINCONNECTEMPTY */  // the state machine knows both
+    .active_o       (),
+    .skipping_o     (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .credit_o       (credit),
+    .digit_o        (digit),
+    .position_o     (position),
+    .last_digit_o   (digit_last),
+    .last_position_o(position_last),
+    .last_group_o   (group_last),
+    .credit_valid_i (credit_i.valid),
+    .credit_ctx_i   (credit_i.ctx),
+    .credit_count_i (credit_i.count)
+  );
 
   // smear of the prime: every bit below its top bit
   function automatic word_t bit_mask(word_t value);
@@ -186,24 +209,15 @@ module rp_prng_seq #(
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
       uop_q        <= '0;
-      group_base_q <= '0;
-      position_q   <= '0;
-      digit_q      <= '0;
       chunk_q      <= '0;
       chunks_q     <= '0;
-      positions_q  <= '0;
-      group_end_q  <= '0;
       total_q      <= '0;
       pulses_q     <= '0;
       seq_q        <= '0;
-      credits_q    <= '0;
       prime_q      <= '0;
       mask_q       <= '0;
       limb_q       <= '0;
     end else begin
-
-      // credits
-      credits_q <= credits_q + (credit_hit ? CREDIT_W'(credit_i.count) : '0) - CREDIT_W'(spend);
 
       // events
       if (written_i || flush_pulse) begin
@@ -219,17 +233,11 @@ module rp_prng_seq #(
         end
 
         ST_SETUP: begin
-          positions_q  <= uop_q.p_count + uop_q.level;
           total_q      <= COUNT_W'(uop_q.digits) * COUNT_W'(uop_q.p_count + uop_q.level);
           chunks_q     <= CHUNK_W'(1) << (uop_q.log_n - RP_LOG_N_W'(LOG_CHUNK));
-          group_base_q <= '0;
-          group_end_q  <= (uop_q.group < uop_q.digits) ? uop_q.group : uop_q.digits;
-          position_q   <= '0;
-          digit_q      <= '0;
           chunk_q      <= '0;
           pulses_q     <= '0;
           seq_q        <= '0;
-          credits_q    <= CREDIT_W'(uop_q.window);
           if (uop_q.hdr.skip || aborted || uop_q.digits == '0 || positions_empty) begin
             state_q <= ST_FLUSH;
           end else begin
@@ -241,7 +249,7 @@ module rp_prng_seq #(
           if (aborted) begin
             state_q <= ST_FLUSH;
           end else if (spend) begin
-            limb_q  <= 8'(in_p ? uop_q.key_level + position_q : position_q - uop_q.p_count);
+            limb_q  <= 8'(in_p ? uop_q.key_level + position : position - uop_q.p_count);
             state_q <= ST_LATCH;
           end
         end
@@ -259,21 +267,7 @@ module rp_prng_seq #(
             seq_q   <= seq_q + 1'b1;
             chunk_q <= chunk_last ? '0 : chunk_q + 1'b1;
             if (chunk_last) begin
-              state_q <= ST_READ;
-              if (!digit_last) begin
-                digit_q <= digit_q + 1'b1;
-              end else if (!position_last) begin
-                digit_q    <= group_base_q;
-                position_q <= position_q + 1'b1;
-              end else if (!group_last) begin
-                group_base_q <= next_base;
-                group_end_q  <= (next_end > (PRIME_W + 2)'(uop_q.digits)) ? uop_q.digits
-                                                                           : PRIME_W'(next_end);
-                digit_q      <= next_base;
-                position_q   <= '0;
-              end else begin
-                state_q <= ST_DRAIN;
-              end
+              state_q <= (digit_last && position_last && group_last) ? ST_DRAIN : ST_READ;
             end
           end
         end
@@ -303,7 +297,7 @@ module rp_prng_seq #(
 
   assign job_valid_o  = (state_q == ST_ISSUE) && !aborted;
   assign job_seq_o    = seq_q;
-  assign job_digit_o  = 8'(digit_q);
+  assign job_digit_o  = 8'(digit);
   assign job_limb_o   = limb_q;
   assign job_chunk_o  = 32'(chunk_q);
   assign job_seed_o   = uop_q.seed;
@@ -327,13 +321,6 @@ module rp_prng_seq #(
   end
 
 `ifndef SYNTHESIS
-  credits_within_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q inside {ST_READ, ST_LATCH, ST_ISSUE, ST_DRAIN}) |-> (credits_q <= CREDIT_W'(uop_q.window)));
-
-  credit_spent_only_when_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spend |-> (credits_q != '0));
-
   pulses_within_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q != ST_IDLE && state_q != ST_SETUP) |-> (pulses_q <= total_q));
