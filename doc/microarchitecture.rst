@@ -365,15 +365,19 @@ bytes and written to slot n mod window, at window_row + (n mod window) x rows pe
 load. The walk keeps running addresses and rows, so it needs no multiplier. An address is formed as a 32-bit
 add whose carry selects an incremented upper half.
 
-The front starts a stream with ``window`` credits and spends one before it starts each limb-digit. A credit
-pulse (``credit_i``) of the stream's context adds its count, and credits of other contexts are ignored.
-Assertions check that the count stays between 0 and window. One stream runs at a time. The next micro-operation
+The walk over groups, positions and digits and the window credits are kept in ``rp_key_walk``, which the key
+generator's sequencer uses as well. The front starts a stream with ``window`` credits and spends one before it
+starts each limb-digit. A credit pulse (``credit_i``) of the stream's context adds its count, and credits of
+other contexts are ignored. Assertions check that the count stays between 0 and window, and
+``dv/formal/credits`` proves the bound and that every spent credit is either back in the count or still owed
+by the consumer. One stream runs at a time. The next micro-operation
 is taken once every limb-digit of the current one has been handed to the port, so its reads can start while the
 last reads of the one before drain. Each limb-digit gives one done pulse after its last row is written, in order,
 which makes digits x (l + k) pulses per stream.
 
 A skipped stream, or a stream whose context is set in ``abort_i``, hands every remaining limb-digit to the port
-as a skip, one per cycle and without credits. The abort mask is registered once in ``rp_dma``. The load engine
+as a skip, one per cycle and without credits. A stream that has started to skip keeps skipping to its end,
+because the credits returned meanwhile are dropped. The abort mask is registered once in ``rp_dma``. The load engine
 marks its entries of an aborted context, issues no further chunk for them and drops their rows, while reads
 already on the bus drain. A read error is reported as ERR_MEM once per stream, and from then on the stream is
 treated as aborted without waiting for the mask.
@@ -759,7 +763,8 @@ back in order. The unit contains the modules listed in the following table.
 ================== ==============================================================================================
 Module             Role
 ================== ==============================================================================================
-rp_prng_seq        micro-operation, walk over groups, positions, digits and chunks, credits, prime store, events
+rp_prng_seq        micro-operation, chunks of each limb-digit, prime store, events
+rp_key_walk        walk over groups, positions and digits, window credits (shared with ``rp_dma_stream``)
 rp_prng_core       one SHAKE128 core: two stages of two Keccak-f[1600] rounds that alternate two chunk streams
 rp_prng_round      two rounds of Keccak-f[1600], combinational
 rp_prng_sampler    rejection sampling of one stream into its 128-word chunk buffer
@@ -786,10 +791,17 @@ W32 words), so a block is read in 11 cycles, before the next one arrives. Each w
 the prime and kept if it is below the prime, and kept words are appended to the chunk buffer. Once 128 words are
 kept, the rest of the stream is dropped and the chunk waits for the writer.
 
+In the W32 builds every stream also has a second chunk buffer. A full chunk moves there when that buffer is
+empty, and the stream takes its next chunk at its next boundary. A W32 row of the layout-size build carries
+exactly the 64 bytes of the target, so the writer must find a complete chunk at the head in every cycle, and
+the twelve streams fill chunks only about 5 % faster than that at the worst primes (see Throughput). Without the second buffer
+a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and keep one
+buffer per stream.
+
 Reorder and writer
 ------------------
 
-The chunk buffers of the twelve streams form the reorder buffer. The writer looks for the complete chunk whose
+The chunk buffers of the twelve streams (the second buffers in the W32 builds) form the reorder buffer. The writer looks for the complete chunk whose
 sequence number is next, takes one row of it per cycle (two chunks per row in W32 full), places word w of sweep
 row r in bank w xor ``rp_sweep_mask(r)`` and writes the row at window_row + slot x rows per limb + r, where slot
 counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the
@@ -802,9 +814,10 @@ stage, lets a row already offered to the scratchpad finish, and then gives the r
 Throughput
 ----------
 
-At a prime just above a power of two about half of the words are kept. The twelve streams then give about 84
-kept bytes per cycle. The rates of the following table were measured by ``test_rate_worst_primes`` over a stream
-of eight limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
+At a prime just above a power of two about half of the words are kept. The twelve streams then squeeze about 84
+kept bytes per cycle, but each chunk drops the rest of its last block and waits one permutation for its next
+absorb, which leaves about 67 bytes per cycle in the W32 builds and 74 in the W64 builds. The rates of the
+following table were measured by ``test_rate_worst_primes`` over a stream of ten limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
 and primes drawn by the test. The targets are at least 64 bytes per cycle. From the micro-operation to the last
 done pulse the rates are 2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them
 before the first complete chunk.
@@ -813,10 +826,10 @@ before the first complete chunk.
 Build       Primes             Rate         Target met   Measured by
 =========== ================== ============ ============ ==============================================
 W64 layout  20 bit, 60 bit     68.6, 68.5   yes          ``make test-prng-w64_layout``
-W32 layout  20 bit, 31 bit     56.8, 57.1   no (K18)     ``make test-prng-w32_layout``
+W32 layout  20 bit, 31 bit     64.0, 64.0   yes          ``make test-prng-w32_layout``
 W64 full    20 bit, 60 bit     73.1, 72.8   yes          ``make test-prng-w64``
-W32 full    20 bit, 31 bit     64.4, 64.5   yes          ``make test-prng-w32``
+W32 full    20 bit, 31 bit     67.3, 67.2   yes          ``make test-prng-w32``
 =========== ================== ============ ============ ==============================================
 
-A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself. The writer takes
-chunks strictly in order, and a stream with a complete chunk stays idle until its chunk reaches the head.
+A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself, and it writes a row
+in every cycle from the first row to the last (2,560 rows in 2,559 cycles).
