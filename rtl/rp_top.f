@@ -25,6 +25,7 @@ rp_dma_client.sv
 rp_dma_read_issue.sv
 rp_dma_write_issue.sv
 rp_dma_port.sv
+rp_key_walk.sv
 rp_dma_stream.sv
 rp_dma.sv
 rp_lane_csa.sv
