@@ -112,14 +112,21 @@ def build_verilator(args, runner, sources, incdirs, defines):
                   "--x-assign", "unique", "--x-initial", "unique"]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
+        # A coverage model runs a share of the tests once, so it is compiled at low optimization
+        # to shorten the compile.
+        os.environ["MAKEFLAGS"] = " ".join(filter(None, [os.environ.get("MAKEFLAGS", ""),
+                                                         "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]))
     params = {}
     for p in args.param:
         k, v = p.split("=", 1)
         params[k] = v
+    # Poppy resolves an include beside the including file; Verilator needs the folders named.
+    source_dirs = [str(Path(s).parent) for s in sources]
+    includes = list(dict.fromkeys(incdirs + source_dirs))
     try:
         runner.build(
             sources=sources,
-            includes=incdirs,
+            includes=includes,
             defines={d.split("=")[0]: (d.split("=", 1)[1] if "=" in d else 1) for d in defines + args.define},
             parameters=params,
             hdl_toplevel=args.top,
@@ -154,6 +161,7 @@ def run_verilator(args, runner, env):
             testcase=args.testcase or None,
             seed=args.seed,
             plusargs=plusargs,
+            test_args=["--coverage-per-instance"] if args.coverage else [],
         )
     except RuntimeError as error:
         # the runner raises on a non-zero simulator status; the results file may still exist
@@ -177,7 +185,8 @@ def main():
     ap.add_argument("--pythonpath", action="append", default=[])
     ap.add_argument("--testcase", default="")
     ap.add_argument("--seed", type=int, default=1)
-    ap.add_argument("--coverage", action="store_true")
+    ap.add_argument("--coverage", action="store_true",
+                    help="Verilator: line, branch and user coverage, written to coverage.dat in --build")
     ap.add_argument("--known", default="", help="file of known failures")
     ap.add_argument("--tag", action="append", default=[], help="selects tagged known failures")
     ap.add_argument("--model", default="", help="Verilator: folder of the compiled model (default --build)")
@@ -210,8 +219,9 @@ def main():
     args.build = str(build)
     args.model = str(Path(args.model).resolve()) if args.model else args.build
     results = build / "results.xml"
-    if results.exists():
-        results.unlink()
+    for stale in (results, build / "coverage.dat", build / "cover_points.json"):
+        if stale.exists():
+            stale.unlink()
 
     env = dict(os.environ)
     pypath = [str(Path(p).resolve()) for p in args.pythonpath]
@@ -243,6 +253,10 @@ def main():
             print("0 passed, 1 failed")
             return 1
         rc = run_verilator(args, runner, env)
+
+    if args.coverage and args.sim == "verilator" and not (build / "coverage.dat").exists():
+        print(f"rp_sim: the coverage run of {args.top} wrote no coverage.dat")
+        rc = rc or 1
 
     tags = [args.sim] + args.tag + (["random"] if args.random_start else [])
     counts = count_results(results, read_known(args.known, tags))
