@@ -16,6 +16,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 import rp_asm
 import rp_model as rm
 import rp_tables as rt
+from rp_cover import COVER, KEY_READ_PHASE, CommandSampler
 
 CLOCK_PS = 2778
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -129,6 +130,8 @@ class AxiMemory:
         while True:
             await RisingEdge(self.clock)
             if not self.reset.value:
+                if self.outstanding:
+                    COVER.hit("control/reset_under_traffic")
                 self.clear()
                 for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
                     self._drive(name, 0)
@@ -139,6 +142,8 @@ class AxiMemory:
             # read address
             if s["arvalid"].value:
                 active = True
+                if not self.driven["arready"]:
+                    COVER.hit(f"axi_backpressure/{self.prefix}_ar")
                 if self.driven["arready"]:
                     ident = int(s["arid"].value)
                     addr = int(s["araddr"].value)
@@ -146,6 +151,8 @@ class AxiMemory:
                     self._check_address("AR", ident, addr, length, int(s["arsize"].value),
                                         int(s["arburst"].value), int(s["arcache"].value),
                                         int(s["arprot"].value))
+                    if self.prefix == "key" and ident == 0:
+                        COVER.stream_reads += 1
                     request = [self.cycle + self.read_latency, ident, addr, length + 1, 0]
                     self.reads.append(request)
                     self.ar_log.append((self.cycle, ident, addr, length + 1))
@@ -156,6 +163,8 @@ class AxiMemory:
             # write address and data
             if s["awvalid"].value:
                 active = True
+                if not self.driven["awready"]:
+                    COVER.hit(f"axi_backpressure/{self.prefix}_aw")
                 if self.driven["awready"]:
                     ident = int(s["awid"].value)
                     addr = int(s["awaddr"].value)
@@ -167,6 +176,8 @@ class AxiMemory:
                     self.max_writes = max(self.max_writes, len(self.writes) + len(self.responses))
             if s["wvalid"].value:
                 active = True
+                if not self.driven["wready"]:
+                    COVER.hit(f"axi_backpressure/{self.prefix}_w")
                 if self.driven["wready"]:
                     data = _bytes(s["wdata"].value, 64)
                     strobe = s["wstrb"].value.to_unsigned()
@@ -248,19 +259,26 @@ class AxiMemory:
                     self.current_read = ready[0] if ready[0] is self.reads[0] else None
         request = self.current_read
         if request is None or self.rng.random() >= self.data_probability:
+            if request is not None and request[4]:
+                COVER.hit(f"axi_backpressure/{self.prefix}_r")
             self._drive("rvalid", 0)
             return
         _, ident, addr, beats, sent = request
         beat_addr = addr + 64 * sent
+        failed = self.memory.read_error(beat_addr, 64)
+        if failed and self.prefix == "key" and ident in KEY_READ_PHASE:
+            COVER.read_errors.add(KEY_READ_PHASE[ident])
         self._drive("rid", ident)
         self._drive("rdata", int.from_bytes(self.memory.read(beat_addr, 64), "little"))
-        self._drive("rresp", self.error_code if self.memory.read_error(beat_addr, 64) else OKAY)
+        self._drive("rresp", self.error_code if failed else OKAY)
         self._drive("rlast", int(sent + 1 == beats))
         self._drive("rvalid", 1)
 
     def _next_response(self):
         if self.current_response is None and self.responses and self.responses[0][0] <= self.cycle:
             self.current_response = self.responses.popleft()
+        elif self.current_response is not None and self.responses and self.responses[0][0] <= self.cycle:
+            COVER.hit(f"axi_backpressure/{self.prefix}_b")
         if self.current_response is None:
             self._drive("bvalid", 0)
             return
@@ -313,8 +331,23 @@ class Env:
         logging.getLogger(f"cocotb.{dut._name}.csr").setLevel(logging.WARNING)
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "csr"), dut.clk_i, dut.rst_ni,
                                  reset_active_level=False)
+        if not getattr(self.model, "cover_sampled", False):
+            CommandSampler(self.model, rm.STATUS_NAMES, rm.DETAIL_NAMES, self.key_mem)
+            self.model.cover_sampled = True
+        cocotb.start_soon(self._sample_csr())
         if reset:
             await self.reset()
+
+    async def _sample_csr(self):
+        dut = self.dut
+        channels = {"ar": (dut.csr_arvalid, dut.csr_arready), "aw": (dut.csr_awvalid, dut.csr_awready),
+                    "w": (dut.csr_wvalid, dut.csr_wready)}
+        while channels:
+            await RisingEdge(dut.clk_i)
+            for name, (valid, ready) in list(channels.items()):
+                if dut.rst_ni.value and valid.value and not ready.value:
+                    COVER.hit(f"axi_backpressure/csr_{name}")
+                    del channels[name]
 
     async def reset(self, cycles=8, forget_scratchpad=True):
         """Reset the block and the memory models together."""
@@ -339,6 +372,10 @@ class Env:
 
     async def write(self, name_or_offset, value, strobe_bytes=None):
         offset = rm.REG.get(name_or_offset, name_or_offset)
+        if offset == rm.REG["CTRL"] and value & rm.CTRL_HALT and (self.ct.outstanding or self.key.outstanding):
+            COVER.hit("control/halt_under_traffic")
+        if offset == rm.REG["ECC_INJECT"] and value:
+            COVER.ecc_armed(self.key)
         if strobe_bytes is None:
             await self.csr.write_dword(offset, value)
             self.model.write_reg(offset, value)
@@ -468,6 +505,8 @@ class Env:
         for line in lines:
             fields = rp_asm.assemble(line) if isinstance(line, str) else line
             data = rp_asm.encode(fields)
+            if fields.get("opcode") in (rp_asm.OPCODES["ksw"], rp_asm.OPCODES["auto"]):
+                COVER.stream_reads = 0
             if wait_space and self.produced - known_retired >= self.ring_entries:
                 if pending:
                     await self.write("CMD_PROD", self.produced)
