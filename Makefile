@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, coverage, proofs, mutants and synthesis
 # =============================================================================
 
 PY      ?= python3
@@ -16,7 +16,8 @@ CFG_SEL_w32        := 1
 CFG_SEL_w64_layout := 2
 CFG_SEL_w32_layout := 3
 
-.PHONY: all ci lint test test-full elab mutants synth synth-layout synth-units synth-units-all summary clean
+.PHONY: all ci lint test test-full elab mutants formal synth synth-layout synth-units synth-units-all summary \
+        clean
 
 all: lint test elab
 
@@ -61,6 +62,7 @@ include dv/tests_prng.mk
 include dv/tests_auto.mk
 include dv/tests_ksw.mk
 include dv/tests_auto_unit.mk
+include dv/coverage.mk
 
 .PHONY: test-full
 
@@ -69,6 +71,17 @@ test: $(CI_TESTS)
 
 test-full: test $(EXTENDED_TESTS)
 	@true
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+
+ifneq ($(wildcard dv/formal/formal.mk),)
+include dv/formal/formal.mk
+else
+formal:
+	@$(STEP) formal_missing sh -c 'echo "dv/formal/formal.mk is missing"; exit 1'
+endif
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy
@@ -132,13 +145,19 @@ synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synt
 JOBS ?= $(shell nproc)
 
 # The mutants follow the other checks in one make -j, so their rows fill the
-# cores that the longest tests leave free. A row that left no record fails.
+# cores that the longest tests leave free. A row that left no record fails, and
+# so does a proof set that left none. The coverage report merges the coverage
+# runs of make test once they have all finished.
 ci:
 	@rm -rf build/ci_counts.txt build/logs
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab mutants
+	@find build -name coverage.dat -delete -o -name cover_points.json -delete 2> /dev/null; true
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab formal mutants
 	@ran=$$(grep -c '^mutant_' build/ci_counts.txt); [ "$$ran" -eq $(words $(MUTANT_IDS)) ] || { \
 	  echo "FAIL mutants: $$ran of $(words $(MUTANT_IDS)) rows recorded"; \
 	  echo "mutants_recorded 0 1 0s" >> build/ci_counts.txt; }
+	@grep -q '^formal_' build/ci_counts.txt || { echo "FAIL formal: no proof recorded"; \
+	  echo "formal_recorded 0 1 0s" >> build/ci_counts.txt; }
+	-@$(MAKE) --no-print-directory coverage-report
 	@dv/scripts/ci_summary.sh
 
 summary:

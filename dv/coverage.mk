@@ -1,0 +1,115 @@
+# =============================================================================
+# coverage.mk : line, branch and cover-point coverage under Verilator
+# =============================================================================
+# A coverage run is an existing test target run under Verilator with coverage
+# instead of the simulator: cov-<target> runs <target> with SIM_RUN swapped. The
+# top-level targets share one coverage model per layout build. CI runs a share of
+# its targets this way (COV_SWAP below); their simulator runs move to the
+# extended set, so the suite keeps every test.
+
+COV_DIR        ?= build/cov
+COV_JOBS       ?= 2
+COV_MODEL_JOBS ?= 2
+COV_BUILDS     := w64_layout w32_layout
+COV_UNIT_SIM    = $(VSIM_RUN) --coverage --jobs $(COV_JOBS)
+COV_TOP_SIM     = $(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/top_$(1)/model
+COV_MODELS     := $(addprefix cov-model-,$(COV_BUILDS))
+
+.PHONY: coverage coverage-report $(COV_MODELS)
+
+# -----------------------------------------------------------------------------
+# Models and runs
+# -----------------------------------------------------------------------------
+
+# The bound cover points on FIFOs, queues and window credits go into the top-level models only.
+$(COV_MODELS): cov-model-%:
+	@$(STEP) cov_model_$* $(VSIM_RUN) --coverage --build-only --top rp_tb_top --module test_top \
+	  -f dv/tb/rp_tb.f --source dv/tb/rp_cov_bind.sv --param CFG_SEL=$(CFG_SEL_$*) \
+	  --build $(COV_DIR)/top_$*/model --jobs $(COV_MODEL_JOBS)
+
+# a unit testbench, compiled in its own folder under COV_DIR
+cov-%:
+	@RP_STEP_TAG=cov $(MAKE) --no-print-directory $* BUILD_DIR=$(COV_DIR) SIM_RUN="$(COV_UNIT_SIM)"
+
+# a top-level target of one layout build, on that build's model
+define COV_TOP_RULE
+cov-$(2): cov-model-$(1)
+	@RP_STEP_TAG=cov $$(MAKE) --no-print-directory $(2) BUILD_DIR=$$(COV_DIR) \
+	  SIM_RUN="$$(call COV_TOP_SIM,$(1))"
+endef
+
+# top-level targets of both layout builds that a coverage run can take
+COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-%,$(filter test-top-% test-ksw-% \
+                    test-auto-% test-scale-% test-err-% test-rand-% test-busy-%,$(CI_TESTS) $(EXTENDED_TESTS)))
+COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand busy,test-$(family)-$(1)-%),\
+                    $(COV_TOP_TARGETS))
+COV_CI_OF       = $(filter $(call COV_TOP_OF,$(1)),$(CI_TESTS))
+
+# -----------------------------------------------------------------------------
+# Share of CI under coverage
+# -----------------------------------------------------------------------------
+# Every unit testbench keeps a simulator run in CI: the macro-model runs of the units
+# below, test-prng-w64_layout, two transform cases, and every other top-level case.
+
+COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo test-cmd test-csr \
+                 test-scale-unit-w64_layout test-scale-unit-w32_layout test-bconv-w64_layout \
+                 test-bconv-w32_layout test-auto-unit-w64_layout test-auto-unit-w32_layout \
+                 test-prng-w32_layout test-ntt
+
+# W32 layout: every CI case of the build. W64 layout: the automorphism cases but two, and a
+# share of the scaling, top-level and key-switching cases.
+COV_TOP_W32   := $(call COV_CI_OF,w32_layout)
+COV_AUTO_SIM  := test-auto-w64_layout-test_auto_decrypts test-auto-w64_layout-test_auto_k_invalid
+COV_TOP_W64   := $(filter-out $(COV_AUTO_SIM),$(filter test-auto-w64_layout-%,$(CI_TESTS))) \
+                 $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scale_guard_band \
+                   test_modup_two_tables test_moddown_ecc_error) \
+                 $(addprefix test-top-w64_layout-,test_basis_all_sets test_n_changes \
+                   test_ring_size_and_high_addresses test_keyed_checks test_interrupts \
+                   test_fetch_error_resume test_one_limb_ntt_intt test_add_then_ntt) \
+                 $(addprefix test-ksw-w64_layout-,test_ksw_c1_coef test_ksw_every_level_dnum1 \
+                   test_ksw_every_level_dnum_l test_ksw_window_1 test_ksw_partial_groups \
+                   test_ksw_relinearization) \
+                 test-err-w64_layout-test_errors_seed5_keyed
+
+COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32) $(COV_TOP_W64)
+
+# Runs that CI adds under coverage: the Verilator random-start cases, now from the coverage
+# model, and one backpressure seed of the keyed error streams for the AXI cover points.
+COV_ADDED     := $(addprefix test-rand-w32_layout-,$(addsuffix -s2,test_registers test_halt_drain_reset)) \
+                 test-err-w32_layout-test_errors_seed6_keyed_backpressure
+COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED))
+
+$(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
+  $(eval $(call COV_TOP_RULE,$(build),$(target)))))
+
+# test-ntt runs whole under coverage; its per-case simulator runs stay in CI for the
+# two macro-model cases and move to the extended set for the others.
+NTT_PLAIN_CI := $(filter-out %-macros,$(NTT_CI))
+
+# The Verilator runs of CI (test-vtop-ci) are replaced by the coverage runs on the same builds
+# and move to the extended set with their own model.
+CI_TESTS       := $(filter-out $(COV_SWAP) $(NTT_PLAIN_CI) test-vtop-ci,$(CI_TESTS)) $(COV_RUNS)
+EXTENDED_TESTS += $(filter-out test-ntt,$(COV_SWAP)) $(NTT_PLAIN_CI) test-vtop-ci
+
+# -----------------------------------------------------------------------------
+# Merge and report
+# -----------------------------------------------------------------------------
+
+COV_MERGED := $(COV_DIR)/merged.dat
+
+# the coverage share of CI alone, then the report
+coverage:
+	-@$(MAKE) --no-print-directory -k $(COV_RUNS)
+	@$(MAKE) --no-print-directory coverage-report
+
+# Every coverage.dat under COV_DIR is merged; a run that wrote none has already failed its step.
+coverage-report:
+	@rm -f $(COV_MERGED)
+	@$(STEP) coverage_merge sh -c 'files=$$(find $(COV_DIR) -name coverage.dat | sort); \
+	  [ -n "$$files" ] || { echo "no coverage.dat under $(COV_DIR)"; exit 1; }; \
+	  verilator_coverage --write $(COV_MERGED) $$files'
+	@$(STEP) coverage_lines $(PY) dv/scripts/cov_report.py --part code --coverage $(COV_MERGED); \
+	  cat build/logs/coverage_lines.log | sed '$$d'
+	@$(STEP) coverage_points $(PY) dv/scripts/cov_report.py --part points --coverage $(COV_MERGED) \
+	  --points $$(find $(COV_DIR) $(BUILD_DIR) -name cover_points.json | sort); \
+	  cat build/logs/coverage_points.log | sed '$$d'
