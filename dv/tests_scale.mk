@@ -164,6 +164,15 @@ $(BCONV_TESTS): test-bconv-%:
 perf-bconv-w64 perf-bconv-w32: perf-bconv-%:
 	@$(MAKE) --no-print-directory test-bconv-$* BCONV_ARGS="--testcase test_cycles_per_pass"
 
+# the inner-product cases alone, which reach the inner-product reads within a minute (mutants)
+BCONV_IP_TESTS := $(addprefix test-bconv-ip-,$(BCONV_CFGS))
+
+.PHONY: $(BCONV_IP_TESTS)
+
+$(BCONV_IP_TESTS): test-bconv-ip-%:
+	@RP_STEP_TAG=ip $(MAKE) --no-print-directory test-bconv-$* BUILD_DIR=$(BUILD_DIR)/ip \
+	  BCONV_ARGS="--testcase test_ip_"
+
 # -----------------------------------------------------------------------------
 # RAM macro models of the conversion units
 # -----------------------------------------------------------------------------
