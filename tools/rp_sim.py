@@ -112,10 +112,10 @@ def build_verilator(args, runner, sources, incdirs, defines):
                   "--x-assign", "unique", "--x-initial", "unique"]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
-        # A coverage model runs a share of the tests once, so it is compiled at low optimization
-        # to shorten the compile.
+        # A coverage model runs a share of the tests once, so its generated code is compiled at
+        # low optimization to shorten the compile. The runtime library, VPI included, keeps its own.
         os.environ["MAKEFLAGS"] = " ".join(filter(None, [os.environ.get("MAKEFLAGS", ""),
-                                                         "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]))
+                                                         "OPT_FAST=-O1 OPT_SLOW=-O0"]))
     params = {}
     for p in args.param:
         k, v = p.split("=", 1)
