@@ -39,9 +39,10 @@ cov-$(2): cov-model-$(1)
 endef
 
 # top-level targets of both layout builds that a coverage run can take
+# The busy-slot runs stay on the simulator, because they are the longest runs in cycles.
 COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-%,$(filter test-top-% test-ksw-% \
-                    test-auto-% test-scale-% test-err-% test-rand-% test-busy-%,$(CI_TESTS) $(EXTENDED_TESTS)))
-COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand busy,test-$(family)-$(1)-%),\
+                    test-auto-% test-scale-% test-err-% test-rand-%,$(CI_TESTS) $(EXTENDED_TESTS)))
+COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand,test-$(family)-$(1)-%),\
                     $(COV_TOP_TARGETS))
 COV_CI_OF       = $(filter $(call COV_TOP_OF,$(1)),$(CI_TESTS))
 
