@@ -46,16 +46,37 @@ COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand,test-$(f
                     $(COV_TOP_TARGETS))
 COV_CI_OF       = $(filter $(call COV_TOP_OF,$(1)),$(CI_TESTS))
 
+# the transform testbench, one model for its cases
+COV_NTT_CASES := $(filter-out $(NTT_LONG) $(NTT_MACRO_CI),$(NTT_CASES))
+
+.PHONY: cov-model-ntt
+
+cov-model-ntt:
+	@$(STEP) cov_model_ntt $(VSIM_RUN) --coverage --build-only --top tb_ntt --module test_ntt \
+	  -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
+	  --source dv/unit/ntt/tb_ntt.sv --build $(COV_DIR)/ntt --jobs $(COV_MODEL_JOBS)
+
+$(addprefix cov-test-ntt-,$(COV_NTT_CASES)): cov-test-ntt-%: cov-model-ntt
+	@RP_STEP_TAG=cov $(MAKE) --no-print-directory test-ntt-$* BUILD_DIR=$(COV_DIR) \
+	  SIM_RUN="$(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/ntt"
+
 # -----------------------------------------------------------------------------
 # Share of CI under coverage
 # -----------------------------------------------------------------------------
+# The exponent sweep of the automorphism leaves CI for the extended set: at N = 2^10 it
+# was the longest target of CI, and the other automorphism cases of CI run on both builds.
+
+COV_LEAVE_CI  := test-auto-w64_layout-exponents-10 test-auto-w32_layout-exponents-10
+CI_TESTS      := $(filter-out $(COV_LEAVE_CI),$(CI_TESTS))
+EXTENDED_TESTS += $(COV_LEAVE_CI)
+
 # Every unit testbench keeps a simulator run in CI: the macro-model runs of the units
-# below, test-prng-w64_layout, two transform cases, and every other top-level case.
+# below, test-prng-w64_layout, four transform cases, and every other top-level case.
 
 COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo test-cmd test-csr \
                  test-scale-unit-w64_layout test-scale-unit-w32_layout test-bconv-w64_layout \
                  test-bconv-w32_layout test-auto-unit-w64_layout test-auto-unit-w32_layout \
-                 test-prng-w32_layout test-ntt
+                 test-prng-w32_layout $(addprefix test-ntt-,$(COV_NTT_CASES))
 
 # W32 layout: every CI case of the build. W64 layout: the automorphism cases but two, and a
 # share of the scaling, top-level and key-switching cases.
@@ -83,14 +104,10 @@ COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED))
 $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
   $(eval $(call COV_TOP_RULE,$(build),$(target)))))
 
-# test-ntt runs whole under coverage; its per-case simulator runs stay in CI for the
-# two macro-model cases and move to the extended set for the others.
-NTT_PLAIN_CI := $(filter-out %-macros,$(NTT_CI))
-
 # The Verilator runs of CI (test-vtop-ci) are replaced by the coverage runs on the same builds
 # and move to the extended set with their own model.
-CI_TESTS       := $(filter-out $(COV_SWAP) $(NTT_PLAIN_CI) test-vtop-ci,$(CI_TESTS)) $(COV_RUNS)
-EXTENDED_TESTS += $(filter-out test-ntt,$(COV_SWAP)) $(NTT_PLAIN_CI) test-vtop-ci
+CI_TESTS       := $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS)) $(COV_RUNS)
+EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci
 
 # -----------------------------------------------------------------------------
 # Merge and report
