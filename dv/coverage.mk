@@ -14,6 +14,8 @@ COV_BUILDS     := w64_layout w32_layout
 COV_UNIT_SIM    = $(VSIM_RUN) --coverage --jobs $(COV_JOBS)
 COV_TOP_SIM     = $(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/top_$(1)/model
 COV_MODELS     := $(addprefix cov-model-,$(COV_BUILDS))
+# a step that compiles a model may take longer than a test
+COV_LIMIT      := 3600
 
 .PHONY: coverage coverage-report $(COV_MODELS)
 
@@ -23,13 +25,13 @@ COV_MODELS     := $(addprefix cov-model-,$(COV_BUILDS))
 
 # The bound cover points on FIFOs, queues and window credits go into the top-level models only.
 $(COV_MODELS): cov-model-%:
-	@$(STEP) cov_model_$* $(VSIM_RUN) --coverage --build-only --top rp_tb_top --module test_top \
+	@RP_STEP_LIMIT=$(COV_LIMIT) $(STEP) cov_model_$* $(VSIM_RUN) --coverage --build-only --top rp_tb_top --module test_top \
 	  -f dv/tb/rp_tb.f --source dv/tb/rp_cov_bind.sv --param CFG_SEL=$(CFG_SEL_$*) \
 	  --build $(COV_DIR)/top_$*/model --jobs $(COV_MODEL_JOBS)
 
 # a unit testbench, compiled in its own folder under COV_DIR
 cov-%:
-	@RP_STEP_TAG=cov $(MAKE) --no-print-directory $* BUILD_DIR=$(COV_DIR) SIM_RUN="$(COV_UNIT_SIM)"
+	@RP_STEP_TAG=cov RP_STEP_LIMIT=$(COV_LIMIT) $(MAKE) --no-print-directory $* BUILD_DIR=$(COV_DIR) SIM_RUN="$(COV_UNIT_SIM)"
 
 # a top-level target of one layout build, on that build's model
 define COV_TOP_RULE
@@ -52,7 +54,7 @@ COV_NTT_CASES := $(filter-out $(NTT_LONG) $(NTT_MACRO_CI),$(NTT_CASES))
 .PHONY: cov-model-ntt
 
 cov-model-ntt:
-	@$(STEP) cov_model_ntt $(VSIM_RUN) --coverage --build-only --top tb_ntt --module test_ntt \
+	@RP_STEP_LIMIT=$(COV_LIMIT) $(STEP) cov_model_ntt $(VSIM_RUN) --coverage --build-only --top tb_ntt --module test_ntt \
 	  -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
 	  --source dv/unit/ntt/tb_ntt.sv --build $(COV_DIR)/ntt --jobs $(COV_MODEL_JOBS)
 
