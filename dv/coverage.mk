@@ -80,19 +80,12 @@ COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo tes
                  test-bconv-w32_layout test-auto-unit-w64_layout test-auto-unit-w32_layout \
                  test-prng-w32_layout $(addprefix test-ntt-,$(COV_NTT_CASES))
 
-# W32 layout: every CI case of the build. W64 layout: the automorphism cases but two, and a
-# share of the scaling, top-level and key-switching cases.
+# W32 layout: every CI case of the build. W64 layout: a few cases that reach what only that
+# build has (rescale, the 64-bit lanes and conversion columns), because a Verilator run of the
+# top level takes over twice the simulator's CPU time.
 COV_TOP_W32   := $(call COV_CI_OF,w32_layout)
-COV_AUTO_SIM  := test-auto-w64_layout-test_auto_decrypts test-auto-w64_layout-test_auto_k_invalid
-COV_TOP_W64   := $(filter-out $(COV_AUTO_SIM),$(filter test-auto-w64_layout-%,$(CI_TESTS))) \
-                 $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scale_guard_band \
-                   test_modup_two_tables test_moddown_ecc_error) \
-                 $(addprefix test-top-w64_layout-,test_basis_all_sets test_n_changes \
-                   test_ring_size_and_high_addresses test_keyed_checks test_interrupts \
-                   test_fetch_error_resume test_one_limb_ntt_intt test_add_then_ntt) \
-                 $(addprefix test-ksw-w64_layout-,test_ksw_c1_coef test_ksw_every_level_dnum1 \
-                   test_ksw_every_level_dnum_l test_ksw_window_1 test_ksw_partial_groups \
-                   test_ksw_relinearization) \
+COV_TOP_W64   := $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scale_guard_band) \
+                 test-top-w64_layout-test_one_limb_ntt_intt test-ksw-w64_layout-test_ksw_c1_coef \
                  test-err-w64_layout-test_errors_seed5_keyed
 
 COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32) $(COV_TOP_W64)
