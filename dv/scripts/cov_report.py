@@ -234,31 +234,29 @@ def plan_points(files, user, exclusions):
         if runs:
             passed += 1
             shown = ", ".join(runs[:3]) + (f" and {len(runs) - 3} more" if len(runs) > 3 else "")
-            rows.append(f"{point:<44} hit    {shown}")
+            rows.append(f"{point:<48} hit    {shown}")
         elif reason:
-            rows.append(f"{point:<44} waived {reason}")
+            rows.append(f"{point:<48} waived {reason}")
         else:
             failed += 1
-            rows.append(f"{point:<44} UNHIT")
+            rows.append(f"{point:<48} UNHIT")
 
     # bound points, one per instance of the top level
     for (hier, name, _), hit in sorted(user.items()):
-        label = BOUND_POINTS.get(name.split(".")[-1] if name else "")
-        if label is None:
-            label = name
-        if ".u_top." not in f".{hier}." and not hier.startswith("rp_top"):
+        if ".u_top." not in f".{hier}.":
             continue
-        instance = hier.split("u_top.", 1)[-1]
-        point = f"instance/{instance}/{name}"
+        parts = [part for part in hier.split("u_top.", 1)[-1].split(".")
+                 if not part.startswith("u_cov_") and part != name]
+        point = f"instance/{'.'.join(parts)}/{BOUND_POINTS.get(name, name)}"
         reason = exclusions.point(point)
         if hit:
             passed += 1
-            rows.append(f"{point:<44} hit    top-level coverage runs")
+            rows.append(f"{point:<48} hit    top-level coverage runs")
         elif reason:
-            rows.append(f"{point:<44} waived {reason}")
+            rows.append(f"{point:<48} waived {reason}")
         else:
             failed += 1
-            rows.append(f"{point:<44} UNHIT")
+            rows.append(f"{point:<48} UNHIT")
     return rows, passed, failed
 
 
