@@ -101,7 +101,9 @@ $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
 
 # The Verilator runs of CI (test-vtop-ci) are replaced by the coverage runs on the same builds
 # and move to the extended set with their own model.
-CI_TESTS       := $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS)) $(COV_RUNS)
+# The models come first, because make -j starts targets in the order of the list and the
+# coverage runs wait for them.
+CI_TESTS       := $(COV_MODELS) cov-model-ntt $(COV_RUNS) $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
 EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci
 
 # -----------------------------------------------------------------------------
