@@ -88,6 +88,7 @@ class Cover:
         self.read_errors = set()
         self.stream_reads = 0
         self.ecc_phase = None
+        self.in_flight = lambda: False
 
     def set_test(self, name):
         self.test = name
@@ -100,6 +101,18 @@ class Cover:
             self.ecc_phase = "after_stream"
         else:
             self.ecc_phase = "before_stream"
+
+    def retired(self, opcode, status):
+        """A completion record as the block wrote it, after the errors of its command."""
+        if opcode not in (0x0A, 0x0B):
+            return
+        if status == 2:
+            for phase in self.read_errors:
+                self.hit(f"ksw_slverr/{phase}")
+        if status == 3 and self.ecc_phase:
+            self.hit(f"ksw_ecc/{self.ecc_phase}")
+        self.read_errors.clear()
+        self.ecc_phase = None
 
     def hit(self, point):
         if point in self.hits:
@@ -205,14 +218,6 @@ class CommandSampler:
                     COVER.hit(f"guard_band/{name}")
         else:
             self.previous_log_n = None
-        if name in ("ksw", "auto"):
-            if status == 2:
-                for phase in COVER.read_errors:
-                    COVER.hit(f"ksw_slverr/{phase}")
-            if status == 3 and COVER.ecc_phase:
-                COVER.hit(f"ksw_ecc/{COVER.ecc_phase}")
-            COVER.read_errors.clear()
-            COVER.ecc_phase = None
         return status, detail
 
     def _keyed(self, fields, record, source):

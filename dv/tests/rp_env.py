@@ -130,7 +130,7 @@ class AxiMemory:
         while True:
             await RisingEdge(self.clock)
             if not self.reset.value:
-                if self.outstanding:
+                if self.outstanding or COVER.in_flight():
                     COVER.hit("control/reset_under_traffic")
                 self.clear()
                 for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
@@ -334,6 +334,7 @@ class Env:
         if not getattr(self.model, "cover_sampled", False):
             CommandSampler(self.model, rm.STATUS_NAMES, rm.DETAIL_NAMES, self.key_mem)
             self.model.cover_sampled = True
+        COVER.in_flight = lambda: self.produced > len(self.captured)
         cocotb.start_soon(self._sample_csr())
         if reset:
             await self.reset()
@@ -372,7 +373,8 @@ class Env:
 
     async def write(self, name_or_offset, value, strobe_bytes=None):
         offset = rm.REG.get(name_or_offset, name_or_offset)
-        if offset == rm.REG["CTRL"] and value & rm.CTRL_HALT and (self.ct.outstanding or self.key.outstanding):
+        if offset == rm.REG["CTRL"] and value & rm.CTRL_HALT and (self.ct.outstanding or self.key.outstanding
+                                                                  or COVER.in_flight()):
             COVER.hit("control/halt_under_traffic")
         if offset == rm.REG["ECC_INJECT"] and value:
             COVER.ecc_armed(self.key)
@@ -482,6 +484,7 @@ class Env:
                     self.captured.append({"bad_strobe": strobe, "addr": addr + offset})
                     continue
                 word0, word1 = struct.unpack_from("<QQ", data, offset)
+                COVER.retired((word0 >> 32) & 0xFF, (word0 >> 40) & 0xFF)
                 self.captured.append({
                     "addr": addr + offset,
                     "seq": word0 & 0xFFFFFFFF,
