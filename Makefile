@@ -63,7 +63,6 @@ include dv/tests_auto.mk
 include dv/tests_ksw.mk
 include dv/tests_auto_unit.mk
 include dv/coverage.mk
-include dv/formal/formal.mk
 
 .PHONY: test-full
 
