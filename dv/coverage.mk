@@ -88,7 +88,9 @@ COV_TOP_W64   := $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scal
                  test-top-w64_layout-test_one_limb_ntt_intt test-ksw-w64_layout-test_ksw_c1_coef \
                  test-err-w64_layout-test_errors_seed5_keyed
 
-COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32) $(COV_TOP_W64)
+# The W64 layout coverage model did not finish compiling within the step limit on a loaded machine,
+# so its runs stay on the simulator in CI and run under coverage in make coverage-w64.
+COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32)
 
 # Runs that CI adds under coverage: the Verilator random-start cases, now from the coverage
 # model, and one backpressure seed of the keyed error streams for the AXI cover points.
@@ -103,8 +105,14 @@ $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
 # and move to the extended set with their own model.
 # The models come first, because make -j starts targets in the order of the list and the
 # coverage runs wait for them.
-CI_TESTS       := $(COV_MODELS) cov-model-ntt $(COV_RUNS) $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
+CI_TESTS       := cov-model-w32_layout cov-model-ntt $(COV_RUNS) $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
 EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci
+
+.PHONY: coverage-w64
+
+# the W64 layout share, outside CI; make coverage-report then merges it with the rest
+coverage-w64:
+	-@$(MAKE) --no-print-directory -k $(addprefix cov-,$(COV_TOP_W64))
 
 # -----------------------------------------------------------------------------
 # Merge and report

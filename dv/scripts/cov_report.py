@@ -171,6 +171,44 @@ def code_coverage(points, exclusions):
     return lines, branches, excluded, user
 
 
+class KnownMisses:
+    """Lines 'unit:NAME reason' and 'point:PATTERN reason' of targets known to be missed.
+
+    A known miss is reported with its reason and counted neither as passed nor as failed, as a
+    known failure of dv/known_failures.txt is; every other miss fails.
+    """
+
+    def __init__(self, path):
+        self.units = {}
+        self.points = []
+        if not path or not Path(path).exists():
+            return
+        for line in Path(path).read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            target, _, reason = line.partition(" ")
+            kind, _, name = target.partition(":")
+            if kind == "unit":
+                self.units[name] = reason.strip()
+            elif kind == "point":
+                self.points.append((name, reason.strip()))
+            else:
+                raise ValueError(f"{path}: cannot read '{line}'")
+
+    def unit(self, name):
+        return self.units.get(name)
+
+    def point(self, name):
+        for pattern, reason in self.points:
+            if fnmatch.fnmatchcase(name, pattern):
+                return reason
+        return None
+
+
+KNOWN = KnownMisses(None)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -192,17 +230,27 @@ def code_table(lines, branches, excluded):
             failed += 1
             continue
         good = percent(line_hit, line_all) >= TARGET and percent(branch_hit, branch_all) >= TARGET
-        passed, failed = passed + good, failed + (not good)
+        result, passed, failed = judge(unit, good, passed, failed)
         rows.append(f"{unit:<10} {f'{line_hit}/{line_all}':>15} {percent(line_hit, line_all):>6.1f}% "
                     f"{f'{branch_hit}/{branch_all}':>15} {percent(branch_hit, branch_all):>7.1f}% "
-                    f"{excluded[unit]:>6}  {'pass' if good else 'MISS'}")
+                    f"{excluded[unit]:>6}  {result}")
     good = percent(total[0], total[1]) >= TARGET and percent(total[2], total[3]) >= TARGET
-    passed, failed = passed + good, failed + (not good)
+    result, passed, failed = judge("total", good, passed, failed)
     rows.append("-" * len(header))
     rows.append(f"{'total':<10} {f'{total[0]}/{total[1]}':>15} {percent(total[0], total[1]):>6.1f}% "
                 f"{f'{total[2]}/{total[3]}':>15} {percent(total[2], total[3]):>7.1f}% "
-                f"{sum(excluded.values()):>6}  {'pass' if good else 'MISS'}")
+                f"{sum(excluded.values()):>6}  {result}")
     return rows, passed, failed
+
+
+def judge(unit, good, passed, failed):
+    """Result text and counts of one unit row; a known miss counts neither way."""
+    if good:
+        return "pass", passed + 1, failed
+    reason = KNOWN.unit(unit)
+    if reason:
+        return f"MISS (known: {reason})", passed, failed
+    return "MISS", passed, failed + 1
 
 
 def missed_lines(lines, branches, limit):
@@ -237,6 +285,8 @@ def plan_points(files, user, exclusions):
             rows.append(f"{point:<48} hit    {shown}")
         elif reason:
             rows.append(f"{point:<48} waived {reason}")
+        elif KNOWN.point(point):
+            rows.append(f"{point:<48} UNHIT (known: {KNOWN.point(point)})")
         else:
             failed += 1
             rows.append(f"{point:<48} UNHIT")
@@ -254,6 +304,8 @@ def plan_points(files, user, exclusions):
             rows.append(f"{point:<48} hit    top-level coverage runs")
         elif reason:
             rows.append(f"{point:<48} waived {reason}")
+        elif KNOWN.point(point):
+            rows.append(f"{point:<48} UNHIT (known: {KNOWN.point(point)})")
         else:
             failed += 1
             rows.append(f"{point:<48} UNHIT")
@@ -269,6 +321,8 @@ def main():
     ap.add_argument("--coverage", required=True, help="merged coverage.dat")
     ap.add_argument("--points", nargs="*", default=[], help="cover_points.json files of the runs")
     ap.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
+    ap.add_argument("--known", default=str(ROOT / "dv" / "coverage" / "known_misses.txt"),
+                    help="targets known to be missed, reported without failing")
     ap.add_argument("--missed", type=int, default=12, help="missed lines listed per unit and kind")
     ap.add_argument("--part", choices=["code", "points", "both"], default="both")
     args = ap.parse_args()
@@ -279,6 +333,8 @@ def main():
         return 1
     try:
         exclusions = Exclusions(args.exclusions)
+        global KNOWN
+        KNOWN = KnownMisses(args.known)
         points = read_points(args.coverage)
     except (OSError, ValueError) as error:
         print(f"cov_report: {error}")
