@@ -1,5 +1,5 @@
 // =============================================================================
-// rp_bconv_mul.sv : product tree of 16x16 blocks plus added rows
+// rp_bconv_mul.sv : 16x16 products and added rows in carry-save form
 // =============================================================================
 
 module rp_bconv_mul #(
@@ -24,7 +24,7 @@ module rp_bconv_mul #(
   localparam int unsigned DIGIT = 16;
   localparam int unsigned A_DIGITS = A_W / DIGIT;
   localparam int unsigned B_DIGITS = B_W / DIGIT;
-  localparam int unsigned BLOCK_ROWS = 4 * A_DIGITS;
+  localparam int unsigned BLOCK_ROWS = 2 * A_DIGITS;
   localparam int unsigned ROWS = BLOCK_ROWS + EXTRA;
   localparam int unsigned SPAN = OUT_W + 2 * DIGIT;
 
@@ -32,21 +32,18 @@ module rp_bconv_mul #(
   // 16x16 blocks
   // ---------------------------------------------------------------------------
 
-  logic [A_DIGITS-1:0][B_DIGITS-1:0][2*DIGIT-1:0] block_sums;
-  logic [A_DIGITS-1:0][B_DIGITS-1:0][2*DIGIT-1:0] block_carries;
+  logic [A_DIGITS-1:0][B_DIGITS-1:0][2*DIGIT-1:0] block_products;
 
   for (genvar i = 0; i < A_DIGITS; i++) begin : g_a
     for (genvar j = 0; j < B_DIGITS; j++) begin : g_b
       if (DIGIT * (i + j) < OUT_W) begin : g_block
         rp_lane_mul16 u_block (
-            .x_i    (a_i[DIGIT*i+:DIGIT]),
-            .y_i    (b_i[DIGIT*j+:DIGIT]),
-            .sum_o  (block_sums[i][j]),
-            .carry_o(block_carries[i][j])
+            .x_i      (a_i[DIGIT*i+:DIGIT]),
+            .y_i      (b_i[DIGIT*j+:DIGIT]),
+            .product_o(block_products[i][j])
         );
       end else begin : g_none
-        assign block_sums[i][j]    = '0;
-        assign block_carries[i][j] = '0;
+        assign block_products[i][j] = '0;
       end
     end
   end
@@ -68,10 +65,8 @@ module rp_bconv_mul #(
     for (int unsigned i = 0; i < A_DIGITS; i++) begin
       for (int unsigned j = 0; j < B_DIGITS; j++) begin
         if (DIGIT * (i + j) < OUT_W) begin
-          wide = SPAN'(block_sums[i][j]) << (DIGIT * (i + j));
-          block_rows[4*i+2*(j%2)] = block_rows[4*i+2*(j%2)] | wide[OUT_W-1:0];
-          wide = SPAN'(block_carries[i][j]) << (DIGIT * (i + j));
-          block_rows[4*i+2*(j%2)+1] = block_rows[4*i+2*(j%2)+1] | wide[OUT_W-1:0];
+          wide = SPAN'(block_products[i][j]) << (DIGIT * (i + j));
+          block_rows[2*i+j%2] = block_rows[2*i+j%2] | wide[OUT_W-1:0];
         end
       end
     end

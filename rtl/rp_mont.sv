@@ -22,7 +22,7 @@ module rp_mont #(
   localparam int unsigned DIGIT = 16;
   localparam int unsigned DIGITS = WIDTH / DIGIT;
   localparam int unsigned PRODUCT = 2 * WIDTH;
-  localparam int unsigned BLOCK_ROWS = 4 * DIGITS;
+  localparam int unsigned BLOCK_ROWS = 2 * DIGITS;
   localparam int unsigned SUM_ROWS = BLOCK_ROWS + 3;
 
   typedef logic [DIGITS-1:0][DIGITS-1:0][2*DIGIT-1:0] blocks_t;
@@ -31,35 +31,33 @@ module rp_mont #(
   // Placement of the 16x16 products
   // ---------------------------------------------------------------------------
 
-  // Block (i, j) sits at digit i + j and gives a sum and a carry row. Blocks
-  // of equal weight go to different rows, and odd and even weights use
-  // separate rows, so no two blocks of one row overlap.
+  // Block (i, j) sits at digit i + j. Blocks of equal weight go to different
+  // rows, and odd and even weights use separate rows, so no two blocks of one
+  // row overlap.
   function automatic int unsigned row_of(int unsigned i, int unsigned j);
     int unsigned weight = i + j;
     int unsigned first = (weight >= DIGITS) ? weight - DIGITS + 1 : 0;
-    return 4 * (i - first) + 2 * (weight % 2);
+    return 2 * (i - first) + weight % 2;
   endfunction
 
-  function automatic logic [BLOCK_ROWS-1:0][PRODUCT-1:0] full_rows(blocks_t sums, blocks_t carries);
+  function automatic logic [BLOCK_ROWS-1:0][PRODUCT-1:0] full_rows(blocks_t products);
     logic [BLOCK_ROWS-1:0][PRODUCT-1:0] rows = '0;
     for (int unsigned i = 0; i < DIGITS; i++) begin
       for (int unsigned j = 0; j < DIGITS; j++) begin
-        rows[row_of(i, j)][DIGIT*(i+j)+:2*DIGIT]   = sums[i][j];
-        rows[row_of(i, j)+1][DIGIT*(i+j)+:2*DIGIT] = carries[i][j];
+        rows[row_of(i, j)][DIGIT*(i+j)+:2*DIGIT] = products[i][j];
       end
     end
     return rows;
   endfunction
 
   // low WIDTH bits only, from the blocks below weight DIGITS
-  function automatic logic [BLOCK_ROWS-1:0][WIDTH-1:0] low_rows(blocks_t sums, blocks_t carries);
+  function automatic logic [BLOCK_ROWS-1:0][WIDTH-1:0] low_rows(blocks_t products);
     logic [BLOCK_ROWS-1:0][PRODUCT-1:0] rows = '0;
     logic [BLOCK_ROWS-1:0][  WIDTH-1:0] low;
     for (int unsigned i = 0; i < DIGITS; i++) begin
       for (int unsigned j = 0; j < DIGITS; j++) begin
         if (i + j < DIGITS) begin
-          rows[row_of(i, j)][DIGIT*(i+j)+:2*DIGIT]   = sums[i][j];
-          rows[row_of(i, j)+1][DIGIT*(i+j)+:2*DIGIT] = carries[i][j];
+          rows[row_of(i, j)][DIGIT*(i+j)+:2*DIGIT] = products[i][j];
         end
       end
     end
@@ -73,16 +71,14 @@ module rp_mont #(
   // Stage 0: x y in carry-save form
   // ---------------------------------------------------------------------------
 
-  blocks_t xy_sums;
-  blocks_t xy_carries;
+  blocks_t xy_products;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_xy_row
     for (genvar j = 0; j < DIGITS; j++) begin : g_xy_col
       rp_lane_mul16 u_block (
-          .x_i    (x_i[DIGIT*i+:DIGIT]),
-          .y_i    (y_i[DIGIT*j+:DIGIT]),
-          .sum_o  (xy_sums[i][j]),
-          .carry_o(xy_carries[i][j])
+          .x_i      (x_i[DIGIT*i+:DIGIT]),
+          .y_i      (y_i[DIGIT*j+:DIGIT]),
+          .product_o(xy_products[i][j])
       );
     end
   end
@@ -96,7 +92,7 @@ module rp_mont #(
       .ROWS (BLOCK_ROWS),
       .WIDTH(PRODUCT)
   ) u_xy_tree (
-      .rows_i (full_rows(xy_sums, xy_carries)),
+      .rows_i (full_rows(xy_products)),
       .sum_o  (xy_sum),
       .carry_o(xy_carry)
   );
@@ -144,21 +140,18 @@ module rp_mont #(
   // Stage 2: T_lo qinv mod 2^WIDTH in carry-save form
   // ---------------------------------------------------------------------------
 
-  blocks_t m_sums;
-  blocks_t m_carries;
+  blocks_t m_products;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_m_row
     for (genvar j = 0; j < DIGITS; j++) begin : g_m_col
       if (i + j < DIGITS) begin : g_block
         rp_lane_mul16 u_block (
-            .x_i    (t_s2_q.t_low[DIGIT*i+:DIGIT]),
-            .y_i    (qinv_q[DIGIT*j+:DIGIT]),
-            .sum_o  (m_sums[i][j]),
-            .carry_o(m_carries[i][j])
+            .x_i      (t_s2_q.t_low[DIGIT*i+:DIGIT]),
+            .y_i      (qinv_q[DIGIT*j+:DIGIT]),
+            .product_o(m_products[i][j])
         );
       end else begin : g_none
-        assign m_sums[i][j]    = '0;
-        assign m_carries[i][j] = '0;
+        assign m_products[i][j] = '0;
       end
     end
   end
@@ -173,7 +166,7 @@ module rp_mont #(
       .ROWS (BLOCK_ROWS),
       .WIDTH(WIDTH)
   ) u_m_tree (
-      .rows_i (low_rows(m_sums, m_carries)),
+      .rows_i (low_rows(m_products)),
       .sum_o  (m_sum),
       .carry_o(m_carry)
   );
@@ -212,16 +205,14 @@ module rp_mont #(
   // Stage 4: T + m q in carry-save form
   // ---------------------------------------------------------------------------
 
-  blocks_t mq_sums;
-  blocks_t mq_carries;
+  blocks_t mq_products;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_mq_row
     for (genvar j = 0; j < DIGITS; j++) begin : g_mq_col
       rp_lane_mul16 u_block (
-          .x_i    (m_q[DIGIT*i+:DIGIT]),
-          .y_i    (q_q[DIGIT*j+:DIGIT]),
-          .sum_o  (mq_sums[i][j]),
-          .carry_o(mq_carries[i][j])
+          .x_i      (m_q[DIGIT*i+:DIGIT]),
+          .y_i      (q_q[DIGIT*j+:DIGIT]),
+          .product_o(mq_products[i][j])
       );
     end
   end
@@ -236,7 +227,7 @@ module rp_mont #(
   logic [   WIDTH-1:0]              total_sum_low_q;
 
   always_comb begin
-    sum_rows[BLOCK_ROWS-1:0] = full_rows(mq_sums, mq_carries);
+    sum_rows[BLOCK_ROWS-1:0] = full_rows(mq_products);
     sum_rows[BLOCK_ROWS]     = {t_s4_q.t_high_sum, t_s4_q.t_low};
     sum_rows[BLOCK_ROWS+1]   = {t_s4_q.t_high_carry, {WIDTH{1'b0}}};
     sum_rows[BLOCK_ROWS+2]   = PRODUCT'(t_s4_q.t_low_carry) << WIDTH;
