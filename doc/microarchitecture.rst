@@ -274,7 +274,9 @@ the factor 1/2 folded into the sum and into the twiddle.
 
 The stages of a lane are given in the following table. Stage N is the logic behind the N-th register of a
 request, and the results leave from the twelfth register. Each Montgomery product spans six stages and
-leaves its result unregistered after its final add, so the next step starts in the same stage.
+leaves its result unregistered after its final add, so the next step starts in the same stage. Each 16 x 16
+partial product is a plain multiply, which synthesis maps to a multiplier of its own, and the products of one
+multiplication are placed in two rows per digit of the first operand and added by a carry-save tree.
 
 ===== =====================================================================================================
 Stage Work
