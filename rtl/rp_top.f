@@ -47,6 +47,8 @@ rp_auto.sv
 rp_twf_mul.sv
 rp_twf_const.sv
 rp_twf_spread.sv
+rp_twf_walk.sv
+rp_twf_ring.sv
 rp_twf.sv
 rp_ntt_perm.sv
 rp_ntt_buf.sv

@@ -505,225 +505,55 @@ module rp_twf #(
   // ---------------------------------------------------------------------------
   // Table ring
   // ---------------------------------------------------------------------------
-  // Words are taken one at a time as the bulk issues them, and freed a row
-  // tile at a time as the transform leaves them. Forward tables free their
-  // column words with the first row tile, inverse tables with the release.
 
-  logic        [     RING_W:0]              alloc_q;
-  logic        [     RING_W:0]              freed_q;
-  logic        [     RING_W:0]              ring_used;
-  logic        [   RING_W-1:0]              write_ptr_q;
-  logic        [NTT_QUEUE-1:0][RING_W-1:0]  base_q;
-  logic        [NTT_QUEUE-1:0][TILE_W-1:0]  rows_done_q;
-  ntt_qptr_t                                free_ptr_q;
-  logic        [   TILE_W-1:0]              freed_tiles_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the free walk reads a few fields of each
-  ntt_entry_t                               free_entry;
-  twf_layout_t                              free_layout;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     free_valid;
-  logic                                     tile_free;
-  logic                                     limb_free;
-  logic        [TWF_COUNT_W-1:0]            free_words;
-  logic                                     word_we;
+  logic [RING_W-1:0] write_ptr;
+  logic              word_we;
 
-  assign handoff      = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
-  assign ring_used    = alloc_q - freed_q;
-  assign ring_room    = ring_used != (RING_W + 1)'(RING);
+  assign handoff = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
 
-  assign free_entry  = entry_i[free_ptr_q[NTT_QUEUE_W-1:0]];
-  assign free_layout = LAYOUTS[free_entry.log_n];
-  assign free_valid  = (free_ptr_q != chain_ptr_q);
-  assign tile_free   = free_valid && !free_entry.skip
-                     && (rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]] != freed_tiles_q);
-  assign limb_free   = free_valid && (free_entry.skip
-                     || ((32'(freed_tiles_q) == (32'd1 << free_layout.log_tiles))
-                         && released_i[free_ptr_q[NTT_QUEUE_W-1:0]]));
-
-  always_comb begin
-    free_words = '0;
-    if (tile_free) begin
-      free_words = free_layout.tile_words;
-      if (!free_entry.inv && (freed_tiles_q == '0)) begin
-        free_words = free_words + free_layout.col_words;
-      end
-    end else if (limb_free && !free_entry.skip && free_entry.inv) begin
-      free_words = free_layout.col_words;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_q       <= '0;
-      freed_q       <= '0;
-      write_ptr_q   <= '0;
-      base_q        <= '0;
-      rows_done_q   <= '0;
-      free_ptr_q    <= '0;
-      freed_tiles_q <= '0;
-    end else begin
-      if (bulk_fire && (bulk_chunk_q == '0)) begin
-        alloc_q <= alloc_q + 1'b1;
-      end
-      if (word_we) begin
-        write_ptr_q <= (32'(write_ptr_q) == RING - 1) ? '0 : write_ptr_q + 1'b1;
-      end
-      if (handoff) begin
-        base_q[chain_ptr_q[NTT_QUEUE_W-1:0]] <= write_ptr_q;
-      end
-
-      for (int unsigned entry = 0; entry < NTT_QUEUE; entry++) begin
-        logic [NTT_QUEUE_W-1:0] distance;
-        distance = NTT_QUEUE_W'(entry) - row_first_i[NTT_QUEUE_W-1:0];
-        if (row_tile_i && (5'(distance) < 5'(row_count_i))) begin
-          rows_done_q[entry] <= rows_done_q[entry] + 1'b1;
-        end
-      end
-
-      freed_q <= freed_q + (RING_W + 1)'(free_words);
-      if (tile_free) begin
-        freed_tiles_q <= freed_tiles_q + 1'b1;
-      end else if (limb_free) begin
-        free_ptr_q                               <= free_ptr_q + 1'b1;
-        freed_tiles_q                            <= '0;
-        rows_done_q[free_ptr_q[NTT_QUEUE_W-1:0]] <= '0;
-      end
-    end
-  end
-
-  assign base_o     = base_q;
-  assign free_ptr_o = free_ptr_q;
+  rp_twf_ring #(
+      .CFG   (CFG),
+      .TILE_W(TILE_W)
+  ) u_ring (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .entry_i    (entry_i),
+      .released_i (released_i),
+      .row_tile_i (row_tile_i),
+      .row_first_i(row_first_i),
+      .row_count_i(row_count_i),
+      .chain_ptr_i(chain_ptr_q),
+      .build_ptr_i(bulk_ptr_q),
+      .handoff_i  (handoff),
+      .take_i     (bulk_fire && (bulk_chunk_q == '0)),
+      .word_we_i  (word_we),
+      .room_o     (ring_room),
+      .write_ptr_o(write_ptr),
+      .base_o     (base_o),
+      .free_ptr_o (free_ptr_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Walk of the limb table: the A word of each table word in ring order
   // ---------------------------------------------------------------------------
-  // The walk steps past the first word at the handoff, where the bulk reads
-  // that word, and past each later word as it is read. The A word of the new
-  // position is registered a cycle later, two cycles before the next read.
 
-  typedef enum logic [1:0] {
-    WALK_COL,
-    WALK_COPY,
-    WALK_LEVEL
-  } walk_kind_e;
+  logic [A_W-1:0] walk_word;
+  logic [A_W-1:0] walk_first_word;
 
-  typedef struct packed {
-    walk_kind_e             kind;
-    logic [TILE_W-1:0]      tile;
-    logic [4:0]             level;
-    logic [TWF_COUNT_W-1:0] index;
-  } walk_t;
-
-  walk_t                 walk_q;
-  walk_t                 walk_first;
-  walk_t                 walk_current;
-  walk_t                 walk_next;
-  logic       [     4:0] walk_log_n_q;
-  logic                  walk_inv_q;
-  twf_layout_t           walk_layout_q;
-  logic       [     4:0] walk_log_n;
-  logic                  walk_inv;
-  twf_layout_t           walk_layout;
-  logic       [A_W-1:0]  walk_word_q;
-  logic       [A_W-1:0]  walk_first_word;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the knee of the layout only
-  function automatic logic [A_W-1:0] a_word(walk_t walk, twf_layout_t layout);
-    logic [A_W-1:0] tile_part;
-    if (walk.kind != WALK_LEVEL) begin
-      return (walk.kind == WALK_COL) ? A_W'(walk.index) : '0;
-    end
-    tile_part = (walk.level > layout.knee) ? A_W'(walk.tile) << (walk.level - layout.knee)
-                                           : A_W'(walk.tile) >> (layout.knee - walk.level);
-    return (A_W'(1) << (walk.level - 5'(LOG_L))) + tile_part + A_W'(walk.index);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign walk_log_n   = handoff ? chain_log_n_q : walk_log_n_q;
-  assign walk_inv     = handoff ? chain_inv_q : walk_inv_q;
-  assign walk_layout  = handoff ? chain_layout : walk_layout_q;
-  assign walk_current = handoff ? walk_first : walk_q;
-
-  always_comb begin
-    walk_first       = '0;
-    walk_first.kind  = chain_inv_q ? WALK_LEVEL : WALK_COL;
-    walk_first.level = chain_log_n_q - 5'd1;
-  end
-
-  assign walk_first_word = chain_inv_q ? A_W'(1) << (chain_log_n_q - 5'(LOG_L) - 5'd1) : '0;
-
-  always_comb begin
-    logic [TWF_COUNT_W-1:0] length;
-    logic                   tile_end;
-    unique case (walk_current.kind)
-      WALK_COL:  length = walk_layout.col_words;
-      WALK_COPY: length = TWF_COUNT_W'(1);
-      default:   length = twf_level_words(walk_layout, walk_current.level);
-    endcase
-
-    walk_next = walk_current;
-    tile_end  = 1'b0;
-    if (walk_current.index != length - 1'b1) begin
-      walk_next.index = walk_current.index + 1'b1;
-    end else begin
-      walk_next.index = '0;
-      if (!walk_inv) begin
-        // column words, then each tile from the copy up through the levels
-        if ((walk_current.kind == WALK_LEVEL) && (walk_current.level != walk_log_n - 5'd1)) begin
-          walk_next.level = walk_current.level + 5'd1;
-        end else begin
-          if (walk_current.kind == WALK_LEVEL) begin
-            walk_next.tile = walk_current.tile + 1'b1;
-          end
-          if ((walk_current.kind != WALK_COPY) && walk_layout.copy) begin
-            walk_next.kind = WALK_COPY;
-          end else begin
-            walk_next.kind  = WALK_LEVEL;
-            walk_next.level = walk_layout.low;
-          end
-        end
-      end else begin
-        // each tile down through the levels to the copy, then the column words
-        if (walk_current.kind == WALK_LEVEL) begin
-          if (walk_current.level != walk_layout.low) begin
-            walk_next.level = walk_current.level - 5'd1;
-          end else if (walk_layout.copy) begin
-            walk_next.kind = WALK_COPY;
-          end else begin
-            tile_end = 1'b1;
-          end
-        end else if (walk_current.kind == WALK_COPY) begin
-          tile_end = 1'b1;
-        end
-        if (tile_end) begin
-          if (32'(walk_current.tile) != (32'd1 << walk_layout.log_tiles) - 1) begin
-            walk_next.tile  = walk_current.tile + 1'b1;
-            walk_next.kind  = WALK_LEVEL;
-            walk_next.level = walk_log_n - 5'd1;
-          end else begin
-            walk_next.kind = WALK_COL;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_q <= '0;
-    end else if (handoff || bulk_a_next) begin
-      walk_q <= walk_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (handoff) begin
-      walk_log_n_q  <= chain_log_n_q;
-      walk_inv_q    <= chain_inv_q;
-      walk_layout_q <= chain_layout;
-    end
-    walk_word_q <= a_word(walk_q, walk_layout_q);
-  end
+  rp_twf_walk #(
+      .CFG   (CFG),
+      .TILE_W(TILE_W)
+  ) u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .handoff_i   (handoff),
+      .step_i      (bulk_a_next),
+      .log_n_i     (chain_log_n_q),
+      .inv_i       (chain_inv_q),
+      .layout_i    (chain_layout),
+      .word_o      (walk_word),
+      .first_word_o(walk_first_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Table words: word w = A[w] * B
@@ -738,7 +568,7 @@ module rp_twf #(
   assign last_chunk   = (bulk_chunk_q == LOG_G'(GROUPS - 1));
   assign bulk_a_next  = bulk_fire && (bulk_chunk_q == '0) && (bulk_word_q + 1'b1 < bulk_words_q);
   assign bulk_a_re    = ((bulk_state_q == BULK_IDLE) && handoff) || bulk_a_next;
-  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? walk_first_word : walk_word_q;
+  assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? walk_first_word : walk_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -844,7 +674,7 @@ module rp_twf #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .we_i     (word_we),
-      .waddr_i  (write_ptr_q),
+      .waddr_i  (write_ptr),
       .wdata_i  (word_q),
       .re_i     (tw_re_i),
       .raddr_i  (tw_addr_i),
@@ -862,8 +692,6 @@ module rp_twf #(
   a_ram_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (bulk_state_q != BULK_IDLE) && (chain_state_q == CHAIN_RUN) |-> (bulk_par_q != a_par_q));
-  ring_not_overfull :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_used <= (RING_W + 1)'(RING));
   chain_results_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     a_res_valid |-> (chain_state_q == CHAIN_RUN));
@@ -873,22 +701,9 @@ module rp_twf #(
   word_writes_in_bulk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     word_we |-> (bulk_state_q != BULK_IDLE) && (bulk_done_q < bulk_words_q));
-  free_after_build :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    limb_free && !free_entry.skip |-> ntt_before(
-      free_ptr_q, bulk_ptr_q
-  ));
-  tiles_freed_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tile_free |-> (32'(freed_tiles_q) < (32'd1 << free_layout.log_tiles)));
-  walk_one_word_a_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (handoff || bulk_a_next) |=> !bulk_a_next);
-  walk_word_in_table :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bulk_a_next |-> (32'(walk_word_q) < (32'd1 << (walk_log_n_q - 5'(LOG_L)))));
   ring_words_written_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    word_we |-> (32'(write_ptr_q) == (32'(base_q[bulk_ptr_q[NTT_QUEUE_W-1:0]]) + 32'(bulk_done_q))
+    word_we |-> (32'(write_ptr) == (32'(base_o[bulk_ptr_q[NTT_QUEUE_W-1:0]]) + 32'(bulk_done_q))
                                      % RING));
 `endif
 
