@@ -75,8 +75,8 @@ module rp_twf #(
 
   logic         [  CONST_AW-1:0] const_raddr;
   logic                          const_re;
-  logic         [   SEED_AW-1:0] seed_raddr;
-  logic                          seed_re;
+  logic         [   SEED_AW-1:0] seed_raddr_next;
+  logic                          seed_re_next;
   logic         [     WIDTH-1:0] q_rdata;
   logic         [     WIDTH-1:0] qinv_rdata;
   logic         [     WIDTH-1:0] r2_rdata;
@@ -93,8 +93,6 @@ module rp_twf #(
 
   assign const_raddr = {chain_set_q, chain_prime_q[LOG_LIMBS-1:0]};
   assign const_re    = (chain_state_q == CHAIN_FETCH) && (fetch_count_q == '0);
-  assign seed_re     = seed_fetch_q;
-  assign seed_raddr  = {chain_set_q, chain_prime_q[LOG_LIMBS-1:0], chain_inv_q, seed_next_q};
 
   rp_twf_const #(
       .CFG(CFG)
@@ -108,8 +106,8 @@ module rp_twf #(
       .qinv_o       (qinv_rdata),
       .r2_o         (r2_rdata),
       .half_o       (half_rdata),
-      .seed_re_i    (seed_re),
-      .seed_raddr_i (seed_raddr),
+      .seed_re_next_i   (seed_re_next),
+      .seed_raddr_next_i(seed_raddr_next),
       .seed_o       (seed_rdata)
   );
 
@@ -128,8 +126,10 @@ module rp_twf #(
   logic       [ WIDTH-1:0] seed_q                                  [SEEDS];
   logic       [CHAIN_W-1:0] chain_words;  // A entries
   logic                    handoff;
+  logic                    chain_take;
 
   assign chain_entry = entry_i[chain_ptr_q[NTT_QUEUE_W-1:0]];
+  assign chain_take  = (chain_state_q == CHAIN_IDLE) && (chain_ptr_q != tail_i);
   assign chain_words = CHAIN_W'(32'd1 << (chain_log_n_q - 5'(LOG_L)));
 
   // A chain
@@ -294,7 +294,7 @@ module rp_twf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if ((chain_state_q == CHAIN_IDLE) && (chain_ptr_q != tail_i)) begin
+    if (chain_take) begin
       chain_set_q   <= chain_entry.set;
       chain_prime_q <= chain_entry.prime;
       chain_log_n_q <= chain_entry.log_n;
@@ -311,6 +311,31 @@ module rp_twf #(
     end
   end
 
+  // The seed table registers its read address one copy per bank, so the
+  // next read is formed here from the next state of the fetch.
+  logic       seed_fetch_next;
+  logic [3:0] seed_index_next;
+
+  always_comb begin
+    seed_fetch_next = seed_fetch_q;
+    seed_index_next = seed_next_q;
+    if (chain_take && !chain_entry.skip) begin
+      seed_fetch_next = 1'b1;
+      seed_index_next = 4'(chain_entry.log_n - 5'd1);
+    end else if (seed_fetch_q) begin
+      seed_index_next = seed_next_q - 4'd1;
+      if (seed_next_q == '0) begin
+        seed_fetch_next = 1'b0;
+      end
+    end
+    seed_re_next    = seed_fetch_next;
+    if (chain_take) begin
+      seed_raddr_next = {chain_entry.set, chain_entry.prime[LOG_LIMBS-1:0], chain_entry.inv, seed_index_next};
+    end else begin
+      seed_raddr_next = {chain_set_q, chain_prime_q[LOG_LIMBS-1:0], chain_inv_q, seed_index_next};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_fetch_q         <= 1'b0;
@@ -324,15 +349,10 @@ module rp_twf #(
       if (seed_capture_q) begin
         seed_valid_q[seed_capture_index_q] <= 1'b1;
       end
-      if ((chain_state_q == CHAIN_IDLE) && (chain_ptr_q != tail_i) && !chain_entry.skip) begin
-        seed_fetch_q <= 1'b1;
-        seed_next_q  <= 4'(chain_entry.log_n - 5'd1);
+      seed_fetch_q <= seed_fetch_next;
+      seed_next_q  <= seed_index_next;
+      if (chain_take && !chain_entry.skip) begin
         seed_valid_q <= '0;
-      end else if (seed_fetch_q) begin
-        seed_next_q <= seed_next_q - 4'd1;
-        if (seed_next_q == '0) begin
-          seed_fetch_q <= 1'b0;
-        end
       end
     end
   end

@@ -9,16 +9,20 @@ module rp_twf_const #(
     localparam int unsigned SEED_AW = CONST_AW + 5
 ) (
     input  logic                                clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertion disable conditions sample the reset too
     input  logic                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
     input  rp_pkg::rp_const_wr_t                const_wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                const_re_i,
-    input  logic                 [CONST_AW-1:0] const_raddr_i,  // {set, prime}
+    input  logic                 [CONST_AW-1:0] const_raddr_i,      // {set, prime}
     output logic                 [   WIDTH-1:0] q_o,
     output logic                 [   WIDTH-1:0] qinv_o,
     output logic                 [   WIDTH-1:0] r2_o,
     output logic                 [   WIDTH-1:0] half_o,
-    input  logic                                seed_re_i,
-    input  logic                 [ SEED_AW-1:0] seed_raddr_i,   // {set, prime, inverse, k}
+    input  logic                                seed_re_next_i,     // read in the next cycle
+    input  logic                 [ SEED_AW-1:0] seed_raddr_next_i,  // {set, prime, inverse, k}
     output logic                 [   WIDTH-1:0] seed_o
 );
 
@@ -26,117 +30,155 @@ module rp_twf_const #(
 
   localparam int unsigned LOG_LIMBS = $clog2(CFG.limbs_max);
   localparam int unsigned ENTRIES = CFG.sets * CFG.limbs_max;
+  localparam int unsigned CONSTS = 4;
+  localparam int unsigned SEED_BANKS = 4;
+  localparam int unsigned BANK_W = $clog2(SEED_BANKS);
+  localparam int unsigned BANK_AW = SEED_AW - BANK_W;
+
+  // base indices of the constant tables: prime, qinv, r2, half
+  localparam logic [CONSTS-1:0][RP_TBL_IDX_W-1:0] CONST_BASE = {
+    RP_TBL_IDX_W'(TBL_HALF),
+    RP_TBL_IDX_W'(TBL_R2),
+    RP_TBL_IDX_W'(TBL_QINV),
+    RP_TBL_IDX_W'(TBL_PRIME)
+  };
 
   // ---------------------------------------------------------------------------
-  // Prime constants and seeds
+  // Write ports, one register copy per RAM and seed bank
   // ---------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
-  rp_const_wr_t                const_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [RP_TBL_IDX_W-1:0] seed_offset;
-  logic         [RP_TBL_IDX_W-1:0] prime_offset;
-  logic         [RP_TBL_IDX_W-1:0] qinv_offset;
-  logic         [RP_TBL_IDX_W-1:0] r2_offset;
-  logic         [RP_TBL_IDX_W-1:0] half_offset;
-  logic                        seed_we;
-  logic                        prime_we;
-  logic                        qinv_we;
-  logic                        r2_we;
-  logic                        half_we;
-  logic         [CONST_AW-1:0] const_waddr;
-  logic         [ SEED_AW-1:0] seed_waddr;
+  // Each copy drives the macros of one RAM or bank only, so no write net
+  // reaches more than a bank of macros. The copies load together.
+  logic [RP_TBL_IDX_W-1:0]               seed_offset;
+  logic                                  seed_hit;
+  logic [      CONSTS-1:0]               const_hit;
+  logic [  SEED_BANKS-1:0]               seed_we_q;
+  logic [  SEED_BANKS-1:0][ BANK_AW-1:0] seed_waddr_q;
+  logic [  SEED_BANKS-1:0][   WIDTH-1:0] seed_wdata_q;
+  logic [      CONSTS-1:0]               const_we_q;
+  logic [      CONSTS-1:0][CONST_AW-1:0] const_waddr_q;
+  logic [      CONSTS-1:0][   WIDTH-1:0] const_wdata_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      const_q <= '0;
-    end else begin
-      const_q <= const_wr_i;
+  always_comb begin
+    seed_offset = const_wr_i.index - RP_TBL_IDX_W'(TBL_SEED);
+    seed_hit    = const_wr_i.valid && (const_wr_i.index >= RP_TBL_IDX_W'(TBL_SEED))
+                && (seed_offset < RP_TBL_IDX_W'(32 * CFG.limbs_max));
+    for (int unsigned constant = 0; constant < CONSTS; constant++) begin
+      const_hit[constant] = const_wr_i.valid && (const_wr_i.index >= CONST_BASE[constant])
+                       && (const_wr_i.index - CONST_BASE[constant] < RP_TBL_IDX_W'(CFG.limbs_max));
     end
   end
 
-  always_comb begin
-    seed_offset = const_q.index - RP_TBL_IDX_W'(TBL_SEED);
-    prime_offset = const_q.index - RP_TBL_IDX_W'(TBL_PRIME);
-    qinv_offset = const_q.index - RP_TBL_IDX_W'(TBL_QINV);
-    r2_offset = const_q.index - RP_TBL_IDX_W'(TBL_R2);
-    half_offset = const_q.index - RP_TBL_IDX_W'(TBL_HALF);
-    seed_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_SEED))
-                 && (seed_offset < RP_TBL_IDX_W'(32 * CFG.limbs_max));
-    prime_we     = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_PRIME))
-                 && (prime_offset < RP_TBL_IDX_W'(CFG.limbs_max));
-    qinv_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_QINV))
-                 && (qinv_offset < RP_TBL_IDX_W'(CFG.limbs_max));
-    r2_we = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_R2)) && (r2_offset < RP_TBL_IDX_W'(CFG.limbs_max));
-    half_we      = const_q.valid && (const_q.index >= RP_TBL_IDX_W'(TBL_HALF))
-                 && (half_offset < RP_TBL_IDX_W'(CFG.limbs_max));
-    const_waddr = {const_q.set, const_q.index[LOG_LIMBS-1:0]};
-    seed_waddr = {const_q.set, seed_offset[LOG_LIMBS+4:0]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_we_q  <= '0;
+      const_we_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
+        seed_we_q[bank] <= seed_hit && (const_wr_i.set[RP_SET_W-1-:BANK_W] == BANK_W'(bank));
+      end
+      const_we_q <= const_hit;
+    end
   end
 
-  rp_ram_1r1w #(
-      .DEPTH(ENTRIES * 32),
-      .WIDTH(WIDTH)
-  ) u_seed_ram (
-      .clk_i  (clk_i),
-      .we_i   (seed_we),
-      .waddr_i(seed_waddr),
-      .wdata_i(const_q.data[WIDTH-1:0]),
-      .re_i   (seed_re_i),
-      .raddr_i(seed_raddr_i),
-      .rdata_o(seed_o)
-  );
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
+      seed_waddr_q[bank] <= {const_wr_i.set[RP_SET_W-BANK_W-1:0], seed_offset[LOG_LIMBS+4:0]};
+      seed_wdata_q[bank] <= const_wr_i.data[WIDTH-1:0];
+    end
+    for (int unsigned constant = 0; constant < CONSTS; constant++) begin
+      const_waddr_q[constant] <= {const_wr_i.set, const_wr_i.index[LOG_LIMBS-1:0]};
+      const_wdata_q[constant] <= const_wr_i.data[WIDTH-1:0];
+    end
+  end
 
-  rp_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_prime_ram (
-      .clk_i  (clk_i),
-      .we_i   (prime_we),
-      .waddr_i(const_waddr),
-      .wdata_i(const_q.data[WIDTH-1:0]),
-      .re_i   (const_re_i),
-      .raddr_i(const_raddr_i),
-      .rdata_o(q_o)
-  );
+  // ---------------------------------------------------------------------------
+  // Seed read ports, one register copy per bank
+  // ---------------------------------------------------------------------------
 
-  rp_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_qinv_ram (
-      .clk_i  (clk_i),
-      .we_i   (qinv_we),
-      .waddr_i(const_waddr),
-      .wdata_i(const_q.data[WIDTH-1:0]),
-      .re_i   (const_re_i),
-      .raddr_i(const_raddr_i),
-      .rdata_o(qinv_o)
-  );
+  logic [SEED_BANKS-1:0]              seed_re_q;
+  logic [SEED_BANKS-1:0][BANK_AW-1:0] seed_raddr_q;
+  logic [    BANK_W-1:0]              seed_bank_q;
+  logic [    BANK_W-1:0]              seed_out_bank_q;
+  logic [SEED_BANKS-1:0][  WIDTH-1:0] seed_rdata;
 
-  rp_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_r2_ram (
-      .clk_i  (clk_i),
-      .we_i   (r2_we),
-      .waddr_i(const_waddr),
-      .wdata_i(const_q.data[WIDTH-1:0]),
-      .re_i   (const_re_i),
-      .raddr_i(const_raddr_i),
-      .rdata_o(r2_o)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_re_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
+        seed_re_q[bank] <= seed_re_next_i && (seed_raddr_next_i[SEED_AW-1-:BANK_W] == BANK_W'(bank));
+      end
+    end
+  end
 
-  rp_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_half_ram (
-      .clk_i  (clk_i),
-      .we_i   (half_we),
-      .waddr_i(const_waddr),
-      .wdata_i(const_q.data[WIDTH-1:0]),
-      .re_i   (const_re_i),
-      .raddr_i(const_raddr_i),
-      .rdata_o(half_o)
-  );
+  // the bank of a read selects its data a cycle later, as in the RAM wrapper
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
+      seed_raddr_q[bank] <= seed_raddr_next_i[BANK_AW-1:0];
+    end
+    seed_bank_q     <= seed_raddr_next_i[SEED_AW-1-:BANK_W];
+    seed_out_bank_q <= seed_bank_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+
+  for (genvar bank = 0; bank < SEED_BANKS; bank++) begin : g_seed_bank
+    rp_ram_1r1w #(
+        .DEPTH(ENTRIES * 32 / SEED_BANKS),
+        .WIDTH(WIDTH)
+    ) u_seed_ram (
+        .clk_i  (clk_i),
+        .we_i   (seed_we_q[bank]),
+        .waddr_i(seed_waddr_q[bank]),
+        .wdata_i(seed_wdata_q[bank]),
+        .re_i   (seed_re_q[bank]),
+        .raddr_i(seed_raddr_q[bank]),
+        .rdata_o(seed_rdata[bank])
+    );
+  end
+
+  assign seed_o = seed_rdata[seed_out_bank_q];
+
+  logic [CONSTS-1:0][WIDTH-1:0] const_rdata;
+
+  for (genvar constant = 0; constant < CONSTS; constant++) begin : g_const
+    rp_ram_1r1w #(
+        .DEPTH(ENTRIES),
+        .WIDTH(WIDTH)
+    ) u_const_ram (
+        .clk_i  (clk_i),
+        .we_i   (const_we_q[constant]),
+        .waddr_i(const_waddr_q[constant]),
+        .wdata_i(const_wdata_q[constant]),
+        .re_i   (const_re_i),
+        .raddr_i(const_raddr_i),
+        .rdata_o(const_rdata[constant])
+    );
+  end
+
+  assign q_o    = const_rdata[0];
+  assign qinv_o = const_rdata[1];
+  assign r2_o   = const_rdata[2];
+  assign half_o = const_rdata[3];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  one_seed_bank_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(seed_we_q));
+  one_seed_bank_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(seed_re_q));
+  one_constant_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({|seed_we_q, const_we_q}));
+`endif
+
+  if (CFG.sets % SEED_BANKS != 0) begin : g_bank_check
+    $error("rp_twf_const: the seed banks must split the sets evenly");
+  end
 
 endmodule
