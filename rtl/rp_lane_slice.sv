@@ -7,7 +7,9 @@ module rp_lane_slice #(
     localparam int unsigned WIDTH = CFG.word_bits
 ) (
     input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
     input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  rp_pkg::rp_lane_op_e             op_i,
     input  logic                [WIDTH-1:0] a_i,
     input  logic                [WIDTH-1:0] b_i,
@@ -434,5 +436,55 @@ module rp_lane_slice #(
   if (STAGES != POST_STAGE + 1) begin : g_stage_check
     $error("rp_lane_slice: RP_LANE_LAT differs from the stages of the lane");
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The slice carries no valid bit, so every cycle is checked once the
+  // pipeline has filled after reset. Values still unknown are left out.
+  logic [$clog2(STAGES+1)-1:0] filled_q;
+  logic                        filled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else if (32'(filled_q) != STAGES) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  assign filled = (32'(filled_q) == STAGES);
+
+  /* verilator lint_off TICKCOUNT */  // checks of the full depth
+  operation_passes_through :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled && !$isunknown($past(op_i, OFFSET_STAGE))
+        |-> (op_q[OFFSET_STAGE] == $past(op_i, OFFSET_STAGE)));
+
+  second_operand_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled && !$isunknown($past(op_i, SECOND_STAGE))
+        |-> (second_from_first_q == uses_r2($past(op_i, SECOND_STAGE))));
+
+  base_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled && !$isunknown($past(op_i, OFFSET_STAGE))
+        |-> (base_used_q == !($past(op_i, OFFSET_STAGE) inside {LOP_MUL, LOP_GS})));
+
+  result_selects :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled && !$isunknown($past(op_i, POST_STAGE))
+        |-> (x_from_addend_q == ($past(op_i, POST_STAGE) inside {LOP_ADD, LOP_SUB, LOP_GS}))
+        && (y_from_sum_q == ($past(op_i, POST_STAGE) == LOP_GS))
+        && (y_from_diff_q == ($past(op_i, POST_STAGE) == LOP_CT)));
+
+  addend_passes_through :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled && !$isunknown($past(addend_pre, POST_STAGE - PRE_STAGE))
+        |-> (addend_q[POST_STAGE] == $past(addend_pre, POST_STAGE - PRE_STAGE)));
+  /* verilator lint_on TICKCOUNT */
+`endif
 
 endmodule
