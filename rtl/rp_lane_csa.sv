@@ -42,38 +42,39 @@ module rp_lane_csa #(
   // ---------------------------------------------------------------------------
 
   // Carries that leave the top bit are dropped, so the two outputs add up to
-  // the sum of the rows modulo 2^WIDTH.
+  // the sum of the rows modulo 2^WIDTH. Each compressor is a statement of its
+  // own, so that simulators see fixed rows and no loop over the groups.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    /* verilator lint_off UNUSEDSIGNAL */  // rows past the count of a level stay zero
-    logic [ROWS-1:0][WIDTH-1:0] rows;
-    /* verilator lint_on UNUSEDSIGNAL */
+    localparam int unsigned COUNT = rows_after(ROWS, level);
+
+    logic [WIDTH-1:0] rows[COUNT];
 
     if (level == 0) begin : g_input
-      assign rows = rows_i;
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign rows[row] = rows_i[row];
+      end
     end else begin : g_compress
-      localparam int unsigned COUNT = rows_after(ROWS, level - 1);
-      localparam int unsigned GROUPS = COUNT / 3;
-      localparam int unsigned LEFT = COUNT % 3;
+      localparam int unsigned GROUPS = rows_after(ROWS, level - 1) / 3;
+      localparam int unsigned LEFT = rows_after(ROWS, level - 1) % 3;
 
-      always_comb begin
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
         logic [WIDTH-1:0] first;
         logic [WIDTH-1:0] second;
         logic [WIDTH-1:0] third;
         /* verilator lint_off UNUSEDSIGNAL */  // the top carry leaves the word
         logic [WIDTH-1:0] majority;
         /* verilator lint_on UNUSEDSIGNAL */
-        rows = '0;
-        for (int unsigned group = 0; group < GROUPS; group++) begin
-          first           = g_level[level-1].rows[3*group];
-          second          = g_level[level-1].rows[3*group+1];
-          third           = g_level[level-1].rows[3*group+2];
-          majority        = (first & second) | (first & third) | (second & third);
-          rows[2*group]   = first ^ second ^ third;
-          rows[2*group+1] = {majority[WIDTH-2:0], 1'b0};
-        end
-        for (int row = 0; row < int'(LEFT); row++) begin
-          rows[2*GROUPS+row] = g_level[level-1].rows[3*GROUPS+row];
-        end
+
+        assign first           = g_level[level-1].rows[3*group];
+        assign second          = g_level[level-1].rows[3*group+1];
+        assign third           = g_level[level-1].rows[3*group+2];
+        assign majority        = (first & second) | (first & third) | (second & third);
+        assign rows[2*group]   = first ^ second ^ third;
+        assign rows[2*group+1] = {majority[WIDTH-2:0], 1'b0};
+      end
+
+      for (genvar row = 0; row < LEFT; row++) begin : g_left
+        assign rows[2*GROUPS+row] = g_level[level-1].rows[3*GROUPS+row];
       end
     end
   end
