@@ -43,6 +43,14 @@ test-lane:
 	  --source dv/unit/lane/tb_lane.sv --pythonpath dv/unit/lane --pythonpath dv/model \
 	  --build $(BUILD_DIR)/lane $(UNIT_ARGS)
 
+# the lane testbench under Verilator, for its simulation speed
+test-vlane:
+	@$(STEP) test_vlane $(VSIM_RUN) --top tb_lane --module test_lane -f $(RTL_DIR)/rp_lane.f \
+	  --source dv/unit/lane/tb_lane.sv --pythonpath dv/unit/lane --pythonpath dv/model \
+	  --build $(BUILD_DIR)/vlane --jobs 2 $(UNIT_ARGS)
+
+.PHONY: test-vlane
+
 test-ew:
 	@$(STEP) test_ew $(SIM_RUN) --top tb_ew --module test_ew -f $(RTL_DIR)/rp_lane.f \
 	  --source dv/unit/ew/tb_ew.sv --pythonpath dv/unit/ew --pythonpath dv/unit/lane --pythonpath dv/model \
