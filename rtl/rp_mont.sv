@@ -23,7 +23,7 @@ module rp_mont #(
   localparam int unsigned DIGITS = WIDTH / DIGIT;
   localparam int unsigned PRODUCT = 2 * WIDTH;
   localparam int unsigned BLOCK_ROWS = 2 * DIGITS;
-  localparam int unsigned SUM_ROWS = BLOCK_ROWS + 3;
+  localparam int unsigned SUM_ROWS = BLOCK_ROWS + 1;
 
   typedef logic [DIGITS-1:0][DIGITS-1:0][2*DIGIT-1:0] blocks_t;
 
@@ -181,10 +181,11 @@ module rp_mont #(
   // Stage 3: m resolved
   // ---------------------------------------------------------------------------
 
-  logic     [WIDTH-1:0] m_value;
-  logic     [WIDTH-1:0] m_q;
-  logic     [WIDTH-1:0] q_q;
-  product_t             t_s4_q;
+  logic [  WIDTH-1:0] m_value;
+  logic [  WIDTH-1:0] m_q;
+  logic [  WIDTH-1:0] q_q;
+  logic [  WIDTH-1:0] t_high;
+  logic [PRODUCT-1:0] t_s4_q;
 
   rp_lane_add #(
       .WIDTH(WIDTH)
@@ -195,9 +196,20 @@ module rp_mont #(
       .sum_o  (m_value)
   );
 
+  // T is resolved here beside m, so the sum of the next stage takes one row
+  // of it and needs one level of compressors less.
+  rp_lane_add #(
+      .WIDTH(WIDTH)
+  ) u_t_high_add (
+      .a_i    (t_s3_q.t_high_sum),
+      .b_i    (t_s3_q.t_high_carry),
+      .carry_i(t_s3_q.t_low_carry),
+      .sum_o  (t_high)
+  );
+
   always_ff @(posedge clk_i) begin
     m_q    <= m_value;
-    t_s4_q <= t_s3_q;
+    t_s4_q <= {t_high, t_s3_q.t_low};
     q_q    <= q_i;
   end
 
@@ -228,9 +240,7 @@ module rp_mont #(
 
   always_comb begin
     sum_rows[BLOCK_ROWS-1:0] = full_rows(mq_products);
-    sum_rows[BLOCK_ROWS]     = {t_s4_q.t_high_sum, t_s4_q.t_low};
-    sum_rows[BLOCK_ROWS+1]   = {t_s4_q.t_high_carry, {WIDTH{1'b0}}};
-    sum_rows[BLOCK_ROWS+2]   = PRODUCT'(t_s4_q.t_low_carry) << WIDTH;
+    sum_rows[BLOCK_ROWS]     = t_s4_q;
   end
 
   rp_lane_csa #(
