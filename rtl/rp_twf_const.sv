@@ -81,14 +81,20 @@ module rp_twf_const #(
     end
   end
 
+  // Each copy loads only for a write of its own RAM. Copies with a common
+  // load condition would be merged back into one register by synthesis.
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
-      seed_waddr_q[bank] <= {const_wr_i.set[RP_SET_W-BANK_W-1:0], seed_offset[LOG_LIMBS+4:0]};
-      seed_wdata_q[bank] <= const_wr_i.data[WIDTH-1:0];
+      if (seed_hit && (const_wr_i.set[RP_SET_W-1-:BANK_W] == BANK_W'(bank))) begin
+        seed_waddr_q[bank] <= {const_wr_i.set[RP_SET_W-BANK_W-1:0], seed_offset[LOG_LIMBS+4:0]};
+        seed_wdata_q[bank] <= const_wr_i.data[WIDTH-1:0];
+      end
     end
     for (int unsigned constant = 0; constant < CONSTS; constant++) begin
-      const_waddr_q[constant] <= {const_wr_i.set, const_wr_i.index[LOG_LIMBS-1:0]};
-      const_wdata_q[constant] <= const_wr_i.data[WIDTH-1:0];
+      if (const_hit[constant]) begin
+        const_waddr_q[constant] <= {const_wr_i.set, const_wr_i.index[LOG_LIMBS-1:0]};
+        const_wdata_q[constant] <= const_wr_i.data[WIDTH-1:0];
+      end
     end
   end
 
@@ -115,7 +121,9 @@ module rp_twf_const #(
   // the bank of a read selects its data a cycle later, as in the RAM wrapper
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
-      seed_raddr_q[bank] <= seed_raddr_next_i[BANK_AW-1:0];
+      if (seed_re_next_i && (seed_raddr_next_i[SEED_AW-1-:BANK_W] == BANK_W'(bank))) begin
+        seed_raddr_q[bank] <= seed_raddr_next_i[BANK_AW-1:0];
+      end
     end
     seed_bank_q     <= seed_raddr_next_i[SEED_AW-1-:BANK_W];
     seed_out_bank_q <= seed_bank_q;
