@@ -89,6 +89,8 @@ def count_results(xml_path: Path, known):
 def run_poppy(args, sources, incdirs, defines, env):
     vpi = subprocess.check_output(["cocotb-config", "--lib-name-path", "vpi", "icarus"], text=True).strip()
     cmd = ["poppy", "sim", "--timescale", "1ns/1ps", "-vpi", vpi, "--top", args.top]
+    if args.netlist:
+        cmd += ["-nospecify"]
     if args.random_start:
         cmd += [f"--two-state=random:{args.random_start}", "--two-state-module", args.random_module]
     cmd += [f"-I{d}" for d in incdirs]
@@ -187,9 +189,12 @@ def main():
     ap.add_argument("--random-start", type=int, default=0, metavar="SEED",
                     help="every flop and memory starts from a random value drawn from SEED (non-zero)")
     ap.add_argument("--random-module", default="", help="Poppy: module whose instances start at random")
+    ap.add_argument("--netlist", action="store_true", help="Poppy: a gate-level run, cell timing off")
     args = ap.parse_args()
     if args.random_start and args.sim == "poppy" and not args.random_module:
         ap.error("--random-start on Poppy needs --random-module")
+    if args.netlist and args.sim != "poppy":
+        ap.error("--netlist is for Poppy")
     if (args.build_only or args.prebuilt) and args.sim != "verilator":
         ap.error("--build-only and --prebuilt are for Verilator")
 

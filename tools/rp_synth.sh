@@ -3,7 +3,8 @@
 # rp_synth.sh : synthesis of one module at the slow corner
 # =============================================================================
 # usage: tools/rp_synth.sh TOP OUTDIR -F FILELIST [-F ...] [-G NAME=VALUE ...] [SOURCE ...]
-# File lists are read relative to their own folder.
+# File lists are read relative to their own folder. SYNTH_STAGES=1 also writes
+# the inner stages (OUTDIR/stages) that guide the equivalence checker.
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -24,8 +25,10 @@ for lib in "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do libs+=(--lib "$lib");
 for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
   [ -e "$lib" ] && libs+=(--lib "$lib")
 done
+stages=()
+[ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/stages")
 export TMPDIR=/tmp
-gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
+gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" "${stages[@]}" \
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
   > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; exit 1; }
 gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
