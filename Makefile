@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, elaboration, mutants, synthesis and layout
 # =============================================================================
 
 PY      ?= python3
@@ -7,6 +7,8 @@ BUILDS  := w64 w32 w64_layout w32_layout
 STEP    := dv/scripts/ci_step.sh
 RTL_F   := rtl/rp_top.f
 KNOWN   := dv/known_failures.txt
+
+FLOW_HOME ?= /opt/orfs/flow
 
 include tools/tools.mk
 
@@ -124,6 +126,92 @@ synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf
 SYNTH_MORE := spad dma dma_port cmd csr auto prng
 
 synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+
+# -----------------------------------------------------------------------------
+# Layout (outside CI)
+# -----------------------------------------------------------------------------
+# The layout-size builds go through the router unit by unit at their layout
+# configuration, from one config.mk per build in syn/pnr and syn/rp_clock.sdc.
+# Each unit is synthesized with the stages that guide the equivalence check.
+
+LAYOUT_BUILDS := w64_layout w32_layout
+PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
+DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
+PNR_REPORT    := $(PY) syn/rp_pnr_report.py
+
+.PHONY: pnr eqcheck test-gate
+
+pnr: $(addprefix pnr-,$(LAYOUT_BUILDS))
+
+eqcheck: $(addprefix eqcheck-,$(LAYOUT_BUILDS))
+
+# e.g. make pnr-csr-w64_layout, make eqcheck-csr-w64_layout
+define PNR_RULE
+PNR_NET_$(1)_$(2) := build/pnr/$(2)_$(1)/flow/results/asap7/rp_$(1)_syn/base/6_final.v
+
+build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v: $$(DESIGN_FILES)
+	rm -rf build/pnr/$(2)_$(1)/synth
+	SYNTH_STAGES=1 $$(SYNTH_RUN) rp_$(1)_syn build/pnr/$(2)_$(1)/synth -F $$(RTL_F) -F $$(SYN_F) \
+	  -G CFG_SEL=$$(CFG_SEL_$(2))
+
+$$(PNR_NET_$(1)_$(2)): build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v syn/pnr/$(2)/config.mk syn/pnr/rp_layout.mk
+	$$(PNR_RUN) syn/pnr/$(2)/config.mk rp_$(1)_syn $$< build/pnr/$(2)_$(1)/flow
+
+.PHONY: pnr-$(1)-$(2) eqcheck-$(1)-$(2)
+
+pnr-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
+	$$(PNR_REPORT) build/pnr/$(2)_$(1)/flow
+
+eqcheck-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
+	$$(EQ_RUN) rp_$(1)_syn $$< build/pnr/$(2)_$(1)/synth/stages build/pnr/$(2)_$(1)/eqcheck \
+	  -F $$(RTL_F) -F $$(SYN_F) -G CFG_SEL=$$(CFG_SEL_$(2))
+endef
+
+$(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call PNR_RULE,$(unit),$(build)))))
+
+# every unit of a build; the report lists all of them and fails on any miss
+define PNR_BUILD_RULE
+.PHONY: pnr-$(1) eqcheck-$(1) pnr-report-$(1)
+
+pnr-$(1): $(foreach unit,$(PNR_UNITS),$$(PNR_NET_$(unit)_$(1)))
+	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
+
+pnr-report-$(1):
+	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
+
+eqcheck-$(1): $(foreach unit,$(PNR_UNITS),eqcheck-$(unit)-$(1))
+endef
+
+$(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
+
+# -----------------------------------------------------------------------------
+# Gate-level test (outside CI)
+# -----------------------------------------------------------------------------
+# One top-level case (ntt and intt of each size, with loads and stores) on the
+# synthesized netlist of a whole layout-size build, with the kit's cell models
+# and the RAM macro models. The harness also checks that every valid, ready and
+# interrupt output is known from the first clock after reset.
+
+GATE_CASE  := test_one_limb_ntt_intt
+CELL_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS := $(wildcard $(CELL_MODEL)/*RVT*.v) $(CELL_MODEL)/empty.v
+
+test-gate: $(addprefix test-gate-,$(LAYOUT_BUILDS))
+
+define GATE_RULE
+build/synth/$(1)/rp_top_$(1).v: $$(DESIGN_FILES)
+	$$(SYNTH_RUN) rp_top_$(1) build/synth/$(1) -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
+
+.PHONY: test-gate-$(1)
+
+test-gate-$(1): build/synth/$(1)/rp_top_$(1).v
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
+	  --testcase $$(GATE_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
+	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
+endef
+
+$(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_RULE,$(build))))
 
 # -----------------------------------------------------------------------------
 # CI
