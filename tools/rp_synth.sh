@@ -5,6 +5,7 @@
 # usage: tools/rp_synth.sh TOP OUTDIR -F FILELIST [-F ...] [-G NAME=VALUE ...] [SOURCE ...]
 # File lists are read relative to their own folder. SYNTH_STAGES=1 also writes
 # the inner stages (OUTDIR/stages) that guide the equivalence checker.
+# SYNTH_MEM_GB stops the synthesizer at that much virtual memory.
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -25,6 +26,7 @@ for lib in "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do libs+=(--lib "$lib");
 for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
   [ -e "$lib" ] && libs+=(--lib "$lib")
 done
+[ -n "${SYNTH_MEM_GB:-}" ] && ulimit -v $((SYNTH_MEM_GB * 1024 * 1024))
 stages=()
 [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/stages")
 export TMPDIR=/tmp
