@@ -123,7 +123,10 @@ synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf
              synth-ew-w64 synth-ew-w32 synth-lane_ctrl-w64 synth-lane_ctrl-w32
 
 # every unit at full size on both builds
-SYNTH_MORE := spad dma dma_port cmd csr auto prng
+SYNTH_MORE := spad dma dma_port cmd csr auto prng scale bconv
+
+# rp_bconv at W64 full grew past 12 GB before, so its runs stop at that size
+synth-bconv-w64 synth-bconv-w32: export SYNTH_MEM_GB = 12
 
 synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
 

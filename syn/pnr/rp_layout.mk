@@ -17,10 +17,15 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY    ?= 0.60
-export CORE_MARGIN      = 2
+# floorplan: a square die for the cells at 45 % or for the ports, whichever is larger
+RP_FLOORPLAN := $(shell python3 $(RP_ROOT)/syn/rp_floorplan.py $(RP_NETLIST))
+
+export DIE_AREA        = $(wordlist 1,4,$(RP_FLOORPLAN))
+export CORE_AREA       = $(wordlist 5,8,$(RP_FLOORPLAN))
+export PLACE_DENSITY  ?= 0.60
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Reset ports are timed from global placement on, once the reset tree can be buffered.
 export POST_FLOORPLAN_TCL    = $(RP_ROOT)/syn/pnr/rp_time_resets.tcl
