@@ -469,18 +469,47 @@ module rp_auto
   assign buf_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
   assign buf_raddr = choose_write ? read_q : write_entry_q;
 
-  rp_ram_1r1w #(
-      .DEPTH(BUF_ROWS),
-      .WIDTH(DATA_W)
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (net_valid_q),
-      .waddr_i(fill_q),
-      .wdata_i(net_out),
-      .re_i   (buf_re),
-      .raddr_i(buf_raddr),
-      .rdata_o(buf_rdata)
-  );
+  localparam int unsigned SLICE_BANKS = (BANKS < 8) ? BANKS : 8;
+  localparam int unsigned BUF_SLICES = BANKS / SLICE_BANKS;
+  localparam int unsigned SLICE_W = SLICE_BANKS * RP_BANK_BITS;
+
+  if (BANKS % SLICE_BANKS != 0) begin : g_slice_check
+    $error("rp_auto: the banks do not divide into buffer slices");
+  end
+
+  // The buffer is cut into slices of up to eight banks, each written from its
+  // own copy of the fill count and write strobe, so that no register drives the
+  // write pins of every macro. The copies are kept apart, because synthesis
+  // would otherwise join equal registers.
+  for (genvar slice = 0; slice < BUF_SLICES; slice++) begin : g_slice
+    (* keep *) logic [BUF_W-1:0] fill_copy_q;
+    (* keep *) logic             write_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_copy_q  <= '0;
+        write_copy_q <= 1'b0;
+      end else begin
+        write_copy_q <= pipe_valid_q[LAT-1];
+        if (write_copy_q) begin
+          fill_copy_q <= fill_copy_q + 1'b1;
+        end
+      end
+    end
+
+    rp_ram_1r1w #(
+        .DEPTH(BUF_ROWS),
+        .WIDTH(SLICE_W)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .we_i   (write_copy_q),
+        .waddr_i(fill_copy_q),
+        .wdata_i(net_out[slice*SLICE_W+:SLICE_W]),
+        .re_i   (buf_re),
+        .raddr_i(buf_raddr),
+        .rdata_o(buf_rdata[slice*SLICE_W+:SLICE_W])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (net_valid_q) begin
@@ -555,6 +584,12 @@ module rp_auto
 
   read_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == pipe_valid_q[LAT-1]);
+
+  for (genvar slice = 0; slice < BUF_SLICES; slice++) begin : g_copy_check
+    slice_copies_equal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (g_slice[slice].fill_copy_q == fill_q) && (g_slice[slice].write_copy_q == net_valid_q));
+  end
 
   buffer_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
