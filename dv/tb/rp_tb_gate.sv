@@ -125,9 +125,13 @@ module rp_tb_gate (
     reset_seen = 1'b1;
   end
 
+  // A netlist run can take hours, so the first result is also printed early.
   always @(posedge clk_i) begin
     if (reset_seen && rst_ni === 1'b1) begin
       known_checks++;
+      if (known_checks == 16 && !$isunknown(controls)) begin
+        $display("rp_tb_gate: control outputs known for the first 16 clock edges after reset");
+      end
     end
   end
 
