@@ -85,7 +85,14 @@ def run_time(logs):
 def report(work):
     reports = only(sorted(work.glob("reports/asap7/*/base")), "report folder")
     logs = only(sorted(work.glob("logs/asap7/*/base")), "log folder")
-    figures, slacks = read_summary(reports / "rp_summary.rpt")
+    try:
+        figures, slacks = read_summary(reports / "rp_summary.rpt")
+    except ReportError as error:
+        # the router's DRC count still tells how far a failed run got
+        drc_file = reports / "5_route_drc.rpt"
+        if drc_file.is_file():
+            raise ReportError(f"{error} (DRC {drc_count(drc_file)})") from error
+        raise
     drc = drc_count(reports / "5_route_drc.rpt")
     seconds, peak = run_time(logs)
     failed = [f"{corner} {kind} {value:+.1f} ps" for (corner, kind), value in slacks.items() if value < 0]
@@ -95,7 +102,7 @@ def report(work):
         failed.append(f"{drc} DRC")
     slack_text = "  ".join(f"{corner} setup {slacks[(corner, 'max')]:+.1f} hold {slacks[(corner, 'min')]:+.1f}"
                            for corner in CORNERS)
-    print(f"{reports.parent.name:24s} cells {figures['cells']:,}  area {figures['area']:,.1f} um^2  "
+    print(f"{work.resolve().parent.name:24s} cells {figures['cells']:,}  area {figures['area']:,.1f} um^2  "
           f"util {figures['utilization']:.1f}%  {slack_text} ps  unrouted {figures['unrouted']}  DRC {drc}  "
           f"{seconds / 60:.1f} min  {peak / 1e6:.1f} GB  {'FAIL ' + ', '.join(failed) if failed else 'PASS'}")
     return not failed
@@ -110,7 +117,7 @@ def main(argv):
         try:
             passed &= report(Path(folder))
         except (ReportError, ValueError) as error:
-            print(f"{folder}: FAIL {error}")
+            print(f"{Path(folder).resolve().parent.name:24s} FAIL {error}")
             passed = False
     return 0 if passed else 1
 
