@@ -136,6 +136,10 @@ synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synt
 # The layout-size builds go through the router unit by unit at their layout
 # configuration, from one config.mk per build in syn/pnr and syn/rp_clock.sdc.
 # Each unit is synthesized with the stages that guide the equivalence check.
+# A whole layout-size top is about 1.5 (W32) to 2.6 (W64) million cells, past
+# what the router and the simulator take in the memory of the shared machine.
+# A flow that fails leaves its netlist behind, so the rule deletes it to have
+# the next make run the flow again.
 
 LAYOUT_BUILDS := w64_layout w32_layout
 PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
@@ -158,7 +162,7 @@ build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v: $$(DESIGN_FILES)
 	  -G CFG_SEL=$$(CFG_SEL_$(2))
 
 $$(PNR_NET_$(1)_$(2)): build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v syn/pnr/$(2)/config.mk syn/pnr/rp_layout.mk
-	$$(PNR_RUN) syn/pnr/$(2)/config.mk rp_$(1)_syn $$< build/pnr/$(2)_$(1)/flow
+	$$(PNR_RUN) syn/pnr/$(2)/config.mk rp_$(1)_syn $$< build/pnr/$(2)_$(1)/flow || { rm -f $$@; exit 1; }
 
 .PHONY: pnr-$(1)-$(2) eqcheck-$(1)-$(2)
 
