@@ -75,6 +75,7 @@ module rp_bconv #(
     logic [3:0]          limb_shift;
     row_t                row;
     logic                last;
+    logic                tag;
     logic [RP_CTX_W-1:0] ctx;
   } block_t;
 
@@ -118,7 +119,6 @@ module rp_bconv #(
   row_t                 front_row_q;
   index_t               front_read_q;
   logic           [1:0] front_block_q;
-  logic                 tag_q;
   logic           [3:0] full_q;
   block_t               block_q       [4];
   logic           [1:0] in_flight;
@@ -184,7 +184,7 @@ module rp_bconv #(
         first: (front_read_q == '0),
         last_src: (front_read_q == pass_q.src_count - 1'b1),
         block_last: read_last,
-        tag: tag_q,
+        tag: pass_q.tag,
         ctx: pass_q.ctx
     };
   end
@@ -195,12 +195,10 @@ module rp_bconv #(
       front_row_q   <= '0;
       front_read_q  <= '0;
       front_block_q <= '0;
-      tag_q         <= 1'b0;
     end else if (accept) begin
       front_valid_q <= 1'b1;
       front_row_q   <= '0;
       front_read_q  <= '0;
-      tag_q         <= !tag_q;
     end else if (choose_read) begin
       if (read_last) begin
         front_read_q  <= '0;
@@ -247,6 +245,7 @@ module rp_bconv #(
           limb_shift: limb_shift,
           row: front_row_q,
           last: (front_row_q == last_row),
+          tag: pass_q.tag,
           ctx: pass_q.ctx
       };
     end
@@ -362,7 +361,7 @@ module rp_bconv #(
       arrive_q <= returning;
       err_q    <= '0;
       if (accept) begin
-        err_seen_q[!tag_q] <= 1'b0;
+        err_seen_q[pass_i.tag] <= 1'b0;
       end
       if (returning.valid && spad_rsp_i.err_double && !err_seen_q[returning.tag]) begin
         err_q.valid               <= 1'b1;
@@ -378,6 +377,7 @@ module rp_bconv #(
   always_comb begin
     src_const_req_o       = '0;
     src_const_req_o.valid = read_pipe_q[0].valid && !read_pipe_q[0].aux;
+    src_const_req_o.tag   = read_pipe_q[0].tag;
     src_const_req_o.src   = read_pipe_q[0].entry;
   end
 
@@ -599,10 +599,12 @@ module rp_bconv #(
   always_comb begin
     mac_const_req_o       = '0;
     mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC);
+    mac_const_req_o.tag   = issue_block.tag;
     mac_const_req_o.src   = term_q;
     mac_const_req_o.dst   = target_q;
     dst_const_req_o       = '0;
     dst_const_req_o.valid = issue && target_start;
+    dst_const_req_o.tag   = issue_block.tag;
     dst_const_req_o.dst   = target_q;
     if (issue_block.mode == BMODE_IP) begin
       mac_const_req_o.valid = 1'b0;

@@ -25,7 +25,10 @@ package rp_bconv_pkg;
   // BMODE_IP has src_count digits at src_row + a src_step and two targets: half 0 at
   // dst_row with keys at aux_row, half 1 at dst2_row with keys at aux2_row. The key
   // of digit a is limb (slot + a) mod window of its window.
+  // Two passes can be in flight. tag tells their constant requests apart, and
+  // a pass takes the tag of the pass two before it only after that one is done.
   typedef struct packed {
+    logic                      tag;
     logic [RP_CTX_W-1:0]       ctx;
     rp_bconv_mode_e            mode;
     logic [RP_LOG_N_W-1:0]     log_n;
@@ -68,6 +71,7 @@ package rp_bconv_pkg;
 
   typedef struct packed {
     logic                      valid;
+    logic                      tag;        // of the pass that asks
     logic [RP_BCONV_IDX_W-1:0] src;
     logic [RP_BCONV_IDX_W-1:0] dst;
   } rp_bconv_const_req_t;

@@ -79,8 +79,10 @@ module tb_bconv #(
   spad_rsp_t           spad_rsp;
   rp_done_t            done;
   rp_err_t             err;
+  logic                next_tag;
 
   always_comb begin
+    pass.tag       = next_tag;
     pass.ctx       = pass_ctx_i;
     pass.mode      = rp_bconv_mode_e'(pass_mode_i);
     pass.log_n     = pass_log_n_i;
@@ -169,6 +171,7 @@ module tb_bconv #(
   int unsigned dst_slot;
   int unsigned mac_slot;
 
+  assign next_tag = pass_count_q[0];
   assign src_slot = src_pass_q % SLOTS;
   assign dst_slot = dst_pass_q % SLOTS;
   assign mac_slot = mac_pass_q % SLOTS;
@@ -348,6 +351,12 @@ module tb_bconv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!src_req.valid || src_req.src < LIMBS) && (!dst_req.valid || dst_req.dst < LIMBS)
     && (!mac_req.valid || (mac_req.src < LIMBS && mac_req.dst < LIMBS)));
+
+  // the tag of a request is that of the pass counted for its channel
+  constants_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!src_req.valid || src_req.tag == src_pass_q[0]) && (!dst_req.valid || dst_req.tag == dst_pass_q[0])
+    && (!mac_req.valid || mac_req.tag == mac_pass_q[0]));
 
   // a channel never runs ahead of the passes handed over
   constants_of_known_pass :

@@ -14,6 +14,7 @@ ERR_ECC = 2
 SLOTS = 4
 LIMBS = 64
 FIRST_ROW = 8
+BACK_TO_BACK = 3
 PASS_FIELDS = ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx", "gap_at", "gap",
                "src_step", "aux2_row", "dst2_row", "window", "slot", "partial")
 
@@ -485,6 +486,14 @@ async def test_cycles_per_pass(dut):
         terms = {"EXT": l, "DIGIT": l, "LIFT": 1, "TQ": l + 3}[mode]
         dut._log.info(f"cycles per pass: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: {cycles} "
                       f"({rows} blocks, {2 * k * terms} term cycles each, {rows * 2 * k * terms} in all)")
+        # The same pass again, handed over back to back: the spacing of the dones is the cycles per
+        # pass of a stream of passes. The repeats rewrite the same targets with the same values.
+        for _ in range(BACK_TO_BACK):
+            bench.submit(conv, log_n, src_row, dst_row, aux_row, gap_at=1 if gap else 0, gap=gap)
+        await bench.run(f"back to back {mode} l={l} k={k}")
+        spacing = (bench.done_at[-1] - bench.done_at[-BACK_TO_BACK]) / (BACK_TO_BACK - 1)
+        dut._log.info(f"cycles per pass back to back: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: "
+                      f"{spacing:.1f} ({rows * 2 * k * terms} term cycles)")
     # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
     # halves share one window here so that the pass fits the layout scratchpad model.
     count = 3
