@@ -59,6 +59,7 @@ module rp_csr_basis #(
   logic         [            RP_SET_W-1:0] set_q;
   logic                                    conv_q;
   logic                                    digit_q;
+  logic                                    slot_q;
   logic         [        RP_TBL_IDX_W-1:0] digit_size_q;
   logic         [        RP_TBL_IDX_W-1:0] digit_mac_q;
   logic         [          BEAT_CNT_W-1:0] job_beats_q;
@@ -419,6 +420,7 @@ module rp_csr_basis #(
       if (running && hold_valid_q) begin
         const_wr_q.set   <= set_q;
         const_wr_q.ctx   <= ctx_q;
+        const_wr_q.slot  <= slot_q;
         const_wr_q.index <= digit_q ? slot_index : table_index;
         const_wr_q.data  <= hold_q[word_q*WORD_BITS+:WORD_BITS];
       end
@@ -438,6 +440,7 @@ module rp_csr_basis #(
       set_q   <= '0;
       conv_q  <= 1'b0;
       digit_q <= 1'b0;
+      slot_q  <= 1'b0;
       done_q  <= '0;
       err_q   <= '0;
     end else begin
@@ -451,6 +454,7 @@ module rp_csr_basis #(
             set_q   <= uop_i.set;
             conv_q  <= uop_conv;
             digit_q <= (uop_i.op == CSR_DIGIT);
+            slot_q  <= uop_i.slot;
             if (no_read) begin
               done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
             end else begin
@@ -558,7 +562,7 @@ module rp_csr_basis #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (const_wr_o.valid || const_wr_o.conv_valid)
     |-> 32'(const_wr_o.index) == (digit_q ? expect_slot : 32'(expect_index_q))
-        && const_wr_o.set == set_q && const_wr_o.ctx == ctx_q);
+        && const_wr_o.set == set_q && const_wr_o.ctx == ctx_q && const_wr_o.slot == slot_q);
 
   one_kind_of_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

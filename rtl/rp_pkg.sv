@@ -313,12 +313,13 @@ package rp_pkg;
 
   // One table word, broadcast to every constant store. valid marks a word of
   // the parameter-set table of a basis; conv_valid a word of the conversion
-  // table that a modup fetches for context ctx.
+  // table that a modup fetches for context ctx, into its constant slot slot.
   typedef struct packed {
     logic                    valid;
     logic                    conv_valid;
     logic [RP_SET_W-1:0]     set;
     logic [RP_CTX_W-1:0]     ctx;
+    logic                    slot;
     logic [RP_TBL_IDX_W-1:0] index;
     logic [63:0]             data;
   } rp_const_wr_t;
@@ -410,6 +411,7 @@ package rp_pkg;
     logic [RP_TBL_IDX_W-1:0]     words;      // CSR_CONV, CSR_DIGIT: words read from addr
     logic [RP_PRIME_W:0]         size;       // CSR_DIGIT: primes of the digit
     logic [RP_PRIME_W:0]         targets;    // CSR_DIGIT: primes it is extended to
+    logic                        slot;       // CSR_CONV, CSR_DIGIT: constant slot of the context
   } rp_csr_uop_t;
 
   // Basis conversion. Sources and targets are consecutive limbs, one limb of
@@ -445,7 +447,8 @@ package rp_pkg;
     logic [RP_PRIME_W:0]         count;      // BOP_DIGIT: primes of the digit; BOP_IP: digits
     logic                        partial;    // BOP_IP: add the sums at dst_row and dst2_row
     logic [7:0]                  window;     // BOP_IP: key window, limb-digits
-    logic [7:0]                  slot;       // BOP_IP: window slot of the group's first digit
+    logic [7:0]                  slot;       // BOP_IP: window slot of the group's first digit;
+                                             // BOP_DIGIT: constant slot of the context in bit 0
     logic [RP_ROW_W-1:0]         src_row;    // first source limb
     logic [RP_ROW_W-1:0]         src_step;   // BOP_IP: rows from one digit's limb to the next
     logic [RP_ROW_W-1:0]         aux_row;    // BOP_TQ: first P limb of the input; BOP_IP: window 0

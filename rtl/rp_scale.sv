@@ -39,33 +39,54 @@ module rp_scale #(
 
   localparam int unsigned IDX_W = RP_BCONV_IDX_W;
 
-  typedef enum logic [1:0] {
-    SCALE_IDLE,
-    SCALE_OFFER,
-    SCALE_RUN
-  } scale_state_e;
-
   // ---------------------------------------------------------------------------
   // Micro-operation to pass
   // ---------------------------------------------------------------------------
 
-  scale_state_e   state_q;
-  rp_bconv_pass_t pass_q;
-  rp_bconv_pass_t pass_next;
-  rp_scale_sel_t  sel_q;
-  rp_scale_sel_t  sel_next;
-  rp_done_t       done_q;
-  rp_err_t        err_q;
-  rp_credit_t     credit_q;
-  logic           take;
-  logic           no_pass;
+  // Micro-operations complete in the order they are taken. Those without a
+  // pass wait in the order queue behind the passes ahead of them.
+  typedef struct packed {
+    logic                pass;
+    logic                credit;
+    logic [RP_CTX_W-1:0] ctx;
+    logic [RP_PRIME_W:0] count;
+  } order_t;
 
-  assign uop_ready_o = (state_q == SCALE_IDLE);
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+
+  logic                               offer_q;
+  rp_bconv_pass_t                     pass_q;
+  rp_bconv_pass_t                     pass_next;
+  rp_scale_sel_t  [              1:0] sel_q;
+  rp_scale_sel_t                      sel_next;
+  logic           [              1:0] tag_busy_q;
+  logic                               next_tag_q;
+  logic                               oldest_tag_q;
+  logic           [              1:0] done_pending_q;
+  rp_done_t                           done_q;
+  rp_err_t                            err_q;
+  rp_credit_t                         credit_q;
+  logic                               take;
+  logic                               no_pass;
+  logic                               bypass;
+  order_t                             order_in;
+  order_t                             order_head;
+  logic                               order_ready;
+  logic                               order_valid;
+  logic                               order_pop;
+  logic           [ORDER_COUNT_W-1:0] order_count;
+
+  // A pass takes the tag of the pass two before it, so it is taken only after
+  // the done of that pass, because the constant answers of both would mix.
+  assign uop_ready_o = order_ready && !offer_q && !tag_busy_q[next_tag_q];
   assign take        = uop_valid_i && uop_ready_o;
   assign no_pass     = uop_i.hdr.skip || (uop_i.op == BOP_NOP);
+  assign bypass      = take && no_pass && (order_count == '0);
 
   always_comb begin
     pass_next         = '0;
+    pass_next.tag     = next_tag_q;
     pass_next.ctx     = uop_i.hdr.ctx;
     pass_next.log_n   = uop_i.log_n;
     pass_next.src_row = uop_i.src_row;
@@ -118,6 +139,7 @@ module rp_scale #(
         sel_next.p_at       = uop_i.level - uop_i.count;
         sel_next.p_shift    = uop_i.q_count - uop_i.level + uop_i.count;
         sel_next.ymul_conv  = 1'b1;
+        sel_next.conv_slot  = uop_i.slot[0];
         sel_next.corr       = CORR_CONV;
         sel_next.mac        = MAC_CONV;
       end
@@ -150,61 +172,88 @@ module rp_scale #(
     endcase
   end
 
-  // One pass is in flight at a time. The constant requests carry no pass
-  // tag, so the next pass is offered only after the done of the last one.
+  // Completion order
+  always_comb begin
+    order_in        = '0;
+    order_in.pass   = !no_pass;
+    order_in.credit = (uop_i.op == BOP_IP);
+    order_in.ctx    = uop_i.hdr.ctx;
+    order_in.count  = uop_i.count;
+  end
+
+  assign order_pop = order_valid && (!order_head.pass || bconv_done_i.valid || (done_pending_q != '0));
+
+  rp_fifo #(
+      .DEPTH (ORDER_DEPTH),
+      .data_t(order_t)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take && !bypass),
+      .in_ready_o (order_ready),
+      .in_data_i  (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  // An inner product frees its window space also when it is skipped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SCALE_IDLE;
-      done_q   <= '0;
-      err_q    <= '0;
-      credit_q <= '0;
+      done_q         <= '0;
+      err_q          <= '0;
+      credit_q       <= '0;
+      done_pending_q <= '0;
     end else begin
-      done_q   <= '0;
-      err_q    <= bconv_err_i;
-      credit_q <= '0;
-
-      // An inner product frees its window space also when it is skipped.
-      unique case (state_q)
-        SCALE_IDLE: begin
-          if (take && no_pass) begin
-            done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
-            if (uop_i.op == BOP_IP) begin
-              credit_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx, count: uop_i.count};
-            end
-          end else if (take) begin
-            state_q <= SCALE_OFFER;
-          end
+      done_q         <= '0;
+      err_q          <= bconv_err_i;
+      credit_q       <= '0;
+      done_pending_q <= done_pending_q + 2'(bconv_done_i.valid) - 2'(order_pop && order_head.pass);
+      if (bypass) begin
+        done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
+        if (order_in.credit) begin
+          credit_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx, count: uop_i.count};
         end
-
-        SCALE_OFFER: begin
-          if (pass_ready_i) begin
-            state_q <= SCALE_RUN;
-          end
+      end else if (order_pop) begin
+        done_q <= '{valid: 1'b1, ctx: order_head.ctx};
+        if (order_head.credit) begin
+          credit_q <= '{valid: 1'b1, ctx: order_head.ctx, count: order_head.count};
         end
+      end
+    end
+  end
 
-        SCALE_RUN: begin
-          if (bconv_done_i.valid) begin
-            done_q  <= '{valid: 1'b1, ctx: pass_q.ctx};
-            state_q <= SCALE_IDLE;
-            if (pass_q.mode == BMODE_IP) begin
-              credit_q <= '{valid: 1'b1, ctx: pass_q.ctx, count: pass_q.src_count};
-            end
-          end
-        end
-
-        default: state_q <= SCALE_IDLE;
-      endcase
+  // Pass tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q      <= 1'b0;
+      tag_busy_q   <= '0;
+      next_tag_q   <= 1'b0;
+      oldest_tag_q <= 1'b0;
+    end else begin
+      if (take && !no_pass) begin
+        offer_q                <= 1'b1;
+        tag_busy_q[next_tag_q] <= 1'b1;
+        next_tag_q             <= !next_tag_q;
+      end else if (offer_q && pass_ready_i) begin
+        offer_q <= 1'b0;
+      end
+      if (bconv_done_i.valid) begin
+        tag_busy_q[oldest_tag_q] <= 1'b0;
+        oldest_tag_q             <= !oldest_tag_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take && !no_pass) begin
-      pass_q <= pass_next;
-      sel_q  <= sel_next;
+      pass_q            <= pass_next;
+      sel_q[next_tag_q] <= sel_next;
     end
   end
 
-  assign pass_valid_o = (state_q == SCALE_OFFER);
+  assign pass_valid_o = offer_q;
   assign pass_o       = pass_q;
   assign done_o       = done_q;
   assign err_o        = err_q;
@@ -243,14 +292,15 @@ module rp_scale #(
 
   logic [RP_CTX-1:0][COUNT_W-1:0] taken_q;
   logic [RP_CTX-1:0][COUNT_W-1:0] done_count_q;
-  logic [       1:0]              answer_q     [3];
-
+  logic [       1:0]              asked_q      [3];
+  logic [       1:0]              asked_tag_q  [3];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q      <= '0;
       done_count_q <= '0;
       for (int unsigned channel = 0; channel < 3; channel++) begin
-        answer_q[channel] <= '0;
+        asked_q[channel]     <= '0;
+        asked_tag_q[channel] <= '0;
       end
     end else begin
       if (take) begin
@@ -259,9 +309,12 @@ module rp_scale #(
       if (done_o.valid) begin
         done_count_q[done_o.ctx] <= done_count_q[done_o.ctx] + 1'b1;
       end
-      answer_q[0] <= {answer_q[0][0], src_const_req_i.valid};
-      answer_q[1] <= {answer_q[1][0], dst_const_req_i.valid};
-      answer_q[2] <= {answer_q[2][0], mac_const_req_i.valid};
+      asked_q[0]     <= {asked_q[0][0], src_const_req_i.valid};
+      asked_q[1]     <= {asked_q[1][0], dst_const_req_i.valid};
+      asked_q[2]     <= {asked_q[2][0], mac_const_req_i.valid};
+      asked_tag_q[0] <= {asked_tag_q[0][0], src_const_req_i.tag};
+      asked_tag_q[1] <= {asked_tag_q[1][0], dst_const_req_i.tag};
+      asked_tag_q[2] <= {asked_tag_q[2][0], mac_const_req_i.tag};
     end
   end
 
@@ -275,25 +328,36 @@ module rp_scale #(
       pass_o
   )));
 
-  bconv_done_for_pass :
+  // passes end in the order they were handed over
+  bconv_done_for_oldest_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bconv_done_i.valid |-> (state_q == SCALE_RUN) && (bconv_done_i.ctx == pass_q.ctx));
+    bconv_done_i.valid |-> tag_busy_q[oldest_tag_q] && !(offer_q && pass_q.tag == oldest_tag_q)
+      && (bconv_done_i.ctx == sel_q[oldest_tag_q].ctx));
 
   bconv_err_for_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bconv_err_i.valid |-> (state_q == SCALE_RUN) && (bconv_err_i.ctx == pass_q.ctx));
+    bconv_err_i.valid |-> (tag_busy_q != '0)
+      && ((tag_busy_q[0] && bconv_err_i.ctx == sel_q[0].ctx) || (tag_busy_q[1] && bconv_err_i.ctx == sel_q[1].ctx)));
 
-  requests_inside_pass :
+  requests_of_handed_over_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (src_const_req_i.valid || dst_const_req_i.valid || mac_const_req_i.valid) |-> (state_q == SCALE_RUN));
+    (src_const_req_i.valid || dst_const_req_i.valid || mac_const_req_i.valid) |->
+      (!src_const_req_i.valid || (tag_busy_q[src_const_req_i.tag] && !(offer_q && pass_q.tag == src_const_req_i.tag)))
+      && (!dst_const_req_i.valid || (tag_busy_q[dst_const_req_i.tag] && !(offer_q && pass_q.tag == dst_const_req_i.tag)))
+      && (!mac_const_req_i.valid || (tag_busy_q[mac_const_req_i.tag] && !(offer_q && pass_q.tag == mac_const_req_i.tag))));
 
-  // A request answered in its second cycle finds the selection of its pass
-  // unchanged, because a new pass is taken only after a done.
-  answers_keep_selection :
+  // The selection of a tag is written only when no answer of that tag is
+  // still on its way.
+  selection_kept_for_answers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (answer_q[0] != '0 || answer_q[1] != '0 || answer_q[2] != '0) |-> $stable(
-      sel_q
-  ));
+    (take && !no_pass) |->
+      !(asked_q[0][0] && asked_tag_q[0][0] == next_tag_q) && !(asked_q[0][1] && asked_tag_q[0][1] == next_tag_q)
+      && !(asked_q[1][0] && asked_tag_q[1][0] == next_tag_q) && !(asked_q[1][1] && asked_tag_q[1][1] == next_tag_q)
+      && !(asked_q[2][0] && asked_tag_q[2][0] == next_tag_q) && !(asked_q[2][1] && asked_tag_q[2][1] == next_tag_q));
+
+  done_pending_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_pending_q <= 2'd2) && ((done_pending_q == '0) || order_valid));
 
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,6 +37,7 @@ package rp_scale_pkg;
     logic [RP_BCONV_IDX_W-1:0] p_shift;
     logic                      one_prime;  // every target is prime dst_base
     logic                      ymul_conv;
+    logic                      conv_slot;  // slot of the context for the conv selections
     logic                      est_theta;
     rp_scale_corr_e            corr;
     logic                      aux;

@@ -10,7 +10,7 @@ module rp_scale_store #(
     input  logic                                                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  rp_pkg::rp_const_wr_t                                         const_wr_i,
-    input  rp_scale_pkg::rp_scale_sel_t                                  sel_i,
+    input  rp_scale_pkg::rp_scale_sel_t       [                     1:0] sel_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a source request has no target index and the reverse
     input  rp_bconv_pkg::rp_bconv_const_req_t                            src_const_req_i,
     output rp_bconv_pkg::rp_bconv_src_const_t                            src_const_o,
@@ -47,14 +47,24 @@ module rp_scale_store #(
   localparam int unsigned PRIME_DEPTH = IDS * LIMBS;
   localparam int unsigned PAIR_DEPTH = 2 * IDS * LIMBS;
   localparam int unsigned TRIPLE_DEPTH = 3 * IDS * LIMBS;
-  localparam int unsigned MAC_DEPTH = 3 * IDS * MATRIX;
+  localparam int unsigned QUAD_DEPTH = 4 * IDS * LIMBS;
+  localparam int unsigned MAC_DEPTH = 4 * IDS * MATRIX;
   localparam int unsigned QINV_DEPTH = IDS * (1 << PAIRS_W);
 
   localparam int unsigned PRIME_AW = rp_clog2(PRIME_DEPTH);
   localparam int unsigned PAIR_AW = rp_clog2(PAIR_DEPTH);
   localparam int unsigned TRIPLE_AW = rp_clog2(TRIPLE_DEPTH);
+  localparam int unsigned QUAD_AW = rp_clog2(QUAD_DEPTH);
   localparam int unsigned MAC_AW = rp_clog2(MAC_DEPTH);
   localparam int unsigned QINV_AW = rp_clog2(QINV_DEPTH);
+
+  // Each context has two constant slots. Slot 0 keeps the regions it had
+  // alone, and slot 1 takes a region of its own in each RAM.
+  localparam logic [1:0] YMUL_SET = 2'd0;
+  localparam logic [1:0] YMUL_SLOT0 = 2'd1;
+  localparam logic [1:0] YMUL_SLOT1 = 2'd2;
+  localparam logic [1:0] CORR_SLOT1 = 2'd3;
+  localparam logic [1:0] MAC_SLOT1 = 2'd3;  // MAC_R2 reads a RAM of its own
 
   typedef logic [IDX_W-1:0] index_t;
 
@@ -91,6 +101,7 @@ module rp_scale_store #(
   logic                  conv_q;
   logic   [RP_SET_W-1:0] wr_set_q;
   logic   [RP_CTX_W-1:0] wr_ctx_q;
+  logic                  wr_slot_q;
   index_t                wr_index_q;
   logic   [        63:0] wr_data_q;
 
@@ -107,6 +118,7 @@ module rp_scale_store #(
   always_ff @(posedge clk_i) begin
     wr_set_q   <= const_wr_i.set;
     wr_ctx_q   <= const_wr_i.ctx;
+    wr_slot_q  <= const_wr_i.slot;
     wr_index_q <= const_wr_i.index;
     wr_data_q  <= const_wr_i.data;
   end
@@ -158,9 +170,9 @@ module rp_scale_store #(
   logic                 pinv_we_q;
   logic                 rs_we_q;
   logic [ PRIME_AW-1:0] prime_waddr_q;
-  logic [  PAIR_AW-1:0] ymul_waddr_q;
+  logic [TRIPLE_AW-1:0] ymul_waddr_q;
   logic [  PAIR_AW-1:0] est_waddr_q;
-  logic [TRIPLE_AW-1:0] corr_waddr_q;
+  logic [  QUAD_AW-1:0] corr_waddr_q;
   logic [   MAC_AW-1:0] mac_waddr_q;
   logic [    WIDTH-1:0] wdata_q;
   logic [        127:0] est_wdata_q;
@@ -218,9 +230,9 @@ module rp_scale_store #(
   // next, so each 128-bit value is one RAM word.
   always_ff @(posedge clk_i) begin
     prime_waddr_q <= {wr_set_q, wr_limb};
-    ymul_waddr_q  <= hit_conv_yinv ? {1'b1, wr_ctx_q, wr_limb} : {1'b0, wr_set_q, wr_limb};
+    ymul_waddr_q  <= hit_conv_yinv ? {wr_slot_q ? YMUL_SLOT1 : YMUL_SLOT0, wr_ctx_q, wr_limb} : {YMUL_SET, wr_set_q, wr_limb};
     unique case (1'b1)
-      hit_conv_corr: corr_waddr_q <= {2'(CORR_CONV), wr_ctx_q, wr_limb};
+      hit_conv_corr: corr_waddr_q <= {wr_slot_q ? CORR_SLOT1 : 2'(CORR_CONV), wr_ctx_q, wr_limb};
       hit_r2:        corr_waddr_q <= {2'(CORR_R2), wr_set_q, wr_limb};
       default:       corr_waddr_q <= {2'(CORR_SET), wr_set_q, wr_limb};
     endcase
@@ -233,7 +245,11 @@ module rp_scale_store #(
 
     unique case (1'b1)
       hit_conv_mac:
-      mac_waddr_q <= {2'(MAC_CONV), wr_ctx_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(CONV_MAC)))};
+      mac_waddr_q <= {
+        wr_slot_q ? MAC_SLOT1 : 2'(MAC_CONV),
+        wr_ctx_q,
+        MATRIX_W'(offset_of(wr_index_q, IDX_W'(CONV_MAC)))
+      };
       hit_omega:
       mac_waddr_q <= {
         2'(MAC_OMEGA), wr_set_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(TBL_TQ_OMEGA)))
@@ -249,13 +265,17 @@ module rp_scale_store #(
   // Read requests
   // ---------------------------------------------------------------------------
 
-  // Requests are registered, so the addresses of a request are formed and
-  // the RAMs read in the next cycle, and the RAM outputs are the answer.
+  // Requests are registered with the selection of their pass, so the
+  // addresses of a request are formed and the RAMs read in the next cycle,
+  // and the RAM outputs are the answer.
   logic                               src_valid_q;
   logic                [   REQ_W-1:0] src_index_q;
+  rp_scale_sel_t                      src_sel_q;
   logic                               dst_valid_q;
   logic                [   REQ_W-1:0] dst_index_q;
+  rp_scale_sel_t                      dst_sel_q;
   rp_bconv_const_req_t                mac_req_q;
+  rp_scale_sel_t                      mac_sel_q;
   logic                               lookup_q;
   logic                [RP_SET_W-1:0] lookup_set_q;
   index_t                             lookup_index_q;
@@ -281,6 +301,9 @@ module rp_scale_store #(
     dst_index_q    <= dst_const_req_i.dst;
     lookup_set_q   <= lookup_set_i;
     lookup_index_q <= lookup_index_i;
+    src_sel_q      <= sel_i[src_const_req_i.tag];
+    dst_sel_q      <= sel_i[dst_const_req_i.tag];
+    mac_sel_q      <= sel_i[mac_const_req_i.tag];
   end
 
   // addresses
@@ -292,9 +315,10 @@ module rp_scale_store #(
   logic [   LIMB_W-1:0] dst_index;
   logic [ PRIME_AW-1:0] src_prime_raddr;
   logic [ PRIME_AW-1:0] dst_prime_raddr;
-  logic [  PAIR_AW-1:0] ymul_raddr;
+  logic [TRIPLE_AW-1:0] ymul_raddr;
   logic [  PAIR_AW-1:0] est_raddr;
-  logic [TRIPLE_AW-1:0] corr_raddr;
+  logic [  QUAD_AW-1:0] corr_raddr;
+  logic [          1:0] mac_region;
   logic [ PRIME_AW-1:0] aux_raddr;
   logic [   MAC_AW-1:0] mac_raddr;
   logic                 lookup_pinv;
@@ -306,36 +330,57 @@ module rp_scale_store #(
 
   always_comb begin
     dst_shift = '0;
-    if (dst_index_q >= sel_i.p_at) begin
-      dst_shift = sel_i.p_shift;
-    end else if (dst_index_q >= sel_i.gap_at) begin
-      dst_shift = sel_i.gap;
+    if (dst_index_q >= dst_sel_q.p_at) begin
+      dst_shift = dst_sel_q.p_shift;
+    end else if (dst_index_q >= dst_sel_q.gap_at) begin
+      dst_shift = dst_sel_q.gap;
     end
-    src_prime       = sel_i.src_base + src_index_q;
-    dst_prime       = sel_i.one_prime ? sel_i.dst_base : sel_i.dst_base + dst_index_q + dst_shift;
-    src_limb        = LIMB_W'(src_prime);
-    src_index       = LIMB_W'(src_index_q);
-    dst_limb        = LIMB_W'(dst_prime);
-    dst_index       = LIMB_W'(dst_index_q);
-    src_prime_raddr = {sel_i.set, src_limb};
-    dst_prime_raddr = {sel_i.set, dst_limb};
-    ymul_raddr      = sel_i.ymul_conv ? {1'b1, sel_i.ctx, src_index} : {1'b0, sel_i.set, src_index};
-    est_raddr       = sel_i.est_theta ? {1'b1, sel_i.set, src_index} : {1'b0, sel_i.set, src_limb};
-    unique case (sel_i.corr)
-      CORR_CONV: corr_raddr = {2'(CORR_CONV), sel_i.ctx, dst_index};
-      CORR_R2:   corr_raddr = {2'(CORR_R2), sel_i.set, dst_limb};
-      default:   corr_raddr = {2'(CORR_SET), sel_i.set, dst_index};
+    src_prime = src_sel_q.src_base + src_index_q;
+    dst_prime       = dst_sel_q.one_prime ? dst_sel_q.dst_base : dst_sel_q.dst_base + dst_index_q + dst_shift;
+    src_limb = LIMB_W'(src_prime);
+    src_index = LIMB_W'(src_index_q);
+    dst_limb = LIMB_W'(dst_prime);
+    dst_index = LIMB_W'(dst_index_q);
+    src_prime_raddr = {src_sel_q.set, src_limb};
+    dst_prime_raddr = {dst_sel_q.set, dst_limb};
+    if (src_sel_q.ymul_conv) begin
+      ymul_raddr = {src_sel_q.conv_slot ? YMUL_SLOT1 : YMUL_SLOT0, src_sel_q.ctx, src_index};
+    end else begin
+      ymul_raddr = {YMUL_SET, src_sel_q.set, src_index};
+    end
+    est_raddr       = src_sel_q.est_theta ? {1'b1, src_sel_q.set, src_index} : {1'b0, src_sel_q.set, src_limb};
+    unique case (dst_sel_q.corr)
+      CORR_CONV:
+      corr_raddr = {dst_sel_q.conv_slot ? CORR_SLOT1 : 2'(CORR_CONV), dst_sel_q.ctx, dst_index};
+      CORR_R2: corr_raddr = {2'(CORR_R2), dst_sel_q.set, dst_limb};
+      default: corr_raddr = {2'(CORR_SET), dst_sel_q.set, dst_index};
     endcase
-    aux_raddr = {sel_i.set, dst_index};
+    aux_raddr  = {dst_sel_q.set, dst_index};
+    mac_region = 2'(mac_sel_q.mac);
+    if (mac_sel_q.mac == MAC_CONV && mac_sel_q.conv_slot) begin
+      mac_region = MAC_SLOT1;
+    end
     mac_raddr = {
-      2'(sel_i.mac),
-      (sel_i.mac == MAC_CONV) ? sel_i.ctx : sel_i.set,
-      matrix_offset(LIMB_W'(mac_req_q.dst), sel_i.stride, LIMB_W'(mac_req_q.src))
+      mac_region,
+      (mac_sel_q.mac == MAC_CONV) ? mac_sel_q.ctx : mac_sel_q.set,
+      matrix_offset(LIMB_W'(mac_req_q.dst), mac_sel_q.stride, LIMB_W'(mac_req_q.src))
     };
     lookup_pinv = in_region(lookup_index_q, IDX_W'(TBL_MD_PINV), (IDX_W + 1)'(LIMBS));
     lookup_rs = CFG.has_rescale &&
         in_region(lookup_index_q, IDX_W'(TBL_RS_QINV), (IDX_W + 1)'(PAIRS));
     pinv_raddr = {lookup_set_q, LIMB_W'(offset_of(lookup_index_q, IDX_W'(TBL_MD_PINV)))};
+  end
+
+  // The answer cycle keeps the field selection of its request, because the
+  // next request of the channel may already be registered.
+  logic dst_aux_answer_q;
+  logic dst_r2_answer_q;
+  logic mac_r2_answer_q;
+
+  always_ff @(posedge clk_i) begin
+    dst_aux_answer_q <= dst_sel_q.aux;
+    dst_r2_answer_q  <= dst_sel_q.aux_r2;
+    mac_r2_answer_q  <= (mac_sel_q.mac == MAC_R2);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,7 +429,7 @@ module rp_scale_store #(
   );
 
   rp_ram_1r1w #(
-      .DEPTH(PAIR_DEPTH),
+      .DEPTH(TRIPLE_DEPTH),
       .WIDTH(WIDTH)
   ) u_ymul (
       .clk_i  (clk_i),
@@ -452,7 +497,7 @@ module rp_scale_store #(
   );
 
   rp_ram_1r1w #(
-      .DEPTH(TRIPLE_DEPTH),
+      .DEPTH(QUAD_DEPTH),
       .WIDTH(WIDTH)
   ) u_corr (
       .clk_i  (clk_i),
@@ -479,9 +524,9 @@ module rp_scale_store #(
 
   always_comb begin
     dst_const_o.prime = 64'(dst_prime_rdata);
-    dst_const_o.qinv  = 64'(dst_qinv_rdata);
-    dst_const_o.corr  = 64'(corr_rdata);
-    dst_const_o.aux   = sel_i.aux ? 64'(aux_rdata) : (sel_i.aux_r2 ? 64'(corr_rdata) : '0);
+    dst_const_o.qinv = 64'(dst_qinv_rdata);
+    dst_const_o.corr = 64'(corr_rdata);
+    dst_const_o.aux = dst_aux_answer_q ? 64'(aux_rdata) : (dst_r2_answer_q ? 64'(corr_rdata) : '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -499,7 +544,7 @@ module rp_scale_store #(
       .we_i   (mac_we_q),
       .waddr_i(mac_waddr_q),
       .wdata_i(wdata_q),
-      .re_i   (mac_req_q.valid && (sel_i.mac != MAC_R2)),
+      .re_i   (mac_req_q.valid && (mac_sel_q.mac != MAC_R2)),
       .raddr_i(mac_raddr),
       .rdata_o(mac_rdata)
   );
@@ -507,7 +552,7 @@ module rp_scale_store #(
   if (CFG.has_rescale) begin : g_lift
     logic [PRIME_AW-1:0] mac_r2_raddr;
 
-    assign mac_r2_raddr = {sel_i.set, LIMB_W'(mac_req_q.dst)};
+    assign mac_r2_raddr = {mac_sel_q.set, LIMB_W'(mac_req_q.dst)};
 
     rp_ram_1r1w #(
         .DEPTH(PRIME_DEPTH),
@@ -517,7 +562,7 @@ module rp_scale_store #(
         .we_i   (mac_r2_we_q),
         .waddr_i(prime_waddr_q),
         .wdata_i(wdata_q),
-        .re_i   (mac_req_q.valid && (sel_i.mac == MAC_R2)),
+        .re_i   (mac_req_q.valid && (mac_sel_q.mac == MAC_R2)),
         .raddr_i(mac_r2_raddr),
         .rdata_o(mac_r2_rdata)
     );
@@ -525,7 +570,7 @@ module rp_scale_store #(
     assign mac_r2_rdata = '0;
   end
 
-  assign mac_const_o = (sel_i.mac == MAC_R2) ? 64'(mac_r2_rdata) : 64'(mac_rdata);
+  assign mac_const_o = mac_r2_answer_q ? 64'(mac_r2_rdata) : 64'(mac_rdata);
 
   // ---------------------------------------------------------------------------
   // Lane-step lookup
@@ -669,8 +714,8 @@ module rp_scale_store #(
 
   mac_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mac_req_q.valid && sel_i.mac != MAC_R2
-        |-> 32'(mac_req_q.dst) * 32'(sel_i.stride) + 32'(mac_req_q.src) < MATRIX);
+    mac_req_q.valid && mac_sel_q.mac != MAC_R2
+        |-> 32'(mac_req_q.dst) * 32'(mac_sel_q.stride) + 32'(mac_req_q.src) < MATRIX);
 `endif
 
 endmodule

@@ -90,7 +90,7 @@ INPUTS = [
     "csr_araddr", "csr_arprot", "csr_arvalid", "csr_rready",
     "st_retired", "st_retire_pulse", "st_retire_error", "st_fetch_error", "st_fetch_err_index", "st_idle",
     "st_drained", "st_in_flight",
-    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr", "uop_op", "uop_words", "uop_size", "uop_targets",
+    "uop_valid", "uop_ctx", "uop_skip", "uop_set", "uop_addr", "uop_op", "uop_words", "uop_size", "uop_targets", "uop_slot",
     "tbl_rsp_ready", "tbl_rsp_data_valid", "tbl_rsp_data", "tbl_rsp_last", "tbl_rsp_err",
     "inj_done",
     "perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
@@ -287,7 +287,8 @@ class CsrEnv:
             if val(dut.cw_valid):
                 self.const_words.append((self.cycle, val(dut.cw_set), val(dut.cw_index), val(dut.cw_data)))
             if val(dut.cw_conv_valid):
-                self.conv_words.append((self.cycle, val(dut.cw_ctx), val(dut.cw_index), val(dut.cw_data)))
+                self.conv_words.append((self.cycle, val(dut.cw_ctx), val(dut.cw_index), val(dut.cw_data),
+                                        val(dut.cw_slot)))
             if val(dut.done_valid):
                 self.dones.append((self.cycle, val(dut.done_ctx)))
             if val(dut.err_valid):
@@ -327,7 +328,7 @@ class CsrEnv:
         return out
 
     # basis micro-operation
-    async def issue_basis(self, set_index, addr, ctx, skip=False, op=CSR_BASIS, words=0, size=0, targets=0):
+    async def issue_basis(self, set_index, addr, ctx, skip=False, op=CSR_BASIS, words=0, size=0, targets=0, slot=0):
         """Drive one micro-operation; returns the cycle of the transfer edge."""
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -336,6 +337,7 @@ class CsrEnv:
         dut.uop_words.value = words
         dut.uop_size.value = size
         dut.uop_targets.value = targets
+        dut.uop_slot.value = slot
         dut.uop_set.value = set_index
         dut.uop_addr.value = addr
         dut.uop_ctx.value = ctx

@@ -64,6 +64,7 @@ module tb_csr #(
     input  logic [12:0] uop_words,
     input  logic [ 6:0] uop_size,
     input  logic [ 6:0] uop_targets,
+    input  logic        uop_slot,
     output logic        uop_ready,
     output logic        done_valid,
     output logic [ 2:0] done_ctx,
@@ -88,6 +89,7 @@ module tb_csr #(
     output logic [12:0] cw_index,
     output logic        cw_conv_valid,
     output logic [ 2:0] cw_ctx,
+    output logic        cw_slot,
     output logic [63:0] cw_data,
 
     // ECC injection and events
@@ -202,6 +204,7 @@ module tb_csr #(
     uop.words         = uop_words;
     uop.size          = uop_size;
     uop.targets       = uop_targets;
+    uop.slot          = uop_slot;
   end
 
   assign done_valid         = done.valid;
@@ -230,6 +233,7 @@ module tb_csr #(
   assign cw_data        = const_wr.data;
   assign cw_conv_valid  = const_wr.conv_valid;
   assign cw_ctx         = const_wr.ctx;
+  assign cw_slot        = const_wr.slot;
 
   assign inj_arm_single = inject.arm_single;
   assign inj_arm_double = inject.arm_double;

@@ -987,8 +987,9 @@ async def run_conv(env, mem, addr, ctx, words, table, expect="ok", err_index=Non
 
     beats = (words + 7) // 8
     broadcast = env.conv_words[conv_mark:]
-    for position, (cycle, got_ctx, index, data) in enumerate(broadcast):
+    for position, (cycle, got_ctx, index, data, slot) in enumerate(broadcast):
         assert got_ctx == ctx, f"word {index} for context {got_ctx}"
+        assert slot == 0, f"word {index} for slot {slot}"
         assert index == position, f"word {position} broadcast as index {index}"
         assert data == table[index], f"word {index}: {data:#x}, expected {table[index]:#x}"
         assert cycle < done_cycle, "word after done"
@@ -1085,13 +1086,13 @@ def digit_slot(index, size, targets):
     return 256 + index - size - targets
 
 
-async def run_digit(env, mem, addr, ctx, size, targets, table, expect="ok", err_index=None):
-    """Run one digit fetch and check that every word reaches its slot index."""
+async def run_digit(env, mem, addr, ctx, size, targets, table, expect="ok", err_index=None, slot=0):
+    """Run one digit fetch into constant slot `slot` and check that every word reaches its slot index."""
     words = size + targets + size * targets
     word_mark, conv_mark = len(env.const_words), len(env.conv_words)
     done_mark, err_mark = len(env.dones), len(env.errs)
     await env.issue_basis(env.rng.randrange(env.cfg["sets"]), addr, ctx, op=CSR_DIGIT, words=words, size=size,
-                          targets=targets)
+                          targets=targets, slot=slot)
     await env.wait_done(done_mark + 1)
     done_cycle = env.dones[done_mark][0]
     await env.cycles(20)
@@ -1099,8 +1100,9 @@ async def run_digit(env, mem, addr, ctx, size, targets, table, expect="ok", err_
     assert len(env.const_words) == word_mark, "digit words broadcast as table words"
     beats = (words + 7) // 8
     broadcast = env.conv_words[conv_mark:]
-    for position, (cycle, got_ctx, index, data) in enumerate(broadcast):
+    for position, (cycle, got_ctx, index, data, got_slot) in enumerate(broadcast):
         assert got_ctx == ctx, f"word {position} for context {got_ctx}"
+        assert got_slot == slot, f"word {position} for slot {got_slot}, expected {slot}"
         want = digit_slot(position, size, targets)
         assert index == want, f"size {size} targets {targets}: word {position} to slot {index}, expected {want}"
         assert data == table[position], f"word {position}: {data:#x}, expected {table[position]:#x}"
@@ -1130,7 +1132,7 @@ async def test_digit_fetch(dut):
         table = conv_table(rng, words)
         addr = 0x500000 + 0x10000 * k + 64 * rng.randrange(64)
         mem.place(addr, table)
-        await run_digit(env, mem, addr, k % 8, size, targets, table)
+        await run_digit(env, mem, addr, k % 8, size, targets, table, slot=k % 2)
 
     size, targets = 3, 9
     words = size + targets + size * targets

@@ -18,6 +18,7 @@ module tb_scale #(
   input  logic          wr_conv_valid_i,
   input  logic [  2:0]  wr_set_i,
   input  logic [  2:0]  wr_ctx_i,
+  input  logic          wr_slot_i,
   input  logic [ 12:0]  wr_index_i,
   input  logic [ 63:0]  wr_data_i,
   // micro-operations
@@ -52,6 +53,7 @@ module tb_scale #(
   output logic [  1:0]  err_code_o,
   // pass
   output logic          pass_valid_o,
+  output logic          pass_tag_o,
   output logic [  2:0]  pass_ctx_o,
   output logic [  1:0]  pass_mode_o,
   output logic [  4:0]  pass_log_n_o,
@@ -71,10 +73,13 @@ module tb_scale #(
   input  logic          pass_ready_i,
   // constant channels
   input  logic          src_req_valid_i,
+  input  logic          src_req_tag_i,
   input  logic [  6:0]  src_req_src_i,
   input  logic          dst_req_valid_i,
+  input  logic          dst_req_tag_i,
   input  logic [  6:0]  dst_req_dst_i,
   input  logic          mac_req_valid_i,
+  input  logic          mac_req_tag_i,
   input  logic [  6:0]  mac_req_src_i,
   input  logic [  6:0]  mac_req_dst_i,
   output logic [ 63:0]  src_prime_o,
@@ -124,6 +129,7 @@ module tb_scale #(
     const_wr.conv_valid = wr_conv_valid_i;
     const_wr.set        = wr_set_i;
     const_wr.ctx        = wr_ctx_i;
+    const_wr.slot       = wr_slot_i;
     const_wr.index      = wr_index_i;
     const_wr.data       = wr_data_i;
 
@@ -149,9 +155,9 @@ module tb_scale #(
     uop.aux2_row        = uop_aux2_row_i;
     uop.dst2_row        = uop_dst2_row_i;
 
-    src_req             = '{valid: src_req_valid_i, src: src_req_src_i, dst: '0};
-    dst_req             = '{valid: dst_req_valid_i, src: '0, dst: dst_req_dst_i};
-    mac_req             = '{valid: mac_req_valid_i, src: mac_req_src_i, dst: mac_req_dst_i};
+    src_req             = '{valid: src_req_valid_i, tag: src_req_tag_i, src: src_req_src_i, dst: '0};
+    dst_req             = '{valid: dst_req_valid_i, tag: dst_req_tag_i, src: '0, dst: dst_req_dst_i};
+    mac_req             = '{valid: mac_req_valid_i, tag: mac_req_tag_i, src: mac_req_src_i, dst: mac_req_dst_i};
     bconv_done          = '{valid: bconv_done_valid_i, ctx: bconv_done_ctx_i};
     bconv_err           = '{valid: bconv_err_valid_i, ctx: bconv_err_ctx_i, code: ERR_ECC};
   end
@@ -190,6 +196,7 @@ module tb_scale #(
   assign err_valid_o      = err.valid;
   assign err_ctx_o        = err.ctx;
   assign err_code_o       = err.code;
+  assign pass_tag_o       = pass.tag;
   assign pass_ctx_o       = pass.ctx;
   assign pass_mode_o      = pass.mode;
   assign pass_log_n_o     = pass.log_n;

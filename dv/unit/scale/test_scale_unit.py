@@ -59,7 +59,7 @@ class Pass:
             BOP_IP: (BMODE_IP, count, 2),
         }[op]
         self.table = bench.tables[uop["set"]]
-        self.conv = bench.conv.get(uop["ctx"], {})
+        self.conv = bench.conv.get((uop["ctx"], uop["slot"] % 2 if op == BOP_DIGIT else 0), {})
         self.mask = (1 << bench.word_bits) - 1
 
     def word(self, index):
@@ -147,6 +147,8 @@ class ScaleBench:
         self.dones = []
         self.errors = []
         self.passes = []
+        self.active = []
+        self.overlapped = 0
         self.checked = {"src": 0, "dst": 0, "mac": 0, "lookup": 0}
         self.ready_probability = 0.6
         self.request_probability = 0.7
@@ -157,10 +159,10 @@ class ScaleBench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        for name in ("wr_valid", "wr_conv_valid", "wr_set", "wr_ctx", "wr_index", "wr_data", "uop_valid",
+        for name in ("wr_valid", "wr_conv_valid", "wr_set", "wr_ctx", "wr_slot", "wr_index", "wr_data", "uop_valid",
                      *(f"uop_{field}" for field in UOP_FIELDS), "pass_ready",
-                     "src_req_valid", "src_req_src", "dst_req_valid", "dst_req_dst", "mac_req_valid",
-                     "mac_req_src", "mac_req_dst", "bconv_done_valid", "bconv_done_ctx", "bconv_err_valid",
+                     "src_req_valid", "src_req_tag", "src_req_src", "dst_req_valid", "dst_req_tag",
+                     "dst_req_dst", "mac_req_valid", "mac_req_tag", "mac_req_src", "mac_req_dst", "bconv_done_valid", "bconv_done_ctx", "bconv_err_valid",
                      "bconv_err_ctx", "lookup_valid", "lookup_set", "lookup_index"):
             getattr(dut, f"{name}_i").value = 0
         dut.rst_ni.value = 0
@@ -225,9 +227,10 @@ class ScaleBench:
         self.tables[set_index] = table
         await self.settle()
 
-    async def write_conv(self, ctx, level, p_count):
-        """Broadcast the conversion table of one modup, whole beats of eight words. A digit's slot has the
-        same layout, with count sources and T targets in place of l and k."""
+    async def write_conv(self, ctx, level, p_count, slot=0):
+        """Broadcast the conversion table of one modup into constant slot 0 of ctx, whole beats of eight
+        words. A digit's constants have the same layout, with count sources and T targets in place of l and k,
+        and go to either slot."""
         dut = self.dut
         used = 256 + level * p_count
         words = (used + 7) // 8 * 8
@@ -236,12 +239,14 @@ class ScaleBench:
             conv[index] = self.rng.getrandbits(self.word_bits)
             dut.wr_conv_valid_i.value = 1
             dut.wr_ctx_i.value = ctx
+            dut.wr_slot_i.value = slot
             dut.wr_set_i.value = self.rng.randrange(8)
             dut.wr_index_i.value = index
             dut.wr_data_i.value = conv[index]
             await FallingEdge(dut.clk_i)
         dut.wr_conv_valid_i.value = 0
-        self.conv[ctx] = conv
+        dut.wr_slot_i.value = self.rng.randrange(2)
+        self.conv[(ctx, slot)] = conv
         await self.settle()
 
     async def settle(self):
@@ -284,16 +289,15 @@ class ScaleBench:
             dut.uop_valid_i.value = 1
             for name in UOP_FIELDS:
                 getattr(dut, f"uop_{name}_i").value = uop[name]
-            while True:
-                accepted = val(dut.uop_ready_o)
+            # the expectations are in place before the cycle in which the pass can be offered
+            while not val(dut.uop_ready_o):
                 await FallingEdge(dut.clk_i)
-                if accepted:
-                    break
             self.expected_done.append(uop["ctx"])
             if uop["op"] == BOP_IP:
                 self.expected_credits.append((uop["ctx"], uop["count"]))
             if uop["op"] != BOP_NOP and not uop["skip"]:
                 self.passes.append(Pass(self, uop))
+            await FallingEdge(dut.clk_i)
         dut.uop_valid_i.value = 0
 
     async def wait_done(self, limit=100000):
@@ -348,24 +352,66 @@ class ScaleBench:
         self.checked[channel] += 1
 
     async def stand_in(self):
-        """Takes passes, asks for every constant of each, checks the answers and reports done."""
+        """Takes passes as they are offered, keeps up to two in flight, asks for every constant of each with its
+        tag, checks the answers and reports the oldest pass done once its answers are in."""
         dut = self.dut
+        in_flight = []
         while True:
             ready = self.rng.random() < self.ready_probability
             dut.pass_ready_i.value = int(ready)
-            offered = val(dut.pass_valid_o)
-            await FallingEdge(dut.clk_i)
-            if not (offered and ready):
-                continue
-            dut.pass_ready_i.value = 0
-            assert self.passes, "a pass without a micro-operation"
-            expected = self.passes[0]
-            self.check_pass(expected)
-            await self.run_pass(expected)
-            self.passes.pop(0)
+            taken = None
+            if val(dut.pass_valid_o) and ready:
+                assert len(self.active) < 2, "a third pass offered while two are in flight"
+                assert len(self.passes) > len(self.active), "a pass without a micro-operation"
+                expected = self.passes[len(self.active)]
+                self.check_pass(expected)
+                tag = val(dut.pass_tag_o)
+                assert all(entry["tag"] != tag for entry in self.active), "the tag of a pass in flight reused"
+                if self.active:
+                    self.overlapped += 1
+                taken = self.new_entry(expected, tag)
 
-    async def run_pass(self, expected):
-        dut = self.dut
+            issued = {}
+            for channel in ("src", "dst", "mac"):
+                candidates = [entry for entry in self.active if entry["queues"][channel]]
+                if candidates and self.rng.random() < self.request_probability:
+                    entry = self.rng.choice(candidates)
+                    issued[channel] = (entry, entry["queues"][channel].pop())
+                    entry["asked"] += 1
+            self.drive_requests(issued)
+
+            done = err = False
+            oldest = self.active[0] if self.active else None
+            if oldest and not any(oldest["queues"].values()) and oldest["answered"] == oldest["asked"]:
+                if oldest["delay"]:
+                    oldest["delay"] -= 1
+                elif oldest["err"]:
+                    oldest["err"] = False
+                    err = True
+                    self.expected_err.append((oldest["expected"].uop["ctx"], ERR_ECC))
+                else:
+                    done = True
+            ctx = oldest["expected"].uop["ctx"] if oldest else 0
+            dut.bconv_err_valid_i.value = int(err)
+            dut.bconv_err_ctx_i.value = ctx
+            dut.bconv_done_valid_i.value = int(done)
+            dut.bconv_done_ctx_i.value = ctx
+
+            in_flight.append(issued)
+            await FallingEdge(dut.clk_i)
+            if len(in_flight) == 3:
+                in_flight.pop(0)
+            if len(in_flight) == 2:
+                for channel, (entry, index) in in_flight[0].items():
+                    self.check_answer(channel, entry["expected"], index)
+                    entry["answered"] += 1
+            if done:
+                self.active.pop(0)
+                self.passes.pop(0)
+            if taken:
+                self.active.append(taken)
+
+    def new_entry(self, expected, tag):
         inner = expected.mode == BMODE_IP
         queues = {
             "src": [] if inner else [a for a in range(expected.src_count)],
@@ -374,43 +420,22 @@ class ScaleBench:
         }
         for queue in queues.values():
             self.rng.shuffle(queue)
-        in_flight = []
-        while any(queues.values()) or in_flight:
-            issued = {}
-            for channel, queue in queues.items():
-                if queue and self.rng.random() < self.request_probability:
-                    issued[channel] = queue.pop()
-            dut.src_req_valid_i.value = int("src" in issued)
-            dut.src_req_src_i.value = issued.get("src", self.rng.randrange(64))
-            dut.dst_req_valid_i.value = int("dst" in issued)
-            dut.dst_req_dst_i.value = issued.get("dst", self.rng.randrange(64))
-            mac = issued.get("mac", (self.rng.randrange(64), self.rng.randrange(64)))
-            dut.mac_req_valid_i.value = int("mac" in issued)
-            dut.mac_req_src_i.value = mac[0]
-            dut.mac_req_dst_i.value = mac[1]
-            in_flight.append(issued)
-            await FallingEdge(dut.clk_i)
-            if len(in_flight) == 2:
-                for channel, index in in_flight.pop(0).items():
-                    self.check_answer(channel, expected, index)
-            if not any(queues.values()) and not any(in_flight):
-                in_flight.clear()
-        dut.src_req_valid_i.value = 0
-        dut.dst_req_valid_i.value = 0
-        dut.mac_req_valid_i.value = 0
-        for _ in range(self.rng.randrange(0, 6)):
-            await FallingEdge(dut.clk_i)
-        ctx = expected.uop["ctx"]
-        if self.rng.random() < self.err_probability:
-            self.expected_err.append((ctx, ERR_ECC))
-            dut.bconv_err_valid_i.value = 1
-            dut.bconv_err_ctx_i.value = ctx
-            await FallingEdge(dut.clk_i)
-            dut.bconv_err_valid_i.value = 0
-        dut.bconv_done_valid_i.value = 1
-        dut.bconv_done_ctx_i.value = ctx
-        await FallingEdge(dut.clk_i)
-        dut.bconv_done_valid_i.value = 0
+        return dict(expected=expected, tag=tag, queues=queues, asked=0, answered=0,
+                    delay=self.rng.randrange(0, 6), err=self.rng.random() < self.err_probability)
+
+    def drive_requests(self, issued):
+        dut = self.dut
+        for channel in ("src", "dst", "mac"):
+            entry, index = issued.get(channel, (None, None))
+            getattr(dut, f"{channel}_req_valid_i").value = int(entry is not None)
+            getattr(dut, f"{channel}_req_tag_i").value = entry["tag"] if entry else self.rng.randrange(2)
+        src = issued.get("src", (None, self.rng.randrange(64)))[1]
+        dst = issued.get("dst", (None, self.rng.randrange(64)))[1]
+        mac = issued.get("mac", (None, (self.rng.randrange(64), self.rng.randrange(64))))[1]
+        dut.src_req_src_i.value = src
+        dut.dst_req_dst_i.value = dst
+        dut.mac_req_src_i.value = mac[0]
+        dut.mac_req_dst_i.value = mac[1]
 
 
 async def setup(dut, seed, sets=(0, 5), full_sets=()):
@@ -500,6 +525,27 @@ async def test_resident_sets(dut):
 
 
 @cocotb.test()
+async def test_two_passes_in_flight(dut):
+    """A pass is handed over while the one before it still asks for constants; the requests of both are
+    interleaved on every channel and each is answered from the selection of its own tag."""
+    bench = await setup(dut, seed=45, sets=(2, 5))
+    bench.ready_probability = 1.0
+    bench.request_probability = 0.5
+    uops = []
+    for index in range(24):
+        ctx = bench.rng.randrange(8)
+        if index % 6 == 5:
+            uops.append(bench.random_uop(BOP_NOP, 0, ctx))
+            continue
+        op = bench.rng.choice([BOP_EXT_PQ, BOP_TQ, BOP_IP] + ([BOP_LIFT] if bench.has_rescale else []))
+        uops.append(bench.random_uop(op, bench.rng.choice((2, 5)), ctx))
+    await bench.send(uops, gap=0.0)
+    await bench.wait_done()
+    dut._log.info(f"{bench.overlapped} passes handed over while another was in flight, answers {bench.checked}")
+    assert bench.overlapped >= 8, f"only {bench.overlapped} passes overlapped"
+
+
+@cocotb.test()
 async def test_nop_skip_order(dut):
     """NOP and skipped micro-operations complete in order with the passes around them, and errors pass through."""
     bench = await setup(dut, seed=55, sets=(0,))
@@ -578,17 +624,47 @@ async def test_digit(dut):
             ctx = bench.rng.randrange(8)
             uop = bench.random_uop(BOP_DIGIT, set_index, ctx, shape=(q_count, p_count, level))
             uop["first"], uop["count"] = first, count
-            await bench.write_conv(ctx, count, level + p_count - count)
+            await bench.write_conv(ctx, count, level + p_count - count, slot=uop["slot"] % 2)
             await bench.send([uop])
             await bench.wait_done()
     # random shapes, including a level below the set's Q primes
     for _ in range(6):
         ctx = bench.rng.randrange(8)
         uop = bench.random_uop(BOP_DIGIT, 1, ctx)
-        await bench.write_conv(ctx, uop["count"], uop["level"] + uop["p_count"] - uop["count"])
+        await bench.write_conv(ctx, uop["count"], uop["level"] + uop["p_count"] - uop["count"], slot=uop["slot"] % 2)
         await bench.send([uop])
         await bench.wait_done()
     dut._log.info(f"answers checked: {bench.checked}")
+
+
+@cocotb.test()
+async def test_digit_slots(dut):
+    """Each context holds two digit tables: the constants of the next digit are written into one slot while a
+    pass reads the other, and every answer comes from the slot of its own pass."""
+    bench = await setup(dut, seed=78, sets=(4,))
+    limbs = bench.limbs
+    level, q_count, p_count = limbs // 2, limbs // 2 + 2, limbs // 2 - 2
+    bench.request_probability = 0.05
+    ctx = 5
+    alpha = max(1, level // 3)
+    digits = [(first, min(alpha, level - first)) for first in range(0, level, alpha)] * 2
+    first, count = digits[0]
+    await bench.write_conv(ctx, count, level + p_count - count, slot=0)
+    overlapped = 0
+    for j, (first, count) in enumerate(digits):
+        uop = bench.random_uop(BOP_DIGIT, 4, ctx, shape=(q_count, p_count, level))
+        uop["first"], uop["count"], uop["slot"] = first, count, j % 2
+        sender = cocotb.start_soon(bench.send([uop], gap=0.0))
+        while not bench.active:
+            await FallingEdge(dut.clk_i)
+        if j + 1 < len(digits):
+            following = digits[j + 1][1]
+            await bench.write_conv(ctx, following, level + p_count - following, slot=(j + 1) % 2)
+            overlapped += int(bool(bench.active))
+        await sender
+        await bench.wait_done()
+    dut._log.info(f"{overlapped} of {len(digits) - 1} digit tables written while the digit before them ran")
+    assert overlapped >= len(digits) // 2, "the writes did not overlap the passes"
 
 
 @cocotb.test()
