@@ -270,12 +270,14 @@ module rp_scale_store #(
   // and the RAM outputs are the answer.
   logic                               src_valid_q;
   logic                [   REQ_W-1:0] src_index_q;
-  rp_scale_sel_t                      src_sel_q;
   logic                               dst_valid_q;
   logic                [   REQ_W-1:0] dst_index_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // each channel reads the fields of its own constants
+  rp_scale_sel_t                      src_sel_q;
   rp_scale_sel_t                      dst_sel_q;
   rp_bconv_const_req_t                mac_req_q;
   rp_scale_sel_t                      mac_sel_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                               lookup_q;
   logic                [RP_SET_W-1:0] lookup_set_q;
   index_t                             lookup_index_q;
