@@ -93,8 +93,10 @@ module rp_cmd_ksw
   logic [       LW-1:0]         digit_left_q;  // l - first
   logic [       RW-1:0]         digit_src_q;
   logic [RP_ADDR_W-1:0]         table_addr_q;
-  logic [       EW-1:0]         digit_done_q;  // bconv count of the last BOP_DIGIT
+  logic [       EW-1:0]         digit_done_q;  // bconv count of the BOP_DIGIT two before
   logic                         digit_any_q;
+  logic [       EW-1:0]         digit_last_q;  // bconv count of the last BOP_DIGIT
+  logic                         digit_seen_q;
 
   // the group and its digit a
   logic [       LW-1:0]         group_first_q;
@@ -362,6 +364,7 @@ module rp_cmd_ksw
       digit_index_q     <= '0;
       digit_first_q     <= '0;
       digit_any_q       <= 1'b0;
+      digit_seen_q      <= 1'b0;
       group_first_one_q <= 1'b1;
     end else if (fire) begin
       if (unit == UNIT_LANE) lane_count_q <= lane_count_q + EW'(1);
@@ -412,8 +415,10 @@ module rp_cmd_ksw
           digit_left_q  <= digit_left_q - digit_size;
           digit_src_q   <= digit_src_q + par.alpha_rows;
           table_addr_q  <= table_addr_q + RP_ADDR_W'(par.table_stride);
-          digit_done_q  <= bconv_count_q + EW'(1);
-          digit_any_q   <= 1'b1;
+          digit_done_q  <= digit_last_q;
+          digit_any_q   <= digit_seen_q;
+          digit_last_q  <= bconv_count_q + EW'(1);
+          digit_seen_q  <= 1'b1;
           if ((member_q + LW'(1)) == group_size_q) begin
             // first position: P prime 0, natural limb l
             position_q       <= '0;
@@ -536,6 +541,7 @@ module rp_cmd_ksw
     loop.table_addr      = table_addr_q;
     loop.digit_done      = digit_done_q;
     loop.digit_any       = digit_any_q;
+    loop.digit_slot      = digit_index_q[0];
     loop.group_size      = group_size_q;
     loop.group_first     = group_first_one_q;
     loop.member_rows     = member_rows_q;

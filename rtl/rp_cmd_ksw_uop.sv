@@ -216,6 +216,7 @@ module rp_cmd_ksw_uop
         bconv_o.op      = BOP_DIGIT;
         bconv_o.first   = (RP_PRIME_W + 1)'(loop_i.digit_first);
         bconv_o.count   = (RP_PRIME_W + 1)'(loop_i.digit_size);
+        bconv_o.slot    = 8'(loop_i.digit_slot);
         bconv_o.src_row = loop_i.digit_src;
         bconv_o.dst_row = loop_i.member_rows;
       end
@@ -249,6 +250,7 @@ module rp_cmd_ksw_uop
     csr_o.words = loop_i.digit_final ? par_i.words_last : par_i.words_full;
     csr_o.size = (RP_PRIME_W + 1)'(loop_i.digit_size);
     csr_o.targets = (RP_PRIME_W + 1)'(par_i.limbs - loop_i.digit_size);
+    csr_o.slot = loop_i.digit_slot;
 
     stream_o = '0;
     stream_o.hdr = hdr;

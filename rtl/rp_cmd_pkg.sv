@@ -217,8 +217,9 @@ package rp_cmd_pkg;
     logic                      digit_final;
     logic [RP_ROW_W-1:0]       digit_src;
     logic [RP_ADDR_W-1:0]      table_addr;
-    logic [RP_EVT_W-1:0]       digit_done;    // bconv count of the last BOP_DIGIT
+    logic [RP_EVT_W-1:0]       digit_done;    // bconv count of the BOP_DIGIT two before
     logic                      digit_any;
+    logic                      digit_slot;    // constant slot of the digit
     logic [RP_CMD_LEVEL_W-1:0] group_size;
     logic                      group_first;   // the first group of the command
     logic [RP_ROW_W-1:0]       member_rows;

@@ -49,7 +49,7 @@ class Unit:
         UNIT_AUTO: ("auto", ("log_n", "k", "src_row", "dst_row")),
         UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
                              "constant")),
-        UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets")),
+        UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets", "slot")),
         UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row",
                                "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row",
                                "dst2_row")),

@@ -722,7 +722,7 @@ class Model:
                 lane(LOP_INTT, x + i * r, X + i * r, i, wait=(UNIT_AUTO, (c - 1) * l + i + 1) if auto else None)
 
         # groups
-        last_digit = None
+        digit_counts = []
         ip = {}
         ext = {}
         groups = -(-d // gp)
@@ -739,14 +739,15 @@ class Model:
                 first = j * alpha
                 size = min(alpha, l - first)
                 targets = big - size
+                # two constant slots: digit j's fetch reuses the slot of digit j - 2
                 emit(UNIT_CSR, dict(op=CSR_DIGIT, set=a.set, addr=key.table + ((l - 1) << 16) + j * S_words * 8,
-                                    words=size + targets + size * targets, size=size, targets=targets),
-                     wait=(UNIT_BCONV, last_digit) if last_digit else None)
+                                    words=size + targets + size * targets, size=size, targets=targets, slot=j % 2),
+                     wait=(UNIT_BCONV, digit_counts[-2]) if len(digit_counts) >= 2 else None)
                 bconv(BOP_NOP, wait=(UNIT_CSR, count[UNIT_CSR]))
-                last_digit = bconv(BOP_DIGIT, first=first, count=size,
-                                   src_row=(X if eval_in else x) + first * r, dst_row=R + a_ * big * r,
-                                   wait=(UNIT_LANE, intt_base + first + size) if eval_in else None)
-                digit_count[j] = last_digit
+                digit_counts.append(bconv(BOP_DIGIT, first=first, count=size, slot=j % 2,
+                                          src_row=(X if eval_in else x) + first * r, dst_row=R + a_ * big * r,
+                                          wait=(UNIT_LANE, intt_base + first + size) if eval_in else None))
+                digit_count[j] = digit_counts[-1]
             # an evaluation input copies the own limbs of the group's digits right after them
             if eval_in:
                 for j in digits:

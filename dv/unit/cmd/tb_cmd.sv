@@ -162,6 +162,7 @@ module tb_cmd (
     output logic [12:0] csr_words,
     output logic [ 6:0] csr_size,
     output logic [ 6:0] csr_targets,
+    output logic        csr_slot,
 
     // basis conversion micro-operations
     output logic        bconv_valid,
@@ -466,6 +467,7 @@ module tb_cmd (
     csr_words          = csr_uop[sel].words;
     csr_size           = csr_uop[sel].size;
     csr_targets        = csr_uop[sel].targets;
+    csr_slot           = csr_uop[sel].slot;
 
     bconv_valid        = bconv_v[sel];
     bconv_ctx          = bconv_uop[sel].hdr.ctx;
