@@ -62,22 +62,8 @@ module rp_bconv #(
   typedef logic [RP_ROW_W-1:0] row_t;
   typedef logic [RP_BCONV_IDX_W-1:0] index_t;
 
-  // block held in one of the two y buffers, up to four in flight
-  typedef struct packed {
-    rp_bconv_mode_e      mode;
-    index_t              src_count;
-    index_t              dst_count;
-    row_t                dst_row;
-    row_t                dst2_row;
-    index_t              gap_at;
-    index_t              gap;
-    logic                partial;
-    logic [3:0]          limb_shift;
-    row_t                row;
-    logic                last;
-    logic                tag;
-    logic [RP_CTX_W-1:0] ctx;
-  } block_t;
+  typedef rp_bconv_block_t block_t;
+  typedef rp_bconv_meta_t slot_meta_t;
 
   // a granted read, until its data returns
   typedef struct packed {
@@ -93,12 +79,6 @@ module rp_bconv #(
     logic                tag;
     logic [RP_CTX_W-1:0] ctx;
   } read_info_t;
-
-  typedef struct packed {
-    row_t                row;
-    logic [RP_CTX_W-1:0] ctx;
-    logic                last;
-  } slot_meta_t;
 
   // The front may claim a buffer while the terms of its previous block have
   // at most this many cycles left: its first write comes later than the
@@ -119,8 +99,8 @@ module rp_bconv #(
   row_t                 front_row_q;
   index_t               front_read_q;
   logic           [1:0] front_block_q;
-  logic           [3:0] full_q;
-  block_t               block_q       [4];
+  logic           [3:0] full;
+  block_t         [3:0] block_q;
   logic           [1:0] in_flight;
   logic                 claim_window;
   logic                 accept;
@@ -443,171 +423,57 @@ module rp_bconv #(
   end
 
   // ---------------------------------------------------------------------------
-  // Back-end term sequencer
+  // Term sequencer
   // ---------------------------------------------------------------------------
 
-  // Terms run target by target, and within a target source by source with the
-  // two coefficients of each column on consecutive cycles. The sequencer only
-  // waits before the first term of a target, for a free result row.
+  /* verilator lint_off UNUSEDSIGNAL */  // the y and key buffers read the counts and the mode
   block_t                        issue_block;
-  logic           [         1:0] back_block_q;
-  index_t                        term_left;
-  index_t                        target_q;
-  index_t                        term_q;
-  logic                          high_q;
-  logic           [RESULT_W-1:0] slot_q;
-  logic           [RESULT_W-1:0] result_alloc_q;
-  index_t                        term_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [         1:0] back_block;
+  index_t                        target;
+  index_t                        term;
+  logic                          high;
   rp_bconv_term_e                term_kind;
   logic                          target_start;
   logic                          issue;
-  logic                          term_last;
-  logic                          target_last;
   rp_bconv_back_t                back_in;
+  logic                          meta_we;
+  logic           [RESULT_W-1:0] meta_slot;
+  slot_meta_t                    meta;
 
-  assign issue_block = block_q[back_block_q];
-  assign target_start = (term_q == '0) && !high_q;
-  assign issue = full_q[back_block_q] && (!target_start || (result_used_q < (RESULT_W + 1)'(RESULT_ROWS)));
-  assign term_last = (term_q == term_count - 1'b1);
-  assign target_last = (target_q == issue_block.dst_count - 1'b1);
+  rp_bconv_term #(
+      .RESULT_ROWS(RESULT_ROWS),
+      .CLAIM_AHEAD(CLAIM_AHEAD)
+  ) u_term (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .block_i        (block_q),
+      .front_last_i   (front[F_LAST]),
+      .front_z_i      (front[F_Z]),
+      .result_used_i  (result_used_q),
+      .issue_o        (issue),
+      .target_start_o (target_start),
+      .high_o         (high),
+      .block_o        (back_block),
+      .issue_block_o  (issue_block),
+      .term_o         (term),
+      .target_o       (target),
+      .term_kind_o    (term_kind),
+      .back_o         (back_in),
+      .full_o         (full),
+      .claim_window_o (claim_window),
+      .meta_we_o      (meta_we),
+      .meta_slot_o    (meta_slot),
+      .meta_o         (meta),
+      .dst_const_req_o(dst_const_req_o),
+      .mac_const_req_o(mac_const_req_o)
+  );
 
-  always_comb begin
-    unique case (issue_block.mode)
-      BMODE_EXT: term_count = issue_block.src_count;
-      BMODE_TQ:  term_count = issue_block.src_count + index_t'(3);
-      BMODE_IP:  term_count = issue_block.src_count + index_t'(issue_block.partial);
-      default:   term_count = index_t'(1);
-    endcase
-    if (term_q < issue_block.src_count) begin
-      term_kind = TERM_SRC;
-    end else if (term_q == issue_block.src_count) begin
-      term_kind = TERM_AUX;
-    end else if (term_q == issue_block.src_count + 1'b1) begin
-      term_kind = TERM_VLO;
-    end else begin
-      term_kind = TERM_VHI;
-    end
-    back_in       = '0;
-    back_in.valid = issue;
-    back_in.high  = high_q;
-    back_in.term  = term_kind;
-    back_in.mode  = issue_block.mode;
-    back_in.block = back_block_q;
-    back_in.first = (term_q == '0);
-    back_in.last  = term_last;
-    back_in.slot  = SLOT_W'(target_start ? result_alloc_q : slot_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      back_block_q   <= '0;
-      target_q       <= '0;
-      term_q         <= '0;
-      high_q         <= 1'b0;
-      slot_q         <= '0;
-      result_alloc_q <= '0;
-    end else if (issue) begin
-      high_q <= !high_q;
-      if (target_start) begin
-        slot_q         <= result_alloc_q;
-        result_alloc_q <= result_alloc_q + 1'b1;
-      end
-      if (high_q) begin
-        if (term_last) begin
-          term_q <= '0;
-          if (target_last) begin
-            target_q     <= '0;
-            back_block_q <= back_block_q + 1'b1;
-          end else begin
-            target_q <= target_q + 1'b1;
-          end
-        end else begin
-          term_q <= term_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Targets from gap_at on skip gap limbs. The two halves of BMODE_IP go to
-  // their own rows.
-  index_t target_limb;
-  row_t   target_base;
-
-  always_comb begin
-    target_limb = target_q + ((target_q >= issue_block.gap_at) ? issue_block.gap : '0);
-    target_base = issue_block.dst_row;
-    if (issue_block.mode == BMODE_IP) begin
-      target_limb = '0;
-      if (target_q[0]) begin
-        target_base = issue_block.dst2_row;
-      end
-    end
-  end
+  assign in_flight = front_block_q - back_block;
 
   always_ff @(posedge clk_i) begin
-    if (issue && target_start) begin
-      slot_meta_q[result_alloc_q] <= '{
-          row: target_base + (row_t'(target_limb) << issue_block.limb_shift) + issue_block.row,
-          ctx: issue_block.ctx,
-          last: issue_block.last && target_last
-      };
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Buffer ownership
-  // ---------------------------------------------------------------------------
-
-  logic block_filled;
-  logic lift_filled;
-  logic block_released;
-
-  // Lift and inner-product blocks have no estimate, so they are complete once
-  // their last row is written to its buffer.
-  assign block_filled   = front[F_LAST].valid && front[F_LAST].block_last && front[F_LAST].high
-      && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP});
-  assign lift_filled = front[F_Z].valid && front[F_Z].block_last && front[F_Z].high
-      && (front[F_Z].mode inside {BMODE_LIFT, BMODE_IP});
-  assign block_released = issue && high_q && term_last && target_last;
-  assign in_flight = front_block_q - back_block_q;
-  assign term_left = term_count - term_q;
-
-  // Within a target the terms issue every cycle, so the cycles left are known.
-  assign claim_window = full_q[back_block_q] && target_last && (!target_start || issue)
-      && ({term_left, 1'b0} - (RP_BCONV_IDX_W + 1)'(high_q) <= (RP_BCONV_IDX_W + 1)'(CLAIM_AHEAD));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q <= '0;
-    end else begin
-      if (block_filled) begin
-        full_q[front[F_LAST].block] <= 1'b1;
-      end
-      if (lift_filled) begin
-        full_q[front[F_Z].block] <= 1'b1;
-      end
-      if (block_released) begin
-        full_q[back_block_q] <= 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Constant requests of the terms
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    mac_const_req_o       = '0;
-    mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC);
-    mac_const_req_o.tag   = issue_block.tag;
-    mac_const_req_o.src   = term_q;
-    mac_const_req_o.dst   = target_q;
-    dst_const_req_o       = '0;
-    dst_const_req_o.valid = issue && target_start;
-    dst_const_req_o.tag   = issue_block.tag;
-    dst_const_req_o.dst   = target_q;
-    if (issue_block.mode == BMODE_IP) begin
-      mac_const_req_o.valid = 1'b0;
+    if (meta_we) begin
+      slot_meta_q[meta_slot] <= meta;
     end
   end
 
@@ -695,8 +561,8 @@ module rp_bconv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign y_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
-  assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target_q) : term_q;
-  assign y_raddr = {back_block_q[0], y_entry[LOG_LIMBS-1:0], high_q};
+  assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target) : term;
+  assign y_raddr = {back_block[0], y_entry[LOG_LIMBS-1:0], high};
   assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
 
   rp_ram_1r1w #(
@@ -729,8 +595,8 @@ module rp_bconv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign key_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_KEYS-1:0], front[F_Z].high};
-  assign key_entry = target_q[0] ? index_t'(issue_block.src_count + term_q) : term_q;
-  assign key_raddr = {back_block_q[0], key_entry[LOG_KEYS-1:0], high_q};
+  assign key_entry = target[0] ? index_t'(issue_block.src_count + term) : term;
+  assign key_raddr = {back_block[0], key_entry[LOG_KEYS-1:0], high};
   assign key_re    = issue && (term_kind == TERM_SRC) && (issue_block.mode == BMODE_IP);
 
   rp_ram_1r1w #(
@@ -877,24 +743,21 @@ module rp_bconv #(
 
   front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_in.valid |-> !full_q[front_in.block] && (2'(front_in.block - back_block_q) <= 2'd2));
-
-  back_from_full_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> full_q[back_block_q]);
+    front_in.valid |-> !full[front_in.block] && (2'(front_in.block - back_block) <= 2'd2));
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP})) |-> !full_q[front[F_LAST].block]);
+    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP})) |-> !full[front[F_LAST].block]);
 
   lift_before_terms :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full_q[front[F_Z].block]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full[front[F_Z].block]);
 
   // no y or v write reaches a buffer whose earlier block the terms still read
   buffer_write_after_last_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front[F_Z].valid |-> !(full_q[back_block_q] && back_block_q != front[F_Z].block
-                           && back_block_q[0] == front[F_Z].block[0]));
+    front[F_Z].valid |-> !(full[back_block] && back_block != front[F_Z].block
+                           && back_block[0] == front[F_Z].block[0]));
 
   buffer_read_before_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -918,16 +781,12 @@ module rp_bconv #(
 
   key_read_of_issued_digit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_re |-> (term_q < issue_block.src_count) && (target_q < index_t'(2)));
+    key_re |-> (term < issue_block.src_count) && (target < index_t'(2)));
 
   // the inner product asks for target constants only
   no_source_constant_in_inner_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (read_pipe_q[0].valid && read_pipe_q[0].mode == BMODE_IP) |-> !src_const_req_o.valid);
-
-  no_matrix_constant_in_inner_product :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (issue && issue_block.mode == BMODE_IP) |-> !mac_const_req_o.valid);
 
   ip_reads_per_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -936,15 +795,6 @@ module rp_bconv #(
 
   source_constant_once_per_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);
-
-  mac_constant_of_issued_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mac_const_req_o.valid |-> (mac_const_req_o.src < issue_block.src_count)
-    && (mac_const_req_o.dst < issue_block.dst_count));
-
-  // one request per target, at least two cycles apart
-  target_constant_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dst_const_req_o.valid |=> !dst_const_req_o.valid);
 
   result_rows_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -102,6 +102,34 @@ package rp_bconv_ctl_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Blocks and result rows
+  // ---------------------------------------------------------------------------
+
+  // block held in one of the two y buffers, up to four in flight
+  typedef struct packed {
+    rp_bconv_pkg::rp_bconv_mode_e            mode;
+    logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] src_count;
+    logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] dst_count;
+    logic [rp_pkg::RP_ROW_W-1:0]             dst_row;
+    logic [rp_pkg::RP_ROW_W-1:0]             dst2_row;
+    logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] gap_at;
+    logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] gap;
+    logic                                    partial;
+    logic [3:0]                              limb_shift;
+    logic [rp_pkg::RP_ROW_W-1:0]             row;
+    logic                                    last;
+    logic                                    tag;
+    logic [rp_pkg::RP_CTX_W-1:0]             ctx;
+  } rp_bconv_block_t;
+
+  // scratchpad row of a result row, written once its target is issued
+  typedef struct packed {
+    logic [rp_pkg::RP_ROW_W-1:0] row;
+    logic [rp_pkg::RP_CTX_W-1:0] ctx;
+    logic                        last;
+  } rp_bconv_meta_t;
+
+  // ---------------------------------------------------------------------------
   // Control words, shared by every column
   // ---------------------------------------------------------------------------
 
