@@ -161,8 +161,10 @@ $(BCONV_TESTS): test-bconv-%:
 	  --source dv/unit/bconv/tb_bconv.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/bconv \
 	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* $(BCONV_ARGS) $(UNIT_ARGS)
 
+# the full-size array simulates at a few cycles per second on a shared machine, and the passes run
+# alone and then back to back, so the run gets a longer step limit
 perf-bconv-w64 perf-bconv-w32: perf-bconv-%:
-	@$(MAKE) --no-print-directory test-bconv-$* BCONV_ARGS="--testcase test_cycles_per_pass"
+	@RP_STEP_LIMIT=7200 $(MAKE) --no-print-directory test-bconv-$* BCONV_ARGS="--testcase test_cycles_per_pass"
 
 # -----------------------------------------------------------------------------
 # RAM macro models of the conversion units
