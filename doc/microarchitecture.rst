@@ -198,7 +198,7 @@ Step                        Micro-operations                                    
                                                                                     NTT
 3 evaluation input          lane INTT x[i] to X[i], i < l                           auto: auto >= (c - 1) l + i + 1
 4a each digit of the group  csr CSR_DIGIT, bconv NOP, bconv BOP_DIGIT               CSR_DIGIT: bconv >= the
-                                                                                    previous BOP_DIGIT; NOP: csr >=
+                                                                                    BOP_DIGIT two before; NOP: csr >=
                                                                                     this CSR_DIGIT; BOP_DIGIT,
                                                                                     evaluation input: lane >= the
                                                                                     INTT of its last prime
@@ -223,8 +223,9 @@ position min(k+1, l_k-1)    bconv BOP_EXT_PQ of Z[h] into dst[h], h < 2         
 
 CSR_DIGIT of digit j reads size_j + T_j + size_j T_j words, T_j = l_k - size_j, at the table address plus
 (l - 1) x 65,536 plus j S x 8 bytes, where S = 8 ceil((alpha' + T + alpha' T) / 8), T = L + k - alpha' and
-alpha' = min(alpha, L). BOP_DIGIT takes first_j and size_j, reads from X + first_j (x + first_j for a
-coefficient input) and writes R + a l_k. BOP_IP of position b takes the prime of the limb, count g_G, partial in
+alpha' = min(alpha, L). CSR_DIGIT and BOP_DIGIT of digit j use constant slot j mod 2 of the context, so the
+constants of a digit are fetched while the digit before it is converted. BOP_DIGIT takes first_j and size_j,
+reads from X + first_j (x + first_j for a coefficient input) and writes R + a l_k. BOP_IP of position b takes the prime of the limb, count g_G, partial in
 every group after the first, window w, slot n mod w at the position's first limb-digit, src_row R + limb,
 src_step l_k, aux_row W, aux2_row W + w, dst_row A + limb and dst2_row A + l_k + limb. The fused step is FMS,
 dst[h][i] = (A[h][i] - dst[h][i]) [P^-1 R]_(q_i) + S_h[i], for h = 0 with c >= 2 and for h = 1 with c = 3, and
@@ -404,10 +405,14 @@ RAMs, and reports the pass's completion as its own. It also answers the constant
 Passes
 ------
 
-A micro-operation with ``skip`` set, or ``BOP_NOP``, starts no pass and completes in the cycle after it is taken.
-Any other micro-operation is held as a pass until ``rp_bconv`` takes it, and completes one cycle after the done
-of that pass. Errors of ``rp_bconv`` are forwarded one cycle later with their context.
-Completions therefore leave in micro-operation order.
+Any micro-operation other than ``BOP_NOP`` without ``skip`` is held as a pass until ``rp_bconv`` takes it, and
+completes one cycle after the done of that pass. Two passes can be in flight. Each pass carries a tag, which
+alternates from pass to pass, and its constant requests carry the same tag, so every request is answered from
+the selection of its own pass. A pass that would take the tag of a pass still in flight is taken from the queue
+only after the done of that pass. A ``BOP_NOP`` or a skipped micro-operation starts no pass. It completes in the
+cycle after it is taken when no pass is in flight, and otherwise waits in a queue of four entries behind the
+passes taken before it, so completions leave in micro-operation order. Errors of ``rp_bconv`` are forwarded one
+cycle later with their context.
 
 A ``BOP_IP`` micro-operation also frees window space of the key streams. In the cycle of its completion,
 ``rp_scale`` pulses ``credit_o`` with the context and the micro-operation's ``count``, the number of
@@ -431,8 +436,10 @@ BOP_IP      count   2       none                                   prime f for b
 =========== ======= ======= ====================================== ======================================= ==============================
 
 Every source and target constant also carries the prime's -q^-1 mod R. The slot is the conversion table that
-the context's own ``CSR_CONV`` or ``CSR_DIGIT`` fetch wrote. The command unit holds a ``BOP_EXT_QP`` until
-that fetch is done, so the slot is complete when the pass starts.
+the context's own ``CSR_CONV`` or ``CSR_DIGIT`` fetch wrote. Each context has two slots. ``CSR_CONV`` and
+``BOP_EXT_QP`` use slot 0, and ``CSR_DIGIT`` and ``BOP_DIGIT`` the slot in the ``slot`` bit of the csr
+micro-operation and in bit 0 of the ``slot`` field of the conversion micro-operation. The command unit holds a
+conversion micro-operation until the fetch of its slot is done, so the slot is complete when the pass starts.
 
 Target b of ``BOP_DIGIT`` is the Q prime b below f, the Q prime b + c up to l - c, and the P prime
 b - (l - c) above that. The store adds 0, c or Q - l + c to the target index after two compares with f and
@@ -447,7 +454,7 @@ Constant stores
 ---------------
 
 Every RAM is written only from the constant broadcast of ``rp_csr``: parameter-set words (``valid``) into the
-set's region and conversion words (``conv_valid``) into the context's slot. All eight sets stay resident, so a
+set's region and conversion words (``conv_valid``) into the slot ``slot`` of the context. All eight sets stay resident, so a
 command on another set costs no reload. Only the words that a set of the build can use are kept, sized from the
 primes per set L. Values of one word keep the build's coefficient width, and rho and theta' keep 128 bits.
 
@@ -457,12 +464,12 @@ The RAMs are listed in the following table.
 RAM             Contents                                      Words                     Width   Channel
 =============== ============================================= ========================= ======= =======
 src prime, qinv primes, -q^-1 mod R                           8 L each                  word    source
-ymul            TBL_MD_YINV of each set, slot words 64 + s    16 L                      word    source
+ymul            TBL_MD_YINV of each set, slot words 64 + s    24 L                      word    source
 est             rho of each set, theta' of each set           16 L                      128 bit source
 dst prime, qinv copies of the source RAMs                     8 L each                  word    target
-corr            TBL_MD_CORR, slot words 128 + j, R^2 mod q    24 L                      word    target
+corr            TBL_MD_CORR, slot words 128 + j, R^2 mod q    32 L                      word    target
 aux             TBL_TQ_LAMBDA                                 8 L                       word    target
-matrix          slot words from 256, TBL_MD_MAC, TBL_TQ_OMEGA 24 L^2 / 4                word    matrix
+matrix          slot words from 256, TBL_MD_MAC, TBL_TQ_OMEGA 32 L^2 / 4                word    matrix
 matrix R^2      R^2 mod q (rescale builds)                    8 L                       word    matrix
 P^-1            TBL_MD_PINV                                   8 L                       word    lookup
 q_m^-1          TBL_RS_QINV (rescale builds)                  8 x 2^ceil(log2 L(L-1)/2) word    lookup
@@ -487,8 +494,8 @@ theta' is held in a register until its high word follows, and both are written a
 reads one RAM word per field. The three-cycle write delay is shorter than the path from the done of a fetch to
 the first constant request of its pass.
 
-Each channel registers its request, forms the RAM addresses in the next cycle and reads the RAMs, and the RAM
-outputs are the answer, exactly two cycles after the request. A matrix address b x stride + a is the sum of
+Each channel registers its request together with the selection of the request's tag, forms the RAM addresses
+in the next cycle and reads the RAMs, and the RAM outputs are the answer, exactly two cycles after the request. A matrix address b x stride + a is the sum of
 the shifted copies of b selected by the bits of the stride (l, k or Q, fixed for the pass) and a.
 
 Lane-step lookup
@@ -511,7 +518,7 @@ Basis conversion array
 Organisation
 ------------
 
-The basis conversion array ``rp_bconv`` takes one pass at a time from ``rp_scale`` and converts every
+The basis conversion array ``rp_bconv`` takes passes from ``rp_scale`` and converts every
 coefficient of one polynomial from src_count source limbs to dst_count target limbs. It works on one
 scratchpad row at a time, called a block, and it never permutes coefficients, because row r of every limb at
 one N holds the same coefficient indices in the same bank positions. The array has one column per lane.
@@ -571,10 +578,10 @@ register holds the limb row of the next read, updated from the phase, the index 
 slot that wraps by compare, so a read address costs one add. S_h is read before the block's own write of the
 same row, which follows its last term.
 
-The term sequencer runs a block target by target. Within a target it issues the terms in order, each term
-for the two coefficients of every column on two consecutive cycles. It requests the target constants at the
-first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait inside a target. Before the first
-term of a target the sequencer waits for a free row of the 16-row result buffer, which is written by the
+The term sequencer ``rp_bconv_term`` runs a block target by target. Within a target it issues the terms in
+order, each term for the two coefficients of every column on two consecutive cycles. It requests the target
+constants at the first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait
+inside a target. Before the first term of a target the sequencer waits for a free row of the 16-row result buffer, which is written by the
 reducers and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
 once the block that used the buffer before has been released, or has at most 10 term cycles left, because
 the first write of the new block cannot come earlier than 13 cycles after its claim.
@@ -596,7 +603,9 @@ BMODE_IP    D_a K_h,a for every digit, from the y and key buffers, then     4 (c
 
 Each constant channel serves its requests of a pass in the order of passes: the source channel src_count
 requests per block, the target channel dst_count and the MAC channel src_count dst_count, and BMODE_IP asks
-only the target channel, twice per block. ``rp_scale`` can count them to follow passes that overlap. A pass completes when its last row write has been granted, and one
+only the target channel, twice per block. Each request carries the tag of its pass. A new pass is taken as
+soon as the reads of the previous pass have been chosen, so the front reads the next pass while the terms of
+the last blocks of the previous one run. A pass completes when its last row write has been granted, and one
 ERR_ECC is reported per pass at its first uncorrectable read.
 
 Widths and latencies
@@ -637,6 +646,25 @@ LIFT k = 7          497 (448)        260 (224)        3,708 (3,584)    3,620 (3,
 TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
 DIGIT c = 2, T = 4  693 (512)        344 (256)        5,248 (4,096)    4,904 (4,096)
 =================== ================ ================ ================ ================
+
+The same test then hands the pass over three times back to back. The spacing of the done pulses, which is the
+cycles per pass of a stream of passes, is given in the following table beside the term cycles. The W32 full and
+W64 layout builds were not run with this part of the test.
+
+=================== ================ ================
+Pass                W64 full         W32 layout
+=================== ================ ================
+EXT l = 2, k = 6    778.5 (768)      6,144 (6,144)
+EXT l = 6, k = 2    810.5 (768)      6,144 (6,144)
+LIFT k = 7          458.5 (448)      3,584 (3,584)
+TQ l = 4, k = 2     896 (896)        7,168 (7,168)
+DIGIT c = 2, T = 4  650.5 (512)      4,864 (4,096)
+=================== ================ ================
+
+A pass whose source reads take a large share of its term cycles (EXT l = 6, k = 2 in W64 full), or one with
+few term cycles per block (DIGIT), stays above its term cycles in a stream. Its front needs longer to read a
+block and fill its estimate than the term cycles of one block plus the claim window of 10 term cycles, because
+the array has two y buffers.
 
 About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
 from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
