@@ -182,6 +182,9 @@ module rp_cmd
   // ---------------------------------------------------------------------------
 
   rp_cmd_job_t issue_job;
+  logic        row_job;
+  logic        main_ready;
+  logic        row_ready;
   logic        job_valid;
   rp_cmd_job_t job;
   logic        job_take;
@@ -191,6 +194,13 @@ module rp_cmd
     issue_job.ctx = issue_ctx;
   end
 
+  // Loads and stores are walked apart from the other commands, so that a key
+  // switch or a conversion ahead of them does not hold up the ciphertext port.
+  // The scoreboard orders every pair that conflicts, so the two job queues
+  // need no order between them. Each holds a job per context.
+  assign row_job   = cand.job.unit == UNIT_DMA_CT;
+  assign job_ready = main_ready && row_ready;
+
   rp_cmd_fifo #(
       .DEPTH (RP_CTX),
       .data_t(rp_cmd_job_t)
@@ -198,9 +208,9 @@ module rp_cmd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_i      (issue && cand.has_job),
+      .push_i      (issue && cand.has_job && !row_job),
       .push_data_i (issue_job),
-      .push_ready_o(job_ready),
+      .push_ready_o(main_ready),
       .pop_valid_o (job_valid),
       .pop_data_o  (job),
       .pop_i       (job_take)
@@ -208,7 +218,6 @@ module rp_cmd
 
   logic        [RP_UNITS-1:0] push;
   rp_uop_hdr_t                push_hdr;
-  logic        [   DMA_W-1:0] push_dma;
   logic        [  LANE_W-1:0] push_lane;
   logic        [   CSR_W-1:0] push_csr;
   logic        [ BCONV_W-1:0] push_bconv;
@@ -235,7 +244,6 @@ module rp_cmd
       .job_ready_o (job_take),
       .push_o      (push),
       .push_hdr_o  (push_hdr),
-      .push_dma_o  (push_dma),
       .push_lane_o (push_lane),
       .push_csr_o  (push_csr),
       .push_bconv_o(push_bconv),
@@ -253,6 +261,60 @@ module rp_cmd
       .close_ctx_o (close_ctx),
       .fail_o      (fail),
       .fail_detail_o(fail_detail)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Loads and stores
+  // ---------------------------------------------------------------------------
+
+  logic                       row_job_valid;
+  rp_cmd_job_t                row_job_head;
+  logic                       row_take;
+  logic                       row_active;
+  logic                       row_fire;
+  logic                       row_last;
+  rp_unit_e                   row_unit;
+  rp_uop_hdr_t                row_hdr;
+  logic        [RP_CTX_W-1:0] row_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the header apart; no lane or csr jobs here
+  rp_dma_uop_t                row_dma;
+  rp_lane_uop_t               row_lane;
+  rp_csr_uop_t                row_csr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rp_cmd_fifo #(
+      .DEPTH (RP_CTX),
+      .data_t(rp_cmd_job_t)
+  ) u_row_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (issue && cand.has_job && row_job),
+      .push_data_i (issue_job),
+      .push_ready_o(row_ready),
+      .pop_valid_o (row_job_valid),
+      .pop_data_o  (row_job_head),
+      .pop_i       (row_take)
+  );
+
+  assign row_take = row_job_valid && (!row_active || (row_fire && row_last));
+
+  rp_cmd_walk u_row_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (row_take),
+      .run_i       (1'b1),
+      .job_i       (row_job_head),
+      .push_ready_i(push_ready),
+      .active_o    (row_active),
+      .fire_o      (row_fire),
+      .last_o      (row_last),
+      .unit_o      (row_unit),
+      .ctx_o       (row_ctx),
+      .hdr_o       (row_hdr),
+      .dma_o       (row_dma),
+      .lane_o      (row_lane),
+      .csr_o       (row_csr)
   );
 
   // ---------------------------------------------------------------------------
@@ -278,6 +340,9 @@ module rp_cmd
       .emit_unit_i     (emit_unit),
       .emit_events_i   (emit_events),
       .emit_last_i     (emit_last),
+      .row_emit_i      (row_fire),
+      .row_emit_ctx_i  (row_ctx),
+      .row_emit_last_i (row_last),
       .close_i         (close),
       .close_ctx_i     (close_ctx),
       .fail_i          (fail),
@@ -322,9 +387,9 @@ module rp_cmd
   ) u_queue_ct (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_DMA_CT]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_dma),
+      .push_i      (row_fire),
+      .push_hdr_i  (row_hdr),
+      .push_body_i (row_dma[DMA_W-1:0]),
       .push_ready_o(push_ready[UNIT_DMA_CT]),
       .poisoned_i  (poisoned),
       .done_count_i(done_count),
@@ -501,6 +566,11 @@ module rp_cmd
     (push[UNIT_DMA_KEY] || push[UNIT_PRNG] || push[UNIT_AUTO]) |-> u_expand.ksw_fire);
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
+  rows_walked_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !push[UNIT_DMA_CT] && (!row_active || row_unit == UNIT_DMA_CT));
+  job_queues_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (main_ready && row_ready));
   bconv_for_conversions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.has_job && cand.job.unit == UNIT_BCONV) |-> (cand.job.prog != PROG_NONE));

@@ -19,6 +19,9 @@ module rp_cmd_ctx
     input  rp_unit_e                                                 emit_unit_i,
     input  logic         [RP_EVT_W-1:0]                              emit_events_i,
     input  logic                                                     emit_last_i,
+    input  logic                                                     row_emit_i,
+    input  logic         [RP_CTX_W-1:0]                              row_emit_ctx_i,
+    input  logic                                                     row_emit_last_i,
     input  logic                                                     close_i,
     input  logic         [RP_CTX_W-1:0]                              close_ctx_i,
     input  rp_err_t                                                  fail_i,
@@ -106,11 +109,15 @@ module rp_cmd_ctx
           if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
             emitted_q[ctx][unit] <= emitted_q[ctx][unit] + emit_events_i;
           end
+          if (row_emit_i && 32'(row_emit_ctx_i) == ctx && unit == 32'(UNIT_DMA_CT)) begin
+            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
+          end
           if (done_i[unit].valid && 32'(done_i[unit].ctx) == ctx) begin
             done_q[ctx][unit] <= done_q[ctx][unit] + 1'b1;
           end
         end
         if ((emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) ||
+            (row_emit_i && row_emit_last_i && 32'(row_emit_ctx_i) == ctx) ||
             (close_i && 32'(close_ctx_i) == ctx)) begin
           expanded_q[ctx] <= 1'b1;
         end
@@ -188,6 +195,10 @@ module rp_cmd_ctx
     emit_on_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_i && 32'(emit_ctx_i) == ctx) |-> (busy_q[ctx] && !expanded_q[ctx]));
+    row_emit_on_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (row_emit_i && 32'(row_emit_ctx_i) == ctx) |->
+        (busy_q[ctx] && !expanded_q[ctx] && !(emit_i && emit_ctx_i == row_emit_ctx_i)));
     close_on_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (close_i && 32'(close_ctx_i) == ctx) |->

@@ -8,7 +8,6 @@ module rp_cmd_expand
 #(
     parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
     localparam int unsigned HDR_W   = $bits(rp_uop_hdr_t),
-    localparam int unsigned DMA_W   = $bits(rp_dma_uop_t) - HDR_W,
     localparam int unsigned LANE_W  = $bits(rp_lane_uop_t) - HDR_W,
     localparam int unsigned CSR_W   = $bits(rp_csr_uop_t) - HDR_W,
     localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W,
@@ -22,7 +21,6 @@ module rp_cmd_expand
     output logic                       job_ready_o,
     output logic        [RP_UNITS-1:0] push_o,
     output rp_uop_hdr_t                push_hdr_o,
-    output logic        [   DMA_W-1:0] push_dma_o,
     output logic        [  LANE_W-1:0] push_lane_o,
     output logic        [   CSR_W-1:0] push_csr_o,
     output logic        [ BCONV_W-1:0] push_bconv_o,
@@ -46,21 +44,8 @@ module rp_cmd_expand
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                             active_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // origins are copied to the row pointers
-  rp_cmd_job_t                                      job_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [               1:0]               poly_q;
-  logic          [RP_CMD_LEVEL_W-1:0]               limb_q;
-  logic          [RP_CMD_LEVEL_W-1:0]               prime_q;
-  logic          [               3:0][RP_ROW_W-1:0] row_q;
-  logic          [               3:0][RP_ROW_W-1:0] poly_row_q;
-  logic          [  RP_CMD_IMAGE_W:0]               addr_low_q;
-  logic          [RP_CMD_IMAGE_W-1:0]               addr_step_q;
-  logic          [     RP_ADDR_W-1:0]               addr;
-
+  logic                                             active;
   logic                                             fire;
-  logic                                             last_limb;
   logic                                             last;
   logic                                             take;
   logic                                             take_program;
@@ -80,6 +65,7 @@ module rp_cmd_expand
 
   // key switching
   logic                                             ksw_busy;
+  logic                                             ksw_setup;
   logic                                             ksw_fire;
   logic                                             ksw_last;
   rp_unit_e                                         ksw_unit;
@@ -93,28 +79,17 @@ module rp_cmd_expand
   rp_auto_uop_t                                     ksw_auto;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // One command expands at a time, in job order, so the walker and the
-  // two program sequencers never push in the same cycle. The key-switching
-  // sequencer holds the expansion while it waits for its key record.
-  assign fire = active_q && push_ready_i[job_q.unit];
-  assign last_limb = (limb_q + 1'b1) == job_q.limbs;
-  assign last = last_limb && ((poly_q + 2'd1) == job_q.polys);
-  assign take = job_valid_i && (!active_q || (fire && last)) && (!program_busy || program_last) &&
-                (!ksw_busy || ksw_last);
+  // Jobs are taken in order, and the walker and the two program sequencers
+  // never push in the same cycle. A limb-wise job may pass a key switch that
+  // is still reading its key record, because the scoreboard let both issue, so
+  // they share no handle, row or memory range. The key switch then pushes
+  // nothing until the walker has finished.
+  assign take = job_valid_i && (!active || (fire && last)) && (!program_busy || program_last) &&
+                (!ksw_busy || ksw_last || (ksw_setup && job_i.prog == PROG_NONE));
   assign take_program = take && (job_i.prog != PROG_NONE) && (job_i.prog != PROG_KSW);
   assign take_ksw = take && (job_i.prog == PROG_KSW);
 
   assign job_ready_o = take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else if (take) begin
-      active_q <= !take_program && !take_ksw;
-    end else if (fire && last) begin
-      active_q <= 1'b0;
-    end
-  end
 
   rp_cmd_program u_program (
       .clk_i       (clk_i),
@@ -140,9 +115,10 @@ module rp_cmd_expand
       .start_i      (take_ksw),
       .job_i        (job_i),
       .busy_o       (ksw_busy),
+      .setup_o      (ksw_setup),
       .rec_rd_req_o (rec_rd_req_o),
       .rec_rd_rsp_i (rec_rd_rsp_i),
-      .push_ready_i (push_ready_i),
+      .push_ready_i (active ? '0 : push_ready_i),
       .fire_o       (ksw_fire),
       .last_o       (ksw_last),
       .unit_o       (ksw_unit),
@@ -161,106 +137,51 @@ module rp_cmd_expand
   assign close_ctx_o = fail_o.ctx;
 
   // ---------------------------------------------------------------------------
-  // Walk over polynomials and limbs
+  // Walker of limb-wise commands
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      job_q       <= job_i;
-      poly_q      <= '0;
-      limb_q      <= '0;
-      prime_q     <= (job_i.level == '0) ? job_i.q_count : '0;
-      row_q       <= job_i.origin;
-      poly_row_q  <= job_i.origin;
-      addr_low_q  <= {1'b0, job_i.addr[RP_CMD_IMAGE_W-1:0]};
-      addr_step_q <= RP_CMD_IMAGE_W'(1) << job_i.addr_shift;
-    end else if (fire) begin
-      addr_low_q <= addr_low_q + {1'b0, addr_step_q};
-      if (last_limb) begin
-        poly_q  <= poly_q + 2'd1;
-        limb_q  <= '0;
-        prime_q <= (job_q.level == '0) ? job_q.q_count : '0;
-        for (int operand = 0; operand < 4; operand++) begin
-          poly_row_q[operand] <= poly_row_q[operand] + job_q.stride[operand];
-          row_q[operand]      <= poly_row_q[operand] + job_q.stride[operand];
-        end
-      end else begin
-        limb_q  <= limb_q + 1'b1;
-        prime_q <= ((limb_q + 1'b1) == job_q.level) ? job_q.q_count : prime_q + 1'b1;
-        for (int operand = 0; operand < 4; operand++) begin
-          row_q[operand] <= row_q[operand] + job_q.row_step;
-        end
-      end
-    end
-  end
-
-  // A job stays inside one memory image, so the address adds to its low bits
-  // and carries at most once, into the upper bits plus one from decode.
-  assign addr = {
-    addr_low_q[RP_CMD_IMAGE_W] ? job_q.addr_high_inc : job_q.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W],
-    addr_low_q[RP_CMD_IMAGE_W-1:0]
-  };
-
-  // ---------------------------------------------------------------------------
-  // Micro-operation
-  // ---------------------------------------------------------------------------
-
-  // the queues keep the header apart from the body
+  rp_unit_e     walk_unit;
+  logic         [RP_CTX_W-1:0] walk_ctx;
   rp_uop_hdr_t  hdr;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the queues take the header apart; loads and stores walk apart
   rp_dma_uop_t  dma;
   rp_lane_uop_t lane;
   rp_csr_uop_t  csr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    hdr            = '0;
-    hdr.ctx        = job_q.ctx;
-    hdr.skip       = 1'b0;
-    hdr.wait_unit  = UNIT_NONE;
-    hdr.wait_count = '0;
-
-    dma            = '0;
-    dma.hdr        = hdr;
-    dma.write      = job_q.write;
-    dma.addr       = addr;
-    dma.row        = row_q[OPD_A];
-    dma.log_n      = job_q.log_n;
-
-    lane           = '0;
-    lane.hdr       = hdr;
-    lane.op        = job_q.op;
-    lane.set       = job_q.set;
-    lane.prime     = RP_PRIME_W'(prime_q);
-    lane.log_n     = job_q.log_n;
-    lane.src_a     = row_q[OPD_A];
-    lane.src_b     = job_q.use_b ? row_q[OPD_B] : '0;
-    lane.src_c     = job_q.use_c ? row_q[OPD_C] : '0;
-    lane.dst       = row_q[OPD_D];
-    lane.constant  = '0;
-
-    csr            = '0;
-    csr.hdr        = hdr;
-    csr.op         = CSR_BASIS;
-    csr.set        = job_q.set;
-    csr.addr       = job_q.addr;
-  end
+  rp_cmd_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (take),
+      .run_i       (!take_program && !take_ksw),
+      .job_i       (job_i),
+      .push_ready_i(push_ready_i),
+      .active_o    (active),
+      .fire_o      (fire),
+      .last_o      (last),
+      .unit_o      (walk_unit),
+      .ctx_o       (walk_ctx),
+      .hdr_o       (hdr),
+      .dma_o       (dma),
+      .lane_o      (lane),
+      .csr_o       (csr)
+  );
 
   always_comb begin
     push_o               = '0;
-    push_o[job_q.unit]   = fire;
+    push_o[walk_unit]    = fire;
     push_o[program_unit] = push_o[program_unit] | program_fire;
     push_o[ksw_unit]     = push_o[ksw_unit] | ksw_fire;
   end
 
   always_comb begin
-    if (active_q) begin
+    if (active) begin
       push_hdr_o    = hdr;
       push_lane_o   = lane[LANE_W-1:0];
       push_csr_o    = csr[CSR_W-1:0];
       push_bconv_o  = program_bconv[BCONV_W-1:0];
-      emit_ctx_o    = job_q.ctx;
-      emit_unit_o   = job_q.unit;
+      emit_ctx_o    = walk_ctx;
+      emit_unit_o   = walk_unit;
       emit_events_o = RP_EVT_W'(1);
       emit_last_o   = last;
     end else if (ksw_busy) begin
@@ -284,7 +205,6 @@ module rp_cmd_expand
     end
   end
 
-  assign push_dma_o    = dma[DMA_W-1:0];
   assign push_stream_o = ksw_stream[STREAM_W-1:0];
   assign push_auto_o   = ksw_auto[AUTO_W-1:0];
   assign emit_o        = fire || program_fire || ksw_fire;
@@ -294,38 +214,38 @@ module rp_cmd_expand
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  job_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q |-> (job_q.polys != '0 && job_q.limbs != '0 && job_q.unit != UNIT_NONE));
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push_o));
-  csr_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fire && job_q.unit == UNIT_CSR) |-> last);
-  one_carry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire |-> !(addr_low_q[RP_CMD_IMAGE_W] && (addr_low_q + {1'b0, addr_step_q}) < addr_low_q));
+  no_row_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_o[UNIT_DMA_CT]);
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(active_q && program_busy) && !(active_q && ksw_busy) && !(program_fire && ksw_busy));
+    !(active && program_busy) && !(active && ksw_fire) && !(program_fire && ksw_busy));
+  pass_only_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && ksw_busy && !ksw_last) |-> (ksw_setup && !take_program && !take_ksw));
   bconv_in_programs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_o[UNIT_BCONV] |-> (program_fire || ksw_fire));
   walker_without_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (hdr.wait_unit == UNIT_NONE));
 
-  // Micro-operations of the command so far, per unit. A wait must count
+  // Micro-operations of the program so far, per unit. A wait must count
   // events of micro-operations already pushed, of its own context.
   logic [RP_UNITS-1:0][RP_EVT_W:0] pushed_q;
+  logic                            program_push;
+
+  assign program_push = program_fire || ksw_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_q <= '0;
-    end else if (take) begin
+    end else if (take_program || take_ksw) begin
       pushed_q <= '0;
     end else begin
       for (int unit = 0; unit < RP_UNITS; unit++) begin
-        pushed_q[unit] <= pushed_q[unit] + (push_o[unit] ? (RP_EVT_W + 1)'(emit_events_o) : '0);
+        pushed_q[unit] <= pushed_q[unit] +
+                          ((push_o[unit] && program_push) ? (RP_EVT_W + 1)'(emit_events_o) : '0);
       end
     end
   end
@@ -339,7 +259,7 @@ module rp_cmd_expand
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_o |-> (push_hdr_o.ctx == emit_ctx_o));
   counts_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit_o |-> (pushed_q[emit_unit_o] < (RP_EVT_W + 1)'((1 << RP_EVT_W) - 1)));
+    program_push |-> (pushed_q[emit_unit_o] < (RP_EVT_W + 1)'((1 << RP_EVT_W) - 1)));
 `endif
 
 endmodule

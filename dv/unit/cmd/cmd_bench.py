@@ -17,10 +17,12 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (BOP_IP, CFGS, CSR_BASIS, OP_INTT, OP_NTT, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR,
-                       UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
+from cmd_model import (BOP_IP, CFGS, CSR_BASIS, OP_ADD, OP_AUTO, OP_BASIS, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
+                       UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
 
 AHEAD = 16
+LIMB_WISE = (OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC)
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
 
 
@@ -97,6 +99,30 @@ class Unit:
         ready = rng.random() < self.ready_prob
         return ready
 
+    def passing(self, uop):
+        """Position in expected of the micro-operation taken.
+
+        A limb-wise command may pass the key switch at the head while that one
+        reads its key record, and then every micro-operation of the key switch
+        follows those of the commands that passed it, on every unit. So a
+        micro-operation that differs from the key switch's first one here is
+        matched with the first entry of another command behind it, which must
+        be limb-wise.
+        """
+        head = self.expected[0][0]
+        if head.cmd.opcode not in (OP_KSW, OP_AUTO) or head.unit_taken.get(self.unit, 0):
+            return 0
+        want = self.expected[0][2]
+        if all(uop[key] == value for key, value in want.items() if not key.startswith("_")):
+            return 0
+        for position, (result, _, _, shadow) in enumerate(self.expected):
+            if result is head or shadow:
+                continue
+            if result.cmd.opcode in LIMB_WISE:
+                return position
+            break
+        return 0
+
     def accept(self, t, uop):
         first_offer = self.offer[0]
         self.offer = None
@@ -105,7 +131,7 @@ class Unit:
         while self.expected and self.expected[0][3] and not self.bench.shadow_runs(self.expected[0][0]):
             self.expected.pop(0)
         check(self.expected, f"{self.prefix}: unexpected micro-operation {uop} at cycle {t}")
-        result, index, want, _ = self.expected.pop(0)
+        result, index, want, _ = self.expected.pop(self.passing(uop))
         name = f"{self.prefix} uop {index} of command {result.index} (opcode {result.cmd.opcode:#x})"
         for key, value in want.items():
             if key.startswith("_"):
@@ -130,6 +156,7 @@ class Unit:
         check(uop["skip"] == int(want_skip), f"{name}: skip {uop['skip']}, error cycle "
                                              f"{result.error_cycle}, offered {first_offer}")
 
+        result.unit_taken[self.unit] = result.unit_taken.get(self.unit, 0) + 1
         result.offers.append(first_offer)
         if result.first_offer is None:
             result.first_offer = first_offer
@@ -337,6 +364,7 @@ class Bench:
         result.first_offer = None
         result.last_done = -1
         result.offers = []
+        result.unit_taken = {}
         result.done_cycles = {}
         result.error_cycle = None
         result.issue = None
