@@ -555,6 +555,10 @@ module rp_cmd_ksw
   end
 
   rp_cmd_ksw_uop u_uop (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .unit_i  (unit),
+      .fire_i  (fire),
       .job_i   (job_q),
       .par_i   (par),
       .loop_i  (loop),

@@ -6,6 +6,12 @@ module rp_cmd_ksw_uop
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 (
+    input  logic             clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as a disable
+    input  logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  rp_unit_e         unit_i,
+    input  logic             fire_i,
     /* verilator lint_off UNUSEDSIGNAL */  // fields of the job and the program values in part
     input  rp_cmd_job_t      job_i,
     input  rp_cmd_ksw_par_t  par_i,
@@ -276,5 +282,68 @@ module rp_cmd_ksw_uop
   end
 
   assign hdr_o = hdr;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // a micro-operation that waits for its queue stays as it was
+  lane_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_LANE && !fire_i) |=> (unit_i == UNIT_LANE && $stable(lane_o)));
+  bconv_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && !fire_i) |=> (unit_i == UNIT_BCONV && $stable(bconv_o)));
+  csr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_CSR && !fire_i) |=> (unit_i == UNIT_CSR && $stable(csr_o)));
+  stream_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((unit_i == UNIT_DMA_KEY || unit_i == UNIT_PRNG) && !fire_i) |=>
+      ($stable(unit_i) && $stable(stream_o)));
+  auto_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_AUTO && !fire_i) |=> (unit_i == UNIT_AUTO && $stable(auto_o)));
+
+  // waits
+  wait_on_other_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i != UNIT_NONE && hdr.wait_unit != UNIT_NONE) |->
+      (hdr.wait_unit != unit_i && hdr.wait_count != '0));
+  key_wait_reachable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && loop_i.step inside {KSW_KNOP, KSW_PNOP}) |->
+      (hdr.wait_count <= par_i.events));
+  streams_unconditional :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_DMA_KEY || unit_i == UNIT_PRNG) |-> (hdr.wait_unit == UNIT_NONE));
+
+  // counts and prime indices
+  digit_below_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && bconv_o.op == BOP_DIGIT) |->
+      (bconv_o.count != '0 && (bconv_o.first + bconv_o.count) <= bconv_o.level));
+  group_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && bconv_o.op == BOP_IP) |->
+      (bconv_o.count != '0 && 8'(bconv_o.count) <= bconv_o.window && bconv_o.slot < bconv_o.window &&
+       bconv_o.first < (bconv_o.q_count + bconv_o.p_count)));
+  lane_prime_in_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unit_i == UNIT_LANE |-> ((RP_PRIME_W + 1)'(lane_o.prime) < (RP_PRIME_W + 1)'(job_i.q_count + job_i.p_count)));
+  digit_constants_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unit_i == UNIT_CSR |->
+      (csr_o.op == CSR_DIGIT && csr_o.size != '0 &&
+       (csr_o.size + csr_o.targets) == (RP_PRIME_W + 1)'(par_i.limbs)));
+  stream_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_DMA_KEY || unit_i == UNIT_PRNG) |->
+      (stream_o.digits != '0 && stream_o.group != '0 && stream_o.group <= stream_o.digits &&
+       8'(stream_o.group) <= stream_o.window && stream_o.level <= stream_o.key_level));
+  exponent_odd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_i == UNIT_AUTO |-> auto_o.k[0]);
+`endif
 
 endmodule
