@@ -1,0 +1,289 @@
+// =============================================================================
+// rp_cmd_geom.sv : operand and region geometry of the held descriptor
+// =============================================================================
+
+module rp_cmd_geom
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+#(
+    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL,
+    localparam int unsigned LOG_WORD = rp_clog2(CFG.word_bits / 8),
+    localparam int unsigned BYTES_W = RP_CMD_COUNT_W + CFG.log_n_max + LOG_WORD,
+    localparam int unsigned HIGH_W = RP_ADDR_W - RP_CMD_IMAGE_W
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // descriptor words and set information in part
+    input  rp_desc_t                                      desc_i,
+    input  rp_pkg::rp_set_info_t [     CFG.sets-1:0]      set_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          load_i,
+    input  rp_cmd_meta_t         [              2:0]      read_meta_i,
+    input  logic                 [              2:0]      read_valid_i,
+    output rp_cmd_geom_t                                  geom_a_o,
+    output rp_cmd_geom_t                                  geom_b_o,
+    output rp_cmd_geom_t                                  geom_d_o,
+    output rp_cmd_geom_t                                  geom_load_o,
+    output rp_cmd_geom_t                                  geom_create_o,
+    output rp_cmd_geom_t                                  geom_convert_o,
+    output rp_cmd_geom_t                                  geom_scratch_o,
+    output rp_cmd_geom_t                                  geom_ksw_dst_o,
+    output rp_cmd_geom_t                                  geom_ksw_scratch_o,
+    output logic                                          set_valid_o,
+    output logic                 [             63:0]      t_o,
+    output logic                 [      BYTES_W-1:0]      mem_bytes_o,
+    output logic                 [         HIGH_W:0]      addr_high_o
+);
+
+  localparam int unsigned SW = RP_CMD_SPAN_W;
+  localparam int unsigned LOG_ROW = rp_clog2(rp_row_coefs(CFG));
+  localparam int unsigned HIGH_LOW_W = HIGH_W / 2;
+  localparam int unsigned MAX_SHIFT = SW - RP_CMD_LIMB_W;
+
+  // operand slots of the handle reads
+  localparam int unsigned SLOT_A = 0;
+  localparam int unsigned SLOT_B = 1;
+  localparam int unsigned SLOT_D = 2;
+
+  // ---------------------------------------------------------------------------
+  // Geometry of one operand
+  // ---------------------------------------------------------------------------
+
+  // geometries are used in part
+  /* verilator lint_off UNUSEDSIGNAL */
+
+
+  function automatic logic [3:0] rows_shift(logic [RP_LOG_N_W-1:0] log_n);
+    if (32'(log_n) <= LOG_ROW) return '0;
+    if (32'(log_n) - LOG_ROW >= MAX_SHIFT) return 4'(MAX_SHIFT);
+    return 4'(32'(log_n) - LOG_ROW);
+  endfunction
+
+  // first step: limbs and the rows of one polynomial
+  function automatic rp_cmd_geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                            rp_set_info_t info);
+    rp_cmd_geom_t geom;
+    geom.resident = resident;
+    geom.meta = meta;
+    geom.q_count = info.q_count;
+    geom.p_count = info.p_count;
+    geom.log_n = info.log_n;
+    geom.limbs = RP_CMD_LIMB_W'(meta.level) + (meta.p_present ? RP_CMD_LIMB_W'(info.p_count) : '0);
+    geom.log_rows = rows_shift(info.log_n);
+    geom.span = SW'(geom.limbs) << geom.log_rows;
+    geom.offset = '0;
+    geom.offset[0] = base;
+    geom.count = RP_CMD_COUNT_W'(geom.limbs) * RP_CMD_COUNT_W'(meta.polys);
+    geom.bytes = '0;
+    return geom;
+  endfunction
+
+  // first step of a region of the given limbs per polynomial
+  function automatic rp_cmd_geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                         rp_set_info_t info, logic [RP_CMD_LIMB_W-1:0] limbs);
+    rp_cmd_geom_t geom;
+    geom = geometry(1'b1, meta, base, info);
+    geom.limbs = limbs;
+    geom.span = SW'(limbs) << geom.log_rows;
+    geom.count = RP_CMD_COUNT_W'(limbs) * RP_CMD_COUNT_W'(meta.polys);
+    return geom;
+  endfunction
+
+  // Limbs per polynomial of the result (scratch = 0) or of the scratch region
+  // of a basis conversion. Only rescale takes level - 1, and never with P limbs.
+  function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(
+      logic [7:0] opcode, logic scratch, logic eval, logic [7:0] level, logic [7:0] p_count);
+    logic                     decrement;
+    logic                     use_level;
+    logic [RP_CMD_LIMB_W-1:0] p_term;
+    logic [RP_CMD_LIMB_W-1:0] p_one;
+    p_one = RP_CMD_LIMB_W'(p_count);
+    decrement = (opcode == OP_RESCALE) && (!scratch || !eval);
+    use_level = !((opcode == OP_TQSCALE) && scratch && !eval) &&
+                !((opcode == OP_MODUP) && scratch && !eval);
+    p_term = '0;
+    if (opcode == OP_MODUP && !scratch) p_term = p_one;
+    if (opcode == OP_MODDOWN && scratch && eval) p_term = p_one;
+    if (opcode == OP_TQSCALE && scratch) p_term = eval ? (p_one << 1) : p_one;
+    if (decrement) return RP_CMD_LIMB_W'(level) - 1'b1;
+    return (use_level ? RP_CMD_LIMB_W'(level) : '0) + p_term;
+  endfunction
+
+  // second step: the first row of each polynomial
+  function automatic rp_cmd_geom_t offsets(rp_cmd_geom_t geom);
+    rp_cmd_geom_t result;
+    result = geom;
+    result.offset[1] = geom.offset[0] + geom.span;
+    result.offset[2] = geom.offset[0] + (geom.span << 1);
+    result.offset[3] = geom.offset[0] + geom.span + (geom.span << 1);
+    // a log_n above the build's largest comes only with a failed check
+    result.bytes = RP_CMD_IMAGE_W'(BYTES_W'(geom.count) << (((32'(geom.log_n) > CFG.log_n_max) ?
+                                             CFG.log_n_max : 32'(geom.log_n)) + LOG_WORD));
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Stage A: geometry
+  // ---------------------------------------------------------------------------
+
+  // Recomputed every cycle while the command waits, so a basis that retires in
+  // the meantime is seen. Spans are registered before the row offsets to keep
+  // each step to one adder.
+  rp_cmd_geom_t                       span_a_q;
+  rp_cmd_geom_t                       span_b_q;
+  rp_cmd_geom_t                       span_d_q;
+  rp_cmd_geom_t                       span_load_q;
+  rp_cmd_geom_t                       span_create_q;
+  rp_cmd_geom_t                       span_convert_q;
+  rp_cmd_geom_t                       span_scratch_q;
+  rp_cmd_geom_t                       span_ksw_dst_q;
+  rp_cmd_geom_t                       span_ksw_scratch_q;
+  logic         [               15:0] ksw_limbs_q;
+  logic                               set_valid_a_q;
+  logic         [       HIGH_LOW_W:0] high_low_inc_q;  // upper address bits plus one, in halves
+  logic         [HIGH_W-HIGH_LOW_W:0] high_high_inc_q;
+  logic         [               63:0] t_a_a_q;
+
+  always_ff @(posedge clk_i) begin
+    rp_cmd_meta_t load_meta;
+    rp_cmd_meta_t create_meta;
+    rp_cmd_meta_t scratch_meta;
+    rp_set_info_t info_a;
+    rp_set_info_t info_load;
+
+    info_a              = set_info_i[read_meta_i[SLOT_A].set];
+    info_load           = set_info_i[desc_i.set];
+
+    load_meta.set       = desc_i.set;
+    load_meta.level     = desc_i.level;
+    load_meta.p_present = desc_i.p_present;
+    load_meta.eval      = desc_i.eval;
+    load_meta.polys     = desc_i.polys;
+    load_meta.base      = desc_i.dst_row;
+
+    create_meta         = read_meta_i[SLOT_A];
+    create_meta.base    = desc_i.dst_row;
+    scratch_meta        = read_meta_i[SLOT_A];
+    scratch_meta.base   = desc_i.scratch_row;
+
+    span_a_q <= geometry(
+        read_valid_i[SLOT_A], read_meta_i[SLOT_A], SW'(read_meta_i[SLOT_A].base), info_a
+    );
+    span_b_q <= geometry(
+        read_valid_i[SLOT_B],
+        read_meta_i[SLOT_B],
+        SW'(read_meta_i[SLOT_B].base),
+        set_info_i[read_meta_i[SLOT_B].set]
+    );
+    span_d_q <= geometry(
+        read_valid_i[SLOT_D],
+        read_meta_i[SLOT_D],
+        SW'(read_meta_i[SLOT_D].base),
+        set_info_i[read_meta_i[SLOT_D].set]
+    );
+    span_create_q <= geometry(1'b1, create_meta, SW'(desc_i.dst_row), info_a);
+    span_convert_q <= sized(
+        create_meta,
+        SW'(desc_i.dst_row),
+        info_a,
+        convert_limbs(
+            desc_i.opcode,
+            1'b0,
+            read_meta_i[SLOT_A].eval,
+            read_meta_i[SLOT_A].level,
+            info_a.p_count)
+    );
+    span_scratch_q <= sized(
+        scratch_meta,
+        SW'(desc_i.scratch_row),
+        info_a,
+        convert_limbs(
+            desc_i.opcode,
+            1'b1,
+            read_meta_i[SLOT_A].eval,
+            read_meta_i[SLOT_A].level,
+            info_a.p_count)
+    );
+
+    // key switching: dst of two polynomials at level l, and one scratch
+    // region of l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs, c l more for auto
+    begin
+      rp_cmd_meta_t  ksw_meta;
+      logic [4:0]    group;
+      logic [15:0]   level;
+      logic [15:0]   raised;
+      logic [15:0]   product;
+      ksw_meta       = create_meta;
+      ksw_meta.polys = 2'd2;
+      group          = (desc_i.group > 8'd31) ? 5'd31 : desc_i.group[4:0];
+      level          = 16'(read_meta_i[SLOT_A].level);
+      raised         = level + 16'(info_a.p_count);
+      product        = '0;
+      for (int bit_ = 0; bit_ < 5; bit_++) begin
+        if (group[bit_]) product = product + (raised << bit_);
+      end
+      span_ksw_dst_q <= sized(ksw_meta, SW'(desc_i.dst_row), info_a, RP_CMD_LIMB_W'(level));
+      span_ksw_scratch_q <= geometry(1'b1, scratch_meta, SW'(desc_i.scratch_row), info_a);
+      ksw_limbs_q <= level + product + (raised << 1) + (16'(desc_i.window) << 1) +
+                     (16'(info_a.p_count) << 1) +
+                     ((desc_i.opcode == OP_AUTO) ? level + ((read_meta_i[SLOT_A].polys >= 2'd2) ? level : '0) +
+                                                   ((read_meta_i[SLOT_A].polys == 2'd3) ? level : '0) : '0);
+    end
+
+    span_load_q <= geometry(1'b1, load_meta, SW'(desc_i.dst_row), info_load);
+    set_valid_a_q <= info_load.valid;
+    t_a_a_q <= info_a.t;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rp_cmd_geom_t load;
+    rp_cmd_geom_t source;
+    load   = offsets(span_load_q);
+    source = offsets(span_a_q);
+    geom_a_o        <= source;
+    geom_b_o        <= offsets(span_b_q);
+    geom_d_o        <= offsets(span_d_q);
+    geom_create_o   <= offsets(span_create_q);
+    geom_convert_o  <= offsets(span_convert_q);
+    geom_scratch_o  <= offsets(span_scratch_q);
+    geom_ksw_dst_o  <= offsets(span_ksw_dst_q);
+    begin
+      rp_cmd_geom_t ksw_scratch;
+      ksw_scratch      = span_ksw_scratch_q;
+      ksw_scratch.span = SW'(ksw_limbs_q) << span_ksw_scratch_q.log_rows;
+      geom_ksw_scratch_o <= offsets(ksw_scratch);
+    end
+    geom_load_o     <= load;
+    mem_bytes_o     <= BYTES_W'(load_i ? load.bytes : source.bytes);
+    set_valid_o     <= set_valid_a_q;
+    high_low_inc_q  <= {1'b0, desc_i.addr[RP_CMD_IMAGE_W+:HIGH_LOW_W]} + 1'b1;
+    high_high_inc_q <= {1'b0, desc_i.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W+HIGH_LOW_W]} + 1'b1;
+    t_o             <= t_a_a_q;
+  end
+
+  assign addr_high_o = {
+    high_low_inc_q[HIGH_LOW_W] ?
+        high_high_inc_q : {1'b0, desc_i.addr[RP_ADDR_W-1:RP_CMD_IMAGE_W+HIGH_LOW_W]},
+    high_low_inc_q[HIGH_LOW_W-1:0]
+  };
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  offsets_one_span_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (geom_a_o.offset[1] == geom_a_o.offset[0] + geom_a_o.span) &&
+    (geom_d_o.offset[2] == geom_d_o.offset[0] + (geom_d_o.span << 1)));
+  span_of_limbs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (geom_a_o.span == SW'(geom_a_o.limbs) << geom_a_o.log_rows) &&
+    (geom_convert_o.span == SW'(geom_convert_o.limbs) << geom_convert_o.log_rows));
+  rows_shift_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(geom_a_o.log_rows) <= MAX_SHIFT && 32'(geom_load_o.log_rows) <= MAX_SHIFT);
+`endif
+
+endmodule
