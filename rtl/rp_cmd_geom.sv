@@ -11,28 +11,28 @@ module rp_cmd_geom
     localparam int unsigned BYTES_W = RP_CMD_COUNT_W + CFG.log_n_max + LOG_WORD,
     localparam int unsigned HIGH_W = RP_ADDR_W - RP_CMD_IMAGE_W
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor words and set information in part
-    input  rp_desc_t                                      desc_i,
-    input  rp_pkg::rp_set_info_t [     CFG.sets-1:0]      set_info_i,
+    input  rp_desc_t                            desc_i,
+    input  rp_pkg::rp_set_info_t [CFG.sets-1:0] set_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          load_i,
-    input  rp_cmd_meta_t         [              2:0]      read_meta_i,
-    input  logic                 [              2:0]      read_valid_i,
-    output rp_cmd_geom_t                                  geom_a_o,
-    output rp_cmd_geom_t                                  geom_b_o,
-    output rp_cmd_geom_t                                  geom_d_o,
-    output rp_cmd_geom_t                                  geom_load_o,
-    output rp_cmd_geom_t                                  geom_create_o,
-    output rp_cmd_geom_t                                  geom_convert_o,
-    output rp_cmd_geom_t                                  geom_scratch_o,
-    output rp_cmd_geom_t                                  geom_ksw_dst_o,
-    output rp_cmd_geom_t                                  geom_ksw_scratch_o,
-    output logic                                          set_valid_o,
-    output logic                 [             63:0]      t_o,
-    output logic                 [      BYTES_W-1:0]      mem_bytes_o,
-    output logic                 [         HIGH_W:0]      addr_high_o
+    input  logic                                load_i,
+    input  rp_cmd_meta_t         [         2:0] read_meta_i,
+    input  logic                 [         2:0] read_valid_i,
+    output rp_cmd_geom_t                        geom_a_o,
+    output rp_cmd_geom_t                        geom_b_o,
+    output rp_cmd_geom_t                        geom_d_o,
+    output rp_cmd_geom_t                        geom_load_o,
+    output rp_cmd_geom_t                        geom_create_o,
+    output rp_cmd_geom_t                        geom_convert_o,
+    output rp_cmd_geom_t                        geom_scratch_o,
+    output rp_cmd_geom_t                        geom_ksw_dst_o,
+    output rp_cmd_geom_t                        geom_ksw_scratch_o,
+    output logic                                set_valid_o,
+    output logic                 [        63:0] t_o,
+    output logic                 [ BYTES_W-1:0] mem_bytes_o,
+    output logic                 [    HIGH_W:0] addr_high_o
 );
 
   localparam int unsigned SW = RP_CMD_SPAN_W;
@@ -241,13 +241,13 @@ module rp_cmd_geom
     rp_cmd_geom_t source;
     load   = offsets(span_load_q);
     source = offsets(span_a_q);
-    geom_a_o        <= source;
-    geom_b_o        <= offsets(span_b_q);
-    geom_d_o        <= offsets(span_d_q);
-    geom_create_o   <= offsets(span_create_q);
-    geom_convert_o  <= offsets(span_convert_q);
-    geom_scratch_o  <= offsets(span_scratch_q);
-    geom_ksw_dst_o  <= offsets(span_ksw_dst_q);
+    geom_a_o       <= source;
+    geom_b_o       <= offsets(span_b_q);
+    geom_d_o       <= offsets(span_d_q);
+    geom_create_o  <= offsets(span_create_q);
+    geom_convert_o <= offsets(span_convert_q);
+    geom_scratch_o <= offsets(span_scratch_q);
+    geom_ksw_dst_o <= offsets(span_ksw_dst_q);
     begin
       rp_cmd_geom_t ksw_scratch;
       ksw_scratch      = span_ksw_scratch_q;

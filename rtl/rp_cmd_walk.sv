@@ -6,43 +6,43 @@ module rp_cmd_walk
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         take_i,
-    input  logic                         run_i,
-    input  rp_cmd_job_t                  job_i,
-    input  logic          [RP_UNITS-1:0] push_ready_i,
-    output logic                         active_o,
-    output logic                         fire_o,
-    output logic                         last_o,
-    output rp_unit_e                     unit_o,
-    output logic          [RP_CTX_W-1:0] ctx_o,
-    output rp_uop_hdr_t                  hdr_o,
-    output rp_dma_uop_t                  dma_o,
-    output rp_lane_uop_t                 lane_o,
-    output rp_csr_uop_t                  csr_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        take_i,
+    input  logic                        run_i,
+    input  rp_cmd_job_t                 job_i,
+    input  logic         [RP_UNITS-1:0] push_ready_i,
+    output logic                        active_o,
+    output logic                        fire_o,
+    output logic                        last_o,
+    output rp_unit_e                    unit_o,
+    output logic         [RP_CTX_W-1:0] ctx_o,
+    output rp_uop_hdr_t                 hdr_o,
+    output rp_dma_uop_t                 dma_o,
+    output rp_lane_uop_t                lane_o,
+    output rp_csr_uop_t                 csr_o
 );
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                             active_q;
+  logic                                           active_q;
   /* verilator lint_off UNUSEDSIGNAL */  // origins are copied to the row pointers
-  rp_cmd_job_t                                      job_q;
+  rp_cmd_job_t                                    job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [               1:0]               poly_q;
-  logic          [RP_CMD_LEVEL_W-1:0]               limb_q;
-  logic          [RP_CMD_LEVEL_W-1:0]               prime_q;
-  logic          [               3:0][RP_ROW_W-1:0] row_q;
-  logic          [               3:0][RP_ROW_W-1:0] poly_row_q;
-  logic          [  RP_CMD_IMAGE_W:0]               addr_low_q;
-  logic          [RP_CMD_IMAGE_W-1:0]               addr_step_q;
-  logic          [     RP_ADDR_W-1:0]               addr;
+  logic        [               1:0]               poly_q;
+  logic        [RP_CMD_LEVEL_W-1:0]               limb_q;
+  logic        [RP_CMD_LEVEL_W-1:0]               prime_q;
+  logic        [               3:0][RP_ROW_W-1:0] row_q;
+  logic        [               3:0][RP_ROW_W-1:0] poly_row_q;
+  logic        [  RP_CMD_IMAGE_W:0]               addr_low_q;
+  logic        [RP_CMD_IMAGE_W-1:0]               addr_step_q;
+  logic        [     RP_ADDR_W-1:0]               addr;
 
-  logic                                             fire;
-  logic                                             last_limb;
-  logic                                             last;
+  logic                                           fire;
+  logic                                           last_limb;
+  logic                                           last;
 
   assign fire = active_q && push_ready_i[job_q.unit];
   assign last_limb = (limb_q + 1'b1) == job_q.limbs;
@@ -163,8 +163,15 @@ module rp_cmd_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> (!active_q || (fire && last)));
   payload_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (active_q && !fire) |=> (active_q && $stable(hdr) && $stable(dma_o) && $stable(lane_o) &&
-                             $stable(csr_o)));
+    (active_q && !fire) |=> (active_q && $stable(
+      hdr
+  ) && $stable(
+      dma_o
+  ) && $stable(
+      lane_o
+  ) && $stable(
+      csr_o
+  )));
 `endif
 
 endmodule
