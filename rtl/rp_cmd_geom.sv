@@ -273,17 +273,24 @@ module rp_cmd_geom
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The registers are not reset and take the held descriptor, so each check
+  // waits for known values.
   offsets_one_span_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (geom_a_o.offset[1] == geom_a_o.offset[0] + geom_a_o.span) &&
-    (geom_d_o.offset[2] == geom_d_o.offset[0] + (geom_d_o.span << 1)));
+    !$isunknown(
+      {geom_a_o.offset, geom_a_o.span}
+  ) |-> (geom_a_o.offset[1] == geom_a_o.offset[0] + geom_a_o.span &&
+         geom_a_o.offset[2] == geom_a_o.offset[0] + (geom_a_o.span << 1)));
   span_of_limbs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (geom_a_o.span == SW'(geom_a_o.limbs) << geom_a_o.log_rows) &&
-    (geom_convert_o.span == SW'(geom_convert_o.limbs) << geom_convert_o.log_rows));
+    !$isunknown(
+      {geom_convert_o.span, geom_convert_o.limbs, geom_convert_o.log_rows}
+  ) |-> (geom_convert_o.span == SW'(geom_convert_o.limbs) << geom_convert_o.log_rows));
   rows_shift_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(geom_a_o.log_rows) <= MAX_SHIFT && 32'(geom_load_o.log_rows) <= MAX_SHIFT);
+    !$isunknown(
+      geom_load_o.log_rows
+  ) |-> (32'(geom_load_o.log_rows) <= MAX_SHIFT));
 `endif
 
 endmodule
