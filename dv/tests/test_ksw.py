@@ -3,12 +3,18 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
+import rp_auto_model as ra
+import rp_ksw
 import rp_ksw_cases as kc
-from rp_env import Env
-from rp_scale import patch_status
-from test_top import LONG
+import rp_model as rm
+from rp_env import Env, TestFailure
+from rp_scale import ScaleRunner, patch_status
+from test_auto import KEY_BASE as AUTO_KEY_BASE
+from test_auto import SHAPES, AutoCase, put_key
+from test_scale import scale_params
+from test_top import LONG, Rows, basis, load_image, store_line
 
 HUGE = dict(timeout_time=5000, timeout_unit="ms")
 
@@ -195,3 +201,197 @@ async def test_ksw_target_w9(dut):
 async def test_ksw_n14(dut):
     """Full builds: N = 2^14 with g = 1 (R2), 6 Q and 2 P primes, dnum 3, w = 2."""
     await run(dut, kc.case_timed, 14, 6, 2, 3, 1, 2)
+
+
+# -----------------------------------------------------------------------------
+# A command on another set behind ksw, auto and modup
+# -----------------------------------------------------------------------------
+
+START_LIMIT = 64
+CONTEXTS = 8
+
+
+def first_read(port, since, addr):
+    """Cycle of the first read burst at addr on a port from cycle since on, or None."""
+    for cycle, _, at, _ in port.ar_log:
+        if cycle >= since and at == addr:
+            return cycle
+    return None
+
+
+async def first_lane_uops(env, contexts, found):
+    """Port cycle at which the lanes first take a micro-operation of each context in contexts.
+
+    Contexts are taken in ring order from 0 after reset, so command n runs in context n mod 8, and
+    the context is the top field of the micro-operation's header.
+    """
+    cmd = env.dut.u_top.u_cmd
+    width = len(cmd.lane_uop_o)
+    while len(found) < len(contexts):
+        await RisingEdge(env.dut.clk_i)
+        if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
+            ctx = cmd.lane_uop_o.value.to_unsigned() >> (width - 3)
+            if ctx in contexts and ctx not in found:
+                found[ctx] = env.ct.cycle
+
+
+class BehindCase:
+    """A command A on set 0 followed by a load, an ntt and an add on set 1 (N = 2^10, level 1).
+
+    A runs twice, once followed by the load and the ntt, which use different units, and once by
+    the add. The start gap is start(B) - start(A) of the completion records, as in
+    test_sets_64_cycles. B's own start is the first read of the load on ct, or the first
+    micro-operation of the ntt or add taken by the lanes, counted from A's first read on key. An
+    ntt or an add shares the lanes with A, so it may instead meet retire(B) - retire(A) - d(B) <= 64,
+    with d(B) its start-to-retire time alone.
+    """
+
+    def __init__(self, env, rows, a_line, a_first_addr, a_store):
+        self.env = env
+        self.a_line = a_line
+        self.a_first_addr = a_first_addr
+        self.a_store = a_store
+        self.params = env.make_params(10, 1, 0, seed=21)
+        self.rows = rows
+        self.figures = []
+        self.problems = []
+
+    async def prepare(self):
+        env = self.env
+        lines = [await basis(env, 1, self.params)]
+        for handle in (5, 6, 7):
+            line, _, _ = await load_image(env, handle, 1, self.params, 1, self.rows.take(1, 10))
+            lines.append(line)
+        self.load_row = self.rows.take(1, 10)
+        if self.rows.next > env.cfg.rows:
+            raise TestFailure(f"the case needs {self.rows.next} rows, {env.cfg.name} has {env.cfg.rows}")
+        await env.run(lines, max_cycles=2_000_000)
+
+    async def timed(self, lines, lane_positions=()):
+        env = self.env
+        first = env.produced
+        since = env.ct.cycle
+        found = {}
+        contexts = [(first + position) % CONTEXTS for position in lane_positions]
+        monitor = cocotb.start_soon(first_lane_uops(env, contexts, found)) if contexts else None
+        await env.run(lines, max_cycles=2_000_000)
+        if monitor is not None and len(found) < len(contexts):
+            monitor.cancel()
+        records = [record_of_seq(env, first + k) for k in range(len(lines))]
+        if any(record is None or record["status"] != rm.OK for record in records):
+            raise TestFailure(f"records {records}\n{env.context(first)}")
+        lane = [found.get(ctx) for ctx in contexts]
+        return records, since, lane
+
+    async def load_line(self):
+        load, _, addr = await load_image(self.env, 8, 1, self.params, 1, self.load_row)
+        return load, addr
+
+    async def alone(self, lines):
+        (record, *_), _, _ = await self.timed(lines)
+        return record["retire"] - record["start"]
+
+    def judge(self, kind, a, b, duration, a_read, b_first):
+        start_gap = b["start"] - a["start"]
+        slack = b["retire"] - a["retire"] - duration
+        text = (f"{kind}: start(B) - start(A) = {start_gap}, retire(B) - retire(A) - d(B) = {slack} "
+                f"(d(B) = {duration})")
+        if start_gap > START_LIMIT:
+            self.problems.append(f"{kind}: start gap {start_gap} > {START_LIMIT}")
+        if a_read is None or b_first is None:
+            self.problems.append(f"{kind}: first read of A at {a_read}, first work of B at {b_first}")
+        else:
+            unit_gap = b_first - a_read
+            text += f", B on its unit {unit_gap} cycles after A's first read"
+            if kind == "load" and unit_gap > START_LIMIT:
+                self.problems.append(f"load: first read on ct {unit_gap} cycles after A's first read on key")
+            if kind != "load" and unit_gap > START_LIMIT and slack > START_LIMIT:
+                self.problems.append(f"{kind}: on the lanes {unit_gap} cycles after A's first read and "
+                                     f"retire(B) - retire(A) - d(B) = {slack}, both above {START_LIMIT}")
+        self.env.log.info("%s", text)
+        self.figures.append(text)
+
+    async def run(self):
+        env = self.env
+        if env.ct.cycle != env.key.cycle:
+            raise TestFailure(f"port cycle counts differ: ct {env.ct.cycle}, key {env.key.cycle}")
+        load_alone, _ = await self.load_line()
+        d_load = await self.alone([load_alone])
+        d_ntt = await self.alone(["ntt h5"])
+        await self.alone(["intt h5"])
+        d_add = await self.alone(["add h7 h7 h6"])
+
+        # load and ntt behind A
+        load, image = await self.load_line()
+        (a, b_load, b_ntt), since, (ntt_lane,) = await self.timed([self.a_line, load, "ntt h5"], (2,))
+        a_read = first_read(env.key, since, self.a_first_addr)
+        self.judge("load", a, b_load, d_load, a_read, first_read(env.ct, since, image))
+        self.judge("ntt", a, b_ntt, d_ntt, a_read, ntt_lane)
+        await env.run([store_line(env, 8), store_line(env, 5), store_line(env, self.a_store)],
+                      max_cycles=2_000_000)
+
+        # add behind A
+        (a, b_add), since, (add_lane,) = await self.timed([self.a_line, "add h7 h7 h6"], (1,))
+        a_read = first_read(env.key, since, self.a_first_addr)
+        self.judge("add", a, b_add, d_add, a_read, add_lane)
+        await env.run([store_line(env, 7), store_line(env, self.a_store)], max_cycles=2_000_000)
+        if self.problems:
+            raise TestFailure("\n".join(self.problems + self.figures))
+
+
+def record_of_seq(env, seq):
+    return next((r for r in env.captured if r.get("seq") == seq), None)
+
+
+async def sets_setup(dut):
+    env = await setup(dut, read_latency=200, write_latency=200)
+    env.key_next = AUTO_KEY_BASE
+    return env
+
+
+@cocotb.test(**LONG)
+async def test_sets_behind_ksw(dut):
+    env = await sets_setup(dut)
+    cfg = env.cfg
+    params = kc.toy_params(cfg, 10, 3, seed=12)
+    runner = kc.KswRunner(env, params, seed=12)
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    level, k = 2, len(params.p)
+    rows = Rows(cfg)
+    src, dst = rows.take(2 * level, 10), rows.take(2 * level, 10)
+    scratch = rows.take(rp_ksw.scratch_limbs(level, k, 1, 1), 10)
+    await env.run([runner.basis(), runner.load(1, runner.encrypt(s, runner.message(), level), level, src)])
+    case = BehindCase(env, rows, runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), key.record_addr, 2)
+    await case.prepare()
+    await case.run()
+
+
+@cocotb.test(**LONG)
+async def test_sets_behind_auto(dut):
+    env = await sets_setup(dut)
+    cfg = env.cfg
+    rows = Rows(cfg)
+    auto = AutoCase(env, 0, 10, SHAPES[-1])
+    await env.run(await auto.prepare(rows), max_cycles=2_000_000)
+    source = ra.substitute_signed(auto.secret, 5)
+    key_addr, _ = put_key(env, auto.params, source, auto.secret, auto.dnum)
+    case = BehindCase(env, rows, auto.line(3, 5, key_addr=key_addr), key_addr, 3)
+    await case.prepare()
+    await case.run()
+
+
+@cocotb.test(**LONG)
+async def test_sets_behind_modup(dut):
+    env = await sets_setup(dut)
+    cfg = env.cfg
+    params = scale_params(env, 10, seed=22)
+    runner = ScaleRunner(env, params, 0)
+    rows = Rows(cfg)
+    line, _, _ = await load_image(env, 1, 0, params, 2, rows.take(2, 10))
+    out = rows.take(2 + len(params.p), 10)
+    conv, _ = runner.conversion_table(2)
+    await env.run([runner.basis(), line])
+    case = BehindCase(env, rows, f"modup h4 h1 row={out} tbl=0x{conv:x}", conv, 4)
+    await case.prepare()
+    await case.run()
