@@ -71,9 +71,12 @@ after it is taken.
 Expansion
 ---------
 
-``rp_cmd_expand`` takes one job at a time, in issue order, so that every micro-operation of a command is pushed
-before any of the next. Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked
-over polynomials and limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section
+Issued jobs enter one of two job queues. Loads and stores go to their own queue and walker (``rp_cmd_walk``), which
+pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. The
+scoreboard lets only commands that do not conflict be in flight together, so the two queues need no order between
+them. ``rp_cmd_expand`` takes the other jobs one at a time, in issue order, so that every micro-operation of a
+command is pushed before any of the next, with one exception given below. Limb-wise commands (load, store,
+transforms, element-wise commands and basis) are walked over polynomials and limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section
 `Key switching program`_). The four basis conversions run in ``rp_cmd_program``,
 which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one multiplier bit per cycle
 and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
@@ -162,9 +165,10 @@ forms the digit-block stride, the words of the digit blocks, g (l + k) and d (l 
 and then adds up the scratch region bases, one adder per register, in ten cycles. A record check that fails raises
 an internal error of the context with its own invalid reason, so the command retires INVALID with that reason,
 DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
-the context is marked expanded without a micro-operation. The sequencer holds the expander from the record read
-to the last micro-operation of the program, so later commands can issue in the meantime but emit nothing until
-then.
+the context is marked expanded without a micro-operation. While the set-up runs, the expander takes later
+limb-wise jobs and walks them, and the sequencer pushes its first micro-operation only once the walker is idle.
+From then on the sequencer holds the expander until its last micro-operation, so later jobs other than loads and
+stores emit nothing until then.
 
 The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
 l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its
