@@ -104,13 +104,14 @@ module rp_cmd_ctx
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
         rp_err_code_e first;
 
-        // counters
+        // counters; loads and stores emit on their own port only
         for (int unit = 0; unit < EVT_UNITS; unit++) begin
-          if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
+          if (unit == 32'(UNIT_DMA_CT)) begin
+            if (row_emit_i && 32'(row_emit_ctx_i) == ctx) begin
+              emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
+            end
+          end else if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
             emitted_q[ctx][unit] <= emitted_q[ctx][unit] + emit_events_i;
-          end
-          if (row_emit_i && 32'(row_emit_ctx_i) == ctx && unit == 32'(UNIT_DMA_CT)) begin
-            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
           end
           if (done_i[unit].valid && 32'(done_i[unit].ctx) == ctx) begin
             done_q[ctx][unit] <= done_q[ctx][unit] + 1'b1;
@@ -217,6 +218,8 @@ module rp_cmd_ctx
   parents_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> ((alloc_parents_i & ~busy_q) == '0) && !alloc_parents_i[alloc_ctx_i]);
+  no_row_emit_on_main :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_i |-> (emit_unit_i != UNIT_DMA_CT));
   close_with_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_i |-> (fail_i.valid && fail_i.ctx == close_ctx_i && fail_i.code != ERR_NONE));
