@@ -367,15 +367,15 @@ of the transform whose result it reads. Two commands conflict when:
 * either is a fence (a fence waits for all earlier commands, and all later ones wait for it).
 
 A command that retires INVALID, POISONED or UNSUPPORTED still takes its place in this order. Consequently every
-result equals in-order execution.
+result equals in-order execution. The order between a command's memory traffic and descriptor fetches or
+completion records is free; the host must not place images over the rings. The order between a store and the
+read of a parameter-set table, a conversion table, a key record, a streamed key half or a digit-constant table
+in the same memory is also free, so the host must separate such a pair with a fence.
 
 Between issue and retirement, commands that do not conflict may run in any order. Loads and stores are expanded
 apart from the other commands, so their traffic on the ciphertext port can start while an earlier ksw, auto or
 basis conversion is still running. A load, store, transform, element-wise command or basis can also reach its
-unit ahead of an earlier ksw or auto that is still reading its key record. The order between a command's memory traffic and descriptor fetches or
-completion records is free; the host must not place images over the rings. The order between a store and the
-read of a parameter-set table, a conversion table, a key record, a streamed key half or a digit-constant table
-in the same memory is also free, so the host must separate such a pair with a fence.
+unit ahead of an earlier ksw or auto that is still reading its key record.
 
 A command on a resident parameter set never waits for another set to be loaded or used, except where the two
 commands share a unit (the table reader of basis and modup, the conversion array, the lanes, a DMA port). When

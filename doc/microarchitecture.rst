@@ -72,14 +72,14 @@ Expansion
 ---------
 
 Issued jobs enter one of two job queues. Loads and stores go to their own queue and walker (``rp_cmd_walk``), which
-pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. The
-scoreboard lets only commands that do not conflict be in flight together, so the two queues need no order between
+pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. A load
+or store never issues while a command it conflicts with is in flight, so the two queues need no order between
 them. ``rp_cmd_expand`` takes the other jobs one at a time, in issue order, so that every micro-operation of a
 command is pushed before any of the next, with one exception given below. Limb-wise commands (load, store,
-transforms, element-wise commands and basis) are walked over polynomials and limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section
-`Key switching program`_). The four basis conversions run in ``rp_cmd_program``,
-which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one multiplier bit per cycle
-and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
+transforms, element-wise commands and basis) are walked over polynomials and limbs, one micro-operation per cycle.
+Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
+``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
+multiplier bit per cycle and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
 
 The steps of each program are listed in the following table, in emission order. c is the polynomial count, l the
