@@ -65,9 +65,11 @@ rp_cmd_inc.sv
 rp_cmd_fetch.sv
 rp_cmd_handles.sv
 rp_cmd_check.sv
+rp_cmd_geom.sv
 rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
+rp_cmd_walk.sv
 rp_cmd_program.sv
 rp_cmd_ksw_setup.sv
 rp_cmd_ksw_uop.sv
