@@ -270,7 +270,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
     passed, failed, known_failed = counts
-    if rc != 0:
+    if rc != 0 and known_failed and not failed:
+        print(f"rp_sim: the simulator exited with status {rc}, taken as part of the known failure(s)")
+    elif rc != 0:
         print(f"rp_sim: the simulator exited with status {rc} (assertion or $error)")
         failed += 1
     if passed + failed + known_failed == 0:
