@@ -13,6 +13,9 @@ changed the architecture (per-command conversion tables, the lane-step constant 
 programs), so their plan was reviewed the same way before its tests were run, which gave the rows C1 to C6. The plan of
 key switching and the automorphism (the key-switching program, the window credits, the digit-constant table and
 the permutation) was reviewed the same way while its units were built, which gave the rows KS1 to KS7.
+The changes of this release (two conversion passes in flight with two constant slots per context, the separate
+walker of loads and stores, the shared key-stream walk and the read shares of the key port) have not had a
+review round of their own (known issue K30).
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -159,8 +162,8 @@ The findings are listed in the following table.
    * - KS3
      - A load on another set after a ksw waits for the ksw's key-record read and for its program to be emitted, about 210 cycles at 200 cycles of latency, so it does not start within 64 cycles.
      - Missed requirement
-     - Not fixed: the sequencer holds the expander from the record read to its last micro-operation. A second emitter for commands that use none of the key-switching units would remove it (known issue).
-     - None; listed in the known issues.
+     - Loads and stores are walked by a second walker of their own, and a limb-wise command may pass a ksw or auto while that command is in its set-up (key-record read). A limb-wise command that arrives after the set-up still waits for the program (known issue K20).
+     - ``test_sets_behind_ksw``, ``test_sets_behind_auto`` and ``test_sets_behind_modup`` (``make test-ksw-<build>-<test>``) on both layout builds: a load, an ntt and an add on another set reach their unit within 13 cycles and start within 14 cycles of the command ahead.
    * - KS4
      - A store that overwrites a key record, a streamed key half or a digit table while a ksw reads it is not ordered, so the ksw can read new data and retire OK.
      - Data corruption
@@ -169,8 +172,8 @@ The findings are listed in the following table.
    * - KS5
      - A stream that is skipping after an error still adds the credits of skipped inner products, so its counter passes the window (w = 3, abort after two limb-digits).
      - Minor
-     - Credits are dropped while a stream skips, in rp_dma_stream and rp_prng_seq.
-     - Credit assertions in both units, checked by ``test_ksw_key_error`` and ``test_ksw_ecc_error`` on both layout builds and by the abort tests of the rp_dma and rp_prng unit testbenches.
+     - Credits are dropped while a stream skips, in the key-stream walk (rp_key_walk) that rp_dma_stream and rp_prng_seq share, and a stream that starts to skip skips to its end.
+     - ``make formal-credits``: credits never above w and none lost or made while a stream runs, proved unbounded; the credit assertions of rp_key_walk in ``test_ksw_key_error`` and ``test_ksw_ecc_error`` and in the abort tests of the rp_dma and rp_prng unit testbenches.
    * - KS6
      - After an error the remaining digit-constant reads of the ksw still go to memory.
      - Minor
