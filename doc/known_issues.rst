@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Coverage, formal proofs, place and route, equivalence and the gate-level test are not run.
-     - These steps join once every unit runs at the top level; none of them was run for this release.
+     - Place and route, equivalence and the gate-level test are incomplete. ``make pnr`` takes the layout-size builds unit by unit; 10 unit runs pass every criterion and are proved equal to their RTL (csr, lane_ctrl, auto and ew on both layout builds). rp_dma at W64 layout misses hold by -149.7 ps (WC) and -56.4 ps (BC), and its equivalence check is undecided. rp_scale at W64 layout ends with 3,423 router DRC violations after two attempts. The cmd, ntt, lane, bconv and prng units of both builds and the scale, spad and dma units of W32 layout were not run. The synthesized netlists were not simulated.
+     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, and one unit of 212,000 cells took 47 minutes and 4.3 GB in layout, so the builds are taken unit by unit. The DMA's hold repair found its rows full (7,675 fixes); a second attempt with a larger die was not made. 3,362 of the 3,423 violations of rp_scale lie within 3 um of a fakeregfile_128x64 macro, whose M4 supply stripes start closer to the edge than those of the macros that route cleanly (inferred from the LEF, not proved); the same macro kinds are used by scale, ntt, cmd, lane, spad and prng. The DMA's reference keeps 192 store-buffer macros of the key port that synthesis removes as unread. The simulator's compile of a layout-size netlist passed 10 GB and was stopped, so the gate-level test (``make test-gate-<build>``) ran on the RTL top only, to check its harness. Formal proofs now run (``make formal``) and coverage is measured (K24).
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots at 2^12 and the DMA rate on W64 full run in ``make test-full`` and ``make perf``.
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.
@@ -30,47 +30,74 @@ The known issues are listed in the following table.
      - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
      - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on high-fanout nets, above all those to the RAM macro pins. The worst are a net of fan-out 195 in the DMA load path (``fill_beat_q`` to ``err_q``, -36,869 ps in the W64 layout-size build), the store buffer address of rp_dma_store (-19,782 ps), the enables of the local transform buffers of rp_ntt (180 macro pins each, -24,782 ps on rp_ntt at W64 full), the address of the constant and seed tables in rp_twf_const (144 pins), the write enable of the scratchpad macros (-694 ps at W64 layout) and, in the lane arrays, the stage 6 operand select of the second product (-270 ps W64, -539 ps W32) and the stage 11 final select (-113 ps, -508 ps), on nets of fan-out 22 to 43. The full-size builds were not synthesized as whole tops.
-     - Synthesis leaves these nets unbuffered for layout, and its own estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as +2 ps on rp_spad at W64 layout and +4 ps on the W32 lane array. Not confirmed by place and route. The twiddle table is split into slices of 256 bits with their own address and enable registers (36 macro pins per address net), which removed the miss of about -167 ns that its shared address had at W64 full. The transform buffer enables and the constant tables have not been split yet.
+     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets. The worst now are the load-buffer read enables of rp_dma driven from the scratchpad grant input (-18,587 ps at W64 full, fan-out 192; -1,869 ps at W64 layout, ``make synth-dma-w64``), the enables of the local transform buffers of rp_ntt (180 macro pins each), the read address of the rp_auto row buffer (K22), one per-bank copy of the twiddle seed address (-1,569 ps, 33 pins, ``make synth-twf-w64``) and the scratchpad write enables. The mapped 16x16 multipliers leave Booth-encoder fan-out of 15 to 31 unbuffered, so the bare slack of one lane slice, one conversion column and one twiddle multiplier fell to -215, -584 and -167 ps (``make synth-unit-rp_lane_slice``, ``make synth-unit-rp_bconv_col``, ``make synth-unit-rp_twf_mul``). The full-size builds were not synthesized as whole tops.
+     - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as 0 to +12 ps on the lane slice and rp_ntt. The fill path of the DMA load engine (fan-out 195, -36,869 ps) and the store buffer address of rp_dma_store are fixed by per-column slot copies, and the constant and seed tables of rp_twf by per-bank port copies. The transform buffer enables are not split: their write side can be registered per column group, but the read enable is combinational and needs an issue one cycle earlier. The unit layouts that ran (K3) meet setup at both corners.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
-     - The generated C++ is about 1 GB. The same RTL runs in Verilator at the layout sizes.
+     - With the mapped multipliers its C++ is 109 MB (about 1 GB before), but the compile was not run to the end for this release.
    * - K10
      - rp_cmd takes 8 cycles from descriptor to issue (``test_latency`` of ``make test-cmd``), and a conversion command spends up to 11 cycles in set-up before its first micro-operation. Its ct queue holds 256 entries and its lane queue 512 at full size.
      - Commands with few micro-operations cannot keep the expander busy. The row comparisons of the OVERLAP check take a stage of their own, and the products l k and m (m - 1) / 2 of a conversion are built one multiplier bit per cycle. The queues are sized to hold a whole command, a conversion program included.
    * - K11
-     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. Only the keyed seeds (``test_errors_seed5_keyed`` to ``test_errors_seed7_keyed_latency``) draw ksw and auto as specified, with DNUM, WINDOW, LEVEL and AUTO_K failures and read errors in the key record, digit blocks and streamed half, and they fail until the key-switching units are built (K2).
-     - ``test_errors.py`` runs four seeds and three keyed seeds on each layout build. Of about 130 commands in each of the first four seeds, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject``. The first four seeds draw as before and expect ksw and auto to retire UNSUPPORTED as built. The streams were not run under Verilator.
+     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. The keyed seed 6 with backpressure fails (K25).
+     - ``test_errors.py`` runs four seeds and three keyed seeds on each layout build. Of about 130 commands in each of the first four seeds, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject`` and the ECC tests of the conversion and key-switching suites. The streams were not run under Verilator apart from the coverage run of seed 6 on W32 layout.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
-     - rp_scale keeps one conversion pass in flight, so consecutive passes are separated by the drain time of rp_bconv, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k.
-     - The constant answers carry no pass tag, so the front end offers the next pass only after the done of the previous one. The aux term and the two parts of the signed quotient each take a term cycle. The cycles per pass are listed in the results (``make perf-bconv-w64``).
+     - Back to back, conversion passes still take more than their term cycles on some shapes, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. At W64 full the extension of 6 primes to 2 takes 810.5 cycles against 768 and a digit pass 650.5 against 512 (``make perf-bconv-w64``); W32 layout digit passes take 4,864 against 4,096.
+     - Two passes are now in flight, with a pass tag on every constant request, and the t/q step runs at its 896 term cycles. The remaining gap is thought to lie in the claim window of the two y buffers (read from the stage counts, not traced); a third y buffer was not tried. The aux term and the two parts of the signed quotient each take a term cycle. ``make perf-bconv-w64`` stopped at its step limit before the inner-product figure with partial sums, and the limit was then raised; it was not rerun.
    * - K14
      - rp_bconv was not synthesized as a whole at W64 full.
      - The run was stopped at 13 GB of memory on the shared machine. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_bconv.sv (about 675 lines of logic), rp_twf.sv (766 lines), rp_cmd_decode.sv (683 lines of logic) and rp_auto.sv (630 lines with its assertions) exceed the split at about 600 lines of logic.
-     - The term sequencer of rp_bconv and the table walk of rp_twf can move to files of their own; not done in this release.
+     - rp_twf.sv (619 non-blank lines, 603 of logic) and rp_scale_store.sv (601 non-blank lines with its assertions) stand at the split of about 600 lines of logic. rp_bconv.sv (640 non-blank lines with assertions, 573 of logic), rp_cmd_decode.sv (526 of logic), rp_dma_port.sv (549) and rp_dma_store.sv (564) are below it.
+     - The table walk and the table ring of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port moved to files of their own in this release. rp_ew (548 lines of logic) and rp_auto were not split, and the micro-operation table that rp_auto repeats from rp_ew and the scratchpad request registers that rp_bconv shares with rp_ew were not made modules of their own.
    * - K16
-     - Verilator lint of a full-size build needs 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) since the conversion array joined, measured alone on an idle machine. In a CI run on the shared machine, with other runs beside it, the W64 full lint was stopped by the out-of-memory killer.
-     - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``), so ``make -j`` keeps at most one of them in memory. The likely cause is the size of the conversion column as Verilator elaborates it; the column has not been restructured.
+     - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
+     - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator also reports circular combinational logic (UNOPTFLAT) in rp_dma_xor, rp_auto_net, rp_auto_ctl, rp_csr_count and the term count of rp_bconv, which slows its evaluation.
    * - K17
      - The exactness target over 10^5 coefficients per Table 1 set and command was not measured. The runs checked 3,072 coefficients per command, all commands on the N = 2^12, 2^13 and 2^14 sets of both builds, modup and moddown on N = 2^15 of both builds, modup, moddown and tqscale on the W64 N = 2^16 set, and modup and moddown (2,048) on the W32 one. tqscale on N = 2^15 and on the W32 N = 2^16 set, and rescale on the W64 N = 2^15 and 2^16 sets, did not run. None of these coefficients was wrong. The runs and their targets are listed in section `Exactness results`_.
      - The full measurement needs about 55 million cycles, and the simulator and Verilator both ran the exactness configurations at 60 to 290 cycles per second on a shared machine, about 40 hours with four runs at a time. ``make test-vexact`` runs it in full.
    * - K18
-     - The key generator reaches 56.8 and 57.1 accepted bytes per cycle at the 20-bit and 31-bit worst primes of the W32 layout-size build, below the target of 64 (``make test-prng-w32_layout``, ``test_rate_worst_primes``).
-     - A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so the target needs every cycle to carry a row. The writer takes chunks in order, and a sampler that has finished its chunk keeps it until the chunk reaches the head, so its core stream stays idle meanwhile. A second chunk buffer per stream, or a writer that starts on the head chunk before it is complete, would shorten that wait; neither is built.
+     - On W32 layout the key generator supplies the regenerated half at exactly the 64 bytes per cycle of the target, with no margin. ``test_rate_worst_primes`` passes on all four builds (64.0 and 64.0 on W32 layout, ``make test-prng-w32_layout``), but a probe over seeds 20 to 31 at both worst primes gave 63.75, 63.8 and 63.9 in 3 of 24 runs.
+     - Each W32 core stream now has a second chunk buffer, so a finished chunk no longer keeps its stream idle. A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so one idle cycle misses the target; the probe's gaps were 6 to 11 idle cycles at stream start. Starting the head chunk before it is complete would shorten them; not built. The probe is not part of the suite.
    * - K19
-     - A key-record read on the key port can wait up to 199 cycles for the port in ``test_stream_clients`` of ``make test-dma``, which expects at most 64 and fails. The test puts 24 table reads of 16 beats beside the record reads, at 50 to 300 cycles of latency, first alone and then beside a key stream.
-     - The load engine and the two read clients share the 32 reads of the port. The load engine leaves 2 of them to the clients, so a key stream alone no longer holds a record read for a memory latency, but table reads can still take every read the stream leaves, and a record read then waits for one to return. A per-client reserve was not built.
+     - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
+     - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
    * - K20
-     - A command that follows a ksw or auto on units of its own (a load on another set) starts only after the key switch has read its key record and emitted its program, about 210 cycles at 200 cycles of latency, so the 64-cycle rule for commands on different resident sets does not hold behind a key switch (design review KS3). Not measured at the top level.
-     - The key-switching sequencer holds the expander from the record read to its last micro-operation. A second emitter for commands that use none of the key-switching units (key port, key generator, lanes, conversion array, table reader, automorphism unit) would remove the wait; not built.
+     - A limb-wise command on another set that arrives after a ksw or auto has finished its set-up still waits until the whole key-switching program has been emitted; that case was not measured.
+     - Loads and stores have a walker of their own, and a limb-wise command may pass a key switch that is reading its key record. A load, an ntt and an add on another set queued behind a ksw, an auto and a modup reach their unit within 13 cycles and start within 14 cycles on both layout builds (``make test-ksw-<build>-test_sets_behind_ksw`` and the auto and modup tests); before the change the load waited 275 cycles. The new tests read the lane handshake inside rp_cmd and assume that command n runs in context n mod 8.
    * - K21
-     - The ksw target is met by 29 cycles with a window that holds the whole key (19,939 against 19,968) and by 132 cycles with w = 9 (19,836), both with g = d (``make perf-ksw-w64``). By the review's estimate w = g' or g < d take longer (design review KS1, KS2); those shapes were not timed.
-     - The lanes are busy for 16,512 of the 19,939 cycles. The rest is the key-record read and the first inverse transforms before the lanes have raised limbs to transform, the wait for the third digit's ModUp, the hand-overs between the transform engine and the element-wise sequencer, and the fused steps at the end. Two constant slots per context would start each digit's ModUp about 200 cycles earlier; not built.
+     - The ksw target is met by 1,008 cycles with a window that holds the whole key (18,960 against 19,968, ``make perf-ksw-w64``). The w = 9 run and the shapes of design review KS1 and KS2 (w = g', g < d) were not timed for this release.
+     - Two constant slots per context fetch each digit's ModUp constants while the previous digit runs, and two conversion passes are in flight. The w = 9 run did not fit in the time left on the shared machine.
    * - K22
-     - The bare synthesized netlist of rp_auto misses the clock by about 34 ns at both full sizes, on the path from its buffer fill count (``fill_q``) to the buffer bookkeeping (``buf_meta_q``), which the bare netlist leaves unbuffered, and that of rp_prng at W64 full by 62 ps on the scratchpad grant input of its writer (``make synth-auto-w64``, ``make synth-auto-w32``, ``make synth-prng-w64``). The estimates with layout buffering meet the clock by +124, +138 and +143 ps.
-     - The same kind of unbuffered high-fanout and port nets as K8. The abort input of rp_prng, which first missed the clock by 739 ps in the same way, is now taken from a register.
+     - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
+     - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).
+   * - K23
+     - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
+     - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.
+   * - K24
+     - Coverage is below the target of 90% of lines and branches in most units, and many cover points of the test plan are unhit. On the measured share (the rp_cmd tests, ``test_arithmetic`` on W32 layout and one transform case) the total was 85.4% of lines and 83.7% of branches; rp_cmd, rp_lane, rp_twf and rp_ew passed, and rp_bconv, rp_scale, rp_auto and rp_prng were at 62 to 70% of lines. The whole CI share of ``make coverage`` was measured by the CI run of this release only.
+     - The misses of the measured share are listed in ``dv/coverage/known_misses.txt`` and reported without failing, as known failures are. The W64 layout coverage model did not finish compiling within the step limit on the loaded machine, so its runs are ``make coverage-w64``, outside CI. No test was written yet for the unhit points.
+   * - K25
+     - Data corruption in the keyed error stream of seed 6 with backpressure (``make test-err-w64_layout-test_errors_seed6_keyed_backpressure``): the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) writes word 0 at 0x10bd000 as 95925264550 where the model expects 364986614214, and the assertion ``twiddle_read_address`` of rp_ntt_core fires at about 134 us.
+     - The same failure occurs on the previous release, so it predates this release's changes. The cause is not known yet. The test stays in the suite as a known failure (``dv/known_failures.txt``).
+   * - K26
+     - CI takes longer than the half hour it aims at.
+     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time on this design, so the runs moved to coverage do not shorten CI. The time of the CI run of this release is given in the verification document (section CI and extended runs).
+   * - K27
+     - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
+     - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).
+   * - K28
+     - rp_dma_rowbuf, rp_bconv_col and rp_cmd_ksw_uop have clock or reset inputs that only their assertions use.
+     - Their assertions need a clock and a reset for their bookkeeping. Moving them into bound checker modules would remove the ports; not done.
+   * - K29
+     - Mutant M62 (rp_mont, ``>=`` to ``>`` in the block placement) survives and is waived. Its equivalence proof did not finish in 900 s.
+     - By reasoning it places the blocks of one weight two rows higher, inside the row count and apart from every block they overlap, so the sum is unchanged. With M43 the table holds two waived rows, the most it may.
+   * - K30
+     - The architecture changes of this release had no review round of their own: two conversion passes in flight with two constant slots per context, the separate walker of loads and stores with the passing rule behind a key switch, the shared key-stream walk and the read shares of the key port.
+     - Their tests are listed in the verification document; no reviewer worked cases through the new plan.
+   * - K31
+     - The full-size builds were not synthesized as whole tops, ``make synth-units-all`` was not rerun for this release, and rp_bconv at W64 full (stopped at 13 GB before, K14) was not tried again.
+     - The layout-size W64 top alone took 8.6 GB and 42 minutes in synthesis, and the shared machine never had the 14 GB free that a full-size top was to be tried with. The units changed in this release were synthesized on their own (section Synthesis results).
