@@ -73,13 +73,21 @@ The measured figures are given in the following table, each with the make target
      - at most 64 cycles
      - below 0
      - ``make test-top-w64_layout-test_sets_64_cycles``
+   * - A load, an ntt and an add on another set behind a ksw, an auto and a modup, start(B) - start(A) / cycles from the first key-port read of A until B reaches its unit, 200 cycles of latency
+     - within 64 cycles
+     - load 7 / 9, ntt 14 / 13, add 7 / 6 behind ksw and auto; load 7 / 0 or 1, ntt 14 / 4 or 5, add 7 / 0 behind modup; the same on both layout builds (the load behind a ksw waited 275 cycles before)
+     - ``make test-ksw-w64_layout-test_sets_behind_ksw``, ``-test_sets_behind_auto``, ``-test_sets_behind_modup``, and the same on ``w32_layout``
+   * - Key-record read on the key port beside table reads and a key stream, 50 to 300 cycles of latency
+     - within 64 cycles
+     - at most 3 cycles; 15 cycles for 24 record reads in the middle of a stream at 300 cycles of latency
+     - ``make test-dma`` (``test_stream_clients``, ``test_records_mid_stream``)
    * - Lane depth, request to result
      - about 12 stages
      - 12 cycles, down from 16
      - ``make test-lane``
    * - modup on two resident sets, gap on the shared conversion unit, retire(B) - retire(A) - d(B)
      - at most 64 cycles
-     - -291 cycles on both layout builds
+     - -327 cycles on W64 layout with two passes in flight (-291 on both layout builds before; W32 layout not run again)
      - ``make test-scale-w64_layout-test_scale_sets_64_cycles``, ``make test-scale-w32_layout-test_scale_sets_64_cycles``
    * - modup beside an ntt on another set, start gap
      - within 64 cycles
@@ -107,15 +115,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 19,939 cycles (second schedule; the first took 22,318). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,722, element-wise 1,879, key port 12,719, conversion 13,756, key generator 8,096
+     - 18,960 cycles with two constant slots per context and two conversion passes in flight (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
      - ``make perf-ksw-w64`` (``test_ksw_target_w24``)
    * - ksw as above, W64 full, w = 9
      - reported
-     - 19,836 cycles; the key port is busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
+     - 19,836 cycles before the two constant slots, not run again for this release; the key port was busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
      - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
    * - ksw as above, W32 full, w = 24
      - reported
-     - 11,573 cycles, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
+     - 11,573 cycles before the two constant slots, not run again for this release, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
      - ``make perf-ksw-w32``
    * - ksw, layout builds, N = 2^10, l = 3, dnum 3, g = 1, w = 1
      - reported
@@ -127,8 +135,16 @@ The measured figures are given in the following table, each with the make target
      - ``make test-dma`` (``test_stream_rate``)
    * - Key generator, accepted bytes per cycle at the worst primes (just above a power of two), first to last row write
      - at least 64
-     - W64 full 73.1 (20 bit) and 72.8 (60 bit); W32 full 64.4 and 64.5 (20 and 31 bit); W64 layout 68.6 and 68.5; W32 layout 56.8 and 57.1 (K18)
+     - W64 full 73.1 (20 bit) and 72.8 (60 bit); W32 full 67.3 and 67.2 (20 and 31 bit); W64 layout 68.6 and 68.5; W32 layout 64.0 and 64.0, with no margin (K18)
      - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
+   * - Conversion passes back to back, three identical passes handed over in a row, W64 full, N = 2^12: extension of 2 primes to 6 and of 6 to 2, lift of 7, t/q step of 4 to 2, digit of c = 2
+     - 64 products per cycle (768, 768, 448, 896 and 512 term cycles)
+     - 778.5, 810.5, 458.5, 896 and 650.5 cycles between done pulses (K13); one pass alone 829, 867, 497, 955 and 693
+     - ``make perf-bconv-w64``
+   * - Conversion passes back to back, W32 layout
+     - 64 products per cycle
+     - 6,144, 6,144, 3,584 and 7,168, each equal to its term cycles; digit 4,864 against 4,096
+     - ``make test-bconv-w32_layout``
    * - Inner-product pass of one limb, 3 digits, N = 2^12, without and with partial sums
      - about 2 cycles per row read
      - W64 full 665 and 772 cycles (576 and 704 read cycles), W32 full 348 and 402 (288 and 352)
@@ -173,6 +189,20 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - RAM macros (area)
      - Area
      - Make target
+   * - rp_top_w64_layout, every unit, before the DMA, multiplier and automorphism changes of this release
+     - +37 ps / not timed
+     - 2,576,494
+     - 337,534
+     - not recorded
+     - 536,788 um^2
+     - ``make synth-w64_layout``
+   * - rp_top_w32_layout, every unit, before the DMA, multiplier and automorphism changes of this release
+     - +17 ps / -36,137 ps (``fill_beat_q`` to ``err_q`` of the DMA load engine, since fixed)
+     - 1,506,509
+     - 289,713
+     - not recorded
+     - 387,992 um^2
+     - ``make synth-w32_layout``
    * - rp_top_w64_layout, with the conversion units
      - +66 ps / -36,286 ps
      - 2,079,314
@@ -202,26 +232,47 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - 270,610 um^2
      - ``make synth-w32_layout``
    * - rp_prng, W64 full
-     - +143 ps / -62 ps
-     - 617,615
-     - 154,177
+     - +71 ps / +87 ps
+     - 617,628
+     - 154,195
      - 4 (1,101 um^2)
-     - 93,043 um^2
+     - 93,108 um^2
      - ``make synth-prng-w64``
-   * - rp_auto, W64 full
-     - +124 ps / -34,027 ps
-     - 106,076
-     - 10,154
-     - 179 (14,752 um^2)
-     - 25,961 um^2
+   * - rp_prng, W32 full, with the second chunk buffers
+     - +20 ps / +108 ps
+     - 720,627
+     - 153,466
+     - 4 (1,101 um^2)
+     - 98,269 um^2
+     - ``make synth-prng-w32``
+   * - rp_auto, W64 full, with the sliced row buffer
+     - +48 ps / -20,957 ps
+     - 106,354
+     - not recorded
+     - 184
+     - 26,418 um^2
      - ``make synth-auto-w64``
-   * - rp_auto, W32 full
-     - +138 ps / -35,060 ps
-     - 120,133
-     - 11,552
-     - 179 (14,752 um^2)
-     - 27,575 um^2
+   * - rp_auto, W32 full, with the sliced row buffer
+     - +126 ps / -21,286 ps
+     - 120,324
+     - not recorded
+     - 184
+     - 28,033 um^2
      - ``make synth-auto-w32``
+   * - rp_dma, W64 full, with the per-column slot copies
+     - +61 ps / -18,587 ps
+     - 366,186
+     - 37,945
+     - not recorded
+     - 83,955 um^2
+     - ``make synth-dma-w64``
+   * - rp_dma, W64 layout
+     - +92 ps / -1,869 ps
+     - 82,199
+     - 16,168
+     - not recorded
+     - not recorded
+     - ``make synth-dma-w64_layout``
    * - rp_spad, W64 full and W32 full
      - +9 ps / -281 ps
      - 244,537
@@ -236,7 +287,14 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - 32 (107,323 um^2)
      - 110,332 um^2
      - ``make synth-spad-w64_layout``
-   * - rp_cmd, W64 full
+   * - rp_cmd, W64 full, with the separate load and store walker
+     - +22 ps / -436 ps
+     - 122,410
+     - 34,749
+     - not recorded
+     - not recorded
+     - ``make synth-cmd-w64``
+   * - rp_cmd, W64 full, earlier
      - +17 ps / -71 ps
      - 65,472
      - 18,916
@@ -307,6 +365,54 @@ are listed in the following table, with the fan-out of the unbuffered net that m
      - ``u_basis.read_q[9]``
      - -48 ps
      - fan-out 170 and 256
+
+The 16x16 blocks of the lanes, the twiddle multipliers and the conversion columns are plain multiplies that
+synthesis maps, added in carry-save rows. The units before and after that change are compared in the following
+table, W64, each as cells, area in um^2, estimate slack and bare slack. The "after" figures of rp_ntt were taken
+before the twiddle table port copies were made to load only on an access to their own RAM, and those of the
+conversion column before the high half of T moved to stage 3 of rp_mont.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Make target
+   * - rp_lane_slice
+     - 78,181 / 8,904.7 / +26 / -37 ps
+     - 59,435 / 7,331.0 / +10 / -215 ps
+     - ``make synth-unit-rp_lane_slice``
+   * - rp_bconv_col
+     - 122,836 / 14,481.5 / +31 / -200 ps
+     - 92,209 / 11,993.9 / +39 / -584 ps
+     - ``make synth-unit-rp_bconv_col``
+   * - rp_twf_mul
+     - 33,688 / 3,959.6 / +486 / +334 ps
+     - 23,765 / 3,142.8 / +5 / -167 ps
+     - ``make synth-unit-rp_twf_mul``
+   * - rp_twf, W64 full
+     - 672,225 / 281,278.4 / +2 / -18,997 ps
+     - 500,186 / 267,097.2 / +1 / -1,569 ps
+     - ``make synth-twf-w64``
+   * - rp_ntt, W64 full
+     - 1,130,624 / 360,193.3 / +8 / -24,281 ps
+     - 952,924 / 346,079.4 / +12 / -20,689 ps
+     - ``make synth-ntt-w64``
+   * - rp_scale, W64 layout, two passes in flight
+     - +409 / -814 ps (slack only)
+     - +196 / -1,430 ps (slack only)
+     - ``make synth-scale-w64_layout``
+   * - rp_bconv, W64 layout, with the term sequencer module
+     - +5 / -2,208 ps (slack only)
+     - +20 / -2,194 ps (slack only)
+     - ``make synth-bconv-w64_layout``
+
+The C++ that Verilator writes for the exactness configuration fell from 492 MB (1.67 GB peak) to 108 MB
+(0.93 GB) and that of the full-size lane array from about 1 GB to 109 MB. The exactness configuration then ran
+at 41 cycles per second under Verilator on the shared machine at a load of 25 to 35, and the lane testbench at
+95 (``make test-vlane``). Neither had a figure before the change, because their models did not finish compiling
+within the step limit on the loaded machine. The W64 layout top was not measured.
 
 The earlier module results are given in the following table.
 
@@ -549,3 +655,155 @@ puts the full measurement at about 40 hours with four runs at a time. Under Veri
 its time in the combinational logic of the conversion array, evaluated again on every input change, so it ran
 no faster than the simulator (the W32 N = 2^12 subset at 59 cycles per second against 126 on the simulator).
 The W64 model took 54 minutes to compile and the W32 model 14 minutes.
+
+Layout results
+--------------
+
+``make pnr`` takes the layout-size builds unit by unit through their wrappers in ``syn/wrappers``, from one
+``config.mk`` per build (``syn/pnr/<build>``) and ``syn/rp_clock.sdc``, which gives separate minimum and maximum
+delays on every port. The whole tops are 1.5 million (W32) and 2.6 million (W64) cells, so they were not taken
+whole (known issue K3). Each run below ended with every net routed. Slacks are setup / hold at 2,778 ps.
+``make pnr-report-<build>`` prints these figures from the flow's reports, and ``make eqcheck-<unit>-<build>``
+checks the routed netlist against the RTL. The runs are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - Result
+     - Equivalence
+   * - W64 layout, rp_csr
+     - 17,732
+     - 51.1%
+     - +1,307.4 / +39.5 ps
+     - +1,606.0 / +30.8 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_lane_ctrl
+     - 10,309
+     - 4.9%
+     - +549.3 / +72.1 ps
+     - +746.5 / +33.3 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_auto
+     - 17,059
+     - 57.0%
+     - +849.1 / +13.4 ps
+     - +1,388.3 / +18.8 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_ew
+     - 67,628
+     - 57.4%
+     - +577.4 / +13.9 ps
+     - +1,258.2 / +20.9 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_dma
+     - 212,216
+     - 62.0%
+     - +39.5 / -149.7 ps
+     - +654.0 / -56.4 ps
+     - 0
+     - hold missed
+     - undecided
+   * - W64 layout, rp_scale
+     - not reported
+     - not reported
+     - not timed
+     - not timed
+     - 3,423
+     - DRC, two attempts
+     - equal (on the failed layout)
+   * - W32 layout, rp_csr
+     - 16,326
+     - 50.0%
+     - +1,348.7 / +20.8 ps
+     - +1,620.6 / +27.8 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_lane_ctrl
+     - 6,114
+     - 10.7%
+     - +624.7 / +72.8 ps
+     - +775.8 / +33.2 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_ew
+     - 62,926
+     - 52.7%
+     - +686.4 / +49.6 ps
+     - +1,312.9 / +24.1 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_auto
+     - 22,432
+     - 48.8%
+     - +872.4 / +14.7 ps
+     - +1,395.0 / +18.8 ps
+     - 0
+     - pass
+     - equal
+
+The rp_auto rows were laid out before the row buffer was sliced. The cmd, ntt, lane, bconv and prng units of
+both builds and the scale, spad and dma units of W32 layout were not laid out. The gate-level test was run on the
+RTL top only (K3).
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, each from its own folder, and passes a proof
+only on PASS. Every proved property is also a concurrent assertion at the end of its unit, which the simulator
+runs with the unit's tests. The proofs are listed in the following table. ``make -j8 formal`` took 2 minutes
+24 seconds on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Mode
+   * - ``split``
+     - rp_dma_split
+     - the two bursts add up to the request, no burst crosses 4 KiB, a split happens exactly when the request crosses a page
+     - unbounded, 64-bit address, 1 to 16 beats
+   * - ``fifo``, ``fifo_ram``
+     - rp_fifo in flops and with its RAM body
+     - count, full and empty exact (empty with at most a one-cycle gap for the RAM body), two tracked words leave in order and once
+     - unbounded (PDR), depth 3 and 4
+   * - ``cmd_fifo``
+     - rp_cmd_fifo
+     - order and once across a flush, at most DEPTH + 4 words held, push ready falls only with DEPTH + 2 or more held, one-cycle empty gap
+     - unbounded (PDR), depth 4
+   * - ``spad_arb``
+     - rp_spad_arb
+     - one grant per cycle, only to a requesting port, every request granted within 14 cycles counting the grant cycle
+     - unbounded (PDR), 7 ports, STARVE 8
+   * - ``cmd_sb``
+     - rp_cmd_sb
+     - issue at the allocation pointer into a free context, never twice, never ahead of an earlier command that conflicts by the hazard rules (written apart from the design's), parents by the source-writer rule
+     - unbounded (induction, depth 6), product sizes; assumes a waiting footprint is stable (K23)
+   * - ``cmd_retire``
+     - rp_cmd_retire
+     - oldest first, once, only when complete, record sequence and fields as written at issue, a failed or poisoned command never retires OK
+     - unbounded (induction, depth 6), product sizes
+   * - ``credits``, ``credits_cover``
+     - rp_key_walk
+     - credits never above w, a spend always finds a credit, credits and those owed add up to w while a stream runs, returned credits dropped while it skips, a stream takes exactly digits x positions steps
+     - unbounded (induction, closes at 2), 3-bit counts; the cover run reaches its 4 points
+
+The input assumptions of each proof are the rules its neighbours keep, and are written in its harness.

@@ -449,36 +449,34 @@ following table.
 CI and extended runs
 ====================
 
-``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks and the mutants in one
-``make -j`` over ``nproc`` jobs. The mutant rows are make targets of their own (``make mutant-M01``), so they fill
-the cores that the longest tests leave free. The Verilator runs of CI go through a make of their own
-(``make test-vtop-ci``), which starts them as soon as their model is built. A check that runs for more than
-2,400 s (3,700 s for a mutant) is stopped and counted as failed, and CI fails when fewer mutant rows are
-recorded than the table holds.
+``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks, the formal proofs and the
+mutants in one ``make -j`` over ``nproc`` jobs, and then merges the coverage data and reports it. The mutant rows
+and the proofs are make targets of their own (``make mutant-M01``, ``make formal-split``), so they fill the cores
+that the longest tests leave free. A check that runs for more than 2,400 s (3,600 s for a coverage model,
+3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed, and CI fails when fewer mutant rows
+are recorded than the table holds or when no proof is recorded.
 
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
 
-- every unit testbench, and each transform case as its own simulation; ``test_mixed_stream`` and
-  ``test_skip_and_error`` run there with the RAM macro models, the other transform cases on the behavioural
-  RAM model;
-- every other unit testbench a second time with the macro models, and ``test_load_store_roundtrip`` on W64 layout
-  and ``test_arithmetic`` on W32 layout with them;
-- every top-level case on one layout-size build, eleven of them on W32 layout and the rest on W64 layout, with
-  ``test_registers`` on both and on both full-size builds;
-- ``test_busy_slots`` of W32 layout as three simulations, one per N (``make test-busy-w32_layout-<log N>``),
-  which check the same figures as the single run;
-- the first seed of the random streams (``test_random_stream_seed1``, W64 layout) and of the error streams
-  (``test_errors_seed1`` and ``test_errors_seed5_keyed``, W64 layout);
-- every automorphism test on both layout-size builds;
-- five top-level cases and two random-start cases under Verilator on W32 layout, from one compiled model;
-- each of the five random-start cases once on the simulator with seed 1, three on W64 layout and two on W32
-  layout.
+- every unit testbench under Verilator with coverage (``make cov-<target>``), and once more on the simulator,
+  where a unit has a macro-model run or a second configuration there; ``test-prng-w64_layout`` and the
+  transform cases ``test_throughput`` and ``test_dependent_chains`` on the simulator;
+- every top-level case of CI on W32 layout under Verilator with coverage, from one compiled model, and the rest
+  of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds;
+- the first seed of the random streams and of the error streams on W64 layout, and the keyed seed 6 with
+  backpressure on W32 layout under coverage, for the AXI cover points;
+- two random-start cases under Verilator on W32 layout and the five random-start cases on the simulator with
+  seed 1;
+- the eight proofs of ``make formal`` and every mutant row.
 
-``make test-full`` runs the CI set and every other test target, which gives the former ``make test``. The
-groups of the extended set are ``make test-seeds`` (the other seeds and builds of the random families),
-``make test-macros``, ``make test-vtop`` and ``make perf``. The full-size busy-slot run at N = 2^12 and the
-full-size DMA rate left CI and run in ``make test-full`` and ``make perf``. The results table names their
-targets.
+A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
+once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
+that CI takes under coverage, the exponent sweeps of the automorphism, ``make test-vtop``, ``make test-seeds``,
+``make test-macros`` and ``make perf``. ``make coverage-w64`` runs the W64 layout share under coverage, outside
+CI, because its model did not finish compiling within the step limit on the loaded machine.
+
+The wall times below come from runs of earlier releases, before the coverage share, the proofs and the mapped
+multipliers. The time of the CI run of this release is given at the end of this section.
 
 The wall times of single targets are given in the following table. They come from two runs on a machine of 8
 cores that other work shared: single targets, two or three at a time, at a load average of 12 to 16 (first
@@ -644,11 +642,15 @@ target (section `Known issues`_), so this table states which test exercises each
 Mutants
 =======
 
-``dv/mutants/mutants.csv`` holds 30 deliberate one-line test bugs drawn across the units, 17 in control logic
-and 13 in data paths, each with the make target of the test that must catch it. ``make mutants`` applies each
-to a copy of the RTL and runs that test (``dv/mutants/README.rst``). Survivors found so far were answered with
-new tests (DMA ports held low in reset, an injection armed across reset, a whole-table broadcast to the lanes),
-except M07, which was proved equivalent to the original and is listed in ``dv/mutants/waived.txt``.
+``dv/mutants/mutants.csv`` holds 68 deliberate one-line test bugs drawn across the units, 35 in control logic
+and 33 in data paths, each with the make target of the test that must catch it. ``make mutants`` applies each
+to a copy of the RTL and runs that test (``dv/mutants/README.rst``). Rows were added for the new modules and
+lines of this release (the read issue of the DMA port, the shared key-stream walk, the product placement of the
+multipliers, the conversion front end and term sequencer, the load and store walker, the sliced row buffer of
+rp_auto). Two rows left the table because their lines are gone (M32 and M36), and the rows whose lines moved to
+new files point there. Survivors were answered with new tests, except those listed in
+``dv/mutants/waived.txt``: M07 and M49 were proved equivalent to the original, M43 is waived with its reason,
+and M62 is waived as equivalent by reasoning because its proof did not finish (K29).
 
 Results
 =======
