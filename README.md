@@ -40,22 +40,26 @@ This release runs every command on both builds:
 - `ksw`: hybrid key switching of the last polynomial with digit ModUp, the inner product with both key
   halves and ModDown, for any dnum and level of the key, digit groups of g and a key window of w limb-digits
   chosen by the host; the streamed key half arrives over `key` at one beat per cycle and the other half is
-  regenerated on chip by six SHAKE128 cores with rejection sampling per prime;
+  regenerated on chip by six SHAKE128 cores with rejection sampling per prime, with a second chunk buffer per
+  core stream in the W32 build;
 - `auto`: X to X^k on every polynomial as a gather in the evaluation domain, one row read and one row write
   per row through a butterfly network, followed by key switching;
 - eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
   (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
-- Montgomery lanes built from 16 x 16 partial products, 12 stages deep, the merged-twist negacyclic NTT and its
-  inverse with twiddles generated on chip from per-prime seeds;
+- Montgomery lanes built from 16 x 16 partial products (each a multiply that synthesis maps), 12 stages deep,
+  the merged-twist negacyclic NTT and its inverse with twiddles generated on chip from per-prime seeds;
 - a basis-conversion array with one multiply-accumulate column per lane, lazy 134-bit (W64) or 70-bit (W32)
-  accumulators and a 128-bit fixed-point quotient estimate, fed by constant stores that keep all eight sets;
+  accumulators and a 128-bit fixed-point quotient estimate, fed by constant stores that keep all eight sets,
+  with two passes in flight and two constant slots per context;
 - a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
   conflict-free, error injection and counters;
 - two AXI4 manager ports with 32 reads of 16 beats and 40 write bursts outstanding, bursts split at 4 KiB
-  boundaries;
+  boundaries, and reserved shares of the key port's reads for key records and tables;
 - a handle scoreboard that orders commands on handles, scratch handles, scratchpad rows, memory ranges and
   parameter sets, so every result equals in-order execution, while a transform that reads another's result
-  issues behind it in the transform engine; per-polynomial poison and error containment;
+  issues behind it in the transform engine; loads and stores walked apart from the other commands, so that
+  limb-wise commands on another set pass a key switch that is reading its key record; per-polynomial poison
+  and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
 ## Builds
@@ -74,16 +78,21 @@ The layout-size configurations are the ones intended for place and route.
 
 ## Use
 
-The test command of CI is `make ci`, which runs lint, the CI set of tests, the elaboration checks and the
-mutants in one `make -j` over every core (`nproc`), and ends with a `N passed, N failed` line. `.ci/run`
-installs the Python packages first. The CI set holds every unit test and every top-level case once, one seed
-of each random family and a smaller set of macro-model, Verilator and random-start runs. The further seeds,
-builds and long measurements run from the targets below, and `make test-full` runs all of them.
+The test command of CI is `make ci`, which runs lint, the CI set of tests, the elaboration checks, the formal
+proofs and the mutants in one `make -j` over every core (`nproc`), then merges and reports the coverage, and ends
+with a `N passed, N failed` line. `.ci/run` installs the Debian and Python packages it uses first. The CI set
+holds every unit test and every top-level case once, one seed of each random family and a smaller set of
+macro-model and random-start runs; the unit tests and the W32 layout cases run under Verilator with coverage.
+The further seeds, builds and long measurements run from the targets below, and `make test-full` runs all of
+them.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
-| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, five top-level cases and two random-start cases under Verilator on W32 layout, and five random-start cases on the simulator with seed 1 |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, the W32 layout cases and two random-start cases under Verilator with coverage, and five random-start cases on the simulator with seed 1 |
+| `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; misses known so far are listed in `dv/coverage/known_misses.txt` (K24) |
+| `make coverage-w64` | the W64 layout share under coverage, outside CI |
+| `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits |
 | `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds and the full-size busy-slot and DMA-rate runs |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
 | `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
@@ -100,7 +109,10 @@ builds and long measurements run from the targets below, and `make test-full` ru
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
-| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism and key-generator units on both full-size builds |
+| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
+| `make pnr`, `make pnr-<unit>-<build>` | place and route of the layout-size builds, unit by unit through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py` (K3) |
+| `make eqcheck`, `make eqcheck-<unit>-<build>` | equivalence of each routed unit netlist with its RTL |
+| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a layout-size build, with every control output checked for known values after reset (K3) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
@@ -125,13 +137,22 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.982, stores 1.000 / 1.000 | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
-| Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -294 cycles; 7 cycles | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
-| One conversion pass, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 829 / 867 / 955 cycles, against 768 / 768 / 896 at 64 products per cycle | `make perf-bconv-w64` |
-| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 19,939 cycles (K21: met by 29 cycles); 19,836 with w = 9 | `make perf-ksw-w64` |
-| Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 72.8 (W64 full), 64.4 (W32 full), 56.8 (W32 layout, K18) | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
+| Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -327 cycles; 7 cycles (W64 layout) | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
+| A load, an ntt and an add on another set queued behind a ksw, an auto and a modup, start(B) - start(A) and cycles until B reaches its unit, both layout builds | within 64 cycles | at most 14 and 13 cycles | `make test-ksw-<build>-test_sets_behind_ksw`, `-auto`, `-modup` |
+| Key-record read beside table reads and a key stream | within 64 cycles | at most 3 cycles | `make test-dma` |
+| Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 778.5 / 810.5 / 896 cycles between passes, against 768 / 768 / 896 (K13) | `make perf-bconv-w64` |
+| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,960 cycles | `make perf-ksw-w64` |
+| Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 72.8 (W64 full), 67.2 (W32 full), 64.0 (W32 layout, no margin, K18) | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
-The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
-use every unit. The known issues, with reasons, are listed in `doc/verification.rst`.
+| Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
+| Line and branch coverage of `rtl/` | 90% per unit and in total | not met (K24); see `doc/verification.rst` | `make coverage` |
+| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make eqcheck` |
+
+The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
+engine's own figures use the behavioural lane model of its unit testbench; the top-level figures use every
+unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
+did not fit the memory of the shared machine (K31). The known issues, with reasons, are listed in
+`doc/verification.rst`.
