@@ -398,12 +398,12 @@ Figure                                                          Result          
 =============================================================== ==================== ===========================
 Key port, stream of 32 limb-digits at N = 2^10, 200 cycles      1.000 beats/cycle    ``make test-dma``
 of latency, window 32 and window 8 (W64 full)                                        (``test_stream_rate``)
-Longest wait of a key-record read for the port beside a         182 cycles           ``make test-dma``
+Longest wait of a key-record read for the port beside a         3 cycles             ``make test-dma``
 stream and table reads (W64 full)                                                    (``test_stream_clients``)
 =============================================================== ==================== ===========================
 
-The record read waits for a free read credit of the port, which the stream can hold in full, and this is listed
-as known issue K18.
+The record read takes one of the reads that the key port reserves for records (doc/interface.rst, Key port
+reads), so a stream or table reads cannot hold every read the port has.
 
 Conversion front end and constant stores
 ========================================
