@@ -608,36 +608,28 @@ runner could not place it. The row's line number was moved to the line (``dv/mut
 Cover points
 ============
 
-The cover points of the plan are listed in the following table. Coverage is not yet collected by a make
-target (section `Known issues`_), so this table states which test exercises each point, not a measured count.
+Line and branch coverage is measured by Verilator over the same cocotb testbenches (``make coverage``). A
+coverage run is an existing test target run under Verilator with coverage instead of the simulator, so CI
+collects the data from its own runs: the unit testbenches, the transform cases and the W32 layout top-level
+cases of CI run that way, and the W64 layout share runs in ``make coverage-w64``. ``make coverage-report`` merges
+every ``coverage.dat`` and reports lines and branches of ``rtl/`` per unit (by file prefix) and in total against
+90%. Exclusions stand in ``dv/coverage/exclusions.txt``, each with its reason: the package functions that are
+evaluated during elaboration only, and the status UNSUPPORTED, which no command retires now that every unit is
+built.
 
-.. list-table::
-   :header-rows: 1
+The cover points of the test plan are sampled by the testbench. ``dv/tests/rp_cover.py`` counts, from the
+commands and completion records of every run on either simulator, every command on both builds in each domain
+in which it can retire OK, each status and invalid reason, N changing between adjacent commands, dnum = 1,
+dnum = L, L not divisible by dnum, w = 1, w below g, g below the active digits, k = 2N - 1 and k = 5^r,
+coefficients inside the guard band for each scaling command, an SLVERR in each phase of a ksw (record, digit
+table, key stream) and an uncorrectable ECC error before, during and after its key stream, backpressure on every
+AXI channel, and HALT and reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to every FIFO and
+queue of the top level (full) and to the window credits of the key streams (at 0 and at w). A point that no run
+hits fails the report.
 
-   * - Cover point
-     - Exercised by
-   * - every opcode, valid and invalid
-     - ``test_invalid_reasons``, ``test_keyed_checks``, ``test_scale_checks``
-   * - every status code
-     - ``test_poison``, ``test_load_error_concurrent``, ``test_ecc_inject``, ``test_invalid_reasons``
-   * - every N from 2^10 to the build's largest
-     - ``test_load_store_roundtrip``, ``test-ntt``
-   * - N change between adjacent commands
-     - ``test_n_changes``
-   * - 8 contexts in flight, scoreboard full
-     - ``test-cmd``
-   * - each hazard kind (handle, rows, memory, set, fence)
-     - ``test-cmd``, ``test_memory_and_row_reuse``
-   * - ring wrap-around
-     - ``test_ring_wrap``
-   * - 4 KiB burst split
-     - ``test-dma``
-   * - SLVERR and DECERR on read, error on write response
-     - ``test-dma``, ``test_load_error_concurrent``, ``test_errors_seed1..4``
-   * - single and double scratchpad errors
-     - ``test-spad``, ``test_ecc_inject``
-   * - reset in mid-traffic, halt-drain-reset
-     - ``test_reset_mid_traffic``, ``test_halt_drain_reset``, ``test_errors_seed1..4``
+The figures are below the target in most units, and many points are unhit (known issue K24). The misses of the
+measured share are listed in ``dv/coverage/known_misses.txt``, each with its reason, and are reported without
+failing CI, as known failures are. The figures of the CI run are given in the results (section Coverage).
 
 Mutants
 =======
