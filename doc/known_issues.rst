@@ -101,3 +101,6 @@ The known issues are listed in the following table.
    * - K31
      - The full-size builds were not synthesized as whole tops, ``make synth-units-all`` was not rerun for this release, and rp_bconv at W64 full (stopped at 13 GB before, K14) was not tried again.
      - The layout-size W64 top alone took 8.6 GB and 42 minutes in synthesis, and the shared machine never had the 14 GB free that a full-size top was to be tried with. The units changed in this release were synthesized on their own (section Synthesis results).
+   * - K32
+     - Random-start runs on the coverage model of W32 layout fail: assertions of rp_ntt_core, rp_scale_store, rp_bconv_col, rp_prng, rp_twf_const and the RAM wrapper fire at time 0, before the testbench drives the reset, although each test passes its own checks.
+     - The random-start cases of CI run on the simulator, where they pass, and the Verilator random-start runs stay in ``make test-vrand``, which was not run for this release. The cause of the time-0 sampling in the coverage model was not found.

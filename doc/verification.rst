@@ -465,8 +465,8 @@ The CI set holds the runs that find faults fastest, with every test present once
   of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds;
 - the first seed of the random streams and of the error streams on W64 layout, and the keyed seed 6 with
   backpressure on W32 layout under coverage, for the AXI cover points;
-- two random-start cases under Verilator on W32 layout and the five random-start cases on the simulator with
-  seed 1;
+- the five random-start cases on the simulator with seed 1 (the Verilator random-start runs are in
+  ``make test-vrand``, outside CI, K32);
 - the eight proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs

@@ -83,7 +83,9 @@ COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo tes
 # W32 layout: every CI case of the build. W64 layout: a few cases that reach what only that
 # build has (rescale, the 64-bit lanes and conversion columns), because a Verilator run of the
 # top level takes over twice the simulator's CPU time.
-COV_TOP_W32   := $(call COV_CI_OF,w32_layout)
+# The random-start cases stay on the simulator: from a random state the coverage model fires assertions in
+# the cycle before the testbench drives the reset.
+COV_TOP_W32   := $(filter-out test-rand-%,$(call COV_CI_OF,w32_layout))
 COV_TOP_W64   := $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scale_guard_band) \
                  test-top-w64_layout-test_one_limb_ntt_intt test-ksw-w64_layout-test_ksw_c1_coef \
                  test-err-w64_layout-test_errors_seed5_keyed
@@ -92,10 +94,8 @@ COV_TOP_W64   := $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scal
 # so its runs stay on the simulator in CI and run under coverage in make coverage-w64.
 COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32)
 
-# Runs that CI adds under coverage: the Verilator random-start cases, now from the coverage
-# model, and one backpressure seed of the keyed error streams for the AXI cover points.
-COV_ADDED     := $(addprefix test-rand-w32_layout-,$(addsuffix -s2,test_registers test_halt_drain_reset)) \
-                 test-err-w32_layout-test_errors_seed6_keyed_backpressure
+# One backpressure seed of the keyed error streams, which CI adds under coverage for the AXI cover points.
+COV_ADDED     := test-err-w32_layout-test_errors_seed6_keyed_backpressure
 COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED))
 
 $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\

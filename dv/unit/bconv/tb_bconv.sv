@@ -339,9 +339,12 @@ module tb_bconv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     spad_req.valid |-> (spad_req.addr == {BANKS{spad_req.addr[0]}}));
 
+  // the write data of a read request is not used, and its source may no longer hold it
   held_until_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (spad_req.valid && !spad_rsp.gnt) |=> (spad_req.valid && $stable(spad_req)));
+    (spad_req.valid && !spad_rsp.gnt) |=> (spad_req.valid
+      && $stable({spad_req.write, spad_req.ctx, spad_req.addr})
+      && (!spad_req.write || $stable(spad_req.wdata))));
 
   ctx_of_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
