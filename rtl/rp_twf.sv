@@ -641,8 +641,11 @@ module rp_twf #(
         bulk_done_q <= bulk_done_q + 1'b1;
       end
 
-      // a cycle behind the count, so that a word is never read in its write cycle
-      build_ptr_q   <= bulk_ptr_q;
+      // A cycle behind the count, so that a word is never read in its write
+      // cycle. An idle bulk reports the chain's entry, because the chain passes
+      // skipped entries without a build. Held at the last build, the pointer
+      // falls a whole queue behind after 16 skips and later limbs look built.
+      build_ptr_q   <= (bulk_state_q == BULK_IDLE) ? chain_ptr_q : bulk_ptr_q;
       build_words_q <= (bulk_state_q == BULK_IDLE) ? '0 : bulk_done_q;
     end
   end
@@ -721,6 +724,9 @@ module rp_twf #(
   word_writes_in_bulk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     word_we |-> (bulk_state_q != BULK_IDLE) && (bulk_done_q < bulk_words_q));
+  build_within_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tail_i - build_ptr_q) <= ntt_qptr_t'(NTT_QUEUE));
   ring_words_written_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     word_we |-> (32'(write_ptr) == (32'(base_o[bulk_ptr_q[NTT_QUEUE_W-1:0]]) + 32'(bulk_done_q))
