@@ -14,7 +14,7 @@ import rp_ksw
 import rp_model as rm
 import rp_tables as rt
 from rp_env import DECERR, SLVERR, Env, TestFailure
-from test_top import LONG, StreamGenerator, small_log_n, store_line
+from test_top import LONG, StreamGenerator, load_image, small_log_n, store_line
 
 # -----------------------------------------------------------------------------
 # Shares every seed must draw
@@ -1212,3 +1212,53 @@ async def test_errors_seed6_keyed_backpressure(dut):
 @cocotb.test(**LONG)
 async def test_errors_seed7_keyed_latency(dut):
     await error_stream(dut, 7, 75, abrupt=True, keyed=True, read_latency=150, write_latency=100)
+
+
+# -----------------------------------------------------------------------------
+# Directed cases
+# -----------------------------------------------------------------------------
+
+# A ksw whose key table read fails still queues the six transforms of its level-1 source, all
+# skipped. Four of them put more skipped entries than the transform queue holds between the first
+# ksw's last twiddle table and the next ksw's first.
+FAILED_KSW = 4
+
+
+@cocotb.test(**LONG)
+async def test_errors_skips_before_ksw(dut):
+    env = ErrorEnv(dut, 6, keyed=True)
+    await env.start()
+    for port in (env.ct, env.key):
+        port.ready_probability = 0.6
+        port.data_probability = 0.7
+        port.read_latency = 25
+        port.write_latency = 15
+        port.reorder = True
+    sizes = small_log_n(env.cfg)[:2]
+    env.params = [env.make_params(log_n, 3, 1, t=DATA_T) for log_n in sizes]
+    await env.setup_ring(RING_LOG)
+    await env.run([f"basis {number} tbl=0x{env.put_table(number, params):x}"
+                   for number, params in enumerate(env.params)])
+
+    # an evaluation source for the ksw that runs, a coefficient one for those that fail
+    rows = env.cfg.rows_per_limb(sizes[0])
+    params = env.params[0]
+    clean, _, _ = await load_image(env, 37, 0, params, 1, 0, eval_domain=True)
+    failing, _, _ = await load_image(env, 33, 0, params, 1, rows)
+    await env.run([clean, failing])
+
+    keys = KeyRing(env, 6)
+    broken = keys.copy(0, 3, 3)
+    env.read_error("key", broken.table_addr, 64)
+    key = keys.key(0, 3, 3)
+    good = [f"ksw h{dst} h37 row={row} key=0x{key.record_addr:x} dnum=3 g=1 w=2 scratch=h42@640"
+            for dst, row in ((24, 4 * rows), (22, 6 * rows))]
+    failed = [f"ksw h23 h33 row={2 * rows} key=0x{broken.record_addr:x} dnum=3 g=1 w=2 scratch=h43@896"
+              for _ in range(FAILED_KSW)]
+    await env.submit(good[:1] + failed + good[1:])
+    await env.wait_retired(max_cycles=1_000_000)
+    await env.run([store_line(env, 24), store_line(env, 22)])
+    records = env.model.records[-FAILED_KSW - 4:]
+    if [record["status"] for record in records] != [rm.OK] + [rm.MEM_ERROR] * FAILED_KSW + [rm.OK] * 3:
+        raise TestFailure("the model expects " + ", ".join(rm.record_text(record) for record in records)
+                          + ", not MEM_ERROR for the failing ksw only")
