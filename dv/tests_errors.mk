@@ -23,7 +23,8 @@ test-err-%: $(addprefix test-err-%-,$(ERR_CASES))
 	@true
 
 ERR_KEYED := $(foreach case,$(ERR_CASES),$(if $(findstring _keyed,$(case)),$(case)))
-ERR_CI    := test-err-w64_layout-$(firstword $(ERR_CASES)) test-err-w64_layout-$(firstword $(ERR_KEYED))
+ERR_CI    := test-err-w64_layout-$(firstword $(ERR_CASES)) test-err-w64_layout-$(firstword $(ERR_KEYED)) \
+             test-err-w64_layout-test_errors_skips_before_ksw
 
 CI_TESTS       += $(ERR_CI)
 EXTENDED_TESTS += $(filter-out $(ERR_CI),$(ERR_TESTS))
