@@ -81,8 +81,8 @@ The known issues are listed in the following table.
      - Coverage is below the target of 90% of lines and branches in most units, and many cover points of the test plan are unhit. On the measured share (the rp_cmd tests, ``test_arithmetic`` on W32 layout and one transform case) the total was 85.4% of lines and 83.7% of branches; rp_cmd, rp_lane, rp_twf and rp_ew passed, and rp_bconv, rp_scale, rp_auto and rp_prng were at 62 to 70% of lines. The whole CI share of ``make coverage`` was measured by the CI run of this release only.
      - The misses of the measured share are listed in ``dv/coverage/known_misses.txt`` and reported without failing, as known failures are. The W64 layout coverage model did not finish compiling within the step limit on the loaded machine, so its runs are ``make coverage-w64``, outside CI. No test was written yet for the unhit points.
    * - K25
-     - Data corruption in the keyed error stream of seed 6 with backpressure (``make test-err-w64_layout-test_errors_seed6_keyed_backpressure``): the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) writes word 0 at 0x10bd000 as 95925264550 where the model expects 364986614214, and the assertion ``twiddle_read_address`` of rp_ntt_core fires at about 134 us.
-     - The same failure occurs on the previous release, so it predates this release's changes. The cause is not known yet. The test stays in the suite as a known failure (``dv/known_failures.txt``).
+     - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
+     - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
      - CI takes longer than the half hour it aims at.
      - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time on this design, so the runs moved to coverage do not shorten CI. The time of the CI run of this release is given in the verification document (section CI and extended runs).
