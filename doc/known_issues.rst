@@ -39,7 +39,7 @@ The known issues are listed in the following table.
      - rp_cmd takes 8 cycles from descriptor to issue (``test_latency`` of ``make test-cmd``), and a conversion command spends up to 11 cycles in set-up before its first micro-operation. Its ct queue holds 256 entries and its lane queue 512 at full size.
      - Commands with few micro-operations cannot keep the expander busy. The row comparisons of the OVERLAP check take a stage of their own, and the products l k and m (m - 1) / 2 of a conversion are built one multiplier bit per cycle. The queues are sized to hold a whole command, a conversion program included.
    * - K11
-     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors. The keyed seed 6 with backpressure fails (K25).
+     - The error streams place each memory error by address, and they mix in no scratchpad ECC errors.
      - ``test_errors.py`` runs four seeds and three keyed seeds on each layout build. Of about 130 commands in each of the first four seeds, 38% retire INVALID, 28% POISONED and 9% MEM_ERROR, and every seed also meets table, descriptor and record errors, HALT, RESUME and a reset with the memories kept. An error beat is armed before its command is queued, so that the model can predict it, and it strikes when that command reaches the memory. ECC injection runs only in ``test_ecc_inject`` and the ECC tests of the conversion and key-switching suites. The streams were not run under Verilator apart from the coverage run of seed 6 on W32 layout.
    * - K12
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
