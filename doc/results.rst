@@ -807,3 +807,77 @@ runs with the unit's tests. The proofs are listed in the following table. ``make
      - unbounded (induction, closes at 2), 3-bit counts; the cover run reaches its 4 points
 
 The input assumptions of each proof are the rules its neighbours keep, and are written in its harness.
+
+Coverage
+--------
+
+The line and branch coverage of the CI run of this release (``make coverage-report`` after ``make ci``) is
+given in the following table. It merges the unit testbenches, the transform cases and the W32 layout top-level
+cases of CI, run under Verilator; the W64 layout share (``make coverage-w64``) was not part of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Result
+   * - rp_cmd
+     - 98.4%
+     - 97.7%
+     - pass
+   * - rp_csr
+     - 98.8%
+     - 99.2%
+     - pass
+   * - rp_dma
+     - 96.6%
+     - 97.8%
+     - pass
+   * - rp_spad
+     - 91.8%
+     - 93.8%
+     - pass
+   * - rp_lane
+     - 95.9%
+     - 96.7%
+     - pass
+   * - rp_ntt
+     - 85.1%
+     - 90.3%
+     - miss (K24)
+   * - rp_twf
+     - 97.4%
+     - 98.3%
+     - pass
+   * - rp_ew
+     - 100.0%
+     - 100.0%
+     - pass
+   * - rp_bconv
+     - 88.7%
+     - 100.0%
+     - miss (K24)
+   * - rp_scale
+     - 100.0%
+     - 100.0%
+     - pass
+   * - rp_auto
+     - 94.7%
+     - 98.4%
+     - pass
+   * - rp_prng
+     - 99.6%
+     - 97.8%
+     - pass
+   * - packages and top level
+     - 81.3% (33 lines excluded)
+     - 100.0%
+     - miss (K24)
+   * - total
+     - 95.7%
+     - 97.6%
+     - pass
+
+Of the cover points, 101 were hit, one is waived (status UNSUPPORTED), and 7 points of the plan and 39 bound
+points are unhit (K24).
