@@ -605,6 +605,18 @@ runner could not place it. The row's line number was moved to the line (``dv/mut
 ``make mutant-M05`` then killed it. Every other row was killed, except M49 (proved equivalent) and M43
 (waived with its reason), which survived as listed in ``dv/mutants/waived.txt``. ``.ci/run`` was not repeated after that change.
 
+The CI run of this release (``.ci/run`` from a fresh clone with an empty home folder, 8 cores, other runs
+sharing the machine for part of the time) took 52 minutes 12 seconds and ended with ``854 passed, 10 failed``.
+Three failures were the testbench assertions ``held_until_grant`` of the rp_ew and rp_bconv unit testbenches
+under Verilator, which compared the unused write data of read requests; they now hold only the used fields, and
+``make cov-test-ew``, ``make cov-test-bconv-w32_layout`` and ``make cov-test-bconv-w64_layout`` passed again.
+Four were random-start runs on the coverage model (K32); those cases run on the simulator again, and the two
+W32 layout runs passed there (``make test-rand-w32_layout-test_reset_mid_traffic-s1``,
+``make test-rand-w32_layout-test_load_store_roundtrip-s1``). Three were cover points: two named with the wrong
+case in the list of known misses, and sub in the evaluation domain on W32, now listed there (K24). The run was
+made before the fix of the twiddle build pointer (K25), which was checked by its own targets afterwards.
+``.ci/run`` was not repeated after these changes.
+
 Cover points
 ============
 
