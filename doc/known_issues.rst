@@ -78,14 +78,14 @@ The known issues are listed in the following table.
      - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
      - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.
    * - K24
-     - Coverage misses its target in three units and leaves cover points unhit. The CI run of this release measured 95.7% of lines and 97.6% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%; every other unit is above 90% of both. Seven points of the test plan (sub in the evaluation domain on W32, status ECC_ERROR, the guard band of rescale, an SLVERR in the digit table of a ksw, an ECC error before the key stream, backpressure on ct B and csr AR) and 39 of the 45 bound FIFO, queue and credit points are unhit.
+     - Coverage misses its target in three units and leaves cover points unhit. The final CI run of this release measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%; every other unit is above 90% of both. Six points of the test plan (sub in the evaluation domain on W32, status ECC_ERROR, the guard band of rescale, an ECC error before the key stream, backpressure on ct B and csr AR) and 39 of the 45 bound FIFO, queue and credit points are unhit; an SLVERR in the digit table of a ksw was hit in one of the two CI runs only. The status ECC_ERROR is probably sampled from the model's prediction, which the ECC tests patch afterwards, rather than from the block's record (not checked).
      - The misses are listed in ``dv/coverage/known_misses.txt`` with what each missed line is, and are reported without failing, as known failures are. The missed lines are package function bodies and one limb-grouping branch of rp_ntt_sched; whether the functions run only during elaboration, which would make them exclusions, was not checked. No test was written for the unhit points. The W64 layout coverage share is outside CI (``make coverage-w64``) because its model did not finish compiling within the step limit on the loaded machine.
    * - K25
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI takes longer than the half hour it aims at: ``.ci/run`` from a fresh clone with an empty home folder took 52 minutes 12 seconds on the 8-core machine.
-     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time on this design, so moving runs to coverage did not shorten CI, and the mutant table grew to 68 rows. Other runs shared the machine for part of that time.
+     - CI takes longer than the half hour it aims at: the final ``.ci/run`` from a fresh clone with an empty home folder took 42 minutes 15 seconds on the 8-core machine (52 minutes 12 seconds for the first, with other runs beside it).
+     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time on this design, so moving runs to coverage did not shorten CI, and the mutant table grew to 68 rows.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).

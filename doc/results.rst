@@ -811,7 +811,7 @@ The input assumptions of each proof are the rules its neighbours keep, and are w
 Coverage
 --------
 
-The line and branch coverage of the CI run of this release (``make coverage-report`` after ``make ci``) is
+The line and branch coverage of the final CI run of this release (``make coverage-report`` after ``make ci``) is
 given in the following table. It merges the unit testbenches, the transform cases and the W32 layout top-level
 cases of CI, run under Verilator; the W64 layout share (``make coverage-w64``) was not part of it.
 
@@ -876,8 +876,8 @@ cases of CI, run under Verilator; the W64 layout share (``make coverage-w64``) w
      - miss (K24)
    * - total
      - 95.7%
-     - 97.6%
+     - 97.5%
      - pass
 
-Of the cover points, 101 were hit, one is waived (status UNSUPPORTED), and 7 points of the plan and 39 bound
+Of the cover points, 101 were hit, one is waived (status UNSUPPORTED), and 6 points of the plan and 39 bound
 points are unhit (K24).

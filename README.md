@@ -148,7 +148,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
 
 | Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.6% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
 | Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make eqcheck` |
 
 The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
