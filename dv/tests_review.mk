@@ -1,0 +1,31 @@
+# =============================================================================
+# tests_review.mk : design review cases of this release
+# =============================================================================
+# One simulation per case and build, test-review-<build>-<case>, on both layout
+# builds. The cases that pass and run in under three minutes are also in CI.
+
+REVIEW_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_review.py)
+REVIEW_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_CASES)))
+
+define REVIEW_CASE_RULE
+test-review-$(1)-$(2):
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) review_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top --module test_review \
+	  --testcase $(2) -f dv/tb/rp_tb.f --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/review_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(TOP_BUILDS),$(foreach case,$(REVIEW_CASES),$(eval $(call REVIEW_CASE_RULE,$(build),$(case)))))
+
+.PHONY: $(REVIEW_TESTS)
+
+test-review-%: $(addprefix test-review-%-,$(REVIEW_CASES))
+	@true
+
+# -----------------------------------------------------------------------------
+# CI and extended sets
+# -----------------------------------------------------------------------------
+
+REVIEW_CI :=
+
+CI_TESTS       += $(REVIEW_CI)
+EXTENDED_TESTS += $(filter-out $(REVIEW_CI),$(REVIEW_TESTS))
