@@ -8,11 +8,14 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import rp_ksw as ks
 import rp_ksw_cases as kc
 import rp_model as rm
+import rp_tables as rt
 from rp_env import RING_BASE, TestFailure
 from rp_scale import ScaleRunner, patch_status
+from test_auto import KEY_BASE as AUTO_KEY_BASE
+from test_auto import AutoCase
 from test_ksw import KswEnv
 from test_scale import scale_params
-from test_top import LONG, first_cycle_write
+from test_top import DMA_RATE_TARGET, LONG, Rows, first_cycle_write, load_image, port_rate, store_line
 
 KEY_READS     = 32
 RESERVES      = {2: 1, 3: 1}
@@ -476,34 +479,38 @@ async def test_review_reset_in_setup(dut):
 
 @cocotb.test(**LONG)
 async def test_review_record_beside_stream(dut):
-    """A ksw streams its key with a window of 3 while a basis of set 1 reads its table, and a second ksw
-    reads its record; read data comes back on one cycle in three, so the reads pile up to the shares."""
+    """A ksw streams its key while a basis of set 1 reads its table and a second ksw reads its record;
+    read data comes back on about one cycle in three, so the reads pile up to the shares.
+
+    W64 layout holds the first ksw at l = 1 with w = 2 (two limb-digits of 8 reads), W32 layout at
+    l = 2 with w = 8, whose eight limb-digits of 4 reads can hold the 30 reads that the stream may take.
+    """
     env = await setup(dut, read_latency=100, data_probability=0.35)
     cfg = env.cfg
     params = kc.toy_params(cfg, 10, 3, seed=46)
     runner = kc.KswRunner(env, params, seed=46)
     rows = kc.RowPlan(cfg, 10)
     k = len(params.p)
-    level = 1
-    shapes = [(3, rows.take(level), rows.take(2 * level)), (1, rows.take(level), rows.take(2 * level))]
-    scratches = [rows.take(ks.scratch_limbs(level, k, 1, window)) for window, _, _ in shapes]
+    first_level, first_window = (1, 2) if cfg.word_bits == 64 else (2, 8)
+    shapes = [(first_level, first_window), (1, 1)]
+    places = [(rows.take(2 * level), rows.take(2 * level), rows.take(ks.scratch_limbs(level, k, 1, window)))
+              for level, window in shapes]
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     messages = [runner.message() for _ in shapes]
-    await env.run([runner.basis()] + [runner.load(1 + 10 * i, [poly[:level] for poly in
-                                                                runner.encrypt(s, messages[i], level)],
-                                                  level, shape[1]) for i, shape in enumerate(shapes)])
+    await env.run([runner.basis()] + [runner.load(1 + 10 * i, runner.encrypt(s, messages[i], level), level,
+                                                  places[i][0]) for i, (level, _) in enumerate(shapes)])
     other = env.make_params(10, 2, 1, seed=47)
-    stores = [runner.store(2 + 10 * i, level) for i in range(len(shapes))]
-    first = env.produced
-    lines = [runner.ksw(2, 1, key, 1, shapes[0][0], shapes[0][2], 3, scratches[0]),
+    stores = [runner.store(2 + 10 * i, level) for i, (level, _) in enumerate(shapes)]
+    lines = [runner.ksw(2, 1, key, 1, first_window, places[0][1], 3, places[0][2]),
              f"basis 1 tbl=0x{env.put_table(1, other):x}",
-             runner.ksw(12, 11, key, 1, shapes[1][0], shapes[1][2], 13, scratches[1])]
+             runner.ksw(12, 11, key, 1, 1, places[1][1], 13, places[1][2])]
     await env.run(lines + [line for line, _ in stores], max_cycles=1_000_000)
     texts = [runner.check_decryption(runner.read_back(addr, level, False), target, level, messages[i],
-                                     runner.bound(level, key), f"ksw {i}") for i, (_, addr) in enumerate(stores)]
-    waits = [held for _, held in env.shares.record_reads]
-    env.log.info("%s; %s; record reads with %s held", "; ".join(texts), env.shares.summary(), waits)
+                                     runner.bound(level, key), f"ksw {i}")
+             for i, ((_, addr), (level, _)) in enumerate(zip(stores, shapes))]
+    held = [held for _, held in env.shares.record_reads]
+    env.log.info("%s; %s; record reads taken with %s held", "; ".join(texts), env.shares.summary(), held)
     env.shares.check()
 
 
@@ -547,7 +554,7 @@ GIB4 = 1 << 32
 @cocotb.test(**LONG)
 async def test_review_key_across_4gib(dut):
     """The streamed half starts 40 KiB below 2^32, so the walk steps back below the boundary at every
-    new position, and the level-2 entry of the digit table starts one beat below it."""
+    new position, and the level-2 entry of the digit table starts one beat below 2^33."""
     env = await setup(dut)
     cfg = env.cfg
     level = 2
@@ -556,7 +563,7 @@ async def test_review_key_across_4gib(dut):
     key = ks.make_key(params, s, target, 3, runner.rng)
     digit_bytes = key.limbs * params.n * cfg.word_bytes
     stream = GIB4 - digit_bytes - digit_bytes // 4
-    table = GIB4 - (level - 1) * 0x10000 - 64
+    table = 2 * GIB4 - (level - 1) * 0x10000 - 64
     key.place(kc.KEY_AREA, stream, table)
     key.write(lambda addr, data: env.poke("key", addr, data))
     message = runner.message()
@@ -602,3 +609,328 @@ async def test_review_transforms_pass_setup(dut):
     env.log.info("%s; %s", runner.check_decryption(runner.read_back(addr, level, False), target, level, message,
                                                    runner.bound(level, key), "ksw with transforms passing"),
                  ", ".join(statuses(env, first)))
+
+
+# -----------------------------------------------------------------------------
+# Skipped conversion work queued behind a long pass of another context
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_skips_behind_long_pass(dut):
+    """A moddown of four Q and two P primes on set 1 holds the conversion array while a ksw on set 0,
+    whose first digit-table block returns SLVERR, sends its whole program as skipped work behind it."""
+    env = await setup(dut, read_latency=60)
+    cfg = env.cfg
+    level = 1
+    down_set = ScaleRunner(env, rt_params(env, 4, 2, seed=49), 1)
+    down_limbs = 4 + 2 + 4 + 4
+    params, runner, src, dst, scratch, (down_row,) = ksw_layout(env, level, 1, 1, 1, [down_limbs])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    down = down_set.prepare("moddown", 4, 1, False, handles=(4, 5, 6), base_row=down_row, directed=False)
+    await env.run([runner.basis(), down_set.basis(), down["load"],
+                   runner.load(1, [[[runner.rng.randrange(q) for _ in range(params.n)] for q in params.q[:1]]],
+                               level, src)])
+    block = key.table_addr + (level - 1) * 0x10000
+    env.read_error("key", block, 64)
+    first = env.produced
+    await down_set.submit_command(down)
+    await env.submit([runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), f"store h2 0x{env.allocate(1 << 16):x}"])
+    await down_set.submit_store(down)
+    await env.wait_retired()
+    env.clear_errors()
+    expect_statuses(env, first, [rm.OK, rm.MEM_ERROR, rm.POISONED, rm.OK], "skips behind a long pass")
+    await down_set.verify(down, sequence=[down["load"], down["command"], down["store"]])
+    env.shares.check()
+    env.log.info("%s", ", ".join(statuses(env, first)))
+
+
+def rt_params(env, q_count, p_count, seed):
+    bits = [55] * q_count + [60] * p_count if env.cfg.word_bits == 64 else 31
+    return rt.ParamSet.random(10, q_count, p_count, bits=bits, t=65537, word_bits=env.cfg.word_bits, seed=seed)
+
+
+# -----------------------------------------------------------------------------
+# A stream aborted on its last limb-digit while the next stream reads
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_stream_abort_beside_next(dut):
+    """Two ksw with keys of their own; the last limb-digit of the first key stream returns SLVERR on its
+    last beat, when the second stream has been taken and reads beside it."""
+    env = await setup(dut, read_latency=120)
+    cfg = env.cfg
+    params = kc.toy_params(cfg, 10, 3, seed=50)
+    runner = kc.KswRunner(env, params, seed=50)
+    rows = kc.RowPlan(cfg, 10)
+    k = len(params.p)
+    level = 1
+    places = [(rows.take(2 * level), rows.take(2 * level), rows.take(ks.scratch_limbs(level, k, 1, 1)))
+              for _ in range(2)]
+    s, target = runner.secret(), runner.secret()
+    keys = [runner.key(s, target, 3) for _ in range(2)]
+    messages = [runner.message() for _ in range(2)]
+    await env.run([runner.basis()] + [runner.load(1 + 10 * i, runner.encrypt(s, messages[i], level), level,
+                                                  places[i][0]) for i in range(2)])
+    limb_bytes = params.n * cfg.word_bytes
+    last = keys[0].stream_limb_addr(0, 0) + limb_bytes - 64
+    env.read_error("key", last, 64)
+    stores = [runner.store(2 + 10 * i, level) for i in range(2)]
+    first = env.produced
+    await env.run([runner.ksw(2 + 10 * i, 1 + 10 * i, keys[i], 1, 1, places[i][1], 3 + 10 * i, places[i][2])
+                   for i in range(2)] + [line for line, _ in stores])
+    env.clear_errors()
+    expect_statuses(env, first, [rm.MEM_ERROR, rm.OK, rm.POISONED, rm.OK], "first stream aborted at its end")
+    second = keys[1].stream_addr
+    overlap = [c for c, ident, a, _ in env.key.ar_log if ident == STREAM_ID and a >= second]
+    abort_at = next((c for c, ident, a, _ in env.key.ar_log if a <= last < a + 1024), None)
+    env.shares.check()
+    env.log.info("%s; second stream first read at %s, the failing burst at %s",
+                 runner.check_decryption(runner.read_back(stores[1][1], level, False), target, level, messages[1],
+                                         runner.bound(level, keys[1]), "second ksw"),
+                 overlap[0] if overlap else None, abort_at)
+
+
+@cocotb.test(**LONG)
+async def test_review_images_across_4gib(dut):
+    """A load and a store whose images cross 2^32 in the middle of a limb, and a modup whose conversion
+    table starts one beat below 2^33, with the walker and the table reader beside each other."""
+    env = await setup(dut)
+    cfg = env.cfg
+    runner = ScaleRunner(env, scale_params(env, 10, seed=51), 0)
+    await env.run([runner.basis()])
+    level = len(runner.params.q)
+    limb_bytes = runner.params.n * cfg.word_bytes
+    primes, values, _ = runner.source("modup", level, 2, directed=False)
+    image = runner.image(primes, values, False)
+    load_addr = GIB4 - limb_bytes - limb_bytes // 2
+    env.put_image(load_addr, image)
+    data = runner.params.conversion_bytes(level)
+    table = 2 * GIB4 - 64
+    env.poke("key", table, data)
+    rows_limb = cfg.rows_per_limb(10)
+    out_row = 2 * level * rows_limb
+    store_addr = 3 * GIB4 - 2 * limb_bytes - 64
+    await env.run([f"load h1 0x{load_addr:x} set=0 level={level} polys=2 row=0",
+                   f"modup h2 h1 row={out_row} tbl=0x{table:x}",
+                   f"store h1 0x{store_addr:x}", f"store h2 0x{env.allocate(1 << 17):x}"])
+    high = sum(1 for port in (env.ct, env.key) for entry in port.ar_log if entry[2] >= GIB4)
+    env.shares.check()
+    env.log.info("%s; %d reads at or above 2^32", ", ".join(rm.record_text(r) for r in env.model.records),
+                 high)
+
+
+# -----------------------------------------------------------------------------
+# An uncorrectable word in a store that passes a ksw in its set-up
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_ecc_store_passing(dut):
+    """h5 on set 1 holds a double error from its load; a store of h5 passes a ksw on set 0 in its set-up
+    and must retire ECC_ERROR while the ksw retires OK."""
+    env = await setup(dut, read_latency=200)
+    cfg = env.cfg
+    level = 2
+    params, runner, src, dst, scratch, (spare,) = ksw_layout(env, level, 2, 1, 1, [1])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    other = env.make_params(10, 1, 0, seed=52)
+    message = runner.message()
+    await env.run([runner.basis(), runner.load(1, runner.encrypt(s, message, level), level, src),
+                   f"basis 1 tbl=0x{env.put_table(1, other):x}"])
+    image = env.allocate(other.n * cfg.word_bytes)
+    env.put_image(image, env.random_image(other, 1))
+    await env.write("ECC_INJECT", ECC_DOUBLE)
+    await env.run([f"load h5 0x{image:x} set=1 level=1 row={spare}"])
+    armed = await env.read("ECC_INJECT")
+    if armed & ECC_DOUBLE:
+        raise TestFailure(f"the load did not take the armed double error: ECC_INJECT 0x{armed:x}")
+
+    store, addr = runner.store(2, level)
+    side = env.allocate(1 << 16)
+    first = env.produced
+    await env.submit([runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), f"store h5 0x{side:x}", store])
+    await env.wait_retired()
+    patch_status(env, first + 1, rm.ECC_ERROR)
+    env.model.store_ranges = [entry for entry in env.model.store_ranges if entry[0] != side]
+    expect_statuses(env, first, [rm.OK, rm.ECC_ERROR, rm.OK], "store over a double error beside a ksw")
+    await env.check()
+    env.shares.check()
+    env.log.info("%s; %s", runner.check_decryption(runner.read_back(addr, level, False), target, level, message,
+                                                   runner.bound(level, key), "ksw beside the failing store"),
+                 ", ".join(statuses(env, first)))
+
+
+# -----------------------------------------------------------------------------
+# Conversion modes of three contexts meeting in the two passes
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_modes_across_contexts(dut):
+    """modup on set 1, a coefficient-domain ksw on set 0 with g = 2 (two digits on both slots), and a
+    second modup on set 1, so that extension, digit and inner-product passes of three contexts follow
+    each other in the two passes."""
+    env = await setup(dut, read_latency=60)
+    level = 2
+    scale = ScaleRunner(env, scale_params(env, 10, seed=53), 1)
+    extra = [1, 1 + len(scale.params.p)]
+    params, runner, src, dst, scratch, (conv_src, conv_dst) = ksw_layout(env, level, 2, 2, 2, extra)
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    message = runner.message()
+    conv_image = scale.image(*scale.source("modup", 1, 1, directed=False)[:2], False)
+    await env.run([runner.basis(), scale.basis(), runner.load(1, runner.encrypt(s, message, level), level, src),
+                   scale.load_line(10, "modup", 1, 1, False, conv_src, conv_image)])
+    table, _ = scale.conversion_table(1)
+    store, addr = runner.store(2, level)
+    first = env.produced
+    await env.run([f"modup h11 h10 row={conv_dst} tbl=0x{table:x}", f"store h11 0x{env.allocate(1 << 16):x}",
+                   runner.ksw(2, 1, key, 2, 2, dst, 3, scratch),
+                   f"modup h12 h10 row={conv_dst} tbl=0x{table:x}", store,
+                   f"store h12 0x{env.allocate(1 << 16):x}"])
+    env.shares.check()
+    env.log.info("%s; %s", runner.check_decryption(runner.read_back(addr, level, False), target, level, message,
+                                                   runner.bound(level, key), "ksw between two modups"),
+                 ", ".join(statuses(env, first)))
+
+
+# -----------------------------------------------------------------------------
+# HALT while a ksw is in its set-up with a load passing it
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_halt_in_setup(dut):
+    """HALT once the key record read and the passing load are both on the bus; IDLE must wait for the
+    ksw and the load to retire with nothing outstanding, the rest runs after HALT clears, and a reset
+    of the block alone follows with a write in its first cycle."""
+    env = await setup(dut, read_latency=300)
+    cfg = env.cfg
+    level = 2
+    params, runner, src, dst, scratch, (load_row,) = ksw_layout(env, level, 2, 1, 1, [1])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    other = env.make_params(10, 1, 0, seed=54)
+    message = runner.message()
+    image = env.allocate(other.n * cfg.word_bytes)
+    env.put_image(image, env.random_image(other, 1))
+    await env.run([runner.basis(), f"basis 1 tbl=0x{env.put_table(1, other):x}",
+                   runner.load(1, runner.encrypt(s, message, level), level, src)])
+    store, addr = runner.store(2, level)
+    first = env.produced
+    since = env.ct.cycle
+    await env.submit([runner.ksw(2, 1, key, 1, 1, dst, 3, scratch),
+                      f"load h8 0x{image:x} set=1 level=1 row={load_row}", "ntt h8", store,
+                      f"store h8 0x{env.allocate(1 << 16):x}"])
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if (any(c >= since and a == image for c, _, a, _ in env.ct.ar_log)
+                and any(c >= since and a == key.record_addr for c, _, a, _ in env.key.ar_log)):
+            break
+    else:
+        raise TestFailure("the load did not reach ct beside the record read within 2,000 cycles")
+    await env.write("CTRL", rm.CTRL_ENABLE | rm.CTRL_HALT)
+    for _ in range(20000):
+        if (await env.read("STATUS")) & rm.STATUS_IDLE:
+            break
+        await ClockCycles(dut.clk_i, 8)
+    else:
+        raise TestFailure("STATUS.IDLE never set after HALT")
+    retired = await env.read("RETIRED")
+    problems = []
+    if env.ct.outstanding or env.key.outstanding:
+        problems.append(f"IDLE with transfers outstanding (ct {env.ct.outstanding}, key {env.key.outstanding})")
+    if retired < first + 2:
+        problems.append(f"IDLE with RETIRED {retired}, before the ksw #{first} and the load #{first + 1}")
+    if problems:
+        raise TestFailure("\n".join(problems) + "\n" + ", ".join(statuses(env, first)))
+
+    await env.write("CTRL", rm.CTRL_ENABLE)
+    await env.wait_retired()
+    await env.check()
+    text = runner.check_decryption(runner.read_back(addr, level, False), target, level, message,
+                                   runner.bound(level, key), "ksw across a HALT in its set-up")
+    await first_cycle_write(env, rm.REG["CMD_BASE_LO"], RING_BASE)
+    await env.setup_ring(8)
+    await env.run([f"basis 1 tbl=0x{env.table_addr(1):x}",
+                   f"load h8 0x{image:x} set=1 level=1 row={load_row}",
+                   f"store h8 0x{env.allocate(1 << 16):x}"])
+    env.shares.check()
+    env.log.info("IDLE after %d commands; %s; %s", retired - first, text, ", ".join(statuses(env, 0)))
+
+
+# -----------------------------------------------------------------------------
+# Loads and stores on the handles and rows of an auto in its set-up
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_walker_meets_auto(dut):
+    """auto k = 5 with its record 200 cycles away, followed by a store of its source, a load over the
+    permuted copy in its scratch, a store of its destination and a load over its source."""
+    env = await setup(dut, read_latency=200)
+    env.key_next = AUTO_KEY_BASE
+    cfg = env.cfg
+    rows = Rows(cfg)
+    auto = AutoCase(env, 0, 10, (1, 1, 2, 1, 1))
+    await env.run(await auto.prepare(rows), max_cycles=2_000_000)
+    rows_limb = cfg.rows_per_limb(10)
+    permuted_row = auto.scratch_row + (auto.scratch_size() - auto.polys * auto.level) * rows_limb
+    side, _, _ = await load_image(env, 20, 0, auto.params, 1, permuted_row)
+    again = await auto.load()
+    first = env.produced
+    await env.run([auto.line(3, 5), store_line(env, 1), side, store_line(env, 3), again, store_line(env, 20),
+                   store_line(env, 1)], max_cycles=2_000_000)
+    env.shares.check()
+    env.log.info("%s", ", ".join(statuses(env, first)))
+
+
+# -----------------------------------------------------------------------------
+# Key stream rate at 500 cycles of latency beside the ct rate
+# -----------------------------------------------------------------------------
+
+RATE_LATENCY = 500
+
+
+@cocotb.test(**LONG)
+async def test_review_stream_rate_500(dut):
+    """At 500 cycles of read latency a ct load and a key stream of the same size, the stream's window
+    holding the whole key (W64 layout: 6 limb-digits of 8 reads, W32 layout: 8 of 4), first to last
+    beat, each against DMA_RATE_TARGET, the figure that the ct port is held to at this latency."""
+    env = await setup(dut, read_latency=RATE_LATENCY, write_latency=RATE_LATENCY)
+    cfg = env.cfg
+    level = 2
+    params = kc.toy_params(cfg, 10, 3, seed=55)
+    runner = kc.KswRunner(env, params, seed=55)
+    k = len(params.p)
+    limb_digits = 2 * (level + k)
+    rows = kc.RowPlan(cfg, 10)
+    src, dst = rows.take(level), rows.take(2 * level)
+    scratch = rows.take(ks.scratch_limbs(level, k, 1, limb_digits))
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    image_params = env.make_params(10, limb_digits, 0, seed=56)
+    image = env.allocate(limb_digits * params.n * cfg.word_bytes)
+    env.put_image(image, env.random_image(image_params, limb_digits))
+    await env.run([runner.basis(), f"basis 1 tbl=0x{env.put_table(1, image_params):x}"], max_cycles=2_000_000)
+
+    env.ct.beat_log = []
+    await env.run([f"load h9 0x{image:x} set=1 level={limb_digits} row=0"], max_cycles=2_000_000)
+    ct_beats, ct_window, ct_rate = port_rate(env.ct.beat_log, "r", STREAM_ID)
+    env.ct.beat_log = None
+
+    x = [[[runner.rng.randrange(q) for _ in range(params.n)] for q in params.q[:level]]]
+    await env.run([runner.load(1, x, level, src)], max_cycles=2_000_000)
+    env.key.beat_log = []
+    await env.run([runner.ksw(2, 1, key, 1, limb_digits, dst, 3, scratch),
+                   f"store h2 0x{env.allocate(1 << 16):x}"], max_cycles=2_000_000)
+    key_beats, key_window, key_rate = port_rate(env.key.beat_log, "r", STREAM_ID)
+    env.key.beat_log = None
+    text = (f"{RATE_LATENCY} cycles of latency: ct load {ct_beats} beats in {ct_window} cycles ({ct_rate:.3f} "
+            f"per cycle), key stream {key_beats} beats in {key_window} cycles ({key_rate:.3f} per cycle); "
+            f"{env.shares.summary()}")
+    env.log.info("%s", text)
+    env.shares.check()
+    problems = [f"{name} rate {rate:.3f} below {DMA_RATE_TARGET}" for name, rate in (("ct load", ct_rate),
+                                                                                     ("key stream", key_rate))
+                if rate < DMA_RATE_TARGET]
+    if problems:
+        raise TestFailure("; ".join(problems) + "\n" + text)
