@@ -14,8 +14,9 @@ programs), so their plan was reviewed the same way before its tests were run, wh
 key switching and the automorphism (the key-switching program, the window credits, the digit-constant table and
 the permutation) was reviewed the same way while its units were built, which gave the rows KS1 to KS7.
 The changes of this release (two conversion passes in flight with two constant slots per context, the separate
-walker of loads and stores, the shared key-stream walk and the read shares of the key port) have not had a
-review round of their own (known issue K30).
+walker of loads and stores, the shared key-stream walk and the read shares of the key port) were reviewed the
+same way, from the requirements, the two specifications, the testbench and the model, which gave the rows RV1
+onward. The cases of that round that the plan handles are listed after the table.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -184,3 +185,91 @@ The findings are listed in the following table.
      - Minor (possible hang)
      - Bits [5:0] of both pointers are ignored (specification and rp_cmd_ksw_setup).
      - ``test_ksw_unaligned_pointers`` on both layout builds (both pointers off by some bytes, the result checked against the model and by decryption, and every burst by the AXI address checks of the testbench).
+   * - RV1
+     - At 500 cycles of read latency the key stream of a ksw whose window holds the whole key (W64 layout, l = 2, dnum 3, g = 1, w = 6, 768 beats) arrives at 0.938 beats per cycle, against 0.988 for a ct load of the same size and the 0.98 that the ct port is held to (W32 layout, l = 2, w = 8, 512 beats: 0.931 against 1.000). The stream may hold only 30 of the 32 reads, because one each is reserved for table and record reads, so it covers about 464 cycles of latency instead of the 500 that the requirements give the 32 reads.
+     - Missed target
+     - Open. Proposed: keep the two reserved reads on top of 32 on the key port (34 outstanding), so that a stream alone still holds 32.
+     - ``test_review_stream_rate_500`` (``make test-review-w64_layout-test_review_stream_rate_500``, ``make test-review-w32_layout-test_review_stream_rate_500``), a known failure on both layout builds.
+
+Cases handled by the plan
+=========================
+
+The cases of the review of this release that the plan handles are listed in the following table. Each is a
+top-level test in ``dv/tests/test_review.py`` (``make test-review-<build>-<test>``) that checks the records,
+the stored images, RETIRED and IRQ_STATUS against the model, decrypts every key-switched result in the toy
+RLWE, and checks every read address handshake on ``key`` against the read shares. Each passes on both layout
+builds unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Test
+   * - moddown of two polynomials, tqscale, modup and (W64) rescale on two sets back to back, so that each
+       pass tag is reused while the pass that held it drains
+     - every result equals the model
+     - ``test_review_pass_tags``
+   * - modup on set 1, a coefficient-domain ksw with g = 2, whose two digits fill both constant slots, and a
+       second modup, so that extension, digit and inner-product passes of three contexts meet
+     - both modups equal the model, the ksw decrypts
+     - ``test_review_modes_across_contexts``
+   * - l = 3, dnum 3, g = 1: the digit-table block of digit 2, which refills slot 0, returns SLVERR, with
+       modups on set 1 ahead of the ksw and behind it
+     - ksw MEM_ERROR, its destination POISONED, both modups OK
+     - ``test_review_digit_error_refill``
+   * - a double error armed in the first row of the tqscale source, read by the tqscale pass taken while the
+       pass of a moddown on another set drains
+     - tqscale ECC_ERROR, moddown OK
+     - ``test_review_ecc_second_pass``
+   * - a ksw whose first digit block returns SLVERR sends its whole program as skipped work behind a
+       moddown of four Q and two P primes on another set
+     - ksw MEM_ERROR, moddown OK
+     - ``test_review_skips_behind_long_pass``
+   * - reset once the conversion array is busy with four conversions on two sets, a register write in the
+       first cycle after it, then the same commands again
+     - every result equals the model
+     - ``test_review_reset_two_passes``
+   * - with the key record 200 cycles away, a store of the ksw's source, a load over its scratch rows under
+       another handle, a store of its destination, a load over its source and a load of its scratch handle
+     - the store of the source and the loads on other rows pass the set-up, the rest wait, all equal the
+       model and the ksw decrypts
+     - ``test_review_walker_meets_ksw``
+   * - the same for auto k = 5, with a load over the permuted copy in its scratch
+     - every result equals the model
+     - ``test_review_walker_meets_auto``
+   * - a resident scratch handle named by a store and an ntt right behind a ksw that runs, one that fails its
+       record check and one that fails before traffic
+     - INVALID (HANDLE) after the first two, OK after the third, as in ring order
+     - ``test_review_scratch_handle_behind_ksw``
+   * - ntt, intt and ntt of one handle and a product on set 1 passing a ksw in its set-up
+     - every result equals the model, the ksw decrypts
+     - ``test_review_transforms_pass_setup``
+   * - SLVERR on the key record while a load, an ntt and an add on another set pass the set-up, then a store
+       of the destination and a load of the scratch handle
+     - ksw MEM_ERROR, store POISONED, the others OK
+     - ``test_review_record_error_passing``
+   * - a store passing a ksw in its set-up reads a double error
+     - store ECC_ERROR, ksw OK and decrypts
+     - ``test_review_ecc_store_passing``
+   * - reset while the key record and a passing load are both on the bus, then the same commands
+     - every result equals the model, the ksw decrypts
+     - ``test_review_reset_in_setup``
+   * - HALT while the key record and a passing load are both on the bus
+     - IDLE only after both retire, with nothing outstanding; the rest runs once HALT clears
+     - ``test_review_halt_in_setup``
+   * - the streamed half 40 KiB below 2^32, so that the walk steps back below the boundary at every position,
+       and the digit table one beat below 2^33
+     - the ksw decrypts
+     - ``test_review_key_across_4gib``
+   * - load and store images that cross 2^32 inside a limb, and a conversion table one beat below 2^33
+     - every result equals the model
+     - ``test_review_images_across_4gib``
+   * - the last limb-digit of one key stream returns SLVERR on its last beat while the next ksw's stream reads
+       beside it
+     - first ksw MEM_ERROR, second OK and decrypts
+     - ``test_review_stream_abort_beside_next``
+   * - a key stream, the table of a basis on another set and the record of a second ksw, with read data on
+       about one cycle in three
+     - no read taken against the shares; both ksw decrypt
+     - ``test_review_record_beside_stream``
