@@ -934,3 +934,61 @@ async def test_review_stream_rate_500(dut):
                 if rate < DMA_RATE_TARGET]
     if problems:
         raise TestFailure("; ".join(problems) + "\n" + text)
+
+
+# -----------------------------------------------------------------------------
+# Commands on other sets behind a ksw once every context is taken
+# -----------------------------------------------------------------------------
+
+START_LIMIT = 64
+CONTEXTS = 8
+
+
+@cocotb.test(**LONG)
+async def test_review_eighth_behind_ksw(dut):
+    """A ksw on set 0, then loads on set 1 that pass it, then an ntt on set 2.
+
+    With six loads the ntt is the eighth command in flight and starts beside the last load. With seven,
+    every context is taken by the ksw and the loads, which have finished but retire only after the
+    ksw, so the ntt issues when the ksw retires. Load and ntt use different units, so the ntt must start
+    within 64 cycles of the load before it in both runs.
+    """
+    env = await setup(dut, read_latency=200, write_latency=200)
+    cfg = env.cfg
+    level = 2
+    params, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1] * (CONTEXTS - 1) + [1])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    side = env.make_params(10, 1, 0, seed=57)
+    third = env.make_params(10, 1, 0, seed=58)
+    image = env.allocate(side.n * cfg.word_bytes)
+    env.put_image(image, env.random_image(side, 1))
+    third_image = env.allocate(third.n * cfg.word_bytes)
+    env.put_image(third_image, env.random_image(third, 1))
+    message = runner.message()
+    await env.run([runner.basis(), f"basis 1 tbl=0x{env.put_table(1, side):x}",
+                   f"basis 2 tbl=0x{env.put_table(2, third):x}",
+                   runner.load(1, runner.encrypt(s, message, level), level, src),
+                   f"load h20 0x{third_image:x} set=2 level=1 row={spare[-1]}"])
+    texts = []
+    problems = []
+    for loads, transform in ((CONTEXTS - 2, "ntt h20"), (CONTEXTS - 1, "intt h20")):
+        first = env.produced
+        lines = [runner.ksw(2, 1, key, 1, 1, dst, 3, scratch)]
+        lines += [f"load h{30 + i} 0x{image:x} set=1 level=1 row={spare[i]}" for i in range(loads)]
+        lines.append(transform)
+        await env.run(lines, max_cycles=2_000_000)
+        records = [record_of(env, first + i) for i in range(len(lines))]
+        ksw, last_load, after = records[0], records[-2], records[-1]
+        gap = (after["start"] - last_load["start"]) & 0xFFFFFFFF
+        behind = ((after["start"] - ksw["retire"] + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+        text = (f"{loads} loads: {transform} starts {gap} cycles after the last load and {behind} cycles after "
+                f"the ksw retires (the ksw runs {(ksw['retire'] - ksw['start']) & 0xFFFFFFFF} cycles)")
+        texts.append(text)
+        if gap > START_LIMIT:
+            problems.append(f"{loads} loads: {transform} on set 2 starts {gap} cycles after the load on set 1 "
+                            f"before it, above {START_LIMIT}")
+    env.log.info("%s", "; ".join(texts))
+    env.shares.check()
+    if problems:
+        raise TestFailure("\n".join(problems + texts))
