@@ -2,7 +2,8 @@
 # tests_review.mk : design review cases of this release
 # =============================================================================
 # One simulation per case and build, test-review-<build>-<case>, on both layout
-# builds. The cases that pass and run in under three minutes are also in CI.
+# builds. The cases that pass run in under three minutes each and are also in
+# CI; the three known failures are in the extended set only.
 
 REVIEW_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_review.py)
 REVIEW_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_CASES)))
@@ -25,7 +26,9 @@ test-review-%: $(addprefix test-review-%-,$(REVIEW_CASES))
 # CI and extended sets
 # -----------------------------------------------------------------------------
 
-REVIEW_CI :=
+REVIEW_FAILING := test_review_stream_rate_500 test_review_eighth_behind_ksw test_review_dependent_behind_ksw
+REVIEW_PASSING := $(filter-out $(REVIEW_FAILING),$(REVIEW_CASES))
+REVIEW_CI      := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_PASSING)))
 
 CI_TESTS       += $(REVIEW_CI)
 EXTENDED_TESTS += $(filter-out $(REVIEW_CI),$(REVIEW_TESTS))

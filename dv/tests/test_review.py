@@ -992,3 +992,45 @@ async def test_review_eighth_behind_ksw(dut):
     env.shares.check()
     if problems:
         raise TestFailure("\n".join(problems + texts))
+
+
+# -----------------------------------------------------------------------------
+# A dependent pair on another set behind a ksw
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_review_dependent_behind_ksw(dut):
+    """load h5 and store h5 on set 1, first alone and then behind a ksw on set 0.
+
+    The store shares no unit with the ksw, so behind it the store must start within 64 cycles of where
+    it starts alone, counted from the load's start.
+    """
+    env = await setup(dut, read_latency=200, write_latency=200)
+    cfg = env.cfg
+    level = 2
+    params, runner, src, dst, scratch, (row,) = ksw_layout(env, level, 2, 1, 1, [1])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    side = env.make_params(10, 1, 0, seed=59)
+    image = env.allocate(side.n * cfg.word_bytes)
+    env.put_image(image, env.random_image(side, 1))
+    message = runner.message()
+    await env.run([runner.basis(), f"basis 1 tbl=0x{env.put_table(1, side):x}",
+                   runner.load(1, runner.encrypt(s, message, level), level, src)])
+    pair = [f"load h5 0x{image:x} set=1 level=1 row={row}", None]
+    gaps = []
+    for ahead in ([], [runner.ksw(2, 1, key, 1, 1, dst, 3, scratch)]):
+        pair[1] = f"store h5 0x{env.allocate(1 << 16):x}"
+        first = env.produced + len(ahead)
+        await env.run(ahead + pair, max_cycles=2_000_000)
+        load, store = record_of(env, first), record_of(env, first + 1)
+        gaps.append((store["start"] - load["start"]) & 0xFFFFFFFF)
+    ksw = record_of(env, first - 1)
+    behind = ((store["start"] - ksw["retire"] + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+    text = (f"store h5 starts {gaps[0]} cycles after load h5 alone and {gaps[1]} cycles after it behind the "
+            f"ksw, {behind} cycles after the ksw retires")
+    env.log.info("%s", text)
+    env.shares.check()
+    if gaps[1] > gaps[0] + START_LIMIT:
+        raise TestFailure(f"behind the ksw the store starts {gaps[1] - gaps[0]} cycles later than alone, above "
+                          f"{START_LIMIT}; {text}")
