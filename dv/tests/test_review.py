@@ -116,7 +116,7 @@ def statuses(env, first):
 
 def expect_statuses(env, first, expected, what):
     observed = []
-    for offset, status in enumerate(expected):
+    for offset in range(len(expected)):
         record = record_of(env, first + offset)
         observed.append(None if record is None else record["status"])
     if observed != list(expected):
@@ -381,7 +381,6 @@ async def test_review_digit_error_refill(dut):
     """l = 3, dnum 3, g = 1: the digit-table block of digit 2, which refills slot 0, returns SLVERR,
     with a modup on set 1 ahead of the ksw and another behind it."""
     env = await setup(dut, read_latency=60)
-    cfg = env.cfg
     level = 3
     scale = ScaleRunner(env, scale_params(env, 10, seed=44), 1)
     extra = [1, 1 + len(scale.params.p)]
@@ -423,7 +422,7 @@ async def test_review_reset_in_setup(dut):
     env = await setup(dut, read_latency=300)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, (load_row,) = ksw_layout(env, level, 2, 1, 1, [1])
+    _, runner, src, dst, scratch, (load_row,) = ksw_layout(env, level, 2, 1, 1, [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     other = env.make_params(10, 1, 0, seed=45)
@@ -523,7 +522,6 @@ async def test_review_scratch_handle_behind_ksw(dut):
     """h3 is resident at rows of its own; a ksw with scratch h3 that runs, one that fails its record
     check and one that fails before traffic are each followed by a store and an ntt of h3."""
     env = await setup(dut, read_latency=200)
-    cfg = env.cfg
     level = 2
     params, runner, src, dst, scratch, (spare,) = ksw_layout(env, level, 2, 1, 1, [1])
     s, target = runner.secret(), runner.secret()
@@ -588,7 +586,7 @@ async def test_review_transforms_pass_setup(dut):
     env = await setup(dut, read_latency=200)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1, 1])
+    _, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1, 1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     other = env.make_params(10, 1, 0, seed=48)
@@ -620,7 +618,6 @@ async def test_review_skips_behind_long_pass(dut):
     """A moddown of four Q and two P primes on set 1 holds the conversion array while a ksw on set 0,
     whose first digit-table block returns SLVERR, sends its whole program as skipped work behind it."""
     env = await setup(dut, read_latency=60)
-    cfg = env.cfg
     level = 1
     down_set = ScaleRunner(env, rt_params(env, 4, 2, seed=49), 1)
     down_limbs = 4 + 2 + 4 + 4
@@ -731,7 +728,7 @@ async def test_review_ecc_store_passing(dut):
     env = await setup(dut, read_latency=200)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, (spare,) = ksw_layout(env, level, 2, 1, 1, [1])
+    _, runner, src, dst, scratch, (spare,) = ksw_layout(env, level, 2, 1, 1, [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     other = env.make_params(10, 1, 0, seed=52)
@@ -774,7 +771,7 @@ async def test_review_modes_across_contexts(dut):
     level = 2
     scale = ScaleRunner(env, scale_params(env, 10, seed=53), 1)
     extra = [1, 1 + len(scale.params.p)]
-    params, runner, src, dst, scratch, (conv_src, conv_dst) = ksw_layout(env, level, 2, 2, 2, extra)
+    _, runner, src, dst, scratch, (conv_src, conv_dst) = ksw_layout(env, level, 2, 2, 2, extra)
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     message = runner.message()
@@ -806,7 +803,7 @@ async def test_review_halt_in_setup(dut):
     env = await setup(dut, read_latency=300)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, (load_row,) = ksw_layout(env, level, 2, 1, 1, [1])
+    _, runner, src, dst, scratch, (load_row,) = ksw_layout(env, level, 2, 1, 1, [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     other = env.make_params(10, 1, 0, seed=54)
@@ -956,7 +953,7 @@ async def test_review_eighth_behind_ksw(dut):
     env = await setup(dut, read_latency=200, write_latency=200)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1] * (CONTEXTS - 1) + [1])
+    _, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1] * (CONTEXTS - 1) + [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     side = env.make_params(10, 1, 0, seed=57)
@@ -1008,7 +1005,7 @@ async def test_review_dependent_behind_ksw(dut):
     env = await setup(dut, read_latency=200, write_latency=200)
     cfg = env.cfg
     level = 2
-    params, runner, src, dst, scratch, (row,) = ksw_layout(env, level, 2, 1, 1, [1])
+    _, runner, src, dst, scratch, (row,) = ksw_layout(env, level, 2, 1, 1, [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     side = env.make_params(10, 1, 0, seed=59)
