@@ -15,8 +15,9 @@ key switching and the automorphism (the key-switching program, the window credit
 the permutation) was reviewed the same way while its units were built, which gave the rows KS1 to KS7.
 The changes of this release (two conversion passes in flight with two constant slots per context, the separate
 walker of loads and stores, the shared key-stream walk and the read shares of the key port) were reviewed the
-same way, from the requirements, the two specifications, the testbench and the model, which gave the rows RV1
-onward. The cases of that round that the plan handles are listed after the table.
+same way after their tests had run, from the requirements, the two specifications, the testbench and the model,
+with no RTL body read, which gave the rows RV1 to RV3. The cases of that round that the plan handles are
+listed after the table.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
