@@ -282,5 +282,7 @@ builds unless the table says otherwise.
      - ``test_review_stream_abort_beside_next``
    * - a key stream, the table of a basis on another set and the record of a second ksw, with read data on
        about one cycle in three
-     - no read taken against the shares; both ksw decrypt
+     - no read taken against the shares; both ksw decrypt. On W32 layout the port held all 32 reads with the
+       stream at 30, and the second record read was taken with 31 held (28 stream, 2 table); on W64 layout
+       the reads peaked at 20
      - ``test_review_record_beside_stream``
