@@ -2,8 +2,9 @@
 # tests_review.mk : design review cases of this release
 # =============================================================================
 # One simulation per case and build, test-review-<build>-<case>, on both layout
-# builds. The cases that pass run in under three minutes each and are also in
-# CI; the three known failures are in the extended set only.
+# builds. The cases that pass run in under three minutes each, and CI runs them
+# on W64 layout; the W32 layout runs and the known failures are in the extended
+# set only.
 
 REVIEW_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_review.py)
 REVIEW_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_CASES)))
@@ -28,7 +29,7 @@ test-review-%: $(addprefix test-review-%-,$(REVIEW_CASES))
 
 REVIEW_FAILING := test_review_stream_rate_500 test_review_eighth_behind_ksw test_review_dependent_behind_ksw
 REVIEW_PASSING := $(filter-out $(REVIEW_FAILING),$(REVIEW_CASES))
-REVIEW_CI      := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_PASSING)))
+REVIEW_CI      := $(addprefix test-review-w64_layout-,$(REVIEW_PASSING))
 
 CI_TESTS       += $(REVIEW_CI)
 EXTENDED_TESTS += $(filter-out $(REVIEW_CI),$(REVIEW_TESTS))
