@@ -6,6 +6,7 @@
 # File lists are read relative to their own folder. SYNTH_STAGES=1 also writes
 # the inner stages (OUTDIR/stages) that guide the equivalence checker.
 # SYNTH_MEM_GB stops the synthesizer at that much virtual memory.
+# SYNTH_THREADS sets its threads (all cores by default).
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -30,9 +31,12 @@ done
 stages=()
 [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/stages")
 export TMPDIR=/tmp
-gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" "${stages[@]}" \
+# wall time and peak memory of the run go to OUTDIR/TOP.usage
+/usr/bin/time -f "wall %e s, peak %M kB, exit %x" -o "$out/$top.usage" \
+  gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" "${stages[@]}" \
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
-  > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; exit 1; }
+  > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; cat "$out/$top.usage"; exit 1; }
+cat "$out/$top.usage"
 gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
   "read_sdc $root/syn/rp_clock.sdc" "report_checks -path_count 3 -format end" "report_checks" \
   > "$out/$top.timing" 2>&1 || { tail -20 "$out/$top.timing"; exit 1; }
