@@ -44,6 +44,9 @@ module rp_dma_load
   localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
   localparam int unsigned BEAT_W = DMA_SLOT_W + DMA_COL_W;
   localparam int unsigned FILL_W = BEAT_W + 1;
+  localparam int unsigned PARTS = 2;
+  localparam int unsigned PART_W = RP_AXI_DATA_W / PARTS;
+  localparam int unsigned BUF_RAMS = DMA_CHUNK_BEATS * PARTS;
 
   typedef enum logic [1:0] {
     ISS_IDLE,
@@ -195,18 +198,17 @@ module rp_dma_load
   logic [     DMA_SLOT_W-1:0]                    fill_slot;
   logic [      DMA_COL_W-1:0]                    fill_col;
   logic                                          row_filled;
-  logic [DMA_CHUNK_BEATS-1:0]                    buf_we;
-  logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_wdata;
-  logic [DMA_CHUNK_BEATS-1:0]                    buf_re;
-  logic [DMA_CHUNK_BEATS-1:0][     DMA_SLOT_W-1:0] buf_raddr;
+  logic [       BUF_RAMS-1:0]                    buf_we;
+  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_waddr;
+  logic [       BUF_RAMS-1:0][       PART_W-1:0] buf_wdata;
+  logic [       BUF_RAMS-1:0]                    buf_re;
+  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_raddr;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
 
   assign fill_slot  = fill_beat_q[BEAT_W-1:DMA_COL_W];
   assign fill_col   = fill_beat_q[DMA_COL_W-1:0];
   // a row can drain as soon as its last beat is in
   assign row_filled = r_valid_i && (32'(fill_col) % ROW_BEATS == ROW_BEATS - 1);
-  assign buf_we     = r_valid_i ? (DMA_CHUNK_BEATS'(1) << fill_col) : '0;
-  assign buf_wdata  = {DMA_CHUNK_BEATS{r_data_i}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,30 +238,44 @@ module rp_dma_load
     end
   end
 
-  // Each column keeps its own copy of the fill slot, advanced by its own
-  // write, because a single register cannot drive the address pins of every
-  // buffer macro within the clock.
-  logic [DMA_CHUNK_BEATS-1:0][DMA_SLOT_W-1:0] col_slot_q;
+  // Each beat column is split into RAM parts of PART_W bits. Every part keeps
+  // its own turn flag and write slot, so no write net reaches more than the
+  // macros of one part. The turn flags pass one column on with every beat.
+  // Copies of equal value must not be merged by synthesis.
+  (* keep *) logic [BUF_RAMS-1:0]                 wr_turn_q;
+  (* keep *) logic [BUF_RAMS-1:0][DMA_SLOT_W-1:0] wr_slot_q;
 
-  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_col_slot
+  for (genvar part = 0; part < BUF_RAMS; part++) begin : g_wr_part
+    localparam int unsigned COLUMN = part / PARTS;
+    localparam int unsigned PREV = (COLUMN + DMA_CHUNK_BEATS - 1) % DMA_CHUNK_BEATS * PARTS
+                                 + part % PARTS;
+
+    assign buf_we[part]    = r_valid_i && wr_turn_q[part];
+    assign buf_waddr[part] = wr_slot_q[part];
+    assign buf_wdata[part] = r_data_i[part%PARTS*PART_W+:PART_W];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        col_slot_q[column] <= '0;
-      end else if (buf_we[column]) begin
-        col_slot_q[column] <= col_slot_q[column] + 1'b1;
+        wr_turn_q[part] <= (COLUMN == 0);
+        wr_slot_q[part] <= '0;
+      end else if (r_valid_i) begin
+        wr_turn_q[part] <= wr_turn_q[PREV];
+        if (wr_turn_q[part]) begin
+          wr_slot_q[part] <= wr_slot_q[part] + 1'b1;
+        end
       end
     end
   end
 
   rp_dma_rowbuf #(
       .SLOTS  (DMA_SLOTS),
-      .COLUMNS(DMA_CHUNK_BEATS),
-      .WIDTH  (RP_AXI_DATA_W)
+      .COLUMNS(BUF_RAMS),
+      .WIDTH  (PART_W)
   ) u_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (buf_we),
-      .waddr_i(col_slot_q),
+      .waddr_i(buf_waddr),
       .wdata_i(buf_wdata),
       .re_i   (buf_re),
       .raddr_i(buf_raddr),
@@ -332,8 +348,9 @@ module rp_dma_load
   logic [  RP_CTX_W-1:0]                   s1_ctx_q;
   logic [   BANK_AW-1:0]                   s1_row_q;
   logic [ LOG_BANKS-1:0]                   s1_mask_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only where a chunk holds several rows
   logic [    CROW_W-1:0]                   s1_crow_q;
-  logic                                    s1_reread;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                    s2_valid_q;
   logic                                    s2_write_q;
@@ -359,28 +376,34 @@ module rp_dma_load
   assign advance = !(s2_valid_q && s2_write_q) || spad_gnt_i;
   assign limb_row = LROW_W'({dr_chunk_q, dr_crow_q} >> (CROW_W - LOG_CROWS));
   assign mask_shift = dma_mask_shift(CFG, head_log_n);
-  assign s1_reread = !advance && s1_valid_q && s1_write_q;
 
-  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_read
-    assign buf_re[column] = (advance && take_row && (32'(dr_crow_q) == column / ROW_BEATS))
-                          || (s1_reread && (32'(s1_crow_q) == column / ROW_BEATS));
-  end
+  // Every RAM part keeps its own copies of the drain slot, of the slot held in
+  // S1 and of the S2 stall, so the grant reaches each part through gates of
+  // its own and no read net reaches more than the macros of one part. The
+  // copies must not be merged by synthesis.
+  for (genvar part = 0; part < BUF_RAMS; part++) begin : g_rd_slot
+    localparam int unsigned ROW = part / PARTS / ROW_BEATS;
 
-  // Each column keeps its own copies of the drain slot and of the slot held
-  // in S1, for the same reason as the write slots. The copies must not be
-  // merged by synthesis.
-  for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_rd_slot
     (* keep *) logic [DMA_SLOT_W-1:0] rd_slot_q;
     (* keep *) logic [DMA_SLOT_W-1:0] s1_slot_q;
+    (* keep *) logic                  s1_hit_q;
+    (* keep *) logic                  s2_hold_q;
+    logic                             part_advance;
 
-    assign buf_raddr[column] = advance ? rd_slot_q : s1_slot_q;
+    assign part_advance    = !s2_hold_q || spad_gnt_i;
+    assign buf_re[part]    = part_advance ? (take_row && (32'(dr_crow_q) == ROW)) : s1_hit_q;
+    assign buf_raddr[part] = part_advance ? rd_slot_q : s1_slot_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_slot_q <= '0;
         s1_slot_q <= '0;
-      end else if (advance) begin
+        s1_hit_q  <= 1'b0;
+        s2_hold_q <= 1'b0;
+      end else if (part_advance) begin
         s1_slot_q <= rd_slot_q;
+        s1_hit_q  <= take_row && !stop[head_uop] && (32'(dr_crow_q) == ROW);
+        s2_hold_q <= s1_valid_q && s1_write_q;
         if (take_row && row_last) begin
           rd_slot_q <= rd_slot_q + 1'b1;
         end
@@ -508,7 +531,10 @@ module rp_dma_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < DMA_SLOTS);
   column_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_i |-> col_slot_q[fill_col] == fill_slot);
+    r_valid_i |-> buf_waddr[32'(fill_col)*PARTS] == fill_slot);
+  column_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> buf_we == (BUF_RAMS'((1 << PARTS) - 1) << (32'(fill_col) * PARTS)));
   fill_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> fill_uop_q == slot_uop_q[fill_slot]);
@@ -524,7 +550,10 @@ module rp_dma_load
   ) == g_rd_slot[0].s1_slot_q));
   read_slots_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    buf_raddr == {DMA_CHUNK_BEATS{buf_raddr[0]}});
+    buf_raddr == {BUF_RAMS{buf_raddr[0]}});
+  stall_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g_rd_slot[0].s2_hold_q == (s2_valid_q && s2_write_q));
   head_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));
