@@ -190,16 +190,24 @@ module rp_ntt #(
   // local buffers
   logic                                      core_re;
   logic                                      core_rslot;
+  logic                                      core_rslot_load;
+  logic                                      core_rslot_next;
   logic [       1:0][ADDR_W-1:0]             core_raddr;
   logic                                      core_we;
   logic                                      core_wslot;
+  logic                                      core_we_next;
+  logic                                      core_wslot_next;
   logic [       1:0][ADDR_W-1:0]             core_waddr;
   logic [       1:0][HALF_W-1:0]             core_wdata;
   logic                                      move_re;
   logic                                      move_rslot;
+  logic                                      move_rslot_load;
+  logic                                      move_rslot_next;
   logic [ADDR_W-1:0]                         move_raddr;
   logic                                      move_we;
   logic                                      move_wslot;
+  logic                                      move_we_next;
+  logic                                      move_wslot_next;
   logic [ADDR_W-1:0]                         move_waddr;
   logic [       1:0][HALF_W-1:0]             move_wdata;
   logic [       1:0][       1:0][HALF_W-1:0] buf_rdata;
@@ -208,23 +216,31 @@ module rp_ntt #(
       .WIDTH(WIDTH),
       .LANES(LANES)
   ) u_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_re_i   (core_re),
-      .core_rslot_i(core_rslot),
-      .core_raddr_i(core_raddr),
-      .core_we_i   (core_we),
-      .core_wslot_i(core_wslot),
-      .core_waddr_i(core_waddr),
-      .core_wdata_i(core_wdata),
-      .move_re_i   (move_re),
-      .move_rslot_i(move_rslot),
-      .move_raddr_i(move_raddr),
-      .move_we_i   (move_we),
-      .move_wslot_i(move_wslot),
-      .move_waddr_i(move_waddr),
-      .move_wdata_i(move_wdata),
-      .rdata_o     (buf_rdata)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .core_re_i        (core_re),
+      .core_rslot_i     (core_rslot),
+      .core_rslot_load_i(core_rslot_load),
+      .core_rslot_next_i(core_rslot_next),
+      .core_raddr_i     (core_raddr),
+      .core_we_i        (core_we),
+      .core_wslot_i     (core_wslot),
+      .core_we_next_i   (core_we_next),
+      .core_wslot_next_i(core_wslot_next),
+      .core_waddr_i     (core_waddr),
+      .core_wdata_i     (core_wdata),
+      .move_re_i        (move_re),
+      .move_rslot_i     (move_rslot),
+      .move_rslot_load_i(move_rslot_load),
+      .move_rslot_next_i(move_rslot_next),
+      .move_raddr_i     (move_raddr),
+      .move_we_i        (move_we),
+      .move_wslot_i     (move_wslot),
+      .move_we_next_i   (move_we_next),
+      .move_wslot_next_i(move_wslot_next),
+      .move_waddr_i     (move_waddr),
+      .move_wdata_i     (move_wdata),
+      .rdata_o          (buf_rdata)
   );
 
   // compute
@@ -235,37 +251,41 @@ module rp_ntt #(
       .lane_req_t(lane_req_t),
       .lane_rsp_t(lane_rsp_t)
   ) u_core (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tile_i         (core_tile),
-      .tile_slot_i    (compute_ptr_q[0]),
-      .tile_ready_i   (compute_ptr_q != landed_ptr_q),
-      .tile_next_o    (core_next),
-      .entry_i        (entry_q),
-      .build_ptr_i    (build_ptr),
-      .build_words_i  (build_words),
-      .base_i         (table_base),
-      .tw_re_o        (tw_re),
-      .tw_addr_o      (tw_addr),
-      .tw_offset_o    (tw_offset),
-      .tw_mask_o      (tw_mask),
-      .tw_shift_o     (tw_shift),
-      .tw_i           (tw),
-      .buf_re_o       (core_re),
-      .buf_rslot_o    (core_rslot),
-      .buf_raddr_o    (core_raddr),
-      .buf_we_o       (core_we),
-      .buf_wslot_o    (core_wslot),
-      .buf_waddr_o    (core_waddr),
-      .buf_wdata_o    (core_wdata),
-      .buf_rdata_i    (buf_rdata),
-      .lane_req_o     (lane_req_o),
-      .lane_rsp_i     (lane_rsp_i),
-      .slot_busy_o    (slot_busy),
-      .release_o      (release_limbs),
-      .row_tile_o     (row_tile),
-      .group_first_o  (group_first),
-      .group_count_o  (group_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_i          (core_tile),
+      .tile_slot_i     (compute_ptr_q[0]),
+      .tile_ready_i    (compute_ptr_q != landed_ptr_q),
+      .tile_next_o     (core_next),
+      .entry_i         (entry_q),
+      .build_ptr_i     (build_ptr),
+      .build_words_i   (build_words),
+      .base_i          (table_base),
+      .tw_re_o         (tw_re),
+      .tw_addr_o       (tw_addr),
+      .tw_offset_o     (tw_offset),
+      .tw_mask_o       (tw_mask),
+      .tw_shift_o      (tw_shift),
+      .tw_i            (tw),
+      .buf_re_o        (core_re),
+      .buf_rslot_o     (core_rslot),
+      .buf_rslot_load_o(core_rslot_load),
+      .buf_rslot_next_o(core_rslot_next),
+      .buf_raddr_o     (core_raddr),
+      .buf_we_o        (core_we),
+      .buf_wslot_o     (core_wslot),
+      .buf_we_next_o   (core_we_next),
+      .buf_wslot_next_o(core_wslot_next),
+      .buf_waddr_o     (core_waddr),
+      .buf_wdata_o     (core_wdata),
+      .buf_rdata_i     (buf_rdata),
+      .lane_req_o      (lane_req_o),
+      .lane_rsp_i      (lane_rsp_i),
+      .slot_busy_o     (slot_busy),
+      .release_o       (release_limbs),
+      .row_tile_o      (row_tile),
+      .group_first_o   (group_first),
+      .group_count_o   (group_count)
   );
 
   // scratchpad traffic
@@ -288,37 +308,41 @@ module rp_ntt #(
       .spad_req_t(spad_req_t),
       .spad_rsp_t(spad_rsp_t)
   ) u_move (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_tile_i  (load_tile),
-      .load_slot_i  (load_ptr_q[0]),
-      .load_avail_i (load_avail),
-      .load_next_o  (load_next),
-      .load_landed_o(load_landed),
-      .store_tile_i (store_tile),
-      .store_slot_i (store_ptr_q[0]),
-      .store_avail_i(store_avail),
-      .store_next_o (store_next),
-      .entry_i      (entry_q),
-      .buf_re_o     (move_re),
-      .buf_rslot_o  (move_rslot),
-      .buf_raddr_o  (move_raddr),
-      .buf_we_o     (move_we),
-      .buf_wslot_o  (move_wslot),
-      .buf_waddr_o  (move_waddr),
-      .buf_wdata_o  (move_wdata),
-      .buf_rdata_i  (buf_rdata),
-      .spad_req_o   (spad_req_o),
-      .spad_rsp_i   (spad_rsp_i),
-      .complete_o   (store_complete),
-      .written_o    (store_written),
-      .event_first_o(event_first),
-      .event_count_o(event_count),
-      .load_grant_o (load_grant),
-      .load_limb_o  (load_limb),
-      .load_second_o(load_second),
-      .err_o        (read_err),
-      .err_limb_o   (read_err_limb)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_tile_i     (load_tile),
+      .load_slot_i     (load_ptr_q[0]),
+      .load_avail_i    (load_avail),
+      .load_next_o     (load_next),
+      .load_landed_o   (load_landed),
+      .store_tile_i    (store_tile),
+      .store_slot_i    (store_ptr_q[0]),
+      .store_avail_i   (store_avail),
+      .store_next_o    (store_next),
+      .entry_i         (entry_q),
+      .buf_re_o        (move_re),
+      .buf_rslot_o     (move_rslot),
+      .buf_rslot_load_o(move_rslot_load),
+      .buf_rslot_next_o(move_rslot_next),
+      .buf_raddr_o     (move_raddr),
+      .buf_we_o        (move_we),
+      .buf_wslot_o     (move_wslot),
+      .buf_we_next_o   (move_we_next),
+      .buf_wslot_next_o(move_wslot_next),
+      .buf_waddr_o     (move_waddr),
+      .buf_wdata_o     (move_wdata),
+      .buf_rdata_i     (buf_rdata),
+      .spad_req_o      (spad_req_o),
+      .spad_rsp_i      (spad_rsp_i),
+      .complete_o      (store_complete),
+      .written_o       (store_written),
+      .event_first_o   (event_first),
+      .event_count_o   (event_count),
+      .load_grant_o    (load_grant),
+      .load_limb_o     (load_limb),
+      .load_second_o   (load_second),
+      .err_o           (read_err),
+      .err_limb_o      (read_err_limb)
   );
 
   assign bfly_o = lane_req_o.valid;

@@ -35,9 +35,13 @@ module rp_ntt_core #(
     // local buffers
     output logic buf_re_o,
     output logic buf_rslot_o,
+    output logic buf_rslot_load_o,
+    output logic buf_rslot_next_o,
     output logic [1:0][ADDR_W-1:0] buf_raddr_o,
     output logic buf_we_o,
     output logic buf_wslot_o,
+    output logic buf_we_next_o,
+    output logic buf_wslot_next_o,
     output logic [1:0][ADDR_W-1:0] buf_waddr_o,
     output logic [1:0][HALF_W-1:0] buf_wdata_o,
     input logic [1:0][1:0][HALF_W-1:0] buf_rdata_i,
@@ -281,6 +285,8 @@ module rp_ntt_core #(
 
   assign buf_re_o = fire;
   assign buf_rslot_o = op_q.slot;
+  assign buf_rslot_load_o = op_load;
+  assign buf_rslot_next_o = next_q.slot;
   always_comb begin
     buf_raddr_o               = '0;
     buf_raddr_o[^op_q.half_a] = op_q.half_a[NTT_HALF_W-1:1];
@@ -419,6 +425,8 @@ module rp_ntt_core #(
 
   assign buf_we_o = wb_valid_q;
   assign buf_wslot_o = wb_slot;
+  assign buf_we_next_o = rsp_valid_q;
+  assign buf_wslot_next_o = rsp_tag_q[14];
   always_comb begin
     buf_waddr_o             = '0;
     buf_wdata_o             = '0;

@@ -25,9 +25,13 @@ module rp_ntt_move #(
     // local buffers
     output logic buf_re_o,
     output logic buf_rslot_o,
+    output logic buf_rslot_load_o,
+    output logic buf_rslot_next_o,
     output logic [ADDR_W-1:0] buf_raddr_o,
     output logic buf_we_o,
     output logic buf_wslot_o,
+    output logic buf_we_next_o,
+    output logic buf_wslot_next_o,
     output logic [ADDR_W-1:0] buf_waddr_o,
     output logic [1:0][HALF_W-1:0] buf_wdata_o,
     input logic [1:0][1:0][HALF_W-1:0] buf_rdata_i,
@@ -248,6 +252,8 @@ module rp_ntt_move #(
 
   assign buf_re_o    = gen_fire && (state_q == MOVE_STORE);
   assign buf_rslot_o = slot_q;
+  assign buf_rslot_load_o = (state_q == MOVE_IDLE);
+  assign buf_rslot_next_o = load_avail_i ? load_slot_i : store_slot_i;
   assign buf_raddr_o = access_q[ADDR_W-1:0];
 
   always_comb begin
@@ -348,10 +354,12 @@ module rp_ntt_move #(
     err_limb_q    <= pending_q[RP_SPAD_LAT-1].limb;
   end
 
-  assign buf_we_o      = resp_valid_q;
-  assign buf_wslot_o   = resp_access_q.slot;
-  assign buf_waddr_o   = resp_access_q.access;
-  assign load_landed_o = resp_valid_q && resp_access_q.tile_end;
+  assign buf_we_o         = resp_valid_q;
+  assign buf_wslot_o      = resp_access_q.slot;
+  assign buf_we_next_o    = pending_valid_q[RP_SPAD_LAT-1];
+  assign buf_wslot_next_o = pending_q[RP_SPAD_LAT-1].slot;
+  assign buf_waddr_o      = resp_access_q.access;
+  assign load_landed_o    = resp_valid_q && resp_access_q.tile_end;
 
   always_comb begin
     logic                parity;
