@@ -31,7 +31,10 @@ module rp_twf_const #(
   localparam int unsigned LOG_LIMBS = $clog2(CFG.limbs_max);
   localparam int unsigned ENTRIES = CFG.sets * CFG.limbs_max;
   localparam int unsigned CONSTS = 4;
-  localparam int unsigned SEED_BANKS = 4;
+  localparam int unsigned SEEDS = ENTRIES * 32;
+  // Banks of 1,024 seeds at most, so that one address copy reaches no more
+  // than eight macros of a full-size table
+  localparam int unsigned SEED_BANKS = (SEEDS >= 4096) ? SEEDS / 1024 : 4;
   localparam int unsigned BANK_W = $clog2(SEED_BANKS);
   localparam int unsigned BANK_AW = SEED_AW - BANK_W;
 
@@ -50,6 +53,7 @@ module rp_twf_const #(
   // Each copy drives the macros of one RAM or bank only, so no write net
   // reaches more than a bank of macros. The copies load together.
   logic [RP_TBL_IDX_W-1:0]               seed_offset;
+  logic [     SEED_AW-1:0]               seed_waddr;
   logic                                  seed_hit;
   logic [      CONSTS-1:0]               const_hit;
   logic [  SEED_BANKS-1:0]               seed_we_q;
@@ -61,6 +65,7 @@ module rp_twf_const #(
 
   always_comb begin
     seed_offset = const_wr_i.index - RP_TBL_IDX_W'(TBL_SEED);
+    seed_waddr  = {const_wr_i.set, seed_offset[LOG_LIMBS+4:0]};
     seed_hit    = const_wr_i.valid && (const_wr_i.index >= RP_TBL_IDX_W'(TBL_SEED))
                 && (seed_offset < RP_TBL_IDX_W'(32 * CFG.limbs_max));
     for (int unsigned constant = 0; constant < CONSTS; constant++) begin
@@ -75,7 +80,7 @@ module rp_twf_const #(
       const_we_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
-        seed_we_q[bank] <= seed_hit && (const_wr_i.set[RP_SET_W-1-:BANK_W] == BANK_W'(bank));
+        seed_we_q[bank] <= seed_hit && (seed_waddr[SEED_AW-1-:BANK_W] == BANK_W'(bank));
       end
       const_we_q <= const_hit;
     end
@@ -85,8 +90,8 @@ module rp_twf_const #(
   // load condition would be merged back into one register by synthesis.
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < SEED_BANKS; bank++) begin
-      if (seed_hit && (const_wr_i.set[RP_SET_W-1-:BANK_W] == BANK_W'(bank))) begin
-        seed_waddr_q[bank] <= {const_wr_i.set[RP_SET_W-BANK_W-1:0], seed_offset[LOG_LIMBS+4:0]};
+      if (seed_hit && (seed_waddr[SEED_AW-1-:BANK_W] == BANK_W'(bank))) begin
+        seed_waddr_q[bank] <= seed_waddr[BANK_AW-1:0];
         seed_wdata_q[bank] <= const_wr_i.data[WIDTH-1:0];
       end
     end
@@ -135,7 +140,7 @@ module rp_twf_const #(
 
   for (genvar bank = 0; bank < SEED_BANKS; bank++) begin : g_seed_bank
     rp_ram_1r1w #(
-        .DEPTH(ENTRIES * 32 / SEED_BANKS),
+        .DEPTH(SEEDS / SEED_BANKS),
         .WIDTH(WIDTH)
     ) u_seed_ram (
         .clk_i  (clk_i),
@@ -185,8 +190,8 @@ module rp_twf_const #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({|seed_we_q, const_we_q}));
 `endif
 
-  if (CFG.sets % SEED_BANKS != 0) begin : g_bank_check
-    $error("rp_twf_const: the seed banks must split the sets evenly");
+  if ((SEEDS % SEED_BANKS != 0) || (2 ** SEED_AW != SEEDS)) begin : g_bank_check
+    $error("rp_twf_const: the seed banks must split the seed table evenly");
   end
 
 endmodule
