@@ -138,10 +138,11 @@ synth-units: synth-lane-w64 synth-lane-w32 synth-ntt-w64 synth-ntt-w32 synth-twf
 # every unit at full size on both builds
 SYNTH_MORE := spad dma dma_port cmd csr auto prng scale bconv
 
-# rp_bconv at full size grew past 12 GB before, so its runs stop at a set size. The W64 run is
-# given 13 GB, which the shared machine has only when at least 16 GB are free as it starts.
-synth-bconv-w64: export SYNTH_MEM_GB = 13
-synth-bconv-w32: export SYNTH_MEM_GB = 12
+# rp_bconv at full size grew past 12 GB before, so its runs stop at a set size unless SYNTH_MEM_GB
+# is given. The W64 run is given 13 GB, which the shared machine has only when at least 16 GB are
+# free as it starts.
+synth-bconv-w64: export SYNTH_MEM_GB ?= 13
+synth-bconv-w32: export SYNTH_MEM_GB ?= 12
 
 synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
 
