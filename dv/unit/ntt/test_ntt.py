@@ -238,6 +238,35 @@ async def test_forward_exact(dut):
             dut._log.info(f"N=2^{log_n} q={prime.q} ({prime.q.bit_length()} bits): exact")
 
 
+@cocotb.test(timeout_time=watchdog_us(100), timeout_unit="us")
+async def test_table_bounds(dut):
+    """Constant-table writes one past the end of each table are ignored."""
+    env, rng = await setup(dut, 17)
+    log_n = sizes(env)[0]
+    primes = await env.load_set(0, log_n, 2, rng)
+    # one past the last prime of each table, where that index is no other table's
+    limbs = env.cfg["limbs_max"]
+    bases = (ref.TBL_PRIME, ref.TBL_QINV, ref.TBL_R2, ref.TBL_HALF)
+    stray = [base + limbs for base in bases if base + limbs not in bases and base + limbs < ref.TBL_SEED]
+    assert stray, "no free index past the constant tables in this configuration"
+    for offset in stray:
+        dut.const_valid.value = 1
+        dut.const_set.value = 0
+        dut.const_index.value = offset
+        dut.const_data.value = rng.getrandbits(env.cfg["word_bits"])
+        await RisingEdge(dut.clk)
+    dut.const_valid.value = 0
+    await RisingEdge(dut.clk)
+    for index, prime in enumerate(primes):
+        data = random_limb(rng, prime.q, 1 << log_n)
+        await env.write_limb(0, log_n, data)
+        await env.run([uop(ref.LOP_NTT, 0, index, log_n, 0, 0, ctx=index)])
+        got = await env.read_limb(0, log_n)
+        want = ref.ntt_forward(data, prime.q, prime.psi, log_n)
+        assert got == want, f"q={prime.q}: forward differs after stray table writes at {first_diff(got, want)}"
+    dut._log.info(f"stray writes at {stray} left both primes exact")
+
+
 def first_diff(got, want):
     for index, (a, b) in enumerate(zip(got, want)):
         if a != b:
