@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
      - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets. The worst now are the load-buffer read enables of rp_dma driven from the scratchpad grant input (-18,587 ps at W64 full, fan-out 192; -1,869 ps at W64 layout, ``make synth-dma-w64``), the enables of the local transform buffers of rp_ntt (180 macro pins each), the read address of the rp_auto row buffer (K22), one per-bank copy of the twiddle seed address (-1,569 ps, 33 pins, ``make synth-twf-w64``) and the scratchpad write enables. The mapped 16x16 multipliers leave Booth-encoder fan-out of 15 to 31 unbuffered, so the bare slack of one lane slice, one conversion column and one twiddle multiplier fell to -215, -584 and -167 ps (``make synth-unit-rp_lane_slice``, ``make synth-unit-rp_bconv_col``, ``make synth-unit-rp_twf_mul``). The full-size builds were not synthesized as whole tops.
-     - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit and layout-size build of the results, by as little as 0 to +12 ps on the lane slice and rp_ntt. The fill path of the DMA load engine (fan-out 195, -36,869 ps) and the store buffer address of rp_dma_store are fixed by per-column slot copies, and the constant and seed tables of rp_twf by per-bank port copies. The transform buffer enables are not split: their write side can be registered per column group, but the read enable is combinational and needs an issue one cycle earlier. The unit layouts that ran (K3) meet setup at both corners.
+     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets, and by up to about 1 ns on logic paths of minimum-size cells. The worst at full size are the operand RAM write address of rp_ew (-53,184 ps, 540 macro pins, ``make synth-ew-w64``), the estimate RAM write data of rp_scale_store (-43,987 ps, 448 macro pins, ``make synth-scale-w64``), the read address of the rp_auto row buffer behind the scratchpad grant (-20,957 ps, K22) and the store buffer write enable of rp_dma_store (-17,134 ps, 192 macro pins, ``make synth-dma-w64``). The twiddle slice tables of rp_twf_spread miss by -1,103 ps (36 pins, ``make synth-twf-w64``). The paths are listed in section Synthesis results.
+     - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit synthesized for this release. The load buffer of rp_dma_load, the local transform buffers of rp_ntt and the twiddle seed table of rp_twf_const were split into RAM parts or banks with registered copies of their enables, slots and addresses, so none of their nets now reaches more than eight macros, and their worst bare paths meet the clock. The other nets belong to units that were not changed for this; each can be split the same way. The unit layouts that ran (K3) meet setup at both corners.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
      - With the mapped multipliers its C++ is 109 MB (about 1 GB before), but the compile was not run to the end for this release.
@@ -48,8 +48,8 @@ The known issues are listed in the following table.
      - Back to back, conversion passes still take more than their term cycles on some shapes, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. At W64 full the extension of 6 primes to 2 takes 810.5 cycles against 768 and a digit pass 650.5 against 512 (``make perf-bconv-w64``); W32 layout digit passes take 4,864 against 4,096.
      - Two passes are now in flight, with a pass tag on every constant request, and the t/q step runs at its 896 term cycles. The remaining gap is thought to lie in the claim window of the two y buffers (read from the stage counts, not traced); a third y buffer was not tried. The aux term and the two parts of the signed quotient each take a term cycle. ``make perf-bconv-w64`` stopped at its step limit before the inner-product figure with partial sums, and the limit was then raised; it was not rerun.
    * - K14
-     - rp_bconv was not synthesized as a whole at W64 full.
-     - The run was stopped at 13 GB of memory on the shared machine. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
+     - rp_bconv was not synthesized as a whole at full size.
+     - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
      - rp_twf.sv (619 non-blank lines, 603 of logic) and rp_scale_store.sv (601 non-blank lines with its assertions) stand at the split of about 600 lines of logic. rp_bconv.sv (640 non-blank lines with assertions, 573 of logic), rp_cmd_decode.sv (526 of logic), rp_dma_port.sv (549) and rp_dma_store.sv (564) are below it.
      - The table walk and the table ring of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port moved to files of their own in this release. rp_ew (548 lines of logic) and rp_auto were not split, and the micro-operation table that rp_auto repeats from rp_ew and the scratchpad request registers that rp_bconv shares with rp_ew were not made modules of their own.
@@ -99,8 +99,8 @@ The known issues are listed in the following table.
      - The architecture changes of this release had no review round of their own: two conversion passes in flight with two constant slots per context, the separate walker of loads and stores with the passing rule behind a key switch, the shared key-stream walk and the read shares of the key port.
      - Their tests are listed in the verification document; no reviewer worked cases through the new plan.
    * - K31
-     - The full-size builds were not synthesized as whole tops, ``make synth-units-all`` was not rerun for this release, and rp_bconv at W64 full (stopped at 13 GB before, K14) was not tried again.
-     - The layout-size W64 top alone took 8.6 GB and 42 minutes in synthesis, and the shared machine never had the 14 GB free that a full-size top was to be tried with. The units changed in this release were synthesized on their own (section Synthesis results).
+     - The full-size builds were not synthesized as whole tops, and the W64 layout-size top and rp_lane at both full sizes were not synthesized again for this release.
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run on the current RTL for every other unit but rp_lane and the W32 conversion array, one unit at a time (section Synthesis results); rp_lane did not fit in the time left on the shared machine. The W32 layout-size top was synthesized again with every unit (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which leaves no room under the 9 GB of virtual memory that one synthesis run is given, and the one run allowed more went to rp_bconv at W64 full.
    * - K32
      - Random-start runs on the coverage model of W32 layout fail: assertions of rp_ntt_core, rp_scale_store, rp_bconv_col, rp_prng, rp_twf_const and the RAM wrapper fire at time 0, before the testbench drives the reset, although each test passes its own checks.
      - The random-start cases of CI run on the simulator, where they pass, and the Verilator random-start runs stay in ``make test-vrand``, which was not run for this release. The cause of the time-0 sampling in the coverage model was not found.

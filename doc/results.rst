@@ -162,22 +162,260 @@ The measured figures are given in the following table, each with the make target
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
      - ``make test-exact-ci``
 
-Synthesis was run at the ASAP7 slow corner against the 2,778 ps clock with ``syn/rp_clock.sdc``, on both
-layout-size builds as whole tops and on the units one at a time. A module with type parameters or a choice of
-build is synthesized through its wrapper in ``syn/wrappers``. ``make synth-layout`` runs the two layout-size
-builds, ``make synth-units`` the rows of rp_lane, rp_ntt, rp_twf, rp_ew and rp_lane_ctrl, and
-``make synth-units-all`` every unit on both full-size builds. The full-size builds were not synthesized as whole
-tops for this release. The synthesized netlist leaves high-fanout nets, the RAM macro pins among them, for layout
-to buffer. The slack given first is therefore the synthesis estimate of the layout, with those buffers, wires and
-the clock tree, and the slack of the bare netlist follows it. Static timing of the bare netlist misses the clock
-on these nets only (K8). Synthesis trades spare time for area, so slacks of a few picoseconds are normal and do
-not mark a critical design. The area includes the RAM macros.
+Synthesis results
+-----------------
 
-The whole layout-size builds and the units synthesized on the current RTL are given in the following table. The
-rows of the whole builds marked "without conversion" were run before rp_bconv and rp_scale joined the top level,
-and no whole build was synthesized again after the key generator, the key streams and rp_auto joined it; those
-units were synthesized on their own.
-The scratchpad has the same configuration in both full-size builds, and both runs gave the same netlist.
+Synthesis is run at the ASAP7 slow corner against the 2,778 ps clock of ``syn/rp_clock.sdc``, by one script for
+every run. A module with type parameters or a choice of build is synthesized through its wrapper in
+``syn/wrappers``. ``make synth-units-all`` takes every unit of both full-size builds one at a time, and
+``make synth-layout`` takes the two layout-size builds as whole tops. The full-size builds are synthesized unit
+by unit only, because rp_bconv at W64 full alone ran out of the 13 GB that one run may take on the shared
+machine (K14), so a whole full-size top cannot fit in it.
+
+The synthesized netlist leaves the nets to data pins of registers and macros unbuffered, for layout to buffer.
+The first slack of each run is therefore the synthesis estimate of the layout, with those buffers, wires and
+the clock tree. The second is static timing of the bare netlist, in which such a net drives all its pins from
+one minimum-size cell (K8). Synthesis trades spare time for area, so estimate slacks of a few picoseconds are
+normal. Areas are in um^2 and include the RAM macros. Wall time and peak memory are those of the synthesis
+step, with one thread on the shared machine at a load of about 15 on its 8 cores.
+
+The runs of the current RTL are given in the following table. The worst path is the bare-netlist path that
+misses the clock by most, from its start point to its end point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (RAM macros, their area)
+     - Slack, estimate / bare
+     - Worst bare path
+     - Wall time, peak memory
+     - Make target
+   * - rp_csr, W64 full
+     - 11,660 (3,111 flip-flops)
+     - 3,596 (8 macros, 1,835)
+     - +248 / +36 ps
+     - meets the clock
+     - 9 s, 0.1 GB
+     - ``make synth-csr-w64``
+   * - rp_csr, W32 full
+     - 11,684 (3,111 flip-flops)
+     - 3,598 (8 macros, 1,835)
+     - +239 / +43 ps
+     - meets the clock
+     - 8 s, 0.1 GB
+     - ``make synth-csr-w32``
+   * - rp_cmd, W64 full
+     - 122,471 (34,777 flip-flops)
+     - 23,381 (27 macros, 5,310)
+     - +2 / -532 ps
+     - ``u_cmd.u_expand.u_ksw.u_setup.par_q[245]`` to ``u_cmd.u_queue_auto.u_fifo.out_data_q[139]``
+     - 1.7 min, 0.4 GB
+     - ``make synth-cmd-w64``
+   * - rp_cmd, W32 full
+     - 122,843 (34,786 flip-flops)
+     - 23,417 (27 macros, 5,310)
+     - +22 / -398 ps
+     - ``set_info_i[64]`` to ``u_cmd.u_decode.u_geom.ksw_limbs_q[13]``
+     - 1.6 min, 0.4 GB
+     - ``make synth-cmd-w32``
+   * - rp_lane_ctrl, W64 full
+     - 17,976 (346 flip-flops)
+     - 2,108
+     - +47 / +174 ps
+     - meets the clock
+     - 13 s, 0.2 GB
+     - ``make synth-lane_ctrl-w64``
+   * - rp_lane_ctrl, W32 full
+     - 17,976 (346 flip-flops)
+     - 2,108
+     - +47 / +174 ps
+     - meets the clock
+     - 14 s, 0.2 GB
+     - ``make synth-lane_ctrl-w32``
+   * - rp_lane, W64 full
+     - not run
+     - 
+     - 
+     - not run for this release, for want of time on the shared machine
+     - 
+     - ``make synth-lane-w64``
+   * - rp_lane, W32 full
+     - not run
+     - 
+     - 
+     - not run for this release, for want of time on the shared machine
+     - 
+     - ``make synth-lane-w32``
+   * - rp_ew, W64 full
+     - 26,967 (1,356 flip-flops)
+     - 61,955 (720 macros, 59,337)
+     - +24 / -53,184 ps
+     - ``u_ew.read_pipe_q[3][6]`` to ``u_ew.g_operand[2].g_half[0].u_ram macro waddr_in[1]``
+     - 33 s, 0.3 GB
+     - ``make synth-ew-w64``
+   * - rp_ew, W32 full
+     - 26,626 (1,196 flip-flops)
+     - 61,887 (720 macros, 59,337)
+     - +45 / -53,404 ps
+     - ``u_ew.lane_entry_q[1]`` to ``u_ew.result_meta_q[6][0]``
+     - 38 s, 0.3 GB
+     - ``make synth-ew-w32``
+   * - rp_ntt with rp_twf, W64 full
+     - 944,782 (111,961 flip-flops)
+     - 348,715 (1,120 macros, 234,185)
+     - +14 / -1,103 ps
+     - ``u_ntt.u_twf.u_spread.g_slice[0].raddr_q[6]`` to ``u_ntt.u_twf.u_spread.g_slice[0].u_table_ram macro raddr_in[6]``
+     - 12.5 min, 2.4 GB
+     - ``make synth-ntt-w64``
+   * - rp_ntt with rp_twf, W32 full
+     - 941,676 (129,083 flip-flops)
+     - 277,956 (856 macros, 161,535)
+     - +13 / -852 ps
+     - ``u_ntt.u_core.gen_tile_q[27]`` to ``u_ntt.u_core.next_q[46]``
+     - 5.5 min, 2.4 GB
+     - ``make synth-ntt-w32``
+   * - rp_twf, W64 full
+     - 519,688 (43,832 flip-flops)
+     - 268,796 (736 macros, 202,538)
+     - +30 / -1,103 ps
+     - ``u_twf.u_spread.g_slice[0].raddr_q[6]`` to ``u_twf.u_spread.g_slice[0].u_table_ram macro raddr_in[6]``
+     - 9.0 min, 1.7 GB
+     - ``make synth-twf-w64``
+   * - rp_twf, W32 full
+     - 509,064 (63,003 flip-flops)
+     - 197,622 (472 macros, 129,889)
+     - +6 / -638 ps
+     - ``u_twf.u_pool_mul.g_lane[55].u_mont.m_q[18]`` to ``u_twf.u_pool_mul.g_lane[55].u_mont.total_sum_high_q[14]``
+     - 3.3 min, 1.3 GB
+     - ``make synth-twf-w32``
+   * - rp_spad, W64 full
+     - 244,537 (27,093 flip-flops)
+     - 3,460,498 (1,024 macros, 3,434,350)
+     - +9 / -281 ps
+     - ``req_i[27086]`` to ``rsp_o[32791]``
+     - 1.7 min, 0.9 GB
+     - ``make synth-spad-w64``
+   * - rp_spad, W32 full
+     - 244,537 (27,093 flip-flops)
+     - 3,460,498 (1,024 macros, 3,434,350)
+     - +9 / -281 ps
+     - ``req_i[27086]`` to ``rsp_o[32791]``
+     - 37 s, 0.9 GB
+     - ``make synth-spad-w32``
+   * - rp_dma, W64 full
+     - 368,295 (38,625 flip-flops)
+     - 84,295 (576 macros, 47,470)
+     - +23 / -17,134 ps
+     - ``u_dma.u_ct.g_store.u_store.p_valid_q`` to ``u_dma.u_ct.g_store.u_store.u_buffer.g_column[0].u_ram macro wen_in``
+     - 3.8 min, 1.0 GB
+     - ``make synth-dma-w64``
+   * - rp_dma, W32 full
+     - 369,444 (38,584 flip-flops)
+     - 84,286 (576 macros, 47,470)
+     - +20 / -17,134 ps
+     - ``u_dma.u_ct.g_store.u_store.p_valid_q`` to ``u_dma.u_ct.g_store.u_store.u_buffer.g_column[0].u_ram macro wen_in``
+     - 4.2 min, 1.0 GB
+     - ``make synth-dma-w32``
+   * - rp_dma_port, W64 full
+     - 268,401 (26,432 flip-flops)
+     - 57,631 (384 macros, 31,647)
+     - +11 / -17,060 ps
+     - ``u_port.g_store.u_store.p_valid_q`` to ``u_port.g_store.u_store.u_buffer.g_column[0].u_ram macro wen_in``
+     - 2.7 min, 0.7 GB
+     - ``make synth-dma_port-w64``
+   * - rp_dma_port, W32 full
+     - 265,432 (26,410 flip-flops)
+     - 57,557 (384 macros, 31,647)
+     - +77 / -17,045 ps
+     - ``u_port.g_store.u_store.p_valid_q`` to ``u_port.g_store.u_store.u_buffer.g_column[0].u_ram macro wen_in``
+     - 2.4 min, 0.7 GB
+     - ``make synth-dma_port-w32``
+   * - rp_scale, W64 full
+     - 23,928 (833 flip-flops)
+     - 127,686 (456 macros, 125,486)
+     - +28 / -43,987 ps
+     - ``u_scale.u_store.est_wdata_q[127]`` to ``u_scale.u_store.u_est macro wdata_in[63]``
+     - 37 s, 0.3 GB
+     - ``make synth-scale-w64``
+   * - rp_scale, W32 full
+     - 11,295 (820 flip-flops)
+     - 90,245 (324 macros, 89,161)
+     - +57 / -30,133 ps
+     - ``u_scale.u_store.est_wdata_q[95]`` to ``u_scale.u_store.u_est macro wdata_in[31]``
+     - 26 s, 0.2 GB
+     - ``make synth-scale-w32``
+   * - rp_bconv, W64 full
+     - not reached
+     - 
+     - 
+     - stopped, out of memory at its limit of 13 GB (K14)
+     - 5.5 min, 11.1 GB
+     - ``make synth-bconv-w64``
+   * - rp_bconv, W32 full
+     - not run
+     - 
+     - 
+     - not run: the one run allowed past 9 GB went to W64, which ran out of memory (K14)
+     - 
+     - ``make synth-bconv-w32``
+   * - rp_auto, W64 full
+     - 106,354 (10,186 flip-flops)
+     - 26,418 (184 macros, 15,164)
+     - +48 / -20,957 ps
+     - ``spad_rsp_i[8197]`` to ``u_auto.write_entry_q[1]``
+     - 53 s, 0.4 GB
+     - ``make synth-auto-w64``
+   * - rp_auto, W32 full
+     - 120,324 (11,584 flip-flops)
+     - 28,033 (184 macros, 15,164)
+     - +126 / -21,286 ps
+     - ``spad_rsp_i[8197]`` to ``u_auto.write_entry_q[0]``
+     - 1.1 min, 0.4 GB
+     - ``make synth-auto-w32``
+   * - rp_prng, W64 full
+     - 617,624 (154,195 flip-flops)
+     - 93,160 (4 macros, 1,101)
+     - +62 / +414 ps
+     - meets the clock
+     - 5.6 min, 1.7 GB
+     - ``make synth-prng-w64``
+   * - rp_prng, W32 full
+     - 721,351 (153,466 flip-flops)
+     - 98,310 (4 macros, 1,101)
+     - +95 / +96 ps
+     - meets the clock
+     - 3.0 min, 1.7 GB
+     - ``make synth-prng-w32``
+
+The layout-size tops synthesized as whole tops on the current RTL, with every unit, are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area (RAM macros, their area)
+     - Slack, estimate / bare
+     - Worst bare path
+     - Wall time, peak memory
+     - Make target
+   * - rp_top_w32_layout, every unit
+     - 1,482,622 (336,335 flip-flops)
+     - 397,280 (753 macros, 186,150)
+     - +9 / -798 ps
+     - ``u_top.u_bconv.u_term.back_block_q[0]`` to ``u_top.u_bconv.slot_meta_q[0][13]``
+     - 17.8 min, 3.9 GB
+     - ``make synth-w32_layout``
+
+The W64 layout-size top (``make synth-w64_layout``) was not synthesized again for this release. It took 8.6 GB
+in synthesis before, which leaves no room under the limit of 9 GB of virtual memory that one synthesis run is
+given on the shared machine, and the one run allowed more went to rp_bconv at W64 full.
+
+The whole layout-size tops of earlier releases are given in the following table. The rows marked "without
+conversion" were run before rp_bconv and rp_scale joined the top level.
 
 .. list-table::
    :header-rows: 1
@@ -189,14 +427,14 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - RAM macros (area)
      - Area
      - Make target
-   * - rp_top_w64_layout, every unit, before the DMA, multiplier and automorphism changes of this release
+   * - rp_top_w64_layout, every unit, before the DMA, multiplier and automorphism changes of the previous release
      - +37 ps / not timed
      - 2,576,494
      - 337,534
      - not recorded
      - 536,788 um^2
      - ``make synth-w64_layout``
-   * - rp_top_w32_layout, every unit, before the DMA, multiplier and automorphism changes of this release
+   * - rp_top_w32_layout, every unit, before the DMA, multiplier and automorphism changes of the previous release
      - +17 ps / -36,137 ps (``fill_beat_q`` to ``err_q`` of the DMA load engine, since fixed)
      - 1,506,509
      - 289,713
@@ -231,140 +469,141 @@ The scratchpad has the same configuration in both full-size builds, and both run
      - 921 (195,937 um^2)
      - 270,610 um^2
      - ``make synth-w32_layout``
-   * - rp_prng, W64 full
-     - +71 ps / +87 ps
-     - 617,628
-     - 154,195
-     - 4 (1,101 um^2)
-     - 93,108 um^2
-     - ``make synth-prng-w64``
-   * - rp_prng, W32 full, with the second chunk buffers
-     - +20 ps / +108 ps
-     - 720,627
-     - 153,466
-     - 4 (1,101 um^2)
-     - 98,269 um^2
-     - ``make synth-prng-w32``
-   * - rp_auto, W64 full, with the sliced row buffer
-     - +48 ps / -20,957 ps
-     - 106,354
-     - not recorded
-     - 184
-     - 26,418 um^2
-     - ``make synth-auto-w64``
-   * - rp_auto, W32 full, with the sliced row buffer
-     - +126 ps / -21,286 ps
-     - 120,324
-     - not recorded
-     - 184
-     - 28,033 um^2
-     - ``make synth-auto-w32``
-   * - rp_dma, W64 full, with the per-column slot copies
-     - +61 ps / -18,587 ps
-     - 366,186
-     - 37,945
-     - not recorded
-     - 83,955 um^2
-     - ``make synth-dma-w64``
-   * - rp_dma, W64 layout
-     - +92 ps / -1,869 ps
-     - 82,199
-     - 16,168
-     - not recorded
-     - not recorded
-     - ``make synth-dma-w64_layout``
-   * - rp_spad, W64 full and W32 full
-     - +9 ps / -281 ps
-     - 244,537
-     - 27,093
-     - 1,024 (3,434,350 um^2)
-     - 3,460,498 um^2
-     - ``make synth-spad-w64``, ``make synth-spad-w32``
-   * - rp_spad, W64 layout
-     - +2 ps / -694 ps
-     - 27,349
-     - 3,408
-     - 32 (107,323 um^2)
-     - 110,332 um^2
-     - ``make synth-spad-w64_layout``
-   * - rp_cmd, W64 full, with the separate load and store walker
-     - +22 ps / -436 ps
-     - 122,410
-     - 34,749
-     - not recorded
-     - not recorded
-     - ``make synth-cmd-w64``
-   * - rp_cmd, W64 full, earlier
-     - +17 ps / -71 ps
-     - 65,472
-     - 18,916
-     - 17 (3,329 um^2)
-     - 13,014 um^2
-     - ``make synth-cmd-w64``
-   * - rp_cmd, W32 full
-     - +11 ps / +34 ps
-     - 65,690
-     - 18,925
-     - 17 (3,329 um^2)
-     - 13,018 um^2
-     - ``make synth-cmd-w32``
-   * - rp_csr, W64 full
-     - +531 ps / +434 ps
-     - 10,221
-     - 2,767
-     - 8 (1,835 um^2)
-     - 3,384 um^2
-     - ``make synth-csr-w64``
-   * - rp_csr, W32 full
-     - +297 ps / -48 ps
-     - 10,232
-     - 2,767
-     - 8 (1,835 um^2)
-     - 3,385 um^2
-     - ``make synth-csr-w32``
 
-The latest path of the estimate runs in the lane slice of W64 layout (``a_q`` to ``addend_q``) and in the
-element-wise sequencer of W32 layout (``req_valid_q`` to the read data of its result RAM). The worst bare paths
-are listed in the following table, with the fan-out of the unbuffered net that makes them miss.
+The nets that drove the RAM macros of a whole buffer or table from one cell were split in this release. The
+load buffer of rp_dma_load, the local transform buffers of rp_ntt and the twiddle seed table of rp_twf_const are
+now built of RAM parts or banks, and each keeps its own registered copies of the slot flags, the stall or the
+address, loaded together with the register that they copy. The copies carry ``(* keep *)``, because synthesis
+merges registers of equal value otherwise. The cycle timing of every unit is unchanged. The nets before and
+after the change are compared in the following table, W64 full. The figures before the change of the
+buffers are those of the results of the previous release; those of the seed table were measured on the same
+source apart from the change.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build or unit
+   * - Net
+     - Macro pins, before and after
+     - Bare slack, before and after
+     - Make target
+   * - rp_dma_load, buffer read enables and addresses behind the scratchpad grant
+     - 192 and 6
+     - -18,587 ps (whole rp_dma) and +517 ps (worst path from the grant)
+     - ``make synth-dma-w64``, ``make synth-unit-rp_dma_load``
+   * - rp_ntt_buf, read and write enables of a tile slot
+     - 180 and 6
+     - -20,689 ps (whole rp_ntt) and +140 ps (worst path into the buffer macros)
+     - ``make synth-ntt-w64``
+   * - rp_twf_const, read and write address of a seed bank
+     - 32 and 8
+     - -700 ps and +948 ps (worst path into the table macros, rp_ntt with rp_twf)
+     - ``make synth-ntt-w64``
+
+The DMA load path from ``fill_beat_q`` to ``err_q`` of the earlier whole-top runs was removed before this
+release (the table entry of a filling slot is looked up ahead of its first beat) and does not appear in the
+current netlists. The load buffer has 192 macros before and after its split, the transform buffers 96 macros a
+bank in place of 90 (24 more per unit, 1,968 um^2), and the seed table the same 128 macros in 16 banks in
+place of 4 (about 900 more flip-flops).
+
+The paths that miss the clock in the bare netlists of the full-size units are listed in the following table,
+worst first. The first six are single nets that drive the pins of many macros or registers from one cell;
+they belong to units that were not changed for this and can be split in the same way. The others are logic
+paths of minimum-size cells whose buffer trees and sizing synthesis leaves to layout, as in the lane slice
+(K8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Start point
      - End point
      - Bare slack
      - Unbuffered net
-   * - rp_top_w64_layout
-     - ``u_dma.u_key.u_load.fill_beat_q[5]``
-     - ``u_dma.u_key.u_load.err_q[7]``
-     - -36,869 ps
-     - fan-out 195
-   * - rp_top_w32_layout
-     - ``u_dma.u_key.u_load.fill_beat_q[5]``
-     - ``u_dma.u_key.u_load.err_q[1]``
-     - -32,298 ps
-     - fan-out 195
-   * - rp_spad, full size
+     - Make target
+   * - rp_ew, W64 full
+     - ``u_ew.read_pipe_q[3][6]``
+     - write address of an operand RAM macro
+     - -53,184 ps
+     - 540 macro pins
+     - ``make synth-ew-w64``
+   * - rp_ew, W32 full
+     - ``u_ew.lane_entry_q[1]``
+     - ``u_ew.result_meta_q[6][0]``
+     - -53,404 ps
+     - 272 pins, whose slow edge carries on through the gates behind it
+     - ``make synth-ew-w32``
+   * - rp_scale, W64 full
+     - ``u_scale.u_store.est_wdata_q[127]``
+     - write data of the estimate RAM macros
+     - -43,987 ps
+     - 448 macro pins
+     - ``make synth-scale-w64``
+   * - rp_auto, W64 full
+     - ``spad_rsp_i`` (grant)
+     - ``u_auto.write_entry_q[1]``
+     - -20,957 ps
+     - 185 pins (K22)
+     - ``make synth-auto-w64``
+   * - rp_dma and rp_dma_port, W64 full
+     - ``u_store.p_valid_q`` of rp_dma_store
+     - write enable of the store buffer macros
+     - -17,134 ps
+     - 192 macro pins, the store buffer enable of all 16 columns
+     - ``make synth-dma-w64``, ``make synth-dma_port-w64``
+   * - rp_twf, W64 full
+     - ``u_twf.u_spread.g_slice[0].raddr_q[6]``
+     - read address of the slice's table macros
+     - -1,103 ps
+     - 36 pins
+     - ``make synth-twf-w64``
+   * - rp_twf, W64 full
+     - ``u_twf.a_written_q``
+     - ``u_twf.a_issue_q``
+     - -1,077 ps
+     - logic
+     - ``make synth-twf-w64``
+   * - rp_ntt, W32 full
+     - ``u_ntt.u_core.gen_tile_q[27]``
+     - ``u_ntt.u_core.next_q[46]``
+     - -852 ps
+     - logic
+     - ``make synth-ntt-w32``
+   * - rp_ntt, W64 full
+     - ``u_ntt.u_core.gen_stage_q``
+     - ``u_ntt.u_core.next_q``
+     - -650 ps
+     - logic
+     - ``make synth-ntt-w64``
+   * - rp_twf, W32 full
+     - ``u_twf.u_pool_mul.g_lane[55].u_mont.m_q[18]``
+     - ``u_twf.u_pool_mul.g_lane[55].u_mont.total_sum_high_q[14]``
+     - -638 ps
+     - logic of the Montgomery multiplier
+     - ``make synth-twf-w32``
+   * - rp_cmd, W64 full
+     - ``u_cmd.u_expand.u_ksw.u_setup.par_q[245]``
+     - ``u_cmd.u_queue_auto.u_fifo.out_data_q[139]``
+     - -532 ps
+     - logic
+     - ``make synth-cmd-w64``
+   * - rp_ntt, W64 full
+     - ``u_ntt.u_move.shape_q``
+     - ``u_ntt.u_move.stage_addr_q``
+     - -437 ps
+     - logic
+     - ``make synth-ntt-w64``
+   * - rp_dma_load, W64 full, alone
+     - ``iss_ptr_q[2]``
+     - ``iss_addr_q[60]``
+     - -316 ps
+     - logic
+     - ``make synth-unit-rp_dma_load``
+   * - rp_spad, W64 full
      - ``req_i``
      - ``rsp_o`` (grant)
      - -281 ps
      - port to port through the arbiter, a third of the period
-   * - rp_spad, W64 layout
-     - ``g_bank[0].u_bank.write_q``
-     - RAM macro ``we_in``
-     - -694 ps
-     - the write enable of the bank's macros
-   * - rp_cmd, W64 full
-     - ``u_fetch.u_buffer.read_pending_q``
-     - ``u_fetch.u_buffer.ram_count_q[4]``
-     - -71 ps
-     - fan-out 232
-   * - rp_csr, W32 full
-     - ``u_basis.fetch_q``
-     - ``u_basis.read_q[9]``
-     - -48 ps
-     - fan-out 170 and 256
+     - ``make synth-spad-w64``
 
 The 16x16 blocks of the lanes, the twiddle multipliers and the conversion columns are plain multiplies that
 synthesis maps, added in carry-save rows. The units before and after that change are compared in the following
@@ -551,9 +790,9 @@ the worst twiddle table address net. Both runs were made on the same source apar
      - +38 and -81,941 ps before, +8 and -19,077 ps after
      - 512 before, 20 after
 
-After the change the bare netlist of rp_ntt at W64 full misses the clock first on the enables of the local
-transform buffers, which reach 180 macro pins each, and the address of the constant and seed tables of
-rp_twf_const reaches 144 (K8).
+After the change the bare netlist of rp_ntt at W64 full missed the clock first on the enables of the local
+transform buffers, which reached 180 macro pins each, and the address of the constant and seed tables of
+rp_twf_const reached 144 (K8). Both were split in a later change, described above.
 
 Exactness results
 -----------------
