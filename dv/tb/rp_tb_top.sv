@@ -86,6 +86,24 @@ module rp_tb_top #(
   rp_axi_rsp_t  key_rsp;
 
   // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  // The design stays in reset from time 0 until the testbench has held rst_ni low at a clock edge.
+  // Under Verilator the port starts from a random value, and the testbench's first clock edge
+  // would otherwise reach the design, and its assertions, with rst_ni high.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  assign rst_n = rst_ni && reset_seen;
+
+  // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
 
@@ -97,7 +115,7 @@ module rp_tb_top #(
     .axil_rsp_t (rp_axil_rsp_t)
   ) u_top (
     .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
+    .rst_ni    (rst_n),
     .csr_req_i (csr_req),
     .csr_rsp_o (csr_rsp),
     .ct_req_o  (ct_req),
