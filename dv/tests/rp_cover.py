@@ -89,6 +89,7 @@ class Cover:
         self.stream_reads = 0
         self.ecc_phase = None
         self.in_flight = lambda: False
+        self.sampler = None
 
     def set_test(self, name):
         self.test = name
@@ -102,8 +103,10 @@ class Cover:
         else:
             self.ecc_phase = "before_stream"
 
-    def retired(self, opcode, status):
+    def retired(self, seq, opcode, status, detail):
         """A completion record as the block wrote it, after the errors of its command."""
+        if self.sampler is not None:
+            self.sampler.retired(seq, opcode, status, detail)
         if opcode not in (0x0A, 0x0B):
             return
         if status == 2:
@@ -150,7 +153,12 @@ def _power_of_5(k, two_n):
 
 
 class CommandSampler:
-    """Wraps the reference model's execute, so every command that retires is sampled."""
+    """Sorts each command into its points as the model runs it, and hits them from the block's record.
+
+    The model tells what a command is (its domain, its key record, whether its inputs reach a guard
+    band); the status and reason come from the completion record that the block wrote. A point that
+    needs a command to succeed is hit only when the block retires it OK.
+    """
 
     def __init__(self, model, statuses, reasons, key_memory):
         self.model = model
@@ -159,8 +167,17 @@ class CommandSampler:
         self.key_memory = key_memory
         self.previous_log_n = None
         self.build = build_of(model.cfg)
+        self.pending = {}
         self.execute = model.execute
+        self.reset = model.reset
         model.execute = self.sample
+        model.reset = self._reset
+        COVER.sampler = self
+
+    def _reset(self, *args, **kwargs):
+        self.pending.clear()
+        self.previous_log_n = None
+        return self.reset(*args, **kwargs)
 
     def _source(self, fields):
         return self.model.handles[fields["src_a"] & 0x3F]
@@ -176,67 +193,78 @@ class CommandSampler:
     def sample(self, descriptor):
         import rp_asm
 
+        seq = self.model.retired & 0xFFFFFFFF
         fields = rp_asm.decode(descriptor)
         name = rp_asm.NAMES.get(fields["opcode"])
         source = self._source(fields) if name not in (None, "basis", "fence", "load") else None
         state = self.model.sets[fields["set"]] if name not in (None, "fence") else None
-        log_n = state.log_n if state is not None else None
+        log_n = state.log_n if state is not None and name != "basis" else None
         record = self._key_record(fields["addr"]) if name in ("ksw", "auto") else None
         scale_before = len(self.model.scale_log)
 
         status, detail = self.execute(descriptor)
 
-        COVER.hit(f"status/{self.statuses[status]}")
-        if status == 1 and 0 < detail < len(self.reasons):
-            COVER.hit(f"invalid/{self.reasons[detail]}")
-        if name is None:
-            self.previous_log_n = None
-            return status, detail
-        if status == 0:
+        # points that the command reaches when it succeeds
+        points = []
+        if name is not None:
             if name in ("basis", "fence"):
                 domain = "none"
             elif name == "load":
                 domain = "eval" if fields["eval"] else "coef"
             else:
                 domain = "eval" if source is not None and source.eval else "coef"
-            COVER.hit(f"command/{name}/{self.build}/{domain}")
-            if log_n is not None and name != "basis":
-                if self.previous_log_n is not None and self.previous_log_n != log_n:
-                    COVER.hit("sequence/n_change")
-                self.previous_log_n = log_n
+            points.append(f"command/{name}/{self.build}/{domain}")
             if name in ("ksw", "auto") and record is not None and source is not None:
-                self._keyed(fields, record, source)
+                points += self._keyed(fields, record, source)
             if name == "auto" and source is not None:
                 two_n = 2 << source.log_n
                 if fields["k"] == two_n - 1:
-                    COVER.hit("auto/k_2n_minus_1")
+                    points.append("auto/k_2n_minus_1")
                 if _power_of_5(fields["k"], two_n):
-                    COVER.hit("auto/k_power_of_5")
+                    points.append("auto/k_power_of_5")
             if name in SCALE_KINDS and len(self.model.scale_log) > scale_before:
                 entry = self.model.scale_log[-1]
                 if any(any(exact.inside) for exact in entry["results"]):
-                    COVER.hit(f"guard_band/{name}")
-        else:
-            self.previous_log_n = None
+                    points.append(f"guard_band/{name}")
+        self.pending[seq] = (fields["opcode"], name, log_n, points)
         return status, detail
+
+    def retired(self, seq, opcode, status, detail):
+        if status < len(self.statuses):
+            COVER.hit(f"status/{self.statuses[status]}")
+        if status == 1 and 0 < detail < len(self.reasons):
+            COVER.hit(f"invalid/{self.reasons[detail]}")
+        entry = self.pending.pop(seq, None)
+        if entry is None or entry[0] != opcode or entry[1] is None or status != 0:
+            self.previous_log_n = None
+            return
+        _, _, log_n, points = entry
+        for point in points:
+            COVER.hit(point)
+        if log_n is not None:
+            if self.previous_log_n is not None and self.previous_log_n != log_n:
+                COVER.hit("sequence/n_change")
+            self.previous_log_n = log_n
 
     def _keyed(self, fields, record, source):
         dnum, alpha, key_level = record
         level = source.level
         group, window = fields["group"], fields["window"]
         digits = -(-level // alpha) if alpha else 0
+        points = []
         if dnum == 1:
-            COVER.hit("ksw/dnum_1")
+            points.append("ksw/dnum_1")
         if dnum > 1 and dnum == key_level:
-            COVER.hit("ksw/dnum_L")
+            points.append("ksw/dnum_L")
         if dnum and key_level % dnum:
-            COVER.hit("ksw/L_not_multiple_of_dnum")
+            points.append("ksw/L_not_multiple_of_dnum")
         if window == 1:
-            COVER.hit("ksw/w_1")
+            points.append("ksw/w_1")
         if window < group:
-            COVER.hit("ksw/w_below_g")
+            points.append("ksw/w_below_g")
         if group < digits:
-            COVER.hit("ksw/g_below_digits")
+            points.append("ksw/g_below_digits")
+        return points
 
 
 # AXI IDs of the key port's reads (interface, section Ports)

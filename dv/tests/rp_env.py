@@ -67,6 +67,7 @@ class AxiMemory:
         self.write_latency = 4
         self.ready_probability = 1.0
         self.data_probability = 1.0
+        self.held = set()
         self.reorder = False
         self.error_code = SLVERR
         self.write_hooks = []
@@ -211,10 +212,10 @@ class AxiMemory:
             if active or self.reads or self.writes or self.responses:
                 self.busy_cycles += 1
 
-            # next cycle outputs
-            self._drive("arready", int(self.rng.random() < self.ready_probability))
-            self._drive("awready", int(self.rng.random() < self.ready_probability))
-            self._drive("wready", int(self.rng.random() < self.ready_probability))
+            # next cycle outputs; a held channel keeps its ready or its read data low
+            for channel in ("ar", "aw", "w"):
+                self._drive(f"{channel}ready", int(channel not in self.held
+                                                   and self.rng.random() < self.ready_probability))
             self._next_read()
             self._next_response()
 
@@ -258,7 +259,7 @@ class AxiMemory:
                 else:
                     self.current_read = ready[0] if ready[0] is self.reads[0] else None
         request = self.current_read
-        if request is None or self.rng.random() >= self.data_probability:
+        if request is None or "r" in self.held or self.rng.random() >= self.data_probability:
             if request is not None and request[4]:
                 COVER.hit(f"axi_backpressure/{self.prefix}_r")
             self._drive("rvalid", 0)
@@ -484,7 +485,8 @@ class Env:
                     self.captured.append({"bad_strobe": strobe, "addr": addr + offset})
                     continue
                 word0, word1 = struct.unpack_from("<QQ", data, offset)
-                COVER.retired((word0 >> 32) & 0xFF, (word0 >> 40) & 0xFF)
+                COVER.retired(word0 & 0xFFFFFFFF, (word0 >> 32) & 0xFF, (word0 >> 40) & 0xFF,
+                              (word0 >> 48) & 0xFF)
                 self.captured.append({
                     "addr": addr + offset,
                     "seq": word0 & 0xFFFFFFFF,
