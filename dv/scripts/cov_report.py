@@ -44,7 +44,7 @@ UNITS = [
 UNIT_ORDER = list(dict.fromkeys(unit for _, unit in UNITS))
 
 # bound cover properties of dv/tb/rp_cov_bind.sv
-BOUND_POINTS = {"fifo_full": "full", "push_refused": "full", "credits_zero": "credits 0",
+BOUND_POINTS = {"fifo_full": "full", "queue_full": "full", "credits_zero": "credits 0",
                 "credits_window": "credits w"}
 
 
