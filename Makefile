@@ -64,6 +64,7 @@ include dv/tests_prng.mk
 include dv/tests_auto.mk
 include dv/tests_ksw.mk
 include dv/tests_auto_unit.mk
+include dv/tests_queues.mk
 include dv/coverage.mk
 
 .PHONY: test-full
