@@ -43,8 +43,8 @@ endef
 # top-level targets of both layout builds that a coverage run can take
 # The busy-slot runs stay on the simulator, because they are the longest runs in cycles.
 COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-%,$(filter test-top-% test-ksw-% \
-                    test-auto-% test-scale-% test-err-% test-rand-%,$(CI_TESTS) $(EXTENDED_TESTS)))
-COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand,test-$(family)-$(1)-%),\
+                    test-auto-% test-scale-% test-err-% test-rand-% test-queue-%,$(CI_TESTS) $(EXTENDED_TESTS)))
+COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand queue,test-$(family)-$(1)-%),\
                     $(COV_TOP_TARGETS))
 COV_CI_OF       = $(filter $(call COV_TOP_OF,$(1)),$(CI_TESTS))
 
@@ -80,11 +80,25 @@ COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo tes
                  test-bconv-w32_layout test-auto-unit-w64_layout test-auto-unit-w32_layout \
                  test-prng-w32_layout $(addprefix test-ntt-,$(COV_NTT_CASES))
 
+# random-start cases on a layout build's coverage model, seed VRAND_SEED
+define COV_VRAND_RULE
+cov-vrand-$(1)-$(2): cov-model-$(1)
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_STEP_TAG=cov $$(STEP) vrand_$(1)_$(2) $$(call COV_TOP_SIM,$(1)) \
+	  --random-start $$(VRAND_SEED) --top rp_tb_top --module test_top --testcase $(2) --pythonpath dv/tests \
+	  --pythonpath dv/model --build $$(COV_DIR)/vrand_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+COV_VRAND := $(addprefix cov-vrand-w32_layout-,$(RAND_CASES))
+
+.PHONY: $(COV_VRAND)
+
+$(foreach case,$(RAND_CASES),$(eval $(call COV_VRAND_RULE,w32_layout,$(case))))
+
 # W32 layout: every CI case of the build. W64 layout: a few cases that reach what only that
 # build has (rescale, the 64-bit lanes and conversion columns), because a Verilator run of the
 # top level takes over twice the simulator's CPU time.
-# The random-start cases stay on the simulator: from a random state the coverage model fires assertions in
-# the cycle before the testbench drives the reset.
+# The random-start cases of the simulator keep their runs; the coverage model runs its own seed of each
+# (COV_VRAND above).
 COV_TOP_W32   := $(filter-out test-rand-%,$(call COV_CI_OF,w32_layout))
 COV_TOP_W64   := $(addprefix test-scale-w64_layout-,test_rescale_sweep test_scale_guard_band) \
                  test-top-w64_layout-test_one_limb_ntt_intt test-ksw-w64_layout-test_ksw_c1_coef \
@@ -96,7 +110,7 @@ COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32)
 
 # One backpressure seed of the keyed error streams, which CI adds under coverage for the AXI cover points.
 COV_ADDED     := test-err-w32_layout-test_errors_seed6_keyed_backpressure
-COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED))
+COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED)) $(COV_VRAND)
 
 $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
   $(eval $(call COV_TOP_RULE,$(build),$(target)))))
