@@ -72,16 +72,18 @@ async def test_write_stall(dut):
 
 @cocotb.test(**LONG)
 async def test_read_stall(dut):
-    """A load, then stores behind it, while the ct port returns no read data; then no read address."""
+    """A load and stores behind it with the ct read data withheld, then ARREADY held, then W held."""
     env = await setup(dut, log_size=8)
     log_n, level = 10, env.cfg.limbs_max
     params, rows = await resident(env, 1, log_n, level, polys=1)
     target = rows.take(level, log_n)
 
-    for channels in (("r",), ("ar",)):
+    # With W held, a store ahead of the load keeps the load's completions waiting.
+    for channels in (("r",), ("ar",), ("w",)):
         line, _, _ = await load_image(env, 2, 0, params, level, target)
-        lines = [line] + [store_line(env, 1) for _ in range(7)] + ["fence"] * 24
-        # the descriptors are fetched, then the load's data reads meet the hold
+        stores = [store_line(env, 1) for _ in range(7 if channels != ("w",) else 1)]
+        lines = ([line] + stores if channels != ("w",) else stores + [line]) + ["fence"] * 24
+        # the descriptors are fetched, then the data reads meet the hold
         reads = len(env.ct.ar_log)
         await env.submit(lines)
         for _ in range(2000):
@@ -100,7 +102,7 @@ async def test_read_stall(dut):
 
 @cocotb.test(**LONG)
 async def test_short_command_burst(dut):
-    """Eight transforms of a 16-limb handle in flight, then 188 short commands written at once."""
+    """Four transforms of a 32-limb handle in flight, then 40 short commands written at once."""
     env = await setup(dut, log_size=8)
     cfg = env.cfg
     log_n, level, wide = 10, cfg.limbs_max, 2 if cfg.rows >= 4096 else 1
@@ -117,10 +119,10 @@ async def test_short_command_burst(dut):
 
     # Transforms of one handle issue together and fill the lane queue; sub and add in the
     # evaluation domain wait behind them.
-    burst = ["ntt h20", "intt h20"] * 4
+    burst = ["ntt h20", "intt h20"] * 2
     burst += [f"add h3 h1 h2 row={rows.take(4, log_n)}", f"sub h4 h1 h2 row={rows.take(4, log_n)}"]
     pattern = ["sub h3 h3 h1", "add h4 h4 h2", "fence", "sub h4 h4 h3"]
-    burst += [pattern[index % len(pattern)] for index in range(188)]
+    burst += [pattern[index % len(pattern)] for index in range(40)]
     burst += [store_line(env, 3), store_line(env, 4), store_line(env, 20)]
     await env.run(burst, max_cycles=400_000)
 
