@@ -62,6 +62,20 @@ $(addprefix cov-test-ntt-,$(COV_NTT_CASES)): cov-test-ntt-%: cov-model-ntt
 	@RP_STEP_TAG=cov $(MAKE) --no-print-directory test-ntt-$* BUILD_DIR=$(COV_DIR) \
 	  SIM_RUN="$(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/ntt"
 
+# The transform engine packs limbs into one tile only where a limb has fewer rows than a tile,
+# which no layout-size build has, so one case runs at W64 full with the behavioural lanes.
+.PHONY: cov-model-ntt-full cov-test-ntt-full-test_limb_groups
+
+cov-model-ntt-full:
+	@RP_STEP_LIMIT=$(COV_LIMIT) $(STEP) cov_model_ntt_full $(VSIM_RUN) --coverage --build-only --top tb_ntt \
+	  --module test_ntt -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
+	  --source dv/unit/ntt/tb_ntt.sv --param CFG_SEL=0 --param LANE_MODEL=1 --build $(COV_DIR)/ntt_full \
+	  --jobs $(COV_MODEL_JOBS)
+
+cov-test-ntt-full-test_limb_groups: cov-model-ntt-full
+	@RP_STEP_TAG=cov_full $(MAKE) --no-print-directory test-ntt-test_limb_groups BUILD_DIR=$(COV_DIR)/full \
+	  SIM_RUN="$(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/ntt_full"
+
 # -----------------------------------------------------------------------------
 # Share of CI under coverage
 # -----------------------------------------------------------------------------

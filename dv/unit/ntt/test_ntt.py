@@ -267,6 +267,33 @@ async def test_negacyclic_product(dut):
         assert got == ref.negacyclic_mul(a, b, q), f"q={q}: product differs"
 
 
+@cocotb.test(timeout_time=watchdog_us(300), timeout_unit="us")
+async def test_limb_groups(dut):
+    """Eight limbs of N = 2^10 in one stream each way, grouped into tiles where the build packs limbs."""
+    env, rng = await setup(dut, 19)
+    cfg = env.cfg
+    log_n = 10
+    primes = await env.load_set(0, log_n, 4, rng)
+    rows = ref.rows_per_limb(cfg, log_n)
+    limbs = []
+    for index in range(8):
+        prime = primes[index % len(primes)]
+        limbs.append((index % len(primes), index * rows, random_limb(rng, prime.q, 1 << log_n)))
+    await env.write_limbs([(row, log_n, data) for _, row, data in limbs])
+
+    # two groups of consecutive limbs each way, the second group right behind the first
+    await env.run([uop(ref.LOP_NTT, 0, p, log_n, r, r, ctx=k) for k, (p, r, _) in enumerate(limbs)])
+    for index, row, data in limbs:
+        prime = primes[index]
+        got = await env.read_limb(row, log_n)
+        want = ref.ntt_forward(data, prime.q, prime.psi, log_n)
+        assert got == want, f"limb at row {row}: forward {first_diff(got, want)}"
+    await env.run([uop(ref.LOP_INTT, 0, p, log_n, r, r, ctx=k) for k, (p, r, _) in enumerate(limbs)])
+    for _, row, data in limbs:
+        got = await env.read_limb(row, log_n)
+        assert got == data, f"limb at row {row}: round trip {first_diff(got, data)}"
+
+
 @cocotb.test(timeout_time=watchdog_us(500), timeout_unit="us")
 async def test_mixed_stream(dut):
     """Several sets resident, log_n changing between consecutive uops, grant stalls."""
