@@ -250,7 +250,8 @@ test-vrand: $(VRAND_TESTS)
 # runs the rest, so every target above stays in one of the two sets.
 
 # Top-level cases of CI on W32 layout; every other case runs on W64 layout. The
-# busy slots of W32 layout run as one simulation per N.
+# busy slots of W32 layout, one simulation per N, are a measurement and run in the
+# extended set.
 TOP_CI_W32 := test_registers test_invalid_reasons test_tensor_with_selects test_ring_wrap test_poison \
               test_store_error test_ecc_inject test_halt_drain_reset test_ntt_then_add \
               test_failed_ntt_poisons_intt test_memory_and_row_reuse
@@ -262,10 +263,11 @@ TOP_CI     := $(addprefix test-top-w64_layout-,$(TOP_CI_W64)) $(addprefix test-t
 BUSY_CI    := $(addprefix test-busy-w32_layout-,12 11 10)
 FULL_CI    := test-top-w64-test_registers test-top-w32-test_registers
 
-# two transform cases run in CI with the macro models only, the others plain only
+# Two transform cases run in CI with the macro models only, the others plain only. The
+# throughput case is a measurement and runs in the extended set.
 NTT_MACRO_CI := test_mixed_stream test_skip_and_error
 NTT_LONG     := test_throughput test_dependent_chains
-NTT_CI       := $(addprefix test-ntt-,$(NTT_LONG)) $(addsuffix -macros,$(addprefix test-ntt-,$(NTT_MACRO_CI))) \
+NTT_CI       := test-ntt-test_dependent_chains $(addsuffix -macros,$(addprefix test-ntt-,$(NTT_MACRO_CI))) \
                 $(addprefix test-ntt-,$(filter-out $(NTT_LONG) $(NTT_MACRO_CI),$(NTT_CASES)))
 MACRO_CI     := $(addsuffix -macros,$(filter-out test-ntt,$(UNIT_TESTS)) \
                 test-top-w64_layout-test_load_store_roundtrip test-top-w32_layout-test_arithmetic)
@@ -288,8 +290,9 @@ RAND_CI := $(addsuffix -s1,$(addprefix test-rand-w64_layout-,test_registers test
 test-vtop-ci:
 	@$(MAKE) --no-print-directory $(VTOP_CI) $(VRAND_CI)
 
-CI_TESTS += test-vtop-ci $(BUSY_CI) $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
+CI_TESTS += test-vtop-ci $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
             $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS))
+EXTENDED_TESTS += $(BUSY_CI)
 CI_ALL   := $(CI_TESTS) $(VTOP_CI) $(VRAND_CI)
 
 # the rest of the suite
