@@ -133,7 +133,8 @@ $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
 # and move to the extended set with their own model.
 # The models come first, because make -j starts targets in the order of the list and the
 # coverage runs wait for them.
-CI_TESTS       := cov-model-w32_layout cov-model-ntt $(COV_RUNS) $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
+CI_TESTS       := cov-model-w32_layout cov-model-ntt cov-model-ntt-full $(COV_RUNS) \
+                  cov-test-ntt-full-test_limb_groups $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
 EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci
 
 .PHONY: coverage-w64
@@ -150,7 +151,7 @@ COV_MERGED := $(COV_DIR)/merged.dat
 
 # the coverage share of CI alone, then the report
 coverage:
-	-@$(MAKE) --no-print-directory -k $(COV_RUNS)
+	-@$(MAKE) --no-print-directory -k $(COV_RUNS) cov-test-ntt-full-test_limb_groups
 	@$(MAKE) --no-print-directory coverage-report
 
 # Every coverage.dat under COV_DIR is merged; a run that wrote none has already failed its step.
