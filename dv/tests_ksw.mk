@@ -2,8 +2,8 @@
 # tests_ksw.mk : key-switching test targets
 # =============================================================================
 # One simulation per case and build, test-ksw-<build>-<case>. The layout builds run
-# every case but the full-size ones; CI runs all of them on W64 layout and the
-# decryption, check and error cases on W32 layout. The full-size runs are
+# every case but the full-size ones; CI runs the decryption, check and error cases
+# on W32 layout and every other case on W64 layout. The full-size runs are
 # measurements outside CI: perf-ksw-w64 holds the ksw target, perf-ksw-w32 its W32
 # figure, perf-ksw-layout the layout figures and test-ksw-n14 the N = 2^14 run.
 
@@ -48,7 +48,8 @@ test-ksw-n14:
 
 KSW_W32_CI := test_ksw_c2_coef test_ksw_c3_eval test_ksw_every_level_dnum2 test_ksw_checks \
               test_ksw_key_error test_ksw_ecc_error
-KSW_CI     := $(addprefix test-ksw-w64_layout-,$(KSW_LAYOUT)) $(addprefix test-ksw-w32_layout-,$(KSW_W32_CI))
+KSW_CI     := $(addprefix test-ksw-w64_layout-,$(filter-out $(KSW_W32_CI),$(KSW_LAYOUT))) \
+              $(addprefix test-ksw-w32_layout-,$(KSW_W32_CI))
 
 CI_TESTS       += $(KSW_CI)
 EXTENDED_TESTS += $(filter-out $(KSW_CI),$(KSW_TESTS))
