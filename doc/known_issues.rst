@@ -78,14 +78,14 @@ The known issues are listed in the following table.
      - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
      - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.
    * - K24
-     - Coverage misses its target in three units and leaves cover points unhit. The final CI run of this release measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%; every other unit is above 90% of both. Six points of the test plan (sub in the evaluation domain on W32, status ECC_ERROR, the guard band of rescale, an ECC error before the key stream, backpressure on ct B and csr AR) and 39 of the 45 bound FIFO, queue and credit points are unhit; an SLVERR in the digit table of a ksw was hit in one of the two CI runs only. The status ECC_ERROR is probably sampled from the model's prediction, which the ECC tests patch afterwards, rather than from the block's record (not checked).
-     - The misses are listed in ``dv/coverage/known_misses.txt`` with what each missed line is, and are reported without failing, as known failures are. The missed lines are package function bodies and one limb-grouping branch of rp_ntt_sched; whether the functions run only during elaboration, which would make them exclusions, was not checked. No test was written for the unhit points. The W64 layout coverage share is outside CI (``make coverage-w64``) because its model did not finish compiling within the step limit on the loaded machine.
+     - Coverage of a whole CI run was not measured after this release's coverage changes, and 16 of the 38 bound FIFO, queue and credit points are unhit in the runs that were made. The last complete CI run measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%, before the changes below.
+     - The package functions that run only during elaboration are now excluded, with their reasons, and those that no module calls are excluded as dead code: ``rtl/rp_pkg.sv`` lines 137 to 175 (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of, rp_sweep_mask) and ``rtl/rp_bconv_ctl_pkg.sv`` lines 40 to 42 (v_high_w), which should be removed. The ``default`` branch of ``rtl/rp_ntt_sched.sv`` line 239 cannot be reached, because state_q only takes the three named states. The grouping of several limbs into one tile of rp_ntt_sched exists only at full size and is reached by ``make cov-test-ntt-full-test_limb_groups``. The cover points are now sampled from the block's completion records, so ECC_ERROR is counted from ``test_ecc_inject``, and the queue tests (``make test-queue-<build>-<test>``) hit sub and add in the evaluation domain on W32, an SLVERR in the digit table, an ECC error before the key stream and backpressure on csr AR; the guard band of rescale and backpressure on ct B cannot occur and are waived. A merge of only the runs made for this change (the queue tests, the random-start cases, ``test_ecc_inject`` and five transform cases) gave rp_ntt 99.4% of lines and 96.4% of branches, rp_bconv 98.0% and 98.6%, and the packages 97.2% and 100.0%. The point on a refused push could not occur, because every producer waits for the ready (rp_cmd_queue asserts it); it now covers the ready itself, and the duplicate point on rp_cmd_queue was dropped, which leaves 38 bound points. 11 are waived because their FIFO never receives a word or never holds its depth, 11 were hit, and the 16 unhit ones are listed in ``dv/coverage/known_misses.txt`` with what was tried: the auto, conversion, register, key, key-generator and lane queues, the read trackers of the port clients, the key port's load completions and order, and three ct FIFOs that by reading cannot fill (read tags, write responses, W queue), which were not proved.
    * - K25
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI takes longer than the half hour it aims at: the final ``.ci/run`` from a fresh clone with an empty home folder took 42 minutes 15 seconds on the 8-core machine (52 minutes 12 seconds for the first, with other runs beside it).
-     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time on this design, so moving runs to coverage did not shorten CI, and the mutant table grew to 68 rows.
+     - CI takes longer than the half hour it aims at: the last complete ``.ci/run`` from a fresh clone with an empty home folder took 42 minutes 15 seconds on the 8-core machine. The CI set was changed after it, and by the step times measured since, CI is expected to take about 37 to 40 minutes; no whole run was made to confirm it.
+     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time, and the mutant table holds 68 rows. The Verilator runs of ``test-vtop-ci``, the W32 layout busy slots, the transform throughput case, the W64 layout copies of the ksw and automorphism cases that run on W32 layout, and the second keyed error seed moved to the extended set; the queue tests, the random-start cases on the coverage model and a full-size transform coverage model joined CI (results, section CI time). The remaining cost lies mostly in the W32 layout share under coverage and the W64 layout cases on the simulator. The mutant rows whose tests are long (the inner-product reads of the conversion array, 487 and 562 s in an earlier run) were not pointed at shorter tests, because no shorter test was run against them.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).
@@ -102,5 +102,5 @@ The known issues are listed in the following table.
      - The full-size builds were not synthesized as whole tops, ``make synth-units-all`` was not rerun for this release, and rp_bconv at W64 full (stopped at 13 GB before, K14) was not tried again.
      - The layout-size W64 top alone took 8.6 GB and 42 minutes in synthesis, and the shared machine never had the 14 GB free that a full-size top was to be tried with. The units changed in this release were synthesized on their own (section Synthesis results).
    * - K32
-     - Random-start runs on the coverage model of W32 layout fail: assertions of rp_ntt_core, rp_scale_store, rp_bconv_col, rp_prng, rp_twf_const and the RAM wrapper fire at time 0, before the testbench drives the reset, although each test passes its own checks.
-     - The random-start cases of CI run on the simulator, where they pass, and the Verilator random-start runs stay in ``make test-vrand``, which was not run for this release. The cause of the time-0 sampling in the coverage model was not found.
+     - Closed. Random-start runs on the coverage model of W32 layout failed: assertions of rp_ntt_core, rp_scale_store, rp_bconv_col, rp_prng, rp_twf_const and the RAM wrapper fired at time 0, before the testbench drove the reset, although each test passed its own checks.
+     - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port began from a random value and the first clock edge reached the design with the reset released. The harness (``dv/tb/rp_tb_top.sv``) now holds the design in reset from time 0 until rst_ni has been low at a clock edge. The five random-start cases then passed with seed 3 on the coverage model (``make cov-vrand-w32_layout-<case>``), and CI runs them beside the simulator's seed 1. The failure was not reproduced on the old harness in this release. The range assertions of the RAM wrappers (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset because the wrappers have no reset input, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff``; none of them fired in these runs.

@@ -881,3 +881,91 @@ cases of CI, run under Verilator; the W64 layout share (``make coverage-w64``) w
 
 Of the cover points, 101 were hit, one is waived (status UNSUPPORTED), and 6 points of the plan and 39 bound
 points are unhit (K24).
+
+That run came before the exclusion of the elaboration-only package functions, the sampling of cover points from
+the block's records and the queue tests. A whole CI run was not repeated after them. The runs made for these
+changes were merged on their own (``make coverage-report`` over ``build/cov`` after the targets in the table
+below), which gives the figures of the three units that missed before in the following table. The other units
+are not comparable in that merge, because their unit testbenches were not part of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded lines
+   * - rp_ntt
+     - 99.4%
+     - 96.4%
+     - 46
+   * - rp_bconv
+     - 98.0%
+     - 98.6%
+     - 32
+   * - packages and top level
+     - 97.2%
+     - 100.0%
+     - 50
+
+The merge holds ``make cov-test-queue-w32_layout-<test>`` for the seven queue tests,
+``make cov-vrand-w32_layout-<case>`` for the five random-start cases, ``make cov-test-top-w32_layout-test_ecc_inject``,
+``make cov-test-ntt-<case>`` for test_forward_exact, test_negacyclic_product, test_reset_under_traffic and
+test_ring_wrap_and_stall, and ``make cov-test-ntt-full-test_limb_groups``. Of the 38 bound points, 11 were
+hit in it and 11 are waived.
+
+CI time
+-------
+
+The last complete ``.ci/run`` took 42 minutes 15 seconds on the 8-core machine (K26). The CI set was changed
+after it and no whole run was made again, because the machine is shared. The steps below were timed one or two
+at a time at a load average of 13 to 16, with the step records of ``dv/scripts/ci_step.sh``
+(``build/ci_counts.txt``). Each figure is the step's wall time, which at that load is about twice its CPU time
+on an idle core. The steps are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Time
+     - Set
+   * - ``make cov-model-w32_layout``
+     - 271 s at a load of 7, 719 s at 16
+     - CI
+   * - ``make cov-model-ntt``, ``make cov-model-ntt-full`` (one compile job)
+     - 196 s, 342 s
+     - CI
+   * - ``make cov-test-queue-w32_layout-<test>``: write stall, short command burst, read stall, key stalls, ECC before the stream, digit table, register port
+     - 495, 345, 200, 145, 109, 50 and 10 s
+     - CI
+   * - ``make cov-vrand-w32_layout-<case>``: load and store, halt and reset, arithmetic, reset mid-traffic, registers
+     - 162, 140, 117, 80 and 14 s
+     - CI
+   * - ``make cov-test-ntt-<case>``: ring wrap, forward exact, product, reset
+     - 189, 75, 27 and 17 s
+     - CI
+   * - ``make test-top-w64_layout-test_random_stream_seed1``
+     - 410 s
+     - CI
+   * - ``make test-scale-w64_layout-test_modup_sweep``
+     - 249 s
+     - CI
+   * - ``make test-top-w64_layout-test_arithmetic``
+     - 195 s
+     - CI
+   * - ``make test-ksw-w64_layout-test_ksw_c1_coef``
+     - 135 s
+     - CI
+   * - ``make test-auto-w64_layout-test_auto_decrypts``
+     - 675 s
+     - extended
+
+The changes take out of CI the Verilator runs of ``test-vtop-ci`` (a model of about 600 s and 472 s of runs in
+the earlier timing), the busy slots of W32 layout (477 s), the transform throughput case (705 s), the W64 layout
+copies of the six ksw and six automorphism cases that also run on W32 layout, and the second keyed error seed,
+and they add the queue tests, the random-start cases on the coverage model and the full-size transform model.
+By these figures CI loses about 2,600 s of step time. The figures come from runs at different loads, so on
+8 cores that is between 3 and 5 minutes of the 42, which puts CI at about 37 to 40 minutes. This is an estimate
+from single steps, not a timed run, and it is above the half hour that CI aims at. The six W64 layout
+automorphism copies were estimated from ``test_auto_decrypts`` and the earlier timing table; the others were not
+timed.

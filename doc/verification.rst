@@ -152,6 +152,32 @@ fails if fewer than four ksw or auto commands retire OK or fewer than three reti
 drawn partly from modup, moddown, rescale and tqscale, always on handles whose parameter set is resident,
 because the specification leaves a scaling command on a handle of a set that is not resident open.
 
+The queue tests of ``dv/tests/test_queues.py`` run as ``make test-queue-<build>-<test>`` on both layout-size
+configurations. They hold the ready or data signals of the memory models and of the register port for thousands
+of cycles with work queued behind them, so that the command queues, the DMA FIFOs and the key-window credits
+reach their limits, and every result is then checked against the model. The cases are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What is checked
+   * - ``test_write_stall``
+     - eight stores of one 16-limb handle with AW and W of ``ct`` held, then W alone, then the records of short commands with AW held
+   * - ``test_read_stall``
+     - a 16-limb load and seven stores behind it with the read data of ``ct`` withheld, then with ARREADY held, then the load behind a store with W held
+   * - ``test_short_command_burst``
+     - four transforms of one handle of two 16-limb polynomials in flight, then 40 adds, subs and fences in the evaluation domain written at once
+   * - ``test_csr_backpressure``
+     - four reads and four writes of the register port with RREADY and BREADY held low for 200 cycles
+   * - ``test_ksw_ecc_before_stream``
+     - a double-bit error armed before a ksw is queued retires the ksw ECC_ERROR
+   * - ``test_ksw_digit_table_error``
+     - a read error over the digit-constant table of the key retires the ksw MEM_ERROR
+   * - ``test_ksw_key_stalls``
+     - a ksw with w = 1 while the key port withholds its read data for 400 of every 700 cycles, against the toy-RLWE decryption
+
 The automorphism tests of ``dv/tests/test_auto.py`` run as ``make test-auto-<build>-<test>`` on both
 layout-size configurations, and ``make test-auto-<build>`` runs them all. The model follows the specification
 of auto in these tests. Every destination is stored and compared with the model bit for bit. The model applies
@@ -460,19 +486,20 @@ The CI set holds the runs that find faults fastest, with every test present once
 
 - every unit testbench under Verilator with coverage (``make cov-<target>``), and once more on the simulator,
   where a unit has a macro-model run or a second configuration there; ``test-prng-w64_layout`` and the
-  transform cases ``test_throughput`` and ``test_dependent_chains`` on the simulator;
+  transform case ``test_dependent_chains`` on the simulator;
 - every top-level case of CI on W32 layout under Verilator with coverage, from one compiled model, and the rest
   of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds;
 - the first seed of the random streams and of the error streams on W64 layout, and the keyed seed 6 with
   backpressure on W32 layout under coverage, for the AXI cover points;
-- the five random-start cases on the simulator with seed 1 (the Verilator random-start runs are in
-  ``make test-vrand``, outside CI, K32);
+- the queue tests of ``dv/tests/test_queues.py`` on W32 layout under coverage;
+- the five random-start cases on the simulator with seed 1, and the same five on the W32 layout coverage model
+  with seed 3 (``make cov-vrand-w32_layout-<case>``);
 - the eight proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
 once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
-that CI takes under coverage, the exponent sweeps of the automorphism, ``make test-vtop``, ``make test-seeds``,
-``make test-macros`` and ``make perf``. ``make coverage-w64`` runs the W64 layout share under coverage, outside
+that CI takes under coverage, the exponent sweeps of the automorphism, the busy slots of W32 layout and the
+transform throughput case, ``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``. ``make coverage-w64`` runs the W64 layout share under coverage, outside
 CI, because its model did not finish compiling within the step limit on the loaded machine.
 
 The wall times below come from runs of earlier releases, before the coverage share, the proofs and the mapped
@@ -617,7 +644,14 @@ case in the list of known misses, and sub in the evaluation domain on W32, now l
 made before the fix of the twiddle build pointer (K25), which was checked by its own targets afterwards.
 ``.ci/run`` was then run again on the final tree, from a fresh clone with an empty home folder: it took
 42 minutes 15 seconds and ended with ``854 passed, 0 failed``, every mutant row killed or waived and every
-proof passed. Only documents changed after that run.
+proof passed.
+
+After that run the CI set was cut where a case ran twice or where a target is a measurement: the W64 layout
+copies of the ksw and automorphism cases that CI runs on W32 layout, the keyed error seed 5 (the keyed family
+keeps seed 6), the W32 layout busy slots, the transform throughput case and the Verilator runs of
+``test-vtop-ci``, whose model the coverage model replaces. All of them stay in ``make test-full``. The queue
+tests, the random-start cases on the coverage model and the full-size transform coverage run joined CI. A whole
+run was not repeated; the estimate and the step times are in the results (section CI time).
 
 Cover points
 ============
@@ -627,23 +661,31 @@ coverage run is an existing test target run under Verilator with coverage instea
 collects the data from its own runs: the unit testbenches, the transform cases and the W32 layout top-level
 cases of CI run that way, and the W64 layout share runs in ``make coverage-w64``. ``make coverage-report`` merges
 every ``coverage.dat`` and reports lines and branches of ``rtl/`` per unit (by file prefix) and in total against
-90%. Exclusions stand in ``dv/coverage/exclusions.txt``, each with its reason: the package functions that are
-evaluated during elaboration only, and the status UNSUPPORTED, which no command retires now that every unit is
-built.
+90%. The random-start cases run on the same coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``),
+and the grouping of several limbs into one transform tile, which only the full-size builds have, is reached by
+``make cov-test-ntt-full-test_limb_groups`` at W64 full with the behavioural lanes.
 
-The cover points of the test plan are sampled by the testbench. ``dv/tests/rp_cover.py`` counts, from the
-commands and completion records of every run on either simulator, every command on both builds in each domain
-in which it can retire OK, each status and invalid reason, N changing between adjacent commands, dnum = 1,
-dnum = L, L not divisible by dnum, w = 1, w below g, g below the active digits, k = 2N - 1 and k = 5^r,
-coefficients inside the guard band for each scaling command, an SLVERR in each phase of a ksw (record, digit
-table, key stream) and an uncorrectable ECC error before, during and after its key stream, backpressure on every
-AXI channel, and HALT and reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to every FIFO and
-queue of the top level (full) and to the window credits of the key streams (at 0 and at w). A point that no run
-hits fails the report.
+The cover points of the test plan are sampled from what the block did. ``dv/tests/rp_cover.py`` sorts each
+command into its points when the model runs it (its domain, its key record, whether its inputs reach a guard band)
+and hits them only when the block's completion record for that command arrives in memory: the status and invalid
+reason are those of the record, and a point that needs the command to succeed is hit only on an OK record. The
+points are every command on both builds in each domain in which it can retire OK, each status and invalid reason,
+N changing between adjacent commands, dnum = 1, dnum = L, L not divisible by dnum, w = 1, w below g, g below the
+active digits, k = 2N - 1 and k = 5^r, coefficients inside the guard band for each scaling command, an SLVERR in
+each phase of a ksw (record, digit table, key stream) and an uncorrectable ECC error before, during and after its
+key stream, backpressure on every AXI channel as seen at the memory models and the register port, and HALT and
+reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
+of the top level (full) and to the window credits of the key streams (at 0 and at w). A point that no run hits
+fails the report.
 
-The figures are below the target in most units, and many points are unhit (known issue K24). The misses of the
-measured share are listed in ``dv/coverage/known_misses.txt``, each with its reason, and are reported without
-failing CI, as known failures are. The figures of the CI run are given in the results (section Coverage).
+A point is waived in ``dv/coverage/exclusions.txt`` only where it cannot be reached by construction, with the
+reason: the status UNSUPPORTED, the guard band of rescale (which has none), backpressure on ``ct`` B (the engine
+holds BREADY high), the write FIFOs of the key port and of the second read client of each port (which never
+receive a write), and three command FIFOs that never queue more than their depth. The package functions that
+run only during elaboration are excluded from the line figures, and package functions that no module calls are
+excluded as dead code and reported for removal. Misses that remain are listed in
+``dv/coverage/known_misses.txt``, each with its reason, and are reported without failing CI, as known failures
+are (known issue K24). The figures are given in the results (section Coverage).
 
 Mutants
 =======
