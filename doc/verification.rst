@@ -499,7 +499,8 @@ The CI set holds the runs that find faults fastest, with every test present once
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
 once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
 that CI takes under coverage, the exponent sweeps of the automorphism, the busy slots of W32 layout and the
-transform throughput case, ``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``. ``make coverage-w64`` runs the W64 layout share under coverage, outside
+transform throughput case, ``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``.
+``make coverage-w64`` runs the W64 layout share under coverage, outside
 CI, because its model did not finish compiling within the step limit on the loaded machine.
 
 The wall times below come from runs of earlier releases, before the coverage share, the proofs and the mapped
