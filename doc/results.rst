@@ -947,8 +947,8 @@ on an idle core. The steps are given in the following table.
    * - ``make test-top-w64_layout-test_random_stream_seed1``
      - 410 s
      - CI
-   * - ``make test-scale-w64_layout-test_modup_sweep``
-     - 249 s
+   * - ``make test-scale-w64_layout-test_tqscale_sweep``, ``-test_modup_sweep``
+     - 426 s, 249 s
      - CI
    * - ``make test-top-w64_layout-test_arithmetic``
      - 195 s
