@@ -89,19 +89,22 @@ module rp_tb_top #(
   // Reset
   // ---------------------------------------------------------------------------
 
-  // The design stays in reset from time 0 until the testbench has held rst_ni low at a clock edge.
-  // Under Verilator the port starts from a random value, and the testbench's first clock edge
-  // would otherwise reach the design, and its assertions, with rst_ni high.
+  // The design sees no clock edge until the testbench has held rst_ni low at a falling clock edge.
+  // Its reset then falls while the clock is low, so every flop is reset before its first clock edge.
+  // Under Verilator the port and the flops start from random values, and the first clock edge of the
+  // testbench would otherwise reach the design, and its assertions, before the reset.
   logic reset_seen;
+  logic clk;
   logic rst_n;
 
   initial reset_seen = 1'b0;
 
-  always @(posedge clk_i) begin
+  always @(negedge clk_i) begin
     if (!rst_ni) reset_seen <= 1'b1;
   end
 
-  assign rst_n = rst_ni && reset_seen;
+  assign clk   = clk_i && reset_seen;
+  assign rst_n = rst_ni || !reset_seen;
 
   // ---------------------------------------------------------------------------
   // Design
@@ -114,7 +117,7 @@ module rp_tb_top #(
     .axil_req_t (rp_axil_req_t),
     .axil_rsp_t (rp_axil_rsp_t)
   ) u_top (
-    .clk_i     (clk_i),
+    .clk_i     (clk),
     .rst_ni    (rst_n),
     .csr_req_i (csr_req),
     .csr_rsp_o (csr_rsp),
