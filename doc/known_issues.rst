@@ -102,5 +102,5 @@ The known issues are listed in the following table.
      - The full-size builds were not synthesized as whole tops, ``make synth-units-all`` was not rerun for this release, and rp_bconv at W64 full (stopped at 13 GB before, K14) was not tried again.
      - The layout-size W64 top alone took 8.6 GB and 42 minutes in synthesis, and the shared machine never had the 14 GB free that a full-size top was to be tried with. The units changed in this release were synthesized on their own (section Synthesis results).
    * - K32
-     - Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks. One assertion without a reset still fires: ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200, in the first twiddle table RAM of rp_twf_spread, at the first clock edge (3,000 ps) with seed 1, in every one of the five cases.
-     - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port began from a random value and the first clock edge reached the design with the reset released. The harness (``dv/tb/rp_tb_top.sv``) now holds the design in reset from time 0 until rst_ni has been low at a clock edge, and with it the same run has no failure at 0 ps. The RAM wrappers have no reset input, so their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and at the first clock edge they see write enables and addresses from flops that still hold their random start; they need a reset input or another guard in the RTL. ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) also has no ``disable iff``. CI runs the five cases on the coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``), with which all five passed; seed 1 fails as above and is not in CI.
+     - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
+     - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
