@@ -65,6 +65,7 @@ include dv/tests_auto.mk
 include dv/tests_ksw.mk
 include dv/tests_review.mk
 include dv/tests_auto_unit.mk
+include dv/tests_queues.mk
 include dv/coverage.mk
 
 .PHONY: test-full
