@@ -837,7 +837,7 @@ Reorder and writer
 
 The chunk buffers of the twelve streams (the second buffers in the W32 builds) form the reorder buffer. The writer looks for the complete chunk whose
 sequence number is next, takes one row of it per cycle (two chunks per row in W32 full), places word w of sweep
-row r in bank w xor ``rp_sweep_mask(r)`` and writes the row at window_row + slot x rows per limb + r, where slot
+row r in bank w xor the sweep mask of row r (doc/interface.rst, Scratchpad layout) and writes the row at window_row + slot x rows per limb + r, where slot
 counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the
 grant of its last row, and the stream ends when every limb-digit has given its pulse.
 

@@ -32,13 +32,9 @@ package rp_bconv_ctl_pkg;
     return word + 72;
   endfunction
 
-  // v as a signed value, and its magnitude split into a low word and high bits
+  // v as a signed value
   function automatic int unsigned v_w(int unsigned word);
     return est_w(word) - 64;
-  endfunction
-
-  function automatic int unsigned v_high_w(int unsigned word);
-    return v_w(word) - word;
   endfunction
 
   // ---------------------------------------------------------------------------

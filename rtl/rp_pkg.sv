@@ -134,46 +134,6 @@ package rp_pkg;
     return rp_clog2(cfg.banks);
   endfunction
 
-  // rows that one limb occupies at ring dimension 2^log_n
-  function automatic int unsigned rp_rows_per_limb(rp_cfg_t cfg, int unsigned log_n);
-    return (32'd1 << log_n) / rp_row_coefs(cfg);
-  endfunction
-
-  // log2 of N2, the length of a matrix row in the two-pass view
-  function automatic int unsigned rp_log_n2(rp_cfg_t cfg, int unsigned log_n);
-    int unsigned half = (log_n + 1) / 2;
-    int unsigned floor_row = rp_clog2(rp_row_coefs(cfg));
-    return (half > floor_row) ? half : floor_row;
-  endfunction
-
-  // log2 of the bank words in one matrix row
-  function automatic int unsigned rp_log_w2(rp_cfg_t cfg, int unsigned log_n);
-    return rp_log_n2(cfg, log_n) - rp_clog2(rp_coef_per_word(cfg));
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Scratchpad layout
-  // ---------------------------------------------------------------------------
-  // Word p of a limb holds coefficients p*E to p*E+E-1. It sits in bank
-  // (p mod B) xor (r mod B), with r = p >> log_w2 its matrix row, at row
-  // limb_row + p / B.
-
-  function automatic int unsigned rp_bank_of(rp_cfg_t cfg, int unsigned log_n, int unsigned word);
-    int unsigned banks = cfg.banks;
-    int unsigned matrix_row = word >> rp_log_w2(cfg, log_n);
-    return (word % banks) ^ (matrix_row % banks);
-  endfunction
-
-  function automatic int unsigned rp_row_of(rp_cfg_t cfg, int unsigned word);
-    return word / cfg.banks;
-  endfunction
-
-  // xor mask of the banks for sweep row a of a limb (every word of the row shares it)
-  function automatic int unsigned rp_sweep_mask(rp_cfg_t cfg, int unsigned log_n, int unsigned row);
-    int unsigned first_word = row * cfg.banks;
-    return (first_word >> rp_log_w2(cfg, log_n)) % cfg.banks;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Command set
   // ---------------------------------------------------------------------------

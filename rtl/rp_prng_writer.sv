@@ -63,7 +63,7 @@ module rp_prng_writer #(
   logic [ROW_W-1:0]      window_row_q;
   logic [RP_CTX_W-1:0]   ctx_q;
 
-  // log2 of the bank words of a matrix row, rp_log_w2 of the package
+  // log2 of the bank words of a matrix row
   function automatic logic [RP_LOG_N_W-1:0] log_w2_of(logic [RP_LOG_N_W-1:0] log_n);
     logic [RP_LOG_N_W-1:0] half;
     half = (log_n + 1'b1) >> 1;
@@ -218,7 +218,7 @@ module rp_prng_writer #(
   logic [LOG_BANKS-1:0] mask;
   row_data_t            placed;
 
-  // word w of sweep row r goes to bank w xor rp_sweep_mask(r), one swap level per mask bit
+  // word w of sweep row r goes to bank w xor the sweep mask of r, one swap level per mask bit
   always_comb begin
     logic [ROW_W+LOG_BANKS-1:0] first_word;
     row_data_t                  level;
