@@ -59,6 +59,12 @@ module rp_cmd_decode
     return range;
   endfunction
 
+  // The metadata of a handle that is not resident is never written, so its set
+  // number is left out rather than used as an index.
+  function automatic logic [RP_CMD_SETS-1:0] set_of(logic resident, logic [RP_SET_W-1:0] set);
+    return resident ? (RP_CMD_SETS'(1) << set) : '0;
+  endfunction
+
   function automatic rp_cmd_href_t href(logic valid, logic [7:0] field);
     rp_cmd_href_t ref_;
     ref_.valid  = valid;
@@ -198,10 +204,12 @@ module rp_cmd_decode
 
   assign count = !kind.select_a ? geom_a_q.meta.polys : (!kind.select_b ? geom_b_q.meta.polys : 2'd1);
 
-  // modup in the coefficient domain is the one conversion without scratch rows
+  // Modup in the coefficient domain is the one conversion without scratch rows.
+  // A modup whose source is not resident claims no scratch, because it retires
+  // INVALID and its source's domain is unknown.
   logic scratch_used;
 
-  assign scratch_used = !(kind.modup && !geom_a_q.meta.eval);
+  assign scratch_used = !(kind.modup && !(geom_a_q.resident && geom_a_q.meta.eval));
 
   // ---------------------------------------------------------------------------
   // Row stage and checks
@@ -361,7 +369,7 @@ module rp_cmd_decode
     end
 
     if (kind.store) begin
-      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.sets = fp.sets | set_of(geom_a_q.resident, geom_a_q.meta.set);
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.rows_a = rows(ok, geom_a_q.offset[0], geom_a_q.offset[geom_a_q.meta.polys]);
       fp.mem_write = ok;
@@ -377,9 +385,9 @@ module rp_cmd_decode
 
     if (kind.transform) begin
       fp.transform = ok;
-      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.sets = fp.sets | set_of(geom_a_q.resident, geom_a_q.meta.set);
       if (!kind.in_place && !desc_q.create) begin
-        fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
+        fp.sets = fp.sets | set_of(geom_d_q.resident, geom_d_q.meta.set);
       end
       fp.read_a  = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
@@ -420,10 +428,10 @@ module rp_cmd_decode
     end
 
     if (kind.elementwise) begin
-      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
-      fp.sets[geom_b_q.meta.set] = fp.sets[geom_b_q.meta.set] | geom_b_q.resident;
+      fp.sets = fp.sets | set_of(geom_a_q.resident, geom_a_q.meta.set);
+      fp.sets = fp.sets | set_of(geom_b_q.resident, geom_b_q.meta.set);
       if (!desc_q.create) begin
-        fp.sets[geom_d_q.meta.set] = fp.sets[geom_d_q.meta.set] | geom_d_q.resident;
+        fp.sets = fp.sets | set_of(geom_d_q.resident, geom_d_q.meta.set);
       end
       fp.read_a           = href(1'b1, desc_q.src_a);
       fp.read_b           = href(1'b1, desc_q.src_b);
@@ -461,7 +469,7 @@ module rp_cmd_decode
     end
 
     if (kind.keyswitch) begin
-      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.sets = fp.sets | set_of(geom_a_q.resident, geom_a_q.meta.set);
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
       fp.write_s = href(1'b1, desc_q.scratch);
@@ -500,7 +508,7 @@ module rp_cmd_decode
     end
 
     if (kind.convert) begin
-      fp.sets[geom_a_q.meta.set] = geom_a_q.resident;
+      fp.sets = fp.sets | set_of(geom_a_q.resident, geom_a_q.meta.set);
       fp.read_a = href(1'b1, desc_q.src_a);
       fp.write_d = href(1'b1, desc_q.dst);
       fp.write_s = href(scratch_used, desc_q.scratch);

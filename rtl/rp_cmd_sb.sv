@@ -73,6 +73,27 @@ module rp_cmd_sb
     return hit;
   endfunction
 
+  // The parts of a footprint that the rules read. The transform bit is left
+  // out, because passing reads it in the issue cycle.
+  function automatic rp_cmd_fp_t rule_view(rp_cmd_fp_t fp);
+    rp_cmd_fp_t view;
+    view           = fp;
+    view.transform = 1'b0;
+    if (!fp.read_a.valid) view.read_a = '0;
+    if (!fp.read_b.valid) view.read_b = '0;
+    if (!fp.write_d.valid) view.write_d = '0;
+    if (!fp.write_s.valid) view.write_s = '0;
+    if (!fp.rows_write.valid) view.rows_write = '0;
+    if (!fp.rows_scratch.valid) view.rows_scratch = '0;
+    if (!fp.rows_a.valid) view.rows_a = '0;
+    if (!fp.rows_b.valid) view.rows_b = '0;
+    if (!fp.mem_read && !fp.mem_write) begin
+      view.mem_first = '0;
+      view.mem_last  = '0;
+    end
+    return view;
+  endfunction
+
   function automatic logic conflict(rp_cmd_fp_t cand, rp_cmd_fp_t held);
     logic memory;
     logic sets;
@@ -101,12 +122,16 @@ module rp_cmd_sb
   logic       [  RP_CTX-1:0] conflict_q;
   logic       [  RP_CTX-1:0] writes_src_q;
   logic                      compared_q;
+  rp_cmd_fp_t                compared_fp_q;
+  logic                      stable;
   logic       [RP_CTX_W-1:0] alloc_q;
   logic       [RP_CTX_W-1:0] oldest_q;
   logic       [         3:0] count_q;
 
   // The comparison against all contexts is registered. A context that frees in
   // the meantime is masked by busy_q, and none is allocated but by this issue.
+  // The decoder recomputes a waiting footprint every cycle, so a candidate
+  // issues only while its footprint equals the one that was compared.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       conflict_q <= '0;
@@ -119,8 +144,9 @@ module rp_cmd_sb
     end
   end
 
-  // read only through busy_q, which is reset
+  // read only through compared_q and busy_q, which are reset
   always_ff @(posedge clk_i) begin
+    compared_fp_q <= rule_view(cand_fp_i);
     for (int ctx = 0; ctx < RP_CTX; ctx++) begin
       writes_src_q[ctx] <= fp_q[ctx].transform && same(fp_q[ctx].write_d, cand_fp_i.read_a);
     end
@@ -154,8 +180,9 @@ module rp_cmd_sb
                     ((parents == '0) || (in_place && ((parents & (parents - 1'b1)) == '0)));
   assign passed = may_pass ? held_transform : '0;
 
-  assign issue_o         = compared_q && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
-                           !busy_q[alloc_q] && !halt_i && job_ready_i;
+  assign stable  = rule_view(cand_fp_i) == compared_fp_q;
+  assign issue_o = compared_q && stable && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
+                   !busy_q[alloc_q] && !halt_i && job_ready_i;
   assign issue_ctx_o = alloc_q;
   assign src_pending_o = (parents != '0);
   assign issue_parents_o = parents;
@@ -212,6 +239,9 @@ module rp_cmd_sb
     (issue_o && ((conflict_q & busy_q) != '0)) |-> cand_fp_i.transform);
   one_parent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> $onehot0(parents));
+  issue_as_compared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_o |-> (compared_q && rule_view(cand_fp_i) == compared_fp_q));
 
   // Reference hazard rules, written apart from the comparison above: a command
   // waits for an earlier one when either writes a handle, row or byte the

@@ -159,27 +159,11 @@ module cmd_sb_harness
   // Neighbour rules
   // ---------------------------------------------------------------------------
 
-  // Retirement frees the oldest context, once. The decoder holds a waiting
-  // candidate, but for the transform bit, which falls when a source is
-  // poisoned and rises when the poison clears.
-  rp_cmd_fp_t cand_held;
-  rp_cmd_fp_t last_held;
-
+  // Retirement frees the oldest context, once. The candidate's footprint is
+  // free in every cycle.
   always_comb begin
-    cand_held           = cand_fp;
-    cand_held.transform = 1'b0;
-    last_held           = last_fp_q;
-    last_held.transform = 1'b0;
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      if (free) begin
-        assume (busy_q[free_ctx] && free_ctx == oldest_q);
-      end
-      if (cand_valid && last_valid_q && !last_issue_q) begin
-        assume (cand_held == last_held);
-      end
+    if (rst_n && free) begin
+      assume (busy_q[free_ctx] && free_ctx == oldest_q);
     end
   end
 
