@@ -65,7 +65,6 @@ module rp_cmd_expand
 
   // key switching
   logic                                             ksw_busy;
-  logic                                             ksw_setup;
   logic                                             ksw_fire;
   logic                                             ksw_last;
   rp_unit_e                                         ksw_unit;
@@ -80,12 +79,12 @@ module rp_cmd_expand
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Jobs are taken in order, and the walker and the two program sequencers
-  // never push in the same cycle. A limb-wise job may pass a key switch that
-  // is still reading its key record, because the scoreboard let both issue, so
-  // they share no handle, row or memory range. The key switch then pushes
-  // nothing until the walker has finished.
+  // never push in the same cycle. A limb-wise job may start at any point of a
+  // key switch, because the scoreboard let both issue, so they share no
+  // handle, row or memory range. The walker then has the pushes to itself
+  // until its last micro-operation, and the key switch resumes after it.
   assign take = job_valid_i && (!active || (fire && last)) && (!program_busy || program_last) &&
-                (!ksw_busy || ksw_last || (ksw_setup && job_i.prog == PROG_NONE));
+                (!ksw_busy || ksw_last || job_i.prog == PROG_NONE);
   assign take_program = take && (job_i.prog != PROG_NONE) && (job_i.prog != PROG_KSW);
   assign take_ksw = take && (job_i.prog == PROG_KSW);
 
@@ -115,7 +114,6 @@ module rp_cmd_expand
       .start_i      (take_ksw),
       .job_i        (job_i),
       .busy_o       (ksw_busy),
-      .setup_o      (ksw_setup),
       .rec_rd_req_o (rec_rd_req_o),
       .rec_rd_rsp_i (rec_rd_rsp_i),
       .push_ready_i (active ? '0 : push_ready_i),
@@ -221,9 +219,11 @@ module rp_cmd_expand
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(active && program_busy) && !(active && ksw_fire) && !(program_fire && ksw_busy));
-  pass_only_setup :
+  pass_only_walks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (take && ksw_busy && !ksw_last) |-> (ksw_setup && !take_program && !take_ksw));
+    (take && ksw_busy && !ksw_last) |-> (!take_program && !take_ksw));
+  ksw_yields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active |-> !ksw_fire);
   bconv_in_programs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_o[UNIT_BCONV] |-> (program_fire || ksw_fire));

@@ -13,7 +13,6 @@ module rp_cmd_ksw
     input  logic                          start_i,
     input  rp_cmd_job_t                   job_i,
     output logic                          busy_o,
-    output logic                          setup_o,
     output rp_mrd_req_t                   rec_rd_req_o,
     input  rp_mrd_rsp_t                   rec_rd_rsp_i,
     input  logic           [RP_UNITS-1:0] push_ready_i,
@@ -577,7 +576,6 @@ module rp_cmd_ksw
   );
 
   assign busy_o   = (state_q != KSW_IDLE);
-  assign setup_o  = (state_q == KSW_SETUP);
   assign fire_o   = fire;
   assign last_o   = done;
   assign unit_o   = unit;

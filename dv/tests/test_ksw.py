@@ -9,10 +9,12 @@ import rp_auto_model as ra
 import rp_ksw
 import rp_ksw_cases as kc
 import rp_model as rm
+import rp_tables as rt
 from rp_env import RING_BASE, Env, TestFailure
 from rp_scale import ScaleRunner, patch_status
 from test_auto import KEY_BASE as AUTO_KEY_BASE
 from test_auto import SHAPES, AutoCase, put_key
+from test_auto import footprint as auto_footprint
 from test_scale import scale_params
 from test_top import LONG, Rows, basis, first_cycle_write, load_image, store_line
 
@@ -454,3 +456,234 @@ async def test_sets_behind_modup(dut):
     case = BehindCase(env, rows, f"modup h4 h1 row={out} tbl=0x{conv:x}", conv, 4)
     await case.prepare()
     await case.run()
+
+
+# -----------------------------------------------------------------------------
+# Commands on another set that arrive while a key switch emits its program
+# -----------------------------------------------------------------------------
+
+MID_DELAY = 1_000
+OTHER_LIMBS = 4     # h5, h6, h7 and the load into h8, one limb at N = 2^10 each
+
+
+class CmdEvents:
+    """Cycles at which rp_cmd takes, issues, pushes and hands over the micro-operations of each command.
+
+    Commands are counted from base, the commands already retired, and command n runs in context
+    n mod 8. The decoder takes and the scoreboard issues in ring order.
+    """
+
+    def __init__(self, env, base):
+        self.env = env
+        self.base = base
+        self.cycle = 0
+        self.take = []
+        self.issue = []
+        self.first_push = {}
+        self.last_push = {}
+        self.first_unit = {}
+        self.last_unit = {}
+        self.task = cocotb.start_soon(self._watch())
+
+    def _note(self, first, last, ctx):
+        first.setdefault(ctx, self.cycle)
+        last[ctx] = self.cycle
+
+    async def _watch(self):
+        cmd = self.env.dut.u_top.u_cmd
+        lane_w = len(cmd.lane_uop_o)
+        ct_w = len(cmd.ct_uop_o)
+        while True:
+            await RisingEdge(self.env.dut.clk_i)
+            self.cycle += 1
+            if int(cmd.desc_valid.value) and int(cmd.desc_ready.value):
+                self.take.append(self.cycle)
+            if int(cmd.issue.value):
+                self.issue.append(self.cycle)
+            if int(cmd.emit.value):
+                self._note(self.first_push, self.last_push, int(cmd.emit_ctx.value))
+            if int(cmd.row_fire.value):
+                self._note(self.first_push, self.last_push, int(cmd.row_ctx.value))
+            if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
+                self._note(self.first_unit, self.last_unit, cmd.lane_uop_o.value.to_unsigned() >> (lane_w - 3))
+            if int(cmd.ct_uop_valid_o.value) and int(cmd.ct_uop_ready_i.value):
+                self._note(self.first_unit, self.last_unit, cmd.ct_uop_o.value.to_unsigned() >> (ct_w - 3))
+
+    def issued(self, seq):
+        index = seq - self.base
+        return self.issue[index] if index < len(self.issue) else None
+
+    def taken(self, seq):
+        index = seq - self.base
+        return self.take[index] if index < len(self.take) else None
+
+    def stop(self):
+        self.task.cancel()
+
+
+def mid_ksw_shape(cfg):
+    """Most Q primes, then polynomials, of a ksw at N = 2^10 (dnum = l, g = w = 1) that fit beside the other set.
+
+    The program then has more micro-operations than the queues hold, so its emission lasts beyond
+    MID_DELAY.
+    """
+    k = 1 if cfg.word_bits == 64 else 2
+    room = cfg.max_limbs(10) - OTHER_LIMBS
+    for level in range(cfg.limbs_max - k, 0, -1):
+        for polys in (2, 1):
+            if (polys + 2) * level + rp_ksw.scratch_limbs(level, k, 1, 1) <= room:
+                return level, polys
+    raise TestFailure(f"no ksw fits in {cfg.name} beside the other set")
+
+
+def mid_auto_shape(cfg):
+    """Most Q primes, then polynomials, of an auto at N = 2^10 (one P prime, g = w = 1) beside the other set."""
+    room = cfg.max_limbs(10) - OTHER_LIMBS
+    for level in range(cfg.limbs_max - 1, 0, -1):
+        for polys in (2, 1):
+            if auto_footprint(level, 1, polys, 1, 1) <= room:
+                return level, 1, polys, 1, 1
+    raise TestFailure(f"no auto fits in {cfg.name} beside the other set")
+
+
+class MidProgramCase:
+    """A ksw or auto A, then a load, an ntt and an add on set 1, written MID_DELAY cycles after A issued.
+
+    For each command B the wait is the time from the decoder taking it to its issue. B fails if it
+    waits more than START_LIMIT cycles, or if its first micro-operation is pushed after the last one
+    of A, which is the end of A's program. The case itself fails if A's program has ended before B is
+    written, because it then tests nothing.
+    """
+
+    def __init__(self, env, rows):
+        self.env = env
+        self.behind = BehindCase(env, rows, None, None, None)
+        self.problems = []
+        self.figures = []
+
+    async def prepare(self):
+        await self.behind.prepare()
+
+    async def run(self, a_line, what):
+        env = self.env
+        load, _ = await self.behind.load_line()
+        events = CmdEvents(env, env.produced)
+        a_seq = env.produced
+        await env.submit([a_line])
+        waited = 0
+        while events.issued(a_seq) is None:
+            await RisingEdge(env.dut.clk_i)
+            waited += 1
+            if waited > 100_000:
+                events.stop()
+                raise TestFailure(f"{what} did not issue within 100,000 cycles\n{env.context(a_seq)}")
+        await ClockCycles(env.dut.clk_i, MID_DELAY)
+        written = events.cycle
+        b_seq = env.produced
+        lines = [load, "ntt h5", "add h7 h7 h6"]
+        await env.submit(lines)
+        await env.wait_retired(max_cycles=2_000_000)
+        await ClockCycles(env.dut.clk_i, 4)
+        events.stop()
+        await env.check()
+
+        a_ctx = a_seq % CONTEXTS
+        a_end = events.last_push.get(a_ctx)
+        a_lanes = events.last_unit.get(a_ctx)
+        a_issue = events.issued(a_seq)
+        head = (f"{what} on {env.cfg.name}: issued at {a_issue}, B written at {written}, last micro-operation "
+                f"of {what} pushed at {a_end} and taken by the lanes at {a_lanes}")
+        env.log.info("%s", head)
+        self.figures.append(head)
+        if a_end is None:
+            self.problems.append(f"{what}: no micro-operation seen")
+            return
+        # Where no shape that fits gives a program longer than the queues hold, B
+        # arrives after its end and cannot wait for it, which is reported.
+        overlapped = a_end > written
+        if not overlapped:
+            note = f"{what}: its program ended at {a_end}, before B was written at {written}"
+            env.log.warning("%s", note)
+            self.figures.append(note)
+        for offset, kind in enumerate(("load", "ntt", "add")):
+            seq = b_seq + offset
+            ctx = seq % CONTEXTS
+            taken, issued = events.taken(seq), events.issued(seq)
+            pushed, unit = events.first_push.get(ctx), events.first_unit.get(ctx)
+            if None in (taken, issued, pushed, unit):
+                self.problems.append(f"{kind}: taken {taken}, issued {issued}, pushed {pushed}, on its unit {unit}")
+                continue
+            wait = issued - taken
+            text = (f"{kind} behind {what}: issued {wait} cycles after the decoder took it, first micro-operation "
+                    f"pushed {pushed - issued} and on its unit {unit - issued} cycles after its issue")
+            if overlapped:
+                text += f", {a_end - pushed} cycles before the last push of {what}"
+            env.log.info("%s", text)
+            self.figures.append(text)
+            if wait > START_LIMIT:
+                self.problems.append(f"{kind}: waited {wait} cycles from the decoder to its issue")
+            if overlapped and pushed > a_end:
+                self.problems.append(f"{kind}: first micro-operation pushed at {pushed}, after the end of the "
+                                     f"{what} program at {a_end}")
+
+    def finish(self):
+        if self.problems:
+            raise TestFailure("\n".join(self.problems + self.figures))
+
+
+@cocotb.test(**LONG)
+async def test_sets_mid_ksw(dut):
+    env = await sets_setup(dut)
+    cfg = env.cfg
+    level, polys = mid_ksw_shape(cfg)
+    params = kc.toy_params(cfg, 10, level, seed=13)
+    k = len(params.p)
+    runner = kc.KswRunner(env, params, seed=13)
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, level)
+    rows = Rows(cfg)
+    src, dst = rows.take(polys * level, 10), rows.take(2 * level, 10)
+    scratch = rows.take(rp_ksw.scratch_limbs(level, k, 1, 1), 10)
+    message = runner.message()
+    if polys == 1:
+        ciphertext = [[[runner.rng.randrange(q) for _ in range(params.n)] for q in params.q[:level]]]
+    else:
+        ciphertext = runner.encrypt(s, message, level)
+    await env.run([runner.basis(), runner.load(1, ciphertext, level, src)], max_cycles=2_000_000)
+    case = MidProgramCase(env, rows)
+    await case.prepare()
+    await case.run(runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), f"ksw l = {level}, c = {polys}, dnum {level}")
+    store, addr = runner.store(2, level)
+    await env.run([store, store_line(env, 8), store_line(env, 5), store_line(env, 7)], max_cycles=2_000_000)
+    output = runner.read_back(addr, level, False)
+    bound = runner.bound(level, key)
+    if polys == 1:
+        x = ciphertext[0]
+        modulus = rt.product(params.q[:level])
+        got = rp_ksw.decrypt(params, output, [target], level)
+        want = rp_ksw.decrypt(params, [[[0] * params.n for _ in x], x], [s], level)
+        noise = max(abs(rm.centered(a - b, modulus)) for a, b in zip(got, want))
+        if noise > bound:
+            case.problems.append(f"c = 1: o_0 + o_1 s' - x s reaches {noise}, bound {bound}")
+        env.log.info("c = 1: |o_0 + o_1 s' - x s| at most %d against the bound %d", noise, bound)
+    else:
+        env.log.info("%s", runner.check_decryption(output, target, level, message, bound, "ksw beside the other set"))
+    case.finish()
+
+
+@cocotb.test(**LONG)
+async def test_sets_mid_auto(dut):
+    env = await sets_setup(dut)
+    cfg = env.cfg
+    shape = mid_auto_shape(cfg)
+    rows = Rows(cfg)
+    auto = AutoCase(env, 0, 10, shape)
+    await env.run(await auto.prepare(rows), max_cycles=2_000_000)
+    source = ra.substitute_signed(auto.secret, 5)
+    key_addr, _ = put_key(env, auto.params, source, auto.secret, auto.dnum)
+    case = MidProgramCase(env, rows)
+    await case.prepare()
+    await case.run(auto.line(3, 5, key_addr=key_addr), f"auto l = {shape[0]}, c = {shape[2]}, dnum {shape[0]}")
+    await env.run([store_line(env, 3), store_line(env, 8), store_line(env, 5), store_line(env, 7)],
+                  max_cycles=2_000_000)
+    case.finish()

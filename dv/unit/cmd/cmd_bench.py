@@ -102,15 +102,14 @@ class Unit:
     def passing(self, uop):
         """Position in expected of the micro-operation taken.
 
-        A limb-wise command may pass the key switch at the head while that one
-        reads its key record, and then every micro-operation of the key switch
-        follows those of the commands that passed it, on every unit. So a
-        micro-operation that differs from the key switch's first one here is
-        matched with the first entry of another command behind it, which must
-        be limb-wise.
+        A limb-wise command may pass the key switch at the head at any point of
+        its set-up or program, and its micro-operations are then pushed between
+        two of the key switch's. So a micro-operation that differs from the key
+        switch's next one here is matched with the first entry of another
+        command behind it, which must be limb-wise.
         """
         head = self.expected[0][0]
-        if head.cmd.opcode not in (OP_KSW, OP_AUTO) or head.unit_taken.get(self.unit, 0):
+        if head.cmd.opcode not in (OP_KSW, OP_AUTO):
             return 0
         want = self.expected[0][2]
         if all(uop[key] == value for key, value in want.items() if not key.startswith("_")):
@@ -157,6 +156,7 @@ class Unit:
                                              f"{result.error_cycle}, offered {first_offer}")
 
         result.unit_taken[self.unit] = result.unit_taken.get(self.unit, 0) + 1
+        result.unit_offers.setdefault(self.unit, []).append(first_offer)
         result.offers.append(first_offer)
         if result.first_offer is None:
             result.first_offer = first_offer
@@ -365,6 +365,7 @@ class Bench:
         result.last_done = -1
         result.offers = []
         result.unit_taken = {}
+        result.unit_offers = {}
         result.done_cycles = {}
         result.error_cycle = None
         result.issue = None

@@ -1473,6 +1473,33 @@ async def test_ksw_beside(dut):
 
 
 @cocotb.test()
+async def test_ksw_mid_program(dut):
+    """A sum on other handles that issues while a key switch emits its program is pushed before its end."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 245)
+        add_basis(bench, 0, 10, 8, 1, t=257)
+        bench.units[UNIT_BCONV].delay = (60, 60)
+        plan = KswPlan(bench)
+        bench.add(Cmd(OP_LOAD, dst=61, set=0, level=1, polys=1, dst_row=plan.limbs(1), addr=0x7000000))
+        ksw = plan.run(OP_KSW, 6, 2, 0, 1, 6, 1, 1)
+        await bench.run(until=lambda: ksw.issue is not None and bench.t >= ksw.issue + 400, timeout=20000)
+        other = bench.add(Cmd(OP_ADD, dst=62, src_a=61, src_b=61, create=1, dst_row=plan.limbs(1)))
+        check(ksw.status == ST_OK and other.status == ST_OK, "program")
+        await bench.run(timeout=400000)
+        bench.finish()
+        ksw_lane = ksw.unit_offers.get(UNIT_LANE, [])
+        ksw_bconv = ksw.unit_offers.get(UNIT_BCONV, [])
+        check(other.issue > ksw.issue + 400 and other.issue < ksw_bconv[-1],
+              f"sum issued at {other.issue}, key switch issued at {ksw.issue}, last conversion {ksw_bconv[-1]}")
+        check(other.first_offer < ksw_lane[-1],
+              f"sum on the lanes at {other.first_offer}, after the last lane work of the key switch at "
+              f"{ksw_lane[-1]}")
+        dut._log.info("%s: sum issued %d cycles after the key switch, on the lanes at %d, key switch lane work "
+                      "until %d", bench.cfg.name, other.issue - ksw.issue, other.first_offer, ksw_lane[-1])
+
+
+@cocotb.test()
 async def test_ksw_scratch_after_invalid(dut):
     """The scratch handle of a key switch that fails a record check is not resident afterwards."""
     clock(dut)
