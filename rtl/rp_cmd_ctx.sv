@@ -214,7 +214,16 @@ module rp_cmd_ctx
     assert property (@(posedge clk_i) disable iff (!rst_ni) (parents_q[ctx] & ~busy_q) == '0);
     parents_of_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q[ctx] |-> (parents_q[ctx] == '0));
+    complete_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (complete_o[ctx] && !(free_i && 32'(free_ctx_i) == ctx)) |=> complete_o[ctx]);
+    taint_final :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (busy_q[ctx] && parents_q[ctx] == '0 && !(alloc_i && 32'(alloc_ctx_i) == ctx)) |=>
+        $stable(tainted_q[ctx]));
   end
+  complete_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (complete_o & ~busy_q) == '0);
   parents_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> ((alloc_parents_i & ~busy_q) == '0) && !alloc_parents_i[alloc_ctx_i]);

@@ -159,6 +159,9 @@ module rp_cmd_walk
   one_carry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire |-> !(addr_low_q[RP_CMD_IMAGE_W] && (addr_low_q + {1'b0, addr_step_q}) < addr_low_q));
+  dma_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && job_q.unit == UNIT_DMA_CT) |-> (dma_o.addr[5:0] == '0));
   take_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> (!active_q || (fire && last)));
   payload_held :

@@ -163,6 +163,34 @@ module rp_key_walk #(
   step_while_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_i |-> active_q && !start_i);
 
+  spend_in_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spend_i |-> active_q && !start_i);
+
+  start_with_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> group_i != '0);
+
+  // Window space that can still come back to the stream: spent credits and
+  // skipped limb-digits, less what its context has returned.
+  logic [POS_W+COUNT_W:0] ref_owed_q;
+  logic                   ref_own_credit;
+
+  assign ref_own_credit = credit_valid_i && (credit_ctx_i == ctx_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_owed_q <= '0;
+    end else if (start_i) begin
+      ref_owed_q <= '0;
+    end else begin
+      ref_owed_q <= ref_owed_q + (POS_W + COUNT_W + 1)'(spend_i) + (POS_W + COUNT_W + 1)'(step_i && skipping) -
+                    (ref_own_credit ? (POS_W + COUNT_W + 1)'(credit_count_i) : '0);
+    end
+  end
+
+  credits_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_own_credit |-> (POS_W + COUNT_W + 1)'(credit_count_i) <= ref_owed_q);
+
   walk_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_q |-> (group_base_q <= digit_q) && (digit_q < group_end_q) && (group_end_q <= digits_q)
