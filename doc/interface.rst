@@ -400,8 +400,9 @@ in the same memory is also free, so the host must separate such a pair with a fe
 
 Between issue and retirement, commands that do not conflict may run in any order. Loads and stores are expanded
 apart from the other commands, so their traffic on the ciphertext port can start while an earlier ksw, auto or
-basis conversion is still running. A load, store, transform, element-wise command or basis can also reach its
-unit ahead of an earlier ksw or auto that is still reading its key record.
+basis conversion is still running. A transform, element-wise command or basis that issues behind a ksw or auto
+also starts before the key switch has finished, while it reads its key record or runs its program, and its
+work then shares the units with the key switch in the order in which it reached them.
 
 A command on a resident parameter set never waits for another set to be loaded or used, except where the two
 commands share a unit (the table reader of basis and modup, the conversion array, the lanes, a DMA port). When

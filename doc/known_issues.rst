@@ -66,8 +66,8 @@ The known issues are listed in the following table.
      - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
      - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
    * - K20
-     - A limb-wise command on another set that arrives after a ksw or auto has finished its set-up still waits until the whole key-switching program has been emitted; that case was not measured.
-     - Loads and stores have a walker of their own, and a limb-wise command may pass a key switch that is reading its key record. A load, an ntt and an add on another set queued behind a ksw, an auto and a modup reach their unit within 13 cycles and start within 14 cycles on both layout builds (``make test-ksw-<build>-test_sets_behind_ksw`` and the auto and modup tests); before the change the load waited 275 cycles. The new tests read the lane handshake inside rp_cmd and assume that command n runs in context n mod 8.
+     - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
+     - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout every auto that fits beside the other set's four handles emits its whole program within 300 cycles of its issue, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and assume that command n runs in context n mod 8.
    * - K21
      - The ksw target is met by 1,008 cycles with a window that holds the whole key (18,960 against 19,968, ``make perf-ksw-w64``). The w = 9 run and the shapes of design review KS1 and KS2 (w = g', g < d) were not timed for this release.
      - Two constant slots per context fetch each digit's ModUp constants while the previous digit runs, and two conversion passes are in flight. The w = 9 run did not fit in the time left on the shared machine.
@@ -75,8 +75,8 @@ The known issues are listed in the following table.
      - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
      - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).
    * - K23
-     - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
-     - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.
+     - Closed. The proof of the scoreboard assumed that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison while rp_cmd_decode recomputes the footprint every cycle. Without the assumption a depth-8 bounded check found an issue whose footprint changed in the issue cycle.
+     - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
    * - K24
      - Coverage misses its target in three units and leaves cover points unhit. The final CI run of this release measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%; every other unit is above 90% of both. Six points of the test plan (sub in the evaluation domain on W32, status ECC_ERROR, the guard band of rescale, an ECC error before the key stream, backpressure on ct B and csr AR) and 39 of the 45 bound FIFO, queue and credit points are unhit; an SLVERR in the digit table of a ksw was hit in one of the two CI runs only. The status ECC_ERROR is probably sampled from the model's prediction, which the ECC tests patch afterwards, rather than from the block's record (not checked).
      - The misses are listed in ``dv/coverage/known_misses.txt`` with what each missed line is, and are reported without failing, as known failures are. The missed lines are package function bodies and one limb-grouping branch of rp_ntt_sched; whether the functions run only during elaboration, which would make them exclusions, was not checked. No test was written for the unhit points. The W64 layout coverage share is outside CI (``make coverage-w64``) because its model did not finish compiling within the step limit on the loaded machine.

@@ -68,16 +68,22 @@ builds the footprint, the job and the retirement record. The stages recompute ev
 so a basis that retires in the meantime is seen. A descriptor is offered to the scoreboard in the sixth cycle
 after it is taken.
 
+``rp_cmd_sb`` compares the candidate's footprint with every context in flight and registers the result. It also
+registers the compared footprint, with the ranges and handles that are not valid cleared, and issues the candidate
+only in a cycle whose footprint equals it. A footprint that changes while the candidate waits is therefore
+compared again before it issues, and the footprint stored at issue is always the one that was checked. The
+transform bit is left out of the comparison, because the passing of transforms reads it in the issue cycle.
+
 Expansion
 ---------
 
 Issued jobs enter one of two job queues. Loads and stores go to their own queue and walker (``rp_cmd_walk``), which
 pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. A load
 or store never issues while a command it conflicts with is in flight, so the two queues need no order between
-them. ``rp_cmd_expand`` takes the other jobs one at a time, in issue order, so that every micro-operation of a
-command is pushed before any of the next, with one exception given below. Limb-wise commands (load, store,
-transforms, element-wise commands and basis) are walked over polynomials and limbs, one micro-operation per cycle.
-Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
+them. ``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
+before any of the next, except for limb-wise jobs behind a key switch (section `Key switching program`_).
+Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and
+limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
 ``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
 multiplier bit per cycle and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
@@ -165,10 +171,23 @@ forms the digit-block stride, the words of the digit blocks, g (l + k) and d (l 
 and then adds up the scratch region bases, one adder per register, in ten cycles. A record check that fails raises
 an internal error of the context with its own invalid reason, so the command retires INVALID with that reason,
 DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
-the context is marked expanded without a micro-operation. While the set-up runs, the expander takes later
-limb-wise jobs and walks them, and the sequencer pushes its first micro-operation only once the walker is idle.
-From then on the sequencer holds the expander until its last micro-operation, so later jobs other than loads and
-stores emit nothing until then.
+the context is marked expanded without a micro-operation.
+
+While the key switch runs, in its set-up or in its program, the expander takes later limb-wise jobs and walks
+them. The walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
+command that issues behind a key switch starts within a few cycles and then shares the units with it in queue
+order. A later conversion or key switch is taken with the last micro-operation of the program. The sequencer can
+be held for at most seven walked commands in a row, because the key switch keeps its context until it retires
+and commands retire in ring order.
+
+Every micro-operation still enters its queue in one global push order, and the interleaving keeps the rule that a
+micro-operation waits only on completion events of micro-operations pushed before it. Walked micro-operations
+carry no wait. Every wait of the key-switching program counts events of its own context, so it names
+micro-operations of the program pushed before it, and a later command's micro-operations pushed in between are
+neither named by it nor wait on it. The head of every queue therefore waits only on micro-operations pushed
+earlier, and no cycle of waits can form. Both commands issued, so they share no handle, row or memory range, and
+the order in which their micro-operations run changes no result. A walked micro-operation that enters a queue
+behind key-switching work, the lane queue in particular, starts when that work is done.
 
 The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
 l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its

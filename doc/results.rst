@@ -767,8 +767,9 @@ Formal proofs
 
 ``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, each from its own folder, and passes a proof
 only on PASS. Every proved property is also a concurrent assertion at the end of its unit, which the simulator
-runs with the unit's tests. The proofs are listed in the following table. ``make -j8 formal`` took 2 minutes
-24 seconds on the shared machine.
+runs with the unit's tests. The proofs are listed in the following table. Run one after the other
+(``make formal-<proof>``) on the loaded shared machine, the nine proofs took 604 seconds in all, of which ``cmd_sb``
+took 83 seconds, ``cmd_fifo`` 139 seconds and ``spad_arb`` 311 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -795,8 +796,8 @@ runs with the unit's tests. The proofs are listed in the following table. ``make
      - unbounded (PDR), 7 ports, STARVE 8
    * - ``cmd_sb``
      - rp_cmd_sb
-     - issue at the allocation pointer into a free context, never twice, never ahead of an earlier command that conflicts by the hazard rules (written apart from the design's), parents by the source-writer rule
-     - unbounded (induction, depth 6), product sizes; assumes a waiting footprint is stable (K23)
+     - issue at the allocation pointer into a free context, never twice, never ahead of an earlier command that conflicts by the hazard rules (written apart from the design's), parents by the source-writer rule, for a footprint that may change in any cycle
+     - unbounded (induction, depth 6), product sizes
    * - ``cmd_retire``
      - rp_cmd_retire
      - oldest first, once, only when complete, record sequence and fields as written at issue, a failed or poisoned command never retires OK
@@ -806,7 +807,55 @@ runs with the unit's tests. The proofs are listed in the following table. ``make
      - credits never above w, a spend always finds a credit, credits and those owed add up to w while a stream runs, returned credits dropped while it skips, a stream takes exactly digits x positions steps
      - unbounded (induction, closes at 2), 3-bit counts; the cover run reaches its 4 points
 
-The input assumptions of each proof are the rules its neighbours keep, and are written in its harness.
+The input assumptions of each proof are written in its harness. Each is a rule that the neighbouring units keep,
+and each is checked by a concurrent assertion that the simulator runs in the unit and top-level tests, as listed
+in the following table. Where the assertion sits in the unit under proof, it checks that unit's inputs as its
+neighbours drive them. The proofs of the FIFOs also restrict the pushed words to a filler and two tracked words,
+which abstracts the data and constrains no neighbour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+     - Assertion in simulation
+   * - ``split``
+     - the request is beat-aligned and 1 to 16 beats long
+     - ``read_aligned`` and ``read_size`` of rp_dma_client, ``dma_aligned`` of rp_cmd_walk for the ciphertext micro-operations; the load and store engines split requests of the constant 16 beats and step their addresses by whole chunks, which no assertion of rp_dma_load or rp_dma_store checks
+   * - ``cmd_fifo``
+     - a push only while push ready is high or with a flush, a pop only of a valid head
+     - ``no_overflow`` and ``no_underflow`` of rp_cmd_fifo
+   * - ``spad_arb``
+     - a request stays valid until its grant
+     - ``held_until_grant`` of rp_spad_arb and ``req_stable`` of rp_spad
+   * - ``cmd_sb``
+     - only the oldest busy context frees
+     - ``free_in_order`` of rp_cmd_sb and ``retire_oldest_once`` of rp_cmd_retire (also proved by ``cmd_retire``)
+   * - ``cmd_retire``
+     - a record is written into the context at the allocation pointer, which is not busy
+     - ``alloc_free_slot`` of rp_cmd_sb (also proved by ``cmd_sb``), ``issue_into_free`` of rp_cmd_retire and ``alloc_idle`` of rp_cmd_ctx
+   * - ``cmd_retire``
+     - only a busy context is complete, and it stays complete until it frees
+     - ``complete_busy`` and ``complete_held`` of rp_cmd_ctx
+   * - ``cmd_retire``
+     - the taint of the oldest context no longer changes
+     - ``taint_final`` of rp_cmd_ctx (a context without parents keeps its taint), with ``parents_at_alloc`` and ``parents_busy`` (the parents are contexts in flight at issue, so they are older)
+   * - ``cmd_retire``
+     - the write port answers only writes it has taken
+     - ``response_expected`` of rp_cmd_retire
+   * - ``credits``
+     - a spend only with a credit held, inside a running stream that does not skip and does not start
+     - ``credit_spent_only_when_held`` and ``spend_in_stream`` of rp_key_walk
+   * - ``credits``
+     - a step only inside a running stream, and a stream starts with a group of at least one digit
+     - ``step_while_active`` and ``start_with_group`` of rp_key_walk
+   * - ``credits``
+     - the credits returned to the stream's context never exceed the window space it owes
+     - ``credits_owed`` of rp_key_walk
+
+The scoreboard proof assumed before this release that a waiting candidate's footprint stays the same for one
+cycle before it issues. rp_cmd_sb now registers the compared footprint and issues only when the footprint of the
+issue cycle equals it (section Decode of the microarchitecture), and the proof runs without that assumption.
 
 Coverage
 --------
