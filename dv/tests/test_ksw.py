@@ -551,8 +551,8 @@ class MidProgramCase:
 
     For each command B the wait is the time from the decoder taking it to its issue. B fails if it
     waits more than START_LIMIT cycles, or if its first micro-operation is pushed after the last one
-    of A, which is the end of A's program. The case itself fails if A's program has ended before B is
-    written, because it then tests nothing.
+    of A, which is the end of A's program. A program that ended before B was written is reported,
+    because B could not wait for it.
     """
 
     def __init__(self, env, rows):
