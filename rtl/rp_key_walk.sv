@@ -170,7 +170,10 @@ module rp_key_walk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> group_i != '0);
 
   // Window space that can still come back to the stream: spent credits and
-  // skipped limb-digits, less what its context has returned.
+  // skipped limb-digits, less what its context has returned. Only credits that
+  // the count takes are bounded. A stream unit that aborts returns the events
+  // of limb-digits it never walked, so the skipped inner products behind them
+  // return credits that a skipping stream drops.
   logic [POS_W+COUNT_W:0] ref_owed_q;
   logic                   ref_own_credit;
 
@@ -189,7 +192,7 @@ module rp_key_walk #(
 
   credits_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ref_own_credit |-> (POS_W + COUNT_W + 1)'(credit_count_i) <= ref_owed_q);
+    (ref_own_credit && active_q && !skipping) |-> (POS_W + COUNT_W + 1)'(credit_count_i) <= ref_owed_q);
 
   walk_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

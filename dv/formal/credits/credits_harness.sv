@@ -124,16 +124,19 @@ module credits_harness #(
   // ---------------------------------------------------------------------------
   // Both users spend a credit only when one is held and the stream does not
   // skip, step only inside a stream, and start a stream with a group of at
-  // least one digit. Credits of the stream's context never exceed what is owed,
-  // so a stream's credits never arrive after the next stream of the same
-  // context has started. Credits of other contexts are unconstrained.
+  // least one digit. Credits of the stream's context that reach a running
+  // stream which does not skip never exceed what is owed, so a stream's credits
+  // never arrive after the next stream of the same context has started. An
+  // aborted stream unit returns the events of limb-digits it never walked, so
+  // credits beyond the owed ones reach a skipping stream. Credits of other
+  // contexts are unconstrained.
 
   always_comb begin
     if (rst_n) begin
       assume (!spend || (credit && !skipping && active && !start));
       assume (!step || (active && !start));
       assume (!start || (group != '0));
-      assume (!own_credit || (OWED_W'(credit_count) <= owed_q));
+      assume (!own_credit || !active || skipping || (OWED_W'(credit_count) <= owed_q));
     end
   end
 
