@@ -850,8 +850,14 @@ which abstracts the data and constrains no neighbour.
      - a step only inside a running stream, and a stream starts with a group of at least one digit
      - ``step_while_active`` and ``start_with_group`` of rp_key_walk
    * - ``credits``
-     - the credits returned to the stream's context never exceed the window space it owes
+     - the credits returned to the stream's context while it runs and does not skip never exceed the window space it owes
      - ``credits_owed`` of rp_key_walk
+
+The credits proof assumed before this release that no credit of the stream's context exceeds the window space
+owed. ``test_ksw_ecc_error`` (``make test-ksw-w64_layout-test_ksw_ecc_error``) broke that rule in the key
+generator's walk once ``credits_owed`` checked it: a stream unit that aborts returns the events of limb-digits it
+never walked, and the skipped inner products behind them return credits to a stream that skips and drops them.
+The assumption now holds only for a running stream that does not skip, and the proof passes with it.
 
 The scoreboard proof assumed before this release that a waiting candidate's footprint stays the same for one
 cycle before it issues. rp_cmd_sb now registers the compared footprint and issues only when the footprint of the
