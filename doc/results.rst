@@ -769,7 +769,8 @@ Formal proofs
 only on PASS. Every proved property is also a concurrent assertion at the end of its unit, which the simulator
 runs with the unit's tests. The proofs are listed in the following table. Run one after the other
 (``make formal-<proof>``) on the loaded shared machine, the nine proofs took 604 seconds in all, of which ``cmd_sb``
-took 83 seconds, ``cmd_fifo`` 139 seconds and ``spad_arb`` 311 seconds.
+took 83 seconds, ``cmd_fifo`` 139 seconds and ``spad_arb`` 311 seconds. ``credits`` took 66 seconds and
+``credits_cover`` 5 seconds when they ran again with the assumption given below.
 
 .. list-table::
    :header-rows: 1
