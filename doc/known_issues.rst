@@ -66,8 +66,8 @@ The known issues are listed in the following table.
      - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
      - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
    * - K20
-     - A limb-wise command on another set that arrives after a ksw or auto has finished its set-up still waits until the whole key-switching program has been emitted; that case was not measured.
-     - Loads and stores have a walker of their own, and a limb-wise command may pass a key switch that is reading its key record. A load, an ntt and an add on another set queued behind a ksw, an auto and a modup reach their unit within 13 cycles and start within 14 cycles on both layout builds (``make test-ksw-<build>-test_sets_behind_ksw`` and the auto and modup tests); before the change the load waited 275 cycles. The new tests read the lane handshake inside rp_cmd and assume that command n runs in context n mod 8.
+     - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
+     - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and assume that command n runs in context n mod 8.
    * - K21
      - The ksw target is met by 1,008 cycles with a window that holds the whole key (18,960 against 19,968, ``make perf-ksw-w64``). The w = 9 run and the shapes of design review KS1 and KS2 (w = g', g < d) were not timed for this release.
      - Two constant slots per context fetch each digit's ModUp constants while the previous digit runs, and two conversion passes are in flight. The w = 9 run did not fit in the time left on the shared machine.
@@ -75,8 +75,8 @@ The known issues are listed in the following table.
      - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
      - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).
    * - K23
-     - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
-     - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.
+     - Closed. The proof of the scoreboard assumed that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison while rp_cmd_decode recomputes the footprint every cycle. Without the assumption a depth-8 bounded check found an issue whose footprint changed in the issue cycle.
+     - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
    * - K24
      - Coverage of a whole CI run was not measured after this release's coverage changes, and 16 of the 38 bound FIFO, queue and credit points are unhit in the runs that were made. The last complete CI run measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%, before the changes below.
      - The package functions that run only during elaboration are now excluded, with their reasons, and those that no module calls are excluded as dead code: ``rtl/rp_pkg.sv`` lines 137 to 175 (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of, rp_sweep_mask) and ``rtl/rp_bconv_ctl_pkg.sv`` lines 40 to 42 (v_high_w), which should be removed. The ``default`` branch of ``rtl/rp_ntt_sched.sv`` line 239 cannot be reached, because state_q only takes the three named states. The grouping of several limbs into one tile of rp_ntt_sched exists only at full size and is reached by ``make cov-test-ntt-full-test_limb_groups``. The cover points are now sampled from the block's completion records, so ECC_ERROR is counted from ``test_ecc_inject``, and the queue tests (``make test-queue-<build>-<test>``) hit sub and add in the evaluation domain on W32, an SLVERR in the digit table, an ECC error before the key stream and backpressure on csr AR; the guard band of rescale and backpressure on ct B cannot occur and are waived. A merge of only the runs made for this change (the queue tests, the random-start cases, ``test_ecc_inject`` and five transform cases) gave rp_ntt 99.4% of lines and 96.4% of branches, rp_bconv 98.0% and 98.6%, and the packages 97.2% and 100.0%. The point on a refused push could not occur, because every producer waits for the ready (rp_cmd_queue asserts it); it now covers the ready itself, and the duplicate point on rp_cmd_queue was dropped, which leaves 38 bound points. 11 are waived because their FIFO never receives a word or never holds its depth, 11 were hit, and the 16 unhit ones are listed in ``dv/coverage/known_misses.txt`` with what was tried: the auto, conversion, register, key, key-generator and lane queues, the read trackers of the port clients, the key port's load completions and order, and three ct FIFOs that by reading cannot fill (read tags, write responses, W queue), which were not proved.
