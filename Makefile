@@ -63,6 +63,7 @@ include dv/tests_scale.mk
 include dv/tests_prng.mk
 include dv/tests_auto.mk
 include dv/tests_ksw.mk
+include dv/tests_perf.mk
 include dv/tests_auto_unit.mk
 include dv/coverage.mk
 
