@@ -13,9 +13,9 @@ The measured figures are given in the following table, each with the make target
      - at least 0.90
      - 0.949 (0.950 before the twiddle ring change)
      - ``make test-busy-w64-12``
-   * - Busy butterfly slots, N = 2^14, W64 full
+   * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
-     - 0.975, measured before the twiddle ring change
+     - 0.975 (28,672 butterfly cycles in 29,411), the same as before the twiddle ring change
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
