@@ -37,6 +37,6 @@ perf-ksw-shapes:
 	-@$(MAKE) --no-print-directory -k $(addprefix test-perf-w64-,$(PERF_KSW_SHAPES))
 	@grep -h "cycles from start to retirement" $(patsubst %,build/logs/perf_w64_%.log,$(PERF_KSW_SHAPES)) || \
 	  { echo "perf-ksw-shapes: no figure in the logs"; exit 1; }
-	@! grep -l "FAILED" $(patsubst %,build/logs/perf_w64_%.log,$(PERF_KSW_SHAPES))
+	@! grep -l "FAILED\|known failure" $(patsubst %,build/logs/perf_w64_%.log,$(PERF_KSW_SHAPES))
 
 EXTENDED_TESTS += $(PERF_TESTS)
