@@ -23,7 +23,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.921 and 0.973, measured before the twiddle ring change
+     - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
    * - Busy butterfly slots, N = 2^16, W64 full
      - reported
