@@ -25,10 +25,10 @@ The measured figures are given in the following table, each with the make target
      - at least 0.90
      - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
-   * - Busy butterfly slots, N = 2^16, W64 full
-     - reported
-     - not measured (K4)
-     - ``make perf``
+   * - One limb at N = 2^16, ntt then intt of one handle back to back, 2 limbs, W64 full
+     - 8,192 cycles per limb
+     - 8,551.8 cycles per limb, 4.4% above 8,192 (34,207 cycles for 4 limb transforms, 17,924 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.958. Not run with more limbs, over which the fill and the ntt-to-intt turn would spread further
+     - ``make perf-ntt16-w64`` (``test_ntt_n16``)
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
      - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
