@@ -121,6 +121,10 @@ The measured figures are given in the following table, each with the make target
      - reported
      - 19,836 cycles before the two constant slots, not run again for this release; the key port was busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
      - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
+   * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
+     - ``make perf-ksw-shapes`` (``test_ksw_window_g``)
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 25,607 cycles, missed by 5,639 (K21); lanes 16,512, butterflies 15,360, transform engine 17,212, element-wise 1,858, key port 12,711, conversion 18,374, key generator 8,101
