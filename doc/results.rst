@@ -118,8 +118,8 @@ The measured figures are given in the following table, each with the make target
      - 18,960 cycles with two constant slots per context and two conversion passes in flight (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
      - ``make perf-ksw-w64`` (``test_ksw_target_w24``)
    * - ksw as above, W64 full, w = 9
-     - reported
-     - 19,836 cycles before the two constant slots, not run again for this release; the key port was busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 18,937 cycles, met by 1,031 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
      - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
