@@ -120,7 +120,7 @@ The measured figures are given in the following table, each with the make target
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,937 cycles, met by 1,031 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
-     - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
+     - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
