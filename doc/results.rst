@@ -28,7 +28,7 @@ The measured figures are given in the following table, each with the make target
    * - One limb at N = 2^16, ntt then intt of one handle back to back, 2 limbs, W64 full
      - 8,192 cycles per limb
      - 8,551.8 cycles per limb, 4.4% above 8,192 (34,207 cycles for 4 limb transforms, 17,924 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.958. Not run with more limbs, over which the fill and the ntt-to-intt turn would spread further
-     - ``make perf-ntt16-w64`` (``test_ntt_n16``)
+     - ``make test-perf-w64-test_ntt_n16``, which ``make perf-ntt16-w64`` runs
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
      - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
@@ -124,11 +124,15 @@ The measured figures are given in the following table, each with the make target
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
-     - ``make perf-ksw-shapes`` (``test_ksw_window_g``)
+     - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 25,607 cycles, missed by 5,639 (K21); lanes 16,512, butterflies 15,360, transform engine 17,212, element-wise 1,858, key port 12,711, conversion 18,374, key generator 8,101
-     - ``make perf-ksw-shapes`` (``test_ksw_group_1``)
+     - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
+   * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 22,148 cycles, missed by 2,180 (K21); lanes 16,512, butterflies 15,360, transform engine 17,027, element-wise 2,034, key port 12,711, conversion 16,075, key generator 8,144
+     - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported
      - 11,573 cycles before the two constant slots, not run again for this release, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
