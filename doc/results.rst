@@ -11,7 +11,7 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.949 (0.950 before the twiddle ring change)
+     - 0.950 (6,144 butterfly cycles in 6,470), measured again on the present lanes and twiddle ring (0.949 in the run before)
      - ``make test-busy-w64-12``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
