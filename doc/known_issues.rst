@@ -70,7 +70,7 @@ The known issues are listed in the following table.
      - Loads and stores have a walker of their own, and a limb-wise command may pass a key switch that is reading its key record. A load, an ntt and an add on another set queued behind a ksw, an auto and a modup reach their unit within 13 cycles and start within 14 cycles on both layout builds (``make test-ksw-<build>-test_sets_behind_ksw`` and the auto and modup tests); before the change the load waited 275 cycles. The new tests read the lane handshake inside rp_cmd and assume that command n runs in context n mod 8.
    * - K21
      - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,937) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
-     - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes. The figure of 18,960 at w = 24 was not measured again for this release.
+     - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
      - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).

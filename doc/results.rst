@@ -115,8 +115,8 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,960 cycles with two constant slots per context and two conversion passes in flight (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
-     - ``make perf-ksw-w64`` (``test_ksw_target_w24``)
+     - 18,960 cycles with two constant slots per context and two conversion passes in flight, the same in the run on the present RTL (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
+     - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,937 cycles, met by 1,031 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
