@@ -19,7 +19,7 @@ The known issues are listed in the following table.
      - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, and one unit of 212,000 cells took 47 minutes and 4.3 GB in layout, so the builds are taken unit by unit. The DMA's hold repair found its rows full (7,675 fixes); a second attempt with a larger die was not made. 3,362 of the 3,423 violations of rp_scale lie within 3 um of a fakeregfile_128x64 macro, whose M4 supply stripes start closer to the edge than those of the macros that route cleanly (inferred from the LEF, not proved); the same macro kinds are used by scale, ntt, cmd, lane, spad and prng. The DMA's reference keeps 192 store-buffer macros of the key port that synthesis removes as unread. The simulator's compile of a layout-size netlist passed 10 GB and was stopped, so the gate-level test (``make test-gate-<build>``) ran on the RTL top only, to check its harness. Formal proofs now run (``make formal``) and coverage is measured (K24).
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb took 8,551.8 cycles back to back against 8,192, over 2 limbs (``make perf-ntt16-w64``).
-     - The full-size builds simulate at 40 to 85 cycles per second, and at 33 to 58 on the loaded shared machine of this release's runs. Busy slots at 2^12 and 2^14 were measured again on both full-size builds with the present lanes and twiddle ring. The N = 2^16 run holds 2 limbs instead of 8 to fit the time, so its fixed fill and the turn from ntt to intt weigh more per limb. The butterfly count is exactly 8,192 per limb. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.
+     - The full-size builds simulate at 40 to 85 cycles per second, and at 43 to 72 on the loaded shared machine of this release's runs. Busy slots at 2^12 and 2^14 were measured again on both full-size builds with the present lanes and twiddle ring. The N = 2^16 run holds 2 limbs instead of 8 to fit the time, so its fixed fill and the turn from ntt to intt weigh more per limb. The butterfly count is exactly 8,192 per limb. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.
    * - K5
      - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
      - Each of the 32 buffer slots of the load engine carries a chunk of 16 beats around a loop of about 521 cycles at 500 cycles of latency. A slot is released when the last row of its chunk leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
