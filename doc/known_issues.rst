@@ -18,8 +18,8 @@ The known issues are listed in the following table.
      - Place and route, equivalence and the gate-level test are incomplete. ``make pnr`` takes the layout-size builds unit by unit; 10 unit runs pass every criterion and are proved equal to their RTL (csr, lane_ctrl, auto and ew on both layout builds). rp_dma at W64 layout misses hold by -149.7 ps (WC) and -56.4 ps (BC), and its equivalence check is undecided. rp_scale at W64 layout ends with 3,423 router DRC violations after two attempts. The cmd, ntt, lane, bconv and prng units of both builds and the scale, spad and dma units of W32 layout were not run. The synthesized netlists were not simulated.
      - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, and one unit of 212,000 cells took 47 minutes and 4.3 GB in layout, so the builds are taken unit by unit. The DMA's hold repair found its rows full (7,675 fixes); a second attempt with a larger die was not made. 3,362 of the 3,423 violations of rp_scale lie within 3 um of a fakeregfile_128x64 macro, whose M4 supply stripes start closer to the edge than those of the macros that route cleanly (inferred from the LEF, not proved); the same macro kinds are used by scale, ntt, cmd, lane, spad and prng. The DMA's reference keeps 192 store-buffer macros of the key port that synthesis removes as unread. The simulator's compile of a layout-size netlist passed 10 GB and was stopped, so the gate-level test (``make test-gate-<build>``) ran on the RTL top only, to check its harness. Formal proofs now run (``make formal``) and coverage is measured (K24).
    * - K4
-     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots at 2^12 and the DMA rate on W64 full run in ``make test-full`` and ``make perf``.
-     - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.
+     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb took 8,551.8 cycles back to back against 8,192, over 2 limbs (``make perf-ntt16-w64``).
+     - The full-size builds simulate at 40 to 85 cycles per second, and at 43 to 72 on the loaded shared machine of this release's runs. Busy slots at 2^12 and 2^14 were measured again on both full-size builds with the present lanes and twiddle ring. The N = 2^16 run holds 2 limbs instead of 8 to fit the time, so its fixed fill and the turn from ntt to intt weigh more per limb. The butterfly count is exactly 8,192 per limb. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.
    * - K5
      - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
      - Each of the 32 buffer slots of the load engine carries a chunk of 16 beats around a loop of about 521 cycles at 500 cycles of latency. A slot is released when the last row of its chunk leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
@@ -69,8 +69,8 @@ The known issues are listed in the following table.
      - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
      - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and assume that command n runs in context n mod 8.
    * - K21
-     - The ksw target is met by 1,008 cycles with a window that holds the whole key (18,960 against 19,968, ``make perf-ksw-w64``). The w = 9 run and the shapes of design review KS1 and KS2 (w = g', g < d) were not timed for this release.
-     - Two constant slots per context fetch each digit's ModUp constants while the previous digit runs, and two conversion passes are in flight. The w = 9 run did not fit in the time left on the shared machine.
+     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,937) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
+     - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
      - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).

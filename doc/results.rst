@@ -11,11 +11,11 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.949 (0.950 before the twiddle ring change)
+     - 0.950 (6,144 butterfly cycles in 6,470), measured again on the present lanes and twiddle ring (0.949 in the run before)
      - ``make test-busy-w64-12``
-   * - Busy butterfly slots, N = 2^14, W64 full
+   * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
-     - 0.975, measured before the twiddle ring change
+     - 0.975 (28,672 butterfly cycles in 29,411), the same as before the twiddle ring change
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
@@ -23,12 +23,12 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.921 and 0.973, measured before the twiddle ring change
+     - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
-   * - Busy butterfly slots, N = 2^16, W64 full
-     - reported
-     - not measured (K4)
-     - ``make perf``
+   * - One limb at N = 2^16, ntt then intt of one handle back to back, 2 limbs, W64 full
+     - 8,192 cycles per limb
+     - 8,551.8 cycles per limb, 4.4% above 8,192 (34,207 cycles for 4 limb transforms, 17,924 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.958. Not run with more limbs, over which the fill and the ntt-to-intt turn would spread further
+     - ``make test-perf-w64-test_ntt_n16``, which ``make perf-ntt16-w64`` runs
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
      - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
@@ -115,12 +115,24 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,960 cycles with two constant slots per context and two conversion passes in flight (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
-     - ``make perf-ksw-w64`` (``test_ksw_target_w24``)
+     - 18,960 cycles with two constant slots per context and two conversion passes in flight, the same in the run on the present RTL (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
+     - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
-     - reported
-     - 19,836 cycles before the two constant slots, not run again for this release; the key port was busy for 16,384 cycles and the key generator for 15,806, because the streams wait for window space
-     - ``make perf-ksw-w64`` (``test_ksw_target_w9``)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 18,937 cycles, met by 1,031 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
+     - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
+   * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
+     - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
+   * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 25,607 cycles, missed by 5,639 (K21); lanes 16,512, butterflies 15,360, transform engine 17,212, element-wise 1,858, key port 12,711, conversion 18,374, key generator 8,101
+     - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
+   * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 22,148 cycles, missed by 2,180 (K21); lanes 16,512, butterflies 15,360, transform engine 17,027, element-wise 2,034, key port 12,711, conversion 16,075, key generator 8,144
+     - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported
      - 11,573 cycles before the two constant slots, not run again for this release, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
