@@ -159,13 +159,13 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 
-.PHONY: pnr eqcheck test-gate
+.PHONY: pnr equiv test-gate
 
 pnr: $(addprefix pnr-,$(LAYOUT_BUILDS))
 
-eqcheck: $(addprefix eqcheck-,$(LAYOUT_BUILDS))
+equiv: $(addprefix equiv-,$(LAYOUT_BUILDS))
 
-# e.g. make pnr-csr-w64_layout, make eqcheck-csr-w64_layout
+# e.g. make pnr-csr-w64_layout, make equiv-csr-w64_layout
 define PNR_RULE
 PNR_NET_$(1)_$(2) := build/pnr/$(2)_$(1)/flow/results/asap7/rp_$(1)_syn/base/6_final.v
 
@@ -177,13 +177,13 @@ build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v: $$(DESIGN_FILES)
 $$(PNR_NET_$(1)_$(2)): build/pnr/$(2)_$(1)/synth/rp_$(1)_syn.v syn/pnr/$(2)/config.mk syn/pnr/rp_layout.mk
 	$$(PNR_RUN) syn/pnr/$(2)/config.mk rp_$(1)_syn $$< build/pnr/$(2)_$(1)/flow || { rm -f $$@; exit 1; }
 
-.PHONY: pnr-$(1)-$(2) eqcheck-$(1)-$(2)
+.PHONY: pnr-$(1)-$(2) equiv-$(1)-$(2)
 
 pnr-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
 	$$(PNR_REPORT) build/pnr/$(2)_$(1)/flow
 
-eqcheck-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
-	$$(EQ_RUN) rp_$(1)_syn $$< build/pnr/$(2)_$(1)/synth/stages build/pnr/$(2)_$(1)/eqcheck \
+equiv-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
+	$$(EQ_RUN) rp_$(1)_syn $$< build/pnr/$(2)_$(1)/synth/stages build/pnr/$(2)_$(1)/equiv \
 	  -F $$(RTL_F) -F $$(SYN_F) -G CFG_SEL=$$(CFG_SEL_$(2))
 endef
 
@@ -191,7 +191,7 @@ $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call PNR_R
 
 # every unit of a build; the report lists all of them and fails on any miss
 define PNR_BUILD_RULE
-.PHONY: pnr-$(1) eqcheck-$(1) pnr-report-$(1)
+.PHONY: pnr-$(1) equiv-$(1) pnr-report-$(1)
 
 pnr-$(1): $(foreach unit,$(PNR_UNITS),$$(PNR_NET_$(unit)_$(1)))
 	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
@@ -199,7 +199,7 @@ pnr-$(1): $(foreach unit,$(PNR_UNITS),$$(PNR_NET_$(unit)_$(1)))
 pnr-report-$(1):
 	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
 
-eqcheck-$(1): $(foreach unit,$(PNR_UNITS),eqcheck-$(unit)-$(1))
+equiv-$(1): $(foreach unit,$(PNR_UNITS),equiv-$(unit)-$(1))
 endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))

@@ -663,7 +663,7 @@ Layout results
 ``config.mk`` per build (``syn/pnr/<build>``) and ``syn/rp_clock.sdc``, which gives separate minimum and maximum
 delays on every port. The whole tops are 1.5 million (W32) and 2.6 million (W64) cells, so they were not taken
 whole (known issue K3). Each run below ended with every net routed. Slacks are setup / hold at 2,778 ps.
-``make pnr-report-<build>`` prints these figures from the flow's reports, and ``make eqcheck-<unit>-<build>``
+``make pnr-report-<build>`` prints these figures from the flow's reports, and ``make equiv-<unit>-<build>``
 checks the routed netlist against the RTL. The runs are given in the following table.
 
 .. list-table::

@@ -111,7 +111,7 @@ them.
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
 | `make pnr`, `make pnr-<unit>-<build>` | place and route of the layout-size builds, unit by unit through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py` (K3) |
-| `make eqcheck`, `make eqcheck-<unit>-<build>` | equivalence of each routed unit netlist with its RTL |
+| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed unit netlist with its RTL |
 | `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a layout-size build, with every control output checked for known values after reset (K3) |
 
 The tools used for each step are listed in `tools/README.rst`.
@@ -149,7 +149,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
-| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make eqcheck` |
+| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make equiv` |
 
 The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
 engine's own figures use the behavioural lane model of its unit testbench; the top-level figures use every
