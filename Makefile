@@ -189,6 +189,10 @@ endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call PNR_RULE,$(unit),$(build)))))
 
+# rp_dma holds 576 small macros, which leave few free rows for the hold buffers
+# that the clock tree's skew calls for, so its core is set a tenth larger.
+$(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
+
 # every unit of a build; the report lists all of them and fails on any miss
 define PNR_BUILD_RULE
 .PHONY: pnr-$(1) equiv-$(1) pnr-report-$(1)

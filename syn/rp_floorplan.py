@@ -4,7 +4,7 @@
 # =============================================================================
 """Print DIE_AREA and CORE_AREA of a square die for one synthesized netlist.
 
-The core holds the cells at the given utilization. A unit with many ports gets a larger die, because
+The core holds the cells at the given utilization (0.45 unless a second argument gives one). A unit with many ports gets a larger die, because
 the pins need about one micrometre of edge for every PINS_PER_UM of them.
 """
 
@@ -19,7 +19,7 @@ MARGIN = 2.0
 GRID = 0.27
 
 
-def main(netlist):
+def main(netlist, utilization=UTILIZATION):
     netlist = Path(netlist)
     stat = netlist.with_suffix(".stat")
     match = re.search(r"Chip area for module '\\\S+': ([0-9.]+)", stat.read_text())
@@ -32,11 +32,11 @@ def main(netlist):
         pins += abs(int(width[1]) - int(width[2])) + 1 if width[0] else 1
     if pins == 0:
         sys.exit(f"rp_floorplan: no ports in {netlist}")
-    core = max(math.sqrt(area / UTILIZATION), pins / (4 * PINS_PER_UM) - 2 * MARGIN)
+    core = max(math.sqrt(area / utilization), pins / (4 * PINS_PER_UM) - 2 * MARGIN)
     core = math.ceil(core / GRID) * GRID
     die = core + 2 * MARGIN
     print(f"0 0 {die:.2f} {die:.2f} {MARGIN:.2f} {MARGIN:.2f} {MARGIN + core:.2f} {MARGIN + core:.2f}")
 
 
 if __name__ == "__main__":
-    main(sys.argv[1])
+    main(sys.argv[1], *(float(value) for value in sys.argv[2:3]))

@@ -17,8 +17,9 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan: a square die for the cells at 45 % or for the ports, whichever is larger
-RP_FLOORPLAN := $(shell python3 $(RP_ROOT)/syn/rp_floorplan.py $(RP_NETLIST))
+# floorplan: a square die for the cells at RP_UTILIZATION or for the ports, whichever is larger
+RP_UTILIZATION ?= 0.45
+RP_FLOORPLAN   := $(shell python3 $(RP_ROOT)/syn/rp_floorplan.py $(RP_NETLIST) $(RP_UTILIZATION))
 
 export DIE_AREA        = $(wordlist 1,4,$(RP_FLOORPLAN))
 export CORE_AREA       = $(wordlist 5,8,$(RP_FLOORPLAN))
