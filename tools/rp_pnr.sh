@@ -25,10 +25,9 @@ cp "$root/syn/rp_clock.sdc" "$results/1_2_yosys.sdc"
 export RP_TOP=$top RP_NETLIST=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist") RP_ROOT=$root
 export TMPDIR=/tmp
 
-# The port delays of syn/rp_clock.sdc are on a virtual clock that stands for
-# the neighbouring units' registers, so the router keeps its latency at the
-# arrival of the clock tree at the registers, from floorplan to the reports.
-export PNR_ALIGN_VIRTUAL_CLOCKS=1
+# The floorplan hook of syn/pnr sources the router's own settings. The flow
+# variable PNR_ALIGN_VIRTUAL_CLOCKS was seen to leave the virtual clock at 0.
+export RP_ROUTER_FLOORPLAN_TCL=$root/tools/rp_pnr_floorplan.tcl
 make -f "$flow/Makefile" DESIGN_CONFIG="$root/$config" WORK_HOME="$work" FLOW_HOME="$flow" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_THREADS:-4}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$target" > "$work/flow.log" 2>&1 \
