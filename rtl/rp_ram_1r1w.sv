@@ -54,14 +54,16 @@ module rp_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Macro table
   // ---------------------------------------------------------------------------
-  // The kind numbers select the macro instances below.
+  // The kind numbers select the macro instances below. fakeregfile_128x64 is
+  // left out, and a 128-word array takes two rows of fakeregfile_64x64: its
+  // M4 supply stripes start 24 nm past the end of its pins, and the router
+  // could not reach them without spacing faults.
 
-  localparam int unsigned KINDS = 3;
+  localparam int unsigned KINDS = 2;
 
   localparam rp_ram_pkg::ram_table_t MACROS = '{
-      0: '{depth: 128, width: 64, area: 275},  // fakeregfile_128x64
-      1: '{depth: 64, width: 64, area: 229},  // fakeregfile_64x64
-      2: '{depth: 32, width: 46, area: 82},  // fakeregfile_32x46
+      0: '{depth: 64, width: 64, area: 229},  // fakeregfile_64x64
+      1: '{depth: 32, width: 46, area: 82},  // fakeregfile_32x46
       default: '0
   };
 
@@ -151,19 +153,7 @@ module rp_ram_1r1w #(
         assign col_wdata                            = macro_wdata[col*M_WIDTH+:M_WIDTH];
         assign row_rdata[row][col*M_WIDTH+:M_WIDTH] = col_rdata;
 
-        if (KIND == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (macro_waddr),
-              .wdata_in (col_wdata),
-              .wmask_in ('1),
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (macro_raddr),
-              .rdata_out(col_rdata)
-          );
-        end else if (KIND == 1) begin : g_64x64
+        if (KIND == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (write_enable),

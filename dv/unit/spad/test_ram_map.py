@@ -20,8 +20,8 @@ SP_MACROS = [
     ("fakeram_256x64", 256, 64, 687.971),
     ("fakeram7_64x256", 64, 256, 1517.411),
 ]
+# fakeregfile_128x64 is not mapped, because the router cannot reach its pins cleanly
 RF_MACROS = [
-    ("fakeregfile_128x64", 128, 64, 275.188),
     ("fakeregfile_64x64", 64, 64, 229.324),
     ("fakeregfile_32x46", 32, 46, 82.413),
 ]
