@@ -156,8 +156,17 @@ synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synt
 
 LAYOUT_BUILDS := w64_layout w32_layout
 PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
+
+# Units past 40,000 cells are laid out by their repeated parts, each through
+# its own wrapper: one lane slice, one conversion column and one SHAKE128 core.
+PNR_PARTS     := lane_slice bconv_col prng_core
+PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice scale bconv_col auto prng_core
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
+
+# An equivalence run without an answer after EQ_WALL seconds fails.
+export EQ_WALL    ?= 1200
+export EQ_THREADS ?= 2
 
 .PHONY: pnr equiv test-gate
 
@@ -187,23 +196,23 @@ equiv-$(1)-$(2): $$(PNR_NET_$(1)_$(2))
 	  -F $$(RTL_F) -F $$(SYN_F) -G CFG_SEL=$$(CFG_SEL_$(2))
 endef
 
-$(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call PNR_RULE,$(unit),$(build)))))
+$(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(eval $(call PNR_RULE,$(unit),$(build)))))
 
 # rp_dma holds 576 small macros, which leave few free rows for the hold buffers
 # that the clock tree's skew calls for, so its core is set a tenth larger.
 $(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
 
-# every unit of a build; the report lists all of them and fails on any miss
+# every run of a build; the report lists all of them and fails on any miss
 define PNR_BUILD_RULE
 .PHONY: pnr-$(1) equiv-$(1) pnr-report-$(1)
 
-pnr-$(1): $(foreach unit,$(PNR_UNITS),$$(PNR_NET_$(unit)_$(1)))
-	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
+pnr-$(1): $(foreach unit,$(PNR_RUNS),$$(PNR_NET_$(unit)_$(1)))
+	$$(PNR_REPORT) $(foreach unit,$(PNR_RUNS),build/pnr/$(1)_$(unit)/flow)
 
 pnr-report-$(1):
-	$$(PNR_REPORT) $(foreach unit,$(PNR_UNITS),build/pnr/$(1)_$(unit)/flow)
+	$$(PNR_REPORT) $(foreach unit,$(PNR_RUNS),build/pnr/$(1)_$(unit)/flow)
 
-equiv-$(1): $(foreach unit,$(PNR_UNITS),equiv-$(unit)-$(1))
+equiv-$(1): $(foreach unit,$(PNR_RUNS),equiv-$(unit)-$(1))
 endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))

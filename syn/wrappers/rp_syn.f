@@ -13,3 +13,6 @@ rp_scale_syn.sv
 rp_bconv_syn.sv
 rp_auto_syn.sv
 rp_prng_syn.sv
+rp_lane_slice_syn.sv
+rp_bconv_col_syn.sv
+rp_prng_core_syn.sv
