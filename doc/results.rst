@@ -659,12 +659,22 @@ The W64 model took 54 minutes to compile and the W32 model 14 minutes.
 Layout results
 --------------
 
-``make pnr`` takes the layout-size builds unit by unit through their wrappers in ``syn/wrappers``, from one
-``config.mk`` per build (``syn/pnr/<build>``) and ``syn/rp_clock.sdc``, which gives separate minimum and maximum
-delays on every port. The whole tops are 1.5 million (W32) and 2.6 million (W64) cells, so they were not taken
-whole (known issue K3). Each run below ended with every net routed. Slacks are setup / hold at 2,778 ps.
-``make pnr-report-<build>`` prints these figures from the flow's reports, and ``make equiv-<unit>-<build>``
-checks the routed netlist against the RTL. The runs are given in the following table.
+``make pnr`` takes each layout-size build as a list of runs through the wrappers in ``syn/wrappers``, from one
+``config.mk`` per build (``syn/pnr/<build>``) and ``syn/rp_clock.sdc``. Units are laid out whole where the flow
+takes them. The lanes, the conversion array and the key generator, each far past 40,000 synthesized cells, are
+laid out by their repeated part (one lane slice, one conversion column, one SHAKE128 core), and the logic around
+the parts is then not laid out. The whole tops are 1.5 million (W32) and
+2.6 million (W64) cells and were not taken whole (known issue K3).
+
+Every port of a unit meets a register of a neighbouring unit on the same clock tree. The port delays (a third of
+the period as the maximum, 5% as the minimum, on every port) are therefore given on a virtual clock, which the
+router holds at the tree's arrival at the registers from the floorplan on. The runs marked "earlier constraints"
+were made with the delays on the clock port instead, which leaves every input short of hold by the tree's
+insertion delay.
+
+Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
+pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make
+equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -677,13 +687,69 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - DRC
      - Result
      - Equivalence
+   * - W64 layout, rp_dma
+     - 160,204
+     - 52.1%
+     - +474.0 / +39.2 ps
+     - +589.1 / +8.0 ps
+     - 0
+     - pass
+     - not run
+   * - W64 layout, rp_scale
+     - 16,189
+     - 47.6%
+     - +987.7 / +56.9 ps
+     - +1,338.5 / +7.5 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_spad
+     - 49,053
+     - 46.2%
+     - +159.4 / +47.1 ps
+     - +440.3 / +7.2 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_prng_core (one of six)
+     - 37,408
+     - 51.7%
+     - +330.4 / +66.3 ps
+     - +1,181.5 / +28.6 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_dma
+     - 135,893
+     - 51.7%
+     - +526.3 / +38.9 ps
+     - +622.8 / +9.7 ps
+     - 0
+     - pass
+     - not run
+   * - W32 layout, rp_scale
+     - 71,634
+     - 52.7%
+     - +1,023.2 / +48.7 ps
+     - +1,350.1 / +20.3 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_spad
+     - 33,147
+     - 46.2%
+     - +125.0 / +34.4 ps
+     - +398.0 / +11.6 ps
+     - 0
+     - pass
+     - not run
    * - W64 layout, rp_csr
      - 17,732
      - 51.1%
      - +1,307.4 / +39.5 ps
      - +1,606.0 / +30.8 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W64 layout, rp_lane_ctrl
      - 10,309
@@ -691,7 +757,7 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +549.3 / +72.1 ps
      - +746.5 / +33.3 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W64 layout, rp_auto
      - 17,059
@@ -699,7 +765,7 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +849.1 / +13.4 ps
      - +1,388.3 / +18.8 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W64 layout, rp_ew
      - 67,628
@@ -707,31 +773,15 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +577.4 / +13.9 ps
      - +1,258.2 / +20.9 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
-   * - W64 layout, rp_dma
-     - 212,216
-     - 62.0%
-     - +39.5 / -149.7 ps
-     - +654.0 / -56.4 ps
-     - 0
-     - hold missed
-     - undecided
-   * - W64 layout, rp_scale
-     - not reported
-     - not reported
-     - not timed
-     - not timed
-     - 3,423
-     - DRC, two attempts
-     - equal (on the failed layout)
    * - W32 layout, rp_csr
      - 16,326
      - 50.0%
      - +1,348.7 / +20.8 ps
      - +1,620.6 / +27.8 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W32 layout, rp_lane_ctrl
      - 6,114
@@ -739,7 +789,7 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +624.7 / +72.8 ps
      - +775.8 / +33.2 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W32 layout, rp_ew
      - 62,926
@@ -747,7 +797,7 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +686.4 / +49.6 ps
      - +1,312.9 / +24.1 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
    * - W32 layout, rp_auto
      - 22,432
@@ -755,12 +805,59 @@ checks the routed netlist against the RTL. The runs are given in the following t
      - +872.4 / +14.7 ps
      - +1,395.0 / +18.8 ps
      - 0
-     - pass
+     - pass, earlier constraints
      - equal
 
-The rp_auto rows were laid out before the row buffer was sliced. The cmd, ntt, lane, bconv and prng units of
-both builds and the scale, spad and dma units of W32 layout were not laid out. The gate-level test was run on the
-RTL top only (K3).
+The rp_auto rows were laid out before the row buffer was sliced. The cells are those of the routed netlist,
+with the buffers of layout and without fill and tap cells.
+
+Two fixes were made before the runs of this release, and every attempt is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run and attempt
+     - Change
+     - Outcome
+   * - rp_dma, W64 layout, attempt 1 (earlier release)
+     - port delays on the clock port, core for the cells at 45%
+     - hold missed by -149.7 ps (WC) and -56.4 ps (BC) after 7,675 repairs, the rows full; equivalence undecided
+   * - rp_dma, W64 layout, attempt 2 (``make pnr-dma-w64_layout``)
+     - port delays on the virtual clock that follows the tree, core for the cells at 40%
+     - pass, 18,129 hold buffers at the tree step, 38.8 minutes and 4.1 GB in the flow
+   * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
+     - 42 fakeregfile_128x64 macros
+     - 3,423 router violations, 3,362 of them within 3 um of a fakeregfile_128x64 macro
+   * - rp_scale, W64 layout, diagnostic run
+     - port delays on the virtual clock, not yet following the tree, 42 fakeregfile_128x64 macros
+     - stopped after the second routing pass with 4,594 violations, 3,184 of them M4 spacing to the macros' fixed shapes
+   * - rp_scale, W64 layout, attempt 3 (``make pnr-scale-w64_layout``)
+     - 128-word arrays on 84 fakeregfile_64x64 macros
+     - pass, no violation
+
+The hold misses of rp_dma were read from the design after the clock tree (the flow of ``make
+pnr-dma-w64_layout`` with the earlier constraints, stopped after that step). Of the endpoints that missed hold,
+6,702 were registers fed from input ports, the worst ``abort_i[3]`` to ``abort_q[3]`` at -599 ps, and 16 were
+registers fed from RAM macros, the worst -12 ps. None started at a register. The tree reached the registers 365
+to 768 ps after the clock port, against a minimum input delay of 139 ps from the clock port, and the reset input
+took a chain of 20 hold buffers. The repair stopped at its limit of 33,186 buffers with -599 ps left. With the
+port delays on the virtual clock, the same step found 5,552 endpoints at -98.8 ps at worst and closed them with
+18,129 buffers. The tree's skew also fell from 391 ps to 28 ps in that run; the cause of the earlier skew was
+not found.
+
+The violations of rp_scale at W64 layout lay at the pin edges of its 42 fakeregfile_128x64 macros. That macro's
+M4 supply stripes begin 24 nm past the end of its pins (72 nm in fakeregfile_64x64 and fakeregfile_32x46), and
+3,184 of the 4,594 violations of the diagnostic run were spacing faults to those fixed shapes on M4. The RAM
+wrapper no longer maps arrays to fakeregfile_128x64: a 128-word array takes two rows of fakeregfile_64x64, which
+costs 183 um^2 of macro area per 64-bit column (rp_scale at W64 layout grew from 12,043 to 19,931 um^2 of cells
+and macros). The full-size builds take the same mapping and were not synthesized again here.
+
+The SHAKE128 core is the same in both builds, so its W64 run stands for both. Not laid out in this release:
+rp_cmd and rp_ntt of both builds, the lane slice of W64 layout (59,435 cells at 64 bits, ``make
+synth-unit-rp_lane_slice``), the conversion column of both builds (92,209 cells at 64 bits, ``make
+synth-unit-rp_bconv_col``), and the logic of rp_lane, rp_bconv and rp_prng around their parts. The whole lane,
+conversion, key-generator and transform units were not synthesized again at layout size; by the part counts
+above they are far past 40,000 cells. The gate-level test was not run on a netlist (K3).
 
 Formal proofs
 -------------

@@ -110,9 +110,9 @@ them.
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
-| `make pnr`, `make pnr-<unit>-<build>` | place and route of the layout-size builds, unit by unit through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py` (K3) |
-| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed unit netlist with its RTL |
-| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a layout-size build, with every control output checked for known values after reset (K3) |
+| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, and lane_slice, bconv_col and prng_core as one part of the lanes, the conversion array and the key generator, whose control around the parts is not laid out (K3) |
+| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes fails |
+| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a whole layout-size build, started from X, with the valid and ready outputs of the three ports and the interrupt checked for known values after reset; not yet run on a netlist (K3) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
