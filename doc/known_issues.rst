@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Place and route, equivalence and the gate-level test are incomplete. ``make pnr`` takes the layout-size builds unit by unit; 10 unit runs pass every criterion and are proved equal to their RTL (csr, lane_ctrl, auto and ew on both layout builds). rp_dma at W64 layout misses hold by -149.7 ps (WC) and -56.4 ps (BC), and its equivalence check is undecided. rp_scale at W64 layout ends with 3,423 router DRC violations after two attempts. The cmd, ntt, lane, bconv and prng units of both builds and the scale, spad and dma units of W32 layout were not run. The synthesized netlists were not simulated.
-     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, and one unit of 212,000 cells took 47 minutes and 4.3 GB in layout, so the builds are taken unit by unit. The DMA's hold repair found its rows full (7,675 fixes); a second attempt with a larger die was not made. 3,362 of the 3,423 violations of rp_scale lie within 3 um of a fakeregfile_128x64 macro, whose M4 supply stripes start closer to the edge than those of the macros that route cleanly (inferred from the LEF, not proved); the same macro kinds are used by scale, ntt, cmd, lane, spad and prng. The DMA's reference keeps 192 store-buffer macros of the key port that synthesis removes as unread. The simulator's compile of a layout-size netlist passed 10 GB and was stopped, so the gate-level test (``make test-gate-<build>``) ran on the RTL top only, to check its harness. Formal proofs now run (``make formal``) and coverage is measured (K24).
+     - Place and route, equivalence and the gate-level test are incomplete. Of the runs of ``make pnr``, these pass every criterion: dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds with the earlier port constraints. cmd and ntt of both builds, the lane slice at W64 layout, the conversion column of both builds and the control of the lanes, the conversion array and the key generator around their parts were not laid out, so not every piece of logic of the layout builds has been laid out. The routed netlists of this release are proved equal to their RTL, except rp_dma at W64 layout and rp_dma at W32 layout, whose checks ended without an answer within their 20 minutes (``make equiv-dma-w64_layout``, ``make equiv-dma-w32_layout``), with no difference found and 169,636 (W64) and 159,328 (W32) compare points undecided, on 800 and 750 seconds of processor time in the loaded machine; an undecided check counts as failed. The synthesized netlists of the whole layout builds were not simulated (``make test-gate-<build>`` not run).
+     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts. The runs of this release took 8 to 41 minutes each on one thread of the shared machine at a load of about 15, and time ran out before the rest. The hold misses of rp_dma (-149.7 and -56.4 ps before) were input ports timed from the clock port against a clock tree of 365 to 768 ps; the port delays are now on a virtual clock that follows the tree, and rp_dma passes. The router violations of rp_scale (3,423 before) lay at the pin edges of fakeregfile_128x64, whose M4 supply stripes begin 24 nm past its pins; that macro is no longer mapped, and rp_scale routes without a violation. The csr, lane_ctrl, auto and ew runs were not repeated under the new constraints. The gate-level test needs the whole-top netlist (8.6 GB and 42 minutes of synthesis at W64 layout) and a simulator compile that passed 10 GB before, which did not fit beside the layout runs in the memory of the shared machine, so it was not tried again. The top level has no idle or error output; the harness checks the valid and ready outputs of the three ports and the interrupt.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots at 2^12 and the DMA rate on W64 full run in ``make test-full`` and ``make perf``.
      - The full-size builds simulate at 40 to 85 cycles per second. The full measurements are ``make perf``, outside CI; busy slots at 2^16 were not measured, and on W32 full they were measured at 2^12 and 2^14 only.

@@ -694,7 +694,7 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - +589.1 / +8.0 ps
      - 0
      - pass
-     - not run
+     - undecided after 20 minutes, counted as failed
    * - W64 layout, rp_scale
      - 16,189
      - 47.6%
@@ -726,7 +726,7 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - +622.8 / +9.7 ps
      - 0
      - pass
-     - not run
+     - undecided after 20 minutes, counted as failed
    * - W32 layout, rp_scale
      - 71,634
      - 52.7%
@@ -742,7 +742,15 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - +398.0 / +11.6 ps
      - 0
      - pass
-     - not run
+     - equal
+   * - W32 layout, rp_lane_slice (one of eight)
+     - 18,512
+     - 47.0%
+     - +452.7 / +55.3 ps
+     - +1,650.8 / +24.7 ps
+     - 0
+     - pass
+     - equal
    * - W64 layout, rp_csr
      - 17,732
      - 51.1%

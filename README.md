@@ -149,7 +149,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
-| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 16 runs pass: dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 8 runs of this release are proved equal to their RTL, the rp_dma checks undecided; cmd, ntt, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
 
 The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
 engine's own figures use the behavioural lane model of its unit testbench; the top-level figures use every
