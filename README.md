@@ -110,9 +110,9 @@ them.
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
-| `make pnr`, `make pnr-<unit>-<build>` | place and route of the layout-size builds, unit by unit through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py` (K3) |
-| `make eqcheck`, `make eqcheck-<unit>-<build>` | equivalence of each routed unit netlist with its RTL |
-| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a layout-size build, with every control output checked for known values after reset (K3) |
+| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, and lane_slice, bconv_col and prng_core as one part of the lanes, the conversion array and the key generator, whose control around the parts is not laid out (K3) |
+| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes fails |
+| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a whole layout-size build, started from X, with the valid and ready outputs of the three ports and the interrupt checked for known values after reset; not yet run on a netlist (K3) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
@@ -151,7 +151,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
-| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 10 unit runs pass and are proved equal to their RTL; rp_dma W64 misses hold, rp_scale W64 ends with DRC violations, the rest not run (K3) | `make pnr`, `make eqcheck` |
+| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 16 runs pass: dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 8 runs of this release are proved equal to their RTL, the rp_dma checks undecided; cmd, ntt, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
 
 The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
 engine's own figures use the behavioural lane model of its unit testbench; the top-level figures use every
