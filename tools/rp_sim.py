@@ -112,6 +112,9 @@ def build_verilator(args, runner, sources, incdirs, defines):
     # (zero without it), so one model serves plain and random-start runs.
     build_args = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-Wno-MULTIDRIVEN",
                   "--x-assign", "unique", "--x-initial", "unique"]
+    if args.profile:
+        # one C++ function per statement, named after its module and line, for gprof
+        build_args += ["--prof-cfuncs", "-CFLAGS", "-pg", "-LDFLAGS", "-pg"]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
         # A coverage model runs a share of the tests once, so its generated code is compiled at
@@ -194,6 +197,8 @@ def main():
     ap.add_argument("--model", default="", help="Verilator: folder of the compiled model (default --build)")
     ap.add_argument("--build-only", action="store_true", help="Verilator: compile the model and stop")
     ap.add_argument("--prebuilt", action="store_true", help="Verilator: run the model in --model as it is")
+    ap.add_argument("--profile", action="store_true",
+                    help="Verilator: build with --prof-cfuncs and gprof; the run leaves gmon.out in --build")
     ap.add_argument("--jobs", type=int, default=4, help="Verilator: parallel C++ compile jobs")
     ap.add_argument("--random-start", type=int, default=0, metavar="SEED",
                     help="every flop and memory starts from a random value drawn from SEED (non-zero)")
