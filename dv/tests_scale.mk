@@ -67,6 +67,83 @@ test-exact-ci:
 	  status=$$?; cat build/logs/exact_ci_summary.log; exit $$status
 
 # -----------------------------------------------------------------------------
+# Exactness of the conversion path
+# -----------------------------------------------------------------------------
+# rp_scale, rp_bconv, the lane queue, rp_ew and the lanes of the exactness configurations, with
+# a scratchpad model behind their request ports and the micro-operations of each scaling command
+# sent by the testbench. It carries the bulk of the count. The top-level runs above keep a share
+# of every set.
+
+EXACT_PATH_SIM   ?= $(SIM_RUN)
+EXACT_PATH_CI    := 2048
+EXACT_PATH_JOBS  ?= 1
+EXACT_PATH_FILES := -f $(RTL_DIR)/rp_scale.f -f $(RTL_DIR)/rp_bconv.f -f $(RTL_DIR)/rp_lane.f \
+                    --source dv/unit/exact/tb_exact.sv
+
+# build, table log2 N, coefficients per command, name
+define EXACT_PATH_RULE
+test-exact-$(4)-$(1)-$(2):
+	@mkdir -p $$(EXACT_DIR)
+	@rm -f $$(EXACT_DIR)/$(4)_$(1)_$(2).json
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2).json \
+	  $$(STEP) $(4)_$(1)_$(2) $$(EXACT_PATH_SIM) --top tb_exact --module test_exact_path \
+	  --testcase test_exact_path $$(EXACT_PATH_FILES) --param CFG_SEL=$$(CFG_SEL_$(1)) \
+	  --pythonpath dv/unit/exact --pythonpath dv/model --build $$(BUILD_DIR)/$(4)_$(1)_$(2) --tag $(1) \
+	  $$(UNIT_ARGS)
+endef
+
+# the same runs under Verilator, from one compiled model per configuration
+define VEXACT_PATH_MODEL_RULE
+vexact-path-model-$(1):
+	@$$(STEP) vexact_path_model_$(1) $$(VSIM_RUN) --build-only --top tb_exact --module test_exact_path \
+	  $$(EXACT_PATH_FILES) --param CFG_SEL=$$(CFG_SEL_$(1)) --build $$(BUILD_DIR)/vexact_path_$(1)/model \
+	  --jobs $$(EXACT_PATH_JOBS)
+endef
+
+define VEXACT_PATH_RULE
+test-exact-$(4)-$(1)-$(2): vexact-path-model-$(1)
+	@mkdir -p $$(EXACT_DIR)
+	@rm -f $$(EXACT_DIR)/$(4)_$(1)_$(2).json
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2).json \
+	  $$(STEP) $(4)_$(1)_$(2) $$(VSIM_RUN) --prebuilt --model $$(BUILD_DIR)/vexact_path_$(1)/model \
+	  --top tb_exact --module test_exact_path --testcase test_exact_path --pythonpath dv/unit/exact \
+	  --pythonpath dv/model --build $$(BUILD_DIR)/$(4)_$(1)_$(2) --tag $(1) $$(UNIT_ARGS)
+endef
+
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call EXACT_PATH_RULE,$(build),$(set),$$(EXACT_COEFS),path))))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call EXACT_PATH_RULE,$(build),12,$(EXACT_PATH_CI),path_ci)))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_PATH_MODEL_RULE,$(build))))
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call VEXACT_PATH_RULE,$(build),$(set),$$(EXACT_COEFS),vpath))))
+$(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_PATH_RULE,$(build),12,$(EXACT_PATH_CI),vpath_ci)))
+
+EXACT_PATH_RUNS    := $(foreach build,$(EXACT_BUILDS),$(addprefix test-exact-path-$(build)-,$(EXACT_SETS)))
+EXACT_PATH_CI_RUNS := $(addsuffix -12,$(addprefix test-exact-path_ci-,$(EXACT_BUILDS)))
+VEXACT_PATH_RUNS   := $(foreach build,$(EXACT_BUILDS),$(addprefix test-exact-vpath-$(build)-,$(EXACT_SETS)))
+VEXACT_PATH_MODELS := $(addprefix vexact-path-model-,$(EXACT_BUILDS))
+
+.PHONY: $(EXACT_PATH_RUNS) $(EXACT_PATH_CI_RUNS) $(VEXACT_PATH_RUNS) $(VEXACT_PATH_MODELS) test-exact-full \
+        test-exact-path-ci
+
+# The full count, outside CI: every set of both builds through the conversion path, at most
+# EXACT_PATH_JOBS simulations at a time. Each run lasts until its count or its step limit, and a
+# stopped run keeps the counts of the polynomials it checked.
+test-exact-full:
+	-@RP_STEP_LIMIT=$${RP_STEP_LIMIT:-86400} $(MAKE) --no-print-directory -k -j$(EXACT_PATH_JOBS) $(EXACT_PATH_RUNS)
+	@$(STEP) exact_full_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/path_$(build)_$(set).json)); \
+	  status=$$?; cat build/logs/exact_full_summary.log; exit $$status
+
+test-exact-path-ci:
+	-@$(MAKE) --no-print-directory -k $(EXACT_PATH_CI_RUNS)
+	@$(STEP) exact_path_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_PATH_CI) \
+	  --known $(KNOWN) $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/path_ci_$(build)_12.json); \
+	  status=$$?; cat build/logs/exact_path_ci_summary.log; exit $$status
+
+# -----------------------------------------------------------------------------
 # Exactness under Verilator, one compiled model per exactness configuration
 # -----------------------------------------------------------------------------
 # The same test module, sets and environment as test-exact, on the model that
@@ -121,6 +198,31 @@ test-vexact-ci:
 	@$(STEP) vexact_ci_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_CI_COEFS) --known $(KNOWN) \
 	  $(foreach build,$(EXACT_BUILDS),$(EXACT_DIR)/vexact_ci_$(build)_12.json); \
 	  status=$$?; cat build/logs/vexact_ci_summary.log; exit $$status
+
+# -----------------------------------------------------------------------------
+# Verilator profiles
+# -----------------------------------------------------------------------------
+# A model built for gprof runs the exactness test on the N = 2^12 set with one command per
+# scaling command, and gprof lists its functions by self time in build/prof_BUILD.txt.
+
+PROF_BUILDS := w64_exact w32_exact w64_layout
+PROF_JOBS   ?= 2
+PROF_COEFS  ?= 1024
+
+.PHONY: $(addprefix prof-model-,$(PROF_BUILDS)) $(addprefix prof-,$(PROF_BUILDS))
+
+$(addprefix prof-model-,$(PROF_BUILDS)): prof-model-%:
+	@$(STEP) prof_model_$* $(VSIM_RUN) --profile --build-only --top rp_tb_top --module test_exact \
+	  -f dv/tb/rp_tb.f --param CFG_SEL=$(CFG_SEL_$*) --build $(BUILD_DIR)/prof_$*/model --jobs $(PROF_JOBS)
+
+$(addprefix prof-,$(PROF_BUILDS)): prof-%: prof-model-%
+	@RP_CFG_SEL=$(CFG_SEL_$*) RP_EXACT_SET=12 RP_EXACT_COEFS=$(PROF_COEFS) \
+	  RP_EXACT_OUT=$(abspath $(BUILD_DIR))/prof_$*/counts.json \
+	  $(STEP) prof_run_$* $(VSIM_RUN) --prebuilt --model $(BUILD_DIR)/prof_$*/model --top rp_tb_top \
+	  --module test_exact --testcase test_exactness --pythonpath dv/tests --pythonpath dv/model \
+	  --build $(BUILD_DIR)/prof_$*/run --tag $* $(UNIT_ARGS)
+	@$(STEP) prof_report_$* sh -c 'gprof -b -p $(BUILD_DIR)/prof_$*/model/rp_tb_top \
+	  $(BUILD_DIR)/prof_$*/run/gmon.out > $(BUILD_DIR)/prof_$*.txt && head -30 $(BUILD_DIR)/prof_$*.txt'
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores

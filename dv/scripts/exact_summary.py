@@ -33,7 +33,7 @@ def tally(good, why=""):
 
 
 print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
-      f"{'inside band':>11} {'wrong outside':>13}  result")
+      f"{'inside band':>11} {'off by one':>10} {'wrong':>7}  result")
 for name in args.results:
     path = Path(name)
     if not path.exists():
@@ -44,8 +44,10 @@ for name in args.results:
         good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
         why = "wrong coefficients" if row["wrong"] else (
             "" if good else f"fewer than {args.coefficients} coefficients")
+        # the top-level runs count the band as a whole; only the path testbench splits off the off-by-ones
+        off = row.get("off_by_one", "-")
         print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
-              f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {row['wrong']:>13}  "
+              f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {off:>10} {row['wrong']:>7}  "
               f"{tally(good, why)}")
     if data.get("failure"):
         # a run that stopped early or failed on a status counts as failed, whatever its rows
