@@ -39,14 +39,19 @@ module rp_csr_count #(
   // A saturating counter stops at all ones, read from the registered flags
   // so the check adds no chain through the value.
   assign full = SATURATE && (&ones_q);
-  assign carry[0] = inc_i && !full;
+
+  // carry chain in one block, so that a simulator does not see a loop through carry
+  always_comb begin
+    logic chain;
+    chain = inc_i && !full;
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      carry[seg] = chain;
+      chain      = chain && ones_q[seg];
+    end
+  end
 
   for (genvar seg = 0; seg < SEGS; seg++) begin : g_seg
     logic [SEG_W-1:0] load_seg;
-
-    if (seg > 0) begin : g_carry
-      assign carry[seg] = carry[seg-1] && ones_q[seg-1];
-    end
 
     assign load_seg = load_padded[seg*SEG_W+:SEG_W];
 

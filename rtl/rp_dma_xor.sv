@@ -12,18 +12,19 @@ module rp_dma_xor #(
     output logic [ WORDS-1:0][WIDTH-1:0] data_o
 );
 
-  // data_o[w] = data_i[w ^ mask_i], built as one pair swap per mask bit
-  logic [MASK_W:0][WORDS-1:0][WIDTH-1:0] stage;
-
-  assign stage[0] = data_i;
-
-  for (genvar level = 0; level < MASK_W; level++) begin : g_level
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-      assign stage[level+1][word] = mask_i[level] ? stage[level][word ^ (1 << level)]
-                                                  : stage[level][word];
+  // data_o[w] = data_i[w ^ mask_i], built as one pair swap per mask bit. The stages are
+  // variables of one block, so that a simulator sees a chain and not a loop through one array.
+  always_comb begin
+    logic [WORDS-1:0][WIDTH-1:0] stage;
+    logic [WORDS-1:0][WIDTH-1:0] swapped;
+    stage = data_i;
+    for (int unsigned level = 0; level < MASK_W; level++) begin
+      for (int unsigned word = 0; word < WORDS; word++) begin
+        swapped[word] = mask_i[level] ? stage[word^(1<<level)] : stage[word];
+      end
+      stage = swapped;
     end
+    data_o = stage;
   end
-
-  assign data_o = stage[MASK_W];
 
 endmodule

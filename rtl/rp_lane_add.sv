@@ -16,19 +16,20 @@ module rp_lane_add #(
   // that reach bit 0 are cleared by the shifts; they never feed a carry.
   localparam int unsigned LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
-  logic [WIDTH-1:0] generate_bits [LEVELS+1];
-  logic [WIDTH-1:0] propagate_bits[LEVELS+1];
-  logic [WIDTH-1:0] half_sum;
-
+  // The levels are kept in two variables of the block, not in arrays over the
+  // levels, which a simulator would otherwise copy through a queue every cycle.
   always_comb begin
-    half_sum          = a_i ^ b_i;
-    generate_bits[0]  = (a_i & b_i) | {{(WIDTH - 1) {1'b0}}, half_sum[0] & carry_i};
-    propagate_bits[0] = half_sum;
+    logic [WIDTH-1:0] half_sum;
+    logic [WIDTH-1:0] generate_bits;
+    logic [WIDTH-1:0] propagate_bits;
+    half_sum       = a_i ^ b_i;
+    generate_bits  = (a_i & b_i) | {{(WIDTH - 1) {1'b0}}, half_sum[0] & carry_i};
+    propagate_bits = half_sum;
     for (int unsigned level = 0; level < LEVELS; level++) begin
-      generate_bits[level+1]  = generate_bits[level] | (propagate_bits[level] & (generate_bits[level] << (1 << level)));
-      propagate_bits[level+1] = propagate_bits[level] & (propagate_bits[level] << (1 << level));
+      generate_bits  = generate_bits | (propagate_bits & (generate_bits << (1 << level)));
+      propagate_bits = propagate_bits & (propagate_bits << (1 << level));
     end
-    sum_o = half_sum ^ {generate_bits[LEVELS][WIDTH-2:0], carry_i};
+    sum_o = half_sum ^ {generate_bits[WIDTH-2:0], carry_i};
   end
 
 endmodule
