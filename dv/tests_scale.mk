@@ -120,19 +120,24 @@ $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
   $(eval $(call VEXACT_PATH_RULE,$(build),$(set),$$(EXACT_COEFS),vpath))))
 $(foreach build,$(EXACT_BUILDS),$(eval $(call VEXACT_PATH_RULE,$(build),12,$(EXACT_PATH_CI),vpath_ci)))
 
-EXACT_PATH_RUNS    := $(foreach build,$(EXACT_BUILDS),$(addprefix test-exact-path-$(build)-,$(EXACT_SETS)))
+# smallest sets first, so that a run cut short by its time still completes the sets it reached
+EXACT_PATH_RUNS    := $(foreach set,$(EXACT_SETS),$(addsuffix -$(set),$(addprefix test-exact-path-,$(EXACT_BUILDS))))
 EXACT_PATH_CI_RUNS := $(addsuffix -12,$(addprefix test-exact-path_ci-,$(EXACT_BUILDS)))
 VEXACT_PATH_RUNS   := $(foreach build,$(EXACT_BUILDS),$(addprefix test-exact-vpath-$(build)-,$(EXACT_SETS)))
 VEXACT_PATH_MODELS := $(addprefix vexact-path-model-,$(EXACT_BUILDS))
 
 .PHONY: $(EXACT_PATH_RUNS) $(EXACT_PATH_CI_RUNS) $(VEXACT_PATH_RUNS) $(VEXACT_PATH_MODELS) test-exact-full \
-        test-exact-path-ci
+        test-exact-full-summary test-exact-path-ci
 
 # The full count, outside CI: every set of both builds through the conversion path, at most
-# EXACT_PATH_JOBS simulations at a time. Each run lasts until its count or its step limit, and a
-# stopped run keeps the counts of the polynomials it checked.
+# EXACT_PATH_JOBS simulations at a time. Each run lasts until its count or its step limit
+# (RP_STEP_LIMIT, seconds per run), and a stopped run keeps the counts of the polynomials it
+# checked. test-exact-full-summary reads the results as they stand.
 test-exact-full:
 	-@RP_STEP_LIMIT=$${RP_STEP_LIMIT:-86400} $(MAKE) --no-print-directory -k -j$(EXACT_PATH_JOBS) $(EXACT_PATH_RUNS)
+	@$(MAKE) --no-print-directory test-exact-full-summary
+
+test-exact-full-summary:
 	@$(STEP) exact_full_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
 	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/path_$(build)_$(set).json)); \
 	  status=$$?; cat build/logs/exact_full_summary.log; exit $$status

@@ -17,6 +17,29 @@ HUGE = dict(timeout_time=100, timeout_unit="sec")
 UNFINISHED = "the run stopped before its end; the counts are those checked until then"
 
 
+class ExactRunner(ScaleRunner):
+    """Also counts the coefficients inside the band that took the allowed off-by-one."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.off_by_one = {}
+
+    def compare(self, entry, observed, values, labels):
+        primes = entry["primes"]
+        off = 0
+        for poly, exact in enumerate(entry["results"]):
+            for index in range(len(exact.values)):
+                if not exact.inside[index]:
+                    continue
+                got = [limb[index] for limb in observed[poly]]
+                allowed = [[value % prime for prime in primes] for value in exact.allowed(index)]
+                if got != [exact.values[index] % prime for prime in primes] and got in allowed:
+                    off += 1
+        kind = entry["kind"]
+        self.off_by_one[kind] = self.off_by_one.get(kind, 0) + off
+        return super().compare(entry, observed, values, labels)
+
+
 def polys_that_fit(runner, kind, level, eval_domain=False):
     """Up to 3 polynomials whose source, destination and scratch fit the scratchpad."""
     cfg = runner.env.cfg
@@ -35,7 +58,7 @@ async def test_exactness(dut):
     await env.setup_ring(8)
     cfg = env.cfg
     params = rt.table1_set(table_log_n, cfg.word_bits, log_n=10)
-    runner = ScaleRunner(env, params, reuse=True)
+    runner = ExactRunner(env, params, reuse=True)
     await env.run([runner.basis()])
     level = len(params.q)
     kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
@@ -50,7 +73,7 @@ async def test_exactness(dut):
             seen, band, bad = runner.tally.counts.get(kind, (0, 0, 0))
             rows.append({"build": cfg.name, "set": f"N=2^{table_log_n}", "log_q": params.q_product.bit_length(),
                          "q": len(params.q), "p": len(params.p), "command": kind, "coefficients": seen,
-                         "inside": band, "wrong": bad})
+                         "inside": band, "off_by_one": runner.off_by_one.get(kind, 0), "wrong": bad})
         if out:
             with open(out, "w") as handle:
                 json.dump({"rows": rows, "target": target, "failure": failure_text,
