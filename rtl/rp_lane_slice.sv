@@ -58,7 +58,7 @@ module rp_lane_slice #(
   // Operation pipeline
   // ---------------------------------------------------------------------------
 
-  rp_lane_op_e op_q[1:OFFSET_STAGE];
+  rp_lane_op_e [OFFSET_STAGE:1] op_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,10 +77,12 @@ module rp_lane_slice #(
   // Stages 1 to 3: operands wait for the constants
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] a_q[1:PRE_STAGE];
-  logic [WIDTH-1:0] b_q[1:PRE_STAGE];
-  logic [WIDTH-1:0] c_q[1:PRE_STAGE];
-  logic [WIDTH-1:0] d_q[1:PRE_STAGE];
+  // The stage lines are packed arrays, which a simulator shifts as one word;
+  // unpacked ones went through a per-element commit queue every cycle.
+  logic [PRE_STAGE:1][WIDTH-1:0] a_q;
+  logic [PRE_STAGE:1][WIDTH-1:0] b_q;
+  logic [PRE_STAGE:1][WIDTH-1:0] c_q;
+  logic [PRE_STAGE:1][WIDTH-1:0] d_q;
   logic [WIDTH-1:0] q_pre_q;
 
   always_ff @(posedge clk_i) begin
@@ -200,9 +202,9 @@ module rp_lane_slice #(
 
   // The addend line carries what the final adds combine with the second
   // product: c (MAC), d (FMS), a (CT), or the finished result (ADD, SUB, GS).
-  logic [WIDTH-1:0] addend_q [PRE_STAGE+1:POST_STAGE];
-  logic [WIDTH-1:0] factor_q [PRE_STAGE+1:SECOND_STAGE];
-  logic [WIDTH-1:0] twiddle_q[PRE_STAGE+1:SECOND_STAGE];
+  logic [  POST_STAGE:PRE_STAGE+1][WIDTH-1:0] addend_q;
+  logic [SECOND_STAGE:PRE_STAGE+1][WIDTH-1:0] factor_q;
+  logic [SECOND_STAGE:PRE_STAGE+1][WIDTH-1:0] twiddle_q;
   logic [WIDTH-1:0] addend_pre;
 
   always_comb begin
@@ -286,7 +288,7 @@ module rp_lane_slice #(
   ext_t             offset_second[OFFSETS];
   logic             offset_carry [OFFSETS];
   ext_t             offset       [OFFSETS];
-  ext_t             offset_q     [OFFSETS];
+  ext_t [OFFSETS-1:0] offset_q;
 
   always_ff @(posedge clk_i) begin
     q_post_q <= q_s9_i;
