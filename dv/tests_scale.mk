@@ -227,7 +227,8 @@ $(addprefix prof-,$(PROF_BUILDS)): prof-%: prof-model-%
 	  --module test_exact --testcase test_exactness --pythonpath dv/tests --pythonpath dv/model \
 	  --build $(BUILD_DIR)/prof_$*/run --tag $* $(UNIT_ARGS)
 	@$(STEP) prof_report_$* sh -c 'gprof -b -p $(BUILD_DIR)/prof_$*/model/rp_tb_top \
-	  $(BUILD_DIR)/prof_$*/run/gmon.out > $(BUILD_DIR)/prof_$*.txt && head -30 $(BUILD_DIR)/prof_$*.txt'
+	  $(BUILD_DIR)/prof_$*/run/gmon.out > $(BUILD_DIR)/prof_$*.txt && grep -q "^Flat profile" $(BUILD_DIR)/prof_$*.txt \
+	  && head -30 $(BUILD_DIR)/prof_$*.txt'
 
 # -----------------------------------------------------------------------------
 # Conversion front end and constant stores

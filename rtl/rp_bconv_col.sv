@@ -47,7 +47,7 @@ module rp_bconv_col #(
 
   logic [WIDTH-1:0] x_in;
   logic [WIDTH-1:0] product;
-  logic [WIDTH-1:0] x_delay_q[F_CANON];
+  logic [F_CANON-1:0][WIDTH-1:0] x_delay_q;  // packed, so that it shifts as one word in simulation
 
   assign x_in = front_i[0].high ? x_high_i : x_low_i;
 

@@ -349,8 +349,8 @@ module tb_exact #(
   spad_rsp_t                          read_data;
   logic [RP_SPAD_LAT-1:0]             ew_read_q;
   logic [RP_SPAD_LAT-1:0]             bconv_read_q;
-  logic [RP_CTX_W-1:0]                read_ctx_q[RP_SPAD_LAT];
-  logic [BANKS-1:0][RP_BANK_BITS-1:0] read_pipe_q[RP_SPAD_LAT];
+  logic [RP_SPAD_LAT-1:0][RP_CTX_W-1:0]                read_ctx_q;
+  logic [RP_SPAD_LAT-1:0][BANKS-1:0][RP_BANK_BITS-1:0] read_pipe_q;
 
   always_ff @(posedge clk_i) begin
     stall_q <= ($urandom_range(0, 99) < 32'(stall_percent_i));
