@@ -81,16 +81,20 @@ EXACT_PATH_FILES := -f $(RTL_DIR)/rp_scale.f -f $(RTL_DIR)/rp_bconv.f -f $(RTL_D
                     --source dv/unit/exact/tb_exact.sv
 
 # build, table log2 N, coefficients per command, name
+# EXACT_PATH_PART names a further run of the same set, with its own result file; it goes with
+# RP_EXACT_SEED, so that its random inputs differ, and RP_EXACT_KINDS, the commands it runs.
+EXACT_PATH_PART ?=
+
 define EXACT_PATH_RULE
 test-exact-$(4)-$(1)-$(2):
 	@mkdir -p $$(EXACT_DIR)
-	@rm -f $$(EXACT_DIR)/$(4)_$(1)_$(2).json
+	@rm -f $$(EXACT_DIR)/$(4)_$(1)_$(2)$$(EXACT_PATH_PART).json
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_EXACT_SET=$(2) RP_EXACT_COEFS=$(3) \
-	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2).json \
-	  $$(STEP) $(4)_$(1)_$(2) $$(EXACT_PATH_SIM) --top tb_exact --module test_exact_path \
+	  RP_EXACT_OUT=$$(abspath $$(EXACT_DIR))/$(4)_$(1)_$(2)$$(EXACT_PATH_PART).json \
+	  $$(STEP) $(4)_$(1)_$(2)$$(EXACT_PATH_PART) $$(EXACT_PATH_SIM) --top tb_exact --module test_exact_path \
 	  --testcase test_exact_path $$(EXACT_PATH_FILES) --param CFG_SEL=$$(CFG_SEL_$(1)) \
-	  --pythonpath dv/unit/exact --pythonpath dv/model --build $$(BUILD_DIR)/$(4)_$(1)_$(2) --tag $(1) \
-	  $$(UNIT_ARGS)
+	  --pythonpath dv/unit/exact --pythonpath dv/model --build $$(BUILD_DIR)/$(4)_$(1)_$(2)$$(EXACT_PATH_PART) \
+	  --tag $(1) $$(UNIT_ARGS)
 endef
 
 # the same runs under Verilator, from one compiled model per configuration
@@ -139,7 +143,8 @@ test-exact-full:
 
 test-exact-full-summary:
 	@$(STEP) exact_full_summary $(PY) dv/scripts/exact_summary.py --coefficients $(EXACT_COEFS) --known $(KNOWN) \
-	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/path_$(build)_$(set).json)); \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(EXACT_DIR)/path_$(build)_$(set).json)) \
+	  $(wildcard $(EXACT_DIR)/path_*_exact_*_*.json); \
 	  status=$$?; cat build/logs/exact_full_summary.log; exit $$status
 
 test-exact-path-ci:

@@ -32,28 +32,45 @@ def tally(good, why=""):
     return "pass" if good else ("known failure" if known else "FAIL") + (f" ({why})" if why else "")
 
 
-print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
-      f"{'inside band':>11} {'off by one':>10} {'wrong':>7}  result")
+# Runs of one set with other seeds (result files named after the set with a suffix) add their
+# counts to its rows; each run's own stop or failure is still counted on its own line.
+totals = {}
+notes = []
 for name in args.results:
     path = Path(name)
     if not path.exists():
-        print(f"{path.stem:<36} no result file, the run did not finish: {tally(False)}")
+        notes.append(f"{path.stem:<36} no result file, the run did not finish: {tally(False)}")
         continue
     data = json.loads(path.read_text())
     for row in data["rows"]:
-        good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
-        why = "wrong coefficients" if row["wrong"] else (
-            "" if good else f"fewer than {args.coefficients} coefficients")
-        # the top-level runs count the band as a whole; only the path testbench splits off the off-by-ones
-        off = row.get("off_by_one", "-")
-        print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
-              f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {off:>10} {row['wrong']:>7}  "
-              f"{tally(good, why)}")
+        key = (row["build"], row["set"], row["command"])
+        total = totals.setdefault(key, dict(row, coefficients=0, inside=0, wrong=0, off_by_one=0, runs=0))
+        for field in ("coefficients", "inside", "wrong"):
+            total[field] += row[field]
+        # the older top-level results count the band as a whole, without the off-by-ones
+        if "off_by_one" in row and total["off_by_one"] is not None:
+            total["off_by_one"] += row["off_by_one"]
+        else:
+            total["off_by_one"] = None
+        total["runs"] += 1
     if data.get("failure"):
         # a run that stopped early or failed on a status counts as failed, whatever its rows
-        print(f"  {path.stem}: " + data["failure"].splitlines()[0] + f": {tally(False)}")
+        notes.append(f"  {path.stem}: " + data["failure"].splitlines()[0] + f": {tally(False)}")
     if "seconds" in data:
-        print(f"  {path.stem}: {data['cycles']} cycles in all, {data['seconds']} s from the first command")
+        notes.append(f"  {path.stem}: {data['cycles']} cycles in all, {data['seconds']} s from the first command")
+
+print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
+      f"{'inside band':>11} {'off by one':>10} {'wrong':>7} {'runs':>4}  result")
+for row in totals.values():
+    good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
+    why = "wrong coefficients" if row["wrong"] else (
+        "" if good else f"fewer than {args.coefficients} coefficients")
+    off = "-" if row["off_by_one"] is None else row["off_by_one"]
+    print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
+          f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {off:>10} {row['wrong']:>7} "
+          f"{row['runs']:>4}  {tally(good, why)}")
+for line in notes:
+    print(line)
 if known_failed:
     print(f"{known_failed} rows fail as known: {known}")
 print(f"{passed} passed, {failed} failed")
