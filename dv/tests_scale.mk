@@ -307,13 +307,14 @@ $(SCALE_MACRO_TESTS): %-macros:
 # Every scaling case runs on W64 layout in CI; W32 layout adds the four sweeps and the
 # checks, which differ by word size and by rescale, and the rest of its cases run in
 # make test-full with the full-size unit runs. The full exactness measurement (make test-exact,
-# make test-vexact) is a measurement of its own and runs in neither set.
+# make test-vexact, make test-exact-full) is a measurement of its own and runs in neither set;
+# CI keeps its share through test-exact-ci and test-exact-path-ci (about 100 s per build).
 
 SCALE_W32_CI := test_modup_sweep test_moddown_sweep test_rescale_sweep test_tqscale_sweep test_scale_checks
 SCALE_CI     := $(addprefix test-scale-w64_layout-,$(SCALE_CASES)) \
                 $(addprefix test-scale-w32_layout-,$(SCALE_W32_CI))
 
-CI_TESTS       += $(SCALE_CI) test-exact-ci test-bconv-w64_layout test-bconv-w32_layout \
+CI_TESTS       += $(SCALE_CI) test-exact-ci test-exact-path-ci test-bconv-w64_layout test-bconv-w32_layout \
                   test-scale-unit-w64_layout test-scale-unit-w32_layout $(SCALE_MACRO_TESTS)
 EXTENDED_TESTS += $(filter-out $(SCALE_CI),$(SCALE_TESTS)) test-scale-unit-w64 test-bconv-w64 \
                   test-bconv-w32
