@@ -55,10 +55,10 @@ The known issues are listed in the following table.
      - The table walk and the table ring of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port moved to files of their own in this release. rp_ew (548 lines of logic) and rp_auto were not split, and the micro-operation table that rp_auto repeats from rp_ew and the scratchpad request registers that rp_bconv shares with rp_ew were not made modules of their own.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
-     - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator also reports circular combinational logic (UNOPTFLAT) in rp_dma_xor, rp_auto_net, rp_auto_ctl, rp_csr_count and the term count of rp_bconv, which slows its evaluation.
+     - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
    * - K17
-     - The exactness target over 10^5 coefficients per Table 1 set and command was not measured. The runs checked 3,072 coefficients per command, all commands on the N = 2^12, 2^13 and 2^14 sets of both builds, modup and moddown on N = 2^15 of both builds, modup, moddown and tqscale on the W64 N = 2^16 set, and modup and moddown (2,048) on the W32 one. tqscale on N = 2^15 and on the W32 N = 2^16 set, and rescale on the W64 N = 2^15 and 2^16 sets, did not run. None of these coefficients was wrong. The runs and their targets are listed in section `Exactness results`_.
-     - The full measurement needs about 55 million cycles, and the simulator and Verilator both ran the exactness configurations at 60 to 290 cycles per second on a shared machine, about 40 hours with four runs at a time. ``make test-vexact`` runs it in full.
+     - The exactness target over 10^5 coefficients per Table 1 set and command is met on one set only: on the conversion path, the W64 N = 2^12 set reached 100,352 coefficients for each of modup, moddown, tqscale and rescale with none wrong (``make test-exact-path-w64_exact-12``). The W32 N = 2^12 set was still running at the time of writing, with 13,312 modup coefficients checked and none wrong. The other eight sets keep the top-level share of 3,072 coefficients per command (2,048 for moddown on the W32 N = 2^16 set); tqscale on N = 2^15 and on the W32 N = 2^16 set and rescale on the W64 N = 2^15 and 2^16 sets have no count. None of the coefficients checked was wrong. The runs and their targets are listed in section `Exactness results`_.
+     - The count moved from the top level to the conversion-path testbench (``make test-exact-full``), which needs about 0.8 million cycles for the W64 N = 2^12 set and, by the term cycles of the passes, about 37 million for all ten sets. It ran at 150 to 700 cycles per second on the simulator at machine loads of 11 to 17 on 8 cores, and under Verilator no faster (section `Simulation speed`_), so the count ran one set at a time from 15:18 and reached the W64 N = 2^12 set in full and the W32 one in part.
    * - K18
      - On W32 layout the key generator supplies the regenerated half at exactly the 64 bytes per cycle of the target, with no margin. ``test_rate_worst_primes`` passes on all four builds (64.0 and 64.0 on W32 layout, ``make test-prng-w32_layout``), but a probe over seeds 20 to 31 at both worst primes gave 63.75, 63.8 and 63.9 in 3 of 24 runs.
      - Each W32 core stream now has a second chunk buffer, so a finished chunk no longer keeps its stream idle. A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so one idle cycle misses the target; the probe's gaps were 6 to 11 idle cycles at stream start. Starting the head chunk before it is complete would shorten them; not built. The probe is not part of the suite.

@@ -558,16 +558,134 @@ rp_twf_const reaches 144 (K8).
 Exactness results
 -----------------
 
-The exactness runs on the integrated design are given in the following table. They ran on the exactness
-configurations of the testbench (8 lanes, full prime lists, N = 2^10), ``CFG_SEL`` 4 for W64 and 5 for W32, on
-a shared machine. Each run checks one command of three polynomials (3,072 coefficients) per scaling command,
-with the directed inputs in the first polynomial; moddown on the W32 N = 2^16 set fits two (2,048). ``make test-exact-ci`` ran both N = 2^12 sets on the simulator
-and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own targets with
-``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time limit were
-stopped, and their counts are those of the commands that retired before. No set reached the 10^5 coefficients
-per command of the target, so the target is not measured (K17). No coefficient was wrong outside the guard band,
-and none inside it beyond the allowed off-by-one. The columns list the commands in the order modup, moddown,
-tqscale, rescale. rescale is not built in W32.
+The bulk of the exactness count runs on the conversion path alone: ``dv/unit/exact/tb_exact.sv`` holds
+``rp_scale``, ``rp_bconv``, ``rp_lane_ctrl``, ``rp_ew`` and ``rp_lane`` of the exactness configurations
+(``CFG_SEL`` 4 for W64 and 5 for W32: 8 lanes, full prime lists, N = 2^10), with a scratchpad model behind the
+request ports of ``rp_ew`` and ``rp_bconv``. The testbench broadcasts the parameter-set table and, before every
+modup, the conversion table through the same constant port that ``rp_csr`` drives, and it sends the conversion
+and lane micro-operations that the command unit expands each scaling command into, in the coefficient
+domain. Each polynomial holds 1,024 random source values, the first of each command with the directed
+inputs. Every output coefficient is compared with the CRT reconstruction and round() of the reference model
+in Python integers, with the guard band of the interface specification. A coefficient inside the band may
+take the allowed off-by-one, and one outside it must be exact.
+
+``make test-exact-full`` runs the ten sets one after the other, smallest first, at 10^5 coefficients per set
+and command (98 polynomials, 100,352 coefficients), and ``make test-exact-full-summary`` prints the table of
+the results as they stand. ``make test-exact-path-<build>-<set>`` runs one set. Each run writes its counts after
+every polynomial, so a run stopped at its time limit keeps what it checked.
+
+The count of this release ran on the simulator, one run at a time, on a shared machine at a load of 11 to 17
+on 8 cores. The first run of the W64 N = 2^12 set ran from 15:18 with a limit of 3,900 s on the RTL of commit
+``5bd3abb``, and its rescale and the rest of its tqscale followed in runs with seeds 2 and 3 on the final RTL.
+The later commits change only array declarations of ``rp_lane_slice`` and ``rp_bconv_col``, and
+``make test-exact-path-ci`` passed on them. The W32 N = 2^12 set came next, with the time left until 17:07.
+The table gives the counts at the time of writing (16:35), while the W32 N = 2^12 set was still running.
+
+The conversion-path counts are given in the following table. The columns list the commands in the order
+modup, moddown, tqscale, rescale. rescale is not built in W32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, Table 1 set, Q + P primes
+     - Coefficients checked per command
+     - Inside the guard band
+     - Off by one inside it
+     - Wrong
+     - State, cycles, time
+     - Make target
+   * - W64, 2^12, 2 + 4
+     - modup 100,352, moddown 100,352, tqscale 100,352, rescale 100,352
+     - 8, 8, 20, 0
+     - 3, 3, 8, 0
+     - 0, 0, 0, 0
+     - first run stopped at its time limit after 715,639 cycles and 3,869 s with tqscale at 89,088 and no rescale; the rescale run finished in 83,657 cycles and 271 s, the tqscale run in 52,219 cycles and 167 s
+     - ``make test-exact-path-w64_exact-12``, then the same with ``RP_EXACT_SEED=2 RP_EXACT_KINDS=rescale EXACT_PATH_PART=_seed2`` and with ``RP_EXACT_SEED=3 RP_EXACT_KINDS=tqscale EXACT_PATH_PART=_seed3 EXACT_COEFS=11264``
+   * - W64, 2^13, 4 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w64_exact-13``
+   * - W64, 2^14, 8 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w64_exact-14``
+   * - W64, 2^15, 15 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w64_exact-15``
+   * - W64, 2^16, 30 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w64_exact-16``
+   * - W32, 2^12, 4 + 4
+     - modup 13,312, moddown not reached, tqscale not reached
+     - 8, none, none
+     - 3, none, none
+     - 0, none, none
+     - running at the time of writing, 45,546 cycles and 66 s in
+     - ``make test-exact-path-w32_exact-12``
+   * - W32, 2^13, 8 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w32_exact-13``
+   * - W32, 2^14, 15 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w32_exact-14``
+   * - W32, 2^15, 29 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w32_exact-15``
+   * - W32, 2^16, 58 + 4
+     - not reached
+     - none
+     - none
+     - none
+     - not run in this release
+     - ``make test-exact-path-w32_exact-16``
+
+
+A set is measured to the target when every command of it reached 100,352 coefficients with none wrong. A
+run of a set can continue in a further run with another seed and its own result file
+(``EXACT_PATH_PART``, ``RP_EXACT_SEED`` and ``RP_EXACT_KINDS``), and the summary adds the counts of all runs of
+a set and command. The sets and commands below the count are given with the count they reached. The sets that
+the count did not reach keep the top-level share below as their best figure (K17).
+
+The top-level share of every set runs on the whole design (``dv/tb/rp_tb_top.sv``, the same configurations),
+through descriptors, the DMA and the scratchpad, and is given in the following table. Each run checks one
+command of three polynomials (3,072 coefficients) per scaling command, with the directed inputs in the first
+polynomial; moddown on the W32 N = 2^16 set fits two (2,048). These runs were made before this release, on the
+RTL before the changes of section `Simulation speed`_. ``make test-exact-ci`` ran both N = 2^12 sets on the
+simulator and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own
+targets with ``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time
+limit were stopped, and their counts are those of the commands that retired before. No coefficient was wrong
+outside the guard band, and none inside it beyond the allowed off-by-one. The top-level test now also counts
+the off-by-ones inside the band. The W32 exactness model built for profiling ran the N = 2^12 set twice
+(``make prof-w32_exact``), before and after the adder change, with 3,072 coefficients per command, 8, 8 and 10
+inside the band and none wrong, and the second run found 3, 3 and 4 of them off by one. The W64 layout top ran
+the same set (``make prof-w64_layout``) with 3,072 coefficients for modup, moddown and rescale and 2,048 for
+tqscale, none wrong.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +773,125 @@ puts the full measurement at about 40 hours with four runs at a time. Under Veri
 its time in the combinational logic of the conversion array, evaluated again on every input change, so it ran
 no faster than the simulator (the W32 N = 2^12 subset at 59 cycles per second against 126 on the simulator).
 The W64 model took 54 minutes to compile and the W32 model 14 minutes.
+
+Simulation speed
+----------------
+
+The models of the W32 exactness configuration and of the W64 layout top were profiled under Verilator with one
+C++ function per statement (``--prof-cfuncs``) and gprof. ``make prof-<build>`` (``w32_exact``, ``w64_exact``
+or ``w64_layout``) builds such a model, runs the exactness test on the N = 2^12 set with one command of three
+polynomials per scaling command, and writes the flat profile to ``build/test/prof_<build>.txt``. The W64
+exactness configuration was not profiled. gprof sees only the model. The Python of the testbench, its bus
+models and the reference model run in libraries outside its view.
+
+The five functions with the most self time in each profile are given in the following table, as shares of
+the model's own time. A function named after an RTL line is the statement at that line. The runtime
+functions are attributed to their callers from the call graph.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model, RTL
+     - Functions, share of model time
+     - Model time, cycles
+     - Make target
+   * - W32 exactness, before the changes below
+     - ``_vl_insert_WW`` 11.2% (wide part-select writes, most from the commit queues), the commit queue of
+       unpacked arrays written in a loop (the stage lines of ``rp_lane_slice``) 9.0%, ``rp_lane_add`` line 24
+       7.1%, ``rp_prng_round`` line 85 5.8%, assertion sampling 4.4%
+     - 84.1 s, 46,161 cycles
+     - ``make prof-w32_exact``
+   * - W64 layout top, before the changes below
+     - ``_vl_insert_WW`` 20.5% (from the wide adds of ``rp_lane_add``, the row port of ``rp_lane_csa`` and the
+       placement loop of ``rp_bconv_mul``), ``rp_lane_add`` line 24 8.0%, ``VL_ADD_W`` 5.6% (adds of
+       ``rp_lane_add`` over 64 bits), ``rp_lane_csa`` line 9 4.7%, trigger clearing of the scheduler 4.6%
+       (attributed to ``rp_lane_add``)
+     - 160.2 s, 36,457 cycles
+     - ``make prof-w64_layout``
+   * - W32 exactness, with the adder change only
+     - ``_vl_insert_WW`` 11.7%, the commit queue 10.5%, ``rp_lane_add`` line 25 5.6%, ``rp_prng_round`` line
+       85 5.4%, assertion sampling 4.0%
+     - 77.2 s, 46,161 cycles
+     - ``make prof-w32_exact``
+
+The packed stage lines of ``rp_lane_slice`` and ``rp_bconv_col`` came after these runs, and neither model was
+profiled again with them before the time limit. Their effect was checked only in the C++ that Verilator writes
+with ``--public-flat-rw``: the queues of the lane slices and the columns are gone from it.
+
+Three causes stand out, and the changes of this release address the first.
+
+* Unpacked arrays written in a loop of non-blocking assignments are committed through a queue, element by
+  element, on every clock. The cocotb build of Verilator makes every signal public (``--public-flat-rw``),
+  which keeps Verilator from splitting such arrays. A build of the same RTL without it has no queue. The
+  stage lines of ``rp_lane_slice``, one set per lane, and the x delay line of ``rp_bconv_col``, one per
+  column, are now packed arrays, and the levels of ``rp_lane_add`` are block variables. 15 queues of single
+  instances remain in ``rp_lane``, ``rp_bconv``, ``rp_ew`` and ``rp_scale``.
+* Most of the combinational logic of the lanes and the conversion array lies in the cone of the top-level
+  inputs, through the scratchpad grant, so Verilator evaluates it again each time the testbench writes an
+  input: 197,649 input evaluations over 46,161 cycles in the W32 exactness run, 4.3 per cycle.
+* The model is a small part of a top-level run. It took 84 s of the 453 s of the first W32 exactness run and
+  160 s of the 989 s of the W64 layout run. The rest is the Python of the testbench, its AXI models and the
+  reference model, and time spent waiting for a core. On the conversion-path testbench, which drives few
+  inputs, a sample of the simulator's process gave 90% of the time to the simulator and its compiled code
+  and 8% to Python.
+
+The runs and their speeds are given in the following table. Every run shared the machine, whose load stayed
+above its 8 cores at every measurement, so the wall-clock figures do not compare between runs. The model time
+per cycle from gprof does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Load (1 minute)
+     - Cycles, wall time
+     - Cycles per second, wall
+     - Cycles per second of model time
+     - Make target
+   * - W32 exactness top, Verilator with gprof, before
+     - 11 to 12
+     - 46,161 in 453 s
+     - 102
+     - 549
+     - ``make prof-w32_exact``
+   * - W32 exactness top, Verilator with gprof, adder change only
+     - 15
+     - 46,161 in 616 s
+     - 75
+     - 598
+     - ``make prof-w32_exact``
+   * - W64 layout top, Verilator with gprof, before
+     - 15 to 16
+     - 36,457 in 989 s
+     - 37
+     - 228
+     - ``make prof-w64_layout``
+   * - Conversion path, W64 N = 2^16 set, modup and moddown, simulator
+     - 16
+     - 40,950 after the basis, in 241 s
+     - 170
+     - not measured
+     - ``make test-exact-path-w64_exact-16 EXACT_COEFS=1024 RP_EXACT_KINDS=modup,moddown``
+   * - Conversion path, the same under Verilator
+     - 15
+     - 81,915 after the basis, in 507 s
+     - 162
+     - not measured
+     - ``make test-exact-vpath-w64_exact-16 EXACT_COEFS=2048 RP_EXACT_KINDS=modup,moddown``
+   * - Conversion path, W64 N = 2^12 set, first run of the full count, simulator
+     - 14 to 17
+     - 707,439 after the basis, in 3,857 s
+     - 183
+     - not measured
+     - ``make test-exact-full``
+
+Verilator no longer reports circular logic (UNOPTFLAT) in ``rp_dma_xor`` and ``rp_csr_count``, whose swap
+stages and carry chain are now variables of one block, and it reported none in the term count of
+``rp_bconv`` in any of the models built for this release. It still reports ``rp_auto_net`` and
+``rp_auto_ctl``. The rewritten adder, swap network and counter were proved equal to the versions before by
+equivalence checking of Yosys: ``rp_lane_add`` at widths 16, 64, 70, 134 and 136, ``rp_dma_xor`` at 8 x 4,
+16 x 8 and 32 x 4 (64 x 8 did not finish in 500 s and was stopped), and ``rp_csr_count`` at 64, 48 and 40 bits,
+the last two saturating. These checks were run by hand and are not a make target.
 
 Layout results
 --------------
