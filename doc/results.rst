@@ -579,7 +579,7 @@ on 8 cores. The first run of the W64 N = 2^12 set ran from 15:18 with a limit of
 ``5bd3abb``, and its rescale and the rest of its tqscale followed in runs with seeds 2 and 3 on the final RTL.
 The later commits change only array declarations of ``rp_lane_slice`` and ``rp_bconv_col``, and
 ``make test-exact-path-ci`` passed on them. The W32 N = 2^12 set came next, with the time left until 17:07.
-The table gives the counts at the time of writing (16:35), while the W32 N = 2^12 set was still running.
+The table gives the counts at the time of writing (16:32), while the W32 N = 2^12 set was still running.
 
 The conversion-path counts are given in the following table. The columns list the commands in the order
 modup, moddown, tqscale, rescale. rescale is not built in W32.
