@@ -675,9 +675,10 @@ the count did not reach keep the top-level share below as their best figure (K17
 The top-level share of every set runs on the whole design (``dv/tb/rp_tb_top.sv``, the same configurations),
 through descriptors, the DMA and the scratchpad, and is given in the following table. Each run checks one
 command of three polynomials (3,072 coefficients) per scaling command, with the directed inputs in the first
-polynomial; moddown on the W32 N = 2^16 set fits two (2,048). These runs were made before this release, on the
-RTL before the changes of section `Simulation speed`_. ``make test-exact-ci`` ran both N = 2^12 sets on the
-simulator and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own
+polynomial; moddown on the W32 N = 2^16 set fits two (2,048). The first two rows ran on the final RTL of this
+release through ``make test-exact-ci`` on the simulator, at a load of 7 to 12. The other rows were made before
+this release, on the RTL before the changes of section `Simulation speed`_. ``make test-exact-ci`` ran both
+N = 2^12 sets on the simulator and ``make test-vexact-ci`` ran the W32 one under Verilator. The other sets ran through their own
 targets with ``EXACT_COEFS=1024``, which gives one command per scaling command. Runs not finished at the time
 limit were stopped, and their counts are those of the commands that retired before. No coefficient was wrong
 outside the guard band, and none inside it beyond the allowed off-by-one. The top-level test now also counts
@@ -696,6 +697,18 @@ tqscale, none wrong.
      - Wrong
      - Simulator, state, cycles, time
      - Make target
+   * - W64, 2^12, 2 + 4, final RTL
+     - modup 3,072, moddown 3,072, tqscale 3,072, rescale 3,072
+     - 8, 8, 10, 0, of which 3, 3, 4, 0 off by one
+     - 0, 0, 0, 0
+     - the simulator, finished, 41,417 cycles, 136 s
+     - ``make test-exact-ci``
+   * - W32, 2^12, 4 + 4, final RTL
+     - modup 3,072, moddown 3,072, tqscale 3,072
+     - 8, 8, 10, of which 3, 3, 4 off by one
+     - 0, 0, 0
+     - the simulator, finished, 46,161 cycles, 116 s
+     - ``make test-exact-ci``
    * - W64, 2^12, 2 + 4
      - modup 3,072, moddown 3,072, tqscale 3,072, rescale 3,072
      - 8, 8, 10, 0
