@@ -40,7 +40,7 @@ The findings are listed in the following table.
      - At N = 2^16 the scratchpad holds 16 limbs, so the largest parameter sets of the survey's Table 1 do not fit, and ksw with all digits resident does not fit at 2^14.
      - Missed requirement
      - Capacity table and scratch formula in the specification; ksw takes g and w; larger sets are partitioned across tiles later.
-     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14`` on W64 full, outside CI, passes against the model and by decryption (105,637 cycles, about 97 minutes of simulation).
+     - Limb-count table in the interface specification; the oversized-region check is tested (``test_invalid_reasons``). ksw at 2^14 with g = 1: ``make test-ksw-n14`` on W64 full, outside CI, passed against the model and by decryption on an earlier release (105,637 cycles, about 97 minutes of simulation); it was not run again for this release.
    * - R3
      - Two ksw sharing a scratch handle overwrite each other's raised digits.
      - Data corruption
@@ -85,7 +85,7 @@ The findings are listed in the following table.
      - The fused ModDown step is scratchpad-bound, not lane-bound.
      - Minor
      - Budget corrected; NTT streams first at the bank arbiter.
-     - ``make perf-ksw-w64``: 19,939 cycles against 19,968, with the fused steps at the end of the program (K21).
+     - ``make test-ksw-w64-test_ksw_target_w24``: 18,960 cycles against 19,968, with the fused steps at the end of the program (K21).
    * - R12
      - At layout size a 16-beat burst is 8 or 16 rows; reserving one row per read under-reserves.
      - Minor
@@ -155,12 +155,12 @@ The findings are listed in the following table.
      - At the ksw target shape with w = g' = 3, each position's inner product frees its window only when it completes, so the stream of the next position starts late and the command takes about 21,900 cycles against 19,968.
      - Missed target
      - None in the RTL. The window of the target run holds the whole key (w = 24); a window of at least 2 g' keeps the stream one position ahead. The microarchitecture states it.
-     - ``make perf-ksw-w64`` (w = 24, checked against the target) and ``test_ksw_target_w9`` (w = 9, reported).
+     - ``make test-perf-w64-test_ksw_window_g`` (w = g' = 3): 25,364 cycles, a miss (K21). ``make test-ksw-w64-test_ksw_target_w24`` (w = 24) and ``test_ksw_target_w9`` (w = 9) meet the target with 18,960 and 18,937 cycles.
    * - KS2
      - With g < d the next group's ModUp waits behind the previous group's inner products, and three conversion micro-operations per position fill the conversion queue of 8, so the expander stalls and the target is missed (about 20,700 cycles at g = 1).
      - Missed target
      - The conversion queue holds 32 micro-operations, the whole program of the target shape. The target run uses g = d; smaller g trades time for scratch, which the host chooses.
-     - ``make perf-ksw-w64`` (g = 3 = d); ``test_ksw_partial_groups`` checks the results of g < d on both layout builds.
+     - ``make test-perf-w64-test_ksw_group_1`` and ``-test_ksw_group_2`` (g = 1 and 2 at w = 24): 25,607 and 22,148 cycles, misses (K21); ``test_ksw_partial_groups`` checks the results of g < d on both layout builds.
    * - KS3
      - A load on another set after a ksw waits for the ksw's key-record read and for its program to be emitted, about 210 cycles at 200 cycles of latency, so it does not start within 64 cycles.
      - Missed requirement
@@ -180,7 +180,7 @@ The findings are listed in the following table.
      - After an error the remaining digit-constant reads of the ksw still go to memory.
      - Minor
      - A skipped CSR_DIGIT completes at once without a read.
-     - None yet: the skip path of rp_csr was read, and no test checks that no digit block is read after an error.
+     - ``test_review_no_digit_read_after_error`` (``make test-review-w64_layout-test_review_no_digit_read_after_error``): an SLVERR on the digit-table block of digit 0 at l = 3, dnum 3, g = 1; the block of digit 2, fetched after the error, is never read. Digit 1 takes the second constant slot and may be read before the error reaches the command.
    * - KS7
      - A key record with a pointer that is not 64-byte aligned gives misaligned bursts that can cross 4 KiB.
      - Minor (possible hang)

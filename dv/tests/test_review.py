@@ -412,6 +412,51 @@ async def test_review_digit_error_refill(dut):
 
 
 # -----------------------------------------------------------------------------
+# No digit-table read after the ksw has failed
+# -----------------------------------------------------------------------------
+
+DIGIT_LATENCY = 60
+
+
+@cocotb.test(**LONG)
+async def test_review_no_digit_read_after_error(dut):
+    """l = 3, dnum 3, g = 1: the digit-table block of digit 0 returns SLVERR. The fetch of digit 2, which
+    waits for the constant slot of digit 0, starts after the error and must complete without a read."""
+    env = await setup(dut, read_latency=DIGIT_LATENCY)
+    level = 3
+    params, runner, src, dst, scratch, _ = ksw_layout(env, level, 1, 1, 1, [])
+    s, target = runner.secret(), runner.secret()
+    key = runner.key(s, target, 3)
+    x = [[[runner.rng.randrange(q) for _ in range(params.n)] for q in params.q[:level]]]
+    await env.run([runner.basis(), runner.load(1, x, level, src)])
+
+    stride = ks.block_stride(key.level, len(params.p), key.alpha)
+    entry = key.table_addr + (level - 1) * 0x10000
+    blocks = [(entry + 8 * j * stride, entry + 8 * (j + 1) * stride) for j in range(3)]
+    env.read_error("key", blocks[0][0], 64)
+    first = env.produced
+    since = env.key.cycle
+    await env.run([runner.ksw(2, 1, key, 1, 1, dst, 3, scratch), f"store h2 0x{env.allocate(1 << 16):x}"])
+    env.clear_errors()
+    expect_statuses(env, first, [rm.MEM_ERROR, rm.POISONED], "digit-table SLVERR on digit 0")
+
+    reads = [(cycle, addr) for cycle, _, addr, _ in env.key.ar_log if cycle >= since]
+
+    def block_reads(j):
+        return [cycle for cycle, addr in reads if blocks[j][0] <= addr < blocks[j][1]]
+
+    if not block_reads(0):
+        raise TestFailure("the digit-table block of digit 0 was never read")
+    if block_reads(2):
+        raise TestFailure("the digit-table block of digit 2 was read after the error on digit 0, at cycles "
+                          + ", ".join(str(cycle) for cycle in block_reads(2)))
+    env.shares.check()
+    # digit 1 takes the second slot and may be fetched before the error reaches the command
+    env.log.info("digit 0 read at %d (answer after %d cycles of latency), digit 1 at %s, digit 2 not read",
+                 block_reads(0)[0], DIGIT_LATENCY, block_reads(1))
+
+
+# -----------------------------------------------------------------------------
 # Reset while a load passes a ksw in its set-up
 # -----------------------------------------------------------------------------
 
