@@ -89,22 +89,13 @@ module rp_auto
   logic   [UOP_W-1:0] issue_q;
   logic   [  UOP_W:0] count_q;
   logic   [  UOP_W:0] unissued_q;
-  logic   [ UOPS-1:0] live;
   logic               push;
   logic               retire;
   logic               issue_done;
   entry_t             incoming;
-  logic   [ UOPS-1:0] incoming_depends;
+  logic   [ UOPS-1:0] conflict;
 
-  assign uop_ready_o = (count_q < (UOP_W + 1)'(UOPS));
-  assign push        = uop_valid_i && uop_ready_o;
-  assign busy_o      = (count_q != '0);
-
-  always_comb begin
-    for (int unsigned offset = 0; offset < UOPS; offset++) begin
-      live[UOP_W'(head_q+UOP_W'(offset))] = (offset < 32'(count_q));
-    end
-  end
+  assign busy_o = (count_q != '0);
 
   function automatic logic overlaps(row_t first, row_t first_rows, row_t second, row_t second_rows);
     return ({1'b0, first} < {1'b0, second} + {1'b0, second_rows})
@@ -123,50 +114,31 @@ module rp_auto
     // A source that an older micro-operation still writes waits for its last
     // write, so a limb permuted twice in a row reads the first result.
     for (int unsigned slot = 0; slot < UOPS; slot++) begin
-      incoming_depends[slot] = live[slot] && !(retire && UOP_W'(slot) == head_q)
-          && !table_q[slot].skip && !incoming.skip
-          && overlaps(incoming.src_row, incoming.rows, table_q[slot].dst_row, table_q[slot].rows);
+      conflict[slot] = overlaps(incoming.src_row, incoming.rows, table_q[slot].dst_row, table_q[slot].rows);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      table_q[tail_q] <= incoming;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q     <= '0;
-      tail_q     <= '0;
-      issue_q    <= '0;
-      count_q    <= '0;
-      unissued_q <= '0;
-      for (int unsigned slot = 0; slot < UOPS; slot++) begin
-        depends_q[slot] <= '0;
-      end
-    end else begin
-      if (push) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (retire) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (issue_done) begin
-        issue_q <= issue_q + 1'b1;
-      end
-      count_q    <= count_q + (UOP_W + 1)'(push) - (UOP_W + 1)'(retire);
-      unissued_q <= unissued_q + (UOP_W + 1)'(push) - (UOP_W + 1)'(issue_done);
-      for (int unsigned slot = 0; slot < UOPS; slot++) begin
-        if (retire) begin
-          depends_q[slot][head_q] <= 1'b0;
-        end
-      end
-      if (push) begin
-        depends_q[tail_q] <= incoming_depends;
-      end
-    end
-  end
+  rp_uop_table #(
+      .UOPS   (UOPS),
+      .entry_t(entry_t)
+  ) u_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (uop_valid_i),
+      .entry_i     (incoming),
+      .conflict_i  (conflict),
+      .ready_o     (uop_ready_o),
+      .push_o      (push),
+      .retire_i    (retire),
+      .issue_done_i(issue_done),
+      .table_o     (table_q),
+      .depends_o   (depends_q),
+      .head_o      (head_q),
+      .tail_o      (tail_q),
+      .issue_o     (issue_q),
+      .count_o     (count_q),
+      .unissued_o  (unissued_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Row sequencer
@@ -307,15 +279,10 @@ module rp_auto
   // Scratchpad request
   // ---------------------------------------------------------------------------
 
-  // The request is registered and held until its grant. Buffer writes go
-  // first, so finished rows free the buffer before more rows are read.
   logic                     req_valid_q;
   logic                     req_write_q;
-  logic      [RP_CTX_W-1:0] req_ctx_q;
-  logic      [      AW-1:0] req_addr_q;
   logic                     req_last_q;
   row_info_t                req_info_q;
-  logic                     load;
   logic                     granted;
   logic                     write_candidate;
   logic                     choose_write;
@@ -329,9 +296,9 @@ module rp_auto
   row_meta_t                buf_meta_q         [BUF_ROWS];
   row_meta_t                write_meta;
   logic      [  DATA_W-1:0] buf_rdata;
+  logic                     buf_re;
+  logic      [   BUF_W-1:0] buf_raddr;
 
-  assign granted         = req_valid_q && spad_rsp_i.gnt;
-  assign load            = !req_valid_q || spad_rsp_i.gnt;
   assign head_skip       = (count_q != '0) && table_q[head_q].skip;
   assign next_head_skip  = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
 
@@ -339,45 +306,42 @@ module rp_auto
   // one before is granted holds back the next write, which belongs to a later
   // micro-operation and must follow the skipped one's completion.
   assign write_candidate = (ready_q != '0) && !head_skip && !(last_write_granted && next_head_skip);
-  assign choose_write    = load && write_candidate;
-  assign choose_read     = load && !write_candidate && row_valid_q
-                           && (used_q < (BUF_W + 1)'(BUF_ROWS));
   assign write_meta      = buf_meta_q[read_q];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_write_q <= 1'b0;
-    end else if (load) begin
-      req_valid_q <= choose_write || choose_read;
-      req_write_q <= choose_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (choose_write) begin
-      req_ctx_q     <= table_q[write_meta.uop].ctx;
-      req_addr_q    <= write_meta.dst_addr;
-      req_last_q    <= write_meta.last;
-      write_entry_q <= read_q;
-    end else if (choose_read) begin
-      req_ctx_q  <= row_ctx_q;
-      req_addr_q <= row_src_addr_q;
-      req_last_q <= 1'b0;
-      req_info_q <= row_info_q;
-    end
-  end
-
-  always_comb begin
-    spad_req_o       = '0;
-    spad_req_o.valid = req_valid_q;
-    spad_req_o.write = req_write_q;
-    spad_req_o.ctx   = req_ctx_q;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      spad_req_o.addr[bank] = req_addr_q;
-    end
-    spad_req_o.wdata = buf_rdata;
-  end
+  rp_spad_req_reg #(
+      .CFG       (CFG),
+      .spad_req_t(spad_req_t),
+      .info_t    (row_info_t),
+      .ENTRIES   (BUF_ROWS)
+  ) u_request (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .gnt_i            (spad_rsp_i.gnt),
+      .write_candidate_i(write_candidate),
+      .write_entry_i    (read_q),
+      .write_ctx_i      (table_q[write_meta.uop].ctx),
+      .write_addr_i     (write_meta.dst_addr),
+      .write_last_i     (write_meta.last),
+      .read_candidate_i (row_valid_q && (used_q < (BUF_W + 1)'(BUF_ROWS))),
+      .read_ctx_i       (row_ctx_q),
+      .read_addr_i      (row_src_addr_q),
+      .read_info_i      (row_info_q),
+      .wdata_i          (buf_rdata),
+      .granted_o        (granted),
+      .choose_write_o   (choose_write),
+      .choose_read_o    (choose_read),
+      .valid_o          (req_valid_q),
+      .write_o          (req_write_q),
+      /* verilator lint_off PINCONNECTEMPTY */  // completion takes the context from the table
+      .ctx_o            (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .last_o           (req_last_q),
+      .info_o           (req_info_q),
+      .write_entry_o    (write_entry_q),
+      .buffer_re_o      (buf_re),
+      .buffer_raddr_o   (buf_raddr),
+      .spad_req_o       (spad_req_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -460,14 +424,6 @@ module rp_auto
   // ---------------------------------------------------------------------------
   // Row buffer
   // ---------------------------------------------------------------------------
-
-  // A RAM read is only guaranteed for one cycle, so the row is read again in
-  // every cycle its write waits for a grant.
-  logic             buf_re;
-  logic [BUF_W-1:0] buf_raddr;
-
-  assign buf_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
-  assign buf_raddr = choose_write ? read_q : write_entry_q;
 
   localparam int unsigned SLICE_BANKS = (BANKS < 8) ? BANKS : 8;
   localparam int unsigned BUF_SLICES = BANKS / SLICE_BANKS;
@@ -569,19 +525,6 @@ module rp_auto
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
-      {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
-  ) && (!spad_req_o.write || $stable(
-      spad_req_o.wdata
-  ))));
-
-  // one access per cycle, and it is a whole row: every bank at one address
-  whole_row_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_req_o.valid |-> (spad_req_o.addr == {BANKS{req_addr_q}}));
-
   read_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == pipe_valid_q[LAT-1]);
 
@@ -594,13 +537,6 @@ module rp_auto
   buffer_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (used_q <= (BUF_W + 1)'(BUF_ROWS)) && (ready_q <= used_q));
-
-  table_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (count_q <= (UOP_W + 1)'(UOPS)) && (unissued_q <= count_q));
-
-  retire_with_work :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> (count_q != '0));
 
   write_of_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -630,10 +566,12 @@ module rp_auto
     && (32'(dst_index) < 32'(table_q[seq_uop_q].rows))));
 
   // every destination row of a limb is written exactly once
+  logic   [      AW-1:0] req_addr_q;
   logic   [ROWS_MAX-1:0] written_q;
   index_t                written_index;
   logic   [ROWS_MAX-1:0] written_all;
 
+  assign req_addr_q    = spad_req_o.addr[0];
   assign written_index = index_t'(req_addr_q - AW'(table_q[head_q].dst_row));
   assign written_all   = ~(ROWS_MAX'('1) << table_q[head_q].rows);
 

@@ -14,5 +14,6 @@ rp_bconv_red.sv
 rp_bconv_col.sv
 rp_bconv_ip_read.sv
 rp_bconv_term.sv
+rp_spad_req_reg.sv
 rp_bconv.sv
 +incdir+.

@@ -238,13 +238,10 @@ module rp_bconv #(
   // Result writes go first. A read is never chosen in the cycle another read
   // is granted, so read data returns at most every other cycle and each
   // column takes both of its coefficients through one multiplier.
-  logic                                  req_valid_q;
   logic                                  req_write_q;
   logic       [            RP_CTX_W-1:0] req_ctx_q;
-  logic       [                  AW-1:0] req_addr_q;
   logic                                  req_last_q;
   read_info_t                            req_info_q;
-  logic                                  load;
   logic                                  granted;
   logic                                  read_granted;
   logic                                  write_candidate;
@@ -252,60 +249,49 @@ module rp_bconv #(
   logic       [              RESULT_W:0] result_used_q;
   logic       [              RESULT_W:0] result_ready_q;
   logic       [            RESULT_W-1:0] result_read_q;
-  logic       [            RESULT_W-1:0] write_entry_q;
   slot_meta_t                            slot_meta_q     [RESULT_ROWS];
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_low;
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_high;
   logic                                  result_re;
   logic       [            RESULT_W-1:0] result_raddr;
 
-  assign granted         = req_valid_q && spad_rsp_i.gnt;
   assign read_granted    = granted && !req_write_q;
-  assign load            = !req_valid_q || spad_rsp_i.gnt;
   assign write_candidate = (result_ready_q != '0);
-  assign choose_write    = load && write_candidate;
-  assign choose_read     = load && !write_candidate && read_candidate && !read_granted;
 
-  // A RAM read is only guaranteed for one cycle, so the result row is read
-  // again in every cycle its write waits for a grant.
-  assign result_re       = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
-  assign result_raddr    = choose_write ? result_read_q : write_entry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_write_q <= 1'b0;
-    end else if (load) begin
-      req_valid_q <= choose_write || choose_read;
-      req_write_q <= choose_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (choose_write) begin
-      write_entry_q <= result_read_q;
-      req_ctx_q     <= slot_meta_q[result_read_q].ctx;
-      req_addr_q    <= AW'(slot_meta_q[result_read_q].row);
-      req_last_q    <= slot_meta_q[result_read_q].last;
-      req_info_q    <= '0;
-    end else if (choose_read) begin
-      req_ctx_q  <= pass_q.ctx;
-      req_addr_q <= AW'(read_row);
-      req_last_q <= 1'b0;
-      req_info_q <= read_info;
-    end
-  end
-
-  always_comb begin
-    spad_req_o       = '0;
-    spad_req_o.valid = req_valid_q;
-    spad_req_o.write = req_write_q;
-    spad_req_o.ctx   = req_ctx_q;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      spad_req_o.addr[bank] = req_addr_q;
-    end
-    spad_req_o.wdata = {result_high, result_low};
-  end
+  rp_spad_req_reg #(
+      .CFG       (CFG),
+      .spad_req_t(spad_req_t),
+      .info_t    (read_info_t),
+      .ENTRIES   (RESULT_ROWS)
+  ) u_request (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .gnt_i            (spad_rsp_i.gnt),
+      .write_candidate_i(write_candidate),
+      .write_entry_i    (result_read_q),
+      .write_ctx_i      (slot_meta_q[result_read_q].ctx),
+      .write_addr_i     (AW'(slot_meta_q[result_read_q].row)),
+      .write_last_i     (slot_meta_q[result_read_q].last),
+      .read_candidate_i (read_candidate && !read_granted),
+      .read_ctx_i       (pass_q.ctx),
+      .read_addr_i      (AW'(read_row)),
+      .read_info_i      (read_info),
+      .wdata_i          ({result_high, result_low}),
+      .granted_o        (granted),
+      .choose_write_o   (choose_write),
+      .choose_read_o    (choose_read),
+      /* verilator lint_off PINCONNECTEMPTY */  // completion follows the write and last bits
+      .valid_o          (),
+      .write_o          (req_write_q),
+      .ctx_o            (req_ctx_q),
+      .last_o           (req_last_q),
+      .info_o           (req_info_q),
+      .write_entry_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .buffer_re_o      (result_re),
+      .buffer_raddr_o   (result_raddr),
+      .spad_req_o       (spad_req_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Read data and source constants
@@ -715,13 +701,6 @@ module rp_bconv #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
-      {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
-  ) && (!spad_req_o.write || $stable(
-      spad_req_o.wdata
-  ))));
-
   read_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == returning.valid);
 

@@ -97,22 +97,13 @@ module rp_ew #(
   logic   [UOP_W-1:0] issue_q;
   logic   [  UOP_W:0] count_q;
   logic   [  UOP_W:0] unissued_q;
-  logic   [ UOPS-1:0] live;
   logic               push;
   logic               retire;
   logic               issue_done;
   entry_t             incoming;
-  logic   [ UOPS-1:0] incoming_depends;
+  logic   [ UOPS-1:0] conflict;
 
-  assign uop_ready_o = (count_q < (UOP_W + 1)'(UOPS));
-  assign push        = uop_valid_i && uop_ready_o;
-  assign busy_o      = (count_q != '0);
-
-  always_comb begin
-    for (int unsigned offset = 0; offset < UOPS; offset++) begin
-      live[UOP_W'(head_q+UOP_W'(offset))] = (offset < 32'(count_q));
-    end
-  end
+  assign busy_o = (count_q != '0);
 
   function automatic logic overlaps(row_t first, row_t first_rows, row_t second, row_t second_rows);
     return ({1'b0, first} < {1'b0, second} + {1'b0, second_rows})
@@ -138,54 +129,35 @@ module rp_ew #(
     // A source that an older micro-operation still writes must wait for its
     // last write, so reads of a later micro-operation see every earlier result.
     for (int unsigned slot = 0; slot < UOPS; slot++) begin
-      incoming_depends[slot] = live[slot] && !(retire && UOP_W'(slot) == head_q)
-          && !table_q[slot].skip && !incoming.skip
-          && (overlaps(incoming.src_a, incoming.rows, table_q[slot].dst, table_q[slot].rows) ||
+      conflict[slot] = overlaps(incoming.src_a, incoming.rows, table_q[slot].dst, table_q[slot].rows) ||
           (incoming.reads_b &&
            overlaps(incoming.src_b, incoming.rows, table_q[slot].dst, table_q[slot].rows)) ||
           (incoming.reads_c &&
-           overlaps(incoming.src_c, incoming.rows, table_q[slot].dst, table_q[slot].rows)));
+           overlaps(incoming.src_c, incoming.rows, table_q[slot].dst, table_q[slot].rows));
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      table_q[tail_q] <= incoming;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q     <= '0;
-      tail_q     <= '0;
-      issue_q    <= '0;
-      count_q    <= '0;
-      unissued_q <= '0;
-      for (int unsigned slot = 0; slot < UOPS; slot++) begin
-        depends_q[slot] <= '0;
-      end
-    end else begin
-      if (push) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (retire) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (issue_done) begin
-        issue_q <= issue_q + 1'b1;
-      end
-      count_q    <= count_q + (UOP_W + 1)'(push) - (UOP_W + 1)'(retire);
-      unissued_q <= unissued_q + (UOP_W + 1)'(push) - (UOP_W + 1)'(issue_done);
-      for (int unsigned slot = 0; slot < UOPS; slot++) begin
-        if (retire) begin
-          depends_q[slot][head_q] <= 1'b0;
-        end
-      end
-      if (push) begin
-        depends_q[tail_q] <= incoming_depends;
-      end
-    end
-  end
+  rp_uop_table #(
+      .UOPS   (UOPS),
+      .entry_t(entry_t)
+  ) u_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (uop_valid_i),
+      .entry_i     (incoming),
+      .conflict_i  (conflict),
+      .ready_o     (uop_ready_o),
+      .push_o      (push),
+      .retire_i    (retire),
+      .issue_done_i(issue_done),
+      .table_o     (table_q),
+      .depends_o   (depends_q),
+      .head_o      (head_q),
+      .tail_o      (tail_q),
+      .issue_o     (issue_q),
+      .count_o     (count_q),
+      .unissued_o  (unissued_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Read issue
@@ -299,90 +271,71 @@ module rp_ew #(
   // Scratchpad request
   // ---------------------------------------------------------------------------
 
-  // The request is registered and held until its grant. Result writes go
-  // first, so finished rows free their buffer before more rows are read.
   logic                                  req_valid_q;
   logic                                  req_write_q;
   logic       [            RP_CTX_W-1:0] req_ctx_q;
-  logic       [                  AW-1:0] req_addr_q;
   logic                                  req_last_q;
   read_info_t                            req_info_q;
-  logic                                  load;
+  read_info_t                            read_info;
   logic                                  write_candidate;
   logic                                  choose_write;
   logic                                  granted;
   logic       [              RESULT_W:0] result_ready_q;
   logic       [              RESULT_W:0] result_used_q;
   logic       [            RESULT_W-1:0] result_read_q;
+  logic       [            RESULT_W-1:0] write_entry_q;
   row_meta_t                             result_meta_q   [RESULT_ROWS];
   row_meta_t                             write_meta;
   logic                                  head_skip;
+  logic                                  result_re;
+  logic       [            RESULT_W-1:0] result_raddr;
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_low;
   logic       [BANKS*RP_BANK_BITS/2-1:0] result_high;
 
-  assign granted         = req_valid_q && spad_rsp_i.gnt;
-  assign load            = !req_valid_q || spad_rsp_i.gnt;
   assign head_skip       = table_q[head_q].skip;
   assign write_candidate = (result_ready_q != '0) && (count_q != '0) && !head_skip;
-  assign choose_write    = load && write_candidate;
-  assign choose_read     = load && !write_candidate && read_candidate;
   assign write_meta      = result_meta_q[result_read_q];
 
-  // A RAM read is only guaranteed for one cycle, so the result row is read
-  // again in every cycle its write waits for a grant.
-  logic [RESULT_W-1:0] write_entry_q;
-  logic                result_re;
-  logic [RESULT_W-1:0] result_raddr;
+  assign read_info = '{
+      valid: 1'b1,
+      entry: (operand_q == '0) ? operand_alloc_q : issue_entry_q,
+      operand: operand_q,
+      last_operand: last_operand,
+      uop: issue_q
+  };
 
-  assign result_re    = choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt);
-  assign result_raddr = choose_write ? result_read_q : write_entry_q;
-
-  always_ff @(posedge clk_i) begin
-    if (choose_write) begin
-      write_entry_q <= result_read_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_write_q <= 1'b0;
-    end else if (load) begin
-      req_valid_q <= choose_write || choose_read;
-      req_write_q <= choose_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (choose_write) begin
-      req_ctx_q  <= table_q[write_meta.uop].ctx;
-      req_addr_q <= AW'(write_meta.dst);
-      req_last_q <= write_meta.last;
-      req_info_q <= '0;
-    end else if (choose_read) begin
-      req_ctx_q <= current_q.ctx;
-      req_addr_q <= AW'(read_row);
-      req_last_q <= 1'b0;
-      req_info_q <= '{
-          valid: 1'b1,
-          entry: (operand_q == '0) ? operand_alloc_q : issue_entry_q,
-          operand: operand_q,
-          last_operand: last_operand,
-          uop: issue_q
-      };
-    end
-  end
-
-  always_comb begin
-    spad_req_o       = '0;
-    spad_req_o.valid = req_valid_q;
-    spad_req_o.write = req_write_q;
-    spad_req_o.ctx   = req_ctx_q;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      spad_req_o.addr[bank] = req_addr_q;
-    end
-    spad_req_o.wdata = {result_high, result_low};
-  end
+  rp_spad_req_reg #(
+      .CFG       (CFG),
+      .spad_req_t(spad_req_t),
+      .info_t    (read_info_t),
+      .ENTRIES   (RESULT_ROWS)
+  ) u_request (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .gnt_i            (spad_rsp_i.gnt),
+      .write_candidate_i(write_candidate),
+      .write_entry_i    (result_read_q),
+      .write_ctx_i      (table_q[write_meta.uop].ctx),
+      .write_addr_i     (AW'(write_meta.dst)),
+      .write_last_i     (write_meta.last),
+      .read_candidate_i (read_candidate),
+      .read_ctx_i       (current_q.ctx),
+      .read_addr_i      (AW'(read_row)),
+      .read_info_i      (read_info),
+      .wdata_i          ({result_high, result_low}),
+      .granted_o        (granted),
+      .choose_write_o   (choose_write),
+      .choose_read_o    (choose_read),
+      .valid_o          (req_valid_q),
+      .write_o          (req_write_q),
+      .ctx_o            (req_ctx_q),
+      .last_o           (req_last_q),
+      .info_o           (req_info_q),
+      .write_entry_o    (write_entry_q),
+      .buffer_re_o      (result_re),
+      .buffer_raddr_o   (result_raddr),
+      .spad_req_o       (spad_req_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -636,15 +589,6 @@ module rp_ew #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // write data of a read request is not used, and the result buffer is not read for it
-  request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_valid_q && !spad_rsp_i.gnt) |=> (req_valid_q && $stable(
-      {spad_req_o.write, spad_req_o.ctx, spad_req_o.addr}
-  ) && (!spad_req_o.write || $stable(
-      spad_req_o.wdata
-  ))));
-
   read_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == returning.valid);
 
@@ -659,13 +603,6 @@ module rp_ew #(
   no_result_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lane_rsp_i.valid && !lane_rsp_i.tag[15]) |-> (result_used_q != '0));
-
-  table_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (count_q <= (UOP_W + 1)'(UOPS)) && (unissued_q <= count_q));
-
-  retire_with_work :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> (count_q != '0));
 
   last_write_of_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

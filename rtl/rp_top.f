@@ -36,6 +36,8 @@ rp_mont.sv
 rp_lane_slice.sv
 rp_lane.sv
 rp_lane_ctrl.sv
+rp_uop_table.sv
+rp_spad_req_reg.sv
 rp_ew.sv
 rp_bconv_mul.sv
 rp_bconv_padd.sv
