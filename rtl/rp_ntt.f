@@ -7,6 +7,7 @@ rp_twf_const.sv
 rp_twf_spread.sv
 rp_twf_walk.sv
 rp_twf_ring.sv
+rp_twf_seed.sv
 rp_twf.sv
 rp_ntt_perm.sv
 rp_ntt_buf.sv

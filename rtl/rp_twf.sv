@@ -83,12 +83,6 @@ module rp_twf #(
   logic         [     WIDTH-1:0] half_rdata;
   logic         [     WIDTH-1:0] seed_rdata;
 
-  // Seeds are read from the top down, the order in which the B chain needs
-  // them, while the chains already run.
-  logic                          seed_fetch_q;
-  logic         [           3:0] seed_next_q;
-  logic                          seed_capture_q;
-  logic         [           3:0] seed_capture_index_q;
   logic         [     SEEDS-1:0] seed_valid_q;
 
   assign const_raddr = {chain_set_q, chain_prime_q[LOG_LIMBS-1:0]};
@@ -306,56 +300,24 @@ module rp_twf #(
       chain_qinv_q <= qinv_rdata;
       chain_r2_q   <= r2_rdata;
     end
-    if (seed_capture_q) begin
-      seed_q[seed_capture_index_q] <= seed_rdata;
-    end
   end
 
-  // The seed table registers its read address one copy per bank, so the
-  // next read is formed here from the next state of the fetch.
-  logic       seed_fetch_next;
-  logic [3:0] seed_index_next;
-
-  always_comb begin
-    seed_fetch_next = seed_fetch_q;
-    seed_index_next = seed_next_q;
-    if (chain_take && !chain_entry.skip) begin
-      seed_fetch_next = 1'b1;
-      seed_index_next = 4'(chain_entry.log_n - 5'd1);
-    end else if (seed_fetch_q) begin
-      seed_index_next = seed_next_q - 4'd1;
-      if (seed_next_q == '0) begin
-        seed_fetch_next = 1'b0;
-      end
-    end
-    seed_re_next    = seed_fetch_next;
-    if (chain_take) begin
-      seed_raddr_next = {chain_entry.set, chain_entry.prime[LOG_LIMBS-1:0], chain_entry.inv, seed_index_next};
-    end else begin
-      seed_raddr_next = {chain_set_q, chain_prime_q[LOG_LIMBS-1:0], chain_inv_q, seed_index_next};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seed_fetch_q         <= 1'b0;
-      seed_next_q          <= '0;
-      seed_capture_q       <= 1'b0;
-      seed_capture_index_q <= '0;
-      seed_valid_q         <= '0;
-    end else begin
-      seed_capture_q       <= seed_fetch_q;
-      seed_capture_index_q <= seed_next_q;
-      if (seed_capture_q) begin
-        seed_valid_q[seed_capture_index_q] <= 1'b1;
-      end
-      seed_fetch_q <= seed_fetch_next;
-      seed_next_q  <= seed_index_next;
-      if (chain_take && !chain_entry.skip) begin
-        seed_valid_q <= '0;
-      end
-    end
-  end
+  rp_twf_seed #(
+      .CFG(CFG)
+  ) u_seed (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_i           (chain_take),
+      .entry_i          (chain_entry),
+      .set_i            (chain_set_q),
+      .prime_i          (chain_prime_q),
+      .inv_i            (chain_inv_q),
+      .seed_re_next_o   (seed_re_next),
+      .seed_raddr_next_o(seed_raddr_next),
+      .seed_rdata_i     (seed_rdata),
+      .seed_o           (seed_q),
+      .seed_valid_o     (seed_valid_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Multiplier pool
