@@ -296,8 +296,6 @@ module rp_auto
   row_meta_t                buf_meta_q         [BUF_ROWS];
   row_meta_t                write_meta;
   logic      [  DATA_W-1:0] buf_rdata;
-  logic                     buf_re;
-  logic      [   BUF_W-1:0] buf_raddr;
 
   assign head_skip       = (count_q != '0) && table_q[head_q].skip;
   assign next_head_skip  = (count_q > (UOP_W + 1)'(1)) && table_q[UOP_W'(head_q+1'b1)].skip;
@@ -338,8 +336,10 @@ module rp_auto
       .last_o           (req_last_q),
       .info_o           (req_info_q),
       .write_entry_o    (write_entry_q),
-      .buffer_re_o      (buf_re),
-      .buffer_raddr_o   (buf_raddr),
+      /* verilator lint_off PINCONNECTEMPTY */  // each buffer slice forms its own read
+      .buffer_re_o      (),
+      .buffer_raddr_o   (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .spad_req_o       (spad_req_o)
   );
 
@@ -437,21 +437,49 @@ module rp_auto
   // own copy of the fill count and write strobe, so that no register drives the
   // write pins of every macro. The copies are kept apart, because synthesis
   // would otherwise join equal registers.
+  //
+  // Each slice also keeps its own copy of the read pointer, of the entry of the
+  // pending write and of whether a write is pending, so the grant selects
+  // between two registered addresses in every slice. The read enable is
+  // registered a cycle ahead from a superset of the cycles that need a read
+  // (rows ready or arriving, or a write pending). A read that is not needed
+  // returns a row that no request takes.
   for (genvar slice = 0; slice < BUF_SLICES; slice++) begin : g_slice
     (* keep *) logic [BUF_W-1:0] fill_copy_q;
     (* keep *) logic             write_copy_q;
+    (* keep *) logic [BUF_W-1:0] next_copy_q;
+    (* keep *) logic [BUF_W-1:0] held_copy_q;
+    (* keep *) logic             hold_copy_q;
+    (* keep *) logic             read_copy_q;
+    logic            [BUF_W-1:0] raddr;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fill_copy_q  <= '0;
         write_copy_q <= 1'b0;
+        next_copy_q  <= '0;
+        hold_copy_q  <= 1'b0;
+        read_copy_q  <= 1'b0;
       end else begin
         write_copy_q <= pipe_valid_q[LAT-1];
         if (write_copy_q) begin
           fill_copy_q <= fill_copy_q + 1'b1;
         end
+        if (choose_write) begin
+          next_copy_q <= next_copy_q + 1'b1;
+        end
+        hold_copy_q <= choose_write || (hold_copy_q && !spad_rsp_i.gnt);
+        read_copy_q <= (ready_q != '0) || net_valid_q || (req_valid_q && req_write_q);
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (choose_write) begin
+        held_copy_q <= next_copy_q;
+      end
+    end
+
+    assign raddr = (hold_copy_q && !spad_rsp_i.gnt) ? held_copy_q : next_copy_q;
 
     rp_ram_1r1w #(
         .DEPTH(BUF_ROWS),
@@ -461,8 +489,8 @@ module rp_auto
         .we_i   (write_copy_q),
         .waddr_i(fill_copy_q),
         .wdata_i(net_out[slice*SLICE_W+:SLICE_W]),
-        .re_i   (buf_re),
-        .raddr_i(buf_raddr),
+        .re_i   (read_copy_q),
+        .raddr_i(raddr),
         .rdata_o(buf_rdata[slice*SLICE_W+:SLICE_W])
     );
   end
@@ -531,7 +559,15 @@ module rp_auto
   for (genvar slice = 0; slice < BUF_SLICES; slice++) begin : g_copy_check
     slice_copies_equal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (g_slice[slice].fill_copy_q == fill_q) && (g_slice[slice].write_copy_q == net_valid_q));
+      (g_slice[slice].fill_copy_q == fill_q) && (g_slice[slice].write_copy_q == net_valid_q)
+      && (g_slice[slice].next_copy_q == read_q)
+      && (g_slice[slice].hold_copy_q == (req_valid_q && req_write_q)));
+
+    // every read that a write request takes is enabled and at its entry
+    slice_read_when_needed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (choose_write || (req_valid_q && req_write_q && !spad_rsp_i.gnt))
+      |-> (g_slice[slice].read_copy_q && (g_slice[slice].raddr == (choose_write ? read_q : write_entry_q))));
   end
 
   buffer_bounded :

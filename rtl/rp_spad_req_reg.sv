@@ -138,6 +138,9 @@ module rp_spad_req_reg
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     spad_req_o.valid |-> (spad_req_o.addr == {BANKS{req_addr_q}}));
 
+  write_only_with_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_write_q |-> req_valid_q);
+
   one_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(choose_write && choose_read));
 `endif
