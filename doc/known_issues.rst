@@ -51,8 +51,8 @@ The known issues are listed in the following table.
      - rp_bconv was not synthesized as a whole at W64 full.
      - The run was stopped at 13 GB of memory on the shared machine. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_twf.sv (619 non-blank lines, 603 of logic) and rp_scale_store.sv (601 non-blank lines with its assertions) stand at the split of about 600 lines of logic. rp_bconv.sv (640 non-blank lines with assertions, 573 of logic), rp_cmd_decode.sv (526 of logic), rp_dma_port.sv (549) and rp_dma_store.sv (564) are below it.
-     - The table walk and the table ring of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port moved to files of their own in this release. rp_ew (548 lines of logic) and rp_auto were not split, and the micro-operation table that rp_auto repeats from rp_ew and the scratchpad request registers that rp_bconv shares with rp_ew were not made modules of their own.
+     - rp_scale_store.sv (597 lines of logic) stands at the split of about 600 lines, and rp_bconv.sv (609) is just past it. rp_dma_store.sv (563), rp_dma_port.sv (549) and rp_cmd_decode.sv (520) are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
+     - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own, and rp_twf.sv holds 587 lines. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg, so rp_ew.sv (495) and rp_auto.sv (487) need no split.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator also reports circular combinational logic (UNOPTFLAT) in rp_dma_xor, rp_auto_net, rp_auto_ctl, rp_csr_count and the term count of rp_bconv, which slows its evaluation.
@@ -72,8 +72,8 @@ The known issues are listed in the following table.
      - The ksw target is met by 1,008 cycles with a window that holds the whole key (18,960 against 19,968, ``make perf-ksw-w64``). The w = 9 run and the shapes of design review KS1 and KS2 (w = g', g < d) were not timed for this release.
      - Two constant slots per context fetch each digit's ModUp constants while the previous digit runs, and two conversion passes are in flight. The w = 9 run did not fit in the time left on the shared machine.
    * - K22
-     - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
-     - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).
+     - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
+     - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).
    * - K23
      - The proof of the scoreboard assumes that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison. rp_cmd_decode recomputes the footprint every cycle while a candidate waits. Without the assumption a depth-8 bounded check finds an issue whose footprint changed in the issue cycle.
      - Whether the decoder can change a footprint in that window while a conflicting context is busy was not proved; by reasoning a basis change settles long before the basis context frees. The assertions ``issue_in_order`` and ``parents_exact`` check it in simulation and held in ``make test-cmd`` and the top-level runs.

@@ -756,6 +756,19 @@ never lost. A row spends about 8 cycles from its read grant to its write grant, 
 cycle the 8-row buffer leaves room for grant stalls. The sequencer holds a limb back while an older
 micro-operation in the unit still writes rows of its source.
 
+The micro-operation table (``rp_uop_table``) and the request register (``rp_spad_req_reg``) are the modules
+that the element-wise sequencer uses as well. The table holds four micro-operations with their dependency
+matrix, and the unit supplies only the overlap of a new source with each destination. The request register
+holds one request until its grant, chooses a buffer write ahead of a read, and gives the buffer entry to read
+again while a write waits.
+
+The row buffer is cut into slices of up to 8 banks, each with its own registers for both ports, so no address
+or enable net drives the macros of more than one slice. The registers of the write port are the fill count
+and the write strobe. Those of the read port are the read pointer, the entry of the pending write and a flag
+that a write is pending, so the grant selects between two registered addresses in each slice. The read
+enable is registered one cycle ahead and is high while rows are ready or arriving or a write is pending,
+which covers every cycle that needs a read. The rows read in the other cycles are taken by no request.
+
 A micro-operation completes one cycle after the grant of its last row write, and a skipped one completes when
 it reaches the head of the unit's table, so completions keep their order. A write that belongs behind a
 skipped micro-operation waits until the skipped one has completed. The first uncorrectable read of a
@@ -782,8 +795,9 @@ N      W64 full               W32 full               W64 layout             W32 
 ====== ====================== ====================== ====================== ======================
 
 In a stream a limb takes 2 R cycles and about one more for the sequencer to load the next micro-operation.
-A limb alone adds about 10 cycles of pipeline fill. The unit has not been through synthesis, so the timing of
-the one-cycle network at full size is not measured.
+A limb alone adds about 10 cycles of pipeline fill. The one-cycle network is synthesized with the unit
+(``make synth-auto-w64``, ``make synth-auto-w32``, ``make synth-auto-w64_layout``), and its timing is given in
+the results.
 
 Key generator
 =============
