@@ -51,8 +51,8 @@ The known issues are listed in the following table.
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_twf.sv (619 non-blank lines, 603 of logic) and rp_scale_store.sv (601 non-blank lines with its assertions) stand at the split of about 600 lines of logic. rp_bconv.sv (640 non-blank lines with assertions, 573 of logic), rp_cmd_decode.sv (526 of logic), rp_dma_port.sv (549) and rp_dma_store.sv (564) are below it.
-     - The table walk and the table ring of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port moved to files of their own in this release. rp_ew (548 lines of logic) and rp_auto were not split, and the micro-operation table that rp_auto repeats from rp_ew and the scratchpad request registers that rp_bconv shares with rp_ew were not made modules of their own.
+     - rp_scale_store.sv (597 lines of logic) stands at the split of about 600 lines, and rp_bconv.sv (609) is just past it. rp_dma_store.sv (563), rp_dma_port.sv (549) and rp_cmd_decode.sv (520) are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
+     - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own, and rp_twf.sv holds 587 lines. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg, so rp_ew.sv (495) and rp_auto.sv (487) need no split.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
@@ -72,8 +72,8 @@ The known issues are listed in the following table.
      - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,937) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
      - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
    * - K22
-     - The bare synthesized netlist of rp_auto misses the clock by about 21 ns at both full sizes, on the path from the grant input (``spad_rsp_i``) through the read address select to the 184 macro read-address pins (``make synth-auto-w64``, ``make synth-auto-w32``). The estimates with layout buffering meet the clock by +48 and +126 ps.
-     - The fill count path (``fill_q`` to ``buf_meta_q``, -34 ns) is fixed: the row buffer is written in slices of up to 8 banks, each from its own copy of the fill count, which costs 5 macros and 1.8% of the unit's area at W64 full. The read side was not restructured. The layout runs of rp_auto at both layout sizes meet setup and hold (K3).
+     - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
+     - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).
    * - K23
      - Closed. The proof of the scoreboard assumed that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison while rp_cmd_decode recomputes the footprint every cycle. Without the assumption a depth-8 bounded check found an issue whose footprint changed in the issue cycle.
      - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
