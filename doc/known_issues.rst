@@ -79,7 +79,7 @@ The known issues are listed in the following table.
      - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
    * - K24
      - Coverage of a whole CI run was not measured after this release's coverage changes, and 16 of the 38 bound FIFO, queue and credit points are unhit in the runs that were made. The last complete CI run measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%, before the changes below.
-     - The package functions that run only during elaboration are now excluded, with their reasons, and those that no module calls are excluded as dead code: ``rtl/rp_pkg.sv`` lines 137 to 175 (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of, rp_sweep_mask) and ``rtl/rp_bconv_ctl_pkg.sv`` lines 40 to 42 (v_high_w), which should be removed. The ``default`` branch of ``rtl/rp_ntt_sched.sv`` line 239 cannot be reached, because state_q only takes the three named states. The grouping of several limbs into one tile of rp_ntt_sched exists only at full size and is reached by ``make cov-test-ntt-full-test_limb_groups``. The cover points are now sampled from the block's completion records, so ECC_ERROR is counted from ``test_ecc_inject``, and the queue tests (``make test-queue-<build>-<test>``) hit sub and add in the evaluation domain on W32, an SLVERR in the digit table, an ECC error before the key stream and backpressure on csr AR; the guard band of rescale and backpressure on ct B cannot occur and are waived. A merge of only the runs made for this change (the queue tests, the random-start cases, ``test_ecc_inject`` and five transform cases) gave rp_ntt 99.4% of lines and 96.4% of branches, rp_bconv 98.0% and 98.6%, and the packages 97.2% and 100.0%. The point on a refused push could not occur, because every producer waits for the ready (rp_cmd_queue asserts it); it now covers the ready itself, and the duplicate point on rp_cmd_queue was dropped, which leaves 38 bound points. 11 are waived because their FIFO never receives a word or never holds its depth, 11 were hit, and the 16 unhit ones are listed in ``dv/coverage/known_misses.txt`` with what was tried: the auto, conversion, register, key, key-generator and lane queues, the read trackers of the port clients, the key port's load completions and order, and three ct FIFOs that by reading cannot fill (read tags, write responses, W queue), which were not proved.
+     - The package functions that run only during elaboration are now excluded, with their reasons, and those that no module called were removed from the RTL (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of and rp_sweep_mask of rp_pkg, v_high_w of rp_bconv_ctl_pkg). The ``default`` branch of the scheduler's state case in ``rtl/rp_ntt_sched.sv`` is taken only from the unused fourth code of its state register and is excluded as a recovery branch. The grouping of several limbs into one tile of rp_ntt_sched exists only at full size and is reached by ``make cov-test-ntt-full-test_limb_groups``. The cover points are now sampled from the block's completion records, so ECC_ERROR is counted from ``test_ecc_inject``, and the queue tests (``make test-queue-<build>-<test>``) hit sub and add in the evaluation domain on W32, an SLVERR in the digit table, an ECC error before the key stream and backpressure on csr AR; the guard band of rescale and backpressure on ct B cannot occur and are waived. A merge of only the runs made for this change (the queue tests, the random-start cases, ``test_ecc_inject`` and five transform cases) gave rp_ntt 99.4% of lines and 96.4% of branches, rp_bconv 98.0% and 98.6%, and the packages 97.2% and 100.0%. The point on a refused push could not occur, because every producer waits for the ready (rp_cmd_queue asserts it); it now covers the ready itself, and the duplicate point on rp_cmd_queue was dropped, which leaves 38 bound points. 11 are waived because their FIFO never receives a word or never holds its depth, 11 were hit, and the 16 unhit ones are listed in ``dv/coverage/known_misses.txt`` with what was tried: the auto, conversion, register, key, key-generator and lane queues, the read trackers of the port clients, the key port's load completions and order, and three ct FIFOs that by reading cannot fill (read tags, write responses, W queue), which were not proved.
    * - K25
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
@@ -96,8 +96,8 @@ The known issues are listed in the following table.
      - Mutant M62 (rp_mont, ``>=`` to ``>`` in the block placement) survives and is waived. Its equivalence proof did not finish in 900 s.
      - By reasoning it places the blocks of one weight two rows higher, inside the row count and apart from every block they overlap, so the sum is unchanged. With M43 the table holds two waived rows, the most it may.
    * - K30
-     - The architecture changes of this release had no review round of their own: two conversion passes in flight with two constant slots per context, the separate walker of loads and stores with the passing rule behind a key switch, the shared key-stream walk and the read shares of the key port.
-     - Their tests are listed in the verification document; no reviewer worked cases through the new plan.
+     - Closed. The architecture changes of this release had no review round of their own.
+     - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
      - The full-size builds were not synthesized as whole tops, and the W64 layout-size top and rp_lane at both full sizes were not synthesized again for this release.
      - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run on the current RTL for every other unit but rp_lane and the W32 conversion array, one unit at a time (section Synthesis results); rp_lane did not fit in the time left on the shared machine. The W32 layout-size top was synthesized again with every unit (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which leaves no room under the 9 GB of virtual memory that one synthesis run is given, and the one run allowed more went to rp_bconv at W64 full.
