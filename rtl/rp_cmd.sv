@@ -106,7 +106,7 @@ module rp_cmd
   logic           [RP_HANDLES-1:0]                  handle_valid;
   logic           [RP_HANDLES-1:0][            2:0] handle_poison;
   rp_cmd_poison_t                                   issue_poison;
-  rp_cmd_poison_t                                   retire_poison;
+  rp_cmd_poison_t                                   free_poison;
 
   logic                                             cand_valid;
   rp_cmd_issue_t                                    cand;
@@ -118,6 +118,7 @@ module rp_cmd
   logic           [           3:0]                  in_flight;
   logic                                             src_pending;
   logic           [    RP_CTX-1:0]                  issue_parents;
+  logic                                             retire_empty;
 
   rp_cmd_decode #(
       .CFG(CFG)
@@ -156,7 +157,7 @@ module rp_cmd
       .drop_i         (issue && cand.drop),
       .drop_handle_i  (cand.drop_handle),
       .issue_poison_i (issue_poison),
-      .retire_poison_i(retire_poison),
+      .free_poison_i  (free_poison),
       .valid_o        (handle_valid),
       .poison_o       (handle_poison)
   );
@@ -168,6 +169,7 @@ module rp_cmd
       .cand_fp_i      (cand.fp),
       .halt_i         (ring_i.halt),
       .job_ready_i    (job_ready),
+      .retire_empty_i (retire_empty),
       .issue_o        (issue),
       .issue_ctx_o    (issue_ctx),
       .free_i         (free),
@@ -324,6 +326,7 @@ module rp_cmd
   logic         [RP_CTX-1:0]                              complete;
   logic         [RP_CTX-1:0]                              poisoned;
   logic         [RP_CTX-1:0]                              tainted;
+  logic         [RP_CTX-1:0]                              settled;
   rp_err_code_e [RP_CTX-1:0]                              ctx_error;
   rp_invalid_e  [RP_CTX-1:0]                              ctx_detail;
   logic         [RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count;
@@ -354,6 +357,7 @@ module rp_cmd
       .complete_o      (complete),
       .poisoned_o      (poisoned),
       .tainted_o       (tainted),
+      .settled_o       (settled),
       .error_o         (ctx_error),
       .detail_o        (ctx_detail),
       .done_count_o    (done_count)
@@ -519,6 +523,9 @@ module rp_cmd
   // Retirement
   // ---------------------------------------------------------------------------
 
+  // A context frees as soon as its command has finished, and the command waits
+  // for its turn in the retirement queue of rp_cmd_retire.
+
   rp_cmd_rec_t issue_rec;
 
   always_comb begin
@@ -538,11 +545,13 @@ module rp_cmd
       .error_i          (ctx_error),
       .detail_i         (ctx_detail),
       .tainted_i        (tainted),
+      .settled_i        (settled),
       .cpl_wr_req_o     (cpl_wr_req_o),
       .cpl_wr_rsp_i     (cpl_wr_rsp_i),
       .free_o           (free),
       .free_ctx_o       (free_ctx),
-      .poison_o         (retire_poison),
+      .poison_o         (free_poison),
+      .empty_o          (retire_empty),
       .retired_o        (retired),
       .fetch_busy_i     (fetch_busy),
       .fetch_error_i    (fetch_error),
@@ -579,6 +588,20 @@ module rp_cmd
   drop_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.drop) |-> (cand.meta_write && cand.drop_handle != cand.meta_handle));
+  // The fetch window bounds the commands between issue and retirement, so the
+  // retirement queue always has a slot for the next issue.
+  logic [31:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      queued_q <= queued_q + 32'(issue) - 32'(cpl_wr_req_o.valid && cpl_wr_rsp_i.ready);
+    end
+  end
+
+  retire_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (queued_q < RP_CMD_AHEAD));
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&

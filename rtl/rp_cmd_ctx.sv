@@ -33,6 +33,7 @@ module rp_cmd_ctx
     output logic         [  RP_CTX-1:0]                              complete_o,
     output logic         [  RP_CTX-1:0]                              poisoned_o,
     output logic         [  RP_CTX-1:0]                              tainted_o,
+    output logic         [  RP_CTX-1:0]                              settled_o,
     output rp_err_code_e [  RP_CTX-1:0]                              error_o,
     output rp_invalid_e  [  RP_CTX-1:0]                              detail_o,
     output logic         [  RP_CTX-1:0][EVT_UNITS-1:0][RP_EVT_W-1:0] done_count_o
@@ -56,7 +57,8 @@ module rp_cmd_ctx
   // A transform that issued while the writer of its source was in flight is
   // poisoned by that writer's failure, as it would have been had it waited.
   // The writer is watched until it frees, and a failure of its own writer
-  // passes on the same way.
+  // passes on the same way. A context frees only once its writer has freed,
+  // because its taint is final from then on.
   logic         [RP_CTX-1:0][   RP_CTX-1:0]               parents_q;
   logic         [RP_CTX-1:0]                              tainted_q;
   logic         [RP_CTX-1:0]                              failing;
@@ -164,6 +166,7 @@ module rp_cmd_ctx
     for (int ctx = 0; ctx < RP_CTX; ctx++) begin
       complete_o[ctx] = busy_q[ctx] && expanded_q[ctx] && (emitted_q[ctx] == done_q[ctx]);
       poisoned_o[ctx] = (error_q[ctx] != ERR_NONE) || tainted_q[ctx];
+      settled_o[ctx]  = (parents_q[ctx] == '0);
     end
   end
 
@@ -177,6 +180,15 @@ module rp_cmd_ctx
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  function automatic logic error_reported(int ctx);
+    logic hit;
+    hit = 1'b0;
+    for (int unit = 0; unit < EVT_UNITS; unit++) begin
+      hit |= err_i[unit].valid && 32'(err_i[unit].ctx) == ctx;
+    end
+    return hit;
+  endfunction
+
   for (genvar unit = 0; unit < EVT_UNITS; unit++) begin : g_check
     done_after_emit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -206,7 +218,17 @@ module rp_cmd_ctx
         (busy_q[ctx] && !expanded_q[ctx] && emitted_q[ctx] == '0));
     free_complete :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (free_i && 32'(free_ctx_i) == ctx) |-> complete_o[ctx]);
+      (free_i && 32'(free_ctx_i) == ctx) |-> complete_o[ctx] && settled_o[ctx]);
+    error_before_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (error_reported(ctx) || (fail_i.valid && 32'(fail_i.ctx) == ctx)) |-> !complete_o[ctx]);
+    outcome_final :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (complete_o[ctx] && !(free_i && 32'(free_ctx_i) == ctx)) |=>
+        $stable(error_q[ctx]) && $stable(detail_q[ctx]));
+    settled_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (busy_q[ctx] && settled_o[ctx] && !(alloc_i && 32'(alloc_ctx_i) == ctx)) |=> settled_o[ctx]);
     alloc_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_i && 32'(alloc_ctx_i) == ctx) |-> !busy_q[ctx]);

@@ -610,7 +610,7 @@ module rp_cmd_decode
   // ---------------------------------------------------------------------------
 
   // When a transform in flight writes src_a of a transform, that writer sets
-  // or clears the poison bits as it retires. They are not read here, and the
+  // or clears the poison bits as it frees its context. They are not read here, and the
   // context takes over the writer's outcome instead (rp_cmd_ctx).
   logic src_settled;
   logic poisoned;

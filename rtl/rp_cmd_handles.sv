@@ -17,7 +17,7 @@ module rp_cmd_handles
     input  logic                                              drop_i,
     input  logic           [RP_HANDLE_W-1:0]                  drop_handle_i,
     input  rp_cmd_poison_t                                    issue_poison_i,
-    input  rp_cmd_poison_t                                    retire_poison_i,
+    input  rp_cmd_poison_t                                    free_poison_i,
     output logic           [ RP_HANDLES-1:0]                  valid_o,
     output logic           [ RP_HANDLES-1:0][            2:0] poison_o
 );
@@ -68,8 +68,8 @@ module rp_cmd_handles
       for (int handle = 0; handle < RP_HANDLES; handle++) begin
         logic [2:0] bits;
         bits = poison_q[handle];
-        if (retire_poison_i.valid && 32'(retire_poison_i.handle) == handle) begin
-          bits = (bits & ~retire_poison_i.clear_mask) | retire_poison_i.set_mask;
+        if (free_poison_i.valid && 32'(free_poison_i.handle) == handle) begin
+          bits = (bits & ~free_poison_i.clear_mask) | free_poison_i.set_mask;
         end
         if (issue_poison_i.valid && 32'(issue_poison_i.handle) == handle) begin
           bits = (bits & ~issue_poison_i.clear_mask) | issue_poison_i.set_mask;
@@ -87,17 +87,17 @@ module rp_cmd_handles
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // the scoreboard keeps issue and retirement off the same handle
+  // the scoreboard keeps issue and a freeing context off the same handle
   poison_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (issue_poison_i.valid && retire_poison_i.valid) |->
-      (issue_poison_i.handle != retire_poison_i.handle));
+    (issue_poison_i.valid && free_poison_i.valid) |->
+      (issue_poison_i.handle != free_poison_i.handle));
   drop_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (drop_i && write_i) |-> (drop_handle_i != write_handle_i));
   masks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retire_poison_i.valid |-> ((retire_poison_i.set_mask & retire_poison_i.clear_mask) == '0));
+    free_poison_i.valid |-> ((free_poison_i.set_mask & free_poison_i.clear_mask) == '0));
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ package rp_cmd_pkg;
   localparam int unsigned RP_CMD_IMAGE_W = RP_CMD_COUNT_W + 16 + 3;  // image size bits, N = 2^16, 8-byte words
   localparam int unsigned RP_CMD_SETS = 1 << RP_SET_W;
   localparam int unsigned RP_CMD_CPL_MAX = 16;  // completion writes awaiting their response
+  localparam int unsigned RP_CMD_RETIRE_W = $clog2(RP_CMD_AHEAD);  // retirement queue slot
 
   // ---------------------------------------------------------------------------
   // Handle table entry
@@ -270,7 +271,7 @@ package rp_cmd_pkg;
   } rp_cmd_ksw_par_t;
 
   // ---------------------------------------------------------------------------
-  // Retirement record of a context
+  // Retirement record of a command
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
@@ -285,6 +286,22 @@ package rp_cmd_pkg;
     logic                   clear_on_ok;
     logic                   poison_on_error;
   } rp_cmd_rec_t;
+
+  // Handle update of a context, applied as it frees
+  typedef struct packed {
+    logic                   runs;
+    logic [RP_HANDLE_W-1:0] handle;
+    logic [2:0]             mask;
+    logic                   clear_on_ok;
+    logic                   poison_on_error;
+  } rp_cmd_update_t;
+
+  // Outcome of a finished command, kept until it retires
+  typedef struct packed {
+    rp_err_code_e           error;
+    rp_invalid_e            detail;
+    logic                   tainted;
+  } rp_cmd_outcome_t;
 
   // ---------------------------------------------------------------------------
   // Issue of one command

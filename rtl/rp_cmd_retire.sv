@@ -19,11 +19,13 @@ module rp_cmd_retire
     input  rp_err_code_e   [  RP_CTX-1:0] error_i,
     input  rp_invalid_e    [  RP_CTX-1:0] detail_i,
     input  logic           [  RP_CTX-1:0] tainted_i,
+    input  logic           [  RP_CTX-1:0] settled_i,
     output rp_mwr_req_t                   cpl_wr_req_o,
     input  rp_mwr_rsp_t                   cpl_wr_rsp_i,
     output logic                          free_o,
     output logic           [RP_CTX_W-1:0] free_ctx_o,
     output rp_cmd_poison_t                poison_o,
+    output logic                          empty_o,
     output logic           [        31:0] retired_o,
     input  logic                          fetch_busy_i,
     input  logic                          fetch_error_i,
@@ -42,36 +44,114 @@ module rp_cmd_retire
   localparam int unsigned REC_W = $bits(rp_cmd_rec_t);
   localparam int unsigned PENDING_W = $clog2(RP_CMD_CPL_MAX);
   localparam int unsigned HALF_W = 16;  // low half of a split counter
+  localparam int unsigned SLOTS = 1 << RP_CMD_RETIRE_W;
 
   // ---------------------------------------------------------------------------
-  // Records of the contexts
+  // Retirement queue
   // ---------------------------------------------------------------------------
 
-  retire_state_e                state_q;
-  logic          [RP_CTX_W-1:0] oldest_q;
-  logic          [        31:0] sequence_q;
-  logic                         advance_q;  // a record was taken last cycle
-  logic          [   REC_W-1:0] rec_rdata;
-  rp_cmd_rec_t                  rec;
+  // Every command takes the next slot as it issues and gives it back as its
+  // record is taken. The fetch window keeps at most RP_CMD_AHEAD commands
+  // between fetch and retirement, so the queue never fills up.
+  retire_state_e                         state_q;
+  logic            [RP_CMD_RETIRE_W-1:0] head_q;
+  logic            [RP_CMD_RETIRE_W-1:0] tail_q;
+  logic            [  RP_CMD_RETIRE_W:0] count_q;
+  logic            [          SLOTS-1:0] finished_q;
+  rp_cmd_outcome_t [          SLOTS-1:0] outcome_q;
+  logic            [               31:0] sequence_q;
+  logic                                  advance_q;  // a record was taken last cycle
+  logic            [          REC_W-1:0] rec_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // handle update, applied as the context frees
+  rp_cmd_rec_t                           rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rp_cmd_outcome_t                       outcome;
 
-  // A record is written as its command issues. The context completes one cycle
+  // A record is written as its command issues. Its slot finishes three cycles
   // later at the earliest, and the read below is issued from then on. It is
   // repeated while the record waits in COMPOSE, because RAM read data lasts one
   // cycle only.
   rp_ram_1r1w #(
-      .DEPTH(RP_CTX),
+      .DEPTH(SLOTS),
       .WIDTH(REC_W)
   ) u_records (
       .clk_i  (clk_i),
       .we_i   (rec_write_i),
-      .waddr_i(rec_ctx_i),
+      .waddr_i(tail_q),
       .wdata_i(rec_i),
       .re_i   ((state_q == RETIRE_WAIT) || (state_q == RETIRE_COMPOSE)),
-      .raddr_i(oldest_q),
+      .raddr_i(head_q),
       .rdata_o(rec_rdata)
   );
 
-  assign rec = rp_cmd_rec_t'(rec_rdata);
+  assign rec     = rp_cmd_rec_t'(rec_rdata);
+  assign outcome = outcome_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Contexts that finish
+  // ---------------------------------------------------------------------------
+
+  // A complete context whose taint is final frees a cycle after it is picked.
+  // Its outcome moves to its slot and its handle update is applied at once, so
+  // a command that issues after it sees the poison bits it leaves.
+  logic           [RP_CMD_RETIRE_W-1:0] slot_q        [RP_CTX];
+  rp_cmd_update_t                       update_q      [RP_CTX];
+  logic                                 release_q;
+  logic           [       RP_CTX_W-1:0] release_ctx_q;
+  logic           [         RP_CTX-1:0] ready;
+  logic                                 pick;
+  logic           [       RP_CTX_W-1:0] pick_ctx;
+  rp_cmd_update_t                       update;
+  logic                                 failed;
+
+  always_comb begin
+    ready = complete_i & settled_i;
+    if (release_q) begin
+      ready[release_ctx_q] = 1'b0;
+    end
+    pick     = (ready != '0);
+    pick_ctx = '0;
+    for (int ctx = RP_CTX - 1; ctx >= 0; ctx--) begin
+      if (ready[ctx]) begin
+        pick_ctx = RP_CTX_W'(ctx);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q     <= 1'b0;
+      release_ctx_q <= '0;
+    end else begin
+      release_q     <= pick;
+      release_ctx_q <= pick_ctx;
+    end
+  end
+
+  // read only for a context that issued
+  always_ff @(posedge clk_i) begin
+    if (rec_write_i) begin
+      slot_q[rec_ctx_i]                   <= tail_q;
+      update_q[rec_ctx_i].runs            <= rec_i.runs;
+      update_q[rec_ctx_i].handle          <= rec_i.poison_handle;
+      update_q[rec_ctx_i].mask            <= rec_i.poison_mask;
+      update_q[rec_ctx_i].clear_on_ok     <= rec_i.clear_on_ok;
+      update_q[rec_ctx_i].poison_on_error <= rec_i.poison_on_error;
+    end
+  end
+
+  always_comb begin
+    update = update_q[release_ctx_q];
+    failed = tainted_i[release_ctx_q] || (error_i[release_ctx_q] != ERR_NONE);
+    poison_o.valid      = release_q && update.runs &&
+                          (failed ? update.poison_on_error : update.clear_on_ok);
+    poison_o.handle = update.handle;
+    poison_o.set_mask = failed ? update.mask : '0;
+    poison_o.clear_mask = failed ? '0 : update.mask;
+  end
+
+  assign free_o     = release_q;
+  assign free_ctx_o = release_ctx_q;
 
   // ---------------------------------------------------------------------------
   // Final status and completion record
@@ -93,16 +173,16 @@ module rp_cmd_retire
   always_comb begin
     status = rec.status;
     detail = rec.detail;
-    if (rec.runs && tainted_i[oldest_q]) begin
+    if (rec.runs && outcome.tainted) begin
       status = ST_POISONED;
     end else if (rec.runs) begin
-      unique case (error_i[oldest_q])
+      unique case (outcome.error)
         ERR_MEM: status = ST_MEM_ERROR;
         ERR_ECC: status = ST_ECC_ERROR;
         ERR_INV: begin
           // a basis table header, or a key record check with its own reason
           status = ST_INVALID;
-          detail = (detail_i[oldest_q] != INV_NONE) ? detail_i[oldest_q] : INV_SET;
+          detail = (outcome.detail != INV_NONE) ? outcome.detail : INV_SET;
         end
         default: status = ST_OK;
       endcase
@@ -191,18 +271,55 @@ module rp_cmd_retire
   // Retirement state machine
   // ---------------------------------------------------------------------------
 
-  rp_mwr_req_t                  request_q;
-  rp_cmd_poison_t               poison_q;
-  logic                         error_q;
-  logic           [PENDING_W:0] pending_q;
-  logic                         accept;
+  rp_mwr_req_t               request_q;
+  logic                      error_q;
+  logic        [PENDING_W:0] pending_q;
+  logic                      accept;
+  logic        [  SLOTS-1:0] finishing;
 
   assign accept = (state_q == RETIRE_WRITE) && cpl_wr_rsp_i.ready;
+
+  always_comb begin
+    finishing = '0;
+    if (release_q) begin
+      finishing[slot_q[release_ctx_q]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q     <= '0;
+      tail_q     <= '0;
+      count_q    <= '0;
+      finished_q <= '0;
+    end else begin
+      if (rec_write_i) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (accept) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q    <= count_q + (RP_CMD_RETIRE_W + 1)'(rec_write_i) - (RP_CMD_RETIRE_W + 1)'(accept);
+      finished_q <= (finished_q | finishing) & ~(accept ? (SLOTS'(1) << head_q) : '0);
+    end
+  end
+
+  // read only for a finished slot
+  always_ff @(posedge clk_i) begin
+    if (release_q) begin
+      outcome_q[slot_q[release_ctx_q]] <= '{
+          error: error_i[release_ctx_q],
+          detail: detail_i[release_ctx_q],
+          tainted: tainted_i[release_ctx_q]
+      };
+    end
+  end
+
+  assign empty_o = (count_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= RETIRE_WAIT;
-      oldest_q   <= '0;
       sequence_q <= '0;
       advance_q  <= 1'b0;
     end else begin
@@ -215,7 +332,7 @@ module rp_cmd_retire
 
       unique case (state_q)
         RETIRE_WAIT: begin
-          if (complete_i[oldest_q]) begin
+          if (finished_q[head_q]) begin
             state_q <= RETIRE_COMPOSE;
           end
         end
@@ -226,8 +343,7 @@ module rp_cmd_retire
         end
         RETIRE_WRITE: begin
           if (accept) begin
-            state_q  <= RETIRE_WAIT;
-            oldest_q <= oldest_q + 1'b1;
+            state_q <= RETIRE_WAIT;
           end
         end
         default: state_q <= RETIRE_WAIT;
@@ -237,31 +353,18 @@ module rp_cmd_retire
 
   always_ff @(posedge clk_i) begin
     if (state_q == RETIRE_COMPOSE) begin
-      request_q           <= '0;
-      request_q.valid     <= 1'b1;
-      request_q.addr      <= {cpl_addr[RP_ADDR_W-1:6], 6'b0};
-      request_q.data      <= RP_AXI_DATA_W'(cpl) << {cpl_addr[5:4], 7'b0};
-      request_q.strb      <= RP_AXI_STRB_W'(16'hffff) << {cpl_addr[5:4], 4'b0};
-
-      poison_q.valid      <= rec.runs && (status == ST_OK ? rec.clear_on_ok : rec.poison_on_error);
-      poison_q.handle     <= rec.poison_handle;
-      poison_q.set_mask   <= (status == ST_OK) ? '0 : rec.poison_mask;
-      poison_q.clear_mask <= (status == ST_OK) ? rec.poison_mask : '0;
-      error_q             <= (status != ST_OK);
+      request_q       <= '0;
+      request_q.valid <= 1'b1;
+      request_q.addr  <= {cpl_addr[RP_ADDR_W-1:6], 6'b0};
+      request_q.data  <= RP_AXI_DATA_W'(cpl) << {cpl_addr[5:4], 7'b0};
+      request_q.strb  <= RP_AXI_STRB_W'(16'hffff) << {cpl_addr[5:4], 4'b0};
+      error_q         <= (status != ST_OK);
     end
   end
 
   always_comb begin
     cpl_wr_req_o       = request_q;
     cpl_wr_req_o.valid = (state_q == RETIRE_WRITE);
-  end
-
-  assign free_o     = accept;
-  assign free_ctx_o = oldest_q;
-
-  always_comb begin
-    poison_o       = poison_q;
-    poison_o.valid = accept && poison_q.valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -319,9 +422,9 @@ module rp_cmd_retire
       drained_q <= 1'b0;
     end else begin
       idle_q    <= ring_i.halt && (idle_q || (!fetch_busy_i && in_flight_i == '0 &&
-                                              pending_q == '0 && dma_idle_i));
+                                              count_q == '0 && pending_q == '0 && dma_idle_i));
       drained_q <= ring_i.enable && (retired_q == ring_i.cmd_prod) && in_flight_i == '0 &&
-                   pending_q == '0;
+                   count_q == '0 && pending_q == '0;
     end
   end
 
@@ -342,9 +445,22 @@ module rp_cmd_retire
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  retire_complete :
+  retire_finished :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q != RETIRE_WAIT) |-> complete_i[oldest_q]);
+    (state_q != RETIRE_WAIT) |-> finished_q[head_q] && (count_q != '0));
+  queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_write_i |-> (32'(count_q) < SLOTS));
+  queue_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(count_q) <= SLOTS) && ((tail_q - head_q) == count_q[RP_CMD_RETIRE_W-1:0]));
+  release_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_o |-> complete_i[free_ctx_o] && settled_i[free_ctx_o]);
+  release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_o |=> !(free_o && free_ctx_o == $past(
+      free_ctx_o
+  )));
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (cpl_wr_req_o.valid && !cpl_wr_rsp_i.ready) |=>
@@ -368,67 +484,92 @@ module rp_cmd_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (sequence_q + 32'(advance_q) - retired_q) == 32'(pending_q));
 
-  // reference contexts and their records
-  localparam int unsigned SLOTS = RP_AXI_DATA_W / 128;
+  // reference queue of commands in ring order
+  localparam int unsigned CPL_SLOTS = RP_AXI_DATA_W / 128;
 
-  logic        [  RP_CTX-1:0] ref_busy_q;
-  logic        [RP_CTX_W-1:0] ref_oldest_q;
-  logic        [        31:0] ref_freed_q;
-  rp_cmd_rec_t [  RP_CTX-1:0] ref_rec_q;
+  logic        [         RP_CTX-1:0] ref_busy_q;
+  logic        [RP_CMD_RETIRE_W-1:0] ref_slot_q   [RP_CTX];
+  logic        [          SLOTS-1:0] ref_queued_q;
+  logic        [          SLOTS-1:0] ref_done_q;
+  logic        [          SLOTS-1:0] ref_failed_q;
+  logic        [RP_CMD_RETIRE_W-1:0] ref_tail_q;
+  logic        [RP_CMD_RETIRE_W-1:0] ref_head_q;
+  logic        [               31:0] ref_taken_q;
+  rp_cmd_rec_t                       ref_rec_q    [ SLOTS];
   /* verilator lint_off UNUSEDSIGNAL */  // fields the checks leave out
-  rp_cmd_rec_t                ref_rec;
-  rp_cpl_t                    ref_cpl;
+  rp_cmd_rec_t                       ref_rec;
+  rp_cpl_t                           ref_cpl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       ref_failed;
+  logic                              ref_failed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_busy_q   <= '0;
-      ref_oldest_q <= '0;
-      ref_freed_q  <= '0;
+      ref_queued_q <= '0;
+      ref_done_q   <= '0;
+      ref_tail_q   <= '0;
+      ref_head_q   <= '0;
+      ref_taken_q  <= '0;
     end else begin
       if (rec_write_i) begin
-        ref_busy_q[rec_ctx_i] <= 1'b1;
+        ref_busy_q[rec_ctx_i]    <= 1'b1;
+        ref_queued_q[ref_tail_q] <= 1'b1;
+        ref_done_q[ref_tail_q]   <= 1'b0;
+        ref_tail_q               <= ref_tail_q + 1'b1;
       end
       if (free_o) begin
-        ref_busy_q[free_ctx_o] <= 1'b0;
-        ref_oldest_q           <= ref_oldest_q + 1'b1;
-        ref_freed_q            <= ref_freed_q + 1'b1;
+        ref_busy_q[free_ctx_o]             <= 1'b0;
+        ref_done_q[ref_slot_q[free_ctx_o]] <= 1'b1;
+      end
+      if (accept) begin
+        ref_queued_q[ref_head_q] <= 1'b0;
+        ref_head_q               <= ref_head_q + 1'b1;
+        ref_taken_q              <= ref_taken_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rec_write_i) begin
-      ref_rec_q[rec_ctx_i] <= rec_i;
+      ref_slot_q[rec_ctx_i] <= ref_tail_q;
+      ref_rec_q[ref_tail_q] <= rec_i;
+    end
+    if (free_o) begin
+      ref_failed_q[ref_slot_q[free_ctx_o]] <= tainted_i[free_ctx_o] ||
+                                              (error_i[free_ctx_o] != ERR_NONE);
     end
   end
 
   // the record sits in the 16-byte slot its strobes select
   always_comb begin
     ref_cpl = rp_cpl_t'(cpl_wr_req_o.data[127:0]);
-    for (int slot = 1; slot < SLOTS; slot++) begin
+    for (int slot = 1; slot < CPL_SLOTS; slot++) begin
       if (cpl_wr_req_o.strb[slot*16]) begin
         ref_cpl = rp_cpl_t'(cpl_wr_req_o.data[slot*128+:128]);
       end
     end
-    ref_rec    = ref_rec_q[ref_oldest_q];
-    ref_failed = ref_rec.runs ? tainted_i[ref_oldest_q] : (ref_rec.status != ST_OK);
+    ref_rec    = ref_rec_q[ref_head_q];
+    ref_failed = ref_rec.runs ? ref_failed_q[ref_head_q] : (ref_rec.status != ST_OK);
   end
 
   issue_into_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_write_i |-> !ref_busy_q[rec_ctx_i]);
-  retire_oldest_once :
+  release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_o |-> (free_ctx_o == ref_oldest_q) && ref_busy_q[free_ctx_o] && complete_i[free_ctx_o]);
+    free_o |-> ref_busy_q[free_ctx_o] && ref_queued_q[ref_slot_q[free_ctx_o]] &&
+      !ref_done_q[ref_slot_q[free_ctx_o]]);
+  release_clears_nothing_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (free_o && (tainted_i[free_ctx_o] || error_i[free_ctx_o] != ERR_NONE)) |->
+      (poison_o.clear_mask == '0));
   record_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_wr_req_o.valid |-> (ref_cpl.seq == ref_freed_q) && (ref_cpl.opcode == ref_rec.opcode) &&
+    cpl_wr_req_o.valid |-> ref_queued_q[ref_head_q] && ref_done_q[ref_head_q] &&
+      (ref_cpl.seq == ref_taken_q) && (ref_cpl.opcode == ref_rec.opcode) &&
       (ref_cpl.dst == ref_rec.dst) && (ref_cpl.start_cycle == ref_rec.start_cycle));
   poisoned_not_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cpl_wr_req_o.valid && ref_failed) |->
-      (ref_cpl.status != 8'(ST_OK)) && (poison_o.clear_mask == '0));
+    (cpl_wr_req_o.valid && ref_failed) |-> (ref_cpl.status != 8'(ST_OK)));
 `endif
 
 endmodule

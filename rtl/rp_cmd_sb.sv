@@ -12,6 +12,7 @@ module rp_cmd_sb
     input  rp_cmd_fp_t                cand_fp_i,
     input  logic                      halt_i,
     input  logic                      job_ready_i,
+    input  logic                      retire_empty_i,
     output logic                      issue_o,
     output logic       [RP_CTX_W-1:0] issue_ctx_o,
     input  logic                      free_i,
@@ -124,8 +125,7 @@ module rp_cmd_sb
   logic                      compared_q;
   rp_cmd_fp_t                compared_fp_q;
   logic                      stable;
-  logic       [RP_CTX_W-1:0] alloc_q;
-  logic       [RP_CTX_W-1:0] oldest_q;
+  logic       [RP_CTX_W-1:0] alloc;
   logic       [         3:0] count_q;
 
   // The comparison against all contexts is registered. A context that frees in
@@ -180,27 +180,34 @@ module rp_cmd_sb
                     ((parents == '0) || (in_place && ((parents & (parents - 1'b1)) == '0)));
   assign passed = may_pass ? held_transform : '0;
 
+  // Contexts free in any order, as their commands finish, and the lowest free
+  // one is taken. A fence also waits until every earlier command has retired.
+  always_comb begin
+    alloc = '0;
+    for (int ctx = RP_CTX - 1; ctx >= 0; ctx--) begin
+      if (!busy_q[ctx]) begin
+        alloc = RP_CTX_W'(ctx);
+      end
+    end
+  end
+
   assign stable  = rule_view(cand_fp_i) == compared_fp_q;
   assign issue_o = compared_q && stable && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
-                   !busy_q[alloc_q] && !halt_i && job_ready_i;
-  assign issue_ctx_o = alloc_q;
+                   !busy_q[alloc] && !(cand_fp_i.fence && !retire_empty_i) && !halt_i && job_ready_i;
+  assign issue_ctx_o = alloc;
   assign src_pending_o = (parents != '0);
   assign issue_parents_o = parents;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q   <= '0;
-      alloc_q  <= '0;
-      oldest_q <= '0;
-      count_q  <= '0;
+      busy_q  <= '0;
+      count_q <= '0;
     end else begin
       if (issue_o) begin
-        busy_q[alloc_q] <= 1'b1;
-        alloc_q         <= alloc_q + 1'b1;
+        busy_q[alloc] <= 1'b1;
       end
       if (free_i) begin
         busy_q[free_ctx_i] <= 1'b0;
-        oldest_q           <= oldest_q + 1'b1;
       end
       count_q <= count_q + 4'(issue_o) - 4'(free_i);
     end
@@ -208,7 +215,7 @@ module rp_cmd_sb
 
   always_ff @(posedge clk_i) begin
     if (issue_o) begin
-      fp_q[alloc_q] <= cand_fp_i;
+      fp_q[alloc] <= cand_fp_i;
     end
   end
 
@@ -219,16 +226,15 @@ module rp_cmd_sb
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  free_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_i |-> (free_ctx_i == oldest_q && busy_q[free_ctx_i]));
+  free_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_i |-> busy_q[free_ctx_i]);
   alloc_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !busy_q[alloc_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !busy_q[alloc]);
   count_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == 4'($countones(busy_q)));
-  slots_in_order :
+  fence_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (alloc_q - oldest_q) == RP_CTX_W'(count_q));
+    (issue_o && cand_fp_i.fence) |-> retire_empty_i && (busy_q == '0));
   count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= RP_CTX);
   issued_clear :
