@@ -1,5 +1,5 @@
 # =============================================================================
-# cmd_retire.sby : retirement order and status
+# cmd_retire.sby : retirement order, status and handle updates
 # =============================================================================
 
 [options]

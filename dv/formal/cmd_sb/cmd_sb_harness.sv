@@ -13,6 +13,8 @@ module cmd_sb_harness
     input logic                      job_ready,
     input logic                      free,
     input logic       [RP_CTX_W-1:0] free_ctx,
+    input logic                      take,
+    input logic                      retire_empty,
     input logic                      track
 );
 
@@ -46,6 +48,7 @@ module cmd_sb_harness
       .cand_fp_i      (cand_fp),
       .halt_i         (halt),
       .job_ready_i    (job_ready),
+      .retire_empty_i (retire_empty),
       .issue_o        (issue),
       .issue_ctx_o    (issue_ctx),
       .free_i         (free),
@@ -111,32 +114,29 @@ module cmd_sb_harness
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Contexts in flight
+  // Contexts in flight and commands awaiting retirement
   // ---------------------------------------------------------------------------
 
-  logic       [  RP_CTX-1:0] busy_q;
-  logic       [RP_CTX_W-1:0] alloc_q;
-  logic       [RP_CTX_W-1:0] oldest_q;
-  logic                      last_valid_q;
-  logic                      last_issue_q;
-  rp_cmd_fp_t                last_fp_q;
+  logic       [RP_CTX-1:0] busy_q;
+  logic       [       4:0] queued_q;
+  logic                    last_valid_q;
+  logic                    last_issue_q;
+  rp_cmd_fp_t              last_fp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q       <= '0;
-      alloc_q      <= '0;
-      oldest_q     <= '0;
+      queued_q     <= '0;
       last_valid_q <= 1'b0;
       last_issue_q <= 1'b0;
     end else begin
       if (issue) begin
         busy_q[issue_ctx] <= 1'b1;
-        alloc_q           <= alloc_q + 1'b1;
       end
       if (free) begin
         busy_q[free_ctx] <= 1'b0;
-        oldest_q         <= oldest_q + 1'b1;
       end
+      queued_q     <= queued_q + 5'(issue) - 5'(take);
       last_valid_q <= cand_valid;
       last_issue_q <= issue;
     end
@@ -146,24 +146,19 @@ module cmd_sb_harness
     last_fp_q <= cand_fp;
   end
 
-  logic [3:0] busy_count;
+  logic [         3:0] busy_count;
+  logic [RP_CTX_W-1:0] lowest_free;
 
   always_comb begin
-    busy_count = '0;
+    busy_count  = '0;
+    lowest_free = '0;
     for (int ctx = 0; ctx < RP_CTX; ctx++) begin
       busy_count += 4'(busy_q[ctx]);
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Neighbour rules
-  // ---------------------------------------------------------------------------
-
-  // Retirement frees the oldest context, once. The candidate's footprint is
-  // free in every cycle.
-  always_comb begin
-    if (rst_n && free) begin
-      assume (busy_q[free_ctx] && free_ctx == oldest_q);
+    for (int ctx = RP_CTX - 1; ctx >= 0; ctx--) begin
+      if (!busy_q[ctx]) begin
+        lowest_free = RP_CTX_W'(ctx);
+      end
     end
   end
 
@@ -171,29 +166,68 @@ module cmd_sb_harness
   // Tracked earlier command
   // ---------------------------------------------------------------------------
 
-  // One issued command, picked by the solver, is followed until it frees.
-  // Every command that issues meanwhile is later in program order.
+  // One issued command, picked by the solver, is followed until it retires.
+  // Every command that issues meanwhile is later in program order. ahead_q
+  // counts the commands up to and including it that have not retired.
   logic                      tracked_q;
+  logic                      pending_q;
   logic       [RP_CTX_W-1:0] tracked_ctx_q;
   rp_cmd_fp_t                tracked_fp_q;
+  logic       [         4:0] ahead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracked_q     <= 1'b0;
+      pending_q     <= 1'b0;
       tracked_ctx_q <= '0;
-    end else if (!tracked_q) begin
+      ahead_q       <= '0;
+    end else if (!pending_q) begin
       if (issue && track) begin
         tracked_q     <= 1'b1;
+        pending_q     <= 1'b1;
         tracked_ctx_q <= issue_ctx;
+        ahead_q       <= queued_q + 5'(!take);
       end
-    end else if (free && free_ctx == tracked_ctx_q) begin
-      tracked_q <= 1'b0;
+    end else begin
+      if (free && free_ctx == tracked_ctx_q) begin
+        tracked_q <= 1'b0;
+      end
+      if (take) begin
+        ahead_q   <= ahead_q - 1'b1;
+        pending_q <= (ahead_q != 5'd1);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!tracked_q && issue && track) begin
+    if (!pending_q && issue && track) begin
       tracked_fp_q <= cand_fp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbour rules
+  // ---------------------------------------------------------------------------
+
+  // A busy context frees once, in any order. A command retires only after its
+  // context has freed, so a take leaves at least one queued command per busy
+  // context. The retirement queue is empty exactly when no command awaits
+  // retirement, and the fetch window keeps at most RP_CMD_AHEAD commands there.
+  always_comb begin
+    if (rst_n) begin
+      if (free) begin
+        assume (busy_q[free_ctx]);
+      end
+      if (take) begin
+        assume (queued_q > 5'(busy_count));
+        if (tracked_q) begin
+          assume (ahead_q > 5'd1);
+        end
+      end
+      assume (retire_empty == (queued_q == '0));
+      if (issue) begin
+        assume (32'(queued_q) < RP_CMD_AHEAD);
+      end
     end
   end
 
@@ -216,22 +250,31 @@ module cmd_sb_harness
     if (rst_n) begin
       // bookkeeping agrees with the reference
       assert (u_sb.busy_q == busy_q);
-      assert (u_sb.alloc_q == alloc_q);
-      assert (u_sb.oldest_q == oldest_q);
       assert (in_flight == busy_count);
+      assert (queued_q >= 5'(busy_count));
+      assert (32'(queued_q) <= RP_CMD_AHEAD);
       assert (u_sb.compared_q == (last_valid_q && !last_issue_q));
 
       // each command issues once, into a free context
       if (issue) begin
         assert (cand_valid);
         assert (!busy_q[issue_ctx]);
-        assert (issue_ctx == alloc_q);
+        assert (issue_ctx == lowest_free);
         assert (!last_issue_q);
         assert (!halt && job_ready);
         assert ((issue_parents & (issue_parents - 1'b1)) == '0);
       end
 
+      // a fence issues only when every earlier command has retired
+      if (issue && cand_fp.fence) begin
+        assert (!pending_q);
+      end
+
+      if (pending_q) begin
+        assert (ahead_q != '0 && ahead_q <= queued_q);
+      end
       if (tracked_q) begin
+        assert (pending_q);
         assert (busy_q[tracked_ctx_q]);
         assert (u_sb.fp_q[tracked_ctx_q] == tracked_fp_q);
 
