@@ -138,9 +138,6 @@ class Unit:
             check(uop[key] == value, f"{name}: {key} = {uop[key]:#x}, expected {value:#x}; got {uop}")
 
         # context of the command
-        if result.ctx is None:
-            result.ctx = uop["ctx"]
-            self.bench.claim_ctx(result, t)
         check(uop["ctx"] == result.ctx, f"{name}: context {uop['ctx']} != {result.ctx}")
 
         # wait: the done events of the same command and unit before the offer
@@ -370,6 +367,7 @@ class Bench:
         result.error_cycle = None
         result.issue = None
         result.record_cycle = None
+        result.free_cycle = None
         result.shadow_ran = None
         result.parent = None
         result.descriptor = cmd.encode(self.rng)
@@ -401,7 +399,7 @@ class Bench:
             src = result.cmd.src_a & 0x3F
             writers = [r for r in self.results[:result.index]
                        if src in r.handles_written and self.held_transform(r)
-                       and (r.record_cycle is None or r.record_cycle >= result.issue)]
+                       and (r.free_cycle is None or r.free_cycle >= result.issue)]
             result.shadow_ran = len(writers) == 1
             if result.shadow_ran:
                 result.parent = writers[0]
@@ -467,9 +465,21 @@ class Bench:
     def claim_ctx(self, result, t):
         owner = self.ctx_owner.get(result.ctx)
         if owner is not None and owner is not result:
-            check(owner.record_cycle is not None and owner.record_cycle < t,
+            check(owner.free_cycle is not None and owner.free_cycle < t,
                   f"context {result.ctx} of command {result.index} still held by command {owner.index}")
         self.ctx_owner[result.ctx] = result
+
+    def free_ctx(self, ctx, t):
+        """A context frees once its command has finished every micro-operation,
+        and a transform that passed its source writer only after that writer."""
+        owner = self.ctx_owner.get(ctx)
+        check(owner is not None and owner.free_cycle is None, f"context {ctx} freed at cycle {t} while free")
+        owner.free_cycle = t
+        check(owner.last_done < t, f"context {ctx} of command {owner.index} freed at {t} before its last "
+                                   f"done at {owner.last_done}")
+        if owner.parent is not None:
+            check(owner.parent.free_cycle is not None and owner.parent.free_cycle < t,
+                  f"command {owner.index} freed at {t} before its source writer {owner.parent.index}")
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -508,8 +518,13 @@ class Bench:
             n = len(self.issues) - 1
             check(n < len(self.results), f"issue of command {n} that was never produced")
             self.results[n].issue = t - 1
+            self.results[n].ctx = int(dut.issued_ctx.value)
+            self.claim_ctx(self.results[n], t - 1)
             check(n < self.prod, f"command {n} issued beyond CMD_PROD")
             check(not self.halt_since(t - 1), f"command {n} issued while halted")
+
+        if int(dut.freed.value):
+            self.free_ctx(int(dut.freed_ctx.value), t - 1)
 
         for fn in self.watch:
             fn(t)
@@ -672,7 +687,7 @@ class Bench:
         self.abort = int(self.dut.ctx_abort.value)
         for ctx in range(8):
             owner = self.ctx_owner.get(ctx)
-            if owner is None or owner.record_cycle is not None:
+            if owner is None or owner.free_cycle is not None:
                 continue
             bit = self.abort_seen(ctx)
             if owner.status == ST_OK:
@@ -806,8 +821,10 @@ class Bench:
             after = [r for r in self.results if r.index > fence.index and r.issue is not None]
             for a in before:
                 check(fence.issue > a.last_done, f"fence {fence.index} issued before command {a.index} ended")
+            for a in self.results[:fence.index]:
+                check(a.record_cycle is not None and a.record_cycle < fence.issue,
+                      f"fence {fence.index} issued before command {a.index} retired")
             for b in after:
-                check(b.issue > fence.record_cycle,
-                      f"command {b.index} issued before fence {fence.index} retired")
+                check(b.issue > fence.issue, f"command {b.index} issued before fence {fence.index}")
         # issue order and record match
         check(self.issues == sorted(self.issues), "issues out of order")

@@ -197,9 +197,12 @@ module tb_cmd (
     input logic [15:0] err_code,
     input logic        dma_idle,
 
-    // time and an internal probe
+    // time and internal probes
     output logic [63:0] cycle,
-    output logic        issued
+    output logic        issued,
+    output logic [ 2:0] issued_ctx,
+    output logic        freed,
+    output logic [ 2:0] freed_ctx
 );
 
   import rp_pkg::*;
@@ -297,6 +300,9 @@ module tb_cmd (
   logic           [INSTANCES-1:0] bconv_v;
   rp_bconv_uop_t  [INSTANCES-1:0] bconv_uop;
   logic           [INSTANCES-1:0] issue;
+  logic           [INSTANCES-1:0][2:0] issue_ctx;
+  logic           [INSTANCES-1:0] free;
+  logic           [INSTANCES-1:0][2:0] free_ctx;
 
   logic           [          1:0] sel;
   assign sel = cfg_sel;
@@ -349,7 +355,10 @@ module tb_cmd (
         .dma_idle_i       (dma_idle)
     );
 
-    assign issue[inst] = u_cmd.issue;
+    assign issue[inst]    = u_cmd.issue;
+    assign issue_ctx[inst] = u_cmd.issue_ctx;
+    assign free[inst]     = u_cmd.free;
+    assign free_ctx[inst] = u_cmd.free_ctx;
   end
 
   // ---------------------------------------------------------------------------
@@ -494,16 +503,22 @@ module tb_cmd (
   end
 
   // ---------------------------------------------------------------------------
-  // Time and issue probe
+  // Time, issue and free probes
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle  <= '0;
-      issued <= 1'b0;
+      cycle     <= '0;
+      issued    <= 1'b0;
+      issued_ctx <= '0;
+      freed     <= 1'b0;
+      freed_ctx <= '0;
     end else begin
-      cycle  <= cycle + 64'd1;
-      issued <= issue[sel];
+      cycle     <= cycle + 64'd1;
+      issued    <= issue[sel];
+      issued_ctx <= issue_ctx[sel];
+      freed     <= free[sel];
+      freed_ctx <= free_ctx[sel];
     end
   end
 

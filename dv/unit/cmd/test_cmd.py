@@ -617,7 +617,7 @@ async def test_random_transforms(dut):
 
 @cocotb.test()
 async def test_contexts(dut):
-    """Eight commands in flight at most; the ninth waits for the first to retire."""
+    """Eight commands in flight at most; the ninth waits for the first to finish."""
     clock(dut)
     bench = await start(dut, 2, SEED + 40)
     bench.units[UNIT_DMA_CT].delay = (200, 200)
@@ -630,9 +630,41 @@ async def test_contexts(dut):
     check(bench.max_in_flight == 8, f"at most {bench.max_in_flight} contexts in flight")
     loads = bench.results[1:]
     ninth = loads[8]
-    check(ninth.issue > loads[0].record_cycle, "ninth command issued before the first retired")
-    check(ninth.issue <= loads[0].record_cycle + 4, f"ninth command issued {ninth.issue - loads[0].record_cycle} "
-                                                    f"cycles after the first retired")
+    check(ninth.issue > loads[0].free_cycle, "ninth command issued before the first freed its context")
+    check(ninth.issue <= loads[0].free_cycle + 4, f"ninth command issued {ninth.issue - loads[0].free_cycle} "
+                                                  f"cycles after the first freed its context")
+
+
+@cocotb.test()
+async def test_free_before_retire(dut):
+    """Finished commands behind a slow add free their contexts and wait to retire;
+    a command that reads a failed load issues before that load retires and is POISONED."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 45 + cfg_sel)
+        bench.units[UNIT_DMA_CT].delay = (20, 40)
+        bench.units[UNIT_LANE].delay = (3000, 3000)
+        add_basis(bench, 0, 10, 1, 0)
+        span = rows_of(bench, 0, 1, 0, 1)
+        bench.add(Cmd(OP_LOAD, dst=0, set=0, level=1, polys=1, dst_row=0, addr=0x10000))
+        slow = bench.add(Cmd(OP_ADD, dst=1, src_a=0, src_b=0, create=1, dst_row=span))
+        loads = [bench.add(Cmd(OP_LOAD, dst=k, set=0, level=1, polys=1, dst_row=k * span,
+                               addr=0x10000 * (k + 1))) for k in range(2, 11)]
+        failed = bench.add(Cmd(OP_LOAD, dst=11, set=0, level=1, polys=1, dst_row=11 * span, addr=0xC0000),
+                           error=(0, ERR_MEM))
+        reader = bench.add(Cmd(OP_STORE, src_a=11, addr=0x100000))
+        store = bench.add(Cmd(OP_STORE, src_a=2, addr=0x110000))
+        await bench.run(timeout=40000)
+        bench.finish()
+        check(failed.status == ST_MEM_ERROR and reader.status == ST_POISONED,
+              f"statuses {failed.status}, {reader.status}")
+        for r in loads + [failed, reader, store]:
+            check(r.issue < slow.record_cycle, f"command {r.index} issued at {r.issue}, after the add "
+                                               f"ahead of it retired at {slow.record_cycle}")
+            check(r.record_cycle > slow.record_cycle, f"command {r.index} retired before the add")
+        check(reader.issue > failed.free_cycle, "the reader issued before the failed load freed")
+        dut._log.info("%s: add retired at %d, last issue at %d", bench.cfg.name, slow.record_cycle,
+                      max(r.issue for r in loads + [failed, reader, store]))
 
 
 @cocotb.test()
@@ -864,13 +896,15 @@ async def test_transform_chains(dut):
         check((b.status, c.status, store.status) == (ST_POISONED,) * 3, "failure program")
         pairs += [(a, b, True), (a, c, False)]
         tainted = (b,)
-        # two writers of the source in flight, the first failing: wait for both, then run clean
+        # Two writers of the source in flight, the first failing: wait until the
+        # first has freed its context, then pass the second in place and run clean.
         bench.add(Cmd(OP_FENCE))
         a = bench.add(Cmd(OP_NTT, dst=13, src_a=7, create=1, dst_row=r(26)), error=(0, ERR_ECC))
         b = bench.add(Cmd(OP_INTT, dst=13, src_a=14))
         c = bench.add(Cmd(OP_NTT, dst=13, src_a=13))
         check(c.status == ST_OK, "rewritten source")
-        pairs += [(a, b, True), (b, c, False)]
+        pairs += [(a, b, True)]
+        behind_two = (a, c)
 
         await bench.run(timeout=60000)
         bench.finish()
@@ -880,6 +914,9 @@ async def test_transform_chains(dut):
                                  f"{'overlapped' if got else 'did not overlap'}")
         for result in tainted:
             check(result.shadow_ran, f"command {result.index} did not start behind its failed writer")
+        first, later = behind_two
+        check(later.issue > first.free_cycle, f"{cfg.name}: command {later.index} issued at {later.issue}, "
+                                              f"before command {first.index} freed at {first.free_cycle}")
         dut._log.info("%s: %d pairs as wanted, %d poisoned transforms started behind their writer",
                       cfg.name, len(pairs), len(tainted))
 
