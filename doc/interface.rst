@@ -381,7 +381,9 @@ Poison
 Ordering
 --------
 
-Commands issue in ring order and retire in ring order. A command issues when a context is free (8 in flight)
+Commands issue in ring order and retire in ring order. A command is in flight from its issue until every
+micro-operation it emitted has completed. It then frees its context and waits to retire, and its effect on the
+poison bits of the handles is applied at that point. A command issues when a context is free (8 in flight)
 and it conflicts with no command in flight. A transform may also issue while conflicting transforms are in
 flight, because the transform engine runs them in ring order. Its start cycle can then precede the retirement
 of the transform whose result it reads. Two commands conflict when:

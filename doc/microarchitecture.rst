@@ -53,7 +53,8 @@ unit has reached the count. A micro-operation may wait only on events of micro-o
 and the queues are in order, so no cycle of waits can form.
 
 Every unit reports errors as ``rp_err_t`` (context, code). ``rp_cmd`` marks the context and sets ``skip`` on its
-later micro-operations, and the command retires once every emitted micro-operation has reported completion.
+later micro-operations. The context frees once every emitted micro-operation has reported completion, and the
+command then retires in ring order.
 
 Command unit
 ============
@@ -73,6 +74,43 @@ registers the compared footprint, with the ranges and handles that are not valid
 only in a cycle whose footprint equals it. A footprint that changes while the candidate waits is therefore
 compared again before it issues, and the footprint stored at issue is always the one that was checked. The
 transform bit is left out of the comparison, because the passing of transforms reads it in the issue cycle.
+
+Contexts and retirement
+-----------------------
+
+A command holds one of the eight contexts from issue until it has finished, that is until every micro-operation
+it emitted has completed. Its context and its footprint are then freed, so a later command that conflicts with it
+or needs a context can issue at once. A command that has finished waits in the retirement queue of
+``rp_cmd_retire`` for its turn to retire, and records are written strictly in ring order. Contexts free in any
+order, and the scoreboard allocates the lowest free one.
+
+A command takes the next queue slot as it issues and gives it back when its record is taken by the completion
+write port. The fetch window allows at most 16 commands (``RP_CMD_AHEAD``) between fetch and retirement, so a
+queue of 16 slots never fills up. An assertion of ``rp_cmd`` checks at every issue that a slot is free. The
+fields of a slot are given in the following table.
+
+================ ========================== =======================================================================
+Field            Written                    Use
+================ ========================== =======================================================================
+record           at issue (RAM, 16 words)   opcode, dst, start cycle, status of a command that does not run
+finished         as the context frees       the head slot may retire
+error, reason    as the context frees       first unit or key record error, and its INVALID reason
+taint            as the context frees       the failed writer of a transform's source
+================ ========================== =======================================================================
+
+A complete context frees one cycle after it is picked, and only once its taint is final, which is when the
+writer of its source (section `Lanes and transforms`_) has freed. In the cycle it frees, its handle update is
+applied to the handle table. The update sets the poison bits of its destination polynomials when the command
+failed and clears them when it finished without error and rewrote them whole. The rule for poison is therefore
+that a command's outcome reaches the handle table when its context frees, not when it retires. Any command that
+issues later reads the handle table after the update, and any command that reads or writes the same handle
+conflicts with the writer until then, so every command sees the poison bits of in-order execution. The
+retirement proof (``make formal-cmd_retire``) checks that the update is the one of the command's own record for
+the outcome it finished with.
+
+A fence issues only when the retirement queue is empty, so every earlier command has retired, and later commands
+wait for the fence while it holds its context. STATUS.IDLE and STATUS.DRAINED also require an empty queue. Reset
+clears the queue with the contexts.
 
 Expansion
 ---------
@@ -177,8 +215,8 @@ While the key switch runs, in its set-up or in its program, the expander takes l
 them. The walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
 command that issues behind a key switch starts within a few cycles and then shares the units with it in queue
 order. A later conversion or key switch is taken with the last micro-operation of the program. The sequencer can
-be held for at most seven walked commands in a row, because the key switch keeps its context until it retires
-and commands retire in ring order.
+be held for at most 15 walked commands in a row, because commands retire in ring order and at most 16 commands
+lie between issue and retirement.
 
 Every micro-operation still enters its queue in one global push order, and the interleaving keeps the rule that a
 micro-operation waits only on completion events of micro-operations pushed before it. Walked micro-operations
@@ -353,7 +391,7 @@ The transform engine moves its tiles through one in-order stream of scratchpad r
 load of a tile that reads rows an earlier tile has not yet stored. The scoreboard relies on this to issue a
 transform while the transforms that it conflicts with are still in flight, so that its limbs queue behind
 theirs and the pipeline does not drain between them. Every other conflicting pair still waits for the earlier
-command to retire. A transform whose source is written by a transform in flight may pass only when it is in
+command to finish and free its context. A transform whose source is written by a transform in flight may pass only when it is in
 place and that transform is the only such writer. Its source's poison bits are then not checked, and its
 context takes over the writer's outcome instead. A failure of the writer marks the context, which skips its
 remaining micro-operations and retires POISONED, as it would have done after waiting. Rows it wrote before the
