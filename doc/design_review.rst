@@ -199,8 +199,8 @@ The findings are listed in the following table.
    * - RV3
      - ksw on set 0 (as in RV2), then load h5 and store h5 on set 1. The load passes the ksw and finishes, but the store conflicts with it and a conflict lasts until retirement, which for the load comes after the ksw. The store starts 16,174 cycles after the load (18,509 on W32 layout) against 344 (280) without the ksw, 5 cycles after the ksw retires, although it shares no unit with the ksw. The ordering rules require this wait, and the rule that a command on a resident set never waits for another set's use outside a shared unit forbids it, so the passing rule helps only commands that depend on nothing that passed.
      - Missed target
-     - Fixed by the change of RV2. The load frees its footprint when it finishes, so the store starts 343 cycles after the load behind the ksw, as it does alone (W64 layout).
-     - ``test_review_dependent_behind_ksw`` (``make test-review-w64_layout-test_review_dependent_behind_ksw``, ``make test-review-w32_layout-test_review_dependent_behind_ksw``), a known failure on both layout builds.
+     - Fixed by the change of RV2. The load frees its footprint when it finishes, so the store starts 343 cycles after the load behind the ksw, as it does alone, on W64 layout (279 on W32 layout).
+     - ``test_review_dependent_behind_ksw`` (``make test-review-w64_layout-test_review_dependent_behind_ksw``, ``make test-review-w32_layout-test_review_dependent_behind_ksw``), passing on both layout builds.
 
 Cases handled by the plan
 =========================
