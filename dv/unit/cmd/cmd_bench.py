@@ -326,6 +326,8 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
+        # IDLE needs HALT, which reset clears
+        check(int(dut.st_idle.value) == 0, "STATUS.IDLE set in reset")
         self.model = Model(self.cfg)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
