@@ -991,9 +991,9 @@ async def test_review_eighth_behind_ksw(dut):
     """A ksw on set 0, then loads on set 1 that pass it, then an ntt on set 2.
 
     With six loads the ntt is the eighth command in flight and starts beside the last load. With seven,
-    every context is taken by the ksw and the loads, which have finished but retire only after the
-    ksw, so the ntt issues when the ksw retires. Load and ntt use different units, so the ntt must start
-    within 64 cycles of the load before it in both runs.
+    every context is taken by the ksw and the loads, so the ntt issues only when a context frees. Load
+    and ntt use different units, so the ntt must start within 64 cycles of the load before it in both
+    runs.
     """
     env = await setup(dut, read_latency=200, write_latency=200)
     cfg = env.cfg
