@@ -44,11 +44,6 @@ module rp_dma #(
     output logic                idle_o
 );
 
-  // key port read reserves
-  localparam int unsigned KEY_TABLE_READS       = 1;
-  localparam int unsigned KEY_RECORD_READS      = 1;
-  localparam int unsigned KEY_RECORD_BUSY_READS = 24;
-
   logic ct_idle;
   logic key_idle;
 
@@ -146,9 +141,10 @@ module rp_dma #(
       .CLIENT_ID          (rp_dma_pkg::DMA_ID_TBL),
       .READER_ID          (rp_dma_pkg::DMA_ID_REC),
       .STORES             (1'b0),
-      .CLIENT_RESERVE     (KEY_TABLE_READS),
-      .READER_RESERVE     (KEY_RECORD_READS),
-      .READER_BUSY_RESERVE(KEY_RECORD_BUSY_READS)
+      .READS              (rp_dma_pkg::DMA_KEY_READS),
+      .CLIENT_RESERVE     (rp_dma_pkg::DMA_KEY_TABLE_READS),
+      .READER_RESERVE     (rp_dma_pkg::DMA_KEY_RECORD_READS),
+      .READER_BUSY_RESERVE(rp_dma_pkg::DMA_KEY_RECORD_BUSY_READS)
   ) u_key (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

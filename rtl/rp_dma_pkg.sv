@@ -41,7 +41,18 @@ package rp_dma_pkg;
   localparam int unsigned DMA_PAGE_BEATS = 64;
   localparam int unsigned DMA_SLOTS = RP_AXI_OUTSTAND;
   localparam int unsigned DMA_SLOT_W = 5;
-  localparam int unsigned DMA_OUT_W = 6;  // counts 0 .. 63
+
+  // ---------------------------------------------------------------------------
+  // Read shares
+  // ---------------------------------------------------------------------------
+  // The key port holds its table and record reserves on top of the reads of
+  // the stream, so a stream alone still keeps RP_AXI_OUTSTAND reads.
+
+  localparam int unsigned DMA_KEY_TABLE_READS = 1;
+  localparam int unsigned DMA_KEY_RECORD_READS = 1;
+  localparam int unsigned DMA_KEY_RECORD_BUSY_READS = 24;
+  localparam int unsigned DMA_KEY_READS = RP_AXI_OUTSTAND + DMA_KEY_TABLE_READS + DMA_KEY_RECORD_READS;
+  localparam int unsigned DMA_OUT_W = $clog2(DMA_KEY_READS + 1);  // the key port holds the most
 
   // A write burst keeps its credit until its response, about 520 cycles at
   // 500 cycles of latency, which 32 bursts of 16 beats do not cover once a

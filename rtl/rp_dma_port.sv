@@ -18,6 +18,7 @@ module rp_dma_port
     parameter logic        [RP_AXI_ID_W-1:0] READER_ID           = DMA_ID_REC,
     parameter int unsigned                   UOPS                = 16,
     parameter bit                            STORES              = 1'b1,
+    parameter int unsigned                   READS               = RP_AXI_OUTSTAND,
     parameter int unsigned                   LOAD_RESERVE        = 0,
     parameter int unsigned                   CLIENT_RESERVE      = 0,
     parameter int unsigned                   READER_RESERVE      = 0,
@@ -517,6 +518,7 @@ module rp_dma_port
   rp_dma_read_issue #(
       .CLIENT_ID          (CLIENT_ID),
       .READER_ID          (READER_ID),
+      .READS              (READS),
       .LOAD_RESERVE       (LOAD_RESERVE),
       .CLIENT_RESERVE     (CLIENT_RESERVE),
       .READER_RESERVE     (READER_RESERVE),

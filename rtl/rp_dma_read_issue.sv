@@ -8,6 +8,7 @@ module rp_dma_read_issue
 #(
     parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID           = DMA_ID_CMD,
     parameter logic        [RP_AXI_ID_W-1:0] READER_ID           = DMA_ID_REC,
+    parameter int unsigned                   READS               = RP_AXI_OUTSTAND,
     parameter int unsigned                   LOAD_RESERVE        = 0,
     parameter int unsigned                   CLIENT_RESERVE      = 0,
     parameter int unsigned                   READER_RESERVE      = 0,
@@ -41,7 +42,8 @@ module rp_dma_read_issue
   //
   // A credit comes back with the last beat on the bus, not with its
   // registered copy, because at 500 cycles of latency 32 bursts cover the
-  // load loop with only a few cycles to spare.
+  // load loop with only a few cycles to spare. The load engine keeps its
+  // own count of buffer slots, so no share needs to cap the load at them.
 
   logic [DMA_SOURCES-1:0][DMA_OUT_W-1:0] held_q;
   logic [DMA_SOURCES-1:0][DMA_OUT_W-1:0] reserve;
@@ -67,7 +69,7 @@ module rp_dma_read_issue
       unused_all       = unused_all + unused[source];
       count            = count + held_q[source];
     end
-    free = DMA_OUT_W'(RP_AXI_OUTSTAND) - count;
+    free = DMA_OUT_W'(READS) - count;
     for (int source = 0; source < DMA_SOURCES; source++) begin
       allowed[source] = free > unused_all - unused[source];
     end
@@ -163,7 +165,8 @@ module rp_dma_read_issue
     assign holding[source] = held_q[source] != '0;
   end
 
-  if ((RESERVED > RP_AXI_OUTSTAND) || (READER_RESERVE > READER_BUSY_RESERVE)) begin : g_shares_fit
+  if ((RESERVED > READS) || (READER_RESERVE > READER_BUSY_RESERVE) || (READS >= (1 << DMA_OUT_W)))
+  begin : g_shares_fit
     $error("read reserves exceed the outstanding reads of the port");
   end
 
@@ -176,7 +179,7 @@ module rp_dma_read_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o |-> 32'(ar_o.addr[11:0]) + (32'(ar_o.len) + 1) * 64 <= 4096);
   ar_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= RP_AXI_OUTSTAND);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= READS);
   one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   grant_wanted :

@@ -17,7 +17,7 @@ from test_ksw import KswEnv
 from test_scale import scale_params
 from test_top import DMA_RATE_TARGET, LONG, Rows, first_cycle_write, load_image, port_rate, store_line
 
-KEY_READS     = 32
+KEY_READS     = 34
 RESERVES      = {2: 1, 3: 1}
 RECORD_SURGE  = 24
 STREAM_ID     = 0
