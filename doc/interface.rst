@@ -40,8 +40,9 @@ Port             Kind                          Use
 ================ ============================= ==============================================================
 
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
-16 beats. No burst crosses a 4 KiB boundary. Each manager keeps at most 32 reads and 40 write bursts
-outstanding and holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
+16 beats. No burst crosses a 4 KiB boundary. The ``ct`` manager keeps at most 32 reads outstanding and the
+``key`` manager at most 34 (section `Key port reads`_). Each keeps at most 40 write bursts outstanding and
+holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
 ciphertext images and streamed key halves, 1 for descriptors and completion records, 2 for parameter-set
 tables, digit-constant tables and conversion tables, and 3 for key records. Tables and key records are read
 over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
@@ -53,10 +54,11 @@ an address that holds no register. Byte strobes select the bytes written.
 Key port reads
 --------------
 
-The 32 reads of the ``key`` port are shared by the key-stream loads, the table reads and the key-record reads.
-The table reads and the key-record reads each have a reserve of reads that the others never take. A requester
-may take a read whenever the reads left free after it still cover the unused reserves of the others. A read counts against its requester from
-its address handshake until its last beat. The reserves are given in the following table.
+The ``key`` port keeps up to 34 reads outstanding, shared by the key-stream loads, the table reads and the
+key-record reads. The table reads and the key-record reads each have a reserve of reads that the others never
+take, and these reserves are held on top of the 32 reads of the key stream. A requester may take a read whenever
+the reads left free after it still cover the unused reserves of the others. A read counts against its requester
+from its address handshake until its last beat. The reserves are given in the following table.
 
 =================== ==== ===========================================================================
 Requester           ID   Reserved reads
@@ -66,10 +68,11 @@ Table reads         2    1
 Key-record reads    3    1, and 24 while a record read waits for its address or more than one is held
 =================== ==== ===========================================================================
 
-A key stream alone therefore holds at most 30 reads. While the record reserve is 24, the stream and the table
-reads take a read only when the free reads exceed the unused part of that reserve, so the reads that return go
-to the record reads first and a run of record reads finds the reads it needs free. The stream and the table
-reads are slowed for as long as a record read waits or more than one is held.
+A key stream alone therefore holds at most 32 reads, which its 32 chunk buffers also allow. While the record
+reserve is 24, the stream and the table reads take a read only when the free reads exceed the unused part of
+that reserve, so the reads that return go to the record reads first and a run of record reads finds the reads
+it needs free. The stream and the table reads are slowed for as long as a record read waits or more than one is
+held.
 
 The requesters that may take a read are served in turn, starting after the last one served. Read data of each
 requester returns in the order of its requests, and the data of different requesters are not ordered against

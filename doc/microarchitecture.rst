@@ -343,8 +343,9 @@ failure belong to its own destination, which is poisoned.
 DMA
 ===
 
-Each port engine keeps up to 32 reads of 16 beats outstanding and reserves buffer space for every beat before it
-issues a read, so read data is never stalled. A limb is moved as whole scratchpad rows, with the sweep
+Each port engine keeps up to 32 reads of 16 beats outstanding for its own loads and reserves buffer space for
+every beat before it issues a read, so read data is never stalled. The key port keeps two more reads for its
+table and record clients, whose data goes straight to their own buffers. A limb is moved as whole scratchpad rows, with the sweep
 permutation applied on the way in and out. Bursts are split at 4 KiB boundaries. After an error response the
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
@@ -403,7 +404,9 @@ stream and table reads (W64 full)                                               
 =============================================================== ==================== ===========================
 
 The record read takes one of the reads that the key port reserves for records (doc/interface.rst, Key port
-reads), so a stream or table reads cannot hold every read the port has.
+reads), so a stream or table reads cannot hold every read the port has. Both reserves are counted on top of
+the stream's 32 reads in ``rp_dma_read_issue``, whose limit is a parameter (34 on the key port, 32 on the ct
+port). The load engine's count of free chunk slots keeps the stream itself at 32.
 
 Conversion front end and constant stores
 ========================================
