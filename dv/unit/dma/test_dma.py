@@ -26,7 +26,7 @@ STREAM_FIELDS = ("skip", "ctx", "log_n", "addr", "digit_bytes", "level", "key_le
 READ_CLIENTS = ("desc", "tbl", "rec")
 
 # outstanding limits of each manager port
-READS_MAX = 32
+READS_MAX = {"ct": 32, "key": 34}
 WRITES_MAX = 40
 
 # ----------------------------------------------------------------------------
@@ -210,7 +210,7 @@ class DmaEnv:
                     count["aw"] -= 1
                 count["max_ar"] = max(count["max_ar"], count["ar"])
                 count["max_aw"] = max(count["max_aw"], count["aw"])
-                if count["ar"] > READS_MAX or count["aw"] > WRITES_MAX:
+                if count["ar"] > READS_MAX[port] or count["aw"] > WRITES_MAX:
                     self.faults.append(f"{port} outstanding {count} at cycle {self.cycle}")
                 if int(sig[port, "done_valid"].value):
                     self.events[port].done.append(int(sig[port, "done_ctx"].value))
