@@ -399,7 +399,7 @@ Figure                                                          Result          
 =============================================================== ==================== ===========================
 Key port, stream of 32 limb-digits at N = 2^10, 200 cycles      1.000 beats/cycle    ``make test-dma``
 of latency, window 32 and window 8 (W64 full)                                        (``test_stream_rate``)
-Longest wait of a key-record read for the port beside a         3 cycles             ``make test-dma``
+Longest wait of a key-record read for the port beside a         4 cycles             ``make test-dma``
 stream and table reads (W64 full)                                                    (``test_stream_clients``)
 =============================================================== ==================== ===========================
 
