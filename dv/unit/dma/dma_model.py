@@ -168,6 +168,15 @@ class LatencyAxiRam:
                 channel.clear_pause_generator()
                 channel.pause = False
 
+    def ready_after_valid(self, arvalid):
+        """Raise ARREADY only while ARVALID is seen, as an AXI subordinate may."""
+
+        def pause():
+            while True:
+                yield not int(arvalid.value)
+
+        self.ar.set_pause_generator(pause())
+
     def now(self):
         return int(get_sim_time(unit="ns")) // CLOCK_NS
 

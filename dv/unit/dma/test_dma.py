@@ -541,6 +541,22 @@ async def test_load_store_roundtrip(dut):
 
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_ready_after_valid(dut):
+    """Both ports against a memory that raises ARREADY only once it sees ARVALID."""
+    env = await make_env(dut, seed=29)
+    env.configure(latency=(0, 200), backpressure=0.0, stall=20)
+    for port, mem in env.mem.items():
+        mem.ready_after_valid(getattr(dut, f"{port}_arvalid"))
+    await round_trip(env, [("ct", 10, 0), ("ct", 10, 64 * 3)], 0x100000, 0x800000, 16, 0)
+    shape = StreamShape(ctx=2, log_n=10, addr=0x300000, level=2, key_level=2, p_count=1,
+                        digits=2, group=1, window=4, window_row=64)
+    await StreamRun(env, shape).run()
+    await env.wait_idle()
+    assert env.events["ct"].errs == [] and env.events["key"].errs == []
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_unaligned(dut):
     """64-byte aligned limbs that start off 1 KiB and cross 4 KiB pages."""
     env = await make_env(dut, seed=12)
