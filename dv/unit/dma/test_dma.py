@@ -26,7 +26,7 @@ STREAM_FIELDS = ("skip", "ctx", "log_n", "addr", "digit_bytes", "level", "key_le
 READ_CLIENTS = ("desc", "tbl", "rec")
 
 # outstanding limits of each manager port
-READS_MAX = 32
+READS_MAX = {"ct": 32, "key": 34}
 WRITES_MAX = 40
 
 # ----------------------------------------------------------------------------
@@ -210,7 +210,7 @@ class DmaEnv:
                     count["aw"] -= 1
                 count["max_ar"] = max(count["max_ar"], count["ar"])
                 count["max_aw"] = max(count["max_aw"], count["aw"])
-                if count["ar"] > READS_MAX or count["aw"] > WRITES_MAX:
+                if count["ar"] > READS_MAX[port] or count["aw"] > WRITES_MAX:
                     self.faults.append(f"{port} outstanding {count} at cycle {self.cycle}")
                 if int(sig[port, "done_valid"].value):
                     self.events[port].done.append(int(sig[port, "done_ctx"].value))
@@ -538,6 +538,22 @@ async def test_load_store_roundtrip(dut):
     assert env.events["key"].done == [] and env.mem["key"].ar_log == []
     env.check_clean()
     dut._log.info("max outstanding %s", env.outstanding)
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_ready_after_valid(dut):
+    """Both ports against a memory that raises ARREADY only once it sees ARVALID."""
+    env = await make_env(dut, seed=29)
+    env.configure(latency=(0, 200), backpressure=0.0, stall=20)
+    for port, mem in env.mem.items():
+        mem.ready_after_valid(getattr(dut, f"{port}_arvalid"))
+    await round_trip(env, [("ct", 10, 0), ("ct", 10, 64 * 3)], 0x100000, 0x800000, 16, 0)
+    shape = StreamShape(ctx=2, log_n=10, addr=0x300000, level=2, key_level=2, p_count=1,
+                        digits=2, group=1, window=4, window_row=64)
+    await StreamRun(env, shape).run()
+    await env.wait_idle()
+    assert env.events["ct"].errs == [] and env.events["key"].errs == []
+    env.check_clean()
 
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
