@@ -226,12 +226,16 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 # -----------------------------------------------------------------------------
 # Gate-level test (outside CI)
 # -----------------------------------------------------------------------------
-# One top-level case (ntt and intt of each size, with loads and stores) on the
-# synthesized netlist of a whole layout-size build, with the kit's cell models
-# and the RAM macro models. The harness also checks that every valid, ready and
-# interrupt output is known from the first clock after reset.
+# The synthesized netlist of a whole layout-size build, with the kit's cell
+# models and the RAM macro models, in two runs. Started from X, the register
+# test checks that every valid, ready and interrupt output is known at every
+# clock edge after reset (the harness asserts it). From a random two-state start,
+# one top-level case (ntt and intt of each size, with loads and stores) runs
+# against the model, because unknown data in the macros' unread words would
+# otherwise spread through the netlist's muxes, which the RTL does not see.
 
-GATE_CASE  := test_one_limb_ntt_intt
+GATE_CASE   := test_one_limb_ntt_intt
+GATE_X_CASE := test_registers
 CELL_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(CELL_MODEL)/*RVT*.v) $(CELL_MODEL)/empty.v
 
@@ -243,11 +247,21 @@ build/synth/$(1)/rp_top_$(1).v: $$(DESIGN_FILES)
 
 .PHONY: test-gate-$(1)
 
-test-gate-$(1): build/synth/$(1)/rp_top_$(1).v
+test-gate-$(1): test-gate-x-$(1) test-gate-run-$(1)
+
+.PHONY: test-gate-x-$(1) test-gate-run-$(1)
+
+test-gate-x-$(1): build/synth/$(1)/rp_top_$(1).v
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_x_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
+	  --testcase $$(GATE_X_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
+	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/gate_x_$(1) --known $$(KNOWN) --tag $(1)
+
+test-gate-run-$(1): build/synth/$(1)/rp_top_$(1).v | test-gate-x-$(1)
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
 	  --testcase $$(GATE_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
-	  --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
+	  --random-start 1 --random-module rp_top_$(1) --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
 endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_RULE,$(build))))
