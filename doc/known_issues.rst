@@ -104,3 +104,18 @@ The known issues are listed in the following table.
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
+   * - K33
+     - At 500 cycles of read latency the key stream of a ksw whose window holds the whole key reaches 0.938 beats per cycle on W64 layout (768 beats), against the 0.98 that the ``ct`` port keeps (design review RV1, ``make test-review-w64_layout-test_review_stream_rate_500``, a known failure). W32 layout reaches 0.998.
+     - The key port now holds its record and table reads on top of the stream's 32, so the stream keeps 32 reads (34 on the port in all). The remaining gap lies in the 32 chunk slots of the key port's load engine, which are held until their rows reach the scratchpad, so the stream waits for a slot with fewer than 32 reads outstanding (seen by a probe of the engine, not committed). More slots for the key port's load engine in rp_dma_load were not built.
+   * - K34
+     - Behind a ksw, seven limb-wise commands that are still running hold, with the ksw, all eight contexts, so a ninth command on another set waits for the first of them to finish: 301 cycles after the command before it on W64 layout and 237 on W32 layout, at 200 cycles of latency, against 64 (design review RV2, ``make test-review-<build>-test_review_eighth_behind_ksw``, a known failure).
+     - Finished commands now free their contexts and retire from an in-order queue, which brought the wait down from 16,134 and 18,470 cycles and fixed the dependent case of design review RV3. Meeting 64 cycles here needs more contexts, or completion events tagged by retirement slot in every unit; neither was built.
+   * - K35
+     - The synthesis estimates of the full-size units in the results were measured with the earlier port constraints and with 128-word 1R1W arrays in fakeregfile_128x64. ``syn/rp_clock.sdc`` now times the ports against a virtual clock that follows the clock tree, and the RAM wrapper maps a 128-word array to two rows of fakeregfile_64x64.
+     - Both changes fixed layout faults (the hold miss of rp_dma and the DRC violations beside the 128-word macro). With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fall (rp_scale at W64 layout from +196 to +29 ps on the old mapping). The full-size units were not synthesized again after the change, and a full-size 64-bit conversion column gains about 183 um^2 of macro area.
+   * - K36
+     - The range assertions of the RAM wrappers (``rp_ram_1r1w``, ``rp_ram_sp``) and ``low_half_cancels`` of rp_mont carry no reset term.
+     - The wrappers have no reset input. The assertions hold because the top-level testbench gives the design no clock edge before its reset, which also ended the time-0 failures of the random-start runs (K32); a harness that clocks the design before reset would see them fire.
+   * - K37
+     - Verilator models built through the cocotb runner make every signal public, so arrays written in loops are committed element by element on every clock. 15 single-instance arrays of this kind remain in rp_lane, rp_bconv, rp_ew and rp_scale.
+     - The stage lines of the lane slice and the delay line of the conversion column, the largest of them, are now packed arrays (section `Simulation speed`_). The rest were left, because at the top level the Python testbench, not the model, takes most of the time.

@@ -54,12 +54,13 @@ This release runs every command on both builds:
 - a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
   conflict-free, error injection and counters;
 - two AXI4 manager ports with 32 reads of 16 beats and 40 write bursts outstanding, bursts split at 4 KiB
-  boundaries, and reserved shares of the key port's reads for key records and tables;
+  boundaries; the key port holds one read each for key records and tables on top of the 32 of its stream;
 - a handle scoreboard that orders commands on handles, scratch handles, scratchpad rows, memory ranges and
   parameter sets, so every result equals in-order execution, while a transform that reads another's result
   issues behind it in the transform engine; loads and stores walked apart from the other commands, so that
-  limb-wise commands on another set pass a key switch that is reading its key record; per-polynomial poison
-  and error containment;
+  limb-wise commands on another set pass a key switch during its set-up and while it emits its program; a
+  command that has finished frees its context and retires in ring order from a queue of its own;
+  per-polynomial poison and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
 ## Builds
@@ -89,21 +90,25 @@ them.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
-| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, the W32 layout cases under Verilator with coverage, and five random-start cases on the simulator with seed 1 |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the short exactness runs of both builds on the conversion path, and five random-start cases on the simulator with seed 1 and on the coverage model with seed 3 |
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; misses known so far are listed in `dv/coverage/known_misses.txt` (K24) |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
-| `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits |
+| `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
 | `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds and the full-size busy-slot and DMA-rate runs |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
 | `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
 | `make test-vtop`, `make test-vtop-<build>` | every top-level test under Verilator on the layout-size builds, from one compiled model per build |
 | `make test-rand`, `make test-vrand` | five reset-sensitive top-level tests from a random initial state, on the simulator and under Verilator |
+| `make test-queue-<build>-<test>` | directed cases that fill the queues and stall every port (`dv/tests/test_queues.py`) |
+| `make test-review-<build>-<test>` | the cases of the design review of this release (`dv/tests/test_review.py`) |
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
 | `make test-ksw-<build>`, `make test-auto-<build>` | the key-switching and automorphism tests of a layout-size build, against the model and by toy-RLWE decryption |
 | `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
+| `make perf-ksw-shapes`, `make perf-ntt16-w64` | the ksw shapes of design review KS1 and KS2 against the target on W64 full, and ntt then intt at N = 2^16 on W64 full (`dv/tests/test_perf.py`) |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
 | `make test-vexact`, `make test-vexact-ci` | the same exactness runs and summary under Verilator, from one compiled model per exactness configuration |
+| `make test-exact-full`, `make test-exact-path-<build>-<set>` | the exactness count on the conversion path (rp_scale, rp_bconv and the lane step of `dv/unit/exact`), 10^5 coefficients per set and command, smallest set first, with a summary table |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`), one target per row (`make mutant-M01`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
@@ -140,14 +145,17 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -327 cycles; 7 cycles (W64 layout) | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | A load, an ntt and an add on another set queued behind a ksw, an auto and a modup, start(B) - start(A) and cycles until B reaches its unit, both layout builds | within 64 cycles | at most 14 and 13 cycles | `make test-ksw-<build>-test_sets_behind_ksw`, `-auto`, `-modup` |
-| Key-record read beside table reads and a key stream | within 64 cycles | at most 3 cycles | `make test-dma` |
+| A load, an ntt and an add on another set written to the ring 1,000 cycles after a ksw or auto issued, both layout builds | within 64 cycles of reaching the decoder | issued 7 cycles after the decoder takes each; their lane work then queues behind the key switch's (K20) | `make test-ksw-<build>-test_sets_mid_ksw`, `-test_sets_mid_auto` |
+| A ninth command, on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), both layout builds | within 64 cycles | 301 (W64 layout) / 237 (W32 layout) cycles, a miss: every context is held (K34) | `make test-review-<build>-test_review_eighth_behind_ksw` |
+| Key-record read beside table reads and a key stream | within 64 cycles | at most 4 cycles | `make test-dma` |
+| Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.938 (W64 layout, a miss, K33) / 0.998 (W32 layout) | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 778.5 / 810.5 / 896 cycles between passes, against 768 / 768 / 896 (K13) | `make perf-bconv-w64` |
 | ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,960 cycles | `make test-ksw-w64-test_ksw_target_w24` |
 | ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,937 / 25,364 / 25,607 / 22,148 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 72.8 (W64 full), 67.2 (W32 full), 64.0 (W32 layout, no margin, K18) | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
-| Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | not measured in full (K17); 3,072 per command on the N = 2^12 to 2^14 sets of both builds, part of the commands on 2^15 and 2^16, none wrong | `make test-vexact`, `make test-exact` |
+| Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | met on the W64 N = 2^12 set on the conversion path (100,352 per command, none wrong); the other sets not measured in full (K17), none of their checked coefficients wrong | `make test-exact-path-w64_exact-12`, `make test-exact-full`, `make test-exact` |
 
 | Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
