@@ -178,6 +178,20 @@ table.
    * - ``test_ksw_key_stalls``
      - a ksw with w = 1 while the key port withholds its read data for 400 of every 700 cycles, against the toy-RLWE decryption
 
+The design review cases of ``dv/tests/test_review.py`` run as ``make test-review-<build>-<test>`` on both
+layout-size configurations. Each works one case of the review of this release through the top level (pass tags
+reused while answers are in flight, a constant slot refilled under a running digit, record reads while the
+key port's shares are held, the walker and the expander on one handle, resets and errors in the middle of each
+change, reads across 4 GiB) and checks the records, stored images and registers against the model, decrypts
+every key-switched result, and checks every read handshake on ``key`` against the read shares of the
+specification. ``test_review_no_digit_read_after_error`` checks that no digit-table block is fetched from memory
+after a ksw has failed (design review KS6). The cases that pass run in CI on W64 layout; the two known failures
+(design review RV1 on W64 layout and RV2) run in the extended set.
+
+The full-size measurements of ``dv/tests/test_perf.py`` run ntt then intt at N = 2^16 on W64 full
+(``make perf-ntt16-w64``, which fails if the butterfly count differs from N/2 log2 N per limb and reports the
+cycles per limb) and the ksw shapes of design review KS1 and KS2 against the target (``make perf-ksw-shapes``).
+
 The automorphism tests of ``dv/tests/test_auto.py`` run as ``make test-auto-<build>-<test>`` on both
 layout-size configurations, and ``make test-auto-<build>`` runs them all. The model follows the specification
 of auto in these tests. Every destination is stored and compared with the model bit for bit. The model applies
@@ -321,8 +335,13 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
      - full-size builds: N = 2^12, 6 Q and 2 P primes, dnum 3, g = 3, w = 24 and 9, 200 cycles of latency; W64 full fails above 19,968 cycles from start to retirement (``make perf-ksw-w64``, ``make perf-ksw-w32``)
    * - ``test_ksw_n14``
      - W64 full: N = 2^14, 6 Q and 2 P primes, dnum 3, g = 1, w = 2 (R2, ``make test-ksw-n14``)
+   * - ``test_sets_behind_ksw``, ``test_sets_behind_auto``, ``test_sets_behind_modup``
+     - a load, an ntt and an add on another set queued behind a ksw, an auto and a modup; each must start within 64 cycles of the command ahead (KS3)
+   * - ``test_sets_mid_ksw``, ``test_sets_mid_auto``
+     - a load, an ntt and an add on another set and other handles written to the ring 1,000 cycles after the largest ksw or auto of the build issued; each must issue within 64 cycles of reaching the decoder and before the key switch has emitted its program, and the key switch is checked against the model and by decryption
 
-CI runs every layout case on W64 layout and six of them on W32 layout. The full-size runs are outside CI.
+CI runs six of the layout cases (the decryption, check and error cases) on W32 layout and every other layout case
+on W64 layout. The full-size runs are outside CI.
 Every layout case passes on both layout builds, against the model and by decryption. The ksw target run is
 described in section `Key-switching target`_; ``test_ksw_n14`` passed on W64 full (``make test-ksw-n14``, 105,637 cycles from start to retirement, 5,813 s
 of simulation).
@@ -457,8 +476,18 @@ Verilator. Verilator compiles one model per exactness configuration (``vexact-mo
 stopped from outside keeps what it checked and is reported as stopped. The summary fails a row with a wrong
 coefficient or fewer coefficients than the target, and a run that stopped or failed on a status.
 
-The measurement on the integrated design is given in section `Exactness results`_, and its state in the
-following table.
+The bulk of the count runs on the conversion path alone. ``dv/unit/exact/tb_exact.sv`` holds rp_scale,
+rp_bconv, rp_lane_ctrl, rp_ew and rp_lane of the exactness configurations, with a scratchpad model behind the
+request ports of rp_ew and rp_bconv. ``dv/unit/exact/test_exact_path.py`` loads the set's tables through the
+same broadcast port as the top level, sends each command's coefficient-domain micro-operations and compares
+every output with the CRT reconstruction and round() of the model in Python integers, counting the results
+inside the guard band, those off by one inside it and those wrong. It stands in for rp_cmd's expansion and
+waits, covers the coefficient domain only and models no ECC or bank contention, so the top-level runs keep a
+share of every set. ``make test-exact-full`` runs every set on both configurations, smallest first, with
+10^5 coefficients per set and command, and ``make test-exact-path-ci`` runs a short count of the N = 2^12 sets
+in CI.
+
+The measurement is given in section `Exactness results`_, and its state in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +499,11 @@ following table.
    * - ``make test-exact-ci``, ``make test-vexact-ci`` and the per-set targets with ``EXACT_COEFS=1024``
      - 8 lanes, full prime lists, N = 2^10 (``CFG_SEL`` 4 and 5)
      - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
-     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong; the 10^5 target not measured (K17)
+     - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong
+   * - ``make test-exact-full`` (``make test-exact-path-w64_exact-12`` and its parts)
+     - the conversion path of the same configurations
+     - the simulator, one run at a time
+     - 100,352 coefficients per command on the W64 N = 2^12 set, none wrong; the other sets not reached (K17)
 
 CI and extended runs
 ====================
