@@ -77,9 +77,25 @@ The measured figures are given in the following table, each with the make target
      - within 64 cycles
      - load 7 / 9, ntt 14 / 13, add 7 / 6 behind ksw and auto; load 7 / 0 or 1, ntt 14 / 4 or 5, add 7 / 0 behind modup; the same on both layout builds (the load behind a ksw waited 275 cycles before)
      - ``make test-ksw-w64_layout-test_sets_behind_ksw``, ``-test_sets_behind_auto``, ``-test_sets_behind_modup``, and the same on ``w32_layout``
+   * - A load, an ntt and an add on another set written to the ring 1,000 cycles after the largest ksw or auto of the build issued, cycles from reaching the decoder to issue / from issue to the lanes
+     - within 64 cycles of reaching the decoder
+     - 7 / 17,224 to 17,230 behind the ksw on W64 layout (pushed 4,255 cycles before the program's last push), 7 / 11,957 to 11,963 on W32 layout (60,152 cycles before); behind the auto of W32 layout 7 / 13,780 to 13,786. The largest auto of W64 layout had emitted its program before the commands arrived. The lane work waits behind the key switch's in the lane queue (K20)
+     - ``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``
+   * - A ninth command, an ntt on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), 200 cycles of latency
+     - within 64 cycles
+     - 301 (W64 layout) and 237 (W32 layout), a miss (K34); 16,134 and 18,470 before finished commands freed their contexts
+     - ``make test-review-<build>-test_review_eighth_behind_ksw``
+   * - A store behind a ksw and the load it reads, which passed the ksw, start of the store after the load
+     - as without the ksw
+     - 343 (W64 layout) and 279 (W32 layout) cycles, as without the ksw; 16,174 and 18,509 before
+     - ``make test-review-<build>-test_review_dependent_behind_ksw``
+   * - Key stream of a ksw whose window holds the whole key, 500 cycles of latency, layout builds
+     - at least 0.98 beats per cycle, as ``ct``
+     - 0.938 on W64 layout, a miss (K33); 0.998 on W32 layout (0.931 before the key port held its reserves on top of 32)
+     - ``make test-review-<build>-test_review_stream_rate_500``
    * - Key-record read on the key port beside table reads and a key stream, 50 to 300 cycles of latency
      - within 64 cycles
-     - at most 3 cycles; 15 cycles for 24 record reads in the middle of a stream at 300 cycles of latency
+     - at most 4 cycles; 15 cycles for 24 record reads in the middle of a stream at 300 cycles of latency
      - ``make test-dma`` (``test_stream_clients``, ``test_records_mid_stream``)
    * - Lane depth, request to result
      - about 12 stages
@@ -167,8 +183,8 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-auto-w64``, ``make perf-auto-w32``, ``make perf-auto-w64_layout``, ``make perf-auto-w32_layout``
    * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
-     - not measured in full (K17); no wrong coefficient among those checked, at most 3,072 per command (section `Exactness results`_)
-     - ``make test-vexact``, ``make test-exact``
+     - met on the W64 N = 2^12 set on the conversion path, 100,352 per command with none wrong; the other sets not measured in full (K17), no wrong coefficient among those checked (section `Exactness results`_)
+     - ``make test-exact-path-w64_exact-12``, ``make test-exact-full``, ``make test-exact``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
