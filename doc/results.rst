@@ -897,11 +897,11 @@ modup, moddown, tqscale, rescale. rescale is not built in W32.
      - not run in this release
      - ``make test-exact-path-w64_exact-16``
    * - W32, 2^12, 4 + 4
-     - modup 13,312, moddown not reached, tqscale not reached
+     - modup 55,296, moddown not reached, tqscale not reached
      - 8, none, none
      - 3, none, none
      - 0, none, none
-     - running at the time of writing, 45,546 cycles and 66 s in
+     - the simulator, stopped at its time limit, 163,339 cycles
      - ``make test-exact-path-w32_exact-12``
    * - W32, 2^13, 8 + 4
      - not reached
