@@ -269,7 +269,6 @@ async def test_ksw_n14(dut):
 # -----------------------------------------------------------------------------
 
 START_LIMIT = 64
-CONTEXTS = 8
 
 
 def first_read(port, since, addr):
@@ -280,20 +279,26 @@ def first_read(port, since, addr):
     return None
 
 
-async def first_lane_uops(env, contexts, found):
-    """Port cycle at which the lanes first take a micro-operation of each context in contexts.
+async def first_lane_uops(env, positions, found):
+    """Port cycle at which the lanes first take a micro-operation of each command in positions.
 
-    Contexts are taken in ring order from 0 after reset, so command n runs in context n mod 8, and
-    the context is the top field of the micro-operation's header.
+    Positions count the commands that issue after the monitor starts, which issue in ring order.
+    A command's micro-operations carry the context it issued into, in the top field of their
+    header, and the context stays its own until every one of them has completed.
     """
     cmd = env.dut.u_top.u_cmd
     width = len(cmd.lane_uop_o)
-    while len(found) < len(contexts):
+    issued = 0
+    owner = {}
+    while len(found) < len(positions):
         await RisingEdge(env.dut.clk_i)
+        if int(cmd.issue.value):
+            owner[int(cmd.issue_ctx.value)] = issued
+            issued += 1
         if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
-            ctx = cmd.lane_uop_o.value.to_unsigned() >> (width - 3)
-            if ctx in contexts and ctx not in found:
-                found[ctx] = env.ct.cycle
+            position = owner.get(cmd.lane_uop_o.value.to_unsigned() >> (width - 3))
+            if position in positions and position not in found:
+                found[position] = env.ct.cycle
 
 
 class BehindCase:
@@ -333,15 +338,15 @@ class BehindCase:
         first = env.produced
         since = env.ct.cycle
         found = {}
-        contexts = [(first + position) % CONTEXTS for position in lane_positions]
-        monitor = cocotb.start_soon(first_lane_uops(env, contexts, found)) if contexts else None
+        positions = list(lane_positions)
+        monitor = cocotb.start_soon(first_lane_uops(env, positions, found)) if positions else None
         await env.run(lines, max_cycles=2_000_000)
-        if monitor is not None and len(found) < len(contexts):
+        if monitor is not None and len(found) < len(positions):
             monitor.cancel()
         records = [record_of_seq(env, first + k) for k in range(len(lines))]
         if any(record is None or record["status"] != rm.OK for record in records):
             raise TestFailure(f"records {records}\n{env.context(first)}")
-        lane = [found.get(ctx) for ctx in contexts]
+        lane = [found.get(position) for position in positions]
         return records, since, lane
 
     async def load_line(self):
@@ -469,8 +474,9 @@ OTHER_LIMBS = 4     # h5, h6, h7 and the load into h8, one limb at N = 2^10 each
 class CmdEvents:
     """Cycles at which rp_cmd takes, issues, pushes and hands over the micro-operations of each command.
 
-    Commands are counted from base, the commands already retired, and command n runs in context
-    n mod 8. The decoder takes and the scoreboard issues in ring order.
+    Commands are counted from base, the commands already retired. The decoder takes and the
+    scoreboard issues in ring order, and the events of a context belong to the command that issued
+    into it last, because a context is its command's own until every micro-operation has completed.
     """
 
     def __init__(self, env, base):
@@ -483,11 +489,14 @@ class CmdEvents:
         self.last_push = {}
         self.first_unit = {}
         self.last_unit = {}
+        self.owner = {}
         self.task = cocotb.start_soon(self._watch())
 
     def _note(self, first, last, ctx):
-        first.setdefault(ctx, self.cycle)
-        last[ctx] = self.cycle
+        seq = self.owner.get(ctx)
+        if seq is not None:
+            first.setdefault(seq, self.cycle)
+            last[seq] = self.cycle
 
     async def _watch(self):
         cmd = self.env.dut.u_top.u_cmd
@@ -499,6 +508,7 @@ class CmdEvents:
             if int(cmd.desc_valid.value) and int(cmd.desc_ready.value):
                 self.take.append(self.cycle)
             if int(cmd.issue.value):
+                self.owner[int(cmd.issue_ctx.value)] = self.base + len(self.issue)
                 self.issue.append(self.cycle)
             if int(cmd.emit.value):
                 self._note(self.first_push, self.last_push, int(cmd.emit_ctx.value))
@@ -587,9 +597,8 @@ class MidProgramCase:
         events.stop()
         await env.check()
 
-        a_ctx = a_seq % CONTEXTS
-        a_end = events.last_push.get(a_ctx)
-        a_lanes = events.last_unit.get(a_ctx)
+        a_end = events.last_push.get(a_seq)
+        a_lanes = events.last_unit.get(a_seq)
         a_issue = events.issued(a_seq)
         head = (f"{what} on {env.cfg.name}: issued at {a_issue}, B written at {written}, last micro-operation "
                 f"of {what} pushed at {a_end} and taken by the lanes at {a_lanes}")
@@ -607,9 +616,8 @@ class MidProgramCase:
             self.figures.append(note)
         for offset, kind in enumerate(("load", "ntt", "add")):
             seq = b_seq + offset
-            ctx = seq % CONTEXTS
             taken, issued = events.taken(seq), events.issued(seq)
-            pushed, unit = events.first_push.get(ctx), events.first_unit.get(ctx)
+            pushed, unit = events.first_push.get(seq), events.first_unit.get(seq)
             if None in (taken, issued, pushed, unit):
                 self.problems.append(f"{kind}: taken {taken}, issued {issued}, pushed {pushed}, on its unit {unit}")
                 continue
