@@ -43,9 +43,11 @@ $(foreach build,$(TOP_BUILDS),$(foreach n,10 11 12,$(eval $(call AUTO_SIZE_RULE,
 .PHONY: $(AUTO_SIZES)
 
 # Every layout case runs in CI once, on W32 layout, which the coverage share takes; the W64
-# permutation network is checked by test-auto-unit-w64_layout. The exponent sweep runs at
-# N = 2^10 only, because the whole sweep takes about half an hour; the rest is in make test-full.
+# permutation network is checked by test-auto-unit-w64_layout, and the coefficient-domain case
+# also runs on W64 layout for its cover point. The exponent sweep runs at N = 2^10 only, because
+# the whole sweep takes about half an hour; the rest is in make test-full.
 AUTO_CI        := $(filter test-auto-w32_layout-%,$(filter-out %-test_auto_exponents,$(AUTO_TESTS))) \
+                  test-auto-w64_layout-test_auto_coefficient_domain \
                   test-auto-w64_layout-exponents-10 test-auto-w32_layout-exponents-10
 CI_TESTS       += $(AUTO_CI)
 EXTENDED_TESTS += $(filter-out $(AUTO_CI),$(AUTO_TESTS)) $(AUTO_FULL_RUNS)
