@@ -78,14 +78,14 @@ The known issues are listed in the following table.
      - Closed. The proof of the scoreboard assumed that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison while rp_cmd_decode recomputes the footprint every cycle. Without the assumption a depth-8 bounded check found an issue whose footprint changed in the issue cycle.
      - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
    * - K24
-     - Coverage of a whole CI run was not measured after this release's coverage changes, and 16 of the 38 bound FIFO, queue and credit points are unhit in the runs that were made. The last complete CI run measured 95.7% of lines and 97.5% of branches in total, with rp_ntt at 85.1% of lines, rp_bconv at 88.7% and the packages at 81.3%, before the changes below.
-     - The package functions that run only during elaboration are now excluded, with their reasons, and those that no module called were removed from the RTL (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of and rp_sweep_mask of rp_pkg, v_high_w of rp_bconv_ctl_pkg). The ``default`` branch of the scheduler's state case in ``rtl/rp_ntt_sched.sv`` is taken only from the unused fourth code of its state register and is excluded as a recovery branch. The grouping of several limbs into one tile of rp_ntt_sched exists only at full size and is reached by ``make cov-test-ntt-full-test_limb_groups``. The cover points are now sampled from the block's completion records, so ECC_ERROR is counted from ``test_ecc_inject``, and the queue tests (``make test-queue-<build>-<test>``) hit sub and add in the evaluation domain on W32, an SLVERR in the digit table, an ECC error before the key stream and backpressure on csr AR; the guard band of rescale and backpressure on ct B cannot occur and are waived. A merge of only the runs made for this change (the queue tests, the random-start cases, ``test_ecc_inject`` and five transform cases) gave rp_ntt 99.4% of lines and 96.4% of branches, rp_bconv 98.0% and 98.6%, and the packages 97.2% and 100.0%. The point on a refused push could not occur, because every producer waits for the ready (rp_cmd_queue asserts it); it now covers the ready itself, and the duplicate point on rp_cmd_queue was dropped, which leaves 38 bound points. 11 are waived because their FIFO never receives a word or never holds its depth, 11 were hit, and the 16 unhit ones are listed in ``dv/coverage/known_misses.txt`` with what was tried: the auto, conversion, register, key, key-generator and lane queues, the read trackers of the port clients, the key port's load completions and order, and three ct FIFOs that by reading cannot fill (read tags, write responses, W queue), which were not proved.
+     - 15 of the 38 bound FIFO, queue and credit points are unhit in CI and listed in ``dv/coverage/known_misses.txt``: the auto, register, key, key-generator and lane command queues, the read trackers of the port clients, the key port's load completions and order, and the ct client's AW queue, with three ct FIFOs (read tags, write responses, W queue) that by reading cannot fill, which was not proved. Line and branch coverage meets 90% in every unit and in total (98.4% of lines and 98.3% of branches, section Coverage of the results).
+     - The cover points are sampled from the block's completion records and handshakes, never from the model. The queue tests (``make test-queue-<build>-<test>``) fill the ct queue, the store FIFOs, the credits at 0 and at w and the backpressure points; the points above were tried and not reached. 14 points cannot occur by construction and are waived with their reasons. The package functions that run only during elaboration are excluded with their reasons, and those that no module called were removed from the RTL (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of and rp_sweep_mask of rp_pkg, v_high_w of rp_bconv_ctl_pkg). The recovery default of the transform scheduler's state case is excluded. This was the second round on these points, and the miss stands with its figure.
    * - K25
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI takes longer than the half hour it aims at: the last complete ``.ci/run`` from a fresh clone with an empty home folder took 42 minutes 15 seconds on the 8-core machine. The CI set was changed after it, and by the step times measured since, CI is expected to take about 37 to 40 minutes; no whole run was made to confirm it.
-     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time, and the mutant table holds 68 rows. The Verilator runs of ``test-vtop-ci``, the W32 layout busy slots, the transform throughput case, the W64 layout copies of the ksw and automorphism cases that run on W32 layout, and the second keyed error seed moved to the extended set; the queue tests, the random-start cases on the coverage model and a full-size transform coverage model joined CI (results, section CI time). The remaining cost lies mostly in the W32 layout share under coverage and the W64 layout cases on the simulator. The mutant rows whose tests are long (the inner-product reads of the conversion array, 487 and 562 s in an earlier run) were not pointed at shorter tests, because no shorter test was run against them.
+     - CI takes longer than the half hour it aims at: a ``.ci/run`` of this release from a fresh clone with an empty home folder took 46 minutes 0 seconds on the 8-core machine, with two layout runs at the lowest priority beside it (42 minutes 15 seconds for the previous release).
+     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time, and the mutant table grew to 91 rows. Runs moved to the extended set this release (the Verilator top-level copies, the W32 layout busy slots, the transform throughput case, the W64 copies of the ksw and automorphism cases that run on W32 layout, a second keyed seed), while the queue tests, the random-start cases on the coverage model, the full-size transform model, the design review cases and the conversion-path exactness runs joined CI. The mutant rows whose tests are long were not pointed at shorter tests. This was the second attempt at the half hour, and the miss stands with its figure.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).

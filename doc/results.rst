@@ -1489,82 +1489,11 @@ issue cycle equals it (section Decode of the microarchitecture), and the proof r
 Coverage
 --------
 
-The line and branch coverage of the final CI run of this release (``make coverage-report`` after ``make ci``) is
-given in the following table. It merges the unit testbenches, the transform cases and the W32 layout top-level
-cases of CI, run under Verilator; the W64 layout share (``make coverage-w64``) was not part of it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Result
-   * - rp_cmd
-     - 98.4%
-     - 97.7%
-     - pass
-   * - rp_csr
-     - 98.8%
-     - 99.2%
-     - pass
-   * - rp_dma
-     - 96.6%
-     - 97.8%
-     - pass
-   * - rp_spad
-     - 91.8%
-     - 93.8%
-     - pass
-   * - rp_lane
-     - 95.9%
-     - 96.7%
-     - pass
-   * - rp_ntt
-     - 85.1%
-     - 90.3%
-     - miss (K24)
-   * - rp_twf
-     - 97.4%
-     - 98.3%
-     - pass
-   * - rp_ew
-     - 100.0%
-     - 100.0%
-     - pass
-   * - rp_bconv
-     - 88.7%
-     - 100.0%
-     - miss (K24)
-   * - rp_scale
-     - 100.0%
-     - 100.0%
-     - pass
-   * - rp_auto
-     - 94.7%
-     - 98.4%
-     - pass
-   * - rp_prng
-     - 99.6%
-     - 97.8%
-     - pass
-   * - packages and top level
-     - 81.3% (33 lines excluded)
-     - 100.0%
-     - miss (K24)
-   * - total
-     - 95.7%
-     - 97.5%
-     - pass
-
-Of the cover points, 101 were hit, one is waived (status UNSUPPORTED), and 6 points of the plan and 39 bound
-points are unhit (K24).
-
-That run came before the exclusion of the elaboration-only package functions, the sampling of cover points from
-the block's records and the queue tests. A whole CI run was not repeated after them. The runs made for these
-changes were merged on their own (``make coverage-report`` over ``build/cov`` after the targets in the table
-below), which gives the figures of the three units that missed before in the following table. The other units
-are not comparable in that merge, because their unit testbenches were not part of it.
+The line and branch coverage of a ``.ci/run`` of this release (``make coverage-report`` after ``make ci``,
+on a fresh clone with an empty home folder) is given in the following table. It merges the unit testbenches, the
+transform cases, the W32 layout top-level cases, the queue tests and the random-start cases of CI, run under
+Verilator; the W64 layout share (``make coverage-w64``) was not part of it. The run came before the last fixes
+of this release, which changed tests and CI sets but no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1573,77 +1502,102 @@ are not comparable in that merge, because their unit testbenches were not part o
      - Lines
      - Branches
      - Excluded lines
+     - Result
+   * - rp_cmd
+     - 98.4% (1,407 of 1,430)
+     - 98.0% (688 of 702)
+     - 0
+     - pass
+   * - rp_csr
+     - 98.8% (244 of 247)
+     - 99.2% (119 of 120)
+     - 0
+     - pass
+   * - rp_dma
+     - 96.8% (300 of 310)
+     - 98.2% (275 of 280)
+     - 0
+     - pass
+   * - rp_spad
+     - 93.8% (75 of 80)
+     - 94.4% (51 of 54)
+     - 0
+     - pass
+   * - rp_lane
+     - 96.0% (237 of 247)
+     - 96.7% (58 of 60)
+     - 0
+     - pass
    * - rp_ntt
-     - 99.4%
-     - 96.4%
+     - 99.4% (310 of 312)
+     - 97.3% (142 of 146)
      - 46
-   * - rp_bconv
-     - 98.0%
-     - 98.6%
-     - 32
-   * - packages and top level
-     - 97.2%
+     - pass
+   * - rp_twf
+     - 98.7% (154 of 156)
+     - 99.4% (179 of 180)
+     - 0
+     - pass
+   * - rp_ew
      - 100.0%
-     - 50
+     - 100.0%
+     - 0
+     - pass
+   * - rp_bconv
+     - 100.0%
+     - 100.0%
+     - 30
+     - pass
+   * - rp_scale
+     - 100.0%
+     - 100.0%
+     - 0
+     - pass
+   * - rp_auto
+     - 92.6% (63 of 68)
+     - 98.0% (49 of 50)
+     - 0
+     - pass
+   * - rp_prng
+     - 99.6% (222 of 223)
+     - 97.8% (88 of 90)
+     - 0
+     - pass
+   * - packages and top level
+     - 100.0% (94 of 94)
+     - 100.0% (74 of 74)
+     - 33
+     - pass
+   * - total
+     - 98.4% (3,646 of 3,707)
+     - 98.3% (1,959 of 1,992)
+     - 109
+     - pass
 
-The merge holds ``make cov-test-queue-w32_layout-<test>`` for the seven queue tests,
-``make cov-vrand-w32_layout-<case>`` for the five random-start cases, ``make cov-test-top-w32_layout-test_ecc_inject``,
-``make cov-test-ntt-<case>`` for test_forward_exact, test_negacyclic_product, test_reset_under_traffic and
-test_ring_wrap_and_stall, and ``make cov-test-ntt-full-test_limb_groups``. Of the 38 bound points, 11 were
-hit in it and 11 are waived.
+The excluded lines are the package functions that run only during elaboration and the recovery default of the
+transform scheduler, each with its reason in ``dv/coverage/exclusions.txt``. The script matches units by file
+name prefix, so ``rp_spad_req_reg.sv`` counts under rp_spad and ``rp_uop_table.sv`` under the packages and top
+level.
+
+Of the cover points, 106 were hit and 14 are waived because they cannot occur by construction, each with its
+reason in the exclusions. 15 bound FIFO and queue points are unhit and listed in
+``dv/coverage/known_misses.txt`` with what was tried (K24). Two points of the plan, auto in the coefficient
+domain on W64 and an ECC error while the key stream runs, were unhit in that run, because the W64 layout cases
+that hit them had moved to the extended set; both cases are back in CI, and each was checked on its own to hit
+its point (``make test-auto-w64_layout-test_auto_coefficient_domain``,
+``make test-ksw-w64_layout-test_ksw_ecc_error``).
 
 CI time
 -------
 
-The last complete ``.ci/run`` took 42 minutes 15 seconds on the 8-core machine (K26). The CI set was changed
-after it and no whole run was made again, because the machine is shared. The steps below were timed one or two
-at a time at a load average of 13 to 16, with the step records of ``dv/scripts/ci_step.sh``
-(``build/ci_counts.txt``). Each figure is the step's wall time, which at that load is about twice its CPU time
-on an idle core. The steps are given in the following table.
+A ``.ci/run`` of this release on a fresh clone with an empty home folder took 46 minutes 0 seconds on the
+8-core machine, 300 minutes of user time, with two layout runs at the lowest priority beside it (K26). It ended
+with 917 passed and 9 failed. Seven failures were tests that still expected a command to hold its context and its
+footprint until it retires (``test_ntt_then_add``, ``test_add_then_ntt`` and the five set-change cases of
+``dv/tests/test_ksw.py``), and the two others were the cover points above; all were fixed after the run. The
+CI set had changed before it: the Verilator runs of ``test-vtop-ci``, the busy slots of W32 layout, the
+transform throughput case, the W64 layout copies of the ksw and automorphism cases that also run on W32 layout
+and the second keyed error seed moved to the extended set, and the queue tests, the random-start cases on the
+coverage model, the full-size transform model, the design review cases on W64 layout and the short exactness
+runs on the conversion path joined it.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Time
-     - Set
-   * - ``make cov-model-w32_layout``
-     - 271 s at a load of 7, 719 s at 16
-     - CI
-   * - ``make cov-model-ntt``, ``make cov-model-ntt-full`` (one compile job)
-     - 196 s, 342 s
-     - CI
-   * - ``make cov-test-queue-w32_layout-<test>``: write stall, short command burst, read stall, key stalls, ECC before the stream, digit table, register port
-     - 495, 345, 200, 145, 109, 50 and 10 s
-     - CI
-   * - ``make cov-vrand-w32_layout-<case>``: load and store, halt and reset, arithmetic, reset mid-traffic, registers
-     - 162, 140, 117, 80 and 14 s
-     - CI
-   * - ``make cov-test-ntt-<case>``: ring wrap, forward exact, product, reset
-     - 189, 75, 27 and 17 s
-     - CI
-   * - ``make test-top-w64_layout-test_random_stream_seed1``
-     - 410 s
-     - CI
-   * - ``make test-scale-w64_layout-test_tqscale_sweep``, ``-test_modup_sweep``
-     - 426 s, 249 s
-     - CI
-   * - ``make test-top-w64_layout-test_arithmetic``
-     - 195 s
-     - CI
-   * - ``make test-ksw-w64_layout-test_ksw_c1_coef``
-     - 135 s
-     - CI
-   * - ``make test-auto-w64_layout-test_auto_decrypts``
-     - 675 s
-     - extended
-
-The changes take out of CI the Verilator runs of ``test-vtop-ci`` (a model of about 600 s and 472 s of runs in
-the earlier timing), the busy slots of W32 layout (477 s), the transform throughput case (705 s), the W64 layout
-copies of the six ksw and six automorphism cases that also run on W32 layout, and the second keyed error seed,
-and they add the queue tests, the random-start cases on the coverage model and the full-size transform model.
-By these figures CI loses about 2,600 s of step time. The figures come from runs at different loads, so on
-8 cores that is between 3 and 5 minutes of the 42, which puts CI at about 37 to 40 minutes. This is an estimate
-from single steps, not a timed run, and it is above the half hour that CI aims at. The six W64 layout
-automorphism copies were estimated from ``test_auto_decrypts`` and the earlier timing table; the others were not
-timed.

@@ -117,7 +117,7 @@ them.
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
 | `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, and lane_slice, bconv_col and prng_core as one part of the lanes, the conversion array and the key generator, whose control around the parts is not laid out (K3) |
 | `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes fails |
-| `make test-gate-<build>` | the ntt and intt round trip of `test_one_limb_ntt_intt` on the synthesized netlist of a whole layout-size build, started from X, with the valid and ready outputs of the three ports and the interrupt checked for known values after reset; not yet run on a netlist (K3) |
+| `make test-gate-<build>` | the synthesized netlist of a whole layout-size build in the simulator: `make test-gate-x-<build>` runs the register test from X and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset, and `make test-gate-run-<build>` runs the ntt and intt round trip of `test_one_limb_ntt_intt` from a random two-state start; only the first passed, on W32 layout (K3) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
@@ -157,12 +157,13 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | met on the W64 N = 2^12 set on the conversion path (100,352 per command, none wrong); the other sets not measured in full (K17), none of their checked coefficients wrong | `make test-exact-path-w64_exact-12`, `make test-exact-full`, `make test-exact` |
 
-| Formal proofs | every proof passes | 8 of 8, unbounded | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 95.7% / 97.5% in total; rp_ntt, rp_bconv and the packages below 90% of lines, and some cover points unhit (K24) | `make coverage` |
+| Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.3% in total, every unit at 92.6% of lines or more; 15 bound queue points unhit (K24) | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
+| CI time, `.ci/run` from a fresh clone | about half an hour | 46 minutes 0 seconds (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 16 runs pass: dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 8 runs of this release are proved equal to their RTL, the rp_dma checks undecided; cmd, ntt, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
 
-The busy-slot figures of the full-size builds were not measured again on the mapped multipliers. The transform
-engine's own figures use the behavioural lane model of its unit testbench; the top-level figures use every
-unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
+The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
+use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
 did not fit the memory of the shared machine (K31). The known issues, with reasons, are listed in
 `doc/verification.rst`.
