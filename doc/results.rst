@@ -1204,6 +1204,14 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - DRC
      - Result
      - Equivalence
+   * - W64 layout, rp_cmd
+     - 143,896
+     - 49.5%
+     - +285.1 / +46.2 ps
+     - +976.1 / +16.2 ps
+     - 0
+     - pass
+     - undecided after 20 minutes at the lowest priority beside a CI run, counted as failed
    * - W64 layout, rp_dma
      - 160,204
      - 52.1%
