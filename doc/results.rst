@@ -1609,3 +1609,9 @@ and the second keyed error seed moved to the extended set, and the queue tests, 
 coverage model, the full-size transform model, the design review cases on W64 layout and the short exactness
 runs on the conversion path joined it.
 
+A second ``.ci/run`` on the final tree of this release, again from a fresh clone with an empty home folder,
+took 50 minutes 23 seconds (326 minutes of user time, with two layout runs at the lowest priority beside it
+for its first 35 minutes) and ended with 928 passed and 0 failed. Its coverage matches the table above but for
+rp_ntt, at 99.7% of lines (310 of 311, 48 excluded), and 108 cover points were hit, 14 waived and the 15 known
+bound points unhit.
+

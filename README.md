@@ -160,7 +160,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.3% in total, every unit at 92.6% of lines or more; 15 bound queue points unhit (K24) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
-| CI time, `.ci/run` from a fresh clone | about half an hour | 46 minutes 0 seconds (K26) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone | about half an hour | 50 minutes 23 seconds, 928 passed, 0 failed (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 17 runs pass: cmd, dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 9 runs of this release are proved equal to their RTL, the rp_dma and rp_cmd checks undecided; ntt, cmd at W32 layout, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
