@@ -651,8 +651,8 @@ same row, which follows its last term.
 The term sequencer ``rp_bconv_term`` runs a block target by target. Within a target it issues the terms in
 order, each term for the two coefficients of every column on two consecutive cycles. It requests the target
 constants at the first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait
-inside a target. Before the first term of a target the sequencer waits for a free row of the 16-row result buffer, which is written by the
-reducers and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
+inside a target. Before the first term of a target the sequencer waits for a free row of the 16-row result buffer
+(``rp_bconv_result``), which is written by the reducers in two halves and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
 once the block that used the buffer before has been released, or has at most 10 term cycles left, because
 the first write of the new block cannot come earlier than 13 cycles after its claim.
 

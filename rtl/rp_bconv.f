@@ -13,6 +13,7 @@ rp_bconv_redc.sv
 rp_bconv_red.sv
 rp_bconv_col.sv
 rp_bconv_ip_read.sv
+rp_bconv_result.sv
 rp_bconv_term.sv
 rp_spad_req_reg.sv
 rp_bconv.sv

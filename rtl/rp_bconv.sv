@@ -631,52 +631,30 @@ module rp_bconv #(
   /* verilator lint_off UNUSEDSIGNAL */
   rp_bconv_back_t at_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           result_we;
-  logic           result_filled;
 
-  assign at_out        = back[S_LAST];
-  assign result_we     = at_out.valid && at_out.last;
-  assign result_filled = result_we && at_out.high;
+  assign at_out = back[S_LAST];
 
-  rp_ram_1r1w #(
-      .DEPTH(RESULT_ROWS),
-      .WIDTH(HALF)
-  ) u_result_low (
-      .clk_i  (clk_i),
-      .we_i   (result_we && !at_out.high),
-      .waddr_i(RESULT_W'(at_out.slot)),
-      .wdata_i(results),
-      .re_i   (result_re),
-      .raddr_i(result_raddr),
-      .rdata_o(result_low)
+  rp_bconv_result #(
+      .ROWS(RESULT_ROWS),
+      .HALF(HALF)
+  ) u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .claim_i    (issue && target_start),
+      .write_i    (at_out.valid && at_out.last),
+      .high_i     (at_out.high),
+      .write_row_i(RESULT_W'(at_out.slot)),
+      .wdata_i    (results),
+      .drain_i    (choose_write),
+      .release_i  (granted && req_write_q),
+      .re_i       (result_re),
+      .raddr_i    (result_raddr),
+      .low_o      (result_low),
+      .high_o     (result_high),
+      .used_o     (result_used_q),
+      .ready_o    (result_ready_q),
+      .read_row_o (result_read_q)
   );
-
-  rp_ram_1r1w #(
-      .DEPTH(RESULT_ROWS),
-      .WIDTH(HALF)
-  ) u_result_high (
-      .clk_i  (clk_i),
-      .we_i   (result_filled),
-      .waddr_i(RESULT_W'(at_out.slot)),
-      .wdata_i(results),
-      .re_i   (result_re),
-      .raddr_i(result_raddr),
-      .rdata_o(result_high)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_used_q  <= '0;
-      result_ready_q <= '0;
-      result_read_q  <= '0;
-    end else begin
-      result_used_q <= result_used_q + (RESULT_W + 1)'(issue && target_start) - (RESULT_W + 1)'(granted && req_write_q);
-      result_ready_q <= result_ready_q + (RESULT_W + 1)'(result_filled) - (RESULT_W + 1)'(choose_write);
-      if (choose_write) begin
-        result_read_q <= result_read_q + 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Completion
@@ -774,10 +752,6 @@ module rp_bconv #(
 
   source_constant_once_per_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);
-
-  result_rows_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (result_used_q <= (RESULT_W + 1)'(RESULT_ROWS)) && (result_ready_q <= result_used_q));
 
   busy_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_o);
