@@ -1212,6 +1212,22 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 0
      - pass
      - undecided after 20 minutes at the lowest priority beside a CI run, counted as failed
+   * - W64 layout, rp_lane_slice (one of eight)
+     - 63,216
+     - 47.5%
+     - +328.6 / +53.0 ps
+     - +1,604.6 / +24.6 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_bconv_col (one of eight)
+     - 102,214
+     - 31.3%
+     - +173.9 / +54.2 ps
+     - +653.0 / +22.3 ps
+     - 0
+     - pass
+     - equal
    * - W64 layout, rp_dma
      - 160,204
      - 52.1%
@@ -1273,6 +1289,22 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 47.0%
      - +452.7 / +55.3 ps
      - +1,650.8 / +24.7 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_cmd
+     - 142,560
+     - 49.4%
+     - +320.2 / +44.8 ps
+     - +1,005.9 / +16.6 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_bconv_col (one of eight)
+     - 35,930
+     - 15.3%
+     - +268.2 / +52.4 ps
+     - +681.4 / +26.3 ps
      - 0
      - pass
      - equal
