@@ -23,15 +23,20 @@ COV_LIMIT      := 3600
 # Models and runs
 # -----------------------------------------------------------------------------
 
-# The bound cover points on FIFOs, queues and window credits go into the top-level models only.
+# The bound cover points on FIFOs, queues and window credits go into the top-level models and
+# into the rp_cmd and rp_dma unit testbenches, which can hold a consumer or a bus channel that the
+# top level cannot.
+COV_BIND := --source dv/tb/rp_cov_bind.sv
+
 $(COV_MODELS): cov-model-%:
 	@RP_STEP_LIMIT=$(COV_LIMIT) $(STEP) cov_model_$* $(VSIM_RUN) --coverage --build-only --top rp_tb_top --module test_top \
-	  -f dv/tb/rp_tb.f --source dv/tb/rp_cov_bind.sv --param CFG_SEL=$(CFG_SEL_$*) \
+	  -f dv/tb/rp_tb.f $(COV_BIND) --param CFG_SEL=$(CFG_SEL_$*) \
 	  --build $(COV_DIR)/top_$*/model --jobs $(COV_MODEL_JOBS)
 
 # a unit testbench, compiled in its own folder under COV_DIR
 cov-%:
-	@RP_STEP_TAG=cov RP_STEP_LIMIT=$(COV_LIMIT) $(MAKE) --no-print-directory $* BUILD_DIR=$(COV_DIR) SIM_RUN="$(COV_UNIT_SIM)"
+	@RP_STEP_TAG=cov RP_STEP_LIMIT=$(COV_LIMIT) $(MAKE) --no-print-directory $* BUILD_DIR=$(COV_DIR) SIM_RUN="$(COV_UNIT_SIM)" \
+	  UNIT_BIND="$(COV_BIND)"
 
 # a top-level target of one layout build, on that build's model
 define COV_TOP_RULE

@@ -18,6 +18,8 @@ RTL_DIR   ?= rtl
 BUILD_DIR ?= build/test
 SEED      ?= 1
 UNIT_ARGS  = --seed $(SEED) --known $(KNOWN)
+# extra sources of the rp_dma and rp_cmd testbenches; a coverage run adds its bound cover points here
+UNIT_BIND ?=
 
 UNIT_TESTS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
@@ -81,7 +83,7 @@ test-spad:
 
 test-dma:
 	@$(STEP) test_dma $(SIM_RUN) --top tb_dma --module test_dma -f $(RTL_DIR)/rp_dma.f \
-	  -f dv/tb/rp_tb_axi.f --source dv/unit/dma/tb_dma.sv --pythonpath dv/unit/dma --pythonpath dv/model \
+	  -f dv/tb/rp_tb_axi.f --source dv/unit/dma/tb_dma.sv $(UNIT_BIND) --pythonpath dv/unit/dma --pythonpath dv/model \
 	  --build $(BUILD_DIR)/dma $(UNIT_ARGS)
 
 test-ram-map:
@@ -95,7 +97,7 @@ test-fifo:
 
 test-cmd:
 	@$(STEP) test_cmd $(SIM_RUN) --top tb_cmd --module test_cmd -f $(RTL_DIR)/rp_cmd.f \
-	  --source dv/unit/cmd/tb_cmd.sv --pythonpath dv/unit/cmd --pythonpath dv/model \
+	  --source dv/unit/cmd/tb_cmd.sv $(UNIT_BIND) --pythonpath dv/unit/cmd --pythonpath dv/model \
 	  --build $(BUILD_DIR)/cmd $(UNIT_ARGS)
 
 test-csr:

@@ -47,6 +47,12 @@ UNIT_ORDER = list(dict.fromkeys(unit for _, unit in UNITS))
 BOUND_POINTS = {"fifo_full": "full", "queue_full": "full", "credits_zero": "credits 0",
                 "credits_window": "credits w"}
 
+# Testbenches that carry the bound points besides the top level: the block instance each holds,
+# under which its hierarchy matches the top level's, and the runs named in the report.
+BOUND_UNITS = {"tb_cmd": ("u_cmd", "rp_cmd unit runs (cov-test-cmd)"),
+               "tb_dma": ("u_dma", "rp_dma unit runs (cov-test-dma)")}
+TOP_RUNS = "top-level coverage runs"
+
 
 # -----------------------------------------------------------------------------
 # Coverage data
@@ -291,17 +297,24 @@ def plan_points(files, user, exclusions):
             failed += 1
             rows.append(f"{point:<48} UNHIT")
 
-    # bound points, one per instance of the top level
-    for (hier, name, _), hit in sorted(user.items()):
-        if ".u_top." not in f".{hier}.":
+    # bound points, one per instance of the top level, hit there or in a unit testbench
+    top_points = set()
+    sources = defaultdict(set)
+    for (hier, name, _), hit in user.items():
+        where = bound_point(hier, name)
+        if where is None:
             continue
-        parts = [part for part in hier.split("u_top.", 1)[-1].split(".")
-                 if not part.startswith("u_cov_") and part != name]
-        point = f"instance/{'.'.join(parts)}/{BOUND_POINTS.get(name, name)}"
+        point, runs = where
+        if runs == TOP_RUNS:
+            top_points.add(point)
+        if hit:
+            sources[point].add(runs)
+    for point in sorted(top_points):
+        hit = sorted(sources[point], key=lambda runs: runs != TOP_RUNS)
         reason = exclusions.point(point)
         if hit:
             passed += 1
-            rows.append(f"{point:<48} hit    top-level coverage runs")
+            rows.append(f"{point:<48} hit    {', '.join(hit)}")
         elif reason:
             rows.append(f"{point:<48} waived {reason}")
         elif KNOWN.point(point):
@@ -310,6 +323,21 @@ def plan_points(files, user, exclusions):
             failed += 1
             rows.append(f"{point:<48} UNHIT")
     return rows, passed, failed
+
+
+def bound_point(hier, name):
+    """Plan name of a bound point and the runs it comes from, or None outside the design."""
+    parts = [part for part in hier.split(".") if not part.startswith("u_cov_") and part != name]
+    if "u_top" in parts:
+        path, runs = parts[parts.index("u_top") + 1:], TOP_RUNS
+    else:
+        unit = next((BOUND_UNITS[part] for part in parts if part in BOUND_UNITS), None)
+        if unit is None or unit[0] not in parts:
+            return None
+        path, runs = parts[parts.index(unit[0]):], unit[1]
+    if not path:
+        return None
+    return f"instance/{'.'.join(path)}/{BOUND_POINTS.get(name, name)}", runs
 
 
 # -----------------------------------------------------------------------------
