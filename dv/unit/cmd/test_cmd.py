@@ -1552,3 +1552,127 @@ async def test_ksw_scratch_after_invalid(dut):
           and store.detail == INV_HANDLE, "program")
     await bench.run(timeout=20000)
     bench.finish()
+
+# -----------------------------------------------------------------------------
+# Full micro-operation queues
+# -----------------------------------------------------------------------------
+
+QUEUES = {UNIT_AUTO: "u_queue_auto", UNIT_BCONV: "u_queue_bconv", UNIT_CSR: "u_queue_csr",
+          UNIT_LANE: "u_queue_lane", UNIT_DMA_KEY: "u_queue_key", UNIT_PRNG: "u_queue_prng"}
+
+
+class QueueWatch:
+    """Cycles in which a queue of rp_cmd refused pushes (its RAM part held its depth)."""
+
+    def __init__(self, bench, units):
+        queues = bench.dut.g_dut[bench.cfg_sel].u_cmd
+        self.ready = {unit: getattr(queues, QUEUES[unit]).u_fifo.push_ready_o for unit in units}
+        self.full = {unit: 0 for unit in units}
+        bench.watch.append(self.sample)
+
+    def sample(self, t):
+        for unit, ready in self.ready.items():
+            if not int(ready.value):
+                self.full[unit] += 1
+
+
+async def hold_until_full(bench, held, watch, target, limit):
+    """Hold the units in held off until the queue of target has been full for a few cycles,
+    or for limit cycles, then let them go and run every command to its record."""
+    for unit in held:
+        bench.units[unit].ready_prob = 0.0
+    start = bench.t
+    await bench.run(until=lambda: watch.full[target] >= 8 or bench.t - start >= limit)
+    for unit in held:
+        bench.units[unit].ready_prob = 1.0
+    await bench.run(timeout=400000)
+    bench.finish()
+    bad = [(r.index, r.status, r.detail) for r in bench.results if r.status != ST_OK]
+    check(not bad, f"commands that did not run clean: {bad}")
+
+
+@cocotb.test()
+async def test_queue_full_auto(dut):
+    """An auto of 3 polynomials at 8 limbs queues 24 permutations behind a held automorphism unit."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 300)
+    watch = QueueWatch(bench, [UNIT_AUTO])
+    add_basis(bench, 0, 10, 8, 2, t=257)
+    KswPlan(bench).run(OP_AUTO, 8, 3, 1, 2, 8, 1, 1, k=17)
+    await hold_until_full(bench, [UNIT_AUTO], watch, UNIT_AUTO, 20000)
+    check(watch.full[UNIT_AUTO] > 0, "the auto queue never filled")
+
+
+@cocotb.test()
+async def test_queue_full_bconv(dut):
+    """A ksw of 8 digits in groups of 4 queues its conversion steps behind a held conversion array."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 301)
+    watch = QueueWatch(bench, [UNIT_BCONV])
+    add_basis(bench, 0, 10, 8, 2, t=257)
+    KswPlan(bench).run(OP_KSW, 8, 2, 0, 1, 8, 4, 4)
+    await hold_until_full(bench, [UNIT_BCONV], watch, UNIT_BCONV, 20000)
+    check(watch.full[UNIT_BCONV] > 0, "the conversion queue never filled")
+
+
+@cocotb.test()
+async def test_queue_full_csr(dut):
+    """A ksw of 12 digits in one group queues 12 digit fetches behind a held register unit."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 302)
+    watch = QueueWatch(bench, [UNIT_CSR])
+    add_basis(bench, 0, 10, 12, 2, t=257)
+    plan = KswPlan(bench)
+    bench.add(Cmd(OP_LOAD, dst=1, set=0, level=12, polys=1, dst_row=plan.limbs(12), addr=0x100000))
+    # the basis load needs the register unit itself
+    await bench.run(timeout=20000)
+    plan.run(OP_KSW, 12, 1, 0, 1, 12, 12, 12, src=1)
+    await hold_until_full(bench, [UNIT_CSR], watch, UNIT_CSR, 20000)
+    check(watch.full[UNIT_CSR] > 0, "the register-unit queue never filled")
+
+
+@cocotb.test()
+async def test_queue_full_lane(dut):
+    """Five adds of 2 polynomials at 60 limbs queue 600 lane micro-operations behind held lanes."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 303)
+    watch = QueueWatch(bench, [UNIT_LANE])
+    add_basis(bench, 0, 10, 60, 2, t=257)
+    span = rows_of(bench, 0, 60, 0, 2)
+    bench.add(Cmd(OP_LOAD, dst=1, set=0, level=60, polys=2, dst_row=0, addr=0x100000))
+    bench.add(Cmd(OP_LOAD, dst=2, set=0, level=60, polys=2, dst_row=span, addr=0x200000))
+    for index in range(5):
+        bench.add(Cmd(OP_ADD, dst=3 + index, src_a=1, src_b=2, create=1, dst_row=(2 + index) * span))
+    await hold_until_full(bench, [UNIT_LANE], watch, UNIT_LANE, 20000)
+    check(watch.full[UNIT_LANE] > 0, "the lane queue never filled")
+
+
+async def stream_bound(dut, held, seed):
+    """Seven small ksws behind a held key stream unit: the conversion queue fills first.
+
+    The conversion steps of a ksw from its first wait on held stream events onwards cannot leave the
+    conversion queue, so it takes its 36 entries before six stream micro-operations wait.
+    """
+    clock(dut)
+    bench = await start(dut, 0, seed)
+    watch = QueueWatch(bench, [held, UNIT_BCONV])
+    add_basis(bench, 0, 10, 8, 2, t=257)
+    plan = KswPlan(bench)
+    first = plan.run(OP_KSW, 1, 1, 0, 1, 1, 1, 1)
+    for _ in range(6):
+        plan.run(OP_KSW, 1, 1, 0, 1, 1, 1, 1, src=first.cmd.src_a & 0x3F)
+    await hold_until_full(bench, [held], watch, UNIT_BCONV, 20000)
+    check(watch.full[UNIT_BCONV] > 0, "the conversion queue did not fill behind the held stream unit")
+    check(watch.full[held] == 0, f"the {QUEUES[held]} queue filled behind the held stream unit")
+
+
+@cocotb.test()
+async def test_queue_bound_key(dut):
+    """Seven ksws behind a held key port fill the conversion queue and never the key queue."""
+    await stream_bound(dut, UNIT_DMA_KEY, SEED + 304)
+
+
+@cocotb.test()
+async def test_queue_bound_prng(dut):
+    """Seven ksws behind a held key generator fill the conversion queue and never the generator queue."""
+    await stream_bound(dut, UNIT_PRNG, SEED + 305)
