@@ -28,6 +28,7 @@ READ_CLIENTS = ("desc", "tbl", "rec")
 # outstanding limits of each manager port
 READS_MAX = {"ct": 32, "key": 34}
 WRITES_MAX = 40
+DMA_SLOTS = 32
 
 # ----------------------------------------------------------------------------
 # Drivers
@@ -1209,3 +1210,177 @@ async def test_stream_rate(dut):
     env.check_clean()
     for window, rate in results.items():
         assert rate >= 0.98, f"stream rate {rate:.3f} with window {window}"
+
+
+# ----------------------------------------------------------------------------
+# Full FIFOs of the ports
+# ----------------------------------------------------------------------------
+
+
+class FifoWatch:
+    """Cycles in which rp_fifo instances of the DMA held their depth."""
+
+    def __init__(self, env, paths):
+        self.fifos = {}
+        for path, depth in paths.items():
+            node = env.dut.u_dma
+            for name in path.split("."):
+                node = getattr(node, name)
+            self.fifos[path] = (node.count_o, depth)
+        self.full = {path: 0 for path in paths}
+        self.most = {path: 0 for path in paths}
+        self.task = cocotb.start_soon(self._run(env))
+
+    async def _run(self, env):
+        while True:
+            await RisingEdge(env.clock)
+            for path, (count, depth) in self.fifos.items():
+                held = int(count.value)
+                self.most[path] = max(self.most[path], held)
+                if held == depth:
+                    self.full[path] += 1
+
+    async def wait_full(self, env, paths, limit=20000):
+        for _ in range(limit):
+            if all(self.full[path] for path in paths):
+                return
+            await RisingEdge(env.clock)
+        raise AssertionError(f"FIFOs not full after {limit} cycles: "
+                             f"{[path for path in paths if not self.full[path]]}")
+
+
+def check_client_reads(env, client, requests):
+    port = "ct" if client == "desc" else "key"
+    beats = env.read_data[client]
+    assert len(beats) == sum(count for _, count in requests), f"{client}: {len(beats)} beats"
+    position = 0
+    for addr, count in requests:
+        for k in range(count):
+            data, last, err = beats[position]
+            position += 1
+            assert last == (k == count - 1) and err == 0, f"{client} {addr:#x}: last {last} err {err} on beat {k}"
+            want = int.from_bytes(env.mem[port].read(addr + 64 * k, 64), "little")
+            assert data == want, f"{client} {addr:#x} beat {k} data"
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_client_reads_outstanding(dut):
+    """Forty single-beat reads of each read client against 1,500 cycles of read latency.
+
+    Every client takes 32 reads before its first data returns, so its burst tracker fills, and the
+    reads that follow wait for the tracker. The table and record clients share the key port, so they
+    take their turns one after the other.
+    """
+    env = await make_env(dut, seed=31)
+    env.configure(latency=(1500, 1500), backpressure=0.0, stall=0)
+    watch = FifoWatch(env, {"u_ct.u_client.u_track": DMA_SLOTS, "u_key.u_client.u_track": DMA_SLOTS,
+                            "u_key.u_reader.u_track": DMA_SLOTS})
+    for port in ("ct", "key"):
+        env.mem[port].write(0xc00000, bytes(env.rng.getrandbits(8) for _ in range(65536)))
+    requests = {client: [(0xc00000 + 64 * ((index * 37 + offset) % 1024), 1) for index in range(40)]
+                for offset, client in enumerate(READ_CLIENTS)}
+    for client in ("desc", "tbl"):
+        for addr, beats in requests[client]:
+            env.reads[client].queue.append(dict(addr=addr, beats=beats))
+    await watch.wait_full(env, ["u_ct.u_client.u_track", "u_key.u_client.u_track"])
+    await env.wait_idle()
+    for addr, beats in requests["rec"]:
+        env.reads["rec"].queue.append(dict(addr=addr, beats=beats))
+    await watch.wait_full(env, ["u_key.u_reader.u_track"])
+    await env.wait_idle()
+    for client in READ_CLIENTS:
+        check_client_reads(env, client, requests[client])
+    assert env.outstanding["ct"]["max_ar"] == DMA_SLOTS, env.outstanding
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_client_writes_held(dut):
+    """Completion writes behind a held AWREADY fill the address FIFO of the ct client."""
+    env = await make_env(dut, seed=32)
+    env.configure(latency=(0, 50), backpressure=0.0, stall=0)
+    watch = FifoWatch(env, {"u_ct.u_client.u_aw": 2})
+    env.mem["ct"].aw.pause = True
+    writes = [(0xd00000 + 64 * index, env.rng.getrandbits(512), env.rng.getrandbits(64)) for index in range(6)]
+    env.mem["ct"].write(0xd00000, bytes(64 * len(writes)))
+    for addr, data, strb in writes:
+        env.cpl.queue.append(dict(addr=addr, data=data, strb=strb))
+    await watch.wait_full(env, ["u_ct.u_client.u_aw"])
+    await ClockCycles(dut.clk, 50)
+    assert len(env.cpl.sent) < len(writes), "every write was taken while AWREADY was low"
+    env.mem["ct"].aw.pause = False
+    await env.wait_idle()
+    assert env.cpl_done == [0] * len(writes), env.cpl_done
+    for index, (addr, data, strb) in enumerate(writes):
+        raw = data.to_bytes(64, "little")
+        want = bytes(raw[b] if (strb >> b) & 1 else 0 for b in range(64))
+        assert env.mem["ct"].read(addr, 64) == want, f"completion write {index}"
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_store_w_bound(dut):
+    """Stores that cross pages and completion writes behind a held WREADY stop short of DMA_WRITES.
+
+    A store burst waits for W in the 32-entry burst FIFO of the store engine, or with a beat in its
+    4-beat FIFO, and the client buffers two writes, so the W order FIFO of 40 entries never fills.
+    Here it holds 34 bursts, the 32 of the burst FIFO and the two of the client.
+    """
+    env = await make_env(dut, seed=33)
+    env.configure(latency=(0, 50), backpressure=0.0, stall=0)
+    cfg = env.cfg
+    log_n = 11
+    size = limb_bytes(cfg, log_n)
+    row = 64
+    coefs = env.random_coefs(log_n)
+    for spad_row, words in spad_layout(cfg, log_n, coefs, row).items():
+        env.spad_write(spad_row, words)
+    watch = FifoWatch(env, {"u_ct.u_write_issue.u_wq": WRITES_MAX})
+    env.mem["ct"].w.pause = True
+    targets = [0x400000 + index * 0x10000 + 64 * 9 for index in range(4)]
+    for index, addr in enumerate(targets):
+        env.mem["ct"].write(addr, bytes(size))
+        env.store("ct", index, addr, row, log_n)
+    writes = [(0xd00000 + 64 * index, env.rng.getrandbits(512), (1 << 64) - 1) for index in range(3)]
+    for addr, data, strb in writes:
+        env.cpl.queue.append(dict(addr=addr, data=data, strb=strb))
+    await ClockCycles(dut.clk, 3000)
+    most = watch.most["u_ct.u_write_issue.u_wq"]
+    assert most == DMA_SLOTS + 2, f"{most} bursts waited for W, expected {DMA_SLOTS + 2}"
+    env.mem["ct"].w.pause = False
+    await env.wait_done({"ct": len(targets)})
+    await env.wait_idle()
+    assert watch.full["u_ct.u_write_issue.u_wq"] == 0
+    assert env.events["ct"].done == list(range(len(targets))), env.events["ct"].done
+    assert env.events["ct"].errs == [] and env.cpl_done == [0] * len(writes)
+    for addr in targets:
+        assert env.mem["ct"].read(addr, size) == memory_image(cfg, coefs), f"store to {addr:#x}"
+    for addr, data, strb in writes:
+        assert env.mem["ct"].read(addr, 64) == data.to_bytes(64, "little"), f"completion write {addr:#x}"
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_key_order_full(dut):
+    """Skipped limb-digits of a second stream queue behind the slow loads of the first.
+
+    The key port takes a skipped limb-digit at once, and events leave in order, so behind three
+    loads that wait 2,000 cycles for their data the order FIFO fills with skipped ones.
+    """
+    env = await make_env(dut, seed=34)
+    env.configure(latency=(2000, 2000), backpressure=0.0, stall=0)
+    watch = FifoWatch(env, {"u_key.u_order": 32})
+    first = StreamRun(env, StreamShape(ctx=1, log_n=10, addr=0x100000, level=2, key_level=2, p_count=1,
+                                       digits=1, group=1, window=4, window_row=64))
+    skipped = StreamShape(ctx=2, log_n=10, addr=0x200000, level=8, key_level=8, p_count=2, digits=4,
+                          group=1, window=1, window_row=512, skip=1)
+    first.start()
+    env.stream(skipped)
+    await watch.wait_full(env, ["u_key.u_order"])
+    await first.wait()
+    await env.wait_done({"key": first.shape.size + skipped.size})
+    await env.wait_idle()
+    assert env.events["key"].done == [1] * first.shape.size + [2] * skipped.size, env.events["key"].done
+    assert env.events["key"].errs == []
+    assert row_reads(env) == first.reads, "the skipped stream read memory"
+    env.check_clean()
