@@ -575,6 +575,13 @@ module rp_cmd
     (push[UNIT_DMA_KEY] || push[UNIT_PRNG] || push[UNIT_AUTO]) |-> u_expand.ksw_fire);
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
+  // A stream micro-operation waits only while the stream of its own ksw has not started. From its
+  // first wait on that stream's events, the ksw leaves at least 7 conversion steps stuck in the
+  // conversion queue, and each later ksw at least 10, so that queue refuses pushes before the key
+  // or generator queue can.
+  stream_queues_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_ready[UNIT_DMA_KEY] && push_ready[UNIT_PRNG]);
   rows_walked_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !push[UNIT_DMA_CT] && (!row_active || row_unit == UNIT_DMA_CT));

@@ -648,6 +648,31 @@ module rp_dma_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) ws_read_q |-> 32'(w_count) < W_DEPTH);
   resp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> resp_valid);
+
+  // entries of the read tags and of the responses
+  localparam int unsigned TAGS_W = $clog2(TAG_DEPTH + 1);
+  localparam int unsigned RESPS_W = $clog2(RESP_DEPTH + 1);
+
+  logic [ TAGS_W-1:0] tags_held_q;
+  logic [RESPS_W-1:0] resps_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tags_held_q  <= '0;
+      resps_held_q <= '0;
+    end else begin
+      tags_held_q  <= tags_held_q + TAGS_W'(sreq_valid_q && spad_gnt_i) - TAGS_W'(spad_rvalid_i);
+      resps_held_q <= resps_held_q + RESPS_W'(aw_fire) - RESPS_W'(b_valid_i);
+    end
+  end
+
+  // The scratchpad returns a granted read exactly RP_SPAD_LAT cycles later.
+  tags_within_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tags_held_q) <= RP_SPAD_LAT);
+  // A burst holds a write credit of the port from its AW to its response, and its entry here
+  // leaves one cycle after the response.
+  resps_within_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(resps_held_q) <= DMA_WRITES + 1);
   spad_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     spad_valid_o && !spad_gnt_i |=> spad_valid_o && $stable(

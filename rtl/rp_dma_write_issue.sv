@@ -167,6 +167,23 @@ module rp_dma_write_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(aw_count_q) <= DMA_WRITES);
   b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_take_i |-> aw_count_q != '0);
+
+  // A store burst waits for W in the DMA_SLOTS-entry burst FIFO of rp_dma_store or with a beat in
+  // its 4-beat FIFO, and the client buffers at most two writes, so 6 entries stay free here.
+  localparam int unsigned WQ_W = $clog2(DMA_WRITES + 1);
+
+  logic [WQ_W-1:0] wq_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_held_q <= '0;
+    end else begin
+      wq_held_q <= wq_held_q + WQ_W'(aw_load) - WQ_W'(w_fire && w_last);
+    end
+  end
+
+  wq_within_sources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wq_held_q) <= DMA_SLOTS + 6);
 `endif
 
 endmodule
