@@ -51,10 +51,10 @@ The unit testbenches are listed in the following table.
      - layout conflict-freedom for every N and build, SECDED code, random traffic with a full scoreboard, arbitration and starvation bound, injection, reset under traffic
    * - rp_dma
      - ``test-dma``
-     - limb round trips against the layout model, 4 KiB splitting, rate, read and write errors, uncorrectable store data, client channels, reset under traffic with the ports low in reset
+     - limb round trips against the layout model, 4 KiB splitting, rate, read and write errors, uncorrectable store data, client channels, reset under traffic with the ports low in reset, 40 single-beat reads per read client against 1,500 cycles of latency (each burst tracker full), completion writes behind a held AWREADY (client AW FIFO full), skipped limb-digits behind slow key loads (key order FIFO full), page-crossing stores behind a held WREADY (W order FIFO at 34 of 40)
    * - rp_cmd
      - ``test-cmd``
-     - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer
+     - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer, the auto, conversion, register and lane queues full behind a held unit, and the key and generator queues short of full behind a held stream with seven ksws queued
    * - rp_csr
      - ``test-csr``
      - registers, strobes, interrupts, counters, basis sequencing of the 8,192-word table, conversion table fetches (broadcast, context, read error, skip), header against the specification and the RTL
@@ -709,13 +709,40 @@ active digits, k = 2N - 1 and k = 5^r, coefficients inside the guard band for ea
 each phase of a ksw (record, digit table, key stream) and an uncorrectable ECC error before, during and after its
 key stream, backpressure on every AXI channel as seen at the memory models and the register port, and HALT and
 reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
-of the top level (full) and to the window credits of the key streams (at 0 and at w). A point that no run hits
-fails the report.
+of the top level (full) and to the window credits of the key streams (at 0 and at w). The coverage runs of the
+rp_cmd and rp_dma unit testbenches carry the same binds, because only there can a test hold a unit's ready or a
+single bus channel while work queues behind it. A unit instance counts for the top-level point of the same path,
+and the report names the runs that hit each point. A point that no run hits fails the report.
 
 A point is waived in ``dv/coverage/exclusions.txt`` only where it cannot be reached by construction, with the
 reason: the status UNSUPPORTED, the guard band of rescale (which has none), backpressure on ``ct`` B (the engine
 holds BREADY high), the write FIFOs of the key port and of the second read client of each port (which never
-receive a write), and three command FIFOs that never queue more than their depth. The package functions that
+receive a write), three command FIFOs that never queue more than their depth, and five queues that their
+producers cannot fill. Each of the last five has an assertion in the RTL that checks its bound in every
+simulation, as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Bound
+     - Assertion
+   * - key and generator queues of rp_cmd (4 deep)
+     - six stream micro-operations would have to wait, each behind the unstarted stream of an earlier ksw, whose conversion steps fill the 36 entries of the conversion queue first
+     - ``stream_queues_open`` (rp_cmd)
+   * - read tags of the ct store (8 deep)
+     - the scratchpad returns every granted read RP_SPAD_LAT (4) cycles later
+     - ``tags_within_latency`` (rp_dma_store)
+   * - write responses of the ct store (42 deep)
+     - a burst holds one of the 40 write credits from its AW to its response and leaves one cycle after it, so 41 at most
+     - ``resps_within_credits`` (rp_dma_store)
+   * - W order of the ct port (40 deep)
+     - the 32 bursts of the store's burst FIFO, 4 bursts with a beat in its beat FIFO and the 2 writes of the client, so 38 at most
+     - ``wq_within_sources`` (rp_dma_write_issue)
+
+The assertions are checks in simulation, not proofs. ``test_queue_bound_key`` and ``test_queue_bound_prng`` of
+the rp_cmd unit and ``test_store_w_bound`` of the rp_dma unit drive the first and the last bound (the W order
+FIFO reaches 34). The package functions that
 run only during elaboration are excluded from the line figures, and package functions that no module calls are
 excluded as dead code and reported for removal. Misses that remain are listed in
 ``dv/coverage/known_misses.txt``, each with its reason, and are reported without failing CI, as known failures
