@@ -1384,3 +1384,66 @@ async def test_key_order_full(dut):
     assert env.events["key"].errs == []
     assert row_reads(env) == first.reads, "the skipped stream read memory"
     env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_key_completions_full(dut):
+    """Sixteen key loads complete behind skipped limb-digits, so the load completion FIFO fills.
+
+    A slow load heads the order FIFO, 16 skipped limb-digits follow, then 15 loads of a context that is
+    aborted once they are in. Client reads of 3,000 cycles keep every read of the key port, so the
+    aborted loads read nothing and complete one per cycle once the head load is done, and a 16th load,
+    aborted as soon as it is taken, completes before the skips have left.
+    """
+    env = await make_env(dut, seed=35)
+    env.configure(latency=(600, 600), backpressure=0.0, stall=0)
+    watch = FifoWatch(env, {"u_key.u_ld_cpl": 16})
+    port = dut.u_dma.u_key
+    head = StreamRun(env, StreamShape(ctx=1, log_n=10, addr=0x100000, level=1, key_level=1, p_count=0,
+                                      digits=1, group=1, window=1, window_row=64))
+    skipped = StreamShape(ctx=2, log_n=10, addr=0x200000, level=7, key_level=7, p_count=1, digits=2,
+                          group=1, window=1, window_row=512, skip=1)
+    killed = StreamShape(ctx=3, log_n=10, addr=0x300000, level=4, key_level=4, p_count=1, digits=3,
+                         group=1, window=16, window_row=1024)
+    last = StreamShape(ctx=4, log_n=10, addr=0x400000, level=1, key_level=1, p_count=1, digits=1,
+                       group=1, window=2, window_row=1536)
+    env.mem["key"].write(0xc00000, bytes(env.rng.getrandbits(8) for _ in range(65536)))
+
+    # the head load's reads go out first, then the clients take every read left
+    head.start()
+    while len(row_reads(env)) < len(head.reads):
+        await RisingEdge(dut.clk)
+    env.configure(latency=(3000, 3000), backpressure=0.0, stall=0)
+    requests = {client: [(0xc00000 + 64 * index, 1) for index in range(40)] for client in ("rec", "tbl")}
+    for client, reads in requests.items():
+        for addr, beats in reads:
+            env.reads[client].queue.append(dict(addr=addr, beats=beats))
+    await ClockCycles(dut.clk, 60)
+
+    # abort contexts 3 and 4 once their loads are in the port
+    env.stream(skipped)
+    env.stream(killed)
+    env.stream(last)
+    taken = Counter()
+    for _ in range(TIMEOUT):
+        await RisingEdge(dut.clk)
+        if int(port.accept.value) and int(port.kind.value) == 0:
+            taken[int(port.order_in.value) & 7] += 1
+        if taken[3] == killed.size and taken[4] >= 1:
+            break
+        if taken[3] == killed.size:
+            dut.abort.value = 1 << 3
+    dut.abort.value = (1 << 3) | (1 << 4)
+    await env.wait_done({"key": 1 + skipped.size + killed.size + last.size})
+    await head.wait()
+    dut.abort.value = 0
+    await env.wait_idle()
+    assert watch.full["u_key.u_ld_cpl"] > 0, f"at most {watch.most['u_key.u_ld_cpl']} completions waited"
+    want = [1] + [2] * skipped.size + [3] * killed.size + [4] * last.size
+    assert env.events["key"].done == want, env.events["key"].done
+    assert env.events["key"].errs == []
+    assert row_reads(env) == head.reads, "an aborted or skipped limb-digit read memory"
+    assert int(dut.spad_writes.value) == rows_per_limb(env.cfg, 10), "aborted loads wrote rows"
+    for client, reads in requests.items():
+        check_client_reads(env, client, reads)
+    env.check_clean()
