@@ -208,6 +208,17 @@ $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(eval
 # that the clock tree's skew calls for, so its core is set a tenth larger.
 $(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
 
+# rp_ntt holds over 200 register files, each with all its pins on one side
+# edge. Packed tight by the macro placer, their pins faced each other across
+# channels of 4 um, and global routing came out hundreds of thousands of
+# tracks short. They are stacked in back-to-back columns instead, with the
+# pins facing channels of cells, and the core is larger to give the channels
+# about 30 um.
+RP_NTT_NETS := $(PNR_NET_ntt_w64_layout) $(PNR_NET_ntt_w32_layout)
+$(RP_NTT_NETS): syn/pnr/rp_macro_columns.tcl
+$(RP_NTT_NETS): export RP_UTILIZATION = 0.35
+$(RP_NTT_NETS): export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/pnr/rp_macro_columns.tcl
+
 # every run of a build; the report lists all of them and fails on any miss
 define PNR_BUILD_RULE
 .PHONY: pnr-$(1) equiv-$(1) pnr-report-$(1)
