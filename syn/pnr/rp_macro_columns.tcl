@@ -22,6 +22,11 @@ set rp_core_h  [expr {$rp_core_y1 - $rp_core_y0}]
 # least gap between two macros of a column, in microns
 set rp_row_gap 3.0
 
+# Back-to-back columns stand this far apart. Snapped to the site grid, a
+# column 8.36 um wide left 10 nm to the next one, which the router flagged as
+# spacing faults between the blockages of the two macros.
+set rp_back_gap 0.5
+
 # site width and horizontal pin pitch the corners are snapped to
 set rp_grid_x 0.054
 set rp_grid_y 0.048
@@ -77,7 +82,7 @@ foreach rp_name [lsort [dict keys $rp_by_master]] {
 
 set rp_ncols    [llength $rp_columns]
 set rp_pairs    [expr {($rp_ncols + 1) / 2}]
-set rp_channel  [expr {($rp_core_w - $rp_macro_width) / ($rp_pairs + 1)}]
+set rp_channel  [expr {($rp_core_w - $rp_macro_width - $rp_ncols / 2 * ($rp_back_gap + $rp_grid_x)) / ($rp_pairs + 1)}]
 
 if {$rp_channel < 10.0} {
   error "rp_macro_columns: channels of [format %.1f $rp_channel] um are too narrow"
@@ -94,6 +99,7 @@ for {set rp_c 0} {$rp_c < $rp_ncols} {incr rp_c} {
     set rp_x [expr {$rp_x + $rp_channel}]
     set rp_orient R0
   } else {
+    set rp_x [expr {$rp_x + $rp_back_gap}]
     set rp_orient MY
   }
   set rp_left [expr {$rp_core_x0 + ceil(($rp_x - $rp_core_x0) / $rp_grid_x - 1e-6) * $rp_grid_x}]
