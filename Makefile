@@ -209,11 +209,11 @@ $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(eval
 $(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
 
 # rp_ntt holds over 200 register files, each with all its pins on one side
-# edge. Packed tight by the macro placer, their pins faced each other across
-# channels of 4 um, and global routing came out hundreds of thousands of
-# tracks short. They are stacked in back-to-back columns instead, with the
-# pins facing channels of cells, and the core is larger to give the channels
-# about 30 um.
+# edge. The macro placer packed them into solid blocks with pin edges 4 um
+# from their neighbours, and global routing of that W64 layout was still
+# 19,216 tracks short after rip-up when it was stopped. The macros are
+# stacked in back-to-back columns instead, pins facing channels of about
+# 30 um, for which the core is larger.
 RP_NTT_NETS := $(PNR_NET_ntt_w64_layout) $(PNR_NET_ntt_w32_layout)
 $(RP_NTT_NETS): syn/pnr/rp_macro_columns.tcl
 $(RP_NTT_NETS): export RP_UTILIZATION = 0.35
