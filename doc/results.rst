@@ -1228,6 +1228,14 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 0
      - pass
      - equal
+   * - W64 layout, rp_ntt
+     - 214,600
+     - 39.4%
+     - +431.4 / +43.6 ps
+     - +962.5 / +13.1 ps
+     - 0
+     - pass
+     - equal
    * - W64 layout, rp_dma
      - 160,204
      - 52.1%
@@ -1305,6 +1313,14 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 15.3%
      - +268.2 / +52.4 ps
      - +681.4 / +26.3 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_ntt
+     - 158,153
+     - 41.0%
+     - +630.8 / +30.1 ps
+     - +1,210.5 / +17.0 ps
      - 0
      - pass
      - equal
