@@ -11,7 +11,9 @@ module rp_lane #(
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
     input  logic                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
     input  rp_pkg::rp_const_wr_t const_wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  lane_req_t            req_i,
     output lane_rsp_t            rsp_o
 );
@@ -29,41 +31,57 @@ module rp_lane #(
   // Constant store
   // ---------------------------------------------------------------------------
 
-  // The broadcast is registered once before the write ports, so a request
-  // that reads a constant written in the previous two cycles sees the old one.
-  /* verilator lint_off UNUSEDSIGNAL */  // conversion-table words go to rp_scale only
-  rp_const_wr_t              const_wr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [RP_TBL_IDX_W-1:0] prime_offset;
-  logic         [RP_TBL_IDX_W-1:0] qinv_offset;
-  logic         [RP_TBL_IDX_W-1:0] r2_offset;
-  logic                      prime_we;
-  logic                      qinv_we;
-  logic                      r2_we;
-  logic         [ADDR_W-1:0] write_addr;
-  logic         [ADDR_W-1:0] read_addr;
+  // The broadcast is decoded and registered once before the write ports, so a
+  // request that reads a constant written in the previous two cycles sees the
+  // old one. Each RAM takes its own registered address, enable and data, so no
+  // register drives the pins of more than one RAM.
+  typedef enum int unsigned {
+    RAM_PRIME = 0,
+    RAM_QINV  = 1,
+    RAM_R2    = 2
+  } const_ram_e;
+
+  localparam int unsigned RAMS = 3;
+
+  logic [RP_TBL_IDX_W-1:0] write_offset[RAMS];
+  logic [        RAMS-1:0] write_hit;
+  logic [      ADDR_W-1:0] write_addr;
+  logic [        RAMS-1:0] write_we_q;
+  logic [      ADDR_W-1:0] write_addr_q[RAMS];
+  logic [       WIDTH-1:0] write_data_q[RAMS];
+  logic [      ADDR_W-1:0] read_addr;
+
+  always_comb begin
+    write_offset[RAM_PRIME] = const_wr_i.index - RP_TBL_IDX_W'(TBL_PRIME);
+    write_offset[RAM_QINV]  = const_wr_i.index - RP_TBL_IDX_W'(TBL_QINV);
+    write_offset[RAM_R2]    = const_wr_i.index - RP_TBL_IDX_W'(TBL_R2);
+    write_hit[RAM_PRIME]    = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_PRIME)) && (write_offset[RAM_PRIME] < RP_TBL_IDX_W'(LIMBS));
+    write_hit[RAM_QINV]     = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_QINV)) && (write_offset[RAM_QINV] < RP_TBL_IDX_W'(LIMBS));
+    write_hit[RAM_R2]       = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_R2)) && (write_offset[RAM_R2] < RP_TBL_IDX_W'(LIMBS));
+    unique case (1'b1)
+      write_hit[RAM_QINV]: write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_QINV]);
+      write_hit[RAM_R2]:   write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_R2]);
+      default:             write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_PRIME]);
+    endcase
+    read_addr = ADDR_W'(req_i.set) * ADDR_W'(LIMBS) + ADDR_W'(req_i.prime);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      const_wr_q <= '0;
+      write_we_q <= '0;
     end else begin
-      const_wr_q <= const_wr_i;
+      write_we_q <= const_wr_i.valid ? write_hit : '0;
     end
   end
 
-  always_comb begin
-    prime_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_PRIME);
-    qinv_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_QINV);
-    r2_offset = const_wr_q.index - RP_TBL_IDX_W'(TBL_R2);
-    prime_we     = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_PRIME)) && (prime_offset < RP_TBL_IDX_W'(LIMBS));
-    qinv_we = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_QINV)) && (qinv_offset < RP_TBL_IDX_W'(LIMBS));
-    r2_we = const_wr_q.valid && (const_wr_q.index >= RP_TBL_IDX_W'(TBL_R2)) && (r2_offset < RP_TBL_IDX_W'(LIMBS));
-    unique case (1'b1)
-      qinv_we: write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(qinv_offset);
-      r2_we:   write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(r2_offset);
-      default: write_addr = ADDR_W'(const_wr_q.set) * ADDR_W'(LIMBS) + ADDR_W'(prime_offset);
-    endcase
-    read_addr = ADDR_W'(req_i.set) * ADDR_W'(LIMBS) + ADDR_W'(req_i.prime);
+  // the copies must not be merged by synthesis
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_write_copy
+    always_ff @(posedge clk_i) begin
+      if (const_wr_i.valid && write_hit[ram]) begin
+        write_addr_q[ram] <= write_addr;
+        write_data_q[ram] <= const_wr_i.data[WIDTH-1:0];
+      end
+    end
   end
 
   logic [WIDTH-1:0] q_read;
@@ -75,9 +93,9 @@ module rp_lane #(
       .WIDTH(WIDTH)
   ) u_prime_ram (
       .clk_i  (clk_i),
-      .we_i   (prime_we),
-      .waddr_i(write_addr),
-      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .we_i   (write_we_q[RAM_PRIME]),
+      .waddr_i(write_addr_q[RAM_PRIME]),
+      .wdata_i(write_data_q[RAM_PRIME]),
       .re_i   (req_i.valid),
       .raddr_i(read_addr),
       .rdata_o(q_read)
@@ -88,9 +106,9 @@ module rp_lane #(
       .WIDTH(WIDTH)
   ) u_qinv_ram (
       .clk_i  (clk_i),
-      .we_i   (qinv_we),
-      .waddr_i(write_addr),
-      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .we_i   (write_we_q[RAM_QINV]),
+      .waddr_i(write_addr_q[RAM_QINV]),
+      .wdata_i(write_data_q[RAM_QINV]),
       .re_i   (req_i.valid),
       .raddr_i(read_addr),
       .rdata_o(qinv_read)
@@ -101,9 +119,9 @@ module rp_lane #(
       .WIDTH(WIDTH)
   ) u_r2_ram (
       .clk_i  (clk_i),
-      .we_i   (r2_we),
-      .waddr_i(write_addr),
-      .wdata_i(const_wr_q.data[WIDTH-1:0]),
+      .we_i   (write_we_q[RAM_R2]),
+      .waddr_i(write_addr_q[RAM_R2]),
+      .wdata_i(write_data_q[RAM_R2]),
       .re_i   (req_i.valid),
       .raddr_i(read_addr),
       .rdata_o(r2_read)
@@ -260,7 +278,7 @@ module rp_lane #(
     (rsp_o.valid && canonical_q[STAGES] === 1'b1) |-> results_canonical);
 
   one_constant_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({prime_we, qinv_we, r2_we}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_we_q));
   /* verilator lint_on TICKCOUNT */
 `endif
 
