@@ -33,6 +33,19 @@ export TMPDIR=/tmp
 gatesyn ref --top "$top" "${rp_lib_args[@]}" "${boxes[@]}" -I "$root/rtl" "${params[@]}" "${files[@]}" \
   -o "$out/in/ref.v" --findings "$out/findings.txt" > "$out/ref.log" 2>&1 || { tail -20 "$out/ref.log"; exit 1; }
 
+# x values of the reference
+# Reads past the end of an array whose depth is not a power of two are x in the
+# reference and any value in the netlist. Under golden_x: free the checker has to
+# prove that no such read is ever reached, and on rp_dma it found no answer in
+# 20 minutes. Where the findings name x, undriven, full_case or parallel_case, the
+# job takes x as a don't-care, as the reference writer asks, and says so.
+grep -E "^(x|undriven|full_case|parallel_case) " "$out/findings.txt" > "$out/x_findings.txt" || true
+golden_x=free
+if [ -s "$out/x_findings.txt" ]; then
+  golden_x=dont_care
+  echo "rp_eqcheck: the reference holds x ($(wc -l < "$out/x_findings.txt") findings in $out/x_findings.txt), taken as don't-care"
+fi
+
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -43,7 +56,7 @@ gatesyn ref --top "$top" "${rp_lib_args[@]}" "${boxes[@]}" -I "$root/rtl" "${par
   printf "'%s', " "${rp_libs[@]}" | sed 's/, $//'
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['in/st']"
@@ -53,8 +66,30 @@ gatesyn ref --top "$top" "${rp_lib_args[@]}" "${boxes[@]}" -I "$root/rtl" "${par
 } > "$out/job.yaml"
 
 status=0
-(cd "$out" && eqcheck --config job.yaml) > "$out/eqcheck.log" 2>&1 || status=$?
+(cd "$out" && /usr/bin/time -f "wall %e s, cpu %U s + %S s, peak %M kB" -o eqcheck.usage \
+  eqcheck --config job.yaml) > "$out/eqcheck.log" 2>&1 || status=$?
 tail -5 "$out/eqcheck.log"
+
+# verdict, compare points, time and memory from the report
+python3 - "$out/report.json" "$out/eqcheck.usage" <<'PY' | tee "$out/summary.txt"
+import json, sys
+try:
+    report = json.load(open(sys.argv[1]))
+    points = report["designs"][1]["compare_points"]
+except (OSError, ValueError, KeyError, IndexError) as error:
+    print(f"rp_eqcheck: no report ({error!r})")
+    sys.exit(0)
+comparison = report.get("comparison", {})
+resources = report.get("resources", {})
+print(f"rp_eqcheck: verdict {report['verdict']}, {points['collected']} compare points of the netlist "
+      f"({points['top_outputs']} outputs, {points['sequential_inputs']} register inputs, "
+      f"{points['other']} macro pins), {comparison.get('compare_points_compared', 0)} compared, "
+      f"{comparison.get('differences_found', 0)} differences")
+print(f"rp_eqcheck: wall {resources.get('wall_s', 0):.0f} s, cpu {resources.get('cpu_s', 0):.0f} s, "
+      f"peak {resources.get('peak_rss_mb', 0)} MB, restarts {len(report.get('restarts', []))}")
+for line in open(sys.argv[2]).read().splitlines():
+    print(f"rp_eqcheck: time of the run: {line}")
+PY
 case $status in
   0) echo "rp_eqcheck: $top equivalent" ;;
   1) echo "rp_eqcheck: $top NOT equivalent" ;;
