@@ -266,6 +266,20 @@ endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_RULE,$(build))))
 
+# rp_dma alone, the unit that drives both AXI4 ports: its synthesized netlist
+# from X in the DMA testbench, with the traffic that begins the round trip
+define GATE_UNIT_RULE
+.PHONY: test-gate-unit-dma-$(1)
+
+test-gate-unit-dma-$(1): build/pnr/$(1)_dma/synth/rp_dma_syn.v
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_unit_dma_$(1) $$(GATE_RUN) --top tb_dma --module test_dma_gate \
+	  -f dv/unit/dma/tb_dma_gate.f -f rtl/sim/rp_macros.f --param CFG_SEL=$$(CFG_SEL_$(1)) \
+	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/unit/dma --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/gate_unit_dma_$(1) --known $$(KNOWN) --tag $(1)
+endef
+
+$(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_UNIT_RULE,$(build))))
+
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------

@@ -140,11 +140,16 @@ module tb_dma #(
   // Device under test
   // ---------------------------------------------------------------------------
 
+`ifdef RP_GATE_DMA
+  // synthesized netlist of rp_dma_syn at this CFG_SEL, whose struct ports are flat vectors
+  rp_dma_syn u_dma (
+`else
   rp_dma #(
     .CFG       (CFG),
     .spad_req_t(spad_req_t),
     .spad_rsp_t(spad_rsp_t)
   ) u_dma (
+`endif
     .clk_i          (clk),
     .rst_ni         (rst_n),
     .ct_req_o       (ct_req),
@@ -434,5 +439,38 @@ module tb_dma #(
     !rst_n |-> !ct_req.ar_valid && !ct_req.aw_valid && !ct_req.w_valid
                && !key_req.ar_valid && !key_req.aw_valid && !key_req.w_valid
                && !ct_spad_req.valid && !key_spad_req.valid);
+
+`ifdef RP_GATE_DMA
+  // ---------------------------------------------------------------------------
+  // Control outputs of the netlist
+  // ---------------------------------------------------------------------------
+  // The netlist starts from X. Once reset has been applied, every valid, ready,
+  // done, error and busy output must be known at every clock edge.
+
+  logic        reset_seen;
+  logic [30:0] controls;
+
+  assign controls = {
+    ct_req.aw_valid, ct_req.w_valid, ct_req.b_ready, ct_req.ar_valid, ct_req.r_ready,
+    key_req.aw_valid, key_req.w_valid, key_req.b_ready, key_req.ar_valid, key_req.r_ready,
+    ct_uop_ready, ct_done.valid, ct_err.valid, key_uop_ready, key_done.valid, key_err.valid,
+    ct_spad_req.valid, key_spad_req.valid,
+    desc_rsp.ready, desc_rsp.data_valid, tbl_rsp.ready, tbl_rsp.data_valid,
+    rec_rsp.ready, rec_rsp.data_valid, cpl_rsp.ready, cpl_rsp.done, cpl_rsp.err,
+    ct_busy, key_busy, idle, rst_n
+  };
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(negedge rst_n) begin
+    reset_seen = 1'b1;
+  end
+
+  controls_known :
+  assert property (@(posedge clk) (reset_seen && rst_n === 1'b1) |-> !$isunknown(controls))
+  else $error("control output unknown after reset: %b", controls);
+`endif
 
 endmodule
