@@ -280,6 +280,20 @@ endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_UNIT_RULE,$(build))))
 
+# rp_cmd, which drives the descriptor reads and ct micro-operations of rp_dma:
+# its synthesized netlist from X in lockstep with the RTL in the command testbench
+define GATE_CMD_RULE
+.PHONY: test-gate-unit-cmd-$(1)
+
+test-gate-unit-cmd-$(1): build/pnr/$(1)_cmd/synth/rp_cmd_syn.v
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_unit_cmd_$(1) $$(GATE_RUN) --top tb_cmd --module test_cmd_gate \
+	  -f dv/unit/cmd/tb_cmd_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_CMD=$$(CFG_SEL_$(1)) \
+	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/unit/cmd --pythonpath dv/model \
+	  --build $$(BUILD_DIR)/gate_unit_cmd_$(1) --known $$(KNOWN) --tag $(1)
+endef
+
+$(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_CMD_RULE,$(build))))
+
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------

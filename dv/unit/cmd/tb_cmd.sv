@@ -359,6 +359,118 @@ module tb_cmd (
     assign issue_ctx[inst] = u_cmd.issue_ctx;
     assign free[inst]     = u_cmd.free;
     assign free_ctx[inst] = u_cmd.free_ctx;
+
+`ifdef RP_GATE_CMD
+    // -------------------------------------------------------------------------
+    // Netlist in lockstep
+    // -------------------------------------------------------------------------
+    // The synthesized netlist of rp_cmd_syn for configuration RP_GATE_CMD gets
+    // the inputs of the RTL instance and starts from X. The bench follows the
+    // RTL. After reset every control output of the netlist must be known and
+    // equal to that of the RTL, and a descriptor request or ct micro-operation
+    // it offers must be known.
+    if (inst == `RP_GATE_CMD) begin : g_gate
+      rp_cmd_status_t  status_gate;
+      rp_mrd_req_t     drd_gate;
+      rp_mwr_req_t     cwr_gate;
+      logic            ct_v_gate;
+      rp_dma_uop_t     ct_uop_gate;
+      logic            key_v_gate;
+      rp_stream_uop_t  key_uop_gate;
+      logic            prng_v_gate;
+      rp_stream_uop_t  prng_uop_gate;
+      logic            auto_v_gate;
+      rp_auto_uop_t    auto_uop_gate;
+      rp_mrd_req_t     rrd_gate;
+      logic [7:0]      abort_gate;
+      logic            lane_v_gate;
+      rp_lane_uop_t    lane_uop_gate;
+      logic            csr_v_gate;
+      rp_csr_uop_t     csr_uop_gate;
+      logic            bconv_v_gate;
+      rp_bconv_uop_t   bconv_uop_gate;
+      logic            reset_seen;
+      logic [15:0]     controls;
+      logic [15:0]     controls_rtl;
+
+      rp_cmd_syn u_cmd_gate (
+          .clk_i            (clk),
+          .rst_ni           (rst_inst_n),
+          .ring_i           (ring),
+          .status_o         (status_gate),
+          .set_info_i       (set_info[CFG.sets-1:0]),
+          .cycle_i          (cycle),
+          .desc_rd_req_o    (drd_gate),
+          .desc_rd_rsp_i    (drd_rsp),
+          .cpl_wr_req_o     (cwr_gate),
+          .cpl_wr_rsp_i     (cwr_rsp),
+          .ct_uop_valid_o   (ct_v_gate),
+          .ct_uop_o         (ct_uop_gate),
+          .ct_uop_ready_i   (ct_ready),
+          .key_uop_valid_o  (key_v_gate),
+          .key_uop_o        (key_uop_gate),
+          .key_uop_ready_i  (key_ready),
+          .prng_uop_valid_o (prng_v_gate),
+          .prng_uop_o       (prng_uop_gate),
+          .prng_uop_ready_i (prng_ready),
+          .auto_uop_valid_o (auto_v_gate),
+          .auto_uop_o       (auto_uop_gate),
+          .auto_uop_ready_i (auto_ready),
+          .rec_rd_req_o     (rrd_gate),
+          .rec_rd_rsp_i     (rrd_rsp),
+          .ctx_abort_o      (abort_gate),
+          .lane_uop_valid_o (lane_v_gate),
+          .lane_uop_o       (lane_uop_gate),
+          .lane_uop_ready_i (lane_ready),
+          .csr_uop_valid_o  (csr_v_gate),
+          .csr_uop_o        (csr_uop_gate),
+          .csr_uop_ready_i  (csr_ready),
+          .bconv_uop_valid_o(bconv_v_gate),
+          .bconv_uop_o      (bconv_uop_gate),
+          .bconv_uop_ready_i(bconv_ready),
+          .done_i           (done),
+          .err_i            (err),
+          .dma_idle_i       (dma_idle)
+      );
+
+      assign controls = {
+        drd_gate.valid, cwr_gate.valid, ct_v_gate, key_v_gate, prng_v_gate, auto_v_gate,
+        rrd_gate.valid, lane_v_gate, csr_v_gate, bconv_v_gate, status_gate.retire_pulse,
+        status_gate.retire_error, status_gate.fetch_error, status_gate.idle, status_gate.drained,
+        abort_gate != '0
+      };
+      assign controls_rtl = {
+        drd_req[inst].valid, cwr_req[inst].valid, ct_v[inst], key_v[inst], prng_v[inst],
+        auto_v[inst], rrd_req[inst].valid, lane_v[inst], csr_v[inst], bconv_v[inst],
+        status[inst].retire_pulse, status[inst].retire_error, status[inst].fetch_error,
+        status[inst].idle, status[inst].drained, abort[inst] != '0
+      };
+
+      initial begin
+        reset_seen = 1'b0;
+      end
+
+      always @(negedge rst_inst_n) begin
+        reset_seen = 1'b1;
+      end
+
+      gate_controls_known :
+      assert property (@(posedge clk) (reset_seen && rst_inst_n === 1'b1) |-> !$isunknown(controls))
+      else $error("netlist control output unknown after reset: %b", controls);
+      gate_controls_equal :
+      assert property (@(posedge clk) (reset_seen && rst_inst_n === 1'b1) |-> controls === controls_rtl)
+      else $error("netlist control outputs %b, RTL %b", controls, controls_rtl);
+      gate_desc_known :
+      assert property (@(posedge clk) (reset_seen && rst_inst_n === 1'b1) && drd_gate.valid === 1'b1
+                       |-> !$isunknown({drd_gate.addr, drd_gate.beats}))
+      else $error("netlist descriptor request unknown: %h", drd_gate);
+      gate_ct_known :
+      assert property (@(posedge clk) (reset_seen && rst_inst_n === 1'b1) && ct_v_gate === 1'b1
+                       |-> !$isunknown({ct_uop_gate.hdr.skip, ct_uop_gate.hdr.ctx, ct_uop_gate.write,
+                                        ct_uop_gate.addr, ct_uop_gate.row, ct_uop_gate.log_n}))
+      else $error("netlist ct micro-operation unknown: %h", ct_uop_gate);
+    end
+`endif
   end
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,32 @@
+# =============================================================================
+# test_cmd_gate.py : rp_cmd netlist in lockstep with its RTL, from X
+# =============================================================================
+"""The synthesized rp_cmd of one build beside its RTL in tb_cmd.
+
+The bench drives and checks the RTL instance. The netlist gets the same
+inputs and starts from X; the harness asserts that its control outputs are
+known and equal to those of the RTL at every clock edge after reset, and that
+a descriptor request or ct micro-operation it offers is known.
+"""
+
+import os
+
+import cocotb
+
+from cmd_bench import check
+from cmd_model import ST_OK
+from test_cmd import SEED, clock, expansion_program, start
+
+GATE_CFG = int(os.environ.get("RP_CFG_SEL", "2"))
+
+
+@cocotb.test()
+async def test_gate_ring(dut):
+    """Bases, loads, element-wise commands, transforms and stores from the ring."""
+    clock(dut)
+    bench = await start(dut, GATE_CFG, SEED + 70)
+    expansion_program(bench)
+    check(all(r.status == ST_OK for r in bench.results), "program expected to run clean")
+    await bench.run(timeout=40000)
+    bench.finish()
+    dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
