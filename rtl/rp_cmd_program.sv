@@ -97,6 +97,18 @@ module rp_cmd_program
     return operand;
   endfunction
 
+  // the step held while no program runs
+  function automatic step_t no_step();
+    step_t step;
+    step           = '0;
+    step.unit      = UNIT_NONE;
+    step.a         = NO_OPERAND;
+    step.b         = NO_OPERAND;
+    step.d         = NO_OPERAND;
+    step.wait_unit = UNIT_NONE;
+    return step;
+  endfunction
+
   function automatic step_t lane(rp_lane_op_e op, value_e count, prime_e prime);
     step_t step;
     step           = '0;
@@ -526,6 +538,34 @@ module rp_cmd_program
     end
   end
 
+  // The walk's control state is reset, so that no unit is named before the
+  // first program loads. The netlist otherwise decodes the push of an unknown
+  // unit and leaves the lane, bconv and auto queues unknown from reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q      <= no_step();
+      index_q     <= '0;
+      group_q     <= '0;
+      poly_q      <= '0;
+      last_poly_q <= 1'b0;
+      limb_q      <= '0;
+      count_q     <= '0;
+    end else if (enter) begin
+      step_q      <= step_next;
+      index_q     <= index_next;
+      poly_q      <= poly_next;
+      last_poly_q <= (poly_next + 2'd1) == job_q.polys;
+      limb_q      <= '0;
+      count_q     <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
+      if (state_q == PROG_LOAD || (step_q.group_end && !next_poly)) begin
+        group_q <= index_next;
+      end
+    end else if (fire) begin
+      limb_q <= limb_q + 1'b1;
+    end
+  end
+
+  // operand rows, prime, constant and wait of the step
   always_ff @(posedge clk_i) begin
     if (enter) begin
       logic [LW-1:0] wait_base;
@@ -533,12 +573,6 @@ module rp_cmd_program
       wait_base = value_of(step_next.wait_base, job_q.level, job_q.p_count, m_q, lk_q);
       wait_step = value_of(step_next.wait_step, job_q.level, job_q.p_count, m_q, lk_q);
 
-      step_q <= step_next;
-      index_q <= index_next;
-      poly_q <= poly_next;
-      last_poly_q <= (poly_next + 2'd1) == job_q.polys;
-      limb_q <= '0;
-      count_q <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
       row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
       row_q[2] <= first_row(step_next.d, region_next, offset_rows_q);
@@ -554,8 +588,7 @@ module rp_cmd_program
 
       // region rows advance with the polynomial
       if (state_q == PROG_LOAD || (step_q.group_end && !next_poly)) begin
-        group_q <= index_next;
-        base_q  <= region_next;
+        base_q <= region_next;
         for (int region = 0; region < 3; region++) begin
           next_q[region] <= region_next[region] + job_q.stride[(region == 0) ? OPD_A :
                                                                ((region == 1) ? OPD_B : OPD_D)];
@@ -568,7 +601,6 @@ module rp_cmd_program
         end
       end
     end else if (fire) begin
-      limb_q     <= limb_q + 1'b1;
       prime_q    <= prime_q + 1'b1;
       constant_q <= constant_q + 1'b1;
       if (step_q.a.walk) row_q[0] <= row_q[0] + job_q.row_step;
