@@ -15,7 +15,7 @@ import cocotb
 
 from cmd_bench import check
 from cmd_model import ST_OK
-from test_cmd import SEED, clock, expansion_program, start
+from test_cmd import SEED, add_basis, clock, conversion_program, expansion_program, start
 
 GATE_CFG = int(os.environ.get("RP_CFG_SEL", "2"))
 
@@ -28,5 +28,19 @@ async def test_gate_ring(dut):
     expansion_program(bench)
     check(all(r.status == ST_OK for r in bench.results), "program expected to run clean")
     await bench.run(timeout=40000)
+    bench.finish()
+    dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
+
+
+@cocotb.test()
+async def test_gate_conversions(dut):
+    """modup, moddown, rescale and tqscale programs in both domains."""
+    clock(dut)
+    bench = await start(dut, GATE_CFG, SEED + 71)
+    add_basis(bench, 0, 10, 2, 1, t=257)
+    for tag, eval_ in enumerate((0, 1)):
+        results = conversion_program(bench, 1, eval_, tag)
+        check(all(r.status == ST_OK for r in results), "conversion program expected to run clean")
+    await bench.run(timeout=100000)
     bench.finish()
     dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
