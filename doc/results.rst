@@ -1205,13 +1205,13 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - Result
      - Equivalence
    * - W64 layout, rp_cmd
-     - 143,896
-     - 49.5%
-     - +285.1 / +46.2 ps
-     - +976.1 / +16.2 ps
+     - 146,220
+     - 49.7%
+     - +308.4 / +44.8 ps
+     - +977.2 / +14.3 ps
      - 0
      - pass
-     - undecided after 20 minutes at the lowest priority beside a CI run, counted as failed
+     - equal
    * - W64 layout, rp_lane_slice (one of eight)
      - 63,216
      - 47.5%
@@ -1237,13 +1237,13 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W64 layout, rp_dma
-     - 160,204
-     - 52.1%
-     - +474.0 / +39.2 ps
-     - +589.1 / +8.0 ps
+     - 157,165
+     - 51.6%
+     - +541.6 / +28.6 ps
+     - +623.4 / +3.1 ps
      - 0
      - pass
-     - undecided after 20 minutes, counted as failed
+     - equal
    * - W64 layout, rp_scale
      - 16,189
      - 47.6%
@@ -1269,13 +1269,13 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_dma
-     - 135,893
-     - 51.7%
-     - +526.3 / +38.9 ps
-     - +622.8 / +9.7 ps
+     - 136,992
+     - 51.5%
+     - +515.6 / +27.3 ps
+     - +616.2 / +8.6 ps
      - 0
      - pass
-     - undecided after 20 minutes, counted as failed
+     - equal
    * - W32 layout, rp_scale
      - 71,634
      - 52.7%
