@@ -183,7 +183,9 @@ module rp_mont #(
 
   logic [  WIDTH-1:0] m_value;
   logic [  WIDTH-1:0] m_q;
-  logic [  WIDTH-1:0] q_q;
+  // The lanes share q, so synthesis would merge their copies into one
+  // register that drives every lane. Each multiplier keeps its own.
+  (* keep *) logic [  WIDTH-1:0] q_q;
   logic [  WIDTH-1:0] t_high;
   logic [PRODUCT-1:0] t_s4_q;
 
