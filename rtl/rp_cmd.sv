@@ -34,7 +34,7 @@ module rp_cmd
     input  logic                                          auto_uop_ready_i,
     output rp_pkg::rp_mrd_req_t                           rec_rd_req_o,
     input  rp_pkg::rp_mrd_rsp_t                           rec_rd_rsp_i,
-    output logic                   [   rp_pkg::RP_CTX-1:0] ctx_abort_o,
+    output logic                   [  rp_pkg::RP_CTX-1:0] ctx_abort_o,
     output logic                                          lane_uop_valid_o,
     output rp_pkg::rp_lane_uop_t                          lane_uop_o,
     input  logic                                          lane_uop_ready_i,
@@ -100,25 +100,25 @@ module rp_cmd
   // Decode, handles and scoreboard
   // ---------------------------------------------------------------------------
 
-  logic                                             handle_read;
-  logic           [           2:0][RP_HANDLE_W-1:0] handle_read_id;
-  rp_cmd_meta_t   [           2:0]                  handle_meta;
-  logic           [RP_HANDLES-1:0]                  handle_valid;
-  logic           [RP_HANDLES-1:0][            2:0] handle_poison;
-  rp_cmd_poison_t                                   issue_poison;
-  rp_cmd_poison_t                                   free_poison;
+  logic                                                 handle_read;
+  logic           [               2:0][RP_HANDLE_W-1:0] handle_read_id;
+  rp_cmd_meta_t   [               2:0]                  handle_meta;
+  logic           [    RP_HANDLES-1:0]                  handle_valid;
+  logic           [    RP_HANDLES-1:0][            2:0] handle_poison;
+  rp_cmd_poison_t                                       issue_poison;
+  rp_cmd_poison_t                                       free_poison;
 
-  logic                                             cand_valid;
-  rp_cmd_issue_t                                    cand;
-  logic                                             issue;
-  logic           [  RP_CTX_W-1:0]                  issue_ctx;
-  logic                                             job_ready;
-  logic                                             free;
-  logic           [  RP_CTX_W-1:0]                  free_ctx;
-  logic           [           3:0]                  in_flight;
-  logic                                             src_pending;
-  logic           [    RP_CTX-1:0]                  issue_parents;
-  logic                                             retire_empty;
+  logic                                                 cand_valid;
+  rp_cmd_issue_t                                        cand;
+  logic                                                 issue;
+  logic           [      RP_CTX_W-1:0]                  issue_ctx;
+  logic                                                 job_ready;
+  logic                                                 free;
+  logic           [      RP_CTX_W-1:0]                  free_ctx;
+  logic           [RP_CTX_COUNT_W-1:0]                  in_flight;
+  logic                                                 src_pending;
+  logic           [        RP_CTX-1:0]                  issue_parents;
+  logic                                                 retire_empty;
 
   rp_cmd_decode #(
       .CFG(CFG)
@@ -146,20 +146,20 @@ module rp_cmd
   end
 
   rp_cmd_handles u_handles (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (handle_read),
-      .read_handle_i  (handle_read_id),
-      .read_meta_o    (handle_meta),
-      .write_i        (issue && cand.meta_write),
-      .write_handle_i (cand.meta_handle),
-      .write_meta_i   (cand.meta),
-      .drop_i         (issue && cand.drop),
-      .drop_handle_i  (cand.drop_handle),
-      .issue_poison_i (issue_poison),
-      .free_poison_i  (free_poison),
-      .valid_o        (handle_valid),
-      .poison_o       (handle_poison)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_i        (handle_read),
+      .read_handle_i (handle_read_id),
+      .read_meta_o   (handle_meta),
+      .write_i       (issue && cand.meta_write),
+      .write_handle_i(cand.meta_handle),
+      .write_meta_i  (cand.meta),
+      .drop_i        (issue && cand.drop),
+      .drop_handle_i (cand.drop_handle),
+      .issue_poison_i(issue_poison),
+      .free_poison_i (free_poison),
+      .valid_o       (handle_valid),
+      .poison_o      (handle_poison)
   );
 
   rp_cmd_sb u_sb (
@@ -167,6 +167,7 @@ module rp_cmd
       .rst_ni         (rst_ni),
       .cand_valid_i   (cand_valid),
       .cand_fp_i      (cand.fp),
+      .cand_convert_i (cand.job.unit == UNIT_BCONV),
       .halt_i         (ring_i.halt),
       .job_ready_i    (job_ready),
       .retire_empty_i (retire_empty),
@@ -239,29 +240,29 @@ module rp_cmd
   rp_cmd_expand #(
       .CFG(CFG)
   ) u_expand (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .job_valid_i (job_valid),
-      .job_i       (job),
-      .job_ready_o (job_take),
-      .push_o      (push),
-      .push_hdr_o  (push_hdr),
-      .push_lane_o (push_lane),
-      .push_csr_o  (push_csr),
-      .push_bconv_o(push_bconv),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (job_valid),
+      .job_i        (job),
+      .job_ready_o  (job_take),
+      .push_o       (push),
+      .push_hdr_o   (push_hdr),
+      .push_lane_o  (push_lane),
+      .push_csr_o   (push_csr),
+      .push_bconv_o (push_bconv),
       .push_stream_o(push_stream),
-      .push_auto_o (push_auto),
-      .push_ready_i(push_ready),
-      .emit_o      (emit),
-      .emit_ctx_o  (emit_ctx),
-      .emit_unit_o (emit_unit),
+      .push_auto_o  (push_auto),
+      .push_ready_i (push_ready),
+      .emit_o       (emit),
+      .emit_ctx_o   (emit_ctx),
+      .emit_unit_o  (emit_unit),
       .emit_events_o(emit_events),
-      .emit_last_o (emit_last),
-      .rec_rd_req_o(rec_rd_req_o),
-      .rec_rd_rsp_i(rec_rd_rsp_i),
-      .close_o     (close),
-      .close_ctx_o (close_ctx),
-      .fail_o      (fail),
+      .emit_last_o  (emit_last),
+      .rec_rd_req_o (rec_rd_req_o),
+      .rec_rd_rsp_i (rec_rd_rsp_i),
+      .close_o      (close),
+      .close_ctx_o  (close_ctx),
+      .fail_o       (fail),
       .fail_detail_o(fail_detail)
   );
 
@@ -269,19 +270,19 @@ module rp_cmd
   // Loads and stores
   // ---------------------------------------------------------------------------
 
-  logic                       row_job_valid;
-  rp_cmd_job_t                row_job_head;
-  logic                       row_take;
-  logic                       row_active;
-  logic                       row_fire;
-  logic                       row_last;
-  rp_unit_e                   row_unit;
-  rp_uop_hdr_t                row_hdr;
-  logic        [RP_CTX_W-1:0] row_ctx;
+  logic                        row_job_valid;
+  rp_cmd_job_t                 row_job_head;
+  logic                        row_take;
+  logic                        row_active;
+  logic                        row_fire;
+  logic                        row_last;
+  rp_unit_e                    row_unit;
+  rp_uop_hdr_t                 row_hdr;
+  logic         [RP_CTX_W-1:0] row_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the header apart; no lane or csr jobs here
-  rp_dma_uop_t                row_dma;
-  rp_lane_uop_t               row_lane;
-  rp_csr_uop_t                row_csr;
+  rp_dma_uop_t                 row_dma;
+  rp_lane_uop_t                row_lane;
+  rp_csr_uop_t                 row_csr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rp_cmd_fifo #(
@@ -367,20 +368,20 @@ module rp_cmd
   // Unit queues
   // ---------------------------------------------------------------------------
 
-  rp_uop_hdr_t               ct_hdr;
-  rp_uop_hdr_t               key_hdr;
-  rp_uop_hdr_t               prng_hdr;
-  rp_uop_hdr_t               auto_hdr;
+  rp_uop_hdr_t                ct_hdr;
+  rp_uop_hdr_t                key_hdr;
+  rp_uop_hdr_t                prng_hdr;
+  rp_uop_hdr_t                auto_hdr;
   logic        [STREAM_W-1:0] key_body;
   logic        [STREAM_W-1:0] prng_body;
-  logic        [ AUTO_W-1:0] auto_body;
-  rp_uop_hdr_t               lane_hdr;
-  rp_uop_hdr_t               csr_hdr;
-  logic        [  DMA_W-1:0] ct_body;
-  logic        [ LANE_W-1:0] lane_body;
-  logic        [  CSR_W-1:0] csr_body;
-  rp_uop_hdr_t               bconv_hdr;
-  logic        [BCONV_W-1:0] bconv_body;
+  logic        [  AUTO_W-1:0] auto_body;
+  rp_uop_hdr_t                lane_hdr;
+  rp_uop_hdr_t                csr_hdr;
+  logic        [   DMA_W-1:0] ct_body;
+  logic        [  LANE_W-1:0] lane_body;
+  logic        [   CSR_W-1:0] csr_body;
+  rp_uop_hdr_t                bconv_hdr;
+  logic        [ BCONV_W-1:0] bconv_body;
 
   assign push_ready[UNIT_NONE] = 1'b0;
   assign ctx_abort_o = poisoned;

@@ -6,33 +6,33 @@ module rp_cmd_retire
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // ring fetch fields, TIME high half
-    input  rp_ring_cfg_t                  ring_i,
-    input  logic           [        63:0] cycle_i,
+    input  rp_ring_cfg_t                        ring_i,
+    input  logic           [              63:0] cycle_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          rec_write_i,
-    input  logic           [RP_CTX_W-1:0] rec_ctx_i,
-    input  rp_cmd_rec_t                   rec_i,
-    input  logic           [  RP_CTX-1:0] complete_i,
-    input  rp_err_code_e   [  RP_CTX-1:0] error_i,
-    input  rp_invalid_e    [  RP_CTX-1:0] detail_i,
-    input  logic           [  RP_CTX-1:0] tainted_i,
-    input  logic           [  RP_CTX-1:0] settled_i,
-    output rp_mwr_req_t                   cpl_wr_req_o,
-    input  rp_mwr_rsp_t                   cpl_wr_rsp_i,
-    output logic                          free_o,
-    output logic           [RP_CTX_W-1:0] free_ctx_o,
-    output rp_cmd_poison_t                poison_o,
-    output logic                          empty_o,
-    output logic           [        31:0] retired_o,
-    input  logic                          fetch_busy_i,
-    input  logic                          fetch_error_i,
-    input  logic           [        31:0] fetch_err_index_i,
-    input  logic           [         3:0] in_flight_i,
-    input  logic                          dma_idle_i,
-    output rp_cmd_status_t                status_o
+    input  logic                                rec_write_i,
+    input  logic           [      RP_CTX_W-1:0] rec_ctx_i,
+    input  rp_cmd_rec_t                         rec_i,
+    input  logic           [        RP_CTX-1:0] complete_i,
+    input  rp_err_code_e   [        RP_CTX-1:0] error_i,
+    input  rp_invalid_e    [        RP_CTX-1:0] detail_i,
+    input  logic           [        RP_CTX-1:0] tainted_i,
+    input  logic           [        RP_CTX-1:0] settled_i,
+    output rp_mwr_req_t                         cpl_wr_req_o,
+    input  rp_mwr_rsp_t                         cpl_wr_rsp_i,
+    output logic                                free_o,
+    output logic           [      RP_CTX_W-1:0] free_ctx_o,
+    output rp_cmd_poison_t                      poison_o,
+    output logic                                empty_o,
+    output logic           [              31:0] retired_o,
+    input  logic                                fetch_busy_i,
+    input  logic                                fetch_error_i,
+    input  logic           [              31:0] fetch_err_index_i,
+    input  logic           [RP_CTX_COUNT_W-1:0] in_flight_i,
+    input  logic                                dma_idle_i,
+    output rp_cmd_status_t                      status_o
 );
 
   typedef enum logic [1:0] {

@@ -6,20 +6,21 @@ module rp_cmd_sb
   import rp_pkg::*;
   import rp_cmd_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      cand_valid_i,
-    input  rp_cmd_fp_t                cand_fp_i,
-    input  logic                      halt_i,
-    input  logic                      job_ready_i,
-    input  logic                      retire_empty_i,
-    output logic                      issue_o,
-    output logic       [RP_CTX_W-1:0] issue_ctx_o,
-    input  logic                      free_i,
-    input  logic       [RP_CTX_W-1:0] free_ctx_i,
-    output logic                      src_pending_o,
-    output logic       [  RP_CTX-1:0] issue_parents_o,
-    output logic       [         3:0] in_flight_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            cand_valid_i,
+    input  rp_cmd_fp_t                      cand_fp_i,
+    input  logic                            cand_convert_i,
+    input  logic                            halt_i,
+    input  logic                            job_ready_i,
+    input  logic                            retire_empty_i,
+    output logic                            issue_o,
+    output logic       [      RP_CTX_W-1:0] issue_ctx_o,
+    input  logic                            free_i,
+    input  logic       [      RP_CTX_W-1:0] free_ctx_i,
+    output logic                            src_pending_o,
+    output logic       [        RP_CTX-1:0] issue_parents_o,
+    output logic       [RP_CTX_COUNT_W-1:0] in_flight_o
 );
 
   // ---------------------------------------------------------------------------
@@ -118,15 +119,16 @@ module rp_cmd_sb
   // Contexts
   // ---------------------------------------------------------------------------
 
-  logic       [  RP_CTX-1:0] busy_q;
-  rp_cmd_fp_t [  RP_CTX-1:0] fp_q;
-  logic       [  RP_CTX-1:0] conflict_q;
-  logic       [  RP_CTX-1:0] writes_src_q;
-  logic                      compared_q;
-  rp_cmd_fp_t                compared_fp_q;
-  logic                      stable;
-  logic       [RP_CTX_W-1:0] alloc;
-  logic       [         3:0] count_q;
+  logic       [        RP_CTX-1:0] busy_q;
+  rp_cmd_fp_t [        RP_CTX-1:0] fp_q;
+  logic       [        RP_CTX-1:0] conflict_q;
+  logic       [        RP_CTX-1:0] writes_src_q;
+  logic                            compared_q;
+  rp_cmd_fp_t                      compared_fp_q;
+  logic                            stable;
+  logic       [      RP_CTX_W-1:0] alloc;
+  logic                            alloc_found;
+  logic       [RP_CTX_COUNT_W-1:0] count_q;
 
   // The comparison against all contexts is registered. A context that frees in
   // the meantime is masked by busy_q, and none is allocated but by this issue.
@@ -180,20 +182,45 @@ module rp_cmd_sb
                     ((parents == '0) || (in_place && ((parents & (parents - 1'b1)) == '0)));
   assign passed = may_pass ? held_transform : '0;
 
-  // Contexts free in any order, as their commands finish, and the lowest free
-  // one is taken. A fence also waits until every earlier command has retired.
+  // Contexts free in any order. Only the first RP_CONV_CTX have constant
+  // slots in the conversion array, so a command that runs there takes the
+  // lowest free one of those, and any other command takes one of them only
+  // when every context above is busy. A fence also waits until every earlier
+  // command has retired.
+  logic [RP_CTX_W-1:0] alloc_conv;
+  logic [RP_CTX_W-1:0] alloc_other;
+  logic                conv_free;
+  logic                other_free;
+
   always_comb begin
-    alloc = '0;
-    for (int ctx = RP_CTX - 1; ctx >= 0; ctx--) begin
+    alloc_conv  = '0;
+    alloc_other = '0;
+    conv_free   = 1'b0;
+    other_free  = 1'b0;
+    for (int ctx = RP_CONV_CTX - 1; ctx >= 0; ctx--) begin
       if (!busy_q[ctx]) begin
-        alloc = RP_CTX_W'(ctx);
+        alloc_conv = RP_CTX_W'(ctx);
+        conv_free  = 1'b1;
       end
+    end
+    for (int ctx = RP_CTX - 1; ctx >= int'(RP_CONV_CTX); ctx--) begin
+      if (!busy_q[ctx]) begin
+        alloc_other = RP_CTX_W'(ctx);
+        other_free  = 1'b1;
+      end
+    end
+    if (cand_convert_i || !other_free) begin
+      alloc       = alloc_conv;
+      alloc_found = conv_free;
+    end else begin
+      alloc       = alloc_other;
+      alloc_found = 1'b1;
     end
   end
 
-  assign stable  = rule_view(cand_fp_i) == compared_fp_q;
+  assign stable = rule_view(cand_fp_i) == compared_fp_q;
   assign issue_o = compared_q && stable && cand_valid_i && ((conflict_q & busy_q & ~passed) == '0) &&
-                   !busy_q[alloc] && !(cand_fp_i.fence && !retire_empty_i) && !halt_i && job_ready_i;
+                   alloc_found && !(cand_fp_i.fence && !retire_empty_i) && !halt_i && job_ready_i;
   assign issue_ctx_o = alloc;
   assign src_pending_o = (parents != '0);
   assign issue_parents_o = parents;
@@ -209,7 +236,7 @@ module rp_cmd_sb
       if (free_i) begin
         busy_q[free_ctx_i] <= 1'b0;
       end
-      count_q <= count_q + 4'(issue_o) - 4'(free_i);
+      count_q <= count_q + RP_CTX_COUNT_W'(issue_o) - RP_CTX_COUNT_W'(free_i);
     end
   end
 
@@ -231,7 +258,12 @@ module rp_cmd_sb
   alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !busy_q[alloc]);
   count_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == 4'($countones(busy_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == RP_CTX_COUNT_W'($countones(
+      busy_q
+  )));
+  convert_in_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_o && cand_convert_i) |-> (32'(alloc) < RP_CONV_CTX));
   fence_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue_o && cand_fp_i.fence) |-> retire_empty_i && (busy_q == '0));
@@ -246,8 +278,9 @@ module rp_cmd_sb
   one_parent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> $onehot0(parents));
   issue_as_compared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_o |-> (compared_q && rule_view(cand_fp_i) == compared_fp_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> (compared_q && rule_view(
+      cand_fp_i
+  ) == compared_fp_q));
 
   // Reference hazard rules, written apart from the comparison above: a command
   // waits for an earlier one when either writes a handle, row or byte the

@@ -500,7 +500,7 @@ module rp_csr_regs #(
         rd_value[1]    = cmd_status_i.fetch_error;
         rd_value[2]    = cmd_status_i.in_flight != '0;
         rd_value[3]    = cmd_status_i.drained;
-        rd_value[11:8] = cmd_status_i.in_flight;
+        rd_value[8+:RP_CTX_COUNT_W] = cmd_status_i.in_flight;
       end
       REG_CMD_BASE_LO:     rd_value = {cmd_base_q[31:6], 6'b0};
       REG_CMD_BASE_HI:     rd_value = cmd_base_q[63:32];

@@ -71,8 +71,11 @@ package rp_pkg;
   localparam int unsigned RP_BANK_BITS    = 128;   // data bits per bank word
   localparam int unsigned RP_ECC_BITS     = 144;   // two (72,64) codewords
   localparam int unsigned RP_ROW_W        = 16;    // row fields in micro-operations
-  localparam int unsigned RP_CTX          = 8;     // contexts in flight
-  localparam int unsigned RP_CTX_W        = 3;
+  localparam int unsigned RP_CTX          = 16;    // contexts in flight
+  localparam int unsigned RP_CTX_W        = $clog2(RP_CTX);
+  localparam int unsigned RP_CTX_COUNT_W  = $clog2(RP_CTX + 1);
+  localparam int unsigned RP_CONV_CTX     = 8;     // contexts with conversion constant slots
+  localparam int unsigned RP_CONV_CTX_W   = $clog2(RP_CONV_CTX);
   localparam int unsigned RP_HANDLES      = 64;
   localparam int unsigned RP_HANDLE_W     = 6;
   localparam int unsigned RP_SET_W        = 3;
@@ -523,14 +526,14 @@ package rp_pkg;
   } rp_ring_cfg_t;
 
   typedef struct packed {
-    logic [31:0] retired;         // commands retired since reset
-    logic        retire_pulse;    // one command retired this cycle
-    logic        retire_error;    // and its status was not OK
-    logic        fetch_error;     // issue stopped on a descriptor read error
-    logic [31:0] fetch_err_index;
-    logic        idle;            // halted, drained, nothing outstanding
-    logic        drained;         // ring empty and no context in flight
-    logic [3:0]  in_flight;
+    logic [31:0]               retired;          // commands retired since reset
+    logic                      retire_pulse;     // one command retired this cycle
+    logic                      retire_error;     // and its status was not OK
+    logic                      fetch_error;      // issue stopped on a descriptor read error
+    logic [31:0]               fetch_err_index;
+    logic                      idle;             // halted, drained, nothing outstanding
+    logic                      drained;          // ring empty and no context in flight
+    logic [RP_CTX_COUNT_W-1:0] in_flight;
   } rp_cmd_status_t;
 
   typedef struct packed {

@@ -100,7 +100,7 @@ module rp_scale_store #(
   logic                  table_q;
   logic                  conv_q;
   logic   [RP_SET_W-1:0] wr_set_q;
-  logic   [RP_CTX_W-1:0] wr_ctx_q;
+  logic   [RP_CONV_CTX_W-1:0] wr_ctx_q;
   logic                  wr_slot_q;
   index_t                wr_index_q;
   logic   [        63:0] wr_data_q;
@@ -117,7 +117,7 @@ module rp_scale_store #(
 
   always_ff @(posedge clk_i) begin
     wr_set_q   <= const_wr_i.set;
-    wr_ctx_q   <= const_wr_i.ctx;
+    wr_ctx_q   <= const_wr_i.ctx[RP_CONV_CTX_W-1:0];
     wr_slot_q  <= const_wr_i.slot;
     wr_index_q <= const_wr_i.index;
     wr_data_q  <= const_wr_i.data;
@@ -346,14 +346,18 @@ module rp_scale_store #(
     src_prime_raddr = {src_sel_q.set, src_limb};
     dst_prime_raddr = {dst_sel_q.set, dst_limb};
     if (src_sel_q.ymul_conv) begin
-      ymul_raddr = {src_sel_q.conv_slot ? YMUL_SLOT1 : YMUL_SLOT0, src_sel_q.ctx, src_index};
+      ymul_raddr = {
+        src_sel_q.conv_slot ? YMUL_SLOT1 : YMUL_SLOT0, src_sel_q.ctx[RP_CONV_CTX_W-1:0], src_index
+      };
     end else begin
       ymul_raddr = {YMUL_SET, src_sel_q.set, src_index};
     end
     est_raddr       = src_sel_q.est_theta ? {1'b1, src_sel_q.set, src_index} : {1'b0, src_sel_q.set, src_limb};
     unique case (dst_sel_q.corr)
       CORR_CONV:
-      corr_raddr = {dst_sel_q.conv_slot ? CORR_SLOT1 : 2'(CORR_CONV), dst_sel_q.ctx, dst_index};
+      corr_raddr = {
+        dst_sel_q.conv_slot ? CORR_SLOT1 : 2'(CORR_CONV), dst_sel_q.ctx[RP_CONV_CTX_W-1:0], dst_index
+      };
       CORR_R2: corr_raddr = {2'(CORR_R2), dst_sel_q.set, dst_limb};
       default: corr_raddr = {2'(CORR_SET), dst_sel_q.set, dst_index};
     endcase
@@ -364,7 +368,7 @@ module rp_scale_store #(
     end
     mac_raddr = {
       mac_region,
-      (mac_sel_q.mac == MAC_CONV) ? mac_sel_q.ctx : mac_sel_q.set,
+      (mac_sel_q.mac == MAC_CONV) ? mac_sel_q.ctx[RP_CONV_CTX_W-1:0] : mac_sel_q.set,
       matrix_offset(LIMB_W'(mac_req_q.dst), mac_sel_q.stride, LIMB_W'(mac_req_q.src))
     };
     lookup_pinv = in_region(lookup_index_q, IDX_W'(TBL_MD_PINV), (IDX_W + 1)'(LIMBS));
@@ -638,11 +642,28 @@ module rp_scale_store #(
     $error("rp_scale_store: answers come from the RAM outputs two cycles after the request");
   end
 
-  if (CFG.sets != IDS || RP_CTX != IDS || (LIMBS & (LIMBS - 1)) != 0) begin : g_size_check
+  if (CFG.sets != IDS || RP_CONV_CTX != IDS || (LIMBS & (LIMBS - 1)) != 0) begin : g_size_check
     $error(
-        "rp_scale_store: sets and contexts must fill their index, primes per set a power of two"
+        "rp_scale_store: sets and conversion contexts must fill their index, primes per set a power of two"
     );
   end
+
+  // only the first RP_CONV_CTX contexts have constant slots
+  conv_write_in_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    const_wr_i.conv_valid |-> (32'(const_wr_i.ctx) < RP_CONV_CTX));
+  conv_src_in_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (src_const_req_i.valid && sel_i[src_const_req_i.tag].ymul_conv) |->
+      (32'(sel_i[src_const_req_i.tag].ctx) < RP_CONV_CTX));
+  conv_dst_in_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dst_const_req_i.valid && sel_i[dst_const_req_i.tag].corr == CORR_CONV) |->
+      (32'(sel_i[dst_const_req_i.tag].ctx) < RP_CONV_CTX));
+  conv_mac_in_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mac_const_req_i.valid && sel_i[mac_const_req_i.tag].mac == MAC_CONV) |->
+      (32'(sel_i[mac_const_req_i.tag].ctx) < RP_CONV_CTX));
 
   logic [1:0] table_written_q;
   logic [1:0] conv_written_q;

@@ -21,7 +21,7 @@ module cmd_retire_harness
     input logic                        fetch_busy,
     input logic                        fetch_error,
     input logic         [        31:0] fetch_err_index,
-    input logic         [         3:0] in_flight,
+    input logic         [RP_CTX_COUNT_W-1:0] in_flight,
     input logic                        dma_idle
 );
 

@@ -9,6 +9,7 @@ module cmd_sb_harness
     input logic                      clk,
     input logic                      cand_valid,
     input rp_cmd_fp_t                cand_fp,
+    input logic                      cand_convert,
     input logic                      halt,
     input logic                      job_ready,
     input logic                      free,
@@ -39,13 +40,14 @@ module cmd_sb_harness
   logic [RP_CTX_W-1:0] issue_ctx;
   logic                src_pending;
   logic [  RP_CTX-1:0] issue_parents;
-  logic [         3:0] in_flight;
+  logic [RP_CTX_COUNT_W-1:0] in_flight;
 
   rp_cmd_sb u_sb (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cand_valid_i   (cand_valid),
       .cand_fp_i      (cand_fp),
+      .cand_convert_i (cand_convert),
       .halt_i         (halt),
       .job_ready_i    (job_ready),
       .retire_empty_i (retire_empty),
@@ -146,20 +148,35 @@ module cmd_sb_harness
     last_fp_q <= cand_fp;
   end
 
-  logic [         3:0] busy_count;
-  logic [RP_CTX_W-1:0] lowest_free;
+  // A conversion takes the lowest free of the first RP_CONV_CTX contexts, any
+  // other command the lowest free one above them, else the lowest free one.
+  logic [RP_CTX_COUNT_W-1:0] busy_count;
+  logic [      RP_CTX_W-1:0] lowest_conv;
+  logic [      RP_CTX_W-1:0] lowest_other;
+  logic                      conv_free;
+  logic                      other_free;
+  logic [      RP_CTX_W-1:0] expected_ctx;
 
   always_comb begin
-    busy_count  = '0;
-    lowest_free = '0;
+    busy_count   = '0;
+    lowest_conv  = '0;
+    lowest_other = '0;
+    conv_free    = 1'b0;
+    other_free   = 1'b0;
     for (int ctx = 0; ctx < RP_CTX; ctx++) begin
-      busy_count += 4'(busy_q[ctx]);
+      busy_count += RP_CTX_COUNT_W'(busy_q[ctx]);
     end
     for (int ctx = RP_CTX - 1; ctx >= 0; ctx--) begin
-      if (!busy_q[ctx]) begin
-        lowest_free = RP_CTX_W'(ctx);
+      if (!busy_q[ctx] && ctx < int'(RP_CONV_CTX)) begin
+        lowest_conv = RP_CTX_W'(ctx);
+        conv_free   = 1'b1;
+      end
+      if (!busy_q[ctx] && ctx >= int'(RP_CONV_CTX)) begin
+        lowest_other = RP_CTX_W'(ctx);
+        other_free   = 1'b1;
       end
     end
+    expected_ctx = (cand_convert || !other_free) ? lowest_conv : lowest_other;
   end
 
   // ---------------------------------------------------------------------------
@@ -259,7 +276,9 @@ module cmd_sb_harness
       if (issue) begin
         assert (cand_valid);
         assert (!busy_q[issue_ctx]);
-        assert (issue_ctx == lowest_free);
+        assert (issue_ctx == expected_ctx);
+        assert (!cand_convert || 32'(issue_ctx) < RP_CONV_CTX);
+        assert (!cand_convert || conv_free);
         assert (!last_issue_q);
         assert (!halt && job_ready);
         assert ((issue_parents & (issue_parents - 1'b1)) == '0);

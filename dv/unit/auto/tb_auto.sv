@@ -23,14 +23,14 @@ module tb_auto #(
   input  logic [16:0] uop_k_i,
   input  logic [15:0] uop_src_row_i,
   input  logic [15:0] uop_dst_row_i,
-  input  logic [ 2:0] uop_ctx_i,
+  input  logic [rp_pkg::RP_CTX_W-1:0] uop_ctx_i,
   input  logic        uop_skip_i,
   output logic        uop_ready_o,
   // events
   output logic        done_valid_o,
-  output logic [ 2:0] done_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] done_ctx_o,
   output logic        err_valid_o,
-  output logic [ 2:0] err_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] err_ctx_o,
   output logic [ 1:0] err_code_o,
   output logic        busy_o,
   // scratchpad model

@@ -28,7 +28,7 @@ module tb_bconv #(
   input  logic [15:0] pass_src_row_i,
   input  logic [15:0] pass_aux_row_i,
   input  logic [15:0] pass_dst_row_i,
-  input  logic [ 2:0] pass_ctx_i,
+  input  logic [rp_pkg::RP_CTX_W-1:0] pass_ctx_i,
   input  logic [ 6:0] pass_gap_at_i,
   input  logic [ 6:0] pass_gap_i,
   input  logic [15:0] pass_src_step_i,
@@ -40,9 +40,9 @@ module tb_bconv #(
   output logic        pass_ready_o,
   // events
   output logic        done_valid_o,
-  output logic [ 2:0] done_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] done_ctx_o,
   output logic        err_valid_o,
-  output logic [ 2:0] err_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] err_ctx_o,
   output logic [ 1:0] err_code_o,
   output logic        busy_o,
   // scratchpad model
@@ -348,7 +348,7 @@ module tb_bconv #(
 
   ctx_of_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_req.valid |-> (spad_req.ctx inside {[0:7]}));
+    spad_req.valid |-> (spad_req.ctx inside {[0:rp_pkg::RP_CTX-1]}));
 
   constants_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,11 +17,14 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (BOP_IP, CFGS, CSR_BASIS, OP_ADD, OP_AUTO, OP_BASIS, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, OP_ADD, OP_AUTO, OP_BASIS, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
                        UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
 
 AHEAD = 16
+CONTEXTS = 16                 # RP_CTX
+CONV_CONTEXTS = 8             # RP_CONV_CTX, the contexts a conversion may take
+CTX_W = 4
 LIMB_WISE = (OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC)
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
 
@@ -469,6 +472,9 @@ class Bench:
         if owner is not None and owner is not result:
             check(owner.free_cycle is not None and owner.free_cycle < t,
                   f"context {result.ctx} of command {result.index} still held by command {owner.index}")
+        if result.cmd.opcode in CONVERT_OPS + (OP_KSW, OP_AUTO):
+            check(result.ctx < CONV_CONTEXTS, f"conversion command {result.index} took context {result.ctx}, "
+                                              f"which has no constant slots")
         self.ctx_owner[result.ctx] = result
 
     def free_ctx(self, ctx, t):
@@ -503,7 +509,7 @@ class Bench:
         want = self.expect_pulse.pop(t, (0, 0))
         check((pulse, error) == want, f"retire pulse/error {(pulse, error)} at cycle {t}, expected {want}")
         in_flight = int(dut.st_in_flight.value)
-        check(in_flight <= 8, f"{in_flight} contexts in flight")
+        check(in_flight <= CONTEXTS, f"{in_flight} contexts in flight")
         self.max_in_flight = max(self.max_in_flight, in_flight)
         idle = int(dut.st_idle.value)
         self.idle_history.append(idle)
@@ -547,10 +553,10 @@ class Bench:
             done, err = unit.events(t)
             if done is not None:
                 done_valid |= 1 << unit_id
-                done_ctx |= done << (3 * unit_id)
+                done_ctx |= done << (CTX_W * unit_id)
             if err is not None:
                 err_valid |= 1 << unit_id
-                err_ctx |= err[0] << (3 * unit_id)
+                err_ctx |= err[0] << (CTX_W * unit_id)
                 err_code |= err[1] << (2 * unit_id)
         self.drive("done_valid", done_valid)
         self.drive("done_ctx", done_ctx)

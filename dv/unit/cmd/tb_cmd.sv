@@ -33,7 +33,7 @@ module tb_cmd (
     output logic [31:0] st_fetch_err_index,
     output logic        st_idle,
     output logic        st_drained,
-    output logic [ 3:0] st_in_flight,
+    output logic [rp_pkg::RP_CTX_COUNT_W-1:0] st_in_flight,
 
     // descriptor reads
     output logic         drd_valid,
@@ -58,7 +58,7 @@ module tb_cmd (
     // DMA ct micro-operations
     output logic        ct_valid,
     input  logic        ct_ready,
-    output logic [ 2:0] ct_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] ct_ctx,
     output logic        ct_skip,
     output logic [ 2:0] ct_wait_unit,
     output logic [13:0] ct_wait_count,
@@ -70,7 +70,7 @@ module tb_cmd (
     // key streams: DMA key and PRNG
     output logic         key_valid,
     input  logic         key_ready,
-    output logic [  2:0] key_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] key_ctx,
     output logic         key_skip,
     output logic [  2:0] key_wait_unit,
     output logic [ 13:0] key_wait_count,
@@ -89,7 +89,7 @@ module tb_cmd (
     output logic [ 15:0] key_window_row,
     output logic         prng_valid,
     input  logic         prng_ready,
-    output logic [  2:0] prng_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] prng_ctx,
     output logic         prng_skip,
     output logic [  2:0] prng_wait_unit,
     output logic [ 13:0] prng_wait_count,
@@ -110,7 +110,7 @@ module tb_cmd (
     // automorphism micro-operations
     output logic        auto_valid,
     input  logic        auto_ready,
-    output logic [ 2:0] auto_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] auto_ctx,
     output logic        auto_skip,
     output logic [ 2:0] auto_wait_unit,
     output logic [13:0] auto_wait_count,
@@ -129,12 +129,12 @@ module tb_cmd (
     input  logic [511:0] rrd_data,
     input  logic         rrd_last,
     input  logic         rrd_err,
-    output logic [  7:0] ctx_abort,
+    output logic [rp_pkg::RP_CTX-1:0] ctx_abort,
 
     // lane micro-operations
     output logic        lane_valid,
     input  logic        lane_ready,
-    output logic [ 2:0] lane_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] lane_ctx,
     output logic        lane_skip,
     output logic [ 2:0] lane_wait_unit,
     output logic [13:0] lane_wait_count,
@@ -152,7 +152,7 @@ module tb_cmd (
     // basis micro-operations
     output logic        csr_valid,
     input  logic        csr_ready,
-    output logic [ 2:0] csr_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] csr_ctx,
     output logic        csr_skip,
     output logic [ 2:0] csr_wait_unit,
     output logic [13:0] csr_wait_count,
@@ -167,7 +167,7 @@ module tb_cmd (
     // basis conversion micro-operations
     output logic        bconv_valid,
     input  logic        bconv_ready,
-    output logic [ 2:0] bconv_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] bconv_ctx,
     output logic        bconv_skip,
     output logic [ 2:0] bconv_wait_unit,
     output logic [13:0] bconv_wait_count,
@@ -191,18 +191,18 @@ module tb_cmd (
 
     // unit events, one per unit
     input logic [ 7:0] done_valid,
-    input logic [23:0] done_ctx,
+    input logic [rp_pkg::RP_UNITS*rp_pkg::RP_CTX_W-1:0] done_ctx,
     input logic [ 7:0] err_valid,
-    input logic [23:0] err_ctx,
+    input logic [rp_pkg::RP_UNITS*rp_pkg::RP_CTX_W-1:0] err_ctx,
     input logic [15:0] err_code,
     input logic        dma_idle,
 
     // time and internal probes
     output logic [63:0] cycle,
     output logic        issued,
-    output logic [ 2:0] issued_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] issued_ctx,
     output logic        freed,
-    output logic [ 2:0] freed_ctx
+    output logic [rp_pkg::RP_CTX_W-1:0] freed_ctx
 );
 
   import rp_pkg::*;
@@ -269,9 +269,9 @@ module tb_cmd (
 
     for (int unit = 0; unit < RP_UNITS; unit++) begin
       done[unit].valid = done_valid[unit];
-      done[unit].ctx   = done_ctx[unit*3 +: 3];
+      done[unit].ctx   = done_ctx[unit*rp_pkg::RP_CTX_W +: rp_pkg::RP_CTX_W];
       err[unit].valid  = err_valid[unit];
-      err[unit].ctx    = err_ctx[unit*3 +: 3];
+      err[unit].ctx    = err_ctx[unit*rp_pkg::RP_CTX_W +: rp_pkg::RP_CTX_W];
       err[unit].code   = rp_err_code_e'(err_code[unit*2 +: 2]);
     end
   end
@@ -292,7 +292,7 @@ module tb_cmd (
   logic           [INSTANCES-1:0] auto_v;
   rp_auto_uop_t   [INSTANCES-1:0] auto_uop;
   rp_mrd_req_t    [INSTANCES-1:0] rrd_req;
-  logic           [INSTANCES-1:0][7:0] abort;
+  logic           [INSTANCES-1:0][rp_pkg::RP_CTX-1:0] abort;
   logic           [INSTANCES-1:0] lane_v;
   rp_lane_uop_t   [INSTANCES-1:0] lane_uop;
   logic           [INSTANCES-1:0] csr_v;
@@ -300,9 +300,9 @@ module tb_cmd (
   logic           [INSTANCES-1:0] bconv_v;
   rp_bconv_uop_t  [INSTANCES-1:0] bconv_uop;
   logic           [INSTANCES-1:0] issue;
-  logic           [INSTANCES-1:0][2:0] issue_ctx;
+  logic           [INSTANCES-1:0][rp_pkg::RP_CTX_W-1:0] issue_ctx;
   logic           [INSTANCES-1:0] free;
-  logic           [INSTANCES-1:0][2:0] free_ctx;
+  logic           [INSTANCES-1:0][rp_pkg::RP_CTX_W-1:0] free_ctx;
 
   logic           [          1:0] sel;
   assign sel = cfg_sel;

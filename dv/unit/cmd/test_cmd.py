@@ -617,22 +617,36 @@ async def test_random_transforms(dut):
 
 @cocotb.test()
 async def test_contexts(dut):
-    """Eight commands in flight at most; the ninth waits for the first to finish."""
+    """Sixteen commands in flight at most, as many as the fetch window holds; conversions take
+    only the eight contexts with constant slots, and a ninth conversion waits for the first to free."""
     clock(dut)
     bench = await start(dut, 2, SEED + 40)
     bench.units[UNIT_DMA_CT].delay = (200, 200)
     add_basis(bench, 0, 10, 1, 0)
     span = rows_of(bench, 0, 1, 0, 1)
-    for k in range(12):
+    for k in range(20):
         bench.add(Cmd(OP_LOAD, dst=k, set=0, level=1, polys=1, dst_row=k * span, addr=0x10000 * (k + 1)))
     await bench.run(timeout=20000)
     bench.finish()
-    check(bench.max_in_flight == 8, f"at most {bench.max_in_flight} contexts in flight")
-    loads = bench.results[1:]
-    ninth = loads[8]
-    check(ninth.issue > loads[0].free_cycle, "ninth command issued before the first freed its context")
-    check(ninth.issue <= loads[0].free_cycle + 4, f"ninth command issued {ninth.issue - loads[0].free_cycle} "
-                                                  f"cycles after the first freed its context")
+    check(bench.max_in_flight == 16, f"at most {bench.max_in_flight} contexts in flight")
+
+    bench = await start(dut, 2, SEED + 41)
+    bench.units[UNIT_BCONV].delay = (400, 400)
+    add_basis(bench, 0, 10, 2, 1)
+    span = rows_of(bench, 0, 1, 0, 1)
+    wide = rows_of(bench, 0, 1, 1, 1)
+    for k in range(2):
+        bench.add(Cmd(OP_LOAD, dst=k, set=0, level=1, polys=1, dst_row=k * span, addr=0x10000 * (k + 1)))
+    ups = [bench.add(Cmd(OP_MODUP, dst=8 + k, src_a=k % 2, dst_row=2 * span + k * wide,
+                         addr=0x300000 + 0x1000 * k)) for k in range(10)]
+    await bench.run(timeout=40000)
+    bench.finish()
+    check(all(r.ctx < 8 for r in ups), f"conversion contexts {[r.ctx for r in ups]}")
+    ninth = ups[8]
+    first_free = min(r.free_cycle for r in ups[:8])
+    check(ninth.issue > first_free, "ninth conversion issued before a conversion context freed")
+    check(ninth.issue <= first_free + 4, f"ninth conversion issued {ninth.issue - first_free} "
+                                         f"cycles after a conversion context freed")
 
 
 @cocotb.test()

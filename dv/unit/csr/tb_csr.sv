@@ -49,14 +49,14 @@ module tb_csr #(
     input logic [31:0] st_fetch_err_index,
     input logic        st_idle,
     input logic        st_drained,
-    input logic [ 3:0] st_in_flight,
+    input logic [rp_pkg::RP_CTX_COUNT_W-1:0] st_in_flight,
 
     // parameter sets, 86 bits each: valid, log_n, q_count, p_count, t
     output logic [8*86-1:0] set_info_flat,
 
     // basis micro-operation
     input  logic        uop_valid,
-    input  logic [ 2:0] uop_ctx,
+    input  logic [rp_pkg::RP_CTX_W-1:0] uop_ctx,
     input  logic        uop_skip,
     input  logic [ 2:0] uop_set,
     input  logic [63:0] uop_addr,
@@ -67,9 +67,9 @@ module tb_csr #(
     input  logic        uop_slot,
     output logic        uop_ready,
     output logic        done_valid,
-    output logic [ 2:0] done_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] done_ctx,
     output logic        err_valid,
-    output logic [ 2:0] err_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] err_ctx,
     output logic [ 1:0] err_code,
 
     // table read channel
@@ -88,7 +88,7 @@ module tb_csr #(
     output logic [ 2:0] cw_set,
     output logic [12:0] cw_index,
     output logic        cw_conv_valid,
-    output logic [ 2:0] cw_ctx,
+    output logic [rp_pkg::RP_CTX_W-1:0] cw_ctx,
     output logic        cw_slot,
     output logic [63:0] cw_data,
 

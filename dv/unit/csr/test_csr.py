@@ -358,7 +358,7 @@ async def test_status_inputs(dut):
     rng = env.rng
     for _ in range(40):
         idle, fetch_error, drained = rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(1)
-        in_flight = rng.randrange(16)
+        in_flight = rng.randrange(17)
         retired, index = rng.getrandbits(32), rng.getrandbits(32)
         await FallingEdge(dut.clk)
         dut.st_idle.value = idle

@@ -29,7 +29,7 @@ module tb_ew #(
   input  logic [15:0] uop_dst_i,
   input  logic [63:0] uop_constant_i,
   input  logic        uop_lookup_i,
-  input  logic [ 2:0] uop_ctx_i,
+  input  logic [rp_pkg::RP_CTX_W-1:0] uop_ctx_i,
   input  logic        uop_skip_i,
   output logic        uop_ready_o,
   // constants
@@ -45,9 +45,9 @@ module tb_ew #(
   output logic [31:0] lookups_o,
   // events
   output logic        done_valid_o,
-  output logic [ 2:0] done_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] done_ctx_o,
   output logic        err_valid_o,
-  output logic [ 2:0] err_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] err_ctx_o,
   output logic [ 1:0] err_code_o,
   output logic        ew_busy_o,
   output logic        ntt_busy_o,
@@ -240,7 +240,7 @@ module tb_ew #(
   // cycles, puts three butterflies on the lanes and counts the responses that
   // carry its tag.
   logic [7:0] ntt_left_q;
-  logic [2:0] ntt_ctx_q;
+  logic [rp_pkg::RP_CTX_W-1:0] ntt_ctx_q;
   logic       ntt_active_q;
   logic       ntt_done_q;
 

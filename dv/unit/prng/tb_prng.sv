@@ -25,7 +25,7 @@ module tb_prng #(
   // stream micro-operation
   input  logic                uop_valid_i,
   output logic                uop_ready_o,
-  input  logic [         2:0] uop_ctx_i,
+  input  logic [rp_pkg::RP_CTX_W-1:0] uop_ctx_i,
   input  logic                uop_skip_i,
   input  logic [         2:0] uop_set_i,
   input  logic [         4:0] uop_log_n_i,
@@ -40,12 +40,12 @@ module tb_prng #(
   input  logic [        15:0] uop_window_row_i,
   // credits and aborts
   input  logic                credit_valid_i,
-  input  logic [         2:0] credit_ctx_i,
+  input  logic [rp_pkg::RP_CTX_W-1:0] credit_ctx_i,
   input  logic [         6:0] credit_count_i,
-  input  logic [         7:0] abort_i,
+  input  logic [rp_pkg::RP_CTX-1:0] abort_i,
   // events
   output logic                done_valid_o,
-  output logic [         2:0] done_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] done_ctx_o,
   output logic                err_valid_o,
   output logic                busy_o,
   // scratchpad model
@@ -54,7 +54,7 @@ module tb_prng #(
   output logic                write_o,
   output logic [        15:0] write_row_o,
   output logic [ROW_BITS-1:0] write_data_o,
-  output logic [         2:0] write_ctx_o,
+  output logic [rp_pkg::RP_CTX_W-1:0] write_ctx_o,
   output logic [         7:0] word_bits_o,
   output logic [         7:0] lanes_o,
   output logic [         7:0] banks_o,
