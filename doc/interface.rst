@@ -121,7 +121,7 @@ Offset   Name                Access Fields
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
 0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S)
-0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY, [3] DRAINED, [11:8] contexts in flight
+0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY, [3] DRAINED, [12:8] contexts in flight
 0x018    CMD_BASE_LO         RW     command ring base [31:6]; [5:0] read 0
 0x01C    CMD_BASE_HI         RW     command ring base [63:32]
 0x020    CMD_SIZE            RW     [4:0] log2 of the ring entries; values below 4 act as 4, above 16 as 16
@@ -386,8 +386,8 @@ Ordering
 
 Commands issue in ring order and retire in ring order. A command is in flight from its issue until every
 micro-operation it emitted has completed. It then frees its context and waits to retire, and its effect on the
-poison bits of the handles is applied at that point. A command issues when a context is free (8 in flight)
-and it conflicts with no command in flight. A transform may also issue while conflicting transforms are in
+poison bits of the handles is applied at that point. A command issues when a context is free (16 in flight, of
+which at most 8 run on the conversion array) and it conflicts with no command in flight. A transform may also issue while conflicting transforms are in
 flight, because the transform engine runs them in ring order. Its start cycle can then precede the retirement
 of the transform whose result it reads. Two commands conflict when:
 
