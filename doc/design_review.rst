@@ -194,8 +194,8 @@ The findings are listed in the following table.
    * - RV2
      - ksw on set 0 (l = 2, dnum 3, g = 1, w = 1, 200 cycles of latency), then seven loads on set 1 that pass it in its set-up, then ntt on set 2. The loads finish at once but retire only after the ksw, so the ksw and the loads hold all eight contexts, and the ntt issues 2 cycles after the ksw retires, 16,134 cycles after the load before it (18,470 on W32 layout), against 64. With six loads the ntt starts 7 cycles after the last load. The passing rule therefore covers at most seven commands behind a key switch.
      - Missed target
-     - Partly fixed. A command frees its context and scoreboard footprint when its last micro-operation has completed, applies its poison update to the handle table then, and waits for its turn in an in-order retirement queue of 16 slots (microarchitecture, section Contexts and retirement). Finished commands behind a key switch no longer hold contexts, but in this case the seven loads are still running when the ntt arrives, so the ntt waits for the first load to finish and starts 301 cycles after the last load on W64 layout (237 on W32 layout), against 16,134 (18,470) before. Eight running commands remain the limit.
-     - ``test_review_eighth_behind_ksw`` (``make test-review-w64_layout-test_review_eighth_behind_ksw``, ``make test-review-w32_layout-test_review_eighth_behind_ksw``), a known failure on both layout builds.
+     - Fixed. A command frees its context and scoreboard footprint when its last micro-operation has completed, applies its poison update to the handle table then, and waits for its turn in an in-order retirement queue of 16 slots. The command unit has 16 contexts, as many as the fetch window holds, and gives the first eight, which have constant slots in the conversion array, to conversions and key switches first and to other commands last (microarchitecture, section Contexts and retirement). In this case the ksw takes context 0 and the loads and the ntt take upper contexts, so the ntt starts 7 cycles after the last load on both layout builds, against 301 (W64 layout) and 237 (W32 layout) cycles with eight contexts. Two limits remain. A ninth conversion or key switch in flight waits for one of the first eight contexts, and a command behind 15 unretired commands waits for the fetch window of 16, that is for the oldest of them to retire.
+     - ``test_review_eighth_behind_ksw`` (``make test-review-w64_layout-test_review_eighth_behind_ksw``, ``make test-review-w32_layout-test_review_eighth_behind_ksw``), passing on both layout builds.
    * - RV3
      - ksw on set 0 (as in RV2), then load h5 and store h5 on set 1. The load passes the ksw and finishes, but the store conflicts with it and a conflict lasts until retirement, which for the load comes after the ksw. The store starts 16,174 cycles after the load (18,509 on W32 layout) against 344 (280) without the ksw, 5 cycles after the ksw retires, although it shares no unit with the ksw. The ordering rules require this wait, and the rule that a command on a resident set never waits for another set's use outside a shared unit forbids it, so the passing rule helps only commands that depend on nothing that passed.
      - Missed target

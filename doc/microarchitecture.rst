@@ -78,16 +78,30 @@ transform bit is left out of the comparison, because the passing of transforms r
 Contexts and retirement
 -----------------------
 
-A command holds one of the eight contexts from issue until it has finished, that is until every micro-operation
-it emitted has completed. Its context and its footprint are then freed, so a later command that conflicts with it
-or needs a context can issue at once. A command that has finished waits in the retirement queue of
-``rp_cmd_retire`` for its turn to retire, and records are written strictly in ring order. Contexts free in any
-order, and the scoreboard allocates the lowest free one.
+A command holds one of the 16 contexts (``RP_CTX``) from issue until it has finished, that is until every
+micro-operation it emitted has completed. Its context and its footprint are then freed, so a later command that
+conflicts with it or needs a context can issue at once. A command that has finished waits in the retirement queue
+of ``rp_cmd_retire`` for its turn to retire, and records are written strictly in ring order. The context number is
+the tag of every micro-operation, completion event and error, and its width (``RP_CTX_W``) and the width of the
+in-flight count (``RP_CTX_COUNT_W``) follow from ``RP_CTX`` in ``rp_pkg``.
+
+The fetch window allows at most 16 commands (``RP_CMD_AHEAD``) between fetch and retirement, which is as many as
+there are contexts, so contexts are not what limits the commands in flight. Only the first eight contexts
+(``RP_CONV_CTX``) have the two constant slots per context of the conversion array, whose RAMs are indexed by the
+resident set or by such a context (section `Conversion front end and constant stores`_). The scoreboard
+therefore allocates as follows:
+
+* a command whose job runs on the conversion array (modup, moddown, rescale, tqscale, ksw, auto) takes the lowest
+  free context of the first eight and waits while all of them are busy;
+* any other command takes the lowest free context of the upper eight, and the lowest free one of the first eight
+  only when all of the upper eight are busy.
+
+Contexts free in any order. The allocation costs two 8-input priority encoders ahead of the issue, and the
+scoreboard compares the candidate's footprint with 16 stored footprints in the registered comparison.
 
 A command takes the next queue slot as it issues and gives it back when its record is taken by the completion
-write port. The fetch window allows at most 16 commands (``RP_CMD_AHEAD``) between fetch and retirement, so a
-queue of 16 slots never fills up. An assertion of ``rp_cmd`` checks at every issue that a slot is free. The
-fields of a slot are given in the following table.
+write port. The queue has 16 slots, as many as the fetch window, so it never fills up. An assertion of ``rp_cmd``
+checks at every issue that a slot is free. The fields of a slot are given in the following table.
 
 ================ ========================== =======================================================================
 Field            Written                    Use
@@ -193,7 +207,7 @@ DMA key      4                                         one key stream per key sw
 PRNG         4                                         one key stream per key switch
 auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
-csr          8                                         one per context
+csr          16                                        one per context
 bconv        32                                        the key-switching program of the ksw target
                                                        (2 d + 3 (l + k) + 2 = 32)
 ============ ========================================= ===============================================

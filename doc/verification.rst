@@ -185,8 +185,8 @@ key port's shares are held, the walker and the expander on one handle, resets an
 change, reads across 4 GiB) and checks the records, stored images and registers against the model, decrypts
 every key-switched result, and checks every read handshake on ``key`` against the read shares of the
 specification. ``test_review_no_digit_read_after_error`` checks that no digit-table block is fetched from memory
-after a ksw has failed (design review KS6). The cases that pass run in CI on W64 layout; the two known failures
-(design review RV1 on W64 layout and RV2) run in the extended set.
+after a ksw has failed (design review KS6). The cases that pass run in CI on W64 layout; the known failure
+(design review RV1 on W64 layout) runs in the extended set.
 
 The full-size measurements of ``dv/tests/test_perf.py`` run ntt then intt at N = 2^16 on W64 full
 (``make perf-ntt16-w64``, which fails if the butterfly count differs from N/2 log2 N per limb and reports the

@@ -2,7 +2,7 @@
 # tests_review.mk : design review cases of this release
 # =============================================================================
 # One simulation per case and build, test-review-<build>-<case>, on both layout
-# builds. The cases that pass run in under three minutes each, and CI runs them
+# builds. The cases that pass run in under four minutes each, and CI runs them
 # on W64 layout; the W32 layout runs and the known failures are in the extended
 # set only.
 
@@ -27,7 +27,7 @@ test-review-%: $(addprefix test-review-%-,$(REVIEW_CASES))
 # CI and extended sets
 # -----------------------------------------------------------------------------
 
-REVIEW_FAILING := test_review_stream_rate_500 test_review_eighth_behind_ksw
+REVIEW_FAILING := test_review_stream_rate_500
 REVIEW_PASSING := $(filter-out $(REVIEW_FAILING),$(REVIEW_CASES))
 REVIEW_CI      := $(addprefix test-review-w64_layout-,$(REVIEW_PASSING))
 

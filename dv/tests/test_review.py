@@ -979,26 +979,25 @@ async def test_review_stream_rate_500(dut):
 
 
 # -----------------------------------------------------------------------------
-# Commands on other sets behind a ksw once every context is taken
+# Commands on other sets behind a ksw and the loads that passed it
 # -----------------------------------------------------------------------------
 
 START_LIMIT = 64
-CONTEXTS = 8
+LOADS = 7
 
 
 @cocotb.test(**LONG)
 async def test_review_eighth_behind_ksw(dut):
     """A ksw on set 0, then loads on set 1 that pass it, then an ntt on set 2.
 
-    With six loads the ntt is the eighth command in flight and starts beside the last load. With seven,
-    every context is taken by the ksw and the loads, so the ntt issues only when a context frees. Load
-    and ntt use different units, so the ntt must start within 64 cycles of the load before it in both
-    runs.
+    The ntt follows six loads in the first run and seven in the second, when it is the ninth command in
+    flight. Load and ntt use different units, so the ntt must start within 64 cycles of the load before
+    it in both runs.
     """
     env = await setup(dut, read_latency=200, write_latency=200)
     cfg = env.cfg
     level = 2
-    _, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1] * (CONTEXTS - 1) + [1])
+    _, runner, src, dst, scratch, spare = ksw_layout(env, level, 2, 1, 1, [1] * LOADS + [1])
     s, target = runner.secret(), runner.secret()
     key = runner.key(s, target, 3)
     side = env.make_params(10, 1, 0, seed=57)
@@ -1014,7 +1013,7 @@ async def test_review_eighth_behind_ksw(dut):
                    f"load h20 0x{third_image:x} set=2 level=1 row={spare[-1]}"])
     texts = []
     problems = []
-    for loads, transform in ((CONTEXTS - 2, "ntt h20"), (CONTEXTS - 1, "intt h20")):
+    for loads, transform in ((LOADS - 1, "ntt h20"), (LOADS, "intt h20")):
         first = env.produced
         lines = [runner.ksw(2, 1, key, 1, 1, dst, 3, scratch)]
         lines += [f"load h{30 + i} 0x{image:x} set=1 level=1 row={spare[i]}" for i in range(loads)]
