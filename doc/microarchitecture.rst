@@ -86,7 +86,9 @@ the tag of every micro-operation, completion event and error, and its width (``R
 in-flight count (``RP_CTX_COUNT_W``) follow from ``RP_CTX`` in ``rp_pkg``.
 
 The fetch window allows at most 16 commands (``RP_CMD_AHEAD``) between fetch and retirement, which is as many as
-there are contexts, so contexts are not what limits the commands in flight. Only the first eight contexts
+there are contexts, so contexts are not what limits the commands in flight. Tagging events with the retirement
+slot instead would carry a tag of the same four bits through every unit and move the event counters, taints and
+footprints from contexts to slots, for the same limit. Only the first eight contexts
 (``RP_CONV_CTX``) have the two constant slots per context of the conversion array, whose RAMs are indexed by the
 resident set or by such a context (section `Conversion front end and constant stores`_). The scoreboard
 therefore allocates as follows:
