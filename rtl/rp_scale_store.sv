@@ -97,13 +97,13 @@ module rp_scale_store #(
 
   // The broadcast is registered, decoded in the next cycle and written in the
   // one after, so a word reaches its RAM three cycles after the broadcast.
-  logic                  table_q;
-  logic                  conv_q;
-  logic   [RP_SET_W-1:0] wr_set_q;
+  logic                       table_q;
+  logic                       conv_q;
+  logic   [     RP_SET_W-1:0] wr_set_q;
   logic   [RP_CONV_CTX_W-1:0] wr_ctx_q;
-  logic                  wr_slot_q;
-  index_t                wr_index_q;
-  logic   [        63:0] wr_data_q;
+  logic                       wr_slot_q;
+  index_t                     wr_index_q;
+  logic   [             63:0] wr_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,7 +356,9 @@ module rp_scale_store #(
     unique case (dst_sel_q.corr)
       CORR_CONV:
       corr_raddr = {
-        dst_sel_q.conv_slot ? CORR_SLOT1 : 2'(CORR_CONV), dst_sel_q.ctx[RP_CONV_CTX_W-1:0], dst_index
+        dst_sel_q.conv_slot ? CORR_SLOT1 : 2'(CORR_CONV),
+        dst_sel_q.ctx[RP_CONV_CTX_W-1:0],
+        dst_index
       };
       CORR_R2: corr_raddr = {2'(CORR_R2), dst_sel_q.set, dst_limb};
       default: corr_raddr = {2'(CORR_SET), dst_sel_q.set, dst_index};
