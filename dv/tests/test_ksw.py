@@ -288,6 +288,7 @@ async def first_lane_uops(env, positions, found):
     """
     cmd = env.dut.u_top.u_cmd
     width = len(cmd.lane_uop_o)
+    ctx_width = len(cmd.issue_ctx)
     issued = 0
     owner = {}
     while len(found) < len(positions):
@@ -296,7 +297,7 @@ async def first_lane_uops(env, positions, found):
             owner[int(cmd.issue_ctx.value)] = issued
             issued += 1
         if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
-            position = owner.get(cmd.lane_uop_o.value.to_unsigned() >> (width - 3))
+            position = owner.get(cmd.lane_uop_o.value.to_unsigned() >> (width - ctx_width))
             if position in positions and position not in found:
                 found[position] = env.ct.cycle
 
@@ -502,6 +503,7 @@ class CmdEvents:
         cmd = self.env.dut.u_top.u_cmd
         lane_w = len(cmd.lane_uop_o)
         ct_w = len(cmd.ct_uop_o)
+        ctx_w = len(cmd.issue_ctx)
         while True:
             await RisingEdge(self.env.dut.clk_i)
             self.cycle += 1
@@ -515,9 +517,9 @@ class CmdEvents:
             if int(cmd.row_fire.value):
                 self._note(self.first_push, self.last_push, int(cmd.row_ctx.value))
             if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
-                self._note(self.first_unit, self.last_unit, cmd.lane_uop_o.value.to_unsigned() >> (lane_w - 3))
+                self._note(self.first_unit, self.last_unit, cmd.lane_uop_o.value.to_unsigned() >> (lane_w - ctx_w))
             if int(cmd.ct_uop_valid_o.value) and int(cmd.ct_uop_ready_i.value):
-                self._note(self.first_unit, self.last_unit, cmd.ct_uop_o.value.to_unsigned() >> (ct_w - 3))
+                self._note(self.first_unit, self.last_unit, cmd.ct_uop_o.value.to_unsigned() >> (ct_w - ctx_w))
 
     def issued(self, seq):
         index = seq - self.base
