@@ -83,7 +83,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``
    * - A ninth command, an ntt on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), 200 cycles of latency
      - within 64 cycles
-     - 301 (W64 layout) and 237 (W32 layout), a miss (K34); 16,134 and 18,470 before finished commands freed their contexts
+     - 7 (W64 layout) and 7 (W32 layout) with 16 contexts; 301 and 237 with eight, and 16,134 and 18,470 before finished commands freed their contexts
      - ``make test-review-<build>-test_review_eighth_behind_ksw``
    * - A store behind a ksw and the load it reads, which passed the ksw, start of the store after the load
      - as without the ksw

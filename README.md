@@ -50,7 +50,7 @@ This release runs every command on both builds:
   the merged-twist negacyclic NTT and its inverse with twiddles generated on chip from per-prime seeds;
 - a basis-conversion array with one multiply-accumulate column per lane, lazy 134-bit (W64) or 70-bit (W32)
   accumulators and a 128-bit fixed-point quotient estimate, fed by constant stores that keep all eight sets,
-  with two passes in flight and two constant slots per context;
+  with two passes in flight and two constant slots for each of the eight contexts that conversions take;
 - a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
   conflict-free, error injection and counters;
 - two AXI4 manager ports with 32 reads of 16 beats and 40 write bursts outstanding, bursts split at 4 KiB
@@ -59,7 +59,7 @@ This release runs every command on both builds:
   parameter sets, so every result equals in-order execution, while a transform that reads another's result
   issues behind it in the transform engine; loads and stores walked apart from the other commands, so that
   limb-wise commands on another set pass a key switch during its set-up and while it emits its program; a
-  command that has finished frees its context and retires in ring order from a queue of its own;
+  command that has finished frees its context, one of 16, and retires in ring order from a queue of its own;
   per-polynomial poison and error containment;
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
@@ -146,7 +146,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -327 cycles; 7 cycles (W64 layout) | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | A load, an ntt and an add on another set queued behind a ksw, an auto and a modup, start(B) - start(A) and cycles until B reaches its unit, both layout builds | within 64 cycles | at most 14 and 13 cycles | `make test-ksw-<build>-test_sets_behind_ksw`, `-auto`, `-modup` |
 | A load, an ntt and an add on another set written to the ring 1,000 cycles after a ksw or auto issued, both layout builds | within 64 cycles of reaching the decoder | issued 7 cycles after the decoder takes each; their lane work then queues behind the key switch's (K20) | `make test-ksw-<build>-test_sets_mid_ksw`, `-test_sets_mid_auto` |
-| A ninth command, on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), both layout builds | within 64 cycles | 301 (W64 layout) / 237 (W32 layout) cycles, a miss: every context is held (K34) | `make test-review-<build>-test_review_eighth_behind_ksw` |
+| A ninth command, on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), both layout builds | within 64 cycles | 7 (W64 layout) / 7 (W32 layout) cycles, with 16 contexts | `make test-review-<build>-test_review_eighth_behind_ksw` |
 | Key-record read beside table reads and a key stream | within 64 cycles | at most 4 cycles | `make test-dma` |
 | Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.938 (W64 layout, a miss, K33) / 0.998 (W32 layout) | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 778.5 / 810.5 / 896 cycles between passes, against 768 / 768 / 896 (K13) | `make perf-bconv-w64` |
