@@ -141,6 +141,7 @@ module rp_dma #(
       .CLIENT_ID          (rp_dma_pkg::DMA_ID_TBL),
       .READER_ID          (rp_dma_pkg::DMA_ID_REC),
       .STORES             (1'b0),
+      .LOAD_SLOTS         (rp_dma_pkg::DMA_STREAM_SLOTS),
       .READS              (rp_dma_pkg::DMA_KEY_READS),
       .CLIENT_RESERVE     (rp_dma_pkg::DMA_KEY_TABLE_READS),
       .READER_RESERVE     (rp_dma_pkg::DMA_KEY_RECORD_READS),

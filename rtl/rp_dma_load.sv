@@ -8,6 +8,7 @@ module rp_dma_load
 #(
     parameter  rp_cfg_t     CFG     = RP_CFG_W64_FULL,
     parameter  int unsigned UOPS    = 16,
+    parameter  int unsigned SLOTS   = DMA_SLOTS,
     localparam int unsigned BANK_AW = rp_bank_aw(CFG),
     localparam int unsigned BANKS   = CFG.banks
 ) (
@@ -42,7 +43,9 @@ module rp_dma_load
   localparam int unsigned LROW_W = dma_limb_row_w(CFG);
   localparam int unsigned UOP_W = $clog2(UOPS);
   localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
-  localparam int unsigned BEAT_W = DMA_SLOT_W + DMA_COL_W;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned FREE_W = $clog2(SLOTS + 1);
+  localparam int unsigned BEAT_W = SLOT_W + DMA_COL_W;
   localparam int unsigned FILL_W = BEAT_W + 1;
   localparam int unsigned PARTS = 2;
   localparam int unsigned PART_W = RP_AXI_DATA_W / PARTS;
@@ -85,25 +88,25 @@ module rp_dma_load
   // One buffer slot is reserved per chunk with its first burst, so every read
   // in flight already owns its buffer space and RREADY can stay high.
 
-  iss_state_e                  iss_state_q;
-  logic       [ RP_ADDR_W-1:0] iss_addr_q;
-  logic       [   CHUNK_W-1:0] iss_chunk_q;
-  logic       [   CHUNK_W-1:0] iss_last_q;
-  logic       [ RP_ADDR_W-1:0] iss_second_addr_q;
-  logic       [           4:0] iss_second_beats_q;
-  logic       [ DMA_OUT_W-1:0] free_q;
-  logic       [DMA_SLOT_W-1:0] res_slot_q;
-  logic       [     UOP_W-1:0] slot_uop_q         [DMA_SLOTS];
-  logic       [     UOP_W-1:0] iss_uop;
-  logic                        iss_stop;
-  logic                        split;
-  logic       [           4:0] first_beats;
-  logic       [           4:0] second_beats;
-  logic       [ RP_ADDR_W-1:0] second_addr;
-  logic                        ar_fire;
-  logic                        reserve;
-  logic                        chunk_issued;
-  logic                        uop_issued;
+  iss_state_e                 iss_state_q;
+  logic       [RP_ADDR_W-1:0] iss_addr_q;
+  logic       [  CHUNK_W-1:0] iss_chunk_q;
+  logic       [  CHUNK_W-1:0] iss_last_q;
+  logic       [RP_ADDR_W-1:0] iss_second_addr_q;
+  logic       [          4:0] iss_second_beats_q;
+  logic       [   FREE_W-1:0] free_q;
+  logic       [   SLOT_W-1:0] res_slot_q;
+  logic       [    UOP_W-1:0] slot_uop_q         [SLOTS];
+  logic       [    UOP_W-1:0] iss_uop;
+  logic                       iss_stop;
+  logic                       split;
+  logic       [          4:0] first_beats;
+  logic       [          4:0] second_beats;
+  logic       [RP_ADDR_W-1:0] second_addr;
+  logic                       ar_fire;
+  logic                       reserve;
+  logic                       chunk_issued;
+  logic                       uop_issued;
 
   assign iss_uop = iss_ptr_q[UOP_W-1:0];
 
@@ -195,14 +198,14 @@ module rp_dma_load
 
   logic [         BEAT_W-1:0]                    fill_beat_q;
   logic [         FILL_W-1:0]                    filled_q;
-  logic [     DMA_SLOT_W-1:0]                    fill_slot;
+  logic [         SLOT_W-1:0]                    fill_slot;
   logic [      DMA_COL_W-1:0]                    fill_col;
   logic                                          row_filled;
   logic [       BUF_RAMS-1:0]                    buf_we;
-  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_waddr;
+  logic [       BUF_RAMS-1:0][       SLOT_W-1:0] buf_waddr;
   logic [       BUF_RAMS-1:0][       PART_W-1:0] buf_wdata;
   logic [       BUF_RAMS-1:0]                    buf_re;
-  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_raddr;
+  logic [       BUF_RAMS-1:0][       SLOT_W-1:0] buf_raddr;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
 
   assign fill_slot  = fill_beat_q[BEAT_W-1:DMA_COL_W];
@@ -221,9 +224,9 @@ module rp_dma_load
   // The table entry of the slot being filled is looked up ahead of the slot's
   // first beat and kept in fill_uop_q, so that a read error marks its entry
   // without a slot lookup behind the data valid.
-  logic [     UOP_W-1:0] fill_uop_q;
-  logic [DMA_SLOT_W-1:0] next_slot;
-  logic                  slot_filled;
+  logic [ UOP_W-1:0] fill_uop_q;
+  logic [SLOT_W-1:0] next_slot;
+  logic              slot_filled;
 
   assign next_slot   = fill_slot + 1'b1;
   assign slot_filled = r_valid_i && (fill_col == DMA_COL_W'(DMA_CHUNK_BEATS - 1));
@@ -242,8 +245,8 @@ module rp_dma_load
   // its own turn flag and write slot, so no write net reaches more than the
   // macros of one part. The turn flags pass one column on with every beat.
   // Copies of equal value must not be merged by synthesis.
-  (* keep *) logic [BUF_RAMS-1:0]                 wr_turn_q;
-  (* keep *) logic [BUF_RAMS-1:0][DMA_SLOT_W-1:0] wr_slot_q;
+  (* keep *) logic [BUF_RAMS-1:0]             wr_turn_q;
+  (* keep *) logic [BUF_RAMS-1:0][SLOT_W-1:0] wr_slot_q;
 
   for (genvar part = 0; part < BUF_RAMS; part++) begin : g_wr_part
     localparam int unsigned COLUMN = part / PARTS;
@@ -268,7 +271,7 @@ module rp_dma_load
   end
 
   rp_dma_rowbuf #(
-      .SLOTS  (DMA_SLOTS),
+      .SLOTS  (SLOTS),
       .COLUMNS(BUF_RAMS),
       .WIDTH  (PART_W)
   ) u_buffer (
@@ -384,11 +387,11 @@ module rp_dma_load
   for (genvar part = 0; part < BUF_RAMS; part++) begin : g_rd_slot
     localparam int unsigned ROW = part / PARTS / ROW_BEATS;
 
-    (* keep *) logic [DMA_SLOT_W-1:0] rd_slot_q;
-    (* keep *) logic [DMA_SLOT_W-1:0] s1_slot_q;
-    (* keep *) logic                  s1_hit_q;
-    (* keep *) logic                  s2_hold_q;
-    logic                             part_advance;
+    (* keep *) logic [SLOT_W-1:0] rd_slot_q;
+    (* keep *) logic [SLOT_W-1:0] s1_slot_q;
+    (* keep *) logic              s1_hit_q;
+    (* keep *) logic              s2_hold_q;
+    logic                         part_advance;
 
     assign part_advance    = !s2_hold_q || spad_gnt_i;
     assign buf_re[part]    = part_advance ? (take_row && (32'(dr_crow_q) == ROW)) : s1_hit_q;
@@ -503,7 +506,7 @@ module rp_dma_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q   <= DMA_OUT_W'(DMA_SLOTS);
+      free_q   <= FREE_W'(SLOTS);
       filled_q <= '0;
     end else begin
       if (reserve != chunk_drained) begin
@@ -522,13 +525,18 @@ module rp_dma_load
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // the slot counters wrap on their own width
+  if (SLOTS != (1 << SLOT_W)) begin : g_slots_power
+    $error("load slots must be a power of two");
+  end
+
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= DMA_SLOTS);
+    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= SLOTS);
   reserve_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
   data_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < DMA_SLOTS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < SLOTS);
   column_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> buf_waddr[32'(fill_col)*PARTS] == fill_slot);

@@ -17,6 +17,7 @@ module rp_dma_port
     parameter logic        [RP_AXI_ID_W-1:0] CLIENT_ID           = DMA_ID_CMD,
     parameter logic        [RP_AXI_ID_W-1:0] READER_ID           = DMA_ID_REC,
     parameter int unsigned                   UOPS                = 16,
+    parameter int unsigned                   LOAD_SLOTS          = DMA_SLOTS,
     parameter bit                            STORES              = 1'b1,
     parameter int unsigned                   READS               = RP_AXI_OUTSTAND,
     parameter int unsigned                   LOAD_RESERVE        = 0,
@@ -329,8 +330,9 @@ module rp_dma_port
   logic                                       rd_busy;
 
   rp_dma_load #(
-      .CFG (CFG),
-      .UOPS(UOPS)
+      .CFG  (CFG),
+      .UOPS (UOPS),
+      .SLOTS(LOAD_SLOTS)
   ) u_load (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
