@@ -189,8 +189,8 @@ The findings are listed in the following table.
    * - RV1
      - At 500 cycles of read latency the key stream of a ksw whose window holds the whole key (W64 layout, l = 2, dnum 3, g = 1, w = 6, 768 beats) arrives at 0.938 beats per cycle, against 0.988 for a ct load of the same size and the 0.98 that the ct port is held to (W32 layout, l = 2, w = 8, 512 beats: 0.931 against 1.000). The stream may hold only 30 of the 32 reads, because one each is reserved for table and record reads, so it covers about 464 cycles of latency instead of the 500 that the requirements give the 32 reads.
      - Missed target
-     - Partly fixed. The key port holds its table and record reserves on top of the stream's 32 reads (34 outstanding), and the stream now keeps 32. W32 layout reaches 0.998 (ct 1.000), because its 32 reads cover the whole key. W64 layout stays at 0.938 (ct 0.988). The load engine's 32 chunk slots are held until their rows reach the scratchpad, and the stream was seen waiting for a slot with only 29 to 31 reads outstanding. Proposed: more chunk slots for the key port's load engine.
-     - ``test_review_stream_rate_500`` (``make test-review-w64_layout-test_review_stream_rate_500``, a known failure, and ``make test-review-w32_layout-test_review_stream_rate_500``, which passes).
+     - Fixed. The key port holds its table and record reserves on top of the stream's 32 reads (34 outstanding), so the stream keeps 32. A chunk slot of the load engine is held from its read address until the last row of its chunk leaves the buffer, a few cycles longer than the read's credit, and longer while rows wait for the scratchpad. With 32 slots the W64 layout stream waited for a slot in 750 cycles, 191 of them with only 29 to 31 reads held, while the key port's scratchpad writes waited 202 cycles for a grant. The key port's load engine now has 64 chunk slots, the slot round trip at 500 cycles of latency over the chunk time rounded up to a power of two (microarchitecture, section DMA). In the same run it never waited for a slot, held at most 35 and kept 32 reads in flight for 722 cycles (561 before). The slot and read figures come from the simulator's view of the engine's counters, sampled every cycle by a probe that is not part of the suite. W64 layout reaches 0.990 (ct 0.988) and W32 layout 0.998 (ct 1.000), whose 32 reads cover the whole key.
+     - ``test_review_stream_rate_500`` (``make test-review-w64_layout-test_review_stream_rate_500``, ``make test-review-w32_layout-test_review_stream_rate_500``), passing on both layout builds. CI runs the W64 layout copy.
    * - RV2
      - ksw on set 0 (l = 2, dnum 3, g = 1, w = 1, 200 cycles of latency), then seven loads on set 1 that pass it in its set-up, then ntt on set 2. The loads finish at once but retire only after the ksw, so the ksw and the loads hold all eight contexts, and the ntt issues 2 cycles after the ksw retires, 16,134 cycles after the load before it (18,470 on W32 layout), against 64. With six loads the ntt starts 7 cycles after the last load. The passing rule therefore covers at most seven commands behind a key switch.
      - Missed target

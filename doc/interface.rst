@@ -68,11 +68,10 @@ Table reads         2    1
 Key-record reads    3    1, and 24 while a record read waits for its address or more than one is held
 =================== ==== ===========================================================================
 
-A key stream alone therefore holds at most 32 reads, which its 32 chunk buffers also allow. While the record
-reserve is 24, the stream and the table reads take a read only when the free reads exceed the unused part of
-that reserve, so the reads that return go to the record reads first and a run of record reads finds the reads
-it needs free. The stream and the table reads are slowed for as long as a record read waits or more than one is
-held.
+A key stream alone therefore holds at most 32 reads. While the record reserve is 24, the stream and the table
+reads take a read only when the free reads exceed the unused part of that reserve, so the reads that return go
+to the record reads first and a run of record reads finds the reads it needs free. The stream and the table
+reads are slowed for as long as a record read waits or more than one is held.
 
 The requesters that may take a read are served in turn, starting after the last one served. Read data of each
 requester returns in the order of its requests, and the data of different requesters are not ordered against

@@ -418,6 +418,40 @@ only, so a row that waits at the buffer output is read again in every cycle it w
 released when the row moves on to the last stage, because a slot released earlier could be refilled by a
 new read while the row still needs it.
 
+A chunk slot is reserved with the read address of its chunk and held until the last row of the chunk has moved
+on, which at 500 cycles of latency (``DMA_LATENCY``) takes about 521 cycles (``DMA_SLOT_TRIP``), a few cycles
+longer than the read's own credit, which returns with the last beat on the bus. 32 slots then carry at most
+512 beats in 521 cycles, and rows that wait for the scratchpad hold their slots longer still. The ct port's
+engine has 32 slots, one per read. The key port's engine has ``DMA_STREAM_SLOTS``, the slot round trip over
+the chunk time of 16 cycles rounded up to a power of two, which gives 64 on both builds, so the key stream
+keeps its 32 reads in flight while up to 32 chunks wait for the scratchpad. A buffer column of more than 32
+words takes 64-word macros in any case, so each of the 32 RAM parts of that buffer is 64 words of 256 bits in
+four 64 x 64 macros instead of six 32 x 46 macros.
+
+The read rates at 500 cycles of latency that show the slot counts are given in the following table. The ct
+load and the key stream of a ksw whose window holds the whole key are of the same size, and each rate counts
+beats from the first to the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Slots
+     - Result
+     - Measured by
+   * - ct load, 768 beats (W64 layout)
+     - 32
+     - 0.988 beats/cycle
+     - ``make test-review-w64_layout-test_review_stream_rate_500``
+   * - key stream, 768 beats (W64 layout)
+     - 64
+     - 0.990 beats/cycle (0.938 with 32 slots)
+     - ``make test-review-w64_layout-test_review_stream_rate_500``
+   * - key stream, 512 beats (W32 layout)
+     - 64
+     - 0.998 beats/cycle (0.998 with 32 slots)
+     - ``make test-review-w32_layout-test_review_stream_rate_500``
+
 Key stream
 ==========
 
@@ -463,7 +497,8 @@ stream and table reads (W64 full)                                               
 The record read takes one of the reads that the key port reserves for records (doc/interface.rst, Key port
 reads), so a stream or table reads cannot hold every read the port has. Both reserves are counted on top of
 the stream's 32 reads in ``rp_dma_read_issue``, whose limit is a parameter (34 on the key port, 32 on the ct
-port). The load engine's count of free chunk slots keeps the stream itself at 32.
+port). The shares alone keep the stream at 32 reads, because the load engine of the key port has 64 chunk
+slots (section `DMA`_).
 
 Conversion front end and constant stores
 ========================================

@@ -27,7 +27,7 @@ test-review-%: $(addprefix test-review-%-,$(REVIEW_CASES))
 # CI and extended sets
 # -----------------------------------------------------------------------------
 
-REVIEW_FAILING := test_review_stream_rate_500 test_review_eighth_behind_ksw
+REVIEW_FAILING := test_review_eighth_behind_ksw
 REVIEW_PASSING := $(filter-out $(REVIEW_FAILING),$(REVIEW_CASES))
 REVIEW_CI      := $(addprefix test-review-w64_layout-,$(REVIEW_PASSING))
 
