@@ -86,7 +86,10 @@ module rp_dma_load
   // Read issue
   // ---------------------------------------------------------------------------
   // One buffer slot is reserved per chunk with its first burst, so every read
-  // in flight already owns its buffer space and RREADY can stay high.
+  // in flight already owns its buffer space and RREADY can stay high. The slot
+  // table takes its entry numbers from slot_entry_q, a copy of the issue
+  // pointer, to keep the table's write data off the pointer's net, which also
+  // selects the entry that the address is read from.
 
   iss_state_e                 iss_state_q;
   logic       [RP_ADDR_W-1:0] iss_addr_q;
@@ -107,6 +110,7 @@ module rp_dma_load
   logic                       reserve;
   logic                       chunk_issued;
   logic                       uop_issued;
+  (* keep *) logic [UOP_W-1:0] slot_entry_q;
 
   assign iss_uop = iss_ptr_q[UOP_W-1:0];
 
@@ -141,6 +145,7 @@ module rp_dma_load
       iss_second_addr_q  <= '0;
       iss_second_beats_q <= '0;
       res_slot_q         <= '0;
+      slot_entry_q       <= '0;
     end else begin
       if (reserve) begin
         res_slot_q <= res_slot_q + 1'b1;
@@ -177,15 +182,16 @@ module rp_dma_load
         iss_addr_q <= dma_addr_step(iss_addr_q, DMA_CHUNK_LOG_B);
       end
       if (uop_issued) begin
-        iss_ptr_q   <= iss_ptr_q + 1'b1;
-        iss_state_q <= ISS_IDLE;
+        iss_ptr_q    <= iss_ptr_q + 1'b1;
+        slot_entry_q <= slot_entry_q + 1'b1;
+        iss_state_q  <= ISS_IDLE;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (reserve) begin
-      slot_uop_q[res_slot_q] <= iss_uop;
+      slot_uop_q[res_slot_q] <= slot_entry_q;
     end
     if (uop_issued) begin
       issued_q[iss_uop] <= iss_stop ? iss_chunk_q : iss_chunk_q + 1'b1;
@@ -235,9 +241,9 @@ module rp_dma_load
     if (!rst_ni) begin
       fill_uop_q <= '0;
     end else if (slot_filled) begin
-      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? iss_uop : slot_uop_q[next_slot];
+      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? slot_entry_q : slot_uop_q[next_slot];
     end else if (reserve && (res_slot_q == fill_slot)) begin
-      fill_uop_q <= iss_uop;
+      fill_uop_q <= slot_entry_q;
     end
   end
 
@@ -562,6 +568,8 @@ module rp_dma_load
   stall_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     g_rd_slot[0].s2_hold_q == (s2_valid_q && s2_write_q));
+  entry_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_entry_q == iss_uop);
   head_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));
