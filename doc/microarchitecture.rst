@@ -426,9 +426,10 @@ engine has 32 slots, one per read. The key port's engine has ``DMA_STREAM_SLOTS`
 the chunk time of 16 cycles rounded up to a power of two, which gives 64 on both builds, so the key stream
 keeps its 32 reads in flight while up to 32 chunks wait for the scratchpad. A buffer column of more than 32
 words takes 64-word macros in any case, so each of the 32 RAM parts of that buffer is 64 words of 256 bits in
-four 64 x 64 macros instead of six 32 x 46 macros. By synthesis (``make synth-dma-w64_layout``) rp_dma at W64
-layout grows from 58,249 to 71,862 um^2, and its estimate with layout buffering meets the clock with 130 ps to
-spare.
+four 64 x 64 macros instead of six 32 x 46 macros. By synthesis rp_dma grows from 58,249 to 71,862 um^2 at W64
+layout (``make synth-dma-w64_layout``) and from 56,874 to 70,531 um^2 at W32 layout
+(``make synth-dma-w32_layout``), and its estimate with layout buffering meets the clock with 130 ps and 10 ps
+to spare.
 
 The read rates at 500 cycles of latency that show the slot counts are given in the following table. The ct
 load and the key stream of a ksw whose window holds the whole key are of the same size, and each rate counts
