@@ -8,6 +8,7 @@ module rp_dma_load
 #(
     parameter  rp_cfg_t     CFG     = RP_CFG_W64_FULL,
     parameter  int unsigned UOPS    = 16,
+    parameter  int unsigned SLOTS   = DMA_SLOTS,
     localparam int unsigned BANK_AW = rp_bank_aw(CFG),
     localparam int unsigned BANKS   = CFG.banks
 ) (
@@ -42,7 +43,9 @@ module rp_dma_load
   localparam int unsigned LROW_W = dma_limb_row_w(CFG);
   localparam int unsigned UOP_W = $clog2(UOPS);
   localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
-  localparam int unsigned BEAT_W = DMA_SLOT_W + DMA_COL_W;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned FREE_W = $clog2(SLOTS + 1);
+  localparam int unsigned BEAT_W = SLOT_W + DMA_COL_W;
   localparam int unsigned FILL_W = BEAT_W + 1;
   localparam int unsigned PARTS = 2;
   localparam int unsigned PART_W = RP_AXI_DATA_W / PARTS;
@@ -83,27 +86,31 @@ module rp_dma_load
   // Read issue
   // ---------------------------------------------------------------------------
   // One buffer slot is reserved per chunk with its first burst, so every read
-  // in flight already owns its buffer space and RREADY can stay high.
+  // in flight already owns its buffer space and RREADY can stay high. The slot
+  // table takes its entry numbers from slot_entry_q, a copy of the issue
+  // pointer, to keep the table's write data off the pointer's net, which also
+  // selects the entry that the address is read from.
 
-  iss_state_e                  iss_state_q;
-  logic       [ RP_ADDR_W-1:0] iss_addr_q;
-  logic       [   CHUNK_W-1:0] iss_chunk_q;
-  logic       [   CHUNK_W-1:0] iss_last_q;
-  logic       [ RP_ADDR_W-1:0] iss_second_addr_q;
-  logic       [           4:0] iss_second_beats_q;
-  logic       [ DMA_OUT_W-1:0] free_q;
-  logic       [DMA_SLOT_W-1:0] res_slot_q;
-  logic       [     UOP_W-1:0] slot_uop_q         [DMA_SLOTS];
-  logic       [     UOP_W-1:0] iss_uop;
-  logic                        iss_stop;
-  logic                        split;
-  logic       [           4:0] first_beats;
-  logic       [           4:0] second_beats;
-  logic       [ RP_ADDR_W-1:0] second_addr;
-  logic                        ar_fire;
-  logic                        reserve;
-  logic                        chunk_issued;
-  logic                        uop_issued;
+  iss_state_e                 iss_state_q;
+  logic       [RP_ADDR_W-1:0] iss_addr_q;
+  logic       [  CHUNK_W-1:0] iss_chunk_q;
+  logic       [  CHUNK_W-1:0] iss_last_q;
+  logic       [RP_ADDR_W-1:0] iss_second_addr_q;
+  logic       [          4:0] iss_second_beats_q;
+  logic       [   FREE_W-1:0] free_q;
+  logic       [   SLOT_W-1:0] res_slot_q;
+  logic       [    UOP_W-1:0] slot_uop_q         [SLOTS];
+  logic       [    UOP_W-1:0] iss_uop;
+  logic                       iss_stop;
+  logic                       split;
+  logic       [          4:0] first_beats;
+  logic       [          4:0] second_beats;
+  logic       [RP_ADDR_W-1:0] second_addr;
+  logic                       ar_fire;
+  logic                       reserve;
+  logic                       chunk_issued;
+  logic                       uop_issued;
+  (* keep *) logic [UOP_W-1:0] slot_entry_q;
 
   assign iss_uop = iss_ptr_q[UOP_W-1:0];
 
@@ -138,6 +145,7 @@ module rp_dma_load
       iss_second_addr_q  <= '0;
       iss_second_beats_q <= '0;
       res_slot_q         <= '0;
+      slot_entry_q       <= '0;
     end else begin
       if (reserve) begin
         res_slot_q <= res_slot_q + 1'b1;
@@ -174,15 +182,16 @@ module rp_dma_load
         iss_addr_q <= dma_addr_step(iss_addr_q, DMA_CHUNK_LOG_B);
       end
       if (uop_issued) begin
-        iss_ptr_q   <= iss_ptr_q + 1'b1;
-        iss_state_q <= ISS_IDLE;
+        iss_ptr_q    <= iss_ptr_q + 1'b1;
+        slot_entry_q <= slot_entry_q + 1'b1;
+        iss_state_q  <= ISS_IDLE;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (reserve) begin
-      slot_uop_q[res_slot_q] <= iss_uop;
+      slot_uop_q[res_slot_q] <= slot_entry_q;
     end
     if (uop_issued) begin
       issued_q[iss_uop] <= iss_stop ? iss_chunk_q : iss_chunk_q + 1'b1;
@@ -195,14 +204,14 @@ module rp_dma_load
 
   logic [         BEAT_W-1:0]                    fill_beat_q;
   logic [         FILL_W-1:0]                    filled_q;
-  logic [     DMA_SLOT_W-1:0]                    fill_slot;
+  logic [         SLOT_W-1:0]                    fill_slot;
   logic [      DMA_COL_W-1:0]                    fill_col;
   logic                                          row_filled;
   logic [       BUF_RAMS-1:0]                    buf_we;
-  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_waddr;
+  logic [       BUF_RAMS-1:0][       SLOT_W-1:0] buf_waddr;
   logic [       BUF_RAMS-1:0][       PART_W-1:0] buf_wdata;
   logic [       BUF_RAMS-1:0]                    buf_re;
-  logic [       BUF_RAMS-1:0][   DMA_SLOT_W-1:0] buf_raddr;
+  logic [       BUF_RAMS-1:0][       SLOT_W-1:0] buf_raddr;
   logic [DMA_CHUNK_BEATS-1:0][RP_AXI_DATA_W-1:0] buf_rdata;
 
   assign fill_slot  = fill_beat_q[BEAT_W-1:DMA_COL_W];
@@ -221,9 +230,9 @@ module rp_dma_load
   // The table entry of the slot being filled is looked up ahead of the slot's
   // first beat and kept in fill_uop_q, so that a read error marks its entry
   // without a slot lookup behind the data valid.
-  logic [     UOP_W-1:0] fill_uop_q;
-  logic [DMA_SLOT_W-1:0] next_slot;
-  logic                  slot_filled;
+  logic [ UOP_W-1:0] fill_uop_q;
+  logic [SLOT_W-1:0] next_slot;
+  logic              slot_filled;
 
   assign next_slot   = fill_slot + 1'b1;
   assign slot_filled = r_valid_i && (fill_col == DMA_COL_W'(DMA_CHUNK_BEATS - 1));
@@ -232,9 +241,9 @@ module rp_dma_load
     if (!rst_ni) begin
       fill_uop_q <= '0;
     end else if (slot_filled) begin
-      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? iss_uop : slot_uop_q[next_slot];
+      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? slot_entry_q : slot_uop_q[next_slot];
     end else if (reserve && (res_slot_q == fill_slot)) begin
-      fill_uop_q <= iss_uop;
+      fill_uop_q <= slot_entry_q;
     end
   end
 
@@ -242,8 +251,8 @@ module rp_dma_load
   // its own turn flag and write slot, so no write net reaches more than the
   // macros of one part. The turn flags pass one column on with every beat.
   // Copies of equal value must not be merged by synthesis.
-  (* keep *) logic [BUF_RAMS-1:0]                 wr_turn_q;
-  (* keep *) logic [BUF_RAMS-1:0][DMA_SLOT_W-1:0] wr_slot_q;
+  (* keep *) logic [BUF_RAMS-1:0]             wr_turn_q;
+  (* keep *) logic [BUF_RAMS-1:0][SLOT_W-1:0] wr_slot_q;
 
   for (genvar part = 0; part < BUF_RAMS; part++) begin : g_wr_part
     localparam int unsigned COLUMN = part / PARTS;
@@ -268,7 +277,7 @@ module rp_dma_load
   end
 
   rp_dma_rowbuf #(
-      .SLOTS  (DMA_SLOTS),
+      .SLOTS  (SLOTS),
       .COLUMNS(BUF_RAMS),
       .WIDTH  (PART_W)
   ) u_buffer (
@@ -384,11 +393,11 @@ module rp_dma_load
   for (genvar part = 0; part < BUF_RAMS; part++) begin : g_rd_slot
     localparam int unsigned ROW = part / PARTS / ROW_BEATS;
 
-    (* keep *) logic [DMA_SLOT_W-1:0] rd_slot_q;
-    (* keep *) logic [DMA_SLOT_W-1:0] s1_slot_q;
-    (* keep *) logic                  s1_hit_q;
-    (* keep *) logic                  s2_hold_q;
-    logic                             part_advance;
+    (* keep *) logic [SLOT_W-1:0] rd_slot_q;
+    (* keep *) logic [SLOT_W-1:0] s1_slot_q;
+    (* keep *) logic              s1_hit_q;
+    (* keep *) logic              s2_hold_q;
+    logic                         part_advance;
 
     assign part_advance    = !s2_hold_q || spad_gnt_i;
     assign buf_re[part]    = part_advance ? (take_row && (32'(dr_crow_q) == ROW)) : s1_hit_q;
@@ -503,7 +512,7 @@ module rp_dma_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q   <= DMA_OUT_W'(DMA_SLOTS);
+      free_q   <= FREE_W'(SLOTS);
       filled_q <= '0;
     end else begin
       if (reserve != chunk_drained) begin
@@ -522,13 +531,18 @@ module rp_dma_load
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // the slot counters wrap on their own width
+  if (SLOTS != (1 << SLOT_W)) begin : g_slots_power
+    $error("load slots must be a power of two");
+  end
+
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= DMA_SLOTS);
+    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= SLOTS);
   reserve_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
   data_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < DMA_SLOTS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < SLOTS);
   column_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> buf_waddr[32'(fill_col)*PARTS] == fill_slot);
@@ -554,6 +568,8 @@ module rp_dma_load
   stall_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     g_rd_slot[0].s2_hold_q == (s2_valid_q && s2_write_q));
+  entry_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_entry_q == iss_uop);
   head_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (iss_ptr_q - head_q) <= (wr_ptr_q - head_q));
