@@ -209,7 +209,7 @@ DMA key      4                                         one key stream per key sw
 PRNG         4                                         one key stream per key switch
 auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
-csr          16                                        one per context
+csr          8                                         one per conversion context
 bconv        32                                        the key-switching program of the ksw target
                                                        (2 d + 3 (l + k) + 2 = 32)
 ============ ========================================= ===============================================

@@ -477,7 +477,7 @@ module rp_cmd
   );
 
   rp_cmd_queue #(
-      .DEPTH (RP_CTX),
+      .DEPTH (RP_CONV_CTX),
       .BODY_W(CSR_W)
   ) u_queue_csr (
       .clk_i       (clk_i),

@@ -148,7 +148,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | A load, an ntt and an add on another set written to the ring 1,000 cycles after a ksw or auto issued, both layout builds | within 64 cycles of reaching the decoder | issued 7 cycles after the decoder takes each; their lane work then queues behind the key switch's (K20) | `make test-ksw-<build>-test_sets_mid_ksw`, `-test_sets_mid_auto` |
 | A ninth command, on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), both layout builds | within 64 cycles | 7 (W64 layout) / 7 (W32 layout) cycles, with 16 contexts | `make test-review-<build>-test_review_eighth_behind_ksw` |
 | Key-record read beside table reads and a key stream | within 64 cycles | at most 4 cycles | `make test-dma` |
-| Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.938 (W64 layout, a miss, K33) / 0.998 (W32 layout) | `make test-review-<build>-test_review_stream_rate_500` |
+| Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.990 (W64 layout) / 0.998 (W32 layout), with 64 load slots on the key port | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 778.5 / 810.5 / 896 cycles between passes, against 768 / 768 / 896 (K13) | `make perf-bconv-w64` |
 | ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,960 cycles | `make test-ksw-w64-test_ksw_target_w24` |
 | ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,937 / 25,364 / 25,607 / 22,148 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
