@@ -51,8 +51,8 @@ The known issues are listed in the following table.
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_scale_store.sv (597 lines of logic) stands at the split of about 600 lines, and rp_bconv.sv (609) is just past it. rp_dma_store.sv (563), rp_dma_port.sv (549) and rp_cmd_decode.sv (520) are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
-     - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer of rp_bconv, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own, and rp_twf.sv holds 587 lines. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg, so rp_ew.sv (495) and rp_auto.sv (487) need no split.
+     - rp_scale_store.sv (593 lines of logic) stands at the split of about 600 lines. rp_bconv_ctrl.sv, rp_twf.sv, rp_cmd_program.sv, rp_dma_store.sv and rp_dma_port.sv are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
+     - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
@@ -78,8 +78,8 @@ The known issues are listed in the following table.
      - Closed. The proof of the scoreboard assumed that a waiting candidate's footprint stays the same for one cycle before it issues, because rp_cmd_sb registers its conflict comparison while rp_cmd_decode recomputes the footprint every cycle. Without the assumption a depth-8 bounded check found an issue whose footprint changed in the issue cycle.
      - rp_cmd_sb now also registers the compared footprint, with its invalid ranges and handles cleared, and issues only in a cycle whose footprint equals it (assertion ``issue_as_compared``). ``make formal-cmd_sb`` proves the issue order without the assumption, unbounded by induction at depth 6, and fails with the equality taken out. Descriptor to issue stays at 8 cycles (``test_latency`` of ``make test-cmd``). The decoder no longer indexes the set mask with the set number of a handle that is not resident, whose unknown value had made the new comparison unknown in simulation.
    * - K24
-     - 15 of the 38 bound FIFO, queue and credit points are unhit in CI and listed in ``dv/coverage/known_misses.txt``: the auto, register, key, key-generator and lane command queues, the read trackers of the port clients, the key port's load completions and order, and the ct client's AW queue, with three ct FIFOs (read tags, write responses, W queue) that by reading cannot fill, which was not proved. Line and branch coverage meets 90% in every unit and in total (98.4% of lines and 98.3% of branches, section Coverage of the results).
-     - The cover points are sampled from the block's completion records and handshakes, never from the model. The queue tests (``make test-queue-<build>-<test>``) fill the ct queue, the store FIFOs, the credits at 0 and at w and the backpressure points; the points above were tried and not reached. 14 points cannot occur by construction and are waived with their reasons. The package functions that run only during elaboration are excluded with their reasons, and those that no module called were removed from the RTL (rp_rows_per_limb, rp_log_n2, rp_log_w2, rp_bank_of, rp_row_of and rp_sweep_mask of rp_pkg, v_high_w of rp_bconv_ctl_pkg). The recovery default of the transform scheduler's state case is excluded. This was the second round on these points, and the miss stands with its figure.
+     - Closed. 15 of the 38 bound FIFO, queue and credit points were unhit in CI after two rounds of top-level queue tests.
+     - The rp_cmd and rp_dma unit coverage runs now carry the cover-point binds, because only a unit testbench can hold one consumer or one bus channel. ``make cov-test-cmd`` fills the auto, conversion, register and lane queues (the register and lane cases on the W64 full configuration, whose key groups and rows they need), and ``make cov-test-dma`` fills the three client read trackers, the ct client's AW FIFO and the key port's order and load-completion FIFOs. Six points are waived because their queues cannot fill by construction: the key and key-generator queues, because the conversion queue fills first (assertion ``stream_queues_open`` of rp_cmd), the ct store's read tags (``tags_within_latency``) and write responses (``resps_within_credits``), the ct W order FIFO, which holds at most 38 of 40 (``wq_within_sources``), and the tracker of the ct port's second reader, whose read request is tied to zero. Each of the four assertions checks its bound in every simulation; none is proved formally. ``dv/coverage/known_misses.txt`` holds no bound point.
    * - K25
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
@@ -105,11 +105,11 @@ The known issues are listed in the following table.
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
    * - K33
-     - At 500 cycles of read latency the key stream of a ksw whose window holds the whole key reaches 0.938 beats per cycle on W64 layout (768 beats), against the 0.98 that the ``ct`` port keeps (design review RV1, ``make test-review-w64_layout-test_review_stream_rate_500``, a known failure). W32 layout reaches 0.998.
-     - The key port now holds its record and table reads on top of the stream's 32, so the stream keeps 32 reads (34 on the port in all). The remaining gap lies in the 32 chunk slots of the key port's load engine, which are held until their rows reach the scratchpad, so the stream waits for a slot with fewer than 32 reads outstanding (seen by a probe of the engine, not committed). More slots for the key port's load engine in rp_dma_load were not built.
+     - Closed. At 500 cycles of read latency the key stream of a ksw whose window holds the whole key reached 0.938 beats per cycle on W64 layout (768 beats), against the 0.98 that the ``ct`` port keeps (design review RV1).
+     - A chunk slot of the key port's load engine was held until the last row of its chunk left the buffer, about 521 cycles at 500 cycles of latency and longer while rows waited for the scratchpad, so its 32 slots ran out before the stream's 32 reads (measured by a probe of the engine that is not committed). The key port's load engine now has 64 slots (``DMA_STREAM_SLOTS``), and the stream reaches 0.990 on W64 layout and 0.998 on W32 layout (``make test-review-<build>-test_review_stream_rate_500``, in CI on W64 layout). The ``ct`` port keeps 32 slots and its figures. rp_dma grows from 58,249 to 71,862 um^2 at W64 layout and from 56,874 to 70,531 um^2 at W32 layout (``make synth-dma-<build>``), with estimates of +130 and +10 ps.
    * - K34
-     - Behind a ksw, seven limb-wise commands that are still running hold, with the ksw, all eight contexts, so a ninth command on another set waits for the first of them to finish: 301 cycles after the command before it on W64 layout and 237 on W32 layout, at 200 cycles of latency, against 64 (design review RV2, ``make test-review-<build>-test_review_eighth_behind_ksw``, a known failure).
-     - Finished commands now free their contexts and retire from an in-order queue, which brought the wait down from 16,134 and 18,470 cycles and fixed the dependent case of design review RV3. Meeting 64 cycles here needs more contexts, or completion events tagged by retirement slot in every unit; neither was built.
+     - Behind a ksw, a command on another set can still wait past 64 cycles in two cases that no test covers: a ninth conversion or key switch in flight waits for one of the eight contexts that have conversion constant slots (``RP_CONV_CTX``), and a command behind 15 commands that have not retired waits for the fetch window of 16 (``RP_CMD_AHEAD``) until the oldest retires.
+     - The command unit now has 16 contexts, of which conversions take the first eight, so the case of design review RV2 (seven loads behind a ksw, then an ntt on a third set) starts the ntt 7 cycles after the last load on both layout builds, against 301 and 237 cycles with eight contexts (``make test-review-<build>-test_review_eighth_behind_ksw``, in CI on W64 layout). rp_cmd grows from 125,779 to 144,104 cells at W64 layout (``make synth-cmd-w64_layout``, estimate +19 ps). Conversion constant slots for 16 contexts and a fetch window and retirement queue of 32 were not built.
    * - K35
      - The synthesis estimates of the full-size units in the results were measured with the earlier port constraints and with 128-word 1R1W arrays in fakeregfile_128x64. ``syn/rp_clock.sdc`` now times the ports against a virtual clock that follows the clock tree, and the RAM wrapper maps a 128-word array to two rows of fakeregfile_64x64.
      - Both changes fixed layout faults (the hold miss of rp_dma and the DRC violations beside the 128-word macro). With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fall (rp_scale at W64 layout from +196 to +29 ps on the old mapping). The full-size units were not synthesized again after the change, and a full-size 64-bit conversion column gains about 183 um^2 of macro area.
