@@ -165,8 +165,16 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 
 # Units past 40,000 cells are laid out by their repeated parts, each through
 # its own wrapper: one lane slice, one conversion column and one SHAKE128 core.
-PNR_PARTS     := lane_slice bconv_col prng_core
-PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice scale bconv_col auto prng_core
+# The logic around the parts goes through runs of its own:
+#   lane_one     rp_lane at the build's configuration with one lane: the
+#                constant store, the constant pipeline and the valid and tag
+#                stages beside one slice
+#   bconv_ctrl   rp_bconv without its columns: pass intake, read issue, the
+#                term sequencer, the y, key and result buffers, the shared
+#                operands and completion, with the column signals as ports
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl
+PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
+                 prng_core
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 

@@ -16,3 +16,5 @@ rp_prng_syn.sv
 rp_lane_slice_syn.sv
 rp_bconv_col_syn.sv
 rp_prng_core_syn.sv
+rp_lane_one_syn.sv
+rp_bconv_ctrl_syn.sv
