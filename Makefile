@@ -172,9 +172,17 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 #   bconv_ctrl   rp_bconv without its columns: pass intake, read issue, the
 #                term sequencer, the y, key and result buffers, the shared
 #                operands and completion, with the column signals as ports
-PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl
+#   prng_sampler one of the twelve rejection samplers of rp_prng, with its
+#                chunk buffers
+#   prng_seq     the key stream sequencer of rp_prng: micro-operation intake,
+#                credits, prime store, chunk jobs and completion
+# The chunk writer of rp_prng and its glue (abort register, absorb block, load
+# select) are not in any run. The writer reads the chunks of all twelve
+# samplers, so it cannot be cut from them at ports, and rp_prng without its
+# cores is past the memory that a layout run may take on the shared machine.
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
-                 prng_core
+                 prng_core prng_sampler prng_seq
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 

@@ -18,3 +18,5 @@ rp_bconv_col_syn.sv
 rp_prng_core_syn.sv
 rp_lane_one_syn.sv
 rp_bconv_ctrl_syn.sv
+rp_prng_sampler_syn.sv
+rp_prng_seq_syn.sv
