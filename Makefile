@@ -177,9 +177,10 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 #   prng_seq     the key stream sequencer of rp_prng: micro-operation intake,
 #                credits, prime store, chunk jobs and completion
 # The chunk writer of rp_prng and its glue (abort register, absorb block, load
-# select) are not in any run. The writer reads the chunks of all twelve
-# samplers, so it cannot be cut from them at ports, and rp_prng without its
-# cores is past the memory that a layout run may take on the shared machine.
+# select) are in no run. The writer reads the chunks of all twelve samplers
+# (98,304 bits at W64), so it cannot be cut from them at ports, and rp_prng
+# without its cores, about 400,000 cells by the W64 full synthesis, was not
+# taken as one run.
 PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
                  prng_core prng_sampler prng_seq
