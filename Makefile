@@ -179,8 +179,9 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 # The chunk writer of rp_prng and its glue (abort register, absorb block, load
 # select) are in no run. The writer reads the chunks of all twelve samplers
 # (98,304 bits at W64), so it cannot be cut from them at ports, and rp_prng
-# without its cores, about 400,000 cells by the W64 full synthesis, was not
-# taken as one run.
+# without its cores holds twelve samplers of about 30,000 cells each, which
+# was not taken as one run (rp_prng at W64 layout synthesizes to 523,957
+# cells).
 PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
                  prng_core prng_sampler prng_seq
