@@ -165,8 +165,26 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 
 # Units past 40,000 cells are laid out by their repeated parts, each through
 # its own wrapper: one lane slice, one conversion column and one SHAKE128 core.
-PNR_PARTS     := lane_slice bconv_col prng_core
-PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice scale bconv_col auto prng_core
+# The logic around the parts goes through runs of its own:
+#   lane_one     rp_lane at the build's configuration with one lane: the
+#                constant store, the constant pipeline and the valid and tag
+#                stages beside one slice
+#   bconv_ctrl   rp_bconv without its columns: pass intake, read issue, the
+#                term sequencer, the y, key and result buffers, the shared
+#                operands and completion, with the column signals as ports
+#   prng_sampler one of the twelve rejection samplers of rp_prng, with its
+#                chunk buffers
+#   prng_seq     the key stream sequencer of rp_prng: micro-operation intake,
+#                credits, prime store, chunk jobs and completion
+# The chunk writer of rp_prng and its glue (abort register, absorb block, load
+# select) are in no run. The writer reads the chunks of all twelve samplers
+# (98,304 bits at W64), so it cannot be cut from them at ports, and rp_prng
+# without its cores holds twelve samplers of about 30,000 cells each, which
+# was not taken as one run (rp_prng at W64 layout synthesizes to 523,957
+# cells).
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
+PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
+                 prng_core prng_sampler prng_seq
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 
