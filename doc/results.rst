@@ -208,7 +208,14 @@ normal. Areas are in um^2 and include the RAM macros. Wall time and peak memory 
 step, with one thread on the shared machine at a load of about 15 on its 8 cores.
 
 The runs of the current RTL are given in the following table. The worst path is the bare-netlist path that
-misses the clock by most, from its start point to its end point.
+misses the clock by most, from its start point to its end point. rp_lane was synthesized with two threads at a
+load of about 6. Its first W32 full run (2,189,435 cells, +43 ps) missed by -2,366 ps in the bare netlist from
+the constant broadcast register through the write decode to the address pins of every constant RAM macro, and
+its first W64 full run (3,672,400 cells) missed the estimate by 32 ps, because synthesis had merged the q
+registers of the 64 Montgomery multipliers of each stage into one that drove every lane. The decode now runs
+before the register with one copy per RAM, and each multiplier keeps its own q register; the figures below are
+those of the changed RTL. The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's
+64 load slots, and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -263,18 +270,18 @@ misses the clock by most, from its start point to its end point.
      - 14 s, 0.2 GB
      - ``make synth-lane_ctrl-w32``
    * - rp_lane, W64 full
-     - not run
-     - 
-     - 
-     - not run for this release, for want of time on the shared machine
-     - 
+     - 3,731,812 (283,546 flip-flops)
+     - 470,362
+     - +69 / -434 ps
+     - ``u_lane.g_lane[44].u_slice.u_second.m_q[20]`` to ``total_sum_low_q[63]`` of the same slice, inside the lane slice that meets the clock in layout
+     - 17 min, 11.0 GB
      - ``make synth-lane-w64``
    * - rp_lane, W32 full
-     - not run
-     - 
-     - 
-     - not run for this release, for want of time on the shared machine
-     - 
+     - 2,219,890 (273,275 flip-flops)
+     - 288,178
+     - +0 / -692 ps
+     - ``u_lane.g_lane[40].u_slice.u_second.m_q[1]`` to ``total_sum_high_q[15]`` of the same slice, inside the lane slice that meets the clock in layout
+     - 10 min, 6.1 GB
      - ``make synth-lane-w32``
    * - rp_ew, W64 full
      - 26,967 (1,356 flip-flops)
@@ -1179,15 +1186,18 @@ Layout results
 ``make pnr`` takes each layout-size build as a list of runs through the wrappers in ``syn/wrappers``, from one
 ``config.mk`` per build (``syn/pnr/<build>``) and ``syn/rp_clock.sdc``. Units are laid out whole where the flow
 takes them. The lanes, the conversion array and the key generator, each far past 40,000 synthesized cells, are
-laid out by their repeated part (one lane slice, one conversion column, one SHAKE128 core), and the logic around
-the parts is then not laid out. The whole tops are 1.5 million (W32) and
-2.6 million (W64) cells and were not taken whole (known issue K3).
+laid out by their repeated part (one lane slice, one conversion column, one SHAKE128 core, one rejection
+sampler) and by the logic around the parts: rp_lane with one lane (its constant store, constant pipeline and
+valid and tag stages), rp_bconv without its columns (``rp_bconv_ctrl``) and the sequencer of rp_prng. The chunk
+writer of rp_prng and its small glue are in no run (K3). The whole tops are 1.5 million (W32) and 2.6 million
+(W64) cells and were not taken whole. The register files of rp_ntt are placed in back-to-back columns with
+channels between them (``syn/pnr/rp_macro_columns.tcl``) in a core at 35% utilization, because the first W64
+run, with the macros placed by the flow, was still congested at global routing when it was stopped.
 
 Every port of a unit meets a register of a neighbouring unit on the same clock tree. The port delays (a third of
 the period as the maximum, 5% as the minimum, on every port) are therefore given on a virtual clock, which the
-router holds at the tree's arrival at the registers from the floorplan on. The runs marked "earlier constraints"
-were made with the delays on the clock port instead, which leaves every input short of hold by the tree's
-insertion delay.
+router holds at the tree's arrival at the registers from the floorplan on. Every run of the table was made
+under these constraints.
 
 Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
 pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make
@@ -1233,6 +1243,38 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 39.4%
      - +431.4 / +43.6 ps
      - +962.5 / +13.1 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_lane_one (rp_lane with one lane: constant store, constant pipeline, valid and tag stages)
+     - 67,128
+     - 47.3%
+     - +338.0 / +54.6 ps
+     - +1,441.2 / +10.6 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
+     - 55,046
+     - 13.0%
+     - +571.6 / +43.1 ps
+     - +688.9 / +18.0 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_prng_sampler (one of twelve)
+     - 42,000
+     - 54.5%
+     - +1,528.4 / +44.0 ps
+     - +1,635.3 / +22.1 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_prng_seq
+     - 3,964
+     - 50.2%
+     - +714.1 / +64.1 ps
+     - +812.0 / +6.6 ps
      - 0
      - pass
      - equal
@@ -1324,69 +1366,101 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - 0
      - pass
      - equal
-   * - W64 layout, rp_csr
-     - 17,732
-     - 51.1%
-     - +1,307.4 / +39.5 ps
-     - +1,606.0 / +30.8 ps
+   * - W32 layout, rp_lane_one (as at W64 layout)
+     - 57,632
+     - 47.2%
+     - +515.5 / +41.8 ps
+     - +1,265.9 / +20.4 ps
      - 0
-     - pass, earlier constraints
+     - pass
+     - equal
+   * - W32 layout, rp_bconv_ctrl
+     - 65,187
+     - 19.5%
+     - +684.3 / +25.1 ps
+     - +743.1 / +11.0 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_prng_sampler (one of twelve)
+     - 39,003
+     - 51.5%
+     - +1,577.5 / +48.5 ps
+     - +1,636.3 / +22.2 ps
+     - 0
+     - pass
+     - equal
+   * - W32 layout, rp_prng_seq
+     - 15,449
+     - 48.4%
+     - +637.4 / +49.1 ps
+     - +758.2 / +33.1 ps
+     - 0
+     - pass
+     - equal
+   * - W64 layout, rp_csr
+     - 15,384
+     - 49.0%
+     - +1,336.6 / +48.6 ps
+     - +1,532.4 / +21.8 ps
+     - 0
+     - pass
      - equal
    * - W64 layout, rp_lane_ctrl
-     - 10,309
+     - 10,308
      - 4.9%
-     - +549.3 / +72.1 ps
-     - +746.5 / +33.3 ps
+     - +507.4 / +72.3 ps
+     - +704.6 / +33.3 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W64 layout, rp_auto
-     - 17,059
-     - 57.0%
-     - +849.1 / +13.4 ps
-     - +1,388.3 / +18.8 ps
+     - 16,727
+     - 56.8%
+     - +769.2 / +58.0 ps
+     - +1,259.5 / +18.1 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W64 layout, rp_ew
-     - 67,628
-     - 57.4%
-     - +577.4 / +13.9 ps
-     - +1,258.2 / +20.9 ps
+     - 52,804
+     - 51.2%
+     - +569.1 / +20.5 ps
+     - +1,126.0 / +20.5 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W32 layout, rp_csr
-     - 16,326
-     - 50.0%
-     - +1,348.7 / +20.8 ps
-     - +1,620.6 / +27.8 ps
+     - 15,539
+     - 49.1%
+     - +1,334.5 / +49.5 ps
+     - +1,537.6 / +19.1 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W32 layout, rp_lane_ctrl
-     - 6,114
-     - 10.7%
-     - +624.7 / +72.8 ps
-     - +775.8 / +33.2 ps
+     - 6,111
+     - 10.6%
+     - +576.3 / +72.9 ps
+     - +727.9 / +33.2 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W32 layout, rp_ew
-     - 62,926
-     - 52.7%
-     - +686.4 / +49.6 ps
-     - +1,312.9 / +24.1 ps
+     - 52,687
+     - 48.1%
+     - +606.2 / +58.7 ps
+     - +1,147.8 / +24.2 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
    * - W32 layout, rp_auto
-     - 22,432
-     - 48.8%
-     - +872.4 / +14.7 ps
-     - +1,395.0 / +18.8 ps
+     - 21,470
+     - 48.3%
+     - +762.2 / +59.6 ps
+     - +1,239.6 / +26.4 ps
      - 0
-     - pass, earlier constraints
+     - pass
      - equal
 
 The rp_auto rows were laid out before the row buffer was sliced. The cells are those of the routed netlist,
@@ -1433,12 +1507,10 @@ wrapper no longer maps arrays to fakeregfile_128x64: a 128-word array takes two 
 costs 183 um^2 of macro area per 64-bit column (rp_scale at W64 layout grew from 12,043 to 19,931 um^2 of cells
 and macros). The full-size builds take the same mapping and were not synthesized again here.
 
-The SHAKE128 core is the same in both builds, so its W64 run stands for both. Not laid out in this release:
-rp_cmd and rp_ntt of both builds, the lane slice of W64 layout (59,435 cells at 64 bits, ``make
-synth-unit-rp_lane_slice``), the conversion column of both builds (92,209 cells at 64 bits, ``make
-synth-unit-rp_bconv_col``), and the logic of rp_lane, rp_bconv and rp_prng around their parts. The whole lane,
-conversion, key-generator and transform units were not synthesized again at layout size; by the part counts
-above they are far past 40,000 cells. The gate-level test was not run on a netlist (K3).
+The SHAKE128 core is the same in both builds, so its W64 run stands for both. The runs of the lane slice,
+the conversion column, rp_ntt, rp_lane with one lane and rp_bconv_ctrl were synthesized before each Montgomery
+multiplier kept its own q register, a synthesis attribute that does not change the function. The gate-level
+results are given in K3.
 
 Formal proofs
 -------------
