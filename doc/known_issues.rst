@@ -30,8 +30,8 @@ The known issues are listed in the following table.
      - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
      - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets, and by up to about 1 ns on logic paths of minimum-size cells. The worst at full size are the operand RAM write address of rp_ew (-53,184 ps, 540 macro pins, ``make synth-ew-w64``), the estimate RAM write data of rp_scale_store (-43,987 ps, 448 macro pins, ``make synth-scale-w64``), the read address of the rp_auto row buffer behind the scratchpad grant (-20,957 ps, K22) and the store buffer write enable of rp_dma_store (-17,134 ps, 192 macro pins, ``make synth-dma-w64``). The twiddle slice tables of rp_twf_spread miss by -1,103 ps (36 pins, ``make synth-twf-w64``). The paths are listed in section Synthesis results.
-     - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit synthesized for this release. The load buffer of rp_dma_load, the local transform buffers of rp_ntt and the twiddle seed table of rp_twf_const were split into RAM parts or banks with registered copies of their enables, slots and addresses, so none of their nets now reaches more than eight macros, and their worst bare paths meet the clock. The other nets belong to units that were not changed for this; each can be split the same way. The unit layouts that ran (K3) meet setup at both corners.
+     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets, and by up to about 1 ns on logic paths of minimum-size cells. The worst at full size are the operand RAM write address of rp_ew (-53,184 ps, 540 macro pins, ``make synth-ew-w64``), the estimate RAM write data of rp_scale_store (-43,987 ps, 448 macro pins, ``make synth-scale-w64``), the read address of the rp_auto row buffer behind the scratchpad grant (-20,957 ps, K22) and the store buffer write enable of rp_dma_store (-17,134 ps, 192 macro pins, ``make synth-dma-w64``). The paths are listed in section Synthesis results.
+     - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit synthesized for this release. The load buffer of rp_dma_load, the local transform buffers of rp_ntt, the twiddle seed table of rp_twf_const and the constant RAMs of rp_lane were split into RAM parts or banks with registered copies of their enables, slots and addresses, so their worst bare paths meet the clock. The twiddle slice tables of rp_twf_spread (-1,103 ps bare at W64 full) meet the clock after the router's buffering, with +1,635.5 ps of setup on the read address at WC in the W64 layout of rp_ntt. rp_ew, rp_scale, rp_dma and rp_auto meet setup at both corners in their layouts (K3), at layout size, with fewer macros on each net than at full size. The other nets at full size were not split.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
      - With the mapped multipliers its C++ is 109 MB (about 1 GB before), but the compile was not run to the end for this release.
@@ -99,8 +99,8 @@ The known issues are listed in the following table.
      - Closed. The architecture changes of this release had no review round of their own.
      - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
-     - The full-size builds were not synthesized as whole tops, and the W64 layout-size top and rp_lane at both full sizes were not synthesized again for this release.
-     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run on the current RTL for every other unit but rp_lane and the W32 conversion array, one unit at a time (section Synthesis results); rp_lane did not fit in the time left on the shared machine. The W32 layout-size top was synthesized again with every unit (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which leaves no room under the 9 GB of virtual memory that one synthesis run is given, and the one run allowed more went to rp_bconv at W64 full.
+     - The full-size builds were not synthesized as whole tops, and the W64 layout-size top was not synthesized again for this release.
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
@@ -119,3 +119,6 @@ The known issues are listed in the following table.
    * - K37
      - Verilator models built through the cocotb runner make every signal public, so arrays written in loops are committed element by element on every clock. 15 single-instance arrays of this kind remain in rp_lane, rp_bconv, rp_ew and rp_scale.
      - The stage lines of the lane slice and the delay line of the conversion column, the largest of them, are now packed arrays (section `Simulation speed`_). The rest were left, because at the top level the Python testbench, not the model, takes most of the time.
+   * - K38
+     - The equivalence job takes the unknown values of the RTL reference as don't-care for the whole unit once the reference writer lists any, so a pass says that the netlist agrees with the RTL wherever the RTL's value is known.
+     - In rp_dma the unknown values are reads past the end of flop FIFOs whose depth (40 and 42) is not a power of two. With unknown values required to match, the checks of rp_dma ended without an answer after 20 minutes; with them taken as don't-care they are decided in about two and a half minutes (``make equiv-dma-<build>``). rp_cmd also passes with the stricter setting. FIFO depths of a power of two, or a guarded read, would let the stricter setting return; neither was built.

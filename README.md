@@ -29,6 +29,18 @@ DMA ports around an SECDED scratchpad. Each command retires in ring order with a
                                                         +-----------+
 ```
 
+## Release
+
+This is release 1.0. Every feature below is built into the RTL of both builds and runs in the top-level tests of
+CI, and no known issue is a data corruption or a hang. The measured figures, each with the make target and the
+configuration that measured it, are given below and in `doc/results.rst`. The known issues of
+`doc/verification.rst` list every target that is missed and every item that is not built, with its figure and
+reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 (K4), the
+cycles between conversion passes (K13), the exactness count in full on every Table 1 set (K17) and the CI time
+(K26). Layout is made unit by unit and by repeated parts rather than as whole tops, the gate-level round trip
+on a whole layout-size netlist has not passed, and the full-size builds are synthesized unit by unit (K3, K14,
+K31).
+
 ## Features
 
 This release runs every command on both builds:
@@ -54,7 +66,8 @@ This release runs every command on both builds:
 - a scratchpad of 64 single-port banks with (72,64) SECDED per word, a layout that keeps every access pattern
   conflict-free, error injection and counters;
 - two AXI4 manager ports with 32 reads of 16 beats and 40 write bursts outstanding, bursts split at 4 KiB
-  boundaries; the key port holds one read each for key records and tables on top of the 32 of its stream;
+  boundaries; the key port holds one read each for key records and tables on top of the 32 of its stream, and its load
+  engine has 64 chunk slots so that the stream keeps its 32 reads at 500 cycles of latency;
 - a handle scoreboard that orders commands on handles, scratch handles, scratchpad rows, memory ranges and
   parameter sets, so every result equals in-order execution, while a transform that reads another's result
   issues behind it in the transform engine; loads and stores walked apart from the other commands, so that
@@ -115,9 +128,10 @@ them.
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
-| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, and lane_slice, bconv_col and prng_core as one part of the lanes, the conversion array and the key generator, whose control around the parts is not laid out (K3) |
-| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes fails |
+| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns and the sequencer of rp_prng; the chunk writer of rp_prng is in no run (K3) |
+| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and unknown values of the RTL are taken as don't-care where the reference lists them (K38) |
 | `make test-gate-<build>` | the synthesized netlist of a whole layout-size build in the simulator: `make test-gate-x-<build>` runs the register test from X and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset, and `make test-gate-run-<build>` runs the ntt and intt round trip of `test_one_limb_ntt_intt` from a random two-state start; only the first passed, on W32 layout (K3) |
+| `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
 
 The tools used for each step are listed in `tools/README.rst`.
 
