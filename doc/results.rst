@@ -25,10 +25,10 @@ The measured figures are given in the following table, each with the make target
      - at least 0.90
      - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
-   * - One limb at N = 2^16, ntt then intt of one handle back to back, 2 limbs, W64 full
+   * - One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full
      - 8,192 cycles per limb
-     - 8,551.8 cycles per limb, 4.4% above 8,192 (34,207 cycles for 4 limb transforms, 17,924 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.958. Not run with more limbs, over which the fill and the ntt-to-intt turn would spread further
-     - ``make test-perf-w64-test_ntt_n16``, which ``make perf-ntt16-w64`` runs
+     - 8,306.1 cycles per limb, 1.4% above 8,192 (132,897 cycles for 16 limb transforms, 67,270 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.986. With 2 limbs the figure was 8,551.8 (busy slots 0.958), so the rest is the fixed fill of each transform and the turn from ntt to intt
+     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (58 minutes of simulation at a load of about 7)
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
      - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
