@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Place and route, equivalence and the gate-level test are incomplete. Of the runs of ``make pnr``, these pass every criterion: cmd, dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds with the earlier port constraints. ntt of both builds (the W64 layout run was stopped at its clock-tree step when time ran out), cmd at W32 layout, the lane slice at W64 layout, the conversion column of both builds and the control of the lanes, the conversion array and the key generator around their parts were not laid out, so not every piece of logic of the layout builds has been laid out. The routed netlists of this release are proved equal to their RTL, except rp_cmd at W64 layout (``make equiv-cmd-w64_layout``, run at the lowest priority beside a CI run) and rp_dma at W64 layout and at W32 layout, whose checks ended without an answer within their 20 minutes (``make equiv-dma-w64_layout``, ``make equiv-dma-w32_layout``), with no difference found and 169,636 (W64) and 159,328 (W32) compare points undecided, on 800 and 750 seconds of processor time in the loaded machine; an undecided check counts as failed. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s). The ntt and intt round trip on that netlist (``make test-gate-run-w32_layout``) did not finish: from X it failed at its 67th clock edge after reset, when the ct port's ARVALID went unknown once traffic began, and from a random two-state start it had not reached its first clock edge after 6 minutes and was stopped. W64 layout was not run.
-     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts. The runs of this release took 8 to 41 minutes each on one thread of the shared machine at a load of about 15, and time ran out before the rest. The hold misses of rp_dma (-149.7 and -56.4 ps before) were input ports timed from the clock port against a clock tree of 365 to 768 ps; the port delays are now on a virtual clock that follows the tree, and rp_dma passes. The router violations of rp_scale (3,423 before) lay at the pin edges of fakeregfile_128x64, whose M4 supply stripes begin 24 nm past its pins; that macro is no longer mapped, and rp_scale routes without a violation. The csr, lane_ctrl, auto and ew runs were not repeated under the new constraints. The netlist of W32 layout (1,491,177 cells, synthesized in 341 s with three threads) came from the RTL before the last merges of this release, and its runs peaked at 17 GB. It ran at about 0.9 cycles per second, so the round trip of some ten thousand cycles would take hours. Why ARVALID went unknown from X was not traced; unknown words of RAM macros that were never written, passed through the netlist's muxes, are one possible cause. The W64 layout netlist (8.6 GB and 42 minutes of synthesis) was not made. The top level has no idle or error output; the harness checks the valid and ready outputs of the three ports and the interrupt.
+     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng, its abort register, absorb block and load select are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
+     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,306.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 1.4% above the target.
      - The butterfly count is exactly 8,192 per limb and 98.6% of the butterfly slots are busy, so the rest is the fixed fill of each transform and the turn from ntt to intt, about 114 cycles per transform (8,551.8 per limb over 2 limbs). Shortening that fill was not tried. The full-size builds simulate at 40 to 85 cycles per second; the 8-limb run took 58 minutes. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.

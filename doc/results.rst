@@ -1215,13 +1215,13 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - Result
      - Equivalence
    * - W64 layout, rp_cmd
-     - 146,220
-     - 49.7%
-     - +308.4 / +44.8 ps
-     - +977.2 / +14.3 ps
+     - 166,113
+     - 50.3%
+     - +351.5 / +37.3 ps
+     - +987.1 / +11.1 ps
      - 0
      - pass
-     - equal
+     - running
    * - W64 layout, rp_lane_slice (one of eight)
      - 63,216
      - 47.5%
@@ -1343,13 +1343,13 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_cmd
-     - 142,560
-     - 49.4%
-     - +320.2 / +44.8 ps
-     - +1,005.9 / +16.6 ps
+     - 164,184
+     - 50.2%
+     - +366.2 / +39.0 ps
+     - +1,010.5 / +9.2 ps
      - 0
      - pass
-     - equal
+     - running
    * - W32 layout, rp_bconv_col (one of eight)
      - 35,930
      - 15.3%
