@@ -1221,7 +1221,7 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - +987.1 / +11.1 ps
      - 0
      - pass
-     - running
+     - equal
    * - W64 layout, rp_lane_slice (one of eight)
      - 63,216
      - 47.5%
@@ -1349,7 +1349,7 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - +1,010.5 / +9.2 ps
      - 0
      - pass
-     - running
+     - equal
    * - W32 layout, rp_bconv_col (one of eight)
      - 35,930
      - 15.3%
