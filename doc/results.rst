@@ -1617,11 +1617,11 @@ issue cycle equals it (section Decode of the microarchitecture), and the proof r
 Coverage
 --------
 
-The line and branch coverage of a ``.ci/run`` of this release (``make coverage-report`` after ``make ci``,
-on a fresh clone with an empty home folder) is given in the following table. It merges the unit testbenches, the
-transform cases, the W32 layout top-level cases, the queue tests and the random-start cases of CI, run under
-Verilator; the W64 layout share (``make coverage-w64``) was not part of it. The run came before the last fixes
-of this release, which changed tests and CI sets but no RTL.
+The line and branch coverage of the ``.ci/run`` of this release (``make coverage-report`` after ``make ci``, on
+a fresh clone with an empty home folder, reported again on the same data after the exclusions of ``rp_pkg.sv``
+were moved to their lines) is given in the following table. It merges the unit testbenches, the transform
+cases, the W32 layout top-level cases, the queue tests and the random-start cases of CI, run under Verilator;
+the W64 layout share (``make coverage-w64``) was not part of it.
 
 .. list-table::
    :header-rows: 1
@@ -1632,8 +1632,8 @@ of this release, which changed tests and CI sets but no RTL.
      - Excluded lines
      - Result
    * - rp_cmd
-     - 98.4% (1,407 of 1,430)
-     - 98.0% (688 of 702)
+     - 98.4% (1,429 of 1,452)
+     - 98.3% (698 of 710)
      - 0
      - pass
    * - rp_csr
@@ -1642,8 +1642,8 @@ of this release, which changed tests and CI sets but no RTL.
      - 0
      - pass
    * - rp_dma
-     - 96.8% (300 of 310)
-     - 98.2% (275 of 280)
+     - 96.8% (302 of 312)
+     - 98.9% (281 of 284)
      - 0
      - pass
    * - rp_spad
@@ -1652,14 +1652,14 @@ of this release, which changed tests and CI sets but no RTL.
      - 0
      - pass
    * - rp_lane
-     - 96.0% (237 of 247)
-     - 96.7% (58 of 60)
+     - 96.0% (238 of 248)
+     - 96.9% (62 of 64)
      - 0
      - pass
    * - rp_ntt
-     - 99.4% (310 of 312)
+     - 99.7% (310 of 311)
      - 97.3% (142 of 146)
-     - 46
+     - 48
      - pass
    * - rp_twf
      - 98.7% (154 of 156)
@@ -1697,9 +1697,9 @@ of this release, which changed tests and CI sets but no RTL.
      - 33
      - pass
    * - total
-     - 98.4% (3,646 of 3,707)
-     - 98.3% (1,959 of 1,992)
-     - 109
+     - 98.4% (3,674 of 3,734)
+     - 98.6% (1,979 of 2,008)
+     - 111
      - pass
 
 The excluded lines are the package functions that run only during elaboration and the recovery default of the
@@ -1707,31 +1707,22 @@ transform scheduler, each with its reason in ``dv/coverage/exclusions.txt``. The
 name prefix, so ``rp_spad_req_reg.sv`` counts under rp_spad and ``rp_uop_table.sv`` under the packages and top
 level.
 
-Of the cover points, 106 were hit and 14 are waived because they cannot occur by construction, each with its
-reason in the exclusions. 15 bound FIFO and queue points are unhit and listed in
-``dv/coverage/known_misses.txt`` with what was tried (K24). Two points of the plan, auto in the coefficient
-domain on W64 and an ECC error while the key stream runs, were unhit in that run, because the W64 layout cases
-that hit them had moved to the extended set; both cases are back in CI, and each was checked on its own to hit
-its point (``make test-auto-w64_layout-test_auto_coefficient_domain``,
-``make test-ksw-w64_layout-test_ksw_ecc_error``).
+Of the cover points, 117 were hit and 20 are waived because they cannot occur by construction, each with its
+reason in the exclusions, and none is unhit. The bound points of the command queues and of the DMA trackers and
+FIFOs that the top level cannot fill are hit by the unit cases of ``make cov-test-cmd`` and ``make
+cov-test-dma``, and six of the waived points rest on an assertion of the RTL that checks the bound in every
+simulation (K24).
 
 CI time
 -------
 
-A ``.ci/run`` of this release on a fresh clone with an empty home folder took 46 minutes 0 seconds on the
-8-core machine, 300 minutes of user time, with two layout runs at the lowest priority beside it (K26). It ended
-with 917 passed and 9 failed. Seven failures were tests that still expected a command to hold its context and its
-footprint until it retires (``test_ntt_then_add``, ``test_add_then_ntt`` and the five set-change cases of
-``dv/tests/test_ksw.py``), and the two others were the cover points above; all were fixed after the run. The
-CI set had changed before it: the Verilator runs of ``test-vtop-ci``, the busy slots of W32 layout, the
-transform throughput case, the W64 layout copies of the ksw and automorphism cases that also run on W32 layout
-and the second keyed error seed moved to the extended set, and the queue tests, the random-start cases on the
-coverage model, the full-size transform model, the design review cases on W64 layout and the short exactness
-runs on the conversion path joined it.
-
-A second ``.ci/run`` on the final tree of this release, again from a fresh clone with an empty home folder,
-took 50 minutes 23 seconds (326 minutes of user time, with two layout runs at the lowest priority beside it
-for its first 35 minutes) and ended with 928 passed and 0 failed. Its coverage matches the table above but for
-rp_ntt, at 99.7% of lines (310 of 311, 48 excluded), and 108 cover points were hit, 14 waived and the 15 known
-bound points unhit.
+A ``.ci/run`` of this release on a fresh clone with an empty home folder took 53 minutes 59 seconds on the
+8-core machine, 322 minutes of user time, with four to six layout runs and their equivalence checks beside it at a
+lower priority, which held the load at 14 to 19 for most of the run (K26). It ended with 961 passed and 0
+failed. Against the previous release CI gained the unit queue cases of rp_cmd and rp_dma with their cover
+points, the design review cases RV1 and RV2, which now pass, and the key port's new cases. Its coverage report
+listed the seven exclusions of the configuration functions of ``rtl/rp_pkg.sv`` as matching nothing, because the
+package had grown by three lines; the exclusions were moved to their lines after the run, and ``make
+coverage-report`` on that run's data then gave the table above (98.4% of lines and 98.6% of branches in total,
+every unit at 92.6% of lines or more). 117 cover points were hit, 20 waived by construction and none unhit.
 

@@ -172,9 +172,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | met on the W64 N = 2^12 set on the conversion path (100,352 per command, none wrong); the other sets not measured in full (K17), none of their checked coefficients wrong | `make test-exact-path-w64_exact-12`, `make test-exact-full`, `make test-exact` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.3% in total, every unit at 92.6% of lines or more; 15 bound queue points unhit (K24) | `make coverage` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 117 cover points hit and 20 waived by construction, none unhit | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
-| CI time, `.ci/run` from a fresh clone | about half an hour | 50 minutes 23 seconds, 928 passed, 0 failed (K26) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone | about half an hour | 53 minutes 59 seconds, 961 passed, 0 failed, with layout runs beside it at a load of 14 to 19 (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 17 runs pass: cmd, dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 9 runs of this release are proved equal to their RTL, the rp_dma and rp_cmd checks undecided; ntt, cmd at W32 layout, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
