@@ -69,7 +69,7 @@ The known issues are listed in the following table.
      - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
      - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and follow each command by the context it issued into.
    * - K21
-     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,937) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
+     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,936) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
      - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.

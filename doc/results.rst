@@ -11,7 +11,7 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.950 (6,144 butterfly cycles in 6,470), measured again on the present lanes and twiddle ring (0.949 in the run before)
+     - 0.949 (6,144 butterfly cycles in 6,472) on the RTL of this release (0.950 in the previous release)
      - ``make test-busy-w64-12``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
@@ -135,7 +135,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,937 cycles, met by 1,031 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
+     - 18,936 cycles on the RTL of this release (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
@@ -1255,10 +1255,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 55,046
-     - 13.0%
-     - +571.6 / +43.1 ps
-     - +688.9 / +18.0 ps
+     - 52,614
+     - 12.8%
+     - +490.4 / +37.9 ps
+     - +653.4 / +12.0 ps
      - 0
      - pass
      - equal
@@ -1271,34 +1271,34 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W64 layout, rp_prng_seq
-     - 3,964
-     - 50.2%
-     - +714.1 / +64.1 ps
-     - +812.0 / +6.6 ps
+     - 4,027
+     - 50.5%
+     - +665.9 / +67.0 ps
+     - +778.2 / +5.4 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_dma
-     - 157,165
-     - 51.6%
-     - +541.6 / +28.6 ps
-     - +623.4 / +3.1 ps
+     - 154,307
+     - 47.5%
+     - +455.4 / +24.6 ps
+     - +583.0 / +1.0 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_scale
-     - 16,189
-     - 47.6%
-     - +987.7 / +56.9 ps
-     - +1,338.5 / +7.5 ps
+     - 15,995
+     - 47.5%
+     - +953.7 / +60.7 ps
+     - +1,317.6 / +4.0 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_spad
-     - 49,053
-     - 46.2%
-     - +159.4 / +47.1 ps
-     - +440.3 / +7.2 ps
+     - 53,902
+     - 46.3%
+     - +203.7 / +62.4 ps
+     - +441.3 / +12.5 ps
      - 0
      - pass
      - equal
@@ -1311,10 +1311,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_dma
-     - 136,992
-     - 51.5%
-     - +515.6 / +27.3 ps
-     - +616.2 / +8.6 ps
+     - 149,926
+     - 48.1%
+     - +403.1 / +36.9 ps
+     - +547.0 / +7.4 ps
      - 0
      - pass
      - equal
@@ -1399,50 +1399,50 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W64 layout, rp_csr
-     - 15,384
+     - 15,365
      - 49.0%
-     - +1,336.6 / +48.6 ps
-     - +1,532.4 / +21.8 ps
+     - +1,310.9 / +41.9 ps
+     - +1,532.3 / +21.5 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_lane_ctrl
-     - 10,308
+     - 10,344
      - 4.9%
-     - +507.4 / +72.3 ps
-     - +704.6 / +33.3 ps
+     - +514.8 / +73.3 ps
+     - +709.5 / +33.3 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_auto
-     - 16,727
-     - 56.8%
-     - +769.2 / +58.0 ps
-     - +1,259.5 / +18.1 ps
+     - 16,664
+     - 56.4%
+     - +782.9 / +56.1 ps
+     - +1,267.7 / +11.5 ps
      - 0
      - pass
      - equal
    * - W64 layout, rp_ew
-     - 52,804
-     - 51.2%
-     - +569.1 / +20.5 ps
-     - +1,126.0 / +20.5 ps
+     - 52,339
+     - 51.1%
+     - +509.4 / +26.4 ps
+     - +1,097.7 / +23.0 ps
      - 0
      - pass
      - equal
    * - W32 layout, rp_csr
-     - 15,539
-     - 49.1%
-     - +1,334.5 / +49.5 ps
-     - +1,537.6 / +19.1 ps
+     - 15,351
+     - 48.8%
+     - +1,324.6 / +43.9 ps
+     - +1,524.8 / +20.9 ps
      - 0
      - pass
      - equal
    * - W32 layout, rp_lane_ctrl
-     - 6,111
+     - 6,138
      - 10.6%
-     - +576.3 / +72.9 ps
-     - +727.9 / +33.2 ps
+     - +603.8 / +72.4 ps
+     - +740.5 / +33.1 ps
      - 0
      - pass
      - equal
