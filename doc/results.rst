@@ -1319,18 +1319,18 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_scale
-     - 71,634
+     - 72,413
      - 52.7%
-     - +1,023.2 / +48.7 ps
-     - +1,350.1 / +20.3 ps
+     - +1,079.2 / +43.5 ps
+     - +1,351.1 / +8.9 ps
      - 0
      - pass
      - equal
    * - W32 layout, rp_spad
-     - 33,147
+     - 33,682
      - 46.2%
-     - +125.0 / +34.4 ps
-     - +398.0 / +11.6 ps
+     - +130.2 / +73.8 ps
+     - +407.1 / +12.6 ps
      - 0
      - pass
      - equal
@@ -1359,10 +1359,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_ntt
-     - 158,153
-     - 41.0%
-     - +630.8 / +30.1 ps
-     - +1,210.5 / +17.0 ps
+     - 155,463
+     - 40.7%
+     - +580.3 / +40.6 ps
+     - +1,274.9 / +16.8 ps
      - 0
      - pass
      - equal
@@ -1375,10 +1375,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_bconv_ctrl
-     - 65,187
-     - 19.5%
-     - +684.3 / +25.1 ps
-     - +743.1 / +11.0 ps
+     - 64,458
+     - 19.4%
+     - +707.8 / +43.8 ps
+     - +757.2 / +18.1 ps
      - 0
      - pass
      - equal
@@ -1391,10 +1391,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_prng_seq
-     - 15,449
-     - 48.4%
-     - +637.4 / +49.1 ps
-     - +758.2 / +33.1 ps
+     - 15,569
+     - 48.1%
+     - +667.5 / +46.0 ps
+     - +768.3 / +33.1 ps
      - 0
      - pass
      - equal
@@ -1447,18 +1447,18 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W32 layout, rp_ew
-     - 52,687
-     - 48.1%
-     - +606.2 / +58.7 ps
-     - +1,147.8 / +24.2 ps
+     - 52,627
+     - 48.3%
+     - +587.4 / +62.1 ps
+     - +1,154.2 / +24.7 ps
      - 0
      - pass
      - equal
    * - W32 layout, rp_auto
-     - 21,470
-     - 48.3%
-     - +762.2 / +59.6 ps
-     - +1,239.6 / +26.4 ps
+     - 21,584
+     - 48.1%
+     - +771.6 / +61.4 ps
+     - +1,250.4 / +27.6 ps
      - 0
      - pass
      - equal
