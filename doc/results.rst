@@ -1507,10 +1507,12 @@ wrapper no longer maps arrays to fakeregfile_128x64: a 128-word array takes two 
 costs 183 um^2 of macro area per 64-bit column (rp_scale at W64 layout grew from 12,043 to 19,931 um^2 of cells
 and macros). The full-size builds take the same mapping and were not synthesized again here.
 
-The SHAKE128 core is the same in both builds, so its W64 run stands for both. The runs of the lane slice,
-the conversion column, rp_ntt, rp_lane with one lane and rp_bconv_ctrl were synthesized before each Montgomery
-multiplier kept its own q register, a synthesis attribute that does not change the function. The gate-level
-results are given in K3.
+The SHAKE128 core is the same in both builds, so its W64 run stands for both. Every unit that carries a
+context number was laid out again on the RTL of this release, with 16 contexts. The lane slice, the
+conversion column, rp_lane with one lane, the SHAKE128 core and the rejection sampler carry none, and their
+runs were made on earlier RTL of the same function: the lane slice, the column and rp_lane with one lane before
+each Montgomery multiplier kept its own q register, which is a synthesis attribute. The gate-level results are
+given in K3.
 
 Formal proofs
 -------------
