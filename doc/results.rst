@@ -1239,10 +1239,10 @@ equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The runs are 
      - pass
      - equal
    * - W64 layout, rp_ntt
-     - 214,600
-     - 39.4%
-     - +431.4 / +43.6 ps
-     - +962.5 / +13.1 ps
+     - 199,477
+     - 38.7%
+     - +383.7 / +33.0 ps
+     - +1,024.7 / +10.1 ps
      - 0
      - pass
      - equal

@@ -175,7 +175,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 117 cover points hit and 20 waived by construction, none unhit | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
 | CI time, `.ci/run` from a fresh clone | about half an hour | 53 minutes 59 seconds, 961 passed, 0 failed, with layout runs beside it at a load of 14 to 19 (K26) | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 17 runs pass: cmd, dma, scale, spad and one SHAKE128 core at W64 layout, dma, scale, spad and one lane slice at W32 layout, and csr, lane_ctrl, auto and ew of both builds under the earlier port constraints; 6 of the 9 runs of this release are proved equal to their RTL, the rp_dma and rp_cmd checks undecided; ntt, cmd at W32 layout, the W64 lane slice, the conversion columns and the logic around the parts are not laid out (K3) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 31 runs pass, 16 at W64 layout and 15 at W32 layout, and every routed netlist is proved equal to its RTL; the chunk writer of rp_prng is in no run, and the whole tops were not laid out (K3) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
