@@ -45,7 +45,6 @@ module rp_lane #(
 
   logic [RP_TBL_IDX_W-1:0] write_offset[RAMS];
   logic [        RAMS-1:0] write_hit;
-  logic [      ADDR_W-1:0] write_addr;
   logic [        RAMS-1:0] write_we_q;
   logic [      ADDR_W-1:0] write_addr_q[RAMS];
   logic [       WIDTH-1:0] write_data_q[RAMS];
@@ -58,11 +57,6 @@ module rp_lane #(
     write_hit[RAM_PRIME]    = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_PRIME)) && (write_offset[RAM_PRIME] < RP_TBL_IDX_W'(LIMBS));
     write_hit[RAM_QINV]     = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_QINV)) && (write_offset[RAM_QINV] < RP_TBL_IDX_W'(LIMBS));
     write_hit[RAM_R2]       = (const_wr_i.index >= RP_TBL_IDX_W'(TBL_R2)) && (write_offset[RAM_R2] < RP_TBL_IDX_W'(LIMBS));
-    unique case (1'b1)
-      write_hit[RAM_QINV]: write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_QINV]);
-      write_hit[RAM_R2]:   write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_R2]);
-      default:             write_addr = ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[RAM_PRIME]);
-    endcase
     read_addr = ADDR_W'(req_i.set) * ADDR_W'(LIMBS) + ADDR_W'(req_i.prime);
   end
 
@@ -74,11 +68,11 @@ module rp_lane #(
     end
   end
 
-  // the copies must not be merged by synthesis
+  // each copy loads only on writes to its own RAM
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_write_copy
     always_ff @(posedge clk_i) begin
       if (const_wr_i.valid && write_hit[ram]) begin
-        write_addr_q[ram] <= write_addr;
+        write_addr_q[ram] <= ADDR_W'(const_wr_i.set) * ADDR_W'(LIMBS) + ADDR_W'(write_offset[ram]);
         write_data_q[ram] <= const_wr_i.data[WIDTH-1:0];
       end
     end
