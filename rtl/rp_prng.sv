@@ -138,6 +138,7 @@ module rp_prng
   logic [SLOTS-1:0]                   free;
   logic [SLOTS-1:0]                   load;
   logic [SLOTS-1:0]                   full;
+  logic [SLOTS-1:0][rp_clog2(CHUNK+1)-1:0] fill;
   logic [SLOTS-1:0]                   release_slot;
   logic [SLOTS-1:0][SEQ_W-1:0]        seq;
   logic [SLOTS-1:0][CHUNK-1:0][WIDTH-1:0] chunk;
@@ -183,6 +184,7 @@ module rp_prng
         .release_i (release_slot[2*core+stream]),
         .free_o    (free[2*core+stream]),
         .full_o    (full[2*core+stream]),
+        .fill_o    (fill[2*core+stream]),
         .seq_o     (seq[2*core+stream]),
         .chunk_o   (chunk[2*core+stream])
       );
@@ -209,6 +211,7 @@ module rp_prng
     .window_i    (window),
     .window_row_i(window_row),
     .full_i      (full),
+    .fill_i      (fill),
     .seq_i       (seq),
     .chunk_i     (chunk),
     .release_o   (release_slot),

@@ -21,6 +21,7 @@ module rp_prng_sampler #(
   input  logic                                                  release_i,
   output logic                                                  free_o,
   output logic                                                  full_o,
+  output logic [         $clog2(rp_pkg::RP_PRNG_CHUNK+1)-1:0] fill_o,
   output logic [                                        SEQ_W-1:0] seq_o,
   output logic [rp_pkg::RP_PRNG_CHUNK-1:0][CFG.word_bits-1:0] chunk_o
 );
@@ -55,8 +56,12 @@ module rp_prng_sampler #(
   logic [ SEQ_W-1:0] seq_out;
 
   logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_q;
+  logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_d;
+  logic [ FILL_W+1:0]          fill_sum;
 
-  assign complete = running_q && (fill_q == FILL_W'(CHUNK));
+  // complete as the last words are written, so that the stream is free at a
+  // boundary that falls on that cycle
+  assign complete = running_q && (fill_sum >= (FILL_W + 2)'(CHUNK));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,6 +88,8 @@ module rp_prng_sampler #(
   // its next job at its next boundary instead of waiting until the writer
   // reaches the chunk. The move waits for an empty buffer and not for a release
   // in the same cycle, to keep the grant out of the enable of the buffer.
+  // The writer is offered the held chunk, or else the one being filled with
+  // its count of sampled words. A held chunk is always the older of the two.
 
   if (HOLD) begin : g_hold
     logic                        hold_full_q;
@@ -107,14 +114,15 @@ module rp_prng_sampler #(
 
     always_ff @(posedge clk_i) begin
       if (finish) begin
-        hold_q <= fill_chunk_q;
+        hold_q <= fill_chunk_d;
       end
     end
 
-    assign free_o  = !running_q;
+    assign free_o  = !running_q || finish;
     assign full_o  = hold_full_q;
-    assign seq_out = hold_seq_q;
-    assign chunk_o = hold_q;
+    assign seq_out = hold_full_q ? hold_seq_q : seq_q;
+    assign chunk_o = hold_full_q ? hold_q : fill_chunk_q;
+    assign fill_o  = hold_full_q ? FILL_W'(CHUNK) : (running_q ? fill_q : '0);
   end else begin : g_direct
     logic full_q;
 
@@ -136,6 +144,7 @@ module rp_prng_sampler #(
     assign full_o  = full_q;
     assign seq_out = seq_q;
     assign chunk_o = fill_chunk_q;
+    assign fill_o  = (running_q || full_q) ? fill_q : '0;
   end
 
   assign seq_o = seq_out;
@@ -203,7 +212,6 @@ module rp_prng_sampler #(
 
   logic [SAMPLES-1:0][FILL_W-1:0] place;
   logic [COUNT_W-1:0]             accepted;
-  logic [ FILL_W+1:0]             fill_sum;
 
   always_comb begin
     accepted = '0;
@@ -226,12 +234,17 @@ module rp_prng_sampler #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    fill_chunk_d = fill_chunk_q;
     for (int unsigned sample = 0; sample < SAMPLES; sample++) begin
       if (accept_q[sample] && place[sample] < FILL_W'(CHUNK)) begin
-        fill_chunk_q[place[sample][FILL_W-2:0]] <= sample_q[sample];
+        fill_chunk_d[place[sample][FILL_W-2:0]] = sample_q[sample];
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_chunk_q <= fill_chunk_d;
   end
 
 `ifndef SYNTHESIS
@@ -247,6 +260,14 @@ module rp_prng_sampler #(
   block_read_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (boundary_i && running_q && !clear_i) |-> (left_q == '0));
+
+  // the words of the chunk offered to the writer stay put once sampled
+  for (genvar word = 0; word < CHUNK; word++) begin : g_sampled
+    sampled_word_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(fill_o) > word && !clear_i) |=>
+        ((seq_o != $past(seq_o)) || (fill_o == '0) || $stable(chunk_o[word])));
+  end
 
   fill_in_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= FILL_W'(CHUNK));

@@ -20,6 +20,9 @@ module rp_prng_writer #(
   input  logic [                                                       7:0] window_i,
   input  logic [                                      rp_pkg::RP_ROW_W-1:0] window_row_i,
   input  logic [                                                 SLOTS-1:0] full_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // a row of two chunks takes only complete ones
+  input  logic [         SLOTS-1:0][$clog2(rp_pkg::RP_PRNG_CHUNK+1)-1:0] fill_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [                                    SLOTS-1:0][SEQ_W-1:0] seq_i,
   input  logic [SLOTS-1:0][rp_pkg::RP_PRNG_CHUNK-1:0][CFG.word_bits-1:0] chunk_i,
   output logic [                                                 SLOTS-1:0] release_o,
@@ -50,6 +53,8 @@ module rp_prng_writer #(
   localparam int unsigned LOG_WORD_COEFS = rp_clog2(rp_coef_per_word(CFG));
   localparam int unsigned BANK_AW = rp_bank_aw(CFG);
   localparam int unsigned ROW_W = RP_ROW_W;
+  localparam int unsigned FILL_W = rp_clog2(CHUNK + 1);
+  localparam bit EARLY = (ROWS_PER_CHUNK > 1);
 
   typedef logic [BANKS-1:0][RP_BANK_BITS-1:0] row_data_t;
 
@@ -105,10 +110,24 @@ module rp_prng_writer #(
   logic                                 part_last;
   logic                                 limb_last;
 
+  logic             started_q;
+  logic [SLOTS-1:0] sampled;
+
+  // Once a stream is under way, the rows of a head chunk still being sampled
+  // are taken as their words arrive, so a late chunk costs only the cycles by
+  // which its last row is late. The last row waits for the complete chunk,
+  // which releases the buffer. The first chunk of a stream is taken whole.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      sampled[slot] = EARLY && started_q && !part_last
+          && (32'(fill_i[slot]) >= (32'(part_q) + 1) * PART_COEFS);
+    end
+  end
+
   always_comb begin
     for (int unsigned part = 0; part < CHUNKS_PER_ROW; part++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        hit[part][slot] = full_i[slot] && (seq_i[slot] == head_seq_q + SEQ_W'(part));
+        hit[part][slot] = (full_i[slot] || sampled[slot]) && (seq_i[slot] == head_seq_q + SEQ_W'(part));
       end
       ready[part] = |hit[part];
     end
@@ -131,6 +150,16 @@ module rp_prng_writer #(
       for (int unsigned part = 0; part < CHUNKS_PER_ROW; part++) begin
         release_o = release_o | hit[part];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (start_i || clear_i) begin
+      started_q <= 1'b0;
+    end else if (fetch) begin
+      started_q <= 1'b1;
     end
   end
 
@@ -317,6 +346,27 @@ module rp_prng_writer #(
   last_row_of_limb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (granted && out_last_q && !clear_i) |-> (granted_rows_q == rows_per_limb_q - 1'b1));
+
+  // a row of a chunk still being sampled holds sampled words only, and the
+  // later rows of that chunk come from the same slot
+  logic [SLOTS-1:0] head_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      head_slot_q <= hit[0];
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_sampled
+    sampled_rows_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fetch && hit[0][slot] && !full_i[slot]) |->
+        (EARLY && !part_last && (fill_i[slot] >= FILL_W'((32'(part_q) + 1) * PART_COEFS))));
+  end
+
+  head_stays_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fetch && part_q != '0 && !start_i) |-> (hit[0] == head_slot_q));
 
   window_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

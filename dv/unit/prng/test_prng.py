@@ -297,6 +297,21 @@ async def test_rate_worst_primes(dut):
 
 
 @cocotb.test()
+async def test_rate_seeds(dut):
+    """The same rate over the stream seeds of generators 20 to 31 at both worst primes, each at least 64."""
+    bench = await setup(dut, seed=20)
+    rates = []
+    for seed in range(20, 32):
+        bench.rng = ref.new_rng(seed)
+        for bits in (20, 60 if bench.word_bits == 64 else 31):
+            rates.append((seed, bits, await measure_rate(bench, bits, f"seed {seed}, {bits}-bit prime")))
+    seed, bits, rate = min(rates, key=lambda entry: entry[2])
+    dut._log.info(f"RATE lowest of {len(rates)} runs: {rate:.3f} bytes per cycle (seed {seed}, {bits}-bit prime)")
+    low = [f"seed {seed} {bits}-bit: {rate:.3f}" for seed, bits, rate in rates if rate < 64]
+    assert not low, f"accepted-byte rate below 64 bytes per cycle: {', '.join(low)}"
+
+
+@cocotb.test()
 async def test_credits(dut):
     """A stream stops at its window, ignores other contexts' credits and resumes on its own."""
     bench = await setup(dut, seed=13)
@@ -402,3 +417,4 @@ async def test_skip_and_abort(dut):
     stream.ctx = 1
     stream.window = 4
     await run_stream(bench, stream, "after abort")
+
