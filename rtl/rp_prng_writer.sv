@@ -120,7 +120,7 @@ module rp_prng_writer #(
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       sampled[slot] = EARLY && started_q && !part_last
-          && (32'(fill_i[slot]) >= (32'(part_q) + 1) * PART_COEFS);
+          && (fill_i[slot] >= FILL_W'((32'(part_q) + 1) * PART_COEFS));
     end
   end
 
