@@ -930,7 +930,7 @@ rp_key_walk        walk over groups, positions and digits, window credits (share
 rp_prng_core       one SHAKE128 core: two stages of two Keccak-f[1600] rounds that alternate two chunk streams
 rp_prng_round      two rounds of Keccak-f[1600], combinational
 rp_prng_sampler    rejection sampling of one stream into its 128-word chunk buffer
-rp_prng_writer     in-order pick-up of complete chunks, bank placement and row writes into the window
+rp_prng_writer     in-order pick-up of chunk rows, bank placement and row writes into the window
 ================== ==============================================================================================
 
 Chunk generation
@@ -951,23 +951,37 @@ a permutation in every cycle. A single job register is therefore enough to feed 
 The sampler of a stream copies its block into a shift register and tests 128 bits per cycle (two W64 or four
 W32 words), so a block is read in 11 cycles, before the next one arrives. Each word is masked to the bit length of
 the prime and kept if it is below the prime, and kept words are appended to the chunk buffer. Once 128 words are
-kept, the rest of the stream is dropped and the chunk waits for the writer.
+kept, the rest of the stream is dropped and the chunk waits for the writer. The chunk counts as complete in the
+cycle in which its last words are written, so a stream whose last words land in the cycle of its boundary takes its
+next chunk at that boundary and not one permutation later.
 
 In the W32 builds every stream also has a second chunk buffer. A full chunk moves there when that buffer is
 empty, and the stream takes its next chunk at its next boundary. A W32 row of the layout-size build carries
-exactly the 64 bytes of the target, so the writer must find a complete chunk at the head in every cycle, and
-the twelve streams fill chunks only about 5 % faster than that at the worst primes (see Throughput). Without the second buffer
-a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and keep one
-buffer per stream.
+exactly the 64 bytes of the target, so the writer must find the next row at the head in every cycle, and the
+twelve streams fill chunks only about 7 % faster than that at the worst primes (see Throughput). Without the
+second buffer a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and
+keep one buffer per stream.
 
 Reorder and writer
 ------------------
 
-The chunk buffers of the twelve streams (the second buffers in the W32 builds) form the reorder buffer. The writer looks for the complete chunk whose
-sequence number is next, takes one row of it per cycle (two chunks per row in W32 full), places word w of sweep
-row r in bank w xor the sweep mask of row r (doc/interface.rst, Scratchpad layout) and writes the row at window_row + slot x rows per limb + r, where slot
-counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the
-grant of its last row, and the stream ends when every limb-digit has given its pulse.
+The chunk buffers of the twelve streams form the reorder buffer. Each stream offers the writer one chunk with
+its sequence number and its count of kept words. In the W32 builds that is the chunk in the second buffer, or
+else the one being filled, because the second buffer always holds the older chunk. The writer looks for the
+chunk whose sequence number is next and takes one row of it per cycle. A row of the full-size builds holds one
+complete chunk (W64) or two (W32). The writer places word w of sweep row r in bank w xor the sweep mask of
+row r (doc/interface.rst, Scratchpad layout) and writes the row at window_row + slot x rows per limb + r, where
+slot counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the grant of its last
+row, and the stream ends when every limb-digit has given its pulse.
+
+In the layout-size builds a chunk spans eight rows. Once the first row of a stream is written, the writer takes
+a row of the head chunk as soon as its 16 words are kept, so a late chunk delays the writer only by the cycles by
+which its last row is late. The last row waits for the complete chunk, whose pick-up frees the buffer. The first
+chunk of a stream is taken only when it is complete. Taking it earlier would end a stream up to 7 cycles sooner,
+but its rows would then be spread over the 80 or so cycles in which it is sampled. The assertions
+``sampled_rows_only`` and ``head_stays_in_slot`` of rp_prng_writer and ``sampled_word_stable`` of
+rp_prng_sampler check that a row holds kept words only, that the rows of a chunk come from one stream, and
+that a kept word does not change while it is offered.
 
 A skipped micro-operation, or a stream whose context is set in ``abort_i``, clears every stream and the row
 stage, lets a row already offered to the scratchpad finish, and then gives the remaining pulses, one per cycle.
@@ -978,20 +992,25 @@ Throughput
 
 At a prime just above a power of two about half of the words are kept. The twelve streams then squeeze about 84
 kept bytes per cycle, but each chunk drops the rest of its last block and waits one permutation for its next
-absorb, which leaves about 67 bytes per cycle in the W32 builds and 74 in the W64 builds. The rates of the
-following table were measured by ``test_rate_worst_primes`` over a stream of ten limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
-and primes drawn by the test. The targets are at least 64 bytes per cycle. From the micro-operation to the last
-done pulse the rates are 2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them
-before the first complete chunk.
+absorb, which leaves about 69 bytes per cycle in the W32 builds and 72 to 74 in the W64 builds. The rates of the
+following table were measured over a stream of ten limb-digits at N = 2^12 with every grant given, from the first
+to the last row write. ``test_rate_worst_primes`` draws one seed and the primes, and ``test_rate_seeds`` repeats
+the measurement with the stream seeds of generators 20 to 31 at both primes (24 runs) and gives the lowest rate.
+Each run must reach at least 64 bytes per cycle. From the micro-operation to the last done pulse the rates are
+2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them before the first complete
+chunk.
 
-=========== ================== ============ ============ ==============================================
-Build       Primes             Rate         Target met   Measured by
-=========== ================== ============ ============ ==============================================
-W64 layout  20 bit, 60 bit     68.6, 68.5   yes          ``make test-prng-w64_layout``
-W32 layout  20 bit, 31 bit     64.0, 64.0   yes          ``make test-prng-w32_layout``
-W64 full    20 bit, 60 bit     73.1, 72.8   yes          ``make test-prng-w64``
-W32 full    20 bit, 31 bit     67.3, 67.2   yes          ``make test-prng-w32``
-=========== ================== ============ ============ ==============================================
+=========== ================== ============ ============== ============ ==========================================
+Build       Primes             Rate         Lowest of 24   Target met   Measured by
+=========== ================== ============ ============== ============ ==========================================
+W64 layout  20 bit, 60 bit     72.1, 71.5   70.9           yes          ``make test-prng-w64_layout``
+W32 layout  20 bit, 31 bit     64.0, 64.0   64.0           yes          ``make test-prng-w32_layout``
+W64 full    20 bit, 60 bit     73.5, 73.0   72.0           yes          ``make test-prng-w64``
+W32 full    20 bit, 31 bit     68.7, 68.9   68.1           yes          ``make test-prng-w32``
+=========== ================== ============ ============== ============ ==========================================
 
-A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself, and it writes a row
-in every cycle from the first row to the last (2,560 rows in 2,559 cycles).
+A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself. It writes a row in
+every cycle from the first row to the last (2,560 rows in 2,559 cycles) in both runs of
+``test_rate_worst_primes`` and in 23 of the 24 runs of ``test_rate_seeds``. In the other run (seed 20, 31-bit
+prime) the second chunk is complete one cycle after the writer is ready for its last row, so the 2,560 rows
+take 2,560 cycles, exactly 64.0 bytes per cycle.

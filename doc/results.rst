@@ -163,7 +163,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-dma`` (``test_stream_rate``)
    * - Key generator, accepted bytes per cycle at the worst primes (just above a power of two), first to last row write
      - at least 64
-     - W64 full 73.1 (20 bit) and 72.8 (60 bit); W32 full 67.3 and 67.2 (20 and 31 bit); W64 layout 68.6 and 68.5; W32 layout 64.0 and 64.0, with no margin (K18)
+     - W64 full 73.5 (20 bit) and 73.0 (60 bit); W32 full 68.7 and 68.9 (20 and 31 bit); W64 layout 72.1 and 71.5; W32 layout 64.0 and 64.0, with no margin (K18). The lowest of 24 runs over the stream seeds of generators 20 to 31 at both primes (``test_rate_seeds``) is 72.0 (W64 full), 68.1 (W32 full), 70.9 (W64 layout) and 64.0 (W32 layout)
      - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
    * - Conversion passes back to back, three identical passes handed over in a row, W64 full, N = 2^12: extension of 2 primes to 6 and of 6 to 2, lift of 7, t/q step of 4 to 2, digit of c = 2
      - 64 products per cycle (768, 768, 448, 896 and 512 term cycles)
