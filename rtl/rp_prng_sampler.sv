@@ -56,7 +56,6 @@ module rp_prng_sampler #(
   logic [ SEQ_W-1:0] seq_out;
 
   logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_q;
-  logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_d;
   logic [ FILL_W+1:0]          fill_sum;
 
   // complete as the last words are written, so that the stream is free at a
@@ -93,10 +92,22 @@ module rp_prng_sampler #(
 
   if (HOLD) begin : g_hold
     logic                        hold_full_q;
+    logic                        moving_q;
     logic [ SEQ_W-1:0]           hold_seq_q;
     logic [CHUNK-1:0][WIDTH-1:0] hold_q;
 
     assign finish = complete && !hold_full_q;
+
+    // The words of the finishing cycle are still being written, so the copy
+    // follows a cycle later from the chunk buffer, which a new chunk does not
+    // write before its first block. Meanwhile the chunk buffer is offered.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        moving_q <= 1'b0;
+      end else begin
+        moving_q <= finish;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -113,15 +124,15 @@ module rp_prng_sampler #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (finish) begin
-        hold_q <= fill_chunk_d;
+      if (moving_q) begin
+        hold_q <= fill_chunk_q;
       end
     end
 
     assign free_o  = !running_q || finish;
     assign full_o  = hold_full_q;
     assign seq_out = hold_full_q ? hold_seq_q : seq_q;
-    assign chunk_o = hold_full_q ? hold_q : fill_chunk_q;
+    assign chunk_o = (hold_full_q && !moving_q) ? hold_q : fill_chunk_q;
     assign fill_o  = hold_full_q ? FILL_W'(CHUNK) : (running_q ? fill_q : '0);
   end else begin : g_direct
     logic full_q;
@@ -234,17 +245,12 @@ module rp_prng_sampler #(
     end
   end
 
-  always_comb begin
-    fill_chunk_d = fill_chunk_q;
+  always_ff @(posedge clk_i) begin
     for (int unsigned sample = 0; sample < SAMPLES; sample++) begin
       if (accept_q[sample] && place[sample] < FILL_W'(CHUNK)) begin
-        fill_chunk_d[place[sample][FILL_W-2:0]] = sample_q[sample];
+        fill_chunk_q[place[sample][FILL_W-2:0]] <= sample_q[sample];
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fill_chunk_q <= fill_chunk_d;
   end
 
 `ifndef SYNTHESIS
