@@ -956,7 +956,9 @@ cycle in which its last words are written, so a stream whose last words land in 
 next chunk at that boundary and not one permutation later.
 
 In the W32 builds every stream also has a second chunk buffer. A full chunk moves there when that buffer is
-empty, and the stream takes its next chunk at its next boundary. A W32 row of the layout-size build carries
+empty, and the stream takes its next chunk at its next boundary. The copy is made in the following cycle from
+the registered chunk buffer, which a new chunk does not write before its first block, and the chunk buffer is
+offered to the writer in that cycle. A W32 row of the layout-size build carries
 exactly the 64 bytes of the target, so the writer must find the next row at the head in every cycle, and the
 twelve streams fill chunks only about 7 % faster than that at the worst primes (see Throughput). Without the
 second buffer a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and
