@@ -61,7 +61,7 @@ The known issues are listed in the following table.
      - The count moved from the top level to the conversion-path testbench (``make test-exact-full``), which needs about 0.8 million cycles for the W64 N = 2^12 set and, by the term cycles of the passes, about 37 million for all ten sets. It ran at 150 to 700 cycles per second on the simulator at machine loads of 11 to 17 on 8 cores, and under Verilator no faster (section `Simulation speed`_), so the count ran one set at a time from 15:18 and reached the W64 N = 2^12 set in full and the W32 one in part.
    * - K18
      - On W32 layout the key generator supplies the regenerated half at the 64 bytes per cycle of the target with no margin, because a row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle. ``test_rate_seeds`` (the stream seeds of generators 20 to 31 at both worst primes, 24 runs, ``make test-prng-w32_layout``) gives 64.0 at the lowest. 23 runs write their 2,560 rows in 2,559 cycles, and the run of seed 20 at the 31-bit prime waits one cycle for the last row of its second chunk. Before the change below, 3 of the 24 runs gave 63.75, 63.8 and 63.9.
-     - The write times of the unit testbench placed the idle cycles after the first and after the twelfth chunk of a stream. All twelve streams take their first chunks within twelve cycles, so a second chunk that needs more of its stream than the first can complete after the writer is ready for it (8 idle cycles). The thirteenth chunk starts only when a stream has finished its first. A stream became free a cycle after its chunk completed, so a chunk that completed in the cycle of its boundary cost a whole permutation (11 idle cycles), and in the third run the thirteenth chunk needed seven blocks where the first needed six (6 idle cycles). The writer now takes the rows of a head chunk whose words are kept once a stream has written its first row, and a chunk is complete in the cycle its last words are written, so its stream takes the next job at a boundary in that cycle. From the operation to the last event the runs that gave 63.75, 63.8 and 63.9 end 12, 8 and 7 cycles sooner, and the other 21 one or two cycles sooner. The first chunk of a stream is still taken only when complete, and the remaining idle cycle is that of the second chunk. The change gives each W32 sampler a 4,096-bit select between its two chunk buffers. The synthesis step of ``make pnr-prng_sampler-w32_layout`` gives 31,346 cells and a layout estimate that meets the clock by 72 ps (31,014 cells and 105 ps before the change), and that of ``make pnr-prng_sampler-w64_layout`` 30,152 cells and 310 ps (30,121 and 16 ps before). The layout runs of rp_prng_sampler in the results were made before the change and were not repeated.
+     - The write times of the unit testbench placed the idle cycles after the first and after the twelfth chunk of a stream. All twelve streams take their first chunks within twelve cycles, so a second chunk that needs more of its stream than the first can complete after the writer is ready for it (8 idle cycles). The thirteenth chunk starts only when a stream has finished its first. A stream became free a cycle after its chunk completed, so a chunk that completed in the cycle of its boundary cost a whole permutation (11 idle cycles), and in the third run the thirteenth chunk needed seven blocks where the first needed six (6 idle cycles). The writer now takes the rows of a head chunk whose words are kept once a stream has written its first row, and a chunk is complete in the cycle its last words are written, so its stream takes the next job at a boundary in that cycle. From the operation to the last event the runs that gave 63.75, 63.8 and 63.9 end 12, 8 and 7 cycles sooner, and the other 21 one or two cycles sooner. The first chunk of a stream is still taken only when complete, and the remaining idle cycle is that of the second chunk. The change gives each W32 sampler a 4,096-bit select between its two chunk buffers. The synthesis step of ``make pnr-prng_sampler-w32_layout`` gives 31,346 cells and a layout estimate that meets the clock by 72 ps (31,014 cells and 105 ps before the change), and that of ``make pnr-prng_sampler-w64_layout`` 30,152 cells and 310 ps (30,121 and 16 ps before). The whole unit (``make synth-prng-w32_layout``) synthesizes to 622,159 cells with a layout estimate that meets the clock by 81 ps (609,082 cells and 125 ps before the change). Its bare netlist misses the clock by 121 ps on the path from a core's round counter through the job handshake to the key walk of the sequencer (by 343 ps before, on a chunk-buffer write). The layout runs of rp_prng_sampler in the results were made before the change and were not repeated, and the full-size builds were not synthesized again.
    * - K19
      - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
      - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
