@@ -271,7 +271,8 @@ test-bconv: test-bconv-w64_layout test-bconv-w32_layout
 
 $(BCONV_TESTS): test-bconv-%:
 	@$(STEP) test_bconv_$* $(SIM_RUN) --top tb_bconv --module test_bconv -f $(RTL_DIR)/rp_bconv.f \
-	  --source dv/unit/bconv/tb_bconv.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/bconv \
+	  --source dv/unit/bconv/tb_bconv.sv --source dv/unit/bconv/bconv_trace.sv --param CFG_SEL=$(CFG_SEL_$*) \
+	  --pythonpath dv/unit/bconv \
 	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* $(BCONV_ARGS) $(UNIT_ARGS)
 
 # the full-size array simulates at a few cycles per second on a shared machine, and the passes run

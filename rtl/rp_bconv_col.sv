@@ -288,20 +288,20 @@ module rp_bconv_col #(
   rp_bconv_front_t           at_v_write;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      v_write;
-  logic            [V_W-1:0] v_mag_q    [2][2];
-  logic                      v_neg_q    [2][2];
+  logic            [V_W-1:0] v_mag_q    [BUFFERS][2];
+  logic                      v_neg_q    [BUFFERS][2];
 
   assign at_v_write = front_i[F_LAST];
   assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux && (at_v_write.mode != BMODE_LIFT);
 
   always_ff @(posedge clk_i) begin
     if (v_write) begin
-      v_mag_q[at_v_write.block[0]][at_v_write.high] <= v_magnitude_q;
-      v_neg_q[at_v_write.block[0]][at_v_write.high] <= v_negative_q;
+      v_mag_q[at_v_write.buffer][at_v_write.high] <= v_magnitude_q;
+      v_neg_q[at_v_write.buffer][at_v_write.high] <= v_negative_q;
     end
     if (lift_write) begin
-      v_mag_q[front_i[F_Z].block[0]][front_i[F_Z].high] <= V_W'(lift_v_q);
-      v_neg_q[front_i[F_Z].block[0]][front_i[F_Z].high] <= 1'b0;
+      v_mag_q[front_i[F_Z].buffer][front_i[F_Z].high] <= V_W'(lift_v_q);
+      v_neg_q[front_i[F_Z].buffer][front_i[F_Z].high] <= 1'b0;
     end
   end
 
@@ -324,8 +324,8 @@ module rp_bconv_col #(
   logic                        lift_negate_q;
 
   assign at_operand  = back_i[S_OPERAND];
-  assign operand_v   = v_mag_q[at_operand.block[0]][at_operand.high];
-  assign operand_neg = v_neg_q[at_operand.block[0]][at_operand.high];
+  assign operand_v   = v_mag_q[at_operand.buffer][at_operand.high];
+  assign operand_neg = v_neg_q[at_operand.buffer][at_operand.high];
   assign key_operand = (at_operand.mode == BMODE_IP) && (at_operand.term == TERM_SRC);
 
   always_ff @(posedge clk_i) begin

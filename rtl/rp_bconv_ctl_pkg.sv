@@ -12,6 +12,7 @@ package rp_bconv_ctl_pkg;
   localparam int unsigned EST_C_W = 128;  // rho or theta'
   localparam int unsigned ENTRY_W = 6;    // y buffer entries of one block
   localparam int unsigned SLOT_W  = 5;    // result rows
+  localparam int unsigned BUFFERS = 3;    // y, key and v buffers
 
   function automatic int unsigned chunks(int unsigned width);
     return (width + CHUNK - 1) / CHUNK;
@@ -101,7 +102,7 @@ package rp_bconv_ctl_pkg;
   // Blocks and result rows
   // ---------------------------------------------------------------------------
 
-  // block held in one of the two y buffers, up to four in flight
+  // block held in one of the three y buffers, up to four in flight
   typedef struct packed {
     rp_bconv_pkg::rp_bconv_mode_e            mode;
     logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] src_count;
@@ -142,7 +143,8 @@ package rp_bconv_ctl_pkg;
     logic                         aux;          // stored only: aux limb of BMODE_TQ, every row of BMODE_IP
     logic                         key;          // BMODE_IP key row, stored in the key buffer
     rp_bconv_pkg::rp_bconv_mode_e mode;
-    logic [1:0]                   block;        // of four in flight, the low bit picks the buffer
+    logic [1:0]                   block;        // of four in flight
+    logic [1:0]                   buffer;       // y, key and v buffer of the block
     logic [ENTRY_W-1:0]           entry;
     logic                         first;        // first source of the block
     logic                         last_src;
@@ -159,6 +161,7 @@ package rp_bconv_ctl_pkg;
     rp_bconv_term_e               term;
     rp_bconv_pkg::rp_bconv_mode_e mode;
     logic [1:0]                   block;
+    logic [1:0]                   buffer;
     logic                         first;        // first term of the target
     logic                         last;
     logic [SLOT_W-1:0]            slot;

@@ -60,10 +60,10 @@ module rp_bconv_ctrl #(
   localparam int unsigned LAT = RP_SPAD_LAT;
   localparam int unsigned LIMBS = CFG.limbs_max;
   localparam int unsigned LOG_LIMBS = rp_clog2(LIMBS);
-  localparam int unsigned Y_ROWS = 4 * LIMBS;
+  localparam int unsigned Y_ROWS = 2 * BUFFERS * LIMBS;
   localparam int unsigned KEYS = 2 * rp_group_max(CFG);
   localparam int unsigned LOG_KEYS = rp_clog2(KEYS);
-  localparam int unsigned KEY_ROWS = 4 * KEYS;
+  localparam int unsigned KEY_ROWS = 2 * BUFFERS * KEYS;
 
   // result rows cover the back-end latency at one target every two cycles
   localparam int unsigned RESULT_ROWS = 16;
@@ -82,6 +82,7 @@ module rp_bconv_ctrl #(
     logic                key;
     rp_bconv_mode_e      mode;
     logic [1:0]          block;
+    logic [1:0]          buffer;
     index_t              entry;
     logic                first;
     logic                last_src;
@@ -108,10 +109,11 @@ module rp_bconv_ctrl #(
   logic                 front_valid_q;
   row_t                 front_row_q;
   index_t               front_read_q;
-  logic           [1:0] front_block_q;
+  logic           [2:0] front_block_q;
+  logic           [1:0] front_buffer_q;
   logic           [3:0] full;
   block_t         [3:0] block_q;
-  logic           [1:0] in_flight;
+  logic           [2:0] in_flight;
   logic                 claim_window;
   logic                 accept;
   logic           [3:0] limb_shift;
@@ -149,10 +151,10 @@ module rp_bconv_ctrl #(
   /* verilator lint_on UNUSEDSIGNAL */
   read_info_t read_info;
 
-  // A block takes its buffer once the block two ahead of it is released or in
-  // its last CLAIM_AHEAD term cycles.
-  assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 2'd2)
-      || ((in_flight == 2'd2) && claim_window));
+  // A block takes its buffer once the block three ahead of it is released or
+  // in its last CLAIM_AHEAD term cycles.
+  assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 3'(BUFFERS))
+      || ((in_flight == 3'(BUFFERS)) && claim_window));
   assign read_last = ip_mode ? ip_read_last : (front_read_q == read_count - 1'b1);
   assign read_aux = (front_read_q >= pass_q.src_count);
 
@@ -169,7 +171,8 @@ module rp_bconv_ctrl #(
         aux: read_aux || ip_mode,
         key: ip_mode && ip_key,
         mode: pass_q.mode,
-        block: front_block_q,
+        block: front_block_q[1:0],
+        buffer: front_buffer_q,
         entry: ip_mode ? ip_entry : front_read_q,
         first: (front_read_q == '0),
         last_src: (front_read_q == pass_q.src_count - 1'b1),
@@ -203,6 +206,15 @@ module rp_bconv_ctrl #(
     end
   end
 
+  // buffers are taken in turn, block number mod BUFFERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_buffer_q <= '0;
+    end else if (choose_read && read_last) begin
+      front_buffer_q <= (front_buffer_q == 2'(BUFFERS - 1)) ? '0 : front_buffer_q + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Inner-product reads
   // ---------------------------------------------------------------------------
@@ -223,7 +235,7 @@ module rp_bconv_ctrl #(
 
   always_ff @(posedge clk_i) begin
     if (choose_read && front_read_q == '0) begin
-      block_q[front_block_q] <= '{
+      block_q[front_block_q[1:0]] <= '{
           mode: pass_q.mode,
           src_count: pass_q.src_count,
           dst_count: pass_q.dst_count,
@@ -384,6 +396,7 @@ module rp_bconv_ctrl #(
       front_in.key        = arrive_q.key;
       front_in.mode       = arrive_q.mode;
       front_in.block      = arrive_q.block;
+      front_in.buffer     = arrive_q.buffer;
       front_in.entry      = ENTRY_W'(arrive_q.entry);
       front_in.first      = arrive_q.first;
       front_in.last_src   = arrive_q.last_src;
@@ -425,7 +438,8 @@ module rp_bconv_ctrl #(
   /* verilator lint_off UNUSEDSIGNAL */  // the y and key buffers read the counts and the mode
   block_t                        issue_block;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [         1:0] back_block;
+  logic           [         2:0] back_block;
+  logic           [         1:0] back_buffer;
   index_t                        target;
   index_t                        term;
   logic                          high;
@@ -451,6 +465,7 @@ module rp_bconv_ctrl #(
       .target_start_o (target_start),
       .high_o         (high),
       .block_o        (back_block),
+      .buffer_o       (back_buffer),
       .issue_block_o  (issue_block),
       .term_o         (term),
       .target_o       (target),
@@ -556,9 +571,9 @@ module rp_bconv_ctrl #(
   index_t            y_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign y_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
+  assign y_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
   assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target) : term;
-  assign y_raddr = {back_block[0], y_entry[LOG_LIMBS-1:0], high};
+  assign y_raddr = {back_buffer, y_entry[LOG_LIMBS-1:0], high};
   assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
 
   rp_ram_1r1w #(
@@ -590,9 +605,9 @@ module rp_bconv_ctrl #(
   index_t              key_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign key_waddr = {front[F_Z].block[0], front[F_Z].entry[LOG_KEYS-1:0], front[F_Z].high};
+  assign key_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_KEYS-1:0], front[F_Z].high};
   assign key_entry = target[0] ? index_t'(issue_block.src_count + term) : term;
-  assign key_raddr = {back_block[0], key_entry[LOG_KEYS-1:0], high};
+  assign key_raddr = {back_buffer, key_entry[LOG_KEYS-1:0], high};
   assign key_re    = issue && (term_kind == TERM_SRC) && (issue_block.mode == BMODE_IP);
 
   rp_ram_1r1w #(
@@ -701,7 +716,7 @@ module rp_bconv_ctrl #(
 
   front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_in.valid |-> !full[front_in.block] && (2'(front_in.block - back_block) <= 2'd2));
+    front_in.valid |-> !full[front_in.block] && (3'(2'(front_in.block - back_block[1:0])) <= in_flight));
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
@@ -714,18 +729,73 @@ module rp_bconv_ctrl #(
   // no y or v write reaches a buffer whose earlier block the terms still read
   buffer_write_after_last_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front[F_Z].valid |-> !(full[back_block] && back_block != front[F_Z].block
-                           && back_block[0] == front[F_Z].block[0]));
+    front[F_Z].valid |-> !(full[back_block[1:0]] && back_block[1:0] != front[F_Z].block
+                           && back_buffer == front[F_Z].buffer));
 
   buffer_read_before_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_Z].valid && back[S_OPERAND].valid && back[S_OPERAND].block[0] == front[F_Z].block[0])
+    (front[F_Z].valid && back[S_OPERAND].valid && back[S_OPERAND].buffer == front[F_Z].buffer)
     |-> back[S_OPERAND].block == front[F_Z].block);
 
   v_write_after_last_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP}) && back[S_OPERAND].valid
-     && back[S_OPERAND].block[0] == front[F_LAST].block[0]) |-> back[S_OPERAND].block == front[F_LAST].block);
+     && back[S_OPERAND].buffer == front[F_LAST].buffer) |-> back[S_OPERAND].block == front[F_LAST].block);
+
+  // the blocks in flight hold distinct buffers, taken in turn
+  buffers_in_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(front_buffer_q) < BUFFERS) && (32'(in_flight) <= BUFFERS + 1)
+    && (32'(front_buffer_q) == (32'(back_buffer) + 32'(in_flight)) % BUFFERS));
+
+  claim_of_free_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (choose_read && front_read_q == '0) |-> (in_flight < 3'(BUFFERS)) || claim_window);
+
+  // Each y and key entry is read by the block that wrote it before it is
+  // written again, unless the read falls in the cycle of the write.
+  logic [  Y_ROWS-1:0] y_unread_q;
+  logic [KEY_ROWS-1:0] key_unread_q;
+  logic [         1:0] y_owner_q    [  Y_ROWS];
+  logic [         1:0] key_owner_q  [KEY_ROWS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_unread_q   <= '0;
+      key_unread_q <= '0;
+    end else begin
+      if (y_re) begin
+        y_unread_q[y_raddr] <= 1'b0;
+      end
+      if (key_re) begin
+        key_unread_q[key_raddr] <= 1'b0;
+      end
+      if (front[F_Z].valid && !front[F_Z].key) begin
+        y_unread_q[y_waddr] <= 1'b1;
+        y_owner_q[y_waddr]  <= front[F_Z].block;
+      end
+      if (front[F_Z].valid && front[F_Z].key) begin
+        key_unread_q[key_waddr] <= 1'b1;
+        key_owner_q[key_waddr]  <= front[F_Z].block;
+      end
+    end
+  end
+
+  y_entry_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_Z].valid && !front[F_Z].key) |-> !y_unread_q[y_waddr] || (y_re && y_raddr == y_waddr));
+
+  key_entry_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front[F_Z].valid && front[F_Z].key) |-> !key_unread_q[key_waddr] || (key_re && key_raddr == key_waddr));
+
+  y_read_of_own_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    y_re |-> y_owner_q[y_raddr] == back_block[1:0]);
+
+  key_read_of_own_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_re |-> key_unread_q[key_raddr] && (key_owner_q[key_raddr] == back_block[1:0]));
 
   // every row of an inner product is stored only, keys in the key buffer
   inner_product_rows_stored :

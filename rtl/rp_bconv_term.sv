@@ -20,7 +20,8 @@ module rp_bconv_term #(
     output logic                                                                 issue_o,
     output logic                                                                 target_start_o,
     output logic                                                                 high_o,
-    output logic                              [                             1:0] block_o,
+    output logic                              [                             2:0] block_o,
+    output logic                              [                             1:0] buffer_o,
     output rp_bconv_ctl_pkg::rp_bconv_block_t                                    issue_block_o,
     output logic                              [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] term_o,
     output logic                              [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] target_o,
@@ -50,7 +51,8 @@ module rp_bconv_term #(
   // two coefficients of each column on consecutive cycles. The sequencer only
   // waits before the first term of a target, for a free result row.
   rp_bconv_block_t                issue_block;
-  logic            [         1:0] back_block_q;
+  logic            [         2:0] back_block_q;
+  logic            [         1:0] back_buffer_q;
   logic            [         3:0] full_q;
   index_t                         term_left;
   index_t                         target_q;
@@ -66,9 +68,9 @@ module rp_bconv_term #(
   logic                           target_last;
   rp_bconv_back_t                 back_in;
 
-  assign issue_block = block_i[back_block_q];
+  assign issue_block = block_i[back_block_q[1:0]];
   assign target_start = (term_q == '0) && !high_q;
-  assign issue = full_q[back_block_q] && (!target_start || (result_used_i < (RESULT_W + 1)'(RESULT_ROWS)));
+  assign issue = full_q[back_block_q[1:0]] && (!target_start || (result_used_i < (RESULT_W + 1)'(RESULT_ROWS)));
   assign term_last = (term_q == term_count - 1'b1);
   assign target_last = (target_q == issue_block.dst_count - 1'b1);
 
@@ -88,15 +90,16 @@ module rp_bconv_term #(
     end else begin
       term_kind = TERM_VHI;
     end
-    back_in       = '0;
-    back_in.valid = issue;
-    back_in.high  = high_q;
-    back_in.term  = term_kind;
-    back_in.mode  = issue_block.mode;
-    back_in.block = back_block_q;
-    back_in.first = (term_q == '0);
-    back_in.last  = term_last;
-    back_in.slot  = SLOT_W'(target_start ? result_alloc_q : slot_q);
+    back_in        = '0;
+    back_in.valid  = issue;
+    back_in.high   = high_q;
+    back_in.term   = term_kind;
+    back_in.mode   = issue_block.mode;
+    back_in.block  = back_block_q[1:0];
+    back_in.buffer = back_buffer_q;
+    back_in.first  = (term_q == '0);
+    back_in.last   = term_last;
+    back_in.slot   = SLOT_W'(target_start ? result_alloc_q : slot_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,7 +178,7 @@ module rp_bconv_term #(
   assign term_left = term_count - term_q;
 
   // Within a target the terms issue every cycle, so the cycles left are known.
-  assign claim_window_o = full_q[back_block_q] && target_last && (!target_start || issue)
+  assign claim_window_o = full_q[back_block_q[1:0]] && target_last && (!target_start || issue)
       && ({term_left, 1'b0} - (RP_BCONV_IDX_W + 1)'(high_q) <= (RP_BCONV_IDX_W + 1)'(CLAIM_AHEAD));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,8 +192,17 @@ module rp_bconv_term #(
         full_q[front_z_i.block] <= 1'b1;
       end
       if (block_released) begin
-        full_q[back_block_q] <= 1'b0;
+        full_q[back_block_q[1:0]] <= 1'b0;
       end
+    end
+  end
+
+  // buffers are taken in turn, block number mod BUFFERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_buffer_q <= '0;
+    end else if (block_released) begin
+      back_buffer_q <= (back_buffer_q == 2'(BUFFERS - 1)) ? '0 : back_buffer_q + 1'b1;
     end
   end
 
@@ -217,6 +229,7 @@ module rp_bconv_term #(
   assign target_start_o = target_start;
   assign high_o         = high_q;
   assign block_o        = back_block_q;
+  assign buffer_o       = back_buffer_q;
   assign issue_block_o  = issue_block;
   assign term_o         = term_q;
   assign target_o       = target_q;
@@ -230,7 +243,10 @@ module rp_bconv_term #(
 
 `ifndef SYNTHESIS
   back_from_full_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> full_q[back_block_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> full_q[back_block_q[1:0]]);
+
+  back_buffer_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(back_buffer_q) < BUFFERS);
 
   no_matrix_constant_in_inner_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -490,7 +490,9 @@ async def test_cycles_per_pass(dut):
         # pass of a stream of passes. The repeats rewrite the same targets with the same values.
         for _ in range(BACK_TO_BACK):
             bench.submit(conv, log_n, src_row, dst_row, aux_row, gap_at=1 if gap else 0, gap=gap)
+        before = trace_counters(dut)
         await bench.run(f"back to back {mode} l={l} k={k}")
+        log_trace(dut, f"{mode} l={l} k={k} back to back", before, rows)
         spacing = (bench.done_at[-1] - bench.done_at[-BACK_TO_BACK]) / (BACK_TO_BACK - 1)
         dut._log.info(f"cycles per pass back to back: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: "
                       f"{spacing:.1f} ({rows * 2 * k * terms} term cycles)")
@@ -515,6 +517,46 @@ async def test_cycles_per_pass(dut):
         dut._log.info(f"cycles per pass: IP count={count} partial={partial} N=2^{log_n} lanes={bench.lanes}: "
                       f"{cycles} ({rows} blocks, {reads} reads each, {rows * 2 * reads} read cycles in all)")
     assert not bench.errors
+
+
+BUFFERS = 3
+TRACE_COUNTERS = ("busy_cycles", "term_cycles", "term_fill_wait", "term_row_wait", "claim_wait", "read_wait", "reads",
+                  "writes", "claim_count", "fill_count", "start_count")
+TRACE_EVENTS = ("claim_at", "last_read_at", "filled_at", "start_at")
+
+
+def trace_counters(dut):
+    trace = dut.u_bconv.u_ctrl.u_trace
+    return {name: int(getattr(trace, name).value) for name in TRACE_COUNTERS}
+
+
+def log_trace(dut, label, before, blocks):
+    """Stage counters since before, and the events of the blocks of the middle pass that are still held."""
+    trace = dut.u_bconv.u_ctrl.u_trace
+    after = trace_counters(dut)
+    delta = {name: after[name] - before[name] for name in TRACE_COUNTERS}
+    dut._log.info(f"stage counters: {label}: " + ", ".join(f"{name} {delta[name]}" for name in TRACE_COUNTERS[:8]))
+    events = 64
+    first = before["start_count"] + 2 * blocks + blocks // 2
+    rows = []
+    for n in range(first, first + 4):
+        if n >= after["start_count"] or after["start_count"] - n > events:
+            break
+        at = {name: int(getattr(trace, name)[n % events].value) for name in TRACE_EVENTS}
+        rows.append(f"block {n}: claim {at['claim_at']}, last read +{at['last_read_at'] - at['claim_at']}, "
+                    f"filled +{at['filled_at'] - at['claim_at']}, first term +{at['start_at'] - at['claim_at']}")
+    for n in range(first + BUFFERS, first + 4):
+        if n >= after["start_count"] or after["start_count"] - n + BUFFERS > events:
+            break
+        claim = int(trace.claim_at[n % events].value)
+        owner = int(trace.start_at[(n - BUFFERS) % events].value)
+        spacing = [int(trace.start_at[(m + 1) % events].value) - int(trace.start_at[m % events].value)
+                   for m in range(n - BUFFERS, n)]
+        rows.append(f"block {n}: claimed {claim - owner} cycles after the first term of block {n - BUFFERS}, "
+                    f"whose buffer it takes; first terms of blocks {n - BUFFERS} to {n} spaced {spacing}")
+    for line in rows:
+        dut._log.info(f"block events: {label}: {line}")
+    return delta
 
 
 def ip_pass(bench, count, partial, log_n, prime=None):
