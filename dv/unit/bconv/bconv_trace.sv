@@ -19,7 +19,13 @@ module bconv_trace #(
     input logic       target_start_i,
     input logic       block_start_i,
     input logic       row_wait_i,
-    input logic       write_granted_i
+    input logic       write_granted_i,
+    input logic       request_i,
+    input logic       grant_i,
+    input logic       accept_i,
+    input logic [1:0] mode_i,
+    input logic [6:0] count_i,
+    input logic       done_i
 );
 
   // ---------------------------------------------------------------------------
@@ -35,6 +41,7 @@ module bconv_trace #(
   int unsigned read_wait;
   int unsigned reads;
   int unsigned writes;
+  int unsigned grant_wait;
 
   logic [3:0] full_q;
   logic       filled;
@@ -51,6 +58,7 @@ module bconv_trace #(
       read_wait      <= 0;
       reads          <= 0;
       writes         <= 0;
+      grant_wait     <= 0;
       full_q         <= '0;
     end else begin
       full_q <= full_i;
@@ -75,6 +83,9 @@ module bconv_trace #(
       end
       if (write_granted_i) begin
         writes <= writes + 1;
+      end
+      if (request_i && !grant_i) begin
+        grant_wait <= grant_wait + 1;
       end
     end
   end
@@ -124,6 +135,60 @@ module bconv_trace #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // One line per pass
+  // ---------------------------------------------------------------------------
+
+  // Passes complete in order, so the counters at each done close the pass
+  // that was handed over first among those still open.
+  localparam int unsigned OPEN = 4;
+
+  int unsigned accepted;
+  int unsigned finished;
+  int unsigned accept_at   [OPEN];
+  int unsigned pass_mode   [OPEN];
+  int unsigned pass_count  [OPEN];
+  int unsigned last_done;
+  int unsigned last_busy;
+  int unsigned last_terms;
+  int unsigned last_fill;
+  int unsigned last_rows;
+  int unsigned last_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted   <= 0;
+      finished   <= 0;
+      last_done  <= 0;
+      last_busy  <= 0;
+      last_terms <= 0;
+      last_fill  <= 0;
+      last_rows  <= 0;
+      last_grant <= 0;
+    end else begin
+      if (accept_i) begin
+        accept_at[accepted%OPEN]  <= cycle;
+        pass_mode[accepted%OPEN]  <= 32'(mode_i);
+        pass_count[accepted%OPEN] <= 32'(count_i);
+        accepted                  <= accepted + 1;
+      end
+      if (done_i) begin
+        $display("bconv pass %0d: mode %0d, sources %0d, taken at %0d, done at %0d (%0d cycles, %0d after the last done); since the last done busy %0d, terms %0d, terms waiting for a filled block %0d, for a result row %0d, requests waiting for a grant %0d",
+                 finished, pass_mode[finished%OPEN], pass_count[finished%OPEN], accept_at[finished%OPEN], cycle,
+                 cycle - accept_at[finished%OPEN], cycle - last_done, busy_cycles - last_busy,
+                 term_cycles - last_terms, term_fill_wait - last_fill, term_row_wait - last_rows,
+                 grant_wait - last_grant);
+        finished   <= finished + 1;
+        last_done  <= cycle;
+        last_busy  <= busy_cycles;
+        last_terms <= term_cycles;
+        last_fill  <= term_fill_wait;
+        last_rows  <= term_row_wait;
+        last_grant <= grant_wait;
+      end
+    end
+  end
+
 endmodule
 
 bind rp_bconv_ctrl bconv_trace u_trace (
@@ -141,5 +206,11 @@ bind rp_bconv_ctrl bconv_trace u_trace (
     .target_start_i  (target_start),
     .block_start_i   (target_start && target == '0),
     .row_wait_i      (full[back_block] && target_start && !issue),
-    .write_granted_i (granted && req_write_q)
+    .write_granted_i (granted && req_write_q),
+    .request_i       (spad_req_o.valid),
+    .grant_i         (spad_rsp_i.gnt),
+    .accept_i        (accept),
+    .mode_i          (pass_i.mode),
+    .count_i         (pass_i.src_count),
+    .done_i          (done_o.valid)
 );

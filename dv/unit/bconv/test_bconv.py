@@ -521,7 +521,7 @@ async def test_cycles_per_pass(dut):
 
 BUFFERS = 3
 TRACE_COUNTERS = ("busy_cycles", "term_cycles", "term_fill_wait", "term_row_wait", "claim_wait", "read_wait", "reads",
-                  "writes", "claim_count", "fill_count", "start_count")
+                  "writes", "grant_wait", "claim_count", "fill_count", "start_count")
 TRACE_EVENTS = ("claim_at", "last_read_at", "filled_at", "start_at")
 
 
@@ -535,7 +535,7 @@ def log_trace(dut, label, before, blocks):
     trace = dut.u_bconv.u_ctrl.u_trace
     after = trace_counters(dut)
     delta = {name: after[name] - before[name] for name in TRACE_COUNTERS}
-    dut._log.info(f"stage counters: {label}: " + ", ".join(f"{name} {delta[name]}" for name in TRACE_COUNTERS[:8]))
+    dut._log.info(f"stage counters: {label}: " + ", ".join(f"{name} {delta[name]}" for name in TRACE_COUNTERS[:9]))
     events = 64
     first = before["start_count"] + 2 * blocks + blocks // 2
     rows = []
