@@ -676,11 +676,12 @@ reducer              two Montgomery reductions                canonical out_b, n
 
 Shared control words move through two stage pipelines beside the columns, one for the read side (front) and
 one for the terms (back), and carry the constants that the columns use at each stage. y values are kept in a
-y buffer RAM of four entries per limb (two buffers, two coefficients per column). The key rows of BMODE_IP
+y buffer RAM of six entries per limb (three buffers, two coefficients per column). The key rows of BMODE_IP
 go to a key buffer RAM of the same width with 2 g entries per buffer (g the largest group, 16 full and 4
 layout), because the MAC multiplier needs a digit and a key word of the same column in the same cycle. The v
 of each coefficient is kept in registers of the column, also per buffer. Up to four blocks are in flight, each
-with its own descriptor, and the low bit of the block number selects the buffer.
+with its own descriptor. Blocks take the three buffers in turn, and the front and the term sequencer each
+count the buffer modulo 3 beside the block number, which the control words carry.
 
 Pipeline
 --------
@@ -707,8 +708,10 @@ order, each term for the two coefficients of every column on two consecutive cyc
 constants at the first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait
 inside a target. Before the first term of a target the sequencer waits for a free row of the 16-row result buffer
 (``rp_bconv_result``), which is written by the reducers in two halves and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
-once the block that used the buffer before has been released, or has at most 10 term cycles left, because
-the first write of the new block cannot come earlier than 13 cycles after its claim.
+once the block that used the buffer before, three blocks earlier, has been released, or has at most 10 term
+cycles left, because the first write of the new block cannot come earlier than 13 cycles after its claim.
+The sequencer counts the cycles left only within the last target of a block, because a wait for a result row
+can come before any earlier target, so the window is 2 src_count cycles for a short last target.
 
 The terms of each mode are given in the following table.
 
@@ -764,38 +767,41 @@ The figures are measured by ``test_cycles_per_pass``, through ``make perf-bconv-
 =================== ================ ================ ================ ================
 Pass                W64 full         W32 full         W64 layout       W32 layout
 =================== ================ ================ ================ ================
-EXT l = 2, k = 6    829 (768)        430 (384)        6,280 (6,144)    6,190 (6,144)
-EXT l = 6, k = 2    867 (768)        438 (384)        6,542 (6,144)    6,198 (6,144)
-LIFT k = 7          497 (448)        260 (224)        3,708 (3,584)    3,620 (3,584)
-TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
-DIGIT c = 2, T = 4  693 (512)        344 (256)        5,248 (4,096)    4,904 (4,096)
+EXT l = 2, k = 6    819 (768)        @W32E26 (384)        6,195 (6,144)    6,190 (6,144)
+EXT l = 6, k = 2    827 (768)        @W32E62 (384)        6,203 (6,144)    6,198 (6,144)
+LIFT k = 7          487 (448)        @W32L7 (224)        3,623 (3,584)    3,620 (3,584)
+TQ l = 4, k = 2     955 (896)        @W32TQ (448)        7,227 (7,168)    7,222 (7,168)
+DIGIT c = 2, T = 4  563 (512)        @W32DG (256)        4,147 (4,096)    4,142 (4,096)
 =================== ================ ================ ================ ================
 
-The same test then hands the pass over three times back to back. The spacing of the done pulses, which is the
-cycles per pass of a stream of passes, is given in the following table beside the term cycles. The W32 full and
-W64 layout builds were not run with this part of the test.
+About 40 to 60 cycles of each pass fill and drain the pipelines. The same test then hands the pass over three
+times back to back. The spacing of the done pulses, which is the cycles per pass of a stream of passes, is
+given in the following table beside the term cycles.
 
-=================== ================ ================
-Pass                W64 full         W32 layout
-=================== ================ ================
-EXT l = 2, k = 6    778.5 (768)      6,144 (6,144)
-EXT l = 6, k = 2    810.5 (768)      6,144 (6,144)
-LIFT k = 7          458.5 (448)      3,584 (3,584)
-TQ l = 4, k = 2     896 (896)        7,168 (7,168)
-DIGIT c = 2, T = 4  650.5 (512)      4,864 (4,096)
-=================== ================ ================
+=================== ================ ================ ================ ================
+Pass                W64 full         W32 full         W64 layout       W32 layout
+=================== ================ ================ ================ ================
+EXT l = 2, k = 6    768 (768)        @B32E26 (384)        6,144 (6,144)    6,144 (6,144)
+EXT l = 6, k = 2    768 (768)        @B32E62 (384)        6,144 (6,144)    6,144 (6,144)
+LIFT k = 7          448 (448)        @B32L7 (224)        3,584 (3,584)    3,584 (3,584)
+TQ l = 4, k = 2     896 (896)        @B32TQ (448)        7,168 (7,168)    7,168 (7,168)
+DIGIT c = 2, T = 4  512 (512)        @B32DG (256)        4,096 (4,096)    4,096 (4,096)
+=================== ================ ================ ================ ================
 
-A pass whose source reads take a large share of its term cycles (EXT l = 6, k = 2 in W64 full), or one with
-few term cycles per block (DIGIT), stays above its term cycles in a stream. Its front needs longer to read a
-block and fill its estimate than the term cycles of one block plus the claim window of 10 term cycles, because
-the array has two y buffers.
+Every pass of the table runs at its term cycles in a stream. The terms of a block can start once its last v
+is written, which at W64 full is 28 cycles after its claim for two sources and 37 cycles for six. A block
+claims its buffer in the claim window of the block three earlier, so the front has the term cycles of two
+blocks and the window to fill it, which is more than that time for every pass of the table.
 
-About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
-from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
-cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
-The digit pass (first prime 1, a gap of 2) has only 16 term cycles per block, less than the time from a
-block's claim to its last v, so it runs at about 20 cycles per block. A digit with more targets, as in key
-switching, has more term cycles per block than that and is bound by its terms.
+With two buffers the front had only the term cycles of one block and the window. The stage counters of the
+unit testbench (``dv/unit/bconv/bconv_trace.sv``, bound to ``rp_bconv_ctrl``) traced the gap to the terms,
+which waited for a filled block. In three digit passes back to back (W32 layout, N = 2^10) the terms issued in
+3,072 and waited for a filled block in 615 of 3,687 busy cycles, and never waited for a result row or a
+scratchpad grant. The digit's last target has 4 term cycles, so each block claimed its buffer 12 cycles
+after the first term of the block two earlier and started its terms 26 cycles after the claim, 6 cycles after
+the block before it had ended. Every second block therefore started 22 cycles after the one before instead
+of 16, and the pass took 19 cycles per block (4,864 for 256 blocks). The extensions at W64 full lost
+0.3 and 1.3 cycles per block in the same way.
 
 The inner product is bound by its reads. A block of count = 3 reads 9 rows (11 with partial sums) at one read
 every other cycle, against 12 (16) term cycles, so its pass takes about 2 (3 count + 2 partial) cycles per
@@ -805,8 +811,8 @@ the following table.
 ======================== ================ ================ ================ ================
 Pass                     W64 full         W32 full         W64 layout       W32 layout
 ======================== ================ ================ ================ ================
-IP count = 3             665 (576)        348 (288)        4,996 (4,608)    4,908 (4,608)
-IP count = 3, partial    772 (704)        402 (352)        5,812 (5,632)    5,682 (5,632)
+IP count = 3             635 (576)        @W32IP (288)        4,742 (4,608)    4,654 (4,608)
+IP count = 3, partial    772 (704)        @W32IPP (352)        5,812 (5,632)    5,682 (5,632)
 ======================== ================ ================ ================ ================
 
 Beyond the fill and drain, about one cycle per block is lost because a result write takes the scratchpad in a

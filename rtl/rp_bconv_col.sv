@@ -324,9 +324,21 @@ module rp_bconv_col #(
   logic                        lift_negate_q;
 
   assign at_operand  = back_i[S_OPERAND];
-  assign operand_v   = v_mag_q[at_operand.buffer][at_operand.high];
-  assign operand_neg = v_neg_q[at_operand.buffer][at_operand.high];
   assign key_operand = (at_operand.mode == BMODE_IP) && (at_operand.term == TERM_SRC);
+
+  // The last buffer is picked by the high bit alone, so no select passes the end.
+  always_comb begin
+    if (at_operand.buffer[1]) begin
+      operand_v   = v_mag_q[2][at_operand.high];
+      operand_neg = v_neg_q[2][at_operand.high];
+    end else if (at_operand.buffer[0]) begin
+      operand_v   = v_mag_q[1][at_operand.high];
+      operand_neg = v_neg_q[1][at_operand.high];
+    end else begin
+      operand_v   = v_mag_q[0][at_operand.high];
+      operand_neg = v_neg_q[0][at_operand.high];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     y_ram_q   <= y_i;
