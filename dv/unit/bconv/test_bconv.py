@@ -457,8 +457,10 @@ async def test_ecc_error(dut):
 
 @cocotb.test()
 async def test_cycles_per_pass(dut):
-    """Cycles from hand-over to done for l=2, k=6 and l=6, k=2 at the largest N, no stalls."""
+    """Cycles from hand-over to done for l=2, k=6 and l=6, k=2 at the largest N, no stalls; back to back
+    every pass runs at its term cycles."""
     bench = await setup(dut, seed=88)
+    slow = []
     log_n = min(12, int(os.environ.get("RP_BCONV_LOG_N", "12")))
     rows = bench.rows_per_limb(log_n)
     # DIGIT is a digit of 2 primes at prime 1 of a level of 4 with 2 P primes: 4 targets past a gap of 2
@@ -496,6 +498,9 @@ async def test_cycles_per_pass(dut):
         spacing = (bench.done_at[-1] - bench.done_at[-BACK_TO_BACK]) / (BACK_TO_BACK - 1)
         dut._log.info(f"cycles per pass back to back: {mode} l={l} k={k} N=2^{log_n} lanes={bench.lanes}: "
                       f"{spacing:.1f} ({rows * 2 * k * terms} term cycles)")
+        if spacing > rows * 2 * k * terms:
+            slow.append(f"{mode} l={l} k={k}: {spacing:.1f} cycles per pass back to back, "
+                        f"{rows * 2 * k * terms} term cycles")
     # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
     # halves share one window here so that the pass fits the layout scratchpad model.
     count = 3
@@ -517,6 +522,7 @@ async def test_cycles_per_pass(dut):
         dut._log.info(f"cycles per pass: IP count={count} partial={partial} N=2^{log_n} lanes={bench.lanes}: "
                       f"{cycles} ({rows} blocks, {reads} reads each, {rows * 2 * reads} read cycles in all)")
     assert not bench.errors
+    assert not slow, "; ".join(slow)
 
 
 BUFFERS = 3
