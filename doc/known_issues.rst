@@ -45,8 +45,8 @@ The known issues are listed in the following table.
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
-     - Back to back, conversion passes still take more than their term cycles on some shapes, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. At W64 full the extension of 6 primes to 2 takes 810.5 cycles against 768 and a digit pass 650.5 against 512 (``make perf-bconv-w64``); W32 layout digit passes take 4,864 against 4,096.
-     - Two passes are now in flight, with a pass tag on every constant request, and the t/q step runs at its 896 term cycles. The remaining gap is thought to lie in the claim window of the two y buffers (read from the stage counts, not traced); a third y buffer was not tried. The aux term and the two parts of the signed quotient each take a term cycle. ``make perf-bconv-w64`` stopped at its step limit before the inner-product figure with partial sums, and the limit was then raised; it was not rerun.
+     - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The gap of the other passes is closed: back to back they took more than their term cycles, at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions.
+     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: the terms waited for a filled block, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 26 to 37 cycles from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. The synthesis and layout figures of rp_bconv (K3, K14) were made before this change.
    * - K14
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
@@ -69,8 +69,8 @@ The known issues are listed in the following table.
      - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
      - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and follow each command by the context it issued into.
    * - K21
-     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,936) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
-     - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
+     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,709 cycles) or 9 (18,936 on the RTL before the third conversion buffer) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,753 cycles with w = g' = 3, 23,516 with g = 1 and 21,199 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
+     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products (the 1,536 beats of the streamed half and 200 cycles of latency), and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
      - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).

@@ -711,7 +711,9 @@ inside a target. Before the first term of a target the sequencer waits for a fre
 once the block that used the buffer before, three blocks earlier, has been released, or has at most 10 term
 cycles left, because the first write of the new block cannot come earlier than 13 cycles after its claim.
 The sequencer counts the cycles left only within the last target of a block, because a wait for a result row
-can come before any earlier target, so the window is 2 src_count cycles for a short last target.
+can come before any earlier target, so the window is shorter when the last target has fewer than 10 term
+cycles. Assertions of ``rp_bconv_ctrl`` check that the blocks in flight hold distinct buffers and that every y
+and key entry is read by the block that wrote it before it is written again.
 
 The terms of each mode are given in the following table.
 

@@ -131,7 +131,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,960 cycles with two constant slots per context and two conversion passes in flight, the same in the run on the present RTL (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
+     - 18,709 cycles with three conversion buffers (18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,325, element-wise 2,143, key port 12,711, conversion 12,960, key generator 8,096
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
@@ -139,15 +139,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
+     - 24,753 cycles, missed by 4,785 (K21), 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,884, element-wise 2,086, key port 23,351, conversion 11,050, key generator 22,737
      - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 25,607 cycles, missed by 5,639 (K21); lanes 16,512, butterflies 15,360, transform engine 17,212, element-wise 1,858, key port 12,711, conversion 18,374, key generator 8,101
+     - 23,516 cycles, missed by 3,548 (K21), 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 17,052, element-wise 1,873, key port 12,711, conversion 14,994, key generator 8,131
      - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 22,148 cycles, missed by 2,180 (K21); lanes 16,512, butterflies 15,360, transform engine 17,027, element-wise 2,034, key port 12,711, conversion 16,075, key generator 8,144
+     - 21,199 cycles, missed by 1,231 (K21), 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,752, element-wise 2,066, key port 12,711, conversion 13,828, key generator 8,141
      - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported
@@ -167,15 +167,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
    * - Conversion passes back to back, three identical passes handed over in a row, W64 full, N = 2^12: extension of 2 primes to 6 and of 6 to 2, lift of 7, t/q step of 4 to 2, digit of c = 2
      - 64 products per cycle (768, 768, 448, 896 and 512 term cycles)
-     - 778.5, 810.5, 458.5, 896 and 650.5 cycles between done pulses (K13); one pass alone 829, 867, 497, 955 and 693
+     - 768, 768, 448, 896 and 512 cycles between done pulses, each equal to its term cycles (778.5, 810.5, 458.5, 896 and 650.5 with two y buffers); one pass alone 819, 827, 487, 955 and 563. Stage counters of the unit testbench: no term waits inside the stream, 0 waits for a result row
      - ``make perf-bconv-w64``
-   * - Conversion passes back to back, W32 layout
+   * - Conversion passes back to back, W64 layout and W32 layout
      - 64 products per cycle
-     - 6,144, 6,144, 3,584 and 7,168, each equal to its term cycles; digit 4,864 against 4,096
-     - ``make test-bconv-w32_layout``
+     - 6,144, 6,144, 3,584, 7,168 and 4,096 on both, each equal to its term cycles (W32 layout digit 4,864 with two y buffers; W64 layout not run back to back before)
+     - ``make test-bconv-w64_layout``, ``make test-bconv-w32_layout``
    * - Inner-product pass of one limb, 3 digits, N = 2^12, without and with partial sums
      - about 2 cycles per row read
-     - W64 full 665 and 772 cycles (576 and 704 read cycles), W32 full 348 and 402 (288 and 352)
+     - W64 full 635 and 772 cycles (576 and 704 read cycles), W32 full @W32IP and @W32IPP (288 and 352)
      - ``make perf-bconv-w64``, ``make perf-bconv-w32``
    * - Automorphism of one limb, cycles per limb in a stream of limbs
      - a few passes over the limb's rows
