@@ -70,7 +70,7 @@ The known issues are listed in the following table.
      - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and follow each command by the context it issued into.
    * - K21
      - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,709 cycles) or 9 (18,936 on the RTL before the third conversion buffer) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,753 cycles with w = g' = 3, 23,516 with g = 1 and 21,199 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
-     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products (the 1,536 beats of the streamed half and 200 cycles of latency), and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
+     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products (the 1,536 beats of the streamed half and 200 cycles of latency), and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window): g = d and w >= 2 g. A probe outside the suite ran the same ksw with g = 3 and w = 2 g = 6 in 18,876 cycles, within the target (``ksw_shape(dut, 3, 6)`` of ``dv/tests/test_perf.py`` on W64 full, seed 1). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
      - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).
