@@ -769,11 +769,11 @@ The figures are measured by ``test_cycles_per_pass``, through ``make perf-bconv-
 =================== ================ ================ ================ ================
 Pass                W64 full         W32 full         W64 layout       W32 layout
 =================== ================ ================ ================ ================
-EXT l = 2, k = 6    819 (768)        @W32E26 (384)        6,195 (6,144)    6,190 (6,144)
-EXT l = 6, k = 2    827 (768)        @W32E62 (384)        6,203 (6,144)    6,198 (6,144)
-LIFT k = 7          487 (448)        @W32L7 (224)        3,623 (3,584)    3,620 (3,584)
-TQ l = 4, k = 2     955 (896)        @W32TQ (448)        7,227 (7,168)    7,222 (7,168)
-DIGIT c = 2, T = 4  563 (512)        @W32DG (256)        4,147 (4,096)    4,142 (4,096)
+EXT l = 2, k = 6    819 (768)        430 (384)        6,195 (6,144)    6,190 (6,144)
+EXT l = 6, k = 2    827 (768)        438 (384)        6,203 (6,144)    6,198 (6,144)
+LIFT k = 7          487 (448)        260 (224)        3,623 (3,584)    3,620 (3,584)
+TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
+DIGIT c = 2, T = 4  563 (512)        302 (256)        4,147 (4,096)    4,142 (4,096)
 =================== ================ ================ ================ ================
 
 About 40 to 60 cycles of each pass fill and drain the pipelines. The same test then hands the pass over three
@@ -783,11 +783,11 @@ given in the following table beside the term cycles.
 =================== ================ ================ ================ ================
 Pass                W64 full         W32 full         W64 layout       W32 layout
 =================== ================ ================ ================ ================
-EXT l = 2, k = 6    768 (768)        @B32E26 (384)        6,144 (6,144)    6,144 (6,144)
-EXT l = 6, k = 2    768 (768)        @B32E62 (384)        6,144 (6,144)    6,144 (6,144)
-LIFT k = 7          448 (448)        @B32L7 (224)        3,584 (3,584)    3,584 (3,584)
-TQ l = 4, k = 2     896 (896)        @B32TQ (448)        7,168 (7,168)    7,168 (7,168)
-DIGIT c = 2, T = 4  512 (512)        @B32DG (256)        4,096 (4,096)    4,096 (4,096)
+EXT l = 2, k = 6    768 (768)        384 (384)        6,144 (6,144)    6,144 (6,144)
+EXT l = 6, k = 2    768 (768)        384 (384)        6,144 (6,144)    6,144 (6,144)
+LIFT k = 7          448 (448)        224 (224)        3,584 (3,584)    3,584 (3,584)
+TQ l = 4, k = 2     896 (896)        448 (448)        7,168 (7,168)    7,168 (7,168)
+DIGIT c = 2, T = 4  512 (512)        256 (256)        4,096 (4,096)    4,096 (4,096)
 =================== ================ ================ ================ ================
 
 Every pass of the table runs at its term cycles in a stream. The terms of a block can start once its last v
@@ -813,8 +813,8 @@ the following table.
 ======================== ================ ================ ================ ================
 Pass                     W64 full         W32 full         W64 layout       W32 layout
 ======================== ================ ================ ================ ================
-IP count = 3             635 (576)        @W32IP (288)        4,742 (4,608)    4,654 (4,608)
-IP count = 3, partial    772 (704)        @W32IPP (352)        5,812 (5,632)    5,682 (5,632)
+IP count = 3             635 (576)        334 (288)        4,742 (4,608)    4,654 (4,608)
+IP count = 3, partial    772 (704)        402 (352)        5,812 (5,632)    5,682 (5,632)
 ======================== ================ ================ ================ ================
 
 Beyond the fill and drain, about one cycle per block is lost because a result write takes the scratchpad in a

@@ -175,7 +175,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-bconv-w64_layout``, ``make test-bconv-w32_layout``
    * - Inner-product pass of one limb, 3 digits, N = 2^12, without and with partial sums
      - about 2 cycles per row read
-     - W64 full 635 and 772 cycles (576 and 704 read cycles), W32 full @W32IP and @W32IPP (288 and 352)
+     - W64 full 635 and 772 cycles (576 and 704 read cycles), W32 full 334 and 402 (288 and 352)
      - ``make perf-bconv-w64``, ``make perf-bconv-w32``
    * - Automorphism of one limb, cycles per limb in a stream of limbs
      - a few passes over the limb's rows
