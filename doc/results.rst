@@ -167,7 +167,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
    * - Conversion passes back to back, three identical passes handed over in a row, W64 full, N = 2^12: extension of 2 primes to 6 and of 6 to 2, lift of 7, t/q step of 4 to 2, digit of c = 2
      - 64 products per cycle (768, 768, 448, 896 and 512 term cycles)
-     - 768, 768, 448, 896 and 512 cycles between done pulses, each equal to its term cycles (778.5, 810.5, 458.5, 896 and 650.5 with two y buffers); one pass alone 819, 827, 487, 955 and 563. Stage counters of the unit testbench: no term waits inside the stream, 0 waits for a result row
+     - 768, 768, 448, 896 and 512 cycles between done pulses, each equal to its term cycles (778.5, 810.5, 458.5, 896 and 650.5 with two y buffers); one pass alone 819, 827, 487, 955 and 563. By the stage counters of the unit testbench the terms of the three digit passes issued in 1,536 of 1,586 busy cycles, the other 50 being the fill and drain of the stream
      - ``make perf-bconv-w64``
    * - Conversion passes back to back, W64 layout and W32 layout
      - 64 products per cycle
