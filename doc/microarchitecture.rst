@@ -797,13 +797,13 @@ blocks and the window to fill it, which is more than that time for every pass of
 
 With two buffers the front had only the term cycles of one block and the window. The stage counters of the
 unit testbench (``dv/unit/bconv/bconv_trace.sv``, bound to ``rp_bconv_ctrl``) traced the gap to the terms,
-which waited for a filled block. In three digit passes back to back (W32 layout, N = 2^10) the terms issued in
-3,072 and waited for a filled block in 615 of 3,687 busy cycles, and never waited for a result row or a
-scratchpad grant. The digit's last target has 4 term cycles, so each block claimed its buffer 12 cycles
-after the first term of the block two earlier and started its terms 26 cycles after the claim, 6 cycles after
-the block before it had ended. Every second block therefore started 22 cycles after the one before instead
-of 16, and the pass took 19 cycles per block (4,864 for 256 blocks). The extensions at W64 full lost
-0.3 and 1.3 cycles per block in the same way.
+which waited for a filled block, on the RTL with two buffers (``make perf-bconv-w64`` with ``RTL_DIR`` set to
+a copy of it). In three digit passes back to back the terms issued in 1,536 and waited for a filled block in
+457 of 1,993 busy cycles, and never waited for a result row or a scratchpad grant. The digit's last target has
+4 term cycles, so each block claimed its buffer 13 cycles after the first term of the block two earlier and
+was filled 28 cycles after the claim. Every second block therefore started 24 cycles after the one before
+instead of 16, and the pass took 650.5 cycles. The extensions waited in the same way for 81 (l = 2) and 183
+(l = 6) of their busy cycles, a block of six sources being filled 36 to 37 cycles after its claim.
 
 The inner product is bound by its reads. A block of count = 3 reads 9 rows (11 with partial sums) at one read
 every other cycle, against 12 (16) term cycles, so its pass takes about 2 (3 count + 2 partial) cycles per
