@@ -782,8 +782,8 @@ The earlier module results are given in the following table.
      - 1,000,162 cells, 67,236 flops, 122,595 um^2 (32 RAM macros 3,813 um^2); bare netlist -2,208 ps on the scratchpad grant net of fanout 25 (K8)
      - ``make synth-bconv-w64_layout``
    * - rp_bconv_col, W64, one column
-     - +1 ps
-     - 122,962 cells, 7,673 flops, 14,478 um^2; bare netlist -382 ps from a control input port, which is a register inside rp_bconv
+     - +3 ps
+     - 96,494 cells, 7,699 flops, 12,286 um^2, with the v registers of three buffers; the latest path is the MAC multiplier into the target sum; bare netlist -238 ps from a control input port, which is a register inside rp_bconv
      - ``make synth-unit-rp_bconv_col``
    * - rp_spad at W64 layout (rp_spad_syn)
      - +24 ps
