@@ -778,8 +778,8 @@ The earlier module results are given in the following table.
      -  
      - ``make synth-unit-rp_ecc_dec``
    * - rp_bconv at W64 layout (8 columns)
-     - +5 ps
-     - 1,000,162 cells, 67,236 flops, 122,595 um^2 (32 RAM macros 3,813 um^2); bare netlist -2,208 ps on the scratchpad grant net of fanout 25 (K8)
+     - +23 ps
+     - 754,366 cells, 66,839 flops, 105,884 um^2, with three y, key and v buffers; bare netlist -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (K8). On the RTL before the third buffer the same run gave +7 ps, 752,780 cells and 65,613 flops, and -2,131 ps bare on the scratchpad grant net
      - ``make synth-bconv-w64_layout``
    * - rp_bconv_col, W64, one column
      - +3 ps
