@@ -45,7 +45,7 @@ The known issues are listed in the following table.
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
-     - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The gap of the other passes is closed: back to back they took more than their term cycles, at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions.
+     - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The other passes, which took more than their term cycles back to back (at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions), now run at them.
      - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
    * - K14
      - rp_bconv was not synthesized as a whole at full size.
@@ -70,7 +70,7 @@ The known issues are listed in the following table.
      - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and follow each command by the context it issued into.
    * - K21
      - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,709 cycles) or 9 (18,936 on the RTL before the third conversion buffer) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,753 cycles with w = g' = 3, 23,516 with g = 1 and 21,199 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
-     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products (the 1,536 beats of the streamed half and 200 cycles of latency), and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window): g = d and w >= 2 g. A probe outside the suite ran the same ksw with g = 3 and w = 2 g = 6 in 18,876 cycles, within the target (``ksw_shape(dut, 3, 6)`` of ``dv/tests/test_perf.py`` on W64 full, seed 1). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
+     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products, about the 1,536 beats of the streamed half and 200 cycles of latency, and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window): g = d and w >= 2 g. A probe outside the suite ran the same ksw with g = 3 and w = 2 g = 6 in 18,876 cycles, within the target (``ksw_shape(dut, 3, 6)`` of ``dv/tests/test_perf.py`` on W64 full, seed 1). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
      - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).
