@@ -46,7 +46,7 @@ The known issues are listed in the following table.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
      - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The other passes, which took more than their term cycles back to back (at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions), now run at them.
-     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
+     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
    * - K14
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
