@@ -123,7 +123,8 @@ async def test_scale_smallest_eval(dut):
     await env.run([runner.basis()])
 
     # one limb to convert, so the lane step follows the transform of its own operand
-    await runner.case("rescale", 2, 1, True, title="rescale at l = 2, evaluation domain")
+    if cfg.has_rescale:
+        await runner.case("rescale", 2, 1, True, title="rescale at l = 2, evaluation domain")
     await runner.case("moddown", 1, 1, True, title="moddown at l = 1, evaluation domain")
     for line in runner.tally.lines(f"N = 2^{params.log_n} {cfg.name}"):
         env.log.info(line)
