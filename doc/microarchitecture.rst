@@ -9,9 +9,9 @@ Block structure
 
 The engine is one clock domain. The command unit ``rp_cmd`` fetches descriptors through the DMA, checks them
 against its handle table, orders them in its scoreboard, and expands each command into limb-level
-micro-operations. The micro-operations enter one in-order queue per unit. Units read and write their operands
-in the scratchpad ``rp_spad`` and report one completion event per micro-operation, so they are coupled only
-through scratchpad rows and events.
+micro-operations. The micro-operations enter one in-order queue per unit, and two for the lanes (section
+`Lane queues`_). Units read and write their operands in the scratchpad ``rp_spad`` and report one completion
+event per micro-operation, so they are coupled only through scratchpad rows and events.
 
 .. code-block:: text
 
@@ -36,7 +36,8 @@ rp_cmd         prefetch, checks, handle table, scoreboard, expansion and convers
 rp_dma         two AXI4 manager engines: limb loads and stores, descriptor and table reads, records
 rp_spad        banks with SECDED, one row access per cycle, priority arbitration
 rp_lane        Montgomery lanes and the per-set prime constants
-rp_lane_ctrl   lane queue dispatch between the transform engine and the element-wise sequencer
+rp_lane_ctrl   choice between the two lane queues, dispatch to the transform engine or the element-wise
+               sequencer
 rp_ew          element-wise sequencer (add, sub, mul, mac, fused multiply-subtract)
 rp_ntt         two-pass negacyclic transform engine
 rp_twf         twiddle factory
@@ -172,11 +173,12 @@ one wait on those counts. The waits of the programs are given in the following t
 names micro-operations pushed earlier by the same command. The NOP of modup holds the first conversion until the
 conversion table has been read, because a basis conversion micro-operation has only one wait field.
 
-Lane events complete in queue order. The lane queue hands a micro-operation to the element-wise sequencer only
-when the transform engine is idle, which is after the last row of every transform ahead of it has been stored,
-and the reverse holds for a transform behind element-wise work. A lane step that reads the result of a
-transform ahead of it in the lane queue therefore needs no wait of its own, and a wait on a lane count covers
-every lane micro-operation up to that count.
+The lane events of a context complete in the push order of its lane micro-operations (section `Lane queues`_).
+The lane controller hands a micro-operation to the element-wise sequencer only when the transform engine is
+idle, which is after the last row of every transform dispatched before it has been stored, and the reverse holds
+for a transform behind element-wise work. A lane step that reads the result of a transform pushed before it by
+the same program therefore needs no wait of its own, and a wait on a lane count covers every lane
+micro-operation of the context up to that count.
 
 =========================== ========================= ====================== =============================
 Program                     Micro-operation           Waits for              Which of the polynomial's
@@ -209,12 +211,57 @@ DMA key      4                                         one key stream per key sw
 PRNG         4                                         one key stream per key switch
 auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
+walked lane  2^ceil(log2(3 x primes per set)), 256     a limb-wise command of the largest handle
 csr          8                                         one per conversion context
 bconv        32                                        the key-switching program of the ksw target
                                                        (2 d + 3 (l + k) + 2 = 32)
 ============ ========================================= ===============================================
 
 A key-switching program is longer than any queue, so it stalls the expansion while the units drain it.
+
+Lane queues
+-----------
+
+Lane micro-operations enter one of two queues according to their source. The conversion and key-switching
+programs push into the lane queue, and the walker of limb-wise commands (ntt, intt, add, sub, mul and mac)
+pushes into the walked lane queue. Every lane micro-operation of one command therefore enters the same queue,
+in its push order. Walked micro-operations carry no wait and no table lookup, so the head of the walked lane
+queue is offered as soon as it arrives. The head of the lane queue is offered once its wait is met. Each queue
+samples skip when it first offers its head, as every unit queue does (section `Micro-operations`_).
+
+``rp_lane_ctrl`` takes each queue through a two-entry buffer of its own, whose head is the candidate of that
+queue. A candidate needs the transform engine for NTT and INTT and the element-wise sequencer for every other
+operation. It is eligible when its sub-unit received the last dispatch or when both sub-units are idle, and a
+candidate with ``lookup`` set is eligible only after its constant has arrived. A turn bit names the preferred
+queue. In each cycle at most one candidate is dispatched, by the following rules:
+
+1. the preferred candidate goes when it is eligible;
+2. otherwise the other candidate goes when it is eligible and the preferred candidate is absent or needs the
+   same sub-unit;
+3. otherwise nothing goes.
+
+After each dispatch the turn passes to the queue that did not dispatch. When both queues hold work for the same
+sub-unit, they therefore alternate one micro-operation at a time. When the lane queue has no candidate, for
+example while the head of a key-switching program waits for conversion results, walked work runs alone at full
+rate. Rule 2 stops the other queue while the preferred candidate waits for a hand-over, so the active sub-unit
+drains and the hand-over follows. A candidate that is present thus gets the turn after at most one dispatch
+from the other queue, and it then goes once its lookup has returned and, when it needs the other sub-unit, the
+active one has drained. The turn bit resets to the lane queue.
+
+The sub-units complete in dispatch order, and a hand-over waits until both are idle, so lane completion events
+leave ``rp_lane_ctrl`` in dispatch order. The lane events of a context therefore keep the push order of its
+micro-operations, while those of different contexts interleave in any order. Two commands whose lane work
+interleaves both issued, so they share no handle, row or memory range, except for a transform that passed the
+transform writing its source (section `Lanes and transforms`_). Both of those are walked, so they keep their
+order in the walked lane queue and in the transform engine.
+
+A skipped micro-operation is dispatched like any other, obeys the same hand-over rule, and its sub-unit only
+signals its completion event. HALT stops issue, and both queues drain through the rules above. STATUS.IDLE needs
+no context in flight, and a context stays in flight until every micro-operation it emitted has completed, so
+IDLE implies that both queues and both buffers are empty. For the same reason a fence, which issues only when
+the retirement queue is empty, finds both lane queues empty, and commands behind the fence wait for it as
+before. Reset clears both queues, both buffers, the turn bit, the owner of the last dispatch and any lookup in
+flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
 
 Key switching program
 ---------------------
@@ -229,10 +276,10 @@ the context is marked expanded without a micro-operation.
 
 While the key switch runs, in its set-up or in its program, the expander takes later limb-wise jobs and walks
 them. The walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
-command that issues behind a key switch starts within a few cycles and then shares the units with it in queue
-order. A later conversion or key switch is taken with the last micro-operation of the program. The sequencer can
-be held for at most 15 walked commands in a row, because commands retire in ring order and at most 16 commands
-lie between issue and retirement.
+command that issues behind a key switch starts within a few cycles and then shares the units with it. A later
+conversion or key switch is taken with the last micro-operation of the program. The sequencer can be held for at
+most 15 walked commands in a row, because commands retire in ring order and at most 16 commands lie between
+issue and retirement.
 
 Every micro-operation still enters its queue in one global push order, and the interleaving keeps the rule that a
 micro-operation waits only on completion events of micro-operations pushed before it. Walked micro-operations
@@ -240,8 +287,10 @@ carry no wait. Every wait of the key-switching program counts events of its own 
 micro-operations of the program pushed before it, and a later command's micro-operations pushed in between are
 neither named by it nor wait on it. The head of every queue therefore waits only on micro-operations pushed
 earlier, and no cycle of waits can form. Both commands issued, so they share no handle, row or memory range, and
-the order in which their micro-operations run changes no result. A walked micro-operation that enters a queue
-behind key-switching work, the lane queue in particular, starts when that work is done.
+the order in which their micro-operations run changes no result. A walked lane micro-operation enters the walked
+lane queue, so it reaches the lanes whenever the next lane step of the program waits (section `Lane queues`_).
+A walked micro-operation for the csr queue still starts when the key-switching work ahead of it in that queue
+is done.
 
 The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
 l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its
@@ -311,10 +360,10 @@ SMUL otherwise, with the constant looked up at TBL_MD_PINV + i.
 Each key stream counts d l_k completion events for its unit, one per limb-digit, and the expander adds that count
 to the context's emitted count of the unit when it pushes the stream. The streams wait on nothing but window
 space. Window space comes back as credits from the BOP_IP completions, g_G per BOP_IP, skipped ones included.
-The copies of step 4a' are emitted together because the lane queue hands work from the transform engine to the
-element-wise sequencer only once the engine is idle, and the reverse. Copies interleaved with the transforms of
-each position cost two such hand-overs per Q limb, about 2,400 cycles at the ksw target, where the program now
-has three.
+The copies of step 4a' are emitted together because the lane controller hands work from the transform engine
+to the element-wise sequencer only once the engine is idle, and the reverse. Copies interleaved with the
+transforms of each position cost two such hand-overs per Q limb, about 2,400 cycles at the ksw target, where the
+program now has three.
 
 The program never deadlocks on the windows for the following reason. A BOP_IP of position b needs the g_G
 limb-digits of b, which are the latest n - g_G to n - 1 of the stream, and it waits for exactly those. The
@@ -627,11 +676,12 @@ Lane-step lookup
 
 The lane step of moddown and rescale multiplies by [P^-1 R]_{q_i} or [q_m^-1 R]_{q_i}, which the command unit
 does not hold. It sends the lane micro-operation with ``lookup`` set and the table word index in
-``constant[12:0]``. When such a micro-operation is at the head of the ``rp_lane_ctrl`` queue, the queue asks
-``rp_scale`` once for that word of the micro-operation's set, writes the answer into the constant two cycles
-later, clears ``lookup`` and dispatches in the next cycle. Micro-operations without ``lookup`` are dispatched
-as before, and transforms still stream back to back. ``rp_scale`` serves indices in TBL_MD_PINV and, in builds
-with rescale, in TBL_RS_QINV; any other index returns 0.
+``constant[12:0]``. Only programs push such micro-operations, so they reach ``rp_lane_ctrl`` through the lane
+queue. When one is at the head of that queue's buffer, the controller asks ``rp_scale`` once for that word of
+the micro-operation's set, writes the answer into the constant two cycles later and clears ``lookup``, and the
+candidate is eligible from the next cycle on. Micro-operations without ``lookup`` are dispatched as before, and
+transforms still stream back to back. ``rp_scale`` serves indices in TBL_MD_PINV and, in builds with rescale, in
+TBL_RS_QINV; any other index returns 0.
 
 ``rp_ew`` runs ``LOP_COPY`` as ``LOP_ADD`` with b = 0, reading only src_a, and ``LOP_SMUL`` as ``LOP_FMS`` with
 d = 0, reading src_a and src_b. The lanes see only their five element-wise operations.
