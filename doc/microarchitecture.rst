@@ -132,13 +132,16 @@ clears the queue with the contexts.
 Expansion
 ---------
 
-Issued jobs enter one of two job queues. Loads and stores go to their own queue and walker (``rp_cmd_walk``), which
-pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. A load
-or store never issues while a command it conflicts with is in flight, so the two queues need no order between
-them. ``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
-before any of the next, except for limb-wise jobs behind a key switch (section `Key switching program`_).
-Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and
-limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
+Issued jobs enter one of three job queues, each with a job per context. Loads and stores go to their own queue
+and walker (``rp_cmd_walk``), which pushes only to the ciphertext DMA queue. Transforms and element-wise commands
+(ntt, intt, add, sub, mul and mac) go to a second queue and walker, which pushes only to the walked lane queue
+(section `Lane queues`_). A key switch or a conversion ahead of them therefore never holds them up. Such a
+command never issues while a command it conflicts with is in flight, except for a transform that passes the
+transforms it conflicts with, and those are in the same queue, so the three queues need no order between them.
+``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
+before any of the next, except for a basis behind a key switch (section `Key switching program`_). Limb-wise
+commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and limbs, one
+micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
 ``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
 multiplier bit per cycle and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
@@ -223,30 +226,34 @@ Lane queues
 -----------
 
 Lane micro-operations enter one of two queues according to their source. The conversion and key-switching
-programs push into the lane queue, and the walker of limb-wise commands (ntt, intt, add, sub, mul and mac)
-pushes into the walked lane queue. Every lane micro-operation of one command therefore enters the same queue,
-in its push order. Walked micro-operations carry no wait and no table lookup, so the head of the walked lane
-queue is offered as soon as it arrives. The head of the lane queue is offered once its wait is met. Each queue
-samples skip when it first offers its head, as every unit queue does (section `Micro-operations`_).
+programs push into the lane queue, and the walker of transforms and element-wise commands pushes into the
+walked lane queue. Every lane micro-operation of one command therefore enters the same queue, in its push order.
+Walked micro-operations carry no wait and no table lookup, so the head of the walked lane queue is offered as
+soon as it arrives. The head of the lane queue is offered once its wait is met. Each queue samples skip when it
+first offers its head, as every unit queue does (section `Micro-operations`_).
 
 ``rp_lane_ctrl`` takes each queue through a two-entry buffer of its own, whose head is the candidate of that
 queue. A candidate needs the transform engine for NTT and INTT and the element-wise sequencer for every other
-operation. It is eligible when its sub-unit received the last dispatch or when both sub-units are idle, and a
-candidate with ``lookup`` set is eligible only after its constant has arrived. A turn bit names the preferred
-queue. In each cycle at most one candidate is dispatched, by the following rules:
+operation. The sub-unit that received the last dispatch is the active one, and a candidate for the other
+sub-unit is waiting. A wait counter counts the cycles in which a candidate is waiting, and it restarts at each
+hand-over and whenever no candidate waits. A candidate with ``lookup`` set is never eligible before its
+constant has arrived. Otherwise a candidate is eligible as follows:
 
-1. the preferred candidate goes when it is eligible;
-2. otherwise the other candidate goes when it is eligible and the preferred candidate is absent or needs the
-   same sub-unit;
-3. otherwise nothing goes.
+* while the wait counter is below 2,048 cycles (``HANDOVER_WAIT``), when it needs the active sub-unit or both
+  sub-units are idle;
+* once the counter has reached 2,048, only when it is waiting and both sub-units are idle.
 
-After each dispatch the turn passes to the queue that did not dispatch. When both queues hold work for the same
-sub-unit, they therefore alternate one micro-operation at a time. When the lane queue has no candidate, for
-example while the head of a key-switching program waits for conversion results, walked work runs alone at full
-rate. Rule 2 stops the other queue while the preferred candidate waits for a hand-over, so the active sub-unit
-drains and the hand-over follows. A candidate that is present thus gets the turn after at most one dispatch
-from the other queue, and it then goes once its lookup has returned and, when it needs the other sub-unit, the
-active one has drained. The turn bit resets to the lane queue.
+One candidate is dispatched per cycle. When both are eligible, a turn bit picks one, and after each dispatch the
+turn passes to the queue that did not dispatch. A candidate that has been offered and not yet taken stays
+offered.
+
+When both queues hold work for the same sub-unit, they therefore alternate one micro-operation at a time. When
+they need different sub-units, the active one keeps the lanes while a candidate for it is there, so a run of
+work costs one hand-over and not one per limb. The lanes change over when the active queue has no eligible
+candidate, for example while the head of a key-switching program waits for conversion results, or when the
+other candidate has waited 2,048 cycles. The active sub-unit then drains and the waiting candidate goes. A
+candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. The turn bit
+resets to the lane queue and the active sub-unit to none.
 
 The sub-units complete in dispatch order, and a hand-over waits until both are idle, so lane completion events
 leave ``rp_lane_ctrl`` in dispatch order. The lane events of a context therefore keep the push order of its
@@ -260,8 +267,8 @@ signals its completion event. HALT stops issue, and both queues drain through th
 no context in flight, and a context stays in flight until every micro-operation it emitted has completed, so
 IDLE implies that both queues and both buffers are empty. For the same reason a fence, which issues only when
 the retirement queue is empty, finds both lane queues empty, and commands behind the fence wait for it as
-before. Reset clears both queues, both buffers, the turn bit, the owner of the last dispatch and any lookup in
-flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
+before. Reset clears both queues, both buffers, the turn bit, the active sub-unit, the wait counter and any
+lookup in flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
 
 Key switching program
 ---------------------
@@ -274,8 +281,8 @@ an internal error of the context with its own invalid reason, so the command ret
 DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
 the context is marked expanded without a micro-operation.
 
-While the key switch runs, in its set-up or in its program, the expander takes later limb-wise jobs and walks
-them. The walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
+While the key switch runs, in its set-up or in its program, the expander takes a later basis and walks it. The
+walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
 command that issues behind a key switch starts within a few cycles and then shares the units with it. A later
 conversion or key switch is taken with the last micro-operation of the program. The sequencer can be held for at
 most 15 walked commands in a row, because commands retire in ring order and at most 16 commands lie between
@@ -287,10 +294,9 @@ carry no wait. Every wait of the key-switching program counts events of its own 
 micro-operations of the program pushed before it, and a later command's micro-operations pushed in between are
 neither named by it nor wait on it. The head of every queue therefore waits only on micro-operations pushed
 earlier, and no cycle of waits can form. Both commands issued, so they share no handle, row or memory range, and
-the order in which their micro-operations run changes no result. A walked lane micro-operation enters the walked
-lane queue, so it reaches the lanes whenever the next lane step of the program waits (section `Lane queues`_).
-A walked micro-operation for the csr queue still starts when the key-switching work ahead of it in that queue
-is done.
+the order in which their micro-operations run changes no result. The csr micro-operation of a basis starts when
+the key-switching work ahead of it in the csr queue is done. The lane work of transforms and element-wise
+commands does not pass through the expander (section `Expansion`_).
 
 The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
 l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its

@@ -38,6 +38,9 @@ module rp_cmd
     output logic                                          lane_uop_valid_o,
     output rp_pkg::rp_lane_uop_t                          lane_uop_o,
     input  logic                                          lane_uop_ready_i,
+    output logic                                          walk_uop_valid_o,
+    output rp_pkg::rp_lane_uop_t                          walk_uop_o,
+    input  logic                                          walk_uop_ready_i,
     output logic                                          csr_uop_valid_o,
     output rp_pkg::rp_csr_uop_t                           csr_uop_o,
     input  logic                                          csr_uop_ready_i,
@@ -65,6 +68,7 @@ module rp_cmd
   // fills the lane, bconv and auto queues the same way.
   localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
   localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
+  localparam int unsigned WALK_DEPTH = ROW_DEPTH;
   localparam int unsigned KEY_DEPTH = 4;
   localparam int unsigned AUTO_DEPTH = 16;
   localparam int unsigned BCONV_DEPTH = 32;
@@ -186,8 +190,10 @@ module rp_cmd
 
   rp_cmd_job_t issue_job;
   logic        row_job;
+  logic        lane_job;
   logic        main_ready;
   logic        row_ready;
+  logic        lane_ready;
   logic        job_valid;
   rp_cmd_job_t job;
   logic        job_take;
@@ -197,12 +203,15 @@ module rp_cmd
     issue_job.ctx = issue_ctx;
   end
 
-  // Loads and stores are walked apart from the other commands, so that a key
-  // switch or a conversion ahead of them does not hold up the ciphertext port.
-  // The scoreboard orders every pair that conflicts, so the two job queues
-  // need no order between them. Each holds a job per context.
+  // Loads and stores, and the transforms and element-wise commands, are walked
+  // apart from the other commands, so that a key switch or a conversion ahead
+  // of them does not hold up the ciphertext port or the lanes. The scoreboard
+  // orders every pair that conflicts, and a transform that passes another is
+  // in the same queue, so the three job queues need no order between them.
+  // Each holds a job per context.
   assign row_job   = cand.job.unit == UNIT_DMA_CT;
-  assign job_ready = main_ready && row_ready;
+  assign lane_job  = cand.job.unit == UNIT_LANE;
+  assign job_ready = main_ready && row_ready && lane_ready;
 
   rp_cmd_fifo #(
       .DEPTH (RP_CTX),
@@ -211,7 +220,7 @@ module rp_cmd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_i      (issue && cand.has_job && !row_job),
+      .push_i      (issue && cand.has_job && !row_job && !lane_job),
       .push_data_i (issue_job),
       .push_ready_o(main_ready),
       .pop_valid_o (job_valid),
@@ -321,6 +330,67 @@ module rp_cmd
   );
 
   // ---------------------------------------------------------------------------
+  // Transforms and element-wise commands
+  // ---------------------------------------------------------------------------
+
+  logic                        lane_job_valid;
+  rp_cmd_job_t                 lane_job_head;
+  logic                        lane_take;
+  logic                        lane_active;
+  logic                        lane_fire;
+  logic                        lane_last;
+  rp_unit_e                    lane_unit;
+  rp_uop_hdr_t                 lane_push_hdr;
+  logic         [RP_CTX_W-1:0] lane_ctx;
+  logic         [RP_UNITS-1:0] lane_push_ready;
+  logic                        walk_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the header apart; no dma or csr jobs here
+  rp_dma_uop_t                 lane_dma;
+  rp_lane_uop_t                lane_push;
+  rp_csr_uop_t                 lane_csr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rp_cmd_fifo #(
+      .DEPTH (RP_CTX),
+      .data_t(rp_cmd_job_t)
+  ) u_lane_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (issue && cand.has_job && lane_job),
+      .push_data_i (issue_job),
+      .push_ready_o(lane_ready),
+      .pop_valid_o (lane_job_valid),
+      .pop_data_o  (lane_job_head),
+      .pop_i       (lane_take)
+  );
+
+  assign lane_take = lane_job_valid && (!lane_active || (lane_fire && lane_last));
+
+  always_comb begin
+    lane_push_ready            = '0;
+    lane_push_ready[UNIT_LANE] = walk_ready;
+  end
+
+  rp_cmd_walk u_lane_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (lane_take),
+      .run_i       (1'b1),
+      .job_i       (lane_job_head),
+      .push_ready_i(lane_push_ready),
+      .active_o    (lane_active),
+      .fire_o      (lane_fire),
+      .last_o      (lane_last),
+      .unit_o      (lane_unit),
+      .ctx_o       (lane_ctx),
+      .hdr_o       (lane_push_hdr),
+      .dma_o       (lane_dma),
+      .lane_o      (lane_push),
+      .csr_o       (lane_csr)
+  );
+
+  // ---------------------------------------------------------------------------
   // Contexts
   // ---------------------------------------------------------------------------
 
@@ -347,6 +417,9 @@ module rp_cmd
       .row_emit_i      (row_fire),
       .row_emit_ctx_i  (row_ctx),
       .row_emit_last_i (row_last),
+      .lane_emit_i     (lane_fire),
+      .lane_emit_ctx_i (lane_ctx),
+      .lane_emit_last_i(lane_last),
       .close_i         (close),
       .close_ctx_i     (close_ctx),
       .fail_i          (fail),
@@ -376,9 +449,11 @@ module rp_cmd
   logic        [STREAM_W-1:0] prng_body;
   logic        [  AUTO_W-1:0] auto_body;
   rp_uop_hdr_t                lane_hdr;
+  rp_uop_hdr_t                walk_hdr;
   rp_uop_hdr_t                csr_hdr;
   logic        [   DMA_W-1:0] ct_body;
   logic        [  LANE_W-1:0] lane_body;
+  logic        [  LANE_W-1:0] walk_body;
   logic        [   CSR_W-1:0] csr_body;
   rp_uop_hdr_t                bconv_hdr;
   logic        [ BCONV_W-1:0] bconv_body;
@@ -476,6 +551,26 @@ module rp_cmd
       .uop_ready_i (lane_uop_ready_i)
   );
 
+  // Walked lane work has a queue of its own, so that it reaches the lanes
+  // while the next lane step of a program waits.
+  rp_cmd_queue #(
+      .DEPTH (WALK_DEPTH),
+      .BODY_W(LANE_W)
+  ) u_queue_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (lane_fire),
+      .push_hdr_i  (lane_push_hdr),
+      .push_body_i (lane_push[LANE_W-1:0]),
+      .push_ready_o(walk_ready),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (walk_uop_valid_o),
+      .uop_hdr_o   (walk_hdr),
+      .uop_body_o  (walk_body),
+      .uop_ready_i (walk_uop_ready_i)
+  );
+
   rp_cmd_queue #(
       .DEPTH (RP_CONV_CTX),
       .BODY_W(CSR_W)
@@ -518,6 +613,7 @@ module rp_cmd
   assign prng_uop_o = rp_stream_uop_t'({prng_hdr, prng_body});
   assign auto_uop_o = rp_auto_uop_t'({auto_hdr, auto_body});
   assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
+  assign walk_uop_o = rp_lane_uop_t'({walk_hdr, walk_body});
   assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
 
   // ---------------------------------------------------------------------------
@@ -567,6 +663,41 @@ module rp_cmd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Lane micro-operations of one context sit in one of the two lane queues,
+  // never in both, and each leaves the queue it entered once.
+  logic [RP_CTX-1:0][RP_EVT_W:0] in_lane_q;
+  logic [RP_CTX-1:0][RP_EVT_W:0] in_walk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_lane_q <= '0;
+      in_walk_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+        in_lane_q[ctx] <= in_lane_q[ctx] +
+                          (RP_EVT_W + 1)'(push[UNIT_LANE] && 32'(push_hdr.ctx) == ctx) -
+                          (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_hdr.ctx) == ctx);
+        in_walk_q[ctx] <= in_walk_q[ctx] +
+                          (RP_EVT_W + 1)'(lane_fire && 32'(lane_push_hdr.ctx) == ctx) -
+                          (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_hdr.ctx) == ctx);
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < RP_CTX; ctx++) begin : g_lane_queues
+    lane_queues_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_lane_q[ctx] != '0 && in_walk_q[ctx] != '0));
+    lane_queue_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !in_lane_q[ctx][RP_EVT_W] && !in_walk_q[ctx][RP_EVT_W]);
+    lane_queues_empty_at_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free && 32'(free_ctx) == ctx) |-> (in_lane_q[ctx] == '0 && in_walk_q[ctx] == '0));
+  end
+
+  walk_without_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_uop_valid_o |-> (walk_hdr.wait_unit == UNIT_NONE && !walk_uop_o.lookup));
+
   no_issue_in_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
   no_unit_none :
@@ -576,6 +707,12 @@ module rp_cmd
     (push[UNIT_DMA_KEY] || push[UNIT_PRNG] || push[UNIT_AUTO]) |-> u_expand.ksw_fire);
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
+  lanes_walked_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!lane_active || lane_unit == UNIT_LANE) && !(push[UNIT_LANE] && u_expand.fire));
+  job_queues_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.has_job) |-> (cand.job.unit != UNIT_LANE || cand.job.prog == PROG_NONE));
   // A stream micro-operation waits only while the stream of its own ksw has not started. From its
   // first wait on that stream's events, the ksw leaves at least 7 conversion steps stuck in the
   // conversion queue, and each later ksw at least 10, so that queue refuses pushes before the key
@@ -587,7 +724,7 @@ module rp_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !push[UNIT_DMA_CT] && (!row_active || row_unit == UNIT_DMA_CT));
   job_queues_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (main_ready && row_ready));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (main_ready && row_ready && lane_ready));
   bconv_for_conversions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.has_job && cand.job.unit == UNIT_BCONV) |-> (cand.job.prog != PROG_NONE));
@@ -613,7 +750,7 @@ module rp_cmd
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
-                       !lane_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue &&
+                       !lane_uop_valid_o && !walk_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue &&
                        !key_uop_valid_o && !prng_uop_valid_o && !auto_uop_valid_o &&
                        !rec_rd_req_o.valid));
 `endif

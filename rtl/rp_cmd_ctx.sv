@@ -22,6 +22,9 @@ module rp_cmd_ctx
     input  logic                                                     row_emit_i,
     input  logic         [RP_CTX_W-1:0]                              row_emit_ctx_i,
     input  logic                                                     row_emit_last_i,
+    input  logic                                                     lane_emit_i,
+    input  logic         [RP_CTX_W-1:0]                              lane_emit_ctx_i,
+    input  logic                                                     lane_emit_last_i,
     input  logic                                                     close_i,
     input  logic         [RP_CTX_W-1:0]                              close_ctx_i,
     input  rp_err_t                                                  fail_i,
@@ -106,12 +109,15 @@ module rp_cmd_ctx
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
         rp_err_code_e first;
 
-        // counters; loads and stores emit on their own port only
+        // counters; loads and stores emit on their own port only, and walked
+        // lane work on its own port beside the programs of other contexts
         for (int unit = 0; unit < EVT_UNITS; unit++) begin
           if (unit == 32'(UNIT_DMA_CT)) begin
             if (row_emit_i && 32'(row_emit_ctx_i) == ctx) begin
               emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
             end
+          end else if (unit == 32'(UNIT_LANE) && lane_emit_i && 32'(lane_emit_ctx_i) == ctx) begin
+            emitted_q[ctx][unit] <= emitted_q[ctx][unit] + 1'b1;
           end else if (emit_i && 32'(emit_ctx_i) == ctx && 32'(emit_unit_i) == unit) begin
             emitted_q[ctx][unit] <= emitted_q[ctx][unit] + emit_events_i;
           end
@@ -121,6 +127,7 @@ module rp_cmd_ctx
         end
         if ((emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) ||
             (row_emit_i && row_emit_last_i && 32'(row_emit_ctx_i) == ctx) ||
+            (lane_emit_i && lane_emit_last_i && 32'(lane_emit_ctx_i) == ctx) ||
             (close_i && 32'(close_ctx_i) == ctx)) begin
           expanded_q[ctx] <= 1'b1;
         end
@@ -212,6 +219,11 @@ module rp_cmd_ctx
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (row_emit_i && 32'(row_emit_ctx_i) == ctx) |->
         (busy_q[ctx] && !expanded_q[ctx] && !(emit_i && emit_ctx_i == row_emit_ctx_i)));
+    lane_emit_on_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_emit_i && 32'(lane_emit_ctx_i) == ctx) |->
+        (busy_q[ctx] && !expanded_q[ctx] && !(emit_i && emit_ctx_i == lane_emit_ctx_i) &&
+         !(row_emit_i && row_emit_ctx_i == lane_emit_ctx_i)));
     close_on_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (close_i && 32'(close_ctx_i) == ctx) |->

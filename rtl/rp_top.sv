@@ -68,6 +68,9 @@ module rp_top
   logic                        lane_uop_valid;
   rp_lane_uop_t                lane_uop;
   logic                        lane_uop_ready;
+  logic                        walk_uop_valid;
+  rp_lane_uop_t                walk_uop;
+  logic                        walk_uop_ready;
   logic                        csr_uop_valid;
   rp_csr_uop_t                 csr_uop;
   logic                        csr_uop_ready;
@@ -191,6 +194,9 @@ module rp_top
     .lane_uop_valid_o(lane_uop_valid),
     .lane_uop_o      (lane_uop),
     .lane_uop_ready_i(lane_uop_ready),
+    .walk_uop_valid_o(walk_uop_valid),
+    .walk_uop_o      (walk_uop),
+    .walk_uop_ready_i(walk_uop_ready),
     .csr_uop_valid_o (csr_uop_valid),
     .csr_uop_o       (csr_uop),
     .csr_uop_ready_i (csr_uop_ready),
@@ -284,6 +290,9 @@ module rp_top
     .uop_valid_i    (lane_uop_valid),
     .uop_i          (lane_uop),
     .uop_ready_o    (lane_uop_ready),
+    .walk_uop_valid_i(walk_uop_valid),
+    .walk_uop_i      (walk_uop),
+    .walk_uop_ready_o(walk_uop_ready),
     .ntt_uop_valid_o(ntt_uop_valid),
     .ntt_uop_o      (ntt_uop),
     .ntt_uop_ready_i(ntt_uop_ready),

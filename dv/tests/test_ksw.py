@@ -296,10 +296,12 @@ async def first_lane_uops(env, positions, found):
         if int(cmd.issue.value):
             owner[int(cmd.issue_ctx.value)] = issued
             issued += 1
-        if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
-            position = owner.get(cmd.lane_uop_o.value.to_unsigned() >> (width - ctx_width))
-            if position in positions and position not in found:
-                found[position] = env.ct.cycle
+        for valid, ready, uop in ((cmd.lane_uop_valid_o, cmd.lane_uop_ready_i, cmd.lane_uop_o),
+                                  (cmd.walk_uop_valid_o, cmd.walk_uop_ready_i, cmd.walk_uop_o)):
+            if int(valid.value) and int(ready.value):
+                position = owner.get(uop.value.to_unsigned() >> (width - ctx_width))
+                if position in positions and position not in found:
+                    found[position] = env.ct.cycle
 
 
 class BehindCase:
@@ -490,6 +492,10 @@ class CmdEvents:
         self.last_push = {}
         self.first_unit = {}
         self.last_unit = {}
+        self.first_lanes = {}
+        self.last_lanes = {}
+        self.retire = []
+        self.freed = {}
         self.owner = {}
         self.task = cocotb.start_soon(self._watch())
 
@@ -501,6 +507,7 @@ class CmdEvents:
 
     async def _watch(self):
         cmd = self.env.dut.u_top.u_cmd
+        lanes = self.env.dut.u_top.u_lane_ctrl
         lane_w = len(cmd.lane_uop_o)
         ct_w = len(cmd.ct_uop_o)
         ctx_w = len(cmd.issue_ctx)
@@ -516,8 +523,24 @@ class CmdEvents:
                 self._note(self.first_push, self.last_push, int(cmd.emit_ctx.value))
             if int(cmd.row_fire.value):
                 self._note(self.first_push, self.last_push, int(cmd.row_ctx.value))
+            if int(cmd.lane_fire.value):
+                self._note(self.first_push, self.last_push, int(cmd.lane_ctx.value))
             if int(cmd.lane_uop_valid_o.value) and int(cmd.lane_uop_ready_i.value):
                 self._note(self.first_unit, self.last_unit, cmd.lane_uop_o.value.to_unsigned() >> (lane_w - ctx_w))
+            if int(cmd.walk_uop_valid_o.value) and int(cmd.walk_uop_ready_i.value):
+                self._note(self.first_unit, self.last_unit, cmd.walk_uop_o.value.to_unsigned() >> (lane_w - ctx_w))
+            # dispatch from the lane controller to the transform engine or the element-wise sequencer
+            for valid, ready, uop in ((lanes.ntt_uop_valid_o, lanes.ntt_uop_ready_i, lanes.ntt_uop_o),
+                                      (lanes.ew_uop_valid_o, lanes.ew_uop_ready_i, lanes.ew_uop_o)):
+                if int(valid.value) and int(ready.value):
+                    self._note(self.first_lanes, self.last_lanes, uop.value.to_unsigned() >> (lane_w - ctx_w))
+            if int(cmd.free.value):
+                seq = self.owner.get(int(cmd.free_ctx.value))
+                if seq is not None:
+                    self.freed.setdefault(seq, self.cycle)
+            # RETIRED counts every command retired since reset, in ring order
+            for _ in range(len(self.retire) + self.base, int(cmd.retired.value)):
+                self.retire.append(self.cycle)
             if int(cmd.ct_uop_valid_o.value) and int(cmd.ct_uop_ready_i.value):
                 self._note(self.first_unit, self.last_unit, cmd.ct_uop_o.value.to_unsigned() >> (ct_w - ctx_w))
 
@@ -528,6 +551,11 @@ class CmdEvents:
     def taken(self, seq):
         index = seq - self.base
         return self.take[index] if index < len(self.take) else None
+
+    def retired(self, seq):
+        """Cycle at which RETIRED first counted a command."""
+        index = seq - self.base
+        return self.retire[index] if index < len(self.retire) else None
 
     def stop(self):
         self.task.cancel()
@@ -601,9 +629,12 @@ class MidProgramCase:
 
         a_end = events.last_push.get(a_seq)
         a_lanes = events.last_unit.get(a_seq)
+        a_dispatch = events.last_lanes.get(a_seq)
         a_issue = events.issued(a_seq)
+        a_free, a_retire = events.freed.get(a_seq), events.retired(a_seq)
         head = (f"{what} on {env.cfg.name}: issued at {a_issue}, B written at {written}, last micro-operation "
-                f"of {what} pushed at {a_end} and taken by the lanes at {a_lanes}")
+                f"of {what} pushed at {a_end}, taken from its queue at {a_lanes} and dispatched on the lanes at "
+                f"{a_dispatch}, finished at {a_free} and retired at {a_retire}")
         env.log.info("%s", head)
         self.figures.append(head)
         if a_end is None:
@@ -628,6 +659,23 @@ class MidProgramCase:
                     f"pushed {pushed - issued} and on its unit {unit - issued} cycles after its issue")
             if overlapped:
                 text += f", {a_end - pushed} cycles before the last push of {what}"
+            lanes = events.first_lanes.get(seq)
+            freed, retired = events.freed.get(seq), events.retired(seq)
+            if kind != "load":
+                if lanes is None:
+                    self.problems.append(f"{kind}: never dispatched on the lanes")
+                else:
+                    text += f"; on the lanes {lanes - issued} cycles after its issue"
+                    # lane work of another set must overlap the key switch's, not queue behind it
+                    if overlapped and a_dispatch is not None and lanes > a_dispatch:
+                        self.problems.append(f"{kind}: reached the lanes at {lanes}, after the last lane "
+                                             f"micro-operation of {what} at {a_dispatch}")
+            if None not in (freed, retired, a_free, a_retire):
+                text += (f"; finished {freed - a_free:+d} and retired {retired - a_retire:+d} cycles against "
+                         f"{what}")
+            else:
+                self.problems.append(f"{kind}: finished {freed}, retired {retired}; {what} finished {a_free}, "
+                                     f"retired {a_retire}")
             env.log.info("%s", text)
             self.figures.append(text)
             if wait > START_LIMIT:

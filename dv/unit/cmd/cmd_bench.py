@@ -21,6 +21,7 @@ from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, OP_ADD, OP_AUTO, OP
                        OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
                        UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
 
+UNIT_WALK = 8                 # the walked lane queue, a second lane port with the lane events
 AHEAD = 16
 CONTEXTS = 16                 # RP_CTX
 CONV_CONTEXTS = 8             # RP_CONV_CTX, the contexts a conversion may take
@@ -54,6 +55,8 @@ class Unit:
         UNIT_AUTO: ("auto", ("log_n", "k", "src_row", "dst_row")),
         UNIT_LANE: ("lane", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
                              "constant")),
+        UNIT_WALK: ("walk", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
+                             "constant")),
         UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets", "slot")),
         UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row",
                                "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row",
@@ -75,6 +78,9 @@ class Unit:
         self.accepted = 0
         self.done_uops = {}          # cycle -> (result, uop) of a completion
         self.stream = None           # key stream in progress: [result, ctx, left, produced, fast]
+        # the walked lane port completes in the one event order of the lanes
+        self.event_unit = UNIT_LANE if unit == UNIT_WALK else unit
+        self.sink = bench.units[UNIT_LANE] if unit == UNIT_WALK else self
 
     def sample(self, t):
         dut = self.bench.dut
@@ -99,7 +105,7 @@ class Unit:
         # tests keep their random streams
         if self.unit in (UNIT_AUTO, UNIT_PRNG) and self.ready_prob >= 1.0:
             return True
-        ready = rng.random() < self.ready_prob
+        ready = rng.random() < self.sink.ready_prob
         return ready
 
     def passing(self, uop):
@@ -155,8 +161,8 @@ class Unit:
         check(uop["skip"] == int(want_skip), f"{name}: skip {uop['skip']}, error cycle "
                                              f"{result.error_cycle}, offered {first_offer}")
 
-        result.unit_taken[self.unit] = result.unit_taken.get(self.unit, 0) + 1
-        result.unit_offers.setdefault(self.unit, []).append(first_offer)
+        result.unit_taken[self.event_unit] = result.unit_taken.get(self.event_unit, 0) + 1
+        result.unit_offers.setdefault(self.event_unit, []).append(first_offer)
         result.offers.append(first_offer)
         if result.first_offer is None:
             result.first_offer = first_offer
@@ -175,14 +181,15 @@ class Unit:
             return
 
         # completion
-        low, high = (1, 2) if uop["skip"] else self.delay
-        done = max(self.last_done + 1, t + self.bench.rng.randint(low, high))
-        self.last_done = done
-        self.dones[done] = uop["ctx"]
-        self.done_uops[done] = (result, uop)
-        result.done_cycles.setdefault(self.unit, []).append(done)
+        sink = self.sink
+        low, high = (1, 2) if uop["skip"] else sink.delay
+        done = max(sink.last_done + 1, t + self.bench.rng.randint(low, high))
+        sink.last_done = done
+        sink.dones[done] = uop["ctx"]
+        sink.done_uops[done] = (result, uop)
+        result.done_cycles.setdefault(self.event_unit, []).append(done)
         result.last_done = max(result.last_done, done)
-        self.outstanding.append(done)
+        sink.outstanding.append(done)
 
         basis = self.unit == UNIT_CSR and uop["op"] == CSR_BASIS
         self.bench.waits_checked += uop["wait_unit"] != UNIT_NONE
@@ -190,12 +197,12 @@ class Unit:
         if (not basis and result.error is not None and result.error[0] == index
                 and not uop["skip"]):
             when = self.bench.rng.randint(t + 1, done)
-            while when in self.errors:
+            while when in sink.errors:
                 when += 1
             if when > done:
                 when = done
-                check(when not in self.errors, "error slots exhausted")
-            self.errors[when] = (uop["ctx"], result.error[1])
+                check(when not in sink.errors, "error slots exhausted")
+            sink.errors[when] = (uop["ctx"], result.error[1])
             result.error_cycle = when
 
         if basis:
@@ -295,6 +302,10 @@ class Bench:
         # units
         self.units = {u: Unit(self, u) for u in (UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV,
                                                  UNIT_AUTO, UNIT_PRNG)}
+        # The walked lane port draws its ready from a generator of its own, so
+        # the random streams of the other units stay as they were.
+        self.walk = Unit(self, UNIT_WALK)
+        self.walk_rng = random.Random(seed * 31 + 7)
 
         # key records
         self.rrd_ready_prob = 1.0
@@ -341,7 +352,7 @@ class Bench:
                       ring_cmd_prod=0, ring_cpl_base=0, set_valid=0, set_log_n=0, set_q_count=0,
                       set_p_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
                       drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
-                      lane_ready=0, csr_ready=0, bconv_ready=0, prng_ready=0, auto_ready=0, rrd_ready=0,
+                      lane_ready=0, walk_ready=0, csr_ready=0, bconv_ready=0, prng_ready=0, auto_ready=0, rrd_ready=0,
                       rrd_data_valid=0, rrd_data=0, rrd_last=0, rrd_err=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
                       err_code=0, dma_idle=1)
         for name, value in values.items():
@@ -378,10 +389,16 @@ class Bench:
         result.descriptor = cmd.encode(self.rng)
         self.results.append(result)
         for index, (unit, uop) in enumerate(result.uops):
-            self.units[unit].expected.append((result, index, uop, False))
+            self.port(result, unit).expected.append((result, index, uop, False))
         for index, (unit, uop) in enumerate(result.shadow or []):
-            self.units[unit].expected.append((result, index, uop, True))
+            self.port(result, unit).expected.append((result, index, uop, True))
         return result
+
+    def port(self, result, unit):
+        """Lane work of a transform or element-wise command leaves through the walked lane queue."""
+        if unit == UNIT_LANE and result.cmd.opcode in LIMB_WISE:
+            return self.walk
+        return self.units[unit]
 
     # -------------------------------------------------------------------------
     # Transforms behind transforms
@@ -550,6 +567,12 @@ class Bench:
             self.drive(f"{unit.prefix}_ready", int(ready))
             if uop is not None and ready:
                 unit.accept(t, uop)
+            if unit_id == UNIT_LANE:
+                uop = self.walk.sample(t)
+                ready = self.walk.drive_ready(self.walk_rng)
+                self.drive("walk_ready", int(ready))
+                if uop is not None and ready:
+                    self.walk.accept(t, uop)
             done, err = unit.events(t)
             if done is not None:
                 done_valid |= 1 << unit_id
@@ -794,7 +817,7 @@ class Bench:
     # -------------------------------------------------------------------------
 
     def finish(self):
-        for unit in self.units.values():
+        for unit in list(self.units.values()) + [self.walk]:
             unit.expected = [e for e in unit.expected if not (e[3] and not self.shadow_runs(e[0]))]
             check(not unit.expected, f"{unit.prefix}: {len(unit.expected)} micro-operations never "
                                      f"dispatched, first of command {unit.expected[0][0].index}"

@@ -148,6 +148,23 @@ module tb_cmd (
     output logic [15:0] lane_dst,
     output logic        lane_lookup,
     output logic [63:0] lane_constant,
+    // walked lane micro-operations
+    output logic        walk_valid,
+    input  logic        walk_ready,
+    output logic [rp_pkg::RP_CTX_W-1:0] walk_ctx,
+    output logic        walk_skip,
+    output logic [ 2:0] walk_wait_unit,
+    output logic [13:0] walk_wait_count,
+    output logic [ 3:0] walk_op,
+    output logic [ 2:0] walk_set,
+    output logic [ 5:0] walk_prime,
+    output logic [ 4:0] walk_log_n,
+    output logic [15:0] walk_src_a,
+    output logic [15:0] walk_src_b,
+    output logic [15:0] walk_src_c,
+    output logic [15:0] walk_dst,
+    output logic        walk_lookup,
+    output logic [63:0] walk_constant,
 
     // basis micro-operations
     output logic        csr_valid,
@@ -295,6 +312,8 @@ module tb_cmd (
   logic           [INSTANCES-1:0][rp_pkg::RP_CTX-1:0] abort;
   logic           [INSTANCES-1:0] lane_v;
   rp_lane_uop_t   [INSTANCES-1:0] lane_uop;
+  logic           [INSTANCES-1:0] walk_v;
+  rp_lane_uop_t   [INSTANCES-1:0] walk_uop;
   logic           [INSTANCES-1:0] csr_v;
   rp_csr_uop_t    [INSTANCES-1:0] csr_uop;
   logic           [INSTANCES-1:0] bconv_v;
@@ -344,6 +363,9 @@ module tb_cmd (
         .lane_uop_valid_o (lane_v[inst]),
         .lane_uop_o       (lane_uop[inst]),
         .lane_uop_ready_i (lane_ready),
+        .walk_uop_valid_o (walk_v[inst]),
+        .walk_uop_o       (walk_uop[inst]),
+        .walk_uop_ready_i (walk_ready),
         .csr_uop_valid_o  (csr_v[inst]),
         .csr_uop_o        (csr_uop[inst]),
         .csr_uop_ready_i  (csr_ready),
@@ -385,13 +407,15 @@ module tb_cmd (
       logic [7:0]      abort_gate;
       logic            lane_v_gate;
       rp_lane_uop_t    lane_uop_gate;
+      logic            walk_v_gate;
+      rp_lane_uop_t    walk_uop_gate;
       logic            csr_v_gate;
       rp_csr_uop_t     csr_uop_gate;
       logic            bconv_v_gate;
       rp_bconv_uop_t   bconv_uop_gate;
       logic            reset_seen;
-      logic [15:0]     controls;
-      logic [15:0]     controls_rtl;
+      logic [16:0]     controls;
+      logic [16:0]     controls_rtl;
 
       rp_cmd_syn u_cmd_gate (
           .clk_i            (clk),
@@ -422,6 +446,9 @@ module tb_cmd (
           .lane_uop_valid_o (lane_v_gate),
           .lane_uop_o       (lane_uop_gate),
           .lane_uop_ready_i (lane_ready),
+          .walk_uop_valid_o (walk_v_gate),
+          .walk_uop_o       (walk_uop_gate),
+          .walk_uop_ready_i (walk_ready),
           .csr_uop_valid_o  (csr_v_gate),
           .csr_uop_o        (csr_uop_gate),
           .csr_uop_ready_i  (csr_ready),
@@ -435,13 +462,13 @@ module tb_cmd (
 
       assign controls = {
         drd_gate.valid, cwr_gate.valid, ct_v_gate, key_v_gate, prng_v_gate, auto_v_gate,
-        rrd_gate.valid, lane_v_gate, csr_v_gate, bconv_v_gate, status_gate.retire_pulse,
+        rrd_gate.valid, lane_v_gate, walk_v_gate, csr_v_gate, bconv_v_gate, status_gate.retire_pulse,
         status_gate.retire_error, status_gate.fetch_error, status_gate.idle, status_gate.drained,
         abort_gate != '0
       };
       assign controls_rtl = {
         drd_req[inst].valid, cwr_req[inst].valid, ct_v[inst], key_v[inst], prng_v[inst],
-        auto_v[inst], rrd_req[inst].valid, lane_v[inst], csr_v[inst], bconv_v[inst],
+        auto_v[inst], rrd_req[inst].valid, lane_v[inst], walk_v[inst], csr_v[inst], bconv_v[inst],
         status[inst].retire_pulse, status[inst].retire_error, status[inst].fetch_error,
         status[inst].idle, status[inst].drained, abort[inst] != '0
       };
@@ -576,6 +603,22 @@ module tb_cmd (
     lane_dst           = lane_uop[sel].dst;
     lane_lookup        = lane_uop[sel].lookup;
     lane_constant      = lane_uop[sel].constant;
+
+    walk_valid         = walk_v[sel];
+    walk_ctx           = walk_uop[sel].hdr.ctx;
+    walk_skip          = walk_uop[sel].hdr.skip;
+    walk_wait_unit     = walk_uop[sel].hdr.wait_unit;
+    walk_wait_count    = walk_uop[sel].hdr.wait_count;
+    walk_op            = walk_uop[sel].op;
+    walk_set           = walk_uop[sel].set;
+    walk_prime         = walk_uop[sel].prime;
+    walk_log_n         = walk_uop[sel].log_n;
+    walk_src_a         = walk_uop[sel].src_a;
+    walk_src_b         = walk_uop[sel].src_b;
+    walk_src_c         = walk_uop[sel].src_c;
+    walk_dst           = walk_uop[sel].dst;
+    walk_lookup        = walk_uop[sel].lookup;
+    walk_constant      = walk_uop[sel].constant;
 
     csr_valid          = csr_v[sel];
     csr_ctx            = csr_uop[sel].hdr.ctx;

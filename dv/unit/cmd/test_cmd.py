@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 
-from cmd_bench import Bench, check
+from cmd_bench import UNIT_WALK, Bench, check
 from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
                        INV_SHAPE, INV_T, INV_WINDOW, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
@@ -1572,7 +1572,8 @@ async def test_ksw_scratch_after_invalid(dut):
 # -----------------------------------------------------------------------------
 
 QUEUES = {UNIT_AUTO: "u_queue_auto", UNIT_BCONV: "u_queue_bconv", UNIT_CSR: "u_queue_csr",
-          UNIT_LANE: "u_queue_lane", UNIT_DMA_KEY: "u_queue_key", UNIT_PRNG: "u_queue_prng"}
+          UNIT_LANE: "u_queue_lane", UNIT_DMA_KEY: "u_queue_key", UNIT_PRNG: "u_queue_prng",
+          UNIT_WALK: "u_queue_walk"}
 
 
 class QueueWatch:
@@ -1647,18 +1648,18 @@ async def test_queue_full_csr(dut):
 
 @cocotb.test()
 async def test_queue_full_lane(dut):
-    """Five adds of 2 polynomials at 60 limbs queue 600 lane micro-operations behind held lanes."""
+    """Five adds of 2 polynomials at 60 limbs queue 600 walked lane micro-operations behind held lanes."""
     clock(dut)
     bench = await start(dut, 0, SEED + 303)
-    watch = QueueWatch(bench, [UNIT_LANE])
+    watch = QueueWatch(bench, [UNIT_WALK])
     add_basis(bench, 0, 10, 60, 2, t=257)
     span = rows_of(bench, 0, 60, 0, 2)
     bench.add(Cmd(OP_LOAD, dst=1, set=0, level=60, polys=2, dst_row=0, addr=0x100000))
     bench.add(Cmd(OP_LOAD, dst=2, set=0, level=60, polys=2, dst_row=span, addr=0x200000))
     for index in range(5):
         bench.add(Cmd(OP_ADD, dst=3 + index, src_a=1, src_b=2, create=1, dst_row=(2 + index) * span))
-    await hold_until_full(bench, [UNIT_LANE], watch, UNIT_LANE, 20000)
-    check(watch.full[UNIT_LANE] > 0, "the lane queue never filled")
+    await hold_until_full(bench, [UNIT_LANE], watch, UNIT_WALK, 20000)
+    check(watch.full[UNIT_WALK] > 0, "the walked lane queue never filled")
 
 
 async def stream_bound(dut, held, seed):
