@@ -402,6 +402,29 @@ module rp_lane_ctrl #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) 3'(count_q[source]) == ref_count_q[source]);
   end
 
+  // Every dispatch completes once, on the sub-unit it went to.
+  logic [4:0] ntt_open_q;
+  logic [4:0] ew_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ntt_open_q <= '0;
+      ew_open_q  <= '0;
+    end else begin
+      ntt_open_q <= ntt_open_q + 5'(ntt_uop_valid_o && ntt_uop_ready_i) - 5'(ntt_done_i.valid);
+      ew_open_q  <= ew_open_q + 5'(ew_uop_valid_o && ew_uop_ready_i) - 5'(ew_done_i.valid);
+    end
+  end
+
+  ntt_done_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ntt_done_i.valid |-> (ntt_open_q != '0));
+
+  ew_done_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ew_done_i.valid |-> (ew_open_q != '0));
+
+  ntt_open_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ntt_open_q <= 5'd16);
+
   heads_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (head_valid[PROG] && head_valid[WALK]) |-> (head[PROG].hdr.ctx != head[WALK].hdr.ctx));
