@@ -17,7 +17,10 @@ The changes of this release (two conversion passes in flight with two constant s
 walker of loads and stores, the shared key-stream walk and the read shares of the key port) were reviewed the
 same way after their tests had run, from the requirements, the two specifications, the testbench and the model,
 with no RTL body read, which gave the rows RV1 to RV3. The cases of that round that the plan handles are
-listed after the table.
+listed after the table. The two lane queues of this release (a walked lane queue beside the lane queue of the
+programs, and the choice between them in the lane controller) were reviewed from the requirements and the
+changed sections of the two specifications before their RTL was written, which gave the rows LQ1 and LQ2 and
+the cases of section `Cases of the lane queues`_.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -201,6 +204,16 @@ The findings are listed in the following table.
      - Missed target
      - Fixed by the change of RV2. The load frees its footprint when it finishes, so the store starts 343 cycles after the load behind the ksw, as it does alone, on W64 layout (279 on W32 layout).
      - ``test_review_dependent_behind_ksw`` (``make test-review-w64_layout-test_review_dependent_behind_ksw``, ``make test-review-w32_layout-test_review_dependent_behind_ksw``), passing on both layout builds.
+   * - LQ1
+     - A ksw on set 0 whose step 4b transforms are being dispatched, and an add on set 1 of c = 2, l = 6 (12 element-wise micro-operations) written during it. By the first rules the turn passed at every dispatch and a preferred head that waited for a hand-over stopped the other queue, so each limb of the add cost a drain of the transform engine and one of the element-wise sequencer: 24 hand-overs where the single lane queue needed two, about 4,800 cycles at the ksw target against its margin of 1,008. A walked ntt beside the copies of step 4a' or the fused step broke them up the same way.
+     - Missed target
+     - Fixed before the RTL was written. The turn picks only between two eligible candidates. The sub-unit that had the last dispatch keeps the lanes while a candidate for it is there, and a candidate for the other sub-unit waits until the active queue has no eligible candidate or until it has waited 2,048 cycles (``HANDOVER_WAIT``), after which the active sub-unit drains and the waiting candidate goes (microarchitecture, section Lane queues). A walked run costs two hand-overs.
+     - ``test_lanes_handover_runs`` in ``dv/tests/test_review_lanes.py`` (the ksw alone, the add alone, then the add written during the ksw, which must retire no later than alone plus the add's own time, two drains and 64 cycles). The test was written apart from this change and was not run on this branch when the row was written.
+   * - LQ2
+     - A ksw on set 0 with a program longer than the queues, then a moddown on set 2, then ntt h5 on set 1 and store h5. The expander took jobs in issue order and let only walked jobs pass a key switch, so the moddown was taken with the last push of the ksw program and pushed into the full lane queue, and the ntt was walked only after the moddown's last push. It waited for 2 l + k lane micro-operations of the ksw (about 4,500 cycles at l = 3, k = 1 on W64 layout) and for any full queue that the moddown pushes to.
+     - Missed target
+     - Fixed before the RTL was written. Transforms and element-wise commands have a job queue and a walker of their own in rp_cmd, beside those of loads and stores, and push only into the walked lane queue, so they pass every conversion and key switch in expansion as well as on the lanes. The expander keeps only basis among the walked commands (microarchitecture, section Expansion).
+     - ``test_lanes_behind_conversion_after_ksw`` in ``dv/tests/test_review_lanes.py`` (the time from the ntt's issue to the issue of the store that reads its result, against twice the ntt alone plus one drain). The test was written apart from this change and was not run on this branch when the row was written.
 
 Cases handled by the plan
 =========================
@@ -286,3 +299,54 @@ builds unless the table says otherwise.
        stream at 30, and the second record read was taken with 31 held (28 stream, 2 table); on W64 layout
        the reads peaked at 20
      - ``test_review_record_beside_stream``
+
+Cases of the lane queues
+========================
+
+The cases of the review of the two lane queues that the specifications handle are listed in the following
+table. Each is a top-level test in ``dv/tests/test_review_lanes.py``, written apart from this change. None of
+them had been run on this branch when the table was written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Test
+   * - a walked transform and a program transform meeting on the transform engine
+     - they alternate per limb, the engine completes in dispatch order and the lane events of each context
+       stay in push order, so the program's waits on lane counts still cover its own work
+     - ``test_lanes_walked_meets_program``
+   * - a walked ntt and add behind the ksw of ``test_sets_mid_ksw``
+     - both finish within twice their time alone plus one drain
+     - ``test_lanes_walked_overlap``
+   * - a failed load, then an ntt, an intt passing the ntt, an add and a store of the poisoned handle, with an
+       unrelated walked ntt beside them
+     - the poison reaches the handle table when the load's context frees, the dependents issue after it, the
+       skipped micro-operations are dispatched and counted as events, and the unrelated ntt runs
+     - ``test_lanes_poisoned_walked``
+   * - HALT with work in both lane queues
+     - issue stops, both queues drain, and IDLE follows only with no context in flight
+     - ``test_lanes_halt_both_queues``
+   * - reset with work in both lane queues, an access in the first cycle after it, then the same commands
+     - every result equals the model
+     - ``test_lanes_reset_both_queues``
+   * - a fence behind work in both lane queues
+     - the fence starts after every earlier retirement and the next command after the fence
+     - ``test_lanes_fence_behind_both``
+   * - a walked command that reads the ksw's destination, and an in-place ntt of the ksw's source
+     - both conflict with the ksw, which is no transform, and wait for it to free
+     - ``test_lanes_true_dependence``
+   * - the walked lane queue filled by walked commands of 3 x 8 limbs while a program fills the lane queue
+     - the walkers stall and both queues drain with no wait formed
+     - ``test_lanes_both_queues_full``
+   * - completion events, per-context order, records in ring order with start cycles in issue order
+     - as in in-order execution
+     - ``test_lanes_order_and_events``
+   * - ntt, an in-place intt passing it and an in-place add on one handle
+     - all walked, so they keep queue and engine order
+     - ``test_lanes_same_handle_walked``
+   * - a walked ntt created over the ksw's scratch rows, an in-place intt of a modup's evaluation-domain result,
+       and an in-place intt behind a ksw of an ntt issued before it
+     - only ntt and intt pass, and both are walked
+     - ``test_lanes_behind_program_rows``

@@ -252,8 +252,9 @@ they need different sub-units, the active one keeps the lanes while a candidate 
 work costs one hand-over and not one per limb. The lanes change over when the active queue has no eligible
 candidate, for example while the head of a key-switching program waits for conversion results, or when the
 other candidate has waited 2,048 cycles. The active sub-unit then drains and the waiting candidate goes. A
-candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. The turn bit
-resets to the lane queue and the active sub-unit to none.
+candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. A drain of the
+transform engine can take up to the 16 transforms that it holds. The turn bit resets to the lane queue and the
+active sub-unit to none.
 
 The sub-units complete in dispatch order, and a hand-over waits until both are idle, so lane completion events
 leave ``rp_lane_ctrl`` in dispatch order. The lane events of a context therefore keep the push order of its
