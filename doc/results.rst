@@ -79,7 +79,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64_layout-test_sets_behind_ksw``, ``-test_sets_behind_auto``, ``-test_sets_behind_modup``, and the same on ``w32_layout``
    * - A load, an ntt and an add on another set written to the ring 1,000 cycles after the largest ksw or auto of the build issued, cycles from reaching the decoder to issue / from issue to the lanes
      - within 64 cycles of reaching the decoder
-     - 7 / 17,224 to 17,230 behind the ksw on W64 layout (pushed 4,255 cycles before the program's last push), 7 / 11,957 to 11,963 on W32 layout (60,152 cycles before); behind the auto of W32 layout 7 / 13,780 to 13,786. The largest auto of W64 layout had emitted its program before the commands arrived. The lane work waits behind the key switch's in the lane queue (K20)
+     - behind the ksw, 7 / ntt 4 and add 3,647 on W64 layout (l = 3, c = 1, dnum 3) and 7 / 4 and 6,224 on W32 layout (l = 6, c = 2, dnum 6); behind the auto, 7 / 4 and 2,096 on W64 layout (l = 2, c = 2, dnum 2, whose program had ended before the commands arrived) and 7 / 4 and 4,160 on W32 layout (l = 6, c = 1, dnum 6). The load reaches the ciphertext port 3 cycles after its issue. The ntt and the add finish 15,700 to 88,189 cycles before the key switch and retire 6 and 9 cycles after it, in ring order. The add waits for the transform engine, which the key switch keeps busy, for at most 2,048 cycles and then for the engine to drain. Before the walked lane queue the ntt and the add reached the lanes 17,224 to 17,230 (ksw) and 16,570 to 16,573 (auto) cycles after their issue on W64 layout, and 11,957 to 11,963 and 13,780 to 13,786 on W32 layout (K20, closed)
      - ``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``
    * - A ninth command, an ntt on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), 200 cycles of latency
      - within 64 cycles
@@ -131,7 +131,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,960 cycles with two constant slots per context and two conversion passes in flight, the same in the run on the present RTL (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
+     - 18,962 cycles on the RTL with the two lane queues, 18,960 before them with two constant slots per context and two conversion passes in flight (19,939 before those, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles

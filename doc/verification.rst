@@ -338,7 +338,7 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
    * - ``test_sets_behind_ksw``, ``test_sets_behind_auto``, ``test_sets_behind_modup``
      - a load, an ntt and an add on another set queued behind a ksw, an auto and a modup; each must start within 64 cycles of the command ahead (KS3)
    * - ``test_sets_mid_ksw``, ``test_sets_mid_auto``
-     - a load, an ntt and an add on another set and other handles written to the ring 1,000 cycles after the largest ksw or auto of the build issued; each must issue within 64 cycles of reaching the decoder and before the key switch has emitted its program, and the key switch is checked against the model and by decryption
+     - a load, an ntt and an add on another set and other handles written to the ring 1,000 cycles after the largest ksw or auto of the build issued; each must issue within 64 cycles of reaching the decoder and before the key switch has emitted its program, the ntt and the add must reach the lanes before the key switch's last lane micro-operation, and the key switch is checked against the model and by decryption
 
 CI runs six of the layout cases (the decryption, check and error cases) on W32 layout and every other layout case
 on W64 layout. The full-size runs are outside CI.
