@@ -48,6 +48,9 @@ module rp_lane_ctrl #(
   localparam int unsigned HANDOVER_WAIT = 2048;
   localparam int unsigned WAIT_W = $clog2(HANDOVER_WAIT + 1);
 
+  // micro-operations of the program lane queue that a sub-unit may hold
+  localparam int unsigned PROG_AHEAD = 4;
+
   // sources, the program lane queue first
   localparam int unsigned SOURCES = 2;
   localparam int unsigned PROG = 0;
@@ -182,6 +185,26 @@ module rp_lane_ctrl #(
 
   assign both_idle = !ntt_busy_i && !ew_busy_i && !sent_q;
 
+  // Work held by each sub-unit, from dispatch to completion event. The
+  // transform engine takes up to 16 transforms, so program work is held back
+  // once its sub-unit holds PROG_AHEAD, to keep a later walked micro-operation
+  // from waiting behind a long run of program transforms already dispatched.
+  logic [4:0] ntt_open_q;
+  logic [4:0] ew_open_q;
+  logic       prog_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ntt_open_q <= '0;
+      ew_open_q  <= '0;
+    end else begin
+      ntt_open_q <= ntt_open_q + 5'(ntt_uop_valid_o && ntt_uop_ready_i) - 5'(ntt_done_i.valid);
+      ew_open_q  <= ew_open_q + 5'(ew_uop_valid_o && ew_uop_ready_i) - 5'(ew_done_i.valid);
+    end
+  end
+
+  assign prog_room = ((head_owner[PROG] == OWNER_NTT) ? ntt_open_q : ew_open_q) < 5'(PROG_AHEAD);
+
   // The active sub-unit keeps the lanes while a head for it is there, so a run
   // of work pays one hand-over and not one per limb. A head that waits for the
   // other sub-unit for HANDOVER_WAIT cycles stops further dispatches to the
@@ -192,9 +215,10 @@ module rp_lane_ctrl #(
     assign head_is_ntt[source] = head[source].op inside {LOP_NTT, LOP_INTT};
     assign head_owner[source] = head_is_ntt[source] ? OWNER_NTT : OWNER_EW;
     assign waiting[source] = head_valid[source] && (head_owner[source] != owner_q);
-    assign eligible[source]    = head_valid[source] && !head[source].lookup &&
-                                 (drain ? (waiting[source] && both_idle) :
-                                          ((owner_q == head_owner[source]) || both_idle));
+    assign eligible[source] = head_valid[source] && !head[source].lookup &&
+                              (source == WALK || prog_room) &&
+                              (drain ? (waiting[source] && both_idle) :
+                                       ((owner_q == head_owner[source]) || both_idle));
   end
 
   // Two eligible heads take turns. A head offered and not yet taken stays
@@ -403,19 +427,6 @@ module rp_lane_ctrl #(
   end
 
   // Every dispatch completes once, on the sub-unit it went to.
-  logic [4:0] ntt_open_q;
-  logic [4:0] ew_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ntt_open_q <= '0;
-      ew_open_q  <= '0;
-    end else begin
-      ntt_open_q <= ntt_open_q + 5'(ntt_uop_valid_o && ntt_uop_ready_i) - 5'(ntt_done_i.valid);
-      ew_open_q  <= ew_open_q + 5'(ew_uop_valid_o && ew_uop_ready_i) - 5'(ew_done_i.valid);
-    end
-  end
-
   ntt_done_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ntt_done_i.valid |-> (ntt_open_q != '0));
 
