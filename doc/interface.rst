@@ -407,8 +407,9 @@ apart from the other commands, so their traffic on the ciphertext port can start
 basis conversion is still running. A transform, element-wise command or basis that issues behind a ksw or auto
 also starts before the key switch has finished, while it reads its key record or runs its program. The lane
 work of a transform or element-wise command does not queue behind the lane work of a ksw, auto or basis
-conversion issued before it. The lanes alternate between the two, one limb operation at a time, while both
-are ready and use the transform engine or both use the element-wise sequencer. Between a transform and an
+conversion issued before it, except for up to three transforms of that conversion or key switch that the
+transform engine has already taken. The lanes alternate between the two, one limb operation at a time, while
+both are ready and use the transform engine or both use the element-wise sequencer. Between a transform and an
 element-wise operation the lanes change over once the operations already started have finished, when the
 running kind of work runs out or after the other kind has waited 2,048 cycles. Other shared units (the table
 reader, the conversion array, a DMA port) take work in the order in which it reached them.

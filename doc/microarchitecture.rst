@@ -237,7 +237,11 @@ queue. A candidate needs the transform engine for NTT and INTT and the element-w
 operation. The sub-unit that received the last dispatch is the active one, and a candidate for the other
 sub-unit is waiting. A wait counter counts the cycles in which a candidate is waiting, and it restarts at each
 hand-over and whenever no candidate waits. A candidate with ``lookup`` set is never eligible before its
-constant has arrived. Otherwise a candidate is eligible as follows:
+constant has arrived. A candidate of the lane queue is eligible only while its sub-unit holds fewer than three
+micro-operations that were dispatched and have not completed (``PROG_AHEAD``), because the transform engine
+accepts up to 16 transforms and a walked transform would otherwise wait behind every program transform already
+dispatched. With three or four the ksw target with w = 24 takes 18,962 cycles, as with 16, and with two 22,215
+(``make test-ksw-w64-test_ksw_target_w24``). Otherwise a candidate is eligible as follows:
 
 * while the wait counter is below 2,048 cycles (``HANDOVER_WAIT``), when it needs the active sub-unit or both
   sub-units are idle;
@@ -252,9 +256,10 @@ they need different sub-units, the active one keeps the lanes while a candidate 
 work costs one hand-over and not one per limb. The lanes change over when the active queue has no eligible
 candidate, for example while the head of a key-switching program waits for conversion results, or when the
 other candidate has waited 2,048 cycles. The active sub-unit then drains and the waiting candidate goes. A
-candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. A drain of the
-transform engine can take up to the 16 transforms that it holds. The turn bit resets to the lane queue and the
-active sub-unit to none.
+candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. A walked
+transform waits behind at most three program transforms in the engine, and a drain of the engine takes the
+transforms that it holds, at most three of the lane queue's and 16 in all. The turn bit resets to the lane queue
+and the active sub-unit to none.
 
 The sub-units complete in dispatch order, and a hand-over waits until both are idle, so lane completion events
 leave ``rp_lane_ctrl`` in dispatch order. The lane events of a context therefore keep the push order of its
@@ -268,8 +273,8 @@ signals its completion event. HALT stops issue, and both queues drain through th
 no context in flight, and a context stays in flight until every micro-operation it emitted has completed, so
 IDLE implies that both queues and both buffers are empty. For the same reason a fence, which issues only when
 the retirement queue is empty, finds both lane queues empty, and commands behind the fence wait for it as
-before. Reset clears both queues, both buffers, the turn bit, the active sub-unit, the wait counter and any
-lookup in flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
+before. Reset clears both queues, both buffers, the turn bit, the active sub-unit, the wait counter, the counts
+of work held by the sub-units and any lookup in flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
 
 Key switching program
 ---------------------

@@ -49,7 +49,7 @@ module rp_lane_ctrl #(
   localparam int unsigned WAIT_W = $clog2(HANDOVER_WAIT + 1);
 
   // micro-operations of the program lane queue that a sub-unit may hold
-  localparam int unsigned PROG_AHEAD = 4;
+  localparam int unsigned PROG_AHEAD = 3;
 
   // sources, the program lane queue first
   localparam int unsigned SOURCES = 2;
