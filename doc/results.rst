@@ -135,7 +135,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,936 cycles on the RTL of this release (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); busy counters of the previous release's run: lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
+     - 18,936 cycles on the RTL of this release, with the two lane queues as before them (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); busy counters of the previous release's run: lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
