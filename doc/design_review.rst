@@ -310,8 +310,8 @@ Cases of the lane queues
 
 The cases of the review of the two lane queues that the specifications handle are listed in the following
 table. Each is a top-level test in ``dv/tests/test_review_lanes.py``, written apart from this change, and
-not on this branch. Those run on W64 layout on a copy of this branch with the test file are marked in the
-table. W32 layout was not run.
+not on this branch. Each was run on W64 layout on a copy of this branch with that test file
+(``make test-review-w64_layout-<test>``) and passed. W32 layout was not run.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +322,7 @@ table. W32 layout was not run.
    * - a walked transform and a program transform meeting on the transform engine
      - they alternate per limb, the engine completes in dispatch order and the lane events of each context
        stay in push order, so the program's waits on lane counts still cover its own work
-     - ``test_lanes_walked_meets_program``
+     - ``test_lanes_walked_meets_program``, passed on W64 layout
    * - a walked ntt and add behind the ksw of ``test_sets_mid_ksw``
      - both end within their time alone, the change-over wait and one transform per limb and one more: the ntt
        982 cycles after its issue (977 alone) and the add 3,080 (1,393 alone)
@@ -331,29 +331,29 @@ table. W32 layout was not run.
        unrelated walked ntt beside them
      - the poison reaches the handle table when the load's context frees, the dependents issue after it, the
        skipped micro-operations are dispatched and counted as events, and the unrelated ntt runs
-     - ``test_lanes_poisoned_walked``
+     - ``test_lanes_poisoned_walked``, passed on W64 layout
    * - HALT with work in both lane queues
      - issue stops, both queues drain, and IDLE follows only with no context in flight
-     - ``test_lanes_halt_both_queues``
+     - ``test_lanes_halt_both_queues``, passed on W64 layout
    * - reset with work in both lane queues, an access in the first cycle after it, then the same commands
      - every result equals the model
-     - ``test_lanes_reset_both_queues``
+     - ``test_lanes_reset_both_queues``, passed on W64 layout
    * - a fence behind work in both lane queues
      - the fence starts after every earlier retirement and the next command after the fence
-     - ``test_lanes_fence_behind_both``
+     - ``test_lanes_fence_behind_both``, passed on W64 layout
    * - a walked command that reads the ksw's destination, and an in-place ntt of the ksw's source
      - both conflict with the ksw, which is no transform, and wait for it to free
-     - ``test_lanes_true_dependence``
+     - ``test_lanes_true_dependence``, passed on W64 layout
    * - the walked lane queue filled by walked commands of 3 x 8 limbs while a program fills the lane queue
      - the walkers stall and both queues drain with no wait formed
-     - ``test_lanes_both_queues_full``
+     - ``test_lanes_both_queues_full``, passed on W64 layout
    * - completion events, per-context order, records in ring order with start cycles in issue order
      - as in in-order execution
-     - ``test_lanes_order_and_events``
+     - ``test_lanes_order_and_events``, passed on W64 layout
    * - ntt, an in-place intt passing it and an in-place add on one handle
      - all walked, so they keep queue and engine order
-     - ``test_lanes_same_handle_walked``
+     - ``test_lanes_same_handle_walked``, passed on W64 layout
    * - a walked ntt created over the ksw's scratch rows, an in-place intt of a modup's evaluation-domain result,
        and an in-place intt behind a ksw of an ntt issued before it
      - only ntt and intt pass, and both are walked
-     - ``test_lanes_behind_program_rows``
+     - ``test_lanes_behind_program_rows``, passed on W64 layout
