@@ -591,8 +591,10 @@ class MidProgramCase:
 
     For each command B the wait is the time from the decoder taking it to its issue. B fails if it
     waits more than START_LIMIT cycles, or if its first micro-operation is pushed after the last one
-    of A, which is the end of A's program. A program that ended before B was written is reported,
-    because B could not wait for it.
+    of A, which is the end of A's program, or, for the ntt and the add, if it reaches the lanes after
+    the last lane micro-operation of A. A program that ended before B was written is reported,
+    because B could not wait for it. The cycles from issue to the lanes and the end and retirement
+    of each command against A's are reported.
     """
 
     def __init__(self, env, rows):
