@@ -208,7 +208,7 @@ The findings are listed in the following table.
      - A ksw on set 0 whose step 4b transforms are being dispatched, and an add on set 1 of c = 2, l = 6 (12 element-wise micro-operations) written during it. By the first rules the turn passed at every dispatch and a preferred head that waited for a hand-over stopped the other queue, so each limb of the add cost a drain of the transform engine and one of the element-wise sequencer: 24 hand-overs where the single lane queue needed two, about 4,800 cycles at the ksw target against its margin of 1,008. A walked ntt beside the copies of step 4a' or the fused step broke them up the same way.
      - Missed target
      - Fixed before the RTL was written. The turn picks only between two eligible candidates. The sub-unit that had the last dispatch keeps the lanes while a candidate for it is there, and a candidate for the other sub-unit waits until the active queue has no eligible candidate or until it has waited 2,048 cycles (``HANDOVER_WAIT``), after which the active sub-unit drains and the waiting candidate goes (microarchitecture, section Lane queues). A walked run costs two hand-overs.
-     - ``test_lanes_handover_runs`` in ``dv/tests/test_review_lanes.py`` (the ksw alone, then three walked adds of 6 limbs written during it, which must retire no later than alone plus, per add, its own time and two drains, plus 64 cycles). It passed on W64 layout on a copy of this branch with that test file: the ksw took 16,775 cycles with the adds against 14,758 alone and a bound of 24,218. The test file is not on this branch, and W32 layout was not run.
+     - ``test_lanes_handover_runs`` in ``dv/tests/test_review_lanes.py`` (the ksw alone, then three walked adds of 6 limbs written during it, which must retire no later than alone plus, per add, its own time and two drains, plus 64 cycles). It passed on W64 layout on a copy of this branch with that test file: the ksw took 16,775 cycles with the adds against 14,758 alone and a bound of 24,218. On W32 layout it passed with 20,049 against 16,917 alone and a bound of 27,556. The test file is not on this branch.
    * - LQ2
      - A ksw on set 0 with a program longer than the queues, then a moddown on set 2, then ntt h5 on set 1 and store h5. The expander took jobs in issue order and let only walked jobs pass a key switch, so the moddown was taken with the last push of the ksw program and pushed into the full lane queue, and the ntt was walked only after the moddown's last push. It waited for 2 l + k lane micro-operations of the ksw (about 4,500 cycles at l = 3, k = 1 on W64 layout) and for any full queue that the moddown pushes to.
      - Missed target
@@ -217,8 +217,8 @@ The findings are listed in the following table.
    * - LQ3
      - basis of set 2 (10 Q primes) and of set 1, load h10 (set 2, l = 10, evaluation domain) and load h5 (set 1, one limb), then modup h11 h10, whose program begins with 10 lane INTTs without a wait, and 200 cycles later ntt h5 and store h5. The transform engine accepts up to 16 transforms, so the modup's INTTs were all dispatched before the walked ntt arrived, and the ntt ended 7,561 cycles after its issue against 977 alone and a bound of alone plus two one-limb transforms (2,995). The choice between the heads happens at dispatch and not on the lanes.
      - Missed target
-     - Partly fixed. A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed (``PROG_AHEAD``), so a walked transform waits behind at most three program transforms (microarchitecture, section Lane queues). The ntt now ends 3,113 cycles after its issue, 118 above the bound. With two the bound is met by the same reasoning, but the ksw target rose from 18,962 to 22,215 cycles, above its 19,968 (``make test-ksw-w64-test_ksw_target_w24``), while three and four keep 18,962.
-     - ``test_lanes_engine_backlog`` in ``dv/tests/test_review_lanes.py``, run on W64 layout on a copy of this branch with that test file. It fails by 118 cycles and stays failing; W32 layout was not run.
+     - Partly fixed. A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed (``PROG_AHEAD``), so a walked transform waits behind at most three program transforms (microarchitecture, section Lane queues). The ntt now ends 3,113 cycles after its issue on W64 layout, 118 above the bound, and 2,810 on W32 layout, within its bound of 2,989. With two the bound is met by the same reasoning, but the ksw target rose from 18,962 to 22,215 cycles, above its 19,968 (``make test-ksw-w64-test_ksw_target_w24``), while three and four keep 18,962.
+     - ``test_lanes_engine_backlog`` in ``dv/tests/test_review_lanes.py``, run on both layout builds on a copy of this branch with that test file. It fails by 118 cycles on W64 layout, which stays a known failure, and passes on W32 layout.
 
 Cases handled by the plan
 =========================
@@ -311,7 +311,8 @@ Cases of the lane queues
 The cases of the review of the two lane queues that the specifications handle are listed in the following
 table. Each is a top-level test in ``dv/tests/test_review_lanes.py``, written apart from this change, and
 not on this branch. Each was run on W64 layout on a copy of this branch with that test file
-(``make test-review-w64_layout-<test>``) and passed. W32 layout was not run.
+(``make test-review-w64_layout-<test>``) and passed. W32 layout was run for ``test_lanes_walked_overlap``
+only.
 
 .. list-table::
    :header-rows: 1
@@ -325,8 +326,9 @@ not on this branch. Each was run on W64 layout on a copy of this branch with tha
      - ``test_lanes_walked_meets_program``, passed on W64 layout
    * - a walked ntt and add behind the ksw of ``test_sets_mid_ksw``
      - both end within their time alone, the change-over wait and one transform per limb and one more: the ntt
-       982 cycles after its issue (977 alone) and the add 3,080 (1,393 alone)
-     - ``test_lanes_walked_overlap``, passed on W64 layout
+       982 cycles after its issue (977 alone) and the add 3,080 (1,393 alone) on W64 layout, and 1,002 and 3,769
+       on W32 layout
+     - ``test_lanes_walked_overlap``, passed on both layout builds
    * - a failed load, then an ntt, an intt passing the ntt, an add and a store of the poisoned handle, with an
        unrelated walked ntt beside them
      - the poison reaches the handle table when the load's context frees, the dependents issue after it, the
