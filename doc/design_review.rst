@@ -213,7 +213,7 @@ The findings are listed in the following table.
      - A ksw on set 0 with a program longer than the queues, then a moddown on set 2, then ntt h5 on set 1 and store h5. The expander took jobs in issue order and let only walked jobs pass a key switch, so the moddown was taken with the last push of the ksw program and pushed into the full lane queue, and the ntt was walked only after the moddown's last push. It waited for 2 l + k lane micro-operations of the ksw (about 4,500 cycles at l = 3, k = 1 on W64 layout) and for any full queue that the moddown pushes to.
      - Missed target
      - Fixed before the RTL was written. Transforms and element-wise commands have a job queue and a walker of their own in rp_cmd, beside those of loads and stores, and push only into the walked lane queue, so they pass every conversion and key switch in expansion as well as on the lanes. The expander keeps only basis among the walked commands (microarchitecture, section Expansion).
-     - ``test_lanes_behind_conversion_after_ksw`` in ``dv/tests/test_review_lanes.py`` (the time from the ntt's issue to the issue of the store that reads its result, against three times the ntt alone plus 64 cycles). It passed on W64 layout on a copy of this branch with that test file: 982 cycles against 977 alone and a bound of 2,995. W32 layout was not run.
+     - ``test_lanes_behind_conversion_after_ksw`` in ``dv/tests/test_review_lanes.py`` (the time from the ntt's issue to the issue of the store that reads its result, against three times the ntt alone plus 64 cycles). It passed on both layout builds on a copy of this branch with that test file: 982 cycles against 977 alone and a bound of 2,995 on W64 layout, 1,002 against 975 and 2,989 on W32 layout.
    * - LQ3
      - basis of set 2 (10 Q primes) and of set 1, load h10 (set 2, l = 10, evaluation domain) and load h5 (set 1, one limb), then modup h11 h10, whose program begins with 10 lane INTTs without a wait, and 200 cycles later ntt h5 and store h5. The transform engine accepts up to 16 transforms, so the modup's INTTs were all dispatched before the walked ntt arrived, and the ntt ended 7,561 cycles after its issue against 977 alone and a bound of alone plus two one-limb transforms (2,995). The choice between the heads happens at dispatch and not on the lanes.
      - Missed target
