@@ -188,6 +188,57 @@ specification. ``test_review_no_digit_read_after_error`` checks that no digit-ta
 after a ksw has failed (design review KS6). The cases that pass run in CI on W64 layout; the known failure
 (design review RV1 on W64 layout) runs in the extended set.
 
+The cases of ``dv/tests/test_review_lanes.py`` put limb-wise commands on set 1 beside a ksw on set 0 at
+N = 2^10 and run as ``make test-review-<build>-<test>`` (``make test-review-lanes-<build>`` runs them all). Each
+checks the records, statuses, stored images and registers against the model, checks that start and retire
+cycles of the records never go back, and decrypts the key-switched result in the toy RLWE. A walked command is
+timed from its issue to the issue of the store that reads its result, both from the completion records. The
+cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_lanes_walked_overlap``
+     - an ntt and an add of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``; each must end
+       within its time alone plus two one-limb transforms plus 64 cycles
+   * - ``test_lanes_handover_runs``
+     - the ksw (l = 2, w = 3) alone, an add of up to 8 limbs alone, then three such adds written during the ksw;
+       the ksw must end within alone plus, per add, its time and two one-limb transforms, plus 64 cycles
+   * - ``test_lanes_behind_conversion_after_ksw``
+     - a modup on set 2 and an ntt of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``, with
+       the bound of ``test_lanes_walked_overlap`` on the ntt
+   * - ``test_lanes_walked_meets_program``
+     - walked ntt, mul and intt on set 1 and an ntt on set 0 beside a coefficient-domain ksw, and walked intt
+       and add beside an evaluation-domain ksw
+   * - ``test_lanes_poisoned_walked``
+     - a load that returns SLVERR behind the ksw, then ntt, intt in place, add and store of the poisoned handle
+       and an unrelated ntt; statuses against the model
+   * - ``test_lanes_halt_both_queues``
+     - HALT 300 cycles after walked work of three limbs per handle is written behind the ksw; IDLE with no
+       context in flight and nothing outstanding, no movement while halted, then the rest
+   * - ``test_lanes_reset_both_queues``
+     - reset at the same point, a register write in the first cycle after it, then the same commands again
+   * - ``test_lanes_fence_behind_both``
+     - a fence behind the ksw and walked work; it issues after every earlier retirement, later commands after it
+   * - ``test_lanes_true_dependence``
+     - a store, an in-place ntt and an add of the ksw's destination and an in-place ntt of its source behind it
+   * - ``test_lanes_both_queues_full``
+     - pairs of ntt and a passing intt on handles of three polynomials, as many as the rows beside a ksw allow;
+       on W64 layout that is 18 walked lane micro-operations against a walked queue of 64, so neither lane queue
+       fills there, and on W32 layout 72 by the row count
+   * - ``test_lanes_order_and_events``
+     - dependent walked commands, an INVALID add and a load behind the ksw, records in ring order
+   * - ``test_lanes_same_handle_walked``
+     - ntt, a passing intt, ntt, add, mac and intt of one handle behind the ksw
+   * - ``test_lanes_behind_program_rows``
+     - an intt behind the ksw that passes an ntt issued before it, an ntt created over the ksw's scratch rows,
+       and an in-place intt of an evaluation-domain modup's result
+
+The cases that pass on W64 layout run in CI. ``test_lanes_walked_overlap`` (K20) and
+``test_lanes_behind_conversion_after_ksw`` (K39) fail and run in the extended set as known failures.
+
 The full-size measurements of ``dv/tests/test_perf.py`` run ntt then intt at N = 2^16 on W64 full
 (``make perf-ntt16-w64``, which fails if the butterfly count differs from N/2 log2 N per limb and reports the
 cycles per limb) and the ksw shapes of design review KS1 and KS2 against the target (``make perf-ksw-shapes``).
