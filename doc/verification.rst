@@ -202,7 +202,7 @@ cases are listed in the following table.
      - Case
    * - ``test_lanes_walked_overlap``
      - an ntt and an add of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``; each must end
-       within its time alone plus two one-limb transforms plus 64 cycles
+       within its time alone plus two one-limb transforms plus 64 cycles, the add also 2,048 cycles more
    * - ``test_lanes_handover_runs``
      - the ksw (l = 2, w = 3) alone, an add of up to 8 limbs alone, then three such adds written during the ksw;
        the ksw must end within alone plus, per add, its time and two one-limb transforms, plus 64 cycles

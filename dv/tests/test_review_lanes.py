@@ -15,11 +15,12 @@ from test_ksw import KswEnv
 from test_scale import scale_params
 from test_top import LONG, first_cycle_write, load_image
 
-MID_DELAY   = 1_000     # cycles from writing the ksw to writing the walked commands
-SLACK       = 64
-LANE_LIMBS  = 1         # limbs of the walked handles in the overlap cases
-PERF_LANE   = 0x078
-PERF_CYCLES = 0x070
+MID_DELAY     = 1_000   # cycles from writing the ksw to writing the walked commands
+SLACK         = 64
+HANDOVER_WAIT = 2_048   # longest wait of lane work for the other sub-unit before the change-over
+LANE_LIMBS    = 1       # limbs of the walked handles in the overlap cases
+PERF_LANE     = 0x078
+PERF_CYCLES   = 0x070
 
 
 # -----------------------------------------------------------------------------
@@ -192,8 +193,9 @@ async def test_lanes_walked_overlap(dut):
     """ntt h5 and add h7 h7 h6 on set 1, written 1,000 cycles after the ksw of test_sets_mid_ksw.
 
     Each is timed from its issue to the issue of the store that reads its result. The lanes may
-    run one limb operation of the key switch between two walked ones and drain once, so each must
-    end within its time alone plus one limb transform per limb and one more, plus 64 cycles.
+    run one limb operation of the key switch between two walked transforms and drain once, so the
+    ntt must end within its time alone plus one limb transform per limb and one more, plus 64
+    cycles. The add may also wait the 2,048 cycles after which the lanes change over to it.
     """
     env = await setup(dut, read_latency=200, write_latency=200)
     case = Lanes(env, 3 * LANE_LIMBS + 1)
@@ -217,8 +219,9 @@ async def test_lanes_walked_overlap(dut):
                f"{alone_add}); lanes busy {lanes} of {cycles} cycles; {text}")
     env.log.info("%s", figures)
     problems = []
-    for name, behind, alone in (("ntt", behind_ntt, alone_ntt), ("add", behind_add, alone_add)):
-        bound = alone + (LANE_LIMBS + 1) * limb + SLACK
+    for name, behind, alone, wait in (("ntt", behind_ntt, alone_ntt, 0),
+                                      ("add", behind_add, alone_add, HANDOVER_WAIT)):
+        bound = alone + wait + (LANE_LIMBS + 1) * limb + SLACK
         if behind > bound:
             problems.append(f"{name} on set 1 ends {behind} cycles after its issue behind the ksw, above "
                             f"{bound}")
