@@ -209,6 +209,9 @@ cases are listed in the following table.
    * - ``test_lanes_behind_conversion_after_ksw``
      - a modup on set 2 and an ntt of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``, with
        the bound of ``test_lanes_walked_overlap`` on the ntt
+   * - ``test_lanes_engine_backlog``
+     - an ntt of one limb written 200 cycles after an evaluation-domain modup of up to 10 Q limbs (W64 layout),
+       whose program starts with one INTT per limb, with the bound of ``test_lanes_walked_overlap``
    * - ``test_lanes_walked_meets_program``
      - walked ntt, mul and intt on set 1 and an ntt on set 0 beside a coefficient-domain ksw, and walked intt
        and add beside an evaluation-domain ksw

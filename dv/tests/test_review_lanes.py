@@ -12,7 +12,7 @@ import rp_tables as rt
 from rp_env import RING_BASE, TestFailure
 from rp_scale import ScaleRunner
 from test_ksw import KswEnv
-from test_scale import scale_params
+from test_scale import SCALE_T, scale_params
 from test_top import LONG, first_cycle_write, load_image
 
 MID_DELAY     = 1_000   # cycles from writing the ksw to writing the walked commands
@@ -324,6 +324,53 @@ async def test_lanes_behind_conversion_after_ksw(dut):
     env.log.info("%s", figures)
     if behind > bound:
         raise TestFailure(f"ntt h5 behind the ksw and the modup ends {behind} cycles after its issue, above "
+                          f"{bound}\n{figures}")
+
+
+# -----------------------------------------------------------------------------
+# A walked ntt behind transforms that a conversion has already dispatched
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_lanes_engine_backlog(dut):
+    """An evaluation-domain modup on set 2 whose program starts with one INTT per Q limb and no wait,
+    then ntt h5 on set 1 written 200 cycles later.
+
+    The ntt is timed from its issue to the issue of the store of h5, against the bound of
+    test_lanes_walked_overlap: alone plus two one-limb transforms plus 64 cycles.
+    """
+    env = await setup(dut)
+    cfg = env.cfg
+    k = 1 if cfg.word_bits == 64 else 2
+    level = min(cfg.limbs_max - k, (cfg.max_limbs(10) - 1 - k) // 3)
+    bits = [40] * level + [60] * k if cfg.word_bits == 64 else 31
+    params = rt.ParamSet.random(10, level, k, bits=bits, t=SCALE_T, word_bits=cfg.word_bits, seed=65)
+    scale = ScaleRunner(env, params, 2)
+    conv = scale.prepare("modup", level, 1, True, handles=(10, 11, 12), base_row=0, directed=False)
+    other = env.make_params(10, 1, 0, seed=66)
+    line, _, _ = await load_image(env, 5, 1, other, 1, conv["end_row"])
+    await env.run([scale.basis(), f"basis 1 tbl=0x{env.put_table(1, other):x}", conv["load"], line])
+
+    first = env.produced
+    await env.run(["ntt h5", f"store h5 0x{env.allocate(1 << 16):x}", "intt h5"])
+    alone = start_gap(env, first, first + 1)
+
+    first = env.produced
+    await scale.submit_command(conv)
+    await ClockCycles(dut.clk_i, 200)
+    await env.submit(["ntt h5", f"store h5 0x{env.allocate(1 << 16):x}"])
+    await scale.submit_store(conv)
+    await env.wait_retired(max_cycles=2_000_000)
+    await scale.verify(conv, sequence=[conv["command"], "ntt h5"])
+    check_order(env, first)
+    behind = start_gap(env, first + 1, first + 2)
+    bound = 3 * alone + SLACK
+    figures = (f"{cfg.name}: modup of {level} Q limbs in the evaluation domain runs {duration(env, first)} cycles; "
+               f"ntt h5 written 200 cycles after it ends {behind} cycles after its issue (alone {alone}, bound "
+               f"{bound})")
+    env.log.info("%s", figures)
+    if behind > bound:
+        raise TestFailure(f"ntt h5 behind the modup's transforms ends {behind} cycles after its issue, above "
                           f"{bound}\n{figures}")
 
 
