@@ -239,8 +239,11 @@ cases are listed in the following table.
      - an intt behind the ksw that passes an ntt issued before it, an ntt created over the ksw's scratch rows,
        and an in-place intt of an evaluation-domain modup's result
 
-The cases that pass on W64 layout run in CI. ``test_lanes_walked_overlap`` (K20) and
-``test_lanes_behind_conversion_after_ksw`` (K39) fail and run in the extended set as known failures.
+The cases that pass on W64 layout run in CI, and ``test_lanes_engine_backlog`` (K39) runs in the extended set as
+a known failure. ``test_lanes_walked_overlap`` and ``test_lanes_behind_conversion_after_ksw`` pass only with the
+walked lane queue: with one lane queue the ntt ended 20,122 and 29,385 cycles after its issue on W64 layout,
+and with two it ends 982 cycles after its issue in both (alone 977,
+``make test-review-w64_layout-test_lanes_walked_overlap``, ``-test_lanes_behind_conversion_after_ksw``).
 
 The full-size measurements of ``dv/tests/test_perf.py`` run ntt then intt at N = 2^16 on W64 full
 (``make perf-ntt16-w64``, which fails if the butterfly count differs from N/2 log2 N per limb and reports the

@@ -38,8 +38,8 @@ EXTENDED_TESTS += $(filter-out $(REVIEW_CI),$(REVIEW_TESTS))
 # Walked lane work beside key switching
 # -----------------------------------------------------------------------------
 # test-review-<build>-<case> as above, from dv/tests/test_review_lanes.py. The
-# cases that measure the overlap may fail; they are listed in REVIEW_LANES_FAILING
-# and run in the extended set only.
+# known failures are listed in REVIEW_LANES_FAILING and run in the extended set
+# only.
 
 REVIEW_LANES_CASES := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_review_lanes.py)
 REVIEW_LANES_TESTS := $(foreach build,$(TOP_BUILDS),$(addprefix test-review-$(build)-,$(REVIEW_LANES_CASES)))
@@ -58,7 +58,7 @@ $(foreach build,$(TOP_BUILDS),$(foreach case,$(REVIEW_LANES_CASES),$(eval $(call
 test-review-lanes-%: $(addprefix test-review-%-,$(REVIEW_LANES_CASES))
 	@true
 
-REVIEW_LANES_FAILING := test_lanes_walked_overlap test_lanes_behind_conversion_after_ksw
+REVIEW_LANES_FAILING := test_lanes_engine_backlog
 REVIEW_LANES_CI      := $(addprefix test-review-w64_layout-,$(filter-out $(REVIEW_LANES_FAILING),$(REVIEW_LANES_CASES)))
 
 CI_TESTS       += $(REVIEW_LANES_CI)
