@@ -123,5 +123,5 @@ The known issues are listed in the following table.
      - The equivalence job takes the unknown values of the RTL reference as don't-care for the whole unit once the reference writer lists any, so a pass says that the netlist agrees with the RTL wherever the RTL's value is known.
      - In rp_dma the unknown values are reads past the end of flop FIFOs whose depth (40 and 42) is not a power of two. With unknown values required to match, the checks of rp_dma ended without an answer after 20 minutes; with them taken as don't-care they are decided in about two and a half minutes (``make equiv-dma-<build>``). rp_cmd also passes with the stricter setting. FIFO depths of a power of two, or a guarded read, would let the stricter setting return; neither was built.
    * - K39
-     - A transform on another set waits behind every transform that a conversion or key switch has already dispatched to the transform engine, which holds up to 16. In ``test_lanes_engine_backlog`` (W64 layout) an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 7,561 cycles after its issue with the two lane queues and 10,741 with one, against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``).
+     - A transform on another set waits behind every transform that a conversion or key switch has already dispatched to the transform engine, which holds up to 16. In ``test_lanes_engine_backlog`` (W64 layout) an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 7,561 cycles after its issue with the two lane queues and 10,741 with one, against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``), and on W32 layout 9,830 against 2,989 with two lane queues. An add behind a ksw waits the 2,048 cycles of the change-over and then for the transforms that the engine holds: in ``test_lanes_walked_overlap`` on W32 layout it ends 5,743 cycles after its issue against 5,270 (``make test-review-w32_layout-test_lanes_walked_overlap``), while W64 layout passes with 3,080 against 5,459.
      - The lane controller alternates the two lane queues at dispatch, and the modup's ten INTTs, which wait for nothing, are all dispatched before the ntt arrives. Holding back program transforms while the walked lane queue has work for the engine was not built.

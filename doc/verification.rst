@@ -230,7 +230,7 @@ cases are listed in the following table.
    * - ``test_lanes_both_queues_full``
      - pairs of ntt and a passing intt on handles of three polynomials, as many as the rows beside a ksw allow;
        on W64 layout that is 18 walked lane micro-operations against a walked queue of 64, so neither lane queue
-       fills there, and on W32 layout 72 by the row count
+       fills there, and on W32 layout 72
    * - ``test_lanes_order_and_events``
      - dependent walked commands, an INVALID add and a load behind the ksw, records in ring order
    * - ``test_lanes_same_handle_walked``
@@ -240,7 +240,7 @@ cases are listed in the following table.
        and an in-place intt of an evaluation-domain modup's result
 
 The cases that pass on W64 layout run in CI, and ``test_lanes_engine_backlog`` (K39) runs in the extended set as
-a known failure. ``test_lanes_walked_overlap`` and ``test_lanes_behind_conversion_after_ksw`` pass only with the
+a known failure, as does ``test_lanes_walked_overlap`` on W32 layout. ``test_lanes_walked_overlap`` and ``test_lanes_behind_conversion_after_ksw`` pass only with the
 walked lane queue: with one lane queue the ntt ended 20,122 and 29,385 cycles after its issue on W64 layout,
 and with two it ends 982 cycles after its issue in both (alone 977,
 ``make test-review-w64_layout-test_lanes_walked_overlap``, ``-test_lanes_behind_conversion_after_ksw``).
