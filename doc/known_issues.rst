@@ -122,3 +122,6 @@ The known issues are listed in the following table.
    * - K38
      - The equivalence job takes the unknown values of the RTL reference as don't-care for the whole unit once the reference writer lists any, so a pass says that the netlist agrees with the RTL wherever the RTL's value is known.
      - In rp_dma the unknown values are reads past the end of flop FIFOs whose depth (40 and 42) is not a power of two. With unknown values required to match, the checks of rp_dma ended without an answer after 20 minutes; with them taken as don't-care they are decided in about two and a half minutes (``make equiv-dma-<build>``). rp_cmd also passes with the stricter setting. FIFO depths of a power of two, or a guarded read, would let the stricter setting return; neither was built.
+   * - K39
+     - A transform on another set waits behind the program transforms that the transform engine has already taken (design review LQ3). In ``test_lanes_engine_backlog`` an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 3,113 cycles after its issue on W64 layout against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``), so that case is a known failure there. On W32 layout it ends 2,810 cycles after its issue, within its bound of 2,989. Before the program queue was held back the figures were 7,561 (W64 layout) and 9,830 (W32 layout), and 10,741 on W64 layout with one lane queue.
+     - A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed, so a walked transform waits behind at most three program transforms. A limit of two meets the bound by the same reasoning but took the ksw target from 18,962 to 22,215 cycles, above its 19,968, so three was kept.
