@@ -97,10 +97,16 @@ module rp_ntt #(
   ntt_tile_t                 load_tile;
   ntt_tile_t                 store_tile;
   ntt_tile_t                 core_tile;
+  ntt_tile_t                 follow_tile;
+  tptr_t                     follow_ptr;
+  logic                      follow_ready;
 
   assign load_tile = tile_q[load_ptr_q[NTT_TILE_W-1:0]];
   assign store_tile = tile_q[store_ptr_q[NTT_TILE_W-1:0]];
   assign core_tile = tile_q[compute_ptr_q[NTT_TILE_W-1:0]];
+  assign follow_ptr = compute_ptr_q + 1'b1;
+  assign follow_tile = tile_q[follow_ptr[NTT_TILE_W-1:0]];
+  assign follow_ready = (compute_ptr_q != landed_ptr_q) && (follow_ptr != landed_ptr_q);
   assign sched_want  = (write_ptr_q == load_ptr_q) && ((write_ptr_q - store_ptr_q) < tptr_t'(NTT_TILES));
   assign load_avail  = (load_ptr_q != write_ptr_q) && ((load_ptr_q - store_ptr_q) < tptr_t'(2))
                      && (!load_tile.hazard || (store_ptr_q == load_ptr_q));
@@ -257,6 +263,8 @@ module rp_ntt #(
       .tile_slot_i     (compute_ptr_q[0]),
       .tile_ready_i    (compute_ptr_q != landed_ptr_q),
       .tile_next_o     (core_next),
+      .follow_tile_i   (follow_tile),
+      .follow_ready_i  (follow_ready),
       .entry_i         (entry_q),
       .build_ptr_i     (build_ptr),
       .build_words_i   (build_words),
@@ -450,6 +458,10 @@ module rp_ntt #(
   load_before_compute :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_next |-> (compute_ptr_q != landed_ptr_q));
+  follow_after_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_next && follow_ready |-> ((landed_ptr_q - compute_ptr_q) >= tptr_t'(2))
+                                  && ((follow_ptr - store_ptr_q) < tptr_t'(2)));
   store_after_compute :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     store_next |-> (store_ptr_q != compute_ptr_q));

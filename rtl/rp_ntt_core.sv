@@ -21,6 +21,8 @@ module rp_ntt_core #(
     input logic tile_slot_i,
     input logic tile_ready_i,
     output logic tile_next_o,
+    input rp_ntt_pkg::ntt_tile_t follow_tile_i,  // the tile after tile_i
+    input logic follow_ready_i,
     input rp_ntt_pkg::ntt_entry_t [rp_ntt_pkg::NTT_QUEUE-1:0] entry_i,
     // twiddles
     input rp_ntt_pkg::ntt_qptr_t build_ptr_i,
@@ -104,6 +106,12 @@ module rp_ntt_core #(
   logic                        gen_last;
   op_t                         gen_op;
   logic                        gen_step;
+  logic                        gen_follow;
+  logic                        gen_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // the generator keeps part of the tile
+  ntt_tile_t                   take_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        take_slot;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the span field travels in the tag from meta1 on
   op_t                         next_q;
@@ -204,9 +212,15 @@ module rp_ntt_core #(
 
   // next_q holds the operation after op_q, so that its table address can be
   // summed a cycle before it moves into op_q
+  // The following tile is taken with the last operation of a tile, so that the
+  // issue runs on without a gap when that tile has already landed.
   assign op_load     = next_valid_q && (!op_valid_q || fire);
   assign gen_step    = gen_active_q && (!next_valid_q || op_load);
   assign tile_next_o = gen_step && gen_last;
+  assign gen_follow  = tile_next_o && follow_ready_i;
+  assign gen_take    = (!gen_active_q && tile_ready_i) || gen_follow;
+  assign take_tile   = gen_active_q ? follow_tile_i : tile_i;
+  assign take_slot   = gen_active_q ? !gen_slot_q : tile_slot_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +238,9 @@ module rp_ntt_core #(
         end
       end else if (gen_step) begin
         if (gen_last) begin
-          gen_active_q <= 1'b0;
+          gen_active_q <= follow_ready_i;
+          gen_stage_q  <= '0;
+          gen_op_q     <= '0;
         end else if (gen_op_q == gen_ops - 1'b1) begin
           gen_op_q    <= '0;
           gen_stage_q <= gen_stage_q + 5'd1;
@@ -246,13 +262,13 @@ module rp_ntt_core #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (!gen_active_q && tile_ready_i) begin
-      gen_tile_q     <= tile_i;
-      gen_slot_q     <= tile_slot_i;
-      gen_shape_q    <= ntt_shape(tile_i.log_n, 5'(LOG_RC), 5'(LOG_E));
-      gen_layout_q   <= LAYOUTS[tile_i.log_n];
-      gen_row_word_q <= (tile_i.inv ? '0 : RING_W'(LAYOUTS[tile_i.log_n].col_words))
-                      + RING_W'(32'(tile_i.index) * 32'(LAYOUTS[tile_i.log_n].tile_words));
+    if (gen_take) begin
+      gen_tile_q     <= take_tile;
+      gen_slot_q     <= take_slot;
+      gen_shape_q    <= ntt_shape(take_tile.log_n, 5'(LOG_RC), 5'(LOG_E));
+      gen_layout_q   <= LAYOUTS[take_tile.log_n];
+      gen_row_word_q <= (take_tile.inv ? '0 : RING_W'(LAYOUTS[take_tile.log_n].col_words))
+                      + RING_W'(32'(take_tile.index) * 32'(LAYOUTS[take_tile.log_n].tile_words));
     end else if (gen_step && !gen_last && (gen_op_q == gen_ops - 1'b1)) begin
       gen_row_word_q <= gen_row_word_q + gen_level_words;
     end
@@ -522,6 +538,12 @@ module rp_ntt_core #(
   twiddle_read_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire |-> (read_addr_q == ring_address(base_i[op_q.limb[NTT_QUEUE_W-1:0]], '0, op_q.word)));
+  taken_slot_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gen_take |-> (outstanding_q[take_slot] == '0) && (pending_q[take_slot] == '0));
+  follow_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gen_follow |=> gen_active_q && (gen_stage_q == '0) && (gen_op_q == '0));
   outstanding_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_valid_q |-> (outstanding_q[wb_slot] != '0));

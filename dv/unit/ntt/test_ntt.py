@@ -38,6 +38,7 @@ class Env:
         self.bfly = 0
         self.sets = {}
         self.profile = {}
+        self.trace = []
 
     # -- clock, reset, monitor ------------------------------------------------
 
@@ -88,6 +89,8 @@ class Env:
                 else:
                     reason = "twiddle"
                 self.profile[reason] = self.profile.get(reason, 0) + 1
+                if PROFILE > 1:
+                    self.trace.append((self.cycle, reason))
 
     async def cycles(self, count):
         for _ in range(count):
@@ -435,6 +438,18 @@ async def test_throughput(dut):
         first, last = await env.run(stream)
         if PROFILE:
             dut._log.info(f"N=2^{log_n} issue profile {env.profile}")
+        if PROFILE > 1:
+            runs = []
+            for cycle, reason in env.trace:
+                if reason == "issue":
+                    continue
+                if runs and runs[-1][1] == reason and runs[-1][0] + runs[-1][2] == cycle - first:
+                    runs[-1][2] += 1
+                else:
+                    runs.append([cycle - first, reason, 1])
+            for start, reason, length in runs:
+                dut._log.info(f"N=2^{log_n} stall {reason} at {start} for {length}")
+            env.trace = []
         busy = env.bfly - bfly
         span = last - first + 1
         ideal = 2 * limbs * (1 << log_n) // 2 * log_n // env.cfg["lanes"]
