@@ -98,6 +98,8 @@ module rp_ntt #(
   ntt_tile_t                 store_tile;
   ntt_tile_t                 core_tile;
   ntt_tile_t                 follow_tile;
+  ntt_qptr_t                 build_ptr;
+  logic      [   RING_W-1:0] build_words;
   tptr_t                     follow_ptr;
   logic                      follow_ready;
 
@@ -141,21 +143,21 @@ module rp_ntt #(
   rp_ntt_sched #(
       .CFG(CFG)
   ) u_sched (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .entry_i    (entry_q),
-      .tail_i     (tail_q),
-      .incoming_i (accept),
-      .skip_o     (sched_skip),
-      .skip_limb_o(sched_skip_limb),
-      .want_i     (sched_want),
-      .push_o     (sched_push),
-      .tile_o     (sched_tile)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_i      (entry_q),
+      .tail_i       (tail_q),
+      .incoming_i   (accept),
+      .skip_o       (sched_skip),
+      .skip_limb_o  (sched_skip_limb),
+      .build_ptr_i  (build_ptr),
+      .build_words_i(build_words),
+      .want_i       (sched_want),
+      .push_o       (sched_push),
+      .tile_o       (sched_tile)
   );
 
   // twiddles
-  ntt_qptr_t                             build_ptr;
-  logic      [   RING_W-1:0]             build_words;
   logic      [NTT_QUEUE-1:0][RING_W-1:0] table_base;
   logic                                  tw_re;
   logic      [   RING_W-1:0]             tw_addr;

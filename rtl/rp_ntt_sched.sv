@@ -3,7 +3,8 @@
 // =============================================================================
 
 module rp_ntt_sched #(
-    parameter rp_pkg::rp_cfg_t CFG = rp_pkg::RP_CFG_W64_FULL
+    parameter  rp_pkg::rp_cfg_t CFG    = rp_pkg::RP_CFG_W64_FULL,
+    localparam int unsigned     RING_W = $clog2(rp_ntt_pkg::twf_ring(CFG))
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -12,6 +13,8 @@ module rp_ntt_sched #(
     input  logic                                               incoming_i,
     output logic                                               skip_o,
     output rp_ntt_pkg::ntt_qptr_t                              skip_limb_o,
+    input  rp_ntt_pkg::ntt_qptr_t                              build_ptr_i,
+    input  logic                   [               RING_W-1:0] build_words_i,
     input  logic                                               want_i,
     output logic                                               push_o,
     output rp_ntt_pkg::ntt_tile_t                              tile_o
@@ -22,6 +25,7 @@ module rp_ntt_sched #(
 
   localparam int unsigned LOG_E = $clog2(RP_BANK_BITS / CFG.word_bits);
   localparam int unsigned LOG_RC = $clog2(2 * CFG.lanes);
+  localparam twf_layouts_t LAYOUTS = twf_layouts(CFG);
 
   // ---------------------------------------------------------------------------
   // Groups: consecutive independent limbs of one shape
@@ -111,10 +115,52 @@ module rp_ntt_sched #(
   group_t emit_group;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign emit_first  = (state_q == SCHED_FIRST) && want_i;
+  // The first tile of a group goes ahead of the second pass of the previous
+  // group only when the table words that it reads are built or nearly built.
+  // A tile that waits longer on the factory holds the lanes for more than the
+  // turn between the two passes costs, which is about 90 cycles.
+  localparam int unsigned WAIT_WORDS = 64;
+
+  logic             defer;
+  logic             table_ready;
+  logic             far_q;
+  ntt_qptr_t        table_last;
+  logic      [13:0] table_lead;
+  logic      [13:0] build_limb_words;
+  logic      [13:0] missing;
+
+  assign table_last = cur_q.first + ntt_qptr_t'(cur_q.count - 4'd1);
+  assign table_lead = 14'(cur_q.inv ? LAYOUTS[cur_q.log_n].tile_words
+                                    : LAYOUTS[cur_q.log_n].col_words);
+  assign build_limb_words = 14'(LAYOUTS[entry_i[build_ptr_i[NTT_QUEUE_W-1:0]].log_n].limb_words);
+  assign table_ready = ntt_before(
+      table_last, build_ptr_i
+  ) || ((table_last == build_ptr_i) && (14'(build_words_i) >= table_lead));
+
+  always_comb begin
+    if (table_last == build_ptr_i) begin
+      missing = table_lead - 14'(build_words_i);
+    end else if (table_last == build_ptr_i + 1'b1) begin
+      missing = build_limb_words - 14'(build_words_i) + table_lead;
+    end else begin
+      missing = '1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_q <= 1'b0;
+    end else begin
+      far_q <= !table_ready && (missing > 14'(WAIT_WORDS));
+    end
+  end
+
+  assign defer = prev_valid_q && (cur_q.next == '0) && !table_ready && far_q;
+
+  assign emit_first = (state_q == SCHED_FIRST) && want_i && !defer;
   assign emit_second = (state_q == SCHED_SECOND) && want_i;
-  assign emit_group  = emit_second ? prev_q : cur_q;
-  assign push_o      = emit_first || emit_second;
+  assign emit_group = emit_second ? prev_q : cur_q;
+  assign push_o = emit_first || emit_second;
 
   always_comb begin
     logic [16:0] read_lo;
@@ -200,7 +246,9 @@ module rp_ntt_sched #(
           end
         end
         SCHED_FIRST: begin
-          if (emit_first) begin
+          if (defer) begin
+            state_q <= SCHED_SECOND;
+          end else if (emit_first) begin
             cur_q.next <= cur_q.next + 8'd1;
             last_lo_q  <= cur_q.dst_lo;
             last_hi_q  <= cur_q.dst_hi;
@@ -251,6 +299,9 @@ module rp_ntt_sched #(
     cur_valid_q |-> (cur_q.count <= cur_q.limit) && (cur_q.count != '0));
   second_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_second |-> prev_valid_q);
+  deferred_group_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SCHED_FIRST) && defer |=> (state_q == SCHED_SECOND) && (cur_q.next == '0));
   first_pass_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit_first |-> cur_valid_q && !forming_q && (cur_q.next < cur_q.tiles));

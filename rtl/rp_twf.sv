@@ -120,6 +120,11 @@ module rp_twf #(
   logic       [ WIDTH-1:0] seed_q                                  [SEEDS];
   logic       [CHAIN_W-1:0] chain_words;  // A entries
   logic                    handoff;
+  logic                    handoff_early;
+  logic                    handed_q;  // the bulk of this job runs beside its A chain
+  logic                    chain_end;
+  logic                    a_behind;     // the next A word of the bulk is not yet written
+  logic                    a_port_bulk;  // the bulk reads the A RAM of the chain
   logic                    chain_take;
 
   assign chain_entry = entry_i[chain_ptr_q[NTT_QUEUE_W-1:0]];
@@ -159,7 +164,8 @@ module rp_twf #(
       end
     end
     a_fire = (chain_state_q == CHAIN_RUN) && (a_issue_q < chain_words)
-           && ((a_issue_q == '0) || ((a_source < a_written_q) && seed_valid_q[a_seed_index]));
+           && ((a_issue_q == '0) || ((a_source < a_written_q) && seed_valid_q[a_seed_index]
+                                     && !a_port_bulk));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,9 +225,12 @@ module rp_twf #(
   end
 
   // chain control
+  assign chain_end = (a_written_q == chain_words) && (b_produced_q == (LOG_L + 1)'(LANES));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_state_q <= CHAIN_IDLE;
+      handed_q      <= 1'b0;
       chain_ptr_q   <= '0;
       fetch_count_q <= '0;
       a_par_q       <= 1'b0;
@@ -271,8 +280,17 @@ module rp_twf #(
           if (pool_b_res) begin
             b_produced_q <= b_produced_q + ((LOG_L + 1)'(1) << pool_log_count);
           end
-          if ((a_written_q == chain_words) && (b_produced_q == (LOG_L + 1)'(LANES))) begin
+          if (handoff) begin
+            chain_ptr_q <= chain_ptr_q + 1'b1;
+          end
+          if (chain_end && (handed_q || handoff)) begin
+            chain_state_q <= CHAIN_IDLE;
+            handed_q      <= 1'b0;
+            a_par_q       <= !a_par_q;
+          end else if (chain_end) begin
             chain_state_q <= CHAIN_DONE;
+          end else if (handoff) begin
+            handed_q <= 1'b1;
           end
         end
         CHAIN_DONE: begin
@@ -369,9 +387,9 @@ module rp_twf #(
   logic                                pool_res_valid;
   logic        [  MULS-1:0][WIDTH-1:0] pool_res;
 
-  // the first chunk of a word takes its ring word
+  // the first chunk of a word takes its ring word and reads the next A word
   assign bulk_fire = (bulk_state_q == BULK_RUN) && !b_fire && !a_cur_load_q
-                   && ((bulk_chunk_q != '0) || ring_room);
+                   && ((bulk_chunk_q != '0) || (ring_room && !a_behind));
 
   always_comb begin
     pool_valid = b_fire || bulk_fire;
@@ -491,7 +509,12 @@ module rp_twf #(
   logic [RING_W-1:0] write_ptr;
   logic              word_we;
 
-  assign handoff = (chain_state_q == CHAIN_DONE) && (bulk_state_q == BULK_IDLE);
+  // The bulk may start once B is complete and the A word of its first read is
+  // written, while the chain still runs. It then reads A behind the chain.
+  assign handoff_early = (chain_state_q == CHAIN_RUN) && !handed_q
+                       && (b_produced_q == (LOG_L + 1)'(LANES)) && (a_written_q != '0)
+                       && (CHAIN_W'(walk_first_word) < a_written_q);
+  assign handoff = ((chain_state_q == CHAIN_DONE) || handoff_early) && (bulk_state_q == BULK_IDLE);
 
   rp_twf_ring #(
       .CFG   (CFG),
@@ -550,6 +573,9 @@ module rp_twf #(
   assign last_chunk   = (bulk_chunk_q == LOG_G'(GROUPS - 1));
   assign bulk_a_next  = bulk_fire && (bulk_chunk_q == '0) && (bulk_word_q + 1'b1 < bulk_words_q);
   assign bulk_a_re    = ((bulk_state_q == BULK_IDLE) && handoff) || bulk_a_next;
+  assign a_behind     = handed_q && (bulk_word_q + 1'b1 < bulk_words_q)
+                      && (CHAIN_W'(walk_word) >= a_written_q);
+  assign a_port_bulk  = bulk_a_re && (bulk_read_par == a_par_q);
   assign bulk_a_raddr = ((bulk_state_q == BULK_IDLE) && handoff) ? walk_first_word : walk_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -676,7 +702,19 @@ module rp_twf #(
 `ifndef SYNTHESIS
   a_ram_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bulk_state_q != BULK_IDLE) && (chain_state_q == CHAIN_RUN) |-> (bulk_par_q != a_par_q));
+    (bulk_state_q != BULK_IDLE) && (chain_state_q == CHAIN_RUN) && !handed_q
+    |-> (bulk_par_q != a_par_q));
+  a_ram_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(a_fire && (a_issue_q != '0) && a_port_bulk));
+  a_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bulk_a_re && (chain_state_q == CHAIN_RUN) && (bulk_read_par == a_par_q)
+    |-> (CHAIN_W'(bulk_a_raddr) < a_written_q));
+  handed_chain_on_bulk_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handed_q |-> (chain_state_q == CHAIN_RUN) && (b_produced_q == (LOG_L + 1)'(LANES))
+                 && ((bulk_state_q == BULK_IDLE) || (bulk_par_q == a_par_q)));
   chain_results_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     a_res_valid |-> (chain_state_q == CHAIN_RUN));
