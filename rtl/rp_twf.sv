@@ -508,6 +508,8 @@ module rp_twf #(
 
   logic [RING_W-1:0] write_ptr;
   logic              word_we;
+  logic [   A_W-1:0] walk_word;
+  logic [   A_W-1:0] walk_first_word;
 
   // The bulk may start once B is complete and the A word of its first read is
   // written, while the chain still runs. It then reads A behind the chain.
@@ -541,9 +543,6 @@ module rp_twf #(
   // ---------------------------------------------------------------------------
   // Walk of the limb table: the A word of each table word in ring order
   // ---------------------------------------------------------------------------
-
-  logic [A_W-1:0] walk_word;
-  logic [A_W-1:0] walk_first_word;
 
   rp_twf_walk #(
       .CFG   (CFG),
