@@ -118,8 +118,12 @@ module rp_ntt_sched #(
   // The first tile of a group goes ahead of the second pass of the previous
   // group only when the table words that it reads are built or nearly built.
   // A tile that waits longer on the factory holds the lanes for more than the
-  // turn between the two passes costs, which is about 90 cycles.
+  // turn between the two passes costs, which is about 90 cycles. Passes of
+  // fewer than DEFER_TILES tiles never defer: their tables take a few hundred
+  // cycles, so a factory that looks far behind as the tile is scheduled has
+  // mostly caught up by the time the tile issues.
   localparam int unsigned WAIT_WORDS = 64;
+  localparam int unsigned DEFER_TILES = 8;
 
   logic             defer;
   logic             table_ready;
@@ -155,7 +159,8 @@ module rp_ntt_sched #(
     end
   end
 
-  assign defer = prev_valid_q && (cur_q.next == '0) && !table_ready && far_q;
+  assign defer = prev_valid_q && (cur_q.next == '0) && (cur_q.tiles >= 8'(DEFER_TILES))
+               && !table_ready && far_q;
 
   assign emit_first = (state_q == SCHED_FIRST) && want_i && !defer;
   assign emit_second = (state_q == SCHED_SECOND) && want_i;
