@@ -374,6 +374,27 @@ log2 N1 stages from local buffers and writes the destination. Pass 2 reads row g
 runs the remaining stages. The twiddle factory keeps log2 N seeds per prime and direction for every resident
 set and generates each limb's twiddle table with its own multipliers while earlier limbs run.
 
+A pass is cut into tiles of up to 32 scratchpad rows. Two buffer slots let the previous tile store and the next
+one load while a tile computes, and the issue takes the next tile, once it has landed, together with the last
+operation of the current one, so the lanes see no gap between tiles. The second pass of a limb reads what its
+first pass wrote, so its first tile is loaded only after the last tile of the first pass has been stored. That
+turn leaves the lanes idle for about 90 cycles, so the first tile of the next group of independent limbs runs
+between the two passes of the previous group. In a pass of 8 tiles or more, that tile is placed there only when
+the table words it reads are built, or when fewer than 64 of them are missing as the tile is scheduled.
+Otherwise it follows the second pass, because a tile that waits for the factory holds the lanes for longer than
+the turn costs. Smaller tables take a few hundred cycles, and the factory catches up before the tile issues, so
+a group of fewer tiles is always placed between the passes. Only the last group of a stream, with nothing to
+place between its passes, shows the turn in steady state.
+
+The factory builds a table in two steps. The chain job of a limb computes the A entries on a multiplier of its
+own and the B vector on the pool. The bulk then multiplies them into table words on the pool, one word per four
+cycles in the W64 builds and per two in the W32 builds. The bulk of a limb starts as soon as B is complete and
+the A entry of its first word has been written, while the chain computes the rest of A in index order. The
+bulk reads each later A entry only after its write, and the chain skips its own read of that RAM in a cycle in
+which the bulk reads it. A forward table begins with its column words, which need only the first A entries, so
+the first limb of a stream starts to issue about 70 cycles after its micro-operation arrives instead of after
+the whole chain (1,024 A entries at N = 2^16 in the W64 full build).
+
 A table word holds the twiddles of one lane row, and the tables of successive limbs follow each other in a
 ring of table words. A limb's table holds the column words of the column pass, then one part per row tile
 with that tile's slice of every level of the row pass, in the order in which the row pass reads them. The
