@@ -11,11 +11,11 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.949 (6,144 butterfly cycles in 6,472) on the RTL of this release (0.950 in the previous release)
+     - 0.960 (6,144 butterfly cycles in 6,398), against 0.949 before the tile issue and twiddle start changes
      - ``make test-busy-w64-12``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
-     - 0.975 (28,672 butterfly cycles in 29,411), the same as before the twiddle ring change
+     - 0.987 (28,672 butterfly cycles in 29,063), against 0.975 before the tile issue and twiddle start changes
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
@@ -23,15 +23,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
+     - 0.925 (3,072 butterfly cycles in 3,322) and 0.984 (14,336 in 14,570), against 0.920 and 0.973 before the tile issue and twiddle start changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
    * - One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full
      - 8,192 cycles per limb
-     - 8,306.1 cycles per limb, 1.4% above 8,192 (132,897 cycles for 16 limb transforms, 67,270 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.986. With 2 limbs the figure was 8,551.8 (busy slots 0.958), so the rest is the fixed fill of each transform and the turn from ntt to intt
-     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (58 minutes of simulation at a load of about 7)
+     - 8,212.1 cycles per limb, 0.2% above 8,192 (66,020 cycles to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.998. The RTL before the tile issue and twiddle start changes gave 8,306.1 (0.986). The rest is the fill and drain of the stream and two turns between passes (K4)
+     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (35 minutes of simulation at a load of about 10)
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
-     - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
+     - W64 full: 0.615, 0.961, 0.987, 0.998; W32 full: 0.417, 0.927, 0.984, 0.997 (before the tile issue and twiddle start changes 0.610, 0.950, 0.975, 0.986 and 0.411, 0.921, 0.973, 0.985)
      - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported

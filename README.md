@@ -148,11 +148,11 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 94.9% | `make test-busy-w64-12` |
-| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 97.5% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
-| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.0% / 97.3% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
-| One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,306.1 cycles per limb, 98.6% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
-| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.6% | `make perf-ntt-0` |
+| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 96.0% | `make test-busy-w64-12` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 98.7% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
+| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.5% / 98.4% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
+| One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,212.1 cycles per limb, 99.8% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
+| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 96.1% / 98.7% / 99.8% | `make perf-ntt-0` |
 | Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY (K5) | `make test-top-w64-test_dma_rate` |
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.982, stores 1.000 / 1.000 | `make test-dma` |
