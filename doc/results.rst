@@ -35,7 +35,7 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported
-     - W64: 0.944, 0.958, 0.970, the same before and after the twiddle ring change; W32: 0.962, 0.974, 0.981, measured before it
+     - W64: 0.962, 0.973, 0.994; W32: 0.981, 0.991, 0.994, against 0.944, 0.958, 0.970 and 0.962, 0.974, 0.981 before the tile issue and twiddle start changes
      - ``make test-top-w64_layout-test_busy_slots``, ``make test-top-w32_layout-test_busy_slots``
    * - PERF_BFLY against the butterfly cycles the transforms need
      - equal
