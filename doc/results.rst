@@ -131,11 +131,11 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,709 cycles with three conversion buffers (18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,325, element-wise 2,143, key port 12,711, conversion 12,960, key generator 8,096
+     - 18,543 cycles on the RTL of this release, with three conversion buffers, the two lane queues and the transform tile issue (18,709 with three conversion buffers alone, 18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,164, element-wise 2,138, key port 12,719, conversion 13,085, key generator 8,021
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,936 cycles on the RTL of this release, with the two lane queues as before them (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); busy counters of the previous release's run: lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
+     - 18,476 cycles on the RTL of this release, met by 1,492 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
