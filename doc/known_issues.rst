@@ -51,7 +51,7 @@ The known issues are listed in the following table.
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
    * - K15
-     - rp_scale_store.sv (593 lines of logic) stands at the split of about 600 lines. rp_bconv_ctrl.sv, rp_twf.sv, rp_cmd_program.sv, rp_dma_store.sv and rp_dma_port.sv are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
+     - Six files stand past the split of about 600 lines of logic: rp_bconv_ctrl.sv (660), rp_cmd.sv (645), rp_twf.sv (625), rp_scale_store.sv (622) and rp_cmd_program.sv (606), with rp_dma_store.sv at 581. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). rp_bconv_ctrl.sv grew with the third y, key and v buffer and rp_cmd.sv with the walked job queue and lane queue. They were not split again in this release.
      - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
