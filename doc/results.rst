@@ -139,15 +139,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 24,753 cycles, missed by 4,785 (K21), 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,884, element-wise 2,086, key port 23,351, conversion 11,050, key generator 22,737
+     - 24,564 cycles on the RTL of this release, missed by 4,596 (K21); 24,753 with three conversion buffers before the lane queues and the transform tile issue were merged, 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,643, element-wise 2,089, key port 23,162, conversion 10,944, key generator 22,537
      - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 23,516 cycles, missed by 3,548 (K21), 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 17,052, element-wise 1,873, key port 12,711, conversion 14,994, key generator 8,131
+     - 23,286 cycles on the RTL of this release, missed by 3,318 (K21); 23,516 before the merge of the lane queues and the transform tile issue, 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,798, element-wise 1,881, key port 12,711, conversion 15,051, key generator 8,057
      - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 21,199 cycles, missed by 1,231 (K21), 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,752, element-wise 2,066, key port 12,711, conversion 13,828, key generator 8,141
+     - 21,002 cycles on the RTL of this release, missed by 1,034 (K21); 21,199 before the merge of the lane queues and the transform tile issue, 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,536, element-wise 2,058, key port 12,711, conversion 13,894, key generator 8,047
      - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported

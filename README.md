@@ -164,7 +164,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.990 (W64 layout) / 0.998 (W32 layout), with 64 load slots on the key port | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
 | ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,543 cycles | `make test-ksw-w64-test_ksw_target_w24` |
-| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,476 / 24,753 / 23,516 / 21,199 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,476 / 24,564 / 23,286 / 21,002 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
