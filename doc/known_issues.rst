@@ -19,7 +19,7 @@ The known issues are listed in the following table.
      - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
-     - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 35 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
+     - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 31 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
    * - K5
      - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
      - Each of the 32 buffer slots of the load engine carries a chunk of 16 beats around a loop of about 521 cycles at 500 cycles of latency. A slot is released when the last row of its chunk leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.

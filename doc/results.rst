@@ -28,7 +28,7 @@ The measured figures are given in the following table, each with the make target
    * - One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full
      - 8,192 cycles per limb
      - 8,212.1 cycles per limb, 0.2% above 8,192 (66,020 cycles to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.998. The RTL before the tile issue and twiddle start changes gave 8,306.1 (0.986). The rest is the fill and drain of the stream and two turns between passes (K4)
-     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (35 minutes of simulation at a load of about 10)
+     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (31 minutes of simulation at a load of about 8)
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
      - W64 full: 0.615, 0.961, 0.987, 0.998; W32 full: 0.417, 0.927, 0.984, 0.997 (before the tile issue and twiddle start changes 0.610, 0.950, 0.975, 0.986 and 0.411, 0.921, 0.973, 0.985)
