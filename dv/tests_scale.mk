@@ -154,6 +154,109 @@ test-exact-path-ci:
 	  status=$$?; cat build/logs/exact_path_ci_summary.log; exit $$status
 
 # -----------------------------------------------------------------------------
+# Exactness count from files
+# -----------------------------------------------------------------------------
+# The same path in dv/unit/exact/tb_exact_file.sv, compiled by Verilator into one program per
+# configuration. dv/scripts/exact_gen.py writes the tables, programs and sources of a set into its
+# folder, the program runs one command at a time from them and writes every output coefficient, and
+# dv/scripts/exact_check.py checks them against CRT reconstruction and round(). One target per set
+# (test-exact-count-BUILD-SET) lets make -j run the sets side by side.
+
+COUNT_DIR      = $(BUILD_DIR)/exact_count
+COUNT_COEFS   ?= 100000
+COUNT_CI      := 3072
+COUNT_SEED    ?= 1
+COUNT_STALL   ?= 10
+COUNT_JOBS    ?= 1
+COUNT_WALL    ?= 14400
+COUNT_CC_JOBS ?= 1
+COUNT_OPT     ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+COUNT_KINDS_w64_exact := modup moddown tqscale rescale
+COUNT_KINDS_w32_exact := modup moddown tqscale
+COUNT_TB       := dv/unit/exact/tb_exact.sv dv/unit/exact/tb_exact_file.sv
+COUNT_SRCS      = $(addprefix $(RTL_DIR)/,$(shell cat $(addprefix $(RTL_DIR)/,rp_scale.f rp_bconv.f rp_lane.f) \
+                    | grep '\.sv$$' | awk '!seen[$$0]++'))
+COUNT_VFLAGS   := --binary --timing -O3 --x-assign unique --x-initial unique --assert --timescale 1ns/1ps \
+                  -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD
+
+# one program per configuration, rebuilt when a source changes
+$(COUNT_DIR)/model_%/Vtb_exact_file: $(COUNT_TB) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/*.f)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(STEP) exact_count_model_$* verilator $(COUNT_VFLAGS) -I$(RTL_DIR) -GCFG_SEL=$(CFG_SEL_$*) \
+	  --top-module tb_exact_file --Mdir $(@D)/obj -o ../Vtb_exact_file --build-jobs $(COUNT_CC_JOBS) \
+	  -MAKEFLAGS "$(COUNT_OPT)" $(COUNT_SRCS) $(COUNT_TB)
+
+# build, set, coefficients per command, name
+# Each command runs in a target of its own, so that make -j spreads the commands of the large sets
+# over the cores. A run records its start, end, exit status and the load average in COMMAND.time,
+# and the check fails on a missing or failed run.
+define COUNT_RULE
+$(4)-gen-$(1)-$(2):
+	@mkdir -p $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2)
+	@$$(STEP) $(4)_gen_$(1)_$(2) $$(PY) dv/scripts/exact_gen.py --build $(1) --set $(2) --coefficients $(3) \
+	  --seed $$(COUNT_SEED) --out $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2)
+
+$(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))): $(4)-run-$(1)-$(2)-%: $(4)-gen-$(1)-$(2) \
+  $$(COUNT_DIR)/model_$(1)/Vtb_exact_file
+	-@cd $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) && rm -f $$*.out $$*.time && start=$$$$(date +%s.%N) \
+	  && load=$$$$(cut -d' ' -f1-3 /proc/loadavg) \
+	  && timeout $$(COUNT_WALL) ../model_$(1)/Vtb_exact_file +dir=. +kind=$$* +seed=$$(COUNT_SEED) \
+	  +stall=$$(COUNT_STALL) > $$*.log 2>&1; status=$$$$?; \
+	  echo "$$$$start $$$$(date +%s.%N) $$$$status $$$$load $$$$(cut -d' ' -f1-3 /proc/loadavg)" > $$*.time
+
+test-$(4)-$(1)-$(2): $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1)))
+	@$$(STEP) $(4)_$(1)_$(2) $$(PY) dv/scripts/exact_check.py --dir $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) \
+	  --target $(3) --make-target test-$(4)-$(1)-$(2) --out $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2).json
+
+.PHONY: $(4)-gen-$(1)-$(2) $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))) test-$(4)-$(1)-$(2)
+endef
+
+$(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
+  $(eval $(call COUNT_RULE,$(build),$(set),$$(COUNT_COEFS),exact-count))))
+$(eval $(call COUNT_RULE,w64_exact,12,$(COUNT_CI),exact-count-ci))
+
+# largest sets first, so that make -j starts the longest runs first
+COUNT_RUNS := $(foreach set,16 15 14 13 12,\
+                $(addsuffix -$(set),$(addprefix test-exact-count-,$(EXACT_BUILDS))))
+
+.PHONY: test-exact-count test-exact-count-ci test-exact-count-summary
+
+test-exact-count:
+	-@$(MAKE) --no-print-directory -k -j$(COUNT_JOBS) $(COUNT_RUNS)
+	@$(MAKE) --no-print-directory test-exact-count-summary
+
+test-exact-count-ci: test-exact-count-ci-w64_exact-12
+
+test-exact-count-summary:
+	@$(STEP) exact_count_summary $(PY) dv/scripts/exact_table.py --coefficients $(COUNT_COEFS) \
+	  $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),$(COUNT_DIR)/exact_count_$(build)_$(set).json)); \
+	  status=$$?; cat build/logs/exact_count_summary.log; exit $$status
+
+# The harness must be able to fail: a copy of rtl/ with the rounding half of the quotient estimate
+# moved to one quarter runs the CI share, and the target passes only when the check reports wrong
+# coefficients outside the guard band. The copy is never part of the product.
+COUNT_MUTANT_DIR  = $(BUILD_DIR)/exact_count_mutant
+COUNT_MUTANT_FILE := rp_bconv_col.sv
+COUNT_MUTANT_OLD  := EST_W'(64'h8000_0000_0000_0000)
+COUNT_MUTANT_NEW  := EST_W'(64'h4000_0000_0000_0000)
+
+.PHONY: test-exact-count-mutant
+
+test-exact-count-mutant:
+	@rm -rf $(COUNT_MUTANT_DIR) && mkdir -p $(COUNT_MUTANT_DIR) && cp -r $(RTL_DIR) $(COUNT_MUTANT_DIR)/rtl
+	@sed -i "s/$(COUNT_MUTANT_OLD)/$(COUNT_MUTANT_NEW)/" $(COUNT_MUTANT_DIR)/rtl/$(COUNT_MUTANT_FILE)
+	@test "$$(diff $(RTL_DIR)/$(COUNT_MUTANT_FILE) $(COUNT_MUTANT_DIR)/rtl/$(COUNT_MUTANT_FILE) | grep -c '^>')" = 1
+	-@$(MAKE) --no-print-directory test-exact-count-ci-w64_exact-12 RTL_DIR=$(COUNT_MUTANT_DIR)/rtl \
+	  BUILD_DIR=$(COUNT_MUTANT_DIR)/build RP_STEP_TAG=mutant
+	@$(STEP) exact_count_mutant $(PY) -c 'import json, sys; rows = json.load(open(sys.argv[1]))["rows"]; \
+	  wrong = sum(row["wrong"] for row in rows); \
+	  print("\n".join(f"{row[\"command\"]}: {row[\"wrong\"]} wrong outside the guard band" for row in rows)); \
+	  print("1 passed, 0 failed" if wrong else "0 passed, 1 failed")' \
+	  $(COUNT_MUTANT_DIR)/build/exact_count/exact_count_ci_w64_exact_12.json; \
+	  status=$$?; cat build/logs/exact_count_mutant.log; exit $$status
+
+# -----------------------------------------------------------------------------
 # Exactness under Verilator, one compiled model per exactness configuration
 # -----------------------------------------------------------------------------
 # The same test module, sets and environment as test-exact, on the model that

@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+# =============================================================================
+# exact_check.py : check the file-driven exactness count
+# =============================================================================
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import rp_model as rm  # noqa: E402
+import rp_tables as rt  # noqa: E402
+
+MAX_REPORT = 6
+HEX_LINE   = re.compile(r"[0-9a-fA-F]+")
+DONE_LINE  = re.compile(r"exact_count: (\w+) (\d+) polynomials, (\d+) cycles from the first command, (\d+) in all")
+
+
+class CheckError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+
+def read_hex(path, count):
+    """Exactly count hex values, one a line; a short file or an unparsed line fails."""
+    if not path.exists():
+        raise CheckError(f"{path.name} is missing")
+    values = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not HEX_LINE.fullmatch(text):
+                raise CheckError(f"{path.name} line {number} is not a hex value: {text[:40]!r}")
+            values.append(int(text, 16))
+    if len(values) != count:
+        raise CheckError(f"{path.name} holds {len(values)} values, {count} expected")
+    return values
+
+
+def read_run(folder, kind):
+    """Cycles, seconds and load of the simulation of one command."""
+    log = folder / f"{kind}.log"
+    if not log.exists():
+        raise CheckError(f"{log.name} is missing")
+    match = None
+    for line in log.read_text(errors="replace").splitlines():
+        match = DONE_LINE.search(line) or match
+    if not match or match.group(1) != kind:
+        raise CheckError(f"{log.name} has no completion line")
+    run = {"cycles": int(match.group(3)), "cycles_all": int(match.group(4))}
+    timing = folder / f"{kind}.time"
+    if not timing.exists():
+        raise CheckError(f"{timing.name} is missing")
+    fields = timing.read_text().split()
+    try:
+        start, end, status = float(fields[0]), float(fields[1]), int(fields[2])
+    except (IndexError, ValueError) as error:
+        raise CheckError(f"{timing.name} is not parsed: {error}") from error
+    if status != 0:
+        raise CheckError(f"the simulation of {kind} exited with status {status}")
+    run["seconds"] = round(end - start, 1)
+    # every simulated cycle, the basis broadcast included, over the wall time of the program
+    run["rate"] = round(run["cycles_all"] / max(end - start, 0.001))
+    run["load"] = " ".join(fields[3:6])
+    return run
+
+
+# -----------------------------------------------------------------------------
+# Expected values, CRT reconstruction and round() in Python integers
+# -----------------------------------------------------------------------------
+
+def expected(kind, limbs, meta, level):
+    q, p = meta["q"], meta["p"]
+    if kind == "modup":
+        return rm.modup_exact(limbs, q[:level])
+    if kind == "moddown":
+        return rm.moddown_exact(limbs, q[:level], p)
+    if kind == "rescale":
+        return rm.rescale_exact(limbs, q[:level])
+    return rm.tqscale_exact(limbs, q, p, meta["t"])
+
+
+def check_kind(folder, meta, kind, labels):
+    info = meta["kinds"][kind]
+    n = 1 << meta["log_n"]
+    polys = meta["polys"]
+    src_primes, out_primes = info["source_primes"], info["out_primes"]
+    level = len(meta["q"])
+    sources = read_hex(folder / f"{kind}.src", polys * len(src_primes) * n)
+    outputs = read_hex(folder / f"{kind}.out", polys * len(out_primes) * n)
+    counts = {"coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0}
+    report = []
+    crt = rm.Crt.of(src_primes)
+    for poly in range(polys):
+        base = poly * len(src_primes) * n
+        limbs = [sources[base + limb * n: base + (limb + 1) * n] for limb in range(len(src_primes))]
+        for limb, prime in zip(limbs, src_primes):
+            if any(value >= prime for value in limb):
+                raise CheckError(f"{kind}.src polynomial {poly} holds a residue not below its prime")
+        base = poly * len(out_primes) * n
+        observed = [outputs[base + limb * n: base + (limb + 1) * n] for limb in range(len(out_primes))]
+        result = expected(kind, limbs, meta, level)
+        values = crt.values(limbs)
+        for index in range(n):
+            got = [limb[index] for limb in observed]
+            exact = [result.values[index] % prime for prime in out_primes]
+            where = None
+            if result.inside[index]:
+                counts["inside"] += 1
+                if got != exact:
+                    if got in ([value % prime for prime in out_primes] for value in result.allowed(index)):
+                        counts["off_by_one"] += 1
+                    else:
+                        where = "inside the guard band, beyond the allowed off-by-one"
+                        counts["wrong_inside"] += 1
+            elif got != exact:
+                where = "outside the guard band"
+                counts["wrong"] += 1
+            if where and len(report) < MAX_REPORT:
+                report.append({"polynomial": poly, "coefficient": index, "where": where,
+                               "label": labels.get(index) if poly == 0 else None, "input": values[index],
+                               "input_residues": [limb[index] for limb in limbs], "expected": exact,
+                               "observed": got})
+        counts["coefficients"] += n
+    return counts, report
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--target", type=int, required=True, help="coefficients needed per command")
+    parser.add_argument("--make-target", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    folder = Path(args.dir)
+    meta = json.loads((folder / "meta.json").read_text())
+    params = rt.table1_set(meta["set"], meta["word_bits"], log_n=meta["log_n"])
+    if params.q != meta["q"] or params.p != meta["p"]:
+        raise SystemExit(f"{folder}/meta.json does not hold the primes of the Table 1 set")
+    labels = {}
+    for line in (folder / "directed.txt").read_text().splitlines():
+        kind, index, label = line.split(" ", 2)
+        labels.setdefault(kind, {})[int(index)] = label
+
+    rows = []
+    passed = failed = 0
+    for kind in meta["kinds"]:
+        row = {"build": meta["build"], "set": meta["set"], "q": len(meta["q"]), "p": len(meta["p"]),
+               "log_q": rt.product(meta["q"]).bit_length(), "command": kind, "target": args.make_target,
+               "coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0,
+               "cycles": None, "cycles_all": None, "seconds": None, "rate": None, "load": None, "failure": "",
+               "report": []}
+        try:
+            row.update(read_run(folder, kind))
+            counts, report = check_kind(folder, meta, kind, labels.get(kind, {}))
+            row.update(counts)
+            row["report"] = report
+            if counts["coefficients"] < args.target:
+                row["failure"] = f"{counts['coefficients']} coefficients, fewer than {args.target}"
+            elif counts["wrong"] or counts["wrong_inside"]:
+                row["failure"] = (f"{counts['wrong']} wrong outside the guard band, "
+                                  f"{counts['wrong_inside']} beyond the off-by-one inside it")
+        except CheckError as error:
+            row["failure"] = str(error)
+        good = not row["failure"]
+        passed += good
+        failed += not good
+        rate = row["rate"] or "-"
+        print(f"{meta['build']} N=2^{meta['set']} {kind:<8} {row['coefficients']:>8} coefficients, "
+              f"{row['inside']:>4} inside the band, {row['off_by_one']:>3} off by one there, "
+              f"{row['wrong']} wrong outside it, {row['cycles']} cycles, {rate} cycles/s: "
+              + ("pass" if good else f"FAIL ({row['failure']})"))
+        for case in row["report"]:
+            print(f"  polynomial {case['polynomial']} coefficient {case['coefficient']} ({case['where']}"
+                  + (f", directed input '{case['label']}'" if case["label"] else "") + f"): x = {case['input']}"
+                  + f"\n    residues {case['input_residues']}\n    expected {case['expected']}"
+                  + f"\n    observed {case['observed']}")
+        rows.append(row)
+    Path(args.out).write_text(json.dumps({"rows": rows, "coefficients": args.target}, indent=1))
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
