@@ -57,8 +57,8 @@ The known issues are listed in the following table.
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
    * - K17
-     - The exactness target over 10^5 coefficients per Table 1 set and command is met on one set only: on the conversion path, the W64 N = 2^12 set reached 100,352 coefficients for each of modup, moddown, tqscale and rescale with none wrong (``make test-exact-path-w64_exact-12``). The W32 N = 2^12 set reached 55,296 modup coefficients, none wrong, before its run stopped at its time limit. The other eight sets keep the top-level share of 3,072 coefficients per command (2,048 for moddown on the W32 N = 2^16 set); tqscale on N = 2^15 and on the W32 N = 2^16 set and rescale on the W64 N = 2^15 and 2^16 sets have no count. None of the coefficients checked was wrong. The runs and their targets are listed in section `Exactness results`_.
-     - The count moved from the top level to the conversion-path testbench (``make test-exact-full``), which needs about 0.8 million cycles for the W64 N = 2^12 set and, by the term cycles of the passes, about 37 million for all ten sets. It ran at 150 to 700 cycles per second on the simulator at machine loads of 11 to 17 on 8 cores, and under Verilator no faster (section `Simulation speed`_), so the count ran one set at a time from 15:18 and reached the W64 N = 2^12 set in full and the W32 one in part.
+     - Closed. The exactness target over 10^5 coefficients per Table 1 set and command was met on one set only, because the count ran on the conversion path at 150 to 700 cycles per second with Python driving it.
+     - The count now runs from files as a compiled Verilator program with no public signals, with Python only before and after it (``make test-exact-count``). On commit ``b8e162a`` every set of both configurations reached 100,352 coefficients per command with none wrong outside the guard band and none inside it beyond the off-by-one, 45.1 million cycles at 7,950 to 9,660 cycles per second on W64 and 30,700 to 35,500 on W32 (section `Exactness results`_ of the results). The path testbench stands in for the expansion of rp_cmd, covers the coefficient domain only and models no ECC, so the top-level share of 3,072 coefficients per command stays in CI (``make test-exact-ci``).
    * - K18
      - On W32 layout the key generator supplies the regenerated half at exactly the 64 bytes per cycle of the target, with no margin. ``test_rate_worst_primes`` passes on all four builds (64.0 and 64.0 on W32 layout, ``make test-prng-w32_layout``), but a probe over seeds 20 to 31 at both worst primes gave 63.75, 63.8 and 63.9 in 3 of 24 runs.
      - Each W32 core stream now has a second chunk buffer, so a finished chunk no longer keeps its stream idle. A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so one idle cycle misses the target; the probe's gaps were 6 to 11 idle cycles at stream start. Starting the head chunk before it is complete would shorten them; not built. The probe is not part of the suite.

@@ -183,8 +183,8 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-auto-w64``, ``make perf-auto-w32``, ``make perf-auto-w64_layout``, ``make perf-auto-w32_layout``
    * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
-     - met on the W64 N = 2^12 set on the conversion path, 100,352 per command with none wrong; the other sets not measured in full (K17), no wrong coefficient among those checked (section `Exactness results`_)
-     - ``make test-exact-path-w64_exact-12``, ``make test-exact-full``, ``make test-exact``
+     - met on all ten sets on the conversion path, 100,352 coefficients per set and command, none wrong outside the band and none inside it beyond the off-by-one (section `Exactness results`_)
+     - ``make test-exact-count``, one set by ``make test-exact-count-<build>-<set>``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
@@ -832,119 +832,369 @@ rp_twf_const reached 144 (K8). Both were split in a later change, described abov
 Exactness results
 -----------------
 
-The bulk of the exactness count runs on the conversion path alone: ``dv/unit/exact/tb_exact.sv`` holds
-``rp_scale``, ``rp_bconv``, ``rp_lane_ctrl``, ``rp_ew`` and ``rp_lane`` of the exactness configurations
-(``CFG_SEL`` 4 for W64 and 5 for W32: 8 lanes, full prime lists, N = 2^10), with a scratchpad model behind the
-request ports of ``rp_ew`` and ``rp_bconv``. The testbench broadcasts the parameter-set table and, before every
-modup, the conversion table through the same constant port that ``rp_csr`` drives, and it sends the conversion
-and lane micro-operations that the command unit expands each scaling command into, in the coefficient
-domain. Each polynomial holds 1,024 random source values, the first of each command with the directed
-inputs. Every output coefficient is compared with the CRT reconstruction and round() of the reference model
-in Python integers, with the guard band of the interface specification. A coefficient inside the band may
-take the allowed off-by-one, and one outside it must be exact.
+The exactness count runs on the conversion path from files, as described in the verification plan: the
+path of ``dv/unit/exact/tb_exact.sv`` (``rp_scale``, ``rp_bconv``, ``rp_lane_ctrl``, ``rp_ew`` and ``rp_lane``
+of the exactness configurations, ``CFG_SEL`` 4 for W64 and 5 for W32, 8 lanes, full prime lists, N = 2^10)
+with its scratchpad model, driven by ``dv/unit/exact/tb_exact_file.sv`` as a compiled Verilator program. The
+inputs are written by ``dv/scripts/exact_gen.py`` and every output is checked by
+``dv/scripts/exact_check.py`` against CRT reconstruction and round() in Python integers, with the guard band of
+the interface specification. Each command runs 98 polynomials of 1,024 coefficients (100,352), the first with
+the directed inputs, with grant stalls on 10% of cycles from seed 1.
 
-``make test-exact-full`` runs the ten sets one after the other, smallest first, at 10^5 coefficients per set
-and command (98 polynomials, 100,352 coefficients), and ``make test-exact-full-summary`` prints the table of
-the results as they stand. ``make test-exact-path-<build>-<set>`` runs one set. Each run writes its counts after
-every polynomial, so a run stopped at its time limit keeps what it checked.
+The count of this release ran on commit ``b8e162a``, whose RTL is that of ``29a66b5``, one set after the
+other on one core from 00:59 to 01:53, through ``make test-exact-count-<build>-<set>`` for each set and
+``make test-exact-count-summary``. Every one of the 35 rows passed. Each set and command reached 100,352
+coefficients with none wrong outside the guard band and none inside it beyond the off-by-one. The 45.1
+million simulated cycles took 2,770 s of program time, 1,931 s for the W64 sets at 7,950 to 9,660 cycles per
+second and 839 s for the W32 sets at 30,700 to 35,500, while the machine ran at a load of 5 to 14.
 
-The count of this release ran on the simulator, one run at a time, on a shared machine at a load of 11 to 17
-on 8 cores. The first run of the W64 N = 2^12 set ran from 15:18 with a limit of 3,900 s on the RTL of commit
-``5bd3abb``, and its rescale and the rest of its tqscale followed in runs with seeds 2 and 3 on the final RTL.
-The later commits change only array declarations of ``rp_lane_slice`` and ``rp_bconv_col``, and
-``make test-exact-path-ci`` passed on them. The W32 N = 2^12 set came next, with the time left until 17:07.
-The table gives the counts at the time of writing (16:32), while the W32 N = 2^12 set was still running.
-
-The conversion-path counts are given in the following table. The columns list the commands in the order
-modup, moddown, tqscale, rescale. rescale is not built in W32.
+The counts are given in the following table, one row per set and command. A coefficient inside the guard
+band may be off by one, and the column gives how many were, of those inside the band. The cycles are those
+of the path from the first command to the end of the run. The cycles per second divide every simulated
+cycle, the 8,197 cycles of reset and table broadcast included, by the wall time of the program, file reads
+and writes included. The load is the 1, 5 and 15-minute load average of the machine (8 cores) at the start of
+the run.
 
 .. list-table::
    :header-rows: 1
 
    * - Build, Table 1 set, Q + P primes
-     - Coefficients checked per command
-     - Inside the guard band
+     - Command
+     - Coefficients checked
+     - Wrong outside the band
      - Off by one inside it
-     - Wrong
-     - State, cycles, time
+     - Cycles
+     - Cycles per second (load)
+     - Result
      - Make target
    * - W64, 2^12, 2 + 4
-     - modup 100,352, moddown 100,352, tqscale 100,352, rescale 100,352
-     - 8, 8, 20, 0
-     - 3, 3, 8, 0
-     - 0, 0, 0, 0
-     - first run stopped at its time limit after 715,639 cycles and 3,869 s with tqscale at 89,088 and no rescale; the rescale run finished in 83,657 cycles and 271 s, the tqscale run in 52,219 cycles and 167 s
-     - ``make test-exact-path-w64_exact-12``, then the same with ``RP_EXACT_SEED=2 RP_EXACT_KINDS=rescale EXACT_PATH_PART=_seed2`` and with ``RP_EXACT_SEED=3 RP_EXACT_KINDS=tqscale EXACT_PATH_PART=_seed3 EXACT_COEFS=11264``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 183,087
+     - 9,661 (load 4.98 3.92 2.18)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 178,275
+     - 9,190 (load 4.83 3.96 2.23)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 18
+     - 391,360
+     - 9,430 (load 4.75 4.00 2.28)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 76,905
+     - 8,943 (load 4.99 4.17 2.42)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
    * - W64, 2^13, 4 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-13``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 279,909
+     - 8,600 (load 10.29 6.04 3.29)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 292,403
+     - 9,216 (load 12.02 6.95 3.70)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 564,437
+     - 9,424 (load 12.00 7.45 3.97)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 134,177
+     - 8,999 (load 10.58 7.85 4.34)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
    * - W64, 2^14, 8 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-14``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 535,924
+     - 8,746 (load 9.91 8.45 4.89)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 577,216
+     - 9,143 (load 9.83 8.78 5.23)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 966,683
+     - 9,141 (load 11.25 9.26 5.63)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 244,792
+     - 8,209 (load 11.58 9.93 6.26)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
    * - W64, 2^15, 15 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-15``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 992,170
+     - 8,897 (load 11.61 10.63 7.15)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,075,089
+     - 9,015 (load 9.77 10.32 7.44)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 22
+     - 1,670,580
+     - 8,590 (load 10.06 10.27 7.78)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 475,224
+     - 8,613 (load 12.70 10.99 8.50)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
    * - W64, 2^16, 30 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-16``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,974,598
+     - 8,577 (load 13.24 12.82 10.14)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 2,142,186
+     - 9,005 (load 10.58 12.25 10.55)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 3,178,951
+     - 8,988 (load 10.58 11.54 10.65)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 977,703
+     - 7,953 (load 10.94 10.90 10.64)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
    * - W32, 2^12, 4 + 4
-     - modup 55,296, moddown not reached, tqscale not reached
-     - 8, none, none
-     - 3, none, none
-     - 0, none, none
-     - the simulator, stopped at its time limit, 163,339 cycles
-     - ``make test-exact-path-w32_exact-12``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 279,607
+     - 33,123 (load 7.17 5.00 2.85)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^12, 4 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 292,001
+     - 34,210 (load 7.56 5.12 2.90)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^12, 4 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 563,433
+     - 30,723 (load 8.25 5.34 3.00)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
    * - W32, 2^13, 8 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-13``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 534,775
+     - 34,116 (load 10.62 8.04 4.48)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^13, 8 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 576,579
+     - 35,075 (load 11.41 8.33 4.63)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^13, 8 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 18
+     - 965,690
+     - 35,528 (load 10.72 8.38 4.73)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
    * - W32, 2^14, 15 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-14``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 991,774
+     - 34,474 (load 12.05 10.26 6.55)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^14, 15 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,074,562
+     - 34,118 (load 11.58 10.31 6.68)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^14, 15 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 22
+     - 1,669,627
+     - 33,997 (load 11.30 10.36 6.82)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
    * - W32, 2^15, 29 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-15``
+     - modup
+     - 100,352
+     - 0
+     - 4 of 14
+     - 1,907,815
+     - 31,611 (load 13.87 11.88 9.04)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^15, 29 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 2,070,344
+     - 32,991 (load 12.69 11.93 9.24)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^15, 29 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 5 of 20
+     - 3,077,455
+     - 31,109 (load 13.67 12.33 9.55)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
    * - W32, 2^16, 58 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-16``
+     - modup
+     - 100,352
+     - 0
+     - 4 of 14
+     - 3,815,219
+     - 32,090 (load 10.95 11.15 10.79)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
+   * - W32, 2^16, 58 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 4,133,318
+     - 34,312 (load 10.47 10.73 10.66)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
+   * - W32, 2^16, 58 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 5 of 20
+     - 5,993,661
+     - 35,228 (load 9.85 10.45 10.57)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
 
+The harness was run once on a copy of the RTL with a planted fault in the quotient estimate
+(``make test-exact-count-mutant``). The copy adds one quarter instead of one half before the floor of v* in
+``rp_bconv_col.sv``, and the run takes the CI share of the W64 N = 2^12 set (3,072 coefficients per command).
+The check reported 737 modup, 794 moddown and 1,278 tqscale coefficients wrong outside the guard band, and
+none for rescale, whose lift uses no estimate, so the target passed. The copy lies in the build folder and is
+never part of the product.
 
-A set is measured to the target when every command of it reached 100,352 coefficients with none wrong. A
-run of a set can continue in a further run with another seed and its own result file
-(``EXACT_PATH_PART``, ``RP_EXACT_SEED`` and ``RP_EXACT_KINDS``), and the summary adds the counts of all runs of
-a set and command. The sets and commands below the count are given with the count they reached. The sets that
-the count did not reach keep the top-level share below as their best figure (K17).
+The conversion path was first driven from Python (``make test-exact-full``, ``dv/unit/exact/test_exact_path.py``)
+on the simulator at 150 to 700 cycles per second. It reached 100,352 coefficients per command only on the W64
+N = 2^12 set, none wrong, and 55,296 modup coefficients of the W32 N = 2^12 set before its time limit, on the
+RTL of commit ``5bd3abb`` and later. The Verilator build of that testbench makes every signal public and was
+no faster.
 
 The top-level share of every set runs on the whole design (``dv/tb/rp_tb_top.sv``, the same configurations),
 through descriptors, the DMA and the scratchpad, and is given in the following table. Each run checks one

@@ -484,8 +484,60 @@ every output with the CRT reconstruction and round() of the model in Python inte
 inside the guard band, those off by one inside it and those wrong. It stands in for rp_cmd's expansion and
 waits, covers the coefficient domain only and models no ECC or bank contention, so the top-level runs keep a
 share of every set. ``make test-exact-full`` runs every set on both configurations, smallest first, with
-10^5 coefficients per set and command, and ``make test-exact-path-ci`` runs a short count of the N = 2^12 sets
-in CI.
+10^5 coefficients per set and command, and ``make test-exact-path-ci`` runs a short count of the N = 2^12 sets.
+Driven from Python, this path ran at 150 to 700 cycles per second, too slow for the 37 million cycles of the
+count.
+
+The count is therefore run from files, with Python only before and after the simulation.
+``dv/scripts/exact_gen.py`` writes into the set's build folder the parameter-set table, and for each scaling
+command its program (the conversion and lane micro-operations of one polynomial, the waits between them and,
+for modup, the conversion table) and its source polynomials of 1,024 coefficients. The table words come from
+the table builders of ``dv/model``. The first polynomial of each command holds the directed inputs of the model
+(zero, minus one, plus and minus half the modulus, every residue q - 1, (q - 1)/2 or (q + 1)/2, and values near
+one half at 2^-39, 2^-40 + 2^-50 and 2^-60 from it) and those at the edge of the guard band (2^-40 from one
+half, and 2^-40 - 2^-50 and 2^-45 inside it). For tqscale they also place t x / Q near one half and y at
+2^-40, 2^-40 - 2^-50 and 2^-45 P from plus or minus P/2.
+
+``dv/unit/exact/tb_exact_file.sv`` instantiates ``tb_exact`` and runs under Verilator as a compiled program
+(``--binary``, ``-O3`` and C++ ``-O2``, ``--assert``, unknown values assigned and initialized unique, no public
+signals). For each command it broadcasts the table, loads each polynomial into the scratchpad model, sends the
+program with the polynomial's context and writes every output coefficient to a file. The scratchpad model
+withholds its grant on 10% of cycles, drawn by ``$urandom`` from the seed plusarg, so a run is repeatable. A
+wait for completions fails after its limit, a completion or error report of the path fails the run, and a
+cycle watchdog fails it after 10^6 cycles without a handshake or a completion. ``dv/scripts/exact_check.py``
+then reconstructs every source coefficient by CRT in Python integers and compares each output with round() of
+the model's big-integer functions (``modup_exact``, ``moddown_exact``, ``rescale_exact`` and
+``tqscale_exact``, which do not use the RNS formulas), with the guard band of the interface specification. An
+output outside the band must be exact and one inside it may be off by one. The check fails on a missing or
+short output file, a line that is not a hex value, a run that exited with an error, a log without its
+completion line or fewer than 10^5 coefficients per command.
+
+The exactness targets are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Set
+   * - ``make test-exact-ci``
+     - the top-level share, 3,072 coefficients per command on the N = 2^12 set of both configurations
+     - CI
+   * - ``make test-exact-count-ci``
+     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, all four commands
+     - CI
+   * - ``make test-exact-path-ci``
+     - the cocotb share of the conversion path, 2,048 coefficients per command on the N = 2^12 set of both configurations
+     - ``make test-full``; CI runs the same commands at the top level (``test-exact-ci``)
+   * - ``make test-exact-count-mutant``
+     - the CI share of the count on a copy of the RTL whose quotient estimate rounds at one quarter instead of one half; passes only when the check reports wrong coefficients outside the guard band
+     - ``make test-full``
+   * - ``make test-exact-count``, ``make test-exact-count-<build>-<set>``
+     - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
+     - measurement, in neither set
+   * - ``make test-exact``, ``make test-vexact``, ``make test-exact-full``
+     - the earlier measurements at the top level and on the cocotb path
+     - measurement, in neither set
 
 The measurement is given in section `Exactness results`_, and its state in the following table.
 
@@ -501,9 +553,13 @@ The measurement is given in section `Exactness results`_, and its state in the f
      - the simulator and Verilator, 1 hour 30 minutes with at most four runs at a time
      - 3,072 coefficients per command on every command of the N = 2^12 to 2^14 sets and on part of the commands of 2^15 and 2^16, none wrong
    * - ``make test-exact-full`` (``make test-exact-path-w64_exact-12`` and its parts)
-     - the conversion path of the same configurations
+     - the conversion path of the same configurations, driven from Python
      - the simulator, one run at a time
-     - 100,352 coefficients per command on the W64 N = 2^12 set, none wrong; the other sets not reached (K17)
+     - 100,352 coefficients per command on the W64 N = 2^12 set, none wrong; the other sets not reached
+   * - ``make test-exact-count``
+     - the conversion path of the same configurations, driven from files
+     - Verilator, 46 minutes of program time on one core
+     - 100,352 coefficients per command on every set of both configurations, none wrong outside the guard band and none inside it beyond the off-by-one
 
 CI and extended runs
 ====================

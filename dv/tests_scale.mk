@@ -249,10 +249,7 @@ test-exact-count-mutant:
 	@test "$$(diff $(RTL_DIR)/$(COUNT_MUTANT_FILE) $(COUNT_MUTANT_DIR)/rtl/$(COUNT_MUTANT_FILE) | grep -c '^>')" = 1
 	-@$(MAKE) --no-print-directory test-exact-count-ci-w64_exact-12 RTL_DIR=$(COUNT_MUTANT_DIR)/rtl \
 	  BUILD_DIR=$(COUNT_MUTANT_DIR)/build RP_STEP_TAG=mutant
-	@$(STEP) exact_count_mutant $(PY) -c 'import json, sys; rows = json.load(open(sys.argv[1]))["rows"]; \
-	  wrong = sum(row["wrong"] for row in rows); \
-	  print("\n".join(f"{row[\"command\"]}: {row[\"wrong\"]} wrong outside the guard band" for row in rows)); \
-	  print("1 passed, 0 failed" if wrong else "0 passed, 1 failed")' \
+	@$(STEP) exact_count_mutant $(PY) dv/scripts/exact_table.py --coefficients $(COUNT_CI) --expect-wrong \
 	  $(COUNT_MUTANT_DIR)/build/exact_count/exact_count_ci_w64_exact_12.json; \
 	  status=$$?; cat build/logs/exact_count_mutant.log; exit $$status
 
@@ -410,14 +407,16 @@ $(SCALE_MACRO_TESTS): %-macros:
 # Every scaling case runs on W64 layout in CI; W32 layout adds the four sweeps and the
 # checks, which differ by word size and by rescale, and the rest of its cases run in
 # make test-full with the full-size unit runs. The full exactness measurement (make test-exact,
-# make test-vexact, make test-exact-full) is a measurement of its own and runs in neither set;
-# CI keeps its share through test-exact-ci and test-exact-path-ci (about 100 s per build).
+# make test-vexact, make test-exact-full, make test-exact-count) is a measurement of its own and
+# runs in neither set. CI keeps its share through test-exact-ci at the top level and
+# test-exact-count-ci on the conversion path; the slower cocotb share of the path
+# (test-exact-path-ci) and the mutant of the count run in make test-full.
 
 SCALE_W32_CI := test_modup_sweep test_moddown_sweep test_rescale_sweep test_tqscale_sweep test_scale_checks
 SCALE_CI     := $(addprefix test-scale-w64_layout-,$(SCALE_CASES)) \
                 $(addprefix test-scale-w32_layout-,$(SCALE_W32_CI))
 
-CI_TESTS       += $(SCALE_CI) test-exact-ci test-exact-path-ci test-bconv-w64_layout test-bconv-w32_layout \
+CI_TESTS       += $(SCALE_CI) test-exact-ci test-exact-count-ci test-bconv-w64_layout test-bconv-w32_layout \
                   test-scale-unit-w64_layout test-scale-unit-w32_layout $(SCALE_MACRO_TESTS)
 EXTENDED_TESTS += $(filter-out $(SCALE_CI),$(SCALE_TESTS)) test-scale-unit-w64 test-bconv-w64 \
-                  test-bconv-w32
+                  test-bconv-w32 test-exact-path-ci test-exact-count-mutant

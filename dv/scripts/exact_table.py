@@ -9,6 +9,8 @@ from pathlib import Path
 parser = argparse.ArgumentParser()
 parser.add_argument("--coefficients", type=int, required=True)
 parser.add_argument("--rst", help="also write the rows as an RST list-table to this file")
+parser.add_argument("--expect-wrong", action="store_true",
+                    help="a planted fault: pass only when some command has wrong coefficients outside the band")
 parser.add_argument("results", nargs="+")
 args = parser.parse_args()
 
@@ -53,6 +55,11 @@ for row in rows:
           + ("pass" if not row["failure"] else f"FAIL ({row['failure']})") + f", make {row['target']}")
 for line in notes:
     print(line)
+if args.expect_wrong:
+    wrong = sum(row["wrong"] for row in rows)
+    print(f"{wrong} coefficients wrong outside the guard band in all, the fault "
+          + ("was found" if wrong else "was not found"))
+    passed, failed = (1, 0) if wrong and not notes else (0, 1)
 print(f"{passed} passed, {failed} failed")
 
 if args.rst:
