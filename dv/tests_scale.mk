@@ -171,6 +171,7 @@ COUNT_JOBS    ?= 1
 COUNT_WALL    ?= 14400
 COUNT_CC_JOBS ?= 1
 COUNT_OPT     ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+COUNT_CI_OPT  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COUNT_KINDS_w64_exact := modup moddown tqscale rescale
 COUNT_KINDS_w32_exact := modup moddown tqscale
 COUNT_TB       := dv/unit/exact/tb_exact.sv dv/unit/exact/tb_exact_file.sv
@@ -179,15 +180,21 @@ COUNT_SRCS      = $(addprefix $(RTL_DIR)/,$(shell cat $(addprefix $(RTL_DIR)/,rp
 COUNT_VFLAGS   := --binary --timing -O3 --x-assign unique --x-initial unique --assert --timescale 1ns/1ps \
                   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD
 
-# one program per configuration, rebuilt when a source changes
-$(COUNT_DIR)/model_%/Vtb_exact_file: $(COUNT_TB) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/*.f)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@$(STEP) exact_count_model_$* verilator $(COUNT_VFLAGS) -I$(RTL_DIR) -GCFG_SEL=$(CFG_SEL_$*) \
-	  --top-module tb_exact_file --Mdir $(@D)/obj -o ../Vtb_exact_file --build-jobs $(COUNT_CC_JOBS) \
-	  -MAKEFLAGS "$(COUNT_OPT)" $(COUNT_SRCS) $(COUNT_TB)
+# One program per configuration, rebuilt when a source changes. The CI share compiles its own at
+# C++ -O1, which takes about 110 s against 145 s at -O2 and runs its few thousand cycles as fast.
+define COUNT_MODEL_RULE
+$$(COUNT_DIR)/$(1)_%/Vtb_exact_file: $$(COUNT_TB) $$(wildcard $$(RTL_DIR)/*.sv $$(RTL_DIR)/*.svh $$(RTL_DIR)/*.f)
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@$$(STEP) exact_count_$(1)_$$* verilator $$(COUNT_VFLAGS) -I$$(RTL_DIR) -GCFG_SEL=$$(CFG_SEL_$$*) \
+	  --top-module tb_exact_file --Mdir $$(@D)/obj -o ../Vtb_exact_file --build-jobs $$(COUNT_CC_JOBS) \
+	  -MAKEFLAGS "$(2)" $$(COUNT_SRCS) $$(COUNT_TB)
+endef
 
-# build, set, coefficients per command, name
+$(eval $(call COUNT_MODEL_RULE,model,$$(COUNT_OPT)))
+$(eval $(call COUNT_MODEL_RULE,model_ci,$$(COUNT_CI_OPT)))
+
+# build, set, coefficients per command, name, program folder
 # Each command runs in a target of its own, so that make -j spreads the commands of the large sets
 # over the cores. A run records its start, end, exit status and the load average in COMMAND.time,
 # and the check fails on a missing or failed run.
@@ -198,10 +205,10 @@ $(4)-gen-$(1)-$(2):
 	  --seed $$(COUNT_SEED) --out $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2)
 
 $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))): $(4)-run-$(1)-$(2)-%: $(4)-gen-$(1)-$(2) \
-  $$(COUNT_DIR)/model_$(1)/Vtb_exact_file
+  $$(COUNT_DIR)/$(5)_$(1)/Vtb_exact_file
 	-@cd $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) && rm -f $$*.out $$*.time && start=$$$$(date +%s.%N) \
 	  && load=$$$$(cut -d' ' -f1-3 /proc/loadavg) \
-	  && timeout $$(COUNT_WALL) ../model_$(1)/Vtb_exact_file +dir=. +kind=$$* +seed=$$(COUNT_SEED) \
+	  && timeout $$(COUNT_WALL) ../$(5)_$(1)/Vtb_exact_file +dir=. +kind=$$* +seed=$$(COUNT_SEED) \
 	  +stall=$$(COUNT_STALL) > $$*.log 2>&1; status=$$$$?; \
 	  echo "$$$$start $$$$(date +%s.%N) $$$$status $$$$load $$$$(cut -d' ' -f1-3 /proc/loadavg)" > $$*.time
 
@@ -213,8 +220,8 @@ test-$(4)-$(1)-$(2): $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1)))
 endef
 
 $(foreach build,$(EXACT_BUILDS),$(foreach set,$(EXACT_SETS),\
-  $(eval $(call COUNT_RULE,$(build),$(set),$$(COUNT_COEFS),exact-count))))
-$(eval $(call COUNT_RULE,w64_exact,12,$(COUNT_CI),exact-count-ci))
+  $(eval $(call COUNT_RULE,$(build),$(set),$$(COUNT_COEFS),exact-count,model))))
+$(eval $(call COUNT_RULE,w64_exact,12,$(COUNT_CI),exact-count-ci,model_ci))
 
 # largest sets first, so that make -j starts the longest runs first
 COUNT_RUNS := $(foreach set,16 15 14 13 12,\
