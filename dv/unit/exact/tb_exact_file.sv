@@ -26,49 +26,49 @@ module tb_exact_file #(
   // Path
   // ---------------------------------------------------------------------------
 
-  logic                              clk = 1'b0;
-  logic                              rst_n;
-  logic                              wr_valid;
-  logic                              wr_conv_valid;
-  logic        [                2:0] wr_set;
-  logic        [rp_pkg::RP_CTX_W-1:0] wr_ctx;
-  logic                              wr_slot;
-  logic        [               12:0] wr_index;
-  logic        [               63:0] wr_data;
-  logic                              bop_valid;
-  logic        [                2:0] bop_op;
-  logic        [rp_pkg::RP_CTX_W-1:0] bop_ctx;
-  logic        [                6:0] bop_level;
-  logic        [                6:0] bop_p_count;
-  logic        [                6:0] bop_q_count;
-  logic        [               15:0] bop_src_row;
-  logic        [               15:0] bop_aux_row;
-  logic        [               15:0] bop_dst_row;
-  logic                              bop_ready;
-  logic        [               31:0] bop_dones;
-  logic                              lop_valid;
-  logic        [                3:0] lop_op;
-  logic        [rp_pkg::RP_CTX_W-1:0] lop_ctx;
-  logic        [                5:0] lop_prime;
-  logic        [               15:0] lop_src_a;
-  logic        [               15:0] lop_src_b;
-  logic        [               15:0] lop_dst;
-  logic                              lop_lookup;
-  logic        [               63:0] lop_constant;
-  logic                              lop_ready;
-  logic        [               31:0] lop_dones;
-  logic        [               31:0] errors;
-  logic        [                6:0] stall_percent;
-  logic        [               31:0] cycles;
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  logic                        wr_valid;
+  logic                        wr_conv_valid;
+  logic [                 2:0] wr_set;
+  logic [rp_pkg::RP_CTX_W-1:0] wr_ctx;
+  logic                        wr_slot;
+  logic [                12:0] wr_index;
+  logic [                63:0] wr_data;
+  logic                        bop_valid;
+  logic [                 2:0] bop_op;
+  logic [rp_pkg::RP_CTX_W-1:0] bop_ctx;
+  logic [                 6:0] bop_level;
+  logic [                 6:0] bop_p_count;
+  logic [                 6:0] bop_q_count;
+  logic [                15:0] bop_src_row;
+  logic [                15:0] bop_aux_row;
+  logic [                15:0] bop_dst_row;
+  logic                        bop_ready;
+  logic [                31:0] bop_dones;
+  logic                        lop_valid;
+  logic [                 3:0] lop_op;
+  logic [rp_pkg::RP_CTX_W-1:0] lop_ctx;
+  logic [                 5:0] lop_prime;
+  logic [                15:0] lop_src_a;
+  logic [                15:0] lop_src_b;
+  logic [                15:0] lop_dst;
+  logic                        lop_lookup;
+  logic [                63:0] lop_constant;
+  logic                        lop_ready;
+  logic [                31:0] lop_dones;
+  logic [                31:0] errors;
+  logic [                 6:0] stall_percent;
+  logic [                31:0] cycles;
   /* verilator lint_off UNUSEDSIGNAL */  // geometry outputs are checked once
-  logic        [               31:0] accesses;
-  logic        [                7:0] word_bits;
-  logic        [                7:0] lanes;
-  logic        [                7:0] banks;
-  logic        [               15:0] model_rows;
-  logic                              has_rescale;
+  logic [                31:0] accesses;
+  logic [                 7:0] word_bits;
+  logic [                 7:0] lanes;
+  logic [                 7:0] banks;
+  logic [                15:0] model_rows;
+  logic                        has_rescale;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [                4:0] log_n;
+  logic [                 4:0] log_n;
 
   always #5 clk = ~clk;
 
@@ -128,12 +128,12 @@ module tb_exact_file #(
   // A drain that outlasts its limit fails in the main sequence. The watchdog catches
   // a hang anywhere else, such as a handshake that is never taken: it fails the run
   // after watchdog_limit cycles without a handshake or a completion.
-  longint unsigned watchdog_limit = 1_000_000;
-  longint unsigned idle_cycles = 0;
-  int unsigned     progress = 0;
-  int unsigned     progress_seen = 0;
-  logic     [31:0] bop_dones_seen = '0;
-  logic     [31:0] lop_dones_seen = '0;
+  longint unsigned        watchdog_limit = 1_000_000;
+  longint unsigned        idle_cycles = 0;
+  int unsigned            progress = 0;
+  int unsigned            progress_seen = 0;
+  logic            [31:0] bop_dones_seen = '0;
+  logic            [31:0] lop_dones_seen = '0;
 
   always @(posedge clk) begin
     if (progress != progress_seen || bop_dones != bop_dones_seen || lop_dones != lop_dones_seen) begin
@@ -153,26 +153,26 @@ module tb_exact_file #(
   // Files
   // ---------------------------------------------------------------------------
 
-  string            dir;
-  string            kind;
-  int               prog_fd;
-  int               src_fd;
-  int               out_fd;
-  int unsigned      polys;
-  int unsigned      src_limbs;
-  int unsigned      out_limbs;
-  int unsigned      src_row;
-  int unsigned      dst_row;
-  int unsigned      rows_limb;
-  int unsigned      step_count;
-  int unsigned      conv_count;
-  int unsigned      step_kind   [MAX_STEPS];
-  logic      [63:0] step_field  [MAX_STEPS][7];
-  logic      [63:0] conv_words  [MAX_CONV];
-  logic      [63:0] basis_words [8192];
-  int unsigned      bops;
-  int unsigned      lops;
-  int unsigned      ctx;
+  string              dir;
+  string              kind;
+  int                 prog_fd;
+  int                 src_fd;
+  int                 out_fd;
+  int unsigned        polys;
+  int unsigned        src_limbs;
+  int unsigned        out_limbs;
+  int unsigned        src_row;
+  int unsigned        dst_row;
+  int unsigned        rows_limb;
+  int unsigned        step_count;
+  int unsigned        conv_count;
+  int unsigned        step_kind  [MAX_STEPS];
+  logic        [63:0] step_field [MAX_STEPS] [7];
+  logic        [63:0] conv_words [ MAX_CONV];
+  logic        [63:0] basis_words[     8192];
+  int unsigned        bops;
+  int unsigned        lops;
+  int unsigned        ctx;
 
   task automatic open_or_fail(output int fd, input string name, input string mode);
     fd = $fopen(name, mode);
@@ -183,11 +183,22 @@ module tb_exact_file #(
 
   task automatic read_program();
     int                 fields;
-    int unsigned        value[10];
+    int unsigned        value  [10];
     logic        [63:0] word;
     open_or_fail(prog_fd, {dir, "/", kind, ".prog"}, "r");
-    fields = $fscanf(prog_fd, "%h %h %h %h %h %h %h %h %h\n", value[0], value[1], value[2], value[3],
-                     value[4], value[5], value[6], value[7], value[8]);
+    fields = $fscanf(
+        prog_fd,
+        "%h %h %h %h %h %h %h %h %h\n",
+        value[0],
+        value[1],
+        value[2],
+        value[3],
+        value[4],
+        value[5],
+        value[6],
+        value[7],
+        value[8]
+    );
     if (fields != 9) begin
       $fatal(1, "%s.prog: header has %0d fields", kind, fields);
     end
@@ -201,17 +212,26 @@ module tb_exact_file #(
     step_count = value[7];
     conv_count = value[8];
     if (step_count > MAX_STEPS || conv_count > MAX_CONV) begin
-      $fatal(1, "%s.prog: %0d steps and %0d conversion words exceed the testbench", kind, step_count,
-             conv_count);
+      $fatal(1, "%s.prog: %0d steps and %0d conversion words exceed the testbench", kind,
+             step_count, conv_count);
     end
     if (rows_limb * ROW_COEFS != (1 << log_n)) begin
       $fatal(1, "%s.prog: %0d rows of %0d coefficients per limb at N = 2^%0d", kind, rows_limb,
              ROW_COEFS, log_n);
     end
     for (int unsigned step = 0; step < step_count; step++) begin
-      fields = $fscanf(prog_fd, "%h %h %h %h %h %h %h %h\n", step_kind[step], step_field[step][0],
-                       step_field[step][1], step_field[step][2], step_field[step][3],
-                       step_field[step][4], step_field[step][5], step_field[step][6]);
+      fields = $fscanf(
+          prog_fd,
+          "%h %h %h %h %h %h %h %h\n",
+          step_kind[step],
+          step_field[step][0],
+          step_field[step][1],
+          step_field[step][2],
+          step_field[step][3],
+          step_field[step][4],
+          step_field[step][5],
+          step_field[step][6]
+      );
       if (fields != 8) begin
         $fatal(1, "%s.prog: step %0d has %0d fields", kind, step, fields);
       end
@@ -339,8 +359,10 @@ module tb_exact_file #(
     longint unsigned waited = 0;
     while (bop_dones < bops || lop_dones < lops) begin
       if (waited > limit) begin
-        $fatal(1, "%s: %0d of %0d conversion and %0d of %0d lane micro-operations done after %0d cycles",
-               kind, bop_dones, bops, lop_dones, lops, limit);
+        $fatal(
+            1,
+            "%s: %0d of %0d conversion and %0d of %0d lane micro-operations done after %0d cycles",
+            kind, bop_dones, bops, lop_dones, lops, limit);
       end
       @(negedge clk);
       waited++;
@@ -414,11 +436,12 @@ module tb_exact_file #(
     @(negedge clk);
 
     if (32'(word_bits) != WORD_BITS || 32'(banks) != BANKS) begin
-      $fatal(1, "path has %0d-bit words and %0d banks, the testbench %0d and %0d", word_bits, banks,
-             WORD_BITS, BANKS);
+      $fatal(1, "path has %0d-bit words and %0d banks, the testbench %0d and %0d", word_bits,
+             banks, WORD_BITS, BANKS);
     end
     if (dst_row + out_limbs * rows_limb > 32'(model_rows)) begin
-      $fatal(1, "%s: the output rows end past the %0d rows of the scratchpad model", kind, model_rows);
+      $fatal(1, "%s: the output rows end past the %0d rows of the scratchpad model", kind,
+             model_rows);
     end
 
     broadcast(1'b0, 8192, 0);
@@ -441,8 +464,8 @@ module tb_exact_file #(
 
     $fclose(src_fd);
     $fclose(out_fd);
-    $display("exact_count: %s %0d polynomials, %0d cycles from the first command, %0d in all", kind, polys,
-             64'(cycles) - start, cycles);
+    $display("exact_count: %s %0d polynomials, %0d cycles from the first command, %0d in all",
+             kind, polys, 64'(cycles) - start, cycles);
     $finish;
   end
 
