@@ -503,7 +503,7 @@ half, and 2^-40 - 2^-50 and 2^-45 inside it). For tqscale they also place t x / 
 signals). For each command it broadcasts the table, loads each polynomial into the scratchpad model, sends the
 program with the polynomial's context and writes every output coefficient to a file. The scratchpad model
 withholds its grant on 10% of cycles, drawn by ``$urandom`` from the seed plusarg, so a run is repeatable. A
-wait for completions fails after its limit, a completion or error report of the path fails the run, and a
+wait for completions fails after its limit, an error report of the path fails the run, and a
 cycle watchdog fails it after 10^6 cycles without a handshake or a completion. ``dv/scripts/exact_check.py``
 then reconstructs every source coefficient by CRT in Python integers and compares each output with round() of
 the model's big-integer functions (``modup_exact``, ``moddown_exact``, ``rescale_exact`` and
@@ -530,7 +530,7 @@ The exactness targets are given in the following table.
      - the cocotb share of the conversion path, 2,048 coefficients per command on the N = 2^12 set of both configurations
      - ``make test-full``; CI runs the same commands at the top level (``test-exact-ci``)
    * - ``make test-exact-count-mutant``
-     - the CI share of the count on a copy of the RTL whose quotient estimate rounds at one quarter instead of one half; passes only when the check reports wrong coefficients outside the guard band
+     - the CI share of the count on a copy of the RTL whose quotient estimate adds one quarter instead of one half before its floor; passes only when the check reports wrong coefficients outside the guard band
      - ``make test-full``
    * - ``make test-exact-count``, ``make test-exact-count-<build>-<set>``
      - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
