@@ -405,8 +405,14 @@ in the same memory is also free, so the host must separate such a pair with a fe
 Between issue and retirement, commands that do not conflict may run in any order. Loads and stores are expanded
 apart from the other commands, so their traffic on the ciphertext port can start while an earlier ksw, auto or
 basis conversion is still running. A transform, element-wise command or basis that issues behind a ksw or auto
-also starts before the key switch has finished, while it reads its key record or runs its program, and its
-work then shares the units with the key switch in the order in which it reached them.
+also starts before the key switch has finished, while it reads its key record or runs its program. The lane
+work of a transform or element-wise command does not queue behind the lane work of a ksw, auto or basis
+conversion issued before it, except for up to three transforms of that conversion or key switch that the
+transform engine has already taken. The lanes alternate between the two, one limb operation at a time, while
+both are ready and use the transform engine or both use the element-wise sequencer. Between a transform and an
+element-wise operation the lanes change over once the operations already started have finished, when the
+running kind of work runs out or after the other kind has waited 2,048 cycles. Other shared units (the table
+reader, the conversion array, a DMA port) take work in the order in which it reached them.
 
 A command on a resident parameter set never waits for another set to be loaded or used, except where the two
 commands share a unit (the table reader of basis and modup, the conversion array, the lanes, a DMA port). When
@@ -718,6 +724,14 @@ N           W64 full     W32 full     W64 layout   W32 layout
 2^15        32           64           --           --
 2^16        16           32           --           --
 =========== ============ ============ ============ ============
+
+The host should choose g = d (or the build's largest group, if d is larger) and w >= 2 g whenever the scratch
+holds them, because with more groups or a smaller window a key switch waits on fixed costs rather than on a
+unit at its limit. Every group after the first runs its digit pass and the forward transform of its first
+position after the last inner product of the group before, about 1,800 cycles at N = 2^12 on W64 full. With
+w below 2 g the key stream of a position can start only when the inner product of the position before has
+freed its window space. At the ksw target parameters g = d = 3 met the cycle target with w = 24, 9 and 6 and
+missed it with w = 3, while g = 1 and g = 2 missed it with w = 24 (known issue K21).
 
 Checks
 ------
