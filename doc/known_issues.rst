@@ -58,7 +58,7 @@ The known issues are listed in the following table.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
    * - K17
      - Closed. The exactness target over 10^5 coefficients per Table 1 set and command was met on one set only, because the count ran on the conversion path at 150 to 700 cycles per second with Python driving it.
-     - The count now runs from files as a compiled Verilator program with no public signals, with Python only before and after it (``make test-exact-count``). On commit ``b8e162a`` every set of both configurations reached 100,352 coefficients per command with none wrong outside the guard band and none inside it beyond the off-by-one, 45.1 million cycles at 7,950 to 9,660 cycles per second on W64 and 30,700 to 35,500 on W32 (section `Exactness results`_ of the results). The path testbench stands in for the expansion of rp_cmd, covers the coefficient domain only and models no ECC, so the top-level share of 3,072 coefficients per command stays in CI (``make test-exact-ci``).
+     - The count now runs from files as a compiled Verilator program with no public signals, with Python only before and after it (``make test-exact-count``). On commit ``f88d442``, which holds the final RTL of main (``7f3d9a8``), every set of both configurations reached 100,352 coefficients per command with none wrong outside the guard band and none inside it beyond the off-by-one, 45.1 million cycles in 21 minutes with three runs at a time, at 5,890 to 8,420 cycles per second on W64 and 19,840 to 29,060 on W32. An earlier count on commit ``b8e162a`` gave the same counts (section `Exactness results`_ of the results). The path testbench stands in for the expansion of rp_cmd, covers the coefficient domain only and models no ECC, so the top-level share of 3,072 coefficients per command stays in CI (``make test-exact-ci``).
    * - K18
      - On W32 layout the key generator supplies the regenerated half at the 64 bytes per cycle of the target with no margin, because a row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle. ``test_rate_seeds`` (the stream seeds of generators 20 to 31 at both worst primes, 24 runs, ``make test-prng-w32_layout``) gives 64.0 at the lowest. 23 runs write their 2,560 rows in 2,559 cycles, and the run of seed 20 at the 31-bit prime waits one cycle for the last row of its second chunk. Before the change below, 3 of the 24 runs gave 63.75, 63.8 and 63.9.
      - The write times of the unit testbench placed the idle cycles after the first and after the twelfth chunk of a stream. All twelve streams take their first chunks within twelve cycles, so a second chunk that needs more of its stream than the first can complete after the writer is ready for it (8 idle cycles). The thirteenth chunk starts only when a stream has finished its first. A stream became free a cycle after its chunk completed, so a chunk that completed in the cycle of its boundary cost a whole permutation (11 idle cycles), and in the third run the thirteenth chunk needed seven blocks where the first needed six (6 idle cycles). The writer now takes the rows of a head chunk whose words are kept once a stream has written its first row, and a chunk is complete in the cycle its last words are written, so its stream takes the next job at a boundary in that cycle. From the operation to the last event the runs that gave 63.75, 63.8 and 63.9 end 12, 8 and 7 cycles sooner, and the other 21 one or two cycles sooner. The first chunk of a stream is still taken only when complete, and the remaining idle cycle is that of the second chunk. The change gives each W32 sampler a 4,096-bit select between its two chunk buffers. The synthesis step of ``make pnr-prng_sampler-w32_layout`` gives 31,346 cells and a layout estimate that meets the clock by 72 ps (31,014 cells and 105 ps before the change), and that of ``make pnr-prng_sampler-w64_layout`` 30,152 cells and 310 ps (30,121 and 16 ps before). The whole unit (``make synth-prng-w32_layout``) synthesizes to 622,159 cells with a layout estimate that meets the clock by 81 ps (609,082 cells and 125 ps before the change). Its bare netlist misses the clock by 121 ps on the path from a core's round counter through the job handshake to the key walk of the sequencer (by 343 ps before, on a chunk-buffer write). The layout runs of rp_prng_sampler in the results were made before the change and were not repeated, and the full-size builds were not synthesized again.

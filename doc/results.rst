@@ -841,12 +841,17 @@ inputs are written by ``dv/scripts/exact_gen.py`` and every output is checked by
 the interface specification. Each command runs 98 polynomials of 1,024 coefficients (100,352), the first with
 the directed inputs, with grant stalls on 10% of cycles from seed 1.
 
-The count of this release ran on commit ``b8e162a``, whose RTL is that of ``29a66b5``, one set after the
-other on one core from 00:59 to 01:53, through ``make test-exact-count-<build>-<set>`` for each set and
-``make test-exact-count-summary``. Every one of the 35 rows passed. Each set and command reached 100,352
-coefficients with none wrong outside the guard band and none inside it beyond the off-by-one. The 45.1
-million simulated cycles took 2,770 s of program time, 1,931 s for the W64 sets at 7,950 to 9,660 cycles per
-second and 839 s for the W32 sets at 30,700 to 35,500, while the machine ran at a load of 5 to 14.
+The count of this release ran on commit ``f88d442``, the exactness branch with the final RTL of main
+(``7f3d9a8``) merged in, through ``make test-exact-count COUNT_JOBS=3``. Its runs took 21 minutes of wall
+time from 02:52 to 03:13, three at a time, at a machine load of 6.4 to 10.3. Every one of the 35 rows passed.
+Each set and command reached 100,352 coefficients with none wrong outside the guard band and none inside it
+beyond the off-by-one. The 45.1 million simulated cycles took 3,534 s of program time, 2,362 s for the W64
+sets at 5,890 to 8,420 cycles per second and 1,173 s for the W32 sets at 19,840 to 29,060.
+
+A first count ran on commit ``b8e162a``, whose RTL is that of ``29a66b5``, one set after the other on one
+core from 00:59 to 01:53, through ``make test-exact-count-<build>-<set>`` for each set. It also passed all 35
+rows with the same counts inside the band, in 45.1 million cycles and 2,770 s of program time, at 7,950 to
+9,660 cycles per second on W64 and 30,720 to 35,530 on W32 at a load of 4.8 to 13.9.
 
 The counts are given in the following table, one row per set and command. A coefficient inside the guard
 band may be off by one, and the column gives how many were, of those inside the band. The cycles are those
@@ -872,8 +877,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 183,087
-     - 9,661 (load 4.98 3.92 2.18)
+     - 156,490
+     - 8,416 (load 9.87 9.44 8.00)
      - pass
      - ``make test-exact-count-w64_exact-12``
    * - W64, 2^12, 2 + 4
@@ -881,8 +886,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 178,275
-     - 9,190 (load 4.83 3.96 2.23)
+     - 150,258
+     - 7,804 (load 9.55 9.39 8.02)
      - pass
      - ``make test-exact-count-w64_exact-12``
    * - W64, 2^12, 2 + 4
@@ -890,8 +895,8 @@ the run.
      - 100,352
      - 0
      - 4 of 18
-     - 391,360
-     - 9,430 (load 4.75 4.00 2.28)
+     - 363,304
+     - 7,604 (load 9.55 9.39 8.02)
      - pass
      - ``make test-exact-count-w64_exact-12``
    * - W64, 2^12, 2 + 4
@@ -899,8 +904,8 @@ the run.
      - 100,352
      - 0
      - 0 of 0
-     - 76,905
-     - 8,943 (load 4.99 4.17 2.42)
+     - 60,795
+     - 8,402 (load 9.55 9.39 8.02)
      - pass
      - ``make test-exact-count-w64_exact-12``
    * - W64, 2^13, 4 + 4
@@ -908,8 +913,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 279,909
-     - 8,600 (load 10.29 6.04 3.29)
+     - 279,787
+     - 6,878 (load 10.25 9.27 7.79)
      - pass
      - ``make test-exact-count-w64_exact-13``
    * - W64, 2^13, 4 + 4
@@ -917,8 +922,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 292,403
-     - 9,216 (load 12.02 6.95 3.70)
+     - 292,348
+     - 7,248 (load 9.75 9.26 7.84)
      - pass
      - ``make test-exact-count-w64_exact-13``
    * - W64, 2^13, 4 + 4
@@ -926,8 +931,8 @@ the run.
      - 100,352
      - 0
      - 4 of 20
-     - 564,437
-     - 9,424 (load 12.00 7.45 3.97)
+     - 564,442
+     - 7,660 (load 10.33 9.38 7.89)
      - pass
      - ``make test-exact-count-w64_exact-13``
    * - W64, 2^13, 4 + 4
@@ -935,8 +940,8 @@ the run.
      - 100,352
      - 0
      - 0 of 0
-     - 134,177
-     - 8,999 (load 10.58 7.85 4.34)
+     - 113,162
+     - 6,905 (load 10.33 9.38 7.89)
      - pass
      - ``make test-exact-count-w64_exact-13``
    * - W64, 2^14, 8 + 4
@@ -944,8 +949,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 535,924
-     - 8,746 (load 9.91 8.45 4.89)
+     - 538,723
+     - 6,116 (load 10.25 8.35 7.19)
      - pass
      - ``make test-exact-count-w64_exact-14``
    * - W64, 2^14, 8 + 4
@@ -953,8 +958,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 577,216
-     - 9,143 (load 9.83 8.78 5.23)
+     - 577,137
+     - 5,951 (load 10.21 8.69 7.38)
      - pass
      - ``make test-exact-count-w64_exact-14``
    * - W64, 2^14, 8 + 4
@@ -962,8 +967,8 @@ the run.
      - 100,352
      - 0
      - 4 of 20
-     - 966,683
-     - 9,141 (load 11.25 9.26 5.63)
+     - 966,665
+     - 6,337 (load 10.14 8.79 7.45)
      - pass
      - ``make test-exact-count-w64_exact-14``
    * - W64, 2^14, 8 + 4
@@ -971,8 +976,8 @@ the run.
      - 100,352
      - 0
      - 0 of 0
-     - 244,792
-     - 8,209 (load 11.58 9.93 6.26)
+     - 240,973
+     - 5,893 (load 10.13 8.81 7.47)
      - pass
      - ``make test-exact-count-w64_exact-14``
    * - W64, 2^15, 15 + 4
@@ -980,8 +985,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 992,170
-     - 8,897 (load 11.61 10.63 7.15)
+     - 996,770
+     - 7,685 (load 6.92 6.58 6.46)
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^15, 15 + 4
@@ -989,8 +994,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 1,075,089
-     - 9,015 (load 9.77 10.32 7.44)
+     - 1,075,095
+     - 7,572 (load 6.77 6.56 6.46)
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^15, 15 + 4
@@ -998,8 +1003,8 @@ the run.
      - 100,352
      - 0
      - 4 of 22
-     - 1,670,580
-     - 8,590 (load 10.06 10.27 7.78)
+     - 1,670,584
+     - 6,594 (load 6.44 6.53 6.45)
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^15, 15 + 4
@@ -1007,8 +1012,8 @@ the run.
      - 100,352
      - 0
      - 0 of 0
-     - 475,224
-     - 8,613 (load 12.70 10.99 8.50)
+     - 475,294
+     - 7,566 (load 8.65 7.06 6.64)
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^16, 30 + 4
@@ -1016,8 +1021,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 1,974,598
-     - 8,577 (load 13.24 12.82 10.14)
+     - 1,982,227
+     - 7,123 (load 9.64 9.43 8.08)
      - pass
      - ``make test-exact-count-w64_exact-16``
    * - W64, 2^16, 30 + 4
@@ -1025,8 +1030,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 2,142,186
-     - 9,005 (load 10.58 12.25 10.55)
+     - 2,142,127
+     - 7,184 (load 9.70 9.45 8.10)
      - pass
      - ``make test-exact-count-w64_exact-16``
    * - W64, 2^16, 30 + 4
@@ -1034,8 +1039,8 @@ the run.
      - 100,352
      - 0
      - 4 of 20
-     - 3,178,951
-     - 8,988 (load 10.58 11.54 10.65)
+     - 3,178,985
+     - 7,658 (load 10.23 9.57 8.15)
      - pass
      - ``make test-exact-count-w64_exact-16``
    * - W64, 2^16, 30 + 4
@@ -1043,8 +1048,8 @@ the run.
      - 100,352
      - 0
      - 0 of 0
-     - 977,703
-     - 7,953 (load 10.94 10.90 10.64)
+     - 978,119
+     - 8,386 (load 9.89 9.81 8.61)
      - pass
      - ``make test-exact-count-w64_exact-16``
    * - W32, 2^12, 4 + 4
@@ -1052,8 +1057,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 279,607
-     - 33,123 (load 7.17 5.00 2.85)
+     - 279,484
+     - 29,060 (load 9.68 9.43 8.04)
      - pass
      - ``make test-exact-count-w32_exact-12``
    * - W32, 2^12, 4 + 4
@@ -1061,8 +1066,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 292,001
-     - 34,210 (load 7.56 5.12 2.90)
+     - 291,872
+     - 27,265 (load 9.58 9.41 8.05)
      - pass
      - ``make test-exact-count-w32_exact-12``
    * - W32, 2^12, 4 + 4
@@ -1070,8 +1075,8 @@ the run.
      - 100,352
      - 0
      - 4 of 20
-     - 563,433
-     - 30,723 (load 8.25 5.34 3.00)
+     - 563,453
+     - 27,226 (load 9.58 9.41 8.05)
      - pass
      - ``make test-exact-count-w32_exact-12``
    * - W32, 2^13, 8 + 4
@@ -1079,8 +1084,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 534,775
-     - 34,116 (load 10.62 8.04 4.48)
+     - 538,508
+     - 25,632 (load 10.32 9.44 7.94)
      - pass
      - ``make test-exact-count-w32_exact-13``
    * - W32, 2^13, 8 + 4
@@ -1088,8 +1093,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 576,579
-     - 35,075 (load 11.41 8.33 4.63)
+     - 576,528
+     - 27,318 (load 10.25 9.47 7.98)
      - pass
      - ``make test-exact-count-w32_exact-13``
    * - W32, 2^13, 8 + 4
@@ -1097,8 +1102,8 @@ the run.
      - 100,352
      - 0
      - 4 of 18
-     - 965,690
-     - 35,528 (load 10.72 8.38 4.73)
+     - 965,692
+     - 28,383 (load 10.23 9.48 7.99)
      - pass
      - ``make test-exact-count-w32_exact-13``
    * - W32, 2^14, 15 + 4
@@ -1106,8 +1111,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 991,774
-     - 34,474 (load 12.05 10.26 6.55)
+     - 996,643
+     - 22,679 (load 10.04 8.98 7.59)
      - pass
      - ``make test-exact-count-w32_exact-14``
    * - W32, 2^14, 15 + 4
@@ -1115,8 +1120,8 @@ the run.
      - 100,352
      - 0
      - 3 of 14
-     - 1,074,562
-     - 34,118 (load 11.58 10.31 6.68)
+     - 1,074,493
+     - 22,941 (load 10.03 9.05 7.64)
      - pass
      - ``make test-exact-count-w32_exact-14``
    * - W32, 2^14, 15 + 4
@@ -1124,8 +1129,8 @@ the run.
      - 100,352
      - 0
      - 4 of 22
-     - 1,669,627
-     - 33,997 (load 11.30 10.36 6.82)
+     - 1,669,626
+     - 24,208 (load 10.14 9.14 7.70)
      - pass
      - ``make test-exact-count-w32_exact-14``
    * - W32, 2^15, 29 + 4
@@ -1133,8 +1138,8 @@ the run.
      - 100,352
      - 0
      - 4 of 14
-     - 1,907,815
-     - 31,611 (load 13.87 11.88 9.04)
+     - 1,914,814
+     - 23,563 (load 8.67 7.14 6.67)
      - pass
      - ``make test-exact-count-w32_exact-15``
    * - W32, 2^15, 29 + 4
@@ -1142,8 +1147,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 2,070,344
-     - 32,991 (load 12.69 11.93 9.24)
+     - 2,070,305
+     - 19,836 (load 8.44 7.31 6.75)
      - pass
      - ``make test-exact-count-w32_exact-15``
    * - W32, 2^15, 29 + 4
@@ -1151,8 +1156,8 @@ the run.
      - 100,352
      - 0
      - 5 of 20
-     - 3,077,455
-     - 31,109 (load 13.67 12.33 9.55)
+     - 3,077,438
+     - 20,314 (load 9.87 7.81 6.94)
      - pass
      - ``make test-exact-count-w32_exact-15``
    * - W32, 2^16, 58 + 4
@@ -1160,8 +1165,8 @@ the run.
      - 100,352
      - 0
      - 4 of 14
-     - 3,815,219
-     - 32,090 (load 10.95 11.15 10.79)
+     - 3,817,631
+     - 24,103 (load 8.25 6.31 6.36)
      - pass
      - ``make test-exact-count-w32_exact-16``
    * - W32, 2^16, 58 + 4
@@ -1169,8 +1174,8 @@ the run.
      - 100,352
      - 0
      - 3 of 12
-     - 4,133,318
-     - 34,312 (load 10.47 10.73 10.66)
+     - 4,133,576
+     - 25,033 (load 8.25 6.31 6.36)
      - pass
      - ``make test-exact-count-w32_exact-16``
    * - W32, 2^16, 58 + 4
@@ -1178,8 +1183,8 @@ the run.
      - 100,352
      - 0
      - 5 of 20
-     - 5,993,661
-     - 35,228 (load 9.85 10.45 10.57)
+     - 5,993,606
+     - 26,047 (load 8.63 6.57 6.45)
      - pass
      - ``make test-exact-count-w32_exact-16``
 

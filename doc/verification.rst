@@ -615,8 +615,8 @@ The measurement is given in section `Exactness results`_, and its state in the f
      - 100,352 coefficients per command on the W64 N = 2^12 set, none wrong; the other sets not reached
    * - ``make test-exact-count``
      - the conversion path of the same configurations, driven from files
-     - Verilator, 46 minutes of program time on one core
-     - 100,352 coefficients per command on every set of both configurations, none wrong outside the guard band and none inside it beyond the off-by-one
+     - Verilator, 21 minutes with three runs at a time on commit ``f88d442`` (final RTL of main), and 54 minutes on one core on commit ``b8e162a``
+     - 100,352 coefficients per command on every set of both configurations, none wrong outside the guard band and none inside it beyond the off-by-one, on both commits
 
 CI and extended runs
 ====================
