@@ -1192,7 +1192,8 @@ The harness was run once on a copy of the RTL with a planted fault in the quotie
 (``make test-exact-count-mutant``). The copy adds one quarter instead of one half before the floor of v* in
 ``rp_bconv_col.sv``, and the run takes the CI share of the W64 N = 2^12 set (3,072 coefficients per command).
 The check reported 737 modup, 794 moddown and 1,278 tqscale coefficients wrong outside the guard band, and
-none for rescale, whose lift uses no estimate, so the target passed. The copy lies in the build folder and is
+none for rescale, whose lift uses no estimate, so the target passed. It ran on the RTL of ``29a66b5`` and
+again on the final RTL of main at commit ``f88d442``, with the same counts both times. The copy lies in the build folder and is
 never part of the product.
 
 The conversion path was first driven from Python (``make test-exact-full``, ``dv/unit/exact/test_exact_path.py``)
