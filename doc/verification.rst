@@ -581,7 +581,7 @@ The exactness targets are given in the following table.
      - the top-level share, 3,072 coefficients per command on the N = 2^12 set of both configurations
      - CI
    * - ``make test-exact-count-ci``
-     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, all four commands; 120 s of CPU from a clean build folder, 111 s of it the compile of its own program at C++ -O1
+     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, all four commands; 126 s of CPU from a clean build folder on commit ``f88d442``, 118 s of it the compile of its own program at C++ -O1
      - CI
    * - ``make test-exact-path-ci``
      - the cocotb share of the conversion path, 2,048 coefficients per command on the N = 2^12 set of both configurations

@@ -181,7 +181,7 @@ COUNT_VFLAGS   := --binary --timing -O3 --x-assign unique --x-initial unique --a
                   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD
 
 # One program per configuration, rebuilt when a source changes. The CI share compiles its own at
-# C++ -O1, which takes about 110 s against 145 s at -O2 and runs its few thousand cycles as fast.
+# C++ -O1, which takes about 115 s against 145 s at -O2 and runs its few thousand cycles as fast.
 define COUNT_MODEL_RULE
 $$(COUNT_DIR)/$(1)_%/Vtb_exact_file: $$(COUNT_TB) $$(wildcard $$(RTL_DIR)/*.sv $$(RTL_DIR)/*.svh $$(RTL_DIR)/*.f)
 	@mkdir -p $$(@D)
