@@ -183,8 +183,8 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-auto-w64``, ``make perf-auto-w32``, ``make perf-auto-w64_layout``, ``make perf-auto-w32_layout``
    * - Exactness over 10^5 coefficients per parameter set and command, Table 1 sets to N = 2^16, both builds
      - exact outside the guard band
-     - met on the W64 N = 2^12 set on the conversion path, 100,352 per command with none wrong; the other sets not measured in full (K17), no wrong coefficient among those checked (section `Exactness results`_)
-     - ``make test-exact-path-w64_exact-12``, ``make test-exact-full``, ``make test-exact``
+     - met on all ten sets on the conversion path, 100,352 coefficients per set and command, none wrong outside the band and none inside it beyond the off-by-one (section `Exactness results`_)
+     - ``make test-exact-count``, one set by ``make test-exact-count-<build>-<set>``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
@@ -832,119 +832,375 @@ rp_twf_const reached 144 (K8). Both were split in a later change, described abov
 Exactness results
 -----------------
 
-The bulk of the exactness count runs on the conversion path alone: ``dv/unit/exact/tb_exact.sv`` holds
-``rp_scale``, ``rp_bconv``, ``rp_lane_ctrl``, ``rp_ew`` and ``rp_lane`` of the exactness configurations
-(``CFG_SEL`` 4 for W64 and 5 for W32: 8 lanes, full prime lists, N = 2^10), with a scratchpad model behind the
-request ports of ``rp_ew`` and ``rp_bconv``. The testbench broadcasts the parameter-set table and, before every
-modup, the conversion table through the same constant port that ``rp_csr`` drives, and it sends the conversion
-and lane micro-operations that the command unit expands each scaling command into, in the coefficient
-domain. Each polynomial holds 1,024 random source values, the first of each command with the directed
-inputs. Every output coefficient is compared with the CRT reconstruction and round() of the reference model
-in Python integers, with the guard band of the interface specification. A coefficient inside the band may
-take the allowed off-by-one, and one outside it must be exact.
+The exactness count runs on the conversion path from files, as described in the verification plan: the
+path of ``dv/unit/exact/tb_exact.sv`` (``rp_scale``, ``rp_bconv``, ``rp_lane_ctrl``, ``rp_ew`` and ``rp_lane``
+of the exactness configurations, ``CFG_SEL`` 4 for W64 and 5 for W32, 8 lanes, full prime lists, N = 2^10)
+with its scratchpad model, driven by ``dv/unit/exact/tb_exact_file.sv`` as a compiled Verilator program. The
+inputs are written by ``dv/scripts/exact_gen.py`` and every output is checked by
+``dv/scripts/exact_check.py`` against CRT reconstruction and round() in Python integers, with the guard band of
+the interface specification. Each command runs 98 polynomials of 1,024 coefficients (100,352), the first with
+the directed inputs, with grant stalls on 10% of cycles from seed 1.
 
-``make test-exact-full`` runs the ten sets one after the other, smallest first, at 10^5 coefficients per set
-and command (98 polynomials, 100,352 coefficients), and ``make test-exact-full-summary`` prints the table of
-the results as they stand. ``make test-exact-path-<build>-<set>`` runs one set. Each run writes its counts after
-every polynomial, so a run stopped at its time limit keeps what it checked.
+The count of this release ran on commit ``f88d442``, the exactness branch with the final RTL of main
+(``7f3d9a8``) merged in, through ``make test-exact-count COUNT_JOBS=3``. Its runs took 21 minutes of wall
+time from 02:52 to 03:13, three at a time, at a machine load of 6.4 to 10.3. Every one of the 35 rows passed.
+Each set and command reached 100,352 coefficients with none wrong outside the guard band and none inside it
+beyond the off-by-one. The 45.1 million simulated cycles took 3,534 s of program time, 2,362 s for the W64
+sets at 5,890 to 8,420 cycles per second and 1,173 s for the W32 sets at 19,840 to 29,060.
 
-The count of this release ran on the simulator, one run at a time, on a shared machine at a load of 11 to 17
-on 8 cores. The first run of the W64 N = 2^12 set ran from 15:18 with a limit of 3,900 s on the RTL of commit
-``5bd3abb``, and its rescale and the rest of its tqscale followed in runs with seeds 2 and 3 on the final RTL.
-The later commits change only array declarations of ``rp_lane_slice`` and ``rp_bconv_col``, and
-``make test-exact-path-ci`` passed on them. The W32 N = 2^12 set came next, with the time left until 17:07.
-The table gives the counts at the time of writing (16:32), while the W32 N = 2^12 set was still running.
+A first count ran on commit ``b8e162a``, whose RTL is that of ``29a66b5``, one set after the other on one
+core from 00:59 to 01:53, through ``make test-exact-count-<build>-<set>`` for each set. It also passed all 35
+rows with the same counts inside the band, in 45.1 million cycles and 2,770 s of program time, at 7,950 to
+9,660 cycles per second on W64 and 30,720 to 35,530 on W32 at a load of 4.8 to 13.9.
 
-The conversion-path counts are given in the following table. The columns list the commands in the order
-modup, moddown, tqscale, rescale. rescale is not built in W32.
+The counts are given in the following table, one row per set and command. A coefficient inside the guard
+band may be off by one, and the column gives how many were, of those inside the band. The cycles are those
+of the path from the first command to the end of the run. The cycles per second divide every simulated
+cycle, the 8,197 cycles of reset and table broadcast included, by the wall time of the program, file reads
+and writes included. The load is the 1, 5 and 15-minute load average of the machine (8 cores) at the start of
+the run.
 
 .. list-table::
    :header-rows: 1
 
    * - Build, Table 1 set, Q + P primes
-     - Coefficients checked per command
-     - Inside the guard band
+     - Command
+     - Coefficients checked
+     - Wrong outside the band
      - Off by one inside it
-     - Wrong
-     - State, cycles, time
+     - Cycles
+     - Cycles per second (load)
+     - Result
      - Make target
    * - W64, 2^12, 2 + 4
-     - modup 100,352, moddown 100,352, tqscale 100,352, rescale 100,352
-     - 8, 8, 20, 0
-     - 3, 3, 8, 0
-     - 0, 0, 0, 0
-     - first run stopped at its time limit after 715,639 cycles and 3,869 s with tqscale at 89,088 and no rescale; the rescale run finished in 83,657 cycles and 271 s, the tqscale run in 52,219 cycles and 167 s
-     - ``make test-exact-path-w64_exact-12``, then the same with ``RP_EXACT_SEED=2 RP_EXACT_KINDS=rescale EXACT_PATH_PART=_seed2`` and with ``RP_EXACT_SEED=3 RP_EXACT_KINDS=tqscale EXACT_PATH_PART=_seed3 EXACT_COEFS=11264``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 156,490
+     - 8,416 (load 9.87 9.44 8.00)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 150,258
+     - 7,804 (load 9.55 9.39 8.02)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 18
+     - 363,304
+     - 7,604 (load 9.55 9.39 8.02)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 60,795
+     - 8,402 (load 9.55 9.39 8.02)
+     - pass
+     - ``make test-exact-count-w64_exact-12``
    * - W64, 2^13, 4 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-13``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 279,787
+     - 6,878 (load 10.25 9.27 7.79)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 292,348
+     - 7,248 (load 9.75 9.26 7.84)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 564,442
+     - 7,660 (load 10.33 9.38 7.89)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 113,162
+     - 6,905 (load 10.33 9.38 7.89)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
    * - W64, 2^14, 8 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-14``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 538,723
+     - 6,116 (load 10.25 8.35 7.19)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 577,137
+     - 5,951 (load 10.21 8.69 7.38)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 966,665
+     - 6,337 (load 10.14 8.79 7.45)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 240,973
+     - 5,893 (load 10.13 8.81 7.47)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
    * - W64, 2^15, 15 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-15``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 996,770
+     - 7,685 (load 6.92 6.58 6.46)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,075,095
+     - 7,572 (load 6.77 6.56 6.46)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 22
+     - 1,670,584
+     - 6,594 (load 6.44 6.53 6.45)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 475,294
+     - 7,566 (load 8.65 7.06 6.64)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
    * - W64, 2^16, 30 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w64_exact-16``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,982,227
+     - 7,123 (load 9.64 9.43 8.08)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 2,142,127
+     - 7,184 (load 9.70 9.45 8.10)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 3,178,985
+     - 7,658 (load 10.23 9.57 8.15)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - rescale
+     - 100,352
+     - 0
+     - 0 of 0
+     - 978,119
+     - 8,386 (load 9.89 9.81 8.61)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
    * - W32, 2^12, 4 + 4
-     - modup 55,296, moddown not reached, tqscale not reached
-     - 8, none, none
-     - 3, none, none
-     - 0, none, none
-     - the simulator, stopped at its time limit, 163,339 cycles
-     - ``make test-exact-path-w32_exact-12``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 279,484
+     - 29,060 (load 9.68 9.43 8.04)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^12, 4 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 291,872
+     - 27,265 (load 9.58 9.41 8.05)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^12, 4 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 20
+     - 563,453
+     - 27,226 (load 9.58 9.41 8.05)
+     - pass
+     - ``make test-exact-count-w32_exact-12``
    * - W32, 2^13, 8 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-13``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 12
+     - 538,508
+     - 25,632 (load 10.32 9.44 7.94)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^13, 8 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 576,528
+     - 27,318 (load 10.25 9.47 7.98)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^13, 8 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 18
+     - 965,692
+     - 28,383 (load 10.23 9.48 7.99)
+     - pass
+     - ``make test-exact-count-w32_exact-13``
    * - W32, 2^14, 15 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-14``
+     - modup
+     - 100,352
+     - 0
+     - 3 of 14
+     - 996,643
+     - 22,679 (load 10.04 8.98 7.59)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^14, 15 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 14
+     - 1,074,493
+     - 22,941 (load 10.03 9.05 7.64)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^14, 15 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 4 of 22
+     - 1,669,626
+     - 24,208 (load 10.14 9.14 7.70)
+     - pass
+     - ``make test-exact-count-w32_exact-14``
    * - W32, 2^15, 29 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-15``
+     - modup
+     - 100,352
+     - 0
+     - 4 of 14
+     - 1,914,814
+     - 23,563 (load 8.67 7.14 6.67)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^15, 29 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 2,070,305
+     - 19,836 (load 8.44 7.31 6.75)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^15, 29 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 5 of 20
+     - 3,077,438
+     - 20,314 (load 9.87 7.81 6.94)
+     - pass
+     - ``make test-exact-count-w32_exact-15``
    * - W32, 2^16, 58 + 4
-     - not reached
-     - none
-     - none
-     - none
-     - not run in this release
-     - ``make test-exact-path-w32_exact-16``
+     - modup
+     - 100,352
+     - 0
+     - 4 of 14
+     - 3,817,631
+     - 24,103 (load 8.25 6.31 6.36)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
+   * - W32, 2^16, 58 + 4
+     - moddown
+     - 100,352
+     - 0
+     - 3 of 12
+     - 4,133,576
+     - 25,033 (load 8.25 6.31 6.36)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
+   * - W32, 2^16, 58 + 4
+     - tqscale
+     - 100,352
+     - 0
+     - 5 of 20
+     - 5,993,606
+     - 26,047 (load 8.63 6.57 6.45)
+     - pass
+     - ``make test-exact-count-w32_exact-16``
 
+The harness was run once on a copy of the RTL with a planted fault in the quotient estimate
+(``make test-exact-count-mutant``). The copy adds one quarter instead of one half before the floor of v* in
+``rp_bconv_col.sv``, and the run takes the CI share of the W64 N = 2^12 set (3,072 coefficients per command).
+The check reported 737 modup, 794 moddown and 1,278 tqscale coefficients wrong outside the guard band, and
+none for rescale, whose lift uses no estimate, so the target passed. It ran on the RTL of ``29a66b5`` and
+again on the final RTL of main at commit ``f88d442``, with the same counts both times. The copy lies in the build folder and is
+never part of the product.
 
-A set is measured to the target when every command of it reached 100,352 coefficients with none wrong. A
-run of a set can continue in a further run with another seed and its own result file
-(``EXACT_PATH_PART``, ``RP_EXACT_SEED`` and ``RP_EXACT_KINDS``), and the summary adds the counts of all runs of
-a set and command. The sets and commands below the count are given with the count they reached. The sets that
-the count did not reach keep the top-level share below as their best figure (K17).
+The conversion path was first driven from Python (``make test-exact-full``, ``dv/unit/exact/test_exact_path.py``)
+on the simulator at 150 to 700 cycles per second. It reached 100,352 coefficients per command only on the W64
+N = 2^12 set, none wrong, and 55,296 modup coefficients of the W32 N = 2^12 set before its time limit, on the
+RTL of commit ``5bd3abb`` and later. The Verilator build of that testbench makes every signal public and was
+no faster.
 
 The top-level share of every set runs on the whole design (``dv/tb/rp_tb_top.sv``, the same configurations),
 through descriptors, the DMA and the scratchpad, and is given in the following table. Each run checks one
