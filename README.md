@@ -121,6 +121,7 @@ them.
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
 | `make test-vexact`, `make test-vexact-ci` | the same exactness runs and summary under Verilator, from one compiled model per exactness configuration |
 | `make test-exact-full`, `make test-exact-path-<build>-<set>` | the exactness count on the conversion path (rp_scale, rp_bconv and the lane step of `dv/unit/exact`), 10^5 coefficients per set and command, smallest set first, with a summary table |
+| `make test-exact-count`, `make test-exact-count-<build>-<set>` | the exactness count of record: Python writes the tables, programs and source polynomials of each set to files, a SystemVerilog testbench around the conversion path runs them as a compiled Verilator program with no Python in the loop, and Python checks every output against CRT reconstruction and round() in big integers; one target per set, a summary table at the end (`make test-exact-count-ci` is the CI share on one set, `make test-exact-count-mutant` shows on a copy of the RTL with a deliberate test bug in the quotient estimate that the check reports wrong coefficients) |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs on copies of the RTL (`dv/mutants/`), one target per row (`make mutant-M01`) |
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
@@ -168,7 +169,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
-| Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | met on the W64 N = 2^12 set on the conversion path (100,352 per command, none wrong); the other sets not measured in full (K17), none of their checked coefficients wrong | `make test-exact-path-w64_exact-12`, `make test-exact-full`, `make test-exact` |
+| Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 117 cover points hit and 20 waived by construction, none unhit | `make coverage` |
