@@ -34,16 +34,12 @@ gatesyn ref --top "$top" "${rp_lib_args[@]}" "${boxes[@]}" -I "$root/rtl" "${par
   -o "$out/in/ref.v" --findings "$out/findings.txt" > "$out/ref.log" 2>&1 || { tail -20 "$out/ref.log"; exit 1; }
 
 # x values of the reference
-# Reads past the end of an array whose depth is not a power of two are x in the
-# reference and any value in the netlist. Under golden_x: free the checker has to
-# prove that no such read is ever reached, and on rp_dma it found no answer in
-# 20 minutes. Where the findings name x, undriven, full_case or parallel_case, the
-# job takes x as a don't-care, as the reference writer asks, and says so.
+# Every job runs under golden_x: free, so the netlist has to agree with the
+# RTL whatever an x of the reference holds, and an x that a run can reach
+# fails the check. The findings that name x are listed for the log only.
 grep -E "^(x|undriven|full_case|parallel_case) " "$out/findings.txt" > "$out/x_findings.txt" || true
-golden_x=free
 if [ -s "$out/x_findings.txt" ]; then
-  golden_x=dont_care
-  echo "rp_eqcheck: the reference holds x ($(wc -l < "$out/x_findings.txt") findings in $out/x_findings.txt), taken as don't-care"
+  echo "rp_eqcheck: the reference holds x ($(wc -l < "$out/x_findings.txt") findings in $out/x_findings.txt), to be matched"
 fi
 
 {
@@ -56,7 +52,7 @@ fi
   printf "'%s', " "${rp_libs[@]}" | sed 's/, $//'
   echo "]"
   echo "mode: replace"
-  echo "golden_x: $golden_x"
+  echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['in/st']"
