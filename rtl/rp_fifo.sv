@@ -73,8 +73,19 @@ module rp_fifo #(
       end
     end
 
+    // Read as an AND-OR over the entries, so that a pointer past DEPTH reads
+    // zero rather than an undefined word when DEPTH is not a power of two.
+    logic [DATA_W-1:0] read_data;
+
+    always_comb begin
+      read_data = '0;
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        read_data |= {DATA_W{32'(rd_ptr_q) == entry}} & DATA_W'(mem_q[entry]);
+      end
+    end
+
     assign out_valid_o = (count_q != '0);
-    assign out_data_o  = mem_q[rd_ptr_q];
+    assign out_data_o  = data_t'(read_data);
 
   end else begin : g_ram
 
