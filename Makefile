@@ -176,15 +176,17 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 #                chunk buffers
 #   prng_seq     the key stream sequencer of rp_prng: micro-operation intake,
 #                credits, prime store, chunk jobs and completion
-# The chunk writer of rp_prng and its glue (abort register, absorb block, load
-# select) are in no run. The writer reads the chunks of all twelve samplers
-# (98,304 bits at W64), so it cannot be cut from them at ports, and rp_prng
-# without its cores holds twelve samplers of about 30,000 cells each, which
-# was not taken as one run (rp_prng at W64 layout synthesizes to 523,957
-# cells).
-PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
+#   prng_writer  the chunk writer of rp_prng with two slots in place of
+#                twelve: reorder pick-up, row assembly, bank placement and
+#                the scratchpad request
+# The writer reads the chunks of every sampler (98,304 bits over twelve slots
+# at W64), so its run takes the chunks of one core's two streams as ports.
+# The glue of rp_prng (abort register, absorb block, load select) is in no
+# run, because rp_prng has a fixed count of six cores and synthesizes to
+# 523,957 cells at W64 layout.
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq prng_writer
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
-                 prng_core prng_sampler prng_seq
+                 prng_core prng_sampler prng_seq prng_writer
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 

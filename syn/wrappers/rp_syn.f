@@ -20,3 +20,4 @@ rp_lane_one_syn.sv
 rp_bconv_ctrl_syn.sv
 rp_prng_sampler_syn.sv
 rp_prng_seq_syn.sv
+rp_prng_writer_syn.sv
