@@ -125,7 +125,8 @@ synth-unit-%:
 	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
 
 # a module of one build through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
-SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv auto prng
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv auto prng \
+                 bconv_col bconv_ctrl bconv_result
 
 define SYNTH_WRAP_RULE
 synth-$(1)-%:
@@ -147,7 +148,13 @@ SYNTH_MORE := spad dma dma_port cmd csr auto prng scale bconv
 synth-bconv-w64: export SYNTH_MEM_GB ?= 13
 synth-bconv-w32: export SYNTH_MEM_GB ?= 12
 
-synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+synth-units-all: synth-units synth-bconv-parts $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+
+# rp_bconv at full size by its parts: one column, the control without its
+# columns, and the result rows inside that control
+SYNTH_BCONV_PARTS := bconv_col bconv_ctrl bconv_result
+
+synth-bconv-parts: $(foreach unit,$(SYNTH_BCONV_PARTS),synth-$(unit)-w64 synth-$(unit)-w32)
 
 # -----------------------------------------------------------------------------
 # Layout (outside CI)

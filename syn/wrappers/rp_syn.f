@@ -21,3 +21,4 @@ rp_bconv_ctrl_syn.sv
 rp_prng_sampler_syn.sv
 rp_prng_seq_syn.sv
 rp_prng_writer_syn.sv
+rp_bconv_result_syn.sv
