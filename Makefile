@@ -235,6 +235,11 @@ $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(eval
 # that the clock tree's skew calls for, so its core is set a tenth larger.
 $(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
 
+# Hold repair stops at zero slack after the tree, and the detailed routes of
+# rp_dma took up to 1.3 ps from a register to a store buffer macro at BC. Its
+# hold repair therefore aims 20 ps past zero.
+$(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export HOLD_SLACK_MARGIN = 20
+
 # rp_ntt holds over 200 register files, each with all its pins on one side
 # edge. The macro placer packed them into solid blocks with pin edges 4 um
 # from their neighbours, and global routing of that W64 layout was still
