@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng, its abort register, absorb block and load select are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
-     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
+     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``). The abort register, absorb block and load select of rp_prng are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
+     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. rp_prng fixes its count of cores at six, so it cannot be laid out at a reduced size, and whole it synthesizes to 523,957 cells at W64 layout. The glue left out is a 16-bit register, the wiring of the job fields into the absorb input of the cores and a 12-bit select. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,306.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 1.4% above the target.
      - The butterfly count is exactly 8,192 per limb and 98.6% of the butterfly slots are busy, so the rest is the fixed fill of each transform and the turn from ntt to intt, about 114 cycles per transform (8,551.8 per limb over 2 limbs). Shortening that fill was not tried. The full-size builds simulate at 40 to 85 cycles per second; the 8-limb run took 58 minutes. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.
@@ -48,8 +48,8 @@ The known issues are listed in the following table.
      - Back to back, conversion passes still take more than their term cycles on some shapes, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. At W64 full the extension of 6 primes to 2 takes 810.5 cycles against 768 and a digit pass 650.5 against 512 (``make perf-bconv-w64``); W32 layout digit passes take 4,864 against 4,096.
      - Two passes are now in flight, with a pass tag on every constant request, and the t/q step runs at its 896 term cycles. The remaining gap is thought to lie in the claim window of the two y buffers (read from the stage counts, not traced); a third y buffer was not tried. The aux term and the two parts of the signed quotient each take a term cycle. ``make perf-bconv-w64`` stopped at its step limit before the inner-product figure with partial sums, and the limit was then raised; it was not rerun.
    * - K14
-     - rp_bconv was not synthesized as a whole at full size.
-     - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
+     - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
+     - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,211 cells, +12 ps; ``make synth-bconv_col-w32``: 33,288 cells, +25 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 66,833 cells, +129 ps; ``make synth-bconv_ctrl-w32``: 63,911 cells, +58 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.3 million at W32 full (128 columns). The parts were synthesized on ``2b4618d``, and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
    * - K15
      - rp_scale_store.sv (593 lines of logic) stands at the split of about 600 lines. rp_bconv_ctrl.sv, rp_twf.sv, rp_cmd_program.sv, rp_dma_store.sv and rp_dma_port.sv are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
      - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg.
@@ -100,7 +100,7 @@ The known issues are listed in the following table.
      - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
      - The full-size builds were not synthesized as whole tops, and the W64 layout-size top was not synthesized again for this release.
-     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). Every unit of both full-size builds was synthesized one at a time, rp_bconv by its parts, and each row of section Synthesis results names the commit of its RTL. rp_cmd and rp_dma at full size now carry 16 contexts and the key port's 64 load slots (``make synth-cmd-w64``: 143,005 cells, +16 ps; ``make synth-dma-w64``: 373,501 cells, +2 ps, both by the estimate). The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
@@ -111,8 +111,8 @@ The known issues are listed in the following table.
      - Behind a ksw, a command on another set can still wait past 64 cycles in two cases that no test covers: a ninth conversion or key switch in flight waits for one of the eight contexts that have conversion constant slots (``RP_CONV_CTX``), and a command behind 15 commands that have not retired waits for the fetch window of 16 (``RP_CMD_AHEAD``) until the oldest retires.
      - The command unit now has 16 contexts, of which conversions take the first eight, so the case of design review RV2 (seven loads behind a ksw, then an ntt on a third set) starts the ntt 7 cycles after the last load on both layout builds, against 301 and 237 cycles with eight contexts (``make test-review-<build>-test_review_eighth_behind_ksw``, in CI on W64 layout). rp_cmd grows from 125,779 to 144,104 cells at W64 layout (``make synth-cmd-w64_layout``, estimate +19 ps). Conversion constant slots for 16 contexts and a fetch window and retirement queue of 32 were not built.
    * - K35
-     - The synthesis estimates of the full-size units in the results were measured with the earlier port constraints and with 128-word 1R1W arrays in fakeregfile_128x64. ``syn/rp_clock.sdc`` now times the ports against a virtual clock that follows the clock tree, and the RAM wrapper maps a 128-word array to two rows of fakeregfile_64x64.
-     - Both changes fixed layout faults (the hold miss of rp_dma and the DRC violations beside the 128-word macro). With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fall (rp_scale at W64 layout from +196 to +29 ps on the old mapping). The full-size units were not synthesized again after the change, and a full-size 64-bit conversion column gains about 183 um^2 of macro area.
+     - Closed. The synthesis estimates of the full-size units were measured with the earlier port constraints and with 128-word 1R1W arrays in fakeregfile_128x64.
+     - Every full-size row of section Synthesis results was synthesized again with the port delays on the virtual clock that follows the clock tree and with a 128-word array on two rows of fakeregfile_64x64. With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fell (rp_scale at W64 layout from +196 to +29 ps on the old mapping). The estimate still meets the clock in every row.
    * - K36
      - The range assertions of the RAM wrappers (``rp_ram_1r1w``, ``rp_ram_sp``) and ``low_half_cancels`` of rp_mont carry no reset term.
      - The wrappers have no reset input. The assertions hold because the top-level testbench gives the design no clock edge before its reset, which also ended the time-0 failures of the random-start runs (K32); a harness that clocks the design before reset would see them fire.
@@ -120,5 +120,5 @@ The known issues are listed in the following table.
      - Verilator models built through the cocotb runner make every signal public, so arrays written in loops are committed element by element on every clock. 15 single-instance arrays of this kind remain in rp_lane, rp_bconv, rp_ew and rp_scale.
      - The stage lines of the lane slice and the delay line of the conversion column, the largest of them, are now packed arrays (section `Simulation speed`_). The rest were left, because at the top level the Python testbench, not the model, takes most of the time.
    * - K38
-     - The equivalence job takes the unknown values of the RTL reference as don't-care for the whole unit once the reference writer lists any, so a pass says that the netlist agrees with the RTL wherever the RTL's value is known.
-     - In rp_dma the unknown values are reads past the end of flop FIFOs whose depth (40 and 42) is not a power of two. With unknown values required to match, the checks of rp_dma ended without an answer after 20 minutes; with them taken as don't-care they are decided in about two and a half minutes (``make equiv-dma-<build>``). rp_cmd also passes with the stricter setting. FIFO depths of a power of two, or a guarded read, would let the stricter setting return; neither was built.
+     - Closed. The equivalence job took the unknown values of the RTL reference as don't-care for the whole unit once the reference writer listed any, so a pass said only that the netlist agreed with the RTL wherever the RTL's value was known.
+     - The flop FIFO now reads its entries as an AND-OR, so a read pointer past the depth of a FIFO that is not a power of two deep (40 and 42 in rp_dma) reads zero rather than an unknown word. Its assertions are unchanged, and ``make test-fifo``, ``make test-dma``, the rp_dma mutant rows and the two FIFO proofs pass. Every equivalence job now requires the netlist to match every unknown value of the RTL, and rp_dma is decided in 67 s at W64 layout and 79 s at W32 layout (``make equiv-dma-<build>``), where it had found no answer in 20 minutes. The unknowns that the reference writer still lists are the defaults of case and if chains that a later select masks, an index of rp_dma_read_issue driven only by constants, and full and parallel cases of rp_scale_store. Every run of the layout table made on the RTL of this release passed under it, and the runs marked "recorded" there were checked with the earlier setting.

@@ -127,9 +127,9 @@ them.
 | `make synth` | synthesis of the full-size builds at the slow corner (outside CI) |
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
-| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds |
-| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns and the sequencer of rp_prng; the chunk writer of rp_prng is in no run (K3) |
-| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and unknown values of the RTL are taken as don't-care where the reference lists them (K38) |
+| `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds, the conversion array also by its parts (`make synth-bconv-parts`: one column, `rp_bconv_ctrl` and `rp_bconv_result`) |
+| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns, the sequencer of rp_prng and its chunk writer with two slots in place of twelve (`prng_writer`); the abort register, absorb block and load select of rp_prng are in no run (K3) |
+| `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and the netlist must match every unknown value of the RTL (K38) |
 | `make test-gate-<build>` | the synthesized netlist of a whole layout-size build in the simulator: `make test-gate-x-<build>` runs the register test from X and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset, and `make test-gate-run-<build>` runs the ntt and intt round trip of `test_one_limb_ntt_intt` from a random two-state start; only the first passed, on W32 layout (K3) |
 | `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
 
@@ -175,9 +175,33 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 117 cover points hit and 20 waived by construction, none unhit | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
 | CI time, `.ci/run` from a fresh clone | about half an hour | 53 minutes 59 seconds, 961 passed, 0 failed, with layout runs beside it at a load of 14 to 19 (K26) | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 31 runs pass, 16 at W64 layout and 15 at W32 layout, and every routed netlist is proved equal to its RTL; the chunk writer of rp_prng is in no run, and the whole tops were not laid out (K3) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 33 runs pass, 17 at W64 layout and 16 at W32 layout, the chunk writer of rp_prng with two slots among them, and every routed netlist is proved equal to its RTL; the abort register, absorb block and load select of rp_prng are in no run, and the whole tops were not laid out (K3) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
 did not fit the memory of the shared machine (K31). The known issues, with reasons, are listed in
 `doc/verification.rst`.
+
+The layout runs are given in the following table, each with the commit of the RTL it ran on, its result against the
+criteria of the place-and-route row above and its equivalence check (`make pnr-<unit>-<build>`, `make equiv-<unit>-<build>`).
+Their figures are given in section Layout results of `doc/results.rst`.
+
+| Run | W64 layout | W32 layout |
+|---|---|---|
+| `csr` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `cmd` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `dma` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `spad` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `lane_ctrl` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `ntt` | `d7492a4` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `ew` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `lane_slice` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `lane_one` | `d41693f`, pass, equal | `2b4618d`, pass, equal |
+| `scale` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `bconv_col` | `8561bfa` (recorded), pass, equal with unknowns as don't-care | `8561bfa` (recorded), pass, equal with unknowns as don't-care |
+| `bconv_ctrl` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
+| `prng_core` | `2f52ed8` (recorded), pass, equal with unknowns as don't-care | the W64 run stands for both |
+| `prng_sampler` | `35a51d1` (recorded), pass, equal with unknowns as don't-care | `35a51d1` (recorded), pass, equal with unknowns as don't-care |
+| `prng_seq` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `prng_writer` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
