@@ -188,6 +188,63 @@ specification. ``test_review_no_digit_read_after_error`` checks that no digit-ta
 after a ksw has failed (design review KS6). The cases that pass run in CI on W64 layout; the known failure
 (design review RV1 on W64 layout) runs in the extended set.
 
+The cases of ``dv/tests/test_review_lanes.py`` put limb-wise commands on set 1 beside a ksw on set 0 at
+N = 2^10 and run as ``make test-review-<build>-<test>`` (``make test-review-lanes-<build>`` runs them all). Each
+checks the records, statuses, stored images and registers against the model, checks that start and retire
+cycles of the records never go back, and decrypts the key-switched result in the toy RLWE. A walked command is
+timed from its issue to the issue of the store that reads its result, both from the completion records. The
+cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_lanes_walked_overlap``
+     - an ntt and an add of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``; each must end
+       within its time alone plus two one-limb transforms plus 64 cycles, the add also 2,048 cycles more
+   * - ``test_lanes_handover_runs``
+     - the ksw (l = 2, w = 3) alone, an add of up to 8 limbs alone, then three such adds written during the ksw;
+       the ksw must end within alone plus, per add, its time and two one-limb transforms, plus 64 cycles
+   * - ``test_lanes_behind_conversion_after_ksw``
+     - a modup on set 2 and an ntt of one limb written 1,000 cycles after the ksw of ``test_sets_mid_ksw``, with
+       the bound of ``test_lanes_walked_overlap`` on the ntt
+   * - ``test_lanes_engine_backlog``
+     - an ntt of one limb written 200 cycles after an evaluation-domain modup of up to 10 Q limbs (W64 layout),
+       whose program starts with one INTT per limb, with the bound of ``test_lanes_walked_overlap``
+   * - ``test_lanes_walked_meets_program``
+     - walked ntt, mul and intt on set 1 and an ntt on set 0 beside a coefficient-domain ksw, and walked intt
+       and add beside an evaluation-domain ksw
+   * - ``test_lanes_poisoned_walked``
+     - a load that returns SLVERR behind the ksw, then ntt, intt in place, add and store of the poisoned handle
+       and an unrelated ntt; statuses against the model
+   * - ``test_lanes_halt_both_queues``
+     - HALT 300 cycles after walked work of three limbs per handle is written behind the ksw; IDLE with no
+       context in flight and nothing outstanding, no movement while halted, then the rest
+   * - ``test_lanes_reset_both_queues``
+     - reset at the same point, a register write in the first cycle after it, then the same commands again
+   * - ``test_lanes_fence_behind_both``
+     - a fence behind the ksw and walked work; it issues after every earlier retirement, later commands after it
+   * - ``test_lanes_true_dependence``
+     - a store, an in-place ntt and an add of the ksw's destination and an in-place ntt of its source behind it
+   * - ``test_lanes_both_queues_full``
+     - pairs of ntt and a passing intt on handles of three polynomials, as many as the rows beside a ksw allow;
+       on W64 layout that is 18 walked lane micro-operations against a walked queue of 64, so neither lane queue
+       fills there, and on W32 layout 72
+   * - ``test_lanes_order_and_events``
+     - dependent walked commands, an INVALID add and a load behind the ksw, records in ring order
+   * - ``test_lanes_same_handle_walked``
+     - ntt, a passing intt, ntt, add, mac and intt of one handle behind the ksw
+   * - ``test_lanes_behind_program_rows``
+     - an intt behind the ksw that passes an ntt issued before it, an ntt created over the ksw's scratch rows,
+       and an in-place intt of an evaluation-domain modup's result
+
+The cases that pass on W64 layout run in CI, and ``test_lanes_engine_backlog`` (K39) runs in the extended set as
+a known failure, as does ``test_lanes_walked_overlap`` on W32 layout. ``test_lanes_walked_overlap`` and ``test_lanes_behind_conversion_after_ksw`` pass only with the
+walked lane queue: with one lane queue the ntt ended 20,122 and 29,385 cycles after its issue on W64 layout,
+and with two it ends 982 cycles after its issue in both (alone 977,
+``make test-review-w64_layout-test_lanes_walked_overlap``, ``-test_lanes_behind_conversion_after_ksw``).
+
 The full-size measurements of ``dv/tests/test_perf.py`` run ntt then intt at N = 2^16 on W64 full
 (``make perf-ntt16-w64``, which fails if the butterfly count differs from N/2 log2 N per limb and reports the
 cycles per limb) and the ksw shapes of design review KS1 and KS2 against the target (``make perf-ksw-shapes``).
@@ -338,7 +395,7 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
    * - ``test_sets_behind_ksw``, ``test_sets_behind_auto``, ``test_sets_behind_modup``
      - a load, an ntt and an add on another set queued behind a ksw, an auto and a modup; each must start within 64 cycles of the command ahead (KS3)
    * - ``test_sets_mid_ksw``, ``test_sets_mid_auto``
-     - a load, an ntt and an add on another set and other handles written to the ring 1,000 cycles after the largest ksw or auto of the build issued; each must issue within 64 cycles of reaching the decoder and before the key switch has emitted its program, and the key switch is checked against the model and by decryption
+     - a load, an ntt and an add on another set and other handles written to the ring 1,000 cycles after the largest ksw or auto of the build issued; each must issue within 64 cycles of reaching the decoder and before the key switch has emitted its program, the ntt and the add must reach the lanes before the key switch's last lane micro-operation, and the key switch is checked against the model and by decryption
 
 CI runs six of the layout cases (the decryption, check and error cases) on W32 layout and every other layout case
 on W64 layout. The full-size runs are outside CI.

@@ -21,6 +21,7 @@ module rp_prng_sampler #(
   input  logic                                                  release_i,
   output logic                                                  free_o,
   output logic                                                  full_o,
+  output logic [         $clog2(rp_pkg::RP_PRNG_CHUNK+1)-1:0] fill_o,
   output logic [                                        SEQ_W-1:0] seq_o,
   output logic [rp_pkg::RP_PRNG_CHUNK-1:0][CFG.word_bits-1:0] chunk_o
 );
@@ -55,8 +56,11 @@ module rp_prng_sampler #(
   logic [ SEQ_W-1:0] seq_out;
 
   logic [CHUNK-1:0][WIDTH-1:0] fill_chunk_q;
+  logic [ FILL_W+1:0]          fill_sum;
 
-  assign complete = running_q && (fill_q == FILL_W'(CHUNK));
+  // complete as the last words are written, so that the stream is free at a
+  // boundary that falls on that cycle
+  assign complete = running_q && (fill_sum >= (FILL_W + 2)'(CHUNK));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,13 +87,27 @@ module rp_prng_sampler #(
   // its next job at its next boundary instead of waiting until the writer
   // reaches the chunk. The move waits for an empty buffer and not for a release
   // in the same cycle, to keep the grant out of the enable of the buffer.
+  // The writer is offered the held chunk, or else the one being filled with
+  // its count of sampled words. A held chunk is always the older of the two.
 
   if (HOLD) begin : g_hold
     logic                        hold_full_q;
+    logic                        moving_q;
     logic [ SEQ_W-1:0]           hold_seq_q;
     logic [CHUNK-1:0][WIDTH-1:0] hold_q;
 
     assign finish = complete && !hold_full_q;
+
+    // The words of the finishing cycle are still being written, so the copy
+    // follows a cycle later from the chunk buffer, which a new chunk does not
+    // write before its first block. Meanwhile the chunk buffer is offered.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        moving_q <= 1'b0;
+      end else begin
+        moving_q <= finish;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -106,15 +124,16 @@ module rp_prng_sampler #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (finish) begin
+      if (moving_q) begin
         hold_q <= fill_chunk_q;
       end
     end
 
-    assign free_o  = !running_q;
+    assign free_o  = !running_q || finish;
     assign full_o  = hold_full_q;
-    assign seq_out = hold_seq_q;
-    assign chunk_o = hold_q;
+    assign seq_out = hold_full_q ? hold_seq_q : seq_q;
+    assign chunk_o = (hold_full_q && !moving_q) ? hold_q : fill_chunk_q;
+    assign fill_o  = hold_full_q ? FILL_W'(CHUNK) : (running_q ? fill_q : '0);
   end else begin : g_direct
     logic full_q;
 
@@ -136,6 +155,7 @@ module rp_prng_sampler #(
     assign full_o  = full_q;
     assign seq_out = seq_q;
     assign chunk_o = fill_chunk_q;
+    assign fill_o  = (running_q || full_q) ? fill_q : '0;
   end
 
   assign seq_o = seq_out;
@@ -203,7 +223,6 @@ module rp_prng_sampler #(
 
   logic [SAMPLES-1:0][FILL_W-1:0] place;
   logic [COUNT_W-1:0]             accepted;
-  logic [ FILL_W+1:0]             fill_sum;
 
   always_comb begin
     accepted = '0;
@@ -247,6 +266,14 @@ module rp_prng_sampler #(
   block_read_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (boundary_i && running_q && !clear_i) |-> (left_q == '0));
+
+  // the words of the chunk offered to the writer stay put once sampled
+  for (genvar word = 0; word < CHUNK; word++) begin : g_sampled
+    sampled_word_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(fill_o) > word && !clear_i) |=>
+        ((seq_o != $past(seq_o)) || (fill_o == '0) || $stable(chunk_o[word])));
+  end
 
   fill_in_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= FILL_W'(CHUNK));
