@@ -31,9 +31,11 @@ done
 stages=()
 [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/stages")
 export TMPDIR=/tmp
+# A RAM macro that nothing reads stays, as in the reference of the equivalence
+# checker, which keeps every macro of the RTL.
 # wall time and peak memory of the run go to OUTDIR/TOP.usage
 /usr/bin/time -f "wall %e s, peak %M kB, exit %x" -o "$out/$top.usage" \
-  gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" "${stages[@]}" \
+  gatesyn --top "$top" "${libs[@]}" --sdc "$root/syn/rp_clock.sdc" --same-polarity --keep-macros --threads "${SYNTH_THREADS:-$(nproc)}" "${stages[@]}" \
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
   > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; cat "$out/$top.usage"; exit 1; }
 cat "$out/$top.usage"
