@@ -125,7 +125,8 @@ synth-unit-%:
 	$(SYNTH_RUN) $* build/synth/unit_$* -F $(RTL_F) -F $(SYN_F)
 
 # a module of one build through its wrapper in syn/wrappers, e.g. make synth-ntt-w64
-SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv auto prng
+SYNTH_WRAPPED := lane lane_ctrl ew ntt twf spad dma dma_port cmd csr scale bconv auto prng \
+                 bconv_col bconv_ctrl bconv_result
 
 define SYNTH_WRAP_RULE
 synth-$(1)-%:
@@ -147,7 +148,13 @@ SYNTH_MORE := spad dma dma_port cmd csr auto prng scale bconv
 synth-bconv-w64: export SYNTH_MEM_GB ?= 13
 synth-bconv-w32: export SYNTH_MEM_GB ?= 12
 
-synth-units-all: synth-units $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+synth-units-all: synth-units synth-bconv-parts $(foreach unit,$(SYNTH_MORE),synth-$(unit)-w64 synth-$(unit)-w32)
+
+# rp_bconv at full size by its parts: one column, the control without its
+# columns, and the result rows inside that control
+SYNTH_BCONV_PARTS := bconv_col bconv_ctrl bconv_result
+
+synth-bconv-parts: $(foreach unit,$(SYNTH_BCONV_PARTS),synth-$(unit)-w64 synth-$(unit)-w32)
 
 # -----------------------------------------------------------------------------
 # Layout (outside CI)
@@ -176,15 +183,17 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 #                chunk buffers
 #   prng_seq     the key stream sequencer of rp_prng: micro-operation intake,
 #                credits, prime store, chunk jobs and completion
-# The chunk writer of rp_prng and its glue (abort register, absorb block, load
-# select) are in no run. The writer reads the chunks of all twelve samplers
-# (98,304 bits at W64), so it cannot be cut from them at ports, and rp_prng
-# without its cores holds twelve samplers of about 30,000 cells each, which
-# was not taken as one run (rp_prng at W64 layout synthesizes to 523,957
-# cells).
-PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq
+#   prng_writer  the chunk writer of rp_prng with two slots in place of
+#                twelve: reorder pick-up, row assembly, bank placement and
+#                the scratchpad request
+# The writer reads the chunks of every sampler (98,304 bits over twelve slots
+# at W64), so its run takes the chunks of one core's two streams as ports.
+# The glue of rp_prng (abort register, absorb block, load select) is in no
+# run, because rp_prng has a fixed count of six cores and synthesizes to
+# 523,957 cells at W64 layout.
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq prng_writer
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
-                 prng_core prng_sampler prng_seq
+                 prng_core prng_sampler prng_seq prng_writer
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 
@@ -225,6 +234,11 @@ $(foreach build,$(LAYOUT_BUILDS),$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(eval
 # rp_dma holds 576 small macros, which leave few free rows for the hold buffers
 # that the clock tree's skew calls for, so its core is set a tenth larger.
 $(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export RP_UTILIZATION = 0.40
+
+# Hold repair stops at zero slack after the tree, and the detailed routes of
+# rp_dma took up to 1.3 ps from a register to a store buffer macro at BC. Its
+# hold repair therefore aims 20 ps past zero.
+$(PNR_NET_dma_w64_layout) $(PNR_NET_dma_w32_layout): export HOLD_SLACK_MARGIN = 20
 
 # rp_ntt holds over 200 register files, each with all its pins on one side
 # edge. The macro placer packed them into solid blocks with pin edges 4 um
