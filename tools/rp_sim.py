@@ -91,6 +91,8 @@ def run_poppy(args, sources, incdirs, defines, env):
     cmd = ["poppy", "sim", "--timescale", "1ns/1ps", "-vpi", vpi, "--top", args.top]
     if args.netlist:
         cmd += ["-nospecify"]
+    if args.threads:
+        cmd += ["--threads", str(args.threads), "--build-threads", str(args.threads)]
     if args.random_start:
         cmd += [f"--two-state=random:{args.random_start}", "--two-state-module", args.random_module]
     cmd += [f"-I{d}" for d in incdirs]
@@ -204,6 +206,7 @@ def main():
                     help="every flop and memory starts from a random value drawn from SEED (non-zero)")
     ap.add_argument("--random-module", default="", help="Poppy: module whose instances start at random")
     ap.add_argument("--netlist", action="store_true", help="Poppy: a gate-level run, cell timing off")
+    ap.add_argument("--threads", type=int, default=0, help="Poppy: threads of the compile and the run")
     args = ap.parse_args()
     if args.random_start and args.sim == "poppy" and not args.random_module:
         ap.error("--random-start on Poppy needs --random-module")

@@ -7,6 +7,9 @@
 # the inner stages (OUTDIR/stages) that guide the equivalence checker.
 # SYNTH_MEM_GB stops the synthesizer at that much virtual memory.
 # SYNTH_THREADS sets its threads (all cores by default).
+# OUTDIR/TOP.cells.v holds a model of each standard cell, written from the
+# function of its liberty entry, for simulators that cannot read the kit's
+# cell models.
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -23,6 +26,7 @@ while [ $# -gt 0 ]; do
 done
 libs=()
 for lib in "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do libs+=(--lib "$lib"); done
+cell_libs=("${libs[@]}")
 # RAM macros last: the first library sets the time unit
 for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
   [ -e "$lib" ] && libs+=(--lib "$lib")
@@ -37,6 +41,11 @@ export TMPDIR=/tmp
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
   > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; cat "$out/$top.usage"; exit 1; }
 cat "$out/$top.usage"
+# The kit's sequential models clock through the delayed pins of their specify
+# blocks, which Verilator leaves undriven, so the gate-level run under Verilator
+# takes these models instead. Multi-bit registers and clock gates get none.
+gatesyn models "${cell_libs[@]}" -o "$out/$top.cells.v" > "$out/$top.cells.log" 2>&1 ||
+  { cat "$out/$top.cells.log"; exit 1; }
 gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
   "read_sdc $root/syn/rp_clock.sdc" "report_checks -path_count 3 -format end" "report_checks" \
   > "$out/$top.timing" 2>&1 || { tail -20 "$out/$top.timing"; exit 1; }

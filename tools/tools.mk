@@ -3,12 +3,14 @@
 # =============================================================================
 # Included by the Makefile. Nothing outside tools/ names these tools.
 
+GATE_THREADS ?= 2
+
 SIM_RUN   := $(PY) tools/rp_sim.py --sim poppy
 VSIM_RUN  := $(PY) tools/rp_sim.py --sim verilator
 SYNTH_RUN := tools/rp_synth.sh
 PNR_RUN   := tools/rp_pnr.sh
 EQ_RUN    := tools/rp_eqcheck.sh
-GATE_RUN  := $(PY) tools/rp_sim.py --sim poppy --netlist
+GATE_RUN  := $(PY) tools/rp_sim.py --sim poppy --netlist --threads $(GATE_THREADS)
 
 # elab: the synthesizer's lint refuses latches, loops, undriven and multiply driven nets
 # The RAM macros are black boxes; their simulation models only declare the pins.
