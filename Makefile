@@ -255,18 +255,40 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 # -----------------------------------------------------------------------------
 # Gate-level test (outside CI)
 # -----------------------------------------------------------------------------
-# The synthesized netlist of a whole layout-size build, with the kit's cell
-# models and the RAM macro models, in two runs. Started from X, the register
-# test checks that every valid, ready and interrupt output is known at every
-# clock edge after reset (the harness asserts it). From a random two-state start,
-# one top-level case (ntt and intt of each size, with loads and stores) runs
-# against the model, because unknown data in the macros' unread words would
-# otherwise spread through the netlist's muxes, which the RTL does not see.
+# The synthesized netlist of a whole layout-size build, with the RAM macro
+# models of rtl/sim, in two runs:
+#   test-gate-x-<build>     the register test from X in the simulator, with the
+#                           kit's cell models; the harness asserts that every
+#                           valid, ready and interrupt output is known at every
+#                           clock edge after reset
+#   test-gate-vrun-<build>  one limb at N = 2^10 through load, ntt, store, intt
+#                           and store, compiled under Verilator from a random
+#                           two-state start, with cell models written from the
+#                           liberty files by synthesis; inputs and outputs are
+#                           files, written and checked against the model by
+#                           dv/tests/rp_gate_case.py, and the harness's cycle
+#                           watchdog fails the run
+# test-gate-run-<build> runs test_one_limb_ntt_intt from a random two-state
+# start in the simulator, at about one cycle per second on the whole netlist.
+# test-gate-vrun-rtl-<build> runs the file-driven case on the RTL.
+#
+# Each compile of a whole netlist takes the lock BIGMEM_LOCK, so that only one
+# such run holds its memory at a time; peak memory and wall time go to .usage
+# files beside the runs.
 
-GATE_CASE   := test_one_limb_ntt_intt
-GATE_X_CASE := test_registers
-CELL_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELLS := $(wildcard $(CELL_MODEL)/*RVT*.v) $(CELL_MODEL)/empty.v
+GATE_CASE      := test_one_limb_ntt_intt
+GATE_X_CASE    := test_registers
+CELL_MODEL     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS     := $(wildcard $(CELL_MODEL)/*RVT*.v) $(CELL_MODEL)/empty.v
+BIGMEM_LOCK    ?= build/bigmem.lock
+GATE_LOCK       = flock $(BIGMEM_LOCK)
+GATE_SEED      ?= 1
+GATE_CYCLES    ?= 100000
+GATE_OPT       ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GATE_VERILATOR  = verilator --binary -j $(GATE_THREADS) --top-module rp_tb_gate_run --timescale 1ns/1ps \
+                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(GATE_OPT)"
+GATE_HARNESS   := dv/tb/rp_tb_gate_run.sv dv/tb/rp_tb_gate_mem.sv dv/tb/rp_tb_gate_run.f
+GATE_VRUN_ARGS  = +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +cycles=$(GATE_CYCLES)
 
 test-gate: $(addprefix test-gate-,$(LAYOUT_BUILDS))
 
@@ -274,23 +296,44 @@ define GATE_RULE
 build/synth/$(1)/rp_top_$(1).v: $$(DESIGN_FILES)
 	$$(SYNTH_RUN) rp_top_$(1) build/synth/$(1) -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
 
-.PHONY: test-gate-$(1)
+.PHONY: test-gate-$(1) test-gate-x-$(1) test-gate-run-$(1) test-gate-vrun-$(1) test-gate-vrun-rtl-$(1)
 
-test-gate-$(1): test-gate-x-$(1) test-gate-run-$(1)
-
-.PHONY: test-gate-x-$(1) test-gate-run-$(1)
+test-gate-$(1): test-gate-x-$(1) test-gate-vrun-$(1)
 
 test-gate-x-$(1): build/synth/$(1)/rp_top_$(1).v
-	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_x_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
+	@mkdir -p $$(BUILD_DIR)
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(GATE_LOCK) $$(STEP) gate_x_$(1) \
+	  /usr/bin/time -v -o $$(BUILD_DIR)/gate_x_$(1).usage $$(GATE_RUN) --top rp_tb_gate --module test_top \
 	  --testcase $$(GATE_X_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
 	  --build $$(BUILD_DIR)/gate_x_$(1) --known $$(KNOWN) --tag $(1)
 
 test-gate-run-$(1): build/synth/$(1)/rp_top_$(1).v | test-gate-x-$(1)
-	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(STEP) gate_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
+	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(GATE_LOCK) $$(STEP) gate_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
 	  --testcase $$(GATE_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
 	  --random-start 1 --random-module rp_top_$(1) --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
+
+# the Verilator model of the netlist, rebuilt when the netlist or the harness changes
+$$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run: build/synth/$(1)/rp_top_$(1).v $$(GATE_HARNESS)
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_vbuild_$(1) /usr/bin/time -v -o $$(@D).usage \
+	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) rtl/rp_pkg.sv -F dv/tb/rp_tb_gate_run.f \
+	  -F rtl/sim/rp_macros.f build/synth/$(1)/rp_top_$(1).cells.v build/synth/$(1)/rp_top_$(1).v
+
+test-gate-vrun-$(1): $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run
+	@RP_STEP_LIMIT=7200 $$(STEP) gate_vrun_$(1) $$(PY) dv/tests/rp_gate_case.py run --cfg-sel $$(CFG_SEL_$(1)) \
+	  --dir $$(BUILD_DIR)/gate_vrun_$(1)/case --model $$< $$(GATE_VRUN_ARGS)
+
+$$(BUILD_DIR)/gate_vrun_rtl_$(1)/model/Vrp_tb_gate_run: $$(DESIGN_FILES) $$(GATE_HARNESS)
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$$(STEP) gate_vbuild_rtl_$(1) /usr/bin/time -v -o $$(@D).usage \
+	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) -Irtl -F $$(RTL_F) rtl/builds/rp_top_$(1).sv \
+	  -F dv/tb/rp_tb_gate_run.f
+
+test-gate-vrun-rtl-$(1): $$(BUILD_DIR)/gate_vrun_rtl_$(1)/model/Vrp_tb_gate_run
+	@$$(STEP) gate_vrun_rtl_$(1) $$(PY) dv/tests/rp_gate_case.py run --cfg-sel $$(CFG_SEL_$(1)) \
+	  --dir $$(BUILD_DIR)/gate_vrun_rtl_$(1)/case --model $$< $$(GATE_VRUN_ARGS)
 endef
 
 $(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_RULE,$(build))))
