@@ -9,7 +9,9 @@
 # SYNTH_THREADS sets its threads (all cores by default).
 # OUTDIR/TOP.cells.v holds a model of each standard cell, written from the
 # function of its liberty entry, for simulators that cannot read the kit's
-# cell models.
+# cell models. SYNTH_FLAT=1 also writes OUTDIR/TOP.flat.sv: the netlist with
+# those functions in place of its cells, as one flat two-state module whose
+# RAM macros stay instances.
 set -euo pipefail
 top=$1; out=$2; shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -46,6 +48,19 @@ cat "$out/$top.usage"
 # takes these models instead. Multi-bit registers and clock gates get none.
 gatesyn models "${cell_libs[@]}" -o "$out/$top.cells.v" > "$out/$top.cells.log" 2>&1 ||
   { cat "$out/$top.cells.log"; exit 1; }
+# A whole netlist with a million cells takes Verilator over 15 GB as instances,
+# and far less as expressions.
+if [ "${SYNTH_FLAT:-0}" = 1 ]; then
+  boxes=()
+  for lib in "$lib_dir"/fakeram*.lib* "$lib_dir"/fakeregfile*.lib*; do
+    [ -e "$lib" ] && boxes+=(--lib "$lib")
+  done
+  /usr/bin/time -f "wall %e s, peak %M kB, exit %x" -o "$out/$top.flat.usage" \
+    gatesyn elab --top "$top" --form two-state "${boxes[@]}" --threads "${SYNTH_THREADS:-$(nproc)}" \
+    -o "$out/$top.flat.sv" "$out/$top.v" "$out/$top.cells.v" > "$out/$top.flat.log" 2>&1 ||
+    { tail -20 "$out/$top.flat.log"; exit 1; }
+  cat "$out/$top.flat.usage"
+fi
 gatesyn -e "read_liberty ${libs[*]//--lib/}" "read_verilog $out/$top.v" "link_design -as_written $top" \
   "read_sdc $root/syn/rp_clock.sdc" "report_checks -path_count 3 -format end" "report_checks" \
   > "$out/$top.timing" 2>&1 || { tail -20 "$out/$top.timing"; exit 1; }
