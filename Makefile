@@ -263,11 +263,13 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 #                           clock edge after reset
 #   test-gate-vrun-<build>  one limb at N = 2^10 through load, ntt, store, intt
 #                           and store, compiled under Verilator from a random
-#                           two-state start, with cell models written from the
-#                           liberty files by synthesis; inputs and outputs are
-#                           files, written and checked against the model by
+#                           two-state start; inputs and outputs are files,
+#                           written and checked against the model by
 #                           dv/tests/rp_gate_case.py, and the harness's cycle
 #                           watchdog fails the run
+# Verilator reads the netlist as synthesis writes it with the function of each
+# cell from its liberty entry, flat and without instances (TOP.flat.sv), because
+# the kit's register models do not clock under Verilator.
 # test-gate-run-<build> runs test_one_limb_ntt_intt from a random two-state
 # start in the simulator, at about one cycle per second on the whole netlist.
 # test-gate-vrun-rtl-<build> runs the file-driven case on the RTL.
@@ -284,9 +286,10 @@ BIGMEM_LOCK    ?= build/bigmem.lock
 GATE_LOCK       = flock $(BIGMEM_LOCK)
 GATE_SEED      ?= 1
 GATE_CYCLES    ?= 100000
-GATE_OPT       ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-GATE_VERILATOR  = verilator --binary -j $(GATE_THREADS) --top-module rp_tb_gate_run --timescale 1ns/1ps \
-                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(GATE_OPT)"
+GATE_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GATE_VERILATOR  = verilator --cc --exe --main --timing --top-module rp_tb_gate_run --timescale 1ns/1ps \
+                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --verilate-jobs $(GATE_THREADS) \
+                  --protect-ids --output-groups 64
 GATE_HARNESS   := dv/tb/rp_tb_gate_run.sv dv/tb/rp_tb_gate_mem.sv dv/tb/rp_tb_gate_run.f
 GATE_VRUN_ARGS  = +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +cycles=$(GATE_CYCLES)
 
@@ -294,7 +297,7 @@ test-gate: $(addprefix test-gate-,$(LAYOUT_BUILDS))
 
 define GATE_RULE
 build/synth/$(1)/rp_top_$(1).v: $$(DESIGN_FILES)
-	$$(SYNTH_RUN) rp_top_$(1) build/synth/$(1) -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
+	SYNTH_FLAT=1 $$(SYNTH_RUN) rp_top_$(1) build/synth/$(1) -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
 
 .PHONY: test-gate-$(1) test-gate-x-$(1) test-gate-run-$(1) test-gate-vrun-$(1) test-gate-vrun-rtl-$(1)
 
@@ -314,12 +317,16 @@ test-gate-run-$(1): build/synth/$(1)/rp_top_$(1).v | test-gate-x-$(1)
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
 	  --random-start 1 --random-module rp_top_$(1) --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
 
-# the Verilator model of the netlist, rebuilt when the netlist or the harness changes
+# the Verilator model of the netlist, rebuilt when the netlist or the harness
+# changes; Verilator ends before the C++ compile starts, so that the two do not
+# hold their memory at once
 $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run: build/synth/$(1)/rp_top_$(1).v $$(GATE_HARNESS)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_vbuild_$(1) /usr/bin/time -v -o $$(@D).usage \
+	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_verilate_$(1) /usr/bin/time -v -o $$(@D).verilate.usage \
 	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) rtl/rp_pkg.sv -F dv/tb/rp_tb_gate_run.f \
-	  -F rtl/sim/rp_macros.f build/synth/$(1)/rp_top_$(1).cells.v build/synth/$(1)/rp_top_$(1).v
+	  -F rtl/sim/rp_macros.f build/synth/$(1)/rp_top_$(1).flat.sv
+	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_compile_$(1) /usr/bin/time -v -o $$(@D).compile.usage \
+	  $$(MAKE) -C $$(@D) -f Vrp_tb_gate_run.mk -j $$(GATE_THREADS) $$(GATE_OPT)
 
 test-gate-vrun-$(1): $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run
 	@RP_STEP_LIMIT=7200 $$(STEP) gate_vrun_$(1) $$(PY) dv/tests/rp_gate_case.py run --cfg-sel $$(CFG_SEL_$(1)) \
@@ -327,9 +334,9 @@ test-gate-vrun-$(1): $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run
 
 $$(BUILD_DIR)/gate_vrun_rtl_$(1)/model/Vrp_tb_gate_run: $$(DESIGN_FILES) $$(GATE_HARNESS)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@$$(STEP) gate_vbuild_rtl_$(1) /usr/bin/time -v -o $$(@D).usage \
-	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) -Irtl -F $$(RTL_F) rtl/builds/rp_top_$(1).sv \
-	  -F dv/tb/rp_tb_gate_run.f
+	@$$(STEP) gate_verilate_rtl_$(1) $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) -Irtl \
+	  -F $$(RTL_F) rtl/builds/rp_top_$(1).sv -F dv/tb/rp_tb_gate_run.f
+	@$$(STEP) gate_compile_rtl_$(1) $$(MAKE) -C $$(@D) -f Vrp_tb_gate_run.mk -j $$(GATE_THREADS) $$(GATE_OPT)
 
 test-gate-vrun-rtl-$(1): $$(BUILD_DIR)/gate_vrun_rtl_$(1)/model/Vrp_tb_gate_run
 	@$$(STEP) gate_vrun_rtl_$(1) $$(PY) dv/tests/rp_gate_case.py run --cfg-sel $$(CFG_SEL_$(1)) \

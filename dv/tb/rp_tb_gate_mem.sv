@@ -18,15 +18,17 @@ module rp_tb_gate_mem #(
 
   typedef logic [RP_AXI_DATA_W-1:0] beat_t;
 
-  typedef struct {
-    longint unsigned due;
+  // packed, because Verilator's --protect-ids renames the members of unpacked
+  // structs inconsistently
+  typedef struct packed {
+    logic [63:0]            due;
     logic [RP_AXI_ID_W-1:0] id;
-    longint unsigned beat;
-    int unsigned     beats;
+    logic [63:0]            beat;
+    logic [31:0]            beats;
   } burst_t;
 
-  typedef struct {
-    longint unsigned due;
+  typedef struct packed {
+    logic [63:0]            due;
     logic [RP_AXI_ID_W-1:0] id;
   } response_t;
 
