@@ -274,9 +274,9 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 # start in the simulator, at about one cycle per second on the whole netlist.
 # test-gate-vrun-rtl-<build> runs the file-driven case on the RTL.
 #
-# Each compile of a whole netlist takes the lock BIGMEM_LOCK, so that only one
-# such run holds its memory at a time; peak memory and wall time go to .usage
-# files beside the runs.
+# The simulator's compile of a whole netlist and Verilator's take the lock
+# BIGMEM_LOCK, so that only one such run holds its memory at a time; peak
+# memory and wall time go to .usage files beside the runs.
 
 GATE_CASE      := test_one_limb_ntt_intt
 GATE_X_CASE    := test_registers
@@ -319,13 +319,14 @@ test-gate-run-$(1): build/synth/$(1)/rp_top_$(1).v | test-gate-x-$(1)
 
 # the Verilator model of the netlist, rebuilt when the netlist or the harness
 # changes; Verilator ends before the C++ compile starts, so that the two do not
-# hold their memory at once
+# hold their memory at once. Verilator took 9.5 GB on the W32 layout netlist
+# and takes the lock; the C++ compile at -O0 on two jobs took 5.6 GB.
 $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run: build/synth/$(1)/rp_top_$(1).v $$(GATE_HARNESS)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_verilate_$(1) /usr/bin/time -v -o $$(@D).verilate.usage \
 	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) rtl/rp_pkg.sv -F dv/tb/rp_tb_gate_run.f \
 	  -F rtl/sim/rp_macros.f build/synth/$(1)/rp_top_$(1).flat.sv
-	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_compile_$(1) /usr/bin/time -v -o $$(@D).compile.usage \
+	@RP_STEP_LIMIT=7200 $$(STEP) gate_compile_$(1) /usr/bin/time -v -o $$(@D).compile.usage \
 	  $$(MAKE) -C $$(@D) -f Vrp_tb_gate_run.mk -j $$(GATE_THREADS) $$(GATE_OPT)
 
 test-gate-vrun-$(1): $$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run
