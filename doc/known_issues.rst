@@ -18,8 +18,8 @@ The known issues are listed in the following table.
      - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng, its abort register, absorb block and load select are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
      - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
    * - K4
-     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,306.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 1.4% above the target.
-     - The butterfly count is exactly 8,192 per limb and 98.6% of the butterfly slots are busy, so the rest is the fixed fill of each transform and the turn from ntt to intt, about 114 cycles per transform (8,551.8 per limb over 2 limbs). Shortening that fill was not tried. The full-size builds simulate at 40 to 85 cycles per second; the 8-limb run took 58 minutes. N = 2^16 was not run on W32 full, and ``make perf`` as a whole was not run.
+     - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
+     - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 35 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
    * - K5
      - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
      - Each of the 32 buffer slots of the load engine carries a chunk of 16 beats around a loop of about 521 cycles at 500 cycles of latency. A slot is released when the last row of its chunk leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
@@ -45,8 +45,8 @@ The known issues are listed in the following table.
      - The random-start runs (``make test-rand``, ``make test-vrand``) first failed on the assertion ``low_half_cancels`` of rp_mont in every lane and twiddle multiplier, while the tests' own checks passed.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
-     - Back to back, conversion passes still take more than their term cycles on some shapes, and a t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. At W64 full the extension of 6 primes to 2 takes 810.5 cycles against 768 and a digit pass 650.5 against 512 (``make perf-bconv-w64``); W32 layout digit passes take 4,864 against 4,096.
-     - Two passes are now in flight, with a pass tag on every constant request, and the t/q step runs at its 896 term cycles. The remaining gap is thought to lie in the claim window of the two y buffers (read from the stage counts, not traced); a third y buffer was not tried. The aux term and the two parts of the signed quotient each take a term cycle. ``make perf-bconv-w64`` stopped at its step limit before the inner-product figure with partial sums, and the limit was then raised; it was not rerun.
+     - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The other passes, which took more than their term cycles back to back (at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions), now run at them.
+     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
    * - K14
      - rp_bconv was not synthesized as a whole at full size.
      - With the mapped 16x16 multipliers the W64 run (``make synth-bconv-w64``) still ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the W32 run was not made. One W64 column (``make synth-unit-rp_bconv_col``) meets the clock by +1 ps and the W64 layout-size array (``make synth-bconv-w64_layout``) by +5 ps, both by the synthesis estimate with layout buffering; the bare netlist of the array misses by -2,208 ps on the scratchpad grant net (K8).
@@ -60,17 +60,17 @@ The known issues are listed in the following table.
      - The exactness target over 10^5 coefficients per Table 1 set and command is met on one set only: on the conversion path, the W64 N = 2^12 set reached 100,352 coefficients for each of modup, moddown, tqscale and rescale with none wrong (``make test-exact-path-w64_exact-12``). The W32 N = 2^12 set reached 55,296 modup coefficients, none wrong, before its run stopped at its time limit. The other eight sets keep the top-level share of 3,072 coefficients per command (2,048 for moddown on the W32 N = 2^16 set); tqscale on N = 2^15 and on the W32 N = 2^16 set and rescale on the W64 N = 2^15 and 2^16 sets have no count. None of the coefficients checked was wrong. The runs and their targets are listed in section `Exactness results`_.
      - The count moved from the top level to the conversion-path testbench (``make test-exact-full``), which needs about 0.8 million cycles for the W64 N = 2^12 set and, by the term cycles of the passes, about 37 million for all ten sets. It ran at 150 to 700 cycles per second on the simulator at machine loads of 11 to 17 on 8 cores, and under Verilator no faster (section `Simulation speed`_), so the count ran one set at a time from 15:18 and reached the W64 N = 2^12 set in full and the W32 one in part.
    * - K18
-     - On W32 layout the key generator supplies the regenerated half at exactly the 64 bytes per cycle of the target, with no margin. ``test_rate_worst_primes`` passes on all four builds (64.0 and 64.0 on W32 layout, ``make test-prng-w32_layout``), but a probe over seeds 20 to 31 at both worst primes gave 63.75, 63.8 and 63.9 in 3 of 24 runs.
-     - Each W32 core stream now has a second chunk buffer, so a finished chunk no longer keeps its stream idle. A W32 layout row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle, so one idle cycle misses the target; the probe's gaps were 6 to 11 idle cycles at stream start. Starting the head chunk before it is complete would shorten them; not built. The probe is not part of the suite.
+     - On W32 layout the key generator supplies the regenerated half at the 64 bytes per cycle of the target with no margin, because a row holds 64 bytes and the writer puts at most one row into the scratchpad per cycle. ``test_rate_seeds`` (the stream seeds of generators 20 to 31 at both worst primes, 24 runs, ``make test-prng-w32_layout``) gives 64.0 at the lowest. 23 runs write their 2,560 rows in 2,559 cycles, and the run of seed 20 at the 31-bit prime waits one cycle for the last row of its second chunk. Before the change below, 3 of the 24 runs gave 63.75, 63.8 and 63.9.
+     - The write times of the unit testbench placed the idle cycles after the first and after the twelfth chunk of a stream. All twelve streams take their first chunks within twelve cycles, so a second chunk that needs more of its stream than the first can complete after the writer is ready for it (8 idle cycles). The thirteenth chunk starts only when a stream has finished its first. A stream became free a cycle after its chunk completed, so a chunk that completed in the cycle of its boundary cost a whole permutation (11 idle cycles), and in the third run the thirteenth chunk needed seven blocks where the first needed six (6 idle cycles). The writer now takes the rows of a head chunk whose words are kept once a stream has written its first row, and a chunk is complete in the cycle its last words are written, so its stream takes the next job at a boundary in that cycle. From the operation to the last event the runs that gave 63.75, 63.8 and 63.9 end 12, 8 and 7 cycles sooner, and the other 21 one or two cycles sooner. The first chunk of a stream is still taken only when complete, and the remaining idle cycle is that of the second chunk. The change gives each W32 sampler a 4,096-bit select between its two chunk buffers. The synthesis step of ``make pnr-prng_sampler-w32_layout`` gives 31,346 cells and a layout estimate that meets the clock by 72 ps (31,014 cells and 105 ps before the change), and that of ``make pnr-prng_sampler-w64_layout`` 30,152 cells and 310 ps (30,121 and 16 ps before). The whole unit (``make synth-prng-w32_layout``) synthesizes to 622,159 cells with a layout estimate that meets the clock by 81 ps (609,082 cells and 125 ps before the change). Its bare netlist misses the clock by 121 ps on the path from a core's round counter through the job handshake to the key walk of the sequencer (by 343 ps before, on a chunk-buffer write). The layout runs of rp_prng_sampler in the results were made before the change and were not repeated, and the full-size builds were not synthesized again.
    * - K19
      - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
      - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
    * - K20
-     - A limb-wise command that issues behind a ksw or auto is no longer held until the key-switching program has been emitted, but its lane work still queues behind the lane micro-operations that the program pushed before it. In ``test_sets_mid_ksw`` a load, an ntt and an add on another set, written to the ring 1,000 cycles after the ksw issued, issue 7 cycles after the decoder takes them and push their first micro-operation 2 cycles later, 4,255 cycles (W64 layout, l = 3, c = 1, dnum 3) and 60,152 cycles (W32 layout, l = 6, c = 2, dnum 6) before the last push of the program. The load reaches the ciphertext port 3 cycles after its issue, while the ntt and the add reach the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue (``make test-ksw-<build>-test_sets_mid_ksw``). Behind an auto (``test_sets_mid_auto``, W32 layout, l = 6, c = 1, dnum 6) the same commands issue 7 cycles after the decoder takes them, push 54,575 cycles before the end of the program and reach the lanes 13,780 to 13,786 cycles after their issue; on W64 layout the ntt and the add reach the lanes 16,570 to 16,573 cycles after their issue.
-     - The expander takes a limb-wise job at any point of a key switch, the walker has the pushes while it runs and the sequencer resumes after it (section Key switching program of the microarchitecture). The lane queue stays in order, so the lane micro-operations of a program, up to the 128 entries of the layout queue and 512 at full size, run ahead of a later command. A limit on the lane micro-operations that a program may keep in the queue would shorten that wait; it was not built, and its effect on the ksw target was not measured. On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) pushed its whole program within 281 cycles of its issue, because its micro-operations fit in the queues, so ``test_sets_mid_auto`` there meets a program that has already ended and checks only the waits. The figures before the change were not measured; by the previous rule the commands would have pushed nothing before the last push of the program. The tests read handshakes inside rp_cmd and follow each command by the context it issued into.
+     - Mostly closed. The lane work of a limb-wise command that issued behind a ksw or auto queued behind the lane micro-operations that the key-switching program had pushed before it, so in ``test_sets_mid_ksw`` the ntt and the add reached the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue, and behind an auto 16,570 to 16,573 and 13,780 to 13,786 cycles. Transforms and element-wise commands now have a job queue, a walker and a lane queue of their own, and the lane controller takes the walked queue's head whenever the program's next lane step waits, alternating the two while both have work for the same sub-unit. The ntt reaches the lanes 4 cycles after its issue on both layout builds, behind the ksw and the auto, and the add 3,647 (W64 layout) and 3,648 (W32 layout) cycles after its issue behind the ksw and 2,096 and 3,516 behind the auto (``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``). Both now fail if they reach the lanes after the last lane micro-operation of the key switch. The ksw target takes 18,962 cycles with w = 24 (``make test-ksw-w64-test_ksw_target_w24``). What remains is the wait of a walked transform behind the program transforms that the transform engine has already taken, at most three (design review LQ3): behind the ten INTTs of a modup the ntt of ``test_lanes_engine_backlog`` ends 3,113 cycles after its issue against a bound of 2,995 on W64 layout, so that test fails there (2,810 against 2,989 on W32 layout, a pass).
+     - The add needs the element-wise sequencer while the key switch keeps the transform engine busy. It waits until the program's head has no transform ready or for at most 2,048 cycles, and then for the engine to drain the transforms it holds, at most three of the key switch's (microarchitecture, section Lane queues). A shorter wait would cut the lanes' runs into more hand-overs (design review LQ1). On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) still pushes its whole program within 281 cycles of its issue, so ``test_sets_mid_auto`` there checks the waits and the lanes but cannot check the overlap with the program's pushes. The tests read handshakes inside rp_cmd and rp_lane_ctrl and follow each command by the context it issued into.
    * - K21
-     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,960) or 9 (18,936) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 25,364 cycles with w = g' = 3, 25,607 with g = 1 and 22,148 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
-     - With w = 3 the key port was busy for 23,934 cycles and the key generator for 23,320, so the streams wait for the window space that each position's inner product frees when it completes. With g below d the conversion unit was busy for 18,374 (g = 1) and 16,075 (g = 2) cycles against 13,931 at g = 3 (w = 9) for the same digits, which points to the fixed cost of more inner-product passes with fewer digits each. That cause is inferred from the busy counters and was not traced. The host chooses g and w, and no RTL change was made for these shapes.
+     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,709 cycles) or 9 (18,936 on the RTL before the third conversion buffer) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,753 cycles with w = g' = 3, 23,516 with g = 1 and 21,199 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
+     - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products, about the 1,536 beats of the streamed half and 200 cycles of latency, and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window): g = d and w >= 2 g. A probe outside the suite ran the same ksw with g = 3 and w = 2 g = 6 in 18,876 cycles, within the target (``ksw_shape(dut, 3, 6)`` of ``dv/tests/test_perf.py`` on W64 full, seed 1). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
      - The read side is restructured, so the grant no longer reaches the read-address pins of every macro (184 at full size) through one select (-20,957 ps at W64 full, -21,286 ps at W32 full and -1,942 ps at W64 layout before). Each slice of up to 8 banks keeps its own copies of the read pointer, of the entry of the pending write and of a pending-write flag, so the grant selects between two registered addresses in each slice, and the read enable is registered a cycle ahead. The buffer is therefore read in more cycles than before (not measured). The write side was sliced in the same way against the fill count path (-34 ns). The layout runs of rp_auto (K3) were made before both changes. The cycles per limb are unchanged (``make perf-auto-w64``).
@@ -122,3 +122,6 @@ The known issues are listed in the following table.
    * - K38
      - The equivalence job takes the unknown values of the RTL reference as don't-care for the whole unit once the reference writer lists any, so a pass says that the netlist agrees with the RTL wherever the RTL's value is known.
      - In rp_dma the unknown values are reads past the end of flop FIFOs whose depth (40 and 42) is not a power of two. With unknown values required to match, the checks of rp_dma ended without an answer after 20 minutes; with them taken as don't-care they are decided in about two and a half minutes (``make equiv-dma-<build>``). rp_cmd also passes with the stricter setting. FIFO depths of a power of two, or a guarded read, would let the stricter setting return; neither was built.
+   * - K39
+     - A transform on another set waits behind the program transforms that the transform engine has already taken (design review LQ3). In ``test_lanes_engine_backlog`` an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 3,113 cycles after its issue on W64 layout against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``), so that case is a known failure there. On W32 layout it ends 2,810 cycles after its issue, within its bound of 2,989. Before the program queue was held back the figures were 7,561 (W64 layout) and 9,830 (W32 layout), and 10,741 on W64 layout with one lane queue.
+     - A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed, so a walked transform waits behind at most three program transforms. A limit of two meets the bound by the same reasoning but took the ksw target from 18,962 to 22,215 cycles, above its 19,968, so three was kept.

@@ -9,9 +9,9 @@ Block structure
 
 The engine is one clock domain. The command unit ``rp_cmd`` fetches descriptors through the DMA, checks them
 against its handle table, orders them in its scoreboard, and expands each command into limb-level
-micro-operations. The micro-operations enter one in-order queue per unit. Units read and write their operands
-in the scratchpad ``rp_spad`` and report one completion event per micro-operation, so they are coupled only
-through scratchpad rows and events.
+micro-operations. The micro-operations enter one in-order queue per unit, and two for the lanes (section
+`Lane queues`_). Units read and write their operands in the scratchpad ``rp_spad`` and report one completion
+event per micro-operation, so they are coupled only through scratchpad rows and events.
 
 .. code-block:: text
 
@@ -36,7 +36,8 @@ rp_cmd         prefetch, checks, handle table, scoreboard, expansion and convers
 rp_dma         two AXI4 manager engines: limb loads and stores, descriptor and table reads, records
 rp_spad        banks with SECDED, one row access per cycle, priority arbitration
 rp_lane        Montgomery lanes and the per-set prime constants
-rp_lane_ctrl   lane queue dispatch between the transform engine and the element-wise sequencer
+rp_lane_ctrl   choice between the two lane queues, dispatch to the transform engine or the element-wise
+               sequencer
 rp_ew          element-wise sequencer (add, sub, mul, mac, fused multiply-subtract)
 rp_ntt         two-pass negacyclic transform engine
 rp_twf         twiddle factory
@@ -131,13 +132,16 @@ clears the queue with the contexts.
 Expansion
 ---------
 
-Issued jobs enter one of two job queues. Loads and stores go to their own queue and walker (``rp_cmd_walk``), which
-pushes only to the ciphertext DMA queue, so a key switch or a conversion ahead of them never holds them up. A load
-or store never issues while a command it conflicts with is in flight, so the two queues need no order between
-them. ``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
-before any of the next, except for limb-wise jobs behind a key switch (section `Key switching program`_).
-Limb-wise commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and
-limbs, one micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
+Issued jobs enter one of three job queues, each with a job per context. Loads and stores go to their own queue
+and walker (``rp_cmd_walk``), which pushes only to the ciphertext DMA queue. Transforms and element-wise commands
+(ntt, intt, add, sub, mul and mac) go to a second queue and walker, which pushes only to the walked lane queue
+(section `Lane queues`_). A key switch or a conversion ahead of them therefore never holds them up. Such a
+command never issues while a command it conflicts with is in flight, except for a transform that passes the
+transforms it conflicts with, and those are in the same queue, so the three queues need no order between them.
+``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
+before any of the next, except for a basis behind a key switch (section `Key switching program`_). Limb-wise
+commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and limbs, one
+micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
 ``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
 multiplier bit per cycle and then walks a fixed list of steps. Each step emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
@@ -172,11 +176,12 @@ one wait on those counts. The waits of the programs are given in the following t
 names micro-operations pushed earlier by the same command. The NOP of modup holds the first conversion until the
 conversion table has been read, because a basis conversion micro-operation has only one wait field.
 
-Lane events complete in queue order. The lane queue hands a micro-operation to the element-wise sequencer only
-when the transform engine is idle, which is after the last row of every transform ahead of it has been stored,
-and the reverse holds for a transform behind element-wise work. A lane step that reads the result of a
-transform ahead of it in the lane queue therefore needs no wait of its own, and a wait on a lane count covers
-every lane micro-operation up to that count.
+The lane events of a context complete in the push order of its lane micro-operations (section `Lane queues`_).
+The lane controller hands a micro-operation to the element-wise sequencer only when the transform engine is
+idle, which is after the last row of every transform dispatched before it has been stored, and the reverse holds
+for a transform behind element-wise work. A lane step that reads the result of a transform pushed before it by
+the same program therefore needs no wait of its own, and a wait on a lane count covers every lane
+micro-operation of the context up to that count.
 
 =========================== ========================= ====================== =============================
 Program                     Micro-operation           Waits for              Which of the polynomial's
@@ -209,12 +214,67 @@ DMA key      4                                         one key stream per key sw
 PRNG         4                                         one key stream per key switch
 auto         16                                        c l permutations per auto, stalls beyond
 lane         2^ceil(log2(6 x primes per set + 3)), 512 a conversion program of the largest handle
+walked lane  2^ceil(log2(3 x primes per set)), 256     a limb-wise command of the largest handle
 csr          8                                         one per conversion context
 bconv        32                                        the key-switching program of the ksw target
                                                        (2 d + 3 (l + k) + 2 = 32)
 ============ ========================================= ===============================================
 
 A key-switching program is longer than any queue, so it stalls the expansion while the units drain it.
+
+Lane queues
+-----------
+
+Lane micro-operations enter one of two queues according to their source. The conversion and key-switching
+programs push into the lane queue, and the walker of transforms and element-wise commands pushes into the
+walked lane queue. Every lane micro-operation of one command therefore enters the same queue, in its push order.
+Walked micro-operations carry no wait and no table lookup, so the head of the walked lane queue is offered as
+soon as it arrives. The head of the lane queue is offered once its wait is met. Each queue samples skip when it
+first offers its head, as every unit queue does (section `Micro-operations`_).
+
+``rp_lane_ctrl`` takes each queue through a two-entry buffer of its own, whose head is the candidate of that
+queue. A candidate needs the transform engine for NTT and INTT and the element-wise sequencer for every other
+operation. The sub-unit that received the last dispatch is the active one, and a candidate for the other
+sub-unit is waiting. A wait counter counts the cycles in which a candidate is waiting, and it restarts at each
+hand-over and whenever no candidate waits. A candidate with ``lookup`` set is never eligible before its
+constant has arrived. A candidate of the lane queue is eligible only while its sub-unit holds fewer than three
+micro-operations that were dispatched and have not completed (``PROG_AHEAD``), because the transform engine
+accepts up to 16 transforms and a walked transform would otherwise wait behind every program transform already
+dispatched. With three or four the ksw target with w = 24 takes 18,962 cycles, as with 16, and with two 22,215
+(``make test-ksw-w64-test_ksw_target_w24``). Otherwise a candidate is eligible as follows:
+
+* while the wait counter is below 2,048 cycles (``HANDOVER_WAIT``), when it needs the active sub-unit or both
+  sub-units are idle;
+* once the counter has reached 2,048, only when it is waiting and both sub-units are idle.
+
+One candidate is dispatched per cycle. When both are eligible, a turn bit picks one, and after each dispatch the
+turn passes to the queue that did not dispatch. A candidate that has been offered and not yet taken stays
+offered.
+
+When both queues hold work for the same sub-unit, they therefore alternate one micro-operation at a time. When
+they need different sub-units, the active one keeps the lanes while a candidate for it is there, so a run of
+work costs one hand-over and not one per limb. The lanes change over when the active queue has no eligible
+candidate, for example while the head of a key-switching program waits for conversion results, or when the
+other candidate has waited 2,048 cycles. The active sub-unit then drains and the waiting candidate goes. A
+candidate thus goes within 2,048 cycles, one drain of the active sub-unit and its own lookup. A walked
+transform waits behind at most three program transforms in the engine, and a drain of the engine takes the
+transforms that it holds, at most three of the lane queue's and 16 in all. The turn bit resets to the lane queue
+and the active sub-unit to none.
+
+The sub-units complete in dispatch order, and a hand-over waits until both are idle, so lane completion events
+leave ``rp_lane_ctrl`` in dispatch order. The lane events of a context therefore keep the push order of its
+micro-operations, while those of different contexts interleave in any order. Two commands whose lane work
+interleaves both issued, so they share no handle, row or memory range, except for a transform that passed the
+transform writing its source (section `Lanes and transforms`_). Both of those are walked, so they keep their
+order in the walked lane queue and in the transform engine.
+
+A skipped micro-operation is dispatched like any other, obeys the same hand-over rule, and its sub-unit only
+signals its completion event. HALT stops issue, and both queues drain through the rules above. STATUS.IDLE needs
+no context in flight, and a context stays in flight until every micro-operation it emitted has completed, so
+IDLE implies that both queues and both buffers are empty. For the same reason a fence, which issues only when
+the retirement queue is empty, finds both lane queues empty, and commands behind the fence wait for it as
+before. Reset clears both queues, both buffers, the turn bit, the active sub-unit, the wait counter, the counts
+of work held by the sub-units and any lookup in flight. No register or counter is added. PERF_LANE_BUSY, PERF_NTT_BUSY and PERF_EW_BUSY count as before.
 
 Key switching program
 ---------------------
@@ -227,12 +287,12 @@ an internal error of the context with its own invalid reason, so the command ret
 DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
 the context is marked expanded without a micro-operation.
 
-While the key switch runs, in its set-up or in its program, the expander takes later limb-wise jobs and walks
-them. The walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
-command that issues behind a key switch starts within a few cycles and then shares the units with it in queue
-order. A later conversion or key switch is taken with the last micro-operation of the program. The sequencer can
-be held for at most 15 walked commands in a row, because commands retire in ring order and at most 16 commands
-lie between issue and retirement.
+While the key switch runs, in its set-up or in its program, the expander takes a later basis and walks it. The
+walker has the pushes to itself while it is busy, and the sequencer resumes when it is idle, so a
+command that issues behind a key switch starts within a few cycles and then shares the units with it. A later
+conversion or key switch is taken with the last micro-operation of the program. The sequencer can be held for at
+most 15 walked commands in a row, because commands retire in ring order and at most 16 commands lie between
+issue and retirement.
 
 Every micro-operation still enters its queue in one global push order, and the interleaving keeps the rule that a
 micro-operation waits only on completion events of micro-operations pushed before it. Walked micro-operations
@@ -240,8 +300,9 @@ carry no wait. Every wait of the key-switching program counts events of its own 
 micro-operations of the program pushed before it, and a later command's micro-operations pushed in between are
 neither named by it nor wait on it. The head of every queue therefore waits only on micro-operations pushed
 earlier, and no cycle of waits can form. Both commands issued, so they share no handle, row or memory range, and
-the order in which their micro-operations run changes no result. A walked micro-operation that enters a queue
-behind key-switching work, the lane queue in particular, starts when that work is done.
+the order in which their micro-operations run changes no result. The csr micro-operation of a basis starts when
+the key-switching work ahead of it in the csr queue is done. The lane work of transforms and element-wise
+commands does not pass through the expander (section `Expansion`_).
 
 The scratch regions are given in the following table, in limbs from scratch_row, for level l, k P primes,
 l_k = l + k, the descriptor's g and w, and c polynomials. Half h of a region of two halves starts h times its
@@ -311,10 +372,10 @@ SMUL otherwise, with the constant looked up at TBL_MD_PINV + i.
 Each key stream counts d l_k completion events for its unit, one per limb-digit, and the expander adds that count
 to the context's emitted count of the unit when it pushes the stream. The streams wait on nothing but window
 space. Window space comes back as credits from the BOP_IP completions, g_G per BOP_IP, skipped ones included.
-The copies of step 4a' are emitted together because the lane queue hands work from the transform engine to the
-element-wise sequencer only once the engine is idle, and the reverse. Copies interleaved with the transforms of
-each position cost two such hand-overs per Q limb, about 2,400 cycles at the ksw target, where the program now
-has three.
+The copies of step 4a' are emitted together because the lane controller hands work from the transform engine
+to the element-wise sequencer only once the engine is idle, and the reverse. Copies interleaved with the
+transforms of each position cost two such hand-overs per Q limb, about 2,400 cycles at the ksw target, where the
+program now has three.
 
 The program never deadlocks on the windows for the following reason. A BOP_IP of position b needs the g_G
 limb-digits of b, which are the latest n - g_G to n - 1 of the stream, and it waits for exactly those. The
@@ -373,6 +434,27 @@ The transform of a limb runs in two passes over the scratchpad. Pass 1 reads col
 log2 N1 stages from local buffers and writes the destination. Pass 2 reads row groups of the destination and
 runs the remaining stages. The twiddle factory keeps log2 N seeds per prime and direction for every resident
 set and generates each limb's twiddle table with its own multipliers while earlier limbs run.
+
+A pass is cut into tiles of up to 32 scratchpad rows. Two buffer slots let the previous tile store and the next
+one load while a tile computes, and the issue takes the next tile, once it has landed, together with the last
+operation of the current one, so the lanes see no gap between tiles. The second pass of a limb reads what its
+first pass wrote, so its first tile is loaded only after the last tile of the first pass has been stored. That
+turn leaves the lanes idle for about 90 cycles, so the first tile of the next group of independent limbs runs
+between the two passes of the previous group. In a pass of 8 tiles or more, that tile is placed there only when
+the table words it reads are built, or when fewer than 64 of them are missing as the tile is scheduled.
+Otherwise it follows the second pass, because a tile that waits for the factory holds the lanes for longer than
+the turn costs. Smaller tables take a few hundred cycles, and the factory catches up before the tile issues, so
+a group of fewer tiles is always placed between the passes. Only the last group of a stream, with nothing to
+place between its passes, shows the turn in steady state.
+
+The factory builds a table in two steps. The chain job of a limb computes the A entries on a multiplier of its
+own and the B vector on the pool. The bulk then multiplies them into table words on the pool, one word per four
+cycles in the W64 builds and per two in the W32 builds. The bulk of a limb starts as soon as B is complete and
+the A entry of its first word has been written, while the chain computes the rest of A in index order. The
+bulk reads each later A entry only after its write, and the chain skips its own read of that RAM in a cycle in
+which the bulk reads it. A forward table begins with its column words, which need only the first A entries, so
+the first limb of a stream starts to issue about 70 cycles after its micro-operation arrives instead of after
+the whole chain (1,024 A entries at N = 2^16 in the W64 full build).
 
 A table word holds the twiddles of one lane row, and the tables of successive limbs follow each other in a
 ring of table words. A limb's table holds the column words of the column pass, then one part per row tile
@@ -627,11 +709,12 @@ Lane-step lookup
 
 The lane step of moddown and rescale multiplies by [P^-1 R]_{q_i} or [q_m^-1 R]_{q_i}, which the command unit
 does not hold. It sends the lane micro-operation with ``lookup`` set and the table word index in
-``constant[12:0]``. When such a micro-operation is at the head of the ``rp_lane_ctrl`` queue, the queue asks
-``rp_scale`` once for that word of the micro-operation's set, writes the answer into the constant two cycles
-later, clears ``lookup`` and dispatches in the next cycle. Micro-operations without ``lookup`` are dispatched
-as before, and transforms still stream back to back. ``rp_scale`` serves indices in TBL_MD_PINV and, in builds
-with rescale, in TBL_RS_QINV; any other index returns 0.
+``constant[12:0]``. Only programs push such micro-operations, so they reach ``rp_lane_ctrl`` through the lane
+queue. When one is at the head of that queue's buffer, the controller asks ``rp_scale`` once for that word of
+the micro-operation's set, writes the answer into the constant two cycles later and clears ``lookup``, and the
+candidate is eligible from the next cycle on. Micro-operations without ``lookup`` are dispatched as before, and
+transforms still stream back to back. ``rp_scale`` serves indices in TBL_MD_PINV and, in builds with rescale, in
+TBL_RS_QINV; any other index returns 0.
 
 ``rp_ew`` runs ``LOP_COPY`` as ``LOP_ADD`` with b = 0, reading only src_a, and ``LOP_SMUL`` as ``LOP_FMS`` with
 d = 0, reading src_a and src_b. The lanes see only their five element-wise operations.
@@ -676,11 +759,12 @@ reducer              two Montgomery reductions                canonical out_b, n
 
 Shared control words move through two stage pipelines beside the columns, one for the read side (front) and
 one for the terms (back), and carry the constants that the columns use at each stage. y values are kept in a
-y buffer RAM of four entries per limb (two buffers, two coefficients per column). The key rows of BMODE_IP
+y buffer RAM of six entries per limb (three buffers, two coefficients per column). The key rows of BMODE_IP
 go to a key buffer RAM of the same width with 2 g entries per buffer (g the largest group, 16 full and 4
 layout), because the MAC multiplier needs a digit and a key word of the same column in the same cycle. The v
 of each coefficient is kept in registers of the column, also per buffer. Up to four blocks are in flight, each
-with its own descriptor, and the low bit of the block number selects the buffer.
+with its own descriptor. Blocks take the three buffers in turn, and the front and the term sequencer each
+count the buffer modulo 3 beside the block number, which the control words carry.
 
 Pipeline
 --------
@@ -707,8 +791,12 @@ order, each term for the two coefficients of every column on two consecutive cyc
 constants at the first term and one MAC constant per source and target (none in BMODE_IP). Terms never wait
 inside a target. Before the first term of a target the sequencer waits for a free row of the 16-row result buffer
 (``rp_bconv_result``), which is written by the reducers in two halves and emptied by the scratchpad writes. Writes have priority over reads. A block may claim its buffer
-once the block that used the buffer before has been released, or has at most 10 term cycles left, because
-the first write of the new block cannot come earlier than 13 cycles after its claim.
+once the block that used the buffer before, three blocks earlier, has been released, or has at most 10 term
+cycles left, because the first write of the new block cannot come earlier than 13 cycles after its claim.
+The sequencer counts the cycles left only within the last target of a block, because a wait for a result row
+can come before any earlier target, so the window is shorter when the last target has fewer than 10 term
+cycles. Assertions of ``rp_bconv_ctrl`` check that the blocks in flight hold distinct buffers and that every y
+and key entry is read by the block that wrote it before it is written again.
 
 The terms of each mode are given in the following table.
 
@@ -764,38 +852,41 @@ The figures are measured by ``test_cycles_per_pass``, through ``make perf-bconv-
 =================== ================ ================ ================ ================
 Pass                W64 full         W32 full         W64 layout       W32 layout
 =================== ================ ================ ================ ================
-EXT l = 2, k = 6    829 (768)        430 (384)        6,280 (6,144)    6,190 (6,144)
-EXT l = 6, k = 2    867 (768)        438 (384)        6,542 (6,144)    6,198 (6,144)
-LIFT k = 7          497 (448)        260 (224)        3,708 (3,584)    3,620 (3,584)
+EXT l = 2, k = 6    819 (768)        430 (384)        6,195 (6,144)    6,190 (6,144)
+EXT l = 6, k = 2    827 (768)        438 (384)        6,203 (6,144)    6,198 (6,144)
+LIFT k = 7          487 (448)        260 (224)        3,623 (3,584)    3,620 (3,584)
 TQ l = 4, k = 2     955 (896)        502 (448)        7,227 (7,168)    7,222 (7,168)
-DIGIT c = 2, T = 4  693 (512)        344 (256)        5,248 (4,096)    4,904 (4,096)
+DIGIT c = 2, T = 4  563 (512)        302 (256)        4,147 (4,096)    4,142 (4,096)
 =================== ================ ================ ================ ================
 
-The same test then hands the pass over three times back to back. The spacing of the done pulses, which is the
-cycles per pass of a stream of passes, is given in the following table beside the term cycles. The W32 full and
-W64 layout builds were not run with this part of the test.
+About 40 to 60 cycles of each pass fill and drain the pipelines. The same test then hands the pass over three
+times back to back. The spacing of the done pulses, which is the cycles per pass of a stream of passes, is
+given in the following table beside the term cycles.
 
-=================== ================ ================
-Pass                W64 full         W32 layout
-=================== ================ ================
-EXT l = 2, k = 6    778.5 (768)      6,144 (6,144)
-EXT l = 6, k = 2    810.5 (768)      6,144 (6,144)
-LIFT k = 7          458.5 (448)      3,584 (3,584)
-TQ l = 4, k = 2     896 (896)        7,168 (7,168)
-DIGIT c = 2, T = 4  650.5 (512)      4,864 (4,096)
-=================== ================ ================
+=================== ================ ================ ================ ================
+Pass                W64 full         W32 full         W64 layout       W32 layout
+=================== ================ ================ ================ ================
+EXT l = 2, k = 6    768 (768)        384 (384)        6,144 (6,144)    6,144 (6,144)
+EXT l = 6, k = 2    768 (768)        384 (384)        6,144 (6,144)    6,144 (6,144)
+LIFT k = 7          448 (448)        224 (224)        3,584 (3,584)    3,584 (3,584)
+TQ l = 4, k = 2     896 (896)        448 (448)        7,168 (7,168)    7,168 (7,168)
+DIGIT c = 2, T = 4  512 (512)        256 (256)        4,096 (4,096)    4,096 (4,096)
+=================== ================ ================ ================ ================
 
-A pass whose source reads take a large share of its term cycles (EXT l = 6, k = 2 in W64 full), or one with
-few term cycles per block (DIGIT), stays above its term cycles in a stream. Its front needs longer to read a
-block and fill its estimate than the term cycles of one block plus the claim window of 10 term cycles, because
-the array has two y buffers.
+Every pass of the table runs at its term cycles in a stream. The terms of a block can start once its last v
+is written, which at W64 full is 28 cycles after its claim for two sources and 37 cycles for six. A block
+claims its buffer in the claim window of the block three earlier, so the front has the term cycles of two
+blocks and the window to fill it, which is more than that time for every pass of the table.
 
-About 40 to 60 cycles of each pass fill and drain the pipelines. The remainder of the gap at l = 6, k = 2 comes
-from the front: a block of six reads takes 12 cycles plus the latency to its last v, more than the 24 term
-cycles of the block before it minus the claim window, so the terms wait one or two cycles per block.
-The digit pass (first prime 1, a gap of 2) has only 16 term cycles per block, less than the time from a
-block's claim to its last v, so it runs at about 20 cycles per block. A digit with more targets, as in key
-switching, has more term cycles per block than that and is bound by its terms.
+With two buffers the front had only the term cycles of one block and the window. The stage counters of the
+unit testbench (``dv/unit/bconv/bconv_trace.sv``, bound to ``rp_bconv_ctrl``) traced the gap to the terms,
+which waited for a filled block, on the RTL with two buffers (``make perf-bconv-w64`` with ``RTL_DIR`` set to
+a copy of it). In three digit passes back to back the terms issued in 1,536 and waited for a filled block in
+457 of 1,993 busy cycles, and never waited for a result row or a scratchpad grant. The digit's last target has
+4 term cycles, so each block claimed its buffer 13 cycles after the first term of the block two earlier and
+was filled 28 cycles after the claim. Every second block therefore started 24 cycles after the one before
+instead of 16, and the pass took 650.5 cycles. The extensions waited in the same way for 81 (l = 2) and 183
+(l = 6) of their busy cycles, a block of six sources being filled 36 to 37 cycles after its claim.
 
 The inner product is bound by its reads. A block of count = 3 reads 9 rows (11 with partial sums) at one read
 every other cycle, against 12 (16) term cycles, so its pass takes about 2 (3 count + 2 partial) cycles per
@@ -805,7 +896,7 @@ the following table.
 ======================== ================ ================ ================ ================
 Pass                     W64 full         W32 full         W64 layout       W32 layout
 ======================== ================ ================ ================ ================
-IP count = 3             665 (576)        348 (288)        4,996 (4,608)    4,908 (4,608)
+IP count = 3             635 (576)        334 (288)        4,742 (4,608)    4,654 (4,608)
 IP count = 3, partial    772 (704)        402 (352)        5,812 (5,632)    5,682 (5,632)
 ======================== ================ ================ ================ ================
 
@@ -930,7 +1021,7 @@ rp_key_walk        walk over groups, positions and digits, window credits (share
 rp_prng_core       one SHAKE128 core: two stages of two Keccak-f[1600] rounds that alternate two chunk streams
 rp_prng_round      two rounds of Keccak-f[1600], combinational
 rp_prng_sampler    rejection sampling of one stream into its 128-word chunk buffer
-rp_prng_writer     in-order pick-up of complete chunks, bank placement and row writes into the window
+rp_prng_writer     in-order pick-up of chunk rows, bank placement and row writes into the window
 ================== ==============================================================================================
 
 Chunk generation
@@ -951,23 +1042,39 @@ a permutation in every cycle. A single job register is therefore enough to feed 
 The sampler of a stream copies its block into a shift register and tests 128 bits per cycle (two W64 or four
 W32 words), so a block is read in 11 cycles, before the next one arrives. Each word is masked to the bit length of
 the prime and kept if it is below the prime, and kept words are appended to the chunk buffer. Once 128 words are
-kept, the rest of the stream is dropped and the chunk waits for the writer.
+kept, the rest of the stream is dropped and the chunk waits for the writer. The chunk counts as complete in the
+cycle in which its last words are written, so a stream whose last words land in the cycle of its boundary takes its
+next chunk at that boundary and not one permutation later.
 
 In the W32 builds every stream also has a second chunk buffer. A full chunk moves there when that buffer is
-empty, and the stream takes its next chunk at its next boundary. A W32 row of the layout-size build carries
-exactly the 64 bytes of the target, so the writer must find a complete chunk at the head in every cycle, and
-the twelve streams fill chunks only about 5 % faster than that at the worst primes (see Throughput). Without the second buffer
-a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and keep one
-buffer per stream.
+empty, and the stream takes its next chunk at its next boundary. The copy is made in the following cycle from
+the registered chunk buffer, which a new chunk does not write before its first block, and the chunk buffer is
+offered to the writer in that cycle. A W32 row of the layout-size build carries
+exactly the 64 bytes of the target, so the writer must find the next row at the head in every cycle, and the
+twelve streams fill chunks only about 7 % faster than that at the worst primes (see Throughput). Without the
+second buffer a finished stream idled until the writer reached its chunk. The W64 builds have enough margin and
+keep one buffer per stream.
 
 Reorder and writer
 ------------------
 
-The chunk buffers of the twelve streams (the second buffers in the W32 builds) form the reorder buffer. The writer looks for the complete chunk whose
-sequence number is next, takes one row of it per cycle (two chunks per row in W32 full), places word w of sweep
-row r in bank w xor the sweep mask of row r (doc/interface.rst, Scratchpad layout) and writes the row at window_row + slot x rows per limb + r, where slot
-counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the
-grant of its last row, and the stream ends when every limb-digit has given its pulse.
+The chunk buffers of the twelve streams form the reorder buffer. Each stream offers the writer one chunk with
+its sequence number and its count of kept words. In the W32 builds that is the chunk in the second buffer, or
+else the one being filled, because the second buffer always holds the older chunk. The writer looks for the
+chunk whose sequence number is next and takes one row of it per cycle. A row of the full-size builds holds one
+complete chunk (W64) or two (W32). The writer places word w of sweep row r in bank w xor the sweep mask of
+row r (doc/interface.rst, Scratchpad layout) and writes the row at window_row + slot x rows per limb + r, where
+slot counts limb-digits modulo the window. A row is held until its grant. The done pulse of a limb-digit follows the grant of its last
+row, and the stream ends when every limb-digit has given its pulse.
+
+In the layout-size builds a chunk spans eight rows. Once the first row of a stream is written, the writer takes
+a row of the head chunk as soon as its 16 words are kept, so a late chunk delays the writer only by the cycles by
+which its last row is late. The last row waits for the complete chunk, whose pick-up frees the buffer. The first
+chunk of a stream is taken only when it is complete. Taking it earlier would end a stream up to 7 cycles sooner,
+but its rows would then be spread over the 80 or so cycles in which it is sampled. The assertions
+``sampled_rows_only`` and ``head_stays_in_slot`` of rp_prng_writer and ``sampled_word_stable`` of
+rp_prng_sampler check that a row holds kept words only, that the rows of a chunk come from one stream, and
+that a kept word does not change while it is offered.
 
 A skipped micro-operation, or a stream whose context is set in ``abort_i``, clears every stream and the row
 stage, lets a row already offered to the scratchpad finish, and then gives the remaining pulses, one per cycle.
@@ -978,20 +1085,25 @@ Throughput
 
 At a prime just above a power of two about half of the words are kept. The twelve streams then squeeze about 84
 kept bytes per cycle, but each chunk drops the rest of its last block and waits one permutation for its next
-absorb, which leaves about 67 bytes per cycle in the W32 builds and 74 in the W64 builds. The rates of the
-following table were measured by ``test_rate_worst_primes`` over a stream of ten limb-digits at N = 2^12 with every grant given, from the first to the last row write, with a seed
-and primes drawn by the test. The targets are at least 64 bytes per cycle. From the micro-operation to the last
-done pulse the rates are 2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them
-before the first complete chunk.
+absorb, which leaves about 69 bytes per cycle in the W32 builds and 72 to 74 in the W64 builds. The rates of the
+following table were measured over a stream of ten limb-digits at N = 2^12 with every grant given, from the first
+to the last row write. ``test_rate_worst_primes`` draws one seed and the primes, and ``test_rate_seeds`` repeats
+the measurement with the stream seeds of generators 20 to 31 at both primes (24 runs) and gives the lowest rate.
+Each run must reach at least 64 bytes per cycle. From the micro-operation to the last done pulse the rates are
+2 to 3 bytes per cycle lower, because that span adds 100 to 175 cycles, most of them before the first complete
+chunk.
 
-=========== ================== ============ ============ ==============================================
-Build       Primes             Rate         Target met   Measured by
-=========== ================== ============ ============ ==============================================
-W64 layout  20 bit, 60 bit     68.6, 68.5   yes          ``make test-prng-w64_layout``
-W32 layout  20 bit, 31 bit     64.0, 64.0   yes          ``make test-prng-w32_layout``
-W64 full    20 bit, 60 bit     73.1, 72.8   yes          ``make test-prng-w64``
-W32 full    20 bit, 31 bit     67.3, 67.2   yes          ``make test-prng-w32``
-=========== ================== ============ ============ ==============================================
+=========== ================== ============ ============== ============ ==========================================
+Build       Primes             Rate         Lowest of 24   Target met   Measured by
+=========== ================== ============ ============== ============ ==========================================
+W64 layout  20 bit, 60 bit     72.1, 71.5   70.9           yes          ``make test-prng-w64_layout``
+W32 layout  20 bit, 31 bit     64.0, 64.0   64.0           yes          ``make test-prng-w32_layout``
+W64 full    20 bit, 60 bit     73.5, 73.0   72.0           yes          ``make test-prng-w64``
+W32 full    20 bit, 31 bit     68.7, 68.9   68.1           yes          ``make test-prng-w32``
+=========== ================== ============ ============== ============ ==========================================
 
-A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself, and it writes a row
-in every cycle from the first row to the last (2,560 rows in 2,559 cycles).
+A W32 layout row carries 64 bytes, so that build's writer caps the rate at the target itself. It writes a row in
+every cycle from the first row to the last (2,560 rows in 2,559 cycles) in both runs of
+``test_rate_worst_primes`` and in 23 of the 24 runs of ``test_rate_seeds``. In the other run (seed 20, 31-bit
+prime) the second chunk is complete one cycle after the writer is ready for its last row, so the 2,560 rows
+take 2,560 cycles, exactly 64.0 bytes per cycle.

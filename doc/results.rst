@@ -11,11 +11,11 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.949 (6,144 butterfly cycles in 6,472) on the RTL of this release (0.950 in the previous release)
+     - 0.960 (6,144 butterfly cycles in 6,398), against 0.949 before the tile issue and twiddle start changes
      - ``make test-busy-w64-12``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
-     - 0.975 (28,672 butterfly cycles in 29,411), the same as before the twiddle ring change
+     - 0.987 (28,672 butterfly cycles in 29,063), against 0.975 before the tile issue and twiddle start changes
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
@@ -23,19 +23,19 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.920 (3,072 butterfly cycles in 3,338) and 0.973 (14,336 in 14,730), against 0.921 and 0.973 before the lane and twiddle ring changes
+     - 0.925 (3,072 butterfly cycles in 3,322) and 0.984 (14,336 in 14,570), against 0.920 and 0.973 before the tile issue and twiddle start changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
    * - One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full
      - 8,192 cycles per limb
-     - 8,306.1 cycles per limb, 1.4% above 8,192 (132,897 cycles for 16 limb transforms, 67,270 of them to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.986. With 2 limbs the figure was 8,551.8 (busy slots 0.958), so the rest is the fixed fill of each transform and the turn from ntt to intt
-     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (58 minutes of simulation at a load of about 7)
+     - 8,212.1 cycles per limb, 0.2% above 8,192 (66,020 cycles to the retirement of the ntt). PERF_BFLY is exactly 8,192 per limb, so busy slots are 0.998. The RTL before the tile issue and twiddle start changes gave 8,306.1 (0.986). The rest is the fill and drain of the stream and two turns between passes (K4)
+     - ``RP_PERF_LIMBS=8 make perf-ntt16-w64`` (35 minutes of simulation at a load of about 10)
    * - Busy butterfly slots of the transform engine alone (behavioural lanes), 8 limbs, N = 2^10, 2^12, 2^14, 2^16
      - at least 0.90 at 2^12 and 2^14
-     - W64 full: 0.610, 0.950, 0.975, 0.986; W32 full: 0.411, 0.921, 0.973, 0.985 (before the twiddle ring change 0.620, 0.950, 0.975, 0.987 and 0.409, 0.923, 0.973, 0.985)
+     - W64 full: 0.615, 0.961, 0.987, 0.998; W32 full: 0.417, 0.927, 0.984, 0.997 (before the tile issue and twiddle start changes 0.610, 0.950, 0.975, 0.986 and 0.411, 0.921, 0.973, 0.985)
      - ``make perf-ntt-0``, ``make perf-ntt-1``
    * - Busy butterfly slots, layout builds, N = 2^10, 2^11, 2^12
      - reported
-     - W64: 0.944, 0.958, 0.970, the same before and after the twiddle ring change; W32: 0.962, 0.974, 0.981, measured before it
+     - W64: 0.962, 0.973, 0.994; W32: 0.981, 0.991, 0.994, against 0.944, 0.958, 0.970 and 0.962, 0.974, 0.981 before the tile issue and twiddle start changes
      - ``make test-top-w64_layout-test_busy_slots``, ``make test-top-w32_layout-test_busy_slots``
    * - PERF_BFLY against the butterfly cycles the transforms need
      - equal
@@ -79,7 +79,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64_layout-test_sets_behind_ksw``, ``-test_sets_behind_auto``, ``-test_sets_behind_modup``, and the same on ``w32_layout``
    * - A load, an ntt and an add on another set written to the ring 1,000 cycles after the largest ksw or auto of the build issued, cycles from reaching the decoder to issue / from issue to the lanes
      - within 64 cycles of reaching the decoder
-     - 7 / 17,224 to 17,230 behind the ksw on W64 layout (pushed 4,255 cycles before the program's last push), 7 / 11,957 to 11,963 on W32 layout (60,152 cycles before); behind the auto of W32 layout 7 / 13,780 to 13,786. The largest auto of W64 layout had emitted its program before the commands arrived. The lane work waits behind the key switch's in the lane queue (K20)
+     - behind the ksw, 7 / ntt 4 and add 3,647 on W64 layout (l = 3, c = 1, dnum 3) and 7 / 4 and 3,648 on W32 layout (l = 6, c = 2, dnum 6); behind the auto, 7 / 4 and 2,096 on W64 layout (l = 2, c = 2, dnum 2, whose program had ended before the commands arrived) and 7 / 4 and 3,516 on W32 layout (l = 6, c = 1, dnum 6). The load reaches the ciphertext port 3 cycles after its issue. The ntt and the add finish 15,700 to 88,202 cycles before the key switch and retire 6 and 9 cycles after it, in ring order. The add waits for the transform engine, which the key switch keeps busy, for at most 2,048 cycles and then for the engine to drain. Before the walked lane queue the ntt and the add reached the lanes 17,224 to 17,230 (ksw) and 16,570 to 16,573 (auto) cycles after their issue on W64 layout, and 11,957 to 11,963 and 13,780 to 13,786 on W32 layout (K20)
      - ``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``
    * - A ninth command, an ntt on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), 200 cycles of latency
      - within 64 cycles
@@ -131,23 +131,23 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,960 cycles with two constant slots per context and two conversion passes in flight, the same in the run on the present RTL (19,939 before, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,576, element-wise 2,127, key port 12,714, conversion 13,643, key generator 8,106
+     - 18,709 cycles with three conversion buffers (18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,325, element-wise 2,143, key port 12,711, conversion 12,960, key generator 8,096
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,936 cycles on the RTL of this release (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); busy counters of the previous release's run: lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
+     - 18,936 cycles on the RTL of this release, with the two lane queues as before them (18,937 in the previous release), met by 1,032 (19,836 before the two constant slots); busy counters of the previous release's run: lanes 16,512, butterflies 15,360, transform engine 16,550, element-wise 2,015, key port 15,320, conversion 13,931, key generator 14,744
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 25,364 cycles, missed by 5,396 (K21); lanes 16,512, butterflies 15,360, transform engine 17,104, element-wise 2,043, key port 23,934, conversion 11,663, key generator 23,320
+     - 24,753 cycles, missed by 4,785 (K21), 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,884, element-wise 2,086, key port 23,351, conversion 11,050, key generator 22,737
      - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 25,607 cycles, missed by 5,639 (K21); lanes 16,512, butterflies 15,360, transform engine 17,212, element-wise 1,858, key port 12,711, conversion 18,374, key generator 8,101
+     - 23,516 cycles, missed by 3,548 (K21), 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 17,052, element-wise 1,873, key port 12,711, conversion 14,994, key generator 8,131
      - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 22,148 cycles, missed by 2,180 (K21); lanes 16,512, butterflies 15,360, transform engine 17,027, element-wise 2,034, key port 12,711, conversion 16,075, key generator 8,144
+     - 21,199 cycles, missed by 1,231 (K21), 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,752, element-wise 2,066, key port 12,711, conversion 13,828, key generator 8,141
      - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported
@@ -163,19 +163,19 @@ The measured figures are given in the following table, each with the make target
      - ``make test-dma`` (``test_stream_rate``)
    * - Key generator, accepted bytes per cycle at the worst primes (just above a power of two), first to last row write
      - at least 64
-     - W64 full 73.1 (20 bit) and 72.8 (60 bit); W32 full 67.3 and 67.2 (20 and 31 bit); W64 layout 68.6 and 68.5; W32 layout 64.0 and 64.0, with no margin (K18)
+     - W64 full 73.5 (20 bit) and 73.0 (60 bit); W32 full 68.7 and 68.9 (20 and 31 bit); W64 layout 72.1 and 71.5; W32 layout 64.0 and 64.0, with no margin (K18). The lowest of 24 runs over the stream seeds of generators 20 to 31 at both primes (``test_rate_seeds``) is 72.0 (W64 full), 68.1 (W32 full), 70.9 (W64 layout) and 64.0 (W32 layout)
      - ``make test-prng-w64``, ``make test-prng-w32``, ``make test-prng-w64_layout``, ``make test-prng-w32_layout``
    * - Conversion passes back to back, three identical passes handed over in a row, W64 full, N = 2^12: extension of 2 primes to 6 and of 6 to 2, lift of 7, t/q step of 4 to 2, digit of c = 2
      - 64 products per cycle (768, 768, 448, 896 and 512 term cycles)
-     - 778.5, 810.5, 458.5, 896 and 650.5 cycles between done pulses (K13); one pass alone 829, 867, 497, 955 and 693
+     - 768, 768, 448, 896 and 512 cycles between done pulses, each equal to its term cycles (778.5, 810.5, 458.5, 896 and 650.5 with two y buffers); one pass alone 819, 827, 487, 955 and 563. By the stage counters of the unit testbench the terms of the three digit passes issued in 1,536 of 1,586 busy cycles, the other 50 being the fill and drain of the stream
      - ``make perf-bconv-w64``
-   * - Conversion passes back to back, W32 layout
+   * - Conversion passes back to back, W64 layout and W32 layout
      - 64 products per cycle
-     - 6,144, 6,144, 3,584 and 7,168, each equal to its term cycles; digit 4,864 against 4,096
-     - ``make test-bconv-w32_layout``
+     - 6,144, 6,144, 3,584, 7,168 and 4,096 on both, each equal to its term cycles (W32 layout digit 4,864 with two y buffers; W64 layout not run back to back before)
+     - ``make test-bconv-w64_layout``, ``make test-bconv-w32_layout``
    * - Inner-product pass of one limb, 3 digits, N = 2^12, without and with partial sums
      - about 2 cycles per row read
-     - W64 full 665 and 772 cycles (576 and 704 read cycles), W32 full 348 and 402 (288 and 352)
+     - W64 full 635 and 772 cycles (576 and 704 read cycles), W32 full 334 and 402 (288 and 352)
      - ``make perf-bconv-w64``, ``make perf-bconv-w32``
    * - Automorphism of one limb, cycles per limb in a stream of limbs
      - a few passes over the limb's rows
@@ -778,12 +778,12 @@ The earlier module results are given in the following table.
      -  
      - ``make synth-unit-rp_ecc_dec``
    * - rp_bconv at W64 layout (8 columns)
-     - +5 ps
-     - 1,000,162 cells, 67,236 flops, 122,595 um^2 (32 RAM macros 3,813 um^2); bare netlist -2,208 ps on the scratchpad grant net of fanout 25 (K8)
+     - +23 ps
+     - 754,366 cells, 66,839 flops, 105,884 um^2, with three y, key and v buffers; bare netlist -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (K8). On the RTL before the third buffer the same run gave +7 ps, 752,780 cells and 65,613 flops, and -2,131 ps bare on the scratchpad grant net
      - ``make synth-bconv-w64_layout``
    * - rp_bconv_col, W64, one column
-     - +1 ps
-     - 122,962 cells, 7,673 flops, 14,478 um^2; bare netlist -382 ps from a control input port, which is a register inside rp_bconv
+     - +3 ps
+     - 96,494 cells, 7,699 flops, 12,286 um^2, with the v registers of three buffers; the latest path is the MAC multiplier into the target sum; bare netlist -238 ps from a control input port, which is a register inside rp_bconv
      - ``make synth-unit-rp_bconv_col``
    * - rp_spad at W64 layout (rp_spad_syn)
      - +24 ps

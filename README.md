@@ -36,8 +36,7 @@ CI, and no known issue is a data corruption or a hang. The measured figures, eac
 configuration that measured it, are given below and in `doc/results.rst`. The known issues of
 `doc/verification.rst` list every target that is missed and every item that is not built, with its figure and
 reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 (K4), the
-cycles between conversion passes (K13), the exactness count in full on every Table 1 set (K17) and the CI time
-(K26). Layout is made unit by unit and by repeated parts rather than as whole tops, the gate-level round trip
+exactness count in full on every Table 1 set (K17) and the CI time (K26). Layout is made unit by unit and by repeated parts rather than as whole tops, the gate-level round trip
 on a whole layout-size netlist has not passed, and the full-size builds are synthesized unit by unit (K3, K14,
 K31).
 
@@ -148,25 +147,25 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 94.9% | `make test-busy-w64-12` |
-| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 97.5% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
-| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.0% / 97.3% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
-| One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,306.1 cycles per limb, 98.6% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
-| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 95.0% / 97.5% / 98.6% | `make perf-ntt-0` |
+| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 96.0% | `make test-busy-w64-12` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 98.7% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
+| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.5% / 98.4% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
+| One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,212.1 cycles per limb, 99.8% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
+| Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 96.1% / 98.7% / 99.8% | `make perf-ntt-0` |
 | Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY (K5) | `make test-top-w64-test_dma_rate` |
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.982, stores 1.000 / 1.000 | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -327 cycles; 7 cycles (W64 layout) | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | A load, an ntt and an add on another set queued behind a ksw, an auto and a modup, start(B) - start(A) and cycles until B reaches its unit, both layout builds | within 64 cycles | at most 14 and 13 cycles | `make test-ksw-<build>-test_sets_behind_ksw`, `-auto`, `-modup` |
-| A load, an ntt and an add on another set written to the ring 1,000 cycles after a ksw or auto issued, both layout builds | within 64 cycles of reaching the decoder | issued 7 cycles after the decoder takes each; their lane work then queues behind the key switch's (K20) | `make test-ksw-<build>-test_sets_mid_ksw`, `-test_sets_mid_auto` |
+| A load, an ntt and an add on another set written to the ring 1,000 cycles after a ksw or auto issued, both layout builds | within 64 cycles of reaching the decoder | issued 7 cycles after the decoder takes each; the ntt on the lanes 4 cycles after its issue and the add 2,096 to 3,648, against 11,957 to 17,230 when their lane work queued behind the key switch's (K20) | `make test-ksw-<build>-test_sets_mid_ksw`, `-test_sets_mid_auto` |
 | A ninth command, on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), both layout builds | within 64 cycles | 7 (W64 layout) / 7 (W32 layout) cycles, with 16 contexts | `make test-review-<build>-test_review_eighth_behind_ksw` |
 | Key-record read beside table reads and a key stream | within 64 cycles | at most 4 cycles | `make test-dma` |
 | Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.990 (W64 layout) / 0.998 (W32 layout), with 64 load slots on the key port | `make test-review-<build>-test_review_stream_rate_500` |
-| Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2 | 64 products per cycle | 778.5 / 810.5 / 896 cycles between passes, against 768 / 768 / 896 (K13) | `make perf-bconv-w64` |
-| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,960 cycles | `make test-ksw-w64-test_ksw_target_w24` |
-| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,936 / 25,364 / 25,607 / 22,148 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
-| Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 72.8 (W64 full), 67.2 (W32 full), 64.0 (W32 layout, no margin, K18) | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
+| Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
+| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,709 cycles | `make test-ksw-w64-test_ksw_target_w24` |
+| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,936 (before the third conversion buffer) / 24,753 / 23,516 / 21,199 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
 | Exactness over 10^5 coefficients per Table 1 set and command, 8 lanes, full prime lists, N = 2^10 | exact outside the guard band | met on the W64 N = 2^12 set on the conversion path (100,352 per command, none wrong); the other sets not measured in full (K17), none of their checked coefficients wrong | `make test-exact-path-w64_exact-12`, `make test-exact-full`, `make test-exact` |
