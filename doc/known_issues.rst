@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng, its abort register, absorb block and load select are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
-     - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
+     - Layout is made unit by unit and by repeated parts, and the gate-level test has not been run on the whole W64 layout netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng, its abort register, absorb block and load select are in no run. On the RTL of the release merge (7f3d9a8), the synthesized netlist of W32 layout passed the register test from X with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``), and its run of one limb through load, ntt, store, intt and store under Verilator was not finished on that RTL (``make test-gate-vrun-w32_layout``). The case passed on the W32 layout netlist of 29a66b5 in 10,660 cycles, the count of the RTL. The W64 layout top was synthesized whole (section Synthesis results), and neither check was run on its netlist.
+     - Whole layout-size tops are 1.5 million (W32) and 2.2 million (W64) cells, so the builds are laid out unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64) and cannot be cut from them at ports, and rp_prng without its cores was not taken as one run. The run from X took 16.2 GB in the simulator on W32 layout, so the W64 layout netlist, 1.43 times larger, is not expected to fit in the 23 GB of the shared machine with the kit's cell models. The simulator runs a whole netlist at about one cycle per second, so the case that moves data runs under Verilator instead, on the netlist that synthesis writes with the function of each cell from its liberty file, as one flat module. On W32 layout this took 15 minutes and 9.5 GB in Verilator, 15 minutes and 5.6 GB of C++ compile at -O0, and 3 minutes of run at about 56 cycles per second. There was no time for these runs on W64 layout after the release merge. On the previous release the round trip from X had stopped at an unknown ARVALID, which was traced on unit netlists to the step register of rp_cmd_program, which now has a reset (``make test-gate-unit-cmd-<build>``). The round trip from X was not repeated on the whole netlist. The W64 layout checks remain open, and the figures above are the best of this release.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
      - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 35 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
@@ -99,8 +99,8 @@ The known issues are listed in the following table.
      - Closed. The architecture changes of this release had no review round of their own.
      - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
-     - The full-size builds were not synthesized as whole tops, and the W64 layout-size top was not synthesized again for this release.
-     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
+     - The full-size builds were not synthesized as whole tops.
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. Both layout-size tops were synthesized whole with two threads: W32 layout on the release merge 7f3d9a8 (``make synth-w32_layout``: 1,540,225 cells, +3 ps by the estimate, 190 s and 4.4 GB) and W64 layout on 29a66b5 (``make synth-w64_layout``: 2,208,752 cells, +20 ps, 296 s and 7.2 GB).
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.

@@ -424,30 +424,43 @@ those of the changed RTL. The rows of rp_cmd and rp_dma at full size predate the
      - 3.0 min, 1.7 GB
      - ``make synth-prng-w32``
 
-The layout-size tops synthesized as whole tops on the current RTL, with every unit, are given in the
-following table.
+The layout-size tops synthesized as whole tops on the RTL of this release, with every unit, are given in the
+following table. The runs were made with two threads by the rule of the gate-level test, whose netlist is the
+same as that of ``make synth-<build>``; the wall time and peak memory are those of the synthesizer alone.
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
+   * - Module, RTL
      - Cells
-     - Area (RAM macros, their area)
+     - Area (RAM macros)
      - Slack, estimate / bare
      - Worst bare path
      - Wall time, peak memory
      - Make target
-   * - rp_top_w32_layout, every unit
-     - 1,482,622 (336,335 flip-flops)
-     - 397,280 (753 macros, 186,150)
-     - +9 / -798 ps
-     - ``u_top.u_bconv.u_term.back_block_q[0]`` to ``u_top.u_bconv.slot_meta_q[0][13]``
-     - 17.8 min, 3.9 GB
+   * - rp_top_w32_layout, release merge 7f3d9a8
+     - 1,540,225 (341,802 flip-flops)
+     - 429,396 (957 macros)
+     - +3 / -7,420 ps
+     - ``u_top.u_scale.u_store.wdata_q[31]`` to the write data of a macro of ``u_mac``
+     - 190 s, 4.4 GB
      - ``make synth-w32_layout``
+   * - rp_top_w32_layout, 29a66b5
+     - 1,500,664 (339,170 flip-flops)
+     - 422,992 (931 macros)
+     - +8 / -9,595 ps
+     - ``u_top.u_scale.u_store.wdata_q[14]`` to ``u_top.u_scale.u_store.u_dst_prime`` (register array)
+     - 177 s, 4.6 GB
+     - ``make synth-w32_layout``
+   * - rp_top_w64_layout, 29a66b5
+     - 2,208,752 (338,090 flip-flops)
+     - 547,955 (996 macros)
+     - +20 / -5,684 ps
+     - ``u_top.u_scale.u_store.wdata_q[63]`` to the write data of a macro of ``u_aux``
+     - 296 s, 7.2 GB
+     - ``make synth-w64_layout``
 
-The W64 layout-size top (``make synth-w64_layout``) was not synthesized again for this release. It took 8.6 GB
-in synthesis before, which leaves no room under the limit of 9 GB of virtual memory that one synthesis run is
-given on the shared machine, and the one run allowed more went to rp_bconv at W64 full.
+The W64 layout top was not synthesized on the release merge.
 
 The whole layout-size tops of earlier releases are given in the following table. The rows marked "without
 conversion" were run before rp_bconv and rp_scale joined the top level.
@@ -462,6 +475,13 @@ conversion" were run before rp_bconv and rp_scale joined the top level.
      - RAM macros (area)
      - Area
      - Make target
+   * - rp_top_w32_layout, every unit, previous release (17.8 min, 3.9 GB)
+     - +9 / -798 ps
+     - 1,482,622
+     - 336,335
+     - 753 (186,150 um^2)
+     - 397,280 um^2
+     - ``make synth-w32_layout``
    * - rp_top_w64_layout, every unit, before the DMA, multiplier and automorphism changes of the previous release
      - +37 ps / not timed
      - 2,576,494
@@ -1511,8 +1531,102 @@ The SHAKE128 core is the same in both builds, so its W64 run stands for both. Ev
 context number was laid out again on the RTL of this release, with 16 contexts. The lane slice, the
 conversion column, rp_lane with one lane, the SHAKE128 core and the rejection sampler carry none, and their
 runs were made on earlier RTL of the same function: the lane slice, the column and rp_lane with one lane before
-each Montgomery multiplier kept its own q register, which is a synthesis attribute. The gate-level results are
-given in K3.
+each Montgomery multiplier kept its own q register, which is a synthesis attribute. The gate-level results of
+the whole tops are given in section Gate-level results.
+
+Gate-level results
+------------------
+
+The gate-level test takes the synthesized netlist of a whole layout-size top with the RAM macro models of
+``rtl/sim`` through two checks. ``make test-gate-x-<build>`` runs the register test in the simulator with the
+kit's cell models, every register starting at X, and the harness asserts that the valid and ready outputs of
+the three ports and the interrupt are known at every clock edge after reset. ``make test-gate-vrun-<build>``
+moves data through the datapath. It loads one limb at N = 2^10, runs ntt, stores the result, runs intt and
+stores again, and compares both stored images, the six completion records, RETIRED, IRQ_STATUS and ``irq_o``
+with the model (``dv/tests/rp_gate_case.py``). It runs under Verilator from a random two-state start
+(``+verilator+rand+reset+2``, seed 1), with the host steps, the memory images and the write logs in files, and
+the harness's watchdog fails the run after 100,000 cycles. ``make test-gate-vrun-rtl-<build>`` runs the same
+case on the RTL, where it takes 10,660 cycles after reset on W32 layout, the same count as on the netlist.
+
+The kit's register models clock through pins that only their specify blocks drive, which Verilator ignores.
+Synthesis therefore also writes a model of each cell from the function of its liberty entry, and the netlist
+with these functions in place of its cells as one flat module (``TOP.flat.sv``, see ``tools/``), which
+Verilator reads. The same netlist as cell instances had taken Verilator 15.4 GB before it wrote any C++, and
+with the cells as expressions but long names it wrote 2.5 GB of C++ whose compile was stopped at 19 GB. The
+model is compiled at -O0 on two jobs, and Verilator's renaming of identifiers (``--protect-ids``) shortens
+the C++ to 563 MB.
+
+The whole tops synthesized for these runs are given in the following table. Wall time and peak memory are
+those of the synthesizer alone and of the flat netlist step, with two threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, RTL
+     - Cells (registers, RAM macros)
+     - Slack, estimate / bare
+     - Synthesis, wall time and peak memory
+     - Flat netlist, wall time and peak memory
+   * - W32 layout, release merge 7f3d9a8
+     - 1,540,225 (341,802, 957)
+     - +3 / -7,420 ps
+     - 190 s, 4.4 GB
+     - 128 s, 8.4 GB
+   * - W32 layout, 29a66b5
+     - 1,500,664 (339,170, 931)
+     - +8 / -9,595 ps
+     - 177 s, 4.6 GB
+     - 110 s, 8.0 GB
+   * - W64 layout, 29a66b5
+     - 2,208,752 (338,090, 996)
+     - +20 / -5,684 ps
+     - 296 s, 7.2 GB
+     - 157 s, 12.6 GB
+
+The worst bare paths of all three run from the write-data register of rp_scale's store stage
+(``u_top.u_scale.u_store.wdata_q``) into its RAM macros and register arrays, a net that the netlist leaves for
+layout to buffer. The estimate with that buffering meets the clock.
+
+The checks are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Build, RTL
+     - Result
+     - Run
+     - Make target
+   * - Control outputs known after reset, from X
+     - W32 layout, 7f3d9a8
+     - passed: every valid and ready output and the interrupt known at each of the 752 clock edges after reset
+     - 565 s and 16.2 GB for compile and run, about 1.5 cycles per second
+     - ``make test-gate-x-w32_layout``
+   * - One limb through load, ntt, store, intt and store, random two-state start
+     - W32 layout, 7f3d9a8
+     - not finished
+     -
+     - ``make test-gate-vrun-w32_layout``
+   * - The same
+     - W32 layout, 29a66b5
+     - passed: 10,660 cycles after reset, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - Verilator 15.2 min and 9.5 GB, C++ 15.4 min and 5.6 GB, run 192 s at 55.6 cycles per second in 128 MB
+     - ``make test-gate-vrun-w32_layout``
+   * - Control outputs known after reset, from X
+     - W64 layout
+     - not run (see below)
+     -
+     - ``make test-gate-x-w64_layout``
+   * - One limb through load, ntt, store, intt and store, random two-state start
+     - W64 layout
+     - not run (see below)
+     -
+     - ``make test-gate-vrun-w64_layout``
+
+The W64 layout netlist has 1.43 times the cells of W32 layout. Its run from X was not made, because the
+simulator took 16.2 GB for the W32 layout netlist and the shared machine has 23 GB. Its Verilator run was not
+made because Verilator's step takes the memory lock for about 15 minutes on W32 layout and the C++ compile
+another 15, and the time after the release merge went to the W32 layout runs and the resynthesis.
 
 Formal proofs
 -------------
