@@ -1546,15 +1546,15 @@ stores again, and compares both stored images, the six completion records, RETIR
 with the model (``dv/tests/rp_gate_case.py``). It runs under Verilator from a random two-state start
 (``+verilator+rand+reset+2``, seed 1), with the host steps, the memory images and the write logs in files, and
 the harness's watchdog fails the run after 100,000 cycles. ``make test-gate-vrun-rtl-<build>`` runs the same
-case on the RTL, where it takes 10,660 cycles after reset on W32 layout, the same count as on the netlist.
+case on the RTL, where it took 10,460 cycles after reset on W32 layout on the release merge and 10,660 on 29a66b5, the counts of the netlist runs.
 
 The kit's register models clock through pins that only their specify blocks drive, which Verilator ignores.
 Synthesis therefore also writes a model of each cell from the function of its liberty entry, and the netlist
 with these functions in place of its cells as one flat module (``TOP.flat.sv``, see ``tools/``), which
 Verilator reads. The same netlist as cell instances had taken Verilator 15.4 GB before it wrote any C++, and
-with the cells as expressions but long names it wrote 2.5 GB of C++ whose compile was stopped at 19 GB. The
+with the cells as expressions but long names it wrote 2.5 GB of C++, whose compile at -O1 was stopped when it and Verilator together held 19 GB of the 23 GB of the machine. The
 model is compiled at -O0 on two jobs, and Verilator's renaming of identifiers (``--protect-ids``) shortens
-the C++ to 563 MB.
+the C++ to 563 MB on W32 layout.
 
 The whole tops synthesized for these runs are given in the following table. Wall time and peak memory are
 those of the synthesizer alone and of the flat netlist step, with two threads.
@@ -1604,8 +1604,8 @@ The checks are given in the following table.
      - ``make test-gate-x-w32_layout``
    * - One limb through load, ntt, store, intt and store, random two-state start
      - W32 layout, 7f3d9a8
-     - not finished
-     -
+     - passed: 10,460 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - Verilator 15.8 min and 9.7 GB, C++ 11.2 min and 3.1 GB, run 165 s at 63.4 cycles per second in 131 MB
      - ``make test-gate-vrun-w32_layout``
    * - The same
      - W32 layout, 29a66b5
