@@ -100,7 +100,7 @@ The known issues are listed in the following table.
      - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
      - The full-size builds were not synthesized as whole tops.
-     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. Both layout-size tops were synthesized whole with two threads: W32 layout on the release merge 7f3d9a8 (``make synth-w32_layout``: 1,540,225 cells, +3 ps by the estimate, 190 s and 4.4 GB) and W64 layout on 29a66b5 (``make synth-w64_layout``: 2,208,752 cells, +20 ps, 296 s and 7.2 GB).
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). ``make synth-units-all`` was run for every unit but the W32 conversion array, one unit at a time (section Synthesis results), and rp_lane at both full sizes was synthesized on the present RTL (``make synth-lane-w64``: 3,731,812 cells, +69 ps, 17 minutes and 11.0 GB; ``make synth-lane-w32``: 2,219,890 cells, +0 ps, 10 minutes and 6.1 GB). The rows of rp_cmd and rp_dma at full size predate the 16 contexts and the key port's 64 load slots. Both layout-size tops were synthesized whole: W32 layout on the release merge 7f3d9a8 (``make synth-w32_layout``: 1,540,225 cells, +3 ps by the estimate, 190 s with two threads and 4.4 GB) and W64 layout on the release merge (``make synth-w64_layout``: 2,214,432 cells, +52 ps, 420 s with one thread and 6.5 GB).
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.

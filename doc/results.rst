@@ -425,8 +425,9 @@ those of the changed RTL. The rows of rp_cmd and rp_dma at full size predate the
      - ``make synth-prng-w32``
 
 The layout-size tops synthesized as whole tops on the RTL of this release, with every unit, are given in the
-following table. The runs were made with two threads by the rule of the gate-level test, whose netlist is the
-same as that of ``make synth-<build>``; the wall time and peak memory are those of the synthesizer alone.
+following table. The runs were made with two threads (W64 layout on the release merge with one), by
+``make synth-<build>`` or by the rule of the gate-level test, which writes the same netlist. The wall time and
+peak memory are those of the synthesizer alone.
 
 .. list-table::
    :header-rows: 1
@@ -452,6 +453,13 @@ same as that of ``make synth-<build>``; the wall time and peak memory are those 
      - ``u_top.u_scale.u_store.wdata_q[14]`` to ``u_top.u_scale.u_store.u_dst_prime`` (register array)
      - 177 s, 4.6 GB
      - ``make synth-w32_layout``
+   * - rp_top_w64_layout, release merge 7f3d9a8 (one thread)
+     - 2,214,432 (341,420 flip-flops)
+     - 552,509 (1,034 macros)
+     - +52 / -5,684 ps
+     - ``u_top.u_scale.u_store.wdata_q[63]`` to the write data of a macro of ``u_aux``
+     - 420 s, 6.5 GB
+     - ``make synth-w64_layout``
    * - rp_top_w64_layout, 29a66b5
      - 2,208,752 (338,090 flip-flops)
      - 547,955 (996 macros)
@@ -459,8 +467,6 @@ same as that of ``make synth-<build>``; the wall time and peak memory are those 
      - ``u_top.u_scale.u_store.wdata_q[63]`` to the write data of a macro of ``u_aux``
      - 296 s, 7.2 GB
      - ``make synth-w64_layout``
-
-The W64 layout top was not synthesized on the release merge.
 
 The whole layout-size tops of earlier releases are given in the following table. The rows marked "without
 conversion" were run before rp_bconv and rp_scale joined the top level.
@@ -1556,8 +1562,8 @@ with the cells as expressions but long names it wrote 2.5 GB of C++, whose compi
 model is compiled at -O0 on two jobs, and Verilator's renaming of identifiers (``--protect-ids``) shortens
 the C++ to 563 MB on W32 layout.
 
-The whole tops synthesized for these runs are given in the following table. Wall time and peak memory are
-those of the synthesizer alone and of the flat netlist step, with two threads.
+The whole tops synthesized in this release are given in the following table. Wall time and peak memory are
+those of the synthesizer alone and of the flat netlist step, with two threads unless noted.
 
 .. list-table::
    :header-rows: 1
@@ -1577,13 +1583,18 @@ those of the synthesizer alone and of the flat netlist step, with two threads.
      - +8 / -9,595 ps
      - 177 s, 4.6 GB
      - 110 s, 8.0 GB
+   * - W64 layout, release merge 7f3d9a8
+     - 2,214,432 (341,420, 1,034)
+     - +52 / -5,684 ps
+     - 420 s, 6.5 GB (one thread)
+     - not written
    * - W64 layout, 29a66b5
      - 2,208,752 (338,090, 996)
      - +20 / -5,684 ps
      - 296 s, 7.2 GB
      - 157 s, 12.6 GB
 
-The worst bare paths of all three run from the write-data register of rp_scale's store stage
+The worst bare paths of all four run from the write-data register of rp_scale's store stage
 (``u_top.u_scale.u_store.wdata_q``) into its RAM macros and register arrays, a net that the netlist leaves for
 layout to buffer. The estimate with that buffering meets the clock.
 
