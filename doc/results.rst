@@ -1636,8 +1636,8 @@ The checks are given in the following table.
 
 The W64 layout netlist has 1.43 times the cells of W32 layout. Its run from X was not made, because the
 simulator took 16.2 GB for the W32 layout netlist and the shared machine has 23 GB. Its Verilator run was not
-made because Verilator's step takes the memory lock for about 15 minutes on W32 layout and the C++ compile
-another 15, and the time after the release merge went to the W32 layout runs and the resynthesis.
+made because Verilator's step takes the memory lock for about 16 minutes on W32 layout and the C++ compile
+another 11 to 15, and the time after the release merge went to the W32 layout runs and the resynthesis.
 
 Formal proofs
 -------------
