@@ -49,7 +49,7 @@ The known issues are listed in the following table.
      - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
    * - K14
      - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
-     - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,211 cells, +12 ps; ``make synth-bconv_col-w32``: 33,288 cells, +25 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 66,833 cells, +129 ps; ``make synth-bconv_ctrl-w32``: 63,911 cells, +58 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.3 million at W32 full (128 columns). The parts were synthesized on ``2b4618d``, and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
+     - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,494 cells, +3 ps; ``make synth-bconv_col-w32``: 33,977 cells, +7 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 71,436 cells, +181 ps; ``make synth-bconv_ctrl-w32``: 68,501 cells, +174 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.4 million at W32 full (128 columns). The parts were synthesized on the final RTL (``a9b8cd2``), and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
    * - K15
      - rp_scale_store.sv (593 lines of logic) stands at the split of about 600 lines. rp_bconv_ctrl.sv, rp_twf.sv, rp_cmd_program.sv, rp_dma_store.sv and rp_dma_port.sv are below it. Lines of logic are counted here as the non-blank lines that are not comments, assertions included.
      - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg.
@@ -100,7 +100,7 @@ The known issues are listed in the following table.
      - They were reviewed the same way as the plan (two conversion passes in flight with two constant slots per context, the separate walker of loads and stores, the shared key-stream walk and the read shares of the key port), which gave the design review rows RV1 to RV3, each with its test in ``dv/tests/test_review.py``.
    * - K31
      - The full-size builds were not synthesized as whole tops, and the W64 layout-size top was not synthesized again for this release.
-     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). Every unit of both full-size builds was synthesized one at a time, rp_bconv by its parts, and each row of section Synthesis results names the commit of its RTL. rp_cmd and rp_dma at full size now carry 16 contexts and the key port's 64 load slots (``make synth-cmd-w64``: 143,005 cells, +16 ps; ``make synth-dma-w64``: 373,501 cells, +2 ps, both by the estimate). The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
+     - A whole full-size top would take more than rp_bconv at W64 full alone, which ran out of the 13 GB that one run may take on the shared machine (K14). Every unit of both full-size builds was synthesized one at a time, rp_bconv by its parts, and each row of section Synthesis results names the commit of its RTL. rp_cmd and rp_dma at full size now carry 16 contexts and the key port's 64 load slots (``make synth-cmd-w64``: 152,613 cells, +7 ps; ``make synth-dma-w64``: 373,501 cells, +2 ps, both by the estimate). The W32 layout-size top was synthesized again with every unit on the RTL of the previous release (``make synth-w32_layout``, +9 ps by the estimate, -798 ps bare on a path of rp_bconv). The W64 layout-size top took 8.6 GB in synthesis before, which did not fit beside the layout runs of this release.
    * - K32
      - Closed. Random-start runs on the coverage model of W32 layout fired assertions at time 0, before the testbench drove the reset: with the old harness and seed 1, ``test_load_store_roundtrip`` met 143 assertion failures at 0 ps in rp_cmd_ctx, rp_csr_count, rp_prng, rp_bconv_col, rp_ntt_core, rp_scale_store and rp_spad_arb, although the test passed its own checks.
      - The testbench started its clock and wrote rst_ni in its first coroutine, so under Verilator the port and the flops began from random values and the first clock edge reached the design before the reset. The harness (``dv/tb/rp_tb_top.sv``) now passes no clock edge to the design until rst_ni has been low at a falling clock edge, and drops the design's reset there, so every flop is reset before its first clock edge. A first version that only held the reset from time 0 removed the failures at 0 ps, but ``write_in_range`` of ``rtl/rp_ram_1r1w.sv`` line 200 still fired at the first clock edge with seed 1, because the RAM wrappers have no reset input: their range assertions (``rtl/rp_ram_1r1w.sv`` lines 200 and 202, ``rtl/rp_ram_sp.sv`` line 202) cannot be disabled in reset, and ``low_half_cancels`` (``rtl/rp_mont.sv`` line 308) has no ``disable iff`` either. With the final harness ``test_registers`` and ``test_reset_mid_traffic`` passed with seed 1 and ``test_registers`` with seed 3 on a coverage model of W32 layout, and ``make test-top-w32_layout-test_registers``, ``make test-rand-w32_layout-test_reset_mid_traffic-s1`` and ``make test-top-w64_layout-test_halt_drain_reset`` passed on the simulator. The five cases passed with seed 3 on the first version; CI runs them with seed 3 (``make cov-vrand-w32_layout-<case>``) beside the simulator's seed 1. The other tests were not rerun on the final harness.
@@ -112,7 +112,7 @@ The known issues are listed in the following table.
      - The command unit now has 16 contexts, of which conversions take the first eight, so the case of design review RV2 (seven loads behind a ksw, then an ntt on a third set) starts the ntt 7 cycles after the last load on both layout builds, against 301 and 237 cycles with eight contexts (``make test-review-<build>-test_review_eighth_behind_ksw``, in CI on W64 layout). rp_cmd grows from 125,779 to 144,104 cells at W64 layout (``make synth-cmd-w64_layout``, estimate +19 ps). Conversion constant slots for 16 contexts and a fetch window and retirement queue of 32 were not built.
    * - K35
      - Closed. The synthesis estimates of the full-size units were measured with the earlier port constraints and with 128-word 1R1W arrays in fakeregfile_128x64.
-     - Every full-size row of section Synthesis results was synthesized again with the port delays on the virtual clock that follows the clock tree and with a 128-word array on two rows of fakeregfile_64x64. With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fell (rp_scale at W64 layout from +196 to +29 ps on the old mapping). The estimate still meets the clock in every row.
+     - Every full-size row of section Synthesis results was synthesized again with the port delays on the virtual clock that follows the clock tree and with a 128-word array on two rows of fakeregfile_64x64, and the estimate meets the clock in every row. With the port delays on the virtual clock synthesis no longer credits the inputs with the tree's depth, so the estimates of input paths fell (rp_scale at W64 layout from +196 to +29 ps on the old mapping).
    * - K36
      - The range assertions of the RAM wrappers (``rp_ram_1r1w``, ``rp_ram_sp``) and ``low_half_cancels`` of rp_mont carry no reset term.
      - The wrappers have no reset input. The assertions hold because the top-level testbench gives the design no clock edge before its reset, which also ended the time-0 failures of the random-start runs (K32); a harness that clocks the design before reset would see them fire.
@@ -121,7 +121,7 @@ The known issues are listed in the following table.
      - The stage lines of the lane slice and the delay line of the conversion column, the largest of them, are now packed arrays (section `Simulation speed`_). The rest were left, because at the top level the Python testbench, not the model, takes most of the time.
    * - K38
      - Closed. The equivalence job took the unknown values of the RTL reference as don't-care for the whole unit once the reference writer listed any, so a pass said only that the netlist agreed with the RTL wherever the RTL's value was known.
-     - The flop FIFO now reads its entries as an AND-OR, so a read pointer past the depth of a FIFO that is not a power of two deep (40 and 42 in rp_dma) reads zero rather than an unknown word. Its assertions are unchanged, and ``make test-fifo``, ``make test-dma``, the rp_dma mutant rows and the two FIFO proofs pass. Every equivalence job now requires the netlist to match every unknown value of the RTL, and rp_dma is decided in 67 s at W64 layout and 79 s at W32 layout (``make equiv-dma-<build>``), where it had found no answer in 20 minutes. The unknowns that the reference writer still lists are the defaults of case and if chains that a later select masks, an index of rp_dma_read_issue driven only by constants, and full and parallel cases of rp_scale_store. Every run of the layout table made on the RTL of this release passed under it, and the runs marked "recorded" there were checked with the earlier setting.
+     - The flop FIFO now reads its entries as an AND-OR, so a read pointer past the depth of a FIFO that is not a power of two deep (40 and 42 in rp_dma) reads zero rather than an unknown word. Its assertions are unchanged, and ``make test-fifo``, ``make test-dma``, the rp_dma mutant rows and the two FIFO proofs pass. Every equivalence job now requires the netlist to match every unknown value of the RTL, and rp_dma is decided in 67 s at W64 layout and 79 s at W32 layout (``make equiv-dma-<build>``), where it had found no answer in 20 minutes. The unknowns that the reference writer still lists are the defaults of case and if chains that a later select masks, an index of rp_dma_read_issue that only constants drive, an index of rp_ntt, and full and parallel cases of rp_scale_store. No unit needs them taken as don't-care: every run of the layout table made on the RTL of this release passed with them required to match, and the runs marked "recorded" there were checked with the earlier setting.
    * - K39
      - A transform on another set waits behind the program transforms that the transform engine has already taken (design review LQ3). In ``test_lanes_engine_backlog`` an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 3,113 cycles after its issue on W64 layout against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``), so that case is a known failure there. On W32 layout it ends 2,810 cycles after its issue, within its bound of 2,989. Before the program queue was held back the figures were 7,561 (W64 layout) and 9,830 (W32 layout), and 10,741 on W64 layout with one lane queue.
      - A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed, so a walked transform waits behind at most three program transforms. A limit of two meets the bound by the same reasoning but took the ksw target from 18,962 to 22,215 cycles, above its 19,968, so three was kept.

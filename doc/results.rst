@@ -243,37 +243,37 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-csr-w32``
      - ``2b4618d``
    * - rp_cmd, W64 full
-     - 143,005 (36,116 flip-flops)
-     - 29,549 (99 macros, 9,334)
-     - +16 / -7,532 ps
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]`` to ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[8]``
-     - 21 s, 0.5 GB
+     - 152,613 (37,885 flip-flops)
+     - 34,015 (139 macros, 12,631)
+     - +7 / -7,566 ps
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[2]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[3]``
+     - 20 s, 0.5 GB
      - ``make synth-cmd-w64``
-     - ``2b4618d``
+     - ``8f3bef9``
    * - rp_cmd, W32 full
-     - 143,102 (36,134 flip-flops)
-     - 29,563 (99 macros, 9,334)
-     - +21 / -7,267 ps
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[3]`` to ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[8]``
-     - 22 s, 0.5 GB
+     - 151,522 (37,903 flip-flops)
+     - 33,784 (137 macros, 12,466)
+     - +20 / -7,163 ps
+     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]`` to ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[3]``
+     - 40 s, 0.5 GB
      - ``make synth-cmd-w32``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_lane_ctrl, W64 full
-     - 17,976 (346 flip-flops)
-     - 2,108
-     - +47 / +174 ps
-     - meets the clock
-     - 13 s, 0.2 GB
+     - 19,299 (715 flip-flops)
+     - 2,292
+     - +47 / -145 ps
+     - ``u_ctrl.head_q[0]`` to ``ew_uop_o[39]``
+     - 3 s, 0.3 GB
      - ``make synth-lane_ctrl-w64``
-     - recorded before ``29a66b5``
+     - ``a9b8cd2``
    * - rp_lane_ctrl, W32 full
-     - 17,976 (346 flip-flops)
-     - 2,108
-     - +47 / +174 ps
-     - meets the clock
-     - 14 s, 0.2 GB
+     - 19,299 (715 flip-flops)
+     - 2,292
+     - +47 / -145 ps
+     - ``u_ctrl.head_q[0]`` to ``ew_uop_o[39]``
+     - 4 s, 0.3 GB
      - ``make synth-lane_ctrl-w32``
-     - recorded before ``29a66b5``
+     - ``a9b8cd2``
    * - rp_lane, W64 full
      - 3,727,842 (283,546 flip-flops)
      - 470,154 (24 macros, 5,504)
@@ -307,37 +307,37 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-ew-w32``
      - ``2b4618d``
    * - rp_ntt with rp_twf, W64 full
-     - 944,782 (111,961 flip-flops)
-     - 348,715 (1,120 macros, 234,185)
-     - +14 / -1,103 ps
-     - ``u_ntt.u_twf.u_spread.g_slice[0].raddr_q[6]`` to ``u_ntt.u_twf.u_spread.g_slice[0].u_table_ram macro raddr_in[6]``
-     - 12.5 min, 2.4 GB
+     - 979,643 (111,059 flip-flops)
+     - 486,513 (1856 macros, 369,212)
+     - +2 / -5,174 ps
+     - ``u_ntt.u_twf.a_written_q[2]`` to ``u_ntt.u_twf.g_a_ram[0].u_a_ram macro raddr_in[5]``
+     - 3.4 min, 3.1 GB
      - ``make synth-ntt-w64``
-     - recorded before ``29a66b5``
+     - ``8f3bef9``
    * - rp_ntt with rp_twf, W32 full
-     - 941,676 (129,083 flip-flops)
-     - 277,956 (856 macros, 161,535)
-     - +13 / -852 ps
-     - ``u_ntt.u_core.gen_tile_q[27]`` to ``u_ntt.u_core.next_q[46]``
-     - 5.5 min, 2.4 GB
+     - 960,896 (127,166 flip-flops)
+     - 346,135 (1632 macros, 228,521)
+     - +10 / -4,032 ps
+     - ``u_ntt.u_twf.chain_prime_q[4]`` to ``u_ntt.u_twf.u_const.g_const[0].u_const_ram macro raddr_in[4]``
+     - 2.9 min, 3.0 GB
      - ``make synth-ntt-w32``
-     - recorded before ``29a66b5``
+     - ``8f3bef9``
    * - rp_twf, W64 full
-     - 519,688 (43,832 flip-flops)
-     - 268,796 (736 macros, 202,538)
-     - +30 / -1,103 ps
-     - ``u_twf.u_spread.g_slice[0].raddr_q[6]`` to ``u_twf.u_spread.g_slice[0].u_table_ram macro raddr_in[6]``
-     - 9.0 min, 1.7 GB
+     - 579,135 (44,955 flip-flops)
+     - 408,828 (1472 macros, 337,565)
+     - +7 / -5,467 ps
+     - ``u_twf.a_written_q[3]`` to ``u_twf.g_a_ram[0].u_a_ram macro raddr_in[5]``
+     - 1.9 min, 2.1 GB
      - ``make synth-twf-w64``
-     - recorded before ``29a66b5``
+     - ``8f3bef9``
    * - rp_twf, W32 full
-     - 509,064 (63,003 flip-flops)
-     - 197,622 (472 macros, 129,889)
-     - +6 / -638 ps
-     - ``u_twf.u_pool_mul.g_lane[55].u_mont.m_q[18]`` to ``u_twf.u_pool_mul.g_lane[55].u_mont.total_sum_high_q[14]``
-     - 3.3 min, 1.3 GB
+     - 533,902 (61,040 flip-flops)
+     - 266,062 (1248 macros, 196,874)
+     - +2 / -5,137 ps
+     - ``u_twf.a_written_q[2]`` to ``u_twf.g_a_ram[0].u_a_ram macro raddr_in[4]``
+     - 1.7 min, 2.0 GB
      - ``make synth-twf-w32``
-     - recorded before ``29a66b5``
+     - ``8f3bef9``
    * - rp_spad, W64 full
      - 244,726 (27,097 flip-flops)
      - 3,460,311 (1024 macros, 3,434,350)
@@ -387,21 +387,21 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-dma_port-w32``
      - ``2b4618d``
    * - rp_scale, W64 full
-     - 23,928 (833 flip-flops)
-     - 127,686 (456 macros, 125,486)
-     - +28 / -43,987 ps
+     - 45,911 (848 flip-flops)
+     - 213,214 (912 macros, 209,143)
+     - +3 / -90,645 ps
      - ``u_scale.u_store.est_wdata_q[127]`` to ``u_scale.u_store.u_est macro wdata_in[63]``
-     - 37 s, 0.3 GB
+     - 13 s, 0.5 GB
      - ``make synth-scale-w64``
-     - recorded before ``29a66b5``
+     - ``2b4618d``
    * - rp_scale, W32 full
-     - 11,295 (820 flip-flops)
-     - 90,245 (324 macros, 89,161)
-     - +57 / -30,133 ps
+     - 36,321 (841 flip-flops)
+     - 111,995 (1264 macros, 108,871)
+     - +2 / -127,087 ps
      - ``u_scale.u_store.est_wdata_q[95]`` to ``u_scale.u_store.u_est macro wdata_in[31]``
-     - 26 s, 0.2 GB
+     - 23 s, 0.5 GB
      - ``make synth-scale-w32``
-     - recorded before ``29a66b5``
+     - ``2b4618d``
    * - rp_bconv whole, W64 full
      - not reached
      - 
@@ -419,37 +419,37 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-bconv-w32``
      - recorded before ``29a66b5``
    * - rp_bconv_col, one column of 64 (W64) or 128 (W32), W64 full
-     - 96,211 (7,553 flip-flops)
-     - 12,227
-     - +12 / -331 ps
-     - ``u_column.constant_q[23]`` to ``u_column.mac_carry_q[47]``
-     - 19 s, 0.4 GB
+     - 96,494 (7,699 flip-flops)
+     - 12,286
+     - +3 / -238 ps
+     - ``front_i[170]`` to ``u_column.u_y_mul.xy_sum_q[93]``
+     - 25 s, 0.4 GB
      - ``make synth-bconv_col-w64``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_bconv_col, one column of 64 (W64) or 128 (W32), W32 full
-     - 33,288 (3,987 flip-flops)
-     - 4,407
-     - +25 / -291 ps
-     - ``u_column.u_y_mul.t_s2_q[67]`` to ``u_column.u_y_mul.m_sum_q[30]``
-     - 6 s, 0.2 GB
+     - 33,977 (4,069 flip-flops)
+     - 4,469
+     - +7 / -268 ps
+     - ``u_column.u_red.u_t_add.g_stage[1].sum_q[2]`` to ``u_column.u_red.u_first.m_sum_q[30]``
+     - 7 s, 0.2 GB
      - ``make synth-bconv_col-w32``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_bconv_ctrl, rp_bconv without its columns, with rp_bconv_result, W64 full
-     - 66,833 (18,356 flip-flops)
-     - 112,670 (564 macros, 102,895)
-     - +129 / -46,633 ps
-     - ``u_ctrl.u_term.high_q`` to ``mac_const_req_o[15]``
-     - 9 s, 0.5 GB
+     - 71,436 (18,451 flip-flops)
+     - 157,374 (756 macros, 146,925)
+     - +181 / -87,769 ps
+     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.block_q[23]``
+     - 17 s, 0.6 GB
      - ``make synth-bconv_ctrl-w64``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_bconv_ctrl, rp_bconv without its columns, with rp_bconv_result, W32 full
-     - 63,911 (17,160 flip-flops)
-     - 112,129 (564 macros, 102,895)
-     - +58 / -46,629 ps
-     - ``u_ctrl.u_term.high_q`` to ``mac_const_req_o[15]``
-     - 7 s, 0.5 GB
+     - 68,501 (17,245 flip-flops)
+     - 156,830 (756 macros, 146,925)
+     - +174 / -93,023 ps
+     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.block_q[89]``
+     - 14 s, 0.6 GB
      - ``make synth-bconv_ctrl-w32``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_bconv_result, the result rows inside rp_bconv_ctrl, W64 full
      - 243 (14 flip-flops)
      - 14,844 (180 macros, 14,834)
@@ -457,7 +457,7 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``high_i`` to ``u_result.ready_q[4]``
      - 1 s, 0.1 GB
      - ``make synth-bconv_result-w64``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_bconv_result, the result rows inside rp_bconv_ctrl, W32 full
      - 243 (14 flip-flops)
      - 14,844 (180 macros, 14,834)
@@ -465,7 +465,7 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``high_i`` to ``u_result.ready_q[4]``
      - 1 s, 0.1 GB
      - ``make synth-bconv_result-w32``
-     - ``2b4618d``
+     - ``a9b8cd2``
    * - rp_auto, W64 full
      - 106,754 (10,256 flip-flops)
      - 26,457 (184 macros, 15,164)
@@ -483,21 +483,21 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-auto-w32``
      - ``2b4618d``
    * - rp_prng, W64 full
-     - 617,624 (154,195 flip-flops)
-     - 93,160 (4 macros, 1,101)
-     - +62 / +414 ps
+     - 614,859 (154,207 flip-flops)
+     - 93,740 (8 macros, 1,835)
+     - +2 / +48 ps
      - meets the clock
-     - 5.6 min, 1.7 GB
+     - 1.7 min, 1.8 GB
      - ``make synth-prng-w64``
-     - recorded before ``29a66b5``
+     - ``a9b8cd2``
    * - rp_prng, W32 full
-     - 721,351 (153,466 flip-flops)
-     - 98,310 (4 macros, 1,101)
-     - +95 / +96 ps
-     - meets the clock
-     - 3.0 min, 1.7 GB
+     - 726,957 (153,491 flip-flops)
+     - 101,040 (16 macros, 1,319)
+     - +7 / -639 ps
+     - ``u_prng.u_seq.u_walk.position_q[1]`` to ``u_prng.u_seq.u_prime macro raddr_in[4]``
+     - 72 s, 1.9 GB
      - ``make synth-prng-w32``
-     - recorded before ``29a66b5``
+     - ``a9b8cd2``
 
 The layout-size tops synthesized as whole tops on the current RTL, with every unit, are given in the
 following table.
@@ -630,12 +630,30 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - Bare slack
      - Largest fanout on the path
      - Make target
+   * - rp_scale, W32 full
+     - ``u_scale.u_store.est_wdata_q[95]``
+     - ``u_scale.u_store.u_est macro wdata_in[31]``
+     - -127,087 ps
+     - 1248
+     - ``make synth-scale-w32``
+   * - rp_bconv_ctrl, W32 full
+     - ``u_ctrl.u_term.high_q``
+     - ``u_ctrl.block_q[89]``
+     - -93,023 ps
+     - 581
+     - ``make synth-bconv_ctrl-w32``
    * - rp_scale, W64 full
      - ``u_scale.u_store.est_wdata_q[127]``
      - ``u_scale.u_store.u_est macro wdata_in[63]``
      - -90,645 ps
      - 896
      - ``make synth-scale-w64``
+   * - rp_bconv_ctrl, W64 full
+     - ``u_ctrl.u_term.high_q``
+     - ``u_ctrl.block_q[23]``
+     - -87,769 ps
+     - 582
+     - ``make synth-bconv_ctrl-w64``
    * - rp_ew, W64 full
      - ``u_ew.read_pipe_q[3][6]``
      - ``u_ew.g_operand[2].g_half[0].u_ram macro waddr_in[1]``
@@ -648,18 +666,6 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - -53,183 ps
      - 540
      - ``make synth-ew-w32``
-   * - rp_bconv_ctrl, W64 full
-     - ``u_ctrl.u_term.high_q``
-     - ``mac_const_req_o[15]``
-     - -46,633 ps
-     - 388
-     - ``make synth-bconv_ctrl-w64``
-   * - rp_bconv_ctrl, W32 full
-     - ``u_ctrl.u_term.high_q``
-     - ``mac_const_req_o[15]``
-     - -46,629 ps
-     - 388
-     - ``make synth-bconv_ctrl-w32``
    * - rp_dma, W64 full
      - ``u_dma.u_ct.g_store.u_store.p_valid_q``
      - ``u_dma.u_ct.g_store.u_store.u_buffer.g_column[0].u_ram macro wen_in``
@@ -697,17 +703,41 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - 93
      - ``make synth-bconv_result-w64``
    * - rp_cmd, W64 full
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]``
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[8]``
-     - -7,532 ps
-     - 65
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[2]``
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[3]``
+     - -7,566 ps
+     - 66
      - ``make synth-cmd-w64``
    * - rp_cmd, W32 full
+     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]``
      - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[3]``
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[8]``
-     - -7,267 ps
+     - -7,163 ps
      - 66
      - ``make synth-cmd-w32``
+   * - rp_twf, W64 full
+     - ``u_twf.a_written_q[3]``
+     - ``u_twf.g_a_ram[0].u_a_ram macro raddr_in[5]``
+     - -5,467 ps
+     - 150
+     - ``make synth-twf-w64``
+   * - rp_ntt with rp_twf, W64 full
+     - ``u_ntt.u_twf.a_written_q[2]``
+     - ``u_ntt.u_twf.g_a_ram[0].u_a_ram macro raddr_in[5]``
+     - -5,174 ps
+     - 41
+     - ``make synth-ntt-w64``
+   * - rp_twf, W32 full
+     - ``u_twf.a_written_q[2]``
+     - ``u_twf.g_a_ram[0].u_a_ram macro raddr_in[4]``
+     - -5,137 ps
+     - 37
+     - ``make synth-twf-w32``
+   * - rp_ntt with rp_twf, W32 full
+     - ``u_ntt.u_twf.chain_prime_q[4]``
+     - ``u_ntt.u_twf.u_const.g_const[0].u_const_ram macro raddr_in[4]``
+     - -4,032 ps
+     - 64
+     - ``make synth-ntt-w32``
    * - rp_auto, W32 full
      - ``u_auto.g_slice[0].write_copy_q``
      - ``u_auto.g_slice[0].fill_copy_q[2]``
@@ -720,6 +750,12 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - -1,048 ps
      - 26
      - ``make synth-auto-w64``
+   * - rp_prng, W32 full
+     - ``u_prng.u_seq.u_walk.position_q[1]``
+     - ``u_prng.u_seq.u_prime macro raddr_in[4]``
+     - -639 ps
+     - 16
+     - ``make synth-prng-w32``
    * - rp_lane, W32 full
      - ``u_lane.g_lane[17].u_slice.twiddle_q[82]``
      - ``u_lane.g_lane[17].u_slice.u_second.xy_sum_q[47]``
@@ -732,18 +768,30 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - -411 ps
      - 45
      - ``make synth-lane-w64``
-   * - rp_bconv_col, W64 full
-     - ``u_column.constant_q[23]``
-     - ``u_column.mac_carry_q[47]``
-     - -331 ps
-     - 38
-     - ``make synth-bconv_col-w64``
    * - rp_bconv_col, W32 full
-     - ``u_column.u_y_mul.t_s2_q[67]``
-     - ``u_column.u_y_mul.m_sum_q[30]``
-     - -291 ps
-     - 26
+     - ``u_column.u_red.u_t_add.g_stage[1].sum_q[2]``
+     - ``u_column.u_red.u_first.m_sum_q[30]``
+     - -268 ps
+     - 30
      - ``make synth-bconv_col-w32``
+   * - rp_bconv_col, W64 full
+     - ``front_i[170]``
+     - ``u_column.u_y_mul.xy_sum_q[93]``
+     - -238 ps
+     - 60
+     - ``make synth-bconv_col-w64``
+   * - rp_lane_ctrl, W32 full
+     - ``u_ctrl.head_q[0]``
+     - ``ew_uop_o[39]``
+     - -145 ps
+     - 111
+     - ``make synth-lane_ctrl-w32``
+   * - rp_lane_ctrl, W64 full
+     - ``u_ctrl.head_q[0]``
+     - ``ew_uop_o[39]``
+     - -145 ps
+     - 111
+     - ``make synth-lane_ctrl-w64``
    * - rp_spad, W32 full
      - ``req_i[27089]``
      - ``rsp_o[40994]``
@@ -1321,8 +1369,9 @@ under these constraints.
 Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
 pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make
 equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The commit is that of the RTL a run was made
-on. A commit marked "recorded" is the commit that entered the figures of a run of an earlier session, whose
-RTL was not kept with it. The runs are given in the following table.
+on. A commit marked "recorded" is the one that entered the figures of an earlier run, whose RTL was not kept
+with it, and "RTL changed since" marks a run whose unit was changed in the final RTL of the release after it.
+The runs are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1346,14 +1395,14 @@ RTL was not kept with it. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W64 layout, rp_cmd
-     - 166,113
-     - 50.3%
-     - +351.5 / +37.3 ps
-     - +987.1 / +11.1 ps
+     - 173,633
+     - 50.7%
+     - +257.1 / +40.1 ps
+     - +957.4 / +11.2 ps
      - 0
      - pass
-     - equal
-     - ``2b4618d``
+     - not run
+     - ``8f3bef9``
    * - W64 layout, rp_dma
      - 170,225
      - 48.3%
@@ -1380,16 +1429,16 @@ RTL was not kept with it. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``2b4618d``, RTL changed since
    * - W64 layout, rp_ntt
-     - 199,477
-     - 38.7%
-     - +383.7 / +33.0 ps
-     - +1,024.7 / +10.1 ps
+     - 216,355
+     - 39.5%
+     - +385.8 / +27.5 ps
+     - +1,062.6 / +4.8 ps
      - 0
      - pass
      - equal
-     - ``d7492a4`` (recorded)
+     - ``a9b8cd2``
    * - W64 layout, rp_ew
      - 52,339
      - 51.1%
@@ -1427,14 +1476,14 @@ RTL was not kept with it. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W64 layout, rp_bconv_col (one of eight)
-     - 102,214
-     - 31.3%
-     - +173.9 / +54.2 ps
-     - +653.0 / +22.3 ps
+     - 103,946
+     - 31.1%
+     - +161.9 / +55.2 ps
+     - +630.5 / +21.7 ps
      - 0
      - pass
      - equal
-     - ``8561bfa`` (recorded)
+     - ``a9b8cd2``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
      - 52,614
      - 12.8%
@@ -1460,8 +1509,8 @@ RTL was not kept with it. The runs are given in the following table.
      - +1,181.5 / +28.6 ps
      - 0
      - pass
-     - equal
-     - ``2f52ed8`` (recorded)
+     - not run
+     - ``8f3bef9``
    * - W64 layout, rp_prng_sampler (one of twelve)
      - 42,000
      - 54.5%
@@ -1488,7 +1537,7 @@ RTL was not kept with it. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``42f16fb``
+     - ``42f16fb``, RTL changed since
    * - W32 layout, rp_csr
      - 15,351
      - 48.8%
@@ -1499,14 +1548,14 @@ RTL was not kept with it. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W32 layout, rp_cmd
-     - 164,184
-     - 50.2%
-     - +366.2 / +39.0 ps
-     - +1,010.5 / +9.2 ps
+     - 172,799
+     - 50.5%
+     - +211.4 / +42.0 ps
+     - +940.3 / +13.4 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``8f3bef9``
    * - W32 layout, rp_dma
      - 143,431
      - 47.8%
@@ -1533,16 +1582,16 @@ RTL was not kept with it. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``2b4618d``, RTL changed since
    * - W32 layout, rp_ntt
-     - 155,463
-     - 40.7%
-     - +580.3 / +40.6 ps
-     - +1,274.9 / +16.8 ps
+     - 162,466
+     - 41.1%
+     - +614.9 / +21.6 ps
+     - +1,231.9 / +18.0 ps
      - 0
      - pass
      - equal
-     - ``0730463`` (recorded)
+     - ``8f3bef9``
    * - W32 layout, rp_ew
      - 52,627
      - 48.3%
@@ -1580,14 +1629,14 @@ RTL was not kept with it. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W32 layout, rp_bconv_col (one of eight)
-     - 35,930
-     - 15.3%
-     - +268.2 / +52.4 ps
-     - +681.4 / +26.3 ps
+     - 36,241
+     - 15.2%
+     - +274.6 / +57.7 ps
+     - +705.9 / +22.4 ps
      - 0
      - pass
      - equal
-     - ``8561bfa`` (recorded)
+     - ``a9b8cd2``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
      - 64,458
      - 19.4%
@@ -1632,7 +1681,7 @@ RTL was not kept with it. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``42f16fb``
+     - ``42f16fb``, RTL changed since
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
 run with a plain commit was checked with the unknown values of the RTL required to match (K38). The runs marked
@@ -1644,7 +1693,7 @@ reorder pick-up, row assembly, bank placement and scratchpad request whole, and 
 (one core's two streams) as ports. Its die is sized for those 16,384 (W64) and 8,192 (W32) input pins rather
 than for its cells, hence the utilization of 2.6% and 4.8%.
 
-Three fixes were made before the runs of this release, and every attempt is given in the following table.
+Four fixes were made before the runs of this release, and every attempt is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1664,6 +1713,12 @@ Three fixes were made before the runs of this release, and every attempt is give
    * - rp_dma, W64 layout, attempt 4 (``make pnr-dma-w64_layout``)
      - hold repair to 20 ps past zero (``HOLD_SLACK_MARGIN`` of the rp_dma runs in the Makefile)
      - pass, 14.0 ps of hold at BC
+   * - rp_cmd, both layout builds, attempt 1 (``a9b8cd2``)
+     - the final RTL, with the job queue of walked transforms (``u_lane_jobs``)
+     - every figure met (174,295 and 172,053 cells, +333.4 / +262.4 ps of setup at WC), equivalence without an answer: two of the eight fakeregfile_32x46 macros of ``u_lane_jobs`` hold bits of the job word that nothing reads, so synthesis left them out, while the reference keeps every macro
+   * - rp_cmd, both layout builds, attempt 2 (``make pnr-cmd-<build>``)
+     - synthesis keeps every RAM macro, also one that nothing reads
+     - the figures of the table, equal with unknown values required to match
    * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
      - 42 fakeregfile_128x64 macros
      - 3,423 router violations, 3,362 of them within 3 um of a fakeregfile_128x64 macro
@@ -1694,7 +1749,10 @@ and macros).
 The SHAKE128 core is the same in both builds, so its W64 run stands for both. The gate-level results are given
 in K3.
 
-Every run of the table was made again on the RTL of this release but those marked "recorded", which were not made again for lack of time.
+The runs marked "recorded" were not made again on the RTL of this release for lack of time. The reference that the
+equivalence checker writes from the RTL is the same at the recorded commit and at the final one for rp_prng_seq at
+both layout builds. It differs for rp_bconv_ctrl at both layout builds and rp_prng_sampler at both layout builds,
+whose runs therefore stand for earlier RTL.
 
 Formal proofs
 -------------

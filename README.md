@@ -188,19 +188,19 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | Run | W64 layout | W32 layout |
 |---|---|---|
 | `csr` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `cmd` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `cmd` | `8f3bef9`, pass, equivalence not run | `8f3bef9`, pass, equal |
 | `dma` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `spad` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `lane_ctrl` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `ntt` | `d7492a4` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `lane_ctrl` | `2b4618d` (RTL changed since), pass, equal | `2b4618d` (RTL changed since), pass, equal |
+| `ntt` | `a9b8cd2`, pass, equal | `8f3bef9`, pass, equal |
 | `ew` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `lane_slice` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `lane_one` | `d41693f`, pass, equal | `2b4618d`, pass, equal |
 | `scale` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `bconv_col` | `8561bfa` (recorded), pass, equal with unknowns as don't-care | `8561bfa` (recorded), pass, equal with unknowns as don't-care |
+| `bconv_col` | `a9b8cd2`, pass, equal | `a9b8cd2`, pass, equal |
 | `bconv_ctrl` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
 | `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
-| `prng_core` | `2f52ed8` (recorded), pass, equal with unknowns as don't-care | the W64 run stands for both |
+| `prng_core` | `8f3bef9`, pass, equivalence not run | the W64 run stands for both |
 | `prng_sampler` | `35a51d1` (recorded), pass, equal with unknowns as don't-care | `35a51d1` (recorded), pass, equal with unknowns as don't-care |
 | `prng_seq` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
-| `prng_writer` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
+| `prng_writer` | `42f16fb` (RTL changed since), pass, equal | `42f16fb` (RTL changed since), pass, equal |
