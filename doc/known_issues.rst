@@ -15,7 +15,7 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion, and each routed netlist is proved equal to its RTL (section Layout results of the results). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``). The abort register, absorb block and load select of rp_prng are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
+     - Layout is made unit by unit and by repeated parts, and the gate-level round trip has not passed on a whole layout-size netlist. Every run of ``make pnr`` of both layout builds passes every criterion (section Layout results of the results, which gives the commit of each run, its equivalence check and the runs that were not made again on the final RTL). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``). The abort register, absorb block and load select of rp_prng are in no run. The synthesized netlist of W32 layout, started from X, passed the register test with every valid and ready output of the three ports and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``, 929 s, on the RTL of the previous release). On that netlist the ntt and intt round trip (``make test-gate-run-w32_layout``) failed from X at its 67th clock edge after reset, when the ct port's ARVALID went unknown, and from a random two-state start it had not reached its first clock edge after 6 minutes. The W64 layout netlist was not synthesized for this release and has not been run.
      - Whole layout-size tops are 1.5 million (W32) and 2.6 million (W64) cells, so the builds are taken unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. rp_prng fixes its count of cores at six, so it cannot be laid out at a reduced size, and whole it synthesizes to 523,957 cells at W64 layout. The glue left out is a 16-bit register, the wiring of the job fields into the absorb input of the cores and a 12-bit select. The unknown ARVALID was traced on unit netlists: rp_dma keeps every control output known from X with the traffic that begins the round trip (``make test-gate-unit-dma-<build>``), while the netlist of rp_cmd left its lane, bconv and auto valids unknown, because the step register of rp_cmd_program had no reset. That register now has a reset, and ``make test-gate-unit-cmd-<build>`` passes on both layout builds with the netlist beside its RTL. That this was the cause at the top is inferred, because the whole-top run was not repeated: its compile peaked at 17 GB and it runs at about 0.9 cycles per second, so the round trip of some ten thousand cycles takes hours of an otherwise idle machine, and the W64 layout netlist took 8.6 GB and 42 minutes of synthesis before. This is the second attempt at the gate-level item, and the miss stands with these figures.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.

@@ -497,10 +497,10 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``u_prng.u_seq.u_walk.position_q[1]`` to ``u_prng.u_seq.u_prime macro raddr_in[4]``
      - 72 s, 1.9 GB
      - ``make synth-prng-w32``
-     - ``a9b8cd2``
+     - ``bc34eb4``, RTL changed since
 
-The layout-size tops synthesized as whole tops on the current RTL, with every unit, are given in the
-following table.
+The W32 layout-size top synthesized as a whole top with every unit, on the RTL of the previous release (K31),
+is given in the following table.
 
 .. list-table::
    :header-rows: 1
