@@ -251,13 +251,13 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-cmd-w64``
      - ``8f3bef9``
    * - rp_cmd, W32 full
-     - 151,522 (37,903 flip-flops)
-     - 33,784 (137 macros, 12,466)
-     - +20 / -7,163 ps
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]`` to ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[3]``
-     - 40 s, 0.5 GB
+     - 150,776 (37,903 flip-flops)
+     - 33,911 (139 macros, 12,631)
+     - +10 / -7,358 ps
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[4]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
+     - 20 s, 0.5 GB
      - ``make synth-cmd-w32``
-     - ``a9b8cd2``
+     - ``22dbb94``
    * - rp_lane_ctrl, W64 full
      - 19,299 (715 flip-flops)
      - 2,292
@@ -709,10 +709,10 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - 66
      - ``make synth-cmd-w64``
    * - rp_cmd, W32 full
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[0]``
-     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[3]``
-     - -7,163 ps
-     - 66
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[4]``
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
+     - -7,358 ps
+     - 65
      - ``make synth-cmd-w32``
    * - rp_twf, W64 full
      - ``u_twf.a_written_q[3]``
