@@ -175,7 +175,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 117 cover points hit and 20 waived by construction, none unhit | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
 | CI time, `.ci/run` from a fresh clone | about half an hour | 53 minutes 59 seconds, 961 passed, 0 failed, with layout runs beside it at a load of 14 to 19 (K26) | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 33 runs pass, 17 at W64 layout and 16 at W32 layout, the chunk writer of rp_prng with two slots among them, and every routed netlist is proved equal to its RTL; the abort register, absorb block and load select of rp_prng are in no run, and the whole tops were not laid out (K3) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 33 of 33 runs pass, 17 at W64 layout and 16 at W32 layout, the chunk writer of rp_prng with two slots among them; 31 routed netlists are proved equal to their RTL, 6 of them with unknown values as don't-care, and those of rp_cmd at W64 layout and rp_prng_core at W64 layout were not checked for lack of time; 8 runs were made on RTL that changed before the release: rp_lane_ctrl at W64 layout, rp_bconv_ctrl at W64 layout, rp_prng_sampler at W64 layout, rp_prng_writer at W64 layout, rp_lane_ctrl at W32 layout, rp_bconv_ctrl at W32 layout, rp_prng_sampler at W32 layout and rp_prng_writer at W32 layout; the abort register, absorb block and load select of rp_prng are in no run, and the whole tops were not laid out (K3) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
@@ -189,19 +189,19 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | Run | W64 layout | W32 layout |
 |---|---|---|
 | `csr` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `cmd` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
+| `cmd` | `8f3bef9`, pass, equivalence not run | `8f3bef9`, pass, equal |
 | `dma` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `spad` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `lane_ctrl` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `ntt` | `d7492a4` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `lane_ctrl` | `2b4618d` (RTL changed since), pass, equal | `2b4618d` (RTL changed since), pass, equal |
+| `ntt` | `a9b8cd2`, pass, equal | `8f3bef9`, pass, equal |
 | `ew` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `lane_slice` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `lane_one` | `d41693f`, pass, equal | `2b4618d`, pass, equal |
 | `scale` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `bconv_col` | `8561bfa` (recorded), pass, equal with unknowns as don't-care | `8561bfa` (recorded), pass, equal with unknowns as don't-care |
+| `bconv_col` | `a9b8cd2`, pass, equal | `a9b8cd2`, pass, equal |
 | `bconv_ctrl` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
 | `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
-| `prng_core` | `2f52ed8` (recorded), pass, equal with unknowns as don't-care | the W64 run stands for both |
+| `prng_core` | `8f3bef9`, pass, equivalence not run | the W64 run stands for both |
 | `prng_sampler` | `35a51d1` (recorded), pass, equal with unknowns as don't-care | `35a51d1` (recorded), pass, equal with unknowns as don't-care |
 | `prng_seq` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
-| `prng_writer` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
+| `prng_writer` | `42f16fb` (RTL changed since), pass, equal | `42f16fb` (RTL changed since), pass, equal |
