@@ -526,6 +526,8 @@ async def case_ecc_error(env, seed=10):
         beats = env.key.read_beats
         stream_beats = key.sizes()["stream"] // 64
         await env.wait_key_beats(beats + 2 * params.n * cfg.word_bytes // 64)
+        # a stream read in flight, because the stream pauses on its window credits
+        await env.wait_stream_read()
         # the error must be armed inside the key window: the ksw still running, its stream unfinished
         if record_of(env, seq) is not None or env.key.read_beats - beats >= stream_beats:
             raise CaseFailure(f"the ksw left its key window before the error was armed: "

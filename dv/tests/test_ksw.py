@@ -51,6 +51,14 @@ class KswEnv(Env):
                                      f"cycles, waiting for {beats}")
             await ClockCycles(self.dut.clk_i, 8)
 
+    async def wait_stream_read(self, max_cycles=50_000):
+        """Wait until a read of the streamed key half is outstanding on key; fail after max_cycles."""
+        start = self.key.cycle
+        while not any(request[1] == 0 for request in self.key.reads):
+            if self.key.cycle - start >= max_cycles:
+                raise kc.CaseFailure(f"no read of the key stream outstanding after {max_cycles} cycles")
+            await ClockCycles(self.dut.clk_i, 1)
+
 
 async def setup(dut, seed=1, **memory):
     env = KswEnv(dut, seed)

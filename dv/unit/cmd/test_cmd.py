@@ -1662,6 +1662,26 @@ async def test_queue_full_lane(dut):
     check(watch.full[UNIT_WALK] > 0, "the walked lane queue never filled")
 
 
+@cocotb.test()
+async def test_queue_full_program_lane(dut):
+    """Eight modups of 50 evaluation-domain limbs, each with its own scratch handle, queue their
+    transforms behind held lanes, which fills the program lane queue, since walked commands no
+    longer pass through it."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 306)
+    watch = QueueWatch(bench, [UNIT_LANE])
+    add_basis(bench, 0, 10, 50, 2, t=257)
+    span = rows_of(bench, 0, 50, 0, 1)
+    wide = rows_of(bench, 0, 50, 1, 1)
+    bench.add(Cmd(OP_LOAD, dst=1, set=0, level=50, polys=1, eval=1, dst_row=0, addr=0x100000))
+    for index in range(8):
+        bench.add(Cmd(OP_MODUP, dst=8 + index, src_a=1, dst_row=span + index * wide,
+                      scratch=20 + index, scratch_row=span + 8 * wide + index * wide,
+                      addr=0x300000 + 0x1000 * index))
+    await hold_until_full(bench, [UNIT_LANE], watch, UNIT_LANE, 15000)
+    check(watch.full[UNIT_LANE] > 0, "the program lane queue never filled")
+
+
 async def stream_bound(dut, held, seed):
     """Seven small ksws behind a held key stream unit: the conversion queue fills first.
 
