@@ -1683,7 +1683,7 @@ The runs are given in the following table.
      - +957.4 / +11.2 ps
      - 0
      - pass
-     - not run
+     - equal
      - ``8f3bef9``
    * - W64 layout, rp_dma
      - 170,225
@@ -1704,14 +1704,14 @@ The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W64 layout, rp_lane_ctrl
-     - 10,344
-     - 4.9%
-     - +514.8 / +73.3 ps
-     - +709.5 / +33.3 ps
+     - 11,947
+     - 5.7%
+     - +372.9 / +72.9 ps
+     - +635.6 / +33.1 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``, RTL changed since
+     - ``7b5d9f3``
    * - W64 layout, rp_ntt
      - 216,355
      - 39.5%
@@ -1791,17 +1791,17 @@ The runs are given in the following table.
      - +1,181.5 / +28.6 ps
      - 0
      - pass
-     - not run
+     - equal
      - ``8f3bef9``
    * - W64 layout, rp_prng_sampler (one of twelve)
-     - 42,000
-     - 54.5%
-     - +1,528.4 / +44.0 ps
-     - +1,635.3 / +22.1 ps
+     - 42,163
+     - 54.7%
+     - +1,513.1 / +55.5 ps
+     - +1,620.4 / +23.4 ps
      - 0
      - pass
      - equal
-     - ``35a51d1`` (recorded)
+     - ``7b5d9f3``
    * - W64 layout, rp_prng_seq
      - 4,027
      - 50.5%
@@ -1857,14 +1857,14 @@ The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W32 layout, rp_lane_ctrl
-     - 6,138
-     - 10.6%
-     - +603.8 / +72.4 ps
-     - +740.5 / +33.1 ps
+     - 7,756
+     - 13.1%
+     - +422.9 / +72.0 ps
+     - +665.8 / +33.1 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``, RTL changed since
+     - ``7b5d9f3``
    * - W32 layout, rp_ntt
      - 162,466
      - 41.1%
@@ -1938,14 +1938,14 @@ The runs are given in the following table.
      - equal
      - ``42f16fb``
    * - W32 layout, rp_prng_sampler (one of twelve)
-     - 39,003
-     - 51.5%
-     - +1,577.5 / +48.5 ps
-     - +1,636.3 / +22.2 ps
+     - 39,914
+     - 51.7%
+     - +1,203.5 / +54.7 ps
+     - +1,535.1 / +24.4 ps
      - 0
      - pass
      - equal
-     - ``35a51d1`` (recorded)
+     - ``7b5d9f3``
    * - W32 layout, rp_prng_seq
      - 15,569
      - 48.1%
