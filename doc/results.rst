@@ -1767,14 +1767,14 @@ The runs are given in the following table.
      - equal
      - ``a9b8cd2``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 52,614
-     - 12.8%
-     - +490.4 / +37.9 ps
-     - +653.4 / +12.0 ps
+     - 56,108
+     - 15.4%
+     - +540.5 / +32.1 ps
+     - +710.4 / +19.6 ps
      - 0
      - pass
      - equal
-     - ``28fbd20`` (recorded)
+     - ``7b5d9f3``
    * - W64 layout, rp_auto
      - 16,664
      - 56.4%
@@ -1920,14 +1920,14 @@ The runs are given in the following table.
      - equal
      - ``a9b8cd2``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 64,458
-     - 19.4%
-     - +707.8 / +43.8 ps
-     - +757.2 / +18.1 ps
+     - 67,277
+     - 21.7%
+     - +702.1 / +41.5 ps
+     - +746.5 / +18.0 ps
      - 0
      - pass
      - equal
-     - ``0730463`` (recorded)
+     - ``7b5d9f3``
    * - W32 layout, rp_auto
      - 21,584
      - 48.1%
