@@ -2131,9 +2131,10 @@ The checks are given in the following table.
      - ``make test-gate-vrun-w64_layout``
 
 The W64 layout netlist has 1.43 times the cells of W32 layout. Its run from X was not made, because the
-simulator took 16.2 GB for the W32 layout netlist and the shared machine has 23 GB. Its Verilator run was not
-made because Verilator's step takes the memory lock for about 16 minutes on W32 layout and the C++ compile
-another 11 to 15, and the time after the release merge went to the W32 layout runs and the resynthesis.
+simulator took 16.2 GB for the W32 layout netlist and the shared machine has 23 GB. Its Verilator run was
+started on the final RTL (559624d, whose flat netlist synthesis wrote with 2,235,842 cells), but the
+Verilator step had not finished after 33 minutes and 16.5 GB of memory, against 16 minutes and 9.7 GB on W32
+layout, and it was stopped at the end of the working time before the C++ compile and the run.
 
 Formal proofs
 -------------
