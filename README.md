@@ -35,8 +35,9 @@ This is not yet release 1.0, because two of the release's own checks are still o
 K31 of `doc/verification.rst`):
 
 - the gate-level test passes on the whole synthesized netlist of W32 layout, from X in the simulator and with
-  one limb through load, ntt, intt and store under Verilator, while the run from X on the W64 layout netlist
-  has not been made (its expected memory is past that of the shared machine);
+  one limb through load, ntt, intt and store under Verilator, while neither has passed on the W64 layout
+  netlist: its run from X was not made, because its expected memory is past that of the shared machine, and
+  the Verilator build of its flat netlist was stopped unfinished after 33 minutes and 16.5 GB;
 - the glue of rp_prng between its six SHAKE128 cores and its chunk writer (a 16-bit abort register, the wiring
   of the job fields into the absorb input of the cores and a 12-bit load select) is in no layout run.
 
