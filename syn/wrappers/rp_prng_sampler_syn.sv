@@ -27,6 +27,7 @@ module rp_prng_sampler_syn #(
     input  logic                                        release_i,
     output logic                                        free_o,
     output logic                                        full_o,
+    output logic [$clog2(rp_pkg::RP_PRNG_CHUNK+1)-1:0] fill_o,
     output logic [                SEQ_W-1:0]            seq_o,
     output logic [rp_pkg::RP_PRNG_CHUNK-1:0][WIDTH-1:0] chunk_o
 );
@@ -48,6 +49,7 @@ module rp_prng_sampler_syn #(
       .release_i (release_i),
       .free_o    (free_o),
       .full_o    (full_o),
+      .fill_o    (fill_o),
       .seq_o     (seq_o),
       .chunk_o   (chunk_o)
   );
