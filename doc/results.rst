@@ -1794,14 +1794,14 @@ The runs are given in the following table.
      - equal
      - ``8f3bef9``
    * - W64 layout, rp_prng_sampler (one of twelve)
-     - 42,163
-     - 54.7%
-     - +1,513.1 / +55.5 ps
-     - +1,620.4 / +23.4 ps
+     - 42,142
+     - 54.6%
+     - +1,478.5 / +49.9 ps
+     - +1,612.0 / +24.3 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``7fffa69``
    * - W64 layout, rp_prng_seq
      - 4,027
      - 50.5%
@@ -1812,14 +1812,14 @@ The runs are given in the following table.
      - equal
      - ``28fbd20`` (recorded)
    * - W64 layout, rp_prng_writer (two slots of twelve)
-     - 39,571
-     - 2.6%
-     - +405.3 / +51.9 ps
-     - +596.2 / +29.8 ps
+     - 43,055
+     - 2.7%
+     - +437.8 / +64.3 ps
+     - +609.8 / +32.8 ps
      - 0
      - pass
      - equal
-     - ``42f16fb``, RTL changed since
+     - ``7fffa69``
    * - W32 layout, rp_csr
      - 15,351
      - 48.8%
@@ -1938,14 +1938,14 @@ The runs are given in the following table.
      - equal
      - ``42f16fb``
    * - W32 layout, rp_prng_sampler (one of twelve)
-     - 39,914
-     - 51.7%
-     - +1,203.5 / +54.7 ps
-     - +1,535.1 / +24.4 ps
+     - 40,519
+     - 51.8%
+     - +1,263.7 / +54.9 ps
+     - +1,576.7 / +19.2 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``7fffa69``
    * - W32 layout, rp_prng_seq
      - 15,569
      - 48.1%
@@ -1956,14 +1956,14 @@ The runs are given in the following table.
      - equal
      - ``0730463`` (recorded)
    * - W32 layout, rp_prng_writer (two slots of twelve)
-     - 18,281
-     - 4.8%
-     - +625.6 / +61.9 ps
-     - +742.2 / +33.0 ps
+     - 18,954
+     - 4.9%
+     - +579.6 / +68.8 ps
+     - +719.2 / +32.9 ps
      - 0
      - pass
      - equal
-     - ``42f16fb``, RTL changed since
+     - ``7fffa69``
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
 run with a plain commit was checked with the unknown values of the RTL required to match (K38). The runs marked
@@ -2031,10 +2031,10 @@ and macros).
 The SHAKE128 core is the same in both builds, so its W64 run stands for both. The gate-level results of
 the whole tops are given in section Gate-level results.
 
-The runs marked "recorded" were not made again on the RTL of this release for lack of time. The reference that the
+The runs of rp_prng_seq, marked "recorded", were not made again on the RTL of this release. The reference that the
 equivalence checker writes from the RTL is the same at the recorded commit and at the final one for rp_prng_seq at
-both layout builds. It differs for rp_bconv_ctrl at both layout builds and rp_prng_sampler at both layout builds,
-whose runs therefore stand for earlier RTL.
+both layout builds. The wrappers of the chunk writer and the rejection sampler carry the fill count between the
+two, which the writer takes in the layout builds, and their runs at ``7fffa69`` were made with these wrappers.
 
 Gate-level results
 ------------------
