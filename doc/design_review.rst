@@ -78,7 +78,7 @@ The findings are listed in the following table.
      - Four Keccak-f rounds in one cycle do not close at 360 MHz.
      - Cannot be built
      - Two stages of two rounds per core, alternating two chunk streams.
-     - ``make synth-prng-w64``: rp_prng at W64 full meets the clock by +68 ps by the synthesis estimate (the bare netlist misses it on the abort fan-out, K22); the accepted-byte rate at the worst primes by ``test_rate_worst_primes`` (``make test-prng-<build>``), 64 or more on every build but W32 layout (K18).
+     - ``make synth-prng-w64``: rp_prng at W64 full meets the clock by +68 ps by the synthesis estimate (the bare netlist misses it on the abort fan-out, K22); the accepted-byte rate at the worst primes by ``test_rate_worst_primes`` (``make test-prng-<build>``), 64 or more on every build, with W32 layout at exactly 64.0 over 24 stream seeds (K18).
    * - R10
      - A standalone INTT spends an extra multiply per coefficient on N^-1.
      - Minor

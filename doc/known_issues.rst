@@ -30,7 +30,7 @@ The known issues are listed in the following table.
      - Closed. A created destination that overlapped its own source at a row offset gave undefined results in rp_ew.
      - The specification now rejects such a command with INVALID (OVERLAP), for the element-wise commands and for ntt and intt into a separate destination. ``test_overlap_elementwise`` (``make test-scale-<build>-test_overlap_elementwise``) checks it at the top level, and the rp_cmd unit test (``make test-cmd``) checks the reason among the invalid reasons.
    * - K8
-     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets, and by up to about 1 ns on logic paths of minimum-size cells. The worst at full size are the operand RAM write address of rp_ew (-53,184 ps, 540 macro pins, ``make synth-ew-w64``), the estimate RAM write data of rp_scale_store (-43,987 ps, 448 macro pins, ``make synth-scale-w64``), the read address of the rp_auto row buffer behind the scratchpad grant (-20,957 ps, K22) and the store buffer write enable of rp_dma_store (-17,134 ps, 192 macro pins, ``make synth-dma-w64``). The paths are listed in section Synthesis results.
+     - Static timing of the bare synthesized netlists misses the clock on unbuffered high-fanout nets, and by up to about 1 ns on logic paths of minimum-size cells. The worst at full size are the operand RAM write address of rp_ew (-53,184 ps, 540 macro pins, ``make synth-ew-w64``), the estimate RAM write data of rp_scale_store (-43,987 ps, 448 macro pins, ``make synth-scale-w64``), the read address of the rp_auto row buffer behind the scratchpad grant (-20,957 ps before its read side was restructured, about -1,050 ps after, K22) and the store buffer write enable of rp_dma_store (-17,134 ps, 192 macro pins, ``make synth-dma-w64``). The paths are listed in section Synthesis results.
      - Synthesis leaves these nets for layout to buffer, and its estimate with that buffering meets the clock in every unit synthesized for this release. The load buffer of rp_dma_load, the local transform buffers of rp_ntt, the twiddle seed table of rp_twf_const and the constant RAMs of rp_lane were split into RAM parts or banks with registered copies of their enables, slots and addresses, so their worst bare paths meet the clock. The twiddle slice tables of rp_twf_spread (-1,103 ps bare at W64 full) meet the clock after the router's buffering, with +1,635.5 ps of setup on the read address at WC in the W64 layout of rp_ntt. rp_ew, rp_scale, rp_dma and rp_auto meet setup at both corners in their layouts (K3), at layout size, with fewer macros on each net than at full size. The other nets at full size were not split.
    * - K9
      - Verilator does not finish compiling the lane array of the full-size builds.
