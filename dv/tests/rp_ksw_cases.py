@@ -506,8 +506,9 @@ async def case_key_error(env, seed=9):
     return "key stream SLVERR: " + ", ".join(statuses)
 
 
-async def case_ecc_error(env, seed=10):
-    """A double error armed while the ksw streams its key, a store alongside that only reads."""
+async def case_ecc_error(env, seed=10, after_stream=False):
+    """A double error armed while the ksw streams its key, or after its stream has ended, with a
+    store alongside that only reads."""
     cfg = env.cfg
     level = 2
     params = toy_params(cfg, 10, 3, seed=seed)
@@ -525,14 +526,23 @@ async def case_ecc_error(env, seed=10):
     if env.timing:
         beats = env.key.read_beats
         stream_beats = key.sizes()["stream"] // 64
-        await env.wait_key_beats(beats + 2 * params.n * cfg.word_bytes // 64)
-        # a stream read in flight, because the stream pauses on its window credits
-        await env.wait_stream_read()
-        # the error must be armed inside the key window: the ksw still running, its stream unfinished
-        if record_of(env, seq) is not None or env.key.read_beats - beats >= stream_beats:
-            raise CaseFailure(f"the ksw left its key window before the error was armed: "
-                              f"{env.key.read_beats - beats} of {stream_beats} stream beats read, "
-                              f"record {record_of(env, seq)}")
+        if after_stream:
+            # the stream of this level read: no stream read in flight and no new beat for a while,
+            # with the last inner products and ModDown still to run
+            await env.wait_key_beats(beats + 2 * params.n * cfg.word_bytes // 64)
+            await env.wait_stream_end(quiet=300)
+            if record_of(env, seq) is not None:
+                raise CaseFailure(f"the ksw retired before the error was armed after its stream: "
+                                  f"record {record_of(env, seq)}")
+        else:
+            await env.wait_key_beats(beats + 2 * params.n * cfg.word_bytes // 64)
+            # a stream read in flight, because the stream pauses on its window credits
+            await env.wait_stream_read()
+            # the error must be armed inside the key window: the ksw still running, its stream unfinished
+            if record_of(env, seq) is not None or env.key.read_beats - beats >= stream_beats:
+                raise CaseFailure(f"the ksw left its key window before the error was armed: "
+                                  f"{env.key.read_beats - beats} of {stream_beats} stream beats read, "
+                                  f"record {record_of(env, seq)}")
     await env.write("ECC_INJECT", 2 | (1 << 8))
     await env.wait_retired()
     record = record_of(env, seq)

@@ -51,6 +51,19 @@ class KswEnv(Env):
                                      f"cycles, waiting for {beats}")
             await ClockCycles(self.dut.clk_i, 8)
 
+    async def wait_stream_end(self, quiet, max_cycles=200_000):
+        """Wait until no stream read is in flight and no read beat has come for quiet cycles."""
+        start = self.key.cycle
+        last_beats, last_change = self.key.read_beats, self.key.cycle
+        while True:
+            if self.key.read_beats != last_beats or any(request[1] == 0 for request in self.key.reads):
+                last_beats, last_change = self.key.read_beats, self.key.cycle
+            elif self.key.cycle - last_change >= quiet:
+                return
+            if self.key.cycle - start >= max_cycles:
+                raise kc.CaseFailure(f"the key stream still ran after {max_cycles} cycles")
+            await ClockCycles(self.dut.clk_i, 1)
+
     async def wait_stream_read(self, max_cycles=50_000):
         """Wait until a read of the streamed key half is outstanding on key; fail after max_cycles."""
         start = self.key.cycle
@@ -181,6 +194,11 @@ async def test_ksw_key_error(dut):
 @cocotb.test(**LONG)
 async def test_ksw_ecc_error(dut):
     await run(dut, kc.case_ecc_error)
+
+
+@cocotb.test(**LONG)
+async def test_ksw_ecc_error_after_stream(dut):
+    await run(dut, lambda env: kc.case_ecc_error(env, after_stream=True))
 
 
 # -----------------------------------------------------------------------------
