@@ -84,8 +84,8 @@ The known issues are listed in the following table.
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI takes longer than the half hour it aims at: the ``.ci/run`` of this release from a fresh clone with an empty home folder took 53 minutes 59 seconds (961 passed, 0 failed) on the 8-core machine, with four to six layout runs beside it at a lower priority and the load at 14 to 19 for most of the run (50 minutes 23 seconds for the previous release, with two layout runs beside it).
-     - Coverage runs under Verilator cost about 2.4 times the simulator's CPU time, and the mutant table holds 91 rows. This release added the unit queue cases of rp_cmd and rp_dma, which every mutant row on those units also runs, and the design review cases RV1 and RV2. The user time of the run (322 minutes) is below that of the previous release (326), so on an idle machine the run is expected near 45 minutes; that was not measured. The mutant rows whose tests are long were not pointed at shorter tests. Two attempts at the half hour were made before this release, and the miss stands with its figure.
+     - Closed. CI took longer than the half hour it aims at: 53 minutes 59 seconds for the previous release, with layout runs beside it at a load of 14 to 19.
+     - On the final RTL of this release ``.ci/run`` from a fresh clone with an empty home folder took 23 minutes 53 seconds on 8 cores and 140 minutes of CPU time (8,106 s user, 279 s system), at a load of 11 to 14 with layout runs beside it, so the half hour and the 200 minutes of CPU time are met (section `CI time`_ of the results). An idle machine was not available for the measurement. By that CPU time a two-core machine would need about 70 minutes, within the 120 minutes of a CI run, which was not measured.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).

@@ -2340,13 +2340,15 @@ simulation (K24).
 CI time
 -------
 
-A ``.ci/run`` of this release on a fresh clone with an empty home folder took 53 minutes 59 seconds on the
-8-core machine, 322 minutes of user time, with four to six layout runs and their equivalence checks beside it at a
-lower priority, which held the load at 14 to 19 for most of the run (K26). It ended with 961 passed and 0
-failed. Against the previous release CI gained the unit queue cases of rp_cmd and rp_dma with their cover
-points, the design review cases RV1 and RV2, which now pass, and the key port's new cases. Its coverage report
-listed the seven exclusions of the configuration functions of ``rtl/rp_pkg.sv`` as matching nothing, because the
-package had grown by three lines; the exclusions were moved to their lines after the run, and ``make
-coverage-report`` on that run's data then gave the table above (98.4% of lines and 98.6% of branches in total,
-every unit at 92.6% of lines or more). 117 cover points were hit, 20 waived by construction and none unhit.
+A ``.ci/run`` of the final RTL (559624d) on a fresh clone with an empty home folder took 23 minutes 53 seconds
+on the 8-core machine, with 8,106 s of user time and 279 s of system time (140 minutes of CPU time, measured
+with ``/usr/bin/time -v``). The machine was not idle: the layout runs of rp_prng and rp_bconv_ctrl ran beside
+it, and the load was 11 to 14 for most of the run. It ended with 975 passed and 1 failed. The failure was the
+cover point ``ksw_ecc/after_stream``, because the ECC case of the key switch now arms its error while a read
+of the key stream is in flight, which hits ``ksw_ecc/during_stream`` on both layout builds. The case
+``test_ksw_ecc_error_after_stream`` was added for the other point and passed on both layout builds, and it
+joined CI on W32 layout; ``.ci/run`` was not repeated after it. Line and branch coverage of that run was 98.3%
+of lines and 98.6% of branches in total, every unit at 92.6% of lines or more, and 119 cover points were hit
+and 21 waived by construction. An earlier run of this release (commit b1c1c8c, 27 minutes 47 seconds, 8,371 s
+of user time) shared its build folder for its first minutes with a stopped run and is not counted.
 
