@@ -383,7 +383,9 @@ themselves live in ``dv/tests/rp_ksw_cases.py`` and also run on the model alone 
    * - ``test_ksw_key_error``
      - SLVERR in the middle of a streamed limb, an ntt and a store alongside that retire OK, the store of dst POISONED
    * - ``test_ksw_ecc_error``
-     - a double error armed by ECC_INJECT once the key stream has carried two limbs, a store alongside that retires OK, ksw ECC_ERROR (patched into the model), the store of dst POISONED; the test fails if the ksw has retired or its streamed half has ended before the error is armed
+     - a double error armed by ECC_INJECT once the key stream has carried two limbs and a read of the stream is in flight, a store alongside that retires OK, ksw ECC_ERROR (patched into the model), the store of dst POISONED; the test fails if the ksw has retired or its streamed half has ended before the error is armed
+   * - ``test_ksw_ecc_error_after_stream``
+     - the same double error armed once the stream of the ksw's level has been read, with no stream read in flight and no key beat for 300 cycles, while the inner products and ModDown still run; the test fails if the ksw has retired before the error is armed
    * - ``test_ksw_reset_mid_switch``
      - a reset while the streamed half is on ``key`` and PERF_PRNG_BUSY has moved, a write to CMD_BASE_LO in the first cycle after reset, then the same ksw again, against the model and by decryption
    * - ``test_ksw_timed``
