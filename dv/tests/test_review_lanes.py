@@ -11,7 +11,7 @@ import rp_model as rm
 import rp_tables as rt
 from rp_env import RING_BASE, TestFailure
 from rp_scale import ScaleRunner
-from test_ksw import KswEnv
+from test_ksw import setup
 from test_scale import SCALE_T, scale_params
 from test_top import LONG, first_cycle_write, load_image
 
@@ -26,16 +26,6 @@ PERF_CYCLES   = 0x070
 # -----------------------------------------------------------------------------
 # Environment and records
 # -----------------------------------------------------------------------------
-
-async def setup(dut, seed=1, **memory):
-    env = KswEnv(dut, seed)
-    await env.start()
-    for port in (env.ct, env.key):
-        for name, value in memory.items():
-            setattr(port, name, value)
-    await env.setup_ring(8)
-    return env
-
 
 def record_of(env, seq):
     record = next((r for r in env.captured if r.get("seq") == seq), None)
