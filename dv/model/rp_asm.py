@@ -26,6 +26,8 @@ OPCODES = {
     "modup":   0x0E,
     "moddown": 0x0F,
     "fence":   0x10,
+    "hoist":   0x12,
+    "hrot":    0x13,
 }
 NAMES = {code: name for name, code in OPCODES.items()}
 
@@ -70,7 +72,7 @@ ALIASES = {
 
 BINARY = ("add", "sub", "mul", "mac")
 UNARY_TRANSFORM = ("ntt", "intt")
-KEYED = ("ksw", "auto", "rescale", "tqscale", "modup", "moddown")
+KEYED = ("ksw", "auto", "rescale", "tqscale", "modup", "moddown", "hoist")
 SCALE = ("rescale", "tqscale", "modup", "moddown")
 
 
@@ -176,6 +178,11 @@ def assemble(line):
         fields.update(dst=dst, src_a=source)
         if sel_a:
             fields["sel_a"] = sel_a
+    elif name == "hrot":
+        if len(positional) != 3:
+            raise AsmError("hrot needs a destination, a source and a raised handle")
+        fields.update(dst=_handle(positional[0])[0], src_a=_handle(positional[1])[0],
+                      src_b=_handle(positional[2])[0])
     elif name in BINARY:
         if len(positional) != 3:
             raise AsmError(f"{name} needs a destination and two sources")
@@ -237,15 +244,21 @@ def disassemble(data):
         return f"store {_h(fields['src_a'])} 0x{fields['addr']:x}"
     if name == "fence":
         return "fence"
+    if name == "hrot":
+        return (f"hrot {_h(fields['dst'])} {_h(fields['src_a'])} {_h(fields['src_b'])} row={fields['dst_row']} "
+                f"key=0x{fields['addr']:x} g={fields['group']} w={fields['window']} k={fields['k']} "
+                f"scratch={_h(fields['scratch'])}@{fields['scratch_row']}")
     if name in BINARY:
         text = (f"{name} {_h(fields['dst'], fields['sel_d'])} {_h(fields['src_a'], fields['sel_a'])} "
                 f"{_h(fields['src_b'], fields['sel_b'])}")
     else:
         text = f"{name} {_h(fields['dst'], fields['sel_d'])} {_h(fields['src_a'], fields['sel_a'])}"
-    if fields["create"] or name in SCALE:
+    if fields["create"] or name in SCALE + ("hoist",):
         text += f" row={fields['dst_row']}"
     if name == "modup":
         text += f" tbl=0x{fields['addr']:x}"
+    if name == "hoist":
+        text += f" key=0x{fields['addr']:x} dnum={fields['dnum']}"
     if name in ("ksw", "auto"):
         text += (f" key=0x{fields['addr']:x} dnum={fields['dnum']} g={fields['group']} "
                  f"w={fields['window']}")

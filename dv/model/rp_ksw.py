@@ -528,7 +528,7 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
     cfg = model.cfg
     if not hasattr(model, "ksw_log"):
         model.ksw_log = []
-    source = model._resident(f["src_a"])
+    source = model._source(f["src_a"])
     if extra_check is not None:
         extra_check(source)
     state = model.sets[source.set]

@@ -122,7 +122,7 @@ CTRL_ENABLE, CTRL_HALT, CTRL_RESUME = 1, 2, 4
 STATUS_IDLE, STATUS_FETCH_ERROR, STATUS_BUSY, STATUS_DRAINED = 1, 2, 4, 8
 IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED = 1, 2, 4
 
-DEST_OPCODES = {0x02, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
+DEST_OPCODES = {0x02, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x12, 0x13}
 KEYED_OPCODES = {0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
 SCALE_OPCODES = {0x0C, 0x0D, 0x0E, 0x0F}
 
@@ -687,10 +687,18 @@ class Handle:
     log_n: int
     primes: list
     poison: list = field(default_factory=lambda: [False] * 3)
+    # a raised handle of hoist: polys counts its digits, its limbs are Q_l then P
+    raised: bool = False
+    dnum: int = 0
+    alpha: int = 0
 
     @property
     def limbs(self):
         return len(self.primes)
+
+    def region_limbs(self):
+        """Limbs of the rows that the handle owns: dnum (l + k) for a raised handle."""
+        return self.dnum * self.limbs if self.raised else self.polys * self.limbs
 
     def shape(self):
         return (self.set, self.level, self.p_flag)
@@ -956,6 +964,17 @@ class Model:
             raise CheckFailed(INV_HANDLE)
         return handle
 
+    def _source(self, number):
+        """A resident operand; only hrot reads a raised handle, as its src_b."""
+        handle = self._resident(number)
+        if handle.raised:
+            raise CheckFailed(INV_SHAPE)
+        return handle
+
+    def _target(self, number):
+        """A resident destination that the command keeps or reads; never a raised handle."""
+        return self._source(number)
+
     def _fits(self, row, limbs, log_n):
         if row + limbs * self.cfg.rows_per_limb(log_n) > self.cfg.rows:
             raise CheckFailed(INV_REGION)
@@ -1046,7 +1065,7 @@ class Model:
 
     # store
     def _op_store(self, f):
-        handle = self._resident(f["src_a"])
+        handle = self._source(f["src_a"])
         addr = f["addr"]
         if addr % 64:
             raise CheckFailed(INV_ALIGN)
@@ -1073,7 +1092,7 @@ class Model:
 
     # ntt, intt
     def _transform(self, f, forward):
-        source = self._resident(f["src_a"])
+        source = self._source(f["src_a"])
         if source.eval == forward:
             raise CheckFailed(INV_DOMAIN)
         dst_number = f["dst"] & 0x3F
@@ -1083,7 +1102,7 @@ class Model:
             self._fits(f["dst_row"], source.polys * source.limbs, source.log_n)
             base = f["dst_row"]
         else:
-            target = self._resident(dst_number)
+            target = self._target(dst_number)
             if target.shape() != source.shape() or target.polys != source.polys:
                 raise CheckFailed(INV_SHAPE)
             base = target.base
@@ -1126,8 +1145,8 @@ class Model:
 
     # add, sub, mul, mac
     def _elementwise(self, f, kind):
-        a = self._resident(f["src_a"])
-        b = self._resident(f["src_b"])
+        a = self._source(f["src_a"])
+        b = self._source(f["src_b"])
         if a.shape() != b.shape():
             raise CheckFailed(INV_SHAPE)
         if a.eval != b.eval:
@@ -1155,7 +1174,7 @@ class Model:
             self._fits(f["dst_row"], count * a.limbs, a.log_n)
             target = None
         else:
-            target = self._resident(dst_number)
+            target = self._target(dst_number)
             if target.shape() != a.shape():
                 raise CheckFailed(INV_SHAPE)
             if target.eval != a.eval:
@@ -1251,7 +1270,7 @@ class Model:
         return self._scale(f, "tqscale")
 
     def _scale(self, f, kind):
-        source = self._resident(f["src_a"])
+        source = self._source(f["src_a"])
         if kind == "rescale" and not self.cfg.has_rescale:
             raise CheckFailed(INV_BUILD)
 
@@ -1398,6 +1417,15 @@ class Model:
     def _psi_of(self, state, prime):
         return state.psi[state.primes.index(prime)]
 
+    # hoist, hrot
+    def _op_hoist(self, f):
+        import rp_hoist
+        return rp_hoist.hoist_command(self, f)
+
+    def _op_hrot(self, f):
+        import rp_hoist
+        return rp_hoist.hrot_command(self, f)
+
     # ksw, auto: their first checks, then UNSUPPORTED
     def _op_keyed(self, f):
         if f["opcode"] == 0x0A and self.keyswitch_built:
@@ -1406,7 +1434,7 @@ class Model:
         if f["opcode"] == 0x0B and self.keyswitch_built:
             import rp_auto_model
             return rp_auto_model.model_hook(self, f)
-        source = self._resident(f["src_a"])
+        source = self._source(f["src_a"])
         if f["opcode"] == 0x0B:
             k = f["k"]
             if k % 2 == 0 or k >= 2 << source.log_n:
