@@ -234,7 +234,7 @@ Word   Bits      Field            Use
 0      [15:8]    dst              destination handle (0 to 63)
 0      [23:16]   src_a            first source handle
 0      [31:24]   src_b            second source handle
-0      [39:32]   scratch          scratch handle (ksw, auto, modup, moddown, rescale, tqscale)
+0      [39:32]   scratch          scratch handle (ksw, auto, modup, moddown, rescale, tqscale, hoist, hrot)
 0      [42:40]   set              parameter set (basis, load)
 0      [55:48]   level            Q primes of a loaded handle
 0      [56]      eval             load: the image is in the evaluation domain
@@ -246,12 +246,12 @@ Word   Bits      Field            Use
 1      [33:32]   sel_d            destination polynomial: 0 all, k + 1 polynomial k
 1      [35:34]   sel_a            polynomial of src_a: 0 all, k + 1 polynomial k
 1      [37:36]   sel_b            polynomial of src_b: 0 all, k + 1 polynomial k
-1      [55:48]   dnum             ksw, auto: digits of the key
-2      [63:0]    addr             load, store: image; basis: table; ksw, auto: key record;
+1      [55:48]   dnum             ksw, auto, hoist: digits of the key
+2      [63:0]    addr             load, store: image; basis: table; ksw, auto, hoist, hrot: key record;
                                   modup: conversion table
-3      [7:0]     group            ksw, auto: digit-group size g
-3      [15:8]    window           ksw, auto: key window w in limb-digits
-3      [63:32]   k                auto: exponent
+3      [7:0]     group            ksw, auto, hrot: digit-group size g
+3      [15:8]    window           ksw, auto, hrot: key window w in limb-digits
+3      [63:32]   k                auto, hrot: exponent
 4      [63:0]    t                tqscale: plaintext modulus
 ====== ========= ================ ==============================================================================
 
@@ -281,6 +281,9 @@ Code   Command     Action
 0x0E   modup       basis extension of ``src_a`` from Q to Q and P into ``dst``
 0x0F   moddown     round(x / P) of ``src_a`` from Q and P to Q into ``dst``
 0x10   fence       no later command issues until every earlier command has retired
+0x12   hoist       ModUp of the last polynomial of ``src_a`` into the raised handle ``dst`` (not yet built)
+0x13   hrot        X to X^k on ``src_a`` with the raised handle ``src_b``, then key switching, into ``dst``
+                   (not yet built)
 ====== =========== ===========================================================================================
 
 Handles
@@ -295,6 +298,9 @@ L = l + k or L = l limbs. Limb j of polynomial i occupies rp_rows_per_limb = N /
 base + (i L + j) N / (2 x lanes). The region of a handle is polys x L x N / (2 x lanes) rows, and a created
 region must end at or below the scratchpad's last row (INVALID, REGION). Overlapping regions are allowed and are
 ordered (section `Ordering`_), so the host may reuse rows freely.
+
+The raised handle that hoist creates is a handle of another kind, with its own layout and rules (section
+`Raised handle`_).
 
 The memory image of a handle is polynomial-major, then limb, then coefficient. A coefficient takes 8 bytes
 (W64) or 4 bytes (W32), little-endian, canonical in [0, q). Limb j of polynomial i starts at
@@ -370,6 +376,10 @@ modup, moddown, rescale, tqscale
 
 ksw, auto
   The checks of section `Checks`_ under `Key switching`_.
+
+hoist, hrot
+  The checks of section `Hoisted rotations`_, which also gives the checks that every other command makes
+  on a raised handle.
 
 Poison
   After its checks pass, a command that reads a poisoned polynomial (a selected operand polynomial, or for mac a
@@ -767,6 +777,166 @@ of the source, a permutation of each limb that needs no arithmetic. k = 2N - 1 m
 The command permutes the evaluation-domain form of every polynomial into its scratch (the c l limbs that auto
 needs beyond ksw) and key-switches that copy. A coefficient-domain src_a is transformed first, and dst is
 returned in the coefficient domain.
+
+Hoisted rotations
+=================
+
+hoist and hrot are specified in this section and are not yet built. Until they are, the block retires both
+opcodes as it retires any opcode that is not defined: INVALID with reason OPCODE, with no traffic, and no handle
+is changed.
+
+A run of rotations of one ciphertext can share the ModUp of its last polynomial. hoist splits the last
+polynomial of src_a into the key's digits, extends every digit to Q_l and P and transforms it, and keeps the
+result in a raised handle. hrot then key-switches X to X^k for src_a with the raised digits in place of a new
+ModUp, so each rotation costs its inner products, its key streams and its ModDown. With k = 1 hrot is a hoisted
+ksw. The commands use the key record, digit-constant table and key material of section `Key switching`_, and
+the permutation of section `Automorphism`_.
+
+Raised handle
+-------------
+
+hoist creates the raised handle r at dst_row. r holds d = ceil(l / alpha) digit polynomials of l + k limbs
+each, in the evaluation domain. Digit j comes first in digit order, then its limbs in the order q_0 to
+q_{l-1}, p_0 to p_{k-1}, so limb m of digit j occupies N / (2 x lanes) rows from base + (j (l + k) + m) N /
+(2 x lanes). Its set, level, dnum and alpha are kept in the handle table with one poison bit.
+
+alpha is known only once the key record has been read, so the region of r is fixed at decode as dnum (l + k)
+limbs, with dnum from the descriptor. This bounds d, because l <= L and dnum = ceil(L / alpha). The region end
+dst_row + dnum (l + k) N / (2 x lanes) is computed without overflow (it reaches 2^23 rows for dnum 255 at
+N = 2^16). The REGION and OVERLAP checks of every command and the ordering of section `Ordering`_ use this
+region for as long as r is resident, even where d < dnum leaves its last rows unwritten. d and alpha are
+written into the handle table when the hoist frees its context, which is before any hrot that reads r issues.
+
+Only hrot reads a raised handle, as its src_b. Every other command that names r as a source, and every command
+that names it as a destination that it keeps or reads (an in-place ntt or intt, a destination with create 0,
+the destination of mac), retires INVALID (SHAPE). That check follows the residency check of the operand
+concerned, ahead of the command's other checks. store of r retires INVALID (SHAPE) the same way. As for any
+destination, such a command poisons r, so every later hrot on it retires POISONED. Every command that creates
+a handle at r's number replaces r, load included, and a command that names r's number as its scratch handle
+leaves it not resident.
+
+hoist
+-----
+
+hoist takes dst (r), src_a (s), scratch, dst_row, scratch_row, dnum and addr (the key record). Its checks run
+before any traffic, in this order:
+
+* src_a resident (HANDLE) and not raised (SHAPE);
+* src_a without the P flag on a set with at least one P prime (SHAPE);
+* addr a multiple of 64 (ALIGN);
+* the region of r at dst_row and the scratch region fit (REGION);
+* the region of r overlaps neither src_a nor the scratch region, the scratch region does not overlap src_a,
+  and the scratch handle differs from src_a and dst (OVERLAP).
+
+r is created when the command issues, so it is then resident and poisoned, and the scratch handle is not
+resident. The command reads the key record and checks it: a record that is not well formed or a descriptor
+dnum that differs from the record's (DNUM), and l > L (LEVEL). Any key of the same set, dnum and alpha serves.
+For every digit the command then reads the digit's block of the digit-constant table at level l, extends the
+digit and transforms the raised limbs. It uses no key material. An evaluation-domain s is transformed into the
+scratch region first. A coefficient-domain s needs no scratch, and its scratch and scratch_row are then
+ignored.
+
+On OK, for every digit j < d, digit j of r holds r_j of section `Result`_ under `Key switching`_ (x modulo D_j
+extended to every Q prime below l and every P prime, with the guard band of modup for base D_j), transformed
+limb by limb with the limb's own prime. The limbs of the digit's own primes hold the residues of x.
+
+hrot
+----
+
+hrot takes dst, src_a (s), src_b (r), scratch, dst_row, scratch_row, addr (the key record), group g,
+window w and k. The descriptor's dnum is not used. Its checks run before any traffic, in this order:
+
+* src_a resident (HANDLE) and not raised (SHAPE);
+* k odd and below 2N (AUTO_K);
+* src_a without the P flag on a set with at least one P prime (SHAPE);
+* src_b resident, raised and of the set of src_a (SHAPE), and of the level of src_a (LEVEL);
+* 1 <= g <= the build's largest group and w >= 1 (WINDOW);
+* addr a multiple of 64 (ALIGN);
+* the dst and scratch regions fit (REGION);
+* the dst region overlaps neither src_a, r nor the scratch region, the scratch region overlaps neither src_a
+  nor r, dst differs from src_b, and the scratch handle differs from src_a, src_b and dst (OVERLAP).
+
+dst is created when the command issues, with two polynomials, level l, no P primes and the set and domain of
+src_a, and the scratch handle is not resident. The command reads the key record and checks it: a record that
+is not well formed, or whose dnum or alpha differs from those of r (DNUM), l > L (LEVEL), and w < min(g, d)
+with d from r (WINDOW). The key streams, groups and window then follow ksw with d taken from r, and the
+command reads no digit-constant table.
+
+Let c be the polynomial count of src_a, src_0 and src_1 its first polynomials, and sigma_k the automorphism
+X to X^k applied limb by limb, in the evaluation domain as the permutation of section `Automorphism`_. For each
+half h and each limb prime p of Q_l and P, the inner product is
+
+.. code-block:: text
+
+   s_h = sum over j < d of sigma_k(digit j of r) x u_{h,j} R^-2      (mod p, evaluation domain)
+
+where u_{h,j} is the key word of half h, digit j and the limb's key limb. The key-switched pair is
+o_h = round(s_h / P) modulo each q_i (i < l) of the inverse transform of s_h, with the guard band of moddown.
+For c = 1 dst holds (o_0, o_1), for c = 2 (sigma_k(src_0) + o_0, o_1) and for c = 3 (sigma_k(src_0) + o_0,
+sigma_k(src_1) + o_1). For an evaluation-domain src_a dst holds the forward transforms of these values, and for
+a coefficient-domain src_a the values themselves. With k = 1 the result equals that of ksw with the same key.
+
+The extension of a digit is centred, so sigma_k of r_j equals the extension of sigma_k(x modulo D_j) wherever
+the estimate takes the exact branch. The result therefore equals that of auto with the same key and k wherever
+no coefficient of a digit of x lies inside the guard band of modup for its base, and inside that band it may
+differ as the estimate may. A key whose half 0 is -a s' + e + P g_j s(X^k) switches a ciphertext under s to
+one under s' that decrypts to m(X^k).
+
+Scratch of hoist and hrot
+-------------------------
+
+The scratch rows of the two commands are given in the following table, in limbs of N / (2 x lanes) rows from
+scratch_row, for c polynomials, level l, k P primes and the descriptor's g and w.
+
+=========== ================================================ ==========================================
+Command     Evaluation-domain src_a                          Coefficient-domain src_a
+=========== ================================================ ==========================================
+hoist       l                                                0
+hrot        2 g + 2 (l + k) + 2 w + 2 k + (c - 1) l          2 g + 2 (l + k) + 2 w + 2 k + c l
+=========== ================================================ ==========================================
+
+hoist needs the coefficient-domain copy of the last polynomial that the extension reads, the first term of
+the scratch of ksw, and r itself holds the raised digits.
+
+The scratch of hrot follows from the l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs of ksw. The copy of the input
+(l) is not needed, because hrot extends nothing. The raised digits of one group (g (l + k)) become a ring of two
+positions of up to g permuted raised limbs each (2 g): the raised limbs of a position are permuted into one
+half of the ring while the inner product of the position before reads the other. The accumulators of both
+halves (2 (l + k)), the key windows (2 w) and the coefficient-domain P accumulators of the fused ModDown (2 k)
+stay as in ksw. The permuted other polynomials of src_a take (c - 1) l, and a coefficient-domain src_a takes l
+more for the forward transform of each of them before its permutation, as in auto. At the ksw target (l = 6,
+k = 2, g = 3, w = 6, c = 2) hrot needs 44 limbs against 74 for auto.
+
+Poison, errors and ordering
+---------------------------
+
+After its checks pass, hoist or hrot retires POISONED without traffic when a polynomial of src_a is poisoned,
+and hrot also when r is poisoned. The destination (r for hoist) is then poisoned.
+
+The errors of the two commands are given in the following table. In every case but INVALID from the checks
+before traffic, the scratch handle is not resident after the command.
+
+============================================== ==============================================================
+Event                                          Effect
+============================================== ==============================================================
+hoist: key record or digit block read error    MEM_ERROR; r poisoned, so every hrot on it retires POISONED
+hoist: uncorrectable scratchpad word read      ECC_ERROR; r poisoned
+hrot: key record or streamed half read error   MEM_ERROR; dst poisoned; r and the other hrot on it are not
+                                               affected
+hrot: uncorrectable word of r                  ECC_ERROR; dst poisoned. r is not poisoned and the word is not
+                                               repaired by the read, so every hrot that reads it retires the
+                                               same way until r is written again, and the host runs the
+                                               hoist again
+hrot: other uncorrectable scratchpad word      ECC_ERROR; dst poisoned
+hrot with dst equal to src_b                   INVALID (OVERLAP); r poisoned, as the destination
+============================================== ==============================================================
+
+hoist writes the whole region of r and its scratch, and hrot reads src_a and r and writes dst and its
+scratch, so the conflicts of section `Ordering`_ apply. Several hrot commands on one r with their own dst and
+scratch handles only read r, so they issue together and overlap on the units. A command that writes r, or rows
+of its region, waits for every hrot in flight that reads r. An hrot waits for the hoist that writes its r to
+free its context, so its record checks see the d and alpha of that hoist.
+
 
 Errors and poison
 =================

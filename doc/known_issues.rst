@@ -125,3 +125,6 @@ The known issues are listed in the following table.
    * - K39
      - A transform on another set waits behind the program transforms that the transform engine has already taken (design review LQ3). In ``test_lanes_engine_backlog`` an ntt of one limb on set 1, written 200 cycles after an evaluation-domain modup of 10 Q limbs on set 2, ends 3,113 cycles after its issue on W64 layout against a bound of 2,995 (977 alone, ``make test-review-w64_layout-test_lanes_engine_backlog``), so that case is a known failure there. On W32 layout it ends 2,810 cycles after its issue, within its bound of 2,989. Before the program queue was held back the figures were 7,561 (W64 layout) and 9,830 (W32 layout), and 10,741 on W64 layout with one lane queue.
      - A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed, so a walked transform waits behind at most three program transforms. A limit of two meets the bound by the same reasoning but took the ksw target from 18,962 to 22,215 cycles, above its 19,968, so three was kept.
+   * - K40
+     - hoist and hrot, the hoisted rotations that share one ModUp, are specified (interface, section Hoisted rotations) and not yet built. The block retires both opcodes INVALID (OPCODE), so every case of ``dv/tests/test_hoist.py`` fails at its first hoist. The cases are listed in ``dv/known_failures.txt`` and run in ``make test-full`` only (``make test-hoist-<build>``, ``make perf-hoist-w64``).
+     - The reference model computes both commands, and ``dv/model/test_hoist_model.py`` (in ``make test-model``) checks it against big integers, auto, ksw and decryption and runs the cases of ``test_hoist.py`` that need no timing on the model alone, where they pass. On the present RTL ``test_hoist_c2_eval`` and ``test_hoist_checks`` were run on W64 layout (``make test-hoist-w64_layout-<case>``) and failed at the first hoist with INVALID (OPCODE), as expected. The other cases, the W32 layout runs and ``make perf-hoist-w64`` were not run. The ECC, reset, HALT and target cases have not run against any design, so their timing choices (the share of the hoist's time at which the error is armed, the progress awaited before the reset or HALT) are untried.
