@@ -802,9 +802,10 @@ q_{l-1}, p_0 to p_{k-1}, so limb m of digit j occupies N / (2 x lanes) rows from
 
 alpha is known only once the key record has been read, so the region of r is fixed at decode as dnum (l + k)
 limbs, with dnum from the descriptor. This bounds d, because l <= L and dnum = ceil(L / alpha). The region end
-dst_row + dnum (l + k) N / (2 x lanes) is computed without overflow (it reaches 2^23 rows for dnum 255 at
-N = 2^16). The REGION and OVERLAP checks of every command and the ordering of section `Ordering`_ use this
-region for as long as r is resident, even where d < dnum leaves its last rows unwritten. d and alpha are
+dst_row + dnum (l + k) N / (2 x lanes) is computed without overflow, because the product alone reaches
+8,355,840 rows (dnum 255, l + k = 64 and 512 rows per limb at N = 2^16 on W64 full). The OVERLAP checks of hrot
+and the ordering of section `Ordering`_ use this region for as long as r is resident, even where d < dnum
+leaves its last rows unwritten. d and alpha are
 written into the handle table when the hoist frees its context, which is before any hrot that reads r issues.
 
 Only hrot reads a raised handle, as its src_b. Every other command that names r as a source, and every command
@@ -838,7 +839,7 @@ ignored.
 
 On OK, for every digit j < d, digit j of r holds r_j of section `Result`_ under `Key switching`_ (x modulo D_j
 extended to every Q prime below l and every P prime, with the guard band of modup for base D_j), transformed
-limb by limb with the limb's own prime. The limbs of the digit's own primes hold the residues of x.
+limb by limb with the limb's own prime. The limbs of the digit's own primes hold x itself, transformed.
 
 hrot
 ----
