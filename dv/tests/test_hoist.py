@@ -11,7 +11,7 @@ import rp_ksw as ks
 import rp_ksw_cases as kc
 import rp_model as rm
 import rp_tables as rt
-from rp_env import RING_BASE, SLVERR, TestFailure
+from rp_env import RING_BASE, TestFailure
 from test_ksw import HUGE, setup, wait_counter
 from test_top import LONG, first_cycle_write
 
