@@ -17,6 +17,7 @@ package rp_pkg;
     int unsigned limbs_max;    // primes per parameter set, Q and P together
     int unsigned sets;         // resident parameter sets
     bit          has_rescale;  // rescale command built
+    int unsigned prng_cores;   // SHAKE128 cores of the key generator, 1 to 6
   } rp_cfg_t;
 
   localparam rp_cfg_t RP_CFG_W64_FULL = '{
@@ -27,7 +28,8 @@ package rp_pkg;
     log_n_max:   16,
     limbs_max:   64,
     sets:        8,
-    has_rescale: 1'b1
+    has_rescale: 1'b1,
+    prng_cores:  6
   };
 
   localparam rp_cfg_t RP_CFG_W32_FULL = '{
@@ -38,7 +40,8 @@ package rp_pkg;
     log_n_max:   16,
     limbs_max:   64,
     sets:        8,
-    has_rescale: 1'b0
+    has_rescale: 1'b0,
+    prng_cores:  6
   };
 
   localparam rp_cfg_t RP_CFG_W64_LAYOUT = '{
@@ -49,7 +52,8 @@ package rp_pkg;
     log_n_max:   12,
     limbs_max:   16,
     sets:        8,
-    has_rescale: 1'b1
+    has_rescale: 1'b1,
+    prng_cores:  6
   };
 
   localparam rp_cfg_t RP_CFG_W32_LAYOUT = '{
@@ -60,7 +64,8 @@ package rp_pkg;
     log_n_max:   12,
     limbs_max:   16,
     sets:        8,
-    has_rescale: 1'b0
+    has_rescale: 1'b0,
+    prng_cores:  6
   };
 
   // ---------------------------------------------------------------------------

@@ -31,7 +31,7 @@ module rp_prng
   // ---------------------------------------------------------------------------
 
   localparam int unsigned WIDTH = CFG.word_bits;
-  localparam int unsigned CORES = 6;
+  localparam int unsigned CORES = CFG.prng_cores;
   localparam int unsigned SLOTS = 2 * CORES;
   localparam int unsigned SEQ_W = 7;
   localparam int unsigned RATE_BITS = 1344;
@@ -43,6 +43,10 @@ module rp_prng
   localparam int unsigned CHUNKS_HELD = HOLD ? 2 * SLOTS : SLOTS;
 
   typedef logic [WIDTH-1:0] word_t;
+
+  if (CORES < 1 || CORES > 6) begin : g_cores_check
+    $error("rp_prng: prng_cores must be 1 to 6");
+  end
 
   // ---------------------------------------------------------------------------
   // Stream order
@@ -146,7 +150,9 @@ module rp_prng
   logic [CORES-1:0]                   core_boundary;
   logic [CORES-1:0]                   core_stream;
 
-  // the one stream at its boundary in this cycle takes the job if it is free
+  // The cores run two cycles apart, so at most one stream is at its boundary
+  // in a cycle, and with six cores exactly one. That stream takes the job if
+  // it is free.
   assign load      = job_valid ? (boundary & free) : '0;
   assign job_ready = |load;
 
@@ -223,7 +229,8 @@ module rp_prng
 
 `ifndef SYNTHESIS
   one_boundary_per_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(boundary));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (CORES == 6) ? $onehot(boundary) : $onehot0(boundary));
 
   one_load_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(load));

@@ -57,7 +57,8 @@ module rp_tb_top #(
     log_n_max:   12,
     limbs_max:   64,
     sets:        8,
-    has_rescale: 1'b1
+    has_rescale: 1'b1,
+    prng_cores:  6
   };
 
   localparam rp_cfg_t CFG_W32_EXACT = '{
@@ -68,7 +69,8 @@ module rp_tb_top #(
     log_n_max:   12,
     limbs_max:   64,
     sets:        8,
-    has_rescale: 1'b0
+    has_rescale: 1'b0,
+    prng_cores:  6
   };
 
   localparam rp_cfg_t CFG = (CFG_SEL == 0) ? RP_CFG_W64_FULL   :

@@ -21,7 +21,8 @@ module rp_lane_one_syn #(
         log_n_max:   BUILD.log_n_max,
         limbs_max:   BUILD.limbs_max,
         sets:        BUILD.sets,
-        has_rescale: BUILD.has_rescale
+        has_rescale: BUILD.has_rescale,
+        prng_cores:  BUILD.prng_cores
     },
     localparam int unsigned REQ_W = 1 + $bits(
         rp_pkg::rp_lane_op_e
