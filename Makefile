@@ -186,14 +186,16 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 #   prng_writer  the chunk writer of rp_prng with two slots in place of
 #                twelve: reorder pick-up, row assembly, bank placement and
 #                the scratchpad request
+#   prng_one     rp_prng at the build's configuration with one core: the
+#                abort register, absorb block and load select around the
+#                sequencer, one core, its two samplers and a writer of two
+#                slots
 # The writer reads the chunks of every sampler (98,304 bits over twelve slots
 # at W64), so its run takes the chunks of one core's two streams as ports.
-# The glue of rp_prng (abort register, absorb block, load select) is in no
-# run, because rp_prng has a fixed count of six cores and synthesizes to
-# 523,957 cells at W64 layout.
-PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq prng_writer
+PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq prng_writer \
+                 prng_one
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
-                 prng_core prng_sampler prng_seq prng_writer
+                 prng_core prng_sampler prng_seq prng_writer prng_one
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 

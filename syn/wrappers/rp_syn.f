@@ -21,4 +21,5 @@ rp_bconv_ctrl_syn.sv
 rp_prng_sampler_syn.sv
 rp_prng_seq_syn.sv
 rp_prng_writer_syn.sv
+rp_prng_one_syn.sv
 rp_bconv_result_syn.sv
