@@ -6,10 +6,22 @@
 
 module tb_prng #(
   parameter int unsigned CFG_SEL = 2,
-  localparam rp_pkg::rp_cfg_t CFG = (CFG_SEL == 0) ? rp_pkg::RP_CFG_W64_FULL :
-                                    (CFG_SEL == 1) ? rp_pkg::RP_CFG_W32_FULL :
-                                    (CFG_SEL == 2) ? rp_pkg::RP_CFG_W64_LAYOUT :
-                                                     rp_pkg::RP_CFG_W32_LAYOUT,
+  parameter int unsigned CORES = 0,  // 0 keeps the build's count
+  localparam rp_pkg::rp_cfg_t BUILD = (CFG_SEL == 0) ? rp_pkg::RP_CFG_W64_FULL :
+                                      (CFG_SEL == 1) ? rp_pkg::RP_CFG_W32_FULL :
+                                      (CFG_SEL == 2) ? rp_pkg::RP_CFG_W64_LAYOUT :
+                                                       rp_pkg::RP_CFG_W32_LAYOUT,
+  localparam rp_pkg::rp_cfg_t CFG = '{
+    word_bits:   BUILD.word_bits,
+    lanes:       BUILD.lanes,
+    banks:       BUILD.banks,
+    rows:        BUILD.rows,
+    log_n_max:   BUILD.log_n_max,
+    limbs_max:   BUILD.limbs_max,
+    sets:        BUILD.sets,
+    has_rescale: BUILD.has_rescale,
+    prng_cores:  (CORES == 0) ? BUILD.prng_cores : CORES
+  },
   localparam int unsigned BANKS = CFG.banks,
   localparam int unsigned ROW_BITS = BANKS * rp_pkg::RP_BANK_BITS
 ) (
@@ -58,7 +70,8 @@ module tb_prng #(
   output logic [         7:0] word_bits_o,
   output logic [         7:0] lanes_o,
   output logic [         7:0] banks_o,
-  output logic [         7:0] limbs_o
+  output logic [         7:0] limbs_o,
+  output logic [         7:0] cores_o
 );
 
   import rp_pkg::*;
@@ -134,6 +147,7 @@ module tb_prng #(
   assign lanes_o      = 8'(CFG.lanes);
   assign banks_o      = 8'(CFG.banks);
   assign limbs_o      = 8'(CFG.limbs_max);
+  assign cores_o      = 8'(CFG.prng_cores);
 
   // ---------------------------------------------------------------------------
   // Scratchpad write port

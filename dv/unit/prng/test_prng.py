@@ -19,6 +19,7 @@ class PrngBench:
         self.lanes = int(dut.lanes_o.value)
         self.banks = int(dut.banks_o.value)
         self.limbs = int(dut.limbs_o.value)
+        self.cores = int(dut.cores_o.value)
         self.layout = ref.Layout(self.word_bits, self.lanes, self.banks)
         self.primes = {}
         self.writes = []
@@ -166,6 +167,7 @@ class PrngBench:
 
 async def setup(dut, seed):
     bench = PrngBench(dut, seed)
+    dut._log.info(f"W{bench.word_bits}, {bench.banks} banks, SHAKE128 cores: {bench.cores}")
     await bench.start()
     assert bench.errors == 0
     return bench
