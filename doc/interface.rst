@@ -97,6 +97,7 @@ Largest N           2^16             2^16             2^12             2^12
 Primes per set      64               64               16               16
 Resident sets       8                8                8                8
 rescale             built            not built        built            not built
+SHAKE128 cores      6                6                6                6
 =================== ================ ================ ================ ================
 
 A scratchpad row holds 2 x lanes coefficients. R denotes 2^64 in the W64 build and 2^32 in the W32 build.

@@ -1010,8 +1010,9 @@ Key generator
 ``rp_prng`` regenerates half 1 of a key into its window in the scratchpad. It takes one stream micro-operation at
 a time, in order, and walks its limb-digits in the order of ``rp_stream_uop_t``. Each limb-digit of N
 coefficients is split into chunks of 128 coefficients, and every chunk is one SHAKE128 stream of its own over the
-seed, the digit, the key limb and the chunk index. The chunks are generated in parallel by six cores and written
-back in order. The unit contains the modules listed in the following table.
+seed, the digit, the key limb and the chunk index. The chunks are generated in parallel by the SHAKE128 cores
+and written back in order. Their count is the field ``prng_cores`` of ``rp_cfg_t``, six in every build, and the
+unit takes 1 to 6. The unit contains the modules listed in the following table.
 
 ================== ==============================================================================================
 Module             Role
@@ -1037,7 +1038,8 @@ A core holds two states. Each cycle the first stage applies two rounds to one of
 rounds to the other, and the states then change places, so a permutation of 24 rounds takes 12 cycles and each
 core gives two blocks every 12 cycles. Each stage holds two rounds of logic, because four rounds in one cycle do
 not fit the clock. The six cores start two phases apart after reset, so exactly one of the twelve streams ends
-a permutation in every cycle. A single job register is therefore enough to feed all of them.
+a permutation in every cycle. A single job register is therefore enough to feed all of them. With fewer cores the
+phases of the missing ones stay unused, and no stream ends a permutation in those cycles.
 
 The sampler of a stream copies its block into a shift register and tests 128 bits per cycle (two W64 or four
 W32 words), so a block is read in 11 cycles, before the next one arrives. Each word is masked to the bit length of

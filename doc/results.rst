@@ -1635,9 +1635,11 @@ Layout results
 takes them. The lanes, the conversion array and the key generator, each far past 40,000 synthesized cells, are
 laid out by their repeated part (one lane slice, one conversion column, one SHAKE128 core, one rejection
 sampler) and by the logic around the parts: rp_lane with one lane (its constant store, constant pipeline and
-valid and tag stages), rp_bconv without its columns (``rp_bconv_ctrl``), the sequencer of rp_prng and the chunk
-writer of rp_prng. The writer is laid out with two slots in place of twelve, from the same ``config.mk`` and
-constraints as every other run. The abort register, absorb block and load select of rp_prng are in no run (K3).
+valid and tag stages), rp_bconv without its columns (``rp_bconv_ctrl``), the sequencer and the chunk writer of
+rp_prng, and rp_prng with one core (``prng_one``). The writer is laid out with two slots in place of twelve. The
+run ``prng_one`` takes the build's configuration with ``prng_cores`` set to one, so it holds the abort register,
+absorb block and load select of rp_prng, which no other run holds, around the sequencer, one core, its two
+samplers and a writer of two slots (K3). Both come from the same ``config.mk`` and constraints as every other run.
 The whole tops are 1.5 million (W32) and 2.6 million (W64) cells and were not taken whole. The register files
 of rp_ntt are placed in back-to-back columns with channels between them (``syn/pnr/rp_macro_columns.tcl``) in a
 core at 35% utilization, because the first W64 run, with the macros placed by the flow, was still congested at
@@ -1651,9 +1653,7 @@ under these constraints.
 Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
 pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make
 equiv-<unit>-<build>`` proves the routed netlist equal to the RTL. The commit is that of the RTL a run was made
-on. A commit marked "recorded" is the one that entered the figures of an earlier run, whose RTL was not kept
-with it, and "RTL changed since" marks a run whose unit was changed in the final RTL of the release after it.
-The runs are given in the following table.
+on. The runs are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1810,7 +1810,7 @@ The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``28fbd20`` (recorded)
+     - ``12e1b98``
    * - W64 layout, rp_prng_writer (two slots of twelve)
      - 43,055
      - 2.7%
@@ -1820,6 +1820,15 @@ The runs are given in the following table.
      - pass
      - equal
      - ``7fffa69``
+   * - W64 layout, rp_prng with one core of six (``prng_one``)
+     - 109,700
+     - 49.0%
+     - +1,095.2 / +49.0 ps
+     - +1,398.8 / +11.4 ps
+     - 0
+     - pass
+     - equal
+     - ``12e1b98``
    * - W32 layout, rp_csr
      - 15,351
      - 48.8%
@@ -1954,7 +1963,7 @@ The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``0730463`` (recorded)
+     - ``12e1b98``
    * - W32 layout, rp_prng_writer (two slots of twelve)
      - 18,954
      - 4.9%
@@ -1964,16 +1973,31 @@ The runs are given in the following table.
      - pass
      - equal
      - ``7fffa69``
+   * - W32 layout, rp_prng with one core of six (``prng_one``)
+     - 134,137
+     - 48.5%
+     - +900.9 / +46.0 ps
+     - +1,272.4 / +22.5 ps
+     - 0
+     - pass
+     - equal
+     - ``12e1b98``
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
-run with a plain commit was checked with the unknown values of the RTL required to match (K38). The runs marked
-"recorded" were checked with those values taken as don't-care, which was the setting of the equivalence job
-before this release.
+run of the table was checked with the unknown values of the RTL required to match (K38).
 
 The chunk writer reads the chunks of every sampler, 98,304 bits over twelve slots at W64. Its run keeps the
 reorder pick-up, row assembly, bank placement and scratchpad request whole, and takes the chunks of two slots
 (one core's two streams) as ports. Its die is sized for those 16,384 (W64) and 8,192 (W32) input pins rather
 than for its cells, hence the utilization of 2.6% and 4.8%.
+
+The run ``prng_one`` is rp_prng with the count of cores of its configuration set to one. Synthesis gives 95,309
+cells (W64 layout) and 117,174 cells (W32 layout), with a layout estimate that meets the clock by 234 and 105 ps.
+After layout the cells take 16,545.7 and 18,210.4 um^2. The job fields, the absorb block and the abort register
+reach one core and two samplers there, where the six cores of the builds take six and twelve, and the load
+select and the OR of the job handshake are 2 bits wide in place of 12. Those nets are therefore laid out at a
+sixth of their fan-out, and no run holds them at six cores. Each equivalence check took about a minute (34 s at
+W64 layout and 64 s at W32 layout).
 
 Four fixes were made before the runs of this release, and every attempt is given in the following table.
 
@@ -2031,10 +2055,11 @@ and macros).
 The SHAKE128 core is the same in both builds, so its W64 run stands for both. The gate-level results of
 the whole tops are given in section Gate-level results.
 
-The runs of rp_prng_seq, marked "recorded", were not made again on the RTL of this release. The reference that the
-equivalence checker writes from the RTL is the same at the recorded commit and at the final one for rp_prng_seq at
-both layout builds. The wrappers of the chunk writer and the rejection sampler carry the fill count between the
-two, which the writer takes in the layout builds, and their runs at ``7fffa69`` were made with these wrappers.
+The runs of rp_prng_seq were made again on the final RTL with the unknown values of the RTL required to match.
+Their cells and slacks equal those of the runs at ``28fbd20`` (W64 layout) and ``0730463`` (W32 layout), whose
+checks had taken those values as don't-care. The wrappers of the chunk writer and the rejection sampler carry the
+fill count between the two, which the writer takes in the layout builds, and their runs at ``7fffa69`` were made
+with these wrappers.
 
 Gate-level results
 ------------------

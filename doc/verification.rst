@@ -633,7 +633,8 @@ are recorded than the table holds or when no proof is recorded.
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
 
 - every unit testbench under Verilator with coverage (``make cov-<target>``), and once more on the simulator,
-  where a unit has a macro-model run or a second configuration there; ``test-prng-w64_layout`` and the
+  where a unit has a macro-model run or a second configuration there; ``test-prng-w64_layout``, the rp_prng
+  unit tests at one core on every build (``make test-prng-one-<build>``, the rate tests left out) and the
   transform case ``test_dependent_chains`` on the simulator;
 - every top-level case of CI on W32 layout under Verilator with coverage, from one compiled model, and the rest
   of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds;
