@@ -233,6 +233,47 @@ def rows_to_limb(cfg, log_n, rows):
     return coeffs
 
 
+# -----------------------------------------------------------------------------
+# Twiddle tables
+# -----------------------------------------------------------------------------
+
+TILE_LOG_ROWS = 5
+GROUP_LOG_LIMBS = 3
+RING_ALIGN = 128
+
+
+def twf_shape(cfg, log_n):
+    """Column words, words of one row tile, row tiles of a pass and limbs of a tile."""
+    log_lanes = log2(cfg["lanes"])
+    log_row = log_lanes + 1
+    log_n1 = log_n - log_n2(cfg, log_n)
+    log_rows = log_n - log_row
+    log_tile_rows = min(log_rows, TILE_LOG_ROWS)
+    knee = log_n + log_lanes - log_tile_rows - log_row
+    # levels below the lane count share one copy of word 0
+    copy = log_n1 < log_lanes
+    low = log_lanes if copy else log_n1
+    tile = int(copy) + sum(1 << (level - knee) if level > knee else 1 for level in range(low, log_n))
+    col = 1 << max(log_n1 - log_lanes, 0)
+    limbs = 1 << min(TILE_LOG_ROWS - log_tile_rows, GROUP_LOG_LIMBS)
+    return col, tile, 1 << (log_rows - log_tile_rows), limbs
+
+
+def twf_table_words(cfg, log_n):
+    col, tile, tiles, _ = twf_shape(cfg, log_n)
+    return col + tile * tiles
+
+
+def twf_ring_words(cfg):
+    """The largest table and the words of the first tile of the next group, in whole macros."""
+    largest = lead = 0
+    for log_n in range(10, cfg["log_n_max"] + 1):
+        col, tile, tiles, limbs = twf_shape(cfg, log_n)
+        largest = max(largest, col + tile * tiles)
+        lead = max(lead, limbs * (col + tile) if tiles == 1 else max(col, tile))
+    return -(-(largest + lead) // RING_ALIGN) * RING_ALIGN
+
+
 def self_check():
     rng = random.Random(5)
     for log_n in (3, 4, 5):
@@ -250,6 +291,10 @@ def self_check():
         log_n = 10
         coeffs = list(range(1 << log_n))
         assert rows_to_limb(cfg, log_n, limb_to_rows(cfg, log_n, coeffs)) == coeffs
+    # ring sizes of the microarchitecture document
+    assert [twf_ring_words(CONFIGS[sel]) for sel in range(4)] == [1152, 640, 640, 640]
+    assert [twf_table_words(CONFIGS[sel], 16) for sel in range(2)] == [1044, 522]
+    assert twf_table_words(CONFIGS[2], 12) == 512
 
 
 if __name__ == "__main__":

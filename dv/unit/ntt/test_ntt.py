@@ -566,14 +566,38 @@ async def test_ring_wrap_and_stall(dut):
     """Limbs of different N back to back, then a limb right behind a long scratchpad stall."""
     env, rng = await setup(dut, 18)
     cfg = env.cfg
+    twf = dut.u_ntt.u_twf
+
+    # The ring holds the largest table of the build, so the sizes grow from 2^12 until
+    # the stream's tables make twice the ring: each stream then wraps it, and a stall fills it.
+    ring = ref.twf_ring_words(cfg)
+    steps = [0, 2, 0, 1, 2, 1, 0, 2, 0]
     large = min(12, cfg["log_n_max"])
+    while large < cfg["log_n_max"] and sum(ref.twf_table_words(cfg, large - k) for k in steps) < 2 * ring:
+        large += 1
+    words = sum(ref.twf_table_words(cfg, large - k) for k in steps)
+    assert words >= 2 * ring, f"tables of {words} words cannot wrap a ring of {ring} twice"
     plan = {}
     for set_index, log_n in enumerate((large, large - 1, large - 2)):
         plan[log_n] = (set_index, await env.load_set(set_index, log_n, 3, rng))
-    twf = dut.u_ntt.u_twf
+
+    wraps = 0
+
+    async def count_wraps():
+        nonlocal wraps
+        previous = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            pointer = int(twf.write_ptr.value)
+            if pointer < previous:
+                wraps += 1
+            previous = pointer
+
+    cocotb.start_soon(count_wraps())
 
     # one direction at a time, so that the order of sizes alternates inside the stream
-    order = [large, large - 2, large, large - 1, large - 2, large - 1, large, large - 2, large]
+    order = [large - k for k in steps]
     row = 0
     limbs = []
     for log_n in order:
@@ -585,18 +609,27 @@ async def test_ring_wrap_and_stall(dut):
     assert row <= cfg["rows"]
     await env.write_limbs([(src, log_n, data) for _, _, log_n, src, data in limbs])
     await env.run([uop(ref.LOP_NTT, s, p, n, r, r, ctx=k % 8) for k, (s, p, n, r, _) in enumerate(limbs)])
+    forward_wraps = wraps
+    assert forward_wraps > 0, f"the forward stream of {words} table words never wrapped the ring"
     for set_index, index, log_n, src, data in limbs:
         prime = plan[log_n][1][index]
         got = await env.read_limb(src, log_n)
         want = ref.ntt_forward(data, prime.q, prime.psi, log_n)
         assert got == want, f"N=2^{log_n} at row {src}: forward {first_diff(got, want)}"
     await env.run([uop(ref.LOP_INTT, s, p, n, r, r) for s, p, n, r, _ in reversed(limbs)])
+    assert wraps > forward_wraps, f"the inverse stream of {words} table words never wrapped the ring"
+    dut._log.info(f"N = 2^{large - 2} to 2^{large}: {words} table words each way, "
+                  f"{wraps} wraps of the ring of {ring} words")
     for set_index, index, log_n, src, data in limbs:
         got = await env.read_limb(src, log_n)
         assert got == data, f"N=2^{log_n} at row {src}: round trip {first_diff(got, data)}"
 
-    # The scratchpad grants nothing for a while, so the tables queue up in the ring
-    # until it is full, and the transform restarts behind them.
+    # The scratchpad grants nothing for at least 3000 cycles and until the ring has
+    # been full for 500, so the tables queue up in the ring until it is full, and the
+    # transform restarts behind them. While the pool is free the bulk writes a word
+    # every 4 cycles (W64) or 2 (W32), so the stall gives up after twice the time it
+    # takes to fill an empty ring.
+    stall_limit = 3000 + 8 * ring
     for direction in (ref.LOP_NTT, ref.LOP_INTT):
         image = RowImage(cfg)
         for _, _, log_n, src, data in limbs:
@@ -612,18 +645,20 @@ async def test_ring_wrap_and_stall(dut):
         while len(env.dones) == start:
             await RisingEdge(dut.clk)
         dut.stall_pct.value = 100
-        full = 0
-        for _ in range(3000):
+        stalled = full = 0
+        while (stalled < 3000 or full < 500) and stalled < stall_limit:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            stalled += 1
             if not int(twf.ring_room.value):
                 full += 1
         await RisingEdge(dut.clk)
         dut.stall_pct.value = 0
         await runner
-        assert full > 0, "the ring never filled during the stall"
+        assert full > 0, f"the ring never filled during {stalled} stalled cycles"
+        assert full >= 500, f"the ring was full for only {full} of {stalled} stalled cycles"
         for _, _, log_n, src, _ in limbs:
             got = await env.read_limb(src, log_n)
             want = image.get(src, log_n)
             assert got == want, f"after the stall: N=2^{log_n} at row {src}: {first_diff(got, want)}"
-        dut._log.info(f"op {direction}: ring full for {full} of 3000 stalled cycles")
+        dut._log.info(f"op {direction}: ring full for {full} of {stalled} stalled cycles")
