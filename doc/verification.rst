@@ -44,8 +44,8 @@ The unit testbenches are listed in the following table.
      - ``test-ew``
      - add, sub, mul, mac, the fused step, copy and the scaled difference over whole limbs, aliasing, grant stalls, skip, uncorrectable reads, copy at one row per two cycles, lane-step constants looked up by the lane queue from a store stand-in, transforms back to back
    * - rp_ntt
-     - ``test-ntt``
-     - transforms against the specification's loops and a schoolbook product, INTT(NTT(x)) = x at every N, N changes, skip, errors, back-to-back transforms reading rows the previous ones write
+     - ``test-ntt``, ``test-ntt-<case>``, ``test-ntt-full-<build>``
+     - transforms against the specification's loops and a schoolbook product, INTT(NTT(x)) = x at every N, N changes, skip, errors, back-to-back transforms reading rows the previous ones write, a twiddle ring wrapped by each stream and filled during a scratchpad stall on every build
    * - rp_spad
      - ``test-spad``
      - layout conflict-freedom for every N and build, SECDED code, random traffic with a full scoreboard, arbitration and starvation bound, injection, reset under traffic
@@ -61,6 +61,38 @@ The unit testbenches are listed in the following table.
    * - rp_scale
      - ``test-scale``
      - every conversion micro-operation on W64 layout, W32 layout and W64 full: pass fields, each constant of each request against the table layout, two-cycle answers, conversion slots per context, all sets resident, NOP and skip order, forwarded errors, lane-step lookups
+
+The transform cases of ``dv/unit/ntt/test_ntt.py`` run one per simulation as ``make test-ntt-<case>`` on W64
+layout, which the testbench selects by default, with the RAM macro models as ``make test-ntt-<case>-macros``
+and under Verilator with coverage as ``make cov-test-ntt-<case>``. ``make test-ntt-full-w64`` and
+``make test-ntt-full-w32`` run every case with the lane array on one full-size build in one simulation, and
+``make test-ntt-full`` runs both. Their cycle watchdogs are twice those of the layout builds, and the
+throughput case stops at N = 2^14 there (``make perf-ntt-0`` and ``make perf-ntt-1`` run it up to N = 2^16 with
+the behavioural lanes). The two took 2,539 s (W64 full) and 1,968 s (W32 full) of wall time and 2,316 s and
+1,750 s of CPU time, side by side at a load average of about 14, so both run in the extended set. No target runs
+the cases on W32 layout. The runs of each case are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - In CI
+     - In ``make test-full`` only
+   * - ``test_forward_exact``, ``test_table_bounds``, ``test_negacyclic_product``, ``test_reset_under_traffic``, ``test_ring_wrap_and_stall``
+     - ``cov-test-ntt-<case>`` (W64 layout)
+     - ``test-ntt-<case>`` and its ``-macros`` run (W64 layout), ``test-ntt-full-w64``, ``test-ntt-full-w32``
+   * - ``test_limb_groups``
+     - ``cov-test-ntt-test_limb_groups`` (W64 layout), ``cov-test-ntt-full-test_limb_groups`` (W64 full, behavioural lanes)
+     - ``test-ntt-test_limb_groups`` and its ``-macros`` run (W64 layout), ``test-ntt-full-w64``, ``test-ntt-full-w32``
+   * - ``test_mixed_stream``, ``test_skip_and_error``
+     - ``test-ntt-<case>-macros`` (W64 layout)
+     - ``test-ntt-<case>`` (W64 layout), ``test-ntt-full-w64``, ``test-ntt-full-w32``
+   * - ``test_dependent_chains``
+     - ``test-ntt-test_dependent_chains`` (W64 layout)
+     - its ``-macros`` run (W64 layout), ``test-ntt-full-w64``, ``test-ntt-full-w32``
+   * - ``test_throughput``
+     -
+     - ``test-ntt-test_throughput`` and its ``-macros`` run (W64 layout), ``test-ntt-full-w64``, ``test-ntt-full-w32``
 
 The top-level tests are listed in the following table. Each runs on both layout-size configurations as
 ``make test-top-<build>-<test>``; the tests marked "full" also run on the full-size builds.
@@ -627,7 +659,7 @@ CI and extended runs
 mutants in one ``make -j`` over ``nproc`` jobs, and then merges the coverage data and reports it. The mutant rows
 and the proofs are make targets of their own (``make mutant-M01``, ``make formal-split``), so they fill the cores
 that the longest tests leave free. A check that runs for more than 2,400 s (3,600 s for a coverage model,
-3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed, and CI fails when fewer mutant rows
+5,400 s for a full-size transform run, 3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed, and CI fails when fewer mutant rows
 are recorded than the table holds or when no proof is recorded.
 
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
@@ -646,8 +678,9 @@ The CI set holds the runs that find faults fastest, with every test present once
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
 once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
-that CI takes under coverage, the exponent sweeps of the automorphism, the busy slots of W32 layout and the
-transform throughput case, ``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``.
+that CI takes under coverage, the exponent sweeps of the automorphism, the busy slots of W32 layout, the
+transform throughput case, every transform case on both full-size builds (``make test-ntt-full``),
+``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``.
 ``make coverage-w64`` runs the W64 layout share under coverage, outside
 CI, because its model did not finish compiling within the step limit on the loaded machine.
 

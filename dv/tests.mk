@@ -76,6 +76,25 @@ $(NTT_TESTS): test-ntt-%:
 	  --pythonpath dv/unit/ntt --pythonpath dv/model \
 	  --build $(BUILD_DIR)/ntt_$* $(UNIT_ARGS)
 
+# Every transform case on each full-size build, one simulation per build. The cycle
+# watchdogs are sized for the layout builds, and the longest full-size case takes 1.4 times them.
+# With the lane array the two take 39 and 29 CPU-minutes, so they run in the extended set,
+# with a step limit above the 2,539 s that W64 full took on a loaded machine.
+NTT_FULL_TESTS := test-ntt-full-w64 test-ntt-full-w32
+
+.PHONY: test-ntt-full $(NTT_FULL_TESTS)
+
+test-ntt-full: $(NTT_FULL_TESTS)
+	@true
+
+$(NTT_FULL_TESTS): test-ntt-full-%:
+	@RP_NTT_WATCHDOG_SCALE=2 RP_STEP_LIMIT=5400 $(STEP) test_ntt_full_$* $(SIM_RUN) --top tb_ntt --module test_ntt \
+	  -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
+	  --source dv/unit/ntt/tb_ntt.sv --param CFG_SEL=$(CFG_SEL_$*) --pythonpath dv/unit/ntt --pythonpath dv/model \
+	  --build $(BUILD_DIR)/ntt_full_$* --tag $* $(UNIT_ARGS)
+
+EXTENDED_TESTS += $(NTT_FULL_TESTS)
+
 test-spad:
 	@$(STEP) test_spad $(SIM_RUN) --top tb_spad --module test_spad -f $(RTL_DIR)/rp_spad.f \
 	  --source dv/unit/spad/tb_spad.sv --pythonpath dv/unit/spad --pythonpath dv/model \
