@@ -117,7 +117,7 @@ them.
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
-| `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds and the full-size busy-slot and DMA-rate runs |
+| `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds, the full-size busy-slot and DMA-rate runs, and every transform unit case on both full-size builds (`make test-ntt-full`) |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
 | `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
 | `make test-vtop`, `make test-vtop-<build>` | every top-level test under Verilator on the layout-size builds, from one compiled model per build |
@@ -139,9 +139,11 @@ them.
 | `make synth-layout` | synthesis of the two layout-size builds as whole tops (`make synth-w64_layout`, `make synth-w32_layout`) |
 | `make synth-units` | synthesis of the lanes, transform engine, twiddle factory, element-wise sequencer and dispatcher at full size, one unit at a time through `syn/wrappers` (`make synth-ntt-w64` runs one) |
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds, the conversion array also by its parts (`make synth-bconv-parts`: one column, `rp_bconv_ctrl` and `rp_bconv_result`) |
-| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns, the sequencer of rp_prng and its chunk writer with two slots in place of twelve (`prng_writer`); the abort register, absorb block and load select of rp_prng are in no run (K3) |
+| `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns, the sequencer of rp_prng, its chunk writer with two slots in place of twelve (`prng_writer`), and rp_prng whole with one SHAKE128 core of six, its two samplers and a writer of two slots (`prng_one`), which holds its abort register, absorb block and load select (K3) |
 | `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and the netlist must match every unknown value of the RTL (K38) |
 | `make test-gate-<build>` | the synthesized netlist of a whole layout-size build: `make test-gate-x-<build>` runs the register test from X in the simulator and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset; `make test-gate-vrun-<build>` loads one limb at N = 2^10, runs ntt and intt, stores both results and compares them with the model, under Verilator from a random two-state start (`make test-gate-vrun-rtl-<build>` runs the same case on the RTL); `make test-gate-run-<build>` runs `test_one_limb_ntt_intt` in the simulator at about one cycle per second; results in `doc/results.rst` and K3 |
+| `make test-ntt-full`, `make test-ntt-full-<build>` | every transform unit case with the lane array on W64 full and W32 full, one simulation per build (about 39 and 29 CPU-minutes) |
+| `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI |
 | `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
 
 The tools used for each step are listed in `tools/README.rst`.
@@ -186,7 +188,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more; 119 cover points hit and 21 waived by construction in the last `.ci/run`, whose one unhit point (`ksw_ecc/after_stream`) has had its own case since | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 91 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived) | `make mutants` |
 | CI time, `.ci/run` from a fresh clone | about half an hour on 8 cores, at most 200 minutes of CPU time | 23 minutes 53 seconds and 140 minutes of CPU time, with layout runs beside it at a load of 11 to 14; 975 passed, 1 failed on a cover point whose case was added after the run | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 33 of 33 runs pass, 17 at W64 layout and 16 at W32 layout, the chunk writer of rp_prng with two slots among them; every routed netlist is proved equal to its RTL with unknown values required to match, but rp_prng_seq at both builds, whose recorded runs took them as don't-care; every unit whose RTL changed was laid out again on the final RTL; the glue of rp_prng between its cores and its writer is in no run (K3) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
@@ -214,5 +216,6 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
 | `prng_core` | `8f3bef9`, pass, equal | the W64 run stands for both |
 | `prng_sampler` | `7fffa69`, pass, equal | `7fffa69`, pass, equal |
-| `prng_seq` | `28fbd20` (recorded), pass, equal with unknowns as don't-care | `0730463` (recorded), pass, equal with unknowns as don't-care |
+| `prng_seq` | `12e1b98`, pass, equal | `12e1b98`, pass, equal |
 | `prng_writer` | `7fffa69`, pass, equal | `7fffa69`, pass, equal |
+| `prng_one` | `12e1b98`, pass, equal | `12e1b98`, pass, equal |
