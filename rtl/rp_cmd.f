@@ -12,6 +12,7 @@ rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
 rp_cmd_walk.sv
+rp_cmd_walkers.sv
 rp_cmd_program.sv
 rp_cmd_ksw_setup.sv
 rp_cmd_ksw_uop.sv

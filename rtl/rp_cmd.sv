@@ -56,6 +56,7 @@ module rp_cmd
   localparam int unsigned HDR_W = $bits(rp_uop_hdr_t);
   localparam int unsigned DMA_W = $bits(rp_dma_uop_t) - HDR_W;
   localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
+  localparam int unsigned WALK_W = LANE_W - 1 - 64;  // no lookup flag or constant
   localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
   localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
   localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W;
@@ -276,118 +277,37 @@ module rp_cmd
   );
 
   // ---------------------------------------------------------------------------
-  // Loads and stores
+  // Walked jobs
   // ---------------------------------------------------------------------------
 
-  logic                        row_job_valid;
-  rp_cmd_job_t                 row_job_head;
-  logic                        row_take;
-  logic                        row_active;
   logic                        row_fire;
   logic                        row_last;
-  rp_unit_e                    row_unit;
-  rp_uop_hdr_t                 row_hdr;
   logic         [RP_CTX_W-1:0] row_ctx;
-  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the header apart; no lane or csr jobs here
-  rp_dma_uop_t                 row_dma;
-  rp_lane_uop_t                row_lane;
-  rp_csr_uop_t                 row_csr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rp_cmd_fifo #(
-      .DEPTH (RP_CTX),
-      .data_t(rp_cmd_job_t)
-  ) u_row_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_i      (issue && cand.has_job && row_job),
-      .push_data_i (issue_job),
-      .push_ready_o(row_ready),
-      .pop_valid_o (row_job_valid),
-      .pop_data_o  (row_job_head),
-      .pop_i       (row_take)
-  );
-
-  assign row_take = row_job_valid && (!row_active || (row_fire && row_last));
-
-  rp_cmd_walk u_row_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (row_take),
-      .run_i       (1'b1),
-      .job_i       (row_job_head),
-      .push_ready_i(push_ready),
-      .active_o    (row_active),
-      .fire_o      (row_fire),
-      .last_o      (row_last),
-      .unit_o      (row_unit),
-      .ctx_o       (row_ctx),
-      .hdr_o       (row_hdr),
-      .dma_o       (row_dma),
-      .lane_o      (row_lane),
-      .csr_o       (row_csr)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Transforms and element-wise commands
-  // ---------------------------------------------------------------------------
-
-  logic                        lane_job_valid;
-  rp_cmd_job_t                 lane_job_head;
-  logic                        lane_take;
-  logic                        lane_active;
+  rp_dma_uop_t                 row_uop;
   logic                        lane_fire;
   logic                        lane_last;
-  rp_unit_e                    lane_unit;
-  rp_uop_hdr_t                 lane_push_hdr;
   logic         [RP_CTX_W-1:0] lane_ctx;
-  logic         [RP_UNITS-1:0] lane_push_ready;
-  logic                        walk_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the header apart; no dma or csr jobs here
-  rp_dma_uop_t                 lane_dma;
   rp_lane_uop_t                lane_push;
-  rp_csr_uop_t                 lane_csr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        walk_ready;
 
-  rp_cmd_fifo #(
-      .DEPTH (RP_CTX),
-      .data_t(rp_cmd_job_t)
-  ) u_lane_jobs (
+  rp_cmd_walkers u_walkers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_i      (issue && cand.has_job && lane_job),
-      .push_data_i (issue_job),
-      .push_ready_o(lane_ready),
-      .pop_valid_o (lane_job_valid),
-      .pop_data_o  (lane_job_head),
-      .pop_i       (lane_take)
-  );
-
-  assign lane_take = lane_job_valid && (!lane_active || (lane_fire && lane_last));
-
-  always_comb begin
-    lane_push_ready            = '0;
-    lane_push_ready[UNIT_LANE] = walk_ready;
-  end
-
-  rp_cmd_walk u_lane_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (lane_take),
-      .run_i       (1'b1),
-      .job_i       (lane_job_head),
-      .push_ready_i(lane_push_ready),
-      .active_o    (lane_active),
-      .fire_o      (lane_fire),
-      .last_o      (lane_last),
-      .unit_o      (lane_unit),
-      .ctx_o       (lane_ctx),
-      .hdr_o       (lane_push_hdr),
-      .dma_o       (lane_dma),
-      .lane_o      (lane_push),
-      .csr_o       (lane_csr)
+      .job_i       (issue_job),
+      .row_push_i  (issue && cand.has_job && row_job),
+      .row_ready_o (row_ready),
+      .lane_push_i (issue && cand.has_job && lane_job),
+      .lane_ready_o(lane_ready),
+      .ct_ready_i  (push_ready[UNIT_DMA_CT]),
+      .row_fire_o  (row_fire),
+      .row_last_o  (row_last),
+      .row_ctx_o   (row_ctx),
+      .row_uop_o   (row_uop),
+      .walk_ready_i(walk_ready),
+      .lane_fire_o (lane_fire),
+      .lane_last_o (lane_last),
+      .lane_ctx_o  (lane_ctx),
+      .lane_uop_o  (lane_push)
   );
 
   // ---------------------------------------------------------------------------
@@ -453,7 +373,7 @@ module rp_cmd
   rp_uop_hdr_t                csr_hdr;
   logic        [   DMA_W-1:0] ct_body;
   logic        [  LANE_W-1:0] lane_body;
-  logic        [  LANE_W-1:0] walk_body;
+  logic        [  WALK_W-1:0] walk_body;
   logic        [   CSR_W-1:0] csr_body;
   rp_uop_hdr_t                bconv_hdr;
   logic        [ BCONV_W-1:0] bconv_body;
@@ -468,8 +388,8 @@ module rp_cmd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (row_fire),
-      .push_hdr_i  (row_hdr),
-      .push_body_i (row_dma[DMA_W-1:0]),
+      .push_hdr_i  (row_uop.hdr),
+      .push_body_i (row_uop[DMA_W-1:0]),
       .push_ready_o(push_ready[UNIT_DMA_CT]),
       .poisoned_i  (poisoned),
       .done_count_i(done_count),
@@ -552,16 +472,17 @@ module rp_cmd
   );
 
   // Walked lane work has a queue of its own, so that it reaches the lanes
-  // while the next lane step of a program waits.
+  // while the next lane step of a program waits. It takes no table constant,
+  // so the queue leaves out the lookup flag and the constant.
   rp_cmd_queue #(
       .DEPTH (WALK_DEPTH),
-      .BODY_W(LANE_W)
+      .BODY_W(WALK_W)
   ) u_queue_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (lane_fire),
-      .push_hdr_i  (lane_push_hdr),
-      .push_body_i (lane_push[LANE_W-1:0]),
+      .push_hdr_i  (lane_push.hdr),
+      .push_body_i (lane_push[LANE_W-1:LANE_W-WALK_W]),
       .push_ready_o(walk_ready),
       .poisoned_i  (poisoned),
       .done_count_i(done_count),
@@ -613,7 +534,7 @@ module rp_cmd
   assign prng_uop_o = rp_stream_uop_t'({prng_hdr, prng_body});
   assign auto_uop_o = rp_auto_uop_t'({auto_hdr, auto_body});
   assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
-  assign walk_uop_o = rp_lane_uop_t'({walk_hdr, walk_body});
+  assign walk_uop_o = rp_lane_uop_t'({walk_hdr, walk_body, (LANE_W - WALK_W)'(0)});
   assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
 
   // ---------------------------------------------------------------------------
@@ -678,7 +599,7 @@ module rp_cmd
                           (RP_EVT_W + 1)'(push[UNIT_LANE] && 32'(push_hdr.ctx) == ctx) -
                           (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_hdr.ctx) == ctx);
         in_walk_q[ctx] <= in_walk_q[ctx] +
-                          (RP_EVT_W + 1)'(lane_fire && 32'(lane_push_hdr.ctx) == ctx) -
+                          (RP_EVT_W + 1)'(lane_fire && 32'(lane_push.hdr.ctx) == ctx) -
                           (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_hdr.ctx) == ctx);
       end
     end
@@ -696,7 +617,10 @@ module rp_cmd
 
   walk_without_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_uop_valid_o |-> (walk_hdr.wait_unit == UNIT_NONE && !walk_uop_o.lookup));
+    walk_uop_valid_o |-> (walk_hdr.wait_unit == UNIT_NONE));
+  walk_without_constant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_fire |-> (!lane_push.lookup && lane_push.constant == '0));
 
   no_issue_in_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
@@ -708,8 +632,7 @@ module rp_cmd
   one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push));
   lanes_walked_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!lane_active || lane_unit == UNIT_LANE) && !(push[UNIT_LANE] && u_expand.fire));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push[UNIT_LANE] && u_expand.fire));
   job_queues_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.has_job) |-> (cand.job.unit != UNIT_LANE || cand.job.prog == PROG_NONE));
@@ -721,8 +644,7 @@ module rp_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_ready[UNIT_DMA_KEY] && push_ready[UNIT_PRNG]);
   rows_walked_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !push[UNIT_DMA_CT] && (!row_active || row_unit == UNIT_DMA_CT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_DMA_CT]);
   job_queues_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (main_ready && row_ready && lane_ready));
   bconv_for_conversions :

@@ -173,6 +173,42 @@ package rp_cmd_pkg;
     logic [7:0]                          window;
   } rp_cmd_job_t;
 
+  // The walked job queues keep only the fields that their walker reads.
+
+  // load or store, operand A only
+  typedef struct packed {
+    logic [RP_CTX_W-1:0]                 ctx;
+    rp_unit_e                            unit;
+    logic                                write;
+    logic [RP_LOG_N_W-1:0]               log_n;
+    logic [RP_ADDR_W-1:0]                addr;
+    logic [RP_ADDR_W-RP_CMD_IMAGE_W-1:0] addr_high_inc;
+    logic [4:0]                          addr_shift;
+    logic [1:0]                          polys;
+    logic [RP_CMD_LEVEL_W-1:0]           limbs;
+    logic [RP_ROW_W-1:0]                 row_step;
+    logic [RP_ROW_W-1:0]                 origin;
+    logic [RP_ROW_W-1:0]                 stride;
+  } rp_cmd_row_job_t;
+
+  // transform or element-wise command
+  typedef struct packed {
+    logic [RP_CTX_W-1:0]       ctx;
+    rp_unit_e                  unit;
+    rp_lane_op_e               op;
+    logic [RP_SET_W-1:0]       set;
+    logic [RP_LOG_N_W-1:0]     log_n;
+    logic [1:0]                polys;
+    logic [RP_CMD_LEVEL_W-1:0] limbs;
+    logic [RP_CMD_LEVEL_W-1:0] level;
+    logic [RP_CMD_LEVEL_W-1:0] q_count;
+    logic [RP_ROW_W-1:0]       row_step;
+    logic [3:0][RP_ROW_W-1:0]  origin;
+    logic [3:0][RP_ROW_W-1:0]  stride;
+    logic                      use_b;
+    logic                      use_c;
+  } rp_cmd_lane_job_t;
+
   // ---------------------------------------------------------------------------
   // Key switching: key record and the values of its program
   // ---------------------------------------------------------------------------
