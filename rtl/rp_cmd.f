@@ -1,5 +1,6 @@
 rp_pkg.sv
 rp_cmd_pkg.sv
+rp_cmd_step_pkg.sv
 rp_ram_pkg.sv
 rp_ram_1r1w.sv
 rp_cmd_fifo.sv

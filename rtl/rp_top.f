@@ -3,6 +3,7 @@ rp_pkg.sv
 rp_ecc_pkg.sv
 rp_dma_pkg.sv
 rp_cmd_pkg.sv
+rp_cmd_step_pkg.sv
 rp_ntt_pkg.sv
 rp_bconv_pkg.sv
 rp_bconv_ctl_pkg.sv

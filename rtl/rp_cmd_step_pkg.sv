@@ -1,0 +1,341 @@
+// =============================================================================
+// rp_cmd_step_pkg.sv : step tables of the conversion programs
+// =============================================================================
+
+package rp_cmd_step_pkg;
+
+  import rp_pkg::*;
+  import rp_cmd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Step table
+  // ---------------------------------------------------------------------------
+
+  // row regions, in the job's operand slots
+  typedef enum logic [1:0] {
+    REG_SRC  = 2'd0,
+    REG_SCR  = 2'd1,
+    REG_DST  = 2'd2,
+    REG_NONE = 2'd3
+  } rp_cmd_region_e;
+
+  // small values: limb offsets, limb counts, wait bases and increments
+  typedef enum logic [2:0] {
+    VAL_ZERO = 3'd0,
+    VAL_ONE  = 3'd1,
+    VAL_TWO  = 3'd2,
+    VAL_L    = 3'd3,   // level
+    VAL_K    = 3'd4,   // P primes of the set
+    VAL_M    = 3'd5,   // level - 1
+    VAL_LK   = 3'd6    // level + P primes
+  } rp_cmd_value_e;
+
+  typedef enum logic [1:0] {
+    PRIME_ZERO = 2'd0,
+    PRIME_Q    = 2'd1,
+    PRIME_M    = 2'd2
+  } rp_cmd_prime_e;
+
+  typedef struct packed {
+    rp_cmd_region_e region;
+    rp_cmd_value_e  offset;   // limbs from the region's polynomial
+    logic    walk;     // one limb further per micro-operation
+  } rp_cmd_operand_t;
+
+  typedef struct packed {
+    rp_unit_e        unit;
+    rp_lane_op_e     lane_op;
+    rp_bconv_op_e    bconv_op;
+    rp_cmd_value_e   count;      // micro-operations per polynomial
+    rp_cmd_operand_t a;
+    rp_cmd_operand_t b;
+    rp_cmd_operand_t d;
+    rp_cmd_prime_e   prime;
+    rp_unit_e        wait_unit;
+    rp_cmd_value_e   wait_base;  // wait of polynomial p: base + p * step
+    rp_cmd_value_e   wait_step;
+    logic            wait_each;  // every micro-operation of the polynomial waits, not the first
+    logic            lookup;
+    logic            group_end;  // the polynomial loop closes after this step
+    logic            once;       // the group runs once, not per polynomial
+    logic            last;
+  } rp_cmd_step_t;
+
+  localparam rp_cmd_operand_t NO_OPERAND = '{region: REG_NONE, offset: VAL_ZERO, walk: 1'b0};
+
+  // an operand one limb further per micro-operation
+  function automatic rp_cmd_operand_t walk(rp_cmd_region_e region, rp_cmd_value_e offset);
+    rp_cmd_operand_t operand;
+    operand.region = region;
+    operand.offset = offset;
+    operand.walk   = 1'b1;
+    return operand;
+  endfunction
+
+  // an operand fixed for the polynomial
+  function automatic rp_cmd_operand_t at(rp_cmd_region_e region, rp_cmd_value_e offset);
+    rp_cmd_operand_t operand;
+    operand      = walk(region, offset);
+    operand.walk = 1'b0;
+    return operand;
+  endfunction
+
+  // the step held while no program runs
+  function automatic rp_cmd_step_t no_step();
+    rp_cmd_step_t step;
+    step           = '0;
+    step.unit      = UNIT_NONE;
+    step.a         = NO_OPERAND;
+    step.b         = NO_OPERAND;
+    step.d         = NO_OPERAND;
+    step.wait_unit = UNIT_NONE;
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t lane(rp_lane_op_e op, rp_cmd_value_e count,
+                                        rp_cmd_prime_e prime);
+    rp_cmd_step_t step;
+    step           = '0;
+    step.unit      = UNIT_LANE;
+    step.lane_op   = op;
+    step.count     = count;
+    step.a         = NO_OPERAND;
+    step.b         = NO_OPERAND;
+    step.d         = NO_OPERAND;
+    step.prime     = prime;
+    step.wait_unit = UNIT_NONE;
+    step.group_end = 1'b1;
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t bconv(rp_bconv_op_e op);
+    rp_cmd_step_t step;
+    step           = '0;
+    step.unit      = UNIT_BCONV;
+    step.bconv_op  = op;
+    step.count     = VAL_ONE;
+    step.a         = NO_OPERAND;
+    step.b         = NO_OPERAND;
+    step.d         = NO_OPERAND;
+    step.wait_unit = UNIT_NONE;
+    step.group_end = 1'b1;
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t waits(rp_cmd_step_t step, rp_unit_e unit, rp_cmd_value_e base,
+                                         rp_cmd_value_e increment, logic each);
+    rp_cmd_step_t result;
+    result           = step;
+    result.wait_unit = unit;
+    result.wait_base = base;
+    result.wait_step = increment;
+    result.wait_each = each;
+    return result;
+  endfunction
+
+  // (src - scratch) times a table constant, into dst
+  function automatic rp_cmd_step_t smul(rp_cmd_value_e count, rp_cmd_value_e scratch_offset);
+    rp_cmd_step_t step;
+    step        = lane(LOP_SMUL, count, PRIME_ZERO);
+    step.a      = walk(REG_SRC, VAL_ZERO);
+    step.b      = walk(REG_SCR, scratch_offset);
+    step.d      = walk(REG_DST, VAL_ZERO);
+    step.lookup = 1'b1;
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t copy();
+    rp_cmd_step_t step;
+    step   = lane(LOP_COPY, VAL_L, PRIME_ZERO);
+    step.a = walk(REG_SRC, VAL_ZERO);
+    step.d = walk(REG_DST, VAL_ZERO);
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t modup_step(logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    unique case (index)
+      3'd0: begin
+        step      = bconv(BOP_NOP);
+        step.unit = UNIT_CSR;
+        step.once = 1'b1;
+      end
+      3'd1: begin
+        step      = waits(bconv(BOP_NOP), UNIT_CSR, VAL_ONE, VAL_ZERO, 1'b0);
+        step.once = 1'b1;
+      end
+      3'd2: begin
+        if (eval) begin
+          step   = lane(LOP_INTT, VAL_L, PRIME_ZERO);
+          step.a = walk(REG_SRC, VAL_ZERO);
+          step.d = walk(REG_SCR, VAL_ZERO);
+        end else begin
+          step = copy();
+        end
+      end
+      3'd3: begin
+        if (eval) begin
+          step = copy();
+        end else begin
+          step      = bconv(BOP_EXT_QP);
+          step.a    = at(REG_SRC, VAL_ZERO);
+          step.d    = at(REG_DST, VAL_L);
+          step.last = 1'b1;
+        end
+      end
+      3'd4: begin
+        step   = waits(bconv(BOP_EXT_QP), UNIT_LANE, VAL_L, VAL_L, 1'b0);
+        step.a = at(REG_SCR, VAL_ZERO);
+        step.d = at(REG_DST, VAL_L);
+      end
+      default: begin
+        step      = waits(lane(LOP_NTT, VAL_K, PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+        step.a    = walk(REG_DST, VAL_L);
+        step.d    = walk(REG_DST, VAL_L);
+        step.last = 1'b1;
+      end
+    endcase
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t moddown_step(logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_K, PRIME_Q);
+          step.a = walk(REG_SRC, VAL_L);
+          step.d = walk(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step   = waits(bconv(BOP_EXT_PQ), UNIT_LANE, VAL_K, VAL_K, 1'b0);
+          step.a = at(REG_SCR, VAL_ZERO);
+          step.d = at(REG_SCR, VAL_K);
+        end
+        3'd2: begin
+          step = waits(lane(LOP_NTT, VAL_L, PRIME_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = walk(REG_SCR, VAL_K);
+          step.d = walk(REG_SCR, VAL_K);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = smul(VAL_L, VAL_K);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step   = bconv(BOP_EXT_PQ);
+          step.a = at(REG_SRC, VAL_L);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(smul(VAL_L, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t rescale_step(logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_ONE, PRIME_M);
+          step.a = at(REG_SRC, VAL_M);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step   = waits(bconv(BOP_LIFT), UNIT_LANE, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = at(REG_SCR, VAL_ZERO);
+          step.d = at(REG_SCR, VAL_ONE);
+        end
+        3'd2: begin
+          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.a = walk(REG_SCR, VAL_ONE);
+          step.d = walk(REG_SCR, VAL_ONE);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = smul(VAL_M, VAL_ONE);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step   = bconv(BOP_LIFT);
+          step.a = at(REG_SRC, VAL_M);
+          step.d = at(REG_SCR, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(smul(VAL_M, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  // tqscale has l = Q
+  function automatic rp_cmd_step_t tqscale_step(logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    if (eval) begin
+      unique case (index)
+        3'd0: begin
+          step   = lane(LOP_INTT, VAL_LK, PRIME_ZERO);
+          step.a = walk(REG_SRC, VAL_ZERO);
+          step.d = walk(REG_SCR, VAL_ZERO);
+        end
+        3'd1: begin
+          step           = waits(bconv(BOP_TQ), UNIT_LANE, VAL_LK, VAL_LK, 1'b0);
+          step.a         = at(REG_SCR, VAL_ZERO);
+          step.b         = at(REG_SCR, VAL_L);
+          step.d         = at(REG_SCR, VAL_LK);
+          step.group_end = 1'b0;
+        end
+        3'd2: begin
+          step   = waits(bconv(BOP_EXT_PQ), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+          step.a = at(REG_SCR, VAL_LK);
+          step.d = at(REG_DST, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(lane(LOP_NTT, VAL_L, PRIME_ZERO), UNIT_BCONV, VAL_TWO, VAL_TWO, 1'b0);
+          step.a    = walk(REG_DST, VAL_ZERO);
+          step.d    = walk(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd0: begin
+          step           = bconv(BOP_TQ);
+          step.a         = at(REG_SRC, VAL_ZERO);
+          step.b         = at(REG_SRC, VAL_L);
+          step.d         = at(REG_SCR, VAL_ZERO);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = waits(bconv(BOP_EXT_PQ), UNIT_BCONV, VAL_ONE, VAL_TWO, 1'b0);
+          step.a    = at(REG_SCR, VAL_ZERO);
+          step.d    = at(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  function automatic rp_cmd_step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
+    unique case (prog)
+      PROG_MODUP:   return modup_step(eval, index);
+      PROG_MODDOWN: return moddown_step(eval, index);
+      PROG_RESCALE: return rescale_step(eval, index);
+      default:      return tqscale_step(eval, index);
+    endcase
+  endfunction
+
+endpackage
