@@ -243,21 +243,21 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - ``make synth-csr-w32``
      - ``2b4618d``
    * - rp_cmd, W64 full
-     - 152,613 (37,885 flip-flops)
-     - 34,015 (139 macros, 12,631)
-     - +7 / -7,566 ps
-     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[2]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[3]``
-     - 20 s, 0.5 GB
+     - 165,358 (43,866 flip-flops)
+     - 34,324 (99 macros, 10,509)
+     - +9 / -8,933 ps
+     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[1]`` to ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[7]``
+     - 42 s, 0.6 GB
      - ``make synth-cmd-w64``
-     - ``8f3bef9``
+     - ``38cc617``
    * - rp_cmd, W32 full
-     - 150,776 (37,903 flip-flops)
-     - 33,911 (139 macros, 12,631)
-     - +10 / -7,358 ps
-     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[4]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
-     - 20 s, 0.5 GB
+     - 165,534 (43,884 flip-flops)
+     - 34,346 (99 macros, 10,509)
+     - +19 / -8,400 ps
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[0]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
+     - 26 s, 0.6 GB
      - ``make synth-cmd-w32``
-     - ``22dbb94``
+     - ``f5ca0fd``
    * - rp_lane_ctrl, W64 full
      - 19,299 (715 flip-flops)
      - 2,292
@@ -729,16 +729,16 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - 93
      - ``make synth-bconv_result-w64``
    * - rp_cmd, W64 full
-     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[2]``
-     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[3]``
-     - -7,566 ps
-     - 66
+     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[1]``
+     - ``u_cmd.u_queue_lane.u_fifo.read_ptr_q[7]``
+     - -8,933 ps
+     - 67
      - ``make synth-cmd-w64``
    * - rp_cmd, W32 full
-     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[4]``
+     - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[0]``
      - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
-     - -7,358 ps
-     - 65
+     - -8,400 ps
+     - 67
      - ``make synth-cmd-w32``
    * - rp_twf, W64 full
      - ``u_twf.a_written_q[3]``
@@ -1677,14 +1677,14 @@ The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W64 layout, rp_cmd
-     - 173,633
-     - 50.7%
-     - +257.1 / +40.1 ps
-     - +957.4 / +11.2 ps
+     - 189,157
+     - 49.6%
+     - +284.1 / +41.7 ps
+     - +957.3 / +14.5 ps
      - 0
      - pass
      - equal
-     - ``8f3bef9``
+     - ``f5ca0fd``
    * - W64 layout, rp_dma
      - 170,225
      - 48.3%
@@ -1998,9 +1998,12 @@ Four fixes were made before the runs of this release, and every attempt is given
    * - rp_cmd, both layout builds, attempt 1 (``a9b8cd2``)
      - the final RTL, with the job queue of walked transforms (``u_lane_jobs``)
      - every figure met (174,295 and 172,053 cells, +333.4 / +262.4 ps of setup at WC), equivalence without an answer: two of the eight fakeregfile_32x46 macros of ``u_lane_jobs`` hold bits of the job word that nothing reads, so synthesis left them out, while the reference keeps every macro
-   * - rp_cmd, both layout builds, attempt 2 (``make pnr-cmd-<build>``)
+   * - rp_cmd, both layout builds, attempt 2 (``8f3bef9``)
      - synthesis keeps every RAM macro, also one that nothing reads
-     - the figures of the table, equal with unknown values required to match
+     - pass (173,633 and 172,799 cells, +257.1 / +211.4 ps of setup at WC), equal with unknown values required to match
+   * - rp_cmd, both layout builds, attempt 3 (``make pnr-cmd-<build>``)
+     - each walked job queue keeps only the job fields that its walker reads (16 words of 174 and 191 bits, which rp_ram_1r1w keeps in flip-flops), and the walked lane queue leaves out the lookup flag and the constant, so no RAM macro holds bits that nothing reads
+     - the figures of the table, equal with unknown values required to match, also to the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
    * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
      - 42 fakeregfile_128x64 macros
      - 3,423 router violations, 3,362 of them within 3 um of a fakeregfile_128x64 macro
