@@ -135,16 +135,18 @@ Expansion
 Issued jobs enter one of three job queues, each with a job per context. Loads and stores go to their own queue
 and walker (``rp_cmd_walk``), which pushes only to the ciphertext DMA queue. Transforms and element-wise commands
 (ntt, intt, add, sub, mul and mac) go to a second queue and walker, which pushes only to the walked lane queue
-(section `Lane queues`_). These two queues and their walkers form ``rp_cmd_walkers``, and each queue keeps only
-the job fields that its walker reads. A key switch or a conversion ahead of them therefore never holds them up. Such a
+(section `Lane queues`_). A key switch or a conversion ahead of them therefore never holds them up. Such a
 command never issues while a command it conflicts with is in flight, except for a transform that passes the
 transforms it conflicts with, and those are in the same queue, so the three queues need no order between them.
+The two walked queues and their walkers form ``rp_cmd_walkers``, and each queue keeps only the job fields that
+its walker reads.
 ``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
 before any of the next, except for a basis behind a key switch (section `Key switching program`_). Limb-wise
 commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and limbs, one
 micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
 ``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
-multiplier bit per cycle and then walks a fixed list of steps from the package ``rp_cmd_step_pkg``. Each step emits one kind of micro-operation for every limb of a polynomial.
+multiplier bit per cycle and then walks a fixed list of steps from the package ``rp_cmd_step_pkg``. Each step
+emits one kind of micro-operation for every limb of a polynomial.
 A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
 
 The steps of each program are listed in the following table, in emission order. c is the polynomial count, l the
@@ -230,8 +232,9 @@ Lane micro-operations enter one of two queues according to their source. The con
 programs push into the lane queue, and the walker of transforms and element-wise commands pushes into the
 walked lane queue. Every lane micro-operation of one command therefore enters the same queue, in its push order.
 Walked micro-operations carry no wait and no table lookup, so the walked lane queue keeps neither the lookup
-flag nor the constant, and its head is offered as soon as it arrives. The head of the lane queue is offered once its wait is met. Each queue samples skip when it
-first offers its head, as every unit queue does (section `Micro-operations`_).
+flag nor the constant, and its head is offered as soon as it arrives. The head of the lane queue is offered once
+its wait is met. Each queue samples skip when it first offers its head, as every unit queue does (section
+`Micro-operations`_).
 
 ``rp_lane_ctrl`` takes each queue through a two-entry buffer of its own, whose head is the candidate of that
 queue. A candidate needs the transform engine for NTT and INTT and the element-wise sequencer for every other
