@@ -255,9 +255,9 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - 34,346 (99 macros, 10,509)
      - +19 / -8,400 ps
      - ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[0]`` to ``u_cmd.u_queue_lane.u_fifo.write_ptr_q[8]``
-     - 26 s, 0.6 GB
+     - 14 s, 0.6 GB
      - ``make synth-cmd-w32``
-     - ``f5ca0fd``
+     - ``38cc617``
    * - rp_lane_ctrl, W64 full
      - 19,299 (715 flip-flops)
      - 2,292
@@ -1830,14 +1830,14 @@ The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W32 layout, rp_cmd
-     - 172,799
-     - 50.5%
-     - +211.4 / +42.0 ps
-     - +940.3 / +13.4 ps
+     - 188,824
+     - 49.6%
+     - +262.9 / +41.8 ps
+     - +954.2 / +12.8 ps
      - 0
      - pass
      - equal
-     - ``8f3bef9``
+     - ``38cc617``
    * - W32 layout, rp_dma
      - 143,431
      - 47.8%
@@ -2003,7 +2003,7 @@ Four fixes were made before the runs of this release, and every attempt is given
      - pass (173,633 and 172,799 cells, +257.1 / +211.4 ps of setup at WC), equal with unknown values required to match
    * - rp_cmd, both layout builds, attempt 3 (``make pnr-cmd-<build>``)
      - each walked job queue keeps only the job fields that its walker reads (16 words of 174 and 191 bits, which rp_ram_1r1w keeps in flip-flops), and the walked lane queue leaves out the lookup flag and the constant, so no RAM macro holds bits that nothing reads
-     - the figures of the table, equal with unknown values required to match, also to the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
+     - the figures of the table, equal with unknown values required to match; the W64 layout netlist of ``f5ca0fd`` was checked against the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
    * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
      - 42 fakeregfile_128x64 macros
      - 3,423 router violations, 3,362 of them within 3 um of a fakeregfile_128x64 macro
