@@ -2002,7 +2002,7 @@ Four fixes were made before the runs of this release, and every attempt is given
      - synthesis keeps every RAM macro, also one that nothing reads
      - pass (173,633 and 172,799 cells, +257.1 / +211.4 ps of setup at WC), equal with unknown values required to match
    * - rp_cmd, both layout builds, attempt 3 (``make pnr-cmd-<build>``)
-     - each walked job queue keeps only the job fields that its walker reads (16 words of 174 and 191 bits, which rp_ram_1r1w keeps in flip-flops), and the walked lane queue leaves out the lookup flag and the constant, so no RAM macro holds bits that nothing reads
+     - each walked job queue keeps only the job fields that its walker reads (16 words of 174 and 191 bits, which rp_ram_1r1w keeps in flip-flops), and the walked lane queue leaves out the lookup flag and the constant; at W64 layout synthesis then builds 39 RAM macros in place of 61, none of them with every output unread or holding only a constant (before, two macros of ``u_lane_jobs`` and two of ``u_queue_walk``)
      - the figures of the table, equal with unknown values required to match; the W64 layout netlist of ``f5ca0fd`` was checked against the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
    * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
      - 42 fakeregfile_128x64 macros
