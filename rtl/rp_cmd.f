@@ -1,5 +1,6 @@
 rp_pkg.sv
 rp_cmd_pkg.sv
+rp_cmd_step_pkg.sv
 rp_ram_pkg.sv
 rp_ram_1r1w.sv
 rp_cmd_fifo.sv
@@ -12,6 +13,7 @@ rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
 rp_cmd_walk.sv
+rp_cmd_walkers.sv
 rp_cmd_program.sv
 rp_cmd_ksw_setup.sv
 rp_cmd_ksw_uop.sv

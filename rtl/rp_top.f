@@ -3,6 +3,7 @@ rp_pkg.sv
 rp_ecc_pkg.sv
 rp_dma_pkg.sv
 rp_cmd_pkg.sv
+rp_cmd_step_pkg.sv
 rp_ntt_pkg.sv
 rp_bconv_pkg.sv
 rp_bconv_ctl_pkg.sv
@@ -75,6 +76,7 @@ rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv
 rp_cmd_walk.sv
+rp_cmd_walkers.sv
 rp_cmd_program.sv
 rp_cmd_ksw_setup.sv
 rp_cmd_ksw_uop.sv
