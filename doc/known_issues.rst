@@ -66,7 +66,7 @@ The known issues are listed in the following table.
      - Closed. A key-record read waited up to 199 cycles behind table reads and a key stream.
      - Each read client of the key port has a reserved share of the 32 reads (doc/interface.rst, Key port reads). A record read now waits at most 3 cycles in ``test_stream_clients`` and 15 in ``test_records_mid_stream`` (``make test-dma``). While a record read waits, its reserve rises to 24, and table reads then waited up to 382 cycles in the unit test; a record read beside a running stream at the top level was not measured.
    * - K20
-     - Mostly closed. The lane work of a limb-wise command that issued behind a ksw or auto queued behind the lane micro-operations that the key-switching program had pushed before it, so in ``test_sets_mid_ksw`` the ntt and the add reached the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue, and behind an auto 16,570 to 16,573 and 13,780 to 13,786 cycles. Transforms and element-wise commands now have a job queue, a walker and a lane queue of their own, and the lane controller takes the walked queue's head whenever the program's next lane step waits, alternating the two while both have work for the same sub-unit. The ntt reaches the lanes 4 cycles after its issue on both layout builds, behind the ksw and the auto, and the add 3,647 (W64 layout) and 3,648 (W32 layout) cycles after its issue behind the ksw and 2,096 and 3,516 behind the auto (``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``). Both now fail if they reach the lanes after the last lane micro-operation of the key switch. The ksw target takes 18,543 cycles with w = 24 on the RTL of this release (``make test-ksw-w64-test_ksw_target_w24``), and took 18,962 with the two lane queues before the third conversion buffer and the transform tile issue were merged. What remains is the wait of a walked transform behind the program transforms that the transform engine has already taken, at most three (design review LQ3): behind the ten INTTs of a modup the ntt of ``test_lanes_engine_backlog`` ends 3,113 cycles after its issue against a bound of 2,995 on W64 layout, so that test fails there (2,810 against 2,989 on W32 layout, a pass).
+     - Mostly closed. The lane work of a limb-wise command that issued behind a ksw or auto queued behind the lane micro-operations that the key-switching program had pushed before it, so in ``test_sets_mid_ksw`` the ntt and the add reached the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue, and behind an auto 16,570 to 16,573 and 13,780 to 13,786 cycles. Transforms and element-wise commands now have a job queue, a walker and a lane queue of their own, and the lane controller takes the walked queue's head whenever the program's next lane step waits, alternating the two while both have work for the same sub-unit. The ntt reaches the lanes 4 cycles after its issue on both layout builds, behind the ksw and the auto, and the add 3,571 (W64 layout, 3,647 in an earlier record that its own tree no longer gives) and 3,648 (W32 layout) cycles after its issue behind the ksw and 2,096 and 3,516 behind the auto (``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``). Both now fail if they reach the lanes after the last lane micro-operation of the key switch. The ksw target takes 18,543 cycles with w = 24 on the RTL of this release (``make test-ksw-w64-test_ksw_target_w24``), and took 18,962 with the two lane queues before the third conversion buffer and the transform tile issue were merged. What remains is the wait of a walked transform behind the program transforms that the transform engine has already taken, at most three (design review LQ3): behind the ten INTTs of a modup the ntt of ``test_lanes_engine_backlog`` ends 3,113 cycles after its issue against a bound of 2,995 on W64 layout, so that test fails there (2,810 against 2,989 on W32 layout, a pass).
      - The add needs the element-wise sequencer while the key switch keeps the transform engine busy. It waits until the program's head has no transform ready or for at most 2,048 cycles, and then for the engine to drain the transforms it holds, at most three of the key switch's (microarchitecture, section Lane queues). A shorter wait would cut the lanes' runs into more hand-overs (design review LQ1). On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) still pushes its whole program within 281 cycles of its issue, so ``test_sets_mid_auto`` there checks the waits and the lanes but cannot check the overlap with the program's pushes. The tests read handshakes inside rp_cmd and rp_lane_ctrl and follow each command by the context it issued into.
    * - K21
      - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,543 cycles) or 9 (18,476) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,564 cycles with w = g' = 3, 23,286 with g = 1 and 21,002 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.

@@ -79,7 +79,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ksw-w64_layout-test_sets_behind_ksw``, ``-test_sets_behind_auto``, ``-test_sets_behind_modup``, and the same on ``w32_layout``
    * - A load, an ntt and an add on another set written to the ring 1,000 cycles after the largest ksw or auto of the build issued, cycles from reaching the decoder to issue / from issue to the lanes
      - within 64 cycles of reaching the decoder
-     - behind the ksw, 7 / ntt 4 and add 3,647 on W64 layout (l = 3, c = 1, dnum 3) and 7 / 4 and 3,648 on W32 layout (l = 6, c = 2, dnum 6); behind the auto, 7 / 4 and 2,096 on W64 layout (l = 2, c = 2, dnum 2, whose program had ended before the commands arrived) and 7 / 4 and 3,516 on W32 layout (l = 6, c = 1, dnum 6). The load reaches the ciphertext port 3 cycles after its issue. The ntt and the add finish 15,700 to 88,202 cycles before the key switch and retire 6 and 9 cycles after it, in ring order. The add waits for the transform engine, which the key switch keeps busy, for at most 2,048 cycles and then for the engine to drain. Before the walked lane queue the ntt and the add reached the lanes 17,224 to 17,230 (ksw) and 16,570 to 16,573 (auto) cycles after their issue on W64 layout, and 11,957 to 11,963 and 13,780 to 13,786 on W32 layout (K20)
+     - behind the ksw, 7 / ntt 4 and add 3,571 on W64 layout (l = 3, c = 1, dnum 3; 3,647 was recorded before and the tree of that record gives 3,571 when run again) and 7 / 4 and 3,648 on W32 layout (l = 6, c = 2, dnum 6); behind the auto, 7 / 4 and 2,096 on W64 layout (l = 2, c = 2, dnum 2, whose program had ended before the commands arrived) and 7 / 4 and 3,516 on W32 layout (l = 6, c = 1, dnum 6). The load reaches the ciphertext port 3 cycles after its issue. The ntt and the add finish 15,700 to 88,202 cycles before the key switch and retire 6 and 9 cycles after it, in ring order. The add waits for the transform engine, which the key switch keeps busy, for at most 2,048 cycles and then for the engine to drain. Before the walked lane queue the ntt and the add reached the lanes 17,224 to 17,230 (ksw) and 16,570 to 16,573 (auto) cycles after their issue on W64 layout, and 11,957 to 11,963 and 13,780 to 13,786 on W32 layout (K20)
      - ``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``
    * - A ninth command, an ntt on a third set, behind a ksw and seven loads that passed it, start(B) - start(A), 200 cycles of latency
      - within 64 cycles

@@ -202,7 +202,7 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | Run | W64 layout | W32 layout |
 |---|---|---|
 | `csr` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `cmd` | `8f3bef9`, pass, equal | `8f3bef9`, pass, equal |
+| `cmd` | `f5ca0fd`, pass, equal to `38cc617` | `38cc617`, pass, equal |
 | `dma` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `spad` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `lane_ctrl` | `7b5d9f3`, pass, equal | `7b5d9f3`, pass, equal |
