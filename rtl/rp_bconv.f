@@ -16,6 +16,7 @@ rp_bconv_ip_read.sv
 rp_bconv_result.sv
 rp_bconv_term.sv
 rp_spad_req_reg.sv
+rp_bconv_front.sv
 rp_bconv_ctrl.sv
 rp_bconv.sv
 +incdir+.

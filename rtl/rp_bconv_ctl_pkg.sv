@@ -119,6 +119,22 @@ package rp_bconv_ctl_pkg;
     logic [rp_pkg::RP_CTX_W-1:0]             ctx;
   } rp_bconv_block_t;
 
+  // a granted read, until its data returns
+  typedef struct packed {
+    logic                                    valid;
+    logic                                    aux;
+    logic                                    key;
+    rp_bconv_pkg::rp_bconv_mode_e            mode;
+    logic [1:0]                              block;
+    logic [1:0]                              buffer;
+    logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] entry;
+    logic                                    first;
+    logic                                    last_src;
+    logic                                    block_last;
+    logic                                    tag;
+    logic [rp_pkg::RP_CTX_W-1:0]             ctx;
+  } rp_bconv_read_t;
+
   // scratchpad row of a result row, written once its target is issued
   typedef struct packed {
     logic [rp_pkg::RP_ROW_W-1:0] row;

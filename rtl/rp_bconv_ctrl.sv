@@ -56,8 +56,6 @@ module rp_bconv_ctrl #(
 
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned AW = rp_bank_aw(CFG);
-  localparam int unsigned LOG_ROW_COEFS = rp_clog2(rp_row_coefs(CFG));
-  localparam int unsigned LAT = RP_SPAD_LAT;
   localparam int unsigned LIMBS = CFG.limbs_max;
   localparam int unsigned LOG_LIMBS = rp_clog2(LIMBS);
   localparam int unsigned Y_ROWS = 2 * BUFFERS * LIMBS;
@@ -74,22 +72,7 @@ module rp_bconv_ctrl #(
 
   typedef rp_bconv_block_t block_t;
   typedef rp_bconv_meta_t slot_meta_t;
-
-  // a granted read, until its data returns
-  typedef struct packed {
-    logic                valid;
-    logic                aux;
-    logic                key;
-    rp_bconv_mode_e      mode;
-    logic [1:0]          block;
-    logic [1:0]          buffer;
-    index_t              entry;
-    logic                first;
-    logic                last_src;
-    logic                block_last;
-    logic                tag;
-    logic [RP_CTX_W-1:0] ctx;
-  } read_info_t;
+  typedef rp_bconv_read_t read_info_t;
 
   // The front may claim a buffer while the terms of its previous block have
   // at most this many cycles left: its first write comes later than the
@@ -102,156 +85,55 @@ module rp_bconv_ctrl #(
   end
 
   // ---------------------------------------------------------------------------
-  // Pass intake
+  // Pass intake and read issue
   // ---------------------------------------------------------------------------
 
-  rp_bconv_pass_t       pass_q;
-  logic                 front_valid_q;
-  row_t                 front_row_q;
-  index_t               front_read_q;
-  logic           [2:0] front_block_q;
-  logic           [1:0] front_buffer_q;
-  logic           [3:0] full;
-  block_t         [3:0] block_q;
-  logic           [2:0] in_flight;
-  logic                 claim_window;
-  logic                 accept;
-  logic           [3:0] limb_shift;
-  index_t               read_count;
-  row_t                 last_row;
-  logic                 ip_mode;
-
-  assign pass_ready_o = !front_valid_q;
-  assign accept       = pass_valid_i && pass_ready_o;
-  assign limb_shift   = 4'(pass_q.log_n - RP_LOG_N_W'(LOG_ROW_COEFS));
-  assign read_count   = pass_q.src_count + ((pass_q.mode == BMODE_TQ) ? pass_q.dst_count : '0);
-  assign ip_mode      = (pass_q.mode == BMODE_IP);
-  assign last_row     = ~(row_t'('1) << limb_shift);
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      pass_q <= pass_i;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read issue
-  // ---------------------------------------------------------------------------
-
-  row_t       ip_row;
-  index_t     ip_entry;
-  logic       ip_key;
-  logic       read_candidate;
-  logic       choose_read;
-  logic       read_last;
-  logic       read_aux;
-  logic       ip_read_last;
+  logic                           front_valid;
+  logic            [         2:0] in_flight;
+  logic                           read_candidate;
   /* verilator lint_off UNUSEDSIGNAL */  // rows past the bank depth do not exist
-  row_t       read_row;
+  row_t                           read_row;
   /* verilator lint_on UNUSEDSIGNAL */
-  read_info_t read_info;
+  logic            [RP_CTX_W-1:0] read_ctx;
+  read_info_t                     read_info;
+  logic                           choose_read;
+  logic                           read_granted;
+  read_info_t                     req_info_q;
+  block_t          [         3:0] block_q;
+  logic            [         2:0] back_block;
+  logic                           claim_window;
+  logic            [         3:0] full;
+  rp_bconv_front_t [    F_LAST:0] front;
+  logic            [   ROW_W-1:0] row_data;
 
-  // A block takes its buffer once the block three ahead of it is released or
-  // in its last CLAIM_AHEAD term cycles.
-  assign read_candidate = front_valid_q && ((front_read_q != '0) || (in_flight < 3'(BUFFERS))
-      || ((in_flight == 3'(BUFFERS)) && claim_window));
-  assign read_last = ip_mode ? ip_read_last : (front_read_q == read_count - 1'b1);
-  assign read_aux = (front_read_q >= pass_q.src_count);
-
-  always_comb begin
-    if (ip_mode) begin
-      read_row = ip_row + front_row_q;
-    end else if (read_aux) begin
-      read_row = pass_q.aux_row + (row_t'(index_t'(front_read_q - pass_q.src_count)) << limb_shift) + front_row_q;
-    end else begin
-      read_row = pass_q.src_row + (row_t'(front_read_q) << limb_shift) + front_row_q;
-    end
-    read_info = '{
-        valid: 1'b1,
-        aux: read_aux || ip_mode,
-        key: ip_mode && ip_key,
-        mode: pass_q.mode,
-        block: front_block_q[1:0],
-        buffer: front_buffer_q,
-        entry: ip_mode ? ip_entry : front_read_q,
-        first: (front_read_q == '0),
-        last_src: (front_read_q == pass_q.src_count - 1'b1),
-        block_last: read_last,
-        tag: pass_q.tag,
-        ctx: pass_q.ctx
-    };
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_valid_q <= 1'b0;
-      front_row_q   <= '0;
-      front_read_q  <= '0;
-      front_block_q <= '0;
-    end else if (accept) begin
-      front_valid_q <= 1'b1;
-      front_row_q   <= '0;
-      front_read_q  <= '0;
-    end else if (choose_read) begin
-      if (read_last) begin
-        front_read_q  <= '0;
-        front_row_q   <= front_row_q + 1'b1;
-        front_block_q <= front_block_q + 1'b1;
-        if (front_row_q == last_row) begin
-          front_valid_q <= 1'b0;
-        end
-      end else begin
-        front_read_q <= front_read_q + 1'b1;
-      end
-    end
-  end
-
-  // buffers are taken in turn, block number mod BUFFERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_buffer_q <= '0;
-    end else if (choose_read && read_last) begin
-      front_buffer_q <= (front_buffer_q == 2'(BUFFERS - 1)) ? '0 : front_buffer_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Inner-product reads
-  // ---------------------------------------------------------------------------
-
-  rp_bconv_ip_read u_ip_read (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (accept),
-      .start_row_i (pass_i.src_row),
-      .step_i      (choose_read && ip_mode),
-      .pass_i      (pass_q),
-      .limb_shift_i(limb_shift),
-      .row_o       (ip_row),
-      .entry_o     (ip_entry),
-      .key_o       (ip_key),
-      .last_o      (ip_read_last)
+  rp_bconv_front #(
+      .CFG       (CFG),
+      .spad_rsp_t(spad_rsp_t)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pass_valid_i    (pass_valid_i),
+      .pass_i          (pass_i),
+      .pass_ready_o    (pass_ready_o),
+      .back_block_i    (back_block),
+      .claim_window_i  (claim_window),
+      .valid_o         (front_valid),
+      .in_flight_o     (in_flight),
+      .read_candidate_o(read_candidate),
+      .read_row_o      (read_row),
+      .read_ctx_o      (read_ctx),
+      .read_info_o     (read_info),
+      .choose_read_i   (choose_read),
+      .read_granted_i  (read_granted),
+      .req_info_i      (req_info_q),
+      .block_o         (block_q),
+      .src_const_req_o (src_const_req_o),
+      .src_const_i     (src_const_i),
+      .spad_rsp_i      (spad_rsp_i),
+      .err_o           (err_o),
+      .row_data_o      (row_data),
+      .front_o         (front)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (choose_read && front_read_q == '0) begin
-      block_q[front_block_q[1:0]] <= '{
-          mode: pass_q.mode,
-          src_count: pass_q.src_count,
-          dst_count: pass_q.dst_count,
-          dst_row: pass_q.dst_row,
-          dst2_row: pass_q.dst2_row,
-          gap_at: pass_q.gap_at,
-          gap: pass_q.gap,
-          partial: pass_q.partial,
-          limb_shift: limb_shift,
-          row: front_row_q,
-          last: (front_row_q == last_row),
-          tag: pass_q.tag,
-          ctx: pass_q.ctx
-      };
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Scratchpad request
@@ -263,9 +145,7 @@ module rp_bconv_ctrl #(
   logic                                  req_write_q;
   logic       [            RP_CTX_W-1:0] req_ctx_q;
   logic                                  req_last_q;
-  read_info_t                            req_info_q;
   logic                                  granted;
-  logic                                  read_granted;
   logic                                  write_candidate;
   logic                                  choose_write;
   logic       [              RESULT_W:0] result_used_q;
@@ -295,7 +175,7 @@ module rp_bconv_ctrl #(
       .write_addr_i     (AW'(slot_meta_q[result_read_q].row)),
       .write_last_i     (slot_meta_q[result_read_q].last),
       .read_candidate_i (read_candidate && !read_granted),
-      .read_ctx_i       (pass_q.ctx),
+      .read_ctx_i       (read_ctx),
       .read_addr_i      (AW'(read_row)),
       .read_info_i      (read_info),
       .wdata_i          ({result_high, result_low}),
@@ -316,129 +196,12 @@ module rp_bconv_ctrl #(
   );
 
   // ---------------------------------------------------------------------------
-  // Read data and source constants
-  // ---------------------------------------------------------------------------
-
-  // Read data returns exactly LAT cycles after the grant. The source constants
-  // are asked for one cycle after the grant and arrive a cycle before the data.
-  read_info_t                                   read_pipe_q [LAT];
-  read_info_t                                   returning;
-  /* verilator lint_off UNUSEDSIGNAL */  // tag and ctx are not used past the error check
-  read_info_t                                   arrive_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rp_bconv_src_const_t                          src_const_q;
-  logic                [BANKS*RP_BANK_BITS-1:0] row_data_q;
-  logic                [                   1:0] err_seen_q;
-  rp_err_t                                      err_q;
-
-  assign returning = read_pipe_q[LAT-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned stage = 0; stage < LAT; stage++) begin
-        read_pipe_q[stage] <= '0;
-      end
-      arrive_q   <= '0;
-      err_q      <= '0;
-      err_seen_q <= '0;
-    end else begin
-      read_pipe_q[0] <= read_granted ? req_info_q : '0;
-      for (int unsigned stage = 1; stage < LAT; stage++) begin
-        read_pipe_q[stage] <= read_pipe_q[stage-1];
-      end
-      arrive_q <= returning;
-      err_q    <= '0;
-      if (accept) begin
-        err_seen_q[pass_i.tag] <= 1'b0;
-      end
-      if (returning.valid && spad_rsp_i.err_double && !err_seen_q[returning.tag]) begin
-        err_q.valid               <= 1'b1;
-        err_q.ctx                 <= returning.ctx;
-        err_q.code                <= ERR_ECC;
-        err_seen_q[returning.tag] <= 1'b1;
-      end
-    end
-  end
-
-  assign err_o = err_q;
-
-  always_comb begin
-    src_const_req_o       = '0;
-    src_const_req_o.valid = read_pipe_q[0].valid && !read_pipe_q[0].aux;
-    src_const_req_o.tag   = read_pipe_q[0].tag;
-    src_const_req_o.src   = read_pipe_q[0].entry;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pipe_q[RP_BCONV_CONST_LAT].valid) begin
-      src_const_q <= src_const_i;
-    end
-    if (returning.valid) begin
-      row_data_q <= spad_rsp_i.rdata;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Front pipeline control
-  // ---------------------------------------------------------------------------
-
-  // The first coefficient of every column enters one cycle after the data,
-  // the second one cycle later with the constants of the first.
-  rp_bconv_front_t            front_in;
-  rp_bconv_front_t            front_q  [1:F_LAST];
-  rp_bconv_front_t [F_LAST:0] front;
-
-  always_comb begin
-    front_in = '0;
-    if (arrive_q.valid) begin
-      front_in.valid      = 1'b1;
-      front_in.aux        = arrive_q.aux;
-      front_in.key        = arrive_q.key;
-      front_in.mode       = arrive_q.mode;
-      front_in.block      = arrive_q.block;
-      front_in.buffer     = arrive_q.buffer;
-      front_in.entry      = ENTRY_W'(arrive_q.entry);
-      front_in.first      = arrive_q.first;
-      front_in.last_src   = arrive_q.last_src;
-      front_in.block_last = arrive_q.block_last;
-      front_in.prime      = src_const_q.prime;
-      front_in.qinv       = src_const_q.qinv;
-      front_in.ymul       = src_const_q.ymul;
-      front_in.est        = src_const_q.est;
-    end else if (front_q[1].valid && !front_q[1].high) begin
-      front_in      = front_q[1];
-      front_in.high = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned stage = 1; stage <= F_LAST; stage++) begin
-        front_q[stage] <= '0;
-      end
-    end else begin
-      front_q[1] <= front_in;
-      for (int unsigned stage = 2; stage <= F_LAST; stage++) begin
-        front_q[stage] <= front_q[stage-1];
-      end
-    end
-  end
-
-  always_comb begin
-    front[0] = front_in;
-    for (int unsigned stage = 1; stage <= F_LAST; stage++) begin
-      front[stage] = front_q[stage];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Term sequencer
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */  // the y and key buffers read the counts and the mode
   block_t                        issue_block;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [         2:0] back_block;
   logic           [         1:0] back_buffer;
   index_t                        target;
   index_t                        term;
@@ -479,8 +242,6 @@ module rp_bconv_ctrl #(
       .dst_const_req_o(dst_const_req_o),
       .mac_const_req_o(mac_const_req_o)
   );
-
-  assign in_flight = front_block_q - back_block;
 
   always_ff @(posedge clk_i) begin
     if (meta_we) begin
@@ -631,7 +392,7 @@ module rp_bconv_ctrl #(
 
   assign front_o      = front;
   assign back_o       = back;
-  assign row_data_o   = row_data_q;
+  assign row_data_o   = row_data;
   assign y_wdata      = y_wdata_i;
   assign y_rdata_o    = y_rdata;
   assign key_rdata_o  = key_rdata;
@@ -688,35 +449,19 @@ module rp_bconv_ctrl #(
   end
 
   assign done_o = done_q;
-  assign busy_o = front_valid_q || (in_flight != '0) || (result_used_q != '0);
+  assign busy_o = front_valid || (in_flight != '0) || (result_used_q != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  read_data_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rsp_i.rvalid == returning.valid);
-
   reads_spaced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_granted |=> !read_granted);
 
-  pass_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
-    (pass_i.src_count != '0) && (pass_i.dst_count != '0)
-    && (32'(pass_i.src_count) + ((pass_i.mode == BMODE_TQ) ? 32'(pass_i.dst_count) : 0) <= LIMBS)
-    && (32'(pass_i.dst_count) + 32'(pass_i.gap) <= LIMBS)
-    && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
-    && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
-
-  inner_product_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode == BMODE_IP) |->
-    (32'(pass_i.src_count) <= KEYS / 2) && (pass_i.dst_count == 2) && (pass_i.gap == '0)
-    && (pass_i.window != '0) && (pass_i.slot < pass_i.window));
-
   front_into_open_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_in.valid |-> !full[front_in.block] && (3'(2'(front_in.block - back_block[1:0])) <= in_flight));
+    front[0].valid |-> !full[front[0].block] && (3'(2'(front[0].block - back_block[1:0])) <= in_flight));
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
@@ -745,12 +490,8 @@ module rp_bconv_ctrl #(
   // the blocks in flight hold distinct buffers, taken in turn
   buffers_in_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (32'(front_buffer_q) < BUFFERS) && (32'(in_flight) <= BUFFERS + 1)
-    && (32'(front_buffer_q) == (32'(back_buffer) + 32'(in_flight)) % BUFFERS));
-
-  claim_of_free_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (choose_read && front_read_q == '0) |-> (in_flight < 3'(BUFFERS)) || claim_window);
+    (32'(read_info.buffer) < BUFFERS) && (32'(in_flight) <= BUFFERS + 1)
+    && (32'(read_info.buffer) == (32'(back_buffer) + 32'(in_flight)) % BUFFERS));
 
   // Each y and key entry is read by the block that wrote it before it is
   // written again, unless the read falls in the cycle of the write.
@@ -811,21 +552,8 @@ module rp_bconv_ctrl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     key_re |-> (term < issue_block.src_count) && (target < index_t'(2)));
 
-  // the inner product asks for target constants only
-  no_source_constant_in_inner_product :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (read_pipe_q[0].valid && read_pipe_q[0].mode == BMODE_IP) |-> !src_const_req_o.valid);
-
-  ip_reads_per_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (choose_read && ip_mode && read_last) |->
-      32'(front_read_q) + 1 == 3 * 32'(pass_q.src_count) + (pass_q.partial ? 2 : 0));
-
-  source_constant_once_per_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) src_const_req_o.valid |=> !src_const_req_o.valid);
-
   busy_while_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pass_valid_i && pass_ready_o) |=> busy_o);
 `endif
 
 endmodule

@@ -47,6 +47,7 @@ rp_bconv_col.sv
 rp_bconv_ip_read.sv
 rp_bconv_result.sv
 rp_bconv_term.sv
+rp_bconv_front.sv
 rp_bconv_ctrl.sv
 rp_bconv.sv
 rp_auto_ctl.sv
