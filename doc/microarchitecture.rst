@@ -769,9 +769,9 @@ count the buffer modulo 3 beside the block number, which the control words carry
 Pipeline
 --------
 
-The front reads the src_count source rows of a block, and for BMODE_TQ then the dst_count aux rows. A read is
-never chosen in the cycle in which another read is granted, so read data arrives at most every other cycle
-and both coefficients of a column pass through one multiplier. The source constants are requested one cycle
+The front (``rp_bconv_front``) takes the passes and reads the src_count source rows of a block, and for
+BMODE_TQ then the dst_count aux rows. A read is never chosen in the cycle in which another read is granted, so
+read data arrives at most every other cycle and both coefficients of a column pass through one multiplier. The source constants are requested one cycle
 after the grant. Row data and constants are registered when they arrive, and the two coefficients of a column
 enter the front pipeline on the next two cycles. The y value is written to the y buffer 8 cycles later. The
 estimate terms are summed per coefficient in carry-save form, and after the last source the sum is rounded
