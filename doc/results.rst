@@ -438,18 +438,18 @@ million at W32 full (128 columns). Every row ran with the port constraints and R
      - 71,436 (18,451 flip-flops)
      - 157,374 (756 macros, 146,925)
      - +181 / -87,769 ps
-     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.block_q[23]``
-     - 17 s, 0.6 GB
+     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.u_front.block_q[23]``
+     - 21 s with two threads, 0.6 GB
      - ``make synth-bconv_ctrl-w64``
-     - ``a9b8cd2``
+     - ``ac6e402``
    * - rp_bconv_ctrl, rp_bconv without its columns, with rp_bconv_result, W32 full
      - 68,501 (17,245 flip-flops)
      - 156,830 (756 macros, 146,925)
      - +174 / -93,023 ps
-     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.block_q[89]``
-     - 14 s, 0.6 GB
+     - ``u_ctrl.u_term.high_q`` to ``u_ctrl.u_front.block_q[89]``
+     - 20 s with two threads, 0.6 GB
      - ``make synth-bconv_ctrl-w32``
-     - ``a9b8cd2``
+     - ``ac6e402``
    * - rp_bconv_result, the result rows inside rp_bconv_ctrl, W64 full
      - 243 (14 flip-flops)
      - 14,844 (180 macros, 14,834)
@@ -664,7 +664,7 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - ``make synth-scale-w32``
    * - rp_bconv_ctrl, W32 full
      - ``u_ctrl.u_term.high_q``
-     - ``u_ctrl.block_q[89]``
+     - ``u_ctrl.u_front.block_q[89]``
      - -93,023 ps
      - 581
      - ``make synth-bconv_ctrl-w32``
@@ -676,7 +676,7 @@ paths of minimum-size cells whose buffer trees and sizing synthesis leaves to la
      - ``make synth-scale-w64``
    * - rp_bconv_ctrl, W64 full
      - ``u_ctrl.u_term.high_q``
-     - ``u_ctrl.block_q[23]``
+     - ``u_ctrl.u_front.block_q[23]``
      - -87,769 ps
      - 582
      - ``make synth-bconv_ctrl-w64``
