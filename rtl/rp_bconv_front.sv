@@ -31,7 +31,7 @@ module rp_bconv_front #(
     /* verilator lint_off UNUSEDSIGNAL */  // W32 uses the low half of each word
     input  rp_bconv_pkg::rp_bconv_src_const_t                        src_const_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // the grant goes to the request register
+    /* verilator lint_off UNUSEDSIGNAL */  // the grant and rctx are not read here
     input  spad_rsp_t                                                spad_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output rp_pkg::rp_err_t                                          err_o,
