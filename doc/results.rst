@@ -1767,14 +1767,14 @@ The runs are given in the following table.
      - equal
      - ``a9b8cd2``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 56,108
-     - 15.4%
-     - +540.5 / +32.1 ps
-     - +710.4 / +19.6 ps
+     - 57,779
+     - 15.6%
+     - +611.1 / +24.5 ps
+     - +697.6 / +22.4 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``b289c6e``
    * - W64 layout, rp_auto
      - 16,664
      - 56.4%
@@ -1920,14 +1920,14 @@ The runs are given in the following table.
      - equal
      - ``a9b8cd2``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 67,277
-     - 21.7%
-     - +702.1 / +41.5 ps
-     - +746.5 / +18.0 ps
+     - 65,189
+     - 21.4%
+     - +712.4 / +21.5 ps
+     - +760.9 / +5.0 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``b289c6e``
    * - W32 layout, rp_auto
      - 21,584
      - 48.1%
