@@ -46,7 +46,7 @@ The known issues are listed in the following table.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
      - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The other passes, which took more than their term cycles back to back (at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions), now run at them.
-     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
+     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) was made before this change, and the layout of ``rp_bconv_ctrl`` (K3) was made again after it (section Layout results of the results).
    * - K14
      - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
      - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,494 cells, +3 ps; ``make synth-bconv_col-w32``: 33,977 cells, +7 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 71,436 cells, +181 ps; ``make synth-bconv_ctrl-w32``: 68,501 cells, +174 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.4 million at W32 full (128 columns). The parts were synthesized on the final RTL (``a9b8cd2``), and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
