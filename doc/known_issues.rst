@@ -46,13 +46,13 @@ The known issues are listed in the following table.
      - The assertion checked the low half of T + m q on every cycle, also for constants of parameter sets that were never loaded, which a random start leaves as unrelated values. It now holds only for a matching pair q and -q^-1 mod R. After that change ``test_arithmetic`` on W64 layout from a random start passed on the simulator (seed 1) and ``test_registers`` on W32 layout under Verilator (seed 3); the other random-start targets run in ``make test`` and ``make test-seeds``.
    * - K13
      - A t/q pass takes 2 (l + 3) k term cycles per block instead of 2 l k. The other passes, which took more than their term cycles back to back (at W64 full 650.5 cycles against 512 for a digit pass and 778.5 and 810.5 against 768 for the extensions), now run at them.
-     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) and the layout of ``rp_bconv_ctrl`` (K3) were made before this change.
+     - The aux term and the two parts of the signed quotient each take a term cycle. The gap was traced with stage counters bound to ``rp_bconv_ctrl`` in the unit testbench: in three digit passes at W64 full the terms waited for a filled block in 457 of 1,993 busy cycles, never for a result row or a scratchpad grant. A block could claim its y buffer only in the last 10 term cycles of the block two earlier, and only within that block's last target (4 term cycles for the digit), while it needs 28 cycles (two sources) to 37 cycles (six) from its claim to its last v. The array now has three y, key and v buffers, taken in turn, and back to back every pass of ``make perf-bconv-w64`` runs at its term cycles (768, 768, 448, 896 and 512). ``test_cycles_per_pass`` now fails when a pass runs above its term cycles back to back, and it failed on the RTL with two buffers. The y and key buffer RAMs grew by half, to 384 and 192 rows of 4,096 bits at W64 full. At W64 layout the array meets the clock by +23 ps by the synthesis estimate with layout buffering (+7 ps before), and its bare netlist misses by -5,156 ps on the high bit of the front control word that selects the v register a lift writes in every column, one inverter of fanout 47 (-2,131 ps before, on the scratchpad grant net; ``make synth-bconv-w64_layout``). Registered copies of that select in each column would take the net out of the bare netlist; they were not built. One column meets the clock by +3 ps (``make synth-unit-rp_bconv_col``). The full-size synthesis (K14) was made before this change, and the layout of ``rp_bconv_ctrl`` (K3) was made again after it (section Layout results of the results).
    * - K14
      - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
      - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,494 cells, +3 ps; ``make synth-bconv_col-w32``: 33,977 cells, +7 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 71,436 cells, +181 ps; ``make synth-bconv_ctrl-w32``: 68,501 cells, +174 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.4 million at W32 full (128 columns). The parts were synthesized on the final RTL (``a9b8cd2``), and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
    * - K15
-     - Three files stand past the split of about 600 lines of logic: rp_bconv_ctrl.sv (660), rp_twf.sv (625) and rp_scale_store.sv (622), with rp_dma_store.sv at 581 and rp_cmd.sv at 577. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). rp_bconv_ctrl.sv grew with the third y, key and v buffer. It was not split again in this release.
-     - The table walk, the table ring and the seed fetch of rp_twf, the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg. The walked job queues of rp_cmd and their walkers are the module rp_cmd_walkers, and the step table of the conversion programs is the package rp_cmd_step_pkg, which leaves rp_cmd_program.sv at 308 lines.
+     - Two files stand past the split of about 600 lines of logic: rp_twf.sv (625) and rp_scale_store.sv (622), with rp_dma_store.sv at 581 and rp_cmd.sv at 577. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). They were not split again in this release.
+     - The table walk, the table ring and the seed fetch of rp_twf, the front (``rp_bconv_front``), the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg. rp_bconv_ctrl.sv, at 660 lines before, keeps 440, and rp_bconv_front.sv holds the other 302 (pass intake, read issue, read return and the front control words). The split changes no logic: on both layout builds and both full-size builds the synthesized netlist of ``rp_bconv_ctrl_syn`` is the same file as that of the RTL before the split once the instance path ``u_ctrl.u_front.`` is read as ``u_ctrl.``, and on both layout builds the netlists before and after were each proved equal to their own RTL by the equivalence checker. A direct check of the RTL before the split against the netlist after it left 1,162 registers without a partner and gave no answer in 1,200 s. These checks were run by hand and are not a make target. The walked job queues of rp_cmd and their walkers are the module rp_cmd_walkers, and the step table of the conversion programs is the package rp_cmd_step_pkg, which leaves rp_cmd_program.sv at 308 lines.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
      - ``make lint`` runs the two full-size Verilator lints one after the other on a lock (``flock``). The C++ of the exactness configuration fell from 492 MB to 108 MB with the mapped multipliers, so the lint is expected to need less, but the machine never had the 12 GB free that the measurement asks for. Verilator reports circular combinational logic (UNOPTFLAT) only in rp_auto_net and rp_auto_ctl. The loops of rp_dma_xor and rp_csr_count were false ones and are gone, and no model built for this release reported the term count of rp_bconv (section `Simulation speed`_).
