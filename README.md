@@ -212,7 +212,7 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | `lane_one` | `d41693f`, pass, equal | `2b4618d`, pass, equal |
 | `scale` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
 | `bconv_col` | `a9b8cd2`, pass, equal | `a9b8cd2`, pass, equal |
-| `bconv_ctrl` | `7b5d9f3`, pass, equal | `7b5d9f3`, pass, equal |
+| `bconv_ctrl` | `b289c6e`, pass, equal | `b289c6e`, pass, equal |
 | `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
 | `prng_core` | `8f3bef9`, pass, equal | the W64 run stands for both |
 | `prng_sampler` | `7fffa69`, pass, equal | `7fffa69`, pass, equal |
