@@ -281,9 +281,12 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 #                           written and checked against the model by
 #                           dv/tests/rp_gate_case.py, and the harness's cycle
 #                           watchdog fails the run
-# Verilator reads the netlist as synthesis writes it with the function of each
-# cell from its liberty entry, flat and without instances (TOP.flat.sv), because
-# the kit's register models do not clock under Verilator.
+# Synthesis keeps every module of the RTL, each built once for all its
+# instances. Verilator reads the netlist as synthesis writes it with the
+# function of each cell from its liberty entry in place of the cell, module by
+# module (TOP.hier.sv), because the kit's register models do not clock under
+# Verilator. The repeated modules of that netlist that gate_blocks.py picks are
+# verilated as hierarchy blocks, each once for all its instances.
 # test-gate-run-<build> runs test_one_limb_ntt_intt from a random two-state
 # start in the simulator, at about one cycle per second on the whole netlist.
 # test-gate-vrun-rtl-<build> runs the file-driven case on the RTL.
@@ -304,20 +307,23 @@ GATE_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 GATE_VERILATOR  = verilator --cc --exe --main --timing --top-module rp_tb_gate_run --timescale 1ns/1ps \
                   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --verilate-jobs $(GATE_THREADS) \
                   --protect-ids --output-groups 64
+GATE_HIER       = --hierarchical --build-jobs $(GATE_THREADS)
+GATE_BLOCKS    := dv/scripts/gate_blocks.py
+GATE_BLOCK_MB  ?= 0.3
 GATE_HARNESS   := dv/tb/rp_tb_gate_run.sv dv/tb/rp_tb_gate_mem.sv dv/tb/rp_tb_gate_run.f
 GATE_VRUN_ARGS  = +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +cycles=$(GATE_CYCLES)
 
 test-gate: $(addprefix test-gate-,$(LAYOUT_BUILDS))
 
 define GATE_RULE
-build/synth/$(1)/rp_top_$(1).v: $$(DESIGN_FILES)
-	SYNTH_FLAT=1 $$(SYNTH_RUN) rp_top_$(1) build/synth/$(1) -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
+build/synth/$(1)_hier/rp_top_$(1).v: $$(DESIGN_FILES)
+	SYNTH_HIER=1 $$(SYNTH_RUN) rp_top_$(1) build/synth/$(1)_hier -F $$(RTL_F) rtl/builds/rp_top_$(1).sv
 
 .PHONY: test-gate-$(1) test-gate-x-$(1) test-gate-run-$(1) test-gate-vrun-$(1) test-gate-vrun-rtl-$(1)
 
 test-gate-$(1): test-gate-x-$(1) test-gate-vrun-$(1)
 
-test-gate-x-$(1): build/synth/$(1)/rp_top_$(1).v
+test-gate-x-$(1): build/synth/$(1)_hier/rp_top_$(1).v
 	@mkdir -p $$(BUILD_DIR)
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(GATE_LOCK) $$(STEP) gate_x_$(1) \
 	  /usr/bin/time -v -o $$(BUILD_DIR)/gate_x_$(1).usage $$(GATE_RUN) --top rp_tb_gate --module test_top \
@@ -325,21 +331,21 @@ test-gate-x-$(1): build/synth/$(1)/rp_top_$(1).v
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
 	  --build $$(BUILD_DIR)/gate_x_$(1) --known $$(KNOWN) --tag $(1)
 
-test-gate-run-$(1): build/synth/$(1)/rp_top_$(1).v | test-gate-x-$(1)
+test-gate-run-$(1): build/synth/$(1)_hier/rp_top_$(1).v | test-gate-x-$(1)
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) $$(GATE_LOCK) $$(STEP) gate_$(1) $$(GATE_RUN) --top rp_tb_gate --module test_top \
 	  --testcase $$(GATE_CASE) -f dv/tb/rp_tb_gate.f -f rtl/sim/rp_macros.f --define RP_GATE_TOP=rp_top_$(1) \
 	  $$(addprefix --source ,$$(GATE_CELLS) $$<) --pythonpath dv/tests --pythonpath dv/model \
 	  --random-start 1 --random-module rp_top_$(1) --build $$(BUILD_DIR)/gate_$(1) --known $$(KNOWN) --tag $(1)
 
 # the Verilator model of the netlist, rebuilt when the netlist or the harness
-# changes; Verilator ends before the C++ compile starts, so that the two do not
-# hold their memory at once. Verilator took 9.5 GB on the W32 layout netlist
-# and takes the lock; the C++ compile at -O0 on two jobs took 5.6 GB.
-$$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run: build/synth/$(1)/rp_top_$(1).v $$(GATE_HARNESS)
+# changes; Verilator, with the hierarchy blocks, ends before the C++ compile
+# starts, so that the two do not hold their memory at once, and takes the lock
+$$(BUILD_DIR)/gate_vrun_$(1)/model/Vrp_tb_gate_run: build/synth/$(1)_hier/rp_top_$(1).v $$(GATE_HARNESS) $$(GATE_BLOCKS)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$$(PY) $$(GATE_BLOCKS) build/synth/$(1)_hier/rp_top_$(1).hier.sv rp_top_$(1) $$(@D).blocks.vlt --min-mb $$(GATE_BLOCK_MB)
 	@RP_STEP_LIMIT=7200 $$(GATE_LOCK) $$(STEP) gate_verilate_$(1) /usr/bin/time -v -o $$(@D).verilate.usage \
-	  $$(GATE_VERILATOR) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) rtl/rp_pkg.sv -F dv/tb/rp_tb_gate_run.f \
-	  -F rtl/sim/rp_macros.f build/synth/$(1)/rp_top_$(1).flat.sv
+	  $$(GATE_VERILATOR) $$(GATE_HIER) -Mdir $$(@D) +define+RP_GATE_TOP=rp_top_$(1) $$(@D).blocks.vlt rtl/rp_pkg.sv \
+	  -F dv/tb/rp_tb_gate_run.f -F rtl/sim/rp_macros.f build/synth/$(1)_hier/rp_top_$(1).hier.sv
 	@RP_STEP_LIMIT=7200 $$(STEP) gate_compile_$(1) /usr/bin/time -v -o $$(@D).compile.usage \
 	  $$(MAKE) -C $$(@D) -f Vrp_tb_gate_run.mk -j $$(GATE_THREADS) $$(GATE_OPT)
 
