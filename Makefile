@@ -286,7 +286,9 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call PNR_BUILD_RULE,$(build))))
 # function of each cell from its liberty entry in place of the cell, module by
 # module (TOP.hier.sv), because the kit's register models do not clock under
 # Verilator. The repeated modules of that netlist that gate_blocks.py picks are
-# verilated as hierarchy blocks, each once for all its instances.
+# verilated as hierarchy blocks, each once for all its instances, GATE_THREADS
+# at a time and about 2 GB each on W64 layout. The netlist goes to
+# build/synth/<build>_hier, apart from the flat one of make synth-<build>.
 # test-gate-run-<build> runs test_one_limb_ntt_intt from a random two-state
 # start in the simulator, at about one cycle per second on the whole netlist.
 # test-gate-vrun-rtl-<build> runs the file-driven case on the RTL.
