@@ -2052,89 +2052,149 @@ case on the RTL, where it took 10,460 cycles after reset on W32 layout on the re
 
 The kit's register models clock through pins that only their specify blocks drive, which Verilator ignores.
 Synthesis therefore also writes a model of each cell from the function of its liberty entry, and the netlist
-with these functions in place of its cells as one flat module (``TOP.flat.sv``, see ``tools/``), which
-Verilator reads. The same netlist as cell instances had taken Verilator 15.4 GB before it wrote any C++, and
-with the cells as expressions but long names it wrote 2.5 GB of C++, whose compile at -O1 was stopped when it and Verilator together held 19 GB of the 23 GB of the machine. The
-model is compiled at -O0 on two jobs, and Verilator's renaming of identifiers (``--protect-ids``) shortens
-the C++ to 563 MB on W32 layout.
+with these functions in place of its cells (see ``tools/``), which Verilator reads. Until this release that
+netlist was one flat module (``TOP.flat.sv``). On W32 layout it took Verilator 9.7 GB, and on W64 layout its
+Verilator step was stopped unfinished after 33 minutes and 16.5 GB. As cell instances the W32 layout netlist
+had taken Verilator 15.4 GB before it wrote any C++.
 
-The whole tops synthesized in this release are given in the following table. Wall time and peak memory are
-those of the synthesizer alone and of the flat netlist step, with two threads unless noted.
+The rule of the gate-level test now synthesizes the top with its hierarchy kept. Every module of the RTL
+keeps its ports and is built once for all its instances, so a lane slice, a sampler, a conversion column or a
+RAM bank stands once in the netlist, and modules with other parameter values are written as variants. The
+two-state form keeps the same modules, with the cell functions flattened into them (``TOP.hier.sv``). Nothing
+is optimized across the kept ports, so this netlist has more cells than the flat one and is not the netlist
+that layout takes (section Layout results). ``dv/scripts/gate_blocks.py`` picks the repeated modules that
+Verilator compiles as hierarchy blocks, once for all their instances. From the top down it takes each module
+that stands more than once and holds at least 0.3 MB of the two-state text (``GATE_BLOCK_MB``), and searches no
+further below it. The blocks of each build are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build, RTL
+   * - Build
+     - Blocks (instances)
+     - Share of the elaborated netlist
+   * - W32 layout
+     - rp_bconv_col (8), rp_lane_slice (8), rp_prng_sampler (12), rp_prng_round (12), three rp_ram_1r1w variants (14, 4, 3), an rp_mont variant (13), rp_dma_client (4), an rp_cmd_queue variant (2), an rp_cmd_fifo variant (3)
+     - 80% of 143 MB, 13.2 MB once each
+   * - W64 layout
+     - rp_bconv_col (8), rp_lane_slice (8), rp_prng_sampler (12), rp_prng_round (12), two rp_ram_1r1w variants (6, 3), an rp_mont variant (11), rp_dma_client (4), an rp_cmd_queue variant (2), an rp_cmd_fifo variant (3)
+     - 90% of 206 MB, 22.2 MB once each
+
+The model is compiled at -O0 with Verilator's renaming of identifiers (``--protect-ids``). Verilator reports
+circular logic (UNOPTFLAT) on a few vectors of rp_dma and rp_prng that run through a module in both
+directions bit by bit, and evaluates them again until they settle.
+
+The whole tops synthesized for the gate-level test are given in the following table. Wall time and peak
+memory are those of the synthesizer alone and of the two-state step. The kept-hierarchy rows were made by the
+rule of the gate-level test (``build/synth/<build>_hier``, written by ``make test-gate-x-<build>`` and
+``make test-gate-vrun-<build>``) with three threads on W64 layout and four on W32 layout, at a load of 5 to 16
+from other work on the machine. The flat rows were made with two threads unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, RTL, form
      - Cells (registers, RAM macros)
      - Slack, estimate / bare
      - Synthesis, wall time and peak memory
-     - Flat netlist, wall time and peak memory
-   * - W32 layout, release merge 7f3d9a8
+     - Two-state form, wall time and peak memory
+   * - W32 layout, ce74f5e, kept hierarchy
+     - 1,956,699 (382,869, 959)
+     - +8 / -17,520 ps
+     - 51 s, 2.3 GB
+     - 37 s, 3.1 GB
+   * - W64 layout, ce74f5e, kept hierarchy
+     - 3,529,847 (376,227, 1,036)
+     - +8 / -18,493 ps
+     - 120 s, 3.3 GB
+     - 68 s, 3.7 GB
+   * - W32 layout, release merge 7f3d9a8, flat
      - 1,540,225 (341,802, 957)
      - +3 / -7,420 ps
      - 190 s, 4.4 GB
      - 128 s, 8.4 GB
-   * - W32 layout, 29a66b5
+   * - W32 layout, 29a66b5, flat
      - 1,500,664 (339,170, 931)
      - +8 / -9,595 ps
      - 177 s, 4.6 GB
      - 110 s, 8.0 GB
-   * - W64 layout, release merge 7f3d9a8
+   * - W64 layout, release merge 7f3d9a8, flat
      - 2,214,432 (341,420, 1,034)
      - +52 / -5,684 ps
      - 420 s, 6.5 GB (one thread)
      - not written
-   * - W64 layout, 29a66b5
+   * - W64 layout, 29a66b5, flat
      - 2,208,752 (338,090, 996)
      - +20 / -5,684 ps
      - 296 s, 7.2 GB
      - 157 s, 12.6 GB
 
-The worst bare paths of all four run from the write-data register of rp_scale's store stage
-(``u_top.u_scale.u_store.wdata_q``) into its RAM macros and register arrays, a net that the netlist leaves for
-layout to buffer. The estimate with that buffering meets the clock.
+The worst bare paths of the flat netlists run from the write-data register of rp_scale's store stage
+(``u_top.u_scale.u_store.wdata_q``) into its RAM macros and register arrays. In the kept-hierarchy netlists
+they run from the control word of ``rp_bconv_ctrl`` (``u_top.u_bconv.u_ctrl.back_q`` on W32 layout,
+``front_q`` on W64 layout) into the accumulators and products of every conversion column. Both are nets that
+the netlist leaves for layout to buffer, and the estimate with that buffering meets the clock.
 
-The checks are given in the following table.
+The runs are given in the following table. Verilator's figures are those of ``/usr/bin/time -v`` on the
+Verilator step, whose peak is that of its largest process. The hierarchy blocks are verilated by processes of
+their own beside the first, which keeps the design it has read, so the processes of the step together held
+more, as the table notes. The load is the one-minute load average of the machine during the run.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - Build, RTL
+     - Build, netlist, RTL
      - Result
-     - Run
+     - Run, load
      - Make target
+   * - One limb through load, ntt, store, intt and store, random two-state start
+     - W32 layout, kept hierarchy, ce74f5e
+     - passed: 10,460 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - Verilator 15.3 min and 3.9 GB (6.3 GB for all its processes, blocks one after the other), C++ 6.1 min and 1.1 GB on four jobs, run 154 s at 67.9 cycles per second in 77 MB; load 5.5 to 16.7
+     - ``make test-gate-vrun-w32_layout``
+   * - One limb through load, ntt, store, intt and store, random two-state start
+     - W64 layout, kept hierarchy, ce74f5e
+     - passed: 10,820 cycles after reset, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - Verilator 9.4 min and 3.9 GB (15.6 GB for all its processes, six blocks at a time), C++ 3.6 min and 0.8 GB on six jobs, run 210 s at 51.5 cycles per second in 119 MB; load 4.4 to 10.0 during Verilator and C++, for which the machine was held alone, and 4.1 to 5.4 during the run for Verilator and C++
+     - ``make test-gate-vrun-w64_layout``
    * - Control outputs known after reset, from X
-     - W32 layout, 7f3d9a8
+     - W64 layout, kept hierarchy, ce74f5e
+     - passed: every valid and ready output and the interrupt known at each of the 752 clock edges after reset
+     - 470 s and 17.7 GB for compile and run on eight threads, 438 s of it in the test at about 1.7 cycles per second; load 2.4 to 6.9, with the machine held alone
+     - ``make test-gate-x-w64_layout``
+   * - Control outputs known after reset, from X
+     - W32 layout, kept hierarchy, ce74f5e
+     - passed: every valid and ready output and the interrupt known at each of the 752 clock edges after reset
+     - 425 s and 18.0 GB for compile and run on eight threads, 409 s of it in the test at about 1.8 cycles per second; load 2.6 to 5.3, with the machine held alone
+     - ``make test-gate-x-w32_layout``
+   * - Control outputs known after reset, from X
+     - W32 layout, flat, 7f3d9a8
      - passed: every valid and ready output and the interrupt known at each of the 752 clock edges after reset
      - 565 s and 16.2 GB for compile and run, about 1.5 cycles per second
      - ``make test-gate-x-w32_layout``
    * - One limb through load, ntt, store, intt and store, random two-state start
-     - W32 layout, 7f3d9a8
+     - W32 layout, flat, 7f3d9a8
      - passed: 10,460 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
      - Verilator 15.8 min and 9.7 GB, C++ 11.2 min and 3.1 GB, run 165 s at 63.4 cycles per second in 131 MB
      - ``make test-gate-vrun-w32_layout``
    * - The same
-     - W32 layout, 29a66b5
+     - W32 layout, flat, 29a66b5
      - passed: 10,660 cycles after reset, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
      - Verilator 15.2 min and 9.5 GB, C++ 15.4 min and 5.6 GB, run 192 s at 55.6 cycles per second in 128 MB
      - ``make test-gate-vrun-w32_layout``
-   * - Control outputs known after reset, from X
-     - W64 layout
-     - not run (see below)
-     -
-     - ``make test-gate-x-w64_layout``
-   * - One limb through load, ntt, store, intt and store, random two-state start
-     - W64 layout
-     - not run (see below)
-     -
+   * - The same
+     - W64 layout, flat, 559624d (2,235,842 cells)
+     - not finished: the Verilator step was stopped after 33 minutes at 16.5 GB, at the end of the working time
+     - 
      - ``make test-gate-vrun-w64_layout``
 
-The W64 layout netlist has 1.43 times the cells of W32 layout. Its run from X was not made, because the
-simulator took 16.2 GB for the W32 layout netlist and the shared machine has 23 GB. Its Verilator run was
-started on the final RTL (559624d, whose flat netlist synthesis wrote with 2,235,842 cells), but the
-Verilator step had not finished after 33 minutes and 16.5 GB of memory, against 16 minutes and 9.7 GB on W32
-layout, and it was stopped at the end of the working time before the C++ compile and the run.
+All four kept-hierarchy runs were made on the RTL of ce74f5e. The netlist they check is not the flat netlist
+that layout takes, and the two were not compared with each other (K3). The cycle count of the case on the W64
+layout RTL (``make test-gate-vrun-rtl-w64_layout``) was not measured. The W32 layout blocks were verilated one
+after the other, before the rule ran them ``GATE_THREADS`` at a time, so its Verilator time is longer than the
+rule now takes. The runs from X need the machine to itself, because the simulator held 17.7 GB (W64 layout) and
+18.0 GB (W32 layout, against 16.2 GB for its flat netlist) of the 23 GB.
 
 Formal proofs
 -------------
