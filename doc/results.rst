@@ -2080,9 +2080,9 @@ further below it. The blocks of each build are given in the following table.
      - rp_bconv_col (8), rp_lane_slice (8), rp_prng_sampler (12), rp_prng_round (12), two rp_ram_1r1w variants (6, 3), an rp_mont variant (11), rp_dma_client (4), an rp_cmd_queue variant (2), an rp_cmd_fifo variant (3)
      - 90% of 206 MB, 22.2 MB once each
 
-The model is compiled at -O0 with Verilator's renaming of identifiers (``--protect-ids``). Verilator reports
-circular logic (UNOPTFLAT) on a few vectors of rp_dma and rp_prng that run through a module in both
-directions bit by bit, and evaluates them again until they settle.
+The model is compiled at -O0 with Verilator's renaming of identifiers (``--protect-ids``). Verilator warns of
+circular logic (UNOPTFLAT) on 48 signals of rp_dma and rp_prng in the W64 layout netlist, whose cause was not
+traced, and evaluates that logic again until it settles.
 
 The whole tops synthesized for the gate-level test are given in the following table. Wall time and peak
 memory are those of the synthesizer alone and of the two-state step. The kept-hierarchy rows were made by the
