@@ -15,8 +15,8 @@ The known issues are listed in the following table.
      - Closed. ksw and auto retired UNSUPPORTED.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
-     - Layout is made unit by unit and by repeated parts. Every run of ``make pnr`` of both layout builds passes every criterion (section Layout results of the results, which gives the commit of each run, its equivalence check and the runs that were not made again on the final RTL). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``). The abort register, absorb block and load select of rp_prng are in no run. The gate-level test runs on netlists of the whole layout-size tops that synthesis writes with the hierarchy kept, in which every module keeps its ports and a repeated module is built once. On the RTL of ce74f5e the W64 layout netlist moved one limb through load, ntt, store, intt and store from a random two-state start under Verilator with both stored images, the records and the registers equal to the model, in 10,820 cycles (``make test-gate-vrun-w64_layout``), and from X in the simulator every valid and ready output of the three ports and the interrupt was known at each of the 752 clock edges after reset (``make test-gate-x-w64_layout``). The W32 layout netlist passed the same case in 10,460 cycles, the count of the RTL (``make test-gate-vrun-w32_layout``), and from X with every valid and ready output and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``). Such a netlist has more cells than the flat netlist of the same top (3,529,847 against 2,214,432 at W64 layout), because nothing is optimized across the kept ports, and it is not the netlist that layout takes.
-     - Whole layout-size tops are 1.5 million (W32) and 2.2 million (W64) cells, so the builds are laid out unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. rp_prng fixes its count of cores at six, so it cannot be laid out at a reduced size, and whole it synthesizes to 523,957 cells at W64 layout. The glue left out is a 16-bit register, the wiring of the job fields into the absorb input of the cores and a 12-bit select. The simulator runs a whole netlist at about one cycle per second, so the case that moves data runs under Verilator instead, on the netlist that synthesis writes with the function of each cell from its liberty file. As one flat module the W64 layout netlist (559624d, 2,235,842 cells) had not finished its Verilator step after 33 minutes at 16.5 GB. With the hierarchy kept, Verilator compiles each repeated module (conversion columns, lane slices, samplers, SHAKE128 rounds, RAM banks) once as a hierarchy block, and on W64 layout it took 9.4 minutes with 3.9 GB in its largest process and 15.6 GB in all its processes at six blocks at a time, 3.6 minutes of C++ at -O0 and 210 s of run at 51.5 cycles per second. The run from X took 17.7 GB and 470 s in the simulator on W64 layout with the kit's cell models, and the W32 layout run took 18.0 GB, against 16.2 GB for its flat netlist, so both need the shared machine to itself. The cycle count of the W64 layout case on the RTL (``make test-gate-vrun-rtl-w64_layout``) was not measured, so the 10,820 cycles were not compared with it. The kept-hierarchy netlist and the flat netlist of the same top were not compared with each other, and neither check was run on the flat W64 layout netlist. On the previous release the round trip from X had stopped at an unknown ARVALID, which was traced on unit netlists to the step register of rp_cmd_program, which now has a reset (``make test-gate-unit-cmd-<build>``). The round trip from X was not repeated on the whole netlist.
+     - Layout is made unit by unit and by repeated parts. Every run of ``make pnr`` of both layout builds passes every criterion (section Layout results of the results, which gives the commit of each run, its equivalence check and the runs that were not made again on the final RTL). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``). The abort register, absorb block and load select of rp_prng are in no run. The gate-level test runs on netlists of the whole layout-size tops that synthesis writes with the hierarchy kept, in which every module keeps its ports and a repeated module is built once. On the RTL of ce74f5e the W64 layout netlist moved one limb through load, ntt, store, intt and store from a random two-state start under Verilator with both stored images, the records and the registers equal to the model, in 10,820 cycles, the count of the RTL (``make test-gate-vrun-w64_layout``, ``make test-gate-vrun-rtl-w64_layout``), and from X in the simulator every valid and ready output of the three ports and the interrupt was known at each of the 752 clock edges after reset (``make test-gate-x-w64_layout``). The W32 layout netlist passed the same case in 10,460 cycles, the count of the RTL (``make test-gate-vrun-w32_layout``), and from X with every valid and ready output and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``). Such a netlist has more cells than the flat netlist of the same top (3,529,847 against 2,214,432 at W64 layout), because nothing is optimized across the kept ports, and it is not the netlist that layout takes.
+     - Whole layout-size tops are 1.5 million (W32) and 2.2 million (W64) cells, so the builds are laid out unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. rp_prng fixes its count of cores at six, so it cannot be laid out at a reduced size, and whole it synthesizes to 523,957 cells at W64 layout. The glue left out is a 16-bit register, the wiring of the job fields into the absorb input of the cores and a 12-bit select. The simulator runs a whole netlist at about one cycle per second, so the case that moves data runs under Verilator instead, on the netlist that synthesis writes with the function of each cell from its liberty file. As one flat module the W64 layout netlist (559624d, 2,235,842 cells) had not finished its Verilator step after 33 minutes at 16.5 GB. With the hierarchy kept, Verilator compiles each repeated module (conversion columns, lane slices, samplers, SHAKE128 rounds, RAM banks) once as a hierarchy block, and on W64 layout it took 9.4 minutes with 3.9 GB in its largest process and 15.6 GB in all its processes at six blocks at a time, 3.6 minutes of C++ at -O0 and 210 s of run at 51.5 cycles per second. The run from X took 17.7 GB and 470 s in the simulator on W64 layout with the kit's cell models, and the W32 layout run took 18.0 GB, against 16.2 GB for its flat netlist, so both need the shared machine to itself. The kept-hierarchy netlist and the flat netlist of the same top were not compared with each other, and neither check was run on the flat W64 layout netlist. On the previous release the round trip from X had stopped at an unknown ARVALID, which was traced on unit netlists to the step register of rp_cmd_program, which now has a reset (``make test-gate-unit-cmd-<build>``). The round trip from X was not repeated on the whole netlist.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
      - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 31 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.

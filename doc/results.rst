@@ -2048,7 +2048,8 @@ stores again, and compares both stored images, the six completion records, RETIR
 with the model (``dv/tests/rp_gate_case.py``). It runs under Verilator from a random two-state start
 (``+verilator+rand+reset+2``, seed 1), with the host steps, the memory images and the write logs in files, and
 the harness's watchdog fails the run after 100,000 cycles. ``make test-gate-vrun-rtl-<build>`` runs the same
-case on the RTL, where it took 10,460 cycles after reset on W32 layout on the release merge and 10,660 on 29a66b5, the counts of the netlist runs.
+case on the RTL, where it took 10,460 cycles after reset on W32 layout on the release merge and on ce74f5e,
+10,660 on 29a66b5 and 10,820 on W64 layout on ce74f5e, the counts of the netlist runs.
 
 The kit's register models clock through pins that only their specify blocks drive, which Verilator ignores.
 Synthesis therefore also writes a model of each cell from the function of its liberty entry, and the netlist
@@ -2155,7 +2156,7 @@ more, as the table notes. The load is the one-minute load average of the machine
      - ``make test-gate-vrun-w32_layout``
    * - One limb through load, ntt, store, intt and store, random two-state start
      - W64 layout, kept hierarchy, ce74f5e
-     - passed: 10,820 cycles after reset, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - passed: 10,820 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
      - Verilator 9.4 min and 3.9 GB (15.6 GB for all its processes, six blocks at a time), C++ 3.6 min and 0.8 GB on six jobs, run 210 s at 51.5 cycles per second in 119 MB; load 4.4 to 10.0 during Verilator and C++, for which the machine was held alone, and 4.1 to 5.4 during the run for Verilator and C++
      - ``make test-gate-vrun-w64_layout``
    * - Control outputs known after reset, from X
@@ -2190,8 +2191,8 @@ more, as the table notes. The load is the one-minute load average of the machine
      - ``make test-gate-vrun-w64_layout``
 
 All four kept-hierarchy runs were made on the RTL of ce74f5e. The netlist they check is not the flat netlist
-that layout takes, and the two were not compared with each other (K3). The cycle count of the case on the W64
-layout RTL (``make test-gate-vrun-rtl-w64_layout``) was not measured. The W32 layout blocks were verilated one
+that layout takes, and the two were not compared with each other (K3). On the RTL of ce74f5e the case took 10,820
+cycles on W64 layout and 10,460 on W32 layout as well (``make test-gate-vrun-rtl-<build>``). The W32 layout blocks were verilated one
 after the other, before the rule ran them ``GATE_THREADS`` at a time, so its Verilator time is longer than the
 rule now takes. The runs from X need the machine to itself, because the simulator held 17.7 GB (W64 layout) and
 18.0 GB (W32 layout, against 16.2 GB for its flat netlist) of the 23 GB.
