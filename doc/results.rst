@@ -2154,6 +2154,11 @@ more, as the table notes. The load is the one-minute load average of the machine
      - passed: 10,460 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
      - Verilator 15.3 min and 3.9 GB (6.3 GB for all its processes, blocks one after the other), C++ 6.1 min and 1.1 GB on four jobs, run 154 s at 67.9 cycles per second in 77 MB; load 5.5 to 16.7
      - ``make test-gate-vrun-w32_layout``
+   * - The same, with the blocks verilated two at a time
+     - W32 layout, kept hierarchy, ce74f5e
+     - passed: 10,460 cycles after reset, both stored images, the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
+     - Verilator 7.6 min and 3.9 GB (6.3 GB for all its processes), C++ 5.9 min and 1.1 GB on two jobs, run 132 s at 79.3 cycles per second in 77 MB; load 0.5 to 5.4
+     - ``make test-gate-vrun-w32_layout``
    * - One limb through load, ntt, store, intt and store, random two-state start
      - W64 layout, kept hierarchy, ce74f5e
      - passed: 10,820 cycles after reset, the count of the RTL, both stored images (2,048 words), the six records, RETIRED, IRQ_STATUS and ``irq_o`` equal to the model
@@ -2192,9 +2197,8 @@ more, as the table notes. The load is the one-minute load average of the machine
 
 All four kept-hierarchy runs were made on the RTL of ce74f5e. The netlist they check is not the flat netlist
 that layout takes, and the two were not compared with each other (K3). On the RTL of ce74f5e the case took 10,820
-cycles on W64 layout and 10,460 on W32 layout as well (``make test-gate-vrun-rtl-<build>``). The W32 layout blocks were verilated one
-after the other, before the rule ran them ``GATE_THREADS`` at a time, so its Verilator time is longer than the
-rule now takes. The runs from X need the machine to itself, because the simulator held 17.7 GB (W64 layout) and
+cycles on W64 layout and 10,460 on W32 layout as well (``make test-gate-vrun-rtl-<build>``). The first W32 layout run verilated its blocks one
+after the other, before the rule ran them ``GATE_THREADS`` at a time; the second ran the rule as it stands. The runs from X need the machine to itself, because the simulator held 17.7 GB (W64 layout) and
 18.0 GB (W32 layout, against 16.2 GB for its flat netlist) of the 23 GB.
 
 Formal proofs
