@@ -119,10 +119,13 @@ def build_verilator(args, runner, sources, incdirs, defines):
         build_args += ["--prof-cfuncs", "-CFLAGS", "-pg", "-LDFLAGS", "-pg"]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
+    if args.coverage or args.quick_build:
         # A coverage model runs a share of the tests once, so its generated code is compiled at
-        # low optimization to shorten the compile. The runtime library, VPI included, keeps its own.
+        # low optimization to shorten the compile, and a model that runs for seconds at none.
+        # The runtime library, VPI included, keeps its own.
+        opt_fast = "-O0" if args.quick_build else "-O1"
         os.environ["MAKEFLAGS"] = " ".join(filter(None, [os.environ.get("MAKEFLAGS", ""),
-                                                         "OPT_FAST=-O1 OPT_SLOW=-O0"]))
+                                                         f"OPT_FAST={opt_fast} OPT_SLOW=-O0"]))
     params = {}
     for p in args.param:
         k, v = p.split("=", 1)
@@ -202,6 +205,8 @@ def main():
     ap.add_argument("--profile", action="store_true",
                     help="Verilator: build with --prof-cfuncs and gprof; the run leaves gmon.out in --build")
     ap.add_argument("--jobs", type=int, default=4, help="Verilator: parallel C++ compile jobs")
+    ap.add_argument("--quick-build", action="store_true",
+                    help="Verilator: compile the generated code without optimization, for a model that runs briefly")
     ap.add_argument("--random-start", type=int, default=0, metavar="SEED",
                     help="every flop and memory starts from a random value drawn from SEED (non-zero)")
     ap.add_argument("--random-module", default="", help="Poppy: module whose instances start at random")
