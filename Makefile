@@ -72,6 +72,18 @@ include dv/coverage.mk
 
 .PHONY: test-full
 
+# Longest steps first, because make -j starts the targets of a list in its order and the short
+# ones then fill the cores around them. The coverage model comes first, because about fifty runs
+# wait for it (CPU seconds of each step in doc/verification.rst, section CI and extended runs).
+CI_FIRST := cov-model-w32_layout cov-test-bconv-w64_layout-macros cov-test-dma-macros cov-test-cmd \
+            cov-test-err-w32_layout-test_errors_seed6_keyed_backpressure \
+            cov-test-auto-w32_layout-test_auto_coefficient_domain cov-test-bconv-w32_layout-macros \
+            cov-test-queue-w32_layout-test_short_command_burst test-exact-count-ci cov-model-ntt \
+            test-auto-w64_layout-test_auto_coefficient_domain cov-test-ew \
+            test-auto-unit-w64-16 cov-test-auto-w32_layout-test_auto_n_changes cov-test-prng-w32_layout \
+            cov-test-lane cov-model-ntt-full test-exact-ci test-top-w64_layout-test_random_stream_seed1
+CI_TESTS := $(foreach target,$(CI_FIRST),$(filter $(target),$(CI_TESTS))) $(filter-out $(CI_FIRST),$(CI_TESTS))
+
 # read after every include, because prerequisites are expanded as the rule is read
 test: $(CI_TESTS)
 
@@ -95,7 +107,10 @@ endif
 
 # One target per row, so make -j schedules the rows with the tests. A row
 # whose test runs past the runner's limit fails; the step limit lies beyond it.
-MUTANT_IDS  := $(shell sed -n 's/^\(M[0-9][0-9]*\),.*/\1/p' dv/mutants/mutants.csv)
+# The rows of the slowest unit testbenches come first (the test is the last field).
+MUTANT_SLOW := test-bconv-w64_layout test-dma test-cmd test-csr
+MUTANT_IDS  := $(shell awk -F, '/^M[0-9]/ {print (index(" $(MUTANT_SLOW) ", " " $$NF " ") ? 0 : 1), $$1}' \
+                 dv/mutants/mutants.csv | sort -s -k1,1n | cut -d' ' -f2)
 MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
 
 .PHONY: $(MUTANT_RUNS)
@@ -405,14 +420,14 @@ $(foreach build,$(LAYOUT_BUILDS),$(eval $(call GATE_CMD_RULE,$(build))))
 
 JOBS ?= $(shell nproc)
 
-# The mutants follow the other checks in one make -j, so their rows fill the
-# cores that the longest tests leave free. A row that left no record fails, and
+# The tests come first in one make -j, longest first, and the mutants follow the
+# other checks, so their rows fill the cores that the longest tests leave free. A row that left no record fails, and
 # so does a proof set that left none. The coverage report merges the coverage
 # runs of make test once they have all finished.
 ci:
 	@rm -rf build/ci_counts.txt build/logs
 	@find build -name coverage.dat -delete -o -name cover_points.json -delete 2> /dev/null; true
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) lint test elab formal mutants
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test lint elab formal mutants
 	@ran=$$(grep -c '^mutant_' build/ci_counts.txt); [ "$$ran" -eq $(words $(MUTANT_IDS)) ] || { \
 	  echo "FAIL mutants: $$ran of $(words $(MUTANT_IDS)) rows recorded"; \
 	  echo "mutants_recorded 0 1 0s" >> build/ci_counts.txt; }

@@ -655,145 +655,230 @@ The measurement is given in section `Exactness results`_, and its state in the f
 CI and extended runs
 ====================
 
-``make ci`` runs lint, the CI set of tests (``make test``), the elaboration checks, the formal proofs and the
-mutants in one ``make -j`` over ``nproc`` jobs, and then merges the coverage data and reports it. The mutant rows
-and the proofs are make targets of their own (``make mutant-M01``, ``make formal-split``), so they fill the cores
-that the longest tests leave free. A check that runs for more than 2,400 s (3,600 s for a coverage model,
-5,400 s for a full-size transform run, 3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed, and CI fails when fewer mutant rows
-are recorded than the table holds or when no proof is recorded.
+``make ci`` runs the CI set of tests (``make test``), lint, the elaboration checks, the formal proofs and the
+mutants in one ``make -j`` over ``nproc`` jobs, and then merges the coverage data and reports it. The tests are
+listed longest first (``CI_FIRST`` in the Makefile), because make starts the targets of a list in its order,
+and the short steps, the proofs and the mutant rows then fill the cores around the long ones. The mutant rows of
+the slowest unit testbenches (rp_bconv, rp_dma, rp_cmd and rp_csr) start first. A check that runs for more than
+2,400 s (3,600 s for a coverage model, 5,400 s for a full-size transform run, 3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed,
+and CI fails when fewer mutant rows are recorded than the table holds or when no proof is recorded.
+
+Every step records its counts, its wall time and its CPU time (user and system seconds of its processes, from
+``/usr/bin/time``) in ``build/ci_counts.txt`` and on its PASS or FAIL line. The summary of ``make ci`` gives the
+CPU time of all steps and the ten costliest before its ``N passed, N failed`` line. Note that the CPU time of a
+mutant row counts only the processes that finish: the runner stops the simulation of a killed mutant with its
+process group at the first failed test, so that simulation is counted neither in the row nor by
+``/usr/bin/time`` around the whole run.
 
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
 
-- every unit testbench under Verilator with coverage (``make cov-<target>``), and once more on the simulator,
-  where a unit has a macro-model run or a second configuration there; ``test-prng-w64_layout``, the rp_prng
-  unit tests at one core on every build (``make test-prng-one-<build>``, the rate tests left out) and the
-  transform case ``test_dependent_chains`` on the simulator;
+- every unit testbench under Verilator with coverage (``make cov-<target>``); the rp_bconv unit testbench on
+  both layout builds and the rp_dma unit testbench run these on the RAM macro models
+  (``make cov-test-bconv-<build>-macros``, ``make cov-test-dma-macros``), which makes them their macro-model runs
+  as well;
+- the macro-model runs of the other unit testbenches on the simulator, ``test-prng-w64_layout``, the rp_prng
+  unit tests at one core on every build (``make test-prng-one-<build>``, the rate tests left out), the transform
+  case ``test_dependent_chains`` and two transform cases with the macro models on the simulator, and the
+  automorphism unit up to N = 2^16 on both full-size builds;
 - every top-level case of CI on W32 layout under Verilator with coverage, from one compiled model, and the rest
-  of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds;
+  of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds and
+  ``test_load_store_roundtrip`` (W64 layout) and ``test_arithmetic`` (W32 layout) with the macro models on the
+  simulator;
 - the first seed of the random streams and of the error streams on W64 layout, and the keyed seed 6 with
   backpressure on W32 layout under coverage, for the AXI cover points;
 - the queue tests of ``dv/tests/test_queues.py`` on W32 layout under coverage;
 - the five random-start cases on the simulator with seed 1, and the same five on the W32 layout coverage model
   with seed 3 (``make cov-vrand-w32_layout-<case>``);
-- the eight proofs of ``make formal`` and every mutant row.
+- the CI shares of the exactness runs (``make test-exact-ci``, ``make test-exact-count-ci``);
+- the nine proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
 once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
-that CI takes under coverage, the exponent sweeps of the automorphism, the busy slots of W32 layout, the
-transform throughput case, every transform case on both full-size builds (``make test-ntt-full``),
-``make test-vtop``, ``make test-seeds``, ``make test-macros`` and ``make perf``.
-``make coverage-w64`` runs the W64 layout share under coverage, outside
-CI, because its model did not finish compiling within the step limit on the loaded machine.
+that CI takes under coverage (the rp_bconv and rp_dma macro-model runs among them), the exponent sweeps of the
+automorphism, the busy slots of W32 layout, the transform throughput case, every transform case on both full-size builds
+(``make test-ntt-full``), ``make test-vtop``,
+``make test-seeds``, ``make test-macros`` and ``make perf``. ``make coverage-w64`` runs the W64 layout share
+under coverage, outside CI, because its model did not finish compiling within the step limit on the loaded
+machine.
 
-The wall times below come from runs of earlier releases, before the coverage share, the proofs and the mapped
-multipliers. The time of the CI run of this release is given at the end of this section.
-
-The wall times of single targets are given in the following table. They come from two runs on a machine of 8
-cores that other work shared: single targets, two or three at a time, at a load average of 12 to 16 (first
-column), and a run of ``make ci`` with three jobs from a fresh clone at a load average of 20 to 22 (second
-column). A job had about half a core in the first run and a third of one in the second, so the times are upper
-bounds for a machine used by CI alone.
+The make target that runs each test in CI is given in the following table. The cases of a family that CI
+leaves out run in ``make test-full`` under the same target names.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Single
-     - In make ci
-     - Set
-   * - ``vtop-model-w64_layout``, ``vtop-model-w32_layout`` (one compile job)
-     - 1,147 s (W64)
-     - 598 s (W32)
-     - CI builds the W32 layout model
-   * - ``test-top-w64_layout-test_busy_slots``
-     - 606 s
-     -
-     - extended
-   * - ``test-busy-w32_layout-12``, ``-11``, ``-10``
-     -
-     - 257 s, 148 s, 72 s
-     - CI
-   * - ``test-ntt-test_throughput``
-     - 457 s
-     - 705 s
-     - CI
-   * - ``test-ntt-test_dependent_chains``
-     - 413 s
-     - 832 s
-     - CI
-   * - ``test-top-w64_layout-test_random_stream_seed1``
-     - 297 s
-     - 475 s
-     - CI
-   * - ``test-err-w64_layout-test_errors_seed1``
-     - 308 s
-     - 288 s
-     - CI
-   * - Verilator runs of CI on W32 layout, five cases and two random-start cases
-     -
-     - 10 to 108 s, 472 s together
-     - CI
-   * - ``test-ntt-test_mixed_stream``, the same with ``-macros``
-     - 273 s
-     - 306 s
-     - CI runs the macro-model run
-   * - ``test-busy-w64-12``
-     - 268 s
-     -
-     - extended
-   * - ``test-ntt-test_forward_exact``
-     - 189 s
-     - 242 s
-     - CI
-   * - ``test-top-w64_layout-test_load_error_concurrent``, ``test_n_changes``, ``test_sets_64_cycles``
-     -
-     - 356 s, 290 s, 240 s
-     - CI
-   * - ``test-top-w64_layout-test_arithmetic``
-     - 157 s
-     - 240 s
-     - CI
-   * - ``test-top-w32_layout-test_tensor_with_selects``, ``test-top-w64_layout-test_one_limb_ntt_intt``
-     -
-     - 195 s, 197 s
-     - CI
-   * - ``test-ew-macros``, ``test-rand-w64_layout-test_arithmetic-s1``
-     - 144 s, 141 s
-     -
-     - CI
-   * - ``test-top-w64-test_dma_rate``
-     - 121 s
-     -
-     - extended
-   * - other top-level cases of CI
-     -
-     - 7 to 117 s
-     - CI
-   * - ``test-dma-macros``, ``test-ew``, ``test-dma``, ``test-cmd``
-     - 96 s, 85 s, 65 s, 55 s
-     -
-     - CI
-   * - other unit and macro-model targets of CI
-     - 2 to 43 s
-     - 27 to 58 s
-     - CI
-   * - ``lint-verilator-w64``, ``lint-verilator-w32``
-     -
-     - 336 s, 222 s before the conversion units; 555 s (8.8 GB) and 430 s (6.4 GB) alone after them, one at a time on a lock (K16)
-     - CI
+   * - Tests
+     - Target in CI
+     - Only in ``make test-full``
+   * - unit testbenches rp_lane, rp_ew, rp_spad, rp_ram_map, rp_fifo, rp_cmd, rp_csr, rp_scale, rp_auto
+     - ``cov-test-<unit>`` (layout builds for rp_scale and rp_auto) and ``test-<unit>-macros``;
+       ``test-auto-unit-<w64|w32>-16``
+     - ``test-<unit>``, ``test-scale-unit-w64``, ``test-auto-unit-<w64|w32>``
+   * - rp_bconv and rp_dma unit testbenches
+     - ``cov-test-bconv-<layout build>-macros``, ``cov-test-dma-macros``
+     - ``test-bconv-<build>``, ``test-bconv-<layout build>-macros``, ``test-dma``, ``test-dma-macros``
+   * - rp_prng unit testbench
+     - ``test-prng-w64_layout``, ``cov-test-prng-w32_layout``
+     - ``test-prng-w64``, ``test-prng-w32``
+   * - transform cases of ``test_ntt.py``
+     - ``cov-test-ntt-<case>``, ``test-ntt-test_dependent_chains``,
+       ``test-ntt-test_mixed_stream-macros``, ``test-ntt-test_skip_and_error-macros``,
+       ``cov-test-ntt-full-test_limb_groups``
+     - ``test-ntt-<case>``, ``test-ntt-test_throughput``
+   * - top-level cases of ``test_top.py``
+     - ``cov-test-top-w32_layout-<case>`` for the cases of ``TOP_CI_W32``, ``test-top-w64_layout-<case>`` for the
+       others, ``test-top-<w64|w32>-test_registers``
+     - the other build of each case, ``test_busy_slots`` and the stream seeds 2 and 3 on both builds
+   * - error streams, ``test_errors.py``
+     - ``test-err-w64_layout-test_errors_seed1``, ``test-err-w64_layout-test_errors_skips_before_ksw``,
+       ``cov-test-err-w32_layout-test_errors_seed6_keyed_backpressure``
+     - the other seeds and builds
+   * - scaling, ``test_scale.py``
+     - ``test-scale-w64_layout-<case>`` for every case, ``cov-test-scale-w32_layout-<case>`` for the sweeps and
+       ``test_scale_checks``
+     - the other W32 layout cases
+   * - key switching, ``test_ksw.py``
+     - ``cov-test-ksw-w32_layout-<case>`` for the cases of ``KSW_W32_CI``, ``test-ksw-w64_layout-<case>`` for the
+       others and ``test_ksw_ecc_error``
+     - the other build of each case, the full-size cases
+   * - automorphism, ``test_auto.py``
+     - ``cov-test-auto-w32_layout-<case>`` for every layout case but the sweep,
+       ``test-auto-w64_layout-test_auto_coefficient_domain``
+     - the W64 layout cases, the sweeps (``test-auto-<build>-exponents-<n>``), ``test_auto_full_n16``
+   * - queues, ``test_queues.py``
+     - ``cov-test-queue-w32_layout-<case>``
+     - the W64 layout cases
+   * - design review, ``test_review.py`` and ``test_review_lanes.py``
+     - ``test-review-w64_layout-<case>`` for every case that passes
+     - the W32 layout cases, ``test_lanes_engine_backlog`` (K39)
+   * - random start
+     - ``test-rand-<build>-<case>-s1`` for five pairs, ``cov-vrand-w32_layout-<case>``
+     - ``test-rand``, ``test-vrand``
+   * - exactness
+     - ``test-exact-ci``, ``test-exact-count-ci``
+     - ``test-exact-path-ci``, ``test-exact-count-mutant``
 
-The CI set holds 73 test targets (the former ``make test`` held 193), and ``make ci`` adds 8 lint, 4 elaboration
-and 30 mutant targets. ``.ci/run`` from a fresh clone with an empty home folder and three jobs took 3,204 s and
-ended with ``232 passed, 20 failed``. The failures are the Verilator lint of every build and 8 cases of
-``test-csr`` and ``test-csr-macros`` (parameter-set table index of the new table size), which fail on the same
-RTL outside CI. Its 86 steps took 9,544 s together. That run used an earlier state of the Makefile, in which the
-mutant targets ran nothing and the Verilator runs waited for every other test to start. Both were corrected
-after it. The 30 mutant targets, run alone with ``make -j3 mutants`` after M22 to M24 were pointed at their new lines,
-killed every row and took 355 s together. The rows of rp_csr are killed while ``test-csr`` fails on the
-unmutated RTL as well, so they prove nothing until it passes. About 9,900 s of work on 8 cores gives about 21 minutes at the load of these runs. Scaled
-by the share of a core that a job had (about 0.4), the estimate for 8 cores used by CI alone is 8 to 11
-minutes, with ``test_dependent_chains`` as the longest single target. This is an estimate, not a timed run on
-such a machine.
+The CPU time of the CI steps is given in the following table, before and after the changes that folded the
+macro-model runs of rp_bconv and rp_dma into their coverage runs. Each step was run alone or two at a time
+with ``/usr/bin/time`` on the shared 8-core machine at a load of 4 to 16, one compile job per Verilator model.
+Every step of the set was measured except 15 of the 35 design review cases, which are estimated from the mean
+of the 20 measured ones (35 s), and the plain coverage runs of rp_bconv, which no longer run in CI and are
+estimated from the wall times of the CI run below (200 s at W64 layout and 80 s at W32 layout). The mutant rows
+count only their processes that finish (the surviving rows M07, M43, M49, M62 and M94 run their whole test);
+13 rows killed at their first failed test took 1 to 26 s each. The coverage merge and report were not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Steps
+     - Count
+     - CPU s before
+     - CPU s after
+   * - coverage model of W32 layout (``cov-model-w32_layout``)
+     - 1
+     - 294
+     - 294
+   * - W32 layout top-level cases on the coverage model
+     - 42
+     - 1,353
+     - 1,323
+   * - rp_bconv (both layout builds) and rp_dma unit coverage runs
+     - 3
+     - 428 (280 estimated)
+     - 556
+   * - rp_bconv (both layout builds) and rp_dma macro-model runs on the simulator
+     - 3
+     - 461
+     - in ``make test-full``
+   * - other unit coverage runs
+     - 12
+     - 677
+     - 677
+   * - transform unit coverage models and cases
+     - 9
+     - 244
+     - 232
+   * - other unit macro-model runs on the simulator
+     - 13
+     - 221
+     - 221
+   * - W64 layout top-level, random-start, error-stream and automorphism cases, two top-level macro-model cases
+     - 28
+     - 859
+     - 888
+   * - scaling cases, W64 layout
+     - 16
+     - 474
+     - 474
+   * - key-switching cases, W64 layout
+     - 21
+     - 769
+     - 769
+   * - design review cases, W64 layout
+     - 35
+     - 1,237 (530 estimated)
+     - 1,237 (530 estimated)
+   * - full-size runs: ``test_registers`` and the automorphism unit to N = 2^16
+     - 4
+     - 182
+     - 182
+   * - transform and key generator on the simulator, ``make test-model``
+     - 3
+     - 117
+     - 117
+   * - exactness shares (``make test-exact-ci``, ``make test-exact-count-ci``)
+     - 6
+     - 223
+     - 223
+   * - lint (Verilator and slang on four builds)
+     - 8
+     - 304
+     - 304
+   * - elaboration
+     - 4
+     - 7
+     - 7
+   * - formal proofs
+     - 9
+     - 270
+     - 270
+   * - mutant rows (survivors counted)
+     - 91
+     - 239
+     - 239
+   * - total
+     -
+     - 8,359 (139 min)
+     - 8,013 (134 min)
+
+The costliest steps after the change are the coverage model of W32 layout (294 s), the rp_bconv coverage run
+on the macro models at W64 layout (221 s), the same of rp_dma (216 s), the rp_cmd coverage run (154 s), the
+keyed error seed 6 on the coverage model (146 s) and the coefficient-domain automorphism case on it (120 s).
+The coverage runs of rp_dma and rp_bconv take longer on the macro models than on the behavioural RAM model
+(216 s against 148 s for rp_dma), so the fold saves less than the macro-model runs it replaces. Their line and
+branch coverage of their own unit is the same in both runs (rp_dma 302 of 312 lines and 277 of 284 branches,
+rp_bconv 253 of 253 lines and 160 of 160 branches alone at either layout build), and the rp_dma run hits the
+same 12 of its 27 bound cover points. Only the behavioural branch of ``rp_ram_1r1w`` is left out of those runs,
+and the top-level coverage runs reach it. ``make coverage-report`` over the runs of the changed CI set (all but
+the 15 design review cases above) passed with 98.3% of lines and 98.6% of branches, every unit at 92.6% of
+lines or more, and 120 cover points hit or waived. Mutant M13 (rp_dma) failed six tests of
+``make cov-test-dma-macros``. Mutant M34 (rp_bconv) fired assertions there from 30 ns on, but its first test
+had not ended after 900 s, which is no kill, so the rp_bconv rows keep ``test-bconv-w64_layout`` on the
+simulator, which their mutant steps run in CI. Compiling the brief unit models without optimization was tried: the
+rp_lane model compiled about 25 s faster and its tests ran 29 s longer, and the rp_auto model was not faster,
+so only the full-size transform model, whose case runs for about a second, is compiled that way
+(``--quick-build``, 85 s in place of 91 s).
+
+``.ci/run`` of the landed tree, from a fresh clone with an empty home folder and alone on 8 cores, took
+43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``) and ended
+with ``978 passed, 0 failed``. Its longest steps were the rp_bconv macro-model runs (574 s at W64 layout and 340 s
+at W32 layout) and their coverage runs (487 s and 230 s). The same steps took 2 to 3.5 times less wall time in the
+measurements above, and the table's total before the change is 139 minutes against the 298 minutes of that run,
+so a CPU second of the table stands for about 2.1 of that run. At that rate the change removes about 4%, to an
+estimated 286 minutes. The half hour and the 150 minutes of CPU
+time that keep a two-core machine within the 120 minutes of a CI run are not met by this estimate (K26).
+
+The CI runs of earlier states of the tree are described below, in order.
 
 With the conversion units, the scaling tests and the conversion unit tests joined the CI set. ``.ci/run`` from a fresh clone with an empty home folder and
 ``nproc`` jobs then took 24 minutes 17 seconds on the same shared machine and ended with ``442 passed, 2 failed``;
@@ -860,7 +945,8 @@ key stream, backpressure on every AXI channel as seen at the memory models and t
 reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
 of the top level (full) and to the window credits of the key streams (at 0 and at w). The coverage runs of the
 rp_cmd and rp_dma unit testbenches carry the same binds, because only there can a test hold a unit's ready or a
-single bus channel while work queues behind it. A unit instance counts for the top-level point of the same path,
+single bus channel while work queues behind it. The rp_dma run and the rp_bconv runs of CI use the RAM macro
+models (``make cov-test-dma-macros``). A unit instance counts for the top-level point of the same path,
 and the report names the runs that hit each point. A point that no run hits fails the report.
 
 A point is waived in ``dv/coverage/exclusions.txt`` only where it cannot be reached by construction, with the

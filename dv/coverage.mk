@@ -46,8 +46,9 @@ cov-$(2): cov-model-$(1)
 endef
 
 # top-level targets of both layout builds that a coverage run can take
-# The busy-slot runs stay on the simulator, because they are the longest runs in cycles.
-COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-%,$(filter test-top-% test-ksw-% \
+# The busy-slot runs stay on the simulator, because they are the longest runs in cycles. The
+# macro-model runs stay there too, because the shared coverage model holds no macro model.
+COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-% %-macros,$(filter test-top-% test-ksw-% \
                     test-auto-% test-scale-% test-err-% test-rand-% test-queue-%,$(CI_TESTS) $(EXTENDED_TESTS)))
 COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand queue,test-$(family)-$(1)-%),\
                     $(COV_TOP_TARGETS))
@@ -68,14 +69,15 @@ $(addprefix cov-test-ntt-,$(COV_NTT_CASES)): cov-test-ntt-%: cov-model-ntt
 	  SIM_RUN="$(VSIM_RUN) --coverage --prebuilt --model $(COV_DIR)/ntt"
 
 # The transform engine packs limbs into one tile only where a limb has fewer rows than a tile,
-# which no layout-size build has, so one case runs at W64 full with the behavioural lanes.
+# which no layout-size build has, so one case runs at W64 full with the behavioural lanes. That
+# case runs for about a second, so its model is compiled without optimization (--quick-build).
 .PHONY: cov-model-ntt-full cov-test-ntt-full-test_limb_groups
 
 cov-model-ntt-full:
 	@RP_STEP_LIMIT=$(COV_LIMIT) $(STEP) cov_model_ntt_full $(VSIM_RUN) --coverage --build-only --top tb_ntt \
 	  --module test_ntt -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
 	  --source dv/unit/ntt/tb_ntt.sv --param CFG_SEL=0 --param LANE_MODEL=1 --build $(COV_DIR)/ntt_full \
-	  --jobs $(COV_MODEL_JOBS)
+	  --jobs $(COV_MODEL_JOBS) --quick-build
 
 cov-test-ntt-full-test_limb_groups: cov-model-ntt-full
 	@RP_STEP_TAG=cov_full $(MAKE) --no-print-directory test-ntt-test_limb_groups BUILD_DIR=$(COV_DIR)/full \
@@ -113,6 +115,12 @@ COV_VRAND := $(addprefix cov-vrand-w32_layout-,$(RAND_CASES))
 
 $(foreach case,$(RAND_CASES),$(eval $(call COV_VRAND_RULE,w32_layout,$(case))))
 
+# The units below take the RAM macro models in their coverage run, which then serves as their
+# macro-model run as well: the wrappers map to the macros as in the simulator's run, and every
+# other line of the unit is the same. Their plain coverage runs and the simulator's macro-model
+# runs move to the extended set.
+COV_MACRO_UNITS := test-bconv-w64_layout test-bconv-w32_layout test-dma
+
 # W32 layout: every CI case of the build. W64 layout: a few cases that reach what only that
 # build has (rescale, the 64-bit lanes and conversion columns), because a Verilator run of the
 # top level takes over twice the simulator's CPU time.
@@ -129,7 +137,8 @@ COV_SWAP      := $(COV_UNITS) $(COV_TOP_W32)
 
 # One backpressure seed of the keyed error streams, which CI adds under coverage for the AXI cover points.
 COV_ADDED     := test-err-w32_layout-test_errors_seed6_keyed_backpressure
-COV_RUNS       = $(addprefix cov-,$(COV_SWAP) $(COV_ADDED)) $(COV_VRAND)
+COV_RUNS       = $(addprefix cov-,$(filter-out $(COV_MACRO_UNITS),$(COV_SWAP)) \
+                   $(addsuffix -macros,$(COV_MACRO_UNITS)) $(COV_ADDED)) $(COV_VRAND)
 
 $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
   $(eval $(call COV_TOP_RULE,$(build),$(target)))))
@@ -139,8 +148,9 @@ $(foreach build,$(COV_BUILDS),$(foreach target,$(call COV_TOP_OF,$(build)),\
 # The models come first, because make -j starts targets in the order of the list and the
 # coverage runs wait for them.
 CI_TESTS       := cov-model-w32_layout cov-model-ntt cov-model-ntt-full $(COV_RUNS) \
-                  cov-test-ntt-full-test_limb_groups $(filter-out $(COV_SWAP) test-vtop-ci,$(CI_TESTS))
-EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci
+                  cov-test-ntt-full-test_limb_groups $(filter-out $(COV_SWAP) test-vtop-ci \
+                  $(addsuffix -macros,$(COV_MACRO_UNITS)),$(CI_TESTS))
+EXTENDED_TESTS += $(COV_SWAP) test-vtop-ci $(addsuffix -macros,$(COV_MACRO_UNITS))
 
 .PHONY: coverage-w64
 

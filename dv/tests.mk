@@ -174,6 +174,8 @@ $(foreach build,$(TOP_BUILDS),$(foreach log_n,10 11 12,$(eval $(call BUSY_RULE,$
 # mapped to macros and simulated on the macro models. Logs and builds get their own names.
 
 MACRO_ARGS  := -f $(RTL_DIR)/sim/rp_macros.f --define RP_RAM_MACROS
+# a coverage run of a macro-model target keeps its own tag (cov_macros)
+MACRO_TAG    = RP_STEP_TAG=$${RP_STEP_TAG:+$${RP_STEP_TAG}_}macros
 MACRO_UNITS := test-lane test-ew $(NTT_TESTS) test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 MACRO_CASES := test_arithmetic test_load_store_roundtrip
 MACRO_TESTS := $(addsuffix -macros,$(MACRO_UNITS) \
@@ -182,7 +184,7 @@ MACRO_TESTS := $(addsuffix -macros,$(MACRO_UNITS) \
 .PHONY: $(MACRO_TESTS)
 
 $(MACRO_TESTS): %-macros:
-	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
+	@$(MACRO_TAG) $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
 	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 # -----------------------------------------------------------------------------

@@ -37,7 +37,7 @@ AUTO_MACRO_TESTS := test-auto-unit-w64_layout-macros test-auto-unit-w32_layout-m
 .PHONY: $(AUTO_MACRO_TESTS)
 
 $(AUTO_MACRO_TESTS): %-macros:
-	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
+	@$(MACRO_TAG) $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
 	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 # -----------------------------------------------------------------------------

@@ -355,7 +355,7 @@ test-scale-unit: $(SCALE_UNIT_TESTS)
 	@true
 
 test-scale-unit-macros:
-	@RP_STEP_TAG=macros $(MAKE) --no-print-directory test-scale-unit BUILD_DIR=$(BUILD_DIR)/macros \
+	@$(MACRO_TAG) $(MAKE) --no-print-directory test-scale-unit BUILD_DIR=$(BUILD_DIR)/macros \
 	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 $(SCALE_UNIT_TESTS): test-scale-unit-%:
@@ -406,7 +406,7 @@ SCALE_MACRO_TESTS := test-scale-unit-w64_layout-macros test-scale-unit-w32_layou
 .PHONY: $(SCALE_MACRO_TESTS)
 
 $(SCALE_MACRO_TESTS): %-macros:
-	@RP_STEP_TAG=macros $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
+	@$(MACRO_TAG) $(MAKE) --no-print-directory $* BUILD_DIR=$(BUILD_DIR)/macros \
 	  UNIT_ARGS="$(UNIT_ARGS) $(MACRO_ARGS)"
 
 # -----------------------------------------------------------------------------
