@@ -155,6 +155,7 @@ module rp_cmd_geom
     info_a              = set_info_i[read_meta_i[SLOT_A].set];
     info_load           = set_info_i[desc_i.set];
 
+    load_meta           = '0;
     load_meta.set       = desc_i.set;
     load_meta.level     = desc_i.level;
     load_meta.p_present = desc_i.p_present;

@@ -32,6 +32,9 @@ package rp_cmd_pkg;
     logic                      eval;
     logic [1:0]                polys;
     logic [RP_ROW_W-1:0]       base;
+    logic                      raised;    // raised handle of a hoist, one poison bit
+    logic [7:0]                dnum;      // raised: descriptor dnum, sizes the region
+    logic [RP_CMD_LEVEL_W-1:0] alpha;     // raised: written as the hoist frees its context
   } rp_cmd_meta_t;
 
   typedef struct packed {
@@ -171,7 +174,17 @@ package rp_cmd_pkg;
     logic [7:0]                          dnum;
     logic [7:0]                          group;
     logic [7:0]                          window;
+    logic                                hoist;         // PROG_KSW: raise the digits into dst
+    logic                                hrot;          // PROG_KSW: key switching from src_b, raised
+    logic [RP_CMD_LEVEL_W-1:0]           raised_alpha;  // hrot: alpha of src_b (dnum holds its dnum)
   } rp_cmd_job_t;
+
+  // hoist: digit count and alpha of the raised handle, reported once its record passes
+  typedef struct packed {
+    logic                      valid;
+    logic [RP_CTX_W-1:0]       ctx;
+    logic [RP_CMD_LEVEL_W-1:0] alpha;
+  } rp_cmd_raised_t;
 
   // The walked job queues keep only the fields that their walker reads.
 
