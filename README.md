@@ -31,15 +31,16 @@ DMA ports around an SECDED scratchpad. Each command retires in ring order with a
 
 ## Release
 
-This is not yet release 1.0, because two of the release's own checks are still open (known issues K3 and
-K31 of `doc/verification.rst`):
+This is release 1.0. Both of its last checks are met:
 
-- the gate-level test passes on the whole synthesized netlist of W32 layout, from X in the simulator and with
-  one limb through load, ntt, intt and store under Verilator, while neither has passed on the W64 layout
-  netlist: its run from X was not made, because its expected memory is past that of the shared machine, and
-  the Verilator build of its flat netlist was stopped unfinished after 33 minutes and 16.5 GB;
-- the glue of rp_prng between its six SHAKE128 cores and its chunk writer (a 16-bit abort register, the wiring
-  of the job fields into the absorb input of the cores and a 12-bit load select) is in no layout run.
+- the gate-level test passes on the whole synthesized netlists of both layout builds, kept in their
+  hierarchy so that a repeated module is compiled once: one limb through load, ntt, intt and store under
+  Verilator from a random two-state start, equal to the model and to the RTL's cycle count, and from X in the
+  simulator with every valid and ready output of the three ports and the interrupt known at each clock edge
+  after reset (`make test-gate-<build>`, K3);
+- the glue of rp_prng between its SHAKE128 cores and its chunk writer is laid out in rp_prng whole at one core
+  of six, its two samplers and a writer of two slots, taken from the build's configuration (`make
+  pnr-prng_one-<build>`, equal to its RTL).
 
 Every feature below is built into the RTL of both builds and runs in the top-level tests of CI, and no known
 issue is a data corruption or a hang. The exactness target is met on every Table 1 set (`make
@@ -47,9 +48,13 @@ test-exact-count`), and every routed netlist that was checked is proved equal to
 required to match. The measured figures, each with the make target and the configuration that measured it,
 are given below and in `doc/results.rst`. The known issues list every target that is missed, with its figure
 and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 at
-8,212.1 cycles against 8,192 (K4), and an ntt behind the program transforms of a conversion, 118 cycles past
-its bound on W64 layout (K39). Layout is made unit by unit and by repeated parts rather than as whole tops,
-and the full-size builds are synthesized unit by unit (K3, K14, K31).
+8,212.1 cycles against 8,192 (K4), an ntt behind the program transforms of a conversion, 118 cycles past its
+bound on W64 layout (K39), and the time of CI (K26). Layout is made unit by unit and by repeated parts rather
+than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
+
+The hoisted rotations of the later work (commands `hoist` and `hrot`) are specified in `doc/interface.rst`
+with their design review rows H1 to H6 and their tests, and are not part of this release: the block retires
+both opcodes INVALID (OPCODE) (K40).
 
 ## Features
 
@@ -104,7 +109,7 @@ The layout-size configurations are the ones intended for place and route.
 
 The test command of CI is `make ci`, which runs lint, the CI set of tests, the elaboration checks, the formal
 proofs and the mutants in one `make -j` over every core (`nproc`), then merges and reports the coverage, and ends
-with a `N passed, N failed` line. `.ci/run` installs the Debian and Python packages it uses first. The CI set
+with the CPU time of the steps, the ten costliest and a `N passed, N failed` line. The longest tests start first. `.ci/run` installs the Debian and Python packages it uses first. The CI set
 holds every unit test and every top-level case once, one seed of each random family and a smaller set of
 macro-model and random-start runs; the unit tests and the W32 layout cases run under Verilator with coverage.
 The further seeds, builds and long measurements run from the targets below, and `make test-full` runs all of
@@ -113,7 +118,7 @@ them.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
-| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit and two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the simulator with seed 1 and on the coverage model with seed 3 |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit (under coverage for rp_bconv and rp_dma) and two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the simulator with seed 1 and on the coverage model with seed 3 |
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
@@ -127,6 +132,7 @@ them.
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
 | `make test-ksw-<build>`, `make test-auto-<build>` | the key-switching and automorphism tests of a layout-size build, against the model and by toy-RLWE decryption |
+| `make test-hoist-<build>`, `make perf-hoist-w64` | the hoisted-rotation cases of `dv/tests/test_hoist.py` on a layout-size build, and the hoist target run on W64 full; known failures until the commands are built (K40) |
 | `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
 | `make perf-ksw-shapes`, `make perf-ntt16-w64` | the ksw shapes of design review KS1 and KS2 against the target on W64 full, and ntt then intt at N = 2^16 on W64 full (`dv/tests/test_perf.py`) |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
@@ -141,7 +147,7 @@ them.
 | `make synth-units-all` | `make synth-units` and the scratchpad, DMA, DMA port, command, register, automorphism, key-generator, scaling and conversion units on both full-size builds, the conversion array also by its parts (`make synth-bconv-parts`: one column, `rp_bconv_ctrl` and `rp_bconv_result`) |
 | `make pnr`, `make pnr-<build>`, `make pnr-<unit>-<build>` | place and route of the layout-size builds through `syn/wrappers`, from one `config.mk` per build in `syn/pnr` and `syn/rp_clock.sdc`, with the report of `syn/rp_pnr_report.py`; each build is the runs csr, cmd, dma, spad, lane_ctrl, ntt, ew, scale and auto whole, one lane slice, one conversion column, one SHAKE128 core and one rejection sampler as the repeated parts of the lanes, the conversion array and the key generator, and the logic around them as rp_lane with one lane, rp_bconv without its columns, the sequencer of rp_prng, its chunk writer with two slots in place of twelve (`prng_writer`), and rp_prng whole with one SHAKE128 core of six, its two samplers and a writer of two slots (`prng_one`), which holds its abort register, absorb block and load select (K3) |
 | `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and the netlist must match every unknown value of the RTL (K38) |
-| `make test-gate-<build>` | the synthesized netlist of a whole layout-size build: `make test-gate-x-<build>` runs the register test from X in the simulator and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset; `make test-gate-vrun-<build>` loads one limb at N = 2^10, runs ntt and intt, stores both results and compares them with the model, under Verilator from a random two-state start (`make test-gate-vrun-rtl-<build>` runs the same case on the RTL); `make test-gate-run-<build>` runs `test_one_limb_ntt_intt` in the simulator at about one cycle per second; results in `doc/results.rst` and K3 |
+| `make test-gate-<build>` | the synthesized netlist of a whole layout-size build, synthesized with its hierarchy kept (`build/synth/<build>_hier`), whose repeated modules Verilator compiles once as hierarchy blocks; the run from X needs about 18 GB, the machine to itself: `make test-gate-x-<build>` runs the register test from X in the simulator and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset; `make test-gate-vrun-<build>` loads one limb at N = 2^10, runs ntt and intt, stores both results and compares them with the model, under Verilator from a random two-state start (`make test-gate-vrun-rtl-<build>` runs the same case on the RTL); `make test-gate-run-<build>` runs `test_one_limb_ntt_intt` in the simulator at about one cycle per second; results in `doc/results.rst` and K3 |
 | `make test-ntt-full`, `make test-ntt-full-<build>` | every transform unit case with the lane array on W64 full and W32 full, one simulation per build (about 39 and 29 CPU-minutes) |
 | `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI |
 | `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
