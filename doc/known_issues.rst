@@ -84,8 +84,8 @@ The known issues are listed in the following table.
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI takes longer than the half hour it aims at, and more CPU time than a two-core machine can give within the 120 minutes of a CI run. ``.ci/run`` of the landed tree, from a fresh clone with an empty home folder and alone on 8 cores, took 43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``) and ended with ``978 passed, 0 failed``, so a two-core machine would need about 150 minutes. The CI run of the previous release took 23 minutes 53 seconds and 140 minutes of CPU time.
-     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, and ``test_arithmetic`` with the macro models on W32 layout runs on the simulator again, because its coverage run had taken the shared coverage model, which holds no macro model. The tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. By the step measurements of section `CI and extended runs`_ (139 minutes of CPU time before, 134 after) this removes about 4%, an estimated 286 minutes for the run above, so neither limit is met. The rest of the cost is spread over about 190 test steps of 2 to 300 s, and no test was moved out of CI, because every candidate is the only CI run of its case. ``.ci/run`` was not repeated after these changes.
+     - Closed. CI took longer than the half hour it aims at: ``.ci/run`` of an earlier tree, from a fresh clone with an empty home folder and alone on 8 cores, took 43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``), so a two-core machine would have needed about 150 minutes.
+     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, the tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. No test was moved out of CI. ``.ci/run`` of f433940, measured the same way, took 17 minutes 15 seconds and 114.7 minutes of CPU time (6,641 s user, 239 s system) and ended with ``1004 passed, 0 failed`` (section `CI time`_ of the results), within the half hour and the 150 minutes of CPU time that leave room for the hoisted-rotation tests. That CPU time leaves out the killed mutant simulations, and the wall time on eight cores bounds the whole at 138 minutes. A two-core machine was not measured. The earlier run's longest steps took two to three times their time in this run, more than the changes explain, and the cause was not found, so a slower machine of the same kind could again pass the half hour.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).

@@ -2433,7 +2433,22 @@ simulation (K24).
 CI time
 -------
 
-A ``.ci/run`` of the final RTL (559624d) on a fresh clone with an empty home folder took 23 minutes 53 seconds
+A ``.ci/run`` of commit f433940, the RTL of this release, on a fresh clone with an empty home folder and alone on
+the 8-core machine took 17 minutes 15 seconds, with 6,641 s of user time and 239 s of system time (114.7 minutes
+of CPU time, ``/usr/bin/time -v``), and ended with 1,004 passed and 0 failed. The CPU time of its steps as
+``make ci`` summed them was 114.6 minutes. Both figures leave out the simulations of the mutant rows that were
+killed, because the runner stops them with their process group (section CI and extended runs of the
+verification plan), and eight cores for the wall time bound the whole at 138 minutes. The costliest steps were
+the W32 layout coverage model (226 s of CPU time), the rp_bconv unit testbench on the macro models under
+coverage at W64 layout (203 s), the rp_dma unit testbench likewise (181 s), the rp_cmd unit testbench under
+coverage (142 s) and the keyed error stream of seed 6 under coverage (141 s). Line and branch coverage was 98.4%
+of lines and 98.6% of branches in total, every unit at 92.6% of lines or more, and 120 cover points were hit and
+21 waived by construction. The run of the previous tree that K26 records (43 minutes 9 seconds, 298 minutes of
+CPU time) was measured on a machine of the same kind, and the steps that it names as longest took two to three
+times their time here (574 s against 224 s for the rp_bconv macro-model run, which has since moved under
+coverage), so the two runs differ by more than the changes to CI between them; the cause was not found.
+
+An earlier ``.ci/run`` of the final RTL (559624d) on a fresh clone with an empty home folder took 23 minutes 53 seconds
 on the 8-core machine, with 8,106 s of user time and 279 s of system time (140 minutes of CPU time, measured
 with ``/usr/bin/time -v``). The machine was not idle: the layout runs of rp_prng and rp_bconv_ctrl ran beside
 it, and the load was 11 to 14 for most of the run. It ended with 975 passed and 1 failed. The failure was the
