@@ -2445,8 +2445,9 @@ coverage (142 s) and the keyed error stream of seed 6 under coverage (141 s). Li
 of lines and 98.6% of branches in total, every unit at 92.6% of lines or more, and 120 cover points were hit and
 21 waived by construction. The run of the previous tree that K26 records (43 minutes 9 seconds, 298 minutes of
 CPU time) was measured on a machine of the same kind, and the steps that it names as longest took two to three
-times their time here (574 s against 224 s for the rp_bconv macro-model run, which has since moved under
-coverage), so the two runs differ by more than the changes to CI between them; the cause was not found.
+times their time here (375 s against 177 s for the W32 layout coverage model and 330 s against 124 s for
+the Verilator lint of W32 full, both unchanged steps), so the two runs differ by more than the changes to CI
+between them, and the cause was not found.
 
 An earlier ``.ci/run`` of the final RTL (559624d) on a fresh clone with an empty home folder took 23 minutes 53 seconds
 on the 8-core machine, with 8,106 s of user time and 279 s of system time (140 minutes of CPU time, measured
