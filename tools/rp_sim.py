@@ -10,6 +10,7 @@ results file is read here and the exit status reflects it.
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -249,7 +250,10 @@ def main():
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["COCOTB_RESULTS_FILE"] = str(results)
     if args.testcase:
-        env["COCOTB_TEST_FILTER"] = args.testcase
+        # A bare name selects that test alone, as the runner's own filter does, and not every test
+        # whose name contains it. Anything else is taken as a regular expression.
+        plain = re.fullmatch(r"\w+", args.testcase)
+        env["COCOTB_TEST_FILTER"] = rf"\.{args.testcase}$" if plain else args.testcase
     env["PYGPI_PYTHON_BIN"] = sys.executable
     libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
     entry = subprocess.check_output([sys.executable, "-m", "cocotb_tools.config", "--pygpi-entry-point"], text=True).strip()
