@@ -69,8 +69,8 @@ and under Verilator with coverage as ``make cov-test-ntt-<case>``. ``make test-n
 ``make test-ntt-full`` runs both. Their cycle watchdogs are twice those of the layout builds, and the
 throughput case stops at N = 2^14 there (``make perf-ntt-0`` and ``make perf-ntt-1`` run it up to N = 2^16 with
 the behavioural lanes). The two took 2,539 s (W64 full) and 1,968 s (W32 full) of wall time and 2,316 s and
-1,750 s of CPU time, side by side at a load average of about 14, so both run in the extended set. No target runs
-the cases on W32 layout. The runs of each case are given in the following table.
+1,750 s of CPU time, side by side at a load average of about 14, so both run in the extended set. ``make
+test-ntt-w32_layout`` runs every case on W32 layout in one simulation (10 passed in 103 s), also in the extended set. The runs of each case are given in the following table.
 
 .. list-table::
    :header-rows: 1

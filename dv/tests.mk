@@ -95,6 +95,17 @@ $(NTT_FULL_TESTS): test-ntt-full-%:
 
 EXTENDED_TESTS += $(NTT_FULL_TESTS)
 
+# The transform cases above run on W64 layout, the testbench's default; this runs them all on W32 layout.
+.PHONY: test-ntt-w32_layout
+
+test-ntt-w32_layout:
+	@RP_STEP_LIMIT=5400 $(STEP) test_ntt_w32_layout $(SIM_RUN) --top tb_ntt --module test_ntt \
+	  -f $(RTL_DIR)/rp_lane.f -f $(RTL_DIR)/rp_ntt.f --source dv/unit/ntt/tb_lane_model.sv \
+	  --source dv/unit/ntt/tb_ntt.sv --param CFG_SEL=$(CFG_SEL_w32_layout) --pythonpath dv/unit/ntt \
+	  --pythonpath dv/model --build $(BUILD_DIR)/ntt_w32_layout --tag w32_layout $(UNIT_ARGS)
+
+EXTENDED_TESTS += test-ntt-w32_layout
+
 test-spad:
 	@$(STEP) test_spad $(SIM_RUN) --top tb_spad --module test_spad -f $(RTL_DIR)/rp_spad.f \
 	  --source dv/unit/spad/tb_spad.sv --pythonpath dv/unit/spad --pythonpath dv/model \
