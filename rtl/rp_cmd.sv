@@ -112,6 +112,8 @@ module rp_cmd
   logic           [    RP_HANDLES-1:0][            2:0] handle_poison;
   rp_cmd_poison_t                                       issue_poison;
   rp_cmd_poison_t                                       free_poison;
+  logic           [    RP_HANDLES-1:0][RP_CMD_LEVEL_W-1:0] handle_alpha;
+  rp_cmd_alpha_t                                        free_alpha;
 
   logic                                                 cand_valid;
   rp_cmd_issue_t                                        cand;
@@ -139,6 +141,7 @@ module rp_cmd
       .read_meta_i  (handle_meta),
       .valid_i      (handle_valid),
       .poison_i     (handle_poison),
+      .alpha_i      (handle_alpha),
       .cand_valid_o (cand_valid),
       .cand_o       (cand),
       .src_pending_i(src_pending),
@@ -163,8 +166,10 @@ module rp_cmd
       .drop_handle_i (cand.drop_handle),
       .issue_poison_i(issue_poison),
       .free_poison_i (free_poison),
+      .alpha_write_i (free_alpha),
       .valid_o       (handle_valid),
-      .poison_o      (handle_poison)
+      .poison_o      (handle_poison),
+      .alpha_o       (handle_alpha)
   );
 
   rp_cmd_sb u_sb (
@@ -246,6 +251,7 @@ module rp_cmd
   logic        [RP_CTX_W-1:0] close_ctx;
   rp_err_t                    fail;
   rp_invalid_e                fail_detail;
+  rp_cmd_raised_t             raised;
 
   rp_cmd_expand #(
       .CFG(CFG)
@@ -273,7 +279,8 @@ module rp_cmd
       .close_o      (close),
       .close_ctx_o  (close_ctx),
       .fail_o       (fail),
-      .fail_detail_o(fail_detail)
+      .fail_detail_o(fail_detail),
+      .raised_o     (raised)
   );
 
   // ---------------------------------------------------------------------------
@@ -569,6 +576,8 @@ module rp_cmd
       .free_o           (free),
       .free_ctx_o       (free_ctx),
       .poison_o         (free_poison),
+      .raised_i         (raised),
+      .alpha_o          (free_alpha),
       .empty_o          (retire_empty),
       .retired_o        (retired),
       .fetch_busy_i     (fetch_busy),
@@ -655,6 +664,48 @@ module rp_cmd
   drop_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && cand.drop) |-> (cand.meta_write && cand.drop_handle != cand.meta_handle));
+  // Raised handles, followed apart from the handle table: only an hrot reads
+  // one, as its src_b, and only once its hoist has written alpha.
+  logic [RP_HANDLES-1:0] ref_raised_q;
+  logic [RP_HANDLES-1:0] ref_alpha_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_raised_q    <= '0;
+      ref_alpha_due_q <= '0;
+    end else begin
+      if (free_alpha.valid) begin
+        ref_alpha_due_q[free_alpha.handle] <= 1'b0;
+      end
+      if (issue && cand.drop) begin
+        ref_raised_q[cand.drop_handle]    <= 1'b0;
+        ref_alpha_due_q[cand.drop_handle] <= 1'b0;
+      end
+      if (issue && cand.meta_write) begin
+        ref_raised_q[cand.meta_handle]    <= cand.meta.raised;
+        ref_alpha_due_q[cand.meta_handle] <= cand.meta.raised;
+      end
+    end
+  end
+
+  raised_read_by_hrot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.has_job) |->
+      !(cand.fp.read_a.valid && ref_raised_q[cand.fp.read_a.handle]) &&
+      ((cand.fp.read_b.valid && ref_raised_q[cand.fp.read_b.handle]) == cand.job.hrot));
+  hrot_after_alpha :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.has_job && cand.job.hrot) |->
+      !ref_alpha_due_q[cand.fp.read_b.handle] &&
+      (cand.job.raised_alpha == handle_alpha[cand.fp.read_b.handle]));
+  alpha_into_raised :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_alpha.valid |-> ref_raised_q[free_alpha.handle] && ref_alpha_due_q[free_alpha.handle]);
+  raised_jobs_keyed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && cand.has_job && (cand.job.hoist || cand.job.hrot)) |->
+      (cand.job.prog == PROG_KSW && !cand.job.automorphism && !(cand.job.hoist && cand.job.hrot)));
+
   // The fetch window bounds the commands between issue and retirement, so the
   // retirement queue always has a slot for the next issue.
   logic [31:0] queued_q;

@@ -26,6 +26,8 @@ module rp_cmd_check
     input  rp_cmd_geom_t            geom_scratch_i,
     input  rp_cmd_geom_t            geom_ksw_dst_i,
     input  rp_cmd_geom_t            geom_ksw_scratch_i,
+    input  rp_cmd_rows_t            hoist_region_i,
+    input  rp_cmd_rows_t            hrot_region_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                    failed_o,
     output rp_invalid_e             reason_o
@@ -71,6 +73,9 @@ module rp_cmd_check
   logic beyond_scratch_q;
   logic beyond_ksw_q;
   logic clash_ksw_q;
+  logic beyond_hoist_q;
+  logic clash_hoist_q;
+  logic clash_hrot_q;
 
   always_ff @(posedge clk_i) begin
     logic         [1:0] index_a;
@@ -86,6 +91,7 @@ module rp_cmd_check
     rp_cmd_rows_t       rows_ksw_dst;
     rp_cmd_rows_t       rows_ksw_scratch;
     logic               same_scratch;
+    logic               names_raised;
 
     index_a = desc_i.sel_a - 2'd1;
     index_b = desc_i.sel_b - 2'd1;
@@ -115,6 +121,8 @@ module rp_cmd_check
     rows_ksw_scratch = rows(geom_ksw_scratch_i.offset[0], geom_ksw_scratch_i.offset[1]);
     same_scratch = (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.src_a[RP_HANDLE_W-1:0]) ||
                    (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.dst[RP_HANDLE_W-1:0]);
+    names_raised = (desc_i.scratch[RP_HANDLE_W-1:0] == desc_i.src_b[RP_HANDLE_W-1:0]) ||
+                   (desc_i.dst[RP_HANDLE_W-1:0] == desc_i.src_b[RP_HANDLE_W-1:0]);
 
     beyond_load_q <= geom_load_i.offset[desc_i.polys] > ROWS_MAX;
     beyond_transform_q <= geom_create_i.offset[geom_a_i.meta.polys] > ROWS_MAX;
@@ -125,6 +133,18 @@ module rp_cmd_check
     beyond_ksw_q <= (geom_ksw_dst_i.offset[2] > ROWS_MAX) || (geom_ksw_scratch_i.offset[1] > ROWS_MAX);
     clash_ksw_q <= overlap(rows_ksw_dst, rows_source) || overlap(rows_ksw_scratch, rows_source) ||
                    overlap(rows_ksw_scratch, rows_ksw_dst) || same_scratch;
+
+    // hoist: r and a scratch region that only an evaluation-domain input has
+    beyond_hoist_q <= (hoist_region_i.last > ROWS_MAX) ||
+                      (scratch_used_i && (geom_ksw_scratch_i.offset[1] > ROWS_MAX));
+    clash_hoist_q <= overlap(hoist_region_i, rows_source) ||
+                     (scratch_used_i && (overlap(rows_ksw_scratch, rows_source) ||
+                                         overlap(rows_ksw_scratch, hoist_region_i) || same_scratch));
+
+    // hrot: every row of r counts, also past its last digit
+    clash_hrot_q <= overlap(rows_ksw_dst, rows_source) || overlap(rows_ksw_dst, hrot_region_i) ||
+                    overlap(rows_ksw_dst, rows_ksw_scratch) || overlap(rows_ksw_scratch, rows_source) ||
+                    overlap(rows_ksw_scratch, hrot_region_i) || same_scratch || names_raised;
 
     clash_elementwise_q <= clash(rows_d, rows_a) || clash(rows_d, rows_b);
     clash_transform_q <= !kind_i.in_place && clash(rows_target, rows_source);
@@ -152,13 +172,17 @@ module rp_cmd_check
   localparam int unsigned CLASS_ELEMENTWISE = 4;
   localparam int unsigned CLASS_KEYSWITCH = 5;
   localparam int unsigned CLASS_CONVERT = 6;
-  localparam int unsigned CLASSES = 7;
+  localparam int unsigned CLASS_HOIST = 7;
+  localparam int unsigned CLASS_HROT = 8;
+  localparam int unsigned CLASSES = 9;
 
   logic        [CLASSES-1:0] class_of;
   logic        [CLASSES-1:0] class_failed;
   rp_invalid_e [CLASSES-1:0] class_reason;
 
   assign class_of = {
+    kind_i.hrot,
+    kind_i.hoist,
     kind_i.convert,
     kind_i.keyswitch,
     kind_i.elementwise,
@@ -210,6 +234,7 @@ module rp_cmd_check
     failed = 1'b0;
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     class_failed[CLASS_STORE] = failed;
     class_reason[CLASS_STORE] = reason;
@@ -218,12 +243,14 @@ module rp_cmd_check
     failed = 1'b0;
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(geom_a_i.meta.eval == kind_i.forward, INV_DOMAIN)
     if (!kind_i.in_place && desc_i.create) begin
       `RP_CHECK(beyond_transform_q, INV_REGION)
     end
     if (!kind_i.in_place && !desc_i.create) begin
       `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+      `RP_CHECK(geom_d_i.meta.raised, INV_SHAPE)
       `RP_CHECK(!same_ad || (geom_d_i.meta.polys != geom_a_i.meta.polys), INV_SHAPE)
     end
     `RP_CHECK(clash_transform_q, INV_OVERLAP)
@@ -233,7 +260,10 @@ module rp_cmd_check
     // element-wise commands
     failed = 1'b0;
     reason = INV_NONE;
-    `RP_CHECK(!geom_a_i.resident || !geom_b_i.resident, INV_HANDLE)
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
+    `RP_CHECK(!geom_b_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_b_i.meta.raised, INV_SHAPE)
     `RP_CHECK(!same_ab, INV_SHAPE)
     `RP_CHECK(
         (geom_a_i.meta.eval != geom_b_i.meta.eval) || (kind_i.multiply && !geom_a_i.meta.eval),
@@ -246,6 +276,7 @@ module rp_cmd_check
       `RP_CHECK(beyond_elementwise_q, INV_REGION)
     end else begin
       `RP_CHECK(!geom_d_i.resident, INV_HANDLE)
+      `RP_CHECK(geom_d_i.meta.raised, INV_SHAPE)
       `RP_CHECK(!same_ad, INV_SHAPE)
       `RP_CHECK(geom_d_i.meta.eval != geom_a_i.meta.eval, INV_DOMAIN)
       `RP_CHECK(
@@ -261,6 +292,7 @@ module rp_cmd_check
     failed = 1'b0;
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
     `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
@@ -276,6 +308,7 @@ module rp_cmd_check
     failed = 1'b0;
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
     if (kind_i.modup) begin
       `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
@@ -298,6 +331,36 @@ module rp_cmd_check
     `RP_CHECK(clash_convert_q, INV_OVERLAP)
     class_failed[CLASS_CONVERT] = failed;
     class_reason[CLASS_CONVERT] = reason;
+
+    // hoist
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
+    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    `RP_CHECK(beyond_hoist_q, INV_REGION)
+    `RP_CHECK(clash_hoist_q, INV_OVERLAP)
+    class_failed[CLASS_HOIST] = failed;
+    class_reason[CLASS_HOIST] = reason;
+
+    // hrot
+    failed = 1'b0;
+    reason = INV_NONE;
+    `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
+    `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
+    `RP_CHECK(!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n), INV_AUTO_K)
+    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!geom_b_i.resident || !geom_b_i.meta.raised || (geom_b_i.meta.set != geom_a_i.meta.set),
+              INV_SHAPE)
+    `RP_CHECK(geom_b_i.meta.level != geom_a_i.meta.level, INV_LEVEL)
+    `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
+              INV_WINDOW)
+    `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    `RP_CHECK(beyond_ksw_q, INV_REGION)
+    `RP_CHECK(clash_hrot_q, INV_OVERLAP)
+    class_failed[CLASS_HROT] = failed;
+    class_reason[CLASS_HROT] = reason;
 
     // The opcode classes are exclusive, so each runs its own chain of
     // checks and only the chain of the command's class is taken.

@@ -29,6 +29,9 @@ module rp_cmd_geom
     output rp_cmd_geom_t                        geom_scratch_o,
     output rp_cmd_geom_t                        geom_ksw_dst_o,
     output rp_cmd_geom_t                        geom_ksw_scratch_o,
+    output rp_cmd_rows_t                        hoist_region_o,
+    output rp_cmd_rows_t                        hrot_region_o,
+    output logic                 [     RP_ROW_W-1:0] raised_span_o,
     output logic                                set_valid_o,
     output logic                 [        63:0] t_o,
     output logic                 [ BYTES_W-1:0] mem_bytes_o,
@@ -39,6 +42,7 @@ module rp_cmd_geom
   localparam int unsigned LOG_ROW = rp_clog2(rp_row_coefs(CFG));
   localparam int unsigned HIGH_LOW_W = HIGH_W / 2;
   localparam int unsigned MAX_SHIFT = SW - RP_CMD_LIMB_W;
+  localparam int unsigned PRODUCT_W = 8 + RP_CMD_LIMB_W;  // dnum (l + k)
 
   // operand slots of the handle reads
   localparam int unsigned SLOT_A = 0;
@@ -109,6 +113,19 @@ module rp_cmd_geom
     return (use_level ? RP_CMD_LIMB_W'(level) : '0) + p_term;
   endfunction
 
+  // Second step of a raised region: the end row. It can pass 2^SW at N = 2^16,
+  // so it is formed at full width and saturated, which keeps it above the last row.
+  function automatic rp_cmd_rows_t region(logic [RP_ROW_W-1:0] base, logic [PRODUCT_W-1:0] product,
+                                          logic [3:0] shift);
+    rp_cmd_rows_t               range;
+    logic [RP_CMD_REGION_W-1:0] last;
+    last        = RP_CMD_REGION_W'(base) + (RP_CMD_REGION_W'(product) << shift);
+    range.valid = 1'b1;
+    range.first = SW'(base);
+    range.last  = (last >> SW) != '0 ? '1 : SW'(last);
+    return range;
+  endfunction
+
   // second step: the first row of each polynomial
   function automatic rp_cmd_geom_t offsets(rp_cmd_geom_t geom);
     rp_cmd_geom_t result;
@@ -144,6 +161,13 @@ module rp_cmd_geom
   logic         [       HIGH_LOW_W:0] high_low_inc_q;  // upper address bits plus one, in halves
   logic         [HIGH_W-HIGH_LOW_W:0] high_high_inc_q;
   logic         [               63:0] t_a_a_q;
+  logic         [       PRODUCT_W-1:0] hoist_product_q;
+  logic         [       PRODUCT_W-1:0] hrot_product_q;
+  logic         [                 3:0] hoist_shift_q;
+  logic         [                 3:0] hrot_shift_q;
+  logic         [        RP_ROW_W-1:0] hoist_base_q;
+  logic         [        RP_ROW_W-1:0] hrot_base_q;
+  logic         [        RP_ROW_W-1:0] raised_span_q;  // l + k limbs of the source
 
   always_ff @(posedge clk_i) begin
     rp_cmd_meta_t load_meta;
@@ -207,29 +231,59 @@ module rp_cmd_geom
             info_a.p_count)
     );
 
-    // key switching: dst of two polynomials at level l, and one scratch
-    // region of l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs, c l more for auto
+    // Key switching: dst of two polynomials at level l, and one scratch
+    // region. ksw takes l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs and auto
+    // c l more. hrot takes 2 g + 2 (l + k) + 2 w + 2 k + (c - 1) l, and l more
+    // for a coefficient-domain input. hoist takes l for an evaluation-domain
+    // input and none otherwise.
     begin
       rp_cmd_meta_t  ksw_meta;
       logic [4:0]    group;
       logic [15:0]   level;
       logic [15:0]   raised;
       logic [15:0]   product;
+      logic [15:0]   common;
+      logic [15:0]   others;
+      logic          eval;
       ksw_meta       = create_meta;
       ksw_meta.polys = 2'd2;
       group          = (desc_i.group > 8'd31) ? 5'd31 : desc_i.group[4:0];
       level          = 16'(read_meta_i[SLOT_A].level);
+      eval           = read_meta_i[SLOT_A].eval;
       raised         = level + 16'(info_a.p_count);
       product        = '0;
       for (int bit_ = 0; bit_ < 5; bit_++) begin
         if (group[bit_]) product = product + (raised << bit_);
       end
+      common = (raised << 1) + (16'(desc_i.window) << 1) + (16'(info_a.p_count) << 1);
+      others = ((read_meta_i[SLOT_A].polys >= 2'd2) ? level : '0) +
+               ((read_meta_i[SLOT_A].polys == 2'd3) ? level : '0);
       span_ksw_dst_q <= sized(ksw_meta, SW'(desc_i.dst_row), info_a, RP_CMD_LIMB_W'(level));
       span_ksw_scratch_q <= geometry(1'b1, scratch_meta, SW'(desc_i.scratch_row), info_a);
-      ksw_limbs_q <= level + product + (raised << 1) + (16'(desc_i.window) << 1) +
-                     (16'(info_a.p_count) << 1) +
-                     ((desc_i.opcode == OP_AUTO) ? level + ((read_meta_i[SLOT_A].polys >= 2'd2) ? level : '0) +
-                                                   ((read_meta_i[SLOT_A].polys == 2'd3) ? level : '0) : '0);
+      unique case (desc_i.opcode)
+        OP_HOIST: ksw_limbs_q <= eval ? level : '0;
+        OP_HROT:  ksw_limbs_q <= common + (16'(desc_i.group) << 1) + others + (eval ? '0 : level);
+        OP_AUTO:  ksw_limbs_q <= common + level + product + level + others;
+        default:  ksw_limbs_q <= common + level + product;
+      endcase
+    end
+
+    // raised regions: the one a hoist creates at dst_row, and src_b of an hrot
+    begin
+      logic [RP_CMD_LIMB_W-1:0] limbs_a;
+      logic [RP_CMD_LIMB_W-1:0] limbs_b;
+      logic [  RP_LOG_N_W-1:0] log_n_b;
+      log_n_b = set_info_i[read_meta_i[SLOT_B].set].log_n;
+      limbs_a = RP_CMD_LIMB_W'(read_meta_i[SLOT_A].level) + RP_CMD_LIMB_W'(info_a.p_count);
+      limbs_b = RP_CMD_LIMB_W'(read_meta_i[SLOT_B].level) +
+                RP_CMD_LIMB_W'(set_info_i[read_meta_i[SLOT_B].set].p_count);
+      hoist_product_q <= PRODUCT_W'(desc_i.dnum) * PRODUCT_W'(limbs_a);
+      hrot_product_q  <= PRODUCT_W'(read_meta_i[SLOT_B].dnum) * PRODUCT_W'(limbs_b);
+      hoist_shift_q   <= rows_shift(info_a.log_n);
+      hrot_shift_q    <= rows_shift(log_n_b);
+      hoist_base_q    <= desc_i.dst_row;
+      hrot_base_q     <= read_meta_i[SLOT_B].base;
+      raised_span_q   <= RP_ROW_W'(SW'(limbs_a) << rows_shift(info_a.log_n));
     end
 
     span_load_q <= geometry(1'b1, load_meta, SW'(desc_i.dst_row), info_load);
@@ -256,6 +310,9 @@ module rp_cmd_geom
       geom_ksw_scratch_o <= offsets(ksw_scratch);
     end
     geom_load_o     <= load;
+    hoist_region_o  <= region(hoist_base_q, hoist_product_q, hoist_shift_q);
+    hrot_region_o   <= region(hrot_base_q, hrot_product_q, hrot_shift_q);
+    raised_span_o   <= raised_span_q;
     mem_bytes_o     <= BYTES_W'(load_i ? load.bytes : source.bytes);
     set_valid_o     <= set_valid_a_q;
     high_low_inc_q  <= {1'b0, desc_i.addr[RP_CMD_IMAGE_W+:HIGH_LOW_W]} + 1'b1;
@@ -287,6 +344,15 @@ module rp_cmd_geom
     !$isunknown(
       {geom_convert_o.span, geom_convert_o.limbs, geom_convert_o.log_rows}
   ) |-> (geom_convert_o.span == SW'(geom_convert_o.limbs) << geom_convert_o.log_rows));
+  // the raised region of a hoist, recomputed at full width
+  hoist_region_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(
+      {$past(hoist_base_q), $past(hoist_product_q), $past(hoist_shift_q), hoist_region_o}
+  ) |-> ((64'($past(hoist_base_q)) + (64'($past(hoist_product_q)) << $past(hoist_shift_q)) >= 64'(1) << SW) ?
+         (hoist_region_o.last == '1) :
+         (64'(hoist_region_o.last) ==
+          64'($past(hoist_base_q)) + (64'($past(hoist_product_q)) << $past(hoist_shift_q)))));
   rows_shift_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown(

@@ -18,11 +18,14 @@ module rp_cmd_handles
     input  logic           [RP_HANDLE_W-1:0]                  drop_handle_i,
     input  rp_cmd_poison_t                                    issue_poison_i,
     input  rp_cmd_poison_t                                    free_poison_i,
+    input  rp_cmd_alpha_t                                     alpha_write_i,
     output logic           [ RP_HANDLES-1:0]                  valid_o,
-    output logic           [ RP_HANDLES-1:0][            2:0] poison_o
+    output logic           [ RP_HANDLES-1:0][            2:0] poison_o,
+    output logic           [ RP_HANDLES-1:0][RP_CMD_LEVEL_W-1:0] alpha_o
 );
 
-  localparam int unsigned META_W = $bits(rp_cmd_meta_t);
+  // alpha is the last field of the entry and is kept apart from the RAM
+  localparam int unsigned META_W = $bits(rp_cmd_meta_t) - RP_CMD_LEVEL_W;
 
   // ---------------------------------------------------------------------------
   // Metadata, one copy per read port
@@ -38,14 +41,33 @@ module rp_cmd_handles
         .clk_i  (clk_i),
         .we_i   (write_i),
         .waddr_i(write_handle_i),
-        .wdata_i(write_meta_i),
+        .wdata_i(write_meta_i[RP_CMD_LEVEL_W+:META_W]),
         .re_i   (read_i),
         .raddr_i(read_handle_i[port]),
         .rdata_o(rdata)
     );
 
-    assign read_meta_o[port] = rp_cmd_meta_t'(rdata);
+    assign read_meta_o[port] = rp_cmd_meta_t'({rdata, RP_CMD_LEVEL_W'(0)});
   end
+
+  // ---------------------------------------------------------------------------
+  // alpha of the raised handles
+  // ---------------------------------------------------------------------------
+
+  // alpha is known only as a hoist frees its context, after its entry was
+  // written, so it takes a write port of its own. An hrot reads it at issue
+  // through alpha_o, and the read ports return 0 in its place.
+  logic [RP_HANDLES-1:0][RP_CMD_LEVEL_W-1:0] alpha_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alpha_q <= '0;
+    end else if (alpha_write_i.valid) begin
+      alpha_q[alpha_write_i.handle] <= alpha_write_i.alpha;
+    end
+  end
+
+  assign alpha_o = alpha_q;
 
   // ---------------------------------------------------------------------------
   // Residency and poison
@@ -95,6 +117,21 @@ module rp_cmd_handles
   drop_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (drop_i && write_i) |-> (drop_handle_i != write_handle_i));
+  // the scoreboard keeps a command off r while its hoist is in flight
+  alpha_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alpha_write_i.valid |-> !(write_i && write_handle_i == alpha_write_i.handle) &&
+                            !(drop_i && drop_handle_i == alpha_write_i.handle));
+  alpha_into_resident :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alpha_write_i.valid |-> valid_q[alpha_write_i.handle]);
+  // A raised entry has one polynomial, for its one poison bit, and only a
+  // raised entry has a dnum. alpha is never written through the RAM port.
+  raised_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> (write_meta_i.alpha == '0) &&
+                (write_meta_i.raised ? (write_meta_i.polys == 2'd1 && write_meta_i.p_present &&
+                                        write_meta_i.eval) : (write_meta_i.dnum == '0)));
   masks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     free_poison_i.valid |-> ((free_poison_i.set_mask & free_poison_i.clear_mask) == '0));

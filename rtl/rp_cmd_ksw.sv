@@ -28,7 +28,8 @@ module rp_cmd_ksw
     output rp_auto_uop_t                  auto_o,
     output logic                          close_o,
     output rp_err_t                       fail_o,
-    output rp_invalid_e                   fail_detail_o
+    output rp_invalid_e                   fail_detail_o,
+    output rp_cmd_raised_t                raised_o
 );
 
   localparam int unsigned LW = RP_CMD_LEVEL_W;
@@ -71,6 +72,9 @@ module rp_cmd_ksw
   assign fail_o.valid = setup_fail;
   assign fail_o.ctx   = job_q.ctx;
   assign fail_o.code  = setup_code;
+
+  // no program raises digits yet
+  assign raised_o     = '0;
 
   // ---------------------------------------------------------------------------
   // Loop state

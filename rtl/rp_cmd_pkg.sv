@@ -13,6 +13,7 @@ package rp_cmd_pkg;
   localparam int unsigned RP_CMD_AHEAD = 16;  // descriptors fetched ahead of RETIRED
   localparam int unsigned RP_CMD_DESC_W = 320;  // descriptor words 0 to 4 are kept
   localparam int unsigned RP_CMD_SPAN_W = 22;  // row ranges, wide enough for any table value
+  localparam int unsigned RP_CMD_REGION_W = 32;  // end of a raised region before its REGION check
   localparam int unsigned RP_CMD_LIMB_W = 9;  // level plus P primes before the checks
   localparam int unsigned RP_CMD_LEVEL_W = 8;  // level field
   localparam int unsigned RP_CMD_COUNT_W = 11;  // polynomials times limbs
@@ -80,6 +81,8 @@ package rp_cmd_pkg;
     logic rescale;
     logic tqscale;
     logic fence;
+    logic hoist;
+    logic hrot;
     logic defined;
     logic has_destination;
     logic in_place;
@@ -141,7 +144,7 @@ package rp_cmd_pkg;
     PROG_MODDOWN = 3'd2,
     PROG_RESCALE = 3'd3,
     PROG_TQSCALE = 3'd4,
-    PROG_KSW     = 3'd5   // ksw and auto, rp_cmd_ksw
+    PROG_KSW     = 3'd5   // ksw, auto, hoist and hrot, rp_cmd_ksw
   } rp_cmd_prog_e;
 
   // A conversion or key-switching job keeps src_a at OPD_A, the scratch
@@ -185,6 +188,13 @@ package rp_cmd_pkg;
     logic [RP_CTX_W-1:0]       ctx;
     logic [RP_CMD_LEVEL_W-1:0] alpha;
   } rp_cmd_raised_t;
+
+  // alpha of a raised handle, written as its hoist frees its context
+  typedef struct packed {
+    logic                      valid;
+    logic [RP_HANDLE_W-1:0]    handle;
+    logic [RP_CMD_LEVEL_W-1:0] alpha;
+  } rp_cmd_alpha_t;
 
   // The walked job queues keep only the fields that their walker reads.
 
@@ -334,6 +344,7 @@ package rp_cmd_pkg;
     logic [2:0]             poison_mask;
     logic                   clear_on_ok;
     logic                   poison_on_error;
+    logic                   raises;           // hoist: alpha goes to the raised handle
   } rp_cmd_rec_t;
 
   // Handle update of a context, applied as it frees
@@ -343,6 +354,7 @@ package rp_cmd_pkg;
     logic [2:0]             mask;
     logic                   clear_on_ok;
     logic                   poison_on_error;
+    logic                   raises;
   } rp_cmd_update_t;
 
   // Outcome of a finished command, kept until it retires

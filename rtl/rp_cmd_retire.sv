@@ -25,6 +25,8 @@ module rp_cmd_retire
     output logic                                free_o,
     output logic           [      RP_CTX_W-1:0] free_ctx_o,
     output rp_cmd_poison_t                      poison_o,
+    input  rp_cmd_raised_t                      raised_i,
+    output rp_cmd_alpha_t                       alpha_o,
     output logic                                empty_o,
     output logic           [              31:0] retired_o,
     input  logic                                fetch_busy_i,
@@ -137,6 +139,20 @@ module rp_cmd_retire
       update_q[rec_ctx_i].mask            <= rec_i.poison_mask;
       update_q[rec_ctx_i].clear_on_ok     <= rec_i.clear_on_ok;
       update_q[rec_ctx_i].poison_on_error <= rec_i.poison_on_error;
+      update_q[rec_ctx_i].raises          <= rec_i.raises;
+    end
+  end
+
+  // alpha of a hoist, reported by its program once the key record has passed
+  logic [RP_CMD_LEVEL_W-1:0] alpha_q[RP_CTX];
+
+  always_ff @(posedge clk_i) begin
+    for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+      if (rec_write_i && 32'(rec_ctx_i) == ctx) begin
+        alpha_q[ctx] <= '0;
+      end else if (raised_i.valid && 32'(raised_i.ctx) == ctx) begin
+        alpha_q[ctx] <= raised_i.alpha;
+      end
     end
   end
 
@@ -148,6 +164,11 @@ module rp_cmd_retire
     poison_o.handle = update.handle;
     poison_o.set_mask = failed ? update.mask : '0;
     poison_o.clear_mask = failed ? '0 : update.mask;
+
+    // on any outcome, because a failed hoist leaves r poisoned
+    alpha_o.valid  = release_q && update.raises;
+    alpha_o.handle = update.handle;
+    alpha_o.alpha  = alpha_q[release_ctx_q];
   end
 
   assign free_o     = release_q;
@@ -567,6 +588,28 @@ module rp_cmd_retire
     cpl_wr_req_o.valid |-> ref_queued_q[ref_head_q] && ref_done_q[ref_head_q] &&
       (ref_cpl.seq == ref_taken_q) && (ref_cpl.opcode == ref_rec.opcode) &&
       (ref_cpl.dst == ref_rec.dst) && (ref_cpl.start_cycle == ref_rec.start_cycle));
+  raised_from_hoist :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    raised_i.valid |-> ref_busy_q[raised_i.ctx] && update_q[raised_i.ctx].raises &&
+      !(free_o && free_ctx_o == raised_i.ctx));
+  // one alpha per hoist
+  logic [RP_CTX-1:0] ref_raised_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_raised_q <= '0;
+    end else begin
+      if (raised_i.valid) begin
+        ref_raised_q[raised_i.ctx] <= 1'b1;
+      end
+      if (rec_write_i) begin
+        ref_raised_q[rec_ctx_i] <= 1'b0;
+      end
+    end
+  end
+
+  raised_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) raised_i.valid |-> !ref_raised_q[raised_i.ctx]);
   poisoned_not_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (cpl_wr_req_o.valid && ref_failed) |-> (ref_cpl.status != 8'(ST_OK)));

@@ -162,7 +162,9 @@ package rp_pkg;
     OP_TQSCALE = 8'h0d,
     OP_MODUP   = 8'h0e,
     OP_MODDOWN = 8'h0f,
-    OP_FENCE   = 8'h10
+    OP_FENCE   = 8'h10,
+    OP_HOIST   = 8'h12,
+    OP_HROT    = 8'h13
   } rp_opcode_e;
 
   typedef enum logic [7:0] {
@@ -202,13 +204,13 @@ package rp_pkg;
     logic [63:0] word6;
     logic [63:0] word5;
     logic [63:0] t;            // tqscale plaintext modulus
-    logic [31:0] auto_k;       // auto: exponent k
+    logic [31:0] auto_k;       // auto, hrot: exponent k
     logic [15:0] reserved3;
-    logic [7:0]  window;       // ksw, auto: key window w in limb-digits
-    logic [7:0]  group;        // ksw, auto: digit-group size g
-    logic [63:0] addr;         // load, store: handle image; basis: table; ksw, auto: key record
+    logic [7:0]  window;       // ksw, auto, hrot: key window w in limb-digits
+    logic [7:0]  group;        // ksw, auto, hrot: digit-group size g
+    logic [63:0] addr;         // load, store: handle image; basis: table; ksw, auto, hoist, hrot: key record
     logic [7:0]  reserved1;
-    logic [7:0]  dnum;         // ksw, auto
+    logic [7:0]  dnum;         // ksw, auto, hoist
     logic [9:0]  reserved0;
     logic [1:0]  sel_b;        // 0 all polynomials, k+1 polynomial k
     logic [1:0]  sel_a;

@@ -73,6 +73,7 @@ rp_cmd_fetch.sv
 rp_cmd_handles.sv
 rp_cmd_check.sv
 rp_cmd_geom.sv
+rp_cmd_compose.sv
 rp_cmd_decode.sv
 rp_cmd_sb.sv
 rp_cmd_ctx.sv

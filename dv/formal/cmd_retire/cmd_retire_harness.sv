@@ -49,6 +49,7 @@ module cmd_retire_harness
   logic                          free;
   logic           [RP_CTX_W-1:0] free_ctx;
   rp_cmd_poison_t                poison;
+  rp_cmd_alpha_t                 alpha;
   logic                          empty;
   logic           [        31:0] retired;
   rp_cmd_status_t                status;
@@ -71,6 +72,8 @@ module cmd_retire_harness
       .free_o           (free),
       .free_ctx_o       (free_ctx),
       .poison_o         (poison),
+      .raised_i         ('0),
+      .alpha_o          (alpha),
       .empty_o          (empty),
       .retired_o        (retired),
       .fetch_busy_i     (fetch_busy),
@@ -291,8 +294,11 @@ module cmd_retire_harness
         assert (poison.handle == freed_rec.poison_handle);
         assert (poison.set_mask == (freed_failed ? freed_rec.poison_mask : 3'b000));
         assert (poison.clear_mask == (freed_failed ? 3'b000 : freed_rec.poison_mask));
+        assert (alpha.valid == freed_rec.raises);
+        assert (!alpha.valid || alpha.handle == freed_rec.poison_handle);
       end else begin
         assert (!poison.valid);
+        assert (!alpha.valid);
       end
 
       // the oldest command retires in ring order, with its sequence, its own
