@@ -70,6 +70,40 @@ builds the footprint, the job and the retirement record. The stages recompute ev
 so a basis that retires in the meantime is seen. A descriptor is offered to the scoreboard in the sixth cycle
 after it is taken.
 
+Stage B is split in two modules. ``rp_cmd_check`` runs the checks, and ``rp_cmd_compose`` builds the footprint,
+the job, the retirement record and the handle-table update from the same geometry.
+
+The handle table (``rp_cmd_handles``) holds one entry per handle, kept in a RAM with one copy per read port,
+and the residency and poison bits in registers. The entry of a raised handle, which a hoist creates, is given in
+the following table.
+
+============ ===============================================================================================
+Field        Raised handle
+============ ===============================================================================================
+raised       1
+set, level   set and level of the hoist's src_a
+p_present    1, so that one digit has l + k limbs
+eval         1
+polys        1, so that the one poison bit of the raised handle is bit 0
+base         dst_row of the hoist
+dnum         descriptor dnum of the hoist, which sizes the region at dnum (l + k) limbs
+alpha        written as the hoist frees its context, 0 until then
+============ ===============================================================================================
+
+Every other entry has raised, dnum and alpha at 0. The region of a raised handle is summed in stage A2 at
+32 bits (``RP_CMD_REGION_W``) and saturated to the 22-bit row ranges, because dnum (l + k) limbs reach
+8,355,840 rows at N = 2^16. A saturated end lies above the last row, so the REGION check of the hoist fails
+and the range goes no further.
+
+alpha is known only once the hoist's program has checked its key record, after the entry was written at issue.
+The program reports it with ``rp_cmd_raised_t`` (context, alpha), ``rp_cmd_retire`` keeps it with the context's
+handle update, and it is written into a register array apart from the RAM as the context frees, on any outcome.
+An hrot conflicts with the hoist that writes its src_b and issues after that hoist has freed, so it takes alpha
+from the register array in its issue cycle rather than from the decode stages, which read the RAM earlier.
+The footprint of an hrot reads src_b and the whole region of the raised handle, so several hrot commands on one
+raised handle issue together, and a command that writes the handle or any row of its region waits for all of
+them.
+
 ``rp_cmd_sb`` compares the candidate's footprint with every context in flight and registers the result. It also
 registers the compared footprint, with the ranges and handles that are not valid cleared, and issues the candidate
 only in a cycle whose footprint equals it. A footprint that changes while the candidate waits is therefore

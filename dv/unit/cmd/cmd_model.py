@@ -20,6 +20,8 @@ OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT = 0x01, 0x02, 0x03, 0x04, 0x05
 OP_ADD, OP_SUB, OP_MUL, OP_MAC = 0x06, 0x07, 0x08, 0x09
 OP_KSW, OP_AUTO, OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN = 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F
 OP_FENCE = 0x10
+OP_HOIST, OP_HROT = 0x12, 0x13
+RAISED_OPS = (OP_HOIST, OP_HROT)
 KEYSWITCH_OPS = (OP_KSW, OP_AUTO)
 CONVERT_OPS = (OP_RESCALE, OP_TQSCALE, OP_MODUP, OP_MODDOWN)
 ELEMENTWISE_OPS = (OP_ADD, OP_SUB, OP_MUL, OP_MAC)
@@ -175,6 +177,8 @@ class Handle:
     polys: int
     base: int
     poison: list = field(default_factory=lambda: [False, False, False])
+    raised: bool = False    # raised handle of a hoist: one polynomial for its one poison bit
+    dnum: int = 0
 
 
 @dataclass
@@ -289,7 +293,7 @@ class Model:
         self.results.append(result)
         op = cmd.opcode
         dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
-        has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS + CONVERT_OPS
+        has_dst = op in (OP_LOAD, OP_NTT, OP_INTT) + ELEMENTWISE_OPS + KEYSWITCH_OPS + CONVERT_OPS + RAISED_OPS
 
         reason = self.check(cmd)
         if reason != INV_NONE:
@@ -322,6 +326,8 @@ class Model:
             return result
 
         written = None          # (handle id, polynomial mask)
+        if op in RAISED_OPS:
+            return self.run_raised(result, cmd)
         if op == OP_LOAD:
             handle = Handle(cmd.set, cmd.level, cmd.p_present, cmd.eval, cmd.polys, cmd.dst_row,
                             list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
@@ -466,8 +472,11 @@ class Model:
         cfg, op = self.cfg, cmd.opcode
         dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
         res = lambda h: h in self.handles
-        if op < OP_BASIS or op > OP_FENCE:
+        raised = lambda h: h in self.handles and self.handles[h].raised
+        if (op < OP_BASIS or op > OP_FENCE) and op not in RAISED_OPS:
             return INV_OPCODE
+        if op in RAISED_OPS:
+            return self.check_raised(cmd)
 
         def region_fits(first, count_rows):
             return first + count_rows <= cfg.rows
@@ -492,10 +501,14 @@ class Model:
         if op == OP_STORE:
             if not res(src_a):
                 return INV_HANDLE
+            if raised(src_a):
+                return INV_SHAPE
             return INV_ALIGN if cmd.addr % 64 else INV_NONE
         if op in (OP_NTT, OP_INTT):
             if not res(src_a):
                 return INV_HANDLE
+            if raised(src_a):
+                return INV_SHAPE
             a = self.handles[src_a]
             if a.eval != (0 if op == OP_NTT else 1):
                 return INV_DOMAIN
@@ -507,6 +520,8 @@ class Model:
                 else:
                     if not res(dst):
                         return INV_HANDLE
+                    if raised(dst):
+                        return INV_SHAPE
                     d = self.handles[dst]
                     if not same_shape(a, d) or a.polys != d.polys:
                         return INV_SHAPE
@@ -515,8 +530,11 @@ class Model:
                     return INV_OVERLAP
             return INV_NONE
         if op in ELEMENTWISE_OPS:
-            if not res(src_a) or not res(src_b):
-                return INV_HANDLE
+            for source in (src_a, src_b):
+                if not res(source):
+                    return INV_HANDLE
+                if raised(source):
+                    return INV_SHAPE
             a, b = self.handles[src_a], self.handles[src_b]
             if not same_shape(a, b):
                 return INV_SHAPE
@@ -537,6 +555,8 @@ class Model:
             else:
                 if not res(dst):
                     return INV_HANDLE
+                if raised(dst):
+                    return INV_SHAPE
                 d = self.handles[dst]
                 if not same_shape(a, d):
                     return INV_SHAPE
@@ -564,6 +584,8 @@ class Model:
         if op in KEYSWITCH_OPS:
             if not res(src_a):
                 return INV_HANDLE
+            if raised(src_a):
+                return INV_SHAPE
             a = self.handles[src_a]
             info = self.sets[a.set]
             if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n):
@@ -588,6 +610,8 @@ class Model:
         if op in CONVERT_OPS:
             if not res(src_a):
                 return INV_HANDLE
+            if raised(src_a):
+                return INV_SHAPE
             a = self.handles[src_a]
             info = self.sets[a.set]
             if op == OP_RESCALE and not cfg.has_rescale:
@@ -629,6 +653,97 @@ class Model:
                 return INV_OVERLAP
             return INV_NONE
         return INV_NONE
+
+    # -------------------------------------------------------------------------
+    # Hoisted rotations: checks, and the commands that stop before traffic
+    # -------------------------------------------------------------------------
+
+    def hoist_scratch_limbs(self, a):
+        return a.level if a.eval else 0
+
+    def hrot_scratch_limbs(self, cmd, a):
+        l, k = a.level, self.sets[a.set].p_count
+        limbs = 2 * cmd.group + 2 * (l + k) + 2 * cmd.window + 2 * k + (a.polys - 1) * l
+        return limbs if a.eval else limbs + l
+
+    def raised_rows(self, base, dnum, a):
+        info = self.sets[a.set]
+        return (base, base + dnum * (a.level + info.p_count) * self.cfg.limb_rows(info.log_n))
+
+    def check_raised(self, cmd: Cmd):
+        cfg, op = self.cfg, cmd.opcode
+        dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
+        scratch = cmd.scratch & 0x3F
+        if src_a not in self.handles:
+            return INV_HANDLE
+        a = self.handles[src_a]
+        if a.raised:
+            return INV_SHAPE
+        info = self.sets[a.set]
+        r = cfg.limb_rows(info.log_n)
+        src_rows = (a.base, a.base + a.polys * self.limbs(a) * r)
+        if op == OP_HOIST:
+            if a.p_present or info.p_count == 0:
+                return INV_SHAPE
+            if cmd.addr % 64:
+                return INV_ALIGN
+            region = self.raised_rows(cmd.dst_row, cmd.dnum, a)
+            limbs = self.hoist_scratch_limbs(a)
+            scr_rows = (cmd.scratch_row, cmd.scratch_row + limbs * r)
+            if region[1] > cfg.rows or (limbs and scr_rows[1] > cfg.rows):
+                return INV_REGION
+            if overlap(region, src_rows):
+                return INV_OVERLAP
+            if limbs and (overlap(scr_rows, src_rows) or overlap(scr_rows, region) or scratch in (src_a, dst)):
+                return INV_OVERLAP
+            return INV_NONE
+        if cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n:
+            return INV_AUTO_K
+        if a.p_present or info.p_count == 0:
+            return INV_SHAPE
+        b = self.handles.get(src_b)
+        if b is None or not b.raised or b.set != a.set:
+            return INV_SHAPE
+        if b.level != a.level:
+            return INV_LEVEL
+        if cmd.group == 0 or cmd.group > cfg.group_max or cmd.window == 0:
+            return INV_WINDOW
+        if cmd.addr % 64:
+            return INV_ALIGN
+        dst_rows = (cmd.dst_row, cmd.dst_row + 2 * a.level * r)
+        scr_rows = (cmd.scratch_row, cmd.scratch_row + self.hrot_scratch_limbs(cmd, a) * r)
+        if dst_rows[1] > cfg.rows or scr_rows[1] > cfg.rows:
+            return INV_REGION
+        region = self.raised_rows(b.base, b.dnum, b)
+        if (overlap(dst_rows, src_rows) or overlap(dst_rows, region) or overlap(dst_rows, scr_rows)
+                or overlap(scr_rows, src_rows) or overlap(scr_rows, region)
+                or scratch in (src_a, src_b, dst) or dst == src_b):
+            return INV_OVERLAP
+        return INV_NONE
+
+    def run_raised(self, result: Result, cmd: Cmd):
+        """hoist or hrot that passed its checks. The programs are not modelled
+        here, so only a command that retires POISONED at issue is accepted."""
+        dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
+        scratch = cmd.scratch & 0x3F
+        a = self.handles[src_a]
+        old = list(self.handles[dst].poison) if dst in self.handles else [False] * 3
+        poisoned = any(a.poison[p] for p in range(a.polys))
+        if cmd.opcode == OP_HOIST:
+            self.handles[dst] = Handle(a.set, a.level, 1, 1, 1, cmd.dst_row, old, raised=True, dnum=cmd.dnum)
+            if self.hoist_scratch_limbs(a):
+                self.handles.pop(scratch, None)
+            written = [True, False, False]
+        else:
+            poisoned = poisoned or self.handles[src_b].poison[0]
+            self.handles[dst] = Handle(a.set, a.level, 0, a.eval, 2, cmd.dst_row, old)
+            self.handles.pop(scratch, None)
+            written = [True, True, False]
+        if not poisoned:
+            raise NotImplementedError("the unit bench models hoist and hrot only up to their poison check")
+        result.status = ST_POISONED
+        self.poison_all(dst, written)
+        return result
 
     # -------------------------------------------------------------------------
     # Key switching

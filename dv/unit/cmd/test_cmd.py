@@ -14,7 +14,7 @@ from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BU
                        INV_SHAPE, INV_T, INV_WINDOW, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
-                       ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd)
+                       ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd, OP_HOIST, OP_HROT)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 ALL = range(4)
@@ -204,6 +204,140 @@ async def test_invalid(dut):
     for cfg_sel in range(4):
         bench = await start(dut, cfg_sel, SEED + 10 + cfg_sel)
         invalid_program(bench)
+        await bench.run(timeout=40000)
+        bench.finish()
+
+# -----------------------------------------------------------------------------
+# Directed: hoist and hrot up to their poison check, and the raised handle
+# -----------------------------------------------------------------------------
+
+
+def raised_program(bench):
+    """Every check of hoist and hrot, the raised handle under the other commands, and its
+    replacement. A hoist from a poisoned source creates r without running its program."""
+    cfg = bench.cfg
+    add_basis(bench, 0, 10, 3, 1)
+    r = cfg.rows_per_limb(10)
+    expect = []
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE, error=None):
+        result = bench.add(c, error=error)
+        check(result.status == status and result.detail == detail,
+              f"raised program: command {result.index} gives {result.status}/{result.detail}, "
+              f"wanted {status}/{detail}")
+        expect.append(result)
+
+    # h0 poisoned, h1 clean, h2 with P, h3 at level 1; r (h5) at limb 8, six limbs for dnum 2
+    cmd(Cmd(OP_LOAD, dst=0, set=0, level=2, polys=1, eval=1, dst_row=0, addr=0x1000), ST_MEM_ERROR,
+        error=(0, ERR_MEM))
+    cmd(Cmd(OP_LOAD, dst=1, set=0, level=2, polys=1, eval=1, dst_row=2 * r, addr=0x2000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=2, set=0, level=2, p_present=1, polys=1, dst_row=4 * r, addr=0x3000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=3, set=0, level=1, polys=1, eval=1, dst_row=7 * r, addr=0x4000), ST_OK)
+
+    def hoist(**change):
+        fields = dict(opcode=OP_HOIST, dst=5, src_a=0, scratch=9, dst_row=8 * r, scratch_row=14 * r,
+                      dnum=2, addr=0x8000)
+        fields.update(change)
+        return Cmd(**fields)
+
+    cmd(hoist(src_a=20), detail=INV_HANDLE)
+    cmd(hoist(src_a=2), detail=INV_SHAPE)
+    cmd(hoist(addr=0x8008), detail=INV_ALIGN)
+    cmd(hoist(dst_row=cfg.rows - 5 * r), detail=INV_REGION)
+    cmd(hoist(scratch_row=cfg.rows - r), detail=INV_REGION)
+    cmd(hoist(dst_row=r), detail=INV_OVERLAP)
+    cmd(hoist(scratch_row=r), detail=INV_OVERLAP)
+    cmd(hoist(scratch_row=13 * r), detail=INV_OVERLAP)
+    cmd(hoist(scratch=0), detail=INV_OVERLAP)
+    cmd(hoist(scratch=5), detail=INV_OVERLAP)
+    # a coefficient-domain source has no scratch, so its scratch fields are ignored
+    cmd(Cmd(OP_LOAD, dst=4, set=0, level=2, polys=1, dst_row=28 * r, addr=0x5000), ST_MEM_ERROR,
+        error=(0, ERR_MEM))
+    cmd(hoist(src_a=4, scratch=4, scratch_row=cfg.rows), ST_POISONED)
+    cmd(hoist(), ST_POISONED)
+
+    def hrot(**change):
+        fields = dict(opcode=OP_HROT, dst=6, src_a=1, src_b=5, scratch=10, dst_row=28 * r,
+                      scratch_row=16 * r, group=1, window=1, k=5, addr=0x9000)
+        fields.update(change)
+        return Cmd(**fields)
+
+    cmd(hrot(src_a=20), detail=INV_HANDLE)
+    cmd(hrot(src_a=5), detail=INV_SHAPE)
+    cmd(hrot(k=4), detail=INV_AUTO_K)
+    cmd(hrot(k=2049), detail=INV_AUTO_K)
+    cmd(hrot(src_a=2), detail=INV_SHAPE)
+    cmd(hrot(src_b=21), detail=INV_SHAPE)
+    cmd(hrot(src_b=1), detail=INV_SHAPE)
+    cmd(hrot(src_a=3), detail=INV_LEVEL)
+    cmd(hrot(group=0), detail=INV_WINDOW)
+    cmd(hrot(group=cfg.group_max + 1), detail=INV_WINDOW)
+    cmd(hrot(window=0), detail=INV_WINDOW)
+    cmd(hrot(addr=0x9008), detail=INV_ALIGN)
+    cmd(hrot(dst_row=cfg.rows - 3 * r), detail=INV_REGION)
+    cmd(hrot(scratch_row=cfg.rows - 11 * r), detail=INV_REGION)
+    cmd(hrot(dst_row=3 * r), detail=INV_OVERLAP)
+    cmd(hrot(scratch_row=r), detail=INV_OVERLAP)
+    cmd(hrot(dst_row=20 * r), detail=INV_OVERLAP)
+    # the first limb of each digit and the last limb of r, each the only row range in common
+    for limb in (0, 3, 5):
+        cmd(hrot(dst_row=(8 + limb) * r, scratch_row=17 * r), detail=INV_OVERLAP)
+        cmd(hrot(scratch_row=(8 + limb) * r), detail=INV_OVERLAP)
+    cmd(hrot(scratch=1), detail=INV_OVERLAP)
+    cmd(hrot(scratch=5), detail=INV_OVERLAP)
+    cmd(hrot(scratch=6), detail=INV_OVERLAP)
+    cmd(hrot(dst=5), detail=INV_OVERLAP)
+    cmd(hrot(), ST_POISONED)
+    cmd(hrot(src_a=0, dst=7, scratch=11), ST_POISONED)
+
+    # r read only by hrot; a destination that is kept or read is refused and poisoned
+    cmd(Cmd(OP_STORE, src_a=5, addr=0xA000), detail=INV_SHAPE)
+    cmd(Cmd(OP_NTT, dst=5, src_a=5), detail=INV_SHAPE)
+    cmd(Cmd(OP_INTT, dst=11, src_a=5, create=1, dst_row=28 * r), detail=INV_SHAPE)
+    cmd(Cmd(OP_INTT, dst=5, src_a=3), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=1, src_b=5, create=1, dst_row=28 * r), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=5, src_b=22, create=1, dst_row=28 * r), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=11, src_a=22, src_b=5, create=1, dst_row=28 * r), detail=INV_HANDLE)
+    cmd(Cmd(OP_ADD, dst=5, src_a=1, src_b=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_MAC, dst=5, src_a=1, src_b=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_KSW, dst=11, src_a=5, scratch=12), detail=INV_SHAPE)
+    cmd(Cmd(OP_AUTO, dst=11, src_a=5, scratch=12, k=4), detail=INV_SHAPE)
+    cmd(Cmd(OP_MODUP, dst=11, src_a=5), detail=INV_SHAPE)
+    cmd(Cmd(OP_HOIST, dst=11, src_a=5), detail=INV_SHAPE)
+
+    # replaced by a creating command, dropped as a scratch handle, replaced by a load
+    cmd(Cmd(OP_INTT, dst=5, src_a=1, create=1, dst_row=8 * r), ST_OK)
+    cmd(hrot(), detail=INV_SHAPE)
+    cmd(hoist(), ST_POISONED)
+    cmd(hoist(dst=7, dst_row=16 * r, scratch=5, scratch_row=19 * r, dnum=1), ST_POISONED)
+    cmd(hrot(), detail=INV_SHAPE)
+    cmd(hoist(), ST_POISONED)
+    cmd(Cmd(OP_LOAD, dst=5, set=0, level=2, polys=1, eval=1, dst_row=8 * r, addr=0x6000), ST_OK)
+    cmd(hrot(), detail=INV_SHAPE)
+
+    # r at the largest N and k, with dnum chosen so that a 16-bit or 22-bit row sum wraps
+    log_n, p = cfg.log_n_max, cfg.limbs_max - 1
+    add_basis(bench, 1, log_n, 1, p)
+    rows_limb = cfg.rows_per_limb(log_n)
+    cmd(Cmd(OP_LOAD, dst=12, set=1, level=1, polys=1, eval=1, dst_row=0, addr=0x10000), ST_MEM_ERROR,
+        error=(0, ERR_MEM))
+    for bits in (16, 22):
+        dnum = (1 << bits) // (cfg.limbs_max * rows_limb)
+        if 1 <= dnum <= 255:
+            cmd(hoist(dst=13, src_a=12, dst_row=rows_limb, scratch_row=0, dnum=dnum, scratch=14),
+                detail=INV_REGION)
+    cmd(hoist(dst=13, src_a=12, dst_row=rows_limb, scratch_row=0, dnum=255, scratch=14), detail=INV_REGION)
+    return expect
+
+
+@cocotb.test()
+async def test_raised(dut):
+    """hoist and hrot checks in the order of the specification, the raised handle under every other
+    command, and its replacement, up to the poison check of both commands."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 60 + cfg_sel)
+        raised_program(bench)
         await bench.run(timeout=40000)
         bench.finish()
 
