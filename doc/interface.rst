@@ -813,7 +813,8 @@ Only hrot reads a raised handle, as its src_b. Every other command that names r 
 that names it as a destination that it keeps or reads (an in-place ntt or intt, a destination with create 0,
 the destination of mac), retires INVALID (SHAPE). That check follows the residency check of the operand
 concerned, ahead of the command's other checks. store of r retires INVALID (SHAPE) the same way. As for any
-destination, such a command poisons r, so every later hrot on it retires POISONED. Every command that creates
+destination, such a command poisons r, so every later hrot on it retires POISONED. A store or any other command
+that names r only as a source leaves r unchanged, because r is not its destination. Every command that creates
 a handle at r's number replaces r, load included, and a command that names r's number as its scratch handle
 leaves it not resident.
 
