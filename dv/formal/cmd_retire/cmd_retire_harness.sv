@@ -267,6 +267,7 @@ module cmd_retire_harness
           assert (u_retire.update_q[ctx].mask == rec_q[slot_q[ctx]].poison_mask);
           assert (u_retire.update_q[ctx].clear_on_ok == rec_q[slot_q[ctx]].clear_on_ok);
           assert (u_retire.update_q[ctx].poison_on_error == rec_q[slot_q[ctx]].poison_on_error);
+          assert (u_retire.update_q[ctx].raises == rec_q[slot_q[ctx]].raises);
           for (int other = 0; other < RP_CTX; other++) begin
             if (other != ctx && busy_q[other]) begin
               assert (slot_q[other] != slot_q[ctx]);
