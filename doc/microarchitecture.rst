@@ -283,12 +283,14 @@ of work held by the sub-units and any lookup in flight. No register or counter i
 Key switching program
 ---------------------
 
-ksw and auto run in ``rp_cmd_ksw``. Its set-up part ``rp_cmd_ksw_setup`` reads the 64-byte key record in one beat
-over the key port and checks it. It counts d = ceil(l / alpha) and ceil(L / alpha) by adding alpha once per cycle,
-forms the digit-block stride, the words of the digit blocks, g (l + k) and d (l + k) one multiplier bit per cycle,
-and then adds up the scratch region bases, one adder per register, in ten cycles. A record check that fails raises
-an internal error of the context with its own invalid reason, so the command retires INVALID with that reason,
-DNUM, LEVEL or WINDOW, and emits nothing. A read error on the record retires MEM_ERROR the same way. In both cases
+ksw, auto, hoist and hrot run in ``rp_cmd_ksw``, which holds the step sequencer and keeps its loop registers
+(counts, digits, groups, limb positions and the ring of hrot) in ``rp_cmd_ksw_loop``. Its set-up part
+``rp_cmd_ksw_setup`` reads the 64-byte key record in one beat over the key port and checks it. It counts
+d = ceil(l / alpha) and ceil(L / alpha) by adding alpha once per cycle, forms the digit-block stride, the words of
+the digit blocks, g (l + k) and d (l + k) one multiplier bit per cycle, and then adds up the scratch region bases,
+one adder per register, in twelve cycles. A record check that fails raises an internal error of the context with
+its own invalid reason, so the command retires INVALID with that reason, DNUM, LEVEL or WINDOW, and emits nothing.
+hoist makes no WINDOW check, and hrot also fails DNUM when the record's alpha differs from that of r. A read error on the record retires MEM_ERROR the same way. In both cases
 the context is marked expanded without a micro-operation.
 
 While the key switch runs, in its set-up or in its program, the expander takes a later basis and walks it. The
@@ -390,6 +392,98 @@ every wait names a micro-operation emitted before it by the same command.
 
 ``ctx_abort_o`` is high for a context with an error or a failed writer of its source (the skip condition of the
 queues), so a stream unit can stop a running stream and return its remaining events.
+
+Hoist program
+~~~~~~~~~~~~~
+
+hoist runs the first half of the key-switching program for every digit and writes the raised digits into r in
+place of R. In the cycle in which its program values are ready, which is after the record checks, the sequencer
+pulses ``raised_o`` (``rp_cmd_raised_t``) with the context and the record's alpha, and the front end keeps alpha
+for the handle entry of r. The d digits form a single group, so d is bounded by the level alone and not by the
+build's largest group. The constant slots alternate from digit to digit as in ksw, and each CSR_DIGIT waits for the
+BOP_DIGIT two digits before it. No key stream, inner product or ModDown is emitted.
+
+The steps are listed in the following table in emission order, with digit j of r at r_j = dst_row + j l_k limbs
+and X at scratch_row. A coefficient-domain input has no X and no scratch.
+
+=============================== ======================================================= ===============================
+Step                            Micro-operations                                        Waits for
+=============================== ======================================================= ===============================
+1 evaluation input              lane COPY x[i] into r_j[i] for the own limbs i of every nothing
+                                digit j
+2 evaluation input              lane INTT x[i] to X[i], i < l                           nothing
+3 each digit j                  csr CSR_DIGIT, bconv NOP, bconv BOP_DIGIT into r_j      CSR_DIGIT: bconv >= the
+                                                                                        BOP_DIGIT two before; NOP: csr
+                                                                                        >= this CSR_DIGIT; BOP_DIGIT,
+                                                                                        evaluation input: lane >= l +
+                                                                                        first_j + size_j
+4 each digit j, each limb m     lane NTT in place of r_j[m] outside the digit (for a    outside the digit: bconv >=
+                                coefficient input also NTT x[m] into r_j[m] inside      2 j + 2, its BOP_DIGIT
+                                it), limbs in natural order
+=============================== ======================================================= ===============================
+
+The copies come first, so the lanes change over from the element-wise sequencer to the transform engine once. The
+transforms run digit by digit, so those of digit j overlap the conversions of the digits after it.
+
+Hrot program
+~~~~~~~~~~~~
+
+hrot runs the second half of the program with d and alpha of r and reads no digit-constant table. Its scratch
+regions are given in the following table, in limbs from scratch_row. They add up to the 2 g + 2 l_k + 2 w + 2 k +
+(c - 1) l limbs of the interface, and l more for a coefficient-domain input.
+
+====== ==================== ==========================================================================
+Region Offset               Content
+====== ==================== ==========================================================================
+ring   0                    two halves of g limbs, the permuted raised limbs of one position each
+A      2 g                  accumulators of both halves (2 l_k)
+W      A + 2 l_k            key windows of both halves (2 w)
+Z      W + 2 w              coefficient-domain P accumulators of both halves (2 k)
+Y      Z + 2 k              the permuted other polynomials of src_a ((c - 1) l)
+X      Y + (c - 1) l        coefficient-domain input: forward transform of one other polynomial (l)
+====== ==================== ==========================================================================
+
+Groups, g_G, positions b and the limb-digit count n are as for ksw with g' = min(g, d). P counts the positions of
+the whole command, and position P uses ring half P mod 2, member a at ring + (P mod 2) g + a. Counting over the
+command rather than over the group keeps the halves alternating across a group boundary when l_k is odd. With
+k = 1 nothing is permuted, the other polynomials of src_a are used in place, and the inner product reads r
+directly. With k > 1 the other polynomials are permuted into Y. The halves then run in the evaluation domain as
+for auto whenever c >= 2, and otherwise in the domain of src_a as for ksw. The steps are listed in the following
+table in emission order.
+
+=============================== ======================================================= ===============================
+Step                            Micro-operations                                        Waits for
+=============================== ======================================================= ===============================
+1 streams                       DMA_KEY stream into W, PRNG stream into W + w           nothing
+2 k > 1, c >= 2, evaluation     AUTO src_a[p][i] to Y[p][i], p < c - 1, i < l           nothing
+2 k > 1, c >= 2, coefficient    lane NTT src_a[p][i] to X[i], then AUTO X[i] to         NTT: auto >= (p - 1) l + i + 1
+                                Y[p][i]                                                 for p > 0; AUTO: lane >= its
+                                                                                        NTT
+3 each position, k > 1          AUTO r_(G g' + a)[limb] to ring half P mod 2, slot a,   bconv >= the BOP_IP of position
+                                a < g_G                                                 P - 2, from P = 2 on
+4 each position                 bconv NOP, bconv NOP, bconv BOP_IP                      NOPs: DMA_KEY >= n, PRNG >= n;
+                                                                                        BOP_IP, k > 1: auto >= the
+                                                                                        position's AUTOs
+4c, 5, 6                        as for ksw                                              as for ksw
+7 k > 1, c >= 2, coefficient    lane INTT dst[h][i] in place, h < 2, i < l              nothing
+=============================== ======================================================= ===============================
+
+BOP_IP takes src_row at the ring half and src_step one limb for k > 1, and src_row r_(G g') + limb and src_step
+l_k limbs for k = 1. Its other fields are those of ksw. The fused step reads Y without a wait on the auto unit.
+Every BOP_IP with k > 1 waits for all the AUTOs emitted before it, which include those of Y, and the auto events of
+a context complete in push order, so the wait of the fused step on the BOP_IP of its Q limb covers Y.
+
+hrot cannot deadlock either. The streams wait only on window credits, and the argument of ksw holds for the
+BOP_IPs unchanged, because a BOP_IP of hrot needs only its limb-digits and the AUTOs of its own position. The AUTOs
+of position P wait for the BOP_IP of position P - 2. That BOP_IP is ahead of them in the bconv queue, the AUTOs it
+needs are ahead of them in the auto queue, and its limb-digits need only BOP_IPs of earlier positions, so nothing
+that it waits for is pushed after the AUTOs that wait for it. Several hrot commands on one r run one after
+another in the expander, so every micro-operation of a later hrot enters each queue behind those of the earlier
+one.
+
+Assertions check that the AUTOs of a ring half wait for exactly the BOP_IP two positions back, that each member
+lies inside its half, that hoist pushes no stream, AUTO, BOP_IP or EXT_PQ, that hrot pushes no CSR_DIGIT and no
+BOP_DIGIT, and that an hrot reads no digit of r beyond d.
 
 Scratchpad
 ==========

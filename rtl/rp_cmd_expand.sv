@@ -37,7 +37,8 @@ module rp_cmd_expand
     output logic                       close_o,
     output logic        [RP_CTX_W-1:0] close_ctx_o,
     output rp_err_t                    fail_o,
-    output rp_invalid_e                fail_detail_o
+    output rp_invalid_e                fail_detail_o,
+    output rp_cmd_raised_t             raised_o
 );
 
   // ---------------------------------------------------------------------------
@@ -129,7 +130,8 @@ module rp_cmd_expand
       .auto_o       (ksw_auto),
       .close_o      (close_o),
       .fail_o       (fail_o),
-      .fail_detail_o(fail_detail_o)
+      .fail_detail_o(fail_detail_o),
+      .raised_o     (raised_o)
   );
 
   assign close_ctx_o = fail_o.ctx;

@@ -1,5 +1,5 @@
 // =============================================================================
-// rp_cmd_ksw.sv : key-switching and automorphism program sequencer
+// rp_cmd_ksw.sv : key-switching, hoist and hrot program sequencer
 // =============================================================================
 
 module rp_cmd_ksw
@@ -28,13 +28,12 @@ module rp_cmd_ksw
     output rp_auto_uop_t                  auto_o,
     output logic                          close_o,
     output rp_err_t                       fail_o,
-    output rp_invalid_e                   fail_detail_o
+    output rp_invalid_e                   fail_detail_o,
+    output rp_cmd_raised_t                raised_o
 );
 
   localparam int unsigned LW = RP_CMD_LEVEL_W;
   localparam int unsigned EW = RP_EVT_W;
-  localparam int unsigned RW = RP_ROW_W;
-
 
   // ---------------------------------------------------------------------------
   // Set-up: record and program values
@@ -72,166 +71,96 @@ module rp_cmd_ksw
   assign fail_o.ctx   = job_q.ctx;
   assign fail_o.code  = setup_code;
 
-  // ---------------------------------------------------------------------------
-  // Loop state
-  // ---------------------------------------------------------------------------
-
-  logic                         eval_input;  // x in the evaluation domain
-  logic [          1:0]         outer_q;  // polynomial p or half h
-  logic [       LW-1:0]         inner_q;  // limb
-  logic [       RW-1:0]         inner_rows_q;
-  logic [       EW-1:0]         lane_count_q;  // events emitted by this command
-  logic [       EW-1:0]         bconv_count_q;
-  logic [       EW-1:0]         auto_count_q;
-  logic [       EW-1:0]         csr_count_q;
-  logic [       EW-1:0]         key_count_q;  // limb-digits before this position
-  logic [          8:0]         slot_q;
-
-  // digits in command order
-  logic [       LW-1:0]         digit_index_q;
-  logic [       LW-1:0]         digit_first_q;
-  logic [       LW-1:0]         digit_left_q;  // l - first
-  logic [       RW-1:0]         digit_src_q;
-  logic [RP_ADDR_W-1:0]         table_addr_q;
-  logic [       EW-1:0]         digit_done_q;  // bconv count of the BOP_DIGIT two before
-  logic                         digit_any_q;
-  logic [       EW-1:0]         digit_last_q;  // bconv count of the last BOP_DIGIT
-  logic                         digit_seen_q;
-
-  // the group and its digit a
-  logic [       LW-1:0]         group_first_q;
-  logic [       LW-1:0]         group_size_q;
-  logic [       EW-1:0]         group_base_q;
-  logic                         group_first_one_q;
-  logic                         group_last_q;
-  logic [       LW-1:0]         member_q;
-  logic [       LW-1:0]         member_first_q;
-  logic [       RW-1:0]         member_rows_q;  // R + a (l + k) limbs, plus the limb
-  logic [       EW-1:0]         member_wait_q;
-
-  // limb position in stream order
-  logic [       LW-1:0]         position_q;
-  logic [       LW-1:0]         limb_q;
-  logic [       LW-1:0]         prime_q;
-  logic [       RW-1:0]         limb_rows_q;
-  logic                         p_limb_q;
-  logic                         positions_done_q;
-
-  // counts that later waits name
-  logic [       EW-1:0]         ip_p_last_q;  // BOP_IP of position k - 1, last group
-  logic [       EW-1:0]         ip_q_first_q;  // BOP_IP of position k, last group
-  logic [       EW-1:0]         ip_wait_q;  // BOP_IP of Q limb i, last group
-  logic [          1:0][EW-1:0] zintt_done_q;
-  logic [          1:0][EW-1:0] ext_done_q;
-
-  assign eval_input = job_q.automorphism || job_q.eval;
+  // hoist: alpha for the raised handle once the record has passed
+  assign raised_o.valid = setup_ready && job_q.hoist;
+  assign raised_o.ctx   = job_q.ctx;
+  assign raised_o.alpha = par.alpha;
 
   // ---------------------------------------------------------------------------
-  // Loop bounds and the next state
+  // Loop registers
   // ---------------------------------------------------------------------------
 
-  logic     [LW-1:0] inner_count;
-  logic     [   1:0] outer_count;
-  logic              own_copied;
-  logic              advance;
-  logic              inner_last;
+  rp_cmd_ksw_loop_t  loop;
   logic              loop_last;
+  logic              member_last;
+  logic              copy_last;
+  logic              raise_last;
+  logic              position_last;
+  logic              positions_done;
+  logic              group_last;
+  logic              moddown_here;
+  logic              own_copied;
+  logic     [LW-1:0] group_size;
+  logic     [EW-1:0] key_count;
   rp_unit_e          unit;
   logic              emitting;
   logic              fire;
+  logic              advance;
   logic              done;
 
-  always_comb begin
-    inner_count = job_q.level;
-    outer_count = 2'd2;
-    unique case (state_q)
-      KSW_AUTO_NTT, KSW_AUTO: outer_count = job_q.polys;
-      KSW_INTT: outer_count = 2'd1;
-      KSW_ZINTT: inner_count = job_q.p_count;
-      KSW_EXT: inner_count = LW'(1);
-      default: ;
-    endcase
-    inner_last = (inner_q + LW'(1)) == inner_count;
-    loop_last  = inner_last && ((outer_q + 2'd1) == outer_count);
+  rp_cmd_ksw_loop u_loop (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .step_i          (state_q),
+      .fire_i          (fire),
+      .advance_i       (advance),
+      .unit_i          (unit),
+      .job_i           (job_q),
+      .par_i           (par),
+      .loop_o          (loop),
+      .loop_last_o     (loop_last),
+      .member_last_o   (member_last),
+      .copy_last_o     (copy_last),
+      .raise_last_o    (raise_last),
+      .position_last_o (position_last),
+      .positions_done_o(positions_done),
+      .group_last_o    (group_last),
+      .moddown_here_o  (moddown_here),
+      .own_copied_o    (own_copied),
+      .group_size_o    (group_size),
+      .key_count_o     (key_count)
+  );
 
+  // ---------------------------------------------------------------------------
+  // Unit of the step
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
     unique case (state_q)
       KSW_KEY: unit = UNIT_DMA_KEY;
       KSW_PRNG: unit = UNIT_PRNG;
-      KSW_AUTO: unit = UNIT_AUTO;
+      KSW_AUTO, KSW_RING: unit = UNIT_AUTO;
       KSW_CSR: unit = UNIT_CSR;
       KSW_DNOP, KSW_DIGIT, KSW_KNOP, KSW_PNOP, KSW_IP, KSW_EXT: unit = UNIT_BCONV;
-      KSW_AUTO_NTT, KSW_INTT, KSW_COPY, KSW_LIMB, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT: unit = UNIT_LANE;
+      KSW_AUTO_NTT, KSW_INTT, KSW_COPY, KSW_LIMB, KSW_RAISE, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT:
+      unit = UNIT_LANE;
       default: unit = UNIT_NONE;
     endcase
-    // the copies of an evaluation input were emitted with the digits
+    // the own limbs of an evaluation input were copied with the digits
     if (own_copied) unit = UNIT_NONE;
     emitting = (unit != UNIT_NONE);
   end
 
   assign fire    = emitting && push_ready_i[unit];
   assign advance = fire || own_copied;
-  assign done = fire && loop_last &&
-                (((state_q == KSW_FUSED) && !(job_q.automorphism && !job_q.eval)) ||
-                 (state_q == KSW_OUT));
-
-  // values of the limb position after this one
-  logic          position_last;
-  logic [LW-1:0] next_limb;
-  logic [LW-1:0] next_prime;
-  logic [RW-1:0] next_limb_rows;
-  logic          next_p_limb;
-
-  always_comb begin
-    position_last = (position_q + LW'(1)) == par.limbs;
-    if ((position_q + LW'(1)) == job_q.p_count) begin
-      next_limb      = '0;
-      next_prime     = '0;
-      next_limb_rows = '0;
-      next_p_limb    = 1'b0;
-    end else begin
-      next_limb      = limb_q + LW'(1);
-      next_prime     = prime_q + LW'(1);
-      next_limb_rows = limb_rows_q + par.limb_rows;
-      next_p_limb    = p_limb_q;
-    end
-  end
-
-  // group size and the moddown position
-  logic [LW-1:0] digits_left;
-  logic          member_in_digit;
-  logic [LW-1:0] digit_size;
-  logic          digit_final;
-  logic [   8:0] slot_sum;
-
-  assign digits_left = par.digits - digit_index_q;
-  assign digit_size = (digit_left_q < par.alpha) ? digit_left_q : par.alpha;
-  assign digit_final = (digit_index_q + LW'(1)) == par.digits;
-  assign member_in_digit = !p_limb_q && (limb_q >= member_first_q) &&
-                           ({1'b0, limb_q} < ({1'b0, member_first_q} + {1'b0, par.alpha}));
-  assign slot_sum = slot_q + 9'(group_size_q);
-  assign own_copied = (state_q == KSW_LIMB) && member_in_digit && eval_input;
-
-  // copies of the own limbs of the group's digits, evaluation input
-  logic [LW-1:0] copy_member_q;
-  logic [LW-1:0] copy_first_q;  // first prime of the member digit
-  logic [LW-1:0] copy_index_q;  // limb of x
-  logic [RW-1:0] copy_src_q;
-  logic [RW-1:0] copy_dst_q;
-  logic [RW-1:0] copy_base_q;  // R + a (l + k) limbs
-  logic [EW-1:0] copy_wait_q;
-  logic [LW-1:0] copy_left;
-  logic [LW-1:0] copy_size;
-  logic          copy_member_last;
-  logic          copy_last;
-
-  assign copy_left        = job_q.level - copy_first_q;
-  assign copy_size        = (copy_left < par.alpha) ? copy_left : par.alpha;
-  assign copy_member_last = (copy_index_q + LW'(1)) == (copy_first_q + copy_size);
-  assign copy_last        = copy_member_last && ((copy_member_q + LW'(1)) == group_size_q);
+  assign done = (fire && state_q == KSW_RAISE && raise_last && member_last) ||
+                (fire && loop_last && (((state_q == KSW_FUSED) && !par.out) || (state_q == KSW_OUT)));
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
+
+  // first step of a limb position: ksw the transforms of its raised limbs,
+  // hrot the permutations into the ring, or with k = 1 the key waits
+  rp_cmd_ksw_step_e position_step;
+
+  always_comb begin
+    if (!job_q.hrot) begin
+      position_step = KSW_LIMB;
+    end else begin
+      position_step = par.ring ? KSW_RING : KSW_KNOP;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,7 +172,7 @@ module rp_cmd_ksw
         end
         KSW_SETUP: begin
           if (setup_ready) begin
-            state_q <= KSW_KEY;
+            state_q <= job_q.hoist ? KSW_GROUP : KSW_KEY;
           end else if (!setup_busy) begin
             state_q <= KSW_IDLE;
           end
@@ -253,10 +182,10 @@ module rp_cmd_ksw
         end
         KSW_PRNG: begin
           if (fire) begin
-            if (job_q.automorphism) begin
+            if (job_q.automorphism || par.others) begin
               state_q <= job_q.eval ? KSW_AUTO : KSW_AUTO_NTT;
             end else begin
-              state_q <= job_q.eval ? KSW_INTT : KSW_GROUP;
+              state_q <= (job_q.eval && !job_q.hrot) ? KSW_INTT : KSW_GROUP;
             end
           end
         end
@@ -264,13 +193,25 @@ module rp_cmd_ksw
           if (fire) state_q <= KSW_AUTO;
         end
         KSW_AUTO: begin
-          if (fire) state_q <= loop_last ? KSW_INTT : (job_q.eval ? KSW_AUTO : KSW_AUTO_NTT);
+          if (fire) begin
+            if (loop_last) begin
+              state_q <= job_q.hrot ? KSW_GROUP : KSW_INTT;
+            end else begin
+              state_q <= job_q.eval ? KSW_AUTO : KSW_AUTO_NTT;
+            end
+          end
         end
         KSW_INTT: begin
-          if (fire && loop_last) state_q <= KSW_GROUP;
+          if (fire && loop_last) state_q <= job_q.hoist ? KSW_CSR : KSW_GROUP;
         end
         KSW_GROUP: begin
-          state_q <= KSW_CSR;
+          if (job_q.hrot) begin
+            state_q <= position_step;
+          end else if (job_q.hoist && job_q.eval) begin
+            state_q <= KSW_COPY;
+          end else begin
+            state_q <= KSW_CSR;
+          end
         end
         KSW_CSR: begin
           if (fire) state_q <= KSW_DNOP;
@@ -280,18 +221,26 @@ module rp_cmd_ksw
         end
         KSW_DIGIT: begin
           if (fire) begin
-            if ((member_q + LW'(1)) != group_size_q) begin
+            if (!member_last) begin
               state_q <= KSW_CSR;
+            end else if (job_q.hoist) begin
+              state_q <= KSW_RAISE;
             end else begin
-              state_q <= eval_input ? KSW_COPY : KSW_LIMB;
+              state_q <= par.eval_flow ? KSW_COPY : KSW_LIMB;
             end
           end
         end
         KSW_COPY: begin
-          if (fire && copy_last) state_q <= KSW_LIMB;
+          if (fire && copy_last) state_q <= job_q.hoist ? KSW_INTT : KSW_LIMB;
         end
         KSW_LIMB: begin
-          if (advance && (member_q + LW'(1)) == group_size_q) state_q <= KSW_KNOP;
+          if (advance && member_last) state_q <= KSW_KNOP;
+        end
+        KSW_RAISE: begin
+          if (done) state_q <= start_i ? KSW_SETUP : KSW_IDLE;
+        end
+        KSW_RING: begin
+          if (fire && member_last) state_q <= KSW_KNOP;
         end
         KSW_KNOP: begin
           if (fire) state_q <= KSW_PNOP;
@@ -301,12 +250,12 @@ module rp_cmd_ksw
         end
         KSW_IP: begin
           if (fire) begin
-            if (group_last_q && position_q == (job_q.p_count + LW'(par.moddown_late))) begin
+            if (moddown_here) begin
               state_q <= KSW_ZINTT;
             end else if (!position_last) begin
-              state_q <= KSW_LIMB;
+              state_q <= position_step;
             end else begin
-              state_q <= group_last_q ? KSW_FIX : KSW_GROUP;
+              state_q <= group_last ? KSW_FIX : KSW_GROUP;
             end
           end
         end
@@ -315,7 +264,7 @@ module rp_cmd_ksw
         end
         KSW_EXT: begin
           if (fire && loop_last) begin
-            state_q <= !positions_done_q ? KSW_LIMB : KSW_FIX;
+            state_q <= !positions_done ? position_step : KSW_FIX;
           end
         end
         KSW_FIX: begin
@@ -337,227 +286,15 @@ module rp_cmd_ksw
     end
   end
 
-  // Wait of the fused step and of the inverse transforms of the accumulators:
-  // the BOP_IP of Q limb i. Positions k + i are three bconv micro-operations
-  // apart, five across the moddown pass that follows position k + e.
-  logic [EW-1:0] ip_wait_next;
-
-  assign ip_wait_next = inner_last ? ip_q_first_q :
-                        ip_wait_q + ((inner_q == LW'(par.moddown_late)) ? EW'(5) : EW'(3));
-
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
-    end
-
-    // counts of the command
-    if (state_q == KSW_SETUP) begin
-      lane_count_q      <= '0;
-      bconv_count_q     <= '0;
-      auto_count_q      <= '0;
-      csr_count_q       <= '0;
-      key_count_q       <= '0;
-      slot_q            <= '0;
-      outer_q           <= '0;
-      inner_q           <= '0;
-      inner_rows_q      <= '0;
-      digit_index_q     <= '0;
-      digit_first_q     <= '0;
-      digit_any_q       <= 1'b0;
-      digit_seen_q      <= 1'b0;
-      group_first_one_q <= 1'b1;
-    end else if (fire) begin
-      if (unit == UNIT_LANE) lane_count_q <= lane_count_q + EW'(1);
-      if (unit == UNIT_BCONV) bconv_count_q <= bconv_count_q + EW'(1);
-      if (unit == UNIT_AUTO) auto_count_q <= auto_count_q + EW'(1);
-      if (unit == UNIT_CSR) csr_count_q <= csr_count_q + EW'(1);
-    end
-
-    // the (outer, inner) loops; the transform into X does not advance it
-    if (fire && state_q inside {KSW_AUTO, KSW_INTT, KSW_ZINTT, KSW_EXT, KSW_FIX, KSW_FUSED, KSW_OUT}) begin
-      if (!inner_last) begin
-        inner_q      <= inner_q + LW'(1);
-        inner_rows_q <= inner_rows_q + par.limb_rows;
-      end else begin
-        inner_q      <= '0;
-        inner_rows_q <= '0;
-        outer_q      <= loop_last ? 2'd0 : outer_q + 2'd1;
-      end
-    end
-
-    unique case (state_q)
-      KSW_KEY: begin
-        digit_left_q <= job_q.level;
-        digit_src_q  <= eval_input ? par.row_x : par.row_last;
-        table_addr_q <= par.table_addr;
-      end
-
-      KSW_GROUP: begin
-        copy_member_q <= '0;
-        copy_first_q  <= digit_first_q;
-        copy_index_q  <= digit_first_q;
-        copy_src_q    <= par.row_last + (digit_src_q - par.row_x);
-        copy_dst_q    <= par.row_r + (digit_src_q - par.row_x);
-        copy_base_q   <= par.row_r;
-        copy_wait_q   <= bconv_count_q + EW'(2);
-        group_first_q <= digit_first_q;
-        group_size_q  <= (digits_left < par.group) ? digits_left : par.group;
-        group_last_q  <= digits_left <= par.group;
-        group_base_q  <= bconv_count_q;
-        member_q      <= '0;
-        member_rows_q <= par.row_r;
-      end
-
-      KSW_DIGIT: begin
-        if (fire) begin
-          digit_index_q <= digit_index_q + LW'(1);
-          digit_first_q <= digit_first_q + par.alpha;
-          digit_left_q  <= digit_left_q - digit_size;
-          digit_src_q   <= digit_src_q + par.alpha_rows;
-          table_addr_q  <= table_addr_q + RP_ADDR_W'(par.table_stride);
-          digit_done_q  <= digit_last_q;
-          digit_any_q   <= digit_seen_q;
-          digit_last_q  <= bconv_count_q + EW'(1);
-          digit_seen_q  <= 1'b1;
-          if ((member_q + LW'(1)) == group_size_q) begin
-            // first position: P prime 0, natural limb l
-            position_q       <= '0;
-            limb_q           <= job_q.level;
-            prime_q          <= job_q.q_count;
-            limb_rows_q      <= par.level_rows;
-            p_limb_q         <= 1'b1;
-            positions_done_q <= 1'b0;
-            member_q         <= '0;
-            member_first_q   <= group_first_q;
-            member_rows_q    <= par.row_r + par.level_rows;
-            member_wait_q    <= group_base_q + EW'(2);
-          end else begin
-            member_q      <= member_q + LW'(1);
-            member_rows_q <= member_rows_q + par.raised_rows;
-          end
-        end
-      end
-
-      KSW_LIMB: begin
-        if (advance) begin
-          member_q       <= member_q + LW'(1);
-          member_first_q <= member_first_q + par.alpha;
-          member_rows_q  <= member_rows_q + par.raised_rows;
-          member_wait_q  <= member_wait_q + EW'(2);
-        end
-      end
-
-      KSW_IP: begin
-        if (fire) begin
-          key_count_q <= key_count_q + EW'(group_size_q);
-          slot_q      <= (slot_sum >= 9'(job_q.window)) ? slot_sum - 9'(job_q.window) : slot_sum;
-          if (group_last_q && (position_q + LW'(1)) == job_q.p_count) begin
-            ip_p_last_q <= bconv_count_q + EW'(1);
-          end
-          if (group_last_q && position_q == job_q.p_count) begin
-            ip_q_first_q <= bconv_count_q + EW'(1);
-          end
-          position_q       <= position_q + LW'(1);
-          limb_q           <= next_limb;
-          prime_q          <= next_prime;
-          limb_rows_q      <= next_limb_rows;
-          p_limb_q         <= next_p_limb;
-          positions_done_q <= position_last;
-          member_q         <= '0;
-          member_first_q   <= group_first_q;
-          member_rows_q    <= par.row_r + next_limb_rows;
-          member_wait_q    <= group_base_q + EW'(2);
-          if (position_last) begin
-            group_first_one_q <= 1'b0;
-          end
-        end
-      end
-
-      KSW_COPY: begin
-        if (fire) begin
-          if (!copy_member_last) begin
-            copy_index_q <= copy_index_q + LW'(1);
-            copy_src_q   <= copy_src_q + par.limb_rows;
-            copy_dst_q   <= copy_dst_q + par.limb_rows;
-          end else begin
-            copy_member_q <= copy_member_q + LW'(1);
-            copy_first_q  <= copy_first_q + par.alpha;
-            copy_index_q  <= copy_first_q + par.alpha;
-            copy_src_q    <= copy_src_q + par.limb_rows;
-            copy_dst_q    <= copy_base_q + par.raised_rows + copy_src_q + par.limb_rows - par.row_last;
-            copy_base_q   <= copy_base_q + par.raised_rows;
-            copy_wait_q   <= copy_wait_q + EW'(2);
-          end
-        end
-      end
-
-      KSW_ZINTT: begin
-        if (fire && inner_last) zintt_done_q[outer_q[0]] <= lane_count_q + EW'(1);
-      end
-
-      KSW_EXT: begin
-        if (fire) ext_done_q[outer_q[0]] <= bconv_count_q + EW'(1);
-        ip_wait_q <= ip_q_first_q;
-      end
-
-      KSW_FIX, KSW_FUSED: begin
-        if (fire) begin
-          ip_wait_q <= ip_wait_next;
-        end
-      end
-
-      default: ;
-    endcase
-
-    // the group that ends with its last position enters the fix-up with
-    // the wait of Q limb 0
-    if (state_q == KSW_IP && fire && position_last) begin
-      ip_wait_q <= (group_last_q && position_q == job_q.p_count) ? bconv_count_q + EW'(1) :
-                   ip_q_first_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Micro-operation
   // ---------------------------------------------------------------------------
-
-  rp_cmd_ksw_loop_t loop;
-
-  always_comb begin
-    loop                 = '0;
-    loop.step            = state_q;
-    loop.outer           = outer_q;
-    loop.inner           = inner_q;
-    loop.inner_rows      = inner_rows_q;
-    loop.lane_count      = lane_count_q;
-    loop.auto_count      = auto_count_q;
-    loop.csr_count       = csr_count_q;
-    loop.key_count       = key_count_q;
-    loop.slot            = slot_q[7:0];
-    loop.digit_first     = digit_first_q;
-    loop.digit_size      = digit_size;
-    loop.digit_final     = digit_final;
-    loop.digit_src       = digit_src_q;
-    loop.table_addr      = table_addr_q;
-    loop.digit_done      = digit_done_q;
-    loop.digit_any       = digit_any_q;
-    loop.digit_slot      = digit_index_q[0];
-    loop.group_size      = group_size_q;
-    loop.group_first     = group_first_one_q;
-    loop.member_rows     = member_rows_q;
-    loop.member_wait     = member_wait_q;
-    loop.member_in_digit = member_in_digit;
-    loop.copy_prime      = copy_index_q;
-    loop.copy_src        = copy_src_q;
-    loop.copy_dst        = copy_dst_q;
-    loop.copy_wait       = copy_wait_q;
-    loop.prime           = prime_q;
-    loop.limb_rows       = limb_rows_q;
-    loop.ip_p_last       = ip_p_last_q;
-    loop.ip_wait         = ip_wait_q;
-    loop.zintt_done      = zintt_done_q;
-    loop.ext_done        = ext_done_q;
-  end
 
   rp_cmd_ksw_uop u_uop (
       .clk_i   (clk_i),
@@ -595,11 +332,11 @@ module rp_cmd_ksw
                  job_i.polys != '0));
   group_fits_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == KSW_IP) |-> (group_size_q != '0 && 9'(group_size_q) <= 9'(job_q.window) &&
-                             slot_q < 9'(job_q.window)));
+    (state_q == KSW_IP) |-> (group_size != '0 && 9'(group_size) <= 9'(job_q.window) &&
+                             9'(loop.slot) < 9'(job_q.window)));
   digits_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == KSW_DIGIT) |-> (digit_index_q < par.digits && digit_size != '0));
+    (state_q == KSW_DIGIT) |-> (!job_q.hrot && loop.digit_size != '0));
   setup_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(setup_ready && setup_fail));
   ready_in_setup :
@@ -609,7 +346,32 @@ module rp_cmd_ksw
     (fire && (unit == UNIT_DMA_KEY || unit == UNIT_PRNG)) |->
       (par.events != '0 && hdr_o.wait_unit == UNIT_NONE));
   all_events_waited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> (key_count_q == par.events));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done |-> (key_count == (job_q.hoist ? '0 : par.events)));
+  hoist_raises_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && job_q.hoist) |->
+      (unit inside {UNIT_LANE, UNIT_CSR, UNIT_BCONV} &&
+       (unit != UNIT_BCONV || bconv_o.op inside {BOP_NOP, BOP_DIGIT}) &&
+       (unit != UNIT_LANE || lane_o.op inside {LOP_NTT, LOP_INTT, LOP_COPY})));
+  hrot_reads_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && job_q.hrot) |->
+      (unit != UNIT_CSR && (unit != UNIT_BCONV || bconv_o.op inside {BOP_NOP, BOP_IP, BOP_EXT_PQ}) &&
+       (unit != UNIT_AUTO || par.ring) && (unit != UNIT_LANE || lane_o.op != LOP_COPY)));
+  raised_after_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    raised_o.valid |-> (state_q == KSW_SETUP && par.alpha != '0));
+  ring_waits_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == KSW_RING) |->
+      (loop.ring_reused ? (hdr_o.wait_unit == UNIT_BCONV && hdr_o.wait_count == loop.ring_reader) :
+                          hdr_o.wait_unit == UNIT_NONE));
+  ip_reads_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == KSW_IP && par.ring) |->
+      (hdr_o.wait_unit == UNIT_AUTO && hdr_o.wait_count == loop.auto_count &&
+       bconv_o.src_step == par.limb_rows));
 `endif
 
 endmodule

@@ -30,7 +30,7 @@ module rp_cmd_ksw_setup
   localparam int unsigned PW = 16;  // products
   localparam int unsigned PRODUCTS = 5;
   localparam int unsigned LOG_WORD = rp_clog2(CFG.word_bits / 8);
-  localparam int unsigned PREP_CYCLES = 10;
+  localparam int unsigned PREP_CYCLES = 12;
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -46,7 +46,7 @@ module rp_cmd_ksw_setup
   localparam int unsigned PROD_S = 0;  // alpha' (L + k - alpha'), the digit stride
   localparam int unsigned PROD_FULL = 1;  // alpha (l + k - alpha)
   localparam int unsigned PROD_LAST = 2;  // size (l + k - size) of the last digit
-  localparam int unsigned PROD_RAISED = 3;  // g (l + k)
+  localparam int unsigned PROD_RAISED = 3;  // g (l + k); hrot: g' (l + k)
   localparam int unsigned PROD_EVENTS = 4;  // d (l + k)
 
   setup_e                                 state_q;
@@ -121,11 +121,12 @@ module rp_cmd_ksw_setup
     window_need  = (job_q.group < digits_q) ? job_q.group : digits_q;
     check_failed = 1'b1;
     check_detail = INV_DNUM;
-    if (malformed || dnum_found_q != dnum_q || dnum_q != job_q.dnum) begin
+    if (malformed || dnum_found_q != dnum_q || dnum_q != job_q.dnum ||
+        (job_q.hrot && alpha_q != job_q.raised_alpha)) begin
       check_detail = INV_DNUM;
     end else if (job_q.level > key_level_q) begin
       check_detail = INV_LEVEL;
-    end else if (job_q.window < window_need) begin
+    end else if (!job_q.hoist && job_q.window < window_need) begin
       check_detail = INV_WINDOW;
     end else begin
       check_failed = 1'b0;
@@ -228,7 +229,7 @@ module rp_cmd_ksw_setup
       factor_q[PROD_FULL]       <= PW'(limbs_q - alpha_q);
       multiplier_q[PROD_LAST]   <= last_size;
       factor_q[PROD_LAST]       <= PW'(limbs_q - last_size);
-      multiplier_q[PROD_RAISED] <= job_q.group;
+      multiplier_q[PROD_RAISED] <= (job_q.hrot && digits_now < job_q.group) ? digits_now : job_q.group;
       factor_q[PROD_RAISED]     <= PW'(limbs_q);
       multiplier_q[PROD_EVENTS] <= digits_now;
       factor_q[PROD_EVENTS]     <= PW'(limbs_q);
@@ -246,8 +247,16 @@ module rp_cmd_ksw_setup
   // Program values
   // ---------------------------------------------------------------------------
 
-  // Each row base adds one region to the one before it. The chain settles
-  // within the ten cycles of the step, one adder per register.
+  // Each row base adds one region to the one before it. The longest chain,
+  // the ksw layout, settles in nine of the twelve cycles of the step, one
+  // adder per register, and the sequencer takes its first values in the
+  // last cycle.
+  logic ring;
+  logic others;
+
+  assign ring   = job_q.hrot && (job_q.auto_k != 17'd1);
+  assign others = ring && (job_q.polys >= 2'd2);
+
   always_ff @(posedge clk_i) begin
     if (state_q == SETUP_PREPARE) begin
       logic [3:0]    shift;
@@ -261,7 +270,7 @@ module rp_cmd_ksw_setup
       par_q.seed <= seed_q;
       par_q.key_level <= key_level_q;
       par_q.digits <= digits_q;
-      par_q.group <= (job_q.group < digits_q) ? job_q.group : digits_q;
+      par_q.group <= (job_q.hoist || digits_q < job_q.group) ? digits_q : job_q.group;
       par_q.limbs <= limbs_q;
       par_q.moddown_late <= job_q.level >= LW'(2);
       par_q.events <= RP_EVT_W'(product_q[PROD_EVENTS]);
@@ -271,26 +280,37 @@ module rp_cmd_ksw_setup
       par_q.words_full <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_FULL]);
       par_q.words_last <= RP_TBL_IDX_W'(limbs_q) + RP_TBL_IDX_W'(product_q[PROD_LAST]);
       par_q.alpha <= alpha_q;
+      // the copies of a hoist precede its inverse transforms
       par_q.intt_base    <= (job_q.automorphism && !job_q.eval) ?
           RP_EVT_W'(job_q.level) + ((job_q.polys >= 2'd2) ? RP_EVT_W'(job_q.level) : '0) +
-          ((job_q.polys == 2'd3) ? RP_EVT_W'(job_q.level) : '0) : '0;
+          ((job_q.polys == 2'd3) ? RP_EVT_W'(job_q.level) : '0) :
+          ((job_q.hoist && job_q.eval) ? RP_EVT_W'(job_q.level) : '0);
+      par_q.eval_flow <= job_q.automorphism || job_q.eval || others;
+      par_q.others <= others;
+      par_q.ring <= ring;
+      par_q.out <= (job_q.automorphism || others) && !job_q.eval;
 
       par_q.limb_rows <= RP_ROW_W'(1) << shift;
       par_q.level_rows <= RP_ROW_W'(job_q.level) << shift;
       par_q.p_rows <= RP_ROW_W'(job_q.p_count) << shift;
       par_q.raised_rows <= RP_ROW_W'(limbs_q) << shift;
       par_q.alpha_rows <= RP_ROW_W'(alpha_q) << shift;
+      par_q.group_rows <= RP_ROW_W'(product_q[PROD_RAISED]) << shift;
+      par_q.ring_rows <= RP_ROW_W'(job_q.group) << shift;
+      par_q.others_rows  <= (job_q.polys == 2'd3) ? (par_q.level_rows << 1) :
+                            ((job_q.polys == 2'd2) ? par_q.level_rows : '0);
 
-      par_q.row_x <= job_q.origin[OPD_B];
-      par_q.row_r <= par_q.row_x + par_q.level_rows;
-      par_q.row_a <= par_q.row_r + (RP_ROW_W'(product_q[PROD_RAISED]) << shift);
+      // ksw and auto: X R A W Z Y; hrot: ring A W Z Y X; hoist: X, with R in r
+      par_q.row_x <= job_q.hrot ? par_q.row_y + par_q.others_rows : job_q.origin[OPD_B];
+      par_q.row_r <= job_q.hoist ? job_q.origin[OPD_D] :
+                     (job_q.hrot ? job_q.origin[OPD_B] : par_q.row_x + par_q.level_rows);
+      par_q.row_a <= par_q.row_r + (job_q.hrot ? (par_q.ring_rows << 1) : par_q.group_rows);
       par_q.row_w <= par_q.row_a + (par_q.raised_rows << 1);
       par_q.row_w2 <= par_q.row_w + (RP_ROW_W'(job_q.window) << shift);
       par_q.row_z <= par_q.row_w2 + (RP_ROW_W'(job_q.window) << shift);
       par_q.row_y <= par_q.row_z + (par_q.p_rows << 1);
-      par_q.row_s <= job_q.automorphism ? par_q.row_y : job_q.origin[OPD_A];
-      par_q.row_last     <= par_q.row_s + ((job_q.polys == 2'd3) ? (par_q.level_rows << 1) :
-                                           ((job_q.polys == 2'd2) ? par_q.level_rows : '0));
+      par_q.row_s <= (job_q.automorphism || others) ? par_q.row_y : job_q.origin[OPD_A];
+      par_q.row_last <= (job_q.automorphism ? par_q.row_y : job_q.origin[OPD_A]) + par_q.others_rows;
     end
   end
 
@@ -321,9 +341,12 @@ module rp_cmd_ksw_setup
     (state_q == SETUP_COUNT && !malformed) |-> (32'(count_q) <= CFG.limbs_max));
   group_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ready_o |-> (par_q.group != '0 && 32'(job_q.group) <= rp_group_max(
+    ready_o |-> (par_q.group != '0 && (job_q.hoist || 32'(job_q.group) <= rp_group_max(
       CFG
-  )));
+  ))));
+  one_program :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> !(job_i.hoist && job_i.hrot) && !((job_i.hoist || job_i.hrot) && job_i.automorphism));
 `endif
 
 endmodule

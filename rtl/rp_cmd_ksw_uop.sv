@@ -28,9 +28,9 @@ module rp_cmd_ksw_uop
   localparam int unsigned EW = RP_EVT_W;
   localparam int unsigned RW = RP_ROW_W;
 
-  logic eval_input;  // x in the evaluation domain
+  logic eval_input;  // the halves in the evaluation domain
 
-  assign eval_input = job_i.automorphism || job_i.eval;
+  assign eval_input = par_i.eval_flow;
 
   function automatic logic [RW-1:0] poly_rows(logic [1:0] index, logic [RW-1:0] stride);
     unique case (index)
@@ -100,7 +100,7 @@ module rp_cmd_ksw_uop
           wait_count = loop_i.copy_wait;
         end
       end
-      KSW_LIMB: begin
+      KSW_LIMB, KSW_RAISE: begin
         if (!loop_i.member_in_digit || !loop_i.group_first) begin
           wait_unit  = UNIT_BCONV;
           wait_count = loop_i.member_wait;
@@ -114,9 +114,21 @@ module rp_cmd_ksw_uop
         wait_unit  = UNIT_PRNG;
         wait_count = loop_i.key_count + EW'(loop_i.group_size);
       end
+      KSW_RING: begin
+        if (loop_i.ring_reused) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.ring_reader;
+        end
+      end
+      // hrot with k = 1 reads r as it is
       KSW_IP: begin
-        wait_unit  = UNIT_LANE;
-        wait_count = loop_i.lane_count;
+        if (!job_i.hrot) begin
+          wait_unit  = UNIT_LANE;
+          wait_count = loop_i.lane_count;
+        end else if (par_i.ring) begin
+          wait_unit  = UNIT_AUTO;
+          wait_count = loop_i.auto_count;
+        end
       end
       KSW_ZINTT: begin
         wait_unit  = UNIT_BCONV;
@@ -182,7 +194,7 @@ module rp_cmd_ksw_uop
         lane_o.src_a = loop_i.copy_src;
         lane_o.dst   = loop_i.copy_dst;
       end
-      KSW_LIMB: begin
+      KSW_LIMB, KSW_RAISE: begin
         lane_o.prime = RP_PRIME_W'(loop_i.prime);
         lane_o.op = LOP_NTT;
         lane_o.src_a = loop_i.member_in_digit ? par_i.row_last + loop_i.limb_rows : loop_i.member_rows;
@@ -233,8 +245,8 @@ module rp_cmd_ksw_uop
         bconv_o.partial  = !loop_i.group_first;
         bconv_o.window   = job_i.window;
         bconv_o.slot     = loop_i.slot;
-        bconv_o.src_row  = par_i.row_r + loop_i.limb_rows;
-        bconv_o.src_step = par_i.raised_rows;
+        bconv_o.src_row  = loop_i.ip_src;
+        bconv_o.src_step = loop_i.ip_step;
         bconv_o.aux_row  = par_i.row_w;
         bconv_o.aux2_row = par_i.row_w2;
         bconv_o.dst_row  = par_i.row_a + loop_i.limb_rows;
@@ -278,9 +290,14 @@ module rp_cmd_ksw_uop
     auto_o.hdr = hdr;
     auto_o.log_n = job_i.log_n;
     auto_o.k = job_i.auto_k;
-    auto_o.src_row = job_i.eval ? job_i.origin[OPD_A] + poly_level + loop_i.inner_rows :
-                                  par_i.row_x + loop_i.inner_rows;
-    auto_o.dst_row = par_i.row_y + poly_level + loop_i.inner_rows;
+    if (loop_i.step == KSW_RING) begin
+      auto_o.src_row = loop_i.member_rows;
+      auto_o.dst_row = loop_i.ring_dst;
+    end else begin
+      auto_o.src_row = job_i.eval ? job_i.origin[OPD_A] + poly_level + loop_i.inner_rows :
+                                    par_i.row_x + loop_i.inner_rows;
+      auto_o.dst_row = par_i.row_y + poly_level + loop_i.inner_rows;
+    end
   end
 
   assign hdr_o = hdr;
@@ -346,6 +363,16 @@ module rp_cmd_ksw_uop
        8'(stream_o.group) <= stream_o.window && stream_o.level <= stream_o.key_level));
   exponent_odd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unit_i == UNIT_AUTO |-> auto_o.k[0]);
+  ring_not_identity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_AUTO && loop_i.step == KSW_RING) |-> (job_i.hrot && auto_o.k != 17'd1));
+  hoist_no_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_i.hoist |-> !(unit_i inside {UNIT_DMA_KEY, UNIT_PRNG, UNIT_AUTO}) &&
+                    !(unit_i == UNIT_BCONV && bconv_o.op inside {BOP_IP, BOP_EXT_PQ}));
+  hrot_no_digit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_i.hrot |-> (unit_i != UNIT_CSR && !(unit_i == UNIT_BCONV && bconv_o.op == BOP_DIGIT)));
 `endif
 
 endmodule

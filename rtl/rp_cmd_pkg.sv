@@ -141,7 +141,7 @@ package rp_cmd_pkg;
     PROG_MODDOWN = 3'd2,
     PROG_RESCALE = 3'd3,
     PROG_TQSCALE = 3'd4,
-    PROG_KSW     = 3'd5   // ksw and auto, rp_cmd_ksw
+    PROG_KSW     = 3'd5   // ksw, auto, hoist and hrot, rp_cmd_ksw
   } rp_cmd_prog_e;
 
   // A conversion or key-switching job keeps src_a at OPD_A, the scratch
@@ -248,7 +248,9 @@ package rp_cmd_pkg;
     KSW_EXT,       // moddown extension of one half
     KSW_FIX,       // dst or accumulators into the domain of the fused step
     KSW_FUSED,     // (A - dst) P^-1, plus the input polynomial
-    KSW_OUT        // auto, coefficient input: dst back to the coefficient domain
+    KSW_OUT,       // auto, coefficient input: dst back to the coefficient domain
+    KSW_RING,      // hrot: permutation of one raised limb into its ring half
+    KSW_RAISE      // hoist: transform of one raised limb, digit by digit
   } rp_cmd_ksw_step_e;
 
   // Loop registers of the key-switching sequencer that its micro-operations read
@@ -281,6 +283,11 @@ package rp_cmd_pkg;
     logic [RP_EVT_W-1:0]       copy_wait;     // bconv count of the digit's BOP_DIGIT
     logic [RP_CMD_LEVEL_W-1:0] prime;
     logic [RP_ROW_W-1:0]       limb_rows;
+    logic [RP_ROW_W-1:0]       ring_dst;      // KSW_RING: slot of the member in its ring half
+    logic                      ring_reused;   // the half was read by an earlier BOP_IP
+    logic [RP_EVT_W-1:0]       ring_reader;   // bconv count of that BOP_IP
+    logic [RP_ROW_W-1:0]       ip_src;        // first raised limb of the position
+    logic [RP_ROW_W-1:0]       ip_step;       // rows from one digit's limb to the next
     logic [RP_EVT_W-1:0]       ip_p_last;     // BOP_IP of position k - 1, last group
     logic [RP_EVT_W-1:0]       ip_wait;       // BOP_IP of Q limb i, last group
     logic [1:0][RP_EVT_W-1:0]  zintt_done;
@@ -292,7 +299,7 @@ package rp_cmd_pkg;
     logic [255:0]              seed;          // regenerated half
     logic [RP_CMD_LEVEL_W-1:0] key_level;     // L
     logic [RP_CMD_LEVEL_W-1:0] digits;        // d, digits that start below l
-    logic [RP_CMD_LEVEL_W-1:0] group;         // g' = min(g, d)
+    logic [RP_CMD_LEVEL_W-1:0] group;         // g' = min(g, d); d for hoist
     logic [RP_CMD_LEVEL_W-1:0] limbs;         // l + k
     logic                      moddown_late;  // the moddown pass follows position k + 1, not k
     logic [RP_EVT_W-1:0]       events;        // d (l + k), events of each key stream
@@ -303,13 +310,20 @@ package rp_cmd_pkg;
     logic [RP_TBL_IDX_W-1:0]   words_last;    // words of the last digit
     logic [RP_CMD_LEVEL_W-1:0] alpha;
     logic [RP_EVT_W-1:0]       intt_base;     // lane events before the inverse transforms of x
+    logic                      eval_flow;     // inner products and ModDown run on evaluation-domain halves
+    logic                      others;        // hrot: permute the other polynomials into Y
+    logic                      ring;          // hrot: permute the raised limbs through the ring
+    logic                      out;           // dst back to the coefficient domain at the end
     logic [RP_ROW_W-1:0]       limb_rows;     // rows per limb
     logic [RP_ROW_W-1:0]       level_rows;    // l limbs
     logic [RP_ROW_W-1:0]       p_rows;        // k limbs
     logic [RP_ROW_W-1:0]       raised_rows;   // l + k limbs
     logic [RP_ROW_W-1:0]       alpha_rows;    // alpha limbs
+    logic [RP_ROW_W-1:0]       group_rows;    // g (l + k) limbs; hrot: g' (l + k), one group of r
+    logic [RP_ROW_W-1:0]       ring_rows;     // hrot: g limbs, one ring half
+    logic [RP_ROW_W-1:0]       others_rows;   // (c - 1) l limbs
     logic [RP_ROW_W-1:0]       row_x;         // scratch regions
-    logic [RP_ROW_W-1:0]       row_r;
+    logic [RP_ROW_W-1:0]       row_r;         // R; hoist: r; hrot: the ring
     logic [RP_ROW_W-1:0]       row_a;
     logic [RP_ROW_W-1:0]       row_w;
     logic [RP_ROW_W-1:0]       row_w2;
