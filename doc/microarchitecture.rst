@@ -481,6 +481,18 @@ that it waits for is pushed after the AUTOs that wait for it. Several hrot comma
 another in the expander, so every micro-operation of a later hrot enters each queue behind those of the earlier
 one.
 
+The figures at the target shape of the interface (N = 2^12, l = 6, k = 2, dnum 3, g = 3, w = 6, c = 2,
+evaluation-domain input, 200 cycles of memory latency, W64 full) are given in the following table, all measured
+by ``make test-hoist-w64-test_hoist_target``.
+
+=================================================== =============== ===========
+Figure                                              Result          Target
+=================================================== =============== ===========
+hoist and four hrot, hoist start to last retirement 63,512 cycles   75,878
+one hrot alone, start to retirement                 14,752 cycles   15,974
+four auto of the same shape, for comparison         77,188 cycles   none
+=================================================== =============== ===========
+
 Assertions check that the AUTOs of a ring half wait for exactly the BOP_IP two positions back, that each member
 lies inside its half, that hoist pushes no stream, AUTO, BOP_IP or EXT_PQ, that hrot pushes no CSR_DIGIT and no
 BOP_DIGIT, and that an hrot reads no digit of r beyond d.
