@@ -282,9 +282,8 @@ Code   Command     Action
 0x0E   modup       basis extension of ``src_a`` from Q to Q and P into ``dst``
 0x0F   moddown     round(x / P) of ``src_a`` from Q and P to Q into ``dst``
 0x10   fence       no later command issues until every earlier command has retired
-0x12   hoist       ModUp of the last polynomial of ``src_a`` into the raised handle ``dst`` (not yet built)
+0x12   hoist       ModUp of the last polynomial of ``src_a`` into the raised handle ``dst``
 0x13   hrot        X to X^k on ``src_a`` with the raised handle ``src_b``, then key switching, into ``dst``
-                   (not yet built)
 ====== =========== ===========================================================================================
 
 Handles
@@ -781,10 +780,6 @@ returned in the coefficient domain.
 
 Hoisted rotations
 =================
-
-hoist and hrot are specified in this section and are not yet built. Until they are, the block retires both
-opcodes as it retires any opcode that is not defined: INVALID with reason OPCODE, with no traffic, and no handle
-is changed.
 
 A run of rotations of one ciphertext can share the ModUp of its last polynomial. hoist splits the last
 polynomial of src_a into the key's digits, extends every digit to Q_l and P and transforms it, and keeps the

@@ -137,6 +137,14 @@ The measured figures are given in the following table, each with the make target
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,476 cycles on the RTL of this release, met by 1,492 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
+   * - hoist and four hrot with different keys (k = 5, 25, 125, 2N - 1), N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement
+     - 1.3 x (9,216 + 4 x 12,288), at most 75,878 cycles
+     - 63,512 cycles. Starts 15,482, 25,670, 25,677, 25,684 and 41,372, retirements 25,671, 41,373, 54,221, 67,086 and 78,994 (the four hrot retire about 12,850 cycles apart, the time of one streamed half on the key port). Busy counters of the run: lanes 37,248, butterflies 33,792, transform engine 36,474, element-wise 10,405, key port 52,652, conversion 39,945, automorphism 17,159, key generator 50,724. Four auto of the same shape take 77,188 cycles from the first start to the last retirement (no target)
+     - ``make perf-hoist-w64`` (``make test-hoist-w64-test_hoist_target``)
+   * - one hrot alone, same shape
+     - 1.3 x 12,288, at most 15,974 cycles
+     - 14,752 cycles from start to retirement
+     - ``make perf-hoist-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 24,564 cycles on the RTL of this release, missed by 4,596 (K21); 24,753 with three conversion buffers before the lane queues and the transform tile issue were merged, 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,643, element-wise 2,089, key port 23,162, conversion 10,944, key generator 22,537

@@ -168,8 +168,6 @@
 #define RP_OP_MODUP                     0x0Eu
 #define RP_OP_MODDOWN                   0x0Fu
 #define RP_OP_FENCE                     0x10u
-// hoist and hrot are specified (doc/interface.rst, Hoisted rotations) and not yet built:
-// the block retires both INVALID with reason OPCODE.
 #define RP_OP_HOIST                     0x12u
 #define RP_OP_HROT                      0x13u
 

@@ -52,9 +52,8 @@ and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21),
 bound on W64 layout (K39), and the time of CI (K26). Layout is made unit by unit and by repeated parts rather
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
 
-The hoisted rotations of the later work (commands `hoist` and `hrot`) are specified in `doc/interface.rst`
-with their design review rows H1 to H6 and their tests, and are not part of this release: the block retires
-both opcodes INVALID (OPCODE) (K40).
+Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
+the design review rows H1 to H6 of `doc/design_review.rst` and their tests.
 
 ## Features
 
@@ -71,6 +70,10 @@ The block runs every command on both builds:
   core stream in the W32 build;
 - `auto`: X to X^k on every polynomial as a gather in the evaluation domain, one row read and one row write
   per row through a butterfly network, followed by key switching;
+- `hoist` and `hrot`: hoisted rotations that share one ModUp, as a baby-step giant-step linear transform uses
+  them; hoist raises every digit of the last polynomial into a raised handle, and each hrot key-switches X to
+  X^k (k = 1 for a hoisted ksw) from it, permuting the raised limbs of one position at a time into a ring of
+  two positions on rp_auto, with several hrot on one raised handle in flight together;
 - eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
   (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
 - Montgomery lanes built from 16 x 16 partial products (each a multiply that synthesis maps), 12 stages deep,
@@ -132,7 +135,7 @@ them.
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
 | `make test-ksw-<build>`, `make test-auto-<build>` | the key-switching and automorphism tests of a layout-size build, against the model and by toy-RLWE decryption |
-| `make test-hoist-<build>`, `make perf-hoist-w64` | the hoisted-rotation cases of `dv/tests/test_hoist.py` on a layout-size build, and the hoist target run on W64 full; known failures until the commands are built (K40) |
+| `make test-hoist-<build>`, `make perf-hoist-w64` | the hoisted-rotation cases of `dv/tests/test_hoist.py` on a layout-size build, and the hoist and hrot target run on W64 full |
 | `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
 | `make perf-ksw-shapes`, `make perf-ntt16-w64` | the ksw shapes of design review KS1 and KS2 against the target on W64 full, and ntt then intt at N = 2^16 on W64 full (`dv/tests/test_perf.py`) |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
@@ -185,6 +188,8 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
 | ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,543 cycles | `make test-ksw-w64-test_ksw_target_w24` |
 | ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,476 / 24,564 / 23,286 / 21,002 cycles, so the last three miss (K21) | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| One hoist and four hrot (k = 5, 25, 125, 2N - 1, different keys), N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement | at most 75,878 cycles | 63,512 cycles; four auto of the same shape 77,188 cycles (no target) | `make perf-hoist-w64` |
+| One hrot alone, same shape | at most 15,974 cycles | 14,752 cycles | `make perf-hoist-w64` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
