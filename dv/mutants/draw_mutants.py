@@ -72,6 +72,22 @@ def candidates(path: Path):
                     break
 
 
+def changed_lines(rel, since):
+    """Line numbers of rel that differ from its text at commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(start), int(length) if length else 1
+        lines.update(range(first, first + count))
+    if not diff:
+        # a file that the commit did not hold is new in every line
+        known = subprocess.run(["git", "cat-file", "-e", f"{since}:{rel}"], cwd=ROOT).returncode == 0
+        if not known:
+            lines.update(range(1, len((ROOT / rel).read_text().splitlines()) + 1))
+    return lines
+
+
 def shuf(items, count, seed):
     if not items or count <= 0:
         return []
@@ -90,6 +106,8 @@ def main():
     ap.add_argument("--unit", action="append", required=True,
                     help="UNIT=TEST_TARGET=FILE[,FILE...]=COUNT")
     ap.add_argument("--seed", default="redpoll")
+    ap.add_argument("--since", default="",
+                    help="draw only from lines added or changed since this commit")
     args = ap.parse_args()
 
     table = ROOT / args.table
@@ -105,8 +123,9 @@ def main():
         count = int(count)
         control, data = [], []
         for rel in files.split(","):
+            fresh = changed_lines(rel, args.since) if args.since else None
             for number, kind, op, old, new in candidates(ROOT / rel):
-                if (rel, str(number)) in taken:
+                if (rel, str(number)) in taken or (fresh is not None and number not in fresh):
                     continue
                 entry = (rel, number, kind, op, old, new)
                 (control if kind == "control" else data).append(entry)
