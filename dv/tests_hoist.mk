@@ -4,16 +4,18 @@
 # hoist and hrot are specified and not yet built, so every target here runs in
 # make test-full only, and each case is a known failure until the RTL has them.
 # One simulation per case and build, test-hoist-<build>-<case>. Four rotations
-# in flight and d = 3 or 5 need the 64 limbs that W32 layout holds at N = 2^10,
-# so those cases run on W32 layout alone. perf-hoist-w64 holds the target run.
+# in flight and d = 5 need the 64 limbs that W32 layout holds at N = 2^10, so
+# those cases run on W32 layout alone. N = 2^16 and the target shape need the
+# full-size builds. perf-hoist-w64 holds the target run.
 
 HOIST_CASES  := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_hoist.py)
-HOIST_FULL   := test_hoist_target
-HOIST_W32    := test_hoist_groups test_hoist_digits_above_group test_hoist_in_flight test_hoist_key_error
+HOIST_FULL   := test_hoist_target test_hoist_region_full
+HOIST_W32    := test_hoist_digits_above_group test_hoist_in_flight test_hoist_in_flight_rows \
+                test_hoist_key_error
 HOIST_LAYOUT := $(filter-out $(HOIST_FULL) $(HOIST_W32),$(HOIST_CASES))
 HOIST_TESTS  := $(foreach build,$(TOP_BUILDS),$(addprefix test-hoist-$(build)-,$(HOIST_LAYOUT))) \
                 $(addprefix test-hoist-w32_layout-,$(HOIST_W32))
-HOIST_FULL_RUNS := $(foreach build,$(FULL_BUILDS),test-hoist-$(build)-$(HOIST_FULL))
+HOIST_FULL_RUNS := $(foreach build,$(FULL_BUILDS),$(addprefix test-hoist-$(build)-,$(HOIST_FULL)))
 
 # build, case, step limit in seconds
 define HOIST_CASE_RULE
@@ -27,7 +29,8 @@ endef
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(HOIST_LAYOUT),$(eval $(call HOIST_CASE_RULE,$(build),$(case),2400))))
 $(foreach case,$(HOIST_W32),$(eval $(call HOIST_CASE_RULE,w32_layout,$(case),2400)))
 # the full-size builds simulate at 40 to 85 cycles per second, and the run holds about 170,000 cycles
-$(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),$(HOIST_FULL),21600)))
+$(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),test_hoist_target,21600)))
+$(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),test_hoist_region_full,7200)))
 
 .PHONY: $(HOIST_TESTS) $(HOIST_FULL_RUNS) test-hoist-w64_layout test-hoist-w32_layout perf-hoist-w64
 
@@ -38,9 +41,9 @@ test-hoist-w32_layout: $(addprefix test-hoist-w32_layout-,$(HOIST_LAYOUT) $(HOIS
 	@true
 
 perf-hoist-w64:
-	-@$(MAKE) --no-print-directory -k test-hoist-w64-$(HOIST_FULL)
-	@grep -h "cycles from the hoist's start\|one hrot alone\|four auto" build/logs/hoist_w64_$(HOIST_FULL).log || \
+	-@$(MAKE) --no-print-directory -k test-hoist-w64-test_hoist_target
+	@grep -h "cycles from the hoist's start\|one hrot alone\|four auto" build/logs/hoist_w64_test_hoist_target.log || \
 	  { echo "perf-hoist-w64: no figure in the log"; exit 1; }
-	@! grep -l "FAILED\|known failure" build/logs/hoist_w64_$(HOIST_FULL).log
+	@! grep -l "FAILED\|known failure" build/logs/hoist_w64_test_hoist_target.log
 
 EXTENDED_TESTS += $(HOIST_TESTS) $(HOIST_FULL_RUNS)

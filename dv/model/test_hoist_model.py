@@ -478,10 +478,29 @@ def test_case_every_level(cfg_sel, dnum):
     assert all(r["status"] == rm.OK for r in env.model.records)
 
 
-@pytest.mark.parametrize("case", [th.case_groups, th.case_digits_above_group, th.case_in_flight])
+@pytest.mark.parametrize("case", [th.case_digits_above_group, th.case_in_flight])
 def test_case_w32_layout(case):
     _, env = run_case(3, case)
     assert all(r["status"] == rm.OK for r in env.model.records)
+
+
+def test_case_in_flight_rows():
+    _, env = run_case(3, th.case_in_flight, 37, None, "rows")
+    assert all(r["status"] == rm.OK for r in env.model.records)
+    assert env.model.handles[th.RAISED].raised
+
+
+@pytest.mark.parametrize("cfg_sel", [2, 3])
+@pytest.mark.parametrize("case", [th.case_groups, th.case_n_change])
+def test_case_both_layouts(cfg_sel, case):
+    _, env = run_case(cfg_sel, case)
+    assert all(r["status"] == rm.OK for r in env.model.records)
+
+
+@pytest.mark.parametrize("cfg_sel", [0, 1])
+def test_case_region_full(cfg_sel):
+    text, _ = run_case(cfg_sel, th.case_region_full)
+    assert "POISONED" in text
 
 
 def test_case_key_error():
@@ -490,7 +509,7 @@ def test_case_key_error():
 
 
 @pytest.mark.parametrize("cfg_sel", [2, 3])
-@pytest.mark.parametrize("case", [th.case_checks, th.case_region, th.case_failed_hoist])
+@pytest.mark.parametrize("case", [th.case_checks, th.case_check_shapes, th.case_region, th.case_failed_hoist])
 def test_case_layout(cfg_sel, case):
     run_case(cfg_sel, case)
 

@@ -5,6 +5,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+import rp_asm
 import rp_auto_model as ra
 import rp_hoist as rh
 import rp_ksw as ks
@@ -213,28 +214,35 @@ async def case_every_level(env, dnum, seed=22):
 
 
 async def case_groups(env, seed=23):
-    """d = 3 with g = 1, g = d and g < d < 2g, each at w = min(g, d) (H2)."""
+    """d = 3 with g = 1, g = d and g < d < 2g, each at w = min(g, d) (H2). Where d = 3 does not fit
+    (W64 layout), d = 2 with g = 1 and g = d, and c = 1."""
     cfg = env.cfg
     params = kc.toy_params(cfg, 10, 3, p_count=1, seed=seed)
-    level, dnum = 3, 3
+    for level, dnum, polys, groups in ((3, 3, 2, (1, 3, 2)), (2, 2, 1, (1, 2))):
+        if HoistPlan.fits(cfg, 10, level, 1, polys, dnum, max(groups), max(groups), True):
+            break
+    else:
+        raise kc.CaseFailure(f"no digit-group case fits {cfg.name} at N = 2^10")
     runner = HoistRunner(env, params, seed=seed)
     secret = runner.secret()
-    key, decrypt_secret = runner.rotation_key(secret, 25, dnum, None, 2)
-    plan = HoistPlan(cfg, 10, level, 1, 2, dnum, 3, 3, True)
-    ciphertext, message = runner.source(2, level, secret)
+    key, decrypt_secret = runner.rotation_key(secret, 25, dnum, level, 2)
+    plan = HoistPlan(cfg, 10, level, 1, polys, dnum, max(groups), max(groups), True)
+    ciphertext, message = runner.source(polys, level, secret)
     lines = [runner.basis(), runner.load(SRC, ciphertext, level, plan.src, True),
              runner.hoist(RAISED, SRC, key, plan.raised, SCRATCH, plan.scratch[0])]
     stores = []
-    for group in (1, 3, 2):
+    for group in groups:
         store, addr = runner.store(DSTS[0], level)
         lines += [runner.hrot(DSTS[0], SRC, RAISED, key, 25, group, min(group, dnum), plan.dst[0], SCRATCH,
                               plan.scratch[0]), store]
         stores.append((group, addr))
     await env.run(lines)
     texts = []
+    fresh = 4 if polys > 1 else 0
     for group, addr in stores:
         texts.append(runner.check_rotation(runner.read_back(addr, level, True), ciphertext, message, secret,
-                                           decrypt_secret, level, 25, runner.bound(level, key), f"d = 3, g = {group}"))
+                                           decrypt_secret, level, 25, runner.bound(level, key, fresh=fresh),
+                                           f"d = {dnum}, g = {group}, w = {min(group, dnum)}"))
     return "; ".join(texts)
 
 
@@ -268,6 +276,7 @@ async def case_checks(env, seed=25):
     key, decrypt_secret = runner.rotation_key(secret, 5, dnum, None, 2)
     other_alpha = runner.key(ra.substitute_signed(secret, 5), secret, 2)
     same_shape = runner.rotation_key(secret, 5, dnum, None, 2)[0]
+    other_dnum = runner.rotation_key(secret, 5, 2, 2, 2)[0]
     plan = HoistPlan(cfg, 10, level, 1, 2, dnum, group, window, True)
     rows_limb = plan.rows_limb
     ciphertext, message = runner.source(2, level, secret)
@@ -308,6 +317,12 @@ async def case_checks(env, seed=25):
         ("hrot with scratch handle the source", hrot(scratch=SRC), rm.INV_OVERLAP),
         ("hrot with a key of another alpha", hrot(key=other_alpha), rm.INV_DNUM),
         ("hrot with a malformed key record", hrot(addr=bad), rm.INV_DNUM),
+        ("hrot with k = 2N + 1", hrot(k=2 * params.n + 1), rm.INV_AUTO_K),
+        ("hrot with g above the largest group", hrot(group=ks.group_max(cfg) + 1), rm.INV_WINDOW),
+        ("hrot with dst over its scratch", hrot(dst_row=plan.scratch[0]), rm.INV_OVERLAP),
+        ("hrot with scratch over the source", hrot(scratch_row=plan.src), rm.INV_OVERLAP),
+        ("hrot with scratch handle dst", hrot(scratch=DSTS[0]), rm.INV_OVERLAP),
+        ("hrot with a key of r's alpha and another dnum", hrot(key=other_dnum), rm.INV_DNUM),
     ]
     for name, offset in parts.items():
         cases.append((f"hrot with dst over {name} of r", hrot(dst_row=plan.raised + offset * rows_limb),
@@ -409,10 +424,11 @@ async def case_region(env, seed=26):
     return "; ".join(texts)
 
 
-async def case_in_flight(env, seed=27, error_in=None):
+async def case_in_flight(env, seed=27, error_in=None, writer="number"):
     """One hoist, four hrot on its r with different keys, destinations and scratch (k = 5, 25, 125,
-    2N - 1), then a load that writes r's rows and number. error_in arms SLVERR in the middle of the
-    streamed half of that hrot's key."""
+    2N - 1), then a load that writes r's rows and number, or with writer "rows" a load of another
+    handle into the P limb of r's digit. error_in arms SLVERR in the middle of the streamed half of
+    that hrot's key."""
     cfg = env.cfg
     params = kc.toy_params(cfg, 10, 1, p_count=1, seed=seed)
     runner = HoistRunner(env, params, seed=seed)
@@ -431,7 +447,10 @@ async def case_in_flight(env, seed=27, error_in=None):
     lines = [runner.hrot(DSTS[i], SRC, RAISED, keys[i][0], e, 1, 1, plan.dst[i], SCRATCH + i, plan.scratch[i])
              for i, e in enumerate(exponents)]
     stores = [runner.store(DSTS[i], 1) for i in range(4)]
-    replace = runner.load(RAISED, [[[0] * params.n]], 1, plan.raised, True)
+    if writer == "rows":
+        replace = runner.load(12, [[[0] * params.n]], 1, plan.raised + plan.rows_limb, True)
+    else:
+        replace = runner.load(RAISED, [[[0] * params.n]], 1, plan.raised, True)
     await env.run(lines + [replace] + [line for line, _ in stores])
     env.clear_errors()
     texts = []
@@ -449,13 +468,14 @@ async def case_in_flight(env, seed=27, error_in=None):
         records = [kc.record_of(env, seq + i) for i in range(5)]
         first_retire = records[0]["retire"]
         together = sum(1 for r in records[1:4] if r["start"] < first_retire)
-        writer = records[4]
-        if writer["start"] < max(r["start"] for r in records[:4]):
+        overwrite = records[4]
+        if overwrite["start"] < max(r["start"] for r in records[:4]):
             raise kc.CaseFailure("the load that writes r started before an hrot that reads r")
         texts.append(f"{together} of hrot 1 to 3 started before hrot 0 retired; starts "
                      f"{[r['start'] for r in records]}, retires {[r['retire'] for r in records]}")
-        if together == 0:
-            raise kc.CaseFailure("no hrot on the shared r started before the first retired")
+        # they only read r and each has its own dst and scratch, so all four issue before the first retires
+        if together < 3:
+            raise kc.CaseFailure(f"only {together} of hrot 1 to 3 on the shared r started before hrot 0 retired")
     return "; ".join(texts)
 
 
@@ -495,6 +515,210 @@ async def case_failed_hoist(env, seed=28):
     env.clear_errors()
     expect_statuses(env, seq, ["MEM_ERROR", "POISONED", "POISONED"], "poisoned source")
     texts.append("poisoned source: hoist and hrot POISONED")
+    return "; ".join(texts)
+
+
+async def case_check_shapes(env, seed=34):
+    """The checks that need other sources and keys: a source with P, on a set without P, at another
+    level or on another set than r, a key below the level of the hoist or of r, w < min(g, d) after
+    the record read, the scratch checks of hoist, and a coefficient-domain hoist whose scratch
+    fields are ignored. Needs 32 limbs at N = 2^10."""
+    cfg = env.cfg
+    params = kc.toy_params(cfg, 10, 3, p_count=1, seed=seed)
+    other = kc.toy_params(cfg, 10, 2, p_count=1, seed=seed + 1)
+    bare = kc.toy_params(cfg, 10, 2, p_count=0, seed=seed + 2)
+    runner = HoistRunner(env, params, seed=seed)
+    other_runner = HoistRunner(env, other, number=1, seed=seed)
+    bare_runner = HoistRunner(env, bare, number=2, seed=seed)
+    secret = runner.secret()
+    level, dnum = 2, 2
+    key, decrypt_secret = runner.rotation_key(secret, 5, dnum, level, 1)
+    low = runner.rotation_key(secret, 5, 1, 1, 1)[0]
+    single = runner.rotation_key(secret, 5, 1, 2, 1)[0]
+    below_r = runner._key_space(ks.RECORD_BYTES)
+    env.poke("key", below_r, ks.record_bytes(single.stream_addr, single.seed, 1, 2, 1, single.table_addr))
+    bad = runner._key_space(ks.RECORD_BYTES)
+    env.poke("key", bad, ks.record_bytes(key.stream_addr, key.seed, 2, 1, 3, key.table_addr))
+
+    # limbs: s 0-1, r 2-7, dst 8-11, scratch 12-25 (g = 2, w = 1), other sources at 26
+    rows = kc.RowPlan(cfg, 10)
+    src = rows.take(level)
+    raised = rows.take(rh.raised_limbs(dnum, level, 1))
+    dst = rows.take(2 * level)
+    scratch = rows.take(rh.hrot_scratch_limbs(level, 1, 2, 1, 1, True))
+    spare = rows.take(3)
+    rows_limb = rows.rows_limb
+    ciphertext, _ = runner.source(1, level, secret)
+    zeros = [[[0] * params.n for _ in range(level)]]
+    await env.run([runner.basis(), other_runner.basis(), bare_runner.basis(),
+                   runner.load(SRC, ciphertext, level, src, True),
+                   runner.hoist(RAISED, SRC, key, raised, SCRATCH, scratch)])
+
+    def hrot(**change):
+        fields = dict(dst=DSTS[0], src=SRC, raised=RAISED, key=key, k=5, group=1, window=1, dst_row=dst,
+                      scratch=SCRATCH, scratch_row=scratch)
+        fields.update(change)
+        return runner.hrot(**fields)
+
+    # a second raised handle h6 over the rows of dst, its scratch behind it
+    def hoist(**change):
+        fields = dict(raised=6, src=SRC, key=key, dst_row=dst, scratch=SCRATCH,
+                      scratch_row=dst + rh.raised_limbs(dnum, level, 1) * rows_limb)
+        fields.update(change)
+        return runner.hoist(**fields)
+
+    image = env.allocate((level + 1) * params.n * cfg.word_bytes)
+    env.put_image(image, [[[0] * params.n for _ in range(level + 1)]])
+    with_p = f"load h7 0x{image:x} set=0 level={level} polys=1 eval p row={spare}"
+    steps = [
+        ("hoist of a source that is not resident", hoist(src=20), rm.INV_HANDLE),
+        ("hoist with an unaligned record", hoist(addr=key.record_addr + 32), rm.INV_ALIGN),
+        ("hoist with scratch past the last row", hoist(scratch_row=cfg.rows - rows_limb), rm.INV_REGION),
+        ("hoist with scratch over the source", hoist(scratch_row=src), rm.INV_OVERLAP),
+        ("hoist with scratch over its region", hoist(scratch_row=dst + rows_limb), rm.INV_OVERLAP),
+        ("hoist with scratch handle dst", hoist(scratch=6), rm.INV_OVERLAP),
+        ("hoist with a malformed key record", hoist(addr=bad), rm.INV_DNUM),
+        ("hoist with a key below the level", hoist(key=low), rm.INV_LEVEL),
+        ("hrot with w < min(g, d) after the record read", hrot(group=2, window=1), rm.INV_WINDOW),
+        (None, with_p, None),
+        ("hoist of a source with P", hoist(src=7), rm.INV_SHAPE),
+        ("hrot of a source with P", hrot(src=7), rm.INV_SHAPE),
+        (None, bare_runner.load(7, zeros, level, spare, True), None),
+        ("hoist on a set without P primes", hoist(src=7), rm.INV_SHAPE),
+        ("hrot on a set without P primes", hrot(src=7), rm.INV_SHAPE),
+        (None, runner.load(7, [zeros[0][:1]], 1, spare, True), None),
+        ("hrot with r at another level", hrot(src=7), rm.INV_LEVEL),
+        (None, other_runner.load(7, zeros, level, spare, True), None),
+        ("hrot with r of another set", hrot(src=7), rm.INV_SHAPE),
+        (None, runner.hoist(RAISED, SRC, single, raised, SCRATCH, scratch), "OK"),
+        ("hrot with a key of r's dnum and alpha below the level", hrot(addr=below_r, key=single), rm.INV_LEVEL),
+    ]
+    texts = []
+    for name, line, reason in steps:
+        await env.run([line])
+        record = env.model.records[-1]
+        if name is None:
+            if reason == "OK" and record["status"] != rm.OK:
+                raise kc.CaseFailure(f"{line}: the model gives {rm.record_text(record)}")
+            continue
+        if (record["status"], record["detail"]) != (rm.INVALID, reason):
+            raise kc.CaseFailure(f"{name}: the model gives {rm.record_text(record)}, the case expects "
+                                 f"INVALID/{rm.DETAIL_NAMES[reason]}")
+        texts.append(f"{name}: {rm.record_text(record)}")
+
+    # a coefficient-domain source needs no hoist scratch: its scratch fields, here naming the source, are ignored
+    coefficient, message = runner.source(1, level, secret)
+    store, addr = runner.store(DSTS[0], level)
+    seq = env.produced
+    await env.run([runner.load(7, coefficient, level, spare + 0, False),
+                   runner.hoist(RAISED, 7, key, raised, 7, spare),
+                   runner.hrot(DSTS[0], 7, RAISED, key, 5, 1, 1, dst, SCRATCH, scratch), store])
+    expect_statuses(env, seq, ["OK"] * 4, "coefficient-domain hoist with its scratch on the source")
+    texts.append(runner.check_rotation(runner.read_back(addr, level, False), coefficient, message, secret,
+                                       decrypt_secret, level, 5, runner.bound(level, key, fresh=0),
+                                       "coefficient-domain hoist, scratch ignored"))
+    return "; ".join(texts)
+
+
+async def case_n_change(env, seed=35):
+    """N changes between a hoist and the next command, and between an hrot and the next: set 0 at
+    N = 2^10 and set 1 at N = 2^11 alternate, first with the rotation on set 0, then on set 1."""
+    cfg = env.cfg
+    small = kc.toy_params(cfg, 10, 2, p_count=1, seed=seed)
+    large = kc.toy_params(cfg, 11, 1, p_count=1, seed=seed + 1)
+    runner = HoistRunner(env, small, seed=seed)
+    wide = HoistRunner(env, large, number=1, seed=seed)
+    rows_10, rows_11 = cfg.rows_per_limb(10), cfg.rows_per_limb(11)
+    texts = []
+
+    # set 0 rotates: s 0-1, r 2-7, dst 8-11, scratch 12-23 in limbs of 2^10, then two handles of set 1
+    secret = runner.secret()
+    key, decrypt_secret = runner.rotation_key(secret, 5, 2, 2, 1)
+    mirror, mirror_secret = runner.rotation_key(secret, 2 * small.n - 1, 2, 2, 1)
+    plan = kc.RowPlan(cfg, 10)
+    src, raised, dst = plan.take(2), plan.take(6), plan.take(4)
+    scratch = plan.take(rh.hrot_scratch_limbs(2, 1, 1, 1, 1, True))
+    first_other = plan.next
+    second_other = first_other + 2 * rows_11
+    if second_other + 2 * rows_11 > cfg.rows:
+        raise kc.CaseFailure(f"{cfg.name} cannot hold the rows of the N change case")
+    ciphertext, _ = runner.source(1, 2, secret)
+    wide_secret = wide.secret()
+    other = wide.encrypt(wide_secret, wide.message(), 1)
+    stores = [runner.store(DSTS[0], 2) for _ in range(2)]
+    sum_store, _ = wide.store(12, 1)
+    lines = [runner.basis(), wide.basis(), runner.load(SRC, ciphertext, 2, src, True),
+             wide.load(11, other, 1, first_other, False),
+             runner.hoist(RAISED, SRC, key, raised, SCRATCH, scratch),
+             "ntt h11",
+             runner.hrot(DSTS[0], SRC, RAISED, key, 5, 1, 1, dst, SCRATCH, scratch),
+             f"add h12 h11 h11 row={second_other}",
+             stores[0][0],
+             runner.hrot(DSTS[0], SRC, RAISED, mirror, 2 * small.n - 1, 1, 1, dst, SCRATCH, scratch),
+             "intt h11", stores[1][0], sum_store]
+    seq = env.produced
+    await env.run(lines)
+    expect_statuses(env, seq, ["OK"] * len(lines), "rotations on set 0 between commands on set 1")
+    for (_, addr), (k_exp, use, decrypt) in zip(stores, ((5, key, decrypt_secret),
+                                                         (2 * small.n - 1, mirror, mirror_secret))):
+        texts.append(runner.check_rotation(runner.read_back(addr, 2, True), ciphertext, None, secret, decrypt,
+                                           2, k_exp, runner.bound(2, use, fresh=0), "N = 2^10 between 2^11"))
+
+    # set 1 rotates: s, r, dst and scratch in limbs of 2^11, then a handle of set 0 behind them
+    key_11, decrypt_11 = wide.rotation_key(wide_secret, 25, 1, 1, 2)
+    plan = kc.RowPlan(cfg, 11)
+    src, raised, dst = plan.take(1), plan.take(2), plan.take(2)
+    scratch = plan.take(rh.hrot_scratch_limbs(1, 1, 1, 1, 1, True))
+    behind = plan.next
+    if behind + rows_10 > cfg.rows:
+        raise kc.CaseFailure(f"{cfg.name} cannot hold the rows of the N change case")
+    ciphertext, _ = wide.source(1, 1, wide_secret)
+    store, addr = wide.store(DSTS[1], 1)
+    small_store, _ = runner.store(13, 1, polys=1)
+    lines = [runner.load(13, [[[runner.rng.randrange(q) for _ in range(small.n)] for q in small.q[:1]]], 1, behind),
+             wide.load(SRC, ciphertext, 1, src, True),
+             wide.hoist(RAISED, SRC, key_11, raised, SCRATCH, scratch),
+             "ntt h13",
+             wide.hrot(DSTS[1], SRC, RAISED, key_11, 25, 1, 1, dst, SCRATCH, scratch),
+             "intt h13", store, small_store]
+    seq = env.produced
+    await env.run(lines)
+    expect_statuses(env, seq, ["OK"] * len(lines), "rotation on set 1 between commands on set 0")
+    texts.append(wide.check_rotation(wide.read_back(addr, 1, True), ciphertext, None, wide_secret, decrypt_11, 1,
+                                     25, wide.bound(1, key_11, fresh=0), "N = 2^11 between 2^10"))
+    return "; ".join(texts)
+
+
+async def case_region_full(env, seed=36):
+    """H4 at N = 2^16 on the full-size builds: regions of r that pass 65,536 rows, of which one ends
+    exactly 2^16 rows above its base, against a source whose load failed at its first beat (resident
+    and poisoned, so nothing streams); then a region that fits, whose hoist retires POISONED."""
+    cfg = env.cfg
+    if cfg.log_n_max < 16:
+        raise kc.CaseFailure(f"{cfg.name} holds no N = 2^16; the case runs on the full-size builds")
+    params = kc.toy_params(cfg, 16, 1, p_count=1, seed=seed)
+    runner = HoistRunner(env, params, seed=seed)
+    rows_limb = cfg.rows_per_limb(16)
+    # the record is never read, so no key material is made
+    record = runner._key_space(ks.RECORD_BYTES)
+    env.poke("key", record, ks.record_bytes(record + 0x10000, bytes(32), 1, 1, 1, record + 0x20000))
+    key = type("Record", (), {"record_addr": record, "dnum": 1})()
+    load = runner.load(SRC, [[[0] * params.n]], 1, 0, False)
+    env.read_error("ct", int(load.split()[2], 16), 64)
+    await env.run([runner.basis(), load])
+    env.clear_errors()
+    wrap = (1 << 16) // (2 * rows_limb)
+    texts = []
+    for name, dnum, row, wanted in (
+            ("past the last row", 2, cfg.rows - 3 * rows_limb, (rm.INVALID, rm.INV_REGION)),
+            (f"dnum {wrap}, ending 2^16 rows above its base", wrap, rows_limb, (rm.INVALID, rm.INV_REGION)),
+            ("dnum 255, the largest product", 255, rows_limb, (rm.INVALID, rm.INV_REGION)),
+            ("dnum 1, fitting, on the poisoned source", 1, rows_limb, (rm.POISONED, 0))):
+        await env.run([runner.hoist(RAISED, SRC, key, row, SCRATCH, row + 2 * rows_limb, dnum=dnum)])
+        record = env.model.records[-1]
+        if (record["status"], record["detail"]) != wanted:
+            raise kc.CaseFailure(f"hoist {name}: the model gives {rm.record_text(record)}")
+        texts.append(f"hoist {name}: {rm.record_text(record)}")
     return "; ".join(texts)
 
 
@@ -586,6 +810,26 @@ async def test_hoist_key_error(dut):
 @cocotb.test(**LONG)
 async def test_hoist_failed(dut):
     await run(dut, case_failed_hoist)
+
+
+@cocotb.test(**LONG)
+async def test_hoist_check_shapes(dut):
+    await run(dut, case_check_shapes)
+
+
+@cocotb.test(**LONG)
+async def test_hoist_n_change(dut):
+    await run(dut, case_n_change)
+
+
+@cocotb.test(**LONG)
+async def test_hoist_in_flight_rows(dut):
+    await run(dut, case_in_flight, 37, None, "rows", read_latency=40)
+
+
+@cocotb.test(**HUGE)
+async def test_hoist_region_full(dut):
+    await run(dut, case_region_full)
 
 
 # -----------------------------------------------------------------------------
@@ -687,8 +931,10 @@ async def rotation_setup(env, seed):
 
 @cocotb.test(**LONG)
 async def test_hoist_reset_mid_hrot(dut):
-    """Reset while an hrot streams its key behind its hoist, a register write in the first cycle after
-    reset, then the same commands again to completion against the model and by decryption."""
+    """Reset while an hrot streams its key behind its hoist, the hrot and the hoist again as the first
+    commands after reset (CMD_PROD written in the first cycle), a register write in the first cycle
+    after a second reset, then the same commands again to completion against the model and by
+    decryption."""
     env = await setup(dut, read_latency=60)
     runner, lines, hoist, hrot, (ciphertext, message, secret, decrypt_secret, key) = await rotation_setup(env, 31)
     await env.run(lines)
@@ -699,6 +945,20 @@ async def test_hoist_reset_mid_hrot(dut):
     if kc.record_of(env, seq + 1) is not None:
         raise TestFailure("the hrot retired before the reset")
     env.log.info("reset after %d key beats", env.key.read_beats - beats)
+
+    # the first command after reset: CMD_PROD written in the first cycle, the hrot and hoist of before
+    # at the reset ring base, both INVALID (HANDLE) because reset left no handle resident
+    env.poke("ct", 0, rp_asm.assemble_bytes(hrot) + rp_asm.assemble_bytes(hoist))
+    env.ring_entries = 16
+    await first_cycle_write(env, rm.REG["CMD_PROD"], 2)
+    env.produced = 2
+    await env.write("CTRL", rm.CTRL_ENABLE)
+    await env.wait_retired(2, max_cycles=4000)
+    await env.check()
+    got = [(r["status"], r["detail"]) for r in env.model.records[:2]]
+    if got != [(rm.INVALID, rm.INV_HANDLE)] * 2:
+        raise TestFailure(f"hrot and hoist as the first commands after reset: the model gives {got}")
+    await env.write("CTRL", 0)
     await first_cycle_write(env, rm.REG["CMD_BASE_LO"], RING_BASE)
     if await env.read("CMD_BASE_LO") != RING_BASE:
         raise TestFailure("first-cycle write lost")
