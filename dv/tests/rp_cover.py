@@ -31,6 +31,8 @@ COMMAND_DOMAINS = {
     "tqscale": ("coef", "eval"),
     "modup":   ("coef", "eval"),
     "moddown": ("coef", "eval"),
+    "hoist":   ("coef", "eval"),
+    "hrot":    ("coef", "eval"),
 }
 BUILD_ONLY = {"rescale": ("w64",)}
 
@@ -40,6 +42,14 @@ REASONS = ("OPCODE", "HANDLE", "SET", "LEVEL", "REGION", "DOMAIN", "SHAPE", "DNU
 SCALE_KINDS = ("modup", "moddown", "rescale", "tqscale")
 KSW_PHASES = ("record", "digit_table", "key_stream")
 ECC_PHASES = ("before_stream", "during_stream", "after_stream")
+# invalid reasons that each hoisted command can retire with (interface, section Hoisted rotations)
+HOIST_REASONS = {
+    "hoist": ("HANDLE", "SHAPE", "ALIGN", "REGION", "OVERLAP", "DNUM", "LEVEL"),
+    "hrot":  ("HANDLE", "SHAPE", "AUTO_K", "LEVEL", "WINDOW", "ALIGN", "REGION", "OVERLAP", "DNUM"),
+}
+HOIST_STATUSES = ("OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED")
+HROT_SHAPES = ("k_1", "k_2n_minus_1", "k_power_of_5", "g_below_digits", "digits_above_group", "w_min_g_d")
+HOIST_OPCODES = {0x12: "hoist", 0x13: "hrot"}
 AXI_CHANNELS = {
     "ct":  ("ar", "aw", "w", "r", "b"),
     "key": ("ar", "r"),
@@ -65,6 +75,10 @@ def all_points():
     points += [f"axi_backpressure/{port}_{channel}" for port, channels in AXI_CHANNELS.items()
                for channel in channels]
     points += ["control/halt_under_traffic", "control/reset_under_traffic"]
+    points += [f"hoist_invalid/{name}/{reason}" for name, reasons in HOIST_REASONS.items() for reason in reasons]
+    points += [f"hoist_status/{name}/{status}" for name in HOIST_REASONS for status in HOIST_STATUSES]
+    points += [f"hrot/{shape}" for shape in HROT_SHAPES]
+    points += ["hrot/ring_2", "hrot/ring_4", "raised/named_by_other", "raised/replaced"]
     return points
 
 
@@ -103,10 +117,10 @@ class Cover:
         else:
             self.ecc_phase = "before_stream"
 
-    def retired(self, seq, opcode, status, detail):
+    def retired(self, seq, opcode, status, detail, start=None, retire=None):
         """A completion record as the block wrote it, after the errors of its command."""
         if self.sampler is not None:
-            self.sampler.retired(seq, opcode, status, detail)
+            self.sampler.retired(seq, opcode, status, detail, start, retire)
         if opcode not in (0x0A, 0x0B):
             return
         if status == 2:
@@ -168,6 +182,7 @@ class CommandSampler:
         self.previous_log_n = None
         self.build = build_of(model.cfg)
         self.pending = {}
+        self.rotations = []
         self.execute = model.execute
         self.reset = model.reset
         model.execute = self.sample
@@ -176,6 +191,7 @@ class CommandSampler:
 
     def _reset(self, *args, **kwargs):
         self.pending.clear()
+        self.rotations.clear()
         self.previous_log_n = None
         return self.reset(*args, **kwargs)
 
@@ -199,8 +215,11 @@ class CommandSampler:
         source = self._source(fields) if name not in (None, "basis", "fence", "load") else None
         state = self.model.sets[fields["set"]] if name not in (None, "fence") else None
         log_n = state.log_n if state is not None and name != "basis" else None
-        record = self._key_record(fields["addr"]) if name in ("ksw", "auto") else None
+        record = self._key_record(fields["addr"]) if name in ("ksw", "auto", "hrot") else None
         scale_before = len(self.model.scale_log)
+        raised_named = self._raised_named(fields, name)
+        raised = self.model.handles[fields["src_b"] & 0x3F] if name == "hrot" else None
+        dst_before = self.model.handles[fields["dst"] & 0x3F] if name not in (None, "store", "fence") else None
 
         status, detail = self.execute(descriptor)
 
@@ -222,23 +241,82 @@ class CommandSampler:
                     points.append("auto/k_2n_minus_1")
                 if _power_of_5(fields["k"], two_n):
                     points.append("auto/k_power_of_5")
+            if name == "hrot" and source is not None and raised is not None and raised.raised:
+                points += self._hoisted(fields, record, source, raised)
+            if dst_before is not None and dst_before.raised and name != "hrot":
+                after = self.model.handles[fields["dst"] & 0x3F]
+                if after is not dst_before:
+                    points.append("raised/replaced")
             if name in SCALE_KINDS and len(self.model.scale_log) > scale_before:
                 entry = self.model.scale_log[-1]
                 if any(any(exact.inside) for exact in entry["results"]):
                     points.append(f"guard_band/{name}")
-        self.pending[seq] = (fields["opcode"], name, log_n, points)
+        ring = id(raised) if name == "hrot" and raised is not None else None
+        self.pending[seq] = (fields["opcode"], name, log_n, points, raised_named, ring)
         return status, detail
 
-    def retired(self, seq, opcode, status, detail):
+    def _raised_named(self, fields, name):
+        """Whether the command names a raised handle where only hrot's src_b may."""
+        if name in (None, "basis", "fence", "load"):
+            return False
+        numbers = [fields["src_a"], fields["dst"]]
+        if name in ("add", "sub", "mul", "mac"):
+            numbers.append(fields["src_b"])
+        handles = [self.model.handles[number & 0x3F] for number in numbers]
+        return any(handle is not None and handle.raised for handle in handles)
+
+    def _hoisted(self, fields, record, source, raised):
+        points = []
+        k_exp, two_n = fields["k"], 2 << source.log_n
+        if k_exp == 1:
+            points.append("hrot/k_1")
+        if k_exp == two_n - 1:
+            points.append("hrot/k_2n_minus_1")
+        if _power_of_5(k_exp, two_n):
+            points.append("hrot/k_power_of_5")
+        digits, group, window = raised.polys, fields["group"], fields["window"]
+        if group < digits:
+            points.append("hrot/g_below_digits")
+        if digits > self.model.cfg.limbs_max // 4:
+            points.append("hrot/digits_above_group")
+        if window == min(group, digits):
+            points.append("hrot/w_min_g_d")
+        return points
+
+    def _ring(self, seq, ring, start, retire):
+        """hrot in flight together on one r, from the start and retire cycles of their records."""
+        if start is None or retire is None:
+            return
+        together = 1 + sum(1 for other, other_retire in self.rotations
+                           if other == ring and ((other_retire - start) & 0xFFFFFFFF) < 1 << 31
+                           and other_retire != start)
+        self.rotations = [entry for entry in self.rotations[-15:]] + [(ring, retire)]
+        if together >= 2:
+            COVER.hit("hrot/ring_2")
+        if together >= 4:
+            COVER.hit("hrot/ring_4")
+
+    def retired(self, seq, opcode, status, detail, start=None, retire=None):
         if status < len(self.statuses):
             COVER.hit(f"status/{self.statuses[status]}")
         if status == 1 and 0 < detail < len(self.reasons):
             COVER.hit(f"invalid/{self.reasons[detail]}")
+        command = HOIST_OPCODES.get(opcode)
+        if command is not None and status < len(self.statuses):
+            if self.statuses[status] in HOIST_STATUSES:
+                COVER.hit(f"hoist_status/{command}/{self.statuses[status]}")
+            if status == 1 and 0 < detail < len(self.reasons) and self.reasons[detail] in HOIST_REASONS[command]:
+                COVER.hit(f"hoist_invalid/{command}/{self.reasons[detail]}")
         entry = self.pending.pop(seq, None)
+        if (entry is not None and entry[0] == opcode and entry[4] and status == 1 and 0 < detail < len(self.reasons)
+                and self.reasons[detail] == "SHAPE"):
+            COVER.hit("raised/named_by_other")
         if entry is None or entry[0] != opcode or entry[1] is None or status != 0:
             self.previous_log_n = None
             return
-        _, _, log_n, points = entry
+        _, _, log_n, points, _, ring = entry
+        if ring is not None:
+            self._ring(seq, ring, start, retire)
         for point in points:
             COVER.hit(point)
         if log_n is not None:

@@ -486,7 +486,7 @@ class Env:
                     continue
                 word0, word1 = struct.unpack_from("<QQ", data, offset)
                 COVER.retired(word0 & 0xFFFFFFFF, (word0 >> 32) & 0xFF, (word0 >> 40) & 0xFF,
-                              (word0 >> 48) & 0xFF)
+                              (word0 >> 48) & 0xFF, word1 & 0xFFFFFFFF, word1 >> 32)
                 self.captured.append({
                     "addr": addr + offset,
                     "seq": word0 & 0xFFFFFFFF,
