@@ -526,3 +526,59 @@ def test_case_shapes_fit():
     # the target shape: four destinations and scratch regions would need 260 limbs of 256
     assert th.HoistPlan(full, 12, 6, 2, 2, 3, 3, 6, True, rotations=4, shared_scratch=True).end <= full.rows
     assert not th.HoistPlan.fits(full, 12, 6, 2, 2, 3, 3, 6, True, rotations=4)
+
+
+# -----------------------------------------------------------------------------
+# The hoisted units of the random error streams, on the model alone
+# -----------------------------------------------------------------------------
+
+class StreamModelEnv(kc.ModelEnv):
+    """What the error-stream generator asks of its environment, on the model alone."""
+
+    def __init__(self, cfg_sel, seed):
+        import test_errors as te
+        super().__init__(cfg_sel, seed)
+        self.model = te.TrackingModel(cfg_sel)
+        self.model.keyswitch_built = True
+        self.ct_mem, self.key_mem = self.model.ct, self.model.key
+        for name, value in (("CMD_BASE_LO", 0x1_0000), ("CMD_SIZE", 8), ("CPL_BASE_LO", 0x2_0000)):
+            self.model.write_reg(rm.REG[name], value)
+        self.model.write_reg(rm.REG["CTRL"], rm.CTRL_ENABLE)
+
+    def random_image(self, params, level, polys=1, p_flag=False):
+        primes = params.q[:level] + (params.p if p_flag else [])
+        return [[[self.rng.randrange(q) for _ in range(params.n)] for q in primes] for _ in range(polys)]
+
+
+@pytest.mark.parametrize("cfg_sel,seed", [(2, 8), (3, 9)])
+def test_error_stream_hoisted_units(cfg_sel, seed):
+    """The hoisted units of the error streams run on the model without an undefined case, and draw
+    rotations that succeed, fail on a read error and fail their checks."""
+    import test_errors as te
+    from test_top import small_log_n
+    env = StreamModelEnv(cfg_sel, seed)
+    sizes = small_log_n(env.cfg)[:2] if env.cfg.rows < 4096 else small_log_n(env.cfg)
+    env.params = [rt.ParamSet.random(log_n, 3, 1, t=te.DATA_T, word_bits=env.cfg.word_bits, seed=seed + log_n)
+                  for log_n in sizes]
+    lines = []
+    for number, params in enumerate(env.params):
+        addr = 0x0200_0000 + number * 0x10000
+        env.poke("key", addr, params.to_bytes())
+        lines.append(f"basis {number} tbl=0x{addr:x}")
+    asyncio.run(env.submit(lines))
+    generator = te.ErrorStream(env, seed, sizes, keyed=True, hoisted=True)
+    for what in ["ok"] * 6 + ["hoist error", "hrot error", "invalid"] * 4:
+        for action in generator.hoisted_unit(what):
+            _, line, arms = action
+            for port, _, start, length in arms:
+                env.read_error(port, start, length)
+            asyncio.run(env.submit([line]))
+            env.clear_errors()
+    counts = {}
+    for record in env.model.records:
+        if record["opcode"] in (0x12, 0x13):
+            name = ("hoist", "hrot")[record["opcode"] - 0x12] + " " + rm.STATUS_NAMES[record["status"]]
+            counts[name] = counts.get(name, 0) + 1
+    assert counts.get("hoist OK", 0) >= 6 and counts.get("hrot OK", 0) >= 8, counts
+    assert counts.get("hoist MEM_ERROR", 0) >= 2 and counts.get("hrot MEM_ERROR", 0) >= 2, counts
+    assert counts.get("hrot INVALID", 0) + counts.get("hrot POISONED", 0) >= 2, counts

@@ -10,6 +10,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import rp_asm
+import rp_hoist
 import rp_ksw
 import rp_model as rm
 import rp_tables as rt
@@ -29,6 +30,7 @@ MIN_IRQ     = 2
 # DNUM and WINDOW need the key-switching units; only the keyed seeds draw them
 UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW}
 KEYED_EVENTS = {"key error": 3, "keyed ok": 4}
+HOISTED_EVENTS = {"hoist ok": 3, "hrot ok": 5, "hoist error": 1, "hrot error": 1}
 KEY_AREA    = 0x4000_0000
 KEY_ALIGN   = 0x10000
 SCALE_REASONS = {rm.INV_HANDLE, rm.INV_SHAPE, rm.INV_LEVEL, rm.INV_ALIGN, rm.INV_REGION, rm.INV_OVERLAP}
@@ -155,9 +157,10 @@ def cmd(line, arms=()):
 class ErrorStream(StreamGenerator):
     """Units of commands that fail on purpose, with their poisoned dependents."""
 
-    def __init__(self, env, seed, sizes, keyed=False):
+    def __init__(self, env, seed, sizes, keyed=False, hoisted=False):
         super().__init__(env, seed, sizes)
         self.keyed = keyed
+        self.hoisted = hoisted
         self.reasons = reachable_reasons(env.cfg, keyed)
         self.drawn = Counter()
         self.bad_tables = []
@@ -170,6 +173,9 @@ class ErrorStream(StreamGenerator):
         if keyed:
             self.owed += [("keyed", "ok")] * 8 + [("memory", "key")] * 4
             self.keys = KeyRing(env, seed)
+        if hoisted:
+            self.owed += ([("hoisted", "ok")] * 5 + [("hoisted", "hoist error")] * 2 + [("hoisted", "hrot error")] * 2
+                          + [("hoisted", "invalid")] * 4)
         self.rng.shuffle(self.owed)
 
     # -------------------------------------------------------------------------
@@ -244,11 +250,16 @@ class ErrorStream(StreamGenerator):
                 yield from self.invalid_unit(what)
             elif kind == "keyed":
                 yield from self.keyed_unit()
+            elif kind == "hoisted":
+                yield from self.hoisted_unit(what)
             else:
                 yield from self.memory_error(what)
             return
         if self.keyed and self.rng.random() < 0.15:
             yield from self.keyed_unit()
+            return
+        if self.hoisted and self.rng.random() < 0.12:
+            yield from self.hoisted_unit(self.rng.choice(["ok", "ok", "invalid", "hoist error", "hrot error"]))
             return
         roll = self.rng.random()
         if roll < 0.2 or len(self.resident()) < 2:
@@ -772,6 +783,117 @@ class ErrorStream(StreamGenerator):
                 record["status"], record["detail"]) != (rm.INVALID, reason):
             self.misses[f"{rm.DETAIL_NAMES[reason]} gave {rm.record_text(record)}"] += 1
 
+    # -------------------------------------------------------------------------
+    # hoist and hrot (hoisted seeds)
+    # -------------------------------------------------------------------------
+
+    def _exponent(self, log_n):
+        two_n = 2 << log_n
+        return self.rng.choice([1, 5, 25, pow(5, self.rng.randint(3, 9), two_n), two_n - 1,
+                                2 * self.rng.randrange(1 << log_n) + 1])
+
+    def hoisted_unit(self, what="ok"):
+        """A hoist and one to three hrot on its raised handle, each with its own destination, sharing
+        one scratch region. what: "ok", "hoist error" (a read error in the hoist's record or digit
+        block), "hrot error" (one in an hrot's record or streamed half) or "invalid" (a failing hrot
+        or a command naming r, then an hrot behind it)."""
+        rng, cfg = self.rng, self.cfg
+        dnum = rng.choice([3, 2, 1])
+        alpha = -(-3 // dnum)
+        p_count = len(self.env.params[0].p)
+        group = rng.randint(1, 2)
+        extra = rng.randrange(2)
+        count = rng.randint(1, 3)
+
+        def shape(source):
+            digits = -(-source.level // alpha)
+            window = min(group, digits) + extra
+            rows_limb = cfg.rows_per_limb(source.log_n)
+            scratch = rp_hoist.hrot_scratch_limbs(source.level, p_count, group, window, source.polys, source.eval)
+            return window, [scratch * rows_limb, rp_hoist.raised_limbs(dnum, source.level, p_count) * rows_limb,
+                            2 * source.level * rows_limb]
+
+        number, line = self._keyed_source(1, lambda h: shape(h)[1])
+        if line:
+            yield cmd(line)
+        source = self.handle(number)
+        window, (scratch_rows, raised_rows, dst_rows) = shape(source)
+        digits = -(-source.level // alpha)
+        raised = self._new_handle()
+        scratch = rng.choice(range(40, 48))
+        scratch_row = self._room(scratch_rows, keep=(number,))
+        if scratch_row is None:
+            yield cmd(self.next())
+            return
+        self.live[scratch] = (scratch_row, scratch_rows)
+        raised_row = self._room(raised_rows, keep=(number, scratch))
+        if raised_row is None:
+            del self.live[scratch]
+            yield cmd(self.next())
+            return
+        self.live[raised] = (raised_row, raised_rows)
+        dsts = []
+        for _ in range(count):
+            dst = self._new_handle()
+            row = self._room(dst_rows, keep=(number, scratch, raised) + tuple(d for d, _ in dsts))
+            if row is None:
+                break
+            self.live[dst] = (row, dst_rows)
+            dsts.append((dst, row))
+        del self.live[scratch]
+
+        # the hoist
+        arms = []
+        key = self.keys.key(source.set, dnum, 3)
+        if what == "hoist error":
+            key = self.keys.copy(source.set, dnum, 3)
+            arms.append(("key", "read", self.keys.hoist_error_beat(key, source.level, rng), 64))
+        yield cmd(f"hoist h{raised} h{number} key=0x{key.record_addr:x} dnum={dnum} row={raised_row} "
+                  f"scratch=h{scratch}@{scratch_row}", arms)
+
+        def hrot(dst, row, use=None, k=None, g=group, w=window):
+            use = key if use is None else use
+            k = self._exponent(source.log_n) if k is None else k
+            return (f"hrot h{dst} h{number} h{raised} key=0x{use.record_addr:x} k={k} g={g} w={w} row={row} "
+                    f"scratch=h{scratch}@{scratch_row}")
+
+        failing = rng.randrange(len(dsts)) if dsts and what == "hrot error" else None
+        for index, (dst, row) in enumerate(dsts):
+            arms = []
+            use = key
+            if index == failing:
+                use = self.keys.copy(source.set, dnum, 3)
+                arms.append(("key", "read", self.keys.hrot_error_beat(use, source.level, digits, rng), 64))
+            yield cmd(hrot(dst, row, use), arms)
+
+        if what == "invalid" and dsts:
+            dst, row = dsts[0]
+            choices = ["k even", "into r", "other alpha", "store of r", "ntt of r"]
+            if digits >= 2:
+                choices.append("window")
+            choice = rng.choice(choices)
+            if choice == "k even":
+                line = hrot(dst, row, k=2 * rng.randrange(1 << source.log_n))
+            elif choice == "into r":
+                line = hrot(raised, row)
+            elif choice == "other alpha":
+                line = hrot(dst, row, use=self.keys.key(source.set, rng.choice([d for d in (1, 2, 3) if d != dnum]), 3))
+            elif choice == "store of r":
+                line = f"store h{raised} 0x{self.env.allocate(4096):x}"
+            elif choice == "ntt of r":
+                line = f"ntt h{raised}"
+            else:
+                line = hrot(dst, row, g=digits, w=digits - 1)
+            yield cmd(line)
+            # a failed command naming r as its destination poisons r, so this hrot retires POISONED
+            yield cmd(hrot(dst, row))
+
+        for dst, _ in dsts:
+            if rng.random() < 0.7:
+                yield cmd(store_line(self.env, dst))
+        # r leaves the live set, so later commands may write its rows
+        del self.live[raised]
+
     def heal(self):
         """Rewrite a poisoned handle: a fresh load, or one polynomial by a sum."""
         rng = self.rng
@@ -848,6 +970,23 @@ class KeyRing:
             return entry + 8 * digit * rp_ksw.block_stride(key.level, key.k, alpha) // 64 * 64
         limbs = list(range(level)) + [key.level + j for j in range(key.k)]
         start = key.stream_limb_addr(digit, rng.choice(limbs))
+        size = key.params.n * key.params.word_bits // 8
+        return start + 64 * rng.randrange(size // 64)
+
+    def hoist_error_beat(self, key, level, rng):
+        """A beat that a hoist at level l reads: the record or a digit block (no key material)."""
+        if rng.random() < 0.4:
+            return key.record_addr
+        digit = rng.randrange(-(-level // key.alpha))
+        entry = key.table_addr + (level - 1) * rp_ksw.LEVEL_ENTRY_BYTES
+        return entry + 8 * digit * rp_ksw.block_stride(key.level, key.k, key.alpha) // 64 * 64
+
+    def hrot_error_beat(self, key, level, digits, rng):
+        """A beat that an hrot at level l reads: the record or a streamed limb (no digit block)."""
+        if rng.random() < 0.25:
+            return key.record_addr
+        limbs = list(range(level)) + [key.level + j for j in range(key.k)]
+        start = key.stream_limb_addr(rng.randrange(digits), rng.choice(limbs))
         size = key.params.n * key.params.word_bits // 8
         return start + 64 * rng.randrange(size // 64)
 
@@ -1114,9 +1253,12 @@ class ErrorRun:
         for record in records:
             if record["status"] == rm.MEM_ERROR:
                 events[{0x01: "table error", 0x02: "load error", 0x03: "store error", 0x0A: "key error",
-                        0x0B: "key error"}.get(record["opcode"], "other memory error")] += 1
+                        0x0B: "key error", 0x12: "hoist error", 0x13: "hrot error"}.get(record["opcode"],
+                                                                                      "other memory error")] += 1
             if record["status"] == rm.OK and record["opcode"] in (0x0A, 0x0B):
                 events["keyed ok"] += 1
+            if record["status"] == rm.OK and record["opcode"] in (0x12, 0x13):
+                events[{0x12: "hoist ok", 0x13: "hrot ok"}[record["opcode"]]] += 1
             if record["lost"]:
                 events["lost record"] += 1
         total = len(records)
@@ -1134,7 +1276,8 @@ class ErrorRun:
             name = rm.DETAIL_NAMES[reason]
             if reasons[name] < MIN_REASON:
                 problems.append(f"invalid reason {name} drawn {reasons[name]} times, below {MIN_REASON}")
-        wanted = dict(MIN_EVENTS, **(KEYED_EVENTS if generator.keyed else {}))
+        wanted = dict(MIN_EVENTS, **(KEYED_EVENTS if generator.keyed else {}),
+                      **(HOISTED_EVENTS if generator.hoisted else {}))
         for name, least in wanted.items():
             if events[name] < least:
                 problems.append(f"{name}: {events[name]}, below {least}")
@@ -1150,7 +1293,7 @@ def rm_irq_name(key):
     return {rm.IRQ_THRESHOLD: "THRESHOLD", rm.IRQ_ERROR: "ERROR", rm.IRQ_DRAINED: "DRAINED"}.get(key, key)
 
 
-async def error_stream(dut, seed, count, abrupt=False, keyed=False, **memory):
+async def error_stream(dut, seed, count, abrupt=False, keyed=False, hoisted=False, **memory):
     env = ErrorEnv(dut, seed, keyed)
     await env.start()
     for port in (env.ct, env.key):
@@ -1158,7 +1301,7 @@ async def error_stream(dut, seed, count, abrupt=False, keyed=False, **memory):
             setattr(port, key, value)
     sizes = small_log_n(env.cfg)[:2] if env.cfg.rows < 4096 else small_log_n(env.cfg)
     env.params = [env.make_params(log_n, 3, 1, t=DATA_T) for log_n in sizes]
-    generator = ErrorStream(env, seed, sizes, keyed)
+    generator = ErrorStream(env, seed, sizes, keyed, hoisted)
     run = ErrorRun(env, seed, count, abrupt)
     try:
         await run.run(generator)
@@ -1212,6 +1355,21 @@ async def test_errors_seed6_keyed_backpressure(dut):
 @cocotb.test(**LONG)
 async def test_errors_seed7_keyed_latency(dut):
     await error_stream(dut, 7, 75, abrupt=True, keyed=True, read_latency=150, write_latency=100)
+
+
+# The hoisted seeds add hoist and hrot units to the keyed streams: one to three rotations on a raised
+# handle, read errors in the hoist's record or digit blocks and in an hrot's record or stream, and
+# failing rotations or commands that name r. Seeds 1 to 7 draw as before.
+
+@cocotb.test(**LONG)
+async def test_errors_seed8_hoisted(dut):
+    await error_stream(dut, 8, 70, keyed=True, hoisted=True)
+
+
+@cocotb.test(**LONG)
+async def test_errors_seed9_hoisted_backpressure(dut):
+    await error_stream(dut, 9, 70, keyed=True, hoisted=True, ready_probability=0.6, data_probability=0.7,
+                       read_latency=25, write_latency=15, reorder=True)
 
 
 # -----------------------------------------------------------------------------
