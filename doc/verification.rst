@@ -162,7 +162,8 @@ The top-level tests are listed in the following table. Each runs on both layout-
 The error streams of ``dv/tests/test_errors.py`` run as ``make test-err-<build>-<test>`` on both layout-size
 configurations, one target per seed (``test_errors_seed1``, ``test_errors_seed2_backpressure``,
 ``test_errors_seed3_latency`` and ``test_errors_seed4_decerr``, and the keyed seeds ``test_errors_seed5_keyed``,
-``test_errors_seed6_keyed_backpressure`` and ``test_errors_seed7_keyed_latency``). Each seed draws every invalid
+``test_errors_seed6_keyed_backpressure`` and ``test_errors_seed7_keyed_latency``, and the hoisted seeds
+``test_errors_seed8_hoisted`` and ``test_errors_seed9_hoisted_backpressure``). Each seed draws every invalid
 reason that its build can raise at least four times. A failing command is often followed by commands that read the poisoned
 handle, so poison travels through chains of transforms, sums, products, a mac and a final store. Single-beat
 SLVERR and DECERR responses are placed in load and store bursts, parameter-set table reads, descriptor fetches
@@ -180,7 +181,13 @@ every seed. They add valid ksw and auto commands on the smallest ring dimension,
 destination placed apart from the live handles, failures with DNUM (descriptor dnum or a malformed record),
 WINDOW (g of 0 or above the largest group, w of 0, and w < min(g, d)), LEVEL (a key of level 1) and AUTO_K, and
 single-beat read errors in the record, a digit block or a streamed limb of a copy of a key. A keyed seed also
-fails if fewer than four ksw or auto commands retire OK or fewer than three retire MEM_ERROR. BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
+fails if fewer than four ksw or auto commands retire OK or fewer than three retire MEM_ERROR.
+The hoisted seeds are keyed seeds that also draw hoist and hrot units: a hoist and one to three hrot on its
+raised handle, each with its own destination and one shared scratch region, with single-beat read errors in the
+hoist's record or digit blocks or in one hrot's record or streamed half, and failing rotations (AUTO_K, DNUM,
+WINDOW, hrot into r) or commands that name r (store, ntt), each followed by an hrot. A hoisted seed also fails if
+fewer than three hoist and five hrot retire OK or if no hoist and no hrot retires MEM_ERROR. Seeds 1 to 7 draw
+as before. BUILD is raised only in the W32 build. HANDLE, SHAPE, LEVEL, T, ALIGN, REGION and OVERLAP are
 drawn partly from modup, moddown, rescale and tqscale, always on handles whose parameter set is resident,
 because the specification leaves a scaling command on a handle of a set that is not resident open.
 
@@ -314,6 +321,71 @@ are listed in the following table.
 Every test above passes on both layout builds. CI runs the exponent sweep at N = 2^10 only
 (``make test-auto-<build>-exponents-10``), because the whole sweep takes about half an hour per build; the
 other ring dimensions run in ``make test-full``. ``test_auto_full_n16`` was not run for this release.
+
+The hoisted-rotation tests of ``dv/tests/test_hoist.py`` run as ``make test-hoist-<build>-<test>``, and
+``make test-hoist-<build>`` runs them all. Each compares the records, the stored images and RETIRED with the
+model bit for bit and decrypts every rotated result in the toy RLWE within the noise bound of m(X^k). A case
+that needs more than the 32 limbs that W64 layout holds at N = 2^10 runs on W32 layout alone, and the cases at
+N = 2^16 and at the target shape run on the full-size builds. The same cases run on the model alone in
+``dv/model/test_hoist_model.py`` (``make test-model``), which checks their regions, statuses and decryption
+without a simulator. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - Builds
+   * - ``test_hoist_c<c>_coef``, ``test_hoist_c<c>_eval``
+     - c = 1, 2 and 3 in each domain: one hoist, hrot with k = 5, 25, 2N - 1 and 1, then auto with the key of k = 5, which must equal that hrot outside the guard band
+     - both layout builds
+   * - ``test_hoist_every_level_dnum1``, ``_dnum_l``, ``_dnum2``
+     - levels from L down to 1 with dnum = 1, dnum = L and a dnum that does not divide L
+     - both layout builds
+   * - ``test_hoist_groups``
+     - g = 1 and g = d, and g = 2 for d = 3, each at w = min(g, d) (H2); d = 3 on W32 layout, d = 2 with c = 1 on W64 layout
+     - both layout builds
+   * - ``test_hoist_digits_above_group``
+     - d = 5 above the largest group of 4, with g = 1 (H3)
+     - W32 layout
+   * - ``test_hoist_checks``
+     - the reasons of hrot before and after the record read, dst and scratch over every part of r (H1), r named by ntt, intt, add, store and ksw (SHAPE), hrot into r (OVERLAP, then POISONED), a load at r's number (H6)
+     - both layout builds
+   * - ``test_hoist_check_shapes``
+     - the reasons that need other sources and keys: HANDLE, ALIGN, REGION, OVERLAP, DNUM and LEVEL of hoist, a source with P or on a set without P, r at another level or of another set, a key below the level of r, w < min(g, d), and a coefficient-domain hoist whose scratch fields name its source
+     - both layout builds
+   * - ``test_hoist_region``
+     - a region of r past the last row and one whose 16-bit row sum wraps at N = 2^12 (H4), and d = 1 below dnum 3
+     - both layout builds
+   * - ``test_hoist_region_full``
+     - regions of r at N = 2^16 that pass 65,536 rows, one ending exactly 2^16 rows above its base (H4)
+     - full-size builds
+   * - ``test_hoist_n_change``
+     - N changing between a hoist or hrot and the next command, on sets of N = 2^10 and 2^11
+     - both layout builds
+   * - ``test_hoist_in_flight``, ``test_hoist_in_flight_rows``
+     - four hrot on one r with their own keys, destinations and scratch, all issued before the first retires, then a load at r's number or a load of another handle into r's rows, which must start after them
+     - W32 layout
+   * - ``test_hoist_key_error``
+     - SLVERR in the streamed half of one of the four hrot: that one MEM_ERROR and its destination poisoned, the other three decrypt
+     - W32 layout
+   * - ``test_hoist_failed``
+     - a hoist whose record or digit-block read fails (every hrot on r POISONED), then a hoist that succeeds; a poisoned source
+     - both layout builds
+   * - ``test_hoist_ecc_raised``
+     - a double error placed in r after the hoist: every hrot reading it ECC_ERROR, a hoist again, then OK (H5)
+     - both layout builds
+   * - ``test_hoist_reset_mid_hrot``
+     - reset while an hrot streams its key, the hrot and hoist again as the first commands after reset (CMD_PROD written in the first cycle, both INVALID with HANDLE), then the sequence to completion
+     - both layout builds
+   * - ``test_hoist_halt``
+     - HALT with a hoist and two hrot in flight, IDLE with no transfer outstanding, then the rest
+     - both layout builds
+   * - ``test_hoist_target``
+     - the target shape (``make perf-hoist-w64``)
+     - full-size builds
+
+HOIST_RESULTS
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
@@ -942,7 +1014,11 @@ N changing between adjacent commands, dnum = 1, dnum = L, L not divisible by dnu
 active digits, k = 2N - 1 and k = 5^r, coefficients inside the guard band for each scaling command, an SLVERR in
 each phase of a ksw (record, digit table, key stream) and an uncorrectable ECC error before, during and after its
 key stream, backpressure on every AXI channel as seen at the memory models and the register port, and HALT and
-reset under traffic. ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
+reset under traffic. For hoist and hrot they are each invalid reason that the command can raise, each
+status, hrot with k = 1, 2N - 1 and 5^r, g below d, d above the largest group and w = min(g, d), a raised
+handle named by another command (SHAPE) and replaced by a creating command, and two and four hrot in flight
+together on one raised handle, told from the start and retire cycles of their records. Until hoist and hrot
+run in CI these points are known misses in ``dv/coverage/known_misses.txt`` (K40). ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
 of the top level (full) and to the window credits of the key streams (at 0 and at w). The coverage runs of the
 rp_cmd and rp_dma unit testbenches carry the same binds, because only there can a test hold a unit's ready or a
 single bus channel while work queues behind it. The rp_dma run and the rp_bconv runs of CI use the RAM macro
