@@ -357,13 +357,13 @@ without a simulator. The tests are listed in the following table.
    * - ``test_hoist_region``
      - a region of r past the last row and one whose 16-bit row sum wraps at N = 2^12 (H4), and d = 1 below dnum 3
      - both layout builds
-   * - ``test_hoist_region_full``
+   * - ``test_hoist_n16_region``
      - regions of r at N = 2^16 that pass 65,536 rows, one ending exactly 2^16 rows above its base (H4)
      - full-size builds
    * - ``test_hoist_n_change``
      - N changing between a hoist or hrot and the next command, on sets of N = 2^10 and 2^11
      - both layout builds
-   * - ``test_hoist_in_flight``, ``test_hoist_in_flight_rows``
+   * - ``test_hoist_in_flight``, ``test_hoist_rows_in_flight``
      - four hrot on one r with their own keys, destinations and scratch, all issued before the first retires, then a load at r's number or a load of another handle into r's rows, which must start after them
      - W32 layout
    * - ``test_hoist_key_error``

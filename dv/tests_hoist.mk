@@ -9,8 +9,8 @@
 # full-size builds. perf-hoist-w64 holds the target run.
 
 HOIST_CASES  := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_hoist.py)
-HOIST_FULL   := test_hoist_target test_hoist_region_full
-HOIST_W32    := test_hoist_digits_above_group test_hoist_in_flight test_hoist_in_flight_rows \
+HOIST_FULL   := test_hoist_target test_hoist_n16_region
+HOIST_W32    := test_hoist_digits_above_group test_hoist_in_flight test_hoist_rows_in_flight \
                 test_hoist_key_error
 HOIST_LAYOUT := $(filter-out $(HOIST_FULL) $(HOIST_W32),$(HOIST_CASES))
 HOIST_TESTS  := $(foreach build,$(TOP_BUILDS),$(addprefix test-hoist-$(build)-,$(HOIST_LAYOUT))) \
@@ -30,7 +30,7 @@ $(foreach build,$(TOP_BUILDS),$(foreach case,$(HOIST_LAYOUT),$(eval $(call HOIST
 $(foreach case,$(HOIST_W32),$(eval $(call HOIST_CASE_RULE,w32_layout,$(case),2400)))
 # the full-size builds simulate at 40 to 85 cycles per second, and the run holds about 170,000 cycles
 $(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),test_hoist_target,21600)))
-$(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),test_hoist_region_full,7200)))
+$(foreach build,$(FULL_BUILDS),$(eval $(call HOIST_CASE_RULE,$(build),test_hoist_n16_region,7200)))
 
 .PHONY: $(HOIST_TESTS) $(HOIST_FULL_RUNS) test-hoist-w64_layout test-hoist-w32_layout perf-hoist-w64
 

@@ -823,12 +823,12 @@ async def test_hoist_n_change(dut):
 
 
 @cocotb.test(**LONG)
-async def test_hoist_in_flight_rows(dut):
+async def test_hoist_rows_in_flight(dut):
     await run(dut, case_in_flight, 37, None, "rows", read_latency=40)
 
 
 @cocotb.test(**HUGE)
-async def test_hoist_region_full(dut):
+async def test_hoist_n16_region(dut):
     await run(dut, case_region_full)
 
 
@@ -911,9 +911,58 @@ async def test_hoist_ecc_raised(dut):
     raise TestFailure("no trial placed the uncorrectable word in r: " + "; ".join(texts))
 
 
+@cocotb.test(**LONG)
+async def test_hoist_ecc_source(dut):
+    """A double error armed before the source is loaded, so that the load writes it into the source:
+    the hoist that reads it retires ECC_ERROR with r poisoned, the hrot on r retires POISONED, and
+    after the source is loaded again the hoist and hrot retire OK and decrypt."""
+    env = await setup(dut)
+    cfg = env.cfg
+    params = kc.toy_params(cfg, 10, 2, p_count=1, seed=38)
+    runner = HoistRunner(env, params, seed=38)
+    secret = runner.secret()
+    key, decrypt_secret = runner.rotation_key(secret, 5, 2, None, 1)
+    plan = HoistPlan(cfg, 10, 2, 1, 1, 2, 1, 1, False)
+    ciphertext, _ = runner.source(1, 2, secret)
+    load = runner.load(SRC, ciphertext, 2, plan.src, False)
+    hoist = runner.hoist(RAISED, SRC, key, plan.raised, SCRATCH, plan.scratch[0])
+    hrot = runner.hrot(DSTS[0], SRC, RAISED, key, 5, 1, 1, plan.dst[0], SCRATCH, plan.scratch[0])
+    await env.run([runner.basis()])
+    await env.write("ECC_INJECT", 2)
+    await env.run([load])
+    if (await env.read("ECC_INJECT")) & 2:
+        raise TestFailure("the load of the source did not use the armed double error")
+    seq = env.produced
+    await env.submit([hoist])
+    await env.wait_retired()
+    observed = kc.record_of(env, seq)["status"]
+    if observed != rm.ECC_ERROR:
+        raise TestFailure(f"hoist of a source with an uncorrectable word: {rm.STATUS_NAMES.get(observed, observed)}, "
+                          f"expected ECC_ERROR")
+    env.patch(seq, rm.ECC_ERROR)
+    env.model.handles[RAISED].poison = [True] * 3
+    await env.check()
+    await env.run([hrot])
+    expect_statuses(env, seq + 1, ["POISONED"], "hrot on r after the hoist's ECC_ERROR")
+    store, addr = runner.store(DSTS[0], 2)
+    await env.run([load, hoist, hrot, store])
+    text = runner.check_rotation(runner.read_back(addr, 2, False), ciphertext, None, secret, decrypt_secret, 2, 5,
+                                 runner.bound(2, key, fresh=0), "after the source was loaded again")
+    env.log.info("hoist ECC_ERROR, hrot POISONED; %s", text)
+
+
 # -----------------------------------------------------------------------------
 # Reset and HALT with hoist and hrot in flight
 # -----------------------------------------------------------------------------
+
+async def wait_record(env, seq, max_cycles=200_000):
+    """Wait until the completion record of command seq has been written."""
+    start = env.key.cycle
+    while kc.record_of(env, seq) is None:
+        if env.key.cycle - start >= max_cycles:
+            raise TestFailure(f"no record of command {seq} after {max_cycles} cycles")
+        await ClockCycles(env.dut.clk_i, 8)
+
 
 async def rotation_setup(env, seed):
     cfg = env.cfg
@@ -941,10 +990,13 @@ async def test_hoist_reset_mid_hrot(dut):
     beats = env.key.read_beats
     seq = env.produced
     await env.submit([hoist, hrot])
-    await env.wait_key_beats(beats + 8)
+    await wait_record(env, seq)
+    hoisted = env.key.read_beats
+    await env.wait_key_beats(hoisted + 8)
     if kc.record_of(env, seq + 1) is not None:
         raise TestFailure("the hrot retired before the reset")
-    env.log.info("reset after %d key beats", env.key.read_beats - beats)
+    env.log.info("reset after %d key beats of the hoist and %d of the hrot", hoisted - beats,
+                 env.key.read_beats - hoisted)
 
     # the first command after reset: CMD_PROD written in the first cycle, the hrot and hoist of before
     # at the reset ring base, both INVALID (HANDLE) because reset left no handle resident
@@ -973,37 +1025,45 @@ async def test_hoist_reset_mid_hrot(dut):
 
 @cocotb.test(**LONG)
 async def test_hoist_halt(dut):
-    """HALT while a hoist and two hrot are in flight: the commands in flight retire, STATUS.IDLE rises
-    with no transfer outstanding, nothing moves while halted, and clearing HALT runs the rest."""
+    """HALT twice: while the hoist runs (PERF_BCONV_BUSY has moved) and while the first of two hrot
+    streams its key behind it. Each time the commands in flight retire, STATUS.IDLE rises with no
+    transfer outstanding, nothing moves while halted, and clearing HALT runs the rest."""
     env = await setup(dut, read_latency=60)
     runner, lines, hoist, hrot, (ciphertext, message, secret, decrypt_secret, key) = await rotation_setup(env, 32)
     await env.run(lines)
     store, addr = runner.store(DSTS[0], 2)
     seq = env.produced
     await env.submit([hoist, hrot, hrot, store])
-    await wait_counter(env, "PERF_BCONV_BUSY")
-    await env.write("CTRL", rm.CTRL_ENABLE | rm.CTRL_HALT)
-    for _ in range(20_000):
-        if (await env.read("STATUS")) & rm.STATUS_IDLE:
-            break
-        await ClockCycles(dut.clk_i, 8)
-    else:
-        raise TestFailure("STATUS.IDLE never set after HALT")
-    problems = []
-    if env.ct.outstanding or env.key.outstanding:
-        problems.append("IDLE with transfers outstanding")
-    retired = await env.read("RETIRED")
-    await ClockCycles(dut.clk_i, 500)
-    if await env.read("RETIRED") != retired:
-        problems.append("a command retired while halted and idle")
-    if problems:
-        raise TestFailure("\n".join(problems))
-    env.log.info("halted with %d of the 4 commands retired", retired - seq)
-    await env.write("CTRL", rm.CTRL_ENABLE)
+    texts = []
+    for moment in ("the hoist runs", "an hrot streams"):
+        if moment == "the hoist runs":
+            await wait_counter(env, "PERF_BCONV_BUSY")
+        else:
+            await wait_record(env, seq)
+            await env.wait_key_beats(env.key.read_beats + 8)
+        await env.write("CTRL", rm.CTRL_ENABLE | rm.CTRL_HALT)
+        for _ in range(20_000):
+            if (await env.read("STATUS")) & rm.STATUS_IDLE:
+                break
+            await ClockCycles(dut.clk_i, 8)
+        else:
+            raise TestFailure(f"STATUS.IDLE never set after HALT while {moment}")
+        problems = []
+        if env.ct.outstanding or env.key.outstanding:
+            problems.append(f"IDLE with transfers outstanding, HALT while {moment}")
+        retired = await env.read("RETIRED")
+        await ClockCycles(dut.clk_i, 500)
+        if await env.read("RETIRED") != retired:
+            problems.append(f"a command retired while halted and idle, HALT while {moment}")
+        if problems:
+            raise TestFailure("\n".join(problems))
+        texts.append(f"HALT while {moment}: {retired - seq} of the 4 commands retired")
+        await env.write("CTRL", rm.CTRL_ENABLE)
     await env.wait_retired()
     await env.check()
-    env.log.info("%s", runner.check_rotation(runner.read_back(addr, 2, True), ciphertext, message, secret,
-                                             decrypt_secret, 2, 25, runner.bound(2, key), "after HALT"))
+    texts.append(runner.check_rotation(runner.read_back(addr, 2, True), ciphertext, message, secret,
+                                       decrypt_secret, 2, 25, runner.bound(2, key), "after HALT"))
+    env.log.info("%s", "; ".join(texts))
 
 
 # -----------------------------------------------------------------------------
