@@ -1,12 +1,12 @@
 # =============================================================================
 # tests_hoist.mk : hoisted-rotation test targets
 # =============================================================================
-# hoist and hrot are specified and not yet built, so every target here runs in
-# make test-full only, and each case is a known failure until the RTL has them.
 # One simulation per case and build, test-hoist-<build>-<case>. Four rotations
 # in flight and d = 5 need the 64 limbs that W32 layout holds at N = 2^10, so
 # those cases run on W32 layout alone. N = 2^16 and the target shape need the
-# full-size builds. perf-hoist-w64 holds the target run.
+# full-size builds. perf-hoist-w64 holds the target run. CI runs one build of
+# 15 cases, about 10 CPU-minutes as measured with their builds included, and
+# make test-full runs the rest.
 
 HOIST_CASES  := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' dv/tests/test_hoist.py)
 HOIST_FULL   := test_hoist_target test_hoist_n16_region
@@ -46,4 +46,13 @@ perf-hoist-w64:
 	  { echo "perf-hoist-w64: no figure in the log"; exit 1; }
 	@! grep -l "FAILED\|known failure" build/logs/hoist_w64_test_hoist_target.log
 
-EXTENDED_TESTS += $(HOIST_TESTS) $(HOIST_FULL_RUNS)
+# CPU seconds of each run, build included: w64_layout 26 + 38 + 73 + 27 + 33 + 38 + 34 + 34 + 22 + 57,
+# w32_layout 74 + 21 + 23 + 45 + 51
+HOIST_CI := $(addprefix test-hoist-w64_layout-,test_hoist_checks test_hoist_check_shapes test_hoist_c2_eval \
+              test_hoist_failed test_hoist_groups test_hoist_ecc_raised test_hoist_reset_mid_hrot \
+              test_hoist_halt test_hoist_region test_hoist_n_change) \
+            $(addprefix test-hoist-w32_layout-,test_hoist_c3_coef test_hoist_key_error test_hoist_in_flight \
+              test_hoist_every_level_dnum2 test_hoist_digits_above_group)
+
+CI_TESTS       += $(HOIST_CI)
+EXTENDED_TESTS += $(filter-out $(HOIST_CI),$(HOIST_TESTS)) $(HOIST_FULL_RUNS)
