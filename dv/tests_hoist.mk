@@ -46,13 +46,13 @@ perf-hoist-w64:
 	  { echo "perf-hoist-w64: no figure in the log"; exit 1; }
 	@! grep -l "FAILED\|known failure" build/logs/hoist_w64_test_hoist_target.log
 
-# CPU seconds of each run, build included: w64_layout 26 + 38 + 73 + 27 + 33 + 38 + 34 + 34 + 22 + 57,
-# w32_layout 74 + 21 + 23 + 45 + 51
-HOIST_CI := $(addprefix test-hoist-w64_layout-,test_hoist_checks test_hoist_check_shapes test_hoist_c2_eval \
-              test_hoist_failed test_hoist_groups test_hoist_ecc_raised test_hoist_reset_mid_hrot \
-              test_hoist_halt test_hoist_region test_hoist_n_change) \
-            $(addprefix test-hoist-w32_layout-,test_hoist_c3_coef test_hoist_key_error test_hoist_in_flight \
-              test_hoist_every_level_dnum2 test_hoist_digits_above_group)
+# CPU seconds of each run in one measurement, build included: w64_layout 32 + 72 + 29 + 35 + 40 + 35 + 35 + 24,
+# w32_layout 33 + 47 + 73 + 21 + 24 + 44 + 56, 600 in all
+HOIST_CI := $(addprefix test-hoist-w64_layout-,test_hoist_checks test_hoist_c2_eval test_hoist_failed \
+              test_hoist_groups test_hoist_ecc_raised test_hoist_reset_mid_hrot test_hoist_halt test_hoist_region) \
+            $(addprefix test-hoist-w32_layout-,test_hoist_check_shapes test_hoist_n_change test_hoist_c3_coef \
+              test_hoist_key_error test_hoist_in_flight test_hoist_every_level_dnum2 \
+              test_hoist_digits_above_group)
 
 CI_TESTS       += $(HOIST_CI)
 EXTENDED_TESTS += $(filter-out $(HOIST_CI),$(HOIST_TESTS)) $(HOIST_FULL_RUNS)
