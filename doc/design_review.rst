@@ -23,7 +23,7 @@ changed sections of the two specifications before their RTL was written, which g
 the cases of section `Cases of the lane queues`_. The tests of that review gave the row LQ3. The plan of the
 hoisted rotations (hoist, hrot and the raised handle) was reviewed from the requirements, the plan and the
 specification of the key-switching program before their RTL was written, which gave the rows H1 to H6. Their
-tests in ``dv/tests/test_hoist.py`` are written and fail until the two commands are built (known issue K40).
+tests in ``dv/tests/test_hoist.py`` were run on the two commands as built.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -226,32 +226,32 @@ The findings are listed in the following table.
      - hrot with its dst_row or scratch_row inside digit 2 of r passes the checks that it takes from auto, overwrites r before the Q positions of that digit are permuted, and retires OK. Every later hrot on r reads the damaged digits.
      - Data corruption
      - The dst and scratch regions of hrot must not overlap the region of r, and its dst and scratch handles must differ from r (INVALID, OVERLAP; interface, section Hoisted rotations).
-     - ``test_hoist_checks``: hrot with dst or scratch over digit 0, over the last digit in use, over its P limb and over the unwritten digit of r retires INVALID (OVERLAP), and an hrot on r with another key of the same dnum and alpha then decrypts. Written; it fails until hoist and hrot are built.
+     - ``test_hoist_checks``: hrot with dst or scratch over digit 0, over the last digit in use, over its P limb and over the unwritten digit of r retires INVALID (OVERLAP), and an hrot on r with another key of the same dnum and alpha then decrypts. ``test_hoist_rows_in_flight`` (W32 layout): a load of another handle into the P limb of r behind four hrot on r starts after all four. Both pass on the layout builds where they run (``make test-hoist-<build>-<test>``).
    * - H2
      - An inner product of all d digits per position, with the window checked as w >= min(g, d): at d = 3, g = 2 and w = 2 the stream waits for a credit and the inner product for limb-digit 2, and the key and conversion queues stop for every command.
      - Hang
      - hrot runs groups of g with partial sums and streams in the order of ksw, so the window rule of ksw holds with d taken from r.
-     - ``test_hoist_groups`` (W32 layout): d = 3 with g = 1, g = d and g = 2, each at w = min(g, d), decrypts. The credit assertions of the streams are part of the RTL, not of the test. Written; it fails until hoist and hrot are built.
+     - ``test_hoist_groups``: on W32 layout d = 3 with g = 1, g = d and g = 2, on W64 layout d = 2 with g = 1 and g = d, each at w = min(g, d), decrypts, and ``test_hoist_check_shapes`` checks that w < min(g, d) retires INVALID (WINDOW) after the record read. The credit assertions of the streams are part of the RTL, not of the test. Both pass on both layout builds.
    * - H3
      - d above the build's largest group (W64 full, N = 2^11, 17 Q primes and 1 P prime, alpha 1) has no inner product that takes all its digits.
      - Cannot be built
      - Groups with partial sums, as in H2.
-     - ``test_hoist_digits_above_group`` (W32 layout): d = 5, above the largest group of 4 of the layout builds, with g = 1, decrypts. Written; it fails until hoist and hrot are built.
+     - ``test_hoist_digits_above_group`` (W32 layout): d = 5, above the largest group of 4 of the layout builds, with g = 1, decrypts. It passes on W32 layout.
    * - H4
      - The size d (l + k) of r depends on alpha, which is read after issue. Sized from dnum alone it can be too small, and at N = 2^16 its row count wraps a 16-bit sum and passes REGION.
      - Data corruption
      - The region, its checks and its scoreboard footprint are taken at decode as dnum (l + k) limbs, with the end computed without overflow, and d and alpha are written into the handle table when the hoist frees its context.
-     - ``test_hoist_region``: a hoist past the last row, and one of dnum 128 at N = 2^12 whose row count wraps a 16-bit sum to its base, retire INVALID (REGION); a key of dnum 3 at l = 1 gives d = 1, an hrot with dst over the unwritten digits retires INVALID (OVERLAP), and the hrot decrypts. The layout builds hold no N = 2^16, so that case runs on the model alone (``test_model_hoist_region_n16`` in ``dv/model/test_hoist_model.py``, in ``make test-model``). Written; the top-level test fails until hoist and hrot are built.
+     - ``test_hoist_region``: a hoist past the last row, and one of dnum 128 at N = 2^12 whose row count wraps a 16-bit sum to its base, retire INVALID (REGION); a key of dnum 3 at l = 1 gives d = 1, an hrot with dst over the unwritten digits retires INVALID (OVERLAP), and the hrot decrypts. ``test_hoist_n16_region`` runs the N = 2^16 case on the full-size builds: regions of dnum 2 past the last row, of a dnum whose region ends exactly 2^16 rows above its base and of dnum 255 retire INVALID (REGION), and a region that fits retires POISONED on a source whose load failed. ``test_hoist_region`` passes on both layout builds and ``test_hoist_n16_region`` on W64 full and W32 full (``make test-hoist-w64-test_hoist_n16_region``, ``make test-hoist-w32-test_hoist_n16_region``).
    * - H5
      - A double-bit error in r fails the first hrot with ECC_ERROR. r is not poisoned, so every later hrot fails the same way, against a plan that said the other rotations are unaffected.
      - Minor
      - Stated: every hrot that reads the word retires ECC_ERROR with its destination poisoned, and the host runs the hoist again.
-     - ``test_hoist_ecc_raised``: a double error armed late in a hoist lands in r, two hrot both retire ECC_ERROR, and a hoist again and an hrot then retire OK and decrypt. The moment of the arm is found by trial and has not been tried against a design. Written; it fails until hoist and hrot are built.
+     - ``test_hoist_ecc_raised``: a double error armed late in a hoist lands in r, two hrot both retire ECC_ERROR, and a hoist again and an hrot then retire OK and decrypt. The first trial (the arm at 0.97 of the hoist's time alone) placed the word in r on both layout builds. It passes on both layout builds.
    * - H6
      - load over r was both INVALID and a replacement, and the DNUM check compared L, which r does not keep.
      - Minor
      - Every command that creates a handle at r's number replaces r, load included, and hrot compares the dnum and alpha of its key with those of r.
-     - ``test_hoist_checks``: a load at r's number replaces it, so an hrot on it retires INVALID (SHAPE), and an hrot with a key of another alpha retires INVALID (DNUM). Written; it fails until hoist and hrot are built.
+     - ``test_hoist_checks``: a load at r's number replaces it, so an hrot on it retires INVALID (SHAPE), and an hrot with a key of another alpha retires INVALID (DNUM). ``test_hoist_checks`` also runs a key of r's alpha with another dnum (DNUM), and ``test_hoist_check_shapes`` a key of r's dnum and alpha below the level (LEVEL). Both pass on both layout builds.
 
 Cases handled by the plan
 =========================

@@ -375,17 +375,30 @@ without a simulator. The tests are listed in the following table.
    * - ``test_hoist_ecc_raised``
      - a double error placed in r after the hoist: every hrot reading it ECC_ERROR, a hoist again, then OK (H5)
      - both layout builds
+   * - ``test_hoist_ecc_source``
+     - a double error written into the source by its load: the hoist ECC_ERROR with r poisoned, the hrot on r POISONED, then OK after the source is loaded again
+     - both layout builds
    * - ``test_hoist_reset_mid_hrot``
-     - reset while an hrot streams its key, the hrot and hoist again as the first commands after reset (CMD_PROD written in the first cycle, both INVALID with HANDLE), then the sequence to completion
+     - reset once the hoist has retired and its hrot streams its key, the hrot and hoist again as the first commands after reset (CMD_PROD written in the first cycle, both INVALID with HANDLE), then the sequence to completion
      - both layout builds
    * - ``test_hoist_halt``
-     - HALT with a hoist and two hrot in flight, IDLE with no transfer outstanding, then the rest
+     - HALT while the hoist runs and again while the first of two hrot streams, each time IDLE with no transfer outstanding, then the rest
      - both layout builds
    * - ``test_hoist_target``
      - the target shape (``make perf-hoist-w64``)
      - full-size builds
 
-HOIST_RESULTS
+Every test above passed on both layout builds where it runs (``make test-hoist-w64_layout``,
+``make test-hoist-w32_layout``), and ``test_hoist_n16_region`` passed on W64 full and W32 full, on the merge of the
+decode stage and the programs of the two commands. In ``test_hoist_in_flight`` the four hrot started within 21
+cycles of each other and retired about 4,000 cycles apart, and the load behind them started one cycle before
+the last one retired. In ``test_hoist_ecc_raised`` the first trial, with the error armed at 0.97 of the hoist's
+time alone, placed the word in r on both layout builds. The hoisted seeds of the error streams passed on both
+layout builds. CI runs 15 of the cases, 600 CPU seconds in one measurement with their builds included
+(``HOIST_CI`` in ``dv/tests_hoist.mk``), and ``make test-full`` runs the rest. On W64 full the target run
+(``make test-hoist-w64-test_hoist_target``, which ``make perf-hoist-w64`` runs) took 63,512 cycles from the
+hoist's start to the last retirement against 75,878 and 14,752 cycles for one hrot alone against 15,974, and
+four auto of the same shape took 77,188 cycles. The target run was not made on W32 full.
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
@@ -1017,8 +1030,9 @@ key stream, backpressure on every AXI channel as seen at the memory models and t
 reset under traffic. For hoist and hrot they are each invalid reason that the command can raise, each
 status, hrot with k = 1, 2N - 1 and 5^r, g below d, d above the largest group and w = min(g, d), a raised
 handle named by another command (SHAPE) and replaced by a creating command, and two and four hrot in flight
-together on one raised handle, told from the start and retire cycles of their records. Until hoist and hrot
-run in CI these points are known misses in ``dv/coverage/known_misses.txt`` (K40). ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
+together on one raised handle, told from the start and retire cycles of their records. The CI cases of
+``test_hoist`` hit all of them but a hoist that retires ECC_ERROR, which only ``test_hoist_ecc_source`` in
+``make test-full`` reaches, so that point is a known miss in ``dv/coverage/known_misses.txt`` (K40). ``dv/tb/rp_cov_bind.sv`` binds cover properties to the ports of every FIFO and command queue
 of the top level (full) and to the window credits of the key streams (at 0 and at w). The coverage runs of the
 rp_cmd and rp_dma unit testbenches carry the same binds, because only there can a test hold a unit's ready or a
 single bus channel while work queues behind it. The rp_dma run and the rp_bconv runs of CI use the RAM macro
