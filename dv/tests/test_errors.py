@@ -885,7 +885,7 @@ class ErrorStream(StreamGenerator):
             else:
                 line = hrot(dst, row, g=digits, w=digits - 1)
             yield cmd(line)
-            # a failed command naming r as its destination poisons r, so this hrot retires POISONED
+            # POISONED where the failure poisoned r (hrot into r, ntt of r), OK otherwise
             yield cmd(hrot(dst, row))
 
         for dst, _ in dsts:

@@ -610,7 +610,7 @@ async def case_check_shapes(env, seed=34):
     coefficient, message = runner.source(1, level, secret)
     store, addr = runner.store(DSTS[0], level)
     seq = env.produced
-    await env.run([runner.load(7, coefficient, level, spare + 0, False),
+    await env.run([runner.load(7, coefficient, level, spare, False),
                    runner.hoist(RAISED, 7, key, raised, 7, spare),
                    runner.hrot(DSTS[0], 7, RAISED, key, 5, 1, 1, dst, SCRATCH, scratch), store])
     expect_statuses(env, seq, ["OK"] * 4, "coefficient-domain hoist with its scratch on the source")
