@@ -127,7 +127,7 @@ The known issues are listed in the following table.
      - A candidate of the program lane queue is dispatched only while its sub-unit holds fewer than three micro-operations that have not completed, so a walked transform waits behind at most three program transforms. A limit of two meets the bound by the same reasoning but took the ksw target from 18,962 to 22,215 cycles, above its 19,968, so three was kept.
    * - K40
      - Closed. hoist and hrot were specified and not built, and the block retired both opcodes INVALID (OPCODE).
-     - Both commands are built. On the merge of their decode stage and programs every case of ``dv/tests/test_hoist.py`` but the target passed on both layout builds where it runs (``make test-hoist-w64_layout``, ``make test-hoist-w32_layout``), ``test_hoist_n16_region`` passed on W64 full and W32 full, and the hoisted seeds of the error streams passed on both layout builds (``make test-err-<build>-test_errors_seed8_hoisted``, ``-test_errors_seed9_hoisted_backpressure``). The target run passed on W64 full (``make test-hoist-w64-test_hoist_target``, which ``make perf-hoist-w64`` runs: 63,512 cycles against 75,878 for the hoist and four hrot, 14,752 against 15,974 for one hrot alone) and was not made on W32 full. The cover point of a hoist that retires ECC_ERROR is hit only by ``test_hoist_ecc_source``, which runs outside CI, so it is a known miss of the coverage report.
+     - Both commands are built. On the merge of their decode stage and programs every case of ``dv/tests/test_hoist.py`` but the target passed on both layout builds where it runs (``make test-hoist-w64_layout``, ``make test-hoist-w32_layout``), ``test_hoist_n16_region`` passed on W64 full and W32 full, and the hoisted seeds of the error streams passed on both layout builds (``make test-err-<build>-test_errors_seed8_hoisted``, ``-test_errors_seed9_hoisted_backpressure``). The target run passed on W64 full (``make test-hoist-w64-test_hoist_target``, which ``make perf-hoist-w64`` runs: 63,512 cycles against 75,878 for the hoist and four hrot, 14,752 against 15,974 for one hrot alone) and on W32 full, where its figures have no target (``make test-hoist-w32-test_hoist_target``). The cover point of a hoist that retires ECC_ERROR is hit only by ``test_hoist_ecc_source``, which runs outside CI, so it is a known miss of the coverage report.
    * - K41
      - Closed. ``test_ring_wrap_and_stall`` of the transform testbench failed on W64 full and W32 full, where no target ran it, with "the ring never filled during the stall".
      - The case ran limbs of N = 2^10 to 2^12 on every build. Their tables, 2,944 words each way, wrap the 640-word twiddle ring of the layout builds several times, but on the full-size builds they come to 377 words (W64) and 193 words (W32) against rings of 1,152 and 640 words, which hold the N = 2^16 table. The ring neither wrapped nor filled (at most 312 of 1,152 words in use during the stall at W64 full), and by reasoning it cannot fill with such limbs, because the queue of 16 transforms holds at most 1,040 and 528 table words of N = 2^12. The transforms themselves were exact, and the RTL was not changed. The case now raises its sizes from 2^12 until the tables of its stream make twice the ring (2^13 to 2^15 on the full-size builds, 2^10 to 2^12 on the layout builds as before), checks that each stream wraps the ring, and stalls the scratchpad for at least 3,000 cycles and until the ring has been full for 500, because at W64 full the factory needs about 4,600 cycles to fill an empty ring. It passes on all four builds: W64 layout (``make test-ntt-test_ring_wrap_and_stall``), W64 full and W32 full (``make test-ntt-full-w64``, ``make test-ntt-full-w32``) and W32 layout, in one run of the testbench with CFG_SEL=3, which no target makes. ``make test-ntt-full`` runs every transform case on both full-size builds in the extended set.

@@ -398,7 +398,9 @@ layout builds. CI runs 15 of the cases, 600 CPU seconds in one measurement with 
 (``HOIST_CI`` in ``dv/tests_hoist.mk``), and ``make test-full`` runs the rest. On W64 full the target run
 (``make test-hoist-w64-test_hoist_target``, which ``make perf-hoist-w64`` runs) took 63,512 cycles from the
 hoist's start to the last retirement against 75,878 and 14,752 cycles for one hrot alone against 15,974, and
-four auto of the same shape took 77,188 cycles. The target run was not made on W32 full.
+four auto of the same shape took 77,188 cycles. On W32 full, where the figures have no target, the same
+run took 34,281, 8,160 and 43,023 cycles (``make test-hoist-w32-test_hoist_target``), and every rotation of
+both runs decrypted.
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
