@@ -49,8 +49,9 @@ endef
 # The busy-slot runs stay on the simulator, because they are the longest runs in cycles. The
 # macro-model runs stay there too, because the shared coverage model holds no macro model.
 COV_TOP_TARGETS = $(filter-out test-auto-unit-% test-scale-unit-% %-macros,$(filter test-top-% test-ksw-% \
-                    test-auto-% test-scale-% test-err-% test-rand-% test-queue-%,$(CI_TESTS) $(EXTENDED_TESTS)))
-COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand queue,test-$(family)-$(1)-%),\
+                    test-auto-% test-scale-% test-err-% test-rand-% test-queue-% test-hoist-%,$(CI_TESTS) \
+                    $(EXTENDED_TESTS)))
+COV_TOP_OF      = $(filter $(foreach family,top ksw auto scale err rand queue hoist,test-$(family)-$(1)-%),\
                     $(COV_TOP_TARGETS))
 COV_CI_OF       = $(filter $(call COV_TOP_OF,$(1)),$(CI_TESTS))
 

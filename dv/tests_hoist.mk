@@ -52,7 +52,24 @@ HOIST_CI := $(addprefix test-hoist-w64_layout-,test_hoist_checks test_hoist_c2_e
               test_hoist_groups test_hoist_ecc_raised test_hoist_reset_mid_hrot test_hoist_halt test_hoist_region) \
             $(addprefix test-hoist-w32_layout-,test_hoist_check_shapes test_hoist_n_change test_hoist_c3_coef \
               test_hoist_key_error test_hoist_in_flight test_hoist_every_level_dnum2 \
-              test_hoist_digits_above_group)
+              test_hoist_digits_above_group test_hoist_ecc_source)
 
 CI_TESTS       += $(HOIST_CI)
 EXTENDED_TESTS += $(filter-out $(HOIST_CI),$(HOIST_TESTS)) $(HOIST_FULL_RUNS)
+
+# The mutant rows of the hoist and hrot programs run these cases in one simulation, so one
+# row reaches the checks, both domains, k = 1 and k > 1, several groups and the ring.
+HOIST_SET := test_hoist_checks test_hoist_c2_eval test_hoist_c1_coef test_hoist_in_flight \
+             test_hoist_every_level_dnum2 test_hoist_groups
+
+HOIST_SET_RE := $(shell echo $(HOIST_SET) | tr ' ' '|')
+
+.PHONY: test-hoist-set-w32_layout
+
+test-hoist-set-w32_layout:
+	@RP_CFG_SEL=$(CFG_SEL_w32_layout) $(STEP) hoist_set_w32_layout $(SIM_RUN) --top rp_tb_top --module test_hoist \
+	  --testcase '\.($(HOIST_SET_RE))$$' -f dv/tb/rp_tb.f \
+	  --param CFG_SEL=$(CFG_SEL_w32_layout) --pythonpath dv/tests --pythonpath dv/model \
+	  --build $(BUILD_DIR)/hoist_set_w32_layout --tag w32_layout $(UNIT_ARGS)
+
+EXTENDED_TESTS += test-hoist-set-w32_layout
