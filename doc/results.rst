@@ -131,11 +131,11 @@ The measured figures are given in the following table, each with the make target
      - ``make test-ew``
    * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,543 cycles on the RTL of this release, with three conversion buffers, the two lane queues and the transform tile issue (18,709 with three conversion buffers alone, 18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,164, element-wise 2,138, key port 12,719, conversion 13,085, key generator 8,021
+     - 18,545 cycles on the RTL with the hoisted rotations, whose key-switching set-up takes two cycles more (18,543 before), with three conversion buffers, the two lane queues and the transform tile issue (18,709 with three conversion buffers alone, 18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,164, element-wise 2,138, key port 12,719, conversion 13,085, key generator 8,021
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
    * - ksw as above, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 18,476 cycles on the RTL of this release, met by 1,492 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
+     - 18,478 cycles on the RTL with the hoisted rotations (18,476 before), met by 1,490 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
    * - hoist and four hrot with different keys (k = 5, 25, 125, 2N - 1), N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement
      - 1.3 x (9,216 + 4 x 12,288), at most 75,878 cycles
@@ -1685,14 +1685,14 @@ on. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W64 layout, rp_cmd
-     - 189,157
+     - 196,688
      - 49.6%
-     - +284.1 / +41.7 ps
-     - +957.3 / +14.5 ps
+     - +288.1 / +44.3 ps
+     - +976.8 / +9.2 ps
      - 0
      - pass
      - equal
-     - ``f5ca0fd``
+     - ``cfdd746``
    * - W64 layout, rp_dma
      - 170,225
      - 48.3%
@@ -1847,14 +1847,14 @@ on. The runs are given in the following table.
      - equal
      - ``2b4618d``
    * - W32 layout, rp_cmd
-     - 188,824
+     - 196,972
      - 49.6%
-     - +262.9 / +41.8 ps
-     - +954.2 / +12.8 ps
+     - +317.5 / +42.7 ps
+     - +982.7 / +8.1 ps
      - 0
      - pass
      - equal
-     - ``38cc617``
+     - ``cfdd746``
    * - W32 layout, rp_dma
      - 143,431
      - 47.8%
@@ -2035,7 +2035,10 @@ Four fixes were made before the runs of this release, and every attempt is given
      - pass (173,633 and 172,799 cells, +257.1 / +211.4 ps of setup at WC), equal with unknown values required to match
    * - rp_cmd, both layout builds, attempt 3 (``make pnr-cmd-<build>``)
      - each walked job queue keeps only the job fields that its walker reads (16 words of 174 and 191 bits, which rp_ram_1r1w keeps in flip-flops), and the walked lane queue leaves out the lookup flag and the constant; at W64 layout synthesis then builds 39 RAM macros in place of 61, none of them with every output unread or holding only a constant (before, two macros of ``u_lane_jobs`` and two of ``u_queue_walk``)
-     - the figures of the table, equal with unknown values required to match; the W64 layout netlist of ``f5ca0fd`` was checked against the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
+     - pass (189,157 and 188,824 cells, +284.1 / +262.9 ps of setup at WC), equal with unknown values required to match; the W64 layout netlist of ``f5ca0fd`` was checked against the RTL of ``38cc617``, which moves the step table of rp_cmd_program into a package
+   * - rp_cmd, both layout builds, on the hoisted rotations (``make pnr-cmd-<build>``)
+     - decode, checks and raised handle of hoist and hrot, and their programs in the key-switching sequencer
+     - the figures of the table, equal with unknown values required to match (165 s and 152 s)
    * - rp_scale, W64 layout, attempts 1 and 2 (earlier release)
      - 42 fakeregfile_128x64 macros
      - 3,423 router violations, 3,362 of them within 3 um of a fakeregfile_128x64 macro
