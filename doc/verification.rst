@@ -1078,14 +1078,19 @@ are (known issue K24). The figures are given in the results (section Coverage).
 Mutants
 =======
 
-``dv/mutants/mutants.csv`` holds 68 deliberate one-line test bugs drawn across the units, 35 in control logic
-and 33 in data paths, each with the make target of the test that must catch it. ``make mutants`` applies each
+``dv/mutants/mutants.csv`` holds 99 deliberate one-line test bugs drawn across the units, 49 in control logic
+and 50 in data paths, each with the make target of the test that must catch it. ``make mutants`` applies each
 to a copy of the RTL and runs that test (``dv/mutants/README.rst``). Rows were added for the new modules and
 lines of this release (the read issue of the DMA port, the shared key-stream walk, the product placement of the
 multipliers, the conversion front end and term sequencer, the load and store walker, the sliced row buffer of
-rp_auto). Two rows left the table because their lines are gone (M32 and M36), and the rows whose lines moved to
+rp_auto). Eight rows (M96 to M103) were drawn on the lines of rp_cmd that the hoisted rotations added or
+changed, with ``draw_mutants.py --since f08b088``: four on the decode, checks and raised handle, run by
+``make test-cmd``, and four on the programs, run by ``make test-hoist-set-w32_layout`` (seven hoist cases in one
+simulation). Because rp_cmd_compose is a new file, its draws can fall on lines that moved there from
+rp_cmd_decode. M100, which permutes two more polynomials into the scratch of an hrot, survived the cases
+until ``test_hoist_c*`` checked a guard handle after the scratch region. Two rows left the table because their lines are gone (M32 and M36), and the rows whose lines moved to
 new files point there. Survivors were answered with new tests, except those listed in
-``dv/mutants/waived.txt``: M07 and M49 were proved equivalent to the original, M43 is waived with its reason,
+``dv/mutants/waived.txt``: M07, M49, M94 and M96 were proved equivalent to the original, M43 is waived with its reason,
 and M62 is waived as equivalent by reasoning because its proof did not finish (K29).
 
 Results

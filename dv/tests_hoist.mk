@@ -58,8 +58,9 @@ CI_TESTS       += $(HOIST_CI)
 EXTENDED_TESTS += $(filter-out $(HOIST_CI),$(HOIST_TESTS)) $(HOIST_FULL_RUNS)
 
 # The mutant rows of the hoist and hrot programs run these cases in one simulation, so one
-# row reaches the checks, both domains, k = 1 and k > 1, several groups and the ring.
-HOIST_SET := test_hoist_checks test_hoist_c2_eval test_hoist_c1_coef test_hoist_in_flight \
+# row reaches the checks, both domains, k = 1 and k > 1, several groups and the ring. The
+# design comes from RTL_DIR, so a mutant's copy of the RTL is the one simulated.
+HOIST_SET := test_hoist_checks test_hoist_c2_eval test_hoist_c1_coef test_hoist_c3_eval test_hoist_in_flight \
              test_hoist_every_level_dnum2 test_hoist_groups
 
 HOIST_SET_RE := $(shell echo $(HOIST_SET) | tr ' ' '|')
@@ -68,7 +69,7 @@ HOIST_SET_RE := $(shell echo $(HOIST_SET) | tr ' ' '|')
 
 test-hoist-set-w32_layout:
 	@RP_CFG_SEL=$(CFG_SEL_w32_layout) $(STEP) hoist_set_w32_layout $(SIM_RUN) --top rp_tb_top --module test_hoist \
-	  --testcase '\.($(HOIST_SET_RE))$$' -f dv/tb/rp_tb.f \
+	  --testcase '\.($(HOIST_SET_RE))$$' -f $(RTL_DIR)/rp_top.f -f dv/tb/rp_tb_axi.f --source dv/tb/rp_tb_top.sv \
 	  --param CFG_SEL=$(CFG_SEL_w32_layout) --pythonpath dv/tests --pythonpath dv/model \
 	  --build $(BUILD_DIR)/hoist_set_w32_layout --tag w32_layout $(UNIT_ARGS)
 

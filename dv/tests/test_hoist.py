@@ -20,7 +20,7 @@ HOIST_TARGET = 75_878         # 1.3 x (9,216 + 4 x 12,288)
 HROT_TARGET  = 15_974         # 1.3 x 12,288
 
 # handles of the cases
-SRC, RAISED, SCRATCH = 1, 5, 9
+SRC, RAISED, SCRATCH, GUARD = 1, 5, 9, 10
 DSTS = (2, 3, 4, 6)
 
 
@@ -152,12 +152,21 @@ async def case_rotations(env, polys, eval_domain, seed=21):
     keys = [runner.rotation_key(secret, e, dnum, key_level, polys) for e in exponents]
     lines = [runner.basis(), runner.load(SRC, ciphertext, level, plan.src, eval_domain),
              runner.hoist(RAISED, SRC, keys[0][0], plan.raised, SCRATCH, plan.scratch[0])]
+
+    # a guard handle on the rows after the last scratch region, which no rotation may write
+    guard_fits = plan.end + level * plan.rows_limb <= cfg.rows
+    if guard_fits:
+        guard = [ciphertext[0]]
+        lines.insert(2, runner.load(GUARD, guard, level, plan.end, eval_domain))
     stores = []
     for e, (key, _) in zip(exponents, keys):
         store, addr = runner.store(DSTS[0], level)
         lines += [runner.hrot(DSTS[0], SRC, RAISED, key, e, group, window, plan.dst[0], SCRATCH, plan.scratch[0]),
                   store]
         stores.append(addr)
+    if guard_fits:
+        guard_store, guard_addr = runner.store(GUARD, level, polys=1)
+        lines.append(guard_store)
 
     # auto of k = 5 last, over the rows of r and of the rotations
     auto_dst = plan.raised
@@ -169,6 +178,11 @@ async def case_rotations(env, polys, eval_domain, seed=21):
     if any(r["status"] != rm.OK for r in env.model.records[-len(lines):]):
         raise kc.CaseFailure(f"the model retires {statuses(env, len(env.model.records) - len(lines), len(lines))}")
     texts = []
+    if guard_fits:
+        kept = env.get_image(guard_addr, 1, level, params.n)
+        if kept != runner.to_domain(guard, eval_domain):
+            raise kc.CaseFailure("the rows after the scratch region of the rotations changed")
+        texts.append("the rows after the scratch region are unchanged")
     bound = runner.bound(level, keys[0][0], fresh=4 if polys > 1 else 0)
     for e, (key, decrypt_secret), addr in zip(exponents, keys, stores):
         output = runner.read_back(addr, level, eval_domain)
