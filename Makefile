@@ -108,7 +108,7 @@ endif
 # One target per row, so make -j schedules the rows with the tests. A row
 # whose test runs past the runner's limit fails; the step limit lies beyond it.
 # The rows of the slowest unit testbenches come first (the test is the last field).
-MUTANT_SLOW := test-bconv-w64_layout test-dma test-cmd test-csr
+MUTANT_SLOW := test-hoist-set-w32_layout test-bconv-w64_layout test-dma test-cmd test-csr
 MUTANT_IDS  := $(shell awk -F, '/^M[0-9]/ {print (index(" $(MUTANT_SLOW) ", " " $$NF " ") ? 0 : 1), $$1}' \
                  dv/mutants/mutants.csv | sort -s -k1,1n | cut -d' ' -f2)
 MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))

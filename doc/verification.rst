@@ -746,7 +746,7 @@ CI and extended runs
 mutants in one ``make -j`` over ``nproc`` jobs, and then merges the coverage data and reports it. The tests are
 listed longest first (``CI_FIRST`` in the Makefile), because make starts the targets of a list in its order,
 and the short steps, the proofs and the mutant rows then fill the cores around the long ones. The mutant rows of
-the slowest unit testbenches (rp_bconv, rp_dma, rp_cmd and rp_csr) start first. A check that runs for more than
+the slowest testbenches (the hoist case set, rp_bconv, rp_dma, rp_cmd and rp_csr) start first. A check that runs for more than
 2,400 s (3,600 s for a coverage model, 5,400 s for a full-size transform run, 3,700 s for a mutant, 660 s for a proof) is stopped and counted as failed,
 and CI fails when fewer mutant rows are recorded than the table holds or when no proof is recorded.
 
