@@ -394,7 +394,7 @@ BCONV_IP_TESTS := $(addprefix test-bconv-ip-,$(BCONV_CFGS))
 
 $(BCONV_IP_TESTS): test-bconv-ip-%:
 	@RP_STEP_TAG=ip $(MAKE) --no-print-directory test-bconv-$* BUILD_DIR=$(BUILD_DIR)/ip \
-	  BCONV_ARGS="--testcase test_ip_"
+	  BCONV_ARGS="--testcase .test_ip_"
 
 # -----------------------------------------------------------------------------
 # RAM macro models of the conversion units
