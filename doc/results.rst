@@ -2444,7 +2444,18 @@ simulation (K24).
 CI time
 -------
 
-A ``.ci/run`` of commit f433940, the RTL of this release, on a fresh clone with an empty home folder and alone on
+A ``.ci/run`` of commit f82b53d, with the hoisted rotations, on a fresh clone with an empty home folder and
+alone on the 8-core machine took 21 minutes 22 seconds, with 8,376 s of user time and 272 s of system time (144.1
+minutes of CPU time, ``/usr/bin/time -v``), and ended with 1,083 passed and 0 failed. The CPU time of its steps
+as ``make ci`` summed them was 143.8 minutes, and the same limits on the count apply as below. Line and branch
+coverage was 98.5% of lines and 98.5% of branches in total, rp_cmd at 98.6% and 98.1%, every unit at 92.6% of
+lines or more, and 164 cover points were hit and 21 waived by construction. The hoisted-rotation cases of CI (eight
+on W64 layout on the simulator, eight on W32 layout under coverage) and their four mutant rows added about 30
+minutes of CPU time. A run before it on the same RTL failed two mutant rows of rp_bconv, whose test target
+selected its cases by a prefix of their names, which the simulator's test filter no longer takes (the target
+now gives a pattern).
+
+A ``.ci/run`` of commit f433940, the RTL of release 1.0, on a fresh clone with an empty home folder and alone on
 the 8-core machine took 17 minutes 15 seconds, with 6,641 s of user time and 239 s of system time (114.7 minutes
 of CPU time, ``/usr/bin/time -v``), and ended with 1,004 passed and 0 failed. The CPU time of its steps as
 ``make ci`` summed them was 114.6 minutes. Both figures leave out the simulations of the mutant rows that were

@@ -196,9 +196,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.4% / 98.6% in total, every unit at 92.6% of lines or more; 120 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.5% / 98.5% in total, every unit at 92.6% of lines or more (rp_cmd 98.6% / 98.1% with the hoisted rotations); 164 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 99 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed were drawn with `draw_mutants.py --since` | `make mutants` |
-| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 17 minutes 15 seconds and 114.7 minutes of CPU time (killed mutant simulations not counted, at most 138 minutes with them); 1,004 passed, 0 failed (K26) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 21 minutes 22 seconds and 144.1 minutes of CPU time with the hoisted-rotation cases (killed mutant simulations not counted, at most 171 minutes with them); 1,083 passed, 0 failed; 17 minutes 15 seconds and 114.7 minutes before them (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
