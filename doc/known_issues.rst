@@ -85,7 +85,7 @@ The known issues are listed in the following table.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
      - Closed. CI took longer than the half hour it aims at: ``.ci/run`` of an earlier tree, from a fresh clone with an empty home folder and alone on 8 cores, took 43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``), so a two-core machine would have needed about 150 minutes.
-     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, the tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. No test was moved out of CI. ``.ci/run`` of f433940, measured the same way, took 17 minutes 15 seconds and 114.7 minutes of CPU time (6,641 s user, 239 s system) and ended with ``1004 passed, 0 failed`` (section `CI time`_ of the results), within the half hour and the 150 minutes of CPU time that leave room for the hoisted-rotation tests. With those tests in CI, ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time (8,376 s user, 272 s system) and ended with ``1083 passed, 0 failed``, which leaves 6 minutes of CPU time below the 150. That CPU time leaves out the killed mutant simulations, and the wall time on eight cores bounds the whole at 138 minutes. A two-core machine was not measured. The earlier run's longest steps took two to three times their time in this run, more than the changes explain, and the cause was not found, so a slower machine of the same kind could again pass the half hour.
+     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, the tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. No test was moved out of CI. ``.ci/run`` of f433940, measured the same way, took 17 minutes 15 seconds and 114.7 minutes of CPU time (6,641 s user, 239 s system) and ended with ``1004 passed, 0 failed`` (section `CI time`_ of the results), within the half hour and the 150 minutes of CPU time that leave room for the hoisted-rotation tests. With those tests in CI, ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time (8,376 s user, 272 s system) and ended with ``1083 passed, 0 failed``, which leaves 6 minutes of CPU time below the 150 by that measure. The killed mutant simulations are not in it, and eight cores for the wall time bound the whole only at 171 minutes, so the 150 minutes are not shown for them; the margin is small, and a further feature will need CI time taken out elsewhere. That CPU time leaves out the killed mutant simulations, and the wall time on eight cores bounds the whole at 138 minutes. A two-core machine was not measured. The earlier run's longest steps took two to three times their time in this run, more than the changes explain, and the cause was not found, so a slower machine of the same kind could again pass the half hour.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).
