@@ -394,8 +394,10 @@ decode stage and the programs of the two commands. In ``test_hoist_in_flight`` t
 cycles of each other and retired about 4,000 cycles apart, and the load behind them started one cycle before
 the last one retired. In ``test_hoist_ecc_raised`` the first trial, with the error armed at 0.97 of the hoist's
 time alone, placed the word in r on both layout builds. The hoisted seeds of the error streams passed on both
-layout builds. CI runs 15 of the cases, 600 CPU seconds in one measurement with their builds included
-(``HOIST_CI`` in ``dv/tests_hoist.mk``), and ``make test-full`` runs the rest. On W64 full the target run
+layout builds. CI runs 16 of the cases (``HOIST_CI`` in ``dv/tests_hoist.mk``): eight on W64 layout on the
+simulator and eight on W32 layout under coverage from the shared coverage model (``make
+cov-test-hoist-w32_layout-<test>``), ``test_hoist_ecc_source`` among them for the cover point of a hoist that
+retires ECC_ERROR. ``make test-full`` runs the rest. On W64 full the target run
 (``make test-hoist-w64-test_hoist_target``, which ``make perf-hoist-w64`` runs) took 63,512 cycles from the
 hoist's start to the last retirement against 75,878 and 14,752 cycles for one hrot alone against 15,974, and
 four auto of the same shape took 77,188 cycles. On W32 full, where the figures have no target, the same
