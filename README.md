@@ -37,7 +37,8 @@ This is release 1.0. Both of its last checks are met:
   hierarchy so that a repeated module is compiled once: one limb through load, ntt, intt and store under
   Verilator from a random two-state start, equal to the model and to the RTL's cycle count, and from X in the
   simulator with every valid and ready output of the three ports and the interrupt known at each clock edge
-  after reset (`make test-gate-<build>`, K3);
+  after reset (`make test-gate-<build>`, K3), on the RTL of ce74f5e, and not repeated since the hoisted
+  rotations changed rp_cmd;
 - the glue of rp_prng between its SHAKE128 cores and its chunk writer is laid out in rp_prng whole at one core
   of six, its two samplers and a writer of two slots, taken from the build's configuration (`make
   pnr-prng_one-<build>`, equal to its RTL).
@@ -49,7 +50,7 @@ required to match. The measured figures, each with the make target and the confi
 are given below and in `doc/results.rst`. The known issues list every target that is missed, with its figure
 and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 at
 8,212.1 cycles against 8,192 (K4), an ntt behind the program transforms of a conversion, 118 cycles past its
-bound on W64 layout (K39), and the time of CI (K26). Layout is made unit by unit and by repeated parts rather
+bound on W64 layout (K39). Layout is made unit by unit and by repeated parts rather
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
 
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
