@@ -51,7 +51,7 @@ The known issues are listed in the following table.
      - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
      - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,494 cells, +3 ps; ``make synth-bconv_col-w32``: 33,977 cells, +7 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 71,436 cells, +181 ps; ``make synth-bconv_ctrl-w32``: 68,501 cells, +174 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.4 million at W32 full (128 columns). The parts were synthesized on the final RTL (``a9b8cd2``), and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
    * - K15
-     - Two files stand past the split of about 600 lines of logic: rp_twf.sv (625) and rp_scale_store.sv (622), with rp_dma_store.sv at 581 and rp_cmd.sv at 577. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). They were not split again in this release.
+     - Three files stand past the split of about 600 lines of logic: rp_twf.sv (625), rp_cmd.sv (623, 577 before the wiring of the hoisted rotations) and rp_scale_store.sv (622), with rp_dma_store.sv at 581. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). They were not split again in this release.
      - The table walk, the table ring and the seed fetch of rp_twf, the front (``rp_bconv_front``), the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg. rp_bconv_ctrl.sv, at 660 lines before, keeps 440, and rp_bconv_front.sv holds the other 302 (pass intake, read issue, read return and the front control words). The split changes no logic: on both layout builds and both full-size builds the synthesized netlist of ``rp_bconv_ctrl_syn`` is the same file as that of the RTL before the split once the instance path ``u_ctrl.u_front.`` is read as ``u_ctrl.``, and on both layout builds the netlists before and after were each proved equal to their own RTL by the equivalence checker. A direct check of the RTL before the split against the netlist after it left 1,162 registers without a partner and gave no answer in 1,200 s. These checks were run by hand and are not a make target. The walked job queues of rp_cmd and their walkers are the module rp_cmd_walkers, and the step table of the conversion programs is the package rp_cmd_step_pkg, which leaves rp_cmd_program.sv at 308 lines.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
