@@ -150,7 +150,7 @@ Offset   Name                Access Fields
 0x0B0    PERF_AUTO_BUSY      RO     cycles with an automorphism in progress (0x0B0, 0x0B4)
 0x0B8    PERF_PRNG_BUSY      RO     cycles with a key stream being regenerated (0x0B8, 0x0BC)
 0x0C0    SET_VALID           RO     [7:0] one bit per resident parameter set
-0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes
+0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes, [31:24] A primes
 ======== =================== ====== ================================================================================
 
 SET_INFO[s] is defined only while SET_VALID[s] is 1. While the set is not resident it keeps an earlier value
@@ -209,7 +209,8 @@ Code   Name         Cause
 0x04   LEVEL        level 0 or above the set's Q primes, polynomial count 0, or more primes than the build holds
 0x05   REGION       a created region does not fit in the scratchpad
 0x06   DOMAIN       an operand is in the wrong domain
-0x07   SHAPE        operands differ in set, level, P flag or polynomial count, or a selected polynomial is absent
+0x07   SHAPE        operands differ in set, level, extension or polynomial count, a selected polynomial is absent,
+                    or a handle's extension does not suit the command
 0x08   DNUM         dnum differs from the key's, or a key record is malformed
 0x09   T            t differs from the set's plaintext modulus
 0x0A   BUILD        the command is not part of this build (rescale in W32)
@@ -217,6 +218,7 @@ Code   Name         Cause
 0x0C   WINDOW       g or w out of range (section `Key switching`_)
 0x0D   AUTO_K       k even or not below 2N
 0x0E   OVERLAP      a destination or scratch region overlaps a source region in a way the command does not allow
+0x0F   EXP          e of modup int outside 16 to 32
 ====== ============ ===============================================================================================
 
 Commands
@@ -239,9 +241,11 @@ Word   Bits      Field            Use
 0      [42:40]   set              parameter set (basis, load)
 0      [55:48]   level            Q primes of a loaded handle
 0      [56]      eval             load: the image is in the evaluation domain
-0      [57]      p_present        load: the P primes follow the Q primes
+0      [57]      ext[0]           load: extension limbs after the Q primes, with bit 61 (section `Handles`_)
 0      [59:58]   polys            load: polynomials, 1 to 3
 0      [60]      create           create the destination at dst_row (element-wise, ntt, intt)
+0      [61]      ext[1]           load: extension, high bit
+0      [62]      int              modup, tqscale: the integer-only form (section `Integer basis extension and scaling`_)
 1      [15:0]    dst_row          first scratchpad row of a created destination
 1      [31:16]   scratch_row      first scratchpad row of the scratch handle
 1      [33:32]   sel_d            destination polynomial: 0 all, k + 1 polynomial k
@@ -249,9 +253,10 @@ Word   Bits      Field            Use
 1      [37:36]   sel_b            polynomial of src_b: 0 all, k + 1 polynomial k
 1      [55:48]   dnum             ksw, auto, hoist: digits of the key
 2      [63:0]    addr             load, store: image; basis: table; ksw, auto, hoist, hrot: key record;
-                                  modup: conversion table
+                                  modup, tqscale int: conversion table
 3      [7:0]     group            ksw, auto, hrot: digit-group size g
 3      [15:8]    window           ksw, auto, hrot: key window w in limb-digits
+3      [23:16]   e                modup int: exponent of the input-side modulus 2^e, 16 to 32
 3      [63:32]   k                auto, hrot: exponent
 4      [63:0]    t                tqscale: plaintext modulus
 ====== ========= ================ ==============================================================================
@@ -290,11 +295,26 @@ Handles
 -------
 
 A handle (0 to 63) names a polynomial vector in the scratchpad. It has a parameter set, a level l (Q primes
-q_0 to q_{l-1}), a P flag (the set's P primes p_0 to p_{k-1} follow), a domain (coefficient or evaluation), a
-polynomial count of 1 to 3, a base row, and one poison bit per polynomial. After reset no handle is resident.
+q_0 to q_{l-1}), an extension, a domain (coefficient or evaluation), a polynomial count of 1 to 3, a base row,
+and one poison bit per polynomial. After reset no handle is resident.
 
-The handle's limbs are its Q primes in order, followed by its P primes when the P flag is set, so a handle has
-L = l + k or L = l limbs. Limb j of polynomial i occupies rp_rows_per_limb = N / (2 x lanes) rows from
+The extension names the limbs that follow the Q primes. It is given in a load descriptor as ext = {bit 61,
+bit 57} of word 0, and the other commands set it as their sections state.
+
+=== ========= ==================================================================== ================
+ext Name      Limbs after q_0 .. q_{l-1}                                           Limbs L
+=== ========= ==================================================================== ================
+0   none      none                                                                 l
+1   P         the set's P primes p_0 .. p_{k-1}, prime indices Q to Q + k - 1       l + k
+2   A         the set's auxiliary primes a_0 .. a_{k_a-1}, prime indices Q + k on   l + k_a
+=== ========= ==================================================================== ================
+
+Code 3 is not an extension. Bit 57 alone is the P flag of a load, so a host that uses no auxiliary base leaves
+bit 61 at 0. The auxiliary base is given in section `Integer basis
+extension and scaling`_.
+
+The handle's limbs are its Q primes in order, followed by its extension limbs, so a handle has L limbs as given
+in the table above. Limb j of polynomial i occupies rp_rows_per_limb = N / (2 x lanes) rows from
 base + (i L + j) N / (2 x lanes). The region of a handle is polys x L x N / (2 x lanes) rows, and a created
 region must end at or below the scratchpad's last row (INVALID, REGION). Overlapping regions are allowed and are
 ordered (section `Ordering`_), so the host may reuse rows freely.
@@ -304,7 +324,7 @@ The raised handle that hoist creates is a handle of another kind, with its own l
 
 The memory image of a handle is polynomial-major, then limb, then coefficient. A coefficient takes 8 bytes
 (W64) or 4 bytes (W32), little-endian, canonical in [0, q). Limb j of polynomial i starts at
-addr + (i L + j) N w, with w the coefficient bytes. Coefficient-domain images are in natural order.
+addr + (i L + j) N w, with w the coefficient bytes, for every extension. Coefficient-domain images are in natural order.
 Evaluation-domain images hold element n of the in-place transform of section `Arithmetic`_ at position n.
 
 Command checks and effects
@@ -315,16 +335,16 @@ handle is valid, "mutated" means a destination that is read or kept.
 
 basis
   addr must be a multiple of 64 (ALIGN). The set becomes not resident at once. The table is read (section
-  `Parameter-set table`_). A header with log2 N outside 10 to the largest N, no Q prime, or more than the
-  build's primes per set retires INVALID (SET) and leaves the set not resident; a read error retires MEM_ERROR
+  `Parameter-set table`_). A header with log2 N outside 10 to the largest N, no Q prime, exactly one auxiliary prime,
+  or more than the build's primes per set in Q + k + k_a retires INVALID (SET) and leaves the set not resident; a read error retires MEM_ERROR
   and leaves it not resident. The whole table is read, so a read error in any of its words, the unused ones
   included, retires MEM_ERROR, and MEM_ERROR is reported when the table has both a read error and a bad header.
   Handles keep their set number and are not changed. The host must not run a basis on a set that live handles
   use; their data is then interpreted with the new table.
 
 load
-  The set must be resident (SET); 1 <= level <= Q primes and 1 <= polys <= 3 (LEVEL); addr a multiple of 64
-  (ALIGN); the region from dst_row must fit (REGION). The handle dst is created with these fields and its image
+  The set must be resident (SET); 1 <= level <= Q primes and 1 <= polys <= 3 (LEVEL); ext one of 0, 1 and 2,
+  and ext = 2 only on a set with an auxiliary base (SHAPE); addr a multiple of 64 (ALIGN); the region from dst_row must fit (REGION). The handle dst is created with these fields and its image
   is read. On OK every polynomial's poison bit clears. On MEM_ERROR or ECC_ERROR every polynomial of dst is
   poisoned.
 
@@ -336,19 +356,19 @@ store
 ntt, intt
   src_a resident (HANDLE); ntt needs the coefficient domain and intt the evaluation domain (DOMAIN). If
   dst = src_a the transform is in place. Otherwise create must be 1 and dst is created with the shape of src_a at
-  dst_row (REGION), or create is 0 and dst must be resident with the same set, level, P flag and polynomial count
+  dst_row (REGION), or create is 0 and dst must be resident with the same set, level, extension and polynomial count
   (SHAPE), keeping its rows. Last, the destination rows must either equal the rows of src_a or not overlap them
   (OVERLAP). Every limb of every polynomial is transformed with its own prime. The destination takes the
   result's domain also when the command retires POISONED.
 
 add, sub, mul, mac
-  src_a and src_b resident (HANDLE). They must agree in set, level and P flag (SHAPE) and in domain (DOMAIN);
+  src_a and src_b resident (HANDLE). They must agree in set, level and extension (SHAPE) and in domain (DOMAIN);
   mul and mac need the evaluation domain (DOMAIN). The polynomial count c is the count of the operands whose
   selector is 0; those operands must agree (SHAPE); if both selectors are nonzero, c = 1. A selector k + 1
   needs polynomial k to exist (SHAPE); an operand with selector 0 and c = 1 uses its polynomial 0.
   For the destination: with create = 1 (not allowed for mac, SHAPE), dst is created with the operands' set, level,
-  P flag and domain, c polynomials (sel_d must be 0, SHAPE), at dst_row (REGION). With create = 0, dst must be
-  resident with the same set, level, P flag and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
+  extension and domain, c polynomials (sel_d must be 0, SHAPE), at dst_row (REGION). With create = 0, dst must be
+  resident with the same set, level, extension and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
   polynomials, sel_d = k + 1 needs c = 1 and polynomial k to exist (SHAPE). mac reads the destination
   polynomials it writes. Last, the rows written must either equal the rows of each operand or not overlap
   them (OVERLAP), so an exact in-place operation is legal and a shifted one is not.
@@ -359,15 +379,18 @@ fence
 modup, moddown, rescale, tqscale
   src_a resident (HANDLE). rescale in the W32 build is INVALID (BUILD). Then, by command:
 
-  * modup: src_a without the P flag on a set with at least one P prime (SHAPE); addr a multiple of 64 (ALIGN).
-  * moddown: src_a with the P flag on a set with at least one P prime (SHAPE).
-  * rescale: src_a without the P flag (SHAPE) and level at least 2 (LEVEL).
-  * tqscale: t equal to the set's t (T); src_a with the P flag on a set with at least one P prime (SHAPE), and
+  * modup: src_a with extension none on a set with at least one P prime (SHAPE); addr a multiple of 64 (ALIGN).
+  * moddown: src_a with extension P on a set with at least one P prime (SHAPE).
+  * rescale: src_a with extension none (SHAPE) and level at least 2 (LEVEL).
+  * tqscale: t equal to the set's t (T); src_a with extension P on a set with at least one P prime (SHAPE), and
     level equal to the set's Q primes (LEVEL).
 
+  These are the checks of the forms with int = 0. The int forms have the checks of section `Integer basis
+  extension and scaling`_, and int = 1 on any other opcode retires INVALID (OPCODE).
+
   dst is always created at dst_row (the create bit is ignored) with the set, domain and polynomial count of
-  src_a and the level and P flag of the result: modup l and P, moddown l, rescale l - 1 and tqscale Q, the
-  last three without P. Its region must fit (REGION), and so must the scratch region of section
+  src_a and the level and extension of the result: modup l and P, moddown l, rescale l - 1 and tqscale Q, the
+  last three with extension none. Its region must fit (REGION), and so must the scratch region of section
   `Basis conversion and scaling`_ at scratch_row (REGION). The dst region must not overlap the src_a region,
   and a scratch region must overlap neither of them, and its handle must differ from src_a and dst (OVERLAP).
   When the command needs no scratch rows, scratch and scratch_row are ignored. Otherwise the scratch handle is
@@ -435,13 +458,14 @@ Parameter-set table
 ===================
 
 The table of a parameter set is 8,192 little-endian 64-bit words (64 KiB), 64-byte aligned. The host computes
-every word. Prime index i counts the Q primes from 0 and then the P primes, so P prime j has index Q + j. The
+every word. Prime index i counts the Q primes from 0, then the P primes and then the auxiliary primes, so P prime
+j has index Q + j and auxiliary prime j has index Q + k + j. The
 word offsets are given in the following table; words not listed are reserved and read as don't-care.
 
 =========================== ========================================================================================
 Word offset                 Content
 =========================== ========================================================================================
-0                           [4:0] log2 N, [15:8] Q primes, [23:16] P primes
+0                           [4:0] log2 N, [15:8] Q primes, [23:16] P primes, [31:24] auxiliary primes k_a
 1                           t, the plaintext modulus (0 if unused)
 64 + i                      prime q_i (NTT-friendly: q_i = 1 mod 2N)
 128 + i                     -q_i^-1 mod R
@@ -449,7 +473,7 @@ Word offset                 Content
 256 + i                     2^-1 R mod q_i
 512 + 32 i + m              psi_i^(2^m) R mod q_i, for m < log2 N (psi_i a primitive 2N-th root of unity mod q_i)
 512 + 32 i + 16 + m         psi_i^(-2^m) R mod q_i, for m < log2 N
-2560 + 2 i, 2561 + 2 i       rho_i = floor(2^128 / q_i), low word first (every prime, P included)
+2560 + 2 i, 2561 + 2 i      rho_i = floor(2^128 / q_i), low word first (every prime, P and A included)
 2688 + j                    [(P/p_j)^-1 R]_{p_j}
 2752 + i                    [-P R^2]_{q_i}
 2816 + i                    [P^-1 R]_{q_i}
@@ -461,7 +485,8 @@ Word offset                 Content
 =========================== ========================================================================================
 
 Here i indexes the Q primes, j the P primes, Q and k are the set's prime counts, and P is the product of the P
-primes. The constants from word 2560 on are defined in section `Basis conversion and scaling`_. In the W32 build
+primes. The words from 64 to 2559 and the reciprocals are given for every prime of the set, auxiliary primes
+included, so those are transformed and multiplied like the others. The constants from word 2560 on are defined in section `Basis conversion and scaling`_. In the W32 build
 every value fits in the low 32 bits of its word, except the two-word values rho_i and theta'_i. The engine
 checks only the header; tables with wrong constants give wrong results, not errors.
 
@@ -635,6 +660,149 @@ rescale     c (l - 1)                c l
 tqscale     c k                      c (Q + 2 k)
 =========== ======================== ========================
 
+Integer basis extension and scaling
+===================================
+
+The int forms of modup and tqscale are the integer-only basis extension and scaling of BEHZ (the survey
+"Efficient Large-Integer Arithmetic for FHE", sections 5.3.1, 5.4.2 and 5.5). A BFV library that lifts its
+ciphertexts with an input-side modulus m~ and a small Montgomery reduction, forms the tensor product in Q and an
+auxiliary base, and scales with the fast floor and the Shenoy-Kumaresan step runs each of those steps here bit
+for bit. Its relinearization keys stay over Q and its special primes, so relinearization is the ksw of section
+`Key switching`_ with the set's P primes. Neither form uses the fixed-point estimate, so neither has a guard
+band.
+
+Auxiliary base
+--------------
+
+A parameter set may carry k_a >= 2 auxiliary primes a_0 .. a_{k_a-1} after its P primes (header bits [31:24]).
+The first k_a - 1 of them form the base B with product B, and the last is the redundant modulus m_sk, so the
+auxiliary base is A = B m_sk. k_a = 0 means the set has no auxiliary base, and k_a = 1 is refused by basis
+(SET). Q + k + k_a must not exceed the build's primes per set (SET). Auxiliary primes are NTT-friendly and have
+every per-prime word of the parameter-set table, so A limbs are loaded, stored, transformed and multiplied like
+the others. The input-side modulus m~ = 2^e, 16 <= e <= 32, is given by modup int and is never a limb.
+
+The commands take the extensions given in the following table. Two operands of one command must have the same
+extension (SHAPE), as section `Command checks and effects`_ states.
+
+=============================================== ============================================================
+Command                                         Extension of its sources
+=============================================== ============================================================
+load, store, ntt, intt, add, sub, mul, mac      none, P or A; the destination takes the source's extension
+modup int                                       none; the destination has extension A
+tqscale int                                     A; the destination has extension none
+modup, moddown, rescale, tqscale (int = 0)      as in section `Command checks and effects`_, never A
+ksw, auto, hoist, hrot                          none, as in their sections
+=============================================== ============================================================
+
+Results
+-------
+
+For a coefficient with residues x_i of the source, the int forms give the results of the following table.
+Q_l is the product of q_0 .. q_{l-1}, Q the product of all Q primes of the set, and a centred representative
+modulo M is the one in [-M/2, M/2).
+
+=========== ==================================================================================================
+Command     Result
+=========== ==================================================================================================
+modup int   Q limbs copied. With y_s = [x_s m~ (Q_l/q_s)^-1]_{q_s} in [0, q_s) for s < l,
+            c'' = sum_s y_s (Q_l/q_s), r the centred representative of [-c'' Q_l^-1]_{m~} and
+            c' = (c'' + r Q_l) / m~, which is exact, auxiliary limb j holds [c']_{a_j}.
+tqscale int With y_i = [x_i t (Q/q_i)^-1]_{q_i} in [0, q_i) for i < Q and x'_j the source's auxiliary limb j,
+            the fast floor gives e_j = [t Q^-1 x'_j - sum_i y_i q_i^-1]_{a_j} in every auxiliary prime. Then
+            z_b = [e_b (B/b)^-1]_b in [0, b) for the primes b of B, Z = sum_b z_b (B/b), alpha the centred
+            representative of [(Z - e_sk) B^-1]_{m_sk} with e_sk the e_j of m_sk, and Q limb i holds
+            [Z - alpha B]_{q_i}.
+=========== ==================================================================================================
+
+Both are integer functions of the source residues, computed exactly. They differ from the HPS results of
+section `Basis conversion and scaling`_ by the amounts below.
+
+* modup int. c'' is congruent to x m~ modulo Q_l and lies in [0, l Q_l), and r Q_l lies in [-m~ Q_l / 2,
+  m~ Q_l / 2), so c' is congruent to x modulo Q_l and |c'| < Q_l (1/2 + l / m~). With x_c the centred
+  representative of x modulo Q_l, c' is therefore x_c, x_c + Q_l or x_c - Q_l, where the HPS modup gives x_c.
+* tqscale int. Let X be the centred representative modulo Q A of the value with residues x_i and x'_j. The fast
+  floor is the residue of E = (t X - sum_i y_i (Q/q_i)) / Q. With L the number of Q primes, sum_i y_i / q_i
+  lies in [0, L), so E = floor(t X / Q) - u with an integer u, 0 <= u < L. Z is congruent to E modulo B and
+  lies in [0, (k_a - 1) B), so alpha = (Z - E) / B and the result is E whenever |E| < B (m_sk / 2 - k_a + 1).
+  The result then lies in [round(t X / Q) - L, round(t X / Q)], where the HPS tqscale gives round(t X / Q).
+
+Both centred representatives, r and alpha, matter: taking r in [0, m~) instead widens the bound on c' to
+Q_l (1 + l / m~), and the multiplicative depth of a BFV scheme that uses the result drops (survey, section 5.6).
+
+Checks
+------
+
+The int forms run these checks in the order written. Each then has the region, scratch and overlap checks of
+its HPS form, with k_a in place of k.
+
+modup int
+  src_a resident (HANDLE); the set has an auxiliary base and src_a has extension none (SHAPE); 16 <= e <= 32
+  (EXP); addr a multiple of 64 (ALIGN). dst is created at dst_row with the set, domain, polynomial count and
+  level l of src_a and extension A.
+
+tqscale int
+  src_a resident (HANDLE); t equal to the set's t (T); the set has an auxiliary base and src_a has extension A
+  (SHAPE); level equal to the set's Q primes (LEVEL); addr a multiple of 64 (ALIGN). dst is created at dst_row
+  with level Q and extension none.
+
+A read error on the table retires MEM_ERROR with every polynomial of dst poisoned. An uncorrectable scratchpad
+word in the source or in the scratch retires ECC_ERROR in the same way. Poison, ordering and the domain of the
+result are as for the HPS forms: an evaluation-domain source is transformed inside the command and the result
+is returned in the evaluation domain.
+
+Tables
+------
+
+Both forms read their constants from a table at addr, which the host computes for the level and the set. The
+words are fetched over the table reserve of the ``key`` port before the conversions start. Words marked with R
+or R^2 are stored as for the conversion table of modup. The others are plain integers.
+
+modup int reads 256 + (k_a + 1) l words. Target b = 0 is the redundant channel m~, and target b = j + 1 is
+auxiliary prime a_j. Word offsets are given in the following table.
+
+=========================== ================================================================================
+Word offset                 Content
+=========================== ================================================================================
+64 + s                      [m~ (Q_l/q_s)^-1 R]_{q_s}, for s < l
+128 + j + 1                 K_j = [Q_l m~^-1 R^2]_{a_j}, for j < k_a
+192 + j + 1                 [-m~ K_j R^2]_{a_j} = [-Q_l R^2]_{a_j}, for j < k_a
+256 + s                     [-q_s^-1]_{m~}, plain, for s < l
+256 + (j + 1) l + s         [(Q_l/q_s) m~^-1 R^2]_{a_j}
+=========================== ================================================================================
+
+tqscale int reads two parts. The fast-floor part at addr is 256 + k_a Q words, with target b the auxiliary
+prime a_b. The Shenoy-Kumaresan part at addr + 16,384 is 256 + (Q + 1)(k_a - 1) words, with source s the
+prime b_s = a_s of B, target b = 0 the redundant channel m_sk and target b = i + 1 the Q prime q_i.
+
+=========================== ================================================================================
+Word offset                 Content
+=========================== ================================================================================
+64 + i                      fast floor: [t (Q/q_i)^-1 R]_{q_i}, for i < Q
+192 + b                     fast floor: [t Q^-1 R^2]_{a_b}, the term of the source's own limb x'_b
+256 + b Q + i               fast floor: [-q_i^-1 R^2]_{a_b}
+2048 + 64 + s               Shenoy-Kumaresan: [(B/b_s)^-1 R]_{b_s}, for s < k_a - 1
+2048 + 128 + i + 1          Shenoy-Kumaresan: K_i = [-B R^2]_{q_i}
+2048 + 192                  Shenoy-Kumaresan: [-B^-1 R^2]_{m_sk}, the term of e_sk
+2048 + 192 + i + 1          Shenoy-Kumaresan: [-m_sk K_i R^2]_{q_i} = [m_sk B R^2]_{q_i}
+2048 + 256 + s              Shenoy-Kumaresan: [b_s^-1 R^2]_{m_sk}
+2048 + 256 + (i + 1)(k_a - 1) + s   Shenoy-Kumaresan: [(B/b_s) R^2]_{q_i}
+=========================== ================================================================================
+
+Each word holds the build's coefficient width in its low bits. The engine checks no table word; wrong constants
+give wrong results, not errors.
+
+Scratch
+-------
+
+The scratch rows of the int forms are given in the following table, in limbs of N / (2 x lanes) rows.
+
+=========== ======================== ========================
+Command     Coefficient domain       Evaluation domain
+=========== ======================== ========================
+modup int   0                        c l
+tqscale int c k_a                    c (Q + 2 k_a)
+=========== ======================== ========================
+
 Key switching
 =============
 
@@ -747,7 +915,7 @@ Checks
 ------
 
 ksw and auto run these checks before any traffic, in this order: src_a resident (HANDLE); auto: k odd and
-below 2N (AUTO_K); src_a without the P flag on a set with at least one P prime (SHAPE); 1 <= g <= the build's
+below 2N (AUTO_K); src_a with extension none on a set with at least one P prime (SHAPE); 1 <= g <= the build's
 largest group (16 in the full-size builds, 4 in the layout builds) and w >= 1 (WINDOW); addr a multiple of 64
 (ALIGN); the dst and scratch regions fit (REGION); the dst region overlaps neither src_a nor scratch, scratch
 overlaps neither, and the scratch handle differs from src_a and dst (OVERLAP).
@@ -820,7 +988,7 @@ hoist takes dst (r), src_a (s), scratch, dst_row, scratch_row, dnum and addr (th
 before any traffic, in this order:
 
 * src_a resident (HANDLE) and not raised (SHAPE);
-* src_a without the P flag on a set with at least one P prime (SHAPE);
+* src_a with extension none on a set with at least one P prime (SHAPE);
 * addr a multiple of 64 (ALIGN);
 * the region of r at dst_row and the scratch region fit (REGION);
 * the region of r overlaps neither src_a nor the scratch region, the scratch region does not overlap src_a,
@@ -846,7 +1014,7 @@ window w and k. The descriptor's dnum is not used. Its checks run before any tra
 
 * src_a resident (HANDLE) and not raised (SHAPE);
 * k odd and below 2N (AUTO_K);
-* src_a without the P flag on a set with at least one P prime (SHAPE);
+* src_a with extension none on a set with at least one P prime (SHAPE);
 * src_b resident, raised and of the set of src_a (SHAPE), and of the level of src_a (LEVEL);
 * 1 <= g <= the build's largest group and w >= 1 (WINDOW);
 * addr a multiple of 64 (ALIGN);

@@ -503,6 +503,7 @@ module rp_csr_basis #(
             log_n: log_n_q,
             q_count: q_count_q,
             p_count: p_count_q,
+            a_count: 8'd0,
             t: t_q
         };
       end

@@ -192,8 +192,19 @@ package rp_pkg;
     INV_ALIGN      = 8'h0b,
     INV_WINDOW     = 8'h0c,
     INV_AUTO_K     = 8'h0d,
-    INV_OVERLAP    = 8'h0e
+    INV_OVERLAP    = 8'h0e,
+    INV_EXP        = 8'h0f
   } rp_invalid_e;
+
+  // limbs after the Q primes of a handle
+  typedef enum logic [1:0] {
+    EXT_NONE = 2'd0,
+    EXT_P    = 2'd1,   // the set's P primes, prime indices Q to Q + k - 1
+    EXT_A    = 2'd2    // the set's auxiliary primes, prime indices Q + k on
+  } rp_ext_e;
+
+  localparam int unsigned RP_LIFT_E_MIN = 16;   // input-side modulus 2^e of modup int
+  localparam int unsigned RP_LIFT_E_MAX = 32;
 
   // ---------------------------------------------------------------------------
   // Descriptor (64 bytes, eight little-endian 64-bit words)
@@ -205,7 +216,8 @@ package rp_pkg;
     logic [63:0] word5;
     logic [63:0] t;            // tqscale plaintext modulus
     logic [31:0] auto_k;       // auto, hrot: exponent k
-    logic [15:0] reserved3;
+    logic [7:0]  reserved3;
+    logic [7:0]  lift_e;       // modup int: input-side modulus 2^e
     logic [7:0]  window;       // ksw, auto, hrot: key window w in limb-digits
     logic [7:0]  group;        // ksw, auto, hrot: digit-group size g
     logic [63:0] addr;         // load, store: handle image; basis: table; ksw, auto, hoist, hrot: key record
@@ -217,10 +229,12 @@ package rp_pkg;
     logic [1:0]  sel_d;
     logic [15:0] scratch_row;  // base row of the scratch handle
     logic [15:0] dst_row;      // base row of a created destination
-    logic [2:0]  reserved_f;
+    logic        reserved_f;
+    logic        int_form;     // modup, tqscale: integer-only form
+    logic        ext_high;     // load: extension bit 1 (A)
     logic        create;       // element-wise, ntt, intt: destination created at dst_row
     logic [1:0]  polys;        // load: polynomial count 1 to 3
-    logic        p_present;    // load: P limbs follow the Q limbs
+    logic        p_present;    // load: extension bit 0 (P)
     logic        eval;         // load: evaluation domain
     logic [7:0]  level;        // load: Q limbs
     logic [4:0]  reserved_s;
@@ -247,7 +261,7 @@ package rp_pkg;
   // Parameter-set table (64-bit word offsets)
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned TBL_HEADER   = 0;     // log_n, q count, p count
+  localparam int unsigned TBL_HEADER   = 0;     // log_n, q count, p count, auxiliary count
   localparam int unsigned TBL_T        = 1;     // plaintext modulus
   localparam int unsigned TBL_PRIME    = 64;    // q_0 .. q_{Q-1}, p_0 .. p_{P-1}
   localparam int unsigned TBL_QINV     = 128;   // -q^-1 mod R
@@ -273,11 +287,18 @@ package rp_pkg;
   localparam int unsigned CONV_CORR    = 128;   // [-Q_l R^2]_{p_j}
   localparam int unsigned CONV_MAC     = 256;   // at j l + s: [(Q_l/q_s) R^2]_{p_j}
 
+  // integer-only tables: target b of a pass has corr at CONV_CORR + b, aux at
+  // CONV_AUX + b and matrix row b at CONV_MAC + b sources; target 0 of the lift
+  // and of Shenoy-Kumaresan is the redundant channel
+  localparam int unsigned CONV_AUX     = 192;
+  localparam int unsigned CONV_SK_WORD = 2048;  // Shenoy-Kumaresan part of a tqscale int table
+
   typedef struct packed {
     logic        valid;
     logic [4:0]  log_n;
     logic [7:0]  q_count;
     logic [7:0]  p_count;
+    logic [7:0]  a_count;      // auxiliary primes, 0 or 2 and more
     logic [63:0] t;
   } rp_set_info_t;
 
@@ -386,14 +407,17 @@ package rp_pkg;
 
   // Basis conversion. Sources and targets are consecutive limbs, one limb of
   // rows apart; prime indices count Q primes from 0, then P primes.
-  typedef enum logic [2:0] {
-    BOP_NOP    = 3'd0,   // no work; carries a wait for the micro-operations behind it
-    BOP_EXT_QP = 3'd1,   // q_0 .. q_{l-1} to p_0 .. p_{k-1}, constants of the context's slot
-    BOP_EXT_PQ = 3'd2,   // p_0 .. p_{k-1} to q_0 .. q_{l-1}, set constants
-    BOP_LIFT   = 3'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}
-    BOP_TQ     = 3'd4,   // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
-    BOP_DIGIT  = 3'd5,   // ModUp of one key-switching digit, constants of the context's slot
-    BOP_IP     = 3'd6    // inner product of one limb with both key halves
+  typedef enum logic [3:0] {
+    BOP_NOP    = 4'd0,   // no work; carries a wait for the micro-operations behind it
+    BOP_EXT_QP = 4'd1,   // q_0 .. q_{l-1} to p_0 .. p_{k-1}, constants of the context's slot
+    BOP_EXT_PQ = 4'd2,   // p_0 .. p_{k-1} to q_0 .. q_{l-1}, set constants
+    BOP_LIFT   = 4'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}
+    BOP_TQ     = 4'd4,   // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
+    BOP_DIGIT  = 4'd5,   // ModUp of one key-switching digit, constants of the context's slot
+    BOP_IP     = 4'd6,   // inner product of one limb with both key halves
+    BOP_ILIFT  = 4'd7,   // integer lift of q_0 .. q_{l-1} to a_0 .. a_{k_a-1}, channel 2^e, slot 0
+    BOP_IFLOOR = 4'd8,   // fast floor of q_0 .. q_{Q-1} with aux a_j into a_0 .. a_{k_a-1}, slot 0
+    BOP_ISK    = 4'd9    // Shenoy-Kumaresan of B with aux m_sk into q_0 .. q_{Q-1}, channel m_sk, slot 1
   } rp_bconv_op_e;
 
   // BOP_DIGIT: sources q_first .. q_{first+count-1} at src_row; targets are the
@@ -405,6 +429,11 @@ package rp_pkg;
   // windows at aux_row (half 0) and aux2_row (half 1); the sums go to dst_row
   // (half 0) and dst2_row (half 1), which also hold the partial sums of the
   // groups before when partial is set. count is the group's digit count.
+  // BOP_ILIFT: level sources at src_row, a_count targets at dst_row.
+  // BOP_IFLOOR: level (= q_count) sources at src_row, own limbs of the targets
+  // from aux_row, a_count targets at dst_row.
+  // BOP_ISK: a_count - 1 sources at src_row, the m_sk limb at aux_row,
+  // level (= q_count) targets at dst_row.
   typedef struct packed {
     rp_uop_hdr_t                 hdr;
     rp_bconv_op_e                op;
@@ -413,6 +442,8 @@ package rp_pkg;
     logic [RP_PRIME_W:0]         level;      // l, Q primes taking part
     logic [RP_PRIME_W:0]         p_count;    // k, the set's P primes
     logic [RP_PRIME_W:0]         q_count;    // the set's Q primes (prime index of p_0)
+    logic [RP_PRIME_W:0]         a_count;    // k_a, the set's auxiliary primes (index q_count + p_count on)
+    logic [5:0]                  lift_e;     // BOP_ILIFT: channel modulus 2^lift_e
     logic [RP_PRIME_W:0]         first;      // BOP_DIGIT: first prime; BOP_IP: prime of the limb
     logic [RP_PRIME_W:0]         count;      // BOP_DIGIT: primes of the digit; BOP_IP: digits
     logic                        partial;    // BOP_IP: add the sums at dst_row and dst2_row
