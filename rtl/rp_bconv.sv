@@ -48,6 +48,7 @@ module rp_bconv #(
   logic            [WIDTH-1:0] operand_const;
   logic            [WIDTH-1:0] operand_const_neg;
   logic            [WIDTH-1:0] operand_const_side;
+  logic            [WIDTH-1:0] operand_const_extra;
   logic            [ HALF-1:0] results;
 
   rp_bconv_ctrl #(
@@ -80,6 +81,7 @@ module rp_bconv #(
       .const_o        (operand_const),
       .const_neg_o    (operand_const_neg),
       .const_side_o   (operand_const_side),
+      .const_extra_o  (operand_const_extra),
       .results_i      (results)
   );
 
@@ -103,6 +105,7 @@ module rp_bconv #(
         .const_i     (operand_const),
         .const_neg_i (operand_const_neg),
         .const_side_i(operand_const_side),
+        .const_extra_i(operand_const_extra),
         .result_o    (results[column*WIDTH+:WIDTH])
     );
   end

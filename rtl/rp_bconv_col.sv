@@ -21,6 +21,7 @@ module rp_bconv_col #(
     input  logic                              [WIDTH-1:0] const_i,
     input  logic                              [WIDTH-1:0] const_neg_i,
     input  logic                              [WIDTH-1:0] const_side_i,
+    input  logic                              [WIDTH-1:0] const_extra_i,
     output logic                              [WIDTH-1:0] result_o
 );
 
@@ -83,7 +84,9 @@ module rp_bconv_col #(
   logic [WIDTH-1:0] s_minus_y_q;
   logic             lift_v_q;
 
-  assign multiplied = (front_i[F_CANON].mode == BMODE_EXT);
+  // aux rows of the integer passes are taken as read
+  assign multiplied = ((front_i[F_CANON].mode == BMODE_EXT) || integer_mode(front_i[F_CANON].mode))
+      && !front_i[F_CANON].aux;
   assign y_raw = multiplied ? product : x_delay_q[F_CANON-1];
 
   rp_lane_add #(
@@ -197,7 +200,7 @@ module rp_bconv_col #(
 
   assign at_acc    = front_i[F_ACC];
   assign at_bias   = front_i[F_BIAS];
-  assign estimated = at_acc.valid && !at_acc.aux && (at_acc.mode != BMODE_LIFT);
+  assign estimated = at_acc.valid && !at_acc.aux && has_estimate(at_acc.mode);
 
   // floor(y rho / 2^64), or floor(x theta / 2^63) toward minus infinity
   always_comb begin
@@ -284,6 +287,20 @@ module rp_bconv_col #(
   // v buffer, one entry per block buffer and coefficient
   // ---------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the channel stages read the fields they need
+  rp_bconv_back_t             at_low;
+  rp_bconv_back_t             at_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [LOW_W-1:0] low_sum;
+  logic           [LOW_W-1:0] low_sum_q;
+  logic           [LOW_W-1:0] low_mask;
+  logic           [LOW_W-1:0] channel_lift_u;
+  logic                       channel_lift_negative;
+  logic                       channel_lift_write;
+  logic           [WIDTH+1:0] sk_difference;
+  logic                       channel_sk_negative;
+  logic                       channel_sk_write;
+
   /* verilator lint_off UNUSEDSIGNAL */
   rp_bconv_front_t           at_v_write;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -292,7 +309,7 @@ module rp_bconv_col #(
   logic                      v_neg_q    [BUFFERS][2];
 
   assign at_v_write = front_i[F_LAST];
-  assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux && (at_v_write.mode != BMODE_LIFT);
+  assign v_write = at_v_write.valid && at_v_write.last_src && !at_v_write.aux && has_estimate(at_v_write.mode);
 
   always_ff @(posedge clk_i) begin
     if (v_write) begin
@@ -302,6 +319,14 @@ module rp_bconv_col #(
     if (lift_write) begin
       v_mag_q[front_i[F_Z].buffer][front_i[F_Z].high] <= V_W'(lift_v_q);
       v_neg_q[front_i[F_Z].buffer][front_i[F_Z].high] <= 1'b0;
+    end
+    if (channel_lift_write) begin
+      v_mag_q[at_low.buffer][at_low.high] <= V_W'(channel_lift_u);
+      v_neg_q[at_low.buffer][at_low.high] <= channel_lift_negative;
+    end
+    if (channel_sk_write) begin
+      v_mag_q[at_out.buffer][at_out.high] <= V_W'(result_o);
+      v_neg_q[at_out.buffer][at_out.high] <= channel_sk_negative;
     end
   end
 
@@ -321,10 +346,13 @@ module rp_bconv_col #(
   logic           [ WIDTH-1:0] constant_q;
   logic           [SIDE_W-1:0] side_data_q;
   logic           [ WIDTH-1:0] side_constant_q;
+  logic           [ WIDTH-1:0] extra_q;
+  logic                        integer_v;
   logic                        lift_negate_q;
 
   assign at_operand  = back_i[S_OPERAND];
   assign key_operand = (at_operand.mode == BMODE_IP) && (at_operand.term == TERM_SRC);
+  assign integer_v   = rp_bconv_has_channel(at_operand.mode) && (at_operand.term == TERM_VLO);
 
   // The last buffer is picked by the high bit alone, so no select passes the end.
   always_comb begin
@@ -351,8 +379,9 @@ module rp_bconv_col #(
     if (key_operand) begin
       constant_q <= key_ram_q;
     end else begin
-      constant_q <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg) ? const_neg_i : const_i;
+      constant_q <= (at_operand.term inside {TERM_VLO, TERM_VHI} && operand_neg && !integer_v) ? const_neg_i : const_i;
     end
+    extra_q <= (integer_v && operand_neg) ? const_extra_i : '0;
     lift_negate_q <= (at_operand.mode == BMODE_LIFT) && operand_v[0];
     side_data_q   <= (at_operand.mode == BMODE_EXT) ? operand_v[SIDE_W-1:0] : '0;
     side_constant_q <= const_side_i;
@@ -361,6 +390,9 @@ module rp_bconv_col #(
   // ---------------------------------------------------------------------------
   // Product and lazy accumulation
   // ---------------------------------------------------------------------------
+
+  // The v term of an integer target is u corr_b, plus aux_b = [-m K R^2] when
+  // v = u - m is negative, added as one more row of the product tree.
 
   logic [ACC_W-1:0] mac_sum;
   logic [ACC_W-1:0] mac_carry;
@@ -371,11 +403,12 @@ module rp_bconv_col #(
   rp_bconv_mul #(
       .A_W  (WIDTH),
       .B_W  (WIDTH),
-      .OUT_W(ACC_W)
+      .OUT_W(ACC_W),
+      .EXTRA(1)
   ) u_mac_mul (
       .a_i    (data_q),
       .b_i    (constant_q),
-      .extra_i('0),
+      .extra_i(ACC_W'(extra_q)),
       .sum_o  (mac_sum),
       .carry_o(mac_carry)
   );
@@ -473,6 +506,46 @@ module rp_bconv_col #(
   );
 
   // ---------------------------------------------------------------------------
+  // Redundant channel into v
+  // ---------------------------------------------------------------------------
+
+  // ILIFT keeps the low lift_e bits of the plain channel sum, which a narrow
+  // adder resolves beside the reducer.
+  rp_lane_add #(
+      .WIDTH(LOW_W)
+  ) u_low_add (
+      .a_i    (acc_sum_q[back_i[S_RED].high][LOW_W-1:0]),
+      .b_i    (acc_carry_q[back_i[S_RED].high][LOW_W-1:0]),
+      .carry_i(1'b0),
+      .sum_o  (low_sum)
+  );
+
+  always_ff @(posedge clk_i) begin
+    low_sum_q <= low_sum;
+  end
+
+  assign at_low                = back_i[S_RED+1];
+  assign low_mask              = ~({LOW_W{1'b1}} << at_low.lift_e);
+  assign channel_lift_u        = low_sum_q & low_mask;
+  assign channel_lift_negative = low_sum_q[5'(at_low.lift_e-1'b1)];
+  assign channel_lift_write    = at_low.valid && at_low.channel && at_low.last && (at_low.mode == BMODE_ILIFT);
+
+  // ISK centres the canonical residue u mod m_sk: v = u - m_sk when 2u > m_sk
+  assign at_out = back_i[S_LAST];
+
+  rp_lane_add #(
+      .WIDTH(WIDTH + 2)
+  ) u_centre_cmp (
+      .a_i    ({2'b00, at_out.prime[WIDTH-1:0]}),
+      .b_i    (~{1'b0, result_o, 1'b0}),
+      .carry_i(1'b1),
+      .sum_o  (sk_difference)
+  );
+
+  assign channel_sk_negative = sk_difference[WIDTH+1];
+  assign channel_sk_write    = at_out.valid && at_out.channel && at_out.last && (at_out.mode == BMODE_ISK);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -490,7 +563,7 @@ module rp_bconv_col #(
   logic signed [   EST_W+7:0] shadow_est_top;
 
   always_ff @(posedge clk_i) begin
-    shadow_term_q <= SHADOW_W'(data_q) * SHADOW_W'(constant_q);
+    shadow_term_q <= SHADOW_W'(data_q) * SHADOW_W'(constant_q) + SHADOW_W'(extra_q);
     shadow_side_q <= SHADOW_W'(side_data_q) * SHADOW_W'(side_constant_q);
     if (at_acc_back.valid) begin
       shadow_acc_q[at_acc_back.high] <= shadow_next;
@@ -511,6 +584,21 @@ module rp_bconv_col #(
   lazy_sum_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     at_acc_back.valid |-> ACC_W'(shadow_next) == ACC_W'(acc_next_sum + acc_next_carry));
+
+  channel_v_writes_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    channel_lift_write |-> !(channel_sk_write && at_out.buffer == at_low.buffer && at_out.high == at_low.high)
+    && !(lift_write && front_i[F_Z].buffer == at_low.buffer && front_i[F_Z].high == at_low.high)
+    && !(v_write && at_v_write.buffer == at_low.buffer && at_v_write.high == at_low.high));
+
+  channel_sk_write_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    channel_sk_write |-> !(lift_write && front_i[F_Z].buffer == at_out.buffer && front_i[F_Z].high == at_out.high)
+    && !(v_write && at_v_write.buffer == at_out.buffer && at_v_write.high == at_out.high));
+
+  lift_e_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    channel_lift_write |-> (at_low.lift_e >= 6'd16) && (at_low.lift_e <= 6'(LOW_W)));
 
   // one bit of room is left for the rounding half
   estimate_fits :

@@ -99,6 +99,27 @@ package rp_bconv_ctl_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Pass kinds
+  // ---------------------------------------------------------------------------
+
+  function automatic logic has_estimate(rp_bconv_pkg::rp_bconv_mode_e mode);
+    return (mode == rp_bconv_pkg::BMODE_EXT) || (mode == rp_bconv_pkg::BMODE_TQ);
+  endfunction
+
+  function automatic logic integer_mode(rp_bconv_pkg::rp_bconv_mode_e mode);
+    return mode inside {rp_bconv_pkg::BMODE_ILIFT, rp_bconv_pkg::BMODE_IFLOOR, rp_bconv_pkg::BMODE_ISK};
+  endfunction
+
+  // low bits of the ILIFT channel sum, enough for lift_e up to 32
+  localparam int unsigned LOW_W = 32;
+
+  // The channel's v is written in the cycle after the stage given here, so a
+  // term issued in the cycle after that reads it at S_OPERAND.
+  function automatic int unsigned v_ready_stage(rp_bconv_pkg::rp_bconv_mode_e mode, int unsigned word);
+    return (mode == rp_bconv_pkg::BMODE_ILIFT) ? S_ACC : s_out(word) - S_OPERAND;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Blocks and result rows
   // ---------------------------------------------------------------------------
 
@@ -113,6 +134,7 @@ package rp_bconv_ctl_pkg;
     logic [rp_bconv_pkg::RP_BCONV_IDX_W-1:0] gap;
     logic                                    partial;
     logic [3:0]                              limb_shift;
+    logic [5:0]                              lift_e;
     logic [rp_pkg::RP_ROW_W-1:0]             row;
     logic                                    last;
     logic                                    tag;
@@ -149,7 +171,7 @@ package rp_bconv_ctl_pkg;
   typedef enum logic [1:0] {
     TERM_SRC = 2'd0,  // y_a times mac(a, b)
     TERM_AUX = 2'd1,  // x'_b times aux_b
-    TERM_VLO = 2'd2,  // low word of |v| times corr_b, or p_b - corr_b when v < 0
+    TERM_VLO = 2'd2,  // low word of |v| times corr_b, or p_b - corr_b when v < 0; integer: u corr_b + (v < 0) aux_b
     TERM_VHI = 2'd3   // high bits of |v|, one word up
   } rp_bconv_term_e;
 
@@ -180,6 +202,8 @@ package rp_bconv_ctl_pkg;
     logic [1:0]                   buffer;
     logic                         first;        // first term of the target
     logic                         last;
+    logic                         channel;      // redundant channel, reduced into v
+    logic [5:0]                   lift_e;
     logic [SLOT_W-1:0]            slot;
     logic [63:0]                  prime;        // target, from S_ACC on
     logic [63:0]                  qinv;

@@ -47,6 +47,7 @@ module rp_bconv_ctrl #(
     output logic                              [WIDTH-1:0] const_o,
     output logic                              [WIDTH-1:0] const_neg_o,
     output logic                              [WIDTH-1:0] const_side_o,
+    output logic                              [WIDTH-1:0] const_extra_o,
     input  logic                              [ HALF-1:0] results_i
 );
 
@@ -203,6 +204,10 @@ module rp_bconv_ctrl #(
   block_t                        issue_block;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [         1:0] back_buffer;
+  logic           [         1:0] issue_index;
+  logic           [         1:0] issue_buffer;
+  logic                          channel;
+  logic                          claim;
   index_t                        target;
   index_t                        term;
   logic                          high;
@@ -223,12 +228,18 @@ module rp_bconv_ctrl #(
       .block_i        (block_q),
       .front_last_i   (front[F_LAST]),
       .front_z_i      (front[F_Z]),
+      .back_lift_i    (back[v_ready_stage(BMODE_ILIFT, WIDTH)]),
+      .back_sk_i      (back[v_ready_stage(BMODE_ISK, WIDTH)]),
       .result_used_i  (result_used_q),
       .issue_o        (issue),
       .target_start_o (target_start),
       .high_o         (high),
       .block_o        (back_block),
       .buffer_o       (back_buffer),
+      .issue_index_o  (issue_index),
+      .issue_buffer_o (issue_buffer),
+      .channel_o      (channel),
+      .claim_o        (claim),
       .issue_block_o  (issue_block),
       .term_o         (term),
       .target_o       (target),
@@ -263,6 +274,7 @@ module rp_bconv_ctrl #(
   logic                [WIDTH-1:0] operand_const;
   logic                [WIDTH-1:0] operand_const_neg;
   logic                [WIDTH-1:0] operand_const_side;
+  logic                [WIDTH-1:0] operand_const_extra;
 
   assign at_operand = back[S_OPERAND];
 
@@ -308,6 +320,9 @@ module rp_bconv_ctrl #(
   // corr_b of the first term, which arrives with it
   assign operand_const_side = at_operand.high ? target_q_const.corr[WIDTH-1:0] : dst_const_i.corr[WIDTH-1:0];
 
+  // aux_b, added to the v term of an integer target when v < 0
+  assign operand_const_extra = target_q_const.aux[WIDTH-1:0];
+
   rp_lane_add #(
       .WIDTH(WIDTH)
   ) u_corr_neg (
@@ -334,7 +349,7 @@ module rp_bconv_ctrl #(
 
   assign y_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_LIMBS-1:0], front[F_Z].high};
   assign y_entry = (term_kind == TERM_AUX) ? index_t'(issue_block.src_count + target) : term;
-  assign y_raddr = {back_buffer, y_entry[LOG_LIMBS-1:0], high};
+  assign y_raddr = {issue_buffer, y_entry[LOG_LIMBS-1:0], high};
   assign y_re    = issue && (term_kind inside {TERM_SRC, TERM_AUX});
 
   rp_ram_1r1w #(
@@ -368,7 +383,7 @@ module rp_bconv_ctrl #(
 
   assign key_waddr = {front[F_Z].buffer, front[F_Z].entry[LOG_KEYS-1:0], front[F_Z].high};
   assign key_entry = target[0] ? index_t'(issue_block.src_count + term) : term;
-  assign key_raddr = {back_buffer, key_entry[LOG_KEYS-1:0], high};
+  assign key_raddr = {issue_buffer, key_entry[LOG_KEYS-1:0], high};
   assign key_re    = issue && (term_kind == TERM_SRC) && (issue_block.mode == BMODE_IP);
 
   rp_ram_1r1w #(
@@ -399,6 +414,7 @@ module rp_bconv_ctrl #(
   assign const_o      = operand_const;
   assign const_neg_o  = operand_const_neg;
   assign const_side_o = operand_const_side;
+  assign const_extra_o = operand_const_extra;
   assign results      = results_i;
 
   // ---------------------------------------------------------------------------
@@ -417,8 +433,8 @@ module rp_bconv_ctrl #(
   ) u_result (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .claim_i    (issue && target_start),
-      .write_i    (at_out.valid && at_out.last),
+      .claim_i    (claim),
+      .write_i    (at_out.valid && at_out.last && !at_out.channel),
       .high_i     (at_out.high),
       .write_row_i(RESULT_W'(at_out.slot)),
       .wdata_i    (results),
@@ -466,7 +482,7 @@ module rp_bconv_ctrl #(
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP})) |-> !full[front[F_LAST].block]);
+    (front[F_LAST].valid && has_estimate(front[F_LAST].mode)) |-> !full[front[F_LAST].block]);
 
   lift_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full[front[F_Z].block]);
@@ -484,7 +500,7 @@ module rp_bconv_ctrl #(
 
   v_write_after_last_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && !(front[F_LAST].mode inside {BMODE_LIFT, BMODE_IP}) && back[S_OPERAND].valid
+    (front[F_LAST].valid && has_estimate(front[F_LAST].mode) && back[S_OPERAND].valid
      && back[S_OPERAND].buffer == front[F_LAST].buffer) |-> back[S_OPERAND].block == front[F_LAST].block);
 
   // the blocks in flight hold distinct buffers, taken in turn
@@ -532,11 +548,11 @@ module rp_bconv_ctrl #(
 
   y_read_of_own_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    y_re |-> y_owner_q[y_raddr] == back_block[1:0]);
+    y_re |-> y_owner_q[y_raddr] == issue_index);
 
   key_read_of_own_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_re |-> key_unread_q[key_raddr] && (key_owner_q[key_raddr] == back_block[1:0]));
+    key_re |-> key_unread_q[key_raddr] && (key_owner_q[key_raddr] == issue_index));
 
   // every row of an inner product is stored only, keys in the key buffer
   inner_product_rows_stored :
@@ -551,6 +567,58 @@ module rp_bconv_ctrl #(
   key_read_of_issued_digit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     key_re |-> (term < issue_block.src_count) && (target < index_t'(2)));
+
+  // The channel's v of each column is written, for the block that reads it,
+  // before a stored target of that block takes it as its v term. A stale v
+  // of the buffer's earlier block carries another block number.
+  localparam int unsigned V_LIFT = S_RED + 1;
+  localparam int unsigned V_SK = S_LAST;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the v writes read the fields they need
+  rp_bconv_back_t       at_lift_v;
+  rp_bconv_back_t       at_sk_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [1:0] v_owner_q  [BUFFERS][2];
+  logic                 v_set_q    [BUFFERS][2];
+
+  assign at_lift_v = back[V_LIFT];
+  assign at_sk_v   = back[V_SK];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+        v_set_q[buffer] <= '{default: 1'b0};
+      end
+    end else begin
+      if (at_lift_v.valid && at_lift_v.channel && at_lift_v.last && at_lift_v.mode == BMODE_ILIFT) begin
+        v_set_q[at_lift_v.buffer][at_lift_v.high]   <= 1'b1;
+        v_owner_q[at_lift_v.buffer][at_lift_v.high] <= at_lift_v.block;
+      end
+      if (at_sk_v.valid && at_sk_v.channel && at_sk_v.last && at_sk_v.mode == BMODE_ISK) begin
+        v_set_q[at_sk_v.buffer][at_sk_v.high]   <= 1'b1;
+        v_owner_q[at_sk_v.buffer][at_sk_v.high] <= at_sk_v.block;
+      end
+    end
+  end
+
+  channel_v_written_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (at_operand.valid && rp_bconv_has_channel(at_operand.mode) && at_operand.term == TERM_VLO)
+    |-> v_set_q[at_operand.buffer][at_operand.high] && (v_owner_q[at_operand.buffer][at_operand.high] == at_operand.block));
+
+  channel_v_writes_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (at_lift_v.valid && at_lift_v.channel && at_lift_v.last && at_lift_v.mode == BMODE_ILIFT)
+    |-> !(at_sk_v.valid && at_sk_v.channel && at_sk_v.last && at_sk_v.mode == BMODE_ISK
+          && at_sk_v.buffer == at_lift_v.buffer));
+
+  // channel sums are reduced into v, never written as a result row
+  channel_without_result_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && channel) |-> !meta_we && !claim);
+
+  result_row_of_stored_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> issue && target_start);
 
   busy_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pass_valid_i && pass_ready_o) |=> busy_o);

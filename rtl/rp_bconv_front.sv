@@ -76,9 +76,17 @@ module rp_bconv_front #(
   assign pass_ready_o = !front_valid_q;
   assign accept       = pass_valid_i && pass_ready_o;
   assign limb_shift   = 4'(pass_q.log_n - RP_LOG_N_W'(LOG_ROW_COEFS));
-  assign read_count   = pass_q.src_count + ((pass_q.mode == BMODE_TQ) ? pass_q.dst_count : '0);
   assign ip_mode      = (pass_q.mode == BMODE_IP);
   assign last_row     = ~(row_t'('1) << limb_shift);
+
+  // TQ and IFLOOR read one aux limb per target, ISK the m_sk limb
+  always_comb begin
+    unique case (pass_q.mode)
+      BMODE_TQ, BMODE_IFLOOR: read_count = pass_q.src_count + pass_q.dst_count;
+      BMODE_ISK:              read_count = pass_q.src_count + 1'b1;
+      default:                read_count = pass_q.src_count;
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -202,6 +210,7 @@ module rp_bconv_front #(
           gap: pass_q.gap,
           partial: pass_q.partial,
           limb_shift: limb_shift,
+          lift_e: pass_q.lift_e,
           row: front_row_q,
           last: (front_row_q == last_row),
           tag: pass_q.tag,
@@ -343,10 +352,16 @@ module rp_bconv_front #(
   pass_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |->
     (pass_i.src_count != '0) && (pass_i.dst_count != '0)
-    && (32'(pass_i.src_count) + ((pass_i.mode == BMODE_TQ) ? 32'(pass_i.dst_count) : 0) <= LIMBS)
+    && (32'(pass_i.src_count) + ((pass_i.mode inside {BMODE_TQ, BMODE_IFLOOR}) ? 32'(pass_i.dst_count) : 0)
+        + ((pass_i.mode == BMODE_ISK) ? 1 : 0) <= LIMBS)
     && (32'(pass_i.dst_count) + 32'(pass_i.gap) <= LIMBS)
     && (pass_i.mode != BMODE_LIFT || pass_i.src_count == 1)
     && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
+
+  integer_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && integer_mode(pass_i.mode)) |->
+    (pass_i.gap == '0)
+    && (pass_i.mode != BMODE_ILIFT || (pass_i.lift_e >= 6'd16 && pass_i.lift_e <= 6'd32)));
 
   inner_product_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode == BMODE_IP) |->

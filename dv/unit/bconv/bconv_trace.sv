@@ -22,7 +22,7 @@ module bconv_trace #(
     input logic       request_i,
     input logic       grant_i,
     input logic       accept_i,
-    input logic [1:0] mode_i,
+    input logic [2:0] mode_i,
     input logic [6:0] count_i,
     input logic       done_i
 );

@@ -21,7 +21,7 @@ module tb_bconv #(
   /* verilator lint_on SYNCASYNCNET */
   // passes
   input  logic        pass_valid_i,
-  input  logic [ 1:0] pass_mode_i,
+  input  logic [ 2:0] pass_mode_i,
   input  logic [ 4:0] pass_log_n_i,
   input  logic [ 6:0] pass_src_count_i,
   input  logic [ 6:0] pass_dst_count_i,
@@ -37,6 +37,7 @@ module tb_bconv #(
   input  logic [ 7:0] pass_window_i,
   input  logic [ 7:0] pass_slot_i,
   input  logic        pass_partial_i,
+  input  logic [ 5:0] pass_lift_e_i,
   output logic        pass_ready_o,
   // events
   output logic        done_valid_o,
@@ -99,6 +100,7 @@ module tb_bconv #(
     pass.window    = pass_window_i;
     pass.slot      = pass_slot_i;
     pass.partial   = pass_partial_i;
+    pass.lift_e    = pass_lift_e_i;
   end
 
   rp_bconv #(
@@ -188,10 +190,13 @@ module tb_bconv #(
     end else begin
       if (pass_valid_i && pass_ready_o) begin
         automatic int unsigned blocks = 32'd1 << (pass_log_n_i - LOG_ROW_COEFS);
-        automatic bit inner = (pass_mode_i == 2'(BMODE_IP));
+        automatic bit inner = (pass_mode_i == 3'(BMODE_IP));
+        // the channel of ILIFT and ISK is target index 0; ILIFT asks for no target constant of it
+        automatic int unsigned channel = (pass_mode_i inside {3'(BMODE_ILIFT), 3'(BMODE_ISK)}) ? 1 : 0;
+        automatic int unsigned channel_dst = (pass_mode_i == 3'(BMODE_ISK)) ? 1 : 0;
         src_need_q[pass_count_q%SLOTS] <= inner ? 0 : blocks * pass_src_count_i;
-        dst_need_q[pass_count_q%SLOTS] <= blocks * pass_dst_count_i;
-        mac_need_q[pass_count_q%SLOTS] <= inner ? 0 : blocks * pass_src_count_i * pass_dst_count_i;
+        dst_need_q[pass_count_q%SLOTS] <= blocks * (pass_dst_count_i + channel_dst);
+        mac_need_q[pass_count_q%SLOTS] <= inner ? 0 : blocks * pass_src_count_i * (pass_dst_count_i + channel);
         pass_count_q                   <= pass_count_q + 1;
       end
       if (src_pass_q < pass_count_q && src_need_q[src_slot] == 0) begin

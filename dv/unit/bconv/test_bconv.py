@@ -16,7 +16,7 @@ LIMBS = 64
 FIRST_ROW = 8
 BACK_TO_BACK = 3
 PASS_FIELDS = ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx", "gap_at", "gap",
-               "src_step", "aux2_row", "dst2_row", "window", "slot", "partial")
+               "src_step", "aux2_row", "dst2_row", "window", "slot", "partial", "lift_e")
 
 
 class BconvBench:
@@ -41,6 +41,7 @@ class BconvBench:
         self.errors = []
         self.cycle = 0
         self.pass_count = 0
+        self.steered = 0
 
     # ------------------------------------------------------------------ setup
 
@@ -128,7 +129,7 @@ class BconvBench:
             dut.src_qinv_m[index].value = conv.src_qinv[a]
             dut.src_ymul_m[index].value = conv.ymul[a]
             dut.src_est_m[index].value = conv.est[a]
-        for b, p in enumerate(conv.dst):
+        for b, p in enumerate(getattr(conv, "const_dst", conv.dst)):
             index = slot * LIMBS + b
             dut.dst_prime_m[index].value = p
             dut.dst_qinv_m[index].value = conv.dst_qinv[b]
@@ -164,6 +165,45 @@ class BconvBench:
         item = dict(mode=conv.mode, log_n=log_n, src_count=len(conv.src), dst_count=len(conv.dst),
                     src_row=src_row, aux_row=aux_row, dst_row=dst_row,
                     ctx=self.rng.randrange(8) if ctx is None else ctx, gap_at=gap_at, gap=gap)
+        self.queue.append(item)
+        return item
+
+    def submit_int(self, conv, log_n, src_row, dst_row, aux_row=0, ctx=None, steer=None):
+        """Queue an integer pass. steer maps (row, coefficient) to the channel residue u it is made to have."""
+        rows = self.rows_per_limb(log_n)
+        self.take_slot(conv)
+        aux_count = conv.aux_count()
+        for k in range(rows):
+            sources = [list(self.image[src_row + a * rows + k]) for a in range(len(conv.src))]
+            auxes = [list(self.image[aux_row + b * rows + k]) for b in range(aux_count)]
+            outs = [[0] * self.row_coefs for _ in conv.dst]
+            changed = False
+            for index in range(self.row_coefs):
+                xs = [row[index] for row in sources]
+                aux_xs = [row[index] for row in auxes]
+                if steer and (k, index) in steer:
+                    steered = conv.steer(xs, aux_xs, steer[(k, index)], self.rng)
+                    if steered is not None:
+                        xs, aux_xs = steered
+                        for a, row in enumerate(sources):
+                            row[index] = xs[a]
+                        for b, row in enumerate(auxes):
+                            row[index] = aux_xs[b]
+                        changed = True
+                        self.steered += 1
+                for b, value in enumerate(conv.outputs(xs, aux_xs)):
+                    outs[b][index] = value
+            if changed:
+                for a, row in enumerate(sources):
+                    self.poke_row(src_row + a * rows + k, row)
+                for b, row in enumerate(auxes):
+                    self.poke_row(aux_row + b * rows + k, row)
+            for b in range(len(conv.dst)):
+                self.expected[dst_row + b * rows + k] = outs[b]
+                self.image[dst_row + b * rows + k] = outs[b]
+        item = dict(mode=conv.mode, log_n=log_n, src_count=len(conv.src), dst_count=len(conv.dst),
+                    src_row=src_row, aux_row=aux_row, dst_row=dst_row, lift_e=conv.e if conv.mode == ref.BMODE_ILIFT
+                    else 0, ctx=self.rng.randrange(8) if ctx is None else ctx)
         self.queue.append(item)
         return item
 
@@ -734,3 +774,194 @@ def crt(residues, primes):
         part = big // s
         total += x * part * pow(part, -1, s)
     return total % big
+
+
+# ---------------------------------------------------------------------------
+# Integer passes
+# ---------------------------------------------------------------------------
+
+def int_pass(bench, mode, sources, targets, log_n, e=32, t=None):
+    """An integer pass on distinct primes: ISK takes one more prime as m_sk."""
+    extra = 1 if mode == ref.BMODE_ISK else 0
+    primes = ref.prime_pool(bench.word_bits, log_n, sources + targets + extra, bench.rng)
+    if t is None:
+        t = bench.rng.choice((2, 257, 65537, bench.rng.randrange(2, 1 << 20)))
+    return ref.IntegerPass(mode, primes[:sources], primes[sources:sources + targets], bench.word_bits, bench.rng,
+                           e=e, t=t, m_sk=primes[-1] if extra else None)
+
+
+def channel_targets(conv):
+    """Residues of the channel at the centring boundary and on both sides of it."""
+    if conv.mode == ref.BMODE_ILIFT:
+        m = 1 << conv.e
+    else:
+        m = conv.m_sk
+    return [0, 1, m - 1, (m - 1) // 2, m // 2, (m + 1) // 2, m // 2 - 1, m // 2 + 1]
+
+
+def steer_map(bench, conv, log_n):
+    """Every third coefficient steered to a boundary residue of the channel."""
+    if conv.mode == ref.BMODE_IFLOOR:
+        return None
+    values = channel_targets(conv)
+    steer = {}
+    for k in range(bench.rows_per_limb(log_n)):
+        for index in range(bench.row_coefs):
+            n = k * bench.row_coefs + index
+            if n % 3 == 0:
+                steer[(k, index)] = values[(n // 3) % len(values)]
+    return steer
+
+
+def int_layout(bench, conv, log_n, base=FIRST_ROW):
+    """Rows of the sources, the aux limbs and the targets, one after the other."""
+    rows = bench.rows_per_limb(log_n)
+    src_row = base
+    aux_row = src_row + len(conv.src) * rows
+    dst_row = aux_row + conv.aux_count() * rows
+    assert dst_row + len(conv.dst) * rows <= bench.rows, "the pass does not fit the scratchpad model"
+    fill_sources(bench, conv, log_n, src_row)
+    if conv.mode == ref.BMODE_IFLOOR:
+        for b, a in enumerate(conv.dst):
+            bench.fill_limb(aux_row + b * rows, log_n, a)
+    elif conv.mode == ref.BMODE_ISK:
+        bench.fill_limb(aux_row, log_n, conv.m_sk)
+    return src_row, aux_row, dst_row
+
+
+def check_channel_signs(bench, conv, log_n, src_row, aux_row):
+    """Counts of negative, positive and boundary channel values that the pass saw."""
+    if conv.mode == ref.BMODE_IFLOOR:
+        return None
+    rows = bench.rows_per_limb(log_n)
+    m = (1 << conv.e) if conv.mode == ref.BMODE_ILIFT else conv.m_sk
+    low, high = -(m // 2), (m - 1) // 2
+    counts = {"negative": 0, "positive": 0, "boundary": 0}
+    for k in range(rows):
+        sources = [bench.image[src_row + a * rows + k] for a in range(len(conv.src))]
+        auxes = [bench.image[aux_row + b * rows + k] for b in range(conv.aux_count())]
+        for index in range(bench.row_coefs):
+            v = conv.channel([row[index] for row in sources], [row[index] for row in auxes])
+            counts["negative" if v < 0 else "positive"] += 1
+            if v in (low, high):
+                counts["boundary"] += 1
+    return counts
+
+
+INT_NAMES = {ref.BMODE_ILIFT: "ILIFT", ref.BMODE_IFLOOR: "IFLOOR", ref.BMODE_ISK: "ISK"}
+
+
+def int_shapes(bench, mode):
+    """(sources, targets, e): l = 1 and large, k_a = 2 and the largest the layout's primes per set allow."""
+    top = bench.limbs
+    if mode == ref.BMODE_ILIFT:
+        # l Q primes, k_a A primes: l + k_a <= primes per set
+        return [(1, 2, 16), (1, top - 1, 32), (top - 2, 2, 32), (6, 7, 16), (top // 2, top // 2, 32)]
+    if mode == ref.BMODE_IFLOOR:
+        return [(1, 2, 0), (1, top - 1, 0), (top - 2, 2, 0), (6, 7, 0)]
+    # sources k_a - 1, targets Q: Q + k_a <= primes per set
+    return [(1, 1, 0), (1, top - 2, 0), (top - 2, 1, 0), (6, 6, 0)]
+
+
+async def run_int_shapes(dut, mode, seed, stall):
+    bench = await setup(dut, seed=seed, stall=stall)
+    log_n = log_n_small(bench)
+    seen = {"negative": 0, "positive": 0, "boundary": 0}
+    for sources, targets, e in int_shapes(bench, mode):
+        conv = int_pass(bench, mode, sources, targets, log_n, e=e or 32)
+        src_row, aux_row, dst_row = int_layout(bench, conv, log_n)
+        bench.submit_int(conv, log_n, src_row, dst_row, aux_row, steer=steer_map(bench, conv, log_n))
+        counts = check_channel_signs(bench, conv, log_n, src_row, aux_row)
+        await bench.run(f"{INT_NAMES[mode]} sources={sources} targets={targets} e={e}")
+        if counts:
+            dut._log.info(f"{INT_NAMES[mode]} sources={sources} targets={targets} e={e}: channel v {counts}")
+            for name in seen:
+                seen[name] += counts[name]
+    if mode != ref.BMODE_IFLOOR:
+        dut._log.info(f"{INT_NAMES[mode]}: {bench.steered} coefficients steered, channel v {seen}")
+        assert all(seen.values()), f"{INT_NAMES[mode]}: a sign or the boundary of v was never reached: {seen}"
+    assert not bench.errors, f"unexpected errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_int_lift(dut):
+    """ILIFT: lift to the auxiliary base through the 2^e channel, l = 1 and large, k_a = 2 and the largest,
+    e = 16 and 32, channel values steered to both signs and the centring boundary."""
+    await run_int_shapes(dut, ref.BMODE_ILIFT, seed=201, stall=10)
+
+
+@cocotb.test()
+async def test_int_floor(dut):
+    """IFLOOR: fast floor into every auxiliary prime with the term of its own limb."""
+    await run_int_shapes(dut, ref.BMODE_IFLOOR, seed=202, stall=10)
+
+
+@cocotb.test()
+async def test_int_sk(dut):
+    """ISK: Shenoy-Kumaresan through the m_sk channel, steered to both signs and the centring boundary."""
+    await run_int_shapes(dut, ref.BMODE_ISK, seed=203, stall=10)
+
+
+@cocotb.test()
+async def test_int_mixed(dut):
+    """HPS t/q passes alternating with integer passes of other sets and contexts, two in flight, with stalls."""
+    bench = await setup(dut, seed=204, stall=20)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    for repeat in range(2):
+        row = 0
+        stream = []
+        for mode in (ref.BMODE_TQ, ref.BMODE_ILIFT, ref.BMODE_TQ, ref.BMODE_ISK, ref.BMODE_TQ, ref.BMODE_IFLOOR):
+            if len(stream) % 3 == 0:
+                row = 0
+            if mode == ref.BMODE_TQ:
+                conv = tq_pass(bench, 2, 2, log_n)
+                src_row, aux_row, dst_row = row, row + 2 * rows, row + 4 * rows
+                fill_sources(bench, conv, log_n, src_row)
+                for b, p in enumerate(conv.dst):
+                    bench.fill_limb(aux_row + b * rows, log_n, p)
+                stream.append((conv, src_row, aux_row, dst_row))
+                row += 6 * rows
+            else:
+                conv = int_pass(bench, mode, 2, 2, log_n, e=bench.rng.choice((16, 32)))
+                src_row, aux_row, dst_row = int_layout(bench, conv, log_n, base=row)
+                stream.append((conv, src_row, aux_row, dst_row))
+                row = dst_row + 2 * rows
+        assert row <= bench.rows
+        # three passes at a time, so that the constant slots of the testbench are not reused early
+        for ctx, (conv, src_row, aux_row, dst_row) in enumerate(stream):
+            if conv.mode == ref.BMODE_TQ:
+                bench.submit(conv, log_n, src_row, dst_row, aux_row, ctx=ctx)
+            else:
+                bench.submit_int(conv, log_n, src_row, dst_row, aux_row, ctx=ctx,
+                                 steer=steer_map(bench, conv, log_n))
+            if ctx % 3 == 2:
+                await bench.run(f"TQ and integer passes {repeat} to ctx {ctx}", gap=0.2 * repeat)
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_int_ecc_error(dut):
+    """An uncorrectable m_sk row in ISK and a source row in ILIFT: one ERR_ECC per pass with its ctx."""
+    bench = await setup(dut, seed=205, stall=20)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    conv = int_pass(bench, ref.BMODE_ISK, 3, 2, log_n)
+    src_row, aux_row, dst_row = int_layout(bench, conv, log_n)
+    dut.poison_row_i.value = aux_row + min(5, rows - 1)
+    dut.poison_valid_i.value = 1
+    bench.submit_int(conv, log_n, src_row, dst_row, aux_row, ctx=4)
+    await bench.send_all()
+    await bench.wait_done()
+    bench.expected.clear()
+    assert int(dut.poisoned_reads_o.value) == 1, "the poisoned row was not read exactly once"
+    conv = int_pass(bench, ref.BMODE_ILIFT, 3, 2, log_n, e=20)
+    src_row, aux_row, dst_row = int_layout(bench, conv, log_n)
+    dut.poison_row_i.value = src_row + rows + 2
+    bench.submit_int(conv, log_n, src_row, dst_row, aux_row, ctx=7)
+    await bench.send_all()
+    await bench.wait_done()
+    bench.expected.clear()
+    assert int(dut.poisoned_reads_o.value) == 2, "the poisoned row was not read exactly once"
+    dut.poison_valid_i.value = 0
+    assert bench.errors == [(4, ERR_ECC), (7, ERR_ECC)], f"errors {bench.errors}"
