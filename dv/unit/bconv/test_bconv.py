@@ -541,6 +541,7 @@ async def test_cycles_per_pass(dut):
         if spacing > rows * 2 * k * terms:
             slow.append(f"{mode} l={l} k={k}: {spacing:.1f} cycles per pass back to back, "
                         f"{rows * 2 * k * terms} term cycles")
+    slow += await int_cycles(dut, bench)
     # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
     # halves share one window here so that the pass fits the layout scratchpad model.
     count = 3
@@ -965,3 +966,67 @@ async def test_int_ecc_error(dut):
     assert int(dut.poisoned_reads_o.value) == 2, "the poisoned row was not read exactly once"
     dut.poison_valid_i.value = 0
     assert bench.errors == [(4, ERR_ECC), (7, ERR_ECC)], f"errors {bench.errors}"
+
+
+def chunks(width):
+    return (width + 63) // 64
+
+
+def v_latency(word_bits, mode):
+    """Cycles from the last channel term to the first v term that can read its v (rp_bconv_ctl_pkg)."""
+    acc = 2 * word_bits + 6
+    second = chunks(acc) + 3 + chunks(acc + 1 - word_bits)
+    out = 5 + second + 3 + chunks(word_bits + 1) + 2
+    return 5 if mode == ref.BMODE_ILIFT else out - 1
+
+
+def int_term_cycles(mode, sources, targets):
+    """Term cycles of one block: every target and the channel, a stored target one more for v, an IFLOOR
+    target one more for its own limb, the ISK channel one more for the m_sk limb."""
+    if mode == ref.BMODE_ILIFT:
+        return 2 * (sources + targets * (sources + 1))
+    if mode == ref.BMODE_IFLOOR:
+        return 2 * targets * (sources + 1)
+    return 2 * (sources + 1) * (targets + 1)
+
+
+def int_wait_bound(bench, mode, sources):
+    """Cycles that the first v term of a block may wait for its channel."""
+    if mode == ref.BMODE_IFLOOR:
+        return 0
+    return max(0, v_latency(bench.word_bits, mode) - 2 * sources - 1)
+
+
+async def int_cycles(dut, bench):
+    """Each integer pass kind alone and back to back: the large shapes at their term cycles, the smallest
+    blocks within the wait bound of their channel."""
+    slow = []
+    log_n = 10
+    rows = bench.rows_per_limb(log_n)
+    cases = [(ref.BMODE_ILIFT, 6, 7), (ref.BMODE_IFLOOR, 6, 7), (ref.BMODE_ISK, 6, 6),
+             (ref.BMODE_ILIFT, 1, 2), (ref.BMODE_IFLOOR, 1, 2), (ref.BMODE_ISK, 1, 1)]
+    for mode, sources, targets in cases:
+        name = f"{INT_NAMES[mode]} sources={sources} targets={targets}"
+        conv = int_pass(bench, mode, sources, targets, log_n)
+        src_row, aux_row, dst_row = int_layout(bench, conv, log_n, base=0)
+        bench.submit_int(conv, log_n, src_row, dst_row, aux_row)
+        await bench.run(f"cycles {name}")
+        cycles = bench.done_at[-1] - bench.accepted_at[-1]
+        terms = int_term_cycles(mode, sources, targets)
+        wait = int_wait_bound(bench, mode, sources)
+        dut._log.info(f"cycles per pass: {name} N=2^{log_n} lanes={bench.lanes}: {cycles} "
+                      f"({rows} blocks, {terms} term cycles each, {rows * terms} in all)")
+        for _ in range(BACK_TO_BACK):
+            bench.submit_int(conv, log_n, src_row, dst_row, aux_row)
+        before = trace_counters(dut)
+        await bench.run(f"back to back {name}")
+        log_trace(dut, f"{name} back to back", before, rows)
+        spacing = (bench.done_at[-1] - bench.done_at[-BACK_TO_BACK]) / (BACK_TO_BACK - 1)
+        # a block takes its term cycles, or its channel's wait when that is longer; block 0 of a pass may
+        # wait once more, because the look-ahead stays inside the pass
+        bound = rows * max(terms, wait) + wait
+        dut._log.info(f"cycles per pass back to back: {name} N=2^{log_n} lanes={bench.lanes}: {spacing:.1f} "
+                      f"({rows * terms} term cycles, bound {bound}, channel wait bound {wait} per block)")
+        if spacing > bound:
+            slow.append(f"{name}: {spacing:.1f} cycles per pass back to back, bound {bound}")
+    return slow
