@@ -59,7 +59,7 @@ module rp_bconv_term #(
   // before the v term of an integer target, for the channel's v.
   //
   // ILIFT and ISK blocks run their redundant channel as target 0. Block b
-  // runs the channel of block b + 1 of the same pass ahead of its own stored
+  // runs the channel of block b + 1 of the same pass between its own stored
   // targets, so that the reduction of that channel is hidden behind them. A
   // block whose channel did not run ahead runs it first and waits for its v.
   /* verilator lint_off UNUSEDSIGNAL */  // lift_e comes with the issued block
@@ -94,6 +94,7 @@ module rp_bconv_term #(
   logic         channel_mode;
   logic         can_run_ahead;
   logic         ahead;
+  index_t       own_target;
   index_t       target;
   logic         channel;
   logic   [1:0] issue_index;
@@ -106,15 +107,12 @@ module rp_bconv_term #(
   assign channel_mode  = rp_bconv_has_channel(base_block.mode);
   assign can_run_ahead = !base_block.last && full_q[next_index] && !channel_done_q[next_index];
 
-  // current target: the block's own channel, the next block's, or a stored one
-  always_comb begin
-    ahead  = ahead_q;
-    target = target_q;
-    if (channel_mode && target_q == '0 && !ahead_q && channel_done_q[base_index]) begin
-      ahead  = can_run_ahead;
-      target = can_run_ahead ? '0 : index_t'(1);
-    end
-  end
+  // Current target: the block's own channel, the next block's, or a stored
+  // one. The next block's channel goes before the first stored target at
+  // which that block is filled.
+  assign own_target = (channel_mode && target_q == '0 && channel_done_q[base_index]) ? index_t'(1) : target_q;
+  assign ahead = ahead_q || ((term_q == '0) && !high_q && channel_mode && (own_target != '0) && can_run_ahead);
+  assign target = ahead ? '0 : own_target;
 
   assign channel      = channel_mode && (target == '0);
   assign issue_index  = ahead ? next_index : base_index;
@@ -172,7 +170,7 @@ module rp_bconv_term #(
       result_alloc_q <= '0;
     end else if (issue) begin
       high_q   <= !high_q;
-      target_q <= target;
+      target_q <= own_target;
       ahead_q  <= ahead;
       if (target_start && !channel) begin
         slot_q         <= result_alloc_q;
@@ -183,13 +181,12 @@ module rp_bconv_term #(
           term_q  <= '0;
           ahead_q <= 1'b0;
           if (channel) begin
-            // after the own channel the choice is made again in the next cycle
-            target_q <= ahead ? index_t'(1) : '0;
+            target_q <= ahead ? own_target : index_t'(1);
           end else if (target_last) begin
             target_q     <= '0;
             back_block_q <= back_block_q + 1'b1;
           end else begin
-            target_q <= target + 1'b1;
+            target_q <= own_target + 1'b1;
           end
         end else begin
           term_q <= term_q + 1'b1;

@@ -541,7 +541,7 @@ async def test_cycles_per_pass(dut):
         if spacing > rows * 2 * k * terms:
             slow.append(f"{mode} l={l} k={k}: {spacing:.1f} cycles per pass back to back, "
                         f"{rows * 2 * k * terms} term cycles")
-    slow += await int_cycles(dut, bench)
+    slow += await int_cycles(dut, bench, [(ref.BMODE_ILIFT, 6, 7), (ref.BMODE_IFLOOR, 6, 7), (ref.BMODE_ISK, 6, 6)])
     # The inner product reads 3 count + 2 partial rows per block, every other cycle. Both key
     # halves share one window here so that the pass fits the layout scratchpad model.
     count = 3
@@ -997,14 +997,11 @@ def int_wait_bound(bench, mode, sources):
     return max(0, v_latency(bench.word_bits, mode) - 2 * sources - 1)
 
 
-async def int_cycles(dut, bench):
-    """Each integer pass kind alone and back to back: the large shapes at their term cycles, the smallest
-    blocks within the wait bound of their channel."""
+async def int_cycles(dut, bench, cases):
+    """Integer passes alone and back to back, each block within its term cycles or its channel's wait."""
     slow = []
     log_n = 10
     rows = bench.rows_per_limb(log_n)
-    cases = [(ref.BMODE_ILIFT, 6, 7), (ref.BMODE_IFLOOR, 6, 7), (ref.BMODE_ISK, 6, 6),
-             (ref.BMODE_ILIFT, 1, 2), (ref.BMODE_IFLOOR, 1, 2), (ref.BMODE_ISK, 1, 1)]
     for mode, sources, targets in cases:
         name = f"{INT_NAMES[mode]} sources={sources} targets={targets}"
         conv = int_pass(bench, mode, sources, targets, log_n)
@@ -1030,3 +1027,13 @@ async def int_cycles(dut, bench):
         if spacing > bound:
             slow.append(f"{name}: {spacing:.1f} cycles per pass back to back, bound {bound}")
     return slow
+
+
+@cocotb.test()
+async def test_int_small_blocks(dut):
+    """The smallest integer blocks (one source, k_a = 2) back to back, within their term cycles or the wait
+    bound of their channel."""
+    bench = await setup(dut, seed=206)
+    slow = await int_cycles(dut, bench, [(ref.BMODE_ILIFT, 1, 2), (ref.BMODE_IFLOOR, 1, 2), (ref.BMODE_ISK, 1, 1)])
+    assert not bench.errors
+    assert not slow, "; ".join(slow)
