@@ -93,20 +93,20 @@ module rp_bconv #(
     rp_bconv_col #(
         .WIDTH(WIDTH)
     ) u_column (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .front_i     (front),
-        .back_i      (back),
-        .x_low_i     (row_data[column*WIDTH+:WIDTH]),
-        .x_high_i    (row_data[HALF+column*WIDTH+:WIDTH]),
-        .y_o         (y_wdata[column*WIDTH+:WIDTH]),
-        .y_i         (y_rdata[column*WIDTH+:WIDTH]),
-        .key_i       (key_rdata[column*WIDTH+:WIDTH]),
-        .const_i     (operand_const),
-        .const_neg_i (operand_const_neg),
-        .const_side_i(operand_const_side),
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .front_i      (front),
+        .back_i       (back),
+        .x_low_i      (row_data[column*WIDTH+:WIDTH]),
+        .x_high_i     (row_data[HALF+column*WIDTH+:WIDTH]),
+        .y_o          (y_wdata[column*WIDTH+:WIDTH]),
+        .y_i          (y_rdata[column*WIDTH+:WIDTH]),
+        .key_i        (key_rdata[column*WIDTH+:WIDTH]),
+        .const_i      (operand_const),
+        .const_neg_i  (operand_const_neg),
+        .const_side_i (operand_const_side),
         .const_extra_i(operand_const_extra),
-        .result_o    (results[column*WIDTH+:WIDTH])
+        .result_o     (results[column*WIDTH+:WIDTH])
     );
   end
 

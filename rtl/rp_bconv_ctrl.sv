@@ -264,7 +264,7 @@ module rp_bconv_ctrl #(
   // Back pipeline control and shared operands
   // ---------------------------------------------------------------------------
 
-  rp_bconv_back_t                  back_q             [1:S_LAST];
+  rp_bconv_back_t                  back_q              [1:S_LAST];
   rp_bconv_back_t      [ S_LAST:0] back;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
   rp_bconv_back_t                  at_operand;
@@ -405,17 +405,17 @@ module rp_bconv_ctrl #(
 
   logic [HALF-1:0] results;
 
-  assign front_o      = front;
-  assign back_o       = back;
-  assign row_data_o   = row_data;
-  assign y_wdata      = y_wdata_i;
-  assign y_rdata_o    = y_rdata;
-  assign key_rdata_o  = key_rdata;
-  assign const_o      = operand_const;
-  assign const_neg_o  = operand_const_neg;
-  assign const_side_o = operand_const_side;
+  assign front_o       = front;
+  assign back_o        = back;
+  assign row_data_o    = row_data;
+  assign y_wdata       = y_wdata_i;
+  assign y_rdata_o     = y_rdata;
+  assign key_rdata_o   = key_rdata;
+  assign const_o       = operand_const;
+  assign const_neg_o   = operand_const_neg;
+  assign const_side_o  = operand_const_side;
   assign const_extra_o = operand_const_extra;
-  assign results      = results_i;
+  assign results       = results_i;
 
   // ---------------------------------------------------------------------------
   // Result rows
@@ -481,8 +481,9 @@ module rp_bconv_ctrl #(
 
   // the estimate of a block is written before the block is handed to the terms
   estimate_before_terms :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && has_estimate(front[F_LAST].mode)) |-> !full[front[F_LAST].block]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (front[F_LAST].valid && has_estimate(
+      front[F_LAST].mode
+  )) |-> !full[front[F_LAST].block]);
 
   lift_before_terms :
   assert property (@(posedge clk_i) disable iff (!rst_ni) front[F_Z].valid |-> !full[front[F_Z].block]);
@@ -499,9 +500,10 @@ module rp_bconv_ctrl #(
     |-> back[S_OPERAND].block == front[F_Z].block);
 
   v_write_after_last_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front[F_LAST].valid && has_estimate(front[F_LAST].mode) && back[S_OPERAND].valid
-     && back[S_OPERAND].buffer == front[F_LAST].buffer) |-> back[S_OPERAND].block == front[F_LAST].block);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (front[F_LAST].valid && has_estimate(
+      front[F_LAST].mode
+  ) && back[S_OPERAND].valid && back[S_OPERAND].buffer == front[F_LAST].buffer) |->
+      back[S_OPERAND].block == front[F_LAST].block);
 
   // the blocks in flight hold distinct buffers, taken in turn
   buffers_in_turn :
@@ -578,8 +580,8 @@ module rp_bconv_ctrl #(
   rp_bconv_back_t       at_lift_v;
   rp_bconv_back_t       at_sk_v;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [1:0] v_owner_q  [BUFFERS][2];
-  logic                 v_set_q    [BUFFERS][2];
+  logic           [1:0] v_owner_q [BUFFERS][2];
+  logic                 v_set_q   [BUFFERS][2];
 
   assign at_lift_v = back[V_LIFT];
   assign at_sk_v   = back[V_SK];
@@ -602,9 +604,10 @@ module rp_bconv_ctrl #(
   end
 
   channel_v_written_before_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (at_operand.valid && rp_bconv_has_channel(at_operand.mode) && at_operand.term == TERM_VLO)
-    |-> v_set_q[at_operand.buffer][at_operand.high] && (v_owner_q[at_operand.buffer][at_operand.high] == at_operand.block));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (at_operand.valid && rp_bconv_has_channel(
+      at_operand.mode
+  ) && at_operand.term == TERM_VLO) |-> v_set_q[at_operand.buffer][at_operand.high] &&
+      (v_owner_q[at_operand.buffer][at_operand.high] == at_operand.block));
 
   channel_v_writes_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -359,9 +359,10 @@ module rp_bconv_front #(
     && (pass_i.log_n >= RP_LOG_N_W'(LOG_ROW_COEFS)) && (32'(pass_i.log_n) <= CFG.log_n_max));
 
   integer_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && integer_mode(pass_i.mode)) |->
-    (pass_i.gap == '0)
-    && (pass_i.mode != BMODE_ILIFT || (pass_i.lift_e >= 6'd16 && pass_i.lift_e <= 6'd32)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && integer_mode(
+      pass_i.mode
+  )) |-> (pass_i.gap == '0) &&
+      (pass_i.mode != BMODE_ILIFT || (pass_i.lift_e >= 6'd16 && pass_i.lift_e <= 6'd32)));
 
   inner_product_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode == BMODE_IP) |->

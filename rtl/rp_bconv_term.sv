@@ -88,23 +88,23 @@ module rp_bconv_term #(
   logic                           wait_v;
   rp_bconv_back_t                 back_in;
 
-  logic   [1:0] base_index;
-  logic   [1:0] next_index;
-  logic   [1:0] next_buffer;
-  logic         channel_mode;
-  logic         can_run_ahead;
-  logic         ahead;
-  index_t       own_target;
-  index_t       target;
-  logic         channel;
-  logic   [1:0] issue_index;
-  logic   [1:0] issue_buffer;
+  logic            [         1:0] base_index;
+  logic            [         1:0] next_index;
+  logic            [         1:0] next_buffer;
+  logic                           channel_mode;
+  logic                           can_run_ahead;
+  logic                           ahead;
+  index_t                         own_target;
+  index_t                         target;
+  logic                           channel;
+  logic            [         1:0] issue_index;
+  logic            [         1:0] issue_buffer;
 
-  assign base_index    = back_block_q[1:0];
-  assign next_index    = base_index + 1'b1;
-  assign next_buffer   = (back_buffer_q == 2'(BUFFERS - 1)) ? '0 : back_buffer_q + 1'b1;
-  assign base_block    = block_i[base_index];
-  assign channel_mode  = rp_bconv_has_channel(base_block.mode);
+  assign base_index = back_block_q[1:0];
+  assign next_index = base_index + 1'b1;
+  assign next_buffer = (back_buffer_q == 2'(BUFFERS - 1)) ? '0 : back_buffer_q + 1'b1;
+  assign base_block = block_i[base_index];
+  assign channel_mode = rp_bconv_has_channel(base_block.mode);
   assign can_run_ahead = !base_block.last && full_q[next_index] && !channel_done_q[next_index];
 
   // Current target: the block's own channel, the next block's, or a stored
@@ -114,27 +114,27 @@ module rp_bconv_term #(
   assign ahead = ahead_q || ((term_q == '0) && !high_q && channel_mode && (own_target != '0) && can_run_ahead);
   assign target = ahead ? '0 : own_target;
 
-  assign channel      = channel_mode && (target == '0);
-  assign issue_index  = ahead ? next_index : base_index;
+  assign channel = channel_mode && (target == '0);
+  assign issue_index = ahead ? next_index : base_index;
   assign issue_buffer = ahead ? next_buffer : back_buffer_q;
-  assign issue_block  = block_i[issue_index];
+  assign issue_block = block_i[issue_index];
 
   assign target_start = (term_q == '0) && !high_q;
-  assign term_last    = (term_q == term_count - 1'b1);
+  assign term_last = (term_q == term_count - 1'b1);
   assign target_last  = channel_mode ? (!channel && target == base_block.dst_count)
                                      : (target == base_block.dst_count - 1'b1);
-  assign wait_row     = target_start && !channel && (result_used_i >= (RESULT_W + 1)'(RESULT_ROWS));
-  assign wait_v       = channel_mode && !channel && (term_kind == TERM_VLO) && !v_ready_q[base_index];
-  assign issue        = full_q[issue_index] && !wait_row && !wait_v;
+  assign wait_row = target_start && !channel && (result_used_i >= (RESULT_W + 1)'(RESULT_ROWS));
+  assign wait_v = channel_mode && !channel && (term_kind == TERM_VLO) && !v_ready_q[base_index];
+  assign issue = full_q[issue_index] && !wait_row && !wait_v;
 
   always_comb begin
     unique case (base_block.mode)
-      BMODE_EXT:              term_count = base_block.src_count;
-      BMODE_TQ:               term_count = base_block.src_count + index_t'(3);
-      BMODE_IP:               term_count = base_block.src_count + index_t'(base_block.partial);
-      BMODE_ILIFT:            term_count = base_block.src_count + index_t'(!channel);
+      BMODE_EXT:               term_count = base_block.src_count;
+      BMODE_TQ:                term_count = base_block.src_count + index_t'(3);
+      BMODE_IP:                term_count = base_block.src_count + index_t'(base_block.partial);
+      BMODE_ILIFT:             term_count = base_block.src_count + index_t'(!channel);
       BMODE_IFLOOR, BMODE_ISK: term_count = base_block.src_count + index_t'(1);
-      default:                term_count = index_t'(1);
+      default:                 term_count = index_t'(1);
     endcase
     if (term_q < base_block.src_count) begin
       term_kind = TERM_SRC;
@@ -236,9 +236,12 @@ module rp_bconv_term #(
   // Blocks without an estimate are complete once their last row is written
   // to its buffer.
   assign block_filled   = front_last_i.valid && front_last_i.block_last && front_last_i.high
-      && has_estimate(front_last_i.mode);
-  assign lift_filled = front_z_i.valid && front_z_i.block_last && front_z_i.high
-      && !has_estimate(front_z_i.mode);
+      && has_estimate(
+      front_last_i.mode
+  );
+  assign lift_filled = front_z_i.valid && front_z_i.block_last && front_z_i.high && !has_estimate(
+      front_z_i.mode
+  );
   assign block_released = issue && high_q && term_last && target_last;
   assign term_left = term_count - term_q;
 
@@ -311,15 +314,15 @@ module rp_bconv_term #(
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    mac_const_req_o       = '0;
+    mac_const_req_o = '0;
     mac_const_req_o.valid = issue && !high_q && (term_kind == TERM_SRC) && (base_block.mode != BMODE_IP);
-    mac_const_req_o.tag   = issue_block.tag;
-    mac_const_req_o.src   = term_q;
-    mac_const_req_o.dst   = target;
-    dst_const_req_o       = '0;
+    mac_const_req_o.tag = issue_block.tag;
+    mac_const_req_o.src = term_q;
+    mac_const_req_o.dst = target;
+    dst_const_req_o = '0;
     dst_const_req_o.valid = issue && target_start && !(channel && base_block.mode == BMODE_ILIFT);
-    dst_const_req_o.tag   = issue_block.tag;
-    dst_const_req_o.dst   = target;
+    dst_const_req_o.tag = issue_block.tag;
+    dst_const_req_o.dst = target;
   end
 
   assign issue_o        = issue;
@@ -379,7 +382,9 @@ module rp_bconv_term #(
   mac_constant_of_issued_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mac_const_req_o.valid |-> (mac_const_req_o.src < issue_block.src_count)
-    && (mac_const_req_o.dst < issue_block.dst_count + index_t'(rp_bconv_has_channel(issue_block.mode))));
+    && (mac_const_req_o.dst < issue_block.dst_count + index_t'(rp_bconv_has_channel(
+      issue_block.mode
+  ))));
 
   // one request per target, at least two cycles apart
   target_constant_once :
