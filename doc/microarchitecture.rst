@@ -944,31 +944,81 @@ and key entry is read by the block that wrote it before it is written again.
 
 The terms of each mode are given in the following table.
 
-=========== =============================================================== ===============================
-Mode        Terms of one target, each on two cycles                         Term cycles per block
-=========== =============================================================== ===============================
-BMODE_EXT   y_a mac(a, b) for every source; v corr_b enters by the side     2 src_count dst_count
-            multiplier
-BMODE_LIFT  z mac(0, b); the reducer negates the result when v = 1          2 dst_count
-BMODE_TQ    x_a mac(a, b) for every source, x'_b aux_b, then the magnitude  2 (src_count + 3) dst_count
-            of v times corr_b (or p_b - corr_b when v < 0) as a low word
-            and a high part one word up
-BMODE_IP    D_a K_h,a for every digit, from the y and key buffers, then     4 (count + partial)
-            S_h aux_h when partial is set
-=========== =============================================================== ===============================
+============ =============================================================== ===============================
+Mode         Terms of one target, each on two cycles                         Term cycles per block
+============ =============================================================== ===============================
+BMODE_EXT    y_a mac(a, b) for every source; v corr_b enters by the side     2 src_count dst_count
+             multiplier
+BMODE_LIFT   z mac(0, b); the reducer negates the result when v = 1          2 dst_count
+BMODE_TQ     x_a mac(a, b) for every source, x'_b aux_b, then the magnitude  2 (src_count + 3) dst_count
+             of v times corr_b (or p_b - corr_b when v < 0) as a low word
+             and a high part one word up
+BMODE_IP     D_a K_h,a for every digit, from the y and key buffers, then     4 (count + partial)
+             S_h aux_h when partial is set
+BMODE_ILIFT  channel: y_a mac(a, 0) for every source; stored target b:       2 (l + k_a (l + 1))
+             y_a mac(a, b + 1) for every source, then the v term
+BMODE_IFLOOR y_a mac(a, b) for every source, then x'_b aux_b                 2 k_a (Q + 1)
+BMODE_ISK    channel: y_a mac(a, 0) for every source, then e_sk aux_0;       2 k_a (Q + 1)
+             stored target b: y_a mac(a, b + 1) for every source, then the
+             v term
+============ =============================================================== ===============================
 
 Each constant channel serves its requests of a pass in the order of passes: the source channel src_count
 requests per block, the target channel dst_count and the MAC channel src_count dst_count, and BMODE_IP asks
-only the target channel, twice per block. Each request carries the tag of its pass. A new pass is taken as
-soon as the reads of the previous pass have been chosen, so the front reads the next pass while the terms of
-the last blocks of the previous one run. A pass completes when its last row write has been granted, and one
+only the target channel, twice per block. The integer passes differ as given in section `Integer passes`_.
+Each request carries the tag of its pass. A new pass is taken as soon as the reads of the previous pass have
+been chosen, so the front reads the next pass while the terms of the last blocks of the previous one run. A pass completes when its last row write has been granted, and one
 ERR_ECC is reported per pass at its first uncorrectable read.
+
+Integer passes
+--------------
+
+The integer passes BMODE_ILIFT, BMODE_IFLOOR and BMODE_ISK compute y_a as BMODE_EXT does, canonical in
+[0, s_a), and have no estimate, so a block is available to the terms once its last row is in the y buffer. The
+aux rows (x'_b of BMODE_IFLOOR at aux_row + b, the m_sk limb e_sk of BMODE_ISK at aux_row) are read after
+the sources and stored as read, without a source constant.
+
+BMODE_ILIFT and BMODE_ISK have a redundant channel, which is target index 0 of the constant requests, while
+stored target b has index b + 1. The channel runs through the MAC multiplier and the accumulator like a
+target, but its sum is not written. In BMODE_ILIFT the low 32 bits of the sum are resolved by a separate adder
+in the cycle after the last term, and the low lift_e bits of them give u. In BMODE_ISK the normal reducer
+gives the canonical u modulo m_sk, whose prime and Montgomery constant come as the target constants of index
+0. The column keeps u and the sign of the centred v (v = u - m when u >= 2^(lift_e - 1), or 2u > m_sk) in
+its v registers of the block's buffer. Every stored target then takes one v term of one term cycle, the
+product u corr_b with corr_b = [K R^2], to which the MAC multiplier adds aux_b = [-m K R^2] as one more row
+when v is negative, so the term stands for v K.
+
+The channel is reduced in 5 cycles (BMODE_ILIFT) or 20 cycles on W64 and 17 on W32 (BMODE_ISK) from its last
+term to the cycle in which a v term may issue. To hide this, block r runs the channel of block r + 1 before
+its own first stored target at which block r + 1 is filled, if block r + 1 belongs to the same pass. The
+look-ahead never crosses into the next pass, because that pass may wait for work that waits for this one.
+The first block of a pass, and any block whose channel did not run ahead, runs its own channel first. The
+v term of a stored target waits until the channel's v is written, and this wait is at most L - 2 src_count - 1
+cycles after the start of that stored target, with L = 5 for BMODE_ILIFT and L = 19 (W64) or 16 (W32) for
+BMODE_ISK. A stream of blocks therefore takes max(T, L - 2 src_count - 1) cycles per block, with T its term
+cycles, plus that wait once for the first block of each pass. Assertions of ``rp_bconv_term`` and
+``rp_bconv_ctrl`` check that the look-ahead stays inside one pass, that a block's channel runs once and before
+its stored targets, and that each column's v was written for the block that reads it.
+
+The constant requests of one block are given in the following table. The target and MAC requests of a
+block's channel come before those of its stored targets and, by the look-ahead, between the stored targets
+of the block before it. rp_scale answers them by index, so their order between blocks does not matter.
+
+============ ============================== ======================================= ==================================
+Pass         Source channel                 Target channel                          MAC channel
+============ ============================== ======================================= ==================================
+BMODE_ILIFT  a < l                          b = 1 .. k_a (none for the channel)     (a, 0), then (a, b), b = 1 .. k_a
+BMODE_IFLOOR a < Q (none for the aux rows)  b < k_a                                 (a, b), b < k_a
+BMODE_ISK    a < k_a - 1 (none for e_sk)    b = 0 (channel m_sk), b = 1 .. Q        (a, 0), then (a, b), b = 1 .. Q
+============ ============================== ======================================= ==================================
 
 Widths and latencies
 --------------------
 
-The widths and latencies are given in the following table. The target sum holds every sum of the four
+The widths and latencies are given in the following table. The target sum holds every sum of the seven
 modes for primes of the specification's range, and the estimate sum holds 64 terms of up to 63 + W bits. The
+largest integer sums are a BMODE_ILIFT channel at l = 62 and lift_e = 32 on W32 (62 products below 2^63,
+so below 2^69) and a stored integer target on W64 (63 products below 2^120, so below 2^126). The
 testbench checks both against exact shadow sums in its assertions.
 
 =========================================== ================ ================
@@ -1046,6 +1096,33 @@ IP count = 3, partial    772 (704)        402 (352)        5,812 (5,632)    5,68
 
 Beyond the fill and drain, about one cycle per block is lost because a result write takes the scratchpad in a
 cycle in which the next read could have been chosen, since writes go first.
+
+The integer passes are measured at N = 2^10, so a pass has 64 blocks in the layout builds, alone and then
+three times back to back, by ``test_cycles_per_pass`` and, for the smallest blocks, ``test_int_small_blocks``,
+through ``make test-bconv-w64_layout`` and ``make test-bconv-w32_layout``. The full-size builds were not
+measured for them. The following table gives the cycles of one pass alone and, after the slash, the spacing of
+the done pulses back to back, each beside the term cycles of the pass. l is the number of sources (Q primes of
+BMODE_ILIFT and BMODE_IFLOOR, primes of B in BMODE_ISK), k_a the A primes and Q the Q primes of BMODE_ISK.
+
+====================== ========================== ========================== ==================================
+Pass                   W64 layout                 W32 layout                 Bound back to back
+====================== ========================== ========================== ==================================
+ILIFT l = 6, k_a = 7   7,089 / 7,040 (7,040)      7,086 / 7,040 (7,040)      7,040
+IFLOOR l = 6, k_a = 7  6,335 / 6,272 (6,272)      6,332 / 6,272 (6,272)      6,272
+ISK l = 6, Q = 6       6,323 / 6,272 (6,272)      6,320 / 6,272 (6,272)      6,278 (W64), 6,275 (W32)
+ILIFT l = 1, k_a = 2   679 / 642 (640)            676 / 642 (640)            642
+IFLOOR l = 1, k_a = 2  567 / 525 (512)            552 / 512 (512)            512
+ISK l = 1, Q = 1       1,073 / 1,032 (512)        941 / 903 (512)            1,040 (W64), 845 (W32)
+====================== ========================== ========================== ==================================
+
+The bound is 64 max(T, L - 2 l - 1) + max(0, L - 2 l - 1) cycles, from the wait bound of section `Integer
+passes`_. The large passes run at their term cycles. Two of the smallest miss the bound and are listed as known
+failures. IFLOOR l = 1 on W64 layout loses 13 cycles per pass because its 8 term cycles per block leave a
+claim window of only the last target's 4 cycles, which is shorter than the time the front needs to fill a block
+of three rows. ISK l = 1 on W32 layout takes about 14.1 cycles per block against 13. The likely cause, reasoned from
+the claim rule and not traced, is that the claim window of a block opens only once its channel's v is ready,
+so the next block is sometimes not yet filled when its channel should run ahead, and it then runs its own
+channel and waits.
 
 Automorphism unit
 =================

@@ -380,7 +380,7 @@ $(BCONV_TESTS): test-bconv-%:
 	@$(STEP) test_bconv_$* $(SIM_RUN) --top tb_bconv --module test_bconv -f $(RTL_DIR)/rp_bconv.f \
 	  --source dv/unit/bconv/tb_bconv.sv --source dv/unit/bconv/bconv_trace.sv --param CFG_SEL=$(CFG_SEL_$*) \
 	  --pythonpath dv/unit/bconv \
-	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* $(BCONV_ARGS) $(UNIT_ARGS)
+	  --pythonpath dv/model --build $(BUILD_DIR)/bconv_$* --tag $* $(BCONV_ARGS) $(UNIT_ARGS)
 
 # the full-size array simulates at a few cycles per second on a shared machine, and the passes run
 # alone and then back to back, so the run gets a longer step limit
