@@ -215,6 +215,7 @@ module rp_bconv_ctrl #(
   logic                          target_start;
   logic                          issue;
   rp_bconv_back_t                back_in;
+  rp_bconv_back_t [    S_LAST:0] back;
   logic                          meta_we;
   logic           [RESULT_W-1:0] meta_slot;
   slot_meta_t                    meta;
@@ -265,7 +266,6 @@ module rp_bconv_ctrl #(
   // ---------------------------------------------------------------------------
 
   rp_bconv_back_t                  back_q              [1:S_LAST];
-  rp_bconv_back_t      [ S_LAST:0] back;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the fields it needs
   rp_bconv_back_t                  at_operand;
   /* verilator lint_on UNUSEDSIGNAL */
