@@ -989,13 +989,14 @@ product u corr_b with corr_b = [K R^2], to which the MAC multiplier adds aux_b =
 when v is negative, so the term stands for v K.
 
 A v term may issue L cycles after the channel's last term, with L = 5 for BMODE_ILIFT and L = 19 (W64) or 16
-(W32) for BMODE_ISK, whose channel passes the whole reducer. To hide this, block r runs the channel of block r + 1 before
-its own first stored target at which block r + 1 is filled, if block r + 1 belongs to the same pass. The
-look-ahead never crosses into the next pass, because that pass may wait for work that waits for this one.
-The first block of a pass, and any block whose channel did not run ahead, runs its own channel first. The
+(W32) for BMODE_ISK, whose channel passes the whole reducer. To hide this, block r runs the channel of block
+r + 1 before its own first stored target at which block r + 1 is filled, if block r + 1 belongs to the same
+pass. The look-ahead never crosses into the next pass, because that pass may wait for work that waits for this
+one. The first block of a pass, and any block whose channel did not run ahead, runs its own channel first. The
 v term of a stored target waits until the channel's v is written, and this wait is at most L - 2 src_count - 1
-cycles after the start of that stored target. A stream of blocks therefore takes max(T, L - 2 src_count - 1) cycles per block, with T its term
-cycles, plus that wait once for the first block of each pass. Assertions of ``rp_bconv_term`` and
+cycles after the start of that stored target. When each block's channel runs ahead before the first stored
+target of the block before it, a stream of blocks takes max(T, L - 2 src_count - 1) cycles per block, with T
+its term cycles, plus that wait once for the first block of each pass. Assertions of ``rp_bconv_term`` and
 ``rp_bconv_ctrl`` check that the look-ahead stays inside one pass, that a block's channel runs once and before
 its stored targets, and that each column's v was written for the block that reads it.
 
