@@ -85,6 +85,7 @@ module rp_csr_basis #(
   logic         [          RP_LOG_N_W-1:0] log_n_q;
   logic         [                     7:0] q_count_q;
   logic         [                     7:0] p_count_q;
+  logic         [                     7:0] a_count_q;
   logic         [                    63:0] t_q;
   logic                                    data_ready_q;
   rp_done_t                                done_q;
@@ -231,7 +232,8 @@ module rp_csr_basis #(
   logic [RP_LOG_N_W-1:0] header_log_n;
   logic [           7:0] header_q_count;
   logic [           7:0] header_p_count;
-  logic [           8:0] header_limbs;
+  logic [           7:0] header_a_count;
+  logic [           9:0] header_limbs;
   logic                  header_ok;
   logic                  fail_mem;
   logic                  fail_header;
@@ -241,11 +243,13 @@ module rp_csr_basis #(
   assign header_log_n = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+:RP_LOG_N_W];
   assign header_q_count = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+8+:8];
   assign header_p_count = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+16+:8];
-  assign header_limbs = {1'b0, header_q_count} + {1'b0, header_p_count};
+  assign header_a_count = tbl_rd_rsp_i.data[TBL_HEADER*WORD_BITS+24+:8];
+  assign header_limbs = 10'(header_q_count) + 10'(header_p_count) + 10'(header_a_count);
   assign header_ok      = (header_log_n >= RP_LOG_N_W'(RP_LOG_N_MIN))
                        && (header_log_n <= RP_LOG_N_W'(CFG.log_n_max))
                        && (header_q_count != '0)
-                       && (header_limbs <= 9'(CFG.limbs_max));
+                       && (header_a_count != 8'd1)
+                       && (header_limbs <= 10'(CFG.limbs_max));
 
   assign fail_mem = running && beat_in && tbl_rd_rsp_i.err;
   assign fail_header = header_beat && !tbl_rd_rsp_i.err && !header_ok;
@@ -256,11 +260,13 @@ module rp_csr_basis #(
       log_n_q   <= '0;
       q_count_q <= '0;
       p_count_q <= '0;
+      a_count_q <= '0;
       t_q       <= '0;
     end else if (header_beat) begin
       log_n_q   <= header_log_n;
       q_count_q <= header_q_count;
       p_count_q <= header_p_count;
+      a_count_q <= header_a_count;
       t_q       <= tbl_rd_rsp_i.data[TBL_T*WORD_BITS+:WORD_BITS];
     end
   end
@@ -503,7 +509,7 @@ module rp_csr_basis #(
             log_n: log_n_q,
             q_count: q_count_q,
             p_count: p_count_q,
-            a_count: 8'd0,
+            a_count: a_count_q,
             t: t_q
         };
       end

@@ -526,6 +526,7 @@ module rp_csr_regs #(
             rd_value[4:0]   = set_info_i[set].log_n;
             rd_value[15:8]  = set_info_i[set].q_count;
             rd_value[23:16] = set_info_i[set].p_count;
+            rd_value[31:24] = set_info_i[set].a_count;
           end
         end
       end

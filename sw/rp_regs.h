@@ -144,6 +144,8 @@
 #define RP_SET_INFO_Q_COUNT_MASK        0x0000FF00u
 #define RP_SET_INFO_P_COUNT_SHIFT       16u
 #define RP_SET_INFO_P_COUNT_MASK        0x00FF0000u
+#define RP_SET_INFO_A_COUNT_SHIFT       24u
+#define RP_SET_INFO_A_COUNT_MASK        0xFF000000u
 
 #define RP_FIELD_GET(value,             field)   (((value) & field##_MASK) >> field##_SHIFT)
 #define RP_FIELD_SET(field,             value)   (((unsigned)(value) << field##_SHIFT) & field##_MASK)
@@ -196,6 +198,7 @@
 #define RP_INV_WINDOW                   0x0Cu
 #define RP_INV_AUTO_K                   0x0Du
 #define RP_INV_OVERLAP                  0x0Eu
+#define RP_INV_EXP                      0x0Fu
 
 // -----------------------------------------------------------------------------
 // Descriptor (64 bytes, eight little-endian 64-bit words)
@@ -230,15 +233,21 @@
 #define RP_DESC_EVAL_WORD               0u
 #define RP_DESC_EVAL_SHIFT              56u
 #define RP_DESC_EVAL_MASK               0x0100000000000000ull
-#define RP_DESC_P_PRESENT_WORD          0u
-#define RP_DESC_P_PRESENT_SHIFT         57u
-#define RP_DESC_P_PRESENT_MASK          0x0200000000000000ull
+#define RP_DESC_EXT0_WORD               0u
+#define RP_DESC_EXT0_SHIFT              57u
+#define RP_DESC_EXT0_MASK               0x0200000000000000ull
 #define RP_DESC_POLYS_WORD              0u
 #define RP_DESC_POLYS_SHIFT             58u
 #define RP_DESC_POLYS_MASK              0x0C00000000000000ull
 #define RP_DESC_CREATE_WORD             0u
 #define RP_DESC_CREATE_SHIFT            60u
 #define RP_DESC_CREATE_MASK             0x1000000000000000ull
+#define RP_DESC_EXT1_WORD               0u
+#define RP_DESC_EXT1_SHIFT              61u
+#define RP_DESC_EXT1_MASK               0x2000000000000000ull
+#define RP_DESC_INT_WORD                0u
+#define RP_DESC_INT_SHIFT               62u
+#define RP_DESC_INT_MASK                0x4000000000000000ull
 #define RP_DESC_DST_ROW_WORD            1u
 #define RP_DESC_DST_ROW_SHIFT           0u
 #define RP_DESC_DST_ROW_MASK            0x000000000000FFFFull
@@ -266,6 +275,9 @@
 #define RP_DESC_WINDOW_WORD             3u
 #define RP_DESC_WINDOW_SHIFT            8u
 #define RP_DESC_WINDOW_MASK             0x000000000000FF00ull
+#define RP_DESC_E_WORD                  3u
+#define RP_DESC_E_SHIFT                 16u
+#define RP_DESC_E_MASK                  0x0000000000FF0000ull
 #define RP_DESC_K_WORD                  3u
 #define RP_DESC_K_SHIFT                 32u
 #define RP_DESC_K_MASK                  0xFFFFFFFF00000000ull
@@ -338,6 +350,8 @@
 #define RP_TBL_HEADER_Q_COUNT_MASK      0x000000000000FF00ull
 #define RP_TBL_HEADER_P_COUNT_SHIFT     16u
 #define RP_TBL_HEADER_P_COUNT_MASK      0x0000000000FF0000ull
+#define RP_TBL_HEADER_A_COUNT_SHIFT     24u
+#define RP_TBL_HEADER_A_COUNT_MASK      0x00000000FF000000ull
 
 // -----------------------------------------------------------------------------
 // Conversion table of modup (64-bit word offsets)
@@ -346,5 +360,20 @@
 #define RP_CONV_YINV                    64u
 #define RP_CONV_CORR                    128u
 #define RP_CONV_MAC                     256u
+
+// Integer-only tables of modup int and tqscale int. Target b has its
+// constants at RP_CONV_CORR + b and RP_CONV_AUX + b; the Shenoy-Kumaresan
+// part of a tqscale int table starts RP_CONV_SK_WORD words after its base.
+#define RP_CONV_AUX                     192u
+#define RP_CONV_SK_WORD                 2048u
+
+// Extension of a handle (load descriptor bits 61 and 57)
+#define RP_EXT_NONE                     0u
+#define RP_EXT_P                        1u
+#define RP_EXT_A                        2u
+
+// Exponent range of the input-side modulus of modup int
+#define RP_LIFT_E_MIN                   16u
+#define RP_LIFT_E_MAX                   32u
 
 #endif  // RP_REGS_H
