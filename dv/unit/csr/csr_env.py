@@ -82,7 +82,7 @@ CSR_DIGIT = 2
 
 TBL_WORDS = 8192
 TBL_BEATS = 1024
-SET_INFO_BITS = 86
+SET_INFO_BITS = 94
 PERIOD_NS = 10
 
 INPUTS = [
@@ -121,10 +121,11 @@ def geometry_value(cfg):
 # Parameter-set tables
 # -----------------------------------------------------------------------------
 
-def make_table(rng, log_n, q_count, p_count, t=None, header_extra=0):
+def make_table(rng, log_n, q_count, p_count, a_count=0, t=None, header_extra=0):
     """Random table words with the given header; words 0 and 1 are set."""
     words = [rng.getrandbits(64) for _ in range(TBL_WORDS)]
-    words[0] = (log_n & 0x1F) | (q_count & 0xFF) << 8 | (p_count & 0xFF) << 16 | header_extra
+    words[0] = ((log_n & 0x1F) | (q_count & 0xFF) << 8 | (p_count & 0xFF) << 16 | (a_count & 0xFF) << 24
+                | header_extra)
     words[1] = rng.getrandbits(64) if t is None else t
     return words
 
@@ -133,7 +134,8 @@ def good_header(rng, cfg):
     log_n = rng.randint(10, cfg["log_n_max"])
     q_count = rng.randint(1, cfg["limbs"])
     p_count = rng.randint(0, cfg["limbs"] - q_count)
-    return log_n, q_count, p_count
+    a_count = rng.choice([0, rng.randint(2, cfg["limbs"] - q_count - p_count)]) if q_count + p_count + 2 <= cfg["limbs"] else 0
+    return log_n, q_count, p_count, a_count
 
 
 # -----------------------------------------------------------------------------
@@ -323,8 +325,8 @@ class CsrEnv:
         out = []
         for s in range(self.cfg["sets"]):
             field = flat >> (s * SET_INFO_BITS) & ((1 << SET_INFO_BITS) - 1)
-            out.append(dict(valid=field >> 85 & 1, log_n=field >> 80 & 0x1F, q_count=field >> 72 & 0xFF,
-                            p_count=field >> 64 & 0xFF, t=field & (2**64 - 1)))
+            out.append(dict(valid=field >> 93 & 1, log_n=field >> 88 & 0x1F, q_count=field >> 80 & 0xFF,
+                            p_count=field >> 72 & 0xFF, a_count=field >> 64 & 0xFF, t=field & (2**64 - 1)))
         return out
 
     # basis micro-operation

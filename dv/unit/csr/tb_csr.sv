@@ -51,8 +51,8 @@ module tb_csr #(
     input logic        st_drained,
     input logic [rp_pkg::RP_CTX_COUNT_W-1:0] st_in_flight,
 
-    // parameter sets, 86 bits each: valid, log_n, q_count, p_count, t
-    output logic [8*86-1:0] set_info_flat,
+    // parameter sets, 94 bits each: valid, log_n, q_count, p_count, a_count, t
+    output logic [8*94-1:0] set_info_flat,
 
     // basis micro-operation
     input  logic        uop_valid,
@@ -189,7 +189,7 @@ module tb_csr #(
   always_comb begin
     set_info_flat = '0;
     for (int set = 0; set < CFG.sets; set++) begin
-      set_info_flat[set*86+:86] = set_info[set];
+      set_info_flat[set*94+:94] = set_info[set];
     end
   end
 

@@ -779,7 +779,8 @@ async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=Non
         assert len(broadcast) == TBL_WORDS, f"{len(broadcast)} words broadcast"
         header = words[0]
         assert info == dict(valid=1, log_n=header & 0x1F, q_count=header >> 8 & 0xFF,
-                            p_count=header >> 16 & 0xFF, t=words[1]), f"set info {info}"
+                            p_count=header >> 16 & 0xFF, a_count=header >> 24 & 0xFF,
+                            t=words[1]), f"set info {info}"
         # the set becomes valid no earlier than the cycle after the last word
         assert done_cycle > broadcast[-1][0]
     else:
@@ -825,7 +826,7 @@ async def test_basis_random(dut):
     valid = sum(1 << s for s in loaded)
     assert await env.rd(REG["SET_VALID"]) == valid
     for s in range(env.cfg["sets"]):
-        expect = loaded[s][0] & 0xFFFF1F if s in loaded else 0
+        expect = loaded[s][0] & 0xFFFFFF1F if s in loaded else 0
         assert await env.rd(REG[f"SET_INFO{s}"]) == expect
 
 
@@ -868,6 +869,17 @@ async def test_basis_bad_header(dut):
         ((10, 1, 0), "ok"),
         ((top, limbs, 0), "ok"),
         ((top, 1, limbs - 1), "ok"),
+        # auxiliary base: one prime alone is refused, and Q + k + k_a is bounded
+        ((12, 2, 1, 1), "inv"),
+        ((12, 1, 0, 1), "inv"),
+        ((12, limbs - 2, 1, 2), "inv"),
+        ((12, 1, 0, limbs), "inv"),
+        ((12, 3, 1, 255), "inv"),
+        ((12, 200, 0, 56), "inv"),
+        ((12, 2, 1, 2), "ok"),
+        ((top, limbs - 3, 1, 2), "ok"),
+        ((top, 1, 0, limbs - 1), "ok"),
+        ((10, limbs // 2, 0, limbs // 2), "ok"),
     ]
     mem = TableMemory(env, rng, latency=(2, 30), ready_prob=0.8, gap_prob=0.1)
     for k, (header, expect) in enumerate(cases):
@@ -876,7 +888,7 @@ async def test_basis_bad_header(dut):
         mem.place(addr, words)
         await run_basis(env, mem, k % cfg["sets"], addr, k % 8, words, expect, err_index=0)
     # reserved header bits are ignored
-    words = make_table(rng, 12, 2, 2, header_extra=0xFFFF_FFFF_FF00_00E0)
+    words = make_table(rng, 12, 2, 2, header_extra=0xFFFF_FFFF_0000_00E0)
     mem.place(0x900000, words)
     await run_basis(env, mem, 3, 0x900000, 1, words, "ok")
 
@@ -970,13 +982,13 @@ def conv_table(rng, words):
     return [rng.getrandbits(64) for _ in range((words + 7) // 8 * 8)]
 
 
-async def run_conv(env, mem, addr, ctx, words, table, expect="ok", err_index=None):
-    """Run one conversion fetch and check its broadcast, events and requests."""
+async def run_conv(env, mem, addr, ctx, words, table, expect="ok", err_index=None, slot=0):
+    """Run one conversion fetch into constant slot `slot` and check its broadcast, events and requests."""
     set_mark = env.set_info()
     word_mark, conv_mark = len(env.const_words), len(env.conv_words)
     done_mark, err_mark, request_mark = len(env.dones), len(env.errs), len(mem.requests)
     set_index = env.rng.randrange(env.cfg["sets"])
-    await env.issue_basis(set_index, addr, ctx, op=CSR_CONV, words=words)
+    await env.issue_basis(set_index, addr, ctx, op=CSR_CONV, words=words, slot=slot)
     await env.wait_done(done_mark + 1)
     done_cycle = env.dones[done_mark][0]
     await env.cycles(20)
@@ -987,9 +999,9 @@ async def run_conv(env, mem, addr, ctx, words, table, expect="ok", err_index=Non
 
     beats = (words + 7) // 8
     broadcast = env.conv_words[conv_mark:]
-    for position, (cycle, got_ctx, index, data, slot) in enumerate(broadcast):
+    for position, (cycle, got_ctx, index, data, got_slot) in enumerate(broadcast):
         assert got_ctx == ctx, f"word {index} for context {got_ctx}"
-        assert slot == 0, f"word {index} for slot {slot}"
+        assert got_slot == slot, f"word {index} for slot {got_slot}, expected {slot}"
         assert index == position, f"word {position} broadcast as index {index}"
         assert data == table[index], f"word {index}: {data:#x}, expected {table[index]:#x}"
         assert cycle < done_cycle, "word after done"
@@ -1019,7 +1031,8 @@ async def test_conv_fetch(dut):
     await env.start()
     rng = env.rng
     mem = TableMemory(env, rng, latency=(2, 60), ready_prob=0.6, gap_prob=0.2)
-    sizes = [1, 8, 9, 256 + 3 * 5, 256 + 16 * 16 // 4, 256 + 64 * 64 // 4, 8191]
+    # 1,312 is the largest int table: modup int with l = 33 and k_a = 31 at 64 primes per set
+    sizes = [1, 8, 9, 256 + 3 * 5, 256 + 16 * 16 // 4, 256 + 64 * 64 // 4, 256 + 32 * 33, 8191]
     for k, words in enumerate(sizes):
         table = conv_table(rng, words)
         addr = 0x400000 + 0x10000 * k + 64 * rng.randrange(64)
@@ -1037,6 +1050,35 @@ async def test_conv_fetch(dut):
     await run_conv(env, mem, 0x820000, 6, 300, table)
     await run_basis(env, mem, 3, 0x840000, 4, second, "ok")
     assert await env.rd(REG["SET_VALID"]) & 0xC == 0xC
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_conv_int_tables(dut):
+    """The two parts of a tqscale int table reach slots 0 and 1 of one context, each indexed from its own
+    base, and the largest modup int table arrives whole."""
+    env = CsrEnv(dut, seed=55)
+    await env.start()
+    rng = env.rng
+    mem = TableMemory(env, rng, latency=(2, 60), ready_prob=0.6, gap_prob=0.2)
+    limbs = env.cfg["limbs"]
+    shapes = [(limbs // 2, limbs // 2), (limbs - 2, 2), (1, limbs - 1), (3, 4)]
+    for k, (q_count, a_count) in enumerate(shapes):
+        addr = 0xA00000 + 0x20000 * k + 64 * rng.randrange(64)
+        floor_words = 256 + a_count * q_count
+        sk_words = 256 + (q_count + 1) * (a_count - 1)
+        floor_table = conv_table(rng, floor_words)
+        sk_table = conv_table(rng, sk_words)
+        mem.place(addr, floor_table)
+        mem.place(addr + 16384, sk_table)
+        ctx = rng.randrange(8)
+        await run_conv(env, mem, addr, ctx, floor_words, floor_table, slot=0)
+        await run_conv(env, mem, addr + 16384, ctx, sk_words, sk_table, slot=1)
+
+    # modup int at its largest: l = 33 and k_a = 31 give 256 + 32 x 33 = 1,312 words
+    if limbs == 64:
+        table = conv_table(rng, 1312)
+        mem.place(0xC00000, table)
+        await run_conv(env, mem, 0xC00000, 5, 1312, table)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")

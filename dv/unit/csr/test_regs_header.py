@@ -38,6 +38,8 @@ PHRASES = {
     "log2 n": "LOG_N",
     "q primes": "Q_COUNT",
     "p primes": "P_COUNT",
+    "a primes": "A_COUNT",
+    "auxiliary primes k_a": "A_COUNT",
 }
 
 CPL_PHRASES = {
@@ -77,7 +79,7 @@ CONV_PHRASES = {
 }
 
 # package struct field of each header layout field, where the names differ
-PACKAGE_FIELD = {"K": "auto_k"}
+PACKAGE_FIELD = {"K": "auto_k", "EXT0": "p_present", "EXT1": "ext_high", "INT": "int_form", "E": "lift_e"}
 
 
 # -----------------------------------------------------------------------------
@@ -325,7 +327,7 @@ async def test_header_matches_spec(dut):
     described = set()
     for word, bits, field, _ in spec_table(sections, "Descriptor fields", ["Word", "Bits", "Field", "Use"]):
         high, low = bits_of(bits)
-        name = field.upper()
+        name = re.sub(r"[\[\]]", "", field.upper())
         described.add(name)
         assert values[f"RP_DESC_{name}_WORD"] == int(word), name
         assert values[f"RP_DESC_{name}_SHIFT"] == low, name
