@@ -158,6 +158,52 @@ module rp_scale #(
         sel_next.corr       = CORR_R2;
         sel_next.aux_r2     = 1'b1;
       end
+      // Stored target b of the lift is auxiliary prime b - 1. The channel
+      // asks for index 0 too, and gets the last P or Q prime, which it does
+      // not use.
+      BOP_ILIFT: begin
+        pass_next.mode      = BMODE_ILIFT;
+        pass_next.src_count = uop_i.level;
+        pass_next.dst_count = uop_i.a_count;
+        pass_next.lift_e    = uop_i.lift_e;
+        sel_next.dst_base   = uop_i.q_count + uop_i.p_count - IDX_W'(1);
+        sel_next.stride     = uop_i.level;
+        sel_next.ymul_conv  = 1'b1;
+        sel_next.conv_slot  = uop_i.slot[0];
+        sel_next.corr       = CORR_CONV;
+        sel_next.aux_conv   = 1'b1;
+        sel_next.mac        = MAC_CONV;
+      end
+      BOP_IFLOOR: begin
+        pass_next.mode      = BMODE_IFLOOR;
+        pass_next.src_count = uop_i.level;
+        pass_next.dst_count = uop_i.a_count;
+        sel_next.dst_base   = uop_i.q_count + uop_i.p_count;
+        sel_next.stride     = uop_i.level;
+        sel_next.ymul_conv  = 1'b1;
+        sel_next.conv_slot  = uop_i.slot[0];
+        sel_next.corr       = CORR_CONV;
+        sel_next.aux_conv   = 1'b1;
+        sel_next.mac        = MAC_CONV;
+      end
+
+      // The channel (index 0) is m_sk, the last auxiliary prime, and
+      // stored target b is q_{b-1}: p_shift wraps the index back to 0.
+      BOP_ISK: begin
+        pass_next.mode      = BMODE_ISK;
+        pass_next.src_count = uop_i.a_count - IDX_W'(1);
+        pass_next.dst_count = uop_i.level;
+        sel_next.src_base   = uop_i.q_count + uop_i.p_count;
+        sel_next.dst_base   = uop_i.q_count + uop_i.p_count + uop_i.a_count - IDX_W'(1);
+        sel_next.p_at       = IDX_W'(1);
+        sel_next.p_shift    = IDX_W'(0) - (uop_i.q_count + uop_i.p_count + uop_i.a_count);
+        sel_next.stride     = uop_i.a_count - IDX_W'(1);
+        sel_next.ymul_conv  = 1'b1;
+        sel_next.conv_slot  = uop_i.slot[0];
+        sel_next.corr       = CORR_CONV;
+        sel_next.aux_conv   = 1'b1;
+        sel_next.mac        = MAC_CONV;
+      end
       default: begin
         pass_next.mode      = BMODE_TQ;
         pass_next.src_count = uop_i.level;
@@ -361,7 +407,8 @@ module rp_scale #(
 
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (take && !no_pass) |-> uop_i.op inside {BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP});
+    (take && !no_pass) |-> uop_i.op inside {BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP,
+                                           BOP_ILIFT, BOP_IFLOOR, BOP_ISK});
 
   credit_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -378,6 +425,23 @@ module rp_scale #(
     (take && !no_pass && uop_i.op == BOP_IP) |->
       (uop_i.count != '0) && (32'(uop_i.count) <= GROUP_MAX) && (uop_i.window != '0)
       && (uop_i.slot < uop_i.window));
+
+  // The lift and the fast floor read slot 0 and Shenoy-Kumaresan slot 1.
+  integer_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op inside {BOP_ILIFT, BOP_IFLOOR, BOP_ISK}) |->
+      (uop_i.a_count >= IDX_W'(2)) && (uop_i.level != '0) && (uop_i.level <= uop_i.q_count)
+      && (32'(uop_i.q_count) + 32'(uop_i.p_count) + 32'(uop_i.a_count) <= CFG.limbs_max)
+      && (uop_i.slot[0] == (uop_i.op == BOP_ISK)));
+
+  integer_lift_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_ILIFT) |->
+      (32'(uop_i.lift_e) >= RP_LIFT_E_MIN) && (32'(uop_i.lift_e) <= RP_LIFT_E_MAX));
+
+  integer_floor_full_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op inside {BOP_IFLOOR, BOP_ISK}) |-> (uop_i.level == uop_i.q_count));
 
   lift_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,7 +24,8 @@ package rp_scale_pkg;
 
   // Constant selection of the pass in flight. Prime indices of source a and
   // target b are src_base + a and dst_base + b, plus gap for b >= gap_at and
-  // p_shift instead for b >= p_at (the P primes of a digit's targets).
+  // p_shift instead for b >= p_at (the P primes of a digit's targets, or
+  // the Q primes after the channel of Shenoy-Kumaresan).
   typedef struct packed {
     logic [RP_SET_W-1:0]       set;
     logic [RP_CTX_W-1:0]       ctx;
@@ -41,6 +42,7 @@ package rp_scale_pkg;
     logic                      est_theta;
     rp_scale_corr_e            corr;
     logic                      aux;
+    logic                      aux_conv;   // aux answers from the context's slot
     logic                      aux_r2;     // aux answers R^2 mod p, read through corr
     rp_scale_mac_e             mac;
   } rp_scale_sel_t;

@@ -39,6 +39,7 @@ module rp_scale_store #(
   localparam int unsigned IDS = 1 << RP_SET_W;
   localparam int unsigned MATRIX = LIMBS * LIMBS / 4;
   localparam int unsigned MATRIX_W = rp_clog2(MATRIX);
+  localparam int unsigned CONV_MATRIX = (LIMBS + 1) * (LIMBS + 1) / 4;  // (k_a + 1) l of modup int
   localparam int unsigned PAIRS = LIMBS * (LIMBS - 1) / 2;
   localparam int unsigned PAIRS_W = rp_clog2(PAIRS);
   localparam int unsigned IDX_W = RP_TBL_IDX_W;
@@ -48,23 +49,29 @@ module rp_scale_store #(
   localparam int unsigned PAIR_DEPTH = 2 * IDS * LIMBS;
   localparam int unsigned TRIPLE_DEPTH = 3 * IDS * LIMBS;
   localparam int unsigned QUAD_DEPTH = 4 * IDS * LIMBS;
-  localparam int unsigned MAC_DEPTH = 4 * IDS * MATRIX;
+  localparam int unsigned SET_MAC_DEPTH = 2 * IDS * MATRIX;
+  localparam int unsigned CONV_MAC_DEPTH = 2 * RP_CONV_CTX * CONV_MATRIX;
   localparam int unsigned QINV_DEPTH = IDS * (1 << PAIRS_W);
 
   localparam int unsigned PRIME_AW = rp_clog2(PRIME_DEPTH);
   localparam int unsigned PAIR_AW = rp_clog2(PAIR_DEPTH);
   localparam int unsigned TRIPLE_AW = rp_clog2(TRIPLE_DEPTH);
   localparam int unsigned QUAD_AW = rp_clog2(QUAD_DEPTH);
-  localparam int unsigned MAC_AW = rp_clog2(MAC_DEPTH);
+  localparam int unsigned SET_MAC_AW = rp_clog2(SET_MAC_DEPTH);
+  localparam int unsigned CONV_MAC_AW = rp_clog2(CONV_MAC_DEPTH);
   localparam int unsigned QINV_AW = rp_clog2(QINV_DEPTH);
 
   // Each context has two constant slots. Slot 0 keeps the regions it had
-  // alone, and slot 1 takes a region of its own in each RAM.
+  // alone, and slot 1 takes a region of its own in each RAM. The slot
+  // matrices have a RAM of their own, because the int tables make them
+  // longer than the set matrices.
   localparam logic [1:0] YMUL_SET = 2'd0;
   localparam logic [1:0] YMUL_SLOT0 = 2'd1;
   localparam logic [1:0] YMUL_SLOT1 = 2'd2;
   localparam logic [1:0] CORR_SLOT1 = 2'd3;
-  localparam logic [1:0] MAC_SLOT1 = 2'd3;  // MAC_R2 reads a RAM of its own
+  localparam logic [1:0] AUX_SET = 2'd0;
+  localparam logic [1:0] AUX_SLOT0 = 2'd1;
+  localparam logic [1:0] AUX_SLOT1 = 2'd2;
 
   typedef logic [IDX_W-1:0] index_t;
 
@@ -78,17 +85,23 @@ module rp_scale_store #(
     return index - base;
   endfunction
 
-  // b * stride + a from shifted partial products, no wider than the matrix
-  function automatic logic [MATRIX_W-1:0] matrix_offset(
-      logic [LIMB_W-1:0] row, logic [REQ_W-1:0] stride, logic [LIMB_W-1:0] col);
-    logic [MATRIX_W-1:0] sum;
-    sum = MATRIX_W'(col);
+  // base + b * stride + a from shifted partial products
+  function automatic logic [CONV_MAC_AW-1:0] matrix_offset(
+      logic [CONV_MAC_AW-1:0] base, logic [LIMB_W-1:0] row, logic [REQ_W-1:0] stride,
+      logic [LIMB_W-1:0] col);
+    logic [CONV_MAC_AW-1:0] sum;
+    sum = base + CONV_MAC_AW'(col);
     for (int unsigned bit_index = 0; bit_index < REQ_W; bit_index++) begin
       if (stride[bit_index]) begin
-        sum = sum + (MATRIX_W'(row) << bit_index);
+        sum = sum + (CONV_MAC_AW'(row) << bit_index);
       end
     end
     return sum;
+  endfunction
+
+  // first word of a slot's matrix, a constant multiple
+  function automatic logic [CONV_MAC_AW-1:0] conv_base(logic slot, logic [RP_CONV_CTX_W-1:0] ctx);
+    return CONV_MAC_AW'({slot, ctx}) * CONV_MAC_AW'(CONV_MATRIX);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -137,6 +150,7 @@ module rp_scale_store #(
   logic hit_rs_qinv;
   logic hit_conv_yinv;
   logic hit_conv_corr;
+  logic hit_conv_aux;
   logic hit_conv_mac;
 
   always_comb begin
@@ -155,52 +169,58 @@ module rp_scale_store #(
         in_region(wr_index_q, IDX_W'(TBL_RS_QINV), (IDX_W + 1)'(PAIRS));
     hit_conv_yinv = conv_q && in_region(wr_index_q, IDX_W'(CONV_YINV), (IDX_W + 1)'(LIMBS));
     hit_conv_corr = conv_q && in_region(wr_index_q, IDX_W'(CONV_CORR), (IDX_W + 1)'(LIMBS));
-    hit_conv_mac = conv_q && in_region(wr_index_q, IDX_W'(CONV_MAC), (IDX_W + 1)'(MATRIX));
+    hit_conv_aux = conv_q && in_region(wr_index_q, IDX_W'(CONV_AUX), (IDX_W + 1)'(LIMBS));
+    hit_conv_mac = conv_q && in_region(wr_index_q, IDX_W'(CONV_MAC), (IDX_W + 1)'(CONV_MATRIX));
   end
 
   // write ports, one registered set per RAM
-  logic                 prime_we_q;
-  logic                 qinv_we_q;
-  logic                 ymul_we_q;
-  logic                 est_we_q;
-  logic                 corr_we_q;
-  logic                 aux_we_q;
-  logic                 mac_we_q;
-  logic                 mac_r2_we_q;
-  logic                 pinv_we_q;
-  logic                 rs_we_q;
-  logic [ PRIME_AW-1:0] prime_waddr_q;
-  logic [TRIPLE_AW-1:0] ymul_waddr_q;
-  logic [  PAIR_AW-1:0] est_waddr_q;
-  logic [  QUAD_AW-1:0] corr_waddr_q;
-  logic [   MAC_AW-1:0] mac_waddr_q;
-  logic [    WIDTH-1:0] wdata_q;
-  logic [        127:0] est_wdata_q;
-  logic [         63:0] est_low_q;
+  logic                   prime_we_q;
+  logic                   qinv_we_q;
+  logic                   ymul_we_q;
+  logic                   est_we_q;
+  logic                   corr_we_q;
+  logic                   aux_we_q;
+  logic                   set_mac_we_q;
+  logic                   conv_mac_we_q;
+  logic                   mac_r2_we_q;
+  logic                   pinv_we_q;
+  logic                   rs_we_q;
+  logic [   PRIME_AW-1:0] prime_waddr_q;
+  logic [  TRIPLE_AW-1:0] ymul_waddr_q;
+  logic [    PAIR_AW-1:0] est_waddr_q;
+  logic [    QUAD_AW-1:0] corr_waddr_q;
+  logic [  TRIPLE_AW-1:0] aux_waddr_q;
+  logic [ SET_MAC_AW-1:0] set_mac_waddr_q;
+  logic [CONV_MAC_AW-1:0] conv_mac_waddr_q;
+  logic [      WIDTH-1:0] wdata_q;
+  logic [          127:0] est_wdata_q;
+  logic [           63:0] est_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prime_we_q  <= 1'b0;
-      qinv_we_q   <= 1'b0;
-      ymul_we_q   <= 1'b0;
-      est_we_q    <= 1'b0;
-      corr_we_q   <= 1'b0;
-      aux_we_q    <= 1'b0;
-      mac_we_q    <= 1'b0;
-      mac_r2_we_q <= 1'b0;
-      pinv_we_q   <= 1'b0;
-      rs_we_q     <= 1'b0;
+      prime_we_q    <= 1'b0;
+      qinv_we_q     <= 1'b0;
+      ymul_we_q     <= 1'b0;
+      est_we_q      <= 1'b0;
+      corr_we_q     <= 1'b0;
+      aux_we_q      <= 1'b0;
+      set_mac_we_q  <= 1'b0;
+      conv_mac_we_q <= 1'b0;
+      mac_r2_we_q   <= 1'b0;
+      pinv_we_q     <= 1'b0;
+      rs_we_q       <= 1'b0;
     end else begin
-      prime_we_q  <= hit_prime;
-      qinv_we_q   <= hit_qinv;
-      ymul_we_q   <= hit_yinv || hit_conv_yinv;
-      est_we_q    <= (hit_recip || hit_theta) && wr_index_q[0];
-      corr_we_q   <= hit_md_corr || hit_conv_corr || hit_r2;
-      aux_we_q    <= hit_lambda;
-      mac_we_q    <= hit_md_mac || hit_omega || hit_conv_mac;
-      mac_r2_we_q <= hit_r2;
-      pinv_we_q   <= hit_pinv;
-      rs_we_q     <= hit_rs_qinv;
+      prime_we_q    <= hit_prime;
+      qinv_we_q     <= hit_qinv;
+      ymul_we_q     <= hit_yinv || hit_conv_yinv;
+      est_we_q      <= (hit_recip || hit_theta) && wr_index_q[0];
+      corr_we_q     <= hit_md_corr || hit_conv_corr || hit_r2;
+      aux_we_q      <= hit_lambda || hit_conv_aux;
+      set_mac_we_q  <= hit_md_mac || hit_omega;
+      conv_mac_we_q <= hit_conv_mac;
+      mac_r2_we_q   <= hit_r2;
+      pinv_we_q     <= hit_pinv;
+      rs_we_q       <= hit_rs_qinv;
     end
   end
 
@@ -220,6 +240,7 @@ module rp_scale_store #(
       hit_lambda:    wr_limb = LIMB_W'(offset_of(wr_index_q, IDX_W'(TBL_TQ_LAMBDA)));
       hit_conv_yinv: wr_limb = LIMB_W'(offset_of(wr_index_q, IDX_W'(CONV_YINV)));
       hit_conv_corr: wr_limb = LIMB_W'(offset_of(wr_index_q, IDX_W'(CONV_CORR)));
+      hit_conv_aux:  wr_limb = LIMB_W'(offset_of(wr_index_q, IDX_W'(CONV_AUX)));
       default:       wr_limb = '0;
     endcase
     est_offset = hit_theta ? offset_of(wr_index_q, IDX_W'(TBL_TQ_THETA)) :
@@ -236,6 +257,7 @@ module rp_scale_store #(
       hit_r2:        corr_waddr_q <= {2'(CORR_R2), wr_set_q, wr_limb};
       default:       corr_waddr_q <= {2'(CORR_SET), wr_set_q, wr_limb};
     endcase
+    aux_waddr_q <= hit_conv_aux ? {wr_slot_q ? AUX_SLOT1 : AUX_SLOT0, wr_ctx_q, wr_limb} : {AUX_SET, wr_set_q, wr_limb};
 
     est_waddr_q <= {hit_theta, wr_set_q, est_offset[LIMB_W:1]};
     if ((hit_recip || hit_theta) && !wr_index_q[0]) begin
@@ -243,20 +265,16 @@ module rp_scale_store #(
     end
     est_wdata_q <= {wr_data_q, est_low_q};
 
-    unique case (1'b1)
-      hit_conv_mac:
-      mac_waddr_q <= {
-        wr_slot_q ? MAC_SLOT1 : 2'(MAC_CONV),
-        wr_ctx_q,
-        MATRIX_W'(offset_of(wr_index_q, IDX_W'(CONV_MAC)))
-      };
-      hit_omega:
-      mac_waddr_q <= {
-        2'(MAC_OMEGA), wr_set_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(TBL_TQ_OMEGA)))
-      };
-      default:
-      mac_waddr_q <= {2'(MAC_SET), wr_set_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(TBL_MD_MAC)))};
-    endcase
+    if (hit_omega) begin
+      set_mac_waddr_q <= {1'b1, wr_set_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(TBL_TQ_OMEGA)))};
+    end else begin
+      set_mac_waddr_q <= {1'b0, wr_set_q, MATRIX_W'(offset_of(wr_index_q, IDX_W'(TBL_MD_MAC)))};
+    end
+    conv_mac_waddr_q <= conv_base(
+        wr_slot_q, wr_ctx_q
+    ) + CONV_MAC_AW'(offset_of(
+        wr_index_q, IDX_W'(CONV_MAC)
+    ));
 
     wdata_q <= wr_data_q[WIDTH-1:0];
   end
@@ -268,21 +286,22 @@ module rp_scale_store #(
   // Requests are registered with the selection of their pass, so the
   // addresses of a request are formed and the RAMs read in the next cycle,
   // and the RAM outputs are the answer.
-  logic                               src_valid_q;
-  logic                [   REQ_W-1:0] src_index_q;
-  logic                               dst_valid_q;
-  logic                [   REQ_W-1:0] dst_index_q;
+  logic                                  src_valid_q;
+  logic                [      REQ_W-1:0] src_index_q;
+  logic                                  dst_valid_q;
+  logic                [      REQ_W-1:0] dst_index_q;
   /* verilator lint_off UNUSEDSIGNAL */  // each channel reads the fields of its own constants
-  rp_scale_sel_t                      src_sel_q;
-  rp_scale_sel_t                      dst_sel_q;
-  rp_bconv_const_req_t                mac_req_q;
-  rp_scale_sel_t                      mac_sel_q;
+  rp_scale_sel_t                         src_sel_q;
+  rp_scale_sel_t                         dst_sel_q;
+  rp_bconv_const_req_t                   mac_req_q;
+  rp_scale_sel_t                         mac_sel_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               lookup_q;
-  logic                [RP_SET_W-1:0] lookup_set_q;
-  index_t                             lookup_index_q;
-  logic                               pinv_answer_q;
-  logic                               rs_answer_q;
+  logic                                  lookup_q;
+  logic                [   RP_SET_W-1:0] lookup_set_q;
+  index_t                                lookup_index_q;
+  logic                                  pinv_answer_q;
+  logic                                  rs_answer_q;
+  logic                [CONV_MAC_AW-1:0] mac_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,36 +318,39 @@ module rp_scale_store #(
   end
 
   always_ff @(posedge clk_i) begin
-    src_index_q    <= src_const_req_i.src;
-    dst_index_q    <= dst_const_req_i.dst;
-    lookup_set_q   <= lookup_set_i;
+    src_index_q <= src_const_req_i.src;
+    dst_index_q <= dst_const_req_i.dst;
+    lookup_set_q <= lookup_set_i;
     lookup_index_q <= lookup_index_i;
-    src_sel_q      <= sel_i[src_const_req_i.tag];
-    dst_sel_q      <= sel_i[dst_const_req_i.tag];
-    mac_sel_q      <= sel_i[mac_const_req_i.tag];
+    src_sel_q <= sel_i[src_const_req_i.tag];
+    dst_sel_q <= sel_i[dst_const_req_i.tag];
+    mac_sel_q <= sel_i[mac_const_req_i.tag];
+    mac_base_q <= conv_base(
+        sel_i[mac_const_req_i.tag].conv_slot, sel_i[mac_const_req_i.tag].ctx[RP_CONV_CTX_W-1:0]
+    );
   end
 
   // addresses
-  logic [    REQ_W-1:0] src_prime;
-  logic [    REQ_W-1:0] dst_prime;
-  logic [   LIMB_W-1:0] src_limb;
-  logic [   LIMB_W-1:0] src_index;
-  logic [   LIMB_W-1:0] dst_limb;
-  logic [   LIMB_W-1:0] dst_index;
-  logic [ PRIME_AW-1:0] src_prime_raddr;
-  logic [ PRIME_AW-1:0] dst_prime_raddr;
-  logic [TRIPLE_AW-1:0] ymul_raddr;
-  logic [  PAIR_AW-1:0] est_raddr;
-  logic [  QUAD_AW-1:0] corr_raddr;
-  logic [          1:0] mac_region;
-  logic [ PRIME_AW-1:0] aux_raddr;
-  logic [   MAC_AW-1:0] mac_raddr;
-  logic                 lookup_pinv;
-  logic                 lookup_rs;
-  logic [ PRIME_AW-1:0] pinv_raddr;
+  logic [      REQ_W-1:0] src_prime;
+  logic [      REQ_W-1:0] dst_prime;
+  logic [     LIMB_W-1:0] src_limb;
+  logic [     LIMB_W-1:0] src_index;
+  logic [     LIMB_W-1:0] dst_limb;
+  logic [     LIMB_W-1:0] dst_index;
+  logic [   PRIME_AW-1:0] src_prime_raddr;
+  logic [   PRIME_AW-1:0] dst_prime_raddr;
+  logic [  TRIPLE_AW-1:0] ymul_raddr;
+  logic [    PAIR_AW-1:0] est_raddr;
+  logic [    QUAD_AW-1:0] corr_raddr;
+  logic [  TRIPLE_AW-1:0] aux_raddr;
+  logic [CONV_MAC_AW-1:0] mac_offset;
+  logic [ SET_MAC_AW-1:0] set_mac_raddr;
+  logic                   lookup_pinv;
+  logic                   lookup_rs;
+  logic [   PRIME_AW-1:0] pinv_raddr;
 
   // target prime: the gap of a digit and the step to its P primes
-  logic [    REQ_W-1:0] dst_shift;
+  logic [      REQ_W-1:0] dst_shift;
 
   always_comb begin
     dst_shift = '0;
@@ -363,16 +385,23 @@ module rp_scale_store #(
       CORR_R2: corr_raddr = {2'(CORR_R2), dst_sel_q.set, dst_limb};
       default: corr_raddr = {2'(CORR_SET), dst_sel_q.set, dst_index};
     endcase
-    aux_raddr  = {dst_sel_q.set, dst_index};
-    mac_region = 2'(mac_sel_q.mac);
-    if (mac_sel_q.mac == MAC_CONV && mac_sel_q.conv_slot) begin
-      mac_region = MAC_SLOT1;
+    if (dst_sel_q.aux_conv) begin
+      aux_raddr = {
+        dst_sel_q.conv_slot ? AUX_SLOT1 : AUX_SLOT0, dst_sel_q.ctx[RP_CONV_CTX_W-1:0], dst_index
+      };
+    end else begin
+      aux_raddr = {AUX_SET, dst_sel_q.set, dst_index};
     end
-    mac_raddr = {
-      mac_region,
-      (mac_sel_q.mac == MAC_CONV) ? mac_sel_q.ctx[RP_CONV_CTX_W-1:0] : mac_sel_q.set,
-      matrix_offset(LIMB_W'(mac_req_q.dst), mac_sel_q.stride, LIMB_W'(mac_req_q.src))
-    };
+
+    // The slot matrices start at their slot's base; a set matrix starts at 0
+    // of its region.
+    mac_offset = matrix_offset(
+      (mac_sel_q.mac == MAC_CONV) ? mac_base_q : '0,
+      LIMB_W'(mac_req_q.dst),
+      mac_sel_q.stride,
+      LIMB_W'(mac_req_q.src)
+    );
+    set_mac_raddr = {mac_sel_q.mac == MAC_OMEGA, mac_sel_q.set, MATRIX_W'(mac_offset)};
     lookup_pinv = in_region(lookup_index_q, IDX_W'(TBL_MD_PINV), (IDX_W + 1)'(LIMBS));
     lookup_rs = CFG.has_rescale &&
         in_region(lookup_index_q, IDX_W'(TBL_RS_QINV), (IDX_W + 1)'(PAIRS));
@@ -384,11 +413,13 @@ module rp_scale_store #(
   logic dst_aux_answer_q;
   logic dst_r2_answer_q;
   logic mac_r2_answer_q;
+  logic mac_conv_answer_q;
 
   always_ff @(posedge clk_i) begin
-    dst_aux_answer_q <= dst_sel_q.aux;
-    dst_r2_answer_q  <= dst_sel_q.aux_r2;
-    mac_r2_answer_q  <= (mac_sel_q.mac == MAC_R2);
+    dst_aux_answer_q  <= dst_sel_q.aux || dst_sel_q.aux_conv;
+    dst_r2_answer_q   <= dst_sel_q.aux_r2;
+    mac_r2_answer_q   <= (mac_sel_q.mac == MAC_R2);
+    mac_conv_answer_q <= (mac_sel_q.mac == MAC_CONV);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -518,12 +549,12 @@ module rp_scale_store #(
   );
 
   rp_ram_1r1w #(
-      .DEPTH(PRIME_DEPTH),
+      .DEPTH(TRIPLE_DEPTH),
       .WIDTH(WIDTH)
   ) u_aux (
       .clk_i  (clk_i),
       .we_i   (aux_we_q),
-      .waddr_i(prime_waddr_q),
+      .waddr_i(aux_waddr_q),
       .wdata_i(wdata_q),
       .re_i   (dst_valid_q),
       .raddr_i(aux_raddr),
@@ -541,20 +572,34 @@ module rp_scale_store #(
   // Matrix constants
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] mac_rdata;
+  logic [WIDTH-1:0] set_mac_rdata;
+  logic [WIDTH-1:0] conv_mac_rdata;
   logic [WIDTH-1:0] mac_r2_rdata;
 
   rp_ram_1r1w #(
-      .DEPTH(MAC_DEPTH),
+      .DEPTH(SET_MAC_DEPTH),
       .WIDTH(WIDTH)
-  ) u_mac (
+  ) u_set_mac (
       .clk_i  (clk_i),
-      .we_i   (mac_we_q),
-      .waddr_i(mac_waddr_q),
+      .we_i   (set_mac_we_q),
+      .waddr_i(set_mac_waddr_q),
       .wdata_i(wdata_q),
-      .re_i   (mac_req_q.valid && (mac_sel_q.mac != MAC_R2)),
-      .raddr_i(mac_raddr),
-      .rdata_o(mac_rdata)
+      .re_i   (mac_req_q.valid && (mac_sel_q.mac inside {MAC_SET, MAC_OMEGA})),
+      .raddr_i(set_mac_raddr),
+      .rdata_o(set_mac_rdata)
+  );
+
+  rp_ram_1r1w #(
+      .DEPTH(CONV_MAC_DEPTH),
+      .WIDTH(WIDTH)
+  ) u_conv_mac (
+      .clk_i  (clk_i),
+      .we_i   (conv_mac_we_q),
+      .waddr_i(conv_mac_waddr_q),
+      .wdata_i(wdata_q),
+      .re_i   (mac_req_q.valid && (mac_sel_q.mac == MAC_CONV)),
+      .raddr_i(mac_offset),
+      .rdata_o(conv_mac_rdata)
   );
 
   if (CFG.has_rescale) begin : g_lift
@@ -578,7 +623,15 @@ module rp_scale_store #(
     assign mac_r2_rdata = '0;
   end
 
-  assign mac_const_o = mac_r2_answer_q ? 64'(mac_r2_rdata) : 64'(mac_rdata);
+  always_comb begin
+    if (mac_r2_answer_q) begin
+      mac_const_o = 64'(mac_r2_rdata);
+    end else if (mac_conv_answer_q) begin
+      mac_const_o = 64'(conv_mac_rdata);
+    end else begin
+      mac_const_o = 64'(set_mac_rdata);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lane-step lookup
@@ -660,7 +713,7 @@ module rp_scale_store #(
       (32'(sel_i[src_const_req_i.tag].ctx) < RP_CONV_CTX));
   conv_dst_in_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dst_const_req_i.valid && sel_i[dst_const_req_i.tag].corr == CORR_CONV) |->
+    (dst_const_req_i.valid && (sel_i[dst_const_req_i.tag].corr == CORR_CONV || sel_i[dst_const_req_i.tag].aux_conv)) |->
       (32'(sel_i[dst_const_req_i.tag].ctx) < RP_CONV_CTX));
   conv_mac_in_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -686,12 +739,15 @@ module rp_scale_store #(
 
   set_words_from_basis :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (prime_we_q || qinv_we_q || est_we_q || aux_we_q || mac_r2_we_q || pinv_we_q || rs_we_q)
+    (prime_we_q || qinv_we_q || est_we_q || set_mac_we_q || mac_r2_we_q || pinv_we_q || rs_we_q)
         |-> table_written_q[1]);
+
+  slot_matrix_from_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) conv_mac_we_q |-> conv_written_q[1]);
 
   shared_words_from_either :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ymul_we_q || corr_we_q || mac_we_q) |-> (table_written_q[1] || conv_written_q[1]));
+    (ymul_we_q || corr_we_q || aux_we_q) |-> (table_written_q[1] || conv_written_q[1]));
 
   one_region_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -710,6 +766,7 @@ module rp_scale_store #(
         hit_rs_qinv,
         hit_conv_yinv,
         hit_conv_corr,
+        hit_conv_aux,
         hit_conv_mac
       }
   ));
@@ -740,7 +797,8 @@ module rp_scale_store #(
   mac_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mac_req_q.valid && mac_sel_q.mac != MAC_R2
-        |-> 32'(mac_req_q.dst) * 32'(mac_sel_q.stride) + 32'(mac_req_q.src) < MATRIX);
+        |-> 32'(mac_req_q.dst) * 32'(mac_sel_q.stride) + 32'(mac_req_q.src)
+            < ((mac_sel_q.mac == MAC_CONV) ? CONV_MATRIX : MATRIX));
 `endif
 
 endmodule
