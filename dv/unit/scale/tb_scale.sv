@@ -23,7 +23,7 @@ module tb_scale #(
   input  logic [ 63:0]  wr_data_i,
   // micro-operations
   input  logic          uop_valid_i,
-  input  logic [  2:0]  uop_op_i,
+  input  logic [  3:0]  uop_op_i,
   input  logic [rp_pkg::RP_CTX_W-1:0]  uop_ctx_i,
   input  logic          uop_skip_i,
   input  logic [  2:0]  uop_set_i,
@@ -31,6 +31,8 @@ module tb_scale #(
   input  logic [  6:0]  uop_level_i,
   input  logic [  6:0]  uop_p_count_i,
   input  logic [  6:0]  uop_q_count_i,
+  input  logic [  6:0]  uop_a_count_i,
+  input  logic [  5:0]  uop_lift_e_i,
   input  logic [ 15:0]  uop_src_row_i,
   input  logic [ 15:0]  uop_aux_row_i,
   input  logic [ 15:0]  uop_dst_row_i,
@@ -55,7 +57,7 @@ module tb_scale #(
   output logic          pass_valid_o,
   output logic          pass_tag_o,
   output logic [rp_pkg::RP_CTX_W-1:0]  pass_ctx_o,
-  output logic [  1:0]  pass_mode_o,
+  output logic [  2:0]  pass_mode_o,
   output logic [  4:0]  pass_log_n_o,
   output logic [  6:0]  pass_src_count_o,
   output logic [  6:0]  pass_dst_count_o,
@@ -70,6 +72,7 @@ module tb_scale #(
   output logic [  7:0]  pass_window_o,
   output logic [  7:0]  pass_slot_o,
   output logic          pass_partial_o,
+  output logic [  5:0]  pass_lift_e_o,
   input  logic          pass_ready_i,
   // constant channels
   input  logic          src_req_valid_i,
@@ -143,6 +146,8 @@ module tb_scale #(
     uop.level           = uop_level_i;
     uop.p_count         = uop_p_count_i;
     uop.q_count         = uop_q_count_i;
+    uop.a_count         = uop_a_count_i;
+    uop.lift_e          = uop_lift_e_i;
     uop.src_row         = uop_src_row_i;
     uop.aux_row         = uop_aux_row_i;
     uop.dst_row         = uop_dst_row_i;
@@ -213,6 +218,7 @@ module tb_scale #(
   assign pass_window_o    = pass.window;
   assign pass_slot_o      = pass.slot;
   assign pass_partial_o   = pass.partial;
+  assign pass_lift_e_o    = pass.lift_e;
   assign credit_valid_o   = credit.valid;
   assign credit_ctx_o     = credit.ctx;
   assign credit_count_o   = credit.count;

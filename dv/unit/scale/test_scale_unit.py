@@ -8,13 +8,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP = range(7)
-BMODE_EXT, BMODE_LIFT, BMODE_TQ, BMODE_IP = range(4)
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK = range(10)
+BMODE_EXT, BMODE_LIFT, BMODE_TQ, BMODE_IP, BMODE_ILIFT, BMODE_IFLOOR, BMODE_ISK = range(7)
 ERR_ECC = 2
 OP_NAMES = {BOP_NOP: "NOP", BOP_EXT_QP: "EXT_QP", BOP_EXT_PQ: "EXT_PQ", BOP_LIFT: "LIFT", BOP_TQ: "TQ",
-            BOP_DIGIT: "DIGIT", BOP_IP: "IP"}
-UOP_FIELDS = ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row", "dst_row",
-              "first", "count", "partial", "window", "slot", "src_step", "aux2_row", "dst2_row")
+            BOP_DIGIT: "DIGIT", BOP_IP: "IP", BOP_ILIFT: "ILIFT", BOP_IFLOOR: "IFLOOR", BOP_ISK: "ISK"}
+INT_OPS = (BOP_ILIFT, BOP_IFLOOR, BOP_ISK)
+UOP_FIELDS = ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e", "src_row",
+              "aux_row", "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row", "dst2_row")
 
 # parameter-set table
 TBL_WORDS = 8192
@@ -34,6 +35,7 @@ TBL_RS_QINV = 5120
 # conversion table of modup
 CONV_YINV = 64
 CONV_CORR = 128
+CONV_AUX = 192
 CONV_MAC = 256
 
 TWO_WORD = [(TBL_RECIP, 128), (TBL_TQ_THETA, 128)]
@@ -49,7 +51,7 @@ class Pass:
     def __init__(self, bench, uop):
         self.uop = uop
         op, level, k, q = uop["op"], uop["level"], uop["p_count"], uop["q_count"]
-        count = uop["count"]
+        count, k_a = uop["count"], uop["a_count"]
         self.mode, self.src_count, self.dst_count = {
             BOP_EXT_QP: (BMODE_EXT, level, k),
             BOP_EXT_PQ: (BMODE_EXT, k, level),
@@ -57,9 +59,16 @@ class Pass:
             BOP_TQ: (BMODE_TQ, level, k),
             BOP_DIGIT: (BMODE_EXT, count, level + k - count),
             BOP_IP: (BMODE_IP, count, 2),
+            BOP_ILIFT: (BMODE_ILIFT, level, k_a),
+            BOP_IFLOOR: (BMODE_IFLOOR, level, k_a),
+            BOP_ISK: (BMODE_ISK, k_a - 1, level),
         }[op]
+        # the redundant channel is target index 0 of the requests, ahead of the stored targets
+        self.channel = op in (BOP_ILIFT, BOP_ISK)
+        self.dst_requests = self.dst_count + int(self.channel)
         self.table = bench.tables[uop["set"]]
-        self.conv = bench.conv.get((uop["ctx"], uop["slot"] % 2 if op == BOP_DIGIT else 0), {})
+        slot = uop["slot"] % 2 if op in (BOP_DIGIT, *INT_OPS) else 0
+        self.conv = bench.conv.get((uop["ctx"], slot), {})
         self.mask = (1 << bench.word_bits) - 1
 
     def word(self, index):
@@ -87,6 +96,10 @@ class Pass:
             prime = self.uop["first"] + a
             return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_YINV + a),
                     self.wide(TBL_RECIP, prime))
+        if op in INT_OPS:
+            # the lift and the fast floor convert Q primes, Shenoy-Kumaresan the primes of B
+            prime = q + self.uop["p_count"] + a if op == BOP_ISK else a
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_YINV + a), None)
         return (self.word(TBL_PRIME + a), self.word(TBL_QINV + a), None, self.wide(TBL_TQ_THETA, a))
 
     def digit_target(self, t):
@@ -113,11 +126,35 @@ class Pass:
         if op == BOP_IP:
             prime = self.uop["first"]
             return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), None, self.word(TBL_R2 + prime))
+        if op in INT_OPS:
+            return self.int_dst(b)
         return (self.word(TBL_PRIME + q + b), self.word(TBL_QINV + q + b), self.word(TBL_R2 + q + b),
                 self.word(TBL_TQ_LAMBDA + b))
 
+    def int_dst(self, b):
+        """Target constants of the integer modes, b = 0 being the channel of ILIFT and ISK."""
+        op, q, k, k_a = self.uop["op"], self.uop["q_count"], self.uop["p_count"], self.uop["a_count"]
+        aux_base = q + k
+        corr, aux = self.slot(CONV_CORR + b), self.slot(CONV_AUX + b)
+        if op == BOP_ILIFT:
+            if b == 0:
+                # channel 2^e: no target constant is used, but corr, aux and the matrix row follow the rule
+                return (None, None, corr, aux)
+            prime = aux_base + b - 1
+        elif op == BOP_IFLOOR:
+            prime = aux_base + b
+            corr = None
+        elif b == 0:
+            prime = aux_base + k_a - 1
+            corr = None
+        else:
+            prime = b - 1
+        return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), corr, aux)
+
     def mac(self, a, b):
         op, level, k, q = self.uop["op"], self.uop["level"], self.uop["p_count"], self.uop["q_count"]
+        if op in INT_OPS:
+            return self.slot(CONV_MAC + b * self.src_count + a)
         if op == BOP_EXT_QP:
             return self.slot(CONV_MAC + b * level + a)
         if op == BOP_EXT_PQ:
@@ -272,12 +309,41 @@ class ScaleBench:
             count = self.rng.randrange(1, limbs // 4 + 1)
             first = self.rng.randrange(q_count + p_count)
             window = count + self.rng.randrange(0, 4)
+        a_count = self.rng.randrange(0, limbs - q_count - p_count + 1)
         return dict(op=op, set=set_index, ctx=ctx, skip=skip, log_n=self.rng.randrange(10, 13),
-                    level=level, p_count=p_count, q_count=q_count, src_row=self.rng.getrandbits(16),
+                    level=level, p_count=p_count, q_count=q_count, a_count=a_count,
+                    lift_e=self.rng.randrange(16, 33), src_row=self.rng.getrandbits(16),
                     aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16), first=first, count=count,
                     partial=self.rng.randrange(2), window=window, slot=self.rng.randrange(window),
                     src_step=self.rng.getrandbits(16), aux2_row=self.rng.getrandbits(16),
                     dst2_row=self.rng.getrandbits(16))
+
+    def int_uop(self, op, set_index, ctx, shape=None, skip=0):
+        """An integer-mode micro-operation on (q_count, p_count, a_count, level); the fast floor and
+        Shenoy-Kumaresan take the whole level, Shenoy-Kumaresan reads slot 1 and the others slot 0."""
+        limbs = self.limbs
+        if shape is None:
+            q_count = self.rng.randrange(1, limbs - 1)
+            p_count = self.rng.randrange(0, limbs - q_count - 1)
+            a_count = self.rng.randrange(2, limbs - q_count - p_count + 1)
+            level = self.rng.randrange(1, q_count + 1)
+        else:
+            q_count, p_count, a_count, level = shape
+        uop = self.random_uop(BOP_EXT_PQ, set_index, ctx, skip=skip, shape=(q_count, p_count, level))
+        uop.update(op=op, a_count=a_count, slot=int(op == BOP_ISK) + 2 * self.rng.randrange(4))
+        if op != BOP_ILIFT:
+            uop["level"] = q_count
+        return uop
+
+    async def write_int_conv(self, uop):
+        """The int table of an integer-mode micro-operation, into its slot of its context."""
+        op, level, k_a = uop["op"], uop["level"], uop["a_count"]
+        if op == BOP_ILIFT:
+            await self.write_conv(uop["ctx"], level, k_a + 1, slot=0)
+        elif op == BOP_IFLOOR:
+            await self.write_conv(uop["ctx"], level, k_a, slot=0)
+        else:
+            await self.write_conv(uop["ctx"], level + 1, k_a - 1, slot=1)
 
     async def send(self, uops, gap=0.2):
         """Offer the micro-operations in order, with idle cycles between them."""
@@ -323,8 +389,10 @@ class ScaleBench:
         want = dict(ctx=uop["ctx"], mode=expected.mode, log_n=uop["log_n"], src_count=expected.src_count,
                     dst_count=expected.dst_count, src_row=uop["src_row"], dst_row=uop["dst_row"])
         assert got == want, f"{OP_NAMES[uop['op']]} pass {got}, expected {want}"
-        if uop["op"] == BOP_TQ:
-            assert val(dut.pass_aux_row_o) == uop["aux_row"], "aux_row of a TQ pass"
+        if uop["op"] in (BOP_TQ, BOP_IFLOOR, BOP_ISK):
+            assert val(dut.pass_aux_row_o) == uop["aux_row"], f"aux_row of a {OP_NAMES[uop['op']]} pass"
+        if uop["op"] == BOP_ILIFT:
+            assert val(dut.pass_lift_e_o) == uop["lift_e"], "lift_e of an ILIFT pass"
         gap = (uop["first"], uop["count"]) if uop["op"] == BOP_DIGIT else (0, 0)
         assert (val(dut.pass_gap_at_o), val(dut.pass_gap_o)) == gap, "gap of the pass"
         if uop["op"] == BOP_IP:
@@ -415,8 +483,8 @@ class ScaleBench:
         inner = expected.mode == BMODE_IP
         queues = {
             "src": [] if inner else [a for a in range(expected.src_count)],
-            "dst": [b for b in range(expected.dst_count)],
-            "mac": [] if inner else [(a, b) for a in range(expected.src_count) for b in range(expected.dst_count)],
+            "dst": [b for b in range(expected.dst_requests)],
+            "mac": [] if inner else [(a, b) for a in range(expected.src_count) for b in range(expected.dst_requests)],
         }
         for queue in queues.values():
             self.rng.shuffle(queue)
@@ -701,3 +769,102 @@ async def test_inner_product_credits(dut):
     await bench.send([bench.random_uop(BOP_IP, 0, ctx, skip=1) for ctx in range(8)], gap=0.0)
     await bench.wait_done()
     assert [ctx for ctx, _ in bench.credits[start:]] == list(range(8))
+
+
+@cocotb.test()
+async def test_integer_ops(dut):
+    """Each integer mode on two sets, one loaded from a whole table, at random shapes and at the largest:
+    pass fields, then every source, target (channel included) and matrix answer against the words written."""
+    bench = await setup(dut, seed=91, sets=(2, 7), full_sets=(7,))
+    limbs = bench.limbs
+    half = (limbs + 1) // 2
+    # l + k_a = primes per set, with (k_a + 1) l at its largest, and the other extremes
+    largest = [(half, 0, limbs - half, half), (limbs - 2, 0, 2, limbs - 2), (1, 0, limbs - 1, 1),
+               (2, limbs - 4, 2, 1), (limbs // 2 - 1, 1, limbs // 2, limbs // 2 - 1)]
+    for op in INT_OPS:
+        for shape in largest + [None] * 3:
+            for set_index in (2, 7):
+                uop = bench.int_uop(op, set_index, bench.rng.randrange(8), shape=shape)
+                await bench.write_int_conv(uop)
+                await bench.send([uop])
+                await bench.wait_done()
+    assert bench.checked["mac"] > 0 and bench.checked["src"] > 0 and bench.checked["dst"] > 0
+    dut._log.info(f"answers checked: {bench.checked}")
+
+
+@cocotb.test()
+async def test_integer_slots(dut):
+    """tqscale int in one context: the fast floor reads slot 0 and Shenoy-Kumaresan slot 1, written one after
+    the other and run back to back; a modup int table then replaces slot 0 while Shenoy-Kumaresan reads
+    slot 1."""
+    bench = await setup(dut, seed=92, sets=(4,))
+    limbs = bench.limbs
+    bench.request_probability = 0.3
+    bench.ready_probability = 1.0
+    overlapped = 0
+    for trial in range(4):
+        ctx = bench.rng.randrange(8)
+        q_count = bench.rng.randrange(limbs // 4, limbs - 2)
+        a_count = bench.rng.randrange(2, limbs - q_count + 1)
+        shape = (q_count, 0, a_count, q_count)
+        floor = bench.int_uop(BOP_IFLOOR, 4, ctx, shape=shape)
+        sk = bench.int_uop(BOP_ISK, 4, ctx, shape=shape)
+        await bench.write_int_conv(floor)
+        await bench.write_int_conv(sk)
+        await bench.send([floor, sk], gap=0.0)
+        await bench.wait_done()
+
+        # the next command's lift table goes to slot 0 while slot 1 is read
+        lift = bench.int_uop(BOP_ILIFT, 4, ctx, shape=(q_count, 0, a_count, bench.rng.randrange(1, q_count + 1)))
+        sk = bench.int_uop(BOP_ISK, 4, ctx, shape=shape)
+        bench.request_probability = 0.02
+        sender = cocotb.start_soon(bench.send([sk], gap=0.0))
+        while not bench.active:
+            await FallingEdge(dut.clk_i)
+        await bench.write_int_conv(lift)
+        overlapped += int(bool(bench.active))
+        await sender
+        await bench.wait_done()
+        bench.request_probability = 0.3
+        await bench.send([lift])
+        await bench.wait_done()
+    dut._log.info(f"{overlapped} of 4 slot 0 tables written while Shenoy-Kumaresan ran, answers {bench.checked}")
+    assert overlapped >= 2, "the slot 0 writes did not overlap the Shenoy-Kumaresan passes"
+
+
+@cocotb.test()
+async def test_integer_beside_hps(dut):
+    """HPS passes and integer passes in flight together, on two sets and eight contexts, each context with
+    its own tables in both slots; every answer comes from the selection of its own pass."""
+    bench = await setup(dut, seed=93, sets=(1, 6))
+    limbs = bench.limbs
+    bench.ready_probability = 1.0
+    bench.request_probability = 0.5
+    plans = {}
+    for ctx in range(8):
+        set_index = bench.rng.choice((1, 6))
+        kind = ctx % 4
+        if kind == 0:
+            uop = bench.random_uop(BOP_EXT_QP, set_index, ctx)
+            await bench.write_conv(ctx, uop["level"], uop["p_count"])
+            plans[ctx] = [uop]
+        elif kind == 1:
+            plans[ctx] = [bench.random_uop(bench.rng.choice((BOP_EXT_PQ, BOP_TQ, BOP_IP)), set_index, ctx)]
+        elif kind == 2:
+            uop = bench.int_uop(BOP_ILIFT, set_index, ctx)
+            await bench.write_int_conv(uop)
+            plans[ctx] = [uop]
+        else:
+            floor = bench.int_uop(BOP_IFLOOR, set_index, ctx)
+            sk = dict(floor, op=BOP_ISK, slot=1)
+            await bench.write_int_conv(floor)
+            await bench.write_int_conv(sk)
+            plans[ctx] = [floor, sk]
+    uops = []
+    for _ in range(4):
+        for ctx in bench.rng.sample(range(8), 8):
+            uops += [dict(uop) for uop in plans[ctx]]
+    await bench.send(uops, gap=0.0)
+    await bench.wait_done()
+    dut._log.info(f"{bench.overlapped} passes handed over while another was in flight, answers {bench.checked}")
+    assert bench.overlapped >= 8, f"only {bench.overlapped} passes overlapped"
