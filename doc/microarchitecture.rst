@@ -771,8 +771,10 @@ because the key streams have written its window slots whether or not the inner p
 operation returns a credit.
 
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
-k P primes and Q primes in the set. Prime indices count the Q primes first. For ``BOP_DIGIT``, c is the digit's
-``count``, f its ``first`` prime and T = l + k - c the targets.
+k P primes, k_a auxiliary primes and Q primes in the set. Prime indices count the Q primes first, then the P
+primes and then the auxiliary primes a_0 to a_{k_a-1}. For ``BOP_DIGIT``, c is the digit's ``count``, f its
+``first`` prime and T = l + k - c the targets. For the integer operations b is the request index, so b = 0 is the
+redundant channel where the operation has one.
 
 =========== ======= ======= ====================================== ======================================= ==============================
 Operation   Sources Targets Source a: prime, ymul, est             Target b: prime, corr, aux              Matrix (a, b)
@@ -783,6 +785,9 @@ BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, 
 BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
 BOP_DIGIT   c       T       q_{f+a}, slot 64 + a, rho of q_{f+a}   see below, slot 128 + b, 0              slot 256 + b c + a
 BOP_IP      count   2       none                                   prime f for both, unused, R^2 mod f     none, the key word instead
+BOP_ILIFT   l       k_a     q_a, slot 64 + a, unused               a_{b-1}, slot 128 + b, slot 192 + b     slot 256 + b l + a
+BOP_IFLOOR  Q       k_a     q_a, slot 64 + a, unused               a_b, unused, slot 192 + b               slot 256 + b Q + a
+BOP_ISK     k_a - 1 Q       a_a, slot 64 + a, unused               q_{b-1}, slot 128 + b, slot 192 + b     slot 256 + b (k_a - 1) + a
 =========== ======= ======= ====================================== ======================================= ==============================
 
 Every source and target constant also carries the prime's -q^-1 mod R. The slot is the conversion table that
@@ -799,6 +804,30 @@ are.
 
 ``BOP_IP`` requests no source or matrix constant. Its two targets both ask for the prime of the limb, and the
 aux field answers R^2 mod p from the R^2 region of the corr RAM, the factor by which the partial sums enter.
+
+Integer passes
+--------------
+
+``BOP_ILIFT``, ``BOP_IFLOOR`` and ``BOP_ISK`` become passes of ``BMODE_ILIFT``, ``BMODE_IFLOOR`` and
+``BMODE_ISK``. All their ymul, corr, aux and matrix words come from a slot of the context, in the layout of the
+int tables of doc/interface.rst. The lift and the fast floor read slot 0 and Shenoy-Kumaresan reads slot 1, as
+given by bit 0 of the ``slot`` field. The matrix stride is the pass's source count. The pass fields that differ
+between the three are given in the following table. The rows, ``log_n`` and the context come from the
+micro-operation as for every pass, and the gap, window and inner-product fields are 0.
+
+=========== ============ ============================ =========== ===========================================
+Operation   src_count    dst_count (stored targets)   aux_row     Other
+=========== ============ ============================ =========== ===========================================
+BOP_ILIFT   level        a_count                      unused      lift_e from the micro-operation
+BOP_IFLOOR  level (= Q)  a_count                      aux_row     own limbs of the targets
+BOP_ISK     a_count - 1  level (= Q)                  aux_row     the m_sk limb
+=========== ============ ============================ =========== ===========================================
+
+A channel pass asks for target indices 0 to dst_count. The channel of ``BOP_ISK`` is m_sk, the last auxiliary
+prime, so its target index is formed with dst_base = Q + k + k_a - 1, and targets from 1 on take
+p_shift = -(Q + k + k_a) modulo 2^7, which brings index b back to q_{b-1} through the same two compares as a
+digit. The channel of ``BOP_ILIFT`` uses no prime, and index 0 returns the prime below a_0. Its corr, aux
+and matrix row 0 are the words 128, 192 and 256 + a of the slot, like every other target.
 
 Constant stores
 ---------------
@@ -818,20 +847,34 @@ ymul            TBL_MD_YINV of each set, slot words 64 + s    24 L              
 est             rho of each set, theta' of each set           16 L                      128 bit source
 dst prime, qinv copies of the source RAMs                     8 L each                  word    target
 corr            TBL_MD_CORR, slot words 128 + j, R^2 mod q    32 L                      word    target
-aux             TBL_TQ_LAMBDA                                 8 L                       word    target
-matrix          slot words from 256, TBL_MD_MAC, TBL_TQ_OMEGA 32 L^2 / 4                word    matrix
+aux             TBL_TQ_LAMBDA, slot words 192 + b             24 L                      word    target
+set matrix      TBL_MD_MAC, TBL_TQ_OMEGA                      16 L^2 / 4                word    matrix
+slot matrix     slot words from 256                           16 floor((L + 1)^2 / 4)   word    matrix
 matrix R^2      R^2 mod q (rescale builds)                    8 L                       word    matrix
 P^-1            TBL_MD_PINV                                   8 L                       word    lookup
 q_m^-1          TBL_RS_QINV (rescale builds)                  8 x 2^ceil(log2 L(L-1)/2) word    lookup
 =============== ============================================= ========================= ======= =======
 
 A matrix of Q x k with Q + k at most L has at most L^2 / 4 words, and the rescale pairs at most L(L - 1) / 2.
-Each RAM has one reader, so the source and target channels each hold their own copy of the primes.
+The matrix of modup int has k_a + 1 rows of l words with l + k_a at most L, so at most floor((L + 1)^2 / 4)
+words (1,056 at L = 64, 72 at L = 16). The slot matrices therefore have a RAM of their own, with one region of that
+size per slot, and the set matrices keep regions of L^2 / 4. Each RAM has one reader, so the source and target
+channels each hold their own copy of the primes.
 
 A ``CSR_CONV`` micro-operation makes ``rp_csr`` read the first ``words`` words of a conversion table, rounded up
-to whole 64-byte beats, over the path of the parameter-set tables, and broadcast them with ``conv_valid`` and
-the micro-operation's context. It is queued in order with the basis micro-operations and checks no header. A
-read error ends it with ERR_MEM after the beats in flight have been drained, as for a basis.
+to whole 64-byte beats, over the path of the parameter-set tables, and broadcast them with ``conv_valid``,
+the micro-operation's context and its ``slot``. It is queued in order with the basis micro-operations and checks
+no header. A read error ends it with ERR_MEM after the beats in flight have been drained, as for a basis.
+Word w is broadcast as index w from the fetch's own address. The two parts of a tqscale int table are therefore two
+fetches, slot 0 from addr and slot 1 from addr + 16,384, and the Shenoy-Kumaresan words land at the same slot
+indices as the words of the fast floor. The largest int fetch is 256 + 32 x 33 = 1,312 words (modup int with
+l = 33 and k_a = 31 at L = 64), well inside the 13-bit ``words`` field.
+
+A basis reads the header word, and refuses a table with log2 N outside 10 to the build's largest, no Q prime,
+k_a = 1 or Q + k + k_a above L. The Q, P and auxiliary counts are kept for SET_INFO and ``set_info_o`` (``q_count``,
+``p_count`` and ``a_count``). Every per-prime word of an auxiliary prime has a prime index below L, so it reaches
+every store keyed by prime index (these RAMs, the lane constants and the twiddle seeds) like the words of
+a P prime.
 
 ``CSR_DIGIT`` reads a digit's packed table over the same path. Word w of the table is broadcast as slot
 index 64 + w below ``size``, as 128 + w - size for the next ``targets`` words, and as 256 + w - size - targets
@@ -846,7 +889,9 @@ the first constant request of its pass.
 
 Each channel registers its request together with the selection of the request's tag, forms the RAM addresses
 in the next cycle and reads the RAMs, and the RAM outputs are the answer, exactly two cycles after the request. A matrix address b x stride + a is the sum of
-the shifted copies of b selected by the bits of the stride (l, k or Q, fixed for the pass) and a.
+the shifted copies of b selected by the bits of the stride (l, k, Q or k_a - 1, fixed for the pass) and a. A slot
+matrix address adds the slot's base, a constant multiple of {slot, context} formed and registered with the
+request, as one more term of that sum.
 
 Lane-step lookup
 ----------------
