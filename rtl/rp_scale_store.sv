@@ -703,6 +703,10 @@ module rp_scale_store #(
     );
   end
 
+  if (CONV_CORR + LIMBS > CONV_AUX || CONV_AUX + LIMBS > CONV_MAC) begin : g_slot_regions
+    $error("rp_scale_store: the corr and aux words of a slot must fit below the next region");
+  end
+
   // only the first RP_CONV_CTX contexts have constant slots
   conv_write_in_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
