@@ -202,14 +202,17 @@ module rp_cmd_check
     logic        same_ab;
     logic        same_ad;
     logic [32:0] two_n;
+    logic        no_extension;
+    logic        opcode_failed;
 
     two_n = 33'd2 << geom_a_i.log_n;
+    no_extension = geom_a_i.meta.ext == EXT_NONE;
     same_ab  = (geom_a_i.meta.set == geom_b_i.meta.set) &&
                (geom_a_i.meta.level == geom_b_i.meta.level) &&
-               (geom_a_i.meta.p_present == geom_b_i.meta.p_present);
+               (geom_a_i.meta.ext == geom_b_i.meta.ext);
     same_ad  = (geom_a_i.meta.set == geom_d_i.meta.set) &&
                (geom_a_i.meta.level == geom_d_i.meta.level) &&
-               (geom_a_i.meta.p_present == geom_d_i.meta.p_present);
+               (geom_a_i.meta.ext == geom_d_i.meta.ext);
 
     // basis
     failed = 1'b0;
@@ -225,6 +228,8 @@ module rp_cmd_check
     `RP_CHECK(
         (desc_i.level == '0) || (desc_i.level > geom_load_i.q_count) || (desc_i.polys == '0) || (32'(geom_load_i.limbs) > CFG.limbs_max),
         INV_LEVEL)
+    `RP_CHECK((2'(geom_load_i.meta.ext) == 2'd3) || ((geom_load_i.meta.ext == EXT_A) && (geom_load_i.a_count == '0)),
+              INV_SHAPE)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_load_q, INV_REGION)
     class_failed[CLASS_LOAD] = failed;
@@ -295,7 +300,7 @@ module rp_cmd_check
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
-    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
     `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
               INV_WINDOW)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
@@ -310,21 +315,32 @@ module rp_cmd_check
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
-    if (kind_i.modup) begin
-      `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    if (kind_i.modup && !kind_i.integer_form) begin
+      `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
+    end
+    if (kind_i.modup && kind_i.integer_form) begin
+      `RP_CHECK(!no_extension || (geom_a_i.a_count == '0), INV_SHAPE)
+      `RP_CHECK((32'(desc_i.lift_e) < RP_LIFT_E_MIN) || (32'(desc_i.lift_e) > RP_LIFT_E_MAX), INV_EXP)
       `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
     if (kind_i.moddown) begin
-      `RP_CHECK(!geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0), INV_SHAPE)
     end
     if (kind_i.rescale) begin
-      `RP_CHECK(geom_a_i.meta.p_present, INV_SHAPE)
+      `RP_CHECK(!no_extension, INV_SHAPE)
       `RP_CHECK(geom_a_i.meta.level < 8'd2, INV_LEVEL)
     end
-    if (kind_i.tqscale) begin
+    if (kind_i.tqscale && !kind_i.integer_form) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)
-      `RP_CHECK(!geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0), INV_SHAPE)
       `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
+    end
+    if (kind_i.tqscale && kind_i.integer_form) begin
+      `RP_CHECK(desc_i.t != t_i, INV_T)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_A) || (geom_a_i.a_count == '0), INV_SHAPE)
+      `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
+      `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
     `RP_CHECK(beyond_convert_q, INV_REGION)
     `RP_CHECK(beyond_scratch_q, INV_REGION)
@@ -337,7 +353,7 @@ module rp_cmd_check
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
-    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_hoist_q, INV_REGION)
     `RP_CHECK(clash_hoist_q, INV_OVERLAP)
@@ -350,7 +366,7 @@ module rp_cmd_check
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n), INV_AUTO_K)
-    `RP_CHECK(geom_a_i.meta.p_present || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
     `RP_CHECK(!geom_b_i.resident || !geom_b_i.meta.raised || (geom_b_i.meta.set != geom_a_i.meta.set),
               INV_SHAPE)
     `RP_CHECK(geom_b_i.meta.level != geom_a_i.meta.level, INV_LEVEL)
@@ -364,10 +380,12 @@ module rp_cmd_check
 
     // The opcode classes are exclusive, so each runs its own chain of
     // checks and only the chain of the command's class is taken.
-    failed = !kind_i.defined;
+    // The int flag is an opcode of its own, so it fails ahead of every class.
+    opcode_failed = !kind_i.defined || (kind_i.integer_form && !kind_i.modup && !kind_i.tqscale);
+    failed = opcode_failed;
     reason = failed ? INV_OPCODE : INV_NONE;
     for (int index = 0; index < CLASSES; index++) begin
-      if (kind_i.defined && class_of[index]) begin
+      if (!opcode_failed && class_of[index]) begin
         failed = failed | class_failed[index];
         reason = rp_invalid_e'(reason | class_reason[index]);
       end

@@ -161,6 +161,9 @@ module rp_cmd_compose
     job.limbs               = RP_CMD_LEVEL_W'(geom_a_i.limbs);
     job.level               = geom_a_i.meta.level;
     job.q_count             = RP_CMD_LEVEL_W'(geom_a_i.q_count);
+    job.p_count             = RP_CMD_LEVEL_W'(geom_a_i.p_count);
+    job.a_count             = RP_CMD_LEVEL_W'(geom_a_i.a_count);
+    job.ext_prime           = RP_CMD_LEVEL_W'(geom_a_i.ext_prime);
     job.row_step            = RP_ROW_W'(1) << geom_a_i.log_rows;
 
     invalid_poison.valid    = kind_i.has_destination && geom_d_i.resident;
@@ -204,7 +207,7 @@ module rp_cmd_compose
       meta_write          = 1'b1;
       meta.set            = desc_i.set;
       meta.level          = desc_i.level;
-      meta.p_present      = desc_i.p_present;
+      meta.ext            = rp_ext_e'({desc_i.ext_high, desc_i.p_present});
       meta.eval           = desc_i.eval;
       meta.polys          = desc_i.polys;
       meta.base           = desc_i.dst_row;
@@ -322,7 +325,6 @@ module rp_cmd_compose
       job.unit = UNIT_BCONV;
       job.prog = PROG_KSW;
       job.eval = geom_a_i.meta.eval;
-      job.p_count = geom_a_i.p_count;
       job.log_rows = geom_a_i.log_rows;
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
@@ -334,7 +336,10 @@ module rp_cmd_compose
       job.dnum = desc_i.dnum;
       job.group = desc_i.group;
       job.window = desc_i.window;
+    end
 
+    // ksw, auto and hrot: two polynomials of dst at the level of src_a
+    if (kind_i.keyswitch || kind_i.hrot) begin
       rec.poison_mask = 3'b011;
       rec.clear_on_ok = 1'b1;
       rec.poison_on_error = 1'b1;
@@ -342,7 +347,7 @@ module rp_cmd_compose
       meta_write = 1'b1;
       meta = geom_a_i.meta;
       meta.polys = 2'd2;
-      meta.p_present = 1'b0;
+      meta.ext = EXT_NONE;
       meta.base = desc_i.dst_row;
 
       check_a = poly_mask(geom_a_i.meta.polys);
@@ -361,10 +366,14 @@ module rp_cmd_compose
                              geom_scratch_i.offset[geom_a_i.meta.polys]);
 
       job.unit = UNIT_BCONV;
-      job.prog = kind_i.modup ? PROG_MODUP :
-          (kind_i.moddown ? PROG_MODDOWN : (kind_i.rescale ? PROG_RESCALE : PROG_TQSCALE));
+      if (kind_i.integer_form) begin
+        job.prog = kind_i.modup ? PROG_IMODUP : PROG_ITQSCALE;
+      end else begin
+        job.prog = kind_i.modup ? PROG_MODUP :
+            (kind_i.moddown ? PROG_MODDOWN : (kind_i.rescale ? PROG_RESCALE : PROG_TQSCALE));
+      end
       job.eval = geom_a_i.meta.eval;
-      job.p_count = geom_a_i.p_count;
+      job.lift_e = (kind_i.modup && kind_i.integer_form) ? desc_i.lift_e[5:0] : '0;
       job.log_rows = geom_a_i.log_rows;
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
@@ -380,7 +389,7 @@ module rp_cmd_compose
       meta_write = 1'b1;
       meta = geom_a_i.meta;
       meta.level = kind_i.rescale ? geom_a_i.meta.level - 8'd1 : geom_a_i.meta.level;
-      meta.p_present = kind_i.modup;
+      meta.ext = !kind_i.modup ? EXT_NONE : (kind_i.integer_form ? EXT_A : EXT_P);
       meta.base = desc_i.dst_row;
 
       check_a = poly_mask(geom_a_i.meta.polys);
@@ -402,7 +411,6 @@ module rp_cmd_compose
       job.prog = PROG_KSW;
       job.hoist = 1'b1;
       job.eval = geom_a_i.meta.eval;
-      job.p_count = geom_a_i.p_count;
       job.log_rows = geom_a_i.log_rows;
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
@@ -419,7 +427,7 @@ module rp_cmd_compose
       meta_write = 1'b1;
       meta.set = geom_a_i.meta.set;
       meta.level = geom_a_i.meta.level;
-      meta.p_present = 1'b1;
+      meta.ext = EXT_P;
       meta.eval = 1'b1;
       meta.polys = 2'd1;
       meta.base = desc_i.dst_row;
@@ -446,7 +454,6 @@ module rp_cmd_compose
       job.prog = PROG_KSW;
       job.hrot = 1'b1;
       job.eval = geom_a_i.meta.eval;
-      job.p_count = geom_a_i.p_count;
       job.log_rows = geom_a_i.log_rows;
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
@@ -460,19 +467,7 @@ module rp_cmd_compose
       job.group = desc_i.group;
       job.window = desc_i.window;
 
-      rec.poison_mask = 3'b011;
-      rec.clear_on_ok = 1'b1;
-      rec.poison_on_error = 1'b1;
-
-      meta_write = 1'b1;
-      meta = geom_a_i.meta;
-      meta.polys = 2'd2;
-      meta.p_present = 1'b0;
-      meta.base = desc_i.dst_row;
-
-      check_a = poly_mask(geom_a_i.meta.polys);
       check_b = 3'b001;
-      drop = 1'b1;
     end
 
     has_job = ok && (job.unit != UNIT_NONE);

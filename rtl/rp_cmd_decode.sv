@@ -101,6 +101,7 @@ module rp_cmd_decode
     kind.moddown <= desc_q.opcode == OP_MODDOWN;
     kind.rescale <= desc_q.opcode == OP_RESCALE;
     kind.tqscale <= desc_q.opcode == OP_TQSCALE;
+    kind.integer_form <= desc_q.int_form;
     kind.fence <= desc_q.opcode == OP_FENCE;
     kind.hoist <= desc_q.opcode == OP_HOIST;
     kind.hrot <= desc_q.opcode == OP_HROT;

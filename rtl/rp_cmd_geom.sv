@@ -63,6 +63,15 @@ module rp_cmd_geom
     return 4'(32'(log_n) - LOG_ROW);
   endfunction
 
+  // limbs after the Q limbs; code 3 counts none and fails the load check
+  function automatic logic [RP_CMD_LIMB_W-1:0] extension_limbs(rp_ext_e ext, rp_set_info_t info);
+    unique case (ext)
+      EXT_P:   return RP_CMD_LIMB_W'(info.p_count);
+      EXT_A:   return RP_CMD_LIMB_W'(info.a_count);
+      default: return '0;
+    endcase
+  endfunction
+
   // first step: limbs and the rows of one polynomial
   function automatic rp_cmd_geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
                                             rp_set_info_t info);
@@ -71,8 +80,10 @@ module rp_cmd_geom
     geom.meta = meta;
     geom.q_count = info.q_count;
     geom.p_count = info.p_count;
+    geom.a_count = info.a_count;
+    geom.ext_prime = (meta.ext == EXT_A) ? info.q_count + info.p_count : info.q_count;
     geom.log_n = info.log_n;
-    geom.limbs = RP_CMD_LIMB_W'(meta.level) + (meta.p_present ? RP_CMD_LIMB_W'(info.p_count) : '0);
+    geom.limbs = RP_CMD_LIMB_W'(meta.level) + extension_limbs(meta.ext, info);
     geom.log_rows = rows_shift(info.log_n);
     geom.span = SW'(geom.limbs) << geom.log_rows;
     geom.offset = '0;
@@ -95,6 +106,7 @@ module rp_cmd_geom
 
   // Limbs per polynomial of the result (scratch = 0) or of the scratch region
   // of a basis conversion. Only rescale takes level - 1, and never with P limbs.
+  // The int forms pass k_a as p_count and have the shapes of their HPS forms.
   function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(
       logic [7:0] opcode, logic scratch, logic eval, logic [7:0] level, logic [7:0] p_count);
     logic                     decrement;
@@ -182,7 +194,7 @@ module rp_cmd_geom
     load_meta           = '0;
     load_meta.set       = desc_i.set;
     load_meta.level     = desc_i.level;
-    load_meta.p_present = desc_i.p_present;
+    load_meta.ext       = rp_ext_e'({desc_i.ext_high, desc_i.p_present});
     load_meta.eval      = desc_i.eval;
     load_meta.polys     = desc_i.polys;
     load_meta.base      = desc_i.dst_row;
@@ -217,7 +229,7 @@ module rp_cmd_geom
             1'b0,
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
-            info_a.p_count)
+            desc_i.int_form ? info_a.a_count : info_a.p_count)
     );
     span_scratch_q <= sized(
         scratch_meta,
@@ -228,7 +240,7 @@ module rp_cmd_geom
             1'b1,
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
-            info_a.p_count)
+            desc_i.int_form ? info_a.a_count : info_a.p_count)
     );
 
     // Key switching: dst of two polynomials at level l, and one scratch

@@ -130,8 +130,12 @@ module rp_cmd_handles
   raised_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_i |-> (write_meta_i.alpha == '0) &&
-                (write_meta_i.raised ? (write_meta_i.polys == 2'd1 && write_meta_i.p_present &&
+                (write_meta_i.raised ? (write_meta_i.polys == 2'd1 && (write_meta_i.ext == EXT_P) &&
                                         write_meta_i.eval) : (write_meta_i.dnum == '0)));
+  // code 3 is refused by the load check and never stored
+  extension_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> (2'(write_meta_i.ext) != 2'd3));
   masks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     free_poison_i.valid |-> ((free_poison_i.set_mask & free_poison_i.clear_mask) == '0));

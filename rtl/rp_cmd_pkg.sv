@@ -14,7 +14,7 @@ package rp_cmd_pkg;
   localparam int unsigned RP_CMD_DESC_W = 320;  // descriptor words 0 to 4 are kept
   localparam int unsigned RP_CMD_SPAN_W = 22;  // row ranges, wide enough for any table value
   localparam int unsigned RP_CMD_REGION_W = 32;  // end of a raised region before its REGION check
-  localparam int unsigned RP_CMD_LIMB_W = 9;  // level plus P primes before the checks
+  localparam int unsigned RP_CMD_LIMB_W = 9;  // level plus extension primes before the checks
   localparam int unsigned RP_CMD_LEVEL_W = 8;  // level field
   localparam int unsigned RP_CMD_COUNT_W = 11;  // polynomials times limbs
   localparam int unsigned RP_CMD_IMAGE_W = RP_CMD_COUNT_W + 16 + 3;  // image size bits, N = 2^16, 8-byte words
@@ -29,7 +29,7 @@ package rp_cmd_pkg;
   typedef struct packed {
     logic [RP_SET_W-1:0]       set;
     logic [RP_CMD_LEVEL_W-1:0] level;
-    logic                      p_present;
+    rp_ext_e                   ext;
     logic                      eval;
     logic [1:0]                polys;
     logic [RP_ROW_W-1:0]       base;
@@ -55,6 +55,8 @@ package rp_cmd_pkg;
     rp_cmd_meta_t                  meta;
     logic [7:0]                    q_count;
     logic [7:0]                    p_count;
+    logic [7:0]                    a_count;
+    logic [7:0]                    ext_prime;  // prime index of the first extension limb
     logic [RP_LOG_N_W-1:0]         log_n;
     logic [RP_CMD_LIMB_W-1:0]      limbs;
     logic [3:0]                    log_rows;
@@ -80,6 +82,7 @@ package rp_cmd_pkg;
     logic moddown;
     logic rescale;
     logic tqscale;
+    logic integer_form;
     logic fence;
     logic hoist;
     logic hrot;
@@ -139,12 +142,14 @@ package rp_cmd_pkg;
 
   // basis conversion programs
   typedef enum logic [2:0] {
-    PROG_NONE    = 3'd0,
-    PROG_MODUP   = 3'd1,
-    PROG_MODDOWN = 3'd2,
-    PROG_RESCALE = 3'd3,
-    PROG_TQSCALE = 3'd4,
-    PROG_KSW     = 3'd5   // ksw, auto, hoist and hrot, rp_cmd_ksw
+    PROG_NONE     = 3'd0,
+    PROG_MODUP    = 3'd1,
+    PROG_MODDOWN  = 3'd2,
+    PROG_RESCALE  = 3'd3,
+    PROG_TQSCALE  = 3'd4,
+    PROG_KSW      = 3'd5,  // ksw, auto, hoist and hrot, rp_cmd_ksw
+    PROG_IMODUP   = 3'd6,  // modup int
+    PROG_ITQSCALE = 3'd7   // tqscale int
   } rp_cmd_prog_e;
 
   // A conversion or key-switching job keeps src_a at OPD_A, the scratch
@@ -166,6 +171,9 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0]           level;
     logic [RP_CMD_LEVEL_W-1:0]           q_count;
     logic [RP_CMD_LEVEL_W-1:0]           p_count;
+    logic [RP_CMD_LEVEL_W-1:0]           a_count;
+    logic [RP_CMD_LEVEL_W-1:0]           ext_prime;     // prime index of limb level
+    logic [5:0]                          lift_e;        // PROG_IMODUP: channel 2^lift_e
     logic [3:0]                          log_rows;
     logic [RP_ROW_W-1:0]                 row_step;
     logic [3:0][RP_ROW_W-1:0]            origin;
@@ -224,7 +232,7 @@ package rp_cmd_pkg;
     logic [1:0]                polys;
     logic [RP_CMD_LEVEL_W-1:0] limbs;
     logic [RP_CMD_LEVEL_W-1:0] level;
-    logic [RP_CMD_LEVEL_W-1:0] q_count;
+    logic [RP_CMD_LEVEL_W-1:0] ext_prime;
     logic [RP_ROW_W-1:0]       row_step;
     logic [3:0][RP_ROW_W-1:0]  origin;
     logic [3:0][RP_ROW_W-1:0]  stride;

@@ -43,24 +43,40 @@ module rp_cmd_program
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [          LW-1:0]               m_q;
   logic        [          LW-1:0]               lk_q;
+  logic        [          LW-1:0]               la_q;
+  logic        [          LW-1:0]               b_q;
+  logic        [          LW-1:0]               lab_q;
   logic        [   PRODUCT_W-1:0]               factor_q;
   logic        [          LW-1:0]               multiplier_q;
   logic        [   PRODUCT_W-1:0]               product_q;
-  logic        [             6:0][RP_ROW_W-1:0] offset_rows_q;
+  logic        [      VALUES-1:0][RP_ROW_W-1:0] offset_rows_q;
   logic        [RP_TBL_IDX_W-1:0]               words_q;
+  logic        [RP_TBL_IDX_W-1:0]               words_sk_q;
+  logic        [   RP_ADDR_W-1:0]               addr_sk_q;
   logic        [RP_TBL_IDX_W-1:0]               constant_base_q;
 
-  // modup multiplies l k for its table words, rescale m (m - 1) for its
-  // constant row; each runs one bit of the multiplier per cycle
+  // modup multiplies l k for its table words, the int forms l k_a and
+  // rescale m (m - 1) for its constant row; each runs one bit of the
+  // multiplier per cycle
   always_ff @(posedge clk_i) begin
     if (start_i) begin
+      logic integer_form;
+      integer_form = (job_i.prog == PROG_IMODUP) || (job_i.prog == PROG_ITQSCALE);
       job_q <= job_i;
       m_q <= job_i.level - 1'b1;
       lk_q <= job_i.level + job_i.p_count;
-      factor_q     <= (job_i.prog == PROG_MODUP) ? PRODUCT_W'(job_i.level) :
+      la_q <= job_i.level + job_i.a_count;
+      b_q <= job_i.a_count - 1'b1;
+      lab_q <= job_i.level + (job_i.a_count << 1) - 1'b1;
+      factor_q     <= (job_i.prog == PROG_MODUP || integer_form) ? PRODUCT_W'(job_i.level) :
                       PRODUCT_W'(LW'(job_i.level - LW'(1)));
-      multiplier_q <= (job_i.prog == PROG_MODUP) ? job_i.p_count :
-                      ((job_i.prog == PROG_RESCALE) ? job_i.level - LW'(2) : '0);
+      if (job_i.prog == PROG_MODUP) begin
+        multiplier_q <= job_i.p_count;
+      end else if (integer_form) begin
+        multiplier_q <= job_i.a_count;
+      end else begin
+        multiplier_q <= (job_i.prog == PROG_RESCALE) ? job_i.level - LW'(2) : '0;
+      end
       product_q <= '0;
     end else if (state_q == PROG_MULTIPLY) begin
       if (multiplier_q[0]) begin
@@ -73,36 +89,35 @@ module rp_cmd_program
 
   always_ff @(posedge clk_i) begin
     if (state_q == PROG_SETTLE) begin
-      for (int value = 0; value < 7; value++) begin
-        logic [LW-1:0] limbs;
-        unique case (rp_cmd_value_e'(value))
-          VAL_ONE: limbs = LW'(1);
-          VAL_TWO: limbs = LW'(2);
-          VAL_L:   limbs = job_q.level;
-          VAL_K:   limbs = job_q.p_count;
-          VAL_M:   limbs = m_q;
-          VAL_LK:  limbs = lk_q;
-          default: limbs = '0;
-        endcase
-        offset_rows_q[value] <= RP_ROW_W'(limbs) << job_q.log_rows;
+      for (int value = 0; value < VALUES; value++) begin
+        offset_rows_q[value] <= RP_ROW_W'(value_of(rp_cmd_value_e'(value))) << job_q.log_rows;
       end
-      words_q <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q);
+      // modup int reads (k_a + 1) l matrix words, the fast floor k_a Q and
+      // Shenoy-Kumaresan (Q + 1)(k_a - 1) = k_a Q + k_a - 1 - Q
+      words_q <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q) +
+                 ((job_q.prog == PROG_IMODUP) ? RP_TBL_IDX_W'(job_q.level) : '0);
+      words_sk_q <= RP_TBL_IDX_W'(CONV_MAC) + RP_TBL_IDX_W'(product_q) + RP_TBL_IDX_W'(b_q) -
+                    RP_TBL_IDX_W'(job_q.level);
+      addr_sk_q <= job_q.addr + RP_ADDR_W'(CONV_SK_WORD * 8);
       constant_base_q <= (job_q.prog == PROG_RESCALE) ?
           RP_TBL_IDX_W'(TBL_RS_QINV) + RP_TBL_IDX_W'(product_q >> 1) : RP_TBL_IDX_W'(TBL_MD_PINV);
     end
   end
 
-  function automatic logic [LW-1:0] value_of(rp_cmd_value_e value, logic [LW-1:0] level,
-                                             logic [LW-1:0] p_count, logic [LW-1:0] m,
-                                             logic [LW-1:0] lk);
+  function automatic logic [LW-1:0] value_of(rp_cmd_value_e value);
     unique case (value)
-      VAL_ONE: return LW'(1);
-      VAL_TWO: return LW'(2);
-      VAL_L:   return level;
-      VAL_K:   return p_count;
-      VAL_M:   return m;
-      VAL_LK:  return lk;
-      default: return '0;
+      VAL_ONE:   return LW'(1);
+      VAL_TWO:   return LW'(2);
+      VAL_THREE: return LW'(3);
+      VAL_L:     return job_q.level;
+      VAL_K:     return job_q.p_count;
+      VAL_M:     return m_q;
+      VAL_LK:    return lk_q;
+      VAL_A:     return job_q.a_count;
+      VAL_B:     return b_q;
+      VAL_LA:    return la_q;
+      VAL_LAB:   return lab_q;
+      default:   return '0;
     endcase
   endfunction
 
@@ -169,13 +184,11 @@ module rp_cmd_program
   /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
   function automatic logic [RP_ROW_W-1:0] first_row(rp_cmd_operand_t operand,
                                                     logic [2:0][RP_ROW_W-1:0] region,
-                                                    logic [6:0][RP_ROW_W-1:0] offset_rows);
+                                                    logic [VALUES-1:0][RP_ROW_W-1:0] offset_rows);
     logic [3:0][RP_ROW_W-1:0] regions;
-    logic [7:0][RP_ROW_W-1:0] offsets;
     regions = {RP_ROW_W'(0), region};
-    offsets = {RP_ROW_W'(0), offset_rows};
     if (operand.region == REG_NONE) return '0;
-    return regions[operand.region] + offsets[operand.offset];
+    return regions[operand.region] + offset_rows[operand.offset];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -228,7 +241,7 @@ module rp_cmd_program
       poly_q      <= poly_next;
       last_poly_q <= (poly_next + 2'd1) == job_q.polys;
       limb_q      <= '0;
-      count_q     <= value_of(step_next.count, job_q.level, job_q.p_count, m_q, lk_q);
+      count_q     <= value_of(step_next.count);
       if (state_q == PROG_LOAD || (step_q.group_end && !next_poly)) begin
         group_q <= index_next;
       end
@@ -242,8 +255,8 @@ module rp_cmd_program
     if (enter) begin
       logic [LW-1:0] wait_base;
       logic [LW-1:0] wait_step;
-      wait_base = value_of(step_next.wait_base, job_q.level, job_q.p_count, m_q, lk_q);
-      wait_step = value_of(step_next.wait_step, job_q.level, job_q.p_count, m_q, lk_q);
+      wait_base = value_of(step_next.wait_base);
+      wait_step = value_of(step_next.wait_step);
 
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
       row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
@@ -255,6 +268,7 @@ module rp_cmd_program
       unique case (step_next.prime)
         PRIME_Q: prime_q <= RP_PRIME_W'(job_q.q_count);
         PRIME_M: prime_q <= RP_PRIME_W'(m_q);
+        PRIME_A: prime_q <= RP_PRIME_W'(job_q.q_count + job_q.p_count);
         default: prime_q <= '0;
       endcase
 
@@ -317,6 +331,8 @@ module rp_cmd_program
     bconv_o.level   = (RP_PRIME_W + 1)'(job_q.level);
     bconv_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
     bconv_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
+    bconv_o.a_count = (RP_PRIME_W + 1)'(job_q.a_count);
+    bconv_o.lift_e  = job_q.lift_e;
     bconv_o.src_row = row_q[0];
     bconv_o.aux_row = row_q[1];
     bconv_o.dst_row = row_q[2];
@@ -325,8 +341,9 @@ module rp_cmd_program
     csr_o.hdr       = hdr_o;
     csr_o.op        = CSR_CONV;
     csr_o.set       = job_q.set;
-    csr_o.addr      = job_q.addr;
-    csr_o.words     = words_q;
+    csr_o.addr      = step_q.table_sk ? addr_sk_q : job_q.addr;
+    csr_o.words     = step_q.table_sk ? words_sk_q : words_q;
+    csr_o.slot      = step_q.table_sk;
   end
 
   assign busy_o = (state_q != PROG_IDLE);

@@ -20,20 +20,28 @@ package rp_cmd_step_pkg;
   } rp_cmd_region_e;
 
   // small values: limb offsets, limb counts, wait bases and increments
-  typedef enum logic [2:0] {
-    VAL_ZERO = 3'd0,
-    VAL_ONE  = 3'd1,
-    VAL_TWO  = 3'd2,
-    VAL_L    = 3'd3,   // level
-    VAL_K    = 3'd4,   // P primes of the set
-    VAL_M    = 3'd5,   // level - 1
-    VAL_LK   = 3'd6    // level + P primes
+  typedef enum logic [3:0] {
+    VAL_ZERO  = 4'd0,
+    VAL_ONE   = 4'd1,
+    VAL_TWO   = 4'd2,
+    VAL_L     = 4'd3,   // level
+    VAL_K     = 4'd4,   // P primes of the set
+    VAL_M     = 4'd5,   // level - 1
+    VAL_LK    = 4'd6,   // level + P primes
+    VAL_THREE = 4'd7,
+    VAL_A     = 4'd8,   // auxiliary primes k_a
+    VAL_B     = 4'd9,   // k_a - 1, the primes of B
+    VAL_LA    = 4'd10,  // level + k_a
+    VAL_LAB   = 4'd11   // level + 2 k_a - 1
   } rp_cmd_value_e;
+
+  localparam int unsigned VALUES = 12;
 
   typedef enum logic [1:0] {
     PRIME_ZERO = 2'd0,
-    PRIME_Q    = 2'd1,
-    PRIME_M    = 2'd2
+    PRIME_Q    = 2'd1,   // first P prime
+    PRIME_M    = 2'd2,
+    PRIME_A    = 2'd3    // first auxiliary prime
   } rp_cmd_prime_e;
 
   typedef struct packed {
@@ -56,6 +64,7 @@ package rp_cmd_step_pkg;
     rp_cmd_value_e   wait_step;
     logic            wait_each;  // every micro-operation of the polynomial waits, not the first
     logic            lookup;
+    logic            table_sk;   // CSR_CONV of the Shenoy-Kumaresan part, slot 1
     logic            group_end;  // the polynomial loop closes after this step
     logic            once;       // the group runs once, not per polynomial
     logic            last;
@@ -152,13 +161,23 @@ package rp_cmd_step_pkg;
     return step;
   endfunction
 
-  function automatic rp_cmd_step_t modup_step(logic eval, logic [2:0] index);
+  function automatic rp_cmd_step_t conv_table(logic sk);
     rp_cmd_step_t step;
+    step          = bconv(BOP_NOP);
+    step.unit     = UNIT_CSR;
+    step.once     = 1'b1;
+    step.table_sk = sk;
+    return step;
+  endfunction
+
+  // modup and modup int differ in the extension pass and the extension limbs
+  function automatic rp_cmd_step_t modup_step(logic integer_form, logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    rp_bconv_op_e extend;
+    extend = integer_form ? BOP_ILIFT : BOP_EXT_QP;
     unique case (index)
       3'd0: begin
-        step      = bconv(BOP_NOP);
-        step.unit = UNIT_CSR;
-        step.once = 1'b1;
+        step = conv_table(1'b0);
       end
       3'd1: begin
         step      = waits(bconv(BOP_NOP), UNIT_CSR, VAL_ONE, VAL_ZERO, 1'b0);
@@ -177,19 +196,23 @@ package rp_cmd_step_pkg;
         if (eval) begin
           step = copy();
         end else begin
-          step      = bconv(BOP_EXT_QP);
+          step      = bconv(extend);
           step.a    = at(REG_SRC, VAL_ZERO);
           step.d    = at(REG_DST, VAL_L);
           step.last = 1'b1;
         end
       end
       3'd4: begin
-        step   = waits(bconv(BOP_EXT_QP), UNIT_LANE, VAL_L, VAL_L, 1'b0);
+        step   = waits(bconv(extend), UNIT_LANE, VAL_L, VAL_L, 1'b0);
         step.a = at(REG_SCR, VAL_ZERO);
         step.d = at(REG_DST, VAL_L);
       end
       default: begin
-        step      = waits(lane(LOP_NTT, VAL_K, PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+        if (integer_form) begin
+          step = waits(lane(LOP_NTT, VAL_A, PRIME_A), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+        end else begin
+          step = waits(lane(LOP_NTT, VAL_K, PRIME_Q), UNIT_BCONV, VAL_TWO, VAL_ONE, 1'b1);
+        end
         step.a    = walk(REG_DST, VAL_L);
         step.d    = walk(REG_DST, VAL_L);
         step.last = 1'b1;
@@ -329,12 +352,77 @@ package rp_cmd_step_pkg;
     return step;
   endfunction
 
+  // tqscale int has l = Q. The fast floor writes k_a limbs of scratch, whose
+  // last is the m_sk limb that Shenoy-Kumaresan reads as aux.
+  function automatic rp_cmd_step_t itqscale_step(logic eval, logic [2:0] index);
+    rp_cmd_step_t step;
+    if (index == 3'd0 || index == 3'd1) begin
+      step = conv_table(index[0]);
+    end else if (index == 3'd2) begin
+      step      = waits(bconv(BOP_NOP), UNIT_CSR, VAL_TWO, VAL_ZERO, 1'b0);
+      step.once = 1'b1;
+    end else if (eval) begin
+      unique case (index)
+        3'd3: begin
+          step           = lane(LOP_INTT, VAL_L, PRIME_ZERO);
+          step.a         = walk(REG_SRC, VAL_ZERO);
+          step.d         = walk(REG_SCR, VAL_ZERO);
+          step.group_end = 1'b0;
+        end
+        3'd4: begin
+          step   = lane(LOP_INTT, VAL_A, PRIME_A);
+          step.a = walk(REG_SRC, VAL_L);
+          step.d = walk(REG_SCR, VAL_L);
+        end
+        3'd5: begin
+          step           = waits(bconv(BOP_IFLOOR), UNIT_LANE, VAL_LA, VAL_LA, 1'b0);
+          step.a         = at(REG_SCR, VAL_ZERO);
+          step.b         = at(REG_SCR, VAL_L);
+          step.d         = at(REG_SCR, VAL_LA);
+          step.group_end = 1'b0;
+        end
+        3'd6: begin
+          step   = waits(bconv(BOP_ISK), UNIT_BCONV, VAL_TWO, VAL_TWO, 1'b0);
+          step.a = at(REG_SCR, VAL_LA);
+          step.b = at(REG_SCR, VAL_LAB);
+          step.d = at(REG_DST, VAL_ZERO);
+        end
+        default: begin
+          step      = waits(lane(LOP_NTT, VAL_L, PRIME_ZERO), UNIT_BCONV, VAL_THREE, VAL_TWO, 1'b0);
+          step.a    = walk(REG_DST, VAL_ZERO);
+          step.d    = walk(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end else begin
+      unique case (index)
+        3'd3: begin
+          step           = bconv(BOP_IFLOOR);
+          step.a         = at(REG_SRC, VAL_ZERO);
+          step.b         = at(REG_SRC, VAL_L);
+          step.d         = at(REG_SCR, VAL_ZERO);
+          step.group_end = 1'b0;
+        end
+        default: begin
+          step      = waits(bconv(BOP_ISK), UNIT_BCONV, VAL_TWO, VAL_TWO, 1'b0);
+          step.a    = at(REG_SCR, VAL_ZERO);
+          step.b    = at(REG_SCR, VAL_B);
+          step.d    = at(REG_DST, VAL_ZERO);
+          step.last = 1'b1;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
   function automatic rp_cmd_step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
     unique case (prog)
-      PROG_MODUP:   return modup_step(eval, index);
-      PROG_MODDOWN: return moddown_step(eval, index);
-      PROG_RESCALE: return rescale_step(eval, index);
-      default:      return tqscale_step(eval, index);
+      PROG_MODUP:    return modup_step(1'b0, eval, index);
+      PROG_IMODUP:   return modup_step(1'b1, eval, index);
+      PROG_MODDOWN:  return moddown_step(eval, index);
+      PROG_RESCALE:  return rescale_step(eval, index);
+      PROG_ITQSCALE: return itqscale_step(eval, index);
+      default:       return tqscale_step(eval, index);
     endcase
   endfunction
 
