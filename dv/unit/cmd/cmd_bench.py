@@ -58,7 +58,8 @@ class Unit:
         UNIT_WALK: ("walk", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
                              "constant")),
         UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets", "slot")),
-        UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row",
+        UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e",
+                               "src_row", "aux_row",
                                "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row",
                                "dst2_row")),
     }
@@ -350,7 +351,7 @@ class Bench:
         self.written = {}
         values = dict(ring_enable=0, ring_halt=0, ring_resume=0, ring_cmd_base=0, ring_cmd_log_size=0,
                       ring_cmd_prod=0, ring_cpl_base=0, set_valid=0, set_log_n=0, set_q_count=0,
-                      set_p_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
+                      set_p_count=0, set_a_count=0, set_t=0, drd_ready=0, drd_data_valid=0, drd_data=0, drd_last=0,
                       drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
                       lane_ready=0, walk_ready=0, csr_ready=0, bconv_ready=0, prng_ready=0, auto_ready=0, rrd_ready=0,
                       rrd_data_valid=0, rrd_data=0, rrd_last=0, rrd_err=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
@@ -469,13 +470,15 @@ class Bench:
     def basis_accept(self, t, result, uop, done):
         set_ = uop["set"]
         self.set_updates.setdefault(t + 1, []).append((set_, dict(valid=0, log_n=0, q_count=0,
-                                                                   p_count=0, t=0)))
+                                                                   p_count=0, t=0, a_count=0)))
         outcome = result.basis
         unit = self.units[UNIT_CSR]
         if outcome[0] == "ok" and result.error is None:
-            _, log_n, q_count, p_count, t_value = outcome
+            _, log_n, q_count, p_count, t_value = outcome[:5]
+            a_count = outcome[5] if len(outcome) > 5 else 0
             self.set_updates.setdefault(done, []).append(
-                (set_, dict(valid=1, log_n=log_n, q_count=q_count, p_count=p_count, t=t_value)))
+                (set_, dict(valid=1, log_n=log_n, q_count=q_count, p_count=p_count, t=t_value,
+                            a_count=a_count)))
         else:
             unit.errors[done] = (uop["ctx"], result.error[1])
             result.error_cycle = done
@@ -598,6 +601,7 @@ class Bench:
         self.drive("set_log_n", sum(s["log_n"] << (5 * i) for i, s in enumerate(self.set_info)))
         self.drive("set_q_count", sum(s["q_count"] << (8 * i) for i, s in enumerate(self.set_info)))
         self.drive("set_p_count", sum(s["p_count"] << (8 * i) for i, s in enumerate(self.set_info)))
+        self.drive("set_a_count", sum(s.get("a_count", 0) << (8 * i) for i, s in enumerate(self.set_info)))
         self.drive("set_t", sum(s["t"] << (64 * i) for i, s in enumerate(self.set_info)))
 
         # host and ring

@@ -29,14 +29,15 @@ ELEMENTWISE_OPS = (OP_ADD, OP_SUB, OP_MUL, OP_MAC)
 ST_OK, ST_INVALID, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED, ST_UNSUPPORTED = range(6)
 
 INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN = range(7)
-INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP = range(7, 15)
+INV_SHAPE, INV_DNUM, INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP, INV_EXP = range(7, 16)
+EXT_NONE, EXT_P, EXT_A = 0, 1, 2
 
 UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_CSR, UNIT_BCONV, UNIT_AUTO, UNIT_PRNG, UNIT_NONE = range(8)
 ERR_NONE, ERR_MEM, ERR_ECC, ERR_INV = 0, 1, 2, 3
 
 LOP = {OP_ADD: 0, OP_SUB: 1, OP_MUL: 2, OP_MAC: 3, OP_NTT: 8, OP_INTT: 9}
 LOP_FMS, LOP_COPY, LOP_SMUL, LOP_NTT, LOP_INTT = 4, 5, 6, 8, 9
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP = range(7)
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK = range(10)
 CSR_BASIS, CSR_CONV, CSR_DIGIT = 0, 1, 2
 GROUP_MAX_LAYOUT, GROUP_MAX_FULL = 4, 16
 
@@ -44,6 +45,7 @@ GROUP_MAX_LAYOUT, GROUP_MAX_FULL = 4, 16
 TBL_MD_PINV = 2816
 TBL_RS_QINV = 5120
 CONV_MAC = 256
+CONV_SK_BYTES = 2048 * 8     # Shenoy-Kumaresan part of a tqscale int table
 
 # -----------------------------------------------------------------------------
 # Configurations
@@ -119,6 +121,9 @@ class Cmd:
     window: int = 0
     k: int = 0
     t: int = 0
+    ext_high: int = 0       # load: extension bit 1
+    int_form: int = 0       # modup, tqscale: the int form
+    lift_e: int = 0         # modup int: e
     junk: bool = True       # random bits in ignored fields
 
     def encode(self, rng=None):
@@ -135,11 +140,14 @@ class Cmd:
         w0 |= (self.p_present & 1) << 57
         w0 |= (self.polys & 3) << 58
         w0 |= (self.create & 1) << 60
+        w0 |= (self.ext_high & 1) << 61
+        w0 |= (self.int_form & 1) << 62
         w1 = (self.dst_row & 0xFFFF) | (self.scratch_row & 0xFFFF) << 16
         w1 |= (self.sel_d & 3) << 32 | (self.sel_a & 3) << 34 | (self.sel_b & 3) << 36
         w1 |= (self.dnum & 0xFF) << 48
         w2 = self.addr & (2**64 - 1)
-        w3 = (self.group & 0xFF) | (self.window & 0xFF) << 8 | (self.k & 0xFFFFFFFF) << 32
+        w3 = (self.group & 0xFF) | (self.window & 0xFF) << 8 | (self.lift_e & 0xFF) << 16
+        w3 |= (self.k & 0xFFFFFFFF) << 32
         w4 = self.t & (2**64 - 1)
         if self.junk:
             w5, w6, w7 = rng.getrandbits(64), rng.getrandbits(64), rng.getrandbits(64)
@@ -172,13 +180,17 @@ class Key:
 class Handle:
     set: int
     level: int
-    p_present: int
+    ext: int                # EXT_NONE, EXT_P or EXT_A
     eval: int
     polys: int
     base: int
     poison: list = field(default_factory=lambda: [False, False, False])
     raised: bool = False    # raised handle of a hoist: one polynomial for its one poison bit
     dnum: int = 0
+
+    @property
+    def p_present(self):
+        return int(self.ext == EXT_P)
 
 
 @dataclass
@@ -188,6 +200,7 @@ class SetInfo:
     q_count: int = 0
     p_count: int = 0
     t: int = 0
+    a_count: int = 0
 
 
 @dataclass
@@ -265,14 +278,19 @@ class Model:
     # geometry of a handle
     def limbs(self, handle: Handle):
         info = self.sets[handle.set]
-        return handle.level + (info.p_count if handle.p_present else 0)
+        return handle.level + self.ext_limbs(handle.ext, info)
+
+    @staticmethod
+    def ext_limbs(ext, info):
+        return {EXT_P: info.p_count, EXT_A: info.a_count}.get(ext, 0)
 
     def span(self, handle: Handle):
         return self.limbs(handle) * self.cfg.limb_rows(self.sets[handle.set].log_n)
 
     def prime(self, handle: Handle, limb):
         info = self.sets[handle.set]
-        return limb if limb < handle.level else info.q_count + (limb - handle.level)
+        first = info.q_count + (info.p_count if handle.ext == EXT_A else 0)
+        return limb if limb < handle.level else first + (limb - handle.level)
 
     def header(self, unit=None, index=None, wait=None):
         if wait is None:
@@ -321,15 +339,16 @@ class Model:
                 result.detail = INV_SET
                 result.error = (0, ERR_INV)
             else:
-                _, log_n, q_count, p_count, t = basis
-                self.sets[cmd.set] = SetInfo(True, log_n, q_count, p_count, t)
+                _, log_n, q_count, p_count, t = basis[:5]
+                a_count = basis[5] if len(basis) > 5 else 0
+                self.sets[cmd.set] = SetInfo(True, log_n, q_count, p_count, t, a_count)
             return result
 
         written = None          # (handle id, polynomial mask)
         if op in RAISED_OPS:
             return self.run_raised(result, cmd)
         if op == OP_LOAD:
-            handle = Handle(cmd.set, cmd.level, cmd.p_present, cmd.eval, cmd.polys, cmd.dst_row,
+            handle = Handle(cmd.set, cmd.level, cmd.p_present | cmd.ext_high << 1, cmd.eval, cmd.polys, cmd.dst_row,
                             list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
             self.handles[dst] = handle
             self.expand_dma(result, handle, cmd.addr, write=False)
@@ -352,10 +371,10 @@ class Model:
             result.handles_read = {src_a}
             result.handles_written = {dst} | ({scratch} if used else set())
             result.sets = {a.set}
-            level, p_flag = self.result_shape(op, a, info)
-            target = Handle(a.set, level, p_flag, a.eval, a.polys, cmd.dst_row,
+            level, ext = self.result_shape(cmd, a, info)
+            target = Handle(a.set, level, ext, a.eval, a.polys, cmd.dst_row,
                             list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
-            source = Handle(a.set, a.level, a.p_present, a.eval, a.polys, a.base, list(a.poison))
+            source = Handle(a.set, a.level, a.ext, a.eval, a.polys, a.base, list(a.poison))
             poisoned = any(a.poison[p] for p in range(a.polys))
             self.handles[dst] = target
             if used:
@@ -372,7 +391,7 @@ class Model:
             result.handles_read = {src_a}
             result.handles_written = {dst, scratch}
             result.sets = {a.set}
-            source = Handle(a.set, a.level, a.p_present, a.eval, a.polys, a.base, list(a.poison))
+            source = Handle(a.set, a.level, a.ext, a.eval, a.polys, a.base, list(a.poison))
             self.handles[dst] = Handle(a.set, a.level, 0, a.eval, 2, cmd.dst_row,
                                        list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
             self.handles.pop(scratch, None)
@@ -403,7 +422,7 @@ class Model:
             if dst == src_a:
                 target = source
             elif cmd.create:
-                target = Handle(source.set, source.level, source.p_present, source.eval, source.polys,
+                target = Handle(source.set, source.level, source.ext, source.eval, source.polys,
                                 cmd.dst_row, list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
             else:
                 target = self.handles[dst]
@@ -429,7 +448,7 @@ class Model:
             result.handles_written = {dst}
             result.sets = {a.set, b.set}
             if cmd.create:
-                target = Handle(a.set, a.level, a.p_present, a.eval, count, cmd.dst_row,
+                target = Handle(a.set, a.level, a.ext, a.eval, count, cmd.dst_row,
                                 list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
             else:
                 target = self.handles[dst]
@@ -475,6 +494,8 @@ class Model:
         raised = lambda h: h in self.handles and self.handles[h].raised
         if (op < OP_BASIS or op > OP_FENCE) and op not in RAISED_OPS:
             return INV_OPCODE
+        if cmd.int_form and op not in (OP_MODUP, OP_TQSCALE):
+            return INV_OPCODE
         if op in RAISED_OPS:
             return self.check_raised(cmd)
 
@@ -482,7 +503,7 @@ class Model:
             return first + count_rows <= cfg.rows
 
         def same_shape(x, y):
-            return x.set == y.set and x.level == y.level and x.p_present == y.p_present
+            return x.set == y.set and x.level == y.level and x.ext == y.ext
 
         if op == OP_BASIS:
             return INV_ALIGN if cmd.addr % 64 else INV_NONE
@@ -490,9 +511,12 @@ class Model:
             info = self.sets[cmd.set]
             if not info.valid:
                 return INV_SET
-            limbs = cmd.level + (info.p_count if cmd.p_present else 0)
+            ext = cmd.p_present | cmd.ext_high << 1
+            limbs = cmd.level + self.ext_limbs(ext, info)
             if cmd.level == 0 or cmd.level > info.q_count or cmd.polys == 0 or limbs > cfg.limbs_max:
                 return INV_LEVEL
+            if ext == 3 or (ext == EXT_A and info.a_count == 0):
+                return INV_SHAPE
             if cmd.addr % 64:
                 return INV_ALIGN
             if not region_fits(cmd.dst_row, cmd.polys * limbs * cfg.rows_per_limb(info.log_n)):
@@ -590,7 +614,7 @@ class Model:
             info = self.sets[a.set]
             if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n):
                 return INV_AUTO_K
-            if a.p_present or info.p_count == 0:
+            if a.ext != EXT_NONE or info.p_count == 0:
                 return INV_SHAPE
             if cmd.group == 0 or cmd.group > cfg.group_max or cmd.window == 0:
                 return INV_WINDOW
@@ -616,28 +640,39 @@ class Model:
             info = self.sets[a.set]
             if op == OP_RESCALE and not cfg.has_rescale:
                 return INV_BUILD
-            if op == OP_MODUP:
-                if a.p_present or info.p_count == 0:
+            if op == OP_MODUP and cmd.int_form:
+                if a.ext != EXT_NONE or info.a_count == 0:
+                    return INV_SHAPE
+                if not 16 <= cmd.lift_e <= 32:
+                    return INV_EXP
+                if cmd.addr % 64:
+                    return INV_ALIGN
+            elif op == OP_MODUP:
+                if a.ext != EXT_NONE or info.p_count == 0:
                     return INV_SHAPE
                 if cmd.addr % 64:
                     return INV_ALIGN
-            if op == OP_MODDOWN and (not a.p_present or info.p_count == 0):
+            if op == OP_MODDOWN and (a.ext != EXT_P or info.p_count == 0):
                 return INV_SHAPE
             if op == OP_RESCALE:
-                if a.p_present:
+                if a.ext != EXT_NONE:
                     return INV_SHAPE
                 if a.level < 2:
                     return INV_LEVEL
             if op == OP_TQSCALE:
                 if cmd.t != info.t:
                     return INV_T
-                if not a.p_present or info.p_count == 0:
+                if cmd.int_form and (a.ext != EXT_A or info.a_count == 0):
+                    return INV_SHAPE
+                if not cmd.int_form and (a.ext != EXT_P or info.p_count == 0):
                     return INV_SHAPE
                 if a.level != info.q_count:
                     return INV_LEVEL
+                if cmd.int_form and cmd.addr % 64:
+                    return INV_ALIGN
             r = cfg.limb_rows(info.log_n)
-            level, p_flag = self.result_shape(op, a, info)
-            dst_rows = (cmd.dst_row, cmd.dst_row + a.polys * (level + (info.p_count if p_flag else 0)) * r)
+            level, ext = self.result_shape(cmd, a, info)
+            dst_rows = (cmd.dst_row, cmd.dst_row + a.polys * (level + self.ext_limbs(ext, info)) * r)
             if dst_rows[1] > cfg.rows:
                 return INV_REGION
             limbs = self.scratch_limbs(cmd, a)
@@ -683,7 +718,7 @@ class Model:
         r = cfg.limb_rows(info.log_n)
         src_rows = (a.base, a.base + a.polys * self.limbs(a) * r)
         if op == OP_HOIST:
-            if a.p_present or info.p_count == 0:
+            if a.ext != EXT_NONE or info.p_count == 0:
                 return INV_SHAPE
             if cmd.addr % 64:
                 return INV_ALIGN
@@ -699,7 +734,7 @@ class Model:
             return INV_NONE
         if cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n:
             return INV_AUTO_K
-        if a.p_present or info.p_count == 0:
+        if a.ext != EXT_NONE or info.p_count == 0:
             return INV_SHAPE
         b = self.handles.get(src_b)
         if b is None or not b.raised or b.set != a.set:
@@ -929,10 +964,11 @@ class Model:
     # -------------------------------------------------------------------------
 
     @staticmethod
-    def result_shape(op, a, info):
-        """Level and P flag of the result."""
+    def result_shape(cmd, a, info):
+        """Level and extension of the result."""
+        op = cmd.opcode
         if op == OP_MODUP:
-            return a.level, 1
+            return a.level, EXT_A if cmd.int_form else EXT_P
         if op == OP_RESCALE:
             return a.level - 1, 0
         if op == OP_TQSCALE:
@@ -944,6 +980,8 @@ class Model:
         info = self.sets[a.set]
         l, k, q = a.level, info.p_count, info.q_count
         op = cmd.opcode
+        if cmd.int_form and op in (OP_MODUP, OP_TQSCALE):
+            k = info.a_count
         if op == OP_MODUP:
             return l if a.eval else 0
         if op == OP_MODDOWN:
@@ -1016,7 +1054,7 @@ class Model:
         op, c, l, k, q = cmd.opcode, a.polys, a.level, info.p_count, info.q_count
         r = self.cfg.rows_per_limb(info.log_n)
         ls = self.limbs(a)
-        ld = target.level + (k if target.p_present else 0)
+        ld = target.level + self.ext_limbs(target.ext, info)
 
         def src(p, i):
             return a.base + (p * ls + i) * r
@@ -1037,7 +1075,9 @@ class Model:
                 op=bop, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=row_src,
                 aux_row=row_aux, dst_row=row_dst, **self.header(wait=wait))))
 
-        if op == OP_MODUP:
+        if cmd.int_form:
+            self.expand_int(result, cmd, a, info, src, dst, scr, lane)
+        elif op == OP_MODUP:
             result.uops.append((UNIT_CSR, dict(op=CSR_CONV, set=a.set, addr=cmd.addr, words=CONV_MAC + l * k,
                                                **self.header())))
             bconv(BOP_NOP, 0, 0, wait=(UNIT_CSR, 1))
@@ -1116,6 +1156,75 @@ class Model:
                     bconv(BOP_TQ, src(p, 0), scr(p * k), row_aux=src(p, q))
                     bconv(BOP_EXT_PQ, scr(p * k), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 1))
 
+        self.convert_regions(result, cmd, a, target)
+
+    def expand_int(self, result, cmd, a, info, src, dst, scr, lane):
+        """modup int and tqscale int, written from the programs of the
+        interface's integer section: tables first, then per polynomial."""
+        c, l, k, q, ka = a.polys, a.level, info.p_count, info.q_count, info.a_count
+        first_a = q + k
+
+        def csr(addr, words, slot):
+            result.uops.append((UNIT_CSR, dict(op=CSR_CONV, set=a.set, addr=addr, words=words, slot=slot,
+                                               **self.header())))
+
+        def bconv(bop, row_src, row_dst, wait=None, row_aux=0):
+            result.uops.append((UNIT_BCONV, dict(
+                op=bop, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, a_count=ka,
+                lift_e=cmd.lift_e if cmd.opcode == OP_MODUP else 0, src_row=row_src, aux_row=row_aux,
+                dst_row=row_dst, **self.header(wait=wait))))
+
+        if cmd.opcode == OP_MODUP:
+            csr(cmd.addr, CONV_MAC + (ka + 1) * l, 0)
+            bconv(BOP_NOP, 0, 0, wait=(UNIT_CSR, 1))
+            if a.eval:
+                for p in range(c):
+                    for i in range(l):
+                        lane(LOP_INTT, src(p, i), scr(p * l + i), i)
+            for p in range(c):
+                for i in range(l):
+                    lane(LOP_COPY, src(p, i), dst(p, i), i)
+            for p in range(c):
+                if a.eval:
+                    bconv(BOP_ILIFT, scr(p * l), dst(p, l), wait=(UNIT_LANE, (p + 1) * l))
+                else:
+                    bconv(BOP_ILIFT, src(p, 0), dst(p, l))
+            if a.eval:
+                for p in range(c):
+                    for j in range(ka):
+                        lane(LOP_NTT, dst(p, l + j), dst(p, l + j), first_a + j, wait=(UNIT_BCONV, p + 2))
+            return
+
+        csr(cmd.addr, CONV_MAC + ka * q, 0)
+        csr(cmd.addr + CONV_SK_BYTES, CONV_MAC + (q + 1) * (ka - 1), 1)
+        bconv(BOP_NOP, 0, 0, wait=(UNIT_CSR, 2))
+        if a.eval:
+            w = q + 2 * ka
+            for p in range(c):
+                for i in range(q):
+                    lane(LOP_INTT, src(p, i), scr(p * w + i), i)
+                for j in range(ka):
+                    lane(LOP_INTT, src(p, q + j), scr(p * w + q + j), first_a + j)
+            for p in range(c):
+                base = p * w
+                bconv(BOP_IFLOOR, scr(base), scr(base + q + ka), wait=(UNIT_LANE, (p + 1) * (q + ka)),
+                      row_aux=scr(base + q))
+                bconv(BOP_ISK, scr(base + q + ka), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 2),
+                      row_aux=scr(base + q + 2 * ka - 1))
+            for p in range(c):
+                for i in range(q):
+                    lane(LOP_NTT, dst(p, i), dst(p, i), i, wait=(UNIT_BCONV, 2 * p + 3) if i == 0 else None)
+        else:
+            for p in range(c):
+                bconv(BOP_IFLOOR, src(p, 0), scr(p * ka), row_aux=src(p, q))
+                bconv(BOP_ISK, scr(p * ka), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 2),
+                      row_aux=scr(p * ka + ka - 1))
+
+    def convert_regions(self, result, cmd, a, target):
+        info = self.sets[a.set]
+        c, r = a.polys, self.cfg.rows_per_limb(info.log_n)
+        ls = self.limbs(a)
+        ld = target.level + self.ext_limbs(target.ext, info)
         # whole regions, as the scoreboard sees them
         result.reads.append((a.base, a.base + c * ls * r))
         result.writes.append((target.base, target.base + c * ld * r))

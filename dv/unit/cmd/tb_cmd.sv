@@ -23,6 +23,7 @@ module tb_cmd (
     input logic [ 39:0] set_log_n,
     input logic [ 63:0] set_q_count,
     input logic [ 63:0] set_p_count,
+    input logic [ 63:0] set_a_count,
     input logic [511:0] set_t,
 
     // status
@@ -188,12 +189,14 @@ module tb_cmd (
     output logic        bconv_skip,
     output logic [ 2:0] bconv_wait_unit,
     output logic [13:0] bconv_wait_count,
-    output logic [ 2:0] bconv_op,
+    output logic [ 3:0] bconv_op,
     output logic [ 2:0] bconv_set,
     output logic [ 4:0] bconv_log_n,
     output logic [ 6:0] bconv_level,
     output logic [ 6:0] bconv_p_count,
     output logic [ 6:0] bconv_q_count,
+    output logic [ 6:0] bconv_a_count,
+    output logic [ 5:0] bconv_lift_e,
     output logic [15:0] bconv_src_row,
     output logic [15:0] bconv_aux_row,
     output logic [15:0] bconv_dst_row,
@@ -262,6 +265,7 @@ module tb_cmd (
       set_info[set].log_n   = set_log_n[set*5+:5];
       set_info[set].q_count = set_q_count[set*8+:8];
       set_info[set].p_count = set_p_count[set*8+:8];
+      set_info[set].a_count = set_a_count[set*8+:8];
       set_info[set].t       = set_t[set*64+:64];
     end
 
@@ -643,6 +647,8 @@ module tb_cmd (
     bconv_log_n        = bconv_uop[sel].log_n;
     bconv_level        = bconv_uop[sel].level;
     bconv_p_count      = bconv_uop[sel].p_count;
+    bconv_a_count      = bconv_uop[sel].a_count;
+    bconv_lift_e       = bconv_uop[sel].lift_e;
     bconv_q_count      = bconv_uop[sel].q_count;
     bconv_src_row      = bconv_uop[sel].src_row;
     bconv_aux_row      = bconv_uop[sel].aux_row;

@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cmd_bench import UNIT_WALK, Bench, check
 from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
-                       INV_SHAPE, INV_T, INV_WINDOW, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
+                       INV_SHAPE, INV_T, INV_WINDOW, INV_EXP, EXT_A, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
                        ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd, OP_HOIST, OP_HROT)
@@ -30,13 +30,13 @@ async def start(dut, cfg_sel, seed):
     return bench
 
 
-def basis(set_, log_n, q, p, t=0, addr=None):
+def basis(set_, log_n, q, p, t=0, addr=None, a=0):
     return Cmd(OP_BASIS, set=set_, addr=0x40000 + 0x8000 * set_ if addr is None else addr), \
-        ("ok", log_n, q, p, t)
+        ("ok", log_n, q, p, t, a)
 
 
-def add_basis(bench, set_, log_n, q, p, t=0, outcome=None):
-    cmd, ok = basis(set_, log_n, q, p, t)
+def add_basis(bench, set_, log_n, q, p, t=0, outcome=None, a=0):
+    cmd, ok = basis(set_, log_n, q, p, t, a=a)
     return bench.add(cmd, basis=outcome or ok)
 
 
@@ -1845,3 +1845,243 @@ async def test_queue_bound_key(dut):
 async def test_queue_bound_prng(dut):
     """Seven ksws behind a held key generator fill the conversion queue and never the generator queue."""
     await stream_bound(dut, UNIT_PRNG, SEED + 305)
+
+# -----------------------------------------------------------------------------
+# Extension field and the int forms of modup and tqscale
+# -----------------------------------------------------------------------------
+
+
+def int_shape(cfg):
+    """Q, k and k_a of the set: the layout builds hold 16 limbs and few rows."""
+    return (3, 2, 3) if cfg.rows >= 8192 else (2, 1, 2)
+
+
+def int_program(bench, polys, eval_, tag):
+    """modup int of a loaded handle, tqscale int of the result, a transform and
+    an add of the A handle in place, and a load and store of an A image.
+
+    Regions in limbs: X 0, Y q c, scratch (q + k_a) c; the tqscale result
+    goes to 0 and its scratch follows Y.
+    """
+    cfg = bench.cfg
+    q, _, ka = int_shape(cfg)
+    c = polys
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    y = q * c
+    scratch_row = (q + ka) * c + y
+    scratch = 40 + tag % 8
+    out = []
+    out.append(bench.add(Cmd(OP_LOAD, dst=1, set=0, level=q, polys=c, eval=eval_, dst_row=at(0),
+                             addr=0x100000 + 0x40000 * tag)))
+    out.append(bench.add(Cmd(OP_MODUP, dst=2, src_a=1, dst_row=at(y), scratch=scratch,
+                             scratch_row=at(scratch_row), addr=0x300000 + 0x10000 * tag, int_form=1,
+                             lift_e=16 + 4 * tag % 17)))
+    out.append(bench.add(Cmd(OP_TQSCALE, dst=3, src_a=2, dst_row=at(0), scratch=scratch,
+                             scratch_row=at(scratch_row), addr=0x500000 + 0x10000 * tag, int_form=1, t=257)))
+    out.append(bench.add(Cmd(OP_INTT if eval_ else OP_NTT, dst=2, src_a=2)))
+    out.append(bench.add(Cmd(OP_ADD, dst=2, src_a=2, src_b=2)))
+    out.append(bench.add(Cmd(OP_STORE, src_a=2, addr=0x800000 + 0x40000 * tag)))
+    out.append(bench.add(Cmd(OP_STORE, src_a=3, addr=0xA00000 + 0x40000 * tag)))
+    out.append(bench.add(Cmd(OP_LOAD, dst=4, set=0, level=2, p_present=0, ext_high=1, polys=c, eval=eval_,
+                             dst_row=at(scratch_row), addr=0xC00000 + 0x40000 * tag)))
+    out.append(bench.add(Cmd(OP_STORE, src_a=4, addr=0xE00000 + 0x40000 * tag)))
+    return out, scratch_row + (q + 2 * ka) * c
+
+
+@cocotb.test()
+async def test_int_expansion(dut):
+    """modup int and tqscale int expand into their programs in both domains; A limbs take the A primes."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 200 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.6
+            unit.delay = (1, 12)
+        bench.units[UNIT_BCONV].delay = (5, 40)
+        cfg = bench.cfg
+        q, k, ka = int_shape(cfg)
+        add_basis(bench, 0, 10, q, k, t=257, a=ka)
+        tag = 0
+        skipped = []
+        for polys in (1, 2, 3):
+            for eval_ in (0, 1):
+                need = (q + (q + ka) + (q + 2 * ka)) * polys * cfg.rows_per_limb(10)
+                if need > cfg.rows:
+                    skipped.append((polys, eval_))
+                    continue
+                results, _ = int_program(bench, polys, eval_, tag)
+                tag += 1
+                bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+                check(not bad, f"int program: {bad}")
+        # the A primes follow the P primes in every lane micro-operation
+        primes = sorted({u["prime"] for r in bench.results for unit, u in r.uops if unit == UNIT_LANE})
+        check(q + k + ka - 1 in primes and all(p < q or p >= q + k for p in primes),
+              f"lane primes {primes}, A primes from {q + k}")
+        await bench.run(timeout=150000)
+        bench.finish()
+        dut._log.info("%s: %d commands, %d lane, %d bconv, %d csr micro-operations, %d with waits; "
+                      "shapes (polys, eval) left out for the rows: %s",
+                      cfg.name, len(bench.results), bench.units[UNIT_LANE].accepted,
+                      bench.units[UNIT_BCONV].accepted, bench.units[UNIT_CSR].accepted,
+                      bench.waits_checked, skipped)
+
+
+def int_checks_program(bench):
+    cfg = bench.cfg
+    q, k, ka = int_shape(cfg)
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    top = cfg.rows
+    add_basis(bench, 0, 10, q, k, t=257, a=ka)
+    add_basis(bench, 1, 10, q, k, t=257, a=0)
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE):
+        result = bench.add(c)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
+              f"{result.detail}, wanted {status}/{detail}")
+        return result
+
+    def load(dst, row, level=q, ext=0, polys=1, set_=0, eval_=0, addr=None, status=ST_OK, detail=INV_NONE):
+        return cmd(Cmd(OP_LOAD, dst=dst, set=set_, level=level, p_present=ext & 1, ext_high=ext >> 1,
+                       polys=polys, eval=eval_, dst_row=row,
+                       addr=0x10000 * (dst + 1) if addr is None else addr), status, detail)
+
+    # load: ext 3 and A without an auxiliary base after LEVEL, before ALIGN
+    load(20, at(0), ext=3, status=ST_INVALID, detail=INV_SHAPE)
+    load(20, at(0), ext=3, addr=0x1008, status=ST_INVALID, detail=INV_SHAPE)
+    load(20, at(0), ext=3, level=0, status=ST_INVALID, detail=INV_LEVEL)
+    load(20, at(0), ext=2, set_=1, status=ST_INVALID, detail=INV_SHAPE)
+    load(20, at(0), ext=2, addr=0x1008, status=ST_INVALID, detail=INV_ALIGN)
+    load(20, top - at(q + ka) + 1, ext=2, status=ST_INVALID, detail=INV_REGION)
+
+    # handles: 0 none, 1 P, 2 A, 3 A level 1, 4 none on set 1, 5 A evaluation domain
+    rows_a = q + ka
+    load(0, at(0))
+    load(1, at(q), ext=1)
+    load(2, at(2 * q + k), ext=2)
+    load(3, at(2 * q + k + rows_a), ext=2, level=1)
+    load(4, at(3 * q + k + rows_a + ka), set_=1)
+    load(5, at(4 * q + k + rows_a + ka), ext=2, eval_=1)
+    free = 5 * q + k + 2 * rows_a + ka
+
+    # the int flag on any other opcode
+    for opcode in (OP_LOAD, OP_STORE, OP_NTT, OP_ADD, OP_MODDOWN, OP_RESCALE, OP_KSW, OP_AUTO, OP_FENCE,
+                   OP_HOIST, OP_HROT, OP_BASIS):
+        cmd(Cmd(opcode, dst=21, src_a=0, src_b=0, dst_row=at(free), int_form=1), detail=INV_OPCODE)
+
+    # modup int: HANDLE, SHAPE, EXP, ALIGN, REGION, OVERLAP
+    modup = lambda **f: Cmd(OP_MODUP, **{**dict(dst=21, src_a=0, dst_row=at(free), scratch=22,
+                                                 scratch_row=at(free + 2 * rows_a), addr=0x40000,
+                                                 int_form=1, lift_e=20), **f})
+    cmd(modup(src_a=30), detail=INV_HANDLE)
+    cmd(modup(src_a=1, lift_e=0), detail=INV_SHAPE)
+    cmd(modup(src_a=2, lift_e=0), detail=INV_SHAPE)
+    cmd(modup(src_a=4, lift_e=0), detail=INV_SHAPE)
+    for e in (0, 15, 33, 63):
+        cmd(modup(lift_e=e, addr=0x40008), detail=INV_EXP)
+    cmd(modup(addr=0x40008), detail=INV_ALIGN)
+    cmd(modup(dst_row=top - at(rows_a) + 1), detail=INV_REGION)
+    cmd(modup(dst_row=at(1)), detail=INV_OVERLAP)
+    # the HPS form of the same command still wants P
+    cmd(Cmd(OP_MODUP, dst=21, src_a=2, dst_row=at(free), addr=0x40000), detail=INV_SHAPE)
+    for e in (16, 32):
+        cmd(modup(lift_e=e), ST_OK)
+    # dst has extension A and level l: tqscale int takes it, moddown does not
+    cmd(Cmd(OP_MODDOWN, dst=23, src_a=21, dst_row=at(free + rows_a)), detail=INV_SHAPE)
+
+    # tqscale int: HANDLE, T, SHAPE, LEVEL, ALIGN, REGION, OVERLAP
+    tq = lambda **f: Cmd(OP_TQSCALE, **{**dict(dst=23, src_a=2, dst_row=at(free + rows_a), scratch=24,
+                                               scratch_row=at(free + rows_a + q), addr=0x80000,
+                                               int_form=1, t=257), **f})
+    cmd(tq(src_a=31), detail=INV_HANDLE)
+    cmd(tq(t=256, src_a=1), detail=INV_T)
+    cmd(tq(src_a=1), detail=INV_SHAPE)
+    cmd(tq(src_a=0), detail=INV_SHAPE)
+    cmd(tq(src_a=3, addr=0x80008), detail=INV_LEVEL)
+    cmd(tq(addr=0x80008), detail=INV_ALIGN)
+    cmd(tq(scratch_row=top - at(ka) + 1), detail=INV_REGION)
+    cmd(tq(src_a=5, scratch_row=top - at(q + 2 * ka) + 1), detail=INV_REGION)
+    cmd(tq(scratch_row=at(2 * q + k + 1)), detail=INV_OVERLAP)
+    cmd(tq(scratch=2), detail=INV_OVERLAP)
+    cmd(tq(scratch=23), detail=INV_OVERLAP)
+    cmd(Cmd(OP_TQSCALE, dst=23, src_a=2, dst_row=at(free + rows_a), scratch=24,
+            scratch_row=at(free + rows_a + q), t=257), detail=INV_SHAPE)
+    cmd(tq(), ST_OK)
+    cmd(Cmd(OP_STORE, src_a=24, addr=0x200000), detail=INV_HANDLE)
+    # the result has extension none at level Q: it adds to a loaded handle
+    cmd(Cmd(OP_ADD, dst=25, src_a=23, src_b=0, create=1, dst_row=at(free + 2 * rows_a)), ST_OK)
+
+    # A is taken by no other conversion and by no key switch
+    cmd(Cmd(OP_MODDOWN, dst=26, src_a=2, dst_row=at(free)), detail=INV_SHAPE)
+    if cfg.has_rescale:
+        cmd(Cmd(OP_RESCALE, dst=26, src_a=2, dst_row=at(free)), detail=INV_SHAPE)
+    cmd(Cmd(OP_TQSCALE, dst=26, src_a=2, dst_row=at(free), t=257), detail=INV_SHAPE)
+    cmd(Cmd(OP_KSW, dst=26, src_a=2, dst_row=at(free), group=1, window=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_AUTO, dst=26, src_a=2, dst_row=at(free), group=1, window=1, k=3), detail=INV_SHAPE)
+    cmd(Cmd(OP_HOIST, dst=26, src_a=2, dst_row=at(free), dnum=1), detail=INV_SHAPE)
+    cmd(Cmd(OP_HROT, dst=26, src_a=2, src_b=0, dst_row=at(free), group=1, window=1, k=3), detail=INV_SHAPE)
+
+    # element-wise operands and destinations match in extension
+    cmd(Cmd(OP_ADD, dst=26, src_a=2, src_b=0, create=1, dst_row=at(free)), detail=INV_SHAPE)
+    cmd(Cmd(OP_SUB, dst=26, src_a=1, src_b=2, create=1, dst_row=at(free)), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=0, src_a=2, src_b=2), detail=INV_SHAPE)
+    cmd(Cmd(OP_ADD, dst=26, src_a=2, src_b=2, create=1, dst_row=at(free)), ST_OK)
+    cmd(Cmd(OP_SUB, dst=26, src_a=26, src_b=2), ST_OK)
+    # transforms: create keeps A, an existing dst must match
+    cmd(Cmd(OP_NTT, dst=27, src_a=2, create=1, dst_row=at(free + rows_a)), ST_OK)
+    cmd(Cmd(OP_INTT, dst=1, src_a=27), detail=INV_SHAPE)
+    cmd(Cmd(OP_MUL, dst=28, src_a=27, src_b=5, create=1, dst_row=at(0)), ST_OK)
+    cmd(Cmd(OP_INTT, dst=26, src_a=27), ST_OK)
+    # an invalid int command poisons a resident destination
+    cmd(modup(dst=26, src_a=2), detail=INV_SHAPE)
+    cmd(Cmd(OP_STORE, src_a=26, addr=0x200000), ST_POISONED)
+    cmd(Cmd(OP_STORE, src_a=21, addr=0x200000), ST_OK)
+
+
+@cocotb.test()
+async def test_int_checks(dut):
+    """Extension and int-form checks of every command class, in order, with their detail bytes."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 210 + cfg_sel)
+        int_checks_program(bench)
+        await bench.run(timeout=80000)
+        bench.finish()
+
+
+@cocotb.test()
+async def test_int_errors(dut):
+    """Table read, conversion and lane errors of the int forms poison their destination."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 220 + cfg_sel)
+        for unit in bench.units.values():
+            unit.delay = (4, 20)
+            unit.ready_prob = 0.3
+        cfg = bench.cfg
+        q, k, ka = int_shape(cfg)
+        at = lambda limbs: limbs * cfg.rows_per_limb(10)
+        add_basis(bench, 0, 10, q, k, t=257, a=ka)
+        results = []
+        bench.add(Cmd(OP_LOAD, dst=0, set=0, level=q, polys=1, eval=1, dst_row=at(0), addr=0x10000))
+        results.append(bench.add(Cmd(OP_MODUP, dst=1, src_a=0, dst_row=at(q), scratch=20, scratch_row=at(3 * q + ka),
+                                     addr=0x40000, int_form=1, lift_e=24), error=(0, ERR_MEM)))
+        results.append(bench.add(Cmd(OP_STORE, src_a=1, addr=0x50000)))
+        results.append(bench.add(Cmd(OP_MODUP, dst=1, src_a=0, dst_row=at(q), scratch=20, scratch_row=at(3 * q + ka),
+                                     addr=0x40000, int_form=1, lift_e=24)))
+        results.append(bench.add(Cmd(OP_TQSCALE, dst=2, src_a=1, dst_row=at(2 * q + ka), scratch=21,
+                                     scratch_row=at(3 * q + ka), addr=0x60000, int_form=1, t=257),
+                                 error=(1, ERR_MEM)))
+        results.append(bench.add(Cmd(OP_TQSCALE, dst=2, src_a=1, dst_row=at(2 * q + ka), scratch=21,
+                                     scratch_row=at(3 * q + ka), addr=0x60000, int_form=1, t=257),
+                                 error=(3 + q + ka, ERR_ECC)))
+        results.append(bench.add(Cmd(OP_STORE, src_a=2, addr=0x50000)))
+        want = [ST_MEM_ERROR, ST_POISONED, ST_OK, ST_MEM_ERROR, ST_ECC_ERROR, ST_POISONED]
+        got = [r.status for r in results]
+        check(got == want, f"int error program statuses {got}, wanted {want}")
+        units = [results[i].uops[results[i].error[0]][0] for i in (0, 3, 4)]
+        check(units == [UNIT_CSR, UNIT_CSR, UNIT_BCONV], f"errors planned on units {units}")
+        await bench.run(timeout=100000)
+        bench.finish()
