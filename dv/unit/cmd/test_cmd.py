@@ -539,8 +539,8 @@ class Generator:
 
         if not resident or choice < 0.03:
             s = rng.randrange(3)
-            log_n, q, p = self.params[s]
-            outcome = rng.choice([("ok", log_n, q, p, rng.choice([0, 257, 65537]))] * 6 + [("bad",), ("mem",)])
+            log_n, q, p, a = (self.params[s] + (0,))[:4]
+            outcome = rng.choice([("ok", log_n, q, p, rng.choice([0, 257, 65537]), a)] * 6 + [("bad",), ("mem",)])
             cmd = Cmd(OP_BASIS, set=s, addr=0x40000 + 0x8000 * s + (8 if rng.random() < 0.05 else 0))
             return self.bench.add(cmd, basis=outcome)
         if choice < 0.05:
@@ -551,11 +551,15 @@ class Generator:
             s = rng.choice(resident) if rng.random() < 0.95 else rng.randrange(8)
             info = m.sets[s]
             level = rng.randint(1, max(1, info.q_count)) if rng.random() < 0.95 else rng.choice([0, info.q_count + 1])
-            p = rng.randrange(2)
+            ext = rng.randrange(2)
+            if info.a_count and rng.random() < 0.3:
+                ext = 2
+            if rng.random() < 0.02:
+                ext = rng.choice([2, 3])
             polys = rng.randint(1, 3) if rng.random() < 0.97 else 0
-            region = polys * (level + (info.p_count if p else 0)) * cfg.rows_per_limb(max(info.log_n, 10))
-            cmd = Cmd(OP_LOAD, dst=self.handle_id(), set=s, level=level, p_present=p, polys=polys,
-                      eval=rng.randrange(2), dst_row=self.row(region), addr=self.addr())
+            region = polys * (level + m.ext_limbs(ext, info)) * cfg.rows_per_limb(max(info.log_n, 10))
+            cmd = Cmd(OP_LOAD, dst=self.handle_id(), set=s, level=level, p_present=ext & 1, ext_high=ext >> 1,
+                      polys=polys, eval=rng.randrange(2), dst_row=self.row(region), addr=self.addr())
             return self.bench.add(cmd, error=error)
         if choice < 0.35:
             src = rng.choice(live) if rng.random() < 0.95 else self.handle_id()
@@ -646,24 +650,31 @@ class Generator:
         src = rng.choice(live)
         h = m.handles[src]
         info = m.sets[h.set]
-        fitting = []
-        if h.p_present:
-            fitting.append(OP_MODDOWN)
+        fitting = []                # (opcode, int form)
+        if h.ext == EXT_A:
             if h.level == info.q_count:
-                fitting.append(OP_TQSCALE)
+                fitting.append((OP_TQSCALE, 1))
+        elif h.p_present:
+            fitting.append((OP_MODDOWN, 0))
+            if h.level == info.q_count:
+                fitting.append((OP_TQSCALE, 0))
         else:
             if info.p_count:
-                fitting.append(OP_MODUP)
+                fitting.append((OP_MODUP, 0))
+            if info.a_count:
+                fitting.append((OP_MODUP, 1))
             if h.level >= 2:
-                fitting.append(OP_RESCALE)
+                fitting.append((OP_RESCALE, 0))
         if not fitting or rng.random() < 0.1:
-            fitting = [OP_MODUP, OP_MODDOWN, OP_RESCALE, OP_TQSCALE]
-        op = rng.choice(fitting)
+            fitting = [(op, 0) for op in (OP_MODUP, OP_MODDOWN, OP_RESCALE, OP_TQSCALE)]
+            fitting += [(OP_MODUP, 1), (OP_TQSCALE, 1), (OP_MODDOWN, 1)]
+        op, int_form = rng.choice(fitting)
         limb = cfg.limb_rows(info.log_n)
         cmd = Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(),
-                  t=info.t if rng.random() < 0.95 else rng.getrandbits(17), addr=self.addr())
-        level, p_flag = m.result_shape(op, h, info)
-        cmd.dst_row = self.row(h.polys * (level + (info.p_count if p_flag else 0)) * limb)
+                  t=info.t if rng.random() < 0.95 else rng.getrandbits(17), addr=self.addr(),
+                  int_form=int_form, lift_e=rng.randint(16, 32) if rng.random() < 0.95 else rng.choice([15, 33]))
+        level, ext = m.result_shape(cmd, h, info)
+        cmd.dst_row = self.row(h.polys * (level + m.ext_limbs(ext, info)) * limb)
         cmd.scratch_row = self.row(h.polys * max(1, m.scratch_limbs(cmd, h)) * limb)
         return self.bench.add(cmd, error=error)
 
@@ -695,8 +706,9 @@ async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, ke
         log_n = rng.randint(10, min(cfg.log_n_max, 11 + s))
         q = rng.randint(1, min(4, cfg.limbs_max - 2))
         p = rng.randint(0, 2)
-        gen.params[s] = (log_n, q, p)
-        add_basis(bench, s, log_n, q, p, t=rng.choice([257, 65537]))
+        a = rng.choice([0, 2, 3])
+        gen.params[s] = (log_n, q, p, a)
+        add_basis(bench, s, log_n, q, p, t=rng.choice([257, 65537]), a=a)
     while len(bench.results) < count:
         gen.next()
     await bench.run(timeout=400 * count)
@@ -722,13 +734,16 @@ async def test_random(dut):
 async def test_random_converts(dut):
     """Random streams with many basis conversions mixed into the other commands."""
     clock(dut)
-    ran = waits = skipped = 0
+    ran = ran_int = waits = skipped = 0
     for index, cfg_sel in enumerate(ALL):
         bench = await random_run(dut, cfg_sel, SEED * 100 + 70 + index, 150, converts=0.35)
         ran += sum(1 for r in bench.results if r.cmd.opcode in CONVERT_OPS and r.status == ST_OK)
+        ran_int += sum(1 for r in bench.results
+                       if r.cmd.opcode in CONVERT_OPS and r.cmd.int_form and r.status == ST_OK)
         waits += bench.waits_checked
         skipped += bench.skipped
-    dut._log.info("%d conversions ran clean, %d micro-operations with waits, %d skipped", ran, waits, skipped)
+    dut._log.info("%d conversions ran clean (%d int forms), %d micro-operations with waits, %d skipped",
+                  ran, ran_int, waits, skipped)
     check(ran > 0 and waits > 0 and skipped > 0, "conversions, waits or skipped micro-operations missing")
 
 
