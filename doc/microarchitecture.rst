@@ -73,6 +73,16 @@ after it is taken.
 Stage B is split in two modules. ``rp_cmd_check`` runs the checks, and ``rp_cmd_compose`` builds the footprint,
 the job, the retirement record and the handle-table update from the same geometry.
 
+Every entry of the handle table holds the extension of its handle (``rp_ext_e``: none, P or A) in place of a P
+flag. A load takes it from descriptor bits 61 and 57. Stage A sizes a handle at l, l + k or l + k_a limbs, with
+k_a the a_count of the set information, and computes the prime index of the first extension limb (Q for P,
+Q + k for A). The transform and element-wise jobs carry that index as ``ext_prime``, and their walker moves to it
+after limb l - 1, so the A limbs of a handle are transformed and multiplied with the auxiliary primes.
+The int bit (descriptor bit 62) is decoded as a class flag of its own. On any opcode other than modup and
+tqscale it fails the command with OPCODE ahead of every class check. The int forms of modup and tqscale run the
+checks of the HPS forms with k_a in place of k, and modup int checks e (descriptor word 3, bits 23:16) after
+its SHAPE check (EXP).
+
 The handle table (``rp_cmd_handles``) holds one entry per handle, kept in a RAM with one copy per read port,
 and the residency and poison bits in registers. The entry of a raised handle, which a hoist creates, is given in
 the following table.
@@ -82,7 +92,7 @@ Field        Raised handle
 ============ ===============================================================================================
 raised       1
 set, level   set and level of the hoist's src_a
-p_present    1, so that one digit has l + k limbs
+ext          P, so that one digit has l + k limbs
 eval         1
 polys        1, so that the one poison bit of the raised handle is bit 0
 base         dst_row of the hoist
@@ -177,15 +187,16 @@ its walker reads.
 ``rp_cmd_expand`` takes the other jobs in issue order, so that every micro-operation of a command is pushed
 before any of the next, except for a basis behind a key switch (section `Key switching program`_). Limb-wise
 commands (load, store, transforms, element-wise commands and basis) are walked over polynomials and limbs, one
-micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis conversions run in
-``rp_cmd_program``, which first multiplies l k (modup, table words) or m (m - 1) (rescale, constant row) one
-multiplier bit per cycle and then walks a fixed list of steps from the package ``rp_cmd_step_pkg``. Each step
-emits one kind of micro-operation for every limb of a polynomial.
-A group of one or two steps is repeated for each polynomial, and the conversion programs need at most six steps.
+micro-operation per cycle. Key switching runs in ``rp_cmd_ksw`` (section `Key switching program`_). The four basis
+conversions and the int forms of modup and tqscale run in ``rp_cmd_program``, which first multiplies l k (modup,
+table words), l k_a (the int forms, table words) or m (m - 1) (rescale, constant row) one multiplier bit per
+cycle and then walks a fixed list of steps from the package ``rp_cmd_step_pkg``. Each step emits one kind of
+micro-operation for every limb of a polynomial.
+A group of one or two steps is repeated for each polynomial, and the conversion programs need at most eight steps.
 
 The steps of each program are listed in the following table, in emission order. c is the polynomial count, l the
-level, k the set's P primes, Q its Q primes and m = l - 1. A step in brackets with the next one forms a group,
-which runs for polynomial 0, then polynomial 1, and so on.
+level, k the set's P primes, k_a its auxiliary primes, Q its Q primes and m = l - 1. A step in brackets with the
+next one forms a group, which runs for polynomial 0, then polynomial 1, and so on.
 
 =========================== =======================================================================================
 Command and domain          Steps (unit, operation, micro-operations per polynomial)
@@ -199,11 +210,45 @@ rescale, evaluation         lane INTT (1), bconv LIFT (1), [lane NTT (m), lane S
 rescale, coefficient        bconv LIFT (1), lane SMUL (m)
 tqscale, evaluation         lane INTT (Q + k), [bconv TQ (1), bconv EXT_PQ (1)], lane NTT (Q)
 tqscale, coefficient        [bconv TQ (1), bconv EXT_PQ (1)]
+modup int, evaluation       csr CSR_CONV (once), bconv NOP (once), lane INTT (l), lane COPY (l), bconv ILIFT (1),
+                            lane NTT (k_a)
+modup int, coefficient      csr CSR_CONV (once), bconv NOP (once), lane COPY (l), bconv ILIFT (1)
+tqscale int, evaluation     csr CSR_CONV slot 0 (once), csr CSR_CONV slot 1 (once), bconv NOP (once),
+                            [lane INTT (Q), lane INTT (k_a)], [bconv IFLOOR (1), bconv ISK (1)], lane NTT (Q)
+tqscale int, coefficient    csr CSR_CONV slot 0 (once), csr CSR_CONV slot 1 (once), bconv NOP (once),
+                            [bconv IFLOOR (1), bconv ISK (1)]
 =========================== =======================================================================================
 
 Each SMUL reads its multiplier from the parameter-set table (``lookup`` set, ``constant`` holding the word index
 TBL_MD_PINV + i for moddown and TBL_RS_QINV + m (m - 1) / 2 + i for rescale). The csr micro-operation of modup
 reads 256 + l k words of the conversion table.
+
+The table reads of the int forms are given in the following table. Every one goes to the table reserve of the
+key port, as the read of modup does.
+
+=========================== ====== ============== ====================
+Program                     Slot   Address        Words
+=========================== ====== ============== ====================
+modup int                   0      addr           256 + (k_a + 1) l
+tqscale int, fast floor     0      addr           256 + k_a Q
+tqscale int, SK             1      addr + 16,384  256 + (Q + 1)(k_a - 1)
+=========================== ====== ============== ====================
+
+The INTT of the A limbs in tqscale int is a step of its own because the A primes do not follow the Q primes
+(the P primes lie between them). Its prime starts at Q + k, as does that of the NTT of the A limbs in modup int.
+The conversion micro-operations of both forms carry the set's a_count, and ILIFT carries e as lift_e. The
+scratch rows of each polynomial p are used as in the following table, in limbs from scratch_row, where s is the
+polynomial's scratch span (l limbs for modup int, Q + 2 k_a or k_a for tqscale int).
+
+=========================== ========================================================================================
+Program and domain          Scratch limbs from scratch_row + p s
+=========================== ========================================================================================
+modup int, evaluation       0 to l - 1: INTT of the Q limbs, the ILIFT sources
+modup int, coefficient      none (the ILIFT reads the source handle)
+tqscale int, evaluation     0 to Q + k_a - 1: INTT of the input, Q on the IFLOOR aux rows; Q + k_a to Q + 2 k_a - 1:
+                            IFLOOR targets, ISK sources from Q + k_a and its m_sk aux row at Q + 2 k_a - 1
+tqscale int, coefficient    0 to k_a - 1: IFLOOR targets, ISK sources from 0 and its m_sk aux row at k_a - 1
+=========================== ========================================================================================
 
 Waits
 -----
@@ -235,6 +280,13 @@ rescale, coefficient        lane SMUL                 bconv >= p + 1         the
 tqscale, evaluation         bconv TQ                  lane >= (p + 1)(Q + k) the one
 tqscale                     bconv EXT_PQ              bconv >= 2 p + 1       the one
 tqscale, evaluation         lane NTT                  bconv >= 2 p + 2       the first
+modup int                   bconv NOP                 csr >= 1               the one
+modup int, evaluation       bconv ILIFT               lane >= (p + 1) l      the one
+modup int, evaluation       lane NTT                  bconv >= p + 2         every one
+tqscale int                 bconv NOP                 csr >= 2               the one
+tqscale int, evaluation     bconv IFLOOR              lane >= (p + 1)(Q+k_a) the one
+tqscale int                 bconv ISK                 bconv >= 2 p + 2       the one
+tqscale int, evaluation     lane NTT                  bconv >= 2 p + 3       the first
 =========================== ========================= ====================== =============================
 
 Queues
