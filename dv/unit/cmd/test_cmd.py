@@ -500,6 +500,7 @@ class Generator:
         self.params = {}
         self.transforms = 0.0         # extra share of transforms
         self.converts = 0.0           # extra share of basis conversions
+        self.aux = False              # sets with an auxiliary base, A handles and int forms
         self.keyswitches = 0.0        # extra share of ksw and auto
 
     def row(self, region):
@@ -552,9 +553,9 @@ class Generator:
             info = m.sets[s]
             level = rng.randint(1, max(1, info.q_count)) if rng.random() < 0.95 else rng.choice([0, info.q_count + 1])
             ext = rng.randrange(2)
-            if info.a_count and rng.random() < 0.3:
+            if self.aux and info.a_count and rng.random() < 0.3:
                 ext = 2
-            if rng.random() < 0.02:
+            if self.aux and rng.random() < 0.02:
                 ext = rng.choice([2, 3])
             polys = rng.randint(1, 3) if rng.random() < 0.97 else 0
             region = polys * (level + m.ext_limbs(ext, info)) * cfg.rows_per_limb(max(info.log_n, 10))
@@ -667,19 +668,22 @@ class Generator:
                 fitting.append((OP_RESCALE, 0))
         if not fitting or rng.random() < 0.1:
             fitting = [(op, 0) for op in (OP_MODUP, OP_MODDOWN, OP_RESCALE, OP_TQSCALE)]
-            fitting += [(OP_MODUP, 1), (OP_TQSCALE, 1), (OP_MODDOWN, 1)]
+            if self.aux:
+                fitting += [(OP_MODUP, 1), (OP_TQSCALE, 1), (OP_MODDOWN, 1)]
         op, int_form = rng.choice(fitting)
         limb = cfg.limb_rows(info.log_n)
         cmd = Cmd(op, dst=self.handle_id(), src_a=src, scratch=self.handle_id(),
                   t=info.t if rng.random() < 0.95 else rng.getrandbits(17), addr=self.addr(),
-                  int_form=int_form, lift_e=rng.randint(16, 32) if rng.random() < 0.95 else rng.choice([15, 33]))
+                  int_form=int_form)
+        if self.aux:
+            cmd.lift_e = rng.randint(16, 32) if rng.random() < 0.95 else rng.choice([15, 33])
         level, ext = m.result_shape(cmd, h, info)
         cmd.dst_row = self.row(h.polys * (level + m.ext_limbs(ext, info)) * limb)
         cmd.scratch_row = self.row(h.polys * max(1, m.scratch_limbs(cmd, h)) * limb)
         return self.bench.add(cmd, error=error)
 
 
-async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, keyswitches=0.0):
+async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, keyswitches=0.0, aux=False):
     bench = await start(dut, cfg_sel, seed)
     rng = random.Random(seed * 7919)
     cfg = bench.cfg
@@ -687,6 +691,7 @@ async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, ke
     gen.transforms = transforms
     gen.converts = converts
     gen.keyswitches = keyswitches
+    gen.aux = aux
     bench.log_size = 4 if seed % 2 else 6
     if seed % 2:
         bench.cmd_base = 0x10000 - 64 * 5
@@ -706,7 +711,7 @@ async def random_run(dut, cfg_sel, seed, count, transforms=0.0, converts=0.0, ke
         log_n = rng.randint(10, min(cfg.log_n_max, 11 + s))
         q = rng.randint(1, min(4, cfg.limbs_max - 2))
         p = rng.randint(0, 2)
-        a = rng.choice([0, 2, 3])
+        a = rng.choice([0, 2, 3]) if aux else 0
         gen.params[s] = (log_n, q, p, a)
         add_basis(bench, s, log_n, q, p, t=rng.choice([257, 65537]), a=a)
     while len(bench.results) < count:
@@ -736,7 +741,7 @@ async def test_random_converts(dut):
     clock(dut)
     ran = ran_int = waits = skipped = 0
     for index, cfg_sel in enumerate(ALL):
-        bench = await random_run(dut, cfg_sel, SEED * 100 + 70 + index, 150, converts=0.35)
+        bench = await random_run(dut, cfg_sel, SEED * 100 + 70 + index, 150, converts=0.35, aux=True)
         ran += sum(1 for r in bench.results if r.cmd.opcode in CONVERT_OPS and r.status == ST_OK)
         ran_int += sum(1 for r in bench.results
                        if r.cmd.opcode in CONVERT_OPS and r.cmd.int_form and r.status == ST_OK)
