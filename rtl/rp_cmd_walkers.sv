@@ -137,21 +137,21 @@ module rp_cmd_walkers
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    lane_push          = '0;
-    lane_push.ctx      = job_i.ctx;
-    lane_push.unit     = job_i.unit;
-    lane_push.op       = job_i.op;
-    lane_push.set      = job_i.set;
-    lane_push.log_n    = job_i.log_n;
-    lane_push.polys    = job_i.polys;
-    lane_push.limbs    = job_i.limbs;
-    lane_push.level    = job_i.level;
+    lane_push           = '0;
+    lane_push.ctx       = job_i.ctx;
+    lane_push.unit      = job_i.unit;
+    lane_push.op        = job_i.op;
+    lane_push.set       = job_i.set;
+    lane_push.log_n     = job_i.log_n;
+    lane_push.polys     = job_i.polys;
+    lane_push.limbs     = job_i.limbs;
+    lane_push.level     = job_i.level;
     lane_push.ext_prime = job_i.ext_prime;
-    lane_push.row_step = job_i.row_step;
-    lane_push.origin   = job_i.origin;
-    lane_push.stride   = job_i.stride;
-    lane_push.use_b    = job_i.use_b;
-    lane_push.use_c    = job_i.use_c;
+    lane_push.row_step  = job_i.row_step;
+    lane_push.origin    = job_i.origin;
+    lane_push.stride    = job_i.stride;
+    lane_push.use_b     = job_i.use_b;
+    lane_push.use_c     = job_i.use_c;
   end
 
   rp_cmd_fifo #(
@@ -173,21 +173,21 @@ module rp_cmd_walkers
 
   // fields the queue does not keep are zero
   always_comb begin
-    lane_job          = '0;
-    lane_job.ctx      = lane_head.ctx;
-    lane_job.unit     = lane_head.unit;
-    lane_job.op       = lane_head.op;
-    lane_job.set      = lane_head.set;
-    lane_job.log_n    = lane_head.log_n;
-    lane_job.polys    = lane_head.polys;
-    lane_job.limbs    = lane_head.limbs;
-    lane_job.level    = lane_head.level;
+    lane_job           = '0;
+    lane_job.ctx       = lane_head.ctx;
+    lane_job.unit      = lane_head.unit;
+    lane_job.op        = lane_head.op;
+    lane_job.set       = lane_head.set;
+    lane_job.log_n     = lane_head.log_n;
+    lane_job.polys     = lane_head.polys;
+    lane_job.limbs     = lane_head.limbs;
+    lane_job.level     = lane_head.level;
     lane_job.ext_prime = lane_head.ext_prime;
-    lane_job.row_step = lane_head.row_step;
-    lane_job.origin   = lane_head.origin;
-    lane_job.stride   = lane_head.stride;
-    lane_job.use_b    = lane_head.use_b;
-    lane_job.use_c    = lane_head.use_c;
+    lane_job.row_step  = lane_head.row_step;
+    lane_job.origin    = lane_head.origin;
+    lane_job.stride    = lane_head.stride;
+    lane_job.use_b     = lane_head.use_b;
+    lane_job.use_c     = lane_head.use_c;
   end
 
   always_comb begin
