@@ -409,6 +409,9 @@ module rp_cmd_check
   ) |-> $onehot0(
       class_of
   ));
+  exp_of_modup_int :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!$isunknown(kind_i) && reason_o == INV_EXP) |-> (kind_i.modup && kind_i.integer_form));
   reason_when_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       kind_i

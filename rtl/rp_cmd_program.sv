@@ -368,6 +368,16 @@ module rp_cmd_program
   limbs_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == PROG_RUN) |-> (count_q != '0 && limb_q < count_q));
+  // k_a = 1 is refused by basis and k_a = 0 by the checks
+  integer_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (start_i && job_i.prog inside {PROG_IMODUP, PROG_ITQSCALE}) |-> (job_i.a_count >= LW'(2)));
+  integer_scale_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (start_i && job_i.prog == PROG_ITQSCALE) |-> (job_i.level == job_i.q_count));
+  second_table_of_tqscale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PROG_RUN && step_q.table_sk) |-> (job_q.prog == PROG_ITQSCALE && step_q.unit == UNIT_CSR));
   short_multiply :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == PROG_MULTIPLY) |-> ##[0:LW] (state_q != PROG_MULTIPLY));
