@@ -44,6 +44,8 @@ FIELDS = {
     "p_present":   (0, 57, 1),
     "polys":       (0, 58, 2),
     "create":      (0, 60, 1),
+    "ext_high":    (0, 61, 1),
+    "int_form":    (0, 62, 1),
     "dst_row":     (1, 0,  16),
     "scratch_row": (1, 16, 16),
     "sel_d":       (1, 32, 2),
@@ -53,6 +55,7 @@ FIELDS = {
     "addr":        (2, 0,  64),
     "group":       (3, 0,  8),
     "window":      (3, 8,  8),
+    "lift_e":      (3, 16, 8),
     "k":           (3, 32, 32),
     "t":           (4, 0,  64),
 }
@@ -68,6 +71,8 @@ ALIASES = {
     "a":       "src_a",
     "b":       "src_b",
     "p":       "p_present",
+    "e":       "lift_e",
+    "int":     "int_form",
 }
 
 BINARY = ("add", "sub", "mul", "mac")
@@ -154,6 +159,11 @@ def assemble(line):
             fields["eval"] = int(token == "eval")
         elif token == "p":
             fields["p_present"] = 1
+        elif token == "aux":
+            fields["ext_high"] = 1
+            fields["p_present"] = 0
+        elif token == "int":
+            fields["int_form"] = 1
         elif token == "create":
             fields["create"] = 1
         else:
@@ -228,6 +238,14 @@ def _h(number, select=0):
 def disassemble(data):
     """Readable text of a descriptor (bytes or field dictionary)."""
     fields = decode(data) if isinstance(data, (bytes, bytearray)) else dict(decode(encode(data)))
+    text = _text(fields)
+    # the int flag of any other opcode is shown, because it makes the command INVALID
+    if fields["int_form"] and fields["opcode"] in NAMES and not text.endswith(" int") and " int " not in text:
+        text += " int"
+    return text
+
+
+def _text(fields):
     opcode = fields["opcode"]
     name = NAMES.get(opcode)
     if name is None:
@@ -237,9 +255,14 @@ def disassemble(data):
     if name == "load":
         text = (f"load {_h(fields['dst'])} 0x{fields['addr']:x} set={fields['set']} "
                 f"level={fields['level']} {'eval' if fields['eval'] else 'coef'} polys={fields['polys']}")
-        if fields["p_present"]:
+        if fields["p_present"] and fields["ext_high"]:
+            text += " p_present=1 ext_high=1"
+        elif fields["p_present"]:
             text += " p"
-        return text + f" row={fields['dst_row']}"
+        elif fields["ext_high"]:
+            text += " aux"
+        text += f" row={fields['dst_row']}"
+        return text + (" int" if fields["int_form"] else "")
     if name == "store":
         return f"store {_h(fields['src_a'])} 0x{fields['addr']:x}"
     if name == "fence":
@@ -255,8 +278,12 @@ def disassemble(data):
         text = f"{name} {_h(fields['dst'], fields['sel_d'])} {_h(fields['src_a'], fields['sel_a'])}"
     if fields["create"] or name in SCALE + ("hoist",):
         text += f" row={fields['dst_row']}"
-    if name == "modup":
+    if name == "modup" or (name == "tqscale" and fields["int_form"]):
         text += f" tbl=0x{fields['addr']:x}"
+    if fields["int_form"]:
+        text += " int"
+        if name == "modup":
+            text += f" e={fields['lift_e']}"
     if name == "hoist":
         text += f" key=0x{fields['addr']:x} dnum={fields['dnum']}"
     if name in ("ksw", "auto"):

@@ -9,7 +9,8 @@ from fractions import Fraction
 import numpy as np
 
 import rp_asm
-from rp_tables import (CONV_CORR, CONV_MAC, CONV_YINV, TBL_HEADER, TBL_MD_CORR, TBL_MD_MAC, TBL_MD_PINV,
+import rp_behz
+from rp_tables import (CONV_CORR, CONV_MAC, CONV_SK_BYTE, CONV_YINV, TBL_HEADER, TBL_MD_CORR, TBL_MD_MAC, TBL_MD_PINV,
                        TBL_MD_YINV, TBL_PRIME, TBL_R2, TBL_RECIP, TBL_RS_QINV, TBL_SEED, TBL_T,
                        TBL_TQ_LAMBDA, TBL_TQ_OMEGA, TBL_TQ_THETA, TBL_WORDS, bit_reverse, product)
 
@@ -73,9 +74,15 @@ OK, INVALID, MEM_ERROR, ECC_ERROR, POISONED, UNSUPPORTED = range(6)
 STATUS_NAMES = ["OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED", "UNSUPPORTED"]
 
 (INV_NONE, INV_OPCODE, INV_HANDLE, INV_SET, INV_LEVEL, INV_REGION, INV_DOMAIN, INV_SHAPE, INV_DNUM,
- INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP) = range(15)
+ INV_T, INV_BUILD, INV_ALIGN, INV_WINDOW, INV_AUTO_K, INV_OVERLAP, INV_EXP) = range(16)
 DETAIL_NAMES = ["", "OPCODE", "HANDLE", "SET", "LEVEL", "REGION", "DOMAIN", "SHAPE", "DNUM", "T",
-                "BUILD", "ALIGN", "WINDOW", "AUTO_K", "OVERLAP"]
+                "BUILD", "ALIGN", "WINDOW", "AUTO_K", "OVERLAP", "EXP"]
+
+# extension of a handle
+EXT_NONE, EXT_P, EXT_A = 0, 1, 2
+EXT_NAMES = ["none", "P", "A"]
+LIFT_E_MIN, LIFT_E_MAX = 16, 32
+INT_OPCODES = {0x0D, 0x0E}
 
 REG = {
     "ID":                 0x000,
@@ -670,6 +677,7 @@ class SetState:
     primes: list
     psi: list
     table: tuple = ()
+    a_count: int = 0
 
     @property
     def n(self):
@@ -680,7 +688,7 @@ class SetState:
 class Handle:
     set: int
     level: int
-    p_flag: bool
+    ext: int
     eval: bool
     polys: int
     base: int
@@ -692,6 +700,14 @@ class Handle:
     dnum: int = 0
     alpha: int = 0
 
+    def __post_init__(self):
+        self.ext = int(self.ext)
+
+    @property
+    def p_flag(self):
+        """Any extension limbs. ksw, auto, hoist and hrot refuse P and A alike, as p_flag did P."""
+        return self.ext != EXT_NONE
+
     @property
     def limbs(self):
         return len(self.primes)
@@ -701,7 +717,7 @@ class Handle:
         return self.dnum * self.limbs if self.raised else self.polys * self.limbs
 
     def shape(self):
-        return (self.set, self.level, self.p_flag)
+        return (self.set, self.level, self.ext)
 
 
 def _word(table, index):
@@ -735,6 +751,9 @@ SCRATCH_LIMBS = {
     "rescale": (lambda l, k, q: l - 1,     lambda l, k, q: l),
     "tqscale": (lambda l, k, q: k,         lambda l, k, q: q + 2 * k),
 }
+# the int forms take k_a in place of k
+SCRATCH_LIMBS["modup_int"] = SCRATCH_LIMBS["modup"]
+SCRATCH_LIMBS["tqscale_int"] = SCRATCH_LIMBS["tqscale"]
 
 
 # -----------------------------------------------------------------------------
@@ -871,7 +890,7 @@ class Model:
             state = self.sets[(offset - REG["SET_INFO"]) // 4]
             if state is None:
                 return None
-            return state.log_n | (state.q_count << 8) | (state.p_count << 16)
+            return state.log_n | (state.q_count << 8) | (state.p_count << 16) | (state.a_count << 24)
         return None
 
     def status_word(self):
@@ -984,6 +1003,8 @@ class Model:
         name = rp_asm.NAMES.get(opcode)
         if name is None:
             raise CheckFailed(INV_OPCODE)
+        if f["int_form"] and opcode not in INT_OPCODES:
+            raise CheckFailed(INV_OPCODE)
         return getattr(self, "_op_" + name, self._op_keyed)(f)
 
     # basis
@@ -999,24 +1020,29 @@ class Model:
         table = self.key.read(addr, size)
         header = _word(table, TBL_HEADER)
         log_n, q_count, p_count = header & 0x1F, (header >> 8) & 0xFF, (header >> 16) & 0xFF
-        if (not 10 <= log_n <= self.cfg.log_n_max or q_count == 0
-                or q_count + p_count > self.cfg.limbs_max):
+        a_count = (header >> 24) & 0xFF
+        if (not 10 <= log_n <= self.cfg.log_n_max or q_count == 0 or a_count == 1
+                or q_count + p_count + a_count > self.cfg.limbs_max):
             raise CheckFailed(INV_SET)
         radix = 1 << self.cfg.word_bits
         primes, roots = [], []
-        for index in range(q_count + p_count):
+        for index in range(q_count + p_count + a_count):
             prime = _word(table, TBL_PRIME + index)
             seed = _word(table, TBL_SEED + 32 * index)
             primes.append(prime)
             roots.append(seed * pow(radix, -1, prime) % prime if prime > 1 else 0)
         words = struct.unpack(f"<{TBL_WORDS}Q", table)
-        self.sets[number] = SetState(log_n, q_count, p_count, _word(table, TBL_T), primes, roots, words)
+        self.sets[number] = SetState(log_n, q_count, p_count, _word(table, TBL_T), primes, roots, words,
+                                     a_count)
         return OK
 
-    def _handle_primes(self, state, level, p_flag):
+    def _handle_primes(self, state, level, ext):
         primes = state.primes[:level]
-        if p_flag:
+        if int(ext) == EXT_P:
             primes += state.primes[state.q_count:state.q_count + state.p_count]
+        elif int(ext) == EXT_A:
+            first = state.q_count + state.p_count
+            primes += state.primes[first:first + state.a_count]
         return primes
 
     def _limb_row(self, handle, poly, limb):
@@ -1037,12 +1063,14 @@ class Model:
         level, polys = f["level"], f["polys"]
         if not 1 <= level <= state.q_count or polys == 0:
             raise CheckFailed(INV_LEVEL)
+        ext = f["p_present"] | (f["ext_high"] << 1)
+        if ext > EXT_A or (ext == EXT_A and state.a_count == 0):
+            raise CheckFailed(INV_SHAPE)
         if f["addr"] % 64:
             raise CheckFailed(INV_ALIGN)
-        p_flag = bool(f["p_present"])
-        primes = self._handle_primes(state, level, p_flag)
+        primes = self._handle_primes(state, level, ext)
         self._fits(f["dst_row"], polys * len(primes), state.log_n)
-        handle = Handle(number, level, p_flag, bool(f["eval"]), polys, f["dst_row"], state.log_n,
+        handle = Handle(number, level, ext, bool(f["eval"]), polys, f["dst_row"], state.log_n,
                         primes)
         self.handles[f["dst"] & 0x3F] = handle
         n = state.n
@@ -1115,7 +1143,7 @@ class Model:
             for limb in range(source.limbs):
                 inputs.append(self.spad.read_limb(self._limb_row(source, poly, limb), source.log_n))
         poisoned = any(source.poison[:source.polys])
-        result = Handle(source.set, source.level, source.p_flag, forward, source.polys, base,
+        result = Handle(source.set, source.level, source.ext, forward, source.polys, base,
                         source.log_n, list(source.primes), [poisoned] * 3)
         self.handles[dst_number] = result
         if poisoned:
@@ -1212,7 +1240,7 @@ class Model:
                     if kind == "mac" else None)
 
         if target is None:
-            target = Handle(a.set, a.level, a.p_flag, a.eval, count, f["dst_row"], a.log_n,
+            target = Handle(a.set, a.level, a.ext, a.eval, count, f["dst_row"], a.log_n,
                             list(a.primes), [False] * 3)
             self.handles[dst_number] = target
         written = [j[0] for j in jobs]
@@ -1258,7 +1286,7 @@ class Model:
 
     # rescale, tqscale, modup, moddown
     def _op_modup(self, f):
-        return self._scale(f, "modup")
+        return self._scale(f, "modup_int" if f["int_form"] else "modup")
 
     def _op_moddown(self, f):
         return self._scale(f, "moddown")
@@ -1267,7 +1295,7 @@ class Model:
         return self._scale(f, "rescale")
 
     def _op_tqscale(self, f):
-        return self._scale(f, "tqscale")
+        return self._scale(f, "tqscale_int" if f["int_form"] else "tqscale")
 
     def _scale(self, f, kind):
         source = self._source(f["src_a"])
@@ -1282,34 +1310,54 @@ class Model:
 
         # checks by command
         if kind == "modup":
-            if source.p_flag or k == 0:
+            if source.ext != EXT_NONE or k == 0:
                 raise CheckFailed(INV_SHAPE)
             if f["addr"] % 64:
                 raise CheckFailed(INV_ALIGN)
-            out_level, out_p = level, True
+            out_level, out_ext = level, EXT_P
         elif kind == "moddown":
-            if not source.p_flag or k == 0:
+            if source.ext != EXT_P or k == 0:
                 raise CheckFailed(INV_SHAPE)
-            out_level, out_p = level, False
+            out_level, out_ext = level, EXT_NONE
         elif kind == "rescale":
-            if source.p_flag:
+            if source.ext != EXT_NONE:
                 raise CheckFailed(INV_SHAPE)
             if level < 2:
                 raise CheckFailed(INV_LEVEL)
-            out_level, out_p = level - 1, False
-        else:
+            out_level, out_ext = level - 1, EXT_NONE
+        elif kind == "tqscale":
             if f["t"] != state.t:
                 raise CheckFailed(INV_T)
-            if not source.p_flag or k == 0:
+            if source.ext != EXT_P or k == 0:
                 raise CheckFailed(INV_SHAPE)
             if level != state.q_count:
                 raise CheckFailed(INV_LEVEL)
-            out_level, out_p = state.q_count, False
+            out_level, out_ext = state.q_count, EXT_NONE
+        elif kind == "modup_int":
+            k = state.a_count
+            if k == 0 or source.ext != EXT_NONE:
+                raise CheckFailed(INV_SHAPE)
+            if not LIFT_E_MIN <= f["lift_e"] <= LIFT_E_MAX:
+                raise CheckFailed(INV_EXP)
+            if f["addr"] % 64:
+                raise CheckFailed(INV_ALIGN)
+            out_level, out_ext = level, EXT_A
+        else:
+            k = state.a_count
+            if f["t"] != state.t:
+                raise CheckFailed(INV_T)
+            if k == 0 or source.ext != EXT_A:
+                raise CheckFailed(INV_SHAPE)
+            if level != state.q_count:
+                raise CheckFailed(INV_LEVEL)
+            if f["addr"] % 64:
+                raise CheckFailed(INV_ALIGN)
+            out_level, out_ext = state.q_count, EXT_NONE
 
         # regions
         polys = source.polys
         rows_limb = self.cfg.rows_per_limb(source.log_n)
-        out_primes = self._handle_primes(state, out_level, out_p)
+        out_primes = self._handle_primes(state, out_level, out_ext)
         dst_row = f["dst_row"]
         self._fits(dst_row, polys * len(out_primes), source.log_n)
         scratch_limbs = polys * SCRATCH_LIMBS[kind][int(source.eval)](level, k, state.q_count)
@@ -1330,7 +1378,7 @@ class Model:
         inputs = [[self.spad.read_limb(self._limb_row(source, poly, limb), source.log_n)
                    for limb in range(source.limbs)] for poly in range(polys)]
         poisoned = any(source.poison[:polys])
-        result = Handle(source.set, out_level, out_p, source.eval, polys, dst_row, source.log_n,
+        result = Handle(source.set, out_level, out_ext, source.eval, polys, dst_row, source.log_n,
                         out_primes, [poisoned] * 3)
         self.handles[dst_number] = result
         if scratch_limbs:
@@ -1341,21 +1389,36 @@ class Model:
             self.spad.forget_rows(f["scratch_row"], scratch_limbs * rows_limb)
 
         conversion = None
+        reads = []
         if kind == "modup":
-            words = CONV_MAC + level * k
-            size = 64 * -(-words // 8)
-            if self.key.read_error(f["addr"], size):
+            reads = [(f["addr"], CONV_MAC + level * k)]
+        elif kind == "modup_int":
+            reads = [(f["addr"], CONV_MAC + (k + 1) * level)]
+        elif kind == "tqscale_int":
+            reads = [(f["addr"], CONV_MAC + k * state.q_count),
+                     (f["addr"] + CONV_SK_BYTE, CONV_MAC + (state.q_count + 1) * (k - 1))]
+        for addr, words in reads:
+            if self.key.read_error(addr, 64 * -(-words // 8)):
                 result.poison = [True] * 3
                 self.spad.forget_rows(dst_row, polys * len(out_primes) * rows_limb)
                 return MEM_ERROR
+        if kind == "modup":
+            words = CONV_MAC + level * k
+            size = 64 * -(-words // 8)
             if self.rns_check:
                 conversion = struct.unpack(f"<{size // 8}Q", self.key.read(f["addr"], size))
 
         entry = {"kind": kind, "dst": dst_number, "eval": source.eval, "primes": out_primes,
                  "results": [], "rns": []}
+        if kind in ("modup_int", "tqscale_int"):
+            entry["lift_e"] = f["lift_e"]
         for poly in range(polys):
-            values, known, exact, rns = self._scale_poly(kind, source, state, inputs[poly],
-                                                         out_primes, f["t"], conversion)
+            if kind in ("modup_int", "tqscale_int"):
+                values, known, exact, rns = self._integer_poly(kind, source, state, inputs[poly], out_primes,
+                                                               f["t"], f["lift_e"])
+            else:
+                values, known, exact, rns = self._scale_poly(kind, source, state, inputs[poly],
+                                                             out_primes, f["t"], conversion)
             entry["results"].append(exact)
             entry["rns"].append(rns)
             for limb, prime in enumerate(out_primes):
@@ -1413,6 +1476,33 @@ class Model:
             outputs = [ntt_forward(values, prime, self._psi_of(state, prime))
                        for values, prime in zip(outputs, out_primes)]
         return outputs, known, exact, rns
+
+    def _integer_poly(self, kind, source, state, limbs, out_primes, t, lift_e):
+        """One polynomial of an int form: exact integer results, so every output is known."""
+        n = 1 << source.log_n
+        if not all(known.all() for _, known in limbs):
+            return ([[0] * n for _ in out_primes], [np.zeros(n, dtype=bool) for _ in out_primes],
+                    None, None)
+        coefficients = [values for values, _ in limbs]
+        if source.eval:
+            coefficients = [ntt_inverse(values, prime, self._psi_of(state, prime))
+                            for values, prime in zip(coefficients, source.primes)]
+        level = source.level
+        q_primes = state.primes[:level]
+        first = state.q_count + state.p_count
+        a_primes = state.primes[first:first + state.a_count]
+        columns = list(zip(*coefficients))
+        if kind == "modup_int":
+            values = [rp_behz.behz_modup_lift(column, q_primes, lift_e) for column in columns]
+        else:
+            values = [rp_behz.behz_tqscale_value(column[:level], column[level:], q_primes, a_primes, t)
+                      for column in columns]
+        exact = ScaleResult(kind, values, [False] * n, 1)
+        outputs = residues(values, out_primes)
+        if source.eval:
+            outputs = [ntt_forward(limb, prime, self._psi_of(state, prime))
+                       for limb, prime in zip(outputs, out_primes)]
+        return outputs, [np.ones(n, dtype=bool) for _ in out_primes], exact, None
 
     def _psi_of(self, state, prime):
         return state.psi[state.primes.index(prime)]

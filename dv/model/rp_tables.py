@@ -34,6 +34,11 @@ CONV_YINV     = 64
 CONV_CORR     = 128
 CONV_MAC      = 256
 
+# integer-only tables: corr, aux and matrix rows of target b
+CONV_AUX      = 192
+CONV_SK_WORD  = 2048   # Shenoy-Kumaresan part of a tqscale int table
+CONV_SK_BYTE  = 8 * CONV_SK_WORD
+
 MASK64        = (1 << 64) - 1
 
 # Table 1 of the survey: ring dimension and largest log2 Q
@@ -143,15 +148,16 @@ def bit_reverse(value, bits):
 class ParamSet:
     """Primes, roots and the 8,192-word table of one parameter set."""
 
-    def __init__(self, log_n, q_primes, p_primes=(), t=0, word_bits=64, psi=None, rng=None):
+    def __init__(self, log_n, q_primes, p_primes=(), t=0, word_bits=64, psi=None, rng=None, a_primes=()):
         self.log_n = log_n
         self.n = 1 << log_n
         self.q = list(q_primes)
         self.p = list(p_primes)
+        self.a = list(a_primes)
         self.t = t
         self.word_bits = word_bits
         rng = rng or random.Random(log_n * 7919 + len(self.q))
-        primes = self.q + self.p
+        primes = self.q + self.p + self.a
         if psi is None:
             psi = [primitive_root_2n(prime, log_n, rng) for prime in primes]
         self.psi = list(psi)
@@ -163,10 +169,10 @@ class ParamSet:
                 raise ValueError(f"{root} is not a primitive 2N-th root mod {prime}")
 
     @classmethod
-    def random(cls, log_n, q_count, p_count=0, bits=None, t=0, word_bits=64, seed=1):
-        """Distinct random primes; bits is one length or a list, one per prime."""
+    def random(cls, log_n, q_count, p_count=0, bits=None, t=0, word_bits=64, seed=1, a_count=0):
+        """Distinct random primes; bits is one length or a list, one per prime (Q, P, then A)."""
         rng = random.Random(seed)
-        total = q_count + p_count
+        total = q_count + p_count + a_count
         if bits is None:
             top = 60 if word_bits == 64 else 31
             bits = [rng.randint(max(20, log_n + 8), top) for _ in range(total)]
@@ -175,18 +181,19 @@ class ParamSet:
         primes = []
         for length in bits:
             primes += ntt_primes(length, log_n, 1, rng, exclude=primes)
-        return cls(log_n, primes[:q_count], primes[q_count:], t, word_bits, rng=rng)
+        return cls(log_n, primes[:q_count], primes[q_count:q_count + p_count], t, word_bits, rng=rng,
+                   a_primes=primes[q_count + p_count:])
 
     @property
     def primes(self):
-        return self.q + self.p
+        return self.q + self.p + self.a
 
     @property
     def radix(self):
         return 1 << self.word_bits
 
     def header(self):
-        return self.log_n | (len(self.q) << 8) | (len(self.p) << 16)
+        return header_word(self.log_n, len(self.q), len(self.p), len(self.a))
 
     def words(self):
         radix = self.radix
@@ -290,9 +297,93 @@ class ParamSet:
     def to_bytes(self):
         return b"".join(struct.pack("<Q", word & MASK64) for word in self.words())
 
+    # -------------------------------------------------------------------------
+    # Integer-only tables of the auxiliary base
+    # -------------------------------------------------------------------------
 
-def header_word(log_n, q_count, p_count):
-    return log_n | (q_count << 8) | (p_count << 16)
+    @property
+    def b_primes(self):
+        return self.a[:-1]
+
+    @property
+    def m_sk(self):
+        return self.a[-1]
+
+    def modup_int_words(self, level, e):
+        """The modup int table of Q_l and m~ = 2^e: 256 + (k_a + 1) l words.
+
+        Target 0 is the redundant channel m~ and target j + 1 auxiliary prime a_j.
+        Its corr and aux words are not defined, so they stay 0.
+        """
+        radix = self.radix
+        square = radix * radix
+        base = self.q[:level]
+        modulus = product(base)
+        lift = 1 << e
+        table = [0] * (CONV_MAC + (len(self.a) + 1) * level)
+        for s, prime in enumerate(base):
+            table[CONV_YINV + s] = lift * pow(modulus // prime, -1, prime) * radix % prime
+            table[CONV_MAC + s] = -pow(prime, -1, lift) % lift
+        for j, a_prime in enumerate(self.a):
+            lift_inv = pow(lift, -1, a_prime)
+            table[CONV_CORR + j + 1] = modulus * lift_inv * square % a_prime
+            table[CONV_AUX + j + 1] = -modulus * square % a_prime
+            for s, prime in enumerate(base):
+                table[CONV_MAC + (j + 1) * level + s] = (modulus // prime) * lift_inv * square % a_prime
+        return table
+
+    def modup_int_bytes(self, level, e):
+        return _beats(self.modup_int_words(level, e))
+
+    def tqscale_int_words(self):
+        """The tqscale int table: the fast floor, then the Shenoy-Kumaresan part at word 2048.
+
+        Fast-floor target b is a_b. Shenoy-Kumaresan source s is b_s, target 0 the
+        redundant channel m_sk and target i + 1 the Q prime q_i.
+        """
+        radix = self.radix
+        square = radix * radix
+        q_count, a_count = len(self.q), len(self.a)
+        big_q = self.q_product
+        t = self.t
+        sk_sources = self.b_primes
+        big_b = product(sk_sources)
+        m_sk = self.m_sk
+        table = [0] * (CONV_SK_WORD + CONV_MAC + (q_count + 1) * (a_count - 1))
+
+        # fast floor
+        for i, prime in enumerate(self.q):
+            table[CONV_YINV + i] = t * pow(big_q // prime, -1, prime) * radix % prime
+        for b, a_prime in enumerate(self.a):
+            table[CONV_AUX + b] = t * pow(big_q, -1, a_prime) * square % a_prime
+            for i, prime in enumerate(self.q):
+                table[CONV_MAC + b * q_count + i] = -pow(prime, -1, a_prime) * square % a_prime
+
+        # Shenoy-Kumaresan
+        sk = CONV_SK_WORD
+        for s, prime in enumerate(sk_sources):
+            table[sk + CONV_YINV + s] = pow(big_b // prime, -1, prime) * radix % prime
+            table[sk + CONV_MAC + s] = pow(prime, -1, m_sk) * square % m_sk
+        table[sk + CONV_AUX] = -pow(big_b, -1, m_sk) * square % m_sk
+        for i, prime in enumerate(self.q):
+            table[sk + CONV_CORR + i + 1] = -big_b * square % prime
+            table[sk + CONV_AUX + i + 1] = m_sk * big_b * square % prime
+            for s, b_prime in enumerate(sk_sources):
+                table[sk + CONV_MAC + (i + 1) * (a_count - 1) + s] = (big_b // b_prime) * square % prime
+        return table
+
+    def tqscale_int_bytes(self):
+        return _beats(self.tqscale_int_words())
+
+
+def header_word(log_n, q_count, p_count, a_count=0):
+    return log_n | (q_count << 8) | (p_count << 16) | (a_count << 24)
+
+
+def _beats(words):
+    """Words padded to whole 64-byte beats."""
+    words = list(words) + [0] * (-len(words) % 8)
+    return b"".join(struct.pack("<Q", word & MASK64) for word in words)
 
 
 def table_bytes(words):
