@@ -2,7 +2,7 @@
 # rp_behz.py : integer-only basis extension and scaling in big integers
 # =============================================================================
 
-from rp_tables import CONV_AUX, CONV_CORR, CONV_MAC, CONV_SK_WORD, CONV_YINV, product
+from rp_tables import CONV_AUX, CONV_CORR, CONV_MAC, CONV_SK_WORD, CONV_YINV, ParamSet, product
 
 
 class BehzCheckError(AssertionError):
@@ -180,3 +180,53 @@ def behz_tqscale_table(x_residues_q, x_residues_a, q, a, words, word_bits):
         total = sum(z * words[row + s] for s, z in enumerate(zs)) + alpha * words[sk + CONV_CORR + i + 1]
         out.append(_square(total, prime, radix))
     return out
+
+
+# -----------------------------------------------------------------------------
+# Sets and directed inputs of the tests
+# -----------------------------------------------------------------------------
+
+def behz_set(q_count, a_count, word_bits=64, log_n=10, p_count=1, t=65537, seed=1):
+    """Q primes two bits below the word's largest, P and A primes at the largest.
+
+    The auxiliary base then exceeds Q_l (1 + 2 l / m~), so c' can be read back from its limbs.
+    """
+    top = 60 if word_bits == 64 else 31
+    bits = [top - 2] * q_count + [top] * (p_count + a_count)
+    return ParamSet.random(log_n, q_count, p_count, bits=bits, t=t, word_bits=word_bits, seed=seed,
+                           a_count=a_count)
+
+
+def modup_inputs(params, level, rng, count=40):
+    """(label, x) with x in [0, Q_l): the edges at plus and minus Q_l / 2 first."""
+    base = params.q[:level]
+    big_q = product(base)
+    cases = [("zero", 0), ("one", 1), ("minus one", big_q - 1), ("plus half", (big_q - 1) // 2),
+             ("minus half", (big_q + 1) // 2),
+             ("every residue q - 1", crt_value([q - 1 for q in base], base)),
+             ("every residue (q - 1) / 2", crt_value([(q - 1) // 2 for q in base], base))]
+    # c' = x_c + Q_l needs x_c within l Q_l / m~ of -Q_l / 2
+    reach = max(1, level * big_q >> 16)
+    cases += [("near minus half", (big_q + 1) // 2 + rng.randrange(reach)) for _ in range(4)]
+    cases += [("random", rng.randrange(big_q)) for _ in range(count)]
+    return cases
+
+
+def tqscale_limit(params):
+    """|X| below this keeps every E of the fast floor inside B (m_sk / 2 - k_a + 1)."""
+    big_q = params.q_product
+    big_b = product(params.b_primes)
+    half = big_b * (params.m_sk - 2 * len(params.a) + 2) // 2
+    return (half - len(params.q) - 1) * big_q // params.t
+
+
+def tqscale_inputs(params, rng, count=40):
+    """(label, X) with X centred modulo Q A and inside the bound of the fast floor."""
+    big_q = params.q_product
+    limit = tqscale_limit(params)
+    cases = [("zero", 0), ("one", 1), ("minus one", -1), ("plus Q/2", (big_q - 1) // 2),
+             ("minus Q/2", -(big_q + 1) // 2),
+             ("t X / Q near one half", (big_q + 1) // 2 * pow(params.t, -1, big_q)),
+             ("at the bound", limit - 1), ("at minus the bound", 1 - limit)]
+    cases += [("random", rng.randrange(1 - limit, limit)) for _ in range(count)]
+    return cases

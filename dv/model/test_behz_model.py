@@ -11,6 +11,7 @@ import rp_asm
 import rp_behz as rb
 import rp_model as rm
 import rp_tables as rt
+from rp_behz import behz_set, modup_inputs, tqscale_inputs, tqscale_limit
 
 RING = 0x1000
 CPL = 0x8000
@@ -19,52 +20,6 @@ INT_TABLE = 0x600000
 IMAGE = 0x1000000
 
 OK, INVALID, MEM_ERROR, POISONED = rm.OK, rm.INVALID, rm.MEM_ERROR, rm.POISONED
-
-# -----------------------------------------------------------------------------
-# Sets and inputs
-# -----------------------------------------------------------------------------
-
-
-def behz_set(q_count, a_count, word_bits=64, log_n=10, p_count=1, t=65537, seed=1):
-    """Q primes two bits below the word's largest, P and A primes at the largest.
-
-    The auxiliary base then exceeds Q_l (1 + 2 l / m~), so c' can be read back from its limbs.
-    """
-    top = 60 if word_bits == 64 else 31
-    bits = [top - 2] * q_count + [top] * (p_count + a_count)
-    return rt.ParamSet.random(log_n, q_count, p_count, bits=bits, t=t, word_bits=word_bits, seed=seed,
-                              a_count=a_count)
-
-
-def modup_inputs(params, level, rng, count=40):
-    """(label, x) with x in [0, Q_l): the edges at plus and minus Q_l / 2 first."""
-    big_q = params.level_product(level)
-    crt = rm.Crt.of(params.q[:level])
-    cases = [("zero", 0), ("one", 1), ("minus one", big_q - 1), ("plus half", (big_q - 1) // 2),
-             ("minus half", (big_q + 1) // 2), ("every residue q - 1", crt.value([q - 1 for q in params.q[:level]])),
-             ("every residue (q - 1) / 2", crt.value([(q - 1) // 2 for q in params.q[:level]]))]
-    cases += [("random", rng.randrange(big_q)) for _ in range(count)]
-    return cases
-
-
-def tqscale_limit(params):
-    """|X| below this keeps every E of the fast floor inside B (m_sk / 2 - k_a + 1)."""
-    big_q = params.q_product
-    big_b = rt.product(params.b_primes)
-    half = big_b * (params.m_sk - 2 * len(params.a) + 2) // 2
-    return (half - len(params.q) - 1) * big_q // params.t
-
-
-def tqscale_inputs(params, rng, count=40):
-    """(label, X) with X centred modulo Q A and inside the bound of the fast floor."""
-    big_q = params.q_product
-    limit = tqscale_limit(params)
-    cases = [("zero", 0), ("one", 1), ("minus one", -1), ("plus Q/2", (big_q - 1) // 2),
-             ("minus Q/2", -(big_q + 1) // 2), ("t X / Q near one half", (big_q + 1) // 2 * pow(params.t, -1, big_q)),
-             ("at the bound", limit - 1), ("at minus the bound", 1 - limit)]
-    cases += [("random", rng.randrange(1 - limit, limit)) for _ in range(count)]
-    return cases
-
 
 # -----------------------------------------------------------------------------
 # Formulas against the bounds
