@@ -226,7 +226,7 @@ def tqscale_inputs(params, rng, count=40):
     limit = tqscale_limit(params)
     cases = [("zero", 0), ("one", 1), ("minus one", -1), ("plus Q/2", (big_q - 1) // 2),
              ("minus Q/2", -(big_q + 1) // 2),
-             ("t X / Q near one half", (big_q + 1) // 2 * pow(params.t, -1, big_q)),
+             ("t X / Q near one half", (big_q + 1) // 2 * pow(params.t, -1, big_q) % big_q),
              ("at the bound", limit - 1), ("at minus the bound", 1 - limit)]
     cases += [("random", rng.randrange(1 - limit, limit)) for _ in range(count)]
     return cases
