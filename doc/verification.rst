@@ -452,6 +452,83 @@ command reads, and no pair of a store and a table read needs a fence. A scaling 
 is not resident is left open by the specification, so the model stops the test with ``UndefinedCase`` there,
 and no test or stream produces it.
 
+Integer basis extension and scaling
+-----------------------------------
+
+The int forms of modup and tqscale are modelled in ``dv/model/rp_behz.py``. ``behz_modup`` and
+``behz_tqscale`` compute the results of the specification in big integers for one coefficient, and the model
+stores their residues, so the expected images are exact and have no guard band. ``behz_modup_check`` and
+``behz_tqscale_check`` read only the residues of the source and of the result. They rebuild x, c' and X by
+CRT and check the bounds of the specification: c' is congruent to x modulo Q_l, |c'| < Q_l (1/2 + l / 2^e)
+and c' - x_c is -Q_l, 0 or Q_l, and the tqscale int result lies in [round(t X / Q) - L, round(t X / Q)]
+modulo Q wherever |E| < B (m_sk / 2 - k_a + 1). A check that cannot apply (an auxiliary base too small to hold
+c', or an X outside the bound) says so, and the tests choose their inputs inside it. A second path,
+``behz_modup_table`` and ``behz_tqscale_table``, follows the words of the int tables of ``rp_tables.ParamSet``
+as the conversion passes read them, which checks the table generators against the formulas.
+
+The model cases are in ``dv/model/test_behz_model.py`` and run with the other model tests in
+``make test-model``. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_modup_formula_against_bounds``
+     - (l, k_a) = (1, 2), (2, 3) and (6, 7), e = 16 and 32, W64 and W32 primes, coefficients 0, 1, -1, plus and minus Q_l / 2, every residue at q - 1 and (q - 1) / 2, just above -Q_l / 2, and 40 random ones; formula, bounds and table path agree
+   * - ``test_tqscale_formula_against_bounds``
+     - the same shapes, X at 0, 1, -1, plus and minus Q / 2, t X / Q near one half, at plus and minus the bound and 40 random values inside it; the result is E and lies in its range
+   * - ``test_modup_offsets_reach_both_sides``, ``test_uncentred_r_breaks_the_modup_bound``
+     - c' takes x_c and x_c + Q_l near -Q_l / 2, and r taken in [0, 2^e) breaks the bound, so the check can fail
+   * - ``test_checks_catch_wrong_results``, ``test_tqscale_check_outside_the_bound``
+     - both checks reject a wrong residue, c' two multiples of Q_l away and a tqscale result one above or L + 1 below round(t X / Q)
+   * - ``test_table_with_auxiliary_base``, ``test_integer_table_sizes``
+     - header bits [31:24], every per-prime word of the A primes at index Q + k + j, the word counts of both int tables and the second part at byte 16,384
+   * - ``test_assembler_int_fields``
+     - ``aux``, ``int`` and ``e=`` in the descriptor bits, and disassembly that assembles back to the same bytes
+   * - ``test_model_modup_int``, ``test_model_tqscale_int``
+     - both commands through the model on W64 and W32 layout, both domains, against the formulas and the bounds
+   * - ``test_model_a_handles_like_the_others``, ``test_model_checks``, ``test_model_basis_auxiliary_counts``, ``test_model_int_errors_and_poison``
+     - load, store, ntt, intt, add, mul and mac of A handles, every check of the int forms in its order, the extension checks of the other commands, the basis refusals and SET_INFO, table read errors in both parts and poison
+
+The top-level cases are in ``dv/tests/test_behz.py``. They run as ``make test-behz-<build>-<test>`` on both
+layout-size configurations, and ``make test-behz-<build>`` runs them all. Each case loads its source, runs the
+command and stores the destination. The records and the stored image are compared with the model bit for bit,
+and the stored residues are then checked against the formulas and the bounds above. A failure prints the
+command sequence and the first wrong coefficients with their inputs. The sets are at N = 2^10 with Q primes two
+bits below the largest of the word and P and A primes at the largest. The set with k_a = 2 has two Q primes and
+one P prime, and the set with the largest k_a has three Q primes, no P prime and 13 A primes, 16 primes in all.
+The cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_behz_modup_ka2``, ``test_behz_modup_ka_max``
+     - modup int at l = 1 and l = L, e = 16 and 32, both domains, 1 to 3 polynomials, directed inputs as in the model cases in the first polynomial
+   * - ``test_behz_tqscale_ka2``, ``test_behz_tqscale_ka_max``
+     - tqscale int in both domains with 1 to 3 polynomials, X inside the bound with the directed values in the first polynomial
+   * - ``test_behz_chain_n_change``
+     - modup int on sets of N = 2^10 and 2^11, then tqscale int of each result, all in the ring at once, so N changes between adjacent commands
+   * - ``test_behz_a_handles``
+     - load and store of A handles with the image read back unchanged, in-place ntt, mul, intt and add on both sets
+   * - ``test_behz_basis``
+     - basis with k_a = 1 and with Q + k + k_a = 17 retires INVALID (SET), 16 primes are taken, SET_VALID and SET_INFO with k_a
+   * - ``test_behz_invalid``
+     - 60 refusals, each record checked: every check of both int forms in order (HANDLE, SHAPE without an auxiliary base and for the wrong extension, EXP at e = 0, 15, 33 and 255 and ahead of ALIGN, T, LEVEL, ALIGN, REGION of destination and scratch, OVERLAP), the int flag on every other opcode (OPCODE), loads of ext 3 and of A on a set without one, operands of different extensions, A handles as the source of modup, moddown, tqscale, rescale, ksw, auto, hoist and hrot (SHAPE, BUILD for rescale on W32), and resident destinations of another extension, which are poisoned and whose stores retire POISONED
+
+Shapes that do not fit the scratchpad are logged with their limb count and not run. On W64 layout (32 limbs
+at N = 2^10) tqscale int with the largest k_a runs one polynomial in the coefficient domain only, because the
+evaluation-domain form needs 48 limbs, and modup int with the largest k_a runs one polynomial. W32 layout (64
+limbs) runs the evaluation domain and two polynomials of these as well. CI runs every layout case on W64
+layout, and ``make test-full`` runs them on W32 layout.
+
+The targets of modup int (c = 2) and tqscale int (c = 3) at N = 2^12 with 6 Q, 2 P and 7 A primes, coefficient
+input and 200 cycles of memory latency are measured from the start cycle to the retire cycle of the record by
+``test_behz_perf_modup`` and ``test_behz_perf_tqscale`` on the full-size builds, outside CI, through
+``make perf-behz-w64`` and ``make perf-behz-w32``. Their results are also checked as above.
+
 Key switching is modelled in ``dv/model/rp_ksw.py``. It builds keys from a source and a target secret
 (half 1 regenerated by SHAKE128 under the seed, half 0 equal to -a s' + e + P g_j s in every key limb), their
 records and digit-constant tables, and computes ksw in two ways. The RNS path follows the specification step by
