@@ -524,6 +524,15 @@ evaluation-domain form needs 48 limbs, and modup int with the largest k_a runs o
 limbs) runs the evaluation domain and two polynomials of these as well. CI runs every layout case on W64
 layout, and ``make test-full`` runs them on W32 layout.
 
+The model cases pass (``make test-model``, 283 tests with the rest of the model). On the RTL of main every
+top-level case fails on both layout builds, because main decodes neither the int flag, e nor ext bit 61 and its
+basis reads no auxiliary count, so the cases are listed in ``dv/known_failures.txt``. On a trial merge of the
+branches that build the int forms (behz-model-try), ``test_behz_invalid``, ``test_behz_a_handles`` and
+``test_behz_basis`` passed on both layout builds, and the five cases that run modup int or tqscale int failed on
+both. Their auxiliary limbs of modup int read 0 where c' = 1 is expected, their tqscale int results differ from
+the first coefficient on, and the assertions ``lazy_sum_fits`` and ``lazy_sum_matches`` of the conversion
+columns and ``integer_shape`` of the scaling unit fired during them. The targets were not measured.
+
 The targets of modup int (c = 2) and tqscale int (c = 3) at N = 2^12 with 6 Q, 2 P and 7 A primes, coefficient
 input and 200 cycles of memory latency are measured from the start cycle to the retire cycle of the record by
 ``test_behz_perf_modup`` and ``test_behz_perf_tqscale`` on the full-size builds, outside CI, through

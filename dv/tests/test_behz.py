@@ -588,14 +588,20 @@ async def perf_case(dut, kind):
     await env.run([load])
     seq = env.produced
     await env.write("PERF_CTRL", 1)
-    case["lines"] = [command, store]
-    await runner.run_cases([case], max_cycles=4_000_000)
+    await env.submit([command, store])
+    await env.wait_retired(max_cycles=4_000_000)
+
+    # the figure is logged before the results are checked, so a wrong result still gives it
     record = next(r for r in env.captured if r["seq"] == seq)
     cycles = (record["retire"] - record["start"]) & 0xFFFFFFFF
     polys = 2 if kind == "modup" else 3
+    status = rm.STATUS_NAMES[record["status"]] if record["status"] < 6 else hex(record["status"])
     summary = (f"{kind} int, c = {polys}, N = 2^12, 6 Q, 2 P and 7 A primes, coefficient domain, {env.cfg.name}: "
-               f"{cycles} cycles from issue to retirement, target {targets[kind]}")
+               f"{cycles} cycles from issue to retirement ({status}), target {targets[kind]}")
     env.log.info("%s", summary)
+    case["lines"] = []
+    runner.history += [command, store]
+    await runner.run_cases([case])
     if cycles > targets[kind]:
         raise TestFailure(summary + " missed")
 
