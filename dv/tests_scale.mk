@@ -172,8 +172,8 @@ COUNT_WALL    ?= 14400
 COUNT_CC_JOBS ?= 1
 COUNT_OPT     ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 COUNT_CI_OPT  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COUNT_KINDS_w64_exact := modup moddown tqscale rescale
-COUNT_KINDS_w32_exact := modup moddown tqscale
+COUNT_KINDS_w64_exact := modup moddown tqscale rescale modup_int tqscale_int
+COUNT_KINDS_w32_exact := modup moddown tqscale modup_int tqscale_int
 COUNT_TB       := dv/unit/exact/tb_exact.sv dv/unit/exact/tb_exact_file.sv
 COUNT_SRCS      = $(addprefix $(RTL_DIR)/,$(shell cat $(addprefix $(RTL_DIR)/,rp_scale.f rp_bconv.f rp_lane.f) \
                     | grep '\.sv$$' | awk '!seen[$$0]++'))
@@ -209,7 +209,8 @@ $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))): $(4)-run-$(1)-$(2)-%: $(4)
 	-@cd $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) && rm -f $$*.out $$*.time && start=$$$$(date +%s.%N) \
 	  && load=$$$$(cut -d' ' -f1-3 /proc/loadavg) \
 	  && timeout $$(COUNT_WALL) ../$(5)_$(1)/Vtb_exact_file +dir=. +kind=$$* +seed=$$(COUNT_SEED) \
-	  +stall=$$(COUNT_STALL) > $$*.log 2>&1; status=$$$$?; \
+	  +basis=$$(if $$(filter %_int,$$*),basis_a.hex,basis.hex) +stall=$$(COUNT_STALL) > $$*.log 2>&1; \
+	  status=$$$$?; \
 	  echo "$$$$start $$$$(date +%s.%N) $$$$status $$$$load $$$$(cut -d' ' -f1-3 /proc/loadavg)" > $$*.time
 
 test-$(4)-$(1)-$(2): $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1)))

@@ -14,6 +14,7 @@ import rp_model as rm  # noqa: E402
 import rp_tables as rt  # noqa: E402
 
 MAX_REPORT = 6
+INT_KINDS  = ("modup_int", "tqscale_int")
 HEX_LINE   = re.compile(r"[0-9a-fA-F]+")
 DONE_LINE  = re.compile(r"exact_count: (\w+) (\d+) polynomials, (\d+) cycles from the first command, (\d+) in all")
 
@@ -131,6 +132,141 @@ def check_kind(folder, meta, kind, labels):
 
 
 # -----------------------------------------------------------------------------
+# Integer forms: the formula, and the bounds from CRT-reconstructed integers
+# -----------------------------------------------------------------------------
+
+class Reconstruct:
+    """CRT of one base, with the centred representative in [-M/2, M/2)."""
+
+    def __init__(self, primes):
+        self.modulus = rt.product(primes)
+        self.weights = [(self.modulus // prime) * pow(self.modulus // prime, -1, prime) for prime in primes]
+
+    def value(self, residues):
+        return sum(r * w for r, w in zip(residues, self.weights)) % self.modulus
+
+    def centred(self, residues):
+        value = self.value(residues)
+        return value - self.modulus if 2 * value >= self.modulus else value
+
+
+def centre(value, modulus):
+    value %= modulus
+    return value - modulus if 2 * value >= modulus else value
+
+
+def modup_int_formula(xs, base, aux, lift):
+    """Q limbs copied, then [c']_{a_j} with c' = (c'' + r Q_l) / m~."""
+    big_q = rt.product(base)
+    partial = 0
+    for x, prime in zip(xs, base):
+        cofactor = big_q // prime
+        partial += (x * lift * pow(cofactor, -1, prime) % prime) * cofactor
+    r = centre(-partial * pow(big_q, -1, lift), lift)
+    total = partial + r * big_q
+    if total % lift:
+        raise CheckError("c'' + r Q_l is not a multiple of m~")
+    lifted = total // lift
+    return list(xs) + [lifted % prime for prime in aux]
+
+
+def tqscale_int_formula(xs, base, aux, t):
+    """Fast floor into every A prime, then Shenoy-Kumaresan from B with m_sk into Q."""
+    big_q = rt.product(base)
+    ys = [x * t * pow(big_q // prime, -1, prime) % prime for x, prime in zip(xs[:len(base)], base)]
+    floors = []
+    for x_aux, prime in zip(xs[len(base):], aux):
+        value = t * pow(big_q, -1, prime) * x_aux - sum(y * pow(q, -1, prime) for y, q in zip(ys, base))
+        floors.append(value % prime)
+    b_primes, m_sk = aux[:-1], aux[-1]
+    big_b = rt.product(b_primes)
+    total = sum((e * pow(big_b // b, -1, b) % b) * (big_b // b) for e, b in zip(floors, b_primes))
+    alpha = centre((total - floors[-1]) * pow(big_b, -1, m_sk), m_sk)
+    return [(total - alpha * big_b) % prime for prime in base]
+
+
+def check_int_kind(folder, meta, kind, labels):
+    info = meta["kinds"][kind]
+    n = 1 << meta["log_n"]
+    polys = meta["polys"]
+    src_primes, out_primes = info["source_primes"], info["out_primes"]
+    q, aux = meta["q"], info["a"]
+    level = len(q)
+    lift = 1 << info["lift_e"]
+    sources = read_hex(folder / f"{kind}.src", polys * len(src_primes) * n)
+    outputs = read_hex(folder / f"{kind}.out", polys * len(out_primes) * n)
+    counts = {"coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0, "bound": 0,
+              "plus_q": 0, "minus_q": 0, "beyond_range": 0, "u": {}}
+    report = []
+    source_crt = Reconstruct(src_primes)
+    q_crt = Reconstruct(q)
+    big_q = rt.product(q)
+    big_b = rt.product(aux[:-1])
+    range_limit = big_b * (aux[-1] - 2 * len(aux) + 2)
+    for poly in range(polys):
+        base = poly * len(src_primes) * n
+        limbs = [sources[base + limb * n: base + (limb + 1) * n] for limb in range(len(src_primes))]
+        for limb, prime in zip(limbs, src_primes):
+            if any(value >= prime for value in limb):
+                raise CheckError(f"{kind}.src polynomial {poly} holds a residue not below its prime")
+        base = poly * len(out_primes) * n
+        observed = [outputs[base + limb * n: base + (limb + 1) * n] for limb in range(len(out_primes))]
+        for index in range(n):
+            xs = [limb[index] for limb in limbs]
+            got = [limb[index] for limb in observed]
+            faults = []
+
+            # (a) the formula of the specification
+            if kind == "modup_int":
+                exact = modup_int_formula(xs, q, aux, lift)
+            else:
+                exact = tqscale_int_formula(xs, q, aux, meta["t"])
+            if got != exact:
+                counts["wrong"] += 1
+                faults.append("differs from the formula")
+
+            # (b) the bounds, from CRT-reconstructed integers only
+            if kind == "modup_int":
+                x_c = source_crt.centred(xs)
+                shift = None
+                if got[:level] == xs:
+                    for delta in (0, 1, -1):
+                        value = x_c + delta * big_q
+                        if all(value % prime == residue for prime, residue in zip(aux, got[level:])) \
+                                and 2 * lift * abs(value) < big_q * (lift + 2 * level):
+                            shift = delta
+                            break
+                if shift is None:
+                    counts["bound"] += 1
+                    faults.append("c' is not x_c or x_c +- Q_l within |c'| < Q_l (1/2 + l / m~)")
+                elif shift:
+                    counts["plus_q" if shift > 0 else "minus_q"] += 1
+            else:
+                value = source_crt.centred(xs)
+                floor = meta["t"] * value // big_q
+                rounded = (2 * meta["t"] * value + big_q) // (2 * big_q)
+                if 2 * (abs(floor) + level) >= range_limit:
+                    counts["beyond_range"] += 1
+                else:
+                    # The result is known modulo Q only, and |E| may exceed Q/2, so its distance
+                    # from floor(t X / Q) and round(t X / Q) is taken as a centred residue.
+                    result = q_crt.value(got)
+                    below = centre(floor - result, big_q)
+                    counts["u"][below] = counts["u"].get(below, 0) + 1
+                    if not 0 <= centre(rounded - result, big_q) <= level:
+                        counts["bound"] += 1
+                        faults.append("result not congruent to one in [round(t X / Q) - L, round(t X / Q)]")
+            if faults and len(report) < MAX_REPORT:
+                report.append({"polynomial": poly, "coefficient": index, "where": ", ".join(faults),
+                               "label": labels.get(index) if poly == 0 else None,
+                               "input": source_crt.value(xs), "input_residues": xs, "expected": exact,
+                               "observed": got})
+        counts["coefficients"] += n
+    counts["u"] = {str(key): counts["u"][key] for key in sorted(counts["u"])}
+    return counts, report
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 
@@ -162,11 +298,17 @@ def main():
                "report": []}
         try:
             row.update(read_run(folder, kind))
-            counts, report = check_kind(folder, meta, kind, labels.get(kind, {}))
+            if kind in INT_KINDS:
+                counts, report = check_int_kind(folder, meta, kind, labels.get(kind, {}))
+            else:
+                counts, report = check_kind(folder, meta, kind, labels.get(kind, {}))
             row.update(counts)
             row["report"] = report
             if counts["coefficients"] < args.target:
                 row["failure"] = f"{counts['coefficients']} coefficients, fewer than {args.target}"
+            elif kind in INT_KINDS and (counts["wrong"] or counts["bound"]):
+                row["failure"] = (f"{counts['wrong']} differ from the formula, "
+                                  f"{counts['bound']} outside the bound")
             elif counts["wrong"] or counts["wrong_inside"]:
                 row["failure"] = (f"{counts['wrong']} wrong outside the guard band, "
                                   f"{counts['wrong_inside']} beyond the off-by-one inside it")
@@ -176,10 +318,19 @@ def main():
         passed += good
         failed += not good
         rate = row["rate"] or "-"
-        print(f"{meta['build']} N=2^{meta['set']} {kind:<8} {row['coefficients']:>8} coefficients, "
-              f"{row['inside']:>4} inside the band, {row['off_by_one']:>3} off by one there, "
-              f"{row['wrong']} wrong outside it, {row['cycles']} cycles, {rate} cycles/s: "
-              + ("pass" if good else f"FAIL ({row['failure']})"))
+        if kind in INT_KINDS:
+            extra = (f"c' = x_c + Q_l {row.get('plus_q', 0)}, x_c - Q_l {row.get('minus_q', 0)}"
+                     if kind == "modup_int" else
+                     f"u {row.get('u', {})}, {row.get('beyond_range', 0)} beyond the range of the bound")
+            print(f"{meta['build']} N=2^{meta['set']} {kind:<11} {row['coefficients']:>8} coefficients, "
+                  f"{row['wrong']} differ from the formula, {row.get('bound', 0)} outside the bound, "
+                  f"{extra}, {row['cycles']} cycles, {rate} cycles/s: "
+                  + ("pass" if good else f"FAIL ({row['failure']})"))
+        else:
+            print(f"{meta['build']} N=2^{meta['set']} {kind:<8} {row['coefficients']:>8} coefficients, "
+                  f"{row['inside']:>4} inside the band, {row['off_by_one']:>3} off by one there, "
+                  f"{row['wrong']} wrong outside it, {row['cycles']} cycles, {rate} cycles/s: "
+                  + ("pass" if good else f"FAIL ({row['failure']})"))
         for case in row["report"]:
             print(f"  polynomial {case['polynomial']} coefficient {case['coefficient']} ({case['where']}"
                   + (f", directed input '{case['label']}'" if case["label"] else "") + f"): x = {case['input']}"

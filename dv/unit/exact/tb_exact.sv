@@ -22,13 +22,16 @@ module tb_exact #(
   input  logic [ 63:0] wr_data_i,
   // conversion micro-operations
   input  logic         bop_valid_i,
-  input  logic [  2:0] bop_op_i,
+  input  logic [  3:0] bop_op_i,
   input  logic [rp_pkg::RP_CTX_W-1:0] bop_ctx_i,
   input  logic [  2:0] bop_set_i,
   input  logic [  4:0] bop_log_n_i,
   input  logic [  6:0] bop_level_i,
   input  logic [  6:0] bop_p_count_i,
   input  logic [  6:0] bop_q_count_i,
+  input  logic [  6:0] bop_a_count_i,
+  input  logic [  5:0] bop_lift_e_i,
+  input  logic [  7:0] bop_slot_i,
   input  logic [ 15:0] bop_src_row_i,
   input  logic [ 15:0] bop_aux_row_i,
   input  logic [ 15:0] bop_dst_row_i,
@@ -170,6 +173,9 @@ module tb_exact #(
     bop.level           = bop_level_i;
     bop.p_count         = bop_p_count_i;
     bop.q_count         = bop_q_count_i;
+    bop.a_count         = bop_a_count_i;
+    bop.lift_e          = bop_lift_e_i;
+    bop.slot            = bop_slot_i;
     bop.src_row         = bop_src_row_i;
     bop.aux_row         = bop_aux_row_i;
     bop.dst_row         = bop_dst_row_i;

@@ -15,6 +15,7 @@ module tb_exact_file #(
   localparam int unsigned MAX_STEPS = 1024;
   localparam int unsigned MAX_CONV  = 4096;
   localparam int unsigned SET       = 2;
+  localparam int unsigned FIELDS    = 10;
 
   // step kinds of the program files
   localparam int unsigned STEP_CONV  = 1;
@@ -36,11 +37,14 @@ module tb_exact_file #(
   logic [                12:0] wr_index;
   logic [                63:0] wr_data;
   logic                        bop_valid;
-  logic [                 2:0] bop_op;
+  logic [                 3:0] bop_op;
   logic [rp_pkg::RP_CTX_W-1:0] bop_ctx;
   logic [                 6:0] bop_level;
   logic [                 6:0] bop_p_count;
   logic [                 6:0] bop_q_count;
+  logic [                 6:0] bop_a_count;
+  logic [                 5:0] bop_lift_e;
+  logic [                 7:0] bop_slot;
   logic [                15:0] bop_src_row;
   logic [                15:0] bop_aux_row;
   logic [                15:0] bop_dst_row;
@@ -92,6 +96,9 @@ module tb_exact_file #(
       .bop_level_i    (bop_level),
       .bop_p_count_i  (bop_p_count),
       .bop_q_count_i  (bop_q_count),
+      .bop_a_count_i  (bop_a_count),
+      .bop_lift_e_i   (bop_lift_e),
+      .bop_slot_i     (bop_slot),
       .bop_src_row_i  (bop_src_row),
       .bop_aux_row_i  (bop_aux_row),
       .bop_dst_row_i  (bop_dst_row),
@@ -155,6 +162,7 @@ module tb_exact_file #(
 
   string              dir;
   string              kind;
+  string              basis_name;
   int                 prog_fd;
   int                 src_fd;
   int                 out_fd;
@@ -167,7 +175,7 @@ module tb_exact_file #(
   int unsigned        step_count;
   int unsigned        conv_count;
   int unsigned        step_kind  [MAX_STEPS];
-  logic        [63:0] step_field [MAX_STEPS] [7];
+  logic        [63:0] step_field [MAX_STEPS] [FIELDS];
   logic        [63:0] conv_words [ MAX_CONV];
   logic        [63:0] basis_words[     8192];
   int unsigned        bops;
@@ -222,7 +230,7 @@ module tb_exact_file #(
     for (int unsigned step = 0; step < step_count; step++) begin
       fields = $fscanf(
           prog_fd,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h\n",
           step_kind[step],
           step_field[step][0],
           step_field[step][1],
@@ -230,9 +238,12 @@ module tb_exact_file #(
           step_field[step][3],
           step_field[step][4],
           step_field[step][5],
-          step_field[step][6]
+          step_field[step][6],
+          step_field[step][7],
+          step_field[step][8],
+          step_field[step][9]
       );
-      if (fields != 8) begin
+      if (fields != FIELDS + 1) begin
         $fatal(1, "%s.prog: step %0d has %0d fields", kind, step, fields);
       end
     end
@@ -248,10 +259,10 @@ module tb_exact_file #(
   task automatic read_basis();
     int          fd;
     logic [63:0] word;
-    open_or_fail(fd, {dir, "/basis.hex"}, "r");
+    open_or_fail(fd, {dir, "/", basis_name}, "r");
     for (int unsigned index = 0; index < 8192; index++) begin
       if ($fscanf(fd, "%h\n", word) != 1) begin
-        $fatal(1, "basis.hex: word %0d missing", index);
+        $fatal(1, "%s: word %0d missing", basis_name, index);
       end
       basis_words[index] = word;
     end
@@ -293,24 +304,49 @@ module tb_exact_file #(
 
   // Inputs change on the falling edge and ready is sampled 1 ns later, so the
   // handshake completes on the rising edge that follows a sampled ready.
-  task automatic broadcast(input bit conv, input int unsigned count, input int unsigned slot_ctx);
-    for (int unsigned index = 0; index < count; index++) begin
-      wr_valid      = !conv;
-      wr_conv_valid = conv;
+  task automatic broadcast_basis();
+    for (int unsigned index = 0; index < 8192; index++) begin
+      wr_valid      = 1'b1;
+      wr_conv_valid = 1'b0;
       wr_set        = 3'(SET);
       wr_slot       = 1'b0;
-      wr_ctx        = conv ? rp_pkg::RP_CTX_W'(slot_ctx) : rp_pkg::RP_CTX_W'($urandom_range(7));
+      wr_ctx        = rp_pkg::RP_CTX_W'($urandom_range(7));
       wr_index      = 13'(index);
-      wr_data       = conv ? conv_words[index] : basis_words[index];
+      wr_data       = basis_words[index];
       @(negedge clk);
     end
-    wr_valid      = 1'b0;
-    wr_conv_valid = 1'b0;
+    wr_valid = 1'b0;
     repeat (4) @(negedge clk);
   endtask
 
-  task automatic send_bop(input logic [63:0] field[7]);
-    bop_op      = 3'(field[0]);
+  // A table broadcast writes words first to first + count - 1 of the program into the
+  // slot from index 0, as the table reader numbers the words of each part it reads.
+  task automatic broadcast_table(input logic [63:0] field[FIELDS], input int unsigned slot_ctx);
+    int unsigned first;
+    int unsigned count;
+    first = 32'(field[1]);
+    count = 32'(field[2]);
+    if (first + count > conv_count) begin
+      $fatal(1, "%s.prog: table words %0d to %0d past the %0d given", kind, first, first + count - 1,
+             conv_count);
+    end
+    for (int unsigned index = 0; index < count; index++) begin
+      wr_valid      = 1'b0;
+      wr_conv_valid = 1'b1;
+      wr_set        = 3'(SET);
+      wr_slot       = field[0][0];
+      wr_ctx        = rp_pkg::RP_CTX_W'(slot_ctx);
+      wr_index      = 13'(index);
+      wr_data       = conv_words[first+index];
+      @(negedge clk);
+    end
+    wr_conv_valid = 1'b0;
+    wr_slot       = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic send_bop(input logic [63:0] field[FIELDS]);
+    bop_op      = 4'(field[0]);
     bop_ctx     = rp_pkg::RP_CTX_W'(ctx);
     bop_level   = 7'(field[1]);
     bop_p_count = 7'(field[2]);
@@ -318,6 +354,9 @@ module tb_exact_file #(
     bop_src_row = 16'(field[4]);
     bop_aux_row = 16'(field[5]);
     bop_dst_row = 16'(field[6]);
+    bop_a_count = 7'(field[7]);
+    bop_lift_e  = 6'(field[8]);
+    bop_slot    = 8'(field[9]);
     bop_valid   = 1'b1;
     forever begin
       #1;
@@ -332,7 +371,7 @@ module tb_exact_file #(
     progress++;
   endtask
 
-  task automatic send_lop(input logic [63:0] field[7]);
+  task automatic send_lop(input logic [63:0] field[FIELDS]);
     lop_op       = 4'(field[0]);
     lop_ctx      = rp_pkg::RP_CTX_W'(ctx);
     lop_prime    = 6'(field[1]);
@@ -384,7 +423,11 @@ module tb_exact_file #(
     longint unsigned start;
 
     if (!$value$plusargs("dir=%s", dir) || !$value$plusargs("kind=%s", kind)) begin
-      $fatal(1, "usage: +dir=FOLDER +kind=COMMAND [+seed=N] [+stall=PERCENT] [+watchdog=CYCLES]");
+      $fatal(1, {"usage: +dir=FOLDER +kind=COMMAND [+basis=FILE] [+seed=N] [+stall=PERCENT]",
+                 " [+watchdog=CYCLES]"});
+    end
+    if (!$value$plusargs("basis=%s", basis_name)) begin
+      basis_name = "basis.hex";
     end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -415,6 +458,9 @@ module tb_exact_file #(
     bop_level     = '0;
     bop_p_count   = '0;
     bop_q_count   = '0;
+    bop_a_count   = '0;
+    bop_lift_e    = '0;
+    bop_slot      = '0;
     bop_src_row   = '0;
     bop_aux_row   = '0;
     bop_dst_row   = '0;
@@ -444,14 +490,14 @@ module tb_exact_file #(
              model_rows);
     end
 
-    broadcast(1'b0, 8192, 0);
+    broadcast_basis();
     start = 64'(cycles);
 
     for (int unsigned poly = 0; poly < polys; poly++) begin
       load_source(poly);
       for (int unsigned step = 0; step < step_count; step++) begin
         case (step_kind[step])
-          STEP_CONV:  broadcast(1'b1, conv_count, ctx);
+          STEP_CONV:  broadcast_table(step_field[step], ctx);
           STEP_BOP:   send_bop(step_field[step]);
           STEP_LOP:   send_lop(step_field[step]);
           STEP_DRAIN: drain(step_field[step][0]);

@@ -28,7 +28,8 @@ CLOCK_NS = 10
 UNFINISHED = "the run stopped before its end; the counts are those checked until then"
 MAX_REPORT = 6
 
-BOP_FIELDS = ("op", "ctx", "set", "log_n", "level", "p_count", "q_count", "src_row", "aux_row", "dst_row")
+BOP_FIELDS = ("op", "ctx", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e", "slot",
+              "src_row", "aux_row", "dst_row")
 LOP_FIELDS = ("op", "ctx", "set", "prime", "log_n", "src_a", "src_b", "dst", "lookup", "constant")
 
 
@@ -151,7 +152,8 @@ class PathBench:
     async def bop(self, op, level, src_row, dst_row, aux_row=0):
         params = self.params
         await self.offer("bop", {"op": op, "ctx": self.ctx, "set": SET, "log_n": params.log_n, "level": level,
-                                 "p_count": len(params.p), "q_count": len(params.q), "src_row": src_row,
+                                 "p_count": len(params.p), "q_count": len(params.q), "a_count": 0, "lift_e": 0,
+                                 "slot": 0, "src_row": src_row,
                                  "aux_row": aux_row, "dst_row": dst_row})
         self.bops += 1
 
