@@ -252,6 +252,7 @@ def check_int_kind(folder, meta, kind, labels):
                     # from floor(t X / Q) and round(t X / Q) is taken as a centred residue.
                     result = q_crt.value(got)
                     below = centre(floor - result, big_q)
+                    below = below if -2 * level <= below <= 2 * level else "other"
                     counts["u"][below] = counts["u"].get(below, 0) + 1
                     if not 0 <= centre(rounded - result, big_q) <= level:
                         counts["bound"] += 1
@@ -262,7 +263,8 @@ def check_int_kind(folder, meta, kind, labels):
                                "input": source_crt.value(xs), "input_residues": xs, "expected": exact,
                                "observed": got})
         counts["coefficients"] += n
-    counts["u"] = {str(key): counts["u"][key] for key in sorted(counts["u"])}
+    order = sorted(counts["u"], key=lambda u: (u == "other", 0 if u == "other" else u))
+    counts["u"] = {str(key): counts["u"][key] for key in order}
     return counts, report
 
 
@@ -298,6 +300,8 @@ def main():
                "report": []}
         try:
             row.update(read_run(folder, kind))
+            if kind == "modup_int":
+                row["lift_e"] = meta["kinds"][kind]["lift_e"]
             if kind in INT_KINDS:
                 counts, report = check_int_kind(folder, meta, kind, labels.get(kind, {}))
             else:

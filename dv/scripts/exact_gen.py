@@ -203,7 +203,8 @@ def program(params, layout, kind, level, parts=(), a_count=0, lift_e=0):
     """
     rows = layout.rows_limb
     src, dst, scr = layout.src, layout.dst, layout.scr
-    p_count, q_count = len(params.p), len(params.q)
+    # the int commands run on the set with its P primes taken as A, so it has no P prime
+    p_count, q_count = (0 if kind in INT_KINDS else len(params.p)), len(params.q)
     limit = 200 * rows * (level + 8) * (p_count + a_count + 4)
 
     def pad(step):

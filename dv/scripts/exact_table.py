@@ -9,12 +9,14 @@ from pathlib import Path
 parser = argparse.ArgumentParser()
 parser.add_argument("--coefficients", type=int, required=True)
 parser.add_argument("--rst", help="also write the rows as an RST list-table to this file")
+parser.add_argument("--rst-int", help="also write the rows of the int commands as an RST list-table to this file")
 parser.add_argument("--expect-wrong", action="store_true",
                     help="a planted fault: pass only when some command has wrong coefficients outside the band")
 parser.add_argument("results", nargs="+")
 args = parser.parse_args()
 
 BUILD_NAMES = {"w64_exact": "W64", "w32_exact": "W32"}
+INT_KINDS   = ("modup_int", "tqscale_int")
 
 passed = failed = 0
 rows = []
@@ -46,13 +48,35 @@ def number(value):
     return "-" if value is None else f"{value:,}"
 
 
+def spread(row):
+    """How far the int result sits from the HPS one: c' = x_c +- Q_l counts, or the counts of u."""
+    if row["command"] == "modup_int":
+        return f"+Q {row.get('plus_q', 0)}, -Q {row.get('minus_q', 0)}"
+    counts = row.get("u", {})
+    total = sum(counts.values()) or 1
+    return " ".join(f"{u}:{100 * count / total:.1f}%" for u, count in counts.items())
+
+
+hps_rows = [row for row in rows if row["command"] not in INT_KINDS]
+int_rows = [row for row in rows if row["command"] in INT_KINDS]
+
 print(f"{'build':<10} {'set':<5} {'Q+P':>6} {'command':<8} {'coefficients':>12} {'inside':>6} {'off by 1':>8} "
       f"{'wrong':>5} {'cycles':>11} {'cycles/s':>9} {'load at start':>14}  result, target")
-for row in rows:
+for row in hps_rows:
     print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {row['command']:<8} "
           f"{row['coefficients']:>12,} {row['inside']:>6} {row['off_by_one']:>8} {row['wrong']:>5} "
           f"{number(row['cycles']):>11} {number(rate(row)):>9} {row['load'] or '-':>14}  "
           + ("pass" if not row["failure"] else f"FAIL ({row['failure']})") + f", make {row['target']}")
+if int_rows:
+    print()
+    print(f"{'build':<10} {'set':<5} {'Q+A':>6} {'command':<11} {'e':>2} {'coefficients':>12} {'formula':>7} "
+          f"{'bound':>5} {'cycles':>11} {'cycles/s':>9}  result, target; c' off x_c or u of tqscale int")
+    for row in int_rows:
+        print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {row['command']:<11} "
+              f"{row.get('lift_e') or '-':>2} {row['coefficients']:>12,} {row['wrong']:>7} {row.get('bound', 0):>5} "
+              f"{number(row['cycles']):>11} {number(rate(row)):>9}  "
+              + ("pass" if not row["failure"] else f"FAIL ({row['failure']})") + f", make {row['target']}; "
+              + spread(row))
 for line in notes:
     print(line)
 if args.expect_wrong:
@@ -64,7 +88,7 @@ print(f"{passed} passed, {failed} failed")
 
 if args.rst:
     lines = []
-    for row in rows:
+    for row in hps_rows:
         state = "pass" if not row["failure"] else f"fail, {row['failure']}"
         lines += [f"   * - {BUILD_NAMES.get(row['build'], row['build'])}, 2^{row['set']}, {row['q']} + {row['p']}",
                   f"     - {row['command']}",
@@ -76,3 +100,19 @@ if args.rst:
                   f"     - {state}",
                   f"     - ``make {row['target']}``"]
     Path(args.rst).write_text("\n".join(lines) + "\n")
+
+if args.rst_int:
+    lines = []
+    for row in int_rows:
+        state = "pass" if not row["failure"] else f"fail, {row['failure']}"
+        lines += [f"   * - {BUILD_NAMES.get(row['build'], row['build'])}, 2^{row['set']}, {row['q']} + {row['p']}",
+                  f"     - {row['command'].replace('_', ' ')}" + (f", e = {row['lift_e']}" if row.get("lift_e") else ""),
+                  f"     - {row['coefficients']:,}",
+                  f"     - {row['wrong']}",
+                  f"     - {row.get('bound', 0)}",
+                  f"     - {spread(row)}",
+                  f"     - {number(row['cycles'])}",
+                  f"     - {row['seconds']} s" if row.get("seconds") is not None else "     - -",
+                  f"     - {state}",
+                  f"     - ``make {row['target']}``"]
+    Path(args.rst_int).write_text("\n".join(lines) + "\n")
