@@ -692,6 +692,34 @@ output outside the band must be exact and one inside it may be off by one. The c
 short output file, a line that is not a hex value, a run that exited with an error, a log without its
 completion line or fewer than 10^5 coefficients per command.
 
+The count also runs the int forms of modup and tqscale (``modup_int`` and ``tqscale_int``) on every set, with
+the set's four P primes taken as its auxiliary base A instead, so that the set stays within 64 primes.
+``exact_gen.py`` writes that set as a second parameter-set table (``basis_a.hex``, with k = 0, k_a = 4 and the A
+primes at prime indices Q to Q + 3) and the int tables as the interface specification gives them. Their reserved
+words hold random values, because the engine must not read them. A modup int program broadcasts its table into
+slot 0 and sends the copies of the Q limbs and one ``BOP_ILIFT``. A tqscale int program broadcasts the
+fast-floor part into slot 0 and the Shenoy-Kumaresan part into slot 1, each numbered from its own first word as
+the table reader numbers them, then sends ``BOP_IFLOOR`` into the scratch and, after a wait, ``BOP_ISK``. The
+exponent e of m~ = 2^e is 16 on the W64 sets of N = 2^12, 2^14 and 2^16 and on the W32 sets of 2^13 and 2^15,
+and 32 on the others, so that each set runs both ends over the two builds.
+
+The directed inputs of modup int place x_c at either end of the centred range and within 1, Q_l/m~, l Q_l/m~ and
+2 l Q_l/m~ of it, every y_s at q_s - 1, and the lift channel at 0, m~ - 1, m~/2 and m~/2 plus or minus one. Its
+random inputs are uniform modulo Q_l. The tqscale int inputs X are uniform over the range where |t X / Q| stays
+L + 2 below B (m_sk/2 - k_a + 1), so that the bound of the specification applies. Its directed inputs add the
+ends of that range, t X / Q within one of a half integer, every y_i at q_i - 1, and 16 values from the whole
+range modulo Q A.
+
+``exact_check.py`` checks each int output twice. It evaluates the formula of the specification in Python
+integers (y_s, c'', r and c' of modup int, and y_i, the fast floor, z_b, Z and alpha of tqscale int). Apart from
+that formula, from CRT-reconstructed integers only, it checks that the Q limbs of modup int equal the source and
+that its A limbs are the residues of x_c, x_c + Q_l or x_c - Q_l with |c'| < Q_l (1/2 + l / m~), and that the
+tqscale int result is congruent modulo Q to an integer in [round(t X / Q) - L, round(t X / Q)]. The result is
+known modulo Q only, because |E| exceeds Q/2 on the sets with few Q primes. This bound is checked for the inputs
+inside the range above, and the others are counted apart. A row fails on any output that differs from the
+formula or lies outside its bound. The summary gives for modup int how often c' was x_c + Q_l or x_c - Q_l,
+and for tqscale int the distribution of u = floor(t X / Q) minus the result.
+
 The exactness targets are given in the following table.
 
 .. list-table::
@@ -704,7 +732,7 @@ The exactness targets are given in the following table.
      - the top-level share, 3,072 coefficients per command on the N = 2^12 set of both configurations
      - CI
    * - ``make test-exact-count-ci``
-     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, all four commands; 126 s of CPU from a clean build folder on commit ``f88d442``, 118 s of it the compile of its own program at C++ -O1
+     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, the four HPS commands and the two int forms; 126 s of CPU from a clean build folder on commit ``f88d442`` before the int forms were added, 118 s of it the compile of its own program at C++ -O1
      - CI
    * - ``make test-exact-path-ci``
      - the cocotb share of the conversion path, 2,048 coefficients per command on the N = 2^12 set of both configurations
@@ -713,7 +741,7 @@ The exactness targets are given in the following table.
      - the CI share of the count on a copy of the RTL whose quotient estimate adds one quarter instead of one half before its floor; passes only when the check reports wrong coefficients outside the guard band
      - ``make test-full``
    * - ``make test-exact-count``, ``make test-exact-count-<build>-<set>``
-     - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
+     - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, the int forms included, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
      - measurement, in neither set
    * - ``make test-exact``, ``make test-vexact``, ``make test-exact-full``
      - the earlier measurements at the top level and on the cocotb path
