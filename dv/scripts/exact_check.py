@@ -3,6 +3,7 @@
 # exact_check.py : check the file-driven exactness count
 # =============================================================================
 import argparse
+import functools
 import json
 import re
 import sys
@@ -155,14 +156,20 @@ def centre(value, modulus):
     return value - modulus if 2 * value >= modulus else value
 
 
+@functools.lru_cache(maxsize=None)
+def lift_constants(base, aux, lift):
+    big_q = rt.product(base)
+    cofactors = [big_q // prime for prime in base]
+    ymul = [lift * pow(cofactor, -1, prime) % prime for cofactor, prime in zip(cofactors, base)]
+    return big_q, cofactors, ymul, pow(big_q, -1, lift)
+
+
 def modup_int_formula(xs, base, aux, lift):
     """Q limbs copied, then [c']_{a_j} with c' = (c'' + r Q_l) / m~."""
-    big_q = rt.product(base)
-    partial = 0
-    for x, prime in zip(xs, base):
-        cofactor = big_q // prime
-        partial += (x * lift * pow(cofactor, -1, prime) % prime) * cofactor
-    r = centre(-partial * pow(big_q, -1, lift), lift)
+    big_q, cofactors, ymul, q_inverse = lift_constants(tuple(base), tuple(aux), lift)
+    partial = sum((x * factor % prime) * cofactor
+                  for x, factor, prime, cofactor in zip(xs, ymul, base, cofactors))
+    r = centre(-partial * q_inverse, lift)
     total = partial + r * big_q
     if total % lift:
         raise CheckError("c'' + r Q_l is not a multiple of m~")
@@ -170,18 +177,28 @@ def modup_int_formula(xs, base, aux, lift):
     return list(xs) + [lifted % prime for prime in aux]
 
 
-def tqscale_int_formula(xs, base, aux, t):
-    """Fast floor into every A prime, then Shenoy-Kumaresan from B with m_sk into Q."""
+@functools.lru_cache(maxsize=None)
+def floor_constants(base, aux, t):
     big_q = rt.product(base)
-    ys = [x * t * pow(big_q // prime, -1, prime) % prime for x, prime in zip(xs[:len(base)], base)]
-    floors = []
-    for x_aux, prime in zip(xs[len(base):], aux):
-        value = t * pow(big_q, -1, prime) * x_aux - sum(y * pow(q, -1, prime) for y, q in zip(ys, base))
-        floors.append(value % prime)
+    ymul = [t * pow(big_q // prime, -1, prime) % prime for prime in base]
+    own = [t * pow(big_q, -1, prime) % prime for prime in aux]
+    inverses = [[pow(q, -1, prime) for q in base] for prime in aux]
     b_primes, m_sk = aux[:-1], aux[-1]
     big_b = rt.product(b_primes)
-    total = sum((e * pow(big_b // b, -1, b) % b) * (big_b // b) for e, b in zip(floors, b_primes))
-    alpha = centre((total - floors[-1]) * pow(big_b, -1, m_sk), m_sk)
+    zmul = [pow(big_b // b, -1, b) for b in b_primes]
+    return ymul, own, inverses, big_b, zmul, pow(big_b, -1, m_sk)
+
+
+def tqscale_int_formula(xs, base, aux, t):
+    """Fast floor into every A prime, then Shenoy-Kumaresan from B with m_sk into Q."""
+    ymul, own, inverses, big_b, zmul, b_inverse = floor_constants(tuple(base), tuple(aux), t)
+    ys = [x * factor % prime for x, factor, prime in zip(xs[:len(base)], ymul, base)]
+    floors = []
+    for x_aux, prime, factor, row in zip(xs[len(base):], aux, own, inverses):
+        floors.append((factor * x_aux - sum(y * inverse for y, inverse in zip(ys, row))) % prime)
+    b_primes, m_sk = aux[:-1], aux[-1]
+    total = sum((e * factor % b) * (big_b // b) for e, factor, b in zip(floors, zmul, b_primes))
+    alpha = centre((total - floors[-1]) * b_inverse, m_sk)
     return [(total - alpha * big_b) % prime for prime in base]
 
 
