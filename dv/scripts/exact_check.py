@@ -213,7 +213,7 @@ def check_int_kind(folder, meta, kind, labels):
     sources = read_hex(folder / f"{kind}.src", polys * len(src_primes) * n)
     outputs = read_hex(folder / f"{kind}.out", polys * len(out_primes) * n)
     counts = {"coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0, "bound": 0,
-              "plus_q": 0, "minus_q": 0, "beyond_range": 0, "u": {}}
+              "plus_q": 0, "minus_q": 0, "shifted_directed": 0, "beyond_range": 0, "u": {}}
     report = []
     source_crt = Reconstruct(src_primes)
     q_crt = Reconstruct(q)
@@ -258,6 +258,7 @@ def check_int_kind(folder, meta, kind, labels):
                     faults.append("c' is not x_c or x_c +- Q_l within |c'| < Q_l (1/2 + l / m~)")
                 elif shift:
                     counts["plus_q" if shift > 0 else "minus_q"] += 1
+                    counts["shifted_directed"] += int(poly == 0 and index in labels)
             else:
                 value = source_crt.centred(xs)
                 floor = meta["t"] * value // big_q
@@ -340,7 +341,8 @@ def main():
         failed += not good
         rate = row["rate"] or "-"
         if kind in INT_KINDS:
-            extra = (f"c' = x_c + Q_l {row.get('plus_q', 0)}, x_c - Q_l {row.get('minus_q', 0)}"
+            extra = (f"c' = x_c + Q_l {row.get('plus_q', 0)}, x_c - Q_l {row.get('minus_q', 0)} "
+                     f"({row.get('shifted_directed', 0)} of them directed)"
                      if kind == "modup_int" else
                      f"u {row.get('u', {})}, {row.get('beyond_range', 0)} beyond the range of the bound")
             print(f"{meta['build']} N=2^{meta['set']} {kind:<11} {row['coefficients']:>8} coefficients, "

@@ -51,7 +51,8 @@ def number(value):
 def spread(row):
     """How far the int result sits from the HPS one: c' = x_c +- Q_l counts, or the counts of u."""
     if row["command"] == "modup_int":
-        return f"+Q {row.get('plus_q', 0)}, -Q {row.get('minus_q', 0)}"
+        return (f"+Q {row.get('plus_q', 0)}, -Q {row.get('minus_q', 0)}, "
+                f"{row.get('shifted_directed', 0)} of them directed")
     counts = row.get("u", {})
     total = sum(counts.values()) or 1
     return " ".join(f"{u}:{100 * count / total:.1f}%" for u, count in counts.items())
