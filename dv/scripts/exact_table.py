@@ -51,11 +51,11 @@ def number(value):
 def spread(row):
     """How far the int result sits from the HPS one: c' = x_c +- Q_l counts, or the counts of u."""
     if row["command"] == "modup_int":
-        return (f"+Q {row.get('plus_q', 0)}, -Q {row.get('minus_q', 0)}, "
-                f"{row.get('shifted_directed', 0)} of them directed")
+        return (f"x_c + Q_l {row.get('plus_q', 0)} ({row.get('shifted_directed', 0)} directed), "
+                f"x_c - Q_l {row.get('minus_q', 0)}")
     counts = row.get("u", {})
     total = sum(counts.values()) or 1
-    return " ".join(f"{u}:{100 * count / total:.1f}%" for u, count in counts.items())
+    return "u = " + ", ".join(f"{u}: {100 * count / total:.1f}%" for u, count in counts.items())
 
 
 hps_rows = [row for row in rows if row["command"] not in INT_KINDS]
