@@ -193,6 +193,10 @@ The measured figures are given in the following table, each with the make target
      - exact outside the guard band
      - met on all ten sets on the conversion path, 100,352 coefficients per set and command, none wrong outside the band and none inside it beyond the off-by-one (section `Exactness results`_)
      - ``make test-exact-count``, one set by ``make test-exact-count-<build>-<set>``
+   * - Exactness of modup int and tqscale int over 10^5 coefficients per parameter set and command, Table 1 sets with their P primes as A, both builds
+     - equal to the formula, c' within x_c and x_c + Q_l, tqscale int within round(t X / Q) - L and round(t X / Q)
+     - met on the N = 2^12 to 2^14 sets of both builds, 100,352 coefficients per set and command, none different from the formula and none outside the bounds; the N = 2^15 and 2^16 sets in progress (section `Exactness results`_)
+     - ``make test-exact-count-<build>-<set>``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
@@ -1394,6 +1398,157 @@ The check reported 737 modup, 794 moddown and 1,278 tqscale coefficients wrong o
 none for rescale, whose lift uses no estimate, so the target passed. It ran on the RTL of ``29a66b5`` and
 again on the final RTL of main at commit ``f88d442``, with the same counts both times. The copy lies in the build folder and is
 never part of the product.
+
+The int forms of modup and tqscale run in the same count (``modup_int`` and ``tqscale_int``), on every set with
+its four P primes taken as the auxiliary base A, so that k = 0 and k_a = 4. Each output is checked against the
+formula of the interface specification and, apart from it, against the bounds of c' and of the tqscale int
+result from CRT-reconstructed integers, as the verification plan describes. The RTL of the integer passes
+was not yet on main when these runs were made. They ran on this testbench merged with the RTL of commits
+``3a9fd36`` (rp_bconv) and ``ca0a46b`` (rp_scale and the table reader), through
+``make test-exact-count-<build>-<set>`` and, for the N = 2^15 and 2^16 sets, first through the run targets of the
+two int commands (``make exact-count-run-<build>-<set>-<command>``) and the check of the set, two simulations at
+a time.
+
+The results are given in the following table, one row per set and command. The shift column gives for modup int
+how many results were x_c + Q_l or x_c - Q_l and how many of those came from the directed inputs. No result
+can be x_c - Q_l, because c'' is never negative and r is at least -m~/2, so c' is at least -Q_l/2. For tqscale int
+it gives the share of each u = floor(t X / Q) minus the result, over the inputs inside the range where the bound
+applies (all but the 16 directed inputs from the whole range). The shares follow the floor of a sum of L
+uniform values, as the fast floor predicts. The time is the wall time of the simulation program.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, Table 1 set, Q + A primes
+     - Command
+     - Coefficients checked
+     - Differ from the formula
+     - Outside the bound
+     - Shift of the result
+     - Cycles
+     - Time
+     - Result
+     - Make target
+   * - W64, 2^12, 2 + 4
+     - modup int, e = 16
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 9 (9 directed), x_c - Q_l 0
+     - 227,392
+     - 36.9 s
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 50.3%, 1: 49.7%
+     - 365,175
+     - 44.5 s
+     - pass
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^13, 4 + 4
+     - modup int, e = 32
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 14 (14 directed), x_c - Q_l 0
+     - 373,404
+     - 46.3 s
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 4.2%, 1: 45.8%, 2: 45.8%, 3: 4.2%
+     - 567,150
+     - 66.3 s
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^14, 8 + 4
+     - modup int, e = 16
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 23 (17 directed), x_c - Q_l 0
+     - 684,372
+     - 111.5 s
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 0.0%, 1: 0.6%, 2: 10.7%, 3: 38.5%, 4: 39.0%, 5: 10.6%, 6: 0.6%, 7: 0.0%
+     - 972,593
+     - 127.8 s
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W32, 2^12, 4 + 4
+     - modup int, e = 32
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 12 (12 directed), x_c - Q_l 0
+     - 373,419
+     - 14.9 s
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^12, 4 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 4.2%, 1: 45.4%, 2: 46.2%, 3: 4.2%
+     - 566,275
+     - 23.6 s
+     - pass
+     - ``make test-exact-count-w32_exact-12``
+   * - W32, 2^13, 8 + 4
+     - modup int, e = 16
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 19 (15 directed), x_c - Q_l 0
+     - 683,802
+     - 24.5 s
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^13, 8 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 0.0%, 1: 0.6%, 2: 10.6%, 3: 38.8%, 4: 38.7%, 5: 10.7%, 6: 0.6%, 7: 0.0%
+     - 971,625
+     - 34.0 s
+     - pass
+     - ``make test-exact-count-w32_exact-13``
+   * - W32, 2^14, 15 + 4
+     - modup int, e = 32
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 13 (13 directed), x_c - Q_l 0
+     - 1,232,320
+     - 45.5 s
+     - pass
+     - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^14, 15 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u = 0: 0.0%, 2: 0.0%, 3: 0.1%, 4: 1.2%, 5: 7.9%, 6: 23.7%, 7: 34.0%, 8: 24.0%, 9: 8.0%, 10: 1.1%, 11: 0.1%, 12: 0.0%, 14: 0.0%
+     - 1,680,182
+     - 56.2 s
+     - pass
+     - ``make test-exact-count-w32_exact-14``
 
 The conversion path was first driven from Python (``make test-exact-full``, ``dv/unit/exact/test_exact_path.py``)
 on the simulator at 150 to 700 cycles per second. It reached 100,352 coefficients per command only on the W64
