@@ -707,8 +707,8 @@ The directed inputs of modup int place x_c at either end of the centred range an
 2 l Q_l/m~ of it, every y_s at q_s - 1, and the lift channel at 0, m~ - 1, m~/2 and m~/2 plus or minus one. Its
 random inputs are uniform modulo Q_l. The tqscale int inputs X are uniform over the range where |t X / Q| stays
 L + 2 below B (m_sk/2 - k_a + 1), so that the bound of the specification applies. Its directed inputs add the
-ends of that range, t X / Q within one of a half integer, every y_i at q_i - 1, and 16 values from the whole
-range modulo Q A.
+ends of that range, X next to (2j + 1) Q / (2t) so that t X / Q lies as close to a half integer as it can,
+every y_i at q_i - 1, and 16 values from the whole range modulo Q A.
 
 ``exact_check.py`` checks each int output twice. It evaluates the formula of the specification in Python
 integers (y_s, c'', r and c' of modup int, and y_i, the fast floor, z_b, Z and alpha of tqscale int). Apart from
