@@ -53,9 +53,23 @@ def spread(row):
     if row["command"] == "modup_int":
         return (f"x_c + Q_l {row.get('plus_q', 0)} ({row.get('shifted_directed', 0)} directed), "
                 f"x_c - Q_l {row.get('minus_q', 0)}")
-    counts = row.get("u", {})
-    total = sum(counts.values()) or 1
-    return "u = " + ", ".join(f"{u}: {100 * count / total:.1f}%" for u, count in counts.items())
+    counts = {int(u): count for u, count in row.get("u", {}).items() if u != "other"}
+    other = row.get("u", {}).get("other", 0)
+    total = sum(counts.values())
+    if not total:
+        return "no u counted"
+    tail = f", {other} far from floor(t X / Q)" if other else ""
+    if len(counts) <= 4:
+        return "u = " + ", ".join(f"{u}: {100 * count / total:.1f}%" for u, count in sorted(counts.items())) + tail
+    mean = sum(u * count for u, count in counts.items()) / total
+    seen, low, high = 0, None, None
+    for u in sorted(counts):
+        seen += counts[u]
+        if low is None and seen > 0.025 * total:
+            low = u
+        if high is None and seen >= 0.975 * total:
+            high = u
+    return f"u from {min(counts)} to {max(counts)}, mean {mean:.2f}, 95% in {low} to {high}" + tail
 
 
 hps_rows = [row for row in rows if row["command"] not in INT_KINDS]
