@@ -195,7 +195,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-exact-count``, one set by ``make test-exact-count-<build>-<set>``
    * - Exactness of modup int and tqscale int over 10^5 coefficients per parameter set and command, Table 1 sets with their P primes as A, both builds
      - equal to the formula, c' within x_c and x_c + Q_l, tqscale int within round(t X / Q) - L and round(t X / Q)
-     - met on the N = 2^12 to 2^14 sets of both builds, 100,352 coefficients per set and command, none different from the formula and none outside the bounds; the N = 2^15 and 2^16 sets in progress (section `Exactness results`_)
+     - met on all ten sets, 100,352 coefficients per set and command, none different from the formula and none outside the bounds, on the RTL of the integer passes before it reached main (section `Exactness results`_)
      - ``make test-exact-count-<build>-<set>``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
@@ -1412,9 +1412,10 @@ a time.
 The results are given in the following table, one row per set and command. The shift column gives for modup int
 how many results were x_c + Q_l or x_c - Q_l and how many of those came from the directed inputs. No result
 can be x_c - Q_l, because c'' is never negative and r is at least -m~/2, so c' is at least -Q_l/2. For tqscale int
-it gives the share of each u = floor(t X / Q) minus the result, over the inputs inside the range where the bound
-applies (all but the 16 directed inputs from the whole range). The shares follow the floor of a sum of L
-uniform values, as the fast floor predicts. The time is the wall time of the simulation program.
+it gives the distribution of u = floor(t X / Q) minus the result over the inputs inside the range where the
+bound applies (all but the 16 directed inputs from the whole range): the share of each value up to L = 4, and
+otherwise the range of u, its mean and the values that hold the middle 95%. The distribution follows the floor
+of a sum of L uniform values, as the fast floor predicts, with its mean at (L - 1)/2. The time is the wall time of the simulation program.
 
 .. list-table::
    :header-rows: 1
@@ -1484,11 +1485,51 @@ uniform values, as the fast floor predicts. The time is the wall time of the sim
      - 100,352
      - 0
      - 0
-     - u = 0: 0.0%, 1: 0.6%, 2: 10.7%, 3: 38.5%, 4: 39.0%, 5: 10.6%, 6: 0.6%, 7: 0.0%
+     - u from 0 to 7, mean 3.50, 95% in 2 to 5
      - 972,593
      - 127.8 s
      - pass
      - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^15, 15 + 4
+     - modup int, e = 32
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 16 (16 directed), x_c - Q_l 0
+     - 1,231,868
+     - 177.5 s
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u from 0 to 14, mean 7.00, 95% in 5 to 9
+     - 1,681,120
+     - 236.1 s
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^16, 30 + 4
+     - modup int, e = 16
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 33 (16 directed), x_c - Q_l 0
+     - 2,411,183
+     - 316.3 s
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u from 0 to 29, mean 14.51, 95% in 11 to 18
+     - 3,199,715
+     - 398.1 s
+     - pass
+     - ``make test-exact-count-w64_exact-16``
    * - W32, 2^12, 4 + 4
      - modup int, e = 32
      - 100,352
@@ -1524,7 +1565,7 @@ uniform values, as the fast floor predicts. The time is the wall time of the sim
      - 100,352
      - 0
      - 0
-     - u = 0: 0.0%, 1: 0.6%, 2: 10.6%, 3: 38.8%, 4: 38.7%, 5: 10.7%, 6: 0.6%, 7: 0.0%
+     - u from 0 to 7, mean 3.50, 95% in 2 to 5
      - 971,625
      - 34.0 s
      - pass
@@ -1544,11 +1585,51 @@ uniform values, as the fast floor predicts. The time is the wall time of the sim
      - 100,352
      - 0
      - 0
-     - u = 0: 0.0%, 2: 0.0%, 3: 0.1%, 4: 1.2%, 5: 7.9%, 6: 23.7%, 7: 34.0%, 8: 24.0%, 9: 8.0%, 10: 1.1%, 11: 0.1%, 12: 0.0%, 14: 0.0%
+     - u from 0 to 14, mean 7.00, 95% in 5 to 9
      - 1,680,182
      - 56.2 s
      - pass
      - ``make test-exact-count-w32_exact-14``
+   * - W32, 2^15, 29 + 4
+     - modup int, e = 16
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 40 (17 directed), x_c - Q_l 0
+     - 2,331,839
+     - 99.1 s
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^15, 29 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u from 0 to 28, mean 14.00, 95% in 11 to 17
+     - 3,098,246
+     - 119.9 s
+     - pass
+     - ``make test-exact-count-w32_exact-15``
+   * - W32, 2^16, 58 + 4
+     - modup int, e = 32
+     - 100,352
+     - 0
+     - 0
+     - x_c + Q_l 14 (14 directed), x_c - Q_l 0
+     - 4,599,639
+     - 152.0 s
+     - pass
+     - ``make test-exact-count-w32_exact-16``
+   * - W32, 2^16, 58 + 4
+     - tqscale int
+     - 100,352
+     - 0
+     - 0
+     - u from 0 to 57, mean 28.50, 95% in 24 to 33
+     - 6,034,054
+     - 201.7 s
+     - pass
+     - ``make test-exact-count-w32_exact-16``
 
 The conversion path was first driven from Python (``make test-exact-full``, ``dv/unit/exact/test_exact_path.py``)
 on the simulator at 150 to 700 cycles per second. It reached 100,352 coefficients per command only on the W64
