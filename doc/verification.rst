@@ -768,6 +768,10 @@ The measurement is given in section `Exactness results`_, and its state in the f
      - the conversion path of the same configurations, driven from files
      - Verilator, 21 minutes with three runs at a time on commit ``f88d442`` (final RTL of main), and 54 minutes on one core on commit ``b8e162a``
      - 100,352 coefficients per command on every set of both configurations, none wrong outside the guard band and none inside it beyond the off-by-one, on both commits
+   * - ``make test-exact-count-<build>-<set>``, int forms
+     - the conversion path of the same configurations, driven from files, each set with its P primes as A
+     - Verilator, about 40 minutes with two runs at a time, on the RTL of the integer passes before it reached main (``3a9fd36`` and ``ca0a46b``)
+     - 100,352 coefficients per command on every set of both configurations, none different from the formula and none outside the bounds
 
 CI and extended runs
 ====================
