@@ -770,7 +770,7 @@ The measurement is given in section `Exactness results`_, and its state in the f
      - 100,352 coefficients per command on every set of both configurations, none wrong outside the guard band and none inside it beyond the off-by-one, on both commits
    * - ``make test-exact-count-<build>-<set>``, int forms
      - the conversion path of the same configurations, driven from files, each set with its P primes as A
-     - Verilator, about 40 minutes with two runs at a time, on the RTL of the integer passes before it reached main (``3a9fd36`` and ``ca0a46b``)
+     - Verilator, 33 minutes with two runs at a time (the HPS commands of the N = 2^12 to 2^14 sets included), on the RTL of the integer passes before it reached main (``3a9fd36`` and ``ca0a46b``)
      - 100,352 coefficients per command on every set of both configurations, none different from the formula and none outside the bounds
 
 CI and extended runs
