@@ -159,8 +159,9 @@ test-exact-path-ci:
 # The same path in dv/unit/exact/tb_exact_file.sv, compiled by Verilator into one program per
 # configuration. dv/scripts/exact_gen.py writes the tables, programs and sources of a set into its
 # folder, the program runs one command at a time from them and writes every output coefficient, and
-# dv/scripts/exact_check.py checks them against CRT reconstruction and round(). One target per set
-# (test-exact-count-BUILD-SET) lets make -j run the sets side by side.
+# dv/scripts/exact_check.py checks them against CRT reconstruction and round(). The int forms run on
+# the set with its P primes taken as A, from basis_a.hex, and are checked against their formula and
+# their bounds. One target per set (test-exact-count-BUILD-SET) lets make -j run the sets side by side.
 
 COUNT_DIR      = $(BUILD_DIR)/exact_count
 COUNT_COEFS   ?= 100000
