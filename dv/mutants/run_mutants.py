@@ -13,6 +13,7 @@ their rows are reported and not run.
 """
 
 import argparse
+import ctypes
 import csv
 import os
 import re
@@ -25,6 +26,23 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+PR_SET_CHILD_SUBREAPER = 36
+
+
+def adopt_orphans():
+    # A killed row leaves the simulator and its runner without their parent. Adopting them keeps
+    # their CPU time in this process's children, where the step timing reads it.
+    libc = ctypes.CDLL(None, use_errno=True)
+    if libc.prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0) != 0:
+        raise OSError(ctypes.get_errno(), "cannot adopt the processes of a killed row")
+
+
+def reap_orphans():
+    while True:
+        try:
+            os.waitpid(-1, 0)
+        except ChildProcessError:
+            return
 
 
 def run_one(row, timeout):
@@ -119,8 +137,10 @@ def main():
         if r["unit"] in pending:
             print(f"{r['id']} {r['unit']}: not run, the unit's own tests do not pass yet")
 
+    adopt_orphans()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, args.timeout), run_rows))
+    reap_orphans()
 
     passed = failed = 0
     for (ident, outcome, note), row in zip(results, run_rows):
