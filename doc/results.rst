@@ -11,11 +11,11 @@ The measured figures are given in the following table, each with the make target
      - Make target
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12, W64 full
      - at least 0.90
-     - 0.960 (6,144 butterfly cycles in 6,398), against 0.949 before the tile issue and twiddle start changes
+     - 0.960 (6,144 butterfly cycles in 6,398) on the RTL of 9a20025, the same as before the two set-up cycles of ksw and auto, against 0.949 before the tile issue and twiddle start changes
      - ``make test-busy-w64-12``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^14, W64 full
      - at least 0.90
-     - 0.987 (28,672 butterfly cycles in 29,063), against 0.975 before the tile issue and twiddle start changes
+     - 0.987 (28,672 butterfly cycles in 29,063) on the RTL of 9a20025, the same as before the two set-up cycles of ksw and auto, against 0.975 before the tile issue and twiddle start changes
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=14``
    * - Busy butterfly slots, N = 2^10, W64 full
      - reported
@@ -23,7 +23,7 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64-test_busy_slots BUSY_LOG_N=10``
    * - Busy butterfly slots, ntt then intt, 8 limbs, N = 2^12 and 2^14, W32 full
      - at least 0.90
-     - 0.925 (3,072 butterfly cycles in 3,322) and 0.984 (14,336 in 14,570), against 0.920 and 0.973 before the tile issue and twiddle start changes
+     - 0.925 (3,072 butterfly cycles in 3,322) and 0.984 (14,336 in 14,570) on the RTL of 9a20025, the same as before the two set-up cycles of ksw and auto, against 0.920 and 0.973 before the tile issue and twiddle start changes
      - ``make test-top-w32-test_busy_slots BUSY_LOG_N=12,14``
    * - One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full
      - 8,192 cycles per limb
@@ -147,15 +147,15 @@ The measured figures are given in the following table, each with the make target
      - ``make perf-hoist-w64``
    * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 24,564 cycles on the RTL of this release, missed by 4,596 (K21); 24,753 with three conversion buffers before the lane queues and the transform tile issue were merged, 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,643, element-wise 2,089, key port 23,162, conversion 10,944, key generator 22,537
+     - 24,566 cycles on the RTL of 9a20025, missed by 4,598 (K21); 24,564 before the two set-up cycles of ksw and auto, 24,753 with three conversion buffers before the lane queues and the transform tile issue were merged, 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,643, element-wise 2,089, key port 23,162, conversion 10,944, key generator 22,537
      - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 23,286 cycles on the RTL of this release, missed by 3,318 (K21); 23,516 before the merge of the lane queues and the transform tile issue, 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,798, element-wise 1,881, key port 12,711, conversion 15,051, key generator 8,057
+     - 23,288 cycles on the RTL of 9a20025, missed by 3,320 (K21); 23,286 before the two set-up cycles of ksw and auto, 23,516 before the merge of the lane queues and the transform tile issue, 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,798, element-wise 1,881, key port 12,711, conversion 15,051, key generator 8,057
      - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
    * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
-     - 21,002 cycles on the RTL of this release, missed by 1,034 (K21); 21,199 before the merge of the lane queues and the transform tile issue, 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,536, element-wise 2,058, key port 12,711, conversion 13,894, key generator 8,047
+     - 21,004 cycles on the RTL of 9a20025, missed by 1,036 (K21); 21,002 before the two set-up cycles of ksw and auto, 21,199 before the merge of the lane queues and the transform tile issue, 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,536, element-wise 2,058, key port 12,711, conversion 13,894, key generator 8,047
      - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
    * - ksw as above, W32 full, w = 24
      - reported
