@@ -754,10 +754,9 @@ and CI fails when fewer mutant rows are recorded than the table holds or when no
 
 Every step records its counts, its wall time and its CPU time (user and system seconds of its processes, from
 ``/usr/bin/time``) in ``build/ci_counts.txt`` and on its PASS or FAIL line. The summary of ``make ci`` gives the
-CPU time of all steps and the ten costliest before its ``N passed, N failed`` line. Note that the CPU time of a
-mutant row counts only the processes that finish: the runner stops the simulation of a killed mutant with its
-process group at the first failed test, so that simulation is counted neither in the row nor by
-``/usr/bin/time`` around the whole run.
+CPU time of all steps and the ten costliest before its ``N passed, N failed`` line. The runner stops the
+simulation of a killed mutant with its process group at the first failed test. It adopts those processes as
+their subreaper and reaps them, so their CPU time is counted in the row.
 
 The CI set holds the runs that find faults fastest, with every test present once. It contains the following:
 
@@ -765,10 +764,9 @@ The CI set holds the runs that find faults fastest, with every test present once
   both layout builds and the rp_dma unit testbench run these on the RAM macro models
   (``make cov-test-bconv-<build>-macros``, ``make cov-test-dma-macros``), which makes them their macro-model runs
   as well;
-- the macro-model runs of the other unit testbenches on the simulator, ``test-prng-w64_layout``, the rp_prng
-  unit tests at one core on every build (``make test-prng-one-<build>``, the rate tests left out), the transform
-  case ``test_dependent_chains`` and two transform cases with the macro models on the simulator, and the
-  automorphism unit up to N = 2^16 on both full-size builds;
+- the rp_prng unit tests at one core on W64 layout and both full-size builds (``make test-prng-one-<build>``,
+  the rate tests left out), the transform case ``test_dependent_chains`` and two transform cases with the macro
+  models on the simulator, and the automorphism unit up to N = 2^16 on W64 full;
 - every top-level case of CI on W32 layout under Verilator with coverage, from one compiled model, and the rest
   of the top-level cases on W64 layout on the simulator, with ``test_registers`` on both full-size builds and
   ``test_load_store_roundtrip`` (W64 layout) and ``test_arithmetic`` (W32 layout) with the macro models on the
@@ -776,8 +774,7 @@ The CI set holds the runs that find faults fastest, with every test present once
 - the first seed of the random streams and of the error streams on W64 layout, and the keyed seed 6 with
   backpressure on W32 layout under coverage, for the AXI cover points;
 - the queue tests of ``dv/tests/test_queues.py`` on W32 layout under coverage;
-- the five random-start cases on the simulator with seed 1, and the same five on the W32 layout coverage model
-  with seed 3 (``make cov-vrand-w32_layout-<case>``);
+- the five random-start cases on the W32 layout coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``);
 - the CI shares of the exactness runs (``make test-exact-ci``, ``make test-exact-count-ci``);
 - the nine proofs of ``make formal`` and every mutant row.
 
@@ -800,15 +797,15 @@ leaves out run in ``make test-full`` under the same target names.
      - Target in CI
      - Only in ``make test-full``
    * - unit testbenches rp_lane, rp_ew, rp_spad, rp_ram_map, rp_fifo, rp_cmd, rp_csr, rp_scale, rp_auto
-     - ``cov-test-<unit>`` (layout builds for rp_scale and rp_auto) and ``test-<unit>-macros``;
-       ``test-auto-unit-<w64|w32>-16``
-     - ``test-<unit>``, ``test-scale-unit-w64``, ``test-auto-unit-<w64|w32>``
+     - ``cov-test-<unit>`` (layout builds for rp_scale and rp_auto), ``test-auto-unit-w64-16``
+     - ``test-<unit>``, ``test-<unit>-macros``, ``test-scale-unit-w64``, ``test-auto-unit-<w64|w32>``,
+       ``test-auto-unit-w32-16``
    * - rp_bconv and rp_dma unit testbenches
      - ``cov-test-bconv-<layout build>-macros``, ``cov-test-dma-macros``
      - ``test-bconv-<build>``, ``test-bconv-<layout build>-macros``, ``test-dma``, ``test-dma-macros``
    * - rp_prng unit testbench
-     - ``test-prng-w64_layout``, ``cov-test-prng-w32_layout``
-     - ``test-prng-w64``, ``test-prng-w32``
+     - ``cov-test-prng-w32_layout``, ``test-prng-one-<build>`` but W32 layout
+     - ``test-prng-w64_layout``, ``test-prng-w64``, ``test-prng-w32``, ``test-prng-one-w32_layout``
    * - transform cases of ``test_ntt.py``
      - ``cov-test-ntt-<case>``, ``test-ntt-test_dependent_chains``,
        ``test-ntt-test_mixed_stream-macros``, ``test-ntt-test_skip_and_error-macros``,
@@ -823,12 +820,12 @@ leaves out run in ``make test-full`` under the same target names.
        ``cov-test-err-w32_layout-test_errors_seed6_keyed_backpressure``
      - the other seeds and builds
    * - scaling, ``test_scale.py``
-     - ``test-scale-w64_layout-<case>`` for every case, ``cov-test-scale-w32_layout-<case>`` for the sweeps and
-       ``test_scale_checks``
-     - the other W32 layout cases
+     - ``cov-test-scale-w32_layout-<case>`` for the sweeps and ``test_scale_checks``,
+       ``test-scale-w64_layout-<case>`` for every other case and ``test_rescale_sweep``
+     - the other cases of both layout builds
    * - key switching, ``test_ksw.py``
      - ``cov-test-ksw-w32_layout-<case>`` for the cases of ``KSW_W32_CI``, ``test-ksw-w64_layout-<case>`` for the
-       others and ``test_ksw_ecc_error``
+       others
      - the other build of each case, the full-size cases
    * - automorphism, ``test_auto.py``
      - ``cov-test-auto-w32_layout-<case>`` for every layout case but the sweep,
@@ -841,7 +838,7 @@ leaves out run in ``make test-full`` under the same target names.
      - ``test-review-w64_layout-<case>`` for every case that passes
      - the W32 layout cases, ``test_lanes_engine_backlog`` (K39)
    * - random start
-     - ``test-rand-<build>-<case>-s1`` for five pairs, ``cov-vrand-w32_layout-<case>``
+     - ``cov-vrand-w32_layout-<case>``
      - ``test-rand``, ``test-vrand``
    * - exactness
      - ``test-exact-ci``, ``test-exact-count-ci``

@@ -279,9 +279,10 @@ test-vrand: $(VRAND_TESTS)
 # Test sets
 # -----------------------------------------------------------------------------
 # CI runs every unit test and every top-level case once, one seed of each
-# random family, the macro models on every unit and two top-level cases, and
-# the Verilator and random-start runs on a smaller set. make test-full also
-# runs the rest, so every target above stays in one of the two sets.
+# random family, and the macro models on two top-level cases. A case that CI
+# runs on one build, simulator or RAM model repeats on the others in make
+# test-full, which runs the rest, so every target above stays in one of the
+# two sets.
 
 # Top-level cases of CI on W32 layout; every other case runs on W64 layout. The
 # busy slots of W32 layout, one simulation per N, are a measurement and run in the
@@ -291,8 +292,7 @@ TOP_CI_W32 := test_registers test_invalid_reasons test_tensor_with_selects test_
               test_failed_ntt_poisons_intt test_memory_and_row_reuse
 TOP_SEEDS  := test_random_stream_seed2_backpressure test_random_stream_seed3_latency
 TOP_LONG   := test_random_stream_seed1 test_dma_rate
-TOP_CI_W64 := $(TOP_LONG) $(filter-out $(TOP_LONG) $(TOP_SEEDS) test_busy_slots \
-              $(filter-out test_registers,$(TOP_CI_W32)),$(TOP_CASES))
+TOP_CI_W64 := $(TOP_LONG) $(filter-out $(TOP_LONG) $(TOP_SEEDS) test_busy_slots $(TOP_CI_W32),$(TOP_CASES))
 TOP_CI     := $(addprefix test-top-w64_layout-,$(TOP_CI_W64)) $(addprefix test-top-w32_layout-,$(TOP_CI_W32))
 BUSY_CI    := $(addprefix test-busy-w32_layout-,12 11 10)
 FULL_CI    := test-top-w64-test_registers test-top-w32-test_registers
@@ -303,19 +303,13 @@ NTT_MACRO_CI := test_mixed_stream test_skip_and_error
 NTT_LONG     := test_throughput test_dependent_chains
 NTT_CI       := test-ntt-test_dependent_chains $(addsuffix -macros,$(addprefix test-ntt-,$(NTT_MACRO_CI))) \
                 $(addprefix test-ntt-,$(filter-out $(NTT_LONG) $(NTT_MACRO_CI),$(NTT_CASES)))
-MACRO_CI     := $(addsuffix -macros,$(filter-out test-ntt,$(UNIT_TESTS)) \
-                test-top-w64_layout-test_load_store_roundtrip test-top-w32_layout-test_arithmetic)
+MACRO_CI     := $(addsuffix -macros,test-top-w64_layout-test_load_store_roundtrip test-top-w32_layout-test_arithmetic)
 
 # Verilator on W32 layout, from one compiled model
 VTOP_CI_CASES := test_registers test_arithmetic test_load_store_roundtrip test_reset_mid_traffic \
                  test_invalid_reasons
 VTOP_CI       := $(addprefix test-vtop-w32_layout-,$(VTOP_CI_CASES))
 VRAND_CI      := $(addprefix test-vrand-w32_layout-,test_registers test_halt_drain_reset)
-
-# random start, seed 1, each case on one build
-RAND_CI := $(addsuffix -s1,$(addprefix test-rand-w64_layout-,test_registers test_arithmetic \
-             test_halt_drain_reset) $(addprefix test-rand-w32_layout-,test_load_store_roundtrip \
-             test_reset_mid_traffic))
 
 # The Verilator runs of CI go through a make of their own. make -j comes back to
 # a target that waits for its model only after it has started every other one,
@@ -324,7 +318,7 @@ RAND_CI := $(addsuffix -s1,$(addprefix test-rand-w64_layout-,test_registers test
 test-vtop-ci:
 	@$(MAKE) --no-print-directory $(VTOP_CI) $(VRAND_CI)
 
-CI_TESTS += test-vtop-ci $(NTT_CI) $(TOP_CI) $(RAND_CI) $(MACRO_CI) $(FULL_CI) \
+CI_TESTS += test-vtop-ci $(NTT_CI) $(TOP_CI) $(MACRO_CI) $(FULL_CI) \
             $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS))
 EXTENDED_TESTS += $(BUSY_CI)
 CI_ALL   := $(CI_TESTS) $(VTOP_CI) $(VRAND_CI)

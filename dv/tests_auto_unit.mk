@@ -43,9 +43,9 @@ $(AUTO_MACRO_TESTS): %-macros:
 # -----------------------------------------------------------------------------
 # CI and extended sets
 # -----------------------------------------------------------------------------
-# A full-size run up to N = 2^16 takes about a minute and a half, so CI runs those instead of the
-# runs that stop at 2^12, which stay available as test-auto-unit-w64 and test-auto-unit-w32.
+# A full-size run up to N = 2^16 takes about a minute and a half, so CI runs the W64 one instead of
+# the run that stops at 2^12. Both layout builds run under coverage in CI, and the W32 full run and
+# the macro-model runs are in make test-full.
 
-CI_TESTS       += test-auto-unit-w64-16 test-auto-unit-w32-16 test-auto-unit-w64_layout \
-                  test-auto-unit-w32_layout $(AUTO_MACRO_TESTS)
-EXTENDED_TESTS += $(AUTO_PERF)
+CI_TESTS       += test-auto-unit-w64-16 test-auto-unit-w64_layout test-auto-unit-w32_layout
+EXTENDED_TESTS += test-auto-unit-w32-16 $(AUTO_MACRO_TESTS) $(AUTO_PERF)

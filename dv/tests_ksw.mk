@@ -48,9 +48,8 @@ test-ksw-n14:
 
 KSW_W32_CI := test_ksw_c2_coef test_ksw_c3_eval test_ksw_every_level_dnum2 test_ksw_checks \
               test_ksw_key_error test_ksw_ecc_error test_ksw_ecc_error_after_stream
-# the ECC case also runs on W64 layout, where the error strikes while the key stream runs
 KSW_CI     := $(addprefix test-ksw-w64_layout-,$(filter-out $(KSW_W32_CI),$(KSW_LAYOUT))) \
-              $(addprefix test-ksw-w32_layout-,$(KSW_W32_CI)) test-ksw-w64_layout-test_ksw_ecc_error
+              $(addprefix test-ksw-w32_layout-,$(KSW_W32_CI))
 
 CI_TESTS       += $(KSW_CI)
 EXTENDED_TESTS += $(filter-out $(KSW_CI),$(KSW_TESTS))

@@ -35,5 +35,9 @@ perf-prng: perf-prng-w64 perf-prng-w32
 perf-prng-w64 perf-prng-w32: perf-prng-%:
 	@$(MAKE) --no-print-directory test-prng-$* PRNG_ARGS="--testcase test_rate_worst_primes"
 
-CI_TESTS       += test-prng-w64_layout test-prng-w32_layout $(PRNG_ONE_TESTS)
-EXTENDED_TESTS += test-prng-w64 test-prng-w32
+# W32 layout runs every test in CI under coverage; the W64 layout run repeats them on the other
+# layout build and is in make test-full with the full-size runs.
+PRNG_ONE_CI := $(filter-out test-prng-one-w32_layout,$(PRNG_ONE_TESTS))
+
+CI_TESTS       += test-prng-w32_layout $(PRNG_ONE_CI)
+EXTENDED_TESTS += test-prng-w64_layout test-prng-w64 test-prng-w32 test-prng-one-w32_layout

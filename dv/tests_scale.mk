@@ -412,19 +412,21 @@ $(SCALE_MACRO_TESTS): %-macros:
 # -----------------------------------------------------------------------------
 # CI and extended sets
 # -----------------------------------------------------------------------------
-# Every scaling case runs on W64 layout in CI; W32 layout adds the four sweeps and the
-# checks, which differ by word size and by rescale, and the rest of its cases run in
-# make test-full with the full-size unit runs. The full exactness measurement (make test-exact,
+# The four sweeps and the checks run in CI on W32 layout under coverage, and rescale, which
+# W32 refuses, also on W64 layout. Every other scaling case runs on W64 layout, and the rest
+# of both builds runs in make test-full with the full-size unit runs and the macro models. The full exactness measurement (make test-exact,
 # make test-vexact, make test-exact-full, make test-exact-count) is a measurement of its own and
 # runs in neither set. CI keeps its share through test-exact-ci at the top level and
 # test-exact-count-ci on the conversion path; the slower cocotb share of the path
 # (test-exact-path-ci) and the mutant of the count run in make test-full.
 
 SCALE_W32_CI := test_modup_sweep test_moddown_sweep test_rescale_sweep test_tqscale_sweep test_scale_checks
-SCALE_CI     := $(addprefix test-scale-w64_layout-,$(SCALE_CASES)) \
+SCALE_CI     := $(addprefix test-scale-w64_layout-,$(filter-out $(SCALE_W32_CI),$(SCALE_CASES)) \
+                  test_rescale_sweep) \
                 $(addprefix test-scale-w32_layout-,$(SCALE_W32_CI))
 
 CI_TESTS       += $(SCALE_CI) test-exact-ci test-exact-count-ci test-bconv-w64_layout test-bconv-w32_layout \
-                  test-scale-unit-w64_layout test-scale-unit-w32_layout $(SCALE_MACRO_TESTS)
+                  test-scale-unit-w64_layout test-scale-unit-w32_layout $(filter test-bconv-%,$(SCALE_MACRO_TESTS))
 EXTENDED_TESTS += $(filter-out $(SCALE_CI),$(SCALE_TESTS)) test-scale-unit-w64 test-bconv-w64 \
+                  $(filter test-scale-unit-%,$(SCALE_MACRO_TESTS)) \
                   test-bconv-w32 test-exact-path-ci test-exact-count-mutant

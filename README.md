@@ -122,7 +122,7 @@ them.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
-| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit (under coverage for rp_bconv and rp_dma) and two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the simulator with seed 1 and on the coverage model with seed 3 |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on rp_bconv and rp_dma under coverage and on two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the coverage model with seed 3; a case runs once, and its other builds, simulator and RAM models are in `make test-full` |
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
