@@ -94,8 +94,8 @@ COV_LEAVE_CI  := test-auto-w64_layout-exponents-10 test-auto-w32_layout-exponent
 CI_TESTS      := $(filter-out $(COV_LEAVE_CI),$(CI_TESTS))
 EXTENDED_TESTS += $(COV_LEAVE_CI)
 
-# Every unit testbench keeps a simulator run in CI: the macro-model runs of the units
-# below, test-prng-w64_layout, four transform cases, and every other top-level case.
+# The units below run in CI under coverage alone. Their simulator and macro-model runs, and
+# test-prng-w64_layout, are in make test-full; the mutant rows still run their simulator targets.
 
 COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo test-cmd test-csr \
                  test-scale-unit-w64_layout test-scale-unit-w32_layout test-bconv-w64_layout \

@@ -153,7 +153,7 @@ them.
 | `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and the netlist must match every unknown value of the RTL (K38) |
 | `make test-gate-<build>` | the synthesized netlist of a whole layout-size build, synthesized with its hierarchy kept (`build/synth/<build>_hier`), whose repeated modules Verilator compiles once as hierarchy blocks; the run from X needs about 18 GB, the machine to itself: `make test-gate-x-<build>` runs the register test from X in the simulator and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset; `make test-gate-vrun-<build>` loads one limb at N = 2^10, runs ntt and intt, stores both results and compares them with the model, under Verilator from a random two-state start (`make test-gate-vrun-rtl-<build>` runs the same case on the RTL); `make test-gate-run-<build>` runs `test_one_limb_ntt_intt` in the simulator at about one cycle per second; results in `doc/results.rst` and K3 |
 | `make test-ntt-full`, `make test-ntt-full-<build>`, `make test-ntt-w32_layout` | every transform unit case with the lane array on W64 full and W32 full, one simulation per build (about 39 and 29 CPU-minutes), and on W32 layout (the CI cases run on W64 layout) |
-| `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI |
+| `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI on every build but W32 layout, whose coverage run holds every rp_prng test |
 | `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
 
 The tools used for each step are listed in `tools/README.rst`.
