@@ -84,8 +84,8 @@ The known issues are listed in the following table.
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - Closed. CI took longer than the half hour it aims at: ``.ci/run`` of an earlier tree, from a fresh clone with an empty home folder and alone on 8 cores, took 43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``), so a two-core machine would have needed about 150 minutes.
-     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, the tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. No test was moved out of CI. ``.ci/run`` of f433940, measured the same way, took 17 minutes 15 seconds and 114.7 minutes of CPU time (6,641 s user, 239 s system) and ended with ``1004 passed, 0 failed`` (section `CI time`_ of the results), within the half hour and the 150 minutes of CPU time that leave room for the hoisted-rotation tests. With those tests in CI, ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time (8,376 s user, 272 s system) and ended with ``1083 passed, 0 failed``, which leaves 6 minutes of CPU time below the 150 by that measure. The killed mutant simulations are not in it, and eight cores for the wall time bound the whole only at 171 minutes, so the 150 minutes are not shown for them; the margin is small, and a further feature will need CI time taken out elsewhere. That CPU time leaves out the killed mutant simulations, and the wall time on eight cores bounds the whole at 138 minutes. A two-core machine was not measured. The earlier run's longest steps took two to three times their time in this run, more than the changes explain, and the cause was not found, so a slower machine of the same kind could again pass the half hour.
+     - CI is above the 100 minutes of CPU time and 20 minutes on 8 cores that were set for ``.ci/run`` with the integer-path cases, by an estimate from the steps. ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time, and its steps summed to 143.8 minutes without the simulations of killed mutant rows. A run of every mutant row on 9a20025 that counts them took 1,028 s of CPU time, 789 s more than its six surviving rows, which the old figure held, so that tree needed about 157 minutes. Machines of the same kind differ by about 2.5 times, and one run took 298 minutes.
+     - The mutant runner now adopts the simulations of a killed row and reaps them, so the step timing counts them. CI runs each case once, and its repeats on another build, simulator or RAM model moved to ``make test-full`` (the test plan in doc/verification.rst gives the target of each): the macro-model runs of eleven unit testbenches, the five random-start cases on the simulator, ``test-prng-w64_layout``, ``test-prng-one-w32_layout``, ``test-auto-unit-w32-16``, and on W64 layout ``test_registers``, ``test_ksw_ecc_error``, the modup, moddown and tqscale sweeps and ``test_scale_checks``. These 25 steps took 563 s of CPU time when measured one at a time on 9a20025. A mutant row listed in ``dv/mutants/first_kills.txt`` runs first the test that killed it, and its whole target only when that test does not, which took all rows from 1,028 s to 921 s. The estimate is therefore about 146 minutes, and about 156 with the integer-path cases. No ``.ci/run`` was made after the change. The rest of the CPU time is in cases that run once, chiefly the W32 layout cases under coverage (about 1,900 s with their model, at about twice the simulator's CPU time), the 35 design review cases (1,197 s for 34 of them), the unit coverage runs (1,465 s) and the W64 layout key-switching cases (about 750 s). Running on the simulator those coverage cases that hit no line or cover point of their own would need the coverage of each run, which was not measured.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).
