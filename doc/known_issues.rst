@@ -69,7 +69,7 @@ The known issues are listed in the following table.
      - Mostly closed. The lane work of a limb-wise command that issued behind a ksw or auto queued behind the lane micro-operations that the key-switching program had pushed before it, so in ``test_sets_mid_ksw`` the ntt and the add reached the lanes 17,224 to 17,230 cycles (W64 layout) and 11,957 to 11,963 cycles (W32 layout) after their issue, and behind an auto 16,570 to 16,573 and 13,780 to 13,786 cycles. Transforms and element-wise commands now have a job queue, a walker and a lane queue of their own, and the lane controller takes the walked queue's head whenever the program's next lane step waits, alternating the two while both have work for the same sub-unit. The ntt reaches the lanes 4 cycles after its issue on both layout builds, behind the ksw and the auto, and the add 3,571 (W64 layout, 3,647 in an earlier record that its own tree no longer gives) and 3,648 (W32 layout) cycles after its issue behind the ksw and 2,096 and 3,516 behind the auto (``make test-ksw-<build>-test_sets_mid_ksw``, ``-test_sets_mid_auto``). Both now fail if they reach the lanes after the last lane micro-operation of the key switch. The ksw target takes 18,543 cycles with w = 24 on the RTL of this release (``make test-ksw-w64-test_ksw_target_w24``), and took 18,962 with the two lane queues before the third conversion buffer and the transform tile issue were merged. What remains is the wait of a walked transform behind the program transforms that the transform engine has already taken, at most three (design review LQ3): behind the ten INTTs of a modup the ntt of ``test_lanes_engine_backlog`` ends 3,113 cycles after its issue against a bound of 2,995 on W64 layout, so that test fails there (2,810 against 2,989 on W32 layout, a pass).
      - The add needs the element-wise sequencer while the key switch keeps the transform engine busy. It waits until the program's head has no transform ready or for at most 2,048 cycles, and then for the engine to drain the transforms it holds, at most three of the key switch's (microarchitecture, section Lane queues). A shorter wait would cut the lanes' runs into more hand-overs (design review LQ1). On W64 layout the largest auto that fits beside the other set's four handles (l = 2, c = 2, dnum 2) still pushes its whole program within 281 cycles of its issue, so ``test_sets_mid_auto`` there checks the waits and the lanes but cannot check the overlap with the program's pushes. The tests read handshakes inside rp_cmd and rp_lane_ctrl and follow each command by the context it issued into.
    * - K21
-     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,543 cycles) or 9 (18,476) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,564 cycles with w = g' = 3, 23,286 with g = 1 and 21,002 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes``). The three cases fail and are listed in dv/known_failures.txt.
+     - The ksw target of 19,968 cycles is met with g = d = 3 and a window of 24 (18,543 cycles) or 9 (18,476) limb-digits, and missed by the shapes of design review KS1 and KS2 at the same parameters: 24,566 cycles with w = g' = 3, 23,288 with g = 1 and 21,004 with g = 2, each with w = 24 for g < d (``make perf-ksw-shapes`` on the RTL of 9a20025, two cycles each above the runs before the two set-up cycles of ksw and auto). The three cases fail and are listed in dv/known_failures.txt.
      - The causes were traced in these runs by the stage counters of the conversion array, bound to ``rp_bconv_ctrl`` from ``dv/unit/bconv/bconv_trace.sv`` (``UNIT_ARGS`` with ``--source dv/unit/bconv/bconv_trace.sv``), which print the hand-over, the done and the waits of every pass. With w = g' = 3 the window holds the key digits of one position, and that space returns only when the position's inner product completes. The key stream of the next position starts then, so the array was idle for 1,752 to 1,760 cycles before six of the eight inner products, about the 1,536 beats of the streamed half and 200 cycles of latency, and each inner product took 635 to 982 cycles. With g below d every group after the first adds a step in series: its digit pass overwrites the raised digits that the last inner product of the group before reads, so it follows that inner product, and the group's first inner product then waits for the forward transform of its first position. The array was idle for 1,020 and 991 cycles (g = 1) and 1,007 cycles (g = 2) after these digit passes of 820 cycles, about 1,800 cycles between the last inner product of one group and the first of the next. A group of one digit also reads 5 rows per block for 8 term cycles, so its inner products are bound by their reads. Neither cause is a unit at its limit in the RTL, and the host rule for g and w is given in doc/interface.rst (section Scratch and window): g = d and w >= 2 g. A probe outside the suite ran the same ksw with g = 3 and w = 2 g = 6 in 18,876 cycles, within the target (``ksw_shape(dut, 3, 6)`` of ``dv/tests/test_perf.py`` on W64 full, seed 1). The third conversion buffer (K13) took 611 cycles off w = 3, 2,091 off g = 1 and 949 off g = 2.
    * - K22
      - The bare synthesized netlist of rp_auto misses the clock on the registers that drive the pins of one row buffer slice of 23 macros. The worst is the fill count copy of a slice, at -1,047 ps at W64 full (``make synth-auto-w64``), -1,052 ps at W32 full (``make synth-auto-w32``) and -924 ps at W64 layout (``make synth-auto-w64_layout``), where the path from the grant input (``spad_rsp_i``) to a read address pin follows at -744 ps. The estimates with layout buffering meet the clock by +115, +133 and +191 ps.
@@ -84,8 +84,8 @@ The known issues are listed in the following table.
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - Closed. CI took longer than the half hour it aims at: ``.ci/run`` of an earlier tree, from a fresh clone with an empty home folder and alone on 8 cores, took 43 minutes 9 seconds and 298 minutes of CPU time (17,462 s user, 425 s system, ``/usr/bin/time -v``), so a two-core machine would have needed about 150 minutes.
-     - Every step of ``make ci`` now records its CPU time beside its wall time, and the summary gives the total and the ten costliest steps. The rp_bconv (both layout builds) and rp_dma unit testbenches run their coverage runs on the RAM macro models, which replaces their macro-model runs on the simulator, the tests start longest first and the lint after them, the mutant rows of the slowest unit testbenches start first, and the full-size transform coverage model is compiled without optimization. No test was moved out of CI. ``.ci/run`` of f433940, measured the same way, took 17 minutes 15 seconds and 114.7 minutes of CPU time (6,641 s user, 239 s system) and ended with ``1004 passed, 0 failed`` (section `CI time`_ of the results), within the half hour and the 150 minutes of CPU time that leave room for the hoisted-rotation tests. With those tests in CI, ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time (8,376 s user, 272 s system) and ended with ``1083 passed, 0 failed``, which leaves 6 minutes of CPU time below the 150 by that measure. The killed mutant simulations are not in it, and eight cores for the wall time bound the whole only at 171 minutes, so the 150 minutes are not shown for them; the margin is small, and a further feature will need CI time taken out elsewhere. That CPU time leaves out the killed mutant simulations, and the wall time on eight cores bounds the whole at 138 minutes. A two-core machine was not measured. The earlier run's longest steps took two to three times their time in this run, more than the changes explain, and the cause was not found, so a slower machine of the same kind could again pass the half hour.
+     - CI is above the 100 minutes of CPU time and 20 minutes on 8 cores that were set for ``.ci/run`` with the integer-path cases, by an estimate from the steps. ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time, and its steps summed to 143.8 minutes without the simulations of killed mutant rows. A run of every mutant row on 9a20025 that counts them took 1,028 s of CPU time, 789 s more than its six surviving rows, which the old figure held, so that tree needed about 157 minutes. Machines of the same kind differ by about 2.5 times, and one run took 298 minutes.
+     - The mutant runner now adopts the simulations of a killed row and reaps them, so the step timing counts them. CI runs each case once, and its repeats on another build, simulator or RAM model moved to ``make test-full`` (the test plan in doc/verification.rst gives the target of each): the macro-model runs of eleven unit testbenches, the five random-start cases on the simulator, ``test-prng-w64_layout``, ``test-prng-one-w32_layout``, ``test-auto-unit-w32-16``, and on W64 layout ``test_registers``, ``test_ksw_ecc_error``, the modup, moddown and tqscale sweeps and ``test_scale_checks``. These 25 steps took 563 s of CPU time when measured one at a time on 9a20025. A mutant row listed in ``dv/mutants/first_kills.txt`` runs first the test that killed it, and its whole target only when that test does not, which took all rows from 1,028 s to 921 s. The estimate is therefore about 146 minutes, and about 156 with the integer-path cases. No ``.ci/run`` was made after the change. The rest of the CPU time is in cases that run once, chiefly the W32 layout cases under coverage (about 1,900 s with their model, at about twice the simulator's CPU time), the 35 design review cases (1,197 s for 34 of them), the unit coverage runs (1,465 s) and the W64 layout key-switching cases (about 750 s). Running on the simulator those coverage cases that hit no line or cover point of their own would need the coverage of each run, which was not measured.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).

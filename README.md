@@ -122,7 +122,7 @@ them.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build; the two full-size Verilator runs take turns on a lock because of their memory (K16) |
-| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on every unit (under coverage for rp_bconv and rp_dma) and two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the simulator with seed 1 and on the coverage model with seed 3 |
+| `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on rp_bconv and rp_dma under coverage and on two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the coverage model with seed 3; a case runs once, and its other builds, simulator and RAM models are in `make test-full` |
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
@@ -153,7 +153,7 @@ them.
 | `make equiv`, `make equiv-<build>`, `make equiv-<unit>-<build>` | equivalence of each routed netlist with its RTL; a run without an answer after 20 minutes (`EQ_WALL`) fails, and the netlist must match every unknown value of the RTL (K38) |
 | `make test-gate-<build>` | the synthesized netlist of a whole layout-size build, synthesized with its hierarchy kept (`build/synth/<build>_hier`), whose repeated modules Verilator compiles once as hierarchy blocks; the run from X needs about 18 GB, the machine to itself: `make test-gate-x-<build>` runs the register test from X in the simulator and checks that the valid and ready outputs of the three ports and the interrupt are known at every clock edge after reset; `make test-gate-vrun-<build>` loads one limb at N = 2^10, runs ntt and intt, stores both results and compares them with the model, under Verilator from a random two-state start (`make test-gate-vrun-rtl-<build>` runs the same case on the RTL); `make test-gate-run-<build>` runs `test_one_limb_ntt_intt` in the simulator at about one cycle per second; results in `doc/results.rst` and K3 |
 | `make test-ntt-full`, `make test-ntt-full-<build>`, `make test-ntt-w32_layout` | every transform unit case with the lane array on W64 full and W32 full, one simulation per build (about 39 and 29 CPU-minutes), and on W32 layout (the CI cases run on W64 layout) |
-| `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI |
+| `make test-prng-one-<build>` | the rp_prng unit tests but its rate tests at one SHAKE128 core, from the testbench's own configuration (`PRNG_CORES=2` to 5 for another count), in CI on every build but W32 layout, whose coverage run holds every rp_prng test |
 | `make test-gate-unit-dma-<build>`, `make test-gate-unit-cmd-<build>` | the synthesized netlists of rp_dma and rp_cmd from X in their unit testbenches: rp_dma with the traffic that begins a top-level round trip, rp_cmd beside its RTL through the expansion and conversion programs |
 
 The tools used for each step are listed in `tools/README.rst`.
@@ -171,9 +171,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 96.0% | `make test-busy-w64-12` |
-| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 98.7% | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
-| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.5% / 98.4% | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
+| Busy butterfly slots, ntt then intt of one handle, 8 limbs, N = 2^12, W64 full | at least 90% | 96.0% (9a20025) | `make test-busy-w64-12` |
+| Busy butterfly slots, same, N = 2^14, W64 full | at least 90% | 98.7% (9a20025) | `make test-top-w64-test_busy_slots BUSY_LOG_N=14` |
+| Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.5% / 98.4% (9a20025) | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
 | One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,212.1 cycles per limb, 99.8% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
 | Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 96.1% / 98.7% / 99.8% | `make perf-ntt-0` |
 | Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY (K5) | `make test-top-w64-test_dma_rate` |
@@ -188,7 +188,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.990 (W64 layout) / 0.998 (W32 layout), with 64 load slots on the key port | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
 | ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,545 cycles | `make test-ksw-w64-test_ksw_target_w24` |
-| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,478 / 24,564 / 23,286 / 21,002 cycles, so the last three miss (K21); the last three were measured before the hoisted rotations added two cycles to the set-up | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,478 / 24,566 / 23,288 / 21,004 cycles, so the last three miss (K21); the last three on the RTL of 9a20025, two cycles each above their runs before the set-up change | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
 | One hoist and four hrot (k = 5, 25, 125, 2N - 1, different keys), N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement | at most 75,878 cycles | 63,512 cycles; four auto of the same shape 77,188 cycles (no target) | `make perf-hoist-w64` |
 | One hrot alone, same shape | at most 15,974 cycles | 14,752 cycles | `make perf-hoist-w64` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
@@ -199,7 +199,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.5% / 98.5% in total, every unit at 92.6% of lines or more (rp_cmd 98.6% / 98.1% with the hoisted rotations); 164 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 99 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed were drawn with `draw_mutants.py --since` | `make mutants` |
-| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 21 minutes 22 seconds and 144.1 minutes of CPU time with the hoisted-rotation cases (killed mutant simulations not counted, at most 171 minutes with them); 1,083 passed, 0 failed; 17 minutes 15 seconds and 114.7 minutes before them (K26) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 21 minutes 22 seconds and 144.1 minutes of CPU time with the hoisted-rotation cases (f82b53d, killed mutant simulations not counted); 1,083 passed, 0 failed. Counting those simulations and after the repeats of CI cases moved to `make test-full`, about 146 minutes estimated from the steps on 9a20025, not measured by a `.ci/run` (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
