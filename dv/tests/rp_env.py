@@ -17,6 +17,9 @@ import rp_asm
 import rp_model as rm
 import rp_tables as rt
 from rp_cover import COVER, KEY_READ_PHASE, CommandSampler
+from rp_rows import STARTED, RowCheck, install
+
+install()
 
 CLOCK_PS = 2778
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -313,6 +316,9 @@ class Env:
         self.image_next = IMAGE_BASE
         self.ring_entries = 64
         self.log = dut._log
+        self.rows = None
+        # a test sets it to compare the rows after every command, which then runs alone
+        self.check_rows_each = False
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -337,6 +343,10 @@ class Env:
             self.model.cover_sampled = True
         COVER.in_flight = lambda: self.produced > len(self.captured)
         cocotb.start_soon(self._sample_csr())
+        self.rows = RowCheck(self)
+        self.rows.attach(self.model)
+        self.rows.fill()
+        STARTED.append(self)
         if reset:
             await self.reset()
 
@@ -361,6 +371,9 @@ class Env:
         self.produced = 0
         self.captured = []
         self.checked = 0
+        if self.rows is not None:
+            self.rows.attach(self.model)
+            self.rows.fill()
         await RisingEdge(self.dut.clk_i)
 
     # -------------------------------------------------------------------------
@@ -505,6 +518,10 @@ class Env:
         """Write descriptors into the ring and advance CMD_PROD."""
         if isinstance(lines, str):
             lines = [line for line in lines.splitlines() if line.split("#")[0].strip()]
+        if self.check_rows_each and len(lines) > 1:
+            for line in lines:
+                await self.submit([line], bump_each, wait_space)
+            return
         pending = 0
         known_retired = self.produced - self.ring_entries
         for line in lines:
@@ -526,6 +543,9 @@ class Env:
                 pending = 0
         if pending:
             await self.write("CMD_PROD", self.produced)
+        if self.check_rows_each:
+            await self.wait_retired()
+            await self.check_rows()
 
     async def wait_retired(self, count=None, max_cycles=200_000, poll=16):
         count = self.produced if count is None else count
@@ -621,9 +641,32 @@ class Env:
                 return self.context(record["seq"])
         return ""
 
+    # -------------------------------------------------------------------------
+    # Scratchpad rows outside every region
+    # -------------------------------------------------------------------------
+
+    def quiet(self):
+        """Every command submitted has written its completion record."""
+        return len(self.captured) >= self.produced and self.model.retired == self.produced
+
+    def row_problems(self):
+        if self.rows is None:
+            return []
+        self.rows.attach(self.model)
+        problems = self.rows.compare()
+        if not problems and self.quiet():
+            self.rows.fill()
+        return problems
+
+    async def check_rows(self):
+        problems = self.row_problems()
+        if problems:
+            raise TestFailure("\n".join(problems))
+
     async def check(self, registers=True):
         problems = self.check_records() + self.check_memory()
         problems += self.ct.violations + self.key.violations
+        problems += self.row_problems()
         if registers:
             retired = await self.read("RETIRED")
             if retired != self.model.retired:
