@@ -562,6 +562,37 @@ The unit testbenches' waits all fail on their limits. The informational figures 
 and ``test_modup_two_tables`` (start and retire cycles) are logged without a bound, because the specification
 sets none.
 
+Scratchpad rows outside the regions
+-----------------------------------
+
+Every top-level test also checks that no command writes a scratchpad row outside its regions. The check is in
+``dv/tests/rp_rows.py`` and needs nothing from the test. When the environment starts and after each reset, every
+row that no live handle covers is filled through a backdoor into the RAM of each bank with a pattern that
+depends on the row and the bank. Each half of a bank word is a valid (72,64) SECDED codeword, so a read of a
+pattern row by the design gives wrong data rather than an uncorrectable word. The backdoor reaches the
+behavioural RAM model and the macro models of ``rp_ram_sp``.
+
+The rows that a command may write are taken from the model as it executes the command. They are the region
+of its destination handle after the command (for a raised handle, its whole region of dnum (l + k) limbs) and
+every scratch region that the model frees for it. A command that retires INVALID may write no row, and one
+that retires POISONED without running may write only its destination region. Once a command may write a row,
+the row is no longer checked until the next fill, because a scratch region or the region of a dropped handle
+may hold anything. A reset that the model sees outside ``Env.reset`` leaves every row unchecked until the next
+fill.
+
+The rows are compared at the end of every test that passed, in every ``Env.check``, and through
+``Env.check_rows``. A compare that passes while every submitted command has written its completion record
+fills again the rows that no live handle covers, so the commands that follow are checked against the fill
+too. With ``Env.check_rows_each`` set, a test submits its commands one at a time and compares after each. A
+failure names the first rows that lost the pattern with the expected and observed words, the first command
+since the rows were last seen intact, the commands since then and those in flight. A missing bank or RAM
+fails the check. A compare reads 2,048 rows of 8 banks in about 0.3 s of wall time on W64 layout.
+
+The check does not see a write that restores the pattern, a write into rows of a live handle outside the
+command's destination and scratch (these rows are compared only by the stores of the tests), or the rows
+while a reset in flight is not followed by ``Env.reset``. The gate-level testbench does not use the
+environment and has no such check.
+
 Key-switching target
 --------------------
 

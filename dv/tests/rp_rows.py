@@ -30,11 +30,27 @@ def _hsiao_columns():
 ECC_COLUMNS = _hsiao_columns()
 
 
+def _byte_tables():
+    tables = []
+    for byte in range(8):
+        table = []
+        for value in range(256):
+            check = 0
+            for bit in range(8):
+                if (value >> bit) & 1:
+                    check ^= ECC_COLUMNS[8 * byte + bit]
+            table.append(check)
+        tables.append(table)
+    return tables
+
+
+ECC_TABLES = _byte_tables()
+
+
 def ecc_check(data):
     check = 0
-    for bit in range(64):
-        if (data >> bit) & 1:
-            check ^= ECC_COLUMNS[bit]
+    for byte, table in enumerate(ECC_TABLES):
+        check ^= table[(data >> (8 * byte)) & 0xFF]
     return check
 
 
@@ -336,6 +352,9 @@ def at_test_end(function):
         problems = []
         for env in STARTED:
             problems += env.rows.compare()
+            closed = int((~env.rows.open).sum())
+            env.log.info("scratchpad rows: %d compares, %d rows outside every region at the end",
+                         env.rows.passes, closed)
         STARTED.clear()
         if problems:
             raise AssertionError("\n".join(problems))
