@@ -345,10 +345,11 @@ class Env:
         cocotb.start_soon(self._sample_csr())
         self.rows = RowCheck(self)
         self.rows.attach(self.model)
-        self.rows.fill()
         STARTED.append(self)
         if reset:
             await self.reset()
+        else:
+            await self.rows.fill()
 
     async def _sample_csr(self):
         dut = self.dut
@@ -373,7 +374,7 @@ class Env:
         self.checked = 0
         if self.rows is not None:
             self.rows.attach(self.model)
-            self.rows.fill()
+            await self.rows.fill()
         await RisingEdge(self.dut.clk_i)
 
     # -------------------------------------------------------------------------
@@ -649,24 +650,24 @@ class Env:
         """Every command submitted has written its completion record."""
         return len(self.captured) >= self.produced and self.model.retired == self.produced
 
-    def row_problems(self):
+    async def row_problems(self):
         if self.rows is None:
             return []
         self.rows.attach(self.model)
         problems = self.rows.compare()
         if not problems and self.quiet():
-            self.rows.fill()
+            await self.rows.fill()
         return problems
 
     async def check_rows(self):
-        problems = self.row_problems()
+        problems = await self.row_problems()
         if problems:
             raise TestFailure("\n".join(problems))
 
     async def check(self, registers=True):
         problems = self.check_records() + self.check_memory()
         problems += self.ct.violations + self.key.violations
-        problems += self.row_problems()
+        problems += await self.row_problems()
         if registers:
             retired = await self.read("RETIRED")
             if retired != self.model.retired:

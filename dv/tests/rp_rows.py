@@ -7,6 +7,7 @@ import itertools
 
 import cocotb
 import numpy as np
+from cocotb.triggers import Timer
 
 import rp_asm
 import rp_model as rm
@@ -15,6 +16,7 @@ MASK64 = (1 << 64) - 1
 PATTERN_SEED = 0x5EED_0F_F0C0_FFEE
 REPORT_ROWS = 4
 REPORT_COMMANDS = 12
+WRITE_BATCH = 4096
 
 
 # -----------------------------------------------------------------------------
@@ -182,7 +184,6 @@ class RowCheck:
         self.cfg = env.cfg
         self.backdoor = Backdoor(env.dut, self.cfg)
         self.open = np.ones(self.cfg.rows, dtype=bool)
-        self.opened_by = np.full(self.cfg.rows, -1, dtype=np.int64)
         self.commands = []
         self.verified = 0
         self.filled = False
@@ -230,7 +231,6 @@ class RowCheck:
 
     def executed(self, seq, descriptor, status):
         fields = rp_asm.decode(descriptor)
-        index = len(self.commands)
         self.commands.append((seq, rp_asm.disassemble(descriptor), status))
         if status == rm.INVALID:
             return
@@ -239,15 +239,11 @@ class RowCheck:
         if fields["opcode"] in rm.DEST_OPCODES and dst is not None:
             regions.append((dst.base, dst.region_limbs() * self.cfg.rows_per_limb(dst.log_n)))
         for row, count in regions:
-            span = slice(max(row, 0), min(row + count, self.cfg.rows))
-            fresh = ~self.open[span]
-            self.opened_by[span][fresh] = index
-            self.open[span] = True
+            self.open[max(row, 0):min(row + count, self.cfg.rows)] = True
 
     def lost(self, reason):
         """Every row may hold anything until the next fill (a reset in flight)."""
         self.open[:] = True
-        self.opened_by[:] = -1
         self.commands.append((None, reason, None))
 
     # -------------------------------------------------------------------------
@@ -262,18 +258,26 @@ class RowCheck:
                 rows[handle.base:handle.base + span] = True
         return rows
 
-    def fill(self):
+    async def fill(self):
         """Write the pattern into every row outside the live handles; only while no
         command is in flight."""
         if not self.backdoor.ready:
             return
         live = self.live_rows()
-        for row in np.flatnonzero(~live):
+        # rows that the last compare found intact keep their pattern
+        stale = ~live if not self.filled else self.open & ~live
+        written = 0
+        for row in np.flatnonzero(stale):
             row = int(row)
             for bank in range(self.cfg.banks):
                 self.backdoor.write(bank, row, pattern_word(row, bank))
+            written += self.cfg.banks
+            # The simulator applies a batch of deposits in a time that grows with the square of
+            # its size, so the writes are applied in steps of 1 ps.
+            if written >= WRITE_BATCH:
+                await Timer(1, unit="ps")
+                written = 0
         self.open = live
-        self.opened_by[:] = -1
         self.verified = len(self.commands)
         self.filled = True
 
