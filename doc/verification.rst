@@ -582,8 +582,9 @@ fill.
 
 The rows are compared at the end of every test that passed, in every ``Env.check``, and through
 ``Env.check_rows``. A compare that passes while every submitted command has written its completion record
-fills again the rows that no live handle covers, so the commands that follow are checked against the fill
-too. With ``Env.check_rows_each`` set, a test submits its commands one at a time and compares after each. A
+fills again the rows that commands opened and that no live handle covers, so the commands that follow are
+checked against the fill too. The fill is applied in steps of 4,096 words, 1 ps apart, because the simulator
+takes a time that grows with the square of the number of deposits in one step. With ``Env.check_rows_each`` set, a test submits its commands one at a time and compares after each. A
 failure names the first rows that lost the pattern with the expected and observed words, the first command
 since the rows were last seen intact, the commands since then and those in flight. A missing bank or RAM
 fails the check. A compare reads 2,048 rows of 8 banks in about 0.3 s of wall time on W64 layout.

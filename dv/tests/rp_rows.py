@@ -189,7 +189,6 @@ class RowCheck:
         self.filled = False
         self.model = None
         self.passes = 0
-        self.last_problem = None
 
     # -------------------------------------------------------------------------
     # Model hooks
