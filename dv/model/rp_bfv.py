@@ -63,6 +63,12 @@ class BfvSet:
         return cls(params.log_n, params.q, params.p, a_primes, params.t, params.word_bits,
                    psi=None if None in psi else psi)
 
+    def engine_params(self):
+        """The parameter set with the auxiliary base, on the same roots as the key."""
+        primes = self.q + self.p + self.a
+        return rt.ParamSet(self.log_n, self.q, self.p, self.t, self.word_bits,
+                           psi=[self.psi[prime] for prime in primes], a_primes=self.a)
+
     @property
     def big_q(self):
         return product(self.q)
@@ -333,6 +339,16 @@ def chain(bset, keys, ciphertext, message, path, depth, e=16, centred=True):
         levels.append({"bits": noise_bits(bset, keys, ciphertext, message),
                        "correct": decrypt(bset, keys, ciphertext) == message})
     return ciphertext, message, levels
+
+
+def depth(bset, keys, ciphertext, message, path, limit=8, e=16):
+    """Squarings that still decrypt correctly, at most limit."""
+    for level in range(limit):
+        ciphertext, _ = multiply(bset, keys, ciphertext, ciphertext, path, e)
+        message = message_product(bset, message, message)
+        if decrypt(bset, keys, ciphertext) != message:
+            return level
+    return limit
 
 
 # -----------------------------------------------------------------------------
