@@ -29,6 +29,11 @@ MIN_IRQ     = 2
 
 # DNUM and WINDOW need the key-switching units; only the keyed seeds draw them
 UNREACHABLE = {rm.INV_DNUM, rm.INV_WINDOW}
+# EXP needs a set with an auxiliary base; only the integer seeds have one
+INTEGER_ONLY = {rm.INV_EXP}
+INTEGER_EVENTS = {"modup int ok": 3, "tqscale int ok": 3, "int table error": 2}
+AUX_PRIMES = 3
+INT_TABLES = 0x00C0_0000
 KEYED_EVENTS = {"key error": 3, "keyed ok": 4}
 HOISTED_EVENTS = {"hoist ok": 3, "hrot ok": 5, "hoist error": 1, "hrot error": 1}
 KEY_AREA    = 0x4000_0000
@@ -43,8 +48,9 @@ TABLE_SPARE = 0x0080_0000
 RING_AREA   = (0x0001_0000, 0x0003_0000)
 
 
-def reachable_reasons(cfg, keyed=False):
-    reasons = [code for code in range(1, len(rm.DETAIL_NAMES)) if keyed or code not in UNREACHABLE]
+def reachable_reasons(cfg, keyed=False, integer=False):
+    reasons = [code for code in range(1, len(rm.DETAIL_NAMES))
+               if (keyed or code not in UNREACHABLE) and (integer or code not in INTEGER_ONLY)]
     if cfg.has_rescale:
         reasons.remove(rm.INV_BUILD)
     return reasons
@@ -157,11 +163,14 @@ def cmd(line, arms=()):
 class ErrorStream(StreamGenerator):
     """Units of commands that fail on purpose, with their poisoned dependents."""
 
-    def __init__(self, env, seed, sizes, keyed=False, hoisted=False):
+    def __init__(self, env, seed, sizes, keyed=False, hoisted=False, integer=False):
         super().__init__(env, seed, sizes)
         self.keyed = keyed
         self.hoisted = hoisted
-        self.reasons = reachable_reasons(env.cfg, keyed)
+        self.integer = integer
+        self.int_tables = {}
+        self.next_int_table = INT_TABLES
+        self.reasons = reachable_reasons(env.cfg, keyed, integer)
         self.drawn = Counter()
         self.bad_tables = []
         self.next_table = TABLE_SPARE
@@ -176,6 +185,10 @@ class ErrorStream(StreamGenerator):
         if hoisted:
             self.owed += ([("hoisted", "ok")] * 5 + [("hoisted", "hoist error")] * 2 + [("hoisted", "hrot error")] * 2
                           + [("hoisted", "invalid")] * 4)
+        if integer:
+            self.owed += [("integer", "ok")] * 5 + [("integer", "table error")] * 3
+            if keyed:
+                self.owed += [("integer", "after ksw")] * 2
         self.rng.shuffle(self.owed)
 
     # -------------------------------------------------------------------------
@@ -252,6 +265,8 @@ class ErrorStream(StreamGenerator):
                 yield from self.keyed_unit()
             elif kind == "hoisted":
                 yield from self.hoisted_unit(what)
+            elif kind == "integer":
+                yield from self.integer_unit(what)
             else:
                 yield from self.memory_error(what)
             return
@@ -260,6 +275,10 @@ class ErrorStream(StreamGenerator):
             return
         if self.hoisted and self.rng.random() < 0.12:
             yield from self.hoisted_unit(self.rng.choice(["ok", "ok", "invalid", "hoist error", "hrot error"]))
+            return
+        if self.integer and self.rng.random() < 0.12:
+            yield from self.integer_unit(self.rng.choice(["ok", "ok", "table error"]
+                                                         + (["after ksw"] if self.keyed else [])))
             return
         roll = self.rng.random()
         if roll < 0.2 or len(self.resident()) < 2:
@@ -312,7 +331,21 @@ class ErrorStream(StreamGenerator):
             if line is not None:
                 return line, dst
 
+        if reason == rm.INV_EXP:
+            plain = [n for n in self.on_resident_set(handles) if not self.handle(n).p_flag
+                     and model.sets[self.handle(n).set].a_count]
+            if not plain:
+                return None, None
+            number = rng.choice(plain)
+            e = rng.choice([0, 1, 15, 33, 64, 255])
+            table, _ = self.int_table(self.handle(number).set, "modup", self.handle(number).level)
+            return f"modup h{dst} h{number} row=0 tbl=0x{table:x} int e={e}", dst
+
         if reason == rm.INV_OPCODE:
+            if self.integer and rng.random() < 0.3:
+                # the int flag on an opcode without an int form
+                number = rng.choice(handles) if handles else 1
+                return f"{rng.choice(['moddown', 'rescale', 'ntt', 'add'])} h{dst} h{number} h{number} int", None
             opcode = rng.choice([0x00, 0x11, 0x1F, 0x80, 0xFF])
             return f"raw op=0x{opcode:02x} dst={rng.randrange(64)} a={rng.randrange(64)}", None
 
@@ -618,6 +651,89 @@ class ErrorStream(StreamGenerator):
         if rng.random() < 0.6:
             image, _ = self.fresh_image(self.data_set(), 1, 1, False)
             yield cmd(f"load h{self.destination()} 0x{image:x} set={number} level=1 row=0")
+
+    # -------------------------------------------------------------------------
+    # modup int and tqscale int (integer seeds)
+    # -------------------------------------------------------------------------
+
+    def int_table(self, number, kind, level, e=16, fresh=False):
+        """Address of an int table of set number; fresh gives a copy that a read error may hit."""
+        key = (number, kind, level, e)
+        if key in self.int_tables and not fresh:
+            return self.int_tables[key][0]
+        params = self.env.params[number]
+        data = params.modup_int_bytes(level, e) if kind == "modup" else params.tqscale_int_bytes()
+        addr = self.next_int_table
+        self.next_int_table += 0x10000
+        self.env.poke("key", addr, data)
+        if not fresh:
+            self.int_tables[key] = (addr, len(data))
+        return addr, len(data)
+
+    def integer_unit(self, what="ok"):
+        """A full-level load, its modup int and the tqscale int of the lift, then a store.
+
+        With "table error" one beat of one of the tables reads with an error, and with "after ksw"
+        the modup int of an evaluation-domain source follows a ksw at once.
+        """
+        rng, cfg = self.rng, self.cfg
+        number = 0
+        params = self.env.params[number]
+        q, k_a = len(params.q), len(params.a)
+        polys = rng.choice([1, 1, 2])
+        eval_domain = what == "after ksw" or rng.random() < 0.4
+        rows_limb = cfg.rows_per_limb(params.log_n)
+        e = rng.choice([16, 16, 24, 32])
+        sizes = [polys * q, polys * (q + k_a), polys * q * (1 if eval_domain else 0),
+                 polys * q, polys * ((q + 2 * k_a) if eval_domain else k_a)]
+        regions = []
+        keep = []
+        for size in sizes:
+            if not size:
+                regions.append(0)
+                continue
+            handle = self._new_handle()
+            base = self._room(size * rows_limb, keep)
+            if base is None:
+                yield cmd("fence")
+                return
+            self.live[handle] = (base, size * rows_limb)
+            keep.append(handle)
+            regions.append((handle, base))
+        (source, src_row), (lifted, lift_row), (scaled, scaled_row) = regions[0], regions[1], regions[3]
+        # the scratch regions are not handles after the commands
+        for index in (2, 4):
+            if regions[index]:
+                del self.live[regions[index][0]]
+        lift_scratch = f" scratch=h{self.spare()}@{regions[2][1]}" if regions[2] else ""
+        scale_scratch = f" scratch=h{self.spare()}@{regions[4][1]}"
+        addr, _ = self.fresh_image(number, q, polys, False)
+        flags = "eval" if eval_domain else "coef"
+        yield cmd(f"load h{source} 0x{addr:x} set={number} level={q} polys={polys} {flags} row={src_row}")
+
+        if what == "after ksw" and self.keyed:
+            yield from self.keyed_unit()
+        arms = []
+        modup_table, modup_size = self.int_table(number, "modup", q, e, fresh=what == "table error")
+        scale_table, scale_size = self.int_table(number, "tqscale", q, fresh=what == "table error")
+        if what == "table error":
+            part = rng.choice(["modup", "floor", "sk"])
+            if part == "modup":
+                arms = [("key", "read", modup_table + 64 * rng.randrange(modup_size // 64), 64)]
+            elif part == "floor":
+                floor_beats = -(-(rt.CONV_MAC + k_a * q) // 8)
+                arms = [("key", "read", scale_table + 64 * rng.randrange(floor_beats), 64)]
+            else:
+                sk_beats = -(-(rt.CONV_MAC + (q + 1) * (k_a - 1)) // 8)
+                arms = [("key", "read", scale_table + rt.CONV_SK_BYTE + 64 * rng.randrange(sk_beats), 64)]
+        yield cmd(f"modup h{lifted} h{source} row={lift_row} tbl=0x{modup_table:x} int e={e}{lift_scratch}",
+                  arms if arms and part == "modup" else ())
+        yield cmd(f"tqscale h{scaled} h{lifted} row={scaled_row} tbl=0x{scale_table:x} int t={params.t}"
+                  f"{scale_scratch}", arms if arms and part != "modup" else ())
+        if rng.random() < 0.5:
+            yield cmd(store_line(self.env, scaled))
+        else:
+            yield from self.chain(scaled, rng.randint(1, 3))
 
     # -------------------------------------------------------------------------
     # ksw and auto (keyed seeds)
@@ -1257,6 +1373,12 @@ class ErrorRun:
                                                                                       "other memory error")] += 1
             if record["status"] == rm.OK and record["opcode"] in (0x0A, 0x0B):
                 events["keyed ok"] += 1
+            if record["opcode"] in (0x0D, 0x0E) and "int" in record["text"].split():
+                name = {0x0D: "tqscale int", 0x0E: "modup int"}[record["opcode"]]
+                if record["status"] == rm.OK:
+                    events[f"{name} ok"] += 1
+                elif record["status"] == rm.MEM_ERROR:
+                    events["int table error"] += 1
             if record["status"] == rm.OK and record["opcode"] in (0x12, 0x13):
                 events[{0x12: "hoist ok", 0x13: "hrot ok"}[record["opcode"]]] += 1
             if record["lost"]:
@@ -1277,7 +1399,8 @@ class ErrorRun:
             if reasons[name] < MIN_REASON:
                 problems.append(f"invalid reason {name} drawn {reasons[name]} times, below {MIN_REASON}")
         wanted = dict(MIN_EVENTS, **(KEYED_EVENTS if generator.keyed else {}),
-                      **(HOISTED_EVENTS if generator.hoisted else {}))
+                      **(HOISTED_EVENTS if generator.hoisted else {}),
+                      **(INTEGER_EVENTS if generator.integer else {}))
         for name, least in wanted.items():
             if events[name] < least:
                 problems.append(f"{name}: {events[name]}, below {least}")
@@ -1293,15 +1416,20 @@ def rm_irq_name(key):
     return {rm.IRQ_THRESHOLD: "THRESHOLD", rm.IRQ_ERROR: "ERROR", rm.IRQ_DRAINED: "DRAINED"}.get(key, key)
 
 
-async def error_stream(dut, seed, count, abrupt=False, keyed=False, hoisted=False, **memory):
+async def error_stream(dut, seed, count, abrupt=False, keyed=False, hoisted=False, integer=False, **memory):
     env = ErrorEnv(dut, seed, keyed)
     await env.start()
     for port in (env.ct, env.key):
         for key, value in memory.items():
             setattr(port, key, value)
     sizes = small_log_n(env.cfg)[:2] if env.cfg.rows < 4096 else small_log_n(env.cfg)
-    env.params = [env.make_params(log_n, 3, 1, t=DATA_T) for log_n in sizes]
-    generator = ErrorStream(env, seed, sizes, keyed, hoisted)
+    if integer:
+        # every set carries an auxiliary base, so the int forms run on each
+        env.params = [rt.ParamSet.random(log_n, 3, 1, t=DATA_T, word_bits=env.cfg.word_bits,
+                                         seed=env.rng.randrange(1 << 30), a_count=AUX_PRIMES) for log_n in sizes]
+    else:
+        env.params = [env.make_params(log_n, 3, 1, t=DATA_T) for log_n in sizes]
+    generator = ErrorStream(env, seed, sizes, keyed, hoisted, integer)
     run = ErrorRun(env, seed, count, abrupt)
     try:
         await run.run(generator)
@@ -1364,6 +1492,20 @@ async def test_errors_seed7_keyed_latency(dut):
 @cocotb.test(**LONG)
 async def test_errors_seed8_hoisted(dut):
     await error_stream(dut, 8, 70, keyed=True, hoisted=True)
+
+
+# The integer seeds give every set an auxiliary base and add modup int and tqscale int units (with read
+# errors in either table, and a modup int of an evaluation-domain source right behind a ksw), the EXP
+# reason, the int flag on other opcodes and Q and A handles in the chains.
+
+@cocotb.test(**LONG)
+async def test_errors_seed10_integer(dut):
+    await error_stream(dut, 10, 70, keyed=True, integer=True)
+
+
+@cocotb.test(**LONG)
+async def test_errors_seed11_integer_backpressure(dut):
+    await error_stream(dut, 11, 70, integer=True, ready_probability=0.6, data_probability=0.7, read_latency=25)
 
 
 @cocotb.test(**LONG)
