@@ -38,7 +38,7 @@ BUILD_ONLY = {"rescale": ("w64",)}
 
 STATUSES = ("OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED", "UNSUPPORTED")
 REASONS = ("OPCODE", "HANDLE", "SET", "LEVEL", "REGION", "DOMAIN", "SHAPE", "DNUM", "T", "BUILD", "ALIGN",
-           "WINDOW", "AUTO_K", "OVERLAP")
+           "WINDOW", "AUTO_K", "OVERLAP", "EXP")
 SCALE_KINDS = ("modup", "moddown", "rescale", "tqscale")
 KSW_PHASES = ("record", "digit_table", "key_stream")
 ECC_PHASES = ("before_stream", "during_stream", "after_stream")
@@ -50,6 +50,17 @@ HOIST_REASONS = {
 HOIST_STATUSES = ("OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED")
 HROT_SHAPES = ("k_1", "k_2n_minus_1", "k_power_of_5", "g_below_digits", "digits_above_group", "w_min_g_d")
 HOIST_OPCODES = {0x12: "hoist", 0x13: "hrot"}
+# int forms: the checks of each (interface, section Integer basis extension and scaling), the
+# extensions that the other commands take, and the exponents of the lift
+INT_REASONS = {
+    "modup":   ("HANDLE", "SHAPE", "EXP", "ALIGN", "REGION", "OVERLAP"),
+    "tqscale": ("HANDLE", "T", "SHAPE", "LEVEL", "ALIGN", "REGION", "OVERLAP"),
+}
+INT_STATUSES = ("OK", "INVALID", "MEM_ERROR", "ECC_ERROR", "POISONED")
+INT_OPCODES = {0x0D: "tqscale", 0x0E: "modup"}
+EXT_NAMES = ("none", "P", "A")
+EXT_COMMANDS = ("load", "store", "ntt", "intt", "add", "sub", "mul", "mac")
+LIFT_EXPONENTS = ("e_16", "e_17_to_31", "e_32")
 AXI_CHANNELS = {
     "ct":  ("ar", "aw", "w", "r", "b"),
     "key": ("ar", "r"),
@@ -79,6 +90,14 @@ def all_points():
     points += [f"hoist_status/{name}/{status}" for name in HOIST_REASONS for status in HOIST_STATUSES]
     points += [f"hrot/{shape}" for shape in HROT_SHAPES]
     points += ["hrot/ring_2", "hrot/ring_4", "raised/named_by_other", "raised/replaced"]
+    points += [f"int_command/{name}/{build}/{domain}" for name in INT_REASONS for build in BUILDS
+               for domain in ("coef", "eval")]
+    points += [f"int_invalid/{name}/{reason}" for name, reasons in INT_REASONS.items() for reason in reasons]
+    points += ["int_invalid/other_opcode/OPCODE"]
+    points += [f"int_status/{name}/{status}" for name in INT_REASONS for status in INT_STATUSES]
+    points += [f"int_lift/{exponent}" for exponent in LIFT_EXPONENTS]
+    points += [f"extension/{name}/{ext}" for name in EXT_COMMANDS for ext in EXT_NAMES]
+    points += ["int_mix/after_ksw", "int_mix/beside_hps"]
     return points
 
 
@@ -182,6 +201,8 @@ class CommandSampler:
         self.previous_log_n = None
         self.build = build_of(model.cfg)
         self.pending = {}
+        self.int_pending = {}
+        self.last_kind = None
         self.rotations = []
         self.execute = model.execute
         self.reset = model.reset
@@ -191,6 +212,8 @@ class CommandSampler:
 
     def _reset(self, *args, **kwargs):
         self.pending.clear()
+        self.int_pending.clear()
+        self.last_kind = None
         self.rotations.clear()
         self.previous_log_n = None
         return self.reset(*args, **kwargs)
@@ -253,7 +276,43 @@ class CommandSampler:
                     points.append(f"guard_band/{name}")
         ring = id(raised) if name == "hrot" and raised is not None else None
         self.pending[seq] = (fields["opcode"], name, log_n, points, raised_named, ring)
+        self._integer(seq, fields, name, source)
         return status, detail
+
+    def _integer(self, seq, fields, name, source):
+        """Points of the int forms and of the extensions, hit from the block's record."""
+        points = []
+        kind = INT_OPCODES.get(fields["opcode"]) if fields.get("int_form") else None
+        if fields.get("int_form") and kind is None:
+            kind = "other_opcode"
+        if kind in INT_REASONS:
+            domain = "eval" if source is not None and source.eval else "coef"
+            points.append(f"int_command/{kind}/{self.build}/{domain}")
+            if kind == "modup":
+                e = fields["lift_e"]
+                if e == 16:
+                    points.append("int_lift/e_16")
+                elif e == 32:
+                    points.append("int_lift/e_32")
+                elif 16 < e < 32:
+                    points.append("int_lift/e_17_to_31")
+            if self.last_kind in ("ksw", "auto"):
+                points.append("int_mix/after_ksw")
+            if self.last_kind in ("modup", "tqscale"):
+                points.append("int_mix/beside_hps")
+        elif name in ("modup", "tqscale") and self.last_kind in ("modup_int", "tqscale_int"):
+            points.append("int_mix/beside_hps")
+        if name in EXT_COMMANDS:
+            if name == "load":
+                ext = fields["p_present"] | (fields.get("ext_high", 0) << 1)
+            else:
+                ext = getattr(source, "ext", None) if source is not None else None
+            if ext is not None and 0 <= ext < len(EXT_NAMES):
+                points.append(f"extension/{name}/{EXT_NAMES[ext]}")
+        if name is not None:
+            self.last_kind = f"{name}_int" if kind in INT_REASONS else name
+        if kind is not None or points:
+            self.int_pending[seq] = (fields["opcode"], kind, points)
 
     def _raised_named(self, fields, name):
         """Whether the command names a raised handle where only hrot's src_b may."""
@@ -307,6 +366,7 @@ class CommandSampler:
                 COVER.hit(f"hoist_status/{command}/{self.statuses[status]}")
             if status == 1 and 0 < detail < len(self.reasons) and self.reasons[detail] in HOIST_REASONS[command]:
                 COVER.hit(f"hoist_invalid/{command}/{self.reasons[detail]}")
+        self._integer_retired(seq, opcode, status, detail)
         entry = self.pending.pop(seq, None)
         if (entry is not None and entry[0] == opcode and entry[4] and status == 1 and 0 < detail < len(self.reasons)
                 and self.reasons[detail] == "SHAPE"):
@@ -323,6 +383,24 @@ class CommandSampler:
             if self.previous_log_n is not None and self.previous_log_n != log_n:
                 COVER.hit("sequence/n_change")
             self.previous_log_n = log_n
+
+    def _integer_retired(self, seq, opcode, status, detail):
+        entry = self.int_pending.pop(seq, None)
+        if entry is None or entry[0] != opcode or status >= len(self.statuses):
+            return
+        _, kind, points = entry
+        name = self.statuses[status]
+        if kind in INT_REASONS and name in INT_STATUSES:
+            COVER.hit(f"int_status/{kind}/{name}")
+        if status == 1 and 0 < detail < len(self.reasons):
+            reason = self.reasons[detail]
+            if kind in INT_REASONS and reason in INT_REASONS[kind]:
+                COVER.hit(f"int_invalid/{kind}/{reason}")
+            if kind == "other_opcode" and reason == "OPCODE":
+                COVER.hit("int_invalid/other_opcode/OPCODE")
+        if status == 0:
+            for point in points:
+                COVER.hit(point)
 
     def _keyed(self, fields, record, source):
         dnum, alpha, key_level = record
