@@ -180,15 +180,27 @@ class Plan:
         return limbs * self.rows_limb
 
 
-def multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled=None):
-    """One multiplication as the host issues it: handles 1 to 8, every step its own command."""
+def multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled=None, steps=None):
+    """One multiplication as the host issues it: handles 1 to 8, every step its own command.
+
+    With a steps dictionary the lifts and the tensor are stored too, at the addresses it receives, so
+    that a wrong result points at its command.
+    """
     plan = Plan(host, path)
     row = plan.row
+    env = host.env
     lines = [
         host.load(1, addr_b, 3, row(plan.source_b)),
         host.lift(3, 1, row(plan.tensor), path),
         host.load(2, addr_a, 2, row(plan.source_a)),
         host.lift(4, 2, row(plan.first), path),
+    ]
+    wide = host.q_count + host.extension(path)
+    if steps is not None:
+        for name, handle, polys in (("lift_b", 3, 3), ("lift_a", 4, 2)):
+            steps[name] = env.allocate(polys * wide * host.n * env.cfg.word_bytes)
+            lines.append(f"store h{handle} 0x{steps[name]:x}")
+    lines += [
         "ntt h3 h3",
         "ntt h4 h4",
         "mul h3.2 h4.1 h3.1",
@@ -196,6 +208,11 @@ def multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled=None):
         "mac h3.1 h4.1 h3.0",
         "mul h3.0 h4.0 h3.0",
         "intt h3 h3",
+    ]
+    if steps is not None:
+        steps["tensor"] = env.allocate(3 * wide * host.n * env.cfg.word_bytes)
+        lines.append(f"store h3 0x{steps['tensor']:x}")
+    lines += [
         host.scale(5, 3, row(plan.scaled), path, (7, row(plan.scale_scratch))),
     ]
     if addr_scaled is not None:
@@ -205,7 +222,7 @@ def multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled=None):
     return lines
 
 
-async def engine_multiply(host, path, ct_a, ct_b, outcome, what):
+async def engine_multiply(host, path, ct_a, ct_b, outcome, what, steps=None):
     """Runs one multiplication from host images; returns the engine's pair and its scaled triple."""
     env = host.env
     addr_a = host.put(ct_a)
@@ -213,7 +230,8 @@ async def engine_multiply(host, path, ct_a, ct_b, outcome, what):
     addr_out = host.image_area(2)
     addr_scaled = host.image_area(3)
     try:
-        await env.run(multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled), max_cycles=2_000_000)
+        await env.run(multiply_lines(host, path, addr_a, addr_b, addr_out, addr_scaled, steps),
+                      max_cycles=2_000_000)
     except TestFailure as failure:
         outcome["exact"] = False
         outcome["problems"].append(f"{what}: engine against the model: {str(failure)[:1500]}")
@@ -240,6 +258,26 @@ def new_outcome():
     return {"exact": True, "noise": True, "decrypts": True, "levels": [], "problems": [], "lines": []}
 
 
+def check_lift(host, stored, cts, outcome):
+    """The stored lifts from CRT values: congruent to x modulo Q and below Q (1/2 + l / m~)."""
+    bset, env = host.bset, host.env
+    wide = host.q_count + len(bset.a)
+    modulus = bset.big_q
+    for name, ct, polys in (("lift_b", cts[1], 3), ("lift_a", cts[0], 2)):
+        image = env.get_image(stored[name], polys, wide, host.n)
+        bad = 0
+        for poly, source in zip(image, ct + [[[0] * host.n for _ in bset.q]]):
+            values = bf.from_rns(poly, bset.q + bset.a)
+            inputs = bf.from_rns(source, bset.q)
+            for c, x in zip(values, inputs):
+                if (c - x) % modulus or 2 * abs(c) * (1 << LIFT_E) >= modulus * ((1 << LIFT_E) + 2 * host.q_count):
+                    bad += 1
+        if bad:
+            outcome["exact"] = False
+            outcome["problems"].append(f"{name}: {bad} lifted coefficients off x modulo Q or outside "
+                                       f"Q (1/2 + l / m~)")
+
+
 # -----------------------------------------------------------------------------
 # B1: one multiplication through the ring
 # -----------------------------------------------------------------------------
@@ -257,7 +295,9 @@ async def test_bfv_multiply(dut):
     cts = [bf.encrypt(bset, keys, m, host.rng) for m in messages]
     want = bf.message_product(bset, *messages)
     expected, steps = bf.multiply(bset, keys, cts[0], cts[1], "behz", LIFT_E)
-    got, scaled = await engine_multiply(host, "behz", cts[0], cts[1], outcome, "B1")
+    stored = {}
+    got, scaled = await engine_multiply(host, "behz", cts[0], cts[1], outcome, "B1", steps=stored)
+    check_lift(host, stored, cts, outcome)
 
     # the scaled triple is exact, the relinearized pair is checked by decryption
     if scaled != steps["scaled"]:
