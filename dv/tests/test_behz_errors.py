@@ -28,11 +28,14 @@ class IntCase:
         self.host = BfvHost(env, mix_set(env.cfg.word_bits))
         bset = self.host.bset
         self.q, self.k_a = self.host.q_count, len(bset.a)
-        self.polys = polys
         self.domain = "eval" if eval_domain else "coef"
         self.eval = eval_domain
         rows = Rows(env.cfg)
-        c, q, k_a = polys, self.q, self.k_a
+        q, k_a = self.q, self.k_a
+        # as many polynomials as the scratchpad holds, up to the count asked for
+        per_poly = 2 * q + 2 * (q + k_a) + (q if eval_domain else 0) + ((q + 2 * k_a) if eval_domain else k_a)
+        c = max(1, min(polys, (rows.total - q) // per_poly))
+        self.polys = c
         self.rows = {
             "plain": rows.take(c * q), "wide": rows.take(c * (q + k_a)),
             "lifted": rows.take(c * (q + k_a)), "lift_scratch": rows.take(c * q) if eval_domain else None,
