@@ -235,7 +235,7 @@ async def engine_multiply(host, path, ct_a, ct_b, outcome, what, steps=None):
     except TestFailure as failure:
         outcome["exact"] = False
         # the first line of every problem, because the context lines repeat for each store
-        heads = [line for line in str(failure).splitlines() if line and not line.startswith(" ")]
+        heads = [line for line in str(failure).splitlines() if line and not line.startswith((" ", ">>"))]
         outcome["problems"].append(f"{what}: engine against the model:\n" + "\n".join(heads[:12]))
         env.checked = len(env.model.records)
     return host.read(addr_out), host.read(addr_scaled, 3)
