@@ -14,7 +14,7 @@ BEHZ_OUT  ?=
 .PHONY: $(BEHZ_BFV_TESTS) $(BEHZ_ERR_TESTS) test-behz-bfv-mutant
 
 # build, case, module, name
-define BEHZ_CASE_RULE
+define BEHZ_SYSTEM_RULE
 test-behz-$(4)-$(1)-$(2):
 	@RP_CFG_SEL=$$(CFG_SEL_$(1)) RP_BFV_OUT=$$(BEHZ_OUT) $$(STEP) behz_$(4)_$(1)_$(2) $$(SIM_RUN) --top rp_tb_top \
 	  --module $(3) --testcase $(2) -f $$(BEHZ_TB_F) --param CFG_SEL=$$(CFG_SEL_$(1)) --pythonpath dv/tests \
@@ -22,9 +22,9 @@ test-behz-$(4)-$(1)-$(2):
 endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(BEHZ_BFV_CASES),\
-  $(eval $(call BEHZ_CASE_RULE,$(build),$(case),test_behz_bfv,bfv))))
+  $(eval $(call BEHZ_SYSTEM_RULE,$(build),$(case),test_behz_bfv,bfv))))
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(BEHZ_ERR_CASES),\
-  $(eval $(call BEHZ_CASE_RULE,$(build),$(case),test_behz_errors,err))))
+  $(eval $(call BEHZ_SYSTEM_RULE,$(build),$(case),test_behz_errors,err))))
 
 test-behz-bfv-%: $(addprefix test-behz-bfv-%-,$(BEHZ_BFV_CASES))
 	@true
