@@ -660,7 +660,7 @@ class ErrorStream(StreamGenerator):
         """Address of an int table of set number; fresh gives a copy that a read error may hit."""
         key = (number, kind, level, e)
         if key in self.int_tables and not fresh:
-            return self.int_tables[key][0]
+            return self.int_tables[key]
         params = self.env.params[number]
         data = params.modup_int_bytes(level, e) if kind == "modup" else params.tqscale_int_bytes()
         addr = self.next_int_table
