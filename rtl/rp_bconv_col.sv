@@ -384,7 +384,7 @@ module rp_bconv_col #(
     extra_q <= (integer_v && operand_neg) ? const_extra_i : '0;
     lift_negate_q <= (at_operand.mode == BMODE_LIFT) && operand_v[0];
     side_data_q   <= (at_operand.mode == BMODE_EXT) ? operand_v[SIDE_W-1:0] : '0;
-    side_constant_q <= const_side_i;
+    side_constant_q <= (at_operand.mode == BMODE_EXT) ? const_side_i : '0;
   end
 
   // ---------------------------------------------------------------------------
