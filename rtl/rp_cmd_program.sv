@@ -333,6 +333,7 @@ module rp_cmd_program
     bconv_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
     bconv_o.a_count = (RP_PRIME_W + 1)'(job_q.a_count);
     bconv_o.lift_e  = job_q.lift_e;
+    bconv_o.slot    = {7'd0, step_q.bconv_op == BOP_ISK};
     bconv_o.src_row = row_q[0];
     bconv_o.aux_row = row_q[1];
     bconv_o.dst_row = row_q[2];

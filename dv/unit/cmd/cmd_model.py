@@ -1172,7 +1172,7 @@ class Model:
             result.uops.append((UNIT_BCONV, dict(
                 op=bop, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, a_count=ka,
                 lift_e=cmd.lift_e if cmd.opcode == OP_MODUP else 0, src_row=row_src, aux_row=row_aux,
-                dst_row=row_dst, **self.header(wait=wait))))
+                dst_row=row_dst, slot=int(bop == BOP_ISK), **self.header(wait=wait))))
 
         if cmd.opcode == OP_MODUP:
             csr(cmd.addr, CONV_MAC + (ka + 1) * l, 0)
