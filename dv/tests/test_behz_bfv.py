@@ -405,9 +405,11 @@ async def test_mix_hps_int_sets(dut):
     await env.run([host.basis() for host in hosts])
     rows = Rows(cfg)
     lines = []
+
+    # sources at h40 and h41, clear of the handles 1 to 16 that the steps create
     for number, host in enumerate(hosts):
         addr = host.put(random_source(host))
-        lines.append(host.load(10 + number, addr, 1, rows.take(host.q_count)))
+        lines.append(host.load(40 + number, addr, 1, rows.take(host.q_count)))
 
     # two row areas, taken in turn, so that neighbouring commands do not wait for each other
     widest = max(2 * host.q_count + 2 * max(len(host.bset.a), len(host.bset.p)) for host in hosts)
@@ -423,7 +425,7 @@ async def test_mix_hps_int_sets(dut):
         scaled_row = area + (q + ext) * rows.rows_limb
         scratch_row = scaled_row + q * rows.rows_limb
         out = env.allocate(q * host.n * cfg.word_bytes)
-        lines += [host.lift(handle, 10 + number, lift_row, path),
+        lines += [host.lift(handle, 40 + number, lift_row, path),
                   host.scale(handle + 1, handle, scaled_row, path, (30, scratch_row)),
                   f"store h{handle + 1} 0x{out:x}"]
         handle += 2
