@@ -64,9 +64,10 @@ test-behz-bfv-mutant:
 # -----------------------------------------------------------------------------
 # CI and extended sets
 # -----------------------------------------------------------------------------
-# W64 layout runs every case in CI; W32 layout, the chain's test bug and the rest run in make test-full.
+# W64 layout runs every case in CI but the chain, which takes about nine CPU-minutes; the chain, W32
+# layout, the chain's test bug and the rest run in make test-full.
 
-BEHZ_CI := $(addprefix test-behz-bfv-w64_layout-,$(BEHZ_BFV_CASES)) \
+BEHZ_CI := $(addprefix test-behz-bfv-w64_layout-,$(filter-out test_bfv_chain,$(BEHZ_BFV_CASES))) \
            $(addprefix test-behz-err-w64_layout-,$(BEHZ_ERR_CASES))
 
 CI_TESTS       += $(BEHZ_CI)

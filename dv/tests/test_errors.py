@@ -480,7 +480,7 @@ class ErrorStream(StreamGenerator):
         """modup, moddown, rescale or tqscale failing with reason, or None."""
         rng, cfg, model = self.rng, self.cfg, self.env.model
         usable = self.on_resident_set(handles)
-        with_p = [n for n in usable if self.handle(n).p_flag]
+        with_p = [n for n in usable if self.handle(n).ext == rm.EXT_P]
         without_p = [n for n in usable if not self.handle(n).p_flag and model.sets[self.handle(n).set].p_count]
         table = self.env.allocate(1 << 14)
         if reason == rm.INV_HANDLE:
