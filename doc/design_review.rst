@@ -23,7 +23,10 @@ changed sections of the two specifications before their RTL was written, which g
 the cases of section `Cases of the lane queues`_. The tests of that review gave the row LQ3. The plan of the
 hoisted rotations (hoist, hrot and the raised handle) was reviewed from the requirements, the plan and the
 specification of the key-switching program before their RTL was written, which gave the rows H1 to H6. Their
-tests in ``dv/tests/test_hoist.py`` were run on the two commands as built.
+tests in ``dv/tests/test_hoist.py`` were run on the two commands as built. The plan of the integer-only path (the auxiliary base, the
+extension field of a handle, the int forms of modup and tqscale and the redundant channel of the conversion
+array) was reviewed from the requirements and the plan before its RTL was written, with its formulas checked
+in big integers at several sizes, which gave the rows B1 to B5.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -252,6 +255,31 @@ The findings are listed in the following table.
      - Minor
      - Every command that creates a handle at r's number replaces r, load included, and hrot compares the dnum and alpha of its key with those of r.
      - ``test_hoist_checks``: a load at r's number replaces it, so an hrot on it retires INVALID (SHAPE), and an hrot with a key of another alpha retires INVALID (DNUM). ``test_hoist_checks`` also runs a key of r's alpha with another dnum (DNUM), and ``test_hoist_check_shapes`` a key of r's dnum and alpha below the level (LEVEL). Both pass on both layout builds.
+   * - B1
+     - A BFV library with 4 Q primes, one special prime for relinearization and an auxiliary base of 5 primes: with the auxiliary base taken as the set's P, ksw raises to it and divides by it, so the library's relinearization keys over Q and its special prime do not apply, and the key stream grows from 2 to 7 P limbs per digit.
+     - Cannot be used
+     - A set carries an auxiliary base A after its P primes, a handle carries an extension (none, P or A), and ksw and the HPS commands keep P (interface, section Integer basis extension and scaling).
+     - ``test_bfv_multiply`` (``make test-behz-bfv-<build>-test_bfv_multiply``): two ciphertexts are lifted by modup int, transformed, multiplied with mul and mac, transformed back, scaled by tqscale int and relinearized by ksw with keys over Q and P, and the result decrypts to m1 m2 mod t, on both layout builds. ``test_behz_invalid``: a Q and A handle as the source of ksw, moddown and HPS tqscale, and an add of a Q and P handle with a Q and A handle, retire INVALID (SHAPE), on both layout builds.
+   * - B2
+     - A v buffer of one word with a zero sign for the HPS passes cannot hold the signed t/q quotient, whose magnitude reaches L q_max / 2 (about 2^32.6 at W32, L = 6 and 31-bit primes) and is negative for half the coefficients.
+     - Data corruption
+     - The HPS passes keep their quotient terms. Only the integer passes use the redundant v, a full word with its sign.
+     - ``test_int_mixed`` of ``make test-bconv-<build>``: HPS t/q passes alternate with integer passes of other contexts in the array, on both layout builds. Every existing conversion unit case passes unchanged, and the HPS pass cycle counts of the microarchitecture tables are unchanged. HPS tqscale exactness: see the exactness count in the verification document.
+   * - B3
+     - With a look-ahead across micro-operations, a ksw then a modup int of an evaluation-domain handle hangs: the lift's block-0 channel runs inside the ModDown pass and needs the lift's INTT, which waits behind the NTT of the ModDown output, which waits for the ModDown pass.
+     - Hang
+     - The look-ahead stays inside one pass. Block 0 of every pass computes its channel first and waits for it.
+     - ``test_mix_ksw_then_int`` (``make test-behz-bfv-<build>-test_mix_ksw_then_int``): a ksw followed at once by an evaluation-domain modup int, and by tqscale int, under the testbench watchdog, on both layout builds. The assertion ``ahead_within_pass`` of rp_bconv_term checks in every simulation that no channel runs for a block of another pass. The random error streams of seeds 10 and 11 mix ksw and the int forms.
+   * - B4
+     - The int tables were said to queue behind a key stream, so a tqscale int on another set would wait about 20,000 cycles behind a ksw.
+     - None
+     - No change. Table reads have a read reserve of their own on ``key``.
+     - ``test_mix_tqscale_during_ksw``: a tqscale int on set 2 written during a ksw on set 1 starts 7 cycles after the ksw and reads its six table beats while the key stream runs, on both layout builds.
+   * - B5
+     - The integer results are not the HPS results: tqscale int returns floor(t x / Q) - u with u in [0, L), and modup int at e = 16 and l = 6 returned x_c + Q for 4 of 10^5 coefficients. A check against the formula alone repeats the steps of the model and is not an independent source.
+     - Minor
+     - The specification states both deviations and their bounds with their proof. The tests also check, from CRT-reconstructed integers, that c' is congruent to x with |c'| within its bound and that the tqscale int result lies in [round(t X / Q) - L, round(t X / Q)].
+     - The top-level cases of ``dv/tests/test_behz.py`` apply both checks to every stored result beside the model. The exactness count of both int commands on the Table 1 sets is given in the verification document.
 
 Cases handled by the plan
 =========================
