@@ -133,4 +133,4 @@ The known issues are listed in the following table.
      - The case ran limbs of N = 2^10 to 2^12 on every build. Their tables, 2,944 words each way, wrap the 640-word twiddle ring of the layout builds several times, but on the full-size builds they come to 377 words (W64) and 193 words (W32) against rings of 1,152 and 640 words, which hold the N = 2^16 table. The ring neither wrapped nor filled (at most 312 of 1,152 words in use during the stall at W64 full), and by reasoning it cannot fill with such limbs, because the queue of 16 transforms holds at most 1,040 and 528 table words of N = 2^12. The transforms themselves were exact, and the RTL was not changed. The case now raises its sizes from 2^12 until the tables of its stream make twice the ring (2^13 to 2^15 on the full-size builds, 2^10 to 2^12 on the layout builds as before), checks that each stream wraps the ring, and stalls the scratchpad for at least 3,000 cycles and until the ring has been full for 500, because at W64 full the factory needs about 4,600 cycles to fill an empty ring. It passes on all four builds: W64 layout (``make test-ntt-test_ring_wrap_and_stall``), W64 full and W32 full (``make test-ntt-full-w64``, ``make test-ntt-full-w32``) and W32 layout (``make test-ntt-w32_layout``, every transform case in one simulation, 103 s, in the extended set). ``make test-ntt-full`` runs every transform case on both full-size builds in the extended set.
    * - K42
      - Closed. Few top-level cases checked that a command writes no row outside its destination and scratch regions. Only the rotation cases of ``test_hoist.py`` (``test_hoist_c1_coef`` to ``test_hoist_c3_eval``) loaded a guard handle on the rows after the last scratch region.
-     - Every top-level test now checks the rows outside the regions of the commands that the model executed, at its end and in every ``Env.check``, without asking for it (section Scratchpad rows outside the regions). The guard handles of the rotation cases stay. With the check, M100 (applied by hand to a copy) fails ``test_hoist_in_flight`` on W32 layout, which it survived before: rows 3,584 to 3,711 lost the pattern after four hrot commands whose scratch regions start at rows 768 to 2,880. With the check, 86 of the 101 top-level CI targets of W64 layout passed, at least one of every test file (every ``test-top``, ``test-scale``, ``test-hoist``, ``test-ksw``, ``test-err`` and ``test-auto`` target and 20 of the 35 ``test-review`` targets), and so did ``test-top-w64-test_registers``, ``test-top-w64_layout-test_load_store_roundtrip-macros``, ``test-top-w32_layout-test_arithmetic-macros``, ``test-vtop-w32_layout-test_registers``, ``test-rand-w64_layout-test_arithmetic-s1``, ``test-queue-w32_layout-test_short_command_burst`` and ``test-err-w32_layout-test_errors_seed6_keyed_backpressure``. The other targets of CI, the coverage runs and ``make test-exact-ci`` were not run with the check.
+     - Every top-level test now checks the rows outside the regions of the commands that the model executed, at its end and in every ``Env.check``, without asking for it (section Scratchpad rows outside the regions). The guard handles of the rotation cases stay. With the check, M100 (applied by hand to a copy) fails ``test_hoist_in_flight`` on W32 layout, which it survived before: rows 3,584 to 3,711 lost the pattern after four hrot commands whose scratch regions start at rows 768 to 2,880. With the check, 96 of the 101 top-level CI targets of W64 layout passed, at least one of every test file (every ``test-top``, ``test-scale``, ``test-hoist``, ``test-ksw``, ``test-err`` and ``test-auto`` target and 30 of the 35 ``test-review`` targets), and so did ``test-top-w64-test_registers``, ``test-top-w64_layout-test_load_store_roundtrip-macros``, ``test-top-w32_layout-test_arithmetic-macros``, ``test-vtop-w32_layout-test_registers``, ``test-rand-w64_layout-test_arithmetic-s1``, ``test-queue-w32_layout-test_short_command_burst`` and ``test-err-w32_layout-test_errors_seed6_keyed_backpressure``. The other targets of CI, the coverage runs and ``make test-exact-ci`` were not run with the check.
