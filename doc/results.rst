@@ -1405,9 +1405,10 @@ formula of the interface specification and, apart from it, against the bounds of
 result from CRT-reconstructed integers, as the verification plan describes. The RTL of the integer passes
 was not yet on main when these runs were made. They ran on this testbench merged with the RTL of commits
 ``3a9fd36`` (rp_bconv) and ``ca0a46b`` (rp_scale and the table reader), through
-``make test-exact-count-<build>-<set>`` and, for the N = 2^15 and 2^16 sets, first through the run targets of the
-two int commands (``make exact-count-run-<build>-<set>-<command>``) and the check of the set, two simulations at
-a time.
+``make test-exact-count-<build>-<set>``, two simulations at a time. The N = 2^15 and 2^16 sets first ran the two
+int commands alone, through their run targets (``make exact-count-run-<build>-<set>-<command>``) and the check
+of the set. The N = 2^15 sets then passed their whole targets with the same counts and cycles. The rows of the
+N = 2^16 sets are those of the int runs alone.
 
 The results are given in the following table, one row per set and command. The shift column gives for modup int
 how many results were x_c + Q_l or x_c - Q_l and how many of those came from the directed inputs. No result
@@ -1497,7 +1498,7 @@ of a sum of L uniform values, as the fast floor predicts, with its mean at (L - 
      - 0
      - x_c + Q_l 16 (16 directed), x_c - Q_l 0
      - 1,231,868
-     - 177.5 s
+     - 153.7 s
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^15, 15 + 4
@@ -1507,7 +1508,7 @@ of a sum of L uniform values, as the fast floor predicts, with its mean at (L - 
      - 0
      - u from 0 to 14, mean 7.00, 95% in 5 to 9
      - 1,681,120
-     - 236.1 s
+     - 193.3 s
      - pass
      - ``make test-exact-count-w64_exact-15``
    * - W64, 2^16, 30 + 4
@@ -1597,7 +1598,7 @@ of a sum of L uniform values, as the fast floor predicts, with its mean at (L - 
      - 0
      - x_c + Q_l 40 (17 directed), x_c - Q_l 0
      - 2,331,839
-     - 99.1 s
+     - 75.3 s
      - pass
      - ``make test-exact-count-w32_exact-15``
    * - W32, 2^15, 29 + 4
@@ -1607,7 +1608,7 @@ of a sum of L uniform values, as the fast floor predicts, with its mean at (L - 
      - 0
      - u from 0 to 28, mean 14.00, 95% in 11 to 17
      - 3,098,246
-     - 119.9 s
+     - 94.0 s
      - pass
      - ``make test-exact-count-w32_exact-15``
    * - W32, 2^16, 58 + 4
