@@ -368,6 +368,12 @@ module rp_bconv_term #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue && channel_mode && term_kind == TERM_VLO) |-> v_ready_q[base_index] && !ahead);
 
+  // only the v term waits for the channel; the source terms before it run meanwhile, which the wait
+  // bound of the v term counts on
+  source_terms_never_wait_for_v :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (full_q[issue_index] && !wait_row && channel_mode && !channel && term_kind != TERM_VLO) |-> issue);
+
   v_ready_of_issued_channel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lift_ready || sk_ready) |-> channel_done_q[lift_ready ? back_lift_i.block : back_sk_i.block]);
