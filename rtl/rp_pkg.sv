@@ -101,7 +101,7 @@ package rp_pkg;
   localparam int unsigned RP_SPAD_LAT     = 4;     // grant to read data, cycles
   localparam int unsigned RP_TBL_WORDS    = 8192;  // parameter-set table, 64-bit words
   localparam int unsigned RP_TBL_IDX_W    = 13;    // word index of a table
-  localparam int unsigned RP_CONV_WORDS   = 1280;  // conversion table of modup, largest
+  localparam int unsigned RP_CONV_WORDS   = 1312;  // conversion table, largest (modup int, l = 32, k_a = 32)
   localparam int unsigned RP_KEY_LEVEL_SHIFT = 16;  // digit-constant entry of a level, 64 KiB
   localparam int unsigned RP_PRNG_CHUNK   = 128;   // coefficients per SHAKE128 stream
 
