@@ -120,9 +120,13 @@ def simulate(row, cmd, log, timeout, env):
     known_file = ROOT / "dv" / "known_failures.txt"
     if known_file.exists():
         for entry in known_file.read_text().splitlines():
-            # an entry tagged with a build ([w32_layout]) fails on that build only
-            if entry.strip() and not entry.startswith("#") and "[" not in entry.split()[0]:
-                known.add(entry.split()[0])
+            # an entry tagged with a build ([w32_layout]) fails on that build only, so it counts
+            # where the row's target runs that build
+            if not entry.strip() or entry.startswith("#"):
+                continue
+            name, _, tag = entry.split()[0].partition("[")
+            if not tag or row["test"].endswith("-" + tag.rstrip("]")):
+                known.add(name)
     expired = threading.Event()
     with log.open("w") as handle:
         proc = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
