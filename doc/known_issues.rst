@@ -51,7 +51,7 @@ The known issues are listed in the following table.
      - rp_bconv is not synthesized as a whole at full size. It is synthesized by its parts (``make synth-bconv-parts``).
      - The whole W64 run (``make synth-bconv-w64``) ran out of memory at its limit of 13 GB, after 5.5 minutes at 11.1 GB resident, and the whole W32 run was not made. One column meets the clock by the synthesis estimate with layout buffering at both full sizes (``make synth-bconv_col-w64``: 96,494 cells, +3 ps; ``make synth-bconv_col-w32``: 33,977 cells, +7 ps), as does ``rp_bconv_ctrl``, the array without its columns and with the result rows of ``rp_bconv_result`` (``make synth-bconv_ctrl-w64``: 71,436 cells, +181 ps; ``make synth-bconv_ctrl-w32``: 68,501 cells, +174 ps). By its parts the array comes to about 6.2 million cells at W64 full (64 columns) and 4.4 million at W32 full (128 columns). The parts were synthesized on the final RTL (``a9b8cd2``), and the bare netlist of ``rp_bconv_ctrl`` misses the clock on unbuffered nets (K8).
    * - K15
-     - Three files stand past the split of about 600 lines of logic: rp_twf.sv (625), rp_cmd.sv (623, 577 before the wiring of the hoisted rotations) and rp_scale_store.sv (622), with rp_dma_store.sv at 581. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). They were not split again in this release.
+     - Three files stand past the split of about 600 lines of logic: rp_twf.sv (625), rp_cmd.sv (623, 577 before the wiring of the hoisted rotations) and rp_scale_store.sv (674, 622 before the slot regions of the integer tables), with rp_dma_store.sv at 581. Lines of logic are counted here as the non-blank lines that do not begin with a comment, assertions included (``grep -v`` of blank and ``//`` lines). They were not split again in this release.
      - The table walk, the table ring and the seed fetch of rp_twf, the front (``rp_bconv_front``), the term sequencer and the result rows of the conversion array, the operand geometry of rp_cmd_decode and the read and write issue of rp_dma_port are in files of their own. The micro-operation table of rp_ew and rp_auto is the module rp_uop_table, and the registered scratchpad request of rp_ew, rp_auto and rp_bconv is rp_spad_req_reg. rp_bconv_ctrl.sv, at 660 lines before, keeps 440, and rp_bconv_front.sv holds the other 302 (pass intake, read issue, read return and the front control words). The split changes no logic: on both layout builds and both full-size builds the synthesized netlist of ``rp_bconv_ctrl_syn`` is the same file as that of the RTL before the split once the instance path ``u_ctrl.u_front.`` is read as ``u_ctrl.``, and on both layout builds the netlists before and after were each proved equal to their own RTL by the equivalence checker. A direct check of the RTL before the split against the netlist after it left 1,162 registers without a partner and gave no answer in 1,200 s. These checks were run by hand and are not a make target. The walked job queues of rp_cmd and their walkers are the module rp_cmd_walkers, and the step table of the conversion programs is the package rp_cmd_step_pkg, which leaves rp_cmd_program.sv at 308 lines.
    * - K16
      - Verilator lint of a full-size build needed 6.4 GB and 7 minutes (W32) or 8.8 GB and 9 minutes (W64) before the mapped multipliers. It was not measured again for this release.
@@ -134,3 +134,9 @@ The known issues are listed in the following table.
    * - K42
      - Closed. Few top-level cases checked that a command writes no row outside its destination and scratch regions. Only the rotation cases of ``test_hoist.py`` (``test_hoist_c1_coef`` to ``test_hoist_c3_eval``) loaded a guard handle on the rows after the last scratch region.
      - Every top-level test now checks the rows outside the regions of the commands that the model executed, at its end and in every ``Env.check``, without asking for it (section Scratchpad rows outside the regions). The guard handles of the rotation cases stay. With the check, M100 (applied by hand to a copy) fails ``test_hoist_in_flight`` on W32 layout, which it survived before: rows 3,584 to 3,711 lost the pattern after four hrot commands whose scratch regions start at rows 768 to 2,880. With the check, 96 of the 101 top-level CI targets of W64 layout passed, at least one of every test file (every ``test-top``, ``test-scale``, ``test-hoist``, ``test-ksw``, ``test-err`` and ``test-auto`` target and 30 of the 35 ``test-review`` targets), and so did ``test-top-w64-test_registers``, ``test-top-w64_layout-test_load_store_roundtrip-macros``, ``test-top-w32_layout-test_arithmetic-macros``, ``test-vtop-w32_layout-test_registers``, ``test-rand-w64_layout-test_arithmetic-s1``, ``test-queue-w32_layout-test_short_command_burst`` and ``test-err-w32_layout-test_errors_seed6_keyed_backpressure``. The other targets of CI, the coverage runs and ``make test-exact-ci`` were not run with the check.
+   * - K43
+     - The smallest integer passes do not run back to back at their term cycles in the conversion array: a fast floor of one source to k_a = 2 takes 525 cycles per pass against its 512 on W64 layout, and a Shenoy-Kumaresan of one source to one Q prime 903 cycles against the channel-wait bound of 845 on W32 layout (``test_bconv.test_int_small_blocks``, a known failure on both layout builds, ``make test-bconv-<build>``). The passes of the target shape (l = 6, k_a = 7) run at exactly their term cycles.
+     - The fast floor's last target has 4 term cycles, so a block's claim window is short and the next block is not filled in time (traced with the stage counters of ``bconv_trace.sv``). For Shenoy-Kumaresan, a block claims its buffer only once its own channel's v is ready, so the next block is sometimes not filled when the look-ahead wants it (reasoned, not traced). An earlier claim made two buffer assertions fire and was not kept. No data is wrong.
+   * - K44
+     - The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_bconv_term, rp_bconv_front, rp_scale, rp_scale_store, rp_csr_basis, rp_cmd_check, rp_cmd_compose, rp_cmd_program, rp_cmd_geom, rp_cmd_walk and the other command files) were neither synthesized nor laid out again, so the layout rows of the README give earlier commits for cmd, csr, scale, bconv_col and bconv_ctrl, and their equivalence checks were made on that RTL.
+     - The feature landed with its tests first. The new logic adds a 15-bit matrix address sum of up to nine terms in one cycle in rp_scale_store, a three-input 13-bit add in the set-up cycle of rp_cmd_program and a narrow channel adder and centring compare beside the reducer of each conversion column; none of these was timed against 360 MHz.

@@ -54,7 +54,9 @@ bound on W64 layout (K39). Layout is made unit by unit and by repeated parts rat
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
 
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
-the design review rows H1 to H6 of `doc/design_review.rst` and their tests.
+the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and the BEHZ integer-only path
+(the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests. The
+layout and equivalence of the units it changed and the gate-level runs on its RTL are not yet made (K44, K3).
 
 ## Features
 
@@ -75,6 +77,12 @@ The block runs every command on both builds:
   them; hoist raises every digit of the last polynomial into a raised handle, and each hrot key-switches X to
   X^k (k = 1 for a hoisted ksw) from it, permuting the raised limbs of one position at a time into a ring of
   two positions on rp_auto, with several hrot on one raised handle in flight together;
+- `modup int` and `tqscale int`: the BEHZ integer-only lift with an input-side modulus 2^e (16 <= e <= 32)
+  and scaling by fast floor and Shenoy-Kumaresan, into and out of an auxiliary base A of a parameter set, with
+  no guard band; the quotient of each integer pass comes from a redundant channel of the same pass (2^e or
+  m_sk) in the conversion array, centred and looked ahead by one block; handles carry an extension (none, P or
+  A), so a BFV library lifts and tensors in Q and A with `mul` and `mac` and relinearizes with its own keys over
+  Q and P through `ksw`;
 - eight resident parameter sets loaded from host-computed tables, any NTT-friendly prime of 20 to 60 bits
   (W64 build) or 20 to 31 bits (W32 build), not only primes of the form c 2^k + 1;
 - Montgomery lanes built from 16 x 16 partial products (each a multiply that synthesis maps), 12 stages deep,
@@ -136,6 +144,9 @@ them.
 | `make perf` | the full-size measurements: busy slots at N = 2^10 to 2^16 and the DMA rate on both full-size builds, and the transform engine alone (`make perf-ntt-0`, `make perf-ntt-1`) |
 | `make test-scale-<build>` | the modup, moddown, rescale, tqscale and OVERLAP tests on a layout-size build |
 | `make test-ksw-<build>`, `make test-auto-<build>` | the key-switching and automorphism tests of a layout-size build, against the model and by toy-RLWE decryption |
+| `make test-behz-<build>`, `make test-behz-bfv-<build>`, `make test-behz-err-<build>` | the cases of the integer-only path on a layout-size build: both int forms against the model and the bounds of the specification (`dv/tests/test_behz.py`), a toy BFV multiplication and a chain of them against the HPS path, mixing with ksw and HPS commands (`test_behz_bfv.py`), and table, ECC, reset and halt errors (`test_behz_errors.py`); CI runs them on W64 layout but the chain |
+| `make test-behz-bfv-mutant` | the BFV chain on a copy of the RTL with a deliberate test bug (r of the lift taken in [0, 2^e)), which passes only when the noise check fails on the copy |
+| `make perf-behz-w64`, `make perf-behz-w32` | the cycle targets of modup int and tqscale int at N = 2^12 on a full-size build |
 | `make test-hoist-<build>`, `make perf-hoist-w64` | the hoisted-rotation cases of `dv/tests/test_hoist.py` on a layout-size build, and the hoist and hrot target run on W64 full |
 | `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
 | `make perf-ksw-shapes`, `make perf-ntt16-w64` | the ksw shapes of design review KS1 and KS2 against the target on W64 full, and ntt then intt at N = 2^16 on W64 full (`dv/tests/test_perf.py`) |
@@ -194,11 +205,16 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
 | Streamed key half on `key`, 200 cycles of latency, W64 full | one beat per cycle | 1.000 | `make test-dma` |
 | Automorphism of one limb | a few passes over its rows | 2 x rows + about 1 cycles (1,025 at N = 2^16, W64 full) | `make perf-auto-w64` |
+| Exactness of modup int and tqscale int over 10^5 coefficients per Table 1 set, the four P primes of each set taken as its auxiliary base | every output equal to the big-integer formula and within the bounds of the specification | met on all ten sets: 100,352 coefficients per set and command, none wrong and none outside a bound; c' = x_c + Q_l for 9 to 40 coefficients per set, never x_c - Q_l | `make test-exact-count` |
+| Integer passes back to back in the conversion array, layout builds: lift l = 6 to k_a = 7, fast floor of 6 to 7, Shenoy-Kumaresan of 6 to 6 | at their term cycles | 7,040 / 6,272 / 6,272 cycles, each equal to its term cycles; the smallest blocks miss (K43) | `make test-bconv-<build>` |
+| Toy BFV squarings over Q, P and A (N = 2^10, t = 257), noise of the BEHZ path against the HPS path at levels 1 to 4, layout builds | within one bit at every level | at most +0.26 bits (W64 layout) and +0.16 bits (W32 layout); with the deliberate uncentred lift +3.60 bits at level 1, so that check fails | `make test-behz-bfv-<build>-test_bfv_chain`, `make test-behz-bfv-mutant` |
+| modup int of c = 2 and tqscale int of c = 3, N = 2^12, 6 Q, 2 P and 7 A primes, coefficient input, 200 cycles of latency, W64 full, from issue to retirement | at most 9,152 and 24,461 cycles | 7,621 and 20,088 cycles | `make perf-behz-w64` |
+| tqscale int on set 2 written during a ksw on set 1 | start within 64 cycles | 7 cycles, its table read while the key stream runs | `make test-behz-bfv-<build>-test_mix_tqscale_during_ksw` |
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.5% / 98.5% in total, every unit at 92.6% of lines or more (rp_cmd 98.6% / 98.1% with the hoisted rotations); 164 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 99 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed were drawn with `draw_mutants.py --since` | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 110 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed and the twelve rows (M104 to M115) on the lines that the integer path changed were drawn with `draw_mutants.py --since`, and M68 left the table with its line | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 21 minutes 22 seconds and 144.1 minutes of CPU time with the hoisted-rotation cases (f82b53d, killed mutant simulations not counted); 1,083 passed, 0 failed. Counting those simulations and after the repeats of CI cases moved to `make test-full`, about 146 minutes estimated from the steps on 9a20025, not measured by a `.ci/run` (K26) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
 
