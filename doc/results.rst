@@ -1402,9 +1402,12 @@ never part of the product.
 The int forms of modup and tqscale run in the same count (``modup_int`` and ``tqscale_int``), on every set with
 its four P primes taken as the auxiliary base A, so that k = 0 and k_a = 4. Each output is checked against the
 formula of the interface specification and, apart from it, against the bounds of c' and of the tqscale int
-result from CRT-reconstructed integers, as the verification plan describes. The RTL of the integer passes
-was not yet on main when these runs were made. They ran on this testbench merged with the RTL of commits
-``3a9fd36`` (rp_bconv) and ``ca0a46b`` (rp_scale and the table reader), through
+result from CRT-reconstructed integers, as the verification plan describes. These runs were made before the
+integer passes reached main, on this testbench merged with the RTL of commits ``3a9fd36`` (rp_bconv) and
+``ca0a46b`` (rp_scale and the table reader). The RTL of main differs from it in the order of the look-ahead
+channel in the term sequencer, in the side constant of a conversion column, which no longer multiplies an
+unrequested constant, and in assertions, and only the CI
+share (``make test-exact-count-ci``) was run again on it, with all six commands passing. They ran through
 ``make test-exact-count-<build>-<set>``, two simulations at a time. The N = 2^15 and 2^16 sets first ran the two
 int commands alone, through their run targets (``make exact-count-run-<build>-<set>-<command>``) and the check
 of the set. The N = 2^15 sets then passed their whole targets with the same counts and cycles. The rows of the
