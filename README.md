@@ -209,6 +209,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Integer passes back to back in the conversion array, layout builds: lift l = 6 to k_a = 7, fast floor of 6 to 7, Shenoy-Kumaresan of 6 to 6 | at their term cycles | 7,040 / 6,272 / 6,272 cycles, each equal to its term cycles; the smallest blocks miss (K43) | `make test-bconv-<build>` |
 | Toy BFV squarings over Q, P and A (N = 2^10, t = 257), noise of the BEHZ path against the HPS path at levels 1 to 4, layout builds | within one bit at every level | at most +0.26 bits (W64 layout) and +0.16 bits (W32 layout); with the deliberate uncentred lift +3.60 bits at level 1, so that check fails | `make test-behz-bfv-<build>-test_bfv_chain`, `make test-behz-bfv-mutant` |
 | modup int of c = 2 and tqscale int of c = 3, N = 2^12, 6 Q, 2 P and 7 A primes, coefficient input, 200 cycles of latency, W64 full, from issue to retirement | at most 9,152 and 24,461 cycles | 7,621 and 20,088 cycles | `make perf-behz-w64` |
+| The same on W32 full | at most 4,576 and 12,231 cycles | 4,098 and 10,668 cycles | `make perf-behz-w32` |
 | tqscale int on set 2 written during a ksw on set 1 | start within 64 cycles | 7 cycles, its table read while the key stream runs | `make test-behz-bfv-<build>-test_mix_tqscale_during_ksw` |
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
