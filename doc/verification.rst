@@ -517,6 +517,8 @@ The cases are listed in the following table.
      - basis with k_a = 1 and with Q + k + k_a = 17 retires INVALID (SET), 16 primes are taken, SET_VALID and SET_INFO with k_a
    * - ``test_behz_invalid``
      - 60 refusals, each record checked: every check of both int forms in order (HANDLE, SHAPE without an auxiliary base and for the wrong extension, EXP at e = 0, 15, 33 and 255 and ahead of ALIGN, T, LEVEL, ALIGN, REGION of destination and scratch, OVERLAP), the int flag on every other opcode (OPCODE), loads of ext 3 and of A on a set without one, operands of different extensions, A handles as the source of modup, moddown, tqscale, rescale, ksw, auto, hoist and hrot (SHAPE, BUILD for rescale on W32), and resident destinations of another extension, which are poisoned and whose stores retire POISONED
+   * - ``test_behz_cover_shapes``
+     - an HPS modup and a modup int at e = 24 next to each other in both domains, tqscale int in both domains, sub of A handles, mul and mac of P handles, and both int forms of a source whose load failed (POISONED); CI runs it on both layout builds, so that the W32 points of the int forms are hit
 
 Shapes that do not fit the scratchpad are logged with their limb count and not run. On W64 layout (32 limbs
 at N = 2^10) tqscale int with the largest k_a runs one polynomial in the coefficient domain only, because the

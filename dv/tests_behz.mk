@@ -39,5 +39,7 @@ perf-behz-w64 perf-behz-w32: perf-behz-%:
 	  { echo "perf-behz-$*: no figure in the logs"; exit 1; }
 	@! grep -l "FAILED\|known failure" $(patsubst %,build/logs/behz_$*_%.log,$(BEHZ_FULL))
 
-CI_TESTS       += $(addprefix test-behz-w64_layout-,$(BEHZ_LAYOUT))
-EXTENDED_TESTS += $(addprefix test-behz-w32_layout-,$(BEHZ_LAYOUT)) $(BEHZ_PERF)
+# the cover-point case also runs on W32 layout in CI, for the W32 points of the int forms
+BEHZ_CI_W32    := test-behz-w32_layout-test_behz_cover_shapes
+CI_TESTS       += $(addprefix test-behz-w64_layout-,$(BEHZ_LAYOUT)) $(BEHZ_CI_W32)
+EXTENDED_TESTS += $(filter-out $(BEHZ_CI_W32),$(addprefix test-behz-w32_layout-,$(BEHZ_LAYOUT))) $(BEHZ_PERF)

@@ -614,3 +614,61 @@ async def test_behz_perf_modup(dut):
 @cocotb.test(**HUGE)
 async def test_behz_perf_tqscale(dut):
     await perf_case(dut, "tqscale")
+
+
+# -----------------------------------------------------------------------------
+# Shapes of the cover points
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_behz_cover_shapes(dut):
+    """An HPS modup and a modup int at e = 24 next to each other in both domains, a tqscale int in both
+    domains, sub of A handles, mul and mac of P handles, and both int forms of a poisoned source."""
+    env = await setup(dut)
+    runner = BehzRunner(env)
+    params = small_set(env)
+    await env.run([runner.basis(0, params)])
+    rows = env.cfg.rows_per_limb(params.log_n)
+    level, k, k_a = len(params.q), len(params.p), len(params.a)
+    hps_table = runner.table(params.conversion_bytes(level))
+
+    # HPS modup, then modup int of the same source, in each domain
+    for eval_domain in (False, True):
+        case = runner.modup_lines(0, level, 24, 1, eval_domain)
+        load, int_line, store = case["lines"]
+        hps_row = 16 * rows
+        hps = f"modup h5 h1 row={hps_row} tbl=0x{hps_table:x} scratch=h6@{hps_row + (level + k) * rows}"
+        case["lines"] = [load, hps, int_line, store]
+        await runner.run_cases([case])
+
+    # tqscale int in each domain
+    for eval_domain in (False, True):
+        await runner.run_cases([runner.tqscale_lines(0, 1, eval_domain)])
+
+    # sub of A handles, mul and mac of P handles
+    modulus = params.q_product * rt.product(params.a)
+    column = [[runner.rng.randrange(modulus) for _ in range(params.n)]]
+    span_a, span_p = (level + k_a) * rows, (level + k) * rows
+    lines = [runner.load(7, 0, level, rm.EXT_A, column, False, 0),
+             f"sub h8 h7 h7 create row={span_a}",
+             runner.store(8, level + k_a, 1, params.log_n)[0],
+             runner.load(9, 0, level, rm.EXT_P, column, True, 2 * span_a),
+             f"mul h10 h9 h9 create row={2 * span_a + span_p}",
+             "mac h10 h9 h9",
+             runner.store(10, level + k, 1, params.log_n)[0]]
+    runner.history += lines
+    await env.run(lines)
+
+    # both int forms of a source whose load failed retire POISONED
+    modup = runner.modup_lines(0, level, 16, 1, False, handles=(11, 12, 13))
+    tqscale = runner.tqscale_lines(0, 1, False, base_row=8 * rows, handles=(14, 15, 16))
+    for case in (modup, tqscale):
+        env.read_error("ct", int(case["lines"][0].split()[2], 16), 64)
+    lines = [modup["lines"][0], modup["lines"][1], tqscale["lines"][0], tqscale["lines"][1]]
+    runner.history += lines
+    await env.run(lines)
+    env.clear_errors()
+    statuses = [rm.record_text(record) for record in env.model.records[-4:]]
+    if [record["status"] for record in env.model.records[-4:]] != [rm.MEM_ERROR, rm.POISONED] * 2:
+        raise TestFailure(runner.header([]) + "\nexpected MEM_ERROR, POISONED twice: " + ", ".join(statuses))
+    env.log.info("cover shapes passed: %s", ", ".join(statuses))
