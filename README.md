@@ -216,7 +216,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.5% / 98.5% in total, every unit at 92.6% of lines or more (rp_cmd 98.6% / 98.1% with the hoisted rotations); 164 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 110 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed and the twelve rows (M104 to M115) on the lines that the integer path changed were drawn with `draw_mutants.py --since`, and M68 left the table with its line | `make mutants` |
-| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores, at most 150 minutes of CPU time | 21 minutes 22 seconds and 144.1 minutes of CPU time with the hoisted-rotation cases (f82b53d, killed mutant simulations not counted); 1,083 passed, 0 failed. Counting those simulations and after the repeats of CI cases moved to `make test-full`, about 146 minutes estimated from the steps on 9a20025, not measured by a `.ci/run` (K26) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 22 minutes 34 seconds and 168.9 minutes of CPU time on 7683d98 with the integer-path cases and killed mutant simulations counted, 1,093 passed, 13 failed; the 13 (two mutant rows whose lines moved, 11 cover points) fixed in db0c440 and checked by their own runs, the run not repeated (K26, a miss) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
