@@ -214,7 +214,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.5% / 98.5% in total, every unit at 92.6% of lines or more (rp_cmd 98.6% / 98.1% with the hoisted rotations); 164 cover points hit and 21 waived by construction in the last `.ci/run` | `make coverage` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 110 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed and the twelve rows (M104 to M115) on the lines that the integer path changed were drawn with `draw_mutants.py --since`, and M68 left the table with its line | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 22 minutes 34 seconds and 168.9 minutes of CPU time on 7683d98 with the integer-path cases and killed mutant simulations counted, 1,093 passed, 13 failed; the 13 (two mutant rows whose lines moved, 11 cover points) fixed in db0c440 and checked by their own runs, the run not repeated (K26, a miss) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
