@@ -906,10 +906,11 @@ N           W64 full     W32 full     W64 layout   W32 layout
 The host should choose g = d (or the build's largest group, if d is larger) and w >= 2 g whenever the scratch
 holds them, because with more groups or a smaller window a key switch waits on fixed costs rather than on a
 unit at its limit. Every group after the first runs its digit pass and the forward transform of its first
-position after the last inner product of the group before, about 1,800 cycles at N = 2^12 on W64 full. With
-w below 2 g the key stream of a position can start only when the inner product of the position before has
-freed its window space. At the ksw target parameters g = d = 3 met the cycle target with w = 24, 9 and 6 and
-missed it with w = 3, while g = 1 and g = 2 missed it with w = 24 (known issue K21).
+position after the last inner product of the group before. With w below 2 g the key stream of a position can
+start only when the inner product of the position before has freed its window space. At the ksw target
+parameters on W64 full, with an evaluation-domain source, that step between groups takes about 1,800 cycles,
+and g = d = 3 met the cycle target with w = 24, 9 and 6 and missed it with w = 3, while g = 1 and g = 2 missed
+it with w = 24 (known issue K21).
 
 Checks
 ------

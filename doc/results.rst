@@ -129,11 +129,11 @@ The measured figures are given in the following table, each with the make target
      - scratchpad bound
      - 545 cycles for 512 scratchpad accesses
      - ``make test-ew``
-   * - ksw at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
+   * - ksw of an evaluation-domain source at N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, start to retirement
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,545 cycles on the RTL with the hoisted rotations, whose key-switching set-up takes two cycles more (18,543 before), with three conversion buffers, the two lane queues and the transform tile issue (18,709 with three conversion buffers alone, 18,960 with two, 19,939 before the two constant slots per context, 22,318 with the first schedule). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,164, element-wise 2,138, key port 12,719, conversion 13,085, key generator 8,021
      - ``make test-ksw-w64-test_ksw_target_w24``, one half of ``make perf-ksw-w64``
-   * - ksw as above, W64 full, w = 9
+   * - ksw as above, evaluation-domain source, W64 full, w = 9
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,478 cycles on the RTL with the hoisted rotations (18,476 before), met by 1,490 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
@@ -145,23 +145,23 @@ The measured figures are given in the following table, each with the make target
      - 1.3 x 12,288, at most 15,974 cycles
      - 14,752 cycles from start to retirement
      - ``make perf-hoist-w64``
-   * - ksw as above, W64 full, g = 3, w = g' = 3 (design review KS1)
+   * - ksw as above, evaluation-domain source, W64 full, g = 3, w = g' = 3 (design review KS1)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 24,566 cycles on the RTL of 9a20025, missed by 4,598 (K21); 24,564 before the two set-up cycles of ksw and auto, 24,753 with three conversion buffers before the lane queues and the transform tile issue were merged, 25,364 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,643, element-wise 2,089, key port 23,162, conversion 10,944, key generator 22,537
      - ``make test-perf-w64-test_ksw_window_g``, part of ``make perf-ksw-shapes``
-   * - ksw as above, W64 full, g = 1 < d, w = 24 (design review KS2)
+   * - ksw as above, evaluation-domain source, W64 full, g = 1 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 23,288 cycles on the RTL of 9a20025, missed by 3,320 (K21); 23,286 before the two set-up cycles of ksw and auto, 23,516 before the merge of the lane queues and the transform tile issue, 25,607 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,798, element-wise 1,881, key port 12,711, conversion 15,051, key generator 8,057
      - ``make test-perf-w64-test_ksw_group_1``, part of ``make perf-ksw-shapes``
-   * - ksw as above, W64 full, g = 2 < d, w = 24 (design review KS2)
+   * - ksw as above, evaluation-domain source, W64 full, g = 2 < d, w = 24 (design review KS2)
      - 1.3 x NTT bound, at most 19,968 cycles
      - 21,004 cycles on the RTL of 9a20025, missed by 1,036 (K21); 21,002 before the two set-up cycles of ksw and auto, 21,199 before the merge of the lane queues and the transform tile issue, 22,148 with two conversion buffers; lanes 16,512, butterflies 15,360, transform engine 16,536, element-wise 2,058, key port 12,711, conversion 13,894, key generator 8,047
      - ``make test-perf-w64-test_ksw_group_2``, part of ``make perf-ksw-shapes``
-   * - ksw as above, W32 full, w = 24
+   * - ksw as above, evaluation-domain source, W32 full, w = 24
      - reported
      - 11,573 cycles before the two constant slots, not run again for this release, against an NTT bound of 7,680 (128 lanes); lanes 8,256, transform engine 9,452, key port 6,567, conversion 6,685, key generator 4,945
      - ``make perf-ksw-w32``
-   * - ksw, layout builds, N = 2^10, l = 3, dnum 3, g = 1, w = 1
+   * - ksw of an evaluation-domain source, layout builds, N = 2^10, l = 3, dnum 3, g = 1, w = 1
      - reported
      - W64 layout 29,745 cycles (l = 3, k = 1, butterfly cycles 12,800), W32 layout 32,726 (l = 3, k = 2, butterfly cycles 16,000); with one limb-digit of window each inner product waits for its stream, so both are bound by the key streams
      - ``make perf-ksw-layout``
@@ -201,6 +201,9 @@ The measured figures are given in the following table, each with the make target
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
      - ``make test-exact-ci``
+
+Each ksw figure is of the primes and key that its make target uses. Other primes and keys move a figure by a few
+tens of cycles.
 
 Synthesis results
 -----------------

@@ -198,8 +198,8 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Key-record read beside table reads and a key stream | within 64 cycles | at most 4 cycles | `make test-dma` |
 | Key stream of a ksw at 500 cycles of read latency, layout builds | at least 0.98 beats per cycle, as `ct` | 0.990 (W64 layout) / 0.998 (W32 layout), with 64 load slots on the key port | `make test-review-<build>-test_review_stream_rate_500` |
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
-| ksw at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,545 cycles | `make test-ksw-w64-test_ksw_target_w24` |
-| ksw as above with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,478 / 24,566 / 23,288 / 21,004 cycles, so the last three miss (K21); the last three on the RTL of 9a20025, two cycles each above their runs before the set-up change | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| ksw of an evaluation-domain source at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,545 cycles | `make test-ksw-w64-test_ksw_target_w24` |
+| ksw as above, evaluation-domain source, with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,478 / 24,566 / 23,288 / 21,004 cycles, so the last three miss (K21); the last three on the RTL of 9a20025, two cycles each above their runs before the set-up change | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
 | One hoist and four hrot (k = 5, 25, 125, 2N - 1, different keys), N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement | at most 75,878 cycles | 63,512 cycles; four auto of the same shape 77,188 cycles (no target) | `make perf-hoist-w64` |
 | One hrot alone, same shape | at most 15,974 cycles | 14,752 cycles | `make perf-hoist-w64` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
