@@ -121,7 +121,8 @@ Offset   Name                Access Fields
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
 0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S)
-0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY, [3] DRAINED, [12:8] contexts in flight
+0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY (a context in flight), [3] DRAINED,
+                                    [12:8] contexts in flight
 0x018    CMD_BASE_LO         RW     command ring base [31:6]; [5:0] read 0
 0x01C    CMD_BASE_HI         RW     command ring base [63:32]
 0x020    CMD_SIZE            RW     [4:0] log2 of the ring entries; values below 4 act as 4, above 16 as 16
@@ -144,8 +145,8 @@ Offset   Name                Access Fields
 0x080    PERF_BFLY           RO     cycles in which every lane took a butterfly (0x080, 0x084)
 0x088    PERF_NTT_BUSY       RO     cycles with a transform in progress (0x088, 0x08C)
 0x090    PERF_EW_BUSY        RO     cycles with an element-wise operation in progress (0x090, 0x094)
-0x098    PERF_DMA_CT_BUSY    RO     cycles with traffic on ``ct`` (0x098, 0x09C)
-0x0A0    PERF_DMA_KEY_BUSY   RO     cycles with traffic on ``key`` (0x0A0, 0x0A4)
+0x098    PERF_DMA_CT_BUSY    RO     cycles in which a transfer on ``ct`` is requested or outstanding (0x098, 0x09C)
+0x0A0    PERF_DMA_KEY_BUSY   RO     cycles in which a transfer on ``key`` is requested or outstanding (0x0A0, 0x0A4)
 0x0A8    PERF_BCONV_BUSY     RO     cycles with a basis conversion in progress (0x0A8, 0x0AC)
 0x0B0    PERF_AUTO_BUSY      RO     cycles with an automorphism in progress (0x0B0, 0x0B4)
 0x0B8    PERF_PRNG_BUSY      RO     cycles with a key stream being regenerated (0x0B8, 0x0BC)
@@ -155,6 +156,10 @@ Offset   Name                Access Fields
 
 SET_INFO[s] is defined only while SET_VALID[s] is 1. While the set is not resident it keeps an earlier value
 (after a failed basis, the header of that basis or of an earlier one), so software reads SET_VALID first.
+
+ECC_INJECT acts on the next scratchpad row write. ARM_SINGLE flips data bit 0, and ARM_DOUBLE bits 0 and 1, of the
+first codeword of the word that the write puts in bank BANK. The word keeps the error until it is written again,
+and every read of it counts in ECC_CORR or ECC_UNCORR.
 
 CMD_BASE, CMD_SIZE and CPL_BASE take writes only while ENABLE is 0; a write while ENABLE is 1 is ignored.
 A write of RESUME while FETCH_ERROR is 0 has no effect. IRQ_STATUS bits that are set and cleared in the same
@@ -1152,6 +1157,7 @@ Interrupts
 ==========
 
 ``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. THRESHOLD is set each time
-IRQ_THRESH further commands have retired. ERROR is set when a command retires with a status other than OK or a
-descriptor fetch fails. DRAINED is set when the engine becomes drained: ENABLE is 1, every descriptor up to
-CMD_PROD has retired, and no completion record is outstanding (STATUS.DRAINED shows the condition).
+IRQ_THRESH further commands have retired. The count restarts at 0 when IRQ_THRESH is written. ERROR is set when a
+command retires with a status other than OK or a descriptor fetch fails. DRAINED is set when the engine becomes
+drained: ENABLE is 1, every descriptor up to CMD_PROD has retired, and no completion record is outstanding
+(STATUS.DRAINED shows the condition).
