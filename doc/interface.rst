@@ -42,7 +42,7 @@ Port             Kind                          Use
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
 16 beats. No burst crosses a 4 KiB boundary. The ``ct`` manager keeps at most 32 reads outstanding and the
 ``key`` manager at most 34 (section `Key port reads`_). Each keeps at most 40 write bursts outstanding and
-holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
+holds RREADY and BREADY high from the first clock edge after reset. Read data of one ID is expected in order. The IDs are 0 for
 ciphertext images and streamed key halves, 1 for descriptors and completion records, 2 for parameter-set
 tables, digit-constant tables and conversion tables, and 3 for key records. Tables and key records are read
 over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
@@ -170,7 +170,8 @@ Command ring
 
 Descriptor n (n counts from 0 after reset) is read from CMD_BASE + 64 (n mod 2^CMD_SIZE). The engine fetches
 descriptors n < CMD_PROD while ENABLE is 1 and HALT is 0, up to 16 ahead of the oldest command that has not
-retired. The host may rewrite entry n once RETIRED > n.
+retired. While HALT is set or ENABLE is 0 no descriptor read is requested, but a read requested before can
+still start, and STATUS.IDLE waits for it. The host may rewrite entry n once RETIRED > n.
 
 When command n retires, its completion record is written to CPL_BASE + 16 (n mod 2^CMD_SIZE) with a 16-byte
 write (byte strobes on one beat), and RETIRED becomes n + 1 after that write has been acknowledged. A record
@@ -1135,8 +1136,9 @@ handles keep running.
 
 When a descriptor fetch returns an error, the engine stops issuing at that descriptor, discards descriptors
 fetched after it, lets every command in flight retire, and sets STATUS.FETCH_ERROR, FETCH_ERR_INDEX and
-IRQ_STATUS.ERROR. No completion record is written for it. Writing CTRL.RESUME clears FETCH_ERROR and fetches
-that descriptor again.
+IRQ_STATUS.ERROR. They are set once every earlier descriptor has been taken for decode, which can be before the
+earlier commands retire. No completion record is written for the failed descriptor. Writing CTRL.RESUME clears
+FETCH_ERROR and fetches that descriptor again.
 
 Reset, halt and idle
 ====================
@@ -1144,12 +1146,13 @@ Reset, halt and idle
 Reset returns every state machine, queue, context, handle (not resident), parameter set (not resident),
 register and counter to its reset value. Scratchpad and table contents are not cleared. While ``rst_ni`` is low
 no AXI valid or ready is driven high on any port, so no transfer is accepted or started. The first cycle after
-``rst_ni`` rises is a normal cycle on every port.
+``rst_ni`` rises is a normal cycle on every port, apart from RREADY and BREADY (section `Ports`_).
 
 An AXI manager cannot abandon a burst, so a reset while transfers are outstanding must also reset the attached
 interconnect and memory. To reset the block alone, software sets CTRL.HALT and waits for STATUS.IDLE. With HALT
-set no descriptor is fetched and no command issues, and the commands in flight run to retirement. STATUS.IDLE
-is 1 when HALT is set, no descriptor read is outstanding, no context is in flight, every completion record has
+set no command issues, no descriptor read is requested, and the commands in flight run to retirement. A
+descriptor read requested before HALT was set can still start, and IDLE waits for it. STATUS.IDLE is 1 when
+HALT is set, no descriptor read is requested or outstanding, no context is in flight, every completion record has
 been acknowledged, and no AXI transfer is outstanding on either port. Once IDLE is 1 no transfer can start
 until HALT is cleared, and IDLE stays 1 until then, so a reset after IDLE is safe.
 
