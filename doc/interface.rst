@@ -186,7 +186,7 @@ Word        Bits       Field
 0           [39:32]    opcode
 0           [47:40]    status
 0           [55:48]    detail: invalid reason, or 0
-0           [63:56]    destination handle from the descriptor
+0           [63:56]    destination handle (bits [5:0] of dst)
 1           [31:0]     start cycle (TIME[31:0] when the command issued)
 1           [63:32]    retire cycle (TIME[31:0] when the command retired)
 =========== ========== ============================================================================
@@ -323,7 +323,9 @@ The handle's limbs are its Q primes in order, followed by its extension limbs, s
 in the table above. Limb j of polynomial i occupies rp_rows_per_limb = N / (2 x lanes) rows from
 base + (i L + j) N / (2 x lanes). The region of a handle is polys x L x N / (2 x lanes) rows, and a created
 region must end at or below the scratchpad's last row (INVALID, REGION). Overlapping regions are allowed and are
-ordered (section `Ordering`_), so the host may reuse rows freely.
+ordered (section `Ordering`_), so the host may reuse rows freely. A handle whose rows a command under another
+handle has written holds the words written there. Where they are residues of another prime, the results of
+commands that read them are undefined.
 
 The raised handle that hoist creates is a handle of another kind, with its own layout and rules (section
 `Raised handle`_).
@@ -377,7 +379,8 @@ add, sub, mul, mac
   resident with the same set, level, extension and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
   polynomials, sel_d = k + 1 needs c = 1 and polynomial k to exist (SHAPE). mac reads the destination
   polynomials it writes. Last, the rows written must either equal the rows of each operand or not overlap
-  them (OVERLAP), so an exact in-place operation is legal and a shifted one is not.
+  them (OVERLAP), so an exact in-place operation is legal and a shifted one is not. The rows of an operand are
+  those of the polynomials its selector names.
 
 fence
   Always valid. Retires OK when every earlier command has retired.
@@ -510,7 +513,8 @@ two-pass transform touches every bank exactly once, so no access pattern of the 
 Arithmetic
 ==========
 
-All coefficients are canonical residues. Element-wise commands apply, limb by limb with the limb's prime q,
+All coefficients are canonical residues, apart from the words that a command under another handle has written
+into a handle's rows (section `Handles`_). Element-wise commands apply, limb by limb with the limb's prime q,
 a + b, a - b, a b and d + a b, all mod q.
 
 The forward transform of a limb of length N with prime q is the in-place negacyclic Cooley-Tukey transform with
@@ -981,8 +985,9 @@ written into the handle table when the hoist frees its context, which is before 
 
 Only hrot reads a raised handle, as its src_b. Every other command that names r as a source, and every command
 that names it as a destination that it keeps or reads (an in-place ntt or intt, a destination with create 0,
-the destination of mac), retires INVALID (SHAPE). That check follows the residency check of the operand
-concerned, ahead of the command's other checks. store of r retires INVALID (SHAPE) the same way. As for any
+the destination of mac), retires INVALID (SHAPE). That check comes right after the residency check of the
+operand concerned, and the checks written before it keep their place. A mac into r whose sources are in the
+coefficient domain therefore retires INVALID (DOMAIN). store of r retires INVALID (SHAPE) the same way. As for any
 destination, such a command poisons r, so every later hrot on it retires POISONED. A store or any other command
 that names r only as a source leaves r unchanged, because r is not its destination. Every command that creates
 a handle at r's number replaces r, load included, and a command that names r's number as its scratch handle
