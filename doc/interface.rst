@@ -407,7 +407,7 @@ modup, moddown, rescale, tqscale
   input; an evaluation-domain input is transformed inside the command.
 
 ksw, auto
-  The checks of section `Checks`_ under `Key switching`_.
+  The checks of section `Checks <Key switching checks_>`_ under `Key switching`_.
 
 hoist, hrot
   The checks of section `Hoisted rotations`_, which also gives the checks that every other command makes
@@ -728,12 +728,12 @@ Both are integer functions of the source residues, computed exactly. They differ
 section `Basis conversion and scaling`_ by the amounts below.
 
 * modup int. c'' is congruent to x m~ modulo Q_l and lies in [0, l Q_l), and r Q_l lies in [-m~ Q_l / 2,
-  m~ Q_l / 2), so c' is congruent to x modulo Q_l and |c'| < Q_l (1/2 + l / m~). With x_c the centred
+  m~ Q_l / 2), so c' is congruent to x modulo Q_l and \|c'\| < Q_l (1/2 + l / m~). With x_c the centred
   representative of x modulo Q_l, c' is therefore x_c, x_c + Q_l or x_c - Q_l, where the HPS modup gives x_c.
 * tqscale int. Let X be the centred representative modulo Q A of the value with residues x_i and x'_j. The fast
   floor is the residue of E = (t X - sum_i y_i (Q/q_i)) / Q. With L the number of Q primes, sum_i y_i / q_i
   lies in [0, L), so E = floor(t X / Q) - u with an integer u, 0 <= u < L. Z is congruent to E modulo B and
-  lies in [0, (k_a - 1) B), so alpha = (Z - E) / B and the result is E whenever |E| < B (m_sk / 2 - k_a + 1).
+  lies in [0, (k_a - 1) B), so alpha = (Z - E) / B and the result is E whenever \|E\| < B (m_sk / 2 - k_a + 1).
   The result then lies in [round(t X / Q) - L, round(t X / Q)], where the HPS tqscale gives round(t X / Q).
 
 Both centred representatives, r and alpha, matter: taking r in [0, m~) instead widens the bound on c' to
@@ -784,19 +784,19 @@ tqscale int reads two parts. The fast-floor part at addr is 256 + k_a Q words, w
 prime a_b. The Shenoy-Kumaresan part at addr + 16,384 is 256 + (Q + 1)(k_a - 1) words, with source s the
 prime b_s = a_s of B, target b = 0 the redundant channel m_sk and target b = i + 1 the Q prime q_i.
 
-=========================== ================================================================================
-Word offset                 Content
-=========================== ================================================================================
-64 + i                      fast floor: [t (Q/q_i)^-1 R]_{q_i}, for i < Q
-192 + b                     fast floor: [t Q^-1 R^2]_{a_b}, the term of the source's own limb x'_b
-256 + b Q + i               fast floor: [-q_i^-1 R^2]_{a_b}
-2048 + 64 + s               Shenoy-Kumaresan: [(B/b_s)^-1 R]_{b_s}, for s < k_a - 1
-2048 + 128 + i + 1          Shenoy-Kumaresan: K_i = [-B R^2]_{q_i}
-2048 + 192                  Shenoy-Kumaresan: [-B^-1 R^2]_{m_sk}, the term of e_sk
-2048 + 192 + i + 1          Shenoy-Kumaresan: [-m_sk K_i R^2]_{q_i} = [m_sk B R^2]_{q_i}
-2048 + 256 + s              Shenoy-Kumaresan: [b_s^-1 R^2]_{m_sk}
+=================================== ================================================================================
+Word offset                         Content
+=================================== ================================================================================
+64 + i                              fast floor: [t (Q/q_i)^-1 R]_{q_i}, for i < Q
+192 + b                             fast floor: [t Q^-1 R^2]_{a_b}, the term of the source's own limb x'_b
+256 + b Q + i                       fast floor: [-q_i^-1 R^2]_{a_b}
+2048 + 64 + s                       Shenoy-Kumaresan: [(B/b_s)^-1 R]_{b_s}, for s < k_a - 1
+2048 + 128 + i + 1                  Shenoy-Kumaresan: K_i = [-B R^2]_{q_i}
+2048 + 192                          Shenoy-Kumaresan: [-B^-1 R^2]_{m_sk}, the term of e_sk
+2048 + 192 + i + 1                  Shenoy-Kumaresan: [-m_sk K_i R^2]_{q_i} = [m_sk B R^2]_{q_i}
+2048 + 256 + s                      Shenoy-Kumaresan: [b_s^-1 R^2]_{m_sk}
 2048 + 256 + (i + 1)(k_a - 1) + s   Shenoy-Kumaresan: [(B/b_s) R^2]_{q_i}
-=========================== ================================================================================
+=================================== ================================================================================
 
 Each word holds the build's coefficient width in its low bits. The engine checks no table word; wrong constants
 give wrong results, not errors.
@@ -921,6 +921,8 @@ start only when the inner product of the position before has freed its window sp
 parameters on W64 full, with an evaluation-domain source, that step between groups takes about 1,800 cycles,
 and g = d = 3 met the cycle target with w = 24, 9 and 6 and missed it with w = 3, while g = 1 and g = 2 missed
 it with w = 24 (known issue K21).
+
+.. _Key switching checks:
 
 Checks
 ------

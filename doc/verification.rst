@@ -459,9 +459,9 @@ The int forms of modup and tqscale are modelled in ``dv/model/rp_behz.py``. ``be
 ``behz_tqscale`` compute the results of the specification in big integers for one coefficient, and the model
 stores their residues, so the expected images are exact and have no guard band. ``behz_modup_check`` and
 ``behz_tqscale_check`` read only the residues of the source and of the result. They rebuild x, c' and X by
-CRT and check the bounds of the specification: c' is congruent to x modulo Q_l, |c'| < Q_l (1/2 + l / 2^e)
+CRT and check the bounds of the specification: c' is congruent to x modulo Q_l, \|c'\| < Q_l (1/2 + l / 2^e)
 and c' - x_c is -Q_l, 0 or Q_l, and the tqscale int result lies in [round(t X / Q) - L, round(t X / Q)]
-modulo Q wherever |E| < B (m_sk / 2 - k_a + 1). A check that cannot apply (an auxiliary base too small to hold
+modulo Q wherever \|E\| < B (m_sk / 2 - k_a + 1). A check that cannot apply (an auxiliary base too small to hold
 c', or an X outside the bound) says so, and the tests choose their inputs inside it. A second path,
 ``behz_modup_table`` and ``behz_tqscale_table``, follows the words of the int tables of ``rp_tables.ParamSet``
 as the conversion passes read them, which checks the table generators against the formulas.
@@ -556,7 +556,7 @@ Each ksw test also decrypts the stored result in a toy RLWE. The host side of th
 ternary secret s with errors in [-4, 4] and a message of 16 levels, scaled by Delta = floor(Q_l / 16), and
 builds the key to s' with the gadget and P. Decryption of the result under s' must return the message, and its
 noise must stay within the bound of ``rp_ksw.noise_bound`` plus the fresh error of 4. Key switching adds
-(sum_j r_j e_j + d_0 + d_1 s') / P, with |d_h| <= P / 2 from the two roundings and |r_j| <= 3 D_j / 2 (the
+(sum_j r_j e_j + d_0 + d_1 s') / P, with \|d_h\| <= P / 2 from the two roundings and \|r_j\| <= 3 D_j / 2 (the
 centered digit, off by one multiple of D_j at most inside the guard band), so the bound is
 d N (3 D_max / 2) 4 / P + (1 + N) / 2 + 1. The tests use 20-bit Q primes (30-bit at N = 2^14) under one 60-bit P
 prime (W64) or two 31-bit P primes (W32), so D_max / P stays small and the bound (514 to 2,257 at N = 2^10)
@@ -825,7 +825,7 @@ and 32 on the others, so that each set runs both ends over the two builds.
 
 The directed inputs of modup int place x_c at either end of the centred range and within 1, Q_l/m~, l Q_l/m~ and
 2 l Q_l/m~ of it, every y_s at q_s - 1, and the lift channel at 0, m~ - 1, m~/2 and m~/2 plus or minus one. Its
-random inputs are uniform modulo Q_l. The tqscale int inputs X are uniform over the range where |t X / Q| stays
+random inputs are uniform modulo Q_l. The tqscale int inputs X are uniform over the range where \|t X / Q\| stays
 L + 2 below B (m_sk/2 - k_a + 1), so that the bound of the specification applies. Its directed inputs add the
 ends of that range, X next to (2j + 1) Q / (2t) so that t X / Q lies as close to a half integer as it can,
 every y_i at q_i - 1, and 16 values from the whole range modulo Q A.
@@ -833,9 +833,9 @@ every y_i at q_i - 1, and 16 values from the whole range modulo Q A.
 ``exact_check.py`` checks each int output twice. It evaluates the formula of the specification in Python
 integers (y_s, c'', r and c' of modup int, and y_i, the fast floor, z_b, Z and alpha of tqscale int). Apart from
 that formula, from CRT-reconstructed integers only, it checks that the Q limbs of modup int equal the source and
-that its A limbs are the residues of x_c, x_c + Q_l or x_c - Q_l with |c'| < Q_l (1/2 + l / m~), and that the
+that its A limbs are the residues of x_c, x_c + Q_l or x_c - Q_l with \|c'\| < Q_l (1/2 + l / m~), and that the
 tqscale int result is congruent modulo Q to an integer in [round(t X / Q) - L, round(t X / Q)]. The result is
-known modulo Q only, because |E| exceeds Q/2 on the sets with few Q primes. This bound is checked for the inputs
+known modulo Q only, because \|E\| exceeds Q/2 on the sets with few Q primes. This bound is checked for the inputs
 inside the range above, and the others are counted apart. A row fails on any output that differs from the
 formula or lies outside its bound. The summary gives for modup int how often c' was x_c + Q_l or x_c - Q_l,
 and for tqscale int the distribution of u = floor(t X / Q) minus the result.
