@@ -260,6 +260,150 @@ async def test_basis_all_sets(dut):
 
 
 # -----------------------------------------------------------------------------
+# basis with a bad header
+# -----------------------------------------------------------------------------
+
+BASIS_SPARE       = 0x0020_0000
+TABLE_BYTES       = rt.TBL_WORDS * 8
+TABLE_LAST_BEAT   = TABLE_BYTES - 64
+TABLE_MIDDLE_BEAT = TABLE_BYTES // 2
+BASIS_LATENCIES   = (0, 120, 300)
+SET_INFO_MASK     = 0xFFFFFF1F
+
+
+def header_faults(cfg):
+    """Name and header word of each header that basis refuses with INVALID (SET)."""
+    return [("log2 N 9", rt.header_word(9, 2, 1)),
+            (f"log2 N {cfg.log_n_max + 1}", rt.header_word(cfg.log_n_max + 1, 2, 1)),
+            ("no Q prime", rt.header_word(10, 0, 1)),
+            ("k_a 1", rt.header_word(10, 2, 1, 1)),
+            (f"{cfg.limbs_max + 1} primes", rt.header_word(10, cfg.limbs_max - 1, 2))]
+
+
+def outcome_text(status, detail):
+    name = rm.STATUS_NAMES[status] if status < len(rm.STATUS_NAMES) else f"0x{status:02x}"
+    reason = rm.DETAIL_NAMES[detail] if detail < len(rm.DETAIL_NAMES) else f"0x{detail:02x}"
+    return f"{name} ({reason or 0})"
+
+
+class BasisFaults:
+    """Rounds of a good basis on a set, a faulty table on the same set, and a load on that set."""
+
+    def __init__(self, env):
+        self.env = env
+        self.good = env.make_params(min(11, env.cfg.log_n_max), 3, 2)
+        self.other = env.make_params(10, 2, 1)
+        self.next_table = BASIS_SPARE
+        self.problems = []
+        self.model_problems = []
+        self.observed = []
+
+    def table(self, header):
+        """A table of a good set at a fresh 4 KiB-aligned address, with header as its word 0."""
+        addr = self.next_table
+        self.next_table += TABLE_BYTES
+        data = bytearray(self.other.to_bytes())
+        data[0:8] = (header & (2**64 - 1)).to_bytes(8, "little")
+        self.env.poke("key", addr, bytes(data))
+        return addr
+
+    async def round(self, index, name, header, error_offset, expected):
+        env = self.env
+        number = index % env.cfg.sets
+        env.key.read_latency = BASIS_LATENCIES[index % len(BASIS_LATENCIES)]
+        addr = self.table(header)
+        where = "no read error" if error_offset is None else f"SLVERR at table + {error_offset}"
+        label = f"{name}, {where}, set {number}, latency {env.key.read_latency}"
+        if error_offset is not None:
+            env.read_error("key", addr + error_offset, 64)
+        env.key.ar_log = []
+        first = env.produced
+        lines = [await basis(env, number, self.good, addr=env.table_addr(number)),
+                 f"basis {number} tbl=0x{addr:x}",
+                 f"load h1 0x{env.allocate(4096):x} set={number} level=1 row=0"]
+        await env.run(lines, max_cycles=400_000, check=False)
+
+        # records against the specification, and the model against it
+        wanted = [(rm.OK, 0), expected, (rm.INVALID, rm.INV_SET)]
+        by_seq = {record["seq"]: record for record in env.captured}
+        model = {record["seq"]: record for record in env.model.records}
+        for offset, want in enumerate(wanted):
+            seq = first + offset
+            record = by_seq.get(seq)
+            got = (record["status"], record["detail"]) if record else None
+            if offset == 1:
+                requested = sum(beats for _, ident, start, beats in env.key.ar_log
+                                if ident == ID_TABLE and addr <= start < addr + TABLE_BYTES)
+                cycles = record["retire"] - record["start"] if record else 0
+                self.observed.append((label, got, requested, cycles))
+            if got != want:
+                self.problems.append(f"{label}: #{seq} {lines[offset].split()[0]} retired "
+                                     f"{outcome_text(*got) if got else 'no record'}, expected "
+                                     f"{outcome_text(*want)}")
+            mine = model.get(seq)
+            mine = (mine["status"], mine["detail"]) if mine else None
+            if mine != want:
+                self.model_problems.append(f"{label}: the model gives #{seq} "
+                                           f"{outcome_text(*mine) if mine else 'no record'}, the "
+                                           f"specification {outcome_text(*want)}")
+
+        # residency as the host sees it
+        valid = await env.read("SET_VALID")
+        if valid >> number & 1:
+            self.problems.append(f"{label}: SET_VALID 0x{valid:x} shows set {number} resident")
+        info = await env.read(rm.REG["SET_INFO"] + 4 * number)
+        allowed = {header & SET_INFO_MASK, self.good.header() & SET_INFO_MASK}
+        if info not in allowed:
+            self.problems.append(f"{label}: SET_INFO[{number}] 0x{info:x}, neither this header nor the "
+                                 f"one before (" + ", ".join(f"0x{value:x}" for value in sorted(allowed))
+                                 + ")")
+
+        # error beat requested
+        if error_offset is not None:
+            beat = addr + error_offset
+            asked = any(ident == ID_TABLE and start <= beat < start + 64 * beats
+                        for _, ident, start, beats in env.key.ar_log)
+            if not asked:
+                self.problems.append(f"{label}: the beat at 0x{beat:x} was never requested")
+        env.clear_errors()
+
+    def report(self):
+        for label, got, requested, cycles in self.observed:
+            self.env.log.info("%s: basis %s %d cycles after its start, %d of %d table beats requested",
+                              label, outcome_text(*got) if got else "no record", cycles, requested,
+                              TABLE_BYTES // 64)
+        problems = self.problems + self.model_problems
+        if problems:
+            raise TestFailure("\n".join(problems))
+
+
+@cocotb.test(**SHORT)
+async def test_basis_bad_header(dut):
+    """Each header fault with no read error retires INVALID (SET) and leaves the set not resident."""
+    env = await setup(dut)
+    faults = BasisFaults(env)
+    for index, (name, header) in enumerate(header_faults(env.cfg)):
+        await faults.round(index, name, header, None, (rm.INVALID, rm.INV_SET))
+    faults.report()
+    await env.check()
+
+
+@cocotb.test(**LONG)
+async def test_basis_bad_header_read_error(dut):
+    """A read error on the last or a middle beat retires MEM_ERROR, with a bad header or a good one."""
+    env = await setup(dut)
+    faults = BasisFaults(env)
+    cases = header_faults(env.cfg) + [("good header", faults.other.header())]
+    index = 0
+    for name, header in cases:
+        for offset in (TABLE_LAST_BEAT, TABLE_MIDDLE_BEAT):
+            await faults.round(index, name, header, offset, (rm.MEM_ERROR, 0))
+            index += 1
+    faults.report()
+    await env.check()
+
+
+# -----------------------------------------------------------------------------
 # Load and store
 # -----------------------------------------------------------------------------
 
