@@ -61,6 +61,10 @@ The measured figures are given in the following table, each with the make target
      - at least 0.98
      - loads 1.000 and 0.985, stores 0.999 and 0.999 at the port; by PERF_DMA_CT_BUSY loads 0.999 and 0.982, stores 0.998 and 0.998
      - ``make test-top-w64-test_dma_rate``
+   * - Top-level ct rates, four loads and then four stores, images 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), 500 cycles of latency, W32 layout, W64 layout and W64 full
+     - at least 0.98
+     - loads 0.797 at the port and 0.780 by PERF_DMA_CT_BUSY in 320 read bursts (256 for aligned images), stores 0.980 and 0.974, equal on the three builds, a miss (K46)
+     - ``make test-top-w32_layout-test_dma_rate_offset``, ``make test-top-w64_layout-test_dma_rate_offset``, ``make test-top-w64-test_dma_rate_offset``
    * - Top-level key rate, parameter-set table of basis (1,024 beats), 200 and 500 cycles of latency
      - reported
      - 0.130 and 0.104

@@ -154,6 +154,8 @@ The top-level tests are listed in the following table. Each runs on both layout-
      - busy butterfly slots of NTT then INTT over 8 limbs (also full size)
    * - ``test_dma_rate``
      - four loads and then four stores back to back at 200 and 500 cycles of latency, rate at the port and by PERF_DMA_CT_BUSY (also full size)
+   * - ``test_dma_rate_offset``
+     - the same at 500 cycles of latency with each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15) (also full size, K46)
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
    * - ``test_one_limb_ntt_intt``

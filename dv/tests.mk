@@ -24,7 +24,7 @@ UNIT_BIND ?=
 UNIT_TESTS := test-lane test-ew test-ntt test-spad test-ram-map test-dma test-fifo test-cmd test-csr
 TOP_TESTS  = $(foreach build,$(TOP_BUILDS),$(addprefix test-top-$(build)-,$(TOP_CASES))) \
              test-top-w64-test_registers test-top-w32-test_registers test-busy-w64-12 \
-             test-top-w64-test_dma_rate
+             test-top-w64-test_dma_rate test-top-w64-test_dma_rate_offset
 MODEL_TESTS := test-model
 
 .PHONY: test $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
@@ -153,7 +153,8 @@ endef
 # Full-size builds simulate at under a hundred cycles per second while the lanes work, so CI runs the
 # register test on both, the busy-slot target at N = 2^12 on W64 and the DMA rate on W64, which keeps the
 # lanes idle and takes about two minutes; make perf runs the full measurements outside CI.
-FULL_CASES  := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate
+FULL_CASES  := test_registers test_load_store_roundtrip test_arithmetic test_busy_slots test_dma_rate \
+               test_dma_rate_offset
 FULL_BUILDS := w64 w32
 BUSY_LOG_N  ?=
 
@@ -291,7 +292,7 @@ TOP_CI_W32 := test_registers test_invalid_reasons test_tensor_with_selects test_
               test_store_error test_ecc_inject test_halt_drain_reset test_ntt_then_add \
               test_failed_ntt_poisons_intt test_memory_and_row_reuse
 TOP_SEEDS  := test_random_stream_seed2_backpressure test_random_stream_seed3_latency
-TOP_LONG   := test_random_stream_seed1 test_dma_rate
+TOP_LONG   := test_random_stream_seed1 test_dma_rate test_dma_rate_offset
 TOP_CI_W64 := $(TOP_LONG) $(filter-out $(TOP_LONG) $(TOP_SEEDS) test_busy_slots $(TOP_CI_W32),$(TOP_CASES))
 TOP_CI     := $(addprefix test-top-w64_layout-,$(TOP_CI_W64)) $(addprefix test-top-w32_layout-,$(TOP_CI_W32))
 BUSY_CI    := $(addprefix test-busy-w32_layout-,12 11 10)
@@ -350,6 +351,7 @@ perf:
 	$(MAKE) -k test-top-w64-test_busy_slots BUSY_LOG_N=10,12,14,16
 	$(MAKE) -k test-top-w32-test_busy_slots BUSY_LOG_N=10,12,14,16
 	$(MAKE) -k test-top-w64-test_dma_rate test-top-w32-test_dma_rate
+	$(MAKE) -k test-top-w64-test_dma_rate_offset test-top-w32-test_dma_rate_offset
 	$(MAKE) -k perf-ntt-0 perf-ntt-1
 
 # transform throughput at full size with the behavioural lane model of the unit testbench

@@ -57,9 +57,10 @@ async def basis(env, number, params, addr=None):
 
 
 async def load_image(env, handle, number, params, level, row, polys=1, eval_domain=False,
-                     p_flag=False, image=None):
+                     p_flag=False, image=None, addr=None):
     image = image or env.random_image(params, level, polys, p_flag)
-    addr = env.allocate(len(image) * len(image[0]) * params.n * env.cfg.word_bytes)
+    if addr is None:
+        addr = env.allocate(len(image) * len(image[0]) * params.n * env.cfg.word_bytes)
     env.put_image(addr, image)
     flags = ("eval" if eval_domain else "coef") + (" p" if p_flag else "")
     return (f"load h{handle} 0x{addr:x} set={number} level={level} polys={polys} {flags} row={row}",
@@ -1370,6 +1371,8 @@ async def test_busy_slots(dut):
 DMA_RATE_TARGET = 0.98
 DMA_STREAM_BEATS = 4096
 ID_ROW, ID_TABLE = 0, 2
+# 64-byte lines past a 4 KiB boundary, one per handle, for images that are not on a 1 KiB boundary
+DMA_IMAGE_LINES = (1, 5, 11, 15)
 
 
 def port_rate(log, kind, ident):
@@ -1380,22 +1383,28 @@ def port_rate(log, kind, ident):
 
 
 async def dma_stream(env, lines, kind):
-    """Run one stream with the counters cleared; return its image beats, window and PERF_DMA_CT_BUSY."""
+    """Run one stream with the counters cleared.
+
+    Returns its image beats, their window, PERF_DMA_CT_BUSY and the image read bursts.
+    """
     env.ct.beat_log = []
+    env.ct.ar_log = []
     await env.write("PERF_CTRL", 1)
     await env.run(lines, max_cycles=2_000_000)
     busy = await env.read64("PERF_DMA_CT_BUSY")
     log, env.ct.beat_log = env.ct.beat_log, None
     beats, window, _ = port_rate(log, kind, ID_ROW)
-    return beats, window, busy
+    bursts = sum(1 for _, ident, _, _ in env.ct.ar_log if ident == ID_ROW)
+    return beats, window, busy, bursts
 
 
-async def dma_rate(env, latency, rows):
+async def dma_rate(env, latency, rows, lines=None):
     """Loads of several handles back to back, then their stores, once with half of the handles.
 
     The port figure counts image beats from the first to the last. The counter figure is the difference
     in beats over the difference in PERF_DMA_CT_BUSY between the full and the half stream, so the
-    latency and the fixed cost of fetching descriptors and writing records cancel out.
+    latency and the fixed cost of fetching descriptors and writing records cancel out. With lines, the
+    image of handle h, loaded and stored, starts lines[h - 1] x 64 bytes past a 4 KiB boundary.
     """
     cfg = env.cfg
     for port in (env.ct, env.key):
@@ -1418,25 +1427,40 @@ async def dma_rate(env, latency, rows):
                  latency, table_beats, table_rate, key_busy)
 
     # image streams on the ct port
+    image_bytes = limbs * limb_beats * 64
     bases = [rows.take(limbs, log_n) for _ in range(handles)]
+
+    def image_addr(handle):
+        if lines is None:
+            return None
+        return env.allocate(image_bytes + 4096) + 64 * lines[handle - 1]
+
     streams = {}
     for count in (handles // 2, handles):
         loads = []
         for handle in range(1, count + 1):
-            line, _, _ = await load_image(env, handle, 0, params, limbs, bases[handle - 1])
+            line, _, _ = await load_image(env, handle, 0, params, limbs, bases[handle - 1],
+                                          addr=image_addr(handle))
             loads.append(line)
         streams["load", count] = await dma_stream(env, loads, "r")
-        streams["store", count] = await dma_stream(env, stores_of(env, range(1, count + 1)), "w")
+        if lines is None:
+            stores = stores_of(env, range(1, count + 1))
+        else:
+            stores = [f"store h{handle} 0x{image_addr(handle):x}" for handle in range(1, count + 1)]
+        streams["store", count] = await dma_stream(env, stores, "w")
 
     problems = []
+    placement = "aligned" if lines is None else "lines " + ", ".join(str(line) for line in lines)
     for kind in ("load", "store"):
-        beats, window, busy = streams[kind, handles]
-        half_beats, _, half_busy = streams[kind, handles // 2]
+        beats, window, busy, bursts = streams[kind, handles]
+        half_beats, _, half_busy, _ = streams[kind, handles // 2]
         rate = beats / window
         counter = (beats - half_beats) / (busy - half_busy) if busy > half_busy else 0.0
-        env.log.info("latency %d: %s stream of %d beats in %d cycles, %.3f beats per cycle at the port; "
-                     "PERF_DMA_CT_BUSY %d (%d for %d beats), %.3f beats per busy cycle by difference",
-                     latency, kind, beats, window, rate, busy, half_busy, half_beats, counter)
+        env.log.info("latency %d, images %s: %s stream of %d beats in %d cycles, %.3f beats per cycle at "
+                     "the port%s; PERF_DMA_CT_BUSY %d (%d for %d beats), %.3f beats per busy cycle by "
+                     "difference", latency, placement, kind, beats, window, rate,
+                     f", {bursts} read bursts" if kind == "load" else "", busy, half_busy, half_beats,
+                     counter)
         if beats != limbs * handles * limb_beats:
             problems.append(f"latency {latency}: {kind} stream moved {beats} image beats, "
                             f"expected {limbs * handles * limb_beats}")
@@ -1456,6 +1480,15 @@ async def test_dma_rate(dut):
     problems = []
     for latency in (200, 500):
         problems += await dma_rate(env, latency, Rows(env.cfg))
+    if problems:
+        raise TestFailure("\n".join(problems))
+
+
+@cocotb.test(**LONG)
+async def test_dma_rate_offset(dut):
+    """test_dma_rate at 500 cycles with every image 64 m bytes past a 4 KiB boundary."""
+    env = await setup(dut)
+    problems = await dma_rate(env, 500, Rows(env.cfg), DMA_IMAGE_LINES)
     if problems:
         raise TestFailure("\n".join(problems))
 
