@@ -106,6 +106,10 @@ The top-level tests are listed in the following table. Each runs on both layout-
      - reset values, ID, BUILD, GEOMETRY (also full size)
    * - ``test_basis_all_sets``
      - basis on all 8 sets, SET_VALID and SET_INFO
+   * - ``test_basis_bad_header``
+     - each refused header on a set that was resident: INVALID (SET), SET_VALID, SET_INFO and a load on the set
+   * - ``test_basis_bad_header_read_error``
+     - the same headers and a good one with SLVERR on the middle or last table beat: MEM_ERROR, the set not resident (K45)
    * - ``test_load_store_roundtrip``
      - load and store at every N that fits (also full size)
    * - ``test_arithmetic``
@@ -150,6 +154,8 @@ The top-level tests are listed in the following table. Each runs on both layout-
      - busy butterfly slots of NTT then INTT over 8 limbs (also full size)
    * - ``test_dma_rate``
      - four loads and then four stores back to back at 200 and 500 cycles of latency, rate at the port and by PERF_DMA_CT_BUSY (also full size)
+   * - ``test_dma_rate_offset``
+     - the same at 500 cycles of latency with each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15) (also full size, K46)
    * - ``test_ecc_inject``
      - single and double scratchpad errors through the registers
    * - ``test_one_limb_ntt_intt``

@@ -57,9 +57,10 @@ async def basis(env, number, params, addr=None):
 
 
 async def load_image(env, handle, number, params, level, row, polys=1, eval_domain=False,
-                     p_flag=False, image=None):
+                     p_flag=False, image=None, addr=None):
     image = image or env.random_image(params, level, polys, p_flag)
-    addr = env.allocate(len(image) * len(image[0]) * params.n * env.cfg.word_bytes)
+    if addr is None:
+        addr = env.allocate(len(image) * len(image[0]) * params.n * env.cfg.word_bytes)
     env.put_image(addr, image)
     flags = ("eval" if eval_domain else "coef") + (" p" if p_flag else "")
     return (f"load h{handle} 0x{addr:x} set={number} level={level} polys={polys} {flags} row={row}",
@@ -257,6 +258,150 @@ async def test_basis_all_sets(dut):
                      f"row={rows.take(1, state.log_n)}")
         lines.append(store_line(env, number) if env.model.handles[number] is not None else "fence")
     await env.run(lines)
+
+
+# -----------------------------------------------------------------------------
+# basis with a bad header
+# -----------------------------------------------------------------------------
+
+BASIS_SPARE       = 0x0020_0000
+TABLE_BYTES       = rt.TBL_WORDS * 8
+TABLE_LAST_BEAT   = TABLE_BYTES - 64
+TABLE_MIDDLE_BEAT = TABLE_BYTES // 2
+BASIS_LATENCIES   = (0, 120, 300)
+SET_INFO_MASK     = 0xFFFFFF1F
+
+
+def header_faults(cfg):
+    """Name and header word of each header that basis refuses with INVALID (SET)."""
+    return [("log2 N 9", rt.header_word(9, 2, 1)),
+            (f"log2 N {cfg.log_n_max + 1}", rt.header_word(cfg.log_n_max + 1, 2, 1)),
+            ("no Q prime", rt.header_word(10, 0, 1)),
+            ("k_a 1", rt.header_word(10, 2, 1, 1)),
+            (f"{cfg.limbs_max + 1} primes", rt.header_word(10, cfg.limbs_max - 1, 2))]
+
+
+def outcome_text(status, detail):
+    name = rm.STATUS_NAMES[status] if status < len(rm.STATUS_NAMES) else f"0x{status:02x}"
+    reason = rm.DETAIL_NAMES[detail] if detail < len(rm.DETAIL_NAMES) else f"0x{detail:02x}"
+    return f"{name} ({reason or 0})"
+
+
+class BasisFaults:
+    """Rounds of a good basis on a set, a faulty table on the same set, and a load on that set."""
+
+    def __init__(self, env):
+        self.env = env
+        self.good = env.make_params(min(11, env.cfg.log_n_max), 3, 2)
+        self.other = env.make_params(10, 2, 1)
+        self.next_table = BASIS_SPARE
+        self.problems = []
+        self.model_problems = []
+        self.observed = []
+
+    def table(self, header):
+        """A table of a good set at a fresh 4 KiB-aligned address, with header as its word 0."""
+        addr = self.next_table
+        self.next_table += TABLE_BYTES
+        data = bytearray(self.other.to_bytes())
+        data[0:8] = (header & (2**64 - 1)).to_bytes(8, "little")
+        self.env.poke("key", addr, bytes(data))
+        return addr
+
+    async def round(self, index, name, header, error_offset, expected):
+        env = self.env
+        number = index % env.cfg.sets
+        env.key.read_latency = BASIS_LATENCIES[index % len(BASIS_LATENCIES)]
+        addr = self.table(header)
+        where = "no read error" if error_offset is None else f"SLVERR at table + {error_offset}"
+        label = f"{name}, {where}, set {number}, latency {env.key.read_latency}"
+        if error_offset is not None:
+            env.read_error("key", addr + error_offset, 64)
+        env.key.ar_log = []
+        first = env.produced
+        lines = [await basis(env, number, self.good, addr=env.table_addr(number)),
+                 f"basis {number} tbl=0x{addr:x}",
+                 f"load h1 0x{env.allocate(4096):x} set={number} level=1 row=0"]
+        await env.run(lines, max_cycles=400_000, check=False)
+
+        # records against the specification, and the model against it
+        wanted = [(rm.OK, 0), expected, (rm.INVALID, rm.INV_SET)]
+        by_seq = {record["seq"]: record for record in env.captured}
+        model = {record["seq"]: record for record in env.model.records}
+        for offset, want in enumerate(wanted):
+            seq = first + offset
+            record = by_seq.get(seq)
+            got = (record["status"], record["detail"]) if record else None
+            if offset == 1:
+                requested = sum(beats for _, ident, start, beats in env.key.ar_log
+                                if ident == ID_TABLE and addr <= start < addr + TABLE_BYTES)
+                cycles = record["retire"] - record["start"] if record else 0
+                self.observed.append((label, got, requested, cycles))
+            if got != want:
+                self.problems.append(f"{label}: #{seq} {lines[offset].split()[0]} retired "
+                                     f"{outcome_text(*got) if got else 'no record'}, expected "
+                                     f"{outcome_text(*want)}")
+            mine = model.get(seq)
+            mine = (mine["status"], mine["detail"]) if mine else None
+            if mine != want:
+                self.model_problems.append(f"{label}: the model gives #{seq} "
+                                           f"{outcome_text(*mine) if mine else 'no record'}, the "
+                                           f"specification {outcome_text(*want)}")
+
+        # residency as the host sees it
+        valid = await env.read("SET_VALID")
+        if valid >> number & 1:
+            self.problems.append(f"{label}: SET_VALID 0x{valid:x} shows set {number} resident")
+        info = await env.read(rm.REG["SET_INFO"] + 4 * number)
+        allowed = {header & SET_INFO_MASK, self.good.header() & SET_INFO_MASK}
+        if info not in allowed:
+            self.problems.append(f"{label}: SET_INFO[{number}] 0x{info:x}, neither this header nor the "
+                                 f"one before (" + ", ".join(f"0x{value:x}" for value in sorted(allowed))
+                                 + ")")
+
+        # error beat requested
+        if error_offset is not None:
+            beat = addr + error_offset
+            asked = any(ident == ID_TABLE and start <= beat < start + 64 * beats
+                        for _, ident, start, beats in env.key.ar_log)
+            if not asked:
+                self.problems.append(f"{label}: the beat at 0x{beat:x} was never requested")
+        env.clear_errors()
+
+    def report(self):
+        for label, got, requested, cycles in self.observed:
+            self.env.log.info("%s: basis %s %d cycles after its start, %d of %d table beats requested",
+                              label, outcome_text(*got) if got else "no record", cycles, requested,
+                              TABLE_BYTES // 64)
+        problems = self.problems + self.model_problems
+        if problems:
+            raise TestFailure("\n".join(problems))
+
+
+@cocotb.test(**SHORT)
+async def test_basis_bad_header(dut):
+    """Each header fault with no read error retires INVALID (SET) and leaves the set not resident."""
+    env = await setup(dut)
+    faults = BasisFaults(env)
+    for index, (name, header) in enumerate(header_faults(env.cfg)):
+        await faults.round(index, name, header, None, (rm.INVALID, rm.INV_SET))
+    faults.report()
+    await env.check()
+
+
+@cocotb.test(**LONG)
+async def test_basis_bad_header_read_error(dut):
+    """A read error on the last or a middle beat retires MEM_ERROR, with a bad header or a good one."""
+    env = await setup(dut)
+    faults = BasisFaults(env)
+    cases = header_faults(env.cfg) + [("good header", faults.other.header())]
+    index = 0
+    for name, header in cases:
+        for offset in (TABLE_LAST_BEAT, TABLE_MIDDLE_BEAT):
+            await faults.round(index, name, header, offset, (rm.MEM_ERROR, 0))
+            index += 1
+    faults.report()
+    await env.check()
 
 
 # -----------------------------------------------------------------------------
@@ -1226,6 +1371,8 @@ async def test_busy_slots(dut):
 DMA_RATE_TARGET = 0.98
 DMA_STREAM_BEATS = 4096
 ID_ROW, ID_TABLE = 0, 2
+# 64-byte lines past a 4 KiB boundary, one per handle, for images that are not on a 1 KiB boundary
+DMA_IMAGE_LINES = (1, 5, 11, 15)
 
 
 def port_rate(log, kind, ident):
@@ -1236,22 +1383,28 @@ def port_rate(log, kind, ident):
 
 
 async def dma_stream(env, lines, kind):
-    """Run one stream with the counters cleared; return its image beats, window and PERF_DMA_CT_BUSY."""
+    """Run one stream with the counters cleared.
+
+    Returns its image beats, their window, PERF_DMA_CT_BUSY and the image read bursts.
+    """
     env.ct.beat_log = []
+    env.ct.ar_log = []
     await env.write("PERF_CTRL", 1)
     await env.run(lines, max_cycles=2_000_000)
     busy = await env.read64("PERF_DMA_CT_BUSY")
     log, env.ct.beat_log = env.ct.beat_log, None
     beats, window, _ = port_rate(log, kind, ID_ROW)
-    return beats, window, busy
+    bursts = sum(1 for _, ident, _, _ in env.ct.ar_log if ident == ID_ROW)
+    return beats, window, busy, bursts
 
 
-async def dma_rate(env, latency, rows):
+async def dma_rate(env, latency, rows, lines=None):
     """Loads of several handles back to back, then their stores, once with half of the handles.
 
     The port figure counts image beats from the first to the last. The counter figure is the difference
     in beats over the difference in PERF_DMA_CT_BUSY between the full and the half stream, so the
-    latency and the fixed cost of fetching descriptors and writing records cancel out.
+    latency and the fixed cost of fetching descriptors and writing records cancel out. With lines, the
+    image of handle h, loaded and stored, starts lines[h - 1] x 64 bytes past a 4 KiB boundary.
     """
     cfg = env.cfg
     for port in (env.ct, env.key):
@@ -1274,25 +1427,40 @@ async def dma_rate(env, latency, rows):
                  latency, table_beats, table_rate, key_busy)
 
     # image streams on the ct port
+    image_bytes = limbs * limb_beats * 64
     bases = [rows.take(limbs, log_n) for _ in range(handles)]
+
+    def image_addr(handle):
+        if lines is None:
+            return None
+        return env.allocate(image_bytes + 4096) + 64 * lines[handle - 1]
+
     streams = {}
     for count in (handles // 2, handles):
         loads = []
         for handle in range(1, count + 1):
-            line, _, _ = await load_image(env, handle, 0, params, limbs, bases[handle - 1])
+            line, _, _ = await load_image(env, handle, 0, params, limbs, bases[handle - 1],
+                                          addr=image_addr(handle))
             loads.append(line)
         streams["load", count] = await dma_stream(env, loads, "r")
-        streams["store", count] = await dma_stream(env, stores_of(env, range(1, count + 1)), "w")
+        if lines is None:
+            stores = stores_of(env, range(1, count + 1))
+        else:
+            stores = [f"store h{handle} 0x{image_addr(handle):x}" for handle in range(1, count + 1)]
+        streams["store", count] = await dma_stream(env, stores, "w")
 
     problems = []
+    placement = "aligned" if lines is None else "lines " + ", ".join(str(line) for line in lines)
     for kind in ("load", "store"):
-        beats, window, busy = streams[kind, handles]
-        half_beats, _, half_busy = streams[kind, handles // 2]
+        beats, window, busy, bursts = streams[kind, handles]
+        half_beats, _, half_busy, _ = streams[kind, handles // 2]
         rate = beats / window
         counter = (beats - half_beats) / (busy - half_busy) if busy > half_busy else 0.0
-        env.log.info("latency %d: %s stream of %d beats in %d cycles, %.3f beats per cycle at the port; "
-                     "PERF_DMA_CT_BUSY %d (%d for %d beats), %.3f beats per busy cycle by difference",
-                     latency, kind, beats, window, rate, busy, half_busy, half_beats, counter)
+        env.log.info("latency %d, images %s: %s stream of %d beats in %d cycles, %.3f beats per cycle at "
+                     "the port%s; PERF_DMA_CT_BUSY %d (%d for %d beats), %.3f beats per busy cycle by "
+                     "difference", latency, placement, kind, beats, window, rate,
+                     f", {bursts} read bursts" if kind == "load" else "", busy, half_busy, half_beats,
+                     counter)
         if beats != limbs * handles * limb_beats:
             problems.append(f"latency {latency}: {kind} stream moved {beats} image beats, "
                             f"expected {limbs * handles * limb_beats}")
@@ -1312,6 +1480,15 @@ async def test_dma_rate(dut):
     problems = []
     for latency in (200, 500):
         problems += await dma_rate(env, latency, Rows(env.cfg))
+    if problems:
+        raise TestFailure("\n".join(problems))
+
+
+@cocotb.test(**LONG)
+async def test_dma_rate_offset(dut):
+    """test_dma_rate at 500 cycles with every image 64 m bytes past a 4 KiB boundary."""
+    env = await setup(dut)
+    problems = await dma_rate(env, 500, Rows(env.cfg), DMA_IMAGE_LINES)
     if problems:
         raise TestFailure("\n".join(problems))
 
