@@ -235,6 +235,9 @@ module rp_csr_basis #(
   logic [           7:0] header_a_count;
   logic [           9:0] header_limbs;
   logic                  header_ok;
+  logic                  header_fault;
+  logic                  header_bad_q;
+  logic                  last_word;
   logic                  fail_mem;
   logic                  fail_header;
 
@@ -251,9 +254,22 @@ module rp_csr_basis #(
                        && (header_a_count != 8'd1)
                        && (header_limbs <= 10'(CFG.limbs_max));
 
+  // A bad header is held until the last word, because a read error in any
+  // later beat of the table still has to win with ERR_MEM.
+  assign header_fault = header_beat && !tbl_rd_rsp_i.err && !header_ok;
   assign fail_mem = running && beat_in && tbl_rd_rsp_i.err;
-  assign fail_header = header_beat && !tbl_rd_rsp_i.err && !header_ok;
+  assign fail_header = last_word && header_bad_q;
   assign beat_store = running && beat_in && !tbl_rd_rsp_i.err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_bad_q <= 1'b0;
+    end else if (uop_start) begin
+      header_bad_q <= 1'b0;
+    end else if (header_fault) begin
+      header_bad_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,7 +295,6 @@ module rp_csr_basis #(
   logic                     ram_read_q;
   logic [RP_AXI_DATA_W-1:0] buf_rdata;
   logic                     hold_free;
-  logic                     last_word;
 
   // The RAM macros keep read data for one cycle only, so every beat is copied
   // into hold_q. The next beat is read two words ahead of the end of the
@@ -417,11 +432,13 @@ module rp_csr_basis #(
     end
   end
 
+  // The words of a table with a bad header are not broadcast, so the
+  // constant stores of the set keep their earlier contents.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       const_wr_q <= '0;
     end else begin
-      const_wr_q.valid      <= running && hold_valid_q && !conv_q;
+      const_wr_q.valid      <= running && hold_valid_q && !conv_q && !header_bad_q;
       const_wr_q.conv_valid <= running && hold_valid_q && conv_q;
       if (running && hold_valid_q) begin
         const_wr_q.set   <= set_q;
@@ -469,8 +486,8 @@ module rp_csr_basis #(
           end
         end
 
-        // A read error or a bad header stops the table; beats still in
-        // flight are discarded in BASIS_FLUSH.
+        // A read error stops the table at once, and a bad header only after
+        // its last word. Beats still in flight are discarded in BASIS_FLUSH.
         BASIS_RUN: begin
           if (fail_mem || fail_header) begin
             err_q   <= '{valid: 1'b1, ctx: ctx_q, code: fail_mem ? ERR_MEM : ERR_INV};
@@ -630,6 +647,40 @@ module rp_csr_basis #(
 
   no_header_check_of_conv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (err_o.valid && conv_q) |-> err_o.code == ERR_MEM);
+
+  // Bad header
+  logic read_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_err_q <= 1'b0;
+    end else if (uop_take) begin
+      read_err_q <= 1'b0;
+    end else if (beat_in && tbl_rd_rsp_i.err) begin
+      read_err_q <= 1'b1;
+    end
+  end
+
+  read_error_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fail_mem |=> err_o.valid && err_o.code == ERR_MEM);
+
+  invalid_after_whole_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (err_o.valid && err_o.code == ERR_INV)
+    |-> header_bad_q && !read_err_q && !conv_q && received_q == job_beats_q && pending_q == '0);
+
+  bad_header_not_broadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_bad_q |-> !const_wr_o.valid);
+
+  bad_header_not_resident :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_bad_q |-> state_q != BASIS_LAST);
+
+  bad_header_keeps_set_info :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    header_bad_q && (state_q != BASIS_IDLE) |=> $stable(
+      set_info_q
+  ));
 `endif
 
 endmodule
