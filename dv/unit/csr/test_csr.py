@@ -915,6 +915,77 @@ async def test_basis_read_error(dut):
     await run_basis(env, mem, 0, 0x300000, 0, words, "mem", err_index=0)
 
 
+@cocotb.test(timeout_time=12000, timeout_unit="us")
+async def test_basis_bad_header_read_error(dut):
+    """A bad header is judged only once the whole table has been read."""
+    env = CsrEnv(dut, seed=37)
+    await env.start()
+    rng = env.rng
+    cfg = env.cfg
+    top, limbs = cfg["log_n_max"], cfg["limbs"]
+    faults = {
+        "log_n low": (9, 2, 1, 0),
+        "log_n high": (top + 1, 2, 1, 0),
+        "no Q prime": (12, 0, 2, 0),
+        "one auxiliary prime": (12, 2, 1, 1),
+        "too many primes": (10, limbs - 2, 2, 2),
+    }
+    mem = TableMemory(env, rng, latency=(1, 300), ready_prob=0.8, gap_prob=0.1)
+    set_index = 1
+    resident = make_table(rng, *good_header(rng, cfg))
+    mem.place(0x10000, resident)
+
+    for k, (name, header) in enumerate(faults.items()):
+        for beat in (1, rng.randrange(2, 1023), 1023, None):
+            # the set is resident before each bad table
+            mem.err_beats = set()
+            await run_basis(env, mem, set_index, 0x10000, 0, resident, "ok")
+            before = env.set_info()[set_index]
+
+            words = make_table(rng, *header)
+            addr = 0x400000 + 0x10000 * k
+            mem.place(addr, words)
+            mem.err_beats = set() if beat is None else {addr + 64 * beat}
+            word_mark, err_mark, request_mark = len(env.const_words), len(env.errs), len(mem.requests)
+            await run_basis(env, mem, set_index, addr, k, words, "inv" if beat is None else "mem", err_index=0)
+            case = f"{name}, error beat {beat}"
+
+            info = env.set_info()[set_index]
+            assert info["valid"] == 0, f"{case}: set resident"
+            assert {key: info[key] for key in info if key != "valid"} == \
+                   {key: before[key] for key in before if key != "valid"}, f"{case}: set info {info}"
+            assert len(env.const_words) == word_mark, f"{case}: words of the table broadcast"
+            assert (await env.rd(REG["SET_VALID"])) >> set_index & 1 == 0, f"{case}: SET_VALID set"
+
+            # the table is requested whole, up to the error beat at least
+            requested = sum(64 * beats for _, _, beats in mem.requests[request_mark:])
+            if beat is None:
+                assert requested == 8 * TBL_WORDS, f"{case}: {requested} bytes requested"
+                last_request = mem.requests[-1][0]
+                assert env.errs[err_mark][0] > last_request, f"{case}: INVALID before the last request"
+            else:
+                assert requested >= 64 * (beat + 1), f"{case}: error beat not requested"
+            del mem.tables[addr]
+
+    # reset in the middle of a table with a bad header
+    mem.err_beats = set()
+    words = make_table(rng, *faults["no Q prime"])
+    mem.place(0x700000, words)
+    await env.issue_basis(set_index, 0x700000, 5)
+    await env.cycles(3000)
+    await env.reset()
+    marks = len(env.dones), len(env.errs)
+    await env.cycles(100)
+    assert (len(env.dones), len(env.errs)) == marks, "events after reset"
+    assert val(dut.tbl_req_valid) == 0 and val(dut.uop_ready) == 1
+    mem.flush()
+
+    # a good table loads after the failures
+    words = make_table(rng, *good_header(rng, cfg))
+    mem.place(0x800000, words)
+    await run_basis(env, mem, set_index, 0x800000, 3, words, "ok")
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_basis_skip(dut):
     env = CsrEnv(dut, seed=35)
