@@ -140,9 +140,6 @@ The known issues are listed in the following table.
    * - K44
      - The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_bconv_term, rp_bconv_front, rp_scale, rp_scale_store, rp_csr_basis, rp_cmd_check, rp_cmd_compose, rp_cmd_program, rp_cmd_geom, rp_cmd_walk and the other command files) were neither synthesized nor laid out again, so the layout rows of the README give earlier commits for cmd, csr, scale, bconv_col and bconv_ctrl, and their equivalence checks were made on that RTL.
      - The feature landed with its tests first. The new logic adds a 15-bit matrix address sum of up to nine terms in one cycle in rp_scale_store, a three-input 13-bit add in the set-up cycle of rp_cmd_program and a narrow channel adder and centring compare beside the reducer of each conversion column; none of these was timed against 360 MHz.
-   * - K45
-     - basis of a table whose header is refused and which also has a read error on a later beat retires INVALID (SET), where the specification asks for MEM_ERROR with detail 0. ``test_basis_bad_header_read_error`` (``make test-top-<build>-test_basis_bad_header_read_error``) fails on both layout builds for each of the five refused headers (log2 N of 9 and one above the largest N, no Q prime, k_a = 1, one prime more than the build holds) with SLVERR on the middle or the last beat. The command retires 63 to 379 cycles after its start at 0 to 300 cycles of latency, after 48 to 64 of the 1,024 beats were requested, and the error beat is never requested. With a good header the same error beats give MEM_ERROR. SET_VALID, SET_INFO and the load that follows are as specified in every case. The case is a known failure until the fix is merged.
-     - The basis retires as soon as the header check fails, before the rest of the table is read (seen at the port, the RTL was not read).
    * - K46
      - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.797 beats per cycle at the port and 0.780 by PERF_DMA_CT_BUSY, and their stores 0.980 at the port and 0.974 by PERF_DMA_CT_BUSY, against 0.98. The loads take 320 read bursts for their 4,096 beats, against 256 for 4 KiB-aligned images, which reach 0.985 and 0.982. The figures are the same on W32 layout, W64 layout and W64 full (``make test-top-<build>-test_dma_rate_offset``, 185 s on W64 full). ``test_dma_rate_offset`` is a known failure until the fix is merged.
      - A read that would cross a 4 KiB boundary is split in two, so each such image takes 16 more bursts, and 32 reads of 12.8 beats on average cover only about 0.8 beats per cycle of a 500-cycle loop (reasoned from the port traffic, the RTL was not read). The write bursts of the stores were not counted.

@@ -109,7 +109,7 @@ The top-level tests are listed in the following table. Each runs on both layout-
    * - ``test_basis_bad_header``
      - each refused header on a set that was resident: INVALID (SET), SET_VALID, SET_INFO and a load on the set
    * - ``test_basis_bad_header_read_error``
-     - the same headers and a good one with SLVERR on the middle or last table beat: MEM_ERROR, the set not resident (K45)
+     - the same headers and a good one with SLVERR on the middle or last table beat: MEM_ERROR, the set not resident
    * - ``test_load_store_roundtrip``
      - load and store at every N that fits (also full size)
    * - ``test_arithmetic``
