@@ -1247,8 +1247,9 @@ simulation). Because rp_cmd_compose is a new file, its draws can fall on lines t
 rp_cmd_decode. M100, which permutes two more polynomials into the scratch of an hrot, survived the cases
 until ``test_hoist_c*`` checked a guard handle after the scratch region. Two rows left the table because their lines are gone (M32 and M36), and the rows whose lines moved to
 new files point there. Survivors were answered with new tests, except those listed in
-``dv/mutants/waived.txt``: M07, M49, M94 and M96 were proved equivalent to the original, M43 is waived with its reason,
-and M62 is waived as equivalent by reasoning because its proof did not finish (K29).
+``dv/mutants/waived.txt``: M07, M49, M94, M96 and M116 were proved equivalent to the original, M43 is waived with its reason,
+and M62 is waived as equivalent by reasoning because its proof did not finish (K29). M116 changes a reset value, which
+register pairing cannot prove, so it was proved by the miter from reset of ``prove_equivalent.sh --miter``.
 
 Results
 =======
