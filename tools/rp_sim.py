@@ -5,15 +5,19 @@
 """Build and run one cocotb testbench, then fail unless every test passed.
 
 A failed cocotb test still leaves the simulator with exit status 0, so the
-results file is read here and the exit status reflects it.
+results file is read here and the exit status reflects it. A failed assertion
+or $error fails the test that was running when the simulator reported it.
 """
 
 import argparse
+import contextlib
+import math
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -64,7 +68,7 @@ def read_known(path, tags):
     return known
 
 
-def count_results(xml_path: Path, known):
+def count_results(xml_path: Path, known, fired):
     if not xml_path.exists():
         return None
     root = ET.parse(xml_path).getroot()
@@ -74,17 +78,164 @@ def count_results(xml_path: Path, known):
         bad = case.find("failure") is not None or case.find("error") is not None
         if case.find("skipped") is not None:
             bad = True
-        if bad and name in known:
+        hits = fired.get(name, [])
+        if (bad or hits) and name in known:
             print(f"rp_sim: known failure {name}: {known[name]}")
             known_failed += 1
-        elif bad:
-            print(f"rp_sim: FAILED {name}")
+        elif bad or hits:
+            first = f", {len(hits)} assertion failure(s) or $error(s), the first {hits[0]}" if hits else ""
+            print(f"rp_sim: FAILED {name}{first}")
             failed += 1
         else:
             if name in known:
                 print(f"rp_sim: {name} is listed as a known failure but passed")
             passed += 1
     return passed, failed, known_failed
+
+
+# -----------------------------------------------------------------------------
+# Simulator messages
+# -----------------------------------------------------------------------------
+
+# Poppy: "ERROR: FILE:LINE: TEXT", TEXT over one or more lines, then "  Time: TICKS  Scope: PATH"
+POPPY_START = re.compile(r"(ERROR|FATAL):")
+POPPY_HEAD  = re.compile(r"(ERROR|FATAL): (\S+:\d+): ?(.*)")
+POPPY_TIME  = re.compile(r"\s+Time: (\d+)\s+Scope: (\S+)")
+POPPY_SPAN  = 200
+
+# Verilator: "[TIME] %Error: FILE:LINE: Assertion failed in PATH: TEXT"
+VERILATOR_START = re.compile(r"(\[\d+\] )?%(Error|Fatal)")
+VERILATOR_HEAD  = re.compile(r"\[(\d+)\] %(?:Error|Fatal)[-\w]*: (\S+:\d+): (.*)")
+
+
+@contextlib.contextmanager
+def tee_output(path: Path):
+    """Copy what this process and its children write to fd 1 and 2 into path as well."""
+    sys.stdout.flush()
+    sys.stderr.flush()
+    lock = threading.Lock()
+    with path.open("wb") as log:
+        copies = []
+        for fd in (1, 2):
+            console = os.dup(fd)
+            read_end, write_end = os.pipe()
+            os.dup2(write_end, fd)
+            os.close(write_end)
+            thread = threading.Thread(target=copy_stream, args=(read_end, console, log, lock), daemon=True)
+            thread.start()
+            copies.append((fd, console, thread))
+        try:
+            yield
+        finally:
+            sys.stdout.flush()
+            sys.stderr.flush()
+            for fd, console, _ in copies:
+                os.dup2(console, fd)
+            for _, console, thread in copies:
+                thread.join(timeout=60)
+                os.close(console)
+    if any(thread.is_alive() for _, _, thread in copies):
+        raise RuntimeError("the simulator's output stayed open after it exited")
+
+
+def copy_stream(read_end, console, log, lock):
+    pending = b""
+    while chunk := os.read(read_end, 65536):
+        with contextlib.suppress(OSError):
+            view = memoryview(chunk)
+            while view:
+                view = view[os.write(console, view):]
+        whole, newline, pending = (pending + chunk).rpartition(b"\n")
+        if newline:
+            with lock:
+                log.write(whole + newline)
+    with lock:
+        log.write(pending)
+    os.close(read_end)
+
+
+def read_failures(log: Path, sim):
+    """Failed assertions and $errors as (time, text), and the lines that could not be read."""
+    failures, unread = [], []
+    lines = log.read_text(errors="replace").splitlines() if log.exists() else []
+    if sim == "verilator":
+        for line in lines:
+            if VERILATOR_START.match(line):
+                head = VERILATOR_HEAD.match(line)
+                if head:
+                    failures.append((int(head.group(1)), f"{head.group(2)}: {head.group(3)}"))
+                else:
+                    unread.append(line)
+        return failures, unread
+    head, span = None, 0
+    for line in lines:
+        time = POPPY_TIME.match(line)
+        if head and time:
+            failures.append((int(time.group(1)), f"{head.group(2)}: {head.group(3)} in {time.group(2)}"))
+            head = None
+        elif POPPY_START.match(line):
+            if head:
+                unread.append(head.group(0))
+            head, span = POPPY_HEAD.match(line), 0
+            if not head:
+                unread.append(line)
+        elif head:
+            span += 1
+            if span > POPPY_SPAN:
+                unread.append(head.group(0))
+                head = None
+    if head:
+        unread.append(head.group(0))
+    return failures, unread
+
+
+def test_windows(xml_path: Path):
+    """Start of each test that ran, in ns, and the simulator's time step in ns.
+
+    cocotb starts each test one time step after the one before it ended, so the
+    smallest gap between tests is that step. A run of one test leaves it unknown.
+    """
+    windows = []
+    if not xml_path.exists():
+        return windows, None
+    stop = None
+    for case in ET.parse(xml_path).getroot().iter("testcase"):
+        props = {p.get("name"): p.get("value") for p in case.iter("property")}
+        if case.find("skipped") is not None or "sim_time_start" not in props:
+            continue
+        start, end = float(props["sim_time_start"]), float(props["sim_time_stop"])
+        # the tests left after the simulator stopped are recorded at time 0
+        if stop is not None and start <= stop:
+            continue
+        windows.append((f"{case.get('classname', '')}.{case.get('name', '')}", start, end))
+        stop = end
+    gaps = [b[1] - a[2] for a, b in zip(windows, windows[1:])]
+    step = 10.0 ** round(math.log10(min(gaps))) if gaps else None
+    return windows, step
+
+
+def attribute(failures, windows, step, sim):
+    """The failures of each test by name, and those that no single test holds."""
+    fired, stray = {}, []
+    if step:
+        starts = [round(start / step) for _, start, _ in windows]
+        digits = max(0, -round(math.log10(step)))
+        # Verilator prints $time of the module, in whole units of 1 ns, so the failure
+        # may lie up to 1 ns after the time printed
+        slack = max(round(1.0 / step) - 1, 0) if sim == "verilator" else 0
+    for time, text in failures:
+        if step:
+            shown = f"at {time * step:.{digits}f} ns: {text}"
+            names = [windows[n][0] for n in range(len(windows))
+                     if starts[n] <= time + slack and (n + 1 == len(windows) or time < starts[n + 1])]
+        else:
+            shown = f"at simulator time {time}: {text}"
+            names = [windows[0][0]] if len(windows) == 1 and windows[0][1] == 0 else []
+        if len(names) == 1:
+            fired.setdefault(names[0], []).append(shown)
+        else:
+            stray.append((shown, names))
+    return fired, stray
 
 
 def run_poppy(args, sources, incdirs, defines, env):
@@ -154,8 +305,8 @@ def build_verilator(args, runner, sources, incdirs, defines):
 
 
 def run_verilator(args, runner, env):
-    # Keep running past a failed assertion, as Poppy does, so the test's own result is still reported;
-    # the run still fails on the simulator's exit status.
+    # Keep running past a failed assertion, as Poppy does, so that every failure is reported
+    # and the tests after it still run.
     plusargs = ["+verilator+error+limit+1000000000"]
     if args.random_start:
         plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{args.random_start}"]
@@ -259,8 +410,10 @@ def main():
     entry = subprocess.check_output([sys.executable, "-m", "cocotb_tools.config", "--pygpi-entry-point"], text=True).strip()
     env["GPI_USERS"] = f"{libpython};{entry}"
 
+    sim_log = build / "simulator.log"
     if args.sim == "poppy":
-        rc = run_poppy(args, sources, incdirs, defines, env)
+        with tee_output(sim_log):
+            rc = run_poppy(args, sources, incdirs, defines, env)
     else:
         sys.path[:0] = pypath
         os.environ["PYTHONPATH"] = env["PYTHONPATH"]
@@ -274,23 +427,50 @@ def main():
             print(f"rp_sim: no model of {args.top} in {args.model}")
             print("0 passed, 1 failed")
             return 1
-        rc = run_verilator(args, runner, env)
+        with tee_output(sim_log):
+            rc = run_verilator(args, runner, env)
 
-    if args.coverage and args.sim == "verilator" and not (build / "coverage.dat").exists():
+    no_coverage = args.coverage and args.sim == "verilator" and not (build / "coverage.dat").exists()
+    if no_coverage:
         print(f"rp_sim: the coverage run of {args.top} wrote no coverage.dat")
-        rc = rc or 1
 
+    # every failed assertion or $error counts against the test whose time window holds it
     tags = [args.sim] + args.tag + (["random"] if args.random_start else [])
-    counts = count_results(results, read_known(args.known, tags))
+    known = read_known(args.known, tags)
+    failures, unread = read_failures(sim_log, args.sim)
+    windows, step = test_windows(results)
+    fired, stray = attribute(failures, windows, step, args.sim)
+    counts = count_results(results, known, fired)
     if counts is None:
         print(f"rp_sim: no results file from {args.top} ({args.sim}), simulator status {rc}")
         print("0 passed, 1 failed")
         return 1
     passed, failed, known_failed = counts
-    if rc != 0 and known_failed and not failed:
-        print(f"rp_sim: the simulator exited with status {rc}, taken as part of the known failure(s)")
-    elif rc != 0:
-        print(f"rp_sim: the simulator exited with status {rc} (assertion or $error)")
+
+    # assertion status of the run
+    holds_known = any(name in known for name, _, _ in windows)
+    if failures or holds_known:
+        where = [f"{len(hits)} in {name}" + (" (known failure)" if name in known else "")
+                 for name, hits in fired.items()]
+        if stray:
+            where.append(f"{len(stray)} in no single test")
+        print(f"rp_sim: {len(failures)} assertion failure(s) or $error(s) reported" +
+              (": " + ", ".join(where) if where else ""))
+    for name, hits in fired.items():
+        if name in known:
+            print(f"rp_sim: in known failure {name}, the first {hits[0]}")
+
+    if unread or stray:
+        for line in unread[:5]:
+            print(f"rp_sim: FAILED the run, a message of the simulator that could not be read: {line}")
+        for shown, names in stray[:5]:
+            within = f"may lie in {' or '.join(names)}" if names else "lies in no test"
+            print(f"rp_sim: FAILED the run, a failure that {within}, {shown}")
+        failed += 1
+    elif rc != 0 and not failures:
+        print(f"rp_sim: the simulator exited with status {rc} and reported no failed assertion or $error")
+        failed += 1
+    if no_coverage:
         failed += 1
     if passed + failed + known_failed == 0:
         print(f"rp_sim: {args.top} ran no test")
