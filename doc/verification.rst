@@ -24,7 +24,8 @@ does move for inputs closest to one half, and that one wrong table word is caugh
 The top-level tests drive ``rp_top`` through ``dv/tb/rp_tb_top.sv`` with cocotb and cocotbext-axi: an AXI4-Lite
 manager on ``csr`` and two AXI4 memories on ``ct`` and ``key`` with configurable latency, backpressure and error
 responses. The hardest units have their own testbenches. Every test has a cycle watchdog, runs on a fixed seed,
-and runs with the concurrent assertions on. A failed assertion fails the run.
+and runs with the concurrent assertions on. A failed assertion fails the test that was running when it fired
+(section Known issues).
 
 Test plan
 =========
@@ -928,6 +929,7 @@ The CI set holds the runs that find faults fastest, with every test present once
 - the queue tests of ``dv/tests/test_queues.py`` on W32 layout under coverage;
 - the five random-start cases on the W32 layout coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``);
 - the CI shares of the exactness runs (``make test-exact-ci``, ``make test-exact-count-ci``);
+- the rule test of the runner (``make test-sim-rule``, section Known issues);
 - the nine proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
@@ -995,6 +997,9 @@ leaves out run in ``make test-full`` under the same target names.
    * - exactness
      - ``test-exact-ci``, ``test-exact-count-ci``
      - ``test-exact-path-ci``, ``test-exact-count-mutant``
+   * - rule test of the runner, ``dv/unit/simrule``
+     - ``test-sim-rule``
+     - none
 
 The CPU time of the CI steps is given in the following table, before and after the changes that folded the
 macro-model runs of rp_bconv and rp_dma into their coverage runs. Each step was run alone or two at a time
@@ -1256,5 +1261,14 @@ Known issues
 
 Each line gives an issue and its reason. Failing tests listed here stay in the suite and are named in
 ``dv/known_failures.txt``, which keeps them from failing CI.
+
+A run is judged from the cocotb results file and the simulator's messages. Every failed assertion or
+``$error`` that the simulator reports is placed in the test whose span of simulation time holds it, and that
+test fails. A failure inside a known failure is part of that failure. A failure that lies in no single test, a
+message that cannot be read, and a non-zero exit status of the simulator without such a message each fail the
+run. Every run that holds a known failure reports how many assertion failures fired and in which tests.
+``make test-sim-rule`` checks the rule in CI on a testbench of its own (``dv/unit/simrule``) through both
+runner commands. It passes only when the case whose assertion fired fails with a non-zero exit status, and
+when a failure inside the listed known failure is reported as part of it.
 
 .. include:: known_issues.rst

@@ -135,6 +135,13 @@ test-csr:
 	  --source dv/unit/csr/tb_csr.sv --pythonpath dv/unit/csr --pythonpath dv/model \
 	  --build $(BUILD_DIR)/csr $(UNIT_ARGS)
 
+# the runner's rule for failed assertions, through both runner commands
+.PHONY: test-sim-rule
+
+test-sim-rule:
+	@$(STEP) test_sim_rule $(PY) dv/unit/simrule/check_rule.py --build $(BUILD_DIR)/sim_rule \
+	  --runner "sim=$(SIM_RUN) --seed $(SEED)" --runner "vsim=$(VSIM_RUN) --jobs 2 --seed $(SEED)"
+
 # -----------------------------------------------------------------------------
 # Top level
 # -----------------------------------------------------------------------------
@@ -319,7 +326,7 @@ test-vtop-ci:
 	@$(MAKE) --no-print-directory $(VTOP_CI) $(VRAND_CI)
 
 CI_TESTS += test-vtop-ci $(NTT_CI) $(TOP_CI) $(MACRO_CI) $(FULL_CI) \
-            $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS))
+            $(MODEL_TESTS) $(filter-out test-ntt,$(UNIT_TESTS)) test-sim-rule
 EXTENDED_TESTS += $(BUSY_CI)
 CI_ALL   := $(CI_TESTS) $(VTOP_CI) $(VRAND_CI)
 
