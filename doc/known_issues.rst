@@ -136,7 +136,7 @@ The known issues are listed in the following table.
      - Every top-level test now checks the rows outside the regions of the commands that the model executed, at its end and in every ``Env.check``, without asking for it (section Scratchpad rows outside the regions). The guard handles of the rotation cases stay. With the check, M100 (applied by hand to a copy) fails ``test_hoist_in_flight`` on W32 layout, which it survived before: rows 3,584 to 3,711 lost the pattern after four hrot commands whose scratch regions start at rows 768 to 2,880. With the check, 96 of the 101 top-level CI targets of W64 layout passed, at least one of every test file (every ``test-top``, ``test-scale``, ``test-hoist``, ``test-ksw``, ``test-err`` and ``test-auto`` target and 30 of the 35 ``test-review`` targets), and so did ``test-top-w64-test_registers``, ``test-top-w64_layout-test_load_store_roundtrip-macros``, ``test-top-w32_layout-test_arithmetic-macros``, ``test-vtop-w32_layout-test_registers``, ``test-rand-w64_layout-test_arithmetic-s1``, ``test-queue-w32_layout-test_short_command_burst`` and ``test-err-w32_layout-test_errors_seed6_keyed_backpressure``. The other targets of CI, the coverage runs and ``make test-exact-ci`` were not run with the check.
    * - K43
      - The smallest integer passes do not run back to back at their term cycles in the conversion array: a fast floor of one source to k_a = 2 takes 525 cycles per pass against its 512 on W64 layout, and a Shenoy-Kumaresan of one source to one Q prime 903 cycles against the channel-wait bound of 845 on W32 layout (``test_bconv.test_int_small_blocks``, a known failure on both layout builds, ``make test-bconv-<build>``). The passes of the target shape (l = 6, k_a = 7) run at exactly their term cycles.
-     - The fast floor's last target has 4 term cycles, so a block's claim window is short and the next block is not filled in time (traced with the stage counters of ``bconv_trace.sv``). For Shenoy-Kumaresan, a block claims its buffer only once its own channel's v is ready, so the next block is sometimes not filled when the look-ahead wants it (reasoned, not traced). An earlier claim made two buffer assertions fire and was not kept. No data is wrong. No assertion failure or ``$error`` was reported in any of the 19 cases of ``make test-bconv-w64_layout`` or ``make test-bconv-w32_layout``, the known failure included.
+     - The fast floor's last target has 4 term cycles, so a block's claim window is short and the next block is not filled in time (traced with the stage counters of ``bconv_trace.sv``). For Shenoy-Kumaresan, a block claims its buffer only once its own channel's v is ready, so the next block is sometimes not filled when the look-ahead wants it (reasoned, not traced). An earlier claim made two buffer assertions fire and was not kept. No data is wrong. No assertion failure or ``$error`` was reported in any of the 19 cases of ``make test-bconv-w64_layout``, ``make test-bconv-w32_layout`` or their coverage runs on the RAM macro models of CI (``make cov-test-bconv-<build>-macros``), the known failure included.
    * - K44
      - The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_bconv_term, rp_bconv_front, rp_scale, rp_scale_store, rp_csr_basis, rp_cmd_check, rp_cmd_compose, rp_cmd_program, rp_cmd_geom, rp_cmd_walk and the other command files) were neither synthesized nor laid out again, so the layout rows of the README give earlier commits for cmd, csr, scale, bconv_col and bconv_ctrl, and their equivalence checks were made on that RTL.
      - The feature landed with its tests first. The new logic adds a 15-bit matrix address sum of up to nine terms in one cycle in rp_scale_store, a three-input 13-bit add in the set-up cycle of rp_cmd_program and a narrow channel adder and centring compare beside the reducer of each conversion column; none of these was timed against 360 MHz.
