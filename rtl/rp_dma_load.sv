@@ -44,7 +44,8 @@ module rp_dma_load
   localparam int unsigned UOP_W = $clog2(UOPS);
   localparam int unsigned LOG_BANKS = rp_log_banks(CFG);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned FREE_W = $clog2(SLOTS + 1);
+  localparam int unsigned BUF_BEATS = SLOTS * DMA_CHUNK_BEATS;
+  localparam int unsigned FREE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned BEAT_W = SLOT_W + DMA_COL_W;
   localparam int unsigned FILL_W = BEAT_W + 1;
   localparam int unsigned PARTS = 2;
@@ -53,8 +54,9 @@ module rp_dma_load
 
   typedef enum logic [1:0] {
     ISS_IDLE,
-    ISS_FIRST,
-    ISS_SECOND
+    ISS_CHUNK,
+    ISS_CHECK,
+    ISS_TAIL
   } iss_state_e;
 
   // ---------------------------------------------------------------------------
@@ -85,91 +87,133 @@ module rp_dma_load
   // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
-  // One buffer slot is reserved per chunk with its first burst, so every read
-  // in flight already owns its buffer space and RREADY can stay high. The slot
-  // table takes its entry numbers from slot_entry_q, a copy of the issue
-  // pointer, to keep the table's write data off the pointer's net, which also
-  // selects the entry that the address is read from.
+  // Reads are cut at the 1 KiB boundaries of memory, so none crosses a page.
+  // A limb image that starts off a boundary takes a short first read and a
+  // short tail read, while its chunk slots stay aligned to the image. A read
+  // claims the slot of the chunk whose first beat it carries, and the tail
+  // claims none. When the next entry starts where the image ends, the tail
+  // runs on to the next boundary and claims that entry's first slot, so a
+  // polynomial costs one read more than its chunks, not one per limb.
+  //
+  // Buffer space is counted in beats, not slots. A chunk of an offset image
+  // spans two reads, and a slot held from the first of them to the drain of
+  // its last row would cost the reads up to a burst time of every round trip.
+  // A stopped entry still takes its tail once it has a chunk in flight,
+  // because the buffer fills chunk by chunk from one stream of beats.
+  //
+  // The slot table takes its entry numbers from slot_entry_q and slot_next_q,
+  // copies of the issue pointer, to keep the table's write data off the
+  // pointer's net, which also selects the entry that the address is read from.
 
   iss_state_e                 iss_state_q;
   logic       [RP_ADDR_W-1:0] iss_addr_q;
   logic       [  CHUNK_W-1:0] iss_chunk_q;
   logic       [  CHUNK_W-1:0] iss_last_q;
-  logic       [RP_ADDR_W-1:0] iss_second_addr_q;
-  logic       [          4:0] iss_second_beats_q;
+  logic       [DMA_COL_W-1:0] iss_tail_q;
+  logic                       iss_join_q;
+  logic                       iss_joined_q;
   logic       [   FREE_W-1:0] free_q;
   logic       [   SLOT_W-1:0] res_slot_q;
-  logic       [    UOP_W-1:0] slot_uop_q         [SLOTS];
+  logic       [    UOP_W-1:0] slot_uop_q   [SLOTS];
   logic       [    UOP_W-1:0] iss_uop;
+  logic       [    UOP_W-1:0] res_uop;
+  logic       [      UOP_W:0] next_ptr;
   logic                       iss_stop;
-  logic                       split;
-  logic       [          4:0] first_beats;
-  logic       [          4:0] second_beats;
-  logic       [RP_ADDR_W-1:0] second_addr;
+  logic                       tail_due;
+  logic                       joins;
+  logic       [          4:0] burst_beats;
+  logic       [RP_ADDR_W-1:0] block_addr;
   logic                       ar_fire;
-  logic                       reserve;
-  logic                       chunk_issued;
+  logic                       chunk_fire;
+  logic                       room;
+  logic                       claim;
   logic                       uop_issued;
   (* keep *) logic [UOP_W-1:0] slot_entry_q;
+  (* keep *) logic [UOP_W-1:0] slot_next_q;
 
   assign iss_uop = iss_ptr_q[UOP_W-1:0];
+  assign next_ptr = iss_ptr_q + 1'b1;
+  assign res_uop = (iss_state_q == ISS_TAIL) ? slot_next_q : slot_entry_q;
 
-  rp_dma_split u_split (
-      .addr_i        (iss_addr_q),
-      .beats_i       (5'(DMA_CHUNK_BEATS)),
-      .split_o       (split),
-      .first_beats_o (first_beats),
-      .second_beats_o(second_beats),
-      .second_addr_o (second_addr)
-  );
+  // next boundary, and the image after this one when it starts at the tail's end
+  assign block_addr = dma_addr_step(iss_addr_q, DMA_CHUNK_LOG_B) & ~RP_ADDR_W'(10'h3FF);
+  assign joins      = (next_ptr != wr_ptr_q) && !stop[slot_next_q]
+                    && (uop_q[slot_next_q].addr[RP_ADDR_W-1:6]
+                        == {iss_addr_q[RP_ADDR_W-1:DMA_CHUNK_LOG_B], iss_tail_q});
+
+  always_comb begin
+    unique case (iss_state_q)
+      ISS_TAIL: burst_beats = iss_join_q ? 5'(DMA_CHUNK_BEATS) : {1'b0, iss_tail_q};
+      default:  burst_beats = 5'(DMA_CHUNK_BEATS) - {1'b0, iss_addr_q[9:6]};
+    endcase
+  end
 
   // a read error or an abort stops the walk at the next chunk boundary
-  assign iss_stop = (iss_state_q == ISS_FIRST) && stop[iss_uop];
-  assign ar_valid_o   = ((iss_state_q == ISS_FIRST) && !stop[iss_uop] && (free_q != '0))
-                      || (iss_state_q == ISS_SECOND);
-  assign ar_addr_o = (iss_state_q == ISS_SECOND) ? iss_second_addr_q : iss_addr_q;
-  assign ar_len_o     = (iss_state_q == ISS_SECOND) ? 8'(iss_second_beats_q - 1'b1)
-                                                    : 8'(first_beats - 1'b1);
+  assign iss_stop = (iss_state_q == ISS_CHUNK) && stop[iss_uop];
+  assign tail_due = (iss_tail_q != '0);
+  assign room = (free_q >= FREE_W'(burst_beats));
+  assign ar_valid_o   = ((iss_state_q == ISS_CHUNK) && !stop[iss_uop] && room)
+                      || ((iss_state_q == ISS_TAIL) && room);
+  assign ar_addr_o = iss_addr_q;
+  assign ar_len_o = 8'(burst_beats - 1'b1);
   assign ar_fire = ar_valid_o && ar_ready_i;
-  assign reserve = ar_fire && (iss_state_q == ISS_FIRST);
-  assign chunk_issued = ar_fire && ((iss_state_q == ISS_SECOND) || !split);
-  assign uop_issued = (chunk_issued && (iss_chunk_q == iss_last_q)) || iss_stop;
+  assign chunk_fire = ar_fire && (iss_state_q == ISS_CHUNK);
+  assign claim = chunk_fire || (ar_fire && iss_join_q);
+  assign uop_issued = (iss_stop && !((iss_chunk_q != '0) && tail_due))
+                    || (chunk_fire && (iss_chunk_q == iss_last_q) && !tail_due)
+                    || (ar_fire && (iss_state_q == ISS_TAIL));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iss_state_q        <= ISS_IDLE;
-      iss_ptr_q          <= '0;
-      iss_addr_q         <= '0;
-      iss_chunk_q        <= '0;
-      iss_last_q         <= '0;
-      iss_second_addr_q  <= '0;
-      iss_second_beats_q <= '0;
-      res_slot_q         <= '0;
-      slot_entry_q       <= '0;
+      iss_state_q  <= ISS_IDLE;
+      iss_ptr_q    <= '0;
+      iss_addr_q   <= '0;
+      iss_chunk_q  <= '0;
+      iss_last_q   <= '0;
+      iss_tail_q   <= '0;
+      iss_join_q   <= 1'b0;
+      iss_joined_q <= 1'b0;
+      res_slot_q   <= '0;
+      slot_entry_q <= '0;
+      slot_next_q  <= UOP_W'(1);
     end else begin
-      if (reserve) begin
+      if (claim) begin
         res_slot_q <= res_slot_q + 1'b1;
       end
 
       unique case (iss_state_q)
         ISS_IDLE: begin
           if (iss_ptr_q != wr_ptr_q) begin
-            iss_addr_q  <= uop_q[iss_uop].addr;
-            iss_chunk_q <= '0;
-            iss_last_q  <= CHUNK_W'(dma_last_chunk(CFG, uop_q[iss_uop].log_n));
-            iss_state_q <= ISS_FIRST;
+            if (!iss_joined_q) begin
+              iss_addr_q <= uop_q[iss_uop].addr;
+            end
+            iss_chunk_q  <= CHUNK_W'(iss_joined_q);
+            iss_last_q   <= CHUNK_W'(dma_last_chunk(CFG, uop_q[iss_uop].log_n));
+            iss_tail_q   <= uop_q[iss_uop].addr[9:6];
+            iss_joined_q <= 1'b0;
+            iss_state_q  <= ISS_CHUNK;
           end
         end
-        ISS_FIRST: begin
-          if (reserve && split) begin
-            iss_second_addr_q  <= second_addr;
-            iss_second_beats_q <= second_beats;
-            iss_state_q        <= ISS_SECOND;
+        ISS_CHUNK: begin
+          if (iss_stop) begin
+            iss_join_q  <= 1'b0;
+            iss_state_q <= ISS_TAIL;
+          end else if (chunk_fire) begin
+            iss_chunk_q <= iss_chunk_q + 1'b1;
+            iss_addr_q  <= block_addr;
+            if (iss_chunk_q == iss_last_q) begin
+              iss_state_q <= ISS_CHECK;
+            end
           end
         end
-        ISS_SECOND: begin
-          if (ar_fire) begin
-            iss_state_q <= ISS_FIRST;
+        ISS_CHECK: begin
+          iss_join_q  <= joins;
+          iss_state_q <= ISS_TAIL;
+        end
+        ISS_TAIL: begin
+          if (ar_fire && iss_join_q) begin
+            iss_addr_q   <= block_addr;
+            iss_joined_q <= 1'b1;
           end
         end
         default: begin
@@ -177,24 +221,21 @@ module rp_dma_load
         end
       endcase
 
-      if (chunk_issued) begin
-        iss_chunk_q <= iss_chunk_q + 1'b1;
-        iss_addr_q <= dma_addr_step(iss_addr_q, DMA_CHUNK_LOG_B);
-      end
       if (uop_issued) begin
         iss_ptr_q    <= iss_ptr_q + 1'b1;
         slot_entry_q <= slot_entry_q + 1'b1;
+        slot_next_q  <= slot_next_q + 1'b1;
         iss_state_q  <= ISS_IDLE;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (reserve) begin
-      slot_uop_q[res_slot_q] <= slot_entry_q;
+    if (claim) begin
+      slot_uop_q[res_slot_q] <= res_uop;
     end
     if (uop_issued) begin
-      issued_q[iss_uop] <= iss_stop ? iss_chunk_q : iss_chunk_q + 1'b1;
+      issued_q[iss_uop] <= iss_chunk_q + CHUNK_W'(chunk_fire);
     end
   end
 
@@ -229,7 +270,9 @@ module rp_dma_load
 
   // The table entry of the slot being filled is looked up ahead of the slot's
   // first beat and kept in fill_uop_q, so that a read error marks its entry
-  // without a slot lookup behind the data valid.
+  // without a slot lookup behind the data valid. Once the first rows of a
+  // slot are out, the chunk a whole buffer later may claim it while the last
+  // beats are still due, so a claim is taken over only before the first beat.
   logic [ UOP_W-1:0] fill_uop_q;
   logic [SLOT_W-1:0] next_slot;
   logic              slot_filled;
@@ -241,9 +284,9 @@ module rp_dma_load
     if (!rst_ni) begin
       fill_uop_q <= '0;
     end else if (slot_filled) begin
-      fill_uop_q <= (reserve && (res_slot_q == next_slot)) ? slot_entry_q : slot_uop_q[next_slot];
-    end else if (reserve && (res_slot_q == fill_slot)) begin
-      fill_uop_q <= slot_entry_q;
+      fill_uop_q <= (claim && (res_slot_q == next_slot)) ? res_uop : slot_uop_q[next_slot];
+    end else if (claim && (res_slot_q == fill_slot) && (fill_col == '0)) begin
+      fill_uop_q <= res_uop;
     end
   end
 
@@ -353,7 +396,7 @@ module rp_dma_load
   logic                                    s1_write_q;
   logic                                    s1_last_q;
   logic                                    s1_err_q;
-  logic                                    s1_free_q;
+  logic                                    s1_take_q;
   logic [  RP_CTX_W-1:0]                   s1_ctx_q;
   logic [   BANK_AW-1:0]                   s1_row_q;
   logic [ LOG_BANKS-1:0]                   s1_mask_q;
@@ -429,7 +472,7 @@ module rp_dma_load
       s1_write_q <= 1'b0;
       s1_last_q  <= 1'b0;
       s1_err_q   <= 1'b0;
-      s1_free_q  <= 1'b0;
+      s1_take_q  <= 1'b0;
       s1_ctx_q   <= '0;
       s1_row_q   <= '0;
       s1_mask_q  <= '0;
@@ -445,7 +488,7 @@ module rp_dma_load
       s1_write_q <= take_row && !stop[head_uop];
       s1_last_q  <= take_token || (take_row && uop_last_row);
       s1_err_q   <= err_q[head_uop];
-      s1_free_q  <= take_row && row_last;
+      s1_take_q  <= take_row;
       s1_ctx_q   <= head_ctx;
       s1_row_q   <= BANK_AW'(head_row + RP_ROW_W'(limb_row));
       s1_mask_q  <= LOG_BANKS'(limb_row >> mask_shift);
@@ -501,22 +544,25 @@ module rp_dma_load
   assign cpl_err_o    = s2_err_q;
 
   // ---------------------------------------------------------------------------
-  // Slot accounting
+  // Buffer accounting
   // ---------------------------------------------------------------------------
+  // A read reserves its beats with its address, and a row gives its beats
+  // back when it moves on to S2.
 
-  logic chunk_drained;
+  logic row_released;
   logic row_drained;
 
-  assign row_drained   = advance && take_row;
-  assign chunk_drained = advance && s1_free_q;
+  assign row_drained  = advance && take_row;
+  assign row_released = advance && s1_take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q   <= FREE_W'(SLOTS);
+      free_q   <= FREE_W'(BUF_BEATS);
       filled_q <= '0;
     end else begin
-      if (reserve != chunk_drained) begin
-        free_q <= reserve ? free_q - 1'b1 : free_q + 1'b1;
+      if (ar_fire || row_released) begin
+        free_q <= free_q - (ar_fire ? FREE_W'(burst_beats) : '0)
+                         + (row_released ? FREE_W'(ROW_BEATS) : '0);
       end
       if (row_filled != row_drained) begin
         filled_q <= row_filled ? filled_q + 1'b1 : filled_q - 1'b1;
@@ -538,23 +584,25 @@ module rp_dma_load
 
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(free_q) + (32'(filled_q) / CHUNK_ROWS) <= SLOTS);
-  reserve_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
-  data_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < SLOTS);
+    32'(free_q) + 32'(filled_q) * ROW_BEATS <= BUF_BEATS);
+  reserve_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> 32'(free_q) >= 32'(burst_beats));
+  data_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(free_q) < BUF_BEATS);
   column_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> buf_waddr[32'(fill_col)*PARTS] == fill_slot);
   column_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> buf_we == (BUF_RAMS'((1 << PARTS) - 1) << (32'(fill_col) * PARTS)));
+  // A slot can be claimed again once the rows of its first beats are out,
+  // so its entry is checked on the first beat and the first row only.
   fill_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_i |-> fill_uop_q == slot_uop_q[fill_slot]);
+    r_valid_i && (fill_col == '0) |-> fill_uop_q == slot_uop_q[fill_slot]);
   drain_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_row |-> slot_uop_q[g_rd_slot[0].rd_slot_q] == head_uop);
+    take_row && (dr_crow_q == '0) |-> slot_uop_q[g_rd_slot[0].rd_slot_q] == head_uop);
   row_on_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_write_q |-> $past(
@@ -589,6 +637,72 @@ module rp_dma_load
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake |-> uop_i.log_n >= RP_LOG_N_W'(RP_LOG_N_MIN)
                && uop_i.log_n <= RP_LOG_N_W'(CFG.log_n_max));
+
+  // chunks of 1 to 16 beats inside one 1 KiB block
+  read_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> burst_beats != '0 && 32'(burst_beats) <= DMA_CHUNK_BEATS);
+  read_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> 32'(ar_addr_o[9:6]) + 32'(burst_beats) <= DMA_CHUNK_BEATS);
+  tail_from_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && (iss_state_q == ISS_TAIL) |-> ar_addr_o[9:0] == '0);
+  // a joined entry starts at its second chunk
+  logic [15:0] entry_last;
+
+  assign entry_last = dma_last_chunk(CFG, uop_q[iss_uop].log_n);
+
+  join_limb_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iss_joined_q && (iss_state_q == ISS_IDLE) && (iss_ptr_q != wr_ptr_q) |-> entry_last != '0);
+
+  // The chunks of an entry add up to its beats, or to whole chunks when it
+  // stops. A joined tail carries the first beats of the next entry.
+  logic [31:0] own_beats_q;
+  logic [31:0] own_part;
+  logic [31:0] own_total;
+
+  assign own_part  = ((iss_state_q == ISS_TAIL) && iss_join_q) ? 32'(iss_tail_q) : 32'(burst_beats);
+  assign own_total = own_beats_q + (ar_fire ? own_part : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_beats_q <= '0;
+    end else if (uop_issued) begin
+      own_beats_q <= (ar_fire && iss_join_q) ? 32'(DMA_CHUNK_BEATS) - 32'(iss_tail_q) : '0;
+    end else if (ar_fire) begin
+      own_beats_q <= own_total;
+    end
+  end
+
+  beats_add_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uop_issued |-> own_total == (32'(iss_chunk_q) + 32'(chunk_fire)) * DMA_CHUNK_BEATS);
+  whole_limb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uop_issued && !stop[iss_uop]
+        |-> own_total == (32'(iss_last_q) + 1) * DMA_CHUNK_BEATS);
+
+  // Reads are cut at 1 KiB boundaries, so the page split must never act.
+  logic                 split_due;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the split flag is checked
+  logic [          4:0] split_first;
+  logic [          4:0] split_second;
+  logic [RP_ADDR_W-1:0] split_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rp_dma_split u_split_check (
+      .addr_i        (ar_addr_o),
+      .beats_i       (burst_beats),
+      .split_o       (split_due),
+      .first_beats_o (split_first),
+      .second_beats_o(split_second),
+      .second_addr_o (split_addr)
+  );
+
+  no_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o |-> !split_due);
 `endif
 
 endmodule

@@ -57,8 +57,8 @@ module rp_dma_store
 
   typedef enum logic [1:0] {
     AW_IDLE,
-    AW_FIRST,
-    AW_SECOND
+    AW_CHUNK,
+    AW_TAIL
   } aw_state_e;
 
   // scratchpad read in flight
@@ -72,11 +72,9 @@ module rp_dma_store
 
   // burst waiting for its write data
   typedef struct packed {
-    logic [DMA_SLOT_W-1:0] slot;
-    logic [DMA_COL_W-1:0]  start;
-    logic [4:0]            beats;
-    logic [UOP_W-1:0]      uop;
-    logic                  chunk_end;
+    logic [DMA_COL_W-1:0] start;
+    logic [4:0]           beats;
+    logic [UOP_W-1:0]     uop;
   } burst_t;
 
   // burst waiting for its response
@@ -268,8 +266,9 @@ module rp_dma_store
 
   // Each column keeps its own copies of the write and read slots, so that no
   // net drives the address pins of more than one column of buffer macros.
-  // Chunks leave the buffer in the order they were written, so the read slot
-  // counts the chunks sent. The copies must not be merged by synthesis.
+  // Beats leave the buffer in the order they were written, and a burst may
+  // end one chunk and start the next, so every column counts its own reads.
+  // The copies must not be merged by synthesis.
   for (genvar column = 0; column < DMA_CHUNK_BEATS; column++) begin : g_slot
     (* keep *) logic [DMA_SLOT_W-1:0] write_slot_q;
     (* keep *) logic [DMA_SLOT_W-1:0] read_slot_q;
@@ -282,7 +281,7 @@ module rp_dma_store
         if (spad_rvalid_i) begin
           write_slot_q <= rtag.slot;
         end
-        if (slot_freed) begin
+        if (buf_re[column]) begin
           read_slot_q <= read_slot_q + 1'b1;
         end
       end
@@ -316,82 +315,76 @@ module rp_dma_store
   // ---------------------------------------------------------------------------
   // Burst planning
   // ---------------------------------------------------------------------------
-  // A ready chunk is cut into bursts before its write address may go out, so
-  // the first beats of a burst already wait in the beat FIFO when the port
-  // returns a write credit. W would otherwise trail its AW by two cycles
-  // and lengthen every credit loop.
+  // Bursts are cut at the 1 KiB boundaries of memory, so none crosses a page.
+  // A limb image that starts off a boundary takes a short first burst and a
+  // short tail, and every burst in between ends one chunk and starts the
+  // next. A burst waits for the chunk that holds its last beat, and the tail
+  // needs none of its own.
+  //
+  // A burst is planned before its write address may go out, so the first
+  // beats of a burst already wait in the beat FIFO when the port returns a
+  // write credit. W would otherwise trail its AW by two cycles and lengthen
+  // every credit loop.
 
-  aw_state_e                  aw_state_q;
-  logic      [     UOP_W-1:0] aw_uop;
-  logic      [ RP_ADDR_W-1:0] aw_addr_q;
-  logic      [   CHUNK_W-1:0] aw_chunk_q;
-  logic      [   CHUNK_W-1:0] aw_last_q;
-  logic      [DMA_SLOT_W-1:0] aw_slot_q;
-  logic      [ RP_ADDR_W-1:0] aw_second_addr_q;
-  logic      [ DMA_COL_W-1:0] aw_first_beats_q;
-  logic      [           4:0] aw_second_beats_q;
-  logic                       split;
-  logic      [           4:0] first_beats;
-  logic      [           4:0] second_beats;
-  logic      [ RP_ADDR_W-1:0] second_addr;
-  logic                       plan;
-  logic                       plan_chunk_end;
-  logic                       plan_uop_end;
-  logic                       burst_ready;
-  logic                       addr_ready;
-  burst_t                     burst_in;
-  addr_t                      addr_in;
+  aw_state_e                 aw_state_q;
+  logic      [    UOP_W-1:0] aw_uop;
+  logic      [RP_ADDR_W-1:0] aw_addr_q;
+  logic      [  CHUNK_W-1:0] aw_chunk_q;
+  logic      [  CHUNK_W-1:0] aw_last_q;
+  logic      [DMA_COL_W-1:0] aw_tail_q;
+  logic      [          4:0] aw_beats;
+  logic      [DMA_COL_W-1:0] aw_start;
+  logic      [RP_ADDR_W-1:0] block_addr;
+  logic                      aw_uop_end;
+  logic                      plan;
+  logic                      plan_chunk;
+  logic                      plan_uop_end;
+  logic                      burst_ready;
+  logic                      addr_ready;
+  burst_t                    burst_in;
+  addr_t                     addr_in;
 
-  assign aw_uop = aw_ptr_q[UOP_W-1:0];
-
-  rp_dma_split u_split (
-      .addr_i        (aw_addr_q),
-      .beats_i       (5'(DMA_CHUNK_BEATS)),
-      .split_o       (split),
-      .first_beats_o (first_beats),
-      .second_beats_o(second_beats),
-      .second_addr_o (second_addr)
-  );
-
-  assign plan           = burst_ready && addr_ready
-                        && (((aw_state_q == AW_FIRST) && (ready_q != '0))
-                            || (aw_state_q == AW_SECOND));
-  assign plan_chunk_end = plan && ((aw_state_q == AW_SECOND) || !split);
-  assign plan_uop_end = plan_chunk_end && (aw_chunk_q == aw_last_q);
-  assign chunk_sent = plan_chunk_end;
+  assign aw_uop     = aw_ptr_q[UOP_W-1:0];
+  assign block_addr = dma_addr_step(aw_addr_q, DMA_CHUNK_LOG_B) & ~RP_ADDR_W'(10'h3FF);
+  assign aw_uop_end = (aw_state_q == AW_TAIL) || ((aw_chunk_q == aw_last_q) && (aw_tail_q == '0));
 
   always_comb begin
-    burst_in           = '0;
-    burst_in.slot      = aw_slot_q;
-    burst_in.uop       = aw_uop;
-    burst_in.chunk_end = (aw_state_q == AW_SECOND) || !split;
-    addr_in            = '0;
-    if (aw_state_q == AW_SECOND) begin
-      burst_in.start = aw_first_beats_q;
-      burst_in.beats = aw_second_beats_q;
-      addr_in.addr   = aw_second_addr_q;
-      addr_in.len    = 8'(aw_second_beats_q - 1'b1);
-    end else begin
-      burst_in.start = '0;
-      burst_in.beats = first_beats;
-      addr_in.addr   = aw_addr_q;
-      addr_in.len    = 8'(first_beats - 1'b1);
-    end
+    unique case (aw_state_q)
+      AW_TAIL: aw_beats = {1'b0, aw_tail_q};
+      default: aw_beats = 5'(DMA_CHUNK_BEATS) - {1'b0, aw_addr_q[9:6]};
+    endcase
+  end
+
+  // every burst after the first starts where the image crosses a boundary
+  assign aw_start = ((aw_state_q == AW_CHUNK) && (aw_chunk_q == '0)) ? '0 : -aw_tail_q;
+
+  assign plan         = burst_ready && addr_ready
+                      && (((aw_state_q == AW_CHUNK) && (ready_q != '0))
+                          || (aw_state_q == AW_TAIL));
+  assign plan_chunk = plan && (aw_state_q == AW_CHUNK);
+  assign plan_uop_end = plan && aw_uop_end;
+  assign chunk_sent = plan_chunk;
+
+  always_comb begin
+    burst_in             = '0;
+    burst_in.start       = aw_start;
+    burst_in.beats       = aw_beats;
+    burst_in.uop         = aw_uop;
+    addr_in              = '0;
+    addr_in.addr         = aw_addr_q;
+    addr_in.len          = 8'(aw_beats - 1'b1);
     addr_in.resp.uop     = aw_uop;
-    addr_in.resp.uop_end = burst_in.chunk_end && (aw_chunk_q == aw_last_q);
+    addr_in.resp.uop_end = aw_uop_end;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_state_q        <= AW_IDLE;
-      aw_ptr_q          <= '0;
-      aw_addr_q         <= '0;
-      aw_chunk_q        <= '0;
-      aw_last_q         <= '0;
-      aw_slot_q         <= '0;
-      aw_second_addr_q  <= '0;
-      aw_first_beats_q  <= '0;
-      aw_second_beats_q <= '0;
+      aw_state_q <= AW_IDLE;
+      aw_ptr_q   <= '0;
+      aw_addr_q  <= '0;
+      aw_chunk_q <= '0;
+      aw_last_q  <= '0;
+      aw_tail_q  <= '0;
     end else begin
       unique case (aw_state_q)
         AW_IDLE: begin
@@ -399,32 +392,26 @@ module rp_dma_store
             aw_addr_q  <= uop_q[aw_uop].addr;
             aw_chunk_q <= '0;
             aw_last_q  <= CHUNK_W'(dma_last_chunk(CFG, uop_q[aw_uop].log_n));
-            aw_state_q <= AW_FIRST;
+            aw_tail_q  <= uop_q[aw_uop].addr[9:6];
+            aw_state_q <= AW_CHUNK;
           end
         end
-        AW_FIRST: begin
-          if (plan && split) begin
-            aw_second_addr_q  <= second_addr;
-            aw_first_beats_q  <= DMA_COL_W'(first_beats);
-            aw_second_beats_q <= second_beats;
-            aw_state_q        <= AW_SECOND;
+        AW_CHUNK: begin
+          if (plan_chunk) begin
+            aw_chunk_q <= aw_chunk_q + 1'b1;
+            aw_addr_q  <= block_addr;
+            if (aw_chunk_q == aw_last_q) begin
+              aw_state_q <= AW_TAIL;
+            end
           end
         end
-        AW_SECOND: begin
-          if (plan) begin
-            aw_state_q <= AW_FIRST;
-          end
+        AW_TAIL: begin
         end
         default: begin
           aw_state_q <= AW_IDLE;
         end
       endcase
 
-      if (plan_chunk_end) begin
-        aw_slot_q <= aw_slot_q + 1'b1;
-        aw_chunk_q <= aw_chunk_q + 1'b1;
-        aw_addr_q <= dma_addr_step(aw_addr_q, DMA_CHUNK_LOG_B);
-      end
       if (plan_uop_end) begin
         aw_ptr_q   <= aw_ptr_q + 1'b1;
         aw_state_q <= AW_IDLE;
@@ -500,7 +487,7 @@ module rp_dma_store
   assign ws_read    = burst_valid && ws_room;
   assign ws_col     = burst.start + DMA_COL_W'(ws_beat_q);
   assign burst_done = ws_read && (ws_beat_q == burst.beats - 1'b1);
-  assign slot_freed = burst_done && burst.chunk_end;
+  assign slot_freed = ws_read && (ws_col == DMA_COL_W'(DMA_CHUNK_BEATS - 1));
   assign buf_re     = ws_read ? (DMA_CHUNK_BEATS'(1) << ws_col) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,17 +613,17 @@ module rp_dma_store
 `ifndef SYNTHESIS
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q) + 32'(ready_q) <= DMA_SLOTS);
+  // the columns before the one read are one chunk ahead of the last column
   read_slot_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    burst_valid |-> buf_raddr == {DMA_CHUNK_BEATS{burst.slot}});
+    ws_read |-> buf_raddr[ws_col] == buf_raddr[DMA_CHUNK_BEATS-1]);
   write_slots_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     buf_waddr == {DMA_CHUNK_BEATS{buf_waddr[0]}});
   reserve_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> free_q != '0);
   plan_has_chunk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (plan && aw_state_q == AW_FIRST) |-> ready_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_chunk |-> ready_q != '0);
   credit_binds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready_i |-> resp_ready);
   tags_fit :
@@ -694,6 +681,64 @@ module rp_dma_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake |-> uop_i.log_n >= RP_LOG_N_W'(RP_LOG_N_MIN)
                && uop_i.log_n <= RP_LOG_N_W'(CFG.log_n_max));
+
+  // bursts of 1 to 16 beats inside one 1 KiB block
+  burst_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plan |-> aw_beats != '0 && 32'(aw_beats) <= DMA_CHUNK_BEATS);
+  burst_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plan |-> 32'(aw_addr_q[9:6]) + 32'(aw_beats) <= DMA_CHUNK_BEATS);
+  tail_from_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plan && (aw_state_q == AW_TAIL) |-> aw_addr_q[9:0] == '0);
+  aw_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o |-> {1'b0, aw_addr_o[9:6]} + {1'b0, aw_len_o[3:0]} < 5'(DMA_CHUNK_BEATS)
+                   && aw_len_o[7:4] == '0);
+
+  // the bursts of a limb add up to its beats
+  logic [31:0] own_beats_q;
+  logic [31:0] own_total;
+
+  assign own_total = own_beats_q + (plan ? 32'(aw_beats) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_beats_q <= '0;
+    end else if (plan_uop_end) begin
+      own_beats_q <= '0;
+    end else if (plan) begin
+      own_beats_q <= own_total;
+    end
+  end
+
+  beats_add_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plan_uop_end |-> own_total == (32'(aw_last_q) + 1) * DMA_CHUNK_BEATS);
+  start_on_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plan |-> aw_start == DMA_COL_W'(own_beats_q));
+
+  // Bursts are cut at 1 KiB boundaries, so the page split must never act.
+  logic                 split_due;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the split flag is checked
+  logic [          4:0] split_first;
+  logic [          4:0] split_second;
+  logic [RP_ADDR_W-1:0] split_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rp_dma_split u_split_check (
+      .addr_i        (aw_addr_q),
+      .beats_i       (aw_beats),
+      .split_o       (split_due),
+      .first_beats_o (split_first),
+      .second_beats_o(split_second),
+      .second_addr_o (split_addr)
+  );
+
+  no_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan |-> !split_due);
 `endif
 
 endmodule
