@@ -27,6 +27,7 @@ DECERR = 3
 
 CLOCK_NS = 10
 BEAT = 64
+BLOCK = 1024
 PAGE = 4096
 
 # ----------------------------------------------------------------------------
@@ -94,6 +95,61 @@ def join_row(words):
     for bank, word in enumerate(words):
         value |= word << (128 * bank)
     return value
+
+
+# ----------------------------------------------------------------------------
+# Bursts of an image
+# ----------------------------------------------------------------------------
+
+
+def image_bursts(addr, size):
+    """(address, beats) of the bursts of one limb image, cut at the 1 KiB
+    boundaries of memory."""
+    bursts = []
+    end = addr + size
+    while addr < end:
+        stop = min((addr // BLOCK + 1) * BLOCK, end)
+        bursts.append((addr, (stop - addr) // BEAT))
+        addr = stop
+    return bursts
+
+
+def match_bursts(bursts, images, joins=True):
+    """Checks bursts (address, beats) in issue order against the limb images
+    (address, bytes) they move. Every burst starts at the next beat, stays in
+    one 1 KiB block and ends at a block boundary or an image end. With joins,
+    the tail of an image may run on to the boundary into the next image when
+    that image starts where it ends. Returns (joins taken, faults)."""
+    faults = []
+    joined = 0
+    ends = {addr + size for addr, size in images}
+    queue = deque([addr, size] for addr, size in images if size)
+    for index, (addr, beats) in enumerate(bursts):
+        end = addr + beats * BEAT
+        if not 1 <= beats <= 16 or addr // BLOCK != (end - 1) // BLOCK:
+            faults.append(f"burst {index} at {addr:#x} of {beats} beats leaves its 1 KiB block")
+        if end % BLOCK and end not in ends:
+            faults.append(f"burst {index} at {addr:#x} ends at {end:#x}, inside a block and an image")
+        if not queue or addr != queue[0][0]:
+            beat = f"{queue[0][0]:#x}" if queue else "none"
+            faults.append(f"burst {index} at {addr:#x}, next beat at {beat}")
+            return joined, faults
+        left = beats * BEAT
+        while left:
+            take = min(left, queue[0][1])
+            queue[0][0] += take
+            queue[0][1] -= take
+            left -= take
+            if queue[0][1] == 0:
+                image_end = queue.popleft()[0]
+                if left:
+                    if not joins or not queue or queue[0][0] != image_end:
+                        faults.append(f"burst {index} at {addr:#x} runs past an image end")
+                        return joined, faults
+                    joined += 1
+    if queue:
+        faults.append(f"{len(queue)} images not fully read, next beat at {queue[0][0]:#x}")
+    return joined, faults
 
 
 # ----------------------------------------------------------------------------

@@ -13,8 +13,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dma_model import (CLOCK_NS, CONFIGS, DECERR, PAGE, SLVERR, LatencyAxiRam, coefs_of_image,
-                       join_row, limb_bytes, memory_image, row_bytes, rows_per_limb,
-                       spad_layout, split_row)
+                       image_bursts, join_row, limb_bytes, match_bursts, memory_image, row_bytes,
+                       rows_per_limb, spad_layout, split_row)
 
 ERR_MEM = 1
 ERR_ECC = 2
@@ -366,17 +366,6 @@ class StreamShape:
         return result
 
 
-def chunk_reads(addr, size):
-    """Addresses of the bursts that load a limb image of size bytes at addr."""
-    reads = []
-    for chunk in range(0, size, 1024):
-        start = addr + chunk
-        reads.append(start)
-        if start % PAGE + 1024 > PAGE:
-            reads.append((start // PAGE + 1) * PAGE)
-    return reads
-
-
 class StreamRun:
     """Runs one stream: key data in memory, a check of each slot at its done
     pulse, and credits back for the checked limb-digits."""
@@ -402,9 +391,8 @@ class StreamRun:
                 coefs = env.random_coefs(shape.log_n)
                 self.coefs[digit, key_limb] = coefs
                 env.mem["key"].write(addr, memory_image(self.cfg, coefs))
-        self.reads = []
-        for digit, key_limb, addr, row in self.order:
-            self.reads += chunk_reads(addr, size)
+        self.images = [(addr, size) for _, _, addr, _ in self.order]
+        self.reads = [burst for addr, _ in self.images for burst in image_bursts(addr, size)]
 
     def events(self):
         return self.env.events["key"].done[self.base:]
@@ -466,9 +454,21 @@ class StreamRun:
         await self.wait()
 
 
+def row_bursts(log, since=0):
+    """(address, beats) of the row bursts in a port's AR or AW log, in issue order."""
+    return [(addr, length + 1) for _, ident, addr, length in log[since:] if ident == 0]
+
+
 def row_reads(env, since=0):
-    """Addresses of the row reads on the key port, in issue order."""
-    return [addr for _, ident, addr, _ in env.mem["key"].ar_log[since:] if ident == 0]
+    """(address, beats) of the row reads on the key port, in issue order."""
+    return row_bursts(env.mem["key"].ar_log, since)
+
+
+def check_bursts(bursts, images, label, joins=True):
+    """Fails on a burst that breaks the 1 KiB cut; returns the joins taken."""
+    joined, faults = match_bursts(bursts, images, joins)
+    assert not faults, f"{label}: " + "; ".join(faults[:4])
+    return joined
 
 
 # ----------------------------------------------------------------------------
@@ -559,18 +559,20 @@ async def test_ready_after_valid(dut):
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_unaligned(dut):
-    """64-byte aligned limbs that start off 1 KiB and cross 4 KiB pages."""
+    """64-byte aligned limbs that start off 1 KiB and cross 4 KiB pages, cut at 1 KiB boundaries."""
     env = await make_env(dut, seed=12)
     env.configure(latency=(0, 300), backpressure=0.2, stall=60)
     log_n = 11 if env.cfg["log_n_max"] == 12 else 12
     limbs = [("ct", log_n, 4096 - 64), ("ct", log_n, 4096 - 3 * 64), ("ct", 10, 960),
              ("ct", 10, 2048 + 64 * 7), ("ct", log_n, 64 * 13)]
-    await round_trip(env, limbs, 0x200000, 0xa00000, 40, 1)
+    jobs = await round_trip(env, limbs, 0x200000, 0xa00000, 40, 1)
     await env.wait_idle()
-    for port in ("ct",):
-        lens = {entry[3] for entry in env.mem[port].ar_log + env.mem[port].aw_log}
-        assert lens - {15}, f"{port}: no burst was split ({lens})"
-        assert env.events[port].errs == []
+    loads = [(src, limb_bytes(env.cfg, log_n)) for _, log_n, _, src, *_ in jobs]
+    stores = [(dst, limb_bytes(env.cfg, log_n)) for _, log_n, _, _, dst, *_ in jobs]
+    check_bursts(row_bursts(env.mem["ct"].ar_log), loads, "loads")
+    want = [burst for addr, size in stores for burst in image_bursts(addr, size)]
+    assert row_bursts(env.mem["ct"].aw_log) == want, "stores not cut at 1 KiB boundaries"
+    assert env.events["ct"].errs == []
     env.check_clean()
 
 
@@ -603,6 +605,93 @@ async def test_row_stall(dut):
         # the buffer fills while each row waits longer than the next one takes to arrive
         if hold + 1 > row_beats:
             assert count >= rows // 2, f"hold {hold}: only {count} of {rows} rows waited behind a held row"
+    env.check_clean()
+
+
+# ----------------------------------------------------------------------------
+# Images off a 1 KiB boundary
+# ----------------------------------------------------------------------------
+
+POLY_LIMBS = 4
+OFFSET_LOG_N = 12
+
+
+def offset_steps(rng):
+    """Image offsets past a 4 KiB boundary, in 64-byte steps: 1, 7, 15 and one drawn."""
+    return [1, 7, 15, rng.randrange(2, 64)]
+
+
+def poly_images(cfg, base, log_n, limbs=POLY_LIMBS):
+    """(address, bytes) of the limbs of one polynomial image at base."""
+    size = limb_bytes(cfg, log_n)
+    return [(base + index * size, size) for index in range(limbs)]
+
+
+async def offset_round_trip(env, step, slot, first_row, ctx):
+    """Loads one polynomial image 64 step bytes past a 4 KiB boundary, checks its
+    rows and its reads, stores it 64 step bytes past another boundary and
+    checks memory and the write bursts."""
+    cfg = env.cfg
+    log_n = OFFSET_LOG_N
+    rows = rows_per_limb(cfg, log_n)
+    src = 0x100000 + slot * 0x40000 + PAGE * 3 + 64 * step
+    dst = 0x900000 + slot * 0x40000 + PAGE * 5 + 64 * (63 - step)
+    images = poly_images(cfg, src, log_n)
+    targets = poly_images(cfg, dst, log_n)
+    limbs = []
+    ar_from = len(env.mem["ct"].ar_log)
+    aw_from = len(env.mem["ct"].aw_log)
+    base = len(env.events["ct"].done)
+    for index, (addr, size) in enumerate(images):
+        coefs = env.random_coefs(log_n)
+        env.mem["ct"].write(addr, memory_image(cfg, coefs))
+        env.mem["ct"].write(targets[index][0], bytes(size))
+        row = first_row + index * rows
+        limbs.append((coefs, row))
+        env.load("ct", ctx, addr, row, log_n)
+    await env.wait_done({"ct": base + POLY_LIMBS})
+    for index, (coefs, row) in enumerate(limbs):
+        env.check_spad(log_n, coefs, row, f"load of limb {index} at {images[index][0]:#x}")
+    joined = check_bursts(row_bursts(env.mem["ct"].ar_log, ar_from), images, f"loads at +{64 * step}")
+    for index, (coefs, row) in enumerate(limbs):
+        env.store("ct", ctx, targets[index][0], row, log_n)
+    await env.wait_done({"ct": base + 2 * POLY_LIMBS})
+    for index, (addr, size) in enumerate(targets):
+        assert env.mem["ct"].read(addr, size) == env.mem["ct"].read(images[index][0], size), \
+            f"store of limb {index} to {addr:#x} differs from its load"
+    writes = row_bursts(env.mem["ct"].aw_log, aw_from)
+    want = [burst for addr, size in targets for burst in image_bursts(addr, size)]
+    assert writes == want, f"stores at +{64 * (63 - step)}: {len(writes)} bursts against {len(want)}"
+    return len(row_bursts(env.mem["ct"].ar_log, ar_from)), joined
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_offset_images(dut):
+    """Images 64 m bytes past a 4 KiB boundary on both ports, cut at 1 KiB boundaries of memory."""
+    env = await make_env(dut, seed=41)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    rows = rows_per_limb(cfg, OFFSET_LOG_N)
+    chunks = limb_bytes(cfg, OFFSET_LOG_N) // 1024
+    for slot, step in enumerate(offset_steps(env.rng)):
+        first_row = (slot * POLY_LIMBS * rows) % cfg["rows"]
+        reads, joined = await offset_round_trip(env, step, slot, first_row, slot)
+        dut._log.info("%s, ct image at +%d: %d reads for %d chunks, %d tails run on", cfg["name"],
+                      64 * step, reads, POLY_LIMBS * chunks, joined)
+        assert reads <= POLY_LIMBS * (chunks + 1)
+
+        # the key stream of a key half at the same offset, limb-digits back to back
+        since = len(env.mem["key"].ar_log)
+        shape = StreamShape(ctx=slot, log_n=10, addr=0x200000 + slot * 0x40000 + 64 * step,
+                            level=3, key_level=3, p_count=1, digits=2, group=1, window=3,
+                            window_row=(first_row + POLY_LIMBS * rows) % cfg["rows"])
+        run = StreamRun(env, shape)
+        await run.run()
+        joined = check_bursts(row_reads(env, since), run.images, f"stream at +{64 * step}")
+        dut._log.info("%s, key stream at +%d: %d reads for %d limb-digits, %d tails run on",
+                      cfg["name"], 64 * step, len(row_reads(env, since)), shape.size, joined)
+    await env.wait_idle()
+    assert env.events["ct"].errs == [] and env.events["key"].errs == []
     env.check_clean()
 
 
@@ -661,6 +750,69 @@ async def test_rate(dut):
     for (port, latency), (load_rate, store_rate) in results.items():
         assert load_rate >= 0.98, f"{port} load rate {load_rate:.3f} at latency {latency}"
         assert store_rate >= 0.98, f"{port} store rate {store_rate:.3f} at latency {latency}"
+
+
+# rates of make test-dma at 200 and 500 cycles of latency, as the README gives them
+UNIT_LOAD_RATE = {200: 1.000, 500: 0.982}
+UNIT_STORE_RATE = {200: 1.000, 500: 1.000}
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_rate_offset(dut):
+    """Four images of one polynomial of four limbs, each 64 m bytes past a 4 KiB boundary, loaded
+    back to back and stored back to back, at the unit's own rates."""
+    env = await make_env(dut, seed=42)
+    cfg = env.cfg
+    log_n = OFFSET_LOG_N
+    rows = rows_per_limb(cfg, log_n)
+    size = limb_bytes(cfg, log_n)
+    steps = offset_steps(env.rng)
+    cases = [(500, step) for step in steps] + [(200, steps[1])]
+    results = {}
+    cut_faults = []
+    env.rate_port = "ct"
+    for latency, step in cases:
+        env.configure(latency=(latency, latency), backpressure=0.0, stall=0)
+        sources = [poly_images(cfg, 0x100000 + image * 0x40000 + 64 * step, log_n)
+                   for image in range(4)]
+        targets = [poly_images(cfg, 0x900000 + image * 0x40000 + 64 * step, log_n)
+                   for image in range(4)]
+        limbs = [limb for image in sources for limb in image]
+        for addr, _ in limbs:
+            env.mem["ct"].write(addr, bytes(env.rng.getrandbits(8) for _ in range(size)))
+        ar_from = len(env.mem["ct"].ar_log)
+        env.rate_beats = {"r": [], "w": []}
+        env.record_rate = True
+        base = len(env.events["ct"].done)
+        for index, (addr, _) in enumerate(limbs):
+            env.load("ct", index // POLY_LIMBS + 1, addr, (index * rows) % cfg["rows"], log_n)
+        await env.wait_done({"ct": base + len(limbs)})
+        load_rate = steady_rate(env.rate_beats["r"])
+        reads = row_bursts(env.mem["ct"].ar_log, ar_from)
+        joined, faults = match_bursts(reads, limbs)
+        cut_faults += [f"+{64 * step}: {fault}" for fault in faults[:2]]
+        store_limbs = [limb for image in targets for limb in image]
+        for index, (addr, _) in enumerate(store_limbs):
+            env.store("ct", index // POLY_LIMBS + 1, addr, (index * rows) % cfg["rows"], log_n)
+        await env.wait_done({"ct": base + 2 * len(limbs)})
+        env.record_rate = False
+        store_rate = steady_rate(env.rate_beats["w"])
+        results[latency, step] = (load_rate, store_rate)
+        dut._log.info("%s, images at +%d, latency %d: load %.3f beats/cycle in %d reads (%d tails run "
+                      "on), store %.3f beats/cycle", cfg["name"], 64 * step, latency, load_rate,
+                      len(reads), joined, store_rate)
+        resident = cfg["rows"] // rows
+        for index in range(max(0, len(limbs) - resident), len(limbs)):
+            assert (env.mem["ct"].read(store_limbs[index][0], size)
+                    == env.mem["ct"].read(limbs[index][0], size)), f"limb {index} stored wrong"
+    await env.wait_idle()
+    env.check_clean()
+    low = [f"+{64 * step} at latency {latency}: load {load:.3f} (figure {UNIT_LOAD_RATE[latency]:.3f}), "
+           f"store {store:.3f} (figure {UNIT_STORE_RATE[latency]:.3f})"
+           for (latency, step), (load, store) in results.items()
+           if round(load, 3) < UNIT_LOAD_RATE[latency] or round(store, 3) < UNIT_STORE_RATE[latency]]
+    assert not low, "rates below the unit's figures: " + "; ".join(low)
+    assert not cut_faults, "loads not cut at 1 KiB boundaries: " + "; ".join(cut_faults[:4])
 
 
 # ----------------------------------------------------------------------------
@@ -955,20 +1107,17 @@ async def test_stream_order(dut):
                      digits=5, group=4, window=3, window_row=1100,
                      digit_bytes=5 * limb_bytes(env.cfg, 10) + 64 * 7), 3),
     ]
-    expected = []
+    images = []
     for shape, batch in shapes:
         run = StreamRun(env, shape, credit_batch=batch)
-        expected += run.reads
+        images += run.images
         await run.run()
         dut._log.info("stream ctx %d: %d limb-digits, window %d, group %d of %d digits",
                       shape.ctx, shape.size, shape.window, shape.group, shape.digits)
     await env.wait_idle()
-    got = row_reads(env)
-    if got != expected:
-        first = next((i for i, (a, b) in enumerate(zip(got, expected)) if a != b),
-                     min(len(got), len(expected)))
-        raise AssertionError(f"row reads differ from read {first}: {len(got)} against "
-                             f"{len(expected)}")
+    joined = check_bursts(row_reads(env), images, "stream row reads")
+    dut._log.info("%d row reads, %d of them running on into the next limb-digit",
+                  len(row_reads(env)), joined)
     assert env.events["key"].errs == []
     env.check_clean()
 
@@ -981,7 +1130,7 @@ async def test_stream_credits(dut):
     cfg = env.cfg
     shape = StreamShape(ctx=5, log_n=10, addr=0x100000, level=3, key_level=3, p_count=1,
                         digits=2, group=2, window=3, window_row=64)
-    per_limb = len(chunk_reads(0, limb_bytes(cfg, 10)))
+    per_limb = len(image_bursts(0, limb_bytes(cfg, 10)))
     run = StreamRun(env, shape, auto_credit=False)
     run.start()
     await env.wait_done({"key": 3})
@@ -1001,6 +1150,7 @@ async def test_stream_credits(dut):
     await run.wait()
     await env.wait_idle()
     assert row_reads(env) == run.reads
+    check_bursts(row_reads(env), run.images, "stream row reads", joins=False)
     assert env.events["key"].errs == []
     env.check_clean()
 
