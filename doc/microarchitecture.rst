@@ -697,14 +697,24 @@ DMA
 Each port engine keeps up to 32 reads of 16 beats outstanding for its own loads and reserves buffer space for
 every beat before it issues a read, so read data is never stalled. The key port keeps two more reads for its
 table and record clients, whose data goes straight to their own buffers. A limb is moved as whole scratchpad rows, with the sweep
-permutation applied on the way in and out. Bursts are split at 4 KiB boundaries. After an error response the
+permutation applied on the way in and out. After an error response the
 rest of that micro-operation's read data is discarded, and a store whose scratchpad read was uncorrectable
 writes its remaining beats with all strobes low.
+
+The reads and write bursts of a limb image are cut at the 1 KiB boundaries of memory, so no burst crosses a
+4 KiB page and the page split of ``rp_dma_split`` is kept only as a checked guard on these paths. An image
+that starts 64 m bytes past a boundary takes a first burst of 16 - (m mod 16) beats, full bursts after it and
+a tail of m mod 16 beats. The buffer chunks stay aligned to the image, so every burst after the first ends one
+chunk and starts the next. A read claims the chunk whose first beat it carries, and the tail claims none.
+When the next load entry starts where an image ends, the load engine lets the tail run on to the boundary
+and claim that entry's first chunk, so the limbs of one polynomial image cost a single read more than their
+chunks. Stores are cut limb by limb and never join.
 
 Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
 about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
 completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
-records and the bursts split at a page boundary, and back-to-back stores keep the bus busy.
+records and the short first and last bursts of images that start off a 1 KiB boundary, and back-to-back stores
+keep the bus busy.
 
 The load engine drains a chunk buffer row by row in three stages: a buffer read, the buffer output and a
 register that holds the permuted row until the scratchpad grants it. RAM read data is valid for one cycle
@@ -712,10 +722,14 @@ only, so a row that waits at the buffer output is read again in every cycle it w
 released when the row moves on to the last stage, because a slot released earlier could be refilled by a
 new read while the row still needs it.
 
-A chunk slot is reserved with the read address of its chunk and held until the last row of the chunk has moved
-on, which at 500 cycles of latency (``DMA_LATENCY``) takes about 521 cycles (``DMA_SLOT_TRIP``), a few cycles
-longer than the read's own credit, which returns with the last beat on the bus. 32 slots then carry at most
-512 beats in 521 cycles, and rows that wait for the scratchpad hold their slots longer still. The ct port's
+Load buffer space is counted in beats. A read reserves its beats with its address, and each row gives its
+beats back when it moves on to the last stage. A beat of an aligned image is held for about 521 cycles at
+500 cycles of latency (``DMA_LATENCY``, ``DMA_SLOT_TRIP``), a few cycles longer than the read's own credit,
+which returns with the last beat on the bus. 32 slots then carry at most 512 beats in 521 cycles, and rows
+that wait for the scratchpad hold their space longer still. A row of an offset image waits for the next read
+to bring its last beats, so where a row is a whole chunk (the full-size builds) its beats are held up to 15
+cycles longer. A slot can be claimed again once the rows of its first beats are out, while the last beats of
+its previous chunk are still due, so the table entry of a slot is read ahead of its first beat. The ct port's
 engine has 32 slots, one per read. The key port's engine has ``DMA_STREAM_SLOTS``, the slot round trip over
 the chunk time of 16 cycles rounded up to a power of two, which gives 64 on both builds, so the key stream
 keeps its 32 reads in flight while up to 32 chunks wait for the scratchpad. A buffer column of more than 32
@@ -775,7 +789,8 @@ A skipped stream, or a stream whose context is set in ``abort_i``, hands every r
 as a skip, one per cycle and without credits. A stream that has started to skip keeps skipping to its end,
 because the credits returned meanwhile are dropped. The abort mask is registered once in ``rp_dma``. The load engine
 marks its entries of an aborted context, issues no further chunk for them and drops their rows, while reads
-already on the bus drain. A read error is reported as ERR_MEM once per stream, and from then on the stream is
+already on the bus drain. An entry that is stopped with a chunk partly read still issues the short read that
+completes it, because the buffer fills chunk by chunk from one stream of beats. A read error is reported as ERR_MEM once per stream, and from then on the stream is
 treated as aborted without waiting for the mask.
 
 The command unit's key-record reads (``rec_rd_*``) have a read client of their own on AXI ID 3, beside the
