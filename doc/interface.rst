@@ -42,7 +42,7 @@ Port             Kind                          Use
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
 16 beats. No burst crosses a 4 KiB boundary. The ``ct`` manager keeps at most 32 reads outstanding and the
 ``key`` manager at most 34 (section `Key port reads`_). Each keeps at most 40 write bursts outstanding and
-holds RREADY and BREADY high. Read data of one ID is expected in order. The IDs are 0 for
+holds RREADY and BREADY high from the first clock edge after reset. Read data of one ID is expected in order. The IDs are 0 for
 ciphertext images and streamed key halves, 1 for descriptors and completion records, 2 for parameter-set
 tables, digit-constant tables and conversion tables, and 3 for key records. Tables and key records are read
 over ``key``. AxCACHE is 0011 and AxPROT is 000. Any RRESP or BRESP other than OKAY is an error
@@ -121,7 +121,8 @@ Offset   Name                Access Fields
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
 0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S)
-0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY, [3] DRAINED, [12:8] contexts in flight
+0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY (a context in flight), [3] DRAINED,
+                                    [12:8] contexts in flight
 0x018    CMD_BASE_LO         RW     command ring base [31:6]; [5:0] read 0
 0x01C    CMD_BASE_HI         RW     command ring base [63:32]
 0x020    CMD_SIZE            RW     [4:0] log2 of the ring entries; values below 4 act as 4, above 16 as 16
@@ -144,8 +145,8 @@ Offset   Name                Access Fields
 0x080    PERF_BFLY           RO     cycles in which every lane took a butterfly (0x080, 0x084)
 0x088    PERF_NTT_BUSY       RO     cycles with a transform in progress (0x088, 0x08C)
 0x090    PERF_EW_BUSY        RO     cycles with an element-wise operation in progress (0x090, 0x094)
-0x098    PERF_DMA_CT_BUSY    RO     cycles with traffic on ``ct`` (0x098, 0x09C)
-0x0A0    PERF_DMA_KEY_BUSY   RO     cycles with traffic on ``key`` (0x0A0, 0x0A4)
+0x098    PERF_DMA_CT_BUSY    RO     cycles in which a transfer on ``ct`` is requested or outstanding (0x098, 0x09C)
+0x0A0    PERF_DMA_KEY_BUSY   RO     cycles in which a transfer on ``key`` is requested or outstanding (0x0A0, 0x0A4)
 0x0A8    PERF_BCONV_BUSY     RO     cycles with a basis conversion in progress (0x0A8, 0x0AC)
 0x0B0    PERF_AUTO_BUSY      RO     cycles with an automorphism in progress (0x0B0, 0x0B4)
 0x0B8    PERF_PRNG_BUSY      RO     cycles with a key stream being regenerated (0x0B8, 0x0BC)
@@ -156,6 +157,10 @@ Offset   Name                Access Fields
 SET_INFO[s] is defined only while SET_VALID[s] is 1. While the set is not resident it keeps an earlier value
 (after a failed basis, the header of that basis or of an earlier one), so software reads SET_VALID first.
 
+ECC_INJECT acts on the next scratchpad row write. ARM_SINGLE flips data bit 0, and ARM_DOUBLE bits 0 and 1, of the
+first codeword of the word that the write puts in bank BANK. The word keeps the error until it is written again,
+and every read of it counts in ECC_CORR or ECC_UNCORR.
+
 CMD_BASE, CMD_SIZE and CPL_BASE take writes only while ENABLE is 0; a write while ENABLE is 1 is ignored.
 A write of RESUME while FETCH_ERROR is 0 has no effect. IRQ_STATUS bits that are set and cleared in the same
 cycle stay set. The C header ``sw/rp_regs.h`` carries the same map.
@@ -165,7 +170,8 @@ Command ring
 
 Descriptor n (n counts from 0 after reset) is read from CMD_BASE + 64 (n mod 2^CMD_SIZE). The engine fetches
 descriptors n < CMD_PROD while ENABLE is 1 and HALT is 0, up to 16 ahead of the oldest command that has not
-retired. The host may rewrite entry n once RETIRED > n.
+retired. While HALT is set or ENABLE is 0 no descriptor read is requested, but a read requested before can
+still start, and STATUS.IDLE waits for it. The host may rewrite entry n once RETIRED > n.
 
 When command n retires, its completion record is written to CPL_BASE + 16 (n mod 2^CMD_SIZE) with a 16-byte
 write (byte strobes on one beat), and RETIRED becomes n + 1 after that write has been acknowledged. A record
@@ -180,7 +186,7 @@ Word        Bits       Field
 0           [39:32]    opcode
 0           [47:40]    status
 0           [55:48]    detail: invalid reason, or 0
-0           [63:56]    destination handle from the descriptor
+0           [63:56]    destination handle (bits [5:0] of dst)
 1           [31:0]     start cycle (TIME[31:0] when the command issued)
 1           [63:32]    retire cycle (TIME[31:0] when the command retired)
 =========== ========== ============================================================================
@@ -317,7 +323,9 @@ The handle's limbs are its Q primes in order, followed by its extension limbs, s
 in the table above. Limb j of polynomial i occupies rp_rows_per_limb = N / (2 x lanes) rows from
 base + (i L + j) N / (2 x lanes). The region of a handle is polys x L x N / (2 x lanes) rows, and a created
 region must end at or below the scratchpad's last row (INVALID, REGION). Overlapping regions are allowed and are
-ordered (section `Ordering`_), so the host may reuse rows freely.
+ordered (section `Ordering`_), so the host may reuse rows freely. A handle whose rows a command under another
+handle has written holds the words written there. Where they are residues of another prime, the results of
+commands that read them are undefined.
 
 The raised handle that hoist creates is a handle of another kind, with its own layout and rules (section
 `Raised handle`_).
@@ -371,7 +379,8 @@ add, sub, mul, mac
   resident with the same set, level, extension and domain (HANDLE, SHAPE, DOMAIN); sel_d = 0 needs exactly c
   polynomials, sel_d = k + 1 needs c = 1 and polynomial k to exist (SHAPE). mac reads the destination
   polynomials it writes. Last, the rows written must either equal the rows of each operand or not overlap
-  them (OVERLAP), so an exact in-place operation is legal and a shifted one is not.
+  them (OVERLAP), so an exact in-place operation is legal and a shifted one is not. The rows of an operand are
+  those of the polynomials its selector names.
 
 fence
   Always valid. Retires OK when every earlier command has retired.
@@ -398,7 +407,7 @@ modup, moddown, rescale, tqscale
   input; an evaluation-domain input is transformed inside the command.
 
 ksw, auto
-  The checks of section `Checks`_ under `Key switching`_.
+  The checks of section `Checks <Key switching checks_>`_ under `Key switching`_.
 
 hoist, hrot
   The checks of section `Hoisted rotations`_, which also gives the checks that every other command makes
@@ -504,7 +513,8 @@ two-pass transform touches every bank exactly once, so no access pattern of the 
 Arithmetic
 ==========
 
-All coefficients are canonical residues. Element-wise commands apply, limb by limb with the limb's prime q,
+All coefficients are canonical residues, apart from the words that a command under another handle has written
+into a handle's rows (section `Handles`_). Element-wise commands apply, limb by limb with the limb's prime q,
 a + b, a - b, a b and d + a b, all mod q.
 
 The forward transform of a limb of length N with prime q is the in-place negacyclic Cooley-Tukey transform with
@@ -718,12 +728,12 @@ Both are integer functions of the source residues, computed exactly. They differ
 section `Basis conversion and scaling`_ by the amounts below.
 
 * modup int. c'' is congruent to x m~ modulo Q_l and lies in [0, l Q_l), and r Q_l lies in [-m~ Q_l / 2,
-  m~ Q_l / 2), so c' is congruent to x modulo Q_l and |c'| < Q_l (1/2 + l / m~). With x_c the centred
+  m~ Q_l / 2), so c' is congruent to x modulo Q_l and \|c'\| < Q_l (1/2 + l / m~). With x_c the centred
   representative of x modulo Q_l, c' is therefore x_c, x_c + Q_l or x_c - Q_l, where the HPS modup gives x_c.
 * tqscale int. Let X be the centred representative modulo Q A of the value with residues x_i and x'_j. The fast
   floor is the residue of E = (t X - sum_i y_i (Q/q_i)) / Q. With L the number of Q primes, sum_i y_i / q_i
   lies in [0, L), so E = floor(t X / Q) - u with an integer u, 0 <= u < L. Z is congruent to E modulo B and
-  lies in [0, (k_a - 1) B), so alpha = (Z - E) / B and the result is E whenever |E| < B (m_sk / 2 - k_a + 1).
+  lies in [0, (k_a - 1) B), so alpha = (Z - E) / B and the result is E whenever \|E\| < B (m_sk / 2 - k_a + 1).
   The result then lies in [round(t X / Q) - L, round(t X / Q)], where the HPS tqscale gives round(t X / Q).
 
 Both centred representatives, r and alpha, matter: taking r in [0, m~) instead widens the bound on c' to
@@ -774,19 +784,19 @@ tqscale int reads two parts. The fast-floor part at addr is 256 + k_a Q words, w
 prime a_b. The Shenoy-Kumaresan part at addr + 16,384 is 256 + (Q + 1)(k_a - 1) words, with source s the
 prime b_s = a_s of B, target b = 0 the redundant channel m_sk and target b = i + 1 the Q prime q_i.
 
-=========================== ================================================================================
-Word offset                 Content
-=========================== ================================================================================
-64 + i                      fast floor: [t (Q/q_i)^-1 R]_{q_i}, for i < Q
-192 + b                     fast floor: [t Q^-1 R^2]_{a_b}, the term of the source's own limb x'_b
-256 + b Q + i               fast floor: [-q_i^-1 R^2]_{a_b}
-2048 + 64 + s               Shenoy-Kumaresan: [(B/b_s)^-1 R]_{b_s}, for s < k_a - 1
-2048 + 128 + i + 1          Shenoy-Kumaresan: K_i = [-B R^2]_{q_i}
-2048 + 192                  Shenoy-Kumaresan: [-B^-1 R^2]_{m_sk}, the term of e_sk
-2048 + 192 + i + 1          Shenoy-Kumaresan: [-m_sk K_i R^2]_{q_i} = [m_sk B R^2]_{q_i}
-2048 + 256 + s              Shenoy-Kumaresan: [b_s^-1 R^2]_{m_sk}
+=================================== ================================================================================
+Word offset                         Content
+=================================== ================================================================================
+64 + i                              fast floor: [t (Q/q_i)^-1 R]_{q_i}, for i < Q
+192 + b                             fast floor: [t Q^-1 R^2]_{a_b}, the term of the source's own limb x'_b
+256 + b Q + i                       fast floor: [-q_i^-1 R^2]_{a_b}
+2048 + 64 + s                       Shenoy-Kumaresan: [(B/b_s)^-1 R]_{b_s}, for s < k_a - 1
+2048 + 128 + i + 1                  Shenoy-Kumaresan: K_i = [-B R^2]_{q_i}
+2048 + 192                          Shenoy-Kumaresan: [-B^-1 R^2]_{m_sk}, the term of e_sk
+2048 + 192 + i + 1                  Shenoy-Kumaresan: [-m_sk K_i R^2]_{q_i} = [m_sk B R^2]_{q_i}
+2048 + 256 + s                      Shenoy-Kumaresan: [b_s^-1 R^2]_{m_sk}
 2048 + 256 + (i + 1)(k_a - 1) + s   Shenoy-Kumaresan: [(B/b_s) R^2]_{q_i}
-=========================== ================================================================================
+=================================== ================================================================================
 
 Each word holds the build's coefficient width in its low bits. The engine checks no table word; wrong constants
 give wrong results, not errors.
@@ -906,10 +916,13 @@ N           W64 full     W32 full     W64 layout   W32 layout
 The host should choose g = d (or the build's largest group, if d is larger) and w >= 2 g whenever the scratch
 holds them, because with more groups or a smaller window a key switch waits on fixed costs rather than on a
 unit at its limit. Every group after the first runs its digit pass and the forward transform of its first
-position after the last inner product of the group before, about 1,800 cycles at N = 2^12 on W64 full. With
-w below 2 g the key stream of a position can start only when the inner product of the position before has
-freed its window space. At the ksw target parameters g = d = 3 met the cycle target with w = 24, 9 and 6 and
-missed it with w = 3, while g = 1 and g = 2 missed it with w = 24 (known issue K21).
+position after the last inner product of the group before. With w below 2 g the key stream of a position can
+start only when the inner product of the position before has freed its window space. At the ksw target
+parameters on W64 full, with an evaluation-domain source, that step between groups takes about 1,800 cycles,
+and g = d = 3 met the cycle target with w = 24, 9 and 6 and missed it with w = 3, while g = 1 and g = 2 missed
+it with w = 24 (known issue K21).
+
+.. _Key switching checks:
 
 Checks
 ------
@@ -974,8 +987,9 @@ written into the handle table when the hoist frees its context, which is before 
 
 Only hrot reads a raised handle, as its src_b. Every other command that names r as a source, and every command
 that names it as a destination that it keeps or reads (an in-place ntt or intt, a destination with create 0,
-the destination of mac), retires INVALID (SHAPE). That check follows the residency check of the operand
-concerned, ahead of the command's other checks. store of r retires INVALID (SHAPE) the same way. As for any
+the destination of mac), retires INVALID (SHAPE). That check comes right after the residency check of the
+operand concerned, and the checks written before it keep their place. A mac into r whose sources are in the
+coefficient domain therefore retires INVALID (DOMAIN). store of r retires INVALID (SHAPE) the same way. As for any
 destination, such a command poisons r, so every later hrot on it retires POISONED. A store or any other command
 that names r only as a source leaves r unchanged, because r is not its destination. Every command that creates
 a handle at r's number replaces r, load included, and a command that names r's number as its scratch handle
@@ -1129,8 +1143,9 @@ handles keep running.
 
 When a descriptor fetch returns an error, the engine stops issuing at that descriptor, discards descriptors
 fetched after it, lets every command in flight retire, and sets STATUS.FETCH_ERROR, FETCH_ERR_INDEX and
-IRQ_STATUS.ERROR. No completion record is written for it. Writing CTRL.RESUME clears FETCH_ERROR and fetches
-that descriptor again.
+IRQ_STATUS.ERROR. They are set once every earlier descriptor has been taken for decode, which can be before the
+earlier commands retire. No completion record is written for the failed descriptor. Writing CTRL.RESUME clears
+FETCH_ERROR and fetches that descriptor again.
 
 Reset, halt and idle
 ====================
@@ -1138,12 +1153,13 @@ Reset, halt and idle
 Reset returns every state machine, queue, context, handle (not resident), parameter set (not resident),
 register and counter to its reset value. Scratchpad and table contents are not cleared. While ``rst_ni`` is low
 no AXI valid or ready is driven high on any port, so no transfer is accepted or started. The first cycle after
-``rst_ni`` rises is a normal cycle on every port.
+``rst_ni`` rises is a normal cycle on every port, apart from RREADY and BREADY (section `Ports`_).
 
 An AXI manager cannot abandon a burst, so a reset while transfers are outstanding must also reset the attached
 interconnect and memory. To reset the block alone, software sets CTRL.HALT and waits for STATUS.IDLE. With HALT
-set no descriptor is fetched and no command issues, and the commands in flight run to retirement. STATUS.IDLE
-is 1 when HALT is set, no descriptor read is outstanding, no context is in flight, every completion record has
+set no command issues, no descriptor read is requested, and the commands in flight run to retirement. A
+descriptor read requested before HALT was set can still start, and IDLE waits for it. STATUS.IDLE is 1 when
+HALT is set, no descriptor read is requested or outstanding, no context is in flight, every completion record has
 been acknowledged, and no AXI transfer is outstanding on either port. Once IDLE is 1 no transfer can start
 until HALT is cleared, and IDLE stays 1 until then, so a reset after IDLE is safe.
 
@@ -1151,6 +1167,7 @@ Interrupts
 ==========
 
 ``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. THRESHOLD is set each time
-IRQ_THRESH further commands have retired. ERROR is set when a command retires with a status other than OK or a
-descriptor fetch fails. DRAINED is set when the engine becomes drained: ENABLE is 1, every descriptor up to
-CMD_PROD has retired, and no completion record is outstanding (STATUS.DRAINED shows the condition).
+IRQ_THRESH further commands have retired. The count restarts at 0 when IRQ_THRESH is written. ERROR is set when a
+command retires with a status other than OK or a descriptor fetch fails. DRAINED is set when the engine becomes
+drained: ENABLE is 1, every descriptor up to CMD_PROD has retired, and no completion record is outstanding
+(STATUS.DRAINED shows the condition).
