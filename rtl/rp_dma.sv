@@ -62,7 +62,8 @@ module rp_dma #(
       .axi_rsp_t (axi_rsp_t),
       .spad_req_t(spad_req_t),
       .spad_rsp_t(spad_rsp_t),
-      .CLIENT_ID (rp_dma_pkg::DMA_ID_CMD)
+      .CLIENT_ID (rp_dma_pkg::DMA_ID_CMD),
+      .LOAD_SLOTS(rp_dma_pkg::DMA_LOAD_SLOTS)
   ) u_ct (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -141,7 +142,7 @@ module rp_dma #(
       .CLIENT_ID          (rp_dma_pkg::DMA_ID_TBL),
       .READER_ID          (rp_dma_pkg::DMA_ID_REC),
       .STORES             (1'b0),
-      .LOAD_SLOTS         (rp_dma_pkg::DMA_STREAM_SLOTS),
+      .LOAD_SLOTS         (rp_dma_pkg::DMA_LOAD_SLOTS),
       .READS              (rp_dma_pkg::DMA_KEY_READS),
       .CLIENT_RESERVE     (rp_dma_pkg::DMA_KEY_TABLE_READS),
       .READER_RESERVE     (rp_dma_pkg::DMA_KEY_RECORD_READS),

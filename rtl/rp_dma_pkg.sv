@@ -44,15 +44,17 @@ package rp_dma_pkg;
 
   // A load slot is held from its read address until the last row of its
   // chunk leaves the buffer, a few cycles longer than the read's credit and
-  // longer still while the scratchpad holds rows back. 32 slots therefore
-  // cannot keep a stream's 32 reads in flight at the specified latency. The
-  // key port's engine takes the slot round trip over the chunk time, rounded
-  // up to a power of two: the buffer macro that holds more than 32 words
-  // holds 64 anyway, and the spare slots take rows that wait.
+  // longer still while the scratchpad holds rows back. A chunk of an image
+  // off a 1 KiB boundary also waits for the next read to bring its last
+  // beats. 32 slots therefore cannot keep a stream's 32 reads in flight at
+  // the specified latency. The load engine of each port takes the slot round
+  // trip over the chunk time, rounded up to a power of two: the buffer macro
+  // that holds more than 32 words holds 64 anyway, and the spare slots take
+  // rows that wait.
   localparam int unsigned DMA_LATENCY = 500;  // memory latency the reads cover, cycles
   // address and data registers and three drain cycles on top of the burst
   localparam int unsigned DMA_SLOT_TRIP = DMA_LATENCY + DMA_CHUNK_BEATS + 5;
-  localparam int unsigned DMA_STREAM_SLOTS = 1 << $clog2(
+  localparam int unsigned DMA_LOAD_SLOTS = 1 << $clog2(
       (DMA_SLOT_TRIP + DMA_CHUNK_BEATS - 1) / DMA_CHUNK_BEATS
   );
 
