@@ -21,8 +21,8 @@ The known issues are listed in the following table.
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
      - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 31 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
    * - K5
-     - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY, short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
-     - Each of the 32 buffer slots of the load engine carries a chunk of 16 beats around a loop of about 521 cycles at 500 cycles of latency. The beats of a row are given back when the row leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). Images off a 1 KiB boundary are slower still (K45). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
+     - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY on W64 full, measured before the ct load buffer had 64 slots and not run since. On W32 layout they now reach 0.992 and 0.989 (``make test-top-w32_layout-test_dma_rate``), short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
+     - Each of the 32 reads of a port carries at most 16 beats around a loop of 518 cycles at 500 cycles of latency in the unit testbench, 517 from the address to the last beat and one more to the next address (measured by a probe of the bus that is not committed). The load buffer of 64 slots no longer limits the loop. The beats of a row are given back when the row leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). Images off a 1 KiB boundary are slower still (K45). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
    * - K6
      - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
      - The behavioural RAM model now does the same. After the cycle of valid read data it drives X (a random word under Verilator) until the next read, so every test checks for the dependence. Three were found and fixed. rp_dma_load lost a row that stalled before its scratchpad write, which failed ``test_arithmetic`` on W32 layout with the macro models. rp_cmd_decode used the handle metadata of a waiting command after its only read, which the new model caught in ``test-cmd`` and at the top level. rp_cmd_retire used a record in COMPOSE after its read cycle, which was found by reading the code. All three now read again while the data is in use. rp_dma_load also releases the buffer slot of a waiting row only when the row moves on, because a new read could otherwise refill the slot first. The table and the records of rp_cmd are flip-flops in the netlist, so only the DMA fault affected the netlist. ``test_row_stall`` of ``make test-dma`` refuses every row write for its first 1 to 24 cycles. The random grant stalls of the other DMA unit tests do not reach the case at W64 full, the configuration that ``make test-dma`` runs: with the row left unread only ``test_row_stall`` failed, and it also failed with the slot released at the buffer read. Every unit test passed with the new model and with the macro models when the model was introduced. With the present rp_dma_load, ``test-dma`` and ``test-fifo``, the unit tests that contain the DMA, and ``test_arithmetic`` and ``test_load_store_roundtrip`` on both layout builds pass with both models (the make targets ending in ``-macros``). ``test_busy_slots`` on both layout builds passes with the new model, with the busy-slot figures unchanged.
@@ -141,8 +141,8 @@ The known issues are listed in the following table.
      - The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_bconv_term, rp_bconv_front, rp_scale, rp_scale_store, rp_csr_basis, rp_cmd_check, rp_cmd_compose, rp_cmd_program, rp_cmd_geom, rp_cmd_walk and the other command files) were neither synthesized nor laid out again, so the layout rows of the README give earlier commits for cmd, csr, scale, bconv_col and bconv_ctrl, and their equivalence checks were made on that RTL.
      - The feature landed with its tests first. The new logic adds a 15-bit matrix address sum of up to nine terms in one cycle in rp_scale_store, a three-input 13-bit add in the set-up cycle of rp_cmd_program and a narrow channel adder and centring compare beside the reducer of each conversion column; none of these was timed against 360 MHz.
    * - K45
-     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.982 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.975, 0.966, 0.953 and 0.961 beats per cycle for m = 1, 7, 15 and 42 on W64 full (``test_dma.test_rate_offset``, a known failure of ``make test-dma``), and 0.972 to 0.974 on W32 layout (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --known dv/known_failures.txt --param CFG_SEL=3'``, where ``test_records_mid_stream`` also fails, before this change as well, because its window of 32 limbs at N = 2^11 does not fit the 4,096 rows). Their stores reach 1.000 on W64 full and 0.996 to 1.000 on W32 layout, and at 200 cycles of latency loads and stores reach 1.000 on W64 full. Before loads were cut at 1 KiB boundaries the same test gave loads of 0.79 to 0.80 and stores of 0.989 on W64 full. W64 layout and W32 full were not run, and no top-level case loads offset images.
-     - An offset image needs one read more than its chunks, so on W32 layout 4,096 beats take 260 reads of 15.75 beats on average, where 32 reads cover 500 cycles of latency only at 16 beats each (a model of the read loop gives 0.977, reasoned). On the full-size builds a scratchpad row is a whole chunk, and a chunk of an offset image waits for the next read to bring its last m mod 16 beats, so the 32 chunks of the ct load buffer are held up to 15 cycles longer than their 521 (496 beats in 520 cycles give 0.954 at m = 15). A ct load buffer of 64 slots, as on the key port, would lift the full-size builds to the read bound (reasoned, not tried), and within 32 reads of 16 beats nothing removes the extra read. The store shortfall on W32 layout was not traced.
+     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.989 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.983 for m = 1, 7, 15 and 42 on W64 full (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, the aligned figure before the 64-slot ct buffer), against 0.953 to 0.975 with 32 slots. On W32 layout they reach 0.977 and 0.978 (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=3 --testcase test_rate_offset'``), where the case fails, and stores reach 0.996 to 1.000. W64 layout and W32 full were not run in the unit testbench.
+     - An offset image needs one read more than its chunks, and a read carries at most 16 beats inside one 1 KiB block. A contiguous run of c chunks therefore takes c + 1 reads, so the 32 reads in flight carry 15.88 beats on average at c = 128 (W64 full) and 15.75 at c = 64 (W32 layout and the top-level case, K46), short of the 16 that the read loop needs at one beat per cycle (reasoned from the read count, the loop measured). The load buffer no longer limits these loads: with 64 slots the probe found buffer room in every cycle in which a read was free. Within 32 reads of at most 16 beats no cut of the image removes the extra read.
    * - K46
-     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.797 beats per cycle at the port and 0.780 by PERF_DMA_CT_BUSY, and their stores 0.980 at the port and 0.974 by PERF_DMA_CT_BUSY, against 0.98. The loads take 320 read bursts for their 4,096 beats, against 256 for 4 KiB-aligned images, which reach 0.985 and 0.982. The figures are the same on W32 layout, W64 layout and W64 full (``make test-top-<build>-test_dma_rate_offset``, 185 s on W64 full). ``test_dma_rate_offset`` is a known failure until the fix is merged.
-     - A read that would cross a 4 KiB boundary is split in two, so each such image takes 16 more bursts, and 32 reads of 12.8 beats on average cover only about 0.8 beats per cycle of a 500-cycle loop (reasoned from the port traffic, the RTL was not read). The write bursts of the stores were not counted.
+     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.977 beats per cycle at the port and 0.970 by PERF_DMA_CT_BUSY in 260 read bursts, against 0.98. Their stores reach 0.996 and 0.994 on W32 layout and 0.999 and 0.998 on W64 layout. The loads are the same on both builds (``make test-top-w32_layout-test_dma_rate_offset``, ``make test-top-w64_layout-test_dma_rate_offset``). Before loads were cut at 1 KiB boundaries they took 320 bursts and reached 0.797 and 0.780. W64 full (``make test-top-w64-test_dma_rate_offset``) was not run on this RTL.
+     - Each image of 1,024 beats is 64 chunks and takes 65 reads, so the loads are held by the read count as in K45. The counter figure also carries the descriptor reads and records of the commands.

@@ -710,6 +710,12 @@ When the next load entry starts where an image ends, the load engine lets the ta
 and claim that entry's first chunk, so the limbs of one polynomial image cost a single read more than their
 chunks. Stores are cut limb by limb and never join.
 
+A read is counted against the shares of its port from its grant into the address register until its last beat
+on the bus. The shares allow one read more than the limit, the one that waits in the address register, and
+ARVALID is held low by a registered flag while the limit of reads is on the bus. The next address then goes
+out in the cycle after a last beat, and each read loop costs one cycle beyond the memory's own. The bus never
+carries more reads than the limit.
+
 Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
 about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A
 completion record is a burst of its own and holds a credit just as long. The eight further credits cover the
@@ -729,12 +735,12 @@ which returns with the last beat on the bus. 32 slots then carry at most 512 bea
 that wait for the scratchpad hold their space longer still. A row of an offset image waits for the next read
 to bring its last beats, so where a row is a whole chunk (the full-size builds) its beats are held up to 15
 cycles longer. A slot can be claimed again once the rows of its first beats are out, while the last beats of
-its previous chunk are still due, so the table entry of a slot is read ahead of its first beat. The ct port's
-engine has 32 slots, one per read. The key port's engine has ``DMA_STREAM_SLOTS``, the slot round trip over
-the chunk time of 16 cycles rounded up to a power of two, which gives 64 on both builds, so the key stream
-keeps its 32 reads in flight while up to 32 chunks wait for the scratchpad. A buffer column of more than 32
-words takes 64-word macros in any case, so each of the 32 RAM parts of that buffer is 64 words of 256 bits in
-four 64 x 64 macros instead of six 32 x 46 macros. By synthesis rp_dma grows from 58,249 to 71,862 um^2 at W64
+its previous chunk are still due, so the table entry of a slot is read ahead of its first beat. The engine of
+each port has ``DMA_LOAD_SLOTS``, the slot round trip over the chunk time of 16 cycles rounded up to a power
+of two, which gives 64 on every build, so a stream keeps its 32 reads in flight while up to 32 chunks wait for
+the scratchpad or for the last beats of an offset chunk. A buffer column of more than 32
+words takes 64-word macros in any case, so each of the 32 RAM parts of a buffer is 64 words of 256 bits in
+four 64 x 64 macros instead of six 32 x 46 macros. The two load buffers of rp_dma hold 256 macros in all. By synthesis rp_dma grows from 58,249 to 71,862 um^2 at W64
 layout (``make synth-dma-w64_layout``) and from 56,874 to 70,531 um^2 at W32 layout
 (``make synth-dma-w32_layout``), and its estimate with layout buffering meets the clock with 130 ps and 10 ps
 to spare.
@@ -808,9 +814,9 @@ stream and table reads (W64 full)                                               
 
 The record read takes one of the reads that the key port reserves for records (doc/interface.rst, Key port
 reads), so a stream or table reads cannot hold every read the port has. Both reserves are counted on top of
-the stream's 32 reads in ``rp_dma_read_issue``, whose limit is a parameter (34 on the key port, 32 on the ct
-port). The shares alone keep the stream at 32 reads, because the load engine of the key port has 64 chunk
-slots (section `DMA`_).
+the stream's 32 reads in ``rp_dma_read_issue``, whose limit of reads on the bus is a parameter (34 on the key port, 32 on
+the ct port). The shares alone keep the stream at 32 reads, because the load engine of each port has 64
+chunk slots (section `DMA`_).
 
 Conversion front end and constant stores
 ========================================

@@ -752,7 +752,7 @@ async def test_rate(dut):
         assert store_rate >= 0.98, f"{port} store rate {store_rate:.3f} at latency {latency}"
 
 
-# rates of make test-dma at 200 and 500 cycles of latency, as the README gives them
+# aligned load and store rates of make test-dma with a 32-slot ct load buffer, which offset images must keep
 UNIT_LOAD_RATE = {200: 1.000, 500: 0.982}
 UNIT_STORE_RATE = {200: 1.000, 500: 1.000}
 
