@@ -608,6 +608,57 @@ async def test_row_stall(dut):
     env.check_clean()
 
 
+# ct load buffer, 64 slots of one 16-beat chunk on every build
+LOAD_SLOTS = 64
+CHUNK_BEATS = 16
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_load_buffer_full(dut):
+    """With every ct row write held, the reads fill the whole load buffer before they wait."""
+    env = await make_env(dut, seed=23)
+    env.configure(latency=(0, 4), backpressure=0.0, stall=0)
+    cfg = env.cfg
+    log_n = 12
+    rows = rows_per_limb(cfg, log_n)
+    row_beats = row_bytes(cfg) // 64
+    chunks = limb_bytes(cfg, log_n) // 1024
+    count = max(4, 3 * LOAD_SLOTS // chunks)
+    jobs = []
+    for index in range(count):
+        coefs = env.random_coefs(log_n)
+        addr = 0x100000 + index * limb_bytes(cfg, log_n)
+        row = (8 + index * rows) % cfg["rows"]
+        env.mem["ct"].write(addr, memory_image(cfg, coefs))
+        jobs.append((coefs, row))
+
+    # beats reserved by reads and not yet written to the scratchpad, sampled every cycle
+    ar_log = env.mem["ct"].ar_log
+    ar_from = len(ar_log)
+    peak = 0
+    dut.spad_hold.value = 3 * row_beats + 24
+    for index, (coefs, row) in enumerate(jobs):
+        env.load("ct", index % 8, 0x100000 + index * limb_bytes(cfg, log_n), row, log_n)
+    granted = 0
+    while len(env.events["ct"].done) < count:
+        await RisingEdge(env.clock)
+        granted += int(dut.gnt_ct.value)
+        issued = sum(beats for _, beats in row_bursts(ar_log, ar_from))
+        peak = max(peak, issued - granted * row_beats)
+    dut.spad_hold.value = 0
+    await env.wait_idle()
+    for index, (coefs, row) in enumerate(jobs):
+        env.check_spad(log_n, coefs, row, f"load {index} with held rows")
+
+    # the buffer and the row that waits for its grant, whose slot is already free
+    full = LOAD_SLOTS * CHUNK_BEATS + row_beats
+    dut._log.info("%s: at most %d beats reserved and not written, %d with the buffer full", cfg["name"],
+                  peak, full)
+    assert peak == full, f"{peak} beats reserved and not written, the full buffer holds {full}"
+    assert env.events["ct"].errs == []
+    env.check_clean()
+
+
 # ----------------------------------------------------------------------------
 # Images off a 1 KiB boundary
 # ----------------------------------------------------------------------------
@@ -874,6 +925,65 @@ async def test_read_error(dut):
     env.mem["ct"].read_errors.clear()
     log_n = 12 if cfg["log_n_max"] == 16 else 11
     await round_trip(env, [("ct", log_n, 0), ("ct", log_n, 0)], 0x300000, 0xb00000, 1200, 5)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_read_error_offset(dut):
+    """SLVERR and DECERR mid-limb in images off a 1 KiB boundary, with clean offset limbs around them."""
+    env = await make_env(dut, seed=15)
+    env.configure(latency=(0, 300), backpressure=0.2, stall=60)
+    cfg = env.cfg
+    log_n = 14 if cfg["log_n_max"] == 16 else 12
+    size = limb_bytes(cfg, log_n)
+    rows = rows_per_limb(cfg, log_n)
+    chunks = size // 1024
+    plan = [(1, SLVERR, 3), (2, None, 7), (3, None, 15), (4, DECERR, 33)]
+    ar_from = len(env.mem["ct"].ar_log)
+    limbs = []
+    row = 8
+    for index, (ctx, resp, step) in enumerate(plan):
+        addr = 0x100000 + index * 0x80000 + PAGE * 3 + 64 * step
+        coefs = env.random_coefs(log_n)
+        env.mem["ct"].write(addr, memory_image(cfg, coefs))
+        old = {}
+        for r in range(rows):
+            old[row + r] = env.random_row()
+            env.spad_write(row + r, old[row + r])
+        bad_row = None
+        if resp is not None:
+            bad_chunk = 1 if ctx == 1 else chunks // 2
+            offset = bad_chunk * 1024 + env.rng.randrange(16) * 64
+            env.mem["ct"].read_errors.append((addr + offset, addr + offset + 64, resp))
+            bad_row = offset // row_bytes(cfg)
+        limbs.append((ctx, resp, addr, coefs, old, row, bad_row))
+        env.load("ct", ctx, addr, row, log_n)
+        row += rows
+    await env.wait_done({"ct": len(plan)})
+    await env.wait_idle()
+    assert env.events["ct"].errs == [(1, ERR_MEM), (4, ERR_MEM)], f"ct errors {env.events['ct'].errs}"
+    assert env.events["ct"].done == [1, 2, 3, 4], f"ct done {env.events['ct'].done}"
+    for ctx, resp, addr, coefs, old, row, bad_row in limbs:
+        if resp is None:
+            env.check_spad(log_n, coefs, row, f"offset ctx {ctx} beside an error")
+            continue
+        expected = spad_layout(cfg, log_n, coefs, row)
+        for r in range(rows):
+            got = env.spad_read(row + r)
+            if r >= bad_row:
+                assert got == old[row + r], f"ctx {ctx}: row {r} written after the error"
+            else:
+                assert got in (old[row + r], expected[row + r]), f"ctx {ctx}: row {r} corrupt"
+        issued = {e[2] for e in env.mem["ct"].ar_log[ar_from:] if addr <= e[2] < addr + size}
+        dut._log.info("offset ctx %d: %d of %d chunks read", ctx,
+                      len({(a - addr) // 1024 for a in issued}), chunks)
+    for addr, beats in row_bursts(env.mem["ct"].ar_log, ar_from):
+        assert addr // 1024 == (addr + 64 * beats - 1) // 1024, f"read at {addr:#x} of {beats} beats crosses 1 KiB"
+
+    # offset limbs after the stopped ones land in their own rows
+    env.mem["ct"].read_errors.clear()
+    log_n = 12 if cfg["log_n_max"] == 16 else 11
+    await round_trip(env, [("ct", log_n, 64 * 5), ("ct", log_n, 64 * 11)], 0x300000, 0xb00000, 1200, 5)
     env.check_clean()
 
 
