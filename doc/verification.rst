@@ -1255,6 +1255,13 @@ new files point there. Survivors were answered with new tests, except those list
 ``dv/mutants/waived.txt``: M07, M49, M94, M96 and M116 were proved equivalent to the original, M43 is waived with its reason,
 and M62 is waived as equivalent by reasoning because its proof did not finish (K29). M116 changes a reset value, which
 register pairing cannot prove, so it was proved by the miter from reset of ``prove_equivalent.sh --miter``.
+Four rows (M117 to M120) were drawn on the lines of the DMA load and store engines that the cut at 1 KiB
+boundaries changed, with ``draw_mutants.py --since a51e726``, and all four fell in rp_dma_load. Assertions of
+rp_dma_load caught M118 and M119 in the existing cases of ``make test-dma``. M117, which drops the tail read of a
+stopped image off a 1 KiB boundary, survived until ``test_read_error_offset`` placed read errors in such images.
+M120, which holds a read back until more than its beats are free, survived until ``test_load_buffer_full``
+checked that held row writes let the reads fill all 64 slots of the ct load buffer. M13 and M72 left the table
+because the rewrite removed their lines.
 
 Results
 =======
