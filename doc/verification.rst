@@ -1252,8 +1252,16 @@ simulation). Because rp_cmd_compose is a new file, its draws can fall on lines t
 rp_cmd_decode. M100, which permutes two more polynomials into the scratch of an hrot, survived the cases
 until ``test_hoist_c*`` checked a guard handle after the scratch region. Two rows left the table because their lines are gone (M32 and M36), and the rows whose lines moved to
 new files point there. Survivors were answered with new tests, except those listed in
-``dv/mutants/waived.txt``: M07, M49, M94 and M96 were proved equivalent to the original, M43 is waived with its reason,
-and M62 is waived as equivalent by reasoning because its proof did not finish (K29).
+``dv/mutants/waived.txt``: M07, M49, M94, M96 and M116 were proved equivalent to the original, M43 is waived with its reason,
+and M62 is waived as equivalent by reasoning because its proof did not finish (K29). M116 changes a reset value, which
+register pairing cannot prove, so it was proved by the miter from reset of ``prove_equivalent.sh --miter``.
+Four rows (M117 to M120) were drawn on the lines of the DMA load and store engines that the cut at 1 KiB
+boundaries changed, with ``draw_mutants.py --since a51e726``, and all four fell in rp_dma_load. Assertions of
+rp_dma_load caught M118 and M119 in the existing cases of ``make test-dma``. M117, which drops the tail read of a
+stopped image off a 1 KiB boundary, survived until ``test_read_error_offset`` placed read errors in such images.
+M120, which holds a read back until more than its beats are free, survived until ``test_load_buffer_full``
+checked that held row writes let the reads fill all 64 slots of the ct load buffer. M13 and M72 left the table
+because the rewrite removed their lines.
 
 Results
 =======
