@@ -49,6 +49,11 @@ export TMPDIR=/tmp
   -I "$root/rtl" "${params[@]}" "${files[@]}" -o "$out/$top.v" --stat "$out/$top.stat" \
   > "$out/$top.log" 2>&1 || { tail -20 "$out/$top.log"; cat "$out/$top.usage"; exit 1; }
 cat "$out/$top.usage"
+# A constraint that the synthesizer could not run is only a warning there.
+if grep -E "\[SDC-00[0-9]\]" "$out/$top.log"; then
+  echo "rp_synth: a line of the constraints did not run"
+  exit 1
+fi
 # The kit's sequential models clock through the delayed pins of their specify
 # blocks, which Verilator leaves undriven, so the gate-level run under Verilator
 # takes these models instead. Multi-bit registers and clock gates get none.
