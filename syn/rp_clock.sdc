@@ -86,8 +86,10 @@ lappend budgets \
 # Port delays
 # -----------------------------------------------------------------------------
 
-if {[catch {get_name [current_design]} run]} {
-  set run [current_design]
+# The router gives the design's name, synthesis an object that has it.
+set run [current_design]
+if {![string match rp_* $run]} {
+  set run [get_name $run]
 }
 set data_in [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
 
