@@ -1900,10 +1900,24 @@ of rp_ntt are placed in back-to-back columns with channels between them (``syn/p
 core at 35% utilization, because the first W64 run, with the macros placed by the flow, was still congested at
 global routing when it was stopped.
 
-Every port of a unit meets a register of a neighbouring unit on the same clock tree. The port delays (a third of
-the period as the maximum, 5% as the minimum, on every port) are therefore given on a virtual clock, which the
-router holds at the tree's arrival at the registers from the floorplan on. Every run of the table was made
-under these constraints.
+The ports of every run are given budgets that add up across each connection between two units. The driver
+has the signal at its port after a share of the period, and the receiver takes it as arriving after that share
+and a wire share of 0.05 T (139 ps), so both sides and the wire fit in one period whatever logic either side
+puts on its part of the path. Each side gets 0.475 T unless the table ``budgets`` of ``syn/rp_clock.sdc`` gives
+the connection other shares. Its rows are the connections with logic from port to port inside a unit (the
+dispatch of the lane controller, the ready of the ``ct`` port of rp_dma, the scratchpad grant and ECC injection,
+the parts of the conversion array and of the key generator) and those whose driver is a bare register (the busy
+flags, the set information of rp_csr). Each row names both sides, and the file refuses a row whose receiver takes
+its input before the driver's share and the wire have passed. The load select of rp_prng between the
+sequencer's job valid and the loads of the cores and samplers is given 0.05 T of its own, and its two-gate split
+of the core boundaries is taken out of the wire share.
+
+The minimum delays are +32 ps on inputs and -32 ps on outputs. No output of a neighbour changes earlier than the
+smallest clock-to-output of the kit's flip-flops at the fast corner (32.2 ps), and every output holds at least
+as long, which covers the largest hold time there (31.7 ps). At the slow corner the clock-to-output exceeds the
+hold time. Inputs are driven by a BUFx2 cell and outputs carry 4 fF. The delays are given on a virtual clock,
+which the router holds at the tree's arrival at the registers from the floorplan on. No whole top is laid out
+(K3), so the wire share is an allowance that no layout has measured.
 
 Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
 pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make

@@ -50,13 +50,13 @@ set budgets {
   {rp_prng_one_syn     spad_req_o      0.28  rp_spad_syn         req_i           0.33}
   {rp_spad_syn         inject_done_o   0.55  rp_csr_syn          ecc_inject_done_i 0.60}
   {rp_csr_syn          ecc_inject_o    0.30  rp_spad_syn         inject_i        0.35}
-  {rp_ntt_syn          lane_req_o      0.20  rp_lane_ctrl_syn    ntt_lane_req_i  0.25}
-  {rp_ew_syn           lane_req_o      0.22  rp_lane_ctrl_syn    ew_lane_req_i   0.27}
+  {rp_ntt_syn          lane_req_o      0.25  rp_lane_ctrl_syn    ntt_lane_req_i  0.30}
+  {rp_ew_syn           lane_req_o      0.25  rp_lane_ctrl_syn    ew_lane_req_i   0.30}
   {rp_ntt_syn          done_o          0.20  rp_lane_ctrl_syn    ntt_done_i      0.25}
   {rp_ew_syn           done_o          0.20  rp_lane_ctrl_syn    ew_done_i       0.25}
   {rp_ntt_syn          err_o           0.20  rp_lane_ctrl_syn    ntt_err_i       0.25}
   {rp_ew_syn           err_o           0.20  rp_lane_ctrl_syn    ew_err_i        0.25}
-  {rp_lane_ctrl_syn    lane_req_o      0.40  rp_lane_one_syn     req_i           0.45}
+  {rp_lane_ctrl_syn    lane_req_o      0.44  rp_lane_one_syn     req_i           0.49}
   {rp_bconv_ctrl_syn   front_o         0.40  rp_bconv_col_syn    front_i         0.45}
   {rp_bconv_ctrl_syn   back_o          0.40  rp_bconv_col_syn    back_i          0.45}
   {rp_bconv_ctrl_syn   row_data_o      0.40  rp_bconv_col_syn    x_low_i         0.45}
