@@ -7,10 +7,18 @@ set clk_port   clk_i
 
 create_clock -name core_clk -period $clk_period [get_ports $clk_port]
 
-# The port delays are given on a virtual clock that layout keeps at the tree's
-# arrival at the registers. On core_clk they would count from the clock port,
-# and each input would miss hold by the tree's insertion delay.
+# Synthesis times the ports on a virtual clock. The router times them against
+# the clock at one register's clock pin, which follows the tree in each corner.
+# On core_clk alone they would count from the clock port, and each input would
+# miss hold by the tree's insertion delay. A virtual clock that follows the
+# tree takes its soonest arrival over both corners as early and the slow
+# corner's as late, so every port would pay the difference between the
+# corners' trees.
 create_clock -name io_clk -period $clk_period
+set port_clock [list -clock io_clk]
+if {[info commands ord::get_db_block] ne ""} {
+  set port_clock [list -clock core_clk -reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]]
+}
 
 # -----------------------------------------------------------------------------
 # Budgets
@@ -93,8 +101,8 @@ if {![string match rp_* $run]} {
 }
 set data_in [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
 
-set_input_delay  -max [expr {$clk_period * (1.0 - $side_share)}] -clock io_clk $data_in
-set_output_delay -max [expr {$clk_period * (1.0 - $side_share)}] -clock io_clk [all_outputs]
+set_input_delay  -max [expr {$clk_period * (1.0 - $side_share)}] {*}$port_clock $data_in
+set_output_delay -max [expr {$clk_period * (1.0 - $side_share)}] {*}$port_clock [all_outputs]
 
 foreach row $budgets {
   lassign $row driver driver_port out_share receiver receiver_port in_share
@@ -102,10 +110,10 @@ foreach row $budgets {
     error "rp_clock.sdc: $receiver_port of $receiver takes its input before $driver_port of $driver and the wire deliver it"
   }
   if {$run eq $driver && $driver_port ne {}} {
-    set_output_delay -max [expr {$clk_period * (1.0 - $out_share)}] -clock io_clk [get_ports $driver_port]
+    set_output_delay -max [expr {$clk_period * (1.0 - $out_share)}] {*}$port_clock [get_ports $driver_port]
   }
   if {$run eq $receiver} {
-    set_input_delay -max [expr {$clk_period * $in_share}] -clock io_clk [get_ports $receiver_port]
+    set_input_delay -max [expr {$clk_period * $in_share}] {*}$port_clock [get_ports $receiver_port]
   }
 }
 
@@ -115,8 +123,8 @@ foreach row $budgets {
 # time there (31.7 ps). The slow corner's clock-to-output exceeds its hold.
 set io_hold 32
 
-set_input_delay  -min $io_hold               -clock io_clk $data_in
-set_output_delay -min [expr {-$io_hold}]     -clock io_clk [all_outputs]
+set_input_delay  -min $io_hold               {*}$port_clock $data_in
+set_output_delay -min [expr {-$io_hold}]     {*}$port_clock [all_outputs]
 
 # ports: driven by a small buffer, loaded by a short wire and a few pins
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_in
