@@ -2,7 +2,8 @@
 # rp_pnr_floorplan.tcl : router settings after floorplanning
 # =============================================================================
 
-# The port delays of syn/rp_clock.sdc are on a virtual clock that stands for
-# the neighbouring units' registers. Its latency follows the tree's arrival at
-# the registers from here to the final reports, and is kept in the database.
+# The router's port delays of syn/rp_clock.sdc count from one register's clock
+# pin, and only the virtual clock of synthesis is left without ports here. It
+# is still kept at the tree's arrival at the registers, so a port delay that
+# names it would follow the tree too.
 align_virtual_clocks -follow
