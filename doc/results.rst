@@ -1919,9 +1919,13 @@ of the core boundaries is taken out of the wire share.
 The minimum delays are +32 ps on inputs and -32 ps on outputs. No output of a neighbour changes earlier than the
 smallest clock-to-output of the kit's flip-flops at the fast corner (32.2 ps), and every output holds at least
 as long, which covers the largest hold time there (31.7 ps). At the slow corner the clock-to-output exceeds the
-hold time. Inputs are driven by a BUFx2 cell and outputs carry 4 fF. The delays are given on a virtual clock,
-which the router holds at the tree's arrival at the registers from the floorplan on. No whole top is laid out
-(K3), so the wire share is an allowance that no layout has measured.
+hold time. Inputs are driven by a BUFx2 cell and outputs carry 4 fF. The router times the delays against the
+clock at the clock pin of one register, which follows the tree in each corner, so a neighbour's register is
+taken to get the clock when this unit's registers do. Synthesis, which times no hold, gives them on a virtual
+clock. A virtual clock that follows the tree was tried first and takes its soonest arrival over both corners
+as early and the slow corner's as late, so every port paid the difference between the two trees (K48). No
+whole top is laid out (K3), so the wire share is an allowance that no layout has measured, and the skew
+between two units' trees is not budgeted.
 
 Slacks are setup / hold at 2,778 ps. ``make pnr-<unit>-<build>`` runs one unit and prints its line, ``make
 pnr-report-<build>`` prints the lines of every run of a build from the flow's reports, and ``make
