@@ -74,6 +74,7 @@ set budgets {
   {rp_bconv_ctrl_syn   const_o         0.42  rp_bconv_col_syn    const_i         0.47}
   {rp_bconv_ctrl_syn   const_neg_o     0.40  rp_bconv_col_syn    const_neg_i     0.45}
   {rp_bconv_ctrl_syn   const_side_o    0.44  rp_bconv_col_syn    const_side_i    0.49}
+  {rp_bconv_ctrl_syn   const_extra_o   0.42  rp_bconv_col_syn    const_extra_i   0.47}
   {rp_bconv_col_syn    y_o             0.58  rp_bconv_ctrl_syn   y_wdata_i       0.63}
   {rp_scale_syn        mac_const_o     0.30  rp_bconv_ctrl_syn   mac_const_i     0.35}
   {rp_scale_syn        dst_const_o     0.30  rp_bconv_ctrl_syn   dst_const_i     0.35}

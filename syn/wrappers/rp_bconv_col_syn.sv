@@ -26,25 +26,27 @@ module rp_bconv_col_syn #(
     input  logic                              [WIDTH-1:0] const_i,
     input  logic                              [WIDTH-1:0] const_neg_i,
     input  logic                              [WIDTH-1:0] const_side_i,
+    input  logic                              [WIDTH-1:0] const_extra_i,
     output logic                              [WIDTH-1:0] result_o
 );
 
   rp_bconv_col #(
-      .WIDTH(WIDTH)
+      .WIDTH        (WIDTH)
   ) u_column (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .front_i     (front_i),
-      .back_i      (back_i),
-      .x_low_i     (x_low_i),
-      .x_high_i    (x_high_i),
-      .y_o         (y_o),
-      .y_i         (y_i),
-      .key_i       (key_i),
-      .const_i     (const_i),
-      .const_neg_i (const_neg_i),
-      .const_side_i(const_side_i),
-      .result_o    (result_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .front_i      (front_i),
+      .back_i       (back_i),
+      .x_low_i      (x_low_i),
+      .x_high_i     (x_high_i),
+      .y_o          (y_o),
+      .y_i          (y_i),
+      .key_i        (key_i),
+      .const_i      (const_i),
+      .const_neg_i  (const_neg_i),
+      .const_side_i (const_side_i),
+      .const_extra_i(const_extra_i),
+      .result_o     (result_o)
   );
 
 endmodule

@@ -48,6 +48,7 @@ module rp_bconv_ctrl_syn #(
     output logic                              [     WIDTH-1:0] const_o,
     output logic                              [     WIDTH-1:0] const_neg_o,
     output logic                              [     WIDTH-1:0] const_side_o,
+    output logic                              [     WIDTH-1:0] const_extra_o,
     input  logic                              [      HALF-1:0] results_i
 );
 
@@ -85,6 +86,7 @@ module rp_bconv_ctrl_syn #(
       .const_o        (const_o),
       .const_neg_o    (const_neg_o),
       .const_side_o   (const_side_o),
+      .const_extra_o  (const_extra_o),
       .results_i      (results_i)
   );
 
