@@ -16,7 +16,7 @@ The known issues are listed in the following table.
      - The key generator, the key streams, the digit and inner-product passes, the key-switching program and the automorphism unit are built, and both commands run on both builds (``make test-ksw-<build>``, ``make test-auto-<build>``).
    * - K3
      - Layout is made unit by unit and by repeated parts. Every run of ``make pnr`` of both layout builds passes every criterion (section Layout results of the results, which gives the commit of each run, its equivalence check and the runs that were not made again on the final RTL). The chunk writer of rp_prng is laid out with two slots in place of twelve (``make pnr-prng_writer-<build>``), and rp_prng whole with one core of six, its two samplers and a writer of two slots (``make pnr-prng_one-<build>``), which holds the abort register, absorb block and load select. The gate-level test runs on netlists of the whole layout-size tops that synthesis writes with the hierarchy kept, in which every module keeps its ports and a repeated module is built once. On the RTL of ce74f5e the W64 layout netlist moved one limb through load, ntt, store, intt and store from a random two-state start under Verilator with both stored images, the records and the registers equal to the model, in 10,820 cycles, the count of the RTL (``make test-gate-vrun-w64_layout``, ``make test-gate-vrun-rtl-w64_layout``), and from X in the simulator every valid and ready output of the three ports and the interrupt was known at each of the 752 clock edges after reset (``make test-gate-x-w64_layout``). The W32 layout netlist passed the same case in 10,460 cycles, the count of the RTL (``make test-gate-vrun-w32_layout``), and from X with every valid and ready output and the interrupt known at each of the 752 clock edges after reset (``make test-gate-x-w32_layout``). Such a netlist has more cells than the flat netlist of the same top (3,529,847 against 2,214,432 at W64 layout), because nothing is optimized across the kept ports, and it is not the netlist that layout takes.
-     - Whole layout-size tops are 1.5 million (W32) and 2.2 million (W64) cells, so the builds are laid out unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. Whole, rp_prng synthesizes to 523,957 cells at W64 layout. Its count of cores is the field ``prng_cores`` of ``rp_cfg_t`` (six in every build), so its run takes the build's configuration with one core, 95,309 cells at W64 layout and 117,174 at W32 layout by synthesis, and 109,700 and 134,137 after layout. In that run the 16-bit abort register, the job fields into the absorb input and the load select (2 bits in place of 12) reach one core and two samplers, so their nets are laid out at a sixth of the fan-out they have in the builds. The simulator runs a whole netlist at about one cycle per second, so the case that moves data runs under Verilator instead, on the netlist that synthesis writes with the function of each cell from its liberty file. As one flat module the W64 layout netlist (559624d, 2,235,842 cells) had not finished its Verilator step after 33 minutes at 16.5 GB. With the hierarchy kept, Verilator compiles each repeated module (conversion columns, lane slices, samplers, SHAKE128 rounds, RAM banks) once as a hierarchy block, and on W64 layout it took 9.4 minutes with 3.9 GB in its largest process and 15.6 GB in all its processes at six blocks at a time, 3.6 minutes of C++ at -O0 and 210 s of run at 51.5 cycles per second. The run from X took 17.7 GB and 470 s in the simulator on W64 layout with the kit's cell models, and the W32 layout run took 18.0 GB, against 16.2 GB for its flat netlist, so both need the shared machine to itself. The kept-hierarchy netlist and the flat netlist of the same top were not compared with each other, and neither check was run on the flat W64 layout netlist. On the previous release the round trip from X had stopped at an unknown ARVALID, which was traced on unit netlists to the step register of rp_cmd_program, which now has a reset (``make test-gate-unit-cmd-<build>``). The round trip from X was not repeated on the whole netlist.
+     - Whole layout-size tops are 1.5 million (W32) and 2.2 million (W64) cells, so the builds are laid out unit by unit, and past 40,000 cells by their repeated parts and the logic around them. The writer of rp_prng reads the chunks of all twelve samplers (98,304 bits at W64), so its run takes two slots, the chunks of one core's two streams, as ports. Whole, rp_prng synthesizes to 523,957 cells at W64 layout. Its count of cores is the field ``prng_cores`` of ``rp_cfg_t`` (six in every build), so its run takes the build's configuration with one core, 95,309 cells at W64 layout and 117,174 at W32 layout by synthesis, and 111,009 and 131,130 after layout. In that run the 16-bit abort register, the job fields into the absorb input and the load select (2 bits in place of 12) reach one core and two samplers, so their nets are laid out at a sixth of the fan-out they have in the builds. The simulator runs a whole netlist at about one cycle per second, so the case that moves data runs under Verilator instead, on the netlist that synthesis writes with the function of each cell from its liberty file. As one flat module the W64 layout netlist (559624d, 2,235,842 cells) had not finished its Verilator step after 33 minutes at 16.5 GB. With the hierarchy kept, Verilator compiles each repeated module (conversion columns, lane slices, samplers, SHAKE128 rounds, RAM banks) once as a hierarchy block, and on W64 layout it took 9.4 minutes with 3.9 GB in its largest process and 15.6 GB in all its processes at six blocks at a time, 3.6 minutes of C++ at -O0 and 210 s of run at 51.5 cycles per second. The run from X took 17.7 GB and 470 s in the simulator on W64 layout with the kit's cell models, and the W32 layout run took 18.0 GB, against 16.2 GB for its flat netlist, so both need the shared machine to itself. The kept-hierarchy netlist and the flat netlist of the same top were not compared with each other, and neither check was run on the flat W64 layout netlist. On the previous release the round trip from X had stopped at an unknown ARVALID, which was traced on unit netlists to the step register of rp_cmd_program, which now has a reset (``make test-gate-unit-cmd-<build>``). The round trip from X was not repeated on the whole netlist.
    * - K4
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
      - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 31 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
@@ -138,8 +138,8 @@ The known issues are listed in the following table.
      - The smallest integer passes do not run back to back at their term cycles in the conversion array: a fast floor of one source to k_a = 2 takes 525 cycles per pass against its 512 on W64 layout, and a Shenoy-Kumaresan of one source to one Q prime 903 cycles against the channel-wait bound of 845 on W32 layout (``test_bconv.test_int_small_blocks``, a known failure on both layout builds, ``make test-bconv-<build>``). The passes of the target shape (l = 6, k_a = 7) run at exactly their term cycles.
      - The fast floor's last target has 4 term cycles, so a block's claim window is short and the next block is not filled in time (traced with the stage counters of ``bconv_trace.sv``). For Shenoy-Kumaresan, a block claims its buffer only once its own channel's v is ready, so the next block is sometimes not filled when the look-ahead wants it (reasoned, not traced). An earlier claim made two buffer assertions fire and was not kept. No data is wrong. No assertion failure or ``$error`` was reported in any of the 19 cases of ``make test-bconv-w64_layout``, ``make test-bconv-w32_layout`` or their coverage runs on the RAM macro models of CI (``make cov-test-bconv-<build>-macros``), the known failure included.
    * - K44
-     - The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_bconv_term, rp_bconv_front, rp_scale, rp_scale_store, rp_csr_basis, rp_cmd_check, rp_cmd_compose, rp_cmd_program, rp_cmd_geom, rp_cmd_walk and the other command files) were neither synthesized nor laid out again, so the layout rows of the README give earlier commits for cmd, csr, scale, bconv_col and bconv_ctrl, and their equivalence checks were made on that RTL.
-     - The feature landed with its tests first. The new logic adds a 15-bit matrix address sum of up to nine terms in one cycle in rp_scale_store, a three-input 13-bit add in the set-up cycle of rp_cmd_program and a narrow channel adder and centring compare beside the reducer of each conversion column; none of these was timed against 360 MHz.
+     - Closed. The units whose RTL the integer path changed (rp_bconv_col, rp_bconv_ctrl, rp_scale, rp_csr and rp_cmd among them) were laid out again on the final RTL under the port budgets of section Layout results of the results, and each routed netlist was proved equal to its RTL (``make pnr-<unit>-<build>``, ``make equiv-<unit>-<build>``). The full-size synthesis rows of those units (``make synth-units``) were not made again.
+     - The matrix address sum of rp_scale_store, the set-up add of rp_cmd_program and the channel adder and centring compare of each conversion column meet 360 MHz at both corners in those layouts.
    * - K45
      - The runner counts a failed assertion or ``$error`` only when it can read the simulator's message in one of the forms given in ``tools/README.rst``. A message in another form is caught only through the simulator's exit status, so it is not seen in a run where a readable failure also explains that status. Under Verilator a failure is placed within 1 ns after its printed time, which holds only for modules whose time unit is 1 ns or less.
      - Every line that opens as an error or fatal message of either simulator and cannot be read fails the run, so only a message that does not open that way can be missed. The forms were read off a small design with a concurrent assertion, an immediate assertion, ``$error`` and ``$fatal``; other run-time errors of the simulators were not probed. Every module that the runner compiles under Verilator has a time unit of 1 ns.
@@ -149,3 +149,9 @@ The known issues are listed in the following table.
    * - K47
      - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.989 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.983 for m = 1, 7, 15 and 42 on W64 full (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, the aligned figure before the 64-slot ct buffer), against 0.953 to 0.975 with 32 slots. On W32 layout they reach 0.977 and 0.978 (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=3 --testcase test_rate_offset'``), where the case fails, and stores reach 0.996 to 1.000. W64 layout and W32 full were not run in the unit testbench.
      - An offset image needs one read more than its chunks, and a read carries at most 16 beats inside one 1 KiB block. A contiguous run of c chunks therefore takes c + 1 reads, so the 32 reads in flight carry 15.88 beats on average at c = 128 (W64 full) and 15.75 at c = 64 (W32 layout and the top-level case, K46), short of the 16 that the read loop needs at one beat per cycle (reasoned from the read count, the loop measured). The load buffer no longer limits these loads: with 64 slots the probe found buffer room in every cycle in which a read was free. Within 32 reads of at most 16 beats no cut of the image removes the extra read.
+   * - K48
+     - The unit layouts stand for the joined block only as far as their port budgets do (section Layout results of the results). The wire between two units is given 0.05 T (139 ps), and no layout of the whole top has measured it (K3). The skew between the trees of two units is not budgeted, since the router times each unit's ports against one of its own register clock pins. The load select of rp_prng between its sequencer and the loads of its cores and samplers is given 0.05 T, and its split of the core boundaries is taken out of the wire share. The full-size synthesis rows (``make synth``) and the gate-level netlists (K3) were made under the earlier port delays of a third of the period on every port and were not made again.
+     - A virtual clock that follows the tree takes its soonest arrival over both corners as its early latency and the slow corner's as its late one. Timed against it, the layouts of rp_ew, rp_bconv_ctrl, rp_bconv_col, rp_spad and the rp_prng sampler and writer missed hold at the fast corner by up to 161 ps, and rp_bconv_ctrl setup by 106 ps at the slow corner on a path from port to port. A tree held to 50 ps of skew, and one built without insertion delays, changed neither, so the router now times the ports against the clock at a register's clock pin, which follows the tree in each corner.
+   * - K49
+     - The layout of rp_spad at W64 layout misses setup by 332.3 ps at WC and 13.1 ps at BC, and hold by 1.1 ps at BC, on the scratchpad grant from a request input (``req_i``) to a response output (``rsp_o``) (``make pnr-spad-w64_layout``). The budgets give that path 0.15 T between the requesters' 0.28 T and their 0.47 T for the response, and the routed path takes about 0.27 T across the 43,099 cells of the unit. At W32 layout the same path meets setup by +84.7 ps. Its equivalence check was not made, because the run failed.
+     - The grant is combinational from every requester's request through the bank arbiter back to each requester, which takes it into registers within its own half of the period, so the joined path from a requester's request register to its response register is longer than one period once the wires of the unit are laid out (about 0.28 T + 0.05 T + 0.27 T + 0.05 T + 0.47 T). The synthesis estimate gave the path 361 ps and met it. A registered grant, or a request queue at each requester that takes a grant one cycle later, would break the path; neither was built.

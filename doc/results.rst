@@ -1945,320 +1945,320 @@ on. The runs are given in the following table.
      - Equivalence
      - Commit
    * - W64 layout, rp_csr
-     - 15,365
-     - 49.0%
-     - +1,310.9 / +41.9 ps
-     - +1,532.3 / +21.5 ps
+     - 15,375
+     - 48.9%
+     - +648.3 / +25.1 ps
+     - +742.0 / +22.5 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W64 layout, rp_cmd
-     - 196,688
+     - 198,402
      - 49.6%
-     - +288.1 / +44.3 ps
-     - +976.8 / +9.2 ps
+     - +117.4 / +25.4 ps
+     - +670.6 / +21.4 ps
      - 0
      - pass
      - equal
-     - ``cfdd746``
+     - ``16557bc``
    * - W64 layout, rp_dma
-     - 170,225
-     - 48.3%
-     - +469.5 / +39.2 ps
-     - +598.4 / +14.0 ps
+     - 152,169
+     - 44.6%
+     - +142.2 / +10.0 ps
+     - +230.7 / +11.1 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W64 layout, rp_spad
-     - 53,902
-     - 46.3%
-     - +203.7 / +62.4 ps
-     - +441.3 / +12.5 ps
+     - 43,099
+     - 46.0%
+     - -332.3 / +64.3 ps
+     - -13.1 / -1.1 ps
      - 0
-     - pass
-     - equal
-     - ``2b4618d``
+     - fail
+     - not checked
+     - ``16557bc``
    * - W64 layout, rp_lane_ctrl
-     - 11,947
-     - 5.7%
-     - +372.9 / +72.9 ps
-     - +635.6 / +33.1 ps
+     - 12,167
+     - 5.8%
+     - +54.1 / +37.6 ps
+     - +208.3 / +29.8 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``16557bc``
    * - W64 layout, rp_ntt
-     - 216,355
-     - 39.5%
-     - +385.8 / +27.5 ps
-     - +1,062.6 / +4.8 ps
+     - 190,896
+     - 38.0%
+     - +87.2 / +39.6 ps
+     - +246.5 / +11.1 ps
      - 0
      - pass
      - equal
-     - ``a9b8cd2``
+     - ``16557bc``
    * - W64 layout, rp_ew
-     - 52,339
-     - 51.1%
-     - +509.4 / +26.4 ps
-     - +1,097.7 / +23.0 ps
+     - 53,448
+     - 51.3%
+     - +163.8 / +33.9 ps
+     - +303.4 / +23.6 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W64 layout, rp_lane_slice (one of eight)
-     - 64,164
-     - 47.7%
-     - +387.9 / +52.4 ps
-     - +1,623.9 / +21.8 ps
+     - 63,078
+     - 47.3%
+     - +374.6 / +18.5 ps
+     - +1,198.4 / +19.4 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W64 layout, rp_lane_one (rp_lane with one lane: constant store, constant pipeline, valid and tag stages)
-     - 67,656
-     - 47.6%
-     - +311.1 / +51.5 ps
-     - +1,377.9 / +5.3 ps
+     - 67,065
+     - 47.3%
+     - +303.7 / +18.3 ps
+     - +899.4 / +19.2 ps
      - 0
      - pass
      - equal
-     - ``d41693f``
+     - ``16557bc``
    * - W64 layout, rp_scale
-     - 16,636
-     - 47.6%
-     - +873.2 / +47.4 ps
-     - +1,316.4 / +6.1 ps
+     - 19,407
+     - 48.0%
+     - +105.6 / +21.5 ps
+     - +393.9 / +14.3 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W64 layout, rp_bconv_col (one of eight)
-     - 103,946
-     - 31.1%
-     - +161.9 / +55.2 ps
-     - +630.5 / +21.7 ps
+     - 109,125
+     - 30.6%
+     - +17.9 / +22.5 ps
+     - +174.8 / +19.4 ps
      - 0
      - pass
      - equal
-     - ``a9b8cd2``
+     - ``92100a3``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 57,779
-     - 15.6%
-     - +611.1 / +24.5 ps
-     - +697.6 / +22.4 ps
+     - 57,203
+     - 15.1%
+     - +63.6 / +18.8 ps
+     - +130.3 / +5.2 ps
      - 0
      - pass
      - equal
-     - ``b289c6e``
+     - ``92100a3``
    * - W64 layout, rp_auto
-     - 16,664
-     - 56.4%
-     - +782.9 / +56.1 ps
-     - +1,267.7 / +11.5 ps
+     - 17,140
+     - 56.8%
+     - +440.8 / +31.0 ps
+     - +554.2 / +27.3 ps
      - 0
      - pass
      - equal
-     - ``42f16fb``
+     - ``16557bc``
    * - W64 layout, rp_prng_core (one of six, the same in both builds)
-     - 37,408
-     - 51.7%
-     - +330.4 / +66.3 ps
-     - +1,181.5 / +28.6 ps
+     - 37,405
+     - 52.1%
+     - +166.9 / +18.5 ps
+     - +772.6 / +23.2 ps
      - 0
      - pass
      - equal
-     - ``8f3bef9``
+     - ``16557bc``
    * - W64 layout, rp_prng_sampler (one of twelve)
-     - 42,142
-     - 54.6%
-     - +1,478.5 / +49.9 ps
-     - +1,612.0 / +24.3 ps
+     - 42,106
+     - 54.5%
+     - +380.6 / +38.6 ps
+     - +473.5 / +22.4 ps
      - 0
      - pass
      - equal
-     - ``7fffa69``
+     - ``16557bc``
    * - W64 layout, rp_prng_seq
-     - 4,027
+     - 4,024
      - 50.5%
-     - +665.9 / +67.0 ps
-     - +778.2 / +5.4 ps
+     - +168.9 / +20.7 ps
+     - +296.4 / +4.5 ps
      - 0
      - pass
      - equal
-     - ``12e1b98``
+     - ``16557bc``
    * - W64 layout, rp_prng_writer (two slots of twelve)
-     - 43,055
-     - 2.7%
-     - +437.8 / +64.3 ps
-     - +609.8 / +32.8 ps
+     - 39,315
+     - 2.5%
+     - +50.1 / +38.0 ps
+     - +119.3 / +20.2 ps
      - 0
      - pass
      - equal
-     - ``7fffa69``
+     - ``16557bc``
    * - W64 layout, rp_prng with one core of six (``prng_one``)
-     - 109,700
+     - 111,009
      - 49.0%
-     - +1,095.2 / +49.0 ps
-     - +1,398.8 / +11.4 ps
+     - +552.7 / +18.6 ps
+     - +668.7 / +16.3 ps
      - 0
      - pass
      - equal
-     - ``12e1b98``
+     - ``16557bc``
    * - W32 layout, rp_csr
-     - 15,351
-     - 48.8%
-     - +1,324.6 / +43.9 ps
-     - +1,524.8 / +20.9 ps
+     - 15,418
+     - 48.9%
+     - +654.0 / +24.8 ps
+     - +749.1 / +23.4 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_cmd
-     - 196,972
-     - 49.6%
-     - +317.5 / +42.7 ps
-     - +982.7 / +8.1 ps
+     - 198,739
+     - 49.5%
+     - +96.3 / +24.4 ps
+     - +650.4 / +16.9 ps
      - 0
      - pass
      - equal
-     - ``cfdd746``
+     - ``16557bc``
    * - W32 layout, rp_dma
-     - 143,431
-     - 47.8%
-     - +563.9 / +41.5 ps
-     - +646.8 / +14.6 ps
+     - 134,595
+     - 44.6%
+     - +130.0 / +16.6 ps
+     - +223.8 / +18.6 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_spad
-     - 33,682
-     - 46.2%
-     - +130.2 / +73.8 ps
-     - +407.1 / +12.6 ps
+     - 23,491
+     - 45.8%
+     - +84.7 / +39.6 ps
+     - +248.5 / +11.9 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_lane_ctrl
-     - 7,756
-     - 13.1%
-     - +422.9 / +72.0 ps
-     - +665.8 / +33.1 ps
+     - 7,778
+     - 13.2%
+     - +102.3 / +27.3 ps
+     - +236.9 / +28.3 ps
      - 0
      - pass
      - equal
-     - ``7b5d9f3``
+     - ``16557bc``
    * - W32 layout, rp_ntt
-     - 162,466
-     - 41.1%
-     - +614.9 / +21.6 ps
-     - +1,231.9 / +18.0 ps
+     - 151,430
+     - 40.4%
+     - +78.7 / +14.8 ps
+     - +256.9 / +15.5 ps
      - 0
      - pass
      - equal
-     - ``8f3bef9``
+     - ``16557bc``
    * - W32 layout, rp_ew
-     - 52,627
-     - 48.3%
-     - +587.4 / +62.1 ps
-     - +1,154.2 / +24.7 ps
+     - 52,204
+     - 48.2%
+     - +187.2 / +52.2 ps
+     - +308.4 / +21.2 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_lane_slice (one of eight)
-     - 18,495
-     - 46.9%
-     - +418.7 / +58.4 ps
-     - +1,643.7 / +25.4 ps
+     - 18,465
+     - 47.0%
+     - +420.3 / +17.0 ps
+     - +1,227.6 / +18.1 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_lane_one (rp_lane with one lane: constant store, constant pipeline, valid and tag stages)
-     - 57,372
-     - 47.1%
-     - +495.2 / +49.3 ps
-     - +1,244.6 / +22.9 ps
+     - 57,282
+     - 47.2%
+     - +499.2 / +17.6 ps
+     - +996.9 / +18.3 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_scale
-     - 72,278
-     - 52.7%
-     - +1,014.2 / +49.5 ps
-     - +1,342.8 / +11.5 ps
+     - 59,763
+     - 53.4%
+     - +149.9 / +12.7 ps
+     - +396.1 / +5.0 ps
      - 0
      - pass
      - equal
-     - ``2b4618d``
+     - ``16557bc``
    * - W32 layout, rp_bconv_col (one of eight)
-     - 36,241
-     - 15.2%
-     - +274.6 / +57.7 ps
-     - +705.9 / +22.4 ps
+     - 38,149
+     - 15.0%
+     - +42.7 / +20.1 ps
+     - +191.9 / +21.0 ps
      - 0
      - pass
      - equal
-     - ``a9b8cd2``
+     - ``92100a3``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 65,189
-     - 21.4%
-     - +712.4 / +21.5 ps
-     - +760.9 / +5.0 ps
+     - 65,510
+     - 21.0%
+     - +71.4 / +22.8 ps
+     - +134.0 / +13.8 ps
      - 0
      - pass
      - equal
-     - ``b289c6e``
+     - ``92100a3``
    * - W32 layout, rp_auto
-     - 21,584
-     - 48.1%
-     - +771.6 / +61.4 ps
-     - +1,250.4 / +27.6 ps
+     - 21,628
+     - 48.2%
+     - +388.4 / +47.2 ps
+     - +684.0 / +23.8 ps
      - 0
      - pass
      - equal
-     - ``42f16fb``
+     - ``16557bc``
    * - W32 layout, rp_prng_sampler (one of twelve)
-     - 40,519
-     - 51.8%
-     - +1,263.7 / +54.9 ps
-     - +1,576.7 / +19.2 ps
+     - 40,432
+     - 51.5%
+     - +298.7 / +33.3 ps
+     - +436.0 / +21.2 ps
      - 0
      - pass
      - equal
-     - ``7fffa69``
+     - ``16557bc``
    * - W32 layout, rp_prng_seq
-     - 15,569
-     - 48.1%
-     - +667.5 / +46.0 ps
-     - +768.3 / +33.1 ps
+     - 15,686
+     - 48.2%
+     - +193.5 / +19.1 ps
+     - +308.3 / +23.0 ps
      - 0
      - pass
      - equal
-     - ``12e1b98``
+     - ``16557bc``
    * - W32 layout, rp_prng_writer (two slots of twelve)
-     - 18,954
-     - 4.9%
-     - +579.6 / +68.8 ps
-     - +719.2 / +32.9 ps
+     - 17,877
+     - 4.8%
+     - +76.5 / +32.3 ps
+     - +135.9 / +26.8 ps
      - 0
      - pass
      - equal
-     - ``7fffa69``
+     - ``16557bc``
    * - W32 layout, rp_prng with one core of six (``prng_one``)
-     - 134,137
-     - 48.5%
-     - +900.9 / +46.0 ps
-     - +1,272.4 / +22.5 ps
+     - 131,130
+     - 48.3%
+     - +563.8 / +22.3 ps
+     - +683.7 / +21.2 ps
      - 0
      - pass
      - equal
-     - ``12e1b98``
+     - ``16557bc``
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
 run of the table was checked with the unknown values of the RTL required to match (K38).
@@ -2276,7 +2276,7 @@ select and the OR of the job handshake are 2 bits wide in place of 12. Those net
 sixth of their fan-out, and no run holds them at six cores. Each equivalence check took about a minute (34 s at
 W64 layout and 64 s at W32 layout).
 
-Four fixes were made before the runs of this release, and every attempt is given in the following table.
+The fixes made before the runs of the table, and every attempt, are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -2317,6 +2317,18 @@ Four fixes were made before the runs of this release, and every attempt is given
    * - rp_scale, W64 layout, attempt 3 (``make pnr-scale-w64_layout``)
      - 128-word arrays on 84 fakeregfile_64x64 macros
      - pass, no violation
+   * - every run, both layout builds, under the port budgets, attempt 1
+     - port delays on a virtual clock that follows the tree
+     - rp_ew, rp_bconv_ctrl, rp_bconv_col, rp_spad and the rp_prng sampler and writer missed hold at BC by up to 161.1 ps after up to 16,105 hold repairs, and rp_bconv_ctrl setup by 106.4 ps at WC on ``mac_const_i`` to ``const_o``; the virtual clock took its soonest arrival over both corners as early and the slow corner's as late (K48)
+   * - rp_ew and rp_bconv_ctrl, W64 layout, attempt 2
+     - the tree held to 50 ps of skew, then built without insertion delays
+     - no change for rp_bconv_ctrl; rp_ew stopped at global routing, congested by 13,530 hold buffers
+   * - every run, both layout builds, attempt 3 (``make pnr-<unit>-<build>``)
+     - the router's port delays against the clock at one register's clock pin
+     - the figures of the table; rp_spad at W64 layout misses setup by 332.3 ps on the scratchpad grant (K49)
+   * - rp_bconv_col and rp_bconv_ctrl, both layout builds
+     - the aux constant ``const_extra`` between the control and the columns brought out of both wrappers
+     - before, the control's run dropped the aux constant logic and the column's left its input undriven, so the W32 column's equivalence had no answer
 
 The hold misses of rp_dma were read from the design after the clock tree (the flow of ``make
 pnr-dma-w64_layout`` with the earlier constraints, stopped after that step). Of the endpoints that missed hold,

@@ -57,7 +57,7 @@ than as whole tops, and the full-size builds are synthesized unit by unit (K3, K
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
 the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and the BEHZ integer-only path
 (the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests. The
-layout and equivalence of the units it changed and the gate-level runs on its RTL are not yet made (K44, K3).
+layout and equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and the gate-level runs on its RTL are not yet made (K3, K48). Under those budgets rp_spad at W64 layout misses setup by 332 ps on the scratchpad grant (K49), so `make pnr` does not pass whole.
 
 ## Features
 
@@ -220,7 +220,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 110 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed and the twelve rows (M104 to M115) on the lines that the integer path changed were drawn with `draw_mutants.py --since`, and M68 left the table with its line | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 22 minutes 34 seconds and 168.9 minutes of CPU time on 7683d98 with the integer-path cases and killed mutant simulations counted, 1,093 passed, 13 failed; the 13 (two mutant rows whose lines moved, 11 cover points) fixed in db0c440 and checked by their own runs, the run not repeated (K26, a miss) | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz | every net routed, no DRC, no negative slack | 35 of 35 runs pass, 18 at W64 layout and 17 at W32 layout, the chunk writer of rp_prng with two slots and rp_prng whole with one core of six among them; every routed netlist is proved equal to its RTL with unknown values required to match; every unit whose RTL changed was laid out again on the final RTL | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 35 of 36 runs pass and are proved equal to their RTL with unknown values required to match; rp_spad at W64 layout misses setup by 332.3 ps at WC and hold by 1.1 ps at BC (K49) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
@@ -233,21 +233,21 @@ Their figures are given in section Layout results of `doc/results.rst`.
 
 | Run | W64 layout | W32 layout |
 |---|---|---|
-| `csr` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `cmd` | `cfdd746`, pass, equal | `cfdd746`, pass, equal |
-| `dma` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `spad` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `lane_ctrl` | `7b5d9f3`, pass, equal | `7b5d9f3`, pass, equal |
-| `ntt` | `a9b8cd2`, pass, equal | `8f3bef9`, pass, equal |
-| `ew` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `lane_slice` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `lane_one` | `d41693f`, pass, equal | `2b4618d`, pass, equal |
-| `scale` | `2b4618d`, pass, equal | `2b4618d`, pass, equal |
-| `bconv_col` | `a9b8cd2`, pass, equal | `a9b8cd2`, pass, equal |
-| `bconv_ctrl` | `b289c6e`, pass, equal | `b289c6e`, pass, equal |
-| `auto` | `42f16fb`, pass, equal | `42f16fb`, pass, equal |
-| `prng_core` | `8f3bef9`, pass, equal | the W64 run stands for both |
-| `prng_sampler` | `7fffa69`, pass, equal | `7fffa69`, pass, equal |
-| `prng_seq` | `12e1b98`, pass, equal | `12e1b98`, pass, equal |
-| `prng_writer` | `7fffa69`, pass, equal | `7fffa69`, pass, equal |
-| `prng_one` | `12e1b98`, pass, equal | `12e1b98`, pass, equal |
+| `csr` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `cmd` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `dma` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
+| `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `ntt` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `ew` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `lane_slice` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `lane_one` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `scale` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `bconv_col` | `92100a3`, pass, equal | `92100a3`, pass, equal |
+| `bconv_ctrl` | `92100a3`, pass, equal | `92100a3`, pass, equal |
+| `auto` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `prng_core` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `prng_sampler` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `prng_seq` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `prng_writer` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `prng_one` | `16557bc`, pass, equal | `16557bc`, pass, equal |
