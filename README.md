@@ -51,7 +51,8 @@ are given below and in `doc/results.rst`. The known issues list every target tha
 and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 at
 8,212.1 cycles against 8,192 (K4), an ntt behind the program transforms of a conversion, 118 cycles past its
 bound on W64 layout (K39), and loads on `ct` of images that are not on a 1 KiB boundary, 0.977 beats per cycle at
-500 cycles of latency on W32 layout and W64 layout (K46). Layout is made unit by unit and by repeated parts rather
+500 cycles of latency on W32 layout and W64 layout (K46), and the scratchpad grant of rp_spad at W64 layout, 332 ps of setup
+under the port budgets (K49). Layout is made unit by unit and by repeated parts rather
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
 
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
