@@ -44,11 +44,6 @@ module rp_dma_read_issue
   // registered copy, because at 500 cycles of latency 32 bursts cover the
   // load loop with only a few cycles to spare. The load engine keeps its
   // own count of buffer slots, so no share needs to cap the load at them.
-  //
-  // The shares count one read more than the bus may carry, the one that
-  // waits in the address register. ARVALID is held back while READS reads
-  // are on the bus and rises in the cycle after a last beat, so a returned
-  // credit costs one cycle of the loop, not two.
 
   logic [DMA_SOURCES-1:0][DMA_OUT_W-1:0] held_q;
   logic [DMA_SOURCES-1:0][DMA_OUT_W-1:0] reserve;
@@ -74,7 +69,7 @@ module rp_dma_read_issue
       unused_all       = unused_all + unused[source];
       count            = count + held_q[source];
     end
-    free = DMA_OUT_W'(READS + 1) - count;
+    free = DMA_OUT_W'(READS) - count;
     for (int source = 0; source < DMA_SOURCES; source++) begin
       allowed[source] = free > unused_all - unused[source];
     end
@@ -94,10 +89,8 @@ module rp_dma_read_issue
   logic        [DMA_SOURCES-1:0] want;
   logic        [DMA_SOURCES-1:0] grant;
   logic                          load;
-  logic                          ar_fire;
 
-  assign ar_fire = ar_valid_o && ar_ready_i;
-  assign open    = !ar_valid_q || ar_fire;
+  assign open = !ar_valid_q || ar_ready_i;
   assign want = valid_i & allowed;
 
   always_comb begin
@@ -147,7 +140,7 @@ module rp_dma_read_issue
           ar_q.len  <= len_i[DMA_SRC_LOAD];
           last_q    <= DMA_SRC_LOAD;
         end
-      end else if (ar_fire) begin
+      end else if (ar_ready_i) begin
         ar_valid_q <= 1'b0;
       end
       for (int source = 0; source < DMA_SOURCES; source++) begin
@@ -158,32 +151,7 @@ module rp_dma_read_issue
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Reads on the bus
-  // ---------------------------------------------------------------------------
-
-  logic [DMA_OUT_W-1:0] bus_q;
-  logic [DMA_OUT_W-1:0] bus_next;
-  logic                 bus_room_q;
-
-  always_comb begin
-    bus_next = bus_q;
-    if (ar_fire != r_done_i) begin
-      bus_next = ar_fire ? bus_q + 1'b1 : bus_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_q      <= '0;
-      bus_room_q <= 1'b1;
-    end else begin
-      bus_q      <= bus_next;
-      bus_room_q <= 32'(bus_next) < READS;
-    end
-  end
-
-  assign ar_valid_o = ar_valid_q && bus_room_q;
+  assign ar_valid_o = ar_valid_q;
   assign ar_o       = ar_q;
 
   // ---------------------------------------------------------------------------
@@ -197,7 +165,7 @@ module rp_dma_read_issue
     assign holding[source] = held_q[source] != '0;
   end
 
-  if ((RESERVED > READS) || (READER_RESERVE > READER_BUSY_RESERVE) || (READS + 1 >= (1 << DMA_OUT_W)))
+  if ((RESERVED > READS) || (READER_RESERVE > READER_BUSY_RESERVE) || (READS >= (1 << DMA_OUT_W)))
   begin : g_shares_fit
     $error("read reserves exceed the outstanding reads of the port");
   end
@@ -211,14 +179,7 @@ module rp_dma_read_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o |-> 32'(ar_o.addr[11:0]) + (32'(ar_o.len) + 1) * 64 <= 4096);
   ar_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= READS + 1);
-  bus_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bus_q) <= READS);
-  bus_in_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(count) == 32'(bus_q) + 32'(ar_valid_q));
-  bus_return :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_done_i |-> bus_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= READS);
   one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   grant_wanted :
