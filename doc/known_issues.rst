@@ -144,10 +144,10 @@ The known issues are listed in the following table.
      - The runner counts a failed assertion or ``$error`` only when it can read the simulator's message in one of the forms given in ``tools/README.rst``. A message in another form is caught only through the simulator's exit status, so it is not seen in a run where a readable failure also explains that status. Under Verilator a failure is placed within 1 ns after its printed time, which holds only for modules whose time unit is 1 ns or less.
      - Every line that opens as an error or fatal message of either simulator and cannot be read fails the run, so only a message that does not open that way can be missed. The forms were read off a small design with a concurrent assertion, an immediate assertion, ``$error`` and ``$fatal``; other run-time errors of the simulators were not probed. Every module that the runner compiles under Verilator has a time unit of 1 ns.
    * - K46
-     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.977 beats per cycle at the port and 0.970 by PERF_DMA_CT_BUSY in 260 read bursts, against 0.98. Their stores reach 0.996 and 0.994 on W32 layout and 0.999 and 0.998 on W64 layout. The loads are the same on both builds (``make test-top-w32_layout-test_dma_rate_offset``, ``make test-top-w64_layout-test_dma_rate_offset``). Before loads were cut at 1 KiB boundaries they took 320 bursts and reached 0.797 and 0.780. W64 full (``make test-top-w64-test_dma_rate_offset``) was not run on this RTL.
+     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.975 beats per cycle at the port and 0.968 by PERF_DMA_CT_BUSY in 260 read bursts on W64 layout, against 0.98, and their stores 0.999 and 0.998 (``make test-top-w64_layout-test_dma_rate_offset``). W32 layout (``make test-top-w32_layout-test_dma_rate_offset``) was not run on this RTL. Before loads were cut at 1 KiB boundaries they took 320 bursts and reached 0.797 and 0.780. W64 full (``make test-top-w64-test_dma_rate_offset``) was not run on this RTL.
      - Each image of 1,024 beats is 64 chunks and takes 65 reads, so the loads are held by the read count as in K47. The counter figure also carries the descriptor reads and records of the commands.
    * - K47
-     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.989 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.983 for m = 1, 7, 15 and 42 on W64 full (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, the aligned figure before the 64-slot ct buffer), against 0.953 to 0.975 with 32 slots. On W32 layout they reach 0.977 and 0.978 (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=3 --testcase test_rate_offset'``), where the case fails, and stores reach 0.996 to 1.000. W64 layout and W32 full were not run in the unit testbench.
+     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.987 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.981 to 0.982 for m = 1, 7, 15 and 42 on W64 full, against 0.953 to 0.975 with 32 slots (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, the aligned figure before the 64-slot ct buffer, a known failure). An address register that issued the next read in the cycle after a last beat reached 0.983, but let the key stream hold one read more than its share, and was taken back. On W32 layout, with that register, they reached 0.977 and 0.978 (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=3 --testcase test_rate_offset'``). W64 layout and W32 full were not run in the unit testbench.
      - An offset image needs one read more than its chunks, and a read carries at most 16 beats inside one 1 KiB block. A contiguous run of c chunks therefore takes c + 1 reads, so the 32 reads in flight carry 15.88 beats on average at c = 128 (W64 full) and 15.75 at c = 64 (W32 layout and the top-level case, K46), short of the 16 that the read loop needs at one beat per cycle (reasoned from the read count, the loop measured). The load buffer no longer limits these loads: with 64 slots the probe found buffer room in every cycle in which a read was free. Within 32 reads of at most 16 beats no cut of the image removes the extra read.
    * - K48
      - The unit layouts stand for the joined block only as far as their port budgets do (section Layout results of the results). The wire between two units is given 0.05 T (139 ps), and no layout of the whole top has measured it (K3). The skew between the trees of two units is not budgeted, since the router times each unit's ports against one of its own register clock pins. The load select of rp_prng between its sequencer and the loads of its cores and samplers is given 0.05 T, and its split of the core boundaries is taken out of the wire share. The full-size synthesis rows (``make synth``) and the gate-level netlists (K3) were made under the earlier port delays of a third of the period on every port and were not made again.

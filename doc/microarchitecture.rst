@@ -711,10 +711,7 @@ and claim that entry's first chunk, so the limbs of one polynomial image cost a 
 chunks. Stores are cut limb by limb and never join.
 
 A read is counted against the shares of its port from its grant into the address register until its last beat
-on the bus. The shares allow one read more than the limit, the one that waits in the address register, and
-ARVALID is held low by a registered flag while the limit of reads is on the bus. The next address then goes
-out in the cycle after a last beat, and each read loop costs one cycle beyond the memory's own. The bus never
-carries more reads than the limit.
+on the bus, so the next address goes out two cycles after a last beat at the limit.
 
 Write bursts have a higher limit than reads. A write burst holds its credit from its address to its response,
 about 520 cycles at 500 cycles of latency, which is longer than 32 bursts of 16 beats take on the bus. A

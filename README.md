@@ -50,7 +50,7 @@ required to match. The measured figures, each with the make target and the confi
 are given below and in `doc/results.rst`. The known issues list every target that is missed, with its figure
 and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 at
 8,212.1 cycles against 8,192 (K4), an ntt behind the program transforms of a conversion, 118 cycles past its
-bound on W64 layout (K39), and loads on `ct` of images that are not on a 1 KiB boundary, 0.977 beats per cycle at
+bound on W64 layout (K39), and loads on `ct` of images that are not on a 1 KiB boundary, 0.975 beats per cycle at
 500 cycles of latency on W32 layout and W64 layout (K46), and the scratchpad grant of rp_spad at W64 layout, 332 ps of setup
 under the port budgets (K49). Layout is made unit by unit and by repeated parts rather
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
@@ -191,9 +191,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 96.1% / 98.7% / 99.8% | `make perf-ntt-0` |
 | Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY, before the 64-slot `ct` load buffer (K5) | `make test-top-w64-test_dma_rate` |
 | Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
-| Top-level `ct` load and store rates as above, 500 cycles of latency, each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), W32 layout and W64 layout | one beat per cycle | loads 0.977 at the port and 0.970 by PERF_DMA_CT_BUSY, stores 0.996 and 0.994 on W32 layout, 0.999 and 0.998 on W64 layout, a miss (K46) | `make test-top-w32_layout-test_dma_rate_offset`, `make test-top-w64_layout-test_dma_rate_offset` |
-| DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.989, stores 1.000 / 1.000 | `make test-dma` |
-| DMA alone, `ct` loads and stores of four images 64 m bytes past a 4 KiB boundary (m = 1, 7, 15, 42), 500 cycles of latency | one beat per cycle | loads 0.983, stores 1.000 | `make test-dma` |
+| Top-level `ct` load and store rates as above, 500 cycles of latency, each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), W32 layout and W64 layout | one beat per cycle | loads 0.975 at the port and 0.968 by PERF_DMA_CT_BUSY on W64 layout, stores 0.999 and 0.998, a miss (K46) | `make test-top-w32_layout-test_dma_rate_offset`, `make test-top-w64_layout-test_dma_rate_offset` |
+| DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.987, stores 1.000 / 1.000 | `make test-dma` |
+| DMA alone, `ct` loads and stores of four images 64 m bytes past a 4 KiB boundary (m = 1, 7, 15, 42), 500 cycles of latency | one beat per cycle | loads 0.981 to 0.982 against the aligned 0.982, stores 1.000, a miss (K47) | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
 | Conversions on two resident sets: modup then modup, retire(B) - retire(A) - d(B); modup then ntt, start(B) - start(A) | within 64 cycles | -327 cycles; 7 cycles (W64 layout) | `make test-scale-w64_layout-test_scale_sets_64_cycles` |
 | A load, an ntt and an add on another set queued behind a ksw, an auto and a modup, start(B) - start(A) and cycles until B reaches its unit, both layout builds | within 64 cycles | at most 14 and 13 cycles | `make test-ksw-<build>-test_sets_behind_ksw`, `-auto`, `-modup` |
