@@ -263,6 +263,7 @@ Word   Bits      Field            Use
 3      [7:0]     group            ksw, auto, hrot: digit-group size g
 3      [15:8]    window           ksw, auto, hrot: key window w in limb-digits
 3      [23:16]   e                modup int: exponent of the input-side modulus 2^e, 16 to 32
+3      [31:24]   drop             rescale: Q primes d that the command drops, 0 taken as 1
 3      [63:32]   k                auto, hrot: exponent
 4      [63:0]    t                tqscale: plaintext modulus
 ====== ========= ================ ==============================================================================
@@ -288,7 +289,7 @@ Code   Command     Action
 0x09   mac         dst = dst + a b (evaluation domain)
 0x0A   ksw         hybrid key switching of ``src_a`` into ``dst``
 0x0B   auto        X to X^k on ``src_a``, then key switching, into ``dst``
-0x0C   rescale     CKKS rescaling of ``src_a`` by its last Q prime into ``dst`` (W64 only)
+0x0C   rescale     CKKS rescaling of ``src_a`` by its last d Q primes into ``dst`` (W64 only)
 0x0D   tqscale     BFV scaling by t/q of ``src_a`` (Q and P) into ``dst`` (Q)
 0x0E   modup       basis extension of ``src_a`` from Q to Q and P into ``dst``
 0x0F   moddown     round(x / P) of ``src_a`` from Q and P to Q into ``dst``
@@ -390,7 +391,8 @@ modup, moddown, rescale, tqscale
 
   * modup: src_a with extension none on a set with at least one P prime (SHAPE); addr a multiple of 64 (ALIGN).
   * moddown: src_a with extension P on a set with at least one P prime (SHAPE).
-  * rescale: src_a with extension none (SHAPE) and level at least 2 (LEVEL).
+  * rescale: src_a with extension none (SHAPE) and level at least d + 1 (LEVEL), d the drop field with 0
+    taken as 1.
   * tqscale: t equal to the set's t (T); src_a with extension P on a set with at least one P prime (SHAPE), and
     level equal to the set's Q primes (LEVEL).
 
@@ -398,7 +400,7 @@ modup, moddown, rescale, tqscale
   extension and scaling`_, and int = 1 on any other opcode retires INVALID (OPCODE).
 
   dst is always created at dst_row (the create bit is ignored) with the set, domain and polynomial count of
-  src_a and the level and extension of the result: modup l and P, moddown l, rescale l - 1 and tqscale Q, the
+  src_a and the level and extension of the result: modup l and P, moddown l, rescale l - d and tqscale Q, the
   last three with extension none. Its region must fit (REGION), and so must the scratch region of section
   `Basis conversion and scaling`_ at scratch_row (REGION). The dst region must not overlap the src_a region,
   and a scratch region must overlap neither of them, and its handle must differ from src_a and dst (OVERLAP).
@@ -594,7 +596,8 @@ Command     Result
 modup       limbs q_0 .. q_{l-1} copied; limb p_j holds [x_c]_{p_j}, x_c the centered representative of x
             modulo Q_l, by fast basis extension from q_0 .. q_{l-1}
 moddown     limb q_i (i < l) holds [round(x / P)]_{q_i}, x the value modulo Q_l P
-rescale     limb q_i (i < l - 1) holds [round(x / q_{l-1})]_{q_i}, x the value modulo Q_l
+rescale     limb q_i (i < l - d) holds [x_d]_{q_i}, where x_0 = x is the value modulo Q_l and x_{t+1} =
+            round(x_t / q_{l-1-t}), x_t taken as the value modulo Q_{l-t}
 tqscale     limb q_i holds [y]_{q_i}, y the centered representative modulo P of round(t x / Q), x the value
             modulo Q P
 =========== ============================================================================================
@@ -610,7 +613,11 @@ extension and of the t/q scaling.
 * moddown extends x' = [x]_P from p_0 .. p_{k-1} to each q_i, giving z_i = [z_c]_{q_i} for the centered
   representative z_c of x modulo P, and returns [(x_i - z_i) P^-1]_{q_i}.
 * rescale takes y = x_{l-1}, sets v = 1 if 2 y > q_{l-1} and v = 0 otherwise, and returns
-  [(x_i - y + v q_{l-1}) q_{l-1}^-1]_{q_i}. This lift of one residue is exact and has no guard band.
+  [(x_i - y + v q_{l-1}) q_{l-1}^-1]_{q_i}. This lift of one residue is exact and has no guard band. A rescale
+  by d primes repeats the step d times, each on the residues that the step before it returned, so it drops
+  q_{l-1}, then q_{l-2}, and so on to q_{l-d}. This is the composite scaling of the survey (section 6.1), whose
+  scaling factor is the product of the d primes. The result is the iterated rounding of the table above, which
+  can differ from round(x / (q_{l-d} ... q_{l-1})) by one.
 * tqscale first computes, in each p_j, y'_j = [sum_i x_i [omega'_i]_{p_j} + lambda_j x'_j + v]_{p_j} with
   v = floor((V + 2^63) / 2^64), V = sum_i floor(Theta_i x_i / 2^63) and Theta_i = theta'_i 2^127 the stored
   two's-complement value. The floors round toward minus infinity. It then extends y' from P to each q_i as
@@ -652,21 +659,23 @@ Word offset                 Content
 
 The other commands take their constants from the parameter-set table (section `Parameter-set table`_): the
 reciprocals, the P-to-Q extension constants (the Q_l of moddown uses the first l rows of [(P/p_j) R^2]_{q_i}
-and [-P R^2]_{q_i}), [P^-1 R]_{q_i}, [q_m^-1 R]_{q_i} with m = l - 1 for rescale, and the t/q constants.
+and [-P R^2]_{q_i}), [P^-1 R]_{q_i}, [q_m^-1 R]_{q_i} with m = l - 1 - t for step t of rescale, and the t/q
+constants.
 The extension of a single residue in rescale uses R^2 mod q_i from word 192 + i.
 
 Scratch
 -------
 
 The scratch rows that a command needs are given in the following table, in limbs of N / (2 x lanes) rows, for
-c polynomials, level l, k P primes and Q primes in the set. The region starts at scratch_row.
+c polynomials, level l, k P primes, Q primes in the set and d primes dropped by rescale. The region starts at
+scratch_row.
 
 =========== ======================== ========================
 Command     Coefficient domain       Evaluation domain
 =========== ======================== ========================
 modup       0                        c l
 moddown     c l                      c (k + l)
-rescale     c (l - 1)                c l
+rescale     c (l + d - 2)            c (l + d - 1)
 tqscale     c k                      c (Q + 2 k)
 =========== ======================== ========================
 

@@ -105,23 +105,29 @@ module rp_cmd_geom
   endfunction
 
   // Limbs per polynomial of the result (scratch = 0) or of the scratch region
-  // of a basis conversion. Only rescale takes level - 1, and never with P limbs.
-  // The int forms pass k_a as p_count and have the shapes of their HPS forms.
+  // of a basis conversion. A rescale by d primes takes l - d for the result and
+  // l + d - 2 (coefficient) or l + d - 1 (evaluation) for the scratch, and
+  // never P limbs. The int forms pass k_a as p_count and have the shapes of
+  // their HPS forms.
   function automatic logic [RP_CMD_LIMB_W-1:0] convert_limbs(
-      logic [7:0] opcode, logic scratch, logic eval, logic [7:0] level, logic [7:0] p_count);
-    logic                     decrement;
+      logic [7:0] opcode, logic scratch, logic eval, logic [7:0] level, logic [7:0] p_count,
+      logic [7:0] drop);
     logic                     use_level;
     logic [RP_CMD_LIMB_W-1:0] p_term;
     logic [RP_CMD_LIMB_W-1:0] p_one;
+    logic [RP_CMD_LIMB_W-1:0] d_count;
     p_one = RP_CMD_LIMB_W'(p_count);
-    decrement = (opcode == OP_RESCALE) && (!scratch || !eval);
+    d_count = RP_CMD_LIMB_W'(rp_drop_count(drop));
     use_level = !((opcode == OP_TQSCALE) && scratch && !eval) &&
                 !((opcode == OP_MODUP) && scratch && !eval);
     p_term = '0;
     if (opcode == OP_MODUP && !scratch) p_term = p_one;
     if (opcode == OP_MODDOWN && scratch && eval) p_term = p_one;
     if (opcode == OP_TQSCALE && scratch) p_term = eval ? (p_one << 1) : p_one;
-    if (decrement) return RP_CMD_LIMB_W'(level) - 1'b1;
+    if (opcode == OP_RESCALE) begin
+      if (!scratch) p_term = -d_count;
+      else p_term = d_count - RP_CMD_LIMB_W'(eval ? 1 : 2);
+    end
     return (use_level ? RP_CMD_LIMB_W'(level) : '0) + p_term;
   endfunction
 
@@ -229,7 +235,8 @@ module rp_cmd_geom
             1'b0,
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
-            desc_i.int_form ? info_a.a_count : info_a.p_count)
+            desc_i.int_form ? info_a.a_count : info_a.p_count,
+            desc_i.drop)
     );
     span_scratch_q <= sized(
         scratch_meta,
@@ -240,7 +247,8 @@ module rp_cmd_geom
             1'b1,
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
-            desc_i.int_form ? info_a.a_count : info_a.p_count)
+            desc_i.int_form ? info_a.a_count : info_a.p_count,
+            desc_i.drop)
     );
 
     // Key switching: dst of two polynomials at level l, and one scratch

@@ -174,6 +174,7 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0]           a_count;
     logic [RP_CMD_LEVEL_W-1:0]           ext_prime;     // prime index of limb level
     logic [5:0]                          lift_e;        // PROG_IMODUP: channel 2^lift_e
+    logic [RP_CMD_LEVEL_W-1:0]           drop;          // PROG_RESCALE: primes dropped, 1 up
     logic [3:0]                          log_rows;
     logic [RP_ROW_W-1:0]                 row_step;
     logic [3:0][RP_ROW_W-1:0]            origin;
@@ -402,5 +403,14 @@ package rp_cmd_pkg;
     logic [RP_HANDLE_W-1:0] drop_handle;
     rp_cmd_poison_t         poison;
   } rp_cmd_issue_t;
+
+  // ---------------------------------------------------------------------------
+  // Rescale
+  // ---------------------------------------------------------------------------
+
+  // Q primes that one rescale drops; the field value 0 drops one
+  function automatic logic [RP_CMD_LEVEL_W-1:0] rp_drop_count(logic [7:0] drop);
+    return (drop == '0) ? RP_CMD_LEVEL_W'(1) : RP_CMD_LEVEL_W'(drop);
+  endfunction
 
 endpackage

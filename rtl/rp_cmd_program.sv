@@ -46,6 +46,11 @@ module rp_cmd_program
   logic        [          LW-1:0]               la_q;
   logic        [          LW-1:0]               b_q;
   logic        [          LW-1:0]               lab_q;
+  logic        [          LW-1:0]               result_q;
+  logic        [          LW-1:0]               drop_base_q;
+  logic        [          LW-1:0]               kept_q;
+  logic        [          LW-1:0]               drop_limb_q;
+  logic        [          LW-1:0]               result_lift_q;
   logic        [   PRODUCT_W-1:0]               factor_q;
   logic        [          LW-1:0]               multiplier_q;
   logic        [   PRODUCT_W-1:0]               product_q;
@@ -55,19 +60,40 @@ module rp_cmd_program
   logic        [   RP_ADDR_W-1:0]               addr_sk_q;
   logic        [RP_TBL_IDX_W-1:0]               constant_base_q;
 
+  // passes of a rescale by several primes
+  logic        [          LW-1:0]               pass_level_q;
+  logic        [          LW-1:0]               passes_left_q;
+  logic                                         first_pass_q;
+  logic                                         final_pass_q;
+  logic        [        RP_EVT_W-1:0]           lane_pushed_q;
+  logic        [        RP_EVT_W-1:0]           bconv_pushed_q;
+  logic        [        RP_EVT_W-1:0]           lane_base_q;
+  logic        [        RP_EVT_W-1:0]           bconv_base_q;
+  logic                                         fire;
+  logic                                         pass_end;
+  logic                                         next_pass;
+
   // modup multiplies l k for its table words, the int forms l k_a and
-  // rescale m (m - 1) for its constant row; each runs one bit of the
-  // multiplier per cycle
+  // rescale m (m - 1) for its constant row, once per pass; each runs one bit
+  // of the multiplier per cycle
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       logic integer_form;
+      logic [LW-1:0] drop;
       integer_form = (job_i.prog == PROG_IMODUP) || (job_i.prog == PROG_ITQSCALE);
+      drop = (job_i.prog == PROG_RESCALE && job_i.drop != '0) ? job_i.drop : LW'(1);
       job_q <= job_i;
       m_q <= job_i.level - 1'b1;
       lk_q <= job_i.level + job_i.p_count;
       la_q <= job_i.level + job_i.a_count;
       b_q <= job_i.a_count - 1'b1;
       lab_q <= job_i.level + (job_i.a_count << 1) - 1'b1;
+      result_q <= job_i.level - drop;
+      drop_base_q <= job_i.level - LW'(1) + LW'(job_i.eval);
+      pass_level_q <= job_i.level;
+      passes_left_q <= drop - LW'(1);
+      first_pass_q <= 1'b1;
+      final_pass_q <= drop == LW'(1);
       factor_q     <= (job_i.prog == PROG_MODUP || integer_form) ? PRODUCT_W'(job_i.level) :
                       PRODUCT_W'(LW'(job_i.level - LW'(1)));
       if (job_i.prog == PROG_MODUP) begin
@@ -78,12 +104,32 @@ module rp_cmd_program
         multiplier_q <= (job_i.prog == PROG_RESCALE) ? job_i.level - LW'(2) : '0;
       end
       product_q <= '0;
+    end else if (next_pass) begin
+      m_q <= m_q - 1'b1;
+      pass_level_q <= pass_level_q - 1'b1;
+      passes_left_q <= passes_left_q - 1'b1;
+      first_pass_q <= 1'b0;
+      final_pass_q <= passes_left_q == LW'(1);
+      factor_q <= PRODUCT_W'(LW'(m_q - LW'(1)));
+      multiplier_q <= m_q - LW'(2);
+      product_q <= '0;
     end else if (state_q == PROG_MULTIPLY) begin
       if (multiplier_q[0]) begin
         product_q <= product_q + factor_q;
       end
       factor_q     <= factor_q << 1;
       multiplier_q <= multiplier_q >> 1;
+    end
+  end
+
+  // limb counts and offsets of the pass, and the pushes before it
+  always_ff @(posedge clk_i) begin
+    if (state_q == PROG_MULTIPLY) begin
+      kept_q <= m_q - result_q;
+      drop_limb_q <= drop_base_q + m_q - result_q;
+      result_lift_q <= result_q + LW'(job_q.eval);
+      lane_base_q <= lane_pushed_q;
+      bconv_base_q <= bconv_pushed_q;
     end
   end
 
@@ -117,6 +163,11 @@ module rp_cmd_program
       VAL_B:     return b_q;
       VAL_LA:    return la_q;
       VAL_LAB:   return lab_q;
+      VAL_R:     return result_q;
+      VAL_MR:    return kept_q;
+      VAL_DB:    return drop_base_q;
+      VAL_MD:    return drop_limb_q;
+      VAL_RE:    return result_lift_q;
       default:   return '0;
     endcase
   endfunction
@@ -141,7 +192,6 @@ module rp_cmd_program
   logic         [RP_TBL_IDX_W-1:0]               constant_q;
   logic         [    RP_EVT_W-1:0]               wait_q;
 
-  logic                                          fire;
   logic                                          last_limb;
   logic                                          group_done;
   logic                                          done;
@@ -156,8 +206,10 @@ module rp_cmd_program
   assign last_limb  = (limb_q + 1'b1) == count_q;
   assign group_done = step_q.once || last_poly_q;
   assign next_poly  = step_q.group_end && !group_done;
-  assign done       = fire && last_limb && step_q.group_end && group_done && step_q.last;
-  assign enter      = (state_q == PROG_LOAD) || (fire && last_limb && !done);
+  assign pass_end   = fire && last_limb && step_q.group_end && group_done && step_q.last;
+  assign done       = pass_end && final_pass_q;
+  assign next_pass  = pass_end && !final_pass_q;
+  assign enter      = (state_q == PROG_LOAD) || (fire && last_limb && !pass_end);
 
   // the step entered next, its polynomial and the region rows of that polynomial
   always_comb begin
@@ -178,7 +230,7 @@ module rp_cmd_program
       poly_next   = '0;
       region_next = {job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
     end
-    step_next = step_of(job_q.prog, job_q.eval, index_next);
+    step_next = step_of(job_q.prog, job_q.eval, first_pass_q, final_pass_q, index_next);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
@@ -216,6 +268,8 @@ module rp_cmd_program
         PROG_RUN: begin
           if (done) begin
             state_q <= start_i ? PROG_MULTIPLY : PROG_IDLE;
+          end else if (next_pass) begin
+            state_q <= PROG_MULTIPLY;
           end
         end
         default: state_q <= PROG_IDLE;
@@ -250,26 +304,45 @@ module rp_cmd_program
     end
   end
 
+  // pushes of the program, for the waits of later passes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_pushed_q  <= '0;
+      bconv_pushed_q <= '0;
+    end else if (start_i) begin
+      lane_pushed_q  <= '0;
+      bconv_pushed_q <= '0;
+    end else if (fire) begin
+      lane_pushed_q  <= lane_pushed_q + RP_EVT_W'(step_q.unit == UNIT_LANE);
+      bconv_pushed_q <= bconv_pushed_q + RP_EVT_W'(step_q.unit == UNIT_BCONV);
+    end
+  end
+
   // operand rows, prime, constant and wait of the step
   always_ff @(posedge clk_i) begin
     if (enter) begin
       logic [LW-1:0] wait_base;
       logic [LW-1:0] wait_step;
+      logic [LW-1:0] first_limb;
+      logic [RP_EVT_W-1:0] pass_base;
       wait_base = value_of(step_next.wait_base);
       wait_step = value_of(step_next.wait_step);
+      first_limb = value_of(step_next.first_limb);
+      pass_base = (step_next.wait_unit == UNIT_LANE) ? lane_base_q :
+                  ((step_next.wait_unit == UNIT_BCONV) ? bconv_base_q : '0);
 
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
       row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
       row_q[2] <= first_row(step_next.d, region_next, offset_rows_q);
-      constant_q <= constant_base_q;
-      wait_q     <= RP_EVT_W'(wait_base) +
+      constant_q <= constant_base_q + RP_TBL_IDX_W'(first_limb);
+      wait_q     <= pass_base + RP_EVT_W'(wait_base) +
                     ((poly_next == 2'd0) ? '0 :
                      (RP_EVT_W'(wait_step) << (poly_next == 2'd2)));
       unique case (step_next.prime)
         PRIME_Q: prime_q <= RP_PRIME_W'(job_q.q_count);
         PRIME_M: prime_q <= RP_PRIME_W'(m_q);
         PRIME_A: prime_q <= RP_PRIME_W'(job_q.q_count + job_q.p_count);
-        default: prime_q <= '0;
+        default: prime_q <= RP_PRIME_W'(first_limb);
       endcase
 
       // region rows advance with the polynomial
@@ -328,7 +401,7 @@ module rp_cmd_program
     bconv_o.op      = step_q.bconv_op;
     bconv_o.set     = job_q.set;
     bconv_o.log_n   = job_q.log_n;
-    bconv_o.level   = (RP_PRIME_W + 1)'(job_q.level);
+    bconv_o.level   = (RP_PRIME_W + 1)'(pass_level_q);
     bconv_o.p_count = (RP_PRIME_W + 1)'(job_q.p_count);
     bconv_o.q_count = (RP_PRIME_W + 1)'(job_q.q_count);
     bconv_o.a_count = (RP_PRIME_W + 1)'(job_q.a_count);

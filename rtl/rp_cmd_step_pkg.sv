@@ -20,22 +20,27 @@ package rp_cmd_step_pkg;
   } rp_cmd_region_e;
 
   // small values: limb offsets, limb counts, wait bases and increments
-  typedef enum logic [3:0] {
-    VAL_ZERO  = 4'd0,
-    VAL_ONE   = 4'd1,
-    VAL_TWO   = 4'd2,
-    VAL_L     = 4'd3,   // level
-    VAL_K     = 4'd4,   // P primes of the set
-    VAL_M     = 4'd5,   // level - 1
-    VAL_LK    = 4'd6,   // level + P primes
-    VAL_THREE = 4'd7,
-    VAL_A     = 4'd8,   // auxiliary primes k_a
-    VAL_B     = 4'd9,   // k_a - 1, the primes of B
-    VAL_LA    = 4'd10,  // level + k_a
-    VAL_LAB   = 4'd11   // level + 2 k_a - 1
+  typedef enum logic [4:0] {
+    VAL_ZERO  = 5'd0,
+    VAL_ONE   = 5'd1,
+    VAL_TWO   = 5'd2,
+    VAL_L     = 5'd3,   // level
+    VAL_K     = 5'd4,   // P primes of the set
+    VAL_M     = 5'd5,   // level - 1, one less per rescale pass
+    VAL_LK    = 5'd6,   // level + P primes
+    VAL_THREE = 5'd7,
+    VAL_A     = 5'd8,   // auxiliary primes k_a
+    VAL_B     = 5'd9,   // k_a - 1, the primes of B
+    VAL_LA    = 5'd10,  // level + k_a
+    VAL_LAB   = 5'd11,  // level + 2 k_a - 1
+    VAL_R     = 5'd12,  // rescale: result level l - d
+    VAL_MR    = 5'd13,  // rescale: m - R, the kept dropped limbs of the pass
+    VAL_DB    = 5'd14,  // rescale: first drop limb of the scratch, l - 1 + eval
+    VAL_MD    = 5'd15,  // rescale: drop limb holding limb m, DB + m - R
+    VAL_RE    = 5'd16   // rescale: lift of limb R, R + eval
   } rp_cmd_value_e;
 
-  localparam int unsigned VALUES = 12;
+  localparam int unsigned VALUES = 17;
 
   typedef enum logic [1:0] {
     PRIME_ZERO = 2'd0,
@@ -59,6 +64,7 @@ package rp_cmd_step_pkg;
     rp_cmd_operand_t b;
     rp_cmd_operand_t d;
     rp_cmd_prime_e   prime;
+    rp_cmd_value_e   first_limb; // prime and constant index of the first micro-operation
     rp_unit_e        wait_unit;
     rp_cmd_value_e   wait_base;  // wait of polynomial p: base + p * step
     rp_cmd_value_e   wait_step;
@@ -262,13 +268,19 @@ package rp_cmd_step_pkg;
     return step;
   endfunction
 
-  function automatic rp_cmd_step_t rescale_step(logic eval, logic [2:0] index);
-    rp_cmd_step_t step;
+  // Pass t of a rescale by d primes drops limb m = l - 1 - t. Limbs below R
+  // go to dst and limbs R to m - 1 to the drop area of the scratch, which
+  // later passes read and update in place.
+  function automatic rp_cmd_step_t rescale_step(logic eval, logic first, logic final_pass,
+                                                logic [2:0] index);
+    rp_cmd_step_t    step;
+    rp_cmd_operand_t dropped;
+    dropped = first ? at(REG_SRC, VAL_M) : at(REG_SCR, VAL_MD);
     if (eval) begin
       unique case (index)
         3'd0: begin
           step   = lane(LOP_INTT, VAL_ONE, PRIME_M);
-          step.a = at(REG_SRC, VAL_M);
+          step.a = dropped;
           step.d = at(REG_SCR, VAL_ZERO);
         end
         3'd1: begin
@@ -282,8 +294,13 @@ package rp_cmd_step_pkg;
           step.d = walk(REG_SCR, VAL_ONE);
           step.group_end = 1'b0;
         end
+        3'd3: begin
+          step           = result_smul(first, VAL_ONE);
+          step.group_end = final_pass;
+          step.last      = final_pass;
+        end
         default: begin
-          step      = smul(VAL_M, VAL_ONE);
+          step      = drop_smul(first);
           step.last = 1'b1;
         end
       endcase
@@ -291,15 +308,39 @@ package rp_cmd_step_pkg;
       unique case (index)
         3'd0: begin
           step   = bconv(BOP_LIFT);
-          step.a = at(REG_SRC, VAL_M);
+          step.a = dropped;
           step.d = at(REG_SCR, VAL_ZERO);
+          // the lift area is still read by the previous pass
+          if (!first) step = waits(step, UNIT_LANE, VAL_ZERO, VAL_ZERO, 1'b0);
+        end
+        3'd1: begin
+          step      = waits(result_smul(first, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step.last = final_pass;
         end
         default: begin
-          step      = waits(smul(VAL_M, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step      = drop_smul(first);
           step.last = 1'b1;
         end
       endcase
     end
+    return step;
+  endfunction
+
+  // rescale: the result limbs, in place in dst after the first pass
+  function automatic rp_cmd_step_t result_smul(logic first, rp_cmd_value_e lift_offset);
+    rp_cmd_step_t step;
+    step   = smul(VAL_R, lift_offset);
+    step.a = first ? walk(REG_SRC, VAL_ZERO) : walk(REG_DST, VAL_ZERO);
+    return step;
+  endfunction
+
+  // rescale: the limbs that later passes drop, in place in the drop area
+  function automatic rp_cmd_step_t drop_smul(logic first);
+    rp_cmd_step_t step;
+    step            = smul(VAL_MR, VAL_RE);
+    step.a          = first ? walk(REG_SRC, VAL_R) : walk(REG_SCR, VAL_DB);
+    step.d          = walk(REG_SCR, VAL_DB);
+    step.first_limb = VAL_R;
     return step;
   endfunction
 
@@ -415,12 +456,13 @@ package rp_cmd_step_pkg;
     return step;
   endfunction
 
-  function automatic rp_cmd_step_t step_of(rp_cmd_prog_e prog, logic eval, logic [2:0] index);
+  function automatic rp_cmd_step_t step_of(rp_cmd_prog_e prog, logic eval, logic first,
+                                           logic final_pass, logic [2:0] index);
     unique case (prog)
       PROG_MODUP:    return modup_step(1'b0, eval, index);
       PROG_IMODUP:   return modup_step(1'b1, eval, index);
       PROG_MODDOWN:  return moddown_step(eval, index);
-      PROG_RESCALE:  return rescale_step(eval, index);
+      PROG_RESCALE:  return rescale_step(eval, first, final_pass, index);
       PROG_ITQSCALE: return itqscale_step(eval, index);
       default:       return tqscale_step(eval, index);
     endcase

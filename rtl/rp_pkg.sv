@@ -216,7 +216,7 @@ package rp_pkg;
     logic [63:0] word5;
     logic [63:0] t;            // tqscale plaintext modulus
     logic [31:0] auto_k;       // auto, hrot: exponent k
-    logic [7:0]  reserved3;
+    logic [7:0]  drop;         // rescale: Q primes dropped, 0 taken as 1
     logic [7:0]  lift_e;       // modup int: input-side modulus 2^e
     logic [7:0]  window;       // ksw, auto, hrot: key window w in limb-digits
     logic [7:0]  group;        // ksw, auto, hrot: digit-group size g
