@@ -116,7 +116,7 @@ The register map is given in the following table.
 Offset   Name                Access Fields
 ======== =================== ====== ================================================================================
 0x000    ID                  RO     0x52504648
-0x004    VERSION             RO     0x00010000
+0x004    VERSION             RO     0x00010100
 0x008    BUILD               RO     [7:0] word bits, [15:8] lanes, [23:16] banks, [28:24] log2 largest N,
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
@@ -234,7 +234,10 @@ Descriptor fields
 -----------------
 
 Every descriptor is 64 bytes, read as eight little-endian 64-bit words. Fields that a command does not use
-are ignored. The fields are given in the following table.
+are ignored. Bits that the table does not list are reserved and must be written as 0, because a later version
+can give them a use (the drop field of rescale is new in version 0x00010100, and a descriptor written for
+version 0x00010000 with a nonzero byte there is read as a rescale by that many primes). The fields are given in
+the following table.
 
 ====== ========= ================ ==============================================================================
 Word   Bits      Field            Use
@@ -596,8 +599,7 @@ Command     Result
 modup       limbs q_0 .. q_{l-1} copied; limb p_j holds [x_c]_{p_j}, x_c the centered representative of x
             modulo Q_l, by fast basis extension from q_0 .. q_{l-1}
 moddown     limb q_i (i < l) holds [round(x / P)]_{q_i}, x the value modulo Q_l P
-rescale     limb q_i (i < l - d) holds [x_d]_{q_i}, where x_0 = x is the value modulo Q_l and x_{t+1} =
-            round(x_t / q_{l-1-t}), x_t taken as the value modulo Q_{l-t}
+rescale     limb q_i (i < l - d) holds [round(x / (q_{l-d} ... q_{l-1}))]_{q_i}, x the value modulo Q_l
 tqscale     limb q_i holds [y]_{q_i}, y the centered representative modulo P of round(t x / Q), x the value
             modulo Q P
 =========== ============================================================================================
@@ -616,8 +618,9 @@ extension and of the t/q scaling.
   [(x_i - y + v q_{l-1}) q_{l-1}^-1]_{q_i}. This lift of one residue is exact and has no guard band. A rescale
   by d primes repeats the step d times, each on the residues that the step before it returned, so it drops
   q_{l-1}, then q_{l-2}, and so on to q_{l-d}. This is the composite scaling of the survey (section 6.1), whose
-  scaling factor is the product of the d primes. The result is the iterated rounding of the table above, which
-  can differ from round(x / (q_{l-d} ... q_{l-1})) by one.
+  scaling factor is the product of the d primes. Because every prime is odd, rounding after each division
+  gives the same integer as one rounding of x by the product, so the result of the table holds with no
+  guard band.
 * tqscale first computes, in each p_j, y'_j = [sum_i x_i [omega'_i]_{p_j} + lambda_j x'_j + v]_{p_j} with
   v = floor((V + 2^63) / 2^64), V = sum_i floor(Theta_i x_i / 2^63) and Theta_i = theta'_i 2^127 the stored
   two's-complement value. The floors round toward minus infinity. It then extends y' from P to each q_i as

@@ -81,10 +81,12 @@ module rp_cmd_expand
 
   // Jobs are taken in order, and the walker and the two program sequencers
   // never push in the same cycle. A limb-wise job may start at any point of a
-  // key switch, because the scoreboard let both issue, so they share no
-  // handle, row or memory range. The walker then has the pushes to itself
-  // until its last micro-operation, and the key switch resumes after it.
-  assign take = job_valid_i && (!active || (fire && last)) && (!program_busy || program_last) &&
+  // key switch or a conversion program, because the scoreboard let both
+  // issue, so they share no handle, row or memory range. The walker then has
+  // the pushes to itself until its last micro-operation, and the program
+  // resumes after it.
+  assign take = job_valid_i && (!active || (fire && last)) &&
+                (!program_busy || program_last || job_i.prog == PROG_NONE) &&
                 (!ksw_busy || ksw_last || job_i.prog == PROG_NONE);
   assign take_program = take && (job_i.prog != PROG_NONE) && (job_i.prog != PROG_KSW);
   assign take_ksw = take && (job_i.prog == PROG_KSW);
@@ -97,7 +99,7 @@ module rp_cmd_expand
       .start_i     (take_program),
       .job_i       (job_i),
       .busy_o      (program_busy),
-      .push_ready_i(push_ready_i),
+      .push_ready_i(active ? '0 : push_ready_i),
       .fire_o      (program_fire),
       .last_o      (program_last),
       .unit_o      (program_unit),
@@ -220,10 +222,11 @@ module rp_cmd_expand
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push_o[UNIT_DMA_CT]);
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(active && program_busy) && !(active && ksw_fire) && !(program_fire && ksw_busy));
+    !(active && program_fire) && !(active && ksw_fire) && !(program_fire && ksw_busy));
   pass_only_walks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (take && ksw_busy && !ksw_last) |-> (!take_program && !take_ksw));
+    (take && ((ksw_busy && !ksw_last) || (program_busy && !program_last))) |->
+      (!take_program && !take_ksw));
   ksw_yields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active |-> !ksw_fire);
   bconv_in_programs :

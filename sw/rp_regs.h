@@ -63,7 +63,7 @@
 // -----------------------------------------------------------------------------
 
 #define RP_ID_VALUE                     0x52504648u
-#define RP_VERSION_VALUE                0x00010000u
+#define RP_VERSION_VALUE                0x00010100u
 
 #define RP_BUILD_WORD_BITS_SHIFT        0u
 #define RP_BUILD_WORD_BITS_MASK         0x000000FFu
@@ -278,6 +278,9 @@
 #define RP_DESC_E_WORD                  3u
 #define RP_DESC_E_SHIFT                 16u
 #define RP_DESC_E_MASK                  0x0000000000FF0000ull
+#define RP_DESC_DROP_WORD               3u
+#define RP_DESC_DROP_SHIFT              24u
+#define RP_DESC_DROP_MASK               0x00000000FF000000ull
 #define RP_DESC_K_WORD                  3u
 #define RP_DESC_K_SHIFT                 32u
 #define RP_DESC_K_MASK                  0xFFFFFFFF00000000ull
