@@ -192,10 +192,12 @@ conversions and the int forms of modup and tqscale run in ``rp_cmd_program``, wh
 table words), l k_a (the int forms, table words) or m (m - 1) (rescale, constant row) one multiplier bit per
 cycle and then walks a fixed list of steps from the package ``rp_cmd_step_pkg``. Each step emits one kind of
 micro-operation for every limb of a polynomial.
-A group of one or two steps is repeated for each polynomial, and the conversion programs need at most eight steps.
+A group of one to three steps is repeated for each polynomial, and the conversion programs need at most eight steps.
+A rescale by d primes runs its program d times (section `Composite rescale`_).
 
 The steps of each program are listed in the following table, in emission order. c is the polynomial count, l the
-level, k the set's P primes, k_a its auxiliary primes, Q its Q primes and m = l - 1. A step in brackets with the
+level, k the set's P primes, k_a its auxiliary primes, Q its Q primes and m = l - 1 (rescale: l - 1 - t in pass
+t, and R = l - d). The last step of a rescale pass is left out in the last pass, where m = R. A step in brackets with the
 next one forms a group, which runs for polynomial 0, then polynomial 1, and so on.
 
 =========================== =======================================================================================
@@ -206,8 +208,8 @@ modup, evaluation           csr CSR_CONV (once), bconv NOP (once), lane INTT (l)
 modup, coefficient          csr CSR_CONV (once), bconv NOP (once), lane COPY (l), bconv EXT_QP (1)
 moddown, evaluation         lane INTT (k), bconv EXT_PQ (1), [lane NTT (l), lane SMUL (l)]
 moddown, coefficient        bconv EXT_PQ (1), lane SMUL (l)
-rescale, evaluation         lane INTT (1), bconv LIFT (1), [lane NTT (m), lane SMUL (m)]
-rescale, coefficient        bconv LIFT (1), lane SMUL (m)
+rescale, evaluation         per pass: lane INTT (1), bconv LIFT (1), [lane NTT (m), lane SMUL (R), lane SMUL (m - R)]
+rescale, coefficient        per pass: bconv LIFT (1), lane SMUL (R), lane SMUL (m - R)
 tqscale, evaluation         lane INTT (Q + k), [bconv TQ (1), bconv EXT_PQ (1)], lane NTT (Q)
 tqscale, coefficient        [bconv TQ (1), bconv EXT_PQ (1)]
 modup int, evaluation       csr CSR_CONV (once), bconv NOP (once), lane INTT (l), lane COPY (l), bconv ILIFT (1),
@@ -220,7 +222,8 @@ tqscale int, coefficient    csr CSR_CONV slot 0 (once), csr CSR_CONV slot 1 (onc
 =========================== =======================================================================================
 
 Each SMUL reads its multiplier from the parameter-set table (``lookup`` set, ``constant`` holding the word index
-TBL_MD_PINV + i for moddown and TBL_RS_QINV + m (m - 1) / 2 + i for rescale). The csr micro-operation of modup
+TBL_MD_PINV + i for moddown and TBL_RS_QINV + m (m - 1) / 2 + i for rescale, where the second SMUL of a rescale
+pass starts at limb R and so at i = R). The csr micro-operation of modup
 reads 256 + l k words of the conversion table.
 
 The table reads of the int forms are given in the following table. Every one goes to the table reserve of the
@@ -274,9 +277,10 @@ modup, evaluation           lane NTT                  bconv >= p + 2         eve
 moddown, evaluation         bconv EXT_PQ              lane >= (p + 1) k      the one
 moddown, evaluation         lane NTT                  bconv >= p + 1         the first
 moddown, coefficient        lane SMUL                 bconv >= p + 1         the first
-rescale, evaluation         bconv LIFT                lane >= p + 1          the one
-rescale, evaluation         lane NTT                  bconv >= p + 1         the first
-rescale, coefficient        lane SMUL                 bconv >= p + 1         the first
+rescale, evaluation         bconv LIFT                lane >= L_t + p + 1    the one
+rescale, evaluation         lane NTT                  bconv >= B_t + p + 1   the first
+rescale, coefficient        bconv LIFT, pass t >= 1   lane >= L_t            the one
+rescale, coefficient        first lane SMUL           bconv >= B_t + p + 1   the first
 tqscale, evaluation         bconv TQ                  lane >= (p + 1)(Q + k) the one
 tqscale                     bconv EXT_PQ              bconv >= 2 p + 1       the one
 tqscale, evaluation         lane NTT                  bconv >= 2 p + 2       the first
@@ -288,6 +292,38 @@ tqscale int, evaluation     bconv IFLOOR              lane >= (p + 1)(Q+k_a) the
 tqscale int                 bconv ISK                 bconv >= 2 p + 2       the one
 tqscale int, evaluation     lane NTT                  bconv >= 2 p + 3       the first
 =========================== ========================= ====================== =============================
+
+Composite rescale
+-----------------
+
+A rescale by d primes is d passes of the single-prime program, and pass t drops limb m = l - 1 - t. The limbs
+below the result level R = l - d go to dst, and the limbs R to m - 1, which later passes still drop, go to a drop
+area of the scratch region. Each pass reads its operands where the pass before it wrote them, so the first pass
+reads the source handle and the later passes read dst and the drop area, each updated in place. The scratch
+rows of polynomial p are used as given in the following table, in limbs from scratch_row + p s with s the
+polynomial's scratch span.
+
+=================== ========================= ============================== ===========================
+Domain              Lift area                 Drop area (limb R + j at)      Span s
+=================== ========================= ============================== ===========================
+coefficient         0 to m - 1                l - 1 + j                      l + d - 2
+evaluation          1 to m (0 holds the INTT  l + j                          l + d - 1
+                    of the dropped limb)
+=================== ========================= ============================== ===========================
+
+Between passes the program returns to its set-up states. It multiplies m (m - 1) for the constant row of the
+new m and forms the row offsets again, which takes about log2 m + 3 cycles. The LIFT of pass t carries level
+m + 1, so the conversion front end lifts with q_m into m targets. L_t and B_t are the lane and bconv
+micro-operations that the program pushed before pass t, so every wait of a pass counts from its start. In the
+coefficient domain the LIFT of a later pass waits for every lane micro-operation of the pass before, because it
+reads the drop limb that those wrote and overwrites the lift area that they read. Only the last micro-operation
+of the last pass is marked last. The largest composite rescale (c = 3, l = 64, d = 63, evaluation domain)
+pushes 3 (2 m + 1) lane micro-operations per pass, 12,285 in all, which is within the 2^14 - 1 events that a
+context counts per unit.
+
+Such a program is far longer than the lane queue, so it stalls the expansion while the lanes drain it. The
+expander takes a later basis and walks it while a conversion program runs, as it does beside a key switch
+(section `Key switching program`_), so a basis on another set does not wait for the program's last push.
 
 Queues
 ------
