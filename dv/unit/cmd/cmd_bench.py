@@ -240,6 +240,67 @@ class Unit:
         return bool(self.outstanding) or self.stream is not None
 
 # -----------------------------------------------------------------------------
+# Expander engines
+# -----------------------------------------------------------------------------
+
+
+class EngineWatch:
+    """Pushes of the walker, the conversion program and the key switch at the
+    expander, one cycle late through the probes of the testbench.
+
+    At most one engine pushes in a cycle. The program's last flag comes with
+    exactly the last micro-operation of each conversion command, which must
+    carry that command's context.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.pushes = 0              # program pushes of the command in progress
+        self.done = 0                # conversion commands whose program ended
+        self.walk_beside = []        # cycles of walker pushes while a program ran
+        self.program_cycles = []     # cycles of program pushes
+
+    def programs(self):
+        return [r for r in self.bench.results if r.cmd.opcode in CONVERT_OPS and r.uops]
+
+    def __call__(self, t):
+        dut = self.bench.dut
+        walk, program, ksw = int(dut.pushed_walk.value), int(dut.pushed_program.value), int(dut.pushed_ksw.value)
+        units = int(dut.pushed_units.value)
+        cycle = t - 1
+        check(walk + program + ksw <= 1, f"walker {walk}, program {program} and key switch {ksw} pushed in "
+                                         f"cycle {cycle}")
+        check(units & (units - 1) == 0, f"pushes {units:#04x} to several units in cycle {cycle}")
+        check(bool(units) == bool(walk or program or ksw), f"pushes {units:#04x} in cycle {cycle} without an "
+                                                           f"engine")
+        if walk and int(dut.program_busy.value):
+            self.walk_beside.append(cycle)
+        if int(dut.pushed_program_last.value):
+            check(program, f"program last flag without a push in cycle {cycle}")
+        if not program:
+            return
+        self.program_cycles.append(cycle)
+        programs = self.programs()
+        check(self.done < len(programs), f"program push in cycle {cycle} with no conversion left")
+        result = programs[self.done]
+        self.pushes += 1
+        name = f"command {result.index} (opcode {result.cmd.opcode:#x})"
+        check(result.ctx is not None and int(dut.pushed_program_ctx.value) == result.ctx,
+              f"{name}: program push in cycle {cycle} with context {int(dut.pushed_program_ctx.value)}, "
+              f"expected {result.ctx}")
+        last = bool(int(dut.pushed_program_last.value))
+        check(last == (self.pushes == len(result.uops)),
+              f"{name}: last flag {int(last)} on program push {self.pushes} of {len(result.uops)}")
+        if last:
+            self.done += 1
+            self.pushes = 0
+
+    def finish(self):
+        programs = self.programs()
+        check(self.done == len(programs), f"{self.done} of {len(programs)} conversion programs ended")
+
+
+# -----------------------------------------------------------------------------
 # Bench
 # -----------------------------------------------------------------------------
 

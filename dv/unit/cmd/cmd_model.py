@@ -124,6 +124,7 @@ class Cmd:
     ext_high: int = 0       # load: extension bit 1
     int_form: int = 0       # modup, tqscale: the int form
     lift_e: int = 0         # modup int: e
+    drop: int = 0           # rescale: Q primes dropped, 0 taken as 1
     junk: bool = True       # random bits in ignored fields
 
     def encode(self, rng=None):
@@ -147,6 +148,7 @@ class Cmd:
         w1 |= (self.dnum & 0xFF) << 48
         w2 = self.addr & (2**64 - 1)
         w3 = (self.group & 0xFF) | (self.window & 0xFF) << 8 | (self.lift_e & 0xFF) << 16
+        w3 |= (self.drop & 0xFF) << 24
         w3 |= (self.k & 0xFFFFFFFF) << 32
         w4 = self.t & (2**64 - 1)
         if self.junk:
@@ -657,7 +659,7 @@ class Model:
             if op == OP_RESCALE:
                 if a.ext != EXT_NONE:
                     return INV_SHAPE
-                if a.level < 2:
+                if a.level <= self.drop_count(cmd):
                     return INV_LEVEL
             if op == OP_TQSCALE:
                 if cmd.t != info.t:
@@ -970,10 +972,15 @@ class Model:
         if op == OP_MODUP:
             return a.level, EXT_A if cmd.int_form else EXT_P
         if op == OP_RESCALE:
-            return a.level - 1, 0
+            return a.level - Model.drop_count(cmd), 0
         if op == OP_TQSCALE:
             return info.q_count, 0
         return a.level, 0
+
+    @staticmethod
+    def drop_count(cmd):
+        """Q primes that a rescale drops."""
+        return (cmd.drop & 0xFF) or 1
 
     def scratch_limbs(self, cmd, a):
         """Scratch limbs per polynomial."""
@@ -987,7 +994,8 @@ class Model:
         if op == OP_MODDOWN:
             return k + l if a.eval else l
         if op == OP_RESCALE:
-            return l if a.eval else l - 1
+            d = self.drop_count(cmd)
+            return l + d - 1 if a.eval else l + d - 2
         return q + 2 * k if a.eval else k
 
     # -------------------------------------------------------------------------
@@ -1047,9 +1055,10 @@ class Model:
                     result.reads.append((row_d, row_d + rpl))
                 result.writes.append((row_d, row_d + rpl))
 
-    def expand_convert(self, result, cmd, a, target):
+    def expand_convert(self, result, cmd, a, target, single=False):
         """Micro-operations of modup, moddown, rescale and tqscale, in their one
-        global order, with the waits that follow from it."""
+        global order, with the waits that follow from it. single selects the
+        rescale by one prime, which a rescale with d = 1 must equal."""
         info = self.sets[a.set]
         op, c, l, k, q = cmd.opcode, a.polys, a.level, info.p_count, info.q_count
         r = self.cfg.rows_per_limb(info.log_n)
@@ -1070,9 +1079,9 @@ class Model:
                 op=lop, set=a.set, prime=prime, log_n=info.log_n, src_a=row_a, src_b=row_b, src_c=0,
                 dst=row_d, lookup=int(constant is not None), constant=constant or 0, **self.header(wait=wait))))
 
-        def bconv(bop, row_src, row_dst, wait=None, row_aux=0):
+        def bconv(bop, row_src, row_dst, wait=None, row_aux=0, level=l):
             result.uops.append((UNIT_BCONV, dict(
-                op=bop, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=row_src,
+                op=bop, set=a.set, log_n=info.log_n, level=level, p_count=k, q_count=q, src_row=row_src,
                 aux_row=row_aux, dst_row=row_dst, **self.header(wait=wait))))
 
         if cmd.int_form:
@@ -1118,6 +1127,8 @@ class Model:
                     for i in range(l):
                         lane(LOP_SMUL, src(p, i), dst(p, i), i, row_b=scr(p * l + i), constant=TBL_MD_PINV + i,
                              wait=(UNIT_BCONV, p + 1) if i == 0 else None)
+        elif op == OP_RESCALE and not single:
+            self.expand_rescale(result, cmd, a, src, dst, scr, lane, bconv)
         elif op == OP_RESCALE:
             m = l - 1
             table = TBL_RS_QINV + m * (m - 1) // 2
@@ -1157,6 +1168,60 @@ class Model:
                     bconv(BOP_EXT_PQ, scr(p * k), dst(p, 0), wait=(UNIT_BCONV, 2 * p + 1))
 
         self.convert_regions(result, cmd, a, target)
+
+    def expand_rescale(self, result, cmd, a, src, dst, scr, lane, bconv):
+        """Pass t drops q_m, m = l - 1 - t, down to the result level R = l - d.
+        Limbs below R go to dst. Limbs R to m - 1, which later passes still
+        drop, go to the drop area of the scratch, at scratch limb DB = l - 1
+        (coefficient domain) or l (evaluation domain) of each polynomial, and
+        the passes after the first read them and dst in place."""
+        c, l = a.polys, a.level
+        d = self.drop_count(cmd)
+        low = l - d
+        width = self.scratch_limbs(cmd, a)
+        drop_base = l - 1 + a.eval
+
+        def area(p, s_):
+            return scr(p * width + s_)
+
+        def limb(p, i, first):
+            if first:
+                return src(p, i)
+            return dst(p, i) if i < low else area(p, drop_base + i - low)
+
+        def written(p, i):
+            return dst(p, i) if i < low else area(p, drop_base + i - low)
+
+        for t in range(d):
+            m = l - 1 - t
+            first, final = t == 0, t == d - 1
+            table = TBL_RS_QINV + m * (m - 1) // 2
+            kept = low if final else m
+            lanes = sum(1 for unit, _ in result.uops if unit == UNIT_LANE)
+            bconvs = sum(1 for unit, _ in result.uops if unit == UNIT_BCONV)
+            if a.eval:
+                for p in range(c):
+                    lane(LOP_INTT, limb(p, m, first), area(p, 0), m)
+                for p in range(c):
+                    bconv(BOP_LIFT, area(p, 0), area(p, 1), wait=(UNIT_LANE, lanes + p + 1), level=m + 1)
+                for p in range(c):
+                    for i in range(m):
+                        row = area(p, 1 + i)
+                        lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, bconvs + p + 1) if i == 0 else None)
+                    for i in range(kept):
+                        lane(LOP_SMUL, limb(p, i, first), written(p, i), i, row_b=area(p, 1 + i),
+                             constant=table + i)
+            else:
+                for p in range(c):
+                    bconv(BOP_LIFT, limb(p, m, first), area(p, 0), wait=None if first else (UNIT_LANE, lanes),
+                          level=m + 1)
+                for p in range(c):
+                    for i in range(low):
+                        lane(LOP_SMUL, limb(p, i, first), dst(p, i), i, row_b=area(p, i), constant=table + i,
+                             wait=(UNIT_BCONV, bconvs + p + 1) if i == 0 else None)
+                for p in range(c):
+                    for i in range(low, kept):
+                        lane(LOP_SMUL, limb(p, i, first), written(p, i), i, row_b=area(p, i), constant=table + i)
 
     def expand_int(self, result, cmd, a, info, src, dst, scr, lane):
         """modup int and tqscale int, written from the programs of the

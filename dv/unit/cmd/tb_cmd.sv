@@ -222,7 +222,16 @@ module tb_cmd (
     output logic        issued,
     output logic [rp_pkg::RP_CTX_W-1:0] issued_ctx,
     output logic        freed,
-    output logic [rp_pkg::RP_CTX_W-1:0] freed_ctx
+    output logic [rp_pkg::RP_CTX_W-1:0] freed_ctx,
+
+    // expander pushes of the cycle before
+    output logic        pushed_walk,
+    output logic        pushed_program,
+    output logic        pushed_program_last,
+    output logic [rp_pkg::RP_CTX_W-1:0] pushed_program_ctx,
+    output logic        pushed_ksw,
+    output logic [ 7:0] pushed_units,
+    output logic        program_busy
 );
 
   import rp_pkg::*;
@@ -326,6 +335,13 @@ module tb_cmd (
   logic           [INSTANCES-1:0][rp_pkg::RP_CTX_W-1:0] issue_ctx;
   logic           [INSTANCES-1:0] free;
   logic           [INSTANCES-1:0][rp_pkg::RP_CTX_W-1:0] free_ctx;
+  logic           [INSTANCES-1:0] walk_fire;
+  logic           [INSTANCES-1:0] program_fire;
+  logic           [INSTANCES-1:0] program_last;
+  logic           [INSTANCES-1:0][rp_pkg::RP_CTX_W-1:0] program_ctx;
+  logic           [INSTANCES-1:0] ksw_fire;
+  logic           [INSTANCES-1:0][RP_UNITS-1:0] push;
+  logic           [INSTANCES-1:0] program_run;
 
   logic           [          1:0] sel;
   assign sel = cfg_sel;
@@ -385,6 +401,14 @@ module tb_cmd (
     assign issue_ctx[inst] = u_cmd.issue_ctx;
     assign free[inst]     = u_cmd.free;
     assign free_ctx[inst] = u_cmd.free_ctx;
+
+    assign walk_fire[inst]    = u_cmd.u_expand.fire;
+    assign program_fire[inst] = u_cmd.u_expand.program_fire;
+    assign program_last[inst] = u_cmd.u_expand.program_last;
+    assign program_ctx[inst]  = u_cmd.u_expand.program_hdr.ctx;
+    assign ksw_fire[inst]     = u_cmd.u_expand.ksw_fire;
+    assign push[inst]         = u_cmd.u_expand.push_o;
+    assign program_run[inst]  = u_cmd.u_expand.program_busy;
 
 `ifdef RP_GATE_CMD
     // -------------------------------------------------------------------------
@@ -680,6 +704,27 @@ module tb_cmd (
       issued_ctx <= issue_ctx[sel];
       freed     <= free[sel];
       freed_ctx <= free_ctx[sel];
+    end
+  end
+
+  // expander engines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_walk         <= 1'b0;
+      pushed_program      <= 1'b0;
+      pushed_program_last <= 1'b0;
+      pushed_program_ctx  <= '0;
+      pushed_ksw          <= 1'b0;
+      pushed_units        <= '0;
+      program_busy        <= 1'b0;
+    end else begin
+      pushed_walk         <= walk_fire[sel];
+      pushed_program      <= program_fire[sel];
+      pushed_program_last <= program_last[sel];
+      pushed_program_ctx  <= program_ctx[sel];
+      pushed_ksw          <= ksw_fire[sel];
+      pushed_units        <= 8'(push[sel]);
+      program_busy        <= program_run[sel];
     end
   end
 

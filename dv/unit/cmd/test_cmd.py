@@ -8,13 +8,13 @@ import random
 import cocotb
 from cocotb.clock import Clock
 
-from cmd_bench import UNIT_WALK, Bench, check
+from cmd_bench import UNIT_WALK, Bench, EngineWatch, check
 from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
                        INV_SHAPE, INV_T, INV_WINDOW, INV_EXP, EXT_A, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
                        OP_TQSCALE, ST_ECC_ERROR, ST_INVALID, ST_MEM_ERROR, ST_OK, ST_POISONED,
-                       ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd, OP_HOIST, OP_HROT)
+                       ST_UNSUPPORTED, UNIT_DMA_CT, UNIT_LANE, Cmd, OP_HOIST, OP_HROT, Result)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 ALL = range(4)
@@ -1363,6 +1363,210 @@ async def test_convert_hazards(dut):
             else:
                 check(b.first_offer < a.last_done, f"independent commands {a.index} and {b.index} did "
                                                    f"not overlap ({b.first_offer} vs {a.last_done})")
+
+
+# -----------------------------------------------------------------------------
+# Directed: rescale by several primes
+# -----------------------------------------------------------------------------
+
+
+def rescale_case(bench, polys, eval_, level, drop, tag):
+    """Load, rescale by drop primes and store the result, all on the rows from 0.
+
+    Regions in limbs: source 0, dst c l, scratch c (2 l - d). Each case reuses
+    the rows of the one before, so the scoreboard orders them.
+    """
+    cfg = bench.cfg
+    c = polys
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    d = drop or 1
+    source = bench.add(Cmd(OP_LOAD, dst=1, set=0, level=level, polys=c, eval=eval_, dst_row=at(0),
+                           addr=0x100000 + 0x40000 * tag))
+    rescale = bench.add(Cmd(OP_RESCALE, dst=2, src_a=1, dst_row=at(c * level), scratch=40 + tag % 8,
+                            scratch_row=at(c * (2 * level - d)), drop=drop))
+    store = bench.add(Cmd(OP_STORE, src_a=2, addr=0x800000 + 0x40000 * tag))
+    bad = [(r.index, r.status, r.detail) for r in (source, rescale, store) if r.status != ST_OK]
+    check(not bad, f"rescale case c {c}, eval {eval_}, l {level}, drop {drop}: {bad}")
+    check(bench.model.handles[2].level == level - d, "rescale result level")
+    return rescale
+
+
+def rescale_reference(bench, rescale):
+    """The single-prime program, per unit, for the rescale just added."""
+    model = bench.model
+    reference = Result(-1, rescale.cmd)
+    model.expand_convert(reference, rescale.cmd, model.handles[1], model.handles[2], single=True)
+    return reference.uops
+
+
+def per_unit(uops):
+    return {unit: [uop for u, uop in uops if u == unit] for unit in (UNIT_LANE, UNIT_BCONV, UNIT_CSR)}
+
+
+def slow_units(bench):
+    for unit in bench.units.values():
+        unit.ready_prob = 0.6
+        unit.delay = (1, 12)
+    bench.units[UNIT_BCONV].delay = (5, 40)
+
+
+def rescale_counts(bench, rescales):
+    lanes = sum(1 for r in rescales for unit, _ in r.uops if unit == UNIT_LANE)
+    bconvs = sum(1 for r in rescales for unit, _ in r.uops if unit == UNIT_BCONV)
+    return f"{len(rescales)} rescales, {lanes} lane and {bconvs} bconv micro-operations, " \
+           f"{bench.waits_checked} with waits"
+
+
+@cocotb.test()
+async def test_rescale_single(dut):
+    """A rescale with drop 0 or 1 expands into the program of one prime, both domains, 1 to 3 polynomials."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 150 + cfg_sel)
+        watch = EngineWatch(bench)
+        bench.watch.append(watch)
+        slow_units(bench)
+        add_basis(bench, 0, 10, 3, 1)
+        rescales = []
+        tag = 0
+        for polys in (1, 2, 3):
+            for eval_ in (0, 1):
+                for drop in (0, 1):
+                    rescale = rescale_case(bench, polys, eval_, 3, drop, tag)
+                    tag += 1
+                    check(per_unit(rescale.uops) == per_unit(rescale_reference(bench, rescale)),
+                          f"c {polys}, eval {eval_}, drop {drop}: model differs from the single-prime program")
+                    rescales.append(rescale)
+        await bench.run(timeout=100000)
+        bench.finish()
+        watch.finish()
+        dut._log.info("%s: %s", bench.cfg.name, rescale_counts(bench, rescales))
+
+
+@cocotb.test()
+async def test_rescale_composite(dut):
+    """Rescales by d = 2, 3 and l - 1 primes in both domains for 1 to 3 polynomials, against slow units."""
+    clock(dut)
+    # W64 layout holds 32 limbs at N = 2^10, and a case takes c (3 l - 1)
+    shapes = {
+        0: [(c, 6, d) for c in (1, 2, 3) for d in (2, 3, 5)],
+        2: [(c, 4, d) for c in (1, 2) for d in (2, 3)] + [(3, 3, 2)],
+    }
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 160 + cfg_sel)
+        watch = EngineWatch(bench)
+        bench.watch.append(watch)
+        slow_units(bench)
+        add_basis(bench, 0, 10, 6 if cfg_sel == 0 else 4, 1)
+        rescales = []
+        tag = 0
+        for polys, level, drop in shapes[cfg_sel]:
+            for eval_ in (0, 1):
+                rescales.append(rescale_case(bench, polys, eval_, level, drop, tag))
+                tag += 1
+        await bench.run(timeout=200000)
+        bench.finish()
+        watch.finish()
+        check(bench.waits_checked > 0, "no micro-operation carried a wait")
+        dut._log.info("%s: %s", bench.cfg.name, rescale_counts(bench, rescales))
+
+
+@cocotb.test()
+async def test_rescale_largest(dut):
+    """A rescale of 3 polynomials from level 64 by 63 primes, up to 12,285 lane micro-operations, both domains."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 165)
+    watch = EngineWatch(bench)
+    bench.watch.append(watch)
+    add_basis(bench, 0, 10, 64, 0)
+    rescales = [rescale_case(bench, 3, eval_, 64, 63, eval_) for eval_ in (0, 1)]
+    await bench.run(timeout=200000)
+    bench.finish()
+    watch.finish()
+    dut._log.info("%s: %s", bench.cfg.name, rescale_counts(bench, rescales))
+
+
+@cocotb.test()
+async def test_rescale_checks(dut):
+    """LEVEL at level d and drop 255, the scratch span l + d - 2 or l + d - 1, and BUILD on W32."""
+    clock(dut)
+    for cfg_sel in (0, 2, 3):
+        bench = await start(dut, cfg_sel, SEED + 170 + cfg_sel)
+        cfg = bench.cfg
+        limb = cfg.rows_per_limb(10)
+        at = lambda limbs: limbs * limb
+        add_basis(bench, 0, 10, 4, 1)
+        top = cfg.rows
+        expect = []
+
+        def cmd(c, status=ST_INVALID, detail=INV_NONE):
+            result = bench.add(c)
+            check(result.status == status and result.detail == detail,
+                  f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
+                  f"{result.detail}, wanted {status}/{detail}")
+            expect.append(result)
+            return result
+
+        for eval_ in (0, 1):
+            cmd(Cmd(OP_LOAD, dst=0, set=0, level=3, polys=1, eval=eval_, dst_row=at(0), addr=0x10000), ST_OK)
+            # the drop field of other commands is ignored
+            cmd(Cmd(OP_MODUP, dst=13, src_a=0, dst_row=at(24), scratch=14, scratch_row=at(28), addr=0x300000,
+                    drop=3), ST_OK)
+            rescale = lambda drop, **fields: Cmd(OP_RESCALE, dst=10, src_a=0, dst_row=at(4), scratch=11,
+                                                 drop=drop, **fields)
+            if not cfg.has_rescale:
+                cmd(rescale(2, scratch_row=at(8)), detail=INV_BUILD)
+                continue
+            cmd(rescale(3, scratch_row=at(8)), detail=INV_LEVEL)
+            cmd(rescale(255, scratch_row=at(8)), detail=INV_LEVEL)
+            # span 3 + 2 - 2 or 3 + 2 - 1 limbs: the last fitting row and one beyond
+            span = at(3 + eval_)
+            cmd(rescale(2, scratch_row=top - span + 1), detail=INV_REGION)
+            cmd(rescale(2, scratch_row=top - span), ST_OK)
+            cmd(Cmd(OP_STORE, src_a=10, addr=0x200000), ST_OK)
+            # a load into the last scratch limb waits for the rescale
+            cmd(rescale(2, scratch_row=at(8)), ST_OK)
+            cmd(Cmd(OP_LOAD, dst=12, set=0, level=1, polys=1, dst_row=at(8) + span - limb, addr=0x20000), ST_OK)
+        await bench.run(timeout=60000)
+        bench.finish()
+        check(all(r.record_cycle is not None for r in expect), "records missing")
+
+
+@cocotb.test()
+async def test_rescale_beside_basis(dut):
+    """A basis on another set is walked while a rescale of 15 primes runs its program, which then resumes."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 180)
+    watch = EngineWatch(bench)
+    bench.watch.append(watch)
+    slow_units(bench)
+    bench.units[UNIT_LANE].delay = (10, 30)
+    add_basis(bench, 0, 10, 16, 1)
+    limb = bench.cfg.rows_per_limb(10)
+    bench.add(Cmd(OP_LOAD, dst=1, set=0, level=16, polys=3, eval=1, dst_row=0, addr=0x100000))
+    rescale = bench.add(Cmd(OP_RESCALE, dst=2, src_a=1, dst_row=48 * limb, scratch=40, scratch_row=51 * limb,
+                            drop=15))
+    check(rescale.status == ST_OK, "rescale program")
+    await bench.run(until=lambda: rescale.issue is not None and bench.t >= rescale.issue + 300, timeout=20000)
+    late = add_basis(bench, 1, 10, 2, 1)
+    store = bench.add(Cmd(OP_STORE, src_a=2, addr=0x800000))
+    check(late.status == ST_OK and store.status == ST_OK, "basis and store")
+    await bench.run(timeout=400000)
+    bench.finish()
+    watch.finish()
+    last_lane = max(rescale.unit_offers[UNIT_LANE])
+    check(late.first_offer < last_lane,
+          f"basis offered at {late.first_offer}, after the last lane work of the rescale at {last_lane}")
+    check(watch.walk_beside, "the walker never pushed while the program ran")
+    walked = watch.walk_beside[0]
+    before = [c for c in watch.program_cycles if c < walked]
+    after = [c for c in watch.program_cycles if c > watch.walk_beside[-1]]
+    check(before and after, f"walker pushed at {walked}, program pushes {len(before)} before and "
+                            f"{len(after)} after")
+    dut._log.info("%s: basis issued %d cycles after the rescale, walked at %d with %d of %d program pushes "
+                  "before it, last rescale lane work at %d", bench.cfg.name, late.issue - rescale.issue, walked,
+                  len(before), len(rescale.uops), last_lane)
 
 
 def overlap_program(bench):
