@@ -65,10 +65,10 @@ module rp_cmd_program
   logic        [          LW-1:0]               passes_left_q;
   logic                                         first_pass_q;
   logic                                         final_pass_q;
-  logic        [        RP_EVT_W-1:0]           lane_pushed_q;
-  logic        [        RP_EVT_W-1:0]           bconv_pushed_q;
-  logic        [        RP_EVT_W-1:0]           lane_base_q;
-  logic        [        RP_EVT_W-1:0]           bconv_base_q;
+  logic        [    RP_EVT_W-1:0]               lane_pushed_q;
+  logic        [    RP_EVT_W-1:0]               bconv_pushed_q;
+  logic        [    RP_EVT_W-1:0]               lane_base_q;
+  logic        [    RP_EVT_W-1:0]               bconv_base_q;
   logic                                         fire;
   logic                                         pass_end;
   logic                                         next_pass;

@@ -59,20 +59,20 @@ package rp_cmd_step_pkg;
     rp_unit_e        unit;
     rp_lane_op_e     lane_op;
     rp_bconv_op_e    bconv_op;
-    rp_cmd_value_e   count;      // micro-operations per polynomial
+    rp_cmd_value_e   count;       // micro-operations per polynomial
     rp_cmd_operand_t a;
     rp_cmd_operand_t b;
     rp_cmd_operand_t d;
     rp_cmd_prime_e   prime;
-    rp_cmd_value_e   first_limb; // prime and constant index of the first micro-operation
+    rp_cmd_value_e   first_limb;  // prime and constant index of the first micro-operation
     rp_unit_e        wait_unit;
-    rp_cmd_value_e   wait_base;  // wait of polynomial p: base + p * step
+    rp_cmd_value_e   wait_base;   // wait of polynomial p: base + p * step
     rp_cmd_value_e   wait_step;
-    logic            wait_each;  // every micro-operation of the polynomial waits, not the first
+    logic            wait_each;   // every micro-operation of the polynomial waits, not the first
     logic            lookup;
-    logic            table_sk;   // CSR_CONV of the Shenoy-Kumaresan part, slot 1
-    logic            group_end;  // the polynomial loop closes after this step
-    logic            once;       // the group runs once, not per polynomial
+    logic            table_sk;    // CSR_CONV of the Shenoy-Kumaresan part, slot 1
+    logic            group_end;   // the polynomial loop closes after this step
+    logic            once;        // the group runs once, not per polynomial
     logic            last;
   } rp_cmd_step_t;
 
