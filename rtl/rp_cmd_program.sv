@@ -68,7 +68,8 @@ module rp_cmd_program
   logic        [    RP_EVT_W-1:0]               lane_pushed_q;
   logic        [    RP_EVT_W-1:0]               bconv_pushed_q;
   logic        [    RP_EVT_W-1:0]               lane_base_q;
-  logic        [    RP_EVT_W-1:0]               bconv_base_q;
+  logic        [    RP_EVT_W-1:0]               lane_next_q;
+  logic        [    RP_EVT_W-1:0]               bconv_next_q;
   logic                                         fire;
   logic                                         pass_end;
   logic                                         next_pass;
@@ -89,6 +90,7 @@ module rp_cmd_program
       b_q <= job_i.a_count - 1'b1;
       lab_q <= job_i.level + (job_i.a_count << 1) - 1'b1;
       result_q <= job_i.level - drop;
+      kept_q <= drop - LW'(1);
       drop_base_q <= job_i.level - LW'(1) + LW'(job_i.eval);
       pass_level_q <= job_i.level;
       passes_left_q <= drop - LW'(1);
@@ -106,6 +108,7 @@ module rp_cmd_program
       product_q <= '0;
     end else if (next_pass) begin
       m_q <= m_q - 1'b1;
+      kept_q <= kept_q - 1'b1;
       pass_level_q <= pass_level_q - 1'b1;
       passes_left_q <= passes_left_q - 1'b1;
       first_pass_q <= 1'b0;
@@ -122,14 +125,14 @@ module rp_cmd_program
     end
   end
 
-  // limb counts and offsets of the pass, and the pushes before it
+  // limb offsets of the pass, and the wait bases of the pushes before it
   always_ff @(posedge clk_i) begin
     if (state_q == PROG_MULTIPLY) begin
-      kept_q <= m_q - result_q;
-      drop_limb_q <= drop_base_q + m_q - result_q;
+      drop_limb_q   <= drop_base_q + kept_q;
       result_lift_q <= result_q + LW'(job_q.eval);
-      lane_base_q <= lane_pushed_q;
-      bconv_base_q <= bconv_pushed_q;
+      lane_base_q   <= lane_pushed_q;
+      lane_next_q   <= lane_pushed_q + 1'b1;
+      bconv_next_q  <= bconv_pushed_q + 1'b1;
     end
   end
 
@@ -169,6 +172,17 @@ module rp_cmd_program
       VAL_MD:    return drop_limb_q;
       VAL_RE:    return result_lift_q;
       default:   return '0;
+    endcase
+  endfunction
+
+  // The pass bases of the rescale waits are wider than the limb values, and
+  // are added when the pass is set up, so a wait stays one adder deep.
+  function automatic logic [RP_EVT_W-1:0] wait_value_of(rp_cmd_value_e value);
+    unique case (value)
+      VAL_LP:  return lane_base_q;
+      VAL_LP1: return lane_next_q;
+      VAL_BP1: return bconv_next_q;
+      default: return RP_EVT_W'(value_of(value));
     endcase
   endfunction
 
@@ -321,23 +335,19 @@ module rp_cmd_program
   // operand rows, prime, constant and wait of the step
   always_ff @(posedge clk_i) begin
     if (enter) begin
-      logic [LW-1:0] wait_base;
+      logic [RP_EVT_W-1:0] wait_base;
       logic [LW-1:0] wait_step;
       logic [LW-1:0] first_limb;
-      logic [RP_EVT_W-1:0] pass_base;
-      wait_base = value_of(step_next.wait_base);
-      wait_step = value_of(step_next.wait_step);
+      wait_base  = wait_value_of(step_next.wait_base);
+      wait_step  = value_of(step_next.wait_step);
       first_limb = value_of(step_next.first_limb);
-      pass_base = (step_next.wait_unit == UNIT_LANE) ? lane_base_q :
-                  ((step_next.wait_unit == UNIT_BCONV) ? bconv_base_q : '0);
 
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
       row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
       row_q[2] <= first_row(step_next.d, region_next, offset_rows_q);
       constant_q <= constant_base_q + RP_TBL_IDX_W'(first_limb);
-      wait_q     <= pass_base + RP_EVT_W'(wait_base) +
-                    ((poly_next == 2'd0) ? '0 :
-                     (RP_EVT_W'(wait_step) << (poly_next == 2'd2)));
+      wait_q     <= wait_base + ((poly_next == 2'd0) ? '0 :
+                                 (RP_EVT_W'(wait_step) << (poly_next == 2'd2)));
       unique case (step_next.prime)
         PRIME_Q: prime_q <= RP_PRIME_W'(job_q.q_count);
         PRIME_M: prime_q <= RP_PRIME_W'(m_q);

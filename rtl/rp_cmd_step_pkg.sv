@@ -37,10 +37,13 @@ package rp_cmd_step_pkg;
     VAL_MR    = 5'd13,  // rescale: m - R, the kept dropped limbs of the pass
     VAL_DB    = 5'd14,  // rescale: first drop limb of the scratch, l - 1 + eval
     VAL_MD    = 5'd15,  // rescale: drop limb holding limb m, DB + m - R
-    VAL_RE    = 5'd16   // rescale: lift of limb R, R + eval
+    VAL_RE    = 5'd16,  // rescale: lift of limb R, R + eval
+    VAL_LP    = 5'd17,  // rescale waits: lane pushes before the pass
+    VAL_LP1   = 5'd18,  // rescale waits: lane pushes before the pass, plus one
+    VAL_BP1   = 5'd19   // rescale waits: bconv pushes before the pass, plus one
   } rp_cmd_value_e;
 
-  localparam int unsigned VALUES = 17;
+  localparam int unsigned VALUES = 20;
 
   typedef enum logic [1:0] {
     PRIME_ZERO = 2'd0,
@@ -284,12 +287,12 @@ package rp_cmd_step_pkg;
           step.d = at(REG_SCR, VAL_ZERO);
         end
         3'd1: begin
-          step   = waits(bconv(BOP_LIFT), UNIT_LANE, VAL_ONE, VAL_ONE, 1'b0);
+          step   = waits(bconv(BOP_LIFT), UNIT_LANE, VAL_LP1, VAL_ONE, 1'b0);
           step.a = at(REG_SCR, VAL_ZERO);
           step.d = at(REG_SCR, VAL_ONE);
         end
         3'd2: begin
-          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
           step.a = walk(REG_SCR, VAL_ONE);
           step.d = walk(REG_SCR, VAL_ONE);
           step.group_end = 1'b0;
@@ -311,10 +314,10 @@ package rp_cmd_step_pkg;
           step.a = dropped;
           step.d = at(REG_SCR, VAL_ZERO);
           // the lift area is still read by the previous pass
-          if (!first) step = waits(step, UNIT_LANE, VAL_ZERO, VAL_ZERO, 1'b0);
+          if (!first) step = waits(step, UNIT_LANE, VAL_LP, VAL_ZERO, 1'b0);
         end
         3'd1: begin
-          step      = waits(result_smul(first, VAL_ZERO), UNIT_BCONV, VAL_ONE, VAL_ONE, 1'b0);
+          step      = waits(result_smul(first, VAL_ZERO), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
           step.last = final_pass;
         end
         default: begin
