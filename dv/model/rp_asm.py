@@ -56,6 +56,7 @@ FIELDS = {
     "group":       (3, 0,  8),
     "window":      (3, 8,  8),
     "lift_e":      (3, 16, 8),
+    "drop":        (3, 24, 8),
     "k":           (3, 32, 32),
     "t":           (4, 0,  64),
 }
@@ -291,6 +292,8 @@ def _text(fields):
                  f"w={fields['window']}")
         if name == "auto":
             text += f" k={fields['k']}"
+    if name == "rescale" and fields["drop"]:
+        text += f" drop={fields['drop']}"
     if name in KEYED:
         text += f" scratch={_h(fields['scratch'])}@{fields['scratch_row']}"
     if name == "tqscale":

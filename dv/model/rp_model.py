@@ -444,10 +444,11 @@ def moddown_exact(limbs, q_primes, p_primes):
     return ScaleResult("moddown", values, inside, 1)
 
 
-def rescale_exact(limbs, q_primes):
+def rescale_exact(limbs, q_primes, drop=1):
+    """One rounding of x modulo Q_l by the product of the last drop primes."""
     crt = Crt.of(q_primes)
-    last = q_primes[-1]
-    values = [round_div(x, last) for x in crt.values(limbs)]
+    divisor = product(q_primes[-drop:])
+    values = [round_div(x, divisor) for x in crt.values(limbs)]
     return ScaleResult("rescale", values, [False] * len(values), 1)
 
 
@@ -488,8 +489,11 @@ def _near_half(modulus):
     return out
 
 
-def directed_values(kind, params, level, rng):
-    """(label, x) pairs of source values for one command, x modulo the source's modulus."""
+def directed_values(kind, params, level, rng, drop=1):
+    """(label, x) pairs of source values for one command, x modulo the source's modulus.
+
+    drop is the prime count of a rescale; a composite one adds inputs next to multiples of the
+    dropped product, of its half and of the top of Q_l."""
     q_primes = params.q[:level]
     big_q = product(q_primes)
     big_p = product(params.p)
@@ -511,6 +515,19 @@ def directed_values(kind, params, level, rng):
         last = q_primes[-1]
         cases += [(f"last residue {label}", rng.randrange(big_q // last) * last + value)
                   for label, value in _near_half(last)]
+        if drop > 1:
+            divisor = product(q_primes[-drop:])
+            quotients = big_q // divisor
+            cases += [(f"dropped product {label}", rng.randrange(quotients) * divisor + value)
+                      for label, value in _near_half(divisor)]
+            for offset in (-1, 0, 1):
+                multiple = rng.randrange(1, quotients) * divisor
+                cases.append((f"multiple of the dropped product {offset:+d}", (multiple + offset) % big_q))
+            top = big_q - divisor
+            cases += [("top multiple + half - 1", top + (divisor - 1) // 2),
+                      ("top multiple + half + 1", top + (divisor + 1) // 2),
+                      ("dropped product - 1", divisor - 1), ("half the dropped product", divisor // 2),
+                      ("half the dropped product + 1", divisor // 2 + 1)]
     else:
         t = params.t
         inverse = pow(t, -1, big_q)
@@ -590,7 +607,13 @@ class RnsPath:
         return [self.montgomery((x - zi) % q, self.table[TBL_MD_PINV + i], q)
                 for i, (x, zi, q) in enumerate(zip(x_q, z, self.primes))]
 
-    def rescale(self, column, level):
+    def rescale(self, column, level, drop=1):
+        """drop single-prime steps, each on the residues the step before returned."""
+        for step in range(drop):
+            column = self.rescale_step(column, level - step)
+        return column
+
+    def rescale_step(self, column, level):
         m = level - 1
         last = self.primes[m]
         y = column[m]
@@ -744,12 +767,13 @@ def _overlaps_any(first, second):
     return any(_overlap(x, y) for x in first for y in second)
 
 
-# scratch limbs per polynomial: (coefficient domain, evaluation domain), from level l, k and Q
+# scratch limbs per polynomial: (coefficient domain, evaluation domain), from level l, k, Q and
+# the primes d that a rescale drops
 SCRATCH_LIMBS = {
-    "modup":   (lambda l, k, q: 0,         lambda l, k, q: l),
-    "moddown": (lambda l, k, q: l,         lambda l, k, q: k + l),
-    "rescale": (lambda l, k, q: l - 1,     lambda l, k, q: l),
-    "tqscale": (lambda l, k, q: k,         lambda l, k, q: q + 2 * k),
+    "modup":   (lambda l, k, q, d=1: 0,          lambda l, k, q, d=1: l),
+    "moddown": (lambda l, k, q, d=1: l,          lambda l, k, q, d=1: k + l),
+    "rescale": (lambda l, k, q, d=1: l + d - 2,  lambda l, k, q, d=1: l + d - 1),
+    "tqscale": (lambda l, k, q, d=1: k,          lambda l, k, q, d=1: q + 2 * k),
 }
 # the int forms take k_a in place of k
 SCRATCH_LIMBS["modup_int"] = SCRATCH_LIMBS["modup"]
@@ -1307,6 +1331,7 @@ class Model:
         if state is None:
             raise UndefinedCase(f"{kind} of a handle on set {source.set}, which is not resident")
         level, k = source.level, state.p_count
+        drop = max(f["drop"], 1) if kind == "rescale" else 1
 
         # checks by command
         if kind == "modup":
@@ -1322,9 +1347,9 @@ class Model:
         elif kind == "rescale":
             if source.ext != EXT_NONE:
                 raise CheckFailed(INV_SHAPE)
-            if level < 2:
+            if level < drop + 1:
                 raise CheckFailed(INV_LEVEL)
-            out_level, out_ext = level - 1, EXT_NONE
+            out_level, out_ext = level - drop, EXT_NONE
         elif kind == "tqscale":
             if f["t"] != state.t:
                 raise CheckFailed(INV_T)
@@ -1360,7 +1385,7 @@ class Model:
         out_primes = self._handle_primes(state, out_level, out_ext)
         dst_row = f["dst_row"]
         self._fits(dst_row, polys * len(out_primes), source.log_n)
-        scratch_limbs = polys * SCRATCH_LIMBS[kind][int(source.eval)](level, k, state.q_count)
+        scratch_limbs = polys * SCRATCH_LIMBS[kind][int(source.eval)](level, k, state.q_count, drop)
         if scratch_limbs:
             self._fits(f["scratch_row"], scratch_limbs, source.log_n)
         src_rows = (source.base, source.base + polys * source.limbs * rows_limb)
@@ -1409,7 +1434,7 @@ class Model:
                 conversion = struct.unpack(f"<{size // 8}Q", self.key.read(f["addr"], size))
 
         entry = {"kind": kind, "dst": dst_number, "eval": source.eval, "primes": out_primes,
-                 "results": [], "rns": []}
+                 "drop": drop, "results": [], "rns": []}
         if kind in ("modup_int", "tqscale_int"):
             entry["lift_e"] = f["lift_e"]
         for poly in range(polys):
@@ -1418,7 +1443,7 @@ class Model:
                                                                f["t"], f["lift_e"])
             else:
                 values, known, exact, rns = self._scale_poly(kind, source, state, inputs[poly],
-                                                             out_primes, f["t"], conversion)
+                                                             out_primes, f["t"], conversion, drop)
             entry["results"].append(exact)
             entry["rns"].append(rns)
             for limb, prime in enumerate(out_primes):
@@ -1427,7 +1452,7 @@ class Model:
         self.scale_log.append(entry)
         return OK
 
-    def _scale_poly(self, kind, source, state, limbs, out_primes, t, conversion):
+    def _scale_poly(self, kind, source, state, limbs, out_primes, t, conversion, drop=1):
         """One polynomial: the output limbs, their known masks, the exact result, the RNS result."""
         n = 1 << source.log_n
         psi = [self._psi(source, limb) for limb in range(source.limbs)]
@@ -1449,8 +1474,8 @@ class Model:
             exact = moddown_exact(coefficients, q_primes, p_primes)
             outputs = residues(exact.values, q_primes)
         elif kind == "rescale":
-            exact = rescale_exact(coefficients, q_primes)
-            outputs = residues(exact.values, q_primes[:-1])
+            exact = rescale_exact(coefficients, q_primes, drop)
+            outputs = residues(exact.values, q_primes[:-drop])
         else:
             exact = tqscale_exact(coefficients, q_primes, p_primes, t)
             outputs = residues(exact.values, q_primes)
@@ -1464,7 +1489,7 @@ class Model:
             elif kind == "moddown":
                 rows = [path.moddown(column, level) for column in columns]
             elif kind == "rescale":
-                rows = [path.rescale(column, level) for column in columns]
+                rows = [path.rescale(column, level, drop) for column in columns]
             else:
                 rows = [path.tqscale(column) for column in columns]
             rns = [list(limb) for limb in zip(*rows)]

@@ -183,6 +183,7 @@ EXAMPLES = [
     "ksw h5 h3 key=0x4000 dnum=3 g=3 w=9 scratch=h9@200",
     "auto h7 h3 k=5 key=0x4000",
     "rescale h6 h5",
+    "rescale h6 h5 drop=3 row=96 scratch=h7@160",
     "tqscale h8 h4 t=65537",
     "modup h8 h4",
     "moddown h8 h4",
@@ -212,6 +213,9 @@ def test_assembler_fields():
     words = struct.unpack("<8Q", rp_asm.assemble_bytes("tqscale h8 h4 t=65537"))
     assert words[4] == 65537
     assert rp_asm.decode(rp_asm.assemble_bytes("raw op=0x3f dst=4"))["opcode"] == 0x3F
+    words = struct.unpack("<8Q", rp_asm.assemble_bytes("rescale h6 h5 drop=255 scratch=h7@8"))
+    assert words[3] == 255 << 24 and words[0] & 0xFF == 0x0C
+    assert rp_asm.disassemble(rp_asm.assemble_bytes("rescale h6 h5 drop=0")).count("drop") == 0
 
 
 # -----------------------------------------------------------------------------
@@ -526,11 +530,13 @@ class ScaleBench(Bench):
         return self.run(f"load h{handle} 0x{addr:x} set=0 level={self.level} polys={self.polys} "
                         f"{flags} row={row}")
 
-    def command(self, kind, dst, src):
+    def command(self, kind, dst, src, drop=None):
         limbs = self.level + len(self.params.p)
         row = self.take(self.polys * limbs)
-        scratch = self.take(self.polys * (len(self.params.q) + 2 * len(self.params.p)))
+        scratch = self.take(self.polys * (2 * self.level + len(self.params.q) + 2 * len(self.params.p)))
         extra = {"modup": f" tbl=0x{CONV_ADDR:x}", "tqscale": f" t={self.params.t}"}.get(kind, "")
+        if drop is not None:
+            extra += f" drop={drop}"
         return self.run(f"{kind} h{dst} h{src} row={row} scratch=h40@{scratch}{extra}")
 
 
@@ -826,3 +832,136 @@ def test_scale_on_a_set_not_resident():
     assert bench.run("basis 0 tbl=0x180000") == (rm.INVALID, rm.INV_SET)
     with pytest.raises(rm.UndefinedCase):
         bench.run("rescale h2 h1 row=1000")
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale
+# -----------------------------------------------------------------------------
+
+COMPOSITE_SETS = [
+    (2, lambda: rt.ParamSet.random(10, 5, 0, seed=51)),
+    (2, lambda: rt.ParamSet.random(10, 4, 1, bits=[20, 21, 60, 59, 30], seed=52)),
+    (4, lambda: rt.table1_set(14, 64)),
+    (4, lambda: rt.table1_set(16, 64)),
+]
+COMPOSITE_CASES = [(case, drop) for case, (_, make) in enumerate(COMPOSITE_SETS)
+                   for drop in sorted({2, 3, len(make().q) - 1}) if drop < len(make().q)]
+
+
+def _iterated_rounding(x, primes, drop):
+    """round(x / q) one prime after the other, each quotient taken modulo the primes left."""
+    for step in range(drop):
+        modulus = rt.product(primes[:len(primes) - step])
+        x = rm.round_div(x % modulus, primes[len(primes) - 1 - step])
+    return x
+
+
+@pytest.mark.parametrize("case,drop", COMPOSITE_CASES)
+def test_rescale_composite_paths_agree(case, drop):
+    cfg_sel, make = COMPOSITE_SETS[case]
+    params = make()
+    rng = random.Random(100 + case)
+    bench = ScaleBench(cfg_sel, params, rng=rng)
+    directed = [x for _, x in rm.directed_values("rescale", params, bench.level, rng, drop)]
+    primes, limbs = _source(params, bench.level, "rescale", directed, params.n, rng)
+    assert bench.load(1, primes, [limbs], False) == (rm.OK, 0)
+    assert bench.command("rescale", 2, 1, drop) == (rm.OK, 0)
+    entry = bench.model.scale_log[-1]
+    assert entry["drop"] == drop and len(entry["primes"]) == bench.level - drop
+    assert _check_paths(entry) == (0, 0)
+
+    # the big-integer result is one rounding by the product, from CRT-reconstructed inputs
+    xs = rm.Crt.of(primes).values(limbs)
+    divisor = rt.product(primes[-drop:])
+    assert entry["results"][0].values == [rm.round_div(x, divisor) for x in xs]
+    assert all(_iterated_rounding(x, primes, drop) % q == value % q
+               for x, value in zip(xs[:len(directed) + 64], entry["results"][0].values)
+               for q in entry["primes"])
+
+
+def test_rescale_composite_edges():
+    params = rt.ParamSet.random(10, 4, 0, bits=[40, 41, 42, 43], seed=53)
+    primes = params.q
+    big_q = rt.product(primes)
+    path = rm.RnsPath(params.words(), params.primes, len(params.q), 0, 64)
+    rng = random.Random(6)
+    for drop in (1, 2, 3):
+        divisor = rt.product(primes[-drop:])
+        kept = primes[:-drop]
+        edges = [0, 1, big_q - 1, big_q - divisor, divisor - 1, divisor, divisor + 1]
+        for multiple in (1, 2, big_q // divisor - 1, rng.randrange(1, big_q // divisor)):
+            base = multiple * divisor
+            edges += [base - 1, base, base + 1, base + divisor // 2, base + divisor // 2 + 1,
+                      base - divisor // 2, base - divisor // 2 - 1]
+        edges = [x % big_q for x in edges]
+        limbs = [[x % q for x in edges] for q in primes]
+        exact = rm.rescale_exact(limbs, primes, drop).values
+        for index, x in enumerate(edges):
+            got = path.rescale([x % q for q in primes], len(primes), drop)
+            assert got == [exact[index] % q for q in kept], (drop, x)
+            assert exact[index] == (2 * x + divisor) // (2 * divisor)
+        # x = Q_l - 1 rounds up to Q_{l-d}, whose residues are all zero
+        assert path.rescale([(big_q - 1) % q for q in primes], len(primes), drop) == [0] * len(kept)
+
+
+def test_rescale_composite_by_definition():
+    params = rt.ParamSet.random(10, 3, 0, bits=[20, 21, 22], seed=54)
+    q0, q1, q2 = params.q
+    rng = random.Random(10)
+    xs = [rng.randrange(q0 * q1 * q2) for _ in range(params.n)]
+    bench = ScaleBench(2, params, rng=rng)
+    bench.load(1, params.q, [[[x % q for x in xs] for q in params.q]], False)
+    assert bench.command("rescale", 2, 1, 2) == (rm.OK, 0)
+    got = bench.model.handle_values(2)[0][0][0]
+    for index, x in enumerate(xs):
+        assert got[index] == int(rm.Fraction(x, q1 * q2) + rm.Fraction(1, 2)) % q0, index
+
+
+def test_rescale_composite_checks():
+    bench = Bench(2)
+    cfg = bench.cfg
+    params = rt.ParamSet.random(10, 4, 1, seed=55)
+    bench.basis(0, params)
+    rng = random.Random(11)
+    bench.put(0x200000, [random_poly(params, params.q, rng) for _ in range(2)])
+    rows = cfg.rows_per_limb(10)
+    r = lambda limbs: limbs * rows
+    last = cfg.rows
+    assert bench.run(f"load h1 0x200000 set=0 level=4 row={r(8)}",
+                     f"load h2 0x200000 set=0 level=4 polys=2 eval row={r(12)}") == [(rm.OK, 0)] * 2
+    free = r(20)
+    expect = [
+        # LEVEL: level at least d + 1, drop 0 taken as 1
+        (f"rescale h10 h1 row={free} drop=4", rm.INV_LEVEL),
+        (f"rescale h10 h1 row={free} drop=255", rm.INV_LEVEL),
+        (f"rescale h10 h1 row={free} drop=5", rm.INV_LEVEL),
+        # coefficient domain, d = 3: dst 1 limb, scratch l + d - 2 = 5 limbs
+        (f"rescale h10 h1 drop=3 row={free} scratch=h11@{last - r(5)}", "OK"),
+        (f"rescale h10 h1 drop=3 row={free} scratch=h11@{last - r(5) + 1}", rm.INV_REGION),
+        (f"rescale h10 h1 drop=3 row={last - r(1) + 1} scratch=h11@{r(22)}", rm.INV_REGION),
+        # evaluation domain, 2 polynomials, d = 2: dst 4 limbs, scratch 2 (l + d - 1) = 10 limbs
+        (f"rescale h12 h2 drop=2 row=0 scratch=h13@{last - r(10)}", "OK"),
+        (f"rescale h12 h2 drop=2 row=0 scratch=h13@{last - r(10) + 1}", rm.INV_REGION),
+        # OVERLAP only at the span of d = 3 (5 limbs), not at that of d = 1 (3 limbs)
+        (f"rescale h10 h1 drop=1 row={free} scratch=h11@{r(5)}", "OK"),
+        (f"rescale h10 h1 drop=3 row={free} scratch=h11@{r(5)}", rm.INV_OVERLAP),
+        (f"rescale h10 h1 drop=1 row={r(26)} scratch=h11@{r(23)}", "OK"),
+        (f"rescale h10 h1 drop=3 row={r(26)} scratch=h11@{r(23)}", rm.INV_OVERLAP),
+        (f"rescale h10 h1 drop=3 row={free} scratch=h1@{r(22)}", rm.INV_OVERLAP),
+        (f"rescale h10 h1 drop=3 row={free} scratch=h10@{r(22)}", rm.INV_OVERLAP),
+    ]
+    for line, wanted in expect:
+        want = (rm.OK, 0) if wanted == "OK" else (rm.INVALID, wanted)
+        assert bench.run(line) == want, line
+    model = bench.model
+    assert model.handles[10].level == 3 and model.handles[11] is None
+    assert model.handles[12].level == 2 and model.handles[12].eval and model.handles[12].polys == 2
+
+    # drop 0 and drop 1 are the single-prime rescale
+    values = []
+    for drop in (None, 0, 1):
+        line = f"rescale h14 h1 row={free} scratch=h15@{r(23)}" + ("" if drop is None else f" drop={drop}")
+        assert bench.run(line) == (rm.OK, 0)
+        assert model.handles[14].level == 3
+        values.append([[list(map(int, limb)) for limb, _ in poly] for poly in model.handle_values(14)])
+    assert values[0] == values[1] == values[2]
