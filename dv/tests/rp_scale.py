@@ -78,12 +78,12 @@ class ScaleRunner:
     def source_primes(self, kind, level):
         return self.params.q[:level] + ([] if kind in ("modup", "rescale") else self.params.p)
 
-    def source(self, kind, level, polys, directed=True):
+    def source(self, kind, level, polys, directed=True, drop=1):
         """Coefficient-domain columns per polynomial and the labels of the directed ones."""
         primes = self.source_primes(kind, level)
         modulus = rt.product(primes)
         n = self.params.n
-        cases = rm.directed_values(kind, self.params, level, self.rng) if directed else []
+        cases = rm.directed_values(kind, self.params, level, self.rng, drop) if directed else []
         values = []
         for poly in range(polys):
             column = [x for _, x in cases] if poly == 0 else []
@@ -116,16 +116,23 @@ class ScaleRunner:
     # Descriptors
     # -------------------------------------------------------------------------
 
-    def scratch_limbs(self, kind, level, polys, eval_domain):
+    def scratch_limbs(self, kind, level, polys, eval_domain, drop=1):
         q_count, k = len(self.params.q), len(self.params.p)
-        return polys * rm.SCRATCH_LIMBS[kind][int(eval_domain)](level, k, q_count)
+        return polys * rm.SCRATCH_LIMBS[kind][int(eval_domain)](level, k, q_count, max(drop, 1))
 
-    def out_limbs(self, kind, level):
-        return {"modup": level + len(self.params.p), "moddown": level, "rescale": level - 1,
+    def out_limbs(self, kind, level, drop=1):
+        return {"modup": level + len(self.params.p), "moddown": level, "rescale": level - max(drop, 1),
                 "tqscale": len(self.params.q)}[kind]
 
-    def command_line(self, kind, dst, src, level, row, scratch, scratch_row):
+    def footprint(self, kind, level, polys, eval_domain, drop=1):
+        """Limbs of source, destination and scratch together."""
+        return (polys * (len(self.source_primes(kind, level)) + self.out_limbs(kind, level, drop))
+                + self.scratch_limbs(kind, level, polys, eval_domain, drop))
+
+    def command_line(self, kind, dst, src, level, row, scratch, scratch_row, drop=None):
         line = f"{kind} h{dst} h{src} row={row} scratch=h{scratch}@{scratch_row}"
+        if drop is not None:
+            line += f" drop={drop}"
         if kind == "modup":
             addr, _ = self.conversion_table(level)
             line += f" tbl=0x{addr:x}"
@@ -146,20 +153,25 @@ class ScaleRunner:
     # -------------------------------------------------------------------------
 
     def prepare(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0, directed=True,
-                title=""):
-        """The load and command of one case, placed from base_row on, and what its check needs."""
+                title="", drop=None):
+        """The load and command of one case, placed from base_row on, and what its check needs.
+
+        drop None leaves the field at 0; a rescale case with a drop counts under rescale/d."""
         src, dst, scratch = handles
-        primes, values, labels = self.source(kind, level, polys, directed)
+        count = 1 if drop is None else max(drop, 1)
+        primes, values, labels = self.source(kind, level, polys, directed, count)
         image = self.image(primes, values, eval_domain)
         rows = self.rows_limb
         dst_row = base_row + polys * len(primes) * rows
-        scratch_row = dst_row + polys * self.out_limbs(kind, level) * rows
-        end_row = scratch_row + self.scratch_limbs(kind, level, polys, eval_domain) * rows
+        scratch_row = dst_row + polys * self.out_limbs(kind, level, count) * rows
+        end_row = scratch_row + self.scratch_limbs(kind, level, polys, eval_domain, count) * rows
         return {
             "kind": kind, "level": level, "polys": polys, "eval": eval_domain, "dst": dst, "title": title,
             "values": values, "labels": labels, "end_row": end_row, "entry": None, "store": None,
+            "drop": drop, "tally": kind if drop is None else f"{kind}/{count}",
+            "dst_row": dst_row, "scratch_row": scratch_row, "handles": handles,
             "load": self.load_line(src, kind, level, polys, eval_domain, base_row, image),
-            "command": self.command_line(kind, dst, src, level, dst_row, scratch, scratch_row),
+            "command": self.command_line(kind, dst, src, level, dst_row, scratch, scratch_row, drop),
         }
 
     async def submit_command(self, case):
@@ -176,13 +188,13 @@ class ScaleRunner:
             await self.env.submit([case["store"]])
 
     async def case(self, kind, level, polys=1, eval_domain=False, handles=(1, 2, 3), base_row=0,
-                   directed=True, max_cycles=2_000_000, title="", stop=True):
+                   directed=True, max_cycles=2_000_000, title="", stop=True, drop=None):
         """Load, command and store; returns (coefficients, inside band) once every check passed.
 
         With stop False, wrong coefficients are counted and reported in self.reports, and the
         run goes on; a wrong status still raises.
         """
-        case = self.prepare(kind, level, polys, eval_domain, handles, base_row, directed, title)
+        case = self.prepare(kind, level, polys, eval_domain, handles, base_row, directed, title, drop)
         await self.env.submit([case["load"]])
         await self.submit_command(case)
         await self.submit_store(case)
@@ -194,7 +206,8 @@ class ScaleRunner:
         env = self.env
         sequence = sequence or [self.basis_line, case["load"], case["command"]] + (
             [case["store"]] if case["store"] else [])
-        header = self.header(case["kind"], case["level"], case["polys"], case["eval"], sequence, case["title"])
+        header = self.header(case["kind"], case["level"], case["polys"], case["eval"], sequence, case["title"],
+                             case.get("drop"))
         problems = env.check_records()
         if problems:
             raise TestFailure(header + "\n" + "\n".join(problems))
@@ -206,7 +219,7 @@ class ScaleRunner:
         polys = case["polys"]
         observed = env.get_image(case["store_addr"], polys, len(entry["primes"]), self.params.n)
         inside, wrong, report = self.compare(entry, observed, case["values"], case["labels"])
-        self.tally.add(case["kind"], polys * self.params.n, inside, wrong)
+        self.tally.add(case.get("tally", case["kind"]), polys * self.params.n, inside, wrong)
         if report and stop:
             raise TestFailure(header + "\n" + "\n".join(report))
         if report:
@@ -215,10 +228,11 @@ class ScaleRunner:
         await env.check()
         return polys * self.params.n, inside
 
-    def header(self, kind, level, polys, eval_domain, sequence, title):
+    def header(self, kind, level, polys, eval_domain, sequence, title, drop=None):
         domain = "evaluation" if eval_domain else "coefficient"
+        dropped = "" if drop is None else f", drop {drop}"
         text = [f"{title or kind}: {self.env.cfg.name}, set {self.number} ({describe_set(self.params)}), "
-                f"level {level}, {polys} polynomial(s), {domain} domain", "commands:"]
+                f"level {level}{dropped}, {polys} polynomial(s), {domain} domain", "commands:"]
         text += [f"  {line}" for line in sequence]
         return "\n".join(text)
 

@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles
 import rp_model as rm
 import rp_tables as rt
 from rp_env import Env, TestFailure
+from rp_rows import ecc_check
 from rp_scale import ScaleRunner, patch_status
 from test_top import LONG, Rows, basis, load_image, store_line, stores_of
 
@@ -512,6 +513,494 @@ async def test_moddown_ecc_error(dut):
     await env.run([f"add h4 h3 h3 row={rows.take(2, 10)}", store_line(env, 3)])
     if uncorrected < 1:
         raise TestFailure(f"ECC_UNCORR {uncorrected} after the injected double error")
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: helpers
+# -----------------------------------------------------------------------------
+
+def composite_params(env, log_n=10, q_count=5, seed=61):
+    """Q primes only, of mixed lengths, so the dropped products differ in size."""
+    if env.cfg.word_bits == 64:
+        bits = [60, 55, 58, 50, 59, 57, 60, 52, 56, 60, 54, 59, 58, 60, 53, 57][:q_count]
+    else:
+        bits = 31
+    return rt.ParamSet.random(log_n, q_count, 0, bits=bits, word_bits=env.cfg.word_bits, seed=seed)
+
+
+async def refused_without_rescale(env, runner):
+    """On a build without rescale a composite rescale retires INVALID (BUILD); True when refused."""
+    if env.cfg.has_rescale:
+        return False
+    level = len(runner.params.q)
+    case = runner.prepare("rescale", level, 1, False, drop=level - 1, directed=False)
+    await env.run([case["load"], case["command"]])
+    record = env.model.records[-1]
+    if (record["status"], record["detail"]) != (rm.INVALID, rm.INV_BUILD):
+        raise TestFailure(f"composite rescale on {env.cfg.name}: the model expects {rm.record_text(record)}")
+    env.log.info("composite rescale retires INVALID (BUILD) in %s", env.cfg.name)
+    return True
+
+
+def one_rounding(case, primes, drop):
+    """Residues of round(x / product of the last drop primes), x from the case's source values."""
+    divisor = rt.product(primes[-drop:])
+    kept = primes[:len(primes) - drop]
+    return [[[rm.round_div(x, divisor) % q for x in column] for q in kept] for column in case["values"]]
+
+
+def stored_coefficients(env, runner, case):
+    """The stored destination of a case, in the coefficient domain."""
+    entry = case["entry"]
+    image = env.get_image(case["store_addr"], case["polys"], len(entry["primes"]), runner.params.n)
+    if case["eval"]:
+        image = [[rm.ntt_inverse(limb, q, runner.psi(q)) for limb, q in zip(poly, entry["primes"])]
+                 for poly in image]
+    return image
+
+
+def check_one_rounding(env, runner, case, drop, header):
+    """Stored result against round(x / (q_{l-d} ... q_{l-1})) from the source integers alone."""
+    primes = runner.params.q[:case["level"]]
+    want = one_rounding(case, primes, drop)
+    got = stored_coefficients(env, runner, case)
+    for poly, (want_limbs, got_limbs) in enumerate(zip(want, got)):
+        for limb, (w, g) in enumerate(zip(want_limbs, got_limbs)):
+            if w != list(g):
+                index = next(i for i, (a, b) in enumerate(zip(w, g)) if a != b)
+                raise TestFailure(f"{header}: polynomial {poly} limb {limb} coefficient {index}: input x = "
+                                  f"{case['values'][poly][index]}, one rounding gives {w[index]}, observed "
+                                  f"{g[index]}")
+
+
+def scratch_span(runner, case):
+    return runner.scratch_limbs("rescale", case["level"], case["polys"], case["eval"],
+                                max(case["drop"] or 1, 1)) * runner.rows_limb
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: d = 2, 3 and l - 1, both domains, 1 to 3 polynomials
+# -----------------------------------------------------------------------------
+
+# (d, l): d = 2 and d = 3 at the lowest level that allows them, d = l - 1 at the set's five primes
+COMPOSITE_SHAPES = [(2, 3), (3, 4), (4, 5)]
+
+
+@cocotb.test(**LONG)
+async def test_rescale_composite_sweep(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = composite_params(env)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+    if await refused_without_rescale(env, runner):
+        return
+    room = cfg.max_limbs(params.log_n)
+    not_run = []
+    for drop, level in COMPOSITE_SHAPES:
+        for eval_domain in (False, True):
+            for polys in (1, 2, 3):
+                domain = "evaluation" if eval_domain else "coefficient"
+                needed = runner.footprint("rescale", level, polys, eval_domain, drop)
+                if needed > room:
+                    not_run.append(f"d = {drop}, l = {level}, {polys} polynomials, {domain} domain: "
+                                   f"{needed} limbs against the {room} of the scratchpad at N = 2^{params.log_n}")
+                    continue
+                title = f"composite rescale, d = {drop}"
+                case = runner.prepare("rescale", level, polys, eval_domain, title=title, drop=drop)
+                await env.submit([case["load"]])
+                await runner.submit_command(case)
+                await runner.submit_store(case)
+                await env.wait_retired(max_cycles=2_000_000)
+                await runner.verify(case)
+                check_one_rounding(env, runner, case, drop, f"{title}, l = {level}, {polys} polynomials, {domain}")
+
+    # drop 0 and drop 1 against the field left out, on one source
+    for eval_domain in (False, True):
+        base = runner.prepare("rescale", 3, 1, eval_domain, title="rescale, drop field left out, 0 and 1", drop=None)
+        src, dst, scratch = base["handles"]
+        cases = [base] + [dict(base, drop=drop, entry=None, store=None, tally=f"rescale/{max(drop, 1)}",
+                               command=runner.command_line("rescale", dst, src, 3, base["dst_row"], scratch,
+                                                           base["scratch_row"], drop))
+                          for drop in (0, 1)]
+        await env.submit([base["load"]])
+        for case in cases:
+            await runner.submit_command(case)
+            await runner.submit_store(case)
+        await env.wait_retired()
+        sequence = [runner.basis_line, base["load"]]
+        for case in cases:
+            sequence += [case["command"], case["store"]]
+        images = []
+        for case in cases:
+            await runner.verify(case, sequence=sequence)
+            images.append(env.get_image(case["store_addr"], 1, 2, params.n))
+        if not images[0] == images[1] == images[2]:
+            raise TestFailure("rescale with drop 0 or 1 stored another image than with the field left out:\n"
+                              + "\n".join(sequence))
+
+    for line in runner.tally.lines(f"composite rescale {cfg.name}"):
+        env.log.info(line)
+    for line in not_run:
+        env.log.info("not run, too large for the scratchpad: %s", line)
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: LEVEL, REGION and OVERLAP at the span of d
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_rescale_composite_checks(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = composite_params(env, q_count=4, seed=62)
+    runner = ScaleRunner(env, params)
+    rows = cfg.rows_per_limb(10)
+    limbs = lambda count: count * rows
+    last = cfg.rows
+    image = env.allocate(4 * params.n * 8)
+    env.put_image(image, env.random_image(params, 4, 1))
+    await env.run([runner.basis(),
+                   f"load h1 0x{image:x} set=0 level=4 row={limbs(8)}",
+                   f"load h2 0x{image:x} set=0 level=4 eval row={limbs(12)}"])
+
+    # h1: 4 limbs at 8, coefficient domain; h2: 4 limbs at 12, evaluation domain; limbs from 16 free.
+    # Each refused command comes before the accepted one on its destination, because a refused command
+    # poisons a resident destination.
+    free = limbs(16)
+    dst_12, dst_15 = limbs(17), limbs(19)
+    built = cfg.has_rescale
+    refused = (rm.INVALID, rm.INV_BUILD)
+    expected = [
+        # LEVEL at d = l and d = 255; HANDLE comes first
+        (f"rescale h10 h1 drop=4 row={free} scratch=h11@{limbs(20)}", (rm.INVALID, rm.INV_LEVEL)),
+        (f"rescale h10 h1 drop=255 row={free} scratch=h11@{limbs(20)}", (rm.INVALID, rm.INV_LEVEL)),
+        (f"rescale h10 h9 drop=255 row={free} scratch=h11@{limbs(20)}", (rm.INVALID, rm.INV_HANDLE)),
+        # d = l - 1 with the scratch region ending at the last row (coefficient domain: l + d - 2 = 5 limbs)
+        (f"rescale h10 h1 drop=3 row={free} scratch=h11@{last - limbs(4)}", (rm.INVALID, rm.INV_REGION)),
+        (f"rescale h10 h1 drop=3 row={free} scratch=h11@{last - limbs(5)}", (rm.OK, 0)),
+        (f"rescale h14 h1 drop=3 row={last - limbs(1) + 1} scratch=h11@{limbs(20)}",
+         (rm.INVALID, rm.INV_REGION)),
+        # evaluation domain, d = 2: l + d - 1 = 5 limbs
+        (f"rescale h12 h2 drop=2 row={dst_12} scratch=h13@{last - limbs(4)}", (rm.INVALID, rm.INV_REGION)),
+        (f"rescale h12 h2 drop=2 row={dst_12} scratch=h13@{last - limbs(5)}", (rm.OK, 0)),
+        # scratch before src: 3 limbs at d = 1 end where src begins, 5 limbs at d = 3 reach into it
+        (f"rescale h15 h1 drop=3 row={dst_15} scratch=h11@{limbs(5)}", (rm.INVALID, rm.INV_OVERLAP)),
+        (f"rescale h15 h1 row={dst_15} scratch=h11@{limbs(5)}", (rm.OK, 0)),
+        # scratch before dst: 4 limbs at d = 1 end where dst begins, 5 limbs at d = 2 reach into it
+        (f"rescale h16 h2 drop=2 row={limbs(26)} scratch=h13@{limbs(22)}", (rm.INVALID, rm.INV_OVERLAP)),
+        (f"rescale h16 h2 row={limbs(26)} scratch=h13@{limbs(22)}", (rm.OK, 0)),
+        # the scratch handle names src or dst
+        (f"rescale h17 h1 drop=2 row={free} scratch=h1@{limbs(20)}", (rm.INVALID, rm.INV_OVERLAP)),
+        (f"rescale h17 h1 drop=2 row={free} scratch=h17@{limbs(20)}", (rm.INVALID, rm.INV_OVERLAP)),
+        # a failed check poisons the resident destination h10
+        (f"rescale h10 h1 drop=4 row={free} scratch=h11@{limbs(20)}", (rm.INVALID, rm.INV_LEVEL)),
+    ]
+    if not built:
+        expected = [(line, refused if " h9 " not in line else want) for line, want in expected]
+    first = env.produced
+    lines = [line for line, _ in expected]
+    await env.run(lines)
+
+    # the detail of every record, against the specification as well as the model
+    problems = []
+    for offset, (line, want) in enumerate(expected):
+        record = record_of(env, first + offset)
+        got = None if record is None else (record["status"], record["detail"])
+        if got != want:
+            text = "no record" if record is None else rm.record_text(record)
+            problems.append(f"#{first + offset} {line}: expected {rm.STATUS_NAMES[want[0]]} "
+                            f"{rm.DETAIL_NAMES.get(want[1], '')}, observed {text}")
+        else:
+            env.log.info("#%d %s: %s", first + offset, line, rm.record_text(record))
+    if problems:
+        raise TestFailure("\n".join(problems))
+    if not built:
+        return
+
+    # the accepted commands wrote exact results; h10 is poisoned by the last check
+    await env.run(stores_of(env, [10, 12, 15, 16]))
+    statuses = [rm.STATUS_NAMES[r["status"]] for r in env.model.records[-4:]]
+    if statuses != ["POISONED", "OK", "OK", "OK"]:
+        raise TestFailure(f"stores of h10, h12, h15 and h16: {statuses}, expected POISONED, OK, OK, OK")
+    for handle, level in ((12, 2), (15, 3), (16, 3)):
+        if env.model.handles[handle].level != level:
+            raise TestFailure(f"h{handle} at level {env.model.handles[handle].level}, expected {level}")
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: a basis of another set behind the program
+# -----------------------------------------------------------------------------
+
+def table_read_span(env, since):
+    """Port cycles of the first table read request and of the last table read beat after since."""
+    requests = [cycle for cycle, ident, _, _ in env.key.ar_log if ident == 2 and cycle >= since]
+    beats = [cycle for kind, ident, cycle in env.key.beat_log if kind == "r" and ident == 2 and cycle >= since]
+    if not requests or not beats:
+        raise TestFailure(f"no table read on key after port cycle {since}")
+    return requests[0], beats[-1]
+
+
+def composite_pushes(polys, level, drop):
+    """Lane micro-operations of the single-prime program (INTT 1, NTT m, SMUL m) over d passes."""
+    return polys * sum(2 * m + 1 for m in range(level - drop, level))
+
+
+@cocotb.test(**LONG)
+async def test_rescale_composite_basis_64(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = composite_params(env, q_count=min(12, cfg.limbs_max), seed=63)
+    runner = ScaleRunner(env, params)
+    other = ScaleRunner(env, scale_params(env, 11, seed=64), 1)
+    await env.run([runner.basis()])
+    if await refused_without_rescale(env, runner):
+        return
+
+    # the longest program that fits at N = 2^10: evaluation domain and d = l - 1
+    room = cfg.max_limbs(params.log_n)
+    shapes = [(composite_pushes(polys, level, level - 1), polys, level)
+              for polys in (1, 2, 3) for level in range(2, len(params.q) + 1)
+              if runner.footprint("rescale", level, polys, True, level - 1) <= room]
+    pushes, polys, level = max(shapes)
+    drop = level - 1
+    depth = 1 << (6 * cfg.limbs_max + 3 - 1).bit_length()
+    env.log.info("composite rescale of %d polynomial(s) at level %d with d = %d: %d lane micro-operations by "
+                 "the single-prime step list, lane queue of %d", polys, level, drop, pushes, depth)
+    case = runner.prepare("rescale", level, polys, True, title="composite rescale, then basis of set 1",
+                          drop=drop)
+    await env.run([case["load"]])
+
+    # The basis retires behind the rescale in ring order, so its own end is taken at the key port: the
+    # last beat of its table read (ID 2), in port cycles, against the same run of the basis alone.
+    env.key.beat_log = []
+    mark = env.key.cycle
+    seq = env.produced
+    await env.run([other.basis()])
+    alone = record_of(env, seq)
+    first_alone, last_alone = table_read_span(env, mark)
+
+    mark = env.key.cycle
+    seq = env.produced
+    await runner.submit_command(case)
+    await env.submit([other.basis_line])
+    await runner.submit_store(case)
+    await env.wait_retired(max_cycles=2_000_000)
+    first_pair, last_pair = table_read_span(env, mark)
+    env.key.beat_log = None
+    await runner.verify(case, sequence=[runner.basis_line, case["load"], other.basis_line, case["command"],
+                                        other.basis_line, case["store"]])
+    rescale, basis_b = record_of(env, seq), record_of(env, seq + 1)
+
+    # record times and port cycles count the same clock, so their offset cancels in each difference
+    took_alone = last_alone - first_alone
+    slack = (last_pair - last_alone) - ((rescale["start"] - alone["start"]) & 0xFFFFFFFF)
+    delay = (first_pair - first_alone) - ((basis_b["start"] - alone["start"]) & 0xFFFFFFFF)
+    gap = (basis_b["start"] - rescale["start"]) & 0xFFFFFFFF
+    env.log.info("; ".join(timing_text(env, [seq, seq + 1])))
+    env.log.info("basis alone: table read over %d cycles; behind the rescale: end of its table read - "
+                 "start(rescale) exceeds the basis alone by %d cycles, first table read %d cycles later after "
+                 "its issue than alone, start(basis) - start(rescale) = %d", took_alone, slack, delay, gap)
+    problems = []
+    if slack > 64:
+        problems.append(f"the basis ends {slack} cycles later after the rescale's start than it takes alone")
+    if gap > 64:
+        problems.append(f"start(basis) - start(rescale) = {gap} > 64")
+    if problems:
+        raise TestFailure("basis of set 1 behind a composite rescale on set 0:\n" + "\n".join(problems) + "\n"
+                          + "\n".join(timing_text(env, [seq, seq + 1])))
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: N changes, and a rescale of the result
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_rescale_composite_n_changes(dut):
+    env = await setup(dut)
+    small = composite_params(env, 10, 4, seed=65)
+    large = composite_params(env, 11, 4, seed=66)
+    runners = [ScaleRunner(env, small, 0), ScaleRunner(env, large, 1)]
+    await env.run([runner.basis() for runner in runners])
+    if await refused_without_rescale(env, runners[0]):
+        return
+
+    # two composite rescales of different N next to each other in the ring
+    for eval_domain in (False, True):
+        title = "composite rescale on N = 2^10, then on N = 2^11"
+        first = runners[0].prepare("rescale", 4, 1, eval_domain, handles=(1, 2, 3), title=title, drop=2)
+        second = runners[1].prepare("rescale", 3 if eval_domain else 4, 1, eval_domain, handles=(4, 5, 6),
+                                    base_row=first["end_row"], title=title, drop=2 if eval_domain else 3)
+        await env.submit([first["load"], second["load"]])
+        await runners[0].submit_command(first)
+        await runners[1].submit_command(second)
+        await runners[0].submit_store(first)
+        await runners[1].submit_store(second)
+        await env.wait_retired(max_cycles=2_000_000)
+        sequence = [runner.basis_line for runner in runners] + [first["load"], second["load"], first["command"],
+                                                                 second["command"]]
+        for runner, case in ((runners[0], first), (runners[1], second)):
+            await runner.verify(case, sequence=sequence + [case["store"]])
+
+    # a plain rescale of the result at its new level equals one rounding by all d + 1 primes
+    for runner, eval_domain in ((runners[0], False), (runners[1], True)):
+        rows = runner.rows_limb
+        title = f"composite rescale, then rescale of its result, N = 2^{runner.params.log_n}"
+        first = runner.prepare("rescale", 4, 1, eval_domain, handles=(1, 2, 3), title=title, drop=2)
+        scratch_row = first["end_row"] + rows
+        chained = dict(first, level=2, drop=None, tally="chained", dst=7, entry=None,
+                       store=None, values=[], labels={},
+                       command=runner.command_line("rescale", 7, 2, 2, first["end_row"], 8, scratch_row))
+        await env.submit([first["load"]])
+        await runner.submit_command(first)
+        await runner.submit_command(chained)
+        await runner.submit_store(first)
+        await runner.submit_store(chained)
+        await env.wait_retired(max_cycles=2_000_000)
+        sequence = [runner.basis_line, first["load"], first["command"], chained["command"]]
+        await runner.verify(first, sequence=sequence + [first["store"]])
+        chained["values"] = [result.values for result in first["entry"]["results"]]
+        await runner.verify(chained, sequence=sequence + [chained["store"]])
+        check_one_rounding(env, runner, dict(chained, level=4, values=first["values"]), 3, title)
+        env.log.info("%s: %s", title, "; ".join(timing_text(env, [env.produced - 4, env.produced - 3])))
+    for runner in runners:
+        for line in runner.tally.lines(f"N = 2^{runner.params.log_n}"):
+            env.log.info(line)
+
+
+# -----------------------------------------------------------------------------
+# Composite rescale: an uncorrectable scratchpad word written by the rescale
+# -----------------------------------------------------------------------------
+
+ECC_BANK = 1
+ECC_SHARES = (0.0, 0.3, 0.6, 0.9, 0.97, 0.99)
+
+
+def uncorrectable_rows(env, bank):
+    """Rows whose word in bank holds a codeword with a nonzero syndrome."""
+    backdoor = env.rows.backdoor
+    if not backdoor.ready:
+        raise TestFailure(f"scratchpad backdoor unavailable: {backdoor.error or 'banks missing'}")
+    found = []
+    for row in range(env.cfg.rows):
+        word = backdoor.read(bank, row)
+        if word is None:
+            continue
+        for half in range(2):
+            codeword = word >> (72 * half)
+            data, check = codeword & ((1 << 64) - 1), (codeword >> 64) & 0xFF
+            if ecc_check(data) != check:
+                found.append(row)
+                break
+    return found
+
+
+def region_of(row, regions):
+    for name, (start, span) in regions.items():
+        if start <= row < start + span:
+            return name
+    return "outside every region of the rescale"
+
+
+@cocotb.test(**LONG)
+async def test_rescale_composite_ecc(dut):
+    env = await setup(dut)
+    cfg = env.cfg
+    params = composite_params(env, q_count=4, seed=67)
+    runner = ScaleRunner(env, params)
+    await env.run([runner.basis()])
+    if await refused_without_rescale(env, runner):
+        return
+    level, drop = 4, 3
+
+    def prepared(title):
+        return runner.prepare("rescale", level, 1, True, title=title, drop=drop, directed=False)
+
+    seq = env.produced
+    await runner.case("rescale", level, 1, True, title="composite rescale alone", drop=drop, directed=False)
+    alone = record_of(env, seq + 1)
+    duration = (alone["retire"] - alone["start"]) & 0xFFFFFFFF
+
+    texts = [f"rescale alone {duration} cycles"]
+    hits = []
+    for share in ECC_SHARES:
+        case = prepared(f"composite rescale, double error armed at {share:.2f} of its time")
+        rows = runner.rows_limb
+        regions = {"dst": (case["dst_row"], (level - drop) * rows), "scratch": (case["scratch_row"],
+                                                                              scratch_span(runner, case)),
+                   "src": (case["dst_row"] - level * rows, level * rows)}
+        await env.run([case["load"]])
+        await env.write("ECC_UNCORR", 0)
+        seq = env.produced
+        await runner.submit_command(case)
+        if share:
+            await ClockCycles(dut.clk_i, int(duration * share))
+        await env.write("ECC_INJECT", 2 | (ECC_BANK << 8))
+        await env.wait_retired()
+        used = not (await env.read("ECC_INJECT")) & 2
+        await env.write("ECC_INJECT", 0)
+        uncorrected = await env.read("ECC_UNCORR")
+        record = record_of(env, seq)
+        status = record["status"] if record else None
+        name = rm.STATUS_NAMES[status] if status is not None and status < len(rm.STATUS_NAMES) else str(status)
+        rows_hit = uncorrectable_rows(env, ECC_BANK)
+        where = [f"row {row} ({region_of(row, regions)})" for row in rows_hit]
+        header = (f"armed at {share:.2f}: rescale {name}, ECC_UNCORR {uncorrected}, bank {ECC_BANK} word with "
+                  f"the error: {', '.join(where) or 'none left'}")
+        env.log.info("%s", header)
+        sequence = "\n".join(["commands:", runner.basis_line, case["load"], case["command"],
+                              f"ECC_INJECT = 0x{2 | (ECC_BANK << 8):x} written after {int(duration * share)} "
+                              "cycles"])
+
+        # status and counter
+        if status not in (rm.OK, rm.ECC_ERROR):
+            raise TestFailure(f"{header}: expected OK or ECC_ERROR\n{sequence}")
+        if (status == rm.ECC_ERROR) != (uncorrected > 0):
+            raise TestFailure(f"{header}: ECC_ERROR must go with an uncorrectable read counted in ECC_UNCORR\n"
+                              f"{sequence}")
+        if not used:
+            if status != rm.OK:
+                raise TestFailure(f"{header}: no write took the armed error\n{sequence}")
+            await runner.submit_store(case)
+            await env.wait_retired()
+            await runner.verify(case)
+            texts.append(f"armed at {share:.2f}: no write took the error, rescale OK")
+            continue
+        outside = [row for row in rows_hit if region_of(row, regions) not in ("dst", "scratch")]
+        if outside:
+            raise TestFailure(f"{header}: the only command in flight wrote the error outside its dst and scratch"
+                              f"\n{sequence}")
+
+        # poison and the scratch handle
+        if status == rm.ECC_ERROR:
+            patch_status(env, seq, rm.ECC_ERROR)
+            handle = env.model.handles[case["dst"]]
+            handle.poison = [True] * 3
+            env.model.spad.forget_rows(handle.base, handle.limbs * rows)
+        await env.check()
+        await env.run([store_line(env, case["dst"]), f"ntt h{case['handles'][2]}"], check=False)
+        stored = record_of(env, env.produced - 2)
+        in_dst = any(region_of(row, regions) == "dst" for row in rows_hit)
+        if status == rm.OK and in_dst:
+            # the store reads the word the rescale left behind
+            if stored["status"] != rm.ECC_ERROR:
+                raise TestFailure(f"{header}: store of dst over the uncorrectable word retired "
+                                  f"{rm.record_text(stored)}, expected ECC_ERROR\n{sequence}")
+            patch_status(env, env.produced - 2, rm.ECC_ERROR)
+            text = env.model.history[-2]["text"]
+            addr = int(text.split()[2], 16)
+            env.model.ct.mark_unknown(addr, env.model.image_size(case["dst"]))
+        await env.check()
+        await env.write("IRQ_STATUS", 0x7)
+        hits.append((share, name, tuple(region_of(row, regions) for row in rows_hit)))
+        texts.append(f"armed at {share:.2f}: {name}, error left in {', '.join(where) or 'no word'}, store of dst "
+                     f"{rm.STATUS_NAMES[record_of(env, env.produced - 2)['status']]}")
+
+    # the block goes on: the same rescale retires OK and exact
+    await runner.case("rescale", level, 1, True, title="composite rescale after the errors", drop=drop)
+    env.log.info("%s", "; ".join(texts))
+    if not hits:
+        raise TestFailure("no trial put the armed error into a write of the rescale: " + "; ".join(texts))
 
 
 # -----------------------------------------------------------------------------
