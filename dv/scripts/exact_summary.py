@@ -18,7 +18,7 @@ if args.known and Path(args.known).exists():
         if line.startswith("test_exact.test_exactness"):
             known = line.partition(" ")[2].strip()
 
-passed = failed = known_failed = 0
+passed = failed = known_failed = not_run = 0
 
 
 def tally(good, why=""):
@@ -53,13 +53,16 @@ for name in args.results:
         else:
             total["off_by_one"] = None
         total["runs"] += 1
+    for row in data.get("not_run", []):
+        not_run += 1
+        notes.append(f"  {path.stem}: {row['command']} not run: {row['reason']}")
     if data.get("failure"):
         # a run that stopped early or failed on a status counts as failed, whatever its rows
         notes.append(f"  {path.stem}: " + data["failure"].splitlines()[0] + f": {tally(False)}")
     if "seconds" in data:
         notes.append(f"  {path.stem}: {data['cycles']} cycles in all, {data['seconds']} s from the first command")
 
-print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<8} {'coefficients':>12} "
+print(f"{'build':<11} {'set':<8} {'log2 Q':>6} {'Q+P':>6} {'command':<10} {'coefficients':>12} "
       f"{'inside band':>11} {'off by one':>10} {'wrong':>7} {'runs':>4}  result")
 for row in totals.values():
     good = row["wrong"] == 0 and row["coefficients"] >= args.coefficients
@@ -67,10 +70,10 @@ for row in totals.values():
         "" if good else f"fewer than {args.coefficients} coefficients")
     off = "-" if row["off_by_one"] is None else row["off_by_one"]
     print(f"{row['build']:<11} {row['set']:<8} {row['log_q']:>6} {row['q']:>3}+{row['p']:<2} "
-          f"{row['command']:<8} {row['coefficients']:>12} {row['inside']:>11} {off:>10} {row['wrong']:>7} "
+          f"{row['command']:<10} {row['coefficients']:>12} {row['inside']:>11} {off:>10} {row['wrong']:>7} "
           f"{row['runs']:>4}  {tally(good, why)}")
 for line in notes:
     print(line)
 if known_failed:
     print(f"{known_failed} rows fail as known: {known}")
-print(f"{passed} passed, {failed} failed")
+print(f"{passed} passed, {failed} failed" + (f", {not_run} not run (reasons above)" if not_run else ""))

@@ -35,17 +35,33 @@ class ExactRunner(ScaleRunner):
                 allowed = [[value % prime for prime in primes] for value in exact.allowed(index)]
                 if got != [exact.values[index] % prime for prime in primes] and got in allowed:
                     off += 1
-        kind = entry["kind"]
+        kind = entry["kind"] if entry.get("drop", 1) == 1 else f"{entry['kind']}/{entry['drop']}"
         self.off_by_one[kind] = self.off_by_one.get(kind, 0) + off
         return super().compare(entry, observed, values, labels)
 
 
-def polys_that_fit(runner, kind, level, eval_domain=False):
+def polys_that_fit(runner, kind, level, eval_domain=False, drop=1):
     """Up to 3 polynomials whose source, destination and scratch fit the scratchpad."""
     cfg = runner.env.cfg
-    per_poly = (len(runner.source_primes(kind, level)) + runner.out_limbs(kind, level)
-                + runner.scratch_limbs(kind, level, 1, eval_domain))
+    per_poly = runner.footprint(kind, level, 1, eval_domain, drop)
     return max(1, min(3, cfg.max_limbs(runner.params.log_n) // per_poly))
+
+
+def composite_runs(level):
+    """(name, drop) of the composite rescales that the level allows, and (name, reason) of the others."""
+    runs, skipped = [], []
+    for drop, text in ((2, "d = 2"), (level - 1, "d = l - 1")):
+        name = f"rescale/{drop}"
+        if drop < 2:
+            skipped.append((f"rescale, {text}", f"level {level} allows no composite rescale, which needs "
+                                                f"l >= d + 1 with d >= 2"))
+        elif drop == 2 and text != "d = 2":
+            skipped.append((f"rescale, {text}", f"d = l - 1 = 2 is the d = 2 run at level {level}"))
+        elif drop + 1 > level:
+            skipped.append((f"rescale, {text}", f"level {level} is below d + 1 = {drop + 1}"))
+        else:
+            runs.append((name, drop))
+    return runs, skipped
 
 
 @cocotb.test(**HUGE)
@@ -61,7 +77,11 @@ async def test_exactness(dut):
     runner = ExactRunner(env, params, reuse=True)
     await env.run([runner.basis()])
     level = len(params.q)
-    kinds = ["modup", "moddown", "tqscale"] + (["rescale"] if cfg.has_rescale else [])
+    runs = [(kind, kind, None) for kind in ("modup", "moddown", "tqscale")]
+    skipped = []
+    if cfg.has_rescale:
+        composite, skipped = composite_runs(level)
+        runs += [("rescale", "rescale", None)] + [(name, "rescale", drop) for name, drop in composite]
     env.log.info("Table 1 set N = 2^%d, %s, run at N = 2^10 on %s", table_log_n, describe_set(params),
                  cfg.name)
     failure = None
@@ -69,25 +89,30 @@ async def test_exactness(dut):
 
     def write(failure_text):
         rows = []
-        for kind in kinds:
-            seen, band, bad = runner.tally.counts.get(kind, (0, 0, 0))
+        for name, _, _ in runs:
+            seen, band, bad = runner.tally.counts.get(name, (0, 0, 0))
             rows.append({"build": cfg.name, "set": f"N=2^{table_log_n}", "log_q": params.q_product.bit_length(),
-                         "q": len(params.q), "p": len(params.p), "command": kind, "coefficients": seen,
-                         "inside": band, "off_by_one": runner.off_by_one.get(kind, 0), "wrong": bad})
+                         "q": len(params.q), "p": len(params.p), "command": name, "coefficients": seen,
+                         "inside": band, "off_by_one": runner.off_by_one.get(name, 0), "wrong": bad})
+        not_run = [{"build": cfg.name, "set": f"N=2^{table_log_n}", "command": name, "reason": reason}
+                   for name, reason in skipped]
         if out:
             with open(out, "w") as handle:
-                json.dump({"rows": rows, "target": target, "failure": failure_text,
+                json.dump({"rows": rows, "not_run": not_run, "target": target, "failure": failure_text,
                            "seconds": round(time.time() - started), "cycles": env.ct.cycle,
                            "wrong_runs": runner.reports[:3]}, handle, indent=1)
 
+    for name, reason in skipped:
+        env.log.info("not run: %s, %s", name, reason)
     try:
-        for kind in kinds:
-            polys = polys_that_fit(runner, kind, level)
+        for name, kind, drop in runs:
+            polys = polys_that_fit(runner, kind, level, drop=drop or 1)
             done = 0
             first = True
             while done < target:
                 count, _ = await runner.case(kind, level, polys, False, directed=first,
-                                             max_cycles=20_000_000, title=f"exactness, {kind}", stop=False)
+                                             max_cycles=20_000_000, title=f"exactness, {name}", stop=False,
+                                             drop=drop)
                 done += count
                 first = False
                 # the counts so far, marked unfinished, so that a run stopped from outside still
