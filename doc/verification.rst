@@ -19,7 +19,10 @@ path evaluates the specification's RNS formulas (fast basis extension with the v
 rescale and the first step of tqscale) from the words of the parameter-set and conversion tables. It is used
 only by ``make test-model``, which checks that both paths agree outside the guard band on random and directed
 inputs for every Table 1 set, that the RNS result inside the band is one the specification allows, that it
-does move for inputs closest to one half, and that one wrong table word is caught.
+does move for inputs closest to one half, and that one wrong table word is caught. A rescale by d primes
+repeats the single-prime step of the RNS path d times with the level going down, while the big-integer path
+rounds x once by the product of the d primes. The model tests compare the two for d = 2, 3 and l - 1 on four
+sets, at 0, Q_l - 1 and next to multiples of the dropped product and of its half.
 
 The top-level tests drive ``rp_top`` through ``dv/tb/rp_tb_top.sv`` with cocotb and cocotbext-axi: an AXI4-Lite
 manager on ``csr`` and two AXI4 memories on ``ct`` and ``key`` with configurable latency, backpressure and error
@@ -451,6 +454,16 @@ The tests are listed in the following table.
      - a double error armed by ECC_INJECT and written by an evaluation-domain moddown, a store alongside that retires OK, readers POISONED
    * - ``test_perf_bconv_busy``
      - PERF_BCONV_BUSY is 0 after a clear, counts during a modup, at most its start-to-retire time, and holds while idle
+   * - ``test_rescale_composite_sweep``
+     - rescale with d = 2 at level 3, d = 3 at level 4 and d = l - 1 = 4 at level 5 on a set of five Q primes, in both domains with 1, 2 and 3 polynomials, random inputs with directed ones in the first polynomial (0, Q_l - 1, values next to multiples of the dropped product, next to its half and next to the top multiple of Q_l), each result also checked against one rounding of the source integers by the product; drop 0 and drop 1 store the same image as a descriptor without the field; INVALID (BUILD) on W32
+   * - ``test_rescale_composite_checks``
+     - HANDLE ahead of LEVEL, LEVEL at d = l and d = 255, d = l - 1 accepted, REGION with the scratch region ending at the last row (accepted) and one limb past it in both domains and of the destination, OVERLAP of the scratch region with src and with dst at the span of d where the span of d = 1 does not overlap, OVERLAP of the scratch handle with src and dst, the poison of a resident destination; every record is compared with a list of expected statuses and details as well as with the model; on W32 every command with a resident source retires INVALID (BUILD)
+   * - ``test_rescale_composite_basis_64``
+     - the composite rescale with the most lane micro-operations that fits at N = 2^10, in the evaluation domain with d = l - 1, then a basis of another set; because the basis retires behind the rescale, its end is taken at the key port as the last beat of its table read, and it must come at most 64 cycles later after the rescale's start than the end of the same basis run alone after its issue; start(basis) - start(rescale) at most 64 cycles
+   * - ``test_rescale_composite_n_changes``
+     - composite rescales on sets of N = 2^10 and N = 2^11 back to back in both domains, and a rescale by one prime of the result of a rescale by two primes at its new level, whose result must equal one rounding of the source by all three primes
+   * - ``test_rescale_composite_ecc``
+     - a double error armed by ECC_INJECT while an evaluation-domain rescale with d = 3 is the only command in flight, right after its submission and at 0.3, 0.6, 0.9, 0.97 and 0.99 of its time alone; the word that holds the error is found through the scratchpad backdoor of the testbench and must lie in the destination or scratch region; the rescale retires ECC_ERROR exactly when ECC_UNCORR counts, its destination is then poisoned, a store of the destination retires ECC_ERROR when an OK rescale left the word in it, the scratch handle is not resident, and a rescale after the trials retires OK with exact results
 
 The model and every test follow the specification with every command built. ``test_modup_sweep`` also covers modup in the evaluation domain with three polynomials.
 Conversion tables are placed only in the memory behind ``key``, which the engine reads with ID 2. The
@@ -458,6 +471,15 @@ testbench keeps separate memories behind ``ct`` and ``key``, so no store can ove
 command reads, and no pair of a store and a table read needs a fence. A scaling command on a handle whose set
 is not resident is left open by the specification, so the model stops the test with ``UndefinedCase`` there,
 and no test or stream produces it.
+
+On W64 layout the scratchpad holds 32 limbs at N = 2^10, so three shapes of ``test_rescale_composite_sweep``
+are not run and are logged as such: d = 3 at level 4 with three polynomials in the evaluation domain (33
+limbs) and d = 4 at level 5 with three polynomials in both domains (39 and 42 limbs). For the same reason no
+composite rescale of that build pushes more lane micro-operations than the lane queue holds. The largest, one
+polynomial at level 11 with d = 10 in the evaluation domain, pushes 120 by the program steps of
+``doc/microarchitecture.rst`` against a lane queue of 128, and ``test_rescale_composite_basis_64`` runs that
+shape. The start cycles of the records do not show a basis held behind the program, because the basis issues
+at once and only its work waits, so the case measures the end of the basis's table read at the key port.
 
 Integer basis extension and scaling
 -----------------------------------
@@ -728,6 +750,21 @@ Test                               W64 layout (s) W32 layout (s)
 ``test_perf_bconv_busy``           50             39
 ================================== ============== ==============
 
+The composite rescale cases were timed one at a time on the RTL of ``75105fa``, with a load average below 3,
+and are given in the following table as wall time of one ``make test-scale-w64_layout-<test>`` target and
+simulated cycles. Every one passed. On W32 layout each of them retires its rescales INVALID (BUILD) in 9 to
+16 s.
+
+==================================== ============== ================
+Test                                 W64 layout (s) Simulated cycles
+==================================== ============== ================
+``test_rescale_composite_sweep``     275            175,628
+``test_rescale_composite_checks``    41             26,340
+``test_rescale_composite_basis_64``  116            87,136
+``test_rescale_composite_n_changes`` 94             70,620
+``test_rescale_composite_ecc``       108            83,936
+==================================== ============== ================
+
 The whole top-level suite also runs under Verilator on both layout-size builds, as
 ``make test-vtop-<build>-<test>``. Verilator compiles one model per build (``vtop-model-<build>``), which every
 test of that build runs in a folder of its own, and skips the compile when no source has changed. The four
@@ -775,6 +812,13 @@ it.
 band and wrong outside the band. A row passes with no wrong coefficient and at least the target count; a
 missing result counts as a failure. ``make test-exact-ci`` runs the N = 2^12 set on both configurations with
 3,072 coefficients per command and is part of ``make test``.
+
+On W64 the rescale part also runs a composite rescale with d = 2 and with d = l - 1, counted in the rows
+``rescale/2`` and ``rescale/<d>``, where the level allows it (l >= 3 for d = 2, and l >= 4 for a d = l - 1
+other than 2). A set whose level does not allow one lists it in its result file as not run with the reason,
+and the summary prints that line and counts it apart from the passed and failed rows. The N = 2^12 set of W64
+has two Q primes, so ``make test-exact-ci`` runs neither composite rescale and reports both as not run. The
+file-driven count (``make test-exact-count``) runs the single-prime rescale only.
 
 ``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
 Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
