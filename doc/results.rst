@@ -1945,23 +1945,23 @@ on. The runs are given in the following table.
      - Equivalence
      - Commit
    * - W64 layout, rp_csr
-     - 15,375
+     - 15,350
      - 48.9%
-     - +648.3 / +25.1 ps
-     - +742.0 / +22.5 ps
+     - +649.1 / +20.7 ps
+     - +749.4 / +22.9 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``dd13f5d``
    * - W64 layout, rp_cmd
-     - 198,402
-     - 49.6%
-     - +117.4 / +25.4 ps
-     - +670.6 / +21.4 ps
+     - 201,605
+     - 49.8%
+     - +116.4 / +16.6 ps
+     - +614.1 / +16.9 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``7fc7690``
    * - W64 layout, rp_dma
      - 152,169
      - 44.6%
@@ -2107,23 +2107,23 @@ on. The runs are given in the following table.
      - equal
      - ``16557bc``
    * - W32 layout, rp_csr
-     - 15,418
-     - 48.9%
-     - +654.0 / +24.8 ps
-     - +749.1 / +23.4 ps
+     - 15,317
+     - 48.8%
+     - +653.8 / +16.4 ps
+     - +749.9 / +21.4 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``dd13f5d``
    * - W32 layout, rp_cmd
-     - 198,739
-     - 49.5%
-     - +96.3 / +24.4 ps
-     - +650.4 / +16.9 ps
+     - 201,585
+     - 49.7%
+     - +139.3 / +20.4 ps
+     - +669.6 / +19.7 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``026b3ae``
    * - W32 layout, rp_dma
      - 134,595
      - 44.6%

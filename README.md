@@ -57,7 +57,9 @@ than as whole tops, and the full-size builds are synthesized unit by unit (K3, K
 
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
 the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and the BEHZ integer-only path
-(the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests. The
+(the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests, and
+composite-scaling rescale (a `rescale` that drops d Q primes in one command), with the rows CR1 to CR6 and
+their tests. The
 layout and equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and the gate-level runs on its RTL are not yet made (K3, K48). Under those budgets rp_spad at W64 layout misses setup by 332 ps on the scratchpad grant (K49), so `make pnr` does not pass whole.
 
 ## Features
@@ -68,6 +70,9 @@ The block runs every command on both builds:
   selects for tensor products, on ring dimensions 2^10 to 2^16 chosen per parameter set;
 - `modup`, `moddown`, `rescale` (64-bit build) and `tqscale`: HPS basis extension and scaling, exact against
   big-integer arithmetic outside one stated guard band (rescale is exact everywhere), in either domain;
+  rescale drops one Q prime or, with its drop field, d primes at once for composite scaling, as d exact
+  single-prime passes that give round(x / (q_{l-d} ... q_{l-1})) in the scratch of one rescale plus d - 1 limbs
+  per polynomial;
 - `ksw`: hybrid key switching of the last polynomial with digit ModUp, the inner product with both key
   halves and ModDown, for any dnum and level of the key, digit groups of g and a key window of w limb-digits
   chosen by the host; the streamed key half arrives over `key` at one beat per cycle and the other half is
@@ -219,7 +224,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 110 rows, killed in CI but those listed in `dv/mutants/waived.txt` (two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed and the twelve rows (M104 to M115) on the lines that the integer path changed were drawn with `draw_mutants.py --since`, and M68 left the table with its line | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 42 minutes 35 seconds and 316.4 minutes of CPU time on d87bae9, 1,121 passed, 1 failed, with up to four other simulations on the machine in its last 15 minutes; the failure (`test_review_stream_rate_500`) was mended in d9a7de8 and rerun alone, and the run was not repeated (K26, a miss) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 35 of 36 runs pass and are proved equal to their RTL with unknown values required to match; rp_spad at W64 layout misses setup by 332.3 ps at WC and hold by 1.1 ps at BC (K49) | `make pnr`, `make equiv` |
 
@@ -234,8 +239,8 @@ Their figures are given in section Layout results of `doc/results.rst`.
 
 | Run | W64 layout | W32 layout |
 |---|---|---|
-| `csr` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `cmd` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `csr` | `dd13f5d`, pass, equal | `dd13f5d`, pass, equal |
+| `cmd` | `7fc7690`, pass, equal | `026b3ae`, pass, equal |
 | `dma` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
 | `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
