@@ -26,7 +26,10 @@ specification of the key-switching program before their RTL was written, which g
 tests in ``dv/tests/test_hoist.py`` were run on the two commands as built. The plan of the integer-only path (the auxiliary base, the
 extension field of a handle, the int forms of modup and tqscale and the redundant channel of the conversion
 array) was reviewed from the requirements and the plan before its RTL was written, with its formulas checked
-in big integers at several sizes, which gave the rows B1 to B5.
+in big integers at several sizes, which gave the rows B1 to B5. The plan of composite-scaling rescale (the drop
+field, the passes of the rescale program with their lift and drop areas, and its waits) was reviewed from the
+requirements, the plan and the two specifications with no RTL body read, while its RTL was written and before
+its tests were, which gave the rows CR1 to CR6.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -278,8 +281,38 @@ The findings are listed in the following table.
    * - B5
      - The integer results are not the HPS results: tqscale int returns floor(t x / Q) - u with u in [0, L), and modup int at e = 16 and l = 6 returned x_c + Q for 4 of 10^5 coefficients. A check against the formula alone repeats the steps of the model and is not an independent source.
      - Minor
-     - The specification states both deviations and their bounds with their proof. The tests also check, from CRT-reconstructed integers, that c' is congruent to x with |c'| within its bound and that the tqscale int result lies in [round(t X / Q) - L, round(t X / Q)].
+     - The specification states both deviations and their bounds with their proof. The tests also check, from CRT-reconstructed integers, that c' is congruent to x with \|c'\| within its bound and that the tqscale int result lies in [round(t X / Q) - L, round(t X / Q)].
      - The top-level cases of ``dv/tests/test_behz.py`` apply both checks to every stored result beside the model. The exactness count of both int commands on the Table 1 sets is given in the verification document.
+   * - CR1
+     - The plan stated the result of a rescale by d primes as d successive roundings and said it differs in general from one rounding by the product of the d primes, which gave a verifier no exact value to check. For odd divisors the two are equal: with y / b = n + f and f < 1/2, y lies below the half-integer b n + b / 2, so round(y) / b stays below n + 1/2.
+     - Spec gap
+     - The specification gives the result as [round(x / (q_{l-d} ... q_{l-1}))]_{q_i} with no guard band, and says that it equals d single-prime rescales.
+     - ``test_rescale_composite_sweep`` (``make test-scale-w64_layout-test_rescale_composite_sweep``): d = 2, 3 and l - 1 in both domains for 1 to 3 polynomials against one rounding by the product from CRT-reconstructed integers and against the model, passed on W64 layout. The model's own tests (``make test-model``) check the iterated RNS path against one rounding at the edges. The exactness count of composite rescale is given in the verification document.
+   * - CR2
+     - Pass 1 of c = 1, l = 4, d = 2 in the coefficient domain lifts the drop-area limb of q_2 into two targets. A LIFT that carried the handle's level would lift with q_3 into three targets and return a wrong dst with status OK. The plan gave neither the level of each LIFT nor the rows of each step.
+     - Data corruption
+     - The LIFT of pass t carries level m + 1, and the microarchitecture gives the rows of every step and the scratch layout of the lift and drop areas.
+     - ``test_rescale_composite`` of ``make test-cmd`` checks every micro-operation of each pass (rows, prime, constant index, level of the LIFT, waits and last) for d = 2, 3 and l - 1 in both domains with random unit delays, and ``test_rescale_largest`` the 12,285 lane micro-operations of c = 3, l = 64, d = 63. ``test_rescale_composite_sweep`` checks the results at the top level on W64 layout.
+   * - CR3
+     - A basis on another set behind a composite rescale of c = 2, l = 40, d = 4 in the evaluation domain waits until all but about 514 of its 608 lane micro-operations have been dispatched, because the expander took a later job only with a program's last push. The requirement is a start within 64 cycles.
+     - Missed requirement
+     - The expander walks a later basis while a conversion program runs, as it does beside a key switch, and the program resumes after the walker's last push.
+     - ``test_rescale_composite_basis_64``: a basis on another set behind the longest composite rescale that fits W64 layout finishes its table read 7 cycles later than alone, against 64 (185 on the RTL before the change). ``test_rescale_beside_basis`` of ``make test-cmd`` checks that the basis is walked in mid-program and that the program resumes with its waits intact.
+   * - CR4
+     - Word 3 bits [31:24] were ignored by every command, so a host could leave a stale byte there. With 0x05 a rescale at l = 4 would retire INVALID (LEVEL) where it retired OK, and at l = 8 it would drop five primes.
+     - Wrong status
+     - VERSION becomes 0x00010100, and the specification reserves every unlisted descriptor bit as 0 and names the version that gives the byte its use.
+     - ``test_registers`` on both layout builds reads VERSION 0x00010100, and ``make test-csr`` checks the register header, which gives the drop field, against the specification and the RTL.
+   * - CR5
+     - An uncorrectable error aimed at the drop area of c = 1, l = 3, d = 2 cannot be placed, because ECC_INJECT acts on the next row write of any requester, and an error planted before the command is overwritten before it is read.
+     - Minor
+     - No change to the design. The test arms the injection while the composite rescale is the only command in flight and checks the error rules for whichever of its row writes was hit.
+     - ``test_rescale_composite_ecc``: the injection armed at six points of a composite rescale gave ECC_ERROR with ECC_UNCORR = 1 at five and, at the last, an OK rescale whose store of dst then retired ECC_ERROR; a later command retires OK. Passed on W64 layout.
+   * - CR6
+     - The tables of the specification still described d = 1, and with the old scratch span a load at scratch_row + 3 limbs beside c = 1, l = 4, d = 3 would pass the scoreboard and overwrite the drop area. The evaluation-domain pass repeats a group of three steps, where the plan allowed two.
+     - Spec gap
+     - The descriptor, opcode, check, result, constant and scratch tables give d, and the scoreboard footprint and the REGION and OVERLAP checks use the scratch span l + d - 2 or l + d - 1. The program repeats groups of up to three steps.
+     - ``test_rescale_composite_checks``: LEVEL at d = l and d = 255, d = l - 1 accepted, REGION with the scratch region ending at the last row and one limb past it in both domains, and OVERLAP of a scratch region that only the span of d primes reaches, passed on W64 layout and as INVALID (BUILD) on W32 layout. ``test_rescale_checks`` of ``make test-cmd`` checks the same spans in the command unit.
 
 Cases handled by the plan
 =========================

@@ -911,8 +911,8 @@ are.
 ``BOP_IP`` requests no source or matrix constant. Its two targets both ask for the prime of the limb, and the
 aux field answers R^2 mod p from the R^2 region of the corr RAM, the factor by which the partial sums enter.
 
-Integer passes
---------------
+Integer front-end passes
+------------------------
 
 ``BOP_ILIFT``, ``BOP_IFLOOR`` and ``BOP_ISK`` become passes of ``BMODE_ILIFT``, ``BMODE_IFLOOR`` and
 ``BMODE_ISK``. All their ymul, corr, aux and matrix words come from a slot of the context, in the layout of the
@@ -1116,13 +1116,13 @@ BMODE_ISK    channel: y_a mac(a, 0) for every source, then e_sk aux_0;       2 k
 
 Each constant channel serves its requests of a pass in the order of passes: the source channel src_count
 requests per block, the target channel dst_count and the MAC channel src_count dst_count, and BMODE_IP asks
-only the target channel, twice per block. The integer passes differ as given in section `Integer passes`_.
+only the target channel, twice per block. The integer passes differ as given in section `Integer array passes`_.
 Each request carries the tag of its pass. A new pass is taken as soon as the reads of the previous pass have
 been chosen, so the front reads the next pass while the terms of the last blocks of the previous one run. A pass completes when its last row write has been granted, and one
 ERR_ECC is reported per pass at its first uncorrectable read.
 
-Integer passes
---------------
+Integer array passes
+--------------------
 
 The integer passes BMODE_ILIFT, BMODE_IFLOOR and BMODE_ISK compute y_a as BMODE_EXT does, canonical in
 [0, s_a), and have no estimate, so a block is available to the terms once its last row is in the y buffer. The
@@ -1267,7 +1267,7 @@ ISK l = 1, Q = 1       1,073 / 1,032 (512)        941 / 903 (512)            1,0
 ====================== ========================== ========================== ==================================
 
 The bound is 64 max(T, L - 2 l - 1) + max(0, L - 2 l - 1) cycles, from the wait bound of section `Integer
-passes`_. The large passes run at their term cycles. Two of the smallest miss the bound and are listed as known
+array passes`_. The large passes run at their term cycles. Two of the smallest miss the bound and are listed as known
 failures. IFLOOR l = 1 on W64 layout loses 13 cycles per pass because its 8 term cycles per block leave a
 claim window of only the last target's 4 cycles, which is shorter than the time the front needs to fill a block
 of three rows. ISK l = 1 on W32 layout takes about 14.1 cycles per block against 13. The likely cause, reasoned from
