@@ -138,6 +138,11 @@ def tee_output(path: Path):
         raise RuntimeError("the simulator's output stayed open after it exited")
 
 
+# A line of its own after each failure message of either simulator, so that a reader of the
+# live output (the mutant runner) can stop at the first one without knowing the simulators
+LIVE_MARK = b"rp_sim: failure message of the simulator\n"
+
+
 def copy_stream(read_end, console, log, lock):
     pending = b""
     while chunk := os.read(read_end, 65536):
@@ -147,6 +152,12 @@ def copy_stream(read_end, console, log, lock):
                 view = view[os.write(console, view):]
         whole, newline, pending = (pending + chunk).rpartition(b"\n")
         if newline:
+            marks = sum(1 for line in whole.split(b"\n")
+                        if POPPY_START.match(line.decode(errors="replace"))
+                        or VERILATOR_START.match(line.decode(errors="replace")))
+            with contextlib.suppress(OSError):
+                for _ in range(marks):
+                    os.write(console, LIVE_MARK)
             with lock:
                 log.write(whole + newline)
     with lock:
