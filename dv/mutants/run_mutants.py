@@ -115,7 +115,8 @@ def run_one(row, timeout, first_test=""):
 def simulate(row, cmd, log, timeout, env):
     # the first failed test (a check or the cycle watchdog) is enough to kill the mutant, but a
     # test listed in dv/known_failures.txt fails on the product too and kills nothing
-    failed_test = re.compile(r"cocotb\.regression\s+(\S+) failed|rp_sim: FAILED|ProcAssertFail")
+    failed_test = re.compile(r"cocotb\.regression\s+(\S+) failed|rp_sim: FAILED|rp_sim: failure message")
+    running_test = re.compile(r"cocotb\.regression\s+running\s+(\S+)")
     known = set()
     known_file = ROOT / "dv" / "known_failures.txt"
     if known_file.exists():
@@ -139,10 +140,16 @@ def simulate(row, cmd, log, timeout, env):
         timer = threading.Timer(timeout, expire)
         timer.start()
         try:
+            current = None
             for line in proc.stdout:
                 handle.write(line)
+                running = running_test.search(line)
+                if running:
+                    current = running.group(1)
                 match = failed_test.search(line)
-                if match and match.group(1) in known:
+                # an assertion of the simulator belongs to the test that runs when it fires
+                name = match and (match.group(1) or (current if "failure message" in line else None))
+                if match and name in known:
                     continue
                 if match and not expired.is_set():
                     os.killpg(proc.pid, signal.SIGKILL)
