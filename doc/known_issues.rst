@@ -155,3 +155,6 @@ The known issues are listed in the following table.
    * - K49
      - The layout of rp_spad at W64 layout misses setup by 332.3 ps at WC and 13.1 ps at BC, and hold by 1.1 ps at BC, on the scratchpad grant from a request input (``req_i``) to a response output (``rsp_o``) (``make pnr-spad-w64_layout``). The budgets give that path 0.15 T between the requesters' 0.28 T and their 0.47 T for the response, and the routed path takes about 0.27 T across the 43,099 cells of the unit. At W32 layout the same path meets setup by +84.7 ps. Its equivalence check was not made, because the run failed.
      - The grant is combinational from every requester's request through the bank arbiter back to each requester, which takes it into registers within its own half of the period, so the joined path from a requester's request register to its response register is longer than one period once the wires of the unit are laid out (about 0.28 T + 0.05 T + 0.27 T + 0.05 T + 0.47 T). The synthesis estimate gave the path 361 ps and met it. A registered grant, or a request queue at each requester that takes a grant one cycle later, would break the path; neither was built.
+   * - K50
+     - 51 of the 109 files under ``rtl/`` differ from the output of ``verible-verilog-format`` with its default style, in alignment and line breaks only. No make target checks the formatting. Of the files that composite rescale changed, rp_cmd_program and rp_cmd_step_pkg are formatted, and the others keep their earlier layout.
+     - The rows of ``dv/mutants/mutants.csv`` locate their lines by the exact text as drawn, so formatting those files moves most rows out of the table, and the layout runs name the commit of the text they ran on. A formatting pass needs the rows anchored again (line and text) in the same change, and a format check in ``make lint``.
