@@ -2405,6 +2405,14 @@ The model is compiled at -O0 with Verilator's renaming of identifiers (``--prote
 circular logic (UNOPTFLAT) on 48 signals of rp_dma and rp_prng in the W64 layout netlist, whose cause was not
 traced, and evaluates that logic again until it settles.
 
+``make test-gate-unit-cmd-<build>`` runs the netlist of rp_cmd that the layout run synthesizes beside its RTL
+in the command unit testbench, from X, and asserts that its control outputs are known and equal to those of
+the RTL at every clock edge after reset. On the composite rescale RTL (``7fc7690`` for W64 layout and
+``026b3ae`` for W32 layout, whose RTL is the same) both passed their three cases: the ring program, the
+conversion programs of both domains and, on W64 layout, rescales by two and three primes in both domains with
+one and two polynomials (W32 layout builds no rescale). The whole-top gate-level checks above were not run on
+this RTL.
+
 The whole tops synthesized for the gate-level test are given in the following table. Wall time and peak
 memory are those of the synthesizer alone and of the two-state step. The kept-hierarchy rows were made by the
 rule of the gate-level test (``build/synth/<build>_hier``, written by ``make test-gate-x-<build>`` and

@@ -15,7 +15,7 @@ import cocotb
 
 from cmd_bench import check
 from cmd_model import ST_OK
-from test_cmd import SEED, add_basis, clock, conversion_program, expansion_program, start
+from test_cmd import SEED, add_basis, clock, conversion_program, expansion_program, rescale_case, start
 
 GATE_CFG = int(os.environ.get("RP_CFG_SEL", "2"))
 
@@ -41,6 +41,26 @@ async def test_gate_conversions(dut):
     for tag, eval_ in enumerate((0, 1)):
         results = conversion_program(bench, 1, eval_, tag)
         check(all(r.status == ST_OK for r in results), "conversion program expected to run clean")
+    await bench.run(timeout=100000)
+    bench.finish()
+    dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
+
+
+@cocotb.test()
+async def test_gate_composite_rescale(dut):
+    """Rescales by two and three primes in both domains, one and two polynomials."""
+    clock(dut)
+    bench = await start(dut, GATE_CFG, SEED + 72)
+    if not bench.cfg.has_rescale:
+        dut._log.info("%s builds no rescale, so the case has nothing to run", bench.cfg.name)
+        return
+    add_basis(bench, 0, 10, 4, 1)
+    tag = 0
+    for polys in (1, 2):
+        for eval_ in (0, 1):
+            for drop in (2, 3):
+                rescale_case(bench, polys, eval_, 4, drop, tag)
+                tag += 1
     await bench.run(timeout=100000)
     bench.finish()
     dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
