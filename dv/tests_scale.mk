@@ -173,7 +173,7 @@ COUNT_WALL    ?= 14400
 COUNT_CC_JOBS ?= 1
 COUNT_OPT     ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 COUNT_CI_OPT  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COUNT_KINDS_w64_exact := modup moddown tqscale rescale modup_int tqscale_int
+COUNT_KINDS_w64_exact := modup moddown tqscale rescale modup_int tqscale_int rescale_2 rescale_d
 COUNT_KINDS_w32_exact := modup moddown tqscale modup_int tqscale_int
 COUNT_TB       := dv/unit/exact/tb_exact.sv dv/unit/exact/tb_exact_file.sv
 COUNT_SRCS      = $(addprefix $(RTL_DIR)/,$(shell cat $(addprefix $(RTL_DIR)/,rp_scale.f rp_bconv.f rp_lane.f) \
@@ -198,7 +198,8 @@ $(eval $(call COUNT_MODEL_RULE,model_ci,$$(COUNT_CI_OPT)))
 # build, set, coefficients per command, name, program folder
 # Each command runs in a target of its own, so that make -j spreads the commands of the large sets
 # over the cores. A run records its start, end, exit status and the load average in COMMAND.time,
-# and the check fails on a missing or failed run.
+# and the check fails on a missing or failed run. A composite rescale that the set's level rules out
+# gets COMMAND.skip from the generator instead of a program, and the check lists it as not run.
 define COUNT_RULE
 $(4)-gen-$(1)-$(2):
 	@mkdir -p $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2)
@@ -207,8 +208,9 @@ $(4)-gen-$(1)-$(2):
 
 $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))): $(4)-run-$(1)-$(2)-%: $(4)-gen-$(1)-$(2) \
   $$(COUNT_DIR)/$(5)_$(1)/Vtb_exact_file
-	-@cd $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) && rm -f $$*.out $$*.time && start=$$$$(date +%s.%N) \
-	  && load=$$$$(cut -d' ' -f1-3 /proc/loadavg) \
+	-@cd $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) && rm -f $$*.out $$*.time $$*.log \
+	  && if [ -e $$*.skip ]; then exit 0; fi \
+	  && start=$$$$(date +%s.%N) && load=$$$$(cut -d' ' -f1-3 /proc/loadavg) \
 	  && timeout $$(COUNT_WALL) ../$(5)_$(1)/Vtb_exact_file +dir=. +kind=$$* +seed=$$(COUNT_SEED) \
 	  +basis=$$(if $$(filter %_int,$$*),basis_a.hex,basis.hex) +stall=$$(COUNT_STALL) > $$*.log 2>&1; \
 	  status=$$$$?; \
@@ -216,7 +218,8 @@ $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))): $(4)-run-$(1)-$(2)-%: $(4)
 
 test-$(4)-$(1)-$(2): $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1)))
 	@$$(STEP) $(4)_$(1)_$(2) $$(PY) dv/scripts/exact_check.py --dir $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2) \
-	  --target $(3) --make-target test-$(4)-$(1)-$(2) --out $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2).json
+	  --target $(3) --make-target test-$(4)-$(1)-$(2) --kinds "$(COUNT_KINDS_$(1))" \
+	  --out $$(COUNT_DIR)/$(subst -,_,$(4))_$(1)_$(2).json
 
 .PHONY: $(4)-gen-$(1)-$(2) $(addprefix $(4)-run-$(1)-$(2)-,$(COUNT_KINDS_$(1))) test-$(4)-$(1)-$(2)
 endef

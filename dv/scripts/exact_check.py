@@ -16,6 +16,7 @@ import rp_tables as rt  # noqa: E402
 
 MAX_REPORT = 6
 INT_KINDS  = ("modup_int", "tqscale_int")
+RESCALES   = ("rescale", "rescale_2", "rescale_d")
 HEX_LINE   = re.compile(r"[0-9a-fA-F]+")
 DONE_LINE  = re.compile(r"exact_count: (\w+) (\d+) polynomials, (\d+) cycles from the first command, (\d+) in all")
 
@@ -76,14 +77,26 @@ def read_run(folder, kind):
 # Expected values, CRT reconstruction and round() in Python integers
 # -----------------------------------------------------------------------------
 
+def drop_count(kind, level):
+    """Primes a rescale drops, from the kind alone, so that a wrong program field cannot pass."""
+    return {"rescale": 1, "rescale_2": 2, "rescale_d": level - 1}[kind]
+
+
+def skip_allowed(kind, level):
+    """A composite rescale may be left out only where d leaves no prime or repeats another kind."""
+    if kind == "rescale_2":
+        return level < 3
+    return kind == "rescale_d" and level < 4
+
+
 def expected(kind, limbs, meta, level):
     q, p = meta["q"], meta["p"]
     if kind == "modup":
         return rm.modup_exact(limbs, q[:level])
     if kind == "moddown":
         return rm.moddown_exact(limbs, q[:level], p)
-    if kind == "rescale":
-        return rm.rescale_exact(limbs, q[:level])
+    if kind in RESCALES:
+        return rm.rescale_exact(limbs, q[:level], drop=drop_count(kind, level))
     return rm.tqscale_exact(limbs, q, p, meta["t"])
 
 
@@ -93,6 +106,9 @@ def check_kind(folder, meta, kind, labels):
     polys = meta["polys"]
     src_primes, out_primes = info["source_primes"], info["out_primes"]
     level = len(meta["q"])
+    if kind in RESCALES and (src_primes != meta["q"][:level]
+                             or out_primes != meta["q"][:level - drop_count(kind, level)]):
+        raise CheckError(f"the primes of {kind} in meta.json do not match d = {drop_count(kind, level)}")
     sources = read_hex(folder / f"{kind}.src", polys * len(src_primes) * n)
     outputs = read_hex(folder / f"{kind}.out", polys * len(out_primes) * n)
     counts = {"coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0}
@@ -295,6 +311,7 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--target", type=int, required=True, help="coefficients needed per command")
     parser.add_argument("--make-target", required=True)
+    parser.add_argument("--kinds", help="commands the run targets ran, each of which needs a row")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -308,15 +325,39 @@ def main():
         kind, index, label = line.split(" ", 2)
         labels.setdefault(kind, {})[int(index)] = label
 
+    level = len(meta["q"])
+    not_run = meta.get("not_run", {})
+    kinds = list(meta["kinds"]) + [kind for kind in not_run if kind not in meta["kinds"]]
+    for kind in (args.kinds or "").split():
+        if kind not in kinds:
+            kinds.append(kind)
     rows = []
-    passed = failed = 0
-    for kind in meta["kinds"]:
+    passed = failed = skipped = 0
+    for kind in kinds:
         row = {"build": meta["build"], "set": meta["set"], "q": len(meta["q"]), "p": len(meta["p"]),
                "log_q": rt.product(meta["q"]).bit_length(), "command": kind, "target": args.make_target,
                "coefficients": 0, "inside": 0, "off_by_one": 0, "wrong": 0, "wrong_inside": 0,
                "cycles": None, "cycles_all": None, "seconds": None, "rate": None, "load": None, "failure": "",
-               "report": []}
+               "not_run": "", "report": []}
+        if kind in RESCALES:
+            row["drop"] = drop_count(kind, level)
+
+        # commands the level rules out
+        if kind in not_run and kind not in meta["kinds"]:
+            if skip_allowed(kind, level):
+                row["not_run"] = not_run[kind]
+                skipped += 1
+                print(f"{meta['build']} N=2^{meta['set']} {kind:<9} not run ({not_run[kind]})")
+            else:
+                row["failure"] = f"left out although the level of {level} Q primes allows it"
+                failed += 1
+                print(f"{meta['build']} N=2^{meta['set']} {kind:<9} FAIL ({row['failure']})")
+            rows.append(row)
+            continue
+
         try:
+            if kind not in meta["kinds"]:
+                raise CheckError(f"{kind} is not in meta.json")
             row.update(read_run(folder, kind))
             if kind == "modup_int":
                 row["lift_e"] = meta["kinds"][kind]["lift_e"]
@@ -350,7 +391,7 @@ def main():
                   f"{extra}, {row['cycles']} cycles, {rate} cycles/s: "
                   + ("pass" if good else f"FAIL ({row['failure']})"))
         else:
-            print(f"{meta['build']} N=2^{meta['set']} {kind:<8} {row['coefficients']:>8} coefficients, "
+            print(f"{meta['build']} N=2^{meta['set']} {kind:<9} {row['coefficients']:>8} coefficients, "
                   f"{row['inside']:>4} inside the band, {row['off_by_one']:>3} off by one there, "
                   f"{row['wrong']} wrong outside it, {row['cycles']} cycles, {rate} cycles/s: "
                   + ("pass" if good else f"FAIL ({row['failure']})"))
@@ -361,7 +402,7 @@ def main():
                   + f"\n    observed {case['observed']}")
         rows.append(row)
     Path(args.out).write_text(json.dumps({"rows": rows, "coefficients": args.target}, indent=1))
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed" + (f", {skipped} not run" if skipped else ""))
     return 0 if failed == 0 else 1
 
 

@@ -34,8 +34,9 @@ STEP_DRAIN = 4
 BUILDS     = {"w64_exact": 64, "w32_exact": 32}
 LANES      = 8
 LOG_N      = 10
-KINDS      = ("modup", "moddown", "tqscale", "rescale", "modup_int", "tqscale_int")
+KINDS      = ("modup", "moddown", "tqscale", "rescale", "modup_int", "tqscale_int", "rescale_2", "rescale_d")
 INT_KINDS  = ("modup_int", "tqscale_int")
+RESCALES   = ("rescale", "rescale_2", "rescale_d")
 STEP_WORDS = 10
 
 # exponent e of m~ = 2^e for modup int, so that each build and each set runs both ends
@@ -74,16 +75,32 @@ class Layout:
         self.scr = 2 * limbs * self.rows_limb
 
 
+def drop_count(kind, level):
+    return {"rescale": 1, "rescale_2": 2, "rescale_d": level - 1}[kind]
+
+
+def skip_reason(kind, level):
+    """Why a composite rescale cannot run at this level, or None when it can."""
+    if kind == "rescale_2" and level < 3:
+        return f"d = 2 needs at least 3 Q primes, the set has {level}"
+    if kind == "rescale_d" and level < 4:
+        return (f"d = l - 1 = {level - 1} is the single-prime rescale" if level == 2 else
+                f"d = l - 1 = {level - 1} is the command rescale_2" if level == 3 else
+                f"d = l - 1 needs at least 2 Q primes, the set has {level}")
+    return None
+
+
 def source_primes(params, kind, level):
     if kind == "modup_int":
         return params.q[:level]
-    return params.q[:level] + ([] if kind in ("modup", "rescale") else params.p)
+    return params.q[:level] + ([] if kind == "modup" or kind in RESCALES else params.p)
 
 
 def out_primes(params, kind, level):
-    return {"modup": params.q[:level] + params.p, "moddown": params.q[:level],
-            "rescale": params.q[:level - 1], "tqscale": params.q, "modup_int": params.q[:level] + params.p,
-            "tqscale_int": params.q}[kind]
+    if kind in RESCALES:
+        return params.q[:level - drop_count(kind, level)]
+    return {"modup": params.q[:level] + params.p, "moddown": params.q[:level], "tqscale": params.q,
+            "modup_int": params.q[:level] + params.p, "tqscale_int": params.q}[kind]
 
 
 # -----------------------------------------------------------------------------
@@ -210,8 +227,8 @@ def program(params, layout, kind, level, parts=(), a_count=0, lift_e=0):
     def pad(step):
         return step + [0] * (STEP_WORDS + 1 - len(step))
 
-    def bop(op, src_row, dst_row, aux_row=0, slot=0):
-        return pad([STEP_BOP, op, level, p_count, q_count, src_row, aux_row, dst_row, a_count, lift_e, slot])
+    def bop(op, src_row, dst_row, aux_row=0, slot=0, bop_level=level):
+        return pad([STEP_BOP, op, bop_level, p_count, q_count, src_row, aux_row, dst_row, a_count, lift_e, slot])
 
     def lop(op, prime, src_a, src_b, dst_row, constant=None):
         return pad([STEP_LOP, op, prime, src_a, src_b, dst_row, int(constant is not None), constant or 0])
@@ -230,12 +247,19 @@ def program(params, layout, kind, level, parts=(), a_count=0, lift_e=0):
         steps += [bop(BOP_EXT_PQ, src + level * rows, scr), drain]
         for i in range(level):
             steps.append(lop(LOP_SMUL, i, src + i * rows, scr + i * rows, dst + i * rows, rm.TBL_MD_PINV + i))
-    elif kind == "rescale":
-        m = level - 1
-        steps += [bop(BOP_LIFT, src + m * rows, scr), drain]
-        for i in range(m):
-            steps.append(lop(LOP_SMUL, i, src + i * rows, scr + i * rows, dst + i * rows,
-                             rm.TBL_RS_QINV + m * (m - 1) // 2 + i))
+    elif kind in RESCALES:
+        # Each pass drops the top limb and rounds in place. The lane steps of a pass must
+        # finish before the next lift reads their top limb, hence the drain between passes.
+        current = src
+        for step in range(drop_count(kind, level)):
+            m = level - 1 - step
+            if step:
+                steps.append(drain)
+            steps += [bop(BOP_LIFT, current + m * rows, scr, bop_level=m + 1), drain]
+            for i in range(m):
+                steps.append(lop(LOP_SMUL, i, current + i * rows, scr + i * rows, dst + i * rows,
+                                 rm.TBL_RS_QINV + m * (m - 1) // 2 + i))
+            current = dst
     elif kind == "tqscale":
         steps += [bop(BOP_TQ, src, scr, aux_row=src + level * rows), drain, bop(BOP_EXT_PQ, scr, dst)]
     elif kind == "modup_int":
@@ -273,7 +297,7 @@ def edge_values(kind, params, level, rng):
         return near(big_q)
     if kind == "moddown":
         return [(label, rng.randrange(big_q) * big_p + value) for label, value in near(big_p)]
-    if kind == "rescale":
+    if kind in RESCALES:
         return []
     modulus = big_q * big_p
     t = params.t
@@ -408,6 +432,8 @@ def write_kind(folder, params, layout, kind, polys, seed, directed_file, aux=Non
 
     if kind in INT_KINDS:
         directed = int_directed(kind, aux, level, rng)
+    elif kind in RESCALES and kind != "rescale":
+        directed = [("one", 1)] + rm.directed_values("rescale", params, level, rng, drop=drop_count(kind, level))
     else:
         directed = rm.directed_values(kind, params, level, rng) + edge_values(kind, params, level, rng)
     if len(directed) > params.n:
@@ -427,6 +453,8 @@ def write_kind(folder, params, layout, kind, polys, seed, directed_file, aux=Non
     info = {"source_primes": primes, "out_primes": outs, "steps": len(steps), "directed": len(directed)}
     if kind in INT_KINDS:
         info.update({"a": aux.a, "lift_e": lift_e, "floor_limit": aux.floor_limit(), "table_parts": parts})
+    if kind in RESCALES:
+        info["drop"] = drop_count(kind, level)
     return info
 
 
@@ -446,11 +474,11 @@ def main():
     word_bits = BUILDS[args.build]
     params = rt.table1_set(args.set, word_bits, log_n=LOG_N)
     layout = Layout(params)
-    kinds = [kind for kind in args.kinds.split(",") if kind and (kind != "rescale" or word_bits == 64)]
+    kinds = [kind for kind in args.kinds.split(",") if kind and (kind not in RESCALES or word_bits == 64)]
     polys = -(-args.coefficients // params.n)
     folder = Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.out"):
+    for stale in [*folder.glob("*.out"), *folder.glob("*.skip")]:
         stale.unlink()
 
     (folder / "basis.hex").write_text(hex_lines((word & rt.MASK64 for word in params.words()), 16))
@@ -462,14 +490,22 @@ def main():
         (folder / "basis_a.hex").write_text(hex_lines((word & rt.MASK64 for word in aux.words()), 16))
     meta = {"build": args.build, "set": args.set, "word_bits": word_bits, "log_n": params.log_n,
             "q": params.q, "p": params.p, "t": params.t, "coefficients": args.coefficients, "polys": polys,
-            "seed": args.seed, "a": aux.a, "lift_e": lift_e, "reserved": args.reserved, "kinds": {}}
+            "seed": args.seed, "a": aux.a, "lift_e": lift_e, "reserved": args.reserved, "kinds": {},
+            "not_run": {}}
     with open(folder / "directed.txt", "w") as directed_file:
         for kind in kinds:
+            reason = skip_reason(kind, len(params.q)) if kind in RESCALES else None
+            if reason:
+                # the run target sees the skip file and starts no simulation
+                meta["not_run"][kind] = reason
+                (folder / f"{kind}.skip").write_text(reason + "\n")
+                continue
             meta["kinds"][kind] = write_kind(folder, params, layout, kind, polys, args.seed, directed_file,
                                              aux)
     (folder / "meta.json").write_text(json.dumps(meta, indent=1))
     print(f"{args.build} N = 2^{args.set}: {len(params.q)} + {len(params.p)} primes, {polys} polynomials "
-          f"of {params.n} per command, {', '.join(kinds)} in {folder}")
+          f"of {params.n} per command, {', '.join(meta['kinds'])} in {folder}"
+          + "".join(f"; {kind} not run, {reason}" for kind, reason in meta["not_run"].items()))
 
 
 if __name__ == "__main__":

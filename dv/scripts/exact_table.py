@@ -18,7 +18,7 @@ args = parser.parse_args()
 BUILD_NAMES = {"w64_exact": "W64", "w32_exact": "W32"}
 INT_KINDS   = ("modup_int", "tqscale_int")
 
-passed = failed = 0
+passed = failed = skipped = 0
 rows = []
 notes = []
 for name in args.results:
@@ -32,6 +32,10 @@ for name in args.results:
         notes.append(f"{path.stem}: no command in the result file: FAIL")
         failed += 1
     for row in data["rows"]:
+        if row.get("not_run") and not row["failure"]:
+            skipped += 1
+            rows.append(row)
+            continue
         good = not row["failure"] and row["coefficients"] >= args.coefficients
         if not row["failure"] and not good:
             row["failure"] = f"fewer than {args.coefficients} coefficients"
@@ -46,6 +50,18 @@ def rate(row):
 
 def number(value):
     return "-" if value is None else f"{value:,}"
+
+
+def result(row):
+    if row["failure"]:
+        return f"FAIL ({row['failure']})"
+    return f"not run ({row['not_run']})" if row.get("not_run") else "pass"
+
+
+def command_name(row):
+    if row.get("drop", 1) > 1:
+        return f"{row['command']}, d = {row['drop']}"
+    return row["command"]
 
 
 def spread(row):
@@ -75,13 +91,13 @@ def spread(row):
 hps_rows = [row for row in rows if row["command"] not in INT_KINDS]
 int_rows = [row for row in rows if row["command"] in INT_KINDS]
 
-print(f"{'build':<10} {'set':<5} {'Q+P':>6} {'command':<8} {'coefficients':>12} {'inside':>6} {'off by 1':>8} "
+print(f"{'build':<10} {'set':<5} {'Q+P':>6} {'command':<16} {'coefficients':>12} {'inside':>6} {'off by 1':>8} "
       f"{'wrong':>5} {'cycles':>11} {'cycles/s':>9} {'load at start':>14}  result, target")
 for row in hps_rows:
-    print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {row['command']:<8} "
+    print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {command_name(row):<16} "
           f"{row['coefficients']:>12,} {row['inside']:>6} {row['off_by_one']:>8} {row['wrong']:>5} "
           f"{number(row['cycles']):>11} {number(rate(row)):>9} {row['load'] or '-':>14}  "
-          + ("pass" if not row["failure"] else f"FAIL ({row['failure']})") + f", make {row['target']}")
+          + result(row) + f", make {row['target']}")
 if int_rows:
     print()
     print(f"{'build':<10} {'set':<5} {'Q+A':>6} {'command':<11} {'e':>2} {'coefficients':>12} {'formula':>7} "
@@ -99,14 +115,15 @@ if args.expect_wrong:
     print(f"{wrong} coefficients wrong outside the guard band in all, the fault "
           + ("was found" if wrong else "was not found"))
     passed, failed = (1, 0) if wrong and not notes else (0, 1)
-print(f"{passed} passed, {failed} failed")
+print(f"{passed} passed, {failed} failed" + (f", {skipped} not run" if skipped else ""))
 
 if args.rst:
     lines = []
     for row in hps_rows:
-        state = "pass" if not row["failure"] else f"fail, {row['failure']}"
+        state = (f"fail, {row['failure']}" if row["failure"] else
+                 f"not run, {row['not_run']}" if row.get("not_run") else "pass")
         lines += [f"   * - {BUILD_NAMES.get(row['build'], row['build'])}, 2^{row['set']}, {row['q']} + {row['p']}",
-                  f"     - {row['command']}",
+                  f"     - {command_name(row)}",
                   f"     - {row['coefficients']:,}",
                   f"     - {row['wrong']}",
                   f"     - {row['off_by_one']} of {row['inside']}",
