@@ -91,10 +91,10 @@ def spread(row):
 hps_rows = [row for row in rows if row["command"] not in INT_KINDS]
 int_rows = [row for row in rows if row["command"] in INT_KINDS]
 
-print(f"{'build':<10} {'set':<5} {'Q+P':>6} {'command':<16} {'coefficients':>12} {'inside':>6} {'off by 1':>8} "
+print(f"{'build':<10} {'set':<5} {'Q+P':>6} {'command':<17} {'coefficients':>12} {'inside':>6} {'off by 1':>8} "
       f"{'wrong':>5} {'cycles':>11} {'cycles/s':>9} {'load at start':>14}  result, target")
 for row in hps_rows:
-    print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {command_name(row):<16} "
+    print(f"{row['build']:<10} 2^{row['set']:<3} {row['q']:>3}+{row['p']:<2} {command_name(row):<17} "
           f"{row['coefficients']:>12,} {row['inside']:>6} {row['off_by_one']:>8} {row['wrong']:>5} "
           f"{number(row['cycles']):>11} {number(rate(row)):>9} {row['load'] or '-':>14}  "
           + result(row) + f", make {row['target']}")
@@ -122,13 +122,14 @@ if args.rst:
     for row in hps_rows:
         state = (f"fail, {row['failure']}" if row["failure"] else
                  f"not run, {row['not_run']}" if row.get("not_run") else "pass")
+        skipped_row = row.get("not_run") and not row["failure"]
         lines += [f"   * - {BUILD_NAMES.get(row['build'], row['build'])}, 2^{row['set']}, {row['q']} + {row['p']}",
                   f"     - {command_name(row)}",
-                  f"     - {row['coefficients']:,}",
-                  f"     - {row['wrong']}",
-                  f"     - {row['off_by_one']} of {row['inside']}",
+                  "     - -" if skipped_row else f"     - {row['coefficients']:,}",
+                  "     - -" if skipped_row else f"     - {row['wrong']}",
+                  "     - -" if skipped_row else f"     - {row['off_by_one']} of {row['inside']}",
                   f"     - {number(row['cycles'])}",
-                  f"     - {number(rate(row))} (load {row['load'] or '-'})",
+                  "     - -" if skipped_row else f"     - {number(rate(row))} (load {row['load'] or '-'})",
                   f"     - {state}",
                   f"     - ``make {row['target']}``"]
     Path(args.rst).write_text("\n".join(lines) + "\n")
