@@ -205,6 +205,10 @@ The measured figures are given in the following table, each with the make target
      - equal to the formula, c' within x_c and x_c + Q_l, tqscale int within round(t X / Q) - L and round(t X / Q)
      - met on all ten sets, 100,352 coefficients per set and command, none different from the formula and none outside the bounds, on the RTL of the integer passes before it reached main (section `Exactness results`_)
      - ``make test-exact-count-<build>-<set>``
+   * - Exactness of composite rescale over 10^5 coefficients per parameter set, d = 2 and d = l - 1, W64 Table 1 sets
+     - exact, no guard band
+     - met on the four sets of N = 2^13 to 2^16, 100,352 coefficients per set and command, none wrong, and not run on the N = 2^12 set, whose two Q primes allow neither (section `Exactness results`_)
+     - ``make test-exact-count-w64_exact-<set>``
    * - Exactness over 3,072 coefficients per command, Table 1 set of N = 2^12, W64 and W32 exactness configurations
      - exact outside the guard band
      - exact, 0 wrong outside the band, 8 to 10 inside it (modup, moddown, tqscale), 0 for rescale
@@ -1067,6 +1071,18 @@ core from 00:59 to 01:53, through ``make test-exact-count-<build>-<set>`` for ea
 rows with the same counts inside the band, in 45.1 million cycles and 2,770 s of program time, at 7,950 to
 9,660 cycles per second on W64 and 30,720 to 35,530 on W32 at a load of 4.8 to 13.9.
 
+The composite rescale rows (``rescale_2`` with d = 2 and ``rescale_d`` with d = l - 1) ran later on commit
+``f7c3c3d``, whose RTL is that of ``026b3ae``, through ``make -j3 test-exact-count-w64_exact-16
+test-exact-count-w64_exact-15 test-exact-count-w64_exact-14 test-exact-count-w64_exact-13``. The runs took
+43 minutes of wall time from 23:21 to 00:04, three at a time, at a machine load of 1.5 to 4.2. Both commands
+passed on the four sets with 100,352 coefficients each and none wrong. They took 23.3 million cycles and
+3,076 s of program time at 6,190 to 8,100 cycles per second, and the longest (d = 29 at N = 2^16) took
+14.8 million cycles and 1,943 s. The W64 N = 2^12 set has two Q primes, so ``make test-exact-count-w64_exact-12``
+and ``make test-exact-count-ci`` list both commands as not run with the reason given in the table. The same
+targets ran the other six commands of the five W64 sets again on that commit, the int forms included. Every
+one passed with the counts of its row in this table or the int table below and with cycles within 700 of its
+figure, and those rows keep the figures of their earlier runs. The W32 sets were not rerun.
+
 The counts are given in the following table, one row per set and command. A coefficient inside the guard
 band may be off by one, and the column gives how many were, of those inside the band. The cycles are those
 of the path from the first command to the end of the run. The cycles per second divide every simulated
@@ -1122,6 +1138,24 @@ the run.
      - 8,402 (load 9.55 9.39 8.02)
      - pass
      - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - rescale_2, d = 2
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, d = 2 needs at least 3 Q primes, the set has 2
+     - ``make test-exact-count-w64_exact-12``
+   * - W64, 2^12, 2 + 4
+     - rescale_d
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, d = l - 1 = 1 is the single-prime rescale
+     - ``make test-exact-count-w64_exact-12``
    * - W64, 2^13, 4 + 4
      - modup
      - 100,352
@@ -1156,6 +1190,24 @@ the run.
      - 0 of 0
      - 113,162
      - 6,905 (load 10.33 9.38 7.89)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - rescale_2, d = 2
+     - 100,352
+     - 0
+     - 0 of 0
+     - 199,398
+     - 6,188 (load 3.85 3.27 2.90)
+     - pass
+     - ``make test-exact-count-w64_exact-13``
+   * - W64, 2^13, 4 + 4
+     - rescale_d, d = 3
+     - 100,352
+     - 0
+     - 0 of 0
+     - 260,293
+     - 6,666 (load 3.66 3.26 2.90)
      - pass
      - ``make test-exact-count-w64_exact-13``
    * - W64, 2^14, 8 + 4
@@ -1194,6 +1246,24 @@ the run.
      - 5,893 (load 10.13 8.81 7.47)
      - pass
      - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - rescale_2, d = 2
+     - 100,352
+     - 0
+     - 0 of 0
+     - 447,936
+     - 6,970 (load 2.96 2.63 2.65)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
+   * - W64, 2^14, 8 + 4
+     - rescale_d, d = 7
+     - 100,352
+     - 0
+     - 0 of 0
+     - 1,023,752
+     - 6,999 (load 2.97 2.65 2.65)
+     - pass
+     - ``make test-exact-count-w64_exact-14``
    * - W64, 2^15, 15 + 4
      - modup
      - 100,352
@@ -1230,6 +1300,24 @@ the run.
      - 7,566 (load 8.65 7.06 6.64)
      - pass
      - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - rescale_2, d = 2
+     - 100,352
+     - 0
+     - 0 of 0
+     - 917,497
+     - 8,098 (load 3.01 3.12 3.12)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
+   * - W64, 2^15, 15 + 4
+     - rescale_d, d = 14
+     - 100,352
+     - 0
+     - 0 of 0
+     - 3,648,174
+     - 7,983 (load 3.00 3.07 3.09)
+     - pass
+     - ``make test-exact-count-w64_exact-15``
    * - W64, 2^16, 30 + 4
      - modup
      - 100,352
@@ -1264,6 +1352,24 @@ the run.
      - 0 of 0
      - 978,119
      - 8,386 (load 9.89 9.81 8.61)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - rescale_2, d = 2
+     - 100,352
+     - 0
+     - 0 of 0
+     - 1,922,061
+     - 7,049 (load 3.03 3.26 3.14)
+     - pass
+     - ``make test-exact-count-w64_exact-16``
+   * - W64, 2^16, 30 + 4
+     - rescale_d, d = 29
+     - 100,352
+     - 0
+     - 0 of 0
+     - 14,799,469
+     - 7,620 (load 3.47 3.24 2.91)
      - pass
      - ``make test-exact-count-w64_exact-16``
    * - W32, 2^12, 4 + 4
@@ -1407,8 +1513,9 @@ The harness was run once on a copy of the RTL with a planted fault in the quotie
 ``rp_bconv_col.sv``, and the run takes the CI share of the W64 N = 2^12 set (3,072 coefficients per command).
 The check reported 737 modup, 794 moddown and 1,278 tqscale coefficients wrong outside the guard band, and
 none for rescale, whose lift uses no estimate, so the target passed. It ran on the RTL of ``29a66b5`` and
-again on the final RTL of main at commit ``f88d442``, with the same counts both times. The copy lies in the build folder and is
-never part of the product.
+again on the final RTL of main at commit ``f88d442``, with the same counts both times. It ran a third time on
+commit ``f7c3c3d`` with the same counts, and listed both composite rescales as not run, since the set has two
+Q primes. The copy lies in the build folder and is never part of the product.
 
 The int forms of modup and tqscale run in the same count (``modup_int`` and ``tqscale_int``), on every set with
 its four P primes taken as the auxiliary base A, so that k = 0 and k_a = 4. Each output is checked against the

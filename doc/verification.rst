@@ -818,7 +818,7 @@ On W64 the rescale part also runs a composite rescale with d = 2 and with d = l 
 other than 2). A set whose level does not allow one lists it in its result file as not run with the reason,
 and the summary prints that line and counts it apart from the passed and failed rows. The N = 2^12 set of W64
 has two Q primes, so ``make test-exact-ci`` runs neither composite rescale and reports both as not run. The
-file-driven count (``make test-exact-count``) runs the single-prime rescale only.
+file-driven count below runs the same two composite rescales.
 
 ``make test-vexact`` and ``make test-vexact-ci`` run the same test module, sets, counts and summary under
 Verilator. Verilator compiles one model per exactness configuration (``vexact-model-w64_exact`` and
@@ -874,6 +874,18 @@ the table reader numbers them, then sends ``BOP_IFLOOR`` into the scratch and, a
 exponent e of m~ = 2^e is 16 on the W64 sets of N = 2^12, 2^14 and 2^16 and on the W32 sets of 2^13 and 2^15,
 and 32 on the others, so that each set runs both ends over the two builds.
 
+On W64 the count also runs two composite rescales, ``rescale_2`` (d = 2) and ``rescale_d`` (d = l - 1). Their
+program holds d single-prime passes. Pass t, with m = l - 1 - t, sends ``BOP_LIFT`` at level m + 1 from limb m
+into the scratch and waits for it, then sends for each limb i < m one ``LOP_SMUL`` with the constant at
+``TBL_RS_QINV`` + m (m - 1)/2 + i, and waits again before the next lift. The first pass reads the source and
+every pass writes the destination limbs in place. The directed inputs add one and values next to multiples of
+the dropped product and of its half, and ``exact_check.py`` compares each output with one rounding by the
+dropped product (``rescale_exact`` with d taken from the command name). A set whose level rules a command out
+(l < 3 for d = 2, and l < 4 for d = l - 1, which would otherwise repeat another command) gets a skip file with
+the reason instead of a program. Its run target then starts no simulation, and the check and the summary list
+the command as not run and count it apart from the passed and failed rows. The check fails a skipped command
+whose level would have allowed it, and a command of the run targets that has no row.
+
 The directed inputs of modup int place x_c at either end of the centred range and within 1, Q_l/m~, l Q_l/m~ and
 2 l Q_l/m~ of it, every y_s at q_s - 1, and the lift channel at 0, m~ - 1, m~/2 and m~/2 plus or minus one. Its
 random inputs are uniform modulo Q_l. The tqscale int inputs X are uniform over the range where \|t X / Q\| stays
@@ -903,7 +915,7 @@ The exactness targets are given in the following table.
      - the top-level share, 3,072 coefficients per command on the N = 2^12 set of both configurations
      - CI
    * - ``make test-exact-count-ci``
-     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, the four HPS commands and the two int forms; 126 s of CPU from a clean build folder on commit ``f88d442`` before the int forms were added, 118 s of it the compile of its own program at C++ -O1
+     - the file-driven count on the W64 N = 2^12 set, 3,072 coefficients per command, the four HPS commands and the two int forms, with both composite rescales listed as not run because the set has two Q primes; 126 s of CPU from a clean build folder on commit ``f88d442`` before the int forms were added, 118 s of it the compile of its own program at C++ -O1
      - CI
    * - ``make test-exact-path-ci``
      - the cocotb share of the conversion path, 2,048 coefficients per command on the N = 2^12 set of both configurations
@@ -912,7 +924,7 @@ The exactness targets are given in the following table.
      - the CI share of the count on a copy of the RTL whose quotient estimate adds one quarter instead of one half before its floor; passes only when the check reports wrong coefficients outside the guard band
      - ``make test-full``
    * - ``make test-exact-count``, ``make test-exact-count-<build>-<set>``
-     - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, the int forms included, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
+     - the count, 10^5 coefficients per set and command (100,352) on every set of both configurations, the int forms and the W64 composite rescales included, with the summary table of ``make test-exact-count-summary``; ``COUNT_JOBS`` sets the runs at a time
      - measurement, in neither set
    * - ``make test-exact``, ``make test-vexact``, ``make test-exact-full``
      - the earlier measurements at the top level and on the cocotb path
@@ -943,6 +955,10 @@ The measurement is given in section `Exactness results`_, and its state in the f
      - the conversion path of the same configurations, driven from files, each set with its P primes as A
      - Verilator, 33 minutes with two runs at a time (the HPS commands of the N = 2^12 to 2^14 sets included), on the RTL of the integer passes before it reached main (``3a9fd36`` and ``ca0a46b``)
      - 100,352 coefficients per command on every set of both configurations, none different from the formula and none outside the bounds
+   * - ``make test-exact-count-w64_exact-<set>``, composite rescales
+     - the conversion path of the W64 configuration, driven from files
+     - Verilator, 43 minutes with three runs at a time on commit ``f7c3c3d`` for the N = 2^13 to 2^16 sets
+     - 100,352 coefficients per command with d = 2 and d = l - 1 on the N = 2^13 to 2^16 sets, none wrong; not run on the N = 2^12 set, which has two Q primes
 
 CI and extended runs
 ====================
