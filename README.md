@@ -220,7 +220,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | modup int of c = 2 and tqscale int of c = 3, N = 2^12, 6 Q, 2 P and 7 A primes, coefficient input, 200 cycles of latency, W64 full, from issue to retirement | at most 9,152 and 24,461 cycles | 7,621 and 20,088 cycles | `make perf-behz-w64` |
 | The same on W32 full | at most 4,576 and 12,231 cycles | 4,098 and 10,668 cycles | `make perf-behz-w32` |
 | tqscale int on set 2 written during a ksw on set 1 | start within 64 cycles | 7 cycles, its table read while the key stream runs | `make test-behz-bfv-<build>-test_mix_tqscale_during_ksw` |
-| Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
+| Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second; composite rescale with d = 2 and d = l - 1 on the four W64 sets from 2^13 to 2^16 (the 2^12 set has two Q primes), 100,352 coefficients each, none wrong, 23.3 million cycles | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
