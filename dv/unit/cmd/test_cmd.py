@@ -1093,6 +1093,15 @@ async def test_transform_chains(dut):
 # -----------------------------------------------------------------------------
 
 
+def add_checked(bench, c, status, detail):
+    """Add a command of a program and check the status and detail that the model gives it."""
+    result = bench.add(c)
+    check(result.status == status and result.detail == detail,
+          f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
+          f"{result.detail}, wanted {status}/{detail}")
+    return result
+
+
 def conversion_program(bench, polys, eval_, tag):
     """Load, modup, moddown, rescale and tqscale on one shape, in limbs of rows.
 
@@ -1158,10 +1167,7 @@ def convert_checks_program(bench):
     expect = []
 
     def cmd(c, status=ST_INVALID, detail=INV_NONE):
-        result = bench.add(c)
-        check(result.status == status and result.detail == detail,
-              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
-              f"{result.detail}, wanted {status}/{detail}")
+        result = add_checked(bench, c, status, detail)
         expect.append(result)
         return result
 
@@ -1501,10 +1507,7 @@ async def test_rescale_checks(dut):
         expect = []
 
         def cmd(c, status=ST_INVALID, detail=INV_NONE):
-            result = bench.add(c)
-            check(result.status == status and result.detail == detail,
-                  f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
-                  f"{result.detail}, wanted {status}/{detail}")
+            result = add_checked(bench, c, status, detail)
             expect.append(result)
             return result
 
@@ -1576,10 +1579,7 @@ def overlap_program(bench):
     add_basis(bench, 0, 10, 2, 0)
 
     def cmd(c, status=ST_INVALID, detail=INV_OVERLAP):
-        result = bench.add(c)
-        check(result.status == status and result.detail == detail,
-              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
-              f"{result.detail}, wanted {status}/{detail}")
+        add_checked(bench, c, status, detail)
 
     def load(dst, row, eval_=1, polys=2):
         cmd(Cmd(OP_LOAD, dst=dst, set=0, level=2, polys=polys, eval=eval_, dst_row=row,
@@ -2161,10 +2161,7 @@ def int_checks_program(bench):
     add_basis(bench, 1, 10, q, k, t=257, a=0)
 
     def cmd(c, status=ST_INVALID, detail=INV_NONE):
-        result = bench.add(c)
-        check(result.status == status and result.detail == detail,
-              f"program: command {result.index} (opcode {c.opcode:#x}) gives {result.status}/"
-              f"{result.detail}, wanted {status}/{detail}")
+        result = add_checked(bench, c, status, detail)
         return result
 
     def load(dst, row, level=q, ext=0, polys=1, set_=0, eval_=0, addr=None, status=ST_OK, detail=INV_NONE):
