@@ -48,7 +48,7 @@ module rp_cmd_program
   logic        [          LW-1:0]               lab_q;
   logic        [          LW-1:0]               result_q;
   logic        [          LW-1:0]               drop_base_q;
-  logic        [          LW-1:0]               kept_q;
+  logic        [          LW-1:0]               kept_q;  // m - R, the passes still to come
   logic        [          LW-1:0]               drop_limb_q;
   logic        [          LW-1:0]               result_lift_q;
   logic        [   PRODUCT_W-1:0]               factor_q;
@@ -62,7 +62,6 @@ module rp_cmd_program
 
   // passes of a rescale by several primes
   logic        [          LW-1:0]               pass_level_q;
-  logic        [          LW-1:0]               passes_left_q;
   logic                                         first_pass_q;
   logic                                         final_pass_q;
   logic        [    RP_EVT_W-1:0]               lane_pushed_q;
@@ -93,7 +92,6 @@ module rp_cmd_program
       kept_q <= drop - LW'(1);
       drop_base_q <= job_i.level - LW'(1) + LW'(job_i.eval);
       pass_level_q <= job_i.level;
-      passes_left_q <= drop - LW'(1);
       first_pass_q <= 1'b1;
       final_pass_q <= drop == LW'(1);
       factor_q     <= (job_i.prog == PROG_MODUP || integer_form) ? PRODUCT_W'(job_i.level) :
@@ -110,9 +108,8 @@ module rp_cmd_program
       m_q <= m_q - 1'b1;
       kept_q <= kept_q - 1'b1;
       pass_level_q <= pass_level_q - 1'b1;
-      passes_left_q <= passes_left_q - 1'b1;
       first_pass_q <= 1'b0;
-      final_pass_q <= passes_left_q == LW'(1);
+      final_pass_q <= kept_q == LW'(1);
       factor_q <= PRODUCT_W'(LW'(m_q - LW'(1)));
       multiplier_q <= m_q - LW'(2);
       product_q <= '0;
