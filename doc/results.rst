@@ -2061,14 +2061,14 @@ on. The runs are given in the following table.
      - equal
      - ``dd13f5d``
    * - W64 layout, rp_cmd
-     - 201,605
-     - 49.8%
-     - +116.4 / +16.6 ps
-     - +614.1 / +16.9 ps
+     - 200,155
+     - 49.5%
+     - +121.6 / +28.1 ps
+     - +680.2 / +19.8 ps
      - 0
      - pass
      - equal
-     - ``7fc7690``
+     - ``ee1d00a``
    * - W64 layout, rp_dma
      - 152,169
      - 44.6%
@@ -2223,14 +2223,14 @@ on. The runs are given in the following table.
      - equal
      - ``dd13f5d``
    * - W32 layout, rp_cmd
-     - 201,585
-     - 49.7%
-     - +139.3 / +20.4 ps
-     - +669.6 / +19.7 ps
+     - 200,122
+     - 49.6%
+     - +133.5 / +21.6 ps
+     - +627.9 / +13.6 ps
      - 0
      - pass
      - equal
-     - ``026b3ae``
+     - ``ee1d00a``
    * - W32 layout, rp_dma
      - 134,595
      - 44.6%
@@ -2514,8 +2514,8 @@ traced, and evaluates that logic again until it settles.
 
 ``make test-gate-unit-cmd-<build>`` runs the netlist of rp_cmd that the layout run synthesizes beside its RTL
 in the command unit testbench, from X, and asserts that its control outputs are known and equal to those of
-the RTL at every clock edge after reset. On the composite rescale RTL (``7fc7690`` for W64 layout and
-``026b3ae`` for W32 layout, whose RTL is the same) both passed their three cases: the ring program, the
+the RTL at every clock edge after reset. On the composite rescale RTL (``ee1d00a``, the netlists of the layout
+runs of that commit) both passed their three cases: the ring program, the
 conversion programs of both domains and, on W64 layout, rescales by two and three primes in both domains with
 one and two polynomials (W32 layout builds no rescale). The whole-top gate-level checks above were not run on
 this RTL.

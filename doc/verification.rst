@@ -754,7 +754,8 @@ The composite rescale cases were timed one at a time on the RTL of ``75105fa``, 
 and are given in the following table as wall time of one ``make test-scale-w64_layout-<test>`` target and
 simulated cycles. Every one passed. On W32 layout each of them retires its rescales INVALID (BUILD) in 9 to
 16 s. All five passed again on W64 layout on the RTL of ``7fc7690``, which keeps the waits of the program one
-adder deep, two at a time (241, 31, 117, 78 and 103 s).
+adder deep, two at a time (241, 31, 117, 78 and 103 s), and on the RTL of ``ee1d00a`` (267, 40, 127, 102
+and 131 s).
 
 ==================================== ============== ================
 Test                                 W64 layout (s) Simulated cycles

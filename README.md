@@ -240,7 +240,7 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | Run | W64 layout | W32 layout |
 |---|---|---|
 | `csr` | `dd13f5d`, pass, equal | `dd13f5d`, pass, equal |
-| `cmd` | `7fc7690`, pass, equal | `026b3ae`, pass, equal |
+| `cmd` | `ee1d00a`, pass, equal | `ee1d00a`, pass, equal |
 | `dma` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
 | `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
