@@ -58,6 +58,7 @@ package rp_bconv_pkg;
     logic [7:0]                window;    // BMODE_IP
     logic [7:0]                slot;      // BMODE_IP
     logic                      partial;   // BMODE_IP: add aux times the sums at dst_row and dst2_row
+    logic                      pair;      // BMODE_IP: both key halves in the window at aux_row
     logic [5:0]                lift_e;    // BMODE_ILIFT: channel modulus 2^lift_e
   } rp_bconv_pass_t;
 

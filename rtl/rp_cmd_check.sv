@@ -329,7 +329,7 @@ module rp_cmd_check
     end
     if (kind_i.rescale) begin
       `RP_CHECK(!no_extension, INV_SHAPE)
-      `RP_CHECK(geom_a_i.meta.level <= rp_drop_count(desc_i.drop), INV_LEVEL)
+      `RP_CHECK(geom_a_i.meta.level <= rp_drop_count(desc_i.byte3.drop), INV_LEVEL)
     end
     if (kind_i.tqscale && !kind_i.integer_form) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)

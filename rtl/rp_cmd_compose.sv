@@ -375,7 +375,7 @@ module rp_cmd_compose
       end
       job.eval = geom_a_i.meta.eval;
       job.lift_e = (kind_i.modup && kind_i.integer_form) ? desc_i.lift_e[5:0] : '0;
-      job.drop = kind_i.rescale ? rp_drop_count(desc_i.drop) : RP_CMD_LEVEL_W'(1);
+      job.drop = kind_i.rescale ? rp_drop_count(desc_i.byte3.drop) : RP_CMD_LEVEL_W'(1);
       job.log_rows = geom_a_i.log_rows;
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
@@ -390,7 +390,7 @@ module rp_cmd_compose
 
       meta_write = 1'b1;
       meta = geom_a_i.meta;
-      meta.level = kind_i.rescale ? geom_a_i.meta.level - rp_drop_count(desc_i.drop) :
+      meta.level = kind_i.rescale ? geom_a_i.meta.level - rp_drop_count(desc_i.byte3.drop) :
                                     geom_a_i.meta.level;
       meta.ext = !kind_i.modup ? EXT_NONE : (kind_i.integer_form ? EXT_A : EXT_P);
       meta.base = desc_i.dst_row;

@@ -236,7 +236,7 @@ module rp_cmd_geom
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
             desc_i.int_form ? info_a.a_count : info_a.p_count,
-            desc_i.drop)
+            desc_i.byte3.drop)
     );
     span_scratch_q <= sized(
         scratch_meta,
@@ -248,7 +248,7 @@ module rp_cmd_geom
             read_meta_i[SLOT_A].eval,
             read_meta_i[SLOT_A].level,
             desc_i.int_form ? info_a.a_count : info_a.p_count,
-            desc_i.drop)
+            desc_i.byte3.drop)
     );
 
     // Key switching: dst of two polynomials at level l, and one scratch

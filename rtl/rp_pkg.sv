@@ -210,13 +210,19 @@ package rp_pkg;
   // Descriptor (64 bytes, eight little-endian 64-bit words)
   // ---------------------------------------------------------------------------
 
+  // word 3 bits [31:24], by command
+  typedef union packed {
+    logic [7:0] drop;          // rescale: Q primes dropped, 0 taken as 1
+    logic [7:0] tprimes;       // ksw, auto: T primes r' of a KLSS key, 0 for a hybrid key
+  } rp_desc_byte3_u;
+
   typedef struct packed {
     logic [63:0] word7;
     logic [63:0] word6;
     logic [63:0] word5;
     logic [63:0] t;            // tqscale plaintext modulus
     logic [31:0] auto_k;       // auto, hrot: exponent k
-    logic [7:0]  drop;         // rescale: Q primes dropped, 0 taken as 1
+    rp_desc_byte3_u byte3;     // rescale: drop; ksw, auto: tprimes
     logic [7:0]  lift_e;       // modup int: input-side modulus 2^e
     logic [7:0]  window;       // ksw, auto, hrot: key window w in limb-digits
     logic [7:0]  group;        // ksw, auto, hrot: digit-group size g
@@ -417,7 +423,8 @@ package rp_pkg;
     BOP_IP     = 4'd6,   // inner product of one limb with both key halves
     BOP_ILIFT  = 4'd7,   // integer lift of q_0 .. q_{l-1} to a_0 .. a_{k_a-1}, channel 2^e, slot 0
     BOP_IFLOOR = 4'd8,   // fast floor of q_0 .. q_{Q-1} with aux a_j into a_0 .. a_{k_a-1}, slot 0
-    BOP_ISK    = 4'd9    // Shenoy-Kumaresan of B with aux m_sk into q_0 .. q_{Q-1}, channel m_sk, slot 1
+    BOP_ISK    = 4'd9,   // Shenoy-Kumaresan of B with aux m_sk into q_0 .. q_{Q-1}, channel m_sk, slot 1
+    BOP_EXT    = 4'd10   // count primes from first to tgt_count primes from tgt_first, slot constants
   } rp_bconv_op_e;
 
   // BOP_DIGIT: sources q_first .. q_{first+count-1} at src_row; targets are the
@@ -434,6 +441,11 @@ package rp_pkg;
   // from aux_row, a_count targets at dst_row.
   // BOP_ISK: a_count - 1 sources at src_row, the m_sk limb at aux_row,
   // level (= q_count) targets at dst_row.
+  // BOP_EXT: sources of prime index first .. first + count - 1 at src_row,
+  // targets of prime index tgt_first .. tgt_first + tgt_count - 1 at dst_row,
+  // exact extension with the constants of slot bit 0.
+  // BOP_IP with pair: both halves in the window at aux_row, half h of digit a
+  // at slot (slot + 2 a + h) mod window, and 2 count limb-digits credited.
   typedef struct packed {
     rp_uop_hdr_t                 hdr;
     rp_bconv_op_e                op;
@@ -447,6 +459,9 @@ package rp_pkg;
     logic [RP_PRIME_W:0]         first;      // BOP_DIGIT: first prime; BOP_IP: prime of the limb
     logic [RP_PRIME_W:0]         count;      // BOP_DIGIT: primes of the digit; BOP_IP: digits
     logic                        partial;    // BOP_IP: add the sums at dst_row and dst2_row
+    logic                        pair;       // BOP_IP: both key halves in one window
+    logic [RP_PRIME_W:0]         tgt_first;  // BOP_EXT: prime index of the first target
+    logic [RP_PRIME_W:0]         tgt_count;  // BOP_EXT: targets
     logic [7:0]                  window;     // BOP_IP: key window, limb-digits
     logic [7:0]                  slot;       // BOP_IP: window slot of the group's first digit;
                                              // BOP_DIGIT: constant slot of the context in bit 0
