@@ -116,7 +116,7 @@ The register map is given in the following table.
 Offset   Name                Access Fields
 ======== =================== ====== ================================================================================
 0x000    ID                  RO     0x52504648
-0x004    VERSION             RO     0x00010100
+0x004    VERSION             RO     0x00010200
 0x008    BUILD               RO     [7:0] word bits, [15:8] lanes, [23:16] banks, [28:24] log2 largest N,
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
@@ -217,7 +217,7 @@ Code   Name         Cause
 0x06   DOMAIN       an operand is in the wrong domain
 0x07   SHAPE        operands differ in set, level, extension or polynomial count, a selected polynomial is absent,
                     or a handle's extension does not suit the command
-0x08   DNUM         dnum differs from the key's, or a key record is malformed
+0x08   DNUM         dnum or tprimes differs from the key's, or a key record is malformed or of a kind the command does not take
 0x09   T            t differs from the set's plaintext modulus
 0x0A   BUILD        the command is not part of this build (rescale in W32)
 0x0B   ALIGN        a memory address is not a multiple of 64
@@ -267,6 +267,7 @@ Word   Bits      Field            Use
 3      [15:8]    window           ksw, auto, hrot: key window w in limb-digits
 3      [23:16]   e                modup int: exponent of the input-side modulus 2^e, 16 to 32
 3      [31:24]   drop             rescale: Q primes d that the command drops, 0 taken as 1
+3      [31:24]   tprimes          ksw, auto: T primes r' of a decomposed key, 0 for a hybrid key
 3      [63:32]   k                auto, hrot: exponent
 4      [63:0]    t                tqscale: plaintext modulus
 ====== ========= ================ ==============================================================================
@@ -412,7 +413,8 @@ modup, moddown, rescale, tqscale
   input; an evaluation-domain input is transformed inside the command.
 
 ksw, auto
-  The checks of section `Checks <Key switching checks_>`_ under `Key switching`_.
+  The checks of section `Checks <Key switching checks_>`_ under `Key switching`_, and for a decomposed key
+  those of section `Decomposed key checks`_.
 
 hoist, hrot
   The checks of section `Hoisted rotations`_, which also gives the checks that every other command makes
@@ -446,8 +448,8 @@ of the transform whose result it reads. Two commands conflict when:
 A command that retires INVALID, POISONED or UNSUPPORTED still takes its place in this order. Consequently every
 result equals in-order execution. The order between a command's memory traffic and descriptor fetches or
 completion records is free; the host must not place images over the rings. The order between a store and the
-read of a parameter-set table, a conversion table, a key record, a streamed key half or a digit-constant table
-in the same memory is also free, so the host must separate such a pair with a fence.
+read of a parameter-set table, a conversion table, a key record, a streamed key half, a decomposed key image,
+a digit-constant table or a group-constant table in the same memory is also free, so the host must separate such a pair with a fence.
 
 Between issue and retirement, commands that do not conflict may run in any order. Loads and stores are expanded
 apart from the other commands, so their traffic on the ciphertext port can start while an earlier ksw, auto or
@@ -843,8 +845,10 @@ Word   Bits         Field
 ====== ============ ==========================================================================================
 0      [63:0]       address of the streamed half; bits [5:0] are ignored
 1..4   [255:0]      seed of the regenerated half, word 1 holding bytes 0 to 7
-5      [7:0]        dnum, [15:8] alpha (Q primes per digit), [23:16] L (the key's level)
+5      [7:0]        dnum, [15:8] alpha (Q primes per digit), [23:16] L (the key's level), [31:24] beta and
+                    [39:32] r' (0 in a hybrid record, section `Key decomposition`_)
 6      [63:0]       address of the digit-constant table; bits [5:0] are ignored
+7      [63:0]       decomposed key: address of the group-constant table; bits [5:0] are ignored
 ====== ============ ==========================================================================================
 
 Digit j holds the Q primes j alpha to min((j + 1) alpha, L) - 1. A record is well formed when alpha >= 1,
@@ -888,6 +892,8 @@ size_j + T_j + t size_j + s [(D_j / q_{first_j + s}) R^2] modulo target t
 D_j is the product of the primes of digit j at level l. The reciprocals of fast basis extension come from the
 parameter-set table. The command reads each digit's block before that digit's ModUp, so the reads of one
 command come after its key record and overlap its key stream.
+
+.. _Key switching result:
 
 Result
 ------
@@ -1128,6 +1134,106 @@ scratch, so the conflicts of section `Ordering`_ apply. Several hrot commands on
 scratch handles only read r, so they issue together and overlap on the units. A command that writes r, or rows
 of its region, waits for every hrot in flight that reads r. An hrot waits for the hoist that writes its r to
 free its context, so its record checks see the d and alpha of that hoist.
+
+
+Key decomposition
+=================
+
+ksw and auto also take keys whose pieces are decomposed once more, as in the key decomposition of Kim, Lee, Seo
+and Song (the survey "Efficient Large-Integer Arithmetic for FHE", section 6.2, reference KLSS23). Such a key
+replaces the inner product over Q_l and P by one over a basis T of auxiliary primes, so each digit is extended
+to the T primes only. The result is that of hybrid key switching with the same digits, the same ModDown and the
+same guard bands (section `Key switching result`_), so a host can use both kinds of key side by side.
+
+Key groups and pieces
+---------------------
+
+A decomposed key groups the key's primes into key groups of beta primes. The P primes p_0 .. p_{k-1} form
+kp = ceil(k / beta) groups and the Q primes q_0 .. q_{L-1} form ceil(L / beta) groups, the last of each
+possibly smaller. B_i is the product of the primes of group i. T is the product of the first r' auxiliary primes
+a_0 .. a_{r'-1} of the set (section `Auxiliary base`_).
+
+For each digit j, half h and key group i the key holds a piece kappa_{h,j,i}, a polynomial with integer
+coefficients in [-B_i / 2, B_i / 2] that is congruent modulo B_i to the hybrid key half of section `Key
+material`_ (digit j, half h). The host may choose any such lift. A piece is stored as its residues modulo each T
+prime in the evaluation-domain order, R^2-scaled as the hybrid key words are.
+
+At level l the command uses the kp P groups and the kq = ceil(l / beta) Q groups that start below l, the last
+of them cut at l. The key positions of a command run over those groups, P groups first, with r' T limbs each.
+
+Decomposed record and image
+---------------------------
+
+A hybrid record has beta = 0 (word 5 bits [31:24]) and r' = 0 (bits [39:32]). A decomposed record has beta >= 1
+and r' >= 1, the address of its key image in word 0 and that of its group-constant table in word 7 (bits [5:0]
+of both ignored), and the other fields of section `Key record`_ but the seed, which it does not use. A record
+with only one of beta and r' at 0 is malformed. Both halves of a decomposed key are streamed from memory over
+``key``, because the pieces of half 1 are small lifts of a uniform polynomial, which rejection sampling in the T
+primes cannot produce.
+
+The image is digit-major, then half, then key position, then N words in evaluation-domain order. With L' =
+ceil(L / beta) r' and K' = L' + kp r', key position m of a digit and half is T limb t of Q group g at m = g r'
++ t and T limb t of P group g at m = L' + g r' + t. Limb m of half h of digit j starts at the image address +
+((2 j + h) K' + m) N w, with w the coefficient bytes, and every word is canonical. A decomposed record is well
+formed when it is well formed as a hybrid record, 1 <= beta <= max(L, k), r' >= 1 and K' <= 127.
+
+Group-constant table
+--------------------
+
+The digit-constant table of a decomposed key has the layout of section `Digit-constant table`_ with T_j = r'
+targets, the T primes in order, and the block stride S = 8 x ceil((a + r' + a r') / 8), a = min(alpha, L).
+
+The group-constant table holds one 64 KiB entry per level, level l at the table's address + (l - 1) x 65,536.
+Inside the entry, the block of the i-th key group of the level (P groups first) starts at word i x S' with
+S' = 8 x ceil((r' + beta + r' beta) / 8), and holds r' + n_i + r' n_i little-endian 64-bit words, n_i being
+the group's primes at that level. Its words are given in the following table, for T primes t_s, s < r', and
+targets b < n_i in ascending order.
+
+=========================== ================================================================================
+Word of the block           Content
+=========================== ================================================================================
+s                           [(T / t_s)^-1 R] modulo t_s
+r' + b                      [-T R^2] modulo target b
+r' + n_i + b r' + s         [(T / t_s) R^2] modulo target b
+=========================== ================================================================================
+
+The command reads each group's block after the inner products of that group, over the table reserve of the
+``key`` port. With beta <= max(L, k) an entry holds at most 3,072 words. As for the other tables, the order of
+these reads and of the image reads against a store to the same memory is free (section `Ordering`_).
+
+Decomposed result
+-----------------
+
+Let r_j be the ModUp of digit j of section `Key switching result`_, taken as an integer polynomial. For each
+half h and active key group i, the engine forms u_{h,i} = sum_j r_j kappa_{h,j,i} modulo T, and gives each prime b
+of group i the residue of the centred representative of u_{h,i} modulo T, using the fixed-point estimate of
+section `Fast basis extension`_ over the T primes. ModDown and the combination with the other polynomials of
+src_a follow as for a hybrid key.
+
+If T > 2 d N D_max B_max, where D_max is the largest digit product at level l and B_max the largest group product,
+every coefficient of sum_j r_j kappa_{h,j,i} lies inside (-T / 4, T / 4), and dst equals the hybrid result with
+the key whose half h of digit j is kappa_{h,j,i} modulo the primes of group i. The engine does not check this
+bound. With a smaller T the result is not defined.
+
+Decomposed scratch and window
+-----------------------------
+
+ksw with a decomposed key needs l + g r' + 4 r' + 2 w + 2 (l + k) limbs of N coefficients in its scratch handle,
+and auto needs c l limbs more. The window holds w limb-digits of each half, 2 w in all, shared by both halves.
+
+Decomposed key checks
+---------------------
+
+A descriptor with tprimes r' (word 3 bits [31:24]) other than 0 asks for a decomposed key. It adds two checks to
+those of section `Key switching checks`_: the set has at least r' auxiliary primes (SHAPE, after the SHAPE check
+there), and w <= 127 (WINDOW, after the WINDOW check there). The region checks use the scratch size above.
+
+After the record read, a record r' that differs from the descriptor's and a decomposed record that is not well
+formed retire INVALID with DNUM, which comes first among the record checks. A decomposed key needs every digit in
+one group and in the window, so g < d or w < d retires WINDOW in place of the hybrid condition. hoist and hrot
+take hybrid records only, and retire DNUM for a record with beta or r' other than 0. A read error on the record, a
+digit block, a group block or the key image retires MEM_ERROR, and errors and poison are otherwise as for a
+hybrid key.
 
 
 Errors and poison
