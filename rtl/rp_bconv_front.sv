@@ -367,7 +367,11 @@ module rp_bconv_front #(
   inner_product_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode == BMODE_IP) |->
     (32'(pass_i.src_count) <= KEYS / 2) && (pass_i.dst_count == 2) && (pass_i.gap == '0)
-    && (pass_i.window != '0) && (pass_i.slot < pass_i.window));
+    && (pass_i.window != '0) && (pass_i.slot < pass_i.window)
+    && (!pass_i.pair || (!pass_i.window[0] && !pass_i.slot[0] && 32'(pass_i.src_count) * 2 <= 32'(pass_i.window))));
+
+  pair_only_in_inner_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept && pass_i.mode != BMODE_IP) |-> !pass_i.pair);
 
   claim_of_free_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

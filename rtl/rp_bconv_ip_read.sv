@@ -36,6 +36,9 @@ module rp_bconv_ip_read (
   // A block reads its digits, the keys of half 0, the keys of half 1 and then
   // the partial sums. base_q holds the limb row of the next read, so the read
   // address is one add, and window slots wrap by compare instead of a modulo.
+  // A paired pass keeps both halves in the window at aux_row: half 0 on the
+  // even slots from slot, half 1 on the odd slots from slot + 1, so each half
+  // steps by two and the window is even.
   ip_phase_e       phase_q;
   index_t          index_q;
   logic      [7:0] slot_q;
@@ -43,6 +46,8 @@ module rp_bconv_ip_read (
   logic            phase_last;
   logic      [7:0] slot_wrap;
   logic      [7:0] slot_next;
+  logic      [7:0] half1_slot;
+  row_t            half1_base;
   row_t            key_base_next;
   ip_phase_e       phase_next;
   row_t            base_next;
@@ -52,7 +57,18 @@ module rp_bconv_ip_read (
   assign entry_o = (phase_q inside {IP_KEY1, IP_SUM}) ? pass_i.src_count + index_q : index_q;
   assign key_o = (phase_q inside {IP_KEY0, IP_KEY1});
   assign row_o = base_q;
-  assign slot_wrap = (slot_q == pass_i.window - 1'b1) ? '0 : slot_q + 1'b1;
+  assign half1_slot = {pass_i.slot[7:1], pass_i.slot[0] | pass_i.pair};
+  assign half1_base = pass_i.pair ? pass_i.aux_row : pass_i.aux2_row;
+
+  always_comb begin
+    if (!pass_i.pair) begin
+      slot_wrap = (slot_q == pass_i.window - 1'b1) ? '0 : slot_q + 1'b1;
+    end else if (slot_q >= pass_i.window - 8'd2) begin
+      slot_wrap = slot_q + 8'd2 - pass_i.window;
+    end else begin
+      slot_wrap = slot_q + 8'd2;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Next read
@@ -60,7 +76,7 @@ module rp_bconv_ip_read (
 
   always_comb begin
     slot_next     = slot_wrap;
-    key_base_next = pass_i.aux2_row;
+    key_base_next = half1_base;
     phase_next    = phase_q;
     unique case (phase_q)
       IP_DIGIT: begin
@@ -72,7 +88,7 @@ module rp_bconv_ip_read (
       end
       IP_KEY0: begin
         if (phase_last) begin
-          slot_next  = pass_i.slot;
+          slot_next  = half1_slot;
           phase_next = IP_KEY1;
         end else begin
           key_base_next = pass_i.aux_row;
@@ -133,6 +149,12 @@ module rp_bconv_ip_read (
   index_in_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_i |-> ((phase_q == IP_SUM) ? (index_q < index_t'(2)) : (index_q < pass_i.src_count)));
+
+  // half 0 on the even slots, half 1 on the odd ones
+  paired_slot_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (step_i && pass_i.pair && (phase_next inside {IP_KEY0, IP_KEY1})) |->
+      (slot_next[0] == (phase_next == IP_KEY1)) && !pass_i.window[0]);
 
   sums_only_when_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (step_i && phase_q == IP_SUM) |-> pass_i.partial);

@@ -143,6 +143,18 @@ module rp_scale #(
         sel_next.corr       = CORR_CONV;
         sel_next.mac        = MAC_CONV;
       end
+      BOP_EXT: begin
+        pass_next.mode      = BMODE_EXT;
+        pass_next.src_count = uop_i.count;
+        pass_next.dst_count = uop_i.tgt_count;
+        sel_next.src_base   = uop_i.first;
+        sel_next.dst_base   = uop_i.tgt_first;
+        sel_next.stride     = uop_i.count;
+        sel_next.ymul_conv  = 1'b1;
+        sel_next.conv_slot  = uop_i.slot[0];
+        sel_next.corr       = CORR_CONV;
+        sel_next.mac        = MAC_CONV;
+      end
       BOP_IP: begin
         pass_next.mode      = BMODE_IP;
         pass_next.src_count = uop_i.count;
@@ -153,6 +165,7 @@ module rp_scale #(
         pass_next.window    = uop_i.window;
         pass_next.slot      = uop_i.slot;
         pass_next.partial   = uop_i.partial;
+        pass_next.pair      = uop_i.pair;
         sel_next.dst_base   = uop_i.first;
         sel_next.one_prime  = 1'b1;
         sel_next.corr       = CORR_R2;
@@ -218,13 +231,14 @@ module rp_scale #(
     endcase
   end
 
-  // Completion order
+  // Completion order. A paired inner product frees the slots of both halves
+  // in one window.
   always_comb begin
     order_in        = '0;
     order_in.pass   = !no_pass;
     order_in.credit = (uop_i.op == BOP_IP);
     order_in.ctx    = uop_i.hdr.ctx;
-    order_in.count  = uop_i.count;
+    order_in.count  = uop_i.pair ? {uop_i.count[RP_PRIME_W-1:0], 1'b0} : uop_i.count;
   end
 
   assign order_pop = order_valid && (!order_head.pass || bconv_done_i.valid || (done_pending_q != '0));
@@ -259,7 +273,7 @@ module rp_scale #(
       if (bypass) begin
         done_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx};
         if (order_in.credit) begin
-          credit_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx, count: uop_i.count};
+          credit_q <= '{valid: 1'b1, ctx: uop_i.hdr.ctx, count: order_in.count};
         end
       end else if (order_pop) begin
         done_q <= '{valid: 1'b1, ctx: order_head.ctx};
@@ -408,7 +422,7 @@ module rp_scale #(
   known_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (take && !no_pass) |-> uop_i.op inside {BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP,
-                                           BOP_ILIFT, BOP_IFLOOR, BOP_ISK});
+                                           BOP_ILIFT, BOP_IFLOOR, BOP_ISK, BOP_EXT});
 
   credit_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -425,6 +439,40 @@ module rp_scale #(
     (take && !no_pass && uop_i.op == BOP_IP) |->
       (uop_i.count != '0) && (32'(uop_i.count) <= GROUP_MAX) && (uop_i.window != '0)
       && (uop_i.slot < uop_i.window));
+
+  // Both halves of digit a sit at slots slot + 2 a and slot + 2 a + 1, so the
+  // window must hold the 2 count limb-digits of the limb at once.
+  paired_inner_product_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_IP && uop_i.pair) |->
+      !uop_i.window[0] && !uop_i.slot[0] && (uop_i.slot < uop_i.window)
+      && (32'(uop_i.count) * 2 <= 32'(uop_i.window)));
+
+  // a skipped inner product returns its credit too, so the doubling is
+  // checked on every one
+  paired_credit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && uop_i.op == BOP_IP && uop_i.pair) |-> (32'(uop_i.count) <= GROUP_MAX));
+
+  credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_o.valid |-> (32'(credit_o.count) <= 2 * GROUP_MAX));
+
+  extension_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_EXT) |->
+      (uop_i.count != '0) && (uop_i.tgt_count != '0)
+      && (32'(uop_i.first) + 32'(uop_i.count) <= 32'(uop_i.q_count) + 32'(uop_i.p_count) + 32'(uop_i.a_count))
+      && (32'(uop_i.tgt_first) + 32'(uop_i.tgt_count)
+          <= 32'(uop_i.q_count) + 32'(uop_i.p_count) + 32'(uop_i.a_count))
+      && (32'(uop_i.q_count) + 32'(uop_i.p_count) + 32'(uop_i.a_count) <= CFG.limbs_max));
+
+  // disjoint runs keep the matrix of count x tgt_count words inside a slot
+  extension_runs_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_EXT) |->
+      (32'(uop_i.first) + 32'(uop_i.count) <= 32'(uop_i.tgt_first))
+      || (32'(uop_i.tgt_first) + 32'(uop_i.tgt_count) <= 32'(uop_i.first)));
 
   // The lift and the fast floor read slot 0 and Shenoy-Kumaresan slot 1.
   integer_shape :
