@@ -37,6 +37,7 @@ module tb_bconv #(
   input  logic [ 7:0] pass_window_i,
   input  logic [ 7:0] pass_slot_i,
   input  logic        pass_partial_i,
+  input  logic        pass_pair_i,
   input  logic [ 5:0] pass_lift_e_i,
   output logic        pass_ready_o,
   // events
@@ -100,6 +101,7 @@ module tb_bconv #(
     pass.window    = pass_window_i;
     pass.slot      = pass_slot_i;
     pass.partial   = pass_partial_i;
+    pass.pair      = pass_pair_i;
     pass.lift_e    = pass_lift_e_i;
   end
 

@@ -16,7 +16,7 @@ LIMBS = 64
 FIRST_ROW = 8
 BACK_TO_BACK = 3
 PASS_FIELDS = ("mode", "log_n", "src_count", "dst_count", "src_row", "aux_row", "dst_row", "ctx", "gap_at", "gap",
-               "src_step", "aux2_row", "dst2_row", "window", "slot", "partial", "lift_e")
+               "src_step", "aux2_row", "dst2_row", "window", "slot", "partial", "pair", "lift_e")
 
 
 class BconvBench:
@@ -207,15 +207,21 @@ class BconvBench:
         self.queue.append(item)
         return item
 
-    def submit_ip(self, ip, log_n, src_row, src_step, windows, window, slot, dst_rows, ctx=None):
+    def submit_ip(self, ip, log_n, src_row, src_step, windows, window, slot, dst_rows, ctx=None, pair=False):
         """Queue an inner product: digit a at src_row + a src_step, its key halves at slot
-        (slot + a) mod window of the two windows, sums to dst_rows (read first when partial)."""
+        (slot + a) mod window of the two windows, sums to dst_rows (read first when partial). A paired
+        inner product has both halves in the window at windows[0], half h of digit a at slot
+        (slot + 2 a + h) mod window, and windows[1] is a row it must not read."""
         rows = self.rows_per_limb(log_n)
         self.take_slot(ip)
         for k in range(rows):
             digits = [self.image[src_row + a * src_step + k] for a in range(ip.count)]
-            keys = [[self.image[windows[h] + ((slot + a) % window) * rows + k] for a in range(ip.count)]
-                    for h in range(2)]
+            if pair:
+                keys = [[self.image[windows[0] + ((slot + 2 * a + h) % window) * rows + k] for a in range(ip.count)]
+                        for h in range(2)]
+            else:
+                keys = [[self.image[windows[h] + ((slot + a) % window) * rows + k] for a in range(ip.count)]
+                        for h in range(2)]
             sums = [self.image[dst_rows[h] + k] for h in range(2)] if ip.partial else [None, None]
             outs = [[0] * self.row_coefs for _ in range(2)]
             for index in range(self.row_coefs):
@@ -229,7 +235,7 @@ class BconvBench:
         item = dict(mode=ref.BMODE_IP, log_n=log_n, src_count=ip.count, dst_count=2, src_row=src_row,
                     aux_row=windows[0], dst_row=dst_rows[0], ctx=self.rng.randrange(8) if ctx is None else ctx,
                     gap_at=0, gap=0, src_step=src_step, aux2_row=windows[1], dst2_row=dst_rows[1], window=window,
-                    slot=slot, partial=int(ip.partial))
+                    slot=slot, partial=int(ip.partial), pair=int(pair))
         self.queue.append(item)
         return item
 
@@ -765,6 +771,198 @@ async def test_digit_gap(dut):
                     lifted += 1
         dut._log.info(f"DIGIT first={first} count={count}: {lifted} residues equal the exact lift, "
                       f"{skipped} inside the guard band not compared")
+    assert not bench.errors
+
+
+def in_guard_band(x, big):
+    """The fractional part of x / big, x in [0, big), lies within 2^-40 of one half."""
+    return abs(2 * x - big) << 40 < 2 * big
+
+
+def ext_values(big, rng):
+    """Coefficients of one extension: zero and its neighbours, around -big/2 and big/2 just outside and inside
+    the guard band, around -big/4 and big/4, and random ones below big/4 in magnitude."""
+    band = big >> 40
+    values = [0, 1, 2, big - 1, big - 2, (big - 1) // 2, (big + 1) // 2, big // 4, big - big // 4]
+    for delta in (band + 1, 2 * band + 3, big >> 39, big >> 30, band // 2, 1):
+        values += [big // 2 - delta, (big + 1) // 2 + delta]
+    values += [rng.randrange(-(big // 4), big // 4) % big for _ in range(8)]
+    values += [rng.randrange(-(1 << 20), 1 << 20) % big for _ in range(4)]
+    return [value for value in values if 0 <= value < big]
+
+
+# source and target counts of the extensions of key decomposition: a digit to the T primes and the T primes
+# to a key group, one prime each way and the build's limits
+def ext_run_shapes(bench):
+    limbs = bench.limbs
+    group = limbs // 4
+    shapes = [("digit to T", 3, 2), ("T to a key group", 2, 3), ("one to one", 1, 1),
+              ("group digit to group T", group, group), ("largest digit to one T prime", limbs - 1, 1),
+              ("one T prime to the largest run", 1, limbs - 1), ("largest matrix", limbs // 2, limbs // 2)]
+    return shapes
+
+
+@cocotb.test()
+async def test_ext_runs(dut):
+    """Extensions of the sizes that key decomposition uses and of the build's limits, on values near zero,
+    near -S/2 and S/2 of the source product S and random: every target against the residue of the centred
+    representative modulo S, exactly outside the guard band and to one multiple of S inside it."""
+    bench = await setup(dut, seed=106, stall=10)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    totals = {"exact": 0, "inside": 0, "off": 0}
+    for name, count, targets in ext_run_shapes(bench):
+        conv = ext_pass(bench, count, targets, log_n)
+        big = conv.big
+        values = ext_values(big, bench.rng)
+        src_row = FIRST_ROW
+        dst_row = src_row + count * rows
+        assert dst_row + targets * rows <= bench.rows
+        fill_sources(bench, conv, log_n, src_row)
+        for k_row in range(rows):
+            base = [bench.image[src_row + a * rows + k_row] for a in range(count)]
+            for index in range(bench.row_coefs):
+                n = k_row * bench.row_coefs + index
+                if n % 3:
+                    x = values[(n // 3) % len(values)]
+                    for a, s in enumerate(conv.src):
+                        base[a][index] = x % s
+            for a in range(count):
+                bench.poke_row(src_row + a * rows + k_row, base[a])
+        bench.submit(conv, log_n, src_row, dst_row)
+        await bench.run(f"EXT {name} sources={count} targets={targets}")
+        counts = {"exact": 0, "inside": 0, "off": 0}
+        for k_row in range(rows):
+            xs = [bench.image[src_row + a * rows + k_row] for a in range(count)]
+            outs = [bench.peek_row(dst_row + b * rows + k_row) for b in range(targets)]
+            for index in range(bench.row_coefs):
+                x = crt([row[index] for row in xs], conv.src)
+                exact = [ref.centered(x, big) % p for p in conv.dst]
+                got = [row[index] for row in outs]
+                if not in_guard_band(x, big):
+                    assert got == exact, (f"{name}: row {k_row} coefficient {index} x={x:#x} outside the guard "
+                                          f"band: {got}, exact {exact}")
+                    counts["exact"] += 1
+                    continue
+                counts["inside"] += 1
+                if got != exact:
+                    shifted = [[(ref.centered(x, big) + m * big) % p for p in conv.dst] for m in (-1, 1)]
+                    assert got in shifted, f"{name}: x={x:#x} inside the guard band, more than one multiple off"
+                    counts["off"] += 1
+        dut._log.info(f"EXT {name} sources={count} targets={targets}: {counts['exact']} exact outside the "
+                      f"guard band, {counts['inside']} inside it, {counts['off']} of them one multiple off")
+        for key in totals:
+            totals[key] += counts[key]
+    assert totals["inside"] > 0, "no coefficient reached the guard band"
+    assert not bench.errors
+
+
+def pair_layout(bench, count, window, log_n, base=FIRST_ROW, src_step=None):
+    """Rows of a paired inner product: digits, one window of both halves and the two sums."""
+    rows = bench.rows_per_limb(log_n)
+    src_step = rows if src_step is None else src_step
+    window_row = base + count * src_step
+    dst_rows = (window_row + window * rows, window_row + (window + 1) * rows)
+    assert dst_rows[1] + rows <= bench.rows, "the inner product does not fit the scratchpad model"
+    # the second window row is not read by a paired pass, so it points past the model
+    windows = (window_row, bench.rng.randrange(bench.rows, 1 << 16))
+    return base, src_step, windows, dst_rows
+
+
+def fill_pair(bench, ip, log_n, src_row, src_step, window_row, window, dst_rows, special=None):
+    fill_ip(bench, ip, log_n, src_row, src_step, (window_row,), window, dst_rows, special)
+
+
+@cocotb.test()
+async def test_ip_pair(dut):
+    """Paired inner products: d = 1 to the largest group, with and without partial sums, half h of digit a at
+    slot (slot + 2 a + h) mod window, windows of 2 d slots and larger, first slots that wrap both halves, and the
+    largest window the scratchpad model holds."""
+    bench = await setup(dut, seed=107, stall=15)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    group = bench.limbs // 4
+    top = ref.top_bits(bench.word_bits)
+    primes = [ref.prime_below_top(top, log_n), ref.prime_above_power(20, log_n)]
+    cases = []
+    for count in range(1, group + 1):
+        cases.append((count, 0, 2 * count, 0))
+        cases.append((count, 1, 2 * count, 2 * count - 2))
+        window = 2 * count + 2 * bench.rng.randrange(1, 3)
+        cases.append((count, bench.rng.randrange(2), window, window - 2))
+    largest = min(254, ((bench.rows - FIRST_ROW) // rows - group - 2) // 2 * 2)
+    cases.append((group, 1, largest, largest - 2))
+    cases.append((group, 0, largest, 2 * bench.rng.randrange(largest // 2)))
+    for count, partial, window, slot in cases:
+        ip = ip_pass(bench, count, partial, log_n, prime=primes[(count + partial) % 2] if count < 3 else None)
+        src_step = rows * bench.rng.choice((1, 2)) if window < largest else rows
+        src_row, src_step, windows, dst_rows = pair_layout(bench, count, window, log_n, src_step=src_step)
+        fill_pair(bench, ip, log_n, src_row, src_step, windows[0], window, dst_rows)
+        bench.submit_ip(ip, log_n, src_row, src_step, windows, window, slot, dst_rows, pair=True)
+        await bench.run(f"paired IP count={count} partial={partial} window={window} slot={slot}")
+    dut._log.info(f"paired IP: {len(cases)} passes, largest window {largest}")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ip_pair_extremes(dut):
+    """Paired inner products with every digit, key and partial sum at p - 1, and with rows of zeros, at the
+    largest group and the largest prime."""
+    bench = await setup(dut, seed=108)
+    log_n = log_n_small(bench)
+    count = bench.limbs // 4
+    top = ref.top_bits(bench.word_bits)
+    for prime in (ref.prime_below_top(top, log_n), ref.prime_above_power(20, log_n)):
+        for special in ([prime - 1] * 6, [0] * 6):
+            ip = ip_pass(bench, count, 1, log_n, prime=prime)
+            window = 2 * count + 2
+            src_row, src_step, windows, dst_rows = pair_layout(bench, count, window, log_n)
+            fill_pair(bench, ip, log_n, src_row, src_step, windows[0], window, dst_rows, special=special)
+            rows = bench.rows_per_limb(log_n)
+            for row in range(src_row, dst_rows[1] + rows):
+                if special[0] == 0:
+                    bench.poke_row(row, [0 if (row + i) % 2 else prime - 1 for i in range(bench.row_coefs)])
+                else:
+                    bench.poke_row(row, [prime - 1] * bench.row_coefs)
+            bench.submit_ip(ip, log_n, src_row, src_step, windows, window, window - 2, dst_rows, pair=True)
+            await bench.run(f"paired IP extremes prime={prime:#x} {'max' if special[0] else 'mixed'}")
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_ip_pair_mixed(dut):
+    """Paired and unpaired inner products and extensions back to back, random gaps and scratchpad stalls, so
+    that the read sequence of each pass takes its own window layout."""
+    bench = await setup(dut, seed=109, stall=30)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    group = bench.limbs // 4
+    for repeat in range(2):
+        row = FIRST_ROW
+        for name in ("PAIR", "IP", "EXT", "PAIR"):
+            if name == "EXT":
+                conv = ext_pass(bench, 2, 1, log_n)
+                fill_sources(bench, conv, log_n, row)
+                bench.submit(conv, log_n, row, row + 2 * rows)
+                row += 3 * rows
+                continue
+            count = bench.rng.randrange(1, min(group, 2) + 1)
+            ip = ip_pass(bench, count, bench.rng.randrange(2), log_n)
+            if name == "PAIR":
+                window = 2 * count
+                src_row, src_step, windows, dst_rows = pair_layout(bench, count, window, log_n, base=row)
+                fill_pair(bench, ip, log_n, src_row, src_step, windows[0], window, dst_rows)
+                bench.submit_ip(ip, log_n, src_row, src_step, windows, window, 2 * bench.rng.randrange(count),
+                                dst_rows, pair=True)
+            else:
+                window = count
+                windows = (row + count * rows, row + count * rows)
+                dst_rows = (windows[1] + window * rows, windows[1] + (window + 1) * rows)
+                fill_ip(bench, ip, log_n, row, rows, windows, window, dst_rows)
+                bench.submit_ip(ip, log_n, row, rows, windows, window, bench.rng.randrange(window), dst_rows)
+            row = dst_rows[1] + rows
+        assert row <= bench.rows
+        await bench.run(f"paired IP mixed {repeat}", gap=0.3 * repeat)
     assert not bench.errors
 
 

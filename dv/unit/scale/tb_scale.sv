@@ -39,6 +39,9 @@ module tb_scale #(
   input  logic [  6:0]  uop_first_i,
   input  logic [  6:0]  uop_count_i,
   input  logic          uop_partial_i,
+  input  logic          uop_pair_i,
+  input  logic [  6:0]  uop_tgt_first_i,
+  input  logic [  6:0]  uop_tgt_count_i,
   input  logic [  7:0]  uop_window_i,
   input  logic [  7:0]  uop_slot_i,
   input  logic [ 15:0]  uop_src_step_i,
@@ -72,6 +75,7 @@ module tb_scale #(
   output logic [  7:0]  pass_window_o,
   output logic [  7:0]  pass_slot_o,
   output logic          pass_partial_o,
+  output logic          pass_pair_o,
   output logic [  5:0]  pass_lift_e_o,
   input  logic          pass_ready_i,
   // constant channels
@@ -154,6 +158,9 @@ module tb_scale #(
     uop.first           = uop_first_i;
     uop.count           = uop_count_i;
     uop.partial         = uop_partial_i;
+    uop.pair            = uop_pair_i;
+    uop.tgt_first       = uop_tgt_first_i;
+    uop.tgt_count       = uop_tgt_count_i;
     uop.window          = uop_window_i;
     uop.slot            = uop_slot_i;
     uop.src_step        = uop_src_step_i;
@@ -218,6 +225,7 @@ module tb_scale #(
   assign pass_window_o    = pass.window;
   assign pass_slot_o      = pass.slot;
   assign pass_partial_o   = pass.partial;
+  assign pass_pair_o      = pass.pair;
   assign pass_lift_e_o    = pass.lift_e;
   assign credit_valid_o   = credit.valid;
   assign credit_ctx_o     = credit.ctx;

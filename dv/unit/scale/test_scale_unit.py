@@ -8,14 +8,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK = range(10)
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK, BOP_EXT = range(11)
 BMODE_EXT, BMODE_LIFT, BMODE_TQ, BMODE_IP, BMODE_ILIFT, BMODE_IFLOOR, BMODE_ISK = range(7)
 ERR_ECC = 2
 OP_NAMES = {BOP_NOP: "NOP", BOP_EXT_QP: "EXT_QP", BOP_EXT_PQ: "EXT_PQ", BOP_LIFT: "LIFT", BOP_TQ: "TQ",
-            BOP_DIGIT: "DIGIT", BOP_IP: "IP", BOP_ILIFT: "ILIFT", BOP_IFLOOR: "IFLOOR", BOP_ISK: "ISK"}
+            BOP_DIGIT: "DIGIT", BOP_IP: "IP", BOP_ILIFT: "ILIFT", BOP_IFLOOR: "IFLOOR", BOP_ISK: "ISK", BOP_EXT: "EXT"}
 INT_OPS = (BOP_ILIFT, BOP_IFLOOR, BOP_ISK)
 UOP_FIELDS = ("op", "ctx", "skip", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e", "src_row",
-              "aux_row", "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row", "dst2_row")
+              "aux_row", "dst_row", "first", "count", "partial", "pair", "tgt_first", "tgt_count", "window", "slot",
+              "src_step", "aux2_row", "dst2_row")
 
 # parameter-set table
 TBL_WORDS = 8192
@@ -62,12 +63,13 @@ class Pass:
             BOP_ILIFT: (BMODE_ILIFT, level, k_a),
             BOP_IFLOOR: (BMODE_IFLOOR, level, k_a),
             BOP_ISK: (BMODE_ISK, k_a - 1, level),
+            BOP_EXT: (BMODE_EXT, count, uop["tgt_count"]),
         }[op]
         # the redundant channel is target index 0 of the requests, ahead of the stored targets
         self.channel = op in (BOP_ILIFT, BOP_ISK)
         self.dst_requests = self.dst_count + int(self.channel)
         self.table = bench.tables[uop["set"]]
-        slot = uop["slot"] % 2 if op in (BOP_DIGIT, *INT_OPS) else 0
+        slot = uop["slot"] % 2 if op in (BOP_DIGIT, BOP_EXT, *INT_OPS) else 0
         self.conv = bench.conv.get((uop["ctx"], slot), {})
         self.mask = (1 << bench.word_bits) - 1
 
@@ -92,7 +94,7 @@ class Pass:
         if op == BOP_LIFT:
             top = self.uop["level"] - 1
             return (self.word(TBL_PRIME + top), self.word(TBL_QINV + top), None, None)
-        if op == BOP_DIGIT:
+        if op in (BOP_DIGIT, BOP_EXT):
             prime = self.uop["first"] + a
             return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_YINV + a),
                     self.wide(TBL_RECIP, prime))
@@ -122,6 +124,9 @@ class Pass:
             return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), None, None)
         if op == BOP_DIGIT:
             prime = self.digit_target(b)
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_CORR + b), 0)
+        if op == BOP_EXT:
+            prime = self.uop["tgt_first"] + b
             return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_CORR + b), 0)
         if op == BOP_IP:
             prime = self.uop["first"]
@@ -161,7 +166,7 @@ class Pass:
             return self.word(TBL_MD_MAC + b * k + a)
         if op == BOP_LIFT:
             return self.word(TBL_R2 + b)
-        if op == BOP_DIGIT:
+        if op in (BOP_DIGIT, BOP_EXT):
             return self.slot(CONV_MAC + b * self.uop["count"] + a)
         return self.word(TBL_TQ_OMEGA + b * q + a)
 
@@ -314,7 +319,8 @@ class ScaleBench:
                     level=level, p_count=p_count, q_count=q_count, a_count=a_count,
                     lift_e=self.rng.randrange(16, 33), src_row=self.rng.getrandbits(16),
                     aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16), first=first, count=count,
-                    partial=self.rng.randrange(2), window=window, slot=self.rng.randrange(window),
+                    partial=self.rng.randrange(2), pair=0, tgt_first=self.rng.randrange(128),
+                    tgt_count=self.rng.randrange(128), window=window, slot=self.rng.randrange(window),
                     src_step=self.rng.getrandbits(16), aux2_row=self.rng.getrandbits(16),
                     dst2_row=self.rng.getrandbits(16))
 
@@ -333,6 +339,29 @@ class ScaleBench:
         uop.update(op=op, a_count=a_count, slot=int(op == BOP_ISK) + 2 * self.rng.randrange(4))
         if op != BOP_ILIFT:
             uop["level"] = q_count
+        return uop
+
+    def ext_uop(self, set_index, ctx, primes, sources, targets, slot=None, skip=0):
+        """An extension of the run sources = (first, count) to the run targets = (tgt_first, tgt_count) in a set
+        of primes = (q_count, p_count, a_count) primes, at the top level of the set."""
+        q_count, p_count, a_count = primes
+        uop = self.random_uop(BOP_EXT_PQ, set_index, ctx, skip=skip, shape=(q_count, p_count, q_count))
+        uop.update(op=BOP_EXT, a_count=a_count, first=sources[0], count=sources[1], tgt_first=targets[0],
+                   tgt_count=targets[1], slot=self.rng.randrange(2) + 2 * self.rng.randrange(4) if slot is None
+                   else slot)
+        return uop
+
+    def paired_ip_uop(self, set_index, ctx, count=None, window=None, slot=None, skip=0):
+        """A paired inner product: an even window of at least 2 count slots and an even first slot."""
+        uop = self.random_uop(BOP_IP, set_index, ctx, skip=skip)
+        if count is None:
+            count = self.rng.randrange(1, self.limbs // 4 + 1)
+        if window is None:
+            window = 2 * count + 2 * self.rng.randrange(0, 4)
+        if slot is None:
+            slot = 2 * self.rng.randrange(window // 2)
+        uop.update(count=count, window=window, slot=slot, pair=1)
+        uop["aux2_row"] = uop["aux_row"]
         return uop
 
     async def write_int_conv(self, uop):
@@ -360,7 +389,7 @@ class ScaleBench:
                 await FallingEdge(dut.clk_i)
             self.expected_done.append(uop["ctx"])
             if uop["op"] == BOP_IP:
-                self.expected_credits.append((uop["ctx"], uop["count"]))
+                self.expected_credits.append((uop["ctx"], uop["count"] * (2 if uop["pair"] else 1)))
             if uop["op"] != BOP_NOP and not uop["skip"]:
                 self.passes.append(Pass(self, uop))
             await FallingEdge(dut.clk_i)
@@ -395,10 +424,13 @@ class ScaleBench:
             assert val(dut.pass_lift_e_o) == uop["lift_e"], "lift_e of an ILIFT pass"
         gap = (uop["first"], uop["count"]) if uop["op"] == BOP_DIGIT else (0, 0)
         assert (val(dut.pass_gap_at_o), val(dut.pass_gap_o)) == gap, "gap of the pass"
+        if uop["op"] != BOP_IP:
+            assert val(dut.pass_pair_o) == 0, f"pair set on a {OP_NAMES[uop['op']]} pass"
         if uop["op"] == BOP_IP:
             got = dict(aux_row=val(dut.pass_aux_row_o), src_step=val(dut.pass_src_step_o),
                        aux2_row=val(dut.pass_aux2_row_o), dst2_row=val(dut.pass_dst2_row_o),
-                       window=val(dut.pass_window_o), slot=val(dut.pass_slot_o), partial=val(dut.pass_partial_o))
+                       window=val(dut.pass_window_o), slot=val(dut.pass_slot_o), partial=val(dut.pass_partial_o),
+                       pair=val(dut.pass_pair_o))
             want = {name: uop[name] for name in got}
             assert got == want, f"IP pass {got}, expected {want}"
 
@@ -868,3 +900,146 @@ async def test_integer_beside_hps(dut):
     await bench.wait_done()
     dut._log.info(f"{bench.overlapped} passes handed over while another was in flight, answers {bench.checked}")
     assert bench.overlapped >= 8, f"only {bench.overlapped} passes overlapped"
+
+
+def ext_cases(limbs):
+    """(primes, sources, targets, name) of extensions in the two uses of key decomposition and at the build's
+    limits: a digit to the T primes, the T primes to a P group and to a Q run, one prime each way, and a
+    matrix of limbs / 2 x limbs / 2 words."""
+    half = limbs // 2
+    quarter = limbs // 4
+    q_count, p_count, a_count = half, quarter, limbs - half - quarter
+    aux = q_count + p_count
+    return [
+        ((q_count, p_count, a_count), (2, 3), (aux, a_count), "digit to T"),
+        ((q_count, p_count, a_count), (0, q_count), (aux, a_count), "whole level to T"),
+        ((q_count, p_count, a_count), (aux, a_count), (q_count, p_count), "T to the P primes"),
+        ((q_count, p_count, a_count), (aux, 2), (q_count + 1, p_count - 1), "T to a P group"),
+        ((q_count, p_count, a_count), (aux, a_count), (quarter, half - quarter), "T to a Q run"),
+        ((q_count, p_count, a_count), (aux + a_count - 1, 1), (0, 1), "one T prime to one Q prime"),
+        ((q_count, p_count, a_count), (q_count - 1, 1), (aux + a_count - 1, 1), "one Q prime to one T prime"),
+        ((limbs - 2, 1, 1), (0, limbs - 2), (limbs - 1, 1), "digit of limbs - 2 primes to one T prime"),
+        ((limbs - 2, 1, 1), (limbs - 1, 1), (0, limbs - 2), "one T prime to limbs - 2 Q primes"),
+        ((1, 1, limbs - 2), (2, limbs - 2), (1, 1), "limbs - 2 T primes to one P prime"),
+        ((half - 1, 1, half), (half, half), (0, half), "T of limbs / 2 to Q and P primes"),
+    ]
+
+
+@cocotb.test()
+async def test_extension(dut):
+    """BOP_EXT from a run of Q or T primes to a run of T, P or Q primes: pass fields, the slot's y multipliers,
+    corrections and matrix, and the set's primes and rho of auxiliary sources, on two sets, one loaded from a
+    whole table, in both slots."""
+    bench = await setup(dut, seed=95, sets=(3, 5), full_sets=(5,))
+    limbs = bench.limbs
+    cases = ext_cases(limbs)
+    for _ in range(6):
+        q_count = bench.rng.randrange(1, limbs - 1)
+        p_count = bench.rng.randrange(1, limbs - q_count)
+        a_count = bench.rng.randrange(1, limbs - q_count - p_count + 1)
+        total = q_count + p_count + a_count
+        split = bench.rng.randrange(1, total)
+        left = (bench.rng.randrange(split), None)
+        left = (left[0], bench.rng.randrange(1, split - left[0] + 1))
+        right = bench.rng.randrange(split, total)
+        right = (right, bench.rng.randrange(1, total - right + 1))
+        runs = (left, right) if bench.rng.randrange(2) else (right, left)
+        cases.append(((q_count, p_count, a_count), runs[0], runs[1], "random"))
+    for primes, sources, targets, name in cases:
+        for set_index in (3, 5):
+            ctx = bench.rng.randrange(8)
+            uop = bench.ext_uop(set_index, ctx, primes, sources, targets)
+            await bench.write_conv(ctx, sources[1], targets[1], slot=uop["slot"] % 2)
+            await bench.send([uop])
+            await bench.wait_done()
+        dut._log.info(f"EXT {name}: primes {primes}, sources {sources}, targets {targets}")
+    assert not bench.credits, "an extension returned a credit"
+    dut._log.info(f"answers checked: {bench.checked}")
+
+
+@cocotb.test()
+async def test_extension_slots(dut):
+    """Key decomposition in one context: the digit table in one slot and the group table in the other, the
+    extensions of both back to back, then one slot rewritten while the other is read, and skipped extensions
+    in order with them."""
+    bench = await setup(dut, seed=96, sets=(6,))
+    limbs = bench.limbs
+    q_count, p_count = limbs // 2, limbs // 4
+    a_count = limbs - q_count - p_count
+    aux = q_count + p_count
+    primes = (q_count, p_count, a_count)
+    bench.ready_probability = 1.0
+    ctx = 3
+    digit = bench.ext_uop(6, ctx, primes, (1, 3), (aux, a_count), slot=0)
+    group = bench.ext_uop(6, ctx, primes, (aux, a_count), (q_count, p_count), slot=1)
+    await bench.write_conv(ctx, 3, a_count, slot=0)
+    await bench.write_conv(ctx, a_count, p_count, slot=1)
+    skipped = bench.ext_uop(6, ctx, primes, (0, 2), (aux, 1), skip=1)
+    await bench.send([digit, group, skipped, dict(group), dict(digit)], gap=0.0)
+    await bench.wait_done()
+    overlapped = 0
+    for trial in range(4):
+        bench.request_probability = 0.03
+        reading = trial % 2
+        uop = group if reading else digit
+        sender = cocotb.start_soon(bench.send([dict(uop)], gap=0.0))
+        while not bench.active:
+            await FallingEdge(dut.clk_i)
+        if reading:
+            await bench.write_conv(ctx, 3, a_count, slot=0)
+        else:
+            await bench.write_conv(ctx, a_count, p_count, slot=1)
+        overlapped += int(bool(bench.active))
+        await sender
+        await bench.wait_done()
+    bench.request_probability = 0.7
+    await bench.send([dict(digit), dict(group)], gap=0.0)
+    await bench.wait_done()
+    dut._log.info(f"{overlapped} of 4 tables written while the other slot was read, answers {bench.checked}")
+    assert overlapped >= 2, "the slot writes did not overlap the passes"
+    assert not bench.credits
+
+
+@cocotb.test()
+async def test_paired_inner_product(dut):
+    """Inner products with both halves in one window: the pair flag reaches the pass, the target constants are
+    those of the limb, and each one, run or skipped, returns 2 count limb-digits with its done; unpaired inner
+    products beside them still return count. Counts from 1 to the largest group, windows up to 254."""
+    bench = await setup(dut, seed=97, sets=(0, 2))
+    bench.err_probability = 0.1
+    group = bench.limbs // 4
+    uops = []
+    for count in (1, group):
+        for skip in (0, 1):
+            uops.append(bench.paired_ip_uop(0, bench.rng.randrange(8), count=count, window=2 * count, slot=0,
+                                            skip=skip))
+            uops.append(bench.paired_ip_uop(2, bench.rng.randrange(8), count=count, window=254, slot=252,
+                                            skip=skip))
+    for _ in range(30):
+        choice = bench.rng.random()
+        ctx = bench.rng.randrange(8)
+        set_index = bench.rng.choice((0, 2))
+        if choice < 0.4:
+            uops.append(bench.paired_ip_uop(set_index, ctx))
+        elif choice < 0.6:
+            uops.append(bench.paired_ip_uop(set_index, ctx, skip=1))
+        elif choice < 0.75:
+            uops.append(bench.random_uop(BOP_IP, set_index, ctx, skip=bench.rng.randrange(2)))
+        elif choice < 0.85:
+            uops.append(bench.random_uop(BOP_NOP, set_index, ctx))
+        else:
+            limbs = bench.limbs
+            uops.append(bench.ext_uop(set_index, ctx, (limbs // 2, limbs // 4, limbs // 4), (0, 2),
+                                      (limbs // 2, 2), skip=1))
+    await bench.send(uops, gap=0.1)
+    await bench.wait_done()
+    paired = sum(1 for uop in uops if uop["op"] == BOP_IP and uop["pair"])
+    assert paired >= 12 and bench.checked["dst"] > 0
+    largest = max(count for _, count in bench.credits)
+    dut._log.info(f"{len(bench.credits)} credits, {paired} of paired inner products, largest {largest}")
+    assert largest == 2 * group
+    # skipped paired inner products back to back give one credit per cycle
+    start = len(bench.credits)
+    await bench.send([bench.paired_ip_uop(0, ctx, count=group, skip=1) for ctx in range(8)], gap=0.0)
+    await bench.wait_done()
+    assert bench.credits[start:] == [(ctx, 2 * group) for ctx in range(8)]
