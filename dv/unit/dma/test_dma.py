@@ -1448,6 +1448,76 @@ async def test_records_mid_stream(dut):
     env.check_clean()
 
 
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_stream_decomposed(dut):
+    """A key stream with the fields of a decomposed key: 2 d = 8 limb-digits per position (digits = group = 8),
+    64 P positions and 40 Q positions of T limbs from a key of 48 + 64 limbs per digit and half, a window of
+    2 w = 16. The address and slot of every limb-digit follow the decomposed image, and window space comes back
+    2 d at a time once a position is in, as its paired inner product returns it."""
+    env = await make_env(dut, seed=37)
+    env.configure(latency=(0, 300), backpressure=0.1, stall=20)
+    cfg = env.cfg
+    log_n = 10
+    half_digits, window, p_count, level, key_level = 4, 16, 64, 40, 48
+    per_position = 2 * half_digits
+    shape = StreamShape(ctx=6, log_n=log_n, addr=0x100000, level=level, key_level=key_level, p_count=p_count,
+                        digits=per_position, group=per_position, window=window, window_row=64)
+    run = StreamRun(env, shape, auto_credit=False)
+
+    # limb-digit n is half h of digit j at key position m of the image, m = key_level + p for P position p
+    positions = p_count + level
+    image_limbs = key_level + p_count
+    size = limb_bytes(cfg, log_n)
+    assert shape.size == per_position * positions and image_limbs <= 127
+    for n, (digit, key_limb, addr, row) in enumerate(run.order):
+        position, virtual = divmod(n, per_position)
+        j, h = divmod(virtual, 2)
+        m = key_level + position if position < p_count else position - p_count
+        assert (digit, key_limb) == (2 * j + h, m), f"limb-digit {n}: digit {digit}, key limb {key_limb}"
+        assert addr == shape.addr + ((2 * j + h) * image_limbs + m) * size, f"limb-digit {n}: address {addr:#x}"
+        assert row == shape.window_row + (n % window) * rows_per_limb(cfg, log_n), f"limb-digit {n}: row {row}"
+
+    # the consumer frees position n once its 2 d limb-digits are in, after a random wait; at one position it
+    # holds the credit, and the stream must stand at a full window meanwhile
+    held = 9
+    run.start()
+    returned = 0
+    most = 0
+    stood = None
+    wait = 0
+    while returned < positions:
+        await RisingEdge(dut.clk)
+        done = len(run.events())
+        outstanding = done - run.returned
+        most = max(most, outstanding)
+        assert outstanding <= window, f"{outstanding} limb-digits in the window of {window}"
+        if done < per_position * (returned + 1):
+            continue
+        if returned == held and stood is None:
+            if outstanding < window:
+                continue
+            reads = len(row_reads(env))
+            env.give_credit(2, per_position)
+            await ClockCycles(dut.clk, 2000)
+            stood = (len(run.events()) - done, len(row_reads(env)) - reads)
+            assert stood == (0, 0), f"{stood[0]} done pulses and {stood[1]} reads past a full window"
+        if wait == 0:
+            wait = env.rng.randrange(1, 40)
+        wait -= 1
+        if wait == 0:
+            run.give(per_position)
+            returned += 1
+    await run.wait()
+    await env.wait_idle()
+    assert most == window, f"at most {most} limb-digits in the window"
+    assert row_reads(env) == run.reads, "row reads differ from the limb-digits of the image"
+    check_bursts(row_reads(env), run.images, "decomposed stream row reads", joins=False)
+    assert env.events["key"].errs == []
+    env.check_clean()
+    dut._log.info("decomposed stream: %d limb-digits in %d positions, window %d, at most %d in it, "
+                  "credits of %d", shape.size, positions, window, most, per_position)
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_stream_rate(dut):
     """Beats per cycle on the key port for a stream with enough credits at 200 cycles of latency."""
