@@ -1036,7 +1036,7 @@ async def test_paired_inner_product(dut):
     paired = sum(1 for uop in uops if uop["op"] == BOP_IP and uop["pair"])
     assert paired >= 12 and bench.checked["dst"] > 0
     largest = max(count for _, count in bench.credits)
-    dut._log.info(f"{len(bench.credits)} credits, {paired} of paired inner products, largest {largest}")
+    dut._log.info(f"{len(bench.credits)} credits, {paired} paired inner products, largest credit {largest}")
     assert largest == 2 * group
     # skipped paired inner products back to back give one credit per cycle
     start = len(bench.credits)
