@@ -872,7 +872,8 @@ cycle later with their context.
 
 A ``BOP_IP`` micro-operation also frees window space of the key streams. In the cycle of its completion,
 ``rp_scale`` pulses ``credit_o`` with the context and the micro-operation's ``count``, the number of
-limb-digits that each key half may now overwrite. A skipped ``BOP_IP`` returns its credit in the same way,
+limb-digits that each key half may now overwrite. A paired ``BOP_IP`` (``pair`` set, a decomposed key) keeps
+both halves in one window and returns 2 ``count``. A skipped ``BOP_IP`` returns its credit in the same way,
 because the key streams have written its window slots whether or not the inner product runs. No other
 operation returns a credit.
 
@@ -890,6 +891,7 @@ BOP_EXT_PQ  k       l       p_a, TBL_MD_YINV + a, rho of p_a       q_b, TBL_MD_C
 BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, unused                     R^2 mod q_b
 BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
 BOP_DIGIT   c       T       q_{f+a}, slot 64 + a, rho of q_{f+a}   see below, slot 128 + b, 0              slot 256 + b c + a
+BOP_EXT     c       n       prime f + a, slot 64 + a, its rho      prime g + b, slot 128 + b, 0            slot 256 + b c + a
 BOP_IP      count   2       none                                   prime f for both, unused, R^2 mod f     none, the key word instead
 BOP_ILIFT   l       k_a     q_a, slot 64 + a, unused               a_{b-1}, slot 128 + b, slot 192 + b     slot 256 + b l + a
 BOP_IFLOOR  Q       k_a     q_a, slot 64 + a, unused               a_b, unused, slot 192 + b               slot 256 + b Q + a
@@ -907,6 +909,11 @@ b - (l - c) above that. The store adds 0, c or Q - l + c to the target index aft
 l - c, which are fixed for the pass. The pass carries gap_at = f and gap = c, so ``rp_bconv`` writes targets
 from f on c limbs further up and the raised digit lands in natural limb order with its own limbs left as they
 are.
+
+``BOP_EXT`` converts c = ``count`` sources of prime index f = ``first`` on to n = ``tgt_count`` targets of prime
+index g = ``tgt_first`` on, written at consecutive limbs from ``dst_row``. The two runs may be Q, P or auxiliary
+primes and never overlap, so a slot holds the whole matrix. The program of a decomposed key uses it both ways,
+from a digit to the T primes and from the T primes to one key group.
 
 ``BOP_IP`` requests no source or matrix constant. Its two targets both ask for the prime of the limb, and the
 aux field answers R^2 mod p from the R^2 region of the corr RAM, the factor by which the partial sums enter.
@@ -1034,7 +1041,8 @@ computes, for each block r of one limb with prime p and for each key half h,
 
 with D_a row r of digit a at src_row + a src_step, K_h,a row r of window slot (slot + a) mod window of window h
 (aux_row or aux2_row), and S_h row r of the result limb of half h (dst_row or dst2_row) when partial is set, or
-0. The key words are stored R^2-scaled, so the lazy target sum and the two Montgomery reductions of the other
+0. A paired block (``pair`` set) reads both halves from the window at aux_row, K_h,a at slot (slot + 2 a + h) mod
+window, so each half steps by two slots and the window and slot are even. The key words are stored R^2-scaled, so the lazy target sum and the two Montgomery reductions of the other
 modes give this result when the MAC operand is the key word, and S_h enters as a term with R^2 mod p.
 
 The parts of one column are listed in the following table. Every multiplier is built from 16 x 16 partial
