@@ -301,8 +301,10 @@ module rp_cmd_check
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
     `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(desc_i.byte3.tprimes > geom_a_i.a_count, INV_SHAPE)
     `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
               INV_WINDOW)
+    `RP_CHECK((desc_i.byte3.tprimes != '0) && (desc_i.window > 8'd127), INV_WINDOW)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_ksw_q, INV_REGION)
     `RP_CHECK(clash_ksw_q, INV_OVERLAP)

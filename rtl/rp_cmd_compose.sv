@@ -337,6 +337,7 @@ module rp_cmd_compose
       job.dnum = desc_i.dnum;
       job.group = desc_i.group;
       job.window = desc_i.window;
+      job.tprimes = desc_i.byte3.tprimes;
     end
 
     // ksw, auto and hrot: two polynomials of dst at the level of src_a

@@ -255,7 +255,8 @@ module rp_cmd_geom
     // region. ksw takes l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs and auto
     // c l more. hrot takes 2 g + 2 (l + k) + 2 w + 2 k + (c - 1) l, and l more
     // for a coefficient-domain input. hoist takes l for an evaluation-domain
-    // input and none otherwise.
+    // input and none otherwise. With a decomposed key (tprimes r' of ksw or
+    // auto) ksw takes l + g r' + 4 r' + 2 w + 2 (l + k) and auto c l more.
     begin
       rp_cmd_meta_t  ksw_meta;
       logic [4:0]    group;
@@ -264,7 +265,11 @@ module rp_cmd_geom
       logic [15:0]   product;
       logic [15:0]   common;
       logic [15:0]   others;
+      logic [15:0]   tprimes;
+      logic [15:0]   t_product;
+      logic [15:0]   klss_common;
       logic          eval;
+      logic          klss;
       ksw_meta       = create_meta;
       ksw_meta.polys = 2'd2;
       group          = (desc_i.group > 8'd31) ? 5'd31 : desc_i.group[4:0];
@@ -278,13 +283,20 @@ module rp_cmd_geom
       common = (raised << 1) + (16'(desc_i.window) << 1) + (16'(info_a.p_count) << 1);
       others = ((read_meta_i[SLOT_A].polys >= 2'd2) ? level : '0) +
                ((read_meta_i[SLOT_A].polys == 2'd3) ? level : '0);
+      klss      = (desc_i.opcode == OP_KSW || desc_i.opcode == OP_AUTO) && (desc_i.byte3.tprimes != '0);
+      tprimes   = 16'(desc_i.byte3.tprimes);
+      t_product = tprimes << 2;
+      for (int bit_ = 0; bit_ < 5; bit_++) begin
+        if (group[bit_]) t_product = t_product + (tprimes << bit_);
+      end
+      klss_common = level + t_product + (16'(desc_i.window) << 1) + (raised << 1);
       span_ksw_dst_q <= sized(ksw_meta, SW'(desc_i.dst_row), info_a, RP_CMD_LIMB_W'(level));
       span_ksw_scratch_q <= geometry(1'b1, scratch_meta, SW'(desc_i.scratch_row), info_a);
       unique case (desc_i.opcode)
         OP_HOIST: ksw_limbs_q <= eval ? level : '0;
         OP_HROT:  ksw_limbs_q <= common + (16'(desc_i.group) << 1) + others + (eval ? '0 : level);
-        OP_AUTO:  ksw_limbs_q <= common + level + product + level + others;
-        default:  ksw_limbs_q <= common + level + product;
+        OP_AUTO:  ksw_limbs_q <= klss ? klss_common + level + others : common + level + product + level + others;
+        default:  ksw_limbs_q <= klss ? klss_common : common + level + product;
       endcase
     end
 

@@ -189,6 +189,7 @@ package rp_cmd_pkg;
     logic                                hoist;         // PROG_KSW: raise the digits into dst
     logic                                hrot;          // PROG_KSW: key switching from src_b, raised
     logic [RP_CMD_LEVEL_W-1:0]           raised_alpha;  // hrot: alpha of src_b (dnum holds its dnum)
+    logic [7:0]                          tprimes;       // ksw, auto: T primes r' of a decomposed key, 0 hybrid
   } rp_cmd_job_t;
 
   // hoist: digit count and alpha of the raised handle, reported once its record passes
@@ -269,7 +270,14 @@ package rp_cmd_pkg;
     KSW_FUSED,     // (A - dst) P^-1, plus the input polynomial
     KSW_OUT,       // auto, coefficient input: dst back to the coefficient domain
     KSW_RING,      // hrot: permutation of one raised limb into its ring half
-    KSW_RAISE      // hoist: transform of one raised limb, digit by digit
+    KSW_RAISE,     // hoist: transform of one raised limb, digit by digit
+    KSW_RNTT,      // decomposed key, first key group: transform of one digit's T limb in R
+    KSW_PAIR,      // decomposed key: inner product of one T limb of a key group, both halves
+    KSW_TINTT,     // decomposed key: one T limb of an accumulator back to the coefficient domain
+    KSW_GCSR,      // decomposed key: constants of a key group
+    KSW_GNOP,      // decomposed key: wait for the group constants
+    KSW_GEXT,      // decomposed key: extension of one half from T to the group's primes
+    KSW_ENTT       // decomposed key, evaluation input: transform of one Q limb of the sums
   } rp_cmd_ksw_step_e;
 
   // Loop registers of the key-switching sequencer that its micro-operations read
@@ -279,9 +287,11 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0] inner;         // limb
     logic [RP_ROW_W-1:0]       inner_rows;
     logic [RP_EVT_W-1:0]       lane_count;    // events emitted by the command
+    logic [RP_EVT_W-1:0]       bconv_count;
     logic [RP_EVT_W-1:0]       auto_count;
     logic [RP_EVT_W-1:0]       csr_count;
     logic [RP_EVT_W-1:0]       key_count;     // limb-digits before this position
+    logic [RP_EVT_W-1:0]       key_next;      // limb-digits up to the end of this position
     logic [7:0]                slot;
     logic [RP_CMD_LEVEL_W-1:0] digit_first;
     logic [RP_CMD_LEVEL_W-1:0] digit_size;
@@ -350,7 +360,49 @@ package rp_cmd_pkg;
     logic [RP_ROW_W-1:0]       row_y;
     logic [RP_ROW_W-1:0]       row_s;         // input polynomial 0
     logic [RP_ROW_W-1:0]       row_last;      // input polynomial c - 1
+
+    // decomposed key; row_r is R, row_a AT, row_w W and row_z E
+    logic                      klss;
+    logic [RP_CMD_LEVEL_W-1:0] tprimes;       // r'
+    logic [RP_CMD_LEVEL_W-1:0] beta;          // primes per key group
+    logic [RP_CMD_LEVEL_W-1:0] p_groups;      // kp = ceil(k / beta)
+    logic [RP_CMD_LEVEL_W-1:0] groups;        // kp + ceil(l / beta), the active key groups
+    logic [RP_CMD_LEVEL_W-1:0] last_p;        // primes of the last P group
+    logic [RP_CMD_LEVEL_W-1:0] last_q;        // primes of the last Q group at level l
+    logic [RP_CMD_LEVEL_W-1:0] stream_level;  // ceil(l / beta) r', Q positions of the stream
+    logic [RP_CMD_LEVEL_W-1:0] stream_key;    // ceil(L / beta) r', Q positions of the image
+    logic [RP_CMD_LEVEL_W-1:0] stream_p;      // kp r', P positions
+    logic [RP_ADDR_W-1:0]      group_table;   // group-constant entry of level l
+    logic [31:0]               group_stride;  // bytes of one group block
+    logic [RP_TBL_IDX_W-1:0]   group_words;   // words of a group of beta primes
+    logic [RP_TBL_IDX_W-1:0]   group_words_p; // words of the last P group
+    logic [RP_TBL_IDX_W-1:0]   group_words_q; // words of the last Q group
+    logic [RP_EVT_W-1:0]       block_gap;     // 2 r' + 3, conversion events between Q group blocks
+    logic [RP_ROW_W-1:0]       t_rows;        // r' limbs
+    logic [RP_ROW_W-1:0]       beta_rows;     // beta limbs
   } rp_cmd_ksw_par_t;
+
+  // Loop registers of a decomposed key's key groups, conversion blocks and sums
+  typedef struct packed {
+    logic [RP_ROW_W-1:0]       digit_dst;     // R + j r' limbs
+    logic [RP_ROW_W-1:0]       rntt_rows;     // T limb t of digit a in R
+    logic [RP_EVT_W-1:0]       rntt_wait;     // bconv count of the BOP_EXT of digit a
+    logic [RP_CMD_LEVEL_W-1:0] t;             // T limb of the position
+    logic [RP_ROW_W-1:0]       t_rows;        // t limbs
+    logic [RP_ROW_W-1:0]       at_rows;       // AT buffer of the position's group, half 0
+    rp_unit_e                  ip_wait_unit;
+    logic [RP_EVT_W-1:0]       ip_wait_count;
+    logic [RP_ROW_W-1:0]       block_at;      // AT buffer of the block's group, half 0
+    logic [RP_EVT_W-1:0]       block_ip;      // bconv count of the group's last BOP_IP
+    logic [RP_CMD_LEVEL_W-1:0] block_first;   // prime index of the group's first prime
+    logic [RP_CMD_LEVEL_W-1:0] block_targets; // primes of the group at level l
+    logic [RP_ROW_W-1:0]       block_e_rows;  // limb of the first prime in a half of E
+    logic [RP_ADDR_W-1:0]      block_addr;
+    logic [RP_TBL_IDX_W-1:0]   block_words;
+    logic                      block_slot;    // constant slot, the CSR read count mod 2
+    logic [1:0][RP_EVT_W-1:0]  block_ext;     // bconv counts of the latest block's BOP_EXT
+    logic [RP_EVT_W-1:0]       sum_wait;      // bconv count of BOP_EXT h = 0 of the Q group of limb i
+  } rp_cmd_klss_loop_t;
 
   // ---------------------------------------------------------------------------
   // Retirement record of a command
