@@ -121,6 +121,32 @@ module rp_cmd_ksw
       .key_count_o     (key_count)
   );
 
+  // key groups of a decomposed key
+  rp_cmd_klss_loop_t klss;
+  logic              rntt_last;
+  logic              t_last;
+  logic              group_zero;
+  logic              klss_positions_done;
+  logic              block_last_p;
+  logic              block_final;
+
+  rp_cmd_ksw_klss u_klss (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .step_i          (state_q),
+      .fire_i          (fire),
+      .job_i           (job_q),
+      .par_i           (par),
+      .loop_i          (loop),
+      .klss_o          (klss),
+      .rntt_last_o     (rntt_last),
+      .t_last_o        (t_last),
+      .group_zero_o    (group_zero),
+      .positions_done_o(klss_positions_done),
+      .block_last_p_o  (block_last_p),
+      .block_final_o   (block_final)
+  );
+
   // ---------------------------------------------------------------------------
   // Unit of the step
   // ---------------------------------------------------------------------------
@@ -130,9 +156,10 @@ module rp_cmd_ksw
       KSW_KEY: unit = UNIT_DMA_KEY;
       KSW_PRNG: unit = UNIT_PRNG;
       KSW_AUTO, KSW_RING: unit = UNIT_AUTO;
-      KSW_CSR: unit = UNIT_CSR;
-      KSW_DNOP, KSW_DIGIT, KSW_KNOP, KSW_PNOP, KSW_IP, KSW_EXT: unit = UNIT_BCONV;
-      KSW_AUTO_NTT, KSW_INTT, KSW_COPY, KSW_LIMB, KSW_RAISE, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT:
+      KSW_CSR, KSW_GCSR: unit = UNIT_CSR;
+      KSW_DNOP, KSW_DIGIT, KSW_KNOP, KSW_PNOP, KSW_IP, KSW_EXT, KSW_PAIR, KSW_GNOP, KSW_GEXT: unit = UNIT_BCONV;
+      KSW_AUTO_NTT, KSW_INTT, KSW_COPY, KSW_LIMB, KSW_RAISE, KSW_ZINTT, KSW_FIX, KSW_FUSED, KSW_OUT,
+      KSW_RNTT, KSW_TINTT, KSW_ENTT:
       unit = UNIT_LANE;
       default: unit = UNIT_NONE;
     endcase
@@ -153,6 +180,9 @@ module rp_cmd_ksw
   // first step of a limb position: ksw the transforms of its raised limbs,
   // hrot the permutations into the ring, or with k = 1 the key waits
   rp_cmd_ksw_step_e position_step;
+  rp_cmd_ksw_step_e stream_next;  // after the key streams
+  rp_cmd_ksw_step_e sums_step;  // decomposed key: after the last block
+  rp_cmd_ksw_step_e block_next;  // decomposed key: after a block that is not the last
 
   always_comb begin
     if (!job_q.hrot) begin
@@ -160,6 +190,13 @@ module rp_cmd_ksw
     end else begin
       position_step = par.ring ? KSW_RING : KSW_KNOP;
     end
+    if (job_q.automorphism || par.others) begin
+      stream_next = job_q.eval ? KSW_AUTO : KSW_AUTO_NTT;
+    end else begin
+      stream_next = (job_q.eval && !job_q.hrot) ? KSW_INTT : KSW_GROUP;
+    end
+    sums_step  = par.eval_flow ? KSW_ENTT : KSW_FUSED;
+    block_next = klss_positions_done ? KSW_TINTT : KSW_KNOP;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,17 +214,12 @@ module rp_cmd_ksw
             state_q <= KSW_IDLE;
           end
         end
+        // a decomposed key streams both halves in one stream
         KSW_KEY: begin
-          if (fire) state_q <= KSW_PRNG;
+          if (fire) state_q <= par.klss ? stream_next : KSW_PRNG;
         end
         KSW_PRNG: begin
-          if (fire) begin
-            if (job_q.automorphism || par.others) begin
-              state_q <= job_q.eval ? KSW_AUTO : KSW_AUTO_NTT;
-            end else begin
-              state_q <= (job_q.eval && !job_q.hrot) ? KSW_INTT : KSW_GROUP;
-            end
-          end
+          if (fire) state_q <= stream_next;
         end
         KSW_AUTO_NTT: begin
           if (fire) state_q <= KSW_AUTO;
@@ -225,6 +257,8 @@ module rp_cmd_ksw
               state_q <= KSW_CSR;
             end else if (job_q.hoist) begin
               state_q <= KSW_RAISE;
+            end else if (par.klss) begin
+              state_q <= KSW_RNTT;
             end else begin
               state_q <= par.eval_flow ? KSW_COPY : KSW_LIMB;
             end
@@ -243,7 +277,7 @@ module rp_cmd_ksw
           if (fire && member_last) state_q <= KSW_KNOP;
         end
         KSW_KNOP: begin
-          if (fire) state_q <= KSW_PNOP;
+          if (fire) state_q <= par.klss ? KSW_PAIR : KSW_PNOP;
         end
         KSW_PNOP: begin
           if (fire) state_q <= KSW_IP;
@@ -264,8 +298,50 @@ module rp_cmd_ksw
         end
         KSW_EXT: begin
           if (fire && loop_last) begin
-            state_q <= !positions_done ? position_step : KSW_FIX;
+            if (par.klss) begin
+              state_q <= block_next;
+            end else begin
+              state_q <= !positions_done ? position_step : KSW_FIX;
+            end
           end
+        end
+
+        // Decomposed key: the positions of key group i, then the conversion
+        // block of group i - 1; the last group's block follows the one before.
+        KSW_RNTT: begin
+          if (fire && rntt_last) state_q <= KSW_KNOP;
+        end
+        KSW_PAIR: begin
+          if (fire) begin
+            if (!t_last) begin
+              state_q <= group_zero ? KSW_RNTT : KSW_KNOP;
+            end else begin
+              state_q <= group_zero ? KSW_KNOP : KSW_TINTT;
+            end
+          end
+        end
+        KSW_TINTT: begin
+          if (fire && loop_last) state_q <= KSW_GCSR;
+        end
+        KSW_GCSR: begin
+          if (fire) state_q <= KSW_GNOP;
+        end
+        KSW_GNOP: begin
+          if (fire) state_q <= KSW_GEXT;
+        end
+        KSW_GEXT: begin
+          if (fire && loop_last) begin
+            if (block_last_p) begin
+              state_q <= KSW_EXT;
+            end else if (block_final) begin
+              state_q <= sums_step;
+            end else begin
+              state_q <= block_next;
+            end
+          end
+        end
+        KSW_ENTT: begin
+          if (fire && loop_last) state_q <= KSW_FIX;
         end
         KSW_FIX: begin
           if (fire && loop_last) state_q <= KSW_FUSED;
@@ -304,6 +380,7 @@ module rp_cmd_ksw
       .job_i   (job_q),
       .par_i   (par),
       .loop_i  (loop),
+      .klss_i  (klss),
       .hdr_o   (hdr_o),
       .lane_o  (lane_o),
       .bconv_o (bconv_o),
@@ -367,6 +444,30 @@ module rp_cmd_ksw
     (state_q == KSW_RING) |->
       (loop.ring_reused ? (hdr_o.wait_unit == UNIT_BCONV && hdr_o.wait_count == loop.ring_reader) :
                           hdr_o.wait_unit == UNIT_NONE));
+  // decomposed key
+  klss_one_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && par.klss) |->
+      (unit != UNIT_PRNG && !(unit == UNIT_BCONV && bconv_o.op == BOP_DIGIT) &&
+       !(unit == UNIT_LANE && lane_o.op == LOP_COPY)));
+  klss_pairs_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && unit == UNIT_BCONV && bconv_o.op == BOP_IP) |->
+      (par.klss ? (bconv_o.pair && !bconv_o.partial && 8'(bconv_o.count) == 8'(par.digits) &&
+                   bconv_o.window == 8'(job_q.window << 1) && bconv_o.aux_row == bconv_o.aux2_row) :
+                  !bconv_o.pair));
+  hybrid_no_extension :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && !par.klss) |-> !(unit == UNIT_BCONV && bconv_o.op == BOP_EXT));
+  klss_stream_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && par.klss && unit == UNIT_DMA_KEY) |->
+      (stream_o.digits == 7'(par.digits << 1) && stream_o.group == stream_o.digits &&
+       stream_o.window == 8'(job_q.window << 1) && stream_o.level == 7'(par.stream_level) &&
+       stream_o.p_count == 7'(par.stream_p) && stream_o.window_row == par.row_w));
+  klss_sums_after_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (par.klss && state_q inside {KSW_ENTT, KSW_FIX, KSW_FUSED, KSW_OUT}) |-> klss_positions_done);
   ip_reads_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == KSW_IP && par.ring) |->

@@ -111,7 +111,8 @@ module rp_cmd_ksw_loop
       KSW_AUTO_NTT, KSW_AUTO: outer_count = job_i.hrot ? job_i.polys - 2'd1 : job_i.polys;
       KSW_INTT: outer_count = 2'd1;
       KSW_ZINTT: inner_count = job_i.p_count;
-      KSW_EXT: inner_count = LW'(1);
+      KSW_EXT, KSW_GEXT: inner_count = LW'(1);
+      KSW_TINTT: inner_count = par_i.tprimes;
       default: ;
     endcase
     inner_last = (inner_q + LW'(1)) == inner_count;
@@ -148,6 +149,8 @@ module rp_cmd_ksw_loop
   logic [LW-1:0] digit_size;
   logic          digit_final;
   logic [   8:0] slot_sum;
+  logic [   8:0] pair_sum;  // decomposed key: both halves in a window of 2 w
+  logic [   8:0] pair_window;
   logic          raise_last;
   logic [RW-1:0] next_ring_base;
 
@@ -159,6 +162,8 @@ module rp_cmd_ksw_loop
                            ({1'b0, limb_q} < ({1'b0, member_first_q} + {1'b0, par_i.alpha}));
   assign member_last = (member_q + LW'(1)) == group_size_q;
   assign slot_sum = slot_q + 9'(group_size_q);
+  assign pair_sum = slot_q + (9'(group_size_q) << 1);
+  assign pair_window = 9'(job_i.window) << 1;
   assign raise_last = p_limb_q && (limb_q + LW'(1)) == par_i.limbs;
   assign next_ring_base = ring_half_q ? par_i.row_r : par_i.row_r + par_i.ring_rows;
   assign own_copied_o = (step_i inside {KSW_LIMB, KSW_RAISE}) && member_in_digit && par_i.eval_flow;
@@ -224,7 +229,8 @@ module rp_cmd_ksw_loop
     end
 
     // the (outer, inner) loops; the transform into X does not advance it
-    if (fire_i && step_i inside {KSW_AUTO, KSW_INTT, KSW_ZINTT, KSW_EXT, KSW_FIX, KSW_FUSED, KSW_OUT}) begin
+    if (fire_i && step_i inside {KSW_AUTO, KSW_INTT, KSW_ZINTT, KSW_EXT, KSW_FIX, KSW_FUSED, KSW_OUT,
+                                 KSW_TINTT, KSW_GEXT, KSW_ENTT}) begin
       if (!inner_last) begin
         inner_q      <= inner_q + LW'(1);
         inner_rows_q <= inner_rows_q + par_i.limb_rows;
@@ -377,6 +383,24 @@ module rp_cmd_ksw_loop
         end
       end
 
+      // decomposed key: 2 d limb-digits per position, and the slot of a group
+      // block's constants is free again after its second extension
+      KSW_PAIR: begin
+        if (fire_i) begin
+          key_count_q <= key_count_q + (EW'(group_size_q) << 1);
+          slot_q      <= (pair_sum >= pair_window) ? pair_sum - pair_window : pair_sum;
+        end
+      end
+
+      KSW_GEXT: begin
+        if (fire_i && outer_q[0]) begin
+          digit_done_q <= digit_last_q;
+          digit_any_q  <= digit_seen_q;
+          digit_last_q <= bconv_count_q + EW'(1);
+          digit_seen_q <= 1'b1;
+        end
+      end
+
       KSW_COPY: begin
         if (fire_i) begin
           if (!copy_member_last) begin
@@ -432,9 +456,11 @@ module rp_cmd_ksw_loop
     loop_o.inner           = inner_q;
     loop_o.inner_rows      = inner_rows_q;
     loop_o.lane_count      = lane_count_q;
+    loop_o.bconv_count     = bconv_count_q;
     loop_o.auto_count      = auto_count_q;
     loop_o.csr_count       = csr_count_q;
     loop_o.key_count       = key_count_q;
+    loop_o.key_next        = key_count_q + (par_i.klss ? EW'(group_size_q) << 1 : EW'(group_size_q));
     loop_o.slot            = slot_q[7:0];
     loop_o.digit_first     = digit_first_q;
     loop_o.digit_size      = digit_size;
@@ -518,6 +544,14 @@ module rp_cmd_ksw_loop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (step_i == KSW_RAISE) |-> (job_i.hoist && member_q < group_size_q &&
                                member_rows_q == par_i.row_r + RW'(member_q) * par_i.raised_rows + limb_rows_q));
+  pair_only_klss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (step_i inside {KSW_PAIR, KSW_RNTT, KSW_TINTT, KSW_GCSR, KSW_GNOP, KSW_GEXT, KSW_ENTT}) |->
+      (par_i.klss && !job_i.hoist && !job_i.hrot));
+  pair_slot_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (step_i == KSW_PAIR) |-> (slot_q < pair_window && (9'(group_size_q) << 1) <= pair_window &&
+                              group_size_q == par_i.digits));
   hrot_digits_from_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (job_i.hrot && step_i == KSW_IP) |->

@@ -17,6 +17,9 @@ module rp_cmd_ksw_uop
     input  rp_cmd_ksw_par_t  par_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  rp_cmd_ksw_loop_t loop_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the loops of a decomposed key in part
+    input  rp_cmd_klss_loop_t klss_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output rp_uop_hdr_t      hdr_o,
     output rp_lane_uop_t     lane_o,
     output rp_bconv_uop_t    bconv_o,
@@ -47,12 +50,16 @@ module rp_cmd_ksw_uop
   logic        [RW-1:0] half_raised;  // h (l + k) limbs
   logic        [RW-1:0] half_p;  // h k limbs
   logic        [RW-1:0] poly_level;  // p l limbs
+  logic        [RW-1:0] half_t;  // h r' limbs
   logic                 fused_add;
+  logic        [RP_PRIME_W:0] t_first;  // prime index of the first T prime
 
   assign half_level = poly_rows(loop_i.outer, par_i.level_rows);
   assign half_raised = poly_rows(loop_i.outer, par_i.raised_rows);
   assign half_p = poly_rows(loop_i.outer, par_i.p_rows);
   assign poly_level = half_level;
+  assign half_t = poly_rows(loop_i.outer, par_i.t_rows);
+  assign t_first = (RP_PRIME_W + 1)'(job_i.q_count) + (RP_PRIME_W + 1)'(job_i.p_count);
   assign fused_add   = ((loop_i.outer == 2'd0) && (job_i.polys >= 2'd2)) ||
                        ((loop_i.outer == 2'd1) && (job_i.polys == 2'd3));
 
@@ -108,7 +115,7 @@ module rp_cmd_ksw_uop
       end
       KSW_KNOP: begin
         wait_unit  = UNIT_DMA_KEY;
-        wait_count = loop_i.key_count + EW'(loop_i.group_size);
+        wait_count = loop_i.key_next;
       end
       KSW_PNOP: begin
         wait_unit  = UNIT_PRNG;
@@ -135,8 +142,13 @@ module rp_cmd_ksw_uop
         wait_count = loop_i.ip_p_last;
       end
       KSW_EXT: begin
-        wait_unit  = UNIT_LANE;
-        wait_count = loop_i.zintt_done[loop_i.outer[0]];
+        if (par_i.klss) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = klss_i.block_ext[loop_i.outer[0]];
+        end else begin
+          wait_unit  = UNIT_LANE;
+          wait_count = loop_i.zintt_done[loop_i.outer[0]];
+        end
       end
       KSW_FIX: begin
         if (!eval_input) begin
@@ -148,8 +160,48 @@ module rp_cmd_ksw_uop
         end
       end
       KSW_FUSED: begin
-        wait_unit = UNIT_BCONV;
-        wait_count = (!eval_input && loop_i.outer == 2'd0 && loop_i.inner == '0) ? loop_i.ext_done[1] : loop_i.ip_wait;
+        if (!par_i.klss) begin
+          wait_unit = UNIT_BCONV;
+          wait_count = (!eval_input && loop_i.outer == 2'd0 && loop_i.inner == '0) ? loop_i.ext_done[1] : loop_i.ip_wait;
+        end else if (!eval_input) begin
+          // both halves of the limb's Q group, behind both EXT_PQ
+          wait_unit  = UNIT_BCONV;
+          wait_count = klss_i.sum_wait + EW'(1);
+        end
+      end
+
+      // decomposed key
+      KSW_RNTT: begin
+        wait_unit  = UNIT_BCONV;
+        wait_count = klss_i.rntt_wait;
+      end
+      KSW_PAIR: begin
+        wait_unit  = klss_i.ip_wait_unit;
+        wait_count = klss_i.ip_wait_count;
+      end
+      KSW_TINTT: begin
+        wait_unit  = UNIT_BCONV;
+        wait_count = klss_i.block_ip;
+      end
+      KSW_GCSR: begin
+        if (loop_i.digit_any) begin
+          wait_unit  = UNIT_BCONV;
+          wait_count = loop_i.digit_done;
+        end
+      end
+      KSW_GNOP: begin
+        wait_unit  = UNIT_CSR;
+        wait_count = loop_i.csr_count;
+      end
+      KSW_GEXT: begin
+        if (loop_i.outer == 2'd0) begin
+          wait_unit  = UNIT_LANE;
+          wait_count = loop_i.lane_count;
+        end
+      end
+      KSW_ENTT: begin
+        wait_unit  = UNIT_BCONV;
+        wait_count = klss_i.sum_wait + EW'(loop_i.outer);
       end
       default: ;
     endcase
@@ -214,7 +266,7 @@ module rp_cmd_ksw_uop
       end
       KSW_FUSED: begin
         lane_o.op       = fused_add ? LOP_FMS : LOP_SMUL;
-        lane_o.src_a    = par_i.row_a + half_raised + loop_i.inner_rows;
+        lane_o.src_a    = (par_i.klss ? par_i.row_z : par_i.row_a) + half_raised + loop_i.inner_rows;
         lane_o.src_b    = job_i.origin[OPD_D] + half_level + loop_i.inner_rows;
         lane_o.src_c    = fused_add ? par_i.row_s + half_level + loop_i.inner_rows : '0;
         lane_o.dst      = lane_o.src_b;
@@ -226,17 +278,60 @@ module rp_cmd_ksw_uop
         lane_o.src_a = job_i.origin[OPD_D] + half_level + loop_i.inner_rows;
         lane_o.dst   = lane_o.src_a;
       end
+      KSW_RNTT: begin
+        lane_o.prime = RP_PRIME_W'(t_first) + RP_PRIME_W'(klss_i.t);
+        lane_o.src_a = klss_i.rntt_rows;
+        lane_o.dst   = klss_i.rntt_rows;
+      end
+      KSW_TINTT: begin
+        lane_o.op    = LOP_INTT;
+        lane_o.prime = RP_PRIME_W'(t_first) + RP_PRIME_W'(loop_i.inner);
+        lane_o.src_a = klss_i.block_at + half_t + loop_i.inner_rows;
+        lane_o.dst   = lane_o.src_a;
+      end
+      KSW_ENTT: begin
+        lane_o.src_a = par_i.row_z + half_raised + loop_i.inner_rows;
+        lane_o.dst   = lane_o.src_a;
+      end
       default: ;
     endcase
 
     unique case (loop_i.step)
       KSW_DIGIT: begin
-        bconv_o.op      = BOP_DIGIT;
+        bconv_o.op      = par_i.klss ? BOP_EXT : BOP_DIGIT;
         bconv_o.first   = (RP_PRIME_W + 1)'(loop_i.digit_first);
         bconv_o.count   = (RP_PRIME_W + 1)'(loop_i.digit_size);
         bconv_o.slot    = 8'(loop_i.digit_slot);
         bconv_o.src_row = loop_i.digit_src;
-        bconv_o.dst_row = loop_i.member_rows;
+        bconv_o.dst_row = par_i.klss ? klss_i.digit_dst : loop_i.member_rows;
+        if (par_i.klss) begin
+          bconv_o.tgt_first = t_first;
+          bconv_o.tgt_count = (RP_PRIME_W + 1)'(par_i.tprimes);
+        end
+      end
+      KSW_PAIR: begin
+        bconv_o.op       = BOP_IP;
+        bconv_o.first    = t_first + (RP_PRIME_W + 1)'(klss_i.t);
+        bconv_o.count    = (RP_PRIME_W + 1)'(loop_i.group_size);
+        bconv_o.pair     = 1'b1;
+        bconv_o.window   = job_i.window << 1;
+        bconv_o.slot     = loop_i.slot;
+        bconv_o.src_row  = par_i.row_r + klss_i.t_rows;
+        bconv_o.src_step = par_i.t_rows;
+        bconv_o.aux_row  = par_i.row_w;
+        bconv_o.aux2_row = par_i.row_w;
+        bconv_o.dst_row  = klss_i.at_rows + klss_i.t_rows;
+        bconv_o.dst2_row = klss_i.at_rows + par_i.t_rows + klss_i.t_rows;
+      end
+      KSW_GEXT: begin
+        bconv_o.op        = BOP_EXT;
+        bconv_o.first     = t_first;
+        bconv_o.count     = (RP_PRIME_W + 1)'(par_i.tprimes);
+        bconv_o.tgt_first = (RP_PRIME_W + 1)'(klss_i.block_first);
+        bconv_o.tgt_count = (RP_PRIME_W + 1)'(klss_i.block_targets);
+        bconv_o.slot      = 8'(klss_i.block_slot);
+        bconv_o.src_row   = klss_i.block_at + half_t;
+        bconv_o.dst_row   = par_i.row_z + half_raised + klss_i.block_e_rows;
       end
       KSW_IP: begin
         bconv_o.op       = BOP_IP;
@@ -254,7 +349,7 @@ module rp_cmd_ksw_uop
       end
       KSW_EXT: begin
         bconv_o.op      = BOP_EXT_PQ;
-        bconv_o.src_row = par_i.row_z + half_p;
+        bconv_o.src_row = par_i.klss ? par_i.row_z + half_raised + par_i.level_rows : par_i.row_z + half_p;
         bconv_o.dst_row = job_i.origin[OPD_D] + half_level;
       end
       default: ;
@@ -264,11 +359,19 @@ module rp_cmd_ksw_uop
     csr_o.hdr = hdr;
     csr_o.op = CSR_DIGIT;
     csr_o.set = job_i.set;
-    csr_o.addr = loop_i.table_addr;
-    csr_o.words = loop_i.digit_final ? par_i.words_last : par_i.words_full;
-    csr_o.size = (RP_PRIME_W + 1)'(loop_i.digit_size);
-    csr_o.targets = (RP_PRIME_W + 1)'(par_i.limbs - loop_i.digit_size);
-    csr_o.slot = loop_i.digit_slot;
+    if (loop_i.step == KSW_GCSR) begin
+      csr_o.addr    = klss_i.block_addr;
+      csr_o.words   = klss_i.block_words;
+      csr_o.size    = (RP_PRIME_W + 1)'(par_i.tprimes);
+      csr_o.targets = (RP_PRIME_W + 1)'(klss_i.block_targets);
+      csr_o.slot    = klss_i.block_slot;
+    end else begin
+      csr_o.addr    = loop_i.table_addr;
+      csr_o.words   = loop_i.digit_final ? par_i.words_last : par_i.words_full;
+      csr_o.size    = (RP_PRIME_W + 1)'(loop_i.digit_size);
+      csr_o.targets = (RP_PRIME_W + 1)'(par_i.klss ? par_i.tprimes : par_i.limbs - loop_i.digit_size);
+      csr_o.slot    = loop_i.digit_slot;
+    end
 
     stream_o = '0;
     stream_o.hdr = hdr;
@@ -277,14 +380,25 @@ module rp_cmd_ksw_uop
     stream_o.addr = par_i.stream_addr;
     stream_o.digit_bytes = par_i.digit_bytes;
     stream_o.seed = par_i.seed;
-    stream_o.level = (RP_PRIME_W + 1)'(job_i.level);
-    stream_o.key_level = (RP_PRIME_W + 1)'(par_i.key_level);
     stream_o.q_count = (RP_PRIME_W + 1)'(job_i.q_count);
-    stream_o.p_count = (RP_PRIME_W + 1)'(job_i.p_count);
-    stream_o.digits = (RP_PRIME_W + 1)'(par_i.digits);
-    stream_o.group = (RP_PRIME_W + 1)'(par_i.group);
-    stream_o.window = job_i.window;
     stream_o.window_row = (loop_i.step == KSW_PRNG) ? par_i.row_w2 : par_i.row_w;
+    // A decomposed key is one stream of 2 d digits over its T positions, so
+    // limb-digit n is half n mod 2 of digit (n mod 2 d) / 2.
+    if (par_i.klss) begin
+      stream_o.level     = (RP_PRIME_W + 1)'(par_i.stream_level);
+      stream_o.key_level = (RP_PRIME_W + 1)'(par_i.stream_key);
+      stream_o.p_count   = (RP_PRIME_W + 1)'(par_i.stream_p);
+      stream_o.digits    = (RP_PRIME_W + 1)'(par_i.digits << 1);
+      stream_o.group     = (RP_PRIME_W + 1)'(par_i.digits << 1);
+      stream_o.window    = job_i.window << 1;
+    end else begin
+      stream_o.level     = (RP_PRIME_W + 1)'(job_i.level);
+      stream_o.key_level = (RP_PRIME_W + 1)'(par_i.key_level);
+      stream_o.p_count   = (RP_PRIME_W + 1)'(job_i.p_count);
+      stream_o.digits    = (RP_PRIME_W + 1)'(par_i.digits);
+      stream_o.group     = (RP_PRIME_W + 1)'(par_i.group);
+      stream_o.window    = job_i.window;
+    end
 
     auto_o = '0;
     auto_o.hdr = hdr;
@@ -326,10 +440,18 @@ module rp_cmd_ksw_uop
     (unit_i == UNIT_AUTO && !fire_i) |=> (unit_i == UNIT_AUTO && $stable(auto_o)));
 
   // waits
+  // A conversion of a decomposed key can wait for an earlier one, because
+  // the array does not order a pass's writes after an earlier pass's reads.
   wait_on_other_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (unit_i != UNIT_NONE && hdr.wait_unit != UNIT_NONE) |->
-      (hdr.wait_unit != unit_i && hdr.wait_count != '0));
+      (hdr.wait_count != '0 &&
+       (hdr.wait_unit != unit_i || (par_i.klss && loop_i.step inside {KSW_PAIR, KSW_EXT}))));
+  wait_on_earlier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i != UNIT_NONE && par_i.klss && hdr.wait_unit inside {UNIT_LANE, UNIT_BCONV, UNIT_CSR}) |->
+      (hdr.wait_count <= ((hdr.wait_unit == UNIT_LANE) ? loop_i.lane_count :
+                          ((hdr.wait_unit == UNIT_BCONV) ? loop_i.bconv_count : loop_i.csr_count))));
   key_wait_reachable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (unit_i == UNIT_BCONV && loop_i.step inside {KSW_KNOP, KSW_PNOP}) |->
@@ -345,17 +467,34 @@ module rp_cmd_ksw_uop
       (bconv_o.count != '0 && (bconv_o.first + bconv_o.count) <= bconv_o.level));
   group_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (unit_i == UNIT_BCONV && bconv_o.op == BOP_IP) |->
+    (unit_i == UNIT_BCONV && bconv_o.op == BOP_IP && !bconv_o.pair) |->
       (bconv_o.count != '0 && 8'(bconv_o.count) <= bconv_o.window && bconv_o.slot < bconv_o.window &&
        bconv_o.first < (bconv_o.q_count + bconv_o.p_count)));
+  pair_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && bconv_o.op == BOP_IP && bconv_o.pair) |->
+      (bconv_o.count != '0 && (9'(bconv_o.count) << 1) <= 9'(bconv_o.window) && bconv_o.slot < bconv_o.window &&
+       bconv_o.first >= t_first && 32'(bconv_o.first) < 32'(t_first) + 32'(par_i.tprimes) &&
+       bconv_o.aux_row == bconv_o.aux2_row && !bconv_o.partial));
+  extension_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unit_i == UNIT_BCONV && bconv_o.op == BOP_EXT) |->
+      (par_i.klss && bconv_o.count != '0 && bconv_o.tgt_count != '0 &&
+       (loop_i.step == KSW_DIGIT ?
+          ((bconv_o.first + bconv_o.count) <= bconv_o.level && bconv_o.tgt_first == t_first &&
+           bconv_o.tgt_count == (RP_PRIME_W + 1)'(par_i.tprimes)) :
+          (bconv_o.first == t_first && bconv_o.count == (RP_PRIME_W + 1)'(par_i.tprimes)))));
   lane_prime_in_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    unit_i == UNIT_LANE |-> ((RP_PRIME_W + 1)'(lane_o.prime) < (RP_PRIME_W + 1)'(job_i.q_count + job_i.p_count)));
+    unit_i == UNIT_LANE |->
+      (32'(lane_o.prime) < 32'(job_i.q_count) + 32'(job_i.p_count) + (par_i.klss ? 32'(par_i.tprimes) : 0)));
   digit_constants_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     unit_i == UNIT_CSR |->
       (csr_o.op == CSR_DIGIT && csr_o.size != '0 &&
-       (csr_o.size + csr_o.targets) == (RP_PRIME_W + 1)'(par_i.limbs)));
+       (par_i.klss ? (loop_i.step == KSW_GCSR ? csr_o.size == (RP_PRIME_W + 1)'(par_i.tprimes) :
+                                                csr_o.targets == (RP_PRIME_W + 1)'(par_i.tprimes)) :
+                     (csr_o.size + csr_o.targets) == (RP_PRIME_W + 1)'(par_i.limbs))));
   stream_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (unit_i == UNIT_DMA_KEY || unit_i == UNIT_PRNG) |->

@@ -83,6 +83,7 @@ rp_cmd_program.sv
 rp_cmd_ksw_setup.sv
 rp_cmd_ksw_uop.sv
 rp_cmd_ksw_loop.sv
+rp_cmd_ksw_klss.sv
 rp_cmd_ksw.sv
 rp_cmd_expand.sv
 rp_cmd_queue.sv
