@@ -68,7 +68,7 @@ module rp_csr_regs #(
   localparam logic [AW-1:0] REG_SET_INFO = 12'h0E0;
 
   localparam logic [DW-1:0] ID_VALUE = 32'h5250_4648;
-  localparam logic [DW-1:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [DW-1:0] VERSION_VALUE = 32'h0001_0200;
 
   localparam logic [DW-1:0] BUILD_VALUE = {
     CFG.has_rescale, 2'b00, 5'(CFG.log_n_max), 8'(CFG.banks), 8'(CFG.lanes), 8'(CFG.word_bits)

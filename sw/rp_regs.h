@@ -63,7 +63,7 @@
 // -----------------------------------------------------------------------------
 
 #define RP_ID_VALUE                     0x52504648u
-#define RP_VERSION_VALUE                0x00010100u
+#define RP_VERSION_VALUE                0x00010200u
 
 #define RP_BUILD_WORD_BITS_SHIFT        0u
 #define RP_BUILD_WORD_BITS_MASK         0x000000FFu
@@ -281,6 +281,9 @@
 #define RP_DESC_DROP_WORD               3u
 #define RP_DESC_DROP_SHIFT              24u
 #define RP_DESC_DROP_MASK               0x00000000FF000000ull
+#define RP_DESC_TPRIMES_WORD            3u
+#define RP_DESC_TPRIMES_SHIFT           24u
+#define RP_DESC_TPRIMES_MASK            0x00000000FF000000ull
 #define RP_DESC_K_WORD                  3u
 #define RP_DESC_K_SHIFT                 32u
 #define RP_DESC_K_MASK                  0xFFFFFFFF00000000ull
@@ -290,6 +293,47 @@
 
 // handle and destination fields use bits [5:0]
 #define RP_HANDLE_MASK                  0x3Fu
+
+// -----------------------------------------------------------------------------
+// Key record of ksw, auto, hoist and hrot (64 bytes, eight little-endian words)
+// -----------------------------------------------------------------------------
+// The addresses ignore bits [5:0]. A hybrid key has beta and tprimes 0 and
+// uses the seed; a decomposed key has both at 1 or more and uses the group
+// table in place of the seed.
+
+#define RP_KEY_RECORD_BYTES             64u
+
+#define RP_KEY_IMAGE_WORD               0u
+#define RP_KEY_IMAGE_SHIFT              0u
+#define RP_KEY_IMAGE_MASK               0xFFFFFFFFFFFFFFFFull
+#define RP_KEY_SEED_WORD                1u
+#define RP_KEY_SEED_WORDS               4u
+#define RP_KEY_DNUM_WORD                5u
+#define RP_KEY_DNUM_SHIFT               0u
+#define RP_KEY_DNUM_MASK                0x00000000000000FFull
+#define RP_KEY_ALPHA_WORD               5u
+#define RP_KEY_ALPHA_SHIFT              8u
+#define RP_KEY_ALPHA_MASK               0x000000000000FF00ull
+#define RP_KEY_LEVEL_WORD               5u
+#define RP_KEY_LEVEL_SHIFT              16u
+#define RP_KEY_LEVEL_MASK               0x0000000000FF0000ull
+#define RP_KEY_BETA_WORD                5u
+#define RP_KEY_BETA_SHIFT               24u
+#define RP_KEY_BETA_MASK                0x00000000FF000000ull
+#define RP_KEY_TPRIMES_WORD             5u
+#define RP_KEY_TPRIMES_SHIFT            32u
+#define RP_KEY_TPRIMES_MASK             0x000000FF00000000ull
+#define RP_KEY_DIGIT_TABLE_WORD         6u
+#define RP_KEY_DIGIT_TABLE_SHIFT        0u
+#define RP_KEY_DIGIT_TABLE_MASK         0xFFFFFFFFFFFFFFFFull
+#define RP_KEY_GROUP_TABLE_WORD         7u
+#define RP_KEY_GROUP_TABLE_SHIFT        0u
+#define RP_KEY_GROUP_TABLE_MASK         0xFFFFFFFFFFFFFFFFull
+
+// Digit- and group-constant tables: one entry per level l at (l - 1) x 65,536
+// bytes. A decomposed key has at most 127 key positions per digit and half.
+#define RP_KEY_LEVEL_BYTES              65536u
+#define RP_KEY_POSITIONS_MAX            127u
 
 // -----------------------------------------------------------------------------
 // Completion record (16 bytes, two little-endian 64-bit words)
