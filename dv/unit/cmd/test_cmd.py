@@ -2306,3 +2306,426 @@ async def test_int_errors(dut):
         check(units == [UNIT_CSR, UNIT_CSR, UNIT_BCONV], f"errors planned on units {units}")
         await bench.run(timeout=100000)
         bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Decomposed keys: program of the key-switching sequencer
+# -----------------------------------------------------------------------------
+# The expected program is built here from the plan of the decomposed key, and
+# the model's key switching takes it for a record with beta != 0. The fields
+# pair, tgt_first and tgt_count, which the bench's bconv port leaves out, are
+# read from the testbench's packed micro-operation and checked apart.
+
+from dataclasses import dataclass
+
+import cmd_model
+
+BOP_EXT = 10
+BCONV_BITS = 210
+
+
+@dataclass
+class KlssKey(Key):
+    beta: int = 1
+    tprimes: int = 1
+    groups: int = 0x9000000
+
+    def encode(self):
+        import struct
+        word5 = (self.dnum & 0xFF) | (self.alpha & 0xFF) << 8 | (self.level & 0xFF) << 16 | \
+            (self.beta & 0xFF) << 24 | (self.tprimes & 0xFF) << 32
+        seed = [(self.seed >> (64 * i)) & (2**64 - 1) for i in range(4)]
+        return struct.pack("<8Q", self.stream, *seed, word5, self.table, self.groups)
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+class DoubleCredits:
+    """Window space of a decomposed key's one stream: 2 w slots, 2 count per inner product."""
+
+    def __init__(self, value=0):
+        self.value = value
+
+    def __add__(self, count):
+        return DoubleCredits(self.value + count)
+
+    def __radd__(self, window):
+        return 2 * window + 2 * self.value
+
+
+def klss_hooks(bench):
+    model = bench.model
+    hybrid_limbs, hybrid_check, hybrid_expand = model.ksw_scratch_limbs, model.key_check, model.expand_ksw
+    extras = []
+
+    def scratch_limbs(cmd, a):
+        if cmd.opcode not in (OP_KSW, OP_AUTO) or not cmd.drop:
+            return hybrid_limbs(cmd, a)
+        l, k, rt = a.level, model.sets[a.set].p_count, cmd.drop
+        limbs = l + cmd.group * rt + 4 * rt + 2 * cmd.window + 2 * (l + k)
+        return limbs + (a.polys * l if cmd.opcode == OP_AUTO else 0)
+
+    def key_check(cmd, a, key):
+        beta = getattr(key, "beta", 0)
+        rt = getattr(key, "tprimes", 0)
+        info = model.sets[a.set]
+        l, k = a.level, info.p_count
+        well = key.alpha >= 1 and 1 <= key.level <= info.q_count and key.dnum == ceil_div(key.level, key.alpha)
+        if rt != cmd.drop or (beta == 0) != (rt == 0):
+            return INV_DNUM
+        if not cmd.drop:
+            return hybrid_check(cmd, a, key)
+        if not well or key.dnum != cmd.dnum or beta > max(key.level, k):
+            return INV_DNUM
+        if (ceil_div(key.level, beta) + ceil_div(k, beta)) * rt > 127:
+            return INV_DNUM
+        if l > key.level:
+            return INV_LEVEL
+        d = ceil_div(l, key.alpha)
+        if cmd.group < d or cmd.window < d:
+            return INV_WINDOW
+        return INV_NONE
+
+    def expand(result, cmd, a, key):
+        if not cmd.drop:
+            hybrid_expand(result, cmd, a, key)
+            for unit, uop in result.uops:
+                if unit == UNIT_BCONV:
+                    extras.append((0, 0, 0))
+            return
+        klss_expand(model, result, cmd, a, key, extras)
+
+    model.ksw_scratch_limbs = scratch_limbs
+    model.key_check = key_check
+    model.expand_ksw = expand
+
+    unit = bench.units[UNIT_BCONV]
+    accept = unit.accept
+
+    def accept_checked(t, uop):
+        bits = str(bench.dut.bconv_uop.value)
+        end = len(bits) - BCONV_BITS * bench.cfg_sel
+        packed = int(bits[end - BCONV_BITS:end], 2)
+        got = ((packed >> 126) & 1, (packed >> 119) & 0x7F, (packed >> 112) & 0x7F)
+        check(extras, f"bconv micro-operation at cycle {t} with no expected pair and target fields")
+        want = extras.pop(0)
+        check(got == want, f"bconv at cycle {t}: pair, tgt_first, tgt_count {got}, expected {want}; {uop}")
+        accept(t, uop)
+
+    unit.accept = accept_checked
+    return extras
+
+
+def klss_expand(model, result, cmd, a, key, extras):
+    cfg, info = model.cfg, model.sets[a.set]
+    auto = cmd.opcode == OP_AUTO
+    l, k, c, q, g, w = a.level, info.p_count, a.polys, info.q_count, cmd.group, cmd.window
+    rt, beta, alpha = key.tprimes, key.beta, key.alpha
+    d = ceil_div(l, alpha)
+    kp, kq, kl = ceil_div(k, beta), ceil_div(l, beta), ceil_div(key.level, beta)
+    groups = kp + kq
+    r = cfg.rows_per_limb(info.log_n)
+    eval_in = auto or a.eval
+    big = l + k
+    X = cmd.scratch_row
+    R = X + l * r
+    AT = R + g * rt * r
+    W = AT + 4 * rt * r
+    E = W + 2 * w * r
+    Y = E + 2 * big * r
+    S = Y if auto else a.base
+    x = S + (c - 1) * l * r
+    D = cmd.dst_row
+    tf = q + k
+    count = {unit: 0 for unit in range(8)}
+
+    def emit(unit, uop, wait=None, events=1):
+        uop.update(model.header(wait=wait))
+        if events != 1:
+            uop["_events"] = events
+        result.uops.append((unit, uop))
+        count[unit] += events
+        return count[unit]
+
+    def lane(op, src, dst, prime, wait=None, src_b=0, src_c=0, constant=None):
+        return emit(UNIT_LANE, dict(op=op, set=a.set, prime=prime, log_n=info.log_n, src_a=src, src_b=src_b,
+                                    src_c=src_c, dst=dst, lookup=int(constant is not None),
+                                    constant=constant or 0), wait)
+
+    def bconv(op, wait=None, pair=0, tgt_first=0, tgt_count=0, **fields):
+        uop = dict(op=op, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=0, aux_row=0,
+                   dst_row=0, first=0, count=0, partial=0, window=0, slot=0, src_step=0, aux2_row=0,
+                   dst2_row=0)
+        uop.update(fields)
+        extras.append((pair, tgt_first, tgt_count))
+        return emit(UNIT_BCONV, uop, wait)
+
+    def csr(addr, words, size, targets, slot, wait):
+        return emit(UNIT_CSR, dict(op=cmd_model.CSR_DIGIT, set=a.set, addr=addr, words=words, size=size,
+                                   targets=targets, slot=slot), wait)
+
+    emit(UNIT_DMA_KEY, dict(set=a.set, log_n=info.log_n, addr=key.stream,
+                            digit_bytes=(kl + kp) * rt * (1 << info.log_n) * cfg.word_bytes, seed=0,
+                            level=kq * rt, key_level=kl * rt, q_count=q, p_count=kp * rt, digits=2 * d,
+                            group=2 * d, window=2 * w, window_row=W), events=2 * d * groups * rt)
+    if auto:
+        for p in range(c):
+            for i in range(l):
+                if a.eval:
+                    emit(UNIT_AUTO, dict(log_n=info.log_n, k=cmd.k & 0x1FFFF, src_row=a.base + (p * l + i) * r,
+                                         dst_row=Y + (p * l + i) * r))
+                else:
+                    ntt = lane(cmd_model.LOP_NTT, a.base + (p * l + i) * r, X + i * r, i,
+                               wait=(UNIT_AUTO, (p - 1) * l + i + 1) if p > 0 else None)
+                    emit(UNIT_AUTO, dict(log_n=info.log_n, k=cmd.k & 0x1FFFF, src_row=X + i * r,
+                                         dst_row=Y + (p * l + i) * r), wait=(UNIT_LANE, ntt))
+    intt_base = count[UNIT_LANE]
+    if eval_in:
+        for i in range(l):
+            lane(cmd_model.LOP_INTT, x + i * r, X + i * r, i, wait=(UNIT_AUTO, (c - 1) * l + i + 1) if auto else None)
+
+    # digits to T
+    last_conv = []
+    digit_ext = []
+    a_key = min(alpha, key.level)
+    stride = 8 * ceil_div(a_key + rt + a_key * rt, 8)
+    for j in range(d):
+        first, size = j * alpha, min(alpha, l - j * alpha)
+        csr(key.table + ((l - 1) << 16) + j * stride * 8, size + rt + size * rt, size, rt, j % 2,
+            (UNIT_BCONV, last_conv[-2]) if len(last_conv) >= 2 else None)
+        bconv(cmd_model.BOP_NOP, wait=(UNIT_CSR, count[UNIT_CSR]))
+        digit_ext.append(bconv(BOP_EXT, first=first, count=size, slot=j % 2, src_row=(X if eval_in else x) + first * r,
+                               dst_row=R + j * rt * r, tgt_first=tf, tgt_count=rt,
+                               wait=(UNIT_LANE, intt_base + first + size) if eval_in else None))
+        last_conv.append(digit_ext[-1])
+
+    def group_of(i):
+        if i < kp:
+            return q + i * beta, l + i * beta, min(beta, k - i * beta)
+        return (i - kp) * beta, (i - kp) * beta, min(beta, l - (i - kp) * beta)
+
+    group_stride = 8 * ceil_div(rt + beta + rt * beta, 8)
+    ip_last, ext, ext_pq = {}, {}, {}
+
+    def block(i):
+        half0 = AT + 2 * (i % 2) * rt * r
+        for h in range(2):
+            for t in range(rt):
+                row = half0 + (h * rt + t) * r
+                lane(cmd_model.LOP_INTT, row, row, tf + t, wait=(UNIT_BCONV, ip_last[i]))
+        ends = count[UNIT_LANE]
+        first, limb, targets = group_of(i)
+        slot = (d + i) % 2
+        csr(key.groups + ((l - 1) << 16) + i * group_stride * 8, rt + targets + rt * targets, rt, targets, slot,
+            (UNIT_BCONV, last_conv[-2]) if len(last_conv) >= 2 else None)
+        bconv(cmd_model.BOP_NOP, wait=(UNIT_CSR, count[UNIT_CSR]))
+        for h in range(2):
+            ext[(i, h)] = bconv(BOP_EXT, first=tf, count=rt, slot=slot, src_row=half0 + h * rt * r,
+                                dst_row=E + (h * big + limb) * r, tgt_first=first, tgt_count=targets,
+                                wait=(UNIT_LANE, ends) if h == 0 else None)
+        last_conv.append(ext[(i, 1)])
+        if i == kp - 1:
+            for h in range(2):
+                ext_pq[h] = bconv(cmd_model.BOP_EXT_PQ, src_row=E + (h * big + l) * r, dst_row=D + h * l * r,
+                                  wait=(UNIT_BCONV, ext[(i, h)]))
+
+    slot, position = 0, 0
+    for i in range(groups):
+        half0 = AT + 2 * (i % 2) * rt * r
+        for t in range(rt):
+            if i == 0:
+                for j in range(d):
+                    row = R + (j * rt + t) * r
+                    lane(cmd_model.LOP_NTT, row, row, tf + t, wait=(UNIT_BCONV, digit_ext[j]))
+            bconv(cmd_model.BOP_NOP, wait=(UNIT_DMA_KEY, 2 * d * (position + 1)))
+            if i == 0:
+                wait = (UNIT_LANE, count[UNIT_LANE])
+            elif i >= 2 and t == 0:
+                wait = (UNIT_BCONV, ext[(i - 2, 1)])
+            else:
+                wait = None
+            ip_last[i] = bconv(cmd_model.BOP_IP, wait=wait, first=tf + t, count=d, window=2 * w, slot=slot,
+                               src_row=R + t * r, src_step=rt * r, aux_row=W, aux2_row=W, dst_row=half0 + t * r,
+                               dst2_row=half0 + (rt + t) * r, pair=1)
+            slot = (slot + 2 * d) % (2 * w)
+            position += 1
+        if i >= 1:
+            block(i - 1)
+    block(groups - 1)
+
+    def q_group(i):
+        return kp + i // beta
+
+    if eval_in:
+        for h in range(2):
+            for i in range(l):
+                row = E + (h * big + i) * r
+                lane(cmd_model.LOP_NTT, row, row, i, wait=(UNIT_BCONV, ext[(q_group(i), h)]))
+        for h in range(2):
+            for i in range(l):
+                row = D + (h * l + i) * r
+                lane(cmd_model.LOP_NTT, row, row, i, wait=(UNIT_BCONV, ext_pq[h]) if i == 0 else None)
+    for h in range(2):
+        for i in range(l):
+            fms = (h == 0 and c >= 2) or (h == 1 and c == 3)
+            lane(cmd_model.LOP_FMS if fms else cmd_model.LOP_SMUL, E + (h * big + i) * r, D + (h * l + i) * r, i,
+                 wait=None if eval_in else (UNIT_BCONV, ext[(q_group(i), 1)]), src_b=D + (h * l + i) * r,
+                 src_c=S + (h * l + i) * r if fms else 0, constant=cmd_model.TBL_MD_PINV + i)
+    if auto and not a.eval:
+        for h in range(2):
+            for i in range(l):
+                row = D + (h * l + i) * r
+                lane(cmd_model.LOP_INTT, row, row, i)
+    result.events = count
+
+
+def klss_run(plan, op, level, polys, eval_, alpha, key_level, group, window, beta, tprimes, k=0, dnum=None,
+             key_fields=None, desc_tprimes=None):
+    tag = plan.tag + 1
+    key = KlssKey(stream=0x4000000 + 0x100000 * tag, seed=0, dnum=ceil_div(key_level, alpha), alpha=alpha,
+                  level=key_level, table=0x8000000 + 0x1000000 * tag, beta=beta, tprimes=tprimes,
+                  groups=0xA000000 + 0x1000000 * tag)
+    for name, value in (key_fields or {}).items():
+        setattr(key, name, value)
+    bench, m = plan.bench, plan.bench.model
+    info = m.sets[plan.set]
+    plan.tag = tag
+    src = 1 + tag % 20
+    bench.add(Cmd(OP_LOAD, dst=src, set=plan.set, level=level, polys=polys, eval=eval_,
+                  dst_row=plan.limbs(polys * level), addr=0x100000 * tag))
+    a = m.handles[src]
+    cmd = Cmd(op, dst=30 + tag % 10, src_a=src, scratch=50 + tag % 10, dst_row=plan.limbs(2 * level), group=group,
+              window=window, dnum=key.dnum if dnum is None else dnum, addr=0x10000 + 64 * tag, k=k,
+              drop=tprimes if desc_tprimes is None else desc_tprimes)
+    cmd.scratch_row = plan.limbs(m.ksw_scratch_limbs(cmd, a))
+    del info
+    result = bench.add(cmd, key=key)
+    result.credits = DoubleCredits()
+    return result
+
+
+KLSS_SHAPES = [
+    # op, l, c, eval, alpha, L, g, w, beta, r'
+    (OP_KSW, 4, 1, 0, 4, 4, 1, 1, 2, 2),     # d = 1, four key groups
+    (OP_KSW, 5, 2, 1, 2, 6, 3, 3, 2, 3),     # last P and last Q group of one prime
+    (OP_AUTO, 3, 3, 0, 1, 4, 4, 4, 3, 1),    # two key groups, r' = 1
+    (OP_AUTO, 2, 2, 1, 1, 3, 2, 5, 1, 4),    # beta = 1
+    (OP_KSW, 1, 3, 1, 1, 1, 1, 1, 3, 2),     # l = 1
+    (OP_KSW, 7, 1, 1, 3, 8, 3, 6, 3, 2),     # cut digit and cut Q group
+]
+
+
+@cocotb.test()
+async def test_klss_program(dut):
+    """ksw and auto with a decomposed key expand into its program."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 300 + cfg_sel)
+        extras = klss_hooks(bench)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+            unit.delay = (1, 10)
+        bench.units[UNIT_BCONV].delay = (3, 20)
+        add_basis(bench, 0, 10, 8, 3, t=257, a=4)
+        plan = KswPlan(bench)
+        results = []
+        for op, level, polys, eval_, alpha, key_level, group, window, beta, tprimes in KLSS_SHAPES:
+            results.append(klss_run(plan, op, level, polys, eval_, alpha, key_level, group, window, beta, tprimes,
+                                    k=2 * level + 1 if op == OP_AUTO else 0))
+        # a hybrid key switch between them
+        results.append(plan.run(OP_KSW, 3, 2, 1, 1, 3, 3, 3))
+        results.append(klss_run(plan, *KLSS_SHAPES[1]))
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"decomposed-key program: {bad}")
+        await bench.run(timeout=600000)
+        bench.finish()
+        check(not extras, f"{len(extras)} conversion micro-operations not taken")
+        dut._log.info("%s: %s micro-operations per command, %d bconv taken, %d with waits", bench.cfg.name,
+                      [len(r.uops) for r in results], bench.units[UNIT_BCONV].accepted, bench.waits_checked)
+
+
+def klss_decode_hook(bench):
+    model = bench.model
+    hybrid = model.check
+
+    def check_cmd(cmd):
+        reason = hybrid(cmd)
+        if cmd.opcode not in (OP_KSW, OP_AUTO) or not cmd.drop:
+            return reason
+        if reason in (INV_NONE, INV_WINDOW, INV_ALIGN, INV_REGION, INV_OVERLAP):
+            a = model.handles[cmd.src_a & 0x3F]
+            if cmd.drop > model.sets[a.set].a_count:
+                return INV_SHAPE
+        if reason in (INV_NONE, INV_ALIGN, INV_REGION, INV_OVERLAP) and cmd.window > 127:
+            return INV_WINDOW
+        return reason
+
+    model.check = check_cmd
+
+
+@cocotb.test()
+async def test_klss_small(dut):
+    """Decomposed-key programs on the layout builds."""
+    clock(dut)
+    for cfg_sel in (2, 3):
+        bench = await start(dut, cfg_sel, SEED + 310 + cfg_sel)
+        extras = klss_hooks(bench)
+        add_basis(bench, 0, 10, 4, 2, t=257, a=3)
+        plan = KswPlan(bench)
+        # each fills most of the 32 limbs of W64 layout at N = 2^10
+        results = []
+        for shape in ((OP_KSW, 2, 1, 1, 1, 3, 2, 2, 1, 2), (OP_AUTO, 2, 2, 0, 2, 2, 1, 1, 2, 1),
+                      (OP_KSW, 3, 1, 0, 3, 4, 1, 1, 3, 1)):
+            plan.row = 0
+            results.append(klss_run(plan, *shape, k=5 if shape[0] == OP_AUTO else 0))
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"decomposed-key program: {bad}")
+        await bench.run(timeout=200000)
+        bench.finish()
+        check(not extras, f"{len(extras)} conversion micro-operations not taken")
+
+
+@cocotb.test()
+async def test_klss_checks(dut):
+    """The decode and record checks of a decomposed key."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 320 + cfg_sel)
+        extras = klss_hooks(bench)
+        klss_decode_hook(bench)
+        add_basis(bench, 0, 10, 8, 3, t=257, a=12)
+        plan = KswPlan(bench)
+        cases = [
+            # (op, l, c, eval, alpha, L, g, w, beta, r'), key fields, descriptor r', status, detail
+            ((OP_KSW, 3, 1, 1, 1, 3, 3, 3, 2, 13), {}, None, ST_INVALID, INV_SHAPE),
+            ((OP_KSW, 3, 1, 1, 1, 3, 17, 3, 2, 13), {}, None, ST_INVALID, INV_SHAPE),
+            ((OP_KSW, 3, 1, 1, 1, 3, 3, 128, 2, 2), {}, None, ST_INVALID, INV_WINDOW),
+            ((OP_KSW, 3, 1, 1, 1, 3, 3, 3, 2, 2), {"tprimes": 3}, None, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 1, 1, 3, 3, 3, 2, 2), {"beta": 0}, None, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 1, 1, 3, 3, 3, 2, 2), {"beta": 0, "tprimes": 0}, None, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 0, 1, 3, 3, 3, 2, 2), {}, 0, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 0, 1, 3, 3, 3, 4, 2), {}, None, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 0, 1, 3, 3, 3, 3, 2), {}, None, ST_OK, INV_NONE),
+            ((OP_KSW, 3, 1, 0, 1, 8, 3, 3, 1, 12), {}, None, ST_INVALID, INV_DNUM),
+            ((OP_KSW, 3, 1, 0, 1, 8, 3, 3, 1, 11), {}, None, ST_OK, INV_NONE),
+            ((OP_KSW, 4, 1, 0, 1, 3, 4, 4, 2, 2), {}, None, ST_INVALID, INV_LEVEL),
+            ((OP_KSW, 4, 1, 0, 1, 4, 3, 4, 2, 2), {}, None, ST_INVALID, INV_WINDOW),
+            ((OP_AUTO, 4, 2, 0, 1, 4, 4, 3, 2, 2), {}, None, ST_INVALID, INV_WINDOW),
+            ((OP_AUTO, 4, 2, 1, 1, 4, 4, 4, 2, 2), {}, None, ST_OK, INV_NONE),
+            ((OP_KSW, 3, 1, 0, 1, 3, 3, 3, 2, 2), {"dnum": 2}, None, ST_INVALID, INV_DNUM),
+        ]
+        results = []
+        for shape, fields, desc_tprimes, status, detail in cases:
+            plan.row = 0
+            op, level, polys, eval_, alpha, key_level, group, window, beta, tprimes = shape
+            result = klss_run(plan, op, level, polys, eval_, alpha, key_level, group, window, beta, tprimes,
+                              k=3 if op == OP_AUTO else 0, key_fields=fields, desc_tprimes=desc_tprimes)
+            results.append((result, status, detail))
+        got = [(r.status, r.detail) for r, _, _ in results]
+        want = [(s, d) for _, s, d in results]
+        check(got == want, f"decomposed-key checks {got}, expected {want}")
+        await bench.run(timeout=400000)
+        bench.finish()
+        check(not extras, f"{len(extras)} conversion micro-operations not taken")
