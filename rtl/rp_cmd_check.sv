@@ -414,6 +414,12 @@ module rp_cmd_check
   exp_of_modup_int :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!$isunknown(kind_i) && reason_o == INV_EXP) |-> (kind_i.modup && kind_i.integer_form));
+  // a passing decomposed key has its T primes among the set's auxiliary
+  // primes and a window of 2 w that fits a byte
+  klss_passed_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!$isunknown({kind_i, desc_i, geom_a_i, failed_o}) && kind_i.keyswitch && !failed_o) |->
+      (desc_i.byte3.tprimes <= geom_a_i.a_count && (desc_i.byte3.tprimes == '0 || desc_i.window <= 8'd127)));
   reason_when_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       kind_i
