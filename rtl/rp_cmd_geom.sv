@@ -386,17 +386,25 @@ module rp_cmd_geom
          (64'(hoist_region_o.last) ==
           64'($past(hoist_base_q)) + (64'($past(hoist_product_q)) << $past(hoist_shift_q)))));
   // the scratch of a decomposed key, recomputed at full width
+  logic [7:0] ref_level_q;
+  logic [1:0] ref_polys_q;
+  logic [7:0] ref_p_count_q;
+
+  always_ff @(posedge clk_i) begin
+    ref_level_q   <= read_meta_i[SLOT_A].level;
+    ref_polys_q   <= read_meta_i[SLOT_A].polys;
+    ref_p_count_q <= set_info_i[read_meta_i[SLOT_A].set].p_count;
+  end
+
   klss_scratch_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!$isunknown({$past(desc_i), $past(read_meta_i[SLOT_A]), $past(set_info_i), ksw_limbs_q}) &&
+    (!$isunknown({$past(desc_i), ref_level_q, ref_polys_q, ref_p_count_q, ksw_limbs_q}) &&
      $past(desc_i.opcode) inside {OP_KSW, OP_AUTO} && $past(desc_i.byte3.tprimes) != '0 &&
      $past(desc_i.group) <= 8'd31) |->
       (32'(ksw_limbs_q) ==
-       (32'($past(read_meta_i[SLOT_A].level)) + 32'($past(desc_i.byte3.tprimes)) * (32'($past(desc_i.group)) + 4) +
-        2 * 32'($past(desc_i.window)) +
-        2 * (32'($past(read_meta_i[SLOT_A].level)) + 32'($past(set_info_i[read_meta_i[SLOT_A].set].p_count))) +
-        (($past(desc_i.opcode) == OP_AUTO) ?
-             32'($past(read_meta_i[SLOT_A].polys)) * 32'($past(read_meta_i[SLOT_A].level)) : 0)) % 65536));
+       (32'(ref_level_q) + 32'($past(desc_i.byte3.tprimes)) * (32'($past(desc_i.group)) + 4) +
+        2 * 32'($past(desc_i.window)) + 2 * (32'(ref_level_q) + 32'(ref_p_count_q)) +
+        (($past(desc_i.opcode) == OP_AUTO) ? 32'(ref_polys_q) * 32'(ref_level_q) : 0)) % 65536));
   rows_shift_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown(
