@@ -17,9 +17,10 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, OP_ADD, OP_AUTO, OP_BASIS, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
-                       OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT,
-                       UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model, conflict)
+from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, KEYSWITCH_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_HOIST,
+                       OP_HROT, OP_INTT, OP_KSW, OP_LOAD, OP_MAC, OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO,
+                       UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model,
+                       ProgramHazards, conflict)
 
 UNIT_WALK = 8                 # the walked lane queue, a second lane port with the lane events
 AHEAD = 16
@@ -27,6 +28,7 @@ CONTEXTS = 16                 # RP_CTX
 CONV_CONTEXTS = 8             # RP_CONV_CTX, the contexts a conversion may take
 CTX_W = 4
 LIMB_WISE = (OP_BASIS, OP_LOAD, OP_STORE, OP_NTT, OP_INTT, OP_ADD, OP_SUB, OP_MUL, OP_MAC)
+KSW_ENGINE = (OP_KSW, OP_AUTO, OP_HOIST, OP_HROT)
 RETIRE_LAG = 2                # cycles from a write response to RETIRED
 
 
@@ -60,8 +62,8 @@ class Unit:
         UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets", "slot")),
         UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e",
                                "src_row", "aux_row",
-                               "dst_row", "first", "count", "partial", "window", "slot", "src_step", "aux2_row",
-                               "dst2_row")),
+                               "dst_row", "first", "count", "partial", "pair", "tgt_first", "tgt_count", "window",
+                               "slot", "src_step", "aux2_row", "dst2_row")),
     }
 
     def __init__(self, bench, unit):
@@ -78,7 +80,7 @@ class Unit:
         self.offer = None
         self.accepted = 0
         self.done_uops = {}          # cycle -> (result, uop) of a completion
-        self.stream = None           # key stream in progress: [result, ctx, left, produced, fast]
+        self.stream = None           # key stream in progress: [result, ctx, left, produced, fast, window]
         # the walked lane port completes in the one event order of the lanes
         self.event_unit = UNIT_LANE if unit == UNIT_WALK else unit
         self.sink = bench.units[UNIT_LANE] if unit == UNIT_WALK else self
@@ -162,6 +164,8 @@ class Unit:
         check(uop["skip"] == int(want_skip), f"{name}: skip {uop['skip']}, error cycle "
                                              f"{result.error_cycle}, offered {first_offer}")
 
+        if result.cmd.opcode in KSW_ENGINE:
+            self.bench.ksw_taken.setdefault(self.unit, []).append((result, index, uop))
         result.unit_taken[self.event_unit] = result.unit_taken.get(self.event_unit, 0) + 1
         result.unit_offers.setdefault(self.event_unit, []).append(first_offer)
         result.offers.append(first_offer)
@@ -172,7 +176,7 @@ class Unit:
         # for window space, n < window + credits, unless the stream runs
         # skipped or its context aborts.
         if "_events" in want:
-            self.stream = [result, uop["ctx"], want["_events"], 0, bool(uop["skip"])]
+            self.stream = [result, uop["ctx"], want["_events"], 0, bool(uop["skip"]), uop["window"]]
             self.bench.waits_checked += uop["wait_unit"] != UNIT_NONE
             self.bench.skipped += uop["skip"]
             if result.error is not None and result.error[0] == index and not uop["skip"]:
@@ -210,9 +214,9 @@ class Unit:
             self.bench.basis_accept(t, result, uop, done)
 
     def stream_event(self, t):
-        result, ctx, left, produced, fast = self.stream
+        result, ctx, left, produced, fast, window = self.stream
         aborted = self.bench.abort_seen(ctx)
-        space = produced < result.cmd.window + result.credits
+        space = produced < window + result.credits
         if not (fast or aborted or space) or self.bench.rng.random() > 0.7:
             return None
         self.stream[2] -= 1
@@ -230,7 +234,7 @@ class Unit:
         done = self.dones.pop(t, None)
         finished = self.done_uops.pop(t, None)
         if finished is not None and self.unit == UNIT_BCONV and finished[1]["op"] == BOP_IP:
-            finished[0].credits += finished[1]["count"]
+            finished[0].credits += finished[1]["count"] * (2 if finished[1]["pair"] else 1)
         err = self.errors.pop(t, None)
         while self.outstanding and self.outstanding[0] <= t:
             self.outstanding.pop(0)
@@ -389,6 +393,9 @@ class Bench:
         self.halt_by_cycle = {}
         self.dma_hold_until = 0       # DMA reports traffic until this cycle
         self.leftover_ok = False
+        self.ksw_pushes = []          # unit of each push of the key-switching sequencer
+        self.ksw_taken = {}           # unit -> (result, index, uop) taken, in order
+        self.programs_checked = 0     # key-switching programs through ProgramHazards
 
     # -------------------------------------------------------------------------
     # Set-up
@@ -617,6 +624,8 @@ class Bench:
 
         for fn in self.watch:
             fn(t)
+        if int(dut.pushed_ksw.value):
+            self.ksw_pushes.append(int(dut.pushed_units.value).bit_length() - 1)
 
         self.descriptor_channel(t, rng)
         self.completion_channel(t, rng)
@@ -924,3 +933,30 @@ class Bench:
                 check(b.issue > fence.issue, f"command {b.index} issued before fence {fence.index}")
         # issue order and record match
         check(self.issues == sorted(self.issues), "issues out of order")
+        self.check_programs()
+
+    def check_programs(self):
+        """Every key-switching program, in the push order of the sequencer, through ProgramHazards.
+
+        The n-th push of the sequencer to a unit is the n-th micro-operation of
+        a key-switching command that the unit took, because each queue is in
+        order and only the sequencer pushes the work of those commands."""
+        taken = {unit: list(uops) for unit, uops in self.ksw_taken.items()}
+        programs = {}
+        for unit in self.ksw_pushes:
+            check(taken.get(unit), f"key-switching push to unit {unit} that the unit never took")
+            result, index, uop = taken[unit].pop(0)
+            programs.setdefault(result.index, (result, []))[1].append((unit, dict(uop, _index=index)))
+        left = {unit: len(uops) for unit, uops in taken.items() if uops}
+        check(not left, f"key-switching micro-operations taken without a push: {left}")
+        for result, uops in programs.values():
+            if result.cmd.opcode not in KEYSWITCH_OPS:
+                continue
+            check(len(uops) == len(result.uops), f"command {result.index}: {len(uops)} pushes, "
+                                                 f"{len(result.uops)} micro-operations")
+            decomposed = result.key is not None and result.key.beta != 0
+            hazards = ProgramHazards(self.cfg, uops, result.reads, result.writes,
+                                     conversion_reads_first=not decomposed)
+            check(not hazards.problems, f"command {result.index} (opcode {result.cmd.opcode:#x}): "
+                                        f"{'; '.join(hazards.problems)}")
+            self.programs_checked += 1

@@ -37,7 +37,7 @@ ERR_NONE, ERR_MEM, ERR_ECC, ERR_INV = 0, 1, 2, 3
 
 LOP = {OP_ADD: 0, OP_SUB: 1, OP_MUL: 2, OP_MAC: 3, OP_NTT: 8, OP_INTT: 9}
 LOP_FMS, LOP_COPY, LOP_SMUL, LOP_NTT, LOP_INTT = 4, 5, 6, 8, 9
-BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK = range(10)
+BOP_NOP, BOP_EXT_QP, BOP_EXT_PQ, BOP_LIFT, BOP_TQ, BOP_DIGIT, BOP_IP, BOP_ILIFT, BOP_IFLOOR, BOP_ISK, BOP_EXT = range(11)
 CSR_BASIS, CSR_CONV, CSR_DIGIT = 0, 1, 2
 GROUP_MAX_LAYOUT, GROUP_MAX_FULL = 4, 16
 
@@ -125,6 +125,7 @@ class Cmd:
     int_form: int = 0       # modup, tqscale: the int form
     lift_e: int = 0         # modup int: e
     drop: int = 0           # rescale: Q primes dropped, 0 taken as 1
+    tprimes: int = 0        # ksw, auto: T primes r' of a decomposed key
     junk: bool = True       # random bits in ignored fields
 
     def encode(self, rng=None):
@@ -148,7 +149,7 @@ class Cmd:
         w1 |= (self.dnum & 0xFF) << 48
         w2 = self.addr & (2**64 - 1)
         w3 = (self.group & 0xFF) | (self.window & 0xFF) << 8 | (self.lift_e & 0xFF) << 16
-        w3 |= (self.drop & 0xFF) << 24
+        w3 |= ((self.drop | self.tprimes) & 0xFF) << 24
         w3 |= (self.k & 0xFFFFFFFF) << 32
         w4 = self.t & (2**64 - 1)
         if self.junk:
@@ -159,19 +160,25 @@ class Cmd:
 
 @dataclass
 class Key:
-    """Key record of ksw and auto, and how its read answers."""
+    """Key record of ksw and auto, and how its read answers. beta = 0 is a
+    hybrid record; beta >= 1 a decomposed one with tprimes T primes and the
+    group-constant table at groups."""
     stream: int = 0x100000
     seed: int = 0
     dnum: int = 1
     alpha: int = 1
     level: int = 1
     table: int = 0x200000
+    beta: int = 0
+    tprimes: int = 0
+    groups: int = 0
     err: bool = False
 
     def encode(self):
         word5 = (self.dnum & 0xFF) | (self.alpha & 0xFF) << 8 | (self.level & 0xFF) << 16
+        word5 |= (self.beta & 0xFF) << 24 | (self.tprimes & 0xFF) << 32
         seed = [(self.seed >> (64 * i)) & (2**64 - 1) for i in range(4)]
-        return struct.pack("<8Q", self.stream, *seed, word5, self.table, 0)
+        return struct.pack("<8Q", self.stream, *seed, word5, self.table, self.groups)
 
 # -----------------------------------------------------------------------------
 # State
@@ -348,7 +355,7 @@ class Model:
 
         written = None          # (handle id, polynomial mask)
         if op in RAISED_OPS:
-            return self.run_raised(result, cmd)
+            return self.run_raised(result, cmd, key)
         if op == OP_LOAD:
             handle = Handle(cmd.set, cmd.level, cmd.p_present | cmd.ext_high << 1, cmd.eval, cmd.polys, cmd.dst_row,
                             list(self.handles[dst].poison) if dst in self.handles else [False] * 3)
@@ -414,7 +421,10 @@ class Model:
                 result.detail = INV_NONE if key.err else reason
                 self.poison_all(dst, written[1])
                 return result
-            self.expand_ksw(result, cmd, source, key)
+            if key.beta:
+                self.expand_klss(result, cmd, source, key)
+            else:
+                self.expand_ksw(result, cmd, source, key)
         elif op in (OP_NTT, OP_INTT):
             source = self.handles[src_a]
             result.handles_read = {src_a}
@@ -618,7 +628,11 @@ class Model:
                 return INV_AUTO_K
             if a.ext != EXT_NONE or info.p_count == 0:
                 return INV_SHAPE
+            if cmd.tprimes > info.a_count:
+                return INV_SHAPE
             if cmd.group == 0 or cmd.group > cfg.group_max or cmd.window == 0:
+                return INV_WINDOW
+            if cmd.tprimes and cmd.window > 127:
                 return INV_WINDOW
             if cmd.addr % 64:
                 return INV_ALIGN
@@ -758,9 +772,10 @@ class Model:
             return INV_OVERLAP
         return INV_NONE
 
-    def run_raised(self, result: Result, cmd: Cmd):
+    def run_raised(self, result: Result, cmd: Cmd, key=None):
         """hoist or hrot that passed its checks. The programs are not modelled
-        here, so only a command that retires POISONED at issue is accepted."""
+        here, so only a command that retires POISONED at issue, or a hoist whose
+        key record fails or cannot be read, is accepted."""
         dst, src_a, src_b = cmd.dst & 0x3F, cmd.src_a & 0x3F, cmd.src_b & 0x3F
         scratch = cmd.scratch & 0x3F
         a = self.handles[src_a]
@@ -776,11 +791,31 @@ class Model:
             self.handles[dst] = Handle(a.set, a.level, 0, a.eval, 2, cmd.dst_row, old)
             self.handles.pop(scratch, None)
             written = [True, True, False]
+        if not poisoned and cmd.opcode == OP_HOIST and key is not None:
+            result.key = key
+            reason = self.hoist_key_check(cmd, a, key)
+            if key.err or reason != INV_NONE:
+                result.status = ST_MEM_ERROR if key.err else ST_INVALID
+                result.detail = INV_NONE if key.err else reason
+                self.poison_all(dst, written)
+                return result
         if not poisoned:
-            raise NotImplementedError("the unit bench models hoist and hrot only up to their poison check")
+            raise NotImplementedError("the unit bench models hoist and hrot only up to their poison and "
+                                      "record checks")
         result.status = ST_POISONED
         self.poison_all(dst, written)
         return result
+
+    def hoist_key_check(self, cmd, a, key):
+        """Record checks of hoist, which takes hybrid records only."""
+        info = self.sets[a.set]
+        well_formed = key.alpha >= 1 and 1 <= key.level <= info.q_count and \
+            key.dnum == -(-key.level // key.alpha)
+        if not well_formed or key.dnum != cmd.dnum or key.beta or key.tprimes:
+            return INV_DNUM
+        if a.level > key.level:
+            return INV_LEVEL
+        return INV_NONE
 
     # -------------------------------------------------------------------------
     # Key switching
@@ -788,20 +823,37 @@ class Model:
 
     def ksw_scratch_limbs(self, cmd, a):
         l, k = a.level, self.sets[a.set].p_count
-        limbs = l + cmd.group * (l + k) + 2 * (l + k) + 2 * cmd.window + 2 * k
+        if cmd.tprimes:
+            t = cmd.tprimes
+            limbs = l + cmd.group * t + 4 * t + 2 * cmd.window + 2 * (l + k)
+        else:
+            limbs = l + cmd.group * (l + k) + 2 * (l + k) + 2 * cmd.window + 2 * k
         return limbs + (a.polys * l if cmd.opcode == OP_AUTO else 0)
+
+    @staticmethod
+    def key_positions(key, k):
+        """Key positions K' of one digit and half of a decomposed image."""
+        groups = -(-key.level // key.beta) + -(-k // key.beta)
+        return groups * key.tprimes
 
     def key_check(self, cmd, a, key):
         """Checks of the key record, after its read."""
         info = self.sets[a.set]
-        l = a.level
+        l, k = a.level, info.p_count
         well_formed = key.alpha >= 1 and 1 <= key.level <= info.q_count and \
             key.dnum == -(-key.level // key.alpha)
         if not well_formed or key.dnum != cmd.dnum:
             return INV_DNUM
+        if cmd.tprimes != key.tprimes or bool(key.beta) != bool(key.tprimes):
+            return INV_DNUM
+        if key.beta and (key.beta > max(key.level, k) or self.key_positions(key, k) > 127):
+            return INV_DNUM
         if l > key.level:
             return INV_LEVEL
-        if cmd.window < min(cmd.group, -(-l // key.alpha)):
+        d = -(-l // key.alpha)
+        if key.beta and (cmd.group < d or cmd.window < d):
+            return INV_WINDOW
+        if not key.beta and cmd.window < min(cmd.group, d):
             return INV_WINDOW
         return INV_NONE
 
@@ -843,8 +895,8 @@ class Model:
 
         def bconv(op, wait=None, **fields):
             uop = dict(op=op, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=0, aux_row=0,
-                       dst_row=0, first=0, count=0, partial=0, window=0, slot=0, src_step=0, aux2_row=0,
-                       dst2_row=0)
+                       dst_row=0, first=0, count=0, partial=0, pair=0, tgt_first=0, tgt_count=0, window=0, slot=0,
+                       src_step=0, aux2_row=0, dst2_row=0)
             uop.update(fields)
             return emit(UNIT_BCONV, uop, wait)
 
@@ -953,6 +1005,183 @@ class Model:
                 wait = ext[1] if (not eval_in and h == 0 and i == 0) else ip[(G, k + i)]
                 lane(LOP_FMS if fms else LOP_SMUL, A + (h * big + i) * r, D + (h * l + i) * r, i,
                      wait=(UNIT_BCONV, wait), src_b=D + (h * l + i) * r,
+                     src_c=S + (h * l + i) * r if fms else 0, constant=TBL_MD_PINV + i)
+        if auto and not a.eval:
+            for h in range(2):
+                for i in range(l):
+                    row = D + (h * l + i) * r
+                    lane(LOP_INTT, row, row, i)
+        result.events = count
+
+    def expand_klss(self, result, cmd, a, key):
+        """The key-switching program of a decomposed key in emission order, with
+        its waits and stream events. Key group i of the level counts the P groups
+        first; position n = i r' + t is T prime t of group i."""
+        cfg, info = self.cfg, self.sets[a.set]
+        auto = cmd.opcode == OP_AUTO
+        l, k, c, q, g, w = a.level, info.p_count, a.polys, info.q_count, cmd.group, cmd.window
+        big = l + k
+        alpha, beta, tp = key.alpha, key.beta, key.tprimes
+        d = -(-l // alpha)
+        kp, kq = -(-k // beta), -(-l // beta)
+        groups = kp + kq
+        t0 = q + k
+        r = cfg.rows_per_limb(info.log_n)
+        eval_in = auto or a.eval
+        X = cmd.scratch_row
+        R = X + l * r
+        AT = R + g * tp * r
+        W = AT + 4 * tp * r
+        E = W + 2 * w * r
+        Y = E + 2 * big * r
+        S = Y if auto else a.base
+        x = S + (c - 1) * l * r
+        D = cmd.dst_row
+        count = {unit: 0 for unit in range(8)}
+
+        def emit(unit, uop, wait=None, events=1):
+            uop.update(self.header(wait=wait))
+            if events != 1:
+                uop["_events"] = events
+            result.uops.append((unit, uop))
+            count[unit] += events
+            return count[unit]
+
+        def lane(op, src, dst, prime, wait=None, src_b=0, src_c=0, constant=None):
+            return emit(UNIT_LANE, dict(op=op, set=a.set, prime=prime, log_n=info.log_n, src_a=src, src_b=src_b,
+                                        src_c=src_c, dst=dst, lookup=int(constant is not None),
+                                        constant=constant or 0), wait)
+
+        def bconv(op, wait=None, **fields):
+            uop = dict(op=op, set=a.set, log_n=info.log_n, level=l, p_count=k, q_count=q, src_row=0, aux_row=0,
+                       dst_row=0, first=0, count=0, partial=0, pair=0, tgt_first=0, tgt_count=0, window=0, slot=0,
+                       src_step=0, aux2_row=0, dst2_row=0)
+            uop.update(fields)
+            return emit(UNIT_BCONV, uop, wait)
+
+        def auto_uop(src, dst, wait=None):
+            return emit(UNIT_AUTO, dict(log_n=info.log_n, k=cmd.k & 0x1FFFF, src_row=src, dst_row=dst), wait)
+
+        def accumulator(buffer, half, t):
+            return AT + ((2 * buffer + half) * tp + t) * r
+
+        # group i: prime index of its first prime, its first limb in E, its primes at level l
+        group = []
+        for first in range(0, k, beta):
+            group.append((q + first, l + first, min(beta, k - first)))
+        for first in range(0, l, beta):
+            group.append((first, first, min(beta, l - first)))
+
+        # Constant fetches: read n uses slot n mod 2 and waits for the last
+        # conversion that used the slot's fetch before it.
+        last_user = []
+
+        def fetch(addr, words, size, targets):
+            n = len(last_user)
+            emit(UNIT_CSR, dict(op=CSR_DIGIT, set=a.set, addr=addr, words=words, size=size, targets=targets,
+                                slot=n % 2), wait=(UNIT_BCONV, last_user[n - 2]) if n >= 2 else None)
+            bconv(BOP_NOP, wait=(UNIT_CSR, count[UNIT_CSR]))
+            last_user.append(None)
+            return n % 2
+
+        # key stream, both halves in one window of 2w slots
+        emit(UNIT_DMA_KEY, dict(set=a.set, log_n=info.log_n, addr=key.stream,
+                                digit_bytes=self.key_positions(key, k) * (1 << info.log_n) * cfg.word_bytes,
+                                level=kq * tp, key_level=-(-key.level // beta) * tp, p_count=kp * tp, digits=2 * d,
+                                group=2 * d, window=2 * w, window_row=W), events=2 * d * groups * tp)
+
+        # permutation
+        if auto:
+            for p in range(c):
+                for i in range(l):
+                    if a.eval:
+                        auto_uop(a.base + (p * l + i) * r, Y + (p * l + i) * r)
+                    else:
+                        ntt = lane(LOP_NTT, a.base + (p * l + i) * r, X + i * r, i,
+                                   wait=(UNIT_AUTO, (p - 1) * l + i + 1) if p > 0 else None)
+                        auto_uop(X + i * r, Y + (p * l + i) * r, wait=(UNIT_LANE, ntt))
+        intt_base = count[UNIT_LANE]
+        if eval_in:
+            for i in range(l):
+                lane(LOP_INTT, x + i * r, X + i * r, i, wait=(UNIT_AUTO, (c - 1) * l + i + 1) if auto else None)
+
+        # digits to T
+        stride = 8 * (-(-(min(alpha, key.level) + tp + min(alpha, key.level) * tp) // 8))
+        digit_ext = []
+        for j in range(d):
+            first = j * alpha
+            size = min(alpha, l - first)
+            slot = fetch(key.table + ((l - 1) << 16) + j * stride * 8, size + tp + size * tp, size, tp)
+            digit_ext.append(bconv(BOP_EXT, wait=(UNIT_LANE, intt_base + first + size) if eval_in else None,
+                                   first=first, count=size, tgt_first=t0, tgt_count=tp, slot=slot,
+                                   src_row=(X if eval_in else x) + first * r, dst_row=R + j * tp * r))
+            last_user[-1] = digit_ext[-1]
+
+        ip = {}
+        ext = {}
+        ext_pq = {}
+        group_stride = 8 * (-(-(tp + beta + tp * beta) // 8))
+
+        def positions(i):
+            for t in range(tp):
+                n = i * tp + t
+                if i == 0:
+                    for j in range(d):
+                        row = R + (j * tp + t) * r
+                        lane(LOP_NTT, row, row, t0 + t, wait=(UNIT_BCONV, digit_ext[j]))
+                bconv(BOP_NOP, wait=(UNIT_DMA_KEY, 2 * d * (n + 1)))
+                if i == 0:
+                    wait = (UNIT_LANE, count[UNIT_LANE])
+                elif i >= 2 and t == 0:
+                    wait = (UNIT_BCONV, ext[(i - 2, 1)])
+                else:
+                    wait = None
+                ip[(i, t)] = bconv(BOP_IP, wait=wait, first=t0 + t, count=d, pair=1, window=2 * w,
+                                   slot=(2 * d * n) % (2 * w), src_row=R + t * r, src_step=tp * r, aux_row=W,
+                                   aux2_row=W, dst_row=accumulator(i % 2, 0, t), dst2_row=accumulator(i % 2, 1, t))
+
+        def convert(i):
+            for h in range(2):
+                for t in range(tp):
+                    row = accumulator(i % 2, h, t)
+                    intt = lane(LOP_INTT, row, row, t0 + t, wait=(UNIT_BCONV, ip[(i, tp - 1)]))
+            prime, limb, targets = group[i]
+            slot = fetch(key.groups + ((l - 1) << 16) + i * group_stride * 8, tp + targets + tp * targets, tp,
+                         targets)
+            for h in range(2):
+                ext[(i, h)] = bconv(BOP_EXT, wait=(UNIT_LANE, intt) if h == 0 else None, first=t0, count=tp,
+                                    tgt_first=prime, tgt_count=targets, slot=slot,
+                                    src_row=accumulator(i % 2, h, 0), dst_row=E + (h * big + limb) * r)
+            last_user[-1] = ext[(i, 1)]
+            if i == kp - 1:
+                for h in range(2):
+                    ext_pq[h] = bconv(BOP_EXT_PQ, wait=(UNIT_BCONV, ext[(i, h)]), src_row=E + (h * big + l) * r,
+                                      dst_row=D + h * l * r)
+
+        for i in range(groups):
+            positions(i)
+            if i > 0:
+                convert(i - 1)
+        convert(groups - 1)
+
+        # back to the domain of the fused step
+        def q_group(i):
+            return kp + i // beta
+
+        if eval_in:
+            for h in range(2):
+                for i in range(l):
+                    row = E + (h * big + i) * r
+                    lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, ext[(q_group(i), h)]))
+            for h in range(2):
+                for i in range(l):
+                    row = D + (h * l + i) * r
+                    lane(LOP_NTT, row, row, i, wait=(UNIT_BCONV, ext_pq[h]) if i == 0 else None)
+        for h in range(2):
+            for i in range(l):
+                fms = (h == 0 and c >= 2) or (h == 1 and c == 3)
+                lane(LOP_FMS if fms else LOP_SMUL, E + (h * big + i) * r, D + (h * l + i) * r, i,
+                     wait=None if eval_in else (UNIT_BCONV, ext[(q_group(i), 1)]), src_b=D + (h * l + i) * r,
                      src_c=S + (h * l + i) * r if fms else 0, constant=TBL_MD_PINV + i)
         if auto and not a.eval:
             for h in range(2):
@@ -1296,3 +1525,363 @@ class Model:
         limbs = self.scratch_limbs(cmd, a)
         if limbs:
             result.writes.append((cmd.scratch_row, cmd.scratch_row + c * limbs * r))
+
+# -----------------------------------------------------------------------------
+# Hazards inside one program
+# -----------------------------------------------------------------------------
+
+STREAM_UNITS = (UNIT_DMA_KEY, UNIT_PRNG)
+# A later micro-operation of these units sees the rows that an earlier one of
+# the same context wrote without a wait: the lanes complete in push order and
+# hand over only when idle, the automorphism unit holds a limb whose source an
+# older one still writes, and the register unit fetches one table at a time.
+ROW_ORDERED = (UNIT_LANE, UNIT_AUTO, UNIT_CSR)
+# A later micro-operation of these units may overwrite what an earlier one of
+# the same unit reads. The conversion array also reads every source row of a
+# pass before it writes a row of the next, but the waits of a decomposed-key
+# program do not rely on that, so it counts only where a check asks for it.
+READ_ORDERED = (UNIT_LANE, UNIT_AUTO, UNIT_CSR)
+LANE_READS = {0: "ab", 1: "ab", 2: "ab", 3: "abc", 4: "abc", 5: "a", 6: "ab", 8: "a", 9: "a"}
+
+
+class Step:
+    """One micro-operation, or one limb-digit event of a key stream."""
+
+    def __init__(self, index, unit, uop):
+        self.index = index           # push order; events take their stream's
+        self.unit = unit
+        self.uop = uop
+        self.pos = None              # place among the unit's events of the context
+        self.after_start = []        # steps that started before this one
+        self.after_done = []         # steps that completed before this one
+        self.known = None            # unit -> events completed when this one starts
+        self.reads, self.writes = [], []
+        self.slot_reads, self.slot_writes = [], []
+        self.event = None            # limb-digit of a stream event
+
+    def done_vector(self):
+        vector = dict(self.known)
+        vector[self.unit] = max(vector.get(self.unit, 0), self.pos + 1)
+        return vector
+
+    def name(self):
+        if self.event is not None:
+            return f"limb-digit {self.event} of unit {self.unit}"
+        op = self.uop.get("op")
+        return f"uop {self.index} (unit {self.unit}" + (f", op {op})" if op is not None else ")")
+
+
+class ProgramHazards:
+    """Checks the micro-operations of one command, taken in their push order.
+
+    Each micro-operation starts only once its wait is met and the one before it
+    in its unit has started; its unit's events count in order. A stream event n
+    of a window of v slots waits for n < v + the credits of the completed inner
+    products. From these the checker derives which micro-operations have
+    completed when each starts, and requires for every row range or constant
+    slot that a reader starts after every earlier writer completed, and a writer
+    after every earlier reader and writer, unless the unit orders them itself.
+    conversion_reads_first lets a conversion overwrite rows that an earlier
+    conversion reads, which the hybrid program relies on when the digits of a
+    group after the first replace those of the group before. It also checks that every wait names events pushed before it, that the
+    inner products read their window slots in stream order, that constant fetch
+    n waits exactly for the last conversion of fetch n - 2, and that the rows
+    stay inside the command's regions.
+    """
+
+    def __init__(self, cfg, uops, reads=None, writes=None, conversion_reads_first=False):
+        self.cfg = cfg
+        self.read_ordered = READ_ORDERED + ((UNIT_BCONV,) if conversion_reads_first else ())
+        self.uops = uops
+        self.problems = []
+        self.steps = []
+        self.queues = {unit: [] for unit in range(UNIT_NONE)}
+        self.streams = {}            # unit -> (stream step, events)
+        self.ips = []
+        self.allowed_reads = reads
+        self.allowed_writes = writes
+        self.build()
+        self.resolve()
+        if not self.problems:
+            self.windows()
+            self.rows()
+            self.slots()
+
+    def problem(self, text):
+        if len(self.problems) < 20:
+            self.problems.append(text)
+
+    # program structure
+    def build(self):
+        pushed = {unit: 0 for unit in range(UNIT_NONE)}
+        contexts = {uop["ctx"] for _, uop in self.uops if "ctx" in uop}
+        if len(contexts) > 1:
+            self.problem(f"micro-operations of contexts {sorted(contexts)} in one program")
+        for index, (unit, uop) in enumerate(self.uops):
+            step = Step(index, unit, uop)
+            wait_unit, wait_count = uop["wait_unit"], uop["wait_count"]
+            if wait_unit == UNIT_NONE:
+                if wait_count:
+                    self.problem(f"{step.name()}: wait count {wait_count} on no unit")
+            elif not 1 <= wait_count <= pushed[wait_unit]:
+                self.problem(f"{step.name()}: waits for {wait_count} events of unit {wait_unit}, "
+                             f"{pushed[wait_unit]} pushed before it")
+            else:
+                step.after_done.append(self.queues[wait_unit][wait_count - 1])
+            self.steps.append(step)
+            if unit in STREAM_UNITS:
+                if unit in self.streams:
+                    self.problem(f"{step.name()}: a second stream of unit {unit}")
+                    continue
+                events = uop["digits"] * (uop["level"] + uop["p_count"])
+                if uop.get("_events", events) != events:
+                    self.problem(f"{step.name()}: {uop['_events']} events charged, the walk has {events}")
+                self.streams[unit] = (step, events)
+                for n in range(events):
+                    event = Step(index, unit, uop)
+                    event.event = n
+                    event.pos = n
+                    event.after_start.append(step)
+                    if n:
+                        event.after_done.append(self.queues[unit][-1])
+                    self.queues[unit].append(event)
+                pushed[unit] += events
+                continue
+            queue = self.queues[unit]
+            if queue:
+                step.after_start.append(queue[-1])
+            step.pos = len(queue)
+            queue.append(step)
+            pushed[unit] += 1
+            self.footprint(step)
+            if unit == UNIT_BCONV and uop["op"] == BOP_IP:
+                self.ips.append(step)
+
+        # window space: limb-digit n of a window of v slots needs n + 1 - v credits
+        credits = []
+        total = 0
+        for ip in self.ips:
+            total += ip.uop["count"] * (2 if ip.uop.get("pair") else 1)
+            credits.append((total, ip))
+        for unit, (stream, events) in self.streams.items():
+            window = stream.uop["window"]
+            need_index = 0
+            for n in range(window, events):
+                while need_index < len(credits) and credits[need_index][0] < n + 1 - window:
+                    need_index += 1
+                if need_index == len(credits):
+                    self.problem(f"stream of unit {unit}: limb-digit {n} never finds window space "
+                                 f"({total} credits for {events} limb-digits in {window} slots)")
+                    break
+                self.queues[unit][n].after_done.append(credits[need_index][1])
+
+    def footprint(self, step):
+        unit, uop = step.unit, step.uop
+        rows = self.cfg.rows_per_limb(uop["log_n"]) if "log_n" in uop else 0
+
+        def limbs(row, count=1):
+            return (row, row + count * rows)
+
+        if unit == UNIT_LANE:
+            for operand in LANE_READS.get(uop["op"], ""):
+                step.reads.append(limbs(uop[f"src_{operand}"]))
+            if uop["op"] not in LANE_READS:
+                self.problem(f"{step.name()}: lane operation without a footprint")
+            step.writes.append(limbs(uop["dst"]))
+        elif unit == UNIT_AUTO:
+            step.reads.append(limbs(uop["src_row"]))
+            step.writes.append(limbs(uop["dst_row"]))
+        elif unit == UNIT_CSR:
+            if uop["op"] in (CSR_CONV, CSR_DIGIT):
+                step.slot_writes.append(uop["slot"] & 1)
+        elif unit == UNIT_BCONV:
+            op = uop["op"]
+            if op == BOP_DIGIT:
+                step.reads.append(limbs(uop["src_row"], uop["count"]))
+                below, above = uop["first"], uop["first"] + uop["count"]
+                if below:
+                    step.writes.append(limbs(uop["dst_row"], below))
+                if uop["level"] + uop["p_count"] > above:
+                    step.writes.append(limbs(uop["dst_row"] + above * rows, uop["level"] + uop["p_count"] - above))
+                step.slot_reads.append(uop["slot"] & 1)
+            elif op == BOP_EXT:
+                step.reads.append(limbs(uop["src_row"], uop["count"]))
+                step.writes.append(limbs(uop["dst_row"], uop["tgt_count"]))
+                step.slot_reads.append(uop["slot"] & 1)
+            elif op == BOP_EXT_PQ:
+                step.reads.append(limbs(uop["src_row"], uop["p_count"]))
+                step.writes.append(limbs(uop["dst_row"], uop["level"]))
+            elif op == BOP_EXT_QP:
+                step.reads.append(limbs(uop["src_row"], uop["level"]))
+                step.writes.append(limbs(uop["dst_row"], uop["p_count"]))
+                step.slot_reads.append(0)
+            elif op == BOP_IP:
+                for a in range(uop["count"]):
+                    step.reads.append(limbs(uop["src_row"] + a * uop["src_step"]))
+                targets = [limbs(uop["dst_row"]), limbs(uop["dst2_row"])]
+                if uop["partial"]:
+                    step.reads += targets
+                step.writes += targets
+            elif op != BOP_NOP:
+                self.problem(f"{step.name()}: conversion without a footprint")
+        elif unit != UNIT_NONE:
+            self.problem(f"{step.name()}: unit without a footprint")
+
+    # completed events when each step starts
+    def resolve(self):
+        pending = list(self.steps)
+        for queue in (self.queues[u] for u in STREAM_UNITS):
+            pending += queue
+        progress = True
+        while pending and progress:
+            progress = False
+            left = []
+            for step in pending:
+                deps = step.after_start + step.after_done
+                if any(dep.known is None for dep in deps):
+                    left.append(step)
+                    continue
+                known = {}
+                for dep in step.after_start:
+                    for unit, value in dep.known.items():
+                        known[unit] = max(known.get(unit, 0), value)
+                for dep in step.after_done:
+                    for unit, value in dep.done_vector().items():
+                        known[unit] = max(known.get(unit, 0), value)
+                step.known = known
+                progress = True
+            pending = left
+        for step in pending[:3]:
+            self.problem(f"{step.name()} can never start: its wait, queue or window space depends on itself "
+                         f"({len(pending)} such)")
+
+    def ordered(self, first, second):
+        """first has completed when second starts."""
+        return second.known.get(first.unit, 0) >= first.pos + 1
+
+    # key windows
+    def windows(self):
+        consumed = {unit: 0 for unit in self.streams}
+        by_row = {stream.uop["window_row"]: unit for unit, (stream, _) in self.streams.items()}
+        for ip in self.ips:
+            uop = ip.uop
+            pair = bool(uop.get("pair"))
+            halves = [(uop["aux_row"], h) for h in range(2)] if pair else [(uop["aux_row"], 0), (uop["aux2_row"], 0)]
+            seen = set()
+            for row, half in halves:
+                unit = by_row.get(row)
+                if unit is None:
+                    self.problem(f"{ip.name()}: window at row {row} has no stream")
+                    continue
+                stream, events = self.streams[unit]
+                window = stream.uop["window"]
+                if uop["window"] != window:
+                    self.problem(f"{ip.name()}: window {uop['window']}, stream window {window}")
+                for a in range(uop["count"]):
+                    offset = 2 * a + half if pair else a
+                    n = consumed[unit] + offset
+                    slot = (uop["slot"] + offset) % uop["window"] if uop["window"] else None
+                    if n >= events or slot != n % window:
+                        self.problem(f"{ip.name()}: reads slot {slot} for limb-digit {n} of unit {unit}, "
+                                     f"which is in slot {n % window} of {events}")
+                        continue
+                    event = self.queues[unit][n]
+                    if not self.ordered(event, ip):
+                        self.problem(f"{ip.name()} may read limb-digit {n} of unit {unit} before it is written")
+                    if n + window < events and not self.ordered(ip, self.queues[unit][n + window]):
+                        self.problem(f"limb-digit {n + window} of unit {unit} may overwrite slot {n % window} "
+                                     f"before {ip.name()} has read it")
+                seen.add(unit)
+            for unit in seen:
+                consumed[unit] += uop["count"] * (2 if pair else 1)
+        for unit, (stream, events) in self.streams.items():
+            if consumed[unit] != events:
+                self.problem(f"stream of unit {unit}: {events} limb-digits, {consumed[unit]} read")
+        self.window_rows = []
+        for unit, (stream, _) in self.streams.items():
+            rows = self.cfg.rows_per_limb(stream.uop["log_n"])
+            first = stream.uop["window_row"]
+            self.window_rows.append((first, first + stream.uop["window"] * rows))
+
+    # scratchpad rows
+    def rows(self):
+        readers, writers = {}, {}
+        reported = set()
+
+        def hazard(kind, earlier, later, row):
+            key = (kind, earlier.index, later.index)
+            if key not in reported:
+                reported.add(key)
+                self.problem(f"{kind} on row {row}: {later.name()} does not wait for {earlier.name()}")
+
+        inside = lambda rng, allowed: any(lo <= rng[0] and rng[1] <= hi for lo, hi in allowed)
+        for step in self.steps:
+            if step.event is not None or step.unit in STREAM_UNITS:
+                continue
+            for rng in step.reads + step.writes:
+                if any(overlap(rng, window) for window in self.window_rows):
+                    self.problem(f"{step.name()} touches the key window at rows {rng}")
+            if self.allowed_reads is not None:
+                for rng in step.reads:
+                    if not inside(rng, self.allowed_reads + self.allowed_writes + self.window_rows):
+                        self.problem(f"{step.name()} reads rows {rng} outside the command's regions")
+                for rng in step.writes:
+                    if not inside(rng, self.allowed_writes):
+                        self.problem(f"{step.name()} writes rows {rng} outside the command's regions")
+            for lo, hi in step.reads:
+                for row in range(lo, hi):
+                    for writer in writers.get(row, ()):
+                        if writer is not step and not self.ordered(writer, step) and not (
+                                writer.unit == step.unit and step.unit in ROW_ORDERED):
+                            hazard("read after write", writer, step, row)
+            for lo, hi in step.writes:
+                for row in range(lo, hi):
+                    for reader in readers.get(row, ()):
+                        if reader is not step and not self.ordered(reader, step) and not (
+                                reader.unit == step.unit and step.unit in self.read_ordered):
+                            hazard("write after read", reader, step, row)
+                    for writer in writers.get(row, ()):
+                        if writer is not step and not self.ordered(writer, step) and not (
+                                writer.unit == step.unit and step.unit in ROW_ORDERED):
+                            hazard("write after write", writer, step, row)
+            for lo, hi in step.reads:
+                for row in range(lo, hi):
+                    readers.setdefault(row, []).append(step)
+            for lo, hi in step.writes:
+                for row in range(lo, hi):
+                    writers.setdefault(row, []).append(step)
+
+    # constant slots
+    def slots(self):
+        fetches = []                 # [fetch step, conversions that used it]
+        current = {}
+        for step in self.steps:
+            for slot in step.slot_reads:
+                fetch = current.get(slot)
+                if fetch is None:
+                    self.problem(f"{step.name()} reads constant slot {slot}, which no fetch of the command wrote")
+                    continue
+                if not self.ordered(fetch[0], step):
+                    self.problem(f"{step.name()} may read constant slot {slot} before its fetch completes")
+                fetch[1].append(step)
+            for slot in step.slot_writes:
+                entry = [step, []]
+                n = len(fetches)
+                if slot != n % 2:
+                    self.problem(f"constant fetch {n} ({step.name()}) into slot {slot}")
+                if n >= 2:
+                    users = fetches[n - 2][1]
+                    want = (UNIT_BCONV, users[-1].pos + 1) if users else None
+                    got = (step.uop["wait_unit"], step.uop["wait_count"])
+                    if want is None:
+                        self.problem(f"constant fetch {n - 2} has no conversion")
+                    elif got != want:
+                        self.problem(f"constant fetch {n} waits for {got}, the last conversion of fetch {n - 2} "
+                                     f"is bconv event {want[1]}")
+                    for user in users:
+                        if not self.ordered(user, step):
+                            self.problem(f"constant fetch {n} may overwrite slot {slot} before {user.name()}")
+                elif step.uop["wait_unit"] != UNIT_NONE:
+                    self.problem(f"constant fetch {n} waits for {step.uop['wait_unit']}")
+                fetches.append(entry)
+                current[slot] = entry

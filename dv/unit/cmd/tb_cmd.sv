@@ -203,6 +203,9 @@ module tb_cmd (
     output logic [ 6:0] bconv_first,
     output logic [ 6:0] bconv_count,
     output logic        bconv_partial,
+    output logic        bconv_pair,
+    output logic [ 6:0] bconv_tgt_first,
+    output logic [ 6:0] bconv_tgt_count,
     output logic [ 7:0] bconv_window,
     output logic [ 7:0] bconv_slot,
     output logic [15:0] bconv_src_step,
@@ -680,6 +683,9 @@ module tb_cmd (
     bconv_first        = bconv_uop[sel].first;
     bconv_count        = bconv_uop[sel].count;
     bconv_partial      = bconv_uop[sel].partial;
+    bconv_pair         = bconv_uop[sel].pair;
+    bconv_tgt_first    = bconv_uop[sel].tgt_first;
+    bconv_tgt_count    = bconv_uop[sel].tgt_count;
     bconv_window       = bconv_uop[sel].window;
     bconv_slot         = bconv_uop[sel].slot;
     bconv_src_step     = bconv_uop[sel].src_step;

@@ -1733,9 +1733,11 @@ async def test_ksw_expansion(dut):
             check(len(streams) == 2 and all(s["_events"] == len(result.done_cycles[UNIT_DMA_KEY])
                                             for s in streams[:1]),
                   f"command {result.index}: stream events {[s['_events'] for s in streams]}")
-        dut._log.info("%s: %d lane, %d bconv, %d auto, %d csr micro-operations, %d with waits",
-                      bench.cfg.name, bench.units[UNIT_LANE].accepted, bench.units[UNIT_BCONV].accepted,
-                      bench.units[UNIT_AUTO].accepted, bench.units[UNIT_CSR].accepted, bench.waits_checked)
+        check(bench.programs_checked == len(results), f"{bench.programs_checked} programs checked for hazards")
+        dut._log.info("%s: %d lane, %d bconv, %d auto, %d csr micro-operations, %d with waits, %d programs "
+                      "without hazards", bench.cfg.name, bench.units[UNIT_LANE].accepted,
+                      bench.units[UNIT_BCONV].accepted, bench.units[UNIT_AUTO].accepted,
+                      bench.units[UNIT_CSR].accepted, bench.waits_checked, bench.programs_checked)
 
 
 @cocotb.test()
