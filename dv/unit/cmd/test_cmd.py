@@ -2,6 +2,7 @@
 # test_cmd.py : rp_cmd unit tests
 # =============================================================================
 
+import copy
 import os
 import random
 
@@ -9,7 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 
 from cmd_bench import UNIT_WALK, Bench, EngineWatch, check
-from cmd_model import (conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
+from cmd_model import (BOP_EXT, BOP_EXT_PQ, BOP_IP, BOP_NOP, CFGS, LOP_FMS, LOP_INTT, LOP_SMUL, UNIT_NONE, Handle,
+                       Model, ProgramHazards, SetInfo, conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
                        INV_SHAPE, INV_T, INV_WINDOW, INV_EXP, EXT_A, UNIT_AUTO, UNIT_BCONV, UNIT_CSR, UNIT_DMA_KEY, UNIT_PRNG, Key, CONVERT_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_FENCE, OP_INTT, OP_KSW, OP_LOAD, OP_MAC,
                        OP_MODDOWN, OP_MODUP, OP_MUL, OP_NTT, OP_RESCALE, OP_STORE, OP_SUB,
@@ -1666,10 +1668,11 @@ class KswPlan:
         return first
 
     def run(self, op, level, polys, eval_, alpha, key_level, group, window, dnum=None, error=None,
-            key=None, k=5, src=None):
-        """Load a source, then switch it; returns the key-switching result."""
+            key=None, k=5, src=None, beta=0, tprimes=0, error_at=None):
+        """Load a source, then switch it; returns the key-switching result. beta and tprimes
+        ask for a decomposed key; error_at (predicate, code) plants a unit error on the
+        first micro-operation (unit, uop) of the program that the predicate selects."""
         bench, m = self.bench, self.bench.model
-        info = m.sets[self.set]
         self.tag += 1
         tag = self.tag
         if src is None:
@@ -1679,11 +1682,18 @@ class KswPlan:
         a = m.handles[src]
         dst = 30 + tag % 10
         scratch = 50 + tag % 10
-        key = key or ksw_key(key_level, alpha, tag)
+        groups = 0x40000000 + 0x1000000 * tag if beta else 0
+        key = key or ksw_key(key_level, alpha, tag, beta=beta, tprimes=tprimes, groups=groups)
         cmd = Cmd(op, dst=dst, src_a=src, scratch=scratch, dst_row=self.limbs(2 * level), group=group,
-                  window=window, dnum=key.dnum if dnum is None else dnum, addr=0x10000 + 64 * tag, k=k)
-        probe = Cmd(op, group=group, window=window)
+                  window=window, dnum=key.dnum if dnum is None else dnum, addr=0x10000 + 64 * tag, k=k,
+                  tprimes=tprimes)
+        probe = Cmd(op, group=group, window=window, tprimes=tprimes)
         cmd.scratch_row = self.limbs(m.ksw_scratch_limbs(probe, a))
+        if error_at is not None:
+            trial = copy.deepcopy(m).run(cmd, key=key)
+            picked = [i for i, (unit, uop) in enumerate(trial.uops) if error_at[0](unit, uop)]
+            check(picked, f"command {cmd}: no micro-operation for the planted error")
+            error = (picked[0], error_at[1])
         return bench.add(cmd, error=error, key=key)
 
 
@@ -1926,6 +1936,410 @@ async def test_ksw_scratch_after_invalid(dut):
           and store.detail == INV_HANDLE, "program")
     await bench.run(timeout=20000)
     bench.finish()
+
+# -----------------------------------------------------------------------------
+# Directed: decomposed keys
+# -----------------------------------------------------------------------------
+
+# (op, set, l, c, eval, alpha, L, g, w, beta, r', k of auto)
+KLSS_SHAPES = [
+    (OP_KSW, 0, 6, 2, 1, 2, 6, 3, 3, 2, 5, 0),     # d = g = w = 3, four key groups, P group first
+    (OP_KSW, 1, 3, 1, 0, 2, 4, 2, 2, 2, 2, 0),     # cut digit and cut Q group, w = d, coefficient
+    (OP_KSW, 1, 2, 3, 1, 2, 2, 1, 2, 1, 2, 0),     # dnum 1, three key groups, c = 3
+    (OP_AUTO, 1, 2, 2, 0, 1, 2, 2, 2, 1, 2, 3),    # auto, coefficient domain
+    (OP_AUTO, 0, 4, 1, 1, 2, 5, 2, 3, 3, 3, 9),    # auto, beta dividing neither k nor l, 2w = 6 slots
+    (OP_KSW, 0, 5, 3, 0, 3, 7, 4, 5, 4, 4, 0),     # g > d, w > d, beta > k, c = 3
+]
+
+
+# the shapes of ksw_shapes in the same fields, hybrid keys on set 0
+HYBRID_SHAPES = [
+    (OP_KSW, 0, 4, 1, 0, 4, 4, 1, 1, 0, 0, 0),
+    (OP_KSW, 0, 5, 2, 1, 1, 5, 2, 2, 0, 0, 0),
+    (OP_KSW, 0, 7, 3, 0, 3, 8, 4, 3, 0, 0, 0),
+    (OP_KSW, 0, 1, 1, 1, 1, 3, 1, 1, 0, 0, 0),
+    (OP_KSW, 0, 6, 2, 1, 2, 6, 2, 5, 0, 0, 0),
+    (OP_AUTO, 0, 3, 2, 1, 2, 4, 1, 1, 0, 0, 7),
+    (OP_AUTO, 0, 2, 3, 0, 1, 2, 2, 2, 0, 0, 5),
+    (OP_AUTO, 0, 4, 1, 0, 2, 8, 3, 2, 0, 0, 9),
+]
+
+
+def klss_sets(bench):
+    add_basis(bench, 0, 10, 8, 2, t=257, a=5)
+    add_basis(bench, 1, 10, 4, 1, t=257, a=2)
+
+
+def klss_run(plan, shape, **extra):
+    op, set_, level, polys, eval_, alpha, key_level, group, window, beta, tprimes, k = shape
+    plan.set = set_
+    return plan.run(op, level, polys, eval_, alpha, key_level, group, window, beta=beta, tprimes=tprimes,
+                    k=k, **extra)
+
+
+def klss_streams(result):
+    """A decomposed key streams both halves from memory in one stream and runs no generator."""
+    streams = [(unit, uop) for unit, uop in result.uops if unit in (UNIT_DMA_KEY, UNIT_PRNG)]
+    check(len(streams) == 1 and streams[0][0] == UNIT_DMA_KEY, f"command {result.index}: streams {streams}")
+    check(streams[0][1]["_events"] == len(result.done_cycles.get(UNIT_DMA_KEY, [])),
+          f"command {result.index}: {len(result.done_cycles.get(UNIT_DMA_KEY, []))} of "
+          f"{streams[0][1]['_events']} stream events")
+    check(UNIT_PRNG not in result.done_cycles, f"command {result.index}: generator events")
+
+
+@cocotb.test()
+async def test_klss_expansion(dut):
+    """ksw and auto with decomposed keys expand into their program, waits and stream events, with a
+    hybrid ksw after them on the same set and one at N = 2^11."""
+    clock(dut)
+    for cfg_sel in (0, 1):
+        bench = await start(dut, cfg_sel, SEED + 400 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+            unit.delay = (1, 10)
+        bench.units[UNIT_BCONV].delay = (3, 20)
+        bench.rrd_ready_prob = 0.5
+        klss_sets(bench)
+        add_basis(bench, 2, 11, 4, 2, t=257)
+        plan = KswPlan(bench)
+        decomposed = [klss_run(plan, shape) for shape in KLSS_SHAPES]
+        plan.set = 0
+        hybrid = [plan.run(OP_KSW, 5, 2, 1, 1, 5, 2, 2)]
+        decomposed.append(klss_run(plan, KLSS_SHAPES[0], src=decomposed[0].cmd.src_a & 0x3F))
+        plan.set = 2
+        hybrid.append(plan.run(OP_KSW, 3, 2, 0, 1, 3, 2, 2))
+        results = decomposed + hybrid
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"decomposed-key programs: {bad}")
+        await bench.run(timeout=400000)
+        bench.finish()
+        for result in decomposed:
+            klss_streams(result)
+        check(bench.programs_checked == len(results), f"{bench.programs_checked} programs checked for hazards")
+        dut._log.info("%s: %d lane, %d bconv, %d auto, %d csr micro-operations, %d with waits, %d programs "
+                      "without hazards", bench.cfg.name, bench.units[UNIT_LANE].accepted,
+                      bench.units[UNIT_BCONV].accepted, bench.units[UNIT_AUTO].accepted,
+                      bench.units[UNIT_CSR].accepted, bench.waits_checked, bench.programs_checked)
+
+
+@cocotb.test()
+async def test_klss_small(dut):
+    """Decomposed keys on the layout builds: three key groups with dnum 1 and c = 3 fill the 32 limbs
+    of W64 layout at N = 2^10; the cut digit and the coefficient auto run on W32 layout."""
+    clock(dut)
+    for cfg_sel in (2, 3):
+        bench = await start(dut, cfg_sel, SEED + 410 + cfg_sel)
+        add_basis(bench, 1, 10, 4, 1, t=257, a=2)
+        plan = KswPlan(bench)
+        results = [klss_run(plan, KLSS_SHAPES[2])]
+        check(cfg_sel == 3 or plan.row == bench.cfg.rows, f"rows used {plan.row}")
+        if cfg_sel == 3:
+            for shape in (KLSS_SHAPES[1], KLSS_SHAPES[3]):
+                plan.row = 0
+                results.append(klss_run(plan, shape))
+        bad = [(r.index, r.status, r.detail) for r in results if r.status != ST_OK]
+        check(not bad, f"decomposed-key programs: {bad}")
+        await bench.run(timeout=200000)
+        bench.finish()
+        for result in results:
+            klss_streams(result)
+        check(bench.programs_checked == len(results), f"{bench.programs_checked} programs checked for hazards")
+
+
+@cocotb.test()
+async def test_klss_largest(dut):
+    """The widest fields of a decomposed-key program: 16 digits in one group (2d = 32 stream digits),
+    r' = 14 and beta = 2 for 126 key positions, w = 127 (a window of 254 slots)."""
+    clock(dut)
+    bench = await start(dut, 0, SEED + 420)
+    add_basis(bench, 0, 10, 16, 2, t=257, a=14)
+    plan = KswPlan(bench)
+    result = plan.run(OP_KSW, 16, 2, 1, 1, 16, 16, 127, beta=2, tprimes=14)
+    check(result.status == ST_OK, f"program: {result.status}/{result.detail}")
+    stream = result.uops[0][1]
+    check((stream["level"], stream["key_level"], stream["p_count"], stream["digits"], stream["window"]) ==
+          (112, 112, 14, 32, 254), f"stream fields {stream}")
+    slots = [uop["slot"] for unit, uop in result.uops if unit == UNIT_BCONV and uop["op"] == BOP_IP]
+    check(len(slots) == 126 and max(slots) == 252, f"{len(slots)} inner products, largest slot {max(slots)}")
+    await bench.run(timeout=400000)
+    bench.finish()
+    klss_streams(result)
+    check(bench.programs_checked == 1, "program not checked for hazards")
+
+
+def klss_checks_program(bench):
+    cfg = bench.cfg
+    add_basis(bench, 0, 10, 4, 1, t=257, a=2)
+    add_basis(bench, 1, 10, 2, 1, t=257)
+    limb = cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    top = cfg.rows // limb
+    expect = []
+
+    def cmd(c, status=ST_INVALID, detail=INV_NONE, key=None, error=None):
+        result = bench.add(c, key=key, error=error)
+        check(result.status == status and result.detail == detail,
+              f"program: command {result.index} gives {result.status}/{result.detail}, "
+              f"wanted {status}/{detail}")
+        expect.append(result)
+        return result
+
+    # 0: coefficient, 2 polynomials at level 2; 1: with P; 2: on a set without auxiliary primes;
+    # 3: evaluation domain for hoist; 4: poisoned
+    cmd(Cmd(OP_LOAD, dst=0, set=0, level=2, polys=2, dst_row=at(0), addr=0x1000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=1, set=0, level=2, polys=1, p_present=1, dst_row=at(4), addr=0x2000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=2, set=1, level=1, polys=1, dst_row=at(7), addr=0x3000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=3, set=0, level=2, polys=1, eval=1, dst_row=at(36), addr=0x4000), ST_OK)
+    cmd(Cmd(OP_LOAD, dst=4, set=0, level=2, polys=1, eval=1, dst_row=at(46), addr=0x5000), ST_MEM_ERROR,
+        error=(0, ERR_MEM))
+    # the decomposed scratch of l = 2, k = 1, g = w = r' = 2 is 24 limbs, the hybrid one 20
+    good = dict(dst=10, src_a=0, scratch=11, dst_row=at(8), scratch_row=at(12), group=2, window=2, dnum=2,
+                addr=0x40000, tprimes=2)
+    fits = lambda **kw: Cmd(OP_KSW, **{**good, **kw})
+    key = lambda **kw: Key(**{**dict(stream=0x80000, dnum=2, alpha=1, level=2, table=0x100000, beta=1,
+                                     tprimes=2, groups=0x200000), **kw})
+    stop = key(tprimes=1)
+
+    # first checks, in order
+    cmd(fits(src_a=20, tprimes=3), detail=INV_HANDLE)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 6, "tprimes": 3}), detail=INV_AUTO_K)
+    cmd(fits(src_a=1, tprimes=1), detail=INV_SHAPE)
+    cmd(fits(tprimes=3), detail=INV_SHAPE)
+    cmd(fits(tprimes=3, group=0, window=128), detail=INV_SHAPE)
+    cmd(fits(src_a=2, tprimes=1, dst_row=at(40), scratch_row=at(12)), detail=INV_SHAPE)
+    cmd(fits(group=0), detail=INV_WINDOW)
+    cmd(fits(window=128), detail=INV_WINDOW)
+    cmd(fits(window=128, addr=0x40010), detail=INV_WINDOW)
+    cmd(fits(window=127, addr=0x40010), detail=INV_ALIGN)
+    hybrid_wide = Cmd(OP_KSW, **{**good, "tprimes": 0, "window": 128})
+    wide = bench.model.ksw_scratch_limbs(hybrid_wide, bench.model.handles[0]) + 12 > top
+    cmd(hybrid_wide, detail=INV_REGION if wide else INV_DNUM, key=key(beta=0, tprimes=0, dnum=3))
+    cmd(fits(scratch_row=at(top - 23)), detail=INV_REGION)
+    cmd(fits(scratch_row=at(top - 24)), detail=INV_DNUM, key=stop)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 5, "scratch_row": at(top - 27)}), detail=INV_REGION)
+    cmd(Cmd(OP_AUTO, **{**good, "k": 5, "scratch_row": at(top - 28)}), detail=INV_DNUM, key=stop)
+    cmd(fits(dst_row=at(35)), detail=INV_OVERLAP)
+    cmd(fits(dst_row=at(36), scratch_row=at(12)), detail=INV_DNUM, key=stop)
+    cmd(fits(scratch=0), detail=INV_OVERLAP)
+
+    # record checks: no traffic after the record, dst poisoned
+    cmd(fits(), detail=INV_DNUM, key=key(beta=0, tprimes=0))
+    cmd(fits(tprimes=0), detail=INV_DNUM, key=key())
+    cmd(fits(), detail=INV_DNUM, key=key(tprimes=1))
+    cmd(fits(), detail=INV_DNUM, key=key(beta=0))
+    cmd(fits(tprimes=0), detail=INV_DNUM, key=key(tprimes=0))
+    cmd(fits(), detail=INV_DNUM, key=key(beta=3))
+    cmd(fits(group=1), detail=INV_WINDOW, key=key(beta=2))
+    cmd(fits(), detail=INV_DNUM, key=key(alpha=0))
+    cmd(fits(), detail=INV_DNUM, key=key(dnum=3))
+    cmd(fits(dnum=1), detail=INV_DNUM, key=key())
+    cmd(fits(dnum=1), detail=INV_DNUM, key=key(level=1, dnum=1, tprimes=1))
+    cmd(fits(dnum=1), detail=INV_LEVEL, key=key(level=1, dnum=1))
+    cmd(fits(dnum=1, group=1, window=1), detail=INV_LEVEL, key=key(level=1, dnum=1))
+    cmd(fits(group=1), detail=INV_WINDOW, key=key())
+    cmd(fits(window=1), detail=INV_WINDOW, key=key())
+    cmd(fits(), ST_MEM_ERROR, key=key(err=True))
+    cmd(Cmd(OP_STORE, src_a=10, addr=0x9000), ST_POISONED)
+
+    # hoist takes hybrid records only; its descriptor has no T-prime byte
+    hoist = lambda **kw: Cmd(OP_HOIST, **{**dict(dst=12, src_a=3, scratch=13, dst_row=at(38), scratch_row=at(44),
+                                                 dnum=2, addr=0x48000), **kw})
+    hybrid_key = Key(stream=0x80000, dnum=2, alpha=1, level=2, table=0x100000)
+    cmd(hoist(), detail=INV_DNUM, key=key())
+    cmd(hoist(), detail=INV_DNUM, key=Key(**{**hybrid_key.__dict__, "tprimes": 1}))
+    cmd(hoist(), detail=INV_DNUM, key=Key(**{**hybrid_key.__dict__, "beta": 1}))
+    cmd(hoist(tprimes=3), detail=INV_DNUM, key=Key(**{**hybrid_key.__dict__, "groups": 0x200000, "beta": 2}))
+    cmd(hoist(src_a=4, tprimes=3), ST_POISONED)
+    cmd(Cmd(OP_HROT, dst=14, src_a=3, src_b=12, scratch=15, dst_row=at(48), scratch_row=at(52), group=1,
+            window=1, k=5, addr=0x48000, tprimes=2), ST_POISONED)
+
+    # the record passes and the command runs
+    cmd(fits(), ST_OK, key=key())
+    cmd(Cmd(OP_STORE, src_a=10, addr=0x9000), ST_OK)
+
+    # K' = (ceil(L / beta) + ceil(k / beta)) r' above 127, and 122 with the largest key level
+    if cfg.limbs_max >= 64:
+        add_basis(bench, 2, 10, 59, 2, t=257, a=3)
+        cmd(Cmd(OP_LOAD, dst=5, set=2, level=2, polys=1, dst_row=at(100), addr=0x6000), ST_OK)
+        large = dict(dst=16, src_a=5, scratch=17, dst_row=at(102), scratch_row=at(106), group=1, window=1, dnum=2,
+                     addr=0x50000)
+        deep = lambda tprimes: Key(stream=0x80000, dnum=2, alpha=30, level=59, table=0x100000, beta=1,
+                                   tprimes=tprimes, groups=0x200000)
+        cmd(Cmd(OP_KSW, **large, tprimes=3), detail=INV_DNUM, key=deep(3))
+        result = cmd(Cmd(OP_KSW, **large, tprimes=2), ST_OK, key=deep(2))
+        stream = result.uops[0][1]
+        check((stream["key_level"], stream["digit_bytes"]) == (118, 122 * 1024 * cfg.word_bytes),
+              f"stream fields {stream}")
+    return expect
+
+
+@cocotb.test()
+async def test_klss_checks(dut):
+    """The checks of ksw and auto with a T-prime byte in order, the record checks of decomposed keys with
+    late INVALID, the record read error, and hoist with decomposed records."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 430 + cfg_sel)
+        bench.rrd_ready_prob = 0.5
+        klss_checks_program(bench)
+        await bench.run(timeout=200000)
+        bench.finish()
+
+
+def nth(predicate, index):
+    """Selects the index-th micro-operation of a program that predicate accepts."""
+    seen = []
+
+    def select(unit, uop):
+        if predicate(unit, uop):
+            seen.append(uop)
+            return len(seen) == index + 1
+        return False
+    return select
+
+
+@cocotb.test()
+async def test_klss_errors(dut):
+    """Unit errors inside decomposed-key programs: a group block, the key image, a digit block and a
+    scratchpad word; remaining work skipped, stream events returned, dst poisoned."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 440 + cfg_sel)
+        for unit in bench.units.values():
+            unit.ready_prob = 0.7
+        klss_sets(bench)
+        plan = KswPlan(bench)
+        small = KLSS_SHAPES[2]
+        shapes = [KLSS_SHAPES[1], small, small, KLSS_SHAPES[3]] if cfg_sel == 3 else \
+            [KLSS_SHAPES[0], KLSS_SHAPES[1], KLSS_SHAPES[4], KLSS_SHAPES[3]]
+        group_table = lambda unit, uop: unit == UNIT_CSR and uop["addr"] >= 0x40000000
+        plans = [
+            (nth(group_table, 1), ERR_MEM),                                                    # group block
+            (lambda unit, uop: unit == UNIT_DMA_KEY, ERR_MEM),                                 # key image
+            (lambda unit, uop: unit == UNIT_CSR and not group_table(unit, uop), ERR_MEM),      # digit block
+            (nth(lambda unit, uop: unit == UNIT_BCONV and uop["op"] == BOP_IP, 4), ERR_ECC),   # inner product
+        ]
+        results = []
+        for shape, error_at in zip(shapes, plans):
+            if cfg_sel == 3:
+                plan.row = 0
+            results.append(klss_run(plan, shape, error_at=error_at))
+        stores = [bench.add(Cmd(OP_STORE, src_a=r.cmd.dst, addr=0x900000 + 0x10000 * i))
+                  for i, r in enumerate(results)]
+        for result, (_, code) in zip(results, plans):
+            want = ST_MEM_ERROR if code == ERR_MEM else ST_ECC_ERROR
+            check(result.status == want, f"command {result.index}: {result.status}")
+        for store in stores:
+            check(store.status == ST_POISONED, f"store {store.index}: {store.status}")
+        await bench.run(timeout=400000)
+        bench.finish()
+        check(bench.skipped > 0 and bench.abort_checks > 0,
+              f"{bench.skipped} skipped, {bench.abort_checks} abort checks")
+        dut._log.info("%s: %d skipped micro-operations, %d cycles with ctx_abort checked", bench.cfg.name,
+                      bench.skipped, bench.abort_checks)
+
+
+def planted_faults(result):
+    """Copies of a decomposed-key program with one deliberate test fault each, for the
+    hazard checker to find: (name, micro-operations)."""
+    uops = result.uops
+    faults = []
+
+    def plant(name, select, change):
+        copied = copy.deepcopy(uops)
+        picked = [i for i, (unit, uop) in enumerate(copied) if select(unit, uop)]
+        if picked:
+            change(copied, picked)
+            faults.append((name, copied))
+
+    def no_wait(copied, picked):
+        copied[picked[0]][1].update(wait_unit=UNIT_NONE, wait_count=0)
+
+    def early(copied, picked):
+        copied[picked[0]][1]["wait_count"] -= 1
+
+    bconv = lambda op: lambda unit, uop: unit == UNIT_BCONV and uop["op"] == op
+    lane = lambda op: lambda unit, uop: unit == UNIT_LANE and uop["op"] == op
+    waits = lambda on: lambda unit, uop: uop["wait_unit"] == on
+    both = lambda *tests: lambda unit, uop: all(test(unit, uop) for test in tests)
+
+    def no_last_wait(copied, picked):
+        no_wait(copied, picked[-1:])
+
+    to_t = lambda unit, uop: uop["tgt_first"] == uop["q_count"] + uop["p_count"]
+    plant("digit extension without its transform wait", both(bconv(BOP_EXT), waits(UNIT_LANE), to_t), no_wait)
+    plant("digit extension without its fetch", bconv(BOP_NOP), no_wait)
+    plant("fetch waiting one conversion early", both(lambda unit, uop: unit == UNIT_CSR, waits(UNIT_BCONV)), early)
+    # the moddown of the last P group already waits for the extension that the first reuse waits for
+    moddown = max(uop["wait_count"] for unit, uop in uops if unit == UNIT_BCONV and uop["op"] == BOP_EXT_PQ)
+    plant("accumulator reuse without its wait", both(bconv(BOP_IP), waits(UNIT_BCONV),
+                                                     lambda unit, uop: uop["wait_count"] != moddown), no_wait)
+    plant("group transform without its wait", both(lane(LOP_INTT), waits(UNIT_BCONV)), no_wait)
+    plant("inner product before its limb-digits", both(bconv(BOP_NOP), waits(UNIT_DMA_KEY)), no_last_wait)
+    plant("group extension without its transforms", both(bconv(BOP_EXT), waits(UNIT_LANE)), no_last_wait)
+    plant("moddown without its P sums", bconv(BOP_EXT_PQ), no_wait)
+    plant("fused step without its sums", both(lambda unit, uop: unit == UNIT_LANE and uop["op"] in
+                                              (LOP_SMUL, LOP_FMS), waits(UNIT_BCONV)), no_wait)
+    plant("inner product one slot off", bconv(BOP_IP),
+          lambda copied, picked: copied[picked[1]][1].update(slot=(copied[picked[1]][1]["slot"] + 1) %
+                                                             copied[picked[1]][1]["window"]))
+    plant("wait on a later conversion", lambda unit, uop: unit == UNIT_CSR,
+          lambda copied, picked: copied[picked[0]][1].update(wait_unit=UNIT_BCONV, wait_count=1))
+    plant("extension of half 0 onto half 1", both(bconv(BOP_EXT), lambda unit, uop: uop["tgt_first"] == 0),
+          lambda copied, picked: copied[picked[0]][1].update(dst_row=copied[picked[1]][1]["dst_row"]))
+    plant("extension on the other constant slot", bconv(BOP_EXT),
+          lambda copied, picked: copied[picked[0]][1].update(slot=1))
+
+    # a window of 2d - 2 slots: the key stream of a position waits for its own inner product
+    copied = copy.deepcopy(uops)
+    narrow = copied[0][1]["window"] - 2
+    if narrow >= 1 and copied[0][1]["window"] == copied[0][1]["digits"]:
+        copied[0][1]["window"] = narrow
+        n = 0
+        for unit, uop in copied:
+            if unit == UNIT_BCONV and uop["op"] == BOP_IP:
+                uop.update(window=narrow, slot=(2 * uop["count"] * n) % narrow)
+                n += 1
+        faults.append(("window of 2d - 2 slots", copied))
+    return faults
+
+
+@cocotb.test()
+async def test_klss_program_hazards(dut):
+    """The expected decomposed-key and hybrid programs have no hazard, and the checker finds each
+    deliberate fault planted in a copy of a decomposed-key program. No simulation runs."""
+    programs = planted = 0
+    for cfg_sel in ALL:
+        cfg = CFGS[cfg_sel]
+        model = Model(cfg)
+        model.sets[0] = SetInfo(True, 10, 8, 2, 257, 5)
+        model.sets[1] = SetInfo(True, 10, 4, 1, 257, 2)
+        for shape in KLSS_SHAPES + HYBRID_SHAPES:
+            op, set_, level, polys, eval_, alpha, key_level, group, window, beta, tprimes, k = shape
+            if group > cfg.group_max:
+                continue
+            rows = cfg.rows_per_limb(10)
+            model.handles[1] = Handle(set_, level, 0, eval_, polys, 0)
+            key = ksw_key(key_level, alpha, 1, beta=beta, tprimes=tprimes, groups=0x40000000 if beta else 0)
+            cmd = Cmd(op, dst=2, src_a=1, scratch=3, dst_row=polys * level * rows, group=group, window=window,
+                      dnum=key.dnum, addr=0x10000, k=k, tprimes=tprimes, scratch_row=(polys + 2) * level * rows)
+            if model.check(cmd) != INV_NONE:
+                continue
+            result = model.run(cmd, key=key)
+            check(result.status == ST_OK, f"{cfg.name} {shape}: {result.status}/{result.detail}")
+            hazards = ProgramHazards(cfg, result.uops, result.reads, result.writes,
+                                     conversion_reads_first=not beta)
+            check(not hazards.problems, f"{cfg.name} {shape}: {hazards.problems}")
+            programs += 1
+            if not beta:
+                continue
+            faults = planted_faults(result)
+            check(len(faults) >= 10, f"{cfg.name} {shape}: {len(faults)} faults planted")
+            planted += len(faults)
+            for name, uops in faults:
+                found = ProgramHazards(cfg, uops, result.reads, result.writes).problems
+                check(found, f"{cfg.name} {shape}: the checker missed the fault '{name}'")
+    dut._log.info("%d programs without hazards, %d planted faults found", programs, planted)
 
 # -----------------------------------------------------------------------------
 # Full micro-operation queues
