@@ -57,6 +57,7 @@ FIELDS = {
     "window":      (3, 8,  8),
     "lift_e":      (3, 16, 8),
     "drop":        (3, 24, 8),
+    "tprimes":     (3, 24, 8),
     "k":           (3, 32, 32),
     "t":           (4, 0,  64),
 }
@@ -292,6 +293,8 @@ def _text(fields):
                  f"w={fields['window']}")
         if name == "auto":
             text += f" k={fields['k']}"
+        if fields["tprimes"]:
+            text += f" tprimes={fields['tprimes']}"
     if name == "rescale" and fields["drop"]:
         text += f" drop={fields['drop']}"
     if name in KEYED:

@@ -260,7 +260,8 @@ def hoist_command(model, f):
     if record is None:
         return fail(rm.MEM_ERROR)
     detail = None
-    if not ks.record_well_formed(record, state.q_count) or record["dnum"] != dnum:
+    if (not ks.record_well_formed(record, state.q_count) or record["dnum"] != dnum
+            or record["beta"] or record["tprimes"]):
         detail = rm.INV_DNUM
     elif level > record["level"]:
         detail = rm.INV_LEVEL
@@ -355,7 +356,7 @@ def hrot_command(model, f):
     digits = raised.polys
     detail = None
     if (not ks.record_well_formed(record, state.q_count) or record["dnum"] != raised.dnum
-            or record["alpha"] != raised.alpha):
+            or record["alpha"] != raised.alpha or record["beta"] or record["tprimes"]):
         detail = rm.INV_DNUM
     elif level > record["level"]:
         detail = rm.INV_LEVEL

@@ -65,7 +65,10 @@ def parse_record(data):
         "dnum": words[5] & 0xFF,
         "alpha": (words[5] >> 8) & 0xFF,
         "level": (words[5] >> 16) & 0xFF,
+        "beta": (words[5] >> 24) & 0xFF,
+        "tprimes": (words[5] >> 32) & 0xFF,
         "table": words[6] & ~0x3F,
+        "groups": words[7] & ~0x3F,
     }
 
 
@@ -523,8 +526,11 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
 
     prepare(handle, polys) maps the coefficient-domain Q limbs of every polynomial of src_a
     before the switch (auto's permutation); extra_check(handle) runs after the HANDLE check
-    (auto's AUTO_K); extra_limbs adds the c l scratch limbs of auto.
+    (auto's AUTO_K); extra_limbs adds the c l scratch limbs of auto. A descriptor with tprimes
+    other than 0 asks for a decomposed key (rp_klss.py).
     """
+    import rp_klss
+
     cfg = model.cfg
     if not hasattr(model, "ksw_log"):
         model.ksw_log = []
@@ -535,10 +541,15 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
     if state is None:
         raise rm.UndefinedCase(f"ksw of a handle on set {source.set}, which is not resident")
     k = state.p_count
+    tprimes = f.get("tprimes", 0)
     if source.p_flag or k == 0:
+        raise rm.CheckFailed(rm.INV_SHAPE)
+    if tprimes > state.a_count:
         raise rm.CheckFailed(rm.INV_SHAPE)
     group, window = f["group"], f["window"]
     if not 1 <= group <= group_max(cfg) or window < 1:
+        raise rm.CheckFailed(rm.INV_WINDOW)
+    if tprimes and window > rp_klss.WINDOW_MAX:
         raise rm.CheckFailed(rm.INV_WINDOW)
     if f["addr"] % 64:
         raise rm.CheckFailed(rm.INV_ALIGN)
@@ -546,7 +557,10 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
     level, polys, log_n = source.level, source.polys, source.log_n
     rows_limb = cfg.rows_per_limb(log_n)
     dst_row, scratch_row = f["dst_row"], f["scratch_row"]
-    needed = scratch_limbs(level, k, group, window, polys if extra_limbs else 0)
+    if tprimes:
+        needed = rp_klss.scratch_limbs(level, k, group, window, tprimes, polys if extra_limbs else 0)
+    else:
+        needed = scratch_limbs(level, k, group, window, polys if extra_limbs else 0)
     model._fits(dst_row, 2 * level, log_n)
     model._fits(scratch_row, needed, log_n)
     src_rows = (source.base, source.base + polys * source.limbs * rows_limb)
@@ -577,13 +591,7 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
         return rm.MEM_ERROR
     record = parse_record(model.key.read(addr, RECORD_BYTES))
     digits = digit_count(level, record["alpha"]) if record["alpha"] else 0
-    detail = None
-    if not record_well_formed(record, state.q_count) or record["dnum"] != f["dnum"]:
-        detail = rm.INV_DNUM
-    elif level > record["level"]:
-        detail = rm.INV_LEVEL
-    elif window < min(group, digits):
-        detail = rm.INV_WINDOW
+    detail = rp_klss.record_detail(record, f, state.q_count, k, level)
     if detail is not None:
         # the command has issued: dst exists, poisoned, and the scratch handle is gone
         model.handles[dst_number] = result
@@ -594,6 +602,15 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
     model.handles[dst_number] = result
     model.handles[scratch] = None
     model.spad.forget_rows(scratch_row, needed * rows_limb)
+
+    if record["beta"]:
+        blocks, group_words, failed = rp_klss.read_traffic(model, state, record, level, log_n)
+        if failed:
+            model.spad.forget_rows(dst_row, 2 * level * rows_limb)
+            return rm.MEM_ERROR
+        switch = rp_klss.command_switch(model, state, record, level, log_n, blocks, group_words)
+        return _switch_values(model, state, source, result, inputs, prepare, switch,
+                              {"dst": dst_number, "level": level, "digits": digits, "tprimes": tprimes})
 
     # traffic of the key: digit blocks and the streamed limbs that level l uses
     width = cfg.word_bytes
@@ -620,13 +637,25 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
         model.spad.forget_rows(dst_row, 2 * level * rows_limb)
         return rm.MEM_ERROR
 
-    # values
+    params = KeyView(model, state, record, log_n)
+
+    def switch(x):
+        return ksw_expected(params, params.key, x, level, table=state.table, blocks=blocks)
+
+    return _switch_values(model, state, source, result, inputs, prepare, switch,
+                          {"dst": dst_number, "level": level, "digits": digits})
+
+
+def _switch_values(model, state, source, result, inputs, prepare, switch, log_entry):
+    """The values of a switch that passed its checks and reads: dst from switch(x), a KswResult."""
+    level, log_n = source.level, source.log_n
+    n = 1 << log_n
+    out_primes = state.primes[:level]
     known = all(mask.all() for poly in inputs for _, mask in poly)
     if not known:
-        model.spad.forget_rows(dst_row, 2 * level * rows_limb)
+        model.spad.forget_rows(result.base, 2 * level * model.cfg.rows_per_limb(log_n))
         result.poison = [False] * 3
         return rm.OK
-    params = KeyView(model, state, record, log_n)
     coefficients = []
     for poly in inputs:
         limbs = [values for values, _ in poly]
@@ -636,9 +665,9 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
         coefficients.append(limbs)
     if prepare is not None:
         coefficients = prepare(source, coefficients)
-    switched = ksw_expected(params, params.key, coefficients[-1], level, table=state.table, blocks=blocks)
+    switched = switch(coefficients[-1])
     outputs = [list(limbs) for limbs in switched.outputs]
-    for h in range(min(2, polys - 1)):
+    for h in range(min(2, source.polys - 1)):
         outputs[h] = [[(a + b) % q for a, b in zip(own, other)]
                       for own, other, q in zip(outputs[h], coefficients[h], out_primes)]
     for h in range(2):
@@ -647,7 +676,7 @@ def keyswitch_command(model, f, prepare=None, extra_check=None, extra_limbs=Fals
             if source.eval:
                 values = rm.ntt_forward(values, prime, model._psi_of(state, prime))
             model.spad.write_limb(model._limb_row(result, h, limb), log_n, values, np.ones(n, dtype=bool))
-    model.ksw_log.append({"dst": dst_number, "level": level, "digits": digits, "band": switched.in_band})
+    model.ksw_log.append(dict(log_entry, band=switched.in_band))
     result.poison = [False] * 3
     return rm.OK
 
