@@ -68,6 +68,7 @@ include dv/tests_perf.mk
 include dv/tests_auto_unit.mk
 include dv/tests_queues.mk
 include dv/tests_hoist.mk
+include dv/tests_klss.mk
 include dv/tests_behz.mk
 include dv/tests_behz_system.mk
 include dv/coverage.mk
