@@ -495,6 +495,12 @@ def test_case_switch(cfg_sel, polys, eval_domain):
     assert env.model.ksw_log[-1]["tprimes"] >= 1
 
 
+@pytest.mark.parametrize("cfg_sel", [2, 3])
+def test_case_unaligned_pointers(cfg_sel):
+    _, env = run_case(cfg_sel, tk.case_switch, 2, True, 41, True)
+    assert all_ok(env)
+
+
 @pytest.mark.parametrize("cfg_sel,polys,eval_domain", [(2, 1, False), (3, 1, False), (2, 2, True), (3, 2, True),
                                                        (3, 3, False)])
 def test_case_auto(cfg_sel, polys, eval_domain):

@@ -3,7 +3,6 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 import rp_auto_model as ra
 import rp_klss as kl
@@ -13,7 +12,7 @@ import rp_model as rm
 import rp_tables as rt
 from rp_env import RING_BASE, TestFailure
 from test_hoist import HoistPlan, HoistRunner
-from test_ksw import START_LIMIT, BehindCase, KswEnv, first_lane_uops, first_read, record_of_seq
+from test_ksw import BehindCase, KswEnv, first_lane_uops, first_read, record_of_seq
 from test_top import LONG, first_cycle_write, load_image
 
 HUGE = dict(timeout_time=5000, timeout_unit="ms")
@@ -185,13 +184,20 @@ def expect_detail(env, name, status, detail):
 # Cases: each takes an environment, the top-level one or the model-only one
 # -----------------------------------------------------------------------------
 
-async def case_switch(env, polys, eval_domain, seed=41):
-    """ksw with c = polys and a decomposed key against the model, then decryption."""
+async def case_switch(env, polys, eval_domain, seed=41, unaligned=False):
+    """ksw with c = polys and a decomposed key against the model, then decryption.
+
+    unaligned sets low address bits in the three pointers of the key record, which the engine ignores.
+    """
     cfg = env.cfg
     shape = SWITCH_SHAPES[cfg.word_bits]
     runner = make_runner(env, shape, seed)
     s, source, target = runner.pair(polys)
     key = runner.shaped(shape, source, target)
+    if unaligned:
+        env.poke("key", key.record_addr, kl.record_bytes(key.image_addr + 0x28, key.dnum, key.alpha, key.level,
+                                                         key.beta, key.tprimes, key.digit_addr + 0x18,
+                                                         key.group_addr + 0x3F))
     level = shape.key_level
     group, window = shape.gw(level)
     src, dst, scratch, _ = plan(cfg, level, shape.k, polys, group, window, key.tprimes)
@@ -803,6 +809,11 @@ async def test_klss_c3_eval(dut):
 
 
 @cocotb.test(**LONG)
+async def test_klss_unaligned_pointers(dut):
+    await run(dut, case_switch, 2, True, 41, True)
+
+
+@cocotb.test(**LONG)
 async def test_klss_auto_c1_coef(dut):
     await run(dut, case_auto, 1, False)
 
@@ -996,8 +1007,8 @@ async def test_klss_beside_sets(dut):
 
     store, addr = runner.store(DST, level)
     hybrid_store, hybrid_addr = hybrid.store(12, 1)
-    await env.run([store, hybrid_store, f"store h8 0x{env.allocate(1 << 14):x}", f"store h5 0x{env.allocate(1 << 14):x}"],
-                  max_cycles=2_000_000)
+    side_stores = [f"store h{handle} 0x{env.allocate(1 << 14):x}" for handle in (8, 5)]
+    await env.run([store, hybrid_store] + side_stores, max_cycles=2_000_000)
     texts = [runner.check_switch(runner.read_back(addr, level, False), ciphertext, message, source, target, level,
                                  key, "decomposed ksw beside the other sets"),
              hybrid.check_decryption(hybrid.read_back(hybrid_addr, 1, False), hybrid_target, 1, hybrid_message,
