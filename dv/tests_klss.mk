@@ -26,8 +26,8 @@ endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(KLSS_LAYOUT),$(eval $(call KLSS_CASE_RULE,$(build),$(case),2400))))
 $(foreach case,$(KLSS_W32),$(eval $(call KLSS_CASE_RULE,w32_layout,$(case),2400)))
-# only record reads follow the basis, but the full-size builds compile and simulate slowly
-$(foreach build,$(FULL_BUILDS),$(eval $(call KLSS_CASE_RULE,$(build),$(KLSS_FULL),7200)))
+# only record reads follow the basis: W32 full took 103 CPU seconds with its build
+$(foreach build,$(FULL_BUILDS),$(eval $(call KLSS_CASE_RULE,$(build),$(KLSS_FULL),2400)))
 
 .PHONY: $(KLSS_TESTS) $(KLSS_FULL_RUNS) test-klss-w64_layout test-klss-w32_layout
 
@@ -38,7 +38,9 @@ test-klss-w32_layout: $(addprefix test-klss-w32_layout-,$(KLSS_LAYOUT) $(KLSS_W3
 	@true
 
 # the checks, both domains, constant slots reused by group blocks, a conversion behind busy lanes,
-# the read errors and a cut digit
+# the read errors and a cut digit. CPU seconds of each run with its build, measured before the
+# decomposed-key datapath was in the RTL, so that each run stopped at its first decomposed command:
+# w64_layout 25 + 24 + 26 + 24, w32_layout 33 + 36 + 23, 191 in all; a passing run takes longer
 KLSS_CI := $(addprefix test-klss-w64_layout-,test_klss_checks test_klss_c2_eval test_klss_groups \
              test_klss_read_errors) \
            $(addprefix test-klss-w32_layout-,test_klss_c3_coef test_klss_every_level_dnum2 \

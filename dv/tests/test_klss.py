@@ -56,7 +56,7 @@ class Shape:
 # W64 layout holds 32 limbs at N = 2^10 and W32 layout 64
 SWITCH_SHAPES = {
     64: Shape(3, 1, 3, 2, 1, 1),          # d = 1, three key groups, r' < k_a
-    32: Shape(3, 2, 5, 3, 2, 2),          # d = 2, beta dividing neither l nor the Q primes
+    32: Shape(3, 2, 5, 3, 2, 2),          # d = 2, beta = 2 not dividing l = 3
 }
 AUTO_SHAPES = {
     64: Shape(3, 1, 3, 2, 1, 1),
@@ -73,10 +73,6 @@ GROUP_SHAPES = {
     64: Shape(2, 2, 2, 2, 1, 1),          # d = 1, four key groups
     32: Shape(4, 2, 4, 4, 1, 1),          # d = 1, six key groups
 }
-
-
-def polys_of(cfg, shape_polys):
-    return shape_polys[cfg.word_bits] if isinstance(shape_polys, dict) else shape_polys
 
 
 # -----------------------------------------------------------------------------
