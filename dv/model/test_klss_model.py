@@ -532,7 +532,7 @@ def test_case_checks(cfg_sel):
     _, env = run_case(cfg_sel, tk.case_checks)
     details = [rm.DETAIL_NAMES[r["detail"]] for r in env.model.records if r["status"] == rm.INVALID]
     assert details[:9] == ["SHAPE", "SHAPE", "WINDOW", "WINDOW", "WINDOW", "ALIGN", "REGION", "OVERLAP", "AUTO_K"]
-    assert details[9:25] == ["DNUM"] * 12 + ["LEVEL", "LEVEL", "WINDOW", "WINDOW"]
+    assert details[9:26] == ["DNUM"] * 13 + ["LEVEL", "LEVEL", "WINDOW", "WINDOW"]
 
 
 @pytest.mark.parametrize("cfg_sel", [2, 3])

@@ -183,7 +183,8 @@ def expect_detail(env, name, status, detail):
 async def case_switch(env, polys, eval_domain, seed=41, unaligned=False):
     """ksw with c = polys and a decomposed key against the model, then decryption.
 
-    unaligned sets low address bits in the three pointers of the key record, which the engine ignores.
+    unaligned sets low address bits in the three pointers of the key record and a seed in words 1 to 4,
+    all of which the engine ignores.
     """
     cfg = env.cfg
     shape = SWITCH_SHAPES[cfg.word_bits]
@@ -193,7 +194,7 @@ async def case_switch(env, polys, eval_domain, seed=41, unaligned=False):
     if unaligned:
         env.poke("key", key.record_addr, kl.record_bytes(key.image_addr + 0x28, key.dnum, key.alpha, key.level,
                                                          key.beta, key.tprimes, key.digit_addr + 0x18,
-                                                         key.group_addr + 0x3F))
+                                                         key.group_addr + 0x3F, bytes(range(1, 33))))
     level = shape.key_level
     group, window = shape.gw(level)
     src, dst, scratch, _ = plan(cfg, level, shape.k, polys, group, window, key.tprimes)
@@ -435,6 +436,8 @@ async def case_checks(env, seed=47):
          hybrid.record_addr),
         ("record r' other than the descriptor's", line(tprimes=key.tprimes + 1), rm.INV_DNUM, record_addr),
         ("beta 0 with a record r' of 1", line(addr=record(0, beta=0, tprimes=1), tprimes=1), rm.INV_DNUM, None),
+        ("beta 0 with a record r' of 1 and a descriptor r' of 0", line(addr=record(8, beta=0, tprimes=1), tprimes=0),
+         rm.INV_DNUM, None),
         ("beta 1 with a record r' of 0", line(addr=record(1, tprimes=0), tprimes=0), rm.INV_DNUM, None),
         ("beta above max(L, k)", line(addr=record(2, beta=3)), rm.INV_DNUM, None),
         ("L above the Q primes", line(addr=record(3, dnum=4, key_level=4, beta=4)),
