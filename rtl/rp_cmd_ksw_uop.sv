@@ -305,6 +305,7 @@ module rp_cmd_ksw_uop
         bconv_o.src_row = loop_i.digit_src;
         bconv_o.dst_row = par_i.klss ? klss_i.digit_dst : loop_i.member_rows;
         if (par_i.klss) begin
+          bconv_o.a_count   = (RP_PRIME_W + 1)'(job_i.a_count);
           bconv_o.tgt_first = t_first;
           bconv_o.tgt_count = (RP_PRIME_W + 1)'(par_i.tprimes);
         end
@@ -325,6 +326,7 @@ module rp_cmd_ksw_uop
       end
       KSW_GEXT: begin
         bconv_o.op        = BOP_EXT;
+        bconv_o.a_count   = (RP_PRIME_W + 1)'(job_i.a_count);
         bconv_o.first     = t_first;
         bconv_o.count     = (RP_PRIME_W + 1)'(par_i.tprimes);
         bconv_o.tgt_first = (RP_PRIME_W + 1)'(klss_i.block_first);
