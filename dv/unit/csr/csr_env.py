@@ -64,7 +64,7 @@ for _s in range(8):
     REG[f"SET_INFO{_s}"] = 0x0E0 + 4 * _s
 
 ID_VALUE = 0x52504648
-VERSION_VALUE = 0x00010100
+VERSION_VALUE = 0x00010200
 
 CONFIGS = {
     0: dict(name="W64 full", word_bits=64, lanes=64, banks=64, rows=8192, log_n_max=16, limbs=64, sets=8, rescale=1),

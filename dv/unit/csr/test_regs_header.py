@@ -379,16 +379,25 @@ async def test_header_matches_spec(dut):
 # -----------------------------------------------------------------------------
 
 def package_struct(text, name):
-    """Field positions of a packed struct: {field: (low bit, width)}."""
+    """Field positions of a packed struct: {field: (low bit, width)}. A field of a packed union type gives each
+    member of the union the position of the field."""
     structs = {m.group(2): m.group(1) for m in re.finditer(r"typedef struct packed \{([^{}]*)\}\s*(\w+);", text)}
+    unions = {m.group(2): re.findall(r"logic\s*(?:\[\d+:0\])?\s+(\w+);", m.group(1))
+              for m in re.finditer(r"typedef union packed \{([^{}]*)\}\s*(\w+);", text)}
+    union_bits = {m.group(2): int(re.search(r"\[(\d+):0\]", m.group(1)).group(1)) + 1
+                  for m in re.finditer(r"typedef union packed \{([^{}]*)\}\s*(\w+);", text)}
     body = structs[name]
     fields = []
-    for match in re.finditer(r"logic\s*(?:\[(\d+):0\])?\s+(\w+);", body):
-        width = int(match.group(1)) + 1 if match.group(1) else 1
-        fields.append((match.group(2), width))
+    for match in re.finditer(r"(?:logic\s*(?:\[(\d+):0\])?|(\w+_u))\s+(\w+);", body):
+        if match.group(2):
+            fields.append((unions[match.group(2)], union_bits[match.group(2)]))
+        else:
+            width = int(match.group(1)) + 1 if match.group(1) else 1
+            fields.append(([match.group(3)], width))
     position, out = 0, {}
-    for field, width in reversed(fields):
-        out[field] = (position, width)
+    for names, width in reversed(fields):
+        for field in names:
+            out[field] = (position, width)
         position += width
     return out
 
