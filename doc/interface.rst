@@ -236,7 +236,8 @@ Descriptor fields
 Every descriptor is 64 bytes, read as eight little-endian 64-bit words. Fields that a command does not use
 are ignored. Bits that the table does not list are reserved and must be written as 0, because a later version
 can give them a use (the drop field of rescale is new in version 0x00010100, and a descriptor written for
-version 0x00010000 with a nonzero byte there is read as a rescale by that many primes). The fields are given in
+version 0x00010000 with a nonzero byte there is read as a rescale by that many primes, and the tprimes field of
+ksw and auto is new in version 0x00010200). The fields are given in
 the following table.
 
 ====== ========= ================ ==============================================================================

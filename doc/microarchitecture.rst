@@ -619,6 +619,89 @@ Assertions check that the AUTOs of a ring half wait for exactly the BOP_IP two p
 lies inside its half, that hoist pushes no stream, AUTO, BOP_IP or EXT_PQ, that hrot pushes no CSR_DIGIT and no
 BOP_DIGIT, and that an hrot reads no digit of r beyond d.
 
+Decomposed key program
+~~~~~~~~~~~~~~~~~~~~~~
+
+A ksw or auto whose descriptor has tprimes r' other than 0 runs the program of a decomposed key (interface,
+section Key decomposition). Its key groups, sums and conversion blocks are counted in ``rp_cmd_ksw_klss``. The
+set-up reads beta, r' and the group-table address from the record and makes the DNUM checks of a decomposed
+record before its other checks. It counts kp = ceil(k / beta), kq = ceil(l / beta) and ceil(L / beta) by adding
+beta once per cycle beside the digit count, takes every product with r' one multiplier bit per cycle, and forms
+the event counts in a second round of eight cycles, so its set-up is about eight cycles longer than that of a
+hybrid key. All d digits form one group (the record check needs g >= d and w >= d). The scratch regions are given
+in the following table, in limbs from scratch_row.
+
+====== ==================== ==========================================================================
+Region Offset               Content
+====== ==================== ==========================================================================
+X      0                    coefficient-domain copy of the last input polynomial (l limbs)
+R      l                    the digits in the T primes, digit a at R + a r' (g r')
+AT     R + g r'              T sums, buffer b (key-group parity) and half h at AT + (2 b + h) r' (4 r')
+W      AT + 4 r'             one key window of 2 w slots, holding both halves
+E      W + 2 w               coefficient-domain sums of both halves over Q_l and P, natural limb order (2 l_k)
+Y      E + 2 l_k             auto only: the permuted input polynomials (c l)
+====== ==================== ==========================================================================
+
+Key group i counts the P groups first, then the Q groups, and position n = i r' + t is T limb t of group i, with
+prime index Q + k + t. The steps are listed in the following table in emission order. Steps 2 and 3 and the last
+steps 5 to 7 are those of ksw.
+
+=============================== ======================================================= ===============================
+Step                            Micro-operations                                        Waits for
+=============================== ======================================================= ===============================
+1 stream                        DMA_KEY stream into W: level kq r', key_level           nothing
+                                ceil(L / beta) r', p_count kp r', digits and group 2 d,
+                                window 2 w, digit_bytes K' N w, 2 d (kp + kq) r'
+                                events; no PRNG stream
+4a each digit j                 csr CSR_DIGIT (size_j, r' targets), bconv NOP, bconv    CSR_DIGIT: bconv >= the last
+                                BOP_EXT from X + first_j (x + first_j for a coefficient conversion that used the slot
+                                input) to the r' T primes at R + j r'                   of the read two before; NOP: csr
+                                                                                        >= it; BOP_EXT, evaluation input
+                                                                                        and every auto: lane >= the INTT
+                                                                                        of its last prime
+4b each position n              group 0: lane NTT in place of R[a][t], a < d; bconv     NTT: bconv >= BOP_EXT of digit
+                                NOP; bconv BOP_IP with pair, prime Q + k + t, count d,  a; NOP: DMA_KEY >= 2 d (n + 1);
+                                window 2 w, slot 2 d n mod 2 w, src_row R + t, src_step BOP_IP: group 0, lane >= the
+                                r', aux_row W, dst_row AT[i mod 2][0] + t and dst2_row  position's NTTs; t = 0 of group
+                                AT[i mod 2][1] + t                                      i >= 2, bconv >= BOP_EXT h = 1
+                                                                                        of group i - 2
+4c block of group i, after the  lane INTT in place of AT[i mod 2][h][t], h < 2, t < r'; INTT: bconv >= the group's last
+positions of group i + 1 (the   csr CSR_DIGIT of the group block (r' sources, n_i       BOP_IP; CSR_DIGIT: as in 4a;
+last block after the one        targets); bconv NOP; bconv BOP_EXT h = 0 and h = 1 from NOP: csr >= it; BOP_EXT h = 0:
+before)                         AT[i mod 2][h] to the group's primes in E[h]            lane >= the block's INTTs
+4d after the block of the last  bconv BOP_EXT_PQ of E[h] + l into dst[h], h < 2         bconv >= BOP_EXT h of that block
+P group
+5 evaluation input              lane NTT in place of E[h][i], h < 2, i < l, then the    NTT of E[h][i]: bconv >= BOP_EXT
+                                NTT of dst as in ksw                                    h of the Q group of limb i
+6 fused step                    FMS or SMUL as in ksw, with E in place of A             coefficient input: bconv >=
+                                                                                        BOP_EXT h = 1 of the Q group of
+                                                                                        limb i; evaluation input: none
+=============================== ======================================================= ===============================
+
+Reads c of the command's constant fetches, digit blocks and group blocks together, use slot c mod 2. The block
+of group i reads r' + n_i + r' n_i words at the group table plus (l - 1) x 65,536 plus i S' x 8 bytes, where n_i
+is the number of the group's primes at level l. The limb-digits of position n are the stream's 2 d n to
+2 d (n + 1) - 1, half h of digit a at slot (2 d n + 2 a + h) mod 2 w, and each BOP_IP returns 2 d credits. The
+stream may write limb-digit e once limb-digit e - 2 w has been consumed, and w >= d gives e - 2 w < 2 d n for every
+limb-digit of position n, so every consumption it needs belongs to an earlier position, whose BOP_IP is ahead in
+the in-order bconv queue. Every wait names a micro-operation pushed earlier by the same command, as in ksw.
+
+Buffer b of AT is written again by group i + 2 only after BOP_EXT h = 1 of group i has completed, because the
+first BOP_IP of group i + 2 waits for it and the later ones follow it in the bconv queue. The INTTs of a block run
+in place after the group's last BOP_IP. R is written by the digit conversions and transformed in place in group
+0, and every later group only reads it. Each limb of E is written by one BOP_EXT. The block of group i is emitted
+after the positions of group i + 1, so its transforms run on the lanes while the array computes the next
+group's inner products.
+
+The hybrid program has one pair of passes with no wait between them: the digit conversion of a group after the
+first rewrites R, which the last BOP_IP of the group before still reads. The front end of the array issues the
+reads of its blocks in pass order, and a pass writes a block only after reading it, so every read of the earlier
+pass comes first. The decomposed program has no such pair.
+
+Assertions check that a decomposed program pushes no PRNG stream, BOP_DIGIT or COPY, that its BOP_IPs and no
+others have pair set, that the first BOP_IP of every group from 2 on carries the wait on the BOP_EXT two groups
+back, and the block, sum and digit waits against counts of their own.
+
 Scratchpad
 ==========
 
