@@ -1161,6 +1161,7 @@ prime in the evaluation-domain order, R^2-scaled as the hybrid key words are.
 
 At level l the command uses the kp P groups and the kq = ceil(l / beta) Q groups that start below l, the last
 of them cut at l. The key positions of a command run over those groups, P groups first, with r' T limbs each.
+The command reads the image limbs, digit blocks and group blocks of those groups and of its d digits only.
 
 Decomposed record and image
 ---------------------------
@@ -1211,10 +1212,11 @@ of group i the residue of the centred representative of u_{h,i} modulo T, using 
 section `Fast basis extension`_ over the T primes. ModDown and the combination with the other polynomials of
 src_a follow as for a hybrid key.
 
-If T > 2 d N D_max B_max, where D_max is the largest digit product at level l and B_max the largest group product,
-every coefficient of sum_j r_j kappa_{h,j,i} lies inside (-T / 4, T / 4), and dst equals the hybrid result with
-the key whose half h of digit j is kappa_{h,j,i} modulo the primes of group i. The engine does not check this
-bound. With a smaller T the result is not defined.
+If T > 2 d N D_max B_max, where D_max is the largest digit product at level l and B_max the largest product of a
+key group of the key (a group cut at l keeps the bound of its whole product), every coefficient of sum_j r_j
+kappa_{h,j,i} lies inside (-T / 4, T / 4), and dst equals the hybrid result with the key whose half h of digit j
+is kappa_{h,j,i} modulo the primes of group i. The engine does not check this bound. With a smaller T the result
+is not defined.
 
 Decomposed scratch and window
 -----------------------------
