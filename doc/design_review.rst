@@ -29,7 +29,11 @@ array) was reviewed from the requirements and the plan before its RTL was writte
 in big integers at several sizes, which gave the rows B1 to B5. The plan of composite-scaling rescale (the drop
 field, the passes of the rescale program with their lift and drop areas, and its waits) was reviewed from the
 requirements, the plan and the two specifications with no RTL body read, while its RTL was written and before
-its tests were, which gave the rows CR1 to CR6.
+its tests were, which gave the rows CR1 to CR6. The plan of key decomposition (decomposed records, the T primes of a
+set, the group-constant table, the paired inner product, the BOP_EXT conversion and the program of a decomposed
+key) was reviewed from the requirements, the plan and the specifications of key switching, its checks and its
+ordering, with no RTL body read, before its RTL was written, with its bound on T checked in big integers, which
+gave the rows KD1 to KD8.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -313,6 +317,46 @@ The findings are listed in the following table.
      - Spec gap
      - The descriptor, opcode, check, result, constant and scratch tables give d, and the scoreboard footprint and the REGION and OVERLAP checks use the scratch span l + d - 2 or l + d - 1. The program repeats groups of up to three steps.
      - ``test_rescale_composite_checks``: LEVEL at d = l and d = 255, d = l - 1 accepted, REGION with the scratch region ending at the last row and one limb past it in both domains, and OVERLAP of a scratch region that only the span of d primes reaches, passed on W64 layout and as INVALID (BUILD) on W32 layout. ``test_rescale_checks`` of ``make test-cmd`` checks the same spans in the command unit.
+   * - KD1
+     - An evaluation-domain ksw with a decomposed key, l = 6, alpha = 2: the conversion of digit 0 to the T primes carried only the wait on its constant read, so it could read X while the inverse transform of q_1 was still writing it, and every auto has an evaluation-domain X too. r_0, both sums and the whole result would be wrong with status OK.
+     - Data corruption
+     - The conversion of digit j waits for the lane count of the inverse transform of its last prime, as the hybrid digit conversion does.
+     - ``test_klss_busy_lanes`` (``make test-klss-<build>-test_klss_busy_lanes``): an evaluation-domain ksw behind six transforms on another set, and on W32 layout auto in both domains, against the model and by toy-RLWE decryption, passed on both layout builds. The hazard checker of the command unit bench (``test_klss_expansion`` and ``test_klss_program_hazards`` of ``make test-cmd``) finds every planted removal of the wait.
+   * - KD2
+     - Each group block of constants serves two conversions (half 0 and half 1) on one constant slot. A rule that let read c wait for "the conversion that used its slot two reads before" allowed it to wait for the half-0 pass, and with three or more key groups it overwrote the slot while the half-1 pass still read it, so s_1 modulo the P primes was wrong.
+     - Data corruption
+     - Read c waits for the last conversion that uses the slot of read c - 2: the conversion of a digit block, or the half-1 conversion of a group block.
+     - ``test_klss_groups``: d = 1 with four and six key groups, passed on both layout builds. The hazard checker of ``make test-cmd`` requires each fetch to wait for exactly the last conversion of the fetch two before.
+   * - KD3
+     - A record with beta = 255, r' = 30, L = 15, k = 1 passed every check, and its group stride of 7,936 words put the Q-group block of level 14 over the P-group block of level 15, so no table could serve both levels.
+     - Minor
+     - beta > max(L, k) retires DNUM, so an entry holds at most 3,072 words.
+     - ``test_klss_checks`` on both layout builds and ``test_klss_checks`` of ``make test-cmd``: beta = max(L, k) + 1 retires DNUM.
+   * - KD4
+     - The stream and the inner products of a decomposed key reach field values that the hybrid checks never allow (a digit group of 2 d up to 32, p_count up to 127, a credit of 2 d per inner product). A counter sized to the hybrid range would wrap and return too few credits, so the stream would stop at its window.
+     - Hang
+     - The plan lists the range of every field on the path, and each counter of the stream walk, the inner-product read and the credit return holds it.
+     - ``test_klss_largest`` of ``make test-cmd`` (W64 full: a stream group of 32, 126 key positions, a window of 254 and 4,032 stream events), ``test_stream_decomposed`` of ``make test-dma``, ``test_paired_inner_product`` of ``make test-scale-unit-<build>`` (window 254, slot 252, credits of skipped inner products), and ``test_klss_record_wide`` on the full-size builds (K' = 126 passes, K' = 128 retires DNUM), which runs outside CI.
+   * - KD5
+     - A store over a group-constant table followed by a ksw with that table and no fence: the specification did not say which data the group blocks read.
+     - Spec gap
+     - The group-constant table and the decomposed key image join the reads whose order against a store is free, so the host separates them with a fence.
+     - ``test_klss_store_fence``: a store over the group-constant table, a fence and a ksw that then reads the new table, passed on both layout builds.
+   * - KD6
+     - W64 layout holds 32 limbs at N = 2^10, and a decomposed ksw with a cut digit (d >= 2) needs at least 36, so a test plan on both layout builds could not run the corner case of a limb count not divisible by dnum there.
+     - Missed requirement
+     - The cut-digit, auto with c = 3 and dnum-not-dividing cases run on W32 layout, which holds 64 limbs; the small shapes run on both.
+     - ``test_klss_every_level_dnum2`` (cut digit, d = 2, beta = 3) and ``test_klss_auto_c3_coef`` run on W32 layout, and the shapes of ``test_klss_c1_coef`` to ``test_klss_c3_eval`` on both layout builds, all passed.
+   * - KD7
+     - hoist accepted a record with beta = 0 and r' = 3 that ksw refused, so one record was judged two ways.
+     - Minor
+     - A record with only one of beta and r' at 0 is malformed, and hoist and hrot refuse a record with either other than 0 (DNUM).
+     - ``test_klss_hoist_records``: hoist and hrot with a decomposed record and with one of beta and r' at 0 retire DNUM, passed on both layout builds.
+   * - KD8
+     - The plan did not say where the key image starts or that its words are canonical, so a host could not build it from the text alone.
+     - Spec gap
+     - Record word 0 is the image address (bits [5:0] ignored), and every word is canonical.
+     - ``test_klss_unaligned_pointers``: a record whose image and table addresses have bits [5:0] set, with the image apart from the record, passed on both layout builds.
 
 Cases handled by the plan
 =========================
