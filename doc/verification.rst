@@ -414,6 +414,76 @@ four auto of the same shape took 77,188 cycles. On W32 full, where the figures h
 run took 34,281, 8,160 and 43,023 cycles (``make test-hoist-w32-test_hoist_target``), and every rotation of
 both runs decrypted.
 
+The tests of decomposed keys in ``dv/tests/test_klss.py`` run as ``make test-klss-<build>-<test>``, and
+``make test-klss-<build>`` runs them all. Each builds a decomposed key from a hybrid toy-RLWE key in
+``dv/model/rp_klss.py`` (pieces of each key group, the image and both tables), takes r' from the bound on T,
+compares the statuses, details, stored images, RETIRED and IRQ_STATUS with the model, and decrypts every
+key-switched result. The model computes a decomposed ksw from its sums over T with the exact conversion, refuses a
+case where T is too small, and checks that result against hybrid key switching with the logical key. The same
+cases run on the model alone in ``dv/model/test_klss_model.py`` (``make test-model``). W64 layout holds 32 limbs
+at N = 2^10, so the cases that need more run on W32 layout (design review KD6). The tests are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - Builds
+   * - ``test_klss_c<c>_coef``, ``test_klss_c<c>_eval``
+     - ksw with a decomposed key, c = 1, 2 and 3 in each domain
+     - both layout builds
+   * - ``test_klss_unaligned_pointers``
+     - a record whose image, digit-table and group-table addresses have bits [5:0] set and whose seed words are not 0 (KD8)
+     - both layout builds
+   * - ``test_klss_auto_c1_coef``, ``test_klss_auto_c2_eval``, ``test_klss_auto_c3_coef``
+     - auto with a decomposed key, k = 5 and 2N - 1; c = 3 with l = 3 and dnum = 2 on W32 layout (KD6)
+     - both layout builds, the last W32 layout
+   * - ``test_klss_every_level_dnum1``, ``_dnum_l``, ``_dnum2``
+     - levels from L down to 1 with dnum = 1, dnum = L and a cut digit at d = 2 with beta = 3 (KD6)
+     - both layout builds, the last W32 layout
+   * - ``test_klss_window``
+     - g = d + 1 and w = 2 d + 1
+     - both layout builds
+   * - ``test_klss_groups``
+     - d = 1 with four and six key groups, so the constant slots and the AT buffers are reused (KD2)
+     - both layout builds
+   * - ``test_klss_busy_lanes``
+     - an evaluation-domain ksw behind six transforms on another set, and on W32 layout auto in both domains (KD1)
+     - both layout builds
+   * - ``test_klss_checks``
+     - every decode and record check of a decomposed key in its order, and the poison of dst after a failed record check (KD3)
+     - both layout builds
+   * - ``test_klss_hoist_records``
+     - hoist and hrot with decomposed records and records with one of beta and r' at 0 (KD7)
+     - both layout builds
+   * - ``test_klss_read_errors``
+     - SLVERR on the record, a digit block, a group block and the key image: MEM_ERROR, dst poisoned, later commands run
+     - both layout builds
+   * - ``test_klss_ecc_source``
+     - a double error in the source: ECC_ERROR with dst poisoned
+     - both layout builds
+   * - ``test_klss_reset_mid``
+     - a reset while a decomposed ksw streams its key, and a CMD_PROD write in the first cycle after it
+     - both layout builds
+   * - ``test_klss_store_fence``
+     - a store over the group-constant table, a fence and a ksw that reads the new table (KD5)
+     - both layout builds
+   * - ``test_klss_beside_sets``
+     - a decomposed ksw beside a hybrid ksw on another set and a load and an ntt on a third, each starting within 64 cycles
+     - W32 layout
+   * - ``test_klss_n_change``
+     - a decomposed ksw at N = 2^10 followed by a hybrid ksw at N = 2^11
+     - W32 layout
+   * - ``test_klss_record_wide``
+     - K' = 126 runs and K' = 128 retires DNUM (KD4)
+     - full-size builds
+
+Every test above passed on both layout builds where it runs (``make test-klss-w64_layout``,
+``make test-klss-w32_layout``). ``test_klss_record_wide`` was not run on the final RTL. CI runs seven of the cases
+(``KLSS_CI`` in ``dv/tests_klss.mk``) on the simulator, four on W64 layout and three on W32 layout, and
+``make test-full`` runs the rest.
+
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs
 them all. Each command's destination is stored and compared with the model's big-integer result, coefficient
