@@ -59,7 +59,8 @@ Beyond release 1.0 the block runs the hoisted rotations of the later work (comma
 the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and the BEHZ integer-only path
 (the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests, and
 composite-scaling rescale (a `rescale` that drops d Q primes in one command), with the rows CR1 to CR6 and
-their tests. The
+their tests, and KLSS-style key decomposition (ksw and auto with a decomposed key, whose inner product runs over
+T primes of the set's auxiliary base), with the rows KD1 to KD8 and their tests. The
 layout and equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and the gate-level runs on its RTL are not yet made (K3, K48). Under those budgets rp_spad at W64 layout misses setup by 332 ps on the scratchpad grant (K49), so `make pnr` does not pass whole.
 
 ## Features
@@ -84,6 +85,10 @@ The block runs every command on both builds:
   them; hoist raises every digit of the last polynomial into a raised handle, and each hrot key-switches X to
   X^k (k = 1 for a hoisted ksw) from it, permuting the raised limbs of one position at a time into a ring of
   two positions on rp_auto, with several hrot on one raised handle in flight together;
+- decomposed keys for `ksw` and `auto` (the key decomposition of KLSS): each digit is extended to r' T primes
+  of the set's auxiliary base only, the inner product with both key halves runs over T for every key group of
+  beta primes, and each group's sums are converted exactly from T back to its own primes before the ModDown, so the
+  result equals hybrid key switching with the same key; both halves stream over `key` into one window;
 - `modup int` and `tqscale int`: the BEHZ integer-only lift with an input-side modulus 2^e (16 <= e <= 32)
   and scaling by fast floor and Shenoy-Kumaresan, into and out of an auxiliary base A of a parameter set, with
   no guard band; the quotient of each integer pass comes from a redundant channel of the same pass (2^e or
@@ -155,6 +160,7 @@ them.
 | `make test-behz-bfv-mutant` | the BFV chain on a copy of the RTL with a deliberate test bug (r of the lift taken in [0, 2^e)), which passes only when the noise check fails on the copy |
 | `make perf-behz-w64`, `make perf-behz-w32` | the cycle targets of modup int and tqscale int at N = 2^12 on a full-size build |
 | `make test-hoist-<build>`, `make perf-hoist-w64` | the hoisted-rotation cases of `dv/tests/test_hoist.py` on a layout-size build, and the hoist and hrot target run on W64 full |
+| `make test-klss-<build>`, `make perf-klss-w64` | the cases of decomposed keys of `dv/tests/test_klss.py` on a layout-size build, against the model and by toy-RLWE decryption, and the decomposed ksw at the ksw target shape beside the hybrid one on W64 full |
 | `make perf-ksw-w64`, `make perf-ksw-w32` | the ksw target run at N = 2^12 on a full-size build (about 20 minutes each) |
 | `make perf-ksw-shapes`, `make perf-ntt16-w64` | the ksw shapes of design review KS1 and KS2 against the target on W64 full, and ntt then intt at N = 2^16 on W64 full (`dv/tests/test_perf.py`) |
 | `make test-exact` | exactness of the four scaling commands over the Table 1 parameter sets, 10^5 coefficients per set and command, with a summary table (`make test-exact-ci` runs one set per build) |
