@@ -90,7 +90,7 @@ The known issues are listed in the following table.
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.
      - A loss of throughput in every command queue and the fetch buffer, not of data; proved as a one-cycle gap at most (``make formal-cmd_fifo``).
    * - K28
-     - rp_dma_rowbuf, rp_bconv_col and rp_cmd_ksw_uop have clock or reset inputs that only their assertions use.
+     - rp_dma_rowbuf, rp_bconv_col, rp_cmd_ksw_uop and rp_cmd_ksw_klss have clock or reset inputs that only their assertions use.
      - Their assertions need a clock and a reset for their bookkeeping. Moving them into bound checker modules would remove the ports; not done.
    * - K29
      - Mutant M62 (rp_mont, ``>=`` to ``>`` in the block placement) survives and is waived. Its equivalence proof did not finish in 900 s.
