@@ -301,8 +301,10 @@ module rp_cmd_check
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
     `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(desc_i.byte3.tprimes > geom_a_i.a_count, INV_SHAPE)
     `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
               INV_WINDOW)
+    `RP_CHECK((desc_i.byte3.tprimes != '0) && (desc_i.window > 8'd127), INV_WINDOW)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_ksw_q, INV_REGION)
     `RP_CHECK(clash_ksw_q, INV_OVERLAP)
@@ -329,7 +331,7 @@ module rp_cmd_check
     end
     if (kind_i.rescale) begin
       `RP_CHECK(!no_extension, INV_SHAPE)
-      `RP_CHECK(geom_a_i.meta.level <= rp_drop_count(desc_i.drop), INV_LEVEL)
+      `RP_CHECK(geom_a_i.meta.level <= rp_drop_count(desc_i.byte3.drop), INV_LEVEL)
     end
     if (kind_i.tqscale && !kind_i.integer_form) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)
@@ -412,6 +414,12 @@ module rp_cmd_check
   exp_of_modup_int :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!$isunknown(kind_i) && reason_o == INV_EXP) |-> (kind_i.modup && kind_i.integer_form));
+  // a passing decomposed key has its T primes among the set's auxiliary
+  // primes and a window of 2 w that fits a byte
+  klss_passed_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!$isunknown({kind_i, desc_i, geom_a_i, failed_o}) && kind_i.keyswitch && !failed_o) |->
+      (desc_i.byte3.tprimes <= geom_a_i.a_count && (desc_i.byte3.tprimes == '0 || desc_i.window <= 8'd127)));
   reason_when_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       kind_i
