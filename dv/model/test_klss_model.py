@@ -546,6 +546,13 @@ def test_case_record_wide(cfg_sel):
     assert "WINDOW" in text and "DNUM" in text
 
 
+@pytest.mark.parametrize("cfg_sel,tprimes", [(0, 3), (1, 4)])
+def test_case_target(cfg_sel, tprimes):
+    text, env = run_case(cfg_sel, tk.case_target)
+    assert all_ok(env) and len(env.model.records) == 8
+    assert text.startswith(f"r' = {tprimes} of {tprimes} T primes")
+
+
 @pytest.mark.parametrize("cfg_sel", [2, 3])
 def test_case_errors(cfg_sel):
     _, env = run_case(cfg_sel, tk.case_read_errors)

@@ -728,6 +728,89 @@ async def case_record_wide(env, seed=53):
 
 
 # -----------------------------------------------------------------------------
+# The ksw target shape with decomposed and hybrid keys
+# -----------------------------------------------------------------------------
+
+TARGET_SHAPE  = dict(log_n=12, level=6, k=2, dnum=3, group=3, beta=2)
+TARGET_RUNS   = (("decomposed", 3), ("decomposed", 6), ("hybrid", 6))
+
+
+def target_params(cfg, log_n, q_count, k, alpha, beta, seed):
+    """The primes of the hybrid target run (20-bit Q, P as wide as the word) under the fewest T primes
+    of the P width that meet the T condition at every level of the key."""
+    top = 60 if cfg.word_bits == 64 else 31
+    for a_count in range(1, cfg.limbs_max - q_count - k + 1):
+        params = rt.ParamSet.random(log_n, q_count, k, bits=[20] * q_count + [top] * (k + a_count),
+                                    word_bits=cfg.word_bits, seed=seed, a_count=a_count)
+        try:
+            kl.tprimes_needed(params, q_count, alpha, beta)
+        except ValueError:
+            continue
+        return params
+    raise kc.CaseFailure(f"{cfg.name} holds too few primes for the T condition of the target shape")
+
+
+async def case_target(env, seed=58):
+    """Decomposed ksw with w = 3 and 6 and hybrid ksw with w = 6 at the ksw target shape, each alone,
+    timed from its start to its retirement and decrypted; the hybrid one on W64 full within 19,968 cycles."""
+    cfg = env.cfg
+    shape = TARGET_SHAPE
+    log_n, level, k, dnum, group, beta = (shape[name] for name in ("log_n", "level", "k", "dnum", "group", "beta"))
+    if cfg.log_n_max < log_n or cfg.max_limbs(log_n) < 128:
+        raise kc.CaseFailure(f"{cfg.name} cannot hold the target shape; the case runs on the full-size builds")
+    alpha = -(-level // dnum)
+    params = target_params(cfg, log_n, level, k, alpha, beta, seed)
+    runner = KlssRunner(env, params, seed=seed)
+    source, target = runner.secret(), runner.secret()
+    decomposed = runner.decomposed(source, target, dnum, beta)
+    hybrid = runner.key(source, target, dnum)
+    tprimes = decomposed.tprimes
+    bound = kl.t_bound(params, level, alpha, beta)
+    t_text = (f"r' = {tprimes} of {len(params.a)} T primes, T of {rt.product(params.a[:tprimes]).bit_length()} bits "
+              f"against 2 d N D_max B_max of {bound.bit_length()} bits")
+    if tprimes > 1 and kl.t_holds(params, level, alpha, beta, tprimes - 1):
+        raise kc.CaseFailure(f"{t_text}: r' - 1 meets the T condition too")
+
+    windows = [window for _, window in TARGET_RUNS]
+    rows = kc.RowPlan(cfg, log_n)
+    src, dst = rows.take(2 * level), rows.take(2 * level)
+    scratch = rows.take(max(kl.scratch_limbs(level, k, group, max(windows), tprimes),
+                            ks.scratch_limbs(level, k, group, max(windows))))
+    ciphertext, message = runner.ciphertext(2, level, source)
+    limit = dict(max_cycles=2_000_000) if env.timing else {}
+    await env.run([runner.basis(), runner.load(SRC, ciphertext, level, src, True)], **limit)
+
+    texts = [t_text]
+    hybrid_cycles = None
+    for kind, window in TARGET_RUNS:
+        key = decomposed if kind == "decomposed" else hybrid
+        name = (f"{kind} key" + (f" (beta = {beta}, r' = {tprimes})" if kind == "decomposed" else "")
+                + f", w = {window}")
+        await env.write("PERF_CTRL", 1)
+        seq = env.produced
+        await env.run([runner.ksw(DST, SRC, key, group, window, dst, SCRATCH, scratch)], **limit)
+        counters = [f"{register} {await env.read64_at(offset)}" for register, offset in kc.PERF_REGS]
+        store, addr = runner.store(DST, level)
+        await env.run([store], **limit)
+        expect_statuses(env, seq, ["OK", "OK"], f"ksw with a {name}")
+        texts.append(runner.check_switch(runner.read_back(addr, level, True), ciphertext, message, source, target,
+                                         level, key, name))
+        if not env.timing:
+            continue
+        record = kc.record_of(env, seq)
+        cycles = (record["retire"] - record["start"]) & 0xFFFFFFFF
+        if kind == "hybrid":
+            hybrid_cycles = cycles
+        env.log.info("ksw with a %s, N = 2^%d, l = %d, k = %d, dnum %d, g = %d, %s: %d cycles from start to "
+                     "retirement; %s", name, log_n, level, k, dnum, group, cfg.name, cycles, ", ".join(counters))
+    summary = "; ".join(texts)
+    if env.timing and env.cfg_sel == 0 and hybrid_cycles > kc.TARGET_CYCLES:
+        raise kc.CaseFailure(f"hybrid key, w = 6: {hybrid_cycles} cycles, target {kc.TARGET_CYCLES} missed; "
+                             f"{summary}")
+    return summary
+
+
+# -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 
@@ -878,6 +961,13 @@ async def test_klss_hoist_records(dut):
 @cocotb.test(**HUGE)
 async def test_klss_record_wide(dut):
     await run(dut, case_record_wide)
+
+
+@cocotb.test(**HUGE)
+async def test_klss_target(dut):
+    """Full-size builds: the ksw target shape with a decomposed key (beta = 2, w = 3 and 6) and with the
+    hybrid key (w = 6), evaluation-domain source, c = 2, 200 cycles of latency."""
+    await run(dut, case_target, read_latency=200, write_latency=200)
 
 
 @cocotb.test(**LONG)
