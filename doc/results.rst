@@ -145,6 +145,22 @@ The measured figures are given in the following table, each with the make target
      - 1.3 x NTT bound, at most 19,968 cycles
      - 18,478 cycles on the RTL with the hoisted rotations (18,476 before), met by 1,490 (18,936 before the third conversion buffer, 19,836 before the two constant slots). Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,199, element-wise 2,036, key port 14,559, conversion 13,136, key generator 13,996
      - ``make test-ksw-w64-test_ksw_target_w9``, one half of ``make perf-ksw-w64``
+   * - ksw as above with a decomposed key (beta = 2, r' = 3 T primes of 60 bits), W64 full, w = 3
+     - reported, no target
+     - 61,700 cycles from start to retirement. Busy counters of the run: lanes 24,960, butterflies 24,192,
+       transform engine 26,046, element-wise 1,365, key port 47,804, conversion 16,287, key generator 0
+     - ``make perf-klss-w64`` (``make test-klss-w64-test_klss_target``)
+   * - ksw as above with the same decomposed key, W64 full, w = 6
+     - reported, no target
+     - 51,188 cycles. Both halves stream 72 limb-digits (36,864 beats) against the 24 of the hybrid streamed half,
+       and the key port was busy for 37,292 cycles. Busy counters of the run: lanes 24,960, butterflies 24,192,
+       transform engine 26,056, element-wise 1,365, conversion 16,880, key generator 0
+     - ``make perf-klss-w64``
+   * - ksw as above with the hybrid key, W64 full, w = 6, in the same run
+     - 1.3 x NTT bound, at most 19,968 cycles
+     - 18,749 cycles. Busy counters of the run: lanes 16,512, butterflies 15,360, transform engine 16,129,
+       element-wise 2,377, key port 16,979, conversion 13,031, key generator 15,656
+     - ``make perf-klss-w64``
    * - hoist and four hrot with different keys (k = 5, 25, 125, 2N - 1), N = 2^12, 6 Q, 2 P, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement
      - 1.3 x (9,216 + 4 x 12,288), at most 75,878 cycles
      - 63,512 cycles. Starts 15,482, 25,670, 25,677, 25,684 and 41,372, retirements 25,671, 41,373, 54,221, 67,086 and 78,994 (the four hrot retire about 12,850 cycles apart, the time of one streamed half on the key port). Busy counters of the run: lanes 37,248, butterflies 33,792, transform engine 36,474, element-wise 10,405, key port 52,652, conversion 39,945, automorphism 17,159, key generator 50,724. Four auto of the same shape take 77,188 cycles from the first start to the last retirement (no target)

@@ -478,9 +478,17 @@ following table.
    * - ``test_klss_record_wide``
      - K' = 126 runs and K' = 128 retires DNUM (KD4)
      - full-size builds
+   * - ``test_klss_target``
+     - the ksw target shape (N = 2^12, 6 Q and 2 P primes, dnum 3, g = 3, c = 2, evaluation domain, 200 cycles of
+       latency) with a decomposed key of beta = 2 and the smallest r' of the T condition at w = 3 and 6, then the
+       hybrid key at w = 6, each timed from start to retirement; the hybrid run fails on W64 full above 19,968 cycles
+     - full-size builds
 
 Every test above passed on both layout builds where it runs (``make test-klss-w64_layout``,
-``make test-klss-w32_layout``). ``test_klss_record_wide`` was not run on the final RTL. CI runs seven of the cases
+``make test-klss-w32_layout``). On W64 full ``test_klss_record_wide`` and ``test_klss_target``
+(``make perf-klss-w64``) passed on the RTL of 1e5b465. Neither was run on W32 full. With 60-bit T primes the
+target run takes r' = 3 (T of 178 bits against a bound of 175 bits), and the figures are in the results. CI runs
+seven of the cases
 (``KLSS_CI`` in ``dv/tests_klss.mk``) on the simulator, four on W64 layout and three on W32 layout, and
 ``make test-full`` runs the rest.
 
