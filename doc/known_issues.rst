@@ -158,3 +158,9 @@ The known issues are listed in the following table.
    * - K50
      - 51 of the 109 files under ``rtl/`` differ from the output of ``verible-verilog-format`` with its default style, in alignment and line breaks only. No make target checks the formatting. Of the files that composite rescale changed, rp_cmd_program and rp_cmd_step_pkg are formatted, and the others keep their earlier layout.
      - The rows of ``dv/mutants/mutants.csv`` locate their lines by the exact text as drawn, so formatting those files moves most rows out of the table, and the layout runs name the commit of the text they ran on. A formatting pass needs the rows anchored again (line and text) in the same change, and a format check in ``make lint``.
+   * - K51
+     - A ksw with a decomposed key has no cycle target in the requirements. At the ksw target shape on W64 full it takes 61,700 cycles with w = 3 and 51,188 with w = 6, against 18,749 for the hybrid key of the same shape in the same run (``make perf-klss-w64``).
+     - Both halves of a decomposed key are streamed over ``key``, 72 limb-digits of 512 beats at that shape against the 24 of the hybrid streamed half, so the command waits on the key port (busy for 37,292 cycles at w = 6). Key decomposition pays off where dnum is large and the key fits its T primes with few limbs; at this shape it does not.
+   * - K52
+     - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
+     - Its plan needs a link port, handles that hold one tile's share of the primes, partial-sum exchange in the conversion array and an exchange protocol that is model-checked before its RTL; none of these is in the RTL.

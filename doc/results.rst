@@ -2068,23 +2068,23 @@ on. The runs are given in the following table.
      - Equivalence
      - Commit
    * - W64 layout, rp_csr
-     - 15,350
-     - 48.9%
-     - +649.1 / +20.7 ps
-     - +749.4 / +22.9 ps
+     - 15,313
+     - 48.8%
+     - +653.6 / +25.2 ps
+     - +749.5 / +25.1 ps
      - 0
      - pass
      - equal
-     - ``dd13f5d``
+     - ``16e1133``
    * - W64 layout, rp_cmd
-     - 200,155
+     - 206,960
      - 49.5%
-     - +121.6 / +28.1 ps
-     - +680.2 / +19.8 ps
+     - +92.2 / +22.2 ps
+     - +629.9 / +17.9 ps
      - 0
      - pass
      - equal
-     - ``ee1d00a``
+     - ``16e1133``
    * - W64 layout, rp_dma
      - 152,169
      - 44.6%
@@ -2149,14 +2149,14 @@ on. The runs are given in the following table.
      - equal
      - ``16557bc``
    * - W64 layout, rp_scale
-     - 19,407
-     - 48.0%
-     - +105.6 / +21.5 ps
-     - +393.9 / +14.3 ps
+     - 17,902
+     - 47.6%
+     - +107.2 / +14.9 ps
+     - +420.2 / +5.7 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``16e1133``
    * - W64 layout, rp_bconv_col (one of eight)
      - 109,125
      - 30.6%
@@ -2167,14 +2167,14 @@ on. The runs are given in the following table.
      - equal
      - ``92100a3``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 57,203
-     - 15.1%
-     - +63.6 / +18.8 ps
-     - +130.3 / +5.2 ps
+     - 58,833
+     - 15.2%
+     - +69.3 / +26.2 ps
+     - +133.1 / +12.1 ps
      - 0
      - pass
      - equal
-     - ``92100a3``
+     - ``16e1133``
    * - W64 layout, rp_auto
      - 17,140
      - 56.8%
@@ -2230,23 +2230,23 @@ on. The runs are given in the following table.
      - equal
      - ``16557bc``
    * - W32 layout, rp_csr
-     - 15,317
-     - 48.8%
-     - +653.8 / +16.4 ps
-     - +749.9 / +21.4 ps
+     - 15,348
+     - 48.9%
+     - +649.3 / +19.0 ps
+     - +749.8 / +19.1 ps
      - 0
      - pass
      - equal
-     - ``dd13f5d``
+     - ``16e1133``
    * - W32 layout, rp_cmd
-     - 200,122
-     - 49.6%
-     - +133.5 / +21.6 ps
-     - +627.9 / +13.6 ps
+     - 206,348
+     - 49.5%
+     - +122.0 / +13.9 ps
+     - +600.6 / +12.4 ps
      - 0
      - pass
      - equal
-     - ``ee1d00a``
+     - ``16e1133``
    * - W32 layout, rp_dma
      - 134,595
      - 44.6%
@@ -2311,14 +2311,14 @@ on. The runs are given in the following table.
      - equal
      - ``16557bc``
    * - W32 layout, rp_scale
-     - 59,763
-     - 53.4%
-     - +149.9 / +12.7 ps
-     - +396.1 / +5.0 ps
+     - 61,078
+     - 53.5%
+     - +173.6 / +20.5 ps
+     - +425.0 / +14.8 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``16e1133``
    * - W32 layout, rp_bconv_col (one of eight)
      - 38,149
      - 15.0%
@@ -2329,14 +2329,14 @@ on. The runs are given in the following table.
      - equal
      - ``92100a3``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 65,510
+     - 65,944
      - 21.0%
-     - +71.4 / +22.8 ps
-     - +134.0 / +13.8 ps
+     - +30.9 / +12.7 ps
+     - +111.8 / +10.6 ps
      - 0
      - pass
      - equal
-     - ``92100a3``
+     - ``16e1133``
    * - W32 layout, rp_auto
      - 21,628
      - 48.2%

@@ -60,7 +60,8 @@ the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and 
 (the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests, and
 composite-scaling rescale (a `rescale` that drops d Q primes in one command), with the rows CR1 to CR6 and
 their tests, and KLSS-style key decomposition (ksw and auto with a decomposed key, whose inner product runs over
-T primes of the set's auxiliary base), with the rows KD1 to KD8 and their tests. The
+T primes of the set's auxiliary base), with the rows KD1 to KD8 and their tests. Limb partitioning across tiles, the last item of the later work, is
+not built (K52). The
 layout and equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and the gate-level runs on its RTL are not yet made (K3, K48). Under those budgets rp_spad at W64 layout misses setup by 332 ps on the scratchpad grant (K49), so `make pnr` does not pass whole.
 
 ## Features
@@ -215,6 +216,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Conversion passes back to back, N = 2^12, W64 full: extension of 2 primes to 6, of 6 to 2, t/q step of 4 to 2, digit of 2 primes to 4 | 64 products per cycle | 768 / 768 / 896 / 512 cycles between passes, each equal to its term cycles | `make perf-bconv-w64` |
 | ksw of an evaluation-domain source at N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 24, 200 cycles of latency, W64 full, within 1.3x its NTT-bound time | at most 19,968 cycles | 18,545 cycles | `make test-ksw-w64-test_ksw_target_w24` |
 | ksw as above, evaluation-domain source, with w = 9, with w = g' = 3 (design review KS1), and with g = 1 and g = 2 below d = 3 (KS2) | at most 19,968 cycles | 18,478 / 24,566 / 23,288 / 21,004 cycles, so the last three miss (K21); the last three on the RTL of 9a20025, two cycles each above their runs before the set-up change | `make test-ksw-w64-test_ksw_target_w9`, `make perf-ksw-shapes` |
+| ksw with a decomposed key (beta = 2, r' = 3 T primes of 60 bits), N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, 200 cycles of latency, evaluation input, W64 full, w = 3 / w = 6 | no target | 61,700 / 51,188 cycles, against 18,749 for the hybrid key of the same shape with w = 6 in the same run; both halves stream over `key`, which was busy for 37,292 cycles at w = 6 (K51) | `make perf-klss-w64` |
 | One hoist and four hrot (k = 5, 25, 125, 2N - 1, different keys), N = 2^12, 6 Q + 2 P limbs, dnum 3, g = 3, w = 6, 200 cycles of latency, evaluation input, W64 full, from the hoist's issue to the last retirement | at most 75,878 cycles | 63,512 cycles; four auto of the same shape 77,188 cycles (no target) | `make perf-hoist-w64` |
 | One hrot alone, same shape | at most 15,974 cycles | 14,752 cycles | `make perf-hoist-w64` |
 | Regenerated key half at the worst primes | at least 64 accepted bytes per cycle | 73.0 (W64 full), 68.7 (W32 full), 64.0 (W32 layout, no margin, K18); lowest of 24 stream seeds 72.0, 68.1 and 64.0 | `make test-prng-w64`, `make test-prng-w32`, `make test-prng-w32_layout` |
@@ -245,8 +247,8 @@ Their figures are given in section Layout results of `doc/results.rst`.
 
 | Run | W64 layout | W32 layout |
 |---|---|---|
-| `csr` | `dd13f5d`, pass, equal | `dd13f5d`, pass, equal |
-| `cmd` | `ee1d00a`, pass, equal | `ee1d00a`, pass, equal |
+| `csr` | `16e1133`, pass, equal | `16e1133`, pass, equal |
+| `cmd` | `16e1133`, pass, equal | `16e1133`, pass, equal |
 | `dma` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
 | `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
@@ -254,9 +256,9 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | `ew` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `lane_slice` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `lane_one` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `scale` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `scale` | `16e1133`, pass, equal | `16e1133`, pass, equal |
 | `bconv_col` | `92100a3`, pass, equal | `92100a3`, pass, equal |
-| `bconv_ctrl` | `92100a3`, pass, equal | `92100a3`, pass, equal |
+| `bconv_ctrl` | `16e1133`, pass, equal | `16e1133`, pass, equal |
 | `auto` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `prng_core` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `prng_sampler` | `16557bc`, pass, equal | `16557bc`, pass, equal |
