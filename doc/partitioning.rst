@@ -1,0 +1,187 @@
+==========================================
+Redpoll-FHE limb partitioning plan
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+This document is the plan of limb partitioning across tiles, the last item of the later work. None of it is in
+the RTL (known issue K52). Its first review is recorded in section `Review findings`_, and one of its findings
+(TP13) is open, so the plan is not yet fixed and its RTL has not started.
+
+One tile holds 8 MiB, which is 16 limbs at N = 2^16 on W64 full. Table 1's larger sets do not fit, so today they
+run with the limbs that fit at their own N. With partitioning, T tiles of one chip hold one parameter set
+together. Each tile keeps the limbs of its own share of the primes, runs every command on them, and exchanges
+over a tile-to-tile link the data that a command needs from the primes of other tiles. The host sees T blocks
+and writes the same command sequence to each tile's ring.
+
+The BEHZ int forms and decomposed keys are not partitioned in the first landing and retire INVALID (SHAPE) on a
+partitioned set.
+
+Link
+====
+
+Each tile gets a link input and a link output of 512-bit flits with valid and a credit return. The tiles form a
+unidirectional ring, tile t driving tile (t + 1) mod T, with T up to 32. A register gives the tile's index and
+T, and T = 1 leaves the link unused.
+
+A packet is one header flit and up to one scratchpad row of data flits (16 at W64 full). Its header gives the
+kind (READY or DATA), the source tile, the destination tile or broadcast, the partition sequence number n of the
+command, the exchange index x, a 16-bit tag of the descriptor, a poison bit, the packet's index inside x, and for
+a READY its status (OK or FAILED).
+
+Every input buffer holds two packets. A tile keeps the free slots of its downstream buffer as credits, forwards
+a packet whole when the downstream has one free slot, and injects a packet of its own only when it has two
+(virtual cut-through with a bubble), which keeps a unidirectional ring with finite buffers free of deadlock.
+Forwarded packets go before injected ones. A broadcast is consumed by every tile but its source and is not
+forwarded by tile (source - 1) mod T. A consumed packet never waits on a command: a READY goes into the READY
+table and a DATA into rows that its command reserved at issue.
+
+Exchange protocol
+=================
+
+Every tile numbers the commands on partitioned sets with the same partition sequence n, from a base that the
+host writes to every tile. For a command that exchanges, each tile derives the same list of exchanges from the
+descriptor and the set, which every tile holds. An exchange x has one sender, one receiver or all other tiles as
+receivers, and a number of packets.
+
+At issue a tile reserves a receive region with one slot per exchange it receives and sends one READY(n) to each
+peer that sends it anything in n, with status OK, or FAILED when the tile cannot run n. A sender keeps the
+READY of each peer in a table of 16 entries indexed by n mod 16, which never collide because a tile's commands
+in flight are 16 consecutive numbers at most. When its program reaches exchange x, the sender waits for the
+READY of every receiver of x and sends the packets of x, skipping a FAILED receiver. A sender whose command has
+failed or been aborted still sends every packet it owes, header only and poisoned.
+
+A receiver counts the packets of each source tile per context, and a micro-operation that reads a slot waits on
+the count of its source, because a sender sends its exchanges to one receiver in the order the receiver reads
+them. A context completes, and its rows are freed, only once every packet expected from a peer that is not
+FAILED has arrived, also after an abort. A poisoned packet or a FAILED peer makes the command retire POISONED.
+A READY or DATA whose tag differs from that of the receiver's command n is a protocol error.
+
+The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same
+check result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A reset of one tile
+drops its link-up signal. Its peers then discard partial packets and retire every command with an exchange
+outstanding, and the link stays down until the host enables all tiles again with a common sequence base. HALT
+stops every tile at the same sequence number (HALT_AT).
+
+Partitioned sets and handles
+============================
+
+The basis table of a partitioned set gives T and each tile's share of the Q primes and of the P primes as
+ranges of prime indices. Every tile loads the whole table. A handle on tile t holds the limbs of its own primes
+below its level (and its own P primes with extension P) in prime order, and its memory image holds the same
+limbs. A key digit lies inside one tile's Q share.
+
+Commands
+========
+
+The limb-wise commands (load, store, ntt, intt, add, sub, mul, mac) run on own limbs with no exchange. The
+exchanges of the other commands are given in the following table.
+
+=============== ==================================================================================================
+Command         Exchange
+=============== ==================================================================================================
+rescale         the owner of q_{l-1} broadcasts that limb in the coefficient domain, once per dropped prime
+moddown         each owner of P primes broadcasts its P limbs in the coefficient domain
+modup           partial sums reduced along the ring: each tile adds its fraction sum and its residues of the P
+                targets to those of the tile before it and passes them on to the owners of the targets
+tqscale         the partial sums of modup with its omega and theta terms, then a broadcast of the scaled P limbs
+ksw, auto       the owner of each digit broadcasts the digit's limbs, and each owner of P primes broadcasts its
+                coefficient-domain P sums of both halves for the ModDown
+hoist, hrot     as ksw
+=============== ==================================================================================================
+
+A partial fraction sum is sent exactly as its 128 fraction bits, and its integer part is folded into the tile's
+residue of each target, so the owner's sum equals the one-tile sum and the result is bit-identical to one tile,
+inside the guard band too. A partial takes 2 + n_b words per coefficient in W64 and 4 + n_b in W32, for n_b
+targets.
+
+Review findings
+===============
+
+The plan was reviewed from the requirements and the specifications of ordering, checks and key switching, with
+no RTL, by one reviewer on the link and the protocol and one on arithmetic and budgets, who checked the
+arithmetic in big integers. Every fix below is part of the text above except TP13. No test exists yet for any row.
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+   * - TP1
+     - A READY per exchange: one ksw at T = 2 with dnum 8 sends 20, the table of 16 per peer fills, the 17th waits at the head of an input buffer and the DATA of an older command waits behind it.
+     - Hang
+     - One READY per command and peer, in a table indexed by n mod 16.
+   * - TP2
+     - A limb sent as one message is 8,192 flits against an input buffer of 34, so the bubble rule never lets it in, and as wormhole traffic three two-hop sends at T = 3 close a cycle of full buffers.
+     - Hang
+     - Packets of at most one row under virtual cut-through with credits, injection with two free slots.
+   * - TP3
+     - A broadcast forwarded back to its source doubles the load of every link at T = 2.
+     - Minor
+     - Tile (source - 1) mod T does not forward it.
+   * - TP4
+     - One count of link events per context: at T = 3 the digit of tile 2 arrives first and satisfies the wait of the conversion of tile 0's digit, which reads unwritten rows.
+     - Data corruption
+     - Counts per context and source tile, and exchanges sent in the receiver's order.
+   * - TP5
+     - No rows were reserved for received data, so a broadcast digit lands on the copy of x that the tile's own digits still read.
+     - Data corruption
+     - A receive region with one slot per exchange, counted in the region checks and the conflicts.
+   * - TP6
+     - A tile whose key record read fails retires MEM_ERROR before it knows alpha, sends nothing, and its peers wait for ever.
+     - Hang
+     - The exchange list comes from the descriptor and the set, and READY carries OK or FAILED.
+   * - TP7
+     - Region checks on own limb counts: with uneven shares one tile retires INVALID (REGION) and the other waits for its READY.
+     - Hang
+     - The checks use the largest share, and the link side of a failed command still runs.
+   * - TP8
+     - A tile aborts a ksw after its READY, frees its rows to a load, and the peer's late DATA overwrites the loaded handle.
+     - Data corruption
+     - Link accounting ignores the skip of an aborted context, which completes only after every expected packet; late packets are discarded.
+   * - TP9
+     - An uncorrectable word found after the header of a limb has gone out cannot be signalled.
+     - Data corruption
+     - Poison per packet, with each row read and checked before its header goes out.
+   * - TP10
+     - A reset of one tile in mid-packet leaves its neighbours parsing tail flits as headers.
+     - Missed requirement
+     - A link-up signal, discarded partial packets, peers retiring their exchanging commands, and a common re-enable.
+   * - TP11
+     - HALT written to two tiles at different times leaves one waiting for a command the other never fetches.
+     - Hang
+     - HALT_AT gives every tile the same last sequence number.
+   * - TP12
+     - A command written to one ring only pairs the exchanges of different commands silently.
+     - Minor
+     - A descriptor tag in every packet, a protocol error on mismatch, and a partition sequence base.
+   * - TP13
+     - Capacity: at N = 2^16 a ciphertext of 32 Q and 4 P primes takes 32 own limbs per tile at T = 2 and the whole 16-limb tile at T = 4, and a ksw needs 148 to 154 limbs per tile at T = 2 and 81 to 90 at T = 4. Because the P sums, the window and the received digit rows are repeated on every tile, even T = 32 needs 25.
+     - Missed requirement
+     - Open. The per-tile working set must shrink (for example the ModDown extension made by the P owners and scattered, so the P sums are not repeated) or the working rows must stream through the DMA, which changes the resident-handle model. The plan then gives a limb budget per command and T.
+   * - TP14
+     - An exact fraction sum over 16 sources needs 132 bits, and sending it as 128 bits drops the integer part: 79,876 of 80,000 P residues wrong at T = 2 in big integers.
+     - Data corruption
+     - The fraction is sent exactly and its integer part folded into the residues; then 0 of 80,000 differ from one tile.
+   * - TP15
+     - The theta partial of tqscale reaches 191 bits, and two words lose its integer part (20,000 of 20,000 residues wrong); in W32 even the fraction needs four words.
+     - Data corruption
+     - The same fold, with 4 + n_b words per coefficient in W32.
+   * - TP16
+     - tqscale gives a result in Q, which needs terms of the P residues that the plan did not exchange.
+     - Missed requirement
+     - A broadcast of the scaled P limbs, as in moddown.
+   * - TP17
+     - modup and tqscale at T = 4 put 294,912 flits on the busiest link against 65,536 to 196,608 cycles of compute per tile.
+     - Minor
+     - The partial sums are reduced along the ring, 98,304 flits per link with the P primes on one tile.
+   * - TP18
+     - A digit must lie in one tile's share, so dnum = 1, a corner case of the requirements, fails on every partitioned set, and alpha = 3 fails equal shares of 16.
+     - Minor
+     - The limit is stated, and shares are chosen at basis time as multiples of the keys' alpha; a straddling digit would need the partial-sum scheme.

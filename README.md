@@ -188,6 +188,7 @@ The tools used for each step are listed in `tools/README.rst`.
 - `doc/interface.rst`: ports, registers, commands, statuses, ordering, memory images, tables and arithmetic.
 - `doc/microarchitecture.rst`: units, micro-operations, scratchpad layout, lanes and transforms.
 - `doc/design_review.rst`: review findings and the test that covers each.
+- `doc/partitioning.rst`: the plan of limb partitioning across tiles and its review, not built (K52).
 - `doc/verification.rst`: test plan, measured results and the known-issues list.
 
 ## Measured results
