@@ -396,9 +396,11 @@ module rp_cmd_geom
     ref_p_count_q <= set_info_i[read_meta_i[SLOT_A].set].p_count;
   end
 
+  // A slot that holds no resident handle reads 0 polynomials, and its sum is
+  // never used, because the handle check fails first.
   klss_scratch_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!$isunknown({$past(desc_i), ref_level_q, ref_polys_q, ref_p_count_q, ksw_limbs_q}) &&
+    (!$isunknown({$past(desc_i), ref_level_q, ref_polys_q, ref_p_count_q, ksw_limbs_q}) && ref_polys_q != '0 &&
      $past(desc_i.opcode) inside {OP_KSW, OP_AUTO} && $past(desc_i.byte3.tprimes) != '0 &&
      $past(desc_i.group) <= 8'd31) |->
       (32'(ksw_limbs_q) ==
