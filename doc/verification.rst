@@ -488,9 +488,10 @@ Every test above passed on both layout builds where it runs (``make test-klss-w6
 ``make test-klss-w32_layout``). On W64 full ``test_klss_record_wide`` and ``test_klss_target``
 (``make perf-klss-w64``) passed on the RTL of 1e5b465. Neither was run on W32 full. With 60-bit T primes the
 target run takes r' = 3 (T of 178 bits against a bound of 175 bits), and the figures are in the results. CI runs
-seven of the cases
-(``KLSS_CI`` in ``dv/tests_klss.mk``) on the simulator, four on W64 layout and three on W32 layout, and
-``make test-full`` runs the rest.
+four of the cases (``KLSS_CI`` in ``dv/tests_klss.mk``) on the simulator, ``test_klss_checks``, ``test_klss_c2_eval``
+and ``test_klss_read_errors`` on W64 layout and ``test_klss_c3_coef`` on W32 layout, and ``make test-full`` runs the
+rest. The waits of design review KD1 and KD2 are checked in CI by the hazard checker of ``make test-cmd`` for
+every shape of its cases.
 
 The tests of basis conversion and scaling in ``dv/tests/test_scale.py`` run as
 ``make test-scale-<build>-<test>`` on both layout-size configurations, and ``make test-scale-<build>`` runs

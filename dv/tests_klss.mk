@@ -46,14 +46,12 @@ perf-klss-w64:
 	  { echo "perf-klss-w64: no figure in the log"; exit 1; }
 	@! grep -l "FAILED\|known failure" build/logs/klss_w64_test_klss_target.log
 
-# the checks, both domains, constant slots reused by group blocks, a conversion behind busy lanes,
-# the read errors and a cut digit. CPU seconds of each run with its build, measured before the
-# decomposed-key datapath was in the RTL, so that each run stopped at its first decomposed command:
-# w64_layout 25 + 24 + 26 + 24, w32_layout 33 + 36 + 23, 191 in all; a passing run takes longer
-KLSS_CI := $(addprefix test-klss-w64_layout-,test_klss_checks test_klss_c2_eval test_klss_groups \
-             test_klss_read_errors) \
-           $(addprefix test-klss-w32_layout-,test_klss_c3_coef test_klss_every_level_dnum2 \
-             test_klss_busy_lanes)
+# the checks, both domains and the read errors. CPU seconds of each run with its build, from the
+# .ci/run of 2f1429d: w64_layout 75 + 59 + 105, w32_layout 50, 289 in all. The reuse of constant slots
+# by group blocks, the conversion behind busy lanes and the cut digit (132, 297 and 179 s there) run in
+# make test-full, and the command unit bench of CI checks their waits for every shape.
+KLSS_CI := $(addprefix test-klss-w64_layout-,test_klss_checks test_klss_c2_eval test_klss_read_errors) \
+           $(addprefix test-klss-w32_layout-,test_klss_c3_coef)
 
 CI_TESTS       += $(KLSS_CI)
 EXTENDED_TESTS += $(filter-out $(KLSS_CI),$(KLSS_TESTS)) $(KLSS_FULL_RUNS)
