@@ -2530,11 +2530,11 @@ traced, and evaluates that logic again until it settles.
 
 ``make test-gate-unit-cmd-<build>`` runs the netlist of rp_cmd that the layout run synthesizes beside its RTL
 in the command unit testbench, from X, and asserts that its control outputs are known and equal to those of
-the RTL at every clock edge after reset. On the composite rescale RTL (``ee1d00a``, the netlists of the layout
-runs of that commit) both passed their three cases: the ring program, the
-conversion programs of both domains and, on W64 layout, rescales by two and three primes in both domains with
-one and two polynomials (W32 layout builds no rescale). The whole-top gate-level checks above were not run on
-this RTL.
+the RTL at every clock edge after reset. On the decomposed-key RTL (``0b113ca``, netlists synthesized from it
+by the rule of the layout run) both passed their three cases: the ring program, the conversion programs of both
+domains and, on W64 layout, rescales by two and three primes in both domains with one and two polynomials (W32
+layout builds no rescale). None of the three cases runs a key switch with a decomposed key. The whole-top
+gate-level checks above were not run on this RTL.
 
 The whole tops synthesized for the gate-level test are given in the following table. Wall time and peak
 memory are those of the synthesizer alone and of the two-state step. The kept-hierarchy rows were made by the
