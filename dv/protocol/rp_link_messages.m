@@ -1,0 +1,681 @@
+-- =============================================================================
+-- rp_link_messages.m : tile link and exchange protocol, message level
+-- =============================================================================
+
+-- -----------------------------------------------------------------------------
+-- Sizes
+-- -----------------------------------------------------------------------------
+
+const
+  T    : 3;    -- tiles on the ring
+  B    : 2;    -- packet slots of an input buffer
+  C    : 2;    -- contexts of a tile
+  NCMD : 3;    -- commands in the sequence
+  MAXX : 6;    -- exchanges of one command
+  MAXS : 4;    -- program steps of one command on one tile
+  MAXP : 2;    -- packets of one exchange
+  MAXR : 3;    -- packets one tile receives from one source in one command
+
+type
+  tile_t   : 0..T-1;
+  seq_t    : 0..NCMD-1;
+  slot_t   : 0..C-1;
+  x_t      : 0..MAXX-1;
+  step_t   : 0..MAXS;
+  pidx_t   : 0..MAXP-1;
+  sent_t   : 0..MAXP;
+  count_t  : 0..MAXR;
+  occ_t    : 0..B;
+  kind_t   : enum {READY, DATA};
+  status_t : enum {RUN, FAILED, ABORTED};
+  op_t     : enum {SEND, WAIT};
+
+  packet_t : record
+    kind   : kind_t;
+    src    : tile_t;
+    bcast  : boolean;
+    dst    : tile_t;    -- undefined for a broadcast
+    n      : seq_t;
+    x      : x_t;       -- DATA only
+    idx    : pidx_t;    -- DATA only
+    poison : boolean;   -- DATA only
+    failed : boolean;   -- READY only
+  end;
+
+  buffer_t : record
+    count : occ_t;
+    slot  : array [0..B-1] of packet_t;
+  end;
+
+  command_t : record
+    status   : status_t;
+    poisoned : boolean;
+    pc       : step_t;
+    sent     : sent_t;                      -- packets of the SEND at pc
+    arrived  : array [tile_t] of count_t;   -- per source
+    ready_to : array [tile_t] of boolean;   -- READY not yet injected
+  end;
+
+  entry_t : record
+    valid  : boolean;
+    n      : seq_t;
+    failed : boolean;
+  end;
+
+var
+  buf     : array [tile_t] of buffer_t;
+  credit  : array [tile_t] of occ_t;     -- free slots of the downstream buffer
+  issued  : array [tile_t] of 0..NCMD;
+  retired : array [tile_t] of 0..NCMD;
+  cmd     : array [tile_t] of array [seq_t] of command_t;
+  ready   : array [tile_t] of array [tile_t] of array [slot_t] of entry_t;   -- holder, peer, n mod C
+
+-- -----------------------------------------------------------------------------
+-- Command sequence
+-- -----------------------------------------------------------------------------
+
+-- n = 0 is all-to-all (PART and MERGE): exchange 2s + k goes from tile s to
+-- tile s + 1 + k, and the two-hop ones (k = 1) are two packets long.
+-- n = 1 is local.
+-- n = 2 broadcasts exchange 0 (two packets) from tile 0, which then sends
+-- exchange 2 (one packet) to tile 2. Tile 2 reads exchange 0, sends exchange 1
+-- (two packets) to tile 1 through tile 0, and then reads exchange 2.
+
+function exchanges(n: seq_t): 0..MAXX;
+begin
+  switch n
+    case 0: return 6;
+    case 2: return 3;
+    else    return 0;
+  end;
+end;
+
+function x_src(n: seq_t; x: x_t): tile_t;
+begin
+  if n = 0 then return x / 2; end;
+  if x = 1 then return 2; end;
+  return 0;
+end;
+
+function x_bcast(n: seq_t; x: x_t): boolean;
+begin
+  return n = 2 & x = 0;
+end;
+
+function x_dst(n: seq_t; x: x_t): tile_t;
+begin
+  if n = 0 then return (x / 2 + 1 + x % 2) % T; end;
+  if x = 1 then return 1; end;
+  return 2;
+end;
+
+function x_packets(n: seq_t; x: x_t): sent_t;
+begin
+  if n = 0 then return 1 + x % 2; end;
+  if x = 2 then return 1; end;
+  return 2;
+end;
+
+function steps(n: seq_t; t: tile_t): step_t;
+begin
+  switch n
+    case 0: return 4;
+    case 2: if t = 2 then return 3; else return 2; end;
+    else    return 0;
+  end;
+end;
+
+function step_op(n: seq_t; t: tile_t; i: step_t): op_t;
+begin
+  if n = 0 then
+    if i < 2 then return SEND; else return WAIT; end;
+  end;
+  if t = 0 | (t = 2 & i = 1) then return SEND; end;
+  return WAIT;
+end;
+
+function step_x(n: seq_t; t: tile_t; i: step_t): x_t;
+begin
+  if n = 0 then
+    switch i
+      case 0: return 2 * t;
+      case 1: return 2 * t + 1;
+      case 2: return 2 * ((t + 1) % T) + 1;
+      else    return 2 * ((t + 2) % T);
+    end;
+  end;
+  if t = 0 then return 2 * i; end;
+  return i;
+end;
+
+function next_tile(t: tile_t): tile_t;
+begin
+  return (t + 1) % T;
+end;
+
+function prev_tile(t: tile_t): tile_t;
+begin
+  return (t + T - 1) % T;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Derived tables
+-- -----------------------------------------------------------------------------
+
+function receives(n: seq_t; x: x_t; r: tile_t): boolean;
+begin
+  if x_src(n, x) = r then return false; end;
+  if x_bcast(n, x) then return true; end;
+  return x_dst(n, x) = r;
+end;
+
+-- packets from s to r in the exchanges of n before x
+function sum_packets(n: seq_t; x: 0..MAXX; s: tile_t; r: tile_t): count_t;
+var total: count_t;
+begin
+  total := 0;
+  for y := 0 to MAXX - 1 do
+    if y < x & y < exchanges(n) then
+      if x_src(n, y) = s & receives(n, y, r) then
+        total := total + x_packets(n, y);
+      end;
+    end;
+  end;
+  return total;
+end;
+
+-- The rules use closed forms of these sums, because the loops cost most of the
+-- run time. The start state checks the closed forms against the sums.
+
+function expected(n: seq_t; s: tile_t; r: tile_t): count_t;
+begin
+  if s = r then return 0; end;
+  switch n
+    case 0: if r = next_tile(s) then return 1; else return 2; end;
+    case 2:
+      if s = 0 then return r + 1; end;
+      if s = 2 & r = 1 then return 2; end;
+      return 0;
+    else    return 0;
+  end;
+end;
+
+-- step index after the last SEND of n on t
+function send_end(n: seq_t; t: tile_t): step_t;
+begin
+  switch n
+    case 0: return 2;
+    case 2: if t = 1 then return 0; else return 2; end;
+    else    return 0;
+  end;
+end;
+
+function before(n: seq_t; x: x_t; r: tile_t): count_t;
+begin
+  if n = 2 & x = 2 then return 2; end;
+  return 0;
+end;
+
+function sends_to(n: seq_t; s: tile_t; r: tile_t): boolean;
+begin
+  return expected(n, s, r) > 0;
+end;
+
+function last_to(n: seq_t; x: x_t; r: tile_t): boolean;
+begin
+  return !(n = 2 & x = 0 & r = 2);
+end;
+
+procedure check_tables();
+var last: step_t;
+begin
+  for n := 0 to NCMD - 1 do
+    for t := 0 to T - 1 do
+      last := 0;
+      for i := 0 to MAXS - 1 do
+        if i < steps(n, t) then
+          if step_op(n, t, i) = SEND then last := i + 1; end;
+        end;
+      end;
+      assert send_end(n, t) = last "last SEND table";
+    end;
+    for s := 0 to T - 1 do
+      for r := 0 to T - 1 do
+        assert expected(n, s, r) = sum_packets(n, MAXX, s, r) "expected packets table";
+      end;
+    end;
+    for x := 0 to MAXX - 1 do
+      if x < exchanges(n) then
+        for r := 0 to T - 1 do
+          if receives(n, x, r) then
+            assert before(n, x, r) = sum_packets(n, x, x_src(n, x), r) "earlier packets table";
+            assert last_to(n, x, r) = (sum_packets(n, MAXX, x_src(n, x), r) =
+                                       sum_packets(n, x + 1, x_src(n, x), r)) "last exchange table";
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Tile state
+-- -----------------------------------------------------------------------------
+
+function in_flight(t: tile_t; n: seq_t): boolean;
+begin
+  return n >= retired[t] & n < issued[t];
+end;
+
+-- the link sends the exchanges of a tile in command order, so the sender is
+-- the oldest command in flight that has a SEND step left
+function sender(t: tile_t): 0..NCMD;
+begin
+  for n := 0 to NCMD - 1 do
+    if in_flight(t, n) then
+      if cmd[t][n].pc < send_end(n, t) then return n; end;
+    end;
+  end;
+  return NCMD;
+end;
+
+-- READY packets leave in issue order, then peer order
+function ready_cmd(t: tile_t): 0..NCMD;
+begin
+  for n := 0 to NCMD - 1 do
+    if in_flight(t, n) then
+      for p := 0 to T - 1 do
+        if cmd[t][n].ready_to[p] then return n; end;
+      end;
+    end;
+  end;
+  return NCMD;
+end;
+
+function ready_peer(t: tile_t; n: seq_t): tile_t;
+begin
+  for p := 0 to T - 1 do
+    if cmd[t][n].ready_to[p] then return p; end;
+  end;
+  error "no READY pending";
+end;
+
+function readies_held(t: tile_t; n: seq_t; x: x_t): boolean;
+begin
+  for r := 0 to T - 1 do
+    if receives(n, x, r) & !ready[t][r][n % C].valid then return false; end;
+  end;
+  return true;
+end;
+
+function complete(t: tile_t; n: seq_t): boolean;
+begin
+  if cmd[t][n].pc < steps(n, t) then return false; end;
+  for p := 0 to T - 1 do
+    if cmd[t][n].ready_to[p] then return false; end;
+    if cmd[t][n].arrived[p] != expected(n, p, t) then return false; end;
+  end;
+  return true;
+end;
+
+-- A tile moves past a satisfied WAIT and retires a complete command at once.
+-- Both steps are local, and a later step of the same tile (an injection or an
+-- issue) stays a free choice, so taking them early loses no interleaving. A
+-- failed or aborted command reads nothing, so it skips its waits. Once a
+-- command has injected its last packet and READY, its status and the WAITs
+-- left change nothing on the link, so they are dropped (completion still
+-- waits for every packet).
+procedure settle(t: tile_t);
+begin
+  for n := 0 to NCMD - 1 do
+    if in_flight(t, n) then
+      while cmd[t][n].pc < steps(n, t) & step_op(n, t, cmd[t][n].pc) = WAIT &
+            (cmd[t][n].status != RUN |
+             cmd[t][n].arrived[x_src(n, step_x(n, t, cmd[t][n].pc))] >=
+               before(n, step_x(n, t, cmd[t][n].pc), t) + x_packets(n, step_x(n, t, cmd[t][n].pc))) do
+        cmd[t][n].pc := cmd[t][n].pc + 1;
+      end;
+      if cmd[t][n].pc >= send_end(n, t) & !cmd[t][n].ready_to[0] & !cmd[t][n].ready_to[1] &
+         !cmd[t][n].ready_to[2] then
+        cmd[t][n].pc := steps(n, t);
+        undefine cmd[t][n].status;
+        undefine cmd[t][n].poisoned;
+      end;
+    end;
+  end;
+  while retired[t] < issued[t] & complete(t, retired[t]) do
+    undefine cmd[t][retired[t]];
+    retired[t] := retired[t] + 1;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Ring
+-- -----------------------------------------------------------------------------
+
+function forwards(t: tile_t; p: packet_t): boolean;
+begin
+  if p.bcast then return t != prev_tile(p.src); end;
+  return p.dst != t;
+end;
+
+-- forwarding has priority over injection, and injection needs two free slots
+function may_inject(t: tile_t): boolean;
+begin
+  if credit[t] < 2 then return false; end;
+  if buf[t].count > 0 then
+    if forwards(t, buf[t].slot[0]) then return false; end;
+  end;
+  return true;
+end;
+
+procedure push(t: tile_t; p: packet_t);
+begin
+  assert buf[t].count < B "input buffer overflow";
+  buf[t].slot[buf[t].count] := p;
+  buf[t].count := buf[t].count + 1;
+end;
+
+procedure pop(t: tile_t);
+begin
+  for i := 0 to B - 2 do
+    buf[t].slot[i] := buf[t].slot[i + 1];
+  end;
+  undefine buf[t].slot[B - 1];
+  buf[t].count := buf[t].count - 1;
+end;
+
+procedure send(t: tile_t; p: packet_t);
+begin
+  assert credit[t] > 0 "credit below zero";
+  credit[t] := credit[t] - 1;
+  push(next_tile(t), p);
+end;
+
+-- -----------------------------------------------------------------------------
+-- Consumption
+-- -----------------------------------------------------------------------------
+
+procedure take_ready(t: tile_t; p: packet_t);
+var slot: slot_t;
+begin
+  assert sends_to(p.n, t, p.src) "READY from a tile that receives nothing from this one";
+  assert p.n >= retired[t] "READY for a retired command";
+  slot := p.n % C;
+  assert !ready[t][p.src][slot].valid "READY table entry overwritten while valid";
+  ready[t][p.src][slot].valid  := true;
+  ready[t][p.src][slot].n      := p.n;
+  ready[t][p.src][slot].failed := p.failed;
+end;
+
+procedure take_data(t: tile_t; p: packet_t);
+begin
+  assert in_flight(t, p.n) "DATA for a command without a context";
+  assert !cmd[t][p.n].ready_to[p.src] "DATA before the READY of its receiver";
+  assert p.x < exchanges(p.n) "DATA of an exchange its command does not have";
+  assert x_src(p.n, p.x) = p.src & receives(p.n, p.x, t) "DATA this tile does not receive";
+  assert p.bcast = x_bcast(p.n, p.x) "DATA with the wrong destination";
+  assert cmd[t][p.n].arrived[p.src] = before(p.n, p.x, t) + p.idx "DATA out of order or duplicated";
+  cmd[t][p.n].arrived[p.src] := cmd[t][p.n].arrived[p.src] + 1;
+  if p.poison & !isundefined(cmd[t][p.n].poisoned) then
+    cmd[t][p.n].poisoned := true;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Start
+-- -----------------------------------------------------------------------------
+
+startstate
+begin
+  check_tables();
+  for t := 0 to T - 1 do
+    buf[t].count := 0;
+    undefine buf[t].slot;
+    credit[t]  := B;
+    issued[t]  := 0;
+    retired[t] := 0;
+    undefine cmd[t];
+    for p := 0 to T - 1 do
+      for s := 0 to C - 1 do
+        ready[t][p][s].valid := false;
+        undefine ready[t][p][s].n;
+        undefine ready[t][p][s].failed;
+      end;
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Rules
+-- -----------------------------------------------------------------------------
+
+ruleset t: tile_t do
+
+  -- Issue, failed at issue or not. A failed command keeps its context and runs
+  -- its link side like any other: it sends its READY (FAILED), sends every
+  -- packet it owes header only and poisoned, and counts every packet it is
+  -- owed, which it discards.
+  ruleset fail: boolean do
+    rule "issue"
+      issued[t] < NCMD & issued[t] - retired[t] < C & (!fail | exchanges(issued[t]) > 0)
+    ==>
+    var n: seq_t;
+    begin
+      n := issued[t];
+      if fail then
+        cmd[t][n].status := FAILED;
+      else
+        cmd[t][n].status := RUN;
+      end;
+      cmd[t][n].poisoned := fail;
+      cmd[t][n].pc       := 0;
+      cmd[t][n].sent     := 0;
+      for p := 0 to T - 1 do
+        cmd[t][n].arrived[p]  := 0;
+        cmd[t][n].ready_to[p] := p != t & sends_to(n, p, t);
+      end;
+      issued[t] := issued[t] + 1;
+      settle(t);
+    end;
+  end;
+
+  rule "inject READY"
+    ready_cmd(t) < NCMD & may_inject(t)
+  ==>
+  var n: seq_t;
+      p: tile_t;
+      r: packet_t;
+  begin
+    n := ready_cmd(t);
+    p := ready_peer(t, n);
+    undefine r;
+    r.kind   := READY;
+    r.src    := t;
+    r.bcast  := false;
+    r.dst    := p;
+    r.n      := n;
+    r.failed := cmd[t][n].status = FAILED;
+    send(t, r);
+    cmd[t][n].ready_to[p] := false;
+    settle(t);
+  end;
+
+  -- The sender clears a READY entry when it injects its last packet of n to
+  -- that receiver. A FAILED READY poisons the sender's command, and the
+  -- packets to that receiver go header only (the model does not tell them
+  -- apart). A poisoned command sends the rest of its packets poisoned.
+  rule "inject DATA"
+    sender(t) < NCMD & may_inject(t) &
+    step_op(sender(t), t, cmd[t][sender(t)].pc) = SEND &
+    readies_held(t, sender(t), step_x(sender(t), t, cmd[t][sender(t)].pc))
+  ==>
+  var n: seq_t;
+      x: x_t;
+      d: packet_t;
+  begin
+    n := sender(t);
+    x := step_x(n, t, cmd[t][n].pc);
+    for r := 0 to T - 1 do
+      if receives(n, x, r) then
+        assert ready[t][r][n % C].n = n "READY entry of another command";
+        if ready[t][r][n % C].failed then
+          cmd[t][n].poisoned := true;
+        end;
+      end;
+    end;
+
+    undefine d;
+    d.kind   := DATA;
+    d.src    := t;
+    d.bcast  := x_bcast(n, x);
+    if !d.bcast then d.dst := x_dst(n, x); end;
+    d.n      := n;
+    d.x      := x;
+    d.idx    := cmd[t][n].sent;
+    d.poison := cmd[t][n].poisoned;
+    send(t, d);
+
+    cmd[t][n].sent := cmd[t][n].sent + 1;
+    if cmd[t][n].sent = x_packets(n, x) then
+      for r := 0 to T - 1 do
+        if receives(n, x, r) & last_to(n, x, r) then
+          ready[t][r][n % C].valid := false;
+          undefine ready[t][r][n % C].n;
+          undefine ready[t][r][n % C].failed;
+        end;
+      end;
+      cmd[t][n].sent := 0;
+      cmd[t][n].pc   := cmd[t][n].pc + 1;
+    end;
+    settle(t);
+  end;
+
+  ruleset n: seq_t do
+
+    -- An abort after the command's last send changes only its own outcome, so
+    -- the model aborts only a command with a send left.
+    rule "abort"
+      in_flight(t, n) & cmd[t][n].pc < send_end(n, t) & cmd[t][n].status = RUN
+    ==>
+    begin
+      cmd[t][n].status   := ABORTED;
+      cmd[t][n].poisoned := true;
+      settle(t);
+    end;
+
+  end;
+
+  -- consume, forward, or both; the slot is free only when both are done
+  rule "head"
+    buf[t].count > 0 & (!forwards(t, buf[t].slot[0]) | credit[t] > 0)
+  ==>
+  var p: packet_t;
+  begin
+    p := buf[t].slot[0];
+    assert p.src != t "packet back at its source";
+    if p.bcast | p.dst = t then
+      if p.kind = READY then
+        take_ready(t, p);
+      else
+        take_data(t, p);
+      end;
+    end;
+    if forwards(t, p) then
+      send(t, p);
+    end;
+    pop(t);
+    assert credit[prev_tile(t)] < B "credit above the buffer size";
+    credit[prev_tile(t)] := credit[prev_tile(t)] + 1;
+    settle(t);
+  end;
+
+end;
+
+-- Every command has retired on every tile. This state is quiescent, not a
+-- deadlock. Every other rule moves the state forward (an issue, an injection,
+-- a hop, a step, a retirement or an abort), so the state graph has no cycle
+-- but this one, and a state from which the end cannot be reached has no rule
+-- enabled, which the deadlock check reports. That is why the model carries no
+-- liveness property.
+rule "quiescent"
+  forall t: tile_t do retired[t] = NCMD endforall
+==>
+begin
+end;
+
+-- -----------------------------------------------------------------------------
+-- Properties
+-- -----------------------------------------------------------------------------
+
+invariant "credits match the free slots downstream"
+  forall t: tile_t do credit[t] + buf[next_tile(t)].count = B endforall;
+
+invariant "at most C commands in flight"
+  forall t: tile_t do issued[t] - retired[t] <= C endforall;
+
+invariant "nothing left on the ring when every command has retired"
+  (forall t: tile_t do retired[t] = NCMD endforall) ->
+  (forall t: tile_t do
+     buf[t].count = 0 &
+     (forall p: tile_t do forall s: slot_t do !ready[t][p][s].valid endforall endforall)
+   endforall);
+
+-- -----------------------------------------------------------------------------
+-- Cover points
+-- -----------------------------------------------------------------------------
+
+cover "every command retired on every tile"
+  forall t: tile_t do retired[t] = NCMD endforall;
+
+cover "a READY held for a command its holder has not issued"
+  exists t: tile_t do exists p: tile_t do exists s: slot_t do
+    ready[t][p][s].valid & ready[t][p][s].n >= issued[t]
+  endexists endexists endexists;
+
+cover "a FAILED READY in a table"
+  exists t: tile_t do exists p: tile_t do exists s: slot_t do
+    ready[t][p][s].valid & ready[t][p][s].failed
+  endexists endexists endexists;
+
+cover "a poisoned DATA on the ring"
+  exists t: tile_t do
+    buf[t].count > 0 & buf[t].slot[0].kind = DATA & buf[t].slot[0].poison
+  endexists;
+
+cover "an aborted command with a send left"
+  exists t: tile_t do exists n: seq_t do
+    in_flight(t, n) & cmd[t][n].pc < send_end(n, t) & cmd[t][n].status = ABORTED
+  endexists endexists;
+
+cover "a buffer full"
+  exists t: tile_t do buf[t].count = B endexists;
+
+cover "a packet that goes on waits for a credit"
+  exists t: tile_t do
+    buf[t].count > 0 & credit[t] = 0 & forwards(t, buf[t].slot[0])
+  endexists;
+
+cover "a DATA held back by the bubble rule"
+  exists t: tile_t do
+    credit[t] = 1 & sender(t) < NCMD &
+    step_op(sender(t), t, cmd[t][sender(t)].pc) = SEND &
+    readies_held(t, sender(t), step_x(sender(t), t, cmd[t][sender(t)].pc))
+  endexists;
+
+cover "one tile has retired a command that another has not issued"
+  exists t: tile_t do exists u: tile_t do retired[t] > issued[u] endexists endexists;
+
+-- -----------------------------------------------------------------------------
+-- Left out
+-- -----------------------------------------------------------------------------
+
+-- At T = 3 a forwarded packet always ends at the next tile, and the bubble
+-- rule keeps a second injected packet out of a buffer that holds one, so no
+-- buffer ever holds two packets that both go on. The longer transit chains of
+-- T >= 4 are not exercised.
+-- Contexts and READY entries are reused once (n = 0, then n = 2), not 16 deep.
+-- A packet moves whole in one step, so flit timing, cut-through and the
+-- credit sideband delay are left to rp_link_receive.m. Tags are the sequence
+-- numbers, as every tile gets the same ring. The retirement status (OK or
+-- POISONED) is carried but not checked, and reset and HALT are not modelled.
