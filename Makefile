@@ -104,6 +104,8 @@ formal:
 	@$(STEP) formal_missing sh -c 'echo "dv/formal/formal.mk is missing"; exit 1'
 endif
 
+include dv/protocol.mk
+
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy
 # -----------------------------------------------------------------------------
