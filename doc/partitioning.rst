@@ -9,7 +9,8 @@ Design
 
 This document is the plan of limb partitioning across tiles, the last item of the later work. None of it is in
 the RTL (known issue K52). Its first review is recorded in section `Review findings`_, and one of its findings
-(TP13) is open, so the plan is not yet fixed and its RTL has not started.
+(TP13) is open, so the plan is not yet fixed and its RTL has not started. Its exchange protocol has been
+model-checked (section `Model checking`_).
 
 One tile holds 8 MiB, which is 16 limbs at N = 2^16 on W64 full. Table 1's larger sets do not fit, so today they
 run with the limbs that fit at their own N. With partitioning, T tiles of one chip hold one parameter set
@@ -48,23 +49,93 @@ descriptor and the set, which every tile holds. An exchange x has one sender, on
 receivers, and a number of packets.
 
 At issue a tile reserves a receive region with one slot per exchange it receives and sends one READY(n) to each
-peer that sends it anything in n, with status OK, or FAILED when the tile cannot run n. A sender keeps the
-READY of each peer in a table of 16 entries indexed by n mod 16, which never collide because a tile's commands
-in flight are 16 consecutive numbers at most. When its program reaches exchange x, the sender waits for the
-READY of every receiver of x and sends the packets of x, skipping a FAILED receiver. A sender whose command has
-failed or been aborted still sends every packet it owes, header only and poisoned.
+peer that sends it anything in n, with status OK, or FAILED when the tile cannot run n. READY packets leave in
+issue order. A sender keeps the READY of each peer in a table of 16 entries indexed by n mod 16, written in the
+cycle of its decode, and clears the entry of receiver r when it injects its last packet of n to r, because a
+peer that has all its packets of n can retire n and send the READY of n + 16. When its program reaches exchange
+x, the sender waits for the READY of every receiver of x and sends the packets of x. Its link sender serves the
+sends of its commands in command order.
+
+A tile that cannot run n (FAILED) keeps a context for it but reserves no rows. It sends its READY(FAILED), then
+every packet it owes, each after its receiver's READY, header only and poisoned, and it counts and discards
+every packet it is owed. A receiver that gets a FAILED READY sends its packets of n to that tile header only and
+retires n POISONED. A command that is aborted after its READY (an error in mid-command) skips its remaining
+waits and sends its remaining packets in program order, poisoned and header only, and a poisoned command sends
+all its later packets poisoned.
 
 A receiver counts the packets of each source tile per context, and a micro-operation that reads a slot waits on
 the count of its source, because a sender sends its exchanges to one receiver in the order the receiver reads
-them. A context completes, and its rows are freed, only once every packet expected from a peer that is not
-FAILED has arrived, also after an abort. A poisoned packet or a FAILED peer makes the command retire POISONED.
-A READY or DATA whose tag differs from that of the receiver's command n is a protocol error.
+them. A packet counts when its last data flit has been written, and a header-only packet when it is decoded. A
+context completes, and its rows are freed, only once every packet expected from every peer has arrived, also
+after a failure or an abort. A poisoned packet or a FAILED peer makes the command retire POISONED. A READY or
+DATA whose tag differs from that of the receiver's command n is a protocol error.
+
+The receive buffer is a queue of packets with no bypass. A packet's context is looked up once, at the decode
+of its header, and every row write checks that the context still holds n. A slot of the buffer, and with it its
+credit, is freed when the packet has been written and, for a broadcast, also forwarded. The scratchpad arbiter
+grants the link's row writes after at most G refusals in a row, so a packet that is forwarded waits behind a
+stalled write for at most F G cycles with F data flits; G is a figure that the plan must still fix, and the
+model takes 2. A forward that can start goes before a waiting injection, an injection needs an idle output and
+two credits, and a local packet is staged whole before it starts, so it never pauses.
 
 The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same
 check result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A reset of one tile
 drops its link-up signal. Its peers then discard partial packets and retire every command with an exchange
 outstanding, and the link stays down until the host enables all tiles again with a common sequence base. HALT
 stops every tile at the same sequence number (HALT_AT).
+
+Model checking
+==============
+
+The protocol above was checked before any of its RTL with two Murphi models (``make model``, outside CI, which
+needs the Debian package rumur and compiles each checker with -O2 -mcx16). Each model treats a packet that its
+state does not expect as an error. The runs are given in the following table, on one core each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Checks
+   * - ``dv/protocol/rp_link_messages.m``
+     - 1,074,808
+     - 5,038,638
+     - 67 s
+     - three tiles, two contexts, three commands (local, all-to-all, broadcast and point to point), failures at issue and aborts on any tile: no deadlock, no DATA before READY, no write into rows not reserved, no table entry overwritten, no buffer overflow
+   * - ``dv/protocol/rp_link_receive.m``
+     - 824,512
+     - 7,039,056
+     - 132 s
+     - one tile cycle by cycle (input buffer, decode, READY table, context lookup, row writes with refused grants, counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, order per source, bounded forwarding
+
+The message model leaves out rings of more than three tiles (a forwarded packet always ends at the next tile),
+more than one reuse of a context and of a READY slot, flit timing, reset, HALT, the tag check beyond the
+sequence number, the retirement status, aborts after a command's last send, and a liveness property; every rule
+but the final self-loop moves the state forward, so its deadlock check stands for the retirement of every
+command. The receive model leaves out aborted and failed contexts, the tag check, a second peer's READY,
+traffic passing through from the far tile, data values, and packets with some but not all data flits. Each
+file gives the same list and the reasons for its reductions.
+
+The checks found the following cases, each fixed in the text above. None is a test yet.
+
+=== ============================================================================================================
+No. Case
+=== ============================================================================================================
+CE1 A FAILED tile that expects nothing retires at once, and a peer's READY then arrives for a retired command.
+CE2 A FAILED tile retires, runs ahead, and its READY of n + 2 overwrites the entry of its FAILED READY of n.
+CE3 A FAILED broadcast source sends no READY and no packet, and both receivers wait for ever on an empty ring.
+CE4 With READY entries cleared at retirement, a peer that retires n and n + 1 overwrites an entry still held.
+CE5 An aborted command retires before a peer's packet arrives, which then finds no context.
+CE6 A credit returned at the decode of a header lets the upstream tile overflow the buffer behind a stalled write.
+CE7 A packet counted at its header completes a command whose context is reissued before the packet's rows land.
+CE8 Without the bubble rule and forwarding priority, an all-to-all exchange fills every buffer with two-hop
+    packets and the ring stops.
+=== ============================================================================================================
+
+With either the bubble rule or forwarding priority alone the message model passes. The plan keeps both, so the
+ring stays free of deadlock if the RTL lets an injection go while a blocked forward waits.
 
 Partitioned sets and handles
 ============================

@@ -147,6 +147,7 @@ them.
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded |
+| `make model`, `make model-<model>` | the Murphi models of the tile link protocol of the partitioning plan (`dv/protocol`, `doc/partitioning.rst`), outside CI; needs the Debian package rumur |
 | `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds, the full-size busy-slot and DMA-rate runs, and every transform unit case on both full-size builds (`make test-ntt-full`) |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
 | `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
