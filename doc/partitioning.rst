@@ -169,6 +169,27 @@ residue of each target, so the owner's sum equals the one-tile sum and the resul
 inside the guard band too. A partial takes 2 + n_b words per coefficient in W64 and 4 + n_b in W32, for n_b
 targets.
 
+Capacity
+========
+
+The working set of a ksw is what decides how many tiles a set needs (finding TP13). With the exchanges above
+every tile keeps the P sums of both halves, its window and the received digit rows, so at N = 2^16 a ksw of
+32 Q and 4 P primes does not fit a 16-limb tile at any T. The following direction removes the repeated part. It
+is not reviewed yet.
+
+* The P primes have a tile of their own, which runs the P positions of every inner product and the extension of
+  the P sums to every Q prime, and sends each extended row to the tile that owns its prime as soon as the
+  conversion array writes it, so no tile holds a whole extension.
+* A Q tile then holds, for l_t own Q limbs, a source of c = 2 polynomials (2 l_t), the destination (2 l_t), the
+  coefficient copy (l_t), one raised digit (l_t), one received digit of alpha limbs, the accumulators (2 l_t),
+  a window of one limb-digit per half (2) and the received extension (2 l_t), which is 10 l_t + alpha + 2 limbs.
+* At N = 2^16 (16 limbs a tile) this allows l_t = 1 and alpha = 1, 13 limbs, so the 32 Q primes take 32 tiles
+  and the P primes a 33rd, with dnum = 32. At N = 2^15 (32 limbs) l_t = 2 and alpha <= 2 fit in 24 limbs on 17
+  tiles, and at N = 2^14 (64 limbs) l_t = 6 and alpha <= 2 fit in 64 limbs on 7 tiles.
+
+The tile index then needs six bits, and the plan must give the budget of every command, not only ksw, before
+it is fixed.
+
 Review findings
 ===============
 
