@@ -235,7 +235,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
-| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 37 minutes 1 second and 253.4 minutes of CPU time (246.1 user, 7.3 system) on c7406bd, with the decomposed-key cases, 1,271 passed, 0 failed, with one model-checking run of one core beside it for part of the time; 32 minutes 20 seconds and 242.3 minutes on 86b80a4 before them (K26, a miss of the half hour) | `.ci/run` |
+| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 27 minutes 5 seconds and 201.9 minutes of CPU time (195.4 user, 6.5 system) on 6527169, 1,271 passed, 0 failed, alone on the machine, with four decomposed-key cases and the first kills of the mutant rows recorded from a full run; 37 minutes 1 second and 253.4 minutes on c7406bd with seven decomposed-key cases and a model-checking run beside it (K26: the half hour is met, the 100 minutes of CPU time and 20 minutes are not) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 35 of 36 runs pass and are proved equal to their RTL with unknown values required to match; rp_spad at W64 layout misses setup by 332.3 ps at WC and hold by 1.1 ps at BC (K49) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
