@@ -233,7 +233,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second; composite rescale with d = 2 and d = l - 1 on the four W64 sets from 2^13 to 2^16 (the 2^12 set has two Q primes), 100,352 coefficients each, none wrong, 23.3 million cycles | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.3% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with the integer passes, rp_cmd 98.1% / 98.2%), from the `.ci/run` of 7683d98; 226 cover points hit or waived by construction in the report on that run's data with the cover-point case of db0c440 | `make coverage` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.2% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with BOP_EXT and the paired inner product, rp_cmd 97.8% / 98.3% with the decomposed-key program), 226 cover points hit or waived by construction, from the `.ci/run` of 6527169 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 27 minutes 5 seconds and 201.9 minutes of CPU time (195.4 user, 6.5 system) on 6527169, 1,271 passed, 0 failed, alone on the machine, with four decomposed-key cases and the first kills of the mutant rows recorded from a full run; 37 minutes 1 second and 253.4 minutes on c7406bd with seven decomposed-key cases and a model-checking run beside it (K26: the half hour is met, the 100 minutes of CPU time and 20 minutes are not) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 35 of 36 runs pass and are proved equal to their RTL with unknown values required to match; rp_spad at W64 layout misses setup by 332.3 ps at WC and hold by 1.1 ps at BC (K49) | `make pnr`, `make equiv` |
