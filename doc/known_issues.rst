@@ -154,7 +154,7 @@ The known issues are listed in the following table.
      - A virtual clock that follows the tree takes its soonest arrival over both corners as its early latency and the slow corner's as its late one. Timed against it, the layouts of rp_ew, rp_bconv_ctrl, rp_bconv_col, rp_spad and the rp_prng sampler and writer missed hold at the fast corner by up to 161 ps, and rp_bconv_ctrl setup by 106 ps at the slow corner on a path from port to port. A tree held to 50 ps of skew, and one built without insertion delays, changed neither, so the router now times the ports against the clock at a register's clock pin, which follows the tree in each corner.
    * - K49
      - The layout of rp_spad at W64 layout misses setup by 332.3 ps at WC and 13.1 ps at BC, and hold by 1.1 ps at BC, on the scratchpad grant from a request input (``req_i``) to a response output (``rsp_o``) (``make pnr-spad-w64_layout``). The budgets give that path 0.15 T between the requesters' 0.28 T and their 0.47 T for the response, and the routed path takes about 0.27 T across the 43,099 cells of the unit. At W32 layout the same path meets setup by +84.7 ps. Its equivalence check was not made, because the run failed.
-     - The grant is combinational from every requester's request through the bank arbiter back to each requester, which takes it into registers within its own half of the period, so the joined path from a requester's request register to its response register is longer than one period once the wires of the unit are laid out (about 0.28 T + 0.05 T + 0.27 T + 0.05 T + 0.47 T). The synthesis estimate gave the path 361 ps and met it. A registered grant, or a request queue at each requester that takes a grant one cycle later, would break the path; neither was built.
+     - The grant is combinational from every requester's request through the bank arbiter back to each requester, which takes it into registers within its own half of the period, so the joined path from a requester's request register to its response register is longer than one period once the wires of the unit are laid out (about 0.28 T + 0.05 T + 0.27 T + 0.05 T + 0.47 T). The synthesis estimate gave the path 361 ps and met it. A registered grant, or a request queue at each requester that takes a grant one cycle later, would break the path; neither was built. A third attempt moved the share of every scratchpad request from 0.28 T to 0.18 T and gave the grant 0.25 T inside rp_spad (branch ``spadbudget``, 2a8c950, not merged): rp_spad then passed at W64 layout (WC setup +39.3 ps, BC hold +6.5 ps) and at W32 layout, and every requester run of both builds passed and was proved equal to its RTL but rp_ew at W64 layout, whose global routing ended congested; a request share of 0.12 T had failed rp_dma at W64 layout by 130.8 ps. So the budgets of main stay as they were, and the miss stands at 332.3 ps.
    * - K50
      - 51 of the 109 files under ``rtl/`` differ from the output of ``verible-verilog-format`` with its default style, in alignment and line breaks only. No make target checks the formatting. Of the files that composite rescale changed, rp_cmd_program and rp_cmd_step_pkg are formatted, and the others keep their earlier layout.
      - The rows of ``dv/mutants/mutants.csv`` locate their lines by the exact text as drawn, so formatting those files moves most rows out of the table, and the layout runs name the commit of the text they ran on. A formatting pass needs the rows anchored again (line and text) in the same change, and a format check in ``make lint``.
