@@ -21,7 +21,7 @@ The known issues are listed in the following table.
      - Only part of the top-level suite runs on the full-size builds. CI runs the register test on both. Busy slots, the DMA rate, the N = 2^16 transform and the key-switching shapes on the full-size builds run in ``make test-full`` and the perf targets only. At N = 2^16 one limb takes 8,212.1 cycles back to back against 8,192, over 8 limbs (``RP_PERF_LIMBS=8 make perf-ntt16-w64``), 0.2% above the target.
      - The figure divides the time from the start of the ntt to the retirement of the intt by the 16 limb transforms, and the butterfly count is exactly 8,192 per limb, so the target is met only if every butterfly slot is busy from the first cycle to the last. The unit testbench traces each idle issue slot (``RP_NTT_PROFILE=2 make perf-ntt-0``). On the previous RTL it found 1,818 idle cycles at N = 2^16: 1,114 waiting for the twiddle tables of the first two limbs, 510 in a gap of one cycle between tiles, and 194 in the fill and drain of the stream. No fill or drain of each transform was found, because the first tile of the next limb already ran between the two passes of a limb. The gap between tiles was removed, the twiddle bulk of a limb now starts beside its A chain, and the first tile of a limb follows the second pass of the previous limb when its table is far from built. The engine alone then leaves 314 idle cycles (131,386 cycles, 8,211.6 per limb): 44 for the load of the first tile, 27 for the first table words, 93 at each of two turns between passes with no tile to fill them (the first limb, whose successor's table is not built in time, and the last limb), 53 for the lanes and the store of the last tile, and a few single cycles. These remain, so the miss stands at 8,212.1 after the second attempt. The full-size builds simulate at 40 to 85 cycles per second, and the 8-limb run took 31 minutes. N = 2^16 was not run on W32 full at the top level, and ``make perf`` as a whole was not run.
    * - K5
-     - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.985 beats per cycle at the port and 0.982 by PERF_DMA_CT_BUSY on W64 full, measured before the ct load buffer had 64 slots and not run since. On W32 layout they now reach 0.992 and 0.989 (``make test-top-w32_layout-test_dma_rate``), short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores reach 0.998 or more, and at 200 cycles both reach 0.998 or more.
+     - At 500 cycles of latency back-to-back loads on ``ct`` reach 0.990 beats per cycle at the port and 0.987 by PERF_DMA_CT_BUSY on W32 layout and W64 layout (``make test-top-w32_layout-test_dma_rate``, ``make test-top-w64_layout-test_dma_rate``), short of one beat per cycle. ``test_dma_rate`` checks each figure against 0.98 and passes. Stores of images on 1 KiB boundaries reach 0.998 or more. W64 full (``make test-top-w64-test_dma_rate``) was not run on this RTL.
      - Each of the 32 reads of a port carries at most 16 beats around a loop of 518 cycles at 500 cycles of latency in the unit testbench, 517 from the address to the last beat and one more to the next address (measured by a probe of the bus that is not committed). The load buffer of 64 slots no longer limits the loop. The beats of a row are given back when the row leaves the buffer output, one cycle after the buffer read, because that row can still be read again (K6). Images off a 1 KiB boundary are slower still (K47). The key port carries only parameter-set tables at the top level, which are limited by their 64-beat buffer and their consumer of one word per cycle rather than by the port (reasoned, not traced), so its image rate is measured by ``make test-dma`` alone.
    * - K6
      - The RAM macros hold read data for one cycle only. The full-size top level was simulated neither with the macro models nor with the behavioural model described here.
@@ -144,11 +144,11 @@ The known issues are listed in the following table.
      - The runner counts a failed assertion or ``$error`` only when it can read the simulator's message in one of the forms given in ``tools/README.rst``. A message in another form is caught only through the simulator's exit status, so it is not seen in a run where a readable failure also explains that status. Under Verilator a failure is placed within 1 ns after its printed time, which holds only for modules whose time unit is 1 ns or less.
      - Every line that opens as an error or fatal message of either simulator and cannot be read fails the run, so only a message that does not open that way can be missed. The forms were read off a small design with a concurrent assertion, an immediate assertion, ``$error`` and ``$fatal``; other run-time errors of the simulators were not probed. Every module that the runner compiles under Verilator has a time unit of 1 ns.
    * - K46
-     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.975 beats per cycle at the port and 0.968 by PERF_DMA_CT_BUSY in 260 read bursts on W64 layout, against 0.98, and their stores 0.999 and 0.998 (``make test-top-w64_layout-test_dma_rate_offset``). W32 layout (``make test-top-w32_layout-test_dma_rate_offset``) was not run on this RTL. Before loads were cut at 1 KiB boundaries they took 320 bursts and reached 0.797 and 0.780. W64 full (``make test-top-w64-test_dma_rate_offset``) was not run on this RTL.
-     - Each image of 1,024 beats is 64 chunks and takes 65 reads, so the loads are held by the read count as in K47. The counter figure also carries the descriptor reads and records of the commands.
+     - At 500 cycles of latency, four back-to-back loads of images that start 64 m bytes past a 4 KiB boundary (m = 1, 5, 11 and 15, one per image) reach 0.975 beats per cycle at the port and 0.968 by PERF_DMA_CT_BUSY in 260 read bursts on W32 layout and on W64 layout, against 0.98. Their stores reach 0.999 at the port and 0.998 by the counter on W64 layout, and 0.996 and 0.994 on W32 layout (``make test-top-w32_layout-test_dma_rate_offset``, ``make test-top-w64_layout-test_dma_rate_offset``). W64 full (``make test-top-w64-test_dma_rate_offset``) was not run on this RTL.
+     - Each image of 1,024 beats is 64 chunks and takes 65 reads, so the loads are held by the read count as in K47. The counter figure also carries the descriptor reads and records of the commands. The store rate on W32 layout is below that of 4 KiB-aligned stores (0.999), and the cause of its pauses was not traced.
    * - K47
-     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.987 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.981 to 0.982 for m = 1, 7, 15 and 42 on W64 full, against 0.953 to 0.975 with 32 slots (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, the aligned figure before the 64-slot ct buffer, a known failure). An address register that issued the next read in the cycle after a last beat reached 0.983, but let the key stream hold one read more than its share, and was taken back. On W32 layout, with that register, they reached 0.977 and 0.978 (``RP_CFG_SEL=3 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=3 --testcase test_rate_offset'``). W64 layout and W32 full were not run in the unit testbench.
-     - An offset image needs one read more than its chunks, and a read carries at most 16 beats inside one 1 KiB block. A contiguous run of c chunks therefore takes c + 1 reads, so the 32 reads in flight carry 15.88 beats on average at c = 128 (W64 full) and 15.75 at c = 64 (W32 layout and the top-level case, K46), short of the 16 that the read loop needs at one beat per cycle (reasoned from the read count, the loop measured). The load buffer no longer limits these loads: with 64 slots the probe found buffer room in every cycle in which a read was free. Within 32 reads of at most 16 beats no cut of the image removes the extra read.
+     - Loads of images that start 64 m bytes past a 4 KiB boundary, with m mod 16 not 0, stay below the 0.987 beats per cycle of aligned images at 500 cycles of latency. Four polynomial images of four limbs at N = 2^12, loaded back to back, reach 0.981 to 0.982 for m = 1, 7, 15 and 42 on W64 full (``test_dma.test_rate_offset`` of ``make test-dma``, held to 0.982, a known failure). In the same testbench W64 layout gives 0.981 to 0.982 and W32 layout 0.975 to 0.977, with stores of 0.999 to 1.000 and 0.996 to 1.000 (``RP_CFG_SEL=2 make test-dma UNIT_ARGS='--seed 1 --param CFG_SEL=2 --testcase test_rate_offset'``, and 3 for W32 layout). W32 full was not run in the unit testbench.
+     - An offset image needs one read more than its chunks, and a read carries at most 16 beats inside one 1 KiB block. A contiguous run of c chunks therefore takes c + 1 reads, so the 32 reads in flight carry 15.88 beats on average at c = 128 (W64 full) and 15.75 at c = 64 (W32 layout and the top-level case, K46), short of the 16 that the read loop needs at one beat per cycle (reasoned from the read count, the loop measured). The load buffer does not limit these loads: with 64 slots the probe found buffer room in every cycle in which a read was free. Within 32 reads of at most 16 beats no cut of the image removes the extra read.
    * - K48
      - The unit layouts stand for the joined block only as far as their port budgets do (section Layout results of the results). The wire between two units is given 0.05 T (139 ps), and no layout of the whole top has measured it (K3). The skew between the trees of two units is not budgeted, since the router times each unit's ports against one of its own register clock pins. The load select of rp_prng between its sequencer and the loads of its cores and samplers is given 0.05 T, and its split of the core boundaries is taken out of the wire share. The full-size synthesis rows (``make synth``) and the gate-level netlists (K3) were made under the earlier port delays of a third of the period on every port and were not made again.
      - A virtual clock that follows the tree takes its soonest arrival over both corners as its early latency and the slow corner's as its late one. Timed against it, the layouts of rp_ew, rp_bconv_ctrl, rp_bconv_col, rp_spad and the rp_prng sampler and writer missed hold at the fast corner by up to 161 ps, and rp_bconv_ctrl setup by 106 ps at the slow corner on a path from port to port. A tree held to 50 ps of skew, and one built without insertion delays, changed neither, so the router now times the ports against the clock at a register's clock pin, which follows the tree in each corner.

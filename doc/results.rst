@@ -46,12 +46,12 @@ The measured figures are given in the following table, each with the make target
      - loads 1.000 and 0.987, stores 1.000 and 1.000, equal on both ports
      - ``make test-dma``
    * - DMA rate alone, ct port, four images 64 m bytes past a 4 KiB boundary (m = 1, 7, 15, 42), 500 cycles of latency, W64 full
-     - 0.982 for loads, 1.000 for stores, the aligned figures before the 64-slot ct buffer
+     - 0.982 for loads, 1.000 for stores
      - loads 0.981 to 0.982, stores 1.000, a miss for m = 1 and 15 (K47)
      - ``make test-dma``
    * - Top-level ct rate, four loads back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
      - at least 0.98
-     - 1.000 and 0.992 on W32 layout after the 64-slot ct buffer, 1.000 and 0.985 on both layout builds before it
+     - 1.000 and 0.990 on both layout builds (K5)
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rate, four stores back to back (4,096 beats), first to last beat, 200 and 500 cycles of latency
      - at least 0.98
@@ -59,15 +59,15 @@ The measured figures are given in the following table, each with the make target
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rate by PERF_DMA_CT_BUSY, four against two handles, 200 and 500 cycles of latency
      - at least 0.98
-     - loads 0.999 and 0.987, stores 0.998 and 0.998, on W32 layout after the 64-slot ct buffer, loads 0.999 and 0.982 on both layout builds before it
+     - loads 0.999 and 0.987, stores 0.998 and 0.998, on both layout builds
      - ``make test-top-w64_layout-test_dma_rate``, ``make test-top-w32_layout-test_dma_rate``
    * - Top-level ct rates as above, W64 full
      - at least 0.98
-     - loads 1.000 and 0.985, stores 0.999 and 0.999 at the port, by PERF_DMA_CT_BUSY loads 0.999 and 0.982, stores 0.998 and 0.998, before the 64-slot ct buffer (not run since)
+     - not run on this RTL (K5)
      - ``make test-top-w64-test_dma_rate``
    * - Top-level ct rates, four loads and then four stores, images 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), 500 cycles of latency, W32 layout and W64 layout
      - at least 0.98
-     - loads 0.975 at the port and 0.968 by PERF_DMA_CT_BUSY in 260 read bursts (256 for aligned images) on W64 layout, stores 0.999 and 0.998, a miss (K46)
+     - loads 0.975 at the port and 0.968 by PERF_DMA_CT_BUSY in 260 read bursts (256 for aligned images) on both layout builds, stores 0.999 and 0.998 on W64 layout and 0.996 and 0.994 on W32 layout, a miss (K46)
      - ``make test-top-w32_layout-test_dma_rate_offset``, ``make test-top-w64_layout-test_dma_rate_offset``
    * - Top-level key rate, parameter-set table of basis (1,024 beats), 200 and 500 cycles of latency
      - reported

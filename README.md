@@ -203,9 +203,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Busy butterfly slots, same, N = 2^12 / 2^14, W32 full | at least 90% | 92.5% / 98.4% (9a20025) | `make test-top-w32-test_busy_slots BUSY_LOG_N=12,14` |
 | One limb at N = 2^16, ntt then intt of one handle back to back, 8 limbs, W64 full | 8,192 cycles | 8,212.1 cycles per limb, 99.8% of butterfly slots busy (K4) | `RP_PERF_LIMBS=8 make perf-ntt16-w64` |
 | Busy butterfly slots of the transform engine alone, 8 limbs, N = 2^12 / 2^14 / 2^16, W64 full | at least 90% | 96.1% / 98.7% / 99.8% | `make perf-ntt-0` |
-| Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency | one beat per cycle | 1.000 / 0.985 beats per cycle at the port, 0.999 / 0.982 by PERF_DMA_CT_BUSY, before the 64-slot `ct` load buffer (K5) | `make test-top-w64-test_dma_rate` |
-| Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w64-test_dma_rate` |
-| Top-level `ct` load and store rates as above, 500 cycles of latency, each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), W32 layout and W64 layout | one beat per cycle | loads 0.975 at the port and 0.968 by PERF_DMA_CT_BUSY on W64 layout, stores 0.999 and 0.998, a miss (K46) | `make test-top-w32_layout-test_dma_rate_offset`, `make test-top-w64_layout-test_dma_rate_offset` |
+| Top-level `ct` load rate, four loads back to back, 200 / 500 cycles of latency, W32 layout and W64 layout | one beat per cycle | 1.000 / 0.990 beats per cycle at the port, 0.999 / 0.987 by PERF_DMA_CT_BUSY (K5) | `make test-top-w32_layout-test_dma_rate`, `make test-top-w64_layout-test_dma_rate` |
+| Top-level `ct` store rate, four stores back to back, 200 / 500 cycles of latency, W32 layout and W64 layout | one beat per cycle | 0.999 / 0.999 at the port, 0.998 / 0.998 by PERF_DMA_CT_BUSY | `make test-top-w32_layout-test_dma_rate`, `make test-top-w64_layout-test_dma_rate` |
+| Top-level `ct` load and store rates as above, 500 cycles of latency, each image 64 m bytes past a 4 KiB boundary (m = 1, 5, 11, 15), W32 layout and W64 layout | one beat per cycle | loads 0.975 at the port and 0.968 by PERF_DMA_CT_BUSY on both builds, stores 0.999 and 0.998 on W64 layout and 0.996 and 0.994 on W32 layout, a miss (K46) | `make test-top-w32_layout-test_dma_rate_offset`, `make test-top-w64_layout-test_dma_rate_offset` |
 | DMA alone, both ports, loads and stores, 200 / 500 cycles of latency | one beat per cycle | loads 1.000 / 0.987, stores 1.000 / 1.000 | `make test-dma` |
 | DMA alone, `ct` loads and stores of four images 64 m bytes past a 4 KiB boundary (m = 1, 7, 15, 42), 500 cycles of latency | one beat per cycle | loads 0.981 to 0.982 against the aligned 0.982, stores 1.000, a miss (K47) | `make test-dma` |
 | Start of a command on another resident set | within 64 cycles | 6 cycles | `make test-top-w64_layout-test_sets_64_cycles` |
