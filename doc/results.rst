@@ -2086,14 +2086,14 @@ on. The runs are given in the following table.
      - equal
      - ``16e1133``
    * - W64 layout, rp_dma
-     - 152,169
-     - 44.6%
-     - +142.2 / +10.0 ps
-     - +230.7 / +11.1 ps
+     - 153,457
+     - 44.8%
+     - +94.1 / +23.8 ps
+     - +197.0 / +12.0 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``3a2dac4``
    * - W64 layout, rp_spad
      - 43,099
      - 46.0%
@@ -2248,14 +2248,14 @@ on. The runs are given in the following table.
      - equal
      - ``16e1133``
    * - W32 layout, rp_dma
-     - 134,595
+     - 138,760
      - 44.6%
-     - +130.0 / +16.6 ps
-     - +223.8 / +18.6 ps
+     - +114.7 / +20.6 ps
+     - +216.4 / +19.4 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``3a2dac4``
    * - W32 layout, rp_spad
      - 23,491
      - 45.8%

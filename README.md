@@ -251,7 +251,7 @@ Their figures are given in section Layout results of `doc/results.rst`.
 |---|---|---|
 | `csr` | `16e1133`, pass, equal | `16e1133`, pass, equal |
 | `cmd` | `16e1133`, pass, equal | `16e1133`, pass, equal |
-| `dma` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `dma` | `3a2dac4`, pass, equal | `3a2dac4`, pass, equal |
 | `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
 | `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
 | `ntt` | `16557bc`, pass, equal | `16557bc`, pass, equal |
