@@ -25,19 +25,23 @@ given as type parameters of ``rp_top``. The defaults are ``rp_pkg::rp_axi_req_t`
 
 The ports are listed in the table below.
 
-================ ============================= ==============================================================
-Port             Kind                          Use
-================ ============================= ==============================================================
-``clk_i``        clock                         360 MHz
-``rst_ni``       reset, active low             asynchronous assertion, deasserted synchronously by the system
-``csr_req_i``    AXI4-Lite subordinate, 32 bit registers (12-bit address)
+===================== ============================= ==============================================================
+Port                  Kind                          Use
+===================== ============================= ==============================================================
+``clk_i``             clock                         360 MHz
+``rst_ni``            reset, active low             asynchronous assertion, deasserted synchronously by the system
+``csr_req_i``         AXI4-Lite subordinate, 32 bit registers (12-bit address)
 ``csr_rsp_o``
-``ct_req_o``     AXI4 manager, 512 bit         descriptors, completion records, ciphertext images
+``ct_req_o``          AXI4 manager, 512 bit         descriptors, completion records, ciphertext images
 ``ct_rsp_i``
-``key_req_o``    AXI4 manager, 512 bit         parameter-set tables, key records, digit tables, key images
+``key_req_o``         AXI4 manager, 512 bit         parameter-set tables, key records, digit tables, key images
 ``key_rsp_i``
-``irq_o``        level, active high            interrupt
-================ ============================= ==============================================================
+``irq_o``             level, active high            interrupt
+``link_rx_i``         tile link input               flits from the upstream tile (section `Tile link`_)
+``link_rx_credit_o``
+``link_tx_o``         tile link output              flits to the downstream tile
+``link_tx_credit_i``
+===================== ============================= ==============================================================
 
 Both managers use 64-bit addresses, 4-bit IDs, INCR bursts of 64-byte beats (AxSIZE = 6) and bursts of at most
 16 beats. No burst crosses a 4 KiB boundary. The ``ct`` manager keeps at most 32 reads outstanding and the
@@ -116,11 +120,11 @@ The register map is given in the following table.
 Offset   Name                Access Fields
 ======== =================== ====== ================================================================================
 0x000    ID                  RO     0x52504648
-0x004    VERSION             RO     0x00010200
+0x004    VERSION             RO     0x00010300
 0x008    BUILD               RO     [7:0] word bits, [15:8] lanes, [23:16] banks, [28:24] log2 largest N,
                                     [31] rescale built
 0x00C    GEOMETRY            RO     [15:0] scratchpad rows, [23:16] primes per set, [27:24] resident sets
-0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S)
+0x010    CTRL                RW     [0] ENABLE, [1] HALT, [2] RESUME (W1S), [3] HALT_AT
 0x014    STATUS              RO     [0] IDLE, [1] FETCH_ERROR, [2] BUSY (a context in flight), [3] DRAINED,
                                     [12:8] contexts in flight
 0x018    CMD_BASE_LO         RW     command ring base [31:6]; [5:0] read 0
@@ -131,8 +135,8 @@ Offset   Name                Access Fields
 0x02C    FETCH_ERR_INDEX     RO     count of the descriptor whose fetch failed
 0x030    CPL_BASE_LO         RW     completion ring base [31:4]; [3:0] read 0
 0x034    CPL_BASE_HI         RW     completion ring base [63:32]
-0x040    IRQ_STATUS          W1C    [0] THRESHOLD, [1] ERROR, [2] DRAINED
-0x044    IRQ_ENABLE          RW     [2:0] one enable per IRQ_STATUS bit
+0x040    IRQ_STATUS          W1C    [0] THRESHOLD, [1] ERROR, [2] DRAINED, [3] LINK
+0x044    IRQ_ENABLE          RW     [3:0] one enable per IRQ_STATUS bit
 0x048    IRQ_THRESH          RW     [15:0] retirements per THRESHOLD event; 0 disables the source
 0x050    ECC_CORR            RO     corrected scratchpad accesses (saturating); a write clears it
 0x054    ECC_UNCORR          RO     uncorrectable scratchpad accesses (saturating); a write clears it
@@ -152,6 +156,13 @@ Offset   Name                Access Fields
 0x0B8    PERF_PRNG_BUSY      RO     cycles with a key stream being regenerated (0x0B8, 0x0BC)
 0x0C0    SET_VALID           RO     [7:0] one bit per resident parameter set
 0x0E0    SET_INFO[s]         RO     at 0x0E0 + 4s: [4:0] log2 N, [15:8] Q primes, [23:16] P primes, [31:24] A primes
+0x100    TILE                RW     [5:0] INDEX, [14:8] COUNT; writes are taken only while LINK_CTRL.ENABLE is 0
+0x104    LINK_CTRL           RW     [0] ENABLE
+0x108    LINK_STATUS         RO/W1C [0] UP (RO), [1] DOWN (W1C), [2] PROTOCOL (W1C)
+0x10C    SEQ_BASE            RW     [15:0] partition sequence number of the first command after ENABLE is set
+0x110    SEQ_NEXT            RO     [15:0] partition sequence number of the next descriptor fetched
+0x114    HALT_AT             RW     descriptor count ahead of which CTRL.HALT_AT stops the fetch
+0x118    PERF_LINK_BUSY      RO     cycles in which a flit leaves on ``link_tx_o`` (0x118, 0x11C)
 ======== =================== ====== ================================================================================
 
 SET_INFO[s] is defined only while SET_VALID[s] is 1. While the set is not resident it keeps an earlier value
@@ -202,6 +213,8 @@ Code   Name            Meaning
 0x03   ECC_ERROR       the command read an uncorrectable scratchpad word
 0x04   POISONED        a polynomial that the command reads is poisoned; no operation ran
 0x05   UNSUPPORTED     the command is valid but its units are not part of this release
+0x06   LINK_ERROR      an exchange of the command was lost because the link went down, or a packet did not
+                       match the command (section `Exchanges`_)
 ====== =============== ======================================================================================
 
 The invalid reasons are given in the following table.
@@ -484,6 +497,7 @@ Word offset                 Content
 =========================== ========================================================================================
 0                           [4:0] log2 N, [15:8] Q primes, [23:16] P primes, [31:24] auxiliary primes k_a
 1                           t, the plaintext modulus (0 if unused)
+2, 8 to 23                  tiles and shares of a partitioned set (section `Partitioned parameter sets`_)
 64 + i                      prime q_i (NTT-friendly: q_i = 1 mod 2N)
 128 + i                     -q_i^-1 mod R
 192 + i                     R^2 mod q_i
@@ -1239,6 +1253,162 @@ digit block, a group block or the key image retires MEM_ERROR, and errors and po
 hybrid key.
 
 
+Partitioned sets
+================
+
+A parameter set can be held by T tiles together, each tile a copy of this block. Each tile keeps the limbs of
+its own share of the set's primes and runs every command on them, and the tiles exchange over the tile link the
+limbs that a command needs from the primes of other tiles. The host writes the same registers (apart from
+TILE.INDEX) and the same command sequence to every tile, and the results of a command on the tiles together
+equal its one-tile results, limb by limb.
+
+In this release partitioned sets run basis, load, store, ntt, intt, add, sub, mul, mac, fence and rescale.
+modup, moddown, tqscale, ksw, auto, hoist and hrot, the int forms and a load with extension A retire INVALID
+(SHAPE) on a partitioned set.
+
+Tile link
+---------
+
+The tiles form a unidirectional ring in which tile t drives tile (t + 1) mod T. Each tile has the link ports
+given in the following table. The flit struct is a type parameter of ``rp_top`` (``link_flit_t``, default
+``rp_pkg::rp_link_flit_t``).
+
+====================== ========= ================================================================================
+Port                   Direction Use
+====================== ========= ================================================================================
+``link_rx_i``          in        flit from the upstream tile: ``up``, ``valid`` and 512 data bits
+``link_rx_credit_o``   out       one-cycle pulse per packet slot of the input buffer given back upstream
+``link_tx_o``          out       flit to the downstream tile
+``link_tx_credit_i``   in        credit pulse from the downstream tile
+====================== ========= ================================================================================
+
+A packet is one header flit followed by ``flits`` data flits, at most one flit per cycle, with no idle cycle
+inside a packet. A DATA packet carries one scratchpad row in F = row bytes / 64 data flits (16 on the full-size
+builds, 2 on W64 layout and 1 on W32 layout), data flit f holding row bytes 64 f to 64 f + 63, that is banks
+4 f to 4 f + 3 as stored. A READY and a poisoned DATA packet have no data flits. The header flit is given in the
+following table. Its bits [511:80] are 0.
+
+========= ========== ===================================================================================
+Bits      Field      Content
+========= ========== ===================================================================================
+[1:0]     kind       1 READY, 2 DATA
+[7:2]     src        tile that injected the packet
+[13:8]    dst        receiving tile (DATA to one tile)
+[14]      bcast      every tile but ``src`` receives the packet
+[15]      poison     DATA with no data flits, poisoned
+[16]      failed     READY: the sender cannot run command n
+[21:17]   flits      data flits that follow
+[27:22]   xchg       DATA: exchange x
+[31:28]   reserved   0
+[47:32]   seq        partition sequence number n of the command
+[63:48]   tag        descriptor tag of the command
+[79:64]   index      DATA: packet index inside the exchange
+========= ========== ===================================================================================
+
+Every input buffer holds two packets. A tile keeps the free packet slots of its downstream buffer as credits.
+After a tile is enabled and sees ``up`` from its upstream tile, it gives back two credits, and then one as each
+slot frees. A slot frees when its packet has been written to the scratchpad (or discarded) and, if the packet
+goes on, forwarded whole. A packet goes on when it is for another tile, or when it is a broadcast and the
+downstream tile is not its source. A packet that goes on starts when one credit is held. A packet of the tile's
+own starts only with two credits and an idle output, and it is staged whole first, so it never pauses.
+Forwarding goes before injection. The input buffer is a queue: packets are decoded, written and forwarded in
+arrival order.
+
+The link's scratchpad requests are served within 15 cycles of their first request (the arbiter's bound of
+STARVE_CYCLES + ports - 1), so a packet waits at most 15 F cycles behind a stalled write.
+
+Link registers and start
+------------------------
+
+A tile with TILE.COUNT of 0 or 1 leaves the link unused: ``link_tx_o`` stays 0 and no credit is returned. To start
+a ring the host brings every tile to STATUS.DRAINED, writes TILE (index t and count T) and SEQ_BASE (the same
+on every tile), and sets LINK_CTRL.ENABLE on every tile. A tile drives ``up`` from the cycle after ENABLE is
+set until ENABLE is cleared, the tile is reset, or it goes down. LINK_STATUS.UP is 1 while the tile drives
+``up`` and sees ``up`` from upstream.
+
+A tile goes down when ``up`` from upstream falls while ENABLE is 1, so the reset or disable of one tile takes the
+whole ring down within T - 1 cycles of register delay. A tile that goes down sets LINK_STATUS.DOWN and
+IRQ_STATUS.LINK, drops ``up``, discards its input buffer and every later flit, and ends every exchange in flight:
+each command with an exchange outstanding retires LINK_ERROR, and a command that exchanges and issues while the
+tile is down or not enabled retires LINK_ERROR without exchanging. To restart, the host clears ENABLE on every
+tile, brings every tile to STATUS.DRAINED, writes SEQ_BASE and sets ENABLE again on every tile. Clearing
+ENABLE empties the input buffer, the READY table and the credits.
+
+Commands on every set get the partition sequence number n = SEQ_BASE + (descriptors fetched since ENABLE was
+set) mod 2^16, in ring order, so a command has the same n on every tile. SEQ_NEXT gives the n of the next
+descriptor. The tag of a command is the XOR of the 32 16-bit halves of its descriptor.
+
+CTRL.HALT_AT stops the fetch ahead of descriptor HALT_AT (the free-running count of CMD_PROD and RETIRED), so
+every tile halts at the same command. With HALT_AT set the engine then behaves as with HALT set, and
+STATUS.IDLE follows the same rule.
+
+Partitioned parameter sets
+--------------------------
+
+The table of a partitioned set gives T and each tile's share of its primes in the words given in the
+following table. A share is a run of consecutive prime indices, and tile t's share runs from its first prime to
+the first prime of tile t + 1 (to Q, or k, for the last tile). A tile may have an empty share of either kind.
+
+=========== ============================================================================================
+Word        Content
+=========== ============================================================================================
+2           [6:0] tiles T (0 or 1: not partitioned), [15:8] largest Q share, [23:16] largest P share
+8 to 15     byte t of the 64: first Q prime of tile t
+16 to 23    byte t of the 64: first P prime of tile t, counted from p_0
+=========== ============================================================================================
+
+A basis with T of 2 or more fails with INVALID (SET) unless T equals TILE.COUNT, TILE.INDEX is below T, the
+tile's first Q prime is 0 for tile 0, the tile's own shares run forwards and end at or below Q and k, and neither
+own share exceeds its stated largest share, which in turn is at most Q or k. The engine reads only the words of
+its own tile and of the next, so the host keeps the shares of all tiles consistent. The host uses a partitioned set
+only after its basis has retired OK on every tile.
+
+On tile t a handle of a partitioned set holds, for each polynomial, its own Q primes below its level l in order
+and then, with extension P, its own P primes, L_t limbs in all. Its rows and its memory image follow the rules
+of section `Handles`_ with L_t in place of L. A tile whose share holds no prime of a handle holds no limb of it.
+
+The checks are the one-tile checks, with every region sized as if each tile held the largest share: with
+l' = min(l, largest Q share) Q limbs and, with extension P, the largest P share of P limbs. Every tile therefore
+reaches the same check result. Poison, memory and scratchpad errors can differ between tiles.
+
+Exchanges
+---------
+
+A command that exchanges has a list of exchanges that every tile derives from its descriptor and the set. An
+exchange x has one sending tile, is received by every other tile (broadcast), and has a number of packets of
+one row each. The exchanges of rescale by d primes are given in the following table, for c polynomials and
+R = N / (2 x lanes) rows per limb.
+
+============ ============================================================================================
+Exchange     Content
+============ ============================================================================================
+x = t < d    the owner of q_m, m = l - 1 - t, sends limb m of every polynomial in the coefficient domain,
+             packet p R + r holding row r of polynomial p (c R packets)
+============ ============================================================================================
+
+A tile receives exchange x into its receive region, packet i at row base + x c R + i. For rescale the receive
+region holds d c limbs and follows the c scratch spans: base = scratch_row + c s' R, where s' is the scratch span
+of the rescale with l' in place of l. The owner of q_m reserves the rows of exchange t as well and leaves them
+unused.
+
+At issue, a tile sends one READY of the command, broadcast, with status OK, or FAILED when a polynomial that the
+command reads is poisoned on this tile. It sends the packets of exchange x only once it holds the READY of the
+command from every other tile, and sends its exchanges in the order of the list, and the exchanges of its
+commands in issue order. A receiver writes each packet at its row and counts exchange x received when its last
+packet (index c R - 1) has been written; the packets of one exchange arrive in index order because one tile sends
+them over one path.
+
+A tile that gets a FAILED READY, or a poisoned packet, retires the command POISONED, poisons its destination and
+sends its remaining packets of the command poisoned. A tile that sends FAILED, or that meets an error in the
+command after its READY (an uncorrectable scratchpad word in a row it sends, for example, which poisons that
+packet), also sends every remaining packet of the command poisoned, and retires with its own status. A command
+completes only once every exchange it receives has arrived, also after an error. A DATA packet whose n has no
+command in flight, or whose tag differs from that of command n, is discarded, sets LINK_STATUS.PROTOCOL and
+IRQ_STATUS.LINK, and command n, if in flight, retires LINK_ERROR. The tag of a READY is not checked.
+
+When more than one of these meets one command, which status it retires with is free among them.
+
+
 Errors and poison
 =================
 
@@ -1289,6 +1459,7 @@ Interrupts
 
 ``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. THRESHOLD is set each time
 IRQ_THRESH further commands have retired. The count restarts at 0 when IRQ_THRESH is written. ERROR is set when a
-command retires with a status other than OK or a descriptor fetch fails. DRAINED is set when the engine becomes
+command retires with a status other than OK or a descriptor fetch fails. LINK is set when the tile link goes
+down or a packet is discarded (LINK_STATUS.DOWN or PROTOCOL). DRAINED is set when the engine becomes
 drained: ENABLE is 1, every descriptor up to CMD_PROD has retired, and no completion record is outstanding
 (STATUS.DRAINED shows the condition).

@@ -173,7 +173,8 @@ package rp_pkg;
     ST_MEM_ERROR   = 8'h02,
     ST_ECC_ERROR   = 8'h03,
     ST_POISONED    = 8'h04,
-    ST_UNSUPPORTED = 8'h05
+    ST_UNSUPPORTED = 8'h05,
+    ST_LINK_ERROR  = 8'h06
   } rp_status_e;
 
   // detail byte of an invalid command
@@ -299,6 +300,10 @@ package rp_pkg;
   localparam int unsigned CONV_AUX     = 192;
   localparam int unsigned CONV_SK_WORD = 2048;  // Shenoy-Kumaresan part of a tqscale int table
 
+  localparam int unsigned TBL_PART       = 2;    // tiles, largest Q and P shares
+  localparam int unsigned TBL_Q_SHARE    = 8;    // byte t: first Q prime of tile t
+  localparam int unsigned TBL_P_SHARE    = 16;   // byte t: first P prime of tile t, from p_0
+
   typedef struct packed {
     logic        valid;
     logic [4:0]  log_n;
@@ -306,6 +311,13 @@ package rp_pkg;
     logic [7:0]  p_count;
     logic [7:0]  a_count;      // auxiliary primes, 0 or 2 and more
     logic [63:0] t;
+    logic [6:0]  tiles;        // tiles holding the set, 1 if not partitioned
+    logic [6:0]  own_q_first;  // first Q prime of this tile
+    logic [6:0]  own_q_count;
+    logic [6:0]  own_p_first;  // first P prime of this tile, counted from p_0
+    logic [6:0]  own_p_count;
+    logic [6:0]  q_share_max;  // largest Q share of any tile
+    logic [6:0]  p_share_max;  // largest P share of any tile
   } rp_set_info_t;
 
   // One table word, broadcast to every constant store. valid marks a word of
@@ -325,18 +337,22 @@ package rp_pkg;
   // Micro-operations
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    UNIT_DMA_CT  = 3'd0,
-    UNIT_DMA_KEY = 3'd1,
-    UNIT_LANE    = 3'd2,
-    UNIT_CSR     = 3'd3,
-    UNIT_BCONV   = 3'd4,
-    UNIT_AUTO    = 3'd5,
-    UNIT_PRNG    = 3'd6,
-    UNIT_NONE    = 3'd7
+  // UNIT_LINK_RX events are the exchanges a context has received, in exchange
+  // order; the other units report one event per micro-operation
+  typedef enum logic [3:0] {
+    UNIT_DMA_CT  = 4'd0,
+    UNIT_DMA_KEY = 4'd1,
+    UNIT_LANE    = 4'd2,
+    UNIT_CSR     = 4'd3,
+    UNIT_BCONV   = 4'd4,
+    UNIT_AUTO    = 4'd5,
+    UNIT_PRNG    = 4'd6,
+    UNIT_LINK_TX = 4'd7,
+    UNIT_LINK_RX = 4'd8,
+    UNIT_NONE    = 4'd9
   } rp_unit_e;
 
-  localparam int unsigned RP_UNITS = 8;
+  localparam int unsigned RP_UNITS = 10;
 
   // scratchpad requesters, in order of priority
   localparam int unsigned SPAD_NTT     = 0;
@@ -346,7 +362,8 @@ package rp_pkg;
   localparam int unsigned SPAD_BCONV   = 4;
   localparam int unsigned SPAD_AUTO    = 5;
   localparam int unsigned SPAD_PRNG    = 6;
-  localparam int unsigned RP_SPAD_PORTS = 7;
+  localparam int unsigned SPAD_LINK    = 7;
+  localparam int unsigned RP_SPAD_PORTS = 8;
 
   typedef struct packed {
     logic [RP_CTX_W-1:0] ctx;
@@ -517,11 +534,13 @@ package rp_pkg;
     logic [RP_CTX_W-1:0] ctx;
   } rp_done_t;
 
-  typedef enum logic [1:0] {
-    ERR_NONE = 2'd0,
-    ERR_MEM  = 2'd1,   // AXI SLVERR or DECERR
-    ERR_ECC  = 2'd2,   // uncorrectable scratchpad word
-    ERR_INV  = 2'd3    // malformed table or record
+  typedef enum logic [2:0] {
+    ERR_NONE   = 3'd0,
+    ERR_MEM    = 3'd1,   // AXI SLVERR or DECERR
+    ERR_ECC    = 3'd2,   // uncorrectable scratchpad word
+    ERR_INV    = 3'd3,   // malformed table or record
+    ERR_POISON = 3'd4,   // poisoned packet or FAILED peer
+    ERR_LINK   = 3'd5    // link down, or a packet that does not match its command
   } rp_err_code_e;
 
   typedef struct packed {
@@ -565,6 +584,89 @@ package rp_pkg;
   } rp_mwr_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Tile link
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RP_TILE_W      = 6;    // tile index
+  localparam int unsigned RP_TILES_W     = 7;    // tile count, 1 to 64
+  localparam int unsigned RP_PSEQ_W      = 16;   // partition sequence number
+  localparam int unsigned RP_XCHG        = 64;   // exchanges of one command
+  localparam int unsigned RP_XCHG_W      = 6;
+  localparam int unsigned RP_READY_SLOTS = 16;   // READY table entries per peer
+  localparam int unsigned RP_FLIT_W      = 512;
+  localparam int unsigned RP_LINK_PKTS   = 2;    // packets an input buffer holds
+
+  typedef enum logic [1:0] {
+    LINK_NONE  = 2'd0,
+    LINK_READY = 2'd1,
+    LINK_DATA  = 2'd2
+  } rp_link_kind_e;
+
+  // header flit, bits [79:0]; bits [511:80] are 0
+  typedef struct packed {
+    logic [15:0]           index;    // DATA: packet index inside the exchange
+    logic [15:0]           tag;      // descriptor tag
+    logic [RP_PSEQ_W-1:0]  seq;      // partition sequence number n
+    logic [3:0]            reserved;
+    logic [RP_XCHG_W-1:0]  xchg;     // DATA: exchange x
+    logic [4:0]            flits;    // data flits that follow
+    logic                  failed;   // READY: the sender cannot run n
+    logic                  poison;   // DATA: no data, poisoned
+    logic                  bcast;    // every tile but the source
+    logic [RP_TILE_W-1:0]  dst;
+    logic [RP_TILE_W-1:0]  src;
+    rp_link_kind_e         kind;
+  } rp_link_hdr_t;
+
+  typedef struct packed {
+    logic                 up;        // sender enabled and out of reset
+    logic                 valid;
+    logic [RP_FLIT_W-1:0] data;
+  } rp_link_flit_t;
+
+  typedef struct packed {
+    logic [RP_TILE_W-1:0]  tile;      // own index
+    logic [RP_TILES_W-1:0] tiles;     // tiles on the ring, 1 leaves the link unused
+    logic                  enable;    // LINK_CTRL.ENABLE
+    logic [RP_PSEQ_W-1:0]  seq_base;  // n of the first command after enable
+    logic                  halt_at_en;
+    logic [31:0]           halt_at;   // fetch stops ahead of this descriptor count
+  } rp_link_cfg_t;
+
+  typedef struct packed {
+    logic up;                         // enabled and the upstream tile up
+    logic down;                       // went down since enable: one-cycle pulse
+    logic protocol;                   // packet with no or another command: pulse
+    logic busy;                       // a flit leaves this cycle
+  } rp_link_status_t;
+
+  // Context of a command that exchanges, opened as it issues, in issue order
+  typedef struct packed {
+    logic                 valid;
+    logic [RP_CTX_W-1:0]  ctx;
+    logic [RP_PSEQ_W-1:0] seq;
+    logic [15:0]          tag;
+    logic                 failed;     // this tile cannot run the command
+    logic [RP_XCHG_W:0]   xchgs;      // exchanges of the command, 1 to 64
+    logic [RP_XCHG-1:0]   expect;     // exchanges this tile receives
+    logic [RP_ROW_W-1:0]  base_row;   // row of packet 0 of exchange 0
+    logic [RP_ROW_W-1:0]  xchg_rows;  // packets of one exchange, one row each
+  } rp_link_open_t;
+
+  // Send of packets first .. first + packets - 1 of exchange xchg, one row
+  // each from src_row on; the receiver writes packet i of exchange x at
+  // base_row + x xchg_rows + i of its own context
+  typedef struct packed {
+    rp_uop_hdr_t           hdr;
+    logic [RP_XCHG_W-1:0]  xchg;
+    logic [RP_TILE_W-1:0]  dst;
+    logic                  bcast;
+    logic [15:0]           first;
+    logic [15:0]           packets;
+    logic [RP_ROW_W-1:0]   src_row;
+  } rp_link_uop_t;
+
+  // ---------------------------------------------------------------------------
   // rp_csr and rp_cmd
   // ---------------------------------------------------------------------------
 
@@ -605,6 +707,7 @@ package rp_pkg;
     logic bconv_busy;
     logic auto_busy;
     logic prng_busy;
+    logic link_busy;
     logic ecc_corr;
     logic ecc_uncorr;
   } rp_perf_t;
