@@ -172,23 +172,51 @@ targets.
 Capacity
 ========
 
-The working set of a ksw is what decides how many tiles a set needs (finding TP13). With the exchanges above
-every tile keeps the P sums of both halves, its window and the received digit rows, so at N = 2^16 a ksw of
-32 Q and 4 P primes does not fit a 16-limb tile at any T. The following direction removes the repeated part. It
-is not reviewed yet.
+The working set of a command decides how many tiles a set needs (finding TP13). With the exchanges of section
+`Commands`_ every tile keeps the P sums of both halves of a ksw, its window and the received digit rows, so at
+N = 2^16 a ksw of 32 Q and 4 P primes does not fit a 16-limb tile at any T. The direction below removes the
+repeated part by giving the P primes a tile of their own. It has not been reviewed, and only rescale and the
+limb-wise commands are built (section `Design`_).
 
-* The P primes have a tile of their own, which runs the P positions of every inner product and the extension of
-  the P sums to every Q prime, and sends each extended row to the tile that owns its prime as soon as the
-  conversion array writes it, so no tile holds a whole extension.
-* A Q tile then holds, for l_t own Q limbs, a source of c = 2 polynomials (2 l_t), the destination (2 l_t), the
-  coefficient copy (l_t), one raised digit (l_t), one received digit of alpha limbs, the accumulators (2 l_t),
-  a window of one limb-digit per half (2) and the received extension (2 l_t), which is 10 l_t + alpha + 2 limbs.
-* At N = 2^16 (16 limbs a tile) this allows l_t = 1 and alpha = 1, 13 limbs, so the 32 Q primes take 32 tiles
-  and the P primes a 33rd, with dnum = 32. At N = 2^15 (32 limbs) l_t = 2 and alpha <= 2 fit in 24 limbs on 17
-  tiles, and at N = 2^14 (64 limbs) l_t = 6 and alpha <= 2 fit in 64 limbs on 7 tiles.
+* Q tiles hold the Q shares, and one P tile holds the k P primes and no Q prime (an empty Q share, which the
+  share words of the table allow).
+* The P tile runs the P positions of every inner product, and at the end of a ksw, moddown or tqscale it
+  extends its P sums to the primes of one Q tile at a time into one of two output regions and sends those rows
+  to that tile while it extends the next tile's. No tile then holds a whole extension.
+* A digit's owner broadcasts the digit's alpha limbs. Each Q tile raises it into its own primes, and the P tile
+  raises it into one P prime at a time.
 
-The tile index then needs six bits, and the plan must give the budget of every command, not only ksw, before
-it is fixed.
+The working set of each command beyond its operand handles is given in the following table, in limbs of N, for
+c polynomials, l_t own Q limbs below the level on a Q tile (l' the largest share), k P primes, d dropped primes
+and digits of alpha primes. The operand handles take c l_t limbs per handle on a Q tile and c k on the P tile
+for a handle with extension P.
+
+=============== ============================================= ============================================
+Command         Q tile                                        P tile
+=============== ============================================= ============================================
+limb-wise       none                                          none
+rescale         scratch c (l' + d - 1), received d c          none
+moddown         received c l_t, scratch c l_t                 INTT copy c k, output 2 c l'
+modup           own partial and received partial, each        received partial (2 + k) c, result c k
+                (2 + k) c in W64 and (4 + k) c in W32
+tqscale         as modup, and received scaled P limbs c k     as modup, and the scaled P limbs c k
+ksw, auto       copy l_t, raised digit l_t, received digit    received digit alpha, raised limb 1,
+                alpha, accumulators 2 l_t, window 2,          accumulators 2 k, window 2, output 2 l'
+                received extension 2 l_t, auto copy c l_t
+hoist           raised digits dnum l_t, copy l_t,             raised digits dnum k, received digit alpha
+                received digit alpha
+hrot            as ksw, with the raised digits of its hoist   as ksw
+=============== ============================================= ============================================
+
+At N = 2^16 on W64 full a tile holds 16 limbs. A ksw of the Table 1 set with 30 Q and 4 P primes then fits with
+l_t = 1 and alpha = 1 on 30 Q tiles (source and destination of c = 2 take 4 limbs and the working set 9, 13 in
+all) and one P tile (accumulators 8, raised limb 1, received digit 1, window 2, output 2, 14 in all), 31 tiles
+with dnum = 30. A rescale of that set at c = 2 and d = 1 takes 2 l' limbs for each of its source, destination
+and scratch and 2 received limbs, 6 l' + 2 in all, which fits at l' = 2 (15 Q tiles). At N = 2^15 (32 limbs) a
+ksw fits with l_t = 2 and alpha <= 2 (24 limbs), and at N = 2^14 (64 limbs) with l_t = 6 and alpha <= 2 (64
+limbs). The tile index then needs six bits, which the header and TILE give. The modup and tqscale partials need
+the fold of section `Commands`_ and a conversion operation that adds a received partial to the tile's own, which
+does not exist yet.
 
 Review findings
 ===============
