@@ -1296,7 +1296,7 @@ Bits      Field      Content
 [13:8]    dst        receiving tile (DATA to one tile)
 [14]      bcast      every tile but ``src`` receives the packet
 [15]      poison     DATA with no data flits, poisoned
-[16]      failed     READY: the sender cannot run command n
+[16]      reserved   0
 [21:17]   flits      data flits that follow
 [27:22]   xchg       DATA: exchange x
 [31:28]   reserved   0
@@ -1320,27 +1320,35 @@ STARVE_CYCLES + ports - 1), so a packet waits at most 15 F cycles behind a stall
 Link registers and start
 ------------------------
 
-A tile with TILE.COUNT of 0 or 1 leaves the link unused: ``link_tx_o`` stays 0 and no credit is returned. To start
+A tile with TILE.COUNT of 0 or 1 leaves the link unused: ``link_tx_o`` stays 0 and no credit is returned.
+TILE.COUNT above 64 acts as 64. While the tile is in reset, while ENABLE is 0 and while the tile is down,
+``link_tx_o`` and ``link_rx_credit_o`` are 0, incoming flits and credit pulses are ignored and the credit count
+is held at 0. To start
 a ring the host brings every tile to STATUS.DRAINED, writes TILE (index t and count T) and SEQ_BASE (the same
 on every tile), and sets LINK_CTRL.ENABLE on every tile. A tile drives ``up`` from the cycle after ENABLE is
 set until ENABLE is cleared, the tile is reset, or it goes down. LINK_STATUS.UP is 1 while the tile drives
 ``up`` and sees ``up`` from upstream.
 
-A tile goes down when ``up`` from upstream falls while ENABLE is 1, so the reset or disable of one tile takes the
-whole ring down within T - 1 cycles of register delay. A tile that goes down sets LINK_STATUS.DOWN and
-IRQ_STATUS.LINK, drops ``up``, discards its input buffer and every later flit, and ends every exchange in flight:
-each command with an exchange outstanding retires LINK_ERROR, and a command that exchanges and issues while the
-tile is down or not enabled retires LINK_ERROR without exchanging. To restart, the host clears ENABLE on every
-tile, brings every tile to STATUS.DRAINED, writes SEQ_BASE and sets ENABLE again on every tile. Clearing
-ENABLE empties the input buffer, the READY table and the credits.
+A tile goes down when ``up`` from upstream falls while ENABLE is 1, or when it discards a packet as a protocol
+error (section `Exchanges`_), so the reset or disable of one tile takes the whole ring down within T - 1 cycles
+of register delay. A tile that goes down sets LINK_STATUS.DOWN and IRQ_STATUS.LINK, drops ``up``, discards its
+input buffer and every later flit without returning credits, and ends every exchange in flight: each command
+with an exchange outstanding retires LINK_ERROR, and a command that exchanges and issues while the tile is down
+or not enabled retires LINK_ERROR without exchanging. Clearing ENABLE ends every exchange in flight in the same
+way, empties the input buffer, the READY counts and the credits, and does not set DOWN. To restart, the host
+clears ENABLE on every tile, brings every tile to STATUS.DRAINED, writes SEQ_BASE and sets ENABLE again on every
+tile.
 
-Commands on every set get the partition sequence number n = SEQ_BASE + (descriptors fetched since ENABLE was
-set) mod 2^16, in ring order, so a command has the same n on every tile. SEQ_NEXT gives the n of the next
-descriptor. The tag of a command is the XOR of the 32 16-bit halves of its descriptor.
+Descriptor i gets the partition sequence number n = (SEQ_BASE + i - i_0) mod 2^16, where i_0 is the value of
+RETIRED when ENABLE was set, so a command has the same n on every tile, also when a descriptor is fetched again
+after a fetch error. SEQ_NEXT gives the n of the next descriptor to be decoded. The tag of a command is the XOR
+of the 32 16-bit halves of its descriptor.
 
-CTRL.HALT_AT stops the fetch ahead of descriptor HALT_AT (the free-running count of CMD_PROD and RETIRED), so
-every tile halts at the same command. With HALT_AT set the engine then behaves as with HALT set, and
-STATUS.IDLE follows the same rule.
+With CTRL.HALT_AT set, every descriptor below HALT_AT (a count as in CMD_PROD and RETIRED) issues and retires
+as usual and none at or above it issues. One fetched ahead of that point is discarded and fetched again once
+HALT_AT is cleared or raised. STATUS.IDLE then requires every descriptor below HALT_AT to have retired, in place
+of HALT. So every tile of a ring stops after the same command. CTRL.HALT stops issue at a point that can differ
+between tiles and must not be used while exchanges are in flight.
 
 Partitioned parameter sets
 --------------------------
@@ -1357,7 +1365,7 @@ Word        Content
 16 to 23    byte t of the 64: first P prime of tile t, counted from p_0
 =========== ============================================================================================
 
-A basis with T of 2 or more fails with INVALID (SET) unless T equals TILE.COUNT, TILE.INDEX is below T, the
+A basis with T of 2 or more fails with INVALID (SET) unless T is at most 64 and equals TILE.COUNT, TILE.INDEX is below T, the
 tile's first Q prime is 0 for tile 0, the tile's own shares run forwards and end at or below Q and k, and neither
 own share exceeds its stated largest share, which in turn is at most Q or k. The engine reads only the words of
 its own tile and of the next, so the host keeps the shares of all tiles consistent. The host uses a partitioned set
@@ -1369,14 +1377,15 @@ of section `Handles`_ with L_t in place of L. A tile whose share holds no prime 
 
 The checks are the one-tile checks, with every region sized as if each tile held the largest share: with
 l' = min(l, largest Q share) Q limbs and, with extension P, the largest P share of P limbs. Every tile therefore
-reaches the same check result. Poison, memory and scratchpad errors can differ between tiles.
+reaches the same check result. Poison, memory and scratchpad errors can differ between tiles. A handle with
+extension P is sized with both largest shares, although a tile may hold fewer limbs of both kinds together.
 
 Exchanges
 ---------
 
-A command that exchanges has a list of exchanges that every tile derives from its descriptor and the set. An
-exchange x has one sending tile, is received by every other tile (broadcast), and has a number of packets of
-one row each. The exchanges of rescale by d primes are given in the following table, for c polynomials and
+A command that exchanges has a list of at most 64 exchanges that every tile derives from its descriptor and
+the set. An exchange x has one sending tile, is received by every other tile (broadcast), and has a number of
+packets of one row each. The exchanges of rescale by d primes are given in the following table, for c polynomials and
 R = N / (2 x lanes) rows per limb.
 
 ============ ============================================================================================
@@ -1386,25 +1395,31 @@ x = t < d    the owner of q_m, m = l - 1 - t, sends limb m of every polynomial i
              packet p R + r holding row r of polynomial p (c R packets)
 ============ ============================================================================================
 
-A tile receives exchange x into its receive region, packet i at row base + x c R + i. For rescale the receive
-region holds d c limbs and follows the c scratch spans: base = scratch_row + c s' R, where s' is the scratch span
-of the rescale with l' in place of l. The owner of q_m reserves the rows of exchange t as well and leaves them
-unused.
+A tile receives exchange x into its receive region, packet i at row base + x c R + i. The owner of q_m
+reserves the rows of exchange t as well and leaves them unused. On a partitioned set the scratch region of a
+rescale is c s' + d c limbs from scratch_row, with s' the span of one polynomial from the Scratch table
+(l + d - 2 in the coefficient domain, l + d - 1 in the evaluation domain) with l' in place of l, and the
+receive region is its last d c limbs: base = scratch_row + c s' R. The whole region is checked for REGION and
+OVERLAP and counts as rows that the command writes (section `Ordering`_), also where the one-tile span is 0.
 
-At issue, a tile sends one READY of the command, broadcast, with status OK, or FAILED when a polynomial that the
-command reads is poisoned on this tile. It sends the packets of exchange x only once it holds the READY of the
-command from every other tile, and sends its exchanges in the order of the list, and the exchanges of its
-commands in issue order. A receiver writes each packet at its row and counts exchange x received when its last
-packet (index c R - 1) has been written; the packets of one exchange arrive in index order because one tile sends
-them over one path.
+Every tile numbers the commands that exchange in issue order from 0 after ENABLE is set (the exchange ordinal),
+and every tile opens the same commands in the same order. At issue a tile sends one READY of the command,
+broadcast, and it counts the READYs that it has received from each other tile, so that the e-th READY from a
+tile belongs to its command of ordinal e. A tile sends the packets of its command of ordinal e only once it has
+received e + 1 READYs from every other tile. It sends its exchanges in the order of the list, and the exchanges
+of its commands in issue order. A receiver writes each packet at its row and counts exchange x received when
+its last packet (index c R - 1) has been written, or decoded when it is a poisoned packet with no data. The
+packets of one exchange arrive in index order because one tile sends them over one path.
 
-A tile that gets a FAILED READY, or a poisoned packet, retires the command POISONED, poisons its destination and
-sends its remaining packets of the command poisoned. A tile that sends FAILED, or that meets an error in the
-command after its READY (an uncorrectable scratchpad word in a row it sends, for example, which poisons that
-packet), also sends every remaining packet of the command poisoned, and retires with its own status. A command
-completes only once every exchange it receives has arrived, also after an error. A DATA packet whose n has no
-command in flight, or whose tag differs from that of command n, is discarded, sets LINK_STATUS.PROTOCOL and
-IRQ_STATUS.LINK, and command n, if in flight, retires LINK_ERROR. The tag of a READY is not checked.
+A tile whose command reads a poisoned polynomial sends every packet that it owes poisoned, writes nothing that
+it receives and retires POISONED. A tile that meets an error in the command after issue (an uncorrectable
+scratchpad word in a row it sends, for example, which poisons that packet) sends every remaining packet of the
+command poisoned and retires with its own status. A tile that receives a poisoned packet retires the command
+POISONED and poisons its destination. A command completes only once every exchange it receives has arrived,
+also after an error. A command that retires LINK_ERROR poisons every polynomial it writes, as for MEM_ERROR. A
+DATA packet whose n has no command in flight, or whose tag differs from that of command n, is a protocol error:
+it is discarded, LINK_STATUS.PROTOCOL is set, and the tile goes down. The tag of a READY is not checked, so
+descriptors that differ between rings but open the same commands are found only by their DATA packets.
 
 When more than one of these meets one command, which status it retires with is free among them.
 
@@ -1425,6 +1440,9 @@ Write-response error of a store        MEM_ERROR; the handle is unchanged
 Single-bit scratchpad error            corrected, ECC_CORR counts the access
 Double-bit scratchpad error            ECC_ERROR in the command that read it; ECC_UNCORR counts the access;
                                        destination polynomials poisoned
+Link down, ENABLE cleared, protocol     LINK_ERROR in every command with an exchange in flight or issued
+error                                  since; destination polynomials poisoned (section `Exchanges`_)
+Poisoned packet received               POISONED; destination polynomials poisoned
 Read error on a descriptor             issue stops at that descriptor (below)
 Write-response error of a record       the command retires with its status; IRQ_STATUS.ERROR is set
 ====================================== ===========================================================================
@@ -1443,7 +1461,8 @@ Reset, halt and idle
 
 Reset returns every state machine, queue, context, handle (not resident), parameter set (not resident),
 register and counter to its reset value. Scratchpad and table contents are not cleared. While ``rst_ni`` is low
-no AXI valid or ready is driven high on any port, so no transfer is accepted or started. The first cycle after
+no AXI valid or ready is driven high on any port, so no transfer is accepted or started, and the link ports
+drive 0 and ignore their inputs (section `Link registers and start`_). The first cycle after
 ``rst_ni`` rises is a normal cycle on every port, apart from RREADY and BREADY (section `Ports`_).
 
 An AXI manager cannot abandon a burst, so a reset while transfers are outstanding must also reset the attached
