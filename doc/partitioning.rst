@@ -223,8 +223,11 @@ Review findings
 
 The plan was reviewed from the requirements and the specifications of ordering, checks and key switching, with
 no RTL, by one reviewer on the link and the protocol and one on arithmetic and budgets, who checked the
-arithmetic in big integers. Every fix below is part of the text above except TP13. No test exists yet for any row.
-The findings are listed in the following table.
+arithmetic in big integers, which gave the rows TP1 to TP18. Every fix of those is part of the text above except
+TP13. A second review of the same kind, of the capacity direction and of the specification of the built part
+(section Partitioned sets of the interface specification), gave the rows TP19 to TP39. The fixes of TP19 to
+TP29 are in the specification, and TP30 to TP38 are open and bound the commands that are not built. The tests
+of the rows are given in the design review document. The findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -305,3 +308,88 @@ The findings are listed in the following table.
      - A digit must lie in one tile's share, so dnum = 1, a corner case of the requirements, fails on every partitioned set, and alpha = 3 fails equal shares of 16.
      - Minor
      - The limit is stated, and shares are chosen at basis time as multiples of the keys' alpha; a straddling digit would need the partial-sum scheme.
+
+   * - TP19
+     - A rescale on T = 4 with one prime per tile has a one-tile scratch of 0 limbs, so scratch_row is ignored and the received limb of q_3 lands on the source handle at row 0, or past the last row, or on a load that nothing orders against it.
+     - Data corruption
+     - The scratch region of a partitioned rescale is c s' + d c limbs with the receive region last, checked for REGION and OVERLAP and written for the conflicts.
+   * - TP20
+     - A tile reset in mid-rescale leaves its peer's destination half written and unpoisoned, and a later store of it retires OK.
+     - Data corruption
+     - LINK_ERROR poisons every polynomial the command writes.
+   * - TP21
+     - A broadcast READY(0) is kept by a tile that sends nothing in command 0; sixteen commands later that tile finds it in the same entry and sends the packets of command 16 before its peer has issued it, and the peer discards them and waits for ever.
+     - Hang
+     - READY carries no status; a sender counts the READYs of each peer in the order of the commands that exchange and sends those of ordinal e after e + 1 READYs from every peer.
+   * - TP22
+     - A poisoned packet has no data flits and is never written, so an exchange whose last packet is poisoned is never counted received.
+     - Hang
+     - A poisoned packet counts when it is decoded.
+   * - TP23
+     - A protocol error retires its command LINK_ERROR, but the discarded exchange never arrives, so the command never completes.
+     - Hang
+     - A protocol error takes the tile's link down, which ends every exchange on every tile.
+   * - TP24
+     - Clearing ENABLE on one tile first leaves its own exchanges open, because only going down ends them, so it never drains for the restart.
+     - Hang
+     - Clearing ENABLE ends the exchanges in flight as going down does.
+   * - TP25
+     - HALT_AT as a fetch limit stops one tile with fetched descriptors below HALT_AT unissued while another waits for their READYs.
+     - Hang
+     - HALT_AT acts at issue: every descriptor below it issues and retires, and one fetched at or above it is fetched again later.
+   * - TP26
+     - n counted over fetches shifts on a tile that fetches descriptors again after a fetch error, so its READYs and packets pair with other commands.
+     - Hang
+     - n follows the descriptor index from RETIRED at ENABLE.
+   * - TP27
+     - Credits and flits that arrive in the first cycles after a short reset are counted, so the tile later holds four credits for a buffer of two packets.
+     - Missed requirement
+     - The link ports drive 0 and ignore their inputs in reset, while disabled and while down, and a tile that goes down returns no credits.
+   * - TP28
+     - A descriptor that differs between rings so that one tile retires INVALID and sends no READY leaves the other waiting with no report.
+     - Minor
+     - None in this release: the READY tag is not checked and the wait is reported only by the host's own time-out (K52).
+   * - TP29
+     - T above 64 passes the basis checks and tile 63 reads a share byte of the P words.
+     - Minor
+     - Basis fails INVALID (SET) for T above 64, and TILE.COUNT acts as 64 above it.
+   * - TP30
+     - The ksw budget counts one received digit, but every digit has its own receive slot and no flow control, so every tile still receives all of x (41 to 45 limbs against 16 at N = 2^16).
+     - Missed requirement
+     - Open: bounded digit slots with a credit per slot, which brings per-exchange READYs back and needs the models again.
+   * - TP31
+     - One exchange per digit overflows the 6-bit exchange index (81 exchanges at dnum = 54 on W32 full).
+     - Data corruption
+     - Stated limit of 64 exchanges; the ksw list must be of source tiles rather than digits (open).
+   * - TP32
+     - modup, tqscale and moddown do not fit at N = 2^16 at any T as budgeted (18 to 28 limbs against 16), and one P tile cannot hold a BFV extended base of 22 P primes at c = 3.
+     - Missed requirement
+     - Open: several P tiles, partial sums per block of rows with credits, tqscale's second step as a per-tile extension.
+   * - TP33
+     - The region checks on the largest shares reject the worked ksw example (26 limbs of scratch against 16).
+     - Missed requirement
+     - Open: partitioned scratch formulas per command, handles sized by the largest L_t.
+   * - TP34
+     - The digit rule forces alpha = 1 at N = 2^16, and a digit across two shares has no check or status.
+     - Missed requirement
+     - Open: digits gathered at the receiver from several source tiles.
+   * - TP35
+     - hoist and hrot never fit at N = 2^16 (the raised digits take l limbs on every Q tile).
+     - Minor
+     - Open: state the limit or stream the raised digits.
+   * - TP36
+     - The partial fraction needs 64 bits, not 128, because the specification's estimate floors each term.
+     - Minor
+     - Open: 1 + n_b words in W64 and 2 + n_b in W32, the integer part the floor.
+   * - TP37
+     - The exchange table of section Commands still lists the broadcasts that the capacity direction replaces.
+     - Minor
+     - Open: rewrite with the P tile's per-tile extensions.
+   * - TP38
+     - The P tile's double-buffered ksw output is counted once (2 l' for 4 l').
+     - Minor
+     - Open: 4 l', or one region.
+   * - TP39
+     - The plan gives 30 Q and 32 Q primes for the N = 2^16 set, and the latter needs 33 tiles.
+     - Minor
+     - The set is 30 Q and 4 P primes (the verification document's Table 1 rows); the link carries 64 tiles.
