@@ -1397,9 +1397,10 @@ x = t < d    the owner of q_m, m = l - 1 - t, sends limb m of every polynomial i
 
 A tile receives exchange x into its receive region, packet i at row base + x c R + i. The owner of q_m
 reserves the rows of exchange t as well and leaves them unused. On a partitioned set the scratch region of a
-rescale is c s' + d c limbs from scratch_row, with s' the span of one polynomial from the Scratch table
-(l + d - 2 in the coefficient domain, l + d - 1 in the evaluation domain) with l' in place of l, and the
-receive region is its last d c limbs: base = scratch_row + c s' R. The whole region is checked for REGION and
+rescale is c s' + d c limbs from scratch_row, with a span of s' = l' + d - 1 limbs per polynomial in the
+coefficient domain and l' + d in the evaluation domain (one limb more than the one-tile span with l' in place of
+l, because a tile that does not hold q_{l-1} lifts into up to l' own primes), and the receive region is its last
+d c limbs: base = scratch_row + c s' R. The whole region is checked for REGION and
 OVERLAP and counts as rows that the command writes (section `Ordering`_), also where the one-tile span is 0.
 
 Every tile numbers the commands that exchange in issue order from 0 after ENABLE is set (the exchange ordinal),
