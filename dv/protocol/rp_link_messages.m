@@ -7,14 +7,22 @@
 -- -----------------------------------------------------------------------------
 
 const
-  T    : 3;    -- tiles on the ring
-  B    : 2;    -- packet slots of an input buffer
-  C    : 2;    -- contexts of a tile
-  NCMD : 3;    -- commands in the sequence
-  MAXX : 6;    -- exchanges of one command
-  MAXS : 4;    -- program steps of one command on one tile
-  MAXP : 2;    -- packets of one exchange
-  MAXR : 3;    -- packets one tile receives from one source in one command
+  T      : 3;    -- tiles on the ring
+  B      : 2;    -- packet slots of an input buffer
+  C      : 2;    -- contexts of a tile, and READY entries per peer
+  NCMD   : 3;    -- commands in the sequence
+  MAXX   : 6;    -- exchanges of one command
+  MAXS   : 4;    -- program steps of one command on one tile
+  MAXP   : 2;    -- packets of one exchange
+  MAXR   : 3;    -- packets one tile receives from one source in one command
+  LOCALS : 3;    -- local commands that command 1 stands for
+
+  -- The READY table as the text gives it keeps its entries and tells n from
+  -- n - C by one more bit of n. The table checked by default is the fix of
+  -- CE9: an entry holds the READY of a command that its holder has not issued
+  -- yet, the command takes its entries at issue, and a READY of a command in
+  -- flight goes to that command.
+  KEPT   : false;
 
 type
   tile_t   : 0..T-1;
@@ -30,11 +38,10 @@ type
   status_t : enum {RUN, FAILED, ABORTED};
   op_t     : enum {SEND, WAIT};
 
+  -- every packet is a broadcast
   packet_t : record
     kind   : kind_t;
     src    : tile_t;
-    bcast  : boolean;
-    dst    : tile_t;    -- undefined for a broadcast
     n      : seq_t;
     x      : x_t;       -- DATA only
     idx    : pidx_t;    -- DATA only
@@ -48,12 +55,13 @@ type
   end;
 
   command_t : record
-    status   : status_t;
-    poisoned : boolean;
-    pc       : step_t;
-    sent     : sent_t;                      -- packets of the SEND at pc
-    arrived  : array [tile_t] of count_t;   -- per source
-    ready_to : array [tile_t] of boolean;   -- READY not yet injected
+    status    : status_t;
+    poisoned  : boolean;
+    pc        : step_t;
+    sent      : sent_t;                      -- packets of the SEND at pc
+    arrived   : array [tile_t] of count_t;   -- per source, for the checks
+    ready_out : boolean;                     -- own READY not yet injected
+    ready_in  : array [tile_t] of boolean;   -- READY of each peer held
   end;
 
   entry_t : record
@@ -74,12 +82,30 @@ var
 -- Command sequence
 -- -----------------------------------------------------------------------------
 
--- n = 0 is all-to-all (PART and MERGE): exchange 2s + k goes from tile s to
--- tile s + 1 + k, and the two-hop ones (k = 1) are two packets long.
--- n = 1 is local.
--- n = 2 broadcasts exchange 0 (two packets) from tile 0, which then sends
--- exchange 2 (one packet) to tile 2. Tile 2 reads exchange 0, sends exchange 1
--- (two packets) to tile 1 through tile 0, and then reads exchange 2.
+-- n = 0 is all-to-all: tile s broadcasts exchanges 2s (one packet) and
+-- 2s + 1 (two packets), then reads one exchange of each other tile.
+-- n = 1 is local. It stands for LOCALS local commands, so command 2 has the
+-- sequence number 1 + LOCALS and shares the READY entry of command 0.
+-- n = 2: tile 0 broadcasts exchange 0 (two packets) and exchange 2 (one
+-- packet). Tile 2 reads exchange 0, then broadcasts exchange 1 (two packets),
+-- then reads exchange 2.
+
+function pseq(n: seq_t): 0..NCMD+LOCALS;
+begin
+  if n < 2 then return n; end;
+  return n - 1 + LOCALS;
+end;
+
+function entry_slot(n: seq_t): slot_t;
+begin
+  return pseq(n) % C;
+end;
+
+-- the bit of n that tells n from n - C
+function lap(n: seq_t): 0..1;
+begin
+  return (pseq(n) / C) % 2;
+end;
 
 function exchanges(n: seq_t): 0..MAXX;
 begin
@@ -97,18 +123,6 @@ begin
   return 0;
 end;
 
-function x_bcast(n: seq_t; x: x_t): boolean;
-begin
-  return n = 2 & x = 0;
-end;
-
-function x_dst(n: seq_t; x: x_t): tile_t;
-begin
-  if n = 0 then return (x / 2 + 1 + x % 2) % T; end;
-  if x = 1 then return 1; end;
-  return 2;
-end;
-
 function x_packets(n: seq_t; x: x_t): sent_t;
 begin
   if n = 0 then return 1 + x % 2; end;
@@ -120,7 +134,7 @@ function steps(n: seq_t; t: tile_t): step_t;
 begin
   switch n
     case 0: return 4;
-    case 2: if t = 2 then return 3; else return 2; end;
+    case 2: if t = 1 then return 2; else return 3; end;
     else    return 0;
   end;
 end;
@@ -130,7 +144,7 @@ begin
   if n = 0 then
     if i < 2 then return SEND; else return WAIT; end;
   end;
-  if t = 0 | (t = 2 & i = 1) then return SEND; end;
+  if (t = 0 & i < 2) | (t = 2 & i = 1) then return SEND; end;
   return WAIT;
 end;
 
@@ -144,7 +158,13 @@ begin
       else    return 2 * ((t + 2) % T);
     end;
   end;
-  if t = 0 then return 2 * i; end;
+  if t = 0 then
+    switch i
+      case 0: return 0;
+      case 1: return 2;
+      else    return 1;
+    end;
+  end;
   return i;
 end;
 
@@ -164,9 +184,7 @@ end;
 
 function receives(n: seq_t; x: x_t; r: tile_t): boolean;
 begin
-  if x_src(n, x) = r then return false; end;
-  if x_bcast(n, x) then return true; end;
-  return x_dst(n, x) = r;
+  return x_src(n, x) != r;
 end;
 
 -- packets from s to r in the exchanges of n before x
@@ -191,10 +209,10 @@ function expected(n: seq_t; s: tile_t; r: tile_t): count_t;
 begin
   if s = r then return 0; end;
   switch n
-    case 0: if r = next_tile(s) then return 1; else return 2; end;
+    case 0: return 3;
     case 2:
-      if s = 0 then return r + 1; end;
-      if s = 2 & r = 1 then return 2; end;
+      if s = 0 then return 3; end;
+      if s = 2 then return 2; end;
       return 0;
     else    return 0;
   end;
@@ -210,20 +228,11 @@ begin
   end;
 end;
 
-function before(n: seq_t; x: x_t; r: tile_t): count_t;
+function before(n: seq_t; x: x_t): count_t;
 begin
-  if n = 2 & x = 2 then return 2; end;
+  if n = 0 then return x % 2; end;
+  if x = 2 then return 2; end;
   return 0;
-end;
-
-function sends_to(n: seq_t; s: tile_t; r: tile_t): boolean;
-begin
-  return expected(n, s, r) > 0;
-end;
-
-function last_to(n: seq_t; x: x_t; r: tile_t): boolean;
-begin
-  return !(n = 2 & x = 0 & r = 2);
 end;
 
 procedure check_tables();
@@ -234,7 +243,12 @@ begin
       last := 0;
       for i := 0 to MAXS - 1 do
         if i < steps(n, t) then
-          if step_op(n, t, i) = SEND then last := i + 1; end;
+          if step_op(n, t, i) = SEND then
+            last := i + 1;
+            assert x_src(n, step_x(n, t, i)) = t "SEND of an exchange of another tile";
+          else
+            assert receives(n, step_x(n, t, i), t) "WAIT for an exchange the tile sends";
+          end;
         end;
       end;
       assert send_end(n, t) = last "last SEND table";
@@ -248,9 +262,7 @@ begin
       if x < exchanges(n) then
         for r := 0 to T - 1 do
           if receives(n, x, r) then
-            assert before(n, x, r) = sum_packets(n, x, x_src(n, x), r) "earlier packets table";
-            assert last_to(n, x, r) = (sum_packets(n, MAXX, x_src(n, x), r) =
-                                       sum_packets(n, x + 1, x_src(n, x), r)) "last exchange table";
+            assert before(n, x) = sum_packets(n, x, x_src(n, x), r) "earlier packets table";
           end;
         end;
       end;
@@ -267,6 +279,24 @@ begin
   return n >= retired[t] & n < issued[t];
 end;
 
+-- exchange x is counted once the packet with its last index is in
+function done(t: tile_t; n: seq_t; x: x_t): boolean;
+begin
+  return cmd[t][n].arrived[x_src(n, x)] >= before(n, x) + x_packets(n, x);
+end;
+
+-- Exchanges are reported in list order, and one the tile does not receive
+-- counts at once when its turn comes.
+function reported(t: tile_t; n: seq_t): 0..MAXX;
+begin
+  for x := 0 to MAXX - 1 do
+    if x < exchanges(n) then
+      if receives(n, x, t) & !done(t, n, x) then return x; end;
+    end;
+  end;
+  return exchanges(n);
+end;
+
 -- the link sends the exchanges of a tile in command order, so the sender is
 -- the oldest command in flight that has a SEND step left
 function sender(t: tile_t): 0..NCMD;
@@ -279,40 +309,43 @@ begin
   return NCMD;
 end;
 
--- READY packets leave in issue order, then peer order
+-- READY packets leave in issue order
 function ready_cmd(t: tile_t): 0..NCMD;
 begin
   for n := 0 to NCMD - 1 do
     if in_flight(t, n) then
-      for p := 0 to T - 1 do
-        if cmd[t][n].ready_to[p] then return n; end;
-      end;
+      if cmd[t][n].ready_out then return n; end;
     end;
   end;
   return NCMD;
 end;
 
-function ready_peer(t: tile_t; n: seq_t): tile_t;
+function readies_held(t: tile_t; n: seq_t): boolean;
 begin
   for p := 0 to T - 1 do
-    if cmd[t][n].ready_to[p] then return p; end;
-  end;
-  error "no READY pending";
-end;
-
-function readies_held(t: tile_t; n: seq_t; x: x_t): boolean;
-begin
-  for r := 0 to T - 1 do
-    if receives(n, x, r) & !ready[t][r][n % C].valid then return false; end;
+    if p != t then
+      if KEPT then
+        if !ready[t][p][entry_slot(n)].valid then return false; end;
+        if lap(ready[t][p][entry_slot(n)].n) != lap(n) then return false; end;
+      else
+        if !cmd[t][n].ready_in[p] then return false; end;
+      end;
+    end;
   end;
   return true;
 end;
 
+-- the holder still reads the READY of p for m
+function needs(t: tile_t; m: seq_t): boolean;
+begin
+  if m >= issued[t] then return true; end;
+  return in_flight(t, m) & cmd[t][m].pc < send_end(m, t);
+end;
+
 function complete(t: tile_t; n: seq_t): boolean;
 begin
-  if cmd[t][n].pc < steps(n, t) then return false; end;
+  if cmd[t][n].pc < steps(n, t) | cmd[t][n].ready_out then return false; end;
   for p := 0 to T - 1 do
-    if cmd[t][n].ready_to[p] then return false; end;
     if cmd[t][n].arrived[p] != expected(n, p, t) then return false; end;
   end;
   return true;
@@ -322,24 +355,22 @@ end;
 -- Both steps are local, and a later step of the same tile (an injection or an
 -- issue) stays a free choice, so taking them early loses no interleaving. A
 -- failed or aborted command reads nothing, so it skips its waits. Once a
--- command has injected its last packet and READY, its status and the WAITs
--- left change nothing on the link, so they are dropped (completion still
--- waits for every packet).
+-- command has injected its last packet and its READY, its status, the READYs
+-- it holds and the WAITs left change nothing on the link, so they are dropped
+-- (completion still waits for every packet).
 procedure settle(t: tile_t);
 begin
   for n := 0 to NCMD - 1 do
     if in_flight(t, n) then
       while cmd[t][n].pc < steps(n, t) & step_op(n, t, cmd[t][n].pc) = WAIT &
-            (cmd[t][n].status != RUN |
-             cmd[t][n].arrived[x_src(n, step_x(n, t, cmd[t][n].pc))] >=
-               before(n, step_x(n, t, cmd[t][n].pc), t) + x_packets(n, step_x(n, t, cmd[t][n].pc))) do
+            (cmd[t][n].status != RUN | reported(t, n) > step_x(n, t, cmd[t][n].pc)) do
         cmd[t][n].pc := cmd[t][n].pc + 1;
       end;
-      if cmd[t][n].pc >= send_end(n, t) & !cmd[t][n].ready_to[0] & !cmd[t][n].ready_to[1] &
-         !cmd[t][n].ready_to[2] then
+      if cmd[t][n].pc >= send_end(n, t) & !cmd[t][n].ready_out then
         cmd[t][n].pc := steps(n, t);
         undefine cmd[t][n].status;
         undefine cmd[t][n].poisoned;
+        undefine cmd[t][n].ready_in;
       end;
     end;
   end;
@@ -353,10 +384,10 @@ end;
 -- Ring
 -- -----------------------------------------------------------------------------
 
+-- a broadcast is not sent on to its source
 function forwards(t: tile_t; p: packet_t): boolean;
 begin
-  if p.bcast then return t != prev_tile(p.src); end;
-  return p.dst != t;
+  return t != prev_tile(p.src);
 end;
 
 -- forwarding has priority over injection, and injection needs two free slots
@@ -399,23 +430,35 @@ end;
 procedure take_ready(t: tile_t; p: packet_t);
 var slot: slot_t;
 begin
-  assert sends_to(p.n, t, p.src) "READY from a tile that receives nothing from this one";
+  assert exchanges(p.n) > 0 "READY of a command that does not exchange";
   assert p.n >= retired[t] "READY for a retired command";
-  slot := p.n % C;
-  assert !ready[t][p.src][slot].valid "READY table entry overwritten while valid";
-  ready[t][p.src][slot].valid  := true;
-  ready[t][p.src][slot].n      := p.n;
-  ready[t][p.src][slot].failed := p.failed;
+  slot := entry_slot(p.n);
+  if KEPT then
+    if ready[t][p.src][slot].valid then
+      assert !needs(t, ready[t][p.src][slot].n) "READY table entry overwritten while still needed";
+    end;
+    ready[t][p.src][slot].valid  := true;
+    ready[t][p.src][slot].n      := p.n;
+    ready[t][p.src][slot].failed := p.failed;
+  elsif p.n >= issued[t] then
+    assert !ready[t][p.src][slot].valid "READY table entry overwritten while valid";
+    ready[t][p.src][slot].valid  := true;
+    ready[t][p.src][slot].n      := p.n;
+    ready[t][p.src][slot].failed := p.failed;
+  elsif !isundefined(cmd[t][p.n].status) then
+    assert !cmd[t][p.n].ready_in[p.src] "second READY of a peer";
+    cmd[t][p.n].ready_in[p.src] := true;
+    if p.failed then cmd[t][p.n].poisoned := true; end;
+  end;
 end;
 
 procedure take_data(t: tile_t; p: packet_t);
 begin
   assert in_flight(t, p.n) "DATA for a command without a context";
-  assert !cmd[t][p.n].ready_to[p.src] "DATA before the READY of its receiver";
+  assert !cmd[t][p.n].ready_out "DATA before the READY of its receiver";
   assert p.x < exchanges(p.n) "DATA of an exchange its command does not have";
   assert x_src(p.n, p.x) = p.src & receives(p.n, p.x, t) "DATA this tile does not receive";
-  assert p.bcast = x_bcast(p.n, p.x) "DATA with the wrong destination";
-  assert cmd[t][p.n].arrived[p.src] = before(p.n, p.x, t) + p.idx "DATA out of order or duplicated";
+  assert cmd[t][p.n].arrived[p.src] = before(p.n, p.x) + p.idx "DATA out of order or duplicated";
   cmd[t][p.n].arrived[p.src] := cmd[t][p.n].arrived[p.src] + 1;
   if p.poison & !isundefined(cmd[t][p.n].poisoned) then
     cmd[t][p.n].poisoned := true;
@@ -453,7 +496,7 @@ end;
 ruleset t: tile_t do
 
   -- Issue, failed at issue or not. A failed command keeps its context and runs
-  -- its link side like any other: it sends its READY (FAILED), sends every
+  -- its link side like any other: it broadcasts its READY (FAILED), sends every
   -- packet it owes header only and poisoned, and counts every packet it is
   -- owed, which it discards.
   ruleset fail: boolean do
@@ -461,19 +504,30 @@ ruleset t: tile_t do
       issued[t] < NCMD & issued[t] - retired[t] < C & (!fail | exchanges(issued[t]) > 0)
     ==>
     var n: seq_t;
+        slot: slot_t;
     begin
       n := issued[t];
+      slot := entry_slot(n);
       if fail then
         cmd[t][n].status := FAILED;
       else
         cmd[t][n].status := RUN;
       end;
-      cmd[t][n].poisoned := fail;
-      cmd[t][n].pc       := 0;
-      cmd[t][n].sent     := 0;
+      cmd[t][n].poisoned  := fail;
+      cmd[t][n].pc        := 0;
+      cmd[t][n].sent      := 0;
+      cmd[t][n].ready_out := exchanges(n) > 0;
       for p := 0 to T - 1 do
         cmd[t][n].arrived[p]  := 0;
-        cmd[t][n].ready_to[p] := p != t & sends_to(n, p, t);
+        cmd[t][n].ready_in[p] := false;
+        if !KEPT & p != t & ready[t][p][slot].valid then
+          assert ready[t][p][slot].n = n "READY table entry of another command at issue";
+          cmd[t][n].ready_in[p] := true;
+          if ready[t][p][slot].failed then cmd[t][n].poisoned := true; end;
+          ready[t][p][slot].valid := false;
+          undefine ready[t][p][slot].n;
+          undefine ready[t][p][slot].failed;
+        end;
       end;
       issued[t] := issued[t] + 1;
       settle(t);
@@ -484,31 +538,26 @@ ruleset t: tile_t do
     ready_cmd(t) < NCMD & may_inject(t)
   ==>
   var n: seq_t;
-      p: tile_t;
       r: packet_t;
   begin
     n := ready_cmd(t);
-    p := ready_peer(t, n);
     undefine r;
     r.kind   := READY;
     r.src    := t;
-    r.bcast  := false;
-    r.dst    := p;
     r.n      := n;
     r.failed := cmd[t][n].status = FAILED;
     send(t, r);
-    cmd[t][n].ready_to[p] := false;
+    cmd[t][n].ready_out := false;
     settle(t);
   end;
 
-  -- The sender clears a READY entry when it injects its last packet of n to
-  -- that receiver. A FAILED READY poisons the sender's command, and the
-  -- packets to that receiver go header only (the model does not tell them
-  -- apart). A poisoned command sends the rest of its packets poisoned.
+  -- A FAILED READY poisons the sender's command, and a poisoned command sends
+  -- every later packet header only and poisoned (the model does not tell a
+  -- header-only packet from a full one).
   rule "inject DATA"
     sender(t) < NCMD & may_inject(t) &
     step_op(sender(t), t, cmd[t][sender(t)].pc) = SEND &
-    readies_held(t, sender(t), step_x(sender(t), t, cmd[t][sender(t)].pc))
+    readies_held(t, sender(t))
   ==>
   var n: seq_t;
       x: x_t;
@@ -516,11 +565,13 @@ ruleset t: tile_t do
   begin
     n := sender(t);
     x := step_x(n, t, cmd[t][n].pc);
-    for r := 0 to T - 1 do
-      if receives(n, x, r) then
-        assert ready[t][r][n % C].n = n "READY entry of another command";
-        if ready[t][r][n % C].failed then
-          cmd[t][n].poisoned := true;
+    if KEPT then
+      for p := 0 to T - 1 do
+        if p != t then
+          assert ready[t][p][entry_slot(n)].n = n "DATA sent on the READY of another command";
+          if ready[t][p][entry_slot(n)].failed then
+            cmd[t][n].poisoned := true;
+          end;
         end;
       end;
     end;
@@ -528,8 +579,6 @@ ruleset t: tile_t do
     undefine d;
     d.kind   := DATA;
     d.src    := t;
-    d.bcast  := x_bcast(n, x);
-    if !d.bcast then d.dst := x_dst(n, x); end;
     d.n      := n;
     d.x      := x;
     d.idx    := cmd[t][n].sent;
@@ -538,13 +587,6 @@ ruleset t: tile_t do
 
     cmd[t][n].sent := cmd[t][n].sent + 1;
     if cmd[t][n].sent = x_packets(n, x) then
-      for r := 0 to T - 1 do
-        if receives(n, x, r) & last_to(n, x, r) then
-          ready[t][r][n % C].valid := false;
-          undefine ready[t][r][n % C].n;
-          undefine ready[t][r][n % C].failed;
-        end;
-      end;
       cmd[t][n].sent := 0;
       cmd[t][n].pc   := cmd[t][n].pc + 1;
     end;
@@ -574,12 +616,10 @@ ruleset t: tile_t do
   begin
     p := buf[t].slot[0];
     assert p.src != t "packet back at its source";
-    if p.bcast | p.dst = t then
-      if p.kind = READY then
-        take_ready(t, p);
-      else
-        take_data(t, p);
-      end;
+    if p.kind = READY then
+      take_ready(t, p);
+    else
+      take_data(t, p);
     end;
     if forwards(t, p) then
       send(t, p);
@@ -614,11 +654,22 @@ invariant "credits match the free slots downstream"
 invariant "at most C commands in flight"
   forall t: tile_t do issued[t] - retired[t] <= C endforall;
 
+-- A command that reads exchange x reads only rows that every packet of x has
+-- written.
+invariant "a WAIT passes only written exchanges"
+  forall t: tile_t do forall n: seq_t do
+    (in_flight(t, n) & !isundefined(cmd[t][n].status)) ->
+    (forall i: 0..MAXS-1 do
+       (i < cmd[t][n].pc & i < steps(n, t) & cmd[t][n].status = RUN) ->
+       (step_op(n, t, i) = SEND | done(t, n, step_x(n, t, i)))
+     endforall)
+  endforall endforall;
+
 invariant "nothing left on the ring when every command has retired"
   (forall t: tile_t do retired[t] = NCMD endforall) ->
   (forall t: tile_t do
      buf[t].count = 0 &
-     (forall p: tile_t do forall s: slot_t do !ready[t][p][s].valid endforall endforall)
+     (KEPT | (forall p: tile_t do forall s: slot_t do !ready[t][p][s].valid endforall endforall))
    endforall);
 
 -- -----------------------------------------------------------------------------
@@ -633,7 +684,7 @@ cover "a READY held for a command its holder has not issued"
     ready[t][p][s].valid & ready[t][p][s].n >= issued[t]
   endexists endexists endexists;
 
-cover "a FAILED READY in a table"
+cover "a FAILED READY held"
   exists t: tile_t do exists p: tile_t do exists s: slot_t do
     ready[t][p][s].valid & ready[t][p][s].failed
   endexists endexists endexists;
@@ -648,6 +699,12 @@ cover "an aborted command with a send left"
     in_flight(t, n) & cmd[t][n].pc < send_end(n, t) & cmd[t][n].status = ABORTED
   endexists endexists;
 
+cover "an exchange in ahead of an earlier one"
+  exists t: tile_t do exists n: seq_t do
+    in_flight(t, n) & exchanges(n) > 0 & reported(t, n) < exchanges(n) - 1 &
+    done(t, n, exchanges(n) - 1) & receives(n, exchanges(n) - 1, t)
+  endexists endexists;
+
 cover "a buffer full"
   exists t: tile_t do buf[t].count = B endexists;
 
@@ -660,7 +717,7 @@ cover "a DATA held back by the bubble rule"
   exists t: tile_t do
     credit[t] = 1 & sender(t) < NCMD &
     step_op(sender(t), t, cmd[t][sender(t)].pc) = SEND &
-    readies_held(t, sender(t), step_x(sender(t), t, cmd[t][sender(t)].pc))
+    readies_held(t, sender(t))
   endexists;
 
 cover "one tile has retired a command that another has not issued"
@@ -670,11 +727,12 @@ cover "one tile has retired a command that another has not issued"
 -- Left out
 -- -----------------------------------------------------------------------------
 
--- At T = 3 a forwarded packet always ends at the next tile, and the bubble
--- rule keeps a second injected packet out of a buffer that holds one, so no
--- buffer ever holds two packets that both go on. The longer transit chains of
--- T >= 4 are not exercised.
--- Contexts and READY entries are reused once (n = 0, then n = 2), not 16 deep.
+-- At T = 3 a broadcast makes at most two hops and is never sent on by the tile
+-- before its source, and the bubble rule keeps a second injected packet out of
+-- a buffer that holds one. The longer transit chains of T >= 4 are not
+-- exercised.
+-- Contexts and READY entries are reused once (n = 0, then n = 2), not 16 deep,
+-- and the local commands between them are one step.
 -- A packet moves whole in one step, so flit timing, cut-through and the
 -- credit sideband delay are left to rp_link_receive.m. Tags are the sequence
 -- numbers, as every tile gets the same ring. The retirement status (OK or
