@@ -17,9 +17,11 @@ MODEL_NAMES := $(basename $(notdir $(wildcard dv/protocol/*.m)))
 MODEL_RUNS  := $(addprefix model-,$(MODEL_NAMES))
 
 # case: model, constant, value of the text, expected error
-MODEL_CASES        := ce9
+MODEL_CASES        := ce9 ce10
 MODEL_CASE_ce9     := rp_link_messages KEPT true
 MODEL_EXPECT_ce9   := DATA sent on the READY of another command
+MODEL_CASE_ce10    := rp_link_receive AHEAD true
+MODEL_EXPECT_ce10  := DATA counted before an earlier packet of its exchange
 
 # one thread, so that a run takes one core
 MODEL_GEN   := rumur --threads 1 --deadlock-detection stuck --colour off

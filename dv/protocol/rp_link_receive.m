@@ -8,18 +8,27 @@
 
 -- The modelled tile is tile 1 of three. Its upstream is tile 0, which sends its
 -- own packets and forwards those of tile 2, so packets arrive from sources 0
--- and 2. Its downstream is tile 2.
+-- and 2. Its downstream is tile 2. Every packet is a broadcast, so those of
+-- source 0 go on to tile 2 and those of source 2 end here.
+--
+-- Each command has three exchanges: exchange 0 from source 2 (E2 packets),
+-- exchange 1 of this tile, and exchange 2 from source 0 (E0 packets).
 
 const
   B    : 2;    -- packet slots of the input buffer
   F    : 2;    -- data flits of a full DATA packet
-  C    : 2;    -- contexts
+  C    : 2;    -- contexts, and READY entries per peer
   NSEQ : 4;    -- sequence numbers n, kept modulo NSEQ
   E0   : 2;    -- DATA packets a command receives from source 0
   E2   : 1;    -- DATA packets a command receives from source 2
   G    : 2;    -- cycles the scratchpad may refuse the link writer in a row
   HOLD : 4;    -- F * G, the cycles a forward may wait for refused writes
   INJ  : 3;    -- flits of a local DATA packet
+
+  -- The header of the packet behind the head is decoded only once the head
+  -- has left. A copy with AHEAD true decodes it as soon as it is in, which is
+  -- case CE10.
+  AHEAD : false;
 
 type
   src_t    : enum {S0, S2};
@@ -31,17 +40,15 @@ type
   flit_t   : 0..F+1;
   occ_t    : 0..B;
   slot_t   : 0..B-1;
-  kind_t   : enum {READY, DATA, TRANSIT};
-  rstate_t : enum {FREE, SENT, HELD};
+  ahead_t  : 0..2*C;
+  kind_t   : enum {READY, DATA};
   owner_t  : enum {IDLE, FWD, INJECT};
 
   -- a packet in the input buffer
   entry_t : record
     kind    : kind_t;
     src     : src_t;
-    bcast   : boolean;   -- DATA only; a broadcast of S0 goes on, one of S2 ends here
-    n       : seq_t;     -- DATA only
-    rslot   : ctx_t;     -- READY only, n mod C
+    n       : seq_t;
     idx     : idx_t;     -- DATA only
     len     : len_t;     -- data flits
     arrived : flit_t;    -- flits in, header included
@@ -52,11 +59,15 @@ type
     fseq    : boolean;   -- order tag of a packet that goes on
   end;
 
+  -- An exchange is done once the packet with its last index is in; count and
+  -- sent belong to the checks and to tile 0.
   context_t : record
     valid : boolean;
     n     : seq_t;
-    count : array [src_t] of cnt_t;   -- packets written, per source
-    sent  : array [src_t] of cnt_t;   -- packets the sources have sent
+    done  : array [src_t] of boolean;   -- exchange of each source received
+    ready : array [src_t] of boolean;   -- READY of each peer held
+    count : array [src_t] of cnt_t;     -- packets in, in index order
+    sent  : array [src_t] of cnt_t;     -- packets the sources have sent
   end;
 
 var
@@ -78,9 +89,10 @@ var
   dn_open   : boolean;            -- tile 2 is taking a packet
   inject    : 0..INJ;             -- flits of a local packet waiting, 0 for none
 
-  -- READY table of peer 0 and contexts
-  ready     : array [ctx_t] of rstate_t;   -- n mod C
-  rdy_next  : ctx_t;                       -- slot of the peer's next READY
+  -- READY table, contexts, and how far each peer's READYs run ahead of the
+  -- oldest context
+  table     : array [src_t] of array [ctx_t] of boolean;   -- n mod C
+  rdy_ahead : array [src_t] of ahead_t;
   context   : array [ctx_t] of context_t;
   next_n    : seq_t;
   oldest    : seq_t;
@@ -104,7 +116,7 @@ end;
 
 function goes_on(e: entry_t): boolean;
 begin
-  return e.kind = TRANSIT | (e.kind = DATA & e.bcast & e.src = S0);
+  return e.src = S0;
 end;
 
 function flits(e: entry_t): flit_t;
@@ -131,6 +143,11 @@ begin
   if writes(e) & e.written < e.len then return false; end;
   if goes_on(e) & e.fwd < flits(e) then return false; end;
   return true;
+end;
+
+function position(c: ctx_t): 0..NSEQ-1;
+begin
+  return (context[c].n + NSEQ - oldest) % NSEQ;
 end;
 
 -- a source sends in command order, so it serves the oldest context it owes
@@ -168,29 +185,26 @@ end;
 -- -----------------------------------------------------------------------------
 
 -- 0       nothing new
--- 1, 2    READY of peer 0 (peer 2 sends none, as its READY is handled alike)
--- 3..6    DATA for this tile of source 0, 2, header only (poisoned) or full
--- 7..10   broadcast DATA of source 0, 2, header only or full
--- 11, 12  packet of source 0 for tile 2, header only or full
--- 13      the next flit of the packet tile 0 is sending
+-- 1, 2    READY of source 0, 2
+-- 3..6    DATA of source 0, 2, header only (poisoned) or full
+-- 7       the next flit of the packet tile 0 is sending
 const
-  PICKS : 14;
-  MORE  : 13;
+  PICKS : 8;
+  MORE  : 7;
 
 type
   pick_t : 0..PICKS-1;
 
 function pick_src(k: pick_t): src_t;
 begin
-  if k = 2 | k = 5 | k = 6 | k = 9 | k = 10 then return S2; end;
+  if k = 2 | k = 5 | k = 6 then return S2; end;
   return S0;
 end;
 
 function pick_kind(k: pick_t): kind_t;
 begin
   if k <= 2 then return READY; end;
-  if k <= 10 then return DATA; end;
-  return TRANSIT;
+  return DATA;
 end;
 
 function pick_len(k: pick_t): len_t;
@@ -199,22 +213,21 @@ begin
   return F;
 end;
 
-function pick_bcast(k: pick_t): boolean;
-begin
-  return k >= 7 & k <= 10;
-end;
-
--- tile 0 sends only what the protocol lets it send, a whole packet at a time
+-- Tile 0 sends only what the protocol lets it send, a whole packet at a time.
+-- A peer issues n + C only after this tile has issued n, and it sends the
+-- DATA of n after its READY of n.
 function may_pick(k: pick_t): boolean;
 var s: src_t;
+    c: 0..C;
 begin
   if k = 0 then return true; end;
   if k = MORE then return filling; end;
   if filling | up_credit = 0 then return false; end;
   s := pick_src(k);
-  if pick_kind(k) = READY then return s = S0 & ready[rdy_next] = FREE; end;
-  if pick_kind(k) = DATA then return owed(s) < C; end;
-  return true;
+  if pick_kind(k) = READY then return rdy_ahead[s] < 2 * C; end;
+  c := owed(s);
+  if c = C then return false; end;
+  return rdy_ahead[s] > position(c);
 end;
 
 -- -----------------------------------------------------------------------------
@@ -230,8 +243,11 @@ begin
     context[c].valid := true;
     context[c].n     := next_n;
     for s: src_t do
+      context[c].done[s]  := false;
+      context[c].ready[s] := table[s][c];
       context[c].count[s] := 0;
       context[c].sent[s]  := 0;
+      table[s][c]         := false;
     end;
     next_n := (next_n + 1) % NSEQ;
     live   := live + 1;
@@ -252,13 +268,17 @@ begin
   dn_used   := 0;
   dn_open   := false;
   inject    := 0;
-  for c := 0 to C - 1 do
-    ready[c] := FREE;
+  for s: src_t do
+    for c := 0 to C - 1 do
+      table[s][c] := false;
+    end;
+    rdy_ahead[s] := 0;
   end;
-  rdy_next := 0;
   for c := 0 to C - 1 do
     context[c].valid := false;
     undefine context[c].n;
+    undefine context[c].done;
+    undefine context[c].ready;
     undefine context[c].count;
     undefine context[c].sent;
   end;
@@ -270,6 +290,45 @@ begin
   fseq_up := false;
   fseq_dn := false;
   issue_all();
+end;
+
+-- -----------------------------------------------------------------------------
+-- Decode
+-- -----------------------------------------------------------------------------
+
+-- packet idx of the exchange of s in context c is in
+procedure count_in(c: ctx_t; s: src_t; idx: idx_t);
+begin
+  assert context[c].count[s] <= idx "DATA duplicated";
+  assert context[c].count[s] >= idx "DATA counted before an earlier packet of its exchange";
+  context[c].count[s] := idx + 1;
+  if idx = expect(s) - 1 then
+    context[c].done[s] := true;
+  end;
+end;
+
+-- A READY of a command not issued yet waits in the table, and the command
+-- takes it at issue. A header-only DATA counts at its decode.
+procedure decode(var e: entry_t);
+var c: 0..C;
+begin
+  e.decoded := true;
+  c := lookup(e.n);
+  if e.kind = READY then
+    if c < C then
+      assert !context[c].ready[e.src] "second READY of a peer";
+      context[c].ready[e.src] := true;
+    else
+      assert !table[e.src][e.n % C] "READY table entry overwritten while valid";
+      table[e.src][e.n % C] := true;
+    end;
+  else
+    assert c < C "DATA for a command without a context";
+    e.ctx := c;
+    if e.len = 0 then
+      count_in(c, e.src, e.idx);
+    end;
+  end;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -309,32 +368,13 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
     up_return := 0;
     dn_credit := dn_credit + dn_return;
     dn_return := 0;
-    for r := 0 to C - 1 do
-      if ready[r] = HELD then ready[r] := FREE; end;
-    end;
 
     if used > 0 then
       head := buf[0];
 
-      -- header decode, READY table write and context lookup
+      -- header decode, READY write and context lookup
       if !head.decoded then
-        head.decoded := true;
-        if head.kind = READY then
-          assert ready[head.rslot] = SENT "READY table entry overwritten while valid";
-          ready[head.rslot] := HELD;
-        elsif head.kind = DATA then
-          c := lookup(head.n);
-          assert c < C "DATA for a command without a context";
-          head.ctx := c;
-
-          -- A header-only DATA counts at decode. A full one counts when its last
-      -- data flit is written, because the count lets the command retire and
-      -- its context go to n + C.
-          if head.len = 0 then
-            assert context[c].count[head.src] = head.idx "DATA out of order or duplicated";
-            context[c].count[head.src] := head.idx + 1;
-          end;
-        end;
+        decode(head);
       end;
 
       -- scratchpad write of the next data flit that is in
@@ -344,9 +384,12 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
           assert context[head.ctx].valid & context[head.ctx].n = head.n
                  "DATA written into rows no longer reserved for its command";
           head.written := head.written + 1;
+
+          -- A full DATA counts when its last data flit is written, because
+          -- the exchange it ends lets the command retire and its context go
+          -- to n + C.
           if head.written = head.len then
-            assert context[head.ctx].count[head.src] = head.idx "DATA out of order or duplicated";
-            context[head.ctx].count[head.src] := head.idx + 1;
+            count_in(head.ctx, head.src, head.idx);
           end;
         end;
       end;
@@ -370,6 +413,12 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
         freed := true;
       else
         buf[0] := head;
+      end;
+    end;
+
+    if AHEAD & used = B then
+      if !buf[1].decoded then
+        decode(buf[1]);
       end;
     end;
 
@@ -458,12 +507,10 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
       buf[tail].arrived := 1;
       buf[tail].decoded := false;
       if buf[tail].kind = READY then
-        buf[tail].rslot := rdy_next;
-        ready[rdy_next] := SENT;
-        rdy_next := (rdy_next + 1) % C;
-      elsif buf[tail].kind = DATA then
+        buf[tail].n  := (oldest + rdy_ahead[s]) % NSEQ;
+        rdy_ahead[s] := rdy_ahead[s] + 1;
+      else
         c := owed(s);
-        buf[tail].bcast   := pick_bcast(pick);
         buf[tail].n       := context[c].n;
         buf[tail].idx     := context[c].sent[s];
         buf[tail].written := 0;
@@ -477,11 +524,19 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
       filling := buf[tail].arrived < flits(buf[tail]);
     end;
 
-    -- retire in order once every packet has arrived, then issue
-    while live > 0 & context[oldest % C].count[S0] = E0 & context[oldest % C].count[S2] = E2 do
+    -- Retire in order once every exchange is done, then issue. Exchanges are
+    -- reported in list order, and exchange 1 is this tile's own, so the
+    -- oldest command retires once exchanges 0 and 2 are done.
+    while live > 0 & context[oldest % C].done[S2] & context[oldest % C].done[S0] do
       c := oldest % C;
+      for s: src_t do
+        assert context[c].ready[s] "command retired before a peer's READY arrived";
+        rdy_ahead[s] := rdy_ahead[s] - 1;
+      end;
       context[c].valid := false;
       undefine context[c].n;
+      undefine context[c].done;
+      undefine context[c].ready;
       undefine context[c].count;
       undefine context[c].sent;
       oldest := (oldest + 1) % NSEQ;
@@ -509,6 +564,11 @@ invariant "every DATA sent is written once or still in the buffer"
     context[c].valid -> context[c].count[s] + queued(c, s) = context[c].sent[s]
   endforall endforall;
 
+invariant "an exchange is done only once every packet of it is in"
+  forall c: ctx_t do forall s: src_t do
+    (context[c].valid & context[c].done[s]) -> context[c].count[s] = expect(s)
+  endforall endforall;
+
 liveness "the buffer drains"
   used = 0;
 
@@ -532,12 +592,29 @@ cover "a full buffer behind a write"
 cover "injection waits for two credits"
   inject > 0 & owner = IDLE & dn_credit = 1;
 
+cover "a READY waits for the output"
+  used > 0 & buf[0].kind = READY & goes_on(buf[0]) & buf[0].decoded;
+
+cover "a READY held for a command not issued"
+  exists s: src_t do exists c: ctx_t do table[s][c] endexists endexists;
+
+cover "an exchange done ahead of an earlier one"
+  exists c: ctx_t do
+    context[c].valid & context[c].done[S0] & !context[c].done[S2]
+  endexists;
+
+cover "the last packet of an exchange header only behind a write of it"
+  used = B & writes(buf[0]) & buf[0].written < buf[0].len & buf[1].kind = DATA &
+  buf[1].src = buf[0].src & buf[1].len = 0 & buf[1].idx = expect(buf[1].src) - 1;
+
 -- -----------------------------------------------------------------------------
 -- Left out
 -- -----------------------------------------------------------------------------
 
 -- Aborted and failed contexts (their packets are counted like any other and
--- need no write), the tag check, and peer 2's READY (it takes the same path
--- as peer 0's) are left out. Only source 0 sends packets on through this
--- tile. A local packet never pauses once it is on the output, and tile 2 is
--- a sink, so the ring as a whole is left to rp_link_messages.m.
+-- need no write) and the tag check are left out. A peer may send its READY of
+-- n + C once this tile has issued n, earlier than the protocol allows, and the
+-- send side of this tile, which reads the READYs, is not modelled. A header-only
+-- packet may follow a full one in any order. A local packet never pauses once
+-- it is on the output, and tile 2 is a sink, so the ring as a whole is left to
+-- rp_link_messages.m.
