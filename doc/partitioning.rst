@@ -87,55 +87,94 @@ stops every tile at the same sequence number (HALT_AT).
 Model checking
 ==============
 
-The protocol above was checked before any of its RTL with two Murphi models (``make model``, outside CI, which
-needs the Debian package rumur and compiles each checker with -O2 -mcx16). Each model treats a packet that its
-state does not expect as an error. The runs are given in the following table, on one core each.
+The exchange protocol was checked before any of its RTL with two Murphi models (``make model``, outside CI, which
+needs the Debian package rumur and compiles each checker with -O2 -mcx16). The models follow section "Partitioned
+sets" of ``doc/interface.rst``, which changes the text above in three points. READY is one broadcast per command
+from every tile, with OK or FAILED. A receiver counts exchange x as received when the packet with the last index
+of x has been written, and reports the exchanges of a context in list order. Every exchange is a broadcast, and a
+poisoned or FAILED sender sends every packet header only and poisoned. Against the earlier models, every packet is
+now a broadcast and counts are kept per exchange, the message model's all-to-all command has each tile broadcast
+two exchanges instead of sending to each peer, and the receive model gets the READYs of both peers.
+
+Each model treats a packet that its state does not expect as an error. The runs of ``make model`` are given in the
+following table, one after the other on one core each. A case run checks a copy of a model with one constant
+set to the reading of ``doc/interface.rst`` that the case found wrong, and it passes only when the checker
+reports the error of the case.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
      - Rules fired
      - Time
      - Checks
-   * - ``dv/protocol/rp_link_messages.m``
-     - 1,074,808
-     - 5,038,638
-     - 67 s
-     - three tiles, two contexts, three commands (local, all-to-all, broadcast and point to point), failures at issue and aborts on any tile: no deadlock, no DATA before READY, no write into rows not reserved, no table entry overwritten, no buffer overflow
-   * - ``dv/protocol/rp_link_receive.m``
-     - 824,512
-     - 7,039,056
-     - 132 s
-     - one tile cycle by cycle (input buffer, decode, READY table, context lookup, row writes with refused grants, counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, order per source, bounded forwarding
+   * - ``make model-rp_link_messages``
+     - 428,119
+     - 1,988,253
+     - 37 s
+     - three tiles, two contexts, three commands (all-to-all, local, and broadcasts with a read between two sends), failures at issue and aborts on any tile: no deadlock, no DATA before its READYs or outside a context, no READY entry overwritten while valid, packets of each exchange in index order with none lost or duplicated, no WAIT passed before its exchange is in, no buffer overflow, exact credits
+   * - ``make model-rp_link_receive``
+     - 968,104
+     - 7,864,232
+     - 135 s
+     - one tile cycle by cycle (input buffer, decode, READY table, context lookup, row writes with refused grants, exchange counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, no exchange done before all its packets are in, no write into rows no longer reserved, order of the packets that go on, bounded forwarding
+   * - ``make model-ce9``
+     - 519,286
+     - 2,364,803
+     - 47 s
+     - ``rp_link_messages.m`` with ``KEPT`` true, which must fail with DATA sent on the READY of another command
+   * - ``make model-ce10``
+     - 3,257
+     - 16,798
+     - 0 s
+     - ``rp_link_receive.m`` with ``AHEAD`` true, which must fail with DATA counted before an earlier packet of its exchange
 
-The message model leaves out rings of more than three tiles (a forwarded packet always ends at the next tile),
-more than one reuse of a context and of a READY slot, flit timing, reset, HALT, the tag check beyond the
-sequence number, the retirement status, aborts after a command's last send, and a liveness property; every rule
-but the final self-loop moves the state forward, so its deadlock check stands for the retirement of every
-command. The receive model leaves out aborted and failed contexts, the tag check, a second peer's READY,
-traffic passing through from the far tile, data values, and packets with some but not all data flits. Each
-file gives the same list and the reasons for its reductions.
+The message model leaves out rings of more than three tiles (a broadcast makes at most two hops), more than one
+reuse of a context and of a READY entry, flit timing, reset, HALT, the tag check beyond the sequence number, the
+retirement status, aborts after a command's last send, and a liveness property. Command 1 stands for three local
+commands, so command 2 has n = 4 and shares the READY entry of command 0. Every rule but the final self-loop moves
+the state forward, so its deadlock check stands for the retirement of every command. The receive model leaves out
+aborted and failed contexts, the tag check, the send side of the tile, which reads the READY table, data values,
+and packets with some but not all data flits. Its upstream tile may send the READY of n + 2 as soon as the
+modelled tile has issued n, which is earlier than the protocol allows, and may mix header-only and full packets
+of one exchange in any order. Each file gives the same list and the reasons for its reductions.
 
-The checks found the following cases, each fixed in the text above. None is a test yet.
+The checks found the following cases. CE1 to CE8 came from the earlier models and are fixed in the text above.
+CE9 and CE10 came from the present models and are open in ``doc/interface.rst``. Both models check the fix given
+for them, and ``make model-ce9`` and ``make model-ce10`` check that the reading of the present text still fails.
+None of the cases is a test yet.
 
-=== ============================================================================================================
-No. Case
-=== ============================================================================================================
-CE1 A FAILED tile that expects nothing retires at once, and a peer's READY then arrives for a retired command.
-CE2 A FAILED tile retires, runs ahead, and its READY of n + 2 overwrites the entry of its FAILED READY of n.
-CE3 A FAILED broadcast source sends no READY and no packet, and both receivers wait for ever on an empty ring.
-CE4 With READY entries cleared at retirement, a peer that retires n and n + 1 overwrites an entry still held.
-CE5 An aborted command retires before a peer's packet arrives, which then finds no context.
-CE6 A credit returned at the decode of a header lets the upstream tile overflow the buffer behind a stalled write.
-CE7 A packet counted at its header completes a command whose context is reissued before the packet's rows land.
-CE8 Without the bubble rule and forwarding priority, an all-to-all exchange fills every buffer with two-hop
-    packets and the ring stops.
-=== ============================================================================================================
+==== =============================================================================================================
+No.  Case
+==== =============================================================================================================
+CE1  A FAILED tile that expects nothing retires at once, and a peer's READY then arrives for a retired command.
+CE2  A FAILED tile retires, runs ahead, and its READY of n + 2 overwrites the entry of its FAILED READY of n.
+CE3  A FAILED broadcast source sends no READY and no packet, and both receivers wait for ever on an empty ring.
+CE4  With READY entries cleared at retirement, a peer that retires n and n + 1 overwrites an entry still held.
+CE5  An aborted command retires before a peer's packet arrives, which then finds no context.
+CE6  A credit returned at the decode of a header lets the upstream tile overflow the buffer behind a stalled write.
+CE7  A packet counted at its header completes a command whose context is reissued before the packet's rows land.
+CE8  Without the bubble rule and forwarding priority, an all-to-all exchange fills every buffer with two-hop
+     packets and the ring stops.
+CE9  READY entries that are kept and tell n from n - 16 by one more bit of n go stale when a command does not
+     exchange. Tile 0 retires n and three local commands, issues n + 4 (n + 32 with 16 entries), finds the kept
+     READYs of n in its entries with a matching bit, and sends DATA of n + 4 while both peers still run n. The peers
+     discard it as a protocol error and then wait for it for ever. Storing all 16 bits of n only moves the alias
+     to 2^16 commands, because an entry can stay unused that long (found by reasoning, not run). The proposed
+     fix is that an entry holds the READY of a command that its holder has not issued yet, the command takes its
+     entries at issue, and a READY of a command in flight goes to that command, so no bit of n is compared.
+CE10 The text counts an exchange when its last packet has been written and does not say when a header-only
+     last packet counts. A decoder that takes the header behind the head at once counts the exchange while an
+     earlier packet of it still waits for refused writes, so the command can retire and its rows go to the next
+     command before that write lands. The proposed fix is that a header-only packet counts when it is decoded at
+     the head of the input buffer, after every earlier packet has been written.
+==== =============================================================================================================
 
-With either the bubble rule or forwarding priority alone the message model passes. The plan keeps both, so the
-ring stays free of deadlock if the RTL lets an injection go while a blocked forward waits.
+With either the bubble rule or forwarding priority alone the message model passes (1,182,852 states in 112 s
+without the bubble rule, 666,671 in 65 s without the priority), and without both it deadlocks after 232,148
+states (CE8). These three runs were made by hand on copies of the model. The plan keeps both rules, so the ring
+stays free of deadlock if the RTL lets an injection go while a blocked forward waits.
 
 Partitioned sets and handles
 ============================
