@@ -1409,8 +1409,9 @@ broadcast, and it counts the READYs that it has received from each other tile, s
 tile belongs to its command of ordinal e. A tile sends the packets of its command of ordinal e only once it has
 received e + 1 READYs from every other tile. It sends its exchanges in the order of the list, and the exchanges
 of its commands in issue order. A receiver writes each packet at its row and counts exchange x received when
-its last packet (index c R - 1) has been written, or decoded when it is a poisoned packet with no data. The
-packets of one exchange arrive in index order because one tile sends them over one path.
+its last packet (index c R - 1) has been written or, when that is a poisoned packet with no data, has reached
+the head of the input buffer, after every earlier packet has been written. The packets of one exchange arrive in
+index order because one tile sends them over one path.
 
 A tile whose command reads a poisoned polynomial sends every packet that it owes poisoned, writes nothing that
 it receives and retires POISONED. A tile that meets an error in the command after issue (an uncorrectable
