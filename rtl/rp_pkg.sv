@@ -434,7 +434,7 @@ package rp_pkg;
     BOP_NOP    = 4'd0,   // no work; carries a wait for the micro-operations behind it
     BOP_EXT_QP = 4'd1,   // q_0 .. q_{l-1} to p_0 .. p_{k-1}, constants of the context's slot
     BOP_EXT_PQ = 4'd2,   // p_0 .. p_{k-1} to q_0 .. q_{l-1}, set constants
-    BOP_LIFT   = 4'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}
+    BOP_LIFT   = 4'd3,   // exact centered lift of q_{l-1} to q_0 .. q_{l-2}, or to a target range
     BOP_TQ     = 4'd4,   // t/q scaling of q_0 .. q_{l-1} with aux p_j into p_0 .. p_{k-1}
     BOP_DIGIT  = 4'd5,   // ModUp of one key-switching digit, constants of the context's slot
     BOP_IP     = 4'd6,   // inner product of one limb with both key halves
@@ -458,6 +458,10 @@ package rp_pkg;
   // from aux_row, a_count targets at dst_row.
   // BOP_ISK: a_count - 1 sources at src_row, the m_sk limb at aux_row,
   // level (= q_count) targets at dst_row.
+  // BOP_LIFT: the source limb of prime index level - 1 at src_row. With
+  // tgt_count 0 the targets are q_0 .. q_{l-2}, otherwise the prime indices
+  // tgt_first .. tgt_first + tgt_count - 1, all below level - 1; target k is
+  // written at dst_row + k limbs.
   // BOP_EXT: sources of prime index first .. first + count - 1 at src_row,
   // targets of prime index tgt_first .. tgt_first + tgt_count - 1 at dst_row,
   // exact extension with the constants of slot bit 0.
@@ -477,8 +481,8 @@ package rp_pkg;
     logic [RP_PRIME_W:0]         count;      // BOP_DIGIT: primes of the digit; BOP_IP: digits
     logic                        partial;    // BOP_IP: add the sums at dst_row and dst2_row
     logic                        pair;       // BOP_IP: both key halves in one window
-    logic [RP_PRIME_W:0]         tgt_first;  // BOP_EXT: prime index of the first target
-    logic [RP_PRIME_W:0]         tgt_count;  // BOP_EXT: targets
+    logic [RP_PRIME_W:0]         tgt_first;  // BOP_EXT, BOP_LIFT: prime index of the first target
+    logic [RP_PRIME_W:0]         tgt_count;  // BOP_EXT, BOP_LIFT: targets
     logic [7:0]                  window;     // BOP_IP: key window, limb-digits
     logic [7:0]                  slot;       // BOP_IP: window slot of the group's first digit;
                                              // BOP_DIGIT: constant slot of the context in bit 0

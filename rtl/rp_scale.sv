@@ -69,6 +69,7 @@ module rp_scale #(
   rp_credit_t                         credit_q;
   logic                               take;
   logic                               no_pass;
+  logic                               lift_range;
   logic                               bypass;
   order_t                             order_in;
   order_t                             order_head;
@@ -83,6 +84,7 @@ module rp_scale #(
   assign take        = uop_valid_i && uop_ready_o;
   assign no_pass     = uop_i.hdr.skip || (uop_i.op == BOP_NOP);
   assign bypass      = take && no_pass && (order_count == '0);
+  assign lift_range  = (uop_i.tgt_count != '0);
 
   always_comb begin
     pass_next         = '0;
@@ -118,11 +120,13 @@ module rp_scale #(
         sel_next.corr       = CORR_SET;
         sel_next.mac        = MAC_SET;
       end
+      // A lift with tgt_count 0 goes to every Q prime below its source.
       BOP_LIFT: begin
         pass_next.mode      = BMODE_LIFT;
         pass_next.src_count = IDX_W'(1);
-        pass_next.dst_count = uop_i.level - IDX_W'(1);
+        pass_next.dst_count = lift_range ? uop_i.tgt_count : uop_i.level - IDX_W'(1);
         sel_next.src_base   = uop_i.level - IDX_W'(1);
+        sel_next.dst_base   = lift_range ? uop_i.tgt_first : '0;
         sel_next.corr       = CORR_SET;
         sel_next.mac        = MAC_R2;
       end
@@ -494,6 +498,12 @@ module rp_scale #(
   lift_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (take && !no_pass && uop_i.op == BOP_LIFT) |-> CFG.has_rescale);
+
+  lift_targets_below_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (take && !no_pass && uop_i.op == BOP_LIFT) |->
+      (uop_i.level >= IDX_W'(2)) && (32'(uop_i.level) <= CFG.limbs_max)
+      && (!lift_range || (32'(uop_i.tgt_first) + 32'(uop_i.tgt_count) < 32'(uop_i.level))));
 `endif
 
 endmodule

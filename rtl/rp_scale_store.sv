@@ -605,7 +605,8 @@ module rp_scale_store #(
   if (CFG.has_rescale) begin : g_lift
     logic [PRIME_AW-1:0] mac_r2_raddr;
 
-    assign mac_r2_raddr = {mac_sel_q.set, LIMB_W'(mac_req_q.dst)};
+    // at the target's own prime
+    assign mac_r2_raddr = {mac_sel_q.set, LIMB_W'(mac_sel_q.dst_base + mac_req_q.dst)};
 
     rp_ram_1r1w #(
         .DEPTH(PRIME_DEPTH),
@@ -803,6 +804,11 @@ module rp_scale_store #(
     mac_req_q.valid && mac_sel_q.mac != MAC_R2
         |-> 32'(mac_req_q.dst) * 32'(mac_sel_q.stride) + 32'(mac_req_q.src)
             < ((mac_sel_q.mac == MAC_CONV) ? CONV_MATRIX : MATRIX));
+
+  mac_r2_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mac_req_q.valid && mac_sel_q.mac == MAC_R2
+        |-> 32'(mac_sel_q.dst_base) + 32'(mac_req_q.dst) < LIMBS);
 `endif
 
 endmodule
