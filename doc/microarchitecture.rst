@@ -963,7 +963,8 @@ operation returns a credit.
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
 k P primes, k_a auxiliary primes and Q primes in the set. Prime indices count the Q primes first, then the P
 primes and then the auxiliary primes a_0 to a_{k_a-1}. For ``BOP_DIGIT``, c is the digit's ``count``, f its
-``first`` prime and T = l + k - c the targets. For the integer operations b is the request index, so b = 0 is the
+``first`` prime and T = l + k - c the targets. For ``BOP_LIFT``, n is ``tgt_count`` and g is ``tgt_first``, or
+n = l - 1 and g = 0 when ``tgt_count`` is 0. For the integer operations b is the request index, so b = 0 is the
 redundant channel where the operation has one.
 
 =========== ======= ======= ====================================== ======================================= ==============================
@@ -971,7 +972,7 @@ Operation   Sources Targets Source a: prime, ymul, est             Target b: pri
 =========== ======= ======= ====================================== ======================================= ==============================
 BOP_EXT_QP  l       k       q_a, slot 64 + a, rho_a                p_b, slot 128 + b, 0                    slot 256 + b l + a
 BOP_EXT_PQ  k       l       p_a, TBL_MD_YINV + a, rho of p_a       q_b, TBL_MD_CORR + b, 0                 TBL_MD_MAC + b k + a
-BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, unused                     R^2 mod q_b
+BOP_LIFT    1       n       q_{l-1}, unused, unused                q_{g+b}, unused, unused                 R^2 mod q_{g+b}
 BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
 BOP_DIGIT   c       T       q_{f+a}, slot 64 + a, rho of q_{f+a}   see below, slot 128 + b, 0              slot 256 + b c + a
 BOP_EXT     c       n       prime f + a, slot 64 + a, its rho      prime g + b, slot 128 + b, 0            slot 256 + b c + a
@@ -992,6 +993,14 @@ b - (l - c) above that. The store adds 0, c or Q - l + c to the target index aft
 l - c, which are fixed for the pass. The pass carries gap_at = f and gap = c, so ``rp_bconv`` writes targets
 from f on c limbs further up and the raised digit lands in natural limb order with its own limbs left as they
 are.
+
+A ``BOP_LIFT`` with ``tgt_count`` 0 lifts q_{l-1} to every Q prime below it. With ``tgt_count`` above 0 it
+lifts onto the n primes from g on, all below l - 1, written at consecutive limbs from ``dst_row``. A tile of a
+partitioned set lifts in this way onto its own Q primes during a rescale. The pass carries dst_count = n and
+dst_base = g. The target channel reads the prime and -q^-1 of index g + b through the dst_base add it has for
+every operation, and the R^2 read of the matrix channel adds dst_base in the same way, between the request
+register and the RAM address. Every target is therefore computed with the constants of its own prime, and its
+limb equals that target's limb of the full lift.
 
 ``BOP_EXT`` converts c = ``count`` sources of prime index f = ``first`` on to n = ``tgt_count`` targets of prime
 index g = ``tgt_first`` on, written at consecutive limbs from ``dst_row``. The two runs may be Q, P or auxiliary

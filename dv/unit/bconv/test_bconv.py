@@ -397,6 +397,80 @@ async def test_lift(dut):
     assert not bench.errors
 
 
+def centered_lift(x, s, p):
+    """x of prime s, centered, modulo p."""
+    return (x - s if 2 * x > s else x) % p
+
+
+def check_lift(bench, label, x_row, s, primes, dst_row, rows, full=None):
+    """Targets at dst_row against the centered lift in Python integers and, given the full lift's limbs, bit for
+    bit against them."""
+    bad = []
+    for b, p in enumerate(primes):
+        for k in range(rows):
+            got = bench.peek_row(dst_row + b * rows + k)
+            want = [centered_lift(x, s, p) for x in bench.image[x_row + k]]
+            if full is not None and full[b][k] != want:
+                bad.append(f"{label}: the full lift's limb of target {b} row {k} differs from Python")
+            if got != want:
+                bad.append(f"{label}: target {b} row {k}: {got}, expected {want}")
+    for line in bad[:6]:
+        bench.dut._log.error(line)
+    assert not bad, f"{label}: {len(bad)} rows differ"
+
+
+@cocotb.test()
+async def test_lift_range(dut):
+    """Lift of q_{l-1} onto a range of q_0 .. q_{l-2} at the start, middle and end, onto one target and onto all
+    of them, against the centered lift in Python integers and bit for bit against the same targets of the full
+    lift, one pass at a time and then back to back."""
+    bench = await setup(dut, seed=36, stall=10)
+    log_n = log_n_small(bench)
+    rows = bench.rows_per_limb(log_n)
+    fit = (bench.rows - FIRST_ROW) // rows
+    level = min(bench.limbs, (fit + 1) // 2)
+    below = level - 1
+    middle = below // 2
+    ranges = [(0, 3), (middle - 1, 3), (below - 3, 3), (0, 1), (middle, 1), (below - 1, 1)]
+    assert level >= 8 and sum(count for _, count in ranges) <= below, f"{level} limbs do not fit the model"
+    primes = ref.prime_pool(bench.word_bits, log_n, level, bench.rng)
+    s = primes[below]
+    src_row = FIRST_ROW
+    full_row = src_row + rows
+    range_row = full_row + below * rows
+    bench.fill_limb(src_row, log_n, s, special=[0, s - 1, s // 2, s // 2 + 1, 1, (s + 1) // 2])
+
+    full = ref.Pass(ref.BMODE_LIFT, [s], primes[:below], bench.word_bits, bench.rng)
+    bench.submit(full, log_n, src_row, full_row)
+    await bench.run(f"LIFT of {below} targets")
+    check_lift(bench, "full lift", src_row, s, primes[:below], full_row, rows)
+    limbs = [[bench.peek_row(full_row + b * rows + k) for k in range(rows)] for b in range(below)]
+
+    for first, count in ranges + [(0, below), (1, below - 1)]:
+        conv = ref.Pass(ref.BMODE_LIFT, [s], primes[first:first + count], bench.word_bits, bench.rng)
+        bench.submit(conv, log_n, src_row, range_row)
+        label = f"LIFT onto targets {first} to {first + count - 1} of {below}"
+        await bench.run(label)
+        check_lift(bench, label, src_row, s, primes[first:first + count], range_row, rows,
+                   limbs[first:first + count])
+        dut._log.info(f"{label}: equal to the full lift")
+
+    # back to back, three passes at a time, each range at limbs of its own
+    for batch in (ranges[:3], ranges[3:]):
+        row = range_row
+        placed = []
+        for first, count in batch:
+            conv = ref.Pass(ref.BMODE_LIFT, [s], primes[first:first + count], bench.word_bits, bench.rng)
+            bench.submit(conv, log_n, src_row, row)
+            placed.append((first, count, row))
+            row += count * rows
+        await bench.run("LIFT ranges back to back", gap=0.2)
+        for first, count, row in placed:
+            check_lift(bench, f"back to back, targets {first} to {first + count - 1}", src_row, s,
+                       primes[first:first + count], row, rows, limbs[first:first + count])
+    assert not bench.errors
+
+
 def tq_pass(bench, l, k, log_n, extreme=None):
     primes = ref.prime_pool(bench.word_bits, log_n, l + k, bench.rng)
     if extreme == "negative":

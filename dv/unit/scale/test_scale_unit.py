@@ -56,7 +56,7 @@ class Pass:
         self.mode, self.src_count, self.dst_count = {
             BOP_EXT_QP: (BMODE_EXT, level, k),
             BOP_EXT_PQ: (BMODE_EXT, k, level),
-            BOP_LIFT: (BMODE_LIFT, 1, level - 1),
+            BOP_LIFT: (BMODE_LIFT, 1, uop["tgt_count"] or level - 1),
             BOP_TQ: (BMODE_TQ, level, k),
             BOP_DIGIT: (BMODE_EXT, count, level + k - count),
             BOP_IP: (BMODE_IP, count, 2),
@@ -113,6 +113,10 @@ class Pass:
             return t + count
         return q + t - (level - count)
 
+    def lift_target(self, b):
+        """Prime index of target b of a lift: from tgt_first on for a range, from q_0 when tgt_count is 0."""
+        return b + (self.uop["tgt_first"] if self.uop["tgt_count"] else 0)
+
     def dst(self, b):
         """(prime, qinv, corr, aux) with None where the field is unused."""
         op, q = self.uop["op"], self.uop["q_count"]
@@ -121,7 +125,8 @@ class Pass:
         if op == BOP_EXT_PQ:
             return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), self.word(TBL_MD_CORR + b), 0)
         if op == BOP_LIFT:
-            return (self.word(TBL_PRIME + b), self.word(TBL_QINV + b), None, None)
+            prime = self.lift_target(b)
+            return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), None, None)
         if op == BOP_DIGIT:
             prime = self.digit_target(b)
             return (self.word(TBL_PRIME + prime), self.word(TBL_QINV + prime), self.slot(CONV_CORR + b), 0)
@@ -165,7 +170,7 @@ class Pass:
         if op == BOP_EXT_PQ:
             return self.word(TBL_MD_MAC + b * k + a)
         if op == BOP_LIFT:
-            return self.word(TBL_R2 + b)
+            return self.word(TBL_R2 + self.lift_target(b))
         if op in (BOP_DIGIT, BOP_EXT):
             return self.slot(CONV_MAC + b * self.uop["count"] + a)
         return self.word(TBL_TQ_OMEGA + b * q + a)
@@ -315,12 +320,14 @@ class ScaleBench:
             first = self.rng.randrange(q_count + p_count)
             window = count + self.rng.randrange(0, 4)
         a_count = self.rng.randrange(0, limbs - q_count - p_count + 1)
+        # a lift with tgt_count 0 goes to every prime below its source, whatever tgt_first holds
+        tgt_count = 0 if op == BOP_LIFT else self.rng.randrange(128)
         return dict(op=op, set=set_index, ctx=ctx, skip=skip, log_n=self.rng.randrange(10, 13),
                     level=level, p_count=p_count, q_count=q_count, a_count=a_count,
                     lift_e=self.rng.randrange(16, 33), src_row=self.rng.getrandbits(16),
                     aux_row=self.rng.getrandbits(16), dst_row=self.rng.getrandbits(16), first=first, count=count,
                     partial=self.rng.randrange(2), pair=0, tgt_first=self.rng.randrange(128),
-                    tgt_count=self.rng.randrange(128), window=window, slot=self.rng.randrange(window),
+                    tgt_count=tgt_count, window=window, slot=self.rng.randrange(window),
                     src_step=self.rng.getrandbits(16), aux2_row=self.rng.getrandbits(16),
                     dst2_row=self.rng.getrandbits(16))
 
@@ -349,6 +356,14 @@ class ScaleBench:
         uop.update(op=BOP_EXT, a_count=a_count, first=sources[0], count=sources[1], tgt_first=targets[0],
                    tgt_count=targets[1], slot=self.rng.randrange(2) + 2 * self.rng.randrange(4) if slot is None
                    else slot)
+        return uop
+
+    def lift_uop(self, set_index, ctx, shape, targets=None):
+        """A lift at shape = (q_count, p_count, level) onto targets = (tgt_first, tgt_count), or onto every
+        prime below its source when targets is None."""
+        uop = self.random_uop(BOP_LIFT, set_index, ctx, shape=shape)
+        if targets is not None:
+            uop["tgt_first"], uop["tgt_count"] = targets
         return uop
 
     def paired_ip_uop(self, set_index, ctx, count=None, window=None, slot=None, skip=0):
@@ -1043,3 +1058,50 @@ async def test_paired_inner_product(dut):
     await bench.send([bench.paired_ip_uop(0, ctx, count=group, skip=1) for ctx in range(8)], gap=0.0)
     await bench.wait_done()
     assert bench.credits[start:] == [(ctx, 2 * group) for ctx in range(8)]
+
+
+def lift_ranges(level):
+    """(tgt_first, tgt_count, name) of lifts onto part of the primes below level - 1, which must be 3 or more."""
+    below = level - 1
+    middle = below // 2
+    return [(0, 3, "start"), (middle - 1, 3, "middle"), (below - 3, 3, "end"), (0, 1, "first prime alone"),
+            (middle, 1, "one prime in the middle"), (below - 1, 1, "last prime alone"),
+            (0, below, "every prime"), (1, below - 1, "all but the first")]
+
+
+@cocotb.test()
+async def test_lift_range(dut):
+    """BOP_LIFT onto target ranges at the start, middle and end of the primes below its source, one target, and
+    every target, at three levels, one by one and then back to back with full lifts: pass fields, the source
+    prime, and the prime, qinv and R^2 of each target's own prime index. tgt_count 0 gives the full lift."""
+    bench = await setup(dut, seed=98, sets=(2, 7), full_sets=(7,))
+    if not bench.has_rescale:
+        dut._log.info("the build has no rescale, so BOP_LIFT is not built and the case has nothing to run")
+        return
+    limbs = bench.limbs
+    shapes = [(limbs - 1, 1, limbs - 1), (limbs // 2 + 1, limbs // 2 - 1, limbs // 2), (5, 2, 4)]
+    uops = []
+    for shape in shapes:
+        for first, count, name in lift_ranges(shape[2]):
+            assert first >= 0 and count >= 1 and first + count <= shape[2] - 1, name
+            for set_index in (2, 7):
+                uop = bench.lift_uop(set_index, bench.rng.randrange(8), shape, (first, count))
+                await bench.send([uop])
+                await bench.wait_done()
+                uops.append(uop)
+            dut._log.info(f"LIFT {name}: level {shape[2]}, targets {first} to {first + count - 1}")
+        for set_index in (2, 7):
+            uop = bench.lift_uop(set_index, bench.rng.randrange(8), shape)
+            await bench.send([uop])
+            await bench.wait_done()
+            uops.append(uop)
+    # two passes in flight with different target ranges, full lifts among them
+    bench.ready_probability = 1.0
+    bench.request_probability = 0.5
+    bench.rng.shuffle(uops)
+    before = bench.overlapped
+    await bench.send([dict(uop) for uop in uops], gap=0.0)
+    await bench.wait_done()
+    dut._log.info(f"{bench.overlapped - before} lifts handed over while another was in flight, "
+                  f"answers {bench.checked}")
+    assert bench.overlapped - before >= len(uops) // 4, "the lifts did not overlap"
