@@ -1,0 +1,515 @@
+// =============================================================================
+// rp_link_rx.sv : link input buffer, decode, row writes and forwarding
+// =============================================================================
+
+module rp_link_rx
+  import rp_pkg::*;
+#(
+    parameter  rp_cfg_t     CFG   = RP_CFG_W64_FULL,
+    localparam int unsigned FLITS = CFG.banks / 4,
+    localparam int unsigned AW    = rp_bank_aw(CFG),
+    localparam int unsigned ROW_W = FLITS * RP_FLIT_W
+) (
+    input  logic                          clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          [RP_TILE_W-1:0] tile_i,
+    input  logic         [RP_TILES_W-1:0] tiles_i,
+    input  logic          [RP_TILE_W-1:0] downstream_i,
+    input  logic                          accept_i,
+    input  logic                          flit_valid_i,
+    input  logic          [RP_FLIT_W-1:0] flit_i,
+    output logic                          free_o,
+    output logic                          fwd_req_o,
+    output rp_link_hdr_t                  fwd_hdr_o,
+    output logic          [          4:0] fwd_flits_o,
+    input  logic                          fwd_start_i,
+    output logic          [RP_FLIT_W-1:0] fwd_data_o,
+    output logic                          ready_write_o,
+    output logic          [RP_TILE_W-1:0] ready_src_o,
+    output logic          [RP_PSEQ_W-1:0] ready_seq_o,
+    output logic                          ready_failed_o,
+    output logic          [RP_PSEQ_W-1:0] lookup_seq_o,
+    input  logic                          lookup_hit_i,
+    input  logic          [ RP_CTX_W-1:0] lookup_ctx_i,
+    input  logic          [         15:0] lookup_tag_i,
+    input  logic                          lookup_failed_i,
+    input  logic          [  RP_XCHG_W:0] lookup_xchgs_i,
+    input  logic          [  RP_XCHG-1:0] lookup_pend_i,
+    input  logic          [ RP_ROW_W-1:0] lookup_base_i,
+    input  logic          [ RP_ROW_W-1:0] lookup_rows_i,
+    output logic                          arrive_o,
+    output logic          [ RP_CTX_W-1:0] arrive_ctx_o,
+    output logic          [RP_XCHG_W-1:0] arrive_xchg_o,
+    output logic                          poison_o,
+    output logic          [ RP_CTX_W-1:0] poison_ctx_o,
+    output logic                          protocol_o,
+    output logic          [ RP_CTX_W-1:0] protocol_ctx_o,
+    output logic                          failed_o,
+    output logic          [ RP_CTX_W-1:0] failed_ctx_o,
+    output logic                          protocol_status_o,
+    output logic                          wr_valid_o,
+    output logic          [ RP_CTX_W-1:0] wr_ctx_o,
+    output logic          [       AW-1:0] wr_row_o,
+    output logic          [    ROW_W-1:0] wr_data_o,
+    input  logic                          wr_take_i,
+    input  logic                          wr_gnt_i,
+    output logic                          write_busy_o
+);
+
+  localparam int unsigned SLOTS = RP_LINK_PKTS;
+  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned INDEX_W = (FLITS > 1) ? $clog2(FLITS) : 1;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [RP_CTX_W-1:0] ctx_t;
+
+  typedef enum logic [1:0] {
+    ROW_EMPTY   = 2'd0,
+    ROW_FILLING = 2'd1,
+    ROW_PENDING = 2'd2,
+    ROW_TAKEN   = 2'd3
+  } row_state_e;
+
+  if ((CFG.banks % 4) != 0 || FLITS > 31) begin : g_flits_check
+    $error("rp_link_rx: a row must be a whole number of at most 31 flits");
+  end
+
+  function automatic slot_t next_slot(slot_t slot);
+    return (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Arrival
+  // ---------------------------------------------------------------------------
+
+  rp_link_hdr_t                  hdr_q           [SLOTS];
+  logic         [     SLOTS-1:0] full_q;
+  logic         [     SLOTS-1:0] done_q;
+  logic         [     SLOTS-1:0] count_q;
+  ctx_t                          count_ctx_q     [SLOTS];
+  logic         [RP_XCHG_W-1:0]  count_xchg_q    [SLOTS];
+  slot_t                         tail_q;
+  slot_t                         head_q;
+  slot_t                         dec_q;
+  logic         [       SLOT_W:0] undecoded_q;
+  slot_t                         arr_slot_q;
+  logic         [           4:0] arr_left_q;
+  logic         [           4:0] arr_index_q;
+  logic                          header_in;
+  logic                          data_in;
+  rp_link_hdr_t                  header;
+
+  assign header    = rp_link_hdr_t'(flit_i[$bits(rp_link_hdr_t)-1:0]);
+  assign header_in = accept_i && flit_valid_i && (arr_left_q == '0);
+  assign data_in   = accept_i && flit_valid_i && (arr_left_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+
+  logic                          d1_valid_q;
+  slot_t                         d1_slot_q;
+  rp_link_hdr_t                  d1_hdr_q;
+  logic                          d1_load;
+  logic                          d1_move;
+
+  logic                          d2_valid_q;
+  slot_t                         d2_slot_q;
+  rp_link_hdr_t                  d2_hdr_q;
+  logic                          d2_fwd_q;
+  logic                          d2_write_q;
+  ctx_t                          d2_ctx_q;
+  logic         [        AW-1:0] d2_row_q;
+  logic         [           4:0] d2_flits_q;
+  logic                          d2_take;
+
+  assign d1_move = d1_valid_q && (!d2_valid_q || d2_take);
+  assign d1_load = (undecoded_q != '0) && (!d1_valid_q || d1_move);
+
+  assign lookup_seq_o = d1_hdr_q.seq;
+
+  logic                is_ready;
+  logic                is_data;
+  logic                flits_ok;
+  logic                well_formed;
+  logic                for_us;
+  logic                goes_on;
+  logic                context_ok;
+  logic                write;
+  logic                last;
+  logic                protocol;
+  logic [      AW-1:0] row;
+
+  always_comb begin
+    is_ready    = (d1_hdr_q.kind == LINK_READY);
+    is_data     = (d1_hdr_q.kind == LINK_DATA);
+    flits_ok    = (is_ready && (d1_hdr_q.flits == '0))
+                  || (is_data && (d1_hdr_q.flits == (d1_hdr_q.poison ? 5'd0 : 5'(FLITS))));
+    well_formed = flits_ok && (d1_hdr_q.src != tile_i) && (RP_TILES_W'(d1_hdr_q.src) < tiles_i)
+                  && (is_ready || d1_hdr_q.bcast || (RP_TILES_W'(d1_hdr_q.dst) < tiles_i));
+
+    // READY packets are always broadcast
+    for_us      = well_formed && is_data && (!d1_hdr_q.bcast ? (d1_hdr_q.dst == tile_i) : 1'b1);
+    goes_on     = well_formed && ((is_ready || d1_hdr_q.bcast) ? (downstream_i != d1_hdr_q.src)
+                                                                : (d1_hdr_q.dst != tile_i));
+
+    context_ok  = lookup_hit_i && (lookup_tag_i == d1_hdr_q.tag)
+                  && ({1'b0, d1_hdr_q.xchg} < lookup_xchgs_i) && lookup_pend_i[d1_hdr_q.xchg]
+                  && (d1_hdr_q.index < lookup_rows_i);
+    write       = for_us && context_ok && !d1_hdr_q.poison && !lookup_failed_i;
+    last        = (d1_hdr_q.index == lookup_rows_i - 1'b1);
+    protocol    = !well_formed || (for_us && !context_ok);
+    row         = AW'(lookup_base_i + RP_ROW_W'(d1_hdr_q.xchg) * lookup_rows_i + d1_hdr_q.index);
+  end
+
+  // events of the decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_write_o     <= 1'b0;
+      failed_o          <= 1'b0;
+      poison_o          <= 1'b0;
+      protocol_o        <= 1'b0;
+      protocol_status_o <= 1'b0;
+    end else begin
+      ready_write_o     <= accept_i && d1_move && well_formed && is_ready;
+      failed_o          <= accept_i && d1_move && well_formed && is_ready && d1_hdr_q.failed && lookup_hit_i;
+      poison_o          <= accept_i && d1_move && for_us && context_ok && d1_hdr_q.poison;
+      protocol_o        <= accept_i && d1_move && protocol && lookup_hit_i;
+      protocol_status_o <= accept_i && d1_move && protocol;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d1_move) begin
+      ready_src_o    <= d1_hdr_q.src;
+      ready_seq_o    <= d1_hdr_q.seq;
+      ready_failed_o <= d1_hdr_q.failed;
+      failed_ctx_o   <= lookup_ctx_i;
+      poison_ctx_o   <= lookup_ctx_i;
+      protocol_ctx_o <= lookup_ctx_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else if (!accept_i) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else begin
+      if (d1_load) begin
+        d1_valid_q <= 1'b1;
+      end else if (d1_move) begin
+        d1_valid_q <= 1'b0;
+      end
+      if (d1_move) begin
+        d2_valid_q <= 1'b1;
+      end else if (d2_take) begin
+        d2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d1_load) begin
+      d1_slot_q <= dec_q;
+      d1_hdr_q  <= hdr_q[dec_q];
+    end
+    if (d1_move) begin
+      d2_slot_q  <= d1_slot_q;
+      d2_hdr_q   <= d1_hdr_q;
+      d2_fwd_q   <= goes_on;
+      d2_write_q <= write;
+      d2_ctx_q   <= lookup_ctx_i;
+      d2_row_q   <= row;
+      d2_flits_q <= (goes_on || write) ? d1_hdr_q.flits : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream
+  // ---------------------------------------------------------------------------
+  // The decoded packet at the head of the stream reads its data flits, one
+  // per cycle, into the row register and to the output. Each flit is read at
+  // least two cycles after it arrived, and an upstream packet never pauses,
+  // so a stream may start before the whole packet is in.
+
+  row_state_e                       row_state_q;
+  logic                             row_stale_q;
+  logic                             row_free;
+  logic       [        4:0]         iss_left_q;
+  index_t                           iss_index_q;
+  slot_t                            iss_slot_q;
+  logic                             cap_valid_q;
+  index_t                           cap_index_q;
+  slot_t                            cap_slot_q;
+  logic                             cap_write_q;
+  logic                             cap_last_q;
+  logic                             take_ok;
+  logic                             take_read;
+  logic       [  FLITS-1:0]         read_en;
+  slot_t                            read_slot;
+  logic       [  FLITS-1:0][RP_FLIT_W-1:0] rdata;
+  logic       [  FLITS-1:0][RP_FLIT_W-1:0] row_q;
+  ctx_t                             row_ctx_q;
+  logic       [       AW-1:0]       row_addr_q;
+  slot_t                            row_slot_q;
+  logic                             row_done;
+
+  assign row_free  = (row_state_q == ROW_EMPTY) || ((row_state_q == ROW_TAKEN) && wr_gnt_i);
+  assign take_ok   = accept_i && d2_valid_q && (iss_left_q == '0) && (!d2_write_q || row_free);
+  assign fwd_req_o = take_ok && d2_fwd_q;
+  assign d2_take   = take_ok && (!d2_fwd_q || fwd_start_i);
+  assign take_read = d2_take && (d2_flits_q != '0);
+  assign read_slot = take_read ? d2_slot_q : iss_slot_q;
+
+  always_comb begin
+    for (int unsigned flit = 0; flit < FLITS; flit++) begin
+      read_en[flit] = take_read ? (flit == 0) : ((iss_left_q != '0) && (32'(iss_index_q) == flit));
+    end
+  end
+
+  for (genvar flit = 0; flit < FLITS; flit++) begin : g_buffer
+    rp_ram_1r1w #(
+        .DEPTH(SLOTS),
+        .WIDTH(RP_FLIT_W)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .we_i   (data_in && (32'(arr_index_q) == flit)),
+        .waddr_i(arr_slot_q),
+        .wdata_i(flit_i),
+        .re_i   (read_en[flit]),
+        .raddr_i(read_slot),
+        .rdata_o(rdata[flit])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_left_q  <= '0;
+      cap_valid_q <= 1'b0;
+    end else if (!accept_i) begin
+      iss_left_q  <= '0;
+      cap_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q <= |read_en;
+      if (take_read) begin
+        iss_left_q <= d2_flits_q - 1'b1;
+      end else if (iss_left_q != '0) begin
+        iss_left_q <= iss_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_read) begin
+      iss_index_q <= index_t'(1);
+      iss_slot_q  <= d2_slot_q;
+      cap_index_q <= '0;
+      cap_slot_q  <= d2_slot_q;
+      cap_write_q <= d2_write_q;
+      cap_last_q  <= (d2_flits_q == 5'd1);
+    end else if (iss_left_q != '0) begin
+      iss_index_q <= iss_index_q + 1'b1;
+      cap_index_q <= iss_index_q;
+      cap_last_q  <= (iss_left_q == 5'd1);
+    end
+    if (cap_valid_q && cap_write_q) begin
+      row_q[cap_index_q] <= rdata[cap_index_q];
+    end
+  end
+
+  assign fwd_data_o = rdata[cap_index_q];
+  assign fwd_hdr_o  = d2_hdr_q;
+  assign fwd_flits_o = d2_flits_q;
+
+  // ---------------------------------------------------------------------------
+  // Row write
+  // ---------------------------------------------------------------------------
+  // The request is offered in the cycle the last flit is captured, so it is
+  // complete by the time the scratchpad sees it.
+
+  logic filled;
+
+  assign filled       = cap_valid_q && cap_last_q && cap_write_q;
+  assign wr_valid_o   = accept_i && ((row_state_q == ROW_PENDING) || ((row_state_q == ROW_FILLING) && filled));
+  assign wr_ctx_o     = row_ctx_q;
+  assign wr_row_o     = row_addr_q;
+  assign wr_data_o    = row_q;
+  assign write_busy_o = (row_state_q != ROW_EMPTY);
+  assign row_done     = (row_state_q == ROW_TAKEN) && wr_gnt_i && !row_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_state_q <= ROW_EMPTY;
+      row_stale_q <= 1'b0;
+    end else if (!accept_i) begin
+      // a request already taken stays until its grant
+      if ((row_state_q == ROW_TAKEN) && !wr_gnt_i) begin
+        row_stale_q <= 1'b1;
+      end else begin
+        row_state_q <= ROW_EMPTY;
+        row_stale_q <= 1'b0;
+      end
+    end else begin
+      case (row_state_q)
+        ROW_EMPTY: begin
+          row_stale_q <= 1'b0;
+          if (d2_take && d2_write_q) begin
+            row_state_q <= ROW_FILLING;
+          end
+        end
+        ROW_FILLING: begin
+          if (filled) begin
+            row_state_q <= wr_take_i ? ROW_TAKEN : ROW_PENDING;
+          end
+        end
+        ROW_PENDING: begin
+          if (wr_take_i) begin
+            row_state_q <= ROW_TAKEN;
+          end
+        end
+        default: begin
+          if (wr_gnt_i) begin
+            row_state_q <= (d2_take && d2_write_q) ? ROW_FILLING : ROW_EMPTY;
+            row_stale_q <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d2_take && d2_write_q) begin
+      row_ctx_q  <= d2_ctx_q;
+      row_addr_q <= d2_row_q;
+      row_slot_q <= d2_slot_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  // A slot frees in arrival order once its packet is written or discarded and
+  // forwarded whole, and only then counts towards its exchange, so an exchange
+  // is complete only once every earlier row of it has landed.
+
+  logic stream_done;
+  logic free;
+
+  assign stream_done = cap_valid_q && cap_last_q && !cap_write_q;
+  assign free        = full_q[head_q] && done_q[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q      <= '0;
+      done_q      <= '0;
+      tail_q      <= '0;
+      head_q      <= '0;
+      dec_q       <= '0;
+      undecoded_q <= '0;
+      arr_left_q  <= '0;
+      arr_index_q <= '0;
+      arr_slot_q  <= '0;
+      free_o      <= 1'b0;
+      arrive_o    <= 1'b0;
+    end else if (!accept_i) begin
+      full_q      <= '0;
+      done_q      <= '0;
+      tail_q      <= '0;
+      head_q      <= '0;
+      dec_q       <= '0;
+      undecoded_q <= '0;
+      arr_left_q  <= '0;
+      arr_index_q <= '0;
+      free_o      <= 1'b0;
+      arrive_o    <= 1'b0;
+    end else begin
+      if (header_in) begin
+        full_q[tail_q] <= 1'b1;
+        tail_q         <= next_slot(tail_q);
+        arr_slot_q     <= tail_q;
+        arr_left_q     <= header.flits;
+        arr_index_q    <= '0;
+      end else if (data_in) begin
+        arr_left_q  <= arr_left_q - 1'b1;
+        arr_index_q <= arr_index_q + 1'b1;
+      end
+      if (d1_load) begin
+        dec_q <= next_slot(dec_q);
+      end
+      undecoded_q <= undecoded_q + (SLOT_W + 1)'(header_in) - (SLOT_W + 1)'(d1_load);
+
+      if (d2_take && (d2_flits_q == '0)) begin
+        done_q[d2_slot_q] <= 1'b1;
+      end
+      if (stream_done) begin
+        done_q[cap_slot_q] <= 1'b1;
+      end
+      if (row_done) begin
+        done_q[row_slot_q] <= 1'b1;
+      end
+      free_o   <= free;
+      arrive_o <= free && count_q[head_q];
+      if (free) begin
+        full_q[head_q] <= 1'b0;
+        done_q[head_q] <= 1'b0;
+        head_q         <= next_slot(head_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_in) begin
+      hdr_q[tail_q] <= header;
+    end
+    if (d1_move) begin
+      count_q[d1_slot_q]      <= for_us && context_ok && last;
+      count_ctx_q[d1_slot_q]  <= lookup_ctx_i;
+      count_xchg_q[d1_slot_q] <= d1_hdr_q.xchg;
+    end
+    if (free) begin
+      arrive_ctx_o  <= count_ctx_q[head_q];
+      arrive_xchg_o <= count_xchg_q[head_q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // a packet arrives only into a free slot, which its credit promised
+  no_flit_without_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_in |-> !full_q[tail_q]);
+
+  data_flits_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_in |-> (32'(arr_index_q) < FLITS));
+
+  undecoded_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(undecoded_q) <= SLOTS);
+
+  // a flit is read only once it has arrived
+  read_after_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (|read_en) && (read_slot == arr_slot_q) && (arr_left_q != '0) |-> (arr_index_q > 5'(iss_index_q)));
+
+  stream_of_held_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|read_en) |-> full_q[read_slot]);
+
+  row_written_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (d2_take && d2_write_q) |-> ((row_state_q == ROW_EMPTY) || (row_state_q == ROW_TAKEN && wr_gnt_i)));
+
+  take_only_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> wr_valid_o);
+
+  forward_start_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_start_i |-> fwd_req_o);
+`endif
+
+endmodule
