@@ -189,8 +189,12 @@ module rp_link_ctx
         if (ecc_i && (ecc_ctx_i == ctx_t'(ctx))) begin
           tainted_q[ctx] <= 1'b1;
         end
+        // a packet that does not match its command ends the command, and its
+        // later packets are discarded
         if (protocol_i && (protocol_ctx_i == ctx_t'(ctx))) begin
           link_due_q[ctx] <= 1'b1;
+          ended_q[ctx]    <= 1'b1;
+          pend_q[ctx]     <= '0;
         end
         if (emit[ctx]) begin
           next_q[ctx] <= next_q[ctx] + 1'b1;
@@ -395,7 +399,8 @@ module rp_link_ctx
   // a context opens again only after its last event and its last send
   open_of_idle_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    open_valid_i |-> (!active_q[open_i.ctx] && (sends_q[open_i.ctx] == '0)));
+    open_valid_i |-> (!active_q[open_i.ctx]
+    && (sends_q[open_i.ctx] == SENDS_W'(send_done_i && (send_done_ctx_i == open_i.ctx)))));
 
   open_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

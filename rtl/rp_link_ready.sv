@@ -110,8 +110,8 @@ module rp_link_ready
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  query_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(query_held_o));
+  write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown({write_src_i, write_seq_i}));
 `endif
 
 endmodule

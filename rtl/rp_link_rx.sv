@@ -494,9 +494,13 @@ module rp_link_rx
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(undecoded_q) <= SLOTS);
 
   // a flit is read only once it has arrived
+  logic [4:0] read_index;
+
+  assign read_index = take_read ? '0 : 5'(iss_index_q);
+
   read_after_arrival :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (|read_en) && (read_slot == arr_slot_q) && (arr_left_q != '0) |-> (arr_index_q > 5'(iss_index_q)));
+    ((|read_en) && (read_slot == arr_slot_q) && (arr_left_q != '0)) |-> (arr_index_q > read_index));
 
   stream_of_held_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|read_en) |-> full_q[read_slot]);
