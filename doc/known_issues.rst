@@ -164,3 +164,6 @@ The known issues are listed in the following table.
    * - K52
      - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
      - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol has been model-checked (``make model``), and the eight cases the models found are not tests yet. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
+   * - K53
+     - The tile link unit injects one packet per 14.9 cycles at F = 2 (W64 layout), 13.9 at F = 1 (W32 layout) and 28.9 at F = 16 (W64 full) to its neighbour, against a target of one every F + 1 cycles (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which log the figure and do not check it). A forwarded packet that goes on can wait 2 x 15 + F + 6 cycles with a credit held, more than the 15 F cycles of the interface at F = 1 and 2.
+     - An injection needs both slots of the downstream buffer free, and a slot frees only once its packet is written, so each injected packet waits for the credit of the one before: about 11 cycles of decode, write grant and credit registers around the F + 1 of the packet. Forwarded packets need one credit and are not limited this way; their rate was not measured. The row reads of sends and the row writes of received packets share one request register of the unit's scratchpad port, so a forwarded packet that waits for its row write can also wait for one read. A deeper input buffer, an earlier decode and a credit returned from the free without its register would shorten the loop; none was built or measured.

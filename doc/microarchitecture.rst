@@ -1572,3 +1572,178 @@ every cycle from the first row to the last (2,560 rows in 2,559 cycles) in both 
 ``test_rate_worst_primes`` and in 23 of the 24 runs of ``test_rate_seeds``. In the other run (seed 20, 31-bit
 prime) the second chunk is complete one cycle after the writer is ready for its last row, so the 2,560 rows
 take 2,560 cycles, exactly 64.0 bytes per cycle.
+
+Tile link unit
+==============
+
+``rp_link`` connects a tile to its ring neighbours for partitioned sets (doc/interface.rst, section Partitioned
+sets). It receives packets from the upstream tile, writes the DATA packets of its own commands into their
+receive regions and forwards packets that go on, and it sends the READY of every opened command and the DATA
+packets of the send micro-operations of ``UNIT_LINK_TX``. It reports one ``UNIT_LINK_TX`` event per send and one
+``UNIT_LINK_RX`` event per exchange of an opened context. A packet carries one scratchpad row in F = banks / 4
+data flits (16 on the full-size builds, 2 on W64 layout, 1 on W32 layout), and every row moves in one
+scratchpad access. The unit contains the modules listed in the following table.
+
+================ ===================================================================================================
+Module           Role
+================ ===================================================================================================
+rp_link          link state, credits, output choice between forwarding and injection, scratchpad request register
+rp_link_rx       input buffer of two packets, decode and context check, stream into the row register and the output
+rp_link_tx       READY queue, send queue, READY wait, row reads, staging and injection
+rp_link_ready    READY table: per peer tile, 16 entries indexed by n mod 16
+rp_link_ctx      receive contexts, sequence map, exchange and error events
+================ ===================================================================================================
+
+Link state and credits
+----------------------
+
+The tile drives ``up`` from the cycle after ENABLE is set on a ring of two or more tiles. The link is up
+(LINK_STATUS.UP) while the tile drives ``up`` and its registered input shows ``up`` from upstream. When that
+input falls after it was seen, the tile goes down: it drops ``up``, pulses ``status_o.down``, and stays down until
+ENABLE is cleared. While the link is not up the input buffer, the READY table and the READY queue are emptied,
+every flit is discarded and the output is idle.
+
+Two credits are returned in the first two cycles after the link comes up, and one for every slot that frees.
+Credits from downstream are counted from a registered copy of ``tx_credit_i`` while the tile drives ``up``, at most
+two. A forwarded packet starts with one credit and an injected one with two, and only on an idle output.
+Forwarding goes first. The source of a packet presents its header in the start cycle and data flit f in cycle
+f + 1 after it, so a packet leaves in F + 1 consecutive cycles.
+
+Receive pipeline
+----------------
+
+The stages of a received packet are given in the following table.
+
+================ ===================================================================================================
+Stage            Work
+================ ===================================================================================================
+Input register   ``rx_i`` registered
+Arrival          header into the slot's header register, data flit f into buffer RAM f at the slot
+D1               header of the next undecoded slot, sequence-map lookup of its n
+D2               checks and row address base_row + x xchg_rows + index, READY table write, events
+Stream           data flit f read in cycle f after the start, into the row register and the output
+Row write        one request with the whole row, held until its grant
+Free             slots free in arrival order once written and forwarded; the credit and the arrival follow
+================ ===================================================================================================
+
+A decoded packet starts its stream when the row register is free (or granted in that cycle) for a packet it
+writes, and when the output starts it for a packet that goes on. Each flit is read at least two cycles after it
+arrived, and an upstream packet never pauses, so a stream may start while its packet still arrives. The buffer
+holds F RAMs of two slots (``rp_ram_1r1w``), so that the stream can read any flit while the next packet arrives
+into the other slot.
+
+A DATA packet is for this tile when it is a broadcast from another tile or names this tile. It is written when
+the context of its n is open, its tag equals the command's, x is below xchgs, x is expected and has not arrived,
+its index is below xchg_rows, and its flit count is F (0 when poisoned). A packet of a failed context and a
+poisoned packet write nothing. Any other DATA packet for this tile, and a malformed packet, is discarded and
+pulses ``status_o.protocol``. If the context of its n is open, that context gets ERR_LINK and ends: its remaining
+events follow and its later packets are discarded. A packet goes on when it names another tile, or when it is a
+broadcast (every READY is one) and the downstream tile is not its source. A packet that goes on is forwarded
+even when it was discarded here.
+
+An exchange counts as received when the slot of its last packet (index xchg_rows - 1) frees, which follows the
+grant of its row write. Slots free in arrival order, so every earlier row of the exchange has landed by then.
+
+Contexts and events
+-------------------
+
+An open records ctx, n, tag, failed, xchgs, base_row and xchg_rows, sets the pending mask to the expected
+exchanges below xchgs, and maps n mod 16 to ctx. The commands in flight hold distinct n mod 16, because at most
+16 descriptors are fetched ahead of RETIRED. A lookup compares the whole n and the tag with the record.
+
+The event stage keeps, for every context, the index of its next exchange. An exchange whose turn has come gives
+its event once it is not pending, that is at once when it is not expected. A context that has ended (link down,
+an open without the link, a protocol error) gives its remaining events without waiting, but not while a row
+write is still held in the request register. One event leaves per cycle, round-robin over the contexts, and a
+context that gave an event sits out one cycle.
+
+Errors are ERR_POISON (a poisoned packet of the context, or a FAILED READY of its n from any peer) and ERR_LINK
+(link down, an open without the link, a protocol error), each at most once per open. A record stays readable
+after its last event until the context opens again, so a late FAILED READY still finds it. An error is given
+only while the command can still take it: while events are outstanding or a send of the context is in the unit.
+The last event of a context and the completion of a send both wait while the context owes an error, so the
+error always reaches the command first. A FAILED READY that arrives after the command has nothing left in the
+unit is dropped.
+
+READY table
+-----------
+
+Each peer tile has 16 entries indexed by n mod 16, and each entry holds valid, failed and bit 4 of n. The table
+is written in the cycle after a READY is decoded, cleared while the link is not up, and read in two ways: by the
+send at the head of the send queue (every receiver holds READY(n)) and two cycles after each open (any peer
+holds a FAILED READY of n). The second read is two cycles late so that a READY decoded in the cycle of the open
+is seen either in the table or through the sequence map.
+
+One bit of n above the index tells n from n - 16 and n + 16. A peer sends READY(n + 16) only after it has retired
+n, because at most 16 descriptors are in flight. No tile retires n before every tile has opened n: the sender of
+exchange 0 sends it only after the READY of every other tile, and every other tile waits for exchange 0. A send
+of n reads its entries only while this tile's command n is in flight, so an entry it reads still holds n, and
+an entry that holds n + 16 or n - 16 never matches. The assertion ``ready_entry_kept`` checks that no READY
+overwrites an entry of the n that the head send waits for.
+
+Send pipeline
+-------------
+
+Opens queue their READY (four entries) while the link is up. Sends queue in a FIFO of two. The head send looks up
+the n and tag of its context, waits one cycle for the table's registered answer, and waits until every receiver
+holds READY(n), which is every other tile for a broadcast and dst otherwise. It then makes one job per packet,
+one per cycle, into a staging ring of two rows (F of 4 or more) or four rows (F of 1 or 2). A job with data
+requests one row read. Its read data, with ``err_double``, lands in F staging RAMs. A job of a send with skip,
+of an aborted context, or of a context that is tainted (FAILED at open, a FAILED READY, a poisoned packet
+received, or an uncorrectable row already read) is header-only and poisoned, with no read. The head job starts
+when its row has arrived, and it goes poisoned if the context was aborted or tainted since. An uncorrectable row
+poisons its packet and gives ERR_ECC once per open of the context.
+
+A READY goes out ahead of the data, so a peer never waits for it behind a send that itself waits. A send
+completes when its last packet has left, through a completion queue of four. Without the link, sends complete
+at once after any job they had staged, queued READYs are dropped, and no packet is injected. Reads already
+granted still return and are discarded.
+
+Scratchpad port
+---------------
+
+One request register serves the row writes of the input side and the row reads of the send side, taking turns
+when both wait, and holds each request until its grant. Every bank takes the same row. The write data stays in
+the row register of the input side until the grant, so it is not copied into the request.
+
+Bounds and checks
+-----------------
+
+The bounds the unit keeps, and the assertion that checks each, are given in the following table.
+
+============================================= ====================================================================
+Bound                                         Assertion
+============================================= ====================================================================
+Credits between 0 and 2                       ``credits_bounded``, ``start_with_credit`` (rp_link)
+A header only into a free slot                ``no_flit_without_slot`` (rp_link_rx)
+A started packet never pauses                 ``no_pause`` (rp_link), ``start_of_staged_job`` (rp_link_tx)
+One source on the output                      ``one_source`` (rp_link)
+READY entry kept while a send waits for it    ``ready_entry_kept`` (rp_link)
+Exactly xchgs events per open                 ``event_count_exact``, ``event_of_open_context`` (rp_link_ctx)
+Errors only while the command is in the unit  ``error_while_alive`` (rp_link_ctx)
+Forwarding within 2 x 15 + F + 6 cycles       ``forward_bounded`` (rp_link)
+============================================= ====================================================================
+
+A decoded packet that goes on waits, in cycles with a credit held, for at most one row read and one row write
+of the request register, each granted within STARVE_CYCLES + ports - 1 = 15 cycles, and one injected packet of
+F + 1 cycles. The interface gives 15 F cycles behind a stalled write, which this bound meets at F = 16 and
+exceeds at F = 1 and 2 (known issue K53).
+
+Throughput
+----------
+
+A packet leaves in F + 1 cycles, and the input side takes one packet every F + 1 cycles into a free row register.
+An injection needs both downstream slots free, so a tile that injects to its neighbour waits for the credit of its
+previous packet: header to the neighbour's input (2 cycles), decode (3), stream (F + 1), write grant (1 or more),
+free and credit (3) and the registered credit here (2). ``test_throughput`` broadcasts 32 packets from tile 0 with
+every grant given, on a ring of three. The flits tile 0 sent (its packets, its READY and one forwarded READY),
+the cycles from the issue to the last event and their share per packet are given in the following table (known
+issue K53).
+
+=========== ==== ================= ========== ==================== =============================================
+Build       F    Flits of tile 0   Cycles     Cycles per packet    Measured by
+=========== ==== ================= ========== ==================== =============================================
+W64 layout  2    98                476        14.9                 ``make test-link-w64_layout-t3``
+W32 layout  1    66                444        13.9                 ``make test-link-w32_layout-t3``
+W64 full    16   546               924        28.9                 ``make test-link-w64-t3``
+=========== ==== ================= ========== ==================== =============================================
