@@ -4,18 +4,18 @@
 
 module rp_link_ctx
   import rp_pkg::*;
-(
+#(
+    localparam int unsigned ORDINAL_W = 6
+) (
     input  logic                          clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
     input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          live_i,
+    input  logic                          on_i,
     input  logic                          open_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // open_valid_i qualifies the open
     input  rp_link_open_t                 open_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [RP_PSEQ_W-1:0] check_seq_o,
-    input  logic                          check_failed_i,
     input  logic          [RP_PSEQ_W-1:0] lookup_seq_i,
     output logic                          lookup_hit_o,
     output logic          [ RP_CTX_W-1:0] lookup_ctx_o,
@@ -30,10 +30,6 @@ module rp_link_ctx
     input  logic          [RP_XCHG_W-1:0] arrive_xchg_i,
     input  logic                          poison_i,
     input  logic          [ RP_CTX_W-1:0] poison_ctx_i,
-    input  logic                          protocol_i,
-    input  logic          [ RP_CTX_W-1:0] protocol_ctx_i,
-    input  logic                          failed_i,
-    input  logic          [ RP_CTX_W-1:0] failed_ctx_i,
     input  logic                          ecc_i,
     input  logic          [ RP_CTX_W-1:0] ecc_ctx_i,
     input  logic                          write_busy_i,
@@ -44,62 +40,73 @@ module rp_link_ctx
     input  logic          [ RP_CTX_W-1:0] tx_ctx_i,
     output logic          [RP_PSEQ_W-1:0] tx_seq_o,
     output logic          [         15:0] tx_tag_o,
+    output logic          [ORDINAL_W-1:0] tx_ordinal_o,
     output logic          [   RP_CTX-1:0] tainted_o,
     output logic          [   RP_CTX-1:0] owed_o,
     output rp_done_t                      rx_done_o,
     output rp_err_t                       rx_err_o
 );
 
-  localparam int unsigned SLOTS = RP_READY_SLOTS;
+  localparam int unsigned SLOTS = 16;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SENDS_W = 5;
 
   typedef logic [RP_CTX_W-1:0] ctx_t;
   typedef logic [RP_XCHG_W:0] count_t;
+  typedef logic [ORDINAL_W-1:0] ordinal_t;
 
   // ---------------------------------------------------------------------------
   // Context records
   // ---------------------------------------------------------------------------
   // A record stays readable after its last event until the context opens
-  // again, so a late FAILED READY or a stray packet still finds it. Errors
-  // are given only while the command can still take them: events outstanding
-  // or a send of it in the unit.
+  // again, so a stray packet of its n is still told from one of a later n.
+  // Errors are given only while the command can still take them: events
+  // outstanding or a send of it in the unit.
 
-  logic   [ RP_CTX-1:0]                record_q;
-  logic   [ RP_CTX-1:0]                active_q;
-  logic   [ RP_CTX-1:0]                ended_q;
-  logic   [ RP_CTX-1:0]                tainted_q;
-  logic   [ RP_CTX-1:0]                failed_q;
-  logic   [ RP_CTX-1:0]                poison_due_q;
-  logic   [ RP_CTX-1:0]                poison_sent_q;
-  logic   [ RP_CTX-1:0]                link_due_q;
-  logic   [ RP_CTX-1:0]                link_sent_q;
-  logic   [ RP_CTX-1:0][RP_PSEQ_W-1:0] seq_q;
-  logic   [ RP_CTX-1:0][         15:0] tag_q;
-  count_t [ RP_CTX-1:0]                xchgs_q;
-  count_t [ RP_CTX-1:0]                next_q;
-  logic   [ RP_CTX-1:0][  RP_XCHG-1:0] pend_q;
-  logic   [ RP_CTX-1:0][ RP_ROW_W-1:0] base_q;
-  logic   [ RP_CTX-1:0][ RP_ROW_W-1:0] rows_q;
-  logic   [ RP_CTX-1:0][  SENDS_W-1:0] sends_q;
-  logic   [  SLOTS-1:0]                map_valid_q;
-  ctx_t   [  SLOTS-1:0]                map_ctx_q;
+  logic     [ RP_CTX-1:0]                record_q;
+  logic     [ RP_CTX-1:0]                active_q;
+  logic     [ RP_CTX-1:0]                ended_q;
+  logic     [ RP_CTX-1:0]                tainted_q;
+  logic     [ RP_CTX-1:0]                failed_q;
+  logic     [ RP_CTX-1:0]                poison_due_q;
+  logic     [ RP_CTX-1:0]                poison_sent_q;
+  logic     [ RP_CTX-1:0]                link_due_q;
+  logic     [ RP_CTX-1:0]                link_sent_q;
+  logic     [ RP_CTX-1:0][RP_PSEQ_W-1:0] seq_q;
+  logic     [ RP_CTX-1:0][         15:0] tag_q;
+  ordinal_t [ RP_CTX-1:0]                ordinal_q;
+  count_t   [ RP_CTX-1:0]                xchgs_q;
+  count_t   [ RP_CTX-1:0]                next_q;
+  logic     [ RP_CTX-1:0][  RP_XCHG-1:0] pend_q;
+  logic     [ RP_CTX-1:0][ RP_ROW_W-1:0] base_q;
+  logic     [ RP_CTX-1:0][ RP_ROW_W-1:0] rows_q;
+  logic     [ RP_CTX-1:0][  SENDS_W-1:0] sends_q;
+  logic     [  SLOTS-1:0]                map_valid_q;
+  ctx_t     [  SLOTS-1:0]                map_ctx_q;
 
-  logic                                live_q;
-  logic                                live_fall;
-  logic   [  RP_XCHG-1:0]              open_mask;
-  logic   [ RP_CTX-1:0]                emit;
-  logic   [ RP_CTX-1:0]                emit_last;
-  logic   [ RP_CTX-1:0]                err_link;
-  logic   [ RP_CTX-1:0]                err_poison;
+  logic                                  on_q;
+  logic                                  on_fall;
+  ordinal_t                              next_ordinal_q;
+  logic     [  RP_XCHG-1:0]              open_mask;
+  logic     [ RP_CTX-1:0]                emit;
+  logic     [ RP_CTX-1:0]                emit_last;
+  logic     [ RP_CTX-1:0]                err_link;
+  logic     [ RP_CTX-1:0]                err_poison;
 
-  assign live_fall = live_q && !live_i;
+  assign on_fall = on_q && !on_i;
 
+  // exchange ordinal: opens counted from 0 while the link is on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q <= 1'b0;
+      on_q           <= 1'b0;
+      next_ordinal_q <= '0;
     end else begin
-      live_q <= live_i;
+      on_q <= on_i;
+      if (!on_i) begin
+        next_ordinal_q <= '0;
+      end else if (open_valid_i) begin
+        next_ordinal_q <= next_ordinal_q + 1'b1;
+      end
     end
   end
 
@@ -109,43 +116,16 @@ module rp_link_ctx
     end
   end
 
-  // FAILED READY of the opened n, looked up two cycles after the open so that
-  // a READY decoded in the cycle of the open is seen either in the table or
-  // through the map
-  logic                 check_valid_q  [2];
-  ctx_t                 check_ctx_q    [2];
-  logic [RP_PSEQ_W-1:0] check_seq_q    [2];
-  logic                 check_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q[0] <= 1'b0;
-      check_valid_q[1] <= 1'b0;
-    end else begin
-      check_valid_q[0] <= open_valid_i && live_i;
-      check_valid_q[1] <= check_valid_q[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    check_ctx_q[0] <= open_i.ctx;
-    check_seq_q[0] <= open_i.seq;
-    check_ctx_q[1] <= check_ctx_q[0];
-    check_seq_q[1] <= check_seq_q[0];
-  end
-
-  assign check_seq_o = check_seq_q[1];
-  assign check_hit   = check_valid_q[1] && check_failed_i && record_q[check_ctx_q[1]]
-                       && (seq_q[check_ctx_q[1]] == check_seq_q[1]);
-
   // ---------------------------------------------------------------------------
   // Record updates
   // ---------------------------------------------------------------------------
 
   for (genvar ctx = 0; ctx < RP_CTX; ctx++) begin : g_ctx
     logic opening;
+    logic own_poison;
 
-    assign opening = open_valid_i && (open_i.ctx == ctx_t'(ctx));
+    assign opening    = open_valid_i && (open_i.ctx == ctx_t'(ctx));
+    assign own_poison = poison_i && (poison_ctx_i == ctx_t'(ctx));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -163,38 +143,29 @@ module rp_link_ctx
       end else if (opening) begin
         record_q[ctx]      <= 1'b1;
         active_q[ctx]      <= 1'b1;
-        ended_q[ctx]       <= !live_i;
+        ended_q[ctx]       <= !on_i;
         tainted_q[ctx]     <= open_i.failed;
         poison_due_q[ctx]  <= 1'b0;
         poison_sent_q[ctx] <= 1'b0;
-        link_due_q[ctx]    <= !live_i;
+        link_due_q[ctx]    <= !on_i;
         link_sent_q[ctx]   <= 1'b0;
         next_q[ctx]        <= '0;
         pend_q[ctx]        <= open_i.expect_mask & open_mask;
         sends_q[ctx]       <= sends_q[ctx] + SENDS_W'(send_push_i && (send_push_ctx_i == ctx_t'(ctx)))
                               - SENDS_W'(send_done_i && (send_done_ctx_i == ctx_t'(ctx)));
       end else begin
-        if (live_fall && record_q[ctx]) begin
+        if (on_fall && record_q[ctx]) begin
           ended_q[ctx]    <= 1'b1;
           link_due_q[ctx] <= 1'b1;
         end
         if (arrive_i && (arrive_ctx_i == ctx_t'(ctx))) begin
           pend_q[ctx][arrive_xchg_i] <= 1'b0;
         end
-        if ((poison_i && (poison_ctx_i == ctx_t'(ctx))) || (failed_i && (failed_ctx_i == ctx_t'(ctx)))
-            || (check_hit && (check_ctx_q[1] == ctx_t'(ctx)))) begin
+        if (own_poison) begin
           poison_due_q[ctx] <= 1'b1;
-          tainted_q[ctx]    <= 1'b1;
         end
         if (ecc_i && (ecc_ctx_i == ctx_t'(ctx))) begin
           tainted_q[ctx] <= 1'b1;
-        end
-        // a packet that does not match its command ends the command, and its
-        // later packets are discarded
-        if (protocol_i && (protocol_ctx_i == ctx_t'(ctx))) begin
-          link_due_q[ctx] <= 1'b1;
-          ended_q[ctx]    <= 1'b1;
-          pend_q[ctx]     <= '0;
         end
         if (emit[ctx]) begin
           next_q[ctx] <= next_q[ctx] + 1'b1;
@@ -215,12 +186,13 @@ module rp_link_ctx
 
     always_ff @(posedge clk_i) begin
       if (opening) begin
-        failed_q[ctx] <= open_i.failed;
-        seq_q[ctx]    <= open_i.seq;
-        tag_q[ctx]    <= open_i.tag;
-        xchgs_q[ctx]  <= open_i.xchgs;
-        base_q[ctx]   <= open_i.base_row;
-        rows_q[ctx]   <= open_i.xchg_rows;
+        failed_q[ctx]  <= open_i.failed;
+        seq_q[ctx]     <= open_i.seq;
+        tag_q[ctx]     <= open_i.tag;
+        ordinal_q[ctx] <= next_ordinal_q;
+        xchgs_q[ctx]   <= open_i.xchgs;
+        base_q[ctx]    <= open_i.base_row;
+        rows_q[ctx]    <= open_i.xchg_rows;
       end
     end
   end
@@ -260,6 +232,7 @@ module rp_link_ctx
 
   assign tx_seq_o        = seq_q[tx_ctx_i];
   assign tx_tag_o        = tag_q[tx_ctx_i];
+  assign tx_ordinal_o    = ordinal_q[tx_ctx_i];
   assign tainted_o       = tainted_q;
 
   // ---------------------------------------------------------------------------
@@ -275,10 +248,7 @@ module rp_link_ctx
       alive[ctx]  = active_q[ctx] || (sends_q[ctx] != '0);
       // events of this cycle count at once, so no last event overtakes them
       owed_o[ctx] = owed_q[ctx] || (poison_i && (poison_ctx_i == ctx_t'(ctx)))
-                    || (failed_i && (failed_ctx_i == ctx_t'(ctx)))
-                    || (protocol_i && (protocol_ctx_i == ctx_t'(ctx)))
-                    || (check_hit && (check_ctx_q[1] == ctx_t'(ctx)))
-                    || (live_fall && record_q[ctx]);
+                    || (on_fall && record_q[ctx]);
     end
   end
 

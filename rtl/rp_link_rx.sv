@@ -5,10 +5,13 @@
 module rp_link_rx
   import rp_pkg::*;
 #(
-    parameter  rp_cfg_t     CFG   = RP_CFG_W64_FULL,
-    localparam int unsigned FLITS = CFG.banks / 4,
-    localparam int unsigned AW    = rp_bank_aw(CFG),
-    localparam int unsigned ROW_W = FLITS * RP_FLIT_W
+    parameter  rp_cfg_t     CFG     = RP_CFG_W64_FULL,
+    parameter  int unsigned SLOTS   = 3,
+    localparam int unsigned FLITS   = CFG.banks / 4,
+    localparam int unsigned AW      = rp_bank_aw(CFG),
+    localparam int unsigned ROW_W   = FLITS * RP_FLIT_W,
+    localparam int unsigned SLOT_W  = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int unsigned COUNT_W = $clog2(SLOTS + 1)
 ) (
     input  logic                          clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
@@ -18,9 +21,10 @@ module rp_link_rx
     input  logic         [RP_TILES_W-1:0] tiles_i,
     input  logic          [RP_TILE_W-1:0] downstream_i,
     input  logic                          accept_i,
+    input  logic                          start_i,
     input  logic                          flit_valid_i,
     input  logic          [RP_FLIT_W-1:0] flit_i,
-    output logic                          free_o,
+    output logic                          credit_o,
     output logic                          fwd_req_o,
     output rp_link_hdr_t                  fwd_hdr_o,
     output logic          [          4:0] fwd_flits_o,
@@ -28,8 +32,6 @@ module rp_link_rx
     output logic          [RP_FLIT_W-1:0] fwd_data_o,
     output logic                          ready_write_o,
     output logic          [RP_TILE_W-1:0] ready_src_o,
-    output logic          [RP_PSEQ_W-1:0] ready_seq_o,
-    output logic                          ready_failed_o,
     output logic          [RP_PSEQ_W-1:0] lookup_seq_o,
     input  logic                          lookup_hit_i,
     input  logic          [ RP_CTX_W-1:0] lookup_ctx_i,
@@ -45,36 +47,29 @@ module rp_link_rx
     output logic                          poison_o,
     output logic          [ RP_CTX_W-1:0] poison_ctx_o,
     output logic                          protocol_o,
-    output logic          [ RP_CTX_W-1:0] protocol_ctx_o,
-    output logic                          failed_o,
-    output logic          [ RP_CTX_W-1:0] failed_ctx_o,
-    output logic                          protocol_status_o,
     output logic                          wr_valid_o,
     output logic          [ RP_CTX_W-1:0] wr_ctx_o,
     output logic          [       AW-1:0] wr_row_o,
     output logic          [    ROW_W-1:0] wr_data_o,
-    input  logic                          wr_take_i,
     input  logic                          wr_gnt_i,
     output logic                          write_busy_o
 );
 
-  localparam int unsigned SLOTS = RP_LINK_PKTS;
-  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned INDEX_W = (FLITS > 1) ? $clog2(FLITS) : 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [RP_CTX_W-1:0] ctx_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   typedef enum logic [1:0] {
     ROW_EMPTY   = 2'd0,
     ROW_FILLING = 2'd1,
-    ROW_PENDING = 2'd2,
-    ROW_TAKEN   = 2'd3
+    ROW_PENDING = 2'd2
   } row_state_e;
 
-  if ((CFG.banks % 4) != 0 || FLITS > 31) begin : g_flits_check
-    $error("rp_link_rx: a row must be a whole number of at most 31 flits");
+  if ((CFG.banks % 4) != 0 || FLITS > 31 || SLOTS < 2) begin : g_size_check
+    $error("rp_link_rx: a row must be 1 to 31 flits and the buffer at least two packets");
   end
 
   function automatic slot_t next_slot(slot_t slot);
@@ -84,75 +79,84 @@ module rp_link_rx
   // ---------------------------------------------------------------------------
   // Arrival
   // ---------------------------------------------------------------------------
+  // A header whose flit count is neither 0 nor F is not stored: it is a
+  // protocol error, and the tile is down from the next cycle on.
 
-  rp_link_hdr_t                  hdr_q           [SLOTS];
-  logic         [     SLOTS-1:0] full_q;
-  logic         [     SLOTS-1:0] done_q;
-  logic         [     SLOTS-1:0] count_q;
-  ctx_t                          count_ctx_q     [SLOTS];
-  logic         [RP_XCHG_W-1:0]  count_xchg_q    [SLOTS];
-  slot_t                         tail_q;
-  slot_t                         head_q;
-  slot_t                         dec_q;
-  logic         [       SLOT_W:0] undecoded_q;
-  slot_t                         arr_slot_q;
-  logic         [           4:0] arr_left_q;
-  logic         [           4:0] arr_index_q;
-  logic                          header_in;
-  logic                          data_in;
-  rp_link_hdr_t                  header;
+  rp_link_hdr_t                   hdr_q           [SLOTS];
+  logic         [      SLOTS-1:0] full_q;
+  logic         [      SLOTS-1:0] done_q;
+  logic         [      SLOTS-1:0] count_q;
+  ctx_t                           count_ctx_q     [SLOTS];
+  logic         [RP_XCHG_W-1:0]   count_xchg_q    [SLOTS];
+  slot_t                          tail_q;
+  slot_t                          head_q;
+  slot_t                          dec_q;
+  count_t                         undecoded_q;
+  slot_t                          arr_slot_q;
+  logic         [            4:0] arr_left_q;
+  logic         [            4:0] arr_index_q;
+  logic                           header_seen;
+  logic                           header_bad;
+  logic                           header_in;
+  logic                           data_in;
+  rp_link_hdr_t                   header;
 
-  assign header    = rp_link_hdr_t'(flit_i[$bits(rp_link_hdr_t)-1:0]);
-  assign header_in = accept_i && flit_valid_i && (arr_left_q == '0);
-  assign data_in   = accept_i && flit_valid_i && (arr_left_q != '0);
+  assign header      = rp_link_hdr_t'(flit_i[$bits(rp_link_hdr_t)-1:0]);
+  assign header_seen = accept_i && flit_valid_i && (arr_left_q == '0);
+  assign header_bad  = (header.flits != '0) && (header.flits != 5'(FLITS));
+  assign header_in   = header_seen && !header_bad;
+  assign data_in     = accept_i && flit_valid_i && (arr_left_q != '0);
 
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
+  // D1 takes the oldest undecoded header, straight from the input when none
+  // waits. D2 holds the decision until the stream takes the packet.
 
-  logic                          d1_valid_q;
-  slot_t                         d1_slot_q;
-  rp_link_hdr_t                  d1_hdr_q;
-  logic                          d1_load;
-  logic                          d1_move;
+  logic                           d1_valid_q;
+  slot_t                          d1_slot_q;
+  rp_link_hdr_t                   d1_hdr_q;
+  logic                           d1_load;
+  logic                           d1_bypass;
+  logic                           d1_move;
 
-  logic                          d2_valid_q;
-  slot_t                         d2_slot_q;
-  rp_link_hdr_t                  d2_hdr_q;
-  logic                          d2_fwd_q;
-  logic                          d2_write_q;
-  ctx_t                          d2_ctx_q;
-  logic         [        AW-1:0] d2_row_q;
-  logic         [           4:0] d2_flits_q;
-  logic                          d2_take;
+  logic                           d2_valid_q;
+  slot_t                          d2_slot_q;
+  rp_link_hdr_t                   d2_hdr_q;
+  logic                           d2_fwd_q;
+  logic                           d2_write_q;
+  ctx_t                           d2_ctx_q;
+  logic         [         AW-1:0] d2_row_q;
+  logic         [            4:0] d2_flits_q;
+  logic                           d2_take;
 
-  assign d1_move = d1_valid_q && (!d2_valid_q || d2_take);
-  assign d1_load = (undecoded_q != '0) && (!d1_valid_q || d1_move);
+  assign d1_move   = accept_i && d1_valid_q && (!d2_valid_q || d2_take);
+  assign d1_bypass = (undecoded_q == '0) && header_in;
+  assign d1_load   = accept_i && ((undecoded_q != '0) || header_in) && (!d1_valid_q || d1_move);
 
   assign lookup_seq_o = d1_hdr_q.seq;
 
-  logic                is_ready;
-  logic                is_data;
-  logic                flits_ok;
-  logic                well_formed;
-  logic                for_us;
-  logic                goes_on;
-  logic                context_ok;
-  logic                write;
-  logic                last;
-  logic                protocol;
-  logic [      AW-1:0] row;
+  logic          is_ready;
+  logic          is_data;
+  logic          well_formed;
+  logic          for_us;
+  logic          goes_on;
+  logic          context_ok;
+  logic          write;
+  logic          last;
+  logic          protocol;
+  logic [AW-1:0] row;
 
   always_comb begin
     is_ready    = (d1_hdr_q.kind == LINK_READY);
     is_data     = (d1_hdr_q.kind == LINK_DATA);
-    flits_ok    = (is_ready && (d1_hdr_q.flits == '0))
-                  || (is_data && (d1_hdr_q.flits == (d1_hdr_q.poison ? 5'd0 : 5'(FLITS))));
-    well_formed = flits_ok && (d1_hdr_q.src != tile_i) && (RP_TILES_W'(d1_hdr_q.src) < tiles_i)
-                  && (is_ready || d1_hdr_q.bcast || (RP_TILES_W'(d1_hdr_q.dst) < tiles_i));
+    well_formed = (is_ready && (d1_hdr_q.flits == '0))
+                  || (is_data && (d1_hdr_q.flits == (d1_hdr_q.poison ? 5'd0 : 5'(FLITS)))
+                      && (d1_hdr_q.bcast || (RP_TILES_W'(d1_hdr_q.dst) < tiles_i)));
+    well_formed = well_formed && (d1_hdr_q.src != tile_i) && (RP_TILES_W'(d1_hdr_q.src) < tiles_i);
 
-    // READY packets are always broadcast
-    for_us      = well_formed && is_data && (!d1_hdr_q.bcast ? (d1_hdr_q.dst == tile_i) : 1'b1);
+    // every READY is a broadcast
+    for_us      = well_formed && is_data && (d1_hdr_q.bcast || (d1_hdr_q.dst == tile_i));
     goes_on     = well_formed && ((is_ready || d1_hdr_q.bcast) ? (downstream_i != d1_hdr_q.src)
                                                                 : (d1_hdr_q.dst != tile_i));
 
@@ -165,31 +169,24 @@ module rp_link_rx
     row         = AW'(lookup_base_i + RP_ROW_W'(d1_hdr_q.xchg) * lookup_rows_i + d1_hdr_q.index);
   end
 
-  // events of the decode
+  // the tile goes down from the cycle after a protocol error, so nothing of
+  // the discarded packet is acted on
+  assign protocol_o = (d1_move && protocol) || (header_seen && header_bad);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_write_o     <= 1'b0;
-      failed_o          <= 1'b0;
-      poison_o          <= 1'b0;
-      protocol_o        <= 1'b0;
-      protocol_status_o <= 1'b0;
+      ready_write_o <= 1'b0;
+      poison_o      <= 1'b0;
     end else begin
-      ready_write_o     <= accept_i && d1_move && well_formed && is_ready;
-      failed_o          <= accept_i && d1_move && well_formed && is_ready && d1_hdr_q.failed && lookup_hit_i;
-      poison_o          <= accept_i && d1_move && for_us && context_ok && d1_hdr_q.poison;
-      protocol_o        <= accept_i && d1_move && protocol && lookup_hit_i;
-      protocol_status_o <= accept_i && d1_move && protocol;
+      ready_write_o <= d1_move && well_formed && is_ready;
+      poison_o      <= d1_move && for_us && context_ok && d1_hdr_q.poison;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (d1_move) begin
-      ready_src_o    <= d1_hdr_q.src;
-      ready_seq_o    <= d1_hdr_q.seq;
-      ready_failed_o <= d1_hdr_q.failed;
-      failed_ctx_o   <= lookup_ctx_i;
-      poison_ctx_o   <= lookup_ctx_i;
-      protocol_ctx_o <= lookup_ctx_i;
+      ready_src_o  <= d1_hdr_q.src;
+      poison_ctx_o <= lookup_ctx_i;
     end
   end
 
@@ -207,7 +204,7 @@ module rp_link_rx
         d1_valid_q <= 1'b0;
       end
       if (d1_move) begin
-        d2_valid_q <= 1'b1;
+        d2_valid_q <= !protocol;
       end else if (d2_take) begin
         d2_valid_q <= 1'b0;
       end
@@ -216,8 +213,8 @@ module rp_link_rx
 
   always_ff @(posedge clk_i) begin
     if (d1_load) begin
-      d1_slot_q <= dec_q;
-      d1_hdr_q  <= hdr_q[dec_q];
+      d1_slot_q <= d1_bypass ? tail_q : dec_q;
+      d1_hdr_q  <= d1_bypass ? header : hdr_q[dec_q];
     end
     if (d1_move) begin
       d2_slot_q  <= d1_slot_q;
@@ -234,33 +231,33 @@ module rp_link_rx
   // Stream
   // ---------------------------------------------------------------------------
   // The decoded packet at the head of the stream reads its data flits, one
-  // per cycle, into the row register and to the output. Each flit is read at
-  // least two cycles after it arrived, and an upstream packet never pauses,
-  // so a stream may start before the whole packet is in.
+  // per cycle, into the row register and to the output. Flit f is read at
+  // least one cycle after it was written, and an upstream packet never
+  // pauses, so a stream may start before the whole packet is in.
 
-  row_state_e                       row_state_q;
-  logic                             row_stale_q;
-  logic                             row_free;
-  logic       [        4:0]         iss_left_q;
-  index_t                           iss_index_q;
-  slot_t                            iss_slot_q;
-  logic                             cap_valid_q;
-  index_t                           cap_index_q;
-  slot_t                            cap_slot_q;
-  logic                             cap_write_q;
-  logic                             cap_last_q;
-  logic                             take_ok;
-  logic                             take_read;
-  logic       [  FLITS-1:0]         read_en;
-  slot_t                            read_slot;
-  logic       [  FLITS-1:0][RP_FLIT_W-1:0] rdata;
-  logic       [  FLITS-1:0][RP_FLIT_W-1:0] row_q;
-  ctx_t                             row_ctx_q;
-  logic       [       AW-1:0]       row_addr_q;
-  slot_t                            row_slot_q;
-  logic                             row_done;
+  row_state_e                              row_state_q;
+  logic                                    row_stale_q;
+  logic                                    row_free;
+  logic       [          4:0]              iss_left_q;
+  index_t                                  iss_index_q;
+  slot_t                                   iss_slot_q;
+  logic                                    cap_valid_q;
+  index_t                                  cap_index_q;
+  slot_t                                   cap_slot_q;
+  logic                                    cap_write_q;
+  logic                                    cap_last_q;
+  logic                                    take_ok;
+  logic                                    take_read;
+  logic       [    FLITS-1:0]              read_en;
+  slot_t                                   read_slot;
+  logic       [    FLITS-1:0][RP_FLIT_W-1:0] rdata;
+  logic       [    FLITS-1:0][RP_FLIT_W-1:0] row_q;
+  ctx_t                                    row_ctx_q;
+  logic       [       AW-1:0]              row_addr_q;
+  slot_t                                   row_slot_q;
+  logic                                    row_done;
 
-  assign row_free  = (row_state_q == ROW_EMPTY) || ((row_state_q == ROW_TAKEN) && wr_gnt_i);
+  assign row_free  = (row_state_q == ROW_EMPTY) || ((row_state_q == ROW_PENDING) && wr_gnt_i);
   assign take_ok   = accept_i && d2_valid_q && (iss_left_q == '0) && (!d2_write_q || row_free);
   assign fwd_req_o = take_ok && d2_fwd_q;
   assign d2_take   = take_ok && (!d2_fwd_q || fwd_start_i);
@@ -323,38 +320,32 @@ module rp_link_rx
     end
   end
 
-  assign fwd_data_o = rdata[cap_index_q];
-  assign fwd_hdr_o  = d2_hdr_q;
+  assign fwd_data_o  = rdata[cap_index_q];
+  assign fwd_hdr_o   = d2_hdr_q;
   assign fwd_flits_o = d2_flits_q;
 
   // ---------------------------------------------------------------------------
   // Row write
   // ---------------------------------------------------------------------------
-  // The request is offered in the cycle the last flit is captured, so it is
-  // complete by the time the scratchpad sees it.
+  // The request is presented from the cycle after the last flit is captured
+  // and held until its grant, also once the link is off, because the port
+  // may already show it to the scratchpad. A write granted after the link
+  // went off marks no slot.
 
   logic filled;
 
   assign filled       = cap_valid_q && cap_last_q && cap_write_q;
-  assign wr_valid_o   = accept_i && ((row_state_q == ROW_PENDING) || ((row_state_q == ROW_FILLING) && filled));
+  assign wr_valid_o   = (row_state_q == ROW_PENDING);
   assign wr_ctx_o     = row_ctx_q;
   assign wr_row_o     = row_addr_q;
   assign wr_data_o    = row_q;
   assign write_busy_o = (row_state_q != ROW_EMPTY);
-  assign row_done     = (row_state_q == ROW_TAKEN) && wr_gnt_i && !row_stale_q;
+  assign row_done     = (row_state_q == ROW_PENDING) && wr_gnt_i && !row_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_state_q <= ROW_EMPTY;
       row_stale_q <= 1'b0;
-    end else if (!accept_i) begin
-      // a request already taken stays until its grant
-      if ((row_state_q == ROW_TAKEN) && !wr_gnt_i) begin
-        row_stale_q <= 1'b1;
-      end else begin
-        row_state_q <= ROW_EMPTY;
-        row_stale_q <= 1'b0;
-      end
     end else begin
       case (row_state_q)
         ROW_EMPTY: begin
@@ -364,16 +355,16 @@ module rp_link_rx
           end
         end
         ROW_FILLING: begin
-          if (filled) begin
-            row_state_q <= wr_take_i ? ROW_TAKEN : ROW_PENDING;
-          end
-        end
-        ROW_PENDING: begin
-          if (wr_take_i) begin
-            row_state_q <= ROW_TAKEN;
+          if (!accept_i) begin
+            row_state_q <= ROW_EMPTY;
+          end else if (filled) begin
+            row_state_q <= ROW_PENDING;
           end
         end
         default: begin
+          if (!accept_i) begin
+            row_stale_q <= 1'b1;
+          end
           if (wr_gnt_i) begin
             row_state_q <= (d2_take && d2_write_q) ? ROW_FILLING : ROW_EMPTY;
             row_stale_q <= 1'b0;
@@ -392,17 +383,21 @@ module rp_link_rx
   end
 
   // ---------------------------------------------------------------------------
-  // Slots
+  // Slots and credits
   // ---------------------------------------------------------------------------
   // A slot frees in arrival order once its packet is written or discarded and
   // forwarded whole, and only then counts towards its exchange, so an exchange
-  // is complete only once every earlier row of it has landed.
+  // is complete only once every earlier row of it has landed. Every slot is
+  // given upstream as a credit once the link starts, and again as it frees.
 
-  logic stream_done;
-  logic free;
+  logic   stream_done;
+  logic   free;
+  logic   credit;
+  count_t owed_q;
 
   assign stream_done = cap_valid_q && cap_last_q && !cap_write_q;
   assign free        = full_q[head_q] && done_q[head_q];
+  assign credit      = (owed_q != '0) || free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +410,8 @@ module rp_link_rx
       arr_left_q  <= '0;
       arr_index_q <= '0;
       arr_slot_q  <= '0;
-      free_o      <= 1'b0;
+      owed_q      <= '0;
+      credit_o    <= 1'b0;
       arrive_o    <= 1'b0;
     end else if (!accept_i) begin
       full_q      <= '0;
@@ -426,7 +422,8 @@ module rp_link_rx
       undecoded_q <= '0;
       arr_left_q  <= '0;
       arr_index_q <= '0;
-      free_o      <= 1'b0;
+      owed_q      <= '0;
+      credit_o    <= 1'b0;
       arrive_o    <= 1'b0;
     end else begin
       if (header_in) begin
@@ -442,8 +439,11 @@ module rp_link_rx
       if (d1_load) begin
         dec_q <= next_slot(dec_q);
       end
-      undecoded_q <= undecoded_q + (SLOT_W + 1)'(header_in) - (SLOT_W + 1)'(d1_load);
+      undecoded_q <= undecoded_q + count_t'(header_in) - count_t'(d1_load);
 
+      if (d1_move && protocol) begin
+        done_q[d1_slot_q] <= 1'b1;
+      end
       if (d2_take && (d2_flits_q == '0)) begin
         done_q[d2_slot_q] <= 1'b1;
       end
@@ -453,13 +453,15 @@ module rp_link_rx
       if (row_done) begin
         done_q[row_slot_q] <= 1'b1;
       end
-      free_o   <= free;
-      arrive_o <= free && count_q[head_q];
       if (free) begin
         full_q[head_q] <= 1'b0;
         done_q[head_q] <= 1'b0;
         head_q         <= next_slot(head_q);
       end
+
+      owed_q   <= owed_q + (start_i ? count_t'(SLOTS) : '0) + count_t'(free) - count_t'(credit);
+      credit_o <= credit;
+      arrive_o <= free && count_q[head_q];
     end
   end
 
@@ -490,6 +492,11 @@ module rp_link_rx
   data_flits_stored :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_in |-> (32'(arr_index_q) < FLITS));
 
+  // slots in use, credits owed upstream and credits held upstream add up to
+  // the buffer, so the owed count never passes it
+  owed_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= SLOTS);
+
   undecoded_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(undecoded_q) <= SLOTS);
 
@@ -507,10 +514,10 @@ module rp_link_rx
 
   row_written_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (d2_take && d2_write_q) |-> ((row_state_q == ROW_EMPTY) || (row_state_q == ROW_TAKEN && wr_gnt_i)));
+    (d2_take && d2_write_q) |-> row_free);
 
-  take_only_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> wr_valid_o);
+  grant_of_presented_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_gnt_i |-> wr_valid_o);
 
   forward_start_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_start_i |-> fwd_req_o);

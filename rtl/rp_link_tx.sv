@@ -9,7 +9,8 @@ module rp_link_tx
     localparam int unsigned FLITS = CFG.banks / 4,
     localparam int unsigned AW    = rp_bank_aw(CFG),
     localparam int unsigned ROW_W = FLITS * RP_FLIT_W,
-    localparam int unsigned PEERS = 1 << RP_TILE_W
+    localparam int unsigned PEERS = 1 << RP_TILE_W,
+    localparam int unsigned ORDINAL_W = 6
 ) (
     input  logic                          clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by disable iff in assertions
@@ -17,11 +18,11 @@ module rp_link_tx
     /* verilator lint_on SYNCASYNCNET */
     input  logic          [RP_TILE_W-1:0] tile_i,
     input  logic         [RP_TILES_W-1:0] tiles_i,
+    input  logic                          on_i,
     input  logic                          live_i,
     input  logic                          ready_push_i,
     input  logic          [RP_PSEQ_W-1:0] ready_seq_i,
     input  logic          [         15:0] ready_tag_i,
-    input  logic                          ready_failed_i,
     output logic                          ready_space_o,
     input  logic                          open_valid_i,
     input  logic          [ RP_CTX_W-1:0] open_ctx_i,
@@ -31,16 +32,16 @@ module rp_link_tx
     output logic          [ RP_CTX_W-1:0] ctx_o,
     input  logic          [RP_PSEQ_W-1:0] seq_i,
     input  logic          [         15:0] tag_i,
+    input  logic          [ORDINAL_W-1:0] ordinal_i,
     input  logic          [   RP_CTX-1:0] tainted_i,
     input  logic          [   RP_CTX-1:0] abort_i,
     input  logic          [   RP_CTX-1:0] owed_i,
-    output logic          [RP_PSEQ_W-1:0] query_seq_o,
+    output logic          [ORDINAL_W-1:0] query_ordinal_o,
     output logic          [    PEERS-1:0] query_peers_o,
     input  logic                          query_held_i,
     output logic                          rd_valid_o,
     output logic          [ RP_CTX_W-1:0] rd_ctx_o,
     output logic          [       AW-1:0] rd_row_o,
-    input  logic                          rd_take_i,
     input  logic                          rd_gnt_i,
     input  logic                          rvalid_i,
     input  logic          [    ROW_W-1:0] rdata_i,
@@ -57,8 +58,8 @@ module rp_link_tx
   localparam int unsigned LAT = RP_SPAD_LAT;
   localparam int unsigned INDEX_W = (FLITS > 1) ? $clog2(FLITS) : 1;
 
-  // A packet takes F + 1 cycles on the link and its row read about
-  // LAT + 2, so short packets need more staged rows to keep the output busy.
+  // A staged row is held from its job to the read of its last flit, LAT + F + 2
+  // cycles, and at full rate a packet leaves every F + 1 cycles.
   localparam int unsigned STAGE = (FLITS >= 4) ? 2 : 4;
   localparam int unsigned STAGE_W = $clog2(STAGE);
   localparam int unsigned READY_DEPTH = 4;
@@ -72,7 +73,6 @@ module rp_link_tx
   typedef struct packed {
     logic [RP_PSEQ_W-1:0] seq;
     logic [15:0]          tag;
-    logic                 failed;
   } ready_t;
 
   typedef struct packed {
@@ -113,7 +113,7 @@ module rp_link_tx
   logic   ready_valid;
   logic   ready_pop;
 
-  assign ready_in = '{seq: ready_seq_i, tag: ready_tag_i, failed: ready_failed_i};
+  assign ready_in = '{seq: ready_seq_i, tag: ready_tag_i};
 
   rp_fifo #(
       .DEPTH (READY_DEPTH),
@@ -148,6 +148,7 @@ module rp_link_tx
   logic       [RP_TILE_W-1:0] cur_dst_q;
   logic                       cur_bcast_q;
   logic       [RP_PSEQ_W-1:0] cur_seq_q;
+  logic       [ORDINAL_W-1:0] cur_ordinal_q;
   logic       [         15:0] cur_tag_q;
   logic       [    PEERS-1:0] cur_peers_q;
   logic       [         15:0] cur_count_q;
@@ -175,16 +176,15 @@ module rp_link_tx
   assign ctx_o   = uop_head.hdr.ctx;
   assign uop_pop = (seq_state_q == SEQ_IDLE) && uop_valid;
 
-  // receivers of the send: every other tile of the ring, or dst
+  // every other tile of the ring, whatever the receivers of the send
   always_comb begin
     for (int unsigned peer = 0; peer < PEERS; peer++) begin
-      peers[peer] = uop_head.bcast ? ((RP_TILES_W'(peer) < tiles_i) && (RP_TILE_W'(peer) != tile_i))
-                                   : (RP_TILE_W'(peer) == uop_head.dst);
+      peers[peer] = (RP_TILES_W'(peer) < tiles_i) && (RP_TILE_W'(peer) != tile_i);
     end
   end
 
-  assign query_seq_o   = cur_seq_q;
-  assign query_peers_o = cur_peers_q;
+  assign query_ordinal_o = cur_ordinal_q;
+  assign query_peers_o   = cur_peers_q;
 
   // ---------------------------------------------------------------------------
   // Jobs
@@ -215,10 +215,11 @@ module rp_link_tx
   assign gen_poison = cur_skip_q || abort_q[cur_ctx_q] || tainted_i[cur_ctx_q];
   assign gen_last   = (cur_count_q == 16'd1);
 
-  // a send whose link is down completes at once, after any packet it staged
-  assign gen_marker = slot_free && (((seq_state_q == SEQ_WAIT) && (!live_i || (cur_count_q == '0)))
-                                    || ((seq_state_q == SEQ_SEND) && !live_i));
-  assign gen_packet = slot_free && live_i && (seq_state_q == SEQ_SEND) && (gen_poison || !rd_pending_q);
+  // a send whose link is off completes at once, after any packet it staged
+  assign gen_marker = slot_free && (((seq_state_q == SEQ_WAIT) && (!on_i || (cur_count_q == '0)))
+                                    || ((seq_state_q == SEQ_SEND) && !on_i));
+  assign gen_packet = slot_free && on_i && live_i && (seq_state_q == SEQ_SEND)
+                      && (gen_poison || !rd_pending_q || rd_gnt_i);
   assign job_push   = gen_marker || gen_packet;
 
   always_comb begin
@@ -251,7 +252,7 @@ module rp_link_tx
         SEQ_WAIT: begin
           if (gen_marker) begin
             seq_state_q <= SEQ_IDLE;
-          end else if (live_i && query_held_i) begin
+          end else if (on_i && live_i && query_held_i) begin
             seq_state_q <= SEQ_SEND;
           end
         end
@@ -272,6 +273,7 @@ module rp_link_tx
       cur_dst_q   <= uop_head.dst;
       cur_bcast_q <= uop_head.bcast;
       cur_seq_q   <= seq_i;
+      cur_ordinal_q <= ordinal_i;
       cur_tag_q   <= tag_i;
       cur_peers_q <= peers;
       cur_count_q <= uop_head.packets;
@@ -289,7 +291,6 @@ module rp_link_tx
   // ---------------------------------------------------------------------------
 
   stage_t               rd_slot_q;
-  stage_t               taken_slot_q;
   logic   [    LAT-1:0] pipe_valid_q;
   stage_t               pipe_slot_q  [LAT];
   stage_t               ret_slot;
@@ -305,7 +306,7 @@ module rp_link_tx
     end else begin
       if (job_push && job_in_read) begin
         rd_pending_q <= 1'b1;
-      end else if (rd_take_i) begin
+      end else if (rd_gnt_i) begin
         rd_pending_q <= 1'b0;
       end
       pipe_valid_q <= {pipe_valid_q[LAT-2:0], rd_gnt_i};
@@ -318,10 +319,7 @@ module rp_link_tx
       rd_row_o  <= cur_row_q;
       rd_slot_q <= job_tail_q;
     end
-    if (rd_take_i) begin
-      taken_slot_q <= rd_slot_q;
-    end
-    pipe_slot_q[0] <= taken_slot_q;
+    pipe_slot_q[0] <= rd_slot_q;
     for (int unsigned stage = 1; stage < LAT; stage++) begin
       pipe_slot_q[stage] <= pipe_slot_q[stage-1];
     end
@@ -394,10 +392,10 @@ module rp_link_tx
 
   assign head        = job_q[job_head_q];
   assign head_ready  = job_valid_q[job_head_q] && (!job_read_q[job_head_q] || job_data_q[job_head_q]);
-  assign head_packet = head_ready && !head.marker && live_i && done_space;
+  assign head_packet = head_ready && !head.marker && on_i && live_i && done_space;
   assign head_poison = job_poison_q[job_head_q] || abort_q[head.ctx] || tainted_i[head.ctx];
 
-  assign inj_is_ready = live_i && ready_valid;
+  assign inj_is_ready = on_i && live_i && ready_valid;
   assign inj_req_o    = !inj_active_q && (inj_is_ready || head_packet);
   assign inj_job      = inj_start_i && !inj_is_ready;
 
@@ -407,7 +405,6 @@ module rp_link_tx
     inj_hdr_o.bcast = 1'b1;
     if (inj_is_ready) begin
       inj_hdr_o.kind   = LINK_READY;
-      inj_hdr_o.failed = ready_head.failed;
       inj_hdr_o.seq    = ready_head.seq;
       inj_hdr_o.tag    = ready_head.tag;
     end else begin
@@ -424,7 +421,7 @@ module rp_link_tx
   end
 
   assign inj_flits_o = inj_hdr_o.flits;
-  assign ready_pop   = ready_valid && ((inj_start_i && inj_is_ready) || !live_i);
+  assign ready_pop   = ready_valid && ((inj_start_i && inj_is_ready) || !on_i);
 
   // flit f of the head row is read in cycle f after the start
   always_comb begin
@@ -461,12 +458,12 @@ module rp_link_tx
   assign inj_data_o = stage_rdata[cap_index_q];
 
   // A job leaves the stage with the read of its last flit, or at its start
-  // when it has no data. Without the link, ready jobs leave unsent.
+  // when it has no data. With the link off, ready jobs leave unsent.
   logic last_read;
 
   assign last_read = (inj_job && !head_poison && (FLITS == 1)) || (inj_active_q && (inj_left_q == 5'd1));
   assign job_pop   = last_read || (inj_job && head_poison)
-                     || (head_ready && done_space && !inj_active_q && (head.marker || !live_i));
+                     || (head_ready && done_space && !inj_active_q && (head.marker || !on_i));
 
   // ---------------------------------------------------------------------------
   // Job table
@@ -576,8 +573,8 @@ module rp_link_tx
   ready_pushed_with_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push_i |-> ready_space_o);
 
-  take_of_pending_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_take_i |-> rd_pending_q);
+  grant_of_pending_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt_i |-> rd_pending_q);
 
   send_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
