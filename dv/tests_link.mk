@@ -31,3 +31,20 @@ $(LINK_TESTS): test-link-%:
 
 CI_TESTS       += test-link
 EXTENDED_TESTS += $(filter-out $(LINK_CI),$(LINK_TESTS))
+
+# Lint of the unit through its wrapper on every build, until rtl/rp_top.f lists it
+LINK_LINTS := $(addprefix lint-link-verilator-,$(BUILDS)) $(addprefix lint-link-slang-,$(BUILDS))
+
+.PHONY: lint-link $(LINK_LINTS)
+
+lint-link: $(LINK_LINTS)
+
+lint: lint-link
+
+$(addprefix lint-link-verilator-,$(BUILDS)): lint-link-verilator-%:
+	@$(STEP) lint_link_verilator_$* verilator --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_DIR)/rp_link.f \
+	  syn/wrappers/rp_link_syn.sv --top-module rp_link_syn -GCFG_SEL=$(CFG_SEL_$*)
+
+$(addprefix lint-link-slang-,$(BUILDS)): lint-link-slang-%:
+	@$(STEP) lint_link_slang_$* slang -Irtl -F $(RTL_DIR)/rp_link.f syn/wrappers/rp_link_syn.sv --top rp_link_syn \
+	  -GCFG_SEL=$(CFG_SEL_$*)

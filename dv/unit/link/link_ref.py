@@ -11,6 +11,11 @@ UOP_W = 84
 DONE_W = 5
 ERR_W = 8
 STATUS_W = 4
+FLIT_W = 514
+FLIT_DATA_W = 512
+
+KIND_READY = 1
+KIND_DATA = 2
 
 
 def pack_open(ctx, seq, tag, failed, xchgs, expect, base_row, xchg_rows, valid=1):
@@ -51,16 +56,35 @@ def unpack_err(value):
     return (value >> 7) & 1, (value >> 3) & 0xF, value & 7
 
 
+def unpack_flit(value):
+    """up, valid and data of a flit on a ring wire."""
+    return (value >> 513) & 1, (value >> 512) & 1, value & ((1 << FLIT_DATA_W) - 1)
+
+
+def unpack_header(data):
+    return dict(kind=data & 3, src=(data >> 2) & 0x3F, dst=(data >> 8) & 0x3F, bcast=(data >> 14) & 1,
+                poison=(data >> 15) & 1, bit16=(data >> 16) & 1, flits=(data >> 17) & 0x1F,
+                xchg=(data >> 22) & 0x3F, seq=(data >> 32) & 0xFFFF, tag=(data >> 48) & 0xFFFF,
+                index=(data >> 64) & 0xFFFF)
+
+
+def pack_header(kind, src, dst=0, bcast=0, poison=0, flits=0, xchg=0, seq=0, tag=0, index=0):
+    return ((kind & 3) | (src & 0x3F) << 2 | (dst & 0x3F) << 8 | (bcast & 1) << 14 | (poison & 1) << 15
+            | (flits & 0x1F) << 17 | (xchg & 0x3F) << 22 | (seq & 0xFFFF) << 32 | (tag & 0xFFFF) << 48
+            | (index & 0xFFFF) << 64)
+
+
+
 class Command:
     """One exchanging command as every tile sees it, and what each tile must report.
 
     Exchange x is sent by owner[x] to every other tile as rows packets, packet i
     from row src[x] + i of the owner into row base[t] + x rows + i of tile t.
-    The expected errors follow the rules of the specification: a FAILED tile
-    poisons every packet of the command, an aborted, skipped or uncorrectable
-    sender poisons its own packets from that point on, and every tile that
-    receives a poisoned packet or holds a FAILED READY while a send of its own
-    waits reports ERR_POISON.
+    The expected errors follow the rules of the specification: a tile whose
+    source is poisoned (failed) sends every packet of its own poisoned, writes
+    nothing it receives and reports no error of its own; an aborted, skipped or
+    uncorrectable sender poisons its own packets from that point on; a tile
+    that receives a poisoned packet reports ERR_POISON.
     """
 
     def __init__(self, seq, tag, tiles, owner, rows, base, src, chunks=1):
@@ -119,26 +143,22 @@ class Command:
     def must_poison(self, tile):
         if tile in self.ended or self.link:
             return False
-        for x in self.expect[tile]:
-            if self.failed or self.owner[x] in self.poison_sources():
-                return True
-        if any(o == tile for o in self.owner) and (self.failed - {tile}):
-            return True
-        return False
+        return any(self.owner[x] in self.poison_sources() for x in self.expect[tile])
 
     def may_poison(self, tile):
-        return bool(self.poison_sources()) or tile in self.poison_may or bool(self.link)
+        if tile in self.poison_may or self.link:
+            return True
+        return any(self.owner[x] in self.poison_sources() for x in self.expect[tile])
 
     def check_rows(self, tile, x):
         """Rows of exchange x at tile as (good, maybe, checked): packets below good
         hold the source row, those below maybe hold it or were never written, and
-        the rest up to checked were never written. A poisoned packet writes nothing."""
+        the rest up to checked were never written. A poisoned packet writes nothing,
+        and a tile with a poisoned source writes nothing it receives."""
         if self.link or tile in self.ended:
             return 0, 0, 0
-        if self.failed:
-            return 0, 0, self.rows
         owner = self.owner[x]
-        if owner in self.skipped:
+        if tile in self.failed or owner in self.failed or owner in self.skipped:
             return 0, 0, self.rows
         if owner in self.aborted:
             return 0, self.rows, self.rows

@@ -33,6 +33,12 @@ module tb_link #(
   output rp_pkg::rp_err_t [TILES-1:0]               rx_err_o,
   output rp_pkg::rp_link_status_t [TILES-1:0]       status_o,
   output logic [TILES-1:0]                          busy_o,
+  // ring wires, and a flit put on one tile's input in place of its upstream
+  output rp_pkg::rp_link_flit_t [TILES-1:0]         ring_tx_o,
+  output logic [TILES-1:0]                          ring_credit_o,
+  input  logic                                      poke_valid_i,
+  input  logic [7:0]                                poke_tile_i,
+  input  logic [rp_pkg::RP_FLIT_W-1:0]              poke_data_i,
   // scratchpad models
   input  logic [6:0]                                stall_percent_i,
   input  logic [TILES-1:0]                          hold_i,
@@ -57,13 +63,25 @@ module tb_link #(
   rp_link_flit_t [TILES-1:0] tx;
   logic          [TILES-1:0] rx_credit;
 
+  assign ring_tx_o     = tx;
+  assign ring_credit_o = rx_credit;
+
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
     localparam int unsigned UP = (tile + TILES - 1) % TILES;
     localparam int unsigned DOWN = (tile + 1) % TILES;
 
-    rp_link_cfg_t cfg;
-    spad_req_t    req;
-    spad_rsp_t    rsp;
+    rp_link_cfg_t  cfg;
+    spad_req_t     req;
+    spad_rsp_t     rsp;
+    rp_link_flit_t rx;
+
+    always_comb begin
+      rx = tx[UP];
+      if (poke_valid_i && (32'(poke_tile_i) == tile)) begin
+        rx.valid = 1'b1;
+        rx.data  = poke_data_i;
+      end
+    end
 
     always_comb begin
       cfg          = '0;
@@ -82,7 +100,7 @@ module tb_link #(
         .rst_ni      (rst_ni[tile]),
         .cfg_i       (cfg),
         .status_o    (status_o[tile]),
-        .rx_i        (tx[UP]),
+        .rx_i        (rx),
         .rx_credit_o (rx_credit[tile]),
         .tx_o        (tx[tile]),
         .tx_credit_i (rx_credit[DOWN]),
@@ -186,6 +204,17 @@ module tb_link #(
     // credits: never more than two packets of this tile in its downstream buffer
     reset_quiet :
     assert property (@(posedge clk_i) !rst_ni[tile] |-> (!tx[tile].up && !tx[tile].valid && !rx_credit[tile]));
+
+    // ENABLE reaches the ports two registers later
+    logic [1:0] disabled_q;
+
+    always_ff @(posedge clk_i) begin
+      disabled_q <= {disabled_q[0], !enable_i[tile]};
+    end
+
+    disabled_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni[tile])
+      (!enable_i[tile] && (disabled_q == 2'b11)) |-> (!tx[tile].up && !tx[tile].valid && !rx_credit[tile]));
 `endif
   end
 

@@ -47,9 +47,12 @@ class LinkBench:
         self.up = [0] * self.tiles
         self.mem = [dict() for _ in range(self.tiles)]
         self.failures = []
-        self.uop_count = [0] * self.tiles
-        self.last_uop = [0] * self.tiles
         self.driven = {}
+        # ring trace: packet starts and credit pulses per tile
+        self.left = [0] * self.tiles
+        self.starts = [[] for _ in range(self.tiles)]
+        self.credits = [[] for _ in range(self.tiles)]
+        self.bit16 = 0
 
     # ------------------------------------------------------------------ setup
 
@@ -68,6 +71,9 @@ class LinkBench:
         self.set("hold_i", 0)
         self.set("ecc_valid_i", 0)
         self.set("ecc_row_i", 0)
+        self.set("poke_valid_i", 0)
+        self.set("poke_tile_i", 0)
+        self.set("poke_data_i", 0)
         for _ in range(3):
             await FallingEdge(dut.clk_i)
         self.set("rst_ni", (1 << self.tiles) - 1)
@@ -89,11 +95,15 @@ class LinkBench:
 
     async def enable_all(self, seq_base=0):
         self.set("seq_base_i", seq_base)
+        self.starts = [[] for _ in range(self.tiles)]
+        self.credits = [[] for _ in range(self.tiles)]
         for tile in range(self.tiles):
             self.enable[tile] = 1
             self.set("enable_i", self.pack(self.enable, 1))
             await self.wait_cycles(self.rng.randrange(1, 4))
         await self.wait_until(lambda: all(self.up), "link up")
+        # every tile gives its whole buffer as credits once it sees up
+        await self.wait_cycles(12)
 
     async def wait_cycles(self, count):
         for _ in range(count):
@@ -172,6 +182,23 @@ class LinkBench:
 
     def sample(self):
         dut = self.dut
+        ring = num(dut.ring_tx_o)
+        ring_credit = num(dut.ring_credit_o)
+        for tile in range(self.tiles):
+            if (ring_credit >> tile) & 1:
+                self.credits[tile].append(self.cycle)
+            _, valid, data = ref.unpack_flit(ref.field(ring, tile, ref.FLIT_W))
+            if not valid:
+                # a packet never pauses, so a gap ends one cut short by its sender going off
+                self.left[tile] = 0
+                continue
+            if self.left[tile]:
+                self.left[tile] -= 1
+                continue
+            header = ref.unpack_header(data)
+            self.left[tile] = header["flits"]
+            self.bit16 |= header["bit16"]
+            self.starts[tile].append((self.cycle, header))
         status = num(dut.status_o)
         tx_done = num(dut.tx_done_o)
         tx_err = num(dut.tx_err_o)
@@ -314,6 +341,32 @@ class LinkBench:
     def no_link_faults(self):
         if any(self.down) or any(self.protocol):
             raise AssertionError(f"link down {self.down} or protocol errors {self.protocol}")
+        if self.bit16:
+            raise AssertionError("a header with bit 16 set")
+
+    async def restart(self, seq_base):
+        """Clear ENABLE on every tile, then enable the ring again with a new base."""
+        self.enable = [0] * self.tiles
+        self.set("enable_i", 0)
+        await self.wait_cycles(5)
+        self.down = [0] * self.tiles
+        self.protocol = [0] * self.tiles
+        self.cmds = {}
+        await self.enable_all(seq_base=seq_base)
+
+    async def poke(self, tile, data):
+        """Put one flit on the input of a tile in place of its upstream wire."""
+        self.set("poke_tile_i", tile)
+        self.set("poke_data_i", data)
+        self.set("poke_valid_i", 1)
+        await self.wait_cycles(1)
+        self.set("poke_valid_i", 0)
+
+    def own_starts(self, tile, src, kind=ref.KIND_DATA):
+        return [cycle for cycle, header in self.starts[tile] if header["src"] == src and header["kind"] == kind]
+
+    async def ring_down_everywhere(self):
+        await self.wait_until(lambda: all(self.down), "every tile down")
 
 
 async def bench_of(dut, stall=0, seed=1):
@@ -374,14 +427,17 @@ async def test_backpressure(dut):
 
 
 @cocotb.test()
-async def test_failed_ready(dut):
-    """A tile that cannot run the command: every packet goes poisoned, every peer reports it."""
+async def test_poisoned_source(dut):
+    """A tile with a poisoned source sends its packets poisoned, writes nothing and reports no error itself."""
     bench = await bench_of(dut, seed=5)
-    cmd = bench.command(0, [0, 1 % bench.tiles], rows=4)
-    cmd.failed.add(bench.tiles - 1)
+    failed = bench.tiles - 1
+    cmd = bench.command(0, [0, 1 % bench.tiles, failed], rows=4)
+    cmd.failed.add(failed)
     bench.issue(cmd)
     await bench.finish()
-    bench.issue(bench.command(1, [bench.tiles - 1], rows=4))
+    if cmd.errors[failed]:
+        raise AssertionError(f"tile {failed} with the poisoned source reported {cmd.errors[failed]}")
+    bench.issue(bench.command(1, [failed], rows=4))
     await bench.finish()
     bench.no_link_faults()
 
@@ -420,43 +476,47 @@ async def test_uncorrectable_row(dut):
     bench.no_link_faults()
 
 
+async def protocol_case(bench, cmds, culprit):
+    """Every command ends LINK_ERROR on every tile, the culprit alone reports the protocol error, the ring
+    runs again after a restart."""
+    for cmd in cmds:
+        cmd.link = set(range(bench.tiles))
+        cmd.poison_may = set(range(bench.tiles))
+    await bench.ring_down_everywhere()
+    await bench.finish(cmds)
+    protocol = [int(bool(count)) for count in bench.protocol]
+    if protocol != [int(t == culprit) for t in range(bench.tiles)]:
+        raise AssertionError(f"protocol errors {bench.protocol}, expected only at tile {culprit}")
+    await bench.restart(seq_base=200)
+    bench.issue(bench.command(200, [culprit], rows=3))
+    await bench.finish()
+    bench.no_link_faults()
+
+
 @cocotb.test()
 async def test_protocol_wrong_tag(dut):
-    """A DATA packet whose tag differs from the receiver's command is a protocol error."""
+    """A DATA packet whose tag differs from the receiver's command is discarded and takes the ring down."""
     bench = await bench_of(dut, seed=8)
     cmd = bench.command(0, [0], rows=3)
     cmd.tags[1] = cmd.tag ^ 0x5A5A
-    cmd.link = {1}
-    cmd.link_must = {1}
+    cmd.link_must = set(range(1, bench.tiles))
     bench.issue(cmd)
-    await bench.finish()
-    if bench.protocol[1] == 0:
-        raise AssertionError("no protocol error reported")
-    bench.protocol[1] = 0
-    bench.issue(bench.command(1, [1], rows=3))
-    await bench.finish()
-    bench.no_link_faults()
+    await protocol_case(bench, [cmd], 1)
 
 
 @cocotb.test()
 async def test_protocol_unexpected_exchange(dut):
-    """A packet of an exchange the receiver does not expect ends its context with ERR_LINK."""
+    """A packet of an exchange the receiver does not expect is a protocol error that takes the ring down."""
     bench = await bench_of(dut, seed=9)
     cmd = bench.command(0, [0, 2 % bench.tiles], rows=3)
     cmd.expect[1] = [x for x in cmd.expect[1] if x != 0]
-    cmd.link = {1}
-    cmd.link_must = {1}
     bench.issue(cmd)
-    await bench.finish()
-    if bench.protocol[1] == 0:
-        raise AssertionError("no protocol error reported")
-    bench.protocol[1] = 0
-    bench.no_link_faults()
+    await protocol_case(bench, [cmd], 1)
 
 
 @cocotb.test()
 async def test_protocol_no_context(dut):
-    """A DATA packet that finds no command of its n is discarded as a protocol error."""
+    """A DATA packet whose n has no command in flight is a protocol error that takes the ring down."""
     bench = await bench_of(dut, seed=10)
     # the sender's read is held after its READY wait while the receiver moves on to n + 16
     cmd = bench.command(0, [0], rows=1)
@@ -466,14 +526,32 @@ async def test_protocol_no_context(dut):
     bench.issue(cmd)
     await bench.wait_until(lambda: all(cmd.done(t) for t in range(1, bench.tiles)), "receivers done")
     later = bench.command(16, [1 % bench.tiles], rows=1)
+    later.link_must = set(range(1, bench.tiles))
     bench.issue(later)
     await bench.wait_cycles(80)
     bench.set("hold_i", 0)
+    await protocol_case(bench, [cmd, later], 1)
+
+
+@cocotb.test()
+async def test_protocol_flit_count(dut):
+    """A header whose flit count is neither 0 nor F is a protocol error at arrival that takes the ring down."""
+    bench = await bench_of(dut, seed=13)
+    cmd = bench.command(0, [0], rows=2)
+    bench.issue(cmd)
     await bench.finish()
-    if bench.protocol[1] == 0:
-        raise AssertionError("no protocol error reported")
-    bench.protocol = [0] * bench.tiles
     bench.no_link_faults()
+    # a command in flight that waits for a sender held on the scratchpad
+    bench.set("hold_i", 1)
+    held = bench.command(1, [0], rows=2)
+    held.link_must = set(range(1, bench.tiles))
+    bench.issue(held)
+    await bench.wait_cycles(40)
+    flits = bench.flits + 1 if bench.flits < 31 else 1
+    await bench.poke(1, ref.pack_header(ref.KIND_DATA, src=0, bcast=1, flits=flits, seq=1, tag=held.tag))
+    await bench.wait_cycles(5)
+    bench.set("hold_i", 0)
+    await protocol_case(bench, [held], 1)
 
 
 @cocotb.test()
@@ -515,6 +593,70 @@ async def test_reset_and_restart(dut):
 
 
 @cocotb.test()
+async def test_short_reset_credits(dut):
+    """A one-cycle reset in mid-traffic: quiet ports, no credit kept from before, and exactly B credits per
+    tile after the common re-enable, with the ring running at full count again."""
+    bench = await bench_of(dut, seed=14)
+    slots = [len(pulses) for pulses in bench.credits]
+    if len(set(slots)) != 1 or slots[0] < 2:
+        raise AssertionError(f"credits given at the start {slots}")
+    cmds = []
+    for seq in range(4):
+        cmd = bench.command(seq, [seq % bench.tiles, (seq + 1) % bench.tiles], rows=6)
+        cmd.link = set(range(bench.tiles))
+        cmd.poison_may = set(range(bench.tiles))
+        cmds.append(cmd)
+        bench.issue(cmd)
+    await bench.wait_until(lambda: int(dut.writes_o.value) != 0, "traffic")
+    victim = 1 % bench.tiles
+    bench.in_reset[victim] = True
+    bench.set("rst_ni", ((1 << bench.tiles) - 1) & ~(1 << victim))
+    for cmd in cmds:
+        cmd.ended.add(victim)
+    await bench.wait_cycles(1)
+    bench.set("rst_ni", (1 << bench.tiles) - 1)
+    bench.in_reset[victim] = False
+    await bench.wait_until(lambda: all(bench.down[t] for t in range(bench.tiles) if t != victim), "ring down")
+    await bench.finish(cmds)
+    await bench.restart(seq_base=50)
+    await bench.wait_cycles(10)
+    again = [len(pulses) for pulses in bench.credits]
+    if again != slots:
+        raise AssertionError(f"credits after the restart {again}, expected {slots}")
+    for seq in range(50, 54):
+        bench.issue(bench.command(seq, [seq % bench.tiles] * 2, rows=6))
+    await bench.finish()
+    bench.no_link_faults()
+
+
+@cocotb.test()
+async def test_enable_cleared_mid_exchange(dut):
+    """Clearing ENABLE on one tile ends its exchanges with ERR_LINK and no down pulse; the others go down."""
+    bench = await bench_of(dut, seed=15)
+    cmds = []
+    for seq in range(4):
+        cmd = bench.command(seq, [(seq + 1) % bench.tiles], rows=8)
+        cmd.link = set(range(bench.tiles))
+        cmd.poison_may = set(range(bench.tiles))
+        cmds.append(cmd)
+        bench.issue(cmd)
+    await bench.wait_until(lambda: int(dut.writes_o.value) != 0, "traffic")
+    victim = 1 % bench.tiles
+    bench.enable[victim] = 0
+    bench.set("enable_i", bench.pack(bench.enable, 1))
+    await bench.wait_until(lambda: all(bench.down[t] for t in range(bench.tiles) if t != victim), "ring down")
+    await bench.finish(cmds)
+    if bench.down[victim]:
+        raise AssertionError(f"tile {victim} pulsed down after ENABLE was cleared")
+    if not any(ref.ERR_LINK in cmd.errors[victim] for cmd in cmds):
+        raise AssertionError(f"tile {victim} reported no ERR_LINK")
+    await bench.restart(seq_base=70)
+    bench.issue(bench.command(70, [victim], rows=4))
+    await bench.finish()
+    bench.no_link_faults()
+
+
+@cocotb.test()
 async def test_open_without_link(dut):
     """Opens while the link is disabled complete at once with ERR_LINK and every event."""
     bench = await bench_of(dut, seed=12)
@@ -526,8 +668,6 @@ async def test_open_without_link(dut):
     cmd.link_must = set(range(bench.tiles))
     bench.issue(cmd)
     await bench.finish()
-    if int(dut.flits_o.value) != 0:
-        pass
     await bench.enable_all(seq_base=7)
     bench.cmds = {}
     bench.issue(bench.command(7, [2 % bench.tiles], rows=3))
@@ -535,11 +675,31 @@ async def test_open_without_link(dut):
     bench.no_link_faults()
 
 
+@cocotb.test()
+async def test_stale_ready_counts(dut):
+    """READYs of sixteen commands in which a tile sends nothing count for those commands only: its send of
+    n = 16 waits for a peer that issues n = 16 late, and no packet reaches a tile before its open."""
+    bench = await bench_of(dut, seed=16)
+    sender = 1 % bench.tiles
+    late = (sender + 1) % bench.tiles
+    for seq in range(16):
+        bench.issue(bench.command(seq, [(sender + 1) % bench.tiles], rows=1))
+    await bench.finish()
+    cmd = bench.command(16, [sender], rows=2)
+    bench.issue(cmd, delay={late: 300})
+    await bench.wait_cycles(250)
+    if bench.own_starts(sender, sender, ref.KIND_DATA):
+        raise AssertionError(f"tile {sender} sent n = 16 before tile {late} issued it")
+    await bench.finish()
+    bench.no_link_faults()
+
+
 # ---------------------------------------------------------------- plan cases
 
 @cocotb.test()
-async def test_ce1_failed_tile_expects_nothing(dut):
-    """CE1: a FAILED tile that owns every exchange ends its receive side at once; peers' READYs then arrive."""
+async def test_ce1_poisoned_owner_expects_nothing(dut):
+    """CE1, under READY counts: a tile with a poisoned source that owns every exchange expects nothing,
+    sends every packet poisoned and completes; peers' READYs of the next command count for it."""
     bench = await bench_of(dut, seed=21)
     cmd = bench.command(0, [0, 0], rows=3)
     cmd.failed.add(0)
@@ -551,23 +711,27 @@ async def test_ce1_failed_tile_expects_nothing(dut):
 
 
 @cocotb.test()
-async def test_ce2_failed_ready_not_overwritten(dut):
-    """CE2: a FAILED tile runs ahead; its READY of n + 2 must not hide its FAILED READY of n."""
+async def test_ce2_ready_counts_by_ordinal(dut):
+    """CE2, under READY counts (no FAILED READY exists): a tile runs two commands ahead of a late peer;
+    its READYs of n + 1 and n + 2 count for those ordinals, and no send starts before the late open."""
     bench = await bench_of(dut, seed=22)
-    failed = bench.tiles - 1
+    ahead = bench.tiles - 1
     late = 1 % bench.tiles
-    first = bench.command(0, [failed], rows=2)
-    first.failed.add(failed)
+    first = bench.command(0, [ahead], rows=2)
+    first.failed.add(ahead)
     bench.issue(first, delay={late: 300})
     for seq in (1, 2):
-        bench.issue(bench.command(seq, [failed], rows=2), delay={late: 300})
+        bench.issue(bench.command(seq, [ahead], rows=2), delay={late: 300})
+    await bench.wait_cycles(250)
+    if bench.own_starts(ahead, ahead, ref.KIND_DATA):
+        raise AssertionError(f"tile {ahead} sent before tile {late} issued the command")
     await bench.finish()
     bench.no_link_faults()
 
 
 @cocotb.test()
-async def test_ce3_failed_broadcast_source(dut):
-    """CE3: a FAILED broadcast source still sends its READY and its packets, poisoned."""
+async def test_ce3_poisoned_broadcast_source(dut):
+    """CE3: a broadcast source with a poisoned source still sends its READY and its packets, poisoned."""
     bench = await bench_of(dut, seed=23)
     cmd = bench.command(0, [0], rows=5)
     cmd.failed.add(0)
@@ -577,8 +741,9 @@ async def test_ce3_failed_broadcast_source(dut):
 
 
 @cocotb.test()
-async def test_ce4_ready_entries_kept(dut):
-    """CE4: peers retire n and n + 1 quickly while a slow sender still needs READY(n)."""
+async def test_ce4_counts_ahead_of_slow_sender(dut):
+    """CE4, under READY counts: peers run up to 16 commands ahead while a slow sender still waits for
+    ordinal e, so their counts run ahead of it within the window."""
     bench = await bench_of(dut, seed=24)
     slow = 0
     for seq in range(20):
@@ -632,15 +797,48 @@ async def test_ce8_all_to_all(dut):
     bench.no_link_faults()
 
 
+# ------------------------------------------------------------------- rates
+
+def steady_gaps(cycles, skip):
+    """Gaps between consecutive starts, the first skip left out."""
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    return gaps[skip:]
+
+
 @cocotb.test()
 async def test_throughput(dut):
-    """Flits per cycle of a long broadcast from one tile with grants always given."""
+    """Tile 0 injects a broadcast of 48 packets at one packet every F + 1 cycles, and tile 1 forwards it
+    at the same rate; the credit loop measured on the ring fits the input buffer."""
     bench = await bench_of(dut, seed=29)
-    cmd = bench.command(0, [0], rows=32)
+    slots = len(bench.credits[1])
+    period = bench.flits + 1
+    cmd = bench.command(0, [0], rows=48)
     bench.issue(cmd)
     start = bench.cycle
     await bench.finish()
     cycles = bench.cycle - start - 20
-    flits = ref.field(int(dut.flits_o.value), 0, 32)
-    dut._log.info(f"F = {bench.flits}: tile 0 sent {flits} flits in {cycles} cycles")
+    injected = bench.own_starts(0, 0)
+    gaps = steady_gaps(injected, 4)
+    dut._log.info(f"F = {bench.flits}, B = {slots}: tile 0 injected {len(injected)} packets in {cycles} cycles, "
+                  f"gaps after the first four {sorted(set(gaps))}")
+    if len(injected) != 48:
+        raise AssertionError(f"tile 0 injected {len(injected)} packets")
+    if any(gap != period for gap in gaps):
+        raise AssertionError(f"injection gaps {gaps}, expected {period}")
+    # credit loop: the k-th packet into tile 1 frees its k-th slot, which comes back as its (B + k)-th credit
+    arrivals = [(cycle, header["kind"]) for cycle, header in bench.starts[0]]
+    pulses = bench.credits[1][slots:]
+    loops = [pulse - cycle for (cycle, kind), pulse in zip(arrivals, pulses) if kind == ref.KIND_DATA]
+    # from the start cycle upstream (one before the header) to the first cycle the credit can be spent
+    loop = min(loops) + 2
+    needed = -(-loop // period) + 1
+    dut._log.info(f"credit loop {loop} cycles, buffer needed {needed}, built {slots}")
+    if slots < needed:
+        raise AssertionError(f"credit loop {loop} needs {needed} slots, the buffer holds {slots}")
+    if bench.tiles > 2:
+        forwarded = bench.own_starts(1, 0)
+        gaps = steady_gaps(forwarded, 4)
+        dut._log.info(f"tile 1 forwarded {len(forwarded)} packets, gaps after the first four {sorted(set(gaps))}")
+        if len(forwarded) != 48 or any(gap != period for gap in gaps):
+            raise AssertionError(f"forwarding gaps {gaps}, expected {period}")
     bench.no_link_faults()
