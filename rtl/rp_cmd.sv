@@ -49,7 +49,17 @@ module rp_cmd
     input  logic                                          bconv_uop_ready_i,
     input  rp_pkg::rp_done_t       [rp_pkg::RP_UNITS-1:0] done_i,
     input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
-    input  logic                                          dma_idle_i
+    input  logic                                          dma_idle_i,
+    input  rp_pkg::rp_link_cfg_t                          link_cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a command opens also while the link is down
+    input  logic                                          link_up_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   [                15:0] seq_next_o,
+    output rp_pkg::rp_link_open_t                         link_open_o,
+    input  logic                                          link_open_ready_i,
+    output logic                                          link_uop_valid_o,
+    output rp_pkg::rp_link_uop_t                          link_uop_o,
+    input  logic                                          link_uop_ready_i
 );
 
   localparam int unsigned EVT_UNITS = RP_UNITS - 1;
@@ -61,6 +71,7 @@ module rp_cmd
   localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
   localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W;
   localparam int unsigned AUTO_W = $bits(rp_auto_uop_t) - HDR_W;
+  localparam int unsigned LINK_W = $bits(rp_link_uop_t) - HDR_W;
 
   // A limb-wise command of the largest shape fits in a row queue. A
   // conversion pushes at most 2 c + 1 = 7 basis conversion micro-operations
@@ -73,6 +84,7 @@ module rp_cmd
   localparam int unsigned KEY_DEPTH = 4;
   localparam int unsigned AUTO_DEPTH = 16;
   localparam int unsigned BCONV_DEPTH = 32;
+  localparam int unsigned LINK_DEPTH = 4;  // c sends per pass
 
   // ---------------------------------------------------------------------------
   // Fetch
@@ -80,6 +92,9 @@ module rp_cmd
 
   logic                     desc_valid;
   logic [RP_CMD_DESC_W-1:0] desc;
+  logic [    RP_PSEQ_W-1:0] desc_seq;
+  logic [             15:0] desc_tag;
+  rp_ring_cfg_t             ring;
   logic                     desc_ready;
   logic                     fetch_error;
   logic [             31:0] fetch_err_index;
@@ -89,12 +104,16 @@ module rp_cmd
   rp_cmd_fetch u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_i           (ring_i),
+      .ring_i           (ring),
+      .link_cfg_i       (link_cfg_i),
       .retired_i        (retired),
       .desc_rd_req_o    (desc_rd_req_o),
       .desc_rd_rsp_i    (desc_rd_rsp_i),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),
+      .desc_seq_o       (desc_seq),
+      .desc_tag_o       (desc_tag),
+      .seq_next_o       (seq_next_o),
       .desc_ready_i     (desc_ready),
       .fetch_error_o    (fetch_error),
       .fetch_err_index_o(fetch_err_index),
@@ -134,6 +153,8 @@ module rp_cmd
       .rst_ni       (rst_ni),
       .desc_valid_i (desc_valid),
       .desc_i       (desc),
+      .desc_seq_i   (desc_seq),
+      .desc_tag_i   (desc_tag),
       .desc_ready_o (desc_ready),
       .set_info_i   (set_info_i),
       .read_o       (handle_read),
@@ -178,7 +199,7 @@ module rp_cmd
       .cand_valid_i   (cand_valid),
       .cand_fp_i      (cand.fp),
       .cand_convert_i (cand.job.unit == UNIT_BCONV),
-      .halt_i         (ring_i.halt),
+      .halt_i         (ring.halt),
       .job_ready_i    (job_ready),
       .retire_empty_i (retire_empty),
       .issue_o        (issue),
@@ -198,6 +219,7 @@ module rp_cmd
   logic        row_job;
   logic        lane_job;
   logic        main_ready;
+  logic        open_free;
   logic        row_ready;
   logic        lane_ready;
   logic        job_valid;
@@ -217,7 +239,25 @@ module rp_cmd
   // Each holds a job per context.
   assign row_job   = cand.job.unit == UNIT_DMA_CT;
   assign lane_job  = cand.job.unit == UNIT_LANE;
-  assign job_ready = main_ready && row_ready && lane_ready;
+  assign job_ready = main_ready && row_ready && lane_ready && (!cand.link.opens || open_free);
+
+  // ---------------------------------------------------------------------------
+  // Link contexts and HALT_AT
+  // ---------------------------------------------------------------------------
+
+  rp_cmd_link u_link (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .link_cfg_i       (link_cfg_i),
+      .ring_i           (ring_i),
+      .ring_o           (ring),
+      .issue_i          (issue),
+      .issue_ctx_i      (issue_ctx),
+      .cand_open_i      (cand.link),
+      .open_free_o      (open_free),
+      .link_open_o      (link_open_o),
+      .link_open_ready_i(link_open_ready_i)
+  );
 
   rp_cmd_fifo #(
       .DEPTH (RP_CTX),
@@ -241,6 +281,7 @@ module rp_cmd
   logic        [ BCONV_W-1:0] push_bconv;
   logic        [STREAM_W-1:0] push_stream;
   logic        [  AUTO_W-1:0] push_auto;
+  logic        [  LINK_W-1:0] push_link;
   logic        [RP_UNITS-1:0] push_ready;
   logic                       emit;
   logic        [RP_CTX_W-1:0] emit_ctx;
@@ -249,6 +290,8 @@ module rp_cmd
   logic                       emit_last;
   logic                       close;
   logic        [RP_CTX_W-1:0] close_ctx;
+  logic                       finish;
+  logic        [RP_CTX_W-1:0] finish_ctx;
   rp_err_t                    fail;
   rp_invalid_e                fail_detail;
   rp_cmd_raised_t             raised;
@@ -268,6 +311,7 @@ module rp_cmd
       .push_bconv_o (push_bconv),
       .push_stream_o(push_stream),
       .push_auto_o  (push_auto),
+      .push_link_o  (push_link),
       .push_ready_i (push_ready),
       .emit_o       (emit),
       .emit_ctx_o   (emit_ctx),
@@ -278,6 +322,8 @@ module rp_cmd
       .rec_rd_rsp_i (rec_rd_rsp_i),
       .close_o      (close),
       .close_ctx_o  (close_ctx),
+      .finish_o     (finish),
+      .finish_ctx_o (finish_ctx),
       .fail_o       (fail),
       .fail_detail_o(fail_detail),
       .raised_o     (raised)
@@ -336,6 +382,8 @@ module rp_cmd
       .alloc_ctx_i     (issue_ctx),
       .alloc_expanded_i(!cand.has_job),
       .alloc_parents_i (issue_parents),
+      .alloc_exchanges_i(cand.link.opens ? RP_EVT_W'(cand.link.xchgs) : '0),
+      .alloc_error_i   ((cand.link.opens && cand.link.failed) ? ERR_POISON : ERR_NONE),
       .emit_i          (emit),
       .emit_ctx_i      (emit_ctx),
       .emit_unit_i     (emit_unit),
@@ -349,6 +397,8 @@ module rp_cmd
       .lane_emit_last_i(lane_last),
       .close_i         (close),
       .close_ctx_i     (close_ctx),
+      .finish_i        (finish),
+      .finish_ctx_i    (finish_ctx),
       .fail_i          (fail),
       .fail_detail_i   (fail_detail),
       .done_i          (done_i),
@@ -385,7 +435,12 @@ module rp_cmd
   rp_uop_hdr_t                bconv_hdr;
   logic        [ BCONV_W-1:0] bconv_body;
 
-  assign push_ready[UNIT_NONE] = 1'b0;
+  rp_uop_hdr_t                link_hdr;
+  logic        [  LINK_W-1:0] link_body;
+  logic                       link_queue_ready;
+
+  assign push_ready[UNIT_NONE]    = 1'b0;
+  assign push_ready[UNIT_LINK_RX] = 1'b0;
   assign ctx_abort_o = poisoned;
 
   rp_cmd_queue #(
@@ -535,6 +590,29 @@ module rp_cmd
       .uop_ready_i (bconv_uop_ready_i)
   );
 
+  // A send enters its queue only once every open before it has been taken,
+  // so rp_link knows its context.
+  assign push_ready[UNIT_LINK_TX] = link_queue_ready && open_free;
+
+  rp_cmd_queue #(
+      .DEPTH (LINK_DEPTH),
+      .BODY_W(LINK_W)
+  ) u_queue_link (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push[UNIT_LINK_TX]),
+      .push_hdr_i  (push_hdr),
+      .push_body_i (push_link),
+      .push_ready_o(link_queue_ready),
+      .poisoned_i  (poisoned),
+      .done_count_i(done_count),
+      .uop_valid_o (link_uop_valid_o),
+      .uop_hdr_o   (link_hdr),
+      .uop_body_o  (link_body),
+      .uop_ready_i (link_uop_ready_i)
+  );
+
+  assign link_uop_o  = rp_link_uop_t'({link_hdr, link_body});
   assign ct_uop_o    = rp_dma_uop_t'({ct_hdr, ct_body});
   assign bconv_uop_o = rp_bconv_uop_t'({bconv_hdr, bconv_body});
   assign key_uop_o  = rp_stream_uop_t'({key_hdr, key_body});
@@ -561,7 +639,7 @@ module rp_cmd
   rp_cmd_retire u_retire (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_i           (ring_i),
+      .ring_i           (ring),
       .cycle_i          (cycle_i),
       .rec_write_i      (issue),
       .rec_ctx_i        (issue_ctx),
@@ -632,7 +710,7 @@ module rp_cmd
     lane_fire |-> (!lane_push.lookup && lane_push.constant == '0));
 
   no_issue_in_halt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring.halt |-> !issue);
   no_unit_none :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_NONE]);
   streams_for_keyswitch :
@@ -722,10 +800,14 @@ module rp_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (queued_q < RP_CMD_AHEAD));
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
+    (status_o.idle && ring.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
                        !lane_uop_valid_o && !walk_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue &&
                        !key_uop_valid_o && !prng_uop_valid_o && !auto_uop_valid_o &&
-                       !rec_rd_req_o.valid));
+                       !rec_rd_req_o.valid && !link_uop_valid_o));
+  sends_of_programs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push[UNIT_LINK_TX] |-> u_expand.program_fire);
+  no_push_to_receive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_LINK_RX]);
 `endif
 
 endmodule

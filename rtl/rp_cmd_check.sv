@@ -228,7 +228,8 @@ module rp_cmd_check
     `RP_CHECK(
         (desc_i.level == '0) || (desc_i.level > geom_load_i.q_count) || (desc_i.polys == '0) || (32'(geom_load_i.limbs) > CFG.limbs_max),
         INV_LEVEL)
-    `RP_CHECK((2'(geom_load_i.meta.ext) == 2'd3) || ((geom_load_i.meta.ext == EXT_A) && (geom_load_i.a_count == '0)),
+    `RP_CHECK((2'(geom_load_i.meta.ext) == 2'd3) ||
+              ((geom_load_i.meta.ext == EXT_A) && ((geom_load_i.a_count == '0) || geom_load_i.part)),
               INV_SHAPE)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_load_q, INV_REGION)
@@ -300,7 +301,7 @@ module rp_cmd_check
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK((desc_i.opcode == OP_AUTO) && (!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n)),
               INV_AUTO_K)
-    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
     `RP_CHECK(desc_i.byte3.tprimes > geom_a_i.a_count, INV_SHAPE)
     `RP_CHECK((desc_i.group == '0) || (32'(desc_i.group) > rp_group_max(CFG)) || (desc_i.window == '0),
               INV_WINDOW)
@@ -318,16 +319,16 @@ module rp_cmd_check
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(kind_i.rescale && !CFG.has_rescale, INV_BUILD)
     if (kind_i.modup && !kind_i.integer_form) begin
-      `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK(!no_extension || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
       `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
     if (kind_i.modup && kind_i.integer_form) begin
-      `RP_CHECK(!no_extension || (geom_a_i.a_count == '0), INV_SHAPE)
+      `RP_CHECK(!no_extension || (geom_a_i.a_count == '0) || geom_a_i.part, INV_SHAPE)
       `RP_CHECK((32'(desc_i.lift_e) < RP_LIFT_E_MIN) || (32'(desc_i.lift_e) > RP_LIFT_E_MAX), INV_EXP)
       `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
     if (kind_i.moddown) begin
-      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
     end
     if (kind_i.rescale) begin
       `RP_CHECK(!no_extension, INV_SHAPE)
@@ -335,12 +336,12 @@ module rp_cmd_check
     end
     if (kind_i.tqscale && !kind_i.integer_form) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)
-      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0), INV_SHAPE)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_P) || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
       `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
     end
     if (kind_i.tqscale && kind_i.integer_form) begin
       `RP_CHECK(desc_i.t != t_i, INV_T)
-      `RP_CHECK((geom_a_i.meta.ext != EXT_A) || (geom_a_i.a_count == '0), INV_SHAPE)
+      `RP_CHECK((geom_a_i.meta.ext != EXT_A) || (geom_a_i.a_count == '0) || geom_a_i.part, INV_SHAPE)
       `RP_CHECK(geom_a_i.meta.level != geom_a_i.q_count, INV_LEVEL)
       `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     end
@@ -355,7 +356,7 @@ module rp_cmd_check
     reason = INV_NONE;
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
-    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
     `RP_CHECK(desc_i.addr[5:0] != '0, INV_ALIGN)
     `RP_CHECK(beyond_hoist_q, INV_REGION)
     `RP_CHECK(clash_hoist_q, INV_OVERLAP)
@@ -368,7 +369,7 @@ module rp_cmd_check
     `RP_CHECK(!geom_a_i.resident, INV_HANDLE)
     `RP_CHECK(geom_a_i.meta.raised, INV_SHAPE)
     `RP_CHECK(!desc_i.auto_k[0] || (33'(desc_i.auto_k) >= two_n), INV_AUTO_K)
-    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0), INV_SHAPE)
+    `RP_CHECK(!no_extension || (geom_a_i.p_count == '0) || geom_a_i.part, INV_SHAPE)
     `RP_CHECK(!geom_b_i.resident || !geom_b_i.meta.raised || (geom_b_i.meta.set != geom_a_i.meta.set),
               INV_SHAPE)
     `RP_CHECK(geom_b_i.meta.level != geom_a_i.meta.level, INV_LEVEL)

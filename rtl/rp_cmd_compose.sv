@@ -33,6 +33,7 @@ module rp_cmd_compose
     output rp_status_e                   status_o,
     output rp_cmd_fp_t                   fp_o,
     output rp_cmd_job_t                  job_o,
+    output rp_cmd_open_t                 link_o,
     output logic                         has_job_o,
     output rp_cmd_rec_t                  rec_o,
     output logic                         meta_write_o,
@@ -89,6 +90,7 @@ module rp_cmd_compose
   rp_status_e           status;
   rp_cmd_fp_t           fp;
   rp_cmd_job_t          job;
+  rp_cmd_open_t         link;
   logic                 has_job;
   rp_cmd_rec_t          rec;
   logic                 meta_write;
@@ -105,6 +107,11 @@ module rp_cmd_compose
     /* verilator lint_off UNUSEDSIGNAL */
     logic         [SW-1:0] span;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic         [RP_ROW_W-1:0] own_a;
+    logic         [RP_ROW_W-1:0] own_b;
+    logic         [RP_ROW_W-1:0] own_d;
+    logic         [         7:0] drop_count;
+    logic         [         7:0] dropped;
     logic         [   1:0] index_a;
     logic         [   1:0] index_b;
     logic         [   1:0] index_d;
@@ -114,7 +121,9 @@ module rp_cmd_compose
 
     ok = !failed_i;
     status = failed_i ? ST_INVALID : ST_OK;
-    span = geom_a_i.span;
+    // walks take the tile's own limbs, which on one tile are all of them
+    span = geom_a_i.own_span;
+    drop_count = rp_drop_count(desc_i.byte3.drop);
     index_a = desc_i.sel_a - 2'd1;
     index_b = desc_i.sel_b - 2'd1;
     index_d = desc_i.sel_d - 2'd1;
@@ -132,7 +141,19 @@ module rp_cmd_compose
       rows_d = rows(ok, geom_d_i.offset[0], geom_d_i.offset[count_i]);
     end
 
+    own_a = RP_ROW_W'(kind_i.select_a ? geom_a_i.own_offset[index_a] : geom_a_i.own_offset[0]);
+    own_b = RP_ROW_W'(kind_i.select_b ? geom_b_i.own_offset[index_b] : geom_b_i.own_offset[0]);
+    if (desc_i.create) begin
+      own_d = RP_ROW_W'(geom_create_i.own_offset[0]);
+    end else if (kind_i.select_d) begin
+      own_d = RP_ROW_W'(geom_d_i.own_offset[index_d]);
+    end else begin
+      own_d = RP_ROW_W'(geom_d_i.own_offset[0]);
+    end
+    dropped = '0;
+
     fp                      = '0;
+    link                    = '0;
     job                     = '0;
     rec                     = '0;
     meta                    = '0;
@@ -159,8 +180,9 @@ module rp_cmd_compose
     job.addr_high_inc       = addr_high_i[HIGH_W-1:0];
     job.polys               = geom_a_i.meta.polys;
     job.drop                = RP_CMD_LEVEL_W'(1);
-    job.limbs               = RP_CMD_LEVEL_W'(geom_a_i.limbs);
-    job.level               = geom_a_i.meta.level;
+    job.limbs               = RP_CMD_LEVEL_W'(geom_a_i.own_limbs);
+    job.level               = geom_a_i.own_q;
+    job.first_prime         = geom_a_i.first_prime;
     job.q_count             = RP_CMD_LEVEL_W'(geom_a_i.q_count);
     job.p_count             = RP_CMD_LEVEL_W'(geom_a_i.p_count);
     job.a_count             = RP_CMD_LEVEL_W'(geom_a_i.a_count);
@@ -196,10 +218,10 @@ module rp_cmd_compose
       job.set             = desc_i.set;
       job.log_n           = geom_load_i.log_n;
       job.polys           = desc_i.polys;
-      job.limbs           = RP_CMD_LEVEL_W'(geom_load_i.limbs);
+      job.limbs           = RP_CMD_LEVEL_W'(geom_load_i.own_limbs);
       job.row_step        = RP_ROW_W'(1) << geom_load_i.log_rows;
       job.origin[OPD_A]   = desc_i.dst_row;
-      job.stride[OPD_A]   = RP_ROW_W'(geom_load_i.span);
+      job.stride[OPD_A]   = RP_ROW_W'(geom_load_i.own_span);
 
       rec.poison_mask     = poly_mask(desc_i.polys);
       rec.clear_on_ok     = 1'b1;
@@ -289,13 +311,13 @@ module rp_cmd_compose
       job.unit            = UNIT_LANE;
       job.op              = rp_lane_op_e'(4'(desc_i.opcode - OP_ADD));
       job.polys           = count_i;
-      job.origin[OPD_A]   = RP_ROW_W'(rows_a.first);
+      job.origin[OPD_A]   = own_a;
       job.stride[OPD_A]   = kind_i.select_a ? '0 : RP_ROW_W'(span);
-      job.origin[OPD_B]   = RP_ROW_W'(rows_b.first);
+      job.origin[OPD_B]   = own_b;
       job.stride[OPD_B]   = kind_i.select_b ? '0 : RP_ROW_W'(span);
-      job.origin[OPD_D]   = RP_ROW_W'(rows_d.first);
+      job.origin[OPD_D]   = own_d;
       job.stride[OPD_D]   = kind_i.select_d ? '0 : RP_ROW_W'(span);
-      job.origin[OPD_C]   = RP_ROW_W'(rows_d.first);
+      job.origin[OPD_C]   = own_d;
       job.stride[OPD_C]   = kind_i.select_d ? '0 : RP_ROW_W'(span);
       job.use_b           = 1'b1;
       job.use_c           = kind_i.mac;
@@ -381,9 +403,29 @@ module rp_cmd_compose
       job.origin[OPD_A] = geom_a_i.meta.base;
       job.stride[OPD_A] = RP_ROW_W'(span);
       job.origin[OPD_B] = desc_i.scratch_row;
-      job.stride[OPD_B] = RP_ROW_W'(geom_scratch_i.span);
+      job.stride[OPD_B] = RP_ROW_W'(geom_scratch_i.own_span);
       job.origin[OPD_D] = desc_i.dst_row;
-      job.stride[OPD_D] = RP_ROW_W'(geom_convert_i.span);
+      job.stride[OPD_D] = RP_ROW_W'(geom_convert_i.own_span);
+
+      // A partitioned rescale opens a link context with one exchange per
+      // dropped prime, and receives those of the primes of other tiles.
+      if (kind_i.rescale && geom_a_i.part) begin
+        job.part        = 1'b1;
+        job.own_first   = geom_a_i.first_prime;
+        job.own_count   = geom_a_i.own_count;
+        job.share_level = RP_CMD_LEVEL_W'(geom_a_i.limbs);
+        job.receive_row = RP_ROW_W'(geom_scratch_i.own_offset[geom_a_i.meta.polys]);
+        link.opens      = ok;
+        link.xchgs      = (RP_XCHG_W + 1)'(drop_count);
+        link.base_row   = job.receive_row;
+        link.xchg_rows  = RP_ROW_W'(geom_a_i.meta.polys) << geom_a_i.log_rows;
+        for (int exchange = 0; exchange < RP_XCHG; exchange++) begin
+          dropped = geom_a_i.meta.level - 8'(exchange + 1);
+          link.expected[exchange] = (8'(exchange) < drop_count) &&
+                                    !((dropped >= geom_a_i.first_prime) &&
+                                      (dropped - geom_a_i.first_prime < geom_a_i.own_count));
+        end
+      end
 
       rec.poison_mask = poly_mask(geom_a_i.meta.polys);
       rec.clear_on_ok = 1'b1;
@@ -474,12 +516,15 @@ module rp_cmd_compose
       check_b = 3'b001;
     end
 
-    has_job = ok && (job.unit != UNIT_NONE);
+    // a tile that holds no limb of the handle walks nothing
+    has_job = ok && (job.unit != UNIT_NONE) &&
+              !((job.unit inside {UNIT_DMA_CT, UNIT_LANE}) && (job.limbs == '0));
   end
 
   assign status_o = status;
   assign fp_o = fp;
   assign job_o = job;
+  assign link_o = link;
   assign has_job_o = has_job;
   assign rec_o = rec;
   assign meta_write_o = meta_write;

@@ -14,6 +14,8 @@ module rp_cmd_ctx
     input  logic         [RP_CTX_W-1:0]                              alloc_ctx_i,
     input  logic                                                     alloc_expanded_i,
     input  logic         [  RP_CTX-1:0]                              alloc_parents_i,
+    input  logic         [RP_EVT_W-1:0]                              alloc_exchanges_i,
+    input  rp_err_code_e                                             alloc_error_i,
     input  logic                                                     emit_i,
     input  logic         [RP_CTX_W-1:0]                              emit_ctx_i,
     input  rp_unit_e                                                 emit_unit_i,
@@ -27,6 +29,8 @@ module rp_cmd_ctx
     input  logic                                                     lane_emit_last_i,
     input  logic                                                     close_i,
     input  logic         [RP_CTX_W-1:0]                              close_ctx_i,
+    input  logic                                                     finish_i,
+    input  logic         [RP_CTX_W-1:0]                              finish_ctx_i,
     input  rp_err_t                                                  fail_i,
     input  rp_invalid_e                                              fail_detail_i,
     input  rp_done_t     [RP_UNITS-1:0]                              done_i,
@@ -128,7 +132,7 @@ module rp_cmd_ctx
         if ((emit_i && emit_last_i && 32'(emit_ctx_i) == ctx) ||
             (row_emit_i && row_emit_last_i && 32'(row_emit_ctx_i) == ctx) ||
             (lane_emit_i && lane_emit_last_i && 32'(lane_emit_ctx_i) == ctx) ||
-            (close_i && 32'(close_ctx_i) == ctx)) begin
+            (close_i && 32'(close_ctx_i) == ctx) || (finish_i && 32'(finish_ctx_i) == ctx)) begin
           expanded_q[ctx] <= 1'b1;
         end
 
@@ -153,13 +157,16 @@ module rp_cmd_ctx
         if (free_i && 32'(free_ctx_i) == ctx) begin
           busy_q[ctx] <= 1'b0;
         end
+        // the exchanges of a link context count as emitted from the start,
+        // and a command that fails on this tile runs skipped to end them
         if (alloc_i && 32'(alloc_ctx_i) == ctx) begin
-          busy_q[ctx]     <= 1'b1;
-          expanded_q[ctx] <= alloc_expanded_i;
-          error_q[ctx]    <= ERR_NONE;
-          detail_q[ctx]   <= INV_NONE;
-          emitted_q[ctx]  <= '0;
-          done_q[ctx]     <= '0;
+          busy_q[ctx]                     <= 1'b1;
+          expanded_q[ctx]                 <= alloc_expanded_i;
+          error_q[ctx]                    <= alloc_error_i;
+          detail_q[ctx]                   <= INV_NONE;
+          emitted_q[ctx]                  <= '0;
+          emitted_q[ctx][UNIT_LINK_RX]    <= alloc_exchanges_i;
+          done_q[ctx]                     <= '0;
         end
       end
     end
@@ -263,6 +270,9 @@ module rp_cmd_ctx
     alloc_i |-> ((alloc_parents_i & ~busy_q) == '0) && !alloc_parents_i[alloc_ctx_i]);
   no_row_emit_on_main :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_i |-> (emit_unit_i != UNIT_DMA_CT));
+  finish_on_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    finish_i |-> (busy_q[finish_ctx_i] && !expanded_q[finish_ctx_i] && !(emit_i && emit_ctx_i == finish_ctx_i)));
   close_with_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_i |-> (fail_i.valid && fail_i.ctx == close_ctx_i && fail_i.code != ERR_NONE));

@@ -12,6 +12,8 @@ module rp_cmd_decode
     input  logic                                                      rst_ni,
     input  logic                                                      desc_valid_i,
     input  logic                 [RP_CMD_DESC_W-1:0]                  desc_i,
+    input  logic                 [    RP_PSEQ_W-1:0]                  desc_seq_i,
+    input  logic                 [             15:0]                  desc_tag_i,
     output logic                                                      desc_ready_o,
     input  rp_pkg::rp_set_info_t [     CFG.sets-1:0]                  set_info_i,
     output logic                                                      read_o,
@@ -44,6 +46,8 @@ module rp_cmd_decode
   /* verilator lint_on UNUSEDSIGNAL */
   logic           held_q;
   logic     [2:0] age_q;
+  logic     [RP_PSEQ_W-1:0] seq_q;
+  logic     [15:0] tag_q;
 
   assign desc_ready_o = !held_q || issue_i;
 
@@ -64,6 +68,8 @@ module rp_cmd_decode
   always_ff @(posedge clk_i) begin
     if (desc_ready_o && desc_valid_i) begin
       desc_q <= rp_desc_t'({{(512 - RP_CMD_DESC_W) {1'b0}}, desc_i});
+      seq_q  <= desc_seq_i;
+      tag_q  <= desc_tag_i;
     end
   end
 
@@ -223,6 +229,7 @@ module rp_cmd_decode
   rp_status_e           status;
   rp_cmd_fp_t           fp;
   rp_cmd_job_t          job;
+  rp_cmd_open_t         link;
   logic                 has_job;
   rp_cmd_rec_t          rec;
   logic                 meta_write;
@@ -260,6 +267,7 @@ module rp_cmd_decode
       .status_o          (status),
       .fp_o              (fp),
       .job_o             (job),
+      .link_o            (link),
       .has_job_o         (has_job),
       .rec_o             (rec),
       .meta_write_o      (meta_write),
@@ -279,6 +287,7 @@ module rp_cmd_decode
   rp_status_e                   status_q;
   rp_cmd_fp_t                   fp_q;
   rp_cmd_job_t                  job_q;
+  rp_cmd_open_t                 link_q;
   logic                         has_job_q;
   rp_cmd_rec_t                  rec_q;
   logic                         meta_write_q;
@@ -305,6 +314,7 @@ module rp_cmd_decode
   always_ff @(posedge clk_i) begin
     status_q         <= status;
     job_q            <= job;
+    link_q           <= link;
     has_job_q        <= has_job;
     rec_q            <= rec;
     meta_write_q     <= meta_write;
@@ -353,7 +363,13 @@ module rp_cmd_decode
     if (job_q.hrot) begin
       cand_o.job.raised_alpha = alpha_i[desc_q.src_b[RP_HANDLE_W-1:0]];
     end
-    cand_o.has_job      = has_job_q && !poisoned;
+    // A command that exchanges runs skipped when it reads a poisoned
+    // polynomial, so that its exchanges still end on every tile.
+    cand_o.link         = link_q;
+    cand_o.link.failed  = poisoned;
+    cand_o.link.seq     = seq_q;
+    cand_o.link.tag     = tag_q;
+    cand_o.has_job      = has_job_q && (!poisoned || link_q.opens);
     cand_o.rec          = rec_q;
     cand_o.meta_handle  = desc_q.dst[RP_HANDLE_W-1:0];
     cand_o.meta         = meta_q;
@@ -361,7 +377,7 @@ module rp_cmd_decode
     cand_o.drop         = drop_q && (status_q == ST_OK);
     cand_o.drop_handle  = desc_q.scratch[RP_HANDLE_W-1:0];
 
-    if (poisoned) begin
+    if (poisoned && !link_q.opens) begin
       cand_o.rec.status      = ST_POISONED;
       cand_o.rec.runs        = 1'b0;
       cand_o.poison.valid    = rec_q.poison_on_error;
@@ -393,6 +409,9 @@ module rp_cmd_decode
     (issue_i && kind.hoist && status_q == ST_OK) |->
       (64'(desc_q.dst_row) + ((64'(desc_q.dnum) * (64'(meta_q.level) + 64'(job_q.p_count))) << job_q.log_rows)
        <= 64'(CFG.rows)));
+  opens_only_when_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cand_valid_o && cand_o.link.opens) |-> (status_q == ST_OK && cand_o.has_job && kind.rescale));
   raised_only_by_hoist :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue_i && cand_o.meta_write && cand_o.meta.raised) |-> kind.hoist);

@@ -12,7 +12,8 @@ module rp_cmd_expand
     localparam int unsigned CSR_W   = $bits(rp_csr_uop_t) - HDR_W,
     localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W,
     localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W,
-    localparam int unsigned AUTO_W  = $bits(rp_auto_uop_t) - HDR_W
+    localparam int unsigned AUTO_W  = $bits(rp_auto_uop_t) - HDR_W,
+    localparam int unsigned LINK_W  = $bits(rp_link_uop_t) - HDR_W
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -26,6 +27,7 @@ module rp_cmd_expand
     output logic        [ BCONV_W-1:0] push_bconv_o,
     output logic        [STREAM_W-1:0] push_stream_o,
     output logic        [  AUTO_W-1:0] push_auto_o,
+    output logic        [  LINK_W-1:0] push_link_o,
     input  logic        [RP_UNITS-1:0] push_ready_i,
     output logic                       emit_o,
     output logic        [RP_CTX_W-1:0] emit_ctx_o,
@@ -36,6 +38,8 @@ module rp_cmd_expand
     input  rp_mrd_rsp_t                rec_rd_rsp_i,
     output logic                       close_o,
     output logic        [RP_CTX_W-1:0] close_ctx_o,
+    output logic                       finish_o,
+    output logic        [RP_CTX_W-1:0] finish_ctx_o,
     output rp_err_t                    fail_o,
     output rp_invalid_e                fail_detail_o,
     output rp_cmd_raised_t             raised_o
@@ -62,7 +66,9 @@ module rp_cmd_expand
   rp_lane_uop_t                                     program_lane;
   rp_bconv_uop_t                                    program_bconv;
   rp_csr_uop_t                                      program_csr;
+  rp_link_uop_t                                     program_link;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                             program_finish;
 
   // key switching
   logic                                             ksw_busy;
@@ -106,8 +112,15 @@ module rp_cmd_expand
       .hdr_o       (program_hdr),
       .lane_o      (program_lane),
       .bconv_o     (program_bconv),
-      .csr_o       (program_csr)
+      .csr_o       (program_csr),
+      .link_o      (program_link),
+      .finish_o    (program_finish)
   );
+
+  // a partitioned rescale whose last steps push nothing ends without a push
+  assign finish_o     = program_finish;
+  assign finish_ctx_o = program_hdr.ctx;
+  assign push_link_o  = program_link[LINK_W-1:0];
 
   rp_cmd_ksw #(
       .CFG(CFG)
@@ -255,9 +268,10 @@ module rp_cmd_expand
     end
   end
 
+  // exchanges are counted against the open of the context, not against pushes
   wait_points_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (emit_o && push_hdr_o.wait_unit != UNIT_NONE) |->
+    (emit_o && push_hdr_o.wait_unit != UNIT_NONE && push_hdr_o.wait_unit != UNIT_LINK_RX) |->
       ((RP_EVT_W + 1)'(push_hdr_o.wait_count) <= pushed_q[push_hdr_o.wait_unit] &&
        push_hdr_o.wait_count != '0));
   wait_own_context :

@@ -11,6 +11,9 @@ module rp_cmd_fetch
     /* verilator lint_off UNUSEDSIGNAL */  // completion ring fields
     input  rp_ring_cfg_t                     ring_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // tile index and count
+    input  rp_link_cfg_t                     link_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [             31:0] retired_i,
     output rp_mrd_req_t                      desc_rd_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // last: every request is counted in beats
@@ -18,6 +21,9 @@ module rp_cmd_fetch
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                             desc_valid_o,
     output logic         [RP_CMD_DESC_W-1:0] desc_o,
+    output logic         [    RP_PSEQ_W-1:0] desc_seq_o,
+    output logic         [             15:0] desc_tag_o,
+    output logic         [    RP_PSEQ_W-1:0] seq_next_o,
     input  logic                             desc_ready_i,
     output logic                             fetch_error_o,
     output logic         [             31:0] fetch_err_index_o,
@@ -26,6 +32,7 @@ module rp_cmd_fetch
 
   typedef struct packed {
     logic                     err;
+    logic [15:0]              tag;
     logic [RP_CMD_DESC_W-1:0] desc;
   } entry_t;
 
@@ -86,17 +93,23 @@ module rp_cmd_fetch
   logic         [    LOW_W-1:0] base_q;
   logic         [         31:0] prod_q;
   logic         [         31:0] retired_q;
+  logic         [         31:0] halt_at_q;
+  logic                         halt_at_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q    <= '0;
-      prod_q    <= '0;
-      retired_q <= '0;
-      log_size <= 5'd4;
+      base_q       <= '0;
+      prod_q       <= '0;
+      retired_q    <= '0;
+      halt_at_q    <= '0;
+      halt_at_en_q <= 1'b0;
+      log_size     <= 5'd4;
     end else begin
       base_q <= ring_i.cmd_base[LOW_W-1:0];
       prod_q <= ring_i.cmd_prod;
       retired_q <= retired_i;
+      halt_at_q <= link_cfg_i.halt_at;
+      halt_at_en_q <= link_cfg_i.halt_at_en;
       if (ring_i.cmd_log_size < 5'd4) begin
         log_size <= 5'd4;
       end else if (ring_i.cmd_log_size > 5'd16) begin
@@ -118,8 +131,12 @@ module rp_cmd_fetch
   logic [   HALF_W:0] produced_low_q;
   logic [31-HALF_W:0] produced_high_q;
   logic [31-HALF_W:0] produced_high_less_q;
+  logic [   HALF_W:0] halt_low_q;
+  logic [31-HALF_W:0] halt_high_q;
+  logic [31-HALF_W:0] halt_high_less_q;
   logic [       31:0] ahead;
   logic [       31:0] produced;
+  logic [       31:0] halt_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,6 +146,9 @@ module rp_cmd_fetch
       produced_low_q       <= '0;
       produced_high_q      <= '0;
       produced_high_less_q <= '0;
+      halt_low_q           <= '0;
+      halt_high_q          <= '0;
+      halt_high_less_q     <= '0;
       ring_left_q          <= '0;
       ring_index_q         <= '0;
     end else if (state_q == FETCH_PLAN) begin
@@ -138,6 +158,9 @@ module rp_cmd_fetch
       produced_low_q <= {1'b0, prod_q[HALF_W-1:0]} - {1'b0, fetch_index_q[HALF_W-1:0]};
       produced_high_q <= prod_q[31:HALF_W] - fetch_index_q[31:HALF_W];
       produced_high_less_q <= prod_q[31:HALF_W] + ~fetch_index_q[31:HALF_W];
+      halt_low_q <= {1'b0, halt_at_q[HALF_W-1:0]} - {1'b0, fetch_index_q[HALF_W-1:0]};
+      halt_high_q <= halt_at_q[31:HALF_W] - fetch_index_q[31:HALF_W];
+      halt_high_less_q <= halt_at_q[31:HALF_W] + ~fetch_index_q[31:HALF_W];
       ring_index_q <= ring_index[15:0];
       ring_left_q <= (17'd1 << log_size) - ring_index;
     end
@@ -147,13 +170,23 @@ module rp_cmd_fetch
   assign produced = {
     produced_low_q[HALF_W] ? produced_high_less_q : produced_high_q, produced_low_q[HALF_W-1:0]
   };
+  assign halt_left = {halt_low_q[HALF_W] ? halt_high_less_q : halt_high_q, halt_low_q[HALF_W-1:0]};
+
+  // HALT_AT bounds the fetch like a producer count of its own
+  logic [BEATS_W-1:0] halt_room_q;
+  logic               halt_bound_q;
 
   // The first two cycles register each bound, the third takes their minimum.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q   <= '0;
-      produced_q <= '0;
+      window_q     <= '0;
+      produced_q   <= '0;
+      halt_room_q  <= '0;
+      halt_bound_q <= 1'b0;
     end else if (state_q == FETCH_ADDRESS) begin
+      halt_bound_q <= halt_at_en_q;
+      halt_room_q <= (halt_left[31] || halt_left == 32'd0) ? '0 :
+                     (halt_left >= 32'(RP_AXI_BURST)) ? BEATS_W'(RP_AXI_BURST) : BEATS_W'(halt_left);
       window_q <= (ahead >= 32'(RP_CMD_AHEAD)) ? '0 : BEATS_W'(32'(RP_CMD_AHEAD) - ahead);
       produced_q <= (produced[31] || produced == 32'd0) ? '0 :
                     (produced >= 32'(RP_AXI_BURST)) ? BEATS_W'(RP_AXI_BURST) : BEATS_W'(produced);
@@ -200,6 +233,7 @@ module rp_cmd_fetch
   always_comb begin
     beats = window_q;
     if (produced_q < beats) beats = produced_q;
+    if (halt_bound_q && (halt_room_q < beats)) beats = halt_room_q;
     if (ring_left_q < 17'(beats)) beats = BEATS_W'(ring_left_q);
     if ((addr_q[11:6] >= 6'd48) && (page_left_q < beats)) beats = page_left_q;
   end
@@ -259,8 +293,13 @@ module rp_cmd_fetch
   assign beat      = desc_rd_rsp_i.data_valid;
   assign keep_beat = beat && !discard_q && !flush;
 
+  // descriptor tag: the XOR of the 32 halves of the beat
   always_comb begin
     push_entry.err  = desc_rd_rsp_i.err;
+    push_entry.tag  = '0;
+    for (int half = 0; half < 32; half++) begin
+      push_entry.tag ^= desc_rd_rsp_i.data[16*half+:16];
+    end
     push_entry.desc = desc_rd_rsp_i.data[RP_CMD_DESC_W-1:0];
   end
 
@@ -286,6 +325,25 @@ module rp_cmd_fetch
   assign flush        = head_valid && head_entry.err && !error_q;
   assign desc_valid_o = head_valid && !head_entry.err && !error_q;
   assign desc_o       = head_entry.desc;
+  assign desc_tag_o   = head_entry.tag;
+
+  // Partition sequence number: SEQ_BASE while the link is disabled, then one
+  // more per descriptor handed to decode. A failed descriptor is handed over
+  // only after its fetch is repeated, so each count is taken once.
+  logic [RP_PSEQ_W-1:0] seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (!link_cfg_i.enable) begin
+      seq_q <= link_cfg_i.seq_base;
+    end else if (desc_valid_o && desc_ready_i) begin
+      seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  assign desc_seq_o = seq_q;
+  assign seq_next_o = seq_q;
 
   // ---------------------------------------------------------------------------
   // Index counters

@@ -72,36 +72,71 @@ module rp_cmd_geom
     endcase
   endfunction
 
-  // first step: limbs and the rows of one polynomial
+  // own primes of a share below a bound
+  function automatic logic [7:0] own_below(logic [7:0] bound, logic [6:0] first, logic [6:0] count);
+    if (bound <= 8'(first)) return '0;
+    if (bound - 8'(first) >= 8'(count)) return 8'(count);
+    return bound - 8'(first);
+  endfunction
+
+  // Q limbs of a handle of the level as every tile counts them: the level, or
+  // on a partitioned set no more than the largest Q share
+  function automatic logic [7:0] share_level(logic [7:0] level, rp_set_info_t info);
+    return ((info.tiles > 7'd1) && (level > 8'(info.q_share_max))) ? 8'(info.q_share_max) : level;
+  endfunction
+
+  // first step: limbs and the rows of one polynomial. The checks and the
+  // footprint take the largest shares and the walks the tile's own limbs.
   function automatic rp_cmd_geom_t geometry(logic resident, rp_cmd_meta_t meta, logic [SW-1:0] base,
                                             rp_set_info_t info);
-    rp_cmd_geom_t geom;
+    rp_cmd_geom_t             geom;
+    logic [RP_CMD_LIMB_W-1:0] own_extension;
     geom.resident = resident;
     geom.meta = meta;
+    geom.part = info.tiles > 7'd1;
     geom.q_count = info.q_count;
     geom.p_count = info.p_count;
     geom.a_count = info.a_count;
-    geom.ext_prime = (meta.ext == EXT_A) ? info.q_count + info.p_count : info.q_count;
+    geom.ext_prime = (meta.ext == EXT_A) ? info.q_count + info.p_count :
+                     info.q_count + (geom.part ? 8'(info.own_p_first) : '0);
     geom.log_n = info.log_n;
-    geom.limbs = RP_CMD_LIMB_W'(meta.level) + extension_limbs(meta.ext, info);
+    geom.limbs = RP_CMD_LIMB_W'(share_level(meta.level, info)) + extension_limbs(meta.ext, info);
     geom.log_rows = rows_shift(info.log_n);
     geom.span = SW'(geom.limbs) << geom.log_rows;
     geom.offset = '0;
     geom.offset[0] = base;
     geom.count = RP_CMD_COUNT_W'(geom.limbs) * RP_CMD_COUNT_W'(meta.polys);
     geom.bytes = '0;
+    own_extension = (geom.part && meta.ext == EXT_P) ? RP_CMD_LIMB_W'(info.own_p_count) :
+                                                       extension_limbs(meta.ext, info);
+    geom.own_q = geom.part ? own_below(meta.level, info.own_q_first, info.own_q_count) : meta.level;
+    geom.own_limbs = RP_CMD_LIMB_W'(geom.own_q) + own_extension;
+    geom.first_prime = geom.part ? 8'(info.own_q_first) : '0;
+    geom.own_count = geom.part ? 8'(info.own_q_count) : info.q_count;
+    geom.own_span = SW'(geom.own_limbs) << geom.log_rows;
+    geom.own_offset = '0;
+    geom.own_offset[0] = base;
     return geom;
   endfunction
 
-  // first step of a region of the given limbs per polynomial
-  function automatic rp_cmd_geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base,
-                                         rp_set_info_t info, logic [RP_CMD_LIMB_W-1:0] limbs);
+  // first step of a region of the given limbs per polynomial, as checked and
+  // as this tile uses it
+  function automatic rp_cmd_geom_t part_sized(rp_cmd_meta_t meta, logic [SW-1:0] base, rp_set_info_t info,
+                                              logic [RP_CMD_LIMB_W-1:0] limbs,
+                                              logic [RP_CMD_LIMB_W-1:0] own_limbs);
     rp_cmd_geom_t geom;
     geom = geometry(1'b1, meta, base, info);
     geom.limbs = limbs;
     geom.span = SW'(limbs) << geom.log_rows;
     geom.count = RP_CMD_COUNT_W'(limbs) * RP_CMD_COUNT_W'(meta.polys);
+    geom.own_limbs = own_limbs;
+    geom.own_span = SW'(own_limbs) << geom.log_rows;
     return geom;
+  endfunction
+
+  function automatic rp_cmd_geom_t sized(rp_cmd_meta_t meta, logic [SW-1:0] base,
+                                         rp_set_info_t info, logic [RP_CMD_LIMB_W-1:0] limbs);
+    return part_sized(meta, base, info, limbs, limbs);
   endfunction
 
   // Limbs per polynomial of the result (scratch = 0) or of the scratch region
@@ -151,6 +186,9 @@ module rp_cmd_geom
     result.offset[1] = geom.offset[0] + geom.span;
     result.offset[2] = geom.offset[0] + (geom.span << 1);
     result.offset[3] = geom.offset[0] + geom.span + (geom.span << 1);
+    result.own_offset[1] = geom.own_offset[0] + geom.own_span;
+    result.own_offset[2] = geom.own_offset[0] + (geom.own_span << 1);
+    result.own_offset[3] = geom.own_offset[0] + geom.own_span + (geom.own_span << 1);
     // a log_n above the build's largest comes only with a failed check
     result.bytes = RP_CMD_IMAGE_W'(BYTES_W'(geom.count) << (((32'(geom.log_n) > CFG.log_n_max) ?
                                              CFG.log_n_max : 32'(geom.log_n)) + LOG_WORD));
@@ -226,30 +264,59 @@ module rp_cmd_geom
         set_info_i[read_meta_i[SLOT_D].set]
     );
     span_create_q <= geometry(1'b1, create_meta, SW'(desc_i.dst_row), info_a);
-    span_convert_q <= sized(
-        create_meta,
-        SW'(desc_i.dst_row),
-        info_a,
-        convert_limbs(
-            desc_i.opcode,
-            1'b0,
-            read_meta_i[SLOT_A].eval,
-            read_meta_i[SLOT_A].level,
-            desc_i.int_form ? info_a.a_count : info_a.p_count,
-            desc_i.byte3.drop)
-    );
-    span_scratch_q <= sized(
-        scratch_meta,
-        SW'(desc_i.scratch_row),
-        info_a,
-        convert_limbs(
-            desc_i.opcode,
-            1'b1,
-            read_meta_i[SLOT_A].eval,
-            read_meta_i[SLOT_A].level,
-            desc_i.int_form ? info_a.a_count : info_a.p_count,
-            desc_i.byte3.drop)
-    );
+
+    // A partitioned rescale sizes dst at min(l - d, largest Q share) limbs and
+    // its scratch at the span s' of l' = min(l, largest Q share), followed by
+    // the receive region of d limbs per polynomial.
+    if ((info_a.tiles > 7'd1) && (desc_i.opcode == OP_RESCALE)) begin
+      logic [7:0] result;
+      logic [RP_CMD_LIMB_W-1:0] span_limbs;
+      result = read_meta_i[SLOT_A].level - 8'(rp_drop_count(desc_i.byte3.drop));
+      span_limbs = convert_limbs(
+          OP_RESCALE,
+          1'b1,
+          read_meta_i[SLOT_A].eval,
+          share_level(read_meta_i[SLOT_A].level, info_a),
+          '0,
+          desc_i.byte3.drop);
+      span_convert_q <= part_sized(
+          create_meta,
+          SW'(desc_i.dst_row),
+          info_a,
+          RP_CMD_LIMB_W'(share_level(result, info_a)),
+          RP_CMD_LIMB_W'(own_below(result, info_a.own_q_first, info_a.own_q_count)));
+      span_scratch_q <= part_sized(
+          scratch_meta,
+          SW'(desc_i.scratch_row),
+          info_a,
+          span_limbs + RP_CMD_LIMB_W'(rp_drop_count(desc_i.byte3.drop)),
+          span_limbs);
+    end else begin
+      span_convert_q <= sized(
+          create_meta,
+          SW'(desc_i.dst_row),
+          info_a,
+          convert_limbs(
+              desc_i.opcode,
+              1'b0,
+              read_meta_i[SLOT_A].eval,
+              read_meta_i[SLOT_A].level,
+              desc_i.int_form ? info_a.a_count : info_a.p_count,
+              desc_i.byte3.drop)
+      );
+      span_scratch_q <= sized(
+          scratch_meta,
+          SW'(desc_i.scratch_row),
+          info_a,
+          convert_limbs(
+              desc_i.opcode,
+              1'b1,
+              read_meta_i[SLOT_A].eval,
+              read_meta_i[SLOT_A].level,
+              desc_i.int_form ? info_a.a_count : info_a.p_count,
+              desc_i.byte3.drop)
+      );
+    end
 
     // Key switching: dst of two polynomials at level l, and one scratch
     // region. ksw takes l + g (l + k) + 2 (l + k) + 2 w + 2 k limbs and auto

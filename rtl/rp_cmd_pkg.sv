@@ -64,6 +64,13 @@ package rp_cmd_pkg;
     logic [3:0][RP_CMD_SPAN_W-1:0] offset;    // base + k polynomials
     logic [RP_CMD_COUNT_W-1:0]     count;     // polynomials times limbs
     logic [RP_CMD_IMAGE_W-1:0]     bytes;     // memory image
+    logic                          part;       // partitioned set: checks on the largest shares
+    logic [RP_CMD_LEVEL_W-1:0]     own_q;      // own Q limbs below the level
+    logic [RP_CMD_LIMB_W-1:0]      own_limbs;  // limbs this tile holds, L_t
+    logic [RP_CMD_LEVEL_W-1:0]     first_prime;
+    logic [RP_CMD_LEVEL_W-1:0]     own_count;  // Q primes of the tile's share
+    logic [RP_CMD_SPAN_W-1:0]      own_span;
+    logic [3:0][RP_CMD_SPAN_W-1:0] own_offset;
   } rp_cmd_geom_t;
 
   // opcode classes and descriptor flags of the held command
@@ -190,6 +197,12 @@ package rp_cmd_pkg;
     logic                                hrot;          // PROG_KSW: key switching from src_b, raised
     logic [RP_CMD_LEVEL_W-1:0]           raised_alpha;  // hrot: alpha of src_b (dnum holds its dnum)
     logic [7:0]                          tprimes;       // ksw, auto: T primes r' of a decomposed key, 0 hybrid
+    logic [RP_CMD_LEVEL_W-1:0]           first_prime;   // prime index of limb 0
+    logic                                part;          // PROG_RESCALE: partitioned set, exchanges
+    logic [RP_CMD_LEVEL_W-1:0]           own_first;     // PROG_RESCALE: first own Q prime
+    logic [RP_CMD_LEVEL_W-1:0]           own_count;     // PROG_RESCALE: own Q primes
+    logic [RP_CMD_LEVEL_W-1:0]           share_level;   // PROG_RESCALE: l' = min(l, largest Q share)
+    logic [RP_ROW_W-1:0]                 receive_row;   // PROG_RESCALE: packet 0 of exchange 0
   } rp_cmd_job_t;
 
   // hoist: digit count and alpha of the raised handle, reported once its record passes
@@ -235,6 +248,7 @@ package rp_cmd_pkg;
     logic [RP_CMD_LEVEL_W-1:0] limbs;
     logic [RP_CMD_LEVEL_W-1:0] level;
     logic [RP_CMD_LEVEL_W-1:0] ext_prime;
+    logic [RP_CMD_LEVEL_W-1:0] first_prime;
     logic [RP_ROW_W-1:0]       row_step;
     logic [3:0][RP_ROW_W-1:0]  origin;
     logic [3:0][RP_ROW_W-1:0]  stride;
@@ -443,8 +457,21 @@ package rp_cmd_pkg;
   // Issue of one command
   // ---------------------------------------------------------------------------
 
+  // link context of a command that exchanges, opened as it issues
+  typedef struct packed {
+    logic                     opens;
+    logic                     failed;     // a polynomial it reads is poisoned on this tile
+    logic [RP_XCHG_W:0]       xchgs;
+    logic [RP_XCHG-1:0]       expected;
+    logic [RP_ROW_W-1:0]      base_row;
+    logic [RP_ROW_W-1:0]      xchg_rows;
+    logic [RP_PSEQ_W-1:0]     seq;
+    logic [15:0]              tag;
+  } rp_cmd_open_t;
+
   typedef struct packed {
     rp_cmd_fp_t             fp;
+    rp_cmd_open_t           link;
     logic                   has_job;
     rp_cmd_job_t            job;
     rp_cmd_rec_t            rec;

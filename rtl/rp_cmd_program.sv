@@ -19,7 +19,9 @@ module rp_cmd_program
     output rp_uop_hdr_t                  hdr_o,
     output rp_lane_uop_t                 lane_o,
     output rp_bconv_uop_t                bconv_o,
-    output rp_csr_uop_t                  csr_o
+    output rp_csr_uop_t                  csr_o,
+    output rp_link_uop_t                 link_o,
+    output logic                         finish_o
 );
 
   localparam int unsigned LW = RP_CMD_LEVEL_W;
@@ -32,6 +34,7 @@ module rp_cmd_program
   typedef enum logic [2:0] {
     PROG_IDLE,
     PROG_MULTIPLY,
+    PROG_PREPARE,  // partitioned rescale: offsets of the own limbs
     PROG_SETTLE,
     PROG_LOAD,
     PROG_RUN
@@ -72,6 +75,29 @@ module rp_cmd_program
   logic                                         fire;
   logic                                         pass_end;
   logic                                         next_pass;
+
+  // own limbs of a partitioned rescale; on one tile the one-tile values stand
+  logic        [          LW-1:0]               own_m_q;      // own primes below m
+  logic        [          LW-1:0]               own_r_q;      // own primes below R
+  logic        [          LW-1:0]               own_top_q;    // own primes below l - 1
+  logic        [          LW-1:0]               r_first_q;    // max(R, first own prime)
+  logic                                         owner_q;      // q_m is own
+  logic        [          LW-1:0]               lift_base_q;
+  logic        [          LW-1:0]               own_kept_q;   // own drop limbs updated by the pass
+  logic        [          LW-1:0]               own_drop_q;   // drop limb of q_m
+  logic        [          LW-1:0]               exchange_q;   // pass t, the exchange of q_m
+  logic        [    RP_ROW_W-1:0]               receive_q;    // receive slot of the pass
+  logic        [    RP_EVT_W-1:0]               tx_pushed_q;
+  logic        [    RP_EVT_W-1:0]               tx_base_q;
+  rp_cmd_pass_t                                 pass;
+
+  // own primes of a share below a bound
+  function automatic logic [LW-1:0] own_below(logic [LW-1:0] bound, logic [LW-1:0] first,
+                                              logic [LW-1:0] count);
+    if (bound <= first) return '0;
+    if (bound - first >= count) return count;
+    return bound - first;
+  endfunction
 
   // modup multiplies l k for its table words, the int forms l k_a and
   // rescale m (m - 1) for its constant row, once per pass; each runs one bit
@@ -129,9 +155,52 @@ module rp_cmd_program
       result_lift_q <= result_q + LW'(job_q.eval);
       lane_base_q   <= lane_pushed_q;
       lane_next_q   <= lane_pushed_q + 1'b1;
-      bconv_next_q  <= bconv_pushed_q + 1'b1;
+      tx_base_q     <= tx_pushed_q;
+      own_m_q       <= own_below(m_q, job_q.own_first, job_q.own_count);
+      own_r_q       <= own_below(result_q, job_q.own_first, job_q.own_count);
+      r_first_q     <= (result_q > job_q.own_first) ? result_q : job_q.own_first;
+      owner_q       <= !job_q.part || ((m_q >= job_q.own_first) && (m_q - job_q.own_first < job_q.own_count));
+      if (first_pass_q) begin
+        own_top_q <= own_below(m_q, job_q.own_first, job_q.own_count);
+      end
     end
   end
+
+  // Partitioned rescale. The drop area comes first and the lift area after it.
+  // In the first pass a tile without q_{l-1} may lift into one limb more than
+  // the span leaves after a full drop area, so its lift area then starts on
+  // the last drop limb, which only the last drop SMUL of the pass writes.
+  always_ff @(posedge clk_i) begin
+    if (state_q == PROG_PREPARE) begin
+      logic [LW-1:0] after_drop;
+      logic [LW-1:0] span_room;
+      after_drop = LW'(job_q.eval) + own_top_q - own_r_q;
+      span_room  = job_q.share_level + job_q.drop - LW'(2) + LW'(job_q.eval) - own_top_q;
+      lift_base_q <= (first_pass_q && span_room < after_drop) ? span_room : after_drop;
+      own_kept_q  <= own_m_q - own_r_q;
+      own_drop_q  <= LW'(job_q.eval) + m_q - r_first_q;
+    end
+  end
+
+  // bconv events before the lifts of the pass, with the NOP of a receiver
+  always_ff @(posedge clk_i) begin
+    if (state_q == PROG_SETTLE) begin
+      bconv_next_q <= bconv_pushed_q + 1'b1 + RP_EVT_W'(value_of(VAL_NOP));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      exchange_q <= '0;
+      receive_q  <= job_i.receive_row;
+    end else if (next_pass) begin
+      exchange_q <= exchange_q + 1'b1;
+      receive_q  <= receive_q + (RP_ROW_W'(job_q.polys) << job_q.log_rows);
+    end
+  end
+
+  assign pass.owner   = owner_q;
+  assign pass.tx_wait = job_q.part && (tx_base_q != '0);
 
   always_ff @(posedge clk_i) begin
     if (state_q == PROG_SETTLE) begin
@@ -157,17 +226,25 @@ module rp_cmd_program
       VAL_THREE: return LW'(3);
       VAL_L:     return job_q.level;
       VAL_K:     return job_q.p_count;
-      VAL_M:     return m_q;
+      VAL_M:     return job_q.part ? own_m_q : m_q;
       VAL_LK:    return lk_q;
       VAL_A:     return job_q.a_count;
       VAL_B:     return b_q;
       VAL_LA:    return la_q;
       VAL_LAB:   return lab_q;
-      VAL_R:     return result_q;
-      VAL_MR:    return kept_q;
-      VAL_DB:    return drop_base_q;
-      VAL_MD:    return drop_limb_q;
-      VAL_RE:    return result_lift_q;
+      VAL_R:     return job_q.part ? own_r_q : result_q;
+      VAL_MR:    return job_q.part ? own_kept_q : kept_q;
+      VAL_DB:    return job_q.part ? LW'(job_q.eval) : drop_base_q;
+      VAL_MD:    return job_q.part ? own_drop_q : drop_limb_q;
+      VAL_RE:    return job_q.part ? lift_base_q + own_r_q : result_lift_q;
+      VAL_LB:    return job_q.part ? lift_base_q : LW'(job_q.eval);
+      VAL_F:     return job_q.part ? job_q.own_first : '0;
+      VAL_RF:    return job_q.part ? r_first_q : result_q;
+      VAL_RX:    return exchange_q + LW'(1);
+      VAL_OWN:   return LW'(owner_q);
+      VAL_SEND:  return LW'(job_q.part && owner_q);
+      VAL_NOP:   return LW'(job_q.part && !owner_q && !first_pass_q && own_m_q != '0);
+      VAL_LIFT:  return LW'(own_m_q != '0 || !job_q.part);
       default:   return '0;
     endcase
   endfunction
@@ -179,6 +256,7 @@ module rp_cmd_program
       VAL_LP:  return lane_base_q;
       VAL_LP1: return lane_next_q;
       VAL_BP1: return bconv_next_q;
+      VAL_TX:  return tx_base_q;
       default: return RP_EVT_W'(value_of(value));
     endcase
   endfunction
@@ -196,14 +274,17 @@ module rp_cmd_program
   logic                                          last_poly_q;
   logic         [          LW-1:0]               limb_q;
   logic         [          LW-1:0]               count_q;
-  logic         [             2:0][RP_ROW_W-1:0] base_q;  // regions of polynomial poly_q
-  logic         [             2:0][RP_ROW_W-1:0] next_q;  // and of poly_q + 1
+  logic         [             3:0][RP_ROW_W-1:0] base_q;  // regions of polynomial poly_q
+  logic         [             3:0][RP_ROW_W-1:0] next_q;  // and of poly_q + 1
   logic         [             2:0][RP_ROW_W-1:0] row_q;  // operands a, b, d
+  logic         [            15:0]               link_first_q;  // packet of row 0 of the polynomial
   logic         [  RP_PRIME_W-1:0]               prime_q;
   logic         [RP_TBL_IDX_W-1:0]               constant_q;
   logic         [    RP_EVT_W-1:0]               wait_q;
 
   logic                                          last_limb;
+  logic                                          empty;
+  logic                                          advance;
   logic                                          group_done;
   logic                                          done;
   logic                                          enter;
@@ -211,23 +292,33 @@ module rp_cmd_program
   logic         [             2:0]               index_next;
   rp_cmd_step_t                                  step_next;
   logic         [             1:0]               poly_next;
-  logic         [             2:0][RP_ROW_W-1:0] region_next;
+  logic         [             3:0][RP_ROW_W-1:0] region_next;
+  logic         [             3:0][RP_ROW_W-1:0] origins;
+  logic         [             3:0][RP_ROW_W-1:0] strides;
 
-  assign fire       = (state_q == PROG_RUN) && push_ready_i[step_q.unit];
-  assign last_limb  = (limb_q + 1'b1) == count_q;
-  assign group_done = step_q.once || last_poly_q;
+  // A step of count 0 takes a cycle and pushes nothing. One that forms a
+  // group of its own ends the group at once, as its count is the same for
+  // every polynomial.
+  assign empty      = (count_q == '0);
+  assign advance    = (state_q == PROG_RUN) && (empty || push_ready_i[step_q.unit]);
+  assign fire       = advance && !empty;
+  assign last_limb  = empty || ((limb_q + 1'b1) == count_q);
+  assign group_done = step_q.once || last_poly_q || (empty && group_q == index_q);
   assign next_poly  = step_q.group_end && !group_done;
-  assign pass_end   = fire && last_limb && step_q.group_end && group_done && step_q.last;
+  assign pass_end   = advance && last_limb && step_q.group_end && group_done && step_q.last;
   assign done       = pass_end && final_pass_q;
   assign next_pass  = pass_end && !final_pass_q;
-  assign enter      = (state_q == PROG_LOAD) || (fire && last_limb && !pass_end);
+  assign enter      = (state_q == PROG_LOAD) || (advance && last_limb && !pass_end);
+
+  assign origins = {receive_q, job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
+  assign strides = {job_q.row_step, job_q.stride[OPD_D], job_q.stride[OPD_B], job_q.stride[OPD_A]};
 
   // the step entered next, its polynomial and the region rows of that polynomial
   always_comb begin
     if (state_q == PROG_LOAD) begin
       index_next  = '0;
       poly_next   = '0;
-      region_next = {job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
+      region_next = origins;
     end else if (!step_q.group_end) begin
       index_next  = index_q + 3'd1;
       poly_next   = poly_q;
@@ -239,19 +330,17 @@ module rp_cmd_program
     end else begin
       index_next  = index_q + 3'd1;
       poly_next   = '0;
-      region_next = {job_q.origin[OPD_D], job_q.origin[OPD_B], job_q.origin[OPD_A]};
+      region_next = origins;
     end
-    step_next = step_of(job_q.prog, job_q.eval, first_pass_q, final_pass_q, index_next);
+    step_next = step_of(job_q.prog, job_q.eval, first_pass_q, final_pass_q, pass, index_next);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // walk is taken limb by limb
   function automatic logic [RP_ROW_W-1:0] first_row(rp_cmd_operand_t operand,
-                                                    logic [2:0][RP_ROW_W-1:0] region,
+                                                    logic [3:0][RP_ROW_W-1:0] region,
                                                     logic [VALUES-1:0][RP_ROW_W-1:0] offset_rows);
-    logic [3:0][RP_ROW_W-1:0] regions;
-    regions = {RP_ROW_W'(0), region};
     if (operand.region == REG_NONE) return '0;
-    return regions[operand.region] + offset_rows[operand.offset];
+    return region[operand.region[1:0]] + offset_rows[operand.offset];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -267,8 +356,11 @@ module rp_cmd_program
         end
         PROG_MULTIPLY: begin
           if (multiplier_q == '0) begin
-            state_q <= PROG_SETTLE;
+            state_q <= job_q.part ? PROG_PREPARE : PROG_SETTLE;
           end
+        end
+        PROG_PREPARE: begin
+          state_q <= PROG_SETTLE;
         end
         PROG_SETTLE: begin
           state_q <= PROG_LOAD;
@@ -320,12 +412,15 @@ module rp_cmd_program
     if (!rst_ni) begin
       lane_pushed_q  <= '0;
       bconv_pushed_q <= '0;
+      tx_pushed_q    <= '0;
     end else if (start_i) begin
       lane_pushed_q  <= '0;
       bconv_pushed_q <= '0;
+      tx_pushed_q    <= '0;
     end else if (fire) begin
       lane_pushed_q  <= lane_pushed_q + RP_EVT_W'(step_q.unit == UNIT_LANE);
       bconv_pushed_q <= bconv_pushed_q + RP_EVT_W'(step_q.unit == UNIT_BCONV);
+      tx_pushed_q    <= tx_pushed_q + RP_EVT_W'(step_q.unit == UNIT_LINK_TX);
     end
   end
 
@@ -340,6 +435,7 @@ module rp_cmd_program
       first_limb = value_of(step_next.first_limb);
 
       row_q[0] <= first_row(step_next.a, region_next, offset_rows_q);
+      link_first_q <= 16'(poly_next) << job_q.log_rows;
       row_q[1] <= first_row(step_next.b, region_next, offset_rows_q);
       row_q[2] <= first_row(step_next.d, region_next, offset_rows_q);
       constant_q <= constant_base_q + RP_TBL_IDX_W'(first_limb);
@@ -355,15 +451,13 @@ module rp_cmd_program
       // region rows advance with the polynomial
       if (state_q == PROG_LOAD || (step_q.group_end && !next_poly)) begin
         base_q <= region_next;
-        for (int region = 0; region < 3; region++) begin
-          next_q[region] <= region_next[region] + job_q.stride[(region == 0) ? OPD_A :
-                                                               ((region == 1) ? OPD_B : OPD_D)];
+        for (int region = 0; region < 4; region++) begin
+          next_q[region] <= region_next[region] + strides[region];
         end
       end else if (next_poly) begin
         base_q <= next_q;
-        for (int region = 0; region < 3; region++) begin
-          next_q[region] <= next_q[region] + job_q.stride[(region == 0) ? OPD_A :
-                                                         ((region == 1) ? OPD_B : OPD_D)];
+        for (int region = 0; region < 4; region++) begin
+          next_q[region] <= next_q[region] + strides[region];
         end
       end
     end else if (fire) begin
@@ -385,7 +479,9 @@ module rp_cmd_program
     hdr_o.skip       = 1'b0;
     hdr_o.wait_unit  = UNIT_NONE;
     hdr_o.wait_count = '0;
-    if (step_q.wait_unit != UNIT_NONE && (step_q.wait_each || limb_q == '0)) begin
+    // A wait on a count of 0 is met from the start and is left out; only
+    // the steps of a partitioned rescale have one.
+    if (step_q.wait_unit != UNIT_NONE && (step_q.wait_each || limb_q == '0) && wait_q != '0) begin
       hdr_o.wait_unit  = step_q.wait_unit;
       hdr_o.wait_count = wait_q;
     end
@@ -417,6 +513,18 @@ module rp_cmd_program
     bconv_o.src_row = row_q[0];
     bconv_o.aux_row = row_q[1];
     bconv_o.dst_row = row_q[2];
+    if (step_q.bconv_op == BOP_LIFT && job_q.part) begin
+      bconv_o.tgt_first = (RP_PRIME_W + 1)'(job_q.own_first);
+      bconv_o.tgt_count = (RP_PRIME_W + 1)'(own_m_q);
+    end
+
+    link_o         = '0;
+    link_o.hdr     = hdr_o;
+    link_o.xchg    = RP_XCHG_W'(exchange_q);
+    link_o.bcast   = 1'b1;
+    link_o.first   = link_first_q;
+    link_o.packets = 16'(1) << job_q.log_rows;
+    link_o.src_row = row_q[0];
 
     csr_o           = '0;
     csr_o.hdr       = hdr_o;
@@ -427,9 +535,10 @@ module rp_cmd_program
     csr_o.slot      = step_q.table_sk;
   end
 
-  assign busy_o = (state_q != PROG_IDLE);
-  assign fire_o = fire;
-  assign last_o = done;
+  assign busy_o   = (state_q != PROG_IDLE);
+  assign fire_o   = fire;
+  assign last_o   = done;
+  assign finish_o = done && !fire;
   assign unit_o = step_q.unit;
 
   // ---------------------------------------------------------------------------
@@ -445,10 +554,18 @@ module rp_cmd_program
     start_i |-> (job_i.prog != PROG_NONE && job_i.polys != '0 && job_i.level != '0));
   run_units :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == PROG_RUN) |-> (step_q.unit inside {UNIT_LANE, UNIT_BCONV, UNIT_CSR}));
+    (state_q == PROG_RUN) |-> (step_q.unit inside {UNIT_LANE, UNIT_BCONV, UNIT_CSR, UNIT_LINK_TX}));
   limbs_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == PROG_RUN) |-> (count_q != '0 && limb_q < count_q));
+    (state_q == PROG_RUN) |-> (limb_q < count_q || (empty && limb_q == '0)));
+  one_tile_sends_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fire && !job_q.part) |-> (step_q.unit != UNIT_LINK_TX));
+  part_is_rescale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start_i && job_i.part) |-> (job_i.prog == PROG_RESCALE));
+  own_lift_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PROG_SETTLE && job_q.part) |->
+      (32'(lift_base_q) + 32'(own_m_q) <= 32'(job_q.share_level) + 32'(job_q.drop) - 2 + 32'(job_q.eval)));
   // k_a = 1 is refused by basis and k_a = 0 by the checks
   integer_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

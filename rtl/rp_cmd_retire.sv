@@ -198,8 +198,10 @@ module rp_cmd_retire
       status = ST_POISONED;
     end else if (rec.runs) begin
       unique case (outcome.error)
-        ERR_MEM: status = ST_MEM_ERROR;
-        ERR_ECC: status = ST_ECC_ERROR;
+        ERR_MEM:    status = ST_MEM_ERROR;
+        ERR_ECC:    status = ST_ECC_ERROR;
+        ERR_POISON: status = ST_POISONED;
+        ERR_LINK:   status = ST_LINK_ERROR;
         ERR_INV: begin
           // a basis table header, or a key record check with its own reason
           status = ST_INVALID;

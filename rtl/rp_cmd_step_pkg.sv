@@ -12,11 +12,12 @@ package rp_cmd_step_pkg;
   // ---------------------------------------------------------------------------
 
   // row regions, in the job's operand slots
-  typedef enum logic [1:0] {
-    REG_SRC  = 2'd0,
-    REG_SCR  = 2'd1,
-    REG_DST  = 2'd2,
-    REG_NONE = 2'd3
+  typedef enum logic [2:0] {
+    REG_SRC  = 3'd0,
+    REG_SCR  = 3'd1,
+    REG_DST  = 3'd2,
+    REG_RCV  = 3'd3,   // rescale: the receive slot of the pass, one limb per polynomial
+    REG_NONE = 3'd4
   } rp_cmd_region_e;
 
   // small values: limb offsets, limb counts, wait bases and increments
@@ -40,10 +41,25 @@ package rp_cmd_step_pkg;
     VAL_RE    = 5'd16,  // rescale: lift of limb R, R + eval
     VAL_LP    = 5'd17,  // rescale waits: lane pushes before the pass
     VAL_LP1   = 5'd18,  // rescale waits: lane pushes before the pass, plus one
-    VAL_BP1   = 5'd19   // rescale waits: bconv pushes before the pass, plus one
+    VAL_BP1   = 5'd19,  // rescale waits: bconv pushes before the pass, plus one
+    VAL_LB    = 5'd20,  // rescale: first limb of the lift area
+    VAL_F     = 5'd21,  // rescale: first own Q prime, 0 on one tile
+    VAL_RF    = 5'd22,  // rescale: first own prime at or above R
+    VAL_TX    = 5'd23,  // rescale waits: sends before the pass
+    VAL_RX    = 5'd24,  // rescale waits: exchanges up to this pass, t + 1
+    VAL_OWN   = 5'd25,  // rescale: 1 on the tile that holds q_m
+    VAL_SEND  = 5'd26,  // rescale: 1 on the tile that sends limb m
+    VAL_NOP   = 5'd27,  // rescale: 1 where the lift needs a second wait
+    VAL_LIFT  = 5'd28   // rescale: 1 with an own target below m
   } rp_cmd_value_e;
 
-  localparam int unsigned VALUES = 20;
+  localparam int unsigned VALUES = 29;
+
+  // role of this tile in a rescale pass
+  typedef struct packed {
+    logic owner;     // holds q_m; always on one tile
+    logic tx_wait;   // a send of an earlier pass may still read scratch limb 0
+  } rp_cmd_pass_t;
 
   typedef enum logic [1:0] {
     PRIME_ZERO = 2'd0,
@@ -137,6 +153,16 @@ package rp_cmd_step_pkg;
     step.d         = NO_OPERAND;
     step.wait_unit = UNIT_NONE;
     step.group_end = 1'b1;
+    return step;
+  endfunction
+
+  // rescale: send limb m of one polynomial as its packets of the pass
+  function automatic rp_cmd_step_t send(rp_cmd_operand_t source);
+    rp_cmd_step_t step;
+    step       = bconv(BOP_NOP);
+    step.unit  = UNIT_LINK_TX;
+    step.count = VAL_SEND;
+    step.a     = source;
     return step;
   endfunction
 
@@ -273,32 +299,62 @@ package rp_cmd_step_pkg;
 
   // Pass t of a rescale by d primes drops limb m = l - 1 - t. Limbs below R
   // go to dst and limbs R to m - 1 to the drop area of the scratch, which
-  // later passes read and update in place.
+  // later passes read and update in place. On a partitioned set the tile that
+  // holds q_m sends it, the others lift from their receive slot, and every
+  // count is taken over own primes; steps of count 0 push nothing.
   function automatic rp_cmd_step_t rescale_step(logic eval, logic first, logic final_pass,
-                                                logic [2:0] index);
+                                                rp_cmd_pass_t pass, logic [2:0] index);
     rp_cmd_step_t    step;
     rp_cmd_operand_t dropped;
+    rp_cmd_operand_t lifted;
+    rp_cmd_step_t    lift;
+    rp_cmd_step_t    nop;
     dropped = first ? at(REG_SRC, VAL_M) : at(REG_SCR, VAL_MD);
+    lifted  = !pass.owner ? at(REG_RCV, VAL_ZERO) : (eval ? at(REG_SCR, VAL_ZERO) : dropped);
+
+    lift       = bconv(BOP_LIFT);
+    lift.count = VAL_LIFT;
+    lift.a     = lifted;
+    lift.d     = at(REG_SCR, VAL_LB);
+    if (pass.owner && eval) begin
+      lift = waits(lift, UNIT_LANE, VAL_LP1, VAL_ONE, 1'b0);
+    end else if (!pass.owner && first) begin
+      lift = waits(lift, UNIT_LINK_RX, VAL_RX, VAL_ZERO, 1'b0);
+    end else if (!first) begin
+      // the lift area is still read by the previous pass
+      lift = waits(lift, UNIT_LANE, VAL_LP, VAL_ZERO, 1'b0);
+    end
+
+    nop       = waits(bconv(BOP_NOP), UNIT_LINK_RX, VAL_RX, VAL_ZERO, 1'b0);
+    nop.count = VAL_NOP;
+    nop.once  = 1'b1;
+
     if (eval) begin
       unique case (index)
         3'd0: begin
-          step   = lane(LOP_INTT, VAL_ONE, PRIME_M);
+          step   = lane(LOP_INTT, VAL_OWN, PRIME_M);
           step.a = dropped;
           step.d = at(REG_SCR, VAL_ZERO);
+          if (pass.tx_wait) step = waits(step, UNIT_LINK_TX, VAL_TX, VAL_ZERO, 1'b0);
         end
         3'd1: begin
-          step   = waits(bconv(BOP_LIFT), UNIT_LANE, VAL_LP1, VAL_ONE, 1'b0);
-          step.a = at(REG_SCR, VAL_ZERO);
-          step.d = at(REG_SCR, VAL_ONE);
+          step = waits(send(at(REG_SCR, VAL_ZERO)), UNIT_LANE, VAL_LP1, VAL_ONE, 1'b0);
         end
         3'd2: begin
-          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
-          step.a = walk(REG_SCR, VAL_ONE);
-          step.d = walk(REG_SCR, VAL_ONE);
-          step.group_end = 1'b0;
+          step = nop;
         end
         3'd3: begin
-          step           = result_smul(first, VAL_ONE);
+          step = lift;
+        end
+        3'd4: begin
+          step = waits(lane(LOP_NTT, VAL_M, PRIME_ZERO), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
+          step.a = walk(REG_SCR, VAL_LB);
+          step.d = walk(REG_SCR, VAL_LB);
+          step.first_limb = VAL_F;
+          step.group_end = 1'b0;
+        end
+        3'd5: begin
+          step           = result_smul(first, VAL_LB);
           step.group_end = final_pass;
           step.last      = final_pass;
         end
@@ -310,14 +366,17 @@ package rp_cmd_step_pkg;
     end else begin
       unique case (index)
         3'd0: begin
-          step   = bconv(BOP_LIFT);
-          step.a = dropped;
-          step.d = at(REG_SCR, VAL_ZERO);
-          // the lift area is still read by the previous pass
+          step = send(dropped);
           if (!first) step = waits(step, UNIT_LANE, VAL_LP, VAL_ZERO, 1'b0);
         end
         3'd1: begin
-          step      = waits(result_smul(first, VAL_ZERO), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
+          step = nop;
+        end
+        3'd2: begin
+          step = lift;
+        end
+        3'd3: begin
+          step      = waits(result_smul(first, VAL_LB), UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
           step.last = final_pass;
         end
         default: begin
@@ -332,8 +391,9 @@ package rp_cmd_step_pkg;
   // rescale: the result limbs, in place in dst after the first pass
   function automatic rp_cmd_step_t result_smul(logic first, rp_cmd_value_e lift_offset);
     rp_cmd_step_t step;
-    step   = smul(VAL_R, lift_offset);
-    step.a = first ? walk(REG_SRC, VAL_ZERO) : walk(REG_DST, VAL_ZERO);
+    step            = smul(VAL_R, lift_offset);
+    step.a          = first ? walk(REG_SRC, VAL_ZERO) : walk(REG_DST, VAL_ZERO);
+    step.first_limb = VAL_F;
     return step;
   endfunction
 
@@ -343,7 +403,7 @@ package rp_cmd_step_pkg;
     step            = smul(VAL_MR, VAL_RE);
     step.a          = first ? walk(REG_SRC, VAL_R) : walk(REG_SCR, VAL_DB);
     step.d          = walk(REG_SCR, VAL_DB);
-    step.first_limb = VAL_R;
+    step.first_limb = VAL_RF;
     return step;
   endfunction
 
@@ -460,12 +520,12 @@ package rp_cmd_step_pkg;
   endfunction
 
   function automatic rp_cmd_step_t step_of(rp_cmd_prog_e prog, logic eval, logic first,
-                                           logic final_pass, logic [2:0] index);
+                                           logic final_pass, rp_cmd_pass_t pass, logic [2:0] index);
     unique case (prog)
       PROG_MODUP:    return modup_step(1'b0, eval, index);
       PROG_IMODUP:   return modup_step(1'b1, eval, index);
       PROG_MODDOWN:  return moddown_step(eval, index);
-      PROG_RESCALE:  return rescale_step(eval, first, final_pass, index);
+      PROG_RESCALE:  return rescale_step(eval, first, final_pass, pass, index);
       PROG_ITQSCALE: return itqscale_step(eval, index);
       default:       return tqscale_step(eval, index);
     endcase

@@ -67,7 +67,7 @@ module rp_cmd_walk
       job_q       <= job_i;
       poly_q      <= '0;
       limb_q      <= '0;
-      prime_q     <= (job_i.level == '0) ? job_i.ext_prime : '0;
+      prime_q     <= (job_i.level == '0) ? job_i.ext_prime : job_i.first_prime;
       row_q       <= job_i.origin;
       poly_row_q  <= job_i.origin;
       addr_low_q  <= {1'b0, job_i.addr[RP_CMD_IMAGE_W-1:0]};
@@ -77,7 +77,7 @@ module rp_cmd_walk
       if (last_limb) begin
         poly_q  <= poly_q + 2'd1;
         limb_q  <= '0;
-        prime_q <= (job_q.level == '0) ? job_q.ext_prime : '0;
+        prime_q <= (job_q.level == '0) ? job_q.ext_prime : job_q.first_prime;
         for (int operand = 0; operand < 4; operand++) begin
           poly_row_q[operand] <= poly_row_q[operand] + job_q.stride[operand];
           row_q[operand]      <= poly_row_q[operand] + job_q.stride[operand];

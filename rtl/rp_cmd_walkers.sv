@@ -147,6 +147,7 @@ module rp_cmd_walkers
     lane_push.limbs     = job_i.limbs;
     lane_push.level     = job_i.level;
     lane_push.ext_prime = job_i.ext_prime;
+    lane_push.first_prime = job_i.first_prime;
     lane_push.row_step  = job_i.row_step;
     lane_push.origin    = job_i.origin;
     lane_push.stride    = job_i.stride;
@@ -183,6 +184,7 @@ module rp_cmd_walkers
     lane_job.limbs     = lane_head.limbs;
     lane_job.level     = lane_head.level;
     lane_job.ext_prime = lane_head.ext_prime;
+    lane_job.first_prime = lane_head.first_prime;
     lane_job.row_step  = lane_head.row_step;
     lane_job.origin    = lane_head.origin;
     lane_job.stride    = lane_head.stride;

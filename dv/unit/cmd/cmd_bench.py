@@ -22,7 +22,7 @@ from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, KEYSWITCH_OPS, OP_A
                        UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model,
                        ProgramHazards, conflict)
 
-UNIT_WALK = 8                 # the walked lane queue, a second lane port with the lane events
+UNIT_WALK = 10                # the walked lane queue, a second lane port with the lane events
 AHEAD = 16
 CONTEXTS = 16                 # RP_CTX
 CONV_CONTEXTS = 8             # RP_CONV_CTX, the contexts a conversion may take
@@ -423,7 +423,10 @@ class Bench:
                       drd_err=0, cwr_ready=0, cwr_done=0, cwr_err=0, ct_ready=0, key_ready=0,
                       lane_ready=0, walk_ready=0, csr_ready=0, bconv_ready=0, prng_ready=0, auto_ready=0, rrd_ready=0,
                       rrd_data_valid=0, rrd_data=0, rrd_last=0, rrd_err=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
-                      err_code=0, dma_idle=1)
+                      err_code=0, dma_idle=1, set_tiles=0, set_own_q_first=0, set_own_q_count=0,
+                      set_own_p_first=0, set_own_p_count=0, set_q_share_max=0, set_p_share_max=0, link_tile=0,
+                      link_tiles=0, link_enable=0, link_seq_base=0, link_halt_at_en=0, link_halt_at=0, link_up=0,
+                      open_ready=1, link_ready=1)
         for name, value in values.items():
             getattr(self.dut, name).value = value
 
@@ -653,7 +656,7 @@ class Bench:
             if err is not None:
                 err_valid |= 1 << unit_id
                 err_ctx |= err[0] << (CTX_W * unit_id)
-                err_code |= err[1] << (2 * unit_id)
+                err_code |= err[1] << (3 * unit_id)
         self.drive("done_valid", done_valid)
         self.drive("done_ctx", done_ctx)
         self.drive("err_valid", err_valid)

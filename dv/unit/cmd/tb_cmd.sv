@@ -25,6 +25,45 @@ module tb_cmd (
     input logic [ 63:0] set_p_count,
     input logic [ 63:0] set_a_count,
     input logic [511:0] set_t,
+    input logic [ 55:0] set_tiles,
+    input logic [ 55:0] set_own_q_first,
+    input logic [ 55:0] set_own_q_count,
+    input logic [ 55:0] set_own_p_first,
+    input logic [ 55:0] set_own_p_count,
+    input logic [ 55:0] set_q_share_max,
+    input logic [ 55:0] set_p_share_max,
+
+    // tile link
+    input  logic [ 5:0] link_tile,
+    input  logic [ 6:0] link_tiles,
+    input  logic        link_enable,
+    input  logic [15:0] link_seq_base,
+    input  logic        link_halt_at_en,
+    input  logic [31:0] link_halt_at,
+    input  logic        link_up,
+    output logic [15:0] seq_next,
+    output logic        open_valid,
+    input  logic        open_ready,
+    output logic [rp_pkg::RP_CTX_W-1:0] open_ctx,
+    output logic [15:0] open_seq,
+    output logic [15:0] open_tag,
+    output logic        open_failed,
+    output logic [ 6:0] open_xchgs,
+    output logic [63:0] open_expected,
+    output logic [15:0] open_base_row,
+    output logic [15:0] open_xchg_rows,
+    output logic        link_valid,
+    input  logic        link_ready,
+    output logic [rp_pkg::RP_CTX_W-1:0] link_ctx,
+    output logic        link_skip,
+    output logic [ 3:0] link_wait_unit,
+    output logic [13:0] link_wait_count,
+    output logic [ 5:0] link_xchg,
+    output logic [ 5:0] link_dst,
+    output logic        link_bcast,
+    output logic [15:0] link_first,
+    output logic [15:0] link_packets,
+    output logic [15:0] link_src_row,
 
     // status
     output logic [31:0] st_retired,
@@ -61,7 +100,7 @@ module tb_cmd (
     input  logic        ct_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] ct_ctx,
     output logic        ct_skip,
-    output logic [ 2:0] ct_wait_unit,
+    output logic [ 3:0] ct_wait_unit,
     output logic [13:0] ct_wait_count,
     output logic        ct_write,
     output logic [63:0] ct_addr,
@@ -73,7 +112,7 @@ module tb_cmd (
     input  logic         key_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] key_ctx,
     output logic         key_skip,
-    output logic [  2:0] key_wait_unit,
+    output logic [  3:0] key_wait_unit,
     output logic [ 13:0] key_wait_count,
     output logic [  2:0] key_set,
     output logic [  4:0] key_log_n,
@@ -92,7 +131,7 @@ module tb_cmd (
     input  logic         prng_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] prng_ctx,
     output logic         prng_skip,
-    output logic [  2:0] prng_wait_unit,
+    output logic [  3:0] prng_wait_unit,
     output logic [ 13:0] prng_wait_count,
     output logic [  2:0] prng_set,
     output logic [  4:0] prng_log_n,
@@ -113,7 +152,7 @@ module tb_cmd (
     input  logic        auto_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] auto_ctx,
     output logic        auto_skip,
-    output logic [ 2:0] auto_wait_unit,
+    output logic [ 3:0] auto_wait_unit,
     output logic [13:0] auto_wait_count,
     output logic [ 4:0] auto_log_n,
     output logic [16:0] auto_k,
@@ -137,7 +176,7 @@ module tb_cmd (
     input  logic        lane_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] lane_ctx,
     output logic        lane_skip,
-    output logic [ 2:0] lane_wait_unit,
+    output logic [ 3:0] lane_wait_unit,
     output logic [13:0] lane_wait_count,
     output logic [ 3:0] lane_op,
     output logic [ 2:0] lane_set,
@@ -154,7 +193,7 @@ module tb_cmd (
     input  logic        walk_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] walk_ctx,
     output logic        walk_skip,
-    output logic [ 2:0] walk_wait_unit,
+    output logic [ 3:0] walk_wait_unit,
     output logic [13:0] walk_wait_count,
     output logic [ 3:0] walk_op,
     output logic [ 2:0] walk_set,
@@ -172,7 +211,7 @@ module tb_cmd (
     input  logic        csr_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] csr_ctx,
     output logic        csr_skip,
-    output logic [ 2:0] csr_wait_unit,
+    output logic [ 3:0] csr_wait_unit,
     output logic [13:0] csr_wait_count,
     output logic [ 1:0] csr_op,
     output logic [ 2:0] csr_set,
@@ -187,7 +226,7 @@ module tb_cmd (
     input  logic        bconv_ready,
     output logic [rp_pkg::RP_CTX_W-1:0] bconv_ctx,
     output logic        bconv_skip,
-    output logic [ 2:0] bconv_wait_unit,
+    output logic [ 3:0] bconv_wait_unit,
     output logic [13:0] bconv_wait_count,
     output logic [ 3:0] bconv_op,
     output logic [ 2:0] bconv_set,
@@ -213,11 +252,11 @@ module tb_cmd (
     output logic [15:0] bconv_dst2_row,
 
     // unit events, one per unit
-    input logic [ 7:0] done_valid,
+    input logic [ 9:0] done_valid,
     input logic [rp_pkg::RP_UNITS*rp_pkg::RP_CTX_W-1:0] done_ctx,
-    input logic [ 7:0] err_valid,
+    input logic [ 9:0] err_valid,
     input logic [rp_pkg::RP_UNITS*rp_pkg::RP_CTX_W-1:0] err_ctx,
-    input logic [15:0] err_code,
+    input logic [29:0] err_code,
     input logic        dma_idle,
 
     // time and internal probes
@@ -233,7 +272,7 @@ module tb_cmd (
     output logic        pushed_program_last,
     output logic [rp_pkg::RP_CTX_W-1:0] pushed_program_ctx,
     output logic        pushed_ksw,
-    output logic [ 7:0] pushed_units,
+    output logic [ 9:0] pushed_units,
     output logic        program_busy
 );
 
@@ -261,6 +300,7 @@ module tb_cmd (
   rp_mrd_rsp_t                 rrd_rsp;
   rp_done_t     [RP_UNITS-1:0] done;
   rp_err_t      [RP_UNITS-1:0] err;
+  rp_link_cfg_t                link_cfg;
 
   always_comb begin
     ring              = '0;
@@ -279,7 +319,22 @@ module tb_cmd (
       set_info[set].p_count = set_p_count[set*8+:8];
       set_info[set].a_count = set_a_count[set*8+:8];
       set_info[set].t       = set_t[set*64+:64];
+      set_info[set].tiles       = set_tiles[set*7+:7];
+      set_info[set].own_q_first = set_own_q_first[set*7+:7];
+      set_info[set].own_q_count = set_own_q_count[set*7+:7];
+      set_info[set].own_p_first = set_own_p_first[set*7+:7];
+      set_info[set].own_p_count = set_own_p_count[set*7+:7];
+      set_info[set].q_share_max = set_q_share_max[set*7+:7];
+      set_info[set].p_share_max = set_p_share_max[set*7+:7];
     end
+
+    link_cfg            = '0;
+    link_cfg.tile       = link_tile;
+    link_cfg.tiles      = link_tiles;
+    link_cfg.enable     = link_enable;
+    link_cfg.seq_base   = link_seq_base;
+    link_cfg.halt_at_en = link_halt_at_en;
+    link_cfg.halt_at    = link_halt_at;
 
     drd_rsp            = '0;
     drd_rsp.ready      = drd_ready;
@@ -305,7 +360,7 @@ module tb_cmd (
       done[unit].ctx   = done_ctx[unit*rp_pkg::RP_CTX_W +: rp_pkg::RP_CTX_W];
       err[unit].valid  = err_valid[unit];
       err[unit].ctx    = err_ctx[unit*rp_pkg::RP_CTX_W +: rp_pkg::RP_CTX_W];
-      err[unit].code   = rp_err_code_e'(err_code[unit*2 +: 2]);
+      err[unit].code   = rp_err_code_e'(err_code[unit*3 +: 3]);
     end
   end
 
@@ -345,6 +400,10 @@ module tb_cmd (
   logic           [INSTANCES-1:0] ksw_fire;
   logic           [INSTANCES-1:0][RP_UNITS-1:0] push;
   logic           [INSTANCES-1:0] program_run;
+  logic           [INSTANCES-1:0][15:0] seq_n;
+  rp_link_open_t  [INSTANCES-1:0] link_open;
+  logic           [INSTANCES-1:0] link_v;
+  rp_link_uop_t   [INSTANCES-1:0] link_uop;
 
   logic           [          1:0] sel;
   assign sel = cfg_sel;
@@ -397,7 +456,15 @@ module tb_cmd (
         .bconv_uop_ready_i(bconv_ready),
         .done_i           (done),
         .err_i            (err),
-        .dma_idle_i       (dma_idle)
+        .dma_idle_i       (dma_idle),
+        .link_cfg_i       (link_cfg),
+        .link_up_i        (link_up),
+        .seq_next_o       (seq_n[inst]),
+        .link_open_o      (link_open[inst]),
+        .link_open_ready_i(open_ready),
+        .link_uop_valid_o (link_v[inst]),
+        .link_uop_o       (link_uop[inst]),
+        .link_uop_ready_i (link_ready)
     );
 
     assign issue[inst]    = u_cmd.issue;
@@ -435,7 +502,11 @@ module tb_cmd (
       logic            auto_v_gate;
       rp_auto_uop_t    auto_uop_gate;
       rp_mrd_req_t     rrd_gate;
-      logic [7:0]      abort_gate;
+      logic [rp_pkg::RP_CTX-1:0] abort_gate;
+      logic [15:0]     seq_gate;
+      rp_link_open_t   open_gate;
+      logic            link_v_gate;
+      rp_link_uop_t    link_uop_gate;
       logic            lane_v_gate;
       rp_lane_uop_t    lane_uop_gate;
       logic            walk_v_gate;
@@ -445,8 +516,8 @@ module tb_cmd (
       logic            bconv_v_gate;
       rp_bconv_uop_t   bconv_uop_gate;
       logic            reset_seen;
-      logic [16:0]     controls;
-      logic [16:0]     controls_rtl;
+      logic [18:0]     controls;
+      logic [18:0]     controls_rtl;
 
       rp_cmd_syn u_cmd_gate (
           .clk_i            (clk),
@@ -488,20 +559,28 @@ module tb_cmd (
           .bconv_uop_ready_i(bconv_ready),
           .done_i           (done),
           .err_i            (err),
-          .dma_idle_i       (dma_idle)
+          .dma_idle_i       (dma_idle),
+          .link_cfg_i       (link_cfg),
+          .link_up_i        (link_up),
+          .seq_next_o       (seq_gate),
+          .link_open_o      (open_gate),
+          .link_open_ready_i(open_ready),
+          .link_uop_valid_o (link_v_gate),
+          .link_uop_o       (link_uop_gate),
+          .link_uop_ready_i (link_ready)
       );
 
       assign controls = {
         drd_gate.valid, cwr_gate.valid, ct_v_gate, key_v_gate, prng_v_gate, auto_v_gate,
         rrd_gate.valid, lane_v_gate, walk_v_gate, csr_v_gate, bconv_v_gate, status_gate.retire_pulse,
         status_gate.retire_error, status_gate.fetch_error, status_gate.idle, status_gate.drained,
-        abort_gate != '0
+        abort_gate != '0, open_gate.valid, link_v_gate
       };
       assign controls_rtl = {
         drd_req[inst].valid, cwr_req[inst].valid, ct_v[inst], key_v[inst], prng_v[inst],
         auto_v[inst], rrd_req[inst].valid, lane_v[inst], walk_v[inst], csr_v[inst], bconv_v[inst],
         status[inst].retire_pulse, status[inst].retire_error, status[inst].fetch_error,
-        status[inst].idle, status[inst].drained, abort[inst] != '0
+        status[inst].idle, status[inst].drained, abort[inst] != '0, link_open[inst].valid, link_v[inst]
       };
 
       initial begin
@@ -691,6 +770,29 @@ module tb_cmd (
     bconv_src_step     = bconv_uop[sel].src_step;
     bconv_aux2_row     = bconv_uop[sel].aux2_row;
     bconv_dst2_row     = bconv_uop[sel].dst2_row;
+
+    seq_next           = seq_n[sel];
+    open_valid         = link_open[sel].valid;
+    open_ctx           = link_open[sel].ctx;
+    open_seq           = link_open[sel].seq;
+    open_tag           = link_open[sel].tag;
+    open_failed        = link_open[sel].failed;
+    open_xchgs         = link_open[sel].xchgs;
+    open_expected      = link_open[sel].expected;
+    open_base_row      = link_open[sel].base_row;
+    open_xchg_rows     = link_open[sel].xchg_rows;
+
+    link_valid         = link_v[sel];
+    link_ctx           = link_uop[sel].hdr.ctx;
+    link_skip          = link_uop[sel].hdr.skip;
+    link_wait_unit     = link_uop[sel].hdr.wait_unit;
+    link_wait_count    = link_uop[sel].hdr.wait_count;
+    link_xchg          = link_uop[sel].xchg;
+    link_dst           = link_uop[sel].dst;
+    link_bcast         = link_uop[sel].bcast;
+    link_first         = link_uop[sel].first;
+    link_packets       = link_uop[sel].packets;
+    link_src_row       = link_uop[sel].src_row;
   end
 
   // ---------------------------------------------------------------------------
@@ -729,7 +831,7 @@ module tb_cmd (
       pushed_program_last <= program_last[sel];
       pushed_program_ctx  <= program_ctx[sel];
       pushed_ksw          <= ksw_fire[sel];
-      pushed_units        <= 8'(push[sel]);
+      pushed_units        <= 10'(push[sel]);
       program_busy        <= program_run[sel];
     end
   end
