@@ -325,6 +325,55 @@ Such a program is far longer than the lane queue, so it stalls the expansion whi
 expander takes a later basis and walks it while a conversion program runs, as it does beside a key switch
 (section `Key switching program`_), so a basis on another set does not wait for the program's last push.
 
+Partitioned sets
+----------------
+
+On a partitioned set (set information tiles > 1) stage A sizes every operand twice. The checks, the row ranges
+of REGION and OVERLAP and the footprint take l' = min(l, largest Q share) Q limbs and the largest P share, so
+every tile reaches the same result. The walks take the tile's own limbs L_t, the own Q primes below l and the
+own P primes, with rows and images laid out as for L_t limbs. A walk starts at the first own Q prime and moves
+to prime Q + first own P prime after its own Q limbs, and a tile with no own limb of the handle emits nothing
+and retires the command as usual. modup, moddown, tqscale, ksw, auto, hoist, hrot, the int forms and a load
+with extension A fail SHAPE at their SHAPE check.
+
+The fetch tags each descriptor with the XOR of its 32 halves and numbers it n = SEQ_BASE plus the descriptors
+handed to decode since LINK_CTRL.ENABLE rose. With HALT_AT set, the fetch requests no descriptor at or beyond
+HALT_AT, and ``rp_cmd_link`` treats the engine as halted once the issue count reaches it.
+
+A rescale on a partitioned set opens a link context as it issues (``rp_link_open_t``: d exchanges, expected
+bit t where the tile does not hold q_m, FAILED when a polynomial it reads is poisoned). The open is held in a
+register, a command that opens issues only while the register is free, and a send enters the UNIT_LINK_TX
+queue only while no open is held, so rp_link knows the context of every send. The context counts its d
+exchange events from the start and frees only after all of them and every send. A FAILED command runs its
+program skipped. ERR_POISON retires POISONED and ERR_LINK retires LINK_ERROR, both poisoning dst.
+
+The program of pass t is the one-tile pass over own primes. The scratch span of each polynomial is s' (the
+span of l') with the drop area first, at limb E (E = 1 in the evaluation domain, where limb 0 holds the INTT),
+and the lift area after it. Own drop primes from R_f = max(R, first own prime) lie at E + (i - R_f). The
+receive region follows the c spans, and exchange t of polynomial p is received at base_row + t c R + p R
+(R rows per limb). The steps of a pass are given in the following table, m = l - 1 - t, L_m the own primes
+below m and L_R those below R. A step of count 0 takes a cycle and pushes nothing.
+
+=================== ================================= =============== ====================================
+Step                Micro-operation                   Count           Waits for
+=================== ================================= =============== ====================================
+INTT (evaluation)   lane INTT of limb m into limb 0   1 on the owner  LINK_TX >= sends before the pass
+send                link send of limb m, R packets    1 on the owner  lane >= LP + p + 1 (evaluation),
+                                                                      lane >= LP (coefficient, t >= 1)
+NOP                 bconv NOP                         1 on a          LINK_RX >= t + 1
+                                                      receiver, t>=1
+LIFT                bconv LIFT, tgt_first = first     1 with L_m > 0  owner: as one tile; receiver:
+                    own Q prime, tgt_count = L_m                      LINK_RX >= t + 1 (t = 0), else
+                                                                      lane >= LP
+NTT (evaluation)    lane NTT of the lift area         L_m             bconv >= BP + NOP + p + 1
+result SMUL         dst limbs                         L_R             as one tile
+drop SMUL           drop area limbs                   L_m - L_R       none
+=================== ================================= =============== ====================================
+
+LP and BP are the lane and bconv pushes before the pass. The LINK_TX wait keeps the INTT of a later pass
+off limb 0 until the send that reads it has left. The receiver's lift reads the receive slot, which no other
+step writes. In the first pass a tile without q_{l-1} can need one limb more than s' (known issue K53).
+
 Queues
 ------
 

@@ -396,6 +396,8 @@ module rp_cmd_compose
         job.prog = kind_i.modup ? PROG_MODUP :
             (kind_i.moddown ? PROG_MODDOWN : (kind_i.rescale ? PROG_RESCALE : PROG_TQSCALE));
       end
+      // programs take the level of the handle, walks its own Q limbs
+      job.level = geom_a_i.meta.level;
       job.eval = geom_a_i.meta.eval;
       job.lift_e = (kind_i.modup && kind_i.integer_form) ? desc_i.lift_e[5:0] : '0;
       job.drop = kind_i.rescale ? rp_drop_count(desc_i.byte3.drop) : RP_CMD_LEVEL_W'(1);

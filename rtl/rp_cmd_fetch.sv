@@ -331,14 +331,19 @@ module rp_cmd_fetch
   // more per descriptor handed to decode. A failed descriptor is handed over
   // only after its fetch is repeated, so each count is taken once.
   logic [RP_PSEQ_W-1:0] seq_q;
+  logic                 enabled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q <= '0;
-    end else if (!link_cfg_i.enable) begin
-      seq_q <= link_cfg_i.seq_base;
-    end else if (desc_valid_o && desc_ready_i) begin
-      seq_q <= seq_q + 1'b1;
+      seq_q     <= '0;
+      enabled_q <= 1'b0;
+    end else begin
+      enabled_q <= link_cfg_i.enable;
+      if (!link_cfg_i.enable || !enabled_q) begin
+        seq_q <= link_cfg_i.seq_base;
+      end else if (desc_valid_o && desc_ready_i) begin
+        seq_q <= seq_q + 1'b1;
+      end
     end
   end
 

@@ -100,7 +100,9 @@ module rp_cmd_geom
     geom.ext_prime = (meta.ext == EXT_A) ? info.q_count + info.p_count :
                      info.q_count + (geom.part ? 8'(info.own_p_first) : '0);
     geom.log_n = info.log_n;
-    geom.limbs = RP_CMD_LIMB_W'(share_level(meta.level, info)) + extension_limbs(meta.ext, info);
+    geom.limbs = RP_CMD_LIMB_W'(share_level(meta.level, info)) +
+                 ((geom.part && meta.ext == EXT_P) ? RP_CMD_LIMB_W'(info.p_share_max) :
+                                                     extension_limbs(meta.ext, info));
     geom.log_rows = rows_shift(info.log_n);
     geom.span = SW'(geom.limbs) << geom.log_rows;
     geom.offset = '0;

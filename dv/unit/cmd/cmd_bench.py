@@ -17,7 +17,7 @@ import struct
 
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cmd_model import (BOP_IP, CFGS, CONVERT_OPS, CSR_BASIS, KEYSWITCH_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_HOIST,
+from cmd_model import (BOP_IP, CFGS, PART_FIELDS, UNIT_LINK_RX, UNIT_LINK_TX, CONVERT_OPS, CSR_BASIS, KEYSWITCH_OPS, OP_ADD, OP_AUTO, OP_BASIS, OP_HOIST,
                        OP_HROT, OP_INTT, OP_KSW, OP_LOAD, OP_MAC, OP_MUL, OP_NTT, OP_STORE, OP_SUB, ST_OK, UNIT_AUTO,
                        UNIT_BCONV, UNIT_CSR, UNIT_DMA_CT, UNIT_DMA_KEY, UNIT_LANE, UNIT_NONE, UNIT_PRNG, Model,
                        ProgramHazards, conflict)
@@ -60,6 +60,7 @@ class Unit:
         UNIT_WALK: ("walk", ("op", "set", "prime", "log_n", "src_a", "src_b", "src_c", "dst", "lookup",
                              "constant")),
         UNIT_CSR: ("csr", ("op", "set", "addr", "words", "size", "targets", "slot")),
+        UNIT_LINK_TX: ("link", ("xchg", "dst", "bcast", "first", "packets", "src_row")),
         UNIT_BCONV: ("bconv", ("op", "set", "log_n", "level", "p_count", "q_count", "a_count", "lift_e",
                                "src_row", "aux_row",
                                "dst_row", "first", "count", "partial", "pair", "tgt_first", "tgt_count", "window",
@@ -106,7 +107,7 @@ class Unit:
             return False
         # the units of key switching draw only when they stall, so the other
         # tests keep their random streams
-        if self.unit in (UNIT_AUTO, UNIT_PRNG) and self.ready_prob >= 1.0:
+        if self.unit in (UNIT_AUTO, UNIT_PRNG, UNIT_LINK_TX) and self.ready_prob >= 1.0:
             return True
         ready = rng.random() < self.sink.ready_prob
         return ready
@@ -384,6 +385,17 @@ class Bench:
         self.set_info = [dict(valid=0, log_n=0, q_count=0, p_count=0, t=0) for _ in range(8)]
         self.set_updates = {}         # cycle -> [(set, info)]
 
+        # tile link: link contexts opened, and the exchange events rp_link reports
+        self.units[UNIT_LINK_TX] = Unit(self, UNIT_LINK_TX)
+        self.link_enable = 0
+        self.seq_base = 0
+        self.halt_at = None           # HALT_AT, or None while CTRL.HALT_AT is 0
+        self.opens = []               # (cycle, result) of each open taken
+        self.rx_dones = {}            # cycle -> ctx
+        self.rx_errors = {}           # cycle -> (ctx, code)
+        self.rx_last = -1
+        self.rx_delay = (1, 12)
+
         # bookkeeping
         self.issues = []              # cycle of each issue, in order
         self.ctx_owner = {}
@@ -459,6 +471,7 @@ class Bench:
         result.shadow_ran = None
         result.parent = None
         result.descriptor = cmd.encode(self.rng)
+        result.open_cycle = None
         self.results.append(result)
         for index, (unit, uop) in enumerate(result.uops):
             self.port(result, unit).expected.append((result, index, uop, False))
@@ -547,9 +560,10 @@ class Bench:
         if outcome[0] == "ok" and result.error is None:
             _, log_n, q_count, p_count, t_value = outcome[:5]
             a_count = outcome[5] if len(outcome) > 5 else 0
+            part = outcome[6] if len(outcome) > 6 else {}
             self.set_updates.setdefault(done, []).append(
                 (set_, dict(valid=1, log_n=log_n, q_count=q_count, p_count=p_count, t=t_value,
-                            a_count=a_count)))
+                            a_count=a_count, **part)))
         else:
             unit.errors[done] = (uop["ctx"], result.error[1])
             result.error_cycle = done
@@ -619,6 +633,11 @@ class Bench:
             self.results[n].issue = t - 1
             self.results[n].ctx = int(dut.issued_ctx.value)
             self.claim_ctx(self.results[n], t - 1)
+            # a rescale that reads a poisoned polynomial runs skipped from its issue
+            if self.results[n].open is not None and self.results[n].open["failed"]:
+                self.results[n].error_cycle = t - 1
+            if self.halt_at is not None:
+                check(n < self.halt_at, f"command {n} issued at or beyond HALT_AT {self.halt_at}")
             check(n < self.prod, f"command {n} issued beyond CMD_PROD")
             check(not self.halt_since(t - 1), f"command {n} issued while halted")
 
@@ -657,6 +676,14 @@ class Bench:
                 err_valid |= 1 << unit_id
                 err_ctx |= err[0] << (CTX_W * unit_id)
                 err_code |= err[1] << (3 * unit_id)
+        done, err = self.link_channel(t)
+        if done is not None:
+            done_valid |= 1 << UNIT_LINK_RX
+            done_ctx |= done << (CTX_W * UNIT_LINK_RX)
+        if err is not None:
+            err_valid |= 1 << UNIT_LINK_RX
+            err_ctx |= err[0] << (CTX_W * UNIT_LINK_RX)
+            err_code |= err[1] << (3 * UNIT_LINK_RX)
         self.drive("done_valid", done_valid)
         self.drive("done_ctx", done_ctx)
         self.drive("err_valid", err_valid)
@@ -676,6 +703,13 @@ class Bench:
         self.drive("set_p_count", sum(s["p_count"] << (8 * i) for i, s in enumerate(self.set_info)))
         self.drive("set_a_count", sum(s.get("a_count", 0) << (8 * i) for i, s in enumerate(self.set_info)))
         self.drive("set_t", sum(s["t"] << (64 * i) for i, s in enumerate(self.set_info)))
+        for name in PART_FIELDS:
+            default = 1 if name == "tiles" else 0
+            self.drive(f"set_{name}", sum(s.get(name, default) << (7 * i) for i, s in enumerate(self.set_info)))
+        self.drive("link_enable", self.link_enable)
+        self.drive("link_seq_base", self.seq_base)
+        self.drive("link_halt_at_en", int(self.halt_at is not None))
+        self.drive("link_halt_at", self.halt_at or 0)
 
         # host and ring
         self.host_step()
@@ -688,6 +722,49 @@ class Bench:
         self.drive("ring_cmd_prod", self.prod)
         self.drive("ring_cpl_base", self.cpl_base)
         self.halt_by_cycle[t] = self.halt
+
+    # -------------------------------------------------------------------------
+    # Tile link
+    # -------------------------------------------------------------------------
+
+    @staticmethod
+    def tag_of(descriptor):
+        tag = 0
+        for half in range(32):
+            tag ^= int.from_bytes(descriptor[2 * half:2 * half + 2], "little")
+        return tag
+
+    def link_channel(self, t):
+        """Opens in issue order with the fields of the model, and the exchange
+        events of each: one per exchange in order, the last after any error."""
+        dut = self.dut
+        if int(dut.open_valid.value):
+            ctx = int(dut.open_ctx.value)
+            result = self.ctx_owner.get(ctx)
+            check(result is not None and result.open is not None and result.free_cycle is None,
+                  f"open of context {ctx} at cycle {t} without a command that exchanges")
+            check(all(prior.open_cycle is not None for _, prior in self.opens[-1:]) and result.open_cycle is None,
+                  f"second open of command {result.index}")
+            result.open_cycle = t
+            self.opens.append((t, result))
+            got = {name: int(getattr(dut, f"open_{name}").value) for name in result.open}
+            check(got == result.open, f"open of command {result.index}: {got}, expected {result.open}")
+            seq = (self.seq_base + result.index) & 0xFFFF
+            tag = self.tag_of(result.descriptor)
+            check(int(dut.open_seq.value) == seq and int(dut.open_tag.value) == tag,
+                  f"open of command {result.index}: n {int(dut.open_seq.value):#x} tag "
+                  f"{int(dut.open_tag.value):#x}, expected {seq:#x} {tag:#x}")
+            when = max(self.rx_last, t)
+            for x in range(result.open["xchgs"]):
+                when = when + self.rng.randint(*self.rx_delay)
+                if result.link_error is not None and x == result.open["xchgs"] - 1:
+                    self.rx_errors[when - 1] = (ctx, result.link_error)
+                    result.error_cycle = when - 1
+                self.rx_dones[when] = ctx
+                result.done_cycles.setdefault(UNIT_LINK_RX, []).append(when)
+                result.last_done = max(result.last_done, when)
+            self.rx_last = when
+        return self.rx_dones.pop(t, None), self.rx_errors.pop(t, None)
 
     def halt_since(self, cycle):
         # halt driven in cycle c is seen by the issue decision of cycle c
@@ -720,6 +797,8 @@ class Bench:
             check((addr % 4096) + 64 * beats <= 4096, f"descriptor read crosses 4 KiB at {addr:#x}")
             check((first % entries) + beats <= entries, "descriptor read passes the ring end")
             check(first + beats <= self.prod, f"descriptor read past CMD_PROD {self.prod}")
+            check(self.halt_at is None or first + beats <= self.halt_at,
+                  f"descriptor read of {first}..{first + beats - 1} past HALT_AT {self.halt_at}")
             check(first + beats <= self.records_done + AHEAD,
                   f"descriptors {first}..{first + beats - 1} more than {AHEAD} ahead of RETIRED "
                   f"{self.records_done}")
@@ -905,6 +984,7 @@ class Bench:
             # skipped micro-operations complete too, a key stream with all its events
             done = sum(len(cycles) for cycles in b.done_cycles.values())
             events = sum(uop.get("_events", 1) for _, uop in b.uops)
+            events += b.open["xchgs"] if b.open is not None else 0
             check(done == events, f"command {b.index}: {done} of {events} events completed")
         check(not self.rrd_expected, f"{len(self.rrd_expected)} key records never read")
         # Ordering between commands that both ran. A transform may follow a

@@ -211,6 +211,26 @@ class SetInfo:
     p_count: int = 0
     t: int = 0
     a_count: int = 0
+    tiles: int = 1          # partitioned set: tiles, own shares and the largest shares
+    own_q_first: int = 0
+    own_q_count: int = 0
+    own_p_first: int = 0
+    own_p_count: int = 0
+    q_share_max: int = 0
+    p_share_max: int = 0
+
+    @property
+    def part(self):
+        return self.tiles > 1
+
+    def share_level(self, level):
+        return min(level, self.q_share_max) if self.part else level
+
+    def own_below(self, bound):
+        return max(0, min(bound - self.own_q_first, self.own_q_count)) if self.part else bound
+
+# a partitioned set of the bench: T tiles, this tile's shares and the largest shares
+PART_FIELDS = ("tiles", "own_q_first", "own_q_count", "own_p_first", "own_p_count", "q_share_max", "p_share_max")
 
 
 @dataclass
@@ -238,6 +258,8 @@ class Result:
     shadow_reads: list = field(default_factory=list)
     shadow_writes: list = field(default_factory=list)
     key: Key = None                              # key record read by a ksw or auto that passed
+    open: dict = None                            # link context a partitioned rescale opens
+    link_error: int = None                       # ERR_POISON or ERR_LINK that rp_link reports
 
     @property
     def record_dst(self):
@@ -287,8 +309,26 @@ class Model:
 
     # geometry of a handle
     def limbs(self, handle: Handle):
+        """Limbs of a handle as the checks count them: on a partitioned set the
+        largest shares."""
         info = self.sets[handle.set]
+        if info.part:
+            return info.share_level(handle.level) + (info.p_share_max if handle.ext == EXT_P else 0)
         return handle.level + self.ext_limbs(handle.ext, info)
+
+    def own_limbs(self, handle: Handle):
+        """Limbs this tile holds: own Q primes below the level, then own P primes."""
+        info = self.sets[handle.set]
+        if info.part:
+            return info.own_below(handle.level) + (info.own_p_count if handle.ext == EXT_P else 0)
+        return self.limbs(handle)
+
+    def own_prime(self, handle: Handle, limb):
+        info = self.sets[handle.set]
+        if not info.part:
+            return self.prime(handle, limb)
+        own_q = info.own_below(handle.level)
+        return info.own_q_first + limb if limb < own_q else info.q_count + info.own_p_first + limb - own_q
 
     @staticmethod
     def ext_limbs(ext, info):
@@ -351,7 +391,8 @@ class Model:
             else:
                 _, log_n, q_count, p_count, t = basis[:5]
                 a_count = basis[5] if len(basis) > 5 else 0
-                self.sets[cmd.set] = SetInfo(True, log_n, q_count, p_count, t, a_count)
+                part = basis[6] if len(basis) > 6 else {}
+                self.sets[cmd.set] = SetInfo(True, log_n, q_count, p_count, t, a_count, **part)
             return result
 
         written = None          # (handle id, polynomial mask)
@@ -390,11 +431,22 @@ class Model:
             if used:
                 self.handles.pop(scratch, None)
             written = (dst, [p < a.polys for p in range(3)])
-            if poisoned:
+            if info.part and op == OP_RESCALE:
+                # the program runs skipped on a poisoned source, so that its exchanges end
+                self.expand_rescale_part(result, cmd, source, target, failed=poisoned)
+                self.convert_regions(result, cmd, source, target)
+                if poisoned or (error is not None and error[0] == "link"):
+                    result.link_error = error[1] if not poisoned else None
+                    result.status = ST_LINK_ERROR if result.link_error == ERR_LINK else ST_POISONED
+                    self.poison_all(dst, written[1])
+                    return result
+                error = None
+            elif poisoned:
                 result.status = ST_POISONED
                 self.poison_all(dst, written[1])
                 return result
-            self.expand_convert(result, cmd, source, target)
+            else:
+                self.expand_convert(result, cmd, source, target)
         elif op in KEYSWITCH_OPS:
             a = self.handles[src_a]
             scratch = cmd.scratch & 0x3F
@@ -525,10 +577,10 @@ class Model:
             if not info.valid:
                 return INV_SET
             ext = cmd.p_present | cmd.ext_high << 1
-            limbs = cmd.level + self.ext_limbs(ext, info)
+            limbs = self.limbs(Handle(cmd.set, cmd.level, ext, 0, 1, 0)) if ext != 3 else cmd.level
             if cmd.level == 0 or cmd.level > info.q_count or cmd.polys == 0 or limbs > cfg.limbs_max:
                 return INV_LEVEL
-            if ext == 3 or (ext == EXT_A and info.a_count == 0):
+            if ext == 3 or (ext == EXT_A and (info.a_count == 0 or info.part)):
                 return INV_SHAPE
             if cmd.addr % 64:
                 return INV_ALIGN
@@ -627,7 +679,7 @@ class Model:
             info = self.sets[a.set]
             if op == OP_AUTO and (cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n):
                 return INV_AUTO_K
-            if a.ext != EXT_NONE or info.p_count == 0:
+            if a.ext != EXT_NONE or info.p_count == 0 or info.part:
                 return INV_SHAPE
             if cmd.tprimes > info.a_count:
                 return INV_SHAPE
@@ -658,18 +710,18 @@ class Model:
             if op == OP_RESCALE and not cfg.has_rescale:
                 return INV_BUILD
             if op == OP_MODUP and cmd.int_form:
-                if a.ext != EXT_NONE or info.a_count == 0:
+                if a.ext != EXT_NONE or info.a_count == 0 or info.part:
                     return INV_SHAPE
                 if not 16 <= cmd.lift_e <= 32:
                     return INV_EXP
                 if cmd.addr % 64:
                     return INV_ALIGN
             elif op == OP_MODUP:
-                if a.ext != EXT_NONE or info.p_count == 0:
+                if a.ext != EXT_NONE or info.p_count == 0 or info.part:
                     return INV_SHAPE
                 if cmd.addr % 64:
                     return INV_ALIGN
-            if op == OP_MODDOWN and (a.ext != EXT_P or info.p_count == 0):
+            if op == OP_MODDOWN and (a.ext != EXT_P or info.p_count == 0 or info.part):
                 return INV_SHAPE
             if op == OP_RESCALE:
                 if a.ext != EXT_NONE:
@@ -679,9 +731,9 @@ class Model:
             if op == OP_TQSCALE:
                 if cmd.t != info.t:
                     return INV_T
-                if cmd.int_form and (a.ext != EXT_A or info.a_count == 0):
+                if cmd.int_form and (a.ext != EXT_A or info.a_count == 0 or info.part):
                     return INV_SHAPE
-                if not cmd.int_form and (a.ext != EXT_P or info.p_count == 0):
+                if not cmd.int_form and (a.ext != EXT_P or info.p_count == 0 or info.part):
                     return INV_SHAPE
                 if a.level != info.q_count:
                     return INV_LEVEL
@@ -689,7 +741,7 @@ class Model:
                     return INV_ALIGN
             r = cfg.limb_rows(info.log_n)
             level, ext = self.result_shape(cmd, a, info)
-            dst_rows = (cmd.dst_row, cmd.dst_row + a.polys * (level + self.ext_limbs(ext, info)) * r)
+            dst_rows = (cmd.dst_row, cmd.dst_row + a.polys * self.limbs(Handle(a.set, level, ext, 0, 1, 0)) * r)
             if dst_rows[1] > cfg.rows:
                 return INV_REGION
             limbs = self.scratch_limbs(cmd, a)
@@ -735,7 +787,7 @@ class Model:
         r = cfg.limb_rows(info.log_n)
         src_rows = (a.base, a.base + a.polys * self.limbs(a) * r)
         if op == OP_HOIST:
-            if a.ext != EXT_NONE or info.p_count == 0:
+            if a.ext != EXT_NONE or info.p_count == 0 or info.part:
                 return INV_SHAPE
             if cmd.addr % 64:
                 return INV_ALIGN
@@ -751,7 +803,7 @@ class Model:
             return INV_NONE
         if cmd.k % 2 == 0 or cmd.k >= 2 << info.log_n:
             return INV_AUTO_K
-        if a.ext != EXT_NONE or info.p_count == 0:
+        if a.ext != EXT_NONE or info.p_count == 0 or info.part:
             return INV_SHAPE
         b = self.handles.get(src_b)
         if b is None or not b.raised or b.set != a.set:
@@ -1223,6 +1275,9 @@ class Model:
             return l if a.eval else 0
         if op == OP_MODDOWN:
             return k + l if a.eval else l
+        if op == OP_RESCALE and info.part:
+            d = self.drop_count(cmd)
+            return info.share_level(l) + d - 2 + a.eval + d
         if op == OP_RESCALE:
             d = self.drop_count(cmd)
             return l + d - 1 if a.eval else l + d - 2
@@ -1234,7 +1289,7 @@ class Model:
 
     def expand_dma(self, result, handle, addr, write):
         info = self.sets[handle.set]
-        limbs = self.limbs(handle)
+        limbs = self.own_limbs(handle)
         rpl = self.cfg.rows_per_limb(info.log_n)
         limb_bytes = (1 << info.log_n) * self.cfg.word_bytes
         for poly in range(handle.polys):
@@ -1250,12 +1305,12 @@ class Model:
 
     def expand_transform(self, result, source, source_base, target, op):
         info = self.sets[source.set]
-        limbs = self.limbs(source)
+        limbs = self.own_limbs(source)
         rpl = self.cfg.rows_per_limb(info.log_n)
         for poly in range(source.polys):
             for limb in range(limbs):
                 k = poly * limbs + limb
-                uop = dict(op=LOP[op], set=source.set, prime=self.prime(source, limb), log_n=info.log_n,
+                uop = dict(op=LOP[op], set=source.set, prime=self.own_prime(source, limb), log_n=info.log_n,
                            src_a=source_base + k * rpl, src_b=0, src_c=0, dst=target.base + k * rpl,
                            lookup=0, constant=0, **self.header())
                 result.uops.append((UNIT_LANE, uop))
@@ -1266,7 +1321,7 @@ class Model:
         a, a_base = old["a"]
         b_base = old["b"][1]
         info = self.sets[a.set]
-        limbs = self.limbs(a)
+        limbs = self.own_limbs(a)
         rpl = self.cfg.rows_per_limb(info.log_n)
         for poly in range(count):
             pa = cmd.sel_a - 1 if cmd.sel_a else poly
@@ -1276,7 +1331,7 @@ class Model:
                 row_a = a_base + (pa * limbs + limb) * rpl
                 row_b = b_base + (pb * limbs + limb) * rpl
                 row_d = target.base + (pd * limbs + limb) * rpl
-                uop = dict(op=LOP[cmd.opcode], set=a.set, prime=self.prime(a, limb), log_n=info.log_n,
+                uop = dict(op=LOP[cmd.opcode], set=a.set, prime=self.own_prime(a, limb), log_n=info.log_n,
                            src_a=row_a, src_b=row_b, src_c=row_d if cmd.opcode == OP_MAC else 0,
                            dst=row_d, lookup=0, constant=0, **self.header())
                 result.uops.append((UNIT_LANE, uop))
@@ -1453,6 +1508,118 @@ class Model:
                     for i in range(low, kept):
                         lane(LOP_SMUL, limb(p, i, first), written(p, i), i, row_b=area(p, i), constant=table + i)
 
+    def expand_rescale_part(self, result, cmd, a, target, failed):
+        """Rescale on a partitioned set. Exchange t carries limb m = l - 1 - t
+        from the tile that holds q_m to the others, which lift it from their
+        receive slot. Every tile lifts into its own primes below m only. The
+        scratch span s' is that of l' = min(l, largest Q share) with the drop
+        area first; the receive region of d c limbs follows the c spans."""
+        info = self.sets[a.set]
+        cfg = self.cfg
+        c, l, E = a.polys, a.level, a.eval
+        d = self.drop_count(cmd)
+        low = l - d
+        f, n = info.own_q_first, info.own_q_count
+        r = cfg.rows_per_limb(info.log_n)
+        span = info.share_level(l) + d - 2 + E
+        la, ld = info.own_below(l), info.own_below(low)
+        top = info.own_below(l - 1)
+        r_first = max(low, f)
+        receive = cmd.scratch_row + c * span * r
+        own = lambda m: f <= m < f + n
+        result.open = dict(failed=int(failed), xchgs=d, base_row=receive, xchg_rows=c * r,
+                           expected=sum(1 << t for t in range(d) if not own(l - 1 - t)))
+
+        def src(p, i):
+            return a.base + (p * la + i) * r
+
+        def dst(p, i):
+            return target.base + (p * ld + i) * r
+
+        def area(p, s_):
+            return cmd.scratch_row + (p * span + s_) * r
+
+        def count(unit):
+            return sum(1 for u, _ in result.uops if u == unit)
+
+        def wait_of(unit, value):
+            return (unit, value) if value else None
+
+        def lane(lop, row_a, row_d, prime, wait=None, row_b=0, constant=None):
+            result.uops.append((UNIT_LANE, dict(
+                op=lop, set=a.set, prime=prime, log_n=info.log_n, src_a=row_a, src_b=row_b, src_c=0,
+                dst=row_d, lookup=int(constant is not None), constant=constant or 0, **self.header(wait=wait))))
+
+        def bconv(bop, row_src, row_dst, level, wait=None, **extra):
+            result.uops.append((UNIT_BCONV, dict(
+                op=bop, set=a.set, log_n=info.log_n, level=level, p_count=info.p_count, q_count=info.q_count,
+                src_row=row_src, aux_row=0, dst_row=row_dst, **extra, **self.header(wait=wait))))
+
+        def send(t, p, row, wait=None):
+            result.uops.append((UNIT_LINK_TX, dict(xchg=t, dst=0, bcast=1, first=p * r, packets=r, src_row=row,
+                                                   **self.header(wait=wait))))
+
+        for t in range(d):
+            m = l - 1 - t
+            first, final = t == 0, t == d - 1
+            owner = own(m)
+            om, table = info.own_below(m), TBL_RS_QINV + m * (m - 1) // 2
+            lift_base = E + top - ld
+            if first:
+                lift_base = min(lift_base, span - top)
+            lanes, bconvs, sends = count(UNIT_LANE), count(UNIT_BCONV), count(UNIT_LINK_TX)
+            nop = int(not owner and not first and om > 0)
+            dropped = (lambda p: src(p, m - f)) if first else (lambda p: area(p, E + m - r_first))
+            if E and owner:
+                for p in range(c):
+                    lane(LOP_INTT, dropped(p), area(p, 0), m, wait=wait_of(UNIT_LINK_TX, sends))
+                for p in range(c):
+                    send(t, p, area(p, 0), wait=(UNIT_LANE, lanes + p + 1))
+            elif owner:
+                for p in range(c):
+                    send(t, p, dropped(p), wait=None if first else wait_of(UNIT_LANE, lanes))
+            if nop:
+                bconv(BOP_NOP, 0, 0, m + 1, wait=(UNIT_LINK_RX, t + 1))
+            if om == 0:
+                continue
+            for p in range(c):
+                if owner:
+                    row = area(p, 0) if E else dropped(p)
+                    wait = (UNIT_LANE, lanes + p + 1) if E else (None if first else wait_of(UNIT_LANE, lanes))
+                else:
+                    row = receive + (t * c + p) * r
+                    wait = (UNIT_LINK_RX, t + 1) if first else wait_of(UNIT_LANE, lanes)
+                bconv(BOP_LIFT, row, area(p, lift_base), m + 1, wait=wait, tgt_first=f, tgt_count=om)
+            lifted = bconvs + nop
+
+            def result_smul(p, i, wait=None):
+                lane(LOP_SMUL, src(p, i) if first else dst(p, i), dst(p, i), f + i, wait=wait,
+                     row_b=area(p, lift_base + i), constant=table + f + i)
+
+            def drop_smul(p, j):
+                row = src(p, ld + j) if first else area(p, E + j)
+                lane(LOP_SMUL, row, area(p, E + j), r_first + j, row_b=area(p, lift_base + ld + j),
+                     constant=table + r_first + j)
+
+            if E:
+                for p in range(c):
+                    for i in range(om):
+                        row = area(p, lift_base + i)
+                        lane(LOP_NTT, row, row, f + i, wait=(UNIT_BCONV, lifted + p + 1) if i == 0 else None)
+                    for i in range(ld):
+                        result_smul(p, i)
+                    if not final:
+                        for j in range(om - ld):
+                            drop_smul(p, j)
+            else:
+                for p in range(c):
+                    for i in range(ld):
+                        result_smul(p, i, wait=(UNIT_BCONV, lifted + p + 1) if i == 0 else None)
+                if not final:
+                    for p in range(c):
+                        for j in range(om - ld):
+                            drop_smul(p, j)
+
     def expand_int(self, result, cmd, a, info, src, dst, scr, lane):
         """modup int and tqscale int, written from the programs of the
         interface's integer section: tables first, then per polynomial."""
@@ -1519,7 +1686,7 @@ class Model:
         info = self.sets[a.set]
         c, r = a.polys, self.cfg.rows_per_limb(info.log_n)
         ls = self.limbs(a)
-        ld = target.level + self.ext_limbs(target.ext, info)
+        ld = self.limbs(target)
         # whole regions, as the scoreboard sees them
         result.reads.append((a.base, a.base + c * ls * r))
         result.writes.append((target.base, target.base + c * ld * r))

@@ -10,6 +10,7 @@ import cocotb
 from cocotb.clock import Clock
 
 from cmd_bench import UNIT_WALK, Bench, EngineWatch, check
+from cmd_model import UNIT_LINK_TX
 from cmd_model import (BOP_EXT, BOP_EXT_PQ, BOP_IP, BOP_NOP, CFGS, LOP_FMS, LOP_INTT, LOP_SMUL, UNIT_NONE, Handle,
                        Model, ProgramHazards, SetInfo, conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
@@ -2721,4 +2722,211 @@ async def test_int_errors(dut):
         units = [results[i].uops[results[i].error[0]][0] for i in (0, 3, 4)]
         check(units == [UNIT_CSR, UNIT_CSR, UNIT_BCONV], f"errors planned on units {units}")
         await bench.run(timeout=100000)
+        bench.finish()
+
+# -----------------------------------------------------------------------------
+# Partitioned sets
+# -----------------------------------------------------------------------------
+
+
+def share(tiles, q_first, q_count, q_max, p_first=0, p_count=0, p_max=0):
+    """Set information of a partitioned set as this tile holds it."""
+    return dict(tiles=tiles, own_q_first=q_first, own_q_count=q_count, own_p_first=p_first,
+                own_p_count=p_count, q_share_max=q_max, p_share_max=p_max)
+
+
+def add_part_basis(bench, set_, log_n, q, p, part, a=0):
+    return bench.add(Cmd(OP_BASIS, set=set_, addr=0x40000 + 0x8000 * set_), basis=("ok", log_n, q, p, 0, a, part))
+
+
+@cocotb.test()
+async def test_part_walks(dut):
+    """Loads, stores, transforms and element-wise commands on partitioned sets walk own limbs with their own
+    primes, with uneven Q and P shares, a handle with no own limb and an empty Q share."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 700 + cfg_sel)
+        limb = bench.cfg.rows_per_limb(10)
+        at = lambda limbs: limbs * limb
+        # Q 7 as 3, 3, 1 with this tile the second; P 2 as 1, 1, 0
+        add_part_basis(bench, 0, 10, 7, 2, share(3, 3, 3, 3, 1, 1, 1))
+        # this tile holds Q primes 0 and 1 of 2, 5, 1 and no P prime
+        add_part_basis(bench, 1, 10, 8, 1, share(3, 0, 2, 5, 1, 0, 1))
+        # an empty Q share
+        add_part_basis(bench, 2, 10, 4, 0, share(2, 4, 0, 4))
+        # largest shares: 4 limbs per polynomial on set 0, 5 on set 1 and 4 on set 2
+        cmds = [
+            Cmd(OP_LOAD, dst=1, set=0, level=5, polys=2, p_present=1, dst_row=at(0), addr=0x100000),
+            Cmd(OP_LOAD, dst=2, set=0, level=5, polys=2, p_present=1, dst_row=at(8), addr=0x140000),
+            Cmd(OP_NTT, dst=3, src_a=1, create=1, dst_row=at(16)),
+            Cmd(OP_NTT, dst=4, src_a=2, create=1, dst_row=at(24)),
+            Cmd(OP_ADD, dst=3, src_a=3, src_b=4),
+            Cmd(OP_STORE, src_a=3, addr=0x160000),
+            Cmd(OP_LOAD, dst=5, set=0, level=2, polys=1, dst_row=at(0), addr=0x180000),
+            Cmd(OP_NTT, dst=5, src_a=5),
+            Cmd(OP_STORE, src_a=5, addr=0x1C0000),
+            Cmd(OP_LOAD, dst=6, set=1, level=6, polys=2, eval=1, dst_row=at(0), addr=0x200000),
+            Cmd(OP_LOAD, dst=7, set=1, level=6, polys=1, eval=1, dst_row=at(10), addr=0x240000),
+            Cmd(OP_MUL, dst=8, src_a=6, src_b=7, sel_b=1, create=1, dst_row=at(16)),
+            Cmd(OP_SUB, dst=8, src_a=8, src_b=6, sel_a=2, sel_b=1, sel_d=2),
+            Cmd(OP_STORE, src_a=8, addr=0x280000),
+            Cmd(OP_LOAD, dst=9, set=2, level=3, polys=2, dst_row=at(0), addr=0x2C0000),
+            Cmd(OP_NTT, dst=9, src_a=9),
+            Cmd(OP_STORE, src_a=9, addr=0x300000),
+        ]
+        for cmd in cmds:
+            result = bench.add(cmd)
+            check(result.status == ST_OK, f"{bench.cfg.name}: command {result.index} {result.status}/{result.detail}")
+        walked = sum(len(r.uops) for r in bench.results)
+        await bench.run(timeout=50000)
+        bench.finish()
+        dut._log.info("%s: %d own-limb micro-operations", bench.cfg.name, walked)
+
+
+@cocotb.test()
+async def test_part_checks(dut):
+    """On a partitioned set the forms it does not run fail SHAPE in the place of their SHAPE check, and the
+    region and footprint checks take the largest shares, not the own ones."""
+    clock(dut)
+    for cfg_sel in ALL:
+        bench = await start(dut, cfg_sel, SEED + 710 + cfg_sel)
+        cfg = bench.cfg
+        limb = cfg.rows_per_limb(10)
+        limbs_total = cfg.rows // limb
+        add_part_basis(bench, 0, 10, 6, 2, share(2, 0, 2, 4, 0, 1, 1), a=2)
+        bench.add(Cmd(OP_LOAD, dst=1, set=0, level=4, polys=1, dst_row=0, addr=0x100000))
+        bench.add(Cmd(OP_LOAD, dst=2, set=0, level=4, polys=1, p_present=1, dst_row=8 * limb, addr=0x140000))
+        cases = [
+            (Cmd(OP_LOAD, dst=3, set=0, level=2, polys=1, ext_high=1, dst_row=16 * limb, addr=0x180000), INV_SHAPE),
+            (Cmd(OP_MODUP, dst=3, src_a=1, dst_row=16 * limb, scratch=20, scratch_row=20 * limb, addr=0x1000),
+             INV_SHAPE),
+            (Cmd(OP_MODUP, dst=3, src_a=1, int_form=1, lift_e=20, dst_row=16 * limb, scratch=20,
+                 scratch_row=20 * limb, addr=0x1000), INV_SHAPE),
+            (Cmd(OP_MODDOWN, dst=3, src_a=2, dst_row=16 * limb, scratch=20, scratch_row=20 * limb), INV_SHAPE),
+            (Cmd(OP_KSW, dst=3, src_a=1, dst_row=16 * limb, scratch=20, scratch_row=20 * limb, group=1, window=1,
+                 addr=0x2000), INV_SHAPE),
+            (Cmd(OP_AUTO, dst=3, src_a=1, k=3, dst_row=16 * limb, scratch=20, scratch_row=20 * limb, group=1,
+                 window=1, addr=0x2000), INV_SHAPE),
+            (Cmd(OP_AUTO, dst=3, src_a=1, k=2, dst_row=16 * limb, scratch=20, scratch_row=20 * limb, group=1,
+                 window=1, addr=0x2000), INV_AUTO_K),
+            (Cmd(OP_HOIST, dst=3, src_a=1, dnum=1, dst_row=16 * limb, scratch=20, scratch_row=20 * limb,
+                 addr=0x2000), INV_SHAPE),
+            # own limbs (2) fit below the last row, the largest share (4) does not
+            (Cmd(OP_LOAD, dst=4, set=0, level=4, polys=1, dst_row=(limbs_total - 2) * limb, addr=0x1C0000),
+             INV_REGION),
+            (Cmd(OP_LOAD, dst=4, set=0, level=4, polys=1, dst_row=(limbs_total - 4) * limb, addr=0x1C0000),
+             INV_NONE),
+            (Cmd(OP_NTT, dst=5, src_a=1, create=1, dst_row=(limbs_total - 3) * limb), INV_REGION),
+            (Cmd(OP_NTT, dst=5, src_a=1, create=1, dst_row=2 * limb), INV_OVERLAP),
+        ]
+        if cfg.has_rescale:
+            # l' = 4: dst 3 limbs, a scratch span of 3 limbs and a receive limb
+            cases.append((Cmd(OP_RESCALE, dst=3, src_a=1, dst_row=16 * limb, scratch=20,
+                              scratch_row=(limbs_total - 3) * limb), INV_REGION))
+            cases.append((Cmd(OP_RESCALE, dst=3, src_a=1, dst_row=16 * limb, scratch=20,
+                              scratch_row=13 * limb), INV_OVERLAP))
+        for cmd, reason in cases:
+            result = bench.add(cmd)
+            check(result.detail == reason, f"{cfg.name}: opcode {cmd.opcode:#x} gave {result.detail}, "
+                                           f"expected {reason}")
+        await bench.run(timeout=50000)
+        bench.finish()
+
+
+def part_rescale_case(bench, set_, polys, eval_, level, drop, tag, error=None, poison=False):
+    limb = bench.cfg.rows_per_limb(10)
+    at = lambda limbs: limbs * limb
+    load = bench.add(Cmd(OP_LOAD, dst=1, set=set_, level=level, polys=polys, eval=eval_, dst_row=at(0),
+                         addr=0x100000 + 0x40000 * tag), error=(0, ERR_MEM) if poison else None)
+    rescale = bench.add(Cmd(OP_RESCALE, dst=2, src_a=1, dst_row=at(4 * polys), scratch=40 + tag % 8,
+                            scratch_row=at(8 * polys), drop=drop), error=error)
+    bench.add(Cmd(OP_STORE, src_a=2, addr=0x800000 + 0x40000 * tag))
+    check(load.status == (ST_MEM_ERROR if poison else ST_OK) and rescale.open is not None,
+          f"rescale case {tag}: load {load.status}, rescale {rescale.status}/{rescale.detail}")
+    return rescale
+
+
+@cocotb.test()
+async def test_part_rescale(dut):
+    """Rescale by d = 1 to 3 on partitioned sets, c = 1 to 3, both domains, as the sender and as a receiver of
+    each exchange: the open, the sends, the receive waits and the lifts into own targets, with the exchange
+    events driven by the bench, and the partition sequence numbers and tags of the opens."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 720 + cfg_sel)
+        slow_units(bench)
+        bench.link_enable = 1
+        bench.seq_base = 0xFFF0 + cfg_sel
+        # Q 6 held 3 and 3: set 0 is tile 0, set 1 tile 1. Set 2: 4 and 2 with this tile the first, whose
+        # lift area meets its drop area in the first pass. Set 3: this tile holds Q 1 and 2 of 1, 2, 3.
+        add_part_basis(bench, 0, 10, 6, 0, share(2, 0, 3, 3))
+        add_part_basis(bench, 1, 10, 6, 0, share(2, 3, 3, 3))
+        add_part_basis(bench, 2, 10, 6, 0, share(2, 0, 4, 4))
+        add_part_basis(bench, 3, 10, 6, 0, share(3, 1, 2, 3))
+        tag = 0
+        rescales = []
+        shapes = [(s, c, e, d) for s in range(4) for c in (1, 2, 3) for e in (0, 1) for d in (1, 2, 3)]
+        if bench.cfg.limbs_max < 64:
+            shapes = [x for x in shapes if x[1] == 1]
+        for set_, polys, eval_, drop in shapes:
+            rescales.append(part_rescale_case(bench, set_, polys, eval_, 5, drop, tag))
+            tag += 1
+        sends = sum(1 for r in rescales for unit, _ in r.uops if unit == UNIT_LINK_TX)
+        await bench.run(timeout=400000)
+        bench.finish()
+        check(len(bench.opens) == len(rescales), f"{len(bench.opens)} opens for {len(rescales)} rescales")
+        check(int(dut.seq_next.value) == (bench.seq_base + len(bench.results)) & 0xFFFF, "SEQ_NEXT")
+        dut._log.info("%s: %d rescales, %d sends, %d waits checked", bench.cfg.name, len(rescales), sends,
+                      bench.waits_checked)
+
+
+@cocotb.test()
+async def test_part_rescale_errors(dut):
+    """A partitioned rescale of a poisoned source opens FAILED and runs skipped to the end of its exchanges;
+    ERR_POISON from the link retires POISONED and ERR_LINK retires LINK_ERROR, both poisoning dst."""
+    clock(dut)
+    from cmd_model import ERR_LINK, ERR_POISON, ST_LINK_ERROR
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 730 + cfg_sel)
+        bench.link_enable = 1
+        bench.seq_base = 0x1234
+        add_part_basis(bench, 0, 10, 6, 0, share(2, 0, 3, 3))
+        add_part_basis(bench, 1, 10, 6, 0, share(2, 3, 3, 3))
+        tag = 0
+        expect = []
+        for set_ in (0, 1):
+            for eval_ in (0, 1):
+                for kind, status in (("failed", ST_POISONED), (ERR_POISON, ST_POISONED), (ERR_LINK, ST_LINK_ERROR)):
+                    poison = kind == "failed"
+                    rescale = part_rescale_case(bench, set_, 1, eval_, 5, 2, tag,
+                                                error=None if poison else ("link", kind), poison=poison)
+                    check(rescale.status == status, f"case {tag}: status {rescale.status}, expected {status}")
+                    check(rescale.open["failed"] == int(poison), f"case {tag}: open failed")
+                    expect.append(rescale)
+                    tag += 1
+        await bench.run(timeout=200000)
+        bench.finish()
+        dut._log.info("%s: %d failing rescales, %d abort checks", bench.cfg.name, len(expect), bench.abort_checks)
+
+
+@cocotb.test()
+async def test_halt_at(dut):
+    """CTRL.HALT_AT stops the fetch ahead of descriptor HALT_AT: every command before it retires, no later
+    descriptor is read, STATUS.IDLE rises, and clearing HALT_AT lets the rest run."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 740 + cfg_sel)
+        limb = bench.cfg.rows_per_limb(10)
+        add_basis(bench, 0, 10, 3, 1)
+        for index in range(12):
+            bench.add(Cmd(OP_LOAD, dst=1 + index % 4, set=0, level=2, polys=1, dst_row=(index % 4) * 4 * limb,
+                          addr=0x100000 + 0x1000 * index))
+        bench.halt_at = 7
+        await bench.run(until=lambda: bench.records_done >= 7 and bench.t > 2000, timeout=20000)
+        check(bench.records_done == 7, f"{bench.records_done} retired with HALT_AT 7")
+        for _ in range(20):
+            await bench.cycle()
+        check(int(dut.st_idle.value) == 1, "STATUS.IDLE low at HALT_AT")
+        bench.halt_at = None
+        await bench.run(timeout=20000)
         bench.finish()
