@@ -423,7 +423,7 @@ module rp_cmd_compose
         link.xchg_rows  = RP_ROW_W'(geom_a_i.meta.polys) << geom_a_i.log_rows;
         for (int exchange = 0; exchange < RP_XCHG; exchange++) begin
           dropped = geom_a_i.meta.level - 8'(exchange + 1);
-          link.expected[exchange] = (8'(exchange) < drop_count) &&
+          link.expect_mask[exchange] = (8'(exchange) < drop_count) &&
                                     !((dropped >= geom_a_i.first_prime) &&
                                       (dropped - geom_a_i.first_prime < geom_a_i.own_count));
         end

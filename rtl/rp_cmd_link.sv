@@ -71,7 +71,7 @@ module rp_cmd_link
       open_q.tag       <= cand_open_i.tag;
       open_q.failed    <= cand_open_i.failed;
       open_q.xchgs     <= cand_open_i.xchgs;
-      open_q.expected  <= cand_open_i.expected;
+      open_q.expect_mask <= cand_open_i.expect_mask;
       open_q.base_row  <= cand_open_i.base_row;
       open_q.xchg_rows <= cand_open_i.xchg_rows;
     end else if (link_open_ready_i) begin
@@ -95,7 +95,7 @@ module rp_cmd_link
   open_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     link_open_o.valid |-> (link_open_o.xchgs != '0 && 32'(link_open_o.xchgs) <= RP_XCHG &&
-                           (link_open_o.expected >> link_open_o.xchgs) == '0));
+                           (link_open_o.expect_mask >> link_open_o.xchgs) == '0));
   no_issue_at_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) at_halt_q |-> !issue_i);
 `endif

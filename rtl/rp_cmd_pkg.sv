@@ -462,7 +462,7 @@ package rp_cmd_pkg;
     logic                     opens;
     logic                     failed;     // a polynomial it reads is poisoned on this tile
     logic [RP_XCHG_W:0]       xchgs;
-    logic [RP_XCHG-1:0]       expected;
+    logic [RP_XCHG-1:0]       expect_mask;
     logic [RP_ROW_W-1:0]      base_row;
     logic [RP_ROW_W-1:0]      xchg_rows;
     logic [RP_PSEQ_W-1:0]     seq;

@@ -1528,7 +1528,7 @@ class Model:
         receive = cmd.scratch_row + c * span * r
         own = lambda m: f <= m < f + n
         result.open = dict(failed=int(failed), xchgs=d, base_row=receive, xchg_rows=c * r,
-                           expected=sum(1 << t for t in range(d) if not own(l - 1 - t)))
+                           expect_mask=sum(1 << t for t in range(d) if not own(l - 1 - t)))
 
         def src(p, i):
             return a.base + (p * la + i) * r

@@ -49,7 +49,7 @@ module tb_cmd (
     output logic [15:0] open_tag,
     output logic        open_failed,
     output logic [ 6:0] open_xchgs,
-    output logic [63:0] open_expected,
+    output logic [63:0] open_expect_mask,
     output logic [15:0] open_base_row,
     output logic [15:0] open_xchg_rows,
     output logic        link_valid,
@@ -778,7 +778,7 @@ module tb_cmd (
     open_tag           = link_open[sel].tag;
     open_failed        = link_open[sel].failed;
     open_xchgs         = link_open[sel].xchgs;
-    open_expected      = link_open[sel].expected;
+    open_expect_mask   = link_open[sel].expect_mask;
     open_base_row      = link_open[sel].base_row;
     open_xchg_rows     = link_open[sel].xchg_rows;
 
