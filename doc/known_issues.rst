@@ -164,6 +164,3 @@ The known issues are listed in the following table.
    * - K52
      - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
      - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol has been model-checked (``make model``), and the eight cases the models found are not tests yet. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
-   * - K53
-     - A rescale on a partitioned set does not always fit its own limbs in the scratch span s' that the interface gives it (s' of l' = min(l, largest Q share) in place of l). A tile that does not hold q_{l-1} lifts the first exchange into every own prime below l - 1, up to l' limbs, and keeps a drop area beside them, so it can need one limb per polynomial more than s'. ``test_cmd.test_part_rescale`` (``make test-cmd``) is a known failure on this: the ``own_lift_fits`` assertion of rp_cmd_program fires for d = 1 in the coefficient domain on a tile with three own primes below l - 1 and l' = 3.
-     - rp_cmd lays the drop area first and starts the lift area of the first pass on the last drop limb where the span is short, which covers d >= 2 with at least one own drop limb (``test_cmd.test_part_rescale_errors`` passes on such shapes), but not a tile without own drop limbs. The interface needs one more scratch limb per polynomial for a partitioned rescale, or leave to use the unused receive slots of the tile; neither is decided, and the program and the model are left as they are.

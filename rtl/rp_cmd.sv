@@ -51,9 +51,6 @@ module rp_cmd
     input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
     input  logic                                          dma_idle_i,
     input  rp_pkg::rp_link_cfg_t                          link_cfg_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // a command opens also while the link is down
-    input  logic                                          link_up_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   [                15:0] seq_next_o,
     output rp_pkg::rp_link_open_t                         link_open_o,
     input  logic                                          link_open_ready_i,
@@ -64,27 +61,12 @@ module rp_cmd
 
   localparam int unsigned EVT_UNITS = RP_UNITS - 1;
   localparam int unsigned HDR_W = $bits(rp_uop_hdr_t);
-  localparam int unsigned DMA_W = $bits(rp_dma_uop_t) - HDR_W;
   localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
-  localparam int unsigned WALK_W = LANE_W - 1 - 64;  // no lookup flag or constant
   localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
   localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
   localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W;
   localparam int unsigned AUTO_W = $bits(rp_auto_uop_t) - HDR_W;
   localparam int unsigned LINK_W = $bits(rp_link_uop_t) - HDR_W;
-
-  // A limb-wise command of the largest shape fits in a row queue. A
-  // conversion pushes at most 2 c + 1 = 7 basis conversion micro-operations
-  // and may fill the lane queue, which only stalls the expansion, because
-  // every wait points at a micro-operation pushed before it. Key switching
-  // fills the lane, bconv and auto queues the same way.
-  localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
-  localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
-  localparam int unsigned WALK_DEPTH = ROW_DEPTH;
-  localparam int unsigned KEY_DEPTH = 4;
-  localparam int unsigned AUTO_DEPTH = 16;
-  localparam int unsigned BCONV_DEPTH = 32;
-  localparam int unsigned LINK_DEPTH = 4;  // c sends per pass
 
   // ---------------------------------------------------------------------------
   // Fetch
@@ -94,6 +76,7 @@ module rp_cmd
   logic [RP_CMD_DESC_W-1:0] desc;
   logic [    RP_PSEQ_W-1:0] desc_seq;
   logic [             15:0] desc_tag;
+  logic [    RP_PSEQ_W-1:0] seq_offset;
   rp_ring_cfg_t             ring;
   logic                     desc_ready;
   logic                     fetch_error;
@@ -113,7 +96,7 @@ module rp_cmd
       .desc_o           (desc),
       .desc_seq_o       (desc_seq),
       .desc_tag_o       (desc_tag),
-      .seq_next_o       (seq_next_o),
+      .seq_offset_o     (seq_offset),
       .desc_ready_i     (desc_ready),
       .fetch_error_o    (fetch_error),
       .fetch_err_index_o(fetch_err_index),
@@ -249,6 +232,8 @@ module rp_cmd
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .link_cfg_i       (link_cfg_i),
+      .seq_offset_i     (seq_offset),
+      .seq_next_o       (seq_next_o),
       .ring_i           (ring_i),
       .ring_o           (ring),
       .issue_i          (issue),
@@ -418,209 +403,58 @@ module rp_cmd
   // Unit queues
   // ---------------------------------------------------------------------------
 
-  rp_uop_hdr_t                ct_hdr;
-  rp_uop_hdr_t                key_hdr;
-  rp_uop_hdr_t                prng_hdr;
-  rp_uop_hdr_t                auto_hdr;
-  logic        [STREAM_W-1:0] key_body;
-  logic        [STREAM_W-1:0] prng_body;
-  logic        [  AUTO_W-1:0] auto_body;
-  rp_uop_hdr_t                lane_hdr;
-  rp_uop_hdr_t                walk_hdr;
-  rp_uop_hdr_t                csr_hdr;
-  logic        [   DMA_W-1:0] ct_body;
-  logic        [  LANE_W-1:0] lane_body;
-  logic        [  WALK_W-1:0] walk_body;
-  logic        [   CSR_W-1:0] csr_body;
-  rp_uop_hdr_t                bconv_hdr;
-  logic        [ BCONV_W-1:0] bconv_body;
-
-  rp_uop_hdr_t                link_hdr;
-  logic        [  LINK_W-1:0] link_body;
-  logic                       link_queue_ready;
-
-  assign push_ready[UNIT_NONE]    = 1'b0;
-  assign push_ready[UNIT_LINK_RX] = 1'b0;
   assign ctx_abort_o = poisoned;
 
-  rp_cmd_queue #(
-      .DEPTH (ROW_DEPTH),
-      .BODY_W(DMA_W)
-  ) u_queue_ct (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (row_fire),
-      .push_hdr_i  (row_uop.hdr),
-      .push_body_i (row_uop[DMA_W-1:0]),
-      .push_ready_o(push_ready[UNIT_DMA_CT]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (ct_uop_valid_o),
-      .uop_hdr_o   (ct_hdr),
-      .uop_body_o  (ct_body),
-      .uop_ready_i (ct_uop_ready_i)
+  rp_cmd_queues #(
+      .CFG(CFG)
+  ) u_queues (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (push),
+      .push_hdr_i       (push_hdr),
+      .push_lane_i      (push_lane),
+      .push_csr_i       (push_csr),
+      .push_bconv_i     (push_bconv),
+      .push_stream_i    (push_stream),
+      .push_auto_i      (push_auto),
+      .push_link_i      (push_link),
+      .push_ready_o     (push_ready),
+      .row_fire_i       (row_fire),
+      .row_uop_i        (row_uop),
+      .lane_fire_i      (lane_fire),
+      .lane_push_i      (lane_push),
+      .walk_ready_o     (walk_ready),
+      .open_free_i      (open_free),
+      .poisoned_i       (poisoned),
+      .done_count_i     (done_count),
+      .ct_uop_valid_o   (ct_uop_valid_o),
+      .ct_uop_o         (ct_uop_o),
+      .ct_uop_ready_i   (ct_uop_ready_i),
+      .key_uop_valid_o  (key_uop_valid_o),
+      .key_uop_o        (key_uop_o),
+      .key_uop_ready_i  (key_uop_ready_i),
+      .prng_uop_valid_o (prng_uop_valid_o),
+      .prng_uop_o       (prng_uop_o),
+      .prng_uop_ready_i (prng_uop_ready_i),
+      .auto_uop_valid_o (auto_uop_valid_o),
+      .auto_uop_o       (auto_uop_o),
+      .auto_uop_ready_i (auto_uop_ready_i),
+      .lane_uop_valid_o (lane_uop_valid_o),
+      .lane_uop_o       (lane_uop_o),
+      .lane_uop_ready_i (lane_uop_ready_i),
+      .walk_uop_valid_o (walk_uop_valid_o),
+      .walk_uop_o       (walk_uop_o),
+      .walk_uop_ready_i (walk_uop_ready_i),
+      .csr_uop_valid_o  (csr_uop_valid_o),
+      .csr_uop_o        (csr_uop_o),
+      .csr_uop_ready_i  (csr_uop_ready_i),
+      .bconv_uop_valid_o(bconv_uop_valid_o),
+      .bconv_uop_o      (bconv_uop_o),
+      .bconv_uop_ready_i(bconv_uop_ready_i),
+      .link_uop_valid_o (link_uop_valid_o),
+      .link_uop_o       (link_uop_o),
+      .link_uop_ready_i (link_uop_ready_i)
   );
-
-  rp_cmd_queue #(
-      .DEPTH (KEY_DEPTH),
-      .BODY_W(STREAM_W)
-  ) u_queue_key (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_DMA_KEY]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_stream),
-      .push_ready_o(push_ready[UNIT_DMA_KEY]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (key_uop_valid_o),
-      .uop_hdr_o   (key_hdr),
-      .uop_body_o  (key_body),
-      .uop_ready_i (key_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (KEY_DEPTH),
-      .BODY_W(STREAM_W)
-  ) u_queue_prng (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_PRNG]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_stream),
-      .push_ready_o(push_ready[UNIT_PRNG]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (prng_uop_valid_o),
-      .uop_hdr_o   (prng_hdr),
-      .uop_body_o  (prng_body),
-      .uop_ready_i (prng_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (AUTO_DEPTH),
-      .BODY_W(AUTO_W)
-  ) u_queue_auto (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_AUTO]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_auto),
-      .push_ready_o(push_ready[UNIT_AUTO]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (auto_uop_valid_o),
-      .uop_hdr_o   (auto_hdr),
-      .uop_body_o  (auto_body),
-      .uop_ready_i (auto_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (LANE_DEPTH),
-      .BODY_W(LANE_W)
-  ) u_queue_lane (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_LANE]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_lane),
-      .push_ready_o(push_ready[UNIT_LANE]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (lane_uop_valid_o),
-      .uop_hdr_o   (lane_hdr),
-      .uop_body_o  (lane_body),
-      .uop_ready_i (lane_uop_ready_i)
-  );
-
-  // Walked lane work has a queue of its own, so that it reaches the lanes
-  // while the next lane step of a program waits. It takes no table constant,
-  // so the queue leaves out the lookup flag and the constant.
-  rp_cmd_queue #(
-      .DEPTH (WALK_DEPTH),
-      .BODY_W(WALK_W)
-  ) u_queue_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (lane_fire),
-      .push_hdr_i  (lane_push.hdr),
-      .push_body_i (lane_push[LANE_W-1:LANE_W-WALK_W]),
-      .push_ready_o(walk_ready),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (walk_uop_valid_o),
-      .uop_hdr_o   (walk_hdr),
-      .uop_body_o  (walk_body),
-      .uop_ready_i (walk_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (RP_CONV_CTX),
-      .BODY_W(CSR_W)
-  ) u_queue_csr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_CSR]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_csr),
-      .push_ready_o(push_ready[UNIT_CSR]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (csr_uop_valid_o),
-      .uop_hdr_o   (csr_hdr),
-      .uop_body_o  (csr_body),
-      .uop_ready_i (csr_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (BCONV_DEPTH),
-      .BODY_W(BCONV_W)
-  ) u_queue_bconv (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_BCONV]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_bconv),
-      .push_ready_o(push_ready[UNIT_BCONV]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (bconv_uop_valid_o),
-      .uop_hdr_o   (bconv_hdr),
-      .uop_body_o  (bconv_body),
-      .uop_ready_i (bconv_uop_ready_i)
-  );
-
-  // A send enters its queue only once every open before it has been taken,
-  // so rp_link knows its context.
-  assign push_ready[UNIT_LINK_TX] = link_queue_ready && open_free;
-
-  rp_cmd_queue #(
-      .DEPTH (LINK_DEPTH),
-      .BODY_W(LINK_W)
-  ) u_queue_link (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_LINK_TX]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_link),
-      .push_ready_o(link_queue_ready),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (link_uop_valid_o),
-      .uop_hdr_o   (link_hdr),
-      .uop_body_o  (link_body),
-      .uop_ready_i (link_uop_ready_i)
-  );
-
-  assign link_uop_o  = rp_link_uop_t'({link_hdr, link_body});
-  assign ct_uop_o    = rp_dma_uop_t'({ct_hdr, ct_body});
-  assign bconv_uop_o = rp_bconv_uop_t'({bconv_hdr, bconv_body});
-  assign key_uop_o  = rp_stream_uop_t'({key_hdr, key_body});
-  assign prng_uop_o = rp_stream_uop_t'({prng_hdr, prng_body});
-  assign auto_uop_o = rp_auto_uop_t'({auto_hdr, auto_body});
-  assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
-  assign walk_uop_o = rp_lane_uop_t'({walk_hdr, walk_body, (LANE_W - WALK_W)'(0)});
-  assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
 
   // ---------------------------------------------------------------------------
   // Retirement
@@ -684,10 +518,10 @@ module rp_cmd
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
         in_lane_q[ctx] <= in_lane_q[ctx] +
                           (RP_EVT_W + 1)'(push[UNIT_LANE] && 32'(push_hdr.ctx) == ctx) -
-                          (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_hdr.ctx) == ctx);
+                          (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_uop_o.hdr.ctx) == ctx);
         in_walk_q[ctx] <= in_walk_q[ctx] +
                           (RP_EVT_W + 1)'(lane_fire && 32'(lane_push.hdr.ctx) == ctx) -
-                          (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_hdr.ctx) == ctx);
+                          (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_uop_o.hdr.ctx) == ctx);
       end
     end
   end
@@ -702,12 +536,6 @@ module rp_cmd
       (free && 32'(free_ctx) == ctx) |-> (in_lane_q[ctx] == '0 && in_walk_q[ctx] == '0));
   end
 
-  walk_without_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_uop_valid_o |-> (walk_hdr.wait_unit == UNIT_NONE));
-  walk_without_constant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_fire |-> (!lane_push.lookup && lane_push.constant == '0));
 
   no_issue_in_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring.halt |-> !issue);
@@ -806,8 +634,6 @@ module rp_cmd
                        !rec_rd_req_o.valid && !link_uop_valid_o));
   sends_of_programs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push[UNIT_LINK_TX] |-> u_expand.program_fire);
-  no_push_to_receive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_LINK_RX]);
 `endif
 
 endmodule

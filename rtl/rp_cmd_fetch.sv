@@ -23,7 +23,7 @@ module rp_cmd_fetch
     output logic         [RP_CMD_DESC_W-1:0] desc_o,
     output logic         [    RP_PSEQ_W-1:0] desc_seq_o,
     output logic         [             15:0] desc_tag_o,
-    output logic         [    RP_PSEQ_W-1:0] seq_next_o,
+    output logic         [    RP_PSEQ_W-1:0] seq_offset_o,
     input  logic                             desc_ready_i,
     output logic                             fetch_error_o,
     output logic         [             31:0] fetch_err_index_o,
@@ -327,29 +327,6 @@ module rp_cmd_fetch
   assign desc_o       = head_entry.desc;
   assign desc_tag_o   = head_entry.tag;
 
-  // Partition sequence number: SEQ_BASE while the link is disabled, then one
-  // more per descriptor handed to decode. A failed descriptor is handed over
-  // only after its fetch is repeated, so each count is taken once.
-  logic [RP_PSEQ_W-1:0] seq_q;
-  logic                 enabled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_q     <= '0;
-      enabled_q <= 1'b0;
-    end else begin
-      enabled_q <= link_cfg_i.enable;
-      if (!link_cfg_i.enable || !enabled_q) begin
-        seq_q <= link_cfg_i.seq_base;
-      end else if (desc_valid_o && desc_ready_i) begin
-        seq_q <= seq_q + 1'b1;
-      end
-    end
-  end
-
-  assign desc_seq_o = seq_q;
-  assign seq_next_o = seq_q;
-
   // ---------------------------------------------------------------------------
   // Index counters
   // ---------------------------------------------------------------------------
@@ -425,6 +402,36 @@ module rp_cmd_fetch
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Partition sequence number
+  // ---------------------------------------------------------------------------
+
+  // Partition sequence number n = SEQ_BASE + i - i_0 of descriptor i, with
+  // i_0 the RETIRED count taken as ENABLE rises. It follows the head index, so
+  // a descriptor fetched again after an error keeps its number. seq_q holds
+  // the number of head_index_q, which lags the head by the pop of the cycle
+  // before.
+  logic [RP_PSEQ_W-1:0] seq_offset_q;
+  logic [RP_PSEQ_W-1:0] seq_q;
+  logic                 enabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_offset_q <= '0;
+      seq_q        <= '0;
+      enabled_q    <= 1'b0;
+    end else begin
+      enabled_q <= link_cfg_i.enable;
+      if (!link_cfg_i.enable || !enabled_q) begin
+        seq_offset_q <= link_cfg_i.seq_base - retired_i[RP_PSEQ_W-1:0];
+      end
+      seq_q <= seq_offset_q + head_index[RP_PSEQ_W-1:0];
+    end
+  end
+
+  assign desc_seq_o   = seq_q + RP_PSEQ_W'(popped_q);
+  assign seq_offset_o = seq_offset_q;
 
   assign fetch_error_o     = error_q;
   assign fetch_err_index_o = flush_q ? head_index_q : error_index_q;

@@ -268,19 +268,16 @@ module rp_cmd_geom
     span_create_q <= geometry(1'b1, create_meta, SW'(desc_i.dst_row), info_a);
 
     // A partitioned rescale sizes dst at min(l - d, largest Q share) limbs and
-    // its scratch at the span s' of l' = min(l, largest Q share), followed by
-    // the receive region of d limbs per polynomial.
+    // its scratch at s' = l' + d - 1 (coefficient) or l' + d (evaluation) per
+    // polynomial with l' = min(l, largest Q share), followed by the receive
+    // region of d limbs per polynomial.
     if ((info_a.tiles > 7'd1) && (desc_i.opcode == OP_RESCALE)) begin
       logic [7:0] result;
       logic [RP_CMD_LIMB_W-1:0] span_limbs;
       result = read_meta_i[SLOT_A].level - 8'(rp_drop_count(desc_i.byte3.drop));
-      span_limbs = convert_limbs(
-          OP_RESCALE,
-          1'b1,
-          read_meta_i[SLOT_A].eval,
-          share_level(read_meta_i[SLOT_A].level, info_a),
-          '0,
-          desc_i.byte3.drop);
+      span_limbs = RP_CMD_LIMB_W'(share_level(read_meta_i[SLOT_A].level, info_a)) +
+                   RP_CMD_LIMB_W'(rp_drop_count(desc_i.byte3.drop)) - RP_CMD_LIMB_W'(1) +
+                   RP_CMD_LIMB_W'(read_meta_i[SLOT_A].eval);
       span_convert_q <= part_sized(
           create_meta,
           SW'(desc_i.dst_row),

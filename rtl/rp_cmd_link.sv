@@ -11,6 +11,8 @@ module rp_cmd_link
     /* verilator lint_off UNUSEDSIGNAL */  // tile, count, enable and base go to the fetch
     input  rp_link_cfg_t                link_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [RP_PSEQ_W-1:0] seq_offset_i,
+    output logic         [RP_PSEQ_W-1:0] seq_next_o,
     input  rp_ring_cfg_t                ring_i,
     output rp_ring_cfg_t                ring_o,
     input  logic                        issue_i,
@@ -26,11 +28,17 @@ module rp_cmd_link
   // ---------------------------------------------------------------------------
 
   // Commands issue in ring order, so the issue count is the index of the next
-  // descriptor to issue. Once it reaches HALT_AT the engine acts as halted.
+  // descriptor to issue. From HALT_AT on (a free-running count, compared by the
+  // sign of the distance) the engine acts as halted.
   logic [31:0] issued_q;
   logic [31:0] halt_at_q;
   logic [31:0] halt_at_less_q;
   logic        at_halt_q;
+  logic [31:0] halt_left;
+  logic [31:0] halt_left_less;
+
+  assign halt_left      = halt_at_q - issued_q;
+  assign halt_left_less = halt_at_less_q - issued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,9 +52,14 @@ module rp_cmd_link
       if (issue_i) begin
         issued_q <= issued_q + 32'd1;
       end
-      at_halt_q <= link_cfg_i.halt_at_en && (issue_i ? (issued_q == halt_at_less_q) : (issued_q == halt_at_q));
+      at_halt_q <= link_cfg_i.halt_at_en &&
+                   (issue_i ? (halt_left_less[31] || halt_left_less == '0) : (halt_left[31] || halt_left == '0));
     end
   end
+
+  // SEQ_NEXT: n of the next descriptor to issue, which is that of HALT_AT
+  // once the engine stops there
+  assign seq_next_o = seq_offset_i + issued_q[RP_PSEQ_W-1:0];
 
   always_comb begin
     ring_o      = ring_i;

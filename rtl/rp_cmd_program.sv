@@ -166,17 +166,10 @@ module rp_cmd_program
     end
   end
 
-  // Partitioned rescale. The drop area comes first and the lift area after it.
-  // In the first pass a tile without q_{l-1} may lift into one limb more than
-  // the span leaves after a full drop area, so its lift area then starts on
-  // the last drop limb, which only the last drop SMUL of the pass writes.
+  // Partitioned rescale: the drop area comes first and the lift area after it
   always_ff @(posedge clk_i) begin
     if (state_q == PROG_PREPARE) begin
-      logic [LW-1:0] after_drop;
-      logic [LW-1:0] span_room;
-      after_drop = LW'(job_q.eval) + own_top_q - own_r_q;
-      span_room  = job_q.share_level + job_q.drop - LW'(2) + LW'(job_q.eval) - own_top_q;
-      lift_base_q <= (first_pass_q && span_room < after_drop) ? span_room : after_drop;
+      lift_base_q <= LW'(job_q.eval) + own_top_q - own_r_q;
       own_kept_q  <= own_m_q - own_r_q;
       own_drop_q  <= LW'(job_q.eval) + m_q - r_first_q;
     end
@@ -565,7 +558,7 @@ module rp_cmd_program
   own_lift_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == PROG_SETTLE && job_q.part) |->
-      (32'(lift_base_q) + 32'(own_m_q) <= 32'(job_q.share_level) + 32'(job_q.drop) - 2 + 32'(job_q.eval)));
+      (32'(lift_base_q) + 32'(own_m_q) <= 32'(job_q.share_level) + 32'(job_q.drop) - 1 + 32'(job_q.eval)));
   // k_a = 1 is refused by basis and k_a = 0 by the checks
   integer_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -389,6 +389,7 @@ class Bench:
         self.units[UNIT_LINK_TX] = Unit(self, UNIT_LINK_TX)
         self.link_enable = 0
         self.seq_base = 0
+        self.seq_origin = 0           # RETIRED when ENABLE rose, i_0
         self.halt_at = None           # HALT_AT, or None while CTRL.HALT_AT is 0
         self.opens = []               # (cycle, result) of each open taken
         self.rx_dones = {}            # cycle -> ctx
@@ -437,7 +438,7 @@ class Bench:
                       rrd_data_valid=0, rrd_data=0, rrd_last=0, rrd_err=0, done_valid=0, done_ctx=0, err_valid=0, err_ctx=0,
                       err_code=0, dma_idle=1, set_tiles=0, set_own_q_first=0, set_own_q_count=0,
                       set_own_p_first=0, set_own_p_count=0, set_q_share_max=0, set_p_share_max=0, link_tile=0,
-                      link_tiles=0, link_enable=0, link_seq_base=0, link_halt_at_en=0, link_halt_at=0, link_up=0,
+                      link_tiles=0, link_enable=0, link_seq_base=0, link_halt_at_en=0, link_halt_at=0,
                       open_ready=1, link_ready=1)
         for name, value in values.items():
             getattr(self.dut, name).value = value
@@ -706,6 +707,9 @@ class Bench:
         for name in PART_FIELDS:
             default = 1 if name == "tiles" else 0
             self.drive(f"set_{name}", sum(s.get(name, default) << (7 * i) for i, s in enumerate(self.set_info)))
+        # n counts from RETIRED as ENABLE rises
+        if self.link_enable and not self.written.get("link_enable"):
+            self.seq_origin = self.retired_seen
         self.drive("link_enable", self.link_enable)
         self.drive("link_seq_base", self.seq_base)
         self.drive("link_halt_at_en", int(self.halt_at is not None))
@@ -726,6 +730,9 @@ class Bench:
     # -------------------------------------------------------------------------
     # Tile link
     # -------------------------------------------------------------------------
+
+    def seq_of(self, index):
+        return (self.seq_base + index - self.seq_origin) & 0xFFFF
 
     @staticmethod
     def tag_of(descriptor):
@@ -749,7 +756,7 @@ class Bench:
             self.opens.append((t, result))
             got = {name: int(getattr(dut, f"open_{name}").value) for name in result.open}
             check(got == result.open, f"open of command {result.index}: {got}, expected {result.open}")
-            seq = (self.seq_base + result.index) & 0xFFFF
+            seq = self.seq_of(result.index)
             tag = self.tag_of(result.descriptor)
             check(int(dut.open_seq.value) == seq and int(dut.open_tag.value) == tag,
                   f"open of command {result.index}: n {int(dut.open_seq.value):#x} tag "

@@ -1277,7 +1277,7 @@ class Model:
             return k + l if a.eval else l
         if op == OP_RESCALE and info.part:
             d = self.drop_count(cmd)
-            return info.share_level(l) + d - 2 + a.eval + d
+            return info.share_level(l) + d - 1 + a.eval + d
         if op == OP_RESCALE:
             d = self.drop_count(cmd)
             return l + d - 1 if a.eval else l + d - 2
@@ -1512,8 +1512,9 @@ class Model:
         """Rescale on a partitioned set. Exchange t carries limb m = l - 1 - t
         from the tile that holds q_m to the others, which lift it from their
         receive slot. Every tile lifts into its own primes below m only. The
-        scratch span s' is that of l' = min(l, largest Q share) with the drop
-        area first; the receive region of d c limbs follows the c spans."""
+        scratch span s' is l' + d - 1 + E with l' = min(l, largest Q share)
+        and the drop area first; the receive region of d c limbs follows the
+        c spans."""
         info = self.sets[a.set]
         cfg = self.cfg
         c, l, E = a.polys, a.level, a.eval
@@ -1521,7 +1522,7 @@ class Model:
         low = l - d
         f, n = info.own_q_first, info.own_q_count
         r = cfg.rows_per_limb(info.log_n)
-        span = info.share_level(l) + d - 2 + E
+        span = info.share_level(l) + d - 1 + E
         la, ld = info.own_below(l), info.own_below(low)
         top = info.own_below(l - 1)
         r_first = max(low, f)
@@ -1565,8 +1566,6 @@ class Model:
             owner = own(m)
             om, table = info.own_below(m), TBL_RS_QINV + m * (m - 1) // 2
             lift_base = E + top - ld
-            if first:
-                lift_base = min(lift_base, span - top)
             lanes, bconvs, sends = count(UNIT_LANE), count(UNIT_BCONV), count(UNIT_LINK_TX)
             nop = int(not owner and not first and om > 0)
             dropped = (lambda p: src(p, m - f)) if first else (lambda p: area(p, E + m - r_first))

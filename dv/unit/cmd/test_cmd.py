@@ -2355,7 +2355,7 @@ class QueueWatch:
     """Cycles in which a queue of rp_cmd refused pushes (its RAM part held its depth)."""
 
     def __init__(self, bench, units):
-        queues = bench.dut.g_dut[bench.cfg_sel].u_cmd
+        queues = bench.dut.g_dut[bench.cfg_sel].u_cmd.u_queues
         self.ready = {unit: getattr(queues, QUEUES[unit]).u_fifo.push_ready_o for unit in units}
         self.full = {unit: 0 for unit in units}
         bench.watch.append(self.sample)
@@ -2875,7 +2875,7 @@ async def test_part_rescale(dut):
         await bench.run(timeout=400000)
         bench.finish()
         check(len(bench.opens) == len(rescales), f"{len(bench.opens)} opens for {len(rescales)} rescales")
-        check(int(dut.seq_next.value) == (bench.seq_base + len(bench.results)) & 0xFFFF, "SEQ_NEXT")
+        check(int(dut.seq_next.value) == bench.seq_of(len(bench.results)), "SEQ_NEXT")
         dut._log.info("%s: %d rescales, %d sends, %d waits checked", bench.cfg.name, len(rescales), sends,
                       bench.waits_checked)
 
