@@ -48,7 +48,14 @@ module rp_cmd_syn #(
     input  logic                                          bconv_uop_ready_i,
     input  rp_pkg::rp_done_t       [rp_pkg::RP_UNITS-1:0] done_i,
     input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
-    input  logic                                          dma_idle_i
+    input  logic                                          dma_idle_i,
+    input  rp_pkg::rp_link_cfg_t                          link_cfg_i,
+    output logic                   [                15:0] seq_next_o,
+    output rp_pkg::rp_link_open_t                         link_open_o,
+    input  logic                                          link_open_ready_i,
+    output logic                                          link_uop_valid_o,
+    output rp_pkg::rp_link_uop_t                          link_uop_o,
+    input  logic                                          link_uop_ready_i
 );
 
   rp_cmd #(
@@ -93,7 +100,14 @@ module rp_cmd_syn #(
       .bconv_uop_ready_i(bconv_uop_ready_i),
       .done_i           (done_i),
       .err_i            (err_i),
-      .dma_idle_i       (dma_idle_i)
+      .dma_idle_i       (dma_idle_i),
+      .link_cfg_i       (link_cfg_i),
+      .seq_next_o       (seq_next_o),
+      .link_open_o      (link_open_o),
+      .link_open_ready_i(link_open_ready_i),
+      .link_uop_valid_o (link_uop_valid_o),
+      .link_uop_o       (link_uop_o),
+      .link_uop_ready_i (link_uop_ready_i)
   );
 
 endmodule
