@@ -193,7 +193,8 @@ module rp_cmd_program
   end
 
   assign pass.owner   = owner_q;
-  assign pass.tx_wait = job_q.part && (tx_base_q != '0);
+  assign pass.tx_wait   = job_q.part && (tx_base_q != '0);
+  assign pass.drop_wait = job_q.part && (own_r_q == '0);
 
   always_ff @(posedge clk_i) begin
     if (state_q == PROG_SETTLE) begin

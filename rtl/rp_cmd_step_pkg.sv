@@ -57,8 +57,9 @@ package rp_cmd_step_pkg;
 
   // role of this tile in a rescale pass
   typedef struct packed {
-    logic owner;     // holds q_m; always on one tile
-    logic tx_wait;   // a send of an earlier pass may still read scratch limb 0
+    logic owner;      // holds q_m; always on one tile
+    logic tx_wait;    // a send of an earlier pass may still read scratch limb 0
+    logic drop_wait;  // no own limb below R, so a drop SMUL is the first lane step after the lift
   } rp_cmd_pass_t;
 
   typedef enum logic [1:0] {
@@ -382,6 +383,7 @@ package rp_cmd_step_pkg;
         default: begin
           step      = drop_smul(first);
           step.last = 1'b1;
+          if (pass.drop_wait) step = waits(step, UNIT_BCONV, VAL_BP1, VAL_ONE, 1'b0);
         end
       endcase
     end

@@ -87,7 +87,9 @@ rp_cmd_ksw_klss.sv
 rp_cmd_ksw.sv
 rp_cmd_expand.sv
 rp_cmd_queue.sv
+rp_cmd_queues.sv
 rp_cmd_retire.sv
+rp_cmd_link.sv
 rp_cmd.sv
 rp_csr_count.sv
 rp_csr_perf.sv

@@ -1596,9 +1596,11 @@ class Model:
                      row_b=area(p, lift_base + i), constant=table + f + i)
 
             def drop_smul(p, j):
+                # with no own result limb the drop SMUL is the first lane step after the lift
                 row = src(p, ld + j) if first else area(p, E + j)
+                wait = (UNIT_BCONV, lifted + p + 1) if not E and ld == 0 and j == 0 else None
                 lane(LOP_SMUL, row, area(p, E + j), r_first + j, row_b=area(p, lift_base + ld + j),
-                     constant=table + r_first + j)
+                     constant=table + r_first + j, wait=wait)
 
             if E:
                 for p in range(c):
@@ -1732,6 +1734,8 @@ class Step:
         return vector
 
     def name(self):
+        if self.event is not None and self.unit == UNIT_LINK_RX:
+            return f"exchange {self.event}"
         if self.event is not None:
             return f"limb-digit {self.event} of unit {self.unit}"
         op = self.uop.get("op")
@@ -1754,9 +1758,16 @@ class ProgramHazards:
     inner products read their window slots in stream order, that constant fetch
     n waits exactly for the last conversion of fetch n - 2, and that the rows
     stay inside the command's regions.
+
+    open gives the link context of a command that exchanges (xchgs, expect_mask,
+    base_row, xchg_rows). Its exchange events come from other tiles at any time,
+    in order, so each is a step that waits for nothing and writes its receive
+    slot where this tile receives it, ahead of every pushed micro-operation: a
+    reader of the slot must wait for its event. A send reads its rows until its
+    UNIT_LINK_TX event, so a later writer of those rows must wait for that event.
     """
 
-    def __init__(self, cfg, uops, reads=None, writes=None, conversion_reads_first=False):
+    def __init__(self, cfg, uops, reads=None, writes=None, conversion_reads_first=False, open=None):
         self.cfg = cfg
         self.read_ordered = READ_ORDERED + ((UNIT_BCONV,) if conversion_reads_first else ())
         self.uops = uops
@@ -1767,6 +1778,7 @@ class ProgramHazards:
         self.ips = []
         self.allowed_reads = reads
         self.allowed_writes = writes
+        self.open = open
         self.build()
         self.resolve()
         if not self.problems:
@@ -1784,6 +1796,8 @@ class ProgramHazards:
         contexts = {uop["ctx"] for _, uop in self.uops if "ctx" in uop}
         if len(contexts) > 1:
             self.problem(f"micro-operations of contexts {sorted(contexts)} in one program")
+        if self.open is not None:
+            self.exchanges(pushed)
         for index, (unit, uop) in enumerate(self.uops):
             step = Step(index, unit, uop)
             wait_unit, wait_count = uop["wait_unit"], uop["wait_count"]
@@ -1842,6 +1856,22 @@ class ProgramHazards:
                     break
                 self.queues[unit][n].after_done.append(credits[need_index][1])
 
+    def exchanges(self, pushed):
+        """The exchange events of the open, ahead of the program."""
+        link = self.open
+        for x in range(link["xchgs"]):
+            event = Step(-1 - x, UNIT_LINK_RX, dict(xchg=x))
+            event.event = x
+            event.pos = x
+            if x:
+                event.after_done.append(self.queues[UNIT_LINK_RX][-1])
+            if link["expect_mask"] >> x & 1:
+                first = link["base_row"] + x * link["xchg_rows"]
+                event.writes.append((first, first + link["xchg_rows"]))
+            self.queues[UNIT_LINK_RX].append(event)
+            self.steps.append(event)
+        pushed[UNIT_LINK_RX] = link["xchgs"]
+
     def footprint(self, step):
         unit, uop = step.unit, step.uop
         rows = self.cfg.rows_per_limb(uop["log_n"]) if "log_n" in uop else 0
@@ -1849,7 +1879,9 @@ class ProgramHazards:
         def limbs(row, count=1):
             return (row, row + count * rows)
 
-        if unit == UNIT_LANE:
+        if unit == UNIT_LINK_TX:
+            step.reads.append((uop["src_row"], uop["src_row"] + uop["packets"]))
+        elif unit == UNIT_LANE:
             for operand in LANE_READS.get(uop["op"], ""):
                 step.reads.append(limbs(uop[f"src_{operand}"]))
             if uop["op"] not in LANE_READS:
@@ -1882,6 +1914,10 @@ class ProgramHazards:
                 step.reads.append(limbs(uop["src_row"], uop["level"]))
                 step.writes.append(limbs(uop["dst_row"], uop["p_count"]))
                 step.slot_reads.append(0)
+            elif op == BOP_LIFT:
+                # tgt_count own targets on a partitioned set, else q_0 .. q_{level-2}
+                step.reads.append(limbs(uop["src_row"]))
+                step.writes.append(limbs(uop["dst_row"], uop.get("tgt_count") or uop["level"] - 1))
             elif op == BOP_IP:
                 for a in range(uop["count"]):
                     step.reads.append(limbs(uop["src_row"] + a * uop["src_step"]))
@@ -1983,7 +2019,7 @@ class ProgramHazards:
 
         inside = lambda rng, allowed: any(lo <= rng[0] and rng[1] <= hi for lo, hi in allowed)
         for step in self.steps:
-            if step.event is not None or step.unit in STREAM_UNITS:
+            if (step.event is not None and step.unit != UNIT_LINK_RX) or step.unit in STREAM_UNITS:
                 continue
             for rng in step.reads + step.writes:
                 if any(overlap(rng, window) for window in self.window_rows):

@@ -10,7 +10,7 @@ import cocotb
 from cocotb.clock import Clock
 
 from cmd_bench import UNIT_WALK, Bench, EngineWatch, check
-from cmd_model import UNIT_LINK_TX
+from cmd_model import BOP_LIFT, UNIT_LINK_RX, UNIT_LINK_TX
 from cmd_model import (BOP_EXT, BOP_EXT_PQ, BOP_IP, BOP_NOP, CFGS, LOP_FMS, LOP_INTT, LOP_SMUL, UNIT_NONE, Handle,
                        Model, ProgramHazards, SetInfo, conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
                        INV_HANDLE, INV_LEVEL, INV_NONE, INV_OPCODE, INV_OVERLAP, INV_REGION, INV_SET,
@@ -2846,6 +2846,43 @@ def part_rescale_case(bench, set_, polys, eval_, level, drop, tag, error=None, p
     return rescale
 
 
+def part_rescale_faults(result):
+    """Copies of a partitioned rescale program, each with one wait on a link unit taken away."""
+    faults = []
+    for index, (unit, uop) in enumerate(result.uops):
+        if uop["wait_unit"] not in (UNIT_LINK_RX, UNIT_LINK_TX):
+            continue
+        copied = copy.deepcopy(result.uops)
+        copied[index][1].update(wait_unit=UNIT_NONE, wait_count=0)
+        faults.append((f"uop {index} of unit {unit} without its wait on unit {uop['wait_unit']}", copied))
+    # a receiver's first lift moved ahead of its exchange
+    for index, (unit, uop) in enumerate(result.uops):
+        if unit == UNIT_BCONV and uop["op"] == BOP_LIFT and uop["wait_unit"] == UNIT_LINK_RX:
+            copied = copy.deepcopy(result.uops)
+            copied[index][1].update(wait_count=uop["wait_count"] - 1)
+            if uop["wait_count"] > 1:
+                faults.append((f"lift {index} waiting for one exchange less", copied))
+    return faults
+
+
+def check_part_hazards(cfg, rescales):
+    """Every partitioned rescale program has no hazard with its exchange events, and the checker
+    finds the hazard of each copy that lacks one link wait. Returns programs and faults checked."""
+    faults = planted = 0
+    for result in rescales:
+        hazards = ProgramHazards(cfg, result.uops, result.reads, result.writes, open=result.open)
+        check(not hazards.problems, f"{cfg.name} rescale {result.index}: {hazards.problems}")
+        for name, uops in part_rescale_faults(result):
+            planted += 1
+            found = ProgramHazards(cfg, uops, result.reads, result.writes, open=result.open).problems
+            # a wait left out can be covered by another wait of the same step's queue
+            if found:
+                faults += 1
+            else:
+                check(not name.startswith("lift"), f"{cfg.name} rescale {result.index}: missed '{name}'")
+    return faults, planted
+
+
 @cocotb.test()
 async def test_part_rescale(dut):
     """Rescale by d = 1 to 3 on partitioned sets, c = 1 to 3, both domains, as the sender and as a receiver of
@@ -2872,12 +2909,14 @@ async def test_part_rescale(dut):
             rescales.append(part_rescale_case(bench, set_, polys, eval_, 5, drop, tag))
             tag += 1
         sends = sum(1 for r in rescales for unit, _ in r.uops if unit == UNIT_LINK_TX)
+        faults, planted = check_part_hazards(bench.cfg, rescales)
         await bench.run(timeout=400000)
         bench.finish()
         check(len(bench.opens) == len(rescales), f"{len(bench.opens)} opens for {len(rescales)} rescales")
         check(int(dut.seq_next.value) == bench.seq_of(len(bench.results)), "SEQ_NEXT")
-        dut._log.info("%s: %d rescales, %d sends, %d waits checked", bench.cfg.name, len(rescales), sends,
-                      bench.waits_checked)
+        dut._log.info("%s: %d rescales, %d sends, %d waits checked, %d programs without hazards, "
+                      "%d of %d planted link faults found", bench.cfg.name, len(rescales), sends,
+                      bench.waits_checked, len(rescales), faults, planted)
 
 
 @cocotb.test()
@@ -2930,3 +2969,140 @@ async def test_halt_at(dut):
         bench.halt_at = None
         await bench.run(timeout=20000)
         bench.finish()
+
+
+@cocotb.test()
+async def test_part_sequence(dut):
+    """The partition sequence number of a descriptor is SEQ_BASE + i - i_0 with i_0 the RETIRED count as
+    LINK_CTRL.ENABLE rises, through a wrap of the 16-bit number, a fetch error on a rescale and RESUME;
+    SEQ_NEXT gives the number of the next descriptor to issue."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 750 + cfg_sel)
+        bench.drd_latency = (10, 40)
+        limb = bench.cfg.rows_per_limb(10)
+        add_basis(bench, 4, 10, 2, 0)
+        for k in range(5):
+            bench.add(Cmd(OP_LOAD, dst=10 + k, set=4, level=2, polys=1, dst_row=(40 + 2 * k) * limb,
+                          addr=0x10000 * k))
+        add_part_basis(bench, 0, 10, 6, 0, share(2, 0, 3, 3))
+        add_part_basis(bench, 1, 10, 6, 0, share(2, 3, 3, 3))
+        await bench.run(timeout=20000)
+        await bench.idle_cycles(20)
+        origin = bench.records_done
+        check(origin == 8, f"{origin} retired before ENABLE")
+        bench.seq_base = 0xFFFD
+        bench.link_enable = 1
+        await bench.idle_cycles(10)
+        check(bench.seq_origin == origin, f"i_0 {bench.seq_origin}, RETIRED {origin}")
+        check(int(dut.seq_next.value) == bench.seq_of(origin), f"SEQ_NEXT {int(dut.seq_next.value):#x} at ENABLE")
+        rescales = []
+        for tag in range(4):
+            rescales.append(part_rescale_case(bench, tag % 2, 1, tag // 2, 5, 1 + tag % 2, tag))
+        bad = rescales[2].index
+        bench.drd_fail.add(bench.cmd_base + 64 * (bad % bench.ring_entries()))
+        await bench.run(until=lambda: bench.fetch_errors and bench.records_done >= bad, timeout=40000)
+        await bench.idle_cycles(100)
+        check(bench.fetch_errors and bench.fetch_errors[0][1] == bad,
+              f"fetch errors {bench.fetch_errors}, expected index {bad}")
+        check(int(dut.seq_next.value) == bench.seq_of(bad),
+              f"SEQ_NEXT {int(dut.seq_next.value):#x} stopped at {bad}, expected {bench.seq_of(bad):#x}")
+        bench.resume = 1
+        await bench.run(timeout=40000)
+        bench.finish()
+        check(len(bench.opens) == len(rescales), f"{len(bench.opens)} opens for {len(rescales)} rescales")
+        seqs = [bench.seq_of(r.index) for r in rescales]
+        check(seqs[0] > seqs[-1], f"numbers {[hex(s) for s in seqs]} do not wrap")
+        check(int(dut.seq_next.value) == bench.seq_of(len(bench.results)), "SEQ_NEXT at the end")
+        dut._log.info("%s: opens numbered %s from i_0 = %d", bench.cfg.name, [hex(s) for s in seqs], origin)
+
+
+@cocotb.test()
+async def test_halt_at_issue(dut):
+    """HALT_AT acts at issue: lowered below descriptors already fetched, it lets exactly the commands below it
+    issue and retire, STATUS.IDLE rises with the later ones held, a HALT_AT below the issue count keeps the
+    engine stopped, and raising then clearing HALT_AT lets the rest run."""
+    clock(dut)
+    for cfg_sel in (0, 3):
+        bench = await start(dut, cfg_sel, SEED + 760 + cfg_sel)
+        limb = bench.cfg.rows_per_limb(10)
+        bench.link_enable = 1
+        bench.seq_base = 0x100
+        add_basis(bench, 0, 10, 2, 0)
+        # every load writes the same rows, so each waits for the one before it
+        for index in range(12):
+            bench.add(Cmd(OP_LOAD, dst=1, set=0, level=2, polys=1, dst_row=0, addr=0x100000 + 0x1000 * index))
+        bench.units[UNIT_DMA_CT].ready_prob = 0.0
+        await bench.run(until=lambda: bench.fetch_next == len(bench.results), timeout=20000)
+        check(len(bench.issues) <= 2, f"{len(bench.issues)} issued behind a stopped DMA")
+        bench.halt_at = 4
+        await bench.idle_cycles(10)
+        bench.units[UNIT_DMA_CT].ready_prob = 1.0
+        await bench.run(until=lambda: bench.records_done >= 4, timeout=20000)
+        await bench.idle_cycles(50)
+        check(bench.records_done == 4 and len(bench.issues) == 4,
+              f"{bench.records_done} retired, {len(bench.issues)} issued with HALT_AT 4")
+        check(int(dut.st_idle.value) == 1, "STATUS.IDLE low at HALT_AT")
+        check(int(dut.seq_next.value) == bench.seq_of(4), f"SEQ_NEXT {int(dut.seq_next.value):#x} at HALT_AT")
+        bench.halt_at = 2
+        await bench.idle_cycles(100)
+        check(len(bench.issues) == 4 and int(dut.st_idle.value) == 1, "issue after HALT_AT fell below it")
+        bench.halt_at = 9
+        await bench.run(until=lambda: bench.records_done >= 9, timeout=20000)
+        await bench.idle_cycles(50)
+        check(bench.records_done == 9 and int(dut.st_idle.value) == 1,
+              f"{bench.records_done} retired with HALT_AT raised to 9")
+        bench.halt_at = None
+        await bench.run(timeout=20000)
+        bench.finish()
+
+
+@cocotb.test()
+async def test_part_rescale_one_prime(dut):
+    """A rescale on four tiles of one Q prime each, where the one-tile span would be 0: the region of
+    c s' + d c limbs is checked for REGION and OVERLAP up to its receive limbs, a load into the receive
+    region waits for the rescale, and each program is free of hazards with its exchange events."""
+    clock(dut)
+    for cfg_sel in (0, 2):
+        bench = await start(dut, cfg_sel, SEED + 770 + cfg_sel)
+        slow_units(bench)
+        bench.link_enable = 1
+        cfg = bench.cfg
+        limb = cfg.rows_per_limb(10)
+        at = lambda limbs: limbs * limb
+        total = cfg.rows // limb
+        for set_, first in enumerate((3, 0, 1)):
+            add_part_basis(bench, set_, 10, 4, 0, share(4, first, 1, 1))
+        rescales = []
+        tag = 0
+        polys_list = (1, 2) if cfg.limbs_max >= 64 else (1,)
+        for set_ in range(3):
+            for polys in polys_list:
+                for eval_ in (0, 1):
+                    for drop in (1, 2, 3):
+                        span = 1 + drop - 1 + eval_
+                        region = polys * (span + drop)
+                        # source at limb 16 and dst at 24; the second case overlaps the source with the
+                        # last receive limb only
+                        load = bench.add(Cmd(OP_LOAD, dst=1, set=set_, level=4, polys=polys, eval=eval_,
+                                             dst_row=at(16), addr=0x100000 + 0x40000 * tag))
+                        check(load.status == ST_OK, f"load {tag}: {load.status}/{load.detail}")
+                        cases = [(total - region + 1, INV_REGION), (16 - region + 1, INV_OVERLAP),
+                                 (total - region, INV_NONE)]
+                        for row, reason in cases:
+                            result = bench.add(Cmd(OP_RESCALE, dst=2, src_a=1, dst_row=at(24),
+                                                   scratch=40 + tag % 8, scratch_row=at(row), drop=drop))
+                            check(result.detail == reason, f"case {tag} at limb {row}: {result.detail}, "
+                                                           f"expected {reason}")
+                        rescales.append(result)
+                        # a load over the receive region orders behind the rescale
+                        bench.add(Cmd(OP_LOAD, dst=3, set=set_, level=1, polys=1,
+                                      dst_row=at(total - polys * drop), addr=0x800000 + 0x40000 * tag))
+                        bench.add(Cmd(OP_STORE, src_a=2, addr=0xC00000 + 0x40000 * tag))
+                        tag += 1
+        faults, planted = check_part_hazards(cfg, rescales)
+        await bench.run(timeout=400000)
+        bench.finish()
+        check(len(bench.opens) == len(rescales), f"{len(bench.opens)} opens for {len(rescales)} rescales")
+        dut._log.info("%s: %d rescales on single-prime shares, %d of %d planted link faults found", cfg.name,
+                      len(rescales), faults, planted)
