@@ -49,30 +49,24 @@ module rp_cmd
     input  logic                                          bconv_uop_ready_i,
     input  rp_pkg::rp_done_t       [rp_pkg::RP_UNITS-1:0] done_i,
     input  rp_pkg::rp_err_t        [rp_pkg::RP_UNITS-1:0] err_i,
-    input  logic                                          dma_idle_i
+    input  logic                                          dma_idle_i,
+    input  rp_pkg::rp_link_cfg_t                          link_cfg_i,
+    output logic                   [                15:0] seq_next_o,
+    output rp_pkg::rp_link_open_t                         link_open_o,
+    input  logic                                          link_open_ready_i,
+    output logic                                          link_uop_valid_o,
+    output rp_pkg::rp_link_uop_t                          link_uop_o,
+    input  logic                                          link_uop_ready_i
 );
 
   localparam int unsigned EVT_UNITS = RP_UNITS - 1;
   localparam int unsigned HDR_W = $bits(rp_uop_hdr_t);
-  localparam int unsigned DMA_W = $bits(rp_dma_uop_t) - HDR_W;
   localparam int unsigned LANE_W = $bits(rp_lane_uop_t) - HDR_W;
-  localparam int unsigned WALK_W = LANE_W - 1 - 64;  // no lookup flag or constant
   localparam int unsigned CSR_W = $bits(rp_csr_uop_t) - HDR_W;
   localparam int unsigned BCONV_W = $bits(rp_bconv_uop_t) - HDR_W;
   localparam int unsigned STREAM_W = $bits(rp_stream_uop_t) - HDR_W;
   localparam int unsigned AUTO_W = $bits(rp_auto_uop_t) - HDR_W;
-
-  // A limb-wise command of the largest shape fits in a row queue. A
-  // conversion pushes at most 2 c + 1 = 7 basis conversion micro-operations
-  // and may fill the lane queue, which only stalls the expansion, because
-  // every wait points at a micro-operation pushed before it. Key switching
-  // fills the lane, bconv and auto queues the same way.
-  localparam int unsigned ROW_DEPTH = 1 << rp_clog2(3 * CFG.limbs_max);
-  localparam int unsigned LANE_DEPTH = 1 << rp_clog2(6 * CFG.limbs_max + 3);
-  localparam int unsigned WALK_DEPTH = ROW_DEPTH;
-  localparam int unsigned KEY_DEPTH = 4;
-  localparam int unsigned AUTO_DEPTH = 16;
-  localparam int unsigned BCONV_DEPTH = 32;
+  localparam int unsigned LINK_W = $bits(rp_link_uop_t) - HDR_W;
 
   // ---------------------------------------------------------------------------
   // Fetch
@@ -80,6 +74,10 @@ module rp_cmd
 
   logic                     desc_valid;
   logic [RP_CMD_DESC_W-1:0] desc;
+  logic [    RP_PSEQ_W-1:0] desc_seq;
+  logic [             15:0] desc_tag;
+  logic [    RP_PSEQ_W-1:0] seq_offset;
+  rp_ring_cfg_t             ring;
   logic                     desc_ready;
   logic                     fetch_error;
   logic [             31:0] fetch_err_index;
@@ -89,12 +87,16 @@ module rp_cmd
   rp_cmd_fetch u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_i           (ring_i),
+      .ring_i           (ring),
+      .link_cfg_i       (link_cfg_i),
       .retired_i        (retired),
       .desc_rd_req_o    (desc_rd_req_o),
       .desc_rd_rsp_i    (desc_rd_rsp_i),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),
+      .desc_seq_o       (desc_seq),
+      .desc_tag_o       (desc_tag),
+      .seq_offset_o     (seq_offset),
       .desc_ready_i     (desc_ready),
       .fetch_error_o    (fetch_error),
       .fetch_err_index_o(fetch_err_index),
@@ -134,6 +136,8 @@ module rp_cmd
       .rst_ni       (rst_ni),
       .desc_valid_i (desc_valid),
       .desc_i       (desc),
+      .desc_seq_i   (desc_seq),
+      .desc_tag_i   (desc_tag),
       .desc_ready_o (desc_ready),
       .set_info_i   (set_info_i),
       .read_o       (handle_read),
@@ -178,7 +182,7 @@ module rp_cmd
       .cand_valid_i   (cand_valid),
       .cand_fp_i      (cand.fp),
       .cand_convert_i (cand.job.unit == UNIT_BCONV),
-      .halt_i         (ring_i.halt),
+      .halt_i         (ring.halt),
       .job_ready_i    (job_ready),
       .retire_empty_i (retire_empty),
       .issue_o        (issue),
@@ -198,6 +202,7 @@ module rp_cmd
   logic        row_job;
   logic        lane_job;
   logic        main_ready;
+  logic        open_free;
   logic        row_ready;
   logic        lane_ready;
   logic        job_valid;
@@ -217,7 +222,27 @@ module rp_cmd
   // Each holds a job per context.
   assign row_job   = cand.job.unit == UNIT_DMA_CT;
   assign lane_job  = cand.job.unit == UNIT_LANE;
-  assign job_ready = main_ready && row_ready && lane_ready;
+  assign job_ready = main_ready && row_ready && lane_ready && (!cand.link.opens || open_free);
+
+  // ---------------------------------------------------------------------------
+  // Link contexts and HALT_AT
+  // ---------------------------------------------------------------------------
+
+  rp_cmd_link u_link (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .link_cfg_i       (link_cfg_i),
+      .seq_offset_i     (seq_offset),
+      .seq_next_o       (seq_next_o),
+      .ring_i           (ring_i),
+      .ring_o           (ring),
+      .issue_i          (issue),
+      .issue_ctx_i      (issue_ctx),
+      .cand_open_i      (cand.link),
+      .open_free_o      (open_free),
+      .link_open_o      (link_open_o),
+      .link_open_ready_i(link_open_ready_i)
+  );
 
   rp_cmd_fifo #(
       .DEPTH (RP_CTX),
@@ -241,6 +266,7 @@ module rp_cmd
   logic        [ BCONV_W-1:0] push_bconv;
   logic        [STREAM_W-1:0] push_stream;
   logic        [  AUTO_W-1:0] push_auto;
+  logic        [  LINK_W-1:0] push_link;
   logic        [RP_UNITS-1:0] push_ready;
   logic                       emit;
   logic        [RP_CTX_W-1:0] emit_ctx;
@@ -249,6 +275,8 @@ module rp_cmd
   logic                       emit_last;
   logic                       close;
   logic        [RP_CTX_W-1:0] close_ctx;
+  logic                       finish;
+  logic        [RP_CTX_W-1:0] finish_ctx;
   rp_err_t                    fail;
   rp_invalid_e                fail_detail;
   rp_cmd_raised_t             raised;
@@ -268,6 +296,7 @@ module rp_cmd
       .push_bconv_o (push_bconv),
       .push_stream_o(push_stream),
       .push_auto_o  (push_auto),
+      .push_link_o  (push_link),
       .push_ready_i (push_ready),
       .emit_o       (emit),
       .emit_ctx_o   (emit_ctx),
@@ -278,6 +307,8 @@ module rp_cmd
       .rec_rd_rsp_i (rec_rd_rsp_i),
       .close_o      (close),
       .close_ctx_o  (close_ctx),
+      .finish_o     (finish),
+      .finish_ctx_o (finish_ctx),
       .fail_o       (fail),
       .fail_detail_o(fail_detail),
       .raised_o     (raised)
@@ -336,6 +367,8 @@ module rp_cmd
       .alloc_ctx_i     (issue_ctx),
       .alloc_expanded_i(!cand.has_job),
       .alloc_parents_i (issue_parents),
+      .alloc_exchanges_i(cand.link.opens ? RP_EVT_W'(cand.link.xchgs) : '0),
+      .alloc_error_i   ((cand.link.opens && cand.link.failed) ? ERR_POISON : ERR_NONE),
       .emit_i          (emit),
       .emit_ctx_i      (emit_ctx),
       .emit_unit_i     (emit_unit),
@@ -349,6 +382,8 @@ module rp_cmd
       .lane_emit_last_i(lane_last),
       .close_i         (close),
       .close_ctx_i     (close_ctx),
+      .finish_i        (finish),
+      .finish_ctx_i    (finish_ctx),
       .fail_i          (fail),
       .fail_detail_i   (fail_detail),
       .done_i          (done_i),
@@ -368,181 +403,58 @@ module rp_cmd
   // Unit queues
   // ---------------------------------------------------------------------------
 
-  rp_uop_hdr_t                ct_hdr;
-  rp_uop_hdr_t                key_hdr;
-  rp_uop_hdr_t                prng_hdr;
-  rp_uop_hdr_t                auto_hdr;
-  logic        [STREAM_W-1:0] key_body;
-  logic        [STREAM_W-1:0] prng_body;
-  logic        [  AUTO_W-1:0] auto_body;
-  rp_uop_hdr_t                lane_hdr;
-  rp_uop_hdr_t                walk_hdr;
-  rp_uop_hdr_t                csr_hdr;
-  logic        [   DMA_W-1:0] ct_body;
-  logic        [  LANE_W-1:0] lane_body;
-  logic        [  WALK_W-1:0] walk_body;
-  logic        [   CSR_W-1:0] csr_body;
-  rp_uop_hdr_t                bconv_hdr;
-  logic        [ BCONV_W-1:0] bconv_body;
-
-  assign push_ready[UNIT_NONE] = 1'b0;
   assign ctx_abort_o = poisoned;
 
-  rp_cmd_queue #(
-      .DEPTH (ROW_DEPTH),
-      .BODY_W(DMA_W)
-  ) u_queue_ct (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (row_fire),
-      .push_hdr_i  (row_uop.hdr),
-      .push_body_i (row_uop[DMA_W-1:0]),
-      .push_ready_o(push_ready[UNIT_DMA_CT]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (ct_uop_valid_o),
-      .uop_hdr_o   (ct_hdr),
-      .uop_body_o  (ct_body),
-      .uop_ready_i (ct_uop_ready_i)
+  rp_cmd_queues #(
+      .CFG(CFG)
+  ) u_queues (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (push),
+      .push_hdr_i       (push_hdr),
+      .push_lane_i      (push_lane),
+      .push_csr_i       (push_csr),
+      .push_bconv_i     (push_bconv),
+      .push_stream_i    (push_stream),
+      .push_auto_i      (push_auto),
+      .push_link_i      (push_link),
+      .push_ready_o     (push_ready),
+      .row_fire_i       (row_fire),
+      .row_uop_i        (row_uop),
+      .lane_fire_i      (lane_fire),
+      .lane_push_i      (lane_push),
+      .walk_ready_o     (walk_ready),
+      .open_free_i      (open_free),
+      .poisoned_i       (poisoned),
+      .done_count_i     (done_count),
+      .ct_uop_valid_o   (ct_uop_valid_o),
+      .ct_uop_o         (ct_uop_o),
+      .ct_uop_ready_i   (ct_uop_ready_i),
+      .key_uop_valid_o  (key_uop_valid_o),
+      .key_uop_o        (key_uop_o),
+      .key_uop_ready_i  (key_uop_ready_i),
+      .prng_uop_valid_o (prng_uop_valid_o),
+      .prng_uop_o       (prng_uop_o),
+      .prng_uop_ready_i (prng_uop_ready_i),
+      .auto_uop_valid_o (auto_uop_valid_o),
+      .auto_uop_o       (auto_uop_o),
+      .auto_uop_ready_i (auto_uop_ready_i),
+      .lane_uop_valid_o (lane_uop_valid_o),
+      .lane_uop_o       (lane_uop_o),
+      .lane_uop_ready_i (lane_uop_ready_i),
+      .walk_uop_valid_o (walk_uop_valid_o),
+      .walk_uop_o       (walk_uop_o),
+      .walk_uop_ready_i (walk_uop_ready_i),
+      .csr_uop_valid_o  (csr_uop_valid_o),
+      .csr_uop_o        (csr_uop_o),
+      .csr_uop_ready_i  (csr_uop_ready_i),
+      .bconv_uop_valid_o(bconv_uop_valid_o),
+      .bconv_uop_o      (bconv_uop_o),
+      .bconv_uop_ready_i(bconv_uop_ready_i),
+      .link_uop_valid_o (link_uop_valid_o),
+      .link_uop_o       (link_uop_o),
+      .link_uop_ready_i (link_uop_ready_i)
   );
-
-  rp_cmd_queue #(
-      .DEPTH (KEY_DEPTH),
-      .BODY_W(STREAM_W)
-  ) u_queue_key (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_DMA_KEY]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_stream),
-      .push_ready_o(push_ready[UNIT_DMA_KEY]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (key_uop_valid_o),
-      .uop_hdr_o   (key_hdr),
-      .uop_body_o  (key_body),
-      .uop_ready_i (key_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (KEY_DEPTH),
-      .BODY_W(STREAM_W)
-  ) u_queue_prng (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_PRNG]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_stream),
-      .push_ready_o(push_ready[UNIT_PRNG]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (prng_uop_valid_o),
-      .uop_hdr_o   (prng_hdr),
-      .uop_body_o  (prng_body),
-      .uop_ready_i (prng_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (AUTO_DEPTH),
-      .BODY_W(AUTO_W)
-  ) u_queue_auto (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_AUTO]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_auto),
-      .push_ready_o(push_ready[UNIT_AUTO]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (auto_uop_valid_o),
-      .uop_hdr_o   (auto_hdr),
-      .uop_body_o  (auto_body),
-      .uop_ready_i (auto_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (LANE_DEPTH),
-      .BODY_W(LANE_W)
-  ) u_queue_lane (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_LANE]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_lane),
-      .push_ready_o(push_ready[UNIT_LANE]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (lane_uop_valid_o),
-      .uop_hdr_o   (lane_hdr),
-      .uop_body_o  (lane_body),
-      .uop_ready_i (lane_uop_ready_i)
-  );
-
-  // Walked lane work has a queue of its own, so that it reaches the lanes
-  // while the next lane step of a program waits. It takes no table constant,
-  // so the queue leaves out the lookup flag and the constant.
-  rp_cmd_queue #(
-      .DEPTH (WALK_DEPTH),
-      .BODY_W(WALK_W)
-  ) u_queue_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (lane_fire),
-      .push_hdr_i  (lane_push.hdr),
-      .push_body_i (lane_push[LANE_W-1:LANE_W-WALK_W]),
-      .push_ready_o(walk_ready),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (walk_uop_valid_o),
-      .uop_hdr_o   (walk_hdr),
-      .uop_body_o  (walk_body),
-      .uop_ready_i (walk_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (RP_CONV_CTX),
-      .BODY_W(CSR_W)
-  ) u_queue_csr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_CSR]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_csr),
-      .push_ready_o(push_ready[UNIT_CSR]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (csr_uop_valid_o),
-      .uop_hdr_o   (csr_hdr),
-      .uop_body_o  (csr_body),
-      .uop_ready_i (csr_uop_ready_i)
-  );
-
-  rp_cmd_queue #(
-      .DEPTH (BCONV_DEPTH),
-      .BODY_W(BCONV_W)
-  ) u_queue_bconv (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[UNIT_BCONV]),
-      .push_hdr_i  (push_hdr),
-      .push_body_i (push_bconv),
-      .push_ready_o(push_ready[UNIT_BCONV]),
-      .poisoned_i  (poisoned),
-      .done_count_i(done_count),
-      .uop_valid_o (bconv_uop_valid_o),
-      .uop_hdr_o   (bconv_hdr),
-      .uop_body_o  (bconv_body),
-      .uop_ready_i (bconv_uop_ready_i)
-  );
-
-  assign ct_uop_o    = rp_dma_uop_t'({ct_hdr, ct_body});
-  assign bconv_uop_o = rp_bconv_uop_t'({bconv_hdr, bconv_body});
-  assign key_uop_o  = rp_stream_uop_t'({key_hdr, key_body});
-  assign prng_uop_o = rp_stream_uop_t'({prng_hdr, prng_body});
-  assign auto_uop_o = rp_auto_uop_t'({auto_hdr, auto_body});
-  assign lane_uop_o = rp_lane_uop_t'({lane_hdr, lane_body});
-  assign walk_uop_o = rp_lane_uop_t'({walk_hdr, walk_body, (LANE_W - WALK_W)'(0)});
-  assign csr_uop_o  = rp_csr_uop_t'({csr_hdr, csr_body});
 
   // ---------------------------------------------------------------------------
   // Retirement
@@ -561,7 +473,7 @@ module rp_cmd
   rp_cmd_retire u_retire (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_i           (ring_i),
+      .ring_i           (ring),
       .cycle_i          (cycle_i),
       .rec_write_i      (issue),
       .rec_ctx_i        (issue_ctx),
@@ -606,10 +518,10 @@ module rp_cmd
       for (int ctx = 0; ctx < RP_CTX; ctx++) begin
         in_lane_q[ctx] <= in_lane_q[ctx] +
                           (RP_EVT_W + 1)'(push[UNIT_LANE] && 32'(push_hdr.ctx) == ctx) -
-                          (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_hdr.ctx) == ctx);
+                          (RP_EVT_W + 1)'(lane_uop_valid_o && lane_uop_ready_i && 32'(lane_uop_o.hdr.ctx) == ctx);
         in_walk_q[ctx] <= in_walk_q[ctx] +
                           (RP_EVT_W + 1)'(lane_fire && 32'(lane_push.hdr.ctx) == ctx) -
-                          (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_hdr.ctx) == ctx);
+                          (RP_EVT_W + 1)'(walk_uop_valid_o && walk_uop_ready_i && 32'(walk_uop_o.hdr.ctx) == ctx);
       end
     end
   end
@@ -624,15 +536,9 @@ module rp_cmd
       (free && 32'(free_ctx) == ctx) |-> (in_lane_q[ctx] == '0 && in_walk_q[ctx] == '0));
   end
 
-  walk_without_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_uop_valid_o |-> (walk_hdr.wait_unit == UNIT_NONE));
-  walk_without_constant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_fire |-> (!lane_push.lookup && lane_push.constant == '0));
 
   no_issue_in_halt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_i.halt |-> !issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring.halt |-> !issue);
   no_unit_none :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push[UNIT_NONE]);
   streams_for_keyswitch :
@@ -722,10 +628,12 @@ module rp_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (queued_q < RP_CMD_AHEAD));
   idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (status_o.idle && ring_i.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
+    (status_o.idle && ring.halt) |-> (!desc_rd_req_o.valid && !cpl_wr_req_o.valid && !ct_uop_valid_o &&
                        !lane_uop_valid_o && !walk_uop_valid_o && !csr_uop_valid_o && !bconv_uop_valid_o && !issue &&
                        !key_uop_valid_o && !prng_uop_valid_o && !auto_uop_valid_o &&
-                       !rec_rd_req_o.valid));
+                       !rec_rd_req_o.valid && !link_uop_valid_o));
+  sends_of_programs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push[UNIT_LINK_TX] |-> u_expand.program_fire);
 `endif
 
 endmodule
