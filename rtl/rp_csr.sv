@@ -29,7 +29,10 @@ module rp_csr #(
     output rp_pkg::rp_ecc_inject_t                ecc_inject_o,
     input  logic                                  ecc_inject_done_i,
     input  rp_pkg::rp_perf_t                      perf_i,
-    output logic                   [        63:0] cycle_o
+    output logic                   [        63:0] cycle_o,
+    output rp_pkg::rp_link_cfg_t                  link_cfg_o,
+    input  rp_pkg::rp_link_status_t               link_status_i,
+    input  logic                   [        15:0] seq_next_i
 );
 
   // ---------------------------------------------------------------------------
@@ -65,7 +68,10 @@ module rp_csr #(
       .counter_rd_o     (counter_rd),
       .counter_sel_o    (counter_sel),
       .counter_hi_o     (counter_hi),
-      .counter_data_i   (counter_data)
+      .counter_data_i   (counter_data),
+      .link_cfg_o       (link_cfg_o),
+      .link_status_i    (link_status_i),
+      .seq_next_i       (seq_next_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,7 +110,9 @@ module rp_csr #(
       .tbl_rd_req_o(tbl_rd_req_o),
       .tbl_rd_rsp_i(tbl_rd_rsp_i),
       .const_wr_o  (const_wr_o),
-      .set_info_o  (set_info_o)
+      .set_info_o  (set_info_o),
+      .tile_i      (link_cfg_o.tile),
+      .tiles_i     (link_cfg_o.tiles)
   );
 
 endmodule

@@ -20,7 +20,9 @@ module rp_csr_basis #(
     input  rp_pkg::rp_mrd_rsp_t                 tbl_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output rp_pkg::rp_const_wr_t                const_wr_o,
-    output rp_pkg::rp_set_info_t [CFG.sets-1:0] set_info_o
+    output rp_pkg::rp_set_info_t [CFG.sets-1:0] set_info_o,
+    input  logic [rp_pkg::RP_TILE_W-1:0]        tile_i,
+    input  logic [rp_pkg::RP_TILES_W-1:0]       tiles_i
 );
 
   import rp_pkg::*;
@@ -240,6 +242,8 @@ module rp_csr_basis #(
   logic                  last_word;
   logic                  fail_mem;
   logic                  fail_header;
+  logic                  part_decided;
+  logic                  part_bad;
 
   assign beat_in = tbl_rd_rsp_i.data_valid;
   assign header_beat = running && !conv_q && beat_in && (received_q == '0);
@@ -258,7 +262,7 @@ module rp_csr_basis #(
   // later beat of the table still has to win with ERR_MEM.
   assign header_fault = header_beat && !tbl_rd_rsp_i.err && !header_ok;
   assign fail_mem = running && beat_in && tbl_rd_rsp_i.err;
-  assign fail_header = last_word && header_bad_q;
+  assign fail_header = last_word && (header_bad_q || part_bad);
   assign beat_store = running && beat_in && !tbl_rd_rsp_i.err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,6 +290,42 @@ module rp_csr_basis #(
       t_q       <= tbl_rd_rsp_i.data[TBL_T*WORD_BITS+:WORD_BITS];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Tile shares
+  // ---------------------------------------------------------------------------
+
+  logic                   table_beat;
+  logic [RP_TILES_W-1:0]  part_tiles;
+  logic [RP_TILES_W-1:0]  part_q_first;
+  logic [RP_TILES_W-1:0]  part_q_count;
+  logic [RP_TILES_W-1:0]  part_p_first;
+  logic [RP_TILES_W-1:0]  part_p_count;
+  logic [RP_TILES_W-1:0]  part_q_max;
+  logic [RP_TILES_W-1:0]  part_p_max;
+
+  assign table_beat = running && !conv_q && beat_in;
+
+  rp_csr_part u_part (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (uop_start),
+      .header_i     (header_beat),
+      .q_share_i    (table_beat && (received_q == BEAT_CNT_W'(TBL_Q_SHARE / BEAT_WORDS))),
+      .p_share_i    (table_beat && (received_q == BEAT_CNT_W'(TBL_P_SHARE / BEAT_WORDS))),
+      .data_i       (tbl_rd_rsp_i.data),
+      .tile_i       (tile_i),
+      .tiles_i      (tiles_i),
+      .decided_o    (part_decided),
+      .bad_o        (part_bad),
+      .tiles_o      (part_tiles),
+      .own_q_first_o(part_q_first),
+      .own_q_count_o(part_q_count),
+      .own_p_first_o(part_p_first),
+      .own_p_count_o(part_p_count),
+      .q_share_max_o(part_q_max),
+      .p_share_max_o(part_p_max)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat buffer
@@ -433,12 +473,14 @@ module rp_csr_basis #(
   end
 
   // The words of a table with a bad header are not broadcast, so the
-  // constant stores of the set keep their earlier contents.
+  // constant stores of the set keep their earlier contents. A failed share
+  // check stops the broadcast before word 24, and words below 64 are stored
+  // nowhere.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       const_wr_q <= '0;
     end else begin
-      const_wr_q.valid      <= running && hold_valid_q && !conv_q && !header_bad_q;
+      const_wr_q.valid      <= running && hold_valid_q && !conv_q && !header_bad_q && !part_bad;
       const_wr_q.conv_valid <= running && hold_valid_q && conv_q;
       if (running && hold_valid_q) begin
         const_wr_q.set   <= set_q;
@@ -527,7 +569,14 @@ module rp_csr_basis #(
             q_count: q_count_q,
             p_count: p_count_q,
             a_count: a_count_q,
-            t: t_q
+            t: t_q,
+            tiles: part_tiles,
+            own_q_first: part_q_first,
+            own_q_count: part_q_count,
+            own_p_first: part_p_first,
+            own_p_count: part_p_count,
+            q_share_max: part_q_max,
+            p_share_max: part_p_max
         };
       end
     end
@@ -668,17 +717,30 @@ module rp_csr_basis #(
   invalid_after_whole_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (err_o.valid && err_o.code == ERR_INV)
-    |-> header_bad_q && !read_err_q && !conv_q && received_q == job_beats_q && pending_q == '0);
+    |-> (header_bad_q || part_bad) && !read_err_q && !conv_q && received_q == job_beats_q && pending_q == '0);
 
   bad_header_not_broadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) header_bad_q |-> !const_wr_o.valid);
 
   bad_header_not_resident :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_bad_q |-> state_q != BASIS_LAST);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (header_bad_q || part_bad) |-> state_q != BASIS_LAST);
+
+  // the share check ends before the first word past the share words goes out
+  shares_decided_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    const_wr_o.valid && (32'(const_wr_o.index) >= TBL_P_SHARE + BEAT_WORDS) |-> part_decided);
+
+  shares_decided_by_last_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_word && !conv_q |-> part_decided);
+
+  bad_shares_not_broadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_bad |-> !const_wr_o.valid || (32'(const_wr_o.index) < TBL_P_SHARE + BEAT_WORDS));
 
   bad_header_keeps_set_info :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    header_bad_q && (state_q != BASIS_IDLE) |=> $stable(
+    (header_bad_q || part_bad) && (state_q != BASIS_IDLE) |=> $stable(
       set_info_q
   ));
 `endif

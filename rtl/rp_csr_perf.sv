@@ -22,7 +22,7 @@ module rp_csr_perf (
   // Counter numbering
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 12;
 
   localparam int unsigned CNT_TIME = 0;
   localparam int unsigned CNT_CYCLES = 1;
@@ -35,6 +35,7 @@ module rp_csr_perf (
   localparam int unsigned CNT_BCONV_BUSY = 8;
   localparam int unsigned CNT_AUTO_BUSY = 9;
   localparam int unsigned CNT_PRNG_BUSY = 10;
+  localparam int unsigned CNT_LINK_BUSY = 11;
 
   // ---------------------------------------------------------------------------
   // Event inputs
@@ -69,6 +70,7 @@ module rp_csr_perf (
     count_en[CNT_BCONV_BUSY]   = perf_q.bconv_busy;
     count_en[CNT_AUTO_BUSY]    = perf_q.auto_busy;
     count_en[CNT_PRNG_BUSY]    = perf_q.prng_busy;
+    count_en[CNT_LINK_BUSY]    = perf_q.link_busy;
   end
 
   // ---------------------------------------------------------------------------
@@ -109,7 +111,7 @@ module rp_csr_perf (
     end
   end
 
-  // eleven counters behind a four-bit select, so the mux is written out to
+  // twelve counters behind a four-bit select, so the mux is written out to
   // keep unused selects at 0
   logic [31:0] rd_low;
   logic [31:0] rd_high;

@@ -27,7 +27,10 @@ module rp_csr_regs #(
     output logic                                  counter_rd_o,
     output logic                   [         3:0] counter_sel_o,
     output logic                                  counter_hi_o,
-    input  logic                   [        31:0] counter_data_i
+    input  logic                   [        31:0] counter_data_i,
+    output rp_pkg::rp_link_cfg_t                  link_cfg_o,
+    input  rp_pkg::rp_link_status_t               link_status_i,
+    input  logic                   [        15:0] seq_next_i
 );
 
   import rp_pkg::*;
@@ -66,9 +69,11 @@ module rp_csr_regs #(
   localparam logic [AW-1:0] REG_PERF_LAST = 12'h0BC;
   localparam logic [AW-1:0] REG_SET_VALID = 12'h0C0;
   localparam logic [AW-1:0] REG_SET_INFO = 12'h0E0;
+  localparam logic [AW-1:0] REG_PERF_LINK_LO = 12'h118;
+  localparam logic [AW-1:0] REG_PERF_LINK_HI = 12'h11C;
 
   localparam logic [DW-1:0] ID_VALUE = 32'h5250_4648;
-  localparam logic [DW-1:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [DW-1:0] VERSION_VALUE = 32'h0001_0300;
 
   localparam logic [DW-1:0] BUILD_VALUE = {
     CFG.has_rescale, 2'b00, 5'(CFG.log_n_max), 8'(CFG.banks), 8'(CFG.lanes), 8'(CFG.word_bits)
@@ -81,7 +86,8 @@ module rp_csr_regs #(
   localparam int unsigned IRQ_THRESHOLD = 0;
   localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_DRAINED = 2;
-  localparam int unsigned IRQ_SOURCES = 3;
+  localparam int unsigned IRQ_LINK = 3;
+  localparam int unsigned IRQ_SOURCES = 4;
 
   localparam int unsigned LOG_SIZE_MIN = 4;
   localparam int unsigned LOG_SIZE_MAX = 16;
@@ -89,6 +95,7 @@ module rp_csr_regs #(
   // counter numbers of rp_csr_perf
   localparam logic [3:0] COUNTER_TIME = 4'd0;
   localparam logic [3:0] COUNTER_PERF_FIRST = 4'd1;
+  localparam logic [3:0] COUNTER_PERF_LINK = 4'd11;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -209,6 +216,7 @@ module rp_csr_regs #(
 
   logic        enable_q;
   logic        halt_q;
+  logic        halt_at_en_q;
   logic        resume_q;
   logic [63:6] cmd_base_q;
   logic [ 4:0] cmd_size_q;
@@ -216,9 +224,10 @@ module rp_csr_regs #(
   logic [63:4] cpl_base_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q   <= 1'b0;
-      halt_q     <= 1'b0;
-      resume_q   <= 1'b0;
+      enable_q     <= 1'b0;
+      halt_q       <= 1'b0;
+      halt_at_en_q <= 1'b0;
+      resume_q     <= 1'b0;
       cmd_base_q <= '0;
       cmd_size_q <= '0;
       cmd_prod_q <= '0;
@@ -229,6 +238,7 @@ module rp_csr_regs #(
 
       if (wr_ctrl) begin
         {halt_q, enable_q} <= ({halt_q, enable_q} & ~wr_mask[1:0]) | wr_ones[1:0];
+        halt_at_en_q       <= (halt_at_en_q & ~wr_mask[3]) | wr_ones[3];
       end
       if (wr_cmd_prod) begin
         cmd_prod_q <= (cmd_prod_q & ~wr_mask) | wr_ones;
@@ -294,6 +304,7 @@ module rp_csr_regs #(
   logic [IRQ_SOURCES-1:0] irq_enable_next;
   logic [           15:0] retire_count_next;
   logic                   threshold_hit;
+  logic                   link_event;
 
   always_comb begin
     retire_count_next = retire_count_q;
@@ -316,6 +327,7 @@ module rp_csr_regs #(
     irq_set[IRQ_ERROR]     = (cmd_status_i.retire_pulse && cmd_status_i.retire_error)
                            || (cmd_status_i.fetch_error && !fetch_error_q);
     irq_set[IRQ_DRAINED] = cmd_status_i.drained && !drained_q;
+    irq_set[IRQ_LINK]    = link_event;
   end
 
   // A source event wins over a clear in the same cycle.
@@ -451,6 +463,30 @@ module rp_csr_regs #(
   end
 
   // ---------------------------------------------------------------------------
+  // Tile link
+  // ---------------------------------------------------------------------------
+
+  logic          link_rd_hit;
+  logic [DW-1:0] link_rd_data;
+
+  rp_csr_link u_link (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_i        (wr_any),
+      .wr_addr_i   (wr_word),
+      .wr_mask_i   (wr_mask),
+      .wr_ones_i   (wr_ones),
+      .halt_at_en_i(halt_at_en_q),
+      .rd_addr_i   (rd_word),
+      .rd_hit_o    (link_rd_hit),
+      .rd_data_o   (link_rd_data),
+      .status_i    (link_status_i),
+      .seq_next_i  (seq_next_i),
+      .cfg_o       (link_cfg_o),
+      .event_o     (link_event)
+  );
+
+  // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
 
@@ -471,6 +507,8 @@ module rp_csr_regs #(
       return {1'b1, COUNTER_TIME};
     end else if ((word >= REG_PERF_FIRST) && (word <= REG_PERF_LAST)) begin
       return {1'b1, 4'(word[AW-1:3] - REG_PERF_FIRST[AW-1:3]) + COUNTER_PERF_FIRST};
+    end else if ((word == REG_PERF_LINK_LO) || (word == REG_PERF_LINK_HI)) begin
+      return {1'b1, COUNTER_PERF_LINK};
     end
     return '0;
   endfunction
@@ -494,7 +532,7 @@ module rp_csr_regs #(
       REG_VERSION:         rd_value = VERSION_VALUE;
       REG_BUILD:           rd_value = BUILD_VALUE;
       REG_GEOMETRY:        rd_value = GEOMETRY_VALUE;
-      REG_CTRL:            rd_value = {30'b0, halt_q, enable_q};
+      REG_CTRL:            rd_value = {28'b0, halt_at_en_q, 1'b0, halt_q, enable_q};
       REG_STATUS: begin
         rd_value[0]    = cmd_status_i.idle;
         rd_value[1]    = cmd_status_i.fetch_error;
@@ -510,8 +548,8 @@ module rp_csr_regs #(
       REG_FETCH_ERR_INDEX: rd_value = cmd_status_i.fetch_err_index;
       REG_CPL_BASE_LO:     rd_value = {cpl_base_q[31:4], 4'b0};
       REG_CPL_BASE_HI:     rd_value = cpl_base_q[63:32];
-      REG_IRQ_STATUS:      rd_value = {29'b0, irq_status_q};
-      REG_IRQ_ENABLE:      rd_value = {29'b0, irq_enable_q};
+      REG_IRQ_STATUS:      rd_value = DW'(irq_status_q);
+      REG_IRQ_ENABLE:      rd_value = DW'(irq_enable_q);
       REG_IRQ_THRESH:      rd_value = {16'b0, irq_thresh_q};
       REG_ECC_CORR:        rd_value = ecc_corr_count;
       REG_ECC_UNCORR:      rd_value = ecc_uncorr_count;
@@ -520,6 +558,9 @@ module rp_csr_regs #(
       default: begin
         if (counter_hit_q) begin
           rd_value = counter_data_i;
+        end
+        if (link_rd_hit) begin
+          rd_value = link_rd_data;
         end
         for (int set = 0; set < CFG.sets; set++) begin
           if (rd_word == REG_SET_INFO + AW'(4 * set)) begin

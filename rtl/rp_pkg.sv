@@ -648,7 +648,7 @@ package rp_pkg;
     logic [15:0]          tag;
     logic                 failed;     // this tile cannot run the command
     logic [RP_XCHG_W:0]   xchgs;      // exchanges of the command, 1 to 64
-    logic [RP_XCHG-1:0]   expect;     // exchanges this tile receives
+    logic [RP_XCHG-1:0]   expected;   // exchanges this tile receives
     logic [RP_ROW_W-1:0]  base_row;   // row of packet 0 of exchange 0
     logic [RP_ROW_W-1:0]  xchg_rows;  // packets of one exchange, one row each
   } rp_link_open_t;

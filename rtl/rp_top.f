@@ -91,7 +91,9 @@ rp_cmd_retire.sv
 rp_cmd.sv
 rp_csr_count.sv
 rp_csr_perf.sv
+rp_csr_link.sv
 rp_csr_regs.sv
+rp_csr_part.sv
 rp_csr_basis.sv
 rp_csr.sv
 rp_scale_store.sv

@@ -55,6 +55,14 @@
 #define RP_REG_SET_VALID                0x0C0u
 #define RP_REG_SET_INFO_BASE            0x0E0u
 #define RP_REG_SET_INFO(set)            (RP_REG_SET_INFO_BASE + 4u * (unsigned)(set))
+#define RP_REG_TILE                     0x100u
+#define RP_REG_LINK_CTRL                0x104u
+#define RP_REG_LINK_STATUS              0x108u
+#define RP_REG_SEQ_BASE                 0x10Cu
+#define RP_REG_SEQ_NEXT                 0x110u
+#define RP_REG_HALT_AT                  0x114u
+#define RP_REG_PERF_LINK_BUSY_LO        0x118u
+#define RP_REG_PERF_LINK_BUSY_HI        0x11Cu
 
 // A 64-bit counter is read LO first; that read latches the HI half.
 
@@ -63,7 +71,7 @@
 // -----------------------------------------------------------------------------
 
 #define RP_ID_VALUE                     0x52504648u
-#define RP_VERSION_VALUE                0x00010200u
+#define RP_VERSION_VALUE                0x00010300u
 
 #define RP_BUILD_WORD_BITS_SHIFT        0u
 #define RP_BUILD_WORD_BITS_MASK         0x000000FFu
@@ -89,6 +97,8 @@
 #define RP_CTRL_HALT_MASK               0x00000002u
 #define RP_CTRL_RESUME_SHIFT            2u
 #define RP_CTRL_RESUME_MASK             0x00000004u
+#define RP_CTRL_HALT_AT_SHIFT           3u
+#define RP_CTRL_HALT_AT_MASK            0x00000008u
 
 #define RP_STATUS_IDLE_SHIFT            0u
 #define RP_STATUS_IDLE_MASK             0x00000001u
@@ -120,8 +130,10 @@
 #define RP_IRQ_STATUS_ERROR_MASK        0x00000002u
 #define RP_IRQ_STATUS_DRAINED_SHIFT     2u
 #define RP_IRQ_STATUS_DRAINED_MASK      0x00000004u
+#define RP_IRQ_STATUS_LINK_SHIFT        3u
+#define RP_IRQ_STATUS_LINK_MASK         0x00000008u
 #define RP_IRQ_ENABLE_SOURCES_SHIFT     0u
-#define RP_IRQ_ENABLE_SOURCES_MASK      0x00000007u
+#define RP_IRQ_ENABLE_SOURCES_MASK      0x0000000Fu
 #define RP_IRQ_THRESH_COUNT_SHIFT       0u
 #define RP_IRQ_THRESH_COUNT_MASK        0x0000FFFFu
 
@@ -146,6 +158,26 @@
 #define RP_SET_INFO_P_COUNT_MASK        0x00FF0000u
 #define RP_SET_INFO_A_COUNT_SHIFT       24u
 #define RP_SET_INFO_A_COUNT_MASK        0xFF000000u
+
+#define RP_TILE_INDEX_SHIFT             0u
+#define RP_TILE_INDEX_MASK              0x0000003Fu
+#define RP_TILE_COUNT_SHIFT             8u
+#define RP_TILE_COUNT_MASK              0x00007F00u
+
+#define RP_LINK_CTRL_ENABLE_SHIFT       0u
+#define RP_LINK_CTRL_ENABLE_MASK        0x00000001u
+
+#define RP_LINK_STATUS_UP_SHIFT         0u
+#define RP_LINK_STATUS_UP_MASK          0x00000001u
+#define RP_LINK_STATUS_DOWN_SHIFT       1u
+#define RP_LINK_STATUS_DOWN_MASK        0x00000002u
+#define RP_LINK_STATUS_PROTOCOL_SHIFT   2u
+#define RP_LINK_STATUS_PROTOCOL_MASK    0x00000004u
+
+#define RP_SEQ_BASE_SEQ_SHIFT           0u
+#define RP_SEQ_BASE_SEQ_MASK            0x0000FFFFu
+#define RP_SEQ_NEXT_SEQ_SHIFT           0u
+#define RP_SEQ_NEXT_SEQ_MASK            0x0000FFFFu
 
 #define RP_FIELD_GET(value,             field)   (((value) & field##_MASK) >> field##_SHIFT)
 #define RP_FIELD_SET(field,             value)   (((unsigned)(value) << field##_SHIFT) & field##_MASK)
@@ -183,6 +215,7 @@
 #define RP_ST_ECC_ERROR                 0x03u
 #define RP_ST_POISONED                  0x04u
 #define RP_ST_UNSUPPORTED               0x05u
+#define RP_ST_LINK_ERROR                0x06u
 
 #define RP_INV_OPCODE                   0x01u
 #define RP_INV_HANDLE                   0x02u
@@ -399,6 +432,18 @@
 #define RP_TBL_HEADER_P_COUNT_MASK      0x0000000000FF0000ull
 #define RP_TBL_HEADER_A_COUNT_SHIFT     24u
 #define RP_TBL_HEADER_A_COUNT_MASK      0x00000000FF000000ull
+
+// Partitioned sets: word 2, and byte t of the 64 bytes from word 8 (Q) and
+// word 16 (P) gives the first prime of tile t
+#define RP_TBL_PART                     2u
+#define RP_TBL_Q_SHARE                  8u
+#define RP_TBL_P_SHARE                  16u
+#define RP_TBL_PART_TILES_SHIFT         0u
+#define RP_TBL_PART_TILES_MASK          0x000000000000007Full
+#define RP_TBL_PART_Q_SHARE_MAX_SHIFT   8u
+#define RP_TBL_PART_Q_SHARE_MAX_MASK    0x000000000000FF00ull
+#define RP_TBL_PART_P_SHARE_MAX_SHIFT   16u
+#define RP_TBL_PART_P_SHARE_MAX_MASK    0x0000000000FF0000ull
 
 // -----------------------------------------------------------------------------
 // Conversion table of modup (64-bit word offsets)

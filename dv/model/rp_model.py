@@ -120,14 +120,23 @@ REG = {
     "PERF_PRNG_BUSY":     0x0B8,
     "SET_VALID":          0x0C0,
     "SET_INFO":           0x0E0,
+    "TILE":               0x100,
+    "LINK_CTRL":          0x104,
+    "LINK_STATUS":        0x108,
+    "SEQ_BASE":           0x10C,
+    "SEQ_NEXT":           0x110,
+    "HALT_AT":            0x114,
+    "PERF_LINK_BUSY":     0x118,
 }
 
 ID_VALUE = 0x52504648
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 
-CTRL_ENABLE, CTRL_HALT, CTRL_RESUME = 1, 2, 4
+CTRL_ENABLE, CTRL_HALT, CTRL_RESUME, CTRL_HALT_AT = 1, 2, 4, 8
 STATUS_IDLE, STATUS_FETCH_ERROR, STATUS_BUSY, STATUS_DRAINED = 1, 2, 4, 8
-IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED = 1, 2, 4
+IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED, IRQ_LINK = 1, 2, 4, 8
+IRQ_SOURCES = 0xF
+LINK_UP, LINK_DOWN, LINK_PROTOCOL = 1, 2, 4
 
 DEST_OPCODES = {0x02, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x12, 0x13}
 KEYED_OPCODES = {0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
@@ -869,7 +878,7 @@ class Model:
         elif offset == REG["IRQ_STATUS"]:
             self.irq_status &= ~value
         elif offset == REG["IRQ_ENABLE"]:
-            self.irq_enable = value & 7
+            self.irq_enable = value & IRQ_SOURCES
         elif offset == REG["IRQ_THRESH"]:
             self.irq_thresh = value & 0xFFFF
             self.thresh_count = 0

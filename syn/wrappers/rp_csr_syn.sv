@@ -28,7 +28,10 @@ module rp_csr_syn #(
     output rp_pkg::rp_ecc_inject_t                ecc_inject_o,
     input  logic                                  ecc_inject_done_i,
     input  rp_pkg::rp_perf_t                      perf_i,
-    output logic                   [        63:0] cycle_o
+    output logic                   [        63:0] cycle_o,
+    output rp_pkg::rp_link_cfg_t                  link_cfg_o,
+    input  rp_pkg::rp_link_status_t               link_status_i,
+    input  logic                   [        15:0] seq_next_i
 );
 
   rp_csr #(
@@ -55,7 +58,10 @@ module rp_csr_syn #(
       .ecc_inject_o     (ecc_inject_o),
       .ecc_inject_done_i(ecc_inject_done_i),
       .perf_i           (perf_i),
-      .cycle_o          (cycle_o)
+      .cycle_o          (cycle_o),
+      .link_cfg_o       (link_cfg_o),
+      .link_status_i    (link_status_i),
+      .seq_next_i       (seq_next_i)
   );
 
 endmodule

@@ -59,12 +59,20 @@ REG = {
     "PERF_PRNG_BUSY_LO": 0x0B8,
     "PERF_PRNG_BUSY_HI": 0x0BC,
     "SET_VALID": 0x0C0,
+    "TILE": 0x100,
+    "LINK_CTRL": 0x104,
+    "LINK_STATUS": 0x108,
+    "SEQ_BASE": 0x10C,
+    "SEQ_NEXT": 0x110,
+    "HALT_AT": 0x114,
+    "PERF_LINK_BUSY_LO": 0x118,
+    "PERF_LINK_BUSY_HI": 0x11C,
 }
 for _s in range(8):
     REG[f"SET_INFO{_s}"] = 0x0E0 + 4 * _s
 
 ID_VALUE = 0x52504648
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 
 CONFIGS = {
     0: dict(name="W64 full", word_bits=64, lanes=64, banks=64, rows=8192, log_n_max=16, limbs=64, sets=8, rescale=1),
@@ -76,13 +84,18 @@ CONFIGS = {
 ERR_MEM = 1
 ERR_INV = 3
 
+IRQ_THRESHOLD, IRQ_ERROR, IRQ_DRAINED, IRQ_LINK = 1, 2, 4, 8
+CTRL_HALT_AT = 8
+LINK_UP, LINK_DOWN, LINK_PROTOCOL = 1, 2, 4
+
 CSR_BASIS = 0
 CSR_CONV = 1
 CSR_DIGIT = 2
 
 TBL_WORDS = 8192
 TBL_BEATS = 1024
-SET_INFO_BITS = 94
+SET_INFO_BITS = 143
+PART_FIELDS = ["tiles", "own_q_first", "own_q_count", "own_p_first", "own_p_count", "q_share_max", "p_share_max"]
 PERIOD_NS = 10
 
 INPUTS = [
@@ -94,13 +107,15 @@ INPUTS = [
     "tbl_rsp_ready", "tbl_rsp_data_valid", "tbl_rsp_data", "tbl_rsp_last", "tbl_rsp_err",
     "inj_done",
     "perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-    "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy", "perf_ecc_corr", "perf_ecc_uncorr",
+    "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy", "perf_link_busy", "perf_ecc_corr",
+    "perf_ecc_uncorr",
+    "link_up", "link_down", "link_protocol", "link_busy", "seq_next",
 ]
 
 PERF_INPUTS = ["perf_lane_busy", "perf_lane_bfly", "perf_ntt_busy", "perf_ew_busy", "perf_dma_ct_busy",
-               "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy"]
+               "perf_dma_key_busy", "perf_bconv_busy", "perf_auto_busy", "perf_prng_busy", "perf_link_busy"]
 PERF_REGS = ["PERF_LANE_BUSY", "PERF_BFLY", "PERF_NTT_BUSY", "PERF_EW_BUSY", "PERF_DMA_CT_BUSY",
-             "PERF_DMA_KEY_BUSY", "PERF_BCONV_BUSY", "PERF_AUTO_BUSY", "PERF_PRNG_BUSY"]
+             "PERF_DMA_KEY_BUSY", "PERF_BCONV_BUSY", "PERF_AUTO_BUSY", "PERF_PRNG_BUSY", "PERF_LINK_BUSY"]
 
 
 def val(signal):
@@ -122,12 +137,49 @@ def geometry_value(cfg):
 # -----------------------------------------------------------------------------
 
 def make_table(rng, log_n, q_count, p_count, a_count=0, t=None, header_extra=0):
-    """Random table words with the given header; words 0 and 1 are set."""
+    """Random table words with the given header; words 0 and 1 are set, and word 2 names 0 or 1 tiles."""
     words = [rng.getrandbits(64) for _ in range(TBL_WORDS)]
     words[0] = ((log_n & 0x1F) | (q_count & 0xFF) << 8 | (p_count & 0xFF) << 16 | (a_count & 0xFF) << 24
                 | header_extra)
     words[1] = rng.getrandbits(64) if t is None else t
+    words[2] = words[2] & ~0x7F | rng.randint(0, 1)
     return words
+
+
+def set_shares(words, tiles, q_firsts, p_firsts, q_max, p_max, extra=0):
+    """Word 2 and the share bytes of words 8 to 23 of a partitioned table."""
+    words[2] = (tiles & 0x7F) | (q_max & 0xFF) << 8 | (p_max & 0xFF) << 16 | extra
+    q_bytes = bytes(q_firsts[:64]) + bytes(64 - len(q_firsts[:64]))
+    p_bytes = bytes(p_firsts[:64]) + bytes(64 - len(p_firsts[:64]))
+    for k in range(8):
+        words[8 + k] = int.from_bytes(q_bytes[8 * k:8 * k + 8], "little")
+        words[16 + k] = int.from_bytes(p_bytes[8 * k:8 * k + 8], "little")
+    return words
+
+
+def expected_part(words, tile, tile_count):
+    """Partition fields of a table on one tile, or None when its checks fail (specification rules)."""
+    q_count, p_count = words[0] >> 8 & 0xFF, words[0] >> 16 & 0xFF
+    tiles, q_max, p_max = words[2] & 0x7F, words[2] >> 8 & 0xFF, words[2] >> 16 & 0xFF
+    if tiles <= 1:
+        return dict(tiles=1, own_q_first=0, own_q_count=q_count, own_p_first=0, own_p_count=p_count,
+                    q_share_max=q_count, p_share_max=p_count)
+    q_bytes = b"".join(words[8 + k].to_bytes(8, "little") for k in range(8))
+    p_bytes = b"".join(words[16 + k].to_bytes(8, "little") for k in range(8))
+    if tiles != tile_count or tile >= tiles or tiles > 64:
+        return None
+    last = tile == tiles - 1
+    q_first, p_first = q_bytes[tile], p_bytes[tile]
+    q_end = q_count if last else q_bytes[tile + 1]
+    p_end = p_count if last else p_bytes[tile + 1]
+    if tile == 0 and q_first != 0:
+        return None
+    if not (q_first <= q_end <= q_count and p_first <= p_end <= p_count):
+        return None
+    if not (q_end - q_first <= q_max <= q_count and p_end - p_first <= p_max <= p_count):
+        return None
+    return dict(tiles=tiles, own_q_first=q_first, own_q_count=q_end - q_first, own_p_first=p_first,
+                own_p_count=p_end - p_first, q_share_max=q_max, p_share_max=p_max)
 
 
 def good_header(rng, cfg):
@@ -325,8 +377,11 @@ class CsrEnv:
         out = []
         for s in range(self.cfg["sets"]):
             field = flat >> (s * SET_INFO_BITS) & ((1 << SET_INFO_BITS) - 1)
-            out.append(dict(valid=field >> 93 & 1, log_n=field >> 88 & 0x1F, q_count=field >> 80 & 0xFF,
-                            p_count=field >> 72 & 0xFF, a_count=field >> 64 & 0xFF, t=field & (2**64 - 1)))
+            info = dict(valid=field >> 142 & 1, log_n=field >> 137 & 0x1F, q_count=field >> 129 & 0xFF,
+                        p_count=field >> 121 & 0xFF, a_count=field >> 113 & 0xFF, t=field >> 49 & (2**64 - 1))
+            for k, name in enumerate(PART_FIELDS):
+                info[name] = field >> (42 - 7 * k) & 0x7F
+            out.append(info)
         return out
 
     # basis micro-operation

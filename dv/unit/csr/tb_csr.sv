@@ -51,8 +51,9 @@ module tb_csr #(
     input logic        st_drained,
     input logic [rp_pkg::RP_CTX_COUNT_W-1:0] st_in_flight,
 
-    // parameter sets, 94 bits each: valid, log_n, q_count, p_count, a_count, t
-    output logic [8*94-1:0] set_info_flat,
+    // parameter sets, 143 bits each: valid, log_n, q_count, p_count, a_count, t, then the seven
+    // partition fields of 7 bits
+    output logic [8*143-1:0] set_info_flat,
 
     // basis micro-operation
     input  logic        uop_valid,
@@ -70,7 +71,7 @@ module tb_csr #(
     output logic [rp_pkg::RP_CTX_W-1:0] done_ctx,
     output logic        err_valid,
     output logic [rp_pkg::RP_CTX_W-1:0] err_ctx,
-    output logic [ 1:0] err_code,
+    output logic [ 2:0] err_code,
 
     // table read channel
     output logic         tbl_req_valid,
@@ -106,9 +107,23 @@ module tb_csr #(
     input  logic        perf_bconv_busy,
     input  logic        perf_auto_busy,
     input  logic        perf_prng_busy,
+    input  logic        perf_link_busy,
     input  logic        perf_ecc_corr,
     input  logic        perf_ecc_uncorr,
-    output logic [63:0] cycle
+    output logic [63:0] cycle,
+
+    // tile link
+    output logic [ 5:0] link_tile,
+    output logic [ 6:0] link_tiles,
+    output logic        link_enable,
+    output logic [15:0] link_seq_base,
+    output logic        link_halt_at_en,
+    output logic [31:0] link_halt_at,
+    input  logic        link_up,
+    input  logic        link_down,
+    input  logic        link_protocol,
+    input  logic        link_busy,
+    input  logic [15:0] seq_next
 );
 
   import rp_pkg::*;
@@ -141,6 +156,14 @@ module tb_csr #(
   rp_const_wr_t                  const_wr;
   rp_ecc_inject_t                inject;
   rp_perf_t                      perf;
+  rp_link_cfg_t                  link_cfg;
+  rp_link_status_t               link_status;
+
+  localparam int unsigned SET_INFO_BITS = $bits(rp_set_info_t);
+
+  if (SET_INFO_BITS != 143) begin : g_set_info_width
+    $error("tb_csr: set_info_flat expects 143 bits per set");
+  end
 
   always_comb begin
     csr_req          = '0;
@@ -189,7 +212,7 @@ module tb_csr #(
   always_comb begin
     set_info_flat = '0;
     for (int set = 0; set < CFG.sets; set++) begin
-      set_info_flat[set*94+:94] = set_info[set];
+      set_info_flat[set*SET_INFO_BITS+:SET_INFO_BITS] = set_info[set];
     end
   end
 
@@ -250,8 +273,24 @@ module tb_csr #(
     perf.bconv_busy   = perf_bconv_busy;
     perf.auto_busy    = perf_auto_busy;
     perf.prng_busy    = perf_prng_busy;
+    perf.link_busy    = perf_link_busy;
     perf.ecc_corr     = perf_ecc_corr;
     perf.ecc_uncorr   = perf_ecc_uncorr;
+  end
+
+  assign link_tile       = link_cfg.tile;
+  assign link_tiles      = link_cfg.tiles;
+  assign link_enable     = link_cfg.enable;
+  assign link_seq_base   = link_cfg.seq_base;
+  assign link_halt_at_en = link_cfg.halt_at_en;
+  assign link_halt_at    = link_cfg.halt_at;
+
+  always_comb begin
+    link_status          = '0;
+    link_status.up       = link_up;
+    link_status.down     = link_down;
+    link_status.protocol = link_protocol;
+    link_status.busy     = link_busy;
   end
 
   // ---------------------------------------------------------------------------
@@ -281,7 +320,10 @@ module tb_csr #(
       .ecc_inject_o     (inject),
       .ecc_inject_done_i(inj_done),
       .perf_i           (perf),
-      .cycle_o          (cycle)
+      .cycle_o          (cycle),
+      .link_cfg_o       (link_cfg),
+      .link_status_i    (link_status),
+      .seq_next_i       (seq_next)
   );
 
 endmodule

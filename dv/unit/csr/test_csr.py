@@ -7,9 +7,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from csr_env import (CONFIGS, CSR_CONV, CSR_DIGIT, ERR_INV, ERR_MEM, ID_VALUE, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS,
-                     VERSION_VALUE, CsrEnv, TableMemory, build_value, geometry_value, good_header,
-                     make_table, val)
+from csr_env import (CONFIGS, CSR_CONV, CSR_DIGIT, CTRL_HALT_AT, ERR_INV, ERR_MEM, ID_VALUE, IRQ_LINK, LINK_DOWN,
+                     LINK_PROTOCOL, LINK_UP, PART_FIELDS, PERF_INPUTS, PERF_REGS, REG, TBL_WORDS, VERSION_VALUE, CsrEnv,
+                     TableMemory, build_value, expected_part, geometry_value, good_header, make_table, set_shares, val)
 
 MASK32 = 0xFFFFFFFF
 
@@ -27,16 +27,20 @@ class RegModel:
     """Expected register contents while no event input toggles."""
 
     RW_MASKS = {
-        "CTRL": 0x3,
+        "CTRL": 0xB,
         "CMD_BASE_LO": 0xFFFFFFC0,
         "CMD_BASE_HI": MASK32,
         "CMD_SIZE": 0x1F,
         "CMD_PROD": MASK32,
         "CPL_BASE_LO": 0xFFFFFFF0,
         "CPL_BASE_HI": MASK32,
-        "IRQ_ENABLE": 0x7,
+        "IRQ_ENABLE": 0xF,
         "IRQ_THRESH": 0xFFFF,
         "ECC_INJECT": 0x3F03,
+        "TILE": 0x7F3F,
+        "LINK_CTRL": 0x1,
+        "SEQ_BASE": 0xFFFF,
+        "HALT_AT": MASK32,
     }
     FROZEN = {"CMD_BASE_LO", "CMD_BASE_HI", "CMD_SIZE", "CPL_BASE_LO", "CPL_BASE_HI"}
     VOLATILE = {"TIME_LO", "TIME_HI", "PERF_CYCLES_LO", "PERF_CYCLES_HI"}
@@ -61,6 +65,8 @@ class RegModel:
         if name in self.RW_MASKS:
             if name in self.FROZEN and self.values["CTRL"] & 1:
                 return
+            if name == "TILE" and self.values["LINK_CTRL"] & 1:
+                return
             field = self.RW_MASKS[name]
             self.values[name] = (self.values[name] & ~mask | data & mask) & field
         elif name in ("ECC_CORR", "ECC_UNCORR"):
@@ -76,6 +82,17 @@ class RegModel:
         return dict(enable=v["CTRL"] & 1, halt=v["CTRL"] >> 1 & 1,
                     cmd_base=v["CMD_BASE_HI"] << 32 | v["CMD_BASE_LO"], cmd_log_size=size,
                     cmd_prod=v["CMD_PROD"], cpl_base=v["CPL_BASE_HI"] << 32 | v["CPL_BASE_LO"])
+
+
+    def link(self):
+        v = self.values
+        return dict(tile=v["TILE"] & 0x3F, tiles=v["TILE"] >> 8 & 0x7F, enable=v["LINK_CTRL"] & 1,
+                    seq_base=v["SEQ_BASE"], halt_at_en=v["CTRL"] >> 3 & 1, halt_at=v["HALT_AT"])
+
+
+def link_outputs(dut):
+    return dict(tile=val(dut.link_tile), tiles=val(dut.link_tiles), enable=val(dut.link_enable),
+                seq_base=val(dut.link_seq_base), halt_at_en=val(dut.link_halt_at_en), halt_at=val(dut.link_halt_at))
 
 
 def ring_outputs(dut):
@@ -165,14 +182,15 @@ async def test_reset_values(dut):
     env = CsrEnv(dut, seed=11)
     await env.start()
     model = RegModel(env.cfg)
-    for addr in range(0, 0x100, 4):
+    for addr in range(0, 0x120, 4):
         got = await env.rd(addr)
         expect = model.read(addr)
         if expect is not None:
             assert got == expect, f"reset value at {addr:#05x}: {got:#x}, expected {expect:#x}"
-    for addr in (0x100, 0x3FC, 0x800, 0xFFC, 0x03C, 0x0C4, 0x0D0):
+    for addr in (0x120, 0x124, 0x3FC, 0x800, 0xFFC, 0x03C, 0x0C4, 0x0D0):
         assert await env.rd(addr) == 0, f"unmapped {addr:#x} not 0"
     assert ring_outputs(dut) == model.ring()
+    assert link_outputs(dut) == model.link()
     assert val(dut.irq) == 0
     assert val(dut.inj_arm_single) == 0 and val(dut.inj_arm_double) == 0 and val(dut.inj_bank) == 0
     assert all(not info["valid"] for info in env.set_info())
@@ -194,7 +212,7 @@ async def test_register_random(dut):
     axil.read_if.ar_channel.set_pause_generator(pause_generator(rng, 0.3))
     axil.read_if.r_channel.set_pause_generator(pause_generator(rng, 0.4))
 
-    addrs = list(REG.values()) + [0x038, 0x04C, 0x05C, 0x06C, 0x0A8, 0x0FC + 4, 0x400, 0xFFC]
+    addrs = list(REG.values()) + [0x038, 0x04C, 0x05C, 0x06C, 0x0A8, 0x0FC, 0x120, 0x400, 0xFFC]
     for step in range(600):
         addr = rng.choice(addrs)
         if rng.random() < 0.55:
@@ -214,6 +232,7 @@ async def test_register_random(dut):
         if step % 50 == 0:
             await env.cycles(2)
             assert ring_outputs(dut) == model.ring(), f"step {step}: ring {ring_outputs(dut)} {model.ring()}"
+            assert link_outputs(dut) == model.link(), f"step {step}: link {link_outputs(dut)} {model.link()}"
             assert val(dut.inj_arm_single) == model.values["ECC_INJECT"] & 1
 
     # reads and writes on both channels at once
@@ -741,10 +760,11 @@ async def test_time(dut):
 # Basis loading
 # -----------------------------------------------------------------------------
 
-async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=None):
+async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=None, tile=(0, 0)):
     """Run one basis and check broadcast, events and set information.
 
-    expect: "ok", "inv" or "mem"; err_index: beat of the first error beat.
+    expect: "ok", "inv" or "mem"; err_index: beat of the first error beat, or for a failed share
+    check the beat past the share words; tile: TILE.INDEX and TILE.COUNT that the registers hold.
     Returns the cycles from transfer to done.
     """
     dut = env.dut
@@ -778,9 +798,11 @@ async def run_basis(env, mem, set_index, addr, ctx, words, expect, err_index=Non
         assert not errs, f"unexpected error {errs}"
         assert len(broadcast) == TBL_WORDS, f"{len(broadcast)} words broadcast"
         header = words[0]
+        part = expected_part(words, *tile)
+        assert part is not None, "the test expects a table whose share checks fail to load"
         assert info == dict(valid=1, log_n=header & 0x1F, q_count=header >> 8 & 0xFF,
                             p_count=header >> 16 & 0xFF, a_count=header >> 24 & 0xFF,
-                            t=words[1]), f"set info {info}"
+                            t=words[1], **part), f"set info {info}"
         # the set becomes valid no earlier than the cycle after the last word
         assert done_cycle > broadcast[-1][0]
     else:
@@ -1265,3 +1287,333 @@ async def test_digit_fetch(dut):
     assert env.dones[done_mark][0] - accept <= 1, "skip did not complete at once"
     await env.cycles(10)
     assert len(mem.requests) == requests and len(env.conv_words) == conv_mark
+
+
+# -----------------------------------------------------------------------------
+# Tile link registers
+# -----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_link_registers(dut):
+    """Reset values, kept fields, the TILE lock, CTRL.HALT_AT and the link inputs."""
+    env = CsrEnv(dut, seed=51)
+    await env.start()
+    rng = env.rng
+    model = RegModel(env.cfg)
+    for name in ("TILE", "LINK_CTRL", "LINK_STATUS", "SEQ_BASE", "SEQ_NEXT", "HALT_AT", "PERF_LINK_BUSY_LO",
+                 "PERF_LINK_BUSY_HI"):
+        assert await env.rd(REG[name]) == 0, f"{name} not 0 after reset"
+    assert link_outputs(dut) == model.link()
+
+    # bits kept by each read-write register
+    for name, mask in (("TILE", 0x7F3F), ("LINK_CTRL", 0x1), ("SEQ_BASE", 0xFFFF), ("HALT_AT", MASK32)):
+        await env.wr(REG[name], MASK32)
+        model.write(REG[name], MASK32, 0xF)
+        assert await env.rd(REG[name]) == mask, f"{name} keeps {await env.rd(REG[name]):#x}"
+        assert link_outputs(dut) == model.link(), f"{name}: {link_outputs(dut)}"
+        await env.wr(REG[name], 0)
+        model.write(REG[name], 0, 0xF)
+    assert link_outputs(dut) == model.link()
+
+    # TILE takes writes only while LINK_CTRL.ENABLE is 0
+    await env.wr(REG["TILE"], 3 << 8 | 5)
+    await env.wr(REG["LINK_CTRL"], 1)
+    assert val(dut.link_enable) == 1
+    await env.wr(REG["TILE"], 4 << 8 | 1)
+    await env.wr_bytes(REG["TILE"] + 1, b"\x07")
+    assert await env.rd(REG["TILE"]) == 3 << 8 | 5, "TILE written while the link is enabled"
+    assert val(dut.link_tile) == 5 and val(dut.link_tiles) == 3
+
+    # SEQ_BASE and HALT_AT stay writable while enabled
+    await env.wr(REG["SEQ_BASE"], 0xABCD_BEEF)
+    await env.wr(REG["HALT_AT"], 0x1234_5678)
+    assert await env.rd(REG["SEQ_BASE"]) == 0xBEEF and val(dut.link_seq_base) == 0xBEEF
+    assert await env.rd(REG["HALT_AT"]) == 0x1234_5678 and val(dut.link_halt_at) == 0x1234_5678
+    await env.wr_bytes(REG["HALT_AT"] + 2, b"\x00")
+    assert await env.rd(REG["HALT_AT"]) == 0x1200_5678
+
+    # a write of 0 to LINK_CTRL by its byte clears ENABLE, and TILE unlocks
+    await env.wr_bytes(REG["LINK_CTRL"] + 1, b"\xff")
+    assert val(dut.link_enable) == 1, "ENABLE changed without its byte strobe"
+    await env.wr_bytes(REG["LINK_CTRL"], b"\x00")
+    assert val(dut.link_enable) == 0
+    await env.wr_bytes(REG["TILE"] + 1, b"\x07")
+    assert await env.rd(REG["TILE"]) == 7 << 8 | 5
+    await env.wr(REG["TILE"], 64 << 8 | 63)
+    assert val(dut.link_tile) == 63 and val(dut.link_tiles) == 64
+
+    # CTRL.HALT_AT is bit 3, beside ENABLE and HALT, and RESUME still reads 0
+    await env.wr(REG["CTRL"], CTRL_HALT_AT)
+    assert await env.rd(REG["CTRL"]) == CTRL_HALT_AT
+    assert val(dut.link_halt_at_en) == 1 and val(dut.ring_halt) == 0 and val(dut.ring_enable) == 0
+    await env.wr(REG["CTRL"], 0xF)
+    assert await env.rd(REG["CTRL"]) == 0xB
+    assert val(dut.link_halt_at_en) == 1 and val(dut.ring_halt) == 1 and val(dut.ring_enable) == 1
+    await env.wr(REG["CTRL"], 0x3)
+    assert val(dut.link_halt_at_en) == 0 and await env.rd(REG["CTRL"]) == 0x3
+    await env.wr(REG["CTRL"], 0)
+
+    # SEQ_NEXT and LINK_STATUS.UP read the link inputs
+    for _ in range(20):
+        seq, up = rng.getrandbits(16), rng.getrandbits(1)
+        await FallingEdge(dut.clk)
+        dut.seq_next.value = seq
+        dut.link_up.value = up
+        assert await env.rd(REG["SEQ_NEXT"]) == seq
+        assert await env.rd(REG["LINK_STATUS"]) == up
+    await env.wr(REG["SEQ_NEXT"], MASK32)
+    assert await env.rd(REG["SEQ_NEXT"]) == seq, "SEQ_NEXT took a write"
+    assert await env.rd(REG["IRQ_STATUS"]) == 0, "UP set an interrupt"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_link_status_irq(dut):
+    """DOWN and PROTOCOL stick until a write of 1 and set IRQ_STATUS.LINK."""
+    env = CsrEnv(dut, seed=52)
+    await env.start()
+    dut.link_up.value = 1
+
+    await pulse(env, ["link_down"])
+    await env.cycles(2)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+    assert await env.rd(REG["IRQ_STATUS"]) == IRQ_LINK
+    assert val(dut.irq) == 0, "irq without enable"
+    await env.wr(REG["IRQ_ENABLE"], 0xF)
+    assert await env.rd(REG["IRQ_ENABLE"]) == 0xF
+    await env.cycles(1)
+    assert val(dut.irq) == 1
+    await env.wr(REG["IRQ_ENABLE"], 0x7)
+    await env.cycles(1)
+    assert val(dut.irq) == 0, "irq with LINK disabled"
+    await env.wr(REG["IRQ_ENABLE"], IRQ_LINK)
+
+    # clearing IRQ_STATUS.LINK leaves DOWN set, and UP is read-only
+    await env.wr(REG["IRQ_STATUS"], IRQ_LINK)
+    await env.cycles(1)
+    assert val(dut.irq) == 0 and await env.rd(REG["IRQ_STATUS"]) == 0
+    await env.wr(REG["LINK_STATUS"], LINK_UP)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+    await env.wr_bytes(REG["LINK_STATUS"] + 1, b"\xff")
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN, "W1C acted without its byte strobe"
+    await env.wr(REG["LINK_STATUS"], LINK_DOWN)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP
+    assert await env.rd(REG["IRQ_STATUS"]) == 0, "clearing DOWN set LINK"
+
+    # PROTOCOL alone, then both, each cleared on its own
+    await pulse(env, ["link_protocol"])
+    await env.cycles(2)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_PROTOCOL
+    assert await env.rd(REG["IRQ_STATUS"]) == IRQ_LINK and val(dut.irq) == 1
+    await pulse(env, ["link_down", "link_protocol"])
+    await env.cycles(2)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN | LINK_PROTOCOL
+    await env.wr(REG["LINK_STATUS"], LINK_PROTOCOL)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+    await env.wr(REG["LINK_STATUS"], 0)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+    await env.wr(REG["LINK_STATUS"], 0x7)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP
+
+    # a second event while DOWN is still set sets LINK again
+    await pulse(env, ["link_down"])
+    await env.wr(REG["IRQ_STATUS"], IRQ_LINK)
+    await env.cycles(1)
+    assert val(dut.irq) == 0
+    await pulse(env, ["link_down"])
+    await env.cycles(2)
+    assert await env.rd(REG["IRQ_STATUS"]) == IRQ_LINK and val(dut.irq) == 1
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+
+    # the other sources keep their bits beside LINK
+    await pulse(env, ["st_retire_pulse", "st_retire_error"])
+    await env.cycles(2)
+    assert await env.rd(REG["IRQ_STATUS"]) == IRQ_LINK | 0x2
+    await env.wr(REG["IRQ_STATUS"], 0x7)
+    assert await env.rd(REG["IRQ_STATUS"]) == IRQ_LINK
+    await env.wr(REG["IRQ_STATUS"], 0xF)
+    assert await env.rd(REG["IRQ_STATUS"]) == 0
+
+    # busy is counted in PERF_LINK_BUSY, not in the status
+    await pulse(env, ["link_busy"], cycles=5)
+    await env.cycles(2)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_UP | LINK_DOWN
+    dut.link_up.value = 0
+    await env.cycles(1)
+    assert await env.rd(REG["LINK_STATUS"]) == LINK_DOWN
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_link_status_set_wins(dut):
+    """A link event in the cycle of a W1C clear leaves DOWN, PROTOCOL and LINK set."""
+    env = CsrEnv(dut, seed=54)
+    await env.start(axil=False)
+    raw = RawLite(env)
+
+    await FallingEdge(dut.clk)
+    start = env.cycle
+    task = cocotb.start_soon(raw.write(REG["CTRL"], 2, 0xF))
+    while not val(dut.ring_halt):
+        await FallingEdge(dut.clk)
+    commit = env.cycle - start - 1
+    await task
+
+    for name, bit in (("link_down", LINK_DOWN), ("link_protocol", LINK_PROTOCOL)):
+        results = {}
+        for offset in range(-3, 4):
+            await pulse(env, [name])
+            await env.cycles(2)
+            assert await raw.read(REG["LINK_STATUS"]) == bit
+            assert await raw.read(REG["IRQ_STATUS"]) == IRQ_LINK
+
+            async def event():
+                await env.cycles(commit + offset)
+                getattr(dut, name).value = 1
+                await FallingEdge(dut.clk)
+                getattr(dut, name).value = 0
+
+            events = cocotb.start_soon(event())
+            await raw.write(REG["LINK_STATUS"], bit, 0xF)
+            await events
+            await env.cycles(2)
+            results[offset] = await raw.read(REG["LINK_STATUS"])
+            assert await raw.read(REG["IRQ_STATUS"]) == IRQ_LINK
+            await raw.write(REG["LINK_STATUS"], 0x7, 0xF)
+            await raw.write(REG["IRQ_STATUS"], 0xF, 0xF)
+        expect = {offset: 0 if offset < 0 else bit for offset in results}
+        assert results == expect, f"{name}: LINK_STATUS after clear, by event offset: {results}"
+
+
+def random_firsts(rng, total, tiles):
+    """First primes of each tile: runs from 0 that move forwards and end at or below total."""
+    return [0] + sorted(rng.randint(0, total) for _ in range(tiles - 1))
+
+
+def largest_share(firsts, total):
+    ends = firsts[1:] + [total]
+    return max(end - first for first, end in zip(firsts, ends))
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_basis_partitioned(dut):
+    """Share fields of a partitioned table on one tile, and each share check failing alone."""
+    env = CsrEnv(dut, seed=53)
+    await env.start()
+    rng = env.rng
+    cfg = env.cfg
+    limbs = cfg["limbs"]
+    mem = TableMemory(env, rng, latency=(1, 60), ready_prob=0.6, gap_prob=0.2)
+
+    def table(tiles, q_count=None, p_count=None, slack=True):
+        q_count = q_count if q_count is not None else rng.randint(2, limbs - 2)
+        p_count = p_count if p_count is not None else rng.randint(0, limbs - q_count)
+        words = make_table(rng, rng.randint(10, cfg["log_n_max"]), q_count, p_count)
+        q_firsts = random_firsts(rng, q_count, tiles)
+        p_firsts = random_firsts(rng, p_count, tiles)
+        q_max = largest_share(q_firsts, q_count)
+        p_max = largest_share(p_firsts, p_count)
+        if slack:
+            q_max = rng.randint(q_max, q_count)
+            p_max = rng.randint(p_max, p_count)
+        set_shares(words, tiles, q_firsts, p_firsts, q_max, p_max, extra=rng.getrandbits(40) << 24)
+        return words, q_firsts, p_firsts
+
+    def share_bytes(words, first_word):
+        return bytearray(b"".join(words[first_word + k].to_bytes(8, "little") for k in range(8)))
+
+    def put_bytes(words, first_word, data):
+        for k in range(8):
+            words[first_word + k] = int.from_bytes(bytes(data[8 * k:8 * k + 8]), "little")
+
+    def with_byte(words, first_word, index, value):
+        data = share_bytes(words, first_word)
+        data[index] = value
+        put_bytes(words, first_word, data)
+        return words
+
+    cases = []
+
+    # tables that load: first, middle and last tiles, empty shares, 0 or 1 tiles with any TILE register
+    for tiles in (2, 3, 4, 7):
+        for tile in sorted({0, rng.randrange(tiles), tiles - 1}):
+            words, _, _ = table(tiles)
+            cases.append((f"T={tiles} tile {tile}", words, (tile, tiles), "ok"))
+    words, _, _ = table(3, q_count=limbs // 2, p_count=2, slack=False)
+    set_shares(words, 3, [0, 0, limbs // 4], [0, 2, 2], limbs // 2 - limbs // 4, 2)
+    cases.append(("empty Q and P shares of tile 0", words, (0, 3), "ok"))
+    cases.append(("empty P share of the last tile", list(words), (2, 3), "ok"))
+    words, _, _ = table(64, q_count=limbs - 1, p_count=1)
+    cases.append(("T=64 last tile", words, (63, 64), "ok"))
+    cases.append(("T=64 tile 62", list(words), (62, 64), "ok"))
+    for tiles in (0, 1):
+        words, _, _ = table(4)
+        words[2] = words[2] & ~0x7F | tiles
+        cases.append((f"T={tiles} on a tile of a ring", words, (2, 5), "ok"))
+    words, _, _ = table(3)
+    with_byte(words, 8, 3, 0xFF)
+    with_byte(words, 16, 40, 0xEE)
+    cases.append(("bytes of other tiles unread", words, (0, 3), "ok"))
+
+    # each check failing alone, on a table that loads on its tile
+    words, _, _ = table(3)
+    cases.append(("T differs from TILE.COUNT", words, (1, 4), "inv"))
+    words, _, _ = table(3)
+    cases.append(("TILE.INDEX not below T", words, (3, 3), "inv"))
+    words, _, _ = table(65)
+    cases.append(("more than 64 tiles", words, (63, 65), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [1, 2, 4], [0, 1, 2], 6, 4)
+    cases.append(("first Q prime of tile 0 not 0", words, (0, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [1, 2, 4], [0, 1, 2], 6, 4)
+    cases.append(("first Q prime of tile 1 not 0 is allowed", words, (1, 3), "ok"))
+    words, _, _ = table(3, q_count=6)
+    set_shares(words, 3, [0, 4, 3], [0, 0, 0], 6, words[0] >> 16 & 0xFF)
+    cases.append(("Q share backwards", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 4], [0, 3, 1], 6, 4)
+    cases.append(("P share backwards", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 7], [0, 1, 2], 6, 4)
+    cases.append(("Q share ends above Q", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 4], [0, 1, 5], 6, 4)
+    cases.append(("P share ends above k", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 7], [0, 1, 2], 6, 4)
+    cases.append(("last Q share starts above Q", words, (2, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 1, 4], [0, 1, 2], 2, 4)
+    cases.append(("own Q share above the largest", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 4], [0, 0, 3], 2, 2)
+    cases.append(("own P share above the largest", words, (1, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 4], [0, 1, 2], 7, 4)
+    cases.append(("largest Q share above Q", words, (0, 3), "inv"))
+    words, _, _ = table(3, q_count=6, p_count=4)
+    set_shares(words, 3, [0, 2, 4], [0, 1, 2], 6, 5)
+    cases.append(("largest P share above k", words, (0, 3), "inv"))
+
+    current = None
+    for k, (name, words, tile, expect) in enumerate(cases):
+        reference = expected_part(words, *tile)
+        assert (reference is not None) == (expect == "ok"), f"{name}: the reference gives {reference}"
+        if tile != current:
+            await env.wr(REG["TILE"], tile[1] << 8 | tile[0])
+            current = tile
+        addr = 0x100000 + 0x10000 * k
+        mem.place(addr, words)
+        set_index = k % cfg["sets"]
+        before = env.set_info()[set_index]
+        word_mark = len(env.const_words)
+        await run_basis(env, mem, set_index, addr, k % 8, words, expect, err_index=3, tile=tile)
+        if expect == "inv":
+            info = env.set_info()[set_index]
+            assert {key: info[key] for key in info if key != "valid"} == \
+                   {key: before[key] for key in before if key != "valid"}, f"{name}: set info {info}"
+            assert all(index < 24 for _, _, index, _ in env.const_words[word_mark:]), f"{name}: constants broadcast"
+        else:
+            info = env.set_info()[set_index]
+            dut._log.info("%s: %s", name, {key: info[key] for key in PART_FIELDS})
+        del mem.tables[addr]
+    await env.wr(REG["TILE"], 0)

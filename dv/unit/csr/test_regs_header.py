@@ -40,6 +40,8 @@ PHRASES = {
     "p primes": "P_COUNT",
     "a primes": "A_COUNT",
     "auxiliary primes k_a": "A_COUNT",
+    "partition sequence number of the first command after enable is set": "SEQ",
+    "partition sequence number of the next descriptor fetched": "SEQ",
 }
 
 CPL_PHRASES = {
@@ -70,6 +72,7 @@ TABLE_PHRASES = {
     "[(p/p_j) r^2]": "RP_TBL_MD_MAC",
     "[omega'_i r^2]": "RP_TBL_TQ_OMEGA",
     "[q_m^-1 r]": "RP_TBL_RS_QINV",
+    "tiles and shares": "RP_TBL_PART",
 }
 
 CONV_PHRASES = {
