@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl rtl/rp_pkg.sv rtl/rp_spad_arb.sv spad_arb_harness.sv --top spad_arb_harness -G PORTS=7 -G STARVE_CYCLES=8
+read_slang -I rtl rtl/rp_pkg.sv rtl/rp_spad_arb.sv spad_arb_harness.sv --top spad_arb_harness -G PORTS=8 -G STARVE_CYCLES=8
 prep -top spad_arb_harness
 
 [files]

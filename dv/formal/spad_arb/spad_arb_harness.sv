@@ -3,7 +3,7 @@
 // =============================================================================
 
 module spad_arb_harness #(
-    parameter int unsigned PORTS         = 7,
+    parameter int unsigned PORTS         = 8,
     parameter int unsigned STARVE_CYCLES = 8
 ) (
     input logic             clk,

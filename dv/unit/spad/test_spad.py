@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import layout_check
 
-PORTS = 7
+PORTS = 8
 LATENCY = 4
 STARVE_CYCLES = 8
 WAIT_BOUND = STARVE_CYCLES + PORTS - 1
@@ -562,7 +562,7 @@ async def test_ecc_inject(dut):
     env = SpadEnv(dut, seed=5, hot_rows=3)
     await env.start()
     rng = random.Random(6)
-    rates = [0.3, 0.3, 0.6, 0.6, 0.2, 0.2, 0.2]
+    rates = [0.3, 0.3, 0.6, 0.6, 0.2, 0.2, 0.2, 0.2]
     await env.run(100, issue_with(rates, rng), write_share=1.0)
 
     def injector(env):
@@ -592,7 +592,7 @@ async def test_inject_armed_through_reset(dut):
     env = SpadEnv(dut, seed=9, hot_rows=2)
     await env.start(arm=("single", 1))
     rng = random.Random(10)
-    rates = [0.0, 0.0, 0.9, 0.0, 0.0, 0.0, 0.0]
+    rates = [0.0, 0.0, 0.9, 0.0, 0.0, 0.0, 0.0, 0.0]
 
     def release(env):
         if env.arm is not None and env.inject_hold:
@@ -610,7 +610,7 @@ async def test_reset_under_traffic(dut):
     env = SpadEnv(dut, seed=7, hot_rows=6)
     await env.start()
     rng = random.Random(8)
-    rates = [0.7, 0.5, 0.8, 0.8, 0.3, 0.3, 0.5]
+    rates = [0.7, 0.5, 0.8, 0.8, 0.3, 0.3, 0.5, 0.5]
     for _ in range(4):
         await env.run(400, issue_with(rates, rng), write_share=0.4)
         await FallingEdge(dut.clk_i)
