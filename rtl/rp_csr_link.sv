@@ -43,6 +43,7 @@ module rp_csr_link (
   localparam int unsigned STATUS_UP = 0;
   localparam int unsigned STATUS_DOWN = 1;
   localparam int unsigned STATUS_PROTOCOL = 2;
+  localparam int unsigned TILES_MAX = 64;
 
   // ---------------------------------------------------------------------------
   // Writes
@@ -118,10 +119,11 @@ module rp_csr_link (
 
   assign event_o = status_i.down || status_i.protocol;
 
+  // A count above 64 acts as 64 and reads back as written.
   always_comb begin
     cfg_o            = '0;
     cfg_o.tile       = tile_q;
-    cfg_o.tiles      = tiles_q;
+    cfg_o.tiles      = (tiles_q > RP_TILES_W'(TILES_MAX)) ? RP_TILES_W'(TILES_MAX) : tiles_q;
     cfg_o.enable     = enable_q;
     cfg_o.seq_base   = seq_base_q;
     cfg_o.halt_at_en = halt_at_en_i;

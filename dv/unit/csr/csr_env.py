@@ -166,7 +166,7 @@ def expected_part(words, tile, tile_count):
                     q_share_max=q_count, p_share_max=p_count)
     q_bytes = b"".join(words[8 + k].to_bytes(8, "little") for k in range(8))
     p_bytes = b"".join(words[16 + k].to_bytes(8, "little") for k in range(8))
-    if tiles != tile_count or tile >= tiles or tiles > 64:
+    if tiles != min(tile_count, 64) or tile >= tiles or tiles > 64:
         return None
     last = tile == tiles - 1
     q_first, p_first = q_bytes[tile], p_bytes[tile]

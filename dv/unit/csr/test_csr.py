@@ -86,7 +86,7 @@ class RegModel:
 
     def link(self):
         v = self.values
-        return dict(tile=v["TILE"] & 0x3F, tiles=v["TILE"] >> 8 & 0x7F, enable=v["LINK_CTRL"] & 1,
+        return dict(tile=v["TILE"] & 0x3F, tiles=min(v["TILE"] >> 8 & 0x7F, 64), enable=v["LINK_CTRL"] & 1,
                     seq_base=v["SEQ_BASE"], halt_at_en=v["CTRL"] >> 3 & 1, halt_at=v["HALT_AT"])
 
 
@@ -1342,6 +1342,12 @@ async def test_link_registers(dut):
     await env.wr(REG["TILE"], 64 << 8 | 63)
     assert val(dut.link_tile) == 63 and val(dut.link_tiles) == 64
 
+    # a count above 64 acts as 64 and reads back as written
+    for count in (65, 100, 127):
+        await env.wr(REG["TILE"], count << 8 | 2)
+        assert await env.rd(REG["TILE"]) == count << 8 | 2
+        assert val(dut.link_tiles) == 64
+
     # CTRL.HALT_AT is bit 3, beside ENABLE and HALT, and RESUME still reads 0
     await env.wr(REG["CTRL"], CTRL_HALT_AT)
     assert await env.rd(REG["CTRL"]) == CTRL_HALT_AT
@@ -1560,6 +1566,10 @@ async def test_basis_partitioned(dut):
     cases.append(("TILE.INDEX not below T", words, (3, 3), "inv"))
     words, _, _ = table(65)
     cases.append(("more than 64 tiles", words, (63, 65), "inv"))
+    words, _, _ = table(64, q_count=limbs - 1, p_count=1)
+    cases.append(("T=64 on a TILE.COUNT above 64", words, (5, 100), "ok"))
+    words, _, _ = table(100)
+    cases.append(("T=100 on a TILE.COUNT of 100", words, (5, 100), "inv"))
     words, _, _ = table(3, q_count=6, p_count=4)
     set_shares(words, 3, [1, 2, 4], [0, 1, 2], 6, 4)
     cases.append(("first Q prime of tile 0 not 0", words, (0, 3), "inv"))
