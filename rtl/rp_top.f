@@ -88,6 +88,7 @@ rp_cmd_ksw.sv
 rp_cmd_expand.sv
 rp_cmd_queue.sv
 rp_cmd_retire.sv
+rp_cmd_link.sv
 rp_cmd.sv
 rp_csr_count.sv
 rp_csr_perf.sv
@@ -104,4 +105,9 @@ rp_prng_sampler.sv
 rp_prng_writer.sv
 rp_prng_seq.sv
 rp_prng.sv
+rp_link_ready.sv
+rp_link_ctx.sv
+rp_link_rx.sv
+rp_link_tx.sv
+rp_link.sv
 rp_top.sv

@@ -10,18 +10,23 @@ module rp_top
   parameter rp_cfg_t CFG        = RP_CFG_W64_FULL,
   parameter type     axi_req_t  = rp_axi_req_t,
   parameter type     axi_rsp_t  = rp_axi_rsp_t,
-  parameter type     axil_req_t = rp_axil_req_t,
-  parameter type     axil_rsp_t = rp_axil_rsp_t
+  parameter type     axil_req_t  = rp_axil_req_t,
+  parameter type     axil_rsp_t  = rp_axil_rsp_t,
+  parameter type     link_flit_t = rp_link_flit_t
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  axil_req_t csr_req_i,
-  output axil_rsp_t csr_rsp_o,
-  output axi_req_t  ct_req_o,
-  input  axi_rsp_t  ct_rsp_i,
-  output axi_req_t  key_req_o,
-  input  axi_rsp_t  key_rsp_i,
-  output logic      irq_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  axil_req_t  csr_req_i,
+  output axil_rsp_t  csr_rsp_o,
+  output axi_req_t   ct_req_o,
+  input  axi_rsp_t   ct_rsp_i,
+  output axi_req_t   key_req_o,
+  input  axi_rsp_t   key_rsp_i,
+  output logic       irq_o,
+  input  link_flit_t link_rx_i,
+  output logic       link_rx_credit_o,
+  output link_flit_t link_tx_o,
+  input  logic       link_tx_credit_i
 );
 
   `RP_SPAD_TYPEDEFS(CFG)
@@ -128,6 +133,16 @@ module rp_top
 
   logic                        auto_busy;
 
+  rp_link_cfg_t                link_cfg;
+  rp_link_status_t             link_status;
+  logic [RP_PSEQ_W-1:0]        seq_next;
+  rp_link_open_t               link_open;
+  logic                        link_open_ready;
+  logic                        link_uop_valid;
+  rp_link_uop_t                link_uop;
+  logic                        link_uop_ready;
+  logic                        link_busy;
+
   // ---------------------------------------------------------------------------
   // Registers and parameter sets
   // ---------------------------------------------------------------------------
@@ -156,7 +171,10 @@ module rp_top
     .ecc_inject_o     (ecc_inject),
     .ecc_inject_done_i(ecc_inject_done),
     .perf_i           (perf),
-    .cycle_o          (cycle)
+    .cycle_o          (cycle),
+    .link_cfg_o       (link_cfg),
+    .link_status_i    (link_status),
+    .seq_next_i       (seq_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -205,7 +223,15 @@ module rp_top
     .bconv_uop_ready_i(bconv_uop_ready),
     .done_i          (unit_done),
     .err_i           (unit_err),
-    .dma_idle_i      (dma_idle)
+    .dma_idle_i      (dma_idle),
+    .link_cfg_i      (link_cfg),
+    .link_up_i       (link_status.up),
+    .seq_next_o      (seq_next),
+    .link_open_o     (link_open),
+    .link_open_ready_i(link_open_ready),
+    .link_uop_valid_o(link_uop_valid),
+    .link_uop_o      (link_uop),
+    .link_uop_ready_i(link_uop_ready)
   );
 
   // no unit behind the wait of a micro-operation without a wait
@@ -474,6 +500,39 @@ module rp_top
   );
 
   // ---------------------------------------------------------------------------
+  // Tile link
+  // ---------------------------------------------------------------------------
+
+  rp_link #(
+    .CFG        (CFG),
+    .link_flit_t(link_flit_t),
+    .spad_req_t (spad_req_t),
+    .spad_rsp_t (spad_rsp_t)
+  ) u_link (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cfg_i       (link_cfg),
+    .status_o    (link_status),
+    .rx_i        (link_rx_i),
+    .rx_credit_o (link_rx_credit_o),
+    .tx_o        (link_tx_o),
+    .tx_credit_i (link_tx_credit_i),
+    .open_i      (link_open),
+    .open_ready_o(link_open_ready),
+    .abort_i     (ctx_abort),
+    .uop_valid_i (link_uop_valid),
+    .uop_i       (link_uop),
+    .uop_ready_o (link_uop_ready),
+    .tx_done_o   (unit_done[UNIT_LINK_TX]),
+    .tx_err_o    (unit_err[UNIT_LINK_TX]),
+    .rx_done_o   (unit_done[UNIT_LINK_RX]),
+    .rx_err_o    (unit_err[UNIT_LINK_RX]),
+    .spad_req_o  (spad_req[SPAD_LINK]),
+    .spad_rsp_i  (spad_rsp[SPAD_LINK]),
+    .busy_o      (link_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------
 
@@ -488,6 +547,7 @@ module rp_top
     perf.bconv_busy   = bconv_busy;
     perf.prng_busy    = prng_busy;
     perf.auto_busy    = auto_busy;
+    perf.link_busy    = link_busy;
     perf.ecc_corr     = ecc_corr;
     perf.ecc_uncorr   = ecc_uncorr;
   end
