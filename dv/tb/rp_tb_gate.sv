@@ -48,6 +48,10 @@ module rp_tb_gate (
   rp_axi_req_t  key_req;
   rp_axi_rsp_t  key_rsp;
 
+  // one tile: no flit and no credit comes in
+  rp_link_flit_t link_tx;
+  logic          link_rx_credit;
+
   // ---------------------------------------------------------------------------
   // Netlist
   // ---------------------------------------------------------------------------
@@ -55,15 +59,19 @@ module rp_tb_gate (
   // The make target names the synthesized top of the build (RP_GATE_TOP), whose
   // struct ports are flat vectors of the same widths.
   `RP_GATE_TOP u_top (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .csr_req_i (csr_req),
-    .csr_rsp_o (csr_rsp),
-    .ct_req_o  (ct_req),
-    .ct_rsp_i  (ct_rsp),
-    .key_req_o (key_req),
-    .key_rsp_i (key_rsp),
-    .irq_o     (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .csr_req_i        (csr_req),
+    .csr_rsp_o        (csr_rsp),
+    .ct_req_o         (ct_req),
+    .ct_rsp_i         (ct_rsp),
+    .key_req_o        (key_req),
+    .key_rsp_i        (key_rsp),
+    .irq_o            (irq_o),
+    .link_rx_i        (rp_link_flit_t'(0)),
+    .link_rx_credit_o (link_rx_credit),
+    .link_tx_o        (link_tx),
+    .link_tx_credit_i (1'b0)
   );
 
   // ---------------------------------------------------------------------------
@@ -106,10 +114,10 @@ module rp_tb_gate (
   // ready output, and the interrupt, must be known at every clock edge.
   logic        reset_seen;
   int unsigned known_checks;
-  logic [16:0] controls;
+  logic [19:0] controls;
 
   assign controls = {
-    irq_o,
+    irq_o, link_tx.up, link_tx.valid, link_rx_credit,
     csr_rsp.aw_ready, csr_rsp.w_ready, csr_rsp.b_valid, csr_rsp.ar_ready, csr_rsp.r_valid,
     ct_req.aw_valid, ct_req.w_valid, ct_req.b_ready, ct_req.ar_valid, ct_req.r_ready,
     key_req.aw_valid, key_req.w_valid, key_req.b_ready, key_req.ar_valid, key_req.r_ready,

@@ -49,16 +49,24 @@ module rp_tb_gate_run;
 
   // RP_GATE_TOP names the top of the build, a netlist with flat vector ports
   // of the struct widths or the RTL top itself.
+  // One tile: no flit and no credit comes in.
+  rp_link_flit_t link_tx;
+  logic          link_rx_credit;
+
   `RP_GATE_TOP u_top (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .csr_req_i (csr_req),
-    .csr_rsp_o (csr_rsp),
-    .ct_req_o  (ct_req),
-    .ct_rsp_i  (ct_rsp),
-    .key_req_o (key_req),
-    .key_rsp_i (key_rsp),
-    .irq_o     (irq)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .csr_req_i       (csr_req),
+    .csr_rsp_o       (csr_rsp),
+    .ct_req_o        (ct_req),
+    .ct_rsp_i        (ct_rsp),
+    .key_req_o       (key_req),
+    .key_rsp_i       (key_rsp),
+    .irq_o           (irq),
+    .link_rx_i       (rp_link_flit_t'(0)),
+    .link_rx_credit_o(link_rx_credit),
+    .link_tx_o       (link_tx),
+    .link_tx_credit_i(1'b0)
   );
 
   rp_tb_gate_mem #(

@@ -87,6 +87,10 @@ module rp_tb_top #(
   rp_axi_req_t  key_req;
   rp_axi_rsp_t  key_rsp;
 
+  // one tile: no flit and no credit comes in, and what leaves is watched
+  rp_link_flit_t link_tx;
+  logic          link_rx_credit;
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -117,17 +121,22 @@ module rp_tb_top #(
     .axi_req_t  (rp_axi_req_t),
     .axi_rsp_t  (rp_axi_rsp_t),
     .axil_req_t (rp_axil_req_t),
-    .axil_rsp_t (rp_axil_rsp_t)
+    .axil_rsp_t (rp_axil_rsp_t),
+    .link_flit_t(rp_link_flit_t)
   ) u_top (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .csr_req_i (csr_req),
-    .csr_rsp_o (csr_rsp),
-    .ct_req_o  (ct_req),
-    .ct_rsp_i  (ct_rsp),
-    .key_req_o (key_req),
-    .key_rsp_i (key_rsp),
-    .irq_o     (irq_o)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .csr_req_i        (csr_req),
+    .csr_rsp_o        (csr_rsp),
+    .ct_req_o         (ct_req),
+    .ct_rsp_i         (ct_rsp),
+    .key_req_o        (key_req),
+    .key_rsp_i        (key_rsp),
+    .irq_o            (irq_o),
+    .link_rx_i        (rp_link_flit_t'(0)),
+    .link_rx_credit_o (link_rx_credit),
+    .link_tx_o        (link_tx),
+    .link_tx_credit_i (1'b0)
   );
 
   // ---------------------------------------------------------------------------
@@ -161,5 +170,29 @@ module rp_tb_top #(
 
   `RP_TB_AXI_FLAT(ct, ct_req, ct_rsp);
   `RP_TB_AXI_FLAT(key, key_req, key_rsp);
+
+  // ---------------------------------------------------------------------------
+  // Tile link
+  // ---------------------------------------------------------------------------
+
+  // A tile on a ring of fewer than two, or one not enabled for two cycles,
+  // sends no flit and returns no credit.
+  logic [1:0] link_off_q;
+  logic       link_off;
+
+  assign link_off = !u_top.link_cfg.enable || (u_top.link_cfg.tiles <= 7'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_off_q <= '0;
+    end else begin
+      link_off_q <= {link_off_q[0], link_off};
+    end
+  end
+
+  link_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((u_top.link_cfg.tiles <= 7'd1) || (link_off && (&link_off_q))) |-> (link_tx == '0) && !link_rx_credit)
+  else $error("link active on a tile that leaves it unused");
 
 endmodule

@@ -117,14 +117,14 @@ async def test_registers(dut):
         problems.append("irq_o high after reset")
 
     # unmapped addresses read 0 and ignore writes
-    for offset in (0x038, 0x03C, 0x04C, 0x05C, 0x06C, 0x0C4, 0x0DC, 0x100, 0x400, 0xFFC):
+    for offset in (0x038, 0x03C, 0x04C, 0x05C, 0x06C, 0x0C4, 0x0DC, 0x120, 0x400, 0xFFC):
         await env.write(offset, 0xFFFFFFFF)
         await expect(offset, 0, "unmapped")
 
     # read/write fields
     fields = [("CMD_BASE_LO", 0xFFFFFFC0), ("CMD_BASE_HI", 0xFFFFFFFF), ("CMD_SIZE", 0x1F),
               ("CMD_PROD", 0xFFFFFFFF), ("CPL_BASE_LO", 0xFFFFFFF0), ("CPL_BASE_HI", 0xFFFFFFFF),
-              ("IRQ_ENABLE", 0x7), ("IRQ_THRESH", 0xFFFF)]
+              ("IRQ_ENABLE", 0xF), ("IRQ_THRESH", 0xFFFF)]
     for name, mask in fields:
         await env.write(name, 0xFFFFFFFF)
         await expect(name, mask, "all ones")
