@@ -189,7 +189,7 @@ synth-bconv-parts: $(foreach unit,$(SYNTH_BCONV_PARTS),synth-$(unit)-w64 synth-$
 # the next make run the flow again.
 
 LAYOUT_BUILDS := w64_layout w32_layout
-PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
+PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng link
 
 # Units past 40,000 cells are laid out by their repeated parts, each through
 # its own wrapper: one lane slice, one conversion column and one SHAKE128 core.
@@ -216,7 +216,7 @@ PNR_UNITS     := csr cmd dma spad lane_ctrl ntt ew lane scale bconv auto prng
 PNR_PARTS     := lane_slice bconv_col prng_core lane_one bconv_ctrl prng_sampler prng_seq prng_writer \
                  prng_one
 PNR_RUNS      := csr cmd dma spad lane_ctrl ntt ew lane_slice lane_one scale bconv_col bconv_ctrl auto \
-                 prng_core prng_sampler prng_seq prng_writer prng_one
+                 prng_core prng_sampler prng_seq prng_writer prng_one link
 DESIGN_FILES  := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f syn/wrappers/*.sv syn/rp_clock.sdc)
 PNR_REPORT    := $(PY) syn/rp_pnr_report.py
 

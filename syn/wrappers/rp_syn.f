@@ -23,3 +23,4 @@ rp_prng_seq_syn.sv
 rp_prng_writer_syn.sv
 rp_prng_one_syn.sv
 rp_bconv_result_syn.sv
+rp_link_syn.sv
