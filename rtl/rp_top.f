@@ -93,7 +93,9 @@ rp_cmd_link.sv
 rp_cmd.sv
 rp_csr_count.sv
 rp_csr_perf.sv
+rp_csr_link.sv
 rp_csr_regs.sv
+rp_csr_part.sv
 rp_csr_basis.sv
 rp_csr.sv
 rp_scale_store.sv
@@ -104,4 +106,9 @@ rp_prng_sampler.sv
 rp_prng_writer.sv
 rp_prng_seq.sv
 rp_prng.sv
+rp_link_ready.sv
+rp_link_ctx.sv
+rp_link_rx.sv
+rp_link_tx.sv
+rp_link.sv
 rp_top.sv
