@@ -71,6 +71,7 @@ include dv/tests_hoist.mk
 include dv/tests_klss.mk
 include dv/tests_behz.mk
 include dv/tests_behz_system.mk
+include dv/tests_part.mk
 include dv/coverage.mk
 
 .PHONY: test-full

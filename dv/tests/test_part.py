@@ -1,0 +1,829 @@
+# =============================================================================
+# test_part.py : partitioned sets on a ring of tiles
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+import rp_model as rm
+import rp_part as rpp
+import rp_tables as rt
+from rp_env import TestFailure, watchdog
+from rp_part_env import PartEnv, Rows
+
+LONG = dict(timeout_time=400, timeout_unit="ms")
+WATCHDOG = 3_000_000
+BITS_W64 = [60, 55, 58, 50, 59, 57, 60, 52, 56, 60, 54, 59, 58, 60, 53, 57]
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+async def setup(dut, link=True, seq_base=0x0100, seed=1, **memory):
+    env = PartEnv(dut, seed=seed)
+    await env.start()
+    cocotb.start_soon(watchdog(dut, WATCHDOG, f"partitioned sets, T = {env.count}"))
+    for tile in env.tiles:
+        for port in (tile.ct, tile.key):
+            for key, value in memory.items():
+                setattr(port, key, value)
+    await env.setup_rings()
+    if link:
+        await env.link_start(seq_base)
+    return env
+
+
+def make_params(env, q_count, p_count=0, a_count=0, seed=1, log_n=10):
+    if env.cfg.word_bits == 64:
+        bits = BITS_W64[:q_count] + [60] * (p_count + a_count)
+    else:
+        bits = 31
+    return rt.ParamSet.random(log_n, q_count, p_count, bits=bits, word_bits=env.cfg.word_bits, seed=seed,
+                              a_count=a_count)
+
+
+def need_tiles(env, *counts):
+    if env.count not in counts:
+        raise TestFailure(f"this case runs at T = {', '.join(map(str, counts))}; the testbench has {env.count} "
+                          "tiles (make passes TILES and RP_TILES from the case name)")
+
+
+def expect_all(env, seq, status, detail=0, what=""):
+    """Every tile's record of descriptor seq has the status; a list of problems."""
+    problems = []
+    for tile, record in enumerate(env.records(seq)):
+        if record is None:
+            problems.append(f"{what}: tile {tile} wrote no record #{seq}")
+        elif (record["status"], record["detail"]) != (status, detail):
+            problems.append(f"{what}: tile {tile} {rpp.record_text(record)}, expected "
+                            f"{rpp.status_name(status)}" + (f"/{rm.DETAIL_NAMES[detail]}" if detail else ""))
+    return problems
+
+
+def fail_if(problems):
+    if problems:
+        raise TestFailure("\n".join(problems))
+
+
+async def read_all(env, name):
+    return [await tile.read(rpp.REG[name]) for tile in env.tiles]
+
+
+async def read64(tile, name):
+    low = await tile.read(rpp.REG[name])
+    high = await tile.read(rpp.REG[name] + 4)
+    return low | (high << 32)
+
+
+def load_line(env, handle, addr, level, polys, row, eval_domain=False, p_flag=False):
+    flags = ("eval" if eval_domain else "coef") + (" p" if p_flag else "")
+    return f"load h{handle} 0x{addr:x} set=0 level={level} polys={polys} {flags} row={row}"
+
+
+def eval_image(env, image, level):
+    params = env.params
+    return [[rm.ntt_forward(limb, q, params.psi[i]) for i, (limb, q) in enumerate(zip(poly, params.q[:level]))]
+            for poly in image]
+
+
+async def store_and_compare(env, handles):
+    """Store each handle on every tile; model check, then the one-tile reference per own limb."""
+    stores = []
+    for number in handles:
+        addr = env.store_addr(number)
+        stores.append((number, addr))
+    await env.run([f"store h{number} 0x{addr:x}" for number, addr in stores])
+    problems = []
+    for number, addr in stores:
+        problems += env.compare_with_reference(number, addr)
+    fail_if(problems)
+
+
+# -----------------------------------------------------------------------------
+# Link start, registers and sequence numbers
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_link_start(dut):
+    env = await setup(dut, link=False)
+    problems = []
+
+    # reset values and the registers of a tile that is not in a ring
+    for tile in env.tiles:
+        for name, value in (("VERSION", 0x00010300), ("TILE", 0), ("LINK_CTRL", 0), ("LINK_STATUS", 0),
+                            ("SEQ_BASE", 0), ("HALT_AT", 0)):
+            got = await tile.read(rpp.REG[name])
+            if got != value:
+                problems.append(f"tile {tile.tile}: {name} 0x{got:x} at reset, expected 0x{value:x}")
+        if await read64(tile, "PERF_LINK_BUSY"):
+            problems.append(f"tile {tile.tile}: PERF_LINK_BUSY not 0 at reset")
+    for tile in env.tiles:
+        await tile.write(rpp.REG["TILE"], tile.tile | (1 << 8))
+        await tile.write(rpp.REG["LINK_CTRL"], 1)
+        await tile.write(rpp.REG["TILE"], 5 | (3 << 8))
+        got = await tile.read(rpp.REG["TILE"])
+        if got != tile.tile | (1 << 8):
+            problems.append(f"tile {tile.tile}: TILE 0x{got:x} after a write with LINK_CTRL.ENABLE set")
+
+    # one tile each: a set that is not partitioned runs as on a single block, and the link stays unused
+    params = make_params(env, 3, 1)
+    env.params, env.shares = params, rpp.Shares(3, 1, (0,), (0,))
+    for tile in env.tiles:
+        tile.poke("key", 0, params.to_bytes())
+    rows = Rows(env.cfg)
+    image = env.random_image(3, 2, True)
+    addr = env.allocate(2 * 4 * params.n * env.cfg.word_bytes)
+    for tile in env.tiles:
+        tile.put_image(addr, image)
+    lines = ["basis 0 tbl=0x0", load_line(env, 1, addr, 3, 2, rows.take(8, 10), p_flag=True),
+             "ntt h1", f"mul h2 h1 h1 row={rows.take(8, 10)}", "intt h2"]
+    await env.run(lines, reference=False)
+    await env.run([f"store h2 0x{env.allocate(1 << 16):x}"], reference=False)
+    await ClockCycles(dut.clk_i, 64)
+    if any(env.monitor.seen_up) or any(env.monitor.busy):
+        problems.append(f"link driven by a tile with TILE.COUNT 1: up seen {env.monitor.seen_up}, "
+                        f"flits {env.monitor.busy}")
+    for tile in env.tiles:
+        status = await tile.read(rpp.REG["LINK_STATUS"])
+        if status:
+            problems.append(f"tile {tile.tile}: LINK_STATUS 0x{status:x} with TILE.COUNT 1")
+        for name in ("SET_VALID", "STATUS"):
+            got = await tile.read(name)
+            want = tile.model.read_reg(rm.REG[name]) if name == "SET_VALID" else tile.model.status_word()
+            if got & 0xFF != want:
+                problems.append(f"tile {tile.tile}: {name} 0x{got:x}, expected 0x{want:x}")
+    fail_if(problems)
+
+    # the ring: disable, write TILE and SEQ_BASE, enable everywhere, UP on every tile
+    await env.write_all("LINK_CTRL", 0)
+    base = 0xFFFE
+    await env.link_start(base)
+    values = await read_all(env, "SEQ_NEXT")
+    if values != [base] * env.count:
+        problems.append(f"SEQ_NEXT {values} after the start, expected {base:#x} on every tile")
+    values = await read_all(env, "TILE")
+    if values != [t | (env.count << 8) for t in range(env.count)]:
+        problems.append(f"TILE {values}")
+
+    # commands: SEQ_NEXT counts every descriptor and wraps at 2^16
+    shares = rpp.Shares.of([1] * (env.count - 1) + [2])
+    params = make_params(env, env.count + 1)
+    before = [await read64(tile, "PERF_LINK_BUSY") for tile in env.tiles]
+    flits = list(env.monitor.busy)
+    lines = [env.put_table(1, params, shares)]
+    addr = env.put_image(env.random_image(env.count + 1, 1), env.count + 1)
+    lines += [load_line(env, 1, addr, env.count + 1, 1, 0), "ntt h1", "intt h1", "fence"]
+    if env.cfg.has_rescale:
+        lines.append("rescale h2 h1 row=512 scratch=h3@1024")
+    lines = [line.replace("set=0", "set=1") for line in lines]
+    await env.run(lines, reference=False)
+    values = await read_all(env, "SEQ_NEXT")
+    want = (base + len(lines)) & 0xFFFF
+    if values != [want] * env.count:
+        problems.append(f"SEQ_NEXT {values} after {len(lines)} commands from {base:#x}, expected {want:#x}")
+    await ClockCycles(dut.clk_i, 32)
+    after = [await read64(tile, "PERF_LINK_BUSY") for tile in env.tiles]
+    for t in range(env.count):
+        counted = env.monitor.busy[t] - flits[t]
+        if after[t] - before[t] != counted:
+            problems.append(f"tile {t}: PERF_LINK_BUSY went up by {after[t] - before[t]}, the monitor counted "
+                            f"{counted} flits")
+    env.log.info("link start: packets per link %s", env.monitor.packets)
+    fail_if(problems)
+    await env.check()
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# basis of a partitioned set and its checks
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_basis(dut):
+    env = await setup(dut)
+    need_tiles(env, 2, 3)
+    count = env.count
+    q_sizes = [2, 1, 3][:count]
+    p_sizes = [1, 0, 1][:count]
+    good = rpp.Shares.of(q_sizes, p_sizes)
+    params = make_params(env, sum(q_sizes), sum(p_sizes))
+    problems = []
+
+    seq = env.tiles[0].produced
+    await env.run([env.put_table(0, params, good)], reference=False)
+    problems += expect_all(env, seq, rm.OK, what="basis")
+    for tile in env.tiles:
+        info = await tile.read(rm.REG["SET_INFO"])
+        if info != params.log_n | (len(params.q) << 8) | (len(params.p) << 16):
+            problems.append(f"tile {tile.tile}: SET_INFO 0x{info:x}")
+
+    # the refused tables: each on its own set, the model gives the status of each tile
+    q_count, p_count = len(params.q), len(params.p)
+    bad = [
+        ("T above TILE.COUNT", good, count + 1),
+        ("T below TILE.COUNT", good, count - 1 if count > 2 else 3),
+        ("first Q prime of tile 0 not 0", rpp.Shares(q_count, p_count, (1,) + good.q_first[1:], good.p_first), None),
+        ("a Q share beyond Q", rpp.Shares(q_count, p_count, good.q_first[:-1] + (q_count + 1,), good.p_first), None),
+        ("a P share backwards", rpp.Shares(q_count, p_count, good.q_first, (p_count,) + good.p_first[1:]), None),
+        ("largest Q share below an own share", rpp.Shares(q_count, p_count, good.q_first, good.p_first,
+                                                          largest_q=1), None),
+        ("largest Q share above Q", rpp.Shares(q_count, p_count, good.q_first, good.p_first,
+                                               largest_q=q_count + 1), None),
+        ("largest P share above k", rpp.Shares(q_count, p_count, good.q_first, good.p_first,
+                                               largest_p=p_count + 1), None),
+    ]
+    for number, (what, shares, tiles) in enumerate(bad, start=1):
+        number = 1 + (number - 1) % 7
+        seq = env.tiles[0].produced
+        line = env.put_table(number, params, shares, tiles)
+        addr = env.put_image(env.random_image(1, 1), 1)
+        await env.run([line, load_line(env, 4, addr, 1, 1, 0).replace("set=0", f"set={number}")],
+                      reference=False)
+        statuses = [rpp.record_text(record) for record in env.records(seq)]
+        env.log.info("basis, %s: %s", what, ", ".join(statuses))
+        if not any(record["status"] == rm.INVALID for record in env.records(seq)):
+            problems.append(f"basis with {what}: no tile refused it ({', '.join(statuses)})")
+    fail_if(problems)
+
+    # the good set again after the refused ones, and a load on it
+    env.shares = good
+    addr = env.put_image(env.random_image(len(params.q), 1, True), len(params.q), True)
+    await env.run([env.put_table(0, params, good),
+                   load_line(env, 1, addr, len(params.q), 1, 0, p_flag=True)])
+    await store_and_compare(env, [1])
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# Limb-wise commands with uneven shares, an empty Q share and extension P
+# -----------------------------------------------------------------------------
+
+LIMBWISE_SHARES = {
+    2: ([3, 1], [2, 0]),
+    3: ([2, 0, 3], [1, 1, 0]),
+    4: ([1, 2, 0, 1], [0, 1, 1, 0]),
+}
+
+
+@cocotb.test(**LONG)
+async def test_limbwise(dut):
+    env = await setup(dut)
+    q_sizes, p_sizes = LIMBWISE_SHARES[env.count]
+    shares = rpp.Shares.of(q_sizes, p_sizes)
+    params = make_params(env, sum(q_sizes), sum(p_sizes), seed=env.count)
+    await env.run([env.put_table(0, params, shares)])
+    q_count = len(params.q)
+    env.log.info("limb-wise commands, %s", shares.text())
+    for level, p_flag in ((q_count, True), (q_count, False), (q_count - 1, True)):
+        limbs = rpp.check_limbs(shares, level, p_flag)
+        polys = 2 if 4 * 2 * limbs <= env.cfg.max_limbs(10) else 1
+        rows = Rows(env.cfg)
+        a = env.random_image(level, polys, p_flag)
+        b = env.random_image(level, polys, p_flag)
+        addr_a = env.put_image(a, level, p_flag)
+        addr_b = env.put_image(b, level, p_flag)
+        lines = [load_line(env, 1, addr_a, level, polys, rows.take(polys * limbs, 10), p_flag=p_flag),
+                 load_line(env, 2, addr_b, level, polys, rows.take(polys * limbs, 10), p_flag=p_flag),
+                 "ntt h1", "ntt h2",
+                 f"mul h3 h1 h2 row={rows.take(polys * limbs, 10)}",
+                 f"add h4 h3 h1 row={rows.take(polys * limbs, 10)}",
+                 "sub h4 h4 h2", "mac h4 h1 h2"]
+        if polys == 2:
+            lines += ["mac h4.1 h1.0 h2.1", "mul h3.0 h1.1 h2.0"]
+        lines += ["intt h4", "intt h1"]
+        await env.run(lines)
+        await store_and_compare(env, [1, 3, 4])
+        env.log.info("level %d, extension %s, %d polynomials: stored images equal the model and the "
+                     "one-tile limbs", level, "P" if p_flag else "none", polys)
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# Rescale by d primes: exact, owners of the dropped primes on different tiles
+# -----------------------------------------------------------------------------
+
+RESCALE_PLAN = {
+    2: ([4, 2], [(6, 1), (5, 2), (6, 3)]),
+    3: ([2, 3, 1], [(6, 1), (6, 2), (6, 3), (3, 2)]),
+    4: ([1, 1, 1, 1], [(4, 1), (4, 2), (4, 3)]),
+}
+
+
+def rescale_footprint(env, shares, level, drop, polys, eval_domain):
+    short = min(level, shares.stated_q)
+    span = short + drop - (1 if eval_domain else 2)
+    src = polys * short
+    dst = polys * min(level - drop, shares.stated_q)
+    scratch = polys * (span + drop)
+    return src, dst, scratch
+
+
+@cocotb.test(**LONG)
+async def test_rescale(dut):
+    env = await setup(dut)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    q_sizes, cases = RESCALE_PLAN[env.count]
+    shares = rpp.Shares.of(q_sizes)
+    params = make_params(env, sum(q_sizes), seed=40 + env.count)
+    await env.run([env.put_table(0, params, shares)])
+    rng = random.Random(env.count)
+    rows_limb = env.cfg.rows_per_limb(10)
+    room = env.cfg.max_limbs(10)
+    ran, skipped = [], []
+    for level, drop in cases:
+        owners = [shares.owner(level - 1 - step) for step in range(drop)]
+        for eval_domain in (False, True):
+            for polys in (1, 2, 3):
+                src, dst, scratch = rescale_footprint(env, shares, level, drop, polys, eval_domain)
+                shape = (f"l = {level}, d = {drop} (owners {owners}), {polys} polynomial(s), "
+                         f"{'evaluation' if eval_domain else 'coefficient'} domain")
+                if src + dst + scratch > room:
+                    skipped.append(f"{shape}: {src + dst + scratch} limbs against {room}")
+                    continue
+                q_primes = params.q[:level]
+                modulus = rt.product(q_primes)
+                directed = [x for _, x in rm.directed_values("rescale", params, level, rng, drop)]
+                values = []
+                for poly in range(polys):
+                    column = directed if poly == 0 else []
+                    column = column + [rng.randrange(modulus) for _ in range(params.n - len(column))]
+                    values.append(column)
+                image = [[[x % q for x in column] for q in q_primes] for column in values]
+                if eval_domain:
+                    image = eval_image(env, image, level)
+                addr = env.put_image(image, level)
+                dst_row = src * rows_limb
+                scratch_row = dst_row + dst * rows_limb
+                seq = env.tiles[0].produced
+                await env.run([load_line(env, 1, addr, level, polys, 0, eval_domain),
+                               f"rescale h2 h1 row={dst_row} scratch=h3@{scratch_row} drop={drop}"])
+                problems = expect_all(env, seq + 1, rm.OK, what=f"rescale, {shape}")
+                fail_if(problems)
+
+                # exact: residues of round(x / (q_{l-d} ... q_{l-1})) per own limb
+                store = env.store_addr(2)
+                await env.run([f"store h2 0x{store:x}"])
+                problems = env.compare_with_reference(2, store)
+                divisor = rt.product(q_primes[-drop:])
+                for tile in env.tiles:
+                    handle = tile.model.handles[2]
+                    got = tile.get_image(store, polys, handle.limbs, params.n)
+                    for poly in range(polys):
+                        for limb, prime in enumerate(handle.primes):
+                            limb_values = got[poly][limb]
+                            if eval_domain:
+                                limb_values = rm.ntt_inverse(limb_values, prime,
+                                                             params.psi[params.primes.index(prime)])
+                            want = [rm.round_div(x, divisor) % prime for x in values[poly]]
+                            if list(limb_values) != want:
+                                index = next(i for i, (a, b) in enumerate(zip(want, limb_values)) if a != b)
+                                problems.append(f"tile {tile.tile}, {shape}: polynomial {poly} prime {prime} "
+                                                f"coefficient {index}: x = {values[poly][index]}, "
+                                                f"round(x / {divisor}) gives {want[index]}, stored "
+                                                f"{limb_values[index]}")
+                fail_if(problems)
+                rns = env.one.model.scale_log[-1]
+                for exact, path in zip(rns["results"], rns["rns"]):
+                    if rm.residues(exact.values, q_primes[:level - drop]) != path:
+                        raise TestFailure(f"{shape}: the model's RNS path differs from its big integers")
+                ran.append(shape)
+    for shape in ran:
+        env.log.info("rescale exact: %s", shape)
+    for shape in skipped:
+        env.log.info("not run, larger than the scratchpad at N = 2^10: %s", shape)
+    for drop in (1, 2, 3):
+        for eval_domain in (False, True):
+            domain = "evaluation" if eval_domain else "coefficient"
+            if not any(f"d = {drop} " in shape and domain in shape for shape in ran):
+                raise TestFailure(f"no rescale by d = {drop} in the {domain} domain ran at T = {env.count}")
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# Commands a partitioned set refuses, and checks at the largest share
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_refused(dut):
+    env = await setup(dut)
+    need_tiles(env, 2)
+    shares = rpp.Shares.of([3, 1], [1, 1])
+    params = make_params(env, 4, 2, a_count=2)
+    params.t = 65537 if env.cfg.word_bits == 64 else 257
+    await env.run([env.put_table(0, params, shares)], reference=False)
+    rows_limb = env.cfg.rows_per_limb(10)
+    last = env.cfg.rows
+    a = env.put_image(env.random_image(4, 2), 4)
+    b = env.put_image(env.random_image(4, 1, True), 4, True)
+    c = env.put_image(env.random_image(1, 1), 1)
+    # Rows at the largest shares: h1 (ext none, 2 x 3 limbs) from 0, h5 (ext P, 3 + 1) from 6, h10 (level 1)
+    # at 10, destinations from 11, scratch of the key switches from 13 and of the conversions from 20. Every
+    # other check of each command passes, so that only the partition refuses it.
+    await env.run([load_line(env, 1, a, 4, 2, 0), load_line(env, 5, b, 4, 1, 6 * rows_limb, p_flag=True),
+                   load_line(env, 10, c, 1, 1, 10 * rows_limb)], reference=False)
+    row = 11 * rows_limb
+    scratch = f"scratch=h9@{20 * rows_limb}"
+    keyed = f"scratch=h9@{13 * rows_limb}"
+    table = 0x0090_0000
+    key = 0x00A0_0000
+    cases = [
+        ("modup", f"modup h2 h1 row={row} tbl=0x{table:x} {scratch}"),
+        ("moddown", f"moddown h2 h5 row={row} {scratch}"),
+        ("tqscale", f"tqscale h2 h5 row={row} t={params.t} {scratch}"),
+        ("modup int", f"modup h2 h1 row={row} tbl=0x{table:x} int e=20 {scratch}"),
+        ("tqscale int", f"tqscale h2 h1 row={row} tbl=0x{table:x} int t={params.t} {scratch}"),
+        ("ksw", f"ksw h2 h10 row={row} key=0x{key:x} dnum=2 g=1 w=2 {keyed}"),
+        ("auto", f"auto h2 h10 row={row} key=0x{key:x} dnum=2 g=1 w=2 k=3 {keyed}"),
+        ("hoist", f"hoist h2 h10 row={row} key=0x{key:x} dnum=2 {keyed}"),
+        ("hrot", f"hrot h2 h10 h5 row={row} key=0x{key:x} g=1 w=2 k=3 {keyed}"),
+        ("load with extension A", f"load h6 0x{a:x} set=0 level=4 polys=1 aux row={row}"),
+    ]
+    problems = []
+    for what, line in cases:
+        seq = env.tiles[0].produced
+        await env.run([line], reference=False)
+        problems += expect_all(env, seq, rm.INVALID, rm.INV_SHAPE, what)
+
+    # regions at the largest share: tile 1 holds one Q limb, the checks count three
+    region_cases = [
+        ("load at the last row that one limb fits", load_line(env, 6, a, 4, 1, last - rows_limb),
+         rm.INVALID, rm.INV_REGION),
+        ("load at the last row that three limbs fit", load_line(env, 6, a, 4, 1, last - 3 * rows_limb),
+         rm.OK, 0),
+        ("ntt created where one limb fits", f"ntt h7 h6 row={last - 2 * rows_limb}", rm.INVALID, rm.INV_REGION),
+        ("ntt created over the largest-share rows of its source", f"ntt h7 h6 row={last - 4 * rows_limb}",
+         rm.INVALID, rm.INV_OVERLAP),
+        ("add shifted by one limb", f"add h8 h1 h1 row={rows_limb}", rm.INVALID, rm.INV_OVERLAP),
+    ]
+    if env.cfg.has_rescale:
+        # dst l' = 3 limbs, scratch c (l' + d - 2) + d c = 3 limbs
+        region_cases += [
+            ("rescale with the scratch one limb short", f"rescale h2 h1 row={16 * rows_limb} "
+             f"scratch=h9@{last - 5 * rows_limb}", rm.INVALID, rm.INV_REGION),
+            ("rescale with a scratch of the largest share", f"rescale h2 h1 row={16 * rows_limb} "
+             f"scratch=h9@{last - 9 * rows_limb}", rm.OK, 0),
+        ]
+    else:
+        region_cases.append(("rescale in W32", f"rescale h2 h1 row={16 * rows_limb} scratch=h9@{20 * rows_limb}",
+                             rm.INVALID, rm.INV_BUILD))
+    for what, line, status, detail in region_cases:
+        seq = env.tiles[0].produced
+        await env.run([line], reference=False)
+        problems += expect_all(env, seq, status, detail, what)
+    fail_if(problems)
+    await env.check()
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# Errors: poison on one tile, ECC on the owner, a FAILED broadcast source
+# -----------------------------------------------------------------------------
+
+async def poisoned_rescale(env, shares, level, bad_tile, title):
+    """A load with SLVERR on one tile, then a rescale: POISONED everywhere; then the good load passes."""
+    params = env.params
+    rows_limb = env.cfg.rows_per_limb(10)
+    image = env.random_image(level, 2)
+    addr = env.put_image(image, level)
+    tile = env.tiles[bad_tile]
+    handle_limbs = len(shares.q_own(bad_tile, level))
+    if handle_limbs == 0:
+        raise TestFailure(f"{title}: tile {bad_tile} holds no limb at level {level}")
+    tile.read_error("ct", addr + 64 * 3, 64)
+    src = 2 * min(level, shares.stated_q)
+    dst = 2 * min(level - 1, shares.stated_q)
+    seq = env.tiles[0].produced
+    lines = [load_line(env, 1, addr, level, 2, 0),
+             f"rescale h2 h1 row={src * rows_limb} scratch=h3@{(src + dst) * rows_limb}",
+             f"store h2 0x{env.store_addr(2):x}"]
+    await env.run(lines, reference=False)
+    problems = []
+    for t, record in enumerate(env.records(seq)):
+        want = rm.MEM_ERROR if t == bad_tile else rm.OK
+        if record is None or record["status"] != want:
+            problems.append(f"{title}: load on tile {t}: {record and rpp.record_text(record)}, expected "
+                            f"{rpp.status_name(want)}")
+    problems += expect_all(env, seq + 1, rm.POISONED, what=f"{title}: rescale")
+    problems += expect_all(env, seq + 2, rm.POISONED, what=f"{title}: store of the rescaled handle")
+    fail_if(problems)
+    await env.check()
+    tile.clear_errors()
+    await env.run(lines[:2])
+    await store_and_compare(env, [2])
+    env.log.info("%s: load MEM_ERROR on tile %d, rescale and store POISONED on every tile, then OK", title,
+                 bad_tile)
+
+
+@cocotb.test(**LONG)
+async def test_poison_one_tile(dut):
+    env = await setup(dut)
+    need_tiles(env, 3)
+    shares = rpp.Shares.of([2, 2, 2])
+    env.params = make_params(env, 6, seed=9)
+    await env.run([env.put_table(0, env.params, shares)])
+    # the source is poisoned on a tile that owns no dropped prime
+    await poisoned_rescale(env, shares, 6, 0, "SLVERR on the load of tile 0")
+    await poisoned_rescale(env, shares, 6, 1, "SLVERR on the load of tile 1")
+    await env.idle_and_drained()
+
+
+@cocotb.test(**LONG)
+async def test_failed_broadcast_source(dut):
+    # CE3 of the plan: the source of the broadcast cannot run the command
+    env = await setup(dut)
+    need_tiles(env, 3)
+    shares = rpp.Shares.of([2, 2, 2])
+    env.params = make_params(env, 6, seed=10)
+    await env.run([env.put_table(0, env.params, shares)])
+    await poisoned_rescale(env, shares, 6, shares.owner(5), "FAILED broadcast source (CE3), level 6")
+    await poisoned_rescale(env, shares, 4, shares.owner(3), "FAILED broadcast source (CE3), level 4")
+    await env.idle_and_drained()
+
+
+@cocotb.test(**LONG)
+async def test_ecc_owner(dut):
+    env = await setup(dut)
+    need_tiles(env, 2)
+    shares = rpp.Shares.of([3, 1])
+    params = make_params(env, 4, seed=11)
+    await env.run([env.put_table(0, params, shares)])
+    rows_limb = env.cfg.rows_per_limb(10)
+    owner, other = 1, 0
+    addr = env.put_image(env.random_image(4, 1), 4)
+    # the owner holds q_3 alone, so the first row its load writes is in the limb it sends
+    await env.tiles[owner].write("ECC_INJECT", 2 | (1 << 8))
+    await env.run([load_line(env, 1, addr, 4, 1, 0)])
+    armed = await env.tiles[owner].read("ECC_INJECT")
+    await env.tiles[owner].write("ECC_UNCORR", 0)
+    seq = env.tiles[0].produced
+    await env.submit([f"rescale h2 h1 row={3 * rows_limb} scratch=h3@{6 * rows_limb}"], reference=False)
+    await env.wait_retired()
+    records = env.records(seq)
+    uncorrected = await env.tiles[owner].read("ECC_UNCORR")
+    env.log.info("rescale with a double error in the owner's source: owner %s, other %s, ECC_UNCORR %d, "
+                 "ECC_INJECT after the load 0x%x", rpp.record_text(records[owner]),
+                 rpp.record_text(records[other]), uncorrected, armed)
+    problems = []
+    if armed & 2:
+        problems.append("the load did not take the armed double error")
+    if records[owner]["status"] != rm.ECC_ERROR or uncorrected < 1:
+        problems.append(f"owner: {rpp.record_text(records[owner])}, ECC_UNCORR {uncorrected}, expected ECC_ERROR")
+    if records[other]["status"] != rm.POISONED:
+        problems.append(f"tile {other}: {rpp.record_text(records[other])}, expected POISONED")
+    fail_if(problems)
+    for tile, status in ((owner, rm.ECC_ERROR), (other, rm.POISONED)):
+        env.patch(tile, seq, status)
+        handle = env.tiles[tile].model.handles[2]
+        handle.poison = [True] * 3
+    await env.check()
+    seq = env.tiles[0].produced
+    await env.run([f"store h2 0x{env.store_addr(2):x}"], reference=False)
+    fail_if(expect_all(env, seq, rm.POISONED, what="store of the rescaled handle"))
+    # the source reloaded, the rescale passes
+    await env.tiles[owner].write("IRQ_STATUS", 0xF)
+    await env.tiles[other].write("IRQ_STATUS", 0xF)
+    await env.run([load_line(env, 1, addr, 4, 1, 0), f"rescale h2 h1 row={3 * rows_limb} scratch=h3@{6 * rows_limb}"])
+    await store_and_compare(env, [2])
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# Reset of one tile in the middle of a rescale, and the restart
+# -----------------------------------------------------------------------------
+
+async def first_cycle_write(env, tile, offset, value):
+    """An AXI-Lite write on one tile presented in the first cycle after its reset ends."""
+    dut = env.dut
+    t = tile.tile
+    tile.rst.value = 0
+    await ClockCycles(dut.clk_i, 4)
+    await Timer(100, unit="ps")
+    tile.rst.value = 1
+    tile.forget()
+    signal = lambda name: getattr(dut, f"csr{t}_{name}")
+    signal("awaddr").value = offset
+    signal("awvalid").value = 1
+    signal("wdata").value = value
+    signal("wstrb").value = 0xF
+    signal("wvalid").value = 1
+    signal("bready").value = 1
+    address_done = data_done = False
+    for _ in range(50):
+        await RisingEdge(dut.clk_i)
+        address_done |= bool(int(signal("awready").value))
+        data_done |= bool(int(signal("wready").value))
+        if address_done:
+            signal("awvalid").value = 0
+        if data_done:
+            signal("wvalid").value = 0
+        if int(signal("bvalid").value):
+            break
+    else:
+        raise TestFailure(f"tile {t}: AXI-Lite write after reset got no response")
+    await RisingEdge(dut.clk_i)
+    signal("awvalid").value = 0
+    signal("wvalid").value = 0
+    signal("bready").value = 0
+    tile.model.write_reg(offset, value)
+
+
+@cocotb.test(**LONG)
+async def test_reset_one_tile(dut):
+    env = await setup(dut, seq_base=0x7000)
+    need_tiles(env, 2, 3)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    count = env.count
+    shares = rpp.Shares.of([2] * count)
+    params = make_params(env, 2 * count, seed=12)
+    await env.run([env.put_table(0, params, shares)])
+    rows_limb = env.cfg.rows_per_limb(10)
+    level = 2 * count
+    owner = shares.owner(level - 1)
+    survivors = [t for t in range(count) if t != owner]
+    image = eval_image(env, env.random_image(level, 3), level)
+    addr = env.put_image(image, level)
+    rescale = f"rescale h2 h1 row={6 * rows_limb} scratch=h3@{12 * rows_limb}"
+    await env.run([load_line(env, 1, addr, level, 3, 0, eval_domain=True)])
+
+    # reset the owner once it has sent some of the 3 R packets of the exchange
+    seq = env.tiles[0].produced
+    sent = env.monitor.packets[owner]["DATA"]
+    await env.submit([rescale], reference=False)
+    for _ in range(200_000):
+        await RisingEdge(dut.clk_i)
+        if env.monitor.packets[owner]["DATA"] - sent >= 12:
+            break
+    else:
+        raise TestFailure("the owner sent no DATA packet of the rescale")
+    await first_cycle_write(env, env.tiles[owner], rm.REG["CMD_BASE_LO"], 0x10000)
+    env.log.info("tile %d reset after %d DATA packets of the rescale", owner,
+                 env.monitor.packets[owner]["DATA"] - sent)
+
+    # the others retire LINK_ERROR, with DOWN and IRQ LINK
+    for t in survivors:
+        await env.tiles[t].wait_retired(max_cycles=50_000)
+    problems = []
+    for t in survivors:
+        tile = env.tiles[t]
+        record = env.records(seq)[t]
+        if record is None or record["status"] != rpp.LINK_ERROR:
+            problems.append(f"tile {t}: {record and rpp.record_text(record)}, expected LINK_ERROR")
+        status = await tile.read(rpp.REG["LINK_STATUS"])
+        irq = await tile.read("IRQ_STATUS")
+        if status & (rpp.LINK_UP | rpp.LINK_DOWN) != rpp.LINK_DOWN or not irq & rpp.IRQ_LINK:
+            problems.append(f"tile {t}: LINK_STATUS 0x{status:x}, IRQ_STATUS 0x{irq:x}, expected DOWN and LINK")
+        env.patch(t, seq, rpp.LINK_ERROR)
+        tile.model.go_down()
+        tile.model.handles[2].poison = [True] * 3
+    got = await env.tiles[owner].read("CMD_BASE_LO")
+    if got != 0x10000:
+        problems.append(f"tile {owner}: CMD_BASE_LO 0x{got:x} after the write in the first cycle after reset")
+    fail_if(problems)
+    for t in survivors:
+        await env.tiles[t].check()
+
+    # restart: ENABLE off everywhere, drained, the same SEQ_BASE, ENABLE on, UP on every tile
+    await env.write_all("LINK_CTRL", 0)
+    await env.tiles[owner].setup_ring(8)
+    for t in survivors:
+        await env.tiles[t].write(rpp.REG["LINK_STATUS"], rpp.LINK_DOWN)
+        await env.tiles[t].quiesce_irq()
+    env.group.sync()
+    await env.link_start(0x0200)
+    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, level, 3, 0, eval_domain=True),
+                   rescale])
+    problems = [f"tile {tile.tile}: rescale after the restart {rpp.record_text(tile.captured[-1])}"
+                for tile in env.tiles if tile.captured[-1]["status"] != rm.OK]
+    fail_if(problems)
+    await store_and_compare(env, [2])
+    await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# The link not enabled, HALT_AT, a command on one ring only
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_link_not_enabled(dut):
+    env = await setup(dut, link=False)
+    need_tiles(env, 2)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    await env.link_start(0x0300, enable=False)
+    shares = rpp.Shares.of([2, 1])
+    params = make_params(env, 3, seed=13)
+    rows_limb = env.cfg.rows_per_limb(10)
+    addr = env.put_image(env.random_image(3, 1), 3)
+    rescale = f"rescale h2 h1 row={2 * rows_limb} scratch=h3@{4 * rows_limb}"
+    seq = env.tiles[0].produced
+    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, 3, 1, 0), "ntt h1", "intt h1",
+                   rescale], reference=False)
+    problems = expect_all(env, seq + 3, rm.OK, what="limb-wise command without the link")
+    problems += expect_all(env, seq + 4, rpp.LINK_ERROR, what="rescale without the link")
+    fail_if(problems)
+    await env.write_all("LINK_CTRL", 1)
+    await env.wait_up()
+    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, 3, 1, 0), rescale])
+    await store_and_compare(env, [2])
+    await env.idle_and_drained()
+
+
+@cocotb.test(**LONG)
+async def test_halt_at(dut):
+    env = await setup(dut)
+    need_tiles(env, 3)
+    shares = rpp.Shares.of([1, 2, 1])
+    params = make_params(env, 4, seed=14)
+    await env.run([env.put_table(0, params, shares)])
+    rows_limb = env.cfg.rows_per_limb(10)
+    addr = env.put_image(env.random_image(4, 2), 4)
+    lines = [load_line(env, 1, addr, 4, 2, 0), "ntt h1", f"mul h4 h1 h1 row={4 * rows_limb}", "intt h1"]
+    if env.cfg.has_rescale:
+        lines += [f"rescale h2 h1 row={8 * rows_limb} scratch=h3@{12 * rows_limb}", "fence",
+                  f"rescale h5 h1 row={20 * rows_limb} scratch=h3@{24 * rows_limb} drop=2"]
+    else:
+        lines += [f"add h2 h1 h1 row={8 * rows_limb}", "fence", "sub h2 h2 h1"]
+    stop = env.tiles[0].produced + 5
+    await env.write_all("HALT_AT", stop)
+    await env.write_all("CTRL", rm.CTRL_ENABLE | rpp.CTRL_HALT_AT)
+    await env.submit(lines)
+    problems = []
+    for tile in env.tiles:
+        for _ in range(20_000):
+            status = await tile.read("STATUS")
+            if status & rm.STATUS_IDLE:
+                break
+            await ClockCycles(dut.clk_i, 16)
+        retired = await tile.read("RETIRED")
+        if not status & rm.STATUS_IDLE or retired != stop:
+            problems.append(f"tile {tile.tile}: STATUS 0x{status:x}, RETIRED {retired}, expected IDLE at {stop}")
+    await ClockCycles(dut.clk_i, 500)
+    for tile in env.tiles:
+        if await tile.read("RETIRED") != stop:
+            problems.append(f"tile {tile.tile} moved past HALT_AT")
+    fail_if(problems)
+    await env.write_all("CTRL", rm.CTRL_ENABLE)
+    await env.wait_retired()
+    await env.check()
+    await store_and_compare(env, [4, 2] + ([5] if env.cfg.has_rescale else []))
+    await env.idle_and_drained()
+
+
+@cocotb.test(**LONG)
+async def test_one_ring_only(dut):
+    env = await setup(dut, seq_base=0x0400)
+    need_tiles(env, 2)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    shares = rpp.Shares.of([3, 1])
+    params = make_params(env, 4, seed=15)
+    rows_limb = env.cfg.rows_per_limb(10)
+    addr = env.put_image(env.random_image(4, 1), 4)
+    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, 4, 1, 0)])
+    owner, receiver = 1, 0
+    rescales = [f"rescale h{2 + k} h1 row={(3 + 3 * k) * rows_limb} scratch=h9@{20 * rows_limb}" for k in range(3)]
+
+    # the owner gets one rescale more at the front, so the same n names another command on each tile
+    env.group.lockstep = False
+    seq = [tile.produced for tile in env.tiles]
+    await env.tiles[owner].submit(rescales[0:2])
+    await env.tiles[receiver].submit(rescales[1:3])
+    for tile in env.tiles:
+        await tile.wait_retired(max_cycles=200_000)
+    problems = []
+    status = await env.tiles[receiver].read(rpp.REG["LINK_STATUS"])
+    irq = await env.tiles[receiver].read("IRQ_STATUS")
+    if not status & rpp.LINK_PROTOCOL or not irq & rpp.IRQ_LINK:
+        problems.append(f"receiver: LINK_STATUS 0x{status:x}, IRQ_STATUS 0x{irq:x}, expected PROTOCOL and LINK")
+    for offset in range(2):
+        record = [r for r in env.tiles[receiver].captured if r["seq"] == seq[receiver] + offset]
+        if not record or record[0]["status"] != rpp.LINK_ERROR:
+            problems.append(f"receiver command {offset}: {record and rpp.record_text(record[0])}, expected LINK_ERROR")
+        record = [r for r in env.tiles[owner].captured if r["seq"] == seq[owner] + offset]
+        if not record or record[0]["status"] != rm.OK:
+            problems.append(f"owner command {offset}: {record and rpp.record_text(record[0])}, expected OK")
+    fail_if(problems)
+    for offset in range(2):
+        env.patch(owner, seq[owner] + offset, rm.OK)
+    env.tiles[owner].model.irq_status = env.tiles[owner].model.irq_status & ~rm.IRQ_ERROR
+    for number in (2, 3):
+        env.tiles[owner].model.handles[number].poison = [False] * 3
+    env.tiles[receiver].model.link_protocol = True
+    env.tiles[receiver].model.irq_status |= rpp.IRQ_LINK
+    await env.check()
+
+    # both rings got two commands, so the next exchange pairs again
+    env.group.lockstep = True
+    env.group.sync()
+    await env.tiles[receiver].write(rpp.REG["LINK_STATUS"], rpp.LINK_PROTOCOL)
+    for tile in env.tiles:
+        await tile.quiesce_irq()
+    env.reference([env.put_table(0, params, shares), load_line(env, 1, addr, 4, 1, 0)])
+    await env.run([rescales[2]])
+    await store_and_compare(env, [4])
+    await env.idle_and_drained()
