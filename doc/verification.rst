@@ -722,6 +722,87 @@ Every layout case passes on both layout builds, against the model and by decrypt
 described in section `Key-switching target`_; ``test_ksw_n14`` passed on W64 full (``make test-ksw-n14``, 105,637 cycles from start to retirement, 5,813 s
 of simulation).
 
+Partitioned sets
+----------------
+
+The cases of partitioned sets run on ``dv/tb/rp_tb_tiles.sv``, which places T copies of ``rp_top`` (parameter
+``TILES``, 2 to 4) in a ring on one clock. Tile t drives ``link_rx_i`` of tile (t + 1) mod T, and the credit
+runs back. Each tile has its own reset, AXI4-Lite manager and memories behind ``ct`` and ``key``, so one tile
+can be reset alone. With ``LINK_DELAY`` above 0 every flit and credit wire passes through that many registers,
+which no reset clears. The testbench also brings out the flit and credit wires of each tile for the monitor.
+
+The environment ``dv/tests/rp_part_env.py`` runs one ``Env`` per tile on its own ports and writes the same
+registers and descriptors to every tile. The model is ``dv/model/rp_part.py``: one ``TileModel`` per tile,
+which adds the tile registers, the partition words of the table and the tile's own limbs to the one-tile
+model, and a group that runs descriptor n on every tile before n + 1 on any. A rescale takes the source limbs
+of every tile from the group and computes the one-tile result in big integers, so each tile's expected image
+is the one-tile image restricted to its own limbs. Besides the model, every stored image of a data case is
+compared with a one-tile ``rp_model.Model`` of the unpartitioned set, whose rows are stretched by 16 so that
+its handles, which hold every limb, never overlap where the tiles' do not, and the rescale cases compare each
+limb with round(x / (q_{l-d} ... q_{l-1})) of the source integers. ``make test-part-model`` checks the model
+against that reference without a simulator.
+
+The link monitor decodes every packet that leaves a tile. It checks the header (kind, reserved bits, data
+flits F, or none for READY and a poisoned DATA), that a packet has no idle cycle, that a packet of the tile's
+own starts with two credits and a forwarded one with one, that no more than two credits are held, that a
+broadcast is never forwarded to its source, that the packets of one exchange come in index order on every
+link, and that the tag of every DATA packet is that of the sender's command n. At the end of each case every
+tile is halted and must reach STATUS.IDLE with DRAINED, no context in flight, no transfer outstanding, and
+both credits of its link back.
+
+The cases run as ``make test-part-<build>-<case>_t<T>`` (``dv/tests_part.mk``), on W64 layout and on W32
+layout where the command exists there. ``make test-part-<build>`` runs all cases of one build. They are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - T
+     - What is checked
+   * - ``test_link_start``
+     - 2, 4 (delay 3)
+     - reset values of the link registers, TILE not written while LINK_CTRL.ENABLE is set, a tile with TILE.COUNT 1 that runs a one-tile set with no flit, ``up`` or credit on its link, then the start of the ring, LINK_STATUS.UP on every tile, SEQ_NEXT from SEQ_BASE 0xFFFE across the wrap of 2^16, and PERF_LINK_BUSY against the flits the monitor counts
+   * - ``test_basis``
+     - 2, 3
+     - a partitioned table on every tile with SET_INFO, then T above and below TILE.COUNT, tile 0 not starting at q_0, a share beyond Q, a P share backwards, and largest shares below an own share or above Q and k, each followed by a load on the set, every tile's status from the model
+   * - ``test_limbwise``
+     - 2, 3, 4 (delay 2)
+     - load, ntt, mul, add, sub, mac with and without selects, intt and store with uneven shares, a tile with an empty Q share and tiles with empty P shares, extension none and P, at the set's level and one below
+   * - ``test_rescale``
+     - 2, 3 (delay 2), 4
+     - rescale by d = 1, 2 and 3 with c = 1 to 3 in both domains, directed and random inputs, shares that give the dropped primes different owners (T = 4 has one Q prime per tile); shapes larger than the scratchpad are logged as not run, and the case fails if any d lacks a domain
+   * - ``test_refused``
+     - 2
+     - INVALID (SHAPE) for modup, moddown, tqscale, both int forms, ksw, auto, hoist, hrot and a load with extension A, with every other check of the command passing; REGION and OVERLAP of load, ntt, add and rescale where the own share of tile 1 fits but the largest share does not; rescale INVALID (BUILD) in W32
+   * - ``test_poison_one_tile``
+     - 3
+     - SLVERR on the load of a tile that owns no dropped prime: MEM_ERROR there, the rescale and the store of its result POISONED on every tile, then OK after a clean load
+   * - ``test_failed_broadcast_source``
+     - 3
+     - CE3 of the plan: the same with the owner of the dropped prime as the failed tile, at levels 6 and 4 (at level 4 tile 2 holds no limb)
+   * - ``test_ecc_owner``
+     - 2
+     - a double error armed on the owner before the load of a source whose only limb on that tile is the dropped prime, so the rescale reads it when it sends: owner ECC_ERROR with ECC_UNCORR, the other tile POISONED, then OK after a reload
+   * - ``test_reset_one_tile``
+     - 2, 3 (delay 2)
+     - reset of the owner after 12 DATA packets of an evaluation-domain rescale of three polynomials, with an AXI-Lite write in the first cycle after the reset: the others retire LINK_ERROR with LINK_STATUS.DOWN and IRQ_STATUS.LINK, then the restart of the specification and a rescale that passes
+   * - ``test_link_not_enabled``
+     - 2
+     - limb-wise commands OK and a rescale LINK_ERROR with TILE written and LINK_CTRL.ENABLE clear, then OK once enabled
+   * - ``test_halt_at``
+     - 3
+     - HALT_AT on every tile: each reaches STATUS.IDLE at the same RETIRED and stays there for 500 cycles, then runs on
+   * - ``test_one_ring_only``
+     - 2
+     - one rescale more at the front of the owner's ring: the receiver's two rescales find DATA with another tag and retire LINK_ERROR with LINK_STATUS.PROTOCOL and IRQ_STATUS.LINK, the owner's retire OK, and the next rescale on both pairs again
+
+Where the specification leaves an outcome open, the cases take the following reading. The scratch region of a
+partitioned rescale counted by the REGION and OVERLAP checks is the c s' limbs of its scratch spans and the d c
+limbs of its receive region. The partition's SHAPE of a refused command comes right after the residency check
+of its source; each case makes every other check pass, so the order does not change the expected status. The
+destination of a command that retires LINK_ERROR is taken as poisoned, and no case reads it.
+
 Checks that can fail
 --------------------
 
