@@ -615,15 +615,16 @@ class TileModel(rm.Model):
             self.spad.forget_rows(dst_row, dst_limbs * rows_limb)
             self.spad.forget_rows(f["scratch_row"], scratch_limbs * rows_limb)
             return LINK_ERROR
-        if exchange.poisoned:
-            result.poison = [True] * 3
-            return rm.POISONED
+        status = exchange.status(self.group.tiles.index(self))
         self.spad.forget_rows(f["scratch_row"], scratch_limbs * rows_limb)
+        if status != rm.OK:
+            result.poison = [True] * 3
+            return status
         entry = {"kind": "rescale", "dst": dst_number, "eval": source.eval, "primes": out_primes,
-                 "drop": drop, "results": exchange.results, "rns": [], "tile": self.tile_index}
+                 "drop": drop, "tile": self.tile_index}
         for poly in range(polys):
             for limb, prime in enumerate(out_primes):
-                values, known = exchange.limb(poly, prime)
+                values, known = exchange.limb(poly, prime, state.n)
                 self.spad.write_limb(self._limb_row(result, poly, limb), source.log_n, values, known)
         self.scale_log.append(entry)
         return rm.OK
@@ -634,52 +635,76 @@ class TileModel(rm.Model):
 # -----------------------------------------------------------------------------
 
 class Exchange:
-    """The one-tile result of a rescale from the source limbs of every tile."""
+    """The limbs of one rescale on every tile. Each output residue follows the single-prime steps of the
+    specification from the tile's own residue and the dropped residues that the owners send, so a tile's
+    result is known wherever its own limb and the sent limbs are."""
 
     def __init__(self, tiles, fields):
-        self.poisoned = False
         self.outputs = {}
-        self.results = []
+        self.poisoned = set()
+        self.senders = set()
         number = fields["src_a"] & 0x3F
         sources = [(tile, tile.handles[number]) for tile in tiles]
-        if any(handle is None for _, handle in sources):
-            self.poisoned = True
+        first = next((handle for _, handle in sources if handle is not None), None)
+        if first is None:
             return
-        first = sources[0][1]
         state = sources[0][0].sets[first.set]
         if state is None:
             return
-        self.poisoned = any(any(handle.poison[:handle.polys]) for _, handle in sources)
         drop = max(fields["drop"], 1)
         level = first.level
         q_primes = state.primes[:level]
-        out_primes = q_primes[:level - drop]
+        dropped = q_primes[level - drop:]
         n = state.n
+        for index, (tile, handle) in enumerate(sources):
+            if handle is None or any(handle.poison[:handle.polys]):
+                self.poisoned.add(index)
+            if handle is not None and any(prime in dropped for prime in handle.primes):
+                self.senders.add(index)
         for poly in range(first.polys):
             limbs = {}
             for tile, handle in sources:
+                if handle is None:
+                    continue
                 for limb, prime in enumerate(handle.primes):
-                    limbs[prime] = tile.spad.read_limb(tile._limb_row(handle, poly, limb), handle.log_n)
-            missing = [prime for prime in q_primes if prime not in limbs]
-            if missing or not all(limbs[prime][1].all() for prime in q_primes):
-                for prime in out_primes:
-                    self.outputs[(poly, prime)] = ([0] * n, np.zeros(n, dtype=bool))
-                self.results.append(None)
+                    values, known = tile.spad.read_limb(tile._limb_row(handle, poly, limb), handle.log_n)
+                    if first.eval:
+                        if known.all():
+                            values = rm.ntt_inverse(values, prime, state.psi[state.primes.index(prime)])
+                        else:
+                            known = np.zeros(n, dtype=bool)
+                    limbs[prime] = (list(values), known)
+            if any(prime not in limbs for prime in q_primes):
                 continue
-            values = [limbs[prime][0] for prime in q_primes]
-            if first.eval:
-                values = [rm.ntt_inverse(v, prime, state.psi[state.primes.index(prime)])
-                          for v, prime in zip(values, q_primes)]
-            exact = rm.rescale_exact(values, q_primes, drop)
-            self.results.append(exact)
-            for prime in out_primes:
-                out = [value % prime for value in exact.values]
+            columns = {prime: np.array(limbs[prime][0], dtype=object) for prime in q_primes}
+            known = {prime: limbs[prime][1].copy() for prime in q_primes}
+            sent = np.ones(n, dtype=bool)
+            for prime in dropped:
+                sent &= known[prime]
+            for step in range(drop):
+                m = level - 1 - step
+                last = q_primes[m]
+                y = columns[last]
+                v = np.array([1 if 2 * value > last else 0 for value in y], dtype=object)
+                for prime in q_primes[:m]:
+                    columns[prime] = (columns[prime] - y + v * last) * pow(last, -1, prime) % prime
+            for prime in q_primes[:level - drop]:
+                out = [int(value) for value in columns[prime]]
                 if first.eval:
                     out = rm.ntt_forward(out, prime, state.psi[state.primes.index(prime)])
-                self.outputs[(poly, prime)] = (out, np.ones(n, dtype=bool))
+                mask = known[prime] & sent
+                if first.eval and not mask.all():
+                    mask = np.zeros(n, dtype=bool)
+                self.outputs[(poly, prime)] = (out, mask)
 
-    def limb(self, poly, prime):
-        return self.outputs[(poly, prime)]
+    def status(self, index):
+        """POISONED on a tile whose own source is poisoned or that receives a poisoned packet."""
+        if index in self.poisoned or self.poisoned & (self.senders - {index}):
+            return rm.POISONED
+        return rm.OK
+
+    def limb(self, poly, prime, n):
+        return self.outputs.get((poly, prime), ([0] * n, np.zeros(n, dtype=bool)))
 
 
 # -----------------------------------------------------------------------------

@@ -337,15 +337,26 @@ def test_link_not_enabled():
     assert all(model.handles[2].poison[0] and model.handles[3] is None for model in ring.tiles)
 
 
-def test_poison_on_one_tile():
+@pytest.mark.parametrize("bad, statuses", [(1, [rm.OK, rm.POISONED, rm.OK]),
+                                           (2, [rm.POISONED, rm.POISONED, rm.POISONED])])
+def test_poison_on_one_tile(bad, statuses):
+    """A poisoned source poisons its own tile; on the owner of the dropped prime it poisons every tile."""
     ring = Ring(3)
     ring.basis(0, two_q_params(4), rpp.Shares.of([1, 2, 1]))
     addr = ring.put(ring.image(4, 1), 4)
-    ring.tiles[1].ct.read_errors.append((addr, addr + 64))
+    ring.tiles[bad].ct.read_errors.append((addr, addr + 64))
     records = ring.run(f"load h1 0x{addr:x} set=0 level=4 polys=1 coef row=0",
-                       "rescale h2 h1 row=256 scratch=h3@512", reference=False)
-    assert [tile[0][0] for tile in records] == [rm.OK, rm.MEM_ERROR, rm.OK]
-    assert all(tile[1] == (rm.POISONED, 0) for tile in records)
+                       "rescale h2 h1 row=256 scratch=h3@512")
+    assert [tile[0][0] for tile in records] == [rm.OK if t != bad else rm.MEM_ERROR for t in range(3)]
+    assert [tile[1][0] for tile in records] == statuses
+    store = ring.store_addr()
+    records = ring.run(f"store h2 0x{store:x}")
+    for tile, status in enumerate(statuses):
+        assert records[tile] == [(status, 0)]
+        if status == rm.OK:
+            model = ring.tiles[tile]
+            primes = model.handles[2].primes
+            assert ring.stored(tile, store, 1, len(primes)) == ring.one.tile_limbs(2, primes)
 
 
 def test_halt_at_and_sequence():

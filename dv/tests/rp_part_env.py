@@ -95,7 +95,7 @@ class TileEnv(Env):
 def decode_header(data):
     return {
         "kind": data & 3, "src": (data >> 2) & 0x3F, "dst": (data >> 8) & 0x3F, "bcast": (data >> 14) & 1,
-        "poison": (data >> 15) & 1, "failed": (data >> 16) & 1, "flits": (data >> 17) & 0x1F,
+        "poison": (data >> 15) & 1, "bit16": (data >> 16) & 1, "flits": (data >> 17) & 0x1F,
         "xchg": (data >> 22) & 0x3F, "reserved": (data >> 28) & 0xF, "seq": (data >> 32) & 0xFFFF,
         "tag": (data >> 48) & 0xFFFF, "index": (data >> 64) & 0xFFFF, "rest": data >> HEADER_BITS,
     }
@@ -103,8 +103,7 @@ def decode_header(data):
 
 def header_text(header):
     kind = {rpp.KIND_READY: "READY", rpp.KIND_DATA: "DATA"}.get(header["kind"], f"kind {header['kind']}")
-    flags = "".join(name for name, key in ((" bcast", "bcast"), (" poison", "poison"), (" failed", "failed"))
-                    if header[key])
+    flags = "".join(name for name, key in ((" bcast", "bcast"), (" poison", "poison")) if header[key])
     return (f"{kind} src {header['src']} dst {header['dst']}{flags} seq {header['seq']} tag 0x{header['tag']:04x} "
             f"xchg {header['xchg']} index {header['index']} flits {header['flits']}")
 
@@ -122,7 +121,7 @@ class LinkMonitor:
         self.remaining = [0] * count
         self.current = [None] * count
         self.busy = [0] * count
-        self.packets = [{"READY": 0, "DATA": 0, "poisoned": 0, "failed": 0} for _ in range(count)]
+        self.packets = [{"READY": 0, "DATA": 0, "poisoned": 0} for _ in range(count)]
         self.indices = [{} for _ in range(count)]
         self.log = [[] for _ in range(count)]
         self.seen_up = [False] * count
@@ -199,7 +198,7 @@ class LinkMonitor:
             self.violation(tile, f"{'own' if own else 'forwarded'} packet started with {self.credits[tile]} "
                                  f"credits: {text}")
         self.credits[tile] = max(self.credits[tile] - 1, 0)
-        if header["rest"] or header["reserved"]:
+        if header["rest"] or header["reserved"] or header["bit16"]:
             self.violation(tile, f"nonzero reserved header bits: {text}")
         if header["src"] >= count:
             self.violation(tile, f"source tile out of range: {text}")
@@ -207,7 +206,6 @@ class LinkMonitor:
             self.violation(tile, f"broadcast forwarded back to its source: {text}")
         if header["kind"] == rpp.KIND_READY:
             self.packets[tile]["READY"] += 1
-            self.packets[tile]["failed"] += header["failed"]
             if header["flits"]:
                 self.violation(tile, f"READY with data flits: {text}")
         elif header["kind"] == rpp.KIND_DATA:

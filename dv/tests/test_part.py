@@ -484,38 +484,42 @@ async def test_refused(dut):
 # -----------------------------------------------------------------------------
 
 async def poisoned_rescale(env, shares, level, bad_tile, title):
-    """A load with SLVERR on one tile, then a rescale: POISONED everywhere; then the good load passes."""
-    params = env.params
+    """A load with SLVERR on one tile, then a rescale and a store of its result. The tile retires POISONED;
+    when it owns the dropped prime its packets are poisoned and every tile retires POISONED, otherwise the
+    others retire OK with exact limbs. Then the clean load and the rescale pass everywhere."""
     rows_limb = env.cfg.rows_per_limb(10)
     image = env.random_image(level, 2)
     addr = env.put_image(image, level)
     tile = env.tiles[bad_tile]
-    handle_limbs = len(shares.q_own(bad_tile, level))
-    if handle_limbs == 0:
+    if not shares.q_own(bad_tile, level):
         raise TestFailure(f"{title}: tile {bad_tile} holds no limb at level {level}")
     tile.read_error("ct", addr + 64 * 3, 64)
     src = 2 * min(level, shares.stated_q)
     dst = 2 * min(level - 1, shares.stated_q)
+    sender = shares.owner(level - 1)
     seq = env.tiles[0].produced
+    store = env.store_addr(2)
     lines = [load_line(env, 1, addr, level, 2, 0),
              f"rescale h2 h1 row={src * rows_limb} scratch=h3@{(src + dst) * rows_limb}",
-             f"store h2 0x{env.store_addr(2):x}"]
-    await env.run(lines, reference=False)
+             f"store h2 0x{store:x}"]
+    await env.run(lines, reference=False, check=False)
     problems = []
-    for t, record in enumerate(env.records(seq)):
-        want = rm.MEM_ERROR if t == bad_tile else rm.OK
-        if record is None or record["status"] != want:
-            problems.append(f"{title}: load on tile {t}: {record and rpp.record_text(record)}, expected "
-                            f"{rpp.status_name(want)}")
-    problems += expect_all(env, seq + 1, rm.POISONED, what=f"{title}: rescale")
-    problems += expect_all(env, seq + 2, rm.POISONED, what=f"{title}: store of the rescaled handle")
+    for t, records in enumerate(zip(env.records(seq), env.records(seq + 1), env.records(seq + 2))):
+        poisoned = t == bad_tile or bad_tile == sender
+        want = [rm.MEM_ERROR if t == bad_tile else rm.OK] + [rm.POISONED if poisoned else rm.OK] * 2
+        got = [record and record["status"] for record in records]
+        if got != want:
+            problems.append(f"{title}: tile {t} load, rescale, store " + ", ".join(map(rpp.status_name, got))
+                            + ", expected " + ", ".join(map(rpp.status_name, want)))
     fail_if(problems)
     await env.check()
+    poisoned = [t for t in range(env.count) if t == bad_tile or bad_tile == sender]
+    packets = [env.monitor.packets[t]["poisoned"] for t in range(env.count)]
     tile.clear_errors()
     await env.run(lines[:2])
     await store_and_compare(env, [2])
-    env.log.info("%s: load MEM_ERROR on tile %d, rescale and store POISONED on every tile, then OK", title,
-                 bad_tile)
+    env.log.info("%s: load MEM_ERROR on tile %d, rescale and store POISONED on tiles %s, poisoned DATA packets "
+                 "sent so far per tile %s; then OK on every tile", title, bad_tile, poisoned, packets)
 
 
 @cocotb.test(**LONG)
@@ -525,7 +529,7 @@ async def test_poison_one_tile(dut):
     shares = rpp.Shares.of([2, 2, 2])
     env.params = make_params(env, 6, seed=9)
     await env.run([env.put_table(0, env.params, shares)])
-    # the source is poisoned on a tile that owns no dropped prime
+    # the source is poisoned on a tile that owns no dropped prime, so only that tile retires POISONED
     await poisoned_rescale(env, shares, 6, 0, "SLVERR on the load of tile 0")
     await poisoned_rescale(env, shares, 6, 1, "SLVERR on the load of tile 1")
     await env.idle_and_drained()
@@ -788,7 +792,9 @@ async def test_one_ring_only(dut):
     owner, receiver = 1, 0
     rescales = [f"rescale h{2 + k} h1 row={(3 + 3 * k) * rows_limb} scratch=h9@{20 * rows_limb}" for k in range(3)]
 
-    # the owner gets one rescale more at the front, so the same n names another command on each tile
+    # The owner gets one rescale more at the front, so the same n names another command on each tile. The
+    # receiver discards the owner's first DATA packet as a protocol error and goes down, which takes the
+    # owner down too; the owner's commands may have finished first, so OK or LINK_ERROR is taken there.
     env.group.lockstep = False
     seq = [tile.produced for tile in env.tiles]
     await env.tiles[owner].submit(rescales[0:2])
@@ -796,33 +802,45 @@ async def test_one_ring_only(dut):
     for tile in env.tiles:
         await tile.wait_retired(max_cycles=200_000)
     problems = []
-    status = await env.tiles[receiver].read(rpp.REG["LINK_STATUS"])
-    irq = await env.tiles[receiver].read("IRQ_STATUS")
-    if not status & rpp.LINK_PROTOCOL or not irq & rpp.IRQ_LINK:
-        problems.append(f"receiver: LINK_STATUS 0x{status:x}, IRQ_STATUS 0x{irq:x}, expected PROTOCOL and LINK")
-    for offset in range(2):
-        record = [r for r in env.tiles[receiver].captured if r["seq"] == seq[receiver] + offset]
-        if not record or record[0]["status"] != rpp.LINK_ERROR:
-            problems.append(f"receiver command {offset}: {record and rpp.record_text(record[0])}, expected LINK_ERROR")
-        record = [r for r in env.tiles[owner].captured if r["seq"] == seq[owner] + offset]
-        if not record or record[0]["status"] != rm.OK:
-            problems.append(f"owner command {offset}: {record and rpp.record_text(record[0])}, expected OK")
+    statuses = {}
+    for t in (owner, receiver):
+        for offset in range(2):
+            record = [r for r in env.tiles[t].captured if r["seq"] == seq[t] + offset]
+            statuses[(t, offset)] = record[0]["status"] if record else None
+            allowed = (rpp.LINK_ERROR,) if t == receiver else (rm.OK, rpp.LINK_ERROR)
+            if not record or record[0]["status"] not in allowed:
+                problems.append(f"tile {t} command {offset}: {record and rpp.record_text(record[0])}, expected "
+                                + " or ".join(rpp.status_name(code) for code in allowed))
+    links = {t: await env.tiles[t].read(rpp.REG["LINK_STATUS"]) for t in (owner, receiver)}
+    irqs = {t: await env.tiles[t].read("IRQ_STATUS") for t in (owner, receiver)}
+    env.log.info("one ring only: statuses %s, LINK_STATUS %s, IRQ_STATUS %s", statuses, links, irqs)
+    if not links[receiver] & rpp.LINK_PROTOCOL:
+        problems.append(f"receiver: LINK_STATUS 0x{links[receiver]:x}, expected PROTOCOL")
+    for t in (owner, receiver):
+        if links[t] & (rpp.LINK_UP | rpp.LINK_DOWN) != rpp.LINK_DOWN or not irqs[t] & rpp.IRQ_LINK:
+            problems.append(f"tile {t}: LINK_STATUS 0x{links[t]:x}, IRQ_STATUS 0x{irqs[t]:x}, expected DOWN and LINK")
     fail_if(problems)
-    for offset in range(2):
-        env.patch(owner, seq[owner] + offset, rm.OK)
-    env.tiles[owner].model.irq_status = env.tiles[owner].model.irq_status & ~rm.IRQ_ERROR
-    for number in (2, 3):
-        env.tiles[owner].model.handles[number].poison = [False] * 3
+    for t in (owner, receiver):
+        model = env.tiles[t].model
+        for offset in range(2):
+            status = statuses[(t, offset)]
+            env.patch(t, seq[t] + offset, status)
+            handle = model.handles[(2 if t == owner else 3) + offset]
+            handle.poison = [status != rm.OK] * 3
+        if all(statuses[(t, offset)] == rm.OK for offset in range(2)):
+            model.irq_status &= ~rm.IRQ_ERROR
+        model.go_down()
     env.tiles[receiver].model.link_protocol = True
-    env.tiles[receiver].model.irq_status |= rpp.IRQ_LINK
     await env.check()
 
-    # both rings got two commands, so the next exchange pairs again
+    # the restart of the specification, then the next rescale pairs again
+    await env.write_all("LINK_CTRL", 0)
+    for tile in env.tiles:
+        await tile.write(rpp.REG["LINK_STATUS"], rpp.LINK_DOWN | rpp.LINK_PROTOCOL)
+        await tile.quiesce_irq()
     env.group.lockstep = True
     env.group.sync()
-    await env.tiles[receiver].write(rpp.REG["LINK_STATUS"], rpp.LINK_PROTOCOL)
-    for tile in env.tiles:
-        await tile.quiesce_irq()
+    await env.link_start(0x0500)
     env.reference([env.put_table(0, params, shares), load_line(env, 1, addr, 4, 1, 0)])
     await env.run([rescales[2]])
     await store_and_compare(env, [4])
