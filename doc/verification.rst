@@ -745,7 +745,7 @@ against that reference without a simulator.
 The link monitor decodes every packet that leaves a tile. It checks the header (kind, reserved bits, data
 flits F, or none for READY and a poisoned DATA), that a packet has no idle cycle, that a packet of the tile's
 own starts with two credits and a forwarded one with one, that no more than two credits are held, that a
-broadcast is never forwarded to its source, that the packets of one exchange come in index order on every
+broadcast is never forwarded to its source, that header bit 16 is 0, that the packets of one exchange come in index order on every
 link, and that the tag of every DATA packet is that of the sender's command n. At the end of each case every
 tile is halted and must reach STATUS.IDLE with DRAINED, no context in flight, no transfer outstanding, and
 both credits of its link back.
@@ -777,10 +777,10 @@ in the following table.
      - INVALID (SHAPE) for modup, moddown, tqscale, both int forms, ksw, auto, hoist, hrot and a load with extension A, with every other check of the command passing; REGION and OVERLAP of load, ntt, add and rescale where the own share of tile 1 fits but the largest share does not; rescale INVALID (BUILD) in W32
    * - ``test_poison_one_tile``
      - 3
-     - SLVERR on the load of a tile that owns no dropped prime: MEM_ERROR there, the rescale and the store of its result POISONED on every tile, then OK after a clean load
+     - SLVERR on the load of a tile that owns no dropped prime: MEM_ERROR there and the rescale and the store of its result POISONED on that tile alone, because it sends nothing, while the others retire OK with exact limbs; then OK everywhere after a clean load
    * - ``test_failed_broadcast_source``
      - 3
-     - CE3 of the plan: the same with the owner of the dropped prime as the failed tile, at levels 6 and 4 (at level 4 tile 2 holds no limb)
+     - CE3 of the plan: the same with the owner of the dropped prime as the failed tile, whose poisoned packets make every tile retire POISONED, at levels 6 and 4 (at level 4 tile 2 holds no limb)
    * - ``test_ecc_owner``
      - 2
      - a double error armed on the owner before the load of a source whose only limb on that tile is the dropped prime, so the rescale reads it when it sends: owner ECC_ERROR with ECC_UNCORR, the other tile POISONED, then OK after a reload
@@ -795,13 +795,11 @@ in the following table.
      - HALT_AT on every tile: each reaches STATUS.IDLE at the same RETIRED and stays there for 500 cycles, then runs on
    * - ``test_one_ring_only``
      - 2
-     - one rescale more at the front of the owner's ring: the receiver's two rescales find DATA with another tag and retire LINK_ERROR with LINK_STATUS.PROTOCOL and IRQ_STATUS.LINK, the owner's retire OK, and the next rescale on both pairs again
+     - one rescale more at the front of the owner's ring: the receiver discards the owner's first DATA packet, whose tag is another command's, sets LINK_STATUS.PROTOCOL and goes down, so its two rescales retire LINK_ERROR and the owner goes down with DOWN and IRQ_STATUS.LINK (its two rescales may retire OK or LINK_ERROR); after the restart the next rescale pairs again
 
-Where the specification leaves an outcome open, the cases take the following reading. The scratch region of a
-partitioned rescale counted by the REGION and OVERLAP checks is the c s' limbs of its scratch spans and the d c
-limbs of its receive region. The partition's SHAPE of a refused command comes right after the residency check
-of its source; each case makes every other check pass, so the order does not change the expected status. The
-destination of a command that retires LINK_ERROR is taken as poisoned, and no case reads it.
+The specification does not say where the SHAPE check of a refused command stands in the order of the checks.
+The model places it right after the residency check of the source, and each case of ``test_refused`` makes
+every other check pass, so the order does not change the expected status.
 
 Checks that can fail
 --------------------
