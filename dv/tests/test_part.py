@@ -227,7 +227,7 @@ async def test_basis(dut):
         ("T below TILE.COUNT", good, count - 1 if count > 2 else 3),
         ("first Q prime of tile 0 not 0", rpp.Shares(q_count, p_count, (1,) + good.q_first[1:], good.p_first), None),
         ("a Q share beyond Q", rpp.Shares(q_count, p_count, good.q_first[:-1] + (q_count + 1,), good.p_first), None),
-        ("a P share backwards", rpp.Shares(q_count, p_count, good.q_first, (p_count,) + good.p_first[1:]), None),
+        ("a P share backwards", rpp.Shares(q_count, p_count, good.q_first, (p_count,) + (0,) * (count - 1)), None),
         ("largest Q share below an own share", rpp.Shares(q_count, p_count, good.q_first, good.p_first,
                                                           largest_q=1), None),
         ("largest Q share above Q", rpp.Shares(q_count, p_count, good.q_first, good.p_first,
@@ -722,11 +722,11 @@ async def test_link_not_enabled(dut):
     shares = rpp.Shares.of([2, 1])
     params = make_params(env, 3, seed=13)
     rows_limb = env.cfg.rows_per_limb(10)
+    basis = env.put_table(0, params, shares)
     addr = env.put_image(env.random_image(3, 1), 3)
     rescale = f"rescale h2 h1 row={2 * rows_limb} scratch=h3@{4 * rows_limb}"
     seq = env.tiles[0].produced
-    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, 3, 1, 0), "ntt h1", "intt h1",
-                   rescale], reference=False)
+    await env.run([basis, load_line(env, 1, addr, 3, 1, 0), "ntt h1", "intt h1", rescale], reference=False)
     problems = expect_all(env, seq + 3, rm.OK, what="limb-wise command without the link")
     problems += expect_all(env, seq + 4, rpp.LINK_ERROR, what="rescale without the link")
     fail_if(problems)
@@ -787,8 +787,9 @@ async def test_one_ring_only(dut):
     shares = rpp.Shares.of([3, 1])
     params = make_params(env, 4, seed=15)
     rows_limb = env.cfg.rows_per_limb(10)
+    basis = env.put_table(0, params, shares)
     addr = env.put_image(env.random_image(4, 1), 4)
-    await env.run([env.put_table(0, params, shares), load_line(env, 1, addr, 4, 1, 0)])
+    await env.run([basis, load_line(env, 1, addr, 4, 1, 0)])
     owner, receiver = 1, 0
     rescales = [f"rescale h{2 + k} h1 row={(3 + 3 * k) * rows_limb} scratch=h9@{20 * rows_limb}" for k in range(3)]
 
