@@ -1397,9 +1397,10 @@ x = t < d    the owner of q_m, m = l - 1 - t, sends limb m of every polynomial i
 
 A tile receives exchange x into its receive region, packet i at row base + x c R + i. The owner of q_m
 reserves the rows of exchange t as well and leaves them unused. On a partitioned set the scratch region of a
-rescale is c s' + d c limbs from scratch_row, with s' the span of one polynomial from the Scratch table
-(l + d - 2 in the coefficient domain, l + d - 1 in the evaluation domain) with l' in place of l, and the
-receive region is its last d c limbs: base = scratch_row + c s' R. The whole region is checked for REGION and
+rescale is c s' + d c limbs from scratch_row, with a span of s' = l' + d - 1 limbs per polynomial in the
+coefficient domain and l' + d in the evaluation domain (one limb more than the one-tile span with l' in place of
+l, because a tile that does not hold q_{l-1} lifts into up to l' own primes), and the receive region is its last
+d c limbs: base = scratch_row + c s' R. The whole region is checked for REGION and
 OVERLAP and counts as rows that the command writes (section `Ordering`_), also where the one-tile span is 0.
 
 Every tile numbers the commands that exchange in issue order from 0 after ENABLE is set (the exchange ordinal),
@@ -1408,8 +1409,9 @@ broadcast, and it counts the READYs that it has received from each other tile, s
 tile belongs to its command of ordinal e. A tile sends the packets of its command of ordinal e only once it has
 received e + 1 READYs from every other tile. It sends its exchanges in the order of the list, and the exchanges
 of its commands in issue order. A receiver writes each packet at its row and counts exchange x received when
-its last packet (index c R - 1) has been written, or decoded when it is a poisoned packet with no data. The
-packets of one exchange arrive in index order because one tile sends them over one path.
+its last packet (index c R - 1) has been written or, when that is a poisoned packet with no data, has reached
+the head of the input buffer, after every earlier packet has been written. The packets of one exchange arrive in
+index order because one tile sends them over one path.
 
 A tile whose command reads a poisoned polynomial sends every packet that it owes poisoned, writes nothing that
 it receives and retires POISONED. A tile that meets an error in the command after issue (an uncorrectable
