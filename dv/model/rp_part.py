@@ -566,9 +566,9 @@ class TileModel(rm.Model):
 
     # rescale: checks at the largest share, then the exchange of the dropped limbs
     def rescale_scratch(self, part, level, drop, polys, eval_domain):
-        """Scratch limbs with the receive region: c s' + d c, s' the span at l'."""
+        """Scratch limbs with the receive region: c s' + d c, s' one limb above the one-tile span at l'."""
         short = min(level, part.largest_q)
-        span = rm.SCRATCH_LIMBS["rescale"][int(eval_domain)](short, 0, 0, drop)
+        span = rm.SCRATCH_LIMBS["rescale"][int(eval_domain)](short, 0, 0, drop) + 1
         return polys * span, polys * (span + drop)
 
     def _rescale_part(self, f):

@@ -267,7 +267,7 @@ def test_rescale_against_one_tile(count, q_sizes, drop, eval_domain):
         dst_row = src_span
         scratch_row = dst_row + polys * min(level - drop, shares.stated_q) * rows
         short = min(level, shares.stated_q)
-        scratch = polys * (short + drop - (1 if eval_domain else 2) + drop)
+        scratch = polys * (short + drop - (0 if eval_domain else 1) + drop)
         if scratch_row + scratch * rows > ring.cfg.rows:
             continue
         ran += 1
@@ -292,8 +292,8 @@ def test_rescale_checks_use_the_largest_share():
     last = ring.cfg.rows
     addr = ring.put(ring.image(4, 1), 4)
     ring.run(f"load h1 0x{addr:x} set=0 level=4 polys=1 coef row=0", reference=False)
-    # dst of l' = min(3, 3) limbs; the scratch holds c (l' + d - 2) + d c limbs
-    scratch = 2 + 1
+    # dst of l' = min(3, 3) limbs; the scratch holds c (l' + d - 1) + d c limbs
+    scratch = 3 + 1
     records = ring.run(f"rescale h2 h1 row={last - 3 * rows} scratch=h3@{last - 6 * rows - scratch * rows}",
                        reference=False)
     assert records == [[(rm.OK, 0)]] * 2

@@ -314,7 +314,7 @@ RESCALE_PLAN = {
 
 def rescale_footprint(env, shares, level, drop, polys, eval_domain):
     short = min(level, shares.stated_q)
-    span = short + drop - (1 if eval_domain else 2)
+    span = short + drop - (0 if eval_domain else 1)
     src = polys * short
     dst = polys * min(level - drop, shares.stated_q)
     scratch = polys * (span + drop)
@@ -460,12 +460,12 @@ async def test_refused(dut):
         ("add shifted by one limb", f"add h8 h1 h1 row={rows_limb}", rm.INVALID, rm.INV_OVERLAP),
     ]
     if env.cfg.has_rescale:
-        # dst l' = 3 limbs, scratch c (l' + d - 2) + d c = 3 limbs
+        # dst c l' = 6 limbs, scratch c (l' + d - 1) + d c = 8 limbs
         region_cases += [
             ("rescale with the scratch one limb short", f"rescale h2 h1 row={16 * rows_limb} "
-             f"scratch=h9@{last - 5 * rows_limb}", rm.INVALID, rm.INV_REGION),
+             f"scratch=h9@{last - 7 * rows_limb}", rm.INVALID, rm.INV_REGION),
             ("rescale with a scratch of the largest share", f"rescale h2 h1 row={16 * rows_limb} "
-             f"scratch=h9@{last - 9 * rows_limb}", rm.OK, 0),
+             f"scratch=h9@{last - 8 * rows_limb}", rm.OK, 0),
         ]
     else:
         region_cases.append(("rescale in W32", f"rescale h2 h1 row={16 * rows_limb} scratch=h9@{20 * rows_limb}",
@@ -749,7 +749,7 @@ async def test_halt_at(dut):
     lines = [load_line(env, 1, addr, 4, 2, 0), "ntt h1", f"mul h4 h1 h1 row={4 * rows_limb}", "intt h1"]
     if env.cfg.has_rescale:
         lines += [f"rescale h2 h1 row={8 * rows_limb} scratch=h3@{12 * rows_limb}", "fence",
-                  f"rescale h5 h1 row={20 * rows_limb} scratch=h3@{24 * rows_limb} drop=2"]
+                  f"rescale h5 h1 row={18 * rows_limb} scratch=h3@{22 * rows_limb} drop=2"]
     else:
         lines += [f"add h2 h1 h1 row={8 * rows_limb}", "fence", "sub h2 h2 h1"]
     stop = env.tiles[0].produced + 5
