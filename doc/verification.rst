@@ -797,6 +797,10 @@ in the following table.
      - 2
      - one rescale more at the front of the owner's ring: the receiver discards the owner's first DATA packet, whose tag is another command's, sets LINK_STATUS.PROTOCOL and goes down, so its two rescales retire LINK_ERROR and the owner goes down with DOWN and IRQ_STATUS.LINK (its two rescales may retire OK or LINK_ERROR); after the restart the next rescale pairs again
 
+None of these cases has run on the RTL yet, because ``rp_top`` on the branch of this work has no link ports.
+Their Python was run only against a stand-in top that answers the register port, which checks the ports, the
+memories and the monitor of the testbench and nothing of the design. ``make test-part-model`` passes (27 checks).
+
 The specification does not say where the SHAPE check of a refused command stands in the order of the checks.
 The model places it right after the residency check of the source, and each case of ``test_refused`` makes
 every other check pass, so the order does not change the expected status.
