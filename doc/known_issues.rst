@@ -164,3 +164,6 @@ The known issues are listed in the following table.
    * - K52
      - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
      - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol has been model-checked (``make model``), and the eight cases the models found are not tests yet. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
+   * - K54
+     - rp_cmd holds a descriptor that was fetched before HALT_AT was lowered below it, in its fetch buffer or at decode, where the interface discards it and fetches it again. SEQ_NEXT gives the number of the next descriptor to issue, where the interface says the next to be decoded (and the register table the next fetched); while commands run it can lag the decoded descriptor by the one held at decode.
+     - The host may not rewrite an entry before it retires, so the held descriptor is the one a second fetch would read, and the commands that run are those of the interface. Once the engine stops at HALT_AT or at a fetch error, SEQ_NEXT gives the number that the interface gives. ``test_halt_at_issue`` and ``test_part_sequence`` of ``make test-cmd`` check both there; no test compares SEQ_NEXT while commands run.

@@ -336,23 +336,32 @@ to prime Q + first own P prime after its own Q limbs, and a tile with no own lim
 and retires the command as usual. modup, moddown, tqscale, ksw, auto, hoist, hrot, the int forms and a load
 with extension A fail SHAPE at their SHAPE check.
 
-The fetch tags each descriptor with the XOR of its 32 halves and numbers it n = SEQ_BASE plus the descriptors
-handed to decode since LINK_CTRL.ENABLE rose. With HALT_AT set, the fetch requests no descriptor at or beyond
-HALT_AT, and ``rp_cmd_link`` treats the engine as halted once the issue count reaches it.
+The fetch tags each descriptor with the XOR of its 32 halves. It numbers the descriptor at its head from the
+head index, n = (SEQ_BASE - i_0) + i, where the offset SEQ_BASE - i_0 is taken from RETIRED while
+LINK_CTRL.ENABLE is 0 and in its first cycle at 1. A descriptor fetched again after an error therefore keeps its
+number. ``rp_cmd_link`` counts issues, which gives the index of the next descriptor to issue, and SEQ_NEXT is the
+offset plus that count. With HALT_AT set the fetch requests no descriptor at or beyond HALT_AT, and
+``rp_cmd_link`` acts as halted while the distance from the issue count to HALT_AT is zero or negative, so a
+HALT_AT written below the issue count also stops issue. A descriptor fetched before HALT_AT was lowered is held
+in the fetch buffer or at decode rather than discarded. The host may not rewrite an entry before it retires, so
+this gives the same commands as a discard and fetch again, and SEQ_NEXT shows the number of HALT_AT.
 
-A rescale on a partitioned set opens a link context as it issues (``rp_link_open_t``: d exchanges, expected
-bit t where the tile does not hold q_m, FAILED when a polynomial it reads is poisoned). The open is held in a
-register, a command that opens issues only while the register is free, and a send enters the UNIT_LINK_TX
-queue only while no open is held, so rp_link knows the context of every send. The context counts its d
-exchange events from the start and frees only after all of them and every send. A FAILED command runs its
-program skipped. ERR_POISON retires POISONED and ERR_LINK retires LINK_ERROR, both poisoning dst.
+A rescale on a partitioned set opens a link context as it issues (``rp_link_open_t``: d exchanges, bit t of
+expect_mask where the tile does not hold q_m, failed when a polynomial it reads is poisoned on this tile). The
+open is held in a register, a command that opens issues only while the register is free, and a send enters
+the UNIT_LINK_TX queue only while no open is held, so rp_link knows the context of every send. The context
+counts its d exchange events from the start and frees only after all of them and every send. A command with
+a poisoned source runs its program skipped. ERR_POISON retires POISONED, and ERR_LINK retires LINK_ERROR,
+both poisoning dst. rp_cmd keeps no link state, so a command that exchanges opens while the link is down or
+not enabled, and rp_link ends it.
 
-The program of pass t is the one-tile pass over own primes. The scratch span of each polynomial is s' (the
-span of l') with the drop area first, at limb E (E = 1 in the evaluation domain, where limb 0 holds the INTT),
-and the lift area after it. Own drop primes from R_f = max(R, first own prime) lie at E + (i - R_f). The
-receive region follows the c spans, and exchange t of polynomial p is received at base_row + t c R + p R
-(R rows per limb). The steps of a pass are given in the following table, m = l - 1 - t, L_m the own primes
-below m and L_R those below R. A step of count 0 takes a cycle and pushes nothing.
+The program of pass t is the one-tile pass over own primes. The scratch span of each polynomial is
+s' = l' + d - 1 + E limbs (E = 1 in the evaluation domain, where limb 0 holds the INTT), with the drop area at
+limb E and the lift area after it. Own drop primes from R_f = max(R, first own prime) lie at E + (i - R_f),
+at most d - 1 limbs, and the lift area takes at most l' limbs, so both fit in s'. The receive region follows
+the c spans, and exchange t of polynomial p is received at base_row + t c R + p R (R rows per limb). The steps
+of a pass are given in the following table, m = l - 1 - t, L_m the own primes below m and L_R those below R.
+A step of count 0 takes a cycle and pushes nothing.
 
 =================== ================================= =============== ====================================
 Step                Micro-operation                   Count           Waits for
@@ -367,18 +376,35 @@ LIFT                bconv LIFT, tgt_first = first     1 with L_m > 0  owner: as 
                                                                       lane >= LP
 NTT (evaluation)    lane NTT of the lift area         L_m             bconv >= BP + NOP + p + 1
 result SMUL         dst limbs                         L_R             as one tile
-drop SMUL           drop area limbs                   L_m - L_R       none
+drop SMUL           drop area limbs                   L_m - L_R       coefficient with L_R = 0:
+                                                                      bconv >= BP + NOP + p + 1
 =================== ================================= =============== ====================================
 
 LP and BP are the lane and bconv pushes before the pass. The LINK_TX wait keeps the INTT of a later pass
 off limb 0 until the send that reads it has left. The receiver's lift reads the receive slot, which no other
-step writes. In the first pass a tile without q_{l-1} can need one limb more than s' (known issue K53).
+step writes. A tile whose own Q primes all lie at or above R has no result SMUL, so in the coefficient domain
+its first drop SMUL carries the wait on the lift.
+
+The waits on UNIT_LINK_TX and UNIT_LINK_RX cannot deadlock the ring, because the oldest command C that
+exchanges and has not finished on every tile always progresses. Every tile issues C: an older command
+finishes by itself, because its micro-operations were pushed ahead of C's and wait only for its own events,
+and every older command that exchanges has finished by the choice of C. The open register is freed by rp_link
+once its READY queue has room, and the READY queue drains because rp_link injects a READY ahead of data. C's
+sends are the oldest in every tile's UNIT_LINK_TX queue and in rp_link's send order. A send of C needs e + 1
+READYs from every peer, where e is C's exchange ordinal, and each peer sent the READY of C as it issued it. It
+then needs credits, which the ring returns because forwarding goes before injection and an injection needs two
+free slots. Exchange t of C is sent once its owner has pushed the send of pass t, which waits only for the
+lane work of pass t - 1 on that tile, and that work waits only for exchange t - 1, so by induction on t every
+exchange of C arrives and C completes on every tile. The argument fails when one tile never issues C: a fetch
+error left without RESUME, CTRL.HALT on one tile, or a descriptor that fails its checks on one tile only
+because the rings hold different descriptors (TP28). The peers then wait without a report.
 
 Queues
 ------
 
-A full queue stalls the expansion and never deadlocks, because the head of every queue waits only for
-micro-operations pushed before it. The queue depths are given in the following table.
+The unit queues form ``rp_cmd_queues``. A full queue stalls the expansion and never deadlocks, because the
+head of every queue waits only for micro-operations pushed before it or for exchange events, which arrive by
+the argument of section `Partitioned sets`_. The queue depths are given in the following table.
 
 ============ ========================================= ===============================================
 Queue        Depth                                     Reason
@@ -392,6 +418,7 @@ walked lane  2^ceil(log2(3 x primes per set)), 256     a limb-wise command of th
 csr          8                                         one per conversion context
 bconv        32                                        the key-switching program of the ksw target
                                                        (2 d + 3 (l + k) + 2 = 32)
+link send    4                                         the c sends of one rescale pass
 ============ ========================================= ===============================================
 
 A key-switching program is longer than any queue, so it stalls the expansion while the units drain it.
