@@ -15,7 +15,8 @@ import cocotb
 
 from cmd_bench import check
 from cmd_model import ST_OK
-from test_cmd import SEED, add_basis, clock, conversion_program, expansion_program, rescale_case, start
+from test_cmd import (SEED, add_basis, add_part_basis, clock, conversion_program, expansion_program,
+                      part_rescale_case, rescale_case, share, start)
 
 GATE_CFG = int(os.environ.get("RP_CFG_SEL", "2"))
 
@@ -64,3 +65,32 @@ async def test_gate_composite_rescale(dut):
     await bench.run(timeout=100000)
     bench.finish()
     dut._log.info("%s: %d commands retired", bench.cfg.name, len(bench.results))
+
+
+@cocotb.test()
+async def test_gate_part_rescale(dut):
+    """Partitioned rescales by one to three primes in both domains as the sender and as a receiver, with the
+    link opens and sends, numbered from a SEQ_BASE, and a HALT_AT that stops and restarts issue."""
+    clock(dut)
+    bench = await start(dut, GATE_CFG, SEED + 73)
+    if not bench.cfg.has_rescale:
+        dut._log.info("%s builds no rescale, so the case has nothing to run", bench.cfg.name)
+        return
+    bench.link_enable = 1
+    bench.seq_base = 0xFFFE
+    add_part_basis(bench, 0, 10, 6, 0, share(2, 0, 3, 3))
+    add_part_basis(bench, 1, 10, 6, 0, share(2, 3, 3, 3))
+    tag = 0
+    for set_ in (0, 1):
+        for eval_ in (0, 1):
+            for drop in (1, 2, 3):
+                part_rescale_case(bench, set_, 1, eval_, 5, drop, tag)
+                tag += 1
+    bench.halt_at = 8
+    await bench.run(until=lambda: bench.records_done >= 8, timeout=40000)
+    await bench.idle_cycles(50)
+    check(bench.records_done == 8, f"{bench.records_done} retired with HALT_AT 8")
+    bench.halt_at = None
+    await bench.run(timeout=100000)
+    bench.finish()
+    dut._log.info("%s: %d commands retired, %d opens", bench.cfg.name, len(bench.results), len(bench.opens))
