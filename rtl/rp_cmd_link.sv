@@ -78,15 +78,15 @@ module rp_cmd_link
     if (!rst_ni) begin
       open_q <= '0;
     end else if (issue_i && cand_open_i.opens) begin
-      open_q.valid     <= 1'b1;
-      open_q.ctx       <= issue_ctx_i;
-      open_q.seq       <= cand_open_i.seq;
-      open_q.tag       <= cand_open_i.tag;
-      open_q.failed    <= cand_open_i.failed;
-      open_q.xchgs     <= cand_open_i.xchgs;
+      open_q.valid       <= 1'b1;
+      open_q.ctx         <= issue_ctx_i;
+      open_q.seq         <= cand_open_i.seq;
+      open_q.tag         <= cand_open_i.tag;
+      open_q.failed      <= cand_open_i.failed;
+      open_q.xchgs       <= cand_open_i.xchgs;
       open_q.expect_mask <= cand_open_i.expect_mask;
-      open_q.base_row  <= cand_open_i.base_row;
-      open_q.xchg_rows <= cand_open_i.xchg_rows;
+      open_q.base_row    <= cand_open_i.base_row;
+      open_q.xchg_rows   <= cand_open_i.xchg_rows;
     end else if (link_open_ready_i) begin
       open_q.valid <= 1'b0;
     end
