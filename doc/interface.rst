@@ -160,7 +160,7 @@ Offset   Name                Access Fields
 0x104    LINK_CTRL           RW     [0] ENABLE
 0x108    LINK_STATUS         RO/W1C [0] UP (RO), [1] DOWN (W1C), [2] PROTOCOL (W1C)
 0x10C    SEQ_BASE            RW     [15:0] partition sequence number of the first command after ENABLE is set
-0x110    SEQ_NEXT            RO     [15:0] partition sequence number of the next descriptor fetched
+0x110    SEQ_NEXT            RO     [15:0] partition sequence number of the next descriptor to issue
 0x114    HALT_AT             RW     descriptor count ahead of which CTRL.HALT_AT stops the fetch
 0x118    PERF_LINK_BUSY      RO     cycles in which a flit leaves on ``link_tx_o`` (0x118, 0x11C)
 ======== =================== ====== ================================================================================
@@ -1341,12 +1341,12 @@ tile.
 
 Descriptor i gets the partition sequence number n = (SEQ_BASE + i - i_0) mod 2^16, where i_0 is the value of
 RETIRED when ENABLE was set, so a command has the same n on every tile, also when a descriptor is fetched again
-after a fetch error. SEQ_NEXT gives the n of the next descriptor to be decoded. The tag of a command is the XOR
+after a fetch error. SEQ_NEXT gives the n of the next descriptor to issue. The tag of a command is the XOR
 of the 32 16-bit halves of its descriptor.
 
 With CTRL.HALT_AT set, every descriptor below HALT_AT (a count as in CMD_PROD and RETIRED) issues and retires
-as usual and none at or above it issues. One fetched ahead of that point is discarded and fetched again once
-HALT_AT is cleared or raised. STATUS.IDLE then requires every descriptor below HALT_AT to have retired, in place
+as usual and none at or above it issues. One fetched ahead of that point is held and issues once HALT_AT is
+cleared or raised. STATUS.IDLE then requires every descriptor below HALT_AT to have retired, in place
 of HALT. So every tile of a ring stops after the same command. CTRL.HALT stops issue at a point that can differ
 between tiles and must not be used while exchanges are in flight.
 
