@@ -325,6 +325,55 @@ Such a program is far longer than the lane queue, so it stalls the expansion whi
 expander takes a later basis and walks it while a conversion program runs, as it does beside a key switch
 (section `Key switching program`_), so a basis on another set does not wait for the program's last push.
 
+Partitioned sets
+----------------
+
+On a partitioned set (set information tiles > 1) stage A sizes every operand twice. The checks, the row ranges
+of REGION and OVERLAP and the footprint take l' = min(l, largest Q share) Q limbs and the largest P share, so
+every tile reaches the same result. The walks take the tile's own limbs L_t, the own Q primes below l and the
+own P primes, with rows and images laid out as for L_t limbs. A walk starts at the first own Q prime and moves
+to prime Q + first own P prime after its own Q limbs, and a tile with no own limb of the handle emits nothing
+and retires the command as usual. modup, moddown, tqscale, ksw, auto, hoist, hrot, the int forms and a load
+with extension A fail SHAPE at their SHAPE check.
+
+The fetch tags each descriptor with the XOR of its 32 halves and numbers it n = SEQ_BASE plus the descriptors
+handed to decode since LINK_CTRL.ENABLE rose. With HALT_AT set, the fetch requests no descriptor at or beyond
+HALT_AT, and ``rp_cmd_link`` treats the engine as halted once the issue count reaches it.
+
+A rescale on a partitioned set opens a link context as it issues (``rp_link_open_t``: d exchanges, expected
+bit t where the tile does not hold q_m, FAILED when a polynomial it reads is poisoned). The open is held in a
+register, a command that opens issues only while the register is free, and a send enters the UNIT_LINK_TX
+queue only while no open is held, so rp_link knows the context of every send. The context counts its d
+exchange events from the start and frees only after all of them and every send. A FAILED command runs its
+program skipped. ERR_POISON retires POISONED and ERR_LINK retires LINK_ERROR, both poisoning dst.
+
+The program of pass t is the one-tile pass over own primes. The scratch span of each polynomial is s' (the
+span of l') with the drop area first, at limb E (E = 1 in the evaluation domain, where limb 0 holds the INTT),
+and the lift area after it. Own drop primes from R_f = max(R, first own prime) lie at E + (i - R_f). The
+receive region follows the c spans, and exchange t of polynomial p is received at base_row + t c R + p R
+(R rows per limb). The steps of a pass are given in the following table, m = l - 1 - t, L_m the own primes
+below m and L_R those below R. A step of count 0 takes a cycle and pushes nothing.
+
+=================== ================================= =============== ====================================
+Step                Micro-operation                   Count           Waits for
+=================== ================================= =============== ====================================
+INTT (evaluation)   lane INTT of limb m into limb 0   1 on the owner  LINK_TX >= sends before the pass
+send                link send of limb m, R packets    1 on the owner  lane >= LP + p + 1 (evaluation),
+                                                                      lane >= LP (coefficient, t >= 1)
+NOP                 bconv NOP                         1 on a          LINK_RX >= t + 1
+                                                      receiver, t>=1
+LIFT                bconv LIFT, tgt_first = first     1 with L_m > 0  owner: as one tile; receiver:
+                    own Q prime, tgt_count = L_m                      LINK_RX >= t + 1 (t = 0), else
+                                                                      lane >= LP
+NTT (evaluation)    lane NTT of the lift area         L_m             bconv >= BP + NOP + p + 1
+result SMUL         dst limbs                         L_R             as one tile
+drop SMUL           drop area limbs                   L_m - L_R       none
+=================== ================================= =============== ====================================
+
+LP and BP are the lane and bconv pushes before the pass. The LINK_TX wait keeps the INTT of a later pass
+off limb 0 until the send that reads it has left. The receiver's lift reads the receive slot, which no other
+step writes. In the first pass a tile without q_{l-1} can need one limb more than s' (known issue K53).
+
 Queues
 ------
 
@@ -963,7 +1012,8 @@ operation returns a credit.
 The pass and the constants of source a and target b are chosen as given in the following table, with level l,
 k P primes, k_a auxiliary primes and Q primes in the set. Prime indices count the Q primes first, then the P
 primes and then the auxiliary primes a_0 to a_{k_a-1}. For ``BOP_DIGIT``, c is the digit's ``count``, f its
-``first`` prime and T = l + k - c the targets. For the integer operations b is the request index, so b = 0 is the
+``first`` prime and T = l + k - c the targets. For ``BOP_LIFT``, n is ``tgt_count`` and g is ``tgt_first``, or
+n = l - 1 and g = 0 when ``tgt_count`` is 0. For the integer operations b is the request index, so b = 0 is the
 redundant channel where the operation has one.
 
 =========== ======= ======= ====================================== ======================================= ==============================
@@ -971,7 +1021,7 @@ Operation   Sources Targets Source a: prime, ymul, est             Target b: pri
 =========== ======= ======= ====================================== ======================================= ==============================
 BOP_EXT_QP  l       k       q_a, slot 64 + a, rho_a                p_b, slot 128 + b, 0                    slot 256 + b l + a
 BOP_EXT_PQ  k       l       p_a, TBL_MD_YINV + a, rho of p_a       q_b, TBL_MD_CORR + b, 0                 TBL_MD_MAC + b k + a
-BOP_LIFT    1       l - 1   q_{l-1}, unused, unused                q_b, unused, unused                     R^2 mod q_b
+BOP_LIFT    1       n       q_{l-1}, unused, unused                q_{g+b}, unused, unused                 R^2 mod q_{g+b}
 BOP_TQ      l       k       q_a, unused, theta'_a                  p_b, R^2 mod p_b, TBL_TQ_LAMBDA + b     TBL_TQ_OMEGA + b Q + a
 BOP_DIGIT   c       T       q_{f+a}, slot 64 + a, rho of q_{f+a}   see below, slot 128 + b, 0              slot 256 + b c + a
 BOP_EXT     c       n       prime f + a, slot 64 + a, its rho      prime g + b, slot 128 + b, 0            slot 256 + b c + a
@@ -992,6 +1042,14 @@ b - (l - c) above that. The store adds 0, c or Q - l + c to the target index aft
 l - c, which are fixed for the pass. The pass carries gap_at = f and gap = c, so ``rp_bconv`` writes targets
 from f on c limbs further up and the raised digit lands in natural limb order with its own limbs left as they
 are.
+
+A ``BOP_LIFT`` with ``tgt_count`` 0 lifts q_{l-1} to every Q prime below it. With ``tgt_count`` above 0 it
+lifts onto the n primes from g on, all below l - 1, written at consecutive limbs from ``dst_row``. A tile of a
+partitioned set lifts in this way onto its own Q primes during a rescale. The pass carries dst_count = n and
+dst_base = g. The target channel reads the prime and -q^-1 of index g + b through the dst_base add it has for
+every operation, and the R^2 read of the matrix channel adds dst_base in the same way, between the request
+register and the RAM address. Every target is therefore computed with the constants of its own prime, and its
+limb equals that target's limb of the full lift.
 
 ``BOP_EXT`` converts c = ``count`` sources of prime index f = ``first`` on to n = ``tgt_count`` targets of prime
 index g = ``tgt_first`` on, written at consecutive limbs from ``dst_row``. The two runs may be Q, P or auxiliary
@@ -1572,3 +1630,178 @@ every cycle from the first row to the last (2,560 rows in 2,559 cycles) in both 
 ``test_rate_worst_primes`` and in 23 of the 24 runs of ``test_rate_seeds``. In the other run (seed 20, 31-bit
 prime) the second chunk is complete one cycle after the writer is ready for its last row, so the 2,560 rows
 take 2,560 cycles, exactly 64.0 bytes per cycle.
+
+Tile link unit
+==============
+
+``rp_link`` connects a tile to its ring neighbours for partitioned sets (doc/interface.rst, section Partitioned
+sets). It receives packets from the upstream tile, writes the DATA packets of its own commands into their
+receive regions and forwards packets that go on, and it sends the READY of every opened command and the DATA
+packets of the send micro-operations of ``UNIT_LINK_TX``. It reports one ``UNIT_LINK_TX`` event per send and one
+``UNIT_LINK_RX`` event per exchange of an opened context. A packet carries one scratchpad row in F = banks / 4
+data flits (16 on the full-size builds, 2 on W64 layout, 1 on W32 layout), and every row moves in one
+scratchpad access. The unit contains the modules listed in the following table.
+
+================ ===================================================================================================
+Module           Role
+================ ===================================================================================================
+rp_link          link state, credits, output choice between forwarding and injection, scratchpad request register
+rp_link_rx       input buffer of two packets, decode and context check, stream into the row register and the output
+rp_link_tx       READY queue, send queue, READY wait, row reads, staging and injection
+rp_link_ready    READY table: per peer tile, 16 entries indexed by n mod 16
+rp_link_ctx      receive contexts, sequence map, exchange and error events
+================ ===================================================================================================
+
+Link state and credits
+----------------------
+
+The tile drives ``up`` from the cycle after ENABLE is set on a ring of two or more tiles. The link is up
+(LINK_STATUS.UP) while the tile drives ``up`` and its registered input shows ``up`` from upstream. When that
+input falls after it was seen, the tile goes down: it drops ``up``, pulses ``status_o.down``, and stays down until
+ENABLE is cleared. While the link is not up the input buffer, the READY table and the READY queue are emptied,
+every flit is discarded and the output is idle.
+
+Two credits are returned in the first two cycles after the link comes up, and one for every slot that frees.
+Credits from downstream are counted from a registered copy of ``tx_credit_i`` while the tile drives ``up``, at most
+two. A forwarded packet starts with one credit and an injected one with two, and only on an idle output.
+Forwarding goes first. The source of a packet presents its header in the start cycle and data flit f in cycle
+f + 1 after it, so a packet leaves in F + 1 consecutive cycles.
+
+Receive pipeline
+----------------
+
+The stages of a received packet are given in the following table.
+
+================ ===================================================================================================
+Stage            Work
+================ ===================================================================================================
+Input register   ``rx_i`` registered
+Arrival          header into the slot's header register, data flit f into buffer RAM f at the slot
+D1               header of the next undecoded slot, sequence-map lookup of its n
+D2               checks and row address base_row + x xchg_rows + index, READY table write, events
+Stream           data flit f read in cycle f after the start, into the row register and the output
+Row write        one request with the whole row, held until its grant
+Free             slots free in arrival order once written and forwarded; the credit and the arrival follow
+================ ===================================================================================================
+
+A decoded packet starts its stream when the row register is free (or granted in that cycle) for a packet it
+writes, and when the output starts it for a packet that goes on. Each flit is read at least two cycles after it
+arrived, and an upstream packet never pauses, so a stream may start while its packet still arrives. The buffer
+holds F RAMs of two slots (``rp_ram_1r1w``), so that the stream can read any flit while the next packet arrives
+into the other slot.
+
+A DATA packet is for this tile when it is a broadcast from another tile or names this tile. It is written when
+the context of its n is open, its tag equals the command's, x is below xchgs, x is expected and has not arrived,
+its index is below xchg_rows, and its flit count is F (0 when poisoned). A packet of a failed context and a
+poisoned packet write nothing. Any other DATA packet for this tile, and a malformed packet, is discarded and
+pulses ``status_o.protocol``. If the context of its n is open, that context gets ERR_LINK and ends: its remaining
+events follow and its later packets are discarded. A packet goes on when it names another tile, or when it is a
+broadcast (every READY is one) and the downstream tile is not its source. A packet that goes on is forwarded
+even when it was discarded here.
+
+An exchange counts as received when the slot of its last packet (index xchg_rows - 1) frees, which follows the
+grant of its row write. Slots free in arrival order, so every earlier row of the exchange has landed by then.
+
+Contexts and events
+-------------------
+
+An open records ctx, n, tag, failed, xchgs, base_row and xchg_rows, sets the pending mask to the expected
+exchanges below xchgs, and maps n mod 16 to ctx. The commands in flight hold distinct n mod 16, because at most
+16 descriptors are fetched ahead of RETIRED. A lookup compares the whole n and the tag with the record.
+
+The event stage keeps, for every context, the index of its next exchange. An exchange whose turn has come gives
+its event once it is not pending, that is at once when it is not expected. A context that has ended (link down,
+an open without the link, a protocol error) gives its remaining events without waiting, but not while a row
+write is still held in the request register. One event leaves per cycle, round-robin over the contexts, and a
+context that gave an event sits out one cycle.
+
+Errors are ERR_POISON (a poisoned packet of the context, or a FAILED READY of its n from any peer) and ERR_LINK
+(link down, an open without the link, a protocol error), each at most once per open. A record stays readable
+after its last event until the context opens again, so a late FAILED READY still finds it. An error is given
+only while the command can still take it: while events are outstanding or a send of the context is in the unit.
+The last event of a context and the completion of a send both wait while the context owes an error, so the
+error always reaches the command first. A FAILED READY that arrives after the command has nothing left in the
+unit is dropped.
+
+READY table
+-----------
+
+Each peer tile has 16 entries indexed by n mod 16, and each entry holds valid, failed and bit 4 of n. The table
+is written in the cycle after a READY is decoded, cleared while the link is not up, and read in two ways: by the
+send at the head of the send queue (every receiver holds READY(n)) and two cycles after each open (any peer
+holds a FAILED READY of n). The second read is two cycles late so that a READY decoded in the cycle of the open
+is seen either in the table or through the sequence map.
+
+One bit of n above the index tells n from n - 16 and n + 16. A peer sends READY(n + 16) only after it has retired
+n, because at most 16 descriptors are in flight. No tile retires n before every tile has opened n: the sender of
+exchange 0 sends it only after the READY of every other tile, and every other tile waits for exchange 0. A send
+of n reads its entries only while this tile's command n is in flight, so an entry it reads still holds n, and
+an entry that holds n + 16 or n - 16 never matches. The assertion ``ready_entry_kept`` checks that no READY
+overwrites an entry of the n that the head send waits for.
+
+Send pipeline
+-------------
+
+Opens queue their READY (four entries) while the link is up. Sends queue in a FIFO of two. The head send looks up
+the n and tag of its context, waits one cycle for the table's registered answer, and waits until every receiver
+holds READY(n), which is every other tile for a broadcast and dst otherwise. It then makes one job per packet,
+one per cycle, into a staging ring of two rows (F of 4 or more) or four rows (F of 1 or 2). A job with data
+requests one row read. Its read data, with ``err_double``, lands in F staging RAMs. A job of a send with skip,
+of an aborted context, or of a context that is tainted (FAILED at open, a FAILED READY, a poisoned packet
+received, or an uncorrectable row already read) is header-only and poisoned, with no read. The head job starts
+when its row has arrived, and it goes poisoned if the context was aborted or tainted since. An uncorrectable row
+poisons its packet and gives ERR_ECC once per open of the context.
+
+A READY goes out ahead of the data, so a peer never waits for it behind a send that itself waits. A send
+completes when its last packet has left, through a completion queue of four. Without the link, sends complete
+at once after any job they had staged, queued READYs are dropped, and no packet is injected. Reads already
+granted still return and are discarded.
+
+Scratchpad port
+---------------
+
+One request register serves the row writes of the input side and the row reads of the send side, taking turns
+when both wait, and holds each request until its grant. Every bank takes the same row. The write data stays in
+the row register of the input side until the grant, so it is not copied into the request.
+
+Bounds and checks
+-----------------
+
+The bounds the unit keeps, and the assertion that checks each, are given in the following table.
+
+============================================= ====================================================================
+Bound                                         Assertion
+============================================= ====================================================================
+Credits between 0 and 2                       ``credits_bounded``, ``start_with_credit`` (rp_link)
+A header only into a free slot                ``no_flit_without_slot`` (rp_link_rx)
+A started packet never pauses                 ``no_pause`` (rp_link), ``start_of_staged_job`` (rp_link_tx)
+One source on the output                      ``one_source`` (rp_link)
+READY entry kept while a send waits for it    ``ready_entry_kept`` (rp_link)
+Exactly xchgs events per open                 ``event_count_exact``, ``event_of_open_context`` (rp_link_ctx)
+Errors only while the command is in the unit  ``error_while_alive`` (rp_link_ctx)
+Forwarding within 2 x 15 + F + 6 cycles       ``forward_bounded`` (rp_link)
+============================================= ====================================================================
+
+A decoded packet that goes on waits, in cycles with a credit held, for at most one row read and one row write
+of the request register, each granted within STARVE_CYCLES + ports - 1 = 15 cycles, and one injected packet of
+F + 1 cycles. The interface gives 15 F cycles behind a stalled write, which this bound meets at F = 16 and
+exceeds at F = 1 and 2 (known issue K53).
+
+Throughput
+----------
+
+A packet leaves in F + 1 cycles, and the input side takes one packet every F + 1 cycles into a free row register.
+An injection needs both downstream slots free, so a tile that injects to its neighbour waits for the credit of its
+previous packet: header to the neighbour's input (2 cycles), decode (3), stream (F + 1), write grant (1 or more),
+free and credit (3) and the registered credit here (2). ``test_throughput`` broadcasts 32 packets from tile 0 with
+every grant given, on a ring of three. The flits tile 0 sent (its packets, its READY and one forwarded READY),
+the cycles from the issue to the last event and their share per packet are given in the following table (known
+issue K53).
+
+=========== ==== ================= ========== ==================== =============================================
+Build       F    Flits of tile 0   Cycles     Cycles per packet    Measured by
+=========== ==== ================= ========== ==================== =============================================
+W64 layout  2    98                476        14.9                 ``make test-link-w64_layout-t3``
+W32 layout  1    66                444        13.9                 ``make test-link-w32_layout-t3``
+W64 full    16   546               924        28.9                 ``make test-link-w64-t3``
+=========== ==== ================= ========== ==================== =============================================
