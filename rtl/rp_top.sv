@@ -225,7 +225,6 @@ module rp_top
     .err_i           (unit_err),
     .dma_idle_i      (dma_idle),
     .link_cfg_i      (link_cfg),
-    .link_up_i       (link_status.up),
     .seq_next_o      (seq_next),
     .link_open_o     (link_open),
     .link_open_ready_i(link_open_ready),
