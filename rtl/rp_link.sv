@@ -54,12 +54,12 @@ module rp_link
   localparam int unsigned SLOTS = (LOOP + FLITS) / (FLITS + 1) + 1;
   localparam int unsigned CREDIT_W = $clog2(SLOTS + 1);
 
-  // A forwarded packet waits for the row write of the packet before it (its
-  // stream of F cycles, then at most one row read and its own grant of the
-  // scratchpad, STARVE_CYCLES + ports - 1 = 15 each) and for one injected
-  // packet of F + 1 cycles on the output.
+  // A packet that goes on waits for the row write of the packet before it:
+  // its stream and fill of F + 1 cycles, then at most one row read and its
+  // own grant of the scratchpad, each within STARVE_CYCLES + ports - 1 = 15
+  // cycles. It then waits at most F cycles for an injected packet to end.
   localparam int unsigned GRANT_BOUND = 15;
-  localparam int unsigned FORWARD_BOUND = 2 * GRANT_BOUND + 2 * FLITS + 6;
+  localparam int unsigned FORWARD_BOUND = 2 * GRANT_BOUND + 2 * FLITS;
 
   typedef logic [RP_CTX_W-1:0] ctx_t;
   typedef logic [CREDIT_W-1:0] credit_t;

@@ -521,6 +521,117 @@ module rp_link_rx
 
   forward_start_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_start_i |-> fwd_req_o);
+
+  // the row register fills within F + 1 cycles of its take, so a packet that
+  // goes on waits for the stream and the row write of the one before it
+  logic [5:0] filling_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q <= '0;
+    end else begin
+      filling_q <= (row_state_q == ROW_FILLING) ? filling_q + 1'b1 : '0;
+    end
+  end
+
+  filling_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(filling_q) <= FLITS + 1);
+
+  // Ledger of the packets between arrival and free: each slot keeps its
+  // arrival number and what its decode asked for. A forward and a row write
+  // happen once per packet that needs them, in arrival order, and a slot
+  // frees in arrival order only after both.
+  localparam int unsigned SEQ_W = SLOT_W + 2;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  seq_t             arrived_q;
+  seq_t             freed_q;
+  seq_t             slot_seq_q  [SLOTS];
+  logic [SLOTS-1:0] need_fwd_q;
+  logic [SLOTS-1:0] need_wr_q;
+  logic [SLOTS-1:0] fwd_done_q;
+  logic [SLOTS-1:0] wr_done_q;
+  logic             fwd_take;
+  logic             fwd_order_ok;
+  logic             wr_order_ok;
+
+  assign fwd_take = d2_take && d2_fwd_q;
+
+  // every held packet that arrived earlier has had its forward or write
+  always_comb begin
+    fwd_order_ok = 1'b1;
+    wr_order_ok  = 1'b1;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (full_q[slot] && (seq_t'(slot_seq_q[slot] - freed_q) < seq_t'(slot_seq_q[d2_slot_q] - freed_q))
+          && need_fwd_q[slot] && !fwd_done_q[slot]) begin
+        fwd_order_ok = 1'b0;
+      end
+      if (full_q[slot] && (seq_t'(slot_seq_q[slot] - freed_q) < seq_t'(slot_seq_q[row_slot_q] - freed_q))
+          && need_wr_q[slot] && !wr_done_q[slot]) begin
+        wr_order_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q  <= '0;
+      freed_q    <= '0;
+      fwd_done_q <= '0;
+      wr_done_q  <= '0;
+    end else if (!accept_i) begin
+      arrived_q  <= '0;
+      freed_q    <= '0;
+      fwd_done_q <= '0;
+      wr_done_q  <= '0;
+    end else begin
+      if (header_in) begin
+        arrived_q             <= arrived_q + 1'b1;
+        fwd_done_q[tail_q]    <= 1'b0;
+        wr_done_q[tail_q]     <= 1'b0;
+      end
+      if (fwd_take) begin
+        fwd_done_q[d2_slot_q] <= 1'b1;
+      end
+      if (row_done) begin
+        wr_done_q[row_slot_q] <= 1'b1;
+      end
+      if (free) begin
+        freed_q <= freed_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_in) begin
+      slot_seq_q[tail_q] <= arrived_q;
+    end
+    if (d1_move) begin
+      need_fwd_q[d1_slot_q] <= goes_on && !protocol;
+      need_wr_q[d1_slot_q]  <= write && !protocol;
+    end
+  end
+
+  forward_once_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (accept_i && fwd_take) |-> (need_fwd_q[d2_slot_q] && !fwd_done_q[d2_slot_q] && full_q[d2_slot_q]
+                                && fwd_order_ok));
+
+  write_once_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (accept_i && row_done) |-> (need_wr_q[row_slot_q] && !wr_done_q[row_slot_q] && full_q[row_slot_q]
+                                && wr_order_ok));
+
+  free_in_order_after_both :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (accept_i && free) |-> ((slot_seq_q[head_q] == freed_q)
+                            && (!need_fwd_q[head_q] || fwd_done_q[head_q])
+                            && (!need_wr_q[head_q] || wr_done_q[head_q])));
+
+  slots_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept_i |-> (32'(seq_t'(arrived_q - freed_q)) == $countones(full_q)));
 `endif
 
 endmodule
