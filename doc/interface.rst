@@ -1305,17 +1305,28 @@ Bits      Field      Content
 [79:64]   index      DATA: packet index inside the exchange
 ========= ========== ===================================================================================
 
-Every input buffer holds two packets. A tile keeps the free packet slots of its downstream buffer as credits.
-After a tile is enabled and sees ``up`` from its upstream tile, it gives back two credits, and then one as each
-slot frees. A slot frees when its packet has been written to the scratchpad (or discarded) and, if the packet
-goes on, forwarded whole. A packet goes on when it is for another tile, or when it is a broadcast and the
+Every input buffer holds B packets, with B given for each configuration in the table below. A tile keeps the
+free packet slots of its downstream buffer as credits. After a tile is enabled and sees ``up`` from its upstream
+tile, it gives back B credits, and then one as each slot frees. A slot frees when its packet has been written
+to the scratchpad (or discarded) and, if the packet goes on, forwarded whole. A packet goes on when it is for another tile, or when it is a broadcast and the
 downstream tile is not its source. A packet that goes on starts when one credit is held. A packet of the tile's
 own starts only with two credits and an idle output, and it is staged whole first, so it never pauses.
 Forwarding goes before injection. The input buffer is a queue: packets are decoded, written and forwarded in
 arrival order.
 
 The link's scratchpad requests are served within 15 cycles of their first request (the arbiter's bound of
-STARVE_CYCLES + ports - 1), so a packet waits at most 15 F cycles behind a stalled write.
+STARVE_CYCLES + ports - 1), and a row write waits for at most one row read of the tile's own sends, so a packet
+that goes on starts at most 2 x 15 + 2 F cycles after its decode, counting the cycles in which a credit is held.
+B and this bound are given in the following table. B is the smallest buffer with which a tile injects one packet
+every F + 1 cycles over the credit loop of F + 8 cycles that ``test_throughput`` of ``make test-link`` measures.
+
+=================== ==== ==== =========================================
+Configuration       F    B    Forward start after decode, cycles
+=================== ==== ==== =========================================
+W64 full, W32 full  16   3    62
+W64 layout          2    5    34
+W32 layout          1    6    32
+=================== ==== ==== =========================================
 
 Link registers and start
 ------------------------

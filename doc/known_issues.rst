@@ -165,5 +165,5 @@ The known issues are listed in the following table.
      - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
      - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol has been model-checked (``make model``), and the eight cases the models found are not tests yet. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
    * - K53
-     - The tile link unit injects one packet per 14.9 cycles at F = 2 (W64 layout), 13.9 at F = 1 (W32 layout) and 28.9 at F = 16 (W64 full) to its neighbour, against a target of one every F + 1 cycles (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which log the figure and do not check it). A forwarded packet that goes on can wait 2 x 15 + F + 6 cycles with a credit held, more than the 15 F cycles of the interface at F = 1 and 2.
-     - An injection needs both slots of the downstream buffer free, and a slot frees only once its packet is written, so each injected packet waits for the credit of the one before: about 11 cycles of decode, write grant and credit registers around the F + 1 of the packet. Forwarded packets need one credit and are not limited this way; their rate was not measured. The row reads of sends and the row writes of received packets share one request register of the unit's scratchpad port, so a forwarded packet that waits for its row write can also wait for one read. A deeper input buffer, an earlier decode and a credit returned from the free without its register would shorten the loop; none was built or measured.
+     - Closed as a rate shortfall. The tile link unit injects and forwards one packet every F + 1 cycles at F = 2 (W64 layout), 1 (W32 layout) and 16 (W64 full) when every grant is given (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which check the gaps). A packet that goes on can wait up to 2 x 15 + 2 F cycles after its decode with a credit held, which the interface now states in place of the 15 F cycles it gave before, and which is more than 15 F at F = 1 and 2.
+     - The input buffer holds B packets (6, 5 and 3 at F = 1, 2 and 16) over a credit loop of F + 8 cycles, with the first header decoded straight from the input and the credit counted in the cycle it is registered. A stalled row write still holds the row register, so the packet behind it waits for that write and for at most one row read shown before it, and the rate falls while the scratchpad refuses grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles; the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation. The rates were measured on rings of two to four tiles only, with no other scratchpad traffic.

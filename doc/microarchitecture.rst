@@ -1587,163 +1587,191 @@ scratchpad access. The unit contains the modules listed in the following table.
 ================ ===================================================================================================
 Module           Role
 ================ ===================================================================================================
-rp_link          link state, credits, output choice between forwarding and injection, scratchpad request register
-rp_link_rx       input buffer of two packets, decode and context check, stream into the row register and the output
+rp_link          link state, credits of the downstream buffer, output choice, scratchpad port
+rp_link_rx       input buffer of B packets, decode, stream into the row register and the output, credits returned
 rp_link_tx       READY queue, send queue, READY wait, row reads, staging and injection
-rp_link_ready    READY table: per peer tile, 16 entries indexed by n mod 16
-rp_link_ctx      receive contexts, sequence map, exchange and error events
+rp_link_ready    READY counts: per peer tile, a 6-bit count of the READYs received
+rp_link_ctx      receive contexts, exchange ordinals, sequence map, exchange and error events
 ================ ===================================================================================================
 
 Link state and credits
 ----------------------
 
-The tile drives ``up`` from the cycle after ENABLE is set on a ring of two or more tiles. The link is up
-(LINK_STATUS.UP) while the tile drives ``up`` and its registered input shows ``up`` from upstream. When that
-input falls after it was seen, the tile goes down: it drops ``up``, pulses ``status_o.down``, and stays down until
-ENABLE is cleared. While the link is not up the input buffer, the READY table and the READY queue are emptied,
-every flit is discarded and the output is idle.
+The link is on while LINK_CTRL.ENABLE is set on a ring of two or more tiles and the tile is not down, and the
+tile drives ``up`` while the link is on. The link is live (LINK_STATUS.UP) once the registered input also shows
+``up`` from upstream. The tile goes down when that input falls after it was seen, or when the input side finds
+a protocol error. It then drops ``up``, pulses ``status_o.down`` and stays down until ENABLE is cleared. The
+states are given in the following table.
 
-Two credits are returned in the first two cycles after the link comes up, and one for every slot that frees.
-Credits from downstream are counted from a registered copy of ``tx_credit_i`` while the tile drives ``up``, at most
-two. A forwarded packet starts with one credit and an injected one with two, and only on an idle output.
-Forwarding goes first. The source of a packet presents its header in the start cycle and data flit f in cycle
-f + 1 after it, so a packet leaves in F + 1 consecutive cycles.
+=============== ============================ ==============================================================
+State           Condition                    Ports
+=============== ============================ ==============================================================
+off             reset, ENABLE 0, or down     ``tx_o`` and ``rx_credit_o`` 0, flits and credits ignored
+on              enabled and not down         ``up`` driven, credits from downstream counted
+live            on and ``up`` seen upstream  flits accepted, credits returned, packets sent
+=============== ============================ ==============================================================
+
+While the link is not live the input buffer is emptied and every flit is discarded. While it is off the credit
+count is held at 0 and the READY counts and the READY queue are emptied.
+
+The input buffer holds B packets, chosen per F from the credit loop (section `Link throughput`_): 6 at F = 1,
+5 at F = 2 and 3 at F = 16. B credits are returned in the first B cycles after the link becomes live, and one
+for every slot that frees. The credit pulse is registered from the free of the slot, and a registered credit
+input counts in the cycle it is seen, so that a start can spend it at once. A forwarded packet starts with one
+credit and an injected one with two, and only on an idle output. Forwarding goes first. The source of a packet
+presents its header in the start cycle and data flit f in cycle f + 1 after it, so a packet leaves in F + 1
+consecutive cycles.
 
 Receive pipeline
 ----------------
 
-The stages of a received packet are given in the following table.
+The stages of a received packet are given in the following table, with the cycle of each stage counted from the
+start of the packet on the upstream tile when nothing waits.
 
-================ ===================================================================================================
-Stage            Work
-================ ===================================================================================================
-Input register   ``rx_i`` registered
-Arrival          header into the slot's header register, data flit f into buffer RAM f at the slot
-D1               header of the next undecoded slot, sequence-map lookup of its n
-D2               checks and row address base_row + x xchg_rows + index, READY table write, events
-Stream           data flit f read in cycle f after the start, into the row register and the output
-Row write        one request with the whole row, held until its grant
-Free             slots free in arrival order once written and forwarded; the credit and the arrival follow
-================ ===================================================================================================
+================ ========= =============================================================================================
+Stage            Cycle     Work
+================ ========= =============================================================================================
+Input register   2         ``rx_i`` registered; header into the slot's header register, data flit f into buffer RAM f
+D1               3         header of the oldest undecoded slot, taken straight from the input when none waits; lookup
+D2               4         checks, row address base_row + x xchg_rows + index, READY count, events
+Stream           4 + f     data flit f read from the buffer, into the row register and the output
+Row write        5 + F     the whole row shown to the scratchpad port until its grant
+Free             6 + F     slots free in arrival order once written and forwarded, and the credit pulse follows
+================ ========= =============================================================================================
 
 A decoded packet starts its stream when the row register is free (or granted in that cycle) for a packet it
-writes, and when the output starts it for a packet that goes on. Each flit is read at least two cycles after it
-arrived, and an upstream packet never pauses, so a stream may start while its packet still arrives. The buffer
-holds F RAMs of two slots (``rp_ram_1r1w``), so that the stream can read any flit while the next packet arrives
-into the other slot.
+writes, and when the output starts it for a packet that goes on. Each flit is read at least one cycle after it
+was written, and an upstream packet never pauses, so a stream may start while its packet still arrives. The
+buffer holds F RAMs of B words (``rp_ram_1r1w``), so that the stream can read any flit while the next packet
+arrives into another slot.
 
-A DATA packet is for this tile when it is a broadcast from another tile or names this tile. It is written when
-the context of its n is open, its tag equals the command's, x is below xchgs, x is expected and has not arrived,
-its index is below xchg_rows, and its flit count is F (0 when poisoned). A packet of a failed context and a
-poisoned packet write nothing. Any other DATA packet for this tile, and a malformed packet, is discarded and
-pulses ``status_o.protocol``. If the context of its n is open, that context gets ERR_LINK and ends: its remaining
-events follow and its later packets are discarded. A packet goes on when it names another tile, or when it is a
-broadcast (every READY is one) and the downstream tile is not its source. A packet that goes on is forwarded
-even when it was discarded here.
+A header whose flit count is neither 0 nor F is not stored and is a protocol error. A DATA packet is for this
+tile when it is a broadcast from another tile or names this tile. It is written when the context of its n is
+open, its tag equals the command's, x is below xchgs, x is expected and has not arrived, its index is below
+xchg_rows, and its flit count is F. A packet of a context opened failed and a poisoned packet write nothing. Any
+other DATA packet for this tile, and a malformed packet, is a protocol error: it is discarded, pulses
+``status_o.protocol``, and the tile goes down from the next cycle, which ends every exchange in flight. A
+packet goes on when it names another tile, or when it is a broadcast (every READY is one) and the downstream
+tile is not its source.
 
-An exchange counts as received when the slot of its last packet (index xchg_rows - 1) frees, which follows the
-grant of its row write. Slots free in arrival order, so every earlier row of the exchange has landed by then.
+An exchange counts as received when the slot of its last packet (index xchg_rows - 1) frees. For a written
+packet that follows the grant of its row write, and for a poisoned packet its decode. Slots free in arrival
+order, so every earlier row of the exchange has landed by then, also when the last packet is poisoned.
 
 Contexts and events
 -------------------
 
-An open records ctx, n, tag, failed, xchgs, base_row and xchg_rows, sets the pending mask to the expected
-exchanges below xchgs, and maps n mod 16 to ctx. The commands in flight hold distinct n mod 16, because at most
-16 descriptors are fetched ahead of RETIRED. A lookup compares the whole n and the tag with the record.
+An open records ctx, n, tag, failed, the exchange ordinal, xchgs, base_row and xchg_rows, sets the pending mask
+to the expected exchanges below xchgs, and maps n mod 16 to ctx. The exchange ordinal counts the opens from 0
+while the link is on. The commands in flight hold distinct n mod 16, because at most 16 descriptors are fetched
+ahead of RETIRED. A lookup compares the whole n and the tag with the record.
 
 The event stage keeps, for every context, the index of its next exchange. An exchange whose turn has come gives
-its event once it is not pending, that is at once when it is not expected. A context that has ended (link down,
-an open without the link, a protocol error) gives its remaining events without waiting, but not while a row
-write is still held in the request register. One event leaves per cycle, round-robin over the contexts, and a
-context that gave an event sits out one cycle.
+its event once it is not pending, that is at once when it is not expected. A context that has ended (the link
+turned off, or an open while it was off) gives its remaining events without waiting, but not while a row write
+is still held at the scratchpad port. One event leaves per cycle, round-robin over the contexts, and a context
+that gave an event sits out one cycle.
 
-Errors are ERR_POISON (a poisoned packet of the context, or a FAILED READY of its n from any peer) and ERR_LINK
-(link down, an open without the link, a protocol error), each at most once per open. A record stays readable
-after its last event until the context opens again, so a late FAILED READY still finds it. An error is given
-only while the command can still take it: while events are outstanding or a send of the context is in the unit.
-The last event of a context and the completion of a send both wait while the context owes an error, so the
-error always reaches the command first. A FAILED READY that arrives after the command has nothing left in the
-unit is dropped.
+Errors are ERR_POISON (a poisoned packet received for the context) and ERR_LINK (the link turned off while the
+context was open, or an open while it was off), each at most once per open. A context opened failed gives no
+error of its own, because the command unit retires that command POISONED itself. An error is given only while
+the command can still take it: while events are outstanding or a send of the context is in the unit. The last
+event of a context and the completion of a send both wait while the context owes an error, so the error always
+reaches the command first.
 
-READY table
------------
+READY counts
+------------
 
-Each peer tile has 16 entries indexed by n mod 16, and each entry holds valid, failed and bit 4 of n. The table
-is written in the cycle after a READY is decoded, cleared while the link is not up, and read in two ways: by the
-send at the head of the send queue (every receiver holds READY(n)) and two cycles after each open (any peer
-holds a FAILED READY of n). The second read is two cycles late so that a READY decoded in the cycle of the open
-is seen either in the table or through the sequence map.
-
-One bit of n above the index tells n from n - 16 and n + 16. A peer sends READY(n + 16) only after it has retired
-n, because at most 16 descriptors are in flight. No tile retires n before every tile has opened n: the sender of
-exchange 0 sends it only after the READY of every other tile, and every other tile waits for exchange 0. A send
-of n reads its entries only while this tile's command n is in flight, so an entry it reads still holds n, and
-an entry that holds n + 16 or n - 16 never matches. The assertion ``ready_entry_kept`` checks that no READY
-overwrites an entry of the n that the head send waits for.
+A READY carries no status. Each peer tile has a 6-bit count of the READYs received from it, written in the
+cycle after the READY is decoded and cleared while the link is off. The send at the head of the send queue waits
+until every other tile of the ring has a count of at least its ordinal e plus 1. A peer's count runs at most 32
+ahead of the oldest waiting send, because a peer retires an exchanging command only after every tile has issued
+it and holds at most 16 in flight, and a send waits only while the count is behind. The count and e + 1 are
+therefore compared modulo 64 in a window of 32: the send holds its READYs when count - (e + 1) modulo 64 is
+below 32.
 
 Send pipeline
 -------------
 
-Opens queue their READY (four entries) while the link is up. Sends queue in a FIFO of two. The head send looks up
-the n and tag of its context, waits one cycle for the table's registered answer, and waits until every receiver
-holds READY(n), which is every other tile for a broadcast and dst otherwise. It then makes one job per packet,
-one per cycle, into a staging ring of two rows (F of 4 or more) or four rows (F of 1 or 2). A job with data
-requests one row read. Its read data, with ``err_double``, lands in F staging RAMs. A job of a send with skip,
-of an aborted context, or of a context that is tainted (FAILED at open, a FAILED READY, a poisoned packet
-received, or an uncorrectable row already read) is header-only and poisoned, with no read. The head job starts
-when its row has arrived, and it goes poisoned if the context was aborted or tainted since. An uncorrectable row
-poisons its packet and gives ERR_ECC once per open of the context.
+Opens queue their READY (four entries) while the link is on, and a READY is sent once the link is live. Sends
+queue in a FIFO of two. The head send looks up the n, tag and ordinal of its context, waits one cycle for the
+counts' registered answer, and waits until every other tile holds its ordinal. It then makes one job per
+packet, one per cycle, into a staging ring of two rows (F of 4 or more) or four rows (F of 1 or 2). A job with
+data requests one row read, and the next job can request its read in the cycle the previous one is granted.
+Its read data, with ``err_double``, lands in F staging RAMs. A job of a send with skip, of an aborted context,
+or of a tainted context (failed at open, or an uncorrectable row already read) is header-only and poisoned, with
+no read. The head job starts when its row has arrived, and it goes poisoned if the context was aborted or
+tainted since. An uncorrectable row poisons its packet and gives ERR_ECC once per open of the context. A
+received poisoned packet does not taint the tile's own sends.
 
 A READY goes out ahead of the data, so a peer never waits for it behind a send that itself waits. A send
-completes when its last packet has left, through a completion queue of four. Without the link, sends complete
+completes when its last packet has left, through a completion queue of four. With the link off, sends complete
 at once after any job they had staged, queued READYs are dropped, and no packet is injected. Reads already
 granted still return and are discarded.
 
 Scratchpad port
 ---------------
 
-One request register serves the row writes of the input side and the row reads of the send side, taking turns
-when both wait, and holds each request until its grant. Every bank takes the same row. The write data stays in
-the row register of the input side until the grant, so it is not copied into the request.
+The row write of the input side and the row read of the send side stay in their own registers until granted.
+The port shows one of them and keeps showing it until its grant, and when it shows neither, the write goes
+first. The row write therefore waits for at most one row read, and the send side prepares its next read while a
+write is shown. Every bank takes the same row. The write data stays in the row register of the input side until
+the grant, and a write already shown when the link turns off is held until its grant and marks no slot.
 
 Bounds and checks
 -----------------
 
 The bounds the unit keeps, and the assertion that checks each, are given in the following table.
 
-============================================= ====================================================================
-Bound                                         Assertion
-============================================= ====================================================================
-Credits between 0 and 2                       ``credits_bounded``, ``start_with_credit`` (rp_link)
-A header only into a free slot                ``no_flit_without_slot`` (rp_link_rx)
-A started packet never pauses                 ``no_pause`` (rp_link), ``start_of_staged_job`` (rp_link_tx)
-One source on the output                      ``one_source`` (rp_link)
-READY entry kept while a send waits for it    ``ready_entry_kept`` (rp_link)
-Exactly xchgs events per open                 ``event_count_exact``, ``event_of_open_context`` (rp_link_ctx)
-Errors only while the command is in the unit  ``error_while_alive`` (rp_link_ctx)
-Forwarding within 2 x 15 + F + 6 cycles       ``forward_bounded`` (rp_link)
-============================================= ====================================================================
+==================================================== ================================================================
+Bound                                                Assertion
+==================================================== ================================================================
+Downstream credits between 0 and B                   ``credits_bounded``, ``start_with_credit`` (rp_link)
+Ports quiet while the link is off                    ``quiet_when_off`` (rp_link)
+A header only into a free slot                       ``no_flit_without_slot`` (rp_link_rx)
+Credits owed upstream at most B                      ``owed_bounded`` (rp_link_rx)
+Forward and row write once per packet, in order      ``forward_once_in_order``, ``write_once_in_order`` (rp_link_rx)
+A slot frees in order, after its forward and write   ``free_in_order_after_both``, ``slots_match_count`` (rp_link_rx)
+Row register filled within F + 1 cycles              ``filling_bounded`` (rp_link_rx)
+A started packet never pauses                        ``no_pause`` (rp_link), ``start_of_staged_job`` (rp_link_tx)
+One source on the output                             ``one_source`` (rp_link)
+A shown request held until its grant                 ``request_held`` (rp_link)
+Exactly xchgs events per open                        ``event_count_exact``, ``event_of_open_context`` (rp_link_ctx)
+Errors only while the command is in the unit         ``error_while_alive`` (rp_link_ctx)
+Forwarding within 2 x 15 + 2 F cycles                ``forward_bounded`` (rp_link)
+==================================================== ================================================================
 
-A decoded packet that goes on waits, in cycles with a credit held, for at most one row read and one row write
-of the request register, each granted within STARVE_CYCLES + ports - 1 = 15 cycles, and one injected packet of
-F + 1 cycles. The interface gives 15 F cycles behind a stalled write, which this bound meets at F = 16 and
-exceeds at F = 1 and 2 (known issue K53).
+A decoded packet that goes on waits, in cycles with a credit held, for the stream and the fill of the packet
+before it (F + 1 cycles), for that packet's row write, which waits for at most one row read, each granted within
+STARVE_CYCLES + ports - 1 = 15 cycles, and for at most F cycles of an injected packet on the output.
 
-Throughput
-----------
+The proof ``link`` (``make formal-link``) checks the receive side, rp_link_rx at W32 layout (F = 1, B = 6),
+with a model of the upstream tile that starts a packet only on a held credit, fixed answers of the context
+lookup, forward starts only when requested, and every row write granted within 4 cycles. It proves, by bounded
+model checking to a depth of 18 cycles, that the upstream never holds more than B credits and that held, owed,
+in-flight and used credits add up to B, the properties of the rp_link_rx assertions listed above (restated in
+the harness, because the proof's reader takes no concurrent assertion), that a forward carries the header that
+arrived in its slot, and that a packet that goes on requests its forward within F + 3 cycles, the bound above
+with the harness's grant wait. It took 79 seconds. ``link_cover`` (``make formal-link_cover``) reaches a full
+buffer at step 12 and the longest forward wait at step 14. The depth covers one filling of the buffer and a few
+cycles beyond it, not every state of the unit.
 
-A packet leaves in F + 1 cycles, and the input side takes one packet every F + 1 cycles into a free row register.
-An injection needs both downstream slots free, so a tile that injects to its neighbour waits for the credit of its
-previous packet: header to the neighbour's input (2 cycles), decode (3), stream (F + 1), write grant (1 or more),
-free and credit (3) and the registered credit here (2). ``test_throughput`` broadcasts 32 packets from tile 0 with
-every grant given, on a ring of three. The flits tile 0 sent (its packets, its READY and one forwarded READY),
-the cycles from the issue to the last event and their share per packet are given in the following table (known
-issue K53).
+Link throughput
+---------------
 
-=========== ==== ================= ========== ==================== =============================================
-Build       F    Flits of tile 0   Cycles     Cycles per packet    Measured by
-=========== ==== ================= ========== ==================== =============================================
-W64 layout  2    98                476        14.9                 ``make test-link-w64_layout-t3``
-W32 layout  1    66                444        13.9                 ``make test-link-w32_layout-t3``
-W64 full    16   546               924        28.9                 ``make test-link-w64-t3``
-=========== ==== ================= ========== ==================== =============================================
+A packet leaves in F + 1 cycles, and the input side takes one packet every F + 1 cycles into a free row register
+when the scratchpad grants at once. An injection needs two credits, so the rate of a tile that injects depends
+on the credit loop: from the start of a packet here to the first cycle in which its credit can be spent here
+takes F + 8 cycles (header to the neighbour's input 2, decode 2, stream and fill F + 1, grant 1, free and
+credit pulse 2, and the registered credit 1). One packet every F + 1 cycles needs ceil((F + 8) / (F + 1)) + 1
+slots, which gives B. ``test_throughput`` broadcasts 48 packets from tile 0 on a ring of three with every grant
+given. It checks the gaps between the injected packets of tile 0 and between the packets that tile 1 forwards,
+after the first four, and that the measured credit loop fits B. The results are given in the following table.
+
+=========== ==== ==== ================ ================ =============== =================================
+Build       F    B    Injection gap    Forwarding gap   Credit loop     Measured by
+=========== ==== ==== ================ ================ =============== =================================
+W64 layout  2    5    3                3                10              ``make test-link-w64_layout-t3``
+W32 layout  1    6    2                2                9               ``make test-link-w32_layout-t3``
+W64 full    16   3    17               17               24              ``make test-link-w64-t3``
+=========== ==== ==== ================ ================ =============== =================================

@@ -2697,6 +2697,10 @@ took 83 seconds, ``cmd_fifo`` 139 seconds and ``spad_arb`` 311 seconds. ``credit
      - rp_key_walk
      - credits never above w, a spend always finds a credit, credits and those owed add up to w while a stream runs, returned credits dropped while it skips, a stream takes exactly digits x positions steps
      - unbounded (induction, closes at 2), 3-bit counts; the cover run reaches its 4 points
+   * - ``link``, ``link_cover``
+     - rp_link_rx
+     - upstream credits never above B and conserved with the owed and used ones, a header only into a free slot, a forward and a row write once per packet that needs them and in arrival order, slots freed in order after both, the forwarded header that of its slot, the forward requested within F + 3 cycles with writes granted within 4
+     - bounded (BMC, depth 18, 79 s), W32 layout (F = 1, B = 6); the cover run reaches its 2 points
 
 The input assumptions of each proof are written in its harness. Each is a rule that the neighbouring units keep,
 and each is checked by a concurrent assertion that the simulator runs in the unit and top-level tests, as listed

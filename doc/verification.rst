@@ -1077,7 +1077,7 @@ The CI set holds the runs that find faults fastest, with every test present once
 - the five random-start cases on the W32 layout coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``);
 - the CI shares of the exactness runs (``make test-exact-ci``, ``make test-exact-count-ci``);
 - the rule test of the runner (``make test-sim-rule``, section Known issues);
-- the nine proofs of ``make formal`` and every mutant row.
+- the eleven proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
 once in CI. ``make test-full`` runs the CI set and every other test target: the simulator runs of the tests
