@@ -108,12 +108,31 @@ module rp_link_tx
   // READY queue
   // ---------------------------------------------------------------------------
 
-  ready_t ready_in;
-  ready_t ready_head;
-  logic   ready_valid;
-  logic   ready_pop;
+  localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1);
+
+  typedef logic [READY_COUNT_W-1:0] ready_count_t;
+
+  ready_t       ready_in;
+  ready_t       ready_head;
+  logic         ready_valid;
+  logic         ready_pop;
+  ready_count_t ready_count;
+  ready_count_t stale_q;
 
   assign ready_in = '{seq: ready_seq_i, tag: ready_tag_i};
+
+  // READYs queued before the link turned off are dropped one per cycle. If
+  // the link turns on again before they are gone, the rest are still
+  // dropped, because no open queues a READY while the link is off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (!on_i) begin
+      stale_q <= ready_count - ready_count_t'(ready_pop);
+    end else if (ready_pop && (stale_q != '0)) begin
+      stale_q <= stale_q - 1'b1;
+    end
+  end
 
   rp_fifo #(
       .DEPTH (READY_DEPTH),
@@ -127,9 +146,7 @@ module rp_link_tx
       .out_valid_o(ready_valid),
       .out_ready_i(ready_pop),
       .out_data_o (ready_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (ready_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -395,7 +412,7 @@ module rp_link_tx
   assign head_packet = head_ready && !head.marker && on_i && live_i && done_space;
   assign head_poison = job_poison_q[job_head_q] || abort_q[head.ctx] || tainted_i[head.ctx];
 
-  assign inj_is_ready = on_i && live_i && ready_valid;
+  assign inj_is_ready = on_i && live_i && ready_valid && (stale_q == '0);
   assign inj_req_o    = !inj_active_q && (inj_is_ready || head_packet);
   assign inj_job      = inj_start_i && !inj_is_ready;
 
@@ -421,7 +438,7 @@ module rp_link_tx
   end
 
   assign inj_flits_o = inj_hdr_o.flits;
-  assign ready_pop   = ready_valid && ((inj_start_i && inj_is_ready) || !on_i);
+  assign ready_pop   = ready_valid && ((inj_start_i && inj_is_ready) || !on_i || (stale_q != '0));
 
   // flit f of the head row is read in cycle f after the start
   always_comb begin
@@ -569,6 +586,9 @@ module rp_link_tx
 
   done_pushed_with_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (job_pop && head.last) |-> done_space);
+
+  no_stale_ready_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stale_q != '0) |-> !inj_is_ready);
 
   ready_pushed_with_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push_i |-> ready_space_o);
