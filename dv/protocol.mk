@@ -18,7 +18,7 @@ MODEL_RUNS  := $(addprefix model-,$(MODEL_NAMES))
 
 # case: model, constant, value of the text, expected error
 MODEL_CASES        := ce9 ce10
-MODEL_CASE_ce9     := rp_link_messages KEPT true
+MODEL_CASE_ce9     := rp_link_messages TABLE true
 MODEL_EXPECT_ce9   := DATA sent on the READY of another command
 MODEL_CASE_ce10    := rp_link_receive AHEAD true
 MODEL_EXPECT_ce10  := DATA counted before an earlier packet of its exchange

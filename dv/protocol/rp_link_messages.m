@@ -9,20 +9,26 @@
 const
   T      : 3;    -- tiles on the ring
   B      : 2;    -- packet slots of an input buffer
-  C      : 2;    -- contexts of a tile, and READY entries per peer
-  NCMD   : 3;    -- commands in the sequence
+  C      : 2;    -- contexts of a tile
+  NCMD   : 4;    -- commands in the sequence
+  ORDS   : 3;    -- commands that exchange
   MAXX   : 6;    -- exchanges of one command
   MAXS   : 4;    -- program steps of one command on one tile
   MAXP   : 2;    -- packets of one exchange
   MAXR   : 3;    -- packets one tile receives from one source in one command
   LOCALS : 3;    -- local commands that command 1 stands for
 
-  -- The READY table as the text gives it keeps its entries and tells n from
-  -- n - C by one more bit of n. The table checked by default is the fix of
-  -- CE9: an entry holds the READY of a command that its holder has not issued
-  -- yet, the command takes its entries at issue, and a READY of a command in
-  -- flight goes to that command.
-  KEPT   : false;
+  -- READY counts are kept modulo M = 4 C, as six bits are for 16 contexts, and
+  -- a tile sends command e while (count - e - 1) mod M is below M / 2. The
+  -- counts start at START, as after START commands that exchanged and have
+  -- retired everywhere, so that they wrap during the run.
+  M      : 8;
+  START  : 6;
+
+  -- A copy with TABLE true checks the READY table of the earlier text, which
+  -- keeps its entries indexed by n mod C and tells n from n - C by one more bit
+  -- of n. That is case CE9.
+  TABLE  : false;
 
 type
   tile_t   : 0..T-1;
@@ -34,6 +40,7 @@ type
   sent_t   : 0..MAXP;
   count_t  : 0..MAXR;
   occ_t    : 0..B;
+  ord_t    : 0..START+ORDS;
   kind_t   : enum {READY, DATA};
   status_t : enum {RUN, FAILED, ABORTED};
   op_t     : enum {SEND, WAIT};
@@ -46,7 +53,6 @@ type
     x      : x_t;       -- DATA only
     idx    : pidx_t;    -- DATA only
     poison : boolean;   -- DATA only
-    failed : boolean;   -- READY only
   end;
 
   buffer_t : record
@@ -56,18 +62,16 @@ type
 
   command_t : record
     status    : status_t;
-    poisoned  : boolean;
+    poisoned  : boolean;                     -- packets leave poisoned
     pc        : step_t;
     sent      : sent_t;                      -- packets of the SEND at pc
     arrived   : array [tile_t] of count_t;   -- per source, for the checks
     ready_out : boolean;                     -- own READY not yet injected
-    ready_in  : array [tile_t] of boolean;   -- READY of each peer held
   end;
 
   entry_t : record
-    valid  : boolean;
-    n      : seq_t;
-    failed : boolean;
+    valid : boolean;
+    n     : seq_t;
   end;
 
 var
@@ -76,7 +80,8 @@ var
   issued  : array [tile_t] of 0..NCMD;
   retired : array [tile_t] of 0..NCMD;
   cmd     : array [tile_t] of array [seq_t] of command_t;
-  ready   : array [tile_t] of array [tile_t] of array [slot_t] of entry_t;   -- holder, peer, n mod C
+  heard   : array [tile_t] of array [tile_t] of ord_t;              -- holder, peer
+  ready   : array [tile_t] of array [tile_t] of array [slot_t] of entry_t;   -- TABLE only
 
 -- -----------------------------------------------------------------------------
 -- Command sequence
@@ -88,7 +93,9 @@ var
 -- sequence number 1 + LOCALS and shares the READY entry of command 0.
 -- n = 2: tile 0 broadcasts exchange 0 (two packets) and exchange 2 (one
 -- packet). Tile 2 reads exchange 0, then broadcasts exchange 1 (two packets),
--- then reads exchange 2.
+-- then reads exchange 2. Tile 1 only receives.
+-- n = 3: tile 1 broadcasts exchange 0 (one packet), so the tile that only
+-- received in n = 2 sends next.
 
 function pseq(n: seq_t): 0..NCMD+LOCALS;
 begin
@@ -112,22 +119,38 @@ begin
   switch n
     case 0: return 6;
     case 2: return 3;
+    case 3: return 1;
     else    return 0;
+  end;
+end;
+
+-- exchange ordinal of n, or of the next command that exchanges
+function ordinal(n: 0..NCMD): ord_t;
+begin
+  switch n
+    case 0:    return START;
+    case 1, 2: return START + 1;
+    case 3:    return START + 2;
+    else       return START + 3;
   end;
 end;
 
 function x_src(n: seq_t; x: x_t): tile_t;
 begin
-  if n = 0 then return x / 2; end;
-  if x = 1 then return 2; end;
-  return 0;
+  switch n
+    case 0: return x / 2;
+    case 2: if x = 1 then return 2; else return 0; end;
+    else    return 1;
+  end;
 end;
 
 function x_packets(n: seq_t; x: x_t): sent_t;
 begin
-  if n = 0 then return 1 + x % 2; end;
-  if x = 2 then return 1; end;
-  return 2;
+  switch n
+    case 0: return 1 + x % 2;
+    case 2: if x = 2 then return 1; else return 2; end;
+    else    return 1;
+  end;
 end;
 
 function steps(n: seq_t; t: tile_t): step_t;
@@ -135,37 +158,46 @@ begin
   switch n
     case 0: return 4;
     case 2: if t = 1 then return 2; else return 3; end;
+    case 3: return 1;
     else    return 0;
   end;
 end;
 
 function step_op(n: seq_t; t: tile_t; i: step_t): op_t;
 begin
-  if n = 0 then
-    if i < 2 then return SEND; else return WAIT; end;
+  switch n
+    case 0:
+      if i < 2 then return SEND; end;
+    case 2:
+      if (t = 0 & i < 2) | (t = 2 & i = 1) then return SEND; end;
+    else
+      if t = 1 then return SEND; end;
   end;
-  if (t = 0 & i < 2) | (t = 2 & i = 1) then return SEND; end;
   return WAIT;
 end;
 
 function step_x(n: seq_t; t: tile_t; i: step_t): x_t;
 begin
-  if n = 0 then
-    switch i
-      case 0: return 2 * t;
-      case 1: return 2 * t + 1;
-      case 2: return 2 * ((t + 1) % T) + 1;
-      else    return 2 * ((t + 2) % T);
-    end;
+  switch n
+    case 0:
+      switch i
+        case 0: return 2 * t;
+        case 1: return 2 * t + 1;
+        case 2: return 2 * ((t + 1) % T) + 1;
+        else    return 2 * ((t + 2) % T);
+      end;
+    case 2:
+      if t = 0 then
+        switch i
+          case 0: return 0;
+          case 1: return 2;
+          else    return 1;
+        end;
+      end;
+      return i;
+    else
+      return 0;
   end;
-  if t = 0 then
-    switch i
-      case 0: return 0;
-      case 1: return 2;
-      else    return 1;
-    end;
-  end;
-  return i;
 end;
 
 function next_tile(t: tile_t): tile_t;
@@ -214,6 +246,9 @@ begin
       if s = 0 then return 3; end;
       if s = 2 then return 2; end;
       return 0;
+    case 3:
+      if s = 1 then return 1; end;
+      return 0;
     else    return 0;
   end;
 end;
@@ -224,21 +259,28 @@ begin
   switch n
     case 0: return 2;
     case 2: if t = 1 then return 0; else return 2; end;
+    case 3: if t = 1 then return 1; else return 0; end;
     else    return 0;
   end;
 end;
 
 function before(n: seq_t; x: x_t): count_t;
 begin
-  if n = 0 then return x % 2; end;
-  if x = 2 then return 2; end;
-  return 0;
+  switch n
+    case 0: return x % 2;
+    case 2: if x = 2 then return 2; else return 0; end;
+    else    return 0;
+  end;
 end;
 
 procedure check_tables();
 var last: step_t;
+    ords: ord_t;
 begin
+  ords := START;
   for n := 0 to NCMD - 1 do
+    assert ordinal(n) = ords "ordinal table";
+    if exchanges(n) > 0 then ords := ords + 1; end;
     for t := 0 to T - 1 do
       last := 0;
       for i := 0 to MAXS - 1 do
@@ -268,6 +310,8 @@ begin
       end;
     end;
   end;
+  assert ordinal(NCMD) = ords & ords = START + ORDS "ordinal table";
+  assert START + ORDS > M "READY counts do not wrap";
 end;
 
 -- -----------------------------------------------------------------------------
@@ -320,15 +364,21 @@ begin
   return NCMD;
 end;
 
+-- count - e - 1 as the hardware sees it, modulo M
+function lead(t: tile_t; p: tile_t; n: seq_t): 0..M-1;
+begin
+  return (heard[t][p] % M + 2 * M - ordinal(n) % M - 1) % M;
+end;
+
 function readies_held(t: tile_t; n: seq_t): boolean;
 begin
   for p := 0 to T - 1 do
     if p != t then
-      if KEPT then
+      if TABLE then
         if !ready[t][p][entry_slot(n)].valid then return false; end;
         if lap(ready[t][p][entry_slot(n)].n) != lap(n) then return false; end;
       else
-        if !cmd[t][n].ready_in[p] then return false; end;
+        if lead(t, p, n) >= M / 2 then return false; end;
       end;
     end;
   end;
@@ -355,9 +405,9 @@ end;
 -- Both steps are local, and a later step of the same tile (an injection or an
 -- issue) stays a free choice, so taking them early loses no interleaving. A
 -- failed or aborted command reads nothing, so it skips its waits. Once a
--- command has injected its last packet and its READY, its status, the READYs
--- it holds and the WAITs left change nothing on the link, so they are dropped
--- (completion still waits for every packet).
+-- command has injected its last packet and its READY, its status and the WAITs
+-- left change nothing on the link, so they are dropped (completion still waits
+-- for every packet).
 procedure settle(t: tile_t);
 begin
   for n := 0 to NCMD - 1 do
@@ -370,11 +420,17 @@ begin
         cmd[t][n].pc := steps(n, t);
         undefine cmd[t][n].status;
         undefine cmd[t][n].poisoned;
-        undefine cmd[t][n].ready_in;
       end;
     end;
   end;
   while retired[t] < issued[t] & complete(t, retired[t]) do
+    if !TABLE & exchanges(retired[t]) > 0 then
+      for p := 0 to T - 1 do
+        if p != t then
+          assert heard[t][p] > ordinal(retired[t]) "command retired before a peer's READY arrived";
+        end;
+      end;
+    end;
     undefine cmd[t][retired[t]];
     retired[t] := retired[t] + 1;
   end;
@@ -427,28 +483,23 @@ end;
 -- Consumption
 -- -----------------------------------------------------------------------------
 
+-- The e-th READY of a peer belongs to its command of ordinal e. The model
+-- carries n in the READY only to check that pairing.
 procedure take_ready(t: tile_t; p: packet_t);
 var slot: slot_t;
 begin
   assert exchanges(p.n) > 0 "READY of a command that does not exchange";
-  assert p.n >= retired[t] "READY for a retired command";
-  slot := entry_slot(p.n);
-  if KEPT then
+  if TABLE then
+    assert p.n >= retired[t] "READY for a retired command";
+    slot := entry_slot(p.n);
     if ready[t][p.src][slot].valid then
       assert !needs(t, ready[t][p.src][slot].n) "READY table entry overwritten while still needed";
     end;
-    ready[t][p.src][slot].valid  := true;
-    ready[t][p.src][slot].n      := p.n;
-    ready[t][p.src][slot].failed := p.failed;
-  elsif p.n >= issued[t] then
-    assert !ready[t][p.src][slot].valid "READY table entry overwritten while valid";
-    ready[t][p.src][slot].valid  := true;
-    ready[t][p.src][slot].n      := p.n;
-    ready[t][p.src][slot].failed := p.failed;
-  elsif !isundefined(cmd[t][p.n].status) then
-    assert !cmd[t][p.n].ready_in[p.src] "second READY of a peer";
-    cmd[t][p.n].ready_in[p.src] := true;
-    if p.failed then cmd[t][p.n].poisoned := true; end;
+    ready[t][p.src][slot].valid := true;
+    ready[t][p.src][slot].n     := p.n;
+  else
+    assert ordinal(p.n) = heard[t][p.src] "READY counted for another command";
+    heard[t][p.src] := heard[t][p.src] + 1;
   end;
 end;
 
@@ -460,9 +511,6 @@ begin
   assert x_src(p.n, p.x) = p.src & receives(p.n, p.x, t) "DATA this tile does not receive";
   assert cmd[t][p.n].arrived[p.src] = before(p.n, p.x) + p.idx "DATA out of order or duplicated";
   cmd[t][p.n].arrived[p.src] := cmd[t][p.n].arrived[p.src] + 1;
-  if p.poison & !isundefined(cmd[t][p.n].poisoned) then
-    cmd[t][p.n].poisoned := true;
-  end;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -480,10 +528,10 @@ begin
     retired[t] := 0;
     undefine cmd[t];
     for p := 0 to T - 1 do
+      heard[t][p] := START;
       for s := 0 to C - 1 do
         ready[t][p][s].valid := false;
         undefine ready[t][p][s].n;
-        undefine ready[t][p][s].failed;
       end;
     end;
   end;
@@ -495,19 +543,17 @@ end;
 
 ruleset t: tile_t do
 
-  -- Issue, failed at issue or not. A failed command keeps its context and runs
-  -- its link side like any other: it broadcasts its READY (FAILED), sends every
-  -- packet it owes header only and poisoned, and counts every packet it is
-  -- owed, which it discards.
+  -- Issue, failed at issue or not. A command that reads a poisoned polynomial
+  -- runs its link side like any other: it broadcasts its READY, sends every
+  -- packet it owes poisoned, and counts every packet it is owed, which it
+  -- discards.
   ruleset fail: boolean do
     rule "issue"
       issued[t] < NCMD & issued[t] - retired[t] < C & (!fail | exchanges(issued[t]) > 0)
     ==>
     var n: seq_t;
-        slot: slot_t;
     begin
       n := issued[t];
-      slot := entry_slot(n);
       if fail then
         cmd[t][n].status := FAILED;
       else
@@ -518,16 +564,7 @@ ruleset t: tile_t do
       cmd[t][n].sent      := 0;
       cmd[t][n].ready_out := exchanges(n) > 0;
       for p := 0 to T - 1 do
-        cmd[t][n].arrived[p]  := 0;
-        cmd[t][n].ready_in[p] := false;
-        if !KEPT & p != t & ready[t][p][slot].valid then
-          assert ready[t][p][slot].n = n "READY table entry of another command at issue";
-          cmd[t][n].ready_in[p] := true;
-          if ready[t][p][slot].failed then cmd[t][n].poisoned := true; end;
-          ready[t][p][slot].valid := false;
-          undefine ready[t][p][slot].n;
-          undefine ready[t][p][slot].failed;
-        end;
+        cmd[t][n].arrived[p] := 0;
       end;
       issued[t] := issued[t] + 1;
       settle(t);
@@ -542,20 +579,19 @@ ruleset t: tile_t do
   begin
     n := ready_cmd(t);
     undefine r;
-    r.kind   := READY;
-    r.src    := t;
-    r.n      := n;
-    r.failed := cmd[t][n].status = FAILED;
+    r.kind := READY;
+    r.src  := t;
+    r.n    := n;
     send(t, r);
     cmd[t][n].ready_out := false;
     settle(t);
   end;
 
-  -- A FAILED READY poisons the sender's command, and a poisoned command sends
-  -- every later packet header only and poisoned (the model does not tell a
-  -- header-only packet from a full one).
+  -- A command sends its packets after its own READY, which it sends at issue.
+  -- A poisoned command sends every packet header only and poisoned (the model
+  -- does not tell a header-only packet from a full one).
   rule "inject DATA"
-    sender(t) < NCMD & may_inject(t) &
+    sender(t) < NCMD & may_inject(t) & !cmd[t][sender(t)].ready_out &
     step_op(sender(t), t, cmd[t][sender(t)].pc) = SEND &
     readies_held(t, sender(t))
   ==>
@@ -565,13 +601,12 @@ ruleset t: tile_t do
   begin
     n := sender(t);
     x := step_x(n, t, cmd[t][n].pc);
-    if KEPT then
-      for p := 0 to T - 1 do
-        if p != t then
+    for p := 0 to T - 1 do
+      if p != t then
+        if TABLE then
           assert ready[t][p][entry_slot(n)].n = n "DATA sent on the READY of another command";
-          if ready[t][p][entry_slot(n)].failed then
-            cmd[t][n].poisoned := true;
-          end;
+        else
+          assert heard[t][p] > ordinal(n) "DATA sent before the READY of a receiver";
         end;
       end;
     end;
@@ -665,11 +700,27 @@ invariant "a WAIT passes only written exchanges"
      endforall)
   endforall endforall;
 
+-- The bound that makes six bits enough at 16 contexts: a count is at most 2 C
+-- ahead of the ordinal e of a send still waiting, and at most C short of the
+-- e + 1 that the send needs.
+invariant "READY counts stay within 2 C ahead and C behind of a waiting send"
+  TABLE |
+  (forall t: tile_t do forall n: seq_t do forall p: tile_t do
+     (p != t & in_flight(t, n) & cmd[t][n].pc < send_end(n, t)) ->
+     (heard[t][p] <= ordinal(n) + 2 * C & heard[t][p] + C >= ordinal(n) + 1)
+   endforall endforall endforall);
+
+invariant "a READY count runs at most C ahead of its holder's issue"
+  TABLE |
+  (forall t: tile_t do forall p: tile_t do
+     heard[t][p] <= ordinal(issued[t]) + C
+   endforall endforall);
+
 invariant "nothing left on the ring when every command has retired"
   (forall t: tile_t do retired[t] = NCMD endforall) ->
   (forall t: tile_t do
      buf[t].count = 0 &
-     (KEPT | (forall p: tile_t do forall s: slot_t do !ready[t][p][s].valid endforall endforall))
+     (TABLE | (forall p: tile_t do p = t | heard[t][p] = START + ORDS endforall))
    endforall);
 
 -- -----------------------------------------------------------------------------
@@ -679,15 +730,25 @@ invariant "nothing left on the ring when every command has retired"
 cover "every command retired on every tile"
   forall t: tile_t do retired[t] = NCMD endforall;
 
-cover "a READY held for a command its holder has not issued"
-  exists t: tile_t do exists p: tile_t do exists s: slot_t do
-    ready[t][p][s].valid & ready[t][p][s].n >= issued[t]
-  endexists endexists endexists;
+cover "a READY counted for a command its holder has not issued"
+  exists t: tile_t do exists p: tile_t do
+    heard[t][p] > ordinal(issued[t])
+  endexists endexists;
 
-cover "a FAILED READY held"
-  exists t: tile_t do exists p: tile_t do exists s: slot_t do
-    ready[t][p][s].valid & ready[t][p][s].failed
-  endexists endexists endexists;
+cover "a READY count C short of a waiting send"
+  exists t: tile_t do exists p: tile_t do
+    p != t & sender(t) < NCMD & heard[t][p] + C = ordinal(sender(t)) + 1
+  endexists endexists;
+
+cover "a READY of a later command counted before a send of an earlier one"
+  exists t: tile_t do exists p: tile_t do
+    p != t & sender(t) < NCMD & heard[t][p] > ordinal(sender(t)) + 1
+  endexists endexists;
+
+cover "a send after the READY counts wrapped"
+  exists t: tile_t do
+    sender(t) < NCMD & ordinal(sender(t)) >= M & readies_held(t, sender(t))
+  endexists;
 
 cover "a poisoned DATA on the ring"
   exists t: tile_t do
@@ -731,9 +792,11 @@ cover "one tile has retired a command that another has not issued"
 -- before its source, and the bubble rule keeps a second injected packet out of
 -- a buffer that holds one. The longer transit chains of T >= 4 are not
 -- exercised.
--- Contexts and READY entries are reused once (n = 0, then n = 2), not 16 deep,
--- and the local commands between them are one step.
+-- Contexts are reused once or twice, not 16 deep, and the LOCALS local
+-- commands between the first two commands that exchange are one step. The
+-- counts reach the modulus only through START, not after M commands.
 -- A packet moves whole in one step, so flit timing, cut-through and the
 -- credit sideband delay are left to rp_link_receive.m. Tags are the sequence
 -- numbers, as every tile gets the same ring. The retirement status (OK or
--- POISONED) is carried but not checked, and reset and HALT are not modelled.
+-- POISONED) is not kept, and reset, ENABLE, going down and HALT are not
+-- modelled.
