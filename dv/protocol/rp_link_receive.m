@@ -17,7 +17,7 @@
 const
   B    : 2;    -- packet slots of the input buffer
   F    : 2;    -- data flits of a full DATA packet
-  C    : 2;    -- contexts, and READY entries per peer
+  C    : 2;    -- contexts
   NSEQ : 4;    -- sequence numbers n, kept modulo NSEQ
   E0   : 2;    -- DATA packets a command receives from source 0
   E2   : 1;    -- DATA packets a command receives from source 2
@@ -26,8 +26,9 @@ const
   INJ  : 3;    -- flits of a local DATA packet
 
   -- The header of the packet behind the head is decoded only once the head
-  -- has left. A copy with AHEAD true decodes it as soon as it is in, which is
-  -- case CE10.
+  -- has left, so a header-only last packet counts after every earlier packet
+  -- is written. A copy with AHEAD true decodes it as soon as it is in, which
+  -- is case CE10.
   AHEAD : false;
 
 type
@@ -65,7 +66,6 @@ type
     valid : boolean;
     n     : seq_t;
     done  : array [src_t] of boolean;   -- exchange of each source received
-    ready : array [src_t] of boolean;   -- READY of each peer held
     count : array [src_t] of cnt_t;     -- packets in, in index order
     sent  : array [src_t] of cnt_t;     -- packets the sources have sent
   end;
@@ -89,9 +89,9 @@ var
   dn_open   : boolean;            -- tile 2 is taking a packet
   inject    : 0..INJ;             -- flits of a local packet waiting, 0 for none
 
-  -- READY table, contexts, and how far each peer's READYs run ahead of the
-  -- oldest context
-  table     : array [src_t] of array [ctx_t] of boolean;   -- n mod C
+  -- READYs of each peer counted and sent, both from the oldest context on,
+  -- and the contexts
+  heard     : array [src_t] of ahead_t;
   rdy_ahead : array [src_t] of ahead_t;
   context   : array [ctx_t] of context_t;
   next_n    : seq_t;
@@ -244,10 +244,8 @@ begin
     context[c].n     := next_n;
     for s: src_t do
       context[c].done[s]  := false;
-      context[c].ready[s] := table[s][c];
       context[c].count[s] := 0;
       context[c].sent[s]  := 0;
-      table[s][c]         := false;
     end;
     next_n := (next_n + 1) % NSEQ;
     live   := live + 1;
@@ -269,16 +267,13 @@ begin
   dn_open   := false;
   inject    := 0;
   for s: src_t do
-    for c := 0 to C - 1 do
-      table[s][c] := false;
-    end;
+    heard[s]     := 0;
     rdy_ahead[s] := 0;
   end;
   for c := 0 to C - 1 do
     context[c].valid := false;
     undefine context[c].n;
     undefine context[c].done;
-    undefine context[c].ready;
     undefine context[c].count;
     undefine context[c].sent;
   end;
@@ -307,21 +302,18 @@ begin
   end;
 end;
 
--- A READY of a command not issued yet waits in the table, and the command
--- takes it at issue. A header-only DATA counts at its decode.
+-- Every command here exchanges, so the next READY of a peer belongs to the
+-- command heard[s] places after the oldest. A header-only DATA counts at its
+-- decode, which is at the head.
 procedure decode(var e: entry_t);
 var c: 0..C;
 begin
   e.decoded := true;
   c := lookup(e.n);
   if e.kind = READY then
-    if c < C then
-      assert !context[c].ready[e.src] "second READY of a peer";
-      context[c].ready[e.src] := true;
-    else
-      assert !table[e.src][e.n % C] "READY table entry overwritten while valid";
-      table[e.src][e.n % C] := true;
-    end;
+    assert heard[e.src] < rdy_ahead[e.src] "READY counted that was not sent";
+    assert e.n = (oldest + heard[e.src]) % NSEQ "READY counted for another command";
+    heard[e.src] := heard[e.src] + 1;
   else
     assert c < C "DATA for a command without a context";
     e.ctx := c;
@@ -338,9 +330,9 @@ end;
 -- One rule firing is one cycle, and its parameters are the inputs of that
 -- cycle: the flit that tile 0 offers (a new packet, or the next flit of its
 -- packet), the scratchpad grant, whether tile 2 frees a packet, and a new
--- local packet to inject. The send side takes a READY the cycle after it is
--- written, and a command issues as soon as a context is free. A later take or
--- issue only delays what tile 0 may send, and tile 0's own pauses already
+-- local packet to inject. The send side reads a READY count the cycle after
+-- it changes, and a command issues as soon as a context is free. A later read
+-- or issue only delays what tile 0 may send, and tile 0's own pauses already
 -- cover that.
 
 ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
@@ -363,7 +355,7 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
     freed := false;
     wants := false;
 
-    -- credits of the cycle before, and the READY the send side took
+    -- credits of the cycle before
     up_credit := up_credit + up_return;
     up_return := 0;
     dn_credit := dn_credit + dn_return;
@@ -372,7 +364,7 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
     if used > 0 then
       head := buf[0];
 
-      -- header decode, READY write and context lookup
+      -- header decode, READY count and context lookup
       if !head.decoded then
         decode(head);
       end;
@@ -530,13 +522,13 @@ ruleset pick: pick_t; grant_in: boolean; dn_free: boolean; local: boolean do
     while live > 0 & context[oldest % C].done[S2] & context[oldest % C].done[S0] do
       c := oldest % C;
       for s: src_t do
-        assert context[c].ready[s] "command retired before a peer's READY arrived";
+        assert heard[s] > 0 "command retired before a peer's READY arrived";
+        heard[s]     := heard[s] - 1;
         rdy_ahead[s] := rdy_ahead[s] - 1;
       end;
       context[c].valid := false;
       undefine context[c].n;
       undefine context[c].done;
-      undefine context[c].ready;
       undefine context[c].count;
       undefine context[c].sent;
       oldest := (oldest + 1) % NSEQ;
@@ -549,6 +541,9 @@ end;
 -- -----------------------------------------------------------------------------
 -- Properties
 -- -----------------------------------------------------------------------------
+
+invariant "no READY counted before it is sent"
+  forall s: src_t do heard[s] <= rdy_ahead[s] endforall;
 
 invariant "credits of tile 0 match the free slots here"
   up_credit + used + up_return = B;
@@ -595,8 +590,8 @@ cover "injection waits for two credits"
 cover "a READY waits for the output"
   used > 0 & buf[0].kind = READY & goes_on(buf[0]) & buf[0].decoded;
 
-cover "a READY held for a command not issued"
-  exists s: src_t do exists c: ctx_t do table[s][c] endexists endexists;
+cover "a READY counted for a command not issued"
+  exists s: src_t do heard[s] > C endexists;
 
 cover "an exchange done ahead of an earlier one"
   exists c: ctx_t do
@@ -614,7 +609,8 @@ cover "the last packet of an exchange header only behind a write of it"
 -- Aborted and failed contexts (their packets are counted like any other and
 -- need no write) and the tag check are left out. A peer may send its READY of
 -- n + C once this tile has issued n, earlier than the protocol allows, and the
--- send side of this tile, which reads the READYs, is not modelled. A header-only
+-- send side of this tile, which compares the READY counts, is not modelled.
+-- The counts are kept from the oldest context on, not modulo 64. A header-only
 -- packet may follow a full one in any order. A local packet never pauses once
 -- it is on the output, and tile 2 is a sink, so the ring as a whole is left to
 -- rp_link_messages.m.
