@@ -792,9 +792,9 @@ cover "one tile has retired a command that another has not issued"
 -- before its source, and the bubble rule keeps a second injected packet out of
 -- a buffer that holds one. The longer transit chains of T >= 4 are not
 -- exercised.
--- Contexts are reused once or twice, not 16 deep, and the LOCALS local
--- commands between the first two commands that exchange are one step. The
--- counts reach the modulus only through START, not after M commands.
+-- Contexts are reused once, not 16 deep, and the LOCALS local commands
+-- between the first two commands that exchange are one step. The counts reach
+-- the modulus only through START, not after M commands.
 -- A packet moves whole in one step, so flit timing, cut-through and the
 -- credit sideband delay are left to rp_link_receive.m. Tags are the sequence
 -- numbers, as every tile gets the same ring. The retirement status (OK or
