@@ -25,64 +25,74 @@ Link
 ====
 
 Each tile gets a link input and a link output of 512-bit flits with valid and a credit return. The tiles form a
-unidirectional ring, tile t driving tile (t + 1) mod T, with T up to 32. A register gives the tile's index and
-T, and T = 1 leaves the link unused.
+unidirectional ring, tile t driving tile (t + 1) mod T, with T up to 64. The TILE register gives the tile's index
+and T, and T = 1 leaves the link unused. The ports, the header and the buffer rules are given in section "Tile
+link" of ``doc/interface.rst``.
 
-A packet is one header flit and up to one scratchpad row of data flits (16 at W64 full). Its header gives the
-kind (READY or DATA), the source tile, the destination tile or broadcast, the partition sequence number n of the
-command, the exchange index x, a 16-bit tag of the descriptor, a poison bit, the packet's index inside x, and for
-a READY its status (OK or FAILED).
+A packet is one header flit and up to one scratchpad row of data flits (16 on the full-size builds). Its header
+gives the kind (READY or DATA), the source tile, the destination tile or broadcast, the partition sequence number n
+of the command, the exchange index x, a 16-bit tag of the descriptor, a poison bit and the packet's index inside x.
 
-Every input buffer holds two packets. A tile keeps the free slots of its downstream buffer as credits, forwards
-a packet whole when the downstream has one free slot, and injects a packet of its own only when it has two
-(virtual cut-through with a bubble), which keeps a unidirectional ring with finite buffers free of deadlock.
-Forwarded packets go before injected ones. A broadcast is consumed by every tile but its source and is not
-forwarded by tile (source - 1) mod T. A consumed packet never waits on a command: a READY goes into the READY
-table and a DATA into rows that its command reserved at issue.
+Every input buffer holds two packets. A tile keeps the free slots of its downstream buffer as credits, forwards a
+packet when the downstream has one free slot, and injects a packet of its own only when it has two (virtual
+cut-through with a bubble), which keeps a unidirectional ring with finite buffers free of deadlock. Forwarded
+packets go before injected ones. A broadcast is consumed by every tile but its source and is not forwarded by tile
+(source - 1) mod T. A consumed packet never waits on a command, because a READY only adds one to the count of its
+source and a DATA goes into rows that its command reserved at issue.
 
 Exchange protocol
 =================
 
-Every tile numbers the commands on partitioned sets with the same partition sequence n, from a base that the
-host writes to every tile. For a command that exchanges, each tile derives the same list of exchanges from the
-descriptor and the set, which every tile holds. An exchange x has one sender, one receiver or all other tiles as
-receivers, and a number of packets.
+The rules of the exchange protocol are those of section "Partitioned sets" of ``doc/interface.rst``. This section
+gives the reasons for them.
 
-At issue a tile reserves a receive region with one slot per exchange it receives and sends one READY(n) to each
-peer that sends it anything in n, with status OK, or FAILED when the tile cannot run n. READY packets leave in
-issue order. A sender keeps the READY of each peer in a table of 16 entries indexed by n mod 16, written in the
-cycle of its decode, and clears the entry of receiver r when it injects its last packet of n to r, because a
-peer that has all its packets of n can retire n and send the READY of n + 16. When its program reaches exchange
-x, the sender waits for the READY of every receiver of x and sends the packets of x. Its link sender serves the
-sends of its commands in command order.
+Every tile runs the same command sequence and derives the same list of exchanges from the descriptor and the set,
+so nothing about the list is sent. Every exchange is a broadcast from one tile, and a tile sends its exchanges in
+list order and those of its commands in issue order.
 
-A tile that cannot run n (FAILED) keeps a context for it but reserves no rows. It sends its READY(FAILED), then
-every packet it owes, each after its receiver's READY, header only and poisoned, and it counts and discards
-every packet it is owed. A receiver that gets a FAILED READY sends its packets of n to that tile header only and
-retires n POISONED. A command that is aborted after its READY (an error in mid-command) skips its remaining
-waits and sends its remaining packets in program order, poisoned and header only, and a poisoned command sends
-all its later packets poisoned.
+A receiver must have reserved the rows of a command before a packet of it arrives, or the packet would wait in the
+input buffer and block the ring. Each tile therefore broadcasts one READY at the issue of every command that
+exchanges, and a sender holds its packets of a command until it has the READY of that command from every other
+tile. Every tile opens the same commands in the same order, so a READY needs neither n nor a status. A tile counts
+the READYs of each peer, and the e-th READY of a peer belongs to the command of exchange ordinal e. Commands that
+do not exchange take no ordinal, which keeps the counts aligned however many of them run between two that do. A
+READY table indexed by n, as first planned, goes stale in that case (CE9, TP21).
 
-A receiver counts the packets of each source tile per context, and a micro-operation that reads a slot waits on
-the count of its source, because a sender sends its exchanges to one receiver in the order the receiver reads
-them. A packet counts when its last data flit has been written, and a header-only packet when it is decoded. A
-context completes, and its rows are freed, only once every packet expected from every peer has arrived, also
-after a failure or an abort. A poisoned packet or a FAILED peer makes the command retire POISONED. A READY or
-DATA whose tag differs from that of the receiver's command n is a protocol error.
+A count of six bits per peer is enough. A peer retires a command that exchanges only after every tile has issued
+it, and it holds at most 16 commands in flight, so its count runs at most 32 ahead of the oldest send still
+waiting. The count is also at most 16 short of what that send needs, because a tile retires a command only after
+the READYs of it have arrived from every peer. That holds only if a tile sends its READY of a command ahead of its
+own packets of it, which the specification implies by sending the READY at issue but does not state. Both bounds
+are checked in the message model at its own size (section `Model checking`_).
 
-The receive buffer is a queue of packets with no bypass. A packet's context is looked up once, at the decode
-of its header, and every row write checks that the context still holds n. A slot of the buffer, and with it its
-credit, is freed when the packet has been written and, for a broadcast, also forwarded. The scratchpad arbiter
-grants the link's row writes after at most G refusals in a row, so a packet that is forwarded waits behind a
-stalled write for at most F G cycles with F data flits; G is a figure that the plan must still fix, and the
-model takes 2. A forward that can start goes before a waiting injection, an injection needs an idle output and
-two credits, and a local packet is staged whole before it starts, so it never pauses.
+A tile that cannot run a command, because it reads a poisoned polynomial or meets an error after issue, still runs
+its link side. It sends its READY, sends every packet it still owes poisoned and with no data, and counts the
+packets it is owed, because its peers would otherwise wait for ever (TP6, TP7, CE3). A command completes, and its
+rows are freed, only once every exchange it receives has arrived, also after an error, so no late packet lands in
+rows that a later command owns (TP8, CE5).
 
-The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same
-check result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A reset of one tile
-drops its link-up signal. Its peers then discard partial packets and retire every command with an exchange
-outstanding, and the link stays down until the host enables all tiles again with a common sequence base. HALT
-stops every tile at the same sequence number (HALT_AT).
+A receiver counts exchange x when its last packet has been written. The packets of one exchange arrive in index
+order because one tile sends them over one path, and the input buffer writes them in arrival order, so the last
+packet written completes the exchange. A poisoned last packet has no data, and it counts when it reaches the head
+of the input buffer, after every earlier packet has been written. Counted at a decode behind the head, it would let
+the command retire and its rows go to the next command while an earlier packet of the exchange still waits for a
+refused write (CE10). A micro-operation that reads exchange x waits until its context has reported x, and the
+exchanges of a context are reported in list order.
+
+The input buffer is a queue of packets with no bypass. A packet's context is looked up once, at the decode of its
+header, and every row write checks that the context still holds n. A slot of the buffer, and with it its credit, is
+freed only when the packet has been written and, if it goes on, forwarded whole, because a credit returned at the
+decode lets the upstream tile overrun the buffer behind a stalled write (CE6). The scratchpad arbiter serves the
+link within 15 cycles, so a packet that goes on waits behind a stalled write for at most 15 F cycles with F data
+flits. A local packet is staged whole before it starts, so it never pauses.
+
+The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same check
+result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A tile goes down when its
+upstream tile drops its link-up signal or when it finds a protocol error (a DATA with no command n in flight or
+with another tag, READYs being unchecked as in TP28), and every command with an exchange outstanding then retires
+LINK_ERROR. The whole ring comes down within T - 1 cycles of register delay, so no tile waits for a packet that
+another has discarded (TP10, TP23), and the link stays down until the host enables every tile again with a common
+sequence base. HALT_AT stops every tile after the same descriptor (TP11, TP25).
 
 Model checking
 ==============
