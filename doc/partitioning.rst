@@ -98,18 +98,21 @@ Model checking
 ==============
 
 The exchange protocol was checked before any of its RTL with two Murphi models (``make model``, outside CI, which
-needs the Debian package rumur and compiles each checker with -O2 -mcx16). The models follow section "Partitioned
-sets" of ``doc/interface.rst``, which changes the text above in three points. READY is one broadcast per command
-from every tile, with OK or FAILED. A receiver counts exchange x as received when the packet with the last index
-of x has been written, and reports the exchanges of a context in list order. Every exchange is a broadcast, and a
-poisoned or FAILED sender sends every packet header only and poisoned. Against the earlier models, every packet is
-now a broadcast and counts are kept per exchange, the message model's all-to-all command has each tile broadcast
-two exchanges instead of sending to each peer, and the receive model gets the READYs of both peers.
+needs the Debian package rumur and compiles each checker with -O2 -mcx16). The message model runs three tiles at
+packet level, and the receive model runs the input buffer and output of one tile cycle by cycle. Both follow
+section "Partitioned sets" of ``doc/interface.rst``.
+
+In the present models a READY carries no status and is counted per peer. The message model keeps its counts modulo
+M = 8 (four times its two contexts, as 64 is four times 16) and sends command e while (count - e - 1) mod M is
+below M / 2. Its counts start at 6, as after six commands that exchanged and have retired everywhere, so they wrap
+during the run. It gained a fourth command, in which the tile that only received in the third one sends, and it
+still runs three local commands between the first two that exchange. The receive model counts the READYs of each
+peer in place of the READY table. The message model also sends a tile's packets of a command only after its own
+READY of it, and it drops the FAILED status that READY no longer carries.
 
 Each model treats a packet that its state does not expect as an error. The runs of ``make model`` are given in the
-following table, one after the other on one core each. A case run checks a copy of a model with one constant
-set to the reading of ``doc/interface.rst`` that the case found wrong, and it passes only when the checker
-reports the error of the case.
+following table, one after the other on one core each. A case run checks a copy of a model with one constant set to
+a reading that the case found wrong, and it passes only when the checker reports the error of the case.
 
 .. list-table::
    :header-rows: 1
@@ -120,40 +123,53 @@ reports the error of the case.
      - Time
      - Checks
    * - ``make model-rp_link_messages``
-     - 428,119
-     - 1,988,253
-     - 37 s
-     - three tiles, two contexts, three commands (all-to-all, local, and broadcasts with a read between two sends), failures at issue and aborts on any tile: no deadlock, no DATA before its READYs or outside a context, no READY entry overwritten while valid, packets of each exchange in index order with none lost or duplicated, no WAIT passed before its exchange is in, no buffer overflow, exact credits
+     - 774,885
+     - 3,330,505
+     - 133 s
+     - three tiles, two contexts, four commands (all-to-all, local, broadcasts with a read between two sends, and one broadcast of the tile that only received before), failures at issue and aborts on any tile: no deadlock, each counted READY belongs to the command of its ordinal, no DATA before the READY of every receiver or outside a context, no retirement before the READYs of every peer, counts at most 2 C ahead of a waiting send and at most C short of it, packets of each exchange in index order with none lost or duplicated, no WAIT passed before its exchange is in, no buffer overflow, exact credits, nothing left on the ring at the end
    * - ``make model-rp_link_receive``
      - 968,104
      - 7,864,232
-     - 135 s
-     - one tile cycle by cycle (input buffer, decode, READY table, context lookup, row writes with refused grants, exchange counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, no exchange done before all its packets are in, no write into rows no longer reserved, order of the packets that go on, bounded forwarding
+     - 134 s
+     - one tile cycle by cycle (input buffer, decode, READY counts, context lookup, row writes with refused grants, exchange counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, no exchange done before all its packets are in, no write into rows no longer reserved, no READY counted for another command, order of the packets that go on, bounded forwarding
    * - ``make model-ce9``
-     - 519,286
-     - 2,364,803
-     - 47 s
-     - ``rp_link_messages.m`` with ``KEPT`` true, which must fail with DATA sent on the READY of another command
+     - 448,357
+     - 1,995,706
+     - 52 s
+     - ``rp_link_messages.m`` with ``TABLE`` true (the READY table of the earlier text), which must fail with DATA sent on the READY of another command
    * - ``make model-ce10``
      - 3,257
      - 16,798
      - 0 s
-     - ``rp_link_receive.m`` with ``AHEAD`` true, which must fail with DATA counted before an earlier packet of its exchange
+     - ``rp_link_receive.m`` with ``AHEAD`` true (a header-only last packet counted at its decode behind the head), which must fail with DATA counted before an earlier packet of its exchange
 
-The message model leaves out rings of more than three tiles (a broadcast makes at most two hops), more than one
-reuse of a context and of a READY entry, flit timing, reset, HALT, the tag check beyond the sequence number, the
-retirement status, aborts after a command's last send, and a liveness property. Command 1 stands for three local
-commands, so command 2 has n = 4 and shares the READY entry of command 0. Every rule but the final self-loop moves
-the state forward, so its deadlock check stands for the retirement of every command. The receive model leaves out
-aborted and failed contexts, the tag check, the send side of the tile, which reads the READY table, data values,
-and packets with some but not all data flits. Its upstream tile may send the READY of n + 2 as soon as the
-modelled tile has issued n, which is earlier than the protocol allows, and may mix header-only and full packets
-of one exchange in any order. Each file gives the same list and the reasons for its reductions.
+Five more runs were made by hand on copies of the message model. With the ahead bound tightened from 2 C to C the
+model still passes with the same 774,885 states, because in a broadcast every peer receives from the waiting
+sender and cannot retire that command first. With M = 4, the counterpart of five bits, it passes as well. With
+M = 2 it fails after 455,733 states, when a count two short of a send reads as enough and a DATA leaves before the
+READY of a receiver. Six bits therefore hold with one bit of margin, which rests on every exchange being a
+broadcast and must be checked again if the per-exchange READYs of TP30 come back. Without the rule that a tile
+sends its packets of a command after its own READY of it, a receiver retires a command before the READY of its
+sender arrives (895,311 states), so the argument for the short side of the bound no longer holds. With that check
+and the check of an empty ring at the end taken out, the copy passes with 901,233 states, so the bound itself held
+at this size.
 
-The checks found the following cases. CE1 to CE8 came from the earlier models and are fixed in the text above.
-CE9 and CE10 came from the present models and are open in ``doc/interface.rst``. Both models check the fix given
-for them, and ``make model-ce9`` and ``make model-ce10`` check that the reading of the present text still fails.
-None of the cases is a test yet.
+The message model leaves out rings of more than three tiles (a broadcast makes at most two hops), contexts used
+more than twice, a count that wraps after M commands rather than from its offset, flit timing, reset, ENABLE, going
+down, HALT, the tag check beyond the sequence number, the retirement status, aborts after a command's last send,
+and a liveness property. Command 1 stands for three local commands. Every rule but the final self-loop moves the
+state forward, so its deadlock check stands for the retirement of every command. The receive model leaves out
+aborted and failed contexts, the tag check, the send side of the tile, which compares the READY counts, data
+values, and packets with some but not all data flits. It takes a bound of 2 refused writes in a row in place of 15.
+Its upstream tile may send the READY of n + 2 as soon as the modelled tile has issued n, which is earlier than the
+protocol allows, and may mix header-only and full packets of one exchange in any order. Each file gives the same
+list and the reasons for its reductions.
+
+The checks found the following cases. CE1 to CE8 came from the earliest models, and CE9 and CE10 from the models
+before the present ones. Every case is closed in ``doc/interface.rst``, CE1, CE2 and CE4 because READYs are now
+counted and not held in a table. The present models check the rules of section `Exchange protocol`_, and
+``make model-ce9`` and ``make model-ce10`` check that the readings of CE9 and CE10 still fail. None of the cases is
+a test yet.
 
 ==== =============================================================================================================
 No.  Case
@@ -169,22 +185,20 @@ CE8  Without the bubble rule and forwarding priority, an all-to-all exchange fil
      packets and the ring stops.
 CE9  READY entries that are kept and tell n from n - 16 by one more bit of n go stale when a command does not
      exchange. Tile 0 retires n and three local commands, issues n + 4 (n + 32 with 16 entries), finds the kept
-     READYs of n in its entries with a matching bit, and sends DATA of n + 4 while both peers still run n. The peers
-     discard it as a protocol error and then wait for it for ever. Storing all 16 bits of n only moves the alias
-     to 2^16 commands, because an entry can stay unused that long (found by reasoning, not run). The proposed
-     fix is that an entry holds the READY of a command that its holder has not issued yet, the command takes its
-     entries at issue, and a READY of a command in flight goes to that command, so no bit of n is compared.
-CE10 The text counts an exchange when its last packet has been written and does not say when a header-only
-     last packet counts. A decoder that takes the header behind the head at once counts the exchange while an
-     earlier packet of it still waits for refused writes, so the command can retire and its rows go to the next
-     command before that write lands. The proposed fix is that a header-only packet counts when it is decoded at
-     the head of the input buffer, after every earlier packet has been written.
+     READYs of n in its entries with a matching bit, and sends DATA of n + 4 before either peer has issued n + 4,
+     which is a protocol error at both. Storing all 16 bits of n only moves the alias to 2^16 commands. Closed by
+     READY counts per exchange ordinal, which local commands do not advance.
+CE10 A decoder that takes the header behind the head at once counts an exchange whose last packet is header-only
+     while an earlier packet of it still waits for refused writes, so the command can retire and its rows go to
+     the next command before that write lands. Closed by counting such a packet at the head of the input buffer,
+     after every earlier packet has been written.
 ==== =============================================================================================================
 
-With either the bubble rule or forwarding priority alone the message model passes (1,182,852 states in 112 s
-without the bubble rule, 666,671 in 65 s without the priority), and without both it deadlocks after 232,148
-states (CE8). These three runs were made by hand on copies of the model. The plan keeps both rules, so the ring
-stays free of deadlock if the RTL lets an injection go while a blocked forward waits.
+With either the bubble rule or forwarding priority alone the earlier message model passed (1,182,852 states in
+112 s without the bubble rule, 666,671 in 65 s without the priority), and without both it deadlocked after 232,148
+states (CE8). These three runs were made by hand on copies of that model and were not repeated on the present
+one. The plan keeps both rules, so the ring stays free of deadlock if the RTL lets an injection go while a blocked
+forward waits.
 
 Partitioned sets and handles
 ============================
