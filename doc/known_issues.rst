@@ -163,4 +163,4 @@ The known issues are listed in the following table.
      - Both halves of a decomposed key are streamed over ``key``, 72 limb-digits of 512 beats at that shape against the 24 of the hybrid streamed half, so the command waits on the key port (busy for 37,292 cycles at w = 6). Key decomposition pays off where dnum is large and the key fits its T primes with few limbs; at this shape it does not.
    * - K52
      - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
-     - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol, as revised in ``doc/interface.rst``, has been model-checked (``make model``). Of the ten cases the models found, CE9 (stale READY entries) and CE10 (when a header-only last packet counts) are still open in ``doc/interface.rst``, and none of the ten is a test yet. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
+     - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol, as specified in ``doc/interface.rst`` with READY counts per exchange ordinal, has been model-checked at the models' small sizes (``make model``), and the ten cases the models found, CE9 (stale READY entries) and CE10 (when a header-only last packet counts) included, are closed in ``doc/interface.rst``. None of the ten is a test yet. The models assume that a tile sends its READY of a command ahead of its own packets of it, which the specification does not state, and without it a tile can retire a command before the READY of its sender arrives. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
