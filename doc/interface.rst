@@ -1416,8 +1416,8 @@ OVERLAP and counts as rows that the command writes (section `Ordering`_), also w
 
 Every tile numbers the commands that exchange in issue order from 0 after ENABLE is set (the exchange ordinal),
 and every tile opens the same commands in the same order. At issue a tile sends one READY of the command,
-broadcast, and it counts the READYs that it has received from each other tile, so that the e-th READY from a
-tile belongs to its command of ordinal e. A tile sends the packets of its command of ordinal e only once it has
+broadcast, ahead of any packet of its own of that command, and it counts the READYs that it has received from
+each other tile, so that the e-th READY from a tile belongs to its command of ordinal e. A tile sends the packets of its command of ordinal e only once it has
 received e + 1 READYs from every other tile. It sends its exchanges in the order of the list, and the exchanges
 of its commands in issue order. A receiver writes each packet at its row and counts exchange x received when
 its last packet (index c R - 1) has been written or, when that is a poisoned packet with no data, has reached

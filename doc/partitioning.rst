@@ -25,81 +25,94 @@ Link
 ====
 
 Each tile gets a link input and a link output of 512-bit flits with valid and a credit return. The tiles form a
-unidirectional ring, tile t driving tile (t + 1) mod T, with T up to 32. A register gives the tile's index and
-T, and T = 1 leaves the link unused.
+unidirectional ring, tile t driving tile (t + 1) mod T, with T up to 64. The TILE register gives the tile's index
+and T, and T = 1 leaves the link unused. The ports, the header and the buffer rules are given in section "Tile
+link" of ``doc/interface.rst``.
 
-A packet is one header flit and up to one scratchpad row of data flits (16 at W64 full). Its header gives the
-kind (READY or DATA), the source tile, the destination tile or broadcast, the partition sequence number n of the
-command, the exchange index x, a 16-bit tag of the descriptor, a poison bit, the packet's index inside x, and for
-a READY its status (OK or FAILED).
+A packet is one header flit and up to one scratchpad row of data flits (16 on the full-size builds). Its header
+gives the kind (READY or DATA), the source tile, the destination tile or broadcast, the partition sequence number n
+of the command, the exchange index x, a 16-bit tag of the descriptor, a poison bit and the packet's index inside x.
 
-Every input buffer holds two packets. A tile keeps the free slots of its downstream buffer as credits, forwards
-a packet whole when the downstream has one free slot, and injects a packet of its own only when it has two
-(virtual cut-through with a bubble), which keeps a unidirectional ring with finite buffers free of deadlock.
-Forwarded packets go before injected ones. A broadcast is consumed by every tile but its source and is not
-forwarded by tile (source - 1) mod T. A consumed packet never waits on a command: a READY goes into the READY
-table and a DATA into rows that its command reserved at issue.
+Every input buffer holds two packets. A tile keeps the free slots of its downstream buffer as credits, forwards a
+packet when the downstream has one free slot, and injects a packet of its own only when it has two (virtual
+cut-through with a bubble), which keeps a unidirectional ring with finite buffers free of deadlock. Forwarded
+packets go before injected ones. A broadcast is consumed by every tile but its source and is not forwarded by tile
+(source - 1) mod T. A consumed packet never waits on a command, because a READY only adds one to the count of its
+source and a DATA goes into rows that its command reserved at issue.
 
 Exchange protocol
 =================
 
-Every tile numbers the commands on partitioned sets with the same partition sequence n, from a base that the
-host writes to every tile. For a command that exchanges, each tile derives the same list of exchanges from the
-descriptor and the set, which every tile holds. An exchange x has one sender, one receiver or all other tiles as
-receivers, and a number of packets.
+The rules of the exchange protocol are those of section "Partitioned sets" of ``doc/interface.rst``. This section
+gives the reasons for them.
 
-At issue a tile reserves a receive region with one slot per exchange it receives and sends one READY(n) to each
-peer that sends it anything in n, with status OK, or FAILED when the tile cannot run n. READY packets leave in
-issue order. A sender keeps the READY of each peer in a table of 16 entries indexed by n mod 16, written in the
-cycle of its decode, and clears the entry of receiver r when it injects its last packet of n to r, because a
-peer that has all its packets of n can retire n and send the READY of n + 16. When its program reaches exchange
-x, the sender waits for the READY of every receiver of x and sends the packets of x. Its link sender serves the
-sends of its commands in command order.
+Every tile runs the same command sequence and derives the same list of exchanges from the descriptor and the set,
+so nothing about the list is sent. Every exchange is a broadcast from one tile, and a tile sends its exchanges in
+list order and those of its commands in issue order.
 
-A tile that cannot run n (FAILED) keeps a context for it but reserves no rows. It sends its READY(FAILED), then
-every packet it owes, each after its receiver's READY, header only and poisoned, and it counts and discards
-every packet it is owed. A receiver that gets a FAILED READY sends its packets of n to that tile header only and
-retires n POISONED. A command that is aborted after its READY (an error in mid-command) skips its remaining
-waits and sends its remaining packets in program order, poisoned and header only, and a poisoned command sends
-all its later packets poisoned.
+A receiver must have reserved the rows of a command before a packet of it arrives, or the packet would wait in the
+input buffer and block the ring. Each tile therefore broadcasts one READY at the issue of every command that
+exchanges, and a sender holds its packets of a command until it has the READY of that command from every other
+tile. Every tile opens the same commands in the same order, so a READY needs neither n nor a status. A tile counts
+the READYs of each peer, and the e-th READY of a peer belongs to the command of exchange ordinal e. Commands that
+do not exchange take no ordinal, which keeps the counts aligned however many of them run between two that do. A
+READY table indexed by n, as first planned, goes stale in that case (CE9, TP21).
 
-A receiver counts the packets of each source tile per context, and a micro-operation that reads a slot waits on
-the count of its source, because a sender sends its exchanges to one receiver in the order the receiver reads
-them. A packet counts when its last data flit has been written, and a header-only packet when it is decoded. A
-context completes, and its rows are freed, only once every packet expected from every peer has arrived, also
-after a failure or an abort. A poisoned packet or a FAILED peer makes the command retire POISONED. A READY or
-DATA whose tag differs from that of the receiver's command n is a protocol error.
+A count of six bits per peer is enough. A peer retires a command that exchanges only after every tile has issued
+it, and it holds at most 16 commands in flight, so its count runs at most 32 ahead of the oldest send still
+waiting. The count is also at most 16 short of what that send needs, because a tile retires a command only after
+the READYs of it have arrived from every peer. That holds only if a tile sends its READY of a command ahead of its
+own packets of it, which the specification implies by sending the READY at issue but does not state. Both bounds
+are checked in the message model at its own size (section `Model checking`_).
 
-The receive buffer is a queue of packets with no bypass. A packet's context is looked up once, at the decode
-of its header, and every row write checks that the context still holds n. A slot of the buffer, and with it its
-credit, is freed when the packet has been written and, for a broadcast, also forwarded. The scratchpad arbiter
-grants the link's row writes after at most G refusals in a row, so a packet that is forwarded waits behind a
-stalled write for at most F G cycles with F data flits; G is a figure that the plan must still fix, and the
-model takes 2. A forward that can start goes before a waiting injection, an injection needs an idle output and
-two credits, and a local packet is staged whole before it starts, so it never pauses.
+A tile that cannot run a command, because it reads a poisoned polynomial or meets an error after issue, still runs
+its link side. It sends its READY, sends every packet it still owes poisoned and with no data, and counts the
+packets it is owed, because its peers would otherwise wait for ever (TP6, TP7, CE3). A command completes, and its
+rows are freed, only once every exchange it receives has arrived, also after an error, so no late packet lands in
+rows that a later command owns (TP8, CE5).
 
-The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same
-check result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A reset of one tile
-drops its link-up signal. Its peers then discard partial packets and retire every command with an exchange
-outstanding, and the link stays down until the host enables all tiles again with a common sequence base. HALT
-stops every tile at the same sequence number (HALT_AT).
+A receiver counts exchange x when its last packet has been written. The packets of one exchange arrive in index
+order because one tile sends them over one path, and the input buffer writes them in arrival order, so the last
+packet written completes the exchange. A poisoned last packet has no data, and it counts when it reaches the head
+of the input buffer, after every earlier packet has been written. Counted at a decode behind the head, it would let
+the command retire and its rows go to the next command while an earlier packet of the exchange still waits for a
+refused write (CE10). A micro-operation that reads exchange x waits until its context has reported x, and the
+exchanges of a context are reported in list order.
+
+The input buffer is a queue of packets with no bypass. A packet's context is looked up once, at the decode of its
+header, and every row write checks that the context still holds n. A slot of the buffer, and with it its credit, is
+freed only when the packet has been written and, if it goes on, forwarded whole, because a credit returned at the
+decode lets the upstream tile overrun the buffer behind a stalled write (CE6). The scratchpad arbiter serves the
+link within 15 cycles, so a packet that goes on waits behind a stalled write for at most 15 F cycles with F data
+flits. A local packet is staged whole before it starts, so it never pauses.
+
+The checks of a command on a partitioned set use the largest share of any tile, so every tile gives the same check
+result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A tile goes down when its
+upstream tile drops its link-up signal or when it finds a protocol error (a DATA with no command n in flight or
+with another tag, READYs being unchecked as in TP28), and every command with an exchange outstanding then retires
+LINK_ERROR. The whole ring comes down within T - 1 cycles of register delay, so no tile waits for a packet that
+another has discarded (TP10, TP23), and the link stays down until the host enables every tile again with a common
+sequence base. HALT_AT stops every tile after the same descriptor (TP11, TP25).
 
 Model checking
 ==============
 
 The exchange protocol was checked before any of its RTL with two Murphi models (``make model``, outside CI, which
-needs the Debian package rumur and compiles each checker with -O2 -mcx16). The models follow section "Partitioned
-sets" of ``doc/interface.rst``, which changes the text above in three points. READY is one broadcast per command
-from every tile, with OK or FAILED. A receiver counts exchange x as received when the packet with the last index
-of x has been written, and reports the exchanges of a context in list order. Every exchange is a broadcast, and a
-poisoned or FAILED sender sends every packet header only and poisoned. Against the earlier models, every packet is
-now a broadcast and counts are kept per exchange, the message model's all-to-all command has each tile broadcast
-two exchanges instead of sending to each peer, and the receive model gets the READYs of both peers.
+needs the Debian package rumur and compiles each checker with -O2 -mcx16). The message model runs three tiles at
+packet level, and the receive model runs the input buffer and output of one tile cycle by cycle. Both follow
+section "Partitioned sets" of ``doc/interface.rst``.
+
+In the present models a READY carries no status and is counted per peer. The message model keeps its counts modulo
+M = 8 (four times its two contexts, as 64 is four times 16) and sends command e while (count - e - 1) mod M is
+below M / 2. Its counts start at 6, as after six commands that exchanged and have retired everywhere, so they wrap
+during the run. It gained a fourth command, in which the tile that only received in the third one sends, and it
+still runs three local commands between the first two that exchange. The receive model counts the READYs of each
+peer in place of the READY table. The message model also sends a tile's packets of a command only after its own
+READY of it, and it drops the FAILED status that READY no longer carries.
 
 Each model treats a packet that its state does not expect as an error. The runs of ``make model`` are given in the
-following table, one after the other on one core each. A case run checks a copy of a model with one constant
-set to the reading of ``doc/interface.rst`` that the case found wrong, and it passes only when the checker
-reports the error of the case.
+following table, one after the other on one core each. A case run checks a copy of a model with one constant set to
+a reading that the case found wrong, and it passes only when the checker reports the error of the case.
 
 .. list-table::
    :header-rows: 1
@@ -110,40 +123,53 @@ reports the error of the case.
      - Time
      - Checks
    * - ``make model-rp_link_messages``
-     - 428,119
-     - 1,988,253
-     - 37 s
-     - three tiles, two contexts, three commands (all-to-all, local, and broadcasts with a read between two sends), failures at issue and aborts on any tile: no deadlock, no DATA before its READYs or outside a context, no READY entry overwritten while valid, packets of each exchange in index order with none lost or duplicated, no WAIT passed before its exchange is in, no buffer overflow, exact credits
+     - 774,885
+     - 3,330,505
+     - 133 s
+     - three tiles, two contexts, four commands (all-to-all, local, broadcasts with a read between two sends, and one broadcast of the tile that only received before), failures at issue and aborts on any tile: no deadlock, each counted READY belongs to the command of its ordinal, no DATA before the READY of every receiver or outside a context, no retirement before the READYs of every peer, counts at most 2 C ahead of a waiting send and at most C short of it, packets of each exchange in index order with none lost or duplicated, no WAIT passed before its exchange is in, no buffer overflow, exact credits, nothing left on the ring at the end
    * - ``make model-rp_link_receive``
      - 968,104
      - 7,864,232
-     - 135 s
-     - one tile cycle by cycle (input buffer, decode, READY table, context lookup, row writes with refused grants, exchange counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, no exchange done before all its packets are in, no write into rows no longer reserved, order of the packets that go on, bounded forwarding
+     - 134 s
+     - one tile cycle by cycle (input buffer, decode, READY counts, context lookup, row writes with refused grants, exchange counts, credits, forwarding and injection): no overflow, exact credits, no packet lost or duplicated, no exchange done before all its packets are in, no write into rows no longer reserved, no READY counted for another command, order of the packets that go on, bounded forwarding
    * - ``make model-ce9``
-     - 519,286
-     - 2,364,803
-     - 47 s
-     - ``rp_link_messages.m`` with ``KEPT`` true, which must fail with DATA sent on the READY of another command
+     - 448,357
+     - 1,995,706
+     - 52 s
+     - ``rp_link_messages.m`` with ``TABLE`` true (the READY table of the earlier text), which must fail with DATA sent on the READY of another command
    * - ``make model-ce10``
      - 3,257
      - 16,798
      - 0 s
-     - ``rp_link_receive.m`` with ``AHEAD`` true, which must fail with DATA counted before an earlier packet of its exchange
+     - ``rp_link_receive.m`` with ``AHEAD`` true (a header-only last packet counted at its decode behind the head), which must fail with DATA counted before an earlier packet of its exchange
 
-The message model leaves out rings of more than three tiles (a broadcast makes at most two hops), more than one
-reuse of a context and of a READY entry, flit timing, reset, HALT, the tag check beyond the sequence number, the
-retirement status, aborts after a command's last send, and a liveness property. Command 1 stands for three local
-commands, so command 2 has n = 4 and shares the READY entry of command 0. Every rule but the final self-loop moves
-the state forward, so its deadlock check stands for the retirement of every command. The receive model leaves out
-aborted and failed contexts, the tag check, the send side of the tile, which reads the READY table, data values,
-and packets with some but not all data flits. Its upstream tile may send the READY of n + 2 as soon as the
-modelled tile has issued n, which is earlier than the protocol allows, and may mix header-only and full packets
-of one exchange in any order. Each file gives the same list and the reasons for its reductions.
+Five more runs were made by hand on copies of the message model. With the ahead bound tightened from 2 C to C the
+model still passes with the same 774,885 states, because in a broadcast every peer receives from the waiting
+sender and cannot retire that command first. With M = 4, the counterpart of five bits, it passes as well. With
+M = 2 it fails after 455,733 states, when a count two short of a send reads as enough and a DATA leaves before the
+READY of a receiver. Six bits therefore hold with one bit of margin, which rests on every exchange being a
+broadcast and must be checked again if the per-exchange READYs of TP30 come back. Without the rule that a tile
+sends its packets of a command after its own READY of it, a receiver retires a command before the READY of its
+sender arrives (895,311 states), so the argument for the short side of the bound no longer holds. With that check
+and the check of an empty ring at the end taken out, the copy passes with 901,233 states, so the bound itself held
+at this size.
 
-The checks found the following cases. CE1 to CE8 came from the earlier models and are fixed in the text above.
-CE9 and CE10 came from the present models and are open in ``doc/interface.rst``. Both models check the fix given
-for them, and ``make model-ce9`` and ``make model-ce10`` check that the reading of the present text still fails.
-None of the cases is a test yet.
+The message model leaves out rings of more than three tiles (a broadcast makes at most two hops), contexts used
+more than twice, a count that wraps after M commands rather than from its offset, flit timing, reset, ENABLE, going
+down, HALT, the tag check beyond the sequence number, the retirement status, aborts after a command's last send,
+and a liveness property. Command 1 stands for three local commands. Every rule but the final self-loop moves the
+state forward, so its deadlock check stands for the retirement of every command. The receive model leaves out
+aborted and failed contexts, the tag check, the send side of the tile, which compares the READY counts, data
+values, and packets with some but not all data flits. It takes a bound of 2 refused writes in a row in place of 15.
+Its upstream tile may send the READY of n + 2 as soon as the modelled tile has issued n, which is earlier than the
+protocol allows, and may mix header-only and full packets of one exchange in any order. Each file gives the same
+list and the reasons for its reductions.
+
+The checks found the following cases. CE1 to CE8 came from the earliest models, and CE9 and CE10 from the models
+before the present ones. Every case is closed in ``doc/interface.rst``, CE1, CE2 and CE4 because READYs are now
+counted and not held in a table. The present models check the rules of section `Exchange protocol`_, and
+``make model-ce9`` and ``make model-ce10`` check that the readings of CE9 and CE10 still fail. None of the cases is
+a test yet.
 
 ==== =============================================================================================================
 No.  Case
@@ -159,22 +185,20 @@ CE8  Without the bubble rule and forwarding priority, an all-to-all exchange fil
      packets and the ring stops.
 CE9  READY entries that are kept and tell n from n - 16 by one more bit of n go stale when a command does not
      exchange. Tile 0 retires n and three local commands, issues n + 4 (n + 32 with 16 entries), finds the kept
-     READYs of n in its entries with a matching bit, and sends DATA of n + 4 while both peers still run n. The peers
-     discard it as a protocol error and then wait for it for ever. Storing all 16 bits of n only moves the alias
-     to 2^16 commands, because an entry can stay unused that long (found by reasoning, not run). The proposed
-     fix is that an entry holds the READY of a command that its holder has not issued yet, the command takes its
-     entries at issue, and a READY of a command in flight goes to that command, so no bit of n is compared.
-CE10 The text counts an exchange when its last packet has been written and does not say when a header-only
-     last packet counts. A decoder that takes the header behind the head at once counts the exchange while an
-     earlier packet of it still waits for refused writes, so the command can retire and its rows go to the next
-     command before that write lands. The proposed fix is that a header-only packet counts when it is decoded at
-     the head of the input buffer, after every earlier packet has been written.
+     READYs of n in its entries with a matching bit, and sends DATA of n + 4 before either peer has issued n + 4,
+     which is a protocol error at both. Storing all 16 bits of n only moves the alias to 2^16 commands. Closed by
+     READY counts per exchange ordinal, which local commands do not advance.
+CE10 A decoder that takes the header behind the head at once counts an exchange whose last packet is header-only
+     while an earlier packet of it still waits for refused writes, so the command can retire and its rows go to
+     the next command before that write lands. Closed by counting such a packet at the head of the input buffer,
+     after every earlier packet has been written.
 ==== =============================================================================================================
 
-With either the bubble rule or forwarding priority alone the message model passes (1,182,852 states in 112 s
-without the bubble rule, 666,671 in 65 s without the priority), and without both it deadlocks after 232,148
-states (CE8). These three runs were made by hand on copies of the model. The plan keeps both rules, so the ring
-stays free of deadlock if the RTL lets an injection go while a blocked forward waits.
+With either the bubble rule or forwarding priority alone the earlier message model passed (1,182,852 states in
+112 s without the bubble rule, 666,671 in 65 s without the priority), and without both it deadlocked after 232,148
+states (CE8). These three runs were made by hand on copies of that model and were not repeated on the present
+one. The plan keeps both rules, so the ring stays free of deadlock if the RTL lets an injection go while a blocked
+forward waits.
 
 Partitioned sets and handles
 ============================
@@ -278,7 +302,7 @@ of the rows are given in the design review document. The findings are listed in 
    * - TP1
      - A READY per exchange: one ksw at T = 2 with dnum 8 sends 20, the table of 16 per peer fills, the 17th waits at the head of an input buffer and the DATA of an older command waits behind it.
      - Hang
-     - One READY per command and peer, in a table indexed by n mod 16.
+     - One READY per command and peer, in a table indexed by n mod 16, replaced by the counts of TP21.
    * - TP2
      - A limb sent as one message is 8,192 flits against an input buffer of 34, so the bubble rule never lets it in, and as wormhole traffic three two-hop sends at T = 3 close a cycle of full buffers.
      - Hang
@@ -363,7 +387,7 @@ of the rows are given in the design review document. The findings are listed in 
    * - TP22
      - A poisoned packet has no data flits and is never written, so an exchange whose last packet is poisoned is never counted received.
      - Hang
-     - A poisoned packet counts when it is decoded.
+     - A poisoned packet counts when it reaches the head of the input buffer, after every earlier packet is written (CE10).
    * - TP23
      - A protocol error retires its command LINK_ERROR, but the discarded exchange never arrives, so the command never completes.
      - Hang
