@@ -48,6 +48,7 @@ set budgets {
   {rp_spad_syn         rsp_o           0.48  rp_auto_syn         spad_rsp_i      0.53}
   {rp_spad_syn         rsp_o           0.48  rp_prng_writer_syn  spad_rsp_i      0.53}
   {rp_spad_syn         rsp_o           0.48  rp_prng_one_syn     spad_rsp_i      0.53}
+  {rp_spad_syn         rsp_o           0.48  rp_link_syn         spad_rsp_i      0.53}
   {rp_dma_syn          ct_spad_req_o   0.28  rp_spad_syn         req_i           0.33}
   {rp_dma_syn          key_spad_req_o  0.28  rp_spad_syn         req_i           0.33}
   {rp_ntt_syn          spad_req_o      0.28  rp_spad_syn         req_i           0.33}
@@ -56,6 +57,7 @@ set budgets {
   {rp_auto_syn         spad_req_o      0.28  rp_spad_syn         req_i           0.33}
   {rp_prng_writer_syn  spad_req_o      0.28  rp_spad_syn         req_i           0.33}
   {rp_prng_one_syn     spad_req_o      0.28  rp_spad_syn         req_i           0.33}
+  {rp_link_syn         spad_req_o      0.28  rp_spad_syn         req_i           0.33}
   {rp_spad_syn         inject_done_o   0.55  rp_csr_syn          ecc_inject_done_i 0.60}
   {rp_csr_syn          ecc_inject_o    0.30  rp_spad_syn         inject_i        0.35}
   {rp_ntt_syn          lane_req_o      0.25  rp_lane_ctrl_syn    ntt_lane_req_i  0.30}
