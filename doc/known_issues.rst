@@ -166,4 +166,4 @@ The known issues are listed in the following table.
      - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol, as specified in ``doc/interface.rst`` with READY counts per exchange ordinal, has been model-checked at the models' small sizes (``make model``), and the ten cases the models found, CE9 (stale READY entries) and CE10 (when a header-only last packet counts) included, are closed in ``doc/interface.rst``. None of the ten is a test yet. The models assume that a tile sends its READY of a command ahead of its own packets of it, which the specification does not state, and without it a tile can retire a command before the READY of its sender arrives. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
    * - K53
      - Closed as a rate shortfall. The tile link unit injects and forwards one packet every F + 1 cycles at F = 2 (W64 layout), 1 (W32 layout) and 16 (W64 full) when every grant is given (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which check the gaps). A packet that goes on can wait up to 2 x 15 + 2 F cycles after its decode with a credit held, which the interface now states in place of the 15 F cycles it gave before, and which is more than 15 F at F = 1 and 2.
-     - The input buffer holds B packets (6, 5 and 3 at F = 1, 2 and 16) over a credit loop of F + 8 cycles, with the first header decoded straight from the input and the credit counted in the cycle it is registered. A stalled row write still holds the row register, so the packet behind it waits for that write and for at most one row read shown before it, and the rate falls while the scratchpad refuses grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles; the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation. The rates were measured on rings of two to four tiles only, with no other scratchpad traffic. Other open points of the unit: it is not yet listed in ``rtl/rp_top.f``, so ``make elab`` and the top-level tests do not include it and no synthesis or timing run was made of it (its scratchpad request is now a choice between two registers rather than one register); a command opened after ENABLE but before ``up`` is seen from upstream waits for the link and is reported by nothing if the upstream never comes up (as in TP28); no test drives the drop of READYs still queued when the link turns on again (``no_stale_ready_sent`` checks it); and ``RP_LINK_PKTS`` and ``RP_READY_SLOTS`` of rp_pkg no longer describe the unit and are unused.
+     - The input buffer holds B packets (6, 5 and 3 at F = 1, 2 and 16) over a credit loop of F + 8 cycles, with the first header decoded straight from the input and the credit counted in the cycle it is registered. A stalled row write still holds the row register, so the packet behind it waits for that write and for at most one row read shown before it, and the rate falls while the scratchpad refuses grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles; the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation. The rates were measured on rings of two to four tiles only, with no other scratchpad traffic. Other open points of the unit: it is not yet listed in ``rtl/rp_top.f``, so ``make elab`` and the top-level tests do not include it and no synthesis or timing run was made of it (its scratchpad request is now a choice between two registers rather than one register); a command opened after ENABLE but before ``up`` is seen from upstream waits for the link and is reported by nothing if the upstream never comes up (as in TP28); and no test drives the drop of READYs still queued when the link turns on again (``no_stale_ready_sent`` checks it).

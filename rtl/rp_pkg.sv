@@ -596,9 +596,7 @@ package rp_pkg;
   localparam int unsigned RP_PSEQ_W      = 16;   // partition sequence number
   localparam int unsigned RP_XCHG        = 64;   // exchanges of one command
   localparam int unsigned RP_XCHG_W      = 6;
-  localparam int unsigned RP_READY_SLOTS = 16;   // READY table entries per peer
   localparam int unsigned RP_FLIT_W      = 512;
-  localparam int unsigned RP_LINK_PKTS   = 2;    // packets an input buffer holds
 
   typedef enum logic [1:0] {
     LINK_NONE  = 2'd0,
@@ -614,7 +612,7 @@ package rp_pkg;
     logic [3:0]            reserved;
     logic [RP_XCHG_W-1:0]  xchg;     // DATA: exchange x
     logic [4:0]            flits;    // data flits that follow
-    logic                  failed;   // READY: the sender cannot run n
+    logic                  reserved_16;
     logic                  poison;   // DATA: no data, poisoned
     logic                  bcast;    // every tile but the source
     logic [RP_TILE_W-1:0]  dst;

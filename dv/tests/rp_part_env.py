@@ -95,7 +95,7 @@ class TileEnv(Env):
 def decode_header(data):
     return {
         "kind": data & 3, "src": (data >> 2) & 0x3F, "dst": (data >> 8) & 0x3F, "bcast": (data >> 14) & 1,
-        "poison": (data >> 15) & 1, "bit16": (data >> 16) & 1, "flits": (data >> 17) & 0x1F,
+        "poison": (data >> 15) & 1, "reserved_16": (data >> 16) & 1, "flits": (data >> 17) & 0x1F,
         "xchg": (data >> 22) & 0x3F, "reserved": (data >> 28) & 0xF, "seq": (data >> 32) & 0xFFFF,
         "tag": (data >> 48) & 0xFFFF, "index": (data >> 64) & 0xFFFF, "rest": data >> HEADER_BITS,
     }
@@ -198,7 +198,7 @@ class LinkMonitor:
             self.violation(tile, f"{'own' if own else 'forwarded'} packet started with {self.credits[tile]} "
                                  f"credits: {text}")
         self.credits[tile] = max(self.credits[tile] - 1, 0)
-        if header["rest"] or header["reserved"] or header["bit16"]:
+        if header["rest"] or header["reserved"] or header["reserved_16"]:
             self.violation(tile, f"nonzero reserved header bits: {text}")
         if header["src"] >= count:
             self.violation(tile, f"source tile out of range: {text}")

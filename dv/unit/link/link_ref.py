@@ -63,7 +63,7 @@ def unpack_flit(value):
 
 def unpack_header(data):
     return dict(kind=data & 3, src=(data >> 2) & 0x3F, dst=(data >> 8) & 0x3F, bcast=(data >> 14) & 1,
-                poison=(data >> 15) & 1, bit16=(data >> 16) & 1, flits=(data >> 17) & 0x1F,
+                poison=(data >> 15) & 1, reserved_16=(data >> 16) & 1, flits=(data >> 17) & 0x1F,
                 xchg=(data >> 22) & 0x3F, seq=(data >> 32) & 0xFFFF, tag=(data >> 48) & 0xFFFF,
                 index=(data >> 64) & 0xFFFF)
 

@@ -52,7 +52,7 @@ class LinkBench:
         self.left = [0] * self.tiles
         self.starts = [[] for _ in range(self.tiles)]
         self.credits = [[] for _ in range(self.tiles)]
-        self.bit16 = 0
+        self.reserved_16 = 0
 
     # ------------------------------------------------------------------ setup
 
@@ -197,7 +197,7 @@ class LinkBench:
                 continue
             header = ref.unpack_header(data)
             self.left[tile] = header["flits"]
-            self.bit16 |= header["bit16"]
+            self.reserved_16 |= header["reserved_16"]
             self.starts[tile].append((self.cycle, header))
         status = num(dut.status_o)
         tx_done = num(dut.tx_done_o)
@@ -341,7 +341,7 @@ class LinkBench:
     def no_link_faults(self):
         if any(self.down) or any(self.protocol):
             raise AssertionError(f"link down {self.down} or protocol errors {self.protocol}")
-        if self.bit16:
+        if self.reserved_16:
             raise AssertionError("a header with bit 16 set")
 
     async def restart(self, seq_base):
