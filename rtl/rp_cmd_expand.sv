@@ -182,12 +182,18 @@ module rp_cmd_expand
       .csr_o       (csr)
   );
 
+  logic [RP_CMD_UNIT_SLOTS-1:0] push_slots;
+
+  // Unit values past UNIT_NONE land in slots that are dropped, so the index
+  // stays in range.
   always_comb begin
-    push_o               = '0;
-    push_o[walk_unit]    = fire;
-    push_o[program_unit] = push_o[program_unit] | program_fire;
-    push_o[ksw_unit]     = push_o[ksw_unit] | ksw_fire;
+    push_slots               = '0;
+    push_slots[walk_unit]    = fire;
+    push_slots[program_unit] = push_slots[program_unit] | program_fire;
+    push_slots[ksw_unit]     = push_slots[ksw_unit] | ksw_fire;
   end
+
+  assign push_o = push_slots[RP_UNITS-1:0];
 
   always_comb begin
     if (active) begin

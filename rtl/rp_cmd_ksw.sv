@@ -95,6 +95,7 @@ module rp_cmd_ksw
   rp_unit_e          unit;
   logic              emitting;
   logic              fire;
+  logic     [RP_CMD_UNIT_SLOTS-1:0] ready_slots;
   logic              advance;
   logic              done;
 
@@ -168,7 +169,9 @@ module rp_cmd_ksw
     emitting = (unit != UNIT_NONE);
   end
 
-  assign fire    = emitting && push_ready_i[unit];
+  // Unit values past UNIT_NONE read a ready of 0, so the index stays in range.
+  assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
+  assign fire    = emitting && ready_slots[unit];
   assign advance = fire || own_copied;
   assign done = (fire && state_q == KSW_RAISE && raise_last && member_last) ||
                 (fire && loop_last && (((state_q == KSW_FUSED) && !par.out) || (state_q == KSW_OUT)));

@@ -21,6 +21,7 @@ package rp_cmd_pkg;
   localparam int unsigned RP_CMD_SETS = 1 << RP_SET_W;
   localparam int unsigned RP_CMD_CPL_MAX = 16;  // completion writes awaiting their response
   localparam int unsigned RP_CMD_RETIRE_W = $clog2(RP_CMD_AHEAD);  // retirement queue slot
+  localparam int unsigned RP_CMD_UNIT_SLOTS = 1 << $bits(rp_unit_e);  // every value of a unit field
 
   // ---------------------------------------------------------------------------
   // Handle table entry

@@ -26,6 +26,7 @@ module rp_cmd_program
 
   localparam int unsigned LW = RP_CMD_LEVEL_W;
   localparam int unsigned PRODUCT_W = 2 * LW;
+  localparam int unsigned VALUE_SLOTS = 1 << $bits(rp_cmd_value_e);
 
   // ---------------------------------------------------------------------------
   // Set-up: parameters, row offsets and the table products
@@ -278,6 +279,7 @@ module rp_cmd_program
 
   logic                                          last_limb;
   logic                                          empty;
+  logic         [RP_CMD_UNIT_SLOTS-1:0]          ready_slots;
   logic                                          advance;
   logic                                          group_done;
   logic                                          done;
@@ -294,7 +296,8 @@ module rp_cmd_program
   // group of its own ends the group at once, as its count is the same for
   // every polynomial.
   assign empty      = (count_q == '0);
-  assign advance    = (state_q == PROG_RUN) && (empty || push_ready_i[step_q.unit]);
+  assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
+  assign advance    = (state_q == PROG_RUN) && (empty || ready_slots[step_q.unit]);
   assign fire       = advance && !empty;
   assign last_limb  = empty || ((limb_q + 1'b1) == count_q);
   assign group_done = step_q.once || last_poly_q || (empty && group_q == index_q);
@@ -333,8 +336,12 @@ module rp_cmd_program
   function automatic logic [RP_ROW_W-1:0] first_row(rp_cmd_operand_t operand,
                                                     logic [3:0][RP_ROW_W-1:0] region,
                                                     logic [VALUES-1:0][RP_ROW_W-1:0] offset_rows);
+    logic [VALUE_SLOTS-1:0][RP_ROW_W-1:0] offset_slots;
+    // offsets past the last value read 0, so the index stays in range
+    offset_slots = '0;
+    offset_slots[VALUES-1:0] = offset_rows;
     if (operand.region == REG_NONE) return '0;
-    return region[operand.region[1:0]] + offset_rows[operand.offset];
+    return region[operand.region[1:0]] + offset_slots[operand.offset];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -65,7 +65,7 @@ module rp_cmd_queue
   logic                              offered_q;
   logic                              skip_q;
   logic                              wait_met;
-  logic [RP_UNITS-1:0][RP_EVT_W-1:0] counts;
+  logic [RP_CMD_UNIT_SLOTS-1:0][RP_EVT_W-1:0] counts;
 
   always_comb begin
     counts                = '0;
