@@ -41,7 +41,7 @@ PHRASES = {
     "a primes": "A_COUNT",
     "auxiliary primes k_a": "A_COUNT",
     "partition sequence number of the first command after enable is set": "SEQ",
-    "partition sequence number of the next descriptor fetched": "SEQ",
+    "partition sequence number of the next descriptor to issue": "SEQ",
 }
 
 CPL_PHRASES = {
