@@ -6,5 +6,6 @@ rp_csr_perf.sv
 rp_csr_link.sv
 rp_csr_regs.sv
 rp_csr_part.sv
+rp_csr_table_read.sv
 rp_csr_basis.sv
 rp_csr.sv

@@ -96,6 +96,7 @@ rp_csr_perf.sv
 rp_csr_link.sv
 rp_csr_regs.sv
 rp_csr_part.sv
+rp_csr_table_read.sv
 rp_csr_basis.sv
 rp_csr.sv
 rp_scale_store.sv
