@@ -1377,7 +1377,7 @@ Word        Content
 =========== ============================================================================================
 
 A basis with T of 2 or more fails with INVALID (SET) unless T is at most 64 and equals TILE.COUNT, TILE.INDEX is below T, the
-tile's first Q prime is 0 for tile 0, the tile's own shares run forwards and end at or below Q and k, and neither
+tile's first Q prime and its first P prime are 0 for tile 0, the tile's own shares run forwards and end at or below Q and k, and neither
 own share exceeds its stated largest share, which in turn is at most Q or k. The engine reads only the words of
 its own tile and of the next, so the host keeps the shares of all tiles consistent. The host uses a partitioned set
 only after its basis has retired OK on every tile.

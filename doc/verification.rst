@@ -61,7 +61,7 @@ The unit testbenches are listed in the following table.
      - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, rescale by d = 1 (drop 0 and 1, equal to the single-prime program), 2, 3 and l - 1 primes with the rows, prime, constant row, lift level and waits of every pass up to the largest rescale of 12,285 lane micro-operations, the LEVEL, REGION and BUILD checks of the drop field, a basis on another set walked while a rescale of 15 primes runs, with the program resuming after it, one expander engine pushing per cycle and the program's last flag on exactly the last micro-operation of each conversion, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer, the auto, conversion, register and lane queues full behind a held unit, and the key and generator queues short of full behind a held stream with seven ksws queued, ksw and auto with decomposed keys (the program, its waits, stream fields and events, every check in order, read errors on a group block, a digit block and the key image, the widest stream and window fields, a hybrid ksw after them), and a hazard check of every key-switching program in its push order (rows, constant slots, window credits, waits on earlier pushes) that also finds each fault planted in copies of the expected programs, and on partitioned sets the own-limb walks, the checks on the largest shares, the partition sequence numbers across a fetch error, HALT_AT at issue, and rescale exchange programs (d = 1 to 3, c = 1 to 3, both domains, as sender and receiver, one prime per tile) with the link events driven by the bench and a hazard check against those events that finds each planted removal of a first-pass receive wait
    * - rp_csr
      - ``test-csr``
-     - registers, strobes, interrupts, counters, basis sequencing of the 8,192-word table (a bad header held to the end of the table, and MEM_ERROR ahead of it when a later beat fails), conversion table fetches (broadcast, context, read error, skip), header against the specification and the RTL
+     - registers, strobes, interrupts, counters, basis sequencing of the 8,192-word table (a bad header held to the end of the table, and MEM_ERROR ahead of it when a later beat fails), conversion table fetches (broadcast, context, read error, skip), the share fields of a partitioned table and each of its share checks failing alone (tile 0's first Q prime and first P prime among them), header against the specification and the RTL
    * - rp_scale
      - ``test-scale``
      - every conversion micro-operation on W64 layout, W32 layout and W64 full: pass fields, each constant of each request against the table layout, two-cycle answers, conversion slots per context, all sets resident, NOP and skip order, forwarded errors, lane-step lookups

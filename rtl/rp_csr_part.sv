@@ -135,7 +135,7 @@ module rp_csr_part (
         p_end_q    <= last_tile ? p_count_q : p_next_q;
         ring_ok_q  <= (table_tiles_q == tiles_i) && ({1'b0, tile_i} < table_tiles_q)
                    && (table_tiles_q <= RP_TILES_W'(TILES_MAX));
-        first_ok_q <= (tile_i != '0) || (q_first_q == '0);
+        first_ok_q <= (tile_i != '0) || ((q_first_q == '0) && (p_first_q == '0));
         max_ok_q   <= (q_max_q <= q_count_q) && (p_max_q <= p_count_q);
       end
     end

@@ -186,7 +186,7 @@ def read_partition(words, q_count, p_count, tile_index, tile_count):
     last = tile_index + 1 == tiles
     q_end = q_count if last else q_bytes[tile_index + 1]
     p_end = p_count if last else p_bytes[tile_index + 1]
-    if tile_index == 0 and q_first != 0:
+    if tile_index == 0 and (q_first != 0 or p_first != 0):
         raise rm.CheckFailed(rm.INV_SET)
     if q_end < q_first or p_end < p_first or q_end > q_count or p_end > p_count:
         raise rm.CheckFailed(rm.INV_SET)

@@ -161,6 +161,8 @@ def test_basis_checks():
     assert _basis(3, 0, good) == rm.INV_SET                         # T differs from TILE.COUNT
     assert _basis(2, 0, good, tiles=3) == rm.INV_SET
     assert _basis(2, 0, rpp.Shares(5, 2, (1, 3), (0, 1))) == rm.INV_SET     # tile 0 not from q_0
+    assert _basis(2, 0, rpp.Shares(5, 2, (0, 3), (1, 2))) == rm.INV_SET     # tile 0 not from p_0
+    assert isinstance(_basis(2, 1, rpp.Shares(5, 2, (0, 3), (1, 2))), rpp.PartInfo)
     assert _basis(2, 0, rpp.Shares(5, 2, (0, 6), (0, 1))) == rm.INV_SET     # beyond Q
     assert _basis(2, 1, rpp.Shares(5, 2, (0, 3), (0, 3))) == rm.INV_SET     # P share backwards
     assert _basis(2, 0, rpp.Shares(5, 2, (0, 3), (0, 1), largest_q=2)) == rm.INV_SET

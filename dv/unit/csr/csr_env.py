@@ -172,7 +172,7 @@ def expected_part(words, tile, tile_count):
     q_first, p_first = q_bytes[tile], p_bytes[tile]
     q_end = q_count if last else q_bytes[tile + 1]
     p_end = p_count if last else p_bytes[tile + 1]
-    if tile == 0 and q_first != 0:
+    if tile == 0 and (q_first != 0 or p_first != 0):
         return None
     if not (q_first <= q_end <= q_count and p_first <= p_end <= p_count):
         return None
