@@ -20,9 +20,9 @@ event per micro-operation, so they are coupled only through scratchpad rows and 
                  rp_csr --- ring, sets ---> rp_cmd --- micro-ops ---> rp_dma (two port engines)
                     | constant broadcast       |  descriptors, records    |  parameter-set tables
                     v                          v                          v
-       rp_lane  <-- rp_lane_ctrl <-- lane micro-ops              rp_spad (7 requesters, SECDED)
-         ^ operands    |          \                                ^      ^      ^
-         +------- rp_ntt, rp_twf   rp_ew --------------------------+      |      |
+       rp_lane  <-- rp_lane_ctrl <-- lane micro-ops              rp_spad (8 requesters, SECDED)
+         ^ operands    |          \                                ^      ^      ^      ^
+         +------- rp_ntt, rp_twf   rp_ew --------------------------+      |      |      +-- rp_link (tile ring)
                        +--------------------------------------------------+  rp_dma ports
 
 The units of this release are listed in the following table.
