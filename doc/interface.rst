@@ -1341,8 +1341,8 @@ set until ENABLE is cleared, the tile is reset, or it goes down. LINK_STATUS.UP 
 ``up`` and sees ``up`` from upstream.
 
 A tile goes down when ``up`` from upstream falls while ENABLE is 1, or when it discards a packet as a protocol
-error (section `Exchanges`_), so the reset or disable of one tile takes the whole ring down within T - 1 cycles
-of register delay. A tile that goes down sets LINK_STATUS.DOWN and IRQ_STATUS.LINK, drops ``up``, discards its
+error (section `Exchanges`_), so the reset or disable of one tile takes the whole ring down within 2 (T - 1) cycles,
+two register stages per tile. A tile that goes down sets LINK_STATUS.DOWN and IRQ_STATUS.LINK, drops ``up``, discards its
 input buffer and every later flit without returning credits, and ends every exchange in flight: each command
 with an exchange outstanding retires LINK_ERROR, and a command that exchanges and issues while the tile is down
 or not enabled retires LINK_ERROR without exchanging. Clearing ENABLE ends every exchange in flight in the same

@@ -90,7 +90,7 @@ The checks of a command on a partitioned set use the largest share of any tile, 
 result, and only data errors (MEM_ERROR, ECC_ERROR, poison) can differ between tiles. A tile goes down when its
 upstream tile drops its link-up signal or when it finds a protocol error (a DATA with no command n in flight or
 with another tag, READYs being unchecked as in TP28), and every command with an exchange outstanding then retires
-LINK_ERROR. The whole ring comes down within T - 1 cycles of register delay, so no tile waits for a packet that
+LINK_ERROR. The whole ring comes down within 2 (T - 1) cycles of register delay, so no tile waits for a packet that
 another has discarded (TP10, TP23), and the link stays down until the host enables every tile again with a common
 sequence base. HALT_AT stops every tile after the same descriptor (TP11, TP25).
 
