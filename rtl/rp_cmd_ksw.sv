@@ -95,7 +95,6 @@ module rp_cmd_ksw
   rp_unit_e          unit;
   logic              emitting;
   logic              fire;
-  logic     [RP_CMD_UNIT_SLOTS-1:0] ready_slots;
   logic              advance;
   logic              done;
 
@@ -170,7 +169,10 @@ module rp_cmd_ksw
   end
 
   // Unit values past UNIT_NONE read a ready of 0, so the index stays in range.
+  logic [RP_CMD_UNIT_SLOTS-1:0] ready_slots;
+
   assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
+
   assign fire    = emitting && ready_slots[unit];
   assign advance = fire || own_copied;
   assign done = (fire && state_q == KSW_RAISE && raise_last && member_last) ||

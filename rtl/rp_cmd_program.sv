@@ -279,7 +279,6 @@ module rp_cmd_program
 
   logic                                          last_limb;
   logic                                          empty;
-  logic         [RP_CMD_UNIT_SLOTS-1:0]          ready_slots;
   logic                                          advance;
   logic                                          group_done;
   logic                                          done;
@@ -292,11 +291,15 @@ module rp_cmd_program
   logic         [             3:0][RP_ROW_W-1:0] origins;
   logic         [             3:0][RP_ROW_W-1:0] strides;
 
+  // Unit values past UNIT_NONE read a ready of 0, so the index stays in range.
+  logic [RP_CMD_UNIT_SLOTS-1:0] ready_slots;
+
+  assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
+
   // A step of count 0 takes a cycle and pushes nothing. One that forms a
   // group of its own ends the group at once, as its count is the same for
   // every polynomial.
   assign empty      = (count_q == '0);
-  assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
   assign advance    = (state_q == PROG_RUN) && (empty || ready_slots[step_q.unit]);
   assign fire       = advance && !empty;
   assign last_limb  = empty || ((limb_q + 1'b1) == count_q);

@@ -62,9 +62,9 @@ module rp_cmd_queue
 
   // Done counts only grow while a context holds work, so a wait once met stays
   // met. Skip is sampled when the head is first offered and then held.
-  logic                              offered_q;
-  logic                              skip_q;
-  logic                              wait_met;
+  logic                                       offered_q;
+  logic                                       skip_q;
+  logic                                       wait_met;
   logic [RP_CMD_UNIT_SLOTS-1:0][RP_EVT_W-1:0] counts;
 
   always_comb begin

@@ -43,10 +43,12 @@ module rp_cmd_walk
   logic                                           fire;
   logic                                           last_limb;
   logic                                           last;
-  logic        [RP_CMD_UNIT_SLOTS-1:0]            ready_slots;
 
   // Unit values past UNIT_NONE read a ready of 0, so the index stays in range.
+  logic [RP_CMD_UNIT_SLOTS-1:0] ready_slots;
+
   assign ready_slots = RP_CMD_UNIT_SLOTS'(push_ready_i);
+
   assign fire = active_q && ready_slots[job_q.unit];
   assign last_limb = (limb_q + 1'b1) == job_q.limbs;
   assign last = last_limb && ((poly_q + 2'd1) == job_q.polys);
