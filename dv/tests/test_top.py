@@ -103,11 +103,12 @@ async def test_registers(dut):
     # reset values
     zero = ["CTRL", "STATUS", "CMD_BASE_LO", "CMD_BASE_HI", "CMD_SIZE", "CMD_PROD", "RETIRED",
             "FETCH_ERR_INDEX", "CPL_BASE_LO", "CPL_BASE_HI", "IRQ_STATUS", "IRQ_ENABLE", "IRQ_THRESH",
-            "ECC_CORR", "ECC_UNCORR", "ECC_INJECT", "PERF_CTRL", "SET_VALID"]
+            "ECC_CORR", "ECC_UNCORR", "ECC_INJECT", "PERF_CTRL", "SET_VALID", "TILE", "LINK_CTRL",
+            "LINK_STATUS", "SEQ_BASE", "SEQ_NEXT", "HALT_AT", "PERF_LINK_BUSY"]
     for name in zero:
         await expect(name, 0)
     for offset in (0x078, 0x07C, 0x080, 0x084, 0x088, 0x08C, 0x090, 0x094, 0x098, 0x09C, 0x0A0, 0x0A4,
-                   0x0A8, 0x0AC, 0x0B0, 0x0B4, 0x0B8, 0x0BC):
+                   0x0A8, 0x0AC, 0x0B0, 0x0B4, 0x0B8, 0x0BC, 0x11C):
         got = await env.read(offset)
         if got:
             problems.append(f"reset: PERF at 0x{offset:03x} = {got}")
@@ -124,7 +125,8 @@ async def test_registers(dut):
     # read/write fields
     fields = [("CMD_BASE_LO", 0xFFFFFFC0), ("CMD_BASE_HI", 0xFFFFFFFF), ("CMD_SIZE", 0x1F),
               ("CMD_PROD", 0xFFFFFFFF), ("CPL_BASE_LO", 0xFFFFFFF0), ("CPL_BASE_HI", 0xFFFFFFFF),
-              ("IRQ_ENABLE", 0xF), ("IRQ_THRESH", 0xFFFF)]
+              ("IRQ_ENABLE", 0xF), ("IRQ_THRESH", 0xFFFF), ("TILE", 0x7F3F), ("SEQ_BASE", 0xFFFF),
+              ("HALT_AT", 0xFFFFFFFF), ("LINK_CTRL", 0x1)]
     for name, mask in fields:
         await env.write(name, 0xFFFFFFFF)
         await expect(name, mask, "all ones")
@@ -141,7 +143,7 @@ async def test_registers(dut):
 
     # read-only registers ignore writes
     for name in ("ID", "VERSION", "BUILD", "GEOMETRY", "STATUS", "RETIRED", "FETCH_ERR_INDEX",
-                 "SET_VALID"):
+                 "SET_VALID", "SEQ_NEXT", "PERF_LINK_BUSY"):
         before = await env.read(name)
         await env.write(rm.REG[name], 0xFFFFFFFF)
         await expect(name, before, "read-only")
@@ -150,6 +152,9 @@ async def test_registers(dut):
     await env.write("CTRL", rm.CTRL_RESUME)
     await expect("CTRL", 0, "resume")
     await expect("STATUS", 0, "resume")
+    await env.write("CTRL", rm.CTRL_HALT_AT)
+    await expect("CTRL", rm.CTRL_HALT_AT, "HALT_AT bit")
+    await env.write("CTRL", 0)
 
     # ring registers lock while ENABLE is 1
     await env.write("CMD_BASE_LO", 0x1000)
