@@ -16,6 +16,9 @@ from rp_env import CLOCK_PS, AxiMemory, Env, TestFailure
 
 HEADER_BITS = 80
 
+# packets of the input buffer, by data flits per row
+BUFFER_PACKETS = {1: 6, 2: 5, 16: 3}
+
 
 def tiles_from_env():
     return int(os.environ.get("RP_TILES", "2"))
@@ -115,6 +118,7 @@ class LinkMonitor:
         self.dut = dut
         self.count = count
         self.flits_per_row = flits_per_row
+        self.slots = BUFFER_PACKETS[flits_per_row]
         self.models = models
         self.violations = []
         self.credits = [0] * count
@@ -125,7 +129,10 @@ class LinkMonitor:
         self.indices = [{} for _ in range(count)]
         self.log = [[] for _ in range(count)]
         self.seen_up = [False] * count
-        self.allow_mismatch = False
+        self.up_last = [0] * count
+        self.up_fall = [None] * count
+        self.cycle = 0
+        self.headers = []
         self.data = [getattr(dut, f"mon_data{t}_o") for t in range(count)]
         self._task = cocotb.start_soon(self._run())
 
@@ -149,6 +156,7 @@ class LinkMonitor:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk_i)
+            self.cycle += 1
             up = int(dut.mon_up_o.value)
             valid = int(dut.mon_valid_o.value)
             credit = int(dut.mon_credit_o.value)
@@ -156,6 +164,9 @@ class LinkMonitor:
                 self._sample(tile, up >> tile & 1, valid >> tile & 1, credit >> tile & 1)
 
     def _sample(self, tile, up, valid, credit):
+        if self.up_last[tile] and not up:
+            self.up_fall[tile] = self.cycle
+        self.up_last[tile] = up
         if not up:
             if valid:
                 self.violation(tile, "valid flit without up")
@@ -166,8 +177,8 @@ class LinkMonitor:
         self.seen_up[tile] = True
         if credit:
             self.credits[tile] += 1
-            if self.credits[tile] > 2:
-                self.violation(tile, f"{self.credits[tile]} credits held, the input buffer has two slots")
+            if self.credits[tile] > self.slots:
+                self.violation(tile, f"{self.credits[tile]} credits held, the input buffer has {self.slots} slots")
         if self.remaining[tile]:
             if not valid:
                 self.violation(tile, f"idle cycle inside a packet ({header_text(self.current[tile])})")
@@ -189,6 +200,7 @@ class LinkMonitor:
     def _header(self, tile, header):
         count = self.count
         text = header_text(header)
+        self.headers.append((self.cycle, tile, header))
         self.log[tile].append(text)
         if len(self.log[tile]) > 64:
             del self.log[tile][:32]
@@ -450,9 +462,9 @@ class PartEnv:
         if self.monitor is not None:
             for t in range(self.count):
                 up = int(self.dut.mon_up_o.value) >> t & 1
-                if up and self.monitor.credits[t] != 2:
+                if up and self.monitor.credits[t] != self.monitor.slots:
                     problems.append(f"link from tile {t}: {self.monitor.credits[t]} credits held at the end, "
-                                    "expected both slots of the downstream buffer")
+                                    f"expected all {self.monitor.slots} slots of the downstream buffer")
                 if self.monitor.remaining[t]:
                     problems.append(f"link from tile {t}: a packet left unfinished")
             problems += self.monitor.violations

@@ -737,6 +737,30 @@ async def test_link_not_enabled(dut):
     await env.idle_and_drained()
 
 
+async def stopped_at(env, stop):
+    """Every tile IDLE with RETIRED at HALT_AT for 500 cycles, SEQ_NEXT the number of the held descriptor."""
+    problems = []
+    for tile in env.tiles:
+        for _ in range(20_000):
+            status = await tile.read("STATUS")
+            if status & rm.STATUS_IDLE:
+                break
+            await ClockCycles(env.dut.clk_i, 16)
+        retired = await tile.read("RETIRED")
+        if not status & rm.STATUS_IDLE or retired != stop:
+            problems.append(f"tile {tile.tile}: STATUS 0x{status:x}, RETIRED {retired}, expected IDLE at {stop}")
+    await ClockCycles(env.dut.clk_i, 500)
+    for tile in env.tiles:
+        if await tile.read("RETIRED") != stop:
+            problems.append(f"tile {tile.tile} moved past HALT_AT {stop}")
+        seq_next = await tile.read(rpp.REG["SEQ_NEXT"])
+        want = (tile.model.seq_base + stop - tile.model.enable_index) & 0xFFFF
+        if seq_next != want:
+            problems.append(f"tile {tile.tile}: SEQ_NEXT 0x{seq_next:x} while stopped at HALT_AT {stop}, "
+                            f"expected 0x{want:x}")
+    return problems
+
+
 @cocotb.test(**LONG)
 async def test_halt_at(dut):
     env = await setup(dut)
@@ -756,20 +780,11 @@ async def test_halt_at(dut):
     await env.write_all("HALT_AT", stop)
     await env.write_all("CTRL", rm.CTRL_ENABLE | rpp.CTRL_HALT_AT)
     await env.submit(lines)
-    problems = []
-    for tile in env.tiles:
-        for _ in range(20_000):
-            status = await tile.read("STATUS")
-            if status & rm.STATUS_IDLE:
-                break
-            await ClockCycles(dut.clk_i, 16)
-        retired = await tile.read("RETIRED")
-        if not status & rm.STATUS_IDLE or retired != stop:
-            problems.append(f"tile {tile.tile}: STATUS 0x{status:x}, RETIRED {retired}, expected IDLE at {stop}")
-    await ClockCycles(dut.clk_i, 500)
-    for tile in env.tiles:
-        if await tile.read("RETIRED") != stop:
-            problems.append(f"tile {tile.tile} moved past HALT_AT")
+    problems = await stopped_at(env, stop)
+
+    # raised by one: the held fence issues, and the rescale behind it is held in turn
+    await env.write_all("HALT_AT", stop + 1)
+    problems += await stopped_at(env, stop + 1)
     fail_if(problems)
     await env.write_all("CTRL", rm.CTRL_ENABLE)
     await env.wait_retired()
