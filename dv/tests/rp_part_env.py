@@ -252,6 +252,7 @@ class PartEnv:
         self.dut = dut
         self.count = tiles_from_env() if count is None else count
         self.cfg_sel = int(os.environ.get("RP_CFG_SEL", "2"))
+        self.link_delay = int(os.environ.get("RP_LINK_DELAY", "0"))
         self.cfg = rm.CONFIGS[self.cfg_sel]
         self.group = rpp.group_of(self.cfg_sel, self.count)
         self.tiles = [TileEnv(dut, t, model, seed + 17 * t) for t, model in enumerate(self.group.tiles)]

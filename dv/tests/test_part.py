@@ -861,3 +861,244 @@ async def test_one_ring_only(dut):
     await env.run([rescales[2]])
     await store_and_compare(env, [4])
     await env.idle_and_drained()
+
+
+# -----------------------------------------------------------------------------
+# LINK_CTRL.ENABLE cleared on one tile in the middle of a rescale
+# -----------------------------------------------------------------------------
+
+@cocotb.test(**LONG)
+async def test_disable_one_tile(dut):
+    env = await setup(dut, seq_base=0x0600)
+    need_tiles(env, 3)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    shares = rpp.Shares.of([2, 2, 2])
+    params = make_params(env, 6, seed=16)
+    await env.run([env.put_table(0, params, shares)])
+    rows_limb = env.cfg.rows_per_limb(10)
+    owner = shares.owner(5)
+    disabled = 0
+    image = eval_image(env, env.random_image(6, 3), 6)
+    addr = env.put_image(image, 6)
+    rescale = f"rescale h2 h1 row={6 * rows_limb} scratch=h3@{12 * rows_limb}"
+    await env.run([load_line(env, 1, addr, 6, 3, 0, eval_domain=True)])
+
+    # ENABLE cleared on a receiver once the owner has sent some of the 3 R packets
+    seq = env.tiles[0].produced
+    sent = env.monitor.packets[owner]["DATA"]
+    await env.submit([rescale], reference=False)
+    for _ in range(200_000):
+        await RisingEdge(dut.clk_i)
+        if env.monitor.packets[owner]["DATA"] - sent >= 12:
+            break
+    else:
+        raise TestFailure("the owner sent no DATA packet of the rescale")
+    await env.tiles[disabled].write(rpp.REG["LINK_CTRL"], 0)
+    await env.wait_retired(max_cycles=50_000)
+
+    # the disabled tile ends its exchange without DOWN; the ring goes down behind it
+    problems = []
+    for tile in env.tiles:
+        t = tile.tile
+        record = env.records(seq)[t]
+        if record is None or record["status"] != rpp.LINK_ERROR:
+            problems.append(f"tile {t}: {record and rpp.record_text(record)}, expected LINK_ERROR")
+        status = await tile.read(rpp.REG["LINK_STATUS"])
+        irq = await tile.read("IRQ_STATUS")
+        down = t != disabled
+        if status & (rpp.LINK_UP | rpp.LINK_DOWN) != (rpp.LINK_DOWN if down else 0) or bool(irq & rpp.IRQ_LINK) != down:
+            problems.append(f"tile {t}: LINK_STATUS 0x{status:x}, IRQ_STATUS 0x{irq:x}, expected "
+                            + ("DOWN and LINK" if down else "neither DOWN nor LINK"))
+        env.patch(t, seq, rpp.LINK_ERROR)
+        if down:
+            tile.model.go_down()
+        tile.model.handles[2].poison = [True] * 3
+
+    # the fall of up from the disabled tile around the ring, T - 1 register stages and the wires
+    falls = env.monitor.up_fall
+    order = [(disabled + step) % env.count for step in range(env.count)]
+    delay = env.link_delay
+    spread = None
+    if any(falls[t] is None for t in order):
+        problems.append(f"up did not fall on every tile: {falls}")
+    else:
+        spread = falls[order[-1]] - falls[order[0]]
+        bound = (env.count - 1) * (1 + delay)
+        env.log.info("up fell on tiles %s at cycles %s, %d cycles from the first to the last (bound %d)",
+                     order, [falls[t] for t in order], spread, bound)
+    # The time to go down is checked after the restart, so that a miss there leaves the other checks running.
+    slow = []
+    if spread is not None and spread > bound:
+        slow.append(f"the ring took {spread} cycles to go down after tile {disabled} dropped up, more than "
+                    f"T - 1 = {env.count - 1} cycles of register delay and {delay} per wire")
+    fail_if(problems)
+    await env.check()
+
+    # restart, then the rescale again
+    await env.write_all("LINK_CTRL", 0)
+    await clear_down(env)
+    env.group.sync()
+    await env.link_start(0x0700)
+    await env.run([rescale])
+    await store_and_compare(env, [2])
+    await env.idle_and_drained()
+    fail_if(slow)
+
+
+# -----------------------------------------------------------------------------
+# READYs from before a restart: counted by the peers (CE9), or queued unsent
+# -----------------------------------------------------------------------------
+
+async def wait_ready(env, tile, before, max_cycles=20_000):
+    """The monitor sees a READY of the tile's own leave it."""
+    for _ in range(max_cycles):
+        await RisingEdge(env.dut.clk_i)
+        if own_readies(env, tile) > before:
+            return
+    raise TestFailure(f"tile {tile} sent no READY within {max_cycles} cycles")
+
+
+def own_readies(env, tile):
+    return sum(1 for _, at, header in env.monitor.headers
+               if at == tile and header["src"] == tile and header["kind"] == rpp.KIND_READY)
+
+
+async def paired_late(env, line, late, wait=3000):
+    """The peers get the command first and must send nothing of it before the late tile's READY."""
+    mark = len(env.monitor.headers)
+    for tile in env.tiles:
+        if tile.tile != late:
+            await tile.submit([line])
+    await ClockCycles(env.dut.clk_i, wait)
+    early = [entry for entry in env.monitor.headers[mark:] if entry[2]["kind"] == rpp.KIND_DATA]
+    problems = [f"tile {tile} sent DATA of n = {header['seq']:#x}, index {header['index']}, at cycle {cycle}, "
+                f"before tile {late} had the command" for cycle, tile, header in early[:4]]
+    await env.tiles[late].submit([line])
+    env.reference([line])
+    await env.wait_retired()
+    for tile in env.tiles:
+        seq = tile.produced - 1
+        record = next((r for r in tile.captured if r.get("seq") == seq), None)
+        if record is None or record["status"] != rm.OK:
+            problems.append(f"tile {tile.tile}: rescale paired after the restart with tile {late} late: "
+                            f"{record and rpp.record_text(record)}, expected OK")
+        status = await tile.read(rpp.REG["LINK_STATUS"])
+        if status != rpp.LINK_UP:
+            problems.append(f"tile {tile.tile}: LINK_STATUS 0x{status:x} after the paired rescale, expected UP")
+    return problems
+
+
+async def disable_ring(env, first):
+    """ENABLE cleared on `first`, and on the others once up has fallen on every tile. Every other tile has seen
+    up fall while it was still enabled and is down, and `first` is not."""
+    problems = []
+    await env.tiles[first].write(rpp.REG["LINK_CTRL"], 0)
+    for _ in range(1000):
+        if not any(env.monitor.up_last):
+            break
+        await RisingEdge(env.dut.clk_i)
+    else:
+        problems.append(f"up still driven on tiles {env.monitor.up_last} 1,000 cycles after the disable of tile {first}")
+    for step in range(1, env.count):
+        await env.tiles[(first + step) % env.count].write(rpp.REG["LINK_CTRL"], 0)
+    await ClockCycles(env.dut.clk_i, 16)
+    for tile in env.tiles:
+        status = await tile.read(rpp.REG["LINK_STATUS"])
+        down = tile.tile != first
+        if status != (rpp.LINK_DOWN if down else 0):
+            problems.append(f"tile {tile.tile}: LINK_STATUS 0x{status:x} after the disable from tile {first}, "
+                            "expected " + ("DOWN" if down else "0"))
+        if down:
+            tile.model.link_down = True
+            tile.model.irq_status |= rpp.IRQ_LINK
+    return problems
+
+
+async def clear_down(env):
+    """DOWN and the interrupts cleared on every tile."""
+    for tile in env.tiles:
+        await tile.write(rpp.REG["LINK_STATUS"], rpp.LINK_DOWN)
+        await tile.quiesce_irq()
+
+
+@cocotb.test(**LONG)
+async def test_restart_stale_ready(dut):
+    env = await setup(dut, seq_base=0x0800)
+    need_tiles(env, 2, 3)
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    count = env.count
+    shares = rpp.Shares.of([3, 1] if count == 2 else [2, 2, 2])
+    level = 4 if count == 2 else 6
+    params = make_params(env, level, seed=17)
+    await env.run([env.put_table(0, params, shares)])
+    rows_limb = env.cfg.rows_per_limb(10)
+    lonely = 0
+    if shares.owner(level - 1) == lonely:
+        raise TestFailure("the lonely tile must not own the dropped prime")
+    addr = env.put_image(env.random_image(level, 1), level)
+    await env.run([load_line(env, 1, addr, level, 1, 0)])
+    src = min(level, shares.stated_q)
+    rescale = f"rescale h2 h1 row={src * rows_limb} scratch=h3@{2 * src * rows_limb}"
+    tile0 = env.tiles[lonely]
+
+    # CE9: tile 0 alone issues a rescale, whose READY every peer counts; then ENABLE is cleared everywhere
+    env.group.lockstep = False
+    seq = tile0.produced
+    before = own_readies(env, lonely)
+    await tile0.submit([rescale])
+    await wait_ready(env, lonely, before)
+    await ClockCycles(dut.clk_i, 200)
+    problems = []
+    if await tile0.read("RETIRED") != seq:
+        problems.append("tile 0 retired its rescale while no peer had issued it")
+    problems += await disable_ring(env, lonely)
+    await tile0.wait_retired(max_cycles=20_000)
+    record = env.records(seq)[lonely]
+    if record is None or record["status"] != rpp.LINK_ERROR:
+        problems.append(f"tile 0: {record and rpp.record_text(record)} after ENABLE was cleared, expected LINK_ERROR")
+    fail_if(problems)
+    await env.check()
+    await clear_down(env)
+    env.group.lockstep = True
+    env.group.sync()
+    await env.link_start(0x0900)
+    fail_if(await paired_late(env, rescale, lonely))
+    await store_and_compare(env, [2])
+    env.log.info("stale READY counts: tile 0's rescale before the restart retired LINK_ERROR, and after it "
+                 "the peers waited for its new READY")
+
+    # a READY queued while tile 0 is enabled alone, then a restart straight after its rescale retires
+    fail_if(await disable_ring(env, lonely))
+    await env.check()
+    await clear_down(env)
+    env.group.lockstep = False
+    await tile0.write(rpp.REG["LINK_CTRL"], 1)
+    seq = tile0.produced
+    before = own_readies(env, lonely)
+    await tile0.submit([rescale])
+    await ClockCycles(dut.clk_i, 300)
+    problems = []
+    if own_readies(env, lonely) != before:
+        problems.append("tile 0 sent a READY while its upstream was not enabled")
+    if await tile0.read("RETIRED") != seq:
+        problems.append("tile 0 retired its rescale while its link was not live")
+    await tile0.write(rpp.REG["LINK_CTRL"], 0)
+    await tile0.wait_retired(max_cycles=20_000)
+    await tile0.write(rpp.REG["SEQ_BASE"], 0x0A00)
+    await tile0.write(rpp.REG["LINK_CTRL"], 1)
+    record = env.records(seq)[lonely]
+    if record is None or record["status"] != rpp.LINK_ERROR:
+        problems.append(f"tile 0: {record and rpp.record_text(record)} with its link not live, expected LINK_ERROR")
+    status = await tile0.read(rpp.REG["LINK_STATUS"])
+    if status & rpp.LINK_DOWN:
+        problems.append(f"tile 0: LINK_STATUS 0x{status:x}, DOWN without an upstream that was up")
+    env.group.lockstep = True
+    env.group.sync()
+    await env.link_start(0x0A00)
+    problems += await paired_late(env, rescale, lonely)
+    fail_if(problems)
+    await env.check()
+    await store_and_compare(env, [2])
+    await env.idle_and_drained()
