@@ -167,3 +167,6 @@ The known issues are listed in the following table.
    * - K53
      - Closed as a rate shortfall. The tile link unit injects and forwards one packet every F + 1 cycles at F = 2 (W64 layout), 1 (W32 layout) and 16 (W64 full) when every grant is given (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which check the gaps). A packet that goes on can wait up to 2 x 15 + 2 F cycles after its decode with a credit held, which the interface now states in place of the 15 F cycles it gave before, and which is more than 15 F at F = 1 and 2.
      - The input buffer holds B packets (6, 5 and 3 at F = 1, 2 and 16) over a credit loop of F + 8 cycles, with the first header decoded straight from the input and the credit counted in the cycle it is registered. A stalled row write still holds the row register, so the packet behind it waits for that write and for at most one row read shown before it, and the rate falls while the scratchpad refuses grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles; the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation. The rates were measured on rings of two to four tiles only, with no other scratchpad traffic. Other open points of the unit: it is not yet listed in ``rtl/rp_top.f``, so ``make elab`` and the top-level tests do not include it and no synthesis or timing run was made of it (its scratchpad request is now a choice between two registers rather than one register); a command opened after ENABLE but before ``up`` is seen from upstream waits for the link and is reported by nothing if the upstream never comes up (as in TP28); no test drives the drop of READYs still queued when the link turns on again (``no_stale_ready_sent`` checks it); and ``RP_LINK_PKTS`` and ``RP_READY_SLOTS`` of rp_pkg no longer describe the unit and are unused.
+   * - K54
+     - When LINK_CTRL.ENABLE is cleared on one tile of a ring of three, ``up`` falls on the last tile 4 cycles after it falls on the disabled tile, 2 cycles per hop, against the T - 1 = 2 cycles of register delay that section Link registers and start of ``doc/interface.rst`` gives for the ring to go down (``make test-part-w64_layout-test_disable_one_tile_t3``, listed in ``dv/known_failures.txt``). Every other check of the case passes: each tile retires LINK_ERROR, the other two go down with IRQ_STATUS.LINK, the disabled tile does not, and the rescale after the restart is exact.
+     - Each tile registers ``up`` from upstream and drives its own ``up`` from a register, so a hop takes two cycles. No function depends on the figure, because every command in flight ends with LINK_ERROR however long the ring takes to go down. Either the RTL drops ``up`` in the cycle after it registers the fall, or the specification gives 2 (T - 1) cycles. The case was run at T = 3 with no wire delay only.
