@@ -744,11 +744,14 @@ against that reference without a simulator.
 
 The link monitor decodes every packet that leaves a tile. It checks the header (kind, reserved bits, data
 flits F, or none for READY and a poisoned DATA), that a packet has no idle cycle, that a packet of the tile's
-own starts with two credits and a forwarded one with one, that no more than two credits are held, that a
-broadcast is never forwarded to its source, that header bit 16 is 0, that the packets of one exchange come in index order on every
-link, and that the tag of every DATA packet is that of the sender's command n. At the end of each case every
-tile is halted and must reach STATUS.IDLE with DRAINED, no context in flight, no transfer outstanding, and
-both credits of its link back.
+own starts with two credits and a forwarded one with one, that no more than B credits are held (6 on W32
+layout, 5 on W64 layout), that a broadcast is never forwarded to its source, that header bit 16 is 0, that the
+packets of one exchange come in index order on every link, and that the tag of every DATA packet is that of
+the sender's command n. It also keeps every header with its cycle and the cycle at which ``up`` last fell on
+each tile, for the cases that take the ring down. At the end of each case every tile is halted and must reach
+STATUS.IDLE with DRAINED, no context in flight, no transfer outstanding, and all B credits of its link back.
+The monitor does not check the bound on the start of a forwarded packet after its decode, because the decode
+is not visible at the ports.
 
 The cases run as ``make test-part-<build>-<case>_t<T>`` (``dv/tests_part.mk``), on W64 layout and on W32
 layout where the command exists there. ``make test-part-<build>`` runs all cases of one build. They are given
@@ -792,14 +795,134 @@ in the following table.
      - limb-wise commands OK and a rescale LINK_ERROR with TILE written and LINK_CTRL.ENABLE clear, then OK once enabled
    * - ``test_halt_at``
      - 3
-     - HALT_AT on every tile: each reaches STATUS.IDLE at the same RETIRED and stays there for 500 cycles, then runs on
+     - HALT_AT on every tile: each reaches STATUS.IDLE at the same RETIRED and stays there for 500 cycles with SEQ_NEXT at the number of the held descriptor, then HALT_AT raised by one issues the held fence and stops in the same way ahead of a rescale, then the cleared bit lets every tile run on
    * - ``test_one_ring_only``
      - 2
      - one rescale more at the front of the owner's ring: the receiver discards the owner's first DATA packet, whose tag is another command's, sets LINK_STATUS.PROTOCOL and goes down, so its two rescales retire LINK_ERROR and the owner goes down with DOWN and IRQ_STATUS.LINK (its two rescales may retire OK or LINK_ERROR); after the restart the next rescale pairs again
+   * - ``test_disable_one_tile``
+     - 3
+     - LINK_CTRL.ENABLE cleared on a receiver after 12 DATA packets of an evaluation-domain rescale of three polynomials: every tile retires LINK_ERROR, the other two with LINK_STATUS.DOWN and IRQ_STATUS.LINK and the disabled tile with neither, and ``up`` falls on the last tile within T - 1 cycles of the disabled one plus the wire delay; then the restart and an exact rescale
+   * - ``test_restart_stale_ready``
+     - 2, 3 (delay 2)
+     - CE9 of the plan: tile 0 alone issues a rescale, whose READY the peers count, and ENABLE is cleared on tile 0 and, once ``up`` has fallen on every tile, on the others (tile 0 LINK_ERROR, the others DOWN); after the restart the peers get the next rescale 3,000 cycles before tile 0 and must send no DATA in that time, and it retires OK and exact. Then tile 0 is enabled alone and issues a rescale whose READY cannot leave, which retires LINK_ERROR when ENABLE is cleared; ENABLE is set again straight after, and the next rescale pairs in the same way
 
-None of these cases has run on the RTL yet, because ``rp_top`` on the branch of this work has no link ports.
-Their Python was run only against a stand-in top that answers the register port, which checks the ports, the
-memories and the monitor of the testbench and nothing of the design. ``make test-part-model`` passes (27 checks).
+Every case ran on the RTL of 79c0019, through its make target, two simulations at a time on the shared
+machine at a load of 2 to 7. The results on the final tests are given in the following table, with the wall
+time of each run. 29 of the 30 runs pass. ``test_disable_one_tile`` fails on the time in which the ring goes
+down and is listed in ``dv/known_failures.txt`` (K54); every other check of that case passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Wall time, s
+   * - ``test-part-w64_layout-test_link_start_t2``
+     - pass
+     - 95
+   * - ``test-part-w64_layout-test_link_start_t4``
+     - pass
+     - 219
+   * - ``test-part-w64_layout-test_basis_t2``
+     - pass
+     - 86
+   * - ``test-part-w64_layout-test_basis_t3``
+     - pass
+     - 116
+   * - ``test-part-w64_layout-test_limbwise_t2``
+     - pass
+     - 181
+   * - ``test-part-w64_layout-test_limbwise_t3``
+     - pass
+     - 373
+   * - ``test-part-w64_layout-test_limbwise_t4``
+     - pass
+     - 377
+   * - ``test-part-w64_layout-test_rescale_t2``
+     - pass
+     - 263
+   * - ``test-part-w64_layout-test_rescale_t3``
+     - pass
+     - 503
+   * - ``test-part-w64_layout-test_rescale_t4``
+     - pass
+     - 619
+   * - ``test-part-w64_layout-test_refused_t2``
+     - pass
+     - 21
+   * - ``test-part-w64_layout-test_poison_one_tile_t3``
+     - pass
+     - 69
+   * - ``test-part-w64_layout-test_failed_broadcast_source_t3``
+     - pass
+     - 47
+   * - ``test-part-w64_layout-test_ecc_owner_t2``
+     - pass
+     - 17
+   * - ``test-part-w64_layout-test_reset_one_tile_t2``
+     - pass
+     - 53
+   * - ``test-part-w64_layout-test_reset_one_tile_t3``
+     - pass
+     - 92
+   * - ``test-part-w64_layout-test_link_not_enabled_t2``
+     - pass
+     - 39
+   * - ``test-part-w64_layout-test_halt_at_t3``
+     - pass
+     - 92
+   * - ``test-part-w64_layout-test_one_ring_only_t2``
+     - pass
+     - 18
+   * - ``test-part-w64_layout-test_disable_one_tile_t3``
+     - fails, known (K54)
+     - 83
+   * - ``test-part-w64_layout-test_restart_stale_ready_t2``
+     - pass
+     - 25
+   * - ``test-part-w64_layout-test_restart_stale_ready_t3``
+     - pass
+     - 45
+   * - ``test-part-w32_layout-test_link_start_t2``
+     - pass
+     - 59
+   * - ``test-part-w32_layout-test_basis_t2``
+     - pass
+     - 75
+   * - ``test-part-w32_layout-test_basis_t3``
+     - pass
+     - 120
+   * - ``test-part-w32_layout-test_limbwise_t2``
+     - pass
+     - 190
+   * - ``test-part-w32_layout-test_limbwise_t3``
+     - pass
+     - 278
+   * - ``test-part-w32_layout-test_limbwise_t4``
+     - pass
+     - 273
+   * - ``test-part-w32_layout-test_refused_t2``
+     - pass
+     - 14
+   * - ``test-part-w32_layout-test_halt_at_t3``
+     - pass
+     - 54
+
+The first runs on the RTL found faults of the tests only, and these were fixed. The monitor still allowed two
+credits in place of B, and ``test_restart_stale_ready`` at T = 3 with a wire delay of 2 cleared ENABLE on
+the other tiles before the fall of ``up`` had reached them, so they did not go down as it expected. No other
+fault of the design was found. ``test_registers`` of ``test_top.py``, which now also checks the link
+registers, SEQ_NEXT, HALT_AT and the HALT_AT bit of CTRL, passes on all four builds
+(``make test-top-<build>-test_registers``). ``make test-part-model`` passes (27 checks).
+
+CI runs ``make test-part-ci``: ``test_halt_at`` at T = 3 on both layout builds, whose limb-wise commands and
+rescales on three tiles are compared with the one-tile reference, and on W64 layout
+``test_failed_broadcast_source`` (poison and rescales on three tiles), ``test_reset_one_tile`` at T = 2,
+``test_restart_stale_ready`` at T = 2 and ``test_one_ring_only`` (a protocol error). In one run of the six,
+two at a time, they took 289 s of wall time and 336 s of CPU time in all: 92, 53, 47, 25 and 18 s on W64
+layout in that order and 54 s on W32 layout. Every other target runs in ``make test-full``. Whether the
+restart of ``test_restart_stale_ready`` falls inside the drain of the READY queue was not observed, and no
+copy of the RTL with stale READY counts was run to show that the case fails on it.
 
 The specification does not say where the SHAPE check of a refused command stands in the order of the checks.
 The model places it right after the residency check of the source, and each case of ``test_refused`` makes
@@ -1160,6 +1283,7 @@ The CI set holds the runs that find faults fastest, with every test present once
 - the five random-start cases on the W32 layout coverage model with seed 3 (``make cov-vrand-w32_layout-<case>``);
 - the CI shares of the exactness runs (``make test-exact-ci``, ``make test-exact-count-ci``);
 - the rule test of the runner (``make test-sim-rule``, section Known issues);
+- the CI share of the partitioned-set cases (``make test-part-ci``, section Partitioned sets);
 - the eleven proofs of ``make formal`` and every mutant row.
 
 A coverage run is the same cocotb test as its simulator run, so the suite keeps every test and each test runs
@@ -1230,6 +1354,10 @@ leaves out run in ``make test-full`` under the same target names.
    * - rule test of the runner, ``dv/unit/simrule``
      - ``test-sim-rule``
      - none
+   * - partitioned sets, ``test_part.py``
+     - ``test-part-ci``: ``test_halt_at`` on both layout builds, ``test_reset_one_tile``,
+       ``test_failed_broadcast_source``, ``test_restart_stale_ready`` and ``test_one_ring_only`` on W64 layout
+     - the other cases and ring sizes of ``test-part-<layout build>``
 
 The CPU time of the CI steps is given in the following table, before and after the changes that folded the
 macro-model runs of rp_bconv and rp_dma into their coverage runs. Each step was run alone or two at a time
