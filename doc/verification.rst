@@ -915,8 +915,8 @@ fault of the design was found. ``test_registers`` of ``test_top.py``, which now 
 registers, SEQ_NEXT, HALT_AT and the HALT_AT bit of CTRL, passes on all four builds
 (``make test-top-<build>-test_registers``). ``make test-part-model`` passes (27 checks).
 
-CI runs ``make test-part-ci``: ``test_halt_at`` at T = 3 on both layout builds, whose limb-wise commands and
-rescales on three tiles are compared with the one-tile reference, and on W64 layout
+CI runs ``make test-part-ci``: ``test_halt_at`` at T = 3 on both layout builds, whose limb-wise commands (and on
+W64 layout rescales on three tiles) are compared with the one-tile reference, and on W64 layout
 ``test_failed_broadcast_source`` (poison and rescales on three tiles), ``test_reset_one_tile`` at T = 2,
 ``test_restart_stale_ready`` at T = 2 and ``test_one_ring_only`` (a protocol error). In one run of the six,
 two at a time, they took 289 s of wall time and 336 s of CPU time in all: 92, 53, 47, 25 and 18 s on W64
