@@ -77,6 +77,10 @@ module rp_link_ready
 `ifndef SYNTHESIS
   write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown(write_src_i));
+
+  // no READY count is held across a clear of the link
+  held_not_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) query_held_o |-> !$past(clear_i));
 `endif
 
 endmodule
