@@ -33,7 +33,10 @@ its tests were, which gave the rows CR1 to CR6. The plan of key decomposition (d
 set, the group-constant table, the paired inner product, the BOP_EXT conversion and the program of a decomposed
 key) was reviewed from the requirements, the plan and the specifications of key switching, its checks and its
 ordering, with no RTL body read, before its RTL was written, with its bound on T checked in big integers, which
-gave the rows KD1 to KD8.
+gave the rows KD1 to KD8. The plan of limb partitioning across tiles (the tile link, its protocol, partitioned
+sets and their commands) was reviewed twice from the requirements and the plan, with no RTL body read, before
+its RTL was written, and its protocol was model-checked, which gave the rows TP1 to TP39; the second review
+also covered the specification of the built part. The reasons behind them are in the partitioning plan.
 Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A row whose test does not exist yet says so.
 
@@ -357,6 +360,201 @@ The findings are listed in the following table.
      - Spec gap
      - Record word 0 is the image address (bits [5:0] ignored), and every word is canonical.
      - ``test_klss_unaligned_pointers``: a record whose image and table addresses have bits [5:0] set, with the image apart from the record, passed on both layout builds.
+   * - TP1
+     - A READY per exchange: one ksw at T = 2 with dnum 8 sends 20, the table of 16 per peer fills, the 17th waits at the head of an input buffer and the DATA of an older command waits behind it.
+     - Hang
+     - One READY per command and peer, in a table indexed by n mod 16, replaced by the counts of TP21.
+     - Replaced by TP21, whose tests cover it.
+   * - TP2
+     - A limb sent as one message is 8,192 flits against an input buffer of 34, so the bubble rule never lets it in, and as wormhole traffic three two-hop sends at T = 3 close a cycle of full buffers.
+     - Hang
+     - Packets of at most one row under virtual cut-through with credits, injection with two free slots.
+     - ``test_backpressure``, ``test_ce6_stalled_write``, ``test_ce8_all_to_all`` and ``test_throughput`` of ``make test-link``, and the bounded proof ``make formal-link`` (credits, no overflow, nothing lost or duplicated).
+   * - TP3
+     - A broadcast forwarded back to its source doubles the load of every link at T = 2.
+     - Minor
+     - Tile (source - 1) mod T does not forward it.
+     - ``test_broadcast_each_tile`` of ``make test-link``; the link monitor of every ``make test-part-<build>`` case refuses a broadcast that comes back to its source.
+   * - TP4
+     - One count of link events per context: at T = 3 the digit of tile 2 arrives first and satisfies the wait of the conversion of tile 0's digit, which reads unwritten rows.
+     - Data corruption
+     - Counts per context and source tile, and exchanges sent in the receiver's order.
+     - ``test_uneven_owners`` and ``test_ce7_rows_before_event`` of ``make test-link``; ``test_rescale`` of ``make test-part-w64_layout`` with the dropped primes on different tiles; the hazard checker of ``test_part_rescale`` in ``make test-cmd``.
+   * - TP5
+     - No rows were reserved for received data, so a broadcast digit lands on the copy of x that the tile's own digits still read.
+     - Data corruption
+     - A receive region with one slot per exchange, counted in the region checks and the conflicts.
+     - As TP19.
+   * - TP6
+     - A tile whose key record read fails retires MEM_ERROR before it knows alpha, sends nothing, and its peers wait for ever.
+     - Hang
+     - The exchange list comes from the descriptor and the set, and READY carries OK or FAILED.
+     - The rescale list comes from the descriptor and the set (``test_part_rescale`` of ``make test-cmd``); the key-record case belongs to ksw, which is not built on partitioned sets (K52).
+   * - TP7
+     - Region checks on own limb counts: with uneven shares one tile retires INVALID (REGION) and the other waits for its READY.
+     - Hang
+     - The checks use the largest share, and the link side of a failed command still runs.
+     - ``test_refused`` of ``make test-part-<build>`` and ``test_part_checks`` of ``make test-cmd``.
+   * - TP8
+     - A tile aborts a ksw after its READY, frees its rows to a load, and the peer's late DATA overwrites the loaded handle.
+     - Data corruption
+     - Link accounting ignores the skip of an aborted context, which completes only after every expected packet; late packets are discarded.
+     - ``test_aborted_mid_send`` and ``test_ce5_aborted_receiver`` of ``make test-link``; ``test_ecc_owner`` of ``make test-part-w64_layout``.
+   * - TP9
+     - An uncorrectable word found after the header of a limb has gone out cannot be signalled.
+     - Data corruption
+     - Poison per packet, with each row read and checked before its header goes out.
+     - ``test_uncorrectable_row`` of ``make test-link``; ``test_ecc_owner`` of ``make test-part-w64_layout``.
+   * - TP10
+     - A reset of one tile in mid-packet leaves its neighbours parsing tail flits as headers.
+     - Missed requirement
+     - A link-up signal, discarded partial packets, peers retiring their exchanging commands, and a common re-enable.
+     - ``test_reset_and_restart`` and ``test_short_reset_credits`` of ``make test-link``; ``test_reset_one_tile`` of ``make test-part-w64_layout``.
+   * - TP11
+     - HALT written to two tiles at different times leaves one waiting for a command the other never fetches.
+     - Hang
+     - HALT_AT gives every tile the same last sequence number.
+     - ``test_halt_at`` of ``make test-part-<build>``; ``test_halt_at`` and ``test_halt_at_issue`` of ``make test-cmd``.
+   * - TP12
+     - A command written to one ring only pairs the exchanges of different commands silently.
+     - Minor
+     - A descriptor tag in every packet, a protocol error on mismatch, and a partition sequence base.
+     - ``test_one_ring_only`` of ``make test-part-w64_layout``; ``test_protocol_wrong_tag`` of ``make test-link``; ``test_part_sequence`` of ``make test-cmd``.
+   * - TP13
+     - Capacity: at N = 2^16 a ciphertext of 32 Q and 4 P primes takes 32 own limbs per tile at T = 2 and the whole 16-limb tile at T = 4, and a ksw needs 148 to 154 limbs per tile at T = 2 and 81 to 90 at T = 4. Because the P sums, the window and the received digit rows are repeated on every tile, even T = 32 needs 25.
+     - Missed requirement
+     - Open. The per-tile working set must shrink (for example the ModDown extension made by the P owners and scattered, so the P sums are not repeated) or the working rows must stream through the DMA, which changes the resident-handle model. The plan then gives a limb budget per command and T.
+     - None: the commands it bounds are not built (K52).
+   * - TP14
+     - An exact fraction sum over 16 sources needs 132 bits, and sending it as 128 bits drops the integer part: 79,876 of 80,000 P residues wrong at T = 2 in big integers.
+     - Data corruption
+     - The fraction is sent exactly and its integer part folded into the residues; then 0 of 80,000 differ from one tile.
+     - None in the RTL: modup is not built on partitioned sets (K52); the fold was checked in big integers by the review.
+   * - TP15
+     - The theta partial of tqscale reaches 191 bits, and two words lose its integer part (20,000 of 20,000 residues wrong); in W32 even the fraction needs four words.
+     - Data corruption
+     - The same fold, with 4 + n_b words per coefficient in W32.
+     - None in the RTL: tqscale is not built on partitioned sets (K52); checked in big integers by the review.
+   * - TP16
+     - tqscale gives a result in Q, which needs terms of the P residues that the plan did not exchange.
+     - Missed requirement
+     - A broadcast of the scaled P limbs, as in moddown.
+     - None: tqscale is not built on partitioned sets (K52).
+   * - TP17
+     - modup and tqscale at T = 4 put 294,912 flits on the busiest link against 65,536 to 196,608 cycles of compute per tile.
+     - Minor
+     - The partial sums are reduced along the ring, 98,304 flits per link with the P primes on one tile.
+     - None: modup and tqscale are not built on partitioned sets (K52).
+   * - TP18
+     - A digit must lie in one tile's share, so dnum = 1, a corner case of the requirements, fails on every partitioned set, and alpha = 3 fails equal shares of 16.
+     - Minor
+     - The limit is stated, and shares are chosen at basis time as multiples of the keys' alpha; a straddling digit would need the partial-sum scheme.
+     - None: ksw is not built on partitioned sets (K52).
+   * - TP19
+     - A rescale on T = 4 with one prime per tile has a one-tile scratch of 0 limbs, so scratch_row is ignored and the received limb of q_3 lands on the source handle at row 0, or past the last row, or on a load that nothing orders against it.
+     - Data corruption
+     - The scratch region of a partitioned rescale is c s' + d c limbs with the receive region last, checked for REGION and OVERLAP and written for the conflicts.
+     - ``test_part_checks`` and ``test_part_rescale_one_prime`` of ``make test-cmd`` (REGION and OVERLAP of the whole region, four tiles of one prime each); ``test_rescale`` and ``test_refused`` of ``make test-part-w64_layout``.
+   * - TP20
+     - A tile reset in mid-rescale leaves its peer's destination half written and unpoisoned, and a later store of it retires OK.
+     - Data corruption
+     - LINK_ERROR poisons every polynomial the command writes.
+     - ``test_part_rescale_errors`` of ``make test-cmd``; ``test_reset_one_tile`` and ``test_disable_one_tile`` of ``make test-part-w64_layout``.
+   * - TP21
+     - A broadcast READY(0) is kept by a tile that sends nothing in command 0; sixteen commands later that tile finds it in the same entry and sends the packets of command 16 before its peer has issued it, and the peer discards them and waits for ever.
+     - Hang
+     - READY carries no status; a sender counts the READYs of each peer in the order of the commands that exchange and sends those of ordinal e after e + 1 READYs from every peer.
+     - ``test_stale_ready_counts`` and ``test_ce2_ready_counts_by_ordinal`` of ``make test-link``; ``test_restart_stale_ready`` of ``make test-part-w64_layout``; ``make model`` (the message model with READY counts, and ``model-ce9`` for the old table).
+   * - TP22
+     - A poisoned packet has no data flits and is never written, so an exchange whose last packet is poisoned is never counted received.
+     - Hang
+     - A poisoned packet counts when it reaches the head of the input buffer, after every earlier packet is written (CE10).
+     - ``test_poisoned_source`` and ``test_ce3_poisoned_broadcast_source`` of ``make test-link``; ``test_poison_one_tile`` and ``test_failed_broadcast_source`` of ``make test-part-w64_layout``; ``model-ce10``.
+   * - TP23
+     - A protocol error retires its command LINK_ERROR, but the discarded exchange never arrives, so the command never completes.
+     - Hang
+     - A protocol error takes the tile's link down, which ends every exchange on every tile.
+     - ``test_protocol_wrong_tag``, ``test_protocol_unexpected_exchange``, ``test_protocol_no_context`` and ``test_protocol_flit_count`` of ``make test-link``; ``test_one_ring_only`` of ``make test-part-w64_layout``.
+   * - TP24
+     - Clearing ENABLE on one tile first leaves its own exchanges open, because only going down ends them, so it never drains for the restart.
+     - Hang
+     - Clearing ENABLE ends the exchanges in flight as going down does.
+     - ``test_enable_cleared_mid_exchange`` of ``make test-link``; ``test_disable_one_tile`` of ``make test-part-w64_layout``.
+   * - TP25
+     - HALT_AT as a fetch limit stops one tile with fetched descriptors below HALT_AT unissued while another waits for their READYs.
+     - Hang
+     - HALT_AT acts at issue: every descriptor below it issues and retires, and one fetched at or above it is fetched again later.
+     - ``test_halt_at`` of ``make test-part-<build>``; ``test_halt_at_issue`` of ``make test-cmd``.
+   * - TP26
+     - n counted over fetches shifts on a tile that fetches descriptors again after a fetch error, so its READYs and packets pair with other commands.
+     - Hang
+     - n follows the descriptor index from RETIRED at ENABLE.
+     - ``test_part_sequence`` of ``make test-cmd`` (a fetch error and RESUME on a rescale).
+   * - TP27
+     - Credits and flits that arrive in the first cycles after a short reset are counted, so the tile later holds four credits for a buffer of two packets.
+     - Missed requirement
+     - The link ports drive 0 and ignore their inputs in reset, while disabled and while down, and a tile that goes down returns no credits.
+     - ``test_short_reset_credits`` of ``make test-link``.
+   * - TP28
+     - A descriptor that differs between rings so that one tile retires INVALID and sends no READY leaves the other waiting with no report.
+     - Minor
+     - None in this release: the READY tag is not checked and the wait is reported only by the host's own time-out (K52).
+     - None (K52).
+   * - TP29
+     - T above 64 passes the basis checks and tile 63 reads a share byte of the P words.
+     - Minor
+     - Basis fails INVALID (SET) for T above 64, and TILE.COUNT acts as 64 above it.
+     - The partitioned-basis cases of ``make test-csr``; ``test_basis`` of ``make test-part-<build>``.
+   * - TP30
+     - The ksw budget counts one received digit, but every digit has its own receive slot and no flow control, so every tile still receives all of x (41 to 45 limbs against 16 at N = 2^16).
+     - Missed requirement
+     - Open: bounded digit slots with a credit per slot, which brings per-exchange READYs back and needs the models again.
+     - None: not built (K52).
+   * - TP31
+     - One exchange per digit overflows the 6-bit exchange index (81 exchanges at dnum = 54 on W32 full).
+     - Data corruption
+     - Stated limit of 64 exchanges; the ksw list must be of source tiles rather than digits (open).
+     - None: not built (K52).
+   * - TP32
+     - modup, tqscale and moddown do not fit at N = 2^16 at any T as budgeted (18 to 28 limbs against 16), and one P tile cannot hold a BFV extended base of 22 P primes at c = 3.
+     - Missed requirement
+     - Open: several P tiles, partial sums per block of rows with credits, tqscale's second step as a per-tile extension.
+     - None: not built (K52).
+   * - TP33
+     - The region checks on the largest shares reject the worked ksw example (26 limbs of scratch against 16).
+     - Missed requirement
+     - Open: partitioned scratch formulas per command, handles sized by the largest L_t.
+     - None: not built (K52).
+   * - TP34
+     - The digit rule forces alpha = 1 at N = 2^16, and a digit across two shares has no check or status.
+     - Missed requirement
+     - Open: digits gathered at the receiver from several source tiles.
+     - None: not built (K52).
+   * - TP35
+     - hoist and hrot never fit at N = 2^16 (the raised digits take l limbs on every Q tile).
+     - Minor
+     - Open: state the limit or stream the raised digits.
+     - None: not built (K52).
+   * - TP36
+     - The partial fraction needs 64 bits, not 128, because the specification's estimate floors each term.
+     - Minor
+     - Open: 1 + n_b words in W64 and 2 + n_b in W32, the integer part the floor.
+     - None: not built (K52).
+   * - TP37
+     - The exchange table of section Commands still lists the broadcasts that the capacity direction replaces.
+     - Minor
+     - Open: rewrite with the P tile's per-tile extensions.
+     - None (plan text).
+   * - TP38
+     - The P tile's double-buffered ksw output is counted once (2 l' for 4 l').
+     - Minor
+     - Open: 4 l', or one region.
+     - None: not built (K52).
+   * - TP39
+     - The plan gives 30 Q and 32 Q primes for the N = 2^16 set, and the latter needs 33 tiles.
+     - Minor
+     - The set is 30 Q and 4 P primes (the verification document's Table 1 rows); the link carries 64 tiles.
+     - None (plan text).
 
 Cases handled by the plan
 =========================

@@ -153,8 +153,8 @@ The known issues are listed in the following table.
      - The unit layouts stand for the joined block only as far as their port budgets do (section Layout results of the results). The wire between two units is given 0.05 T (139 ps), and no layout of the whole top has measured it (K3). The skew between the trees of two units is not budgeted, since the router times each unit's ports against one of its own register clock pins. The load select of rp_prng between its sequencer and the loads of its cores and samplers is given 0.05 T, and its split of the core boundaries is taken out of the wire share. The full-size synthesis rows (``make synth``) and the gate-level netlists (K3) were made under the earlier port delays of a third of the period on every port and were not made again.
      - A virtual clock that follows the tree takes its soonest arrival over both corners as its early latency and the slow corner's as its late one. Timed against it, the layouts of rp_ew, rp_bconv_ctrl, rp_bconv_col, rp_spad and the rp_prng sampler and writer missed hold at the fast corner by up to 161 ps, and rp_bconv_ctrl setup by 106 ps at the slow corner on a path from port to port. A tree held to 50 ps of skew, and one built without insertion delays, changed neither, so the router now times the ports against the clock at a register's clock pin, which follows the tree in each corner.
    * - K49
-     - The layout of rp_spad at W64 layout misses setup by 332.3 ps at WC and 13.1 ps at BC, and hold by 1.1 ps at BC, on the scratchpad grant from a request input (``req_i``) to a response output (``rsp_o``) (``make pnr-spad-w64_layout``). The budgets give that path 0.15 T between the requesters' 0.28 T and their 0.47 T for the response, and the routed path takes about 0.27 T across the 43,099 cells of the unit. At W32 layout the same path meets setup by +84.7 ps. Its equivalence check was not made, because the run failed.
-     - The grant is combinational from every requester's request through the bank arbiter back to each requester, which takes it into registers within its own half of the period, so the joined path from a requester's request register to its response register is longer than one period once the wires of the unit are laid out (about 0.28 T + 0.05 T + 0.27 T + 0.05 T + 0.47 T). The synthesis estimate gave the path 361 ps and met it. A registered grant, or a request queue at each requester that takes a grant one cycle later, would break the path; neither was built. A third attempt moved the share of every scratchpad request from 0.28 T to 0.18 T and gave the grant 0.25 T inside rp_spad (branch ``spadbudget``, 2a8c950, not merged): rp_spad then passed at W64 layout (WC setup +39.3 ps, BC hold +6.5 ps) and at W32 layout, and every requester run of both builds passed and was proved equal to its RTL but rp_ew at W64 layout, whose global routing ended congested; a request share of 0.12 T had failed rp_dma at W64 layout by 130.8 ps. So the budgets of main stay as they were, and the miss stands at 332.3 ps.
+     - Closed. The layout of rp_spad at W64 layout with the link unit as its eighth requester meets every figure under the same port budgets (``make pnr-spad-w64_layout`` on 79c0019: WC setup +39.6 ps and hold +34.0 ps, BC +211.4 ps and +13.6 ps), and its routed netlist is equal to its RTL. The worst path is still the scratchpad grant from a request input (``req_i``) to a response output (``rsp_o``), now with 39.6 ps to spare at WC, where the earlier RTL with seven requesters missed it by 332.3 ps.
+     - The grant stays combinational from every requester's request through the bank arbiter back to each requester. Why the routed path became shorter with eight requesters was not traced; the arbiter's choices over eight ports take whole 3-bit indices where seven did not. A registered grant would give the path a margin that does not depend on the router, and was not built.
    * - K50
      - 51 of the 109 files under ``rtl/`` differ from the output of ``verible-verilog-format`` with its default style, in alignment and line breaks only. No make target checks the formatting. Of the files that composite rescale changed, rp_cmd_program and rp_cmd_step_pkg are formatted, and the others keep their earlier layout.
      - The rows of ``dv/mutants/mutants.csv`` locate their lines by the exact text as drawn, so formatting those files moves most rows out of the table, and the layout runs name the commit of the text they ran on. A formatting pass needs the rows anchored again (line and text) in the same change, and a format check in ``make lint``.
@@ -162,8 +162,8 @@ The known issues are listed in the following table.
      - A ksw with a decomposed key has no cycle target in the requirements. At the ksw target shape on W64 full it takes 61,700 cycles with w = 3 and 51,188 with w = 6, against 18,749 for the hybrid key of the same shape in the same run (``make perf-klss-w64``).
      - Both halves of a decomposed key are streamed over ``key``, 72 limb-digits of 512 beats at that shape against the 24 of the hybrid streamed half, so the command waits on the key port (busy for 37,292 cycles at w = 6). Key decomposition pays off where dnum is large and the key fits its T primes with few limbs; at this shape it does not.
    * - K52
-     - Limb partitioning across tiles over a tile-to-tile link, the last item of the later work, is not built. Table 1's sets that do not fit one tile still run with the limbs that fit at their own N.
-     - Its plan (``doc/partitioning.rst``) has had its first review, whose finding TP13 is open: at N = 2^16 the working set of a ksw per tile does not fit a tile at any T with the plan's exchanges, so the plan must shrink it or stream working rows before the RTL starts. Its link protocol, as specified in ``doc/interface.rst`` with READY counts per exchange ordinal, has been model-checked at the models' small sizes (``make model``), and the ten cases the models found, CE9 (stale READY entries) and CE10 (when a header-only last packet counts) included, are closed in ``doc/interface.rst``. None of the ten is a test yet. The models assume that a tile sends its READY of a command ahead of its own packets of it, which the specification does not state, and without it a tile can retire a command before the READY of its sender arrives. The plan adds a link port, handles that hold one tile's share of the primes, partial sums in the conversion array and an exchange protocol; none of these is in the RTL.
+     - Limb partitioning across tiles is built for basis, load, store, ntt, intt, add, sub, mul, mac, fence and rescale. modup, moddown, tqscale, ksw, auto, hoist, hrot, the int forms and a load with extension A retire INVALID (SHAPE) on a partitioned set, so Table 1's sets that do not fit one tile still run those commands with the limbs that fit at their own N. A tile that never issues a command that its peers exchange in (a fetch error left without RESUME, HALT on one tile, descriptors that differ between rings, or an upstream tile that never comes up) leaves its peers waiting with no report (TP28).
+     - The exchanges of the other commands need the capacity direction of ``doc/partitioning.rst``, whose second review left TP30 to TP38 open: bounded digit slots with a credit per slot, several P tiles, partial sums per block of rows and partitioned scratch formulas per command. The READY of a command carries no tag check, so a peer that never opens the command is found only by the host's own time-out.
    * - K53
-     - Closed as a rate shortfall. The tile link unit injects and forwards one packet every F + 1 cycles at F = 2 (W64 layout), 1 (W32 layout) and 16 (W64 full) when every grant is given (``test_throughput`` of ``make test-link-w64_layout-t3``, ``make test-link-w32_layout-t3`` and ``make test-link-w64-t3``, which check the gaps). A packet that goes on can wait up to 2 x 15 + 2 F cycles after its decode with a credit held, which the interface now states in place of the 15 F cycles it gave before, and which is more than 15 F at F = 1 and 2.
-     - The input buffer holds B packets (6, 5 and 3 at F = 1, 2 and 16) over a credit loop of F + 8 cycles, with the first header decoded straight from the input and the credit counted in the cycle it is registered. A stalled row write still holds the row register, so the packet behind it waits for that write and for at most one row read shown before it, and the rate falls while the scratchpad refuses grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles; the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation. The rates were measured on rings of two to four tiles only, with no other scratchpad traffic. Other open points of the unit: it is not yet listed in ``rtl/rp_top.f``, so ``make elab`` and the top-level tests do not include it and no synthesis or timing run was made of it (its scratchpad request is now a choice between two registers rather than one register); a command opened after ENABLE but before ``up`` is seen from upstream waits for the link and is reported by nothing if the upstream never comes up (as in TP28); and no test drives the drop of READYs still queued when the link turns on again (``no_stale_ready_sent`` checks it).
+     - A packet that goes on through a tile can wait up to 2 x 15 + 2 F cycles after its decode while a credit is held (34 cycles at W64 layout), and the link's rate falls below one packet per F + 1 cycles while the scratchpad refuses its grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles, so the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation.
+     - A stalled row write keeps the row register of the unit's scratchpad port, and one row read of a send can be shown before it. With every grant given the unit injects and forwards one packet every F + 1 cycles (``test_throughput`` of ``make test-link``, which checks the gaps on rings of two to four tiles with no other scratchpad traffic). A deeper proof did not finish: depth 24 stopped at step 15 after 900 s, and an unbounded proof did not converge in about 8 minutes.

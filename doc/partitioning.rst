@@ -289,170 +289,5 @@ no RTL, by one reviewer on the link and the protocol and one on arithmetic and b
 arithmetic in big integers, which gave the rows TP1 to TP18. Every fix of those is part of the text above except
 TP13. A second review of the same kind, of the capacity direction and of the specification of the built part
 (section Partitioned sets of the interface specification), gave the rows TP19 to TP39. The fixes of TP19 to
-TP29 are in the specification, and TP30 to TP38 are open and bound the commands that are not built. The tests
-of the rows are given in the design review document. The findings are listed in the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-   * - TP1
-     - A READY per exchange: one ksw at T = 2 with dnum 8 sends 20, the table of 16 per peer fills, the 17th waits at the head of an input buffer and the DATA of an older command waits behind it.
-     - Hang
-     - One READY per command and peer, in a table indexed by n mod 16, replaced by the counts of TP21.
-   * - TP2
-     - A limb sent as one message is 8,192 flits against an input buffer of 34, so the bubble rule never lets it in, and as wormhole traffic three two-hop sends at T = 3 close a cycle of full buffers.
-     - Hang
-     - Packets of at most one row under virtual cut-through with credits, injection with two free slots.
-   * - TP3
-     - A broadcast forwarded back to its source doubles the load of every link at T = 2.
-     - Minor
-     - Tile (source - 1) mod T does not forward it.
-   * - TP4
-     - One count of link events per context: at T = 3 the digit of tile 2 arrives first and satisfies the wait of the conversion of tile 0's digit, which reads unwritten rows.
-     - Data corruption
-     - Counts per context and source tile, and exchanges sent in the receiver's order.
-   * - TP5
-     - No rows were reserved for received data, so a broadcast digit lands on the copy of x that the tile's own digits still read.
-     - Data corruption
-     - A receive region with one slot per exchange, counted in the region checks and the conflicts.
-   * - TP6
-     - A tile whose key record read fails retires MEM_ERROR before it knows alpha, sends nothing, and its peers wait for ever.
-     - Hang
-     - The exchange list comes from the descriptor and the set, and READY carries OK or FAILED.
-   * - TP7
-     - Region checks on own limb counts: with uneven shares one tile retires INVALID (REGION) and the other waits for its READY.
-     - Hang
-     - The checks use the largest share, and the link side of a failed command still runs.
-   * - TP8
-     - A tile aborts a ksw after its READY, frees its rows to a load, and the peer's late DATA overwrites the loaded handle.
-     - Data corruption
-     - Link accounting ignores the skip of an aborted context, which completes only after every expected packet; late packets are discarded.
-   * - TP9
-     - An uncorrectable word found after the header of a limb has gone out cannot be signalled.
-     - Data corruption
-     - Poison per packet, with each row read and checked before its header goes out.
-   * - TP10
-     - A reset of one tile in mid-packet leaves its neighbours parsing tail flits as headers.
-     - Missed requirement
-     - A link-up signal, discarded partial packets, peers retiring their exchanging commands, and a common re-enable.
-   * - TP11
-     - HALT written to two tiles at different times leaves one waiting for a command the other never fetches.
-     - Hang
-     - HALT_AT gives every tile the same last sequence number.
-   * - TP12
-     - A command written to one ring only pairs the exchanges of different commands silently.
-     - Minor
-     - A descriptor tag in every packet, a protocol error on mismatch, and a partition sequence base.
-   * - TP13
-     - Capacity: at N = 2^16 a ciphertext of 32 Q and 4 P primes takes 32 own limbs per tile at T = 2 and the whole 16-limb tile at T = 4, and a ksw needs 148 to 154 limbs per tile at T = 2 and 81 to 90 at T = 4. Because the P sums, the window and the received digit rows are repeated on every tile, even T = 32 needs 25.
-     - Missed requirement
-     - Open. The per-tile working set must shrink (for example the ModDown extension made by the P owners and scattered, so the P sums are not repeated) or the working rows must stream through the DMA, which changes the resident-handle model. The plan then gives a limb budget per command and T.
-   * - TP14
-     - An exact fraction sum over 16 sources needs 132 bits, and sending it as 128 bits drops the integer part: 79,876 of 80,000 P residues wrong at T = 2 in big integers.
-     - Data corruption
-     - The fraction is sent exactly and its integer part folded into the residues; then 0 of 80,000 differ from one tile.
-   * - TP15
-     - The theta partial of tqscale reaches 191 bits, and two words lose its integer part (20,000 of 20,000 residues wrong); in W32 even the fraction needs four words.
-     - Data corruption
-     - The same fold, with 4 + n_b words per coefficient in W32.
-   * - TP16
-     - tqscale gives a result in Q, which needs terms of the P residues that the plan did not exchange.
-     - Missed requirement
-     - A broadcast of the scaled P limbs, as in moddown.
-   * - TP17
-     - modup and tqscale at T = 4 put 294,912 flits on the busiest link against 65,536 to 196,608 cycles of compute per tile.
-     - Minor
-     - The partial sums are reduced along the ring, 98,304 flits per link with the P primes on one tile.
-   * - TP18
-     - A digit must lie in one tile's share, so dnum = 1, a corner case of the requirements, fails on every partitioned set, and alpha = 3 fails equal shares of 16.
-     - Minor
-     - The limit is stated, and shares are chosen at basis time as multiples of the keys' alpha; a straddling digit would need the partial-sum scheme.
-
-   * - TP19
-     - A rescale on T = 4 with one prime per tile has a one-tile scratch of 0 limbs, so scratch_row is ignored and the received limb of q_3 lands on the source handle at row 0, or past the last row, or on a load that nothing orders against it.
-     - Data corruption
-     - The scratch region of a partitioned rescale is c s' + d c limbs with the receive region last, checked for REGION and OVERLAP and written for the conflicts.
-   * - TP20
-     - A tile reset in mid-rescale leaves its peer's destination half written and unpoisoned, and a later store of it retires OK.
-     - Data corruption
-     - LINK_ERROR poisons every polynomial the command writes.
-   * - TP21
-     - A broadcast READY(0) is kept by a tile that sends nothing in command 0; sixteen commands later that tile finds it in the same entry and sends the packets of command 16 before its peer has issued it, and the peer discards them and waits for ever.
-     - Hang
-     - READY carries no status; a sender counts the READYs of each peer in the order of the commands that exchange and sends those of ordinal e after e + 1 READYs from every peer.
-   * - TP22
-     - A poisoned packet has no data flits and is never written, so an exchange whose last packet is poisoned is never counted received.
-     - Hang
-     - A poisoned packet counts when it reaches the head of the input buffer, after every earlier packet is written (CE10).
-   * - TP23
-     - A protocol error retires its command LINK_ERROR, but the discarded exchange never arrives, so the command never completes.
-     - Hang
-     - A protocol error takes the tile's link down, which ends every exchange on every tile.
-   * - TP24
-     - Clearing ENABLE on one tile first leaves its own exchanges open, because only going down ends them, so it never drains for the restart.
-     - Hang
-     - Clearing ENABLE ends the exchanges in flight as going down does.
-   * - TP25
-     - HALT_AT as a fetch limit stops one tile with fetched descriptors below HALT_AT unissued while another waits for their READYs.
-     - Hang
-     - HALT_AT acts at issue: every descriptor below it issues and retires, and one fetched at or above it is fetched again later.
-   * - TP26
-     - n counted over fetches shifts on a tile that fetches descriptors again after a fetch error, so its READYs and packets pair with other commands.
-     - Hang
-     - n follows the descriptor index from RETIRED at ENABLE.
-   * - TP27
-     - Credits and flits that arrive in the first cycles after a short reset are counted, so the tile later holds four credits for a buffer of two packets.
-     - Missed requirement
-     - The link ports drive 0 and ignore their inputs in reset, while disabled and while down, and a tile that goes down returns no credits.
-   * - TP28
-     - A descriptor that differs between rings so that one tile retires INVALID and sends no READY leaves the other waiting with no report.
-     - Minor
-     - None in this release: the READY tag is not checked and the wait is reported only by the host's own time-out (K52).
-   * - TP29
-     - T above 64 passes the basis checks and tile 63 reads a share byte of the P words.
-     - Minor
-     - Basis fails INVALID (SET) for T above 64, and TILE.COUNT acts as 64 above it.
-   * - TP30
-     - The ksw budget counts one received digit, but every digit has its own receive slot and no flow control, so every tile still receives all of x (41 to 45 limbs against 16 at N = 2^16).
-     - Missed requirement
-     - Open: bounded digit slots with a credit per slot, which brings per-exchange READYs back and needs the models again.
-   * - TP31
-     - One exchange per digit overflows the 6-bit exchange index (81 exchanges at dnum = 54 on W32 full).
-     - Data corruption
-     - Stated limit of 64 exchanges; the ksw list must be of source tiles rather than digits (open).
-   * - TP32
-     - modup, tqscale and moddown do not fit at N = 2^16 at any T as budgeted (18 to 28 limbs against 16), and one P tile cannot hold a BFV extended base of 22 P primes at c = 3.
-     - Missed requirement
-     - Open: several P tiles, partial sums per block of rows with credits, tqscale's second step as a per-tile extension.
-   * - TP33
-     - The region checks on the largest shares reject the worked ksw example (26 limbs of scratch against 16).
-     - Missed requirement
-     - Open: partitioned scratch formulas per command, handles sized by the largest L_t.
-   * - TP34
-     - The digit rule forces alpha = 1 at N = 2^16, and a digit across two shares has no check or status.
-     - Missed requirement
-     - Open: digits gathered at the receiver from several source tiles.
-   * - TP35
-     - hoist and hrot never fit at N = 2^16 (the raised digits take l limbs on every Q tile).
-     - Minor
-     - Open: state the limit or stream the raised digits.
-   * - TP36
-     - The partial fraction needs 64 bits, not 128, because the specification's estimate floors each term.
-     - Minor
-     - Open: 1 + n_b words in W64 and 2 + n_b in W32, the integer part the floor.
-   * - TP37
-     - The exchange table of section Commands still lists the broadcasts that the capacity direction replaces.
-     - Minor
-     - Open: rewrite with the P tile's per-tile extensions.
-   * - TP38
-     - The P tile's double-buffered ksw output is counted once (2 l' for 4 l').
-     - Minor
-     - Open: 4 l', or one region.
-   * - TP39
-     - The plan gives 30 Q and 32 Q primes for the N = 2^16 set, and the latter needs 33 tiles.
-     - Minor
-     - The set is 30 Q and 4 P primes (the verification document's Table 1 rows); the link carries 64 tiles.
+TP29 are in the specification, and TP30 to TP38 are open and bound the commands that are not built. The findings
+and their tests are rows TP1 to TP39 of the design review document.
