@@ -9,7 +9,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 
-from cmd_bench import UNIT_WALK, Bench, EngineWatch, check
+from cmd_bench import AHEAD, UNIT_WALK, Bench, EngineWatch, check
 from cmd_model import BOP_LIFT, UNIT_LINK_RX, UNIT_LINK_TX
 from cmd_model import (BOP_EXT, BOP_EXT_PQ, BOP_IP, BOP_NOP, CFGS, LOP_FMS, LOP_INTT, LOP_SMUL, UNIT_NONE, Handle,
                        Model, ProgramHazards, SetInfo, conflict, ERR_ECC, ERR_MEM, INV_ALIGN, INV_AUTO_K, INV_BUILD, INV_DNUM, INV_DOMAIN,
@@ -3055,6 +3055,86 @@ async def test_halt_at_issue(dut):
         bench.halt_at = None
         await bench.run(timeout=20000)
         bench.finish()
+
+
+@cocotb.test()
+async def test_halt_at_stream(dut):
+    """HALT_AT lowered while independent loads wait behind a fence with the ring fetched ahead: the loads
+    below it issue in a stream with the one at HALT_AT already buffered, exactly the commands below it issue
+    and retire, and the same holds at each HALT_AT it is then raised to. A HALT_AT far ahead leaves every
+    descriptor read, issue and retirement in the cycle it takes with CTRL.HALT_AT clear."""
+    clock(dut)
+    for cfg_sel, stops in ((0, (5, 9, 14)), (3, (7, 8, 16))):
+        bench = await start(dut, cfg_sel, SEED + 780 + cfg_sel)
+        limb = bench.cfg.rows_per_limb(10)
+        bench.link_enable = 1
+        bench.seq_base = 0x2F0
+        add_basis(bench, 0, 10, 1, 0)
+        bench.add(Cmd(OP_LOAD, dst=1, set=0, level=1, polys=1, dst_row=0, addr=0x100000))
+        bench.add(Cmd(OP_FENCE))
+        # distinct handles, rows and images, so only the fence orders them
+        for index in range(16):
+            bench.add(Cmd(OP_LOAD, dst=2 + index, set=0, level=1, polys=1, dst_row=(1 + index) * limb,
+                          addr=0x200000 + 0x1000 * index))
+
+        # the held load keeps the fence, and every load behind it, from issuing
+        bench.units[UNIT_DMA_CT].ready_prob = 0.0
+        await bench.run(until=lambda: (bench.records_done == 1 and bench.fetch_next == 1 + AHEAD
+                                       and not bench.drd_outstanding), timeout=20000)
+        await bench.idle_cycles(10)
+        check(len(bench.issues) == 2, f"{len(bench.issues)} issued behind the held load")
+        bench.halt_at = stops[0]
+        await bench.idle_cycles(10)
+        bench.units[UNIT_DMA_CT].ready_prob = 1.0
+
+        for step, halt_at in enumerate(stops):
+            if step:
+                bench.halt_at = halt_at
+            await bench.run(until=lambda: bench.records_done >= halt_at, timeout=20000)
+            await bench.idle_cycles(60)
+            check(len(bench.issues) == halt_at and bench.records_done == halt_at,
+                  f"{len(bench.issues)} issued, {bench.records_done} retired with HALT_AT {halt_at}")
+            check(int(dut.st_idle.value) == 1, f"STATUS.IDLE low at HALT_AT {halt_at}")
+            check(int(dut.seq_next.value) == bench.seq_of(halt_at),
+                  f"SEQ_NEXT {int(dut.seq_next.value):#x} at HALT_AT {halt_at}")
+            # the descriptor at HALT_AT was buffered before the one below it issued
+            last = bench.issues[halt_at - 1]
+            check(bench.beat_arrival.get(halt_at, last) < last,
+                  f"descriptor {halt_at} arrived at {bench.beat_arrival.get(halt_at)}, after the issue of "
+                  f"{halt_at - 1} at {last}")
+            gap = last - bench.issues[halt_at - 2]
+            dut._log.info("%s: stopped at HALT_AT %d, the two loads below it issued %d cycles apart",
+                          bench.cfg.name, halt_at, gap)
+
+        bench.halt_at = None
+        await bench.run(timeout=20000)
+        bench.finish()
+
+    # HALT_AT 2^31 - 1 ahead against the bit clear
+    for cfg_sel in (0, 3):
+        clear = await halt_at_trace(dut, cfg_sel, None)
+        far = await halt_at_trace(dut, cfg_sel, 0x7FFFFFFF)
+        for name, want, got in zip(("descriptor read", "issue", "retire"), clear, far):
+            first = next((n for n, pair in enumerate(zip(want, got)) if pair[0] != pair[1]), None)
+            check(first is None and len(want) == len(got),
+                  f"{CFGS[cfg_sel].name}: {name} cycles with HALT_AT far ahead differ from the cleared bit "
+                  f"at entry {first}: {got[first:first + 4] if first is not None else len(got)}, expected "
+                  f"{want[first:first + 4] if first is not None else len(want)}")
+
+
+async def halt_at_trace(dut, cfg_sel, halt_at):
+    bench = await start(dut, cfg_sel, SEED + 790 + cfg_sel)
+    limb = bench.cfg.rows_per_limb(10)
+    reads = []
+    bench.watch.append(lambda t: reads.append(t) if int(dut.drd_valid.value) else None)
+    bench.halt_at = halt_at
+    add_basis(bench, 0, 10, 1, 0)
+    for index in range(40):
+        bench.add(Cmd(OP_LOAD, dst=2 + index % 12, set=0, level=1, polys=1, dst_row=(1 + index % 12) * limb,
+                      addr=0x200000 + 0x1000 * index))
+    await bench.run(timeout=20000)
+    bench.finish()
+    return reads, bench.issues, [result.record_cycle for result in bench.results]
 
 
 @cocotb.test()
