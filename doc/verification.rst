@@ -58,7 +58,7 @@ The unit testbenches are listed in the following table.
      - limb round trips against the layout model, 4 KiB splitting, rate, read and write errors, uncorrectable store data, client channels, reset under traffic with the ports low in reset, 40 single-beat reads per read client against 1,500 cycles of latency (each burst tracker full), completion writes behind a held AWREADY (client AW FIFO full), skipped limb-digits behind slow key loads (key order FIFO full), 16 aborted key loads that complete behind skipped limb-digits while client reads hold every read of the key port (load completion FIFO full), page-crossing stores behind a held WREADY (W order FIFO at 34 of 40)
    * - rp_cmd
      - ``test-cmd``
-     - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, rescale by d = 1 (drop 0 and 1, equal to the single-prime program), 2, 3 and l - 1 primes with the rows, prime, constant row, lift level and waits of every pass up to the largest rescale of 12,285 lane micro-operations, the LEVEL, REGION and BUILD checks of the drop field, a basis on another set walked while a rescale of 15 primes runs, with the program resuming after it, one expander engine pushing per cycle and the program's last flag on exactly the last micro-operation of each conversion, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer, the auto, conversion, register and lane queues full behind a held unit, and the key and generator queues short of full behind a held stream with seven ksws queued, ksw and auto with decomposed keys (the program, its waits, stream fields and events, every check in order, read errors on a group block, a digit block and the key image, the widest stream and window fields, a hybrid ksw after them), and a hazard check of every key-switching program in its push order (rows, constant slots, window credits, waits on earlier pushes) that also finds each fault planted in copies of the expected programs, and on partitioned sets the own-limb walks, the checks on the largest shares, the partition sequence numbers across a fetch error, HALT_AT at issue, and rescale exchange programs (d = 1 to 3, c = 1 to 3, both domains, as sender and receiver, one prime per tile) with the link events driven by the bench and a hazard check against those events that finds each planted removal of a first-pass receive wait
+     - expansion of every command, the programs of modup, moddown, rescale and tqscale in both domains for 1 to 3 polynomials with their cross-unit waits against unit models that complete after random delays, rescale by d = 1 (drop 0 and 1, equal to the single-prime program), 2, 3 and l - 1 primes with the rows, prime, constant row, lift level and waits of every pass up to the largest rescale of 12,285 lane micro-operations, the LEVEL, REGION and BUILD checks of the drop field, a basis on another set walked while a rescale of 15 primes runs, with the program resuming after it, one expander engine pushing per cycle and the program's last flag on exactly the last micro-operation of each conversion, every hazard kind including scratch rows, contexts, retirement, records, statuses, poison, errors of the csr, lane and basis conversion units, invalid reasons including OVERLAP, fetch error, halt and idle, transforms issued behind conflicting transforms and the poison of a failed writer, the auto, conversion, register and lane queues full behind a held unit, and the key and generator queues short of full behind a held stream with seven ksws queued, ksw and auto with decomposed keys (the program, its waits, stream fields and events, every check in order, read errors on a group block, a digit block and the key image, the widest stream and window fields, a hybrid ksw after them), and a hazard check of every key-switching program in its push order (rows, constant slots, window credits, waits on earlier pushes) that also finds each fault planted in copies of the expected programs, and on partitioned sets the own-limb walks, the checks on the largest shares, the partition sequence numbers across a fetch error, HALT_AT at issue, HALT_AT lowered and raised twice under independent loads fetched ahead and, set 2^31 - 1 ahead, changing no cycle of a run, and rescale exchange programs (d = 1 to 3, c = 1 to 3, both domains, as sender and receiver, one prime per tile) with the link events driven by the bench and a hazard check against those events that finds each planted removal of a first-pass receive wait
    * - rp_csr
      - ``test-csr``
      - registers, strobes, interrupts, counters, basis sequencing of the 8,192-word table (a bad header held to the end of the table, and MEM_ERROR ahead of it when a later beat fails), conversion table fetches (broadcast, context, read error, skip), the share fields of a partitioned table and each of its share checks failing alone (tile 0's first Q prime and first P prime among them), header against the specification and the RTL
