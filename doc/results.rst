@@ -2068,77 +2068,77 @@ on. The runs are given in the following table.
      - Equivalence
      - Commit
    * - W64 layout, rp_csr
-     - 15,313
-     - 48.8%
-     - +653.6 / +25.2 ps
-     - +749.5 / +25.1 ps
+     - 19,325
+     - 49.0%
+     - +641.5 / +26.6 ps
+     - +745.4 / +24.2 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``b9b8c14``
    * - W64 layout, rp_cmd
-     - 206,960
-     - 49.5%
-     - +92.2 / +22.2 ps
-     - +629.9 / +17.9 ps
+     - 234,689
+     - 49.8%
+     - +77.2 / +13.5 ps
+     - +656.4 / +8.8 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``641f33d``
    * - W64 layout, rp_dma
-     - 153,457
-     - 44.8%
-     - +94.1 / +23.8 ps
-     - +197.0 / +12.0 ps
+     - 152,628
+     - 44.6%
+     - +116.7 / +23.3 ps
+     - +216.9 / +11.2 ps
      - 0
      - pass
      - equal
-     - ``3a2dac4``
+     - ``79c0019``
    * - W64 layout, rp_spad
-     - 43,099
+     - 47,446
      - 46.0%
-     - -332.3 / +64.3 ps
-     - -13.1 / -1.1 ps
+     - +39.6 / +34.0 ps
+     - +211.4 / +13.6 ps
      - 0
-     - fail
-     - not checked
-     - ``16557bc``
+     - pass
+     - equal
+     - ``79c0019``
    * - W64 layout, rp_lane_ctrl
-     - 12,167
+     - 12,187
      - 5.8%
-     - +54.1 / +37.6 ps
-     - +208.3 / +29.8 ps
+     - +57.6 / +35.9 ps
+     - +209.6 / +30.3 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_ntt
-     - 190,896
+     - 188,652
      - 38.0%
-     - +87.2 / +39.6 ps
-     - +246.5 / +11.1 ps
+     - +100.3 / +12.8 ps
+     - +264.9 / +5.8 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_ew
-     - 53,448
-     - 51.3%
-     - +163.8 / +33.9 ps
-     - +303.4 / +23.6 ps
+     - 53,035
+     - 51.2%
+     - +173.3 / +16.0 ps
+     - +304.4 / +22.8 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_lane_slice (one of eight)
      - 63,078
      - 47.3%
      - +374.6 / +18.5 ps
-     - +1,198.4 / +19.4 ps
+     - +1198.4 / +19.4 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_lane_one (rp_lane with one lane: constant store, constant pipeline, valid and tag stages)
      - 67,065
      - 47.3%
@@ -2147,16 +2147,16 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_scale
-     - 17,902
-     - 47.6%
-     - +107.2 / +14.9 ps
-     - +420.2 / +5.7 ps
+     - 17,321
+     - 47.5%
+     - +79.2 / +13.8 ps
+     - +376.3 / +2.8 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``79c0019``
    * - W64 layout, rp_bconv_col (one of eight)
      - 109,125
      - 30.6%
@@ -2165,25 +2165,25 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``92100a3``
+     - ``79c0019``
    * - W64 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 58,833
-     - 15.2%
-     - +69.3 / +26.2 ps
-     - +133.1 / +12.1 ps
+     - 56,766
+     - 15.0%
+     - +63.9 / +19.6 ps
+     - +130.1 / +4.2 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``79c0019``
    * - W64 layout, rp_auto
-     - 17,140
-     - 56.8%
-     - +440.8 / +31.0 ps
-     - +554.2 / +27.3 ps
+     - 16,904
+     - 56.6%
+     - +448.3 / +43.3 ps
+     - +565.7 / +26.5 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_prng_core (one of six, the same in both builds)
      - 37,405
      - 52.1%
@@ -2192,7 +2192,7 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_prng_sampler (one of twelve)
      - 42,106
      - 54.5%
@@ -2201,16 +2201,16 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_prng_seq
-     - 4,024
-     - 50.5%
-     - +168.9 / +20.7 ps
-     - +296.4 / +4.5 ps
+     - 4,059
+     - 50.7%
+     - +172.3 / +16.0 ps
+     - +297.0 / +12.9 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_prng_writer (two slots of twelve)
      - 39,315
      - 2.5%
@@ -2219,88 +2219,88 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W64 layout, rp_prng with one core of six (``prng_one``)
-     - 111,009
-     - 49.0%
-     - +552.7 / +18.6 ps
-     - +668.7 / +16.3 ps
-     - 0
-     - pass
-     - equal
-     - ``16557bc``
-   * - W32 layout, rp_csr
-     - 15,348
+     - 109,199
      - 48.9%
-     - +649.3 / +19.0 ps
-     - +749.8 / +19.1 ps
+     - +563.8 / +21.7 ps
+     - +681.0 / +18.5 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``79c0019``
+   * - W32 layout, rp_csr
+     - 19,370
+     - 49.1%
+     - +656.8 / +21.4 ps
+     - +748.0 / +21.5 ps
+     - 0
+     - pass
+     - equal
+     - ``b9b8c14``
    * - W32 layout, rp_cmd
-     - 206,348
-     - 49.5%
-     - +122.0 / +13.9 ps
-     - +600.6 / +12.4 ps
+     - 232,205
+     - 49.6%
+     - +77.1 / +14.2 ps
+     - +634.3 / +12.6 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``641f33d``
    * - W32 layout, rp_dma
-     - 138,760
-     - 44.6%
-     - +114.7 / +20.6 ps
-     - +216.4 / +19.4 ps
+     - 131,575
+     - 44.5%
+     - +124.4 / +50.2 ps
+     - +220.8 / +21.4 ps
      - 0
      - pass
      - equal
-     - ``3a2dac4``
+     - ``79c0019``
    * - W32 layout, rp_spad
-     - 23,491
+     - 26,191
      - 45.8%
-     - +84.7 / +39.6 ps
-     - +248.5 / +11.9 ps
+     - +30.3 / +32.9 ps
+     - +195.3 / +11.2 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_lane_ctrl
-     - 7,778
-     - 13.2%
-     - +102.3 / +27.3 ps
-     - +236.9 / +28.3 ps
+     - 7,842
+     - 13.3%
+     - +94.2 / +36.8 ps
+     - +230.7 / +30.2 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_ntt
-     - 151,430
+     - 151,815
      - 40.4%
-     - +78.7 / +14.8 ps
-     - +256.9 / +15.5 ps
+     - +106.4 / +46.2 ps
+     - +259.1 / +12.3 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_ew
-     - 52,204
-     - 48.2%
-     - +187.2 / +52.2 ps
-     - +308.4 / +21.2 ps
+     - 53,301
+     - 48.3%
+     - +177.2 / +37.8 ps
+     - +306.0 / +22.3 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_lane_slice (one of eight)
      - 18,465
      - 47.0%
      - +420.3 / +17.0 ps
-     - +1,227.6 / +18.1 ps
+     - +1227.6 / +18.1 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_lane_one (rp_lane with one lane: constant store, constant pipeline, valid and tag stages)
      - 57,282
      - 47.2%
@@ -2309,16 +2309,16 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_scale
-     - 61,078
-     - 53.5%
-     - +173.6 / +20.5 ps
-     - +425.0 / +14.8 ps
+     - 60,733
+     - 53.4%
+     - +200.5 / +21.3 ps
+     - +436.2 / +11.4 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``79c0019``
    * - W32 layout, rp_bconv_col (one of eight)
      - 38,149
      - 15.0%
@@ -2327,25 +2327,25 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``92100a3``
+     - ``79c0019``
    * - W32 layout, rp_bconv_ctrl (rp_bconv without its columns)
-     - 65,944
+     - 65,700
      - 21.0%
-     - +30.9 / +12.7 ps
-     - +111.8 / +10.6 ps
+     - +77.0 / +13.0 ps
+     - +137.0 / +9.3 ps
      - 0
      - pass
      - equal
-     - ``16e1133``
+     - ``79c0019``
    * - W32 layout, rp_auto
-     - 21,628
-     - 48.2%
-     - +388.4 / +47.2 ps
-     - +684.0 / +23.8 ps
+     - 21,591
+     - 48.1%
+     - +452.5 / +41.2 ps
+     - +685.5 / +18.5 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_prng_sampler (one of twelve)
      - 40,432
      - 51.5%
@@ -2354,16 +2354,16 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_prng_seq
-     - 15,686
-     - 48.2%
-     - +193.5 / +19.1 ps
-     - +308.3 / +23.0 ps
+     - 15,475
+     - 48.1%
+     - +197.8 / +18.8 ps
+     - +310.7 / +20.1 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_prng_writer (two slots of twelve)
      - 17,877
      - 4.8%
@@ -2372,16 +2372,16 @@ on. The runs are given in the following table.
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
    * - W32 layout, rp_prng with one core of six (``prng_one``)
-     - 131,130
-     - 48.3%
-     - +563.8 / +22.3 ps
-     - +683.7 / +21.2 ps
+     - 133,886
+     - 48.4%
+     - +457.6 / +18.7 ps
+     - +658.8 / +18.7 ps
      - 0
      - pass
      - equal
-     - ``16557bc``
+     - ``79c0019``
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
 run of the table was checked with the unknown values of the RTL required to match (K38).
@@ -2448,10 +2448,13 @@ The fixes made before the runs of the table, and every attempt, are given in the
      - no change for rp_bconv_ctrl; rp_ew stopped at global routing, congested by 13,530 hold buffers
    * - every run, both layout builds, attempt 3 (``make pnr-<unit>-<build>``)
      - the router's port delays against the clock at one register's clock pin
-     - the figures of the table; rp_spad at W64 layout misses setup by 332.3 ps on the scratchpad grant (K49)
+     - rp_spad at W64 layout missed setup by 332.3 ps on the scratchpad grant with seven requesters
    * - rp_bconv_col and rp_bconv_ctrl, both layout builds
      - the aux constant ``const_extra`` between the control and the columns brought out of both wrappers
      - before, the control's run dropped the aux constant logic and the column's left its input undriven, so the W32 column's equivalence had no answer
+   * - every run, both layout builds, with the tile link (``make pnr-<unit>-<build>``)
+     - the link unit as the eighth scratchpad requester, the wider micro-operation header and error code, and the link's scratchpad ports budgeted as the other requesters'
+     - the figures of the table, rp_spad at W64 layout among them (K49 closed); the first runs of the link, rp_cmd and rp_csr stopped on a full disk and were made again
 
 The hold misses of rp_dma were read from the design after the clock tree (the flow of ``make
 pnr-dma-w64_layout`` with the earlier constraints, stopped after that step). Of the endpoints that missed hold,

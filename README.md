@@ -26,7 +26,11 @@ DMA ports around an SECDED scratchpad. Each command retires in ring order with a
                                         | SHAKE128  |                     |
                                         +-----------+   +-----------+     |
                                                         |  rp_auto  |-----+
-                                                        +-----------+
+                                                        +-----------+     |
+                  link in (512-bit flits)  +-----------+                  |
+                 ------------------------->|  rp_link  |------------------+
+                 <-------------------------| tile ring |
+                  link out                 +-----------+
 ```
 
 ## Release
@@ -51,8 +55,7 @@ are given below and in `doc/results.rst`. The known issues list every target tha
 and reason. The main ones are the ksw shapes of design review KS1 and KS2 (K21), one limb at N = 2^16 at
 8,212.1 cycles against 8,192 (K4), an ntt behind the program transforms of a conversion, 118 cycles past its
 bound on W64 layout (K39), and loads on `ct` of images that are not on a 1 KiB boundary, 0.975 beats per cycle at
-500 cycles of latency on W32 layout and W64 layout (K46), and the scratchpad grant of rp_spad at W64 layout, 332 ps of setup
-under the port budgets (K49). Layout is made unit by unit and by repeated parts rather
+500 cycles of latency on W32 layout and W64 layout (K46). Layout is made unit by unit and by repeated parts rather
 than as whole tops, and the full-size builds are synthesized unit by unit (K3, K14, K31).
 
 Beyond release 1.0 the block runs the hoisted rotations of the later work (commands `hoist` and `hrot`), with
@@ -60,9 +63,13 @@ the design review rows H1 to H6 of `doc/design_review.rst` and their tests, and 
 (the int forms of `modup` and `tqscale` on an auxiliary base), with the rows B1 to B5 and their tests, and
 composite-scaling rescale (a `rescale` that drops d Q primes in one command), with the rows CR1 to CR6 and
 their tests, and KLSS-style key decomposition (ksw and auto with a decomposed key, whose inner product runs over
-T primes of the set's auxiliary base), with the rows KD1 to KD8 and their tests. Limb partitioning across tiles, the last item of the later work, is
-not built (K52). The
-layout and equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and the gate-level runs on its RTL are not yet made (K3, K48). Under those budgets rp_spad at W64 layout misses setup by 332 ps on the scratchpad grant (K49), so `make pnr` does not pass whole.
+T primes of the set's auxiliary base), with the rows KD1 to KD8 and their tests. Limb partitioning across tiles, the
+last item of the later work, is built for the link, the exchange protocol and partitioned sets with the limb-wise
+commands and rescale, with the rows TP1 to TP39 and their tests; the other conversion and key-switching commands
+retire INVALID (SHAPE) on a partitioned set (K52), so the later work is not complete. The layout and
+equivalence of every unit are made again on its RTL under port budgets that add up across each connection, and
+every run passes, but the equivalence of the link unit's routed netlists is undecided (K55), so `make equiv`
+does not pass whole. The gate-level runs on this RTL are not yet made (K3, K48).
 
 ## Features
 
@@ -114,6 +121,14 @@ The block runs every command on both builds:
   limb-wise commands on another set pass a key switch during its set-up and while it emits its program; a
   command that has finished frees its context, one of 16, and retires in ring order from a queue of its own;
   per-polynomial poison and error containment;
+- partitioned sets: T tiles (2 to 64) on a unidirectional ring of 512-bit flits hold one parameter set, each
+  tile its own share of the Q and P primes, and run basis, load, store, the transforms, the element-wise
+  commands, fence and rescale (one or d primes) on their own limbs with results equal limb by limb to one tile;
+  rescale broadcasts each dropped limb from its owner. The link carries packets of one scratchpad row with
+  credits, forwarding ahead of injection and a bubble rule, READYs counted per exchange ordinal, poison per
+  packet, a protocol check on a descriptor tag, a ring that goes down as one on a reset, disable or protocol error,
+  and HALT_AT, which stops every tile after the same command (`rp_link`, section Partitioned sets of
+  `doc/interface.rst`);
 - AXI4-Lite registers, interrupts, performance counters and a C register header (`sw/rp_regs.h`).
 
 ## Builds
@@ -147,7 +162,9 @@ them.
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
 | `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded, and the receive side of the tile link, bounded at 18 cycles |
-| `make model`, `make model-<model>` | the Murphi models of the tile link protocol of the partitioning plan (`dv/protocol`, `doc/partitioning.rst`), outside CI; needs the Debian package rumur |
+| `make model`, `make model-<model>` | the Murphi models of the tile link protocol of the partitioning plan (`dv/protocol`, `doc/partitioning.rst`) and the readings of its cases CE9 and CE10 that must fail (`make model-ce9`, `make model-ce10`), outside CI; needs the Debian package rumur |
+| `make test-link`, `make test-link-all` | the tile link unit in rings of two to four units with a scratchpad model, against a reference model: every case on W64 layout, W32 layout and W64 full (CI), and the other ring sizes |
+| `make test-part-<build>`, `make test-part-<build>-<case>_t<T>` | partitioned sets on rings of two to four whole tiles (`dv/tb/rp_tb_tiles.sv`, `dv/tests/test_part.py`), each result against the one-tile model and big integers; `make test-part-ci` is the CI share |
 | `make test-full` | `make test` and every other test target: each top-level case on both layout builds, the remaining macro-model, Verilator and random-start runs, the other seeds, the full-size busy-slot and DMA-rate runs, and every transform unit case on both full-size builds (`make test-ntt-full`) |
 | `make test-seeds` | the seeds and builds of the random streams, error streams and random-start runs that CI leaves out |
 | `make test-macros` | every unit test and four top-level cases with the RAM wrappers mapped to the macro models |
@@ -189,7 +206,8 @@ The tools used for each step are listed in `tools/README.rst`.
 - `doc/interface.rst`: ports, registers, commands, statuses, ordering, memory images, tables and arithmetic.
 - `doc/microarchitecture.rst`: units, micro-operations, scratchpad layout, lanes and transforms.
 - `doc/design_review.rst`: review findings and the test that covers each.
-- `doc/partitioning.rst`: the plan of limb partitioning across tiles and its review, not built (K52).
+- `doc/partitioning.rst`: the plan of limb partitioning across tiles, its capacity direction and model checks; the
+  built part is specified in `doc/interface.rst` (K52).
 - `doc/verification.rst`: test plan, measured results and the known-issues list.
 
 ## Measured results
@@ -249,21 +267,21 @@ Their figures are given in section Layout results of `doc/results.rst`.
 
 | Run | W64 layout | W32 layout |
 |---|---|---|
-| `csr` | `16e1133`, pass, equal | `16e1133`, pass, equal |
-| `cmd` | `16e1133`, pass, equal | `16e1133`, pass, equal |
-| `dma` | `3a2dac4`, pass, equal | `3a2dac4`, pass, equal |
-| `spad` | `16557bc`, fail (K49), equivalence not checked | `16557bc`, pass, equal |
-| `lane_ctrl` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `ntt` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `ew` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `lane_slice` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `lane_one` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `scale` | `16e1133`, pass, equal | `16e1133`, pass, equal |
-| `bconv_col` | `92100a3`, pass, equal | `92100a3`, pass, equal |
-| `bconv_ctrl` | `16e1133`, pass, equal | `16e1133`, pass, equal |
-| `auto` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `prng_core` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `prng_sampler` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `prng_seq` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `prng_writer` | `16557bc`, pass, equal | `16557bc`, pass, equal |
-| `prng_one` | `16557bc`, pass, equal | `16557bc`, pass, equal |
+| `csr` | `b9b8c14`, pass, equal | `b9b8c14`, pass, equal |
+| `cmd` | `641f33d`, pass, equal | `641f33d`, pass, equal |
+| `dma` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `spad` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `lane_ctrl` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `ntt` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `ew` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `lane_slice` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `lane_one` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `scale` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `bconv_col` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `bconv_ctrl` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `auto` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `prng_core` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `prng_sampler` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `prng_seq` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `prng_writer` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `prng_one` | `79c0019`, pass, equal | `79c0019`, pass, equal |
