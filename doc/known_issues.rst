@@ -167,3 +167,6 @@ The known issues are listed in the following table.
    * - K53
      - A packet that goes on through a tile can wait up to 2 x 15 + 2 F cycles after its decode while a credit is held (34 cycles at W64 layout), and the link's rate falls below one packet per F + 1 cycles while the scratchpad refuses its grants. The proof of the receive side (``make formal-link``) is bounded at 18 cycles with a grant wait of 4 cycles, so the bound with the arbiter's 15 cycles is checked only by the assertion ``forward_bounded`` in simulation.
      - A stalled row write keeps the row register of the unit's scratchpad port, and one row read of a send can be shown before it. With every grant given the unit injects and forwards one packet every F + 1 cycles (``test_throughput`` of ``make test-link``, which checks the gaps on rings of two to four tiles with no other scratchpad traffic). A deeper proof did not finish: depth 24 stopped at step 15 after 900 s, and an unbounded proof did not converge in about 8 minutes.
+   * - K55
+     - The routed netlists of the tile link unit (``make pnr-link-w64_layout``, ``make pnr-link-w32_layout``) pass every layout figure, but their equivalence with the RTL is undecided, so ``make equiv`` does not pass whole. ``make equiv-link-w64_layout`` ended without an answer after 843 s (no relation found between the registers), and a second attempt on the same netlist, with the reset named and registers that no reset sets chosen after it, ended without one after 1,148 s; in both, 2,589 to 4,127 registers of the reference stayed unknown. ``make equiv-link-w32_layout`` ended the same way.
+     - The unit holds whole scratchpad rows in registers without reset (its row registers, beside the input and staging buffers in RAM wrappers), and synthesis merged or dropped some registers as equal or constant (the checker names 31 merged and 17 constant). The cause of the missing relation was not traced further. Neither attempt changed the RTL or the synthesis; a run with synthesis keeping every register, or the row registers behind the RAM wrapper, was not made.

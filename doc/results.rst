@@ -2229,6 +2229,15 @@ on. The runs are given in the following table.
      - pass
      - equal
      - ``79c0019``
+   * - W64 layout, rp_link
+     - 61,603
+     - 48.8%
+     - +439.6 / +14.4 ps
+     - +614.8 / +17.8 ps
+     - 0
+     - pass
+     - undecided (K55)
+     - ``641f33d``
    * - W32 layout, rp_csr
      - 19,370
      - 49.1%
@@ -2382,6 +2391,15 @@ on. The runs are given in the following table.
      - pass
      - equal
      - ``79c0019``
+   * - W32 layout, rp_link
+     - 43,336
+     - 48.8%
+     - +429.5 / +17.8 ps
+     - +604.6 / +19.0 ps
+     - 0
+     - pass
+     - undecided (K55)
+     - ``b9b8c14``
 
 The cells are those of the routed netlist, with the buffers of layout and without fill and tap cells. Every
 run of the table was checked with the unknown values of the RTL required to match (K38).

@@ -254,7 +254,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.2% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with BOP_EXT and the paired inner product, rp_cmd 97.8% / 98.3% with the decomposed-key program), 226 cover points hit or waived by construction, from the `.ci/run` of 6527169 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 27 minutes 5 seconds and 201.9 minutes of CPU time (195.4 user, 6.5 system) on 6527169, 1,271 passed, 0 failed, alone on the machine, with four decomposed-key cases and the first kills of the mutant rows recorded from a full run; 37 minutes 1 second and 253.4 minutes on c7406bd with seven decomposed-key cases and a model-checking run beside it (K26: the half hour is met, the 100 minutes of CPU time and 20 minutes are not) | `.ci/run` |
-| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 35 of 36 runs pass and are proved equal to their RTL with unknown values required to match; rp_spad at W64 layout misses setup by 332.3 ps at WC and hold by 1.1 ps at BC (K49) | `make pnr`, `make equiv` |
+| Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 38 of 38 runs pass; 36 are proved equal to their RTL with unknown values required to match, and the equivalence of the two runs of the link unit is undecided (K55) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
 use every unit. Synthesis of the full-size builds is unit by unit (`make synth-units-all`), because a whole full-size top
@@ -285,3 +285,4 @@ Their figures are given in section Layout results of `doc/results.rst`.
 | `prng_seq` | `79c0019`, pass, equal | `79c0019`, pass, equal |
 | `prng_writer` | `79c0019`, pass, equal | `79c0019`, pass, equal |
 | `prng_one` | `79c0019`, pass, equal | `79c0019`, pass, equal |
+| `link` | `641f33d`, pass, equivalence undecided (K55) | `b9b8c14`, pass, equivalence undecided (K55) |
