@@ -41,6 +41,8 @@ rp_lane_ctrl   choice between the two lane queues, dispatch to the transform eng
 rp_ew          element-wise sequencer (add, sub, mul, mac, fused multiply-subtract)
 rp_ntt         two-pass negacyclic transform engine
 rp_twf         twiddle factory
+rp_link        tile link of partitioned sets: input buffer, forwarding, READY counts, receive contexts,
+               sends (section `Tile link unit`_)
 ============== ===================================================================================
 
 Micro-operations

@@ -7,10 +7,12 @@ Redpoll-FHE limb partitioning plan
 Design
 ======
 
-This document is the plan of limb partitioning across tiles, the last item of the later work. None of it is in
-the RTL (known issue K52). Its first review is recorded in section `Review findings`_, and one of its findings
-(TP13) is open, so the plan is not yet fixed and its RTL has not started. Its exchange protocol has been
-model-checked (section `Model checking`_).
+This document is the plan of limb partitioning across tiles, the last item of the later work. The link, its
+exchange protocol and partitioned sets with the limb-wise commands and rescale are built, and are specified in
+section Partitioned sets of the interface specification, which decides where the two differ. The other
+conversion and key-switching commands are not built on partitioned sets (known issue K52), because the capacity
+direction that they need (section `Capacity`_) has open review findings (section `Review findings`_). The
+exchange protocol has been model-checked (section `Model checking`_).
 
 One tile holds 8 MiB, which is 16 limbs at N = 2^16 on W64 full. Table 1's larger sets do not fit, so today they
 run with the limbs that fit at their own N. With partitioning, T tiles of one chip hold one parameter set
@@ -18,8 +20,7 @@ together. Each tile keeps the limbs of its own share of the primes, runs every c
 over a tile-to-tile link the data that a command needs from the primes of other tiles. The host sees T blocks
 and writes the same command sequence to each tile's ring.
 
-The BEHZ int forms and decomposed keys are not partitioned in the first landing and retire INVALID (SHAPE) on a
-partitioned set.
+The BEHZ int forms and decomposed keys are not partitioned and retire INVALID (SHAPE) on a partitioned set.
 
 Link
 ====
