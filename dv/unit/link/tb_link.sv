@@ -192,10 +192,33 @@ module tb_link #(
     assert property (@(posedge clk_i) disable iff (!rst_ni[tile])
       req.valid |-> ((req.addr == {CFG.banks{req.addr[0]}}) && (32'(row) < MODEL_ROWS)));
 
+    // A refused request comes back valid with the same write, ctx and address, and a write with the
+    // same data, as rp_spad requires. The check compares registered copies, because Verilator 5.052
+    // gives $past and $stable of a signal declared in a generate block the value of iteration 0.
+    logic      waiting_q;
+    logic      unstable_q;
+    spad_req_t held_req_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni[tile]) begin
+      if (!rst_ni[tile]) begin
+        waiting_q  <= 1'b0;
+        unstable_q <= 1'b0;
+      end else begin
+        waiting_q  <= req.valid && !gnt;
+        unstable_q <= waiting_q && (!req.valid
+            || (req.write !== held_req_q.write)
+            || (req.ctx !== held_req_q.ctx)
+            || (req.addr !== held_req_q.addr)
+            || (req.write && (req.wdata !== held_req_q.wdata)));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      held_req_q <= req;
+    end
+
     request_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni[tile])
-      (req.valid && !gnt) |=> (req.valid && $stable(req.addr) && $stable(req.write)
-      && (!req.write || $stable(req.wdata))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni[tile]) !unstable_q);
 
     write_data_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni[tile])
