@@ -2858,6 +2858,13 @@ transform scheduler, each with its reason in ``dv/coverage/exclusions.txt``. The
 name prefix, so ``rp_spad_req_reg.sv`` counts under rp_spad and ``rp_uop_table.sv`` under the packages and top
 level.
 
+The table was taken before the link unit had a coverage run. Its files now form the unit rp_link, and the
+ring runs ``make cov-test-link-w32_layout-t3`` and ``make cov-test-link-w64_layout-t3`` are in the coverage share
+of CI. Merged alone by ``make coverage-report``, these two runs give rp_link 100.0% of lines (316 of 316) and
+99.0% of branches (204 of 206). Both missed branches are in ``rp_link_tx.sv``. Line 132 is the link turned on again
+while READYs queued before it was turned off are still being dropped, which no case of the two runs reaches.
+Line 460 is an injected packet with more than one data flit to go, which only W64 full (F = 16) has.
+
 Of the cover points, 117 were hit and 20 are waived because they cannot occur by construction, each with its
 reason in the exclusions, and none is unhit. The bound points of the command queues and of the DMA trackers and
 FIFOs that the top level cannot fill are hit by the unit cases of ``make cov-test-cmd`` and ``make

@@ -30,6 +30,11 @@ responses. The hardest units have their own testbenches. Every test has a cycle 
 and runs with the concurrent assertions on. A failed assertion fails the test that was running when it fired
 (section Known issues).
 
+Verilator 5.052 gives ``$past`` and ``$stable`` of a signal declared inside a generate block the value of the
+block's first iteration. A check over time on such a signal therefore compares registered copies, as the
+scratchpad checks of ``rp_spad.sv`` and ``dv/unit/link/tb_link.sv`` do. In a small case a signal of the module
+indexed by the genvar gave the right values.
+
 Test plan
 =========
 
@@ -1314,6 +1319,10 @@ leaves out run in ``make test-full`` under the same target names.
    * - rp_prng unit testbench
      - ``cov-test-prng-w32_layout``, ``test-prng-one-<build>`` but W32 layout
      - ``test-prng-w64_layout``, ``test-prng-w64``, ``test-prng-w32``, ``test-prng-one-w32_layout``
+   * - rp_link unit testbench, ``test_link.py``
+     - ``cov-test-link-w32_layout-t3``, ``cov-test-link-w64_layout-t3``, ``test-link-w64-t3``,
+       ``test-link-w64_layout-t2``, ``test-link-w64_layout-t4``
+     - ``test-link-<layout build>-t3`` and the other rings of ``make test-link-all``
    * - transform cases of ``test_ntt.py``
      - ``cov-test-ntt-<case>``, ``test-ntt-test_dependent_chains``,
        ``test-ntt-test_mixed_stream-macros``, ``test-ntt-test_skip_and_error-macros``,

@@ -100,7 +100,8 @@ EXTENDED_TESTS += $(COV_LEAVE_CI)
 COV_UNITS     := test-lane test-ew test-spad test-ram-map test-dma test-fifo test-cmd test-csr \
                  test-scale-unit-w64_layout test-scale-unit-w32_layout test-bconv-w64_layout \
                  test-bconv-w32_layout test-auto-unit-w64_layout test-auto-unit-w32_layout \
-                 test-prng-w32_layout $(addprefix test-ntt-,$(COV_NTT_CASES))
+                 test-prng-w32_layout test-link-w32_layout-t3 test-link-w64_layout-t3 \
+                 $(addprefix test-ntt-,$(COV_NTT_CASES))
 
 # random-start cases on a layout build's coverage model, seed VRAND_SEED
 define COV_VRAND_RULE

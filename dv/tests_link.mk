@@ -29,7 +29,7 @@ $(LINK_TESTS): test-link-%:
 	  --param TILES=$(call link_tiles,$*) --pythonpath dv/unit/link --build $(BUILD_DIR)/link_$(subst -,_,$*) \
 	  --tag $(call link_build,$*) --tag t$(call link_tiles,$*) $(UNIT_ARGS)
 
-CI_TESTS       += test-link
+CI_TESTS       += $(LINK_CI)
 EXTENDED_TESTS += $(filter-out $(LINK_CI),$(LINK_TESTS))
 
 # Lint of the unit through its wrapper on every build, until rtl/rp_top.f lists it

@@ -39,6 +39,7 @@ UNITS = [
     ("rp_scale", "rp_scale"),
     ("rp_auto", "rp_auto"),
     ("rp_prng", "rp_prng"),
+    ("rp_link", "rp_link"),
     ("rp_", "top/pkg"),
 ]
 UNIT_ORDER = list(dict.fromkeys(unit for _, unit in UNITS))
