@@ -180,8 +180,12 @@ module cmd_retire_harness
   // after its issue and stays complete until it frees. Once it has no writer
   // left it stays so, and its taint is final. Its error and reason are final
   // once it is complete. The write port answers only writes it has taken.
+  // Units report only the defined error codes.
   always_comb begin
     if (rst_n) begin
+      for (int ctx = 0; ctx < RP_CTX; ctx++) begin
+        assume (error[ctx] <= ERR_LINK);
+      end
       if (rec_write) begin
         assume (!busy_q[rec_ctx]);
         assume (32'(count_q) < SLOTS);
@@ -253,6 +257,7 @@ module cmd_retire_harness
           assert (u_retire.finished_q[index] == done_q[index]);
           if (done_q[index]) begin
             assert (u_retire.outcome_q[index] == outcome_q[index]);
+            assert (outcome_q[index].error <= ERR_LINK);
           end
         end else begin
           assert (!u_retire.finished_q[index]);
