@@ -170,3 +170,6 @@ The known issues are listed in the following table.
    * - K55
      - The routed netlists of the tile link unit (``make pnr-link-w64_layout``, ``make pnr-link-w32_layout``) pass every layout figure, but their equivalence with the RTL is undecided, so ``make equiv`` does not pass whole. ``make equiv-link-w64_layout`` ended without an answer after 843 s (no relation found between the registers), and a second attempt on the same netlist, with the reset named and registers that no reset sets chosen after it, ended without one after 1,148 s; in both, 2,589 to 4,127 registers of the reference stayed unknown. ``make equiv-link-w32_layout`` ended the same way.
      - The unit holds whole scratchpad rows in registers without reset (its row registers, beside the input and staging buffers in RAM wrappers), and synthesis merged or dropped some registers as equal or constant (the checker names 31 merged and 17 constant). The cause of the missing relation was not traced further. Neither attempt changed the RTL or the synthesis; a run with synthesis keeping every register, or the row registers behind the RAM wrapper, was not made.
+   * - K56
+     - Two bound FIFO points of partitioned sets are hit by no CI run and are listed in ``dv/coverage/known_misses.txt``: the completion queue of the link unit's sends (``u_link.u_tx.u_done_fifo``, 4 entries) and the send queue of rp_cmd (``u_cmd.u_queues.u_queue_link``, 4 entries) never fill.
+     - The link unit's coverage runs (``make cov-test-link-w32_layout-t3``, ``make cov-test-link-w64_layout-t3``) fill its READY and send queues, and the single-tile top-level coverage runs leave the link idle. Whether the completion queue can fill was not analysed; the rp_cmd unit cases push at most c sends per rescale pass.

@@ -25,7 +25,7 @@ link_tiles = $(lastword $(subst -t, ,$(1)))
 
 $(LINK_TESTS): test-link-%:
 	@$(STEP) test_link_$(subst -,_,$*) $(SIM_RUN) --top tb_link --module test_link -f $(RTL_DIR)/rp_link.f \
-	  --source dv/unit/link/tb_link.sv --param CFG_SEL=$(CFG_SEL_$(call link_build,$*)) \
+	  --source dv/unit/link/tb_link.sv $(UNIT_BIND) --param CFG_SEL=$(CFG_SEL_$(call link_build,$*)) \
 	  --param TILES=$(call link_tiles,$*) --pythonpath dv/unit/link --build $(BUILD_DIR)/link_$(subst -,_,$*) \
 	  --tag $(call link_build,$*) --tag t$(call link_tiles,$*) $(UNIT_ARGS)
 

@@ -51,7 +51,8 @@ BOUND_POINTS = {"fifo_full": "full", "queue_full": "full", "credits_zero": "cred
 # Testbenches that carry the bound points besides the top level: the block instance each holds,
 # under which its hierarchy matches the top level's, and the runs named in the report.
 BOUND_UNITS = {"tb_cmd": ("u_cmd", "rp_cmd unit runs (cov-test-cmd)"),
-               "tb_dma": ("u_dma", "rp_dma unit runs (cov-test-dma)")}
+               "tb_dma": ("u_dma", "rp_dma unit runs (cov-test-dma)"),
+               "tb_link": ("u_link", "rp_link unit runs (cov-test-link-<build>-t3)")}
 TOP_RUNS = "top-level coverage runs"
 
 
