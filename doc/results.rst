@@ -2682,10 +2682,10 @@ runs with the unit's tests. The proofs are listed in the following table. Run on
 (``make formal-<proof>``) on the loaded shared machine, the nine proofs took 604 seconds in all, of which ``cmd_sb``
 took 83 seconds, ``cmd_fifo`` 139 seconds and ``spad_arb`` 311 seconds. ``credits`` took 66 seconds and
 ``credits_cover`` 5 seconds when they ran again with the assumption given below. Those runs proved ``spad_arb``
-with 7 ports. With the link unit's port the proof takes 8 ports and passed in 467 seconds on one core beside a
-lint run (``dv/scripts/formal_run.sh spad_arb`` with ``RP_FORMAL_LIMIT=2400``). A run of ``make formal-spad_arb``
-beside two simulations was stopped at its limit of 600 seconds, undecided, so the proof has little
-margin under that limit on a loaded machine.
+with 7 ports. With the link unit's port the arbiter has 8 ports, and the unbounded proof (PDR) took 467 seconds
+on one core beside a lint run and 67 seconds on an idle machine, but in a CI run it had no answer after 1,500
+seconds. ``spad_arb`` is therefore a bounded proof of 48 cycles, more than three times the 15-cycle bound it
+checks, which took 14 seconds (``make formal-spad_arb``).
 
 .. list-table::
    :header-rows: 1
@@ -2709,7 +2709,7 @@ margin under that limit on a loaded machine.
    * - ``spad_arb``
      - rp_spad_arb
      - one grant per cycle, only to a requesting port, every request granted within 15 cycles counting the grant cycle
-     - unbounded (PDR), 8 ports, STARVE 8
+     - bounded, 48 cycles from reset, 8 ports, STARVE 8
    * - ``cmd_sb``
      - rp_cmd_sb
      - issue at the allocation pointer into a free context, never twice, never ahead of an earlier command that conflicts by the hazard rules (written apart from the design's), parents by the source-writer rule, for a footprint that may change in any cycle

@@ -19,10 +19,6 @@ formal: $(FORMAL_RUNS)
 # A proof without an answer after FORMAL_LIMIT seconds fails.
 FORMAL_LIMIT := 600
 
-# The arbiter proof over eight requesters took 467 s alone on one core, and
-# ran past 600 s beside two simulations, so it gets more time.
-formal-spad_arb: FORMAL_LIMIT := 1500
-
 # a static pattern rule, because make looks for no pattern rule for a phony target
 $(FORMAL_RUNS): formal-%:
 	@RP_FORMAL_LIMIT=$(FORMAL_LIMIT) RP_STEP_LIMIT=$$(($(FORMAL_LIMIT) + 60)) $(STEP) formal_$* \

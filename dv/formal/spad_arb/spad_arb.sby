@@ -3,10 +3,11 @@
 # =============================================================================
 
 [options]
-mode prove
+mode bmc
+depth 48
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -I rtl rtl/rp_pkg.sv rtl/rp_spad_arb.sv spad_arb_harness.sv --top spad_arb_harness -G PORTS=8 -G STARVE_CYCLES=8

@@ -161,7 +161,7 @@ them.
 | `make test` | the CI set: reference-model checks, every unit testbench and transform case, every top-level case on one layout build, the design review cases on W64 layout, the register test on both full-size builds, the first seed of the random streams and of the error streams, the RAM macro models on rp_bconv and rp_dma under coverage and on two top-level cases, the W32 layout cases and the queue tests under Verilator with coverage, the CI share of the file-driven exactness count on one set, the review cases of the two lane queues on W64 layout, and five random-start cases on the coverage model with seed 3; a case runs once, and its other builds, simulator and RAM models are in `make test-full` |
 | `make coverage`, `make coverage-report` | line and branch coverage of `rtl/` and the cover points of the test plan, from the CI share of runs under Verilator, per unit and in total against 90%; a point known to be unhit would be listed in `dv/coverage/known_misses.txt`, which holds none |
 | `make coverage-w64` | the W64 layout share under coverage, outside CI |
-| `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scratchpad arbiter, scoreboard, retirement, 4 KiB split and window credits, each unbounded, and the receive side of the tile link, bounded at 18 cycles |
+| `make formal`, `make formal-<proof>` | the SymbiYosys proofs of `dv/formal`: FIFOs, scoreboard, retirement, 4 KiB split and window credits, each unbounded, the scratchpad arbiter over eight requesters, bounded at 48 cycles, and the receive side of the tile link, bounded at 18 cycles |
 | `make model`, `make model-<model>` | the Murphi models of the tile link protocol of the partitioning plan (`dv/protocol`, `doc/partitioning.rst`) and the readings of its cases CE9 and CE10 that must fail (`make model-ce9`, `make model-ce10`), outside CI; needs the Debian package rumur |
 | `make test-link`, `make test-link-all` | the tile link unit in rings of two to four units with a scratchpad model, against a reference model: every case on W64 layout, W32 layout and W64 full (CI), and the other ring sizes |
 | `make test-part-<build>`, `make test-part-<build>-<case>_t<T>` | partitioned sets on rings of two to four whole tiles (`dv/tb/rp_tb_tiles.sv`, `dv/tests/test_part.py`), each result against the one-tile model and big integers; `make test-part-ci` is the CI share |
@@ -250,7 +250,7 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | tqscale int on set 2 written during a ksw on set 1 | start within 64 cycles | 7 cycles, its table read while the key stream runs | `make test-behz-bfv-<build>-test_mix_tqscale_during_ksw` |
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second; composite rescale with d = 2 and d = l - 1 on the four W64 sets from 2^13 to 2^16 (the 2^12 set has two Q primes), 100,352 coefficients each, none wrong, 23.3 million cycles | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
-| Formal proofs | every proof passes | 8 of 8 unbounded, and the cover run of the credits proof reaches its points; the link receive proof passes bounded at 18 cycles and its cover run reaches its points (`make formal-link`, `make formal-link_cover`) | `make formal` |
+| Formal proofs | every proof passes | 7 unbounded proofs pass, and the cover run of the credits proof reaches its points; the scratchpad arbiter over eight requesters passes bounded at 48 cycles (`make formal-spad_arb`), and the link receive proof bounded at 18 cycles, whose cover run reaches its points (`make formal-link`, `make formal-link_cover`) | `make formal` |
 | Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.2% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with BOP_EXT and the paired inner product, rp_cmd 97.8% / 98.3% with the decomposed-key program), 226 cover points hit or waived by construction, from the `.ci/run` of 6527169 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
 | CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 27 minutes 5 seconds and 201.9 minutes of CPU time (195.4 user, 6.5 system) on 6527169, 1,271 passed, 0 failed, alone on the machine, with four decomposed-key cases and the first kills of the mutant rows recorded from a full run; 37 minutes 1 second and 253.4 minutes on c7406bd with seven decomposed-key cases and a model-checking run beside it (K26: the half hour is met, the 100 minutes of CPU time and 20 minutes are not) | `.ci/run` |
