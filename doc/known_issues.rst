@@ -84,7 +84,7 @@ The known issues are listed in the following table.
      - Closed. Data corruption in the keyed error stream of seed 6 with backpressure: the store after ``ksw h22 h37 key=0x40000000 dnum=3 g=1 w=2 scratch=h42@640`` (#68) wrote a wrong word, and the assertion ``twiddle_read_address`` of rp_ntt_core fired. The same happened on the previous release.
      - The build pointer of rp_twf stayed at the last table built while the chain stepped past skipped transforms, so after 16 or more skipped entries it fell a whole queue behind, and the core took the next real limb's table as built and read stale twiddles. An idle bulk now reports the chain's entry, and the assertion ``build_within_queue`` bounds the pointer. ``test_errors_skips_before_ksw`` (24 skipped transforms before a ksw, ``make test-err-w64_layout-test_errors_skips_before_ksw``, in CI) fails without the fix and passes with it, and seed 6 passes on both layout builds.
    * - K26
-     - CI is above the 100 minutes of CPU time and 20 minutes on 8 cores that were set for ``.ci/run`` with the integer-path cases. ``.ci/run`` of 6527169, from a fresh clone with an empty home folder and alone on the machine, took 27 minutes 5 seconds and 201.9 minutes of CPU time (11,724 s user, 389 s system), 1,271 passed and 0 failed, within the half hour on 8 cores that CI aims at; it holds four decomposed-key cases, and a mutant row now runs first the test that killed it when an assertion failed too (54 rows listed in ``dv/mutants/first_kills.txt``). ``.ci/run`` of c7406bd, with the decomposed-key cases (four top-level cases, the command unit cases and eight mutant rows), from a fresh clone with an empty home folder, took 37 minutes 1 second and 253.4 minutes of CPU time (14,766 s user, 438 s system), 1,271 passed and 0 failed, with a model-checking run of one core beside it for part of the time; its costliest steps were the macro-model coverage runs of rp_bconv (449 s) and rp_dma (398 s). ``.ci/run`` of 86b80a4, with the composite rescale cases, from a fresh clone with an empty home folder and alone on the machine, took 32 minutes 20 seconds and 242.3 minutes of CPU time (237.3 user, 5.0 system), 1,151 passed and 0 failed, above the half hour on 8 cores that CI aims at; the same run of 18a78b5 took 34 minutes 12 seconds and 254 minutes. ``.ci/run`` of d87bae9, with the whole-table basis cases, the rule test of the runner and the offset DMA cases, took 42 minutes 35 seconds and 316.4 minutes of CPU time (18,651 s user, 381 s system), 1,121 passed and 1 failed, with up to four other simulations on the machine in its last 15 minutes; the costliest steps were the rp_bconv coverage run on the macro models (541 s) and the W32 layout coverage model (394 s). The earlier run: ``.ci/run`` of 7683d98, from a fresh clone with an empty home folder on this 8-core machine, took 22 minutes 34 seconds and 168.9 minutes of CPU time (9,789 s user, 344 s system, ``/usr/bin/time -v``), with the simulations of killed mutant rows counted and the integer-path cases in it; a full-size target run overlapped its first seven minutes. It ended 1,093 passed, 13 failed: two mutant rows whose text stands more than once in rp_cmd_compose had moved lines, and 11 cover points of the int forms were hit by no CI case. Both were fixed in db0c440 and checked there by running the two rows, the new cover-point case on both layout builds and the coverage report on that run's data (226 points passed); ``.ci/run`` was not repeated. This is the third attempt at the CPU figure, recorded as a miss. ``.ci/run`` of f82b53d took 21 minutes 22 seconds and 144.1 minutes of CPU time, and its steps summed to 143.8 minutes without the simulations of killed mutant rows. A run of every mutant row on 9a20025 that counts them took 1,028 s of CPU time, 789 s more than its six surviving rows, which the old figure held, so that tree needed about 157 minutes. Machines of the same kind differ by about 2.5 times, and one run took 298 minutes.
+     - CI is above the half hour on 8 cores that it aims at, and above the 100 minutes of CPU time and 20 minutes on 8 cores that were set for ``.ci/run`` with the integer-path cases. ``.ci/run`` of f348b04, from a fresh clone with an empty home folder and alone on the machine, took 36 minutes 13 seconds and 271.2 minutes of CPU time (15,786 s user, 486 s system), 1,471 passed and 0 failed. Against the run of 6527169 (27 minutes 5 seconds, 201.9 minutes, 1,271 passed) it adds the tile link unit's rings, two of them under coverage, six multi-tile runs of partitioned sets, the link proof and twelve mutant rows.
      - The mutant runner now adopts the simulations of a killed row and reaps them, so the step timing counts them. CI runs each case once, and its repeats on another build, simulator or RAM model moved to ``make test-full`` (the test plan in doc/verification.rst gives the target of each): the macro-model runs of eleven unit testbenches, the five random-start cases on the simulator, ``test-prng-w64_layout``, ``test-prng-one-w32_layout``, ``test-auto-unit-w32-16``, and on W64 layout ``test_registers``, ``test_ksw_ecc_error``, the modup, moddown and tqscale sweeps and ``test_scale_checks``. These 25 steps took 563 s of CPU time when measured one at a time on 9a20025. A mutant row listed in ``dv/mutants/first_kills.txt`` runs first the test that killed it, and its whole target only when that test does not, which took all rows from 1,028 s to 921 s. The estimate was about 146 minutes, and about 156 with the integer-path cases, against the 168.9 measured with them. The rest of the CPU time is in cases that run once, chiefly the W32 layout cases under coverage (about 1,900 s with their model, at about twice the simulator's CPU time), the 35 design review cases (1,197 s for 34 of them), the unit coverage runs (1,465 s) and the W64 layout key-switching cases (about 750 s). Running on the simulator those coverage cases that hit no line or cover point of their own would need the coverage of each run, which was not measured.
    * - K27
      - rp_cmd_fifo can show empty for one cycle while it holds words: a word pushed while a RAM read is in flight goes to the RAM.

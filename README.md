@@ -251,9 +251,9 @@ Each figure names the make target that measured it. See `doc/verification.rst` f
 | Exactness over 10^5 coefficients per Table 1 set and command, full prime lists, on the conversion path (rp_scale, rp_bconv, the lane controller, rp_ew and 8 lanes) | exact outside the guard band, off by at most one inside it | met on all ten sets: 100,352 coefficients per set and command, none wrong outside the band, 3 to 5 of 12 to 22 inside it off by one; 45.1 million cycles at 5,890 to 29,060 cycles per second; composite rescale with d = 2 and d = l - 1 on the four W64 sets from 2^13 to 2^16 (the 2^12 set has two Q primes), 100,352 coefficients each, none wrong, 23.3 million cycles | `make test-exact-count`, `make test-exact-count-<build>-<set>` |
 
 | Formal proofs | every proof passes | 7 unbounded proofs pass, and the cover run of the credits proof reaches its points; the scratchpad arbiter over eight requesters passes bounded at 48 cycles (`make formal-spad_arb`), and the link receive proof bounded at 18 cycles, whose cover run reaches its points (`make formal-link`, `make formal-link_cover`) | `make formal` |
-| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.2% / 98.6% in total, every unit at 92.6% of lines or more (rp_bconv and rp_scale 100% / 100% with BOP_EXT and the paired inner product, rp_cmd 97.8% / 98.3% with the decomposed-key program), 226 cover points hit or waived by construction, from the `.ci/run` of 6527169 | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 118 rows, killed in CI but those listed in `dv/mutants/waived.txt` (one proved equivalent from reset, two waived); the eight rows on the lines of rp_cmd that the hoisted rotations changed, the twelve rows (M104 to M115) on the lines that the integer path changed, M116 to M120 on the basis and DMA lines and M121 to M126 on the lines of the composite rescale were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
-| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 27 minutes 5 seconds and 201.9 minutes of CPU time (195.4 user, 6.5 system) on 6527169, 1,271 passed, 0 failed, alone on the machine, with four decomposed-key cases and the first kills of the mutant rows recorded from a full run; 37 minutes 1 second and 253.4 minutes on c7406bd with seven decomposed-key cases and a model-checking run beside it (K26: the half hour is met, the 100 minutes of CPU time and 20 minutes are not) | `.ci/run` |
+| Line and branch coverage of `rtl/`, CI share | 90% per unit and in total | 98.1% / 98.5% in total, every unit at 92.6% of lines or more (rp_link 100% / 99.0% from its two coverage rings, rp_cmd 97.5% / 98.0%), the cover points hit or waived by construction but the two queues of K56, listed as known misses, from the `.ci/run` of f348b04 | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 138 rows, killed in the CI run of f348b04 but the seven listed in `dv/mutants/waived.txt` (five proved equivalent, two waived); the rows of the later work's changed lines (hoisted rotations, the integer path, the basis and DMA lines, composite rescale, decomposed keys, and M135 to M146 on the link unit and the partitioned-set lines) were drawn with `draw_mutants.py --since`, and M13, M68, M72 and M77 left the table with their lines | `make mutants` |
+| CI time, `.ci/run` from a fresh clone with an empty home folder, alone on 8 cores | about half an hour on 8 cores; at most 100 minutes of CPU time and 20 minutes with the integer-path cases | 36 minutes 13 seconds and 271.2 minutes of CPU time (263.1 user, 8.1 system) on f348b04, 1,471 passed, 0 failed, alone on the machine (K26: none of the three is met) | `.ci/run` |
 | Place and route of the layout-size builds, unit by unit and by repeated parts, WC and BC at 360 MHz, port budgets that add up across each connection (section Layout results of `doc/results.rst`) | every net routed, no DRC, no negative slack | 38 of 38 runs pass; 36 are proved equal to their RTL with unknown values required to match, and the equivalence of the two runs of the link unit is undecided (K55) | `make pnr`, `make equiv` |
 
 The transform engine's own figures use the behavioural lane model of its unit testbench; the top-level figures
