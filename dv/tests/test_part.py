@@ -635,6 +635,17 @@ async def first_cycle_write(env, tile, offset, value):
     tile.model.write_reg(offset, value)
 
 
+async def submit_until_sent(env, line, owner, packets):
+    """Submit line to every tile and wait until its owner has sent packets DATA packets; the count before."""
+    sent = env.monitor.packets[owner]["DATA"]
+    await env.submit([line], reference=False)
+    for _ in range(200_000):
+        await RisingEdge(env.dut.clk_i)
+        if env.monitor.packets[owner]["DATA"] - sent >= packets:
+            return sent
+    raise TestFailure("the owner sent no DATA packet of the rescale")
+
+
 @cocotb.test(**LONG)
 async def test_reset_one_tile(dut):
     env = await setup(dut, seq_base=0x7000)
@@ -656,14 +667,7 @@ async def test_reset_one_tile(dut):
 
     # reset the owner once it has sent some of the 3 R packets of the exchange
     seq = env.tiles[0].produced
-    sent = env.monitor.packets[owner]["DATA"]
-    await env.submit([rescale], reference=False)
-    for _ in range(200_000):
-        await RisingEdge(dut.clk_i)
-        if env.monitor.packets[owner]["DATA"] - sent >= 12:
-            break
-    else:
-        raise TestFailure("the owner sent no DATA packet of the rescale")
+    sent = await submit_until_sent(env, rescale, owner, 12)
     await first_cycle_write(env, env.tiles[owner], rm.REG["CMD_BASE_LO"], 0x10000)
     env.log.info("tile %d reset after %d DATA packets of the rescale", owner,
                  env.monitor.packets[owner]["DATA"] - sent)
@@ -886,14 +890,7 @@ async def test_disable_one_tile(dut):
 
     # ENABLE cleared on a receiver once the owner has sent some of the 3 R packets
     seq = env.tiles[0].produced
-    sent = env.monitor.packets[owner]["DATA"]
-    await env.submit([rescale], reference=False)
-    for _ in range(200_000):
-        await RisingEdge(dut.clk_i)
-        if env.monitor.packets[owner]["DATA"] - sent >= 12:
-            break
-    else:
-        raise TestFailure("the owner sent no DATA packet of the rescale")
+    sent = await submit_until_sent(env, rescale, owner, 12)
     await env.tiles[disabled].write(rpp.REG["LINK_CTRL"], 0)
     await env.wait_retired(max_cycles=50_000)
 
