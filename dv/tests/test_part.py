@@ -51,6 +51,11 @@ def need_tiles(env, *counts):
                           "tiles (make passes TILES and RP_TILES from the case name)")
 
 
+def need_rescale(env):
+    if not env.cfg.has_rescale:
+        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+
+
 def expect_all(env, seq, status, detail=0, what=""):
     """Every tile's record of descriptor seq has the status; a list of problems."""
     problems = []
@@ -324,8 +329,7 @@ def rescale_footprint(env, shares, level, drop, polys, eval_domain):
 @cocotb.test(**LONG)
 async def test_rescale(dut):
     env = await setup(dut)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     q_sizes, cases = RESCALE_PLAN[env.count]
     shares = rpp.Shares.of(q_sizes)
     params = make_params(env, sum(q_sizes), seed=40 + env.count)
@@ -650,8 +654,7 @@ async def submit_until_sent(env, line, owner, packets):
 async def test_reset_one_tile(dut):
     env = await setup(dut, seq_base=0x7000)
     need_tiles(env, 2, 3)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     count = env.count
     shares = rpp.Shares.of([2] * count)
     params = make_params(env, 2 * count, seed=12)
@@ -720,8 +723,7 @@ async def test_reset_one_tile(dut):
 async def test_link_not_enabled(dut):
     env = await setup(dut, link=False)
     need_tiles(env, 2)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     await env.link_start(0x0300, enable=False)
     shares = rpp.Shares.of([2, 1])
     params = make_params(env, 3, seed=13)
@@ -801,8 +803,7 @@ async def test_halt_at(dut):
 async def test_one_ring_only(dut):
     env = await setup(dut, seq_base=0x0400)
     need_tiles(env, 2)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     shares = rpp.Shares.of([3, 1])
     params = make_params(env, 4, seed=15)
     rows_limb = env.cfg.rows_per_limb(10)
@@ -875,8 +876,7 @@ async def test_one_ring_only(dut):
 async def test_disable_one_tile(dut):
     env = await setup(dut, seq_base=0x0600)
     need_tiles(env, 3)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     shares = rpp.Shares.of([2, 2, 2])
     params = make_params(env, 6, seed=16)
     await env.run([env.put_table(0, params, shares)])
@@ -1023,8 +1023,7 @@ async def clear_down(env):
 async def test_restart_stale_ready(dut):
     env = await setup(dut, seq_base=0x0800)
     need_tiles(env, 2, 3)
-    if not env.cfg.has_rescale:
-        raise TestFailure(f"rescale is not built in {env.cfg.name}; the case runs on W64 only")
+    need_rescale(env)
     count = env.count
     shares = rpp.Shares.of([3, 1] if count == 2 else [2, 2, 2])
     level = 4 if count == 2 else 6
